@@ -1,0 +1,497 @@
+Embrun-CIOQ interface specification
+===================================
+
+Embrun-CIOQ is a cell switch core with ``NUM_PORTS`` ports (32 by default), four
+traffic classes and a data speedup of two. Cells of 256 bytes arrive on an
+AXI4-Stream ingress per port, wait in virtual output queues (VOQs) in a two-bank
+input buffer, cross a two-plane crossbar under the control of a banded
+request-grant-accept scheduler, and leave from a two-bank egress buffer on an
+AXI4-Stream egress per port. Everything runs on one clock, ``clk_i``.
+
+This document defines what is seen at the ports and registers. It is written so
+that a transaction-level model built from it predicts every issued matching,
+every departure cycle while egress ``tready`` stays high, and every drop.
+
+Parameters
+----------
+
+============== ======= ==================================================
+Parameter      Default Meaning
+============== ======= ==================================================
+``NUM_PORTS``  32      Ports. Shipped builds use 32 and 8, proofs use 4.
+``VOQ_CELLS``  1024    Cells per input buffer, split evenly over two banks.
+``EGRESS_CELLS`` 128   Cells per egress buffer, split evenly over two banks.
+``MCAST_EN``   0       Multicast. Not yet built, must be 0.
+``STATS_EN``   0       Statistics counters. Not yet built, must be 0.
+``ECC_EN``     0       SECDED on RAMs. Not yet built, must be 0.
+============== ======= ==================================================
+
+The top level stops elaboration with a message when ``MCAST_EN``, ``STATS_EN``
+or ``ECC_EN`` is set. In this document a bank of the input buffer holds
+``BANK_CELLS = VOQ_CELLS / 2`` cells and a bank of the egress buffer holds
+``EGRESS_BANK_CELLS = EGRESS_CELLS / 2`` cells.
+
+Ports
+-----
+
+Per-port signals are packed arrays with the port index as the outer dimension.
+
+========================= ===== ===================== =================================================
+Signal                    Dir   Width                 Description
+========================= ===== ===================== =================================================
+``clk_i``                 in    1                     Core clock, 384 MHz
+``rst_ni``                in    1                     Reset, active low, asynchronous assertion
+``s_axis_tvalid_i``       in    N                     Ingress beat valid
+``s_axis_tready_o``       out   N                     Ingress beat ready
+``s_axis_tdata_i``        in    N x 256               Ingress beat data
+``s_axis_tlast_i``        in    N                     Ingress last beat of a cell
+``ingress_xoff_o``        out   N x 4                 Pause request to the upstream device, per class
+``m_axis_tvalid_o``       out   N                     Egress beat valid
+``m_axis_tready_i``       in    N                     Egress beat ready
+``m_axis_tdata_o``        out   N x 256               Egress beat data
+``m_axis_tlast_o``        out   N                     Egress last beat of a cell
+``m_axis_tuser_o``        out   N                     Egress cell error flag, on the last beat
+``egress_xoff_i``         in    N x 4                 Pause from the downstream device, per class, level
+``psel_i``                in    1                     APB select
+``penable_i``             in    1                     APB enable
+``pwrite_i``              in    1                     APB write
+``paddr_i``               in    12                    APB byte address
+``pwdata_i``              in    32                    APB write data
+``pstrb_i``               in    4                     APB write byte strobes
+``pprot_i``               in    3                     APB protection, ignored
+``prdata_o``              out   32                    APB read data
+``pready_o``              out   1                     APB ready
+``pslverr_o``             out   1                     APB error
+``irq_o``                 out   1                     Interrupt, level. Held low in this build.
+``irq_fatal_o``           out   1                     Fatal interrupt, level. Held low in this build.
+========================= ===== ===================== =================================================
+
+``m_axis_tuser_o`` is low in this build because SECDED is not built.
+
+Cell format
+-----------
+
+A cell is 256 bytes sent as 8 beats of 32 bytes. Byte ``k`` of the cell is
+carried in bits ``8*(k%32)+7 : 8*(k%32)`` of beat ``k/32``. Bytes 0 to 15 of
+beat 0 are the header.
+
+======= ======== ========================================================
+Byte    Bits     Field
+======= ======== ========================================================
+0       0        Type: 0 unicast, 1 multicast
+0       2:1      Class, 0 to 3
+0       7:3      Reserved, carried unchanged
+1       7:0      Destination port (unicast)
+2 to 3           User bits, carried unchanged
+4 to 7           Destination bitmap, bit ``k`` for port ``k`` (multicast).
+                 User bits in a unicast cell, carried unchanged.
+8 to 11          User bits, carried unchanged
+12 to 15         CRC-32 of bytes 0 to 11, byte 12 least significant
+======= ======== ========================================================
+
+The CRC is the IEEE 802.3 CRC-32 as computed by zlib's ``crc32()``: reflected
+polynomial ``0xEDB88320``, initial value ``0xFFFFFFFF``, bytes taken in order
+from byte 0, each byte least significant bit first, and the result inverted.
+In the header bit numbering (bit ``8*k+b`` is bit ``b`` of byte ``k``) the CRC
+occupies bits 127:96.
+
+The core never changes a cell. A delivered cell is bit for bit the cell that
+was received, header included.
+
+Clock, reset and slot timing
+----------------------------
+
+``rst_ni`` is asserted asynchronously and released through a two-stage
+synchronizer. While the internal reset is asserted, ``s_axis_tready_o``,
+``m_axis_tvalid_o`` and ``pready_o`` are low and ``ingress_xoff_o``,
+``irq_o`` and ``irq_fatal_o`` are low. If ``rst_ni`` is low in cycle ``x-1``
+and high in cycles ``x`` and ``x+1``, the first cycle out of reset is
+``x+2``. This cycle is called cycle 0.
+
+From cycle 0 on, the core counts cycles. Cycle ``n`` is in slot ``n / 8`` at
+phase ``n % 8``. A slot boundary is the clock edge between phase 7 and phase 0.
+Every port accepts a beat and the APB accepts an access in cycle 0.
+
+A reset discards every cell in the core and returns every counter, queue,
+credit, pointer and register to its reset value. A cell being transmitted
+when reset is asserted is cut off, and ``m_axis_tvalid_o`` falls in the cycle
+after ``rst_ni`` falls. The core has one clock domain and one reset.
+
+Throughout this document, "in cycle ``n``" refers to the value a register
+holds during cycle ``n``, and "at the end of cycle ``n``" to the clock edge
+that closes it. A change made at the end of cycle ``n`` is seen from cycle
+``n+1`` on.
+
+Ingress
+-------
+
+Handshake and framing
+^^^^^^^^^^^^^^^^^^^^^
+
+A beat is accepted in a cycle in which ``s_axis_tvalid_i`` and
+``s_axis_tready_o`` are both high. Out of reset, ``s_axis_tready_o`` is high in
+every cycle. The port never stalls for buffer space. It drops instead.
+
+Beats are counted from 0 in each cell. A cell is well framed when
+``s_axis_tlast_i`` is low on beats 0 to 6 and high on beat 7. Gaps
+(``tvalid`` low) may occur anywhere, of any length.
+
+* ``tlast`` on beat ``k < 7``: the cell ends with that beat and is dropped as a
+  framing error. The next beat is beat 0 of a new cell.
+* ``tlast`` low on beat 7: the cell is dropped as a framing error. Every later
+  beat up to and including the next one with ``tlast`` high is discarded. The
+  beat after it is beat 0 of a new cell.
+
+Header checks and admission
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Let beat 0 of a cell be accepted in cycle ``t0``. The header is checked in
+cycle ``t0+1``, in this order:
+
+1. CRC mismatch: drop.
+2. Multicast type (multicast is not built), or unicast destination
+   ``>= NUM_PORTS``: drop as a destination error.
+3. Admission. The cell's queue is (destination ``j``, class ``c``). The bank
+   ``b`` is 0 if the queue is empty, otherwise the bank after the one given to
+   the queue's most recently allocated cell. The cell is admitted when both
+   hold in cycle ``t0+1``:
+
+   * ``occ[c] < ((free0 + free1) << 3) >> admit_shift[c]``, computed without
+     overflow, where ``occ[c]`` is the class occupancy and ``free0``,
+     ``free1`` are the free cells of the input's two banks, and
+   * bank ``b`` has a free cell.
+
+   Otherwise the cell is dropped as an admission drop of class ``c``.
+
+A cell terminated on beat 0 (``tlast`` high on beat 0) is never checked or
+allocated. An admitted cell is allocated at the end of cycle ``t0+1``: one
+free cell of bank ``b`` is taken, ``occ[c]`` rises by one, and the queue's
+next bank becomes ``1-b``. A queue is empty when it holds no linked cell and
+no allocated cell that is not yet linked. The default ``admit_shift`` of 3
+admits a class while its occupancy is below the input's free cells.
+
+A cell that is allocated and then ends with a framing error is released at the
+end of the cycle after its terminating beat: its buffer cell is free again,
+``occ[c]`` falls by one and the queue's next bank returns to ``b``. This
+happens before the port's next allocation.
+
+Each cell that does not reach a queue is counted once, in the first matching
+counter of: framing, CRC, destination, admission (per class). The counter is
+incremented at the end of the cycle after the cell's terminating beat.
+
+Enqueue
+^^^^^^^
+
+Beats ``2r`` and ``2r+1`` form row ``r`` of a cell. A bank is written only in
+even cycles. The last row of a cell whose beat 7 is accepted in cycle ``t`` is
+written in cycle ``W``, the first even cycle after ``t`` (``W = t+1`` for odd
+``t``, ``W = t+2`` for even ``t``). The cell is linked to its queue at the end
+of cycle ``W+1`` and is counted by the scheduler from cycle ``W+2`` (the
+enqueue notice is applied at the end of cycle ``W+1``).
+
+Class occupancy ``occ[c]`` counts the cells of class ``c`` allocated in the
+input buffer and not yet freed. A bank's free cells are those not allocated.
+
+Ingress pause
+^^^^^^^^^^^^^
+
+``ingress_xoff_o[i][c]`` is a registered flag. It rises in cycle ``n+1`` when
+``occ[c] >= xoff_level`` in cycle ``n``, and falls in cycle ``n+1`` when
+``occ[c] < xon_level`` in cycle ``n``. Otherwise it holds. The core does not
+depend on the upstream device honouring it.
+
+Scheduling
+----------
+
+Committed state
+^^^^^^^^^^^^^^^
+
+For every queue (input ``i``, output ``j``, class ``c``) the scheduler keeps:
+
+* ``cocc``, the committed occupancy: cells linked minus cells issued;
+* ``h``, the committed head bank: the bank of the oldest linked cell not yet
+  issued;
+* ``band`` and ``band2`` derived from ``cocc`` (below).
+
+For every output ``j``, egress bank ``e`` and class ``c`` it keeps ``used``,
+the credits in use. All are reset to 0.
+
+Events change committed state at the end of the cycle they happen in:
+
+* an enqueue notice (cycle ``W+1`` of a cell): ``cocc`` rises by one, and
+  ``h`` loads the cell's bank when ``cocc`` is 0 after any issue in the same
+  cycle;
+* the issue step (phase 0, below): ``cocc`` falls by the count ``g``, ``h``
+  toggles when ``g`` is odd, and ``used`` rises;
+* a credit return (egress, below): ``used`` falls by one.
+
+An enqueue notice and an issue on one queue in one cycle both apply:
+``cocc`` becomes ``cocc - g + 1``.
+
+Bands
+^^^^^
+
+``thresh_count`` thresholds ``T[0] .. T[thresh_count-1]`` are active (1 to 4,
+each at least 1, normally increasing). For an occupancy ``x``:
+
+* ``bandof(x) = 0`` when ``x = 0``;
+* otherwise ``bandof(x)`` is the number of ``k < thresh_count`` with
+  ``x >= T[k]``.
+
+``band = bandof(cocc)`` and ``band2 = bandof(cocc - min(2, cocc))``. Band 5,
+the promoted band, is above all threshold bands. Age promotion is not built,
+so no queue reaches band 5 in this build, though its phase exists.
+
+Eligibility
+^^^^^^^^^^^
+
+Let ``P[j][c]`` be ``egress_xoff_i[j][c]`` registered: the value sampled at
+the end of cycle ``n-1`` is ``P`` in cycle ``n``. Class ``c`` of output ``j``
+can take a credit in egress bank ``e`` when, with ``used[c]`` the credits of
+``(j, e, c)`` in use, ``R[c]`` the active ``credit_reserve`` of class ``c``,
+``pool = max(0, EGRESS_BANK_CELLS - sum R)`` and
+``pool_used = sum over c of max(0, used[c] - R[c])``:
+
+* ``sum over c of used[c] < EGRESS_BANK_CELLS``, and
+* ``used[c] < R[c]`` or ``pool_used < pool``.
+
+Queue ``(i, j, c)`` is eligible when ``band >= 1``, ``P[j][c]`` is low and
+class ``c`` of output ``j`` can take a credit in bank ``h``.
+
+Requests
+^^^^^^^^
+
+For each pair (input ``i``, output ``j``) the chosen class ``c*`` is the
+eligible class with the highest ``band``, ties to the higher class number.
+The request carries two bands:
+
+* ``req = band[c*]``, or 0 when no class is eligible;
+* ``req2``, the highest band among the eligible classes when class ``c*`` has
+  ``band2[c*]`` in place of ``band[c*]``, or 0 when no class is eligible.
+
+The request matrix is registered every cycle from the committed state of the
+cycle before. The engine of slot ``S`` takes it at the end of cycle ``8S-1``,
+so its snapshot reflects every event of cycle ``8S-3`` or earlier and none
+later. The engine of slot 0 sees no request.
+
+Matching engines
+^^^^^^^^^^^^^^^^
+
+Engine A runs the even slots and engine B the odd slots. The engine of slot
+``S`` snapshots at the end of cycle ``8S-1``, latches the active
+``thresh_count``, ``band_cap`` and ``total_cap`` at the same edge, iterates in
+cycles ``8S`` to ``8S+15`` and its matching is issued in cycle ``8S+16``
+(phase 0 of slot ``S+2``). A matching is issued in every slot from slot 2 on.
+
+Each engine holds its own previous matching (the one issued in cycle ``8S``).
+The effective band of pair ``(i, j)`` is ``req2`` when that matching paired
+``i`` with ``j``, and ``req`` otherwise.
+
+The run goes through phases for bands 5, then ``thresh_count`` down to 1. In
+the phase of band ``b`` a request is an effective band of ``b`` or higher
+between an unmatched input and an unmatched output. A phase ends when no
+request remains, or after ``band_cap`` iterations in that phase. The run ends
+after ``total_cap`` iterations in all, or after the last phase. A phase with no
+request at its start takes no iteration. One iteration:
+
+1. Grant: each output with a request grants the requesting input found first
+   searching upward, with wrap-around, from its grant pointer.
+2. Accept: each input with a grant accepts the granting output found first
+   searching upward, with wrap-around, from its accept pointer. Accepted pairs
+   are matched.
+3. In the first iteration of a phase only, for each accepted pair ``(i, j)``
+   the grant pointer of output ``j`` becomes ``(i+1) mod NUM_PORTS`` and the
+   accept pointer of input ``i`` becomes ``(j+1) mod NUM_PORTS``.
+
+Each engine has its own grant pointer per output and accept pointer per input
+for each of the five bands, all reset to 0. When no phase is cut short by a
+cap, the matching is maximal on the graph of each phase's requests.
+
+Issue step
+^^^^^^^^^^
+
+In phase 0 of every slot from slot 2 on, the matching of the engine that
+started two slots before is issued. For each matched pair ``(i, j)``, using
+the committed state and ``P`` of that cycle:
+
+* The class is the eligible class with the highest ``band``, ties to the
+  higher class number. With no eligible class the count ``g`` is 0.
+* Otherwise ``g = min(2, cocc)``. When ``g = 2`` and the class cannot take a
+  credit in bank ``1-h`` of output ``j``, ``g = 1``.
+* At the end of the cycle, ``cocc`` falls by ``g``, ``used`` of
+  ``(j, h, c)`` rises by one when ``g >= 1``, ``used`` of ``(j, 1-h, c)``
+  rises by one when ``g = 2``, and ``h`` toggles when ``g`` is odd.
+
+The issue step never lowers a count below zero, because ``g`` never exceeds
+the current ``cocc``. A match that the other engine's matching has drained
+moves fewer cells or none. An unmatched input gets nothing.
+
+Transfer
+^^^^^^^^
+
+A transfer issued in cycle ``y = 8X`` with count ``g >= 1`` moves the head
+cell from input bank ``h`` over crossbar plane ``h`` to egress bank ``h``, and
+for ``g = 2`` the next cell of the queue from bank ``1-h`` over plane ``1-h``
+to egress bank ``1-h``. The two cells of a pair are the oldest two issued
+cells of the queue, in order, and the first is called first-of-pair.
+
+The input rows are read in cycles ``y+3``, ``y+5``, ``y+7`` and ``y+9``, and
+each input buffer cell is freed at the end of ``y+9`` (its free cells and
+``occ[c]`` change then). The egress port receives the cell's beats on its
+plane in cycles ``y+9`` to ``y+16`` and writes its last row in cycle
+``y+18``. The cell is queued for transmission at the end of cycle ``y+19``.
+When both cells of a pair are queued in one cycle, the first-of-pair cell is
+queued ahead of the other.
+
+Egress
+------
+
+Class queues and transmission
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each egress port keeps one first-in, first-out queue per class. A cell is
+started in an even cycle ``d`` when all of the following hold:
+
+* no cell was started in cycles ``d-7`` to ``d-1``;
+* the beats of cells already started that have not been accepted downstream
+  before cycle ``d`` number at most 8;
+* some class queue holds a cell whose class is not paused (``P[j][c]`` low in
+  cycle ``d``).
+
+The started cell is the head of the highest-numbered such class (strict
+priority, class 3 highest).
+
+Beats leave through a 16-beat transmit buffer in order. Beat ``k`` of a cell
+started in cycle ``d`` is ready to leave in cycle ``d+5+k``. A beat is
+presented (``m_axis_tvalid_o`` high) from the cycle it is ready and no earlier
+beat is waiting, and held with its data until accepted
+(``m_axis_tvalid_o && m_axis_tready_i``). ``m_axis_tlast_o`` is high on beat 7.
+
+Credit return
+^^^^^^^^^^^^^
+
+When beat 7 of a cell is accepted downstream in cycle ``x``, the cell's credit
+``(j, e, c)`` (its egress bank ``e`` and class ``c``) is returned at the end of
+cycle ``x+1``.
+
+Zero-load latency
+^^^^^^^^^^^^^^^^^
+
+With an idle core and ``tready`` high, a cell whose beat 7 is accepted in cycle
+``t`` leaves with its first beat between 46 and 53 cycles after ``t``,
+depending on the phase of ``t``. These figures follow from the rules above.
+
+Resources that meet
+-------------------
+
+=================================================== ===================================================
+Case                                                Outcome
+=================================================== ===================================================
+Two cells for one output in one slot                Only a pair of one queue. First-of-pair is queued
+                                                    first at the egress.
+Enqueue and issue on one queue in one cycle         Both apply, ``cocc - g + 1``. ``h`` loads the new
+                                                    cell's bank when ``cocc - g`` is 0.
+Enqueue and buffer pop on one queue in one cycle    Both apply. Order is kept by the bank rule.
+Two engines match the same queue                    Each issue uses the committed state of its own
+                                                    cycle. The later moves fewer cells or none.
+Credit return and issue on one counter in one cycle Both apply.
+APB write in the cycle of a slot boundary           The write is stored at the end of its cycle. A
+                                                    commit is applied at the end of the first phase-7
+                                                    cycle after the commit write, never in the same
+                                                    cycle.
+Commit while engines run                            Running engines keep the caps and threshold count
+                                                    that they latched. See Configuration timing.
+Allocation and free on one bank in one cycle        Both apply. The allocation sees the free count
+                                                    before the free.
+=================================================== ===================================================
+
+Configuration timing
+--------------------
+
+Configuration registers are written to a shadow set. Writing 1 to
+``CTRL.COMMIT`` marks a commit pending. At the end of the first cycle with
+phase 7 after the cycle in which the commit write completed, the whole shadow
+set is copied to the active set and the pending mark clears. Shadow registers
+written between the commit and the copy are copied too.
+
+If the copy happens at the end of cycle ``8S-1``:
+
+* the engine of slot ``S`` still uses the old caps and threshold count, and its
+  snapshot uses the old thresholds;
+* from cycle ``8S`` on, bands, eligibility, the issue step, admission, pause
+  levels and credit reserves use the new values, so the engine of slot ``S+1``
+  is the first to use the new set.
+
+Out-of-range values are limited when copied: a threshold count of 0 counts as
+1 and above 4 as 4, and a cap of 0 counts as 1 and above 8 as 8. Reserves
+whose sum exceeds the egress bank leave no shared pool, and the total check
+still holds.
+
+Registers
+---------
+
+APB4, 32-bit registers, byte addresses. Accesses take two cycles (setup and
+access) with no wait state: ``pready_o`` is high in every access phase out of
+reset. An access to an unmapped address, or a write to a read-only register,
+completes with ``pslverr_o`` high and changes nothing. Write strobes select
+bytes. Reads of shadow registers return the shadow value. ``pprot_i`` is
+ignored.
+
+========== =================== ====== ============ ==========================================
+Address    Name                Access Reset        Fields
+========== =================== ====== ============ ==========================================
+0x000      ``ID``              RO     0x454D4201   Block identifier and version
+0x004      ``BUILD``           RO     see fields   [7:0] NUM_PORTS, [8] MCAST_EN, [9] STATS_EN,
+                                                   [10] ECC_EN, [27:16] VOQ_CELLS/4,
+                                                   [31:28] 0
+0x008      ``CTRL``            RW     0            [0] COMMIT: write 1 to commit, reads 1 while
+                                                   pending. Other bits read 0.
+0x00C      ``SLOT``            RO     0            [15:0] current slot number, wrapping
+0x100      ``THRESH_COUNT``    RW     2            [2:0] number of active thresholds
+0x104      ``THRESH0``         RW     1            [10:0] threshold 0
+0x108      ``THRESH1``         RW     2            [10:0] threshold 1
+0x10C      ``THRESH2``         RW     4            [10:0] threshold 2
+0x110      ``THRESH3``         RW     8            [10:0] threshold 3
+0x114      ``CAPS``            RW     0x0804       [3:0] per-band cap, [11:8] total cap
+0x118      ``ADMIT_SHIFT``     RW     0x3333       [4c+3:4c] admission shift of class c
+0x11C      ``CREDIT_RESERVE``  RW     0x08080808   [8c+6:8c] egress credit reserve of class c,
+                                                   per egress bank
+0x120      ``XOFF_LEVEL``      RW     512          [10:0] ingress pause level
+0x124      ``XON_LEVEL``       RW     384          [10:0] ingress resume level
+0x200-0x224 active copies      RO     as above     Active set, same layout as 0x100-0x124
+0x400      ``DROP[p]``         RO     0            Per port ``p`` at ``0x400 + 0x20*p``:
+                                                   +0x00 CRC, +0x04 destination, +0x08 framing,
+                                                   +0x0C..+0x18 admission of classes 0 to 3
+========== =================== ====== ============ ==========================================
+
+Fields beyond the listed bits read 0 and ignore writes. Drop counters are 32
+bits and wrap. Addresses ``0x400 + 0x20*p + 0x1C`` and ports ``p >=
+NUM_PORTS`` are unmapped. A register read in the access phase returns the
+value the register held in the setup phase.
+
+A C header, ``sw/emb_cioq_regs.h``, gives the same map.
+
+Observation points
+------------------
+
+For verification the top level keeps two signals readable by the simulator
+(Verilator ``public_flat_rd``). They are not ports.
+
+* ``emb_cioq.issue_valid``: high in the cycle after each issue step, which
+  is phase 1 of every slot from slot 2 on.
+* ``emb_cioq.issue_xfer``: ``NUM_PORTS`` entries of ``emb_pkg::xfer_t``,
+  entry ``i`` for input ``i``, holding the result of that issue step while
+  ``issue_valid`` is high. Entry ``i`` occupies bits ``11*i+10 : 11*i`` of
+  the packed array. Within an entry, ``matched`` is bit 10, ``output_port``
+  bits 9:5, ``cls`` bits 4:3, ``count`` bits 2:1 and ``head_bank`` bit 0. ``matched`` is set
+  for every matched input, including those with ``count`` 0. ``output_port``
+  is the matched output. ``cls``, ``count`` and ``head_bank`` are the issue
+  step's class, ``g`` and ``h`` when ``count >= 1``, and 0 when ``count`` is
+  0. All fields are 0 for an unmatched input.
+
+Features not in this build
+--------------------------
+
+Multicast, statistics, SECDED, interrupts and the error log, age promotion,
+deficit round robin among egress classes and input flush are not built. The
+``tuser``, ``irq_o`` and ``irq_fatal_o`` outputs are held low.

@@ -1,0 +1,151 @@
+Embrun-CIOQ microarchitecture
+=============================
+
+This document describes the units inside the core and the signals between
+them. The behaviour at the ports and the cycle of every visible event are
+defined in the interface specification. Here ``y`` is the cycle of an issue
+step (phase 0 of a slot), ``t0`` the cycle in which beat 0 of a cell is
+accepted, and ``W`` the even cycle in which its last row is written.
+
+Units
+-----
+
+================== ========= ===========================================================
+Unit               Instances Job
+================== ========= ===========================================================
+``emb_ctrl``       1         APB4 registers, shadow and active configuration, drop
+                             counter reads
+``emb_ingress_port`` N       AXI4-Stream receive, framing, CRC-32 check, header decode,
+                             row assembly, drop counters
+``emb_voq_buffer`` N         Admission, allocation with bank alternation, two cell banks,
+                             per-bank linked sublists, free lists, pop, ingress pause
+``emb_dequeue_seq`` N        Transfer to pops and row reads, 512 to 256-bit gearbox onto
+                             the planes
+``emb_request_builder`` 1    Committed state, bands, credits, request matrix, issue step
+``emb_match_engine`` 2       Banded request-grant-accept iterations
+``emb_crossbar``   1         Two planes of ``NUM_PORTS`` x ``NUM_PORTS``, 256 bits
+``emb_egress_buffer`` N      Two egress banks, per-class queues, reads for transmit
+``emb_egress_sched`` N       Class choice, transmit buffer, AXI4-Stream master, credit
+                             return
+================== ========= ===========================================================
+
+The top level holds the slot timer (``phase_q``, ``slot_q`` and the issue
+strobe in phase 0 of every slot from slot 2 on), the reset synchronizer and
+the register ``pause_q`` that samples ``egress_xoff_i`` for every user.
+
+Library blocks in ``rtl/lib``: ``emb_sram_sp`` (single-port SRAM, read data in
+the cycle after the read), ``emb_rf_1r1w`` (register file, read data in the
+cycle after the read), ``emb_rr_arbiter`` (first request at or above a pointer,
+with wrap-around), ``emb_fifo``, ``emb_crc32`` and ``emb_reset_sync``.
+
+Ingress port and input buffer
+-----------------------------
+
+``CELL_W = $clog2(VOQ_CELLS/2)`` bits address a cell in one bank. A bank
+holds ``VOQ_CELLS/2`` cells of 4 rows, so row ``r`` of cell ``a`` is word
+``4*a + r`` of the bank SRAM.
+
+======================= ========== ======================================================
+Signal                  Direction  Meaning
+======================= ========== ======================================================
+``alloc_req``           port->buf  Cycle ``t0+1``: a cell passed its header checks and
+                                   was not terminated on beat 0. Carries ``alloc_output``
+                                   and ``alloc_cls``.
+``alloc_ok``            buf->port  Same cycle, combinational: admitted. With
+                                   ``alloc_bank`` and ``alloc_addr``. The buffer
+                                   allocates at the end of the cycle when ``alloc_req``
+                                   and ``alloc_ok`` are both high.
+``release``             port->buf  End of the cycle after the terminating beat of an
+                                   allocated cell with a framing error. Carries bank,
+                                   address, output and class. The buffer frees the cell,
+                                   lowers the class occupancy and restores the queue's
+                                   next bank.
+``row_valid``           port->buf  Even cycles only: write row ``row_index`` of cell
+                                   ``row_addr`` in bank ``row_bank``. ``row_last`` marks
+                                   row 3 and carries ``row_output`` and ``row_cls``.
+``enq``                 buf->rb    Cycle ``W+1``: enqueue notice with output, class and
+                                   bank. The cell is linked at the end of ``W+1``.
+``pop_valid``           dq->buf    Cycle ``y+1``: pop ``pop_count`` cells of queue
+                                   (``pop_output``, ``pop_cls``), the first from bank
+                                   ``pop_head_bank``.
+``pop_addr``            buf->dq    Same cycle, combinational: the head cell address of the
+                                   queue's sublist in each bank.
+``rd_valid[b]``         dq->buf    Cycles ``y+3``, ``y+5``, ``y+7``, ``y+9``: read row
+                                   ``rd_index`` of cell ``rd_addr`` from bank ``b``.
+                                   ``rd_last`` on row 3 frees the cell at the end of the
+                                   cycle and lowers the occupancy of class ``rd_cls``.
+``rd_data[b]``          buf->dq    The row, in the cycle after the read.
+``ingress_xoff``        buf->port  Per class, registered.
+======================= ========== ======================================================
+
+The input buffer keeps, per queue (output, class): the head and tail cell of
+its sublist in each bank, the number of linked cells, the head bank, the next
+bank for allocation and the count of allocated cells not yet linked. Each bank
+has a link memory whose entry for a cell holds the next cell of its sublist
+and that cell's arrival slot, and a free list that starts full through a fill
+counter. A queue's sublists are linked in the banks' link memories, so an
+enqueue writes one link entry and a pop reads one per bank.
+
+Dequeue sequencer
+-----------------
+
+The transfer ``xfer`` is registered by the request builder and valid in cycle
+``y+1`` with ``xfer_valid``. A count of 0 does nothing. Otherwise the
+sequencer pops the queue in ``y+1``, reads the head cell's rows from bank
+``h`` and, for a pair, the second cell's rows from bank ``1-h`` in cycles
+``y+3`` to ``y+9``, registers each row when it arrives (``y+4+2k``), passes it
+through one more register stage (reserved for SECDED) and sends beat ``m`` of
+each cell on plane ``b`` (its bank) in cycle ``y+7+m``. Plane beats carry
+``valid``, ``sop`` on beat 0, ``first`` on every beat of the head cell of a
+pair, ``poison`` (0 in this build), the class and a one-hot destination mask.
+
+Crossbar
+--------
+
+A plane beat presented in cycle ``n`` by input ``i`` appears in cycle ``n+2``
+at every output whose bit is set in its destination mask. The crossbar
+registers its inputs and its outputs. No two inputs send to one output on one
+plane in one cycle, and the crossbar asserts it.
+
+Egress buffer and scheduler
+---------------------------
+
+Plane ``p`` writes egress bank ``p``. A cell whose beats arrive in cycles
+``y+9`` to ``y+16`` is allocated a bank cell at its first beat, writes row
+``k`` in cycle ``y+12+2k`` and is linked to its class queue at the end of
+``y+19``. A pair links both cells at that edge, first-of-pair ahead.
+
+======================= ============ ==================================================
+Signal                  Direction    Meaning
+======================= ============ ==================================================
+``queue_valid[c]``      buf->sched   Class queue ``c`` holds a cell, registered.
+``start``               sched->buf   Even cycle ``d``: pop the head of class
+                                     ``start_cls``.
+``tx_row_valid``        buf->sched   Cycles ``d+4+2k``: row ``k`` of the started cell,
+                                     ``tx_row_last`` on row 3 with its bank and class.
+``credit``              sched->rb    Cycle ``x+1`` for a cell whose beat 7 left in
+                                     cycle ``x``: credit of (bank, class).
+======================= ============ ==================================================
+
+The scheduler decides in even cycles as the interface specification states and
+keeps a 16-beat transmit buffer that takes both beats of a row at once.
+
+Request builder and engines
+---------------------------
+
+The request builder keeps committed state per queue (occupancy, head bank,
+stored ``band`` and ``band2``) and credits per output, egress bank and class.
+Stored bands are rewritten when a queue's occupancy changes and by a sweep of
+32 queues of every input per cycle in phases 0 to 3, so new thresholds reach
+every queue before the snapshot at the end of phase 7. The issue step computes
+the bands of the matched queues from their occupancy and the active
+thresholds, so it never depends on the sweep.
+
+``req_band[i][j]`` and ``req_band2[i][j]`` are registered every cycle. Engine
+``e`` (0 for A, 1 for B) takes them at the end of phase 7 of a slot whose
+parity differs from ``e``, iterates for 16 cycles, and holds its matching
+(``match_valid[i]`` and ``match_output[i]`` per input) from the end of its
+last iteration until its next matching replaces it. The top level gives the
+request builder the matching of the engine whose parity is the current slot's,
+and the request builder's issue step runs in the issue cycle ``y`` and
+registers ``xfer`` for cycle ``y+1``.

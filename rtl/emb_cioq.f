@@ -1,0 +1,17 @@
+rtl/emb_pkg.sv
+rtl/lib/emb_reset_sync.sv
+rtl/lib/emb_sram_sp.sv
+rtl/lib/emb_rf_1r1w.sv
+rtl/lib/emb_rr_arbiter.sv
+rtl/lib/emb_fifo.sv
+rtl/lib/emb_crc32.sv
+rtl/emb_ctrl.sv
+rtl/emb_ingress_port.sv
+rtl/emb_voq_buffer.sv
+rtl/emb_dequeue_seq.sv
+rtl/emb_request_builder.sv
+rtl/emb_match_engine.sv
+rtl/emb_crossbar.sv
+rtl/emb_egress_buffer.sv
+rtl/emb_egress_sched.sv
+rtl/emb_cioq.sv

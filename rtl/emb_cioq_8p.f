@@ -1,0 +1,2 @@
+-f rtl/emb_cioq.f
+-GNUM_PORTS=8

@@ -1,0 +1,153 @@
+// Embrun-CIOQ shared definitions
+
+package emb_pkg;
+
+  // Port and class sizes
+  localparam int unsigned MAX_PORTS = 32;
+  localparam int unsigned PORT_W = 5;
+  localparam int unsigned NUM_CLASSES = 4;
+  localparam int unsigned CLASS_W = 2;
+
+  // Cell geometry
+  localparam int unsigned BEAT_W = 256;
+  localparam int unsigned ROW_W = 512;
+  localparam int unsigned HDR_W = 128;
+  localparam int unsigned BEATS_PER_CELL = 8;
+  localparam int unsigned ROWS_PER_CELL = 4;
+  localparam int unsigned BEAT_IDX_W = 3;
+  localparam int unsigned ROW_IDX_W = 2;
+  localparam int unsigned NUM_BANKS = 2;
+
+  // Slot timing
+  localparam int unsigned SLOT_CYCLES = 8;
+  localparam int unsigned PHASE_W = 3;
+  localparam int unsigned SLOT_W = 16;
+
+  // Occupancy counts cover a full input buffer (1024 cells)
+  localparam int unsigned OCC_W = 11;
+
+  // Bands: 0 is no request, 1 to 4 are threshold bands, 5 is the promoted band
+  localparam int unsigned MAX_THRESH = 4;
+  localparam int unsigned BAND_W = 3;
+  localparam logic [BAND_W-1:0] BAND_NONE = 3'd0;
+  localparam logic [BAND_W-1:0] BAND_TOP = 3'd5;
+
+  // Iteration caps
+  localparam int unsigned MAX_ITER = 8;
+  localparam int unsigned CAP_W = 4;
+
+  // Egress credit counts cover one egress bank (64 cells)
+  localparam int unsigned CREDIT_W = 7;
+
+  // Drop counters
+  localparam int unsigned COUNT_W = 32;
+
+  // Cell header, bits of beat 0
+  typedef enum logic {
+    CELL_UNICAST   = 1'b0,
+    CELL_MULTICAST = 1'b1
+  } cell_type_e;
+
+  typedef struct packed {
+    logic [31:0] crc;          // bytes 12 to 15
+    logic [31:0] user_low;     // bytes 8 to 11
+    logic [31:0] dest_map;     // bytes 4 to 7, multicast destinations
+    logic [15:0] user_high;    // bytes 2 and 3
+    logic [7:0]  dest_port;    // byte 1, unicast destination
+    logic [4:0]  reserved;     // byte 0 bits 7:3
+    logic [CLASS_W-1:0] cls;   // byte 0 bits 2:1
+    cell_type_e  cell_type;    // byte 0 bit 0
+  } cell_hdr_t;
+
+  // Issued transfer, one per input and slot
+  typedef struct packed {
+    logic               matched;
+    logic [PORT_W-1:0]  output_port;
+    logic [CLASS_W-1:0] cls;
+    logic [1:0]         count;
+    logic               head_bank;
+  } xfer_t;
+
+  // Crossbar plane beat with its sideband
+  typedef struct packed {
+    logic                 valid;
+    logic                 sop;
+    logic                 first;
+    logic                 poison;
+    logic [CLASS_W-1:0]   cls;
+    logic [MAX_PORTS-1:0] dest;
+    logic [BEAT_W-1:0]    data;
+  } plane_beat_t;
+
+  // Plane beat as seen by one egress port
+  typedef struct packed {
+    logic               valid;
+    logic               sop;
+    logic               first;
+    logic               poison;
+    logic [CLASS_W-1:0] cls;
+    logic [BEAT_W-1:0]  data;
+  } egress_beat_t;
+
+  // Enqueue notice from an input buffer to the request builder
+  typedef struct packed {
+    logic               valid;
+    logic [PORT_W-1:0]  output_port;
+    logic [CLASS_W-1:0] cls;
+    logic               bank;
+  } enq_notice_t;
+
+  // Credit return from an egress port
+  typedef struct packed {
+    logic               valid;
+    logic               bank;
+    logic [CLASS_W-1:0] cls;
+  } credit_ret_t;
+
+  // Active configuration, copied from the shadow set at a slot boundary
+  typedef struct packed {
+    logic [2:0]                                thresh_count;
+    logic [MAX_THRESH-1:0][OCC_W-1:0]          thresh;
+    logic [CAP_W-1:0]                          band_cap;
+    logic [CAP_W-1:0]                          total_cap;
+    logic [NUM_CLASSES-1:0][3:0]               admit_shift;
+    logic [NUM_CLASSES-1:0][CREDIT_W-1:0]      credit_reserve;
+    logic [OCC_W-1:0]                          xoff_level;
+    logic [OCC_W-1:0]                          xon_level;
+  } cfg_t;
+
+  // Per-port ingress drop counters
+  typedef struct packed {
+    logic [COUNT_W-1:0]                        crc;
+    logic [COUNT_W-1:0]                        dest;
+    logic [COUNT_W-1:0]                        framing;
+    logic [NUM_CLASSES-1:0][COUNT_W-1:0]       admit;
+  } drop_count_t;
+
+  // Reset values of the configuration
+  localparam cfg_t CFG_RESET = '{
+    thresh_count:   3'd2,
+    thresh:         {11'd8, 11'd4, 11'd2, 11'd1},
+    band_cap:       4'd4,
+    total_cap:      4'd8,
+    admit_shift:    {4'd3, 4'd3, 4'd3, 4'd3},
+    credit_reserve: {7'd8, 7'd8, 7'd8, 7'd8},
+    xoff_level:     11'd512,
+    xon_level:      11'd384
+  };
+
+  // CRC-32 (IEEE 802.3, reflected) over the first 12 header bytes
+  function automatic logic [31:0] crc32_hdr(input logic [95:0] data);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    for (int bit_index = 0; bit_index < 96; bit_index++) begin
+      if (crc[0] ^ data[bit_index]) begin
+        crc = (crc >> 1) ^ 32'hEDB8_8320;
+      end else begin
+        crc = crc >> 1;
+      end
+    end
+    return ~crc;
+  endfunction
+
+endpackage
