@@ -1,3 +1,4 @@
++incdir+rtl/lib
 rtl/emb_pkg.sv
 rtl/lib/emb_reset_sync.sv
 rtl/lib/emb_sram_sp.sv

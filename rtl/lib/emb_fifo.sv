@@ -1,5 +1,7 @@
 // Synchronous FIFO
 
+`include "emb_assert.svh"
+
 module emb_fifo #(
   parameter int unsigned DEPTH = 16,
   parameter int unsigned WIDTH = 32,
@@ -51,16 +53,8 @@ module emb_fifo #(
   assign full_o = (32'(count_q) == DEPTH);
   assign count_o = count_q;
 
-`ifndef SYNTHESIS
-  // Handshake rules
-  property p_no_overflow;
-    @(posedge clk_i) disable iff (!rst_ni) full_o |-> !push_i || pop_i;
-  endproperty
-  property p_no_underflow;
-    @(posedge clk_i) disable iff (!rst_ni) empty_o |-> !pop_i;
-  endproperty
-  a_no_overflow: assert property (p_no_overflow);
-  a_no_underflow: assert property (p_no_underflow);
-`endif
+// Handshake rules
+  `EMB_ASSERT(a_no_overflow, full_o |-> !push_i || pop_i)
+  `EMB_ASSERT(a_no_underflow, empty_o |-> !pop_i)
 
 endmodule

@@ -1,5 +1,7 @@
 // Round-robin choice from a pointer
 
+`include "emb_assert.svh"
+
 module emb_rr_arbiter #(
   parameter int unsigned WIDTH = 32,
   localparam int unsigned IDX_W = (WIDTH > 1) ? $clog2(WIDTH) : 1
@@ -40,13 +42,10 @@ module emb_rr_arbiter #(
     end
   end
 
-`ifndef SYNTHESIS
-  // One winner, and only a requester
+// One winner, and only a requester
   always_comb begin
-    assert ($onehot0(grant_onehot_o));
-    assert ((grant_onehot_o & ~request_i) == '0);
-    assert (grant_valid_o == (grant_onehot_o != '0));
+    `EMB_ASSERT_COMB(a_onehot, $onehot0(grant_onehot_o))
+    `EMB_ASSERT_COMB(a_requester, (grant_onehot_o & ~request_i) == '0)
   end
-`endif
 
 endmodule

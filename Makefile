@@ -1,0 +1,52 @@
+# Embrun-CIOQ build and test
+
+SHELL := /bin/bash
+BUILD := build
+JOBS ?= $(shell nproc)
+
+RTL_F := rtl/emb_cioq.f
+RTL_F_8P := rtl/emb_cioq_8p.f
+VLT := rtl/lint/verilator.vlt
+RTL_SRC := $(shell grep -v '^[-+]' $(RTL_F)) rtl/lib/emb_assert.svh
+
+# Flags shared by every Verilator build
+VERILATOR := verilator
+VFLAGS := -Wall -Wno-fatal --assert -O2 --x-assign unique --x-initial unique \
+          +incdir+rtl/lib $(VLT)
+CXXFLAGS_TB := -O2 -std=c++20
+
+# Unit and top-level test targets add themselves here
+TEST_TARGETS :=
+
+.PHONY: all lint lint-verilator lint-slang elab test clean
+
+all: lint elab test
+
+# Lint every shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@echo "lint: verilator, 32 ports"
+	$(VERILATOR) --lint-only -Wall +incdir+rtl/lib $(VLT) -f $(RTL_F) --top-module emb_cioq
+	@echo "lint: verilator, 8 ports"
+	$(VERILATOR) --lint-only -Wall +incdir+rtl/lib $(VLT) -f $(RTL_F_8P) --top-module emb_cioq
+
+lint-slang:
+	@echo "lint: slang, 32 ports"
+	slang -f $(RTL_F) --top emb_cioq -Weverything -Wno-unused-but-set-variable --error-limit=50
+	@echo "lint: slang, 8 ports"
+	slang -f $(RTL_F_8P) --top emb_cioq -Weverything -Wno-unused-but-set-variable --error-limit=50
+
+# Yosys reads the whole design and rejects latches, loops and driver faults
+elab:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab_32.log -c syn/elab.tcl -- 32 $(RTL_F)
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab_8.log -c syn/elab.tcl -- 8 $(RTL_F_8P)
+
+include $(sort $(wildcard dv/*/build.mk dv/unit/*/build.mk))
+
+test: $(TEST_TARGETS)
+	@echo "test: all test targets finished"
+
+clean:
+	rm -rf $(BUILD)

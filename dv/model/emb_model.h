@@ -1,0 +1,121 @@
+// Embrun-CIOQ reference model
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <memory>
+#include <vector>
+
+namespace emb {
+
+constexpr int kMaxPorts = 32;
+constexpr int kClasses = 4;
+constexpr int kBeatBytes = 32;
+constexpr int kCellBytes = 256;
+
+using Beat = std::array<uint8_t, kBeatBytes>;
+
+struct ModelParams {
+  int num_ports = 32;
+  int voq_cells = 1024;
+  int egress_cells = 128;
+};
+
+// Inputs the testbench drives during one cycle
+struct CycleIn {
+  bool rst_n = true;
+  struct Port {
+    bool s_tvalid = false;
+    Beat s_tdata{};
+    bool s_tlast = false;
+    bool m_tready = true;
+    uint8_t egress_xoff = 0;  // one bit per class
+  };
+  std::array<Port, kMaxPorts> port{};
+  bool psel = false;
+  bool penable = false;
+  bool pwrite = false;
+  uint16_t paddr = 0;
+  uint32_t pwdata = 0;
+  uint8_t pstrb = 0xF;
+};
+
+// One entry of the issued matching, as in the issue_xfer observation point
+struct Xfer {
+  bool matched = false;
+  int output = 0;
+  int cls = 0;
+  int count = 0;
+  int head_bank = 0;
+  bool operator==(const Xfer&) const = default;
+};
+
+// Outputs the core presents during the same cycle
+struct CycleOut {
+  struct Port {
+    bool s_tready = false;
+    bool m_tvalid = false;
+    Beat m_tdata{};
+    bool m_tlast = false;
+    bool m_tuser = false;
+    uint8_t ingress_xoff = 0;
+  };
+  std::array<Port, kMaxPorts> port{};
+  uint32_t prdata = 0;
+  bool pready = false;
+  bool pslverr = false;
+  bool irq = false;
+  bool irq_fatal = false;
+  bool issue_valid = false;
+  std::array<Xfer, kMaxPorts> issue{};
+};
+
+// Drop reasons, in counting order
+enum class Drop { kFraming, kCrc, kDest, kAdmission };
+
+// A cell's life as the model sees it
+struct CellEvent {
+  enum class Kind { kAccepted, kDropped, kDeparted } kind;
+  uint64_t cycle = 0;         // last beat accepted, drop counted, or first egress beat
+  int input = 0;
+  int output = 0;
+  int cls = 0;
+  Drop drop = Drop::kCrc;     // for kDropped
+  uint64_t id = 0;            // order of acceptance over the whole run
+};
+
+class Model {
+ public:
+  explicit Model(const ModelParams& params);
+  ~Model();
+
+  // Outputs for the current cycle given this cycle's inputs, then the clock edge
+  void cycle(const CycleIn& in, CycleOut& out);
+
+  // Events since the last call, oldest first
+  std::vector<CellEvent> take_events();
+
+  // Cycles since reset ended; -1 while in reset
+  int64_t now() const;
+
+ private:
+  struct Impl;
+  std::unique_ptr<Impl> impl_;
+};
+
+// Ideal output-queued switch fed with the same arrivals
+struct Arrival {
+  uint64_t last_beat_cycle = 0;  // beat 7 accepted
+  int input = 0;
+  int output = 0;
+  uint64_t zero_load_latency = 0;  // the core's zero-load latency for that arrival cycle
+};
+
+// Departure cycles of the ideal switch, in arrival order
+std::vector<uint64_t> ideal_oq_departures(const std::vector<Arrival>& arrivals, int num_ports);
+
+// Zero-load latency, last beat to first egress beat, for a last beat in cycle t
+uint64_t zero_load_latency(uint64_t t);
+
+}  // namespace emb
