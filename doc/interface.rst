@@ -142,6 +142,10 @@ Beats are counted from 0 in each cell. A cell is well framed when
   beat up to and including the next one with ``tlast`` high is discarded. The
   beat after it is beat 0 of a new cell.
 
+The terminating beat of a cell is its beat 7, or the beat with ``tlast`` high
+if that comes earlier. Beats discarded after a missing ``tlast`` belong to no
+cell.
+
 Header checks and admission
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
