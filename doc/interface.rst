@@ -498,4 +498,28 @@ Features not in this build
 
 Multicast, statistics, SECDED, interrupts and the error log, age promotion,
 deficit round robin among egress classes and input flush are not built. The
-``tuser``, ``irq_o`` and ``irq_fatal_o`` outputs are held low.
+``tuser``, ``irq_o`` and ``irq_fatal_o`` outputs are held low. The rules below
+are fixed now because these features meet parts that are built. Each will be
+tested when its feature is built.
+
+* Flush of an input. A flush cancels every allocated cell that is not yet
+  linked, counts it once as a flush drop and discards its remaining beats up
+  to ``tlast``. The port is released only after the reads already started
+  have finished, so no buffer cell is both free and queued.
+* Poisoned cells. A cell's class travels beside its beats through the crossbar
+  (this build already carries it), and the egress buffer uses that class, never
+  the header's, for queueing, credit return and drop counts, so a corrupted
+  header bit cannot return a credit to the wrong class.
+* Pointers with age promotion. A first-iteration pointer move will be kept only
+  for a pair that moves at least one cell at issue, so a promoted queue cannot
+  be passed over by matches that move nothing. This build keeps every
+  first-iteration move.
+* Multicast grants. The multicast step offers from a speculative head and
+  residue that already exclude grants not yet issued. At issue a grant is
+  intersected with the committed residue, the current pauses and the current
+  credits of the committed head's bank, one credit per copy, and the
+  speculative state is reloaded when a grant sends fewer copies than expected.
+* Age promotion. The age limit is at least one slot and cannot be disabled. A
+  sticky promoted bit is set by the sweep and cleared only when the committed
+  head changes, so a head that waits longer than the stamp range stays in the
+  top band.
