@@ -102,9 +102,10 @@ Clock, reset and slot timing
 ----------------------------
 
 ``rst_ni`` is asserted asynchronously and released through a two-stage
-synchronizer. While the internal reset is asserted, ``s_axis_tready_o``,
-``m_axis_tvalid_o`` and ``pready_o`` are low and ``ingress_xoff_o``,
-``irq_o`` and ``irq_fatal_o`` are low. If ``rst_ni`` is low in cycle ``x-1``
+synchronizer. The internal reset is asserted in every cycle in which
+``rst_ni`` is low, and in the two cycles after it. While the internal reset is
+asserted, ``s_axis_tready_o``, ``m_axis_tvalid_o`` and ``pready_o`` are low
+and ``ingress_xoff_o``, ``irq_o`` and ``irq_fatal_o`` are low. If ``rst_ni`` is low in cycle ``x-1``
 and high in cycles ``x`` and ``x+1``, the first cycle out of reset is
 ``x+2``. This cycle is called cycle 0.
 
@@ -115,7 +116,8 @@ Every port accepts a beat and the APB accepts an access in cycle 0.
 A reset discards every cell in the core and returns every counter, queue,
 credit, pointer and register to its reset value. A cell being transmitted
 when reset is asserted is cut off, and ``m_axis_tvalid_o`` falls in the cycle
-after ``rst_ni`` falls. The core has one clock domain and one reset.
+in which ``rst_ni`` falls. ``egress_xoff_i`` sampled in reset is ignored, so
+the registered pause is 0 in cycle 0. The core has one clock domain and one reset.
 
 Throughout this document, "in cycle ``n``" refers to the value a register
 holds during cycle ``n``, and "at the end of cycle ``n``" to the clock edge
@@ -201,7 +203,8 @@ Ingress pause
 
 ``ingress_xoff_o[i][c]`` is a registered flag. It rises in cycle ``n+1`` when
 ``occ[c] >= xoff_level`` in cycle ``n``, and falls in cycle ``n+1`` when
-``occ[c] < xon_level`` in cycle ``n``. Otherwise it holds. The core does not
+``occ[c] < xon_level`` in cycle ``n``. Otherwise it holds. If both hold
+(``xon_level`` above ``xoff_level``), it rises. The core does not
 depend on the upstream device honouring it.
 
 Scheduling
@@ -339,7 +342,9 @@ for ``g = 2`` the next cell of the queue from bank ``1-h`` over plane ``1-h``
 to egress bank ``1-h``. The two cells of a pair are the oldest two issued
 cells of the queue, in order, and the first is called first-of-pair.
 
-The input rows are read in cycles ``y+3``, ``y+5``, ``y+7`` and ``y+9``, and
+The issued cells leave their queue in the input buffer at the end of cycle
+``y+1``. A queue whose cells have all left counts as empty for the bank rule
+of a later allocation. The input rows are read in cycles ``y+3``, ``y+5``, ``y+7`` and ``y+9``, and
 each input buffer cell is freed at the end of ``y+9`` (its free cells and
 ``occ[c]`` change then). The egress port receives the cell's beats on its
 plane in cycles ``y+9`` to ``y+16`` and writes its last row in cycle
@@ -383,7 +388,10 @@ Zero-load latency
 
 With an idle core and ``tready`` high, a cell whose beat 7 is accepted in cycle
 ``t`` leaves with its first beat between 46 and 53 cycles after ``t``,
-depending on the phase of ``t``. These figures follow from the rules above.
+depending on the phase of ``t``: 49, 48, 47, 46, 53, 52, 51 and 50 cycles for
+``t`` at phases 0 to 7. These figures follow from the rules above. Under load a
+cell can leave sooner, because a match made for an earlier cell of its queue
+can carry it when the issue step finds it committed.
 
 Resources that meet
 -------------------
@@ -416,7 +424,10 @@ Configuration registers are written to a shadow set. Writing 1 to
 ``CTRL.COMMIT`` marks a commit pending. At the end of the first cycle with
 phase 7 after the cycle in which the commit write completed, the whole shadow
 set is copied to the active set and the pending mark clears. Shadow registers
-written between the commit and the copy are copied too.
+written between the commit and the copy are copied too. The copy takes the
+shadow values held during the copy cycle, so a write that completes in that
+cycle is not included. A commit write that completes in the copy cycle of an
+earlier commit stays pending until the next phase-7 cycle.
 
 If the copy happens at the end of cycle ``8S-1``:
 
@@ -427,7 +438,8 @@ If the copy happens at the end of cycle ``8S-1``:
   is the first to use the new set.
 
 Out-of-range values are limited when copied: a threshold count of 0 counts as
-1 and above 4 as 4, and a cap of 0 counts as 1 and above 8 as 8. Reserves
+1 and above 4 as 4, and a cap of 0 counts as 1 and above 8 as 8. A threshold of
+0 is kept and acts as 1. Reserves
 whose sum exceeds the egress bank leave no shared pool, and the total check
 still holds.
 
@@ -437,8 +449,9 @@ Registers
 APB4, 32-bit registers, byte addresses. Accesses take two cycles (setup and
 access) with no wait state: ``pready_o`` is high in every access phase out of
 reset. An access to an unmapped address, or a write to a read-only register,
-completes with ``pslverr_o`` high and changes nothing. Write strobes select
-bytes. Reads of shadow registers return the shadow value. ``pprot_i`` is
+completes with ``pslverr_o`` high and changes nothing. An address that is not
+a multiple of 4 is unmapped. Write strobes select bytes. ``prdata_o`` is
+defined only in the access phase of a read, and is 0 on an error. Reads of shadow registers return the shadow value. ``pprot_i`` is
 ignored.
 
 ========== =================== ====== ============ ==========================================
