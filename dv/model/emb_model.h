@@ -118,4 +118,36 @@ std::vector<uint64_t> ideal_oq_departures(const std::vector<Arrival>& arrivals, 
 // Zero-load latency, last beat to first egress beat, for a last beat in cycle t
 uint64_t zero_load_latency(uint64_t t);
 
+// One matching engine with its own pointer sets and previous matching
+struct EngineRequests {
+  std::array<std::array<uint8_t, kMaxPorts>, kMaxPorts> req{};   // [input][output]
+  std::array<std::array<uint8_t, kMaxPorts>, kMaxPorts> req2{};  // [input][output]
+};
+
+class MatchEngine {
+ public:
+  static constexpr int kBands = 5;
+
+  explicit MatchEngine(int num_ports);
+
+  // Runs one slot and returns the matched output of each input, -1 for none
+  std::array<int, kMaxPorts> run(const EngineRequests& requests, int thresh_count, int band_cap,
+                                 int total_cap);
+
+  void reset();
+  int grant_pointer(int band, int output) const { return grant_[band - 1][output]; }
+  int accept_pointer(int band, int input) const { return accept_[band - 1][input]; }
+  int iterations() const { return iterations_; }
+
+ private:
+  int num_ports_;
+  int iterations_ = 0;
+  std::array<std::array<int, kMaxPorts>, kBands> grant_{};
+  std::array<std::array<int, kMaxPorts>, kBands> accept_{};
+  std::array<int, kMaxPorts> previous_{};
+};
+
+// Header CRC as the ingress checks it (zlib crc32 of bytes 0 to 11)
+uint32_t header_crc(const uint8_t* bytes, int length);
+
 }  // namespace emb
