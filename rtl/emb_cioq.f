@@ -8,8 +8,11 @@ rtl/lib/emb_fifo.sv
 rtl/lib/emb_crc32.sv
 rtl/emb_ctrl.sv
 rtl/emb_ingress_port.sv
+rtl/emb_voq_free_list.sv
 rtl/emb_voq_buffer.sv
 rtl/emb_dequeue_seq.sv
+rtl/emb_rb_slice.sv
+rtl/emb_rb_credit.sv
 rtl/emb_request_builder.sv
 rtl/emb_match_engine.sv
 rtl/emb_crossbar.sv
