@@ -1,0 +1,469 @@
+// Egress buffer
+
+`include "emb_assert.svh"
+
+module emb_egress_buffer
+  import emb_pkg::*;
+#(
+    parameter int unsigned EGRESS_CELLS = 128,
+    localparam int unsigned BANK_CELLS = EGRESS_CELLS / 2,
+    localparam int unsigned CELL_W = $clog2(BANK_CELLS),
+    localparam int unsigned INDEX_W = CELL_W + 1,
+    localparam int unsigned BANK_WORDS = BANK_CELLS * ROWS_PER_CELL,
+    localparam int unsigned WORD_W = CELL_W + ROW_IDX_W,
+    localparam int unsigned FILL_W = $clog2(BANK_CELLS + 1),
+    localparam int unsigned QUEUE_COUNT_W = $clog2(EGRESS_CELLS + 1)
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic         [    PHASE_W-1:0] phase_i,
+    input  egress_beat_t [  NUM_BANKS-1:0] beat_i,
+    output logic         [NUM_CLASSES-1:0] queue_valid_o,
+    input  logic                           start_i,
+    input  logic         [    CLASS_W-1:0] start_cls_i,
+    output logic                           tx_row_valid_o,
+    output logic         [      ROW_W-1:0] tx_row_data_o,
+    output logic                           tx_row_last_o,
+    output logic                           tx_row_bank_o,
+    output logic         [    CLASS_W-1:0] tx_row_cls_o
+);
+
+  logic odd_cycle;
+  logic unused_phase;
+
+  assign odd_cycle = phase_i[0];
+  assign unused_phase = ^phase_i[PHASE_W-1:1];
+
+  // Row assembly and cell state per plane
+  logic [   NUM_BANKS-1:0][   BEAT_IDX_W-1:0] beat_count_q;
+  logic [   NUM_BANKS-1:0]                    open_q;
+  logic [   NUM_BANKS-1:0][       CELL_W-1:0] cell_q;
+  logic [   NUM_BANKS-1:0][      CLASS_W-1:0] cell_cls_q;
+  logic [   NUM_BANKS-1:0]                    cell_first_q;
+  logic [   NUM_BANKS-1:0][       BEAT_W-1:0] low_q;
+  logic [   NUM_BANKS-1:0][        ROW_W-1:0] row_q;
+  logic [   NUM_BANKS-1:0]                    row_pending_q;
+  logic [   NUM_BANKS-1:0][       CELL_W-1:0] row_cell_q;
+  logic [   NUM_BANKS-1:0][    ROW_IDX_W-1:0] row_index_q;
+  logic [   NUM_BANKS-1:0]                    row_last_q;
+  logic [   NUM_BANKS-1:0][      CLASS_W-1:0] row_cls_q;
+  logic [   NUM_BANKS-1:0]                    row_first_q;
+  logic [   NUM_BANKS-1:0]                    link_valid_q;
+  logic [   NUM_BANKS-1:0][       CELL_W-1:0] link_cell_q;
+  logic [   NUM_BANKS-1:0][      CLASS_W-1:0] link_cls_q;
+  logic [   NUM_BANKS-1:0]                    link_first_q;
+
+  logic [   NUM_BANKS-1:0][   BEAT_IDX_W-1:0] beat_index;
+  logic [   NUM_BANKS-1:0]                    alloc;
+  logic [   NUM_BANKS-1:0][       CELL_W-1:0] alloc_cell;
+  logic [   NUM_BANKS-1:0]                    row_capture;
+  logic [   NUM_BANKS-1:0]                    row_write;
+
+  // Free lists
+  logic [   NUM_BANKS-1:0][       FILL_W-1:0] fill_q;
+  logic [   NUM_BANKS-1:0]                    fill_done;
+  logic [   NUM_BANKS-1:0]                    free_push;
+  logic [   NUM_BANKS-1:0]                    free_pop;
+  logic [   NUM_BANKS-1:0][       CELL_W-1:0] free_head;
+  logic [   NUM_BANKS-1:0]                    free_empty;
+  logic [   NUM_BANKS-1:0]                    free_full;
+  logic [   NUM_BANKS-1:0][       FILL_W-1:0] free_count;
+
+  // Class queues
+  logic [EGRESS_CELLS-1:0][      INDEX_W-1:0] next_q;
+  logic [ NUM_CLASSES-1:0][      INDEX_W-1:0] head_q;
+  logic [ NUM_CLASSES-1:0][      INDEX_W-1:0] tail_q;
+  logic [ NUM_CLASSES-1:0][QUEUE_COUNT_W-1:0] count_q;
+  logic [ NUM_CLASSES-1:0]                    queue_valid_q;
+  logic [ NUM_CLASSES-1:0][      INDEX_W-1:0] head_d;
+  logic [ NUM_CLASSES-1:0][      INDEX_W-1:0] tail_d;
+  logic [ NUM_CLASSES-1:0][QUEUE_COUNT_W-1:0] count_d;
+  logic [ NUM_CLASSES-1:0][QUEUE_COUNT_W-1:0] remain;
+
+  // Link order of the cells completing this cycle
+  logic                                       swap;
+  logic                                       a_valid;
+  logic [     INDEX_W-1:0]                    a_index;
+  logic [     CLASS_W-1:0]                    a_cls;
+  logic                                       b_valid;
+  logic [     INDEX_W-1:0]                    b_index;
+  logic [     CLASS_W-1:0]                    b_cls;
+  logic                                       a_write;
+  logic [     INDEX_W-1:0]                    a_write_addr;
+  logic                                       b_write;
+  logic [     INDEX_W-1:0]                    b_write_addr;
+
+  // Pop and transmit reads
+  logic [     INDEX_W-1:0]                    pop_index;
+  logic                                       read_active_q;
+  logic [   ROW_IDX_W-1:0]                    read_row_q;
+  logic                                       read_bank_q;
+  logic [      CELL_W-1:0]                    read_cell_q;
+  logic [     CLASS_W-1:0]                    read_cls_q;
+  logic                                       read_en;
+  logic                                       read_last;
+
+  logic                                       fetch_valid_q;
+  logic                                       fetch_bank_q;
+  logic                                       fetch_last_q;
+  logic [     CLASS_W-1:0]                    fetch_cls_q;
+  logic                                       check_valid_q;
+  logic [       ROW_W-1:0]                    check_data_q;
+  logic                                       check_bank_q;
+  logic                                       check_last_q;
+  logic [     CLASS_W-1:0]                    check_cls_q;
+  logic                                       tx_valid_q;
+  logic [       ROW_W-1:0]                    tx_data_q;
+  logic                                       tx_bank_q;
+  logic                                       tx_last_q;
+  logic [     CLASS_W-1:0]                    tx_cls_q;
+
+  // Bank ports
+  logic [   NUM_BANKS-1:0]                    bank_en;
+  logic [   NUM_BANKS-1:0]                    bank_we;
+  logic [   NUM_BANKS-1:0][       WORD_W-1:0] bank_addr;
+  logic [   NUM_BANKS-1:0][        ROW_W-1:0] bank_rdata;
+
+  for (genvar p = 0; p < NUM_BANKS; p++) begin : g_plane
+
+    // Decode the arriving beat
+    assign beat_index[p] = beat_i[p].sop ? '0 : beat_count_q[p];
+    assign alloc[p] = beat_i[p].valid && beat_i[p].sop;
+    assign row_capture[p] = beat_i[p].valid && beat_index[p][0];
+    assign row_write[p] = row_pending_q[p] && !odd_cycle;
+
+    // Take a cell from the fill counter first, then from the returned cells
+    assign fill_done[p] = (fill_q[p] == FILL_W'(BANK_CELLS));
+    assign alloc_cell[p] = fill_done[p] ? free_head[p] : fill_q[p][CELL_W-1:0];
+    assign free_pop[p] = alloc[p] && fill_done[p];
+    assign free_push[p] = read_en && read_last && (read_bank_q == 1'(p));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fill_q[p] <= '0;
+      end else if (alloc[p] && !fill_done[p]) begin
+        fill_q[p] <= fill_q[p] + 1'b1;
+      end
+    end
+
+    emb_fifo #(
+        .DEPTH(BANK_CELLS),
+        .WIDTH(CELL_W)
+    ) u_free_list (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .push_i     (free_push[p]),
+        .push_data_i(read_cell_q),
+        .pop_i      (free_pop[p]),
+        .pop_data_o (free_head[p]),
+        .empty_o    (free_empty[p]),
+        .full_o     (free_full[p]),
+        .count_o    (free_count[p])
+    );
+
+    // Track the cell being received
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        beat_count_q[p] <= '0;
+        open_q[p] <= 1'b0;
+        cell_q[p] <= '0;
+        cell_cls_q[p] <= '0;
+        cell_first_q[p] <= 1'b0;
+      end else if (beat_i[p].valid) begin
+        beat_count_q[p] <= beat_index[p] + 1'b1;
+        open_q[p] <= (beat_index[p] != BEAT_IDX_W'(BEATS_PER_CELL - 1));
+        if (alloc[p]) begin
+          cell_q[p] <= alloc_cell[p];
+          cell_cls_q[p] <= beat_i[p].cls;
+          cell_first_q[p] <= beat_i[p].first;
+        end
+      end
+    end
+
+    // Assemble rows, low beat first
+    always_ff @(posedge clk_i) begin
+      if (beat_i[p].valid && !beat_index[p][0]) begin
+        low_q[p] <= beat_i[p].data;
+      end
+      if (row_capture[p]) begin
+        row_q[p] <= {beat_i[p].data, low_q[p]};
+      end
+    end
+
+    // Hold each row until the next even cycle
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        row_pending_q[p] <= 1'b0;
+        row_cell_q[p] <= '0;
+        row_index_q[p] <= '0;
+        row_last_q[p] <= 1'b0;
+        row_cls_q[p] <= '0;
+        row_first_q[p] <= 1'b0;
+      end else if (row_capture[p]) begin
+        row_pending_q[p] <= 1'b1;
+        row_cell_q[p] <= cell_q[p];
+        row_index_q[p] <= beat_index[p][BEAT_IDX_W-1:1];
+        row_last_q[p] <= (beat_index[p] == BEAT_IDX_W'(BEATS_PER_CELL - 1));
+        row_cls_q[p] <= cell_cls_q[p];
+        row_first_q[p] <= cell_first_q[p];
+      end else if (row_write[p]) begin
+        row_pending_q[p] <= 1'b0;
+      end
+    end
+
+    // Link the cell in the cycle after its last row is written
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        link_valid_q[p] <= 1'b0;
+        link_cell_q[p]  <= '0;
+        link_cls_q[p]   <= '0;
+        link_first_q[p] <= 1'b0;
+      end else begin
+        link_valid_q[p] <= row_write[p] && row_last_q[p];
+        if (row_write[p] && row_last_q[p]) begin
+          link_cell_q[p]  <= row_cell_q[p];
+          link_cls_q[p]   <= row_cls_q[p];
+          link_first_q[p] <= row_first_q[p];
+        end
+      end
+    end
+
+    // Bank access, writes in even cycles and reads in odd cycles
+    assign bank_en[p] = row_write[p] || (read_en && (read_bank_q == 1'(p)));
+    assign bank_we[p] = row_write[p];
+    assign bank_addr[p] = row_write[p] ? {row_cell_q[p], row_index_q[p]}
+                                       : {read_cell_q, read_row_q};
+
+    emb_sram_sp #(
+        .WORDS(BANK_WORDS),
+        .WIDTH(ROW_W)
+    ) u_bank (
+        .clk_i  (clk_i),
+        .en_i   (bank_en[p]),
+        .we_i   (bank_we[p]),
+        .addr_i (bank_addr[p]),
+        .wdata_i(row_q[p]),
+        .rdata_o(bank_rdata[p])
+    );
+
+    // Beats of one cell agree on their sideband
+    `EMB_ASSERT(a_sop_when_idle, beat_i[p].valid && beat_i[p].sop |-> !open_q[p])
+    `EMB_ASSERT(a_beat_in_cell, beat_i[p].valid && !beat_i[p].sop |-> open_q[p])
+    `EMB_ASSERT(a_beat_cls_stable,
+                beat_i[p].valid && !beat_i[p].sop |-> beat_i[p].cls == cell_cls_q[p])
+    `EMB_ASSERT(a_beat_first_stable,
+                beat_i[p].valid && !beat_i[p].sop |-> beat_i[p].first == cell_first_q[p])
+
+    // Poisoned cells are not built
+    `EMB_ASSERT(a_no_poison, beat_i[p].valid |-> !beat_i[p].poison)
+
+    // Rows are written before the next one completes
+    `EMB_ASSERT(a_row_not_lost, row_capture[p] |-> !row_pending_q[p] || row_write[p])
+
+    // Bank schedule
+    `EMB_ASSERT(a_write_even, bank_en[p] && bank_we[p] |-> !odd_cycle)
+    `EMB_ASSERT(a_read_odd, bank_en[p] && !bank_we[p] |-> odd_cycle)
+    `EMB_ASSERT(a_no_read_write_clash, row_write[p] |-> !(read_en && (read_bank_q == 1'(p))))
+
+    // Credits guarantee a free cell at every allocation
+    `EMB_ASSERT(a_alloc_not_empty, alloc[p] && fill_done[p] |-> !free_empty[p])
+    `EMB_ASSERT(a_free_not_full, free_push[p] |-> !free_full[p])
+  end
+
+  // Link the first-of-pair cell ahead of the other
+  assign swap = !link_valid_q[0] || (link_valid_q[1] && link_first_q[1] && !link_first_q[0]);
+  assign a_valid = swap ? link_valid_q[1] : link_valid_q[0];
+  assign a_index = swap ? {1'b1, link_cell_q[1]} : {1'b0, link_cell_q[0]};
+  assign a_cls = swap ? link_cls_q[1] : link_cls_q[0];
+  assign b_valid = swap ? link_valid_q[0] : link_valid_q[1];
+  assign b_index = swap ? {1'b0, link_cell_q[0]} : {1'b1, link_cell_q[1]};
+  assign b_cls = swap ? link_cls_q[0] : link_cls_q[1];
+
+  // Pop the head of the started class
+  assign pop_index = head_q[start_cls_i];
+
+  // Next queue state per class
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic popped;
+      logic take_a;
+      logic take_b;
+
+      popped = start_i && (start_cls_i == CLASS_W'(c));
+      take_a = a_valid && (a_cls == CLASS_W'(c));
+      take_b = b_valid && (b_cls == CLASS_W'(c));
+      remain[c] = count_q[c] - QUEUE_COUNT_W'(popped);
+      count_d[c] = remain[c] + QUEUE_COUNT_W'(take_a) + QUEUE_COUNT_W'(take_b);
+
+      head_d[c] = popped ? next_q[head_q[c]] : head_q[c];
+      if ((remain[c] == '0) && take_a) begin
+        head_d[c] = a_index;
+      end else if ((remain[c] == '0) && take_b) begin
+        head_d[c] = b_index;
+      end
+
+      tail_d[c] = tail_q[c];
+      if (take_b) begin
+        tail_d[c] = b_index;
+      end else if (take_a) begin
+        tail_d[c] = a_index;
+      end
+    end
+  end
+
+  // Link memory writes behind each tail
+  assign a_write = a_valid && (remain[a_cls] != '0);
+  assign a_write_addr = tail_q[a_cls];
+  assign b_write = b_valid && ((a_valid && (a_cls == b_cls)) || (remain[b_cls] != '0));
+  assign b_write_addr = (a_valid && (a_cls == b_cls)) ? a_index : tail_q[b_cls];
+
+  always_ff @(posedge clk_i) begin
+    if (a_write) begin
+      next_q[a_write_addr] <= a_index;
+    end
+    if (b_write) begin
+      next_q[b_write_addr] <= b_index;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+      count_q <= '0;
+      queue_valid_q <= '0;
+    end else begin
+      head_q  <= head_d;
+      tail_q  <= tail_d;
+      count_q <= count_d;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        queue_valid_q[c] <= (count_d[c] != '0);
+      end
+    end
+  end
+
+  assign queue_valid_o = queue_valid_q;
+
+  // Read the popped cell, one row every other cycle
+  assign read_en = read_active_q && odd_cycle;
+  assign read_last = (read_row_q == ROW_IDX_W'(ROWS_PER_CELL - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_active_q <= 1'b0;
+      read_row_q <= '0;
+      read_bank_q <= 1'b0;
+      read_cell_q <= '0;
+      read_cls_q <= '0;
+    end else if (start_i) begin
+      read_active_q <= 1'b1;
+      read_row_q <= '0;
+      read_bank_q <= pop_index[INDEX_W-1];
+      read_cell_q <= pop_index[CELL_W-1:0];
+      read_cls_q <= start_cls_i;
+    end else if (read_en) begin
+      read_row_q <= read_row_q + 1'b1;
+      if (read_last) begin
+        read_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // Register the returned row, then pass the stage kept for SECDED
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_valid_q <= 1'b0;
+      fetch_bank_q <= 1'b0;
+      fetch_last_q <= 1'b0;
+      fetch_cls_q <= '0;
+      check_valid_q <= 1'b0;
+      check_bank_q <= 1'b0;
+      check_last_q <= 1'b0;
+      check_cls_q <= '0;
+      tx_valid_q <= 1'b0;
+      tx_bank_q <= 1'b0;
+      tx_last_q <= 1'b0;
+      tx_cls_q <= '0;
+    end else begin
+      fetch_valid_q <= read_en;
+      fetch_bank_q <= read_bank_q;
+      fetch_last_q <= read_last;
+      fetch_cls_q <= read_cls_q;
+      check_valid_q <= fetch_valid_q;
+      check_bank_q <= fetch_bank_q;
+      check_last_q <= fetch_last_q;
+      check_cls_q <= fetch_cls_q;
+      tx_valid_q <= check_valid_q;
+      tx_bank_q <= check_bank_q;
+      tx_last_q <= check_last_q;
+      tx_cls_q <= check_cls_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_valid_q) begin
+      check_data_q <= bank_rdata[fetch_bank_q];
+    end
+    if (check_valid_q) begin
+      tx_data_q <= check_data_q;
+    end
+  end
+
+  assign tx_row_valid_o = tx_valid_q;
+  assign tx_row_data_o  = tx_data_q;
+  assign tx_row_last_o  = tx_valid_q && tx_last_q;
+  assign tx_row_bank_o  = tx_bank_q;
+  assign tx_row_cls_o   = tx_cls_q;
+
+  // Cells per bank, counted by where they are
+  logic [NUM_BANKS-1:0][FILL_W-1:0] queued_q;
+  logic [NUM_BANKS-1:0][FILL_W-1:0] free_total;
+  logic [NUM_BANKS-1:0][FILL_W-1:0] in_flight;
+  logic [NUM_BANKS-1:0]             conserved;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        queued_q[b] <= queued_q[b]
+            + FILL_W'(a_valid && (a_index[INDEX_W-1] == 1'(b)))
+            + FILL_W'(b_valid && (b_index[INDEX_W-1] == 1'(b)))
+            - FILL_W'(start_i && (pop_index[INDEX_W-1] == 1'(b)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      free_total[b] = FILL_W'(BANK_CELLS) - fill_q[b] + free_count[b];
+      in_flight[b] = FILL_W'(open_q[b])
+          + FILL_W'(row_pending_q[b] && row_last_q[b])
+          + FILL_W'(link_valid_q[b])
+          + FILL_W'(read_active_q && (read_bank_q == 1'(b)));
+      conserved[b] = (free_total[b] + queued_q[b] + in_flight[b]) == FILL_W'(BANK_CELLS);
+    end
+  end
+
+  `EMB_ASSERT(a_cells_conserved, conserved == '1)
+
+  // Pops need a queued cell and a free read path
+  `EMB_ASSERT(a_pop_not_empty, start_i |-> queue_valid_q[start_cls_i])
+  `EMB_ASSERT(a_start_even, start_i |-> !odd_cycle)
+  `EMB_ASSERT(a_start_after_read, start_i |-> !read_active_q)
+
+  // A pair carries exactly one first-of-pair cell
+  `EMB_ASSERT(a_pair_one_first, link_valid_q == '1 |-> link_first_q[0] != link_first_q[1])
+
+  // Queue valid flags follow the counts
+  logic [NUM_CLASSES-1:0] queue_nonempty;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      queue_nonempty[c] = (count_q[c] != '0);
+    end
+  end
+
+  `EMB_ASSERT(a_queue_valid_count, queue_valid_q == queue_nonempty)
+
+endmodule

@@ -1,0 +1,196 @@
+// Egress scheduler and transmit
+
+`include "emb_assert.svh"
+
+module emb_egress_sched
+  import emb_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic        [    PHASE_W-1:0] phase_i,
+    input  logic        [NUM_CLASSES-1:0] pause_i,
+    input  logic        [NUM_CLASSES-1:0] queue_valid_i,
+    output logic                          start_o,
+    output logic        [    CLASS_W-1:0] start_cls_o,
+    input  logic                          tx_row_valid_i,
+    input  logic        [      ROW_W-1:0] tx_row_data_i,
+    input  logic                          tx_row_last_i,
+    input  logic                          tx_row_bank_i,
+    input  logic        [    CLASS_W-1:0] tx_row_cls_i,
+    output logic                          m_axis_tvalid_o,
+    input  logic                          m_axis_tready_i,
+    output logic        [     BEAT_W-1:0] m_axis_tdata_o,
+    output logic                          m_axis_tlast_o,
+    output logic                          m_axis_tuser_o,
+    output credit_ret_t                   credit_o
+);
+
+  localparam int unsigned TX_BEATS = 16;
+  localparam int unsigned TX_ROWS = TX_BEATS / 2;
+  localparam int unsigned TX_ROW_PTR_W = $clog2(TX_ROWS);
+  localparam int unsigned TX_BEAT_PTR_W = $clog2(TX_BEATS);
+  localparam int unsigned TX_COUNT_W = $clog2(TX_BEATS + 1);
+  localparam int unsigned OUTSTANDING_W = $clog2(2 * BEATS_PER_CELL + 1);
+  localparam int unsigned HOLDOFF_W = $clog2(SLOT_CYCLES);
+  localparam int unsigned OPEN_CELLS_W = 3;
+
+  logic unused_phase;
+
+  assign unused_phase = ^phase_i[PHASE_W-1:1];
+
+  // Start decision
+  logic        [  NUM_CLASSES-1:0]              eligible;
+  logic                                         start;
+  logic        [      CLASS_W-1:0]              start_cls;
+  logic        [    HOLDOFF_W-1:0]              holdoff_q;
+  logic        [OUTSTANDING_W-1:0]              outstanding_q;
+
+  // Transmit buffer
+  logic        [      TX_ROWS-1:0][  ROW_W-1:0] tx_row_q;
+  logic        [      TX_ROWS-1:0]              tx_last_q;
+  logic        [      TX_ROWS-1:0]              tx_bank_q;
+  logic        [      TX_ROWS-1:0][CLASS_W-1:0] tx_cls_q;
+  logic        [ TX_ROW_PTR_W-1:0]              write_ptr_q;
+  logic        [TX_BEAT_PTR_W-1:0]              read_ptr_q;
+  logic        [   TX_COUNT_W-1:0]              tx_count_q;
+  logic        [ TX_ROW_PTR_W-1:0]              read_row;
+  logic                                         accept;
+  logic                                         head_last;
+
+  credit_ret_t                                  credit_q;
+
+  // Pick the highest unpaused class with a queued cell
+  assign eligible = queue_valid_i & ~pause_i;
+
+  always_comb begin
+    start_cls = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (eligible[c]) begin
+        start_cls = CLASS_W'(c);
+      end
+    end
+  end
+
+  // Start in an even cycle once the last start is a slot old and the buffer has room
+  assign start = !phase_i[0]
+      && (holdoff_q == '0)
+      && (outstanding_q <= OUTSTANDING_W'(BEATS_PER_CELL))
+      && (eligible != '0);
+
+  assign start_o = start;
+  assign start_cls_o = start_cls;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      holdoff_q <= '0;
+    end else if (start) begin
+      holdoff_q <= HOLDOFF_W'(SLOT_CYCLES - 1);
+    end else if (holdoff_q != '0) begin
+      holdoff_q <= holdoff_q - 1'b1;
+    end
+  end
+
+  // Count beats started and not yet accepted
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_q
+          + (start ? OUTSTANDING_W'(BEATS_PER_CELL) : '0)
+          - OUTSTANDING_W'(accept);
+    end
+  end
+
+  // Store each row as two beats
+  always_ff @(posedge clk_i) begin
+    if (tx_row_valid_i) begin
+      tx_row_q[write_ptr_q]  <= tx_row_data_i;
+      tx_last_q[write_ptr_q] <= tx_row_last_i;
+      tx_bank_q[write_ptr_q] <= tx_row_bank_i;
+      tx_cls_q[write_ptr_q]  <= tx_row_cls_i;
+    end
+  end
+
+  assign read_row = read_ptr_q[TX_BEAT_PTR_W-1:1];
+  assign head_last = read_ptr_q[0] && tx_last_q[read_row];
+  assign accept = m_axis_tvalid_o && m_axis_tready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      tx_count_q  <= '0;
+    end else begin
+      if (tx_row_valid_i) begin
+        write_ptr_q <= write_ptr_q + 1'b1;
+      end
+      if (accept) begin
+        read_ptr_q <= read_ptr_q + 1'b1;
+      end
+      tx_count_q <= tx_count_q + (tx_row_valid_i ? TX_COUNT_W'(2) : '0) - TX_COUNT_W'(accept);
+    end
+  end
+
+  // Present the oldest beat
+  assign m_axis_tvalid_o = (tx_count_q != '0);
+  assign m_axis_tdata_o = read_ptr_q[0] ? tx_row_q[read_row][ROW_W-1:BEAT_W]
+                                        : tx_row_q[read_row][BEAT_W-1:0];
+  assign m_axis_tlast_o = m_axis_tvalid_o && head_last;
+  assign m_axis_tuser_o = 1'b0;
+
+  // Return the credit in the cycle after the last beat leaves
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+    end else begin
+      credit_q.valid <= accept && head_last;
+      if (accept && head_last) begin
+        credit_q.bank <= tx_bank_q[read_row];
+        credit_q.cls  <= tx_cls_q[read_row];
+      end
+    end
+  end
+
+  assign credit_o = credit_q;
+
+  // Bookkeeping for the checks below
+  logic [OPEN_CELLS_W-1:0] open_cells_q;
+  logic [   ROW_IDX_W-1:0] rows_seen_q;
+  logic [ SLOT_CYCLES-2:0] start_history_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_cells_q <= '0;
+      rows_seen_q <= '0;
+      start_history_q <= '0;
+    end else begin
+      start_history_q <= {start_history_q[SLOT_CYCLES-3:0], start};
+      open_cells_q <= open_cells_q + OPEN_CELLS_W'(start) - OPEN_CELLS_W'(credit_q.valid);
+      if (tx_row_valid_i) begin
+        rows_seen_q <= rows_seen_q + 1'b1;
+      end
+    end
+  end
+
+  // Starts follow the decision rule
+  `EMB_ASSERT(a_start_even, start_o |-> !phase_i[0])
+  `EMB_ASSERT(a_start_eligible, start_o |-> eligible[start_cls_o])
+  `EMB_ASSERT(a_start_spacing, start_o |-> start_history_q == '0)
+
+  // AXI4-Stream stability
+  `EMB_ASSERT(a_axis_hold, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o)
+  `EMB_ASSERT(a_axis_stable, m_axis_tvalid_o && !m_axis_tready_i |=> $stable(m_axis_tdata_o)
+                             && $stable(m_axis_tlast_o) && $stable(m_axis_tuser_o))
+
+  // Transmit buffer bounds
+  `EMB_ASSERT(a_tx_no_overflow, tx_row_valid_i |-> tx_count_q <= TX_COUNT_W'(TX_BEATS - 2))
+  `EMB_ASSERT(a_tx_within_outstanding, TX_COUNT_W'(tx_count_q) <= TX_COUNT_W'(outstanding_q))
+  `EMB_ASSERT(a_outstanding_bound, outstanding_q <= OUTSTANDING_W'(TX_BEATS))
+  `EMB_ASSERT(a_row_last_fourth,
+              tx_row_valid_i |-> tx_row_last_i == (rows_seen_q == ROW_IDX_W'(ROWS_PER_CELL - 1)))
+
+  // One credit per started cell
+  `EMB_ASSERT(a_credit_for_cell, credit_q.valid |-> open_cells_q != '0)
+  `EMB_ASSERT(a_open_cells_bound, open_cells_q <= OPEN_CELLS_W'(3))
+
+endmodule
