@@ -1,0 +1,257 @@
+// Dequeue sequencer
+
+`include "emb_assert.svh"
+
+module emb_dequeue_seq
+  import emb_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 32,
+    parameter int unsigned VOQ_CELLS = 1024,
+    localparam int unsigned CELL_W = $clog2(VOQ_CELLS / 2)
+) (
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic [PHASE_W-1:0] phase_i,
+
+    // Issued transfer
+    input logic  xfer_valid_i,
+    input xfer_t xfer_i,
+
+    // Queue pop
+    output logic                             pop_valid_o,
+    output logic [   PORT_W-1:0]             pop_output_o,
+    output logic [  CLASS_W-1:0]             pop_cls_o,
+    output logic [          1:0]             pop_count_o,
+    output logic                             pop_head_bank_o,
+    input  logic [NUM_BANKS-1:0][CELL_W-1:0] pop_addr_i,
+
+    // Row reads
+    output logic [NUM_BANKS-1:0]                rd_valid_o,
+    output logic [NUM_BANKS-1:0][   CELL_W-1:0] rd_addr_o,
+    output logic [NUM_BANKS-1:0][ROW_IDX_W-1:0] rd_index_o,
+    output logic [NUM_BANKS-1:0]                rd_last_o,
+    output logic [NUM_BANKS-1:0][  CLASS_W-1:0] rd_cls_o,
+    input  logic [NUM_BANKS-1:0][    ROW_W-1:0] rd_data_i,
+
+    // Crossbar planes
+    output plane_beat_t [NUM_BANKS-1:0] plane_o
+);
+
+  localparam logic [ROW_IDX_W-1:0] LAST_ROW = ROW_IDX_W'(ROWS_PER_CELL - 1);
+  localparam logic [PHASE_W-1:0] XFER_PHASE = PHASE_W'(1);
+
+  logic pair;
+
+  // Pop the queue when the transfer moves a cell
+  assign pop_valid_o = xfer_valid_i && xfer_i.matched && (xfer_i.count != 2'd0);
+  assign pop_output_o = xfer_i.output_port;
+  assign pop_cls_o = xfer_i.cls;
+  assign pop_count_o = xfer_i.count;
+  assign pop_head_bank_o = xfer_i.head_bank;
+  assign pair = (xfer_i.count == 2'd2);
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    logic                 start;
+    logic                 head;
+
+    // Read stage
+    logic                 read_busy_q;
+    logic [ROW_IDX_W-1:0] read_row_q;
+    logic [   CELL_W-1:0] read_addr_q;
+    logic [  CLASS_W-1:0] read_cls_q;
+    logic                 read_first_q;
+    logic [   PORT_W-1:0] read_output_q;
+
+    // Row return stage
+    logic                 return_valid_q;
+    logic [ROW_IDX_W-1:0] return_row_q;
+    logic [  CLASS_W-1:0] return_cls_q;
+    logic                 return_first_q;
+    logic [   PORT_W-1:0] return_output_q;
+
+    // Row register
+    logic                 row_valid_q;
+    logic [ROW_IDX_W-1:0] row_index_q;
+    logic [  CLASS_W-1:0] row_cls_q;
+    logic                 row_first_q;
+    logic [   PORT_W-1:0] row_output_q;
+    logic [    ROW_W-1:0] row_data_q;
+
+    // Check stage, reserved for SECDED
+    logic                 check_valid_q;
+    logic [ROW_IDX_W-1:0] check_index_q;
+    logic [  CLASS_W-1:0] check_cls_q;
+    logic                 check_first_q;
+    logic [   PORT_W-1:0] check_output_q;
+    logic [    ROW_W-1:0] check_data_q;
+
+    // Plane beat register
+    logic                 beat_high_next_q;
+    logic                 beat_valid_q;
+    logic                 beat_sop_q;
+    logic                 beat_first_q;
+    logic [  CLASS_W-1:0] beat_cls_q;
+    logic [   PORT_W-1:0] beat_output_q;
+    logic [   BEAT_W-1:0] beat_data_q;
+
+    // The head cell sits in the head bank, a second cell in the other one
+    assign head  = (xfer_i.head_bank == 1'(unsigned'(bank)));
+    assign start = pop_valid_o && (head || pair);
+
+    // Step through the four rows in odd cycles
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_busy_q <= 1'b0;
+        read_row_q <= '0;
+        read_addr_q <= '0;
+        read_cls_q <= '0;
+        read_first_q <= 1'b0;
+        read_output_q <= '0;
+      end else if (start) begin
+        read_busy_q <= 1'b1;
+        read_row_q <= '0;
+        read_addr_q <= pop_addr_i[bank];
+        read_cls_q <= xfer_i.cls;
+        read_first_q <= head && pair;
+        read_output_q <= xfer_i.output_port;
+      end else if (rd_valid_o[bank]) begin
+        read_row_q <= read_row_q + 1'b1;
+        if (read_row_q == LAST_ROW) begin
+          read_busy_q <= 1'b0;
+        end
+      end
+    end
+
+    assign rd_valid_o[bank] = read_busy_q && phase_i[0];
+    assign rd_addr_o[bank]  = read_addr_q;
+    assign rd_index_o[bank] = read_row_q;
+    assign rd_last_o[bank]  = (read_row_q == LAST_ROW);
+    assign rd_cls_o[bank]   = read_cls_q;
+
+    // Follow each read to its returning row
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        return_valid_q <= 1'b0;
+        return_row_q <= '0;
+        return_cls_q <= '0;
+        return_first_q <= 1'b0;
+        return_output_q <= '0;
+        row_valid_q <= 1'b0;
+        row_index_q <= '0;
+        row_cls_q <= '0;
+        row_first_q <= 1'b0;
+        row_output_q <= '0;
+        check_valid_q <= 1'b0;
+        check_index_q <= '0;
+        check_cls_q <= '0;
+        check_first_q <= 1'b0;
+        check_output_q <= '0;
+      end else begin
+        return_valid_q <= rd_valid_o[bank];
+        if (rd_valid_o[bank]) begin
+          return_row_q <= read_row_q;
+          return_cls_q <= read_cls_q;
+          return_first_q <= read_first_q;
+          return_output_q <= read_output_q;
+        end
+
+        row_valid_q <= return_valid_q;
+        if (return_valid_q) begin
+          row_index_q <= return_row_q;
+          row_cls_q <= return_cls_q;
+          row_first_q <= return_first_q;
+          row_output_q <= return_output_q;
+        end
+
+        check_valid_q <= row_valid_q;
+        if (row_valid_q) begin
+          check_index_q <= row_index_q;
+          check_cls_q <= row_cls_q;
+          check_first_q <= row_first_q;
+          check_output_q <= row_output_q;
+        end
+      end
+    end
+
+    // Register the row and pass it through the check stage
+    always_ff @(posedge clk_i) begin
+      if (return_valid_q) begin
+        row_data_q <= rd_data_i[bank];
+      end
+      if (row_valid_q) begin
+        check_data_q <= row_data_q;
+      end
+    end
+
+    // Send the low half of each row, then the high half
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        beat_high_next_q <= 1'b0;
+        beat_valid_q <= 1'b0;
+        beat_sop_q <= 1'b0;
+        beat_first_q <= 1'b0;
+        beat_cls_q <= '0;
+        beat_output_q <= '0;
+      end else begin
+        beat_high_next_q <= check_valid_q;
+        beat_valid_q <= check_valid_q || beat_high_next_q;
+        beat_sop_q <= check_valid_q && (check_index_q == '0);
+        if (check_valid_q) begin
+          beat_first_q <= check_first_q;
+          beat_cls_q <= check_cls_q;
+          beat_output_q <= check_output_q;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (check_valid_q) begin
+        beat_data_q <= check_data_q[BEAT_W-1:0];
+      end else if (beat_high_next_q) begin
+        beat_data_q <= check_data_q[ROW_W-1:BEAT_W];
+      end
+    end
+
+    // Drive the plane with a one-hot destination
+    always_comb begin
+      plane_o[bank].valid = beat_valid_q;
+      plane_o[bank].sop = beat_sop_q;
+      plane_o[bank].first = beat_valid_q && beat_first_q;
+      plane_o[bank].poison = 1'b0;
+      plane_o[bank].cls = beat_cls_q;
+      plane_o[bank].data = beat_data_q;
+      for (int unsigned port = 0; port < MAX_PORTS; port++) begin
+        plane_o[bank].dest[port] = beat_valid_q && (port < NUM_PORTS)
+            && (beat_output_q == PORT_W'(port));
+      end
+    end
+
+`ifndef SYNTHESIS
+    // Count beats of the cell on the plane
+    logic [BEAT_IDX_W-1:0] plane_beat_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        plane_beat_q <= '0;
+      end else if (beat_valid_q) begin
+        plane_beat_q <= plane_beat_q + 1'b1;
+      end
+    end
+
+    // Reads follow the schedule
+    `EMB_ASSERT(a_read_odd_cycle, rd_valid_o[bank] |-> phase_i[0])
+    `EMB_ASSERT(a_read_phase, rd_valid_o[bank] |-> (phase_i == {read_row_q + 1'b1, 1'b1}))
+    `EMB_ASSERT(a_pop_not_early, start |-> !read_busy_q || (rd_valid_o[bank] && rd_last_o[bank]))
+
+    // Plane beats are contiguous, 8 per cell
+    `EMB_ASSERT(a_plane_contiguous, (plane_beat_q != '0) |-> beat_valid_q)
+    `EMB_ASSERT(a_plane_sop, beat_valid_q |-> (beat_sop_q == (plane_beat_q == '0)))
+    `EMB_ASSERT(a_plane_output, beat_valid_q |-> (32'(beat_output_q) < NUM_PORTS))
+`endif
+  end
+
+  // Transfers arrive in phase 1 and move at most two cells
+  `EMB_ASSERT(a_xfer_phase, xfer_valid_i |-> (phase_i == XFER_PHASE))
+  `EMB_ASSERT(a_xfer_count, xfer_valid_i && xfer_i.matched |-> (xfer_i.count != 2'd3))
+
+endmodule

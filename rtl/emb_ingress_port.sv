@@ -1,0 +1,320 @@
+// Ingress port
+
+`include "emb_assert.svh"
+
+module emb_ingress_port
+  import emb_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 32,
+    parameter int unsigned VOQ_CELLS = 1024,
+    localparam int unsigned CELL_W = $clog2(VOQ_CELLS / 2)
+) (
+    input logic               clk_i,
+    input logic               rst_ni,
+    // Only the parity of the phase is needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [PHASE_W-1:0] phase_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // AXI4-Stream slave
+    input  logic              s_axis_tvalid_i,
+    output logic              s_axis_tready_o,
+    input  logic [BEAT_W-1:0] s_axis_tdata_i,
+    input  logic              s_axis_tlast_i,
+
+    // Allocation
+    output logic               alloc_req_o,
+    output logic [ PORT_W-1:0] alloc_output_o,
+    output logic [CLASS_W-1:0] alloc_cls_o,
+    input  logic               alloc_ok_i,
+    input  logic               alloc_bank_i,
+    input  logic [ CELL_W-1:0] alloc_addr_i,
+
+    // Release of a cell dropped after allocation
+    output logic               release_o,
+    output logic               release_bank_o,
+    output logic [ CELL_W-1:0] release_addr_o,
+    output logic [ PORT_W-1:0] release_output_o,
+    output logic [CLASS_W-1:0] release_cls_o,
+
+    // Row writes
+    output logic                 row_valid_o,
+    output logic                 row_bank_o,
+    output logic [   CELL_W-1:0] row_addr_o,
+    output logic [ROW_IDX_W-1:0] row_index_o,
+    output logic [    ROW_W-1:0] row_data_o,
+    output logic                 row_last_o,
+    output logic [   PORT_W-1:0] row_output_o,
+    output logic [  CLASS_W-1:0] row_cls_o,
+
+    output drop_count_t drop_count_o
+);
+
+  localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(BEATS_PER_CELL - 1);
+  localparam logic [ROW_IDX_W-1:0] LAST_ROW = ROW_IDX_W'(ROWS_PER_CELL - 1);
+
+  // Only the type, class, destination and CRC fields are checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  cell_hdr_t                     header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [           31:0] header_crc;
+  logic                          beat_fire;
+  logic                          cell_beat;
+  logic                          terminating;
+  logic                          framing_error;
+  logic                          allocated_now;
+  logic                          alloc_fire;
+  logic                          row_form;
+  logic                          row_write;
+  logic                          even_cycle;
+
+  // Framing state
+  logic        [ BEAT_IDX_W-1:0] beat_q;
+  logic                          discard_q;
+
+  // Header stage, the cycle after beat 0
+  logic                          header_stage_q;
+  logic                          header_crc_bad_q;
+  logic                          header_dest_bad_q;
+  logic        [     PORT_W-1:0] header_output_q;
+  logic        [    CLASS_W-1:0] header_cls_q;
+
+  // Cell state from the header stage on
+  logic                          cell_alloc_q;
+  logic                          cell_crc_bad_q;
+  logic                          cell_dest_bad_q;
+  logic                          cell_admit_bad_q;
+  logic                          cell_bank_q;
+  logic        [     CELL_W-1:0] cell_addr_q;
+  logic        [     PORT_W-1:0] cell_output_q;
+  logic        [    CLASS_W-1:0] cell_cls_q;
+
+  // Row assembly
+  logic        [     BEAT_W-1:0] low_beat_q;
+  logic        [      ROW_W-1:0] row_data_q;
+  logic                          row_pending_q;
+  logic        [  ROW_IDX_W-1:0] row_index_q;
+
+  // Release and drop events
+  logic                          release_q;
+  logic                          drop_framing_q;
+  logic                          drop_crc_q;
+  logic                          drop_dest_q;
+  logic        [NUM_CLASSES-1:0] drop_admit_q;
+  drop_count_t                   drop_count_q;
+
+  // Drive ready from the synchronized reset so that it is high in the first
+  // cycle out of reset, as a register would only rise one cycle later.
+  assign s_axis_tready_o = rst_ni;
+
+  assign beat_fire = s_axis_tvalid_i && s_axis_tready_o;
+  assign cell_beat = beat_fire && !discard_q;
+  assign terminating = cell_beat && (s_axis_tlast_i || (beat_q == LAST_BEAT));
+  assign framing_error = cell_beat && (s_axis_tlast_i != (beat_q == LAST_BEAT));
+  assign even_cycle = !phase_i[0];
+
+  // Track beats and discard after a missing tlast
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+      discard_q <= 1'b0;
+    end else if (beat_fire) begin
+      if (discard_q) begin
+        discard_q <= !s_axis_tlast_i;
+      end else if (terminating) begin
+        beat_q <= '0;
+        discard_q <= !s_axis_tlast_i;
+      end else begin
+        beat_q <= beat_q + 1'b1;
+      end
+    end
+  end
+
+  // Check the header on beat 0
+  assign header = cell_hdr_t'(s_axis_tdata_i[HDR_W-1:0]);
+
+  emb_crc32 u_crc32 (
+      .data_i(s_axis_tdata_i[95:0]),
+      .crc_o (header_crc)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_stage_q <= 1'b0;
+      header_crc_bad_q <= 1'b0;
+      header_dest_bad_q <= 1'b0;
+      header_output_q <= '0;
+      header_cls_q <= '0;
+    end else begin
+      header_stage_q <= cell_beat && (beat_q == '0) && !s_axis_tlast_i;
+      if (cell_beat && (beat_q == '0)) begin
+        header_crc_bad_q <= (header_crc != header.crc);
+        header_dest_bad_q <= (header.cell_type == CELL_MULTICAST)
+            || (32'(header.dest_port) >= NUM_PORTS);
+        header_output_q <= header.dest_port[PORT_W-1:0];
+        header_cls_q <= header.cls;
+      end
+    end
+  end
+
+  // Request allocation for a cell that passed its checks
+  assign alloc_req_o = header_stage_q && !header_crc_bad_q && !header_dest_bad_q;
+  assign alloc_output_o = header_output_q;
+  assign alloc_cls_o = header_cls_q;
+  assign alloc_fire = alloc_req_o && alloc_ok_i;
+  assign allocated_now = cell_alloc_q || alloc_fire;
+
+  // Hold the cell state until the cell ends
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cell_alloc_q <= 1'b0;
+      cell_crc_bad_q <= 1'b0;
+      cell_dest_bad_q <= 1'b0;
+      cell_admit_bad_q <= 1'b0;
+      cell_bank_q <= 1'b0;
+      cell_addr_q <= '0;
+      cell_output_q <= '0;
+      cell_cls_q <= '0;
+    end else begin
+      if (header_stage_q) begin
+        cell_crc_bad_q <= header_crc_bad_q;
+        cell_dest_bad_q <= header_dest_bad_q;
+        cell_admit_bad_q <= alloc_req_o && !alloc_ok_i;
+        cell_output_q <= header_output_q;
+        cell_cls_q <= header_cls_q;
+      end
+      if (alloc_fire) begin
+        cell_alloc_q <= 1'b1;
+        cell_bank_q  <= alloc_bank_i;
+        cell_addr_q  <= alloc_addr_i;
+      end
+      if (terminating) begin
+        cell_alloc_q <= 1'b0;
+      end
+    end
+  end
+
+  // Assemble rows from beat pairs
+  assign row_form  = cell_beat && beat_q[0];
+  assign row_write = row_form && allocated_now && !framing_error;
+
+  always_ff @(posedge clk_i) begin
+    if (cell_beat && !beat_q[0]) begin
+      low_beat_q <= s_axis_tdata_i;
+    end
+    if (row_form) begin
+      row_data_q <= {s_axis_tdata_i, low_beat_q};
+    end
+  end
+
+  // A pending row that is not a last row belongs to a cell with a framing
+  // error, so it is cancelled when that error ends a cell to avoid writing a
+  // cell in the cycle it is released.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_pending_q <= 1'b0;
+      row_index_q   <= '0;
+    end else begin
+      if (row_write) begin
+        row_pending_q <= 1'b1;
+        row_index_q   <= beat_q[BEAT_IDX_W-1:1];
+      end else if (row_valid_o) begin
+        row_pending_q <= 1'b0;
+      end else if (terminating && framing_error && (row_index_q != LAST_ROW)) begin
+        row_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // Write rows in even cycles
+  assign row_valid_o = row_pending_q && even_cycle;
+  assign row_bank_o = cell_bank_q;
+  assign row_addr_o = cell_addr_q;
+  assign row_index_o = row_index_q;
+  assign row_data_o = row_data_q;
+  assign row_last_o = (row_index_q == LAST_ROW);
+  assign row_output_o = cell_output_q;
+  assign row_cls_o = cell_cls_q;
+
+  // Register release and drop at the terminating beat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= 1'b0;
+      drop_framing_q <= 1'b0;
+      drop_crc_q <= 1'b0;
+      drop_dest_q <= 1'b0;
+      drop_admit_q <= '0;
+    end else begin
+      release_q <= framing_error && allocated_now;
+      drop_framing_q <= framing_error;
+      drop_crc_q <= terminating && !framing_error && cell_crc_bad_q;
+      drop_dest_q <= terminating && !framing_error && !cell_crc_bad_q && cell_dest_bad_q;
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        drop_admit_q[cls] <= terminating && !framing_error && !cell_crc_bad_q
+            && !cell_dest_bad_q && cell_admit_bad_q && (cell_cls_q == CLASS_W'(cls));
+      end
+    end
+  end
+
+  assign release_o = release_q;
+  assign release_bank_o = cell_bank_q;
+  assign release_addr_o = cell_addr_q;
+  assign release_output_o = cell_output_q;
+  assign release_cls_o = cell_cls_q;
+
+  // Count drops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_count_q <= '0;
+    end else begin
+      if (drop_framing_q) begin
+        drop_count_q.framing <= drop_count_q.framing + 1'b1;
+      end
+      if (drop_crc_q) begin
+        drop_count_q.crc <= drop_count_q.crc + 1'b1;
+      end
+      if (drop_dest_q) begin
+        drop_count_q.dest <= drop_count_q.dest + 1'b1;
+      end
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (drop_admit_q[cls]) begin
+          drop_count_q.admit[cls] <= drop_count_q.admit[cls] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign drop_count_o = drop_count_q;
+
+`ifndef SYNTHESIS
+  // Track the allocated cell for the pairing checks
+  logic held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+    end else if (alloc_fire) begin
+      held_q <= 1'b1;
+    end else if (release_o || (row_valid_o && row_last_o)) begin
+      held_q <= 1'b0;
+    end
+  end
+
+  // Row writes
+  `EMB_ASSERT(a_row_even_cycle, row_valid_o |-> even_cycle)
+  `EMB_ASSERT(a_row_no_overrun, row_form && row_pending_q |-> row_valid_o)
+  `EMB_ASSERT(a_row_of_held_cell, row_valid_o |-> held_q)
+
+  // Allocation and release pairing
+  `EMB_ASSERT(a_alloc_once_per_cell, alloc_req_o |=> !alloc_req_o)
+  `EMB_ASSERT(a_alloc_after_cell_done, alloc_fire |-> !held_q || (row_valid_o && row_last_o))
+  `EMB_ASSERT(a_release_held, release_o |-> held_q)
+  `EMB_ASSERT(a_release_before_alloc, alloc_req_o |-> !release_o)
+  `EMB_ASSERT(a_release_not_written, release_o |-> !row_valid_o)
+  `EMB_ASSERT(a_beat0_unallocated, cell_beat && (beat_q == '0) |-> !allocated_now)
+
+  // One drop reason per cell
+  `EMB_ASSERT(a_drop_onehot, $onehot0({drop_framing_q, drop_crc_q, drop_dest_q, drop_admit_q}))
+`endif
+
+endmodule
