@@ -1,0 +1,711 @@
+// VOQ buffer unit testbench
+
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vemb_voq_buffer.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kPorts = TB_NUM_PORTS;
+constexpr int kCells = TB_VOQ_CELLS;
+constexpr int kBankCells = kCells / 2;
+constexpr int kClasses = 4;
+constexpr int kQueues = kPorts * kClasses;
+constexpr int kRowWords = 16;
+constexpr int kCellWidth = [] {
+  int width = 0;
+  while ((1 << width) < kBankCells) width++;
+  return width;
+}();
+
+using Row = std::array<uint32_t, kRowWords>;
+
+// A cell as the testbench drives it
+struct Cell {
+  int id = 0;
+  int output = 0;
+  int cls = 0;
+  int queue = 0;
+  bool header_drop = false;    // never requests allocation
+  int term_beat = 7;           // terminating beat
+  bool framing = false;        // ends with a framing error
+  std::vector<int64_t> beat_cycle;
+  std::array<Row, 4> rows{};
+  bool allocated = false;
+  int bank = 0;
+  int addr = 0;
+  int64_t link_cycle = 0;      // cycle in which it is linked
+};
+
+// Traffic mix of one scenario
+struct Scenario {
+  std::string name;
+  uint64_t cycles = 0;
+  int hot_queues = 0;          // 0: every queue, otherwise the first N queues
+  double gap = 0.0;            // probability of an idle cycle before a beat
+  double framing = 0.0;
+  double header_drop = 0.0;
+  double issue = 0.0;          // probability of a pop in a slot
+  double pair = 0.5;           // probability of asking for two cells
+  double cell_gap = 0.0;       // probability of idle time between cells
+  int admit_shift = 3;
+  int xoff_level = 0;
+  int xon_level = 0;
+  uint64_t reset_at = 0;       // cycle of a reset in mid-traffic, 0 for none
+};
+
+// Independent model of admission, banks, queues and occupancy
+struct Model {
+  struct Queue {
+    int next_bank = 0;
+    int pending = 0;
+    std::deque<Cell*> linked;
+  };
+
+  std::array<int, kClasses> occ{};
+  std::array<int, 2> free_cells{};
+  std::array<std::vector<bool>, 2> owned;
+  std::array<Queue, kQueues> queue;
+  std::array<bool, kClasses> xoff{};
+
+  void reset() {
+    occ.fill(0);
+    free_cells = {kBankCells, kBankCells};
+    for (auto& bank : owned) bank.assign(kBankCells, false);
+    for (auto& entry : queue) entry = Queue{};
+    xoff.fill(false);
+  }
+
+  int bank_for(int q) const {
+    const Queue& entry = queue[q];
+    return (entry.linked.empty() && entry.pending == 0) ? 0 : entry.next_bank;
+  }
+
+  bool admits(int q, int cls, int shift) const {
+    long limit = (static_cast<long>(free_cells[0] + free_cells[1]) << 3) >> shift;
+    return occ[cls] < limit && free_cells[bank_for(q)] > 0;
+  }
+};
+
+struct Read {
+  int64_t cycle;
+  int bank;
+  int row;
+  bool last;
+  Cell* cell;
+};
+
+struct RowWrite {
+  int64_t cycle;
+  int row;
+  Cell* cell;
+};
+
+class Testbench {
+ public:
+  explicit Testbench(uint64_t seed) : rng_(seed) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->fatalOnError(false);
+    context_->errorLimit(1 << 30);
+    dut_ = std::make_unique<Vemb_voq_buffer>(context_.get());
+  }
+
+  void run(const std::vector<std::string>& args, const std::vector<Scenario>& scenarios) {
+    (void)args;
+    do_reset();
+    for (const Scenario& scenario : scenarios) {
+      run_scenario(scenario);
+    }
+    dut_->final();
+  }
+
+  int passed() const { return passed_; }
+  int failed() const { return failed_; }
+
+ private:
+  // Random helpers
+  bool chance(double probability) {
+    return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < probability;
+  }
+  int pick(int count) { return std::uniform_int_distribution<int>(0, count - 1)(rng_); }
+
+  void check(bool ok, const char* what, int detail_a = 0, int detail_b = 0) {
+    if (ok) {
+      passed_++;
+      return;
+    }
+    failed_++;
+    if (failed_ <= 20) {
+      std::printf("  FAIL cycle %llu: %s (%d, %d)\n", static_cast<unsigned long long>(cycle_),
+                  what, detail_a, detail_b);
+    }
+  }
+
+  // Configuration struct fields, LSB first: xon, xoff, credit_reserve, admit_shift
+  void set_bits(VlWide<4>& wide, int low, int width, uint32_t value) {
+    for (int bit = 0; bit < width; bit++) {
+      int position = low + bit;
+      uint32_t mask = 1u << (position % 32);
+      if ((value >> bit) & 1u) {
+        wide[position / 32] |= mask;
+      } else {
+        wide[position / 32] &= ~mask;
+      }
+    }
+  }
+
+  void apply_config(const Scenario& scenario) {
+    VlWide<4> cfg;
+    for (int word = 0; word < 4; word++) cfg[word] = 0;
+    set_bits(cfg, 0, 11, scenario.xon_level);
+    set_bits(cfg, 11, 11, scenario.xoff_level);
+    for (int cls = 0; cls < kClasses; cls++) {
+      set_bits(cfg, 22 + 7 * cls, 7, 8);
+      set_bits(cfg, 50 + 4 * cls, 4, scenario.admit_shift);
+    }
+    set_bits(cfg, 66, 4, 8);
+    set_bits(cfg, 70, 4, 4);
+    set_bits(cfg, 118, 3, 2);
+    dut_->cfg_i = cfg;
+    admit_shift_ = scenario.admit_shift;
+    xoff_level_ = scenario.xoff_level;
+    xon_level_ = scenario.xon_level;
+  }
+
+  void clear_inputs() {
+    dut_->alloc_req_i = 0;
+    dut_->alloc_output_i = 0;
+    dut_->alloc_cls_i = 0;
+    dut_->release_i = 0;
+    dut_->release_bank_i = 0;
+    dut_->release_addr_i = 0;
+    dut_->release_output_i = 0;
+    dut_->release_cls_i = 0;
+    dut_->row_valid_i = 0;
+    dut_->row_bank_i = 0;
+    dut_->row_addr_i = 0;
+    dut_->row_index_i = 0;
+    dut_->row_last_i = 0;
+    dut_->row_output_i = 0;
+    dut_->row_cls_i = 0;
+    dut_->pop_valid_i = 0;
+    dut_->pop_output_i = 0;
+    dut_->pop_cls_i = 0;
+    dut_->pop_count_i = 0;
+    dut_->pop_head_bank_i = 0;
+    dut_->rd_valid_i = 0;
+    dut_->rd_addr_i = 0;
+    dut_->rd_index_i = 0;
+    dut_->rd_last_i = 0;
+    dut_->rd_cls_i = 0;
+  }
+
+  // Hold reset for two cycles; the cycle after is cycle 0
+  void do_reset() {
+    clear_inputs();
+    dut_->rst_ni = 0;
+    dut_->clk_i = 0;
+    dut_->eval();
+    for (int edge = 0; edge < 2; edge++) {
+      dut_->clk_i = 1;
+      dut_->eval();
+      dut_->clk_i = 0;
+      dut_->eval();
+    }
+    dut_->rst_ni = 1;
+    dut_->eval();
+    cycle_ = 0;
+    model_.reset();
+    cells_.clear();
+    current_ = nullptr;
+    next_cell_start_ = 0;
+    row_writes_.clear();
+    reads_.clear();
+    data_checks_.clear();
+    releases_.clear();
+    links_.clear();
+    // Give the first cell its beat 0 in the last reset cycle, so its
+    // allocation request falls in cycle 0
+    next_cell_start_ = -1;
+    if (scenario_ != nullptr) current_ = new_cell(*scenario_);
+  }
+
+  // Build the beat schedule of the next cell
+  Cell* new_cell(const Scenario& scenario) {
+    auto cell = std::make_unique<Cell>();
+    cell->id = next_id_++;
+    int queue = scenario.hot_queues > 0 ? pick(scenario.hot_queues) : pick(kQueues);
+    cell->queue = queue;
+    cell->output = queue / kClasses;
+    cell->cls = queue % kClasses;
+    for (auto& row : cell->rows) {
+      for (auto& word : row) word = static_cast<uint32_t>(rng_());
+    }
+    cell->header_drop = chance(scenario.header_drop);
+    int beats = 8;
+    if (!cell->header_drop && chance(scenario.framing)) {
+      cell->framing = true;
+      int kind = pick(8);
+      if (kind == 7) {
+        // tlast missing on beat 7, beats run on to a later tlast
+        cell->term_beat = 7;
+        beats = 8 + 1 + pick(4);
+      } else {
+        // tlast early, on beats 0 to 6
+        cell->term_beat = kind;
+        beats = kind + 1;
+      }
+    }
+    int64_t at = next_cell_start_;
+    if (chance(scenario.cell_gap)) at += 1 + pick(12);
+    for (int beat = 0; beat < beats; beat++) {
+      if (beat > 0) at++;
+      while (chance(scenario.gap)) at++;
+      cell->beat_cycle.push_back(at);
+    }
+    next_cell_start_ = cell->beat_cycle.back() + 1;
+    cells_.push_back(std::move(cell));
+    return cells_.back().get();
+  }
+
+  // Rows whose two beats precede the terminating beat are written
+  void schedule_rows(Cell* cell) {
+    for (int row = 0; row < 4; row++) {
+      int second = 2 * row + 1;
+      bool complete = cell->framing ? (second < cell->term_beat) : true;
+      if (!complete) break;
+      int64_t after = cell->beat_cycle[second];
+      int64_t write = (after % 2 == 0) ? after + 2 : after + 1;
+      row_writes_.push_back({write, row, cell});
+    }
+    if (cell->framing) {
+      releases_.push_back({cell->beat_cycle[cell->term_beat] + 1, 0, 0, false, cell});
+    }
+  }
+
+  void run_scenario(const Scenario& scenario) {
+    std::printf("scenario %s: %llu cycles\n", scenario.name.c_str(),
+                static_cast<unsigned long long>(scenario.cycles));
+    int failed_before = failed_;
+    int passed_before = passed_;
+    scenario_ = &scenario;
+    apply_config(scenario);
+    uint64_t allocs = 0;
+    uint64_t drops = 0;
+    uint64_t pops = 0;
+    uint64_t pairs = 0;
+    uint64_t same_cycle_hazards = 0;
+    xoff_changes_ = 0;
+    for (uint64_t step = 0; step < scenario.cycles; step++) {
+      if (scenario.reset_at != 0 && step == scenario.reset_at) {
+        std::printf("  reset in mid-traffic at step %llu\n", static_cast<unsigned long long>(step));
+        do_reset();
+        apply_config(scenario);
+      }
+      one_cycle(scenario, allocs, drops, pops, pairs, same_cycle_hazards);
+    }
+    std::printf("  %llu allocated, %llu dropped, %llu pops (%llu pairs), %llu pops with a link\n",
+                static_cast<unsigned long long>(allocs), static_cast<unsigned long long>(drops),
+                static_cast<unsigned long long>(pops), static_cast<unsigned long long>(pairs),
+                static_cast<unsigned long long>(same_cycle_hazards));
+    std::printf("  %llu pause changes\n", static_cast<unsigned long long>(xoff_changes_));
+    std::printf("  %d checks passed, %d failed\n", passed_ - passed_before, failed_ - failed_before);
+  }
+
+  void one_cycle(const Scenario& scenario, uint64_t& allocs, uint64_t& drops, uint64_t& pops,
+                 uint64_t& pairs, uint64_t& hazards) {
+    clear_inputs();
+    int phase = static_cast<int>(cycle_ % 8);
+    dut_->phase_i = phase;
+
+    // Start the next cell once the previous one has ended
+    if (current_ == nullptr || current_->beat_cycle.back() < cycle_) {
+      if (next_cell_start_ <= cycle_) next_cell_start_ = cycle_;
+      current_ = new_cell(scenario);
+    }
+
+    // Allocation request in the cycle after beat 0
+    Cell* alloc_cell = nullptr;
+    for (auto it = cells_.rbegin(); it != cells_.rend() && it - cells_.rbegin() < 3; ++it) {
+      Cell* cell = it->get();
+      if (!cell->header_drop && cell->term_beat > 0 && cell->beat_cycle[0] + 1 == cycle_) {
+        alloc_cell = cell;
+      }
+    }
+    if (alloc_cell != nullptr) {
+      dut_->alloc_req_i = 1;
+      dut_->alloc_output_i = alloc_cell->output;
+      dut_->alloc_cls_i = alloc_cell->cls;
+    }
+
+    // Release after a framing error
+    Cell* release = nullptr;
+    for (const Read& entry : releases_) {
+      if (entry.cycle == cycle_ && entry.cell->allocated) release = entry.cell;
+    }
+    if (release != nullptr) {
+      Cell* cell = release;
+      dut_->release_i = 1;
+      dut_->release_bank_i = cell->bank;
+      dut_->release_addr_i = cell->addr;
+      dut_->release_output_i = cell->output;
+      dut_->release_cls_i = cell->cls;
+    }
+
+    // Row write
+    Cell* link_cell = nullptr;
+    for (const RowWrite& write : row_writes_) {
+      if (write.cycle != cycle_) continue;
+      Cell* cell = write.cell;
+      bool last = (write.row == 3);
+      dut_->row_valid_i = 1;
+      dut_->row_bank_i = cell->bank;
+      dut_->row_addr_i = cell->addr;
+      dut_->row_index_i = write.row;
+      for (int word = 0; word < kRowWords; word++) dut_->row_data_i[word] = cell->rows[write.row][word];
+      dut_->row_last_i = last;
+      dut_->row_output_i = last ? cell->output : 0;
+      dut_->row_cls_i = last ? cell->cls : 0;
+      if (last) link_cell = cell;
+    }
+
+    // Pop in phase 1 of a slot
+    int pop_queue = -1;
+    int pop_count = 0;
+    if (phase == 1 && chance(scenario.issue)) {
+      // Cells linked by the end of cycle p-2 can be popped in cycle p
+      std::vector<int> ready;
+      std::vector<int> ready_hot;
+      for (int queue = 0; queue < kQueues; queue++) {
+        const auto& linked = model_.queue[queue].linked;
+        if (!linked.empty() && linked.front()->link_cycle + 2 <= cycle_) {
+          ready.push_back(queue);
+          if (queue < scenario.hot_queues) ready_hot.push_back(queue);
+        }
+      }
+      if (!ready_hot.empty()) ready = ready_hot;
+      if (!ready.empty()) {
+        pop_queue = ready[pick(static_cast<int>(ready.size()))];
+        const auto& linked = model_.queue[pop_queue].linked;
+        int available = 0;
+        while (available < 2 && available < static_cast<int>(linked.size()) &&
+               linked[available]->link_cycle + 2 <= cycle_) {
+          available++;
+        }
+        pop_count = (available == 2 && chance(scenario.pair)) ? 2 : 1;
+        Cell* head = linked.front();
+        dut_->pop_valid_i = 1;
+        dut_->pop_output_i = pop_queue / kClasses;
+        dut_->pop_cls_i = pop_queue % kClasses;
+        dut_->pop_count_i = pop_count;
+        dut_->pop_head_bank_i = head->bank;
+      }
+    }
+
+    // Row reads for earlier pops
+    std::array<Read, 2> read_now{};
+    std::array<bool, 2> read_here{false, false};
+    for (const Read& read : reads_) {
+      if (read.cycle != cycle_) continue;
+      check(!read_here[read.bank], "testbench read collision", read.bank);
+      read_now[read.bank] = read;
+      read_here[read.bank] = true;
+    }
+    uint32_t rd_valid = 0;
+    uint64_t rd_addr = 0;
+    uint32_t rd_index = 0;
+    uint32_t rd_last = 0;
+    uint32_t rd_cls = 0;
+    for (int bank = 0; bank < 2; bank++) {
+      if (!read_here[bank]) continue;
+      const Read* read = &read_now[bank];
+      rd_valid |= 1u << bank;
+      rd_addr |= static_cast<uint64_t>(read->cell->addr) << (bank * kCellWidth);
+      rd_index |= static_cast<uint32_t>(read->row) << (bank * 2);
+      rd_last |= (read->last ? 1u : 0u) << bank;
+      rd_cls |= static_cast<uint32_t>(read->cell->cls) << (bank * 2);
+    }
+    dut_->rd_valid_i = rd_valid;
+    dut_->rd_addr_i = rd_addr;
+    dut_->rd_index_i = rd_index;
+    dut_->rd_last_i = rd_last;
+    dut_->rd_cls_i = rd_cls;
+
+    dut_->clk_i = 0;
+    dut_->eval();
+
+    // Admission, bank and address
+    bool admitted = false;
+    int alloc_bank = 0;
+    if (alloc_cell != nullptr) {
+      if (cycle_ == 0) std::printf("  allocation request in cycle 0 after reset\n");
+      bool expect_ok = model_.admits(alloc_cell->queue, alloc_cell->cls, admit_shift_);
+      int expect_bank = model_.bank_for(alloc_cell->queue);
+      admitted = dut_->alloc_ok_o;
+      check(admitted == expect_ok, "admission decision", admitted, expect_ok);
+      if (admitted && expect_ok) {
+        alloc_bank = dut_->alloc_bank_o;
+        int addr = dut_->alloc_addr_o;
+        check(alloc_bank == expect_bank, "allocation bank", alloc_bank, expect_bank);
+        check(addr < kBankCells && !model_.owned[alloc_bank][addr], "allocated cell is free",
+              alloc_bank, addr);
+        alloc_cell->allocated = true;
+        alloc_cell->bank = alloc_bank;
+        alloc_cell->addr = addr;
+        schedule_rows(alloc_cell);
+        allocs++;
+      } else {
+        admitted = false;
+        drops++;
+      }
+    }
+
+    // Pop addresses
+    if (pop_queue >= 0) {
+      const auto& linked = model_.queue[pop_queue].linked;
+      uint64_t pop_addr = dut_->pop_addr_o;
+      for (int index = 0; index < pop_count; index++) {
+        Cell* cell = linked[index];
+        int got = static_cast<int>((pop_addr >> (cell->bank * kCellWidth)) & (kBankCells - 1));
+        check(got == cell->addr, "pop address", got, cell->addr);
+        if (index == 1) check(cell->bank != linked[0]->bank, "model pair in two banks");
+      }
+    }
+
+    // Registered outputs: read data, enqueue notice, pause
+    for (auto it = data_checks_.begin(); it != data_checks_.end();) {
+      if (it->cycle != cycle_) {
+        ++it;
+        continue;
+      }
+      bool same = true;
+      for (int word = 0; word < kRowWords; word++) {
+        same = same && dut_->rd_data_o[it->bank * kRowWords + word] == it->cell->rows[it->row][word];
+      }
+      check(same, "read data", it->cell->id, it->row);
+      it = data_checks_.erase(it);
+    }
+    int enq = dut_->enq_o;
+    bool expect_enq = !links_.empty() && links_.front()->link_cycle == cycle_;
+    check(((enq >> 8) & 1) == (expect_enq ? 1 : 0), "enqueue notice valid", enq, expect_enq);
+    if (expect_enq) {
+      Cell* cell = links_.front();
+      int expect = (1 << 8) | (cell->output << 3) | (cell->cls << 1) | cell->bank;
+      check(enq == expect, "enqueue notice fields", enq, expect);
+    }
+    int xoff = dut_->ingress_xoff_o;
+    for (int cls = 0; cls < kClasses; cls++) {
+      check(((xoff >> cls) & 1) == (model_.xoff[cls] ? 1 : 0), "ingress pause", cls,
+            model_.occ[cls]);
+    }
+
+    // Clock edge
+    int errors_before = context_->errorCount();
+    dut_->clk_i = 1;
+    dut_->eval();
+    check(context_->errorCount() == errors_before, "RTL assertions quiet");
+
+    // Model update at the end of the cycle, pause first from the old occupancy
+    for (int cls = 0; cls < kClasses; cls++) {
+      bool before = model_.xoff[cls];
+      if (model_.occ[cls] >= xoff_level_) {
+        model_.xoff[cls] = true;
+      } else if (model_.occ[cls] < xon_level_) {
+        model_.xoff[cls] = false;
+      }
+      if (model_.xoff[cls] != before) xoff_changes_++;
+    }
+    if (admitted) {
+      Model::Queue& queue = model_.queue[alloc_cell->queue];
+      model_.owned[alloc_bank][alloc_cell->addr] = true;
+      model_.free_cells[alloc_bank]--;
+      model_.occ[alloc_cell->cls]++;
+      queue.next_bank = 1 - alloc_bank;
+      queue.pending++;
+    }
+    if (release != nullptr) {
+      Cell* cell = release;
+      Model::Queue& queue = model_.queue[cell->queue];
+      model_.owned[cell->bank][cell->addr] = false;
+      model_.free_cells[cell->bank]++;
+      model_.occ[cell->cls]--;
+      queue.next_bank = cell->bank;
+      queue.pending--;
+    }
+    Cell* enq_cell = nullptr;
+    if (expect_enq) {
+      Cell* cell = links_.front();
+      enq_cell = cell;
+      links_.pop_front();
+      Model::Queue& queue = model_.queue[cell->queue];
+      queue.pending--;
+      queue.linked.push_back(cell);
+    }
+    if (link_cell != nullptr) {
+      link_cell->link_cycle = cycle_ + 1;
+      links_.push_back(link_cell);
+    }
+    if (pop_queue >= 0) {
+      auto& linked = model_.queue[pop_queue].linked;
+      if (enq_cell != nullptr && enq_cell->queue == pop_queue &&
+          linked.size() <= static_cast<size_t>(pop_count) + 1) {
+        hazards++;
+      }
+      for (int index = 0; index < pop_count; index++) {
+        Cell* cell = linked.front();
+        linked.pop_front();
+        for (int row = 0; row < 4; row++) {
+          reads_.push_back({cycle_ + 2 + 2 * row, cell->bank, row, row == 3, cell});
+        }
+      }
+      pops++;
+      if (pop_count == 2) pairs++;
+    }
+    for (int bank = 0; bank < 2; bank++) {
+      if (!read_here[bank]) continue;
+      const Read* read = &read_now[bank];
+      data_checks_.push_back({cycle_ + 1, bank, read->row, false, read->cell});
+      if (read->last) {
+        Cell* cell = read->cell;
+        model_.owned[bank][cell->addr] = false;
+        model_.free_cells[bank]++;
+        model_.occ[cell->cls]--;
+      }
+    }
+
+    // Drop finished schedule entries
+    std::erase_if(row_writes_, [&](const RowWrite& write) { return write.cycle <= cycle_; });
+    std::erase_if(reads_, [&](const Read& read) { return read.cycle <= cycle_; });
+    std::erase_if(releases_, [&](const Read& entry) { return entry.cycle <= cycle_; });
+
+    cycle_++;
+  }
+
+  std::mt19937_64 rng_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vemb_voq_buffer> dut_;
+  Model model_;
+  std::deque<std::unique_ptr<Cell>> cells_;
+  Cell* current_ = nullptr;
+  const Scenario* scenario_ = nullptr;
+  int64_t next_cell_start_ = 0;
+  std::vector<RowWrite> row_writes_;
+  std::vector<Read> reads_;
+  std::vector<Read> data_checks_;
+  std::vector<Read> releases_;
+  std::deque<Cell*> links_;
+  int64_t cycle_ = 0;
+  int next_id_ = 0;
+  int admit_shift_ = 3;
+  int xoff_level_ = 0;
+  int xon_level_ = 0;
+  int passed_ = 0;
+  int failed_ = 0;
+  uint64_t xoff_changes_ = 0;
+};
+
+std::vector<Scenario> build_scenarios() {
+  // Pause levels scale with the buffer
+  int xoff = kCells / 6;
+  int xon = kCells / 10;
+  std::vector<Scenario> list;
+
+  Scenario mixed{.name = "mixed", .cycles = 60000, .hot_queues = 0, .gap = 0.15, .framing = 0.05,
+                 .header_drop = 0.03, .issue = 0.9, .pair = 0.5, .cell_gap = 0.1,
+                 .admit_shift = 3, .xoff_level = xoff, .xon_level = xon};
+  list.push_back(mixed);
+
+  Scenario hot{.name = "one queue at line rate", .cycles = 40000, .hot_queues = 1, .gap = 0.0,
+               .framing = 0.0, .header_drop = 0.0, .issue = 1.0, .pair = 0.3, .cell_gap = 0.05,
+               .admit_shift = 3, .xoff_level = xoff, .xon_level = xon};
+  list.push_back(hot);
+
+  Scenario pairs = hot;
+  pairs.name = "one queue, pairs with links behind the head";
+  pairs.issue = 0.6;
+  pairs.pair = 1.0;
+  pairs.gap = 0.02;
+  list.push_back(pairs);
+
+  Scenario single = hot;
+  single.name = "one queue, single pops, jittered";
+  single.gap = 0.1;
+  single.pair = 0.0;
+  single.issue = 0.9;
+  list.push_back(single);
+
+  Scenario framing = hot;
+  framing.name = "one queue with framing errors";
+  framing.framing = 0.3;
+  framing.gap = 0.05;
+  framing.hot_queues = 2;
+  list.push_back(framing);
+
+  Scenario fill{.name = "fill to full banks", .cycles = static_cast<uint64_t>(kCells) * 14,
+                .hot_queues = 3, .gap = 0.0, .framing = 0.02, .header_drop = 0.0, .issue = 0.0,
+                .pair = 0.5, .cell_gap = 0.0, .admit_shift = 0, .xoff_level = xoff,
+                .xon_level = xon};
+  list.push_back(fill);
+
+  Scenario drain = fill;
+  drain.name = "drain";
+  drain.issue = 1.0;
+  drain.pair = 0.9;
+  drain.cycles = static_cast<uint64_t>(kCells) * 8;
+  list.push_back(drain);
+
+  Scenario threshold = mixed;
+  threshold.name = "class thresholds";
+  threshold.issue = 0.35;
+  threshold.gap = 0.0;
+  threshold.cell_gap = 0.0;
+  threshold.admit_shift = 2;
+  threshold.cycles = static_cast<uint64_t>(kCells) * 20;
+  list.push_back(threshold);
+
+  Scenario tight = threshold;
+  tight.name = "tight thresholds";
+  tight.admit_shift = 5;
+  tight.issue = 0.2;
+  list.push_back(tight);
+
+  Scenario reset = mixed;
+  reset.name = "reset in mid-traffic";
+  reset.issue = 0.5;
+  reset.cycles = 30000;
+  reset.reset_at = 12345;
+  list.push_back(reset);
+
+  Scenario after = mixed;
+  after.name = "mixed after reset";
+  after.cycles = 30000;
+  list.push_back(after);
+  return list;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::vector<std::string> args(argv + 1, argv + argc);
+  std::printf("VOQ buffer unit test: %d ports, %d cells\n", kPorts, kCells);
+  int passed = 0;
+  int failed = 0;
+  for (uint64_t seed : {1ull, 2ull}) {
+    std::printf("seed %llu\n", static_cast<unsigned long long>(seed));
+    Testbench bench(seed);
+    bench.run(args, build_scenarios());
+    passed += bench.passed();
+    failed += bench.failed();
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

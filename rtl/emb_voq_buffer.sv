@@ -1,0 +1,501 @@
+// VOQ input buffer
+
+`include "emb_assert.svh"
+
+module emb_voq_buffer
+  import emb_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 32,
+    parameter int unsigned VOQ_CELLS = 1024,
+    localparam int unsigned BANK_CELLS = VOQ_CELLS / 2,
+    localparam int unsigned CELL_W = $clog2(BANK_CELLS)
+) (
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic [PHASE_W-1:0] phase_i,
+    input cfg_t               cfg_i,
+
+    // Admission and allocation
+    input  logic               alloc_req_i,
+    input  logic [ PORT_W-1:0] alloc_output_i,
+    input  logic [CLASS_W-1:0] alloc_cls_i,
+    output logic               alloc_ok_o,
+    output logic               alloc_bank_o,
+    output logic [ CELL_W-1:0] alloc_addr_o,
+
+    // Release after a framing error
+    input logic               release_i,
+    input logic               release_bank_i,
+    input logic [ CELL_W-1:0] release_addr_i,
+    input logic [ PORT_W-1:0] release_output_i,
+    input logic [CLASS_W-1:0] release_cls_i,
+
+    // Row writes
+    input logic                 row_valid_i,
+    input logic                 row_bank_i,
+    input logic [   CELL_W-1:0] row_addr_i,
+    input logic [ROW_IDX_W-1:0] row_index_i,
+    input logic [    ROW_W-1:0] row_data_i,
+    input logic                 row_last_i,
+    input logic [   PORT_W-1:0] row_output_i,
+    input logic [  CLASS_W-1:0] row_cls_i,
+
+    // Enqueue notice
+    output enq_notice_t enq_o,
+
+    // Pop
+    input  logic                             pop_valid_i,
+    input  logic [   PORT_W-1:0]             pop_output_i,
+    input  logic [  CLASS_W-1:0]             pop_cls_i,
+    input  logic [          1:0]             pop_count_i,
+    input  logic                             pop_head_bank_i,
+    output logic [NUM_BANKS-1:0][CELL_W-1:0] pop_addr_o,
+
+    // Row reads
+    input  logic [NUM_BANKS-1:0]                rd_valid_i,
+    input  logic [NUM_BANKS-1:0][   CELL_W-1:0] rd_addr_i,
+    input  logic [NUM_BANKS-1:0][ROW_IDX_W-1:0] rd_index_i,
+    input  logic [NUM_BANKS-1:0]                rd_last_i,
+    input  logic [NUM_BANKS-1:0][  CLASS_W-1:0] rd_cls_i,
+    output logic [NUM_BANKS-1:0][    ROW_W-1:0] rd_data_o,
+
+    // Ingress pause
+    output logic [NUM_CLASSES-1:0] ingress_xoff_o
+);
+
+  localparam int unsigned NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
+  localparam int unsigned QUEUE_W = $clog2(NUM_QUEUES);
+  localparam int unsigned OUTPUT_W = QUEUE_W - CLASS_W;
+  localparam int unsigned FREE_W = $clog2(BANK_CELLS + 1);
+  localparam int unsigned LINKED_W = $clog2(VOQ_CELLS + 1);
+  localparam int unsigned PENDING_W = 2;
+  localparam int unsigned BANK_WORDS = BANK_CELLS * ROWS_PER_CELL;
+  localparam int unsigned WORD_W = CELL_W + ROW_IDX_W;
+  localparam int unsigned FREE_SUM_W = $clog2(VOQ_CELLS + 1);
+  localparam int unsigned LIMIT_W = FREE_SUM_W + 3;
+
+  if (VOQ_CELLS > (1 << OCC_W) - 1 || (NUM_PORTS & (NUM_PORTS - 1)) != 0) begin : g_bad_size
+    $fatal(1, "emb_voq_buffer: VOQ_CELLS must fit OCC_W and NUM_PORTS must be a power of two");
+  end
+
+  // Queue number of (output, class)
+  function automatic logic [QUEUE_W-1:0] queue_of(input logic [OUTPUT_W-1:0] output_port,
+                                                  input logic [CLASS_W-1:0] cls);
+    return {output_port, cls};
+  endfunction
+
+  // A queue is the interleave of its two sublists from the head bank, so the
+  // head bank sublist holds ceil(linked/2) cells and the other floor(linked/2).
+  function automatic logic sublist_busy(input logic [LINKED_W-1:0] linked, input logic head_bank,
+                                        input logic bank);
+    return (linked != '0) && ((head_bank == bank) || (linked != LINKED_W'(1'b1)));
+  endfunction
+
+  // Queue descriptors
+  logic [ NUM_QUEUES-1:0][NUM_BANKS-1:0][CELL_W-1:0] head_q;
+  logic [ NUM_QUEUES-1:0][NUM_BANKS-1:0][CELL_W-1:0] head_d;
+  logic [ NUM_QUEUES-1:0][NUM_BANKS-1:0][CELL_W-1:0] tail_q;
+  logic [ NUM_QUEUES-1:0][NUM_BANKS-1:0][CELL_W-1:0] tail_d;
+  logic [ NUM_QUEUES-1:0][ LINKED_W-1:0]             linked_q;
+  logic [ NUM_QUEUES-1:0][ LINKED_W-1:0]             linked_d;
+  logic [ NUM_QUEUES-1:0][PENDING_W-1:0]             pending_q;
+  logic [ NUM_QUEUES-1:0][PENDING_W-1:0]             pending_d;
+  logic [ NUM_QUEUES-1:0]                            head_bank_q;
+  logic [ NUM_QUEUES-1:0]                            head_bank_d;
+  logic [ NUM_QUEUES-1:0]                            next_bank_q;
+  logic [ NUM_QUEUES-1:0]                            next_bank_d;
+  logic [ NUM_QUEUES-1:0]                            pending_fault;
+  logic [ NUM_QUEUES-1:0]                            linked_fault;
+
+  // Allocation
+  logic [    QUEUE_W-1:0]                            alloc_queue;
+  logic                                              alloc_empty;
+  logic                                              alloc_bank;
+  logic                                              alloc_take;
+  logic [ FREE_SUM_W-1:0]                            free_total;
+  logic [    LIMIT_W-1:0]                            admit_limit;
+  logic [  NUM_BANKS-1:0][   FREE_W-1:0]             free_count;
+  logic [  NUM_BANKS-1:0][   CELL_W-1:0]             offer_addr;
+  logic [    QUEUE_W-1:0]                            release_queue;
+
+  // Link stage
+  logic                                              link_valid_q;
+  logic                                              link_bank_q;
+  logic [     CELL_W-1:0]                            link_addr_q;
+  logic [     PORT_W-1:0]                            link_output_q;
+  logic [    CLASS_W-1:0]                            link_cls_q;
+  logic [    QUEUE_W-1:0]                            link_queue;
+  logic                                              link_to_head;
+  logic [     CELL_W-1:0]                            link_tail;
+
+  // Pop and head advance
+  logic [    QUEUE_W-1:0]                            pop_queue;
+  logic [  NUM_BANKS-1:0]                            pop_bank;
+  logic [  NUM_BANKS-1:0]                            advance_q;
+  logic [    QUEUE_W-1:0]                            advance_queue_q;
+  logic [  NUM_BANKS-1:0]                            bypass_valid_q;
+  logic [  NUM_BANKS-1:0][   CELL_W-1:0]             bypass_addr_q;
+  logic [  NUM_BANKS-1:0]                            bypass_valid_d;
+  logic [  NUM_BANKS-1:0][   CELL_W-1:0]             next_head;
+  logic [  NUM_BANKS-1:0]                            advance_apply;
+
+  // Link memories
+  logic [  NUM_BANKS-1:0]                            link_we;
+  logic [  NUM_BANKS-1:0][   CELL_W-1:0]             link_rdata;
+
+  // Cell banks and free lists
+  logic [  NUM_BANKS-1:0]                            row_we;
+  logic [  NUM_BANKS-1:0]                            bank_take;
+  logic [  NUM_BANKS-1:0]                            bank_release;
+  logic [  NUM_BANKS-1:0]                            read_free;
+
+  // Occupancy and pause
+  logic [NUM_CLASSES-1:0][    OCC_W-1:0]             occ_q;
+  logic [NUM_CLASSES-1:0][    OCC_W-1:0]             occ_d;
+  logic [NUM_CLASSES-1:0]                            occ_fault;
+  logic [NUM_CLASSES-1:0]                            xoff_q;
+  logic [NUM_CLASSES-1:0]                            xoff_d;
+
+  // Choose the bank and admit
+  assign alloc_queue = queue_of(alloc_output_i[OUTPUT_W-1:0], alloc_cls_i);
+  assign alloc_empty = (linked_q[alloc_queue] == '0) && (pending_q[alloc_queue] == '0);
+  assign alloc_bank = alloc_empty ? 1'b0 : next_bank_q[alloc_queue];
+  assign free_total = FREE_SUM_W'(free_count[0]) + FREE_SUM_W'(free_count[1]);
+  assign admit_limit = {free_total, 3'b000} >> cfg_i.admit_shift[alloc_cls_i];
+
+  assign alloc_ok_o = (LIMIT_W'(occ_q[alloc_cls_i]) < admit_limit) &&
+      (free_count[alloc_bank] != '0);
+  assign alloc_bank_o = alloc_bank;
+  assign alloc_addr_o = offer_addr[alloc_bank];
+  assign alloc_take = alloc_req_i && alloc_ok_o;
+
+  assign release_queue = queue_of(release_output_i[OUTPUT_W-1:0], release_cls_i);
+
+  // Register the last row for linking
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_valid_q <= 1'b0;
+      link_bank_q <= 1'b0;
+      link_addr_q <= '0;
+      link_output_q <= '0;
+      link_cls_q <= '0;
+    end else begin
+      link_valid_q <= row_valid_i && row_last_i;
+      if (row_valid_i && row_last_i) begin
+        link_bank_q <= row_bank_i;
+        link_addr_q <= row_addr_i;
+        link_output_q <= row_output_i;
+        link_cls_q <= row_cls_i;
+      end
+    end
+  end
+
+  assign enq_o = '{
+          valid: link_valid_q,
+          output_port: link_output_q,
+          cls: link_cls_q,
+          bank: link_bank_q
+      };
+
+  // Append to the sublist, through the link memory unless the sublist is empty
+  assign link_queue = queue_of(link_output_q[OUTPUT_W-1:0], link_cls_q);
+  assign link_to_head = !sublist_busy(linked_q[link_queue], head_bank_q[link_queue], link_bank_q);
+  assign link_tail = tail_q[link_queue][link_bank_q];
+
+  // Pop the head of each addressed sublist
+  assign pop_queue = queue_of(pop_output_i[OUTPUT_W-1:0], pop_cls_i);
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_pop
+    localparam bit BANK_SEL = (bank != 0);
+
+    assign pop_addr_o[bank] = head_q[pop_queue][bank];
+    assign pop_bank[bank] = pop_valid_i &&
+        ((pop_count_i == 2'd2) || ((pop_count_i == 2'd1) && (pop_head_bank_i == BANK_SEL)));
+    assign link_we[bank] = link_valid_q && (link_bank_q == BANK_SEL) && !link_to_head;
+
+    // A cell linked behind a head popped in the same cycle is written while the
+    // head's entry is read, so catch the written value for the head advance.
+    assign bypass_valid_d[bank] = pop_bank[bank] && link_we[bank] &&
+        (link_tail == pop_addr_o[bank]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bypass_valid_q[bank] <= 1'b0;
+        bypass_addr_q[bank]  <= '0;
+      end else begin
+        bypass_valid_q[bank] <= bypass_valid_d[bank];
+        if (bypass_valid_d[bank]) begin
+          bypass_addr_q[bank] <= link_addr_q;
+        end
+      end
+    end
+
+    assign next_head[bank] = bypass_valid_q[bank] ? bypass_addr_q[bank] : link_rdata[bank];
+
+    // Skip the advance when the pop emptied the sublist. A cell linked into an
+    // empty sublist loads the head itself.
+    assign advance_apply[bank] = advance_q[bank] && sublist_busy(
+        linked_q[advance_queue_q], head_bank_q[advance_queue_q], BANK_SEL
+    );
+
+    emb_rf_1r1w #(
+        .WORDS(BANK_CELLS),
+        .WIDTH(CELL_W)
+    ) u_link (
+        .clk_i  (clk_i),
+        .we_i   (link_we[bank]),
+        .waddr_i(link_tail),
+        .wdata_i(link_addr_q),
+        .re_i   (pop_bank[bank]),
+        .raddr_i(pop_addr_o[bank]),
+        .rdata_o(link_rdata[bank])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      advance_q <= '0;
+      advance_queue_q <= '0;
+    end else begin
+      advance_q <= pop_bank;
+      if (pop_valid_i) begin
+        advance_queue_q <= pop_queue;
+      end
+    end
+  end
+
+  // Update the queue descriptors
+  always_comb begin
+    head_d = head_q;
+    tail_d = tail_q;
+    linked_d = linked_q;
+    pending_d = pending_q;
+    head_bank_d = head_bank_q;
+    next_bank_d = next_bank_q;
+    pending_fault = '0;
+    linked_fault = '0;
+
+    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+      logic alloc_hit;
+      logic release_hit;
+      logic link_hit;
+      logic pop_hit;
+      logic advance_hit;
+      logic [LINKED_W-1:0] remaining;
+
+      alloc_hit = alloc_take && (alloc_queue == QUEUE_W'(queue));
+      release_hit = release_i && (release_queue == QUEUE_W'(queue));
+      link_hit = link_valid_q && (link_queue == QUEUE_W'(queue));
+      pop_hit = pop_valid_i && (pop_queue == QUEUE_W'(queue));
+      advance_hit = (advance_queue_q == QUEUE_W'(queue));
+
+      // Next bank and pending count
+      if (alloc_hit) begin
+        next_bank_d[queue] = !alloc_bank;
+      end else if (release_hit) begin
+        next_bank_d[queue] = release_bank_i;
+      end
+      pending_d[queue] = pending_q[queue] + PENDING_W'(alloc_hit) - PENDING_W'(release_hit)
+          - PENDING_W'(link_hit);
+      pending_fault[queue] = (32'(pending_q[queue]) + 32'(alloc_hit) <
+                              32'(release_hit) + 32'(link_hit)) ||
+          (32'(pending_q[queue]) + 32'(alloc_hit) >
+           32'(release_hit) + 32'(link_hit) + (1 << PENDING_W) - 1);
+
+      // Linked count and head bank
+      remaining = linked_q[queue] - (pop_hit ? LINKED_W'(pop_count_i) : '0);
+      linked_d[queue] = remaining + LINKED_W'(link_hit);
+      linked_fault[queue] = pop_hit && (linked_q[queue] < LINKED_W'(pop_count_i));
+      if (pop_hit && pop_count_i[0]) begin
+        head_bank_d[queue] = !head_bank_q[queue];
+      end
+      if (link_hit && (remaining == '0)) begin
+        head_bank_d[queue] = link_bank_q;
+      end
+
+      // Sublist heads and tails
+      if (link_hit) begin
+        tail_d[queue][link_bank_q] = link_addr_q;
+        if (link_to_head) begin
+          head_d[queue][link_bank_q] = link_addr_q;
+        end
+      end
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        if (advance_hit && advance_apply[bank]) begin
+          head_d[queue][bank] = next_head[bank];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+      linked_q <= '0;
+      pending_q <= '0;
+      head_bank_q <= '0;
+      next_bank_q <= '0;
+    end else begin
+      head_q <= head_d;
+      tail_q <= tail_d;
+      linked_q <= linked_d;
+      pending_q <= pending_d;
+      head_bank_q <= head_bank_d;
+      next_bank_q <= next_bank_d;
+    end
+  end
+
+  // Cell banks and free lists
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    localparam bit BANK_SEL = (bank != 0);
+    logic [WORD_W-1:0] word_addr;
+
+    assign row_we[bank] = row_valid_i && (row_bank_i == BANK_SEL);
+    assign word_addr = row_we[bank] ? {row_addr_i, row_index_i} :
+        {rd_addr_i[bank], rd_index_i[bank]};
+    assign bank_take[bank] = alloc_take && (alloc_bank == BANK_SEL);
+    assign bank_release[bank] = release_i && (release_bank_i == BANK_SEL);
+    assign read_free[bank] = rd_valid_i[bank] && rd_last_i[bank];
+
+    emb_sram_sp #(
+        .WORDS(BANK_WORDS),
+        .WIDTH(ROW_W)
+    ) u_cells (
+        .clk_i  (clk_i),
+        .en_i   (row_we[bank] || rd_valid_i[bank]),
+        .we_i   (row_we[bank]),
+        .addr_i (word_addr),
+        .wdata_i(row_data_i),
+        .rdata_o(rd_data_o[bank])
+    );
+
+    emb_voq_free_list #(
+        .BANK_CELLS(BANK_CELLS)
+    ) u_free (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .free_count_o    (free_count[bank]),
+        .offer_addr_o    (offer_addr[bank]),
+        .take_i          (bank_take[bank]),
+        .release_i       (bank_release[bank]),
+        .release_addr_i  (release_addr_i),
+        .read_free_i     (read_free[bank]),
+        .read_free_addr_i(rd_addr_i[bank])
+    );
+
+    `EMB_ASSERT(a_bank_one_access, !(row_we[bank] && rd_valid_i[bank]))
+  end
+
+  // Class occupancy and pause
+  always_comb begin
+    for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+      logic added;
+      logic [1:0] removed;
+
+      added = alloc_take && (alloc_cls_i == CLASS_W'(cls));
+      removed = 2'(release_i && (release_cls_i == CLASS_W'(cls))) +
+          2'(read_free[0] && (rd_cls_i[0] == CLASS_W'(cls))) +
+          2'(read_free[1] && (rd_cls_i[1] == CLASS_W'(cls)));
+      occ_d[cls] = occ_q[cls] + OCC_W'(added) - OCC_W'(removed);
+      occ_fault[cls] = (32'(occ_q[cls]) + 32'(added) < 32'(removed));
+
+      if (occ_q[cls] >= cfg_i.xoff_level) begin
+        xoff_d[cls] = 1'b1;
+      end else if (occ_q[cls] < cfg_i.xon_level) begin
+        xoff_d[cls] = 1'b0;
+      end else begin
+        xoff_d[cls] = xoff_q[cls];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occ_q  <= '0;
+      xoff_q <= '0;
+    end else begin
+      occ_q  <= occ_d;
+      xoff_q <= xoff_d;
+    end
+  end
+
+  assign ingress_xoff_o = xoff_q;
+
+  // Scheduling fields of the configuration are not used here
+  logic cfg_unused;
+  assign cfg_unused = ^{
+          cfg_i.thresh_count,
+          cfg_i.thresh,
+          cfg_i.band_cap,
+          cfg_i.total_cap,
+          cfg_i.credit_reserve
+      };
+
+  // Timing contract
+  `EMB_ASSERT(a_row_even_cycle, row_valid_i |-> !phase_i[0])
+  `EMB_ASSERT(a_read_odd_cycle, (rd_valid_i != '0) |-> phase_i[0])
+  `EMB_ASSERT(a_pop_phase, pop_valid_i |-> phase_i == PHASE_W'(1'b1))
+  `EMB_ASSERT(a_pop_count, pop_valid_i |-> (pop_count_i == 2'd1) || (pop_count_i == 2'd2))
+  `EMB_ASSERT(a_alloc_output, alloc_req_i |-> 32'(alloc_output_i) < NUM_PORTS)
+  `EMB_ASSERT(a_release_output, release_i |-> 32'(release_output_i) < NUM_PORTS)
+  `EMB_ASSERT(a_row_output, (row_valid_i && row_last_i) |-> 32'(row_output_i) < NUM_PORTS)
+  `EMB_ASSERT(a_pop_output, pop_valid_i |-> 32'(pop_output_i) < NUM_PORTS)
+  `EMB_ASSERT(a_alloc_release_apart, !(alloc_req_i && release_i && (alloc_queue == release_queue)))
+
+  // Queue invariants
+  `EMB_ASSERT(a_pop_head_bank, pop_valid_i |-> pop_head_bank_i == head_bank_q[pop_queue])
+  `EMB_ASSERT(a_pop_not_empty, linked_fault == '0)
+  `EMB_ASSERT(a_pending_in_range, pending_fault == '0)
+  `EMB_ASSERT(a_occ_no_underflow, occ_fault == '0)
+  `EMB_ASSERT(a_link_after_alloc, link_valid_q |-> pending_q[link_queue] != '0)
+
+`ifndef SYNTHESIS
+  // Cell ownership and per-bank conservation, simulation only
+  logic [NUM_BANKS-1:0][BANK_CELLS-1:0] owned_q;
+  logic [NUM_BANKS-1:0][31:0] linked_cells_q;
+  logic [NUM_BANKS-1:0][31:0] pending_cells_q;
+  logic [NUM_BANKS-1:0][31:0] moving_cells_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_q <= '0;
+      linked_cells_q <= '0;
+      pending_cells_q <= '0;
+      moving_cells_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        logic link_here;
+
+        link_here = link_valid_q && (link_bank_q == 1'(bank));
+        pending_cells_q[bank] <= pending_cells_q[bank] + 32'(bank_take[bank]) -
+            32'(bank_release[bank]) - 32'(link_here);
+        linked_cells_q[bank] <= linked_cells_q[bank] + 32'(link_here) - 32'(pop_bank[bank]);
+        moving_cells_q[bank] <= moving_cells_q[bank] + 32'(pop_bank[bank]) - 32'(read_free[bank]);
+        if (bank_release[bank]) begin
+          owned_q[bank][release_addr_i] <= 1'b0;
+        end
+        if (read_free[bank]) begin
+          owned_q[bank][rd_addr_i[bank]] <= 1'b0;
+        end
+        if (bank_take[bank]) begin
+          owned_q[bank][alloc_addr_o] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_check
+    `EMB_ASSERT(a_conservation,
+                32'(free_count[bank]) + linked_cells_q[bank] + pending_cells_q[bank] +
+                moving_cells_q[bank] == BANK_CELLS)
+    `EMB_ASSERT(a_no_double_alloc, bank_take[bank] |-> !owned_q[bank][alloc_addr_o])
+    `EMB_ASSERT(a_release_owned, bank_release[bank] |-> owned_q[bank][release_addr_i])
+    `EMB_ASSERT(a_read_owned, rd_valid_i[bank] |-> owned_q[bank][rd_addr_i[bank]])
+    `EMB_ASSERT(a_row_owned, row_we[bank] |-> owned_q[bank][row_addr_i])
+    `EMB_ASSERT(a_one_free_per_cell,
+                !(bank_release[bank] && read_free[bank] && (release_addr_i == rd_addr_i[bank])))
+  end
+`endif
+
+endmodule

@@ -1,0 +1,173 @@
+// VOQ bank free list
+
+`include "emb_assert.svh"
+
+module emb_voq_free_list #(
+    parameter int unsigned BANK_CELLS = 512,
+    localparam int unsigned CELL_W = $clog2(BANK_CELLS),
+    localparam int unsigned FREE_W = $clog2(BANK_CELLS + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Allocation
+    output logic [FREE_W-1:0] free_count_o,
+    output logic [CELL_W-1:0] offer_addr_o,
+    input  logic              take_i,
+
+    // Cells coming back
+    input logic              release_i,
+    input logic [CELL_W-1:0] release_addr_i,
+    input logic              read_free_i,
+    input logic [CELL_W-1:0] read_free_addr_i
+);
+
+  if ((BANK_CELLS & (BANK_CELLS - 1)) != 0 || BANK_CELLS < 2) begin : g_bad_size
+    $fatal(1, "emb_voq_free_list: BANK_CELLS must be a power of two");
+  end
+
+  logic [FREE_W-1:0] free_q;
+  logic [FREE_W-1:0] free_d;
+  logic [FREE_W-1:0] fill_q;
+  logic [FREE_W-1:0] fill_d;
+  logic              fill_avail;
+  logic              skid_valid_q;
+  logic              skid_valid_d;
+  logic [CELL_W-1:0] skid_q;
+  logic [CELL_W-1:0] skid_d;
+  logic [CELL_W-1:0] write_ptr_q;
+  logic [CELL_W-1:0] write_ptr_d;
+  logic [CELL_W-1:0] read_ptr_q;
+  logic [CELL_W-1:0] read_ptr_d;
+  logic [FREE_W-1:0] stored_q;
+  logic [FREE_W-1:0] stored_d;
+  logic              forward_valid_q;
+  logic              forward_valid_d;
+  logic [CELL_W-1:0] forward_q;
+  logic [CELL_W-1:0] forward_d;
+  logic [CELL_W-1:0] ram_rdata;
+  logic [CELL_W-1:0] stored_head;
+  logic              take_fill;
+  logic              take_skid;
+  logic              take_stored;
+  logic              skid_hold;
+  logic              ram_we;
+  logic [CELL_W-1:0] ram_wdata;
+
+  // Offer the fill counter first, then the skid cell, then the stored list
+  assign fill_avail  = (fill_q != FREE_W'(BANK_CELLS));
+  assign take_fill   = take_i && fill_avail;
+  assign take_skid   = take_i && !fill_avail && skid_valid_q;
+  assign take_stored = take_i && !fill_avail && !skid_valid_q;
+  assign stored_head = forward_valid_q ? forward_q : ram_rdata;
+
+  always_comb begin
+    if (fill_avail) begin
+      offer_addr_o = fill_q[CELL_W-1:0];
+    end else if (skid_valid_q) begin
+      offer_addr_o = skid_q;
+    end else begin
+      offer_addr_o = stored_head;
+    end
+  end
+
+  assign free_count_o = free_q;
+
+  // Store one returned cell per cycle and hold a second one in the skid
+  // register. Releases and read frees each come at most every other cycle, so
+  // the skid drains in the cycle after it fills.
+  assign skid_hold = skid_valid_q && !take_skid;
+
+  always_comb begin
+    ram_we = 1'b1;
+    ram_wdata = skid_q;
+    skid_valid_d = 1'b0;
+    skid_d = skid_q;
+    if (skid_hold) begin
+      if (read_free_i) begin
+        skid_valid_d = 1'b1;
+        skid_d = read_free_addr_i;
+      end else if (release_i) begin
+        skid_valid_d = 1'b1;
+        skid_d = release_addr_i;
+      end
+    end else if (read_free_i) begin
+      ram_wdata = read_free_addr_i;
+      if (release_i) begin
+        skid_valid_d = 1'b1;
+        skid_d = release_addr_i;
+      end
+    end else if (release_i) begin
+      ram_wdata = release_addr_i;
+    end else begin
+      ram_we = 1'b0;
+    end
+  end
+
+  // Advance pointers and counts
+  always_comb begin
+    fill_d = fill_q + FREE_W'(take_fill);
+    write_ptr_d = write_ptr_q + CELL_W'(ram_we);
+    read_ptr_d = read_ptr_q + CELL_W'(take_stored);
+    stored_d = stored_q + FREE_W'(ram_we) - FREE_W'(take_stored);
+    free_d = free_q - FREE_W'(take_i) + FREE_W'(release_i) + FREE_W'(read_free_i);
+  end
+
+  // Forward a write that lands on the next read address. The RAM is read only
+  // when the head is taken, so the forwarded cell is held until then.
+  always_comb begin
+    forward_d = forward_q;
+    forward_valid_d = forward_valid_q && !take_stored;
+    if (ram_we && (write_ptr_q == read_ptr_d)) begin
+      forward_valid_d = 1'b1;
+      forward_d = ram_wdata;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= FREE_W'(BANK_CELLS);
+      fill_q <= '0;
+      skid_valid_q <= 1'b0;
+      skid_q <= '0;
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      stored_q <= '0;
+      forward_valid_q <= 1'b0;
+      forward_q <= '0;
+    end else begin
+      free_q <= free_d;
+      fill_q <= fill_d;
+      skid_valid_q <= skid_valid_d;
+      skid_q <= skid_d;
+      write_ptr_q <= write_ptr_d;
+      read_ptr_q <= read_ptr_d;
+      stored_q <= stored_d;
+      forward_valid_q <= forward_valid_d;
+      forward_q <= forward_d;
+    end
+  end
+
+  // Stored free cells
+  emb_rf_1r1w #(
+      .WORDS(BANK_CELLS),
+      .WIDTH(CELL_W)
+  ) u_list (
+      .clk_i  (clk_i),
+      .we_i   (ram_we),
+      .waddr_i(write_ptr_q),
+      .wdata_i(ram_wdata),
+      .re_i   (take_stored),
+      .raddr_i(read_ptr_d),
+      .rdata_o(ram_rdata)
+  );
+
+  // Counts and handshakes
+  `EMB_ASSERT(a_take_needs_free, take_i |-> free_q != '0)
+  `EMB_ASSERT(a_skid_no_overflow, !(skid_hold && read_free_i && release_i))
+  `EMB_ASSERT(a_free_bounded, free_q <= FREE_W'(BANK_CELLS))
+  `EMB_ASSERT(a_free_matches_parts,
+              32'(free_q) == BANK_CELLS - 32'(fill_q) + 32'(stored_q) + 32'(skid_valid_q))
+  `EMB_ASSERT(a_stored_head_known, take_stored |-> stored_q != '0)
+
+endmodule
