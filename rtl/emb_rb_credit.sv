@@ -1,0 +1,157 @@
+// Request builder egress credits
+
+`include "emb_assert.svh"
+
+module emb_rb_credit
+  import emb_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 32,
+    parameter int unsigned EGRESS_CELLS = 128,
+    localparam int unsigned EGRESS_BANK_CELLS = EGRESS_CELLS / 2
+) (
+    input  logic                                                          clk_i,
+    input  logic                                                          rst_ni,
+    input  logic        [NUM_CLASSES-1:0][ CREDIT_W-1:0]                  reserve_i,
+    input  xfer_t       [  NUM_PORTS-1:0]                                 grant_i,
+    input  credit_ret_t [  NUM_PORTS-1:0]                                 credit_i,
+    output logic        [  NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_o
+);
+
+  // Reserve sums reach four times the largest reserve
+  localparam int unsigned SUM_W = CREDIT_W + 2;
+
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0][CREDIT_W-1:0]
+      used_q
+/* verilator public_flat_rd */;
+  logic [CREDIT_W-1:0] total_q[NUM_PORTS][NUM_BANKS];
+
+  // Shared pool left over by the reserves
+  logic [SUM_W-1:0] reserve_sum;
+  logic [SUM_W-1:0] pool;
+
+  always_comb begin
+    reserve_sum = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      reserve_sum = reserve_sum + SUM_W'(reserve_i[c]);
+    end
+  end
+
+  assign pool = (reserve_sum >= SUM_W'(EGRESS_BANK_CELLS)) ? '0 :
+      SUM_W'(EGRESS_BANK_CELLS) - reserve_sum;
+
+  // Credit check per output, bank and class
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][SUM_W-1:0] pool_used;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]            bank_room;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]            pool_room;
+
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        pool_used[j][e] = '0;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (used_q[j][e][c] > reserve_i[c]) begin
+            pool_used[j][e] = pool_used[j][e] + SUM_W'(used_q[j][e][c] - reserve_i[c]);
+          end
+        end
+        bank_room[j][e] = (total_q[j][e] < CREDIT_W'(EGRESS_BANK_CELLS));
+        pool_room[j][e] = (pool_used[j][e] < pool);
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          can_take_o[j][e][c] = bank_room[j][e] &&
+              ((used_q[j][e][c] < reserve_i[c]) || pool_room[j][e]);
+        end
+      end
+    end
+  end
+
+  // Issue increments, one source per counter in a valid matching
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] take_source;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0]                take;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0]                give_back;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]                                 take_any;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]                                 give_back_any;
+
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          for (int i = 0; i < NUM_PORTS; i++) begin
+            take_source[j][e][c][i] = (grant_i[i].output_port == PORT_W'(j)) &&
+                (grant_i[i].cls == CLASS_W'(c)) &&
+                (((grant_i[i].count != 2'd0) && (grant_i[i].head_bank == e[0])) ||
+                 ((grant_i[i].count == 2'd2) && (grant_i[i].head_bank != e[0])));
+          end
+          take[j][e][c] = |take_source[j][e][c];
+          give_back[j][e][c] = credit_i[j].valid && (credit_i[j].bank == e[0]) &&
+              (credit_i[j].cls == CLASS_W'(c));
+        end
+        take_any[j][e] = |take[j][e];
+        give_back_any[j][e] = |give_back[j][e];
+      end
+    end
+  end
+
+  // Apply issues and returns of the cycle together
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        for (int e = 0; e < NUM_BANKS; e++) begin
+          total_q[j][e] <= '0;
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            used_q[j][e][c] <= '0;
+          end
+        end
+      end
+    end else begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        for (int e = 0; e < NUM_BANKS; e++) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            used_q[j][e][c] <= used_q[j][e][c] + CREDIT_W'(take[j][e][c]) -
+                CREDIT_W'(give_back[j][e][c]);
+          end
+          total_q[j][e] <= total_q[j][e] + CREDIT_W'(take_any[j][e]) -
+              CREDIT_W'(give_back_any[j][e]);
+        end
+      end
+    end
+  end
+
+  // Counter invariants
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][SUM_W-1:0] used_sum;
+  logic count_fault;
+  logic source_fault;
+  logic take_fault;
+  logic return_fault;
+
+  always_comb begin
+    count_fault  = 1'b0;
+    source_fault = 1'b0;
+    take_fault   = 1'b0;
+    return_fault = 1'b0;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        used_sum[j][e] = '0;
+        if ((take_source[j][e] & (take_source[j][e] - 1'b1)) != '0) begin
+          source_fault = 1'b1;
+        end
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          used_sum[j][e] = used_sum[j][e] + SUM_W'(used_q[j][e][c]);
+          if (take[j][e][c] && !can_take_o[j][e][c]) begin
+            take_fault = 1'b1;
+          end
+          if (give_back[j][e][c] && (used_q[j][e][c] == '0)) begin
+            return_fault = 1'b1;
+          end
+        end
+        if ((used_sum[j][e] != SUM_W'(total_q[j][e])) || (32'(total_q[j][e]) > EGRESS_BANK_CELLS)) begin
+          count_fault = 1'b1;
+        end
+      end
+    end
+  end
+
+  `EMB_ASSERT(a_used_within_bank, !count_fault)
+  `EMB_ASSERT(a_one_take_per_counter, !source_fault)
+  `EMB_ASSERT(a_take_has_credit, !take_fault)
+  `EMB_ASSERT(a_return_no_underflow, !return_fault)
+
+endmodule

@@ -1,0 +1,108 @@
+// Request builder
+
+`include "emb_assert.svh"
+
+module emb_request_builder
+  import emb_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 32,
+    parameter int unsigned VOQ_CELLS = 1024,
+    parameter int unsigned EGRESS_CELLS = 128
+) (
+    input  logic                                                     clk_i,
+    input  logic                                                     rst_ni,
+    input  logic        [  PHASE_W-1:0]                              phase_i,
+    input  cfg_t                                                     cfg_i,
+    input  enq_notice_t [NUM_PORTS-1:0]                              enq_i,
+    input  credit_ret_t [NUM_PORTS-1:0]                              credit_i,
+    input  logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0]             pause_i,
+    output logic        [NUM_PORTS-1:0][  NUM_PORTS-1:0][BAND_W-1:0] req_band_o,
+    output logic        [NUM_PORTS-1:0][  NUM_PORTS-1:0][BAND_W-1:0] req_band2_o,
+    input  logic                                                     issue_i,
+    input  logic        [NUM_PORTS-1:0]                              match_valid_i,
+    input  logic        [NUM_PORTS-1:0][     PORT_W-1:0]             match_output_i,
+    output xfer_t       [NUM_PORTS-1:0]                              xfer_o,
+    output logic                                                     xfer_valid_o
+);
+
+  logic  [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take;
+  xfer_t [NUM_PORTS-1:0]                                 grant;
+
+  // Credits per output, bank and class
+  emb_rb_credit #(
+      .NUM_PORTS   (NUM_PORTS),
+      .EGRESS_CELLS(EGRESS_CELLS)
+  ) u_credit (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .reserve_i (cfg_i.credit_reserve),
+      .grant_i   (grant),
+      .credit_i  (credit_i),
+      .can_take_o(can_take)
+  );
+
+  // Committed state and requests per input
+  for (genvar input_index = 0; input_index < NUM_PORTS; input_index++) begin : g_slice
+    emb_rb_slice #(
+        .NUM_PORTS(NUM_PORTS),
+        .VOQ_CELLS(VOQ_CELLS)
+    ) u_slice (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .phase_i       (phase_i),
+        .thresh_count_i(cfg_i.thresh_count),
+        .thresh_i      (cfg_i.thresh),
+        .enq_i         (enq_i[input_index]),
+        .pause_i       (pause_i),
+        .can_take_i    (can_take),
+        .issue_i       (issue_i),
+        .match_valid_i (match_valid_i[input_index]),
+        .match_output_i(match_output_i[input_index]),
+        .grant_o       (grant[input_index]),
+        .req_band_o    (req_band_o[input_index]),
+        .req_band2_o   (req_band2_o[input_index])
+    );
+  end
+
+  // Caps and ingress settings belong to other units
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.band_cap, cfg_i.total_cap, cfg_i.admit_shift, cfg_i.xoff_level,
+                        cfg_i.xon_level};
+
+  // Register the issued transfers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xfer_o <= '0;
+      xfer_valid_o <= 1'b0;
+    end else begin
+      xfer_o <= grant;
+      xfer_valid_o <= issue_i;
+    end
+  end
+
+  // A matching pairs each output with at most one input
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] holders;
+  logic                                matching_fault;
+
+  always_comb begin
+    matching_fault = 1'b0;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        holders[j][i] = match_valid_i[i] && (match_output_i[i] == PORT_W'(j));
+      end
+      if ((holders[j] & (holders[j] - 1'b1)) != '0) begin
+        matching_fault = 1'b1;
+      end
+    end
+  end
+
+  `EMB_ASSERT(a_matching_valid, issue_i |-> !matching_fault)
+
+  // Issues happen in phase 0 only
+  `EMB_ASSERT(a_issue_phase, issue_i |-> (phase_i == '0))
+
+  // Active thresholds are limited to 1 to 4
+  `EMB_ASSERT(a_thresh_count_range,
+              (cfg_i.thresh_count >= 3'd1) && (32'(cfg_i.thresh_count) <= MAX_THRESH))
+
+endmodule
