@@ -1,0 +1,370 @@
+// Control registers
+
+`include "emb_assert.svh"
+
+module emb_ctrl
+  import emb_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 32,
+    parameter int unsigned VOQ_CELLS = 1024,
+    parameter bit MCAST_EN = 1'b0,
+    parameter bit STATS_EN = 1'b0,
+    parameter bit ECC_EN = 1'b0
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic        [  PHASE_W-1:0] phase_i,
+    input  logic        [   SLOT_W-1:0] slot_i,
+    input  logic                        psel_i,
+    input  logic                        penable_i,
+    input  logic                        pwrite_i,
+    input  logic        [         11:0] paddr_i,
+    input  logic        [         31:0] pwdata_i,
+    input  logic        [          3:0] pstrb_i,
+    input  logic        [          2:0] pprot_i,
+    output logic        [         31:0] prdata_o,
+    output logic                        pready_o,
+    output logic                        pslverr_o,
+    input  drop_count_t [NUM_PORTS-1:0] drop_count_i,
+    output cfg_t                        cfg_o,
+    output logic                        irq_o,
+    output logic                        irq_fatal_o
+);
+
+  // Bus geometry
+  localparam int unsigned ADDR_W = 12;
+  localparam int unsigned DATA_W = 32;
+  localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned BYTE_OFFSET_W = 2;
+  localparam int unsigned PAGE_W = 4;
+  localparam int unsigned WORD_W = ADDR_W - PAGE_W - BYTE_OFFSET_W;
+
+  // Address map pages
+  localparam logic [PAGE_W-1:0] PAGE_GLOBAL = 4'h0;
+  localparam logic [PAGE_W-1:0] PAGE_SHADOW = 4'h1;
+  localparam logic [PAGE_W-1:0] PAGE_ACTIVE = 4'h2;
+
+  // Drop counter block, 0x400 to 0x7FF
+  localparam int unsigned DROP_SELECT_W = 2;
+  localparam logic [DROP_SELECT_W-1:0] DROP_SELECT = 2'b01;
+  localparam int unsigned DROP_WORD_W = 3;
+  localparam int unsigned DROP_WORDS = 3 + NUM_CLASSES;
+  localparam int unsigned DROP_PORT_LSB = BYTE_OFFSET_W + DROP_WORD_W;
+
+  // Global registers
+  localparam logic [WORD_W-1:0] WORD_ID = 6'd0;
+  localparam logic [WORD_W-1:0] WORD_BUILD = 6'd1;
+  localparam logic [WORD_W-1:0] WORD_CTRL = 6'd2;
+  localparam logic [WORD_W-1:0] WORD_SLOT = 6'd3;
+
+  localparam logic [DATA_W-1:0] ID_VALUE = 32'h454D_4201;
+  localparam int unsigned BUILD_VOQ_W = 12;
+  localparam logic [DATA_W-1:0] BUILD_VALUE = {
+    4'd0, BUILD_VOQ_W'(VOQ_CELLS / 4), 5'd0, ECC_EN, STATS_EN, MCAST_EN, 8'(NUM_PORTS)
+  };
+
+  localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(SLOT_CYCLES - 1);
+
+  // Limits applied on commit
+  localparam logic [2:0] THRESH_COUNT_MAX = 3'(MAX_THRESH);
+  localparam logic [CAP_W-1:0] CAP_MIN = 4'd1;
+  localparam logic [CAP_W-1:0] CAP_MAX = CAP_W'(MAX_ITER);
+
+  // Configuration registers, in address order
+  typedef enum logic [3:0] {
+    CFG_THRESH_COUNT   = 4'd0,
+    CFG_THRESH0        = 4'd1,
+    CFG_THRESH1        = 4'd2,
+    CFG_THRESH2        = 4'd3,
+    CFG_THRESH3        = 4'd4,
+    CFG_CAPS           = 4'd5,
+    CFG_ADMIT_SHIFT    = 4'd6,
+    CFG_CREDIT_RESERVE = 4'd7,
+    CFG_XOFF_LEVEL     = 4'd8,
+    CFG_XON_LEVEL      = 4'd9
+  } cfg_reg_e;
+
+  localparam int unsigned CFG_REGS = 10;
+  localparam int unsigned CFG_INDEX_W = $bits(cfg_reg_e);
+  localparam int unsigned CAPS_TOTAL_LSB = 8;
+  localparam int unsigned ADMIT_SHIFT_W = 4;
+  localparam int unsigned RESERVE_STRIDE = 8;
+
+  // Register image of one configuration word
+  function automatic logic [DATA_W-1:0] cfg_word(cfg_t cfg, cfg_reg_e index);
+    logic [DATA_W-1:0] image;
+    image = '0;
+    case (index)
+      CFG_THRESH_COUNT: image[2:0] = cfg.thresh_count;
+      CFG_THRESH0: image[OCC_W-1:0] = cfg.thresh[0];
+      CFG_THRESH1: image[OCC_W-1:0] = cfg.thresh[1];
+      CFG_THRESH2: image[OCC_W-1:0] = cfg.thresh[2];
+      CFG_THRESH3: image[OCC_W-1:0] = cfg.thresh[3];
+      CFG_CAPS: begin
+        image[CAP_W-1:0] = cfg.band_cap;
+        image[CAPS_TOTAL_LSB+:CAP_W] = cfg.total_cap;
+      end
+      CFG_ADMIT_SHIFT: begin
+        for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+          image[ADMIT_SHIFT_W*cls+:ADMIT_SHIFT_W] = cfg.admit_shift[cls];
+        end
+      end
+      CFG_CREDIT_RESERVE: begin
+        for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+          image[RESERVE_STRIDE*cls+:CREDIT_W] = cfg.credit_reserve[cls];
+        end
+      end
+      CFG_XOFF_LEVEL: image[OCC_W-1:0] = cfg.xoff_level;
+      CFG_XON_LEVEL: image[OCC_W-1:0] = cfg.xon_level;
+      default: image = '0;
+    endcase
+    return image;
+  endfunction
+
+  // Byte-masked write of one configuration word
+  function automatic cfg_t cfg_write(cfg_t cfg, cfg_reg_e index, logic [DATA_W-1:0] data,
+                                     logic [STRB_W-1:0] strobe);
+    logic [DATA_W-1:0] mask;
+    logic [DATA_W-1:0] merged;
+    cfg_t result;
+    for (int unsigned byte_index = 0; byte_index < STRB_W; byte_index++) begin
+      mask[8*byte_index+:8] = {8{strobe[byte_index]}};
+    end
+    merged = (cfg_word(cfg, index) & ~mask) | (data & mask);
+    result = cfg;
+    case (index)
+      CFG_THRESH_COUNT: result.thresh_count = merged[2:0];
+      CFG_THRESH0: result.thresh[0] = merged[OCC_W-1:0];
+      CFG_THRESH1: result.thresh[1] = merged[OCC_W-1:0];
+      CFG_THRESH2: result.thresh[2] = merged[OCC_W-1:0];
+      CFG_THRESH3: result.thresh[3] = merged[OCC_W-1:0];
+      CFG_CAPS: begin
+        result.band_cap  = merged[CAP_W-1:0];
+        result.total_cap = merged[CAPS_TOTAL_LSB+:CAP_W];
+      end
+      CFG_ADMIT_SHIFT: begin
+        for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+          result.admit_shift[cls] = merged[ADMIT_SHIFT_W*cls+:ADMIT_SHIFT_W];
+        end
+      end
+      CFG_CREDIT_RESERVE: begin
+        for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+          result.credit_reserve[cls] = merged[RESERVE_STRIDE*cls+:CREDIT_W];
+        end
+      end
+      CFG_XOFF_LEVEL: result.xoff_level = merged[OCC_W-1:0];
+      CFG_XON_LEVEL: result.xon_level = merged[OCC_W-1:0];
+      default: result = cfg;
+    endcase
+    return result;
+  endfunction
+
+  function automatic logic [CAP_W-1:0] limit_cap(logic [CAP_W-1:0] cap);
+    if (cap == '0) begin
+      return CAP_MIN;
+    end else if (cap > CAP_MAX) begin
+      return CAP_MAX;
+    end
+    return cap;
+  endfunction
+
+  // Shadow to active copy with range limits
+  function automatic cfg_t limit_cfg(cfg_t cfg);
+    cfg_t result;
+    result = cfg;
+    if (cfg.thresh_count == '0) begin
+      result.thresh_count = 3'd1;
+    end else if (cfg.thresh_count > THRESH_COUNT_MAX) begin
+      result.thresh_count = THRESH_COUNT_MAX;
+    end
+    result.band_cap  = limit_cap(cfg.band_cap);
+    result.total_cap = limit_cap(cfg.total_cap);
+    return result;
+  endfunction
+
+  logic                       setup;
+  logic                       access;
+  logic     [     PAGE_W-1:0] page;
+  logic     [     WORD_W-1:0] word;
+  logic                       aligned;
+  logic                       cfg_mapped;
+  logic     [     PORT_W-1:0] drop_port;
+  logic     [DROP_WORD_W-1:0] drop_word;
+  logic                       drop_mapped;
+
+  logic                       mapped;
+  logic                       writable;
+  logic                       shadow_hit;
+  logic                       ctrl_hit;
+  logic     [     DATA_W-1:0] read_value;
+  logic     [     DATA_W-1:0] drop_value;
+  logic     [     DATA_W-1:0] drop_words     [MAX_PORTS][DROP_WORDS];
+
+  logic     [     DATA_W-1:0] rdata_q;
+  logic                       error_q;
+  logic                       write_shadow_q;
+  logic                       write_ctrl_q;
+  cfg_reg_e                   cfg_index_q;
+
+  logic                       commit_write;
+  logic                       copy;
+  logic                       pending_d;
+  logic                       pending_q;
+  cfg_t                       shadow_d;
+  cfg_t                       shadow_q;
+  cfg_t                       active_d;
+  cfg_t                       active_q;
+
+  logic                       unused_pprot;
+
+  assign setup = psel_i && !penable_i;
+  assign access = psel_i && penable_i;
+
+  // Split the address
+  assign aligned = (paddr_i[BYTE_OFFSET_W-1:0] == '0);
+  assign page = paddr_i[ADDR_W-1-:PAGE_W];
+  assign word = paddr_i[BYTE_OFFSET_W+:WORD_W];
+  assign cfg_mapped = (32'(word) < CFG_REGS);
+  assign drop_port = paddr_i[DROP_PORT_LSB+:PORT_W];
+  assign drop_word = paddr_i[BYTE_OFFSET_W+:DROP_WORD_W];
+  assign drop_mapped = (paddr_i[ADDR_W-1-:DROP_SELECT_W] == DROP_SELECT)
+      && (32'(drop_word) < DROP_WORDS) && (32'(drop_port) < NUM_PORTS);
+
+  // Arrange the drop counters as words, absent ports reading zero
+  for (genvar port = 0; port < MAX_PORTS; port++) begin : g_drop_words
+    if (port < NUM_PORTS) begin : g_present
+      assign drop_words[port][0] = drop_count_i[port].crc;
+      assign drop_words[port][1] = drop_count_i[port].dest;
+      assign drop_words[port][2] = drop_count_i[port].framing;
+      for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_admit
+        assign drop_words[port][3+cls] = drop_count_i[port].admit[cls];
+      end
+    end else begin : g_absent
+      for (genvar index = 0; index < DROP_WORDS; index++) begin : g_word
+        assign drop_words[port][index] = '0;
+      end
+    end
+  end
+
+  assign drop_value = (32'(drop_word) < DROP_WORDS) ? drop_words[drop_port][drop_word] : '0;
+
+  // Decode the setup-phase address
+  always_comb begin
+    mapped = 1'b0;
+    writable = 1'b0;
+    shadow_hit = 1'b0;
+    ctrl_hit = 1'b0;
+    read_value = '0;
+    if (!aligned) begin
+      mapped = 1'b0;
+    end else if (drop_mapped) begin
+      mapped = 1'b1;
+      read_value = drop_value;
+    end else if (page == PAGE_GLOBAL) begin
+      case (word)
+        WORD_ID: begin
+          mapped = 1'b1;
+          read_value = ID_VALUE;
+        end
+        WORD_BUILD: begin
+          mapped = 1'b1;
+          read_value = BUILD_VALUE;
+        end
+        WORD_CTRL: begin
+          mapped = 1'b1;
+          writable = 1'b1;
+          ctrl_hit = 1'b1;
+          read_value = DATA_W'(pending_q);
+        end
+        WORD_SLOT: begin
+          mapped = 1'b1;
+          read_value = DATA_W'(slot_i);
+        end
+        default: mapped = 1'b0;
+      endcase
+    end else if (page == PAGE_SHADOW && cfg_mapped) begin
+      mapped = 1'b1;
+      writable = 1'b1;
+      shadow_hit = 1'b1;
+      read_value = cfg_word(shadow_q, cfg_reg_e'(word[CFG_INDEX_W-1:0]));
+    end else if (page == PAGE_ACTIVE && cfg_mapped) begin
+      mapped = 1'b1;
+      read_value = cfg_word(active_q, cfg_reg_e'(word[CFG_INDEX_W-1:0]));
+    end
+  end
+
+  // Register the response during the setup phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q <= '0;
+      error_q <= 1'b0;
+      write_shadow_q <= 1'b0;
+      write_ctrl_q <= 1'b0;
+      cfg_index_q <= CFG_THRESH_COUNT;
+    end else if (setup) begin
+      rdata_q <= (pwrite_i || !mapped) ? '0 : read_value;
+      error_q <= !mapped || (pwrite_i && !writable);
+      write_shadow_q <= pwrite_i && shadow_hit;
+      write_ctrl_q <= pwrite_i && ctrl_hit;
+      cfg_index_q <= cfg_reg_e'(word[CFG_INDEX_W-1:0]);
+    end else begin
+      error_q <= 1'b0;
+      write_shadow_q <= 1'b0;
+      write_ctrl_q <= 1'b0;
+    end
+  end
+
+  assign prdata_o  = rdata_q;
+  assign pslverr_o = error_q;
+
+  // The synchronized reset doubles as ready, so an access can start in the first cycle out of reset
+  assign pready_o  = rst_ni;
+
+  // Write the shadow set in the access phase
+  always_comb begin
+    shadow_d = shadow_q;
+    if (access && write_shadow_q) begin
+      shadow_d = cfg_write(shadow_q, cfg_index_q, pwdata_i, pstrb_i);
+    end
+  end
+
+  // Commit at the end of the next phase 7
+  assign commit_write = access && write_ctrl_q && pstrb_i[0] && pwdata_i[0];
+  assign copy = pending_q && (phase_i == PHASE_LAST);
+  assign pending_d = (pending_q && !copy) || commit_write;
+  assign active_d = copy ? limit_cfg(shadow_q) : active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+      shadow_q  <= CFG_RESET;
+      active_q  <= CFG_RESET;
+    end else begin
+      pending_q <= pending_d;
+      shadow_q  <= shadow_d;
+      active_q  <= active_d;
+    end
+  end
+
+  assign cfg_o = active_q;
+
+  // Interrupts are not built
+  assign irq_o = 1'b0;
+  assign irq_fatal_o = 1'b0;
+
+  assign unused_pprot = ^pprot_i;
+
+  // APB protocol
+  `EMB_ASSERT(a_enable_after_setup, penable_i |-> $past(setup))
+  `EMB_ASSERT(a_access_follows_setup, $past(setup) |-> access)
+  `EMB_ASSERT(a_addr_stable, access |-> $stable(paddr_i) && $stable(pwrite_i))
+  `EMB_ASSERT(a_error_in_access, pslverr_o |-> access)
+
+  // Active set moves only at a slot boundary
+  `EMB_ASSERT(a_active_at_boundary, phase_i != PHASE_LAST |=> $stable(active_q))
+  `EMB_ASSERT(
+      a_active_in_range,
+      active_q.thresh_count >= 3'd1 && active_q.thresh_count <= THRESH_COUNT_MAX && active_q.band_cap >= CAP_MIN && active_q.band_cap <= CAP_MAX && active_q.total_cap >= CAP_MIN && active_q.total_cap <= CAP_MAX)
+  `EMB_ASSERT(a_commit_marks, commit_write |=> pending_q)
+
+endmodule

@@ -1,0 +1,113 @@
+/* Embrun-CIOQ register map */
+
+#ifndef EMB_CIOQ_REGS_H
+#define EMB_CIOQ_REGS_H
+
+#include <stdint.h>
+
+/* Offsets from the block base, in bytes */
+#define EMB_CIOQ_ID_OFFSET             0x000u
+#define EMB_CIOQ_BUILD_OFFSET          0x004u
+#define EMB_CIOQ_CTRL_OFFSET           0x008u
+#define EMB_CIOQ_SLOT_OFFSET           0x00Cu
+
+#define EMB_CIOQ_THRESH_COUNT_OFFSET   0x100u
+#define EMB_CIOQ_THRESH0_OFFSET        0x104u
+#define EMB_CIOQ_THRESH1_OFFSET        0x108u
+#define EMB_CIOQ_THRESH2_OFFSET        0x10Cu
+#define EMB_CIOQ_THRESH3_OFFSET        0x110u
+#define EMB_CIOQ_CAPS_OFFSET           0x114u
+#define EMB_CIOQ_ADMIT_SHIFT_OFFSET    0x118u
+#define EMB_CIOQ_CREDIT_RESERVE_OFFSET 0x11Cu
+#define EMB_CIOQ_XOFF_LEVEL_OFFSET     0x120u
+#define EMB_CIOQ_XON_LEVEL_OFFSET      0x124u
+
+/* Active copies keep the shadow layout at this distance */
+#define EMB_CIOQ_ACTIVE_DELTA          0x100u
+#define EMB_CIOQ_ACTIVE_OFFSET(shadow_offset) ((shadow_offset) + EMB_CIOQ_ACTIVE_DELTA)
+
+#define EMB_CIOQ_THRESH_OFFSET(k)      (EMB_CIOQ_THRESH0_OFFSET + 4u * (uint32_t)(k))
+#define EMB_CIOQ_NUM_THRESH            4u
+
+/* Per-port drop counters */
+#define EMB_CIOQ_DROP_BASE             0x400u
+#define EMB_CIOQ_DROP_STRIDE           0x20u
+#define EMB_CIOQ_DROP_CRC              0x00u
+#define EMB_CIOQ_DROP_DEST             0x04u
+#define EMB_CIOQ_DROP_FRAMING          0x08u
+#define EMB_CIOQ_DROP_ADMIT0           0x0Cu
+#define EMB_CIOQ_DROP_ADMIT(cls)       (EMB_CIOQ_DROP_ADMIT0 + 4u * (uint32_t)(cls))
+#define EMB_CIOQ_NUM_CLASSES           4u
+
+/* Return the offset of one drop counter of port p */
+static inline uint32_t emb_cioq_drop_offset(uint32_t port, uint32_t counter)
+{
+    return EMB_CIOQ_DROP_BASE + EMB_CIOQ_DROP_STRIDE * port + counter;
+}
+
+/* ID */
+#define EMB_CIOQ_ID_VALUE              0x454D4201u
+
+/* BUILD */
+#define EMB_CIOQ_BUILD_NUM_PORTS_SHIFT 0u
+#define EMB_CIOQ_BUILD_NUM_PORTS_MASK  0x000000FFu
+#define EMB_CIOQ_BUILD_MCAST_EN_SHIFT  8u
+#define EMB_CIOQ_BUILD_MCAST_EN_MASK   0x00000100u
+#define EMB_CIOQ_BUILD_STATS_EN_SHIFT  9u
+#define EMB_CIOQ_BUILD_STATS_EN_MASK   0x00000200u
+#define EMB_CIOQ_BUILD_ECC_EN_SHIFT    10u
+#define EMB_CIOQ_BUILD_ECC_EN_MASK     0x00000400u
+/* Field holds VOQ_CELLS / 4 */
+#define EMB_CIOQ_BUILD_VOQ_QUARTER_SHIFT 16u
+#define EMB_CIOQ_BUILD_VOQ_QUARTER_MASK  0x0FFF0000u
+
+/* CTRL */
+#define EMB_CIOQ_CTRL_COMMIT_SHIFT     0u
+#define EMB_CIOQ_CTRL_COMMIT_MASK      0x00000001u
+#define EMB_CIOQ_CTRL_RESET            0x00000000u
+
+/* SLOT */
+#define EMB_CIOQ_SLOT_SHIFT            0u
+#define EMB_CIOQ_SLOT_MASK             0x0000FFFFu
+#define EMB_CIOQ_SLOT_RESET            0x00000000u
+
+/* THRESH_COUNT */
+#define EMB_CIOQ_THRESH_COUNT_SHIFT    0u
+#define EMB_CIOQ_THRESH_COUNT_MASK     0x00000007u
+#define EMB_CIOQ_THRESH_COUNT_RESET    0x00000002u
+
+/* THRESH0 to THRESH3 */
+#define EMB_CIOQ_THRESH_SHIFT          0u
+#define EMB_CIOQ_THRESH_MASK           0x000007FFu
+#define EMB_CIOQ_THRESH0_RESET         0x00000001u
+#define EMB_CIOQ_THRESH1_RESET         0x00000002u
+#define EMB_CIOQ_THRESH2_RESET         0x00000004u
+#define EMB_CIOQ_THRESH3_RESET         0x00000008u
+
+/* CAPS */
+#define EMB_CIOQ_CAPS_BAND_SHIFT       0u
+#define EMB_CIOQ_CAPS_BAND_MASK        0x0000000Fu
+#define EMB_CIOQ_CAPS_TOTAL_SHIFT      8u
+#define EMB_CIOQ_CAPS_TOTAL_MASK       0x00000F00u
+#define EMB_CIOQ_CAPS_RESET            0x00000804u
+
+/* ADMIT_SHIFT, one field per class */
+#define EMB_CIOQ_ADMIT_SHIFT_SHIFT(cls) (4u * (uint32_t)(cls))
+#define EMB_CIOQ_ADMIT_SHIFT_MASK(cls)  (0xFu << EMB_CIOQ_ADMIT_SHIFT_SHIFT(cls))
+#define EMB_CIOQ_ADMIT_SHIFT_RESET      0x00003333u
+
+/* CREDIT_RESERVE, one field per class, cells per egress bank */
+#define EMB_CIOQ_CREDIT_RESERVE_SHIFT(cls) (8u * (uint32_t)(cls))
+#define EMB_CIOQ_CREDIT_RESERVE_MASK(cls)  (0x7Fu << EMB_CIOQ_CREDIT_RESERVE_SHIFT(cls))
+#define EMB_CIOQ_CREDIT_RESERVE_RESET      0x08080808u
+
+/* XOFF_LEVEL and XON_LEVEL */
+#define EMB_CIOQ_LEVEL_SHIFT           0u
+#define EMB_CIOQ_LEVEL_MASK            0x000007FFu
+#define EMB_CIOQ_XOFF_LEVEL_RESET      0x00000200u
+#define EMB_CIOQ_XON_LEVEL_RESET       0x00000180u
+
+/* Drop counters */
+#define EMB_CIOQ_DROP_RESET            0x00000000u
+
+#endif /* EMB_CIOQ_REGS_H */
