@@ -11,7 +11,7 @@ RTL_SRC := $(shell grep -v '^[-+]' $(RTL_F)) rtl/lib/emb_assert.svh
 
 # Flags shared by every Verilator build
 VERILATOR := verilator
-VFLAGS := -Wall -Wno-fatal --assert -O2 --x-assign unique --x-initial unique \
+VFLAGS := -Wall -Wno-fatal --assert -O2 --x-assign unique --x-initial unique --x-initial-edge \
           +incdir+rtl/lib $(VLT)
 CXXFLAGS_TB := -O2 -std=c++20
 

@@ -290,9 +290,16 @@ Engine A runs the even slots and engine B the odd slots. The engine of slot
 cycles ``8S`` to ``8S+15`` and its matching is issued in cycle ``8S+16``
 (phase 0 of slot ``S+2``). A matching is issued in every slot from slot 2 on.
 
-Each engine holds its own previous matching (the one issued in cycle ``8S``).
-The effective band of pair ``(i, j)`` is ``req2`` when that matching paired
-``i`` with ``j``, and ``req`` otherwise.
+Iteration ``k`` of a run (counted from 0, over the iterations actually run)
+uses cycles ``8S+2k`` and ``8S+2k+1``. Two matchings that will be issued before
+this run's matching are not in its snapshot: the engine's own previous
+matching (issued in cycle ``8S``) and the run of the other engine that started
+one slot earlier (issued in cycle ``8S+8``). The effective band of pair
+``(i, j)`` in iteration ``k`` is ``req2`` when either of them pairs ``i`` with
+``j``, and ``req`` otherwise. For the other engine's run, the pairs it has
+matched in its first ``4+k`` iterations count (all of its pairs once
+``4+k`` reaches 8 or its run has ended), because those are the pairs it holds
+when iteration ``k`` starts.
 
 The run goes through phases for bands 5, then ``thresh_count`` down to 1. In
 the phase of band ``b`` a request is an effective band of ``b`` or higher

@@ -3,48 +3,48 @@
 module emb_cioq
   import emb_pkg::*;
 #(
-  parameter int unsigned NUM_PORTS = 32,
-  parameter int unsigned VOQ_CELLS = 1024,
-  parameter int unsigned EGRESS_CELLS = 128,
-  parameter bit MCAST_EN = 1'b0,
-  parameter bit STATS_EN = 1'b0,
-  parameter bit ECC_EN = 1'b0,
-  localparam int unsigned BANK_CELLS = VOQ_CELLS / 2,
-  localparam int unsigned CELL_W = $clog2(BANK_CELLS)
+    parameter int unsigned NUM_PORTS = 32,
+    parameter int unsigned VOQ_CELLS = 1024,
+    parameter int unsigned EGRESS_CELLS = 128,
+    parameter bit MCAST_EN = 1'b0,
+    parameter bit STATS_EN = 1'b0,
+    parameter bit ECC_EN = 1'b0,
+    localparam int unsigned BANK_CELLS = VOQ_CELLS / 2,
+    localparam int unsigned CELL_W = $clog2(BANK_CELLS)
 ) (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Ingress
-  input  logic [NUM_PORTS-1:0]                  s_axis_tvalid_i,
-  output logic [NUM_PORTS-1:0]                  s_axis_tready_o,
-  input  logic [NUM_PORTS-1:0][BEAT_W-1:0]      s_axis_tdata_i,
-  input  logic [NUM_PORTS-1:0]                  s_axis_tlast_i,
-  output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] ingress_xoff_o,
+    // Ingress
+    input  logic [NUM_PORTS-1:0]                  s_axis_tvalid_i,
+    output logic [NUM_PORTS-1:0]                  s_axis_tready_o,
+    input  logic [NUM_PORTS-1:0][     BEAT_W-1:0] s_axis_tdata_i,
+    input  logic [NUM_PORTS-1:0]                  s_axis_tlast_i,
+    output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] ingress_xoff_o,
 
-  // Egress
-  output logic [NUM_PORTS-1:0]                  m_axis_tvalid_o,
-  input  logic [NUM_PORTS-1:0]                  m_axis_tready_i,
-  output logic [NUM_PORTS-1:0][BEAT_W-1:0]      m_axis_tdata_o,
-  output logic [NUM_PORTS-1:0]                  m_axis_tlast_o,
-  output logic [NUM_PORTS-1:0]                  m_axis_tuser_o,
-  input  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] egress_xoff_i,
+    // Egress
+    output logic [NUM_PORTS-1:0]                  m_axis_tvalid_o,
+    input  logic [NUM_PORTS-1:0]                  m_axis_tready_i,
+    output logic [NUM_PORTS-1:0][     BEAT_W-1:0] m_axis_tdata_o,
+    output logic [NUM_PORTS-1:0]                  m_axis_tlast_o,
+    output logic [NUM_PORTS-1:0]                  m_axis_tuser_o,
+    input  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] egress_xoff_i,
 
-  // APB4
-  input  logic                                  psel_i,
-  input  logic                                  penable_i,
-  input  logic                                  pwrite_i,
-  input  logic [11:0]                           paddr_i,
-  input  logic [31:0]                           pwdata_i,
-  input  logic [3:0]                            pstrb_i,
-  input  logic [2:0]                            pprot_i,
-  output logic [31:0]                           prdata_o,
-  output logic                                  pready_o,
-  output logic                                  pslverr_o,
+    // APB4
+    input  logic        psel_i,
+    input  logic        penable_i,
+    input  logic        pwrite_i,
+    input  logic [11:0] paddr_i,
+    input  logic [31:0] pwdata_i,
+    input  logic [ 3:0] pstrb_i,
+    input  logic [ 2:0] pprot_i,
+    output logic [31:0] prdata_o,
+    output logic        pready_o,
+    output logic        pslverr_o,
 
-  // Interrupts
-  output logic                                  irq_o,
-  output logic                                  irq_fatal_o
+    // Interrupts
+    output logic irq_o,
+    output logic irq_fatal_o
 );
 
   // Build options not yet available
@@ -64,37 +64,37 @@ module emb_cioq
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_q;
 
   // Input side
-  logic [NUM_PORTS-1:0]                    alloc_req;
-  logic [NUM_PORTS-1:0][PORT_W-1:0]        alloc_output;
-  logic [NUM_PORTS-1:0][CLASS_W-1:0]       alloc_cls;
-  logic [NUM_PORTS-1:0]                    alloc_ok;
-  logic [NUM_PORTS-1:0]                    alloc_bank;
-  logic [NUM_PORTS-1:0][CELL_W-1:0]        alloc_addr;
-  logic [NUM_PORTS-1:0]                    release_req;
-  logic [NUM_PORTS-1:0]                    release_bank;
-  logic [NUM_PORTS-1:0][CELL_W-1:0]        release_addr;
-  logic [NUM_PORTS-1:0][PORT_W-1:0]        release_output;
-  logic [NUM_PORTS-1:0][CLASS_W-1:0]       release_cls;
-  logic [NUM_PORTS-1:0]                    row_valid;
-  logic [NUM_PORTS-1:0]                    row_bank;
-  logic [NUM_PORTS-1:0][CELL_W-1:0]        row_addr;
-  logic [NUM_PORTS-1:0][ROW_IDX_W-1:0]     row_index;
-  logic [NUM_PORTS-1:0][ROW_W-1:0]         row_data;
-  logic [NUM_PORTS-1:0]                    row_last;
-  logic [NUM_PORTS-1:0][PORT_W-1:0]        row_output;
-  logic [NUM_PORTS-1:0][CLASS_W-1:0]       row_cls;
-  drop_count_t [NUM_PORTS-1:0]             drop_count;
-  enq_notice_t [NUM_PORTS-1:0]             enq;
-  logic [NUM_PORTS-1:0]                    pop_valid;
-  logic [NUM_PORTS-1:0][PORT_W-1:0]        pop_output;
-  logic [NUM_PORTS-1:0][CLASS_W-1:0]       pop_cls;
-  logic [NUM_PORTS-1:0][1:0]               pop_count;
-  logic [NUM_PORTS-1:0]                    pop_head_bank;
+  logic [NUM_PORTS-1:0] alloc_req;
+  logic [NUM_PORTS-1:0][PORT_W-1:0] alloc_output;
+  logic [NUM_PORTS-1:0][CLASS_W-1:0] alloc_cls;
+  logic [NUM_PORTS-1:0] alloc_ok;
+  logic [NUM_PORTS-1:0] alloc_bank;
+  logic [NUM_PORTS-1:0][CELL_W-1:0] alloc_addr;
+  logic [NUM_PORTS-1:0] release_req;
+  logic [NUM_PORTS-1:0] release_bank;
+  logic [NUM_PORTS-1:0][CELL_W-1:0] release_addr;
+  logic [NUM_PORTS-1:0][PORT_W-1:0] release_output;
+  logic [NUM_PORTS-1:0][CLASS_W-1:0] release_cls;
+  logic [NUM_PORTS-1:0] row_valid;
+  logic [NUM_PORTS-1:0] row_bank;
+  logic [NUM_PORTS-1:0][CELL_W-1:0] row_addr;
+  logic [NUM_PORTS-1:0][ROW_IDX_W-1:0] row_index;
+  logic [NUM_PORTS-1:0][ROW_W-1:0] row_data;
+  logic [NUM_PORTS-1:0] row_last;
+  logic [NUM_PORTS-1:0][PORT_W-1:0] row_output;
+  logic [NUM_PORTS-1:0][CLASS_W-1:0] row_cls;
+  drop_count_t [NUM_PORTS-1:0] drop_count;
+  enq_notice_t [NUM_PORTS-1:0] enq;
+  logic [NUM_PORTS-1:0] pop_valid;
+  logic [NUM_PORTS-1:0][PORT_W-1:0] pop_output;
+  logic [NUM_PORTS-1:0][CLASS_W-1:0] pop_cls;
+  logic [NUM_PORTS-1:0][1:0] pop_count;
+  logic [NUM_PORTS-1:0] pop_head_bank;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][CELL_W-1:0] pop_addr;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]     rd_valid;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] rd_valid;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][CELL_W-1:0] rd_addr;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][ROW_IDX_W-1:0] rd_index;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]     rd_last;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] rd_last;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][CLASS_W-1:0] rd_cls;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][ROW_W-1:0] rd_data;
   plane_beat_t [NUM_PORTS-1:0][NUM_BANKS-1:0] plane;
@@ -102,33 +102,35 @@ module emb_cioq
   // Scheduler
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band2;
-  logic [1:0][NUM_PORTS-1:0]               engine_match_valid;
-  logic [1:0][NUM_PORTS-1:0][PORT_W-1:0]   engine_match_output;
-  logic [NUM_PORTS-1:0]                    match_valid;
-  logic [NUM_PORTS-1:0][PORT_W-1:0]        match_output;
-  xfer_t [NUM_PORTS-1:0]                   xfer;
-  logic                                    xfer_valid;
+  logic [1:0][NUM_PORTS-1:0] engine_match_valid;
+  logic [1:0][NUM_PORTS-1:0][PORT_W-1:0] engine_match_output;
+  logic [1:0][NUM_PORTS-1:0] engine_work_valid;
+  logic [1:0][NUM_PORTS-1:0][PORT_W-1:0] engine_work_output;
+  logic [NUM_PORTS-1:0] match_valid;
+  logic [NUM_PORTS-1:0][PORT_W-1:0] match_output;
+  xfer_t [NUM_PORTS-1:0] xfer;
+  logic xfer_valid;
 
   // Output side
   egress_beat_t [NUM_PORTS-1:0][NUM_BANKS-1:0] egress_beat;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]   egress_queue_valid;
-  logic [NUM_PORTS-1:0]                    egress_start;
-  logic [NUM_PORTS-1:0][CLASS_W-1:0]       egress_start_cls;
-  logic [NUM_PORTS-1:0]                    tx_row_valid;
-  logic [NUM_PORTS-1:0][ROW_W-1:0]         tx_row_data;
-  logic [NUM_PORTS-1:0]                    tx_row_last;
-  logic [NUM_PORTS-1:0]                    tx_row_bank;
-  logic [NUM_PORTS-1:0][CLASS_W-1:0]       tx_row_cls;
-  credit_ret_t [NUM_PORTS-1:0]             credit_ret;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] egress_queue_valid;
+  logic [NUM_PORTS-1:0] egress_start;
+  logic [NUM_PORTS-1:0][CLASS_W-1:0] egress_start_cls;
+  logic [NUM_PORTS-1:0] tx_row_valid;
+  logic [NUM_PORTS-1:0][ROW_W-1:0] tx_row_data;
+  logic [NUM_PORTS-1:0] tx_row_last;
+  logic [NUM_PORTS-1:0] tx_row_bank;
+  logic [NUM_PORTS-1:0][CLASS_W-1:0] tx_row_cls;
+  credit_ret_t [NUM_PORTS-1:0] credit_ret;
 
   // Observation points for the testbench
-  logic                                    issue_valid /* verilator public_flat_rd */;
-  xfer_t [NUM_PORTS-1:0]                   issue_xfer /* verilator public_flat_rd */;
+  logic issue_valid  /* verilator public_flat_rd */;
+  xfer_t [NUM_PORTS-1:0] issue_xfer  /* verilator public_flat_rd */;
 
   emb_reset_sync u_reset_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
   );
 
   // Slot timer
@@ -160,230 +162,237 @@ module emb_cioq
   end
 
   emb_ctrl #(
-    .NUM_PORTS(NUM_PORTS),
-    .VOQ_CELLS(VOQ_CELLS),
-    .MCAST_EN (MCAST_EN),
-    .STATS_EN (STATS_EN),
-    .ECC_EN   (ECC_EN)
+      .NUM_PORTS(NUM_PORTS),
+      .VOQ_CELLS(VOQ_CELLS),
+      .MCAST_EN (MCAST_EN),
+      .STATS_EN (STATS_EN),
+      .ECC_EN   (ECC_EN)
   ) u_ctrl (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_n),
-    .phase_i     (phase_q),
-    .slot_i      (slot_q),
-    .psel_i      (psel_i),
-    .penable_i   (penable_i),
-    .pwrite_i    (pwrite_i),
-    .paddr_i     (paddr_i),
-    .pwdata_i    (pwdata_i),
-    .pstrb_i     (pstrb_i),
-    .pprot_i     (pprot_i),
-    .prdata_o    (prdata_o),
-    .pready_o    (pready_o),
-    .pslverr_o   (pslverr_o),
-    .drop_count_i(drop_count),
-    .cfg_o       (cfg),
-    .irq_o       (irq_o),
-    .irq_fatal_o (irq_fatal_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .phase_i     (phase_q),
+      .slot_i      (slot_q),
+      .psel_i      (psel_i),
+      .penable_i   (penable_i),
+      .pwrite_i    (pwrite_i),
+      .paddr_i     (paddr_i),
+      .pwdata_i    (pwdata_i),
+      .pstrb_i     (pstrb_i),
+      .pprot_i     (pprot_i),
+      .prdata_o    (prdata_o),
+      .pready_o    (pready_o),
+      .pslverr_o   (pslverr_o),
+      .drop_count_i(drop_count),
+      .cfg_o       (cfg),
+      .irq_o       (irq_o),
+      .irq_fatal_o (irq_fatal_o)
   );
 
   // Input ports
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_input
     emb_ingress_port #(
-      .NUM_PORTS(NUM_PORTS),
-      .VOQ_CELLS(VOQ_CELLS)
+        .NUM_PORTS(NUM_PORTS),
+        .VOQ_CELLS(VOQ_CELLS)
     ) u_ingress (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .phase_i         (phase_q),
-      .s_axis_tvalid_i (s_axis_tvalid_i[port]),
-      .s_axis_tready_o (s_axis_tready_o[port]),
-      .s_axis_tdata_i  (s_axis_tdata_i[port]),
-      .s_axis_tlast_i  (s_axis_tlast_i[port]),
-      .alloc_req_o     (alloc_req[port]),
-      .alloc_output_o  (alloc_output[port]),
-      .alloc_cls_o     (alloc_cls[port]),
-      .alloc_ok_i      (alloc_ok[port]),
-      .alloc_bank_i    (alloc_bank[port]),
-      .alloc_addr_i    (alloc_addr[port]),
-      .release_o       (release_req[port]),
-      .release_bank_o  (release_bank[port]),
-      .release_addr_o  (release_addr[port]),
-      .release_output_o(release_output[port]),
-      .release_cls_o   (release_cls[port]),
-      .row_valid_o     (row_valid[port]),
-      .row_bank_o      (row_bank[port]),
-      .row_addr_o      (row_addr[port]),
-      .row_index_o     (row_index[port]),
-      .row_data_o      (row_data[port]),
-      .row_last_o      (row_last[port]),
-      .row_output_o    (row_output[port]),
-      .row_cls_o       (row_cls[port]),
-      .drop_count_o    (drop_count[port])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .phase_i         (phase_q),
+        .s_axis_tvalid_i (s_axis_tvalid_i[port]),
+        .s_axis_tready_o (s_axis_tready_o[port]),
+        .s_axis_tdata_i  (s_axis_tdata_i[port]),
+        .s_axis_tlast_i  (s_axis_tlast_i[port]),
+        .alloc_req_o     (alloc_req[port]),
+        .alloc_output_o  (alloc_output[port]),
+        .alloc_cls_o     (alloc_cls[port]),
+        .alloc_ok_i      (alloc_ok[port]),
+        .alloc_bank_i    (alloc_bank[port]),
+        .alloc_addr_i    (alloc_addr[port]),
+        .release_o       (release_req[port]),
+        .release_bank_o  (release_bank[port]),
+        .release_addr_o  (release_addr[port]),
+        .release_output_o(release_output[port]),
+        .release_cls_o   (release_cls[port]),
+        .row_valid_o     (row_valid[port]),
+        .row_bank_o      (row_bank[port]),
+        .row_addr_o      (row_addr[port]),
+        .row_index_o     (row_index[port]),
+        .row_data_o      (row_data[port]),
+        .row_last_o      (row_last[port]),
+        .row_output_o    (row_output[port]),
+        .row_cls_o       (row_cls[port]),
+        .drop_count_o    (drop_count[port])
     );
 
     emb_voq_buffer #(
-      .NUM_PORTS(NUM_PORTS),
-      .VOQ_CELLS(VOQ_CELLS)
+        .NUM_PORTS(NUM_PORTS),
+        .VOQ_CELLS(VOQ_CELLS)
     ) u_voq (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .phase_i         (phase_q),
-      .cfg_i           (cfg),
-      .alloc_req_i     (alloc_req[port]),
-      .alloc_output_i  (alloc_output[port]),
-      .alloc_cls_i     (alloc_cls[port]),
-      .alloc_ok_o      (alloc_ok[port]),
-      .alloc_bank_o    (alloc_bank[port]),
-      .alloc_addr_o    (alloc_addr[port]),
-      .release_i       (release_req[port]),
-      .release_bank_i  (release_bank[port]),
-      .release_addr_i  (release_addr[port]),
-      .release_output_i(release_output[port]),
-      .release_cls_i   (release_cls[port]),
-      .row_valid_i     (row_valid[port]),
-      .row_bank_i      (row_bank[port]),
-      .row_addr_i      (row_addr[port]),
-      .row_index_i     (row_index[port]),
-      .row_data_i      (row_data[port]),
-      .row_last_i      (row_last[port]),
-      .row_output_i    (row_output[port]),
-      .row_cls_i       (row_cls[port]),
-      .enq_o           (enq[port]),
-      .pop_valid_i     (pop_valid[port]),
-      .pop_output_i    (pop_output[port]),
-      .pop_cls_i       (pop_cls[port]),
-      .pop_count_i     (pop_count[port]),
-      .pop_head_bank_i (pop_head_bank[port]),
-      .pop_addr_o      (pop_addr[port]),
-      .rd_valid_i      (rd_valid[port]),
-      .rd_addr_i       (rd_addr[port]),
-      .rd_index_i      (rd_index[port]),
-      .rd_last_i       (rd_last[port]),
-      .rd_cls_i        (rd_cls[port]),
-      .rd_data_o       (rd_data[port]),
-      .ingress_xoff_o  (ingress_xoff_o[port])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .phase_i         (phase_q),
+        .cfg_i           (cfg),
+        .alloc_req_i     (alloc_req[port]),
+        .alloc_output_i  (alloc_output[port]),
+        .alloc_cls_i     (alloc_cls[port]),
+        .alloc_ok_o      (alloc_ok[port]),
+        .alloc_bank_o    (alloc_bank[port]),
+        .alloc_addr_o    (alloc_addr[port]),
+        .release_i       (release_req[port]),
+        .release_bank_i  (release_bank[port]),
+        .release_addr_i  (release_addr[port]),
+        .release_output_i(release_output[port]),
+        .release_cls_i   (release_cls[port]),
+        .row_valid_i     (row_valid[port]),
+        .row_bank_i      (row_bank[port]),
+        .row_addr_i      (row_addr[port]),
+        .row_index_i     (row_index[port]),
+        .row_data_i      (row_data[port]),
+        .row_last_i      (row_last[port]),
+        .row_output_i    (row_output[port]),
+        .row_cls_i       (row_cls[port]),
+        .enq_o           (enq[port]),
+        .pop_valid_i     (pop_valid[port]),
+        .pop_output_i    (pop_output[port]),
+        .pop_cls_i       (pop_cls[port]),
+        .pop_count_i     (pop_count[port]),
+        .pop_head_bank_i (pop_head_bank[port]),
+        .pop_addr_o      (pop_addr[port]),
+        .rd_valid_i      (rd_valid[port]),
+        .rd_addr_i       (rd_addr[port]),
+        .rd_index_i      (rd_index[port]),
+        .rd_last_i       (rd_last[port]),
+        .rd_cls_i        (rd_cls[port]),
+        .rd_data_o       (rd_data[port]),
+        .ingress_xoff_o  (ingress_xoff_o[port])
     );
 
     emb_dequeue_seq #(
-      .NUM_PORTS(NUM_PORTS),
-      .VOQ_CELLS(VOQ_CELLS)
+        .NUM_PORTS(NUM_PORTS),
+        .VOQ_CELLS(VOQ_CELLS)
     ) u_dequeue (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .phase_i        (phase_q),
-      .xfer_valid_i   (xfer_valid),
-      .xfer_i         (xfer[port]),
-      .pop_valid_o    (pop_valid[port]),
-      .pop_output_o   (pop_output[port]),
-      .pop_cls_o      (pop_cls[port]),
-      .pop_count_o    (pop_count[port]),
-      .pop_head_bank_o(pop_head_bank[port]),
-      .pop_addr_i     (pop_addr[port]),
-      .rd_valid_o     (rd_valid[port]),
-      .rd_addr_o      (rd_addr[port]),
-      .rd_index_o     (rd_index[port]),
-      .rd_last_o      (rd_last[port]),
-      .rd_cls_o       (rd_cls[port]),
-      .rd_data_i      (rd_data[port]),
-      .plane_o        (plane[port])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .phase_i        (phase_q),
+        .xfer_valid_i   (xfer_valid),
+        .xfer_i         (xfer[port]),
+        .pop_valid_o    (pop_valid[port]),
+        .pop_output_o   (pop_output[port]),
+        .pop_cls_o      (pop_cls[port]),
+        .pop_count_o    (pop_count[port]),
+        .pop_head_bank_o(pop_head_bank[port]),
+        .pop_addr_i     (pop_addr[port]),
+        .rd_valid_o     (rd_valid[port]),
+        .rd_addr_o      (rd_addr[port]),
+        .rd_index_o     (rd_index[port]),
+        .rd_last_o      (rd_last[port]),
+        .rd_cls_o       (rd_cls[port]),
+        .rd_data_i      (rd_data[port]),
+        .plane_o        (plane[port])
     );
   end
 
   // Scheduler
   emb_request_builder #(
-    .NUM_PORTS   (NUM_PORTS),
-    .VOQ_CELLS   (VOQ_CELLS),
-    .EGRESS_CELLS(EGRESS_CELLS)
+      .NUM_PORTS   (NUM_PORTS),
+      .VOQ_CELLS   (VOQ_CELLS),
+      .EGRESS_CELLS(EGRESS_CELLS)
   ) u_request_builder (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .phase_i       (phase_q),
-    .cfg_i         (cfg),
-    .enq_i         (enq),
-    .credit_i      (credit_ret),
-    .pause_i       (pause_q),
-    .req_band_o    (req_band),
-    .req_band2_o   (req_band2),
-    .issue_i       (issue),
-    .match_valid_i (match_valid),
-    .match_output_i(match_output),
-    .xfer_o        (xfer),
-    .xfer_valid_o  (xfer_valid)
-  );
-
-  for (genvar engine = 0; engine < 2; engine++) begin : g_engine
-    emb_match_engine #(
-      .NUM_PORTS(NUM_PORTS),
-      .ENGINE_ID(engine)
-    ) u_engine (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .phase_i       (phase_q),
-      .slot_parity_i (slot_q[0]),
       .cfg_i         (cfg),
-      .req_band_i    (req_band),
-      .req_band2_i   (req_band2),
-      .match_valid_o (engine_match_valid[engine]),
-      .match_output_o(engine_match_output[engine])
+      .enq_i         (enq),
+      .credit_i      (credit_ret),
+      .pause_i       (pause_q),
+      .req_band_o    (req_band),
+      .req_band2_o   (req_band2),
+      .issue_i       (issue),
+      .match_valid_i (match_valid),
+      .match_output_i(match_output),
+      .xfer_o        (xfer),
+      .xfer_valid_o  (xfer_valid)
+  );
+
+  // Each engine also watches the other's matching, which its snapshot misses
+  for (genvar engine = 0; engine < 2; engine++) begin : g_engine
+    emb_match_engine #(
+        .NUM_PORTS(NUM_PORTS),
+        .ENGINE_ID(engine)
+    ) u_engine (
+        .clk_i               (clk_i),
+        .rst_ni              (rst_n),
+        .phase_i             (phase_q),
+        .slot_parity_i       (slot_q[0]),
+        .cfg_i               (cfg),
+        .req_band_i          (req_band),
+        .req_band2_i         (req_band2),
+        .other_work_valid_i  (engine_work_valid[1-engine]),
+        .other_work_output_i (engine_work_output[1-engine]),
+        .other_match_valid_i (engine_match_valid[1-engine]),
+        .other_match_output_i(engine_match_output[1-engine]),
+        .work_valid_o        (engine_work_valid[engine]),
+        .work_output_o       (engine_work_output[engine]),
+        .match_valid_o       (engine_match_valid[engine]),
+        .match_output_o      (engine_match_output[engine])
     );
   end
 
   // Engine A issues in even slots, engine B in odd slots
-  assign match_valid = engine_match_valid[slot_q[0]];
+  assign match_valid  = engine_match_valid[slot_q[0]];
   assign match_output = engine_match_output[slot_q[0]];
 
   emb_crossbar #(
-    .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS(NUM_PORTS)
   ) u_crossbar (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_n),
-    .plane_i (plane),
-    .egress_o(egress_beat)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .plane_i (plane),
+      .egress_o(egress_beat)
   );
 
   // Output ports
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_output
     emb_egress_buffer #(
-      .EGRESS_CELLS(EGRESS_CELLS)
+        .EGRESS_CELLS(EGRESS_CELLS)
     ) u_egress_buffer (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .phase_i       (phase_q),
-      .beat_i        (egress_beat[port]),
-      .queue_valid_o (egress_queue_valid[port]),
-      .start_i       (egress_start[port]),
-      .start_cls_i   (egress_start_cls[port]),
-      .tx_row_valid_o(tx_row_valid[port]),
-      .tx_row_data_o (tx_row_data[port]),
-      .tx_row_last_o (tx_row_last[port]),
-      .tx_row_bank_o (tx_row_bank[port]),
-      .tx_row_cls_o  (tx_row_cls[port])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_n),
+        .phase_i       (phase_q),
+        .beat_i        (egress_beat[port]),
+        .queue_valid_o (egress_queue_valid[port]),
+        .start_i       (egress_start[port]),
+        .start_cls_i   (egress_start_cls[port]),
+        .tx_row_valid_o(tx_row_valid[port]),
+        .tx_row_data_o (tx_row_data[port]),
+        .tx_row_last_o (tx_row_last[port]),
+        .tx_row_bank_o (tx_row_bank[port]),
+        .tx_row_cls_o  (tx_row_cls[port])
     );
 
     emb_egress_sched u_egress_sched (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .phase_i        (phase_q),
-      .pause_i        (pause_q[port]),
-      .queue_valid_i  (egress_queue_valid[port]),
-      .start_o        (egress_start[port]),
-      .start_cls_o    (egress_start_cls[port]),
-      .tx_row_valid_i (tx_row_valid[port]),
-      .tx_row_data_i  (tx_row_data[port]),
-      .tx_row_last_i  (tx_row_last[port]),
-      .tx_row_bank_i  (tx_row_bank[port]),
-      .tx_row_cls_i   (tx_row_cls[port]),
-      .m_axis_tvalid_o(m_axis_tvalid_o[port]),
-      .m_axis_tready_i(m_axis_tready_i[port]),
-      .m_axis_tdata_o (m_axis_tdata_o[port]),
-      .m_axis_tlast_o (m_axis_tlast_o[port]),
-      .m_axis_tuser_o (m_axis_tuser_o[port]),
-      .credit_o       (credit_ret[port])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .phase_i        (phase_q),
+        .pause_i        (pause_q[port]),
+        .queue_valid_i  (egress_queue_valid[port]),
+        .start_o        (egress_start[port]),
+        .start_cls_o    (egress_start_cls[port]),
+        .tx_row_valid_i (tx_row_valid[port]),
+        .tx_row_data_i  (tx_row_data[port]),
+        .tx_row_last_i  (tx_row_last[port]),
+        .tx_row_bank_i  (tx_row_bank[port]),
+        .tx_row_cls_i   (tx_row_cls[port]),
+        .m_axis_tvalid_o(m_axis_tvalid_o[port]),
+        .m_axis_tready_i(m_axis_tready_i[port]),
+        .m_axis_tdata_o (m_axis_tdata_o[port]),
+        .m_axis_tlast_o (m_axis_tlast_o[port]),
+        .m_axis_tuser_o (m_axis_tuser_o[port]),
+        .credit_o       (credit_ret[port])
     );
   end
 
   // Issued matching as the testbench sees it
   assign issue_valid = xfer_valid;
-  assign issue_xfer = xfer;
+  assign issue_xfer  = xfer;
 
 endmodule

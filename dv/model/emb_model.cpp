@@ -183,22 +183,29 @@ void MatchEngine::reset() {
     set.fill(0);
   }
   previous_.fill(-1);
+  for (auto& matching : history_) {
+    matching.fill(-1);
+  }
   iterations_ = 0;
 }
 
 std::array<int, kMaxPorts> MatchEngine::run(const EngineRequests& requests, int thresh_count,
-                                            int band_cap, int total_cap) {
+                                            int band_cap, int total_cap,
+                                            const MatchEngine* other) {
   const int n = num_ports_;
   std::array<int, kMaxPorts> match;
   match.fill(-1);
 
-  // Build effective bands, second band on pairs of the previous matching
-  std::array<std::array<uint8_t, kMaxPorts>, kMaxPorts> effective{};
-  for (int i = 0; i < n; ++i) {
-    for (int j = 0; j < n; ++j) {
-      effective[i][j] = previous_[i] == j ? requests.req2[i][j] : requests.req[i][j];
-    }
-  }
+  // Effective band of a pair in iteration k: the second band on pairs of the own previous
+  // matching and on pairs the other engine has matched in its first 4+k iterations
+  auto effective = [&](int k, int i, int j) {
+    const bool other_matched =
+        other != nullptr && other->history_[std::min(k + kOtherLead, kMaxIterations)][i] == j;
+    const bool second = previous_[i] == j || other_matched;
+    return second ? requests.req2[i][j] : requests.req[i][j];
+  };
+  std::array<std::array<int, kMaxPorts>, kMaxIterations + 1> history;
+  history[0] = match;
 
   // List phases, promoted band first
   std::array<int, kBands> phases{};
@@ -216,19 +223,17 @@ std::array<int, kMaxPorts> MatchEngine::run(const EngineRequests& requests, int 
     auto& grant_pointer = grant_[band - 1];
     auto& accept_pointer = accept_[band - 1];
 
-    // Collect requests of this band or higher per output
-    std::array<uint32_t, kMaxPorts> request_mask{};
-    for (int j = 0; j < n; ++j) {
-      uint32_t mask = 0;
-      for (int i = 0; i < n; ++i) {
-        if (effective[i][j] >= band) {
-          mask |= 1u << i;
+    for (int iteration = 0; iteration < band_cap && total < total_cap; ++iteration) {
+      // Collect requests of this band or higher per output
+      std::array<uint32_t, kMaxPorts> request_mask{};
+      for (int j = 0; j < n; ++j) {
+        for (int i = 0; i < n; ++i) {
+          if (effective(total, i, j) >= band) {
+            request_mask[j] |= 1u << i;
+          }
         }
       }
-      request_mask[j] = mask;
-    }
 
-    for (int iteration = 0; iteration < band_cap && total < total_cap; ++iteration) {
       // Grant
       std::array<uint32_t, kMaxPorts> grants{};
       bool any = false;
@@ -263,9 +268,14 @@ std::array<int, kMaxPorts> MatchEngine::run(const EngineRequests& requests, int 
         }
       }
       ++total;
+      history[total] = match;
     }
   }
+  for (int k = total + 1; k <= kMaxIterations; ++k) {
+    history[k] = match;
+  }
 
+  history_ = history;
   iterations_ = total;
   previous_ = match;
   return match;
@@ -481,8 +491,9 @@ struct Model::Impl {
         requests.req2[i][j] = static_cast<uint8_t>(second);
       }
     }
-    pending[slot % kPending] = engines[slot % 2].run(requests, config.thresh_count,
-                                                     config.band_cap, config.total_cap);
+    pending[slot % kPending] =
+        engines[slot % 2].run(requests, config.thresh_count, config.band_cap, config.total_cap,
+                              &engines[1 - slot % 2]);
   }
 
   // Issue step of the matching started two slots before

@@ -127,12 +127,18 @@ struct EngineRequests {
 class MatchEngine {
  public:
   static constexpr int kBands = 5;
+  static constexpr int kMaxIterations = 8;
+  static constexpr int kOtherLead = 4;
 
   explicit MatchEngine(int num_ports);
 
-  // Runs one slot and returns the matched output of each input, -1 for none
+  // Runs one slot and returns the matched output of each input, -1 for none. Pairs that the
+  // other engine's run, one slot older, has matched by then use the second band.
   std::array<int, kMaxPorts> run(const EngineRequests& requests, int thresh_count, int band_cap,
-                                 int total_cap);
+                                 int total_cap, const MatchEngine* other = nullptr);
+
+  // Matching of the last run after its first k iterations, 0 to 8
+  const std::array<int, kMaxPorts>& matched_after(int k) const { return history_[k]; }
 
   void reset();
   int grant_pointer(int band, int output) const { return grant_[band - 1][output]; }
@@ -145,6 +151,7 @@ class MatchEngine {
   std::array<std::array<int, kMaxPorts>, kBands> grant_{};
   std::array<std::array<int, kMaxPorts>, kBands> accept_{};
   std::array<int, kMaxPorts> previous_{};
+  std::array<std::array<int, kMaxPorts>, kMaxIterations + 1> history_{};
 };
 
 // Header CRC as the ingress checks it (zlib crc32 of bytes 0 to 11)

@@ -250,7 +250,7 @@ void test_phases() {
   check(departed && departed->cycle == 57, "beat accepted in cycle 0, departs in cycle 57");
 }
 
-// Two cells to one queue: a pair, then a drained match from the other engine
+// Two cells to one queue: a pair, and neither engine matches the drained queue again
 void test_pair() {
   std::printf("pair from one queue\n");
   Bench bench;
@@ -262,7 +262,7 @@ void test_pair() {
   bench.run_until(100);
   check(bench.issue_is(41, 0, Xfer{}), "no match issued in slot 5");
   check(bench.issue_is(49, 0, xfer(1, 0, 2, 0)), "pair issued in slot 6 from bank 0");
-  check(bench.issue_is(57, 0, Xfer{true, 1, 0, 0, 0}), "engine B match drained, count 0");
+  check(bench.issue_is(57, 0, Xfer{}), "engine B skips the pair engine A matched, by its second band");
   check(bench.issue_is(65, 0, Xfer{}), "engine A skips its previous pair by its second band");
   const CellEvent* a = bench.find_event(CellEvent::Kind::kDeparted, 0);
   const CellEvent* b = bench.find_event(CellEvent::Kind::kDeparted, 1);
@@ -338,9 +338,11 @@ void test_framing() {
   check(bench.apb[framing].rdata == 2, "framing counter reads 2");
   check(bench.count(CellEvent::Kind::kAccepted) == 2, "only the two good cells are accepted");
   check(bench.issue_is(49, 4, xfer(6, 1, 1, 0)), "first good cell issued from bank 0");
-  check(bench.issue_is(57, 4, xfer(6, 1, 1, 1)), "second good cell keeps bank 1 after the release");
-  check(bench.egress_matches(6, 73, good1) && bench.egress_matches(6, 81, good2),
-        "good cells depart in cycles 73 and 81");
+  check(bench.issue_is(57, 4, Xfer{}) && bench.issue_is(65, 4, Xfer{}),
+        "engines B and A skip the queue engine A matched, by the second band");
+  check(bench.issue_is(73, 4, xfer(6, 1, 1, 1)), "second good cell keeps bank 1 after the release");
+  check(bench.egress_matches(6, 73, good1) && bench.egress_matches(6, 97, good2),
+        "good cells depart in cycles 73 and 97");
 }
 
 // Admission against a large shift, and the counter per class

@@ -1,0 +1,547 @@
+// Matching engine unit testbench
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <type_traits>
+#include <vector>
+
+#include "Vemb_match_engine_pair_tb.h"
+#include "verilated.h"
+
+#ifndef NUM_PORTS
+#error "NUM_PORTS must be defined"
+#endif
+
+namespace {
+
+constexpr int kPorts = NUM_PORTS;
+constexpr int kBandTop = 5;
+constexpr int kSlotCycles = 8;
+constexpr int kBandWidth = 3;
+constexpr int kPortWidth = 5;
+
+using Matrix = std::vector<std::vector<int>>;
+
+Matrix make_matrix() { return Matrix(kPorts, std::vector<int>(kPorts, 0)); }
+
+// Configuration fields the engine reads, as written by software
+struct Config {
+  unsigned thresh_count = 2;
+  unsigned band_cap = 4;
+  unsigned total_cap = 8;
+};
+
+// Matching: output of each input, or -1
+using Matching = std::vector<int>;
+
+// Reference model of one engine, written from the scheduling rules
+class EngineModel {
+ public:
+  EngineModel() { reset(); }
+
+  void reset() {
+    for (auto& set : grant_ptr_) set.assign(kPorts, 0);
+    for (auto& set : accept_ptr_) set.assign(kPorts, 0);
+    visible_.assign(kPorts, -1);
+    pending_.assign(kPorts, -1);
+    previous_.assign(kPorts, -1);
+    for (auto& matching : history_) matching.assign(kPorts, -1);
+  }
+
+  // Snapshot edge: the previous run completes and a new one starts
+  void snapshot(const Matrix& req, const Matrix& req2, const Config& raw, const EngineModel& other) {
+    visible_ = pending_;
+    previous_ = visible_;
+    unsigned thresh_count = raw.thresh_count == 0 ? 1 : (raw.thresh_count > 4 ? 4 : raw.thresh_count);
+    unsigned band_cap = limit_cap(raw.band_cap);
+    unsigned total_cap = limit_cap(raw.total_cap);
+    last_thresh_count_ = thresh_count;
+    last_band_cap_ = band_cap;
+    last_total_cap_ = total_cap;
+    pending_ = run(req, req2, thresh_count, band_cap, total_cap, other);
+  }
+
+  // Matching of the last run after its first k iterations
+  const Matching& matched_after(unsigned k) const { return history_[k]; }
+
+  const Matching& visible() const { return visible_; }
+  const Matching& pending() const { return pending_; }
+  const Matrix& last_effective() const { return effective_; }
+  bool last_cut() const { return cut_; }
+  unsigned last_thresh_count() const { return last_thresh_count_; }
+  unsigned last_band_cap() const { return last_band_cap_; }
+  unsigned last_total_cap() const { return last_total_cap_; }
+
+ private:
+  static unsigned limit_cap(unsigned cap) { return cap == 0 ? 1 : (cap > 8 ? 8 : cap); }
+
+  bool any_request(int band, const std::vector<bool>& in_used, const std::vector<bool>& out_used) const {
+    for (int i = 0; i < kPorts; i++)
+      for (int j = 0; j < kPorts; j++)
+        if (!in_used[i] && !out_used[j] && effective_[i][j] >= band) return true;
+    return false;
+  }
+
+  // Second band on pairs of the own previous matching and on pairs the other
+  // engine's older run holds after its first 4+k iterations
+  void set_effective(const Matrix& req, const Matrix& req2, const EngineModel& other, unsigned k) {
+    const Matching& held = other.matched_after(k + 4 > 8 ? 8 : k + 4);
+    effective_ = make_matrix();
+    for (int i = 0; i < kPorts; i++)
+      for (int j = 0; j < kPorts; j++)
+        effective_[i][j] = (previous_[i] == j || held[i] == j) ? req2[i][j] : req[i][j];
+  }
+
+  Matching run(const Matrix& req, const Matrix& req2, unsigned thresh_count, unsigned band_cap,
+               unsigned total_cap, const EngineModel& other) {
+    std::vector<Matching> history(9, Matching(kPorts, -1));
+
+    std::vector<int> phases = {kBandTop};
+    for (int b = static_cast<int>(thresh_count); b >= 1; b--) phases.push_back(b);
+
+    Matching result(kPorts, -1);
+    std::vector<bool> in_used(kPorts, false), out_used(kPorts, false);
+    unsigned total = 0;
+    cut_ = false;
+    for (int band : phases) {
+      unsigned in_phase = 0;
+      while (true) {
+        set_effective(req, req2, other, total);
+        bool pending = any_request(band, in_used, out_used);
+        if (!pending) break;
+        if (in_phase >= band_cap || total >= total_cap) {
+          cut_ = true;
+          break;
+        }
+        // Grant
+        std::vector<int> grant(kPorts, -1);
+        for (int j = 0; j < kPorts; j++) {
+          if (out_used[j]) continue;
+          for (int k = 0; k < kPorts; k++) {
+            int i = (grant_ptr_[band][j] + k) % kPorts;
+            if (!in_used[i] && effective_[i][j] >= band) {
+              grant[j] = i;
+              break;
+            }
+          }
+        }
+        // Accept
+        for (int i = 0; i < kPorts; i++) {
+          if (in_used[i]) continue;
+          for (int k = 0; k < kPorts; k++) {
+            int j = (accept_ptr_[band][i] + k) % kPorts;
+            if (grant[j] == i) {
+              result[i] = j;
+              in_used[i] = true;
+              out_used[j] = true;
+              if (in_phase == 0) {
+                grant_ptr_[band][j] = (i + 1) % kPorts;
+                accept_ptr_[band][i] = (j + 1) % kPorts;
+              }
+              break;
+            }
+          }
+        }
+        in_phase++;
+        total++;
+        history[total] = result;
+      }
+    }
+    for (unsigned k = total + 1; k <= 8; k++) history[k] = result;
+    history_ = history;
+    set_effective(req, req2, other, total);
+    return result;
+  }
+
+  std::vector<int> grant_ptr_[kBandTop + 1];
+  std::vector<int> accept_ptr_[kBandTop + 1];
+  Matching visible_, pending_, previous_;
+  std::vector<Matching> history_ = std::vector<Matching>(9);
+  Matrix effective_;
+  bool cut_ = false;
+  unsigned last_thresh_count_ = 2, last_band_cap_ = 4, last_total_cap_ = 8;
+};
+
+// Packed port access for any Verilator port type
+template <typename T>
+void write_words(T& port, const std::vector<uint32_t>& words) {
+  if constexpr (std::is_integral_v<T>) {
+    uint64_t value = words[0];
+    if (words.size() > 1) value |= static_cast<uint64_t>(words[1]) << 32;
+    port = static_cast<T>(value);
+  } else {
+    constexpr size_t count = sizeof(T) / sizeof(uint32_t);
+    for (size_t w = 0; w < count; w++) port[w] = w < words.size() ? words[w] : 0;
+  }
+}
+
+template <typename T>
+std::vector<uint32_t> read_words(const T& port) {
+  std::vector<uint32_t> words;
+  if constexpr (std::is_integral_v<T>) {
+    uint64_t value = static_cast<uint64_t>(port);
+    words.push_back(static_cast<uint32_t>(value));
+    words.push_back(static_cast<uint32_t>(value >> 32));
+  } else {
+    constexpr size_t count = sizeof(T) / sizeof(uint32_t);
+    for (size_t w = 0; w < count; w++) words.push_back(port[w]);
+  }
+  return words;
+}
+
+void put_field(std::vector<uint32_t>& words, unsigned offset, unsigned width, uint64_t value) {
+  for (unsigned b = 0; b < width; b++) {
+    unsigned bit = offset + b;
+    if (words.size() <= bit / 32) words.resize(bit / 32 + 1, 0);
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> b) & 1)
+      words[bit / 32] |= mask;
+    else
+      words[bit / 32] &= ~mask;
+  }
+}
+
+uint64_t get_field(const std::vector<uint32_t>& words, unsigned offset, unsigned width) {
+  uint64_t value = 0;
+  for (unsigned b = 0; b < width; b++) {
+    unsigned bit = offset + b;
+    if ((words[bit / 32] >> (bit % 32)) & 1) value |= uint64_t{1} << b;
+  }
+  return value;
+}
+
+std::vector<uint32_t> pack_matrix(const Matrix& m) {
+  std::vector<uint32_t> words((kPorts * kPorts * kBandWidth + 31) / 32, 0);
+  for (int i = 0; i < kPorts; i++)
+    for (int j = 0; j < kPorts; j++) put_field(words, (i * kPorts + j) * kBandWidth, kBandWidth, m[i][j]);
+  return words;
+}
+
+// cfg_t from its last field upwards: xon, xoff, credit_reserve, admit_shift,
+// total_cap, band_cap, thresh, thresh_count
+std::vector<uint32_t> pack_config(const Config& c, std::mt19937_64& rng) {
+  std::vector<uint32_t> words(4, 0);
+  put_field(words, 0, 11, rng());
+  put_field(words, 11, 11, rng());
+  put_field(words, 22, 28, rng());
+  put_field(words, 50, 16, rng());
+  put_field(words, 66, 4, c.total_cap);
+  put_field(words, 70, 4, c.band_cap);
+  put_field(words, 74, 44, rng());
+  put_field(words, 118, 3, c.thresh_count);
+  return words;
+}
+
+// Maximality check waiting for its result
+struct EmmCheck {
+  uint64_t due = 0;
+  int engine = 0;
+  Matrix effective;
+  unsigned thresh_count = 1;
+};
+
+class Testbench {
+ public:
+  Testbench(uint64_t seed, int argc, char** argv) : rng_(seed) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->commandArgs(argc, argv);
+    // Count assertion failures as failed checks instead of stopping
+    context_->errorLimit(1 << 30);
+    dut_ = std::make_unique<Vemb_match_engine_pair_tb>(context_.get());
+    rows_.assign(2, make_matrix());
+  }
+
+  uint64_t passed() const { return passed_; }
+  uint64_t failed() const { return failed_; }
+  uint64_t maximal_checks() const { return maximal_checks_; }
+
+ private:
+  void check(bool ok, const std::string& what) {
+    if (ok) {
+      passed_++;
+    } else {
+      failed_++;
+      if (failed_ <= 20) std::printf("  FAIL cycle %llu: %s\n", (unsigned long long)cycle_, what.c_str());
+    }
+  }
+
+  void apply_reset(int cycles) {
+    finish_held();
+    dut_->rst_ni = 0;
+    dut_->clk_i = 0;
+    dut_->eval();
+    for (int c = 0; c < cycles; c++) {
+      dut_->clk_i = 1;
+      dut_->eval();
+      dut_->clk_i = 0;
+      dut_->eval();
+    }
+    // Outputs clear while in reset
+    auto valid = read_words(dut_->match_valid_o);
+    check(get_field(valid, 0, 2 * kPorts) == 0, "match_valid_o not clear in reset");
+    dut_->rst_ni = 1;
+    dut_->eval();
+    for (auto& e : model_) e.reset();
+    cycle_ = 0;
+    for (int e = 0; e < 2; e++) held_ok_[e] = true;
+  }
+
+  // Close the held period of every engine
+  void finish_held() {
+    for (int e = 0; e < 2; e++) {
+      if (held_cycles_[e] > 0)
+        check(held_ok_[e], "engine " + std::to_string(e) + " result differs from the model while held");
+      held_cycles_[e] = 0;
+      held_ok_[e] = true;
+    }
+  }
+
+  int random_band(int density_percent, int top_percent) {
+    if (static_cast<int>(rng_() % 100) >= density_percent) return 0;
+    if (static_cast<int>(rng_() % 100) < top_percent) return kBandTop;
+    return 1 + static_cast<int>(rng_() % 4);
+  }
+
+  // New request matrices for a snapshot cycle
+  void draw_snapshot_requests() {
+    int mode = static_cast<int>(rng_() % 8);
+    if (mode == 0 && have_rows_) return;  // keep the matrices, so only pointers change
+    static const int kDensity[] = {10, 30, 60, 95, 100};
+    int density = kDensity[rng_() % 5];
+    int top = static_cast<int>(rng_() % 3) * 15;
+    for (int i = 0; i < kPorts; i++) {
+      for (int j = 0; j < kPorts; j++) {
+        rows_[0][i][j] = random_band(density, top);
+        // Second band mostly at or below the first, sometimes anything
+        if (rng_() % 4 == 0)
+          rows_[1][i][j] = static_cast<int>(rng_() % 6);
+        else
+          rows_[1][i][j] = rows_[0][i][j] == 0 ? 0 : static_cast<int>(rng_() % (rows_[0][i][j] + 1));
+      }
+    }
+    have_rows_ = true;
+  }
+
+  Config draw_config() {
+    Config c;
+    switch (rng_() % 4) {
+      case 0:  // defaults
+        break;
+      case 1:  // caps large enough for EMM at 4 ports
+        c.thresh_count = 1 + rng_() % 4;
+        c.band_cap = 4 + rng_() % 5;
+        c.total_cap = 4 + rng_() % 5;
+        break;
+      case 2:  // caps that cut phases short
+        c.thresh_count = 1 + rng_() % 4;
+        c.band_cap = 1 + rng_() % 3;
+        c.total_cap = 1 + rng_() % 8;
+        break;
+      default:  // any field value, limited by the engine
+        c.thresh_count = rng_() % 8;
+        c.band_cap = rng_() % 16;
+        c.total_cap = rng_() % 16;
+        break;
+    }
+    return c;
+  }
+
+  void step() {
+    int phase = static_cast<int>(cycle_ % kSlotCycles);
+    int parity = static_cast<int>((cycle_ / kSlotCycles) & 1);
+    bool snapshot_cycle = (phase == kSlotCycles - 1);
+
+    // Drive this cycle: real requests on snapshot cycles, noise elsewhere
+    Matrix req = make_matrix(), req2 = make_matrix();
+    Config cfg;
+    if (snapshot_cycle) {
+      draw_snapshot_requests();
+      req = rows_[0];
+      req2 = rows_[1];
+      cfg = draw_config();
+    } else {
+      for (int i = 0; i < kPorts; i++)
+        for (int j = 0; j < kPorts; j++) {
+          req[i][j] = static_cast<int>(rng_() % 8);
+          req2[i][j] = static_cast<int>(rng_() % 8);
+        }
+      cfg.thresh_count = rng_() % 8;
+      cfg.band_cap = rng_() % 16;
+      cfg.total_cap = rng_() % 16;
+    }
+    dut_->phase_i = phase;
+    dut_->slot_parity_i = parity;
+    write_words(dut_->req_band_i, pack_matrix(req));
+    write_words(dut_->req_band2_i, pack_matrix(req2));
+    write_words(dut_->cfg_i, pack_config(cfg, rng_));
+
+    dut_->clk_i = 0;
+    dut_->eval();
+
+    // Compare the held results during this cycle
+    compare_outputs();
+
+    dut_->clk_i = 1;
+    dut_->eval();
+
+    // Collect RTL assertion failures of this cycle
+    int errors = context_->errorCount();
+    for (; assertion_errors_ < errors; assertion_errors_++) check(false, "RTL assertion failed");
+
+    // Model the edge that closes this cycle
+    if (snapshot_cycle) {
+      int engine = 1 - parity;
+      finish_engine_period(engine);
+      model_[engine].snapshot(req, req2, cfg, model_[1 - engine]);
+      check_emm(engine);
+    }
+    cycle_++;
+  }
+
+  void finish_engine_period(int engine) {
+    if (held_cycles_[engine] > 0)
+      check(held_ok_[engine], "engine " + std::to_string(engine) + " result differs from the model while held");
+    held_cycles_[engine] = 0;
+    held_ok_[engine] = true;
+  }
+
+  void compare_outputs() {
+    auto valid = read_words(dut_->match_valid_o);
+    auto output = read_words(dut_->match_output_o);
+    for (int e = 0; e < 2; e++) {
+      const Matching& expect = model_[e].visible();
+      bool ok = true;
+      std::string detail;
+      for (int i = 0; i < kPorts; i++) {
+        bool v = get_field(valid, e * kPorts + i, 1);
+        int o = static_cast<int>(get_field(output, (e * kPorts + i) * kPortWidth, kPortWidth));
+        bool match = (v == (expect[i] >= 0)) && (!v || o == expect[i]);
+        if (!match) {
+          ok = false;
+          if (detail.empty())
+            detail = "input " + std::to_string(i) + " dut " + (v ? std::to_string(o) : "-") + " model " +
+                     (expect[i] >= 0 ? std::to_string(expect[i]) : "-");
+        }
+      }
+      if (!ok && held_ok_[e] && failed_ < 20)
+        std::printf("  engine %d cycle %llu: %s\n", e, (unsigned long long)cycle_, detail.c_str());
+      held_ok_[e] = held_ok_[e] && ok;
+      held_cycles_[e]++;
+    }
+  }
+
+  // EMM check on the engine's coming result, once it is visible
+  void check_emm(int engine) {
+    const EngineModel& m = model_[engine];
+    bool caps_ok = m.last_band_cap() >= 4 && m.last_total_cap() >= 4;
+    // Caps of at least 4 never cut a phase at 4 ports
+    if (kPorts == 4 && caps_ok) check(!m.last_cut(), "model cut a phase short at 4 ports with caps >= 4");
+    if (!((kPorts == 4 && caps_ok) || !m.last_cut())) return;
+    EmmCheck pending;
+    pending.due = cycle_ + 2 * kSlotCycles + 1;
+    pending.engine = engine;
+    pending.effective = m.last_effective();
+    pending.thresh_count = m.last_thresh_count();
+    emm_queue_.push_back(pending);
+  }
+
+ public:
+  // Called after every step: check maximality on the DUT result once it lands
+  void poll_emm() {
+    while (!emm_queue_.empty() && emm_queue_.front().due <= cycle_) {
+      EmmCheck pending = emm_queue_.front();
+      emm_queue_.pop_front();
+      if (pending.due != cycle_) {
+        check(false, "maximality check missed its cycle");
+        continue;
+      }
+      int e = pending.engine;
+      auto valid = read_words(dut_->match_valid_o);
+      auto output = read_words(dut_->match_output_o);
+      std::vector<bool> in_used(kPorts, false), out_used(kPorts, false);
+      for (int i = 0; i < kPorts; i++) {
+        if (get_field(valid, e * kPorts + i, 1)) {
+          in_used[i] = true;
+          int o = static_cast<int>(get_field(output, (e * kPorts + i) * kPortWidth, kPortWidth));
+          if (o < kPorts) out_used[o] = true;
+        }
+      }
+      std::vector<int> bands = {kBandTop};
+      for (int b = static_cast<int>(pending.thresh_count); b >= 1; b--) bands.push_back(b);
+      bool maximal = true;
+      for (int b : bands)
+        for (int i = 0; i < kPorts; i++)
+          for (int j = 0; j < kPorts; j++)
+            if (!in_used[i] && !out_used[j] && pending.effective[i][j] >= b) maximal = false;
+      maximal_checks_++;
+      check(maximal, "engine " + std::to_string(e) + " result not maximal on every band");
+    }
+  }
+
+  void run(int slots, int reset_every) {
+    apply_reset(3);
+    for (int slot = 0; slot < slots; slot++) {
+      if (reset_every > 0 && slot > 0 && slot % reset_every == 0) {
+        int phase = static_cast<int>(rng_() % kSlotCycles);
+        for (int c = 0; c < phase; c++) {
+          step();
+          poll_emm();
+        }
+        std::printf("  reset in slot %d phase %d\n", slot, phase);
+        emm_queue_.clear();
+        apply_reset(1 + static_cast<int>(rng_() % 3));
+      }
+      for (int c = 0; c < kSlotCycles; c++) {
+        step();
+        poll_emm();
+      }
+      if ((slot + 1) % 500 == 0)
+        std::printf("  slot %d: %llu passed, %llu failed\n", slot + 1, (unsigned long long)passed_,
+                    (unsigned long long)failed_);
+    }
+    for (int c = 0; c < 3 * kSlotCycles; c++) {
+      step();
+      poll_emm();
+    }
+    finish_held();
+  }
+
+ private:
+  std::mt19937_64 rng_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vemb_match_engine_pair_tb> dut_;
+  EngineModel model_[2];
+  std::vector<Matrix> rows_;
+  bool have_rows_ = false;
+  uint64_t cycle_ = 0;
+  int assertion_errors_ = 0;
+  uint64_t passed_ = 0, failed_ = 0, maximal_checks_ = 0;
+  bool held_ok_[2] = {true, true};
+  uint64_t held_cycles_[2] = {0, 0};
+  std::deque<EmmCheck> emm_queue_;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  uint64_t seed = 1;
+  int slots = kPorts <= 8 ? 6000 : 1500;
+  for (int a = 1; a < argc; a++) {
+    if (std::strncmp(argv[a], "+seed=", 6) == 0) seed = std::strtoull(argv[a] + 6, nullptr, 0);
+    if (std::strncmp(argv[a], "+slots=", 7) == 0) slots = std::atoi(argv[a] + 7);
+  }
+  std::printf("engine unit test: %d ports, seed %llu, %d slots\n", kPorts, (unsigned long long)seed, slots);
+
+  Testbench tb(seed, argc, argv);
+  tb.run(slots, slots / 3);
+
+  std::printf("engine unit test: %llu maximality checks\n", (unsigned long long)tb.maximal_checks());
+  std::printf("%llu passed, %llu failed\n", (unsigned long long)tb.passed(), (unsigned long long)tb.failed());
+  return tb.failed() == 0 ? 0 : 1;
+}

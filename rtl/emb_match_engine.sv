@@ -1,0 +1,476 @@
+// Banded matching engine
+
+`include "emb_assert.svh"
+
+module emb_match_engine
+  import emb_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 32,
+    parameter int unsigned ENGINE_ID = 0,
+    localparam int unsigned IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
+) (
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic [  PHASE_W-1:0]                            phase_i,
+    input  logic                                            slot_parity_i,
+    input  cfg_t                                            cfg_i,
+    input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band_i,
+    input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band2_i,
+    input  logic [NUM_PORTS-1:0]                            other_work_valid_i,
+    input  logic [NUM_PORTS-1:0][   PORT_W-1:0]             other_work_output_i,
+    input  logic [NUM_PORTS-1:0]                            other_match_valid_i,
+    input  logic [NUM_PORTS-1:0][   PORT_W-1:0]             other_match_output_i,
+    output logic [NUM_PORTS-1:0]                            work_valid_o,
+    output logic [NUM_PORTS-1:0][   PORT_W-1:0]             work_output_o,
+    output logic [NUM_PORTS-1:0]                            match_valid_o,
+    output logic [NUM_PORTS-1:0][   PORT_W-1:0]             match_output_o
+);
+
+  localparam int unsigned NUM_BANDS = int'(BAND_TOP);
+  localparam int unsigned RUN_CYCLES = 2 * MAX_ITER;
+  localparam int unsigned RUN_W = $clog2(RUN_CYCLES);
+  localparam int unsigned OTHER_LEAD_CYCLES = RUN_CYCLES / 2;
+  localparam logic [2:0] THRESH_COUNT_MAX = 3'(MAX_THRESH);
+  localparam logic [CAP_W-1:0] CAP_MAX = CAP_W'(MAX_ITER);
+
+  // Port vectors are indexed by input; band vectors by band minus one
+  typedef logic [NUM_PORTS-1:0] port_vec_t;
+  typedef port_vec_t [NUM_PORTS-1:0] column_set_t;
+  typedef logic [NUM_BANDS-1:0] band_vec_t;
+
+  // Run timing
+  logic [RUN_W-1:0] run_cycle;
+  logic grant_cycle;
+  logic snapshot;
+  logic other_finished;
+
+  // Snapshot, one request column per output and band
+  column_set_t snap_ge_q[NUM_BANDS];
+  column_set_t snap_ge2_q[NUM_BANDS];
+  logic run_valid_q;
+  logic [2:0] thresh_count_q;
+  logic [CAP_W-1:0] band_cap_q;
+  logic [CAP_W-1:0] total_cap_q;
+
+  // Matching in progress and the last result
+  port_vec_t input_matched_q;
+  port_vec_t output_matched_q;
+  logic [NUM_PORTS-1:0][IDX_W-1:0] work_output_q;
+  port_vec_t result_valid_q;
+  logic [NUM_PORTS-1:0][IDX_W-1:0] result_output_q;
+
+  // Phase state
+  logic [BAND_W-1:0] phase_band_q;
+  logic [CAP_W-1:0] phase_iter_q;
+  logic [CAP_W-1:0] total_iter_q;
+  logic cut_short_q;
+
+  // Grant stage
+  logic accept_go_q;
+  logic [BAND_W-1:0] iter_band_q;
+  logic iter_first_q;
+  column_set_t grant_onehot_q;
+  logic [NUM_PORTS-1:0][IDX_W-1:0] grant_index_q;
+
+  // Pointer sets, one per band
+  logic [NUM_BANDS-1:0][NUM_PORTS-1:0][IDX_W-1:0] grant_ptr_q;
+  logic [NUM_BANDS-1:0][NUM_PORTS-1:0][IDX_W-1:0] accept_ptr_q;
+
+  // Effective requests of this cycle
+  column_set_t second_column;
+  column_set_t effective_ge[NUM_BANDS];
+  band_vec_t exists;
+  band_vec_t active_band;
+
+  // Phase decision
+  logic phase_room;
+  logic total_room;
+  logic phase_exists;
+  logic continue_phase;
+  logic [BAND_W-1:0] lower_band;
+  logic lower_found;
+  logic grant_go;
+  logic [BAND_W-1:0] sel_band;
+  logic sel_first;
+  logic cut_now;
+
+  // Arbiters
+  column_set_t grant_request;
+  logic [NUM_PORTS-1:0][IDX_W-1:0] grant_pointer;
+  port_vec_t grant_valid;
+  logic [NUM_PORTS-1:0][IDX_W-1:0] grant_index;
+  column_set_t grant_onehot;
+  column_set_t accept_request;
+  logic [NUM_PORTS-1:0][IDX_W-1:0] accept_pointer;
+  port_vec_t accept_valid;
+  logic [NUM_PORTS-1:0][IDX_W-1:0] accept_index;
+  column_set_t accept_onehot;
+  port_vec_t output_accepted;
+  port_vec_t final_valid;
+  logic [NUM_PORTS-1:0][IDX_W-1:0] final_output;
+
+  logic unused_cfg;
+
+  // Wrap a port index to the next port
+  function automatic logic [IDX_W-1:0] next_port(input logic [IDX_W-1:0] index);
+    if (int'(index) == NUM_PORTS - 1) begin
+      return '0;
+    end
+    return index + 1'b1;
+  endfunction
+
+  // Limit a threshold count to 1..4
+  function automatic logic [2:0] limit_thresh_count(input logic [2:0] count);
+    if (count == '0) begin
+      return 3'd1;
+    end
+    if (count > THRESH_COUNT_MAX) begin
+      return THRESH_COUNT_MAX;
+    end
+    return count;
+  endfunction
+
+  // Limit a cap to 1..8
+  function automatic logic [CAP_W-1:0] limit_cap(input logic [CAP_W-1:0] cap);
+    if (cap == '0) begin
+      return CAP_W'(1);
+    end
+    if (cap > CAP_MAX) begin
+      return CAP_MAX;
+    end
+    return cap;
+  endfunction
+
+  assign unused_cfg = ^{cfg_i.thresh, cfg_i.admit_shift, cfg_i.credit_reserve, cfg_i.xoff_level,
+                        cfg_i.xon_level};
+
+  // Decode the run cycle from the slot timer
+  assign run_cycle = {slot_parity_i != ENGINE_ID[0], phase_i};
+  assign grant_cycle = !run_cycle[0];
+  assign snapshot = (run_cycle == RUN_W'(RUN_CYCLES - 1));
+
+  // The other engine's older run ends halfway through this one
+  assign other_finished = (run_cycle >= RUN_W'(OTHER_LEAD_CYCLES));
+
+  // Take the snapshot as one column of inputs per output and band
+  always_ff @(posedge clk_i) begin
+    if (snapshot) begin
+      for (int b = 0; b < NUM_BANDS; b++) begin
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          for (int i = 0; i < NUM_PORTS; i++) begin
+            snap_ge_q[b][j][i]  <= (req_band_i[i][j] > BAND_W'(b));
+            snap_ge2_q[b][j][i] <= (req_band2_i[i][j] > BAND_W'(b));
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_valid_q <= 1'b0;
+      thresh_count_q <= limit_thresh_count(CFG_RESET.thresh_count);
+      band_cap_q <= limit_cap(CFG_RESET.band_cap);
+      total_cap_q <= limit_cap(CFG_RESET.total_cap);
+    end else if (snapshot) begin
+      run_valid_q <= 1'b1;
+      thresh_count_q <= limit_thresh_count(cfg_i.thresh_count);
+      band_cap_q <= limit_cap(cfg_i.band_cap);
+      total_cap_q <= limit_cap(cfg_i.total_cap);
+    end
+  end
+
+  // Mark the pairs that take the second band. The own previous matching is
+  // issued in the first cycle of this run and the other engine's older run
+  // halfway through it, so neither is in the snapshot. The other engine's
+  // pairs are taken as it holds them now: its work registers while its run
+  // goes on, its result once it has ended.
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        second_column[j][i] =
+            (result_valid_q[i] && (result_output_q[i] == IDX_W'(j)))
+            || (other_finished
+                ? (other_match_valid_i[i] && (other_match_output_i[i] == PORT_W'(j)))
+                : (other_work_valid_i[i] && (other_work_output_i[i] == PORT_W'(j))));
+      end
+    end
+  end
+
+  // Effective requests between unmatched ports, per band
+  always_comb begin
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      exists[b] = 1'b0;
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        effective_ge[b][j] = ((snap_ge_q[b][j] & ~second_column[j])
+                              | (snap_ge2_q[b][j] & second_column[j]))
+                             & ~input_matched_q & {NUM_PORTS{!output_matched_q[j]}};
+        exists[b] = exists[b] | (|effective_ge[b][j]);
+      end
+    end
+  end
+
+  // Active bands: the promoted band and the threshold bands
+  always_comb begin
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      active_band[b] = (b == NUM_BANDS - 1) || (3'(b) < thresh_count_q);
+    end
+  end
+
+  // Choose the phase of this iteration. A phase without requests takes no
+  // iteration, so the next active band with requests is found in this cycle.
+  always_comb begin
+    phase_room   = (phase_iter_q < band_cap_q);
+    total_room   = (total_iter_q < total_cap_q);
+    phase_exists = 1'b0;
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      if (phase_band_q == BAND_W'(b + 1)) begin
+        phase_exists = exists[b];
+      end
+    end
+    continue_phase = phase_room && phase_exists;
+
+    lower_band = BAND_NONE;
+    lower_found = 1'b0;
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      if (!lower_found && (BAND_W'(NUM_BANDS - b) < phase_band_q)
+          && active_band[NUM_BANDS-1-b] && exists[NUM_BANDS-1-b]) begin
+        lower_band  = BAND_W'(NUM_BANDS - b);
+        lower_found = 1'b1;
+      end
+    end
+
+    grant_go = run_valid_q && grant_cycle && total_room && (continue_phase || lower_found);
+    sel_band = continue_phase ? phase_band_q : lower_band;
+    sel_first = !continue_phase || (phase_iter_q == '0);
+
+    // A run is cut short when a cap leaves a request unserved
+    cut_now = run_valid_q && grant_cycle && (phase_band_q != BAND_NONE)
+        && ((!phase_room && phase_exists) || (!total_room && exists[0]));
+  end
+
+  // Grant, one arbiter per output over the chosen band's requests
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      grant_request[j] = '0;
+      grant_pointer[j] = '0;
+      for (int b = 0; b < NUM_BANDS; b++) begin
+        if (sel_band == BAND_W'(b + 1)) begin
+          grant_request[j] = effective_ge[b][j];
+          grant_pointer[j] = grant_ptr_q[b][j];
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_grant
+    emb_rr_arbiter #(
+        .WIDTH(NUM_PORTS)
+    ) u_grant_arbiter (
+        .request_i     (grant_request[port]),
+        .pointer_i     (grant_pointer[port]),
+        .grant_valid_o (grant_valid[port]),
+        .grant_index_o (grant_index[port]),
+        .grant_onehot_o(grant_onehot[port])
+    );
+  end
+
+  // Register the grants
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_go_q <= 1'b0;
+      iter_band_q <= BAND_NONE;
+      iter_first_q <= 1'b0;
+      grant_onehot_q <= '0;
+      grant_index_q <= '0;
+    end else begin
+      accept_go_q <= grant_go;
+      if (grant_go) begin
+        iter_band_q  <= sel_band;
+        iter_first_q <= sel_first;
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          grant_onehot_q[j] <= grant_valid[j] ? grant_onehot[j] : '0;
+        end
+        grant_index_q <= grant_index;
+      end
+    end
+  end
+
+  // Turn the grants around, one accept arbiter per input
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      accept_pointer[i] = '0;
+      for (int b = 0; b < NUM_BANDS; b++) begin
+        if (iter_band_q == BAND_W'(b + 1)) begin
+          accept_pointer[i] = accept_ptr_q[b][i];
+        end
+      end
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        accept_request[i][j] = accept_go_q && grant_onehot_q[j][i];
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_accept
+    emb_rr_arbiter #(
+        .WIDTH(NUM_PORTS)
+    ) u_accept_arbiter (
+        .request_i     (accept_request[port]),
+        .pointer_i     (accept_pointer[port]),
+        .grant_valid_o (accept_valid[port]),
+        .grant_index_o (accept_index[port]),
+        .grant_onehot_o(accept_onehot[port])
+    );
+  end
+
+  // Merge the accepts into the matching
+  always_comb begin
+    output_accepted = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      output_accepted = output_accepted | accept_onehot[i];
+      final_valid[i]  = input_matched_q[i] || accept_valid[i];
+      final_output[i] = accept_valid[i] ? accept_index[i] : work_output_q[i];
+    end
+  end
+
+  // Track the matching and the phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      input_matched_q <= '0;
+      output_matched_q <= '0;
+      work_output_q <= '0;
+      phase_band_q <= BAND_NONE;
+      phase_iter_q <= '0;
+      total_iter_q <= '0;
+      cut_short_q <= 1'b0;
+    end else if (snapshot) begin
+      input_matched_q <= '0;
+      output_matched_q <= '0;
+      work_output_q <= '0;
+      phase_band_q <= BAND_TOP;
+      phase_iter_q <= '0;
+      total_iter_q <= '0;
+      cut_short_q <= 1'b0;
+    end else begin
+      input_matched_q <= final_valid;
+      output_matched_q <= output_matched_q | output_accepted;
+      work_output_q <= final_output;
+      if (cut_now) begin
+        cut_short_q <= 1'b1;
+      end
+      if (grant_cycle && run_valid_q) begin
+        if (grant_go) begin
+          phase_band_q <= sel_band;
+          phase_iter_q <= continue_phase ? phase_iter_q + 1'b1 : CAP_W'(1);
+          total_iter_q <= total_iter_q + 1'b1;
+        end else begin
+          phase_band_q <= BAND_NONE;
+        end
+      end
+    end
+  end
+
+  // Move the pointers on an accept in the first iteration of a phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_ptr_q  <= '0;
+      accept_ptr_q <= '0;
+    end else if (accept_go_q && iter_first_q) begin
+      for (int b = 0; b < NUM_BANDS; b++) begin
+        if (iter_band_q == BAND_W'(b + 1)) begin
+          for (int port = 0; port < NUM_PORTS; port++) begin
+            if (accept_valid[port]) begin
+              accept_ptr_q[b][port] <= next_port(accept_index[port]);
+            end
+            if (output_accepted[port]) begin
+              grant_ptr_q[b][port] <= next_port(grant_index_q[port]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Register the result at the end of the run
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q  <= '0;
+      result_output_q <= '0;
+    end else if (snapshot) begin
+      result_valid_q <= final_valid;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        result_output_q[i] <= final_valid[i] ? final_output[i] : '0;
+      end
+    end
+  end
+
+  // Outputs
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      work_valid_o[i]   = input_matched_q[i];
+      work_output_o[i]  = input_matched_q[i] ? PORT_W'(work_output_q[i]) : '0;
+      match_valid_o[i]  = result_valid_q[i];
+      match_output_o[i] = PORT_W'(result_output_q[i]);
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Assertion helpers
+  port_vec_t result_outputs;
+  logic result_one_per_output;
+  logic work_one_per_output;
+  logic final_maximal;
+
+  always_comb begin
+    result_one_per_output = 1'b1;
+    result_outputs = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (result_valid_q[i]) begin
+        if (int'(result_output_q[i]) >= NUM_PORTS || result_outputs[result_output_q[i]]) begin
+          result_one_per_output = 1'b0;
+        end else begin
+          result_outputs[result_output_q[i]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    work_one_per_output = 1'b1;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      if (!$onehot0(grant_onehot_q[j]) || (output_matched_q[j] && output_accepted[j])) begin
+        work_one_per_output = 1'b0;
+      end
+    end
+  end
+
+  // At the end of an uncut run no request of an active band joins two free ports
+  always_comb begin
+    final_maximal = 1'b1;
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      if (active_band[b] && exists[b]) begin
+        final_maximal = 1'b0;
+      end
+    end
+  end
+
+  // A result pairs each output with at most one input
+  `EMB_ASSERT(a_result_valid, result_one_per_output)
+
+  // Grants and accepts never reuse an output
+  `EMB_ASSERT(a_work_one_per_output, work_one_per_output)
+
+  // An accepted input was still free
+  `EMB_ASSERT(a_accept_free_input, (accept_valid & input_matched_q) == '0)
+
+  // Iterations stay within the caps
+  `EMB_ASSERT(a_total_cap, total_iter_q <= total_cap_q)
+  `EMB_ASSERT(a_band_cap, phase_iter_q <= band_cap_q)
+
+  // An uncut run ends maximal on every active band
+  `EMB_ASSERT(
+      a_maximal,
+      (run_valid_q && grant_cycle && !grant_go && !cut_short_q && !cut_now) |-> final_maximal)
+`endif
+
+endmodule
