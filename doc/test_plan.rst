@@ -1,0 +1,152 @@
+Top-level test plan
+===================
+
+The top-level testbench runs the Verilated core and the reference model in
+lockstep. In every cycle the same inputs go to both, and every output that the
+model predicts is compared: ``s_axis_tready_o``, ``m_axis_tvalid_o`` and, while
+it is high, ``m_axis_tdata_o``, ``m_axis_tlast_o`` and ``m_axis_tuser_o``,
+``ingress_xoff_o``, ``prdata_o``, ``pready_o`` and ``pslverr_o`` in access
+phases, both interrupts, and the issued matching at the ``issue_valid`` and
+``issue_xfer`` observation points. The first mismatch ends the test with its
+cycle, slot, phase, signal, expected value and seen value.
+
+A scoreboard written without the model checks the same run again:
+
+* every delivered cell was accepted, is bit for bit the cell that was sent,
+  and is delivered once, on the port its header names;
+* the cells of every flow (input, output, class) leave in order;
+* every issued matching pairs each output with at most one input, moves at
+  most two cells, and is issued exactly in phase 1 of every slot from slot 2;
+* no flow delivers more cells than were issued to it, and after a drained run
+  issued and delivered counts are equal;
+* after a drained run every accepted cell was delivered or counted as an
+  admission drop, and every drop counter read over APB equals the errors the
+  testbench injected and the admission drops the model reported;
+* egress beats stay stable until accepted, and ``tlast`` is on beat 7 only.
+
+A watchdog fails a test when a cell stays inside the core longer than its
+bound (20,000 cycles unless the test pauses an output) or when a run does not
+drain.
+
+Running the tests
+-----------------
+
+``make test-top`` builds the 32-port core with the testbench and the model
+into ``build/top`` and runs every test, two at a time by default (``JOBS``).
+The core starts from random initial state (``+verilator+rand+reset+2``) with
+assertions on. Each test prints its progress and ends with ``PASS`` or
+``FAIL``. The run prints one line per test, the target figures (also written
+to ``build/top/targets.txt``) and a final ``N passed, N failed`` line.
+
+``make test-top-model`` runs the same tests with the model standing in for the
+core, so that the generators, the scoreboard and the model check each other
+before the RTL is available.
+
+A single test is run as ``tb_top --test NAME --seed N``. The options
+``--slots``, ``--warmup``, ``--load``, ``--gap`` and ``--backpressure`` resize
+or reshape a run, and ``--list`` prints the test names.
+
+Traffic
+-------
+
+Cells carry a unique id in payload bytes 16 to 23, pseudo-random user bits
+and payload derived from the id, and a valid header CRC. Arrivals are decided
+once per slot and input on fixed seeds.
+
+================= ==========================================================
+Generator         Arrivals
+================= ==========================================================
+Uniform           Bernoulli with probability ``rho``, output uniform.
+Nonuniform        Bernoulli with probability ``rho``. Output ``i`` with
+                  probability ``w + (1-w)/N``, any other output with
+                  ``(1-w)/N``, ``w = 0.6``.
+Bursty            On/off. Geometric bursts of mean 10 cells, one per slot,
+                  all to one uniformly chosen output, and geometric idle gaps
+                  sized for a mean load of ``rho``.
+================= ==========================================================
+
+Classes are drawn uniformly from all four unless a test sets its own.
+
+Tests
+-----
+
+======================== ================================================ ===============================================
+Test                     Stimulus                                         Checks beyond lockstep and scoreboard
+======================== ================================================ ===============================================
+single_cell              One cell, idle core                              Delivered once, drop counters zero
+zero_load_latency        Isolated cells ending at each of the 8 phases,   Latency equals the model's zero-load figure and
+                         four port pairs                                  lies in 46 to 53 cycles. Worst case against 56.
+pair_in_order            Six cells into one queue                         A two-cell transfer is issued, order kept
+burst_empty_queue        32 cells at line rate into one empty queue       Bank alternation keeps order
+burst_framing_error      The same burst with short and long framing       Order kept, framing counter
+                         errors, including ``tlast`` on beat 0
+header_errors            CRC, destination, multicast type and both        Every drop counter over APB
+                         framing errors beside good cells on many ports
+ingress_gaps             50% load, ``tvalid`` gaps of up to 40 cycles     Drains, nothing read before it is written
+egress_stalls            60% load, random ``tready`` stalls mid-cell      Drains, beats stable while stalled
+single_cell_two_engines  One cell in one queue                            One cell moves, zero-count matches as the model
+one_credit_left          Class 1 given one credit per bank and no pool,   The head moves alone from bank 0, the second
+                         a pair held at a stopped egress, then a          cell follows from bank 1 in order
+                         two-cell queue with a credit in one bank only
+two_cell_no_arrivals     Two cells, then nothing                          Two cells move, zero-count matches as the model
+isolated_cells           2,000 single cells to one output, idle, then     Everything drains, no credit leaks
+                         160 cells to fill both banks again
+pause_high_class         Class 2 paused at an output beside class 0       Class 0 delivered in full, class 2 never issued
+paused_class_pool        Class 0 fills its reserve and the pool at a      Class 1 delivers 20 cells while class 0 stays
+                         stopped output, then is paused                   paused (at most 2 cells already started)
+reserve_raise            As above, then reserves raised to 16 and         No loss, model agrees
+                         committed while class 0 holds the pool
+threshold_rewrite        70% load, thresholds, count and caps rewritten   Every matching equals the model's
+                         and committed at random phases
+apb_registers            Reset values, field masks, strobes, commit       Values from the register table, active copy
+                         completing at phases 0, 3 and 7, unmapped and    changes exactly at the slot boundary, pslverr
+                         read-only accesses, access in cycle 0
+reset_under_load         Full load, reset mid-slot, traffic again         Every port ready and APB served in cycle 0
+random_*                 Uniform 50% and 100%, nonuniform 90%, bursty     Drains, counters agree
+                         90%, with gaps and backpressure, seeds 1 to 3
+target_*                 See below                                        Figures against the requirements
+======================== ================================================ ===============================================
+
+Targets
+-------
+
+Each target run offers traffic to every input of the 32-port build for 2,000
+slots of warm-up and measures the next 20,000 slots, then drains and runs the
+scoreboard's final checks. A missed target is printed as ``MISSED`` but does
+not fail the run. A mismatch or a scoreboard error does.
+
+=========================== ================================= ==============================================
+Figure                      Runs                              Requirement
+=========================== ================================= ==============================================
+Delivered over offered      Uniform, nonuniform and bursty at At least 0.99, with no admission drops
+                            95%
+Mean latency ratio          Uniform at 80%                    At most 1.5 times the ideal output-queued
+                                                              switch fed the same arrivals
+Queueing delay ratio        Uniform at 80%                    Reported for information
+Zero-load latency           zero_load_latency                 At most 56 cycles, last beat to first beat
+Matching every slot         Every target run                  One ``issue_valid`` pulse per slot
+=========================== ================================= ==============================================
+
+Latency is counted from the cycle in which beat 7 is accepted to the cycle in
+which beat 0 leaves. The queueing delay of a cell is its latency minus the
+zero-load latency for its arrival cycle.
+
+Cover points
+------------
+
+The directed tests fail when their corner is not reached, so these are checked
+in every run:
+
+* a two-cell transfer issued (pair_in_order);
+* a transfer cut to one cell by a missing credit in bank ``1-h``
+  (one_credit_left);
+* a paused class beside an eligible class at one output (pause_high_class);
+* a paused class holding the shared pool (paused_class_pool, reserve_raise);
+* a commit applied while both engines run (threshold_rewrite);
+* framing errors with ``tlast`` on beat 0, mid-cell and missing
+  (burst_framing_error, header_errors);
+* reset with cells in every part of the core (reset_under_load).
+
+Matched pairs that move nothing, because another matching drained the queue
+first, are counted and printed by every random run rather than forced by a
+directed test.

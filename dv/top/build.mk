@@ -1,0 +1,35 @@
+# Top-level harness and tests
+
+TOP_DIR := dv/top
+TOP_BUILD := $(BUILD)/top
+TOP_BIN := $(TOP_BUILD)/obj/tb_top
+TOP_MODEL_BIN := $(TOP_BUILD)/tb_top_model
+TOP_TB_SRC := $(TOP_DIR)/tb_env.cpp $(TOP_DIR)/tb_tests.cpp
+TOP_TB_HDR := $(TOP_DIR)/tb_env.h $(TOP_DIR)/traffic.h $(TOP_DIR)/dut.h
+TOP_MODEL_SRC := $(filter-out %/model_selftest.cpp,$(wildcard dv/model/*.cpp))
+TOP_PORTS ?= 32
+TOP_VFLAGS_EXTRA ?=
+
+# Verilate the whole core with the harness and the reference model. The generated
+# code of the 32-port core takes over ten minutes per file at the default -Os, so
+# run-once code is built at -O0 and the rest at -O1.
+$(TOP_BIN): $(RTL_SRC) $(RTL_F) $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h
+	@mkdir -p $(TOP_BUILD)/obj
+	$(VERILATOR) --cc --exe --build -j $(JOBS) $(VFLAGS) -f $(RTL_F) --top-module emb_cioq \
+	  -GNUM_PORTS=$(TOP_PORTS) $(TOP_VFLAGS_EXTRA) -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" --Mdir $(TOP_BUILD)/obj -o tb_top \
+	  -CFLAGS "$(CXXFLAGS_TB) -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(TOP_PORTS) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model)" \
+	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC))
+
+# The same tests with the model standing in for the core
+$(TOP_MODEL_BIN): $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h
+	@mkdir -p $(TOP_BUILD)
+	$(CXX) $(CXXFLAGS_TB) -Wall -Wextra -I$(TOP_DIR) -Idv/model -o $@ $(TOP_TB_SRC) $(TOP_MODEL_SRC)
+
+.PHONY: test-top test-top-model
+test-top: $(TOP_BIN)
+	$(TOP_DIR)/run_tests.sh $(TOP_BIN) $(TOP_BUILD) $(JOBS) +verilator+rand+reset+2
+
+test-top-model: $(TOP_MODEL_BIN)
+	$(TOP_DIR)/run_tests.sh $(TOP_MODEL_BIN) $(TOP_BUILD)/model-only $(JOBS)
+
+TEST_TARGETS += test-top

@@ -1,0 +1,133 @@
+// Verilated core behind the model's cycle interface
+
+#pragma once
+
+#include <memory>
+#include <type_traits>
+
+#include "Vemb_cioq.h"
+#include "Vemb_cioq___024root.h"
+#include "emb_model.h"
+#include "verilated.h"
+
+namespace tb {
+
+template <typename T>
+bool get_bit(const T& signal, int bit) {
+  if constexpr (std::is_integral_v<T>) {
+    return (signal >> bit) & 1;
+  } else {
+    return (signal[bit / 32] >> (bit % 32)) & 1;
+  }
+}
+
+template <typename T>
+void set_bit(T& signal, int bit, bool value) {
+  if constexpr (std::is_integral_v<T>) {
+    T mask = static_cast<T>(T{1} << bit);
+    signal = value ? static_cast<T>(signal | mask) : static_cast<T>(signal & ~mask);
+  } else {
+    uint32_t mask = 1u << (bit % 32);
+    signal[bit / 32] = value ? (signal[bit / 32] | mask) : (signal[bit / 32] & ~mask);
+  }
+}
+
+template <typename T>
+uint32_t get_field(const T& signal, int lsb, int width) {
+  uint32_t value = 0;
+  for (int b = 0; b < width; ++b) value |= static_cast<uint32_t>(get_bit(signal, lsb + b)) << b;
+  return value;
+}
+
+class Dut {
+ public:
+  Dut(int argc, char** argv, int num_ports) : num_ports_(num_ports) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->commandArgs(argc, argv);
+    top_ = std::make_unique<Vemb_cioq>(context_.get());
+    // Force a falling reset edge, because the random initial value of rst_ni may already be 0
+    top_->clk_i = 0;
+    top_->rst_ni = 1;
+    top_->eval();
+    top_->rst_ni = 0;
+    top_->eval();
+  }
+
+  ~Dut() { top_->final(); }
+
+  // Apply this cycle's inputs and read the outputs before the clock edge
+  void evaluate(const emb::CycleIn& in, emb::CycleOut& out) {
+    top_->clk_i = 0;
+    top_->rst_ni = in.rst_n;
+    for (int p = 0; p < num_ports_; ++p) {
+      const auto& port = in.port[p];
+      set_bit(top_->s_axis_tvalid_i, p, port.s_tvalid);
+      set_bit(top_->s_axis_tlast_i, p, port.s_tlast);
+      set_bit(top_->m_axis_tready_i, p, port.m_tready);
+      for (int c = 0; c < emb::kClasses; ++c) {
+        set_bit(top_->egress_xoff_i, p * emb::kClasses + c, (port.egress_xoff >> c) & 1);
+      }
+      for (int w = 0; w < 8; ++w) {
+        uint32_t word = 0;
+        for (int b = 0; b < 4; ++b) word |= static_cast<uint32_t>(port.s_tdata[4 * w + b]) << (8 * b);
+        top_->s_axis_tdata_i[p * 8 + w] = word;
+      }
+    }
+    top_->psel_i = in.psel;
+    top_->penable_i = in.penable;
+    top_->pwrite_i = in.pwrite;
+    top_->paddr_i = in.paddr;
+    top_->pwdata_i = in.pwdata;
+    top_->pstrb_i = in.pstrb;
+    top_->pprot_i = 0;
+    top_->eval();
+
+    for (int p = 0; p < num_ports_; ++p) {
+      auto& port = out.port[p];
+      port.s_tready = get_bit(top_->s_axis_tready_o, p);
+      port.m_tvalid = get_bit(top_->m_axis_tvalid_o, p);
+      port.m_tlast = get_bit(top_->m_axis_tlast_o, p);
+      port.m_tuser = get_bit(top_->m_axis_tuser_o, p);
+      port.ingress_xoff = static_cast<uint8_t>(get_field(top_->ingress_xoff_o, p * emb::kClasses, emb::kClasses));
+      for (int w = 0; w < 8; ++w) {
+        uint32_t word = top_->m_axis_tdata_o[p * 8 + w];
+        for (int b = 0; b < 4; ++b) port.m_tdata[4 * w + b] = static_cast<uint8_t>(word >> (8 * b));
+      }
+    }
+    out.prdata = top_->prdata_o;
+    out.pready = top_->pready_o;
+    out.pslverr = top_->pslverr_o;
+    out.irq = top_->irq_o;
+    out.irq_fatal = top_->irq_fatal_o;
+
+    // Read the observation points through the root
+    auto* root = top_->rootp;
+    out.issue_valid = root->emb_cioq__DOT__issue_valid;
+    for (int i = 0; i < num_ports_; ++i) {
+      uint32_t entry = get_field(root->emb_cioq__DOT__issue_xfer, 11 * i, 11);
+      emb::Xfer& xfer = out.issue[i];
+      xfer.matched = (entry >> 10) & 1;
+      xfer.output = (entry >> 5) & 0x1F;
+      xfer.cls = (entry >> 3) & 3;
+      xfer.count = (entry >> 1) & 3;
+      xfer.head_bank = entry & 1;
+    }
+  }
+
+  // Close the cycle with a rising clock edge
+  void clock() {
+    top_->clk_i = 1;
+    top_->eval();
+    context_->timeInc(1);
+    top_->clk_i = 0;
+    top_->eval();
+    context_->timeInc(1);
+  }
+
+ private:
+  int num_ports_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vemb_cioq> top_;
+};
+
+}  // namespace tb

@@ -1,0 +1,64 @@
+#!/usr/bin/env bash
+# Run every top-level test in parallel and summarize
+# Usage: run_tests.sh BINARY OUTPUT_DIR JOBS [PLUSARGS...]
+set -u
+binary=$1
+out=$2
+jobs=$3
+shift 3
+plusargs=("$@")
+
+mkdir -p "$out/logs"
+rm -f "$out"/logs/*.log "$out"/targets.part.*
+if [ ! -x "$binary" ]; then
+  echo "test-top: $binary is missing"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# Start the long target runs first. Random tests run on three fixed seeds, the others on one.
+mapfile -t names < <("$binary" --list | grep '^target_'; "$binary" --list | grep -v '^target_')
+tests=()
+for name in "${names[@]}"; do
+  case $name in
+    random_*) tests+=("$name:1" "$name:2" "$name:3") ;;
+    *) tests+=("$name:1") ;;
+  esac
+done
+echo "test-top: ${#tests[@]} tests, $jobs jobs"
+
+run_one() {
+  local name=${1%:*}
+  local seed=${1#*:}
+  local log="$out/logs/$name.$seed.log"
+  if timeout 900 "$binary" --test "$name" --seed "$seed" --targets-out "$out/targets.part.$name" "${plusargs[@]}" \
+      >"$log" 2>&1; then
+    echo "PASS $name seed $seed"
+  else
+    echo "FAIL $name seed $seed ($(grep -m1 '^FAIL' "$log" | cut -c1-300 || true), log $log)"
+  fi
+}
+export -f run_one
+export binary out
+export PLUSARGS_LIST="${plusargs[*]:-}"
+
+# Print each result as it arrives and keep it for the count
+: >"$out/results.txt"
+while IFS= read -r line; do
+  echo "$line"
+  echo "$line" >>"$out/results.txt"
+done < <(printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -I{} bash -c 'plusargs=($PLUSARGS_LIST); run_one {}')
+results=$(cat "$out/results.txt")
+
+cat "$out"/targets.part.* 2>/dev/null | sort >"$out/targets.txt"
+echo "target figures:"
+sed 's/^/  /' "$out/targets.txt"
+
+passed=$(grep -c '^PASS' <<<"$results")
+failed=$(grep -c '^FAIL' <<<"$results")
+expected=${#tests[@]}
+if [ $((passed + failed)) -ne "$expected" ]; then
+  failed=$((expected - passed))
+fi
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,562 @@
+// Top-level test environment
+
+#include "tb_env.h"
+
+#include <algorithm>
+#include <sstream>
+
+namespace tb {
+
+namespace {
+
+std::string hex_beat(const emb::Beat& beat) {
+  static const char* digits = "0123456789abcdef";
+  std::string text;
+  for (int k = emb::kBeatBytes - 1; k >= 0; --k) {
+    text += digits[beat[k] >> 4];
+    text += digits[beat[k] & 15];
+  }
+  return text;
+}
+
+std::string xfer_text(const emb::Xfer& xfer) {
+  std::ostringstream text;
+  text << "{matched " << xfer.matched << " output " << xfer.output << " cls " << xfer.cls << " count "
+       << xfer.count << " head_bank " << xfer.head_bank << "}";
+  return text.str();
+}
+
+}  // namespace
+
+Env::Env(const Options& opts)
+    : options(opts),
+      num_ports(opts.num_ports),
+      model_(emb::ModelParams{opts.num_ports, 1024, 128}),
+      rng_(mix64(opts.seed * 7919 + 17)) {
+#ifdef EMB_WITH_RTL
+  if (!opts.model_only) dut_ = std::make_unique<Dut>(opts.argc, opts.argv, num_ports);
+#endif
+  egress_xoff.assign(num_ports, 0);
+  tready_force.assign(num_ports, -1);
+  issue_count.assign(num_ports, std::vector<uint64_t>(num_ports, 0));
+  ingress_.resize(num_ports);
+  egress_.resize(num_ports);
+  injected_errors.assign(num_ports, {0, 0, 0});
+  admission_drops.assign(num_ports, {0, 0, 0, 0});
+  size_t flows = static_cast<size_t>(num_ports) * num_ports * emb::kClasses;
+  flow_seq_.assign(flows, 0);
+  flow_delivered_.assign(flows, 0);
+  flow_issued_.assign(flows, 0);
+  flow_departed_.assign(flows, 0);
+}
+
+std::string Env::where() const {
+  std::ostringstream text;
+  text << "cycle " << cycle_ << " (simulation cycle " << total_cycles_ << ", reset " << (rst_n_ ? "high" : "low")
+       << ") slot " << (cycle_ >= 0 ? cycle_ / 8 : -1) << " phase "
+       << (cycle_ >= 0 ? cycle_ % 8 : -1) << ": ";
+  return text.str();
+}
+
+void Env::fail(const std::string& message) { throw TestFailure(where() + message); }
+
+// One clock cycle of harness, core and model in lockstep
+void Env::step() {
+  if (!rst_n_) {
+    high_cycles_ = 0;
+    cycle_ = -1;
+  } else {
+    ++high_cycles_;
+    cycle_ = high_cycles_ >= 3 ? high_cycles_ - 3 : -1;
+  }
+
+  emb::CycleIn in;
+  in.rst_n = rst_n_;
+  drive(in);
+
+  emb::CycleOut model_out;
+#ifdef EMB_WITH_RTL
+  emb::CycleOut dut_out;
+  if (dut_) dut_->evaluate(in, dut_out);
+#endif
+  model_.cycle(in, model_out);
+  const emb::CycleOut* seen = &model_out;
+#ifdef EMB_WITH_RTL
+  // Only power_up_reset compares the first cycle, so that other tests get past power-up
+  if (dut_ && (total_cycles_ > 0 || options.check_power_up)) {
+    compare_in_ = in;
+    compare(dut_out, model_out);
+    seen = &dut_out;
+  }
+#endif
+
+  observe(in, *seen);
+  take_model_events();
+  if (on_cycle) on_cycle(*seen);
+#ifdef EMB_WITH_RTL
+  if (dut_) dut_->clock();
+#endif
+  ++total_cycles_;
+  if (progress && cycle_ > 0 && cycle_ % 50000 == 0) {
+    std::printf("  cycle %lld: %zu cells delivered, %zu outstanding\n", static_cast<long long>(cycle_),
+                deliveries.size(), pending_count_);
+    std::fflush(stdout);
+  }
+}
+
+void Env::run(uint64_t cycles) {
+  for (uint64_t n = 0; n < cycles; ++n) step();
+}
+
+void Env::run_until(const std::function<bool()>& done, uint64_t bound, const std::string& what) {
+  for (uint64_t n = 0; n < bound; ++n) {
+    if (done()) return;
+    step();
+  }
+  if (!done()) fail("timed out after " + std::to_string(bound) + " cycles waiting for " + what);
+}
+
+void Env::run_to_phase(int phase) {
+  while (cycle_ < 0 || (cycle_ + 1) % 8 != phase) step();
+}
+
+void Env::reset(int cycles) {
+  // The core still presents and accepts in the cycle in which rst_ni falls
+  if (progress) std::printf("  reset asserted in simulation cycle %llu\n", static_cast<unsigned long long>(total_cycles_));
+  rst_n_ = false;
+  step();
+  on_reset();
+  run(cycles - 1);
+  rst_n_ = true;
+  run(2);
+}
+
+void Env::on_reset() {
+  // Keep queued cells that never reached the wire, forget everything in the core
+  std::unordered_map<uint64_t, bool> keep;
+  for (auto& driver : ingress_) {
+    if (driver.beat > 0) {
+      driver.queue.pop_front();
+      driver.beat = -1;
+      driver.presenting = false;
+    }
+    driver.terminated.clear();
+    for (const auto& desc : driver.queue) keep[desc.id] = true;
+  }
+  for (auto it = expected.begin(); it != expected.end();) {
+    if (!keep.count(it->first)) {
+      it = expected.erase(it);
+    } else {
+      ++it;
+    }
+  }
+  pending_count_ = expected.size();
+  for (auto& monitor : egress_) monitor = EgressMonitor{};
+  std::fill(flow_issued_.begin(), flow_issued_.end(), 0);
+  std::fill(flow_departed_.begin(), flow_departed_.end(), 0);
+  for (auto& counts : injected_errors) counts = {0, 0, 0};
+  for (auto& counts : admission_drops) counts = {0, 0, 0, 0};
+  apb_op_.reset();
+  apb_stage_ = 0;
+}
+
+uint64_t Env::send(int input, int output, int cls, CellKind kind, int beats) {
+  CellDesc desc;
+  desc.id = next_id_++;
+  desc.input = input;
+  desc.output = output;
+  desc.cls = cls;
+  desc.kind = kind;
+  if (kind == CellKind::kShort) desc.short_beats = beats > 0 ? beats : 1 + static_cast<int>(rng_() % 7);
+  if (kind == CellKind::kLong) desc.extra_beats = beats > 0 ? beats : 1 + static_cast<int>(rng_() % 4);
+  if (kind == CellKind::kGood) {
+    size_t flow = (static_cast<size_t>(input) * num_ports + output) * emb::kClasses + cls;
+    desc.flow_seq = flow_seq_[flow]++;
+    expected[desc.id] = Expected{desc, 0, false};
+    ++pending_count_;
+  }
+  ingress_[input].queue.push_back(desc);
+  return desc.id;
+}
+
+void Env::start_traffic(const TrafficConfig& config, uint64_t seed) { generator_.emplace(config, num_ports, seed); }
+
+bool Env::ingress_idle() const {
+  for (const auto& driver : ingress_) {
+    if (!driver.queue.empty()) return false;
+  }
+  return true;
+}
+
+void Env::drain(uint64_t bound) {
+  stop_traffic();
+  run_until([this] { return pending_count_ == 0 && ingress_idle(); }, bound, "the core to drain");
+
+  // Give a stray duplicate time to show up
+  run(256);
+  for (size_t flow = 0; flow < flow_issued_.size(); ++flow) {
+    if (flow_issued_[flow] != flow_departed_[flow]) {
+      int cls = static_cast<int>(flow % emb::kClasses);
+      int output = static_cast<int>((flow / emb::kClasses) % num_ports);
+      int input = static_cast<int>(flow / emb::kClasses / num_ports);
+      std::ostringstream text;
+      text << "flow (" << input << ", " << output << ", " << cls << ") issued " << flow_issued_[flow]
+           << " cells but delivered " << flow_departed_[flow];
+      fail(text.str());
+    }
+  }
+}
+
+// Drive every input of one cycle
+void Env::drive(emb::CycleIn& in) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+
+  // Generate this slot's arrivals
+  if (generator_ && cycle_ >= 0 && cycle_ % 8 == 0) {
+    for (int i = 0; i < num_ports; ++i) {
+      int output = 0;
+      int cls = 0;
+      if (generator_->next(i, output, cls)) {
+        uint64_t id = send(i, output, cls);
+        ++generated;
+        if (on_generate) on_generate(id);
+      }
+    }
+  }
+
+  for (int p = 0; p < num_ports; ++p) {
+    IngressDriver& driver = ingress_[p];
+    auto& port = in.port[p];
+
+    // Choose a beat or a gap
+    if (!driver.presenting && !driver.queue.empty()) {
+      if (driver.gap > 0) {
+        --driver.gap;
+      } else if (gap_probability > 0 && unit(rng_) < gap_probability) {
+        driver.gap = static_cast<int>(rng_() % gap_max);
+      } else {
+        if (driver.beat < 0) {
+          driver.cell = make_cell(driver.queue.front(), num_ports);
+          driver.beat = 0;
+        }
+        driver.presenting = true;
+      }
+    }
+    if (driver.presenting) {
+      const CellDesc& desc = driver.queue.front();
+      int beat = driver.beat;
+      port.s_tvalid = true;
+      if (beat < 8) {
+        std::copy_n(driver.cell.begin() + beat * emb::kBeatBytes, emb::kBeatBytes, port.s_tdata.begin());
+      } else {
+        for (int k = 0; k < emb::kBeatBytes; ++k) port.s_tdata[k] = static_cast<uint8_t>(mix64(desc.id + beat * 64 + k));
+      }
+      port.s_tlast = beat == wire_beats(desc) - 1;
+    }
+
+    // Egress ready and pause
+    EgressMonitor& monitor = egress_[p];
+    if (tready_force[p] >= 0) {
+      port.m_tready = tready_force[p] != 0;
+    } else if (monitor.stall > 0) {
+      --monitor.stall;
+      port.m_tready = false;
+    } else if (backpressure > 0 && unit(rng_) < backpressure) {
+      monitor.stall = static_cast<int>(rng_() % stall_max);
+      port.m_tready = false;
+    } else {
+      port.m_tready = true;
+    }
+    port.egress_xoff = egress_xoff[p];
+  }
+
+  // APB phases
+  if (apb_op_ && apb_stage_ > 0) {
+    in.psel = true;
+    in.penable = apb_stage_ == 2;
+    in.pwrite = apb_op_->write;
+    in.paddr = apb_op_->addr;
+    in.pwdata = apb_op_->write ? apb_op_->data : 0;
+    in.pstrb = apb_op_->write ? apb_op_->strobe : 0;
+  }
+}
+
+void Env::compare(const emb::CycleOut& dut, const emb::CycleOut& model) {
+  auto mismatch = [this](const std::string& signal, const std::string& expected_text, const std::string& seen_text) {
+    fail("MISMATCH signal " + signal + " expected " + expected_text + " seen " + seen_text);
+  };
+  auto bit = [&](const std::string& signal, bool expected_value, bool seen_value) {
+    if (expected_value != seen_value) mismatch(signal, std::to_string(expected_value), std::to_string(seen_value));
+  };
+
+  for (int p = 0; p < num_ports; ++p) {
+    const auto& e = model.port[p];
+    const auto& s = dut.port[p];
+    std::string index = "[" + std::to_string(p) + "]";
+    bit("s_axis_tready_o" + index, e.s_tready, s.s_tready);
+    bit("m_axis_tvalid_o" + index, e.m_tvalid, s.m_tvalid);
+    if (e.m_tvalid) {
+      if (e.m_tdata != s.m_tdata) mismatch("m_axis_tdata_o" + index, hex_beat(e.m_tdata), hex_beat(s.m_tdata));
+      bit("m_axis_tlast_o" + index, e.m_tlast, s.m_tlast);
+      bit("m_axis_tuser_o" + index, e.m_tuser, s.m_tuser);
+    }
+    if (e.ingress_xoff != s.ingress_xoff) {
+      mismatch("ingress_xoff_o" + index, std::to_string(e.ingress_xoff), std::to_string(s.ingress_xoff));
+    }
+  }
+  if (compare_in_.psel && compare_in_.penable) {
+    bit("pready_o", model.pready, dut.pready);
+    bit("pslverr_o", model.pslverr, dut.pslverr);
+    if (model.prdata != dut.prdata) {
+      char expected_text[16];
+      char seen_text[16];
+      std::snprintf(expected_text, sizeof expected_text, "0x%08x", model.prdata);
+      std::snprintf(seen_text, sizeof seen_text, "0x%08x", dut.prdata);
+      mismatch("prdata_o", expected_text, seen_text);
+    }
+  }
+  bit("irq_o", model.irq, dut.irq);
+  bit("irq_fatal_o", model.irq_fatal, dut.irq_fatal);
+  bit("issue_valid", model.issue_valid, dut.issue_valid);
+  if (model.issue_valid) {
+    for (int i = 0; i < num_ports; ++i) {
+      if (!(model.issue[i] == dut.issue[i])) {
+        mismatch("issue_xfer[" + std::to_string(i) + "]", xfer_text(model.issue[i]), xfer_text(dut.issue[i]));
+      }
+    }
+  }
+}
+
+// Update drivers, monitors and the scoreboard from what the core presented
+void Env::observe(const emb::CycleIn& in, const emb::CycleOut& out) {
+  for (int p = 0; p < num_ports; ++p) {
+    IngressDriver& driver = ingress_[p];
+    const auto& port_in = in.port[p];
+    const auto& port_out = out.port[p];
+
+    // Ingress handshake
+    if (port_in.s_tvalid && port_out.s_tready) {
+      const CellDesc desc = driver.queue.front();
+      int beat = driver.beat;
+      bool terminating = desc.kind == CellKind::kLong ? beat == 7 : port_in.s_tlast;
+      if (terminating) {
+        driver.terminated.push_back(desc.id);
+        if (desc.kind == CellKind::kGood) expected[desc.id].last_beat_cycle = static_cast<uint64_t>(cycle_);
+        if (desc.kind == CellKind::kCrc) ++injected_errors[p][0];
+        if (desc.kind == CellKind::kDest || desc.kind == CellKind::kMulticast) ++injected_errors[p][1];
+        if (desc.kind == CellKind::kShort || desc.kind == CellKind::kLong) ++injected_errors[p][2];
+      }
+      driver.presenting = false;
+      if (port_in.s_tlast) {
+        driver.queue.pop_front();
+        driver.beat = -1;
+      } else {
+        ++driver.beat;
+      }
+    }
+
+    // Egress handshake, with AXI stability checked independently of the model
+    EgressMonitor& monitor = egress_[p];
+    if (rst_n_ && monitor.held_valid) {
+      if (!port_out.m_tvalid || port_out.m_tdata != monitor.held_data || port_out.m_tlast != monitor.held_last) {
+        fail("egress port " + std::to_string(p) + " changed or dropped a beat before it was accepted");
+      }
+    }
+    monitor.held_valid = port_out.m_tvalid && !port_in.m_tready;
+    monitor.held_data = port_out.m_tdata;
+    monitor.held_last = port_out.m_tlast;
+    if (port_out.m_tvalid && port_in.m_tready) {
+      if (monitor.beat == 0) monitor.first_beat_cycle = static_cast<uint64_t>(cycle_);
+      std::copy(port_out.m_tdata.begin(), port_out.m_tdata.end(), monitor.cell.begin() + monitor.beat * emb::kBeatBytes);
+      if (port_out.m_tlast != (monitor.beat == 7)) {
+        fail("egress port " + std::to_string(p) + " tlast " + std::to_string(port_out.m_tlast) + " on beat " +
+             std::to_string(monitor.beat));
+      }
+      if (++monitor.beat == 8) {
+        monitor.beat = 0;
+        deliver(p, monitor.cell, monitor.first_beat_cycle);
+      }
+    }
+  }
+
+  // APB completion
+  if (apb_stage_ == 2 && in.psel && in.penable && out.pready) {
+    apb_rdata_ = out.prdata;
+    apb_error_ = out.pslverr;
+    apb_done_ = true;
+    apb_stage_ = 0;
+    apb_op_.reset();
+  } else if (apb_stage_ == 1) {
+    apb_stage_ = 2;
+  }
+
+  // Issued matching
+  bool issue_due = cycle_ >= 17 && cycle_ % 8 == 1;
+  if (out.issue_valid != issue_due) fail("issue_valid is " + std::to_string(out.issue_valid) + " out of its phase rule");
+  if (out.issue_valid) check_issue(out);
+
+  // Watchdog on cells inside the core
+  if (watchdog_cycles > 0 && cycle_ > 0 && cycle_ % 1024 == 0) {
+    for (const auto& [id, record] : expected) {
+      if (record.dropped || record.last_beat_cycle == 0) continue;
+      if (static_cast<uint64_t>(cycle_) - record.last_beat_cycle > watchdog_cycles) {
+        std::ostringstream text;
+        text << "watchdog: cell " << id << " (" << record.desc.input << " -> " << record.desc.output << " class "
+             << record.desc.cls << ", last beat cycle " << record.last_beat_cycle << ") not delivered within "
+             << watchdog_cycles << " cycles";
+        fail(text.str());
+      }
+    }
+  }
+}
+
+void Env::check_issue(const emb::CycleOut& out) {
+  ++issue_pulses;
+  std::vector<int> taken(num_ports, -1);
+  for (int i = 0; i < num_ports; ++i) {
+    const emb::Xfer& xfer = out.issue[i];
+    std::string entry = "issue_xfer[" + std::to_string(i) + "] " + xfer_text(xfer);
+    if (!xfer.matched) {
+      check(xfer.output == 0 && xfer.cls == 0 && xfer.count == 0 && xfer.head_bank == 0,
+            entry + " is unmatched with nonzero fields");
+      continue;
+    }
+    check(xfer.output < num_ports, entry + " names an output beyond the build");
+    check(taken[xfer.output] < 0, entry + " shares its output with input " + std::to_string(taken[xfer.output]));
+    taken[xfer.output] = i;
+    check(xfer.count <= 2, entry + " moves more than two cells");
+    if (xfer.count == 0) {
+      check(xfer.cls == 0 && xfer.head_bank == 0, entry + " moves nothing but has class or bank set");
+      ++zero_count_matches;
+      continue;
+    }
+    size_t flow = (static_cast<size_t>(i) * num_ports + xfer.output) * emb::kClasses + xfer.cls;
+    flow_issued_[flow] += xfer.count;
+    issue_count[i][xfer.output] += xfer.count;
+  }
+}
+
+void Env::deliver(int port, const Cell& cell, uint64_t first_beat_cycle) {
+  uint64_t id = cell_id(cell);
+  auto it = expected.find(id);
+  if (it == expected.end()) {
+    fail("egress port " + std::to_string(port) + " delivered cell id " + std::to_string(id) +
+         " that was never accepted or was already delivered");
+  }
+  const Expected& record = it->second;
+  const CellDesc& desc = record.desc;
+  std::string name = "cell " + std::to_string(id) + " (" + std::to_string(desc.input) + " -> " +
+                     std::to_string(desc.output) + " class " + std::to_string(desc.cls) + ")";
+  check(!record.dropped, name + " was delivered but counted as an admission drop");
+  check(port == desc.output, name + " left on port " + std::to_string(port));
+  Cell sent = make_cell(desc, num_ports);
+  for (int k = 0; k < emb::kCellBytes; ++k) {
+    if (sent[k] != cell[k]) {
+      char text[96];
+      std::snprintf(text, sizeof text, " differs at byte %d: sent 0x%02x, delivered 0x%02x", k, sent[k], cell[k]);
+      fail(name + text);
+    }
+  }
+  size_t flow = (static_cast<size_t>(desc.input) * num_ports + desc.output) * emb::kClasses + desc.cls;
+  if (desc.flow_seq < flow_delivered_[flow]) {
+    fail(name + " with flow sequence " + std::to_string(desc.flow_seq) + " overtaken by sequence " +
+         std::to_string(flow_delivered_[flow] - 1));
+  }
+  flow_delivered_[flow] = desc.flow_seq + 1;
+  ++flow_departed_[flow];
+  if (flow_departed_[flow] > flow_issued_[flow]) fail(name + " delivered before any transfer of its flow was issued");
+  check(first_beat_cycle > record.last_beat_cycle, name + " left before its last beat arrived");
+  deliveries.push_back(Delivery{id, desc.input, desc.output, record.last_beat_cycle, first_beat_cycle});
+  expected.erase(it);
+  --pending_count_;
+}
+
+// Pair each of the model's verdicts with the cell the harness terminated
+void Env::take_model_events() {
+  for (const emb::CellEvent& event : model_.take_events()) {
+    if (event.kind == emb::CellEvent::Kind::kDeparted) continue;
+    if (event.input < 0 || event.input >= num_ports) fail("model event names input " + std::to_string(event.input));
+    IngressDriver& driver = ingress_[event.input];
+    if (driver.terminated.empty()) {
+      fail("model reported a cell on input " + std::to_string(event.input) + " that the harness did not send");
+    }
+    uint64_t id = driver.terminated.front();
+    driver.terminated.pop_front();
+    auto it = expected.find(id);
+    bool good = it != expected.end();
+    std::string name = "cell " + std::to_string(id) + " on input " + std::to_string(event.input);
+    if (event.kind == emb::CellEvent::Kind::kAccepted) {
+      check(good, "model accepted " + name + ", which carries an injected error");
+      Expected& record = it->second;
+      check(event.output == record.desc.output && event.cls == record.desc.cls,
+            "model accepted " + name + " for a different queue");
+      check(event.cycle == record.last_beat_cycle,
+            "model accepted " + name + " at cycle " + std::to_string(event.cycle) + ", harness saw its last beat at " +
+                std::to_string(record.last_beat_cycle));
+      arrivals.push_back(emb::Arrival{record.last_beat_cycle, event.input, event.output,
+                                      emb::zero_load_latency(record.last_beat_cycle)});
+      arrival_ids.push_back(id);
+      continue;
+    }
+    if (event.drop == emb::Drop::kAdmission) {
+      check(good, "model counted " + name + " as an admission drop, but it carries an injected error");
+      Expected& record = it->second;
+      check(event.cls == record.desc.cls, "model counted " + name + " as an admission drop of another class");
+      record.dropped = true;
+      ++admission_drops[event.input][record.desc.cls];
+      --pending_count_;
+      continue;
+    }
+    check(!good, "model dropped well-formed " + name);
+  }
+}
+
+uint32_t Env::apb_read(uint16_t addr, bool* error) {
+  run_until([this] { return !apb_op_; }, 64, "the APB master");
+  apb_op_ = ApbOp{false, addr, 0, 0};
+  apb_stage_ = 1;
+  apb_done_ = false;
+  run_until([this] { return apb_done_; }, 16, "an APB read to complete");
+  if (error) *error = apb_error_;
+  return apb_rdata_;
+}
+
+bool Env::apb_write(uint16_t addr, uint32_t data, uint8_t strobe) {
+  run_until([this] { return !apb_op_; }, 64, "the APB master");
+  apb_op_ = ApbOp{true, addr, data, strobe};
+  apb_stage_ = 1;
+  apb_done_ = false;
+  run_until([this] { return apb_done_; }, 16, "an APB write to complete");
+  return apb_error_;
+}
+
+void Env::commit() {
+  check(!apb_write(reg::kCtrl, 1), "commit write failed");
+  run_until([this] { return apb_read(reg::kCtrl) == 0; }, 64, "the commit to apply");
+}
+
+// Read every drop counter and compare with what was injected and what the model dropped
+void Env::check_drop_counters() {
+  static const char* names[3] = {"CRC", "destination", "framing"};
+  for (int p = 0; p < num_ports; ++p) {
+    uint16_t base = static_cast<uint16_t>(reg::kDrop + reg::kDropStride * p);
+    for (int k = 0; k < 3; ++k) {
+      bool error = false;
+      uint32_t value = apb_read(static_cast<uint16_t>(base + 4 * k), &error);
+      check(!error, "DROP register read failed");
+      if (value != injected_errors[p][k]) {
+        fail(std::string("port ") + std::to_string(p) + " " + names[k] + " drop counter reads " +
+             std::to_string(value) + ", harness injected " + std::to_string(injected_errors[p][k]));
+      }
+    }
+    for (int c = 0; c < emb::kClasses; ++c) {
+      uint32_t value = apb_read(static_cast<uint16_t>(base + 0xC + 4 * c));
+      if (value != admission_drops[p][c]) {
+        fail("port " + std::to_string(p) + " class " + std::to_string(c) + " admission drop counter reads " +
+             std::to_string(value) + ", cells missing at the egress " + std::to_string(admission_drops[p][c]));
+      }
+    }
+  }
+}
+
+}  // namespace tb
