@@ -33,9 +33,9 @@ lint-verilator:
 
 lint-slang:
 	@echo "lint: slang, 32 ports"
-	slang -f $(RTL_F) --top emb_cioq -Weverything -Wno-unused-but-set-variable --error-limit=50
+	slang -f $(RTL_F) --top emb_cioq -Werror
 	@echo "lint: slang, 8 ports"
-	slang -f $(RTL_F_8P) --top emb_cioq -Weverything -Wno-unused-but-set-variable --error-limit=50
+	slang -f $(RTL_F_8P) --top emb_cioq -Werror
 
 # Yosys reads the whole design and rejects latches, loops and driver faults
 elab:

@@ -277,7 +277,8 @@ The request carries two bands:
   ``band2[c*]`` in place of ``band[c*]``, or 0 when no class is eligible.
 
 The request matrix is registered every cycle from the committed state of the
-cycle before. The engine of slot ``S`` takes it at the end of cycle ``8S-1``,
+cycle before. Only the value taken at a snapshot is defined, because stored
+bands may mix two threshold sets in phases 0 to 3 after a commit. The engine of slot ``S`` takes it at the end of cycle ``8S-1``,
 so its snapshot reflects every event of cycle ``8S-3`` or earlier and none
 later. The engine of slot 0 sees no request.
 

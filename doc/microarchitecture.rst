@@ -145,7 +145,18 @@ thresholds, so it never depends on the sweep.
 ``e`` (0 for A, 1 for B) takes them at the end of phase 7 of a slot whose
 parity differs from ``e``, iterates for 16 cycles, and holds its matching
 (``match_valid[i]`` and ``match_output[i]`` per input) from the end of its
-last iteration until its next matching replaces it. The top level gives the
+last iteration until its next matching replaces it.
+
+Each engine also drives the matching it is building (``work_valid[i]`` and
+``work_output[i]``, registered after every accept) and reads both of the
+other engine's matchings. In the first 8 cycles of its run the other engine's
+older run is still iterating, so its work registers give the pairs it holds.
+From cycle 8 on that run has ended and its held result gives them. In every
+grant cycle the engine applies the second band to those pairs and to the pairs
+of its own previous result, then checks which bands still have a request
+between free ports, chooses the phase and grants. The snapshot is stored as
+one bit vector of inputs per output and band, so these steps are word-wide
+operations. The top level gives the
 request builder the matching of the engine whose parity is the current slot's,
 and the request builder's issue step runs in the issue cycle ``y`` and
 registers ``xfer`` for cycle ``y+1``.
