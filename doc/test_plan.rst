@@ -150,3 +150,36 @@ in every run:
 Matched pairs that move nothing, because another matching drained the queue
 first, are counted and printed by every random run rather than forced by a
 directed test.
+
+Cases for features not yet built
+--------------------------------
+
+These cases come from the design review. Each needs a feature that is not in
+this build, so no test drives it yet. The rule each one checks is fixed in the
+interface specification, and each becomes a directed test when its feature is
+built.
+
+=========================== ==================================================
+Case                        Test to add
+=========================== ==================================================
+Flush during cell reception A link error on an input while a cell is half
+                            received. The cell is counted once as a flush
+                            drop, its remaining beats are discarded, and free
+                            plus queued cells equals capacity afterwards.
+Poisoned cell class         A double-bit error in the class bits of a cell's
+                            first row. The credit returns to the class chosen
+                            at issue and the drop is counted there.
+Pointers and promotion      Two promoted queues at an output with one
+                            returning credit per eight slots. Both are served
+                            within the age bound.
+Multicast grants in flight  Multicast cells for alternating output pairs at
+                            half rate. Every cell leaves within three slots
+                            and no grant withholds ports for nothing.
+Multicast credit recheck    The last bank credit taken by the previous
+                            matching's unicast pair. The multicast copy waits
+                            in the residue and no credit counter goes below
+                            zero.
+Link error with multicast   A double-bit link error while a multicast residue
+residue                     is outstanding. No cell leaves that the model
+                            does not predict and all credits return.
+=========================== ==================================================

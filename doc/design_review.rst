@@ -1,0 +1,165 @@
+Design review findings
+======================
+
+The architecture was reviewed before design work by reviewers who had no part
+in it. They worked concrete cases through it and reported only faults they
+could show. A second reading of the plan added five cases (rows R1 to R5), and
+the first latency measurement added one change to the engines (row L1), which
+was reviewed the same way. The
+table gives each failing case, its severity, the fix in the design or the
+reason for none, and the test or run that covers it. Test names are those of
+``make test`` (top-level tests) and of the unit targets ``test-voq``,
+``test-rb`` and ``test-engine``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - 1
+     - The committed head bank drifts from the real one. A lone cell in bank 0
+       leaves, the next lone cell to the empty queue also goes to bank 0, but
+       the scheduler expects bank 1. Credits move to the wrong bank until one
+       bank starves and the other overflows.
+     - High
+     - The enqueue notice carries the cell's bank, and the committed head bank
+       loads it whenever the committed occupancy is 0 after any issue in the
+       same cycle. Each transfer carries the head bank and the input buffer
+       asserts that it pops that bank.
+     - ``isolated_cells``, ``test-rb`` (isolated cells, credits back to 0),
+       buffer assertion on every pop
+   * - 2
+     - Back-to-back cells to an empty queue break alternation. The second
+       cell is allocated before the first is linked, sees an empty queue and
+       takes bank 0 too, so the egress receives the flow out of order.
+     - High
+     - The bank is chosen at allocation from a per-queue next-bank bit and a
+       count of allocated cells not yet linked. A queue is empty only with no
+       linked and no pending cell. A cell dropped after allocation restores the
+       bit.
+     - ``burst_empty_queue``, ``burst_framing_error``, ``test-voq``
+   * - 3
+     - The issue step picks a paused or creditless class. A paused class with
+       band 2 beside an eligible class with band 1 moves every slot while the
+       eligible class starves and the egress fills.
+     - High
+     - The issue step chooses only among classes eligible in its own cycle.
+     - ``pause_high_class``, ``test-rb`` (paused higher class)
+   * - 4
+     - A multicast issue does not recheck credits or pauses, so a copy can
+       enter a full egress bank.
+     - High
+     - Multicast is not built. The rule (grant intersected with the current
+       residue, pauses and credits of the current head's bank, one credit per
+       copy) is fixed in the specification.
+     - Not built, no test yet
+   * - 5
+     - A multicast step that uses capped iterations breaks EMM at 4 ports with
+       caps of 4.
+     - High
+     - Caps count unicast iterations only. Multicast is not built. The
+       unicast engines keep the maximality property at 4 ports with caps of 4.
+     - ``test-engine`` (maximal on every band at 4 ports), engine assertion.
+       Formal proof not run.
+   * - 6
+     - An uncorrectable link error leaves transfers reading through a bad
+       pointer, so cells are duplicated or invented.
+     - High
+     - SECDED and flush are not built. The flush rules are fixed in the
+       specification.
+     - Not built, no test yet
+   * - 7
+     - A full egress bank turns a per-class pause into a port-wide stop.
+     - High
+     - Credits are kept per output, egress bank and class, with a per-class
+       reserve and a shared pool.
+     - ``paused_class_pool``
+   * - 8
+     - Age promotion fails at its limits: an age limit of 0 never requests a
+       lone cell, and a stamp wrap drops a waiting head out of the top band.
+     - High
+     - Age promotion is not built. The age limit of at least 1 and the sticky
+       promoted bit are fixed in the specification.
+     - Not built, no test yet
+   * - 9
+     - Each matching misses two earlier matchings, its own and the other
+       engine's, so a two-cell queue is matched three times.
+     - High
+     - Each request carries a second band, the band after the chosen class
+       loses ``min(2, cocc)`` cells, and an engine uses it for pairs of its own
+       previous matching.
+     - ``two_cell_no_arrivals``, ``test-engine``, target runs
+   * - 10
+     - An ideal output-queued reference that is given the core's zero-load
+       latency as a floor makes the latency ratio easy to meet.
+     - Medium
+     - The definition is kept, because an ideal with no pipeline would sit
+       below the zero-load latency that the requirements allow. The harness
+       also reports the ratio of queueing delays.
+     - ``target_latency``
+   * - 11
+     - A band sweep that ends after the next snapshot mixes old and new
+       thresholds in one snapshot.
+     - Medium
+     - The sweep covers every queue in phases 0 to 3, before the snapshot at
+       the end of phase 7.
+     - ``threshold_rewrite``, ``test-rb``
+   * - 12
+     - Linking a cell at its header lets a transfer read rows not yet written
+       when ``tvalid`` stalls mid-cell.
+     - Medium
+     - A cell is linked only after its last row is written.
+     - ``ingress_gaps``
+   * - R1
+     - A flush during cell reception frees a cell that the ingress port then
+       links, so one buffer cell is both free and queued.
+     - High
+     - Flush is not built. The specification fixes that a flush cancels the
+       cell in reception, counts it once and discards its beats up to
+       ``tlast``.
+     - Not built, no test yet
+   * - R2
+     - Credit reserves raised at run time let the classes take more credits
+       than the egress bank holds.
+     - High
+     - A class takes a credit only while the bank's credits in use are below
+       its size, whatever its reserve.
+     - ``reserve_raise``, ``test-rb`` (reserves raised at run time)
+   * - R3
+     - A double-bit error in a poisoned cell's class bits returns its credit
+       to the wrong class.
+     - High
+     - The class chosen at issue travels beside every beat through the
+       crossbar, and the egress buffer queues and returns credits by it.
+       Poisoning is not built.
+     - Not built, no test yet
+   * - R4
+     - Pointers advance on matches that move nothing, so a promoted queue can
+       be passed over indefinitely.
+     - High
+     - Age promotion is not built. The specification fixes that a pointer
+       move is kept only for a pair that moves a cell once promotion exists.
+     - Not built, no test yet
+   * - R5
+     - Multicast steps ignore grants not yet issued, which limits an input to
+       one multicast cell per three slots.
+     - High
+     - Multicast is not built. The specification fixes the speculative head
+       and residue.
+     - Not built, no test yet
+   * - L1
+     - At 80% uniform load the mean latency was 2.09 times that of the ideal
+       output-queued switch (``target_latency``). A single-cell queue matched
+       by one engine is matched again by the other, whose snapshot is older
+       than the first match, so every cell costs its input two matchings and
+       queues grow until pairs absorb the loss.
+     - High
+     - An engine also applies the second band to pairs that the other
+       engine's older run holds when each iteration starts (its first ``4+k``
+       iterations, all of them once it has ended). The same measurement with
+       the change gave 1.17.
+     - ``target_latency``, ``test-engine``, ``two_cell_no_arrivals``

@@ -1,0 +1,110 @@
+# Embrun-CIOQ
+
+Embrun-CIOQ is a combined input/output-queued cell switch core in
+SystemVerilog. It has 32 ports of 98.3 Gb/s (a 256-bit AXI4-Stream per port at
+384 MHz, one 256-byte cell per 8-cycle slot), four traffic classes, 1,024 cells
+of virtual output queue buffering per input in two single-port banks, a banded
+request-grant-accept scheduler with two engines that alternate slots, and a
+data speedup of two over a two-plane crossbar into two-bank egress buffers.
+
+```
+             +-----------------------------+      +------------------+
+ s_axis[i] ->| ingress port -> VOQ buffer  |      |  egress buffer   |-> egress sched -> m_axis[j]
+             |  CRC, admit    bank 0 bank 1|      |  bank 0  bank 1  |   strict priority
+             +----------|-----------|------+      +----^-------^-----+   credit return
+                   dequeue sequencer (gearbox)         |       |             |
+                        |  plane 0  |  plane 1         |       |             |
+                        v           v                  |       |             |
+                   +------------------------------------------------+        |
+                   |           crossbar, two 32x32 planes           |        |
+                   +------------------------------------------------+        |
+                        ^ transfers                                          |
+   enqueue notices  +---+-----------------+    requests   +--------------+  |
+   ---------------->| request builder     |-------------->| match engine |  |
+                    | committed state,    |<--------------| A (even),    |  |
+   credits <--------| bands, credits,     |   matchings   | B (odd)      |  |
+   -----------------| issue step          |               +--------------+  |
+                    +---------------------+<---------------------------------+
+                    APB4 -> control block (shadow and active configuration)
+```
+
+The behaviour seen at the ports and registers, with the cycle of every event,
+is specified in `doc/interface.rst`. The units and the signals between them are
+described in `doc/microarchitecture.rst`, the tests in `doc/test_plan.rst` and
+the design-review findings with their fixes in `doc/design_review.rst`. The C
+register header is `sw/emb_cioq_regs.h`.
+
+## Features
+
+- Unicast cells with CRC-32 header check, destination, framing and per-class
+  admission drops, each counted per port and readable over APB.
+- Dynamic-threshold admission per class with a programmable power-of-two
+  factor, and per-class ingress pause (`ingress_xoff_o`) with XOFF and XON
+  levels.
+- Virtual output queues per (output, class) as per-bank linked sublists, with
+  bank alternation chosen at allocation so that every flow leaves in order.
+- Committed occupancy per queue, up to four programmable thresholds, and a
+  second band that stops an engine from matching a queue its own previous
+  matching has drained.
+- Two request-grant-accept engines with one grant and one accept pointer per
+  band, per-band and total iteration caps, and a matching issued every slot.
+- Egress credits per output, bank and class with per-class reserves, a shared
+  pool and a total check, and downstream per-class pause (`egress_xoff_i`).
+- Strict-priority egress scheduling with full AXI4-Stream backpressure.
+- Shadow configuration registers applied at a slot boundary after a commit.
+
+## Use
+
+| Command | What it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the 32-port and 8-port builds |
+| `make elab` | Yosys reads the whole design and rejects latches, loops and driver faults |
+| `make test` | Unit testbenches, top-level tests against the reference model, and the target measurements |
+| `.ci/run` | Runs `make lint elab test`; this is the command CI runs |
+
+The file lists are `rtl/emb_cioq.f` (32 ports) and `rtl/emb_cioq_8p.f`
+(8 ports). The tools are Verilator 5.040 or newer, slang, Yosys with
+`read_slang`, GNU make and g++.
+
+## Build options
+
+| Parameter | Default | Meaning |
+| --- | --- | --- |
+| `NUM_PORTS` | 32 | Ports, 2 to 32 |
+| `VOQ_CELLS` | 1024 | Cells per input buffer |
+| `EGRESS_CELLS` | 128 | Cells per egress buffer |
+| `MCAST_EN`, `STATS_EN`, `ECC_EN` | 0 | Not built yet; elaboration stops if one is set |
+
+## Measured results
+
+Measured by `make test` (target `test-top`) on the 32-port build, with every
+run compared cycle for cycle against the reference model. Each throughput and
+latency figure comes from 20,000 slots after 2,000 slots of warm-up, with
+classes drawn uniformly from all four. The figures are also written to
+`build/top/targets.txt`.
+
+| Figure | Traffic | Measured | Requirement | Status |
+| --- | --- | --- | --- | --- |
+| Delivered over offered | Uniform Bernoulli, 95% | 0.9998, no admission drop | at least 0.99, no admission drop | met |
+| Delivered over offered | Nonuniform, w = 0.6, 95% | 1.0000, no admission drop | at least 0.99, no admission drop | met |
+| Delivered over offered | Bursty, mean burst 10, 95% | 0.9951, no admission drop | at least 0.99, no admission drop | met |
+| Mean latency over ideal output-queued switch | Uniform Bernoulli, 80% | 1.165 (76.2 against 65.4 cycles) | at most 1.5 | met |
+| Queueing delay over ideal | Uniform Bernoulli, 80% | 1.70 (26.2 against 15.4 cycles) | for information | |
+| Zero-load latency, worst arrival phase | Single cells | 53 cycles | at most 56 cycles | met |
+| Matchings issued | Every target run | one in every slot | one per slot | met |
+
+Not run yet: timing and area (`make synth`), layout (`make pnr`), line and
+branch coverage, formal proofs and mutant runs. There are no make targets for
+them in this build.
+
+## Known issues
+
+| Issue | Reason |
+| --- | --- |
+| Multicast, statistics counters, SECDED, interrupts, the error log and input flush are not built | Later work. `MCAST_EN`, `STATS_EN` and `ECC_EN` must be 0, and `m_axis_tuser_o`, `irq_o` and `irq_fatal_o` are held low. The interface specification fixes the rules these features must follow where they meet the built parts. |
+| Age promotion is not built | The promoted band and its phase exist but stay empty, there is no age limit register, and no queue below the lowest threshold is ever requested. Keep `THRESH0` at 1 so that every cell is served. |
+| Pointers move on matches that move nothing | The specification keeps a pointer move only for a pair that moves a cell once age promotion exists. Without promotion no age bound depends on it. |
+| Egress classes are served by strict priority only | Deficit round robin and its registers are not built. A busy higher class can starve a lower one at an egress port. |
+| Timing at 384 MHz has not been checked | No synthesis was run. Paths of concern: the issue step in the request builder (credit checks, class choice and counter update in one cycle), the engine grant cycle (second-band selection, band reduction and round-robin choice in one cycle), and the input buffer's admission answer. |
+| CI takes well over the ten-minute aim | Verilating and compiling the 32-port core with the testbench takes about 13 minutes on 8 threads, and each of the four target runs takes 10 to 13 minutes of simulation. |
+| Per-queue descriptors are flip-flops | About 51 bits per queue in every input buffer and 18 bits per queue in the request builder, which costs area. |
