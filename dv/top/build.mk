@@ -10,13 +10,14 @@ TOP_MODEL_SRC := $(filter-out %/model_selftest.cpp,$(wildcard dv/model/*.cpp))
 TOP_PORTS ?= 32
 TOP_VFLAGS_EXTRA ?=
 
-# Verilate the whole core with the harness and the reference model. The generated
-# code of the 32-port core takes over ten minutes per file at the default -Os, so
-# run-once code is built at -O0 and the rest at -O1.
+# Verilate the whole core with the harness and the reference model. Loops are
+# kept rolled, because unrolling them all makes about 80 MB of C++ at 32 ports,
+# which takes over ten minutes to compile; simulation speed is the same. Run-once
+# code is built at -O0 and the rest at -O1.
 $(TOP_BIN): $(RTL_SRC) $(RTL_F) $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h
 	@mkdir -p $(TOP_BUILD)/obj
 	$(VERILATOR) --cc --exe --build -j $(JOBS) $(VFLAGS) -f $(RTL_F) --top-module emb_cioq \
-	  -GNUM_PORTS=$(TOP_PORTS) $(TOP_VFLAGS_EXTRA) -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" --Mdir $(TOP_BUILD)/obj -o tb_top \
+	  -GNUM_PORTS=$(TOP_PORTS) --unroll-count 4 $(TOP_VFLAGS_EXTRA) -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" --Mdir $(TOP_BUILD)/obj -o tb_top \
 	  -CFLAGS "$(CXXFLAGS_TB) -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(TOP_PORTS) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model)" \
 	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC))
 
