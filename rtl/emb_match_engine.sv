@@ -45,8 +45,8 @@ module emb_match_engine
   logic other_finished;
 
   // Snapshot, one request column per output and band
-  column_set_t snap_ge_q[NUM_BANDS];
-  column_set_t snap_ge2_q[NUM_BANDS];
+  column_set_t [NUM_BANDS-1:0] snap_ge_q;
+  column_set_t [NUM_BANDS-1:0] snap_ge2_q;
   logic run_valid_q;
   logic [2:0] thresh_count_q;
   logic [CAP_W-1:0] band_cap_q;
@@ -78,7 +78,7 @@ module emb_match_engine
 
   // Effective requests of this cycle
   column_set_t second_column;
-  column_set_t effective_ge[NUM_BANDS];
+  column_set_t [NUM_BANDS-1:0] effective_ge;
   band_vec_t exists;
   band_vec_t active_band;
 
