@@ -106,5 +106,5 @@ them in this build.
 | Pointers move on matches that move nothing | The specification keeps a pointer move only for a pair that moves a cell once age promotion exists. Without promotion no age bound depends on it. |
 | Egress classes are served by strict priority only | Deficit round robin and its registers are not built. A busy higher class can starve a lower one at an egress port. |
 | Timing at 384 MHz has not been checked | No synthesis was run. Paths of concern: the issue step in the request builder (credit checks, class choice and counter update in one cycle), the engine grant cycle (second-band selection, band reduction and round-robin choice in one cycle), and the input buffer's admission answer. |
-| CI takes well over the ten-minute aim | Verilating and compiling the 32-port core with the testbench takes about 13 minutes on 8 threads, and each of the four target runs takes 10 to 13 minutes of simulation. |
+| CI takes longer than the ten-minute aim | `.ci/run` took 14 minutes on 8 cores. The four 22,000-slot target runs take about 10 minutes each when run together, and the 32-port elaboration about 4 minutes. The request builder's unit test takes about 3 minutes, over its 2-minute budget. |
 | Per-queue descriptors are flip-flops | About 51 bits per queue in every input buffer and 18 bits per queue in the request builder, which costs area. |
