@@ -21,13 +21,12 @@ Parameter      Default Meaning
 ``NUM_PORTS``  32      Ports. Shipped builds use 32 and 8, proofs use 4.
 ``VOQ_CELLS``  1024    Cells per input buffer, split evenly over two banks.
 ``EGRESS_CELLS`` 128   Cells per egress buffer, split evenly over two banks.
-``MCAST_EN``   0       Multicast. Not yet built, must be 0.
-``STATS_EN``   0       Statistics counters. Not yet built, must be 0.
+``MCAST_EN``   1       Multicast queues, scheduler and replication.
+``STATS_EN``   1       Statistics counters.
 ``ECC_EN``     0       SECDED on RAMs. Not yet built, must be 0.
 ============== ======= ==================================================
 
-The top level stops elaboration with a message when ``MCAST_EN``, ``STATS_EN``
-or ``ECC_EN`` is set. In this document a bank of the input buffer holds
+The top level stops elaboration with a message when ``ECC_EN`` is set. In this document a bank of the input buffer holds
 ``BANK_CELLS = VOQ_CELLS / 2`` cells and a bank of the egress buffer holds
 ``EGRESS_BANK_CELLS = EGRESS_CELLS / 2`` cells.
 
@@ -155,9 +154,12 @@ Let beat 0 of a cell be accepted in cycle ``t0``. The header is checked in
 cycle ``t0+1``, in this order:
 
 1. CRC mismatch: drop.
-2. Multicast type (multicast is not built), or unicast destination
-   ``>= NUM_PORTS``: drop as a destination error.
-3. Admission. The cell's queue is (destination ``j``, class ``c``). The bank
+2. Destination error, counted as a destination drop: a unicast destination
+   ``>= NUM_PORTS``; a multicast cell when ``MCAST_EN`` is 0; a multicast
+   bitmap with no bit set, or with a bit set at or above ``NUM_PORTS``.
+3. Admission. The cell's queue is (destination ``j``, class ``c``) for a
+   unicast cell and the multicast queue of class ``c`` for a multicast cell.
+   The bank
    ``b`` is 0 if the queue is empty, otherwise the bank after the one given to
    the queue's most recently allocated cell. The cell is admitted when both
    hold in cycle ``t0+1``:
@@ -218,7 +220,12 @@ For every queue (input ``i``, output ``j``, class ``c``) the scheduler keeps:
 * ``cocc``, the committed occupancy: cells linked minus cells issued;
 * ``h``, the committed head bank: the bank of the oldest linked cell not yet
   issued;
-* ``band`` and ``band2`` derived from ``cocc`` (below).
+* ``stamp``, the arrival stamp of that cell (below), and ``promoted``, a
+  sticky bit;
+* ``band`` and ``band2`` derived from ``cocc`` and ``promoted`` (below).
+
+For every input it keeps ``rr``, a class pointer for ties among promoted
+queues (0 to 3).
 
 For every output ``j``, egress bank ``e`` and class ``c`` it keeps ``used``,
 the credits in use. All are reset to 0.
@@ -226,10 +233,12 @@ the credits in use. All are reset to 0.
 Events change committed state at the end of the cycle they happen in:
 
 * an enqueue notice (cycle ``W+1`` of a cell): ``cocc`` rises by one, and
-  ``h`` loads the cell's bank when ``cocc`` is 0 after any issue in the same
-  cycle;
+  ``h`` loads the cell's bank and ``stamp`` the cell's stamp when ``cocc`` is
+  0 after any issue in the same cycle;
 * the issue step (phase 0, below): ``cocc`` falls by the count ``g``, ``h``
-  toggles when ``g`` is odd, and ``used`` rises;
+  toggles when ``g`` is odd, ``used`` rises, and when ``g >= 1`` the committed
+  head changes, so ``promoted`` clears and ``stamp`` becomes the stamp of the
+  new committed head cell;
 * a credit return (egress, below): ``used`` falls by one.
 
 An enqueue notice and an issue on one queue in one cycle both apply:
@@ -245,9 +254,36 @@ each at least 1, normally increasing). For an occupancy ``x``:
 * otherwise ``bandof(x)`` is the number of ``k < thresh_count`` with
   ``x >= T[k]``.
 
-``band = bandof(cocc)`` and ``band2 = bandof(cocc - min(2, cocc))``. Band 5,
-the promoted band, is above all threshold bands. Age promotion is not built,
-so no queue reaches band 5 in this build, though its phase exists.
+``band`` is 5, the promoted band, when ``promoted`` is set and ``cocc >= 1``,
+and ``bandof(cocc)`` otherwise. ``band2 = bandof(cocc - min(2, cocc))`` in
+both cases, because a queue that loses its head is no longer promoted.
+
+Age promotion
+^^^^^^^^^^^^^
+
+The stamp of a unicast cell is the slot number, modulo 1024, of the cycle in
+which its enqueue notice is applied (cycle ``W+1``). The active ``age_limit``
+(``AGE_LIMIT`` register, 1 to 1023 slots, 0 acting as 1) is the wait after
+which a committed head is promoted.
+
+The sweep visits class ``p`` of every queue in phase ``p`` (0 to 3) of every
+slot. In phase ``p`` of slot ``X`` it sets ``promoted`` of queue
+``(i, j, p)`` at the end of the cycle when, in that cycle, ``cocc >= 1``,
+``(X - stamp) mod 1024 >= age_limit``, and no issue has moved a cell of that
+queue in phase 0 of slot ``X``. A bit that is cleared and set in one cycle
+ends cleared. Because the bit is sticky, a head that waits more than 1024
+slots stays promoted.
+
+Service bound. Consider a queue at input ``i`` and output ``j`` whose class
+is eligible in every cycle from its promotion on, where no multicast cell
+takes ``i`` or ``j`` and every promoted queue matched in a top-band phase
+gets ``g >= 1`` at issue. Its committed head is issued within
+``age_limit + 2 + 16 * NUM_PORTS**2`` slots of its stamp. The terms are one
+slot for the sweep, one for the next snapshot, and then, for each engine, at
+most ``NUM_PORTS`` grant pointer positions at output ``j``, each passed within
+``NUM_PORTS`` accepts of the input it names, each pointer move seen one run
+late, engines running every second slot, and up to four promoted classes of
+the pair served in turn.
 
 Eligibility
 ^^^^^^^^^^^
@@ -269,7 +305,9 @@ Requests
 ^^^^^^^^
 
 For each pair (input ``i``, output ``j``) the chosen class ``c*`` is the
-eligible class with the highest ``band``, ties to the higher class number.
+eligible class with the highest ``band``. Ties in a threshold band go to the
+higher class number. Ties in band 5 go to the first such class in the order
+``rr[i]``, ``rr[i]+1``, ... modulo 4.
 The request carries two bands:
 
 * ``req = band[c*]``, or 0 when no class is eligible;
@@ -315,12 +353,24 @@ request at its start takes no iteration. One iteration:
    searching upward, with wrap-around, from its accept pointer. Accepted pairs
    are matched.
 3. In the first iteration of a phase only, for each accepted pair ``(i, j)``
-   the grant pointer of output ``j`` becomes ``(i+1) mod NUM_PORTS`` and the
-   accept pointer of input ``i`` becomes ``(j+1) mod NUM_PORTS``.
+   the engine records a move of that phase's pointers: the grant pointer of
+   output ``j`` to ``(i+1) mod NUM_PORTS`` and the accept pointer of input
+   ``i`` to ``(j+1) mod NUM_PORTS``.
+
+Recorded moves take effect only for pairs that move a cell. At the end of
+cycle ``8S+17``, the cycle after the run's matching is issued, the moves of
+every pair whose issued count ``g`` is at least 1 are applied and the others
+are dropped. An iteration reads the pointers held in its own grant and accept
+cycles, so the engine's next run, which starts in cycle ``8S+16``, sees the
+moves from its second iteration on.
 
 Each engine has its own grant pointer per output and accept pointer per input
 for each of the five bands, all reset to 0. When no phase is cut short by a
 cap, the matching is maximal on the graph of each phase's requests.
+
+Ports taken by the multicast step (below) for the engine of slot ``S`` are
+matched from the start of the run. No request involves them, they take no
+iteration, and caps count unicast iterations only.
 
 Issue step
 ^^^^^^^^^^
@@ -329,8 +379,10 @@ In phase 0 of every slot from slot 2 on, the matching of the engine that
 started two slots before is issued. For each matched pair ``(i, j)``, using
 the committed state and ``P`` of that cycle:
 
-* The class is the eligible class with the highest ``band``, ties to the
-  higher class number. With no eligible class the count ``g`` is 0.
+* The class is the eligible class with the highest ``band``, with ties
+  broken as for requests using ``rr[i]`` of that cycle. With no eligible class
+  the count ``g`` is 0. When the class is in band 5, ``rr[i]`` becomes the
+  next class number modulo 4 at the end of the cycle.
 * Otherwise ``g = min(2, cocc)``. When ``g = 2`` and the class cannot take a
   credit in bank ``1-h`` of output ``j``, ``g = 1``.
 * At the end of the cycle, ``cocc`` falls by ``g``, ``used`` of
@@ -341,6 +393,68 @@ The issue step never lowers a count below zero, because ``g`` never exceeds
 the current ``cocc``. A match that the other engine's matching has drained
 moves fewer cells or none. An unmatched input gets nothing.
 
+Multicast
+^^^^^^^^^
+
+With ``MCAST_EN`` set, each input has one multicast queue per class beside
+its unicast queues. A multicast cell is linked to it after its last row is
+written, as a unicast cell is, and is stored once whatever its fanout.
+
+For every multicast queue (input ``i``, class ``c``) the scheduler keeps the
+committed head, the oldest linked cell with a copy not yet issued, and its
+committed residue ``R``, the outputs of the cell's bitmap to which no copy has
+been issued. When a cell becomes the committed head, ``R`` is its whole
+bitmap. The head's bank is the bank the cell was stored in. Multicast queues
+have no occupancy bands and are never promoted.
+
+Multicast step. The step for the engine of slot ``S`` runs in cycles
+``8S-2`` and ``8S-1`` on the state of cycle ``8S-2``: the queues and
+committed heads as left by every event of cycle ``8S-3`` or earlier, and
+``used`` and ``P`` of cycle ``8S-2``. The grants of the two previous steps
+(slots ``S-2`` and ``S-1``) are not issued yet and are called outstanding.
+
+1. Speculative head. For each queue, start from the committed head and ``R``
+   (no head when the queue has no linked cell with a copy to issue). For each
+   outstanding grant of input ``i`` in class ``c``, older first, remove its
+   outputs from the residue. When the residue becomes empty, the next linked
+   cell of the queue becomes the speculative head with its whole bitmap. The
+   speculative head is never beyond the third linked cell from the committed
+   head. Without a next cell there is no speculative head.
+2. Offer. The request of queue ``(i, c)`` is the speculative residue, less
+   the outputs ``j`` with ``P[j][c]`` high, less the outputs where class ``c``
+   cannot take a credit in the bank of the speculative head. Input ``i``
+   offers the request of its highest class with a request that is not empty.
+3. Grant. Each output ``j`` grants the offering input found first searching
+   upward, with wrap-around, from its multicast grant pointer, and the pointer
+   becomes one past that input. Each input takes every grant it receives, so
+   its grant set is the outputs that granted it. There is one pointer per
+   output, shared by the steps of both engines and reset to 0.
+
+The inputs with a grant and the outputs that granted are taken from the
+unicast run of the engine of slot ``S``. Multicast therefore has precedence
+over unicast at every port it takes.
+
+Multicast issue. In the issue cycle of the engine of slot ``S`` (cycle
+``8S+16``), for each input ``i`` granted by that step in class ``c``, using
+the committed state, ``used`` and ``P`` of that cycle: the copies go to the
+outputs in the grant set that are also in ``R`` of the committed head of
+``(i, c)``, with ``P[j][c]`` low, and where class ``c`` can take a credit in
+the committed head's bank ``h``. At the end of the cycle ``used`` of
+``(j, h, c)`` rises by one for every copy, and the outputs served leave ``R``.
+When ``R`` becomes empty the copy is the cell's last and the next linked cell,
+if any, becomes the committed head. A grant whose outputs have all left the
+residue, or that finds every output paused or without credit, sends nothing.
+A grant made for a cell beyond the committed head is applied to the committed
+head, so a short grant is followed by a reload of the speculative state at
+the next step, because step 1 always starts from the committed state.
+
+Outputs taken by one step are disjoint, and the unicast pairs of the same
+issue use other ports, so no output receives more than one transfer per issue.
+
+Ordering. Cells of one multicast queue leave to each output in the order they
+arrived. Unicast and multicast cells of the same input, output and class are
+in different queues, and their relative order is not kept.
+
 Transfer
 ^^^^^^^^
 
@@ -349,6 +463,14 @@ cell from input bank ``h`` over crossbar plane ``h`` to egress bank ``h``, and
 for ``g = 2`` the next cell of the queue from bank ``1-h`` over plane ``1-h``
 to egress bank ``1-h``. The two cells of a pair are the oldest two issued
 cells of the queue, in order, and the first is called first-of-pair.
+
+A multicast transfer issued in cycle ``y`` with at least one copy reads the
+committed head cell once from bank ``h`` in the same cycles as the first cell
+of a pair, carries it on plane ``h`` and writes it into egress bank ``h`` of
+every output that gets a copy. Each copy is a single cell at its output. The
+cell is read once in every slot in which copies of it are issued. It leaves its
+queue at the end of ``y+1`` and is freed at the end of ``y+9`` only when the
+transfer carries its last copy.
 
 The issued cells leave their queue in the input buffer at the end of cycle
 ``y+1``. A queue whose cells have all left counts as empty for the bank rule
@@ -375,8 +497,25 @@ started in an even cycle ``d`` when all of the following hold:
 * some class queue holds a cell whose class is not paused (``P[j][c]`` low in
   cycle ``d``).
 
-The started cell is the head of the highest-numbered such class (strict
-priority, class 3 highest).
+A class is a candidate in cycle ``d`` when its queue holds a cell and it is
+not paused. The started cell is the head of the class chosen as follows, using
+the active ``EGRESS_MODE`` and ``QUANTUM`` of cycle ``d``:
+
+1. If a strict-priority class is a candidate, the highest-numbered such class
+   is chosen.
+2. Otherwise the classes of the deficit round robin group are served. Each
+   egress port keeps a current class ``cur`` and a deficit per class, in
+   cells, all reset to 0. If ``cur`` is a candidate in the group and its
+   deficit is at least 1, ``cur`` is chosen. Otherwise ``cur`` moves to the
+   first candidate of the group in the order ``cur+1``, ``cur+2``, ``cur+3``,
+   ``cur`` (modulo 4), and that class's deficit is set to its quantum. The
+   chosen class's deficit then falls by one.
+
+Deficits and ``cur`` change only when a group class is started. Over a long
+busy period, classes of the group that always have a cell share the starts
+left by the strict classes in proportion to their quanta. With the reset
+value of ``EGRESS_MODE`` every class is strict, and class 3 has the highest
+priority.
 
 Beats leave through a 16-beat transmit buffer in order. Beat ``k`` of a cell
 started in cycle ``d`` is ready to leave in cycle ``d+5+k``. A beat is
@@ -483,7 +622,12 @@ Address    Name                Access Reset        Fields
                                                    per egress bank
 0x120      ``XOFF_LEVEL``      RW     512          [10:0] ingress pause level
 0x124      ``XON_LEVEL``       RW     384          [10:0] ingress resume level
-0x200-0x224 active copies      RO     as above     Active set, same layout as 0x100-0x124
+0x128      ``AGE_LIMIT``       RW     64           [9:0] age limit in slots, 0 acts as 1
+0x12C      ``EGRESS_MODE``     RW     0xF          [c] class c is strict priority (1) or in
+                                                   the deficit round robin group (0)
+0x130      ``QUANTUM``         RW     0x01010101   [8c+7:8c] deficit round robin quantum of
+                                                   class c in cells, 0 acts as 1
+0x200-0x230 active copies      RO     as above     Active set, same layout as 0x100-0x130
 0x400      ``DROP[p]``         RO     0            Per port ``p`` at ``0x400 + 0x20*p``:
                                                    +0x00 CRC, +0x04 destination, +0x08 framing,
                                                    +0x0C..+0x18 admission of classes 0 to 3
@@ -513,12 +657,21 @@ For verification the top level keeps two signals readable by the simulator
   is the matched output. ``cls``, ``count`` and ``head_bank`` are the issue
   step's class, ``g`` and ``h`` when ``count >= 1``, and 0 when ``count`` is
   0. All fields are 0 for an unmatched input.
+* ``emb_cioq.issue_mcast``: ``NUM_PORTS`` entries of ``emb_pkg::mcast_xfer_t``,
+  entry ``i`` for input ``i``, valid with ``issue_valid``. Entry ``i``
+  occupies bits ``69*i+68 : 69*i``. Within an entry, ``valid`` is bit 68,
+  ``cls`` bits 67:66, ``head_bank`` bit 65, ``last`` bit 64, ``grant`` bits
+  63:32 and ``dest`` bits 31:0. ``valid``, ``cls`` and ``grant`` give the
+  multicast step's grant to input ``i`` for the issued slot. ``dest`` holds the
+  outputs that got a copy, ``head_bank`` the bank read and ``last`` whether the
+  copy was the cell's last. ``dest``, ``head_bank`` and ``last`` are 0 when no
+  copy was sent. All fields are 0 for an input without a multicast grant, and
+  in a build without multicast.
 
 Features not in this build
 --------------------------
 
-Multicast, statistics, SECDED, interrupts and the error log, age promotion,
-deficit round robin among egress classes and input flush are not built. The
+SECDED, interrupts and the error log, and input flush are not built. The
 ``tuser``, ``irq_o`` and ``irq_fatal_o`` outputs are held low. The rules below
 are fixed now because these features meet parts that are built. Each will be
 tested when its feature is built.
@@ -531,16 +684,3 @@ tested when its feature is built.
   (this build already carries it), and the egress buffer uses that class, never
   the header's, for queueing, credit return and drop counts, so a corrupted
   header bit cannot return a credit to the wrong class.
-* Pointers with age promotion. A first-iteration pointer move will be kept only
-  for a pair that moves at least one cell at issue, so a promoted queue cannot
-  be passed over by matches that move nothing. This build keeps every
-  first-iteration move.
-* Multicast grants. The multicast step offers from a speculative head and
-  residue that already exclude grants not yet issued. At issue a grant is
-  intersected with the committed residue, the current pauses and the current
-  credits of the committed head's bank, one credit per copy, and the
-  speculative state is reloaded when a grant sends fewer copies than expected.
-* Age promotion. The age limit is at least one slot and cannot be disabled. A
-  sticky promoted bit is set by the sweep and cleared only when the committed
-  head changes, so a head that waits longer than the stamp range stays in the
-  top band.

@@ -13,9 +13,11 @@ rtl/emb_voq_buffer.sv
 rtl/emb_dequeue_seq.sv
 rtl/emb_rb_slice.sv
 rtl/emb_rb_credit.sv
+rtl/emb_mcast_sched.sv
 rtl/emb_request_builder.sv
 rtl/emb_match_engine.sv
 rtl/emb_crossbar.sv
 rtl/emb_egress_buffer.sv
 rtl/emb_egress_sched.sv
+rtl/emb_stats.sv
 rtl/emb_cioq.sv

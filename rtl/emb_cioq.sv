@@ -6,8 +6,8 @@ module emb_cioq
     parameter int unsigned NUM_PORTS = 32,
     parameter int unsigned VOQ_CELLS = 1024,
     parameter int unsigned EGRESS_CELLS = 128,
-    parameter bit MCAST_EN = 1'b0,
-    parameter bit STATS_EN = 1'b0,
+    parameter bit MCAST_EN = 1'b1,
+    parameter bit STATS_EN = 1'b1,
     parameter bit ECC_EN = 1'b0,
     localparam int unsigned BANK_CELLS = VOQ_CELLS / 2,
     localparam int unsigned CELL_W = $clog2(BANK_CELLS)
@@ -48,8 +48,8 @@ module emb_cioq
 );
 
   // Build options not yet available
-  if (MCAST_EN || STATS_EN || ECC_EN) begin : g_unbuilt_option
-    $fatal(1, "emb_cioq: MCAST_EN, STATS_EN and ECC_EN are not built yet and must be 0");
+  if (ECC_EN) begin : g_unbuilt_option
+    $fatal(1, "emb_cioq: ECC_EN is not built yet and must be 0");
   end
   if (NUM_PORTS < 2 || NUM_PORTS > MAX_PORTS) begin : g_bad_ports
     $fatal(1, "emb_cioq: NUM_PORTS must be 2 to %0d", MAX_PORTS);
@@ -65,12 +65,15 @@ module emb_cioq
 
   // Input side
   logic [NUM_PORTS-1:0] alloc_req;
+  logic [NUM_PORTS-1:0] alloc_mcast;
+  logic [NUM_PORTS-1:0][MAX_PORTS-1:0] alloc_dest;
   logic [NUM_PORTS-1:0][PORT_W-1:0] alloc_output;
   logic [NUM_PORTS-1:0][CLASS_W-1:0] alloc_cls;
   logic [NUM_PORTS-1:0] alloc_ok;
   logic [NUM_PORTS-1:0] alloc_bank;
   logic [NUM_PORTS-1:0][CELL_W-1:0] alloc_addr;
   logic [NUM_PORTS-1:0] release_req;
+  logic [NUM_PORTS-1:0] release_mcast;
   logic [NUM_PORTS-1:0] release_bank;
   logic [NUM_PORTS-1:0][CELL_W-1:0] release_addr;
   logic [NUM_PORTS-1:0][PORT_W-1:0] release_output;
@@ -81,11 +84,17 @@ module emb_cioq
   logic [NUM_PORTS-1:0][ROW_IDX_W-1:0] row_index;
   logic [NUM_PORTS-1:0][ROW_W-1:0] row_data;
   logic [NUM_PORTS-1:0] row_last;
+  logic [NUM_PORTS-1:0] row_mcast;
   logic [NUM_PORTS-1:0][PORT_W-1:0] row_output;
   logic [NUM_PORTS-1:0][CLASS_W-1:0] row_cls;
   drop_count_t [NUM_PORTS-1:0] drop_count;
+  drop_event_t [NUM_PORTS-1:0] drop_event;
   enq_notice_t [NUM_PORTS-1:0] enq;
+  head_stamp_t [NUM_PORTS-1:0] head_stamp;
+  mcast_cell_t [NUM_PORTS-1:0][NUM_CLASSES-1:0][MCAST_WINDOW-1:0] mcast_window;
   logic [NUM_PORTS-1:0] pop_valid;
+  logic [NUM_PORTS-1:0] pop_mcast;
+  logic [NUM_PORTS-1:0] pop_last;
   logic [NUM_PORTS-1:0][PORT_W-1:0] pop_output;
   logic [NUM_PORTS-1:0][CLASS_W-1:0] pop_cls;
   logic [NUM_PORTS-1:0][1:0] pop_count;
@@ -110,6 +119,9 @@ module emb_cioq
   logic [NUM_PORTS-1:0][PORT_W-1:0] match_output;
   xfer_t [NUM_PORTS-1:0] xfer;
   logic xfer_valid;
+  logic [NUM_PORTS-1:0] mcast_taken_input;
+  logic [NUM_PORTS-1:0] mcast_taken_output;
+  mcast_xfer_t [NUM_PORTS-1:0] mcast_xfer;
 
   // Output side
   egress_beat_t [NUM_PORTS-1:0][NUM_BANKS-1:0] egress_beat;
@@ -123,9 +135,18 @@ module emb_cioq
   logic [NUM_PORTS-1:0][CLASS_W-1:0] tx_row_cls;
   credit_ret_t [NUM_PORTS-1:0] credit_ret;
 
+  // Statistics access
+  logic stats_req;
+  logic [PORT_W-1:0] stats_port;
+  logic [STAT_INDEX_W-1:0] stats_index;
+  logic stats_high;
+  logic [31:0] stats_rdata;
+  logic stats_ack;
+
   // Observation points for the testbench
   logic issue_valid  /* verilator public_flat_rd */;
   xfer_t [NUM_PORTS-1:0] issue_xfer  /* verilator public_flat_rd */;
+  mcast_xfer_t [NUM_PORTS-1:0] issue_mcast  /* verilator public_flat_rd */;
 
   emb_reset_sync u_reset_sync (
       .clk_i (clk_i),
@@ -183,6 +204,12 @@ module emb_cioq
       .pready_o    (pready_o),
       .pslverr_o   (pslverr_o),
       .drop_count_i(drop_count),
+      .stats_req_o  (stats_req),
+      .stats_port_o (stats_port),
+      .stats_index_o(stats_index),
+      .stats_high_o (stats_high),
+      .stats_rdata_i(stats_rdata),
+      .stats_ack_i  (stats_ack),
       .cfg_o       (cfg),
       .irq_o       (irq_o),
       .irq_fatal_o (irq_fatal_o)
@@ -192,7 +219,8 @@ module emb_cioq
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_input
     emb_ingress_port #(
         .NUM_PORTS(NUM_PORTS),
-        .VOQ_CELLS(VOQ_CELLS)
+        .VOQ_CELLS(VOQ_CELLS),
+        .MCAST_EN (MCAST_EN)
     ) u_ingress (
         .clk_i           (clk_i),
         .rst_ni          (rst_n),
@@ -202,12 +230,15 @@ module emb_cioq
         .s_axis_tdata_i  (s_axis_tdata_i[port]),
         .s_axis_tlast_i  (s_axis_tlast_i[port]),
         .alloc_req_o     (alloc_req[port]),
+        .alloc_mcast_o   (alloc_mcast[port]),
+        .alloc_dest_o    (alloc_dest[port]),
         .alloc_output_o  (alloc_output[port]),
         .alloc_cls_o     (alloc_cls[port]),
         .alloc_ok_i      (alloc_ok[port]),
         .alloc_bank_i    (alloc_bank[port]),
         .alloc_addr_i    (alloc_addr[port]),
         .release_o       (release_req[port]),
+        .release_mcast_o (release_mcast[port]),
         .release_bank_o  (release_bank[port]),
         .release_addr_o  (release_addr[port]),
         .release_output_o(release_output[port]),
@@ -218,26 +249,33 @@ module emb_cioq
         .row_index_o     (row_index[port]),
         .row_data_o      (row_data[port]),
         .row_last_o      (row_last[port]),
+        .row_mcast_o     (row_mcast[port]),
         .row_output_o    (row_output[port]),
         .row_cls_o       (row_cls[port]),
-        .drop_count_o    (drop_count[port])
+        .drop_count_o    (drop_count[port]),
+        .drop_event_o    (drop_event[port])
     );
 
     emb_voq_buffer #(
         .NUM_PORTS(NUM_PORTS),
-        .VOQ_CELLS(VOQ_CELLS)
+        .VOQ_CELLS(VOQ_CELLS),
+        .MCAST_EN (MCAST_EN)
     ) u_voq (
         .clk_i           (clk_i),
         .rst_ni          (rst_n),
         .phase_i         (phase_q),
+        .slot_i          (slot_q),
         .cfg_i           (cfg),
         .alloc_req_i     (alloc_req[port]),
+        .alloc_mcast_i   (alloc_mcast[port]),
+        .alloc_dest_i    (alloc_dest[port]),
         .alloc_output_i  (alloc_output[port]),
         .alloc_cls_i     (alloc_cls[port]),
         .alloc_ok_o      (alloc_ok[port]),
         .alloc_bank_o    (alloc_bank[port]),
         .alloc_addr_o    (alloc_addr[port]),
         .release_i       (release_req[port]),
+        .release_mcast_i (release_mcast[port]),
         .release_bank_i  (release_bank[port]),
         .release_addr_i  (release_addr[port]),
         .release_output_i(release_output[port]),
@@ -248,10 +286,15 @@ module emb_cioq
         .row_index_i     (row_index[port]),
         .row_data_i      (row_data[port]),
         .row_last_i      (row_last[port]),
+        .row_mcast_i     (row_mcast[port]),
         .row_output_i    (row_output[port]),
         .row_cls_i       (row_cls[port]),
         .enq_o           (enq[port]),
+        .head_stamp_o    (head_stamp[port]),
+        .mcast_window_o  (mcast_window[port]),
         .pop_valid_i     (pop_valid[port]),
+        .pop_mcast_i     (pop_mcast[port]),
+        .pop_last_i      (pop_last[port]),
         .pop_output_i    (pop_output[port]),
         .pop_cls_i       (pop_cls[port]),
         .pop_count_i     (pop_count[port]),
@@ -275,7 +318,10 @@ module emb_cioq
         .phase_i        (phase_q),
         .xfer_valid_i   (xfer_valid),
         .xfer_i         (xfer[port]),
+        .mcast_xfer_i   (mcast_xfer[port]),
         .pop_valid_o    (pop_valid[port]),
+        .pop_mcast_o    (pop_mcast[port]),
+        .pop_last_o     (pop_last[port]),
         .pop_output_o   (pop_output[port]),
         .pop_cls_o      (pop_cls[port]),
         .pop_count_o    (pop_count[port]),
@@ -295,13 +341,17 @@ module emb_cioq
   emb_request_builder #(
       .NUM_PORTS   (NUM_PORTS),
       .VOQ_CELLS   (VOQ_CELLS),
-      .EGRESS_CELLS(EGRESS_CELLS)
+      .EGRESS_CELLS(EGRESS_CELLS),
+      .MCAST_EN    (MCAST_EN)
   ) u_request_builder (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .phase_i       (phase_q),
+      .slot_i        (slot_q),
       .cfg_i         (cfg),
       .enq_i         (enq),
+      .head_stamp_i  (head_stamp),
+      .mcast_window_i(mcast_window),
       .credit_i      (credit_ret),
       .pause_i       (pause_q),
       .req_band_o    (req_band),
@@ -310,7 +360,10 @@ module emb_cioq
       .match_valid_i (match_valid),
       .match_output_i(match_output),
       .xfer_o        (xfer),
-      .xfer_valid_o  (xfer_valid)
+      .xfer_valid_o  (xfer_valid),
+      .mcast_taken_input_o (mcast_taken_input),
+      .mcast_taken_output_o(mcast_taken_output),
+      .mcast_xfer_o  (mcast_xfer)
   );
 
   // Each engine also watches the other's matching, which its snapshot misses
@@ -326,6 +379,10 @@ module emb_cioq
         .cfg_i               (cfg),
         .req_band_i          (req_band),
         .req_band2_i         (req_band2),
+        .mcast_taken_input_i (mcast_taken_input),
+        .mcast_taken_output_i(mcast_taken_output),
+        .issued_valid_i      (xfer_valid),
+        .issued_xfer_i       (xfer),
         .other_work_valid_i  (engine_work_valid[1-engine]),
         .other_work_output_i (engine_work_output[1-engine]),
         .other_match_valid_i (engine_match_valid[1-engine]),
@@ -373,6 +430,7 @@ module emb_cioq
         .clk_i          (clk_i),
         .rst_ni         (rst_n),
         .phase_i        (phase_q),
+        .cfg_i          (cfg),
         .pause_i        (pause_q[port]),
         .queue_valid_i  (egress_queue_valid[port]),
         .start_o        (egress_start[port]),
@@ -391,8 +449,32 @@ module emb_cioq
     );
   end
 
+  // Statistics
+  if (STATS_EN) begin : g_stats
+    emb_stats #(
+        .NUM_PORTS(NUM_PORTS)
+    ) u_stats (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_n),
+        .drop_event_i(drop_event),
+        .enq_i       (enq),
+        .credit_i    (credit_ret),
+        .req_i       (stats_req),
+        .port_i      (stats_port),
+        .index_i     (stats_index),
+        .high_i      (stats_high),
+        .rdata_o     (stats_rdata),
+        .ack_o       (stats_ack)
+    );
+  end else begin : g_no_stats
+    // The register block maps no counter without statistics, so it never asks
+    assign stats_rdata = '0;
+    assign stats_ack   = 1'b0;
+  end
+
   // Issued matching as the testbench sees it
   assign issue_valid = xfer_valid;
   assign issue_xfer  = xfer;
+  assign issue_mcast = mcast_xfer;
 
 endmodule

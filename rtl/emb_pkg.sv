@@ -42,6 +42,18 @@ package emb_pkg;
   // Drop counters
   localparam int unsigned COUNT_W = 32;
 
+  // Arrival stamps are the slot number modulo 2^AGE_W
+  localparam int unsigned AGE_W = 10;
+
+  // Multicast cells visible to the multicast step per input and class
+  localparam int unsigned MCAST_WINDOW = 3;
+
+  // Statistics counters per port, addressed by kind and class
+  localparam int unsigned STAT_INDEX_W = 5;
+
+  // Deficit round robin quantum, in cells
+  localparam int unsigned QUANTUM_W = 8;
+
   // Cell header, bits of beat 0
   typedef enum logic {
     CELL_UNICAST   = 1'b0,
@@ -92,10 +104,50 @@ package emb_pkg;
   // Enqueue notice from an input buffer to the request builder
   typedef struct packed {
     logic               valid;
+    logic               mcast;
     logic [PORT_W-1:0]  output_port;
     logic [CLASS_W-1:0] cls;
     logic               bank;
   } enq_notice_t;
+
+  // Stamp of a unicast queue's new head cell, sent by the input buffer after a pop
+  typedef struct packed {
+    logic               valid;
+    logic [PORT_W-1:0]  output_port;
+    logic [CLASS_W-1:0] cls;
+    logic [AGE_W-1:0]   stamp;
+  } head_stamp_t;
+
+  // One of the oldest linked cells of a multicast queue
+  typedef struct packed {
+    logic                 valid;
+    logic                 bank;
+    logic [MAX_PORTS-1:0] dest;
+  } mcast_cell_t;
+
+  // Issued multicast transfer, one per input and slot
+  typedef struct packed {
+    logic                 valid;
+    logic [CLASS_W-1:0]   cls;
+    logic                 head_bank;
+    logic                 last;
+    logic [MAX_PORTS-1:0] grant;
+    logic [MAX_PORTS-1:0] dest;
+  } mcast_xfer_t;
+
+  // Ingress drop events for the statistics block
+  typedef enum logic [1:0] {
+    DROP_CRC     = 2'd0,
+    DROP_DEST    = 2'd1,
+    DROP_FRAMING = 2'd2,
+    DROP_ADMIT   = 2'd3
+  } drop_kind_e;
+
+  typedef struct packed {
+    logic               valid;
+    drop_kind_e         kind;
+    logic [CLASS_W-1:0] cls;
+  } drop_event_t;
 
   // Credit return from an egress port
   typedef struct packed {
@@ -114,6 +166,9 @@ package emb_pkg;
     logic [NUM_CLASSES-1:0][CREDIT_W-1:0]      credit_reserve;
     logic [OCC_W-1:0]                          xoff_level;
     logic [OCC_W-1:0]                          xon_level;
+    logic [AGE_W-1:0]                          age_limit;
+    logic [NUM_CLASSES-1:0]                    strict;
+    logic [NUM_CLASSES-1:0][QUANTUM_W-1:0]     quantum;
   } cfg_t;
 
   // Per-port ingress drop counters
@@ -133,7 +188,10 @@ package emb_pkg;
     admit_shift:    {4'd3, 4'd3, 4'd3, 4'd3},
     credit_reserve: {7'd8, 7'd8, 7'd8, 7'd8},
     xoff_level:     11'd512,
-    xon_level:      11'd384
+    xon_level:      11'd384,
+    age_limit:      10'd64,
+    strict:         4'b1111,
+    quantum:        {8'd1, 8'd1, 8'd1, 8'd1}
   };
 
   // CRC-32 (IEEE 802.3, reflected) over the first 12 header bytes
