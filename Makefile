@@ -43,7 +43,7 @@ elab:
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab_32.log -c syn/elab.tcl -- 32 $(RTL_F)
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab_8.log -c syn/elab.tcl -- 8 $(RTL_F_8P)
 
-include $(sort $(wildcard dv/*/build.mk dv/unit/*/build.mk))
+include $(sort $(wildcard dv/*/build.mk dv/unit/*/build.mk syn/*.mk))
 
 test: $(TEST_TARGETS)
 	@echo "test: all test targets finished"

@@ -581,8 +581,9 @@ If the copy happens at the end of cycle ``8S-1``:
 * the engine of slot ``S`` still uses the old caps and threshold count, and its
   snapshot uses the old thresholds;
 * from cycle ``8S`` on, bands, eligibility, the issue step, admission, pause
-  levels and credit reserves use the new values, so the engine of slot ``S+1``
-  is the first to use the new set.
+  levels, credit reserves, the age limit of the sweep and the egress modes and
+  quanta use the new values, so the engine of slot ``S+1`` is the first to use
+  the new set. A promoted bit already set stays set when the age limit rises.
 
 Out-of-range values are limited when copied: a threshold count of 0 counts as
 1 and above 4 as 4, and a cap of 0 counts as 1 and above 8 as 8. A threshold of
