@@ -595,51 +595,159 @@ Registers
 ---------
 
 APB4, 32-bit registers, byte addresses. Accesses take two cycles (setup and
-access) with no wait state: ``pready_o`` is high in every access phase out of
-reset. An access to an unmapped address, or a write to a read-only register,
+access) with no wait state, except a read of the statistics window, which has
+exactly 6 (see Statistics). ``pready_o`` is high in every other access phase
+out of reset. An access to an unmapped address, or a write to a read-only register,
 completes with ``pslverr_o`` high and changes nothing. An address that is not
 a multiple of 4 is unmapped. Write strobes select bytes. ``prdata_o`` is
 defined only in the access phase of a read, and is 0 on an error. Reads of shadow registers return the shadow value. ``pprot_i`` is
 ignored.
 
-========== =================== ====== ============ ==========================================
-Address    Name                Access Reset        Fields
-========== =================== ====== ============ ==========================================
-0x000      ``ID``              RO     0x454D4201   Block identifier and version
-0x004      ``BUILD``           RO     see fields   [7:0] NUM_PORTS, [8] MCAST_EN, [9] STATS_EN,
-                                                   [10] ECC_EN, [27:16] VOQ_CELLS/4,
-                                                   [31:28] 0
-0x008      ``CTRL``            RW     0            [0] COMMIT: write 1 to commit, reads 1 while
-                                                   pending. Other bits read 0.
-0x00C      ``SLOT``            RO     0            [15:0] current slot number, wrapping
-0x100      ``THRESH_COUNT``    RW     2            [2:0] number of active thresholds
-0x104      ``THRESH0``         RW     1            [10:0] threshold 0
-0x108      ``THRESH1``         RW     2            [10:0] threshold 1
-0x10C      ``THRESH2``         RW     4            [10:0] threshold 2
-0x110      ``THRESH3``         RW     8            [10:0] threshold 3
-0x114      ``CAPS``            RW     0x0804       [3:0] per-band cap, [11:8] total cap
-0x118      ``ADMIT_SHIFT``     RW     0x3333       [4c+3:4c] admission shift of class c
-0x11C      ``CREDIT_RESERVE``  RW     0x08080808   [8c+6:8c] egress credit reserve of class c,
-                                                   per egress bank
-0x120      ``XOFF_LEVEL``      RW     512          [10:0] ingress pause level
-0x124      ``XON_LEVEL``       RW     384          [10:0] ingress resume level
-0x128      ``AGE_LIMIT``       RW     64           [9:0] age limit in slots, 0 acts as 1
-0x12C      ``EGRESS_MODE``     RW     0xF          [c] class c is strict priority (1) or in
-                                                   the deficit round robin group (0)
-0x130      ``QUANTUM``         RW     0x01010101   [8c+7:8c] deficit round robin quantum of
-                                                   class c in cells, 0 acts as 1
-0x200-0x230 active copies      RO     as above     Active set, same layout as 0x100-0x130
-0x400      ``DROP[p]``         RO     0            Per port ``p`` at ``0x400 + 0x20*p``:
-                                                   +0x00 CRC, +0x04 destination, +0x08 framing,
-                                                   +0x0C..+0x18 admission of classes 0 to 3
-========== =================== ====== ============ ==========================================
+=========== =================== ====== ============ ==========================================
+Address     Name                Access Reset        Fields
+=========== =================== ====== ============ ==========================================
+0x000       ``ID``              RO     0x454D4201   Block identifier and version
+0x004       ``BUILD``           RO     see fields   [7:0] NUM_PORTS, [8] MCAST_EN, [9] STATS_EN,
+                                                    [10] ECC_EN, [27:16] VOQ_CELLS/4,
+                                                    [31:28] 0
+0x008       ``CTRL``            RW     0            [0] COMMIT: write 1 to commit, reads 1 while
+                                                    pending. Other bits read 0.
+0x00C       ``SLOT``            RO     0            [15:0] current slot number, wrapping
+0x010       ``STATS_PORT``      RW     0            [4:0] port shown in the statistics window
+0x100       ``THRESH_COUNT``    RW     2            [2:0] number of active thresholds
+0x104       ``THRESH0``         RW     1            [10:0] threshold 0
+0x108       ``THRESH1``         RW     2            [10:0] threshold 1
+0x10C       ``THRESH2``         RW     4            [10:0] threshold 2
+0x110       ``THRESH3``         RW     8            [10:0] threshold 3
+0x114       ``CAPS``            RW     0x0804       [3:0] per-band cap, [11:8] total cap
+0x118       ``ADMIT_SHIFT``     RW     0x3333       [4c+3:4c] admission shift of class c
+0x11C       ``CREDIT_RESERVE``  RW     0x08080808   [8c+6:8c] egress credit reserve of class c,
+                                                    per egress bank
+0x120       ``XOFF_LEVEL``      RW     512          [10:0] ingress pause level
+0x124       ``XON_LEVEL``       RW     384          [10:0] ingress resume level
+0x128       ``AGE_LIMIT``       RW     64           [9:0] age limit in slots, 0 acts as 1
+0x12C       ``EGRESS_MODE``     RW     0xF          [c] class c is strict priority (1) or in
+                                                    the deficit round robin group (0)
+0x130       ``QUANTUM``         RW     0x01010101   [8c+7:8c] deficit round robin quantum of
+                                                    class c in cells, 0 acts as 1
+0x200-0x230 active copies       RO     as above     Active set, same layout as 0x100-0x130
+0x400       ``DROP[p]``         RO     0            Per port ``p`` at ``0x400 + 0x20*p``:
+                                                    +0x00 CRC, +0x04 destination, +0x08 framing,
+                                                    +0x0C..+0x18 admission of classes 0 to 3
+0x800       ``STATS[k]``        RO     0            Counter ``k`` (0 to 31) of port
+                                                    ``STATS_PORT`` at ``0x800 + 8*k``:
+                                                    +0x0 bits 31:0, clear on read,
+                                                    +0x4 [15:0] bits 47:32 held by the
+                                                    last low-word read
+=========== =================== ====== ============ ==========================================
 
 Fields beyond the listed bits read 0 and ignore writes. Drop counters are 32
 bits and wrap. Addresses ``0x400 + 0x20*p + 0x1C`` and ports ``p >=
 NUM_PORTS`` are unmapped. A register read in the access phase returns the
-value the register held in the setup phase.
+value the register held in the setup phase, except in the statistics window.
+Where ``AGE_LIMIT`` or a ``QUANTUM`` field is 0 in the shadow set, the active
+copy holds 1. In a build without ``STATS_EN``, ``STATS_PORT`` and the window
+are unmapped.
 
 A C header, ``sw/emb_cioq_regs.h``, gives the same map.
+
+Statistics
+----------
+
+With ``STATS_EN`` set, every port has 32 counters of 48 bits. Counter ``k``
+of a port counts events of kind ``k / 4`` and class ``k % 4`` for ``k`` below
+24. The cycle of an event is the one given in the table, and every event is
+counted once.
+
+========= ================================= ====================================================
+Index     Counter                           Counted in the cycle
+========= ================================= ====================================================
+0 to 3    Cells enqueued at this input      ``W+1``, when the enqueue notice is applied. A
+                                            multicast cell counts once, whatever its fanout.
+4 to 7    Admission drops                   After the terminating beat, as the ``DROP``
+                                            counter.
+8 to 11   Destination drops, by the         After the terminating beat.
+          header's class
+12 to 15  Cells transmitted at this egress  ``x+1``, when the credit of a cell whose beat 7
+          port                              was accepted in cycle ``x`` is returned
+16 to 19  Flush drops                       Reserved. Reads 0, because flush is not built.
+20 to 23  Poison drops                      Reserved. Reads 0, because SECDED is not built.
+24        CRC drops, any class              After the terminating beat.
+25        Framing drops, any class          After the terminating beat.
+26 to 31  Reserved for error counts         Reads 0
+========= ================================= ====================================================
+
+Counters wrap at 2^48 and are cleared by reset. The 32-bit ``DROP`` counters
+keep counting beside them and are not cleared by a read.
+
+Reading a counter
+^^^^^^^^^^^^^^^^^
+
+You select a port by writing ``STATS_PORT`` and read counter ``k`` of that
+port through the window. A read of the low word at ``0x800 + 8*k`` returns
+bits 31:0, loads bits 47:32 into a holding register and clears the counter.
+A read of the high word at ``0x804 + 8*k`` returns the holding register in
+bits 15:0. There is one holding register for all counters and ports, so you
+read the low word first and then the high word. A low-word read of a
+reserved counter loads 0. The holding register is 0 after reset.
+
+Every read of the window has exactly 6 wait states. If its access phase
+starts in cycle ``a``, ``pready_o`` is low in cycles ``a`` to ``a+5`` and the
+read completes in cycle ``a+6``. A write to the window, an unaligned address
+in it, and a read while ``STATS_PORT`` is ``NUM_PORTS`` or more complete at
+once with ``pslverr_o`` high and change nothing, the holding register
+included.
+
+A read and events of the same counter may meet. The value read holds every
+event of that counter from cycle ``a-6`` or earlier (``a-16`` for framing
+drops) and no event from cycle ``a+4`` on. An event in the cycles between is
+either in the value read or left in the counter for the next read. It is
+never lost and never counted twice. Inside the block the clear and the
+increments of a counter are applied one at a time in its bank's pipeline
+(below). An increment applied in the turn before the clear is in the value
+read, and one applied in any later turn is added to the cleared counter.
+A read that starts 16 cycles or more after the last event of its counter
+therefore returns the whole count.
+
+Counter banks
+^^^^^^^^^^^^^
+
+The counters of ports ``2m`` and ``2m+1`` are kept in one register file, a
+bank of 36 rows, one per stored counter (reserved counters have no row). A
+bank runs a read-modify-write pipeline: a row is read in one cycle and
+written with the sum in the next. The write of the cycle before is forwarded
+when the next operation hits the same row, so two operations on one counter
+in flight are merged. A bank takes one operation per cycle in a fixed frame
+of 5 cycles: an ingress turn for each of its two ports, an egress turn for
+each, and a register turn for a window read.
+
+Each port holds one ingress event, one credit return and a sum of framing
+drops until its turn.
+
+================================ ======================== ======================================
+Source                           Fastest rate at one port Taken in
+================================ ======================== ======================================
+Enqueue notice, CRC, destination one per 6 cycles         The port's ingress turn, every 5
+or admission drop                                         cycles.
+Credit return                    one per 8 cycles         The port's egress turn, every 5 cycles.
+Framing drop                     one per cycle            Either turn that finds no other event
+                                                          held, as one addition of the sum.
+================================ ======================== ======================================
+
+Each of these events ends a well-framed cell, whose terminating beats are at
+least 8 cycles apart. A drop is counted 1 cycle after its terminating beat
+and an enqueue notice 2 or 3 cycles after it, so two ingress events of one
+port are at least 6 cycles apart. Two credit returns are at least 8 cycles
+apart because 8 beats leave between them. Both are therefore taken before
+the next one arrives, even in the worst slot with every port receiving,
+transmitting and dropping at once. Of any three egress turns of a port, at
+least one finds no credit held, so a framing sum waits at most 15 cycles and
+never exceeds 15. The block asserts that no held event is overwritten and
+that no framing sum overflows.
+
+Reset clears a valid bit per row instead of walking the rows. A row is not
+read from the register file until it has been written, and a row never
+written counts as 0. Counting and reads therefore work from cycle 0.
 
 Observation points
 ------------------

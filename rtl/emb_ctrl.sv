@@ -26,9 +26,18 @@ module emb_ctrl
     output logic                        pready_o,
     output logic                        pslverr_o,
     input  drop_count_t [NUM_PORTS-1:0] drop_count_i,
-    output cfg_t                        cfg_o,
-    output logic                        irq_o,
-    output logic                        irq_fatal_o
+
+    // Statistics counter reads
+    output logic                    stats_req_o,
+    output logic [      PORT_W-1:0] stats_port_o,
+    output logic [STAT_INDEX_W-1:0] stats_index_o,
+    output logic                    stats_high_o,
+    input  logic [            31:0] stats_rdata_i,
+    input  logic                    stats_ack_i,
+
+    output cfg_t cfg_o,
+    output logic irq_o,
+    output logic irq_fatal_o
 );
 
   // Bus geometry
@@ -43,6 +52,15 @@ module emb_ctrl
   localparam logic [PAGE_W-1:0] PAGE_GLOBAL = 4'h0;
   localparam logic [PAGE_W-1:0] PAGE_SHADOW = 4'h1;
   localparam logic [PAGE_W-1:0] PAGE_ACTIVE = 4'h2;
+  localparam logic [PAGE_W-1:0] PAGE_STATS = 4'h8;
+
+  // Statistics window, 8 bytes per counter
+  localparam int unsigned STATS_HIGH_BIT = 2;
+  localparam int unsigned STATS_INDEX_LSB = 3;
+
+  // Window reads complete after a fixed number of wait states, the bound of the counter frame
+  localparam int unsigned STATS_WAIT = 6;
+  localparam int unsigned STATS_WAIT_W = 3;
 
   // Drop counter block, 0x400 to 0x7FF
   localparam int unsigned DROP_SELECT_W = 2;
@@ -56,6 +74,7 @@ module emb_ctrl
   localparam logic [WORD_W-1:0] WORD_BUILD = 6'd1;
   localparam logic [WORD_W-1:0] WORD_CTRL = 6'd2;
   localparam logic [WORD_W-1:0] WORD_SLOT = 6'd3;
+  localparam logic [WORD_W-1:0] WORD_STATS_PORT = 6'd4;
 
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h454D_4201;
   localparam int unsigned BUILD_VOQ_W = 12;
@@ -69,6 +88,8 @@ module emb_ctrl
   localparam logic [2:0] THRESH_COUNT_MAX = 3'(MAX_THRESH);
   localparam logic [CAP_W-1:0] CAP_MIN = 4'd1;
   localparam logic [CAP_W-1:0] CAP_MAX = CAP_W'(MAX_ITER);
+  localparam logic [AGE_W-1:0] AGE_LIMIT_MIN = AGE_W'(1);
+  localparam logic [QUANTUM_W-1:0] QUANTUM_MIN = QUANTUM_W'(1);
 
   // Configuration registers, in address order
   typedef enum logic [3:0] {
@@ -81,14 +102,18 @@ module emb_ctrl
     CFG_ADMIT_SHIFT    = 4'd6,
     CFG_CREDIT_RESERVE = 4'd7,
     CFG_XOFF_LEVEL     = 4'd8,
-    CFG_XON_LEVEL      = 4'd9
+    CFG_XON_LEVEL      = 4'd9,
+    CFG_AGE_LIMIT      = 4'd10,
+    CFG_EGRESS_MODE    = 4'd11,
+    CFG_QUANTUM        = 4'd12
   } cfg_reg_e;
 
-  localparam int unsigned CFG_REGS = 10;
+  localparam int unsigned CFG_REGS = 13;
   localparam int unsigned CFG_INDEX_W = $bits(cfg_reg_e);
   localparam int unsigned CAPS_TOTAL_LSB = 8;
   localparam int unsigned ADMIT_SHIFT_W = 4;
   localparam int unsigned RESERVE_STRIDE = 8;
+  localparam int unsigned QUANTUM_STRIDE = 8;
 
   // Register image of one configuration word
   function automatic logic [DATA_W-1:0] cfg_word(cfg_t cfg, cfg_reg_e index);
@@ -116,6 +141,13 @@ module emb_ctrl
       end
       CFG_XOFF_LEVEL: image[OCC_W-1:0] = cfg.xoff_level;
       CFG_XON_LEVEL: image[OCC_W-1:0] = cfg.xon_level;
+      CFG_AGE_LIMIT: image[AGE_W-1:0] = cfg.age_limit;
+      CFG_EGRESS_MODE: image[NUM_CLASSES-1:0] = cfg.strict;
+      CFG_QUANTUM: begin
+        for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+          image[QUANTUM_STRIDE*cls+:QUANTUM_W] = cfg.quantum[cls];
+        end
+      end
       default: image = '0;
     endcase
     return image;
@@ -154,6 +186,13 @@ module emb_ctrl
       end
       CFG_XOFF_LEVEL: result.xoff_level = merged[OCC_W-1:0];
       CFG_XON_LEVEL: result.xon_level = merged[OCC_W-1:0];
+      CFG_AGE_LIMIT: result.age_limit = merged[AGE_W-1:0];
+      CFG_EGRESS_MODE: result.strict = merged[NUM_CLASSES-1:0];
+      CFG_QUANTUM: begin
+        for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+          result.quantum[cls] = merged[QUANTUM_STRIDE*cls+:QUANTUM_W];
+        end
+      end
       default: result = cfg;
     endcase
     return result;
@@ -179,43 +218,65 @@ module emb_ctrl
     end
     result.band_cap  = limit_cap(cfg.band_cap);
     result.total_cap = limit_cap(cfg.total_cap);
+    if (cfg.age_limit == '0) begin
+      result.age_limit = AGE_LIMIT_MIN;
+    end
+    for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (cfg.quantum[cls] == '0) begin
+        result.quantum[cls] = QUANTUM_MIN;
+      end
+    end
     return result;
   endfunction
 
-  logic                       setup;
-  logic                       access;
-  logic     [     PAGE_W-1:0] page;
-  logic     [     WORD_W-1:0] word;
-  logic                       aligned;
-  logic                       cfg_mapped;
-  logic     [     PORT_W-1:0] drop_port;
-  logic     [DROP_WORD_W-1:0] drop_word;
-  logic                       drop_mapped;
+  logic                        setup;
+  logic                        access;
+  logic     [      PAGE_W-1:0] page;
+  logic     [      WORD_W-1:0] word;
+  logic                        aligned;
+  logic                        cfg_mapped;
+  logic     [      PORT_W-1:0] drop_port;
+  logic     [ DROP_WORD_W-1:0] drop_word;
+  logic                        drop_mapped;
+  logic                        stats_hit;
+  logic                        stats_port_hit;
+  logic                        stats_port_present;
 
-  logic                       mapped;
-  logic                       writable;
-  logic                       shadow_hit;
-  logic                       ctrl_hit;
-  logic     [     DATA_W-1:0] read_value;
-  logic     [     DATA_W-1:0] drop_value;
-  logic     [     DATA_W-1:0] drop_words     [MAX_PORTS][DROP_WORDS];
+  logic                        mapped;
+  logic                        writable;
+  logic                        shadow_hit;
+  logic                        ctrl_hit;
+  logic     [      DATA_W-1:0] read_value;
+  logic     [      DATA_W-1:0] drop_value;
+  logic     [      DATA_W-1:0] drop_words         [MAX_PORTS][DROP_WORDS];
 
-  logic     [     DATA_W-1:0] rdata_q;
-  logic                       error_q;
-  logic                       write_shadow_q;
-  logic                       write_ctrl_q;
-  cfg_reg_e                   cfg_index_q;
+  logic     [      DATA_W-1:0] rdata_q;
+  logic                        error_q;
+  logic                        write_shadow_q;
+  logic                        write_ctrl_q;
+  cfg_reg_e                    cfg_index_q;
 
-  logic                       commit_write;
-  logic                       copy;
-  logic                       pending_d;
-  logic                       pending_q;
-  cfg_t                       shadow_d;
-  cfg_t                       shadow_q;
-  cfg_t                       active_d;
-  cfg_t                       active_q;
+  logic                        commit_write;
+  logic                        copy;
+  logic                        pending_d;
+  logic                        pending_q;
+  cfg_t                        shadow_d;
+  cfg_t                        shadow_q;
+  cfg_t                        active_d;
+  cfg_t                        active_q;
 
-  logic                       unused_pprot;
+  // Statistics access
+  logic     [      PORT_W-1:0] stats_port_d;
+  logic     [      PORT_W-1:0] stats_port_q;
+  logic                        write_stats_port_q;
+  logic                        stats_wait_q;
+  logic     [STATS_WAIT_W-1:0] stats_count_q;
+  logic                        stats_answered_q;
+  logic                        stats_req_q;
+  logic     [STAT_INDEX_W-1:0] stats_index_q;
+  logic                        stats_high_q;
+
+  logic                        unused_pprot;
 
   assign setup = psel_i && !penable_i;
   assign access = psel_i && penable_i;
@@ -229,6 +290,10 @@ module emb_ctrl
   assign drop_word = paddr_i[BYTE_OFFSET_W+:DROP_WORD_W];
   assign drop_mapped = (paddr_i[ADDR_W-1-:DROP_SELECT_W] == DROP_SELECT)
       && (32'(drop_word) < DROP_WORDS) && (32'(drop_port) < NUM_PORTS);
+
+  // Statistics registers exist only in a build with statistics
+  assign stats_hit = STATS_EN && (page == PAGE_STATS);
+  assign stats_port_present = (32'(stats_port_q) < NUM_PORTS);
 
   // Arrange the drop counters as words, absent ports reading zero
   for (genvar port = 0; port < MAX_PORTS; port++) begin : g_drop_words
@@ -254,6 +319,7 @@ module emb_ctrl
     writable = 1'b0;
     shadow_hit = 1'b0;
     ctrl_hit = 1'b0;
+    stats_port_hit = 1'b0;
     read_value = '0;
     if (!aligned) begin
       mapped = 1'b0;
@@ -280,8 +346,17 @@ module emb_ctrl
           mapped = 1'b1;
           read_value = DATA_W'(slot_i);
         end
+        WORD_STATS_PORT: begin
+          mapped = STATS_EN;
+          writable = STATS_EN;
+          stats_port_hit = STATS_EN;
+          read_value = STATS_EN ? DATA_W'(stats_port_q) : '0;
+        end
         default: mapped = 1'b0;
       endcase
+    end else if (stats_hit) begin
+      // The window takes reads only, and only for a port that is built
+      mapped = stats_port_present;
     end else if (page == PAGE_SHADOW && cfg_mapped) begin
       mapped = 1'b1;
       writable = 1'b1;
@@ -300,25 +375,81 @@ module emb_ctrl
       error_q <= 1'b0;
       write_shadow_q <= 1'b0;
       write_ctrl_q <= 1'b0;
+      write_stats_port_q <= 1'b0;
       cfg_index_q <= CFG_THRESH_COUNT;
     end else if (setup) begin
       rdata_q <= (pwrite_i || !mapped) ? '0 : read_value;
       error_q <= !mapped || (pwrite_i && !writable);
       write_shadow_q <= pwrite_i && shadow_hit;
       write_ctrl_q <= pwrite_i && ctrl_hit;
+      write_stats_port_q <= pwrite_i && stats_port_hit;
       cfg_index_q <= cfg_reg_e'(word[CFG_INDEX_W-1:0]);
     end else begin
+      if (stats_ack_i) begin
+        rdata_q <= stats_rdata_i;
+      end
       error_q <= 1'b0;
       write_shadow_q <= 1'b0;
       write_ctrl_q <= 1'b0;
+      write_stats_port_q <= 1'b0;
     end
   end
 
-  assign prdata_o  = rdata_q;
+  // Start a window read in the setup phase and hold the request until the answer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stats_wait_q <= 1'b0;
+      stats_count_q <= '0;
+      stats_answered_q <= 1'b0;
+      stats_req_q <= 1'b0;
+      stats_index_q <= '0;
+      stats_high_q <= 1'b0;
+    end else if (setup) begin
+      stats_wait_q <= stats_hit && stats_port_present && !pwrite_i && aligned;
+      stats_count_q <= '0;
+      stats_answered_q <= 1'b0;
+      stats_req_q <= stats_hit && stats_port_present && !pwrite_i && aligned;
+      stats_index_q <= paddr_i[STATS_INDEX_LSB+:STAT_INDEX_W];
+      stats_high_q <= paddr_i[STATS_HIGH_BIT];
+    end else begin
+      if (access && pready_o) begin
+        stats_wait_q <= 1'b0;
+      end else if (access && stats_wait_q) begin
+        stats_count_q <= stats_count_q + 1'b1;
+      end
+      if (stats_ack_i) begin
+        stats_answered_q <= 1'b1;
+        stats_req_q <= 1'b0;
+      end
+    end
+  end
+
+  assign stats_req_o = stats_req_q;
+  assign stats_port_o = stats_port_q;
+  assign stats_index_o = stats_index_q;
+  assign stats_high_o = stats_high_q;
+
+  assign prdata_o = rdata_q;
   assign pslverr_o = error_q;
 
   // The synchronized reset doubles as ready, so an access can start in the first cycle out of reset
-  assign pready_o  = rst_ni;
+  assign pready_o = rst_ni && !(stats_wait_q && (32'(stats_count_q) < STATS_WAIT));
+
+  // Write the counter window port in the access phase
+  always_comb begin
+    stats_port_d = stats_port_q;
+    if (access && write_stats_port_q && pstrb_i[0]) begin
+      stats_port_d = pwdata_i[PORT_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stats_port_q <= '0;
+    end else begin
+      stats_port_q <= stats_port_d;
+    end
+  end
 
   // Write the shadow set in the access phase
   always_comb begin
@@ -355,16 +486,32 @@ module emb_ctrl
   assign unused_pprot = ^pprot_i;
 
   // APB protocol
-  `EMB_ASSERT(a_enable_after_setup, penable_i |-> $past(setup))
+  `EMB_ASSERT(a_enable_after_setup, penable_i |-> $past(setup) || $past(access && !pready_o))
   `EMB_ASSERT(a_access_follows_setup, $past(setup) |-> access)
   `EMB_ASSERT(a_addr_stable, access |-> $stable(paddr_i) && $stable(pwrite_i))
   `EMB_ASSERT(a_error_in_access, pslverr_o |-> access)
+  `EMB_ASSERT(a_held_while_waiting, access && !pready_o |=> access && $stable(pwdata_i))
+
+  // Wait states only for a window read, answered before it completes
+  `EMB_ASSERT(a_wait_only_window, access && !pready_o |-> stats_wait_q && !pslverr_o)
+  `EMB_ASSERT(a_answer_in_time, access && pready_o && stats_wait_q |-> stats_answered_q)
+  `EMB_ASSERT(a_answer_complete, stats_wait_q && stats_answered_q |-> !stats_req_o)
+  `EMB_ASSERT(a_no_stats_build, STATS_EN || !(stats_req_o || stats_wait_q))
+
+  // Counter read handshake
+  `EMB_ASSERT(a_stats_req_held, stats_req_o && !stats_ack_i |=> stats_req_o)
+  `EMB_ASSERT(a_stats_req_stable, stats_req_o && $past(stats_req_o) |-> $stable(stats_port_o)
+                                  && $stable(stats_index_o) && $stable(stats_high_o))
+  `EMB_ASSERT(a_stats_ack_on_req, stats_ack_i |-> stats_req_o)
 
   // Active set moves only at a slot boundary
   `EMB_ASSERT(a_active_at_boundary, phase_i != PHASE_LAST |=> $stable(active_q))
   `EMB_ASSERT(
       a_active_in_range,
-      active_q.thresh_count >= 3'd1 && active_q.thresh_count <= THRESH_COUNT_MAX && active_q.band_cap >= CAP_MIN && active_q.band_cap <= CAP_MAX && active_q.total_cap >= CAP_MIN && active_q.total_cap <= CAP_MAX)
+      active_q.thresh_count >= 3'd1 && active_q.thresh_count <= THRESH_COUNT_MAX && active_q.band_cap >= CAP_MIN && active_q.band_cap <= CAP_MAX && active_q.total_cap >= CAP_MIN && active_q.total_cap <= CAP_MAX && active_q.age_limit != '0)
   `EMB_ASSERT(a_commit_marks, commit_write |=> pending_q)
+  for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_quantum_check
+    `EMB_ASSERT(a_quantum_in_range, active_q.quantum[cls] != '0)
+  end
 
 endmodule

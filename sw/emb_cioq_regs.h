@@ -10,6 +10,7 @@
 #define EMB_CIOQ_BUILD_OFFSET          0x004u
 #define EMB_CIOQ_CTRL_OFFSET           0x008u
 #define EMB_CIOQ_SLOT_OFFSET           0x00Cu
+#define EMB_CIOQ_STATS_PORT_OFFSET     0x010u
 
 #define EMB_CIOQ_THRESH_COUNT_OFFSET   0x100u
 #define EMB_CIOQ_THRESH0_OFFSET        0x104u
@@ -21,6 +22,9 @@
 #define EMB_CIOQ_CREDIT_RESERVE_OFFSET 0x11Cu
 #define EMB_CIOQ_XOFF_LEVEL_OFFSET     0x120u
 #define EMB_CIOQ_XON_LEVEL_OFFSET      0x124u
+#define EMB_CIOQ_AGE_LIMIT_OFFSET      0x128u
+#define EMB_CIOQ_EGRESS_MODE_OFFSET    0x12Cu
+#define EMB_CIOQ_QUANTUM_OFFSET        0x130u
 
 /* Active copies keep the shadow layout at this distance */
 #define EMB_CIOQ_ACTIVE_DELTA          0x100u
@@ -43,6 +47,32 @@
 static inline uint32_t emb_cioq_drop_offset(uint32_t port, uint32_t counter)
 {
     return EMB_CIOQ_DROP_BASE + EMB_CIOQ_DROP_STRIDE * port + counter;
+}
+
+/* Statistics window, one 48-bit counter per 8 bytes for the port in STATS_PORT */
+#define EMB_CIOQ_STATS_BASE            0x800u
+#define EMB_CIOQ_STATS_STRIDE          0x8u
+#define EMB_CIOQ_STATS_LOW             0x0u
+#define EMB_CIOQ_STATS_HIGH            0x4u
+#define EMB_CIOQ_STATS_COUNTERS        32u
+#define EMB_CIOQ_STATS_WAIT_STATES     6u
+
+/* Counter index: kind times 4 plus class, or a per-port index */
+#define EMB_CIOQ_STATS_KIND_ENQUEUED   0u
+#define EMB_CIOQ_STATS_KIND_ADMIT      1u
+#define EMB_CIOQ_STATS_KIND_DEST       2u
+#define EMB_CIOQ_STATS_KIND_TRANSMIT   3u
+#define EMB_CIOQ_STATS_KIND_FLUSH      4u
+#define EMB_CIOQ_STATS_KIND_POISON     5u
+#define EMB_CIOQ_STATS_INDEX(kind, cls) (4u * (uint32_t)(kind) + (uint32_t)(cls))
+#define EMB_CIOQ_STATS_INDEX_CRC       24u
+#define EMB_CIOQ_STATS_INDEX_FRAMING   25u
+#define EMB_CIOQ_STATS_WIDTH           48u
+
+/* Return the offset of the low word of counter index */
+static inline uint32_t emb_cioq_stats_offset(uint32_t index)
+{
+    return EMB_CIOQ_STATS_BASE + EMB_CIOQ_STATS_STRIDE * index + EMB_CIOQ_STATS_LOW;
 }
 
 /* ID */
@@ -70,6 +100,15 @@ static inline uint32_t emb_cioq_drop_offset(uint32_t port, uint32_t counter)
 #define EMB_CIOQ_SLOT_SHIFT            0u
 #define EMB_CIOQ_SLOT_MASK             0x0000FFFFu
 #define EMB_CIOQ_SLOT_RESET            0x00000000u
+
+/* STATS_PORT */
+#define EMB_CIOQ_STATS_PORT_SHIFT      0u
+#define EMB_CIOQ_STATS_PORT_MASK       0x0000001Fu
+#define EMB_CIOQ_STATS_PORT_RESET      0x00000000u
+
+/* Statistics window high word, bits 47:32 of the counter last read through a low word */
+#define EMB_CIOQ_STATS_HIGH_SHIFT      0u
+#define EMB_CIOQ_STATS_HIGH_MASK       0x0000FFFFu
 
 /* THRESH_COUNT */
 #define EMB_CIOQ_THRESH_COUNT_SHIFT    0u
@@ -106,6 +145,21 @@ static inline uint32_t emb_cioq_drop_offset(uint32_t port, uint32_t counter)
 #define EMB_CIOQ_LEVEL_MASK            0x000007FFu
 #define EMB_CIOQ_XOFF_LEVEL_RESET      0x00000200u
 #define EMB_CIOQ_XON_LEVEL_RESET       0x00000180u
+
+/* AGE_LIMIT, in slots; 0 acts as 1 */
+#define EMB_CIOQ_AGE_LIMIT_SHIFT       0u
+#define EMB_CIOQ_AGE_LIMIT_MASK        0x000003FFu
+#define EMB_CIOQ_AGE_LIMIT_RESET       0x00000040u
+
+/* EGRESS_MODE, one bit per class: 1 strict priority, 0 deficit round robin */
+#define EMB_CIOQ_EGRESS_MODE_STRICT_SHIFT(cls) ((uint32_t)(cls))
+#define EMB_CIOQ_EGRESS_MODE_STRICT_MASK(cls)  (0x1u << EMB_CIOQ_EGRESS_MODE_STRICT_SHIFT(cls))
+#define EMB_CIOQ_EGRESS_MODE_RESET             0x0000000Fu
+
+/* QUANTUM, one field per class, in cells; 0 acts as 1 */
+#define EMB_CIOQ_QUANTUM_SHIFT(cls)    (8u * (uint32_t)(cls))
+#define EMB_CIOQ_QUANTUM_MASK(cls)     (0xFFu << EMB_CIOQ_QUANTUM_SHIFT(cls))
+#define EMB_CIOQ_QUANTUM_RESET         0x01010101u
 
 /* Drop counters */
 #define EMB_CIOQ_DROP_RESET            0x00000000u

@@ -1,0 +1,32 @@
+# Statistics and control unit testbench: 32 ports, and 3 ports without statistics
+
+STATS_DIR := dv/unit/stats
+STATS_BUILD := $(BUILD)/unit-stats
+STATS_RTL := rtl/emb_pkg.sv rtl/lib/emb_rf_1r1w.sv rtl/emb_ctrl.sv rtl/emb_stats.sv \
+             $(STATS_DIR)/emb_stats_tb_top.sv
+STATS_DEPS := $(STATS_RTL) rtl/lib/emb_assert.svh $(STATS_DIR)/tb_stats.cpp $(STATS_DIR)/build.mk
+STATS_CONFIGS := p32s1 p3s0
+
+.PHONY: test-stats
+
+# Build one binary per configuration, pPORTSsSTATS_EN
+$(STATS_BUILD)/%/tb_stats: $(STATS_DEPS)
+	@echo "stats: building the $* testbench"
+	@mkdir -p $(STATS_BUILD)/$*
+	@ports=$$(echo $* | sed 's/p\([0-9]*\)s.*/\1/'); stats=$$(echo $* | sed 's/.*s//'); \
+	$(VERILATOR) $(VFLAGS) --cc --exe --build -j 2 -GNUM_PORTS=$$ports -GSTATS_EN=$$stats \
+	  -CFLAGS "$(CXXFLAGS_TB) -DTB_PORTS=$$ports -DTB_STATS_EN=$$stats" \
+	  --top-module emb_stats_tb_top -Mdir $(STATS_BUILD)/$* -o tb_stats \
+	  $(STATS_RTL) $(CURDIR)/$(STATS_DIR)/tb_stats.cpp > $(STATS_BUILD)/$*/build.log 2>&1 || \
+	  { tail -30 $(STATS_BUILD)/$*/build.log; exit 1; }
+
+test-stats: $(foreach config,$(STATS_CONFIGS),$(STATS_BUILD)/$(config)/tb_stats)
+	@set -o pipefail; status=0; \
+	for config in $(STATS_CONFIGS); do \
+	  echo "stats: running $$config"; \
+	  $(STATS_BUILD)/$$config/tb_stats +verilator+rand+reset+2 | tee $(STATS_BUILD)/$$config/run.log || status=1; \
+	  grep -q '^[0-9]* passed, 0 failed$$' $(STATS_BUILD)/$$config/run.log || status=1; \
+	done; \
+	exit $$status
+
+TEST_TARGETS += test-stats

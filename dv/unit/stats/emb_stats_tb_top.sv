@@ -1,0 +1,140 @@
+// Control and statistics blocks under test
+
+module emb_stats_tb_top
+  import emb_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 32,
+    parameter bit STATS_EN = 1'b1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Events as flat fields, two bits per port for kinds and classes
+    input logic [  NUM_PORTS-1:0] drop_valid_i,
+    input logic [2*NUM_PORTS-1:0] drop_kind_i,
+    input logic [2*NUM_PORTS-1:0] drop_cls_i,
+    input logic [  NUM_PORTS-1:0] enq_valid_i,
+    input logic [2*NUM_PORTS-1:0] enq_cls_i,
+    input logic [  NUM_PORTS-1:0] credit_valid_i,
+    input logic [2*NUM_PORTS-1:0] credit_cls_i,
+
+    // APB4
+    input  logic        psel_i,
+    input  logic        penable_i,
+    input  logic        pwrite_i,
+    input  logic [11:0] paddr_i,
+    input  logic [31:0] pwdata_i,
+    input  logic [ 3:0] pstrb_i,
+    output logic [31:0] prdata_o,
+    output logic        pready_o,
+    output logic        pslverr_o,
+
+    // Active configuration, flattened
+    output logic [$bits(cfg_t)-1:0] cfg_o
+);
+
+  logic [PHASE_W-1:0] phase_q;
+  logic [SLOT_W-1:0] slot_q;
+  cfg_t cfg;
+  drop_count_t [NUM_PORTS-1:0] drop_count;
+  drop_event_t [NUM_PORTS-1:0] drop_event;
+  enq_notice_t [NUM_PORTS-1:0] enq;
+  credit_ret_t [NUM_PORTS-1:0] credit;
+  logic stats_req;
+  logic [PORT_W-1:0] stats_port;
+  logic [STAT_INDEX_W-1:0] stats_index;
+  logic stats_high;
+  logic [31:0] stats_rdata;
+  logic stats_ack;
+  logic irq;
+  logic irq_fatal;
+
+  // Slot timer as the top level keeps it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+      slot_q  <= '0;
+    end else begin
+      phase_q <= phase_q + 1'b1;
+      if (phase_q == PHASE_W'(SLOT_CYCLES - 1)) begin
+        slot_q <= slot_q + 1'b1;
+      end
+    end
+  end
+
+  // Pack the events
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_pack
+    assign drop_event[port] = '{
+            valid: drop_valid_i[port],
+            kind: drop_kind_e'(drop_kind_i[2*port+:2]),
+            cls: drop_cls_i[2*port+:2]
+        };
+    assign enq[port] = '{
+            valid: enq_valid_i[port],
+            mcast: 1'b0,
+            output_port: '0,
+            cls: enq_cls_i[2*port+:2],
+            bank: 1'b0
+        };
+    assign credit[port] = '{
+            valid: credit_valid_i[port],
+            bank: 1'b0,
+            cls: credit_cls_i[2*port+:2]
+        };
+    assign drop_count[port] = '0;
+  end
+
+  emb_ctrl #(
+      .NUM_PORTS(NUM_PORTS),
+      .STATS_EN (STATS_EN)
+  ) u_ctrl (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .phase_i      (phase_q),
+      .slot_i       (slot_q),
+      .psel_i       (psel_i),
+      .penable_i    (penable_i),
+      .pwrite_i     (pwrite_i),
+      .paddr_i      (paddr_i),
+      .pwdata_i     (pwdata_i),
+      .pstrb_i      (pstrb_i),
+      .pprot_i      (3'b000),
+      .prdata_o     (prdata_o),
+      .pready_o     (pready_o),
+      .pslverr_o    (pslverr_o),
+      .drop_count_i (drop_count),
+      .stats_req_o  (stats_req),
+      .stats_port_o (stats_port),
+      .stats_index_o(stats_index),
+      .stats_high_o (stats_high),
+      .stats_rdata_i(stats_rdata),
+      .stats_ack_i  (stats_ack),
+      .cfg_o        (cfg),
+      .irq_o        (irq),
+      .irq_fatal_o  (irq_fatal)
+  );
+
+  if (STATS_EN) begin : g_stats
+    emb_stats #(
+        .NUM_PORTS(NUM_PORTS)
+    ) u_stats (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .drop_event_i(drop_event),
+        .enq_i       (enq),
+        .credit_i    (credit),
+        .req_i       (stats_req),
+        .port_i      (stats_port),
+        .index_i     (stats_index),
+        .high_i      (stats_high),
+        .rdata_o     (stats_rdata),
+        .ack_o       (stats_ack)
+    );
+  end else begin : g_no_stats
+    assign stats_rdata = '0;
+    assign stats_ack   = 1'b0;
+  end
+
+  assign cfg_o = cfg;
+
+endmodule
