@@ -15,19 +15,20 @@ every departure cycle while egress ``tready`` stays high, and every drop.
 Parameters
 ----------
 
-============== ======= ==================================================
-Parameter      Default Meaning
-============== ======= ==================================================
-``NUM_PORTS``  32      Ports. Shipped builds use 32 and 8, proofs use 4.
-``VOQ_CELLS``  1024    Cells per input buffer, split evenly over two banks.
-``EGRESS_CELLS`` 128   Cells per egress buffer, split evenly over two banks.
-``MCAST_EN``   1       Multicast queues, scheduler and replication.
-``STATS_EN``   1       Statistics counters.
-``ECC_EN``     0       SECDED on RAMs. Not yet built, must be 0.
-============== ======= ==================================================
+================== ======= ====================================================
+Parameter          Default Meaning
+================== ======= ====================================================
+``NUM_PORTS``      32      Ports. Shipped builds use 32 and 8, proofs use 4.
+``VOQ_CELLS``      1024    Cells per input buffer, split evenly over two banks.
+``EGRESS_CELLS``   128     Cells per egress buffer, split evenly over two banks.
+``MCAST_EN``       1       Multicast queues, scheduler and replication.
+``STATS_EN``       1       Statistics counters.
+``ECC_EN``         0       SECDED on RAMs. Not yet built, must be 0.
+================== ======= ====================================================
 
-The top level stops elaboration with a message when ``ECC_EN`` is set. In this document a bank of the input buffer holds
-``BANK_CELLS = VOQ_CELLS / 2`` cells and a bank of the egress buffer holds
+The top level stops elaboration with a message when ``ECC_EN`` is set. In
+this document a bank of the input buffer holds ``BANK_CELLS = VOQ_CELLS / 2``
+cells and a bank of the egress buffer holds
 ``EGRESS_BANK_CELLS = EGRESS_CELLS / 2`` cells.
 
 Ports
@@ -74,19 +75,19 @@ A cell is 256 bytes sent as 8 beats of 32 bytes. Byte ``k`` of the cell is
 carried in bits ``8*(k%32)+7 : 8*(k%32)`` of beat ``k/32``. Bytes 0 to 15 of
 beat 0 are the header.
 
-======= ======== ========================================================
-Byte    Bits     Field
-======= ======== ========================================================
-0       0        Type: 0 unicast, 1 multicast
-0       2:1      Class, 0 to 3
-0       7:3      Reserved, carried unchanged
-1       7:0      Destination port (unicast)
-2 to 3           User bits, carried unchanged
-4 to 7           Destination bitmap, bit ``k`` for port ``k`` (multicast).
-                 User bits in a unicast cell, carried unchanged.
-8 to 11          User bits, carried unchanged
-12 to 15         CRC-32 of bytes 0 to 11, byte 12 least significant
-======= ======== ========================================================
+========= ======== ========================================================
+Byte      Bits     Field
+========= ======== ========================================================
+0         0        Type: 0 unicast, 1 multicast
+0         2:1      Class, 0 to 3
+0         7:3      Reserved, carried unchanged
+1         7:0      Destination port (unicast)
+2 to 3             User bits, carried unchanged
+4 to 7             Destination bitmap, bit ``k`` for port ``k`` (multicast).
+                   User bits in a unicast cell, carried unchanged.
+8 to 11            User bits, carried unchanged
+12 to 15           CRC-32 of bytes 0 to 11, byte 12 least significant
+========= ======== ========================================================
 
 The CRC is the IEEE 802.3 CRC-32 as computed by zlib's ``crc32()``: reflected
 polynomial ``0xEDB88320``, initial value ``0xFFFFFFFF``, bytes taken in order
