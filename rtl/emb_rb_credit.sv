@@ -13,6 +13,7 @@ module emb_rb_credit
     input  logic                                                          rst_ni,
     input  logic        [NUM_CLASSES-1:0][ CREDIT_W-1:0]                  reserve_i,
     input  xfer_t       [  NUM_PORTS-1:0]                                 grant_i,
+    input  mcast_xfer_t [  NUM_PORTS-1:0]                                 mcast_issue_i,
     input  credit_ret_t [  NUM_PORTS-1:0]                                 credit_i,
     output logic        [  NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_o
 );
@@ -65,6 +66,7 @@ module emb_rb_credit
 
   // Issue increments, one source per counter in a valid matching
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] take_source;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] copy_source;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0]                take;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0]                give_back;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0]                                 take_any;
@@ -79,8 +81,10 @@ module emb_rb_credit
                 (grant_i[i].cls == CLASS_W'(c)) &&
                 (((grant_i[i].count != 2'd0) && (grant_i[i].head_bank == e[0])) ||
                  ((grant_i[i].count == 2'd2) && (grant_i[i].head_bank != e[0])));
+            copy_source[j][e][c][i] = mcast_issue_i[i].dest[j] &&
+                (mcast_issue_i[i].head_bank == e[0]) && (mcast_issue_i[i].cls == CLASS_W'(c));
           end
-          take[j][e][c] = |take_source[j][e][c];
+          take[j][e][c] = (|take_source[j][e][c]) || (|copy_source[j][e][c]);
           give_back[j][e][c] = credit_i[j].valid && (credit_i[j].bank == e[0]) &&
               (credit_i[j].cls == CLASS_W'(c));
         end
@@ -116,24 +120,34 @@ module emb_rb_credit
   end
 
   // Counter invariants
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][SUM_W-1:0] used_sum;
-  logic count_fault;
-  logic source_fault;
-  logic take_fault;
-  logic return_fault;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][                  SUM_W-1:0] used_sum;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][2*NUM_CLASSES*NUM_PORTS-1:0] bank_source;
+  logic [NUM_PORTS-1:0]                                             unicast_at_output;
+  logic [NUM_PORTS-1:0]                                             copy_at_output;
+  logic                                                             count_fault;
+  logic                                                             source_fault;
+  logic                                                             take_fault;
+  logic                                                             return_fault;
+  logic                                                             disjoint_fault;
 
   always_comb begin
-    count_fault  = 1'b0;
-    source_fault = 1'b0;
-    take_fault   = 1'b0;
-    return_fault = 1'b0;
+    count_fault    = 1'b0;
+    source_fault   = 1'b0;
+    take_fault     = 1'b0;
+    return_fault   = 1'b0;
+    disjoint_fault = 1'b0;
     for (int j = 0; j < NUM_PORTS; j++) begin
+      unicast_at_output[j] = 1'b0;
+      copy_at_output[j] = 1'b0;
       for (int e = 0; e < NUM_BANKS; e++) begin
         used_sum[j][e] = '0;
-        if ((take_source[j][e] & (take_source[j][e] - 1'b1)) != '0) begin
+        bank_source[j][e] = {take_source[j][e], copy_source[j][e]};
+        if ((bank_source[j][e] & (bank_source[j][e] - 1'b1)) != '0) begin
           source_fault = 1'b1;
         end
         for (int c = 0; c < NUM_CLASSES; c++) begin
+          unicast_at_output[j] = unicast_at_output[j] || (|take_source[j][e][c]);
+          copy_at_output[j] = copy_at_output[j] || (|copy_source[j][e][c]);
           used_sum[j][e] = used_sum[j][e] + SUM_W'(used_q[j][e][c]);
           if (take[j][e][c] && !can_take_o[j][e][c]) begin
             take_fault = 1'b1;
@@ -141,10 +155,16 @@ module emb_rb_credit
           if (give_back[j][e][c] && (used_q[j][e][c] == '0)) begin
             return_fault = 1'b1;
           end
+          if (32'(used_q[j][e][c]) > EGRESS_BANK_CELLS) begin
+            count_fault = 1'b1;
+          end
         end
         if ((used_sum[j][e] != SUM_W'(total_q[j][e])) || (32'(total_q[j][e]) > EGRESS_BANK_CELLS)) begin
           count_fault = 1'b1;
         end
+      end
+      if (unicast_at_output[j] && copy_at_output[j]) begin
+        disjoint_fault = 1'b1;
       end
     end
   end
@@ -153,5 +173,8 @@ module emb_rb_credit
   `EMB_ASSERT(a_one_take_per_counter, !source_fault)
   `EMB_ASSERT(a_take_has_credit, !take_fault)
   `EMB_ASSERT(a_return_no_underflow, !return_fault)
+
+  // Unicast pairs and multicast copies of one issue use different outputs
+  `EMB_ASSERT(a_copy_unicast_disjoint, !disjoint_fault)
 
 endmodule

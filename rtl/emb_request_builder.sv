@@ -7,38 +7,47 @@ module emb_request_builder
 #(
     parameter int unsigned NUM_PORTS = 32,
     parameter int unsigned VOQ_CELLS = 1024,
-    parameter int unsigned EGRESS_CELLS = 128
+    parameter int unsigned EGRESS_CELLS = 128,
+    parameter bit MCAST_EN = 1'b1
 ) (
-    input  logic                                                     clk_i,
-    input  logic                                                     rst_ni,
-    input  logic        [  PHASE_W-1:0]                              phase_i,
-    input  cfg_t                                                     cfg_i,
-    input  enq_notice_t [NUM_PORTS-1:0]                              enq_i,
-    input  credit_ret_t [NUM_PORTS-1:0]                              credit_i,
-    input  logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0]             pause_i,
-    output logic        [NUM_PORTS-1:0][  NUM_PORTS-1:0][BAND_W-1:0] req_band_o,
-    output logic        [NUM_PORTS-1:0][  NUM_PORTS-1:0][BAND_W-1:0] req_band2_o,
-    input  logic                                                     issue_i,
-    input  logic        [NUM_PORTS-1:0]                              match_valid_i,
-    input  logic        [NUM_PORTS-1:0][     PORT_W-1:0]             match_output_i,
-    output xfer_t       [NUM_PORTS-1:0]                              xfer_o,
-    output logic                                                     xfer_valid_o
+    input  logic                                                           clk_i,
+    input  logic                                                           rst_ni,
+    input  logic        [  PHASE_W-1:0]                                    phase_i,
+    input  logic        [   SLOT_W-1:0]                                    slot_i,
+    input  cfg_t                                                           cfg_i,
+    input  enq_notice_t [NUM_PORTS-1:0]                                    enq_i,
+    input  head_stamp_t [NUM_PORTS-1:0]                                    head_stamp_i,
+    input  mcast_cell_t [NUM_PORTS-1:0][NUM_CLASSES-1:0][MCAST_WINDOW-1:0] mcast_window_i,
+    input  credit_ret_t [NUM_PORTS-1:0]                                    credit_i,
+    input  logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0]                   pause_i,
+    output logic        [NUM_PORTS-1:0][  NUM_PORTS-1:0][      BAND_W-1:0] req_band_o,
+    output logic        [NUM_PORTS-1:0][  NUM_PORTS-1:0][      BAND_W-1:0] req_band2_o,
+    input  logic                                                           issue_i,
+    input  logic        [NUM_PORTS-1:0]                                    match_valid_i,
+    input  logic        [NUM_PORTS-1:0][     PORT_W-1:0]                   match_output_i,
+    output xfer_t       [NUM_PORTS-1:0]                                    xfer_o,
+    output logic                                                           xfer_valid_o,
+    output logic        [NUM_PORTS-1:0]                                    mcast_taken_input_o,
+    output logic        [NUM_PORTS-1:0]                                    mcast_taken_output_o,
+    output mcast_xfer_t [NUM_PORTS-1:0]                                    mcast_xfer_o
 );
 
-  logic  [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take;
-  xfer_t [NUM_PORTS-1:0]                                 grant;
+  logic        [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take;
+  xfer_t       [NUM_PORTS-1:0]                                 grant;
+  mcast_xfer_t [NUM_PORTS-1:0]                                 mcast_issue;
 
   // Credits per output, bank and class
   emb_rb_credit #(
       .NUM_PORTS   (NUM_PORTS),
       .EGRESS_CELLS(EGRESS_CELLS)
   ) u_credit (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .reserve_i (cfg_i.credit_reserve),
-      .grant_i   (grant),
-      .credit_i  (credit_i),
-      .can_take_o(can_take)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .reserve_i    (cfg_i.credit_reserve),
+      .grant_i      (grant),
+      .mcast_issue_i(mcast_issue),
+      .credit_i     (credit_i),
+      .can_take_o   (can_take)
   );
 
   // Committed state and requests per input
@@ -50,9 +59,12 @@ module emb_request_builder
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .phase_i       (phase_i),
+        .slot_i        (slot_i[AGE_W-1:0]),
+        .age_limit_i   (cfg_i.age_limit),
         .thresh_count_i(cfg_i.thresh_count),
         .thresh_i      (cfg_i.thresh),
         .enq_i         (enq_i[input_index]),
+        .head_stamp_i  (head_stamp_i[input_index]),
         .pause_i       (pause_i),
         .can_take_i    (can_take),
         .issue_i       (issue_i),
@@ -64,10 +76,38 @@ module emb_request_builder
     );
   end
 
-  // Caps and ingress settings belong to other units
+  // Multicast scheduler
+  if (MCAST_EN) begin : g_mcast
+    emb_mcast_sched #(
+        .NUM_PORTS(NUM_PORTS)
+    ) u_mcast_sched (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .phase_i       (phase_i),
+        .issue_i       (issue_i),
+        .pause_i       (pause_i),
+        .can_take_i    (can_take),
+        .window_i      (mcast_window_i),
+        .taken_input_o (mcast_taken_input_o),
+        .taken_output_o(mcast_taken_output_o),
+        .issue_o       (mcast_issue),
+        .xfer_o        (mcast_xfer_o)
+    );
+  end else begin : g_no_mcast
+    logic unused_window;
+    assign unused_window = ^mcast_window_i;
+    assign mcast_taken_input_o = '0;
+    assign mcast_taken_output_o = '0;
+    assign mcast_issue = '0;
+    assign mcast_xfer_o = '0;
+  end
+
+  // Caps, ingress and egress settings belong to other units
   logic unused_cfg;
+  logic unused_slot;
   assign unused_cfg = ^{cfg_i.band_cap, cfg_i.total_cap, cfg_i.admit_shift, cfg_i.xoff_level,
-                        cfg_i.xon_level};
+                        cfg_i.xon_level, cfg_i.strict, cfg_i.quantum};
+  assign unused_slot = ^slot_i[SLOT_W-1:AGE_W];
 
   // Register the issued transfers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -97,6 +137,25 @@ module emb_request_builder
   end
 
   `EMB_ASSERT(a_matching_valid, issue_i |-> !matching_fault)
+
+  // Multicast grants and unicast pairs of one issue use different ports
+  logic mcast_overlap;
+
+  always_comb begin
+    mcast_overlap = 1'b0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (mcast_issue[i].valid && match_valid_i[i]) begin
+        mcast_overlap = 1'b1;
+      end
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (mcast_issue[i].grant[j] && (holders[j] != '0)) begin
+          mcast_overlap = 1'b1;
+        end
+      end
+    end
+  end
+
+  `EMB_ASSERT(a_mcast_unicast_disjoint, issue_i |-> !mcast_overlap)
 
   // Issues happen in phase 0 only
   `EMB_ASSERT(a_issue_phase, issue_i |-> (phase_i == '0))

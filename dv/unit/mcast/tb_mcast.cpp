@@ -1,0 +1,390 @@
+// Multicast scheduler unit testbench
+
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <type_traits>
+#include <vector>
+
+#include "Vemb_mcast_sched.h"
+#include "mcast_model.h"
+#include "verilated.h"
+
+#ifndef TB_PORTS
+#define TB_PORTS 4
+#endif
+
+namespace {
+
+constexpr int kPorts = TB_PORTS;
+constexpr int kClasses = mcast::kClasses;
+constexpr int kWindow = 3;
+constexpr int kCellW = 34;
+constexpr int kXferW = 69;
+constexpr int kDrainLimit = 8000;
+constexpr uint32_t kPortMask = kPorts == 32 ? 0xFFFFFFFFu : ((1u << kPorts) - 1);
+
+// Bit fields of Verilator signals of any width
+template <class T>
+uint64_t get_bits(const T& signal, int lsb, int width) {
+  if constexpr (std::is_integral_v<T>) {
+    return (static_cast<uint64_t>(signal) >> lsb) & ((uint64_t{1} << width) - 1);
+  } else {
+    uint64_t value = 0;
+    for (int b = 0; b < width; b++) {
+      int bit = lsb + b;
+      value |= static_cast<uint64_t>((signal[bit / 32] >> (bit % 32)) & 1u) << b;
+    }
+    return value;
+  }
+}
+
+template <class T>
+void set_bits(T& signal, int lsb, int width, uint64_t value) {
+  if constexpr (std::is_integral_v<T>) {
+    uint64_t mask = ((uint64_t{1} << width) - 1) << lsb;
+    signal = static_cast<T>((static_cast<uint64_t>(signal) & ~mask) | ((value << lsb) & mask));
+  } else {
+    for (int b = 0; b < width; b++) {
+      int bit = lsb + b;
+      uint32_t m = 1u << (bit % 32);
+      if ((value >> b) & 1) {
+        signal[bit / 32] |= m;
+      } else {
+        signal[bit / 32] &= ~m;
+      }
+    }
+  }
+}
+
+int g_argc = 0;
+char** g_argv = nullptr;
+
+// Traffic and gate settings of one run
+struct Profile {
+  std::string name;
+  double link_rate;      // cells per input and slot
+  double open_rate;      // chance that a credit bit is set in a cycle
+  double pause_rate;     // chance that a pause bit is set in a cycle
+  int class_count;       // classes used, from the top class down
+  int max_fanout;        // 1 to kPorts
+  int queue_limit;       // cells per queue in the buffer
+  int slots;             // before the drain
+  int reset_slot;        // a reset in mid-traffic, or -1
+};
+
+// A cell as the input buffer holds it
+struct BufferCell {
+  mcast::Cell cell;
+  bool popped = false;
+  uint64_t reflect_cycle = 0;
+};
+
+class Bench {
+ public:
+  explicit Bench(const Profile& profile)
+      : profile_(profile), model_(kPorts), rng_(std::hash<std::string>{}(profile.name) + kPorts) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->commandArgs(g_argc, g_argv);
+    context_->fatalOnError(false);
+    context_->errorLimit(1 << 30);
+    dut_ = std::make_unique<Vemb_mcast_sched>(context_.get());
+    gates_.paused.assign(kPorts, {});
+    gates_.can_take.assign(kPorts, {});
+  }
+
+  ~Bench() { dut_->final(); }
+
+  int errors() const { return errors_; }
+
+  void fail(const std::string& what) {
+    if (errors_ < 10) {
+      std::printf("  FAIL %s cycle %llu: %s\n", profile_.name.c_str(),
+                  static_cast<unsigned long long>(cycle_), what.c_str());
+    }
+    errors_++;
+  }
+
+  // Hold reset over two edges, then count from cycle 0
+  void reset() {
+    dut_->rst_ni = 0;
+    dut_->eval();
+    for (int k = 0; k < 2; k++) {
+      dut_->clk_i = 0;
+      dut_->eval();
+      dut_->clk_i = 1;
+      dut_->eval();
+    }
+    dut_->clk_i = 0;
+    dut_->rst_ni = 1;
+    dut_->eval();
+    model_.reset();
+    buffer_.assign(kPorts, std::vector<std::deque<BufferCell>>(kClasses));
+    last_bank_.assign(kPorts, std::vector<int>(kClasses, 1));
+    cycle_ = 0;
+    expect_xfer_.assign(kPorts, mcast::Issued{});
+  }
+
+  void run() {
+    reset();
+    for (int64_t slot = 0; slot < profile_.slots; slot++) {
+      if (slot == profile_.reset_slot) {
+        std::printf("  %s: reset in mid-traffic at slot %lld\n", profile_.name.c_str(),
+                    static_cast<long long>(slot));
+        reset();
+      }
+      for (int phase = 0; phase < 8; phase++) cycle(false);
+    }
+
+    // Drain with every gate open, then let the last issues land
+    int drain_slots = 0;
+    while (model_.cells_waiting() != 0 && drain_slots < kDrainLimit) {
+      for (int phase = 0; phase < 8; phase++) cycle(true);
+      drain_slots++;
+    }
+    for (int k = 0; k < 4 * 8; k++) cycle(true);
+    std::printf("  %s: drained in %d slots\n", profile_.name.c_str(), drain_slots);
+    if (model_.cells_waiting() != 0) {
+      fail("cells left after the drain: " + std::to_string(model_.cells_waiting()));
+    }
+    std::printf("  %s: %llu copies, %llu last copies, %llu partial, %llu stale grants, "
+                "%llu step grants, %d speculative advances\n",
+                profile_.name.c_str(), static_cast<unsigned long long>(copies_),
+                static_cast<unsigned long long>(lasts_), static_cast<unsigned long long>(partials_),
+                static_cast<unsigned long long>(stale_), static_cast<unsigned long long>(grants_),
+                model_.advances_seen());
+    if (copies_ == 0 || lasts_ == 0 || grants_ == 0) fail("run moved nothing");
+    if (profile_.open_rate < 1.0 && (partials_ == 0 || stale_ == 0)) {
+      fail("run never split a fanout or sent an empty grant");
+    }
+  }
+
+ private:
+  int phase() const { return static_cast<int>(cycle_ % 8); }
+  int64_t slot() const { return static_cast<int64_t>(cycle_ / 8); }
+
+  bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
+  int pick(int n) { return std::uniform_int_distribution<int>(0, n - 1)(rng_); }
+
+  // Draw the pauses and credits of this cycle
+  void draw_gates(bool draining) {
+    for (int j = 0; j < kPorts; j++) {
+      for (int c = 0; c < kClasses; c++) {
+        gates_.paused[j][c] = !draining && chance(profile_.pause_rate);
+        for (int e = 0; e < 2; e++) {
+          gates_.can_take[j][e][c] = draining || chance(profile_.open_rate);
+        }
+      }
+    }
+  }
+
+  uint32_t draw_dest() {
+    int fanout = 1 + pick(profile_.max_fanout);
+    uint32_t dest = 0;
+    if (fanout >= kPorts) return kPortMask;
+    while (__builtin_popcount(dest) < fanout) dest |= 1u << pick(kPorts);
+    return dest;
+  }
+
+  // Present the window of the buffer as it stands in this cycle
+  void drive_window() {
+    for (int i = 0; i < kPorts; i++) {
+      for (int c = 0; c < kClasses; c++) {
+        auto& queue = buffer_[i][c];
+        while (!queue.empty() && queue.front().popped && queue.front().reflect_cycle <= cycle_) {
+          queue.pop_front();
+        }
+        for (int k = 0; k < kWindow; k++) {
+          int lsb = (((i * kClasses) + c) * kWindow + k) * kCellW;
+          uint64_t value = 0;
+          if (k < static_cast<int>(queue.size())) {
+            const auto& entry = queue[k].cell;
+            value = (uint64_t{1} << 33) | (uint64_t(entry.bank) << 32) | entry.dest;
+          }
+          set_bits(dut_->window_i, lsb, kCellW, value);
+        }
+      }
+    }
+  }
+
+  void drive_gates() {
+    for (int j = 0; j < kPorts; j++) {
+      for (int c = 0; c < kClasses; c++) {
+        set_bits(dut_->pause_i, j * kClasses + c, 1, gates_.paused[j][c]);
+        for (int e = 0; e < 2; e++) {
+          set_bits(dut_->can_take_i, (j * 2 + e) * kClasses + c, 1, gates_.can_take[j][e][c]);
+        }
+      }
+    }
+  }
+
+  mcast::Issued read_xfer(bool registered, int input) {
+    mcast::Issued seen;
+    int lsb = input * kXferW;
+    auto field = [&](int offset, int width) {
+      return registered ? get_bits(dut_->xfer_o, lsb + offset, width)
+                        : get_bits(dut_->issue_o, lsb + offset, width);
+    };
+    seen.valid = field(68, 1);
+    seen.cls = static_cast<int>(field(66, 2));
+    seen.head_bank = static_cast<int>(field(65, 1));
+    seen.last = field(64, 1);
+    seen.grant = static_cast<uint32_t>(field(32, 32));
+    seen.dest = static_cast<uint32_t>(field(0, 32));
+    return seen;
+  }
+
+  static std::string describe(const mcast::Issued& x) {
+    char text[128];
+    std::snprintf(text, sizeof text, "valid %d cls %d bank %d last %d grant %08x dest %08x",
+                  x.valid, x.cls, x.head_bank, x.last, x.grant, x.dest);
+    return text;
+  }
+
+  void cycle(bool draining) {
+    draw_gates(draining);
+    bool issue = phase() == 0 && slot() >= 2;
+    dut_->phase_i = static_cast<uint8_t>(phase());
+    dut_->issue_i = issue;
+    drive_window();
+    drive_gates();
+    dut_->clk_i = 0;
+    dut_->eval();
+
+    // Registered transfer of the last issue
+    for (int i = 0; i < kPorts; i++) {
+      mcast::Issued seen = read_xfer(true, i);
+      if (!(seen == expect_xfer_[i])) {
+        fail("xfer of input " + std::to_string(i) + ": seen " + describe(seen) + ", expected " +
+             describe(expect_xfer_[i]));
+      }
+    }
+    expect_xfer_.assign(kPorts, mcast::Issued{});
+
+    // Multicast step on the state of phase 6, taken ports seen in phase 7
+    if (phase() == 6) {
+      model_.step(slot() + 1, gates_, &expect_taken_inputs_, &expect_taken_outputs_);
+    }
+    if (phase() == 7) {
+      uint32_t inputs = static_cast<uint32_t>(get_bits(dut_->taken_input_o, 0, kPorts));
+      uint32_t outputs = static_cast<uint32_t>(get_bits(dut_->taken_output_o, 0, kPorts));
+      if (inputs != expect_taken_inputs_ || outputs != expect_taken_outputs_) {
+        char text[128];
+        std::snprintf(text, sizeof text, "taken inputs %08x outputs %08x, expected %08x %08x",
+                      inputs, outputs, expect_taken_inputs_, expect_taken_outputs_);
+        fail(text);
+      }
+    }
+
+    // Issue against the committed state of this cycle
+    if (issue) {
+      expect_xfer_ = model_.issue(slot(), gates_);
+      for (int i = 0; i < kPorts; i++) {
+        mcast::Issued seen = read_xfer(false, i);
+        if (!(seen == expect_xfer_[i])) {
+          fail("issue of input " + std::to_string(i) + ": seen " + describe(seen) +
+               ", expected " + describe(expect_xfer_[i]));
+        }
+        const auto& x = expect_xfer_[i];
+        if (x.valid) grants_++;
+        if (x.valid && x.dest == 0) stale_++;
+        if (x.dest != 0 && !x.last) partials_++;
+        if (x.last) lasts_++;
+        copies_ += __builtin_popcount(x.dest);
+      }
+      // The buffer pops a head after its last copy and shows it within six cycles
+      for (const auto& [input, cls] : model_.take_pops()) {
+        for (auto& entry : buffer_[input][cls]) {
+          if (!entry.popped) {
+            entry.popped = true;
+            entry.reflect_cycle = cycle_ + 2 + pick(5);
+            break;
+          }
+        }
+      }
+    }
+
+    // Link new cells at the end of this cycle
+    if (!draining) {
+      for (int i = 0; i < kPorts; i++) {
+        if (!chance(profile_.link_rate / 8.0)) continue;
+        int cls = kClasses - 1 - pick(profile_.class_count);
+        auto& queue = buffer_[i][cls];
+        int live = 0;
+        for (const auto& entry : queue) live += entry.popped ? 0 : 1;
+        if (live >= profile_.queue_limit) continue;
+        mcast::Cell cell;
+        cell.bank = live == 0 ? 0 : 1 - last_bank_[i][cls];
+        cell.dest = draw_dest();
+        last_bank_[i][cls] = cell.bank;
+        queue.push_back({cell, false, 0});
+        model_.link(i, cls, cell);
+      }
+    }
+
+    dut_->clk_i = 1;
+    dut_->eval();
+    cycle_++;
+    // Assertion failures are counted by the context, which never stops the run
+    if (context_->errorCount() != assertion_errors_) {
+      assertion_errors_ = context_->errorCount();
+      fail("assertion fired");
+    }
+  }
+
+  Profile profile_;
+  mcast::Model model_;
+  std::mt19937_64 rng_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vemb_mcast_sched> dut_;
+  mcast::Gates gates_;
+  std::vector<std::vector<std::deque<BufferCell>>> buffer_;
+  std::vector<std::vector<int>> last_bank_;
+  std::vector<mcast::Issued> expect_xfer_;
+  uint32_t expect_taken_inputs_ = 0;
+  uint32_t expect_taken_outputs_ = 0;
+  uint64_t cycle_ = 0;
+  uint64_t copies_ = 0;
+  uint64_t lasts_ = 0;
+  uint64_t partials_ = 0;
+  uint64_t stale_ = 0;
+  uint64_t grants_ = 0;
+  int assertion_errors_ = 0;
+  int errors_ = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  g_argc = argc;
+  g_argv = argv;
+
+  // Each profile runs on its own fixed seed
+  const std::vector<Profile> profiles = {
+      {"open_broadcast", 1.0, 1.0, 0.0, 4, kPorts, 6, 1500, -1},
+      {"tight_credit", 0.9, 0.6, 0.0, 4, kPorts, 6, 1500, -1},
+      {"paused_classes", 0.9, 0.85, 0.15, 4, kPorts / 2 + 1, 6, 1500, 700},
+      {"one_class_deep", 1.0, 0.7, 0.05, 1, kPorts, 8, 1500, -1},
+      {"small_fanout", 0.95, 0.8, 0.05, 2, 2, 4, 1500, 400},
+  };
+
+  int passed = 0;
+  int failed = 0;
+  for (const auto& profile : profiles) {
+    std::printf("mcast: %s at %d ports\n", profile.name.c_str(), kPorts);
+    Bench bench(profile);
+    bench.run();
+    if (bench.errors() == 0) {
+      passed++;
+    } else {
+      std::printf("  %s: %d mismatches\n", profile.name.c_str(), bench.errors());
+      failed++;
+    }
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
