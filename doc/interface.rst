@@ -225,8 +225,8 @@ For every queue (input ``i``, output ``j``, class ``c``) the scheduler keeps:
   sticky bit;
 * ``band`` and ``band2`` derived from ``cocc`` and ``promoted`` (below).
 
-For every input it keeps ``rr``, a class pointer for ties among promoted
-queues (0 to 3).
+For every pair (input ``i``, output ``j``) it keeps ``rr[i][j]``, a class
+pointer for ties among promoted queues (0 to 3).
 
 For every output ``j``, egress bank ``e`` and class ``c`` it keeps ``used``,
 the credits in use. All are reset to 0.
@@ -275,16 +275,20 @@ queue in phase 0 of slot ``X``. A bit that is cleared and set in one cycle
 ends cleared. Because the bit is sticky, a head that waits more than 1024
 slots stays promoted.
 
-Service bound. Consider a queue at input ``i`` and output ``j`` whose class
-is eligible in every cycle from its promotion on, where no multicast cell
-takes ``i`` or ``j`` and every promoted queue matched in a top-band phase
-gets ``g >= 1`` at issue. Its committed head is issued within
-``age_limit + 2 + 16 * NUM_PORTS**2`` slots of its stamp. The terms are one
-slot for the sweep, one for the next snapshot, and then, for each engine, at
-most ``NUM_PORTS`` grant pointer positions at output ``j``, each passed within
-``NUM_PORTS`` accepts of the input it names, each pointer move seen one run
-late, engines running every second slot, and up to four promoted classes of
-the pair served in turn.
+Service bound. The bound covers unicast queues. Consider a cell that becomes
+the committed head of queue ``(i, j, c)`` in slot ``X0`` (the later of the
+slot of its stamp and the slot in which the previous head was issued), where
+the class is eligible in every cycle from then on, no multicast cell takes
+``i`` or ``j``, and every promoted queue matched in a top-band phase gets
+``g >= 1`` at issue. The cell is issued by slot
+``X0 + age_limit + 4 + 16 * NUM_PORTS**2``. The terms are one slot for the
+sweep, one for the next snapshot, two from an engine's start to its issue, and
+then, for each engine, at most ``NUM_PORTS`` grant pointer positions at output
+``j``, each passed within ``NUM_PORTS`` accepts of the input it names, each
+pointer move seen one run late, engines running every second slot, and up to
+four promoted classes of the pair served in turn. Multicast queues are not
+aged. Multicast has precedence over unicast and higher multicast classes over
+lower ones, so a multicast queue has no such bound.
 
 Eligibility
 ^^^^^^^^^^^
@@ -308,7 +312,7 @@ Requests
 For each pair (input ``i``, output ``j``) the chosen class ``c*`` is the
 eligible class with the highest ``band``. Ties in a threshold band go to the
 higher class number. Ties in band 5 go to the first such class in the order
-``rr[i]``, ``rr[i]+1``, ... modulo 4.
+``rr[i][j]``, ``rr[i][j]+1``, ... modulo 4.
 The request carries two bands:
 
 * ``req = band[c*]``, or 0 when no class is eligible;
@@ -358,10 +362,12 @@ request at its start takes no iteration. One iteration:
    output ``j`` to ``(i+1) mod NUM_PORTS`` and the accept pointer of input
    ``i`` to ``(j+1) mod NUM_PORTS``.
 
-Recorded moves take effect only for pairs that move a cell. At the end of
-cycle ``8S+17``, the cycle after the run's matching is issued, the moves of
-every pair whose issued count ``g`` is at least 1 are applied and the others
-are dropped. An iteration reads the pointers held in its own grant and accept
+Recorded moves are dropped for pairs that the issue finds drained. A pair
+``(i, j)`` is drained when, in the issue cycle of the run's matching
+(``8S+16``), ``cocc`` of ``(i, j, c)`` is 0 for every class ``c``. At the end
+of cycle ``8S+17`` the moves of every other accepted pair are applied. A pair
+whose cells are paused or lack a credit at issue keeps its moves, so a pause
+of one class never holds an output's pointers in place. An iteration reads the pointers held in its own grant and accept
 cycles, so the engine's next run, which starts in cycle ``8S+16``, sees the
 moves from its second iteration on.
 
@@ -370,7 +376,8 @@ for each of the five bands, all reset to 0. When no phase is cut short by a
 cap, the matching is maximal on the graph of each phase's requests.
 
 Ports taken by the multicast step (below) for the engine of slot ``S`` are
-matched from the start of the run. No request involves them, they take no
+matched from the start of the run, though ``issue_xfer`` shows them as not
+matched. No request involves them, they take no
 iteration, and caps count unicast iterations only.
 
 Issue step
@@ -381,9 +388,9 @@ started two slots before is issued. For each matched pair ``(i, j)``, using
 the committed state and ``P`` of that cycle:
 
 * The class is the eligible class with the highest ``band``, with ties
-  broken as for requests using ``rr[i]`` of that cycle. With no eligible class
-  the count ``g`` is 0. When the class is in band 5, ``rr[i]`` becomes the
-  next class number modulo 4 at the end of the cycle.
+  broken as for requests using ``rr[i][j]`` of that cycle. With no eligible
+  class the count ``g`` is 0. When the class is in band 5, ``rr[i][j]``
+  becomes the next class number modulo 4 at the end of the cycle.
 * Otherwise ``g = min(2, cocc)``. When ``g = 2`` and the class cannot take a
   credit in bank ``1-h`` of output ``j``, ``g = 1``.
 * At the end of the cycle, ``cocc`` falls by ``g``, ``used`` of
@@ -419,8 +426,8 @@ committed heads as left by every event of cycle ``8S-3`` or earlier, and
    outstanding grant of input ``i`` in class ``c``, older first, remove its
    outputs from the residue. When the residue becomes empty, the next linked
    cell of the queue becomes the speculative head with its whole bitmap. The
-   speculative head is never beyond the third linked cell from the committed
-   head. Without a next cell there is no speculative head.
+   speculative head is at most two cells after the committed head. Without a
+   next cell there is no speculative head.
 2. Offer. The request of queue ``(i, c)`` is the speculative residue, less
    the outputs ``j`` with ``P[j][c]`` high, less the outputs where class ``c``
    cannot take a credit in the bank of the speculative head. Input ``i``
@@ -469,9 +476,10 @@ A multicast transfer issued in cycle ``y`` with at least one copy reads the
 committed head cell once from bank ``h`` in the same cycles as the first cell
 of a pair, carries it on plane ``h`` and writes it into egress bank ``h`` of
 every output that gets a copy. Each copy is a single cell at its output. The
-cell is read once in every slot in which copies of it are issued. It leaves its
-queue at the end of ``y+1`` and is freed at the end of ``y+9`` only when the
-transfer carries its last copy.
+cell is read once in every slot in which copies of it are issued. Only the
+transfer that carries the cell's last copy removes it from its queue (end of
+``y+1``) and frees it (end of ``y+9``), so a cell with copies still to send
+keeps its queue non-empty for the bank rule.
 
 The issued cells leave their queue in the input buffer at the end of cycle
 ``y+1``. A queue whose cells have all left counts as empty for the bank rule
