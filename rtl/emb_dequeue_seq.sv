@@ -13,12 +13,15 @@ module emb_dequeue_seq
     input logic               rst_ni,
     input logic [PHASE_W-1:0] phase_i,
 
-    // Issued transfer
-    input logic  xfer_valid_i,
-    input xfer_t xfer_i,
+    // Issued transfers
+    input logic        xfer_valid_i,
+    input xfer_t       xfer_i,
+    input mcast_xfer_t mcast_xfer_i,
 
     // Queue pop
     output logic                             pop_valid_o,
+    output logic                             pop_mcast_o,
+    output logic                             pop_last_o,
     output logic [   PORT_W-1:0]             pop_output_o,
     output logic [  CLASS_W-1:0]             pop_cls_o,
     output logic [          1:0]             pop_count_o,
@@ -39,16 +42,38 @@ module emb_dequeue_seq
 
   localparam logic [ROW_IDX_W-1:0] LAST_ROW = ROW_IDX_W'(ROWS_PER_CELL - 1);
   localparam logic [PHASE_W-1:0] XFER_PHASE = PHASE_W'(1);
+  localparam logic [MAX_PORTS-1:0] PORT_MASK = MAX_PORTS'((64'd1 << NUM_PORTS) - 64'd1);
 
-  logic pair;
+  logic                 unicast_pop;
+  logic                 mcast_pop;
+  logic                 pair;
+  logic [MAX_PORTS-1:0] unicast_dest;
+  logic [MAX_PORTS-1:0] pop_dest;
+  logic                 pop_frees;
 
-  // Pop the queue when the transfer moves a cell
-  assign pop_valid_o = xfer_valid_i && xfer_i.matched && (xfer_i.count != 2'd0);
-  assign pop_output_o = xfer_i.output_port;
-  assign pop_cls_o = xfer_i.cls;
-  assign pop_count_o = xfer_i.count;
-  assign pop_head_bank_o = xfer_i.head_bank;
-  assign pair = (xfer_i.count == 2'd2);
+  // Pop the queue when a transfer moves a cell. A multicast copy reads the
+  // head cell alone, and only its last copy frees the cell.
+  assign unicast_pop = xfer_valid_i && xfer_i.matched && (xfer_i.count != 2'd0);
+  assign mcast_pop = xfer_valid_i && mcast_xfer_i.valid && (mcast_xfer_i.dest != '0);
+
+  assign pop_valid_o = unicast_pop || mcast_pop;
+  assign pop_mcast_o = mcast_pop;
+  assign pop_last_o = mcast_pop && mcast_xfer_i.last;
+  assign pop_output_o = mcast_pop ? '0 : xfer_i.output_port;
+  assign pop_cls_o = mcast_pop ? mcast_xfer_i.cls : xfer_i.cls;
+  assign pop_count_o = mcast_pop ? 2'd1 : xfer_i.count;
+  assign pop_head_bank_o = mcast_pop ? mcast_xfer_i.head_bank : xfer_i.head_bank;
+  assign pair = !mcast_pop && (xfer_i.count == 2'd2);
+  assign pop_frees = !mcast_pop || mcast_xfer_i.last;
+
+  // Destination bitmap of the copies on the plane
+  always_comb begin
+    for (int unsigned port = 0; port < MAX_PORTS; port++) begin
+      unicast_dest[port] = (port < NUM_PORTS) && (xfer_i.output_port == PORT_W'(port));
+    end
+  end
+
+  assign pop_dest = mcast_pop ? mcast_xfer_i.dest : unicast_dest;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     logic                 start;
@@ -60,21 +85,22 @@ module emb_dequeue_seq
     logic [   CELL_W-1:0] read_addr_q;
     logic [  CLASS_W-1:0] read_cls_q;
     logic                 read_first_q;
-    logic [   PORT_W-1:0] read_output_q;
+    logic                 read_free_q;
+    logic [MAX_PORTS-1:0] read_dest_q;
 
     // Row return stage
     logic                 return_valid_q;
     logic [ROW_IDX_W-1:0] return_row_q;
     logic [  CLASS_W-1:0] return_cls_q;
     logic                 return_first_q;
-    logic [   PORT_W-1:0] return_output_q;
+    logic [MAX_PORTS-1:0] return_dest_q;
 
     // Row register
     logic                 row_valid_q;
     logic [ROW_IDX_W-1:0] row_index_q;
     logic [  CLASS_W-1:0] row_cls_q;
     logic                 row_first_q;
-    logic [   PORT_W-1:0] row_output_q;
+    logic [MAX_PORTS-1:0] row_dest_q;
     logic [    ROW_W-1:0] row_data_q;
 
     // Check stage, reserved for SECDED
@@ -82,7 +108,7 @@ module emb_dequeue_seq
     logic [ROW_IDX_W-1:0] check_index_q;
     logic [  CLASS_W-1:0] check_cls_q;
     logic                 check_first_q;
-    logic [   PORT_W-1:0] check_output_q;
+    logic [MAX_PORTS-1:0] check_dest_q;
     logic [    ROW_W-1:0] check_data_q;
 
     // Plane beat register
@@ -91,29 +117,31 @@ module emb_dequeue_seq
     logic                 beat_sop_q;
     logic                 beat_first_q;
     logic [  CLASS_W-1:0] beat_cls_q;
-    logic [   PORT_W-1:0] beat_output_q;
+    logic [MAX_PORTS-1:0] beat_dest_q;
     logic [   BEAT_W-1:0] beat_data_q;
 
     // The head cell sits in the head bank, a second cell in the other one
-    assign head  = (xfer_i.head_bank == 1'(unsigned'(bank)));
+    assign head  = (pop_head_bank_o == 1'(unsigned'(bank)));
     assign start = pop_valid_o && (head || pair);
 
     // Step through the four rows in odd cycles
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        read_busy_q <= 1'b0;
-        read_row_q <= '0;
-        read_addr_q <= '0;
-        read_cls_q <= '0;
+        read_busy_q  <= 1'b0;
+        read_row_q   <= '0;
+        read_addr_q  <= '0;
+        read_cls_q   <= '0;
         read_first_q <= 1'b0;
-        read_output_q <= '0;
+        read_free_q  <= 1'b0;
+        read_dest_q  <= '0;
       end else if (start) begin
-        read_busy_q <= 1'b1;
-        read_row_q <= '0;
-        read_addr_q <= pop_addr_i[bank];
-        read_cls_q <= xfer_i.cls;
+        read_busy_q  <= 1'b1;
+        read_row_q   <= '0;
+        read_addr_q  <= pop_addr_i[bank];
+        read_cls_q   <= pop_cls_o;
         read_first_q <= head && pair;
-        read_output_q <= xfer_i.output_port;
+        read_free_q  <= pop_frees;
+        read_dest_q  <= pop_dest;
       end else if (rd_valid_o[bank]) begin
         read_row_q <= read_row_q + 1'b1;
         if (read_row_q == LAST_ROW) begin
@@ -125,7 +153,7 @@ module emb_dequeue_seq
     assign rd_valid_o[bank] = read_busy_q && phase_i[0];
     assign rd_addr_o[bank]  = read_addr_q;
     assign rd_index_o[bank] = read_row_q;
-    assign rd_last_o[bank]  = (read_row_q == LAST_ROW);
+    assign rd_last_o[bank]  = (read_row_q == LAST_ROW) && read_free_q;
     assign rd_cls_o[bank]   = read_cls_q;
 
     // Follow each read to its returning row
@@ -135,40 +163,40 @@ module emb_dequeue_seq
         return_row_q <= '0;
         return_cls_q <= '0;
         return_first_q <= 1'b0;
-        return_output_q <= '0;
+        return_dest_q <= '0;
         row_valid_q <= 1'b0;
         row_index_q <= '0;
         row_cls_q <= '0;
         row_first_q <= 1'b0;
-        row_output_q <= '0;
+        row_dest_q <= '0;
         check_valid_q <= 1'b0;
         check_index_q <= '0;
         check_cls_q <= '0;
         check_first_q <= 1'b0;
-        check_output_q <= '0;
+        check_dest_q <= '0;
       end else begin
         return_valid_q <= rd_valid_o[bank];
         if (rd_valid_o[bank]) begin
-          return_row_q <= read_row_q;
-          return_cls_q <= read_cls_q;
+          return_row_q   <= read_row_q;
+          return_cls_q   <= read_cls_q;
           return_first_q <= read_first_q;
-          return_output_q <= read_output_q;
+          return_dest_q  <= read_dest_q;
         end
 
         row_valid_q <= return_valid_q;
         if (return_valid_q) begin
           row_index_q <= return_row_q;
-          row_cls_q <= return_cls_q;
+          row_cls_q   <= return_cls_q;
           row_first_q <= return_first_q;
-          row_output_q <= return_output_q;
+          row_dest_q  <= return_dest_q;
         end
 
         check_valid_q <= row_valid_q;
         if (row_valid_q) begin
           check_index_q <= row_index_q;
-          check_cls_q <= row_cls_q;
+          check_cls_q   <= row_cls_q;
           check_first_q <= row_first_q;
-          check_output_q <= row_output_q;
+          check_dest_q  <= row_dest_q;
         end
       end
     end
@@ -191,15 +219,15 @@ module emb_dequeue_seq
         beat_sop_q <= 1'b0;
         beat_first_q <= 1'b0;
         beat_cls_q <= '0;
-        beat_output_q <= '0;
+        beat_dest_q <= '0;
       end else begin
         beat_high_next_q <= check_valid_q;
         beat_valid_q <= check_valid_q || beat_high_next_q;
         beat_sop_q <= check_valid_q && (check_index_q == '0);
         if (check_valid_q) begin
           beat_first_q <= check_first_q;
-          beat_cls_q <= check_cls_q;
-          beat_output_q <= check_output_q;
+          beat_cls_q   <= check_cls_q;
+          beat_dest_q  <= check_dest_q;
         end
       end
     end
@@ -212,19 +240,16 @@ module emb_dequeue_seq
       end
     end
 
-    // Drive the plane with a one-hot destination
-    always_comb begin
-      plane_o[bank].valid = beat_valid_q;
-      plane_o[bank].sop = beat_sop_q;
-      plane_o[bank].first = beat_valid_q && beat_first_q;
-      plane_o[bank].poison = 1'b0;
-      plane_o[bank].cls = beat_cls_q;
-      plane_o[bank].data = beat_data_q;
-      for (int unsigned port = 0; port < MAX_PORTS; port++) begin
-        plane_o[bank].dest[port] = beat_valid_q && (port < NUM_PORTS)
-            && (beat_output_q == PORT_W'(port));
-      end
-    end
+    // Drive the plane, which copies the beat to every destination
+    assign plane_o[bank] = '{
+            valid: beat_valid_q,
+            sop: beat_sop_q,
+            first: beat_valid_q && beat_first_q,
+            poison: 1'b0,
+            cls: beat_cls_q,
+            dest: beat_valid_q ? beat_dest_q : '0,
+            data: beat_data_q
+        };
 
 `ifndef SYNTHESIS
     // Count beats of the cell on the plane
@@ -241,17 +266,29 @@ module emb_dequeue_seq
     // Reads follow the schedule
     `EMB_ASSERT(a_read_odd_cycle, rd_valid_o[bank] |-> phase_i[0])
     `EMB_ASSERT(a_read_phase, rd_valid_o[bank] |-> (phase_i == {read_row_q + 1'b1, 1'b1}))
-    `EMB_ASSERT(a_pop_not_early, start |-> !read_busy_q || (rd_valid_o[bank] && rd_last_o[bank]))
+    `EMB_ASSERT(a_pop_not_early,
+                start |-> !read_busy_q || (rd_valid_o[bank] && (read_row_q == LAST_ROW)))
 
     // Plane beats are contiguous, 8 per cell
     `EMB_ASSERT(a_plane_contiguous, (plane_beat_q != '0) |-> beat_valid_q)
     `EMB_ASSERT(a_plane_sop, beat_valid_q |-> (beat_sop_q == (plane_beat_q == '0)))
-    `EMB_ASSERT(a_plane_output, beat_valid_q |-> (32'(beat_output_q) < NUM_PORTS))
+    `EMB_ASSERT(a_plane_dest,
+                beat_valid_q |-> (beat_dest_q != '0) && ((beat_dest_q & ~PORT_MASK) == '0))
 `endif
   end
 
   // Transfers arrive in phase 1 and move at most two cells
   `EMB_ASSERT(a_xfer_phase, xfer_valid_i |-> (phase_i == XFER_PHASE))
   `EMB_ASSERT(a_xfer_count, xfer_valid_i && xfer_i.matched |-> (xfer_i.count != 2'd3))
+
+  // A multicast grant takes its input from the unicast matching
+  `EMB_ASSERT(a_mcast_alone, xfer_valid_i && mcast_xfer_i.valid |-> !xfer_i.matched)
+  `EMB_ASSERT(
+      a_mcast_dest_granted,
+      xfer_valid_i && mcast_xfer_i.valid |-> (mcast_xfer_i.dest & ~mcast_xfer_i.grant) == '0)
+  `EMB_ASSERT(a_mcast_last_sends, xfer_valid_i && mcast_xfer_i.last |-> mcast_xfer_i.dest != '0)
+  `EMB_ASSERT(
+      a_mcast_valid_fields,
+      xfer_valid_i && !mcast_xfer_i.valid |-> (mcast_xfer_i.dest == '0) && !mcast_xfer_i.last)
 
 endmodule

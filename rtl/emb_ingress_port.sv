@@ -7,6 +7,7 @@ module emb_ingress_port
 #(
     parameter int unsigned NUM_PORTS = 32,
     parameter int unsigned VOQ_CELLS = 1024,
+    parameter bit MCAST_EN = 1'b1,
     localparam int unsigned CELL_W = $clog2(VOQ_CELLS / 2)
 ) (
     input logic               clk_i,
@@ -23,15 +24,18 @@ module emb_ingress_port
     input  logic              s_axis_tlast_i,
 
     // Allocation
-    output logic               alloc_req_o,
-    output logic [ PORT_W-1:0] alloc_output_o,
-    output logic [CLASS_W-1:0] alloc_cls_o,
-    input  logic               alloc_ok_i,
-    input  logic               alloc_bank_i,
-    input  logic [ CELL_W-1:0] alloc_addr_i,
+    output logic                 alloc_req_o,
+    output logic                 alloc_mcast_o,
+    output logic [MAX_PORTS-1:0] alloc_dest_o,
+    output logic [   PORT_W-1:0] alloc_output_o,
+    output logic [  CLASS_W-1:0] alloc_cls_o,
+    input  logic                 alloc_ok_i,
+    input  logic                 alloc_bank_i,
+    input  logic [   CELL_W-1:0] alloc_addr_i,
 
     // Release of a cell dropped after allocation
     output logic               release_o,
+    output logic               release_mcast_o,
     output logic               release_bank_o,
     output logic [ CELL_W-1:0] release_addr_o,
     output logic [ PORT_W-1:0] release_output_o,
@@ -44,14 +48,18 @@ module emb_ingress_port
     output logic [ROW_IDX_W-1:0] row_index_o,
     output logic [    ROW_W-1:0] row_data_o,
     output logic                 row_last_o,
+    output logic                 row_mcast_o,
     output logic [   PORT_W-1:0] row_output_o,
     output logic [  CLASS_W-1:0] row_cls_o,
 
-    output drop_count_t drop_count_o
+    // Drops
+    output drop_count_t drop_count_o,
+    output drop_event_t drop_event_o
 );
 
   localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(BEATS_PER_CELL - 1);
   localparam logic [ROW_IDX_W-1:0] LAST_ROW = ROW_IDX_W'(ROWS_PER_CELL - 1);
+  localparam logic [MAX_PORTS-1:0] PORT_MASK = MAX_PORTS'((64'd1 << NUM_PORTS) - 64'd1);
 
   // Only the type, class, destination and CRC fields are checked
   /* verilator lint_off UNUSEDSIGNAL */
@@ -76,6 +84,9 @@ module emb_ingress_port
   logic                          header_stage_q;
   logic                          header_crc_bad_q;
   logic                          header_dest_bad_q;
+  logic                          header_mcast_q;
+  logic                          header_mcast;
+  logic                          header_dest_bad;
   logic        [     PORT_W-1:0] header_output_q;
   logic        [    CLASS_W-1:0] header_cls_q;
 
@@ -84,6 +95,7 @@ module emb_ingress_port
   logic                          cell_crc_bad_q;
   logic                          cell_dest_bad_q;
   logic                          cell_admit_bad_q;
+  logic                          cell_mcast_q;
   logic                          cell_bank_q;
   logic        [     CELL_W-1:0] cell_addr_q;
   logic        [     PORT_W-1:0] cell_output_q;
@@ -101,6 +113,7 @@ module emb_ingress_port
   logic                          drop_crc_q;
   logic                          drop_dest_q;
   logic        [NUM_CLASSES-1:0] drop_admit_q;
+  logic        [    CLASS_W-1:0] drop_cls_q;
   drop_count_t                   drop_count_q;
 
   // Drive ready from the synchronized reset so that it is high in the first
@@ -132,6 +145,17 @@ module emb_ingress_port
 
   // Check the header on beat 0
   assign header = cell_hdr_t'(s_axis_tdata_i[HDR_W-1:0]);
+  assign header_mcast = (header.cell_type == CELL_MULTICAST);
+
+  // A multicast bitmap must name at least one port and only built ones
+  always_comb begin
+    if (header_mcast) begin
+      header_dest_bad = !MCAST_EN || (header.dest_map == '0) ||
+          ((header.dest_map & ~PORT_MASK) != '0);
+    end else begin
+      header_dest_bad = (32'(header.dest_port) >= NUM_PORTS);
+    end
+  end
 
   emb_crc32 u_crc32 (
       .data_i(s_axis_tdata_i[95:0]),
@@ -143,15 +167,16 @@ module emb_ingress_port
       header_stage_q <= 1'b0;
       header_crc_bad_q <= 1'b0;
       header_dest_bad_q <= 1'b0;
+      header_mcast_q <= 1'b0;
       header_output_q <= '0;
       header_cls_q <= '0;
     end else begin
       header_stage_q <= cell_beat && (beat_q == '0) && !s_axis_tlast_i;
       if (cell_beat && (beat_q == '0)) begin
         header_crc_bad_q <= (header_crc != header.crc);
-        header_dest_bad_q <= (header.cell_type == CELL_MULTICAST)
-            || (32'(header.dest_port) >= NUM_PORTS);
-        header_output_q <= header.dest_port[PORT_W-1:0];
+        header_dest_bad_q <= header_dest_bad;
+        header_mcast_q <= MCAST_EN && header_mcast;
+        header_output_q <= header_mcast ? '0 : header.dest_port[PORT_W-1:0];
         header_cls_q <= header.cls;
       end
     end
@@ -159,6 +184,7 @@ module emb_ingress_port
 
   // Request allocation for a cell that passed its checks
   assign alloc_req_o = header_stage_q && !header_crc_bad_q && !header_dest_bad_q;
+  assign alloc_mcast_o = header_mcast_q;
   assign alloc_output_o = header_output_q;
   assign alloc_cls_o = header_cls_q;
   assign alloc_fire = alloc_req_o && alloc_ok_i;
@@ -171,6 +197,7 @@ module emb_ingress_port
       cell_crc_bad_q <= 1'b0;
       cell_dest_bad_q <= 1'b0;
       cell_admit_bad_q <= 1'b0;
+      cell_mcast_q <= 1'b0;
       cell_bank_q <= 1'b0;
       cell_addr_q <= '0;
       cell_output_q <= '0;
@@ -180,6 +207,7 @@ module emb_ingress_port
         cell_crc_bad_q <= header_crc_bad_q;
         cell_dest_bad_q <= header_dest_bad_q;
         cell_admit_bad_q <= alloc_req_o && !alloc_ok_i;
+        cell_mcast_q <= header_mcast_q;
         cell_output_q <= header_output_q;
         cell_cls_q <= header_cls_q;
       end
@@ -233,6 +261,7 @@ module emb_ingress_port
   assign row_index_o = row_index_q;
   assign row_data_o = row_data_q;
   assign row_last_o = (row_index_q == LAST_ROW);
+  assign row_mcast_o = cell_mcast_q;
   assign row_output_o = cell_output_q;
   assign row_cls_o = cell_cls_q;
 
@@ -244,6 +273,7 @@ module emb_ingress_port
       drop_crc_q <= 1'b0;
       drop_dest_q <= 1'b0;
       drop_admit_q <= '0;
+      drop_cls_q <= '0;
     end else begin
       release_q <= framing_error && allocated_now;
       drop_framing_q <= framing_error;
@@ -253,10 +283,14 @@ module emb_ingress_port
         drop_admit_q[cls] <= terminating && !framing_error && !cell_crc_bad_q
             && !cell_dest_bad_q && cell_admit_bad_q && (cell_cls_q == CLASS_W'(cls));
       end
+      if (terminating) begin
+        drop_cls_q <= cell_cls_q;
+      end
     end
   end
 
   assign release_o = release_q;
+  assign release_mcast_o = cell_mcast_q;
   assign release_bank_o = cell_bank_q;
   assign release_addr_o = cell_addr_q;
   assign release_output_o = cell_output_q;
@@ -285,6 +319,37 @@ module emb_ingress_port
   end
 
   assign drop_count_o = drop_count_q;
+
+  // Report each drop once, with the class of the header where it was read
+  always_comb begin
+    drop_event_o = '0;
+    if (drop_framing_q) begin
+      drop_event_o = '{valid: 1'b1, kind: DROP_FRAMING, cls: '0};
+    end else if (drop_crc_q) begin
+      drop_event_o = '{valid: 1'b1, kind: DROP_CRC, cls: '0};
+    end else if (drop_dest_q) begin
+      drop_event_o = '{valid: 1'b1, kind: DROP_DEST, cls: drop_cls_q};
+    end else if (drop_admit_q != '0) begin
+      drop_event_o = '{valid: 1'b1, kind: DROP_ADMIT, cls: drop_cls_q};
+    end
+  end
+
+  // Keep the bitmap for the allocation request
+  if (MCAST_EN) begin : g_mcast
+    logic [MAX_PORTS-1:0] header_dest_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        header_dest_q <= '0;
+      end else if (cell_beat && (beat_q == '0)) begin
+        header_dest_q <= header.dest_map;
+      end
+    end
+
+    assign alloc_dest_o = header_mcast_q ? header_dest_q : '0;
+  end else begin : g_no_mcast
+    assign alloc_dest_o = '0;
+  end
 
 `ifndef SYNTHESIS
   // Track the allocated cell for the pairing checks
@@ -315,6 +380,12 @@ module emb_ingress_port
 
   // One drop reason per cell
   `EMB_ASSERT(a_drop_onehot, $onehot0({drop_framing_q, drop_crc_q, drop_dest_q, drop_admit_q}))
+  `EMB_ASSERT(a_drop_admit_class, (drop_admit_q != '0) |-> drop_admit_q[drop_cls_q])
+
+  // Multicast requests carry a bitmap of built ports
+  `EMB_ASSERT(
+      a_mcast_dest,
+      alloc_req_o && alloc_mcast_o |-> (alloc_dest_o != '0) && ((alloc_dest_o & ~PORT_MASK) == '0) && (alloc_output_o == '0))
 `endif
 
 endmodule

@@ -7,24 +7,29 @@ module emb_voq_buffer
 #(
     parameter int unsigned NUM_PORTS = 32,
     parameter int unsigned VOQ_CELLS = 1024,
+    parameter bit MCAST_EN = 1'b1,
     localparam int unsigned BANK_CELLS = VOQ_CELLS / 2,
     localparam int unsigned CELL_W = $clog2(BANK_CELLS)
 ) (
     input logic               clk_i,
     input logic               rst_ni,
     input logic [PHASE_W-1:0] phase_i,
+    input logic [ SLOT_W-1:0] slot_i,
     input cfg_t               cfg_i,
 
     // Admission and allocation
-    input  logic               alloc_req_i,
-    input  logic [ PORT_W-1:0] alloc_output_i,
-    input  logic [CLASS_W-1:0] alloc_cls_i,
-    output logic               alloc_ok_o,
-    output logic               alloc_bank_o,
-    output logic [ CELL_W-1:0] alloc_addr_o,
+    input  logic                 alloc_req_i,
+    input  logic                 alloc_mcast_i,
+    input  logic [MAX_PORTS-1:0] alloc_dest_i,
+    input  logic [   PORT_W-1:0] alloc_output_i,
+    input  logic [  CLASS_W-1:0] alloc_cls_i,
+    output logic                 alloc_ok_o,
+    output logic                 alloc_bank_o,
+    output logic [   CELL_W-1:0] alloc_addr_o,
 
     // Release after a framing error
     input logic               release_i,
+    input logic               release_mcast_i,
     input logic               release_bank_i,
     input logic [ CELL_W-1:0] release_addr_i,
     input logic [ PORT_W-1:0] release_output_i,
@@ -37,14 +42,19 @@ module emb_voq_buffer
     input logic [ROW_IDX_W-1:0] row_index_i,
     input logic [    ROW_W-1:0] row_data_i,
     input logic                 row_last_i,
+    input logic                 row_mcast_i,
     input logic [   PORT_W-1:0] row_output_i,
     input logic [  CLASS_W-1:0] row_cls_i,
 
-    // Enqueue notice
-    output enq_notice_t enq_o,
+    // Enqueue notice, head stamps and the multicast window
+    output enq_notice_t                                     enq_o,
+    output head_stamp_t                                     head_stamp_o,
+    output mcast_cell_t [NUM_CLASSES-1:0][MCAST_WINDOW-1:0] mcast_window_o,
 
     // Pop
     input  logic                             pop_valid_i,
+    input  logic                             pop_mcast_i,
+    input  logic                             pop_last_i,
     input  logic [   PORT_W-1:0]             pop_output_i,
     input  logic [  CLASS_W-1:0]             pop_cls_i,
     input  logic [          1:0]             pop_count_i,
@@ -64,8 +74,10 @@ module emb_voq_buffer
 );
 
   localparam int unsigned NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
-  localparam int unsigned QUEUE_W = $clog2(NUM_QUEUES);
-  localparam int unsigned OUTPUT_W = QUEUE_W - CLASS_W;
+  localparam int unsigned MCAST_QUEUES = MCAST_EN ? NUM_CLASSES : 0;
+  localparam int unsigned TOTAL_QUEUES = NUM_QUEUES + MCAST_QUEUES;
+  localparam int unsigned QUEUE_W = $clog2(TOTAL_QUEUES);
+  localparam int unsigned OUTPUT_W = $clog2(NUM_PORTS);
   localparam int unsigned FREE_W = $clog2(BANK_CELLS + 1);
   localparam int unsigned LINKED_W = $clog2(VOQ_CELLS + 1);
   localparam int unsigned PENDING_W = 2;
@@ -73,15 +85,20 @@ module emb_voq_buffer
   localparam int unsigned WORD_W = CELL_W + ROW_IDX_W;
   localparam int unsigned FREE_SUM_W = $clog2(VOQ_CELLS + 1);
   localparam int unsigned LIMIT_W = FREE_SUM_W + 3;
+  localparam int unsigned LINK_W = CELL_W + AGE_W;
+  localparam logic [MAX_PORTS-1:0] PORT_MASK = MAX_PORTS'((64'd1 << NUM_PORTS) - 64'd1);
 
   if (VOQ_CELLS > (1 << OCC_W) - 1 || (NUM_PORTS & (NUM_PORTS - 1)) != 0) begin : g_bad_size
     $fatal(1, "emb_voq_buffer: VOQ_CELLS must fit OCC_W and NUM_PORTS must be a power of two");
   end
 
-  // Queue number of (output, class)
-  function automatic logic [QUEUE_W-1:0] queue_of(input logic [OUTPUT_W-1:0] output_port,
-                                                  input logic [CLASS_W-1:0] cls);
-    return {output_port, cls};
+  // Unicast queue (output, class) or the multicast queue of a class
+  function automatic logic [QUEUE_W-1:0] queue_of(
+      input logic mcast, input logic [OUTPUT_W-1:0] output_port, input logic [CLASS_W-1:0] cls);
+    if (MCAST_EN && mcast) begin
+      return QUEUE_W'(NUM_QUEUES) + QUEUE_W'(cls);
+    end
+    return QUEUE_W'({output_port, cls});
   endfunction
 
   // A queue is the interleave of its two sublists from the head bank, so the
@@ -92,72 +109,91 @@ module emb_voq_buffer
   endfunction
 
   // Queue descriptors
-  logic [ NUM_QUEUES-1:0][NUM_BANKS-1:0][CELL_W-1:0] head_q;
-  logic [ NUM_QUEUES-1:0][NUM_BANKS-1:0][CELL_W-1:0] head_d;
-  logic [ NUM_QUEUES-1:0][NUM_BANKS-1:0][CELL_W-1:0] tail_q;
-  logic [ NUM_QUEUES-1:0][NUM_BANKS-1:0][CELL_W-1:0] tail_d;
-  logic [ NUM_QUEUES-1:0][ LINKED_W-1:0]             linked_q;
-  logic [ NUM_QUEUES-1:0][ LINKED_W-1:0]             linked_d;
-  logic [ NUM_QUEUES-1:0][PENDING_W-1:0]             pending_q;
-  logic [ NUM_QUEUES-1:0][PENDING_W-1:0]             pending_d;
-  logic [ NUM_QUEUES-1:0]                            head_bank_q;
-  logic [ NUM_QUEUES-1:0]                            head_bank_d;
-  logic [ NUM_QUEUES-1:0]                            next_bank_q;
-  logic [ NUM_QUEUES-1:0]                            next_bank_d;
-  logic [ NUM_QUEUES-1:0]                            pending_fault;
-  logic [ NUM_QUEUES-1:0]                            linked_fault;
+  logic        [TOTAL_QUEUES-1:0][NUM_BANKS-1:0][CELL_W-1:0] head_q;
+  logic        [TOTAL_QUEUES-1:0][NUM_BANKS-1:0][CELL_W-1:0] head_d;
+  logic        [TOTAL_QUEUES-1:0][NUM_BANKS-1:0][CELL_W-1:0] tail_q;
+  logic        [TOTAL_QUEUES-1:0][NUM_BANKS-1:0][CELL_W-1:0] tail_d;
+  logic        [TOTAL_QUEUES-1:0][NUM_BANKS-1:0][ AGE_W-1:0] sublist_stamp_q;
+  logic        [TOTAL_QUEUES-1:0][NUM_BANKS-1:0][ AGE_W-1:0] sublist_stamp_d;
+  logic        [TOTAL_QUEUES-1:0][ LINKED_W-1:0]             linked_q;
+  logic        [TOTAL_QUEUES-1:0][ LINKED_W-1:0]             linked_d;
+  logic        [TOTAL_QUEUES-1:0][PENDING_W-1:0]             pending_q;
+  logic        [TOTAL_QUEUES-1:0][PENDING_W-1:0]             pending_d;
+  logic        [TOTAL_QUEUES-1:0]                            head_bank_q;
+  logic        [TOTAL_QUEUES-1:0]                            head_bank_d;
+  logic        [TOTAL_QUEUES-1:0]                            next_bank_q;
+  logic        [TOTAL_QUEUES-1:0]                            next_bank_d;
+  logic        [TOTAL_QUEUES-1:0]                            pending_fault;
+  logic        [TOTAL_QUEUES-1:0]                            linked_fault;
 
   // Allocation
-  logic [    QUEUE_W-1:0]                            alloc_queue;
-  logic                                              alloc_empty;
-  logic                                              alloc_bank;
-  logic                                              alloc_take;
-  logic [ FREE_SUM_W-1:0]                            free_total;
-  logic [    LIMIT_W-1:0]                            admit_limit;
-  logic [  NUM_BANKS-1:0][   FREE_W-1:0]             free_count;
-  logic [  NUM_BANKS-1:0][   CELL_W-1:0]             offer_addr;
-  logic [    QUEUE_W-1:0]                            release_queue;
+  logic        [     QUEUE_W-1:0]                            alloc_queue;
+  logic                                                      alloc_empty;
+  logic                                                      alloc_bank;
+  logic                                                      alloc_take;
+  logic        [  FREE_SUM_W-1:0]                            free_total;
+  logic        [     LIMIT_W-1:0]                            admit_limit;
+  logic        [   NUM_BANKS-1:0][   FREE_W-1:0]             free_count;
+  logic        [   NUM_BANKS-1:0][   CELL_W-1:0]             offer_addr;
+  logic        [     QUEUE_W-1:0]                            release_queue;
 
   // Link stage
-  logic                                              link_valid_q;
-  logic                                              link_bank_q;
-  logic [     CELL_W-1:0]                            link_addr_q;
-  logic [     PORT_W-1:0]                            link_output_q;
-  logic [    CLASS_W-1:0]                            link_cls_q;
-  logic [    QUEUE_W-1:0]                            link_queue;
-  logic                                              link_to_head;
-  logic [     CELL_W-1:0]                            link_tail;
+  logic                                                      link_valid_q;
+  logic                                                      link_mcast_q;
+  logic                                                      link_bank_q;
+  logic        [      CELL_W-1:0]                            link_addr_q;
+  logic        [      PORT_W-1:0]                            link_output_q;
+  logic        [     CLASS_W-1:0]                            link_cls_q;
+  logic        [       AGE_W-1:0]                            link_stamp;
+  logic        [     QUEUE_W-1:0]                            link_queue;
+  logic                                                      link_to_head;
+  logic        [      CELL_W-1:0]                            link_tail;
 
   // Pop and head advance
-  logic [    QUEUE_W-1:0]                            pop_queue;
-  logic [  NUM_BANKS-1:0]                            pop_bank;
-  logic [  NUM_BANKS-1:0]                            advance_q;
-  logic [    QUEUE_W-1:0]                            advance_queue_q;
-  logic [  NUM_BANKS-1:0]                            bypass_valid_q;
-  logic [  NUM_BANKS-1:0][   CELL_W-1:0]             bypass_addr_q;
-  logic [  NUM_BANKS-1:0]                            bypass_valid_d;
-  logic [  NUM_BANKS-1:0][   CELL_W-1:0]             next_head;
-  logic [  NUM_BANKS-1:0]                            advance_apply;
+  logic        [     QUEUE_W-1:0]                            pop_queue;
+  logic                                                      pop_unicast;
+  logic                                                      pop_mcast;
+  logic        [             1:0]                            pop_taken;
+  logic        [   NUM_BANKS-1:0]                            pop_bank;
+  logic        [   NUM_BANKS-1:0]                            advance_q;
+  logic        [     QUEUE_W-1:0]                            advance_queue_q;
+  logic        [   NUM_BANKS-1:0]                            bypass_valid_q;
+  logic        [   NUM_BANKS-1:0][   CELL_W-1:0]             bypass_addr_q;
+  logic        [   NUM_BANKS-1:0][    AGE_W-1:0]             bypass_stamp_q;
+  logic        [   NUM_BANKS-1:0]                            bypass_valid_d;
+  logic        [   NUM_BANKS-1:0][   CELL_W-1:0]             next_head;
+  logic        [   NUM_BANKS-1:0][    AGE_W-1:0]             next_stamp;
+  logic        [   NUM_BANKS-1:0]                            advance_apply;
+
+  // Head stamp after a unicast pop
+  logic                                                      stamp_due_q;
+  logic                                                      stamp_pair_q;
+  logic                                                      stamp_bank_q;
+  logic        [      PORT_W-1:0]                            stamp_output_q;
+  logic        [     CLASS_W-1:0]                            stamp_cls_q;
+  head_stamp_t                                               head_stamp_q;
 
   // Link memories
-  logic [  NUM_BANKS-1:0]                            link_we;
-  logic [  NUM_BANKS-1:0][   CELL_W-1:0]             link_rdata;
+  logic        [   NUM_BANKS-1:0]                            link_we;
+  logic        [   NUM_BANKS-1:0]                            link_re;
+  logic        [   NUM_BANKS-1:0]                            refill_link_read;
+  logic        [   NUM_BANKS-1:0][   LINK_W-1:0]             link_rdata;
 
   // Cell banks and free lists
-  logic [  NUM_BANKS-1:0]                            row_we;
-  logic [  NUM_BANKS-1:0]                            bank_take;
-  logic [  NUM_BANKS-1:0]                            bank_release;
-  logic [  NUM_BANKS-1:0]                            read_free;
+  logic        [   NUM_BANKS-1:0]                            row_we;
+  logic        [   NUM_BANKS-1:0]                            bank_take;
+  logic        [   NUM_BANKS-1:0]                            bank_release;
+  logic        [   NUM_BANKS-1:0]                            read_free;
 
   // Occupancy and pause
-  logic [NUM_CLASSES-1:0][    OCC_W-1:0]             occ_q;
-  logic [NUM_CLASSES-1:0][    OCC_W-1:0]             occ_d;
-  logic [NUM_CLASSES-1:0]                            occ_fault;
-  logic [NUM_CLASSES-1:0]                            xoff_q;
-  logic [NUM_CLASSES-1:0]                            xoff_d;
+  logic        [ NUM_CLASSES-1:0][    OCC_W-1:0]             occ_q;
+  logic        [ NUM_CLASSES-1:0][    OCC_W-1:0]             occ_d;
+  logic        [ NUM_CLASSES-1:0]                            occ_fault;
+  logic        [ NUM_CLASSES-1:0]                            xoff_q;
+  logic        [ NUM_CLASSES-1:0]                            xoff_d;
 
   // Choose the bank and admit
-  assign alloc_queue = queue_of(alloc_output_i[OUTPUT_W-1:0], alloc_cls_i);
+  assign alloc_queue = queue_of(alloc_mcast_i, alloc_output_i[OUTPUT_W-1:0], alloc_cls_i);
   assign alloc_empty = (linked_q[alloc_queue] == '0) && (pending_q[alloc_queue] == '0);
   assign alloc_bank = alloc_empty ? 1'b0 : next_bank_q[alloc_queue];
   assign free_total = FREE_SUM_W'(free_count[0]) + FREE_SUM_W'(free_count[1]);
@@ -169,12 +205,13 @@ module emb_voq_buffer
   assign alloc_addr_o = offer_addr[alloc_bank];
   assign alloc_take = alloc_req_i && alloc_ok_o;
 
-  assign release_queue = queue_of(release_output_i[OUTPUT_W-1:0], release_cls_i);
+  assign release_queue = queue_of(release_mcast_i, release_output_i[OUTPUT_W-1:0], release_cls_i);
 
   // Register the last row for linking
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link_valid_q <= 1'b0;
+      link_mcast_q <= 1'b0;
       link_bank_q <= 1'b0;
       link_addr_q <= '0;
       link_output_q <= '0;
@@ -182,9 +219,10 @@ module emb_voq_buffer
     end else begin
       link_valid_q <= row_valid_i && row_last_i;
       if (row_valid_i && row_last_i) begin
+        link_mcast_q <= MCAST_EN && row_mcast_i;
         link_bank_q <= row_bank_i;
         link_addr_q <= row_addr_i;
-        link_output_q <= row_output_i;
+        link_output_q <= (MCAST_EN && row_mcast_i) ? '0 : row_output_i;
         link_cls_q <= row_cls_i;
       end
     end
@@ -192,26 +230,34 @@ module emb_voq_buffer
 
   assign enq_o = '{
           valid: link_valid_q,
+          mcast: link_mcast_q,
           output_port: link_output_q,
           cls: link_cls_q,
           bank: link_bank_q
       };
 
+  // Stamp the cell with the slot of its enqueue notice
+  assign link_stamp = slot_i[AGE_W-1:0];
+
   // Append to the sublist, through the link memory unless the sublist is empty
-  assign link_queue = queue_of(link_output_q[OUTPUT_W-1:0], link_cls_q);
+  assign link_queue = queue_of(link_mcast_q, link_output_q[OUTPUT_W-1:0], link_cls_q);
   assign link_to_head = !sublist_busy(linked_q[link_queue], head_bank_q[link_queue], link_bank_q);
   assign link_tail = tail_q[link_queue][link_bank_q];
 
-  // Pop the head of each addressed sublist
-  assign pop_queue = queue_of(pop_output_i[OUTPUT_W-1:0], pop_cls_i);
+  // A multicast pop takes the head cell out only with its last copy
+  assign pop_queue = queue_of(pop_mcast_i, pop_output_i[OUTPUT_W-1:0], pop_cls_i);
+  assign pop_mcast = MCAST_EN && pop_valid_i && pop_mcast_i;
+  assign pop_unicast = pop_valid_i && !pop_mcast;
+  assign pop_taken = pop_unicast ? pop_count_i : {1'b0, pop_mcast && pop_last_i};
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_pop
     localparam bit BANK_SEL = (bank != 0);
 
     assign pop_addr_o[bank] = head_q[pop_queue][bank];
-    assign pop_bank[bank] = pop_valid_i &&
-        ((pop_count_i == 2'd2) || ((pop_count_i == 2'd1) && (pop_head_bank_i == BANK_SEL)));
+    assign pop_bank[bank] = (pop_taken == 2'd2) ||
+        ((pop_taken == 2'd1) && (pop_head_bank_i == BANK_SEL));
     assign link_we[bank] = link_valid_q && (link_bank_q == BANK_SEL) && !link_to_head;
+    assign link_re[bank] = pop_bank[bank] || refill_link_read[bank];
 
     // A cell linked behind a head popped in the same cycle is written while the
     // head's entry is read, so catch the written value for the head advance.
@@ -222,15 +268,20 @@ module emb_voq_buffer
       if (!rst_ni) begin
         bypass_valid_q[bank] <= 1'b0;
         bypass_addr_q[bank]  <= '0;
+        bypass_stamp_q[bank] <= '0;
       end else begin
         bypass_valid_q[bank] <= bypass_valid_d[bank];
         if (bypass_valid_d[bank]) begin
-          bypass_addr_q[bank] <= link_addr_q;
+          bypass_addr_q[bank]  <= link_addr_q;
+          bypass_stamp_q[bank] <= link_stamp;
         end
       end
     end
 
-    assign next_head[bank] = bypass_valid_q[bank] ? bypass_addr_q[bank] : link_rdata[bank];
+    assign next_head[bank] = bypass_valid_q[bank] ? bypass_addr_q[bank] :
+        link_rdata[bank][LINK_W-1:AGE_W];
+    assign next_stamp[bank] = bypass_valid_q[bank] ? bypass_stamp_q[bank] :
+        link_rdata[bank][AGE_W-1:0];
 
     // Skip the advance when the pop emptied the sublist. A cell linked into an
     // empty sublist loads the head itself.
@@ -240,13 +291,13 @@ module emb_voq_buffer
 
     emb_rf_1r1w #(
         .WORDS(BANK_CELLS),
-        .WIDTH(CELL_W)
+        .WIDTH(LINK_W)
     ) u_link (
         .clk_i  (clk_i),
         .we_i   (link_we[bank]),
         .waddr_i(link_tail),
-        .wdata_i(link_addr_q),
-        .re_i   (pop_bank[bank]),
+        .wdata_i({link_addr_q, link_stamp}),
+        .re_i   (link_re[bank]),
         .raddr_i(pop_addr_o[bank]),
         .rdata_o(link_rdata[bank])
     );
@@ -264,10 +315,42 @@ module emb_voq_buffer
     end
   end
 
+  // Send the new head's stamp after a unicast pop that leaves cells behind.
+  // A single pop exposes the other sublist's head, a pair the next cell of
+  // the head bank, which the advance reads from the link memory.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_due_q <= 1'b0;
+      stamp_pair_q <= 1'b0;
+      stamp_bank_q <= 1'b0;
+      stamp_output_q <= '0;
+      stamp_cls_q <= '0;
+      head_stamp_q <= '0;
+    end else begin
+      stamp_due_q <= pop_unicast && (linked_q[pop_queue] != LINKED_W'(pop_count_i));
+      if (pop_unicast) begin
+        stamp_pair_q <= (pop_count_i == 2'd2);
+        stamp_bank_q <= pop_head_bank_i;
+        stamp_output_q <= pop_output_i;
+        stamp_cls_q <= pop_cls_i;
+      end
+      head_stamp_q.valid <= stamp_due_q;
+      if (stamp_due_q) begin
+        head_stamp_q.output_port <= stamp_output_q;
+        head_stamp_q.cls <= stamp_cls_q;
+        head_stamp_q.stamp <= stamp_pair_q ? next_stamp[stamp_bank_q] :
+            sublist_stamp_q[advance_queue_q][!stamp_bank_q];
+      end
+    end
+  end
+
+  assign head_stamp_o = head_stamp_q;
+
   // Update the queue descriptors
   always_comb begin
     head_d = head_q;
     tail_d = tail_q;
+    sublist_stamp_d = sublist_stamp_q;
     linked_d = linked_q;
     pending_d = pending_q;
     head_bank_d = head_bank_q;
@@ -275,7 +358,7 @@ module emb_voq_buffer
     pending_fault = '0;
     linked_fault = '0;
 
-    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+    for (int unsigned queue = 0; queue < TOTAL_QUEUES; queue++) begin
       logic alloc_hit;
       logic release_hit;
       logic link_hit;
@@ -303,26 +386,28 @@ module emb_voq_buffer
            32'(release_hit) + 32'(link_hit) + (1 << PENDING_W) - 1);
 
       // Linked count and head bank
-      remaining = linked_q[queue] - (pop_hit ? LINKED_W'(pop_count_i) : '0);
+      remaining = linked_q[queue] - (pop_hit ? LINKED_W'(pop_taken) : '0);
       linked_d[queue] = remaining + LINKED_W'(link_hit);
-      linked_fault[queue] = pop_hit && (linked_q[queue] < LINKED_W'(pop_count_i));
-      if (pop_hit && pop_count_i[0]) begin
+      linked_fault[queue] = pop_hit && (linked_q[queue] < LINKED_W'(pop_taken));
+      if (pop_hit && pop_taken[0]) begin
         head_bank_d[queue] = !head_bank_q[queue];
       end
       if (link_hit && (remaining == '0)) begin
         head_bank_d[queue] = link_bank_q;
       end
 
-      // Sublist heads and tails
+      // Sublist heads, their stamps and tails
       if (link_hit) begin
         tail_d[queue][link_bank_q] = link_addr_q;
         if (link_to_head) begin
           head_d[queue][link_bank_q] = link_addr_q;
+          sublist_stamp_d[queue][link_bank_q] = link_stamp;
         end
       end
       for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
         if (advance_hit && advance_apply[bank]) begin
           head_d[queue][bank] = next_head[bank];
+          sublist_stamp_d[queue][bank] = next_stamp[bank];
         end
       end
     end
@@ -332,6 +417,7 @@ module emb_voq_buffer
     if (!rst_ni) begin
       head_q <= '0;
       tail_q <= '0;
+      sublist_stamp_q <= '0;
       linked_q <= '0;
       pending_q <= '0;
       head_bank_q <= '0;
@@ -339,11 +425,191 @@ module emb_voq_buffer
     end else begin
       head_q <= head_d;
       tail_q <= tail_d;
+      sublist_stamp_q <= sublist_stamp_d;
       linked_q <= linked_d;
       pending_q <= pending_d;
       head_bank_q <= head_bank_d;
       next_bank_q <= next_bank_d;
     end
+  end
+
+  // Multicast window
+  if (MCAST_EN) begin : g_mcast
+    localparam logic [LINKED_W-1:0] WINDOW_CELLS = LINKED_W'(MCAST_WINDOW);
+    localparam int unsigned LAST_ENTRY = MCAST_WINDOW - 1;
+
+    mcast_cell_t [NUM_CLASSES-1:0][MCAST_WINDOW-1:0] window_q;
+    mcast_cell_t [NUM_CLASSES-1:0][MCAST_WINDOW-1:0] window_d;
+    logic [NUM_BANKS-1:0] fanout_we;
+    logic [NUM_BANKS-1:0] fanout_re;
+    logic [NUM_BANKS-1:0][CELL_W-1:0] fanout_raddr;
+    logic [NUM_BANKS-1:0][NUM_PORTS-1:0] fanout_rdata;
+    logic [LINKED_W-1:0] pop_linked;
+    logic refill_start;
+
+    // Refill pipeline, one pop per slot
+    logic refill_link_q;
+    logic refill_read_q;
+    logic refill_fill_q;
+    logic refill_bank_q;
+    logic [CLASS_W-1:0] refill_cls_q;
+    logic [CELL_W-1:0] refill_addr_q;
+
+    // Refill entry 2 with the fourth cell when the head leaves. It is the
+    // second cell of the other sublist, so its address is the link entry of
+    // that sublist's head. The unicast pop never uses that read port in a
+    // multicast slot, and the fanout read waits for an odd cycle because the
+    // even ones belong to linking cells.
+    assign pop_linked   = linked_q[pop_queue];
+    assign refill_start = pop_mcast && pop_last_i && (pop_linked > WINDOW_CELLS);
+
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+      localparam bit BANK_SEL = (bank != 0);
+
+      assign refill_link_read[bank] = refill_start && (pop_head_bank_i != BANK_SEL);
+
+      // Write the bitmap at allocation, read it for a linking cell or a refill
+      assign fanout_we[bank] = alloc_take && alloc_mcast_i && (alloc_bank == BANK_SEL);
+      assign fanout_re[bank] = (row_valid_i && row_last_i && row_mcast_i &&
+                                (row_bank_i == BANK_SEL)) ||
+          (refill_read_q && (refill_bank_q == BANK_SEL));
+      assign fanout_raddr[bank] = refill_read_q ? refill_addr_q : row_addr_i;
+
+      emb_rf_1r1w #(
+          .WORDS(BANK_CELLS),
+          .WIDTH(NUM_PORTS)
+      ) u_fanout (
+          .clk_i  (clk_i),
+          .we_i   (fanout_we[bank]),
+          .waddr_i(alloc_addr_o),
+          .wdata_i(alloc_dest_i[NUM_PORTS-1:0]),
+          .re_i   (fanout_re[bank]),
+          .raddr_i(fanout_raddr[bank]),
+          .rdata_o(fanout_rdata[bank])
+      );
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        refill_link_q <= 1'b0;
+        refill_read_q <= 1'b0;
+        refill_fill_q <= 1'b0;
+        refill_bank_q <= 1'b0;
+        refill_cls_q  <= '0;
+        refill_addr_q <= '0;
+      end else begin
+        refill_link_q <= refill_start;
+        refill_read_q <= refill_link_q;
+        refill_fill_q <= refill_read_q;
+        if (refill_start) begin
+          refill_bank_q <= !pop_head_bank_i;
+          refill_cls_q  <= pop_cls_i;
+        end
+        if (refill_link_q) begin
+          refill_addr_q <= link_rdata[refill_bank_q][LINK_W-1:AGE_W];
+        end
+      end
+    end
+
+    // Shift out a leaving head, then place a linking cell among the oldest
+    // three. The fanout read of the linking cell was made with its last row.
+    always_comb begin
+      window_d = window_q;
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        logic [LINKED_W-1:0] remaining;
+
+        remaining = linked_q[NUM_QUEUES+cls];
+        if (pop_mcast && pop_last_i && (pop_cls_i == CLASS_W'(cls))) begin
+          for (int unsigned entry = 0; entry < LAST_ENTRY; entry++) begin
+            window_d[cls][entry] = window_q[cls][entry+1];
+          end
+          window_d[cls][LAST_ENTRY] = '0;
+          remaining = remaining - 1'b1;
+        end
+        for (int unsigned entry = 0; entry < MCAST_WINDOW; entry++) begin
+          if (link_valid_q && link_mcast_q && (link_cls_q == CLASS_W'(cls)) &&
+              (remaining == LINKED_W'(entry))) begin
+            window_d[cls][entry] = '{
+                valid: 1'b1,
+                bank: link_bank_q,
+                dest: MAX_PORTS'(fanout_rdata[link_bank_q])
+            };
+          end
+        end
+        if (refill_fill_q && (refill_cls_q == CLASS_W'(cls))) begin
+          window_d[cls][LAST_ENTRY] = '{
+              valid: 1'b1,
+              bank: refill_bank_q,
+              dest: MAX_PORTS'(fanout_rdata[refill_bank_q])
+          };
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        window_q <= '0;
+      end else begin
+        window_q <= window_d;
+      end
+    end
+
+    assign mcast_window_o = window_q;
+
+    // Multicast pops and the window
+    `EMB_ASSERT(a_mcast_pop_has_cell, pop_mcast |-> pop_linked != '0)
+    `EMB_ASSERT(a_mcast_pop_window_head,
+                pop_mcast |-> window_q[pop_cls_i][0].valid &&
+                (window_q[pop_cls_i][0].bank == pop_head_bank_i))
+    `EMB_ASSERT(a_mcast_pop_single, pop_mcast |-> pop_count_i == 2'd1)
+    `EMB_ASSERT(a_mcast_one_refill,
+                pop_mcast |-> !refill_link_q && !refill_read_q && !refill_fill_q)
+    `EMB_ASSERT(a_mcast_refill_odd, refill_read_q |-> phase_i[0])
+    `EMB_ASSERT(
+        a_mcast_dest_known,
+        alloc_take && alloc_mcast_i |-> (alloc_dest_i != '0) && ((alloc_dest_i & ~PORT_MASK) == '0))
+
+`ifndef SYNTHESIS
+    // Window holds the oldest cells, apart from entry 2 during a refill
+    for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_check
+      logic [LINKED_W-1:0] shown;
+      logic refilling;
+
+      always_comb begin
+        shown = '0;
+        for (int unsigned entry = 0; entry < MCAST_WINDOW; entry++) begin
+          shown = shown + LINKED_W'(window_q[cls][entry].valid);
+        end
+      end
+
+      assign refilling = (refill_link_q || refill_read_q || refill_fill_q) &&
+          (refill_cls_q == CLASS_W'(cls));
+
+      `EMB_ASSERT(a_window_count,
+                  refilling || (shown == ((linked_q[NUM_QUEUES+cls] < WINDOW_CELLS) ?
+                                          linked_q[NUM_QUEUES+cls] : WINDOW_CELLS)))
+      `EMB_ASSERT(a_window_packed, !window_q[cls][0].valid |-> !window_q[cls][1].valid)
+      `EMB_ASSERT(a_window_banks,
+                  window_q[cls][1].valid |-> window_q[cls][1].bank != window_q[cls][0].bank)
+    end
+`endif
+  end else begin : g_no_mcast
+    // Multicast inputs are never driven in a build without multicast
+    logic mcast_unused;
+
+    assign mcast_unused = ^{alloc_mcast_i, alloc_dest_i, release_mcast_i, row_mcast_i,
+                            pop_mcast_i, pop_last_i};
+    assign refill_link_read = '0;
+    assign mcast_window_o = '0;
+
+    `EMB_ASSERT(a_no_mcast, !alloc_req_i || !alloc_mcast_i)
+  end
+
+  if (NUM_PORTS < MAX_PORTS) begin : g_dest_unused
+    // Destinations beyond the built ports are zero and checked above
+    logic dest_unused;
+
+    assign dest_unused = ^alloc_dest_i[MAX_PORTS-1:NUM_PORTS];
   end
 
   // Cell banks and free lists
@@ -422,14 +688,18 @@ module emb_voq_buffer
 
   assign ingress_xoff_o = xoff_q;
 
-  // Scheduling fields of the configuration are not used here
+  // Scheduling fields of the configuration and the upper slot bits are not used here
   logic cfg_unused;
   assign cfg_unused = ^{
           cfg_i.thresh_count,
           cfg_i.thresh,
           cfg_i.band_cap,
           cfg_i.total_cap,
-          cfg_i.credit_reserve
+          cfg_i.credit_reserve,
+          cfg_i.age_limit,
+          cfg_i.strict,
+          cfg_i.quantum,
+          slot_i[SLOT_W-1:AGE_W]
       };
 
   // Timing contract
@@ -449,6 +719,7 @@ module emb_voq_buffer
   `EMB_ASSERT(a_pending_in_range, pending_fault == '0)
   `EMB_ASSERT(a_occ_no_underflow, occ_fault == '0)
   `EMB_ASSERT(a_link_after_alloc, link_valid_q |-> pending_q[link_queue] != '0)
+  `EMB_ASSERT(a_stamp_one_per_slot, stamp_due_q |-> !pop_valid_i)
 
 `ifndef SYNTHESIS
   // Cell ownership and per-bank conservation, simulation only

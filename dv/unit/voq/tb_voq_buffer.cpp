@@ -18,8 +18,14 @@ constexpr int kPorts = TB_NUM_PORTS;
 constexpr int kCells = TB_VOQ_CELLS;
 constexpr int kBankCells = kCells / 2;
 constexpr int kClasses = 4;
-constexpr int kQueues = kPorts * kClasses;
+constexpr int kUnicastQueues = kPorts * kClasses;
+constexpr int kQueues = kUnicastQueues + kClasses;  // multicast queues follow, one per class
 constexpr int kRowWords = 16;
+constexpr int kWindow = 3;        // multicast cells shown per class
+constexpr int kWindowEntryBits = 34;
+constexpr int kStampMask = 1023;  // arrival stamps are the slot modulo 1024
+constexpr int kSlotStart = 65536 - 900;  // slot number of cycle 0, so that it wraps early
+constexpr int kCfgBase = 46;      // age limit, strict and quantum fields sit below xon
 constexpr int kCellWidth = [] {
   int width = 0;
   while ((1 << width) < kBankCells) width++;
@@ -34,6 +40,10 @@ struct Cell {
   int output = 0;
   int cls = 0;
   int queue = 0;
+  bool mcast = false;
+  uint32_t dest = 0;           // multicast bitmap
+  int copies_left = 0;         // multicast pops still to come
+  int stamp = 0;               // arrival stamp, slot of the enqueue notice
   bool header_drop = false;    // never requests allocation
   int term_beat = 7;           // terminating beat
   bool framing = false;        // ends with a framing error
@@ -56,6 +66,9 @@ struct Scenario {
   double issue = 0.0;          // probability of a pop in a slot
   double pair = 0.5;           // probability of asking for two cells
   double cell_gap = 0.0;       // probability of idle time between cells
+  double mcast = 0.0;          // probability of a multicast cell
+  int mcast_classes = kClasses;  // multicast cells use classes below this
+  int max_copies = 3;          // multicast pops per cell, drawn from 1 to this
   int admit_shift = 3;
   int xoff_level = 0;
   int xon_level = 0;
@@ -101,6 +114,43 @@ struct Read {
   int row;
   bool last;
   Cell* cell;
+};
+
+// A window entry as the testbench decodes it
+struct WindowEntry {
+  bool valid = false;
+  int bank = 0;
+  uint32_t dest = 0;
+  bool operator==(const WindowEntry& other) const {
+    return valid == other.valid && (!valid || (bank == other.bank && dest == other.dest));
+  }
+};
+
+// Head stamp expected after a unicast pop
+struct StampExpect {
+  bool active = false;
+  bool seen = false;
+  int64_t first = 0;
+  int64_t last = 0;
+  int output = 0;
+  int cls = 0;
+  int stamp = 0;
+};
+
+// Counts reported per scenario
+struct Stats {
+  uint64_t allocs = 0;
+  uint64_t drops = 0;
+  uint64_t pops = 0;
+  uint64_t pairs = 0;
+  uint64_t hazards = 0;
+  uint64_t mcast_links = 0;
+  uint64_t mcast_pops = 0;
+  uint64_t mcast_last = 0;
+  uint64_t mcast_refills = 0;
+  uint64_t mcast_link_at_pop = 0;
+  uint64_t stamps = 0;
+  uint64_t window_checks = 0;
 };
 
 struct RowWrite {
@@ -149,8 +199,9 @@ class Testbench {
     }
   }
 
-  // Configuration struct fields, LSB first: xon, xoff, credit_reserve, admit_shift
-  void set_bits(VlWide<4>& wide, int low, int width, uint32_t value) {
+  // Configuration struct fields above kCfgBase, LSB first: xon, xoff, credit_reserve, admit_shift
+  template <std::size_t N>
+  void set_bits(VlWide<N>& wide, int low, int width, uint32_t value) {
     for (int bit = 0; bit < width; bit++) {
       int position = low + bit;
       uint32_t mask = 1u << (position % 32);
@@ -163,17 +214,20 @@ class Testbench {
   }
 
   void apply_config(const Scenario& scenario) {
-    VlWide<4> cfg;
-    for (int word = 0; word < 4; word++) cfg[word] = 0;
-    set_bits(cfg, 0, 11, scenario.xon_level);
-    set_bits(cfg, 11, 11, scenario.xoff_level);
+    VlWide<6> cfg;
+    for (int word = 0; word < 6; word++) cfg[word] = 0;
+    set_bits(cfg, 0, 32, 0x01010101u);
+    set_bits(cfg, 32, 4, 0xF);
+    set_bits(cfg, 36, 10, 64);
+    set_bits(cfg, kCfgBase + 0, 11, scenario.xon_level);
+    set_bits(cfg, kCfgBase + 11, 11, scenario.xoff_level);
     for (int cls = 0; cls < kClasses; cls++) {
-      set_bits(cfg, 22 + 7 * cls, 7, 8);
-      set_bits(cfg, 50 + 4 * cls, 4, scenario.admit_shift);
+      set_bits(cfg, kCfgBase + 22 + 7 * cls, 7, 8);
+      set_bits(cfg, kCfgBase + 50 + 4 * cls, 4, scenario.admit_shift);
     }
-    set_bits(cfg, 66, 4, 8);
-    set_bits(cfg, 70, 4, 4);
-    set_bits(cfg, 118, 3, 2);
+    set_bits(cfg, kCfgBase + 66, 4, 8);
+    set_bits(cfg, kCfgBase + 70, 4, 4);
+    set_bits(cfg, kCfgBase + 118, 3, 2);
     dut_->cfg_i = cfg;
     admit_shift_ = scenario.admit_shift;
     xoff_level_ = scenario.xoff_level;
@@ -182,9 +236,12 @@ class Testbench {
 
   void clear_inputs() {
     dut_->alloc_req_i = 0;
+    dut_->alloc_mcast_i = 0;
+    dut_->alloc_dest_i = 0;
     dut_->alloc_output_i = 0;
     dut_->alloc_cls_i = 0;
     dut_->release_i = 0;
+    dut_->release_mcast_i = 0;
     dut_->release_bank_i = 0;
     dut_->release_addr_i = 0;
     dut_->release_output_i = 0;
@@ -194,9 +251,12 @@ class Testbench {
     dut_->row_addr_i = 0;
     dut_->row_index_i = 0;
     dut_->row_last_i = 0;
+    dut_->row_mcast_i = 0;
     dut_->row_output_i = 0;
     dut_->row_cls_i = 0;
     dut_->pop_valid_i = 0;
+    dut_->pop_mcast_i = 0;
+    dut_->pop_last_i = 0;
     dut_->pop_output_i = 0;
     dut_->pop_cls_i = 0;
     dut_->pop_count_i = 0;
@@ -211,6 +271,7 @@ class Testbench {
   // Hold reset for two cycles; the cycle after is cycle 0
   void do_reset() {
     clear_inputs();
+    dut_->slot_i = 0;
     dut_->rst_ni = 0;
     dut_->clk_i = 0;
     dut_->eval();
@@ -232,6 +293,8 @@ class Testbench {
     data_checks_.clear();
     releases_.clear();
     links_.clear();
+    stamp_expect_ = StampExpect{};
+    window_settle_.fill(-1);
     // Give the first cell its beat 0 in the last reset cycle, so its
     // allocation request falls in cycle 0
     next_cell_start_ = -1;
@@ -242,10 +305,19 @@ class Testbench {
   Cell* new_cell(const Scenario& scenario) {
     auto cell = std::make_unique<Cell>();
     cell->id = next_id_++;
-    int queue = scenario.hot_queues > 0 ? pick(scenario.hot_queues) : pick(kQueues);
-    cell->queue = queue;
-    cell->output = queue / kClasses;
-    cell->cls = queue % kClasses;
+    if (chance(scenario.mcast)) {
+      cell->mcast = true;
+      cell->cls = pick(scenario.mcast_classes);
+      cell->queue = kUnicastQueues + cell->cls;
+      cell->output = 0;
+      while (cell->dest == 0) cell->dest = static_cast<uint32_t>(pick(1 << kPorts));
+      cell->copies_left = 1 + pick(scenario.max_copies);
+    } else {
+      int queue = scenario.hot_queues > 0 ? pick(scenario.hot_queues) : pick(kUnicastQueues);
+      cell->queue = queue;
+      cell->output = queue / kClasses;
+      cell->cls = queue % kClasses;
+    }
     for (auto& row : cell->rows) {
       for (auto& word : row) word = static_cast<uint32_t>(rng_());
     }
@@ -298,11 +370,7 @@ class Testbench {
     int passed_before = passed_;
     scenario_ = &scenario;
     apply_config(scenario);
-    uint64_t allocs = 0;
-    uint64_t drops = 0;
-    uint64_t pops = 0;
-    uint64_t pairs = 0;
-    uint64_t same_cycle_hazards = 0;
+    Stats stats;
     xoff_changes_ = 0;
     for (uint64_t step = 0; step < scenario.cycles; step++) {
       if (scenario.reset_at != 0 && step == scenario.reset_at) {
@@ -310,21 +378,43 @@ class Testbench {
         do_reset();
         apply_config(scenario);
       }
-      one_cycle(scenario, allocs, drops, pops, pairs, same_cycle_hazards);
+      one_cycle(scenario, stats);
     }
+    auto count = [](uint64_t value) { return static_cast<unsigned long long>(value); };
     std::printf("  %llu allocated, %llu dropped, %llu pops (%llu pairs), %llu pops with a link\n",
-                static_cast<unsigned long long>(allocs), static_cast<unsigned long long>(drops),
-                static_cast<unsigned long long>(pops), static_cast<unsigned long long>(pairs),
-                static_cast<unsigned long long>(same_cycle_hazards));
+                count(stats.allocs), count(stats.drops), count(stats.pops), count(stats.pairs),
+                count(stats.hazards));
+    std::printf("  multicast: %llu linked, %llu pops, %llu last, %llu refills, "
+                "%llu links beside a last pop\n",
+                count(stats.mcast_links), count(stats.mcast_pops), count(stats.mcast_last),
+                count(stats.mcast_refills), count(stats.mcast_link_at_pop));
+    std::printf("  %llu head stamps, %llu window entries compared\n", count(stats.stamps),
+                count(stats.window_checks));
     std::printf("  %llu pause changes\n", static_cast<unsigned long long>(xoff_changes_));
     std::printf("  %d checks passed, %d failed\n", passed_ - passed_before, failed_ - failed_before);
   }
 
-  void one_cycle(const Scenario& scenario, uint64_t& allocs, uint64_t& drops, uint64_t& pops,
-                 uint64_t& pairs, uint64_t& hazards) {
+  int slot_of(int64_t cycle) const {
+    return static_cast<int>((cycle / 8 + kSlotStart) & 0xFFFF);
+  }
+
+  WindowEntry window_entry(int cls, int entry) const {
+    int low = (cls * kWindow + entry) * kWindowEntryBits;
+    auto bit = [&](int position) {
+      return (dut_->mcast_window_o[position / 32] >> (position % 32)) & 1u;
+    };
+    WindowEntry result;
+    result.valid = bit(low + 33) != 0;
+    result.bank = static_cast<int>(bit(low + 32));
+    for (int port = 0; port < 32; port++) result.dest |= bit(low + port) << port;
+    return result;
+  }
+
+  void one_cycle(const Scenario& scenario, Stats& stats) {
     clear_inputs();
     int phase = static_cast<int>(cycle_ % 8);
     dut_->phase_i = phase;
+    dut_->slot_i = slot_of(cycle_);
 
     // Start the next cell once the previous one has ended
     if (current_ == nullptr || current_->beat_cycle.back() < cycle_) {
@@ -342,6 +432,8 @@ class Testbench {
     }
     if (alloc_cell != nullptr) {
       dut_->alloc_req_i = 1;
+      dut_->alloc_mcast_i = alloc_cell->mcast;
+      dut_->alloc_dest_i = alloc_cell->dest;
       dut_->alloc_output_i = alloc_cell->output;
       dut_->alloc_cls_i = alloc_cell->cls;
     }
@@ -354,6 +446,7 @@ class Testbench {
     if (release != nullptr) {
       Cell* cell = release;
       dut_->release_i = 1;
+      dut_->release_mcast_i = cell->mcast;
       dut_->release_bank_i = cell->bank;
       dut_->release_addr_i = cell->addr;
       dut_->release_output_i = cell->output;
@@ -372,6 +465,7 @@ class Testbench {
       dut_->row_index_i = write.row;
       for (int word = 0; word < kRowWords; word++) dut_->row_data_i[word] = cell->rows[write.row][word];
       dut_->row_last_i = last;
+      dut_->row_mcast_i = cell->mcast;
       dut_->row_output_i = last ? cell->output : 0;
       dut_->row_cls_i = last ? cell->cls : 0;
       if (last) link_cell = cell;
@@ -380,6 +474,8 @@ class Testbench {
     // Pop in phase 1 of a slot
     int pop_queue = -1;
     int pop_count = 0;
+    bool pop_mcast = false;
+    bool pop_last = false;
     if (phase == 1 && chance(scenario.issue)) {
       // Cells linked by the end of cycle p-2 can be popped in cycle p
       std::vector<int> ready;
@@ -388,7 +484,8 @@ class Testbench {
         const auto& linked = model_.queue[queue].linked;
         if (!linked.empty() && linked.front()->link_cycle + 2 <= cycle_) {
           ready.push_back(queue);
-          if (queue < scenario.hot_queues) ready_hot.push_back(queue);
+          bool hot = queue < scenario.hot_queues || queue >= kUnicastQueues;
+          if (scenario.hot_queues > 0 && hot) ready_hot.push_back(queue);
         }
       }
       if (!ready_hot.empty()) ready = ready_hot;
@@ -400,13 +497,31 @@ class Testbench {
                linked[available]->link_cycle + 2 <= cycle_) {
           available++;
         }
-        pop_count = (available == 2 && chance(scenario.pair)) ? 2 : 1;
         Cell* head = linked.front();
+        pop_mcast = head->mcast;
+        pop_count = (!pop_mcast && available == 2 && chance(scenario.pair)) ? 2 : 1;
+        pop_last = pop_mcast && head->copies_left == 1;
         dut_->pop_valid_i = 1;
-        dut_->pop_output_i = pop_queue / kClasses;
-        dut_->pop_cls_i = pop_queue % kClasses;
+        dut_->pop_mcast_i = pop_mcast;
+        dut_->pop_last_i = pop_last;
+        dut_->pop_output_i = head->output;
+        dut_->pop_cls_i = head->cls;
         dut_->pop_count_i = pop_count;
         dut_->pop_head_bank_i = head->bank;
+
+        // The next head's stamp follows a unicast pop that leaves cells behind
+        int remaining = static_cast<int>(linked.size()) - pop_count;
+        if (!pop_mcast && remaining > 0) {
+          check(!stamp_expect_.active || stamp_expect_.seen, "head stamp before next pop");
+          Cell* next = linked[pop_count];
+          stamp_expect_ = StampExpect{.active = true,
+                                      .first = cycle_ + 1,
+                                      .last = cycle_ + 6,
+                                      .output = next->output,
+                                      .cls = next->cls,
+                                      .stamp = next->stamp};
+        }
+        if (pop_last && linked.size() > static_cast<size_t>(kWindow)) stats.mcast_refills++;
       }
     }
 
@@ -461,10 +576,9 @@ class Testbench {
         alloc_cell->bank = alloc_bank;
         alloc_cell->addr = addr;
         schedule_rows(alloc_cell);
-        allocs++;
       } else {
         admitted = false;
-        drops++;
+        stats.drops++;
       }
     }
 
@@ -495,11 +609,50 @@ class Testbench {
     }
     int enq = dut_->enq_o;
     bool expect_enq = !links_.empty() && links_.front()->link_cycle == cycle_;
-    check(((enq >> 8) & 1) == (expect_enq ? 1 : 0), "enqueue notice valid", enq, expect_enq);
+    check(((enq >> 9) & 1) == (expect_enq ? 1 : 0), "enqueue notice valid", enq, expect_enq);
     if (expect_enq) {
       Cell* cell = links_.front();
-      int expect = (1 << 8) | (cell->output << 3) | (cell->cls << 1) | cell->bank;
+      int expect = (1 << 9) | ((cell->mcast ? 1 : 0) << 8) | (cell->output << 3) |
+                   (cell->cls << 1) | cell->bank;
       check(enq == expect, "enqueue notice fields", enq, expect);
+    }
+
+    // Head stamp: one in the allowed cycles after a unicast pop, none elsewhere
+    uint32_t head_stamp = dut_->head_stamp_o;
+    if ((head_stamp >> 17) & 1u) {
+      bool expected = stamp_expect_.active && !stamp_expect_.seen &&
+                      cycle_ >= stamp_expect_.first && cycle_ <= stamp_expect_.last;
+      check(expected, "head stamp expected", static_cast<int>(head_stamp));
+      if (expected) {
+        int output = static_cast<int>((head_stamp >> 12) & 31u);
+        int cls = static_cast<int>((head_stamp >> 10) & 3u);
+        int stamp = static_cast<int>(head_stamp & kStampMask);
+        check(output == stamp_expect_.output && cls == stamp_expect_.cls, "head stamp queue",
+              output * kClasses + cls, stamp_expect_.output * kClasses + stamp_expect_.cls);
+        check(stamp == stamp_expect_.stamp, "head stamp value", stamp, stamp_expect_.stamp);
+        stamp_expect_.seen = true;
+        stats.stamps++;
+      }
+    }
+    if (stamp_expect_.active && cycle_ == stamp_expect_.last) {
+      check(stamp_expect_.seen, "head stamp sent", stamp_expect_.output, stamp_expect_.cls);
+      stamp_expect_.active = false;
+    }
+
+    // Multicast window: the oldest linked cells, except while a pop settles
+    for (int cls = 0; cls < kClasses; cls++) {
+      if (window_settle_[cls] >= cycle_) continue;
+      const auto& linked = model_.queue[kUnicastQueues + cls].linked;
+      for (int entry = 0; entry < kWindow; entry++) {
+        WindowEntry expect;
+        if (TB_MCAST_EN && entry < static_cast<int>(linked.size())) {
+          expect = {true, linked[entry]->bank, linked[entry]->dest};
+        }
+        WindowEntry got = window_entry(cls, entry);
+        check(got == expect, "multicast window entry", cls * kWindow + entry,
+              expect.valid ? linked[entry]->id : -1);
+        stats.window_checks++;
+      }
     }
     int xoff = dut_->ingress_xoff_o;
     for (int cls = 0; cls < kClasses; cls++) {
@@ -525,6 +678,7 @@ class Testbench {
     }
     if (admitted) {
       Model::Queue& queue = model_.queue[alloc_cell->queue];
+      stats.allocs++;
       model_.owned[alloc_bank][alloc_cell->addr] = true;
       model_.free_cells[alloc_bank]--;
       model_.occ[alloc_cell->cls]++;
@@ -548,6 +702,11 @@ class Testbench {
       Model::Queue& queue = model_.queue[cell->queue];
       queue.pending--;
       queue.linked.push_back(cell);
+      cell->stamp = slot_of(cycle_) & kStampMask;
+      if (cell->mcast) {
+        stats.mcast_links++;
+        if (pop_last && pop_queue == cell->queue) stats.mcast_link_at_pop++;
+      }
     }
     if (link_cell != nullptr) {
       link_cell->link_cycle = cycle_ + 1;
@@ -557,17 +716,32 @@ class Testbench {
       auto& linked = model_.queue[pop_queue].linked;
       if (enq_cell != nullptr && enq_cell->queue == pop_queue &&
           linked.size() <= static_cast<size_t>(pop_count) + 1) {
-        hazards++;
+        stats.hazards++;
       }
-      for (int index = 0; index < pop_count; index++) {
+      if (pop_mcast) {
+        // A copy reads the head cell; the last one also takes it off the queue and frees it
         Cell* cell = linked.front();
-        linked.pop_front();
+        cell->copies_left--;
         for (int row = 0; row < 4; row++) {
-          reads_.push_back({cycle_ + 2 + 2 * row, cell->bank, row, row == 3, cell});
+          reads_.push_back({cycle_ + 2 + 2 * row, cell->bank, row, pop_last && row == 3, cell});
         }
+        if (pop_last) {
+          linked.pop_front();
+          window_settle_[cell->cls] = cycle_ + 4;
+          stats.mcast_last++;
+        }
+        stats.mcast_pops++;
+      } else {
+        for (int index = 0; index < pop_count; index++) {
+          Cell* cell = linked.front();
+          linked.pop_front();
+          for (int row = 0; row < 4; row++) {
+            reads_.push_back({cycle_ + 2 + 2 * row, cell->bank, row, row == 3, cell});
+          }
+        }
+        stats.pops++;
+        if (pop_count == 2) stats.pairs++;
       }
-      pops++;
-      if (pop_count == 2) pairs++;
     }
     for (int bank = 0; bank < 2; bank++) {
       if (!read_here[bank]) continue;
@@ -602,6 +776,8 @@ class Testbench {
   std::vector<Read> data_checks_;
   std::vector<Read> releases_;
   std::deque<Cell*> links_;
+  StampExpect stamp_expect_;
+  std::array<int64_t, kClasses> window_settle_{};  // last cycle a popped window may lag
   int64_t cycle_ = 0;
   int next_id_ = 0;
   int admit_shift_ = 3;
@@ -616,12 +792,30 @@ std::vector<Scenario> build_scenarios() {
   // Pause levels scale with the buffer
   int xoff = kCells / 6;
   int xon = kCells / 10;
+  double mcast = TB_MCAST_EN ? 0.2 : 0.0;
   std::vector<Scenario> list;
 
   Scenario mixed{.name = "mixed", .cycles = 60000, .hot_queues = 0, .gap = 0.15, .framing = 0.05,
-                 .header_drop = 0.03, .issue = 0.9, .pair = 0.5, .cell_gap = 0.1,
+                 .header_drop = 0.03, .issue = 0.9, .pair = 0.5, .cell_gap = 0.1, .mcast = mcast,
                  .admit_shift = 3, .xoff_level = xoff, .xon_level = xon};
   list.push_back(mixed);
+
+  if (TB_MCAST_EN) {
+    Scenario line{.name = "one multicast queue at line rate", .cycles = 30000, .hot_queues = 1,
+                  .gap = 0.0, .framing = 0.0, .header_drop = 0.0, .issue = 1.0, .pair = 0.5,
+                  .cell_gap = 0.05, .mcast = 1.0, .mcast_classes = 1, .max_copies = 2,
+                  .admit_shift = 3, .xoff_level = xoff, .xon_level = xon};
+    list.push_back(line);
+
+    Scenario short_queue = line;
+    short_queue.name = "short multicast queues beside unicast, links beside pops";
+    short_queue.mcast = 0.5;
+    short_queue.mcast_classes = 2;
+    short_queue.max_copies = 1;
+    short_queue.gap = 0.05;
+    short_queue.framing = 0.05;
+    list.push_back(short_queue);
+  }
 
   Scenario hot{.name = "one queue at line rate", .cycles = 40000, .hot_queues = 1, .gap = 0.0,
                .framing = 0.0, .header_drop = 0.0, .issue = 1.0, .pair = 0.3, .cell_gap = 0.05,
@@ -651,8 +845,8 @@ std::vector<Scenario> build_scenarios() {
 
   Scenario fill{.name = "fill to full banks", .cycles = static_cast<uint64_t>(kCells) * 14,
                 .hot_queues = 3, .gap = 0.0, .framing = 0.02, .header_drop = 0.0, .issue = 0.0,
-                .pair = 0.5, .cell_gap = 0.0, .admit_shift = 0, .xoff_level = xoff,
-                .xon_level = xon};
+                .pair = 0.5, .cell_gap = 0.0, .mcast = mcast, .admit_shift = 0,
+                .xoff_level = xoff, .xon_level = xon};
   list.push_back(fill);
 
   Scenario drain = fill;
@@ -696,7 +890,8 @@ std::vector<Scenario> build_scenarios() {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   std::vector<std::string> args(argv + 1, argv + argc);
-  std::printf("VOQ buffer unit test: %d ports, %d cells\n", kPorts, kCells);
+  std::printf("VOQ buffer unit test: %d ports, %d cells, multicast %s\n", kPorts, kCells,
+              TB_MCAST_EN ? "on" : "off");
   int passed = 0;
   int failed = 0;
   for (uint64_t seed : {1ull, 2ull}) {
