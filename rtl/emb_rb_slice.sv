@@ -12,15 +12,19 @@ module emb_rb_slice
     input  logic                                                           clk_i,
     input  logic                                                           rst_ni,
     input  logic        [   PHASE_W-1:0]                                   phase_i,
+    input  logic        [     AGE_W-1:0]                                   slot_i,
+    input  logic        [     AGE_W-1:0]                                   age_limit_i,
     input  logic        [           2:0]                                   thresh_count_i,
     input  logic        [MAX_THRESH-1:0][      OCC_W-1:0]                  thresh_i,
     input  enq_notice_t                                                    enq_i,
+    input  head_stamp_t                                                    head_stamp_i,
     input  logic        [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                  pause_i,
     input  logic        [ NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_i,
     input  logic                                                           issue_i,
     input  logic                                                           match_valid_i,
     input  logic        [    PORT_W-1:0]                                   match_output_i,
     output xfer_t                                                          grant_o,
+    output logic                                                           keep_o,
     output logic        [ NUM_PORTS-1:0][     BAND_W-1:0]                  req_band_o,
     output logic        [ NUM_PORTS-1:0][     BAND_W-1:0]                  req_band2_o
 );
@@ -53,30 +57,42 @@ module emb_rb_slice
   endfunction
 
   // Committed state per (output, class)
-  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0][ OCC_W-1:0] cocc_q;
-  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0]             head_q;
-  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0][BAND_W-1:0] band_q;
-  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0][BAND_W-1:0] band2_q;
+  logic [      OCC_W-1:0]              cocc_q            [NUM_PORTS][NUM_CLASSES];
+  logic                                head_q            [NUM_PORTS][NUM_CLASSES];
+  logic [     BAND_W-1:0]              band_q            [NUM_PORTS][NUM_CLASSES];
+  logic [     BAND_W-1:0]              band2_q           [NUM_PORTS][NUM_CLASSES];
+  logic [      AGE_W-1:0]              stamp_q           [NUM_PORTS][NUM_CLASSES];
+  logic                                promoted_q        [NUM_PORTS][NUM_CLASSES];
+
+  // Class pointer per output for ties in the promoted band
+  logic [    CLASS_W-1:0]              rr_q              [NUM_PORTS];
+
+  // Queue moved by this slot's issue
+  logic                                moved_valid_q;
+  logic [      OUT_W-1:0]              moved_output_q;
+  logic [    CLASS_W-1:0]              moved_cls_q;
 
   // Issue step
-  logic                                                issue_hit;
-  logic [      OUT_W-1:0]                              issue_output;
-  logic [NUM_CLASSES-1:0][      OCC_W-1:0]             issue_cocc;
-  logic [NUM_CLASSES-1:0]                              issue_head;
-  logic [NUM_CLASSES-1:0][     BAND_W-1:0]             issue_band;
-  logic [NUM_CLASSES-1:0]                              issue_eligible;
-  logic                                                issue_any;
-  logic [    CLASS_W-1:0]                              issue_cls;
-  logic [     BAND_W-1:0]                              issue_best_band;
-  logic [      OCC_W-1:0]                              chosen_cocc;
-  logic                                                chosen_head;
-  logic                                                pair_ok;
-  logic [            1:0]                              issue_count;
-  logic                                                issue_write;
-  logic [      OCC_W-1:0]                              issue_cocc_after;
-  logic                                                issue_head_after;
-  logic [     BAND_W-1:0]                              issue_band_after;
-  logic [     BAND_W-1:0]                              issue_band2_after;
+  logic                                issue_hit;
+  logic [      OUT_W-1:0]              issue_output;
+  logic [NUM_CLASSES-1:0][  OCC_W-1:0] issue_cocc;
+  logic [NUM_CLASSES-1:0]              issue_head;
+  logic [NUM_CLASSES-1:0][ BAND_W-1:0] issue_band;
+  logic [NUM_CLASSES-1:0][CLASS_W-1:0] issue_rank;
+  logic [NUM_CLASSES-1:0]              issue_eligible;
+  logic                                issue_any;
+  logic [    CLASS_W-1:0]              issue_cls;
+  logic [     BAND_W-1:0]              issue_best_band;
+  logic [    CLASS_W-1:0]              issue_best_rank;
+  logic [      OCC_W-1:0]              chosen_cocc;
+  logic                                chosen_head;
+  logic                                pair_ok;
+  logic [            1:0]              issue_count;
+  logic                                issue_write;
+  logic [      OCC_W-1:0]              issue_cocc_after;
+  logic                                issue_head_after;
+  logic [     BAND_W-1:0]              issue_band_after;
+  logic [     BAND_W-1:0]              issue_band2_after;
 
   assign issue_hit = issue_i && match_valid_i;
   assign issue_output = match_output_i[OUT_W-1:0];
@@ -86,22 +102,33 @@ module emb_rb_slice
     for (int c = 0; c < NUM_CLASSES; c++) begin
       issue_cocc[c] = cocc_q[issue_output][c];
       issue_head[c] = head_q[issue_output][c];
-      issue_band[c] = band_of(issue_cocc[c], thresh_count_i, thresh_i);
+      issue_band[c] = promoted_q[issue_output][c] ? BAND_TOP :
+          band_of(issue_cocc[c], thresh_count_i, thresh_i);
       issue_eligible[c] = (issue_band[c] != BAND_NONE) && !pause_i[issue_output][c] &&
           can_take_i[issue_output][issue_head[c]][c];
+
+      // Rank promoted classes from the pointer on, others by class number
+      if (issue_band[c] == BAND_TOP) begin
+        issue_rank[c] = CLASS_W'(NUM_CLASSES - 1) - (CLASS_W'(c) - rr_q[issue_output]);
+      end else begin
+        issue_rank[c] = CLASS_W'(c);
+      end
     end
   end
 
-  // Pick the eligible class with the highest band, ties to the higher class
+  // Pick the eligible class with the highest band, then the highest rank
   always_comb begin
     issue_any = 1'b0;
     issue_cls = '0;
     issue_best_band = BAND_NONE;
+    issue_best_rank = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (issue_eligible[c] && (issue_band[c] >= issue_best_band)) begin
+      if (issue_eligible[c] && (!issue_any || ({issue_band[c], issue_rank[c]} >
+                                               {issue_best_band, issue_best_rank}))) begin
         issue_any = 1'b1;
         issue_cls = CLASS_W'(c);
         issue_best_band = issue_band[c];
+        issue_best_rank = issue_rank[c];
       end
     end
   end
@@ -128,6 +155,9 @@ module emb_rb_slice
   assign issue_band_after = band_of(issue_cocc_after, thresh_count_i, thresh_i);
   assign issue_band2_after = band2_of(issue_cocc_after, thresh_count_i, thresh_i);
 
+  // A pair keeps its pointer moves unless the issue finds it drained
+  assign keep_o = issue_hit && (issue_cocc != '0);
+
   // Report the issue result
   always_comb begin
     grant_o = '0;
@@ -142,40 +172,61 @@ module emb_rb_slice
     end
   end
 
-  // Enqueue notice
+  // Enqueue notice, unicast only
+  logic              enq_valid;
   logic [ OUT_W-1:0] enq_output;
   logic              enq_same_queue;
   logic [ OCC_W-1:0] enq_base_cocc;
   logic              enq_base_head;
+  logic              enq_new_head;
   logic [ OCC_W-1:0] enq_cocc_after;
   logic              enq_head_after;
   logic [BAND_W-1:0] enq_band_after;
   logic [BAND_W-1:0] enq_band2_after;
 
+  assign enq_valid = enq_i.valid && !enq_i.mcast;
   assign enq_output = enq_i.output_port[OUT_W-1:0];
 
   // Fold in a same-cycle issue on the same queue
   assign enq_same_queue = issue_write && (issue_output == enq_output) && (issue_cls == enq_i.cls);
   assign enq_base_cocc = enq_same_queue ? issue_cocc_after : cocc_q[enq_output][enq_i.cls];
   assign enq_base_head = enq_same_queue ? issue_head_after : head_q[enq_output][enq_i.cls];
+  assign enq_new_head = (enq_base_cocc == '0);
   assign enq_cocc_after = enq_base_cocc + 1'b1;
-  assign enq_head_after = (enq_base_cocc == '0) ? enq_i.bank : enq_base_head;
+  assign enq_head_after = enq_new_head ? enq_i.bank : enq_base_head;
   assign enq_band_after = band_of(enq_cocc_after, thresh_count_i, thresh_i);
   assign enq_band2_after = band2_of(enq_cocc_after, thresh_count_i, thresh_i);
 
+  // Head stamp from the input buffer
+  logic [OUT_W-1:0] stamp_output;
+
+  assign stamp_output = head_stamp_i.output_port[OUT_W-1:0];
+
   // Sweep one class of every output per cycle in phases 0 to 3
-  logic                             sweep_active;
-  logic [  CLASS_W-1:0]             sweep_cls;
-  logic [NUM_PORTS-1:0][BAND_W-1:0] sweep_band;
-  logic [NUM_PORTS-1:0][BAND_W-1:0] sweep_band2;
+  logic               sweep_active;
+  logic [CLASS_W-1:0] sweep_cls;
+  logic [  AGE_W-1:0] age_limit;
+  logic [ BAND_W-1:0] sweep_band   [NUM_PORTS];
+  logic [ BAND_W-1:0] sweep_band2  [NUM_PORTS];
+  logic [  AGE_W-1:0] sweep_age    [NUM_PORTS];
+  logic               sweep_moved  [NUM_PORTS];
+  logic               sweep_promote[NUM_PORTS];
 
   assign sweep_active = (phase_i < PHASE_W'(SWEEP_PHASES));
   assign sweep_cls = phase_i[CLASS_W-1:0];
+  assign age_limit = (age_limit_i == '0) ? AGE_W'(1) : age_limit_i;
 
+  // A head moved in phase 0 has a stale stamp until the buffer sends the new one, so the
+  // sweep skips that queue for the rest of the slot.
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
-      sweep_band[j]  = band_of(cocc_q[j][sweep_cls], thresh_count_i, thresh_i);
+      sweep_band[j] = band_of(cocc_q[j][sweep_cls], thresh_count_i, thresh_i);
       sweep_band2[j] = band2_of(cocc_q[j][sweep_cls], thresh_count_i, thresh_i);
+      sweep_age[j] = slot_i - stamp_q[j][sweep_cls];
+      sweep_moved[j] = (phase_i != '0) && moved_valid_q && (moved_output_q == OUT_W'(j)) &&
+          (moved_cls_q == sweep_cls);
+      sweep_promote[j] = sweep_active && (cocc_q[j][sweep_cls] != '0) &&
+          (sweep_age[j] >= age_limit) && !sweep_moved[j];
     end
   end
 
@@ -184,10 +235,12 @@ module emb_rb_slice
     if (!rst_ni) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          cocc_q[j][c]  <= '0;
-          head_q[j][c]  <= 1'b0;
-          band_q[j][c]  <= BAND_NONE;
-          band2_q[j][c] <= BAND_NONE;
+          cocc_q[j][c]     <= '0;
+          head_q[j][c]     <= 1'b0;
+          band_q[j][c]     <= BAND_NONE;
+          band2_q[j][c]    <= BAND_NONE;
+          stamp_q[j][c]    <= '0;
+          promoted_q[j][c] <= 1'b0;
         end
       end
     end else begin
@@ -195,36 +248,72 @@ module emb_rb_slice
         for (int j = 0; j < NUM_PORTS; j++) begin
           band_q[j][sweep_cls]  <= sweep_band[j];
           band2_q[j][sweep_cls] <= sweep_band2[j];
+          if (sweep_promote[j]) begin
+            promoted_q[j][sweep_cls] <= 1'b1;
+          end
         end
+      end
+
+      if (head_stamp_i.valid) begin
+        stamp_q[stamp_output][head_stamp_i.cls] <= head_stamp_i.stamp;
       end
 
       // Later writes win, so the enqueue result covers a same-queue issue
       if (issue_write) begin
-        cocc_q[issue_output][issue_cls]  <= issue_cocc_after;
-        head_q[issue_output][issue_cls]  <= issue_head_after;
-        band_q[issue_output][issue_cls]  <= issue_band_after;
-        band2_q[issue_output][issue_cls] <= issue_band2_after;
+        cocc_q[issue_output][issue_cls]     <= issue_cocc_after;
+        head_q[issue_output][issue_cls]     <= issue_head_after;
+        band_q[issue_output][issue_cls]     <= issue_band_after;
+        band2_q[issue_output][issue_cls]    <= issue_band2_after;
+        promoted_q[issue_output][issue_cls] <= 1'b0;
       end
-      if (enq_i.valid) begin
+      if (enq_valid) begin
         cocc_q[enq_output][enq_i.cls]  <= enq_cocc_after;
         head_q[enq_output][enq_i.cls]  <= enq_head_after;
         band_q[enq_output][enq_i.cls]  <= enq_band_after;
         band2_q[enq_output][enq_i.cls] <= enq_band2_after;
+        if (enq_new_head) begin
+          stamp_q[enq_output][enq_i.cls] <= slot_i;
+        end
+      end
+    end
+  end
+
+  // Promoted class pointer and the queue this slot's issue moved
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        rr_q[j] <= '0;
+      end
+      moved_valid_q  <= 1'b0;
+      moved_output_q <= '0;
+      moved_cls_q    <= '0;
+    end else begin
+      if (issue_write && (issue_best_band == BAND_TOP)) begin
+        rr_q[issue_output] <= issue_cls + 1'b1;
+      end
+      if (phase_i == '0) begin
+        moved_valid_q  <= issue_write;
+        moved_output_q <= issue_output;
+        moved_cls_q    <= issue_cls;
       end
     end
   end
 
   // Request per output from the stored bands
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] eligible;
-  logic [NUM_PORTS-1:0][    CLASS_W-1:0] best_cls;
-  logic [NUM_PORTS-1:0][     BAND_W-1:0] best_band;
-  logic [NUM_PORTS-1:0][     BAND_W-1:0] second_band;
+  logic               eligible   [NUM_PORTS] [NUM_CLASSES];
+  logic [ BAND_W-1:0] stored_band[NUM_PORTS] [NUM_CLASSES];
+  logic [CLASS_W-1:0] best_cls   [NUM_PORTS];
+  logic [ BAND_W-1:0] best_band  [NUM_PORTS];
+  logic [ BAND_W-1:0] second_band[NUM_PORTS];
 
+  // Ties in the promoted band are left to the highest class here. The second band does not
+  // depend on which tied class is taken, because the other keeps the same band.
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
       // Mask classes that are empty, paused or out of credit
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        eligible[j][c] = (band_q[j][c] != BAND_NONE) && !pause_i[j][c] &&
+        stored_band[j][c] = promoted_q[j][c] ? BAND_TOP : band_q[j][c];
+        eligible[j][c] = (stored_band[j][c] != BAND_NONE) && !pause_i[j][c] &&
             can_take_i[j][head_q[j][c]][c];
       end
 
@@ -232,9 +321,9 @@ module emb_rb_slice
       best_cls[j]  = '0;
       best_band[j] = BAND_NONE;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (eligible[j][c] && (band_q[j][c] >= best_band[j])) begin
+        if (eligible[j][c] && (stored_band[j][c] >= best_band[j])) begin
           best_cls[j]  = CLASS_W'(c);
-          best_band[j] = band_q[j][c];
+          best_band[j] = stored_band[j][c];
         end
       end
 
@@ -246,8 +335,8 @@ module emb_rb_slice
             if (band2_q[j][c] > second_band[j]) begin
               second_band[j] = band2_q[j][c];
             end
-          end else if (band_q[j][c] > second_band[j]) begin
-            second_band[j] = band_q[j][c];
+          end else if (stored_band[j][c] > second_band[j]) begin
+            second_band[j] = stored_band[j][c];
           end
         end
       end
@@ -260,21 +349,48 @@ module emb_rb_slice
       req_band_o  <= '0;
       req_band2_o <= '0;
     end else begin
-      req_band_o  <= best_band;
-      req_band2_o <= second_band;
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        req_band_o[j]  <= best_band[j];
+        req_band2_o[j] <= second_band[j];
+      end
     end
   end
 
   // Notices and matches name a real output
-  `EMB_ASSERT(a_enq_output_range, enq_i.valid |-> (32'(enq_i.output_port) < NUM_PORTS))
+  `EMB_ASSERT(a_enq_output_range, enq_valid |-> (32'(enq_i.output_port) < NUM_PORTS))
   `EMB_ASSERT(a_match_output_range, issue_hit |-> (32'(match_output_i) < NUM_PORTS))
+  `EMB_ASSERT(a_stamp_output_range,
+              head_stamp_i.valid |-> (32'(head_stamp_i.output_port) < NUM_PORTS))
 
   // Counts stay within the buffer
   `EMB_ASSERT(a_issue_within_cocc, issue_hit |-> (OCC_W'(issue_count) <= chosen_cocc))
-  `EMB_ASSERT(a_enq_no_overflow, enq_i.valid |-> (32'(enq_base_cocc) < VOQ_CELLS))
+  `EMB_ASSERT(a_enq_no_overflow, enq_valid |-> (32'(enq_base_cocc) < VOQ_CELLS))
 
   // A moved class was eligible and its credits were free
   `EMB_ASSERT(a_issue_eligible, issue_write |-> issue_eligible[issue_cls])
   `EMB_ASSERT(a_pair_credit, (issue_count == 2'd2) |-> pair_ok)
+
+  // A head stamp names a queue that still holds committed cells
+  `EMB_ASSERT(a_stamp_committed,
+              head_stamp_i.valid |-> (cocc_q[stamp_output][head_stamp_i.cls] != '0))
+
+  // A promoted queue always holds a committed cell
+  logic promoted_empty;
+
+  always_comb begin
+    promoted_empty = 1'b0;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (promoted_q[j][c] && (cocc_q[j][c] == '0)) begin
+          promoted_empty = 1'b1;
+        end
+      end
+    end
+  end
+
+  `EMB_ASSERT(a_promoted_committed, !promoted_empty)
+
+  // Issues come only in phase 0, where the sweep never sees a stale stamp
+  `EMB_ASSERT(a_issue_phase_zero, issue_i |-> (phase_i == '0))
 
 endmodule

@@ -27,6 +27,7 @@ module emb_request_builder
     input  logic        [NUM_PORTS-1:0][     PORT_W-1:0]                   match_output_i,
     output xfer_t       [NUM_PORTS-1:0]                                    xfer_o,
     output logic                                                           xfer_valid_o,
+    output logic        [NUM_PORTS-1:0]                                    keep_o,
     output logic        [NUM_PORTS-1:0]                                    mcast_taken_input_o,
     output logic        [NUM_PORTS-1:0]                                    mcast_taken_output_o,
     output mcast_xfer_t [NUM_PORTS-1:0]                                    mcast_xfer_o
@@ -34,6 +35,7 @@ module emb_request_builder
 
   logic        [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take;
   xfer_t       [NUM_PORTS-1:0]                                 grant;
+  logic        [NUM_PORTS-1:0]                                 keep;
   mcast_xfer_t [NUM_PORTS-1:0]                                 mcast_issue;
 
   // Credits per output, bank and class
@@ -71,6 +73,7 @@ module emb_request_builder
         .match_valid_i (match_valid_i[input_index]),
         .match_output_i(match_output_i[input_index]),
         .grant_o       (grant[input_index]),
+        .keep_o        (keep[input_index]),
         .req_band_o    (req_band_o[input_index]),
         .req_band2_o   (req_band2_o[input_index])
     );
@@ -113,9 +116,11 @@ module emb_request_builder
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       xfer_o <= '0;
+      keep_o <= '0;
       xfer_valid_o <= 1'b0;
     end else begin
       xfer_o <= grant;
+      keep_o <= keep;
       xfer_valid_o <= issue_i;
     end
   end

@@ -5,6 +5,7 @@
 #include <algorithm>
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <vector>
 
 namespace rb {
@@ -12,11 +13,16 @@ namespace rb {
 constexpr int kClasses = 4;
 constexpr int kBanks = 2;
 constexpr int kMaxThresh = 4;
+constexpr int kTopBand = 5;
+constexpr int kStampRange = 1024;
+constexpr int kSlotCycles = 8;
+constexpr int kSweepPhases = 4;
 
 struct Config {
   int thresh_count = 2;
   std::array<int, kMaxThresh> thresh{1, 2, 4, 8};
   std::array<int, kClasses> reserve{8, 8, 8, 8};
+  int age_limit = 64;
 };
 
 struct Xfer {
@@ -33,6 +39,7 @@ struct Enq {
   int output = 0;
   int cls = 0;
   int bank = 0;
+  bool mcast = false;
 };
 
 struct Credit {
@@ -58,27 +65,48 @@ class Model {
     reset();
   }
 
+  // Cycle 0 is the first cycle out of reset
   void reset() {
-    cocc_.assign(ports_ * ports_ * kClasses, 0);
+    cells_.assign(ports_ * ports_ * kClasses, {});
     head_.assign(ports_ * ports_ * kClasses, 0);
+    promoted_.assign(ports_ * ports_ * kClasses, false);
     used_.assign(ports_ * kBanks * kClasses, 0);
+    rr_.assign(ports_ * ports_, 0);
+    moved_.assign(ports_, -1);
+    cycle_ = 0;
   }
 
   int ports() const { return ports_; }
-  int cocc(int i, int j, int c) const { return cocc_[q(i, j, c)]; }
+  uint64_t cycle() const { return cycle_; }
+  int phase() const { return static_cast<int>(cycle_ % kSlotCycles); }
+  uint64_t slot() const { return cycle_ / kSlotCycles; }
+  int cocc(int i, int j, int c) const { return static_cast<int>(cells_[q(i, j, c)].size()); }
   int head(int i, int j, int c) const { return head_[q(i, j, c)]; }
+  bool promoted(int i, int j, int c) const { return promoted_[q(i, j, c)]; }
   int used(int j, int e, int c) const { return used_[u(j, e, c)]; }
+  int rr(int i, int j) const { return rr_[i * ports_ + j]; }
+
+  // Stamp of the committed head, or -1 for an empty queue
+  int stamp(int i, int j, int c) const {
+    const auto& cells = cells_[q(i, j, c)];
+    return cells.empty() ? -1 : cells.front();
+  }
 
   static int band_of(int x, const Config& cfg) {
     if (x == 0) return 0;
     int band = 0;
     for (int k = 0; k < cfg.thresh_count; k++) {
-      if (x >= cfg.thresh[k]) band++;
+      if (x >= std::max(1, cfg.thresh[k])) band++;
     }
     return band;
   }
 
   static int band2_of(int x, const Config& cfg) { return band_of(x - std::min(2, x), cfg); }
+
+  int band(int i, int j, int c, const Config& cfg) const {
+    int x = cocc(i, j, c);
+    return (promoted(i, j, c) && x >= 1) ? kTopBand : band_of(x, cfg);
+  }
 
   bool can_take(int j, int e, int c, const Config& cfg) const {
     int total = 0;
@@ -94,20 +122,23 @@ class Model {
   }
 
   bool eligible(int i, int j, int c, const Inputs& in) const {
-    return band_of(cocc(i, j, c), in.cfg) >= 1 && !in.pause[j][c] &&
+    return band(i, j, c, in.cfg) >= 1 && !in.pause[j][c] &&
            can_take(j, head(i, j, c), c, in.cfg);
   }
 
-  // Class the issue step takes, or -1
+  // Eligible class with the highest band, ties by class number or, in the top band, from the pair's rr
   int choose(int i, int j, const Inputs& in) const {
     int best = -1;
     int best_band = 0;
-    for (int c = 0; c < kClasses; c++) {
+    for (int k = 0; k < kClasses; k++) {
+      int c = (rr_[i * ports_ + j] + k) % kClasses;
       if (!eligible(i, j, c, in)) continue;
-      int band = band_of(cocc(i, j, c), in.cfg);
-      if (best < 0 || band >= best_band) {
+      int b = band(i, j, c, in.cfg);
+      bool wins = best < 0 || b > best_band ||
+                  (b == best_band && b != kTopBand && c > best);
+      if (wins) {
         best = c;
-        best_band = band;
+        best_band = b;
       }
     }
     return best;
@@ -121,12 +152,12 @@ class Model {
       for (int j = 0; j < ports_; j++) {
         int best = choose(i, j, in);
         if (best < 0) continue;
-        req[i * ports_ + j] = band_of(cocc(i, j, best), in.cfg);
+        req[i * ports_ + j] = band(i, j, best, in.cfg);
         int second = 0;
         for (int c = 0; c < kClasses; c++) {
           if (!eligible(i, j, c, in)) continue;
-          int band = (c == best) ? band2_of(cocc(i, j, c), in.cfg) : band_of(cocc(i, j, c), in.cfg);
-          second = std::max(second, band);
+          int b = (c == best) ? band2_of(cocc(i, j, c), in.cfg) : band(i, j, c, in.cfg);
+          second = std::max(second, b);
         }
         req2[i * ports_ + j] = second;
       }
@@ -137,8 +168,24 @@ class Model {
   std::vector<Xfer> step(const Inputs& in) {
     std::vector<Xfer> xfer(ports_);
     std::vector<int> delta_used(ports_ * kBanks * kClasses, 0);
+    const int slot_stamp = static_cast<int>(slot() % kStampRange);
+    const int limit = std::max(1, in.cfg.age_limit);
+
+    // Sweep decisions on the state of this cycle
+    std::vector<int> promote;
+    if (phase() < kSweepPhases) {
+      int c = phase();
+      for (int i = 0; i < ports_; i++) {
+        for (int j = 0; j < ports_; j++) {
+          if (cocc(i, j, c) == 0) continue;
+          int age = (slot_stamp - stamp(i, j, c) + kStampRange) % kStampRange;
+          if (age >= limit) promote.push_back(q(i, j, c));
+        }
+      }
+    }
 
     // Issue step on the state of this cycle
+    if (phase() == 0) moved_.assign(ports_, -1);
     if (in.issue) {
       for (int i = 0; i < ports_; i++) {
         int j = in.match[i];
@@ -153,24 +200,35 @@ class Model {
         xfer[i].cls = c;
         xfer[i].count = g;
         xfer[i].head_bank = h;
+        if (band(i, j, c, in.cfg) == kTopBand) rr_[i * ports_ + j] = (c + 1) % kClasses;
       }
       for (int i = 0; i < ports_; i++) {
         const Xfer& x = xfer[i];
         if (x.count == 0) continue;
-        cocc_[q(i, x.output, x.cls)] -= x.count;
+        int index = q(i, x.output, x.cls);
+        auto& cells = cells_[index];
+        cells.erase(cells.begin(), cells.begin() + x.count);
+        promoted_[index] = false;
+        moved_[i] = index;
         delta_used[u(x.output, x.head_bank, x.cls)]++;
         if (x.count == 2) delta_used[u(x.output, 1 - x.head_bank, x.cls)]++;
-        if (x.count & 1) head_[q(i, x.output, x.cls)] ^= 1;
+        if (x.count & 1) head_[index] ^= 1;
       }
     }
 
-    // Enqueue notices after any same-cycle issue
+    // Set promoted bits, skipping queues whose head moved in phase 0 of this slot
+    for (int index : promote) {
+      int i = index / (ports_ * kClasses);
+      if (moved_[i] != index) promoted_[index] = true;
+    }
+
+    // Unicast enqueue notices after any same-cycle issue
     for (int i = 0; i < ports_; i++) {
       const Enq& e = in.enq[i];
-      if (!e.valid) continue;
+      if (!e.valid || e.mcast) continue;
       int index = q(i, e.output, e.cls);
-      if (cocc_[index] == 0) head_[index] = e.bank;
-      cocc_[index]++;
+      if (cells_[index].empty()) head_[index] = e.bank;
+      cells_[index].push_back(slot_stamp);
     }
 
     // Credit returns
@@ -179,6 +237,7 @@ class Model {
       if (r.valid) delta_used[u(j, r.bank, r.cls)]--;
     }
     for (size_t k = 0; k < used_.size(); k++) used_[k] += delta_used[k];
+    cycle_++;
     return xfer;
   }
 
@@ -189,9 +248,17 @@ class Model {
   int ports_;
   int voq_cells_;
   int bank_cells_;
-  std::vector<int> cocc_;
+  uint64_t cycle_ = 0;
+
+  // Stamps of the committed cells of each queue, head first
+  std::vector<std::deque<int>> cells_;
   std::vector<int> head_;
+  std::vector<bool> promoted_;
   std::vector<int> used_;
+  std::vector<int> rr_;
+
+  // Queue each input's issue moved in phase 0 of the current slot
+  std::vector<int> moved_;
 };
 
 }  // namespace rb

@@ -1,8 +1,10 @@
 // Request builder unit testbench
 
+#include <algorithm>
 #include <array>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <functional>
 #include <memory>
 #include <random>
@@ -25,10 +27,25 @@ constexpr int kVoqCells = 1024;
 constexpr int kEgressCells = 128;
 constexpr int kBandW = 3;
 constexpr int kXferW = 11;
-constexpr int kEnqW = 9;
+constexpr int kEnqW = 10;
 constexpr int kCreditW = 4;
+constexpr int kHeadStampW = 18;
 constexpr int kOccW = 11;
 constexpr int kCreditFieldW = 7;
+constexpr int kAgeW = 10;
+
+// Fields of emb_pkg::cfg_t, from the least significant end
+constexpr int kQuantumLsb = 0;
+constexpr int kStrictLsb = kQuantumLsb + 4 * 8;
+constexpr int kAgeLimitLsb = kStrictLsb + 4;
+constexpr int kXonLsb = kAgeLimitLsb + kAgeW;
+constexpr int kXoffLsb = kXonLsb + kOccW;
+constexpr int kReserveLsb = kXoffLsb + kOccW;
+constexpr int kAdmitLsb = kReserveLsb + 4 * kCreditFieldW;
+constexpr int kTotalCapLsb = kAdmitLsb + 16;
+constexpr int kBandCapLsb = kTotalCapLsb + 4;
+constexpr int kThreshLsb = kBandCapLsb + 4;
+constexpr int kThreshCountLsb = kThreshLsb + 4 * kOccW;
 
 // Read and write bit fields of Verilator signals of any width
 template <class T>
@@ -76,10 +93,20 @@ void clear(T& signal) {
 int g_argc = 0;
 char** g_argv = nullptr;
 
+// Stamp of a unicast queue's new head, as the input buffer sends it
+struct HeadStamp {
+  bool valid = false;
+  uint64_t due = 0;
+  int output = 0;
+  int cls = 0;
+  int stamp = 0;
+};
+
 class Bench {
  public:
   explicit Bench(const std::string& name)
-      : name_(name), model_(kPorts, kVoqCells, kEgressCells) {
+      : name_(name), model_(kPorts, kVoqCells, kEgressCells),
+        rng_(std::hash<std::string>{}(name)) {
     context_ = std::make_unique<VerilatedContext>();
     context_->commandArgs(g_argc, g_argv);
     context_->fatalOnError(false);
@@ -96,6 +123,7 @@ class Bench {
   rb::Model& model() { return model_; }
   rb::Inputs& in() { return in_; }
   uint64_t cycle() const { return cycle_; }
+  uint64_t slot() const { return cycle_ / 8; }
   int phase() const { return static_cast<int>(cycle_ % 8); }
   int errors() const { return errors_; }
   const std::vector<rb::Xfer>& last_xfer() const { return last_xfer_; }
@@ -112,6 +140,8 @@ class Bench {
 
   // Hold reset for two edges and start counting cycles from 0
   void reset() {
+    buffer_.assign(kPorts * kPorts * rb::kClasses, {});
+    head_stamp_.assign(kPorts, HeadStamp{});
     dut_->rst_ni = 0;
     drive();
     for (int k = 0; k < 2; k++) {
@@ -136,19 +166,22 @@ class Bench {
     dut_->clk_i = 0;
     dut_->eval();
     check_outputs();
+    buffer_step();
 
-    // Predict next-cycle outputs from this cycle's state and inputs
-    model_.requests(in_, expect_req_, expect_req2_);
-    have_req_ = true;
+    // Predict the snapshot from the state of the cycle before it
+    if (phase() == 6) {
+      model_.requests(in_, expect_req_, expect_req2_);
+      have_req_ = true;
+    }
     expect_valid_ = in_.issue;
     expect_xfer_ = model_.step(in_);
 
     dut_->clk_i = 1;
     dut_->eval();
     cycle_++;
-    if (context_->gotError()) {
+    if (context_->errorCount() != assertion_errors_) {
+      assertion_errors_ = context_->errorCount();
       fail("assertion fired");
-      context_->gotError(false);
     }
 
     // Clear one-cycle inputs
@@ -166,6 +199,8 @@ class Bench {
     while (phase() != target) step();
   }
 
+  void run_slots(int slots) { run(8 * slots); }
+
   // Issue a matching at the next phase 0 and return the transfers seen in phase 1
   std::vector<rb::Xfer> issue(const std::vector<int>& match) {
     run_to_phase(0);
@@ -179,6 +214,14 @@ class Bench {
     return read_xfer();
   }
 
+  // Request band of a pair in the design, meaningful in phase 7
+  int dut_req(int i, int j) const {
+    return static_cast<int>(get_bits(dut_->req_band_o, (i * kPorts + j) * kBandW, kBandW));
+  }
+
+  // Snapshot band the model predicted for a pair
+  int model_req(int i, int j) const { return have_req_ ? expect_req_[i * kPorts + j] : 0; }
+
   // Sum of every credit counter in the design, whatever order Verilator packs them in
   int dut_used_sum() const {
     const auto& used = dut_->rootp->emb_request_builder__DOT__u_credit__DOT__used_q;
@@ -189,30 +232,46 @@ class Bench {
     return sum;
   }
 
+  uint64_t stamps_sent() const { return stamps_sent_; }
+
  private:
   void drive() {
     clear(dut_->cfg_i);
-    set_bits(dut_->cfg_i, 118, 3, in_.cfg.thresh_count);
-    for (int k = 0; k < rb::kMaxThresh; k++) set_bits(dut_->cfg_i, 74 + kOccW * k, kOccW, in_.cfg.thresh[k]);
-    set_bits(dut_->cfg_i, 70, 4, 4);
-    set_bits(dut_->cfg_i, 66, 4, 8);
-    set_bits(dut_->cfg_i, 50, 16, 0x3333);
-    for (int c = 0; c < rb::kClasses; c++) {
-      set_bits(dut_->cfg_i, 22 + kCreditFieldW * c, kCreditFieldW, in_.cfg.reserve[c]);
+    set_bits(dut_->cfg_i, kThreshCountLsb, 3, in_.cfg.thresh_count);
+    for (int k = 0; k < rb::kMaxThresh; k++) {
+      set_bits(dut_->cfg_i, kThreshLsb + kOccW * k, kOccW, in_.cfg.thresh[k]);
     }
-    set_bits(dut_->cfg_i, 11, kOccW, 512);
-    set_bits(dut_->cfg_i, 0, kOccW, 384);
+    set_bits(dut_->cfg_i, kBandCapLsb, 4, 4);
+    set_bits(dut_->cfg_i, kTotalCapLsb, 4, 8);
+    set_bits(dut_->cfg_i, kAdmitLsb, 16, 0x3333);
+    for (int c = 0; c < rb::kClasses; c++) {
+      set_bits(dut_->cfg_i, kReserveLsb + kCreditFieldW * c, kCreditFieldW, in_.cfg.reserve[c]);
+    }
+    set_bits(dut_->cfg_i, kXoffLsb, kOccW, 512);
+    set_bits(dut_->cfg_i, kXonLsb, kOccW, 384);
+    set_bits(dut_->cfg_i, kAgeLimitLsb, kAgeW, in_.cfg.age_limit);
+    set_bits(dut_->cfg_i, kStrictLsb, 4, 0xF);
+    set_bits(dut_->cfg_i, kQuantumLsb, 32, 0x01010101);
 
     dut_->phase_i = phase();
+    dut_->slot_i = static_cast<uint16_t>(slot());
     clear(dut_->enq_i);
+    clear(dut_->head_stamp_i);
+    clear(dut_->mcast_window_i);
     clear(dut_->credit_i);
     clear(dut_->pause_i);
     clear(dut_->match_valid_i);
     clear(dut_->match_output_i);
     for (int p = 0; p < kPorts; p++) {
       const rb::Enq& e = in_.enq[p];
-      uint64_t enq = (uint64_t(e.valid) << 8) | (uint64_t(e.output) << 3) | (uint64_t(e.cls) << 1) | e.bank;
+      uint64_t enq = (uint64_t(e.valid) << 9) | (uint64_t(e.mcast) << 8) | (uint64_t(e.output) << 3) |
+                     (uint64_t(e.cls) << 1) | e.bank;
       set_bits(dut_->enq_i, kEnqW * p, kEnqW, e.valid ? enq : 0);
+      if (head_stamp_[p].valid && head_stamp_[p].due == cycle_) {
+        const HeadStamp& s = head_stamp_[p];
+        uint64_t notice = (uint64_t{1} << 17) | (uint64_t(s.output) << 12) | (uint64_t(s.cls) << 10) | s.stamp;
+        set_bits(dut_->head_stamp_i, kHeadStampW * p, kHeadStampW, notice);
+      }
       const rb::Credit& r = in_.credit[p];
       uint64_t credit = (uint64_t(r.valid) << 3) | (uint64_t(r.bank) << 2) | r.cls;
       set_bits(dut_->credit_i, kCreditW * p, kCreditW, r.valid ? credit : 0);
@@ -224,6 +283,38 @@ class Bench {
     }
     dut_->issue_i = in_.issue;
   }
+
+  // Input buffer seen by the request builder: links, pops in the cycle after an issue, and a
+  // head stamp in one of the six cycles after a pop that leaves its queue non-empty
+  void buffer_step() {
+    const int stamp = static_cast<int>(slot() % rb::kStampRange);
+    for (int i = 0; i < kPorts; i++) {
+      if (head_stamp_[i].valid && head_stamp_[i].due == cycle_) head_stamp_[i].valid = false;
+      const rb::Enq& e = in_.enq[i];
+      if (e.valid && !e.mcast) buffer_[index(i, e.output, e.cls)].push_back(stamp);
+    }
+    if (!dut_->xfer_valid_o) return;
+    for (int i = 0; i < kPorts; i++) {
+      uint64_t v = get_bits(dut_->xfer_o, kXferW * i, kXferW);
+      int count = static_cast<int>((v >> 1) & 3);
+      if (count == 0) continue;
+      int output = static_cast<int>((v >> 5) & 31);
+      int cls = static_cast<int>((v >> 3) & 3);
+      auto& cells = buffer_[index(i, output, cls)];
+      if (static_cast<int>(cells.size()) < count) {
+        fail("transfer pops more cells than the buffer holds");
+        cells.clear();
+        continue;
+      }
+      cells.erase(cells.begin(), cells.begin() + count);
+      if (cells.empty()) continue;
+      int delay = 1 + static_cast<int>(rng_() % 6);
+      head_stamp_[i] = HeadStamp{true, cycle_ + delay, output, cls, cells.front()};
+      stamps_sent_++;
+    }
+  }
+
+  static int index(int i, int j, int c) { return (i * kPorts + j) * rb::kClasses + c; }
 
   std::vector<rb::Xfer> read_xfer() const {
     std::vector<rb::Xfer> xfer(kPorts);
@@ -271,6 +362,7 @@ class Bench {
                           band2, expect_req_[i * kPorts + j], expect_req2_[i * kPorts + j]);
             fail(text);
           }
+          if (band == rb::kTopBand) top_band_seen_++;
         }
       }
       req_checks_++;
@@ -282,18 +374,24 @@ class Bench {
   std::unique_ptr<Vemb_request_builder> dut_;
   rb::Model model_;
   rb::Inputs in_;
+  std::mt19937_64 rng_;
   uint64_t cycle_ = 0;
   int errors_ = 0;
+  int assertion_errors_ = 0;
   bool have_req_ = false;
   bool expect_valid_ = false;
   std::vector<int> expect_req_;
   std::vector<int> expect_req2_;
   std::vector<rb::Xfer> expect_xfer_;
   std::vector<rb::Xfer> last_xfer_;
+  std::vector<std::deque<int>> buffer_;
+  std::vector<HeadStamp> head_stamp_;
+  uint64_t stamps_sent_ = 0;
 
  public:
   uint64_t req_checks_ = 0;
   uint64_t xfer_checks_ = 0;
+  uint64_t top_band_seen_ = 0;
   std::array<uint64_t, 3> count_seen_{};
 };
 
@@ -309,13 +407,25 @@ std::vector<int> single_match(int i, int j) {
   return match;
 }
 
-// All thresholds and reserves set for a directed case
-rb::Config config(int count, std::array<int, 4> thresh, std::array<int, 4> reserve) {
+// All thresholds, reserves and the age limit set for a directed case
+rb::Config config(int count, std::array<int, 4> thresh, std::array<int, 4> reserve,
+                  int age_limit = 64) {
   rb::Config cfg;
   cfg.thresh_count = count;
   cfg.thresh = thresh;
   cfg.reserve = reserve;
+  cfg.age_limit = age_limit;
   return cfg;
+}
+
+// Slot of the first snapshot from now at which the design requests band 5 for a pair
+int first_top_slot(Bench& b, int i, int j, int max_slots) {
+  for (int k = 0; k < max_slots; k++) {
+    b.run_to_phase(7);
+    if (b.dut_req(i, j) == rb::kTopBand) return static_cast<int>(b.slot());
+    b.step();
+  }
+  return -1;
 }
 
 // Change the active set at a slot boundary, as the control unit does
@@ -484,12 +594,244 @@ bool test_isolated_cells(Bench& b, std::mt19937_64& rng) {
   return b.errors() == 0;
 }
 
+// Directed: a head is promoted when it has waited exactly the age limit
+bool test_promotion_at_limit(Bench& b) {
+  b.reset();
+  const int j = 1 % kPorts;
+  commit(b, config(2, {1, 2, 4, 8}, {8, 8, 8, 8}, 5));
+  b.run_slots(3);
+
+  // One cell of class 3, stamped in the slot of its notice
+  b.run_to_phase(2);
+  const int stamp_slot = static_cast<int>(b.slot());
+  enq(b, 0, j, 3, 0);
+  int promoted_at = first_top_slot(b, 0, j, 20);
+  b.expect(promoted_at == stamp_slot + 5, "promoted in the slot the age reaches the limit");
+  b.expect(b.model_req(0, j) == rb::kTopBand, "model requests the top band");
+  auto x = b.issue(single_match(0, j));
+  b.expect(x[0].count == 1 && x[0].cls == 3, "promoted cell moves");
+
+  // A limit of 0 acts as 1, so a notice in phase 0 is not promoted by the sweep of its own slot
+  commit(b, config(2, {1, 2, 4, 8}, {8, 8, 8, 8}, 0));
+  const int zero_slot = static_cast<int>(b.slot());
+  enq(b, 0, j, 2, 1);
+  promoted_at = first_top_slot(b, 0, j, 20);
+  b.expect(promoted_at == zero_slot + 1, "limit 0 promotes after one slot");
+  x = b.issue(single_match(0, j));
+  b.expect(x[0].count == 1 && x[0].cls == 2 && x[0].head_bank == 1, "cell moves from bank 1");
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: a paused head waits past the stamp range and stays promoted
+bool test_sticky_wrap(Bench& b) {
+  b.reset();
+  const int j = 1 % kPorts;
+  const int limit = 100;
+  commit(b, config(2, {1, 2, 4, 8}, {8, 8, 8, 8}, limit));
+  b.in().pause[j][2] = true;
+  b.run_slots(2);
+  b.run_to_phase(5);
+  const int stamp_slot = static_cast<int>(b.slot());
+  enq(b, 0, j, 2, 1);
+
+  // Two later cells, so the issue leaves a head whose stamp has also wrapped
+  b.run_slots(600);
+  enq(b, 0, j, 2, 0);
+  b.run_slots(300);
+  b.run_to_phase(4);
+  const int third_slot = static_cast<int>(b.slot());
+  enq(b, 0, j, 2, 1);
+  while (static_cast<int>(b.slot()) < stamp_slot + rb::kStampRange + limit / 2) b.run_slots(1);
+  b.expect(b.model().promoted(0, j, 2), "model keeps the head promoted past the wrap");
+  b.expect((static_cast<int>(b.slot()) - stamp_slot) % rb::kStampRange < limit,
+           "wrapped age is below the limit");
+
+  // Release the pause and look at the next snapshot
+  b.run_to_phase(0);
+  b.in().pause[j][2] = false;
+  b.run_to_phase(7);
+  b.expect(b.dut_req(0, j) == rb::kTopBand, "design requests the top band after the wrap");
+  auto x = b.issue(single_match(0, j));
+  const int issue_slot = static_cast<int>(b.slot());
+  b.expect(x[0].count == 2 && x[0].cls == 2 && x[0].head_bank == 1, "oldest two cells move");
+
+  // The third cell's stamp comes from the buffer and has waited past the limit
+  int promoted_at = first_top_slot(b, 0, j, 4);
+  b.expect(issue_slot > third_slot + limit, "third cell waited past the limit");
+  b.expect(promoted_at == issue_slot + 1, "new head promoted in the slot after the issue");
+  b.expect(b.stamps_sent() >= 1, "buffer sent a head stamp");
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: the bit clears when the committed head changes, and the new head ages anew
+bool test_clear_on_head_change(Bench& b) {
+  b.reset();
+  const int j = 1 % kPorts;
+  const int k = 2 % kPorts;
+  const int limit = 20;
+  commit(b, config(2, {1, 2, 4, 8}, {8, 8, 8, 8}, limit));
+  b.run_slots(2);
+
+  // Three cells of class 1 at slots s, s+2 and s+12, one of class 0 elsewhere
+  b.run_to_phase(4);
+  const int first_slot = static_cast<int>(b.slot());
+  enq(b, 0, j, 1, 0);
+  enq(b, 0, k, 0, 0);
+  b.run_slots(2);
+  enq(b, 0, j, 1, 1);
+  b.run_slots(10);
+  b.run_to_phase(4);
+  const int third_slot = static_cast<int>(b.slot());
+  enq(b, 0, j, 1, 0);
+  int promoted_at = first_top_slot(b, 0, j, 30);
+  b.expect(promoted_at == first_slot + limit, "first head promoted at the limit");
+
+  // A pair leaves; the sweep must not use the old stamp before the buffer sends the new one
+  b.run_slots(1);
+  auto x = b.issue(single_match(0, j));
+  b.expect(x[0].count == 2 && x[0].cls == 1, "pair moves");
+  b.expect(!b.model().promoted(0, j, 1), "model clears the bit on the head change");
+  promoted_at = first_top_slot(b, 0, j, 30);
+  b.expect(promoted_at == third_slot + limit, "new head promoted at its own limit");
+
+  // A lone promoted cell leaves, and a new cell ages from its own notice
+  x = b.issue(single_match(0, k));
+  b.expect(x[0].count == 1 && x[0].cls == 0, "lone cell moves");
+  b.run_to_phase(1);
+  const int again_slot = static_cast<int>(b.slot());
+  enq(b, 0, k, 0, 0);
+  promoted_at = first_top_slot(b, 0, k, 30);
+  b.expect(promoted_at == again_slot + limit, "refilled queue promoted at its own limit");
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: under thresholds (2, 4) a lone cell is served only through promotion
+bool test_lone_cell(Bench& b) {
+  b.reset();
+  const int limit = 12;
+  commit(b, config(2, {2, 4, 8, 8}, {8, 8, 8, 8}, limit));
+  b.run_slots(2);
+  std::vector<int> stamp(kPorts);
+  for (int i = 0; i < kPorts; i++) {
+    b.run_to_phase(i % 8);
+    stamp[i] = static_cast<int>(b.slot());
+    enq(b, i, (i + 1) % kPorts, i % 4, i & 1);
+  }
+  std::vector<int> moved_at(kPorts, -1);
+  std::vector<int> match(kPorts);
+  for (int i = 0; i < kPorts; i++) match[i] = (i + 1) % kPorts;
+  for (int s = 0; s < limit + 8; s++) {
+    auto x = b.issue(match);
+    int issue_slot = static_cast<int>(b.slot());
+    for (int i = 0; i < kPorts; i++) {
+      if (x[i].count > 0 && moved_at[i] < 0) moved_at[i] = issue_slot;
+    }
+  }
+  for (int i = 0; i < kPorts; i++) {
+    b.expect(moved_at[i] > stamp[i] + limit, "lone cell waits for its promotion");
+    b.expect(moved_at[i] >= 0 && moved_at[i] <= stamp[i] + limit + 2, "lone cell served after promotion");
+  }
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: promoted classes of one pair are served in turn from the class pointer
+bool test_top_band_ties(Bench& b) {
+  b.reset();
+  const int j = 1 % kPorts;
+  commit(b, config(2, {1, 2, 4, 8}, {30, 30, 30, 30}, 1));
+  b.run_slots(2);
+  for (int c : {0, 2, 3}) {
+    for (int n = 0; n < 10; n++) enq(b, 0, j, c, n & 1);
+  }
+  b.run_slots(3);
+  std::array<int, 4> served{};
+  int previous = -1;
+  int repeats = 0;
+  for (int n = 0; n < 9; n++) {
+    auto x = b.issue(single_match(0, j));
+    b.expect(x[0].count == 2, "promoted class moves a pair");
+    served[x[0].cls]++;
+    if (x[0].cls == previous) repeats++;
+    previous = x[0].cls;
+  }
+  b.expect(served[0] == 3 && served[2] == 3 && served[3] == 3 && served[1] == 0,
+           "each promoted class served in turn");
+  b.expect(repeats == 0, "no class served twice in a row");
+
+  // Every second slot the served class is promoted again by the next issue
+  served = {};
+  for (int n = 0; n < 6; n++) {
+    b.run_slots(1);
+    auto x = b.issue(single_match(0, j));
+    b.expect(x[0].count >= 1, "promoted class moves");
+    served[x[0].cls]++;
+    if (x[0].cls == previous) repeats++;
+    previous = x[0].cls;
+  }
+  b.expect(served[0] == 2 && served[2] == 2 && served[3] == 2, "pointer passes the served class");
+  b.expect(repeats == 0, "no class served twice in a row with gaps");
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: thresholds and the age limit rewritten while queues are promoted and issues run
+bool test_rewrite_promoted(Bench& b, std::mt19937_64& rng) {
+  b.reset();
+  commit(b, config(2, {1, 2, 4, 8}, {8, 8, 8, 8}, 6));
+  b.run_slots(2);
+  auto random_match = [&]() {
+    std::vector<int> match(kPorts, -1);
+    std::vector<int> outputs(kPorts);
+    for (int j = 0; j < kPorts; j++) outputs[j] = j;
+    std::shuffle(outputs.begin(), outputs.end(), rng);
+    for (int i = 0; i < kPorts; i++) {
+      if (rng() % 3 != 0) match[i] = outputs[i];
+    }
+    return match;
+  };
+  auto traffic = [&](int slots) {
+    for (int s = 0; s < slots; s++) {
+      for (int p = 0; p < 8; p++) {
+        int i = static_cast<int>(rng() % kPorts);
+        b.in().enq[i] = rb::Enq{true, static_cast<int>(rng() % 4), static_cast<int>(rng() % 4),
+                                static_cast<int>(rng() % 2)};
+        if (p == 0 && b.cycle() >= 16) {
+          b.in().issue = true;
+          b.in().match = random_match();
+        }
+        b.step();
+      }
+    }
+  };
+  traffic(20);
+  int promoted_before = 0;
+  for (int i = 0; i < kPorts; i++)
+    for (int j = 0; j < 4 && j < kPorts; j++)
+      for (int c = 0; c < 4; c++) promoted_before += b.model().promoted(i, j, c);
+  b.expect(promoted_before > 0, "some queues promoted before the rewrite");
+
+  // Raise thresholds and the age limit; set bits stay, then lower everything
+  commit(b, config(4, {3, 6, 9, 12}, {8, 8, 8, 8}, 500));
+  traffic(12);
+  commit(b, config(1, {1, 8, 8, 8}, {8, 8, 8, 8}, 2));
+  traffic(12);
+  commit(b, config(3, {2, 2, 5, 8}, {8, 8, 8, 8}, 1023));
+  traffic(12);
+  b.run(16);
+  return b.errors() == 0;
+}
+
 // Random traffic, pauses, returns and configuration changes
 bool test_random(Bench& b, uint64_t seed, int slots) {
   std::mt19937_64 rng(seed);
   auto chance = [&](double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; };
   auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<uint64_t>(n)); };
   b.reset();
+  b.in().cfg.age_limit = 1 + pick(30);
   double enq_rate = 0.2;
   double return_rate = 0.2;
   double match_rate = 0.9;
@@ -513,7 +855,8 @@ bool test_random(Bench& b, uint64_t seed, int slots) {
         for (int jj = 0; jj < kPorts; jj++)
           for (int cc = 0; cc < 4; cc++) sum += m.cocc(i, jj, cc);
         if (sum >= kVoqCells - 8) continue;
-        in.enq[i] = rb::Enq{true, j, c, pick(2)};
+        bool mcast = chance(0.1);
+        in.enq[i] = rb::Enq{true, mcast ? pick(32) : j, c, pick(2), mcast};
       }
 
       // Credit returns from what the model holds in use
@@ -573,6 +916,7 @@ bool test_random(Bench& b, uint64_t seed, int slots) {
           if (t < 1) t = 1;
         }
         for (int c = 0; c < 4; c++) cfg.reserve[c] = chance(0.1) ? 40 + pick(60) : pick(20);
+        cfg.age_limit = chance(0.1) ? pick(1024) : pick(40);
         in.cfg = cfg;
       }
       b.step();
@@ -604,6 +948,12 @@ int main(int argc, char** argv) {
   report("paused_class", [&] { Bench b("paused_class"); return test_paused_class(b); });
   report("reserve_raise", [&] { Bench b("reserve_raise"); return test_reserve_raise(b); });
   report("isolated_cells", [&] { Bench b("isolated_cells"); return test_isolated_cells(b, rng); });
+  report("promotion_at_limit", [&] { Bench b("promotion_at_limit"); return test_promotion_at_limit(b); });
+  report("sticky_wrap", [&] { Bench b("sticky_wrap"); return test_sticky_wrap(b); });
+  report("clear_on_head_change", [&] { Bench b("clear_on_head_change"); return test_clear_on_head_change(b); });
+  report("lone_cell", [&] { Bench b("lone_cell"); return test_lone_cell(b); });
+  report("top_band_ties", [&] { Bench b("top_band_ties"); return test_top_band_ties(b); });
+  report("rewrite_promoted", [&] { Bench b("rewrite_promoted"); return test_rewrite_promoted(b, rng); });
   const int slots = kPorts <= 8 ? 6000 : 1200;
   for (uint64_t seed : {1ull, 2ull, 3ull}) {
     std::string name = "random_seed_" + std::to_string(seed);
@@ -617,7 +967,11 @@ int main(int argc, char** argv) {
                   static_cast<unsigned long long>(b.count_seen_[0]),
                   static_cast<unsigned long long>(b.count_seen_[1]),
                   static_cast<unsigned long long>(b.count_seen_[2]));
-      bool covered = b.count_seen_[0] > 0 && b.count_seen_[1] > 0 && b.count_seen_[2] > 0;
+      std::printf("  top band requests %llu, head stamps %llu\n",
+                  static_cast<unsigned long long>(b.top_band_seen_),
+                  static_cast<unsigned long long>(b.stamps_sent()));
+      bool covered = b.count_seen_[0] > 0 && b.count_seen_[1] > 0 && b.count_seen_[2] > 0 &&
+                     b.top_band_seen_ > 0 && b.stamps_sent() > 0;
       if (!covered) std::printf("  FAIL traffic did not reach every transfer size\n");
       return ok && covered && b.req_checks_ > 0 && b.xfer_checks_ > 0;
     });
