@@ -1,0 +1,83 @@
+# Synthesis and static timing for ASAP7 (make synth)
+
+SYNTH_SRC ?= $(CURDIR)
+SYNTH_DIR := $(CURDIR)/$(BUILD)/synth
+SYNTH_CLOCK_PS := 2604
+SYNTH_PLATFORM := $(FLOW_HOME)/platforms/asap7
+SYNTH_LIB_SRC := $(SYNTH_PLATFORM)/lib/NLDM
+SYNTH_LIB_DIR := $(SYNTH_DIR)/lib
+
+# Slow corner cells and the macros the RAM wrappers use
+SYNTH_CELL_LIBS := asap7sc7p5t_AO_RVT_SS_nldm_211120.lib \
+                   asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib \
+                   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib \
+                   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib \
+                   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+SYNTH_MACRO_LIBS := fakeram7_2048x39.lib fakeram7_256x256.lib fakeregfile_128x64.lib
+SYNTH_LIBS := $(addprefix $(SYNTH_LIB_DIR)/,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
+
+# Every unit at 32 ports, and the whole core at 8 ports
+SYNTH_UNITS ?= emb_ingress_port emb_voq_buffer emb_dequeue_seq emb_request_builder \
+               emb_match_engine emb_mcast_sched emb_crossbar emb_egress_buffer \
+               emb_egress_sched emb_ctrl emb_stats emb_cioq_8p
+SYNTH_TOP_emb_cioq_8p := emb_cioq
+SYNTH_PARAMS_emb_cioq_8p := NUM_PORTS=8
+SYNTH_TOP_emb_cioq_32p := emb_cioq
+SYNTH_PARAMS_emb_ctrl := MCAST_EN=1 STATS_EN=1
+
+SYNTH_RTL := $(wildcard $(SYNTH_SRC)/rtl/*.sv $(SYNTH_SRC)/rtl/*.f $(SYNTH_SRC)/rtl/lib/*)
+SYNTH_SCRIPTS := syn/synth.tcl syn/sta.tcl syn/constraints.sdc syn/synth.mk
+
+.PHONY: synth synth-ramcheck
+
+synth: synth-ramcheck $(SYNTH_UNITS:%=$(SYNTH_DIR)/%/summary.txt)
+	@syn/results.sh $(SYNTH_DIR) $(SYNTH_UNITS)
+
+# Unpack the Liberty files once
+$(SYNTH_LIB_DIR)/.done:
+	@echo "synth: unpacking ASAP7 slow corner libraries"
+	@mkdir -p $(SYNTH_LIB_DIR)
+	@for lib in $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS); do \
+	  if [ -f $(SYNTH_LIB_SRC)/$$lib.gz ]; then \
+	    gunzip -c $(SYNTH_LIB_SRC)/$$lib.gz > $(SYNTH_LIB_DIR)/$$lib; \
+	  else \
+	    cp $(SYNTH_LIB_SRC)/$$lib $(SYNTH_LIB_DIR)/$$lib; \
+	  fi; \
+	done
+	@touch $@
+
+# Synthesize one unit, then time it. A unit whose source is missing or that
+# fails leaves a summary that says so, and the results step fails the target.
+$(SYNTH_DIR)/%/summary.txt: $(SYNTH_LIB_DIR)/.done $(SYNTH_RTL) $(SYNTH_SCRIPTS)
+	@mkdir -p $(@D)
+	@rm -f $@ $(@D)/netlist.v
+	@top=$(or $(SYNTH_TOP_$*),$*); \
+	if [ ! -f $(SYNTH_SRC)/rtl/$$top.sv ]; then \
+	  echo "synth: $* has no source in $(SYNTH_SRC)/rtl"; \
+	  echo "missing|-|-|-" > $@; exit 0; \
+	fi; \
+	echo "synth: $* (top $$top $(SYNTH_PARAMS_$*))"; \
+	grep -v '^-' $(SYNTH_SRC)/rtl/emb_cioq.f | while read -r file; do \
+	  if [ -f $(SYNTH_SRC)/$$file ] || [ "$${file#+}" != "$$file" ]; then echo "$$file"; fi; \
+	done > $(@D)/files.f; \
+	if ! (cd $(SYNTH_SRC) && TMPDIR=/tmp yosys -q -l $(@D)/yosys.log -c $(CURDIR)/syn/synth.tcl -- \
+	    $$top $(@D)/files.f $(@D) $(SYNTH_CLOCK_PS) $(SYNTH_PARAMS_$*) $(SYNTH_LIBS)); then \
+	  echo "failed|-|-|-" > $@; exit 0; \
+	fi; \
+	SYNTH_TOP=$$top SYNTH_NAME=$* SYNTH_OUT=$(@D) SYNTH_SDC=$(CURDIR)/syn/constraints.sdc \
+	  SYNTH_LIBS="$(SYNTH_LIBS)" sta -no_init -no_splash -exit syn/sta.tcl > $(@D)/sta.log 2>&1 \
+	  || { echo "failed|-|-|-" > $@; echo "synth: $* timing failed, see $(@D)/sta.log"; }
+
+# Check the macro branch of the RAM wrappers against a reference model
+SYNTH_CHECK_SRC := rtl/lib/emb_sram_sp.sv rtl/lib/emb_rf_1r1w.sv $(wildcard syn/models/*.sv) \
+                   $(wildcard syn/check/*.sv)
+
+synth-ramcheck: $(SYNTH_DIR)/ramcheck/emb_ram_check_tb
+	@echo "synth: checking the RAM wrappers on their macro branch"
+	$(SYNTH_DIR)/ramcheck/emb_ram_check_tb +verilator+seed+1
+
+$(SYNTH_DIR)/ramcheck/emb_ram_check_tb: $(SYNTH_CHECK_SRC)
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary --timing -j 2 -Wall -Wno-fatal --assert -O1 +define+EMB_ASAP7_MACROS \
+	  +incdir+rtl/lib --Mdir $(@D) --top-module emb_ram_check_tb -o emb_ram_check_tb \
+	  $(SYNTH_CHECK_SRC) > $(@D)/build.log 2>&1

@@ -1,0 +1,121 @@
+# Synthesis for ASAP7
+
+set start_ms [clock milliseconds]
+
+proc progress {message} {
+  set seconds [expr {([clock milliseconds] - $::start_ms) / 1000}]
+  yosys log -stdout "synth: \[${seconds} s\] $message"
+}
+
+proc fail {message} {
+  puts stderr "synth: FAILED, $message"
+  exit 1
+}
+
+if {$argc < 5} {
+  puts stderr "usage: yosys -c syn/synth.tcl -- TOP FILELIST OUT_DIR CLOCK_PS \[NAME=VALUE\]... LIB..."
+  exit 2
+}
+set top [lindex $argv 0]
+set file_list [lindex $argv 1]
+set out_dir [lindex $argv 2]
+set clock_ps [lindex $argv 3]
+set params {}
+set libs {}
+foreach arg [lrange $argv 4 end] {
+  if {[string first = $arg] >= 0} {
+    lappend params -G $arg
+  } else {
+    lappend libs $arg
+  }
+}
+set macro_libs [lsearch -all -inline $libs *fake*]
+set cell_libs [lsearch -all -inline -not $libs *fake*]
+set seq_lib [lsearch -inline $cell_libs *SEQ*]
+set buffer_cell BUFx2_ASAP7_75t_R
+set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# Cells and macros are black boxes with Liberty timing
+foreach lib $libs {
+  yosys read_liberty -lib $lib
+}
+
+# Read and elaborate, with the RAM wrappers on their macro branch
+progress "reading $file_list, top $top $params"
+if {[catch {
+  yosys read_slang -D EMB_ASAP7_MACROS -f $file_list --top $top {*}$params --unroll-limit 1000000
+} message]} {
+  fail "$top does not elaborate: $message"
+}
+yosys hierarchy -check -top $top
+
+# Coarse synthesis, then reject large arrays left outside the wrappers
+progress "coarse synthesis"
+yosys synth -top $top -flatten -run begin:fine
+set flop_limit 4096
+foreach line [split [yosys tee -q -s result.string select -list t:\$mem_v2] "\n"] {
+  if {$line eq ""} {
+    continue
+  }
+  set cell [lindex [split $line /] end]
+  set module [lindex [split $line /] 0]
+  set size [yosys tee -q -s result.string dump $line]
+  if {[regexp {parameter \\SIZE (\d+)} $size -> words] &&
+      [regexp {parameter \\WIDTH (\d+)} $size -> width]} {
+    set bits [expr {$words * $width}]
+    progress "array $cell: $words x $width bits"
+    if {$bits > $flop_limit} {
+      fail "array $cell in $module holds $bits bits, over $flop_limit, and needs a RAM wrapper"
+    }
+  }
+}
+
+# Fine synthesis and technology mapping
+progress "fine synthesis"
+yosys synth -top $top -flatten -run fine:check
+progress "mapping flip-flops"
+set dont_use_args {}
+foreach pattern $dont_use {
+  lappend dont_use_args -dont_use $pattern
+}
+
+# Name every flip-flop after its register so that paths read clearly
+yosys rename -wire -suffix _reg t:\$_*FF*_
+yosys dfflibmap -liberty $seq_lib {*}$dont_use_args
+yosys opt -purge
+
+progress "mapping logic with abc, target $clock_ps ps"
+set constr_file [file join $out_dir abc.constr]
+set constr [open $constr_file w]
+puts $constr "set_driving_cell $buffer_cell"
+puts $constr "set_load 3.898"
+close $constr
+set liberty_args {}
+foreach lib $cell_libs {
+  lappend liberty_args -liberty $lib
+}
+# Balance XOR trees with one SOP pass before the delay-driven mapping, which
+# the stock script leaves as long chains
+set abc_script [join {
+  "+&get -n" &st &dch &nf &st &syn2 "&if -g -K 6" &synch2 "&nf {D}" &put
+  "buffer -c" topo "stime -c" "upsize -c" "dnsize -c"
+} ";"]
+yosys abc -D $clock_ps -script $abc_script -constr $constr_file {*}$liberty_args {*}$dont_use_args
+
+# Tie constants and clean up for the timing netlist
+yosys opt_clean -purge
+yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+yosys setundef -zero
+yosys splitnets
+yosys insbuf -buf $buffer_cell A Y
+yosys opt_clean -purge
+yosys check -assert
+
+# Cells, area and netlist
+set all_liberty {}
+foreach lib $libs {
+  lappend all_liberty -liberty $lib
+}
+yosys tee -q -o [file join $out_dir stat.txt] stat {*}$all_liberty
+yosys write_verilog -noattr -noexpr -nohex -nodec [file join $out_dir netlist.v]
+progress "$top mapped, netlist in [file join $out_dir netlist.v]"
