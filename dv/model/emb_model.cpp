@@ -13,9 +13,13 @@ namespace {
 constexpr int kSlotCycles = 8;
 constexpr int kBeats = 8;
 constexpr int kQueues = kMaxPorts * kClasses;
+constexpr int kAllQueues = kQueues + kClasses;  // unicast, then one multicast queue per class
 constexpr int kRing = 32;
 constexpr int kPending = 4;
-constexpr int kShadowRegs = 10;
+constexpr int kShadowRegs = 13;
+constexpr int kStampSlots = 1024;
+constexpr int kTopBand = 5;
+constexpr uint64_t kStatMask = (uint64_t{1} << 48) - 1;
 
 // Register offsets
 constexpr uint16_t kRegId = 0x000;
@@ -40,13 +44,17 @@ enum ShadowReg {
   kAdmitShift,
   kCreditReserve,
   kXoffLevel,
-  kXonLevel
+  kXonLevel,
+  kAgeLimit,
+  kEgressMode,
+  kQuantum
 };
 
 constexpr std::array<uint32_t, kShadowRegs> kShadowReset = {
-    2, 1, 2, 4, 8, 0x0804, 0x3333, 0x08080808, 512, 384};
+    2, 1, 2, 4, 8, 0x0804, 0x3333, 0x08080808, 512, 384, 64, 0xF, 0x01010101};
 constexpr std::array<uint32_t, kShadowRegs> kShadowMask = {
-    0x7, 0x7FF, 0x7FF, 0x7FF, 0x7FF, 0x0F0F, 0xFFFF, 0x7F7F7F7F, 0x7FF, 0x7FF};
+    0x7,   0x7FF, 0x7FF, 0x7FF, 0x7FF, 0x0F0F, 0xFFFF, 0x7F7F7F7F, 0x7FF, 0x7FF,
+    0x3FF, 0xF,   0xFFFFFFFF};
 
 // Drop counter slots, in register order
 enum DropSlot { kSlotCrc, kSlotDest, kSlotFraming, kSlotAdmission };
@@ -60,6 +68,9 @@ struct Config {
   std::array<int, kClasses> reserve{8, 8, 8, 8};
   uint32_t xoff_level = 512;
   uint32_t xon_level = 384;
+  int age_limit = 64;
+  uint8_t strict = 0xF;
+  std::array<int, kClasses> quantum{1, 1, 1, 1};
 };
 
 int limit_count(uint32_t value, int high) {
@@ -75,6 +86,7 @@ struct Cell {
   int output = 0;
   int cls = 0;
   bool multicast = false;
+  uint32_t dest_map = 0;
   std::array<Beat, kBeats> beats{};
   bool framing = false;
   bool checked = false;
@@ -82,6 +94,9 @@ struct Cell {
   Drop reason = Drop::kCrc;
   bool allocated = false;
   int bank = 0;
+  int stamp = 0;
+  int copies = 0;        // egress copies not yet transmitted
+  bool all_issued = false;  // no copy left to issue, so the last transmitted copy releases it
 };
 
 enum class ActionKind { kFinalize, kLink, kPop, kFree, kEgressQueue, kCreditReturn };
@@ -115,8 +130,8 @@ struct Ingress {
   int64_t check_cycle = -1;
   std::array<int, kClasses> occ{};
   std::array<int, 2> free{};
-  std::array<int, kQueues> buffered{};
-  std::array<uint8_t, kQueues> next_bank{};
+  std::array<int, kAllQueues> buffered{};
+  std::array<uint8_t, kAllQueues> next_bank{};
   uint8_t xoff = 0;
   std::array<uint32_t, kDropCounters> drops{};
 };
@@ -124,6 +139,32 @@ struct Ingress {
 struct CommittedQueue {
   std::deque<int> cells;
   int h = 0;
+  bool promoted = false;
+  int64_t moved_slot = -1;  // slot whose issue step last moved a cell
+};
+
+// Linked multicast cells with a copy still to issue, the front one being the committed head
+struct McastQueue {
+  std::deque<int> cells;
+  uint32_t residue = 0;
+};
+
+// Result of one multicast step
+struct McastGrants {
+  std::array<bool, kMaxPorts> valid{};
+  std::array<int, kMaxPorts> cls{};
+  std::array<uint32_t, kMaxPorts> grant{};
+  uint32_t inputs = 0;
+  uint32_t outputs = 0;
+};
+
+// What an engine takes at its snapshot
+struct Snapshot {
+  bool valid = false;
+  EngineRequests requests;
+  int thresh_count = 2;
+  int band_cap = 4;
+  int total_cap = 8;
 };
 
 struct Egress {
@@ -134,6 +175,8 @@ struct Egress {
   bool presented = false;
   std::array<std::array<int, kClasses>, 2> used{};
   uint8_t pause = 0;
+  int current = 0;
+  std::array<int, kClasses> deficit{};
 };
 
 uint32_t crc_table_entry(uint32_t value) {
@@ -176,12 +219,12 @@ uint32_t header_crc(const uint8_t* bytes, int length) {
 MatchEngine::MatchEngine(int num_ports) : num_ports_(num_ports) { reset(); }
 
 void MatchEngine::reset() {
-  for (auto& set : grant_) {
-    set.fill(0);
+  for (PointerSet* set : {&grant_, &accept_, &grant_first_, &accept_first_}) {
+    for (auto& band : *set) {
+      band.fill(0);
+    }
   }
-  for (auto& set : accept_) {
-    set.fill(0);
-  }
+  moves_.clear();
   previous_.fill(-1);
   for (auto& matching : history_) {
     matching.fill(-1);
@@ -189,9 +232,21 @@ void MatchEngine::reset() {
   iterations_ = 0;
 }
 
+void MatchEngine::keep_moves(const std::array<int, kMaxPorts>& keep) {
+  grant_first_ = grant_;
+  accept_first_ = accept_;
+  for (const Move& move : moves_) {
+    if (keep[move.input] != 0) {
+      grant_[move.band - 1][move.output] = (move.input + 1) % num_ports_;
+      accept_[move.band - 1][move.input] = (move.output + 1) % num_ports_;
+    }
+  }
+  moves_.clear();
+}
+
 std::array<int, kMaxPorts> MatchEngine::run(const EngineRequests& requests, int thresh_count,
-                                            int band_cap, int total_cap,
-                                            const MatchEngine* other) {
+                                            int band_cap, int total_cap, const MatchEngine* other,
+                                            uint32_t taken_inputs, uint32_t taken_outputs) {
   const int n = num_ports_;
   std::array<int, kMaxPorts> match;
   match.fill(-1);
@@ -215,15 +270,18 @@ std::array<int, kMaxPorts> MatchEngine::run(const EngineRequests& requests, int 
     phases[phase_count++] = band;
   }
 
-  uint32_t input_matched = 0;
-  uint32_t output_matched = 0;
+  uint32_t input_matched = taken_inputs;
+  uint32_t output_matched = taken_outputs;
   int total = 0;
+  moves_.clear();
   for (int p = 0; p < phase_count && total < total_cap; ++p) {
     const int band = phases[p];
-    auto& grant_pointer = grant_[band - 1];
-    auto& accept_pointer = accept_[band - 1];
 
     for (int iteration = 0; iteration < band_cap && total < total_cap; ++iteration) {
+      // Iteration 0 of the run still holds the pointers from before the kept moves
+      const auto& grant_pointer = total == 0 ? grant_first_[band - 1] : grant_[band - 1];
+      const auto& accept_pointer = total == 0 ? accept_first_[band - 1] : accept_[band - 1];
+
       // Collect requests of this band or higher per output
       std::array<uint32_t, kMaxPorts> request_mask{};
       for (int j = 0; j < n; ++j) {
@@ -253,7 +311,7 @@ std::array<int, kMaxPorts> MatchEngine::run(const EngineRequests& requests, int 
         break;
       }
 
-      // Accept
+      // Accept, recording pointer moves in the first iteration of the phase
       for (int i = 0; i < n; ++i) {
         if (grants[i] == 0) {
           continue;
@@ -263,8 +321,7 @@ std::array<int, kMaxPorts> MatchEngine::run(const EngineRequests& requests, int 
         input_matched |= 1u << i;
         output_matched |= 1u << j;
         if (iteration == 0) {
-          grant_pointer[j] = (i + 1) % n;
-          accept_pointer[i] = (j + 1) % n;
+          moves_.push_back(Move{band, i, j});
         }
       }
       ++total;
@@ -275,6 +332,9 @@ std::array<int, kMaxPorts> MatchEngine::run(const EngineRequests& requests, int 
     history[k] = match;
   }
 
+  // Nothing is kept until the issue step says which pairs moved a cell
+  grant_first_ = grant_;
+  accept_first_ = accept_;
   history_ = history;
   iterations_ = total;
   previous_ = match;
@@ -288,6 +348,7 @@ struct Model::Impl {
   int n = 32;
   int bank_cells = 512;
   int egress_bank_cells = 64;
+  uint32_t port_mask = 0xFFFFFFFFu;
 
   // Reset synchronizer history, rst_n of the last two cycles
   bool reset_history1 = false;
@@ -303,15 +364,28 @@ struct Model::Impl {
 
   std::array<Ingress, kMaxPorts> ingress;
   std::array<std::array<CommittedQueue, kQueues>, kMaxPorts> committed;
+  std::array<std::array<McastQueue, kClasses>, kMaxPorts> mcast_queue;
+  std::array<std::array<int, kMaxPorts>, kMaxPorts> promoted_rr{};
   std::array<Egress, kMaxPorts> egress;
   std::array<MatchEngine, 2> engines{MatchEngine(32), MatchEngine(32)};
   std::array<std::array<int, kMaxPorts>, kPending> pending{};
+  std::array<Snapshot, kPending> snapshots{};
+  std::array<McastGrants, kPending> mcast_grants{};
+  std::array<int, kMaxPorts> mcast_pointer{};
 
   std::array<std::vector<Action>, kRing> ring;
   std::vector<Allocation> allocations;
 
   bool issue_valid = false;
   std::array<Xfer, kMaxPorts> issue{};
+  std::array<McastXfer, kMaxPorts> issue_mcast{};
+
+  // Statistics totals, and the part of each already returned by window reads
+  std::array<std::array<uint64_t, kStatCounters>, kMaxPorts> stats{};
+  std::array<std::array<uint64_t, kStatCounters>, kMaxPorts> stats_read{};
+  uint32_t stat_port = 0;
+  uint32_t stat_high = 0;
+  int access_waits = 0;  // wait states given in the current access phase
 
   // Configuration
   std::array<uint32_t, kShadowRegs> shadow = kShadowReset;
@@ -325,6 +399,7 @@ struct Model::Impl {
         n(p.num_ports),
         bank_cells(p.voq_cells / 2),
         egress_bank_cells(p.egress_cells / 2),
+        port_mask(p.num_ports >= 32 ? 0xFFFFFFFFu : (1u << p.num_ports) - 1),
         engines{MatchEngine(p.num_ports), MatchEngine(p.num_ports)} {
     clear_state();
   }
@@ -354,9 +429,16 @@ struct Model::Impl {
     }
     for (auto& port : committed) {
       for (auto& queue : port) {
-        queue.cells.clear();
-        queue.h = 0;
+        queue = CommittedQueue{};
       }
+    }
+    for (auto& port : mcast_queue) {
+      for (auto& queue : port) {
+        queue = McastQueue{};
+      }
+    }
+    for (auto& row : promoted_rr) {
+      row.fill(0);
     }
     for (auto& port : egress) {
       port = Egress{};
@@ -367,12 +449,21 @@ struct Model::Impl {
     for (auto& matching : pending) {
       matching.fill(-1);
     }
+    snapshots = {};
+    mcast_grants = {};
+    mcast_pointer.fill(0);
     for (auto& slot : ring) {
       slot.clear();
     }
     allocations.clear();
     issue_valid = false;
     issue = {};
+    issue_mcast = {};
+    stats = {};
+    stats_read = {};
+    stat_port = 0;
+    stat_high = 0;
+    access_waits = 0;
     shadow = kShadowReset;
     active = kShadowReset;
     apply_active();
@@ -386,16 +477,19 @@ struct Model::Impl {
   void apply_active() {
     config.thresh_count = static_cast<int>(active[kThreshCount]);
     for (int k = 0; k < 4; ++k) {
-      config.thresh[k] = active[kThresh0 + k];
+      config.thresh[k] = std::max<uint32_t>(1, active[kThresh0 + k]);
     }
     config.band_cap = static_cast<int>(active[kCaps] & 0xF);
     config.total_cap = static_cast<int>((active[kCaps] >> 8) & 0xF);
     for (int c = 0; c < kClasses; ++c) {
       config.admit_shift[c] = static_cast<int>((active[kAdmitShift] >> (4 * c)) & 0xF);
       config.reserve[c] = static_cast<int>((active[kCreditReserve] >> (8 * c)) & 0x7F);
+      config.quantum[c] = std::max(1, static_cast<int>((active[kQuantum] >> (8 * c)) & 0xFF));
     }
     config.xoff_level = active[kXoffLevel];
     config.xon_level = active[kXonLevel];
+    config.age_limit = std::max(1, static_cast<int>(active[kAgeLimit]));
+    config.strict = static_cast<uint8_t>(active[kEgressMode] & 0xF);
   }
 
   // Copy shadow to active, limiting counts and caps
@@ -405,6 +499,12 @@ struct Model::Impl {
     const uint32_t band_cap = static_cast<uint32_t>(limit_count(shadow[kCaps] & 0xF, 8));
     const uint32_t total_cap = static_cast<uint32_t>(limit_count((shadow[kCaps] >> 8) & 0xF, 8));
     active[kCaps] = band_cap | (total_cap << 8);
+    active[kAgeLimit] = std::max<uint32_t>(1, shadow[kAgeLimit]);
+    for (int c = 0; c < kClasses; ++c) {
+      if (((shadow[kQuantum] >> (8 * c)) & 0xFF) == 0) {
+        active[kQuantum] |= 1u << (8 * c);
+      }
+    }
     apply_active();
   }
 
@@ -419,6 +519,14 @@ struct Model::Impl {
       }
     }
     return band;
+  }
+
+  int band_of_queue(const CommittedQueue& queue) const {
+    const int cocc = static_cast<int>(queue.cells.size());
+    if (queue.promoted && cocc >= 1) {
+      return kTopBand;
+    }
+    return bandof(cocc);
   }
 
   bool can_take(int output, int bank, int cls) const {
@@ -438,28 +546,6 @@ struct Model::Impl {
     return used[cls] < config.reserve[cls] || pool_used < pool;
   }
 
-  // Chosen class of a pair from the committed state of this cycle, -1 for none
-  int choose_class(int input, int output, const std::array<std::array<bool, kClasses>, 2>& credit,
-                   std::array<int, kClasses>& bands) const {
-    int best = -1;
-    int best_band = 0;
-    for (int c = 0; c < kClasses; ++c) {
-      const auto& queue = committed[input][output * kClasses + c];
-      const int cocc = static_cast<int>(queue.cells.size());
-      bands[c] = -1;
-      const int band = bandof(cocc);
-      if (band == 0 || (egress[output].pause >> c & 1) || !credit[queue.h][c]) {
-        continue;
-      }
-      bands[c] = band;
-      if (band >= best_band) {
-        best = c;
-        best_band = band;
-      }
-    }
-    return best;
-  }
-
   void credit_table(int output, std::array<std::array<bool, kClasses>, 2>& credit) const {
     for (int bank = 0; bank < 2; ++bank) {
       for (int c = 0; c < kClasses; ++c) {
@@ -468,9 +554,43 @@ struct Model::Impl {
     }
   }
 
-  // Request matrix from this cycle's committed state, for the engine of slot
-  void run_engine(int64_t slot) {
-    EngineRequests requests;
+  // Chosen class of a pair from the committed state of this cycle, -1 for none. bands[c] is the
+  // band of each eligible class and -1 for the others.
+  int choose_class(int input, int output, const std::array<std::array<bool, kClasses>, 2>& credit,
+                   std::array<int, kClasses>& bands) const {
+    for (int c = 0; c < kClasses; ++c) {
+      const auto& queue = committed[input][output * kClasses + c];
+      const int band = band_of_queue(queue);
+      const bool eligible = band >= 1 && !(egress[output].pause >> c & 1) && credit[queue.h][c];
+      bands[c] = eligible ? band : -1;
+    }
+    int best = -1;
+    int best_band = 0;
+    for (int c = 0; c < kClasses; ++c) {
+      if (bands[c] >= 1 && bands[c] >= best_band && bands[c] != kTopBand) {
+        best = c;
+        best_band = bands[c];
+      }
+    }
+
+    // Promoted classes tie by the pair's round robin
+    for (int k = 0; k < kClasses; ++k) {
+      const int c = (promoted_rr[input][output] + k) % kClasses;
+      if (bands[c] == kTopBand) {
+        return c;
+      }
+    }
+    return best;
+  }
+
+  // Request matrix for the engine of a slot, from this cycle's committed state
+  void take_snapshot(int64_t slot) {
+    Snapshot& snapshot = snapshots[slot % kPending];
+    snapshot = Snapshot{};
+    snapshot.valid = true;
+    snapshot.thresh_count = config.thresh_count;
+    snapshot.band_cap = config.band_cap;
+    snapshot.total_cap = config.total_cap;
     for (int j = 0; j < n; ++j) {
       std::array<std::array<bool, kClasses>, 2> credit;
       credit_table(j, credit);
@@ -487,19 +607,106 @@ struct Model::Impl {
             second = std::max(second, bands[c]);
           }
         }
-        requests.req[i][j] = static_cast<uint8_t>(bands[chosen]);
-        requests.req2[i][j] = static_cast<uint8_t>(second);
+        snapshot.requests.req[i][j] = static_cast<uint8_t>(bands[chosen]);
+        snapshot.requests.req2[i][j] = static_cast<uint8_t>(second);
       }
     }
-    pending[slot % kPending] =
-        engines[slot % 2].run(requests, config.thresh_count, config.band_cap, config.total_cap,
-                              &engines[1 - slot % 2]);
   }
 
-  // Issue step of the matching started two slots before
+  // Unicast run of the engine of a slot, started after the issue step of its cycle
+  void run_engine(int64_t slot) {
+    const Snapshot& snapshot = snapshots[slot % kPending];
+    const McastGrants& taken = mcast_grants[slot % kPending];
+    if (!snapshot.valid) {
+      pending[slot % kPending].fill(-1);
+      return;
+    }
+    pending[slot % kPending] = engines[slot % 2].run(
+        snapshot.requests, snapshot.thresh_count, snapshot.band_cap, snapshot.total_cap,
+        &engines[1 - slot % 2], taken.inputs, taken.outputs);
+  }
+
+  // Multicast step for the engine of a slot, on this cycle's state
+  void mcast_step(int64_t slot) {
+    McastGrants& result = mcast_grants[slot % kPending];
+    result = McastGrants{};
+    if (!params.mcast_en) {
+      return;
+    }
+    const McastGrants* outstanding[2] = {slot >= 2 ? &mcast_grants[(slot - 2) % kPending] : nullptr,
+                                         slot >= 1 ? &mcast_grants[(slot - 1) % kPending] : nullptr};
+
+    // Speculative head and offer of every input
+    std::array<uint32_t, kMaxPorts> offer{};
+    for (int i = 0; i < n; ++i) {
+      for (int c = kClasses - 1; c >= 0; --c) {
+        const McastQueue& queue = mcast_queue[i][c];
+        if (queue.cells.empty()) {
+          continue;
+        }
+        size_t head = 0;
+        uint32_t residue = queue.residue;
+        bool exists = true;
+        for (const McastGrants* grants : outstanding) {
+          if (grants == nullptr || !exists || !grants->valid[i] || grants->cls[i] != c) {
+            continue;
+          }
+          residue &= ~grants->grant[i];
+          if (residue == 0) {
+            ++head;
+            exists = head < queue.cells.size();
+            residue = exists ? cells[queue.cells[head]].dest_map : 0;
+          }
+        }
+        if (!exists) {
+          continue;
+        }
+        const int bank = cells[queue.cells[head]].bank;
+        uint32_t request = 0;
+        for (int j = 0; j < n; ++j) {
+          if ((residue >> j & 1) && !(egress[j].pause >> c & 1) && can_take(j, bank, c)) {
+            request |= 1u << j;
+          }
+        }
+        if (request != 0) {
+          offer[i] = request;
+          result.cls[i] = c;
+          break;
+        }
+      }
+    }
+
+    // Each output grants one offering input from its shared pointer
+    for (int j = 0; j < n; ++j) {
+      uint32_t inputs = 0;
+      for (int i = 0; i < n; ++i) {
+        if (offer[i] >> j & 1) {
+          inputs |= 1u << i;
+        }
+      }
+      if (inputs == 0) {
+        continue;
+      }
+      const int i = first_from(inputs, mcast_pointer[j]);
+      mcast_pointer[j] = (i + 1) % n;
+      result.valid[i] = true;
+      result.grant[i] |= 1u << j;
+      result.inputs |= 1u << i;
+      result.outputs |= 1u << j;
+    }
+    for (int i = 0; i < n; ++i) {
+      if (!result.valid[i]) {
+        result.cls[i] = 0;
+      }
+    }
+  }
+
+  // Issue step of the matching and multicast grants of the engine that started two slots before
   void issue_step(int64_t slot) {
     const auto& matching = pending[(slot - 2) % kPending];
     issue = {};
+    issue_mcast = {};
+    std::array<int, kMaxPorts> keep{};
     for (int i = 0; i < n; ++i) {
       const int j = matching[i];
       if (j < 0) {
@@ -507,12 +714,22 @@ struct Model::Impl {
       }
       issue[i].matched = true;
       issue[i].output = j;
+
+      // The pair keeps its pointer moves unless every class of it is drained
+      for (int c = 0; c < kClasses; ++c) {
+        if (!committed[i][j * kClasses + c].cells.empty()) {
+          keep[i] = 1;
+        }
+      }
       std::array<std::array<bool, kClasses>, 2> credit;
       credit_table(j, credit);
       std::array<int, kClasses> bands;
       const int c = choose_class(i, j, credit, bands);
       if (c < 0) {
         continue;
+      }
+      if (bands[c] == kTopBand) {
+        promoted_rr[i][j] = (c + 1) % kClasses;
       }
       auto& queue = committed[i][j * kClasses + c];
       const int h = queue.h;
@@ -530,13 +747,82 @@ struct Model::Impl {
         queue.cells.pop_front();
         const int bank = k == 0 ? h : 1 - h;
         egress[j].used[bank][c] += 1;
+        cells[index].copies = 1;
+        cells[index].all_issued = true;
         schedule(cycle + 9, Action{ActionKind::kFree, index});
         schedule(cycle + 19, Action{ActionKind::kEgressQueue, index, j, 0, 0, bank, c});
       }
       if (g & 1) {
         queue.h = 1 - h;
       }
+      queue.promoted = false;
+      queue.moved_slot = slot;
       schedule(cycle + 1, Action{ActionKind::kPop, -1, i, j * kClasses + c, g});
+    }
+    engines[(slot - 2) % 2].keep_moves(keep);
+
+    // Multicast copies, checked again against this cycle's residue, pauses and credits
+    const McastGrants& grants = mcast_grants[(slot - 2) % kPending];
+    for (int i = 0; i < n; ++i) {
+      if (!grants.valid[i]) {
+        continue;
+      }
+      const int c = grants.cls[i];
+      McastXfer& entry = issue_mcast[i];
+      entry.valid = true;
+      entry.cls = c;
+      entry.grant = grants.grant[i];
+      McastQueue& queue = mcast_queue[i][c];
+      if (queue.cells.empty()) {
+        continue;
+      }
+      const int index = queue.cells.front();
+      Cell& cell = cells[index];
+      uint32_t copies = 0;
+      for (int j = 0; j < n; ++j) {
+        if ((grants.grant[i] & queue.residue) >> j & 1 && !(egress[j].pause >> c & 1) &&
+            can_take(j, cell.bank, c)) {
+          copies |= 1u << j;
+        }
+      }
+      if (copies == 0) {
+        continue;
+      }
+      for (int j = 0; j < n; ++j) {
+        if (copies >> j & 1) {
+          egress[j].used[cell.bank][c] += 1;
+          schedule(cycle + 19, Action{ActionKind::kEgressQueue, index, j, 0, 0, cell.bank, c});
+        }
+      }
+      cell.copies += std::popcount(copies);
+      queue.residue &= ~copies;
+      entry.dest = copies;
+      entry.head_bank = cell.bank;
+      entry.last = queue.residue == 0;
+      if (entry.last) {
+        cell.all_issued = true;
+        queue.cells.pop_front();
+        queue.residue = queue.cells.empty() ? 0 : cells[queue.cells.front()].dest_map;
+        schedule(cycle + 1, Action{ActionKind::kPop, -1, i, kQueues + c, 1});
+        schedule(cycle + 9, Action{ActionKind::kFree, index});
+      }
+    }
+  }
+
+  // Age sweep of one class in phases 0 to 3
+  void sweep(int64_t slot, int cls) {
+    for (int i = 0; i < n; ++i) {
+      for (int j = 0; j < n; ++j) {
+        CommittedQueue& queue = committed[i][j * kClasses + cls];
+        if (queue.cells.empty() || queue.moved_slot == slot) {
+          continue;
+        }
+        const int stamp = cells[queue.cells.front()].stamp;
+        const int waited = static_cast<int>(((slot - stamp) % kStampSlots + kStampSlots) % kStampSlots);
+        if (waited >= config.age_limit) {
+          queue.promoted = true;
+        }
+      }
     }
   }
 
@@ -554,7 +840,10 @@ struct Model::Impl {
       cell.reason = Drop::kCrc;
       return;
     }
-    if (cell.multicast || cell.output >= n) {
+    const bool bad_destination =
+        cell.multicast ? !params.mcast_en || cell.dest_map == 0 || (cell.dest_map & ~port_mask) != 0
+                       : cell.output >= n;
+    if (bad_destination) {
       cell.dropped = true;
       cell.reason = Drop::kDest;
       return;
@@ -562,7 +851,7 @@ struct Model::Impl {
 
     // Admission against the dynamic threshold and the alternation bank
     const Ingress& state = ingress[port];
-    const int queue = cell.output * kClasses + cell.cls;
+    const int queue = queue_index(cell);
     const int bank = state.buffered[queue] == 0 ? 0 : state.next_bank[queue];
     const uint64_t limit =
         (static_cast<uint64_t>(state.free[0] + state.free[1]) << 3) >> config.admit_shift[cell.cls];
@@ -574,12 +863,18 @@ struct Model::Impl {
     allocations.push_back(Allocation{index, bank});
   }
 
+  static int queue_index(const Cell& cell) {
+    return cell.multicast ? kQueues + cell.cls : cell.output * kClasses + cell.cls;
+  }
+
   void end_cell(int port, int index, int64_t now) {
     Cell& cell = cells[index];
     if (!cell.framing && !cell.dropped) {
       cell.id = next_id++;
+      const int output = cell.multicast ? std::countr_zero(cell.dest_map) : cell.output;
       events.push_back(CellEvent{CellEvent::Kind::kAccepted, static_cast<uint64_t>(now), port,
-                                 cell.output, cell.cls, Drop::kCrc, cell.id});
+                                 output, cell.cls, Drop::kCrc, cell.id, cell.multicast,
+                                 cell.multicast ? cell.dest_map : 0});
       const int64_t write_cycle = (now & 1) ? now + 1 : now + 2;
       schedule(write_cycle + 1, Action{ActionKind::kLink, index, port});
       return;
@@ -604,6 +899,10 @@ struct Model::Impl {
       cell.multicast = in.s_tdata[0] & 1;
       cell.cls = (in.s_tdata[0] >> 1) & 3;
       cell.output = in.s_tdata[1];
+      cell.dest_map = static_cast<uint32_t>(in.s_tdata[4]) |
+                      (static_cast<uint32_t>(in.s_tdata[5]) << 8) |
+                      (static_cast<uint32_t>(in.s_tdata[6]) << 16) |
+                      (static_cast<uint32_t>(in.s_tdata[7]) << 24);
       state.cell = index;
       if (in.s_tlast) {
         cell.framing = true;
@@ -642,23 +941,30 @@ struct Model::Impl {
 
   void count_drop(int port, Cell& cell, Drop reason) {
     int slot = kSlotFraming;
+    int stat = kStatFramingDrop;
     switch (reason) {
       case Drop::kFraming:
         slot = kSlotFraming;
+        stat = kStatFramingDrop;
         break;
       case Drop::kCrc:
         slot = kSlotCrc;
+        stat = kStatCrcDrop;
         break;
       case Drop::kDest:
         slot = kSlotDest;
+        stat = stat_index(kStatDestinationDrop, cell.cls);
         break;
       case Drop::kAdmission:
         slot = kSlotAdmission + cell.cls;
+        stat = stat_index(kStatAdmissionDrop, cell.cls);
         break;
     }
     ingress[port].drops[slot] += 1;
+    stats[port][stat] += 1;
     events.push_back(CellEvent{CellEvent::Kind::kDropped, static_cast<uint64_t>(cycle), port,
-                               cell.output, cell.cls, reason, 0});
+                               cell.output, cell.cls, reason, 0, cell.multicast,
+                               cell.multicast ? cell.dest_map : 0});
   }
 
   void apply_action(const Action& action) {
@@ -668,7 +974,7 @@ struct Model::Impl {
         Ingress& state = ingress[action.port];
         if (cell.framing) {
           if (cell.allocated) {
-            const int queue = cell.output * kClasses + cell.cls;
+            const int queue = queue_index(cell);
             state.free[cell.bank] += 1;
             state.occ[cell.cls] -= 1;
             state.buffered[queue] -= 1;
@@ -682,7 +988,17 @@ struct Model::Impl {
         break;
       }
       case ActionKind::kLink: {
-        const Cell& cell = cells[action.cell];
+        Cell& cell = cells[action.cell];
+        cell.stamp = static_cast<int>((cycle / kSlotCycles) % kStampSlots);
+        stats[cell.input][stat_index(kStatEnqueued, cell.cls)] += 1;
+        if (cell.multicast) {
+          auto& queue = mcast_queue[cell.input][cell.cls];
+          if (queue.cells.empty()) {
+            queue.residue = cell.dest_map;
+          }
+          queue.cells.push_back(action.cell);
+          break;
+        }
         auto& queue = committed[cell.input][cell.output * kClasses + cell.cls];
         if (queue.cells.empty()) {
           queue.h = cell.bank;
@@ -704,8 +1020,44 @@ struct Model::Impl {
         break;
       case ActionKind::kCreditReturn:
         egress[action.port].used[action.bank][action.cls] -= 1;
+        stats[action.port][stat_index(kStatTransmitted, action.cls)] += 1;
         break;
     }
+  }
+
+  // Class an egress port starts in this cycle, -1 for none
+  int egress_choice(Egress& eg) {
+    uint8_t candidates = 0;
+    for (int c = 0; c < kClasses; ++c) {
+      if (!eg.class_queue[c].empty() && !(eg.pause >> c & 1)) {
+        candidates |= static_cast<uint8_t>(1u << c);
+      }
+    }
+    const uint8_t strict = candidates & config.strict;
+    if (strict != 0) {
+      return 31 - std::countl_zero(static_cast<uint32_t>(strict));
+    }
+    if (candidates == 0) {
+      return -1;
+    }
+
+    // Deficit round robin among the group classes
+    if (!((candidates >> eg.current & 1) && eg.deficit[eg.current] >= 1)) {
+      for (int k = 1; k <= kClasses; ++k) {
+        const int c = (eg.current + k) % kClasses;
+        if (candidates >> c & 1) {
+          eg.current = c;
+          eg.deficit[c] = config.quantum[c];
+          break;
+        }
+      }
+    }
+    eg.deficit[eg.current] -= 1;
+    return eg.current;
+  }
+
+  bool stat_address(uint16_t address) const {
+    return params.stats_en && (address == kRegStatPort || is_stat_window(address));
   }
 
   // APB decode: returns false for an unmapped address
@@ -719,7 +1071,9 @@ struct Model::Impl {
       return true;
     }
     if (address == kRegBuild) {
-      value = static_cast<uint32_t>(n) | (static_cast<uint32_t>(params.voq_cells / 4) << 16);
+      value = static_cast<uint32_t>(n) | (params.mcast_en ? 1u << 8 : 0) |
+              (params.stats_en ? 1u << 9 : 0) |
+              (static_cast<uint32_t>(params.voq_cells / 4) << 16);
       return true;
     }
     if (address == kRegCtrl) {
@@ -738,19 +1092,38 @@ struct Model::Impl {
       value = active[(address - kActiveBase) / 4];
       return true;
     }
-    if (address >= kDropBase) {
+    if (address >= kDropBase && address < kDropBase + kDropStride * kMaxPorts) {
       const int port = (address - kDropBase) / kDropStride;
       const int slot = ((address - kDropBase) % kDropStride) / 4;
       if (port < n && slot < kDropCounters) {
         value = ingress[port].drops[slot];
         return true;
       }
+      return false;
+    }
+    if (stat_address(address)) {
+      value = address == kRegStatPort ? stat_port : 0;
+      return address == kRegStatPort || static_cast<int>(stat_port) < n;
     }
     return false;
   }
 
+  // Window read at the end of its access: the low word clears the counter
+  uint32_t stat_window_read(uint16_t address) {
+    const int index = (address - kRegStatWindow) / 8;
+    const bool high = (address - kRegStatWindow) % 8 == 4;
+    if (high) {
+      return stat_high;
+    }
+    const int port = static_cast<int>(stat_port);
+    const uint64_t value = (stats[port][index] - stats_read[port][index]) & kStatMask;
+    stats_read[port][index] = stats[port][index];
+    stat_high = static_cast<uint32_t>(value >> 32);
+    return static_cast<uint32_t>(value);
+  }
+
   bool apb_writable(uint16_t address) const {
-    return address == kRegCtrl ||
+    return address == kRegCtrl || (params.stats_en && address == kRegStatPort) ||
            (!(address & 3) && address >= kShadowBase && address < kShadowBase + 4 * kShadowRegs);
   }
 
@@ -765,6 +1138,10 @@ struct Model::Impl {
       if (data & byte_mask & 1) {
         commit_pending = true;
       }
+      return;
+    }
+    if (address == kRegStatPort) {
+      stat_port = ((stat_port & ~byte_mask) | (data & byte_mask)) & 0x1F;
       return;
     }
     const int index = (address - kShadowBase) / 4;
@@ -808,22 +1185,35 @@ struct Model::Impl {
     }
     out.issue_valid = issue_valid;
     out.issue = issue;
+    out.mcast = issue_mcast;
 
-    // APB handshake, data latched in the setup phase
+    // APB handshake, data latched in the setup phase. A window read waits its fixed wait
+    // states first, and a held access waits with no effect.
     bool write_now = false;
     if (in.psel && !in.penable) {
       apb_read(in.paddr, read_latch);
+      access_waits = 0;
     }
     if (in.psel && in.penable) {
       uint32_t ignored;
       const bool mapped = apb_read(in.paddr, ignored);
-      out.pready = true;
-      if (in.pwrite) {
-        out.pslverr = !mapped || !apb_writable(in.paddr);
-        write_now = !out.pslverr;
-      } else {
-        out.pslverr = !mapped;
-        out.prdata = mapped ? read_latch : 0;
+      const bool window_read = mapped && !in.pwrite && params.stats_en && is_stat_window(in.paddr);
+      if (window_read && access_waits < kStatWaitStates) {
+        ++access_waits;
+      } else if (!in.apb_hold) {
+        out.pready = true;
+        access_waits = 0;
+        if (in.pwrite) {
+          out.pslverr = !mapped || !apb_writable(in.paddr);
+          write_now = !out.pslverr;
+        } else {
+          out.pslverr = !mapped;
+          if (window_read) {
+            out.prdata = stat_window_read(in.paddr);
+          } else {
+            out.prdata = mapped ? read_latch : 0;
+          }
+        }
       }
     }
 
@@ -844,15 +1234,12 @@ struct Model::Impl {
     for (int p = 0; p < n; ++p) {
       Egress& eg = egress[p];
       if ((now & 1) == 0 && now - eg.last_start >= kSlotCycles && eg.outstanding <= kBeats) {
-        for (int c = kClasses - 1; c >= 0; --c) {
-          if (eg.class_queue[c].empty() || (eg.pause >> c & 1)) {
-            continue;
-          }
+        const int c = egress_choice(eg);
+        if (c >= 0) {
           eg.tx.push_back(TxCell{eg.class_queue[c].front(), now, 0});
           eg.class_queue[c].pop_front();
           eg.outstanding += kBeats;
           eg.last_start = now;
-          break;
         }
       }
       if (eg.presented && in.port[p].m_tready) {
@@ -861,12 +1248,15 @@ struct Model::Impl {
         eg.outstanding -= 1;
         if (head.next_beat == 0) {
           events.push_back(CellEvent{CellEvent::Kind::kDeparted, static_cast<uint64_t>(now),
-                                     cell.input, cell.output, cell.cls, Drop::kCrc, cell.id});
+                                     cell.input, p, cell.cls, Drop::kCrc, cell.id, cell.multicast,
+                                     cell.multicast ? cell.dest_map : 0});
         }
         if (head.next_beat == kBeats - 1) {
           schedule(now + 1, Action{ActionKind::kCreditReturn, head.cell, p, 0, 0, cell.bank,
                                    cell.cls});
-          release_cell(head.cell);
+          if (--cell.copies == 0 && cell.all_issued) {
+            release_cell(head.cell);
+          }
           eg.tx.pop_front();
         } else {
           ++head.next_beat;
@@ -874,14 +1264,22 @@ struct Model::Impl {
       }
     }
 
-    // Scheduler: snapshot for the next slot's engine, issue in phase 0
+    // Scheduler: snapshot and multicast step for the next slot's engine, issue in phase 0,
+    // then the engine of this slot, which needs the pointer moves the issue step kept
     if (phase == kSlotCycles - 2) {
-      run_engine(slot + 1);
+      take_snapshot(slot + 1);
+      mcast_step(slot + 1);
     }
     bool issued = false;
     if (phase == 0 && slot >= 2) {
       issue_step(slot);
       issued = true;
+    }
+    if (phase == 0) {
+      run_engine(slot);
+    }
+    if (phase < kClasses) {
+      sweep(slot, phase);
     }
 
     // Ingress pause from this cycle's occupancy
@@ -908,7 +1306,7 @@ struct Model::Impl {
     for (const Allocation& allocation : allocations) {
       Cell& cell = cells[allocation.cell];
       Ingress& state = ingress[cell.input];
-      const int queue = cell.output * kClasses + cell.cls;
+      const int queue = queue_index(cell);
       state.free[allocation.bank] -= 1;
       state.occ[cell.cls] += 1;
       state.buffered[queue] += 1;
@@ -918,6 +1316,7 @@ struct Model::Impl {
     }
     if (!issued) {
       issue = {};
+      issue_mcast = {};
     }
     issue_valid = issued;
     if (phase == kSlotCycles - 1 && commit_pending) {
@@ -955,6 +1354,13 @@ std::vector<CellEvent> Model::take_events() {
 int64_t Model::now() const {
   const bool next_in_reset = !(impl_->reset_history1 && impl_->reset_history2);
   return next_in_reset ? -1 : impl_->cycle;
+}
+
+uint64_t Model::stat_count(int port, int index) const {
+  if (port < 0 || port >= impl_->n || index < 0 || index >= kStatCounters) {
+    return 0;
+  }
+  return impl_->stats[port][index];
 }
 
 // Ideal output-queued switch

@@ -20,7 +20,33 @@ struct ModelParams {
   int num_ports = 32;
   int voq_cells = 1024;
   int egress_cells = 128;
+  bool mcast_en = true;  // multicast cells are destination drops when false
+  bool stats_en = true;
 };
+
+// Statistics counter index: 4 * kind + class, then the two classless counters
+enum StatKind {
+  kStatEnqueued = 0,
+  kStatAdmissionDrop = 1,
+  kStatDestinationDrop = 2,
+  kStatTransmitted = 3,
+  kStatFlushDrop = 4,
+  kStatPoisonDrop = 5
+};
+constexpr int kStatCrcDrop = 24;
+constexpr int kStatFramingDrop = 25;
+constexpr int kStatCounters = 32;
+constexpr int stat_index(StatKind kind, int cls) { return 4 * static_cast<int>(kind) + cls; }
+
+// Statistics window: STATS_PORT selects the port, counter k has its low word at 0x800 + 8*k
+// and the held high bits at +4
+constexpr uint16_t kRegStatPort = 0x010;
+constexpr uint16_t kRegStatWindow = 0x800;
+constexpr int kStatWaitStates = 6;
+constexpr uint16_t stat_low_address(int index) { return static_cast<uint16_t>(kRegStatWindow + 8 * index); }
+constexpr bool is_stat_window(uint16_t address) {
+  return address >= kRegStatWindow && address < kRegStatWindow + 8 * kStatCounters;
+}
 
 // Inputs the testbench drives during one cycle
 struct CycleIn {
@@ -39,6 +65,9 @@ struct CycleIn {
   uint16_t paddr = 0;
   uint32_t pwdata = 0;
   uint8_t pstrb = 0xF;
+  // Extra wait states a harness asks for beyond those the model gives itself. The model then
+  // holds pready low with no side effect and completes the access in a later cycle.
+  bool apb_hold = false;
 };
 
 // One entry of the issued matching, as in the issue_xfer observation point
@@ -49,6 +78,17 @@ struct Xfer {
   int count = 0;
   int head_bank = 0;
   bool operator==(const Xfer&) const = default;
+};
+
+// One entry of the issued multicast transfers, as in the issue_mcast observation point
+struct McastXfer {
+  bool valid = false;
+  int cls = 0;
+  int head_bank = 0;
+  bool last = false;
+  uint32_t grant = 0;
+  uint32_t dest = 0;
+  bool operator==(const McastXfer&) const = default;
 };
 
 // Outputs the core presents during the same cycle
@@ -69,6 +109,7 @@ struct CycleOut {
   bool irq_fatal = false;
   bool issue_valid = false;
   std::array<Xfer, kMaxPorts> issue{};
+  std::array<McastXfer, kMaxPorts> mcast{};
 };
 
 // Drop reasons, in counting order
@@ -83,6 +124,8 @@ struct CellEvent {
   int cls = 0;
   Drop drop = Drop::kCrc;     // for kDropped
   uint64_t id = 0;            // order of acceptance over the whole run
+  bool multicast = false;
+  uint32_t dest_map = 0;      // multicast destinations; output is then the lowest one
 };
 
 class Model {
@@ -98,6 +141,9 @@ class Model {
 
   // Cycles since reset ended; -1 while in reset
   int64_t now() const;
+
+  // Total of one statistics counter since reset, never cleared by reads
+  uint64_t stat_count(int port, int index) const;
 
  private:
   struct Impl;
@@ -133,9 +179,15 @@ class MatchEngine {
   explicit MatchEngine(int num_ports);
 
   // Runs one slot and returns the matched output of each input, -1 for none. Pairs that the
-  // other engine's run, one slot older, has matched by then use the second band.
+  // other engine's run, one slot older, has matched by then use the second band. Ports taken by
+  // the multicast step are matched from the start. Iteration 0 reads the pointers as they were
+  // before the moves kept from the previous run, later iterations read them with those moves.
   std::array<int, kMaxPorts> run(const EngineRequests& requests, int thresh_count, int band_cap,
-                                 int total_cap, const MatchEngine* other = nullptr);
+                                 int total_cap, const MatchEngine* other = nullptr,
+                                 uint32_t taken_inputs = 0, uint32_t taken_outputs = 0);
+
+  // Apply the pointer moves of the last run for pairs that the issue did not find drained
+  void keep_moves(const std::array<int, kMaxPorts>& keep);
 
   // Matching of the last run after its first k iterations, 0 to 8
   const std::array<int, kMaxPorts>& matched_after(int k) const { return history_[k]; }
@@ -148,8 +200,17 @@ class MatchEngine {
  private:
   int num_ports_;
   int iterations_ = 0;
-  std::array<std::array<int, kMaxPorts>, kBands> grant_{};
-  std::array<std::array<int, kMaxPorts>, kBands> accept_{};
+  struct Move {
+    int band;
+    int input;
+    int output;
+  };
+  using PointerSet = std::array<std::array<int, kMaxPorts>, kBands>;
+  PointerSet grant_{};
+  PointerSet accept_{};
+  PointerSet grant_first_{};  // seen by the first iteration of the next run
+  PointerSet accept_first_{};
+  std::vector<Move> moves_;
   std::array<int, kMaxPorts> previous_{};
   std::array<std::array<int, kMaxPorts>, kMaxIterations + 1> history_{};
 };

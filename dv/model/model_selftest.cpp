@@ -46,6 +46,19 @@ Cell make_cell(int cls, int dest, uint32_t tag, bool multicast = false) {
   return cell;
 }
 
+// Build a multicast cell with a destination bitmap
+Cell make_mcast(int cls, uint32_t bitmap, uint32_t tag) {
+  Cell cell = make_cell(cls, 0, tag, true);
+  for (int k = 0; k < 4; ++k) {
+    cell[0][4 + k] = static_cast<uint8_t>(bitmap >> (8 * k));
+  }
+  const uint32_t crc = header_crc(cell[0].data(), 12);
+  for (int k = 0; k < 4; ++k) {
+    cell[0][12 + k] = static_cast<uint8_t>(crc >> (8 * k));
+  }
+  return cell;
+}
+
 struct ApbOp {
   int64_t setup;
   bool write;
@@ -55,6 +68,7 @@ struct ApbOp {
   uint32_t rdata = 0;
   bool error = false;
   bool ready = false;
+  int64_t done = -1;
 };
 
 struct Bench {
@@ -67,6 +81,7 @@ struct Bench {
   std::function<void(int64_t, CycleIn&)> hook;
 
   explicit Bench(int ports = 32) : model(make_params(ports)) {}
+  explicit Bench(const ModelParams& params) : model(params) {}
 
   static ModelParams make_params(int ports) {
     ModelParams params;
@@ -112,9 +127,9 @@ struct Bench {
       in.penable = false;
       ApbOp* access = nullptr;
       for (auto& op : apb) {
-        if (op.setup == now || op.setup + 1 == now) {
+        if (op.setup == now || (op.setup < now && !op.ready)) {
           in.psel = true;
-          in.penable = op.setup + 1 == now;
+          in.penable = op.setup < now;
           in.pwrite = op.write;
           in.paddr = op.address;
           in.pwdata = op.data;
@@ -129,10 +144,11 @@ struct Bench {
       }
       CycleOut out;
       model.cycle(in, out);
-      if (access) {
+      if (access && out.pready) {
         access->rdata = out.prdata;
         access->error = out.pslverr;
-        access->ready = out.pready;
+        access->ready = true;
+        access->done = now;
       }
       history[now] = out;
       for (auto& event : model.take_events()) {
@@ -166,6 +182,22 @@ struct Bench {
       }
     }
     return -1;
+  }
+
+  bool mcast_is(int64_t cycle, int input, McastXfer expected) const {
+    auto it = history.find(cycle);
+    return it != history.end() && it->second.issue_valid && it->second.mcast[input] == expected;
+  }
+
+  // Departure cycles on one port, in order
+  std::vector<uint64_t> departures(int port) const {
+    std::vector<uint64_t> cycles;
+    for (const auto& event : events) {
+      if (event.kind == CellEvent::Kind::kDeparted && event.output == port) {
+        cycles.push_back(event.cycle);
+      }
+    }
+    return cycles;
   }
 
   bool issue_is(int64_t cycle, int input, Xfer expected) const {
@@ -387,22 +419,45 @@ void test_engine() {
   requests.req[1][0] = 1;
   requests.req[2][0] = requests.req[2][2] = 1;
   requests.req2 = requests.req;
+  std::array<int, kMaxPorts> served{};
+  served.fill(1);
 
   auto match = engine.run(requests, 2, 4, 8);
   check(match[0] == 0 && match[1] == -1 && match[2] == 2 && match[3] == -1,
         "first run matches (0,0) and (2,2)");
   check(engine.iterations() == 1, "first run takes one iteration");
+  check(engine.grant_pointer(1, 0) == 0 && engine.accept_pointer(1, 0) == 0,
+        "moves are only recorded by the run");
+  engine.keep_moves(served);
   check(engine.grant_pointer(1, 0) == 1 && engine.accept_pointer(1, 0) == 1 &&
             engine.grant_pointer(1, 2) == 3 && engine.accept_pointer(1, 2) == 3 &&
             engine.grant_pointer(1, 1) == 0 && engine.grant_pointer(2, 0) == 0,
-        "band 1 pointers move one past the accepted pairs");
+        "kept band 1 moves put the pointers one past the served pairs");
 
-  match = engine.run(requests, 2, 4, 8);
-  check(match[0] == 1 && match[1] == 0 && match[2] == 2 && match[3] == -1,
-        "second run follows the moved pointers");
-  check(engine.grant_pointer(1, 0) == 2 && engine.accept_pointer(1, 0) == 2 &&
-            engine.accept_pointer(1, 1) == 1 && engine.grant_pointer(1, 1) == 1,
-        "second run pointers");
+  // Iteration 1 reads the kept moves, iteration 0 did not
+  EngineRequests later = requests;
+  later.req[3][3] = 2;
+  later.req2 = later.req;
+  match = engine.run(later, 2, 4, 8);
+  check(match[0] == 1 && match[1] == 0 && match[2] == 2 && match[3] == 3 && engine.iterations() == 2,
+        "band 1 phase in iteration 1 follows the kept moves");
+
+  MatchEngine repeat(4);
+  repeat.run(requests, 2, 4, 8);
+  repeat.keep_moves(served);
+  match = repeat.run(requests, 2, 4, 8);
+  check(match[0] == 0 && match[1] == -1 && match[2] == 2,
+        "iteration 0 of the next run still reads the old pointers");
+
+  // Moves of pairs that moved nothing are dropped
+  MatchEngine unserved(4);
+  unserved.run(requests, 2, 4, 8);
+  std::array<int, kMaxPorts> partial{};
+  partial[2] = 1;
+  unserved.keep_moves(partial);
+  check(unserved.grant_pointer(1, 0) == 0 && unserved.accept_pointer(1, 0) == 0 &&
+            unserved.grant_pointer(1, 2) == 3 && unserved.accept_pointer(1, 2) == 3,
+        "only the pair with a count of at least 1 moves its pointers");
 
   EngineRequests drained = requests;
   for (auto& row : drained.req2) {
@@ -412,7 +467,7 @@ void test_engine() {
   check(match[0] == -1 && match[1] == -1 && match[2] == 0 && match[3] == -1,
         "pairs of the previous matching use the second band");
 
-  // Second-iteration accepts leave the pointers alone
+  // Second-iteration accepts record no move
   MatchEngine second(4);
   EngineRequests late;
   late.req[0][0] = late.req[0][1] = 1;
@@ -421,6 +476,7 @@ void test_engine() {
   match = second.run(late, 2, 4, 8);
   check(match[0] == 0 && match[1] == 1 && second.iterations() == 2,
         "second iteration matches (1,1)");
+  second.keep_moves(served);
   check(second.grant_pointer(1, 0) == 1 && second.accept_pointer(1, 0) == 1 &&
             second.grant_pointer(1, 1) == 0 && second.accept_pointer(1, 1) == 0,
         "pointers move on first-iteration accepts only");
@@ -435,9 +491,13 @@ void test_engine() {
   match = capped.run(full, 1, 1, 8);
   check(match[0] == 0 && match[1] == -1 && match[2] == -1 && match[3] == -1,
         "band cap of one stops after one iteration");
+  capped.keep_moves(served);
+  match = capped.run(full, 1, 1, 8);
+  check(match[0] == 0 && match[1] == -1, "capped second run reads only the old pointers");
+  capped.keep_moves(served);
   match = capped.run(full, 1, 1, 8);
   check(match[0] == 1 && match[1] == 0 && match[2] == -1 && match[3] == -1,
-        "capped second run");
+        "third run reads the moves kept from the first");
 
   // Higher band first
   MatchEngine banded(4);
@@ -448,9 +508,17 @@ void test_engine() {
   bands.req2 = bands.req;
   match = banded.run(bands, 2, 4, 8);
   check(match[0] == 1 && match[1] == -1, "band 2 phase runs before band 1");
+  banded.keep_moves(served);
   check(banded.grant_pointer(2, 1) == 1 && banded.accept_pointer(2, 0) == 2 &&
             banded.grant_pointer(1, 0) == 0 && banded.accept_pointer(1, 0) == 0,
         "only band 2 pointers move");
+
+  // Ports taken by the multicast step take no iteration
+  MatchEngine taken(4);
+  match = taken.run(full, 1, 4, 8, nullptr, 0x1, 0x2);
+  check(match[0] == -1 && match[1] == 0 && match[2] == 2 && match[3] == 3 &&
+            taken.iterations() == 3,
+        "multicast ports are left out of the unicast run");
 }
 
 // Threshold commit written in phase 7 takes effect one slot later
@@ -586,20 +654,226 @@ void test_registers() {
   bench.reset();
   const int id = bench.apb_op(0, false, 0x000);
   const int build = bench.apb_op(2, false, 0x004);
-  const int unmapped = bench.apb_op(4, false, 0x010);
+  const int unmapped = bench.apb_op(4, false, 0x014);
   const int read_only = bench.apb_op(6, true, 0x000, 0);
   const int strobe = bench.apb_op(8, true, 0x114, 0x0000FFFF, 0x2);
   const int caps = bench.apb_op(10, false, 0x114);
   const int slot = bench.apb_op(20, false, 0x00C);
-  const int beyond = bench.apb_op(22, false, 0x400 + 0x20 * 32);
+  const int beyond = bench.apb_op(22, false, 0x400 + 0x20 * 31 + 0x20 - 4);
   const int gap = bench.apb_op(24, false, 0x400 + 0x1C);
   bench.run_until(30);
   check(bench.apb[id].rdata == 0x454D4201 && bench.apb[id].ready && !bench.apb[id].error, "ID");
-  check(bench.apb[build].rdata == 0x01000020, "BUILD");
+  check(bench.apb[build].rdata == 0x01000320, "BUILD");
   check(bench.apb[unmapped].error && bench.apb[read_only].error, "unmapped and read-only errors");
   check(!bench.apb[strobe].error && bench.apb[caps].rdata == 0x0F04, "byte strobe on CAPS");
   check(bench.apb[slot].rdata == 2, "SLOT in the setup phase");
   check(bench.apb[beyond].error && bench.apb[gap].error, "drop counter holes are unmapped");
+}
+
+McastXfer mcast(int cls, uint32_t grant, uint32_t dest, int head_bank, bool last) {
+  return McastXfer{true, cls, head_bank, last, grant, dest};
+}
+
+// One multicast cell to two outputs on an idle core
+void test_mcast_basic() {
+  std::printf("multicast cell\n");
+  Bench bench;
+  bench.reset();
+  const Cell cell = make_mcast(1, 0x28, 60);
+  bench.send(2, cell, 16);
+  bench.run_until(90);
+  const CellEvent* accepted = bench.find_event(CellEvent::Kind::kAccepted, 0);
+  check(accepted && accepted->multicast && accepted->dest_map == 0x28 && accepted->cycle == 23,
+        "accepted with its bitmap");
+  check(bench.mcast_is(41, 2, McastXfer{}), "step of slot 3 sees no linked cell");
+  check(bench.mcast_is(49, 2, mcast(1, 0x28, 0x28, 0, true)),
+        "step of slot 4 grants both outputs, both copies issued in cycle 48");
+  check(bench.issue_is(49, 2, Xfer{}), "no unicast match for the multicast input");
+  check(bench.departures(3) == std::vector<uint64_t>{73} &&
+            bench.departures(5) == std::vector<uint64_t>{73},
+        "both copies leave in cycle 73");
+  check(bench.egress_matches(3, 73, cell) && bench.egress_matches(5, 73, cell),
+        "copies are the cell as received");
+  check(bench.mcast_is(57, 2, McastXfer{}), "the outstanding grant empties the speculative residue");
+  check(bench.model.stat_count(2, stat_index(kStatEnqueued, 1)) == 1 &&
+            bench.model.stat_count(3, stat_index(kStatTransmitted, 1)) == 1 &&
+            bench.model.stat_count(5, stat_index(kStatTransmitted, 1)) == 1 &&
+            bench.model.stat_count(2, stat_index(kStatTransmitted, 1)) == 0,
+        "enqueued once at the input, transmitted once per copy");
+
+  // Destination checks, and a build without multicast
+  Bench checks(8);
+  checks.reset();
+  checks.send(0, make_mcast(2, 0x100, 61), 16);
+  checks.send(1, make_mcast(2, 0, 62), 16);
+  checks.send(2, make_mcast(2, 0x81, 63), 16);
+  checks.run_until(90);
+  check(checks.model.stat_count(0, stat_index(kStatDestinationDrop, 2)) == 1 &&
+            checks.model.stat_count(1, stat_index(kStatDestinationDrop, 2)) == 1 &&
+            checks.count(CellEvent::Kind::kAccepted) == 1,
+        "bitmap bit at NUM_PORTS and empty bitmap are destination drops");
+  check(checks.departures(0).size() == 1 && checks.departures(7).size() == 1,
+        "bitmap of the first and last port at 8 ports");
+
+  ModelParams off;
+  off.mcast_en = false;
+  Bench disabled(off);
+  disabled.reset();
+  disabled.send(2, cell, 16);
+  const int build = disabled.apb_op(40, false, 0x004);
+  disabled.run_until(90);
+  check(disabled.count(CellEvent::Kind::kAccepted) == 0 &&
+            disabled.model.stat_count(2, stat_index(kStatDestinationDrop, 1)) == 1 &&
+            disabled.mcast_is(49, 2, McastXfer{}),
+        "without MCAST_EN a multicast cell is a destination drop");
+  check(disabled.apb[build].rdata == 0x01000220, "BUILD without MCAST_EN");
+}
+
+// A paused output stays in the residue, and the cell is freed after its last copy
+void test_mcast_residue() {
+  std::printf("multicast residue\n");
+  Bench bench;
+  bench.reset();
+  bench.apb_op(0, true, 0x120, 1);
+  bench.apb_op(2, true, 0x124, 1);
+  bench.apb_op(4, true, 0x008, 1);
+  bench.send(2, make_mcast(1, 0x28, 70), 16);
+  bench.hook = [](int64_t now, CycleIn& in) { in.port[5].egress_xoff = now < 50 ? 0x2 : 0; };
+  bench.run_until(110);
+  check(bench.mcast_is(49, 2, mcast(1, 0x08, 0x08, 0, false)),
+        "paused output 5 is not offered, copy to 3 is not the last");
+  check(bench.mcast_is(57, 2, McastXfer{}) && bench.mcast_is(65, 2, McastXfer{}),
+        "steps of slots 5 and 6 see output 5 paused");
+  check(bench.mcast_is(73, 2, mcast(1, 0x20, 0x20, 0, true)), "residue sent to output 5 in cycle 72");
+  check(bench.departures(3) == std::vector<uint64_t>{73} &&
+            bench.departures(5) == std::vector<uint64_t>{97},
+        "copies leave in cycles 73 and 97");
+  check(bench.history[82].port[2].ingress_xoff == 0x2 && bench.history[83].port[2].ingress_xoff == 0,
+        "input cell freed at the end of cycle 81, after the last copy");
+}
+
+// The speculative head moves past a cell whose residue an outstanding grant empties
+void test_mcast_speculative() {
+  std::printf("multicast speculative head\n");
+  Bench bench;
+  bench.reset();
+  const Cell first = make_mcast(0, 0x08, 80);
+  const Cell second = make_mcast(0, 0x08, 81);
+  bench.send(2, first, 16);
+  bench.send(2, second, 24);
+  bench.send(1, make_cell(0, 3, 82), 16);
+  bench.run_until(100);
+  check(bench.mcast_is(49, 2, mcast(0, 0x08, 0x08, 0, true)), "first cell from bank 0");
+  check(bench.mcast_is(57, 2, mcast(0, 0x08, 0x08, 1, true)),
+        "second cell granted while the first was outstanding, from bank 1");
+  check(bench.issue_is(49, 1, Xfer{}), "multicast takes output 3 from the unicast run of slot 4");
+  check(bench.issue_is(57, 1, Xfer{}) && bench.issue_is(65, 1, xfer(3, 0, 1, 0)),
+        "unicast cell matched once output 3 is free");
+  check(bench.departures(3) == std::vector<uint64_t>{73, 81, 89}, "port 3 sends three cells");
+  check(bench.egress_matches(3, 73, first) && bench.egress_matches(3, 81, second),
+        "multicast cells leave in order");
+}
+
+// A lone cell below the lowest threshold is served through age promotion
+void test_age_promotion() {
+  std::printf("age promotion\n");
+  Bench bench;
+  bench.reset();
+  bench.apb_op(0, true, 0x104, 2);
+  bench.apb_op(2, true, 0x108, 4);
+  bench.apb_op(4, true, 0x128, 3);
+  bench.apb_op(6, true, 0x008, 1);
+  bench.send(0, make_cell(0, 1, 90), 16);
+  bench.run_until(110);
+  check(bench.issue_is(65, 0, Xfer{}), "band 0 queue not requested before promotion");
+  check(bench.issue_is(73, 0, xfer(1, 0, 1, 0)), "promoted at the end of cycle 48, issued in slot 9");
+  check(bench.departures(1) == std::vector<uint64_t>{97}, "departs in cycle 97");
+
+  // Two promoted classes tie by the round robin from class 0, not by class number
+  Bench tie;
+  tie.reset();
+  tie.apb_op(0, true, 0x104, 2);
+  tie.apb_op(2, true, 0x108, 4);
+  tie.apb_op(4, true, 0x128, 3);
+  tie.apb_op(6, true, 0x008, 1);
+  tie.send(0, make_cell(0, 1, 91), 16);
+  tie.send(0, make_cell(2, 1, 92), 24);
+  tie.hook = [](int64_t now, CycleIn& in) { in.port[1].egress_xoff = now < 100 ? 0xF : 0; };
+  tie.run_until(140);
+  check(tie.issue_is(113, 0, Xfer{}), "nothing issued while paused");
+  check(tie.issue_is(121, 0, xfer(1, 0, 1, 0)), "class 0 wins the promoted tie");
+  check(tie.issue_is(129, 0, xfer(1, 2, 1, 0)), "class 2 follows on the second band");
+}
+
+// Deficit round robin among classes at a stopped egress port
+void test_egress_drr() {
+  std::printf("egress deficit round robin\n");
+  Bench bench;
+  bench.reset();
+  bench.apb_op(0, true, 0x12C, 0);
+  bench.apb_op(2, true, 0x130, 0x0102);
+  bench.apb_op(4, true, 0x008, 1);
+  for (int input = 0; input < 8; ++input) {
+    bench.send(input, make_cell(input < 4 ? 0 : 1, 5, 100 + input), 16);
+  }
+  bench.hook = [](int64_t now, CycleIn& in) { in.port[5].m_tready = now >= 400; };
+  bench.run_until(520);
+  std::vector<int> classes;
+  for (const auto& event : bench.events) {
+    if (event.kind == CellEvent::Kind::kDeparted && event.output == 5) {
+      classes.push_back(event.cls);
+    }
+  }
+  check(classes == std::vector<int>{0, 0, 1, 0, 0, 1, 1, 1}, "class order with quanta 2 and 1");
+}
+
+// Statistics window: select, low then high, six wait states, clear on read
+void test_stats_window() {
+  std::printf("statistics window\n");
+  Bench bench;
+  bench.reset();
+  bench.send(4, make_cell(1, 6, 10), 16, 3);
+  bench.send(4, make_cell(1, 6, 12), 20, 7, false);
+  bench.send(4, make_cell(1, 6, 14), 28, 0);
+  Cell bad_crc = make_cell(1, 6, 13);
+  bad_crc[0][9] ^= 1;
+  bench.send(4, bad_crc, 36);
+  bench.apb_op(60, true, kRegStatPort, 4);
+  const int low = bench.apb_op(62, false, stat_low_address(kStatFramingDrop));
+  const int high = bench.apb_op(70, false, stat_low_address(kStatFramingDrop) + 4);
+  const int again = bench.apb_op(78, false, stat_low_address(kStatFramingDrop));
+  const int held = bench.apb_op(86, false, stat_low_address(kStatCrcDrop));
+  const int after = bench.apb_op(98, false, stat_low_address(kStatCrcDrop));
+  const int write = bench.apb_op(106, true, stat_low_address(kStatCrcDrop), 5);
+  bench.hook = [](int64_t now, CycleIn& in) { in.apb_hold = now == 93 || now == 94; };
+  bench.run_until(120);
+  check(bench.apb[low].done == 69 && bench.apb[low].rdata == 2 && !bench.apb[low].error,
+        "low word completes after six wait states and reads 2 framing drops");
+  check(bench.apb[high].rdata == 0 && bench.apb[again].rdata == 0, "high word 0, and the low read cleared");
+  check(bench.apb[held].done == 95 && bench.apb[held].rdata == 1 && bench.apb[after].rdata == 0,
+        "a read held two more cycles completes once and clears once");
+  check(bench.apb[write].error && bench.apb[write].done == 107, "a window write fails at once");
+  check(bench.model.stat_count(4, kStatFramingDrop) == 2 && bench.model.stat_count(4, kStatCrcDrop) == 1,
+        "model totals are not cleared by reads");
+
+  Bench small(8);
+  small.reset();
+  small.apb_op(0, true, kRegStatPort, 8);
+  const int beyond = small.apb_op(2, false, stat_low_address(kStatCrcDrop));
+  small.run_until(10);
+  check(small.apb[beyond].error && small.apb[beyond].done == 3,
+        "a read with STATS_PORT at NUM_PORTS fails at once");
+
+  // Zero in the shadow set becomes 1 in the active copy
+  Bench zero;
+  zero.reset();
+  zero.apb_op(0, true, 0x128, 0);
+  zero.apb_op(2, true, 0x130, 0x00050007);
+  zero.apb_op(4, true, 0x008, 1);
+  const int age = zero.apb_op(10, false, 0x228);
+  const int quantum = zero.apb_op(12, false, 0x230);
+  zero.run_until(20);
+  check(zero.apb[age].rdata == 1 && zero.apb[quantum].rdata == 0x01050107, "AGE_LIMIT and QUANTUM 0 copy as 1");
 }
 
 // Ideal output-queued departures
@@ -628,6 +902,12 @@ int main() {
   test_ingress_pause();
   test_registers();
   test_ideal();
+  test_mcast_basic();
+  test_mcast_residue();
+  test_mcast_speculative();
+  test_age_promotion();
+  test_egress_drr();
+  test_stats_window();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

@@ -112,6 +112,22 @@ class Dut {
       xfer.count = (entry >> 1) & 3;
       xfer.head_bank = entry & 1;
     }
+
+    // Multicast entries are 69 bits wide, so they are read only in an issue cycle
+    out.mcast = {};
+    if (out.issue_valid) {
+      const auto& mcast = root->emb_cioq__DOT__issue_mcast;
+      for (int i = 0; i < num_ports_; ++i) {
+        const int base = 69 * i;
+        emb::McastXfer& entry = out.mcast[i];
+        entry.dest = get_field(mcast, base, 32);
+        entry.grant = get_field(mcast, base + 32, 32);
+        entry.last = get_bit(mcast, base + 64);
+        entry.head_bank = get_bit(mcast, base + 65);
+        entry.cls = static_cast<int>(get_field(mcast, base + 66, 2));
+        entry.valid = get_bit(mcast, base + 68);
+      }
+    }
   }
 
   // Close the cycle with a rising clock edge

@@ -3,6 +3,7 @@
 #include "tb_env.h"
 
 #include <algorithm>
+#include <bit>
 #include <sstream>
 
 namespace tb {
@@ -19,6 +20,15 @@ std::string hex_beat(const emb::Beat& beat) {
   return text;
 }
 
+std::string mcast_text(const emb::McastXfer& entry) {
+  char text[160];
+  std::snprintf(text, sizeof text, "{valid %d cls %d head_bank %d last %d grant 0x%08x dest 0x%08x}",
+                entry.valid, entry.cls, entry.head_bank, entry.last, entry.grant, entry.dest);
+  return text;
+}
+
+bool stat_address(uint16_t addr) { return addr == reg::kStatPort || emb::is_stat_window(addr); }
+
 std::string xfer_text(const emb::Xfer& xfer) {
   std::ostringstream text;
   text << "{matched " << xfer.matched << " output " << xfer.output << " cls " << xfer.cls << " count "
@@ -28,10 +38,21 @@ std::string xfer_text(const emb::Xfer& xfer) {
 
 }  // namespace
 
+Cell make_multicast_cell(const CellDesc& desc, uint32_t bitmap, int num_ports) {
+  CellDesc unicast = desc;
+  unicast.kind = CellKind::kGood;
+  Cell cell = make_cell(unicast, num_ports);
+  cell[0] |= 1;
+  for (int k = 0; k < 4; ++k) cell[4 + k] = static_cast<uint8_t>(bitmap >> (8 * k));
+  uint32_t crc = crc32(cell.data(), 12);
+  for (int k = 0; k < 4; ++k) cell[12 + k] = static_cast<uint8_t>(crc >> (8 * k));
+  return cell;
+}
+
 Env::Env(const Options& opts)
     : options(opts),
       num_ports(opts.num_ports),
-      model_(emb::ModelParams{opts.num_ports, 1024, 128}),
+      model_(emb::ModelParams{opts.num_ports, 1024, 128, opts.mcast_en, opts.stats_en}),
       rng_(mix64(opts.seed * 7919 + 17)) {
 #ifdef EMB_WITH_RTL
   if (!opts.model_only) dut_ = std::make_unique<Dut>(opts.argc, opts.argv, num_ports);
@@ -48,6 +69,11 @@ Env::Env(const Options& opts)
   flow_delivered_.assign(flows, 0);
   flow_issued_.assign(flows, 0);
   flow_departed_.assign(flows, 0);
+  mcast_seq_.assign(static_cast<size_t>(num_ports) * emb::kClasses, 0);
+  mcast_delivered_.assign(flows, 0);
+  mcast_issued_.assign(flows, 0);
+  mcast_departed_.assign(flows, 0);
+  stat_sum_.assign(num_ports, {});
 }
 
 std::string Env::where() const {
@@ -75,10 +101,15 @@ void Env::step() {
   drive(in);
 
   emb::CycleOut model_out;
+  const emb::CycleOut* dut_seen = nullptr;
 #ifdef EMB_WITH_RTL
   emb::CycleOut dut_out;
-  if (dut_) dut_->evaluate(in, dut_out);
+  if (dut_) {
+    dut_->evaluate(in, dut_out);
+    dut_seen = &dut_out;
+  }
 #endif
+  hold_apb(in, dut_seen);
   model_.cycle(in, model_out);
   const emb::CycleOut* seen = &model_out;
 #ifdef EMB_WITH_RTL
@@ -102,6 +133,18 @@ void Env::step() {
                 deliveries.size(), pending_count_);
     std::fflush(stdout);
   }
+}
+
+// The model gives window reads their six wait states itself. In the model-only build extra
+// waits can be asked for on statistics accesses, to exercise the master's wait handling.
+void Env::hold_apb(emb::CycleIn& in, const emb::CycleOut* dut_out) {
+  if (dut_out || !(in.psel && in.penable) || !stat_address(in.paddr) || !rst_n_ || model_apb_wait_max <= 0) {
+    model_wait_left_ = -1;
+    return;
+  }
+  if (model_wait_left_ < 0) model_wait_left_ = static_cast<int>(wait_rng_() % (model_apb_wait_max + 1));
+  in.apb_hold = model_wait_left_ > 0;
+  if (model_wait_left_ > 0) --model_wait_left_;
 }
 
 void Env::run(uint64_t cycles) {
@@ -156,8 +199,13 @@ void Env::on_reset() {
   std::fill(flow_departed_.begin(), flow_departed_.end(), 0);
   for (auto& counts : injected_errors) counts = {0, 0, 0};
   for (auto& counts : admission_drops) counts = {0, 0, 0, 0};
+  std::fill(mcast_issued_.begin(), mcast_issued_.end(), 0);
+  std::fill(mcast_departed_.begin(), mcast_departed_.end(), 0);
+  for (auto& sums : stat_sum_) sums.fill(0);
   apb_op_.reset();
   apb_stage_ = 0;
+  apb_wait_ = 0;
+  model_wait_left_ = -1;
 }
 
 uint64_t Env::send(int input, int output, int cls, CellKind kind, int beats) {
@@ -179,6 +227,29 @@ uint64_t Env::send(int input, int output, int cls, CellKind kind, int beats) {
   return desc.id;
 }
 
+uint64_t Env::send_multicast(int input, uint32_t bitmap, int cls) {
+  CellDesc desc;
+  desc.id = next_id_++;
+  desc.input = input;
+  desc.output = bitmap ? std::countr_zero(bitmap) : 0;
+  desc.cls = cls;
+  desc.kind = CellKind::kGood;
+  desc.flow_seq = mcast_seq_[static_cast<size_t>(input) * emb::kClasses + cls]++;
+  multicast_dest_[desc.id] = bitmap;
+  Expected record{desc, 0, false};
+  record.dest_map = bitmap;
+  expected[desc.id] = record;
+  ++pending_count_;
+  ingress_[input].queue.push_back(desc);
+  return desc.id;
+}
+
+Cell Env::build_cell(const CellDesc& desc) const {
+  auto it = multicast_dest_.find(desc.id);
+  if (it != multicast_dest_.end()) return make_multicast_cell(desc, it->second, num_ports);
+  return make_cell(desc, num_ports);
+}
+
 void Env::start_traffic(const TrafficConfig& config, uint64_t seed) { generator_.emplace(config, num_ports, seed); }
 
 bool Env::ingress_idle() const {
@@ -195,6 +266,13 @@ void Env::drain(uint64_t bound) {
   // Give a stray duplicate time to show up
   run(256);
   for (size_t flow = 0; flow < flow_issued_.size(); ++flow) {
+    if (mcast_issued_[flow] != mcast_departed_[flow]) {
+      std::ostringstream text;
+      text << "multicast copies of (input " << flow / emb::kClasses / num_ports << ", output "
+           << (flow / emb::kClasses) % num_ports << ", class " << flow % emb::kClasses << ") issued "
+           << mcast_issued_[flow] << " but delivered " << mcast_departed_[flow];
+      fail(text.str());
+    }
     if (flow_issued_[flow] != flow_departed_[flow]) {
       int cls = static_cast<int>(flow % emb::kClasses);
       int output = static_cast<int>((flow / emb::kClasses) % num_ports);
@@ -236,7 +314,7 @@ void Env::drive(emb::CycleIn& in) {
         driver.gap = static_cast<int>(rng_() % gap_max);
       } else {
         if (driver.beat < 0) {
-          driver.cell = make_cell(driver.queue.front(), num_ports);
+          driver.cell = build_cell(driver.queue.front());
           driver.beat = 0;
         }
         driver.presenting = true;
@@ -307,7 +385,10 @@ void Env::compare(const emb::CycleOut& dut, const emb::CycleOut& model) {
   if (compare_in_.psel && compare_in_.penable) {
     bit("pready_o", model.pready, dut.pready);
     bit("pslverr_o", model.pslverr, dut.pslverr);
-    if (model.prdata != dut.prdata) {
+    // Window reads may take or leave events of the last few cycles, so their sums are checked
+    // instead
+    const bool window_read = !compare_in_.pwrite && emb::is_stat_window(compare_in_.paddr);
+    if (model.pready && !window_read && model.prdata != dut.prdata) {
       char expected_text[16];
       char seen_text[16];
       std::snprintf(expected_text, sizeof expected_text, "0x%08x", model.prdata);
@@ -322,6 +403,9 @@ void Env::compare(const emb::CycleOut& dut, const emb::CycleOut& model) {
     for (int i = 0; i < num_ports; ++i) {
       if (!(model.issue[i] == dut.issue[i])) {
         mismatch("issue_xfer[" + std::to_string(i) + "]", xfer_text(model.issue[i]), xfer_text(dut.issue[i]));
+      }
+      if (!(model.mcast[i] == dut.mcast[i])) {
+        mismatch("issue_mcast[" + std::to_string(i) + "]", mcast_text(model.mcast[i]), mcast_text(dut.mcast[i]));
       }
     }
   }
@@ -348,6 +432,7 @@ void Env::observe(const emb::CycleIn& in, const emb::CycleOut& out) {
       }
       driver.presenting = false;
       if (port_in.s_tlast) {
+        multicast_dest_.erase(desc.id);
         driver.queue.pop_front();
         driver.beat = -1;
       } else {
@@ -385,7 +470,13 @@ void Env::observe(const emb::CycleIn& in, const emb::CycleOut& out) {
     apb_error_ = out.pslverr;
     apb_done_ = true;
     apb_stage_ = 0;
+    apb_wait_ = 0;
     apb_op_.reset();
+  } else if (apb_stage_ == 2) {
+    if (++apb_wait_ > kApbWaitBound) {
+      fail("pready_o low for more than " + std::to_string(kApbWaitBound) + " cycles of an access to " +
+           std::to_string(in.paddr));
+    }
   } else if (apb_stage_ == 1) {
     apb_stage_ = 2;
   }
@@ -434,6 +525,37 @@ void Env::check_issue(const emb::CycleOut& out) {
     flow_issued_[flow] += xfer.count;
     issue_count[i][xfer.output] += xfer.count;
   }
+
+  // Multicast grants take ports the unicast matching leaves alone, and copies stay in the grant
+  const uint32_t ports = num_ports >= 32 ? 0xFFFFFFFFu : (1u << num_ports) - 1;
+  uint32_t granted = 0;
+  for (int i = 0; i < num_ports; ++i) {
+    const emb::McastXfer& entry = out.mcast[i];
+    std::string text = "issue_mcast[" + std::to_string(i) + "] " + mcast_text(entry);
+    if (!entry.valid) {
+      check(entry == emb::McastXfer{}, text + " is not valid but has fields set");
+      continue;
+    }
+    check(options.mcast_en, text + " is valid in a build without multicast");
+    check(entry.grant != 0 && (entry.grant & ~ports) == 0, text + " has no grant or one beyond the build");
+    check((entry.grant & granted) == 0, text + " shares a granted output with another input");
+    check(!out.issue[i].matched, text + " is also matched by unicast");
+    for (int j = 0; j < num_ports; ++j) {
+      if (entry.grant >> j & 1) check(taken[j] < 0, text + " was granted output " + std::to_string(j) + ", which unicast also took");
+    }
+    check((entry.dest & ~entry.grant) == 0, text + " sends a copy outside its grant");
+    granted |= entry.grant;
+    if (entry.dest == 0) {
+      check(!entry.last && entry.head_bank == 0, text + " sends nothing but has last or head_bank set");
+      ++mcast_grants_empty;
+      continue;
+    }
+    for (int j = 0; j < num_ports; ++j) {
+      if (!(entry.dest >> j & 1)) continue;
+      ++mcast_issued_[(static_cast<size_t>(i) * num_ports + j) * emb::kClasses + entry.cls];
+      ++mcast_copies_issued;
+    }
+  }
 }
 
 void Env::deliver(int port, const Cell& cell, uint64_t first_beat_cycle) {
@@ -442,6 +564,10 @@ void Env::deliver(int port, const Cell& cell, uint64_t first_beat_cycle) {
   if (it == expected.end()) {
     fail("egress port " + std::to_string(port) + " delivered cell id " + std::to_string(id) +
          " that was never accepted or was already delivered");
+  }
+  if (it->second.dest_map != 0) {
+    deliver_multicast(port, cell, first_beat_cycle, it->second);
+    return;
   }
   const Expected& record = it->second;
   const CellDesc& desc = record.desc;
@@ -471,6 +597,41 @@ void Env::deliver(int port, const Cell& cell, uint64_t first_beat_cycle) {
   --pending_count_;
 }
 
+void Env::deliver_multicast(int port, const Cell& cell, uint64_t first_beat_cycle, Expected& record) {
+  const CellDesc& desc = record.desc;
+  const uint64_t id = desc.id;
+  char head[96];
+  std::snprintf(head, sizeof head, "multicast cell %llu (input %d, bitmap 0x%08x, class %d)",
+                static_cast<unsigned long long>(id), desc.input, record.dest_map, desc.cls);
+  const std::string name = head;
+  check(!record.dropped, name + " was delivered but counted as an admission drop");
+  check((record.dest_map >> port & 1) != 0, name + " left on port " + std::to_string(port) + ", not in its bitmap");
+  check((record.delivered >> port & 1) == 0, name + " left twice on port " + std::to_string(port));
+  Cell sent = make_multicast_cell(desc, record.dest_map, num_ports);
+  for (int k = 0; k < emb::kCellBytes; ++k) {
+    if (sent[k] != cell[k]) {
+      char text[96];
+      std::snprintf(text, sizeof text, " differs at byte %d on port %d: sent 0x%02x, delivered 0x%02x", k, port,
+                    sent[k], cell[k]);
+      fail(name + text);
+    }
+  }
+  size_t flow = (static_cast<size_t>(desc.input) * num_ports + port) * emb::kClasses + desc.cls;
+  if (desc.flow_seq < mcast_delivered_[flow]) {
+    fail(name + " with sequence " + std::to_string(desc.flow_seq) + " overtaken on port " + std::to_string(port) +
+         " by sequence " + std::to_string(mcast_delivered_[flow] - 1));
+  }
+  mcast_delivered_[flow] = desc.flow_seq + 1;
+  if (++mcast_departed_[flow] > mcast_issued_[flow]) fail(name + " delivered on port " + std::to_string(port) + " before its copy was issued");
+  check(first_beat_cycle > record.last_beat_cycle, name + " left before its last beat arrived");
+  deliveries.push_back(Delivery{id, desc.input, port, record.last_beat_cycle, first_beat_cycle, true});
+  record.delivered |= 1u << port;
+  if (record.delivered == record.dest_map) {
+    expected.erase(id);
+    --pending_count_;
+  }
+}
+
 // Pair each of the model's verdicts with the cell the harness terminated
 void Env::take_model_events() {
   for (const emb::CellEvent& event : model_.take_events()) {
@@ -488,14 +649,18 @@ void Env::take_model_events() {
     if (event.kind == emb::CellEvent::Kind::kAccepted) {
       check(good, "model accepted " + name + ", which carries an injected error");
       Expected& record = it->second;
+      check(event.multicast == (record.dest_map != 0) && event.dest_map == record.dest_map,
+            "model accepted " + name + " with a different type or bitmap");
       check(event.output == record.desc.output && event.cls == record.desc.cls,
             "model accepted " + name + " for a different queue");
       check(event.cycle == record.last_beat_cycle,
             "model accepted " + name + " at cycle " + std::to_string(event.cycle) + ", harness saw its last beat at " +
                 std::to_string(record.last_beat_cycle));
-      arrivals.push_back(emb::Arrival{record.last_beat_cycle, event.input, event.output,
-                                      emb::zero_load_latency(record.last_beat_cycle)});
-      arrival_ids.push_back(id);
+      if (record.dest_map == 0) {
+        arrivals.push_back(emb::Arrival{record.last_beat_cycle, event.input, event.output,
+                                        emb::zero_load_latency(record.last_beat_cycle)});
+        arrival_ids.push_back(id);
+      }
       continue;
     }
     if (event.drop == emb::Drop::kAdmission) {
@@ -516,7 +681,7 @@ uint32_t Env::apb_read(uint16_t addr, bool* error) {
   apb_op_ = ApbOp{false, addr, 0, 0};
   apb_stage_ = 1;
   apb_done_ = false;
-  run_until([this] { return apb_done_; }, 16, "an APB read to complete");
+  run_until([this] { return apb_done_; }, 16 + kApbWaitBound, "an APB read to complete");
   if (error) *error = apb_error_;
   return apb_rdata_;
 }
@@ -526,7 +691,7 @@ bool Env::apb_write(uint16_t addr, uint32_t data, uint8_t strobe) {
   apb_op_ = ApbOp{true, addr, data, strobe};
   apb_stage_ = 1;
   apb_done_ = false;
-  run_until([this] { return apb_done_; }, 16, "an APB write to complete");
+  run_until([this] { return apb_done_; }, 16 + kApbWaitBound, "an APB write to complete");
   return apb_error_;
 }
 
@@ -554,6 +719,35 @@ void Env::check_drop_counters() {
       if (value != admission_drops[p][c]) {
         fail("port " + std::to_string(p) + " class " + std::to_string(c) + " admission drop counter reads " +
              std::to_string(value) + ", cells missing at the egress " + std::to_string(admission_drops[p][c]));
+      }
+    }
+  }
+}
+
+// Read one statistics counter through the window and add it to the running sum
+uint64_t Env::read_stat(int port, int index) {
+  bool error = apb_write(reg::kStatPort, static_cast<uint32_t>(port));
+  check(!error, "STAT_PORT write failed");
+  const uint16_t low_address = emb::stat_low_address(index);
+  uint32_t low = apb_read(low_address, &error);
+  check(!error, "statistics low word read failed");
+  uint32_t high = apb_read(static_cast<uint16_t>(low_address + 4), &error);
+  check(!error, "statistics high word read failed");
+  check((high >> 16) == 0, "statistics high word has bits above 47");
+  uint64_t value = low | static_cast<uint64_t>(high) << 32;
+  stat_sum_[port][index] += value;
+  return value;
+}
+
+// Read every statistics counter and compare the sums of all reads with the model's totals
+void Env::check_stat_counters() {
+  for (int p = 0; p < num_ports; ++p) {
+    for (int index = 0; index < emb::kStatCounters; ++index) {
+      read_stat(p, index);
+      uint64_t total = model_.stat_count(p, index);
+      if (stat_sum_[p][index] != total) {
+        fail("port " + std::to_string(p) + " statistics counter " + std::to_string(index) + " reads a total of " +
+             std::to_string(stat_sum_[p][index]) + ", model counted " + std::to_string(total));
       }
     }
   }

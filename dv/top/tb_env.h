@@ -1,5 +1,34 @@
 // Top-level test environment
 
+// Test API of Env (harness and reference model in lockstep with the core)
+//   Cycles     step(), run(n), run_until(done, bound, what), run_to_phase(p), reset(cycles),
+//              cycle() (cycles since reset, -1 in reset)
+//   Unicast    send(input, output, cls, kind, beats) queues one cell and returns its id
+//   Multicast  send_multicast(input, bitmap, cls) queues a well-formed multicast cell (type 1,
+//              bitmap in bytes 4 to 7, valid CRC) and returns its id. The scoreboard expects
+//              one copy on every port of the bitmap, in order per (input, class, output).
+//              make_multicast_cell(desc, bitmap, num_ports) gives its bytes.
+//   Traffic    start_traffic(config, seed), stop_traffic(), drain(bound), ingress_idle()
+//   Registers  apb_read(addr, &error), apb_write(addr, data, strobe) return after the access,
+//              waiting out pready_o low (6 cycles on a window read) for at most kApbWaitBound
+//              cycles. pready_o is compared with the model in every access phase. commit() writes
+//              CTRL.COMMIT and waits until it applies. check_drop_counters().
+//   Statistics read_stat(port, index) selects the port, reads the low then the high word of a
+//              48-bit clear-on-read counter and adds the value to stat_sum(port, index).
+//              check_stat_counters() reads every counter and compares each sum with the model's
+//              total (call it with the core idle). Indices are emb::stat_index(kind, cls),
+//              emb::kStatCrcDrop and emb::kStatFramingDrop.
+//   Knobs      gap_probability, gap_max, backpressure, stall_max, egress_xoff[port],
+//              tready_force[port], watchdog_cycles, progress, model_apb_wait_max (extra wait
+//              states the model-only build adds to statistics accesses, 0 by default)
+//   Observed   deliveries (one per copy), issue_count, issue_pulses, zero_count_matches,
+//              mcast_copies_issued, mcast_grants_empty (grants that sent nothing), arrivals
+//              (unicast only, for the ideal switch), admission_drops, injected_errors,
+//              on_cycle(out) with out.issue and out.mcast as observed, model() for the
+//              reference model's own counts
+//   Checks     fail(message), check(condition, message); every cycle the core is compared
+//              with the model, including issue_xfer and issue_mcast at each issue_valid
+
 #pragma once
 
 #include <cstdint>
@@ -22,6 +51,14 @@
 #include "dut.h"
 #endif
 
+// Build options of the core under test, 1 unless the build says otherwise
+#ifndef EMB_MCAST_EN
+#define EMB_MCAST_EN 1
+#endif
+#ifndef EMB_STATS_EN
+#define EMB_STATS_EN 1
+#endif
+
 namespace tb {
 
 struct TestFailure : std::runtime_error {
@@ -41,6 +78,11 @@ constexpr uint16_t kAdmitShift = 0x118;
 constexpr uint16_t kCreditReserve = 0x11C;
 constexpr uint16_t kXoffLevel = 0x120;
 constexpr uint16_t kXonLevel = 0x124;
+constexpr uint16_t kAgeLimit = 0x128;
+constexpr uint16_t kEgressMode = 0x12C;
+constexpr uint16_t kQuantum = 0x130;
+constexpr uint16_t kStatPort = emb::kRegStatPort;
+constexpr uint16_t kStatWindow = emb::kRegStatWindow;
 constexpr uint16_t kActive = 0x100;  // offset from a shadow register to its active copy
 constexpr uint16_t kDrop = 0x400;
 constexpr uint16_t kDropStride = 0x20;
@@ -53,6 +95,8 @@ struct Options {
   bool model_only = false;
   bool verbose = false;
   bool check_power_up = false;
+  bool mcast_en = EMB_MCAST_EN != 0;
+  bool stats_en = EMB_STATS_EN != 0;
   int slots = -1;
   int warmup = -1;
   double load = -1;
@@ -68,7 +112,14 @@ struct Expected {
   CellDesc desc;
   uint64_t last_beat_cycle = 0;
   bool dropped = false;
+  uint32_t dest_map = 0;   // multicast destinations, 0 for unicast
+  uint32_t delivered = 0;  // multicast copies delivered so far
 };
+
+// Bytes of a multicast cell: the unicast bytes of desc with type 1, the bitmap and a new CRC
+Cell make_multicast_cell(const CellDesc& desc, uint32_t bitmap, int num_ports);
+
+constexpr int kApbWaitBound = 32;
 
 struct Delivery {
   uint64_t id;
@@ -76,6 +127,7 @@ struct Delivery {
   int output;
   uint64_t last_beat_cycle;
   uint64_t first_beat_cycle;
+  bool multicast = false;
 };
 
 class Env {
@@ -91,6 +143,7 @@ class Env {
 
   // Stimulus
   uint64_t send(int input, int output, int cls, CellKind kind = CellKind::kGood, int beats = 0);
+  uint64_t send_multicast(int input, uint32_t bitmap, int cls);
   void start_traffic(const TrafficConfig& config, uint64_t seed);
   void stop_traffic() { generator_.reset(); }
   bool ingress_idle() const;
@@ -101,6 +154,10 @@ class Env {
   bool apb_write(uint16_t addr, uint32_t data, uint8_t strobe = 0xF);
   void commit();
   void check_drop_counters();
+  uint64_t read_stat(int port, int index);
+  uint64_t stat_sum(int port, int index) const { return stat_sum_[port][index]; }
+  void check_stat_counters();
+  const emb::Model& model() const { return model_; }
 
   // Checks
   void fail(const std::string& message);
@@ -122,12 +179,15 @@ class Env {
   std::vector<int> tready_force;  // -1 random, 0 low, 1 high
   uint64_t watchdog_cycles = 20000;
   bool progress = true;
+  int model_apb_wait_max = 0;
 
   // Observations
   std::vector<Delivery> deliveries;
   std::vector<std::vector<uint64_t>> issue_count;  // [input][output] cells issued
   uint64_t issue_pulses = 0;
   uint64_t zero_count_matches = 0;
+  uint64_t mcast_copies_issued = 0;
+  uint64_t mcast_grants_empty = 0;
   std::function<void(const emb::CycleOut&)> on_cycle;
   std::map<uint64_t, Expected> expected;  // by id
   std::vector<emb::Arrival> arrivals;
@@ -161,6 +221,9 @@ class Env {
   void compare(const emb::CycleOut& dut, const emb::CycleOut& model);
   void observe(const emb::CycleIn& in, const emb::CycleOut& out);
   void deliver(int port, const Cell& cell, uint64_t first_beat_cycle);
+  void deliver_multicast(int port, const Cell& cell, uint64_t first_beat_cycle, Expected& record);
+  Cell build_cell(const CellDesc& desc) const;
+  void hold_apb(emb::CycleIn& in, const emb::CycleOut* dut_out);
   void check_issue(const emb::CycleOut& out);
   void take_model_events();
   void on_reset();
@@ -185,6 +248,13 @@ class Env {
   std::vector<uint64_t> flow_delivered_;  // last delivered sequence per flow, plus one
   std::vector<uint64_t> flow_issued_;
   std::vector<uint64_t> flow_departed_;
+  std::unordered_map<uint64_t, uint32_t> multicast_dest_;  // by id, for cells not yet sent
+  std::vector<uint64_t> mcast_seq_;        // next sequence per (input, class)
+  std::vector<uint64_t> mcast_delivered_;  // last delivered sequence plus one per (input, output, class)
+  std::vector<uint64_t> mcast_issued_;     // copies issued per (input, output, class)
+  std::vector<uint64_t> mcast_departed_;
+  std::vector<std::array<uint64_t, emb::kStatCounters>> stat_sum_;
+  std::mt19937_64 wait_rng_{12345};
 
   // APB master state
   struct ApbOp {
@@ -198,6 +268,8 @@ class Env {
   bool apb_done_ = false;
   uint32_t apb_rdata_ = 0;
   bool apb_error_ = false;
+  int apb_wait_ = 0;
+  int model_wait_left_ = -1;
 };
 
 }  // namespace tb
