@@ -10,24 +10,34 @@ accepted, and ``W`` the even cycle in which its last row is written.
 Units
 -----
 
-================== ========= ===========================================================
-Unit               Instances Job
-================== ========= ===========================================================
-``emb_ctrl``       1         APB4 registers, shadow and active configuration, drop
-                             counter reads
-``emb_ingress_port`` N       AXI4-Stream receive, framing, CRC-32 check, header decode,
-                             row assembly, drop counters
-``emb_voq_buffer`` N         Admission, allocation with bank alternation, two cell banks,
-                             per-bank linked sublists, free lists, pop, ingress pause
-``emb_dequeue_seq`` N        Transfer to pops and row reads, 512 to 256-bit gearbox onto
-                             the planes
-``emb_request_builder`` 1    Committed state, bands, credits, request matrix, issue step
-``emb_match_engine`` 2       Banded request-grant-accept iterations
-``emb_crossbar``   1         Two planes of ``NUM_PORTS`` x ``NUM_PORTS``, 256 bits
-``emb_egress_buffer`` N      Two egress banks, per-class queues, reads for transmit
-``emb_egress_sched`` N       Class choice, transmit buffer, AXI4-Stream master, credit
-                             return
-================== ========= ===========================================================
+========================= ========= ======================================================
+Unit                      Instances Job
+========================= ========= ======================================================
+``emb_ctrl``              1         APB4 registers, shadow and active configuration, drop
+                                    counter reads, statistics window
+``emb_ingress_port``      N         AXI4-Stream receive, framing, CRC-32 check, header
+                                    decode, row assembly, drop counters and drop events
+``emb_voq_buffer``        N         Admission, allocation with bank alternation, two cell
+                                    banks, per-bank linked sublists, free lists, multicast
+                                    queues and window, fanout RAMs, arrival stamps, pop,
+                                    ingress pause
+``emb_dequeue_seq``       N         Transfer to pops and row reads, 512 to 256-bit gearbox
+                                    onto the planes, multicast destination masks
+``emb_request_builder``   1         Committed state, bands, age promotion, credits,
+                                    request matrix, unicast issue step; holds the
+                                    multicast scheduler
+``emb_mcast_sched``       1         Multicast step before each engine start, multicast
+                                    issue
+``emb_match_engine``      2         Banded request-grant-accept iterations, pointer moves
+                                    kept at issue
+``emb_crossbar``          1         Two planes of ``NUM_PORTS`` x ``NUM_PORTS``, 256 bits,
+                                    replication by destination mask
+``emb_egress_buffer``     N         Two egress banks, per-class queues, reads for transmit
+``emb_egress_sched``      N         Strict priority and deficit round robin, transmit
+                                    buffer, AXI4-Stream master, credit return
+``emb_stats``             1         Counter banks per pair of ports with a read-modify-
+                                    write pipeline
+========================= ========= ======================================================
 
 The top level holds the slot timer (``phase_q``, ``slot_q`` and the issue
 strobe in phase 0 of every slot from slot 2 on), the reset synchronizer and
@@ -76,6 +86,18 @@ Signal                  Direction  Meaning
                                    cycle and lowers the occupancy of class ``rd_cls``.
 ``rd_data[b]``          buf->dq    The row, in the cycle after the read.
 ``ingress_xoff``        buf->port  Per class, registered.
+``alloc_mcast``         port->buf  With ``alloc_req``: the cell is multicast, its queue
+                                   is the multicast queue of ``alloc_cls`` and
+                                   ``alloc_dest`` holds its bitmap, which the buffer
+                                   writes into the fanout RAM of the chosen bank.
+``head_stamp``          buf->rb    Cycle ``y+3``: after a unicast pop that leaves linked
+                                   cells, the output, class and stamp of the new head.
+``mcast_window``        buf->rb    Per class, the three oldest linked multicast cells
+                                   (valid, bank, bitmap), described below.
+``pop_mcast``           dq->buf    With ``pop_valid``: pop from the multicast queue of
+                                   ``pop_cls``. ``pop_last`` removes the cell, otherwise
+                                   the buffer only returns its address.
+``drop_event``          port->stat Cycle of the drop counter increment: kind and class.
 ======================= ========== ======================================================
 
 The input buffer keeps, per queue (output, class): the head and tail cell of
@@ -85,6 +107,20 @@ has a link memory whose entry for a cell holds the next cell of its sublist
 and that cell's arrival slot, and a free list that starts full through a fill
 counter. A queue's sublists are linked in the banks' link memories, so an
 enqueue writes one link entry and a pop reads one per bank.
+
+Arrival stamps travel in the link entries. The stamp of each sublist's head is
+kept in flops beside the queue descriptor, so after a single pop the new
+queue head's stamp is already there, and after a pair it comes from the link
+read of the pop. Either way ``head_stamp`` is sent in cycle ``y+3``.
+
+Each multicast queue keeps a window of its three oldest linked cells in flops.
+A cell linked at the end of cycle ``L`` enters the window from ``L+1`` when
+the window has room. A last pop at the end of ``y+1`` shifts the window from
+``y+2``. When the queue holds a fourth cell, entry 2 is refilled by a link
+read of the other bank at ``y+1`` (that bank's port is free, because a
+multicast input has no unicast pop in the same slot) and a fanout RAM read at
+``y+3``, and is valid again from ``y+5``. The fanout RAM is written at
+allocation in even cycles and read only in odd cycles.
 
 Dequeue sequencer
 -----------------
@@ -97,7 +133,10 @@ sequencer pops the queue in ``y+1``, reads the head cell's rows from bank
 through one more register stage (reserved for SECDED) and sends beat ``m`` of
 each cell on plane ``b`` (its bank) in cycle ``y+7+m``. Plane beats carry
 ``valid``, ``sop`` on beat 0, ``first`` on every beat of the head cell of a
-pair, ``poison`` (0 in this build), the class and a one-hot destination mask.
+pair, ``poison`` (0 in this build), the class and a destination mask: one-hot
+for unicast, the copy set for a multicast transfer. A multicast transfer pops
+with a count of 1 and sets ``rd_last`` only when it carries the last copy, so
+the cell is freed once.
 
 Crossbar
 --------
@@ -160,3 +199,45 @@ operations. The top level gives the
 request builder the matching of the engine whose parity is the current slot's,
 and the request builder's issue step runs in the issue cycle ``y`` and
 registers ``xfer`` for cycle ``y+1``.
+
+Age promotion sits in the request builder slices. Each queue has a 10-bit
+stamp and a sticky promoted bit beside its occupancy. The sweep compares the
+stamps of one class of all outputs per cycle in phases 0 to 3 (one subtract
+and compare per output and input) and skips the queue that the slot's issue
+moved, whose new stamp arrives from the buffer in cycle ``y+3``. Band-5 ties
+at issue use a class pointer per pair. The request side needs no pointer,
+because the bands it sends do not depend on which tied class is chosen.
+
+The issue step also reports, per input, whether the matched pair still had a
+committed cell in any class. It is registered with ``xfer`` and the engine
+that made the matching applies its recorded first-iteration pointer moves for
+those pairs at the end of ``y+1``.
+
+Multicast scheduler
+-------------------
+
+``emb_mcast_sched`` sits inside the request builder and shares its credit
+table and the registered pauses. In phase 6 it builds, per input and class,
+the speculative head and residue from the window, a mask of outputs already
+served by issued copies of the committed head, and the two grants not yet
+issued, then masks them by pauses and credits and registers one offer per
+input. In phase 7 one 32-way round-robin arbiter per output grants, and the
+taken inputs and outputs go to the engine that starts at the next edge. Three
+registers hold the grants of the last three steps (newer, older and the one
+due). In phase 0 the due grant is intersected with the served mask, pauses
+and credits of the committed head, the credit unit takes one credit per copy,
+and ``mcast_xfer`` is registered. The window is read only in phases 6, 7 and
+0, when the buffer's shifts and refills of the last issue have landed.
+
+Statistics
+----------
+
+``emb_stats`` keeps one register file of 36 rows of 48 bits for every pair of
+ports (16 counters by kind and class plus CRC and framing drops, per port).
+Each bank runs a fixed frame of five cycles: an ingress turn for each port, an
+egress turn for each port and a register turn. A port holds one ingress event,
+one credit return and a 5-bit sum of framing drops until its turn. The update
+is a read, add and write pipeline with a bypass of the previous write, and a
+valid bit per row makes a row never written read as zero, so reset needs no
+walk. A register read takes the register turn, returns the old value and
+writes zero.

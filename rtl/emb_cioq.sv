@@ -119,6 +119,7 @@ module emb_cioq
   logic [NUM_PORTS-1:0][PORT_W-1:0] match_output;
   xfer_t [NUM_PORTS-1:0] xfer;
   logic xfer_valid;
+  logic [NUM_PORTS-1:0] issue_keep;
   logic [NUM_PORTS-1:0] mcast_taken_input;
   logic [NUM_PORTS-1:0] mcast_taken_output;
   mcast_xfer_t [NUM_PORTS-1:0] mcast_xfer;
@@ -361,6 +362,7 @@ module emb_cioq
       .match_output_i(match_output),
       .xfer_o        (xfer),
       .xfer_valid_o  (xfer_valid),
+      .keep_o        (issue_keep),
       .mcast_taken_input_o (mcast_taken_input),
       .mcast_taken_output_o(mcast_taken_output),
       .mcast_xfer_o  (mcast_xfer)
@@ -383,6 +385,7 @@ module emb_cioq
         .mcast_taken_output_i(mcast_taken_output),
         .issued_valid_i      (xfer_valid),
         .issued_xfer_i       (xfer),
+        .issued_keep_i       (issue_keep),
         .other_work_valid_i  (engine_work_valid[1-engine]),
         .other_work_output_i (engine_work_output[1-engine]),
         .other_match_valid_i (engine_match_valid[1-engine]),

@@ -8,6 +8,7 @@ module emb_egress_sched
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic        [    PHASE_W-1:0] phase_i,
+    input  cfg_t                          cfg_i,
     input  logic        [NUM_CLASSES-1:0] pause_i,
     input  logic        [NUM_CLASSES-1:0] queue_valid_i,
     output logic                          start_o,
@@ -39,37 +40,84 @@ module emb_egress_sched
   assign unused_phase = ^phase_i[PHASE_W-1:1];
 
   // Start decision
-  logic        [  NUM_CLASSES-1:0]              eligible;
-  logic                                         start;
-  logic        [      CLASS_W-1:0]              start_cls;
-  logic        [    HOLDOFF_W-1:0]              holdoff_q;
-  logic        [OUTSTANDING_W-1:0]              outstanding_q;
+  logic        [  NUM_CLASSES-1:0]                eligible;
+  logic                                           start;
+  logic        [      CLASS_W-1:0]                start_cls;
+  logic        [    HOLDOFF_W-1:0]                holdoff_q;
+  logic        [OUTSTANDING_W-1:0]                outstanding_q;
+
+  // Class choice
+  logic        [  NUM_CLASSES-1:0]                strict_eligible;
+  logic        [  NUM_CLASSES-1:0]                group_eligible;
+  logic        [      CLASS_W-1:0]                strict_cls;
+  logic        [      CLASS_W-1:0]                drr_cls;
+  logic                                           drr_keep;
+  logic                                           drr_start;
+  logic        [  NUM_CLASSES-1:0][QUANTUM_W-1:0] quantum;
+
+  // Deficit round robin state
+  logic        [      CLASS_W-1:0]                cur_q;
+  logic        [  NUM_CLASSES-1:0][QUANTUM_W-1:0] deficit_q;
 
   // Transmit buffer
-  logic        [      TX_ROWS-1:0][  ROW_W-1:0] tx_row_q;
-  logic        [      TX_ROWS-1:0]              tx_last_q;
-  logic        [      TX_ROWS-1:0]              tx_bank_q;
-  logic        [      TX_ROWS-1:0][CLASS_W-1:0] tx_cls_q;
-  logic        [ TX_ROW_PTR_W-1:0]              write_ptr_q;
-  logic        [TX_BEAT_PTR_W-1:0]              read_ptr_q;
-  logic        [   TX_COUNT_W-1:0]              tx_count_q;
-  logic        [ TX_ROW_PTR_W-1:0]              read_row;
-  logic                                         accept;
-  logic                                         head_last;
+  logic        [      TX_ROWS-1:0][    ROW_W-1:0] tx_row_q;
+  logic        [      TX_ROWS-1:0]                tx_last_q;
+  logic        [      TX_ROWS-1:0]                tx_bank_q;
+  logic        [      TX_ROWS-1:0][  CLASS_W-1:0] tx_cls_q;
+  logic        [ TX_ROW_PTR_W-1:0]                write_ptr_q;
+  logic        [TX_BEAT_PTR_W-1:0]                read_ptr_q;
+  logic        [   TX_COUNT_W-1:0]                tx_count_q;
+  logic        [ TX_ROW_PTR_W-1:0]                read_row;
+  logic                                           accept;
+  logic                                           head_last;
 
-  credit_ret_t                                  credit_q;
+  credit_ret_t                                    credit_q;
 
-  // Pick the highest unpaused class with a queued cell
+  logic                                           unused_cfg;
+
+  assign unused_cfg = ^{cfg_i.thresh_count, cfg_i.thresh, cfg_i.band_cap, cfg_i.total_cap,
+                        cfg_i.admit_shift, cfg_i.credit_reserve, cfg_i.xoff_level,
+                        cfg_i.xon_level, cfg_i.age_limit};
+
+  // A class with a queued cell that is not paused is a candidate
   assign eligible = queue_valid_i & ~pause_i;
+  assign strict_eligible = eligible & cfg_i.strict;
+  assign group_eligible = eligible & ~cfg_i.strict;
 
+  // Pick the highest strict candidate
   always_comb begin
-    start_cls = '0;
+    strict_cls = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (eligible[c]) begin
-        start_cls = CLASS_W'(c);
+      if (strict_eligible[c]) begin
+        strict_cls = CLASS_W'(c);
       end
     end
   end
+
+  // A quantum of 0 acts as 1
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      quantum[c] = (cfg_i.quantum[c] == '0) ? QUANTUM_W'(1) : cfg_i.quantum[c];
+    end
+  end
+
+  // Stay on the current class while it has deficit, otherwise move to the
+  // next candidate after it, the current class itself coming last
+  assign drr_keep = group_eligible[cur_q] && (deficit_q[cur_q] != '0);
+
+  always_comb begin
+    drr_cls = cur_q;
+    for (int offset = NUM_CLASSES; offset >= 1; offset--) begin
+      if (group_eligible[CLASS_W'(int'(cur_q)+offset)]) begin
+        drr_cls = CLASS_W'(int'(cur_q) + offset);
+      end
+    end
+    if (drr_keep) begin
+      drr_cls = cur_q;
+    end
+  end
+
+  assign start_cls = (strict_eligible != '0) ? strict_cls : drr_cls;
 
   // Start in an even cycle once the last start is a slot old and the buffer has room
   assign start = !phase_i[0]
@@ -87,6 +135,23 @@ module emb_egress_sched
       holdoff_q <= HOLDOFF_W'(SLOT_CYCLES - 1);
     end else if (holdoff_q != '0) begin
       holdoff_q <= holdoff_q - 1'b1;
+    end
+  end
+
+  // Charge the started group class one cell, reloading its quantum when the turn moves to it
+  assign drr_start = start && (strict_eligible == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_q <= '0;
+      deficit_q <= '0;
+    end else if (drr_start) begin
+      cur_q <= drr_cls;
+      if (drr_keep) begin
+        deficit_q[drr_cls] <= deficit_q[drr_cls] - 1'b1;
+      end else begin
+        deficit_q[drr_cls] <= quantum[drr_cls] - 1'b1;
+      end
     end
   end
 
@@ -176,6 +241,34 @@ module emb_egress_sched
   `EMB_ASSERT(a_start_even, start_o |-> !phase_i[0])
   `EMB_ASSERT(a_start_eligible, start_o |-> eligible[start_cls_o])
   `EMB_ASSERT(a_start_spacing, start_o |-> start_history_q == '0)
+
+  // Strict classes go first, highest number first
+  `EMB_ASSERT(
+      a_strict_first,
+      start_o && (strict_eligible != '0) |-> cfg_i.strict[start_cls_o] && ((strict_eligible >> start_cls_o) == 1))
+  `EMB_ASSERT(a_group_only_alone, drr_start |-> !cfg_i.strict[start_cls_o])
+
+  // Deficits stay within the quantum each was loaded with. A commit that
+  // lowers a quantum leaves a larger deficit in place until it is spent.
+  logic [NUM_CLASSES-1:0][QUANTUM_W-1:0] loaded_quantum_q;
+  logic [NUM_CLASSES-1:0]                deficit_in_bound;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_quantum_q <= '0;
+    end else if (drr_start && !drr_keep) begin
+      loaded_quantum_q[drr_cls] <= quantum[drr_cls];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      deficit_in_bound[c] = (deficit_q[c] < loaded_quantum_q[c])
+          || ((deficit_q[c] == '0) && (loaded_quantum_q[c] == '0));
+    end
+  end
+
+  `EMB_ASSERT(a_deficit_bound, deficit_in_bound == '1)
 
   // AXI4-Stream stability
   `EMB_ASSERT(a_axis_hold, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o)

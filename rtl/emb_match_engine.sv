@@ -9,27 +9,33 @@ module emb_match_engine
     parameter int unsigned ENGINE_ID = 0,
     localparam int unsigned IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic [  PHASE_W-1:0]                            phase_i,
-    input  logic                                            slot_parity_i,
-    input  cfg_t                                            cfg_i,
-    input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band_i,
-    input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band2_i,
-    input  logic [NUM_PORTS-1:0]                            other_work_valid_i,
-    input  logic [NUM_PORTS-1:0][   PORT_W-1:0]             other_work_output_i,
-    input  logic [NUM_PORTS-1:0]                            other_match_valid_i,
-    input  logic [NUM_PORTS-1:0][   PORT_W-1:0]             other_match_output_i,
-    output logic [NUM_PORTS-1:0]                            work_valid_o,
-    output logic [NUM_PORTS-1:0][   PORT_W-1:0]             work_output_o,
-    output logic [NUM_PORTS-1:0]                            match_valid_o,
-    output logic [NUM_PORTS-1:0][   PORT_W-1:0]             match_output_o
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic  [  PHASE_W-1:0]                            phase_i,
+    input  logic                                             slot_parity_i,
+    input  cfg_t                                             cfg_i,
+    input  logic  [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band_i,
+    input  logic  [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band2_i,
+    input  logic  [NUM_PORTS-1:0]                            mcast_taken_input_i,
+    input  logic  [NUM_PORTS-1:0]                            mcast_taken_output_i,
+    input  logic                                             issued_valid_i,
+    input  xfer_t [NUM_PORTS-1:0]                            issued_xfer_i,
+    input  logic  [NUM_PORTS-1:0]                            issued_keep_i,
+    input  logic  [NUM_PORTS-1:0]                            other_work_valid_i,
+    input  logic  [NUM_PORTS-1:0][   PORT_W-1:0]             other_work_output_i,
+    input  logic  [NUM_PORTS-1:0]                            other_match_valid_i,
+    input  logic  [NUM_PORTS-1:0][   PORT_W-1:0]             other_match_output_i,
+    output logic  [NUM_PORTS-1:0]                            work_valid_o,
+    output logic  [NUM_PORTS-1:0][   PORT_W-1:0]             work_output_o,
+    output logic  [NUM_PORTS-1:0]                            match_valid_o,
+    output logic  [NUM_PORTS-1:0][   PORT_W-1:0]             match_output_o
 );
 
   localparam int unsigned NUM_BANDS = int'(BAND_TOP);
   localparam int unsigned RUN_CYCLES = 2 * MAX_ITER;
   localparam int unsigned RUN_W = $clog2(RUN_CYCLES);
   localparam int unsigned OTHER_LEAD_CYCLES = RUN_CYCLES / 2;
+  localparam logic [RUN_W-1:0] ISSUED_CYCLE = RUN_W'(1);
   localparam logic [2:0] THRESH_COUNT_MAX = 3'(MAX_THRESH);
   localparam logic [CAP_W-1:0] CAP_MAX = CAP_W'(MAX_ITER);
 
@@ -42,7 +48,9 @@ module emb_match_engine
   logic [RUN_W-1:0] run_cycle;
   logic grant_cycle;
   logic snapshot;
-  logic other_finished;
+  logic [RUN_W-1:0] run_cycle_next;
+  logic other_finished_q;
+  logic issued_cycle;
 
   // Snapshot, one request column per output and band
   column_set_t [NUM_BANDS-1:0] snap_ge_q;
@@ -55,9 +63,19 @@ module emb_match_engine
   // Matching in progress and the last result
   port_vec_t input_matched_q;
   port_vec_t output_matched_q;
+  port_vec_t input_busy_q;
+  port_vec_t output_busy_q;
   logic [NUM_PORTS-1:0][IDX_W-1:0] work_output_q;
   port_vec_t result_valid_q;
   logic [NUM_PORTS-1:0][IDX_W-1:0] result_output_q;
+
+  // Pointer moves recorded per input, held until the issue reports the pair
+  port_vec_t move_valid_q;
+  band_vec_t [NUM_PORTS-1:0] move_band_q;
+  port_vec_t move_valid_d;
+  band_vec_t [NUM_PORTS-1:0] move_band_d;
+  port_vec_t result_move_valid_q;
+  band_vec_t [NUM_PORTS-1:0] result_move_band_q;
 
   // Phase state
   logic [BAND_W-1:0] phase_band_q;
@@ -67,14 +85,19 @@ module emb_match_engine
 
   // Grant stage
   logic accept_go_q;
-  logic [BAND_W-1:0] iter_band_q;
+  band_vec_t iter_band_q;
   logic iter_first_q;
   column_set_t grant_onehot_q;
-  logic [NUM_PORTS-1:0][IDX_W-1:0] grant_index_q;
 
   // Pointer sets, one per band
   logic [NUM_BANDS-1:0][NUM_PORTS-1:0][IDX_W-1:0] grant_ptr_q;
   logic [NUM_BANDS-1:0][NUM_PORTS-1:0][IDX_W-1:0] accept_ptr_q;
+
+  // Pointer moves applied after the issue
+  port_vec_t kept;
+  logic [NUM_BANDS-1:0][NUM_PORTS-1:0] accept_move;
+  logic [NUM_BANDS-1:0][NUM_PORTS-1:0] grant_move;
+  logic [NUM_PORTS-1:0][IDX_W-1:0] grant_move_to;
 
   // Effective requests of this cycle
   column_set_t second_column;
@@ -91,14 +114,14 @@ module emb_match_engine
   logic lower_found;
   logic grant_go;
   logic [BAND_W-1:0] sel_band;
+  band_vec_t sel_onehot;
   logic sel_first;
   logic cut_now;
 
   // Arbiters
-  column_set_t grant_request;
-  logic [NUM_PORTS-1:0][IDX_W-1:0] grant_pointer;
-  port_vec_t grant_valid;
-  logic [NUM_PORTS-1:0][IDX_W-1:0] grant_index;
+  port_vec_t [NUM_BANDS-1:0] band_grant_valid;
+  logic [NUM_BANDS-1:0][NUM_PORTS-1:0][IDX_W-1:0] band_grant_index;
+  column_set_t [NUM_BANDS-1:0] band_grant_onehot;
   column_set_t grant_onehot;
   column_set_t accept_request;
   logic [NUM_PORTS-1:0][IDX_W-1:0] accept_pointer;
@@ -109,7 +132,7 @@ module emb_match_engine
   port_vec_t final_valid;
   logic [NUM_PORTS-1:0][IDX_W-1:0] final_output;
 
-  logic unused_cfg;
+  logic unused_signals;
 
   // Wrap a port index to the next port
   function automatic logic [IDX_W-1:0] next_port(input logic [IDX_W-1:0] index);
@@ -141,16 +164,32 @@ module emb_match_engine
     return cap;
   endfunction
 
-  assign unused_cfg = ^{cfg_i.thresh, cfg_i.admit_shift, cfg_i.credit_reserve, cfg_i.xoff_level,
-                        cfg_i.xon_level};
+  always_comb begin
+    unused_signals = ^{cfg_i.thresh, cfg_i.admit_shift, cfg_i.credit_reserve, cfg_i.xoff_level,
+                      cfg_i.xon_level, cfg_i.age_limit, cfg_i.strict, cfg_i.quantum,
+                      band_grant_index, band_grant_valid};
+    unused_signals = unused_signals ^ (^issued_xfer_i);
+  end
 
   // Decode the run cycle from the slot timer
   assign run_cycle = {slot_parity_i != ENGINE_ID[0], phase_i};
   assign grant_cycle = !run_cycle[0];
   assign snapshot = (run_cycle == RUN_W'(RUN_CYCLES - 1));
 
-  // The other engine's older run ends halfway through this one
-  assign other_finished = (run_cycle >= RUN_W'(OTHER_LEAD_CYCLES));
+  // The other engine's older run ends halfway through this one. The flag is
+  // registered a cycle ahead because it steers every second-band select.
+  assign run_cycle_next = run_cycle + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      other_finished_q <= ENGINE_ID[0];
+    end else begin
+      other_finished_q <= (run_cycle_next >= RUN_W'(OTHER_LEAD_CYCLES));
+    end
+  end
+
+  // The issue of this engine's last result is reported in the cycle after it
+  assign issued_cycle = issued_valid_i && (run_cycle == ISSUED_CYCLE);
 
   // Take the snapshot as one column of inputs per output and band
   always_ff @(posedge clk_i) begin
@@ -190,21 +229,22 @@ module emb_match_engine
       for (int i = 0; i < NUM_PORTS; i++) begin
         second_column[j][i] =
             (result_valid_q[i] && (result_output_q[i] == IDX_W'(j)))
-            || (other_finished
+            || (other_finished_q
                 ? (other_match_valid_i[i] && (other_match_output_i[i] == PORT_W'(j)))
                 : (other_work_valid_i[i] && (other_work_output_i[i] == PORT_W'(j))));
       end
     end
   end
 
-  // Effective requests between unmatched ports, per band
+  // Effective requests between free ports, per band. Ports taken by the
+  // multicast step start the run busy.
   always_comb begin
     for (int b = 0; b < NUM_BANDS; b++) begin
       exists[b] = 1'b0;
       for (int j = 0; j < NUM_PORTS; j++) begin
         effective_ge[b][j] = ((snap_ge_q[b][j] & ~second_column[j])
                               | (snap_ge2_q[b][j] & second_column[j]))
-                             & ~input_matched_q & {NUM_PORTS{!output_matched_q[j]}};
+                             & ~input_busy_q & {NUM_PORTS{!output_busy_q[j]}};
         exists[b] = exists[b] | (|effective_ge[b][j]);
       end
     end
@@ -240,58 +280,58 @@ module emb_match_engine
       end
     end
 
-    grant_go = run_valid_q && grant_cycle && total_room && (continue_phase || lower_found);
-    sel_band = continue_phase ? phase_band_q : lower_band;
+    grant_go  = run_valid_q && grant_cycle && total_room && (continue_phase || lower_found);
+    sel_band  = continue_phase ? phase_band_q : lower_band;
     sel_first = !continue_phase || (phase_iter_q == '0);
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      sel_onehot[b] = (sel_band == BAND_W'(b + 1));
+    end
 
     // A run is cut short when a cap leaves a request unserved
     cut_now = run_valid_q && grant_cycle && (phase_band_q != BAND_NONE)
         && ((!phase_room && phase_exists) || (!total_room && exists[0]));
   end
 
-  // Grant, one arbiter per output over the chosen band's requests
-  always_comb begin
-    for (int j = 0; j < NUM_PORTS; j++) begin
-      grant_request[j] = '0;
-      grant_pointer[j] = '0;
-      for (int b = 0; b < NUM_BANDS; b++) begin
-        if (sel_band == BAND_W'(b + 1)) begin
-          grant_request[j] = effective_ge[b][j];
-          grant_pointer[j] = grant_ptr_q[b][j];
-        end
-      end
+  // Grant on every band at once, one arbiter per output and band, so the phase
+  // choice only steers the registered result and stays off the arbiter path
+  for (genvar band = 0; band < NUM_BANDS; band++) begin : g_band
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_grant
+      emb_rr_arbiter #(
+          .WIDTH(NUM_PORTS)
+      ) u_grant_arbiter (
+          .request_i     (effective_ge[band][port]),
+          .pointer_i     (grant_ptr_q[band][port]),
+          .grant_valid_o (band_grant_valid[band][port]),
+          .grant_index_o (band_grant_index[band][port]),
+          .grant_onehot_o(band_grant_onehot[band][port])
+      );
     end
   end
 
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_grant
-    emb_rr_arbiter #(
-        .WIDTH(NUM_PORTS)
-    ) u_grant_arbiter (
-        .request_i     (grant_request[port]),
-        .pointer_i     (grant_pointer[port]),
-        .grant_valid_o (grant_valid[port]),
-        .grant_index_o (grant_index[port]),
-        .grant_onehot_o(grant_onehot[port])
-    );
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      grant_onehot[j] = '0;
+      for (int b = 0; b < NUM_BANDS; b++) begin
+        grant_onehot[j] = grant_onehot[j] | ({NUM_PORTS{sel_onehot[b]}} & band_grant_onehot[b][j]);
+      end
+    end
   end
 
   // Register the grants
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       accept_go_q <= 1'b0;
-      iter_band_q <= BAND_NONE;
+      iter_band_q <= '0;
       iter_first_q <= 1'b0;
       grant_onehot_q <= '0;
-      grant_index_q <= '0;
     end else begin
       accept_go_q <= grant_go;
       if (grant_go) begin
-        iter_band_q  <= sel_band;
+        iter_band_q  <= sel_onehot;
         iter_first_q <= sel_first;
         for (int j = 0; j < NUM_PORTS; j++) begin
-          grant_onehot_q[j] <= grant_valid[j] ? grant_onehot[j] : '0;
+          grant_onehot_q[j] <= grant_onehot[j];
         end
-        grant_index_q <= grant_index;
       end
     end
   end
@@ -301,9 +341,7 @@ module emb_match_engine
     for (int i = 0; i < NUM_PORTS; i++) begin
       accept_pointer[i] = '0;
       for (int b = 0; b < NUM_BANDS; b++) begin
-        if (iter_band_q == BAND_W'(b + 1)) begin
-          accept_pointer[i] = accept_ptr_q[b][i];
-        end
+        accept_pointer[i] = accept_pointer[i] | ({IDX_W{iter_band_q[b]}} & accept_ptr_q[b][i]);
       end
       for (int j = 0; j < NUM_PORTS; j++) begin
         accept_request[i][j] = accept_go_q && grant_onehot_q[j][i];
@@ -333,12 +371,28 @@ module emb_match_engine
     end
   end
 
+  // Record the pointer moves of first-iteration accepts
+  always_comb begin
+    move_valid_d = move_valid_q;
+    move_band_d  = move_band_q;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (iter_first_q && accept_valid[i]) begin
+        move_valid_d[i] = 1'b1;
+        move_band_d[i]  = iter_band_q;
+      end
+    end
+  end
+
   // Track the matching and the phase
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       input_matched_q <= '0;
       output_matched_q <= '0;
+      input_busy_q <= '0;
+      output_busy_q <= '0;
       work_output_q <= '0;
+      move_valid_q <= '0;
+      move_band_q <= '0;
       phase_band_q <= BAND_NONE;
       phase_iter_q <= '0;
       total_iter_q <= '0;
@@ -346,7 +400,11 @@ module emb_match_engine
     end else if (snapshot) begin
       input_matched_q <= '0;
       output_matched_q <= '0;
+      input_busy_q <= mcast_taken_input_i;
+      output_busy_q <= mcast_taken_output_i;
       work_output_q <= '0;
+      move_valid_q <= '0;
+      move_band_q <= '0;
       phase_band_q <= BAND_TOP;
       phase_iter_q <= '0;
       total_iter_q <= '0;
@@ -354,7 +412,11 @@ module emb_match_engine
     end else begin
       input_matched_q <= final_valid;
       output_matched_q <= output_matched_q | output_accepted;
+      input_busy_q <= input_busy_q | accept_valid;
+      output_busy_q <= output_busy_q | output_accepted;
       work_output_q <= final_output;
+      move_valid_q <= move_valid_d;
+      move_band_q <= move_band_d;
       if (cut_now) begin
         cut_short_q <= 1'b1;
       end
@@ -370,34 +432,66 @@ module emb_match_engine
     end
   end
 
-  // Move the pointers on an accept in the first iteration of a phase
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      grant_ptr_q  <= '0;
-      accept_ptr_q <= '0;
-    end else if (accept_go_q && iter_first_q) begin
+  // Drop the recorded moves of a pair that the issue found drained
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      kept[i] = issued_cycle && result_valid_q[i] && result_move_valid_q[i] && issued_keep_i[i];
+    end
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        accept_move[b][i] = kept[i] && result_move_band_q[i][b];
+      end
+    end
+  end
+
+  // Find the kept input of every output
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      grant_move_to[j] = '0;
       for (int b = 0; b < NUM_BANDS; b++) begin
-        if (iter_band_q == BAND_W'(b + 1)) begin
-          for (int port = 0; port < NUM_PORTS; port++) begin
-            if (accept_valid[port]) begin
-              accept_ptr_q[b][port] <= next_port(accept_index[port]);
-            end
-            if (output_accepted[port]) begin
-              grant_ptr_q[b][port] <= next_port(grant_index_q[port]);
-            end
+        grant_move[b][j] = 1'b0;
+      end
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (result_output_q[i] == IDX_W'(j)) begin
+          grant_move_to[j] = grant_move_to[j] | ({IDX_W{kept[i]}} & next_port(IDX_W'(i)));
+          for (int b = 0; b < NUM_BANDS; b++) begin
+            grant_move[b][j] = grant_move[b][j] | accept_move[b][i];
           end
         end
       end
     end
   end
 
-  // Register the result at the end of the run
+  // Apply the kept moves at the end of the cycle that reports the issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      result_valid_q  <= '0;
+      grant_ptr_q  <= '0;
+      accept_ptr_q <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANDS; b++) begin
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          if (accept_move[b][port]) begin
+            accept_ptr_q[b][port] <= next_port(result_output_q[port]);
+          end
+          if (grant_move[b][port]) begin
+            grant_ptr_q[b][port] <= grant_move_to[port];
+          end
+        end
+      end
+    end
+  end
+
+  // Register the result and its recorded moves at the end of the run
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q <= '0;
       result_output_q <= '0;
+      result_move_valid_q <= '0;
+      result_move_band_q <= '0;
     end else if (snapshot) begin
       result_valid_q <= final_valid;
+      result_move_valid_q <= move_valid_d;
+      result_move_band_q <= move_band_d;
       for (int i = 0; i < NUM_PORTS; i++) begin
         result_output_q[i] <= final_valid[i] ? final_output[i] : '0;
       end
@@ -420,6 +514,18 @@ module emb_match_engine
   logic result_one_per_output;
   logic work_one_per_output;
   logic final_maximal;
+  logic issued_agrees;
+  port_vec_t taken_input_q;
+  port_vec_t taken_output_q;
+  port_vec_t final_outputs;
+  port_vec_t kept_input_q;
+  port_vec_t kept_output_q;
+  logic keep_unmatched;
+  logic moved_not_kept;
+  logic [NUM_BANDS-1:0][NUM_PORTS-1:0][IDX_W-1:0] grant_ptr_last_q;
+  logic [NUM_BANDS-1:0][NUM_PORTS-1:0][IDX_W-1:0] accept_ptr_last_q;
+  port_vec_t grant_ptr_moved;
+  port_vec_t accept_ptr_moved;
 
   always_comb begin
     result_one_per_output = 1'b1;
@@ -454,6 +560,88 @@ module emb_match_engine
     end
   end
 
+  // Keep the multicast ports of the run in progress
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_input_q  <= '0;
+      taken_output_q <= '0;
+    end else if (snapshot) begin
+      taken_input_q  <= mcast_taken_input_i;
+      taken_output_q <= mcast_taken_output_i;
+    end
+  end
+
+  always_comb begin
+    final_outputs = output_matched_q | output_accepted;
+  end
+
+  // The issue step reports this engine's result
+  always_comb begin
+    issued_agrees = 1'b1;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (issued_xfer_i[i].matched != result_valid_q[i]) begin
+        issued_agrees = 1'b0;
+      end
+      if (result_valid_q[i] && (issued_xfer_i[i].output_port != PORT_W'(result_output_q[i]))) begin
+        issued_agrees = 1'b0;
+      end
+    end
+  end
+
+  // Remember which pairs keep their moves, and the pointers before the edge
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_input_q <= '0;
+      kept_output_q <= '0;
+      grant_ptr_last_q <= '0;
+      accept_ptr_last_q <= '0;
+    end else begin
+      grant_ptr_last_q  <= grant_ptr_q;
+      accept_ptr_last_q <= accept_ptr_q;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        kept_input_q[i] <= issued_valid_i && issued_keep_i[i];
+      end
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        kept_output_q[j] <= 1'b0;
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          if (issued_valid_i && issued_keep_i[i] && issued_xfer_i[i].matched
+              && (issued_xfer_i[i].output_port == PORT_W'(j))) begin
+            kept_output_q[j] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Only a matched pair keeps moves, and a pair that moved a cell was not drained
+  always_comb begin
+    keep_unmatched = 1'b0;
+    moved_not_kept = 1'b0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (issued_keep_i[i] && !issued_xfer_i[i].matched) begin
+        keep_unmatched = 1'b1;
+      end
+      if ((issued_xfer_i[i].count != '0) && !issued_keep_i[i]) begin
+        moved_not_kept = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    grant_ptr_moved  = '0;
+    accept_ptr_moved = '0;
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (grant_ptr_q[b][port] != grant_ptr_last_q[b][port]) begin
+          grant_ptr_moved[port] = 1'b1;
+        end
+        if (accept_ptr_q[b][port] != accept_ptr_last_q[b][port]) begin
+          accept_ptr_moved[port] = 1'b1;
+        end
+      end
+    end
+  end
+
   // A result pairs each output with at most one input
   `EMB_ASSERT(a_result_valid, result_one_per_output)
 
@@ -461,7 +649,27 @@ module emb_match_engine
   `EMB_ASSERT(a_work_one_per_output, work_one_per_output)
 
   // An accepted input was still free
-  `EMB_ASSERT(a_accept_free_input, (accept_valid & input_matched_q) == '0)
+  `EMB_ASSERT(a_accept_free_input, (accept_valid & input_busy_q) == '0)
+
+  // Ports taken by the multicast step are never matched
+  `EMB_ASSERT(a_mcast_input_unmatched, (final_valid & taken_input_q) == '0)
+  `EMB_ASSERT(a_mcast_output_unmatched, (final_outputs & taken_output_q) == '0)
+  `EMB_ASSERT(a_busy_inputs, input_busy_q == (input_matched_q | taken_input_q))
+  `EMB_ASSERT(a_busy_outputs, output_busy_q == (output_matched_q | taken_output_q))
+
+  // The issue reported in the cycle after it carries this engine's result
+  `EMB_ASSERT(a_issued_is_result, issued_cycle |-> issued_agrees)
+
+  // Keep flags describe matched pairs
+  `EMB_ASSERT(a_keep_matched, issued_valid_i |-> !keep_unmatched)
+  `EMB_ASSERT(a_moved_kept, issued_valid_i |-> !moved_not_kept)
+
+  // A pointer never moves for a pair that the issue found drained
+  `EMB_ASSERT(a_accept_ptr_kept, (accept_ptr_moved & ~kept_input_q) == '0)
+  `EMB_ASSERT(a_grant_ptr_kept, (grant_ptr_moved & ~kept_output_q) == '0)
+
+  // The registered run decode follows the slot timer
+  `EMB_ASSERT(a_other_finished, other_finished_q == (run_cycle >= RUN_W'(OTHER_LEAD_CYCLES)))
 
   // Iterations stay within the caps
   `EMB_ASSERT(a_total_cap, total_iter_q <= total_cap_q)

@@ -5,15 +5,20 @@ module emb_match_engine_pair_tb
 #(
     parameter int unsigned NUM_PORTS = 32
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic [  PHASE_W-1:0]                            phase_i,
-    input  logic                                            slot_parity_i,
-    input  cfg_t                                            cfg_i,
-    input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band_i,
-    input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band2_i,
-    output logic [          1:0][NUM_PORTS-1:0]             match_valid_o,
-    output logic [          1:0][NUM_PORTS-1:0][PORT_W-1:0] match_output_o
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic  [  PHASE_W-1:0]                            phase_i,
+    input  logic                                             slot_parity_i,
+    input  cfg_t                                             cfg_i,
+    input  logic  [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band_i,
+    input  logic  [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band2_i,
+    input  logic  [NUM_PORTS-1:0]                            mcast_taken_input_i,
+    input  logic  [NUM_PORTS-1:0]                            mcast_taken_output_i,
+    input  logic                                             issued_valid_i,
+    input  xfer_t [NUM_PORTS-1:0]                            issued_xfer_i,
+    input  logic  [NUM_PORTS-1:0]                            issued_keep_i,
+    output logic  [          1:0][NUM_PORTS-1:0]             match_valid_o,
+    output logic  [          1:0][NUM_PORTS-1:0][PORT_W-1:0] match_output_o
 );
 
   logic [1:0][NUM_PORTS-1:0]             work_valid;
@@ -32,6 +37,11 @@ module emb_match_engine_pair_tb
         .cfg_i               (cfg_i),
         .req_band_i          (req_band_i),
         .req_band2_i         (req_band2_i),
+        .mcast_taken_input_i (mcast_taken_input_i),
+        .mcast_taken_output_i(mcast_taken_output_i),
+        .issued_valid_i      (issued_valid_i),
+        .issued_xfer_i       (issued_xfer_i),
+        .issued_keep_i       (issued_keep_i),
         .other_work_valid_i  (work_valid[1-engine]),
         .other_work_output_i (work_output[1-engine]),
         .other_match_valid_i (match_valid_o[1-engine]),

@@ -1,5 +1,6 @@
 // Matching engine unit testbench
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -39,6 +40,20 @@ struct Config {
 
 // Matching: output of each input, or -1
 using Matching = std::vector<int>;
+using PortSet = std::vector<bool>;
+
+// Pointer move recorded in the first iteration of a phase, per input
+struct Move {
+  int band = 0;  // 0: none
+  int output = -1;
+};
+
+// What the issue step reports for a matched pair: the cells it moved, and
+// whether the pair keeps its pointer moves (it was not drained)
+struct Outcome {
+  int count = 0;
+  bool keep = false;
+};
 
 // Reference model of one engine, written from the scheduling rules
 class EngineModel {
@@ -51,12 +66,21 @@ class EngineModel {
     visible_.assign(kPorts, -1);
     pending_.assign(kPorts, -1);
     previous_.assign(kPorts, -1);
+    visible_moves_.assign(kPorts, Move{});
+    pending_moves_.assign(kPorts, Move{});
+    visible_outcomes_.assign(kPorts, Outcome{});
+    pending_outcomes_.assign(kPorts, Outcome{});
     for (auto& matching : history_) matching.assign(kPorts, -1);
+    kept_moves_ = 0;
+    dropped_moves_ = 0;
   }
 
   // Snapshot edge: the previous run completes and a new one starts
-  void snapshot(const Matrix& req, const Matrix& req2, const Config& raw, const EngineModel& other) {
+  void snapshot(const Matrix& req, const Matrix& req2, const Config& raw, const PortSet& taken_in,
+                const PortSet& taken_out, const EngineModel& other) {
     visible_ = pending_;
+    visible_moves_ = pending_moves_;
+    visible_outcomes_ = pending_outcomes_;
     previous_ = visible_;
     unsigned thresh_count = raw.thresh_count == 0 ? 1 : (raw.thresh_count > 4 ? 4 : raw.thresh_count);
     unsigned band_cap = limit_cap(raw.band_cap);
@@ -64,24 +88,31 @@ class EngineModel {
     last_thresh_count_ = thresh_count;
     last_band_cap_ = band_cap;
     last_total_cap_ = total_cap;
-    pending_ = run(req, req2, thresh_count, band_cap, total_cap, other);
+    pending_ = run(req, req2, thresh_count, band_cap, total_cap, taken_in, taken_out, other);
+    pending_outcomes_.assign(kPorts, Outcome{});
   }
+
+  // Issue outcomes that the testbench will report for the run just computed
+  void set_pending_outcomes(const std::vector<Outcome>& outcomes) { pending_outcomes_ = outcomes; }
 
   // Matching of the last run after its first k iterations
   const Matching& matched_after(unsigned k) const { return history_[k]; }
 
   const Matching& visible() const { return visible_; }
   const Matching& pending() const { return pending_; }
+  const std::vector<Outcome>& visible_outcomes() const { return visible_outcomes_; }
   const Matrix& last_effective() const { return effective_; }
   bool last_cut() const { return cut_; }
   unsigned last_thresh_count() const { return last_thresh_count_; }
   unsigned last_band_cap() const { return last_band_cap_; }
   unsigned last_total_cap() const { return last_total_cap_; }
+  uint64_t kept_moves() const { return kept_moves_; }
+  uint64_t dropped_moves() const { return dropped_moves_; }
 
  private:
   static unsigned limit_cap(unsigned cap) { return cap == 0 ? 1 : (cap > 8 ? 8 : cap); }
 
-  bool any_request(int band, const std::vector<bool>& in_used, const std::vector<bool>& out_used) const {
+  bool any_request(int band, const PortSet& in_used, const PortSet& out_used) const {
     for (int i = 0; i < kPorts; i++)
       for (int j = 0; j < kPorts; j++)
         if (!in_used[i] && !out_used[j] && effective_[i][j] >= band) return true;
@@ -98,16 +129,35 @@ class EngineModel {
         effective_[i][j] = (previous_[i] == j || held[i] == j) ? req2[i][j] : req[i][j];
   }
 
+  // Moves of the held result take effect after the first iteration of the new
+  // run, except for pairs that the issue found drained
+  void apply_held_moves() {
+    for (int i = 0; i < kPorts; i++) {
+      const Move& move = visible_moves_[i];
+      if (move.band == 0) continue;
+      if (visible_outcomes_[i].keep) {
+        grant_ptr_[move.band][move.output] = (i + 1) % kPorts;
+        accept_ptr_[move.band][i] = (move.output + 1) % kPorts;
+        kept_moves_++;
+      } else {
+        dropped_moves_++;
+      }
+    }
+  }
+
   Matching run(const Matrix& req, const Matrix& req2, unsigned thresh_count, unsigned band_cap,
-               unsigned total_cap, const EngineModel& other) {
+               unsigned total_cap, const PortSet& taken_in, const PortSet& taken_out,
+               const EngineModel& other) {
     std::vector<Matching> history(9, Matching(kPorts, -1));
 
     std::vector<int> phases = {kBandTop};
     for (int b = static_cast<int>(thresh_count); b >= 1; b--) phases.push_back(b);
 
     Matching result(kPorts, -1);
-    std::vector<bool> in_used(kPorts, false), out_used(kPorts, false);
+    std::vector<Move> moves(kPorts);
+    PortSet in_used = taken_in, out_used = taken_out;
     unsigned total = 0;
+    bool applied = false;
     cut_ = false;
     for (int band : phases) {
       unsigned in_phase = 0;
@@ -140,10 +190,7 @@ class EngineModel {
               result[i] = j;
               in_used[i] = true;
               out_used[j] = true;
-              if (in_phase == 0) {
-                grant_ptr_[band][j] = (i + 1) % kPorts;
-                accept_ptr_[band][i] = (j + 1) % kPorts;
-              }
+              if (in_phase == 0) moves[i] = Move{band, j};
               break;
             }
           }
@@ -151,10 +198,16 @@ class EngineModel {
         in_phase++;
         total++;
         history[total] = result;
+        if (!applied) {
+          apply_held_moves();
+          applied = true;
+        }
       }
     }
+    if (!applied) apply_held_moves();
     for (unsigned k = total + 1; k <= 8; k++) history[k] = result;
     history_ = history;
+    pending_moves_ = moves;
     set_effective(req, req2, other, total);
     return result;
   }
@@ -162,10 +215,13 @@ class EngineModel {
   std::vector<int> grant_ptr_[kBandTop + 1];
   std::vector<int> accept_ptr_[kBandTop + 1];
   Matching visible_, pending_, previous_;
+  std::vector<Move> visible_moves_, pending_moves_;
+  std::vector<Outcome> visible_outcomes_, pending_outcomes_;
   std::vector<Matching> history_ = std::vector<Matching>(9);
   Matrix effective_;
   bool cut_ = false;
   unsigned last_thresh_count_ = 2, last_band_cap_ = 4, last_total_cap_ = 8;
+  uint64_t kept_moves_ = 0, dropped_moves_ = 0;
 };
 
 // Packed port access for any Verilator port type
@@ -223,28 +279,90 @@ std::vector<uint32_t> pack_matrix(const Matrix& m) {
   return words;
 }
 
-// cfg_t from its last field upwards: xon, xoff, credit_reserve, admit_shift,
-// total_cap, band_cap, thresh, thresh_count
+// cfg_t fields from the first (most significant) to the last, with widths
+struct Field {
+  const char* name;
+  unsigned width;
+};
+constexpr Field kConfigFields[] = {
+    {"thresh_count", 3}, {"thresh", 44},    {"band_cap", 4}, {"total_cap", 4},
+    {"admit_shift", 16}, {"credit_reserve", 28}, {"xoff_level", 11}, {"xon_level", 11},
+    {"age_limit", 10},   {"strict", 4},     {"quantum", 32},
+};
+
+unsigned config_width() {
+  unsigned width = 0;
+  for (const Field& f : kConfigFields) width += f.width;
+  return width;
+}
+
+unsigned config_offset(const std::string& name) {
+  unsigned offset = config_width();
+  for (const Field& f : kConfigFields) {
+    offset -= f.width;
+    if (name == f.name) return offset;
+  }
+  std::fprintf(stderr, "unknown cfg_t field %s\n", name.c_str());
+  std::exit(2);
+}
+
+// Fields the engine reads get their values, every other field gets noise
 std::vector<uint32_t> pack_config(const Config& c, std::mt19937_64& rng) {
-  std::vector<uint32_t> words(4, 0);
-  put_field(words, 0, 11, rng());
-  put_field(words, 11, 11, rng());
-  put_field(words, 22, 28, rng());
-  put_field(words, 50, 16, rng());
-  put_field(words, 66, 4, c.total_cap);
-  put_field(words, 70, 4, c.band_cap);
-  put_field(words, 74, 44, rng());
-  put_field(words, 118, 3, c.thresh_count);
+  std::vector<uint32_t> words((config_width() + 31) / 32, 0);
+  for (const Field& f : kConfigFields)
+    for (unsigned b = 0; b < f.width; b += 32)
+      put_field(words, config_offset(f.name) + b, std::min(32u, f.width - b), rng());
+  put_field(words, config_offset("thresh_count"), 3, c.thresh_count);
+  put_field(words, config_offset("band_cap"), 4, c.band_cap);
+  put_field(words, config_offset("total_cap"), 4, c.total_cap);
   return words;
 }
 
-// Maximality check waiting for its result
-struct EmmCheck {
+// emb_pkg::xfer_t: matched, output_port, cls, count, head_bank
+constexpr unsigned kXferWidth = 11;
+
+std::vector<uint32_t> pack_issued(const Matching& m, const std::vector<Outcome>& outcomes, std::mt19937_64& rng) {
+  std::vector<uint32_t> words((kPorts * kXferWidth + 31) / 32, 0);
+  for (int i = 0; i < kPorts; i++) {
+    unsigned base = i * kXferWidth;
+    if (m[i] < 0) continue;
+    put_field(words, base + 10, 1, 1);
+    put_field(words, base + 5, 5, m[i]);
+    if (outcomes[i].count >= 1) {
+      put_field(words, base + 3, 2, rng());
+      put_field(words, base + 1, 2, outcomes[i].count);
+      put_field(words, base + 0, 1, rng());
+    }
+  }
+  return words;
+}
+
+std::vector<uint32_t> pack_keep(const Matching& m, const std::vector<Outcome>& outcomes) {
+  std::vector<uint32_t> words((kPorts + 31) / 32, 0);
+  for (int i = 0; i < kPorts; i++) put_field(words, i, 1, m[i] >= 0 && outcomes[i].keep ? 1 : 0);
+  return words;
+}
+
+std::vector<uint32_t> pack_ports(const PortSet& set) {
+  std::vector<uint32_t> words((kPorts + 31) / 32, 0);
+  for (int p = 0; p < kPorts; p++) put_field(words, p, 1, set[p] ? 1 : 0);
+  return words;
+}
+
+// Check of one result once it is visible: the ports left free by multicast
+// get no request of an active band (when maximality is due), and the
+// multicast ports stay out of the matching
+struct ResultCheck {
   uint64_t due = 0;
   int engine = 0;
+  bool maximal = false;
   Matrix effective;
   unsigned thresh_count = 1;
+  PortSet taken_in, taken_out;
 };
+
+// Directed stretches between random traffic
+enum class Scene { kRandom, kPromotedDrained, kPromotedHeld };
 
 class Testbench {
  public:
@@ -255,11 +373,18 @@ class Testbench {
     context_->errorLimit(1 << 30);
     dut_ = std::make_unique<Vemb_match_engine_pair_tb>(context_.get());
     rows_.assign(2, make_matrix());
+    taken_in_.assign(kPorts, false);
+    taken_out_.assign(kPorts, false);
   }
 
   uint64_t passed() const { return passed_; }
   uint64_t failed() const { return failed_; }
   uint64_t maximal_checks() const { return maximal_checks_; }
+  uint64_t taken_runs() const { return taken_runs_; }
+  uint64_t kept_moves() const { return model_[0].kept_moves() + model_[1].kept_moves() + kept_before_reset_; }
+  uint64_t dropped_moves() const {
+    return model_[0].dropped_moves() + model_[1].dropped_moves() + dropped_before_reset_;
+  }
 
  private:
   void check(bool ok, const std::string& what) {
@@ -287,7 +412,11 @@ class Testbench {
     check(get_field(valid, 0, 2 * kPorts) == 0, "match_valid_o not clear in reset");
     dut_->rst_ni = 1;
     dut_->eval();
-    for (auto& e : model_) e.reset();
+    for (auto& e : model_) {
+      kept_before_reset_ += e.kept_moves();
+      dropped_before_reset_ += e.dropped_moves();
+      e.reset();
+    }
     cycle_ = 0;
     for (int e = 0; e < 2; e++) held_ok_[e] = true;
   }
@@ -310,6 +439,15 @@ class Testbench {
 
   // New request matrices for a snapshot cycle
   void draw_snapshot_requests() {
+    if (scene_ != Scene::kRandom) {
+      // Inputs 0 and 1 both promoted towards output 0, nothing else
+      for (int i = 0; i < kPorts; i++)
+        for (int j = 0; j < kPorts; j++) rows_[0][i][j] = rows_[1][i][j] = 0;
+      rows_[0][0][0] = rows_[1][0][0] = kBandTop;
+      rows_[0][1][0] = rows_[1][1][0] = kBandTop;
+      have_rows_ = true;
+      return;
+    }
     int mode = static_cast<int>(rng_() % 8);
     if (mode == 0 && have_rows_) return;  // keep the matrices, so only pointers change
     static const int kDensity[] = {10, 30, 60, 95, 100};
@@ -328,8 +466,49 @@ class Testbench {
     have_rows_ = true;
   }
 
+  // Ports the multicast step takes: a few inputs, each with its own outputs
+  void draw_taken() {
+    taken_in_.assign(kPorts, false);
+    taken_out_.assign(kPorts, false);
+    if (scene_ != Scene::kRandom || rng_() % 3 == 0) return;
+    int inputs = 1 + static_cast<int>(rng_() % (kPorts <= 4 ? 2 : 6));
+    for (int n = 0; n < inputs; n++) {
+      int i = static_cast<int>(rng_() % kPorts);
+      int fanout = 1 + static_cast<int>(rng_() % 3);
+      bool any = false;
+      for (int f = 0; f < fanout; f++) {
+        int j = static_cast<int>(rng_() % kPorts);
+        if (taken_out_[j]) continue;
+        taken_out_[j] = true;
+        any = true;
+      }
+      if (any) taken_in_[i] = true;
+    }
+  }
+
+  // Issue outcome of each pair of a result: mostly cells moved, sometimes
+  // drained (no move kept), sometimes held by a pause or credit (moves kept)
+  std::vector<Outcome> draw_outcomes(const Matching& m) {
+    std::vector<Outcome> outcomes(kPorts);
+    int drained_percent = static_cast<int>(rng_() % 3) * 25;
+    int held_percent = static_cast<int>(rng_() % 3) * 10;
+    for (int i = 0; i < kPorts; i++) {
+      if (m[i] < 0) continue;
+      int draw = static_cast<int>(rng_() % 100);
+      if (scene_ == Scene::kPromotedDrained || (scene_ == Scene::kRandom && draw < drained_percent)) {
+        outcomes[i] = Outcome{0, false};
+      } else if (scene_ == Scene::kPromotedHeld || draw < drained_percent + held_percent) {
+        outcomes[i] = Outcome{0, true};
+      } else {
+        outcomes[i] = Outcome{1 + static_cast<int>(rng_() % 2), true};
+      }
+    }
+    return outcomes;
+  }
+
   Config draw_config() {
     Config c;
+    if (scene_ != Scene::kRandom) return c;
     switch (rng_() % 4) {
       case 0:  // defaults
         break;
@@ -354,17 +533,23 @@ class Testbench {
 
   void step() {
     int phase = static_cast<int>(cycle_ % kSlotCycles);
-    int parity = static_cast<int>((cycle_ / kSlotCycles) & 1);
+    uint64_t slot = cycle_ / kSlotCycles;
+    int parity = static_cast<int>(slot & 1);
     bool snapshot_cycle = (phase == kSlotCycles - 1);
+    bool issued_cycle = (phase == 1) && slot >= 2;
 
     // Drive this cycle: real requests on snapshot cycles, noise elsewhere
     Matrix req = make_matrix(), req2 = make_matrix();
     Config cfg;
+    PortSet taken_in(kPorts), taken_out(kPorts);
     if (snapshot_cycle) {
       draw_snapshot_requests();
+      draw_taken();
       req = rows_[0];
       req2 = rows_[1];
       cfg = draw_config();
+      taken_in = taken_in_;
+      taken_out = taken_out_;
     } else {
       for (int i = 0; i < kPorts; i++)
         for (int j = 0; j < kPorts; j++) {
@@ -374,12 +559,34 @@ class Testbench {
       cfg.thresh_count = rng_() % 8;
       cfg.band_cap = rng_() % 16;
       cfg.total_cap = rng_() % 16;
+      for (int p = 0; p < kPorts; p++) {
+        taken_in[p] = rng_() & 1;
+        taken_out[p] = rng_() & 1;
+      }
     }
     dut_->phase_i = phase;
     dut_->slot_parity_i = parity;
     write_words(dut_->req_band_i, pack_matrix(req));
     write_words(dut_->req_band2_i, pack_matrix(req2));
     write_words(dut_->cfg_i, pack_config(cfg, rng_));
+    write_words(dut_->mcast_taken_input_i, pack_ports(taken_in));
+    write_words(dut_->mcast_taken_output_i, pack_ports(taken_out));
+
+    // The issue outcome of the engine whose result was issued in the last cycle
+    if (issued_cycle) {
+      const EngineModel& m = model_[parity];
+      dut_->issued_valid_i = 1;
+      write_words(dut_->issued_xfer_i, pack_issued(m.visible(), m.visible_outcomes(), rng_));
+      write_words(dut_->issued_keep_i, pack_keep(m.visible(), m.visible_outcomes()));
+    } else {
+      dut_->issued_valid_i = 0;
+      std::vector<uint32_t> noise((kPorts * kXferWidth + 31) / 32);
+      for (auto& w : noise) w = static_cast<uint32_t>(rng_());
+      write_words(dut_->issued_xfer_i, noise);
+      std::vector<uint32_t> keep_noise((kPorts + 31) / 32);
+      for (auto& w : keep_noise) w = static_cast<uint32_t>(rng_());
+      write_words(dut_->issued_keep_i, keep_noise);
+    }
 
     dut_->clk_i = 0;
     dut_->eval();
@@ -398,8 +605,10 @@ class Testbench {
     if (snapshot_cycle) {
       int engine = 1 - parity;
       finish_engine_period(engine);
-      model_[engine].snapshot(req, req2, cfg, model_[1 - engine]);
-      check_emm(engine);
+      model_[engine].snapshot(req, req2, cfg, taken_in, taken_out, model_[1 - engine]);
+      model_[engine].set_pending_outcomes(draw_outcomes(model_[engine].pending()));
+      check_scene(engine);
+      queue_result_check(engine, taken_in, taken_out);
     }
     cycle_++;
   }
@@ -436,42 +645,60 @@ class Testbench {
     }
   }
 
-  // EMM check on the engine's coming result, once it is visible
-  void check_emm(int engine) {
+  // The directed stretches must show what they are for in the model: a
+  // drained promoted pair keeps its pointer, a held one passes it on
+  void check_scene(int engine) {
+    if (scene_ == Scene::kRandom) return;
+    const Matching& m = model_[engine].pending();
+    if (m[0] == 0) scene_winner_[0]++;
+    if (m[1] == 0) scene_winner_[1]++;
+  }
+
+  void queue_result_check(int engine, const PortSet& taken_in, const PortSet& taken_out) {
     const EngineModel& m = model_[engine];
     bool caps_ok = m.last_band_cap() >= 4 && m.last_total_cap() >= 4;
     // Caps of at least 4 never cut a phase at 4 ports
     if (kPorts == 4 && caps_ok) check(!m.last_cut(), "model cut a phase short at 4 ports with caps >= 4");
-    if (!((kPorts == 4 && caps_ok) || !m.last_cut())) return;
-    EmmCheck pending;
+    ResultCheck pending;
     pending.due = cycle_ + 2 * kSlotCycles + 1;
     pending.engine = engine;
+    pending.maximal = (kPorts == 4 && caps_ok) || !m.last_cut();
     pending.effective = m.last_effective();
     pending.thresh_count = m.last_thresh_count();
-    emm_queue_.push_back(pending);
+    pending.taken_in = taken_in;
+    pending.taken_out = taken_out;
+    if (std::count(taken_in.begin(), taken_in.end(), true) > 0) taken_runs_++;
+    result_queue_.push_back(pending);
   }
 
  public:
-  // Called after every step: check maximality on the DUT result once it lands
-  void poll_emm() {
-    while (!emm_queue_.empty() && emm_queue_.front().due <= cycle_) {
-      EmmCheck pending = emm_queue_.front();
-      emm_queue_.pop_front();
+  // Called after every step: check each DUT result once it lands
+  void poll_results() {
+    while (!result_queue_.empty() && result_queue_.front().due <= cycle_) {
+      ResultCheck pending = result_queue_.front();
+      result_queue_.pop_front();
       if (pending.due != cycle_) {
-        check(false, "maximality check missed its cycle");
+        check(false, "result check missed its cycle");
         continue;
       }
       int e = pending.engine;
       auto valid = read_words(dut_->match_valid_o);
       auto output = read_words(dut_->match_output_o);
-      std::vector<bool> in_used(kPorts, false), out_used(kPorts, false);
+      PortSet in_used = pending.taken_in, out_used = pending.taken_out;
+      bool clear_of_multicast = true;
       for (int i = 0; i < kPorts; i++) {
         if (get_field(valid, e * kPorts + i, 1)) {
+          if (pending.taken_in[i]) clear_of_multicast = false;
           in_used[i] = true;
           int o = static_cast<int>(get_field(output, (e * kPorts + i) * kPortWidth, kPortWidth));
-          if (o < kPorts) out_used[o] = true;
+          if (o < kPorts) {
+            if (pending.taken_out[o]) clear_of_multicast = false;
+            out_used[o] = true;
+          }
         }
       }
+      check(clear_of_multicast, "engine " + std::to_string(e) + " matched a port taken by multicast");
+      if (!pending.maximal) continue;
       std::vector<int> bands = {kBandTop};
       for (int b = static_cast<int>(pending.thresh_count); b >= 1; b--) bands.push_back(b);
       bool maximal = true;
@@ -484,31 +711,56 @@ class Testbench {
     }
   }
 
+  void run_cycles(int cycles) {
+    for (int c = 0; c < cycles; c++) {
+      step();
+      poll_results();
+    }
+  }
+
+  // A promoted pair matched again and again while the issue finds it
+  // drained: its pointers stay, so the same input keeps winning. When the
+  // pair moves nothing because of a pause or a credit, it is not drained and
+  // the pointer passes the other input its turn.
+  void run_promoted_scene(int slots) {
+    std::printf("  directed: promoted pair matched with count 0 and drained, %d slots\n", slots);
+    result_queue_.clear();
+    apply_reset(2);
+    scene_ = Scene::kPromotedDrained;
+    scene_winner_[0] = scene_winner_[1] = 0;
+    run_cycles(slots * kSlotCycles);
+    check(scene_winner_[0] > 0 && scene_winner_[1] == 0,
+          "model: input 0 should win every run while the pair is drained (" + std::to_string(scene_winner_[0]) + ", " +
+              std::to_string(scene_winner_[1]) + ")");
+    std::printf("  directed: input 0 won %llu runs, input 1 won %llu\n", (unsigned long long)scene_winner_[0],
+                (unsigned long long)scene_winner_[1]);
+
+    std::printf("  directed: the same pair held by a pause with count 0, %d slots\n", slots);
+    scene_ = Scene::kPromotedHeld;
+    scene_winner_[0] = scene_winner_[1] = 0;
+    run_cycles(slots * kSlotCycles);
+    check(scene_winner_[0] > 0 && scene_winner_[1] > 0, "model: both inputs should win while the pair is held");
+    std::printf("  directed: input 0 won %llu runs, input 1 won %llu\n", (unsigned long long)scene_winner_[0],
+                (unsigned long long)scene_winner_[1]);
+    scene_ = Scene::kRandom;
+  }
+
   void run(int slots, int reset_every) {
     apply_reset(3);
     for (int slot = 0; slot < slots; slot++) {
       if (reset_every > 0 && slot > 0 && slot % reset_every == 0) {
         int phase = static_cast<int>(rng_() % kSlotCycles);
-        for (int c = 0; c < phase; c++) {
-          step();
-          poll_emm();
-        }
+        run_cycles(phase);
         std::printf("  reset in slot %d phase %d\n", slot, phase);
-        emm_queue_.clear();
+        result_queue_.clear();
         apply_reset(1 + static_cast<int>(rng_() % 3));
       }
-      for (int c = 0; c < kSlotCycles; c++) {
-        step();
-        poll_emm();
-      }
+      run_cycles(kSlotCycles);
       if ((slot + 1) % 500 == 0)
         std::printf("  slot %d: %llu passed, %llu failed\n", slot + 1, (unsigned long long)passed_,
                     (unsigned long long)failed_);
     }
-    for (int c = 0; c < 3 * kSlotCycles; c++) {
-      step();
-      poll_emm();
-    }
+    run_cycles(3 * kSlotCycles);
     finish_held();
   }
 
@@ -519,12 +771,16 @@ class Testbench {
   EngineModel model_[2];
   std::vector<Matrix> rows_;
   bool have_rows_ = false;
+  PortSet taken_in_, taken_out_;
+  Scene scene_ = Scene::kRandom;
+  uint64_t scene_winner_[2] = {0, 0};
   uint64_t cycle_ = 0;
   int assertion_errors_ = 0;
-  uint64_t passed_ = 0, failed_ = 0, maximal_checks_ = 0;
+  uint64_t passed_ = 0, failed_ = 0, maximal_checks_ = 0, taken_runs_ = 0;
+  uint64_t kept_before_reset_ = 0, dropped_before_reset_ = 0;
   bool held_ok_[2] = {true, true};
   uint64_t held_cycles_[2] = {0, 0};
-  std::deque<EmmCheck> emm_queue_;
+  std::deque<ResultCheck> result_queue_;
 };
 
 }  // namespace
@@ -540,8 +796,12 @@ int main(int argc, char** argv) {
 
   Testbench tb(seed, argc, argv);
   tb.run(slots, slots / 3);
+  tb.run_promoted_scene(64);
 
-  std::printf("engine unit test: %llu maximality checks\n", (unsigned long long)tb.maximal_checks());
+  std::printf("engine unit test: %llu maximality checks, %llu runs with multicast ports\n",
+              (unsigned long long)tb.maximal_checks(), (unsigned long long)tb.taken_runs());
+  std::printf("engine unit test: %llu pointer moves kept, %llu dropped on drained pairs\n",
+              (unsigned long long)tb.kept_moves(), (unsigned long long)tb.dropped_moves());
   std::printf("%llu passed, %llu failed\n", (unsigned long long)tb.passed(), (unsigned long long)tb.failed());
   return tb.failed() == 0 ? 0 : 1;
 }
