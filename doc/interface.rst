@@ -520,7 +520,9 @@ the active ``EGRESS_MODE`` and ``QUANTUM`` of cycle ``d``:
    ``cur`` (modulo 4), and that class's deficit is set to its quantum. The
    chosen class's deficit then falls by one.
 
-Deficits and ``cur`` change only when a group class is started. Over a long
+Deficits and ``cur`` change only when a group class is started. A new quantum
+takes effect when a class's deficit is next loaded, so a deficit loaded from a
+larger quantum is spent before a smaller one applies. Over a long
 busy period, classes of the group that always have a cell share the starts
 left by the strict classes in proportion to their quanta. With the reset
 value of ``EGRESS_MODE`` every class is strict, and class 3 has the highest
