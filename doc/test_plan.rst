@@ -6,14 +6,15 @@ lockstep. In every cycle the same inputs go to both, and every output that the
 model predicts is compared: ``s_axis_tready_o``, ``m_axis_tvalid_o`` and, while
 it is high, ``m_axis_tdata_o``, ``m_axis_tlast_o`` and ``m_axis_tuser_o``,
 ``ingress_xoff_o``, ``prdata_o``, ``pready_o`` and ``pslverr_o`` in access
-phases, both interrupts, and the issued matching at the ``issue_valid`` and
-``issue_xfer`` observation points. The first mismatch ends the test with its
+phases, both interrupts, and the issued matching at the ``issue_valid``,
+``issue_xfer`` and ``issue_mcast`` observation points. The first mismatch ends the test with its
 cycle, slot, phase, signal, expected value and seen value.
 
 A scoreboard written without the model checks the same run again:
 
 * every delivered cell was accepted, is bit for bit the cell that was sent,
-  and is delivered once, on the port its header names;
+  and is delivered once, on the port its header names, and a multicast cell
+  once on every port of its bitmap;
 * the cells of every flow (input, output, class) leave in order;
 * every issued matching pairs each output with at most one input, moves at
   most two cells, and is issued exactly in phase 1 of every slot from slot 2;
@@ -38,9 +39,16 @@ assertions on. Each test prints its progress and ends with ``PASS`` or
 ``FAIL``. The run prints one line per test, the target figures (also written
 to ``build/top/targets.txt``) and a final ``N passed, N failed`` line.
 
-``make test-top-model`` runs the same tests with the model standing in for the
-core, so that the generators, the scoreboard and the model check each other
-before the RTL is available.
+A second build leaves out multicast and statistics (``MCAST_EN`` and
+``STATS_EN`` 0). ``make test-top`` builds it into ``build/top/obj_lean`` and
+runs the tests listed in ``TOP_LEAN_TESTS`` on it, with results in
+``build/top/lean``. The harness gives the model the same build options, and
+every test prints them on its first line. ``make test-top-lean`` runs the lean
+build alone.
+
+``make test-top-model`` runs the same tests, for both builds, with the model
+standing in for the core, so that the generators, the scoreboard and the model
+check each other before the RTL is available.
 
 A single test is run as ``tb_top --test NAME --seed N``. The options
 ``--slots``, ``--warmup``, ``--load``, ``--gap`` and ``--backpressure`` resize
@@ -65,7 +73,10 @@ Bursty            On/off. Geometric bursts of mean 10 cells, one per slot,
                   sized for a mean load of ``rho``.
 ================= ==========================================================
 
-Classes are drawn uniformly from all four unless a test sets its own.
+Classes are drawn uniformly from all four unless a test sets its own. A
+generator can also make a share of its cells multicast. Such a cell keeps the
+output its traffic model chose and adds others drawn uniformly, for a fanout
+of 2 to 6 outputs in the random multicast tests.
 
 Tests
 -----
@@ -80,8 +91,9 @@ pair_in_order            Six cells into one queue                         A two-
 burst_empty_queue        32 cells at line rate into one empty queue       Bank alternation keeps order
 burst_framing_error      The same burst with short and long framing       Order kept, framing counter
                          errors, including ``tlast`` on beat 0
-header_errors            CRC, destination, multicast type and both        Every drop counter over APB
-                         framing errors beside good cells on many ports
+header_errors            CRC, destination, multicast with an empty        Every drop counter over APB
+                         bitmap and both framing errors beside good
+                         cells on many ports
 ingress_gaps             50% load, ``tvalid`` gaps of up to 40 cycles     Drains, nothing read before it is written
 egress_stalls            60% load, random ``tready`` stalls mid-cell      Drains, beats stable while stalled
 single_cell_two_engines  One cell in one queue                            One cell moves, zero-count matches as the model
@@ -102,6 +114,50 @@ apb_registers            Reset values, field masks, strobes, commit       Values
                          completing at phases 0, 3 and 7, unmapped and    changes exactly at the slot boundary, pslverr
                          read-only accesses, access in cycle 0
 reset_under_load         Full load, reset mid-slot, traffic again         Every port ready and APB served in cycle 0
+mcast_broadcast          One multicast cell to every output               One copy on each output
+mcast_paused_output      A cell to outputs 2, 4 and 6 with class 1 paused Copies to 2 and 6 leave, the residue waits for
+                         at output 4, then a cell to 2 and 6 behind it    the pause to end, the next cell waits behind it
+mcast_no_credit          Class 0 left one credit per bank, both taken at  Copies go only where a credit is, the residue
+                         a stopped output 5, then a cell to 5, 9 and 12   copy follows when credits return
+mcast_alternating        One input, 50% load, cells alternating between   No drop, every copy within three slots of its
+                         outputs {1, 2} and {3, 4}                        zero-load latency
+mcast_vs_unicast         One input at full load alternating a multicast   Both kinds keep up during the run, no loss
+                         cell to outputs 8 to 11 and unicast cells to
+                         them, four other inputs at 30% to the same
+mcast_reset_residue      Reset while a residue is held at a paused output Multicast and unicast traffic through the same
+                                                                          queue and output afterwards, counters zero
+mcast_build_off          Valid multicast cells beside unicast cells       Delivered with MCAST_EN 1, destination drops
+                                                                          with MCAST_EN 0
+promo_pointer            Thresholds (2, 4), age limit 2, class 1 one      Served in input order 1, 3, 2: the pairs that
+                         credit per bank, lone cells of inputs 1 to 3 to  moved nothing for want of a credit keep their
+                         output 4 with one stamp                          pointer moves. At least one such match.
+promo_many_inputs        Thresholds (2, 4), every input keeps a lone cell Worst wait as head within the age bound
+                         for output 0, one arrival per slot there
+promo_beside_heavy       A lone class 0 cell every 100 slots beside 90%   Never issued before promotion, worst wait
+                         uniform load in classes 1 to 3                   within the age bound
+promo_lone_cell          A lone cell under thresholds (2, 4), then one    Issued after its age limit and within the bound,
+                         held by a pause for 1032 slots past its stamp    the held head within 8 slots of the pause end
+promo_threshold_rewrite  70% load, thresholds, caps and age limit         Every matching equals the model's
+                         rewritten and committed at random phases
+drr_shares               Every class in the group, quanta 1 to 4, output  Shares of starts within 0.02 of the quanta
+                         0 congested in every class, ingress pause obeyed
+drr_strict               Class 3 strict at 0.3 cells per slot, classes 0  Class 3 gets its load, the group shares the
+                         to 2 congested with quanta 1, 1, 2               rest by quanta
+drr_xoff                 Four congested group classes, class 1 paused for No class 1 start while paused, the others
+                         2,000 slots, then resumed                        share by quanta, then four ways again
+drr_weight_rewrite       Equal quanta, then class 3 quantum 5 committed   Shares follow each set of quanta
+                         in mid-traffic
+stats_counters           50% uniform load, 10% multicast, drops of every  Sum of reads equals the model's total and the
+                         kind, class 2 admission limited                  testbench's count for every counter, then zero
+stats_same_cycle         CRC drops on one port, the read placed from      Reads plus a final read equal the drops sent
+                         eight cycles before to eight after each count
+stats_reads_in_traffic   As stats_counters with counters read at random   Sum of all reads plus a final read equals the
+                         during traffic                                   model's total and the testbench's count
+stats_reset              Full load with drops, reset with the core full   Every counter of every port reads zero
+stats_build_off          Eight cells                                      Counter readable with STATS_EN 1, pslverr on the
+                                                                          statistics registers with STATS_EN 0
+random_mcast_*           Uniform, nonuniform and bursty at 50%, 20%       Drains, counters agree, every copy delivered
+                         multicast, gaps and backpressure, seeds 1 to 3
 random_*                 Uniform 50% and 100%, nonuniform 90%, bursty     Drains, counters agree
                          90%, with gaps and backpressure, seeds 1 to 3
 target_*                 See below                                        Figures against the requirements
@@ -145,19 +201,29 @@ in every run:
 * a commit applied while both engines run (threshold_rewrite);
 * framing errors with ``tlast`` on beat 0, mid-cell and missing
   (burst_framing_error, header_errors);
-* reset with cells in every part of the core (reset_under_load).
+* reset with cells in every part of the core (reset_under_load);
+* a multicast residue held by a pause and by a missing credit
+  (mcast_paused_output, mcast_no_credit);
+* a promoted queue passed over by a match that moved nothing (promo_pointer);
+* a head promoted longer than the stamp range (promo_lone_cell);
+* a statistics read in the cycle of an increment (stats_same_cycle).
 
 Matched pairs that move nothing, because another matching drained the queue
 first, are counted and printed by every random run rather than forced by a
-directed test.
+directed test. The random multicast runs also print the copies issued and the
+grants that sent nothing.
+
+The statistics counters are 48 bits wide and count at most one event per
+cycle, so their wrap is not reached in simulation (2^48 cycles) and no register
+presets them. No test covers it.
 
 Cases for features not yet built
 --------------------------------
 
 These cases come from the design review. Each needs a feature that is not in
-this build, so no test drives it yet. The rule each one checks is fixed in the
-interface specification, and each becomes a directed test when its feature is
-built.
+this build (SECDED and input flush), so no test drives it yet. The rule each
+one checks is fixed in the interface specification, and each becomes a
+directed test when its feature is built.
 
 =========================== ==================================================
 Case                        Test to add
@@ -169,17 +235,12 @@ Flush during cell reception A link error on an input while a cell is half
 Poisoned cell class         A double-bit error in the class bits of a cell's
                             first row. The credit returns to the class chosen
                             at issue and the drop is counted there.
-Pointers and promotion      Two promoted queues at an output with one
-                            returning credit per eight slots. Both are served
-                            within the age bound.
-Multicast grants in flight  Multicast cells for alternating output pairs at
-                            half rate. Every cell leaves within three slots
-                            and no grant withholds ports for nothing.
-Multicast credit recheck    The last bank credit taken by the previous
-                            matching's unicast pair. The multicast copy waits
-                            in the residue and no credit counter goes below
-                            zero.
 Link error with multicast   A double-bit link error while a multicast residue
 residue                     is outstanding. No cell leaves that the model
                             does not predict and all credits return.
 =========================== ==================================================
+
+The multicast credit recheck case, where the last bank credit is taken by the
+previous matching's unicast pair just before a multicast issue, is not forced
+by a directed test. The random multicast runs reach it, and the lockstep
+comparison of ``issue_mcast`` checks every copy against the model.

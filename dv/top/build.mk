@@ -4,11 +4,20 @@ TOP_DIR := dv/top
 TOP_BUILD := $(BUILD)/top
 TOP_BIN := $(TOP_BUILD)/obj/tb_top
 TOP_MODEL_BIN := $(TOP_BUILD)/tb_top_model
+TOP_LEAN_BIN := $(TOP_BUILD)/obj_lean/tb_top_lean
+TOP_LEAN_MODEL_BIN := $(TOP_BUILD)/tb_top_lean_model
 TOP_TB_SRC := $(TOP_DIR)/tb_env.cpp $(TOP_DIR)/tb_tests.cpp
 TOP_TB_HDR := $(TOP_DIR)/tb_env.h $(TOP_DIR)/traffic.h $(TOP_DIR)/dut.h
 TOP_MODEL_SRC := $(filter-out %/model_selftest.cpp,$(wildcard dv/model/*.cpp))
 TOP_PORTS ?= 32
 TOP_VFLAGS_EXTRA ?=
+
+# Tests run on the build without multicast and statistics
+TOP_LEAN_TESTS ?= single_cell header_errors mcast_build_off stats_build_off apb_registers random_uniform_moderate
+
+# Build options of the lean build, for the core and the harness
+TOP_LEAN_GFLAGS := -GMCAST_EN=0 -GSTATS_EN=0
+TOP_LEAN_DEFS := -DEMB_MCAST_EN=0 -DEMB_STATS_EN=0
 
 # Verilate the whole core with the harness and the reference model. Loops are
 # kept rolled, because unrolling them all makes about 80 MB of C++ at 32 ports,
@@ -21,16 +30,39 @@ $(TOP_BIN): $(RTL_SRC) $(RTL_F) $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/
 	  -CFLAGS "$(CXXFLAGS_TB) -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(TOP_PORTS) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model)" \
 	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC))
 
+# The same core without multicast and statistics
+$(TOP_LEAN_BIN): $(TOP_DIR)/build.mk $(RTL_SRC) $(RTL_F) $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h
+	@mkdir -p $(TOP_BUILD)/obj_lean
+	$(VERILATOR) --cc --exe --build -j $(JOBS) $(VFLAGS) -f $(RTL_F) --top-module emb_cioq \
+	  -GNUM_PORTS=$(TOP_PORTS) $(TOP_LEAN_GFLAGS) --unroll-count 4 $(TOP_VFLAGS_EXTRA) -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
+	  --Mdir $(TOP_BUILD)/obj_lean -o tb_top_lean \
+	  -CFLAGS "$(CXXFLAGS_TB) -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(TOP_PORTS) $(TOP_LEAN_DEFS) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model)" \
+	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC))
+
 # The same tests with the model standing in for the core
 $(TOP_MODEL_BIN): $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h
 	@mkdir -p $(TOP_BUILD)
 	$(CXX) $(CXXFLAGS_TB) -Wall -Wextra -I$(TOP_DIR) -Idv/model -o $@ $(TOP_TB_SRC) $(TOP_MODEL_SRC)
 
-.PHONY: test-top test-top-model
-test-top: $(TOP_BIN)
-	$(TOP_DIR)/run_tests.sh $(TOP_BIN) $(TOP_BUILD) $(JOBS) +verilator+rand+reset+2
+$(TOP_LEAN_MODEL_BIN): $(TOP_DIR)/build.mk $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h
+	@mkdir -p $(TOP_BUILD)
+	$(CXX) $(CXXFLAGS_TB) $(TOP_LEAN_DEFS) -Wall -Wextra -I$(TOP_DIR) -Idv/model -o $@ $(filter %.cpp,$^)
 
-test-top-model: $(TOP_MODEL_BIN)
-	$(TOP_DIR)/run_tests.sh $(TOP_MODEL_BIN) $(TOP_BUILD)/model-only $(JOBS)
+.PHONY: test-top test-top-model test-top-lean test-top-lean-model
+# Run both builds and fail if either one fails
+test-top: $(TOP_BIN) $(TOP_LEAN_BIN)
+	status=0; \
+	$(TOP_DIR)/run_tests.sh $(TOP_BIN) $(TOP_BUILD) $(JOBS) +verilator+rand+reset+2 || status=1; \
+	TESTS="$(TOP_LEAN_TESTS)" $(TOP_DIR)/run_tests.sh $(TOP_LEAN_BIN) $(TOP_BUILD)/lean $(JOBS) +verilator+rand+reset+2 || status=1; \
+	exit $$status
+
+test-top-lean: $(TOP_LEAN_BIN)
+	TESTS="$(TOP_LEAN_TESTS)" $(TOP_DIR)/run_tests.sh $(TOP_LEAN_BIN) $(TOP_BUILD)/lean $(JOBS) +verilator+rand+reset+2
+
+test-top-model: $(TOP_MODEL_BIN) $(TOP_LEAN_MODEL_BIN)
+	status=0; \
+	$(TOP_DIR)/run_tests.sh $(TOP_MODEL_BIN) $(TOP_BUILD)/model-only $(JOBS) || status=1; \
+	TESTS="$(TOP_LEAN_TESTS)" $(TOP_DIR)/run_tests.sh $(TOP_LEAN_MODEL_BIN) $(TOP_BUILD)/model-only-lean $(JOBS) || status=1; \
+	exit $$status
 
 TEST_TARGETS += test-top

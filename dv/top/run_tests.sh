@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Run every top-level test in parallel and summarize
 # Usage: run_tests.sh BINARY OUTPUT_DIR JOBS [PLUSARGS...]
+# Set TESTS to a space-separated list of names to run only those tests.
 set -u
 binary=$1
 out=$2
@@ -18,6 +19,18 @@ fi
 
 # Start the long target runs first. Random tests run on three fixed seeds, the others on one.
 mapfile -t names < <("$binary" --list | grep '^target_'; "$binary" --list | grep -v '^target_')
+if [ -n "${TESTS:-}" ]; then
+  wanted=" $TESTS "
+  chosen=()
+  for name in "${names[@]}"; do
+    [[ $wanted == *" $name "* ]] && chosen+=("$name")
+  done
+  # A listed test that the binary does not know is a failure, never a skip
+  for name in $TESTS; do
+    [[ " ${names[*]} " == *" $name "* ]] || chosen+=("$name")
+  done
+  names=("${chosen[@]}")
+fi
 tests=()
 for name in "${names[@]}"; do
   case $name in
@@ -25,7 +38,7 @@ for name in "${names[@]}"; do
     *) tests+=("$name:1") ;;
   esac
 done
-echo "test-top: ${#tests[@]} tests, $jobs jobs"
+echo "test-top: $(basename "$binary"), ${#tests[@]} tests, $jobs jobs"
 
 run_one() {
   local name=${1%:*}
@@ -35,7 +48,7 @@ run_one() {
       >"$log" 2>&1; then
     echo "PASS $name seed $seed"
   else
-    echo "FAIL $name seed $seed ($(grep -m1 '^FAIL' "$log" | cut -c1-300 || true), log $log)"
+    echo "FAIL $name seed $seed ($(grep -m1 -E '^FAIL|%Error' "$log" | cut -c1-300 || true), log $log)"
   fi
 }
 export -f run_one

@@ -233,9 +233,16 @@ uint64_t Env::send_multicast(int input, uint32_t bitmap, int cls) {
   desc.input = input;
   desc.output = bitmap ? std::countr_zero(bitmap) : 0;
   desc.cls = cls;
+  multicast_dest_[desc.id] = bitmap;
+
+  // Without multicast the cell is a destination error, expected nowhere
+  if (!options.mcast_en) {
+    desc.kind = CellKind::kMulticast;
+    ingress_[input].queue.push_back(desc);
+    return desc.id;
+  }
   desc.kind = CellKind::kGood;
   desc.flow_seq = mcast_seq_[static_cast<size_t>(input) * emb::kClasses + cls]++;
-  multicast_dest_[desc.id] = bitmap;
   Expected record{desc, 0, false};
   record.dest_map = bitmap;
   expected[desc.id] = record;

@@ -1,10 +1,12 @@
 // Top-level tests
 
 #include <algorithm>
+#include <cmath>
 #include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <deque>
 #include <fstream>
 #include <map>
 #include <numeric>
@@ -15,6 +17,11 @@
 namespace tb {
 
 namespace {
+
+// Registers beside the harness's map
+constexpr uint16_t kAgeLimit = 0x128;
+constexpr uint16_t kEgressMode = 0x12C;
+constexpr uint16_t kQuantum = 0x130;
 
 constexpr int kZeroLoadRequirement = 56;
 constexpr double kThroughputRequirement = 0.99;
@@ -367,12 +374,14 @@ void test_apb_registers(Env& env) {
   env.check(env.apb_read(reg::kId) == 0x454D4201, "ID read in the first cycle after reset");
 
   // Reset values, shadow and active
-  uint32_t build = static_cast<uint32_t>(env.num_ports) | (256u << 16);
+  uint32_t build = static_cast<uint32_t>(env.num_ports) | (static_cast<uint32_t>(env.options.mcast_en) << 8) |
+                   (static_cast<uint32_t>(env.options.stats_en) << 9) | (256u << 16);
   const RegisterReset resets[] = {
       {reg::kId, 0x454D4201},   {reg::kBuild, build},      {reg::kCtrl, 0},          {0x100, 2},
       {0x104, 1},               {0x108, 2},                {0x10C, 4},               {0x110, 8},
       {reg::kCaps, 0x0804},     {reg::kAdmitShift, 0x3333}, {reg::kCreditReserve, 0x08080808},
-      {reg::kXoffLevel, 512},   {reg::kXonLevel, 384}};
+      {reg::kXoffLevel, 512},   {reg::kXonLevel, 384},     {kAgeLimit, 64},          {kEgressMode, 0xF},
+      {kQuantum, 0x01010101}};
   for (const auto& entry : resets) {
     bool error = true;
     uint32_t value = env.apb_read(entry.addr, &error);
@@ -395,7 +404,8 @@ void test_apb_registers(Env& env) {
   // Fields beyond the listed bits read 0
   const RegisterReset masks[] = {{0x100, 0x7},       {0x104, 0x7FF},        {reg::kCaps, 0x0F0F},
                                  {reg::kAdmitShift, 0xFFFF}, {reg::kCreditReserve, 0x7F7F7F7F},
-                                 {reg::kXoffLevel, 0x7FF}};
+                                 {reg::kXoffLevel, 0x7FF},   {kAgeLimit, 0x3FF},
+                                 {kEgressMode, 0xF},         {kQuantum, 0xFFFFFFFF}};
   for (const auto& entry : masks) {
     env.check(!env.apb_write(entry.addr, 0xFFFFFFFF), "write error at a read-write register");
     env.check(env.apb_read(entry.addr) == entry.value, "field mask of " + std::to_string(entry.addr));
@@ -437,7 +447,11 @@ void test_apb_registers(Env& env) {
   }
 
   // Errors: unmapped addresses and read-only registers
-  const uint16_t unmapped[] = {0x010, 0x0FC, 0x128, 0x1FC, 0x228, 0x300, 0x41C, 0x43C, 0xFFC};
+  std::vector<uint16_t> unmapped = {0x014, 0x0FC, 0x134, 0x1FC, 0x234, 0x41C, 0x43C, 0xFFC};
+  if (!env.options.stats_en) {
+    unmapped.push_back(emb::kRegStatPort);
+    unmapped.push_back(emb::stat_low_address(0));
+  }
   for (uint16_t addr : unmapped) {
     bool error = false;
     env.apb_read(addr, &error);
@@ -487,6 +501,881 @@ void test_power_up_reset(Env& env) {
   env.check(env.apb_read(reg::kId) == 0x454D4201, "ID read in the first cycle after reset");
   for (int p = 0; p < env.num_ports; ++p) env.send(p, (p + 1) % env.num_ports, p % 4);
   finish(env);
+}
+
+uint32_t port_mask(int num_ports) { return num_ports >= 32 ? 0xFFFFFFFFu : (1u << num_ports) - 1; }
+
+// Slots from becoming the committed head to issue that the age promotion bound allows
+uint64_t age_bound(const Env& env, int age_limit) {
+  return static_cast<uint64_t>(age_limit) + 4 + 16ull * env.num_ports * env.num_ports;
+}
+
+// Slot whose arrival stamp a cell gets from the cycle of its last beat
+int64_t stamp_slot(uint64_t last_beat_cycle) {
+  uint64_t write = last_beat_cycle + (last_beat_cycle % 2 ? 1 : 2);
+  return static_cast<int64_t>((write + 1) / 8);
+}
+
+// Wait of every unicast cell that a test sends through it, counted from the slot in which it
+// became the committed head (the later of its stamp and the previous head's issue)
+class IssueLog {
+ public:
+  explicit IssueLog(Env& env) : env_(env) {}
+
+  uint64_t send(int input, int output, int cls) {
+    uint64_t id = env_.send(input, output, cls);
+    waiting_[key(input, output, cls)].push_back(id);
+    return id;
+  }
+
+  void observe(const emb::CycleOut& out) {
+    if (!out.issue_valid) return;
+    int64_t slot = (env_.cycle() - 1) / 8;
+    for (int i = 0; i < env_.num_ports; ++i) {
+      const emb::Xfer& xfer = out.issue[i];
+      if (!xfer.matched) continue;
+      auto it = waiting_.find(key(i, xfer.output, xfer.cls));
+      if (xfer.count == 0) {
+        ++zero_matches_[xfer.output];
+        continue;
+      }
+      if (it == waiting_.end()) continue;
+      for (int n = 0; n < xfer.count && !it->second.empty(); ++n) {
+        uint64_t id = it->second.front();
+        it->second.pop_front();
+        auto record = env_.expected.find(id);
+        if (record == env_.expected.end()) env_.fail("issued cell " + std::to_string(id) + " is unknown");
+        int64_t head_slot = stamp_slot(record->second.last_beat_cycle);
+        auto previous = head_issue_.find(it->first);
+        if (previous != head_issue_.end()) head_slot = std::max(head_slot, previous->second);
+        head_issue_[it->first] = slot;
+        int64_t wait = slot - head_slot;
+        waits_[id] = wait;
+        order_.push_back(id);
+        worst_ = std::max(worst_, wait);
+      }
+    }
+  }
+
+  bool issued(uint64_t id) const { return waits_.count(id) != 0; }
+  int64_t wait(uint64_t id) const { return waits_.at(id); }
+  int64_t worst() const { return worst_; }
+  const std::vector<uint64_t>& order() const { return order_; }
+  uint64_t zero_matches(int output) const {
+    auto it = zero_matches_.find(output);
+    return it == zero_matches_.end() ? 0 : it->second;
+  }
+
+ private:
+  static int key(int input, int output, int cls) { return (input * 64 + output) * 4 + cls; }
+
+  Env& env_;
+  std::unordered_map<int, std::deque<uint64_t>> waiting_;
+  std::unordered_map<int, int64_t> head_issue_;
+  std::unordered_map<uint64_t, int64_t> waits_;
+  std::unordered_map<int, uint64_t> zero_matches_;
+  std::vector<uint64_t> order_;
+  int64_t worst_ = 0;
+};
+
+// Multicast tests
+
+// Count the copies of each cell delivered to each output
+std::map<uint64_t, uint32_t> copies_by_cell(const Env& env) {
+  std::map<uint64_t, uint32_t> copies;
+  for (const auto& delivery : env.deliveries) copies[delivery.id] |= 1u << delivery.output;
+  return copies;
+}
+
+void test_mcast_broadcast(Env& env) {
+  env.reset();
+  uint32_t all = port_mask(env.num_ports);
+  uint64_t id = env.send_multicast(3, all, 2);
+  finish(env, 4000);
+  int copies = 0;
+  for (const auto& delivery : env.deliveries) copies += delivery.id == id;
+  say("one cell to all %d outputs: %d copies delivered", env.num_ports, copies);
+  env.check(copies == env.num_ports, "broadcast cell delivered " + std::to_string(copies) + " copies");
+  env.check(copies_by_cell(env)[id] == all, "a broadcast copy went to the wrong output");
+}
+
+void test_mcast_paused_output(Env& env) {
+  env.reset();
+  env.watchdog_cycles = 0;
+  int paused = 4;
+  env.egress_xoff[paused] = 1 << 1;
+  uint64_t first = env.send_multicast(0, (1u << 2) | (1u << paused) | (1u << 6), 1);
+  uint64_t second = env.send_multicast(0, (1u << 2) | (1u << 6), 1);
+  env.run(8 * 100);
+
+  // Check that the residue holds the head and the next cell waits behind it
+  auto copies = copies_by_cell(env);
+  say("while output %d is paused: first cell copies 0x%x, second cell copies 0x%x", paused, copies[first],
+      copies[second]);
+  env.check(copies[first] == ((1u << 2) | (1u << 6)), "first cell did not reach exactly the unpaused outputs");
+  env.check(copies[second] == 0, "second cell overtook the residue of the first");
+
+  env.egress_xoff[paused] = 0;
+  finish(env, 4000);
+  copies = copies_by_cell(env);
+  env.check(copies[first] == ((1u << 2) | (1u << paused) | (1u << 6)), "residue copy not delivered after the pause");
+  env.check(copies[second] == ((1u << 2) | (1u << 6)), "second cell not delivered after the residue");
+  say("residue copy and the next cell delivered after the pause ended");
+}
+
+void test_mcast_no_credit(Env& env) {
+  env.reset();
+  env.watchdog_cycles = 0;
+  int full = 5;
+
+  // Leave class 0 one credit per egress bank and no shared pool, and use both at output 5
+  env.check(!env.apb_write(reg::kCreditReserve, 0x00003F01), "CREDIT_RESERVE write failed");
+  env.commit();
+  env.tready_force[full] = 0;
+  env.send(7, full, 0);
+  env.send(7, full, 0);
+  env.run_until([&] { return env.issue_count[7][full] == 2; }, 800, "the unicast pair to take both credits");
+
+  uint32_t bitmap = (1u << full) | (1u << 9) | (1u << 12);
+  uint64_t id = env.send_multicast(0, bitmap, 0);
+  env.run(8 * 60);
+  auto copies = copies_by_cell(env);
+  say("with no class 0 credit at output %d the cell reached 0x%x", full, copies[id]);
+  env.check(copies[id] == ((1u << 9) | (1u << 12)), "copies did not go exactly to the outputs with a credit");
+
+  env.tready_force[full] = -1;
+  finish(env, 4000);
+  env.check(copies_by_cell(env)[id] == bitmap, "copy to the output without a credit never followed");
+  say("the residue copy followed once credits returned");
+}
+
+void test_mcast_alternating(Env& env) {
+  env.reset();
+  int input = 0;
+  uint32_t sets[2] = {(1u << 1) | (1u << 2), (1u << 3) | (1u << 4)};
+  int slots = slots_or(env, 2000);
+  int sent = 0;
+  for (int slot = 0; slot < slots; slot += 2) {
+    env.run_to_phase(0);
+    env.send_multicast(input, sets[(slot / 2) % 2], 3);
+    ++sent;
+    env.run(16);
+  }
+  finish(env, 4000);
+
+  // Check that every copy left within three slots of its zero-load departure
+  uint64_t worst = 0;
+  int copies = 0;
+  for (const auto& delivery : env.deliveries) {
+    uint64_t extra = delivery.first_beat_cycle - delivery.last_beat_cycle - emb::zero_load_latency(delivery.last_beat_cycle);
+    worst = std::max(worst, extra);
+    ++copies;
+  }
+  uint64_t drops = std::accumulate(env.admission_drops[input].begin(), env.admission_drops[input].end(), 0ull);
+  say("%d cells, %d copies, no more than %llu cycles over zero-load latency, %llu admission drops", sent, copies,
+      static_cast<unsigned long long>(worst), static_cast<unsigned long long>(drops));
+  env.check(drops == 0, "alternating multicast at 50% load was dropped");
+  env.check(copies == 2 * sent, "copies delivered differ from two per cell");
+  env.check(worst <= 24, "a copy waited more than three slots beyond zero-load latency");
+  env.check(env.mcast_grants_empty == 0, "a multicast grant held ports and sent nothing");
+}
+
+void test_mcast_vs_unicast(Env& env) {
+  env.reset();
+  std::mt19937_64 rng(mix64(env.options.seed + 11));
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  int input = 2;
+  uint32_t group = 0xFu << 8;
+  std::unordered_map<uint64_t, bool> is_mcast;
+  int slots = slots_or(env, 1200);
+  for (int slot = 0; slot < slots; ++slot) {
+    env.run_to_phase(0);
+    if (slot % 2 == 0) {
+      is_mcast[env.send_multicast(input, group, 1)] = true;
+    } else {
+      is_mcast[env.send(input, 8 + (slot / 2) % 4, 1)] = false;
+    }
+    for (int other = 3; other <= 6; ++other) {
+      if (unit(rng) < 0.3) env.send(other, 8 + static_cast<int>(rng() % 4), 1);
+    }
+    env.run(8);
+  }
+
+  // Check that both kinds of the shared input kept up under load
+  int mcast_copies = 0;
+  int unicast = 0;
+  for (const auto& delivery : env.deliveries) {
+    auto it = is_mcast.find(delivery.id);
+    if (it == is_mcast.end()) continue;
+    (it->second ? mcast_copies : unicast) += 1;
+  }
+  say("during traffic input %d delivered %d multicast copies of %d and %d unicast cells of %d", input, mcast_copies,
+      4 * ((slots + 1) / 2), unicast, slots / 2);
+  env.check(mcast_copies >= 4 * slots / 2 * 8 / 10, "the multicast queue fell behind the unicast queues");
+  env.check(unicast >= slots / 2 * 8 / 10, "the unicast queues fell behind the multicast queue");
+  finish(env, 20000);
+}
+
+// Offer one slot of arrivals from a generator, multicast cells included
+uint64_t offer_slot(Env& env, Generator& generator, const std::function<void(uint64_t)>& sent = nullptr) {
+  uint64_t multicast = 0;
+  env.run_to_phase(0);
+  for (int i = 0; i < env.num_ports; ++i) {
+    int output = 0;
+    int cls = 0;
+    uint32_t bitmap = 0;
+    if (!generator.next(i, output, cls, bitmap)) continue;
+    uint64_t id = bitmap ? env.send_multicast(i, bitmap, cls) : env.send(i, output, cls);
+    multicast += bitmap != 0;
+    if (sent) sent(id);
+  }
+  env.run(8);
+  return multicast;
+}
+
+TrafficConfig mixed_traffic(Pattern pattern, double load, double multicast) {
+  TrafficConfig config = traffic(pattern, load, true);
+  config.multicast = multicast;
+  config.fanout_min = 2;
+  config.fanout_max = 6;
+  return config;
+}
+
+void random_mcast(Env& env, Pattern pattern, double load) {
+  env.reset();
+  env.backpressure = env.options.backpressure >= 0 ? env.options.backpressure : 0.05;
+  env.gap_probability = env.options.gap >= 0 ? env.options.gap : 0.02;
+  Generator generator(mixed_traffic(pattern, env.options.load > 0 ? env.options.load : load, 0.2), env.num_ports,
+                      env.options.seed);
+  uint64_t multicast = 0;
+  int slots = slots_or(env, 600);
+  for (int slot = 1; slot <= slots; ++slot) {
+    multicast += offer_slot(env, generator);
+    if (slot % 100 == 0 || slot == slots) {
+      say("slot %d: %llu multicast cells sent, %zu copies and cells delivered, %zu outstanding", slot,
+          static_cast<unsigned long long>(multicast), env.deliveries.size(), env.outstanding());
+    }
+  }
+  env.check(multicast > 0, "the generator sent no multicast cell");
+  finish(env, 200000);
+  say("%llu multicast copies issued, %llu multicast grants sent nothing",
+      static_cast<unsigned long long>(env.mcast_copies_issued), static_cast<unsigned long long>(env.mcast_grants_empty));
+}
+
+void test_mcast_reset_residue(Env& env) {
+  env.reset();
+  env.watchdog_cycles = 0;
+  int paused = 4;
+  env.egress_xoff[paused] = 1;
+  for (int n = 0; n < 3; ++n) env.send_multicast(0, (1u << 1) | (1u << paused), 0);
+  for (int p = 8; p < 16; ++p) env.send(p, p + 8, p % 4);
+  env.run_until(
+      [&] {
+        for (const auto& delivery : env.deliveries) {
+          if (delivery.output == 1) return true;
+        }
+        return false;
+      },
+      800, "the first copy to leave");
+  env.run(pick(env, 0, 15));
+  say("asserting reset with a residue held at paused output %d", paused);
+  env.reset(3);
+  env.egress_xoff[paused] = 0;
+  env.watchdog_cycles = 20000;
+
+  // Send traffic again through the same multicast queue and the output that was paused
+  size_t before = env.deliveries.size();
+  for (int n = 0; n < 4; ++n) env.send_multicast(0, (1u << 1) | (1u << paused) | (1u << 7), 0);
+  for (int p = 8; p < 16; ++p) env.send(p, paused, p % 4);
+  finish(env, 4000);
+  say("%zu copies and cells delivered after the reset", env.deliveries.size() - before);
+  env.check(env.deliveries.size() - before == 12 + 8, "traffic after the reset not delivered in full");
+}
+
+void test_mcast_build_off(Env& env) {
+  env.reset();
+  bool enabled = (env.apb_read(reg::kBuild) >> 8) & 1;
+  env.check(enabled == env.options.mcast_en, "BUILD.MCAST_EN differs from the build under test");
+  int multicast = 0;
+  for (int n = 0; n < 24; ++n) {
+    int input = n % env.num_ports;
+    env.send_multicast(input, (1u << ((n + 1) % env.num_ports)) | (1u << ((n + 5) % env.num_ports)), n % 4);
+    env.send(input, (n + 2) % env.num_ports, n % 4);
+    ++multicast;
+  }
+  finish(env, 4000);
+  uint64_t destination = 0;
+  for (int p = 0; p < env.num_ports; ++p) {
+    destination += env.apb_read(static_cast<uint16_t>(reg::kDrop + reg::kDropStride * p + 4));
+  }
+  say("MCAST_EN %d: %zu cells and copies delivered, %llu destination drops", enabled, env.deliveries.size(),
+      static_cast<unsigned long long>(destination));
+  if (enabled) {
+    env.check(destination == 0 && env.deliveries.size() == 24u + 2u * multicast, "multicast cells not delivered");
+  } else {
+    env.check(destination == static_cast<uint64_t>(multicast), "multicast cells not counted as destination drops");
+    env.check(env.deliveries.size() == 24, "unicast cells beside the dropped multicast cells not delivered");
+  }
+}
+
+// Age promotion tests
+
+void set_thresholds(Env& env, uint32_t low, uint32_t high, uint32_t age_limit) {
+  env.check(!env.apb_write(reg::kThreshCount, 2), "THRESH_COUNT write failed");
+  env.check(!env.apb_write(reg::kThresh0, low), "THRESH0 write failed");
+  env.check(!env.apb_write(reg::kThresh0 + 4, high), "THRESH1 write failed");
+  env.check(!env.apb_write(kAgeLimit, age_limit), "AGE_LIMIT write failed");
+  env.commit();
+}
+
+void test_promo_pointer(Env& env) {
+  env.reset();
+  int output = 4;
+  set_thresholds(env, 2, 4, 2);
+  env.check(!env.apb_write(reg::kCreditReserve, 0x0000013F), "CREDIT_RESERVE write failed");
+  env.commit();
+
+  // Send three lone class 1 cells with one stamp, so that all three are promoted together
+  IssueLog log(env);
+  std::vector<std::string> trace;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    log.observe(out);
+    if (!out.issue_valid || trace.size() >= 12) return;
+    std::string line;
+    for (int i = 1; i <= 3; ++i) {
+      const emb::Xfer& xfer = out.issue[i];
+      if (xfer.matched && xfer.output == output) line += " input " + std::to_string(i) + " count " + std::to_string(xfer.count);
+    }
+    if (!line.empty()) trace.push_back("slot " + std::to_string((env.cycle() - 1) / 8) + ":" + line);
+  };
+  env.run_to_phase(0);
+  uint64_t ids[3];
+  for (int i = 1; i <= 3; ++i) ids[i - 1] = log.send(i, output, 1);
+  finish(env, 8000);
+  for (const auto& line : trace) say("%s", line.c_str());
+
+  // Check the order worked out from the pointer rule. Slot S: engine A grants input 1. Slot S+1:
+  // engine B sees input 1 in A's run at its second band and grants input 2. Slot S+2: A sees
+  // its own pair and B's at their second band and grants input 3. Input 1 takes the only bank 0
+  // credit, so the issues of inputs 2 and 3 move nothing. Their pairs are not drained, so both
+  // engines keep their moves past them, and when the credit returns B grants input 3 first.
+  std::vector<int> served;
+  for (uint64_t id : log.order()) {
+    for (int k = 0; k < 3; ++k) {
+      if (ids[k] == id) served.push_back(k + 1);
+    }
+  }
+  env.check(served.size() == 3, "not every promoted cell was issued");
+  say("served in input order %d, %d, %d after %llu matches that moved nothing (1, 3, 2 expected)", served[0], served[1], served[2],
+      static_cast<unsigned long long>(log.zero_matches(output)));
+  env.check(log.zero_matches(output) >= 1, "no match at the output moved nothing, the case was not reached");
+  env.check(served == std::vector<int>({1, 3, 2}), "the pointer moves of pairs that moved nothing were not kept");
+  for (uint64_t id : ids) env.check(static_cast<uint64_t>(log.wait(id)) <= age_bound(env, 2), "age bound exceeded");
+}
+
+void test_promo_many_inputs(Env& env) {
+  env.reset();
+  int output = 0;
+  int age_limit = 8;
+  set_thresholds(env, 2, 4, age_limit);
+  IssueLog log(env);
+  env.on_cycle = [&](const emb::CycleOut& out) { log.observe(out); };
+
+  // Keep a lone cell of every input waiting for output 0, so every queue there is promoted
+  int rounds = slots_or(env, 40);
+  for (int round = 0; round < rounds; ++round) {
+    for (int i = 0; i < env.num_ports; ++i) {
+      log.send(i, output, 2);
+      env.run(8);
+    }
+  }
+  finish(env, 20000);
+  uint64_t bound = age_bound(env, age_limit);
+  say("%d lone cells at output %d: worst wait %lld slots, bound %llu", rounds * env.num_ports, output,
+      static_cast<long long>(log.worst()), static_cast<unsigned long long>(bound));
+  env.check(log.order().size() == static_cast<size_t>(rounds * env.num_ports), "not every lone cell was issued");
+  env.check(static_cast<uint64_t>(log.worst()) <= bound, "a promoted queue waited beyond the age bound");
+}
+
+void test_promo_beside_heavy(Env& env) {
+  env.reset();
+  int output = 3;
+  int lone_input = 5;
+  int age_limit = 16;
+  set_thresholds(env, 2, 4, age_limit);
+  IssueLog log(env);
+  env.on_cycle = [&](const emb::CycleOut& out) { log.observe(out); };
+  std::mt19937_64 rng(mix64(env.options.seed + 23));
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+
+  // Offer 90% uniform load in classes 1 to 3 on the other inputs and a lone class 0 cell every 100 slots
+  std::vector<uint64_t> lone;
+  int slots = slots_or(env, 2000);
+  for (int slot = 0; slot < slots; ++slot) {
+    env.run_to_phase(0);
+    if (slot % 100 == 50) lone.push_back(log.send(lone_input, output, 0));
+    for (int i = 0; i < env.num_ports; ++i) {
+      if (i == lone_input || unit(rng) >= 0.9) continue;
+      env.send(i, static_cast<int>(rng() % env.num_ports), 1 + static_cast<int>(rng() % 3));
+    }
+    env.run(8);
+    if (slot % 500 == 499) say("slot %d: %zu delivered, %zu outstanding", slot + 1, env.deliveries.size(), env.outstanding());
+  }
+  finish(env, 200000);
+  int64_t worst = 0;
+  for (uint64_t id : lone) {
+    env.check(log.issued(id), "a lone cell was never issued");
+    worst = std::max(worst, log.wait(id));
+    env.check(log.wait(id) >= age_limit, "a lone cell below the lowest threshold was issued before promotion");
+  }
+  say("%zu lone cells beside heavy traffic: worst wait %lld slots, bound %llu", lone.size(), static_cast<long long>(worst),
+      static_cast<unsigned long long>(age_bound(env, age_limit)));
+  env.check(static_cast<uint64_t>(worst) <= age_bound(env, age_limit), "a lone cell waited beyond the age bound");
+}
+
+void test_promo_lone_cell(Env& env) {
+  env.reset();
+  set_thresholds(env, 2, 4, 64);
+  IssueLog log(env);
+  env.on_cycle = [&](const emb::CycleOut& out) { log.observe(out); };
+  uint64_t id = log.send(6, 11, 2);
+  finish(env, 8000);
+  env.check(log.issued(id), "the lone cell was never issued");
+  say("lone cell under thresholds (2, 4) issued after %lld slots, age limit 64", static_cast<long long>(log.wait(id)));
+  env.check(log.wait(id) >= 64, "the lone cell was issued before it was promoted");
+  env.check(static_cast<uint64_t>(log.wait(id)) <= age_bound(env, 64), "the lone cell waited beyond the age bound");
+
+  // Hold a head past the stamp range, releasing it where its stamp alone would not promote it
+  env.watchdog_cycles = 0;
+  env.egress_xoff[11] = 1 << 2;
+  uint64_t held = log.send(6, 11, 2);
+  env.run_until([&] { return env.expected.at(held).last_beat_cycle != 0; }, 200, "the held cell to arrive");
+  int64_t release = stamp_slot(env.expected.at(held).last_beat_cycle) + 1024 + 8;
+  while (env.cycle() / 8 < release) env.step();
+  env.check(!log.issued(held), "a cell of a paused class was issued");
+  env.egress_xoff[11] = 0;
+  env.run(8 * 8);
+  env.check(log.issued(held), "a head held past the stamp range was not issued within 8 slots of the pause ending");
+  say("head held for 1032 slots issued at once after the pause");
+  finish(env, 8000);
+}
+
+void test_promo_threshold_rewrite(Env& env) {
+  env.reset();
+  env.start_traffic(traffic(Pattern::kUniform, 0.7, true), env.options.seed);
+  env.run(400);
+  for (int round = 0; round < 16; ++round) {
+    int count = pick(env, 1, 4);
+    int base = pick(env, 1, 3);
+    env.run_to_phase(pick(env, 0, 7));
+    env.apb_write(reg::kThreshCount, count);
+    for (int k = 0; k < 4; ++k) env.apb_write(reg::kThresh0 + 4 * k, base + k * pick(env, 1, 3));
+    env.apb_write(reg::kCaps, pick(env, 1, 4) | (pick(env, 2, 8) << 8));
+    env.apb_write(kAgeLimit, pick(env, 0, 12));
+    env.run_to_phase(pick(env, 0, 7));
+    env.check(!env.apb_write(reg::kCtrl, 1), "commit write failed");
+    env.run(pick(env, 20, 160));
+  }
+  say("16 commits of thresholds, caps and age limit applied under load");
+  finish(env, 200000);
+}
+
+// Egress deficit round robin tests
+
+// Count cells started at an output per class among those delivered in a cycle window
+std::array<uint64_t, emb::kClasses> class_starts(const Env& env, const std::unordered_map<uint64_t, int>& cls_of,
+                                                 int output, uint64_t from, uint64_t to) {
+  std::array<uint64_t, emb::kClasses> starts{};
+  for (const auto& delivery : env.deliveries) {
+    if (delivery.output != output || delivery.first_beat_cycle < from || delivery.first_beat_cycle >= to) continue;
+    auto it = cls_of.find(delivery.id);
+    if (it != cls_of.end()) ++starts[it->second];
+  }
+  return starts;
+}
+
+// Keep one output congested in the listed classes, honouring ingress pause
+class Congestion {
+ public:
+  Congestion(Env& env, int output, std::array<double, emb::kClasses> rate)
+      : env_(env), output_(output), rate_(rate), rng_(mix64(env.options.seed + 31)), xoff_(env.num_ports, 0) {}
+
+  void observe(const emb::CycleOut& out) {
+    for (int p = 0; p < env_.num_ports; ++p) xoff_[p] = out.port[p].ingress_xoff;
+  }
+
+  // Offer slots of arrivals, class c from inputs c and 8 + c
+  void run_slots(int slots) {
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    for (int slot = 0; slot < slots; ++slot) {
+      env_.run_to_phase(0);
+      for (int c = 0; c < emb::kClasses; ++c) {
+        for (int copy = 0; copy < 2; ++copy) {
+          int input = 8 * copy + c;
+          if ((xoff_[input] >> c) & 1) continue;
+          if (unit(rng_) < rate_[c] / 2) cls_of[env_.send(input, output_, c)] = c;
+        }
+      }
+      env_.run(8);
+    }
+  }
+
+  std::unordered_map<uint64_t, int> cls_of;
+
+ private:
+  Env& env_;
+  int output_;
+  std::array<double, emb::kClasses> rate_;
+  std::mt19937_64 rng_;
+  std::vector<uint8_t> xoff_;
+};
+
+void drr_setup(Env& env, uint32_t mode, uint32_t quantum) {
+  env.watchdog_cycles = 200000;
+  env.check(!env.apb_write(reg::kXoffLevel, 48), "XOFF_LEVEL write failed");
+  env.check(!env.apb_write(reg::kXonLevel, 32), "XON_LEVEL write failed");
+  env.check(!env.apb_write(kEgressMode, mode), "EGRESS_MODE write failed");
+  env.check(!env.apb_write(kQuantum, quantum), "QUANTUM write failed");
+  env.commit();
+}
+
+// Check the group's shares of the starts against their quanta
+void check_shares(Env& env, const std::array<uint64_t, emb::kClasses>& starts, uint32_t mode, uint32_t quantum,
+                  const std::string& what) {
+  uint64_t group_total = 0;
+  uint32_t quantum_total = 0;
+  for (int c = 0; c < emb::kClasses; ++c) {
+    if ((mode >> c) & 1) continue;
+    group_total += starts[c];
+    quantum_total += std::max(1u, (quantum >> (8 * c)) & 0xFF);
+  }
+  env.check(group_total >= 400, what + ": too few group starts to judge shares");
+  for (int c = 0; c < emb::kClasses; ++c) {
+    if ((mode >> c) & 1) continue;
+    double share = static_cast<double>(starts[c]) / group_total;
+    double want = static_cast<double>(std::max(1u, (quantum >> (8 * c)) & 0xFF)) / quantum_total;
+    say("%s: class %d started %llu cells, share %.3f, quantum share %.3f", what.c_str(), c,
+        static_cast<unsigned long long>(starts[c]), share, want);
+    env.check(std::abs(share - want) <= 0.02, what + ": class " + std::to_string(c) + " share off its quantum");
+  }
+}
+
+void test_drr_shares(Env& env) {
+  env.reset();
+  int output = 0;
+  uint32_t quantum = 0x04030201;
+  drr_setup(env, 0x0, quantum);
+  Congestion load(env, output, {1.0, 1.0, 1.0, 1.0});
+  env.on_cycle = [&](const emb::CycleOut& out) { load.observe(out); };
+  load.run_slots(300);
+  uint64_t from = static_cast<uint64_t>(env.cycle());
+  load.run_slots(slots_or(env, 4000));
+  uint64_t to = static_cast<uint64_t>(env.cycle());
+  check_shares(env, class_starts(env, load.cls_of, output, from, to), 0x0, quantum, "quanta 1, 2, 3, 4");
+  finish(env, 200000);
+}
+
+void test_drr_strict(Env& env) {
+  env.reset();
+  int output = 1;
+  uint32_t mode = 0x8;
+  uint32_t quantum = 0x01020101;
+  drr_setup(env, mode, quantum);
+  Congestion load(env, output, {1.0, 1.0, 1.0, 0.3});
+  env.on_cycle = [&](const emb::CycleOut& out) { load.observe(out); };
+  load.run_slots(300);
+  uint64_t from = static_cast<uint64_t>(env.cycle());
+  int slots = slots_or(env, 4000);
+  load.run_slots(slots);
+  uint64_t to = static_cast<uint64_t>(env.cycle());
+  auto starts = class_starts(env, load.cls_of, output, from, to);
+
+  // Check that the strict class got its load and the group shared the rest by quanta
+  double strict_rate = static_cast<double>(starts[3]) / slots;
+  say("strict class 3 started %llu cells in %d slots (offered 0.30 per slot)", static_cast<unsigned long long>(starts[3]),
+      slots);
+  env.check(strict_rate > 0.25 && strict_rate < 0.35, "strict class 3 did not get its offered load");
+  check_shares(env, starts, mode, quantum, "class 3 strict");
+  for (int c = 0; c < 3; ++c) env.check(starts[c] > 0, "group class " + std::to_string(c) + " starved");
+  finish(env, 200000);
+}
+
+void test_drr_xoff(Env& env) {
+  env.reset();
+  int output = 2;
+  uint32_t quantum = 0x01010101;
+  drr_setup(env, 0x0, quantum);
+  Congestion load(env, output, {1.0, 1.0, 1.0, 1.0});
+  env.on_cycle = [&](const emb::CycleOut& out) { load.observe(out); };
+  load.run_slots(300);
+
+  // Pause class 1 of the group, whose starts the other three then share
+  env.egress_xoff[output] = 1 << 1;
+  load.run_slots(20);
+  uint64_t from = static_cast<uint64_t>(env.cycle());
+  load.run_slots(slots_or(env, 2000));
+  uint64_t to = static_cast<uint64_t>(env.cycle());
+  auto paused = class_starts(env, load.cls_of, output, from, to);
+  say("class 1 paused: %llu class 1 starts", static_cast<unsigned long long>(paused[1]));
+  env.check(paused[1] == 0, "a paused group class was started");
+  check_shares(env, paused, 0x2, quantum, "class 1 paused");
+
+  // Resume and share four ways again
+  env.egress_xoff[output] = 0;
+  load.run_slots(300);
+  from = static_cast<uint64_t>(env.cycle());
+  load.run_slots(slots_or(env, 2000));
+  to = static_cast<uint64_t>(env.cycle());
+  check_shares(env, class_starts(env, load.cls_of, output, from, to), 0x0, quantum, "class 1 resumed");
+  finish(env, 200000);
+}
+
+void test_drr_weight_rewrite(Env& env) {
+  env.reset();
+  int output = 3;
+  drr_setup(env, 0x0, 0x01010101);
+  Congestion load(env, output, {1.0, 1.0, 1.0, 1.0});
+  env.on_cycle = [&](const emb::CycleOut& out) { load.observe(out); };
+  load.run_slots(300);
+  uint64_t from = static_cast<uint64_t>(env.cycle());
+  load.run_slots(slots_or(env, 2000));
+  uint64_t to = static_cast<uint64_t>(env.cycle());
+  check_shares(env, class_starts(env, load.cls_of, output, from, to), 0x0, 0x01010101, "equal quanta");
+
+  // Rewrite the quanta in mid-traffic
+  env.run_to_phase(pick(env, 0, 7));
+  env.check(!env.apb_write(kQuantum, 0x05010101), "QUANTUM write failed");
+  env.commit();
+  load.run_slots(300);
+  from = static_cast<uint64_t>(env.cycle());
+  load.run_slots(slots_or(env, 2000));
+  to = static_cast<uint64_t>(env.cycle());
+  check_shares(env, class_starts(env, load.cls_of, output, from, to), 0x0, 0x05010101, "class 3 quantum 5");
+  finish(env, 200000);
+}
+
+// Statistics tests
+
+constexpr int kStatsUsed = emb::kStatFramingDrop + 1;
+
+// Read one counter without the harness, so that a test can place the access
+uint64_t read_stat_raw(Env& env, int index, bool* error) {
+  bool low_error = false;
+  bool high_error = false;
+  uint64_t low = env.apb_read(emb::stat_low_address(index), &low_error);
+  uint64_t high = env.apb_read(static_cast<uint16_t>(emb::stat_low_address(index) + 4), &high_error);
+  *error = low_error || high_error;
+  return low | (high << 32);
+}
+
+// Counts the statistics must reach, kept from what the testbench sent and saw
+class StatExpect {
+ public:
+  explicit StatExpect(Env& env) : env_(env), count_(env.num_ports, std::vector<uint64_t>(kStatsUsed, 0)) {}
+
+  // Note a well-formed cell the test has sent
+  void note(uint64_t id) {
+    const Expected& record = env_.expected.at(id);
+    cls_of_[id] = record.desc.cls;
+    if (record.dest_map != 0 && !env_.options.mcast_en) {
+      ++count_[record.desc.input][emb::stat_index(emb::kStatDestinationDrop, record.desc.cls)];
+    } else {
+      ++count_[record.desc.input][emb::stat_index(emb::kStatEnqueued, record.desc.cls)];
+    }
+  }
+
+  // Send a cell with an injected error and note the counter it must reach
+  void inject(int input, CellKind kind, int cls) {
+    int output = static_cast<int>(mix64(injected_ + input) % env_.num_ports);
+    ++injected_;
+    env_.send(input, output, cls, kind);
+    if (kind == CellKind::kCrc) ++count_[input][emb::kStatCrcDrop];
+    if (kind == CellKind::kDest || kind == CellKind::kMulticast) {
+      ++count_[input][emb::stat_index(emb::kStatDestinationDrop, cls)];
+    }
+    if (kind == CellKind::kShort || kind == CellKind::kLong) ++count_[input][emb::kStatFramingDrop];
+  }
+
+  // Totals once the core has drained
+  std::vector<std::vector<uint64_t>> totals() const {
+    auto totals = count_;
+    for (int p = 0; p < env_.num_ports; ++p) {
+      for (int c = 0; c < emb::kClasses; ++c) {
+        uint64_t dropped = env_.admission_drops[p][c];
+        totals[p][emb::stat_index(emb::kStatAdmissionDrop, c)] = dropped;
+        totals[p][emb::stat_index(emb::kStatEnqueued, c)] -= dropped;
+      }
+    }
+    for (const auto& delivery : env_.deliveries) {
+      auto it = cls_of_.find(delivery.id);
+      if (it != cls_of_.end()) ++totals[delivery.output][emb::stat_index(emb::kStatTransmitted, it->second)];
+    }
+    return totals;
+  }
+
+ private:
+  Env& env_;
+  std::vector<std::vector<uint64_t>> count_;
+  std::unordered_map<uint64_t, int> cls_of_;
+  uint64_t injected_ = 0;
+};
+
+const char* stat_name(int index) {
+  static const char* kinds[] = {"enqueued", "admission drop", "destination drop", "transmitted", "flush drop",
+                                "poison drop"};
+  if (index == emb::kStatCrcDrop) return "CRC drop";
+  if (index == emb::kStatFramingDrop) return "framing drop";
+  return index < 24 ? kinds[index / 4] : "unused";
+}
+
+const CellKind kErrorKinds[] = {CellKind::kCrc, CellKind::kDest, CellKind::kMulticast, CellKind::kShort,
+                                CellKind::kLong};
+
+// Offer random traffic with multicast and drops of every kind
+void stat_traffic(Env& env, StatExpect& expect, int slots, double load, const std::function<void()>& each_slot = nullptr) {
+  Generator generator(mixed_traffic(Pattern::kUniform, load, 0.1), env.num_ports, env.options.seed);
+  for (int slot = 0; slot < slots; ++slot) {
+    if (pick(env, 0, 99) < 8) {
+      expect.inject(pick(env, 0, env.num_ports - 1), kErrorKinds[pick(env, 0, 4)], pick(env, 0, 3));
+    }
+    offer_slot(env, generator, [&](uint64_t id) { expect.note(id); });
+    if (each_slot) each_slot();
+  }
+}
+
+// Admit class 2 only while the input holds almost none of it, to cause admission drops
+void force_admission_drops(Env& env) {
+  env.check(!env.apb_write(reg::kAdmitShift, 0x3C33), "ADMIT_SHIFT write failed");
+  env.commit();
+}
+
+// Compare every counter's sum of reads with the model's total and the testbench's count
+void compare_stats(Env& env, const StatExpect& expect) {
+  env.check_stat_counters();
+  auto want = expect.totals();
+  std::array<uint64_t, kStatsUsed> sums{};
+  for (int p = 0; p < env.num_ports; ++p) {
+    for (int index = 0; index < kStatsUsed; ++index) {
+      uint64_t read = env.stat_sum(p, index);
+      if (read != want[p][index]) {
+        env.fail("port " + std::to_string(p) + " " + stat_name(index) + " counter " + std::to_string(index) +
+                 " reads a total of " + std::to_string(read) + ", the testbench counted " +
+                 std::to_string(want[p][index]));
+      }
+      sums[index] += read;
+    }
+  }
+  for (int index = 0; index < kStatsUsed; ++index) {
+    if (sums[index]) {
+      say("%-16s counter %2d: %llu over all ports", stat_name(index), index, static_cast<unsigned long long>(sums[index]));
+    }
+  }
+  say("every counter agrees with the model and the testbench");
+}
+
+void test_stats_counters(Env& env) {
+  env.reset();
+  force_admission_drops(env);
+  StatExpect expect(env);
+  stat_traffic(env, expect, slots_or(env, 600), 0.5);
+  finish(env, 200000);
+  compare_stats(env, expect);
+
+  // Check that a counter just read reads zero
+  for (int p = 0; p < env.num_ports; ++p) {
+    for (int index = 0; index < emb::kStatCounters; ++index) {
+      env.check(env.read_stat(p, index) == 0, "a counter did not clear on read");
+    }
+  }
+  say("every counter reads zero after its read");
+}
+
+void test_stats_same_cycle(Env& env) {
+  env.reset();
+  env.model_apb_wait_max = 0;
+  int port = 2;
+  StatExpect expect(env);
+  uint64_t total = 0;
+  int sent = 0;
+
+  // Place the low word's access phase from eight cycles before to eight after the drop is counted,
+  // which covers every cycle in which a read and the event meet
+  env.check(!env.apb_write(reg::kStatPort, static_cast<uint32_t>(port)), "statistics port select failed");
+  for (int round = 0; round < 3; ++round) {
+    for (int offset = -8; offset <= 8; ++offset) {
+      env.run(16);
+      env.run_to_phase(0);
+      expect.inject(port, CellKind::kCrc, 0);
+      ++sent;
+      int64_t increment = env.cycle() + 1 + 8;
+      while (env.cycle() < increment + offset - 2) env.step();
+      bool error = false;
+      total += read_stat_raw(env, emb::kStatCrcDrop, &error);
+      env.check(!error, "statistics read failed");
+    }
+  }
+  env.run(32);
+  bool error = false;
+  total += read_stat_raw(env, emb::kStatCrcDrop, &error);
+  say("%d CRC drops, reads around each increment sum to %llu", sent, static_cast<unsigned long long>(total));
+  env.check(total == static_cast<uint64_t>(sent), "a read in the cycle of an increment lost or doubled a count");
+  env.check(total == env.model().stat_count(port, emb::kStatCrcDrop), "the sum of reads differs from the model's total");
+  finish(env, 4000);
+}
+
+void test_stats_reads_in_traffic(Env& env) {
+  env.reset();
+  force_admission_drops(env);
+  StatExpect expect(env);
+  int reads = 0;
+  stat_traffic(env, expect, slots_or(env, 800), 0.6, [&] {
+    if (pick(env, 0, 3) != 0) return;
+    env.read_stat(pick(env, 0, env.num_ports - 1), pick(env, 0, emb::kStatCounters - 1));
+    ++reads;
+  });
+  say("%d counter reads during traffic", reads);
+  finish(env, 200000);
+  compare_stats(env, expect);
+}
+
+void test_stats_reset(Env& env) {
+  env.reset();
+  force_admission_drops(env);
+  StatExpect expect(env);
+  stat_traffic(env, expect, 300, 1.0);
+
+  // Let the drivers put their last cells on the wire, so that nothing arrives after the reset
+  env.run_until([&] { return env.ingress_idle(); }, 400, "the ingress drivers to empty");
+  env.run(pick(env, 0, 7));
+  say("asserting reset under full load with %zu cells outstanding", env.outstanding());
+  env.reset(3);
+  for (int p = 0; p < env.num_ports; ++p) {
+    for (int index = 0; index < emb::kStatCounters; ++index) {
+      uint64_t value = env.read_stat(p, index);
+      env.check(value == 0, "port " + std::to_string(p) + " " + stat_name(index) + " counter reads " +
+                                std::to_string(value) + " after reset");
+    }
+  }
+  say("every counter of every port reads zero after reset");
+  finish(env, 20000);
+}
+
+void test_stats_build_off(Env& env) {
+  env.reset();
+  bool enabled = (env.apb_read(reg::kBuild) >> 9) & 1;
+  env.check(enabled == env.options.stats_en, "BUILD.STATS_EN differs from the build under test");
+  for (int n = 0; n < 8; ++n) env.send(n, (n + 3) % env.num_ports, n % 4);
+  finish(env, 4000);
+  bool select_error = env.apb_write(reg::kStatPort, 4);
+  bool error = false;
+  uint64_t value = read_stat_raw(env, emb::stat_index(emb::kStatEnqueued, 0), &error);
+  say("STATS_EN %d: port select pslverr %d, enqueued counter of port 4 reads %llu, pslverr %d", enabled, select_error,
+      static_cast<unsigned long long>(value), error);
+  if (enabled) {
+    env.check(!select_error && !error && value == 1, "the one class 0 cell of port 4 was not counted once");
+  } else {
+    env.check(select_error && error, "a statistics address answered in a build without statistics");
+  }
 }
 
 // Random tests
@@ -643,6 +1532,30 @@ const TestEntry kTests[] = {
     {"apb_registers", test_apb_registers},
     {"reset_under_load", test_reset_under_load},
     {"power_up_reset", test_power_up_reset},
+    {"mcast_broadcast", test_mcast_broadcast},
+    {"mcast_paused_output", test_mcast_paused_output},
+    {"mcast_no_credit", test_mcast_no_credit},
+    {"mcast_alternating", test_mcast_alternating},
+    {"mcast_vs_unicast", test_mcast_vs_unicast},
+    {"mcast_reset_residue", test_mcast_reset_residue},
+    {"mcast_build_off", test_mcast_build_off},
+    {"promo_pointer", test_promo_pointer},
+    {"promo_many_inputs", test_promo_many_inputs},
+    {"promo_beside_heavy", test_promo_beside_heavy},
+    {"promo_lone_cell", test_promo_lone_cell},
+    {"promo_threshold_rewrite", test_promo_threshold_rewrite},
+    {"drr_shares", test_drr_shares},
+    {"drr_strict", test_drr_strict},
+    {"drr_xoff", test_drr_xoff},
+    {"drr_weight_rewrite", test_drr_weight_rewrite},
+    {"stats_counters", test_stats_counters},
+    {"stats_same_cycle", test_stats_same_cycle},
+    {"stats_reads_in_traffic", test_stats_reads_in_traffic},
+    {"stats_reset", test_stats_reset},
+    {"stats_build_off", test_stats_build_off},
+    {"random_mcast_uniform", [](Env& env) { random_mcast(env, Pattern::kUniform, 0.5); }},
+    {"random_mcast_nonuniform", [](Env& env) { random_mcast(env, Pattern::kNonuniform, 0.5); }},
+    {"random_mcast_bursty", [](Env& env) { random_mcast(env, Pattern::kBursty, 0.5); }},
     {"random_uniform_moderate", [](Env& env) { random_run(env, Pattern::kUniform, 0.5, 0.05, 0.05); }},
     {"random_uniform_full", [](Env& env) { random_run(env, Pattern::kUniform, 1.0, 0.0, 0.1); }},
     {"random_nonuniform", [](Env& env) { random_run(env, Pattern::kNonuniform, 0.9, 0.05, 0.05); }},
@@ -715,8 +1628,9 @@ int main(int argc, char** argv) {
   }
 
   options.check_power_up = entry->name == std::string("power_up_reset");
-  std::printf("%s: seed %llu, %d ports, %s\n", entry->name, static_cast<unsigned long long>(options.seed),
-              options.num_ports, options.model_only ? "model only" : "RTL against the model");
+  std::printf("%s: seed %llu, %d ports, MCAST_EN %d, STATS_EN %d, %s\n", entry->name,
+              static_cast<unsigned long long>(options.seed), options.num_ports, options.mcast_en, options.stats_en,
+              options.model_only ? "model only" : "RTL against the model");
   std::fflush(stdout);
   try {
     tb::Env env(options);

@@ -2,7 +2,9 @@
 
 #pragma once
 
+#include <algorithm>
 #include <array>
+#include <bit>
 #include <cstdint>
 #include <random>
 #include <string>
@@ -57,6 +59,9 @@ inline Cell make_cell(const CellDesc& desc, int num_ports) {
   if (desc.kind == CellKind::kDest) dest = num_ports + static_cast<int>(user % (256 - num_ports));
   cell[1] = static_cast<uint8_t>(dest);
   for (int k = 2; k < 12; ++k) cell[k] = static_cast<uint8_t>(mix64(user + k) >> 8);
+
+  // Clear the bitmap of a kMulticast cell, a destination error with or without multicast
+  if (desc.kind == CellKind::kMulticast) std::fill_n(cell.begin() + 4, 4, 0);
   uint32_t crc = crc32(cell.data(), 12);
   if (desc.kind == CellKind::kCrc) crc ^= 1u << (user % 32);
   for (int k = 0; k < 4; ++k) cell[12 + k] = static_cast<uint8_t>(crc >> (8 * k));
@@ -98,6 +103,9 @@ struct TrafficConfig {
   double w = 0.6;
   double burst_mean = 10.0;
   std::array<double, emb::kClasses> class_weight{1.0, 0.0, 0.0, 0.0};
+  double multicast = 0.0;  // fraction of arrivals that are multicast
+  int fanout_min = 2;
+  int fanout_max = 4;
 };
 
 // Per-slot arrival decisions for every input
@@ -108,6 +116,14 @@ class Generator {
 
   // Decide whether input i gets a cell this slot, and its output and class
   bool next(int input, int& output, int& cls) {
+    uint32_t bitmap = 0;
+    return next(input, output, cls, bitmap);
+  }
+
+  // The same, with a destination bitmap that is nonzero for a multicast cell. A multicast
+  // cell's bitmap always holds the output the traffic model chose.
+  bool next(int input, int& output, int& cls, uint32_t& bitmap) {
+    bitmap = 0;
     std::uniform_real_distribution<double> unit(0.0, 1.0);
     std::uniform_int_distribution<int> any_port(0, num_ports_ - 1);
     bool arrive = false;
@@ -147,6 +163,7 @@ class Generator {
     }
     if (!arrive) return false;
     cls = pick_class();
+    if (config_.multicast > 0 && unit(rng_) < config_.multicast) bitmap = pick_fanout(output);
     return true;
   }
 
@@ -156,6 +173,17 @@ class Generator {
     int off = 0;
     int output = 0;
   };
+
+  // Draw a fanout set of fanout_min to fanout_max outputs that contains output
+  uint32_t pick_fanout(int output) {
+    int low = std::clamp(config_.fanout_min, 1, num_ports_);
+    int high = std::clamp(config_.fanout_max, low, num_ports_);
+    int fanout = std::uniform_int_distribution<int>(low, high)(rng_);
+    uint32_t bitmap = 1u << output;
+    std::uniform_int_distribution<int> any_port(0, num_ports_ - 1);
+    while (std::popcount(bitmap) < fanout) bitmap |= 1u << any_port(rng_);
+    return bitmap;
+  }
 
   int pick_class() {
     double total = 0;
