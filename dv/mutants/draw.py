@@ -1,0 +1,146 @@
+#!/usr/bin/env python3
+"""Draw RTL lines with shuf and append one planted fault per line to the mutant table."""
+import argparse
+import os
+import re
+import subprocess
+import sys
+
+TABLE_HEADER = ("# Deliberate test bugs. Each row is a fault planted in a copy of the RTL by\n"
+                "# dv/mutants/run.sh, never in the product. Rows are only ever appended.\n"
+                "id\tfile\tline\tkind\toperator\ttest\told\tnew\twaiver\n")
+
+# Test that should catch a fault in each unit
+UNIT_TESTS = {
+    "emb_voq_buffer.sv": "test-voq",
+    "emb_voq_free_list.sv": "test-voq",
+    "emb_rb_slice.sv": "test-rb",
+    "emb_rb_credit.sv": "test-rb",
+    "emb_request_builder.sv": "test-rb",
+    "emb_match_engine.sv": "test-engine",
+    "lib/emb_rr_arbiter.sv": "test-engine",
+    "emb_mcast_sched.sv": "test-mcast",
+    "emb_stats.sv": "test-stats",
+}
+DEFAULT_TEST = "test-top-mutant"
+
+SKIP = re.compile(r"^\s*(//|`|logic\b|input\b|output\b|localparam\b|parameter\b|typedef\b|import\b|"
+                  r"module\b|endmodule|function\b|endfunction|end\b|begin\b|else\s*$|else begin|"
+                  r"default:\s*;|for \(|genvar\b|\.|\)|\}|case\b|unique case|endcase|return\b)")
+CONTROL = re.compile(r"\bif \(|&&|\|\||==|!=|[^<]<[^<=]|>=|<=\s*1'b|\?|valid|ready|_en\b|!")
+
+
+def candidates(rtl_dir):
+    """Yield (file, line number, text, kind) for every logic line of the units."""
+    files = sorted(f for f in os.listdir(rtl_dir) if f.endswith(".sv") and f != "emb_pkg.sv")
+    files += sorted("lib/" + f for f in os.listdir(os.path.join(rtl_dir, "lib"))
+                    if f.endswith(".sv") and f not in ("emb_sram_sp.sv", "emb_rf_1r1w.sv", "emb_reset_sync.sv"))
+    for name in files:
+        with open(os.path.join(rtl_dir, name)) as handle:
+            in_assert = False
+            for number, text in enumerate(handle, 1):
+                body = text.rstrip("\n")
+                if "EMB_ASSERT" in body or "EMB_COVER" in body:
+                    in_assert = not body.rstrip().endswith(")") and not body.rstrip().endswith(";")
+                    continue
+                if in_assert:
+                    in_assert = not body.rstrip().endswith(")")
+                    continue
+                if SKIP.match(body) or "=" not in body and "if (" not in body:
+                    continue
+                if "$" in body or "assert" in body:
+                    continue
+                # Checker and lint helper signals drive no logic, so a fault there is no fault
+                if re.search(r"\b\w*(fault|unused|check)\w*\s*(\[[^]]*\])*\s*<?=", body):
+                    continue
+                kind = "control" if CONTROL.search(body) else "datapath"
+                yield name, number, body, kind
+
+
+# Fixed operator list, tried in this order from a position picked per line
+OPERATORS = [
+    ("invert-condition", r"if \((.*)\) begin", r"if (!(\1)) begin"),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("lt-to-le", r"(?<=[^<\s]) < (?=[^<=])", " <= "),
+    ("ge-to-gt", r" >= ", " > "),
+    ("plus-to-minus", r" \+ ", " - "),
+    ("minus-to-plus", r" - ", " + "),
+    ("drop-not", r"!(?=[a-z(])", ""),
+    ("flip-bit", r"1'b0", "1'b1"),
+    ("flip-bit", r"1'b1", "1'b0"),
+    ("stuck-zero", r"(^\s*(assign\s+)?[\w\[\]\.]+\s*<?=\s*)([^;]+);", r"\1'0;"),
+]
+
+
+def mutate(text, start):
+    """Apply the first operator that fits, starting at index start of the list."""
+    for step in range(len(OPERATORS)):
+        name, pattern, replacement = OPERATORS[(start + step) % len(OPERATORS)]
+        # A named constant on the right may already be zero
+        if name == "stuck-zero" and ("'0" in text or re.search(r"<?=\s*[A-Z][A-Z0-9_]*;", text)):
+            continue
+        new, count = re.subn(pattern, replacement, text, count=1)
+        if count and new != text:
+            return name, new
+    return None, None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--rtl", default="rtl")
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", default="embrun")
+    args = parser.parse_args()
+
+    rows = []
+    if os.path.exists(args.table):
+        with open(args.table) as handle:
+            rows = [line for line in handle
+                    if line.strip() and not line.startswith(("id\t", "#"))]
+    taken = {(r.split("\t")[1], r.split("\t")[2]) for r in rows}
+    next_id = len(rows) + 1
+
+    pool = {"control": [], "datapath": []}
+    for name, number, body, kind in candidates(args.rtl):
+        if (name, str(number)) not in taken:
+            pool[kind].append(f"{name}\t{number}\t{body}")
+
+    # Draw half from control logic and half from the datapath, with shuf on a fixed random source
+    random_file = os.path.join(os.path.dirname(args.table) or ".", ".random-source")
+    with open(random_file, "w") as handle:
+        handle.write((args.seed + "\n") * 200000)
+    drawn = []
+    for kind, share in (("control", (args.count + 1) // 2), ("datapath", args.count // 2)):
+        picked = subprocess.run(["shuf", "-n", str(share * 3), f"--random-source={random_file}"],
+                                input="\n".join(pool[kind]) + "\n", capture_output=True, text=True,
+                                check=True).stdout.splitlines()
+        made = 0
+        for index, entry in enumerate(picked):
+            name, number, body = entry.split("\t", 2)
+            operator, new = mutate(body, index)
+            if operator is None:
+                continue
+            drawn.append((name, number, kind, operator, body, new))
+            made += 1
+            if made == share:
+                break
+    os.remove(random_file)
+
+    write_header = not os.path.exists(args.table)
+    with open(args.table, "a") as handle:
+        if write_header:
+            handle.write(TABLE_HEADER)
+        for name, number, kind, operator, body, new in drawn:
+            test = UNIT_TESTS.get(name, DEFAULT_TEST)
+            handle.write(f"M{next_id:02d}\trtl/{name}\t{number}\t{kind}\t{operator}\t{test}\t"
+                         f"{body.strip()}\t{new.strip()}\t\n")
+            next_id += 1
+    print(f"draw: {len(drawn)} rows appended to {args.table}")
+
+
+if __name__ == "__main__":
+    sys.exit(main())
