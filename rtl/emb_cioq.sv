@@ -56,6 +56,7 @@ module emb_cioq
   end
 
   logic rst_n;
+  logic [NUM_PORTS:0] ready;
   logic [PHASE_W-1:0] phase_q;
   logic [SLOT_W-1:0] slot_q;
   logic issue_enable_q;
@@ -149,10 +150,14 @@ module emb_cioq
   xfer_t [NUM_PORTS-1:0] issue_xfer  /* verilator public_flat_rd */;
   mcast_xfer_t [NUM_PORTS-1:0] issue_mcast  /* verilator public_flat_rd */;
 
-  emb_reset_sync u_reset_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
+  // One ready copy per ingress port and one for the APB
+  emb_reset_sync #(
+      .READY_COPIES(NUM_PORTS + 1)
+  ) u_reset_sync (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .rst_no (rst_n),
+      .ready_o(ready)
   );
 
   // Slot timer
@@ -190,30 +195,31 @@ module emb_cioq
       .STATS_EN (STATS_EN),
       .ECC_EN   (ECC_EN)
   ) u_ctrl (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .phase_i     (phase_q),
-      .slot_i      (slot_q),
-      .psel_i      (psel_i),
-      .penable_i   (penable_i),
-      .pwrite_i    (pwrite_i),
-      .paddr_i     (paddr_i),
-      .pwdata_i    (pwdata_i),
-      .pstrb_i     (pstrb_i),
-      .pprot_i     (pprot_i),
-      .prdata_o    (prdata_o),
-      .pready_o    (pready_o),
-      .pslverr_o   (pslverr_o),
-      .drop_count_i(drop_count),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .ready_i      (ready[NUM_PORTS]),
+      .phase_i      (phase_q),
+      .slot_i       (slot_q),
+      .psel_i       (psel_i),
+      .penable_i    (penable_i),
+      .pwrite_i     (pwrite_i),
+      .paddr_i      (paddr_i),
+      .pwdata_i     (pwdata_i),
+      .pstrb_i      (pstrb_i),
+      .pprot_i      (pprot_i),
+      .prdata_o     (prdata_o),
+      .pready_o     (pready_o),
+      .pslverr_o    (pslverr_o),
+      .drop_count_i (drop_count),
       .stats_req_o  (stats_req),
       .stats_port_o (stats_port),
       .stats_index_o(stats_index),
       .stats_high_o (stats_high),
       .stats_rdata_i(stats_rdata),
       .stats_ack_i  (stats_ack),
-      .cfg_o       (cfg),
-      .irq_o       (irq_o),
-      .irq_fatal_o (irq_fatal_o)
+      .cfg_o        (cfg),
+      .irq_o        (irq_o),
+      .irq_fatal_o  (irq_fatal_o)
   );
 
   // Input ports
@@ -225,6 +231,7 @@ module emb_cioq
     ) u_ingress (
         .clk_i           (clk_i),
         .rst_ni          (rst_n),
+        .ready_i         (ready[port]),
         .phase_i         (phase_q),
         .s_axis_tvalid_i (s_axis_tvalid_i[port]),
         .s_axis_tready_o (s_axis_tready_o[port]),
@@ -345,27 +352,27 @@ module emb_cioq
       .EGRESS_CELLS(EGRESS_CELLS),
       .MCAST_EN    (MCAST_EN)
   ) u_request_builder (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .phase_i       (phase_q),
-      .slot_i        (slot_q),
-      .cfg_i         (cfg),
-      .enq_i         (enq),
-      .head_stamp_i  (head_stamp),
-      .mcast_window_i(mcast_window),
-      .credit_i      (credit_ret),
-      .pause_i       (pause_q),
-      .req_band_o    (req_band),
-      .req_band2_o   (req_band2),
-      .issue_i       (issue),
-      .match_valid_i (match_valid),
-      .match_output_i(match_output),
-      .xfer_o        (xfer),
-      .xfer_valid_o  (xfer_valid),
-      .keep_o        (issue_keep),
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .phase_i             (phase_q),
+      .slot_i              (slot_q),
+      .cfg_i               (cfg),
+      .enq_i               (enq),
+      .head_stamp_i        (head_stamp),
+      .mcast_window_i      (mcast_window),
+      .credit_i            (credit_ret),
+      .pause_i             (pause_q),
+      .req_band_o          (req_band),
+      .req_band2_o         (req_band2),
+      .issue_i             (issue),
+      .match_valid_i       (match_valid),
+      .match_output_i      (match_output),
+      .xfer_o              (xfer),
+      .xfer_valid_o        (xfer_valid),
+      .keep_o              (issue_keep),
       .mcast_taken_input_o (mcast_taken_input),
       .mcast_taken_output_o(mcast_taken_output),
-      .mcast_xfer_o  (mcast_xfer)
+      .mcast_xfer_o        (mcast_xfer)
   );
 
   // Each engine also watches the other's matching, which its snapshot misses
@@ -471,8 +478,10 @@ module emb_cioq
     );
   end else begin : g_no_stats
     // The register block maps no counter without statistics, so it never asks
+    logic unused_stats;
+    assign unused_stats = ^{drop_event, stats_req, stats_port, stats_index, stats_high};
     assign stats_rdata = '0;
-    assign stats_ack   = 1'b0;
+    assign stats_ack = 1'b0;
   end
 
   // Issued matching as the testbench sees it

@@ -13,6 +13,7 @@ module emb_ctrl
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
+    input  logic                        ready_i,
     input  logic        [  PHASE_W-1:0] phase_i,
     input  logic        [   SLOT_W-1:0] slot_i,
     input  logic                        psel_i,
@@ -433,7 +434,7 @@ module emb_ctrl
   assign pslverr_o = error_q;
 
   // The synchronized reset doubles as ready, so an access can start in the first cycle out of reset
-  assign pready_o = rst_ni && !(stats_wait_q && (32'(stats_count_q) < STATS_WAIT));
+  assign pready_o = ready_i && !(stats_wait_q && (32'(stats_count_q) < STATS_WAIT));
 
   // Write the counter window port in the access phase
   always_comb begin

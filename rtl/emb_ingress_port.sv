@@ -12,6 +12,7 @@ module emb_ingress_port
 ) (
     input logic               clk_i,
     input logic               rst_ni,
+    input logic               ready_i,
     // Only the parity of the phase is needed here
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [PHASE_W-1:0] phase_i,
@@ -82,7 +83,7 @@ module emb_ingress_port
 
   // Header stage, the cycle after beat 0
   logic                          header_stage_q;
-  logic                          header_crc_bad_q;
+  logic                          header_crc_bad;
   logic                          header_dest_bad_q;
   logic                          header_mcast_q;
   logic                          header_mcast;
@@ -116,9 +117,8 @@ module emb_ingress_port
   logic        [    CLASS_W-1:0] drop_cls_q;
   drop_count_t                   drop_count_q;
 
-  // Drive ready from the synchronized reset so that it is high in the first
-  // cycle out of reset, as a register would only rise one cycle later.
-  assign s_axis_tready_o = rst_ni;
+  // Ready is a copy of the last reset synchronizer stage
+  assign s_axis_tready_o = ready_i;
 
   assign beat_fire = s_axis_tvalid_i && s_axis_tready_o;
   assign cell_beat = beat_fire && !discard_q;
@@ -157,15 +157,17 @@ module emb_ingress_port
     end
   end
 
+  // Check the CRC in the cycle after beat 0, from the registered beat, to keep it off the input path
   emb_crc32 u_crc32 (
-      .data_i(s_axis_tdata_i[95:0]),
+      .data_i(low_beat_q[95:0]),
       .crc_o (header_crc)
   );
+
+  assign header_crc_bad = (header_crc != low_beat_q[HDR_W-1-:32]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       header_stage_q <= 1'b0;
-      header_crc_bad_q <= 1'b0;
       header_dest_bad_q <= 1'b0;
       header_mcast_q <= 1'b0;
       header_output_q <= '0;
@@ -173,7 +175,6 @@ module emb_ingress_port
     end else begin
       header_stage_q <= cell_beat && (beat_q == '0) && !s_axis_tlast_i;
       if (cell_beat && (beat_q == '0)) begin
-        header_crc_bad_q <= (header_crc != header.crc);
         header_dest_bad_q <= header_dest_bad;
         header_mcast_q <= MCAST_EN && header_mcast;
         header_output_q <= header_mcast ? '0 : header.dest_port[PORT_W-1:0];
@@ -183,7 +184,7 @@ module emb_ingress_port
   end
 
   // Request allocation for a cell that passed its checks
-  assign alloc_req_o = header_stage_q && !header_crc_bad_q && !header_dest_bad_q;
+  assign alloc_req_o = header_stage_q && !header_crc_bad && !header_dest_bad_q;
   assign alloc_mcast_o = header_mcast_q;
   assign alloc_output_o = header_output_q;
   assign alloc_cls_o = header_cls_q;
@@ -204,7 +205,7 @@ module emb_ingress_port
       cell_cls_q <= '0;
     end else begin
       if (header_stage_q) begin
-        cell_crc_bad_q <= header_crc_bad_q;
+        cell_crc_bad_q <= header_crc_bad;
         cell_dest_bad_q <= header_dest_bad_q;
         cell_admit_bad_q <= alloc_req_o && !alloc_ok_i;
         cell_mcast_q <= header_mcast_q;

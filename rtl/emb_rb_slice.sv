@@ -57,12 +57,12 @@ module emb_rb_slice
   endfunction
 
   // Committed state per (output, class)
-  logic [      OCC_W-1:0]              cocc_q            [NUM_PORTS][NUM_CLASSES];
-  logic                                head_q            [NUM_PORTS][NUM_CLASSES];
-  logic [     BAND_W-1:0]              band_q            [NUM_PORTS][NUM_CLASSES];
-  logic [     BAND_W-1:0]              band2_q           [NUM_PORTS][NUM_CLASSES];
-  logic [      AGE_W-1:0]              stamp_q           [NUM_PORTS][NUM_CLASSES];
-  logic                                promoted_q        [NUM_PORTS][NUM_CLASSES];
+  logic [      OCC_W-1:0]              cocc_q            [NUM_PORTS] [NUM_CLASSES];
+  logic                                head_q            [NUM_PORTS] [NUM_CLASSES];
+  logic [     BAND_W-1:0]              band_q            [NUM_PORTS] [NUM_CLASSES];
+  logic [     BAND_W-1:0]              band2_q           [NUM_PORTS] [NUM_CLASSES];
+  logic [      AGE_W-1:0]              stamp_q           [NUM_PORTS] [NUM_CLASSES];
+  logic                                promoted_q        [NUM_PORTS] [NUM_CLASSES];
 
   // Class pointer per output for ties in the promoted band
   logic [    CLASS_W-1:0]              rr_q              [NUM_PORTS];

@@ -1,12 +1,16 @@
 // Reset synchronizer
 
-module emb_reset_sync (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+module emb_reset_sync #(
+    parameter int unsigned READY_COPIES = 1
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    output logic                    rst_no,
+    output logic [READY_COPIES-1:0] ready_o
 );
 
   logic [1:0] sync_q;
+  logic [READY_COPIES-1:0] ready_q;
 
   // Assert at once, release after two edges
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -17,6 +21,16 @@ module emb_reset_sync (
     end
   end
 
-  assign rst_no = sync_q[1];
+  // Copies of the last stage for ready outputs, so that no port is driven by the reset tree
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= {READY_COPIES{sync_q[0]}};
+    end
+  end
+
+  assign rst_no  = sync_q[1];
+  assign ready_o = ready_q;
 
 endmodule

@@ -90,6 +90,7 @@ module emb_stats_tb_top
   ) u_ctrl (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .ready_i      (rst_ni),
       .phase_i      (phase_q),
       .slot_i       (slot_q),
       .psel_i       (psel_i),

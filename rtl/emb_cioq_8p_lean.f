@@ -1,0 +1,4 @@
+-f rtl/emb_cioq.f
+-GNUM_PORTS=8
+-GMCAST_EN=0
+-GSTATS_EN=0
