@@ -6,6 +6,7 @@ JOBS ?= $(shell nproc)
 
 RTL_F := rtl/emb_cioq.f
 RTL_F_8P := rtl/emb_cioq_8p.f
+RTL_F_LEAN := rtl/emb_cioq_8p_lean.f
 VLT := rtl/lint/verilator.vlt
 RTL_SRC := $(shell grep -v '^[-+]' $(RTL_F)) rtl/lib/emb_assert.svh
 
@@ -30,18 +31,23 @@ lint-verilator:
 	$(VERILATOR) --lint-only -Wall +incdir+rtl/lib $(VLT) -f $(RTL_F) --top-module emb_cioq
 	@echo "lint: verilator, 8 ports"
 	$(VERILATOR) --lint-only -Wall +incdir+rtl/lib $(VLT) -f $(RTL_F_8P) --top-module emb_cioq
+	@echo "lint: verilator, 8 ports without multicast and statistics"
+	$(VERILATOR) --lint-only -Wall +incdir+rtl/lib $(VLT) -f $(RTL_F_LEAN) --top-module emb_cioq
 
 lint-slang:
 	@echo "lint: slang, 32 ports"
 	slang -f $(RTL_F) --top emb_cioq -Werror
 	@echo "lint: slang, 8 ports"
 	slang -f $(RTL_F_8P) --top emb_cioq -Werror
+	@echo "lint: slang, 8 ports without multicast and statistics"
+	slang -f $(RTL_F_LEAN) --top emb_cioq -Werror
 
 # Yosys reads the whole design and rejects latches, loops and driver faults
 elab:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab_32.log -c syn/elab.tcl -- 32 $(RTL_F)
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab_8.log -c syn/elab.tcl -- 8 $(RTL_F_8P)
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab_8_lean.log -c syn/elab.tcl -- 8 $(RTL_F_LEAN)
 
 include $(sort $(wildcard dv/*/build.mk dv/unit/*/build.mk syn/*.mk))
 

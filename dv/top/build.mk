@@ -15,7 +15,9 @@ TOP_VFLAGS_EXTRA ?=
 # Tests run on the build without multicast and statistics
 TOP_LEAN_TESTS ?= single_cell header_errors mcast_build_off stats_build_off apb_registers random_uniform_moderate
 
-# Build options of the lean build, for the core and the harness
+# Build options of the lean build, for the core and the harness. It runs at 8
+# ports, which compiles in a fraction of the time of the 32-port build.
+TOP_LEAN_PORTS := 8
 TOP_LEAN_GFLAGS := -GMCAST_EN=0 -GSTATS_EN=0
 TOP_LEAN_DEFS := -DEMB_MCAST_EN=0 -DEMB_STATS_EN=0
 
@@ -30,13 +32,13 @@ $(TOP_BIN): $(RTL_SRC) $(RTL_F) $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/
 	  -CFLAGS "$(CXXFLAGS_TB) -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(TOP_PORTS) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model)" \
 	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC))
 
-# The same core without multicast and statistics
+# The same core without multicast and statistics, at 8 ports
 $(TOP_LEAN_BIN): $(TOP_DIR)/build.mk $(RTL_SRC) $(RTL_F) $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h
 	@mkdir -p $(TOP_BUILD)/obj_lean
 	$(VERILATOR) --cc --exe --build -j $(JOBS) $(VFLAGS) -f $(RTL_F) --top-module emb_cioq \
-	  -GNUM_PORTS=$(TOP_PORTS) $(TOP_LEAN_GFLAGS) --unroll-count 4 $(TOP_VFLAGS_EXTRA) -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
+	  -GNUM_PORTS=$(TOP_LEAN_PORTS) $(TOP_LEAN_GFLAGS) --unroll-count 4 $(TOP_VFLAGS_EXTRA) -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
 	  --Mdir $(TOP_BUILD)/obj_lean -o tb_top_lean \
-	  -CFLAGS "$(CXXFLAGS_TB) -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(TOP_PORTS) $(TOP_LEAN_DEFS) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model)" \
+	  -CFLAGS "$(CXXFLAGS_TB) -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(TOP_LEAN_PORTS) $(TOP_LEAN_DEFS) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model)" \
 	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC))
 
 # The same tests with the model standing in for the core
@@ -46,7 +48,7 @@ $(TOP_MODEL_BIN): $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_mode
 
 $(TOP_LEAN_MODEL_BIN): $(TOP_DIR)/build.mk $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h
 	@mkdir -p $(TOP_BUILD)
-	$(CXX) $(CXXFLAGS_TB) $(TOP_LEAN_DEFS) -Wall -Wextra -I$(TOP_DIR) -Idv/model -o $@ $(filter %.cpp,$^)
+	$(CXX) $(CXXFLAGS_TB) -DEMB_NUM_PORTS=$(TOP_LEAN_PORTS) $(TOP_LEAN_DEFS) -Wall -Wextra -I$(TOP_DIR) -Idv/model -o $@ $(filter %.cpp,$^)
 
 .PHONY: test-top test-top-model test-top-lean test-top-lean-model
 # Run both builds and fail if either one fails
