@@ -3,9 +3,10 @@ Design review findings
 
 The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they
-could show. A second reading of the plan added five cases (rows R1 to R5), and
-the first latency measurement added one change to the engines (row L1), which
-was reviewed the same way. The
+could show. A second reading of the plan added five cases (rows R1 to R5), the
+first latency measurement added one change to the engines (row L1), and the
+review of the multicast, age promotion, deficit round robin and statistics
+rules, before they were built, added rows R6 to R11. The
 table gives each failing case, its severity, the fix in the design or the
 reason for none, and the test or run that covers it. Test names are those of
 ``make test`` (top-level tests) and of the unit targets ``test-voq``,
@@ -53,18 +54,19 @@ reason for none, and the test or run that covers it. Test names are those of
      - A multicast issue does not recheck credits or pauses, so a copy can
        enter a full egress bank.
      - High
-     - Multicast is not built. The rule (grant intersected with the current
-       residue, pauses and credits of the current head's bank, one credit per
-       copy) is fixed in the specification.
-     - Not built, no test yet
+     - At issue the grant is intersected with the current residue, pauses and
+       credits of the committed head's bank, and one credit is taken per copy.
+     - ``mcast_no_credit``, ``mcast_paused_output``, ``random_mcast_*``,
+       ``test-mcast``, credit unit assertion that no counter leaves its range
    * - 5
      - A multicast step that uses capped iterations breaks EMM at 4 ports with
        caps of 4.
      - High
-     - Caps count unicast iterations only. Multicast is not built. The
-       unicast engines keep the maximality property at 4 ports with caps of 4.
-     - ``test-engine`` (maximal on every band at 4 ports), engine assertion.
-       Formal proof not run.
+     - The multicast step runs in the two cycles before each engine start, its
+       ports enter the engine as matched, and caps count unicast iterations
+       only.
+     - ``test-engine`` (maximal on every band at 4 ports with caps of 4, on the
+       ports multicast left free), engine assertion. Formal proof not run.
    * - 6
      - An uncorrectable link error leaves transfers reading through a bad
        pointer, so cells are duplicated or invented.
@@ -82,9 +84,10 @@ reason for none, and the test or run that covers it. Test names are those of
      - Age promotion fails at its limits: an age limit of 0 never requests a
        lone cell, and a stamp wrap drops a waiting head out of the top band.
      - High
-     - Age promotion is not built. The age limit of at least 1 and the sticky
-       promoted bit are fixed in the specification.
-     - Not built, no test yet
+     - The age limit is at least 1 (0 acts as 1) and the promoted bit is
+       sticky, cleared only when the committed head changes.
+     - ``promo_lone_cell``, ``test-rb`` (``promotion_at_limit``, ``lone_cell``,
+       ``sticky_wrap``)
    * - 9
      - Each matching misses two earlier matchings, its own and the other
        engine's, so a two-cell queue is matched three times.
@@ -141,16 +144,16 @@ reason for none, and the test or run that covers it. Test names are those of
      - Pointers advance on matches that move nothing, so a promoted queue can
        be passed over indefinitely.
      - High
-     - Age promotion is not built. The specification fixes that a pointer
-       move is kept only for a pair that moves a cell once promotion exists.
-     - Not built, no test yet
+     - First-iteration pointer moves are recorded and applied after the issue,
+       and dropped for a pair that the issue finds drained (see R7).
+     - ``promo_pointer``, ``test-engine`` (promoted pair matched with count 0)
    * - R5
      - Multicast steps ignore grants not yet issued, which limits an input to
        one multicast cell per three slots.
      - High
-     - Multicast is not built. The specification fixes the speculative head
-       and residue.
-     - Not built, no test yet
+     - The multicast step offers from a speculative head and residue after the
+       two grants not yet issued, up to two cells beyond the committed head.
+     - ``mcast_alternating`` (50% load, no drop), ``test-mcast``
    * - L1
      - At 80% uniform load the mean latency was 2.09 times that of the ideal
        output-queued switch (``target_latency``). A single-cell queue matched
@@ -163,3 +166,59 @@ reason for none, and the test or run that covers it. Test names are those of
        iterations, all of them once it has ended). The same measurement with
        the change gave 1.17.
      - ``target_latency``, ``test-engine``, ``two_cell_no_arrivals``
+   * - R6
+     - The promoted-class pointer was kept per input. An input with promoted
+       queues at two outputs, issued alternately, resets the pointer for one
+       output at every issue of the other, so a promoted class-0 cell waited
+       787 slots against a bound of 322 at 4 ports.
+     - High
+     - The pointer is kept per pair (input, output). The same case then
+       issued the cell after about 64 slots.
+     - ``test-rb`` (``top_band_ties`` and random runs against the per-pair
+       model)
+   * - R7
+     - With moves kept only for pairs that moved a cell, a downstream pause
+       raised only in issue cycles keeps every issue at count 0, so the
+       output's pointers never move and another input's cell was not issued
+       in 3,000 slots.
+     - High
+     - Moves are dropped only for a pair that the issue finds drained (no
+       committed cell in any class). A pair held by a pause or a missing
+       credit keeps its moves.
+     - ``test-engine`` (drained pair keeps the pointer, paused pair moves it),
+       ``promo_pointer``
+   * - R8
+     - The service bound, measured from the stamp, fails for a cell that
+       becomes head long after it arrived, and it left out the two slots from
+       engine start to issue.
+     - Medium
+     - The bound is measured from the slot in which the cell becomes the
+       committed head, with two more slots.
+     - ``promo_many_inputs``, ``promo_beside_heavy`` (worst wait against the
+       bound)
+   * - R9
+     - Multicast queues are not aged and have precedence, so a low multicast
+       class can wait without limit, and a pause pattern aimed at issue cycles
+       makes one multicast grant in three send nothing.
+     - Medium
+     - No change. The specification states that the bound covers unicast only.
+       Listed in the README's known issues.
+     - None
+   * - R10
+     - Once poisoned cells are dropped at the egress, both credits of a
+       poisoned pair can return in the cycle of a transmit credit, and the
+       statistics block holds one credit per port.
+     - Medium
+     - Poisoning is not built. The statistics block will need a second
+       holder or a count per port when it is. Listed in the README.
+     - Not built, no test yet
+   * - R11
+     - Three rules read two ways: whether a multicast cell with copies still
+       to send leaves its queue, whether ports taken by multicast show as
+       matched in ``issue_xfer``, and how far the speculative head may run.
+     - Medium
+     - Each rule was restated: only the last copy removes the cell, taken
+       ports show as not matched, and the speculative head is at most two
+       cells after the committed head.
+     - ``mcast_broadcast``, ``mcast_vs_unicast``, lockstep comparison of
+       ``issue_xfer`` and ``issue_mcast``

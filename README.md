@@ -36,35 +36,49 @@ register header is `sw/emb_cioq_regs.h`.
 
 ## Features
 
-- Unicast cells with CRC-32 header check, destination, framing and per-class
-  admission drops, each counted per port and readable over APB.
+- Unicast and multicast cells with CRC-32 header check, destination, framing
+  and per-class admission drops, each counted per port and readable over APB.
 - Dynamic-threshold admission per class with a programmable power-of-two
   factor, and per-class ingress pause (`ingress_xoff_o`) with XOFF and XON
   levels.
-- Virtual output queues per (output, class) as per-bank linked sublists, with
-  bank alternation chosen at allocation so that every flow leaves in order.
-- Committed occupancy per queue, up to four programmable thresholds, and a
-  second band that stops an engine from matching a queue its own previous
-  matching has drained.
+- Virtual output queues per (output, class) and one multicast queue per class
+  as per-bank linked sublists, with bank alternation chosen at allocation so
+  that every flow leaves in order.
+- Committed occupancy per queue, up to four programmable thresholds, a second
+  band that stops an engine from matching a queue its own previous matching
+  has drained, and age promotion of waiting queue heads into a top band with a
+  programmable age limit.
 - Two request-grant-accept engines with one grant and one accept pointer per
-  band, per-band and total iteration caps, and a matching issued every slot.
+  band, per-band and total iteration caps, pointer moves dropped for pairs the
+  issue finds drained, and a matching issued every slot.
+- A multicast step ahead of each engine with fanout splitting, a residue
+  carried to later slots, and a speculative head that looks past grants not
+  yet issued. A multicast cell is stored and read once per slot and
+  replicated by the crossbar.
 - Egress credits per output, bank and class with per-class reserves, a shared
   pool and a total check, and downstream per-class pause (`egress_xoff_i`).
-- Strict-priority egress scheduling with full AXI4-Stream backpressure.
+- Egress scheduling by strict priority and deficit round robin with quanta in
+  cells, chosen per class, with full AXI4-Stream backpressure.
+- Statistics: 48-bit counters per port and class of enqueued cells, drops and
+  transmitted cells, in counter banks per pair of ports, read through a
+  clear-on-read window.
 - Shadow configuration registers applied at a slot boundary after a commit.
 
 ## Use
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the 32-port and 8-port builds |
-| `make elab` | Yosys reads the whole design and rejects latches, loops and driver faults |
-| `make test` | Unit testbenches, top-level tests against the reference model, and the target measurements |
-| `.ci/run` | Runs `make lint elab test`; this is the command CI runs |
+| `make lint` | Verilator `-Wall` and slang on the 32-port and 8-port builds and the 8-port build without multicast and statistics |
+| `make elab` | Yosys reads the same three builds and rejects latches, loops and driver faults |
+| `make test` | Unit testbenches, top-level tests against the reference model on the 32-port build and on the 8-port build without multicast and statistics, and the target measurements |
+| `make mutants` | Runs the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of the tree against its test |
+| `make synth` | Synthesis for ASAP7 and static timing at the slow corner, outside CI (`syn/README.rst`) |
+| `.ci/run` | Runs `make lint elab test` and `make mutants`; this is the command CI runs |
 
-The file lists are `rtl/emb_cioq.f` (32 ports) and `rtl/emb_cioq_8p.f`
-(8 ports). The tools are Verilator 5.040 or newer, slang, Yosys with
-`read_slang`, GNU make and g++.
+The file lists are `rtl/emb_cioq.f` (32 ports), `rtl/emb_cioq_8p.f`
+(8 ports) and `rtl/emb_cioq_8p_lean.f` (8 ports without multicast and
+statistics). The tools are Verilator 5.040 or newer, slang, Yosys with
+`read_slang`, GNU make, g++ and, to speed up the mutant builds, ccache.
 
 ## Build options
 
@@ -73,7 +87,9 @@ The file lists are `rtl/emb_cioq.f` (32 ports) and `rtl/emb_cioq_8p.f`
 | `NUM_PORTS` | 32 | Ports, 2 to 32 |
 | `VOQ_CELLS` | 1024 | Cells per input buffer |
 | `EGRESS_CELLS` | 128 | Cells per egress buffer |
-| `MCAST_EN`, `STATS_EN`, `ECC_EN` | 0 | Not built yet; elaboration stops if one is set |
+| `MCAST_EN` | 1 | Multicast queues, scheduler and replication |
+| `STATS_EN` | 1 | Statistics counters |
+| `ECC_EN` | 0 | SECDED is not built yet; elaboration stops if it is set |
 
 ## Measured results
 
