@@ -93,7 +93,8 @@ statistics). The tools are Verilator 5.040 or newer, slang, Yosys with
 
 ## Measured results
 
-Measured by `make test` (target `test-top`) on the 32-port build, with every
+Measured by `make test` (target `test-top`) on the 32-port build with
+multicast, statistics and age promotion on at their reset settings, with every
 run compared cycle for cycle against the reference model. Each throughput and
 latency figure comes from 20,000 slots after 2,000 slots of warm-up, with
 classes drawn uniformly from all four. The figures are also written to
@@ -104,23 +105,25 @@ classes drawn uniformly from all four. The figures are also written to
 | Delivered over offered | Uniform Bernoulli, 95% | 0.9998, no admission drop | at least 0.99, no admission drop | met |
 | Delivered over offered | Nonuniform, w = 0.6, 95% | 1.0000, no admission drop | at least 0.99, no admission drop | met |
 | Delivered over offered | Bursty, mean burst 10, 95% | 0.9951, no admission drop | at least 0.99, no admission drop | met |
-| Mean latency over ideal output-queued switch | Uniform Bernoulli, 80% | 1.165 (76.2 against 65.4 cycles) | at most 1.5 | met |
-| Queueing delay over ideal | Uniform Bernoulli, 80% | 1.70 (26.2 against 15.4 cycles) | for information | |
+| Mean latency over ideal output-queued switch | Uniform Bernoulli, 80% | 1.182 (77.25 against 65.36 cycles) | at most 1.5 | met |
+| Queueing delay over ideal | Uniform Bernoulli, 80% | 1.77 (27.25 against 15.36 cycles) | for information | |
 | Zero-load latency, worst arrival phase | Single cells | 53 cycles | at most 56 cycles | met |
 | Matchings issued | Every target run | one in every slot | one per slot | met |
 
-Not run yet: timing and area (`make synth`), layout (`make pnr`), line and
-branch coverage, formal proofs and mutant runs. There are no make targets for
-them in this build.
+The target traffic is unicast, as the requirements define it. Multicast
+traffic is run by the `mcast_*` and `random_mcast_*` tests.
+
+Not run yet: layout (`make pnr`, no target), line and branch coverage, and
+formal proofs.
 
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| Multicast, statistics counters, SECDED, interrupts, the error log and input flush are not built | Later work. `MCAST_EN`, `STATS_EN` and `ECC_EN` must be 0, and `m_axis_tuser_o`, `irq_o` and `irq_fatal_o` are held low. The interface specification fixes the rules these features must follow where they meet the built parts. |
-| Age promotion is not built | The promoted band and its phase exist but stay empty, there is no age limit register, and no queue below the lowest threshold is ever requested. Keep `THRESH0` at 1 so that every cell is served. |
-| Pointers move on matches that move nothing | The specification keeps a pointer move only for a pair that moves a cell once age promotion exists. Without promotion no age bound depends on it. |
-| Egress classes are served by strict priority only | Deficit round robin and its registers are not built. A busy higher class can starve a lower one at an egress port. |
-| Timing at 384 MHz has not been checked | No synthesis was run. Paths of concern: the issue step in the request builder (credit checks, class choice and counter update in one cycle), the engine grant cycle (second-band selection, band reduction and round-robin choice in one cycle), and the input buffer's admission answer. |
-| CI takes longer than the ten-minute aim | `.ci/run` took 14 minutes on 8 cores. The four 22,000-slot target runs take about 10 minutes each when run together, and the 32-port elaboration about 4 minutes. The request builder's unit test takes about 3 minutes, over its 2-minute budget. |
-| Per-queue descriptors are flip-flops | About 51 bits per queue in every input buffer and 18 bits per queue in the request builder, which costs area. |
+| SECDED, interrupts, the error log and input flush are not built | Later work. `ECC_EN` must be 0, and `m_axis_tuser_o`, `irq_o` and `irq_fatal_o` are held low. The flush and poison drop counters read 0. The interface specification fixes the rules these features must follow where they meet the built parts. |
+| Multicast queues have no service bound | They are not aged, and multicast has precedence over unicast and higher multicast classes over lower ones, so a low multicast class can wait without limit under higher-class multicast load. A downstream pause raised only in issue cycles makes one multicast grant in three send nothing. |
+| The statistics block holds one credit return per port | Enough for transmitted cells. Poisoned pairs, once built, will return two credits in a cycle and need a second holder. |
+| The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
+| The service bound check is weak at 32 ports | The bound in the interface specification is about 16,400 slots at 32 ports; the worst waits measured by `promo_many_inputs` and `promo_beside_heavy` are 11 and 26 slots. |
+| CI takes longer than the ten-minute aim | See the CI time below. |
+| Per-queue descriptors are flip-flops | About 51 bits per queue in every input buffer and 29 bits per queue in the request builder (10 of them the arrival stamp), which costs area. |
