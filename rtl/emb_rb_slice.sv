@@ -57,42 +57,42 @@ module emb_rb_slice
   endfunction
 
   // Committed state per (output, class)
-  logic [      OCC_W-1:0]              cocc_q            [NUM_PORTS] [NUM_CLASSES];
-  logic                                head_q            [NUM_PORTS] [NUM_CLASSES];
-  logic [     BAND_W-1:0]              band_q            [NUM_PORTS] [NUM_CLASSES];
-  logic [     BAND_W-1:0]              band2_q           [NUM_PORTS] [NUM_CLASSES];
-  logic [      AGE_W-1:0]              stamp_q           [NUM_PORTS] [NUM_CLASSES];
-  logic                                promoted_q        [NUM_PORTS] [NUM_CLASSES];
+  logic [      OCC_W-1:0]                   cocc_q           [NUM_PORTS] [NUM_CLASSES];
+  logic                                     head_q           [NUM_PORTS] [NUM_CLASSES];
+  logic [     BAND_W-1:0]                   band_q           [NUM_PORTS] [NUM_CLASSES];
+  logic [     BAND_W-1:0]                   band2_q          [NUM_PORTS] [NUM_CLASSES];
+  logic [      AGE_W-1:0]                   stamp_q          [NUM_PORTS] [NUM_CLASSES];
+  logic                                     promoted_q       [NUM_PORTS] [NUM_CLASSES];
 
   // Class pointer per output for ties in the promoted band
-  logic [    CLASS_W-1:0]              rr_q              [NUM_PORTS];
+  logic [    CLASS_W-1:0]                   rr_q             [NUM_PORTS];
 
   // Queue moved by this slot's issue
-  logic                                moved_valid_q;
-  logic [      OUT_W-1:0]              moved_output_q;
-  logic [    CLASS_W-1:0]              moved_cls_q;
+  logic                                     moved_valid_q;
+  logic [      OUT_W-1:0]                   moved_output_q;
+  logic [    CLASS_W-1:0]                   moved_cls_q;
 
   // Issue step
-  logic                                issue_hit;
-  logic [      OUT_W-1:0]              issue_output;
-  logic [NUM_CLASSES-1:0][  OCC_W-1:0] issue_cocc;
-  logic [NUM_CLASSES-1:0]              issue_head;
-  logic [NUM_CLASSES-1:0][ BAND_W-1:0] issue_band;
-  logic [NUM_CLASSES-1:0][CLASS_W-1:0] issue_rank;
-  logic [NUM_CLASSES-1:0]              issue_eligible;
-  logic                                issue_any;
-  logic [    CLASS_W-1:0]              issue_cls;
-  logic [     BAND_W-1:0]              issue_best_band;
-  logic [    CLASS_W-1:0]              issue_best_rank;
-  logic [      OCC_W-1:0]              chosen_cocc;
-  logic                                chosen_head;
-  logic                                pair_ok;
-  logic [            1:0]              issue_count;
-  logic                                issue_write;
-  logic [      OCC_W-1:0]              issue_cocc_after;
-  logic                                issue_head_after;
-  logic [     BAND_W-1:0]              issue_band_after;
-  logic [     BAND_W-1:0]              issue_band2_after;
+  logic                                     issue_hit;
+  logic [      OUT_W-1:0]                   issue_output;
+  logic [NUM_CLASSES-1:0][       OCC_W-1:0] issue_cocc;
+  logic [NUM_CLASSES-1:0]                   issue_head;
+  logic [NUM_CLASSES-1:0][      BAND_W-1:0] issue_band;
+  logic [NUM_CLASSES-1:0][     CLASS_W-1:0] issue_rank;
+  logic [NUM_CLASSES-1:0]                   issue_eligible;
+  logic                                     issue_any;
+  logic [    CLASS_W-1:0]                   issue_cls;
+  logic [     BAND_W-1:0]                   issue_best_band;
+  logic [NUM_CLASSES-1:0][BAND_W+CLASS_W:0] issue_key;
+  logic [NUM_CLASSES-1:0]                   issue_win;
+  logic [NUM_CLASSES-1:0]                   pair_ok_cls;
+  logic [      OCC_W-1:0]                   chosen_cocc;
+  logic                                     chosen_head;
+  logic                                     pair_ok;
+  logic [            1:0]                   issue_count;
+  logic                                     issue_write;
+  logic [      OCC_W-1:0]                   issue_cocc_after;
+  logic                                     issue_head_after;
 
   assign issue_hit = issue_i && match_valid_i;
   assign issue_output = match_output_i[OUT_W-1:0];
@@ -116,44 +116,52 @@ module emb_rb_slice
     end
   end
 
-  // Pick the eligible class with the highest band, then the highest rank
+  // Pick the eligible class with the highest band, then the highest rank. Keys within one
+  // band never tie, so each class compares against the others at once.
   always_comb begin
-    issue_any = 1'b0;
-    issue_cls = '0;
-    issue_best_band = BAND_NONE;
-    issue_best_rank = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (issue_eligible[c] && (!issue_any || ({issue_band[c], issue_rank[c]} >
-                                               {issue_best_band, issue_best_rank}))) begin
-        issue_any = 1'b1;
-        issue_cls = CLASS_W'(c);
-        issue_best_band = issue_band[c];
-        issue_best_rank = issue_rank[c];
+      issue_key[c]   = {issue_eligible[c], issue_band[c], issue_rank[c]};
+      pair_ok_cls[c] = (issue_cocc[c] >= OCC_W'(2)) && can_take_i[issue_output][!issue_head[c]][c];
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      issue_win[c] = issue_eligible[c];
+      for (int d = 0; d < NUM_CLASSES; d++) begin
+        if (d != c && !(issue_key[c] > issue_key[d])) begin
+          issue_win[c] = 1'b0;
+        end
       end
     end
   end
 
-  assign chosen_cocc = issue_cocc[issue_cls];
-  assign chosen_head = issue_head[issue_cls];
-  assign pair_ok = can_take_i[issue_output][!chosen_head][issue_cls];
+  always_comb begin
+    issue_any = (issue_win != '0);
+    issue_cls = '0;
+    issue_best_band = BAND_NONE;
+    chosen_cocc = '0;
+    chosen_head = 1'b0;
+    pair_ok = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (issue_win[c]) begin
+        issue_cls = CLASS_W'(c);
+        issue_best_band = issue_band[c];
+        chosen_cocc = issue_cocc[c];
+        chosen_head = issue_head[c];
+        pair_ok = pair_ok_cls[c];
+      end
+    end
+  end
 
   // Count the cells that move
   always_comb begin
     issue_count = 2'd0;
     if (issue_hit && issue_any) begin
-      if (chosen_cocc >= OCC_W'(2)) begin
-        issue_count = pair_ok ? 2'd2 : 2'd1;
-      end else begin
-        issue_count = 2'd1;
-      end
+      issue_count = pair_ok ? 2'd2 : 2'd1;
     end
   end
 
   assign issue_write = (issue_count != 2'd0);
   assign issue_cocc_after = chosen_cocc - OCC_W'(issue_count);
   assign issue_head_after = chosen_head ^ issue_count[0];
-  assign issue_band_after = band_of(issue_cocc_after, thresh_count_i, thresh_i);
-  assign issue_band2_after = band2_of(issue_cocc_after, thresh_count_i, thresh_i);
 
   // A pair keeps its pointer moves unless the issue finds it drained
   assign keep_o = issue_hit && (issue_cocc != '0);
@@ -180,6 +188,7 @@ module emb_rb_slice
   logic              enq_base_head;
   logic              enq_new_head;
   logic [ OCC_W-1:0] enq_cocc_after;
+  logic [ OCC_W-1:0] enq_band_cocc;
   logic              enq_head_after;
   logic [BAND_W-1:0] enq_band_after;
   logic [BAND_W-1:0] enq_band2_after;
@@ -194,8 +203,22 @@ module emb_rb_slice
   assign enq_new_head = (enq_base_cocc == '0);
   assign enq_cocc_after = enq_base_cocc + 1'b1;
   assign enq_head_after = enq_new_head ? enq_i.bank : enq_base_head;
-  assign enq_band_after = band_of(enq_cocc_after, thresh_count_i, thresh_i);
-  assign enq_band2_after = band2_of(enq_cocc_after, thresh_count_i, thresh_i);
+  // Bands from the stored count only, to keep them off the issue path. After a same-queue
+  // issue they are one issue too high for a cycle, until the refresh below rewrites them.
+  assign enq_band_cocc = cocc_q[enq_output][enq_i.cls] + 1'b1;
+  assign enq_band_after = band_of(enq_band_cocc, thresh_count_i, thresh_i);
+  assign enq_band2_after = band2_of(enq_band_cocc, thresh_count_i, thresh_i);
+
+  // Rewrite the bands of the queue the issue moved, in the cycle after the issue
+  logic              refresh;
+  logic [ OCC_W-1:0] refresh_cocc;
+  logic [BAND_W-1:0] refresh_band;
+  logic [BAND_W-1:0] refresh_band2;
+
+  assign refresh = moved_valid_q && (phase_i == PHASE_W'(1));
+  assign refresh_cocc = cocc_q[moved_output_q][moved_cls_q];
+  assign refresh_band = band_of(refresh_cocc, thresh_count_i, thresh_i);
+  assign refresh_band2 = band2_of(refresh_cocc, thresh_count_i, thresh_i);
 
   // Head stamp from the input buffer
   logic [OUT_W-1:0] stamp_output;
@@ -258,12 +281,15 @@ module emb_rb_slice
         stamp_q[stamp_output][head_stamp_i.cls] <= head_stamp_i.stamp;
       end
 
+      if (refresh) begin
+        band_q[moved_output_q][moved_cls_q]  <= refresh_band;
+        band2_q[moved_output_q][moved_cls_q] <= refresh_band2;
+      end
+
       // Later writes win, so the enqueue result covers a same-queue issue
       if (issue_write) begin
         cocc_q[issue_output][issue_cls]     <= issue_cocc_after;
         head_q[issue_output][issue_cls]     <= issue_head_after;
-        band_q[issue_output][issue_cls]     <= issue_band_after;
-        band2_q[issue_output][issue_cls]    <= issue_band2_after;
         promoted_q[issue_output][issue_cls] <= 1'b0;
       end
       if (enq_valid) begin
