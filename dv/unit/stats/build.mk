@@ -9,12 +9,13 @@ STATS_CONFIGS := p32s1 p3s0
 
 .PHONY: test-stats
 
-# Build one binary per configuration, pPORTSsSTATS_EN
+# Build one binary per configuration, pPORTSsSTATS_EN. Signals are public so that the
+# testbench can write a counter near 2^48 into the bank.
 $(STATS_BUILD)/%/tb_stats: $(STATS_DEPS)
 	@echo "stats: building the $* testbench"
 	@mkdir -p $(STATS_BUILD)/$*
 	@ports=$$(echo $* | sed 's/p\([0-9]*\)s.*/\1/'); stats=$$(echo $* | sed 's/.*s//'); \
-	$(VERILATOR) $(VFLAGS) --cc --exe --build -j 2 -GNUM_PORTS=$$ports -GSTATS_EN=$$stats \
+	$(VERILATOR) $(VFLAGS) --cc --exe --build -j 2 --public-flat-rw -GNUM_PORTS=$$ports -GSTATS_EN=$$stats \
 	  -CFLAGS "$(CXXFLAGS_TB) -DTB_PORTS=$$ports -DTB_STATS_EN=$$stats" \
 	  --top-module emb_stats_tb_top -Mdir $(STATS_BUILD)/$* -o tb_stats \
 	  $(STATS_RTL) $(CURDIR)/$(STATS_DIR)/tb_stats.cpp > $(STATS_BUILD)/$*/build.log 2>&1 || \

@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "Vemb_stats_tb_top.h"
+#include "Vemb_stats_tb_top___024root.h"
 #include "verilated.h"
 
 namespace {
@@ -242,6 +243,25 @@ class Tb {
   void forget_window_port() { window_port_ = -1; }
 
   static bool stored(int index) { return index < 16 || index == kIndexCrc || index == kIndexFraming; }
+
+  // Write a counter of port 0 or 1 straight into the first counter bank. Counts near 2^32 and
+  // 2^48 take too long to reach by events, so the high word and the wrap are tested this way.
+  void preload(int port, int index, uint64_t value) {
+#if TB_STATS_EN
+    auto* root = dut_->rootp;
+    int slot = index == kIndexCrc ? 16 : index == kIndexFraming ? 17 : index;
+    int row = slot * 2 + (port & 1);
+    root->emb_stats_tb_top__DOT__g_stats__DOT__u_stats__DOT__g_bank__BRA__0__KET____DOT__u_counters__DOT__g_flops__DOT__mem[row] = value;
+    root->emb_stats_tb_top__DOT__g_stats__DOT__u_stats__DOT__g_bank__BRA__0__KET____DOT__row_valid_q |=
+        uint64_t{1} << row;
+#else
+    (void)port;
+    (void)index;
+    (void)value;
+#endif
+  }
+
+  void enqueue_at(int port, int cls, int64_t when) { schedule_enq(port, when, cls); }
 
   static std::string hex(uint32_t value) {
     char text[16];
@@ -561,6 +581,26 @@ int main(int argc, char** argv) {
              "STATS_PORT reads 0 from the first cycle out of reset");
     run_traffic(tb, "traffic after the reset", worst, 100, true);
     tb.drain_and_compare();
+
+    // High word and wrap, from counters written into the bank while the traffic is quiet
+    std::printf("stats: high word and wrap at 2^48\n");
+    tb.forget_window_port();
+    tb.write(kStatsPortAddr, 1);
+    tb.preload(1, 2, (uint64_t{1} << 48) - 2);
+    for (int k = 0; k < 3; k++) tb.enqueue_at(1, 2, tb.cycle() + 4 + 8 * k);
+    for (int i = 0; i < 64; i++) tb.tick();
+    Tb::ApbResult low = tb.apb(false, static_cast<uint16_t>(kWindowAddr + 8 * 2));
+    Tb::ApbResult high = tb.apb(false, static_cast<uint16_t>(kWindowAddr + 8 * 2 + 4));
+    tb.check(low.data == 1 && high.data == 0, "counter at 2^48 - 2 plus 3 events wraps to 1");
+    tb.write(kStatsPortAddr, 0);
+    tb.preload(0, 5, 0x123456789ABCull);
+    for (int i = 0; i < 16; i++) tb.tick();
+    low = tb.apb(false, static_cast<uint16_t>(kWindowAddr + 8 * 5));
+    high = tb.apb(false, static_cast<uint16_t>(kWindowAddr + 8 * 5 + 4));
+    tb.check(low.data == 0x56789ABCu && high.data == 0x1234u, "high word latched by the low read");
+    low = tb.apb(false, static_cast<uint16_t>(kWindowAddr + 8 * 5));
+    high = tb.apb(false, static_cast<uint16_t>(kWindowAddr + 8 * 5 + 4));
+    tb.check(low.data == 0 && high.data == 0, "a read clears all 48 bits");
   }
 
   std::printf("%d passed, %d failed\n", tb.checks() - tb.failures(), tb.failures());
