@@ -441,6 +441,9 @@ module emb_voq_buffer
     mcast_cell_t [NUM_CLASSES-1:0][MCAST_WINDOW-1:0] window_q;
     mcast_cell_t [NUM_CLASSES-1:0][MCAST_WINDOW-1:0] window_d;
     logic [NUM_BANKS-1:0] fanout_we;
+    logic [NUM_BANKS-1:0] fanout_we_q;
+    logic [CELL_W-1:0] fanout_waddr_q;
+    logic [NUM_PORTS-1:0] fanout_wdata_q;
     logic [NUM_BANKS-1:0] fanout_re;
     logic [NUM_BANKS-1:0][CELL_W-1:0] fanout_raddr;
     logic [NUM_BANKS-1:0][NUM_PORTS-1:0] fanout_rdata;
@@ -468,7 +471,7 @@ module emb_voq_buffer
 
       assign refill_link_read[bank] = refill_start && (pop_head_bank_i != BANK_SEL);
 
-      // Write the bitmap at allocation, read it for a linking cell or a refill
+      // Write the bitmap in the cycle after allocation, read it for a linking cell or a refill
       assign fanout_we[bank] = alloc_take && alloc_mcast_i && (alloc_bank == BANK_SEL);
       assign fanout_re[bank] = (row_valid_i && row_last_i && row_mcast_i &&
                                 (row_bank_i == BANK_SEL)) ||
@@ -480,13 +483,29 @@ module emb_voq_buffer
           .WIDTH(NUM_PORTS)
       ) u_fanout (
           .clk_i  (clk_i),
-          .we_i   (fanout_we[bank]),
-          .waddr_i(alloc_addr_o),
-          .wdata_i(alloc_dest_i[NUM_PORTS-1:0]),
+          .we_i   (fanout_we_q[bank]),
+          .waddr_i(fanout_waddr_q),
+          .wdata_i(fanout_wdata_q),
           .re_i   (fanout_re[bank]),
           .raddr_i(fanout_raddr[bank]),
           .rdata_o(fanout_rdata[bank])
       );
+    end
+
+    // The write leaves the admission path; the bitmap is first read at the cell's last row
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fanout_we_q <= '0;
+      end else begin
+        fanout_we_q <= fanout_we;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (fanout_we != '0) begin
+        fanout_waddr_q <= alloc_addr_o;
+        fanout_wdata_q <= alloc_dest_i[NUM_PORTS-1:0];
+      end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
