@@ -213,9 +213,26 @@ first, are counted and printed by every random run rather than forced by a
 directed test. The random multicast runs also print the copies issued and the
 grants that sent nothing.
 
-The statistics counters are 48 bits wide and count at most one event per
-cycle, so their wrap is not reached in simulation (2^48 cycles) and no register
-presets them. No test covers it.
+The statistics counters are 48 bits wide, so neither a non-zero high word nor
+the wrap is reached by events in simulation. The statistics unit test
+(``test-stats``) writes counters near 2^32 and 2^48 straight into the counter
+bank of ports 0 and 1 and checks the high word, the wrap to a small value and
+the clear of all 48 bits. No top-level test covers them.
+
+Planted faults
+--------------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line faults, deliberate test bugs that
+``dv/mutants/draw.py`` drew with ``shuf`` over the logic lines of the units,
+half from control logic, each with an operator from a fixed list. ``make
+mutants`` first runs every named test on an unchanged copy of the tree, then
+applies each fault to its own copy and runs its test: the unit testbench of
+the unit where one exists, and otherwise ``test-top-mutant``, a list of
+top-level tests at 8 ports. A test failure or the testbench's cycle watchdog
+is a kill. A build error or a wall-clock time-out is not. A survivor with a
+proof in ``dv/mutants/equiv`` is accepted when ``eqy`` proves the two copies
+equal, and at most two rows carry a written waiver. New rows are only ever
+appended by a later draw.
 
 Cases for features not yet built
 --------------------------------

@@ -46,6 +46,16 @@ run_one() {
   timeout "$timeout_s" make -C "$dir/tree" "$test" BUILD="$dir/build" JOBS=1 > "$dir/log" 2>&1
   local status=$?
   if [ $status -eq 0 ]; then
+    # A survivor with an equivalence proof is accepted when eqy proves it on this copy
+    local proof=$out/source/dv/mutants/equiv/$id.eqy
+    if [ -f "$proof" ]; then
+      mkdir -p "$dir/eqy"
+      sed -e "s|@GOLD@|$out/source/rtl|g" -e "s|@GATE@|$dir/tree/rtl|g" "$proof" > "$dir/eqy/$id.eqy"
+      if (cd "$dir/eqy" && timeout "$timeout_s" eqy -f "$id.eqy" > eqy.log 2>&1); then
+        echo "$id equivalent"
+        return
+      fi
+    fi
     echo "$id survived"
   elif [ $status -eq 124 ]; then
     echo "$id timeout"
@@ -94,7 +104,7 @@ while read -r id result; do
   waiver=$(cut -f9 <<< "$row")
   echo "mutants: $id $result $test${waiver:+ (waived: $waiver)}"
   case $result in
-    killed | line-gone | no-build) ;;
+    killed | equivalent | line-gone | no-build) ;;
     *) [ -z "$waiver" ] && fail=1 ;;
   esac
 done < <(grep -v '^baseline-' "$out/results.txt")

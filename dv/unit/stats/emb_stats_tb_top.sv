@@ -30,7 +30,16 @@ module emb_stats_tb_top
     output logic        pslverr_o,
 
     // Active configuration, flattened
-    output logic [$bits(cfg_t)-1:0] cfg_o
+    output logic [$bits(cfg_t)-1:0] cfg_o,
+
+    // Counter reads straight at the statistics block, in place of the control block's
+    input  logic                    direct_i,
+    input  logic                    direct_req_i,
+    input  logic [      PORT_W-1:0] direct_port_i,
+    input  logic [STAT_INDEX_W-1:0] direct_index_i,
+    input  logic                    direct_high_i,
+    output logic [            31:0] direct_rdata_o,
+    output logic                    direct_ack_o
 );
 
   logic [PHASE_W-1:0] phase_q;
@@ -109,7 +118,7 @@ module emb_stats_tb_top
       .stats_index_o(stats_index),
       .stats_high_o (stats_high),
       .stats_rdata_i(stats_rdata),
-      .stats_ack_i  (stats_ack),
+      .stats_ack_i  (stats_ack && !direct_i),
       .cfg_o        (cfg),
       .irq_o        (irq),
       .irq_fatal_o  (irq_fatal)
@@ -124,10 +133,10 @@ module emb_stats_tb_top
         .drop_event_i(drop_event),
         .enq_i       (enq),
         .credit_i    (credit),
-        .req_i       (stats_req),
-        .port_i      (stats_port),
-        .index_i     (stats_index),
-        .high_i      (stats_high),
+        .req_i       (direct_i ? direct_req_i : stats_req),
+        .port_i      (direct_i ? direct_port_i : stats_port),
+        .index_i     (direct_i ? direct_index_i : stats_index),
+        .high_i      (direct_i ? direct_high_i : stats_high),
         .rdata_o     (stats_rdata),
         .ack_o       (stats_ack)
     );
@@ -137,5 +146,7 @@ module emb_stats_tb_top
   end
 
   assign cfg_o = cfg;
+  assign direct_rdata_o = stats_rdata;
+  assign direct_ack_o = stats_ack && direct_i;
 
 endmodule

@@ -263,6 +263,35 @@ class Tb {
 
   void enqueue_at(int port, int cls, int64_t when) { schedule_enq(port, when, cls); }
 
+  // A read request made straight at the statistics block in the first cycle out of reset
+  void direct_read_at_reset_end() {
+    check(cycle_ == 0, "direct read starts in the first cycle out of reset");
+    Mix saved = mix_;
+    Mix quiet = mix_;
+    quiet.beat = 0.0;
+    quiet.credits = false;
+    set_mix(quiet);
+    dut_->direct_i = 1;
+    dut_->direct_req_i = 1;
+    dut_->direct_port_i = 0;
+    dut_->direct_index_i = kIndexFraming;
+    dut_->direct_high_i = 0;
+    int waited = 0;
+    bool acked = false;
+    while (!acked && waited < 16) {
+      dut_->eval();
+      acked = dut_->direct_ack_o;
+      if (acked) check(dut_->direct_rdata_o == 0, "counter reads 0 right after reset");
+      tick();
+      waited++;
+    }
+    check(acked, "a request in the first cycle out of reset is answered within 16 cycles");
+    dut_->direct_req_i = 0;
+    tick();
+    dut_->direct_i = 0;
+    set_mix(saved);
+  }
+
   static std::string hex(uint32_t value) {
     char text[16];
     std::snprintf(text, sizeof text, "0x%03X", value);
@@ -377,6 +406,11 @@ class Tb {
   void idle_inputs() {
     std::vector<PortEvents> none(kPorts);
     drive(none);
+    dut_->direct_i = 0;
+    dut_->direct_req_i = 0;
+    dut_->direct_port_i = 0;
+    dut_->direct_index_i = 0;
+    dut_->direct_high_i = 0;
     dut_->psel_i = 0;
     dut_->penable_i = 0;
     dut_->pwrite_i = 0;
@@ -576,6 +610,8 @@ int main(int argc, char** argv) {
     run_traffic(tb, "traffic before the reset", worst, 40, true);
     tb.reset(3);
     tb.set_mix(worst);
+    tb.direct_read_at_reset_end();
+    tb.reset(3);
     Tb::ApbResult first = tb.apb(false, kStatsPortAddr);
     tb.check(first.access_cycle == 1 && !first.error && first.data == 0,
              "STATS_PORT reads 0 from the first cycle out of reset");
