@@ -113,6 +113,50 @@ classes drawn uniformly from all four. The figures are also written to
 The target traffic is unicast, as the requirements define it. Multicast
 traffic is run by the `mcast_*` and `random_mcast_*` tests.
 
+## Synthesis and timing
+
+Measured by `make synth` (see `syn/README.rst`): Yosys with `read_slang` maps
+each unit to the ASAP7 RVT cells and the platform's RAM macros, and OpenSTA
+times it at the slow corner against the 384 MHz clock (2,604 ps), with a fifth
+of the cycle (521 ps) outside the unit on every input and output. There is no
+wire load before placement. Each unit is built at its 32-port parameters.
+
+| Unit | Worst setup slack (ps) | Cells | Area (um2) | RAM macros |
+| --- | --- | --- | --- | --- |
+| `emb_ingress_port` | 90 | 4,752 | 784 | 0 |
+| `emb_voq_buffer` | 389 | 74,106 | 106,487 | 38 |
+| `emb_dequeue_seq` | 1,193 | 11,526 | 1,807 | 0 |
+| `emb_rb_slice` (one of 32 in the request builder) | 482 | 50,021 | 6,018 | 0 |
+| `emb_rb_credit` | 457 | 51,815 | 6,371 | 0 |
+| `emb_mcast_sched` | 771 | 142,456 | 16,571 | 0 |
+| `emb_match_engine` (one of two) | 868 | 127,344 | 15,958 | 0 |
+| `emb_crossbar` | 1,966 | 525,400 | 63,025 | 0 |
+| `emb_egress_buffer` | 1,476 | 27,093 | 14,648 | 4 |
+| `emb_egress_sched` | 1,060 | 22,561 | 3,093 | 0 |
+| `emb_ctrl` | 1,487 | 14,336 | 1,503 | 0 |
+| `emb_stats` | 1,258 | 156,724 | 22,695 | 0 |
+
+Every unit meets the clock. The request builder as one unit (32 slices, the
+credit unit and the multicast scheduler) did not finish synthesis in over an
+hour at about 9 GB, so its parts are reported separately at full size, and
+the wrapper adds only the registered issue outputs. The whole 32-port core was
+not synthesized. Three paths were fixed in the RTL with no added latency: the
+issue step (from -524 ps to +482 ps, by rewriting the issued queue's bands in
+the next cycle and choosing the class by parallel comparison), the header CRC
+(now checked from the registered beat) and the fanout RAM write of the input
+buffer (from -786 ps to +389 ps, one cycle after allocation). Ready outputs are
+driven from copies of the last reset synchronizer stage, so no port hangs on
+the reset tree.
+
+## Planted faults
+
+`make mutants` runs the 30 deliberate test bugs of `dv/mutants/mutants.tsv`,
+each on its own copy of the tree: 27 are killed by their tests, one (`M08`,
+which only changes when an engine assertion is checked) is proved equivalent
+by eqy, and two are waived as equivalent in use, with their reasons in the
+table (`M02`, a shadow write during window read waits, where APB strobes are 0,
+and `M03`, a reset value masked by the beat valid bit).
+
 Not run yet: layout (`make pnr`, no target), line and branch coverage, and
 formal proofs.
 
