@@ -174,11 +174,14 @@ Request builder and engines
 
 The request builder keeps committed state per queue (occupancy, head bank,
 stored ``band`` and ``band2``) and credits per output, egress bank and class.
-Stored bands are rewritten when a queue's occupancy changes and by a sweep of
-32 queues of every input per cycle in phases 0 to 3, so new thresholds reach
-every queue before the snapshot at the end of phase 7. The issue step computes
+Stored bands are rewritten by an enqueue from the stored occupancy, in the
+cycle after an issue for the issued queue, and by a sweep of 32 queues of
+every input per cycle in phases 0 to 3, so new thresholds reach every queue
+before the snapshot at the end of phase 7. Rewriting the issued queue one cycle
+later keeps the band computation off the issue path. The issue step computes
 the bands of the matched queues from their occupancy and the active
-thresholds, so it never depends on the sweep.
+thresholds, so it never depends on the sweep, and it picks its class by
+comparing every class with every other at once.
 
 ``req_band[i][j]`` and ``req_band2[i][j]`` are registered every cycle. Engine
 ``e`` (0 for A, 1 for B) takes them at the end of phase 7 of a slot whose
