@@ -16,8 +16,10 @@ SYNTH_CELL_LIBS := asap7sc7p5t_AO_RVT_SS_nldm_211120.lib \
 SYNTH_MACRO_LIBS := fakeram7_2048x39.lib fakeram7_256x256.lib fakeregfile_128x64.lib
 SYNTH_LIBS := $(addprefix $(SYNTH_LIB_DIR)/,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
 
-# Every unit at 32 ports, and the whole core at 8 ports
-SYNTH_UNITS ?= emb_ingress_port emb_voq_buffer emb_dequeue_seq emb_request_builder \
+# Every unit at 32 ports, and the whole core at 8 ports. The request builder is
+# built as its parts (one slice, the credit unit and the multicast scheduler),
+# because the whole of it does not finish synthesis in an hour.
+SYNTH_UNITS ?= emb_ingress_port emb_voq_buffer emb_dequeue_seq emb_rb_slice emb_rb_credit \
                emb_match_engine emb_mcast_sched emb_crossbar emb_egress_buffer \
                emb_egress_sched emb_ctrl emb_stats emb_cioq_8p
 SYNTH_TOP_emb_cioq_8p := emb_cioq
