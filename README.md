@@ -169,5 +169,6 @@ formal proofs.
 | The statistics block holds one credit return per port | Enough for transmitted cells. Poisoned pairs, once built, will return two credits in a cycle and need a second holder. |
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
 | The service bound check is weak at 32 ports | The bound in the interface specification is about 16,400 slots at 32 ports; the worst waits measured by `promo_many_inputs` and `promo_beside_heavy` are 11 and 26 slots. |
-| CI takes longer than the ten-minute aim | See the CI time below. |
+| CI takes longer than the ten-minute aim | `.ci/run` on a fresh clone with an empty HOME passed in 1,087 s (18 minutes, 99 CPU-minutes) on 8 cores. The 32-port elaboration takes about 5 minutes, the four 22,000-slot target runs about 10 CPU-minutes each, and `make mutants` about 10 minutes. The lean build at 8 ports, ccache for the planted-fault builds and one parallel make for lint, elab and test are what was done about it. |
+| Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. There is no layout flow. |
 | Per-queue descriptors are flip-flops | About 51 bits per queue in every input buffer and 29 bits per queue in the request builder (10 of them the arrival stamp), which costs area. |
