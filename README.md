@@ -136,7 +136,8 @@ wire load before placement. Each unit is built at its 32-port parameters.
 | `emb_ctrl` | 1,487 | 14,336 | 1,503 | 0 |
 | `emb_stats` | 1,258 | 156,724 | 22,695 | 0 |
 
-Every unit meets the clock. The request builder as one unit (32 slices, the
+Every unit meets the clock on its own; the whole core at 8 ports does not (see
+the known issues). The request builder as one unit (32 slices, the
 credit unit and the multicast scheduler) did not finish synthesis in over an
 hour at about 9 GB, so its parts are reported separately at full size, and
 the wrapper adds only the registered issue outputs. The whole 32-port core was
@@ -170,5 +171,6 @@ formal proofs.
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
 | The service bound check is weak at 32 ports | The bound in the interface specification is about 16,400 slots at 32 ports; the worst waits measured by `promo_many_inputs` and `promo_beside_heavy` are 11 and 26 slots. |
 | CI takes longer than the ten-minute aim | `.ci/run` on a fresh clone with an empty HOME passed in 1,087 s (18 minutes, 99 CPU-minutes) on 8 cores. The 32-port elaboration takes about 5 minutes, the four 22,000-slot target runs about 10 CPU-minutes each, and `make mutants` about 10 minutes. The lean build at 8 ports, ccache for the planted-fault builds and one parallel make for lint, elab and test are what was done about it. |
+| The whole core at 8 ports misses timing before placement | `make synth` (unit `emb_cioq_8p`, 1,253,292 cells, 304 macros) gives -115,462 ps, all on paths from the reset synchronizer: synthesis merges its ready copies into one flop that drives every reset pin, with no buffer tree before placement. Leaving those paths out, the worst path is -171 ps, from the registered header beat through the CRC check and admission into the input buffer's free list (two attempts: the CRC was first computed from the input beat, -232 ps). Input paths have +1,207 ps and output paths +1,554 ps. |
 | Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. There is no layout flow. |
 | Per-queue descriptors are flip-flops | About 51 bits per queue in every input buffer and 29 bits per queue in the request builder (10 of them the arrival stamp), which costs area. |
