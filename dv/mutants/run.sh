@@ -7,7 +7,7 @@ out=$(realpath -m "$2")
 jobs=$3
 shift 3
 root=$(realpath "$(dirname "$0")/../..")
-timeout_s=${MUTANT_TIMEOUT:-900}
+timeout_s=${MUTANT_TIMEOUT:-1800}
 rm -rf "$out/source" "$out/results.txt"
 mkdir -p "$out/source"
 
