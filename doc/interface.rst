@@ -23,11 +23,10 @@ Parameter          Default Meaning
 ``EGRESS_CELLS``   128     Cells per egress buffer, split evenly over two banks.
 ``MCAST_EN``       1       Multicast queues, scheduler and replication.
 ``STATS_EN``       1       Statistics counters.
-``ECC_EN``         0       SECDED on RAMs. Not yet built, must be 0.
+``ECC_EN``         1       SECDED on every memory of the cell and queue paths.
 ================== ======= ====================================================
 
-The top level stops elaboration with a message when ``ECC_EN`` is set. In
-this document a bank of the input buffer holds ``BANK_CELLS = VOQ_CELLS / 2``
+In this document a bank of the input buffer holds ``BANK_CELLS = VOQ_CELLS / 2``
 cells and a bank of the egress buffer holds
 ``EGRESS_BANK_CELLS = EGRESS_CELLS / 2`` cells.
 
@@ -62,11 +61,12 @@ Signal                    Dir   Width                 Description
 ``prdata_o``              out   32                    APB read data
 ``pready_o``              out   1                     APB ready
 ``pslverr_o``             out   1                     APB error
-``irq_o``                 out   1                     Interrupt, level. Held low in this build.
-``irq_fatal_o``           out   1                     Fatal interrupt, level. Held low in this build.
+``irq_o``                 out   1                     Interrupt, level
+``irq_fatal_o``           out   1                     Fatal interrupt, level
 ========================= ===== ===================== =================================================
 
-``m_axis_tuser_o`` is low in this build because SECDED is not built.
+``m_axis_tuser_o`` is high only on beat 7 of a cell that was read from an
+egress bank with an uncorrectable error (see Memory protection).
 
 Cell format
 -----------
@@ -625,6 +625,15 @@ Address     Name                Access Reset        Fields
                                                     pending. Other bits read 0.
 0x00C       ``SLOT``            RO     0            [15:0] current slot number, wrapping
 0x010       ``STATS_PORT``      RW     0            [4:0] port shown in the statistics window
+0x014       ``IRQ_STATUS``      W1C    0            [5:0] interrupt status (see Interrupts)
+0x018       ``IRQ_ENABLE``      RW     0x30         [5:0] interrupt enables
+0x01C       ``FLUSH_PORTS``     W1C    0            [p] input ``p`` has been flushed
+0x020       ``ERR_LOG``         RW     0            [0] VALID, write 1 to clear the log,
+                                                    [1] OVERFLOW, [2] UNCORRECTABLE,
+                                                    [6:4] memory number, [12:8] port,
+                                                    [16] bank
+0x024       ``ERR_ADDR``        RO     0            [11:0] address of the logged error
+0x028       ``ERR_SYNDROME``    RO     0            [10:0] syndrome of the logged error
 0x100       ``THRESH_COUNT``    RW     2            [2:0] number of active thresholds
 0x104       ``THRESH0``         RW     1            [10:0] threshold 0
 0x108       ``THRESH1``         RW     2            [10:0] threshold 1
@@ -644,7 +653,8 @@ Address     Name                Access Reset        Fields
 0x200-0x230 active copies       RO     as above     Active set, same layout as 0x100-0x130
 0x400       ``DROP[p]``         RO     0            Per port ``p`` at ``0x400 + 0x20*p``:
                                                     +0x00 CRC, +0x04 destination, +0x08 framing,
-                                                    +0x0C..+0x18 admission of classes 0 to 3
+                                                    +0x0C..+0x18 admission of classes 0 to 3,
+                                                    +0x1C flush drops of all classes
 0x800       ``STATS[k]``        RO     0            Counter ``k`` (0 to 31) of port
                                                     ``STATS_PORT`` at ``0x800 + 8*k``:
                                                     +0x0 bits 31:0, clear on read,
@@ -652,9 +662,10 @@ Address     Name                Access Reset        Fields
                                                     last low-word read
 =========== =================== ====== ============ ==========================================
 
-Fields beyond the listed bits read 0 and ignore writes. Drop counters are 32
-bits and wrap. Addresses ``0x400 + 0x20*p + 0x1C`` and ports ``p >=
-NUM_PORTS`` are unmapped. A register read in the access phase returns the
+Fields beyond the listed bits read 0 and ignore writes. A W1C register clears
+the bits written with 1. Drop counters are 32
+bits and wrap. Ports ``p >= NUM_PORTS`` are unmapped. The error registers read
+0 and ignore writes in a build without ``ECC_EN``. A register read in the access phase returns the
 value the register held in the setup phase, except in the statistics window.
 Where ``AGE_LIMIT`` or a ``QUANTUM`` field is 0 in the shadow set, the active
 copy holds 1. In a build without ``STATS_EN``, ``STATS_PORT`` and the window
@@ -681,11 +692,27 @@ Index     Counter                           Counted in the cycle
           header's class
 12 to 15  Cells transmitted at this egress  ``x+1``, when the credit of a cell whose beat 7
           port                              was accepted in cycle ``x`` is returned
-16 to 19  Flush drops                       Reserved. Reads 0, because flush is not built.
-20 to 23  Poison drops                      Reserved. Reads 0, because SECDED is not built.
+16 to 19  Flush drops at this input         For a cell checked in a flush, after its
+                                            terminating beat. For the cells held, by the end
+                                            of cycle ``D+40``.
+20 to 23  Poison drops at this output, by   By the end of the cycle 24 cycles after the drop.
+          the class chosen at issue
 24        CRC drops, any class              After the terminating beat.
 25        Framing drops, any class          After the terminating beat.
-26 to 31  Reserved for error counts         Reads 0
+26        Corrected words in this input's   By 24 cycles after the detection cycle.
+          memories
+27        Uncorrectable rows in this        As counter 26.
+          input's cell banks
+28        Uncorrectable words in this       As counter 26.
+          input's link memories, free lists
+          and fanout RAM
+29        Corrected words in this output's  As counter 26.
+          memories
+30        Uncorrectable rows in this        As counter 26.
+          output's cell banks
+31        Uncorrectable words in this       As counter 26.
+          output's link memory and free
+          lists
 ========= ================================= ====================================================
 
 Counters wrap at 2^48 and are cleared by reset. The 32-bit ``DROP`` counters
@@ -763,7 +790,7 @@ written counts as 0. Counting and reads therefore work from cycle 0.
 Observation points
 ------------------
 
-For verification the top level keeps two signals readable by the simulator
+For verification the top level keeps these signals readable by the simulator
 (Verilator ``public_flat_rd``). They are not ports.
 
 * ``emb_cioq.issue_valid``: high in the cycle after each issue step, which
@@ -787,20 +814,196 @@ For verification the top level keeps two signals readable by the simulator
   copy was the cell's last. ``dest``, ``head_bank`` and ``last`` are 0 when no
   copy was sent. All fields are 0 for an input without a multicast grant, and
   in a build without multicast.
+* ``emb_cioq.flush_start``: ``NUM_PORTS`` bits, bit ``i`` high in the first
+  cycle ``D`` of a flush of input ``i`` (see Input flush). Because where a
+  cell's queue words are stored is not visible at the ports, a model predicts
+  the effects of a flush from this cycle.
 
-Features not in this build
---------------------------
+Memory protection and errors
+----------------------------
 
-SECDED, interrupts and the error log, and input flush are not built. The
-``tuser``, ``irq_o`` and ``irq_fatal_o`` outputs are held low. The rules below
-are fixed now because these features meet parts that are built. Each will be
-tested when its feature is built.
+With ``ECC_EN`` set, every memory that holds cells or queue structure stores
+each word with a SECDED code, and the word is checked whenever it is read for
+use. A single-bit error is corrected in flight and counted. What an
+uncorrectable error does depends on the memory. The stored word is never
+rewritten by a check, so a word with a lasting error is counted at every
+read. With ``ECC_EN`` clear the memories hold the data alone, no error is ever
+reported, and every timing in this document is the same.
 
-* Flush of an input. A flush cancels every allocated cell that is not yet
-  linked, counts it once as a flush drop and discards its remaining beats up
-  to ``tlast``. The port is released only after the reads already started
-  have finished, so no buffer cell is both free and queued.
-* Poisoned cells. A cell's class travels beside its beats through the crossbar
-  (this build already carries it), and the egress buffer uses that class, never
-  the header's, for queueing, credit return and drop counts, so a corrupted
-  header bit cannot return a credit to the wrong class.
+Protected memories
+^^^^^^^^^^^^^^^^^^
+
+================== ========= ======================= ============== ========================== =========================
+Memory             Per port  Data word               Stored (32 p.) Checked when read for      Uncorrectable error
+================== ========= ======================= ============== ========================== =========================
+Input cell bank    2         one 512-bit row         523 bits       a transfer                 the cell is poisoned
+Input link memory  2         next cell, arrival stamp 25 bits       a pop or a multicast refill the input is flushed
+Input free list    2         a free cell number      14 bits        an allocation              the input is flushed
+Multicast fanout   2         destination bitmap      39 bits        linking or a refill        the input is flushed
+Egress cell bank   2         one 512-bit row         523 bits       transmission               ``tuser`` on beat 7
+Egress link memory 1         next cell of a queue    12 bits        a queue pop                fatal, no recovery
+Egress free list   2         a free cell number      11 bits        an allocation              fatal, no recovery
+================== ========= ======================= ============== ========================== =========================
+
+The memory numbers used by the error log are 0 to 6 in the order of the
+table. The fanout RAM exists only with ``MCAST_EN``.
+
+Code
+^^^^
+
+A data word ``D`` of ``n`` bits is stored with ``r`` Hamming bits ``C`` and
+an overall parity bit ``P``, where ``r`` is the smallest number with
+``2**r >= n + r + 1``. The stored word is ``{P, C, D}``, with ``D`` in bits
+``n-1:0``, ``C`` in bits ``n+r-1:n`` and ``P`` in bit ``n+r``. Data bit ``k``
+has the column ``v[k]``, the ``(k+1)``-th integer from 3 upward that is not a
+power of two (3, 5, 6, 7, 9, ...). ``C[j]`` is the exclusive OR of the data
+bits whose column has bit ``j`` set, and ``P`` is the exclusive OR of ``C``
+and ``D``.
+
+At a read, ``s`` is ``C`` as stored exclusive-ORed with ``C`` recomputed from
+``D`` as stored, and ``e`` is the exclusive OR of all stored bits. The
+syndrome is ``{e, s}`` (``r+1`` bits).
+
+* ``e = 0`` and ``s = 0``: no error.
+* ``e = 1`` and ``s`` is 0, a power of two, or ``v[k]`` for a data bit ``k``:
+  a corrected error. In the last case data bit ``k`` is inverted.
+* Otherwise: an uncorrectable error.
+
+Corrected errors
+^^^^^^^^^^^^^^^^
+
+The corrected word is used exactly as if no error had occurred, so a cell
+whose rows had single-bit errors is delivered bit for bit as received, and
+every timing stays the same. Each corrected word is counted (see Statistics),
+sets ``IRQ_STATUS.CORRECTED`` and is logged if the error log is empty.
+
+Poisoned cells
+^^^^^^^^^^^^^^
+
+A row read from an input cell bank with an uncorrectable error poisons the
+cell it belongs to, in the transfer that read it. The cell crosses the
+crossbar as usual. Each egress port that receives a poisoned copy writes it
+into its bank and, in the cycle ``y+19`` in which the copy would be queued
+for transmission, drops it instead: the egress cell is free again and the
+credit ``(j, e, c)`` is returned at the end of that cycle, with ``e`` the
+egress bank and ``c`` the class chosen at issue. The class of the header is
+never used, because the header may be the corrupted part. The drop is
+counted as a poison drop of class ``c`` at output ``j``. The input cell is
+freed as usual. A poisoned cell is never delivered. When the first cell of a
+pair is dropped, the other cell is queued as usual. A multicast cell read
+with an error in one slot is poisoned for the copies of that slot only.
+
+Every such row sets ``IRQ_STATUS.POISONED``.
+
+Egress errors
+^^^^^^^^^^^^^
+
+A cell whose rows, read from an egress bank for transmission, include a row
+with an uncorrectable error is sent in full, with ``m_axis_tuser_o`` high on
+its beat 7 and low on every other beat. The beats of that row carry the data
+as stored. Its credit is returned as usual. Every such row sets
+``IRQ_STATUS.EGRESS_UNCORRECTABLE``.
+
+An uncorrectable error in an egress link memory or free list sets
+``IRQ_STATUS.EGRESS_FATAL`` and is logged. The output keeps running on the
+word as read, so cells at that output can be lost, repeated or sent out of
+order until the core is reset. You must reset the core after this interrupt.
+
+Input flush
+^^^^^^^^^^^
+
+An uncorrectable error in a link memory, a free list or the fanout RAM of
+input ``i`` flushes that input. The check of a word read in cycle ``t``
+reports in cycle ``t+2``, and the flush starts in that cycle, called ``D``.
+Cycles ``D`` to ``D+7`` are the flush. Every other input and every output
+keeps running throughout.
+
+1. Scheduling. An issue step in a flush cycle gives input ``i`` nothing:
+   its entries of ``issue_xfer`` and ``issue_mcast`` are 0, and every pair
+   ``(i, j)`` of that matching counts as drained for pointer moves. At the
+   end of cycle ``D`` the committed state of every queue of input ``i``
+   (``cocc``, ``h``, ``stamp``, ``promoted``), ``rr[i][j]`` for every ``j``,
+   and the committed heads and residues of its multicast queues are reset. A
+   multicast step whose state cycle (``8S-2``) is a flush cycle sees no
+   multicast cell at input ``i``.
+2. Transfers. A transfer of input ``i`` issued in cycle ``y`` with ``D =
+   y+1`` or ``D = y+2`` is cancelled: none of its rows is read, nothing is
+   sent on the planes, and every credit it took is returned at the end of
+   cycle ``y+2``. Every other transfer issued before ``D`` runs to completion,
+   and its cells are delivered and freed as usual (at the latest at the end of
+   ``D+6``).
+3. Cells. No enqueue notice of input ``i`` is applied in a flush cycle, so a
+   cell not linked before ``D`` is never seen by the scheduler. At the end of
+   cycle ``D+7`` the input buffer returns to its reset state: queues, free
+   lists, pending counts, next-bank bits, the multicast window and ``occ``.
+   The cells it held are counted as flush drops: ``occ[c]`` of cycle ``D+7``
+   for each class ``c``.
+4. Ingress. ``s_axis_tready_o`` is low in cycles ``D+1`` to ``D+8`` and high
+   again from ``D+9``. No cell is allocated at the end of cycles ``D`` to
+   ``D+8``. A cell whose header is checked in one of these cycles is checked
+   for CRC and destination as usual and, if it passes, is counted as a flush
+   drop of its class in place of admission. A cell allocated before ``D``
+   whose terminating beat is not accepted before ``D`` is cancelled: it is
+   neither linked nor released, and it is counted as a flush drop through
+   ``occ`` and in no other counter. Every beat accepted from cycle ``D`` on
+   that belongs to a cell whose terminating beat was not accepted before
+   ``D`` is discarded, up to and including that cell's terminating beat (and,
+   when beat 7 lacks ``tlast``, up to the next beat with ``tlast``, as for a
+   framing error). The next beat starts a new cell.
+5. Errors found in input ``i`` from ``D`` to ``D+8`` start no new flush. They
+   are counted and logged as usual.
+
+A reset during a flush ends it, as it ends everything else.
+
+Every flush sets ``IRQ_STATUS.FLUSH`` and bit ``i`` of ``FLUSH_PORTS``.
+
+Interrupts
+^^^^^^^^^^
+
+``IRQ_STATUS`` holds one sticky bit per event, set whenever the event occurs,
+whatever ``IRQ_ENABLE`` holds. Writing 1 to a bit clears it. A bit set and
+written with 1 in the same cycle stays set.
+
+===== ========================== ====== ==========================================
+Bit   Name                       Fatal  Set by
+===== ========================== ====== ==========================================
+0     ``CORRECTED``              no     a corrected error in any memory
+1     ``POISONED``               no     an uncorrectable row in an input cell bank
+2     ``EGRESS_UNCORRECTABLE``   no     an uncorrectable row in an egress cell bank
+3     ``INGRESS_DROP``           no     a CRC, destination, framing or admission drop
+4     ``FLUSH``                  yes    an input flush
+5     ``EGRESS_FATAL``           yes    an uncorrectable error in an egress link
+                                        memory or free list
+===== ========================== ====== ==========================================
+
+``irq_o`` is high in cycle ``n+1`` when a non-fatal bit is set in both
+``IRQ_STATUS`` and ``IRQ_ENABLE`` in cycle ``n``, and ``irq_fatal_o`` likewise
+for the fatal bits. A status bit is set within 4 cycles of its event: the
+detection cycle of a memory error, ``D`` for a flush, and the counting cycle of
+a drop. The fatal bits are enabled at reset and the others are not.
+
+Error log
+^^^^^^^^^
+
+The error log keeps the first error found after it was last cleared, corrected
+or uncorrectable, in any memory: whether it was uncorrectable, the memory
+number, the port, the bank, the address and the syndrome. An error found
+while the log is valid sets ``OVERFLOW``. When several errors are found at
+once, one of them is logged and ``OVERFLOW`` is set. Writing 1 to
+``ERR_LOG.VALID`` clears the whole log, ``OVERFLOW`` included, and an error
+found in the same cycle is logged after the clear.
+
+=================== ==================================================================
+Memory              Address
+=================== ==================================================================
+Cell banks          row: 4 times the cell number plus the row (0 to 3)
+Link memories       the cell number whose entry was read
+Fanout RAM          the cell number whose bitmap was read
+Free lists          the position of the word in the list's storage
+=================== ==================================================================
+
+The port is the input for memories 0 to 3 and the output for memories 4 to 6.
+The egress link memory is one memory for both banks. Its bank field and cell
+number are those of the cell whose entry was read. The syndrome is
+``{e, s}``, right-aligned.
+

@@ -6,6 +6,8 @@ rtl/lib/emb_rf_1r1w.sv
 rtl/lib/emb_rr_arbiter.sv
 rtl/lib/emb_fifo.sv
 rtl/lib/emb_crc32.sv
+rtl/lib/emb_secded_enc.sv
+rtl/lib/emb_secded_dec.sv
 rtl/emb_ctrl.sv
 rtl/emb_ingress_port.sv
 rtl/emb_voq_free_list.sv

@@ -54,6 +54,25 @@ package emb_pkg;
   // Deficit round robin quantum, in cells
   localparam int unsigned QUANTUM_W = 8;
 
+  // Error log fields, wide enough for the largest protected memory
+  localparam int unsigned ECC_ADDR_W = 12;
+  localparam int unsigned ECC_SYNDROME_W = 11;
+  localparam int unsigned ECC_COUNT_W = 3;
+
+  // Interrupt status bits
+  localparam int unsigned IRQ_W = 6;
+  localparam int unsigned IRQ_CORRECTED = 0;
+  localparam int unsigned IRQ_POISONED = 1;
+  localparam int unsigned IRQ_EGRESS_UNCORRECTABLE = 2;
+  localparam int unsigned IRQ_INGRESS_DROP = 3;
+  localparam int unsigned IRQ_FLUSH = 4;
+  localparam int unsigned IRQ_EGRESS_FATAL = 5;
+  localparam logic [IRQ_W-1:0] IRQ_FATAL_MASK = 6'b110000;
+  localparam logic [IRQ_W-1:0] IRQ_ENABLE_RESET = IRQ_FATAL_MASK;
+
+  // Cycles from the first flush cycle to the reset of the input's queues
+  localparam int unsigned FLUSH_CYCLES = 8;
+
   // Cell header, bits of beat 0
   typedef enum logic {
     CELL_UNICAST   = 1'b0,
@@ -136,11 +155,12 @@ package emb_pkg;
   } mcast_xfer_t;
 
   // Ingress drop events for the statistics block
-  typedef enum logic [1:0] {
-    DROP_CRC     = 2'd0,
-    DROP_DEST    = 2'd1,
-    DROP_FRAMING = 2'd2,
-    DROP_ADMIT   = 2'd3
+  typedef enum logic [2:0] {
+    DROP_CRC     = 3'd0,
+    DROP_DEST    = 3'd1,
+    DROP_FRAMING = 3'd2,
+    DROP_ADMIT   = 3'd3,
+    DROP_FLUSH   = 3'd4
   } drop_kind_e;
 
   typedef struct packed {
@@ -155,6 +175,44 @@ package emb_pkg;
     logic               bank;
     logic [CLASS_W-1:0] cls;
   } credit_ret_t;
+
+  // Credits of a cancelled transfer, one record per input bank
+  typedef struct packed {
+    logic                 valid;
+    logic [CLASS_W-1:0]   cls;
+    logic [MAX_PORTS-1:0] dest;
+  } credit_cancel_t;
+
+  // Cells held by an input when its flush resets it, per class
+  typedef struct packed {
+    logic                            valid;
+    logic [NUM_CLASSES-1:0][OCC_W-1:0] count;
+  } flush_count_t;
+
+  // Protected memories, as the error log names them
+  typedef enum logic [2:0] {
+    MEM_CELL        = 3'd0,
+    MEM_LINK        = 3'd1,
+    MEM_FREE        = 3'd2,
+    MEM_FANOUT      = 3'd3,
+    MEM_EGRESS_CELL = 3'd4,
+    MEM_EGRESS_LINK = 3'd5,
+    MEM_EGRESS_FREE = 3'd6
+  } ecc_mem_e;
+
+  // Errors found by one unit in one cycle: counts for the statistics and
+  // the interrupt status, and the first error for the log
+  typedef struct packed {
+    logic [ECC_COUNT_W-1:0]    corrected;
+    logic [ECC_COUNT_W-1:0]    uncorrectable;
+    logic                      log_valid;
+    logic                      log_more;
+    ecc_mem_e                  log_mem;
+    logic                      log_uncorrectable;
+    logic                      log_bank;
+    logic [ECC_ADDR_W-1:0]     log_addr;
+    logic [ECC_SYNDROME_W-1:0] log_syndrome;
+  } ecc_report_t;
 
   // Active configuration, copied from the shadow set at a slot boundary
   typedef struct packed {
@@ -173,6 +231,7 @@ package emb_pkg;
 
   // Per-port ingress drop counters
   typedef struct packed {
+    logic [COUNT_W-1:0]                        flush;
     logic [COUNT_W-1:0]                        crc;
     logic [COUNT_W-1:0]                        dest;
     logic [COUNT_W-1:0]                        framing;
@@ -193,6 +252,21 @@ package emb_pkg;
     strict:         4'b1111,
     quantum:        {8'd1, 8'd1, 8'd1, 8'd1}
   };
+
+  // SECDED check bits for a data width: Hamming bits plus overall parity
+  function automatic int unsigned secded_check_bits(input int unsigned data_w);
+    int unsigned hamming_w;
+    hamming_w = 1;
+    while ((1 << hamming_w) < data_w + hamming_w + 1) begin
+      hamming_w++;
+    end
+    return hamming_w + 1;
+  endfunction
+
+  // Stored width of a memory word, with or without SECDED
+  function automatic int unsigned ecc_code_width(input int unsigned data_w, input bit ecc_en);
+    return ecc_en ? data_w + secded_check_bits(data_w) : data_w;
+  endfunction
 
   // CRC-32 (IEEE 802.3, reflected) over the first 12 header bytes
   function automatic logic [31:0] crc32_hdr(input logic [95:0] data);

@@ -18,8 +18,8 @@ TOP_LEAN_TESTS ?= single_cell header_errors mcast_build_off stats_build_off apb_
 # Build options of the lean build, for the core and the harness. It runs at 8
 # ports, which compiles in a fraction of the time of the 32-port build.
 TOP_LEAN_PORTS := 8
-TOP_LEAN_GFLAGS := -GMCAST_EN=0 -GSTATS_EN=0
-TOP_LEAN_DEFS := -DEMB_MCAST_EN=0 -DEMB_STATS_EN=0
+TOP_LEAN_GFLAGS := -GMCAST_EN=0 -GSTATS_EN=0 -GECC_EN=0
+TOP_LEAN_DEFS := -DEMB_MCAST_EN=0 -DEMB_STATS_EN=0 -DEMB_ECC_EN=0
 
 # Verilate the whole core with the harness and the reference model. Loops are
 # kept rolled, because unrolling them all makes about 80 MB of C++ at 32 ports,

@@ -23,7 +23,7 @@ module emb_rf_1r1w #(
 `endif
 
   if (USE_FLOPS) begin : g_flops
-    logic [WIDTH-1:0] mem[WORDS];
+    logic [WIDTH-1:0] mem[WORDS]  /* verilator public_flat_rw */;
     logic [WIDTH-1:0] rdata_q;
 
     // Read returns the old word when both ports hit one address

@@ -22,7 +22,7 @@ module emb_sram_sp #(
 `endif
 
   if (USE_FLOPS) begin : g_flops
-    logic [WIDTH-1:0] mem[WORDS];
+    logic [WIDTH-1:0] mem[WORDS]  /* verilator public_flat_rw */;
     logic [WIDTH-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin

@@ -1,0 +1,46 @@
+// SECDED encoder
+
+module emb_secded_enc
+  import emb_pkg::*;
+#(
+    parameter  int unsigned DATA_W    = 64,
+    localparam int unsigned CHECK_W   = secded_check_bits(DATA_W),
+    localparam int unsigned HAMMING_W = CHECK_W - 1,
+    localparam int unsigned CODE_W    = DATA_W + CHECK_W
+) (
+    input  logic [DATA_W-1:0] data_i,
+    output logic [CODE_W-1:0] code_o
+);
+
+  // Data bit k takes the k-th column that is not a power of two, from 3 up
+  function automatic logic [HAMMING_W-1:0][DATA_W-1:0] coverage();
+    logic [HAMMING_W-1:0][DATA_W-1:0] masks;
+    int unsigned column;
+    masks  = '0;
+    column = 2;
+    for (int unsigned k = 0; k < DATA_W; k++) begin
+      column++;
+      while ((column & (column - 1)) == 0) begin
+        column++;
+      end
+      for (int unsigned j = 0; j < HAMMING_W; j++) begin
+        masks[j][k] = column[j];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam logic [HAMMING_W-1:0][DATA_W-1:0] COVER = coverage();
+
+  logic [HAMMING_W-1:0] hamming;
+
+  // Hamming bits, then parity over the whole word
+  always_comb begin
+    for (int unsigned j = 0; j < HAMMING_W; j++) begin
+      hamming[j] = ^(data_i & COVER[j]);
+    end
+  end
+
+  assign code_o = {^{hamming, data_i}, hamming, data_i};
+
+endmodule
