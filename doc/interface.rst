@@ -132,7 +132,8 @@ Handshake and framing
 
 A beat is accepted in a cycle in which ``s_axis_tvalid_i`` and
 ``s_axis_tready_o`` are both high. Out of reset, ``s_axis_tready_o`` is high in
-every cycle. The port never stalls for buffer space. It drops instead.
+every cycle, except in cycles ``D+1`` to ``D+8`` of a flush of that input (see
+Input flush). The port never stalls for buffer space. It drops instead.
 
 Beats are counted from 0 in each cell. A cell is well framed when
 ``s_axis_tlast_i`` is low on beats 0 to 6 and high on beat 7. Gaps
@@ -185,7 +186,8 @@ end of the cycle after its terminating beat: its buffer cell is free again,
 happens before the port's next allocation.
 
 Each cell that does not reach a queue is counted once, in the first matching
-counter of: framing, CRC, destination, admission (per class). The counter is
+counter of: framing, CRC, destination, flush (per class, see Input flush),
+admission (per class). The counter is
 incremented at the end of the cycle after the cell's terminating beat.
 
 Enqueue
@@ -565,6 +567,8 @@ Enqueue and buffer pop on one queue in one cycle    Both apply. Order is kept by
 Two engines match the same queue                    Each issue uses the committed state of its own
                                                     cycle. The later moves fewer cells or none.
 Credit return and issue on one counter in one cycle Both apply.
+Several credit returns on one counter in one cycle  ``used`` falls by their number: a transmit return,
+                                                    a poison drop and a cancellation can meet.
 APB write in the cycle of a slot boundary           The write is stored at the end of its cycle. A
                                                     commit is applied at the end of the first phase-7
                                                     cycle after the commit write, never in the same
@@ -665,7 +669,7 @@ Address     Name                Access Reset        Fields
 Fields beyond the listed bits read 0 and ignore writes. A W1C register clears
 the bits written with 1. Drop counters are 32
 bits and wrap. Ports ``p >= NUM_PORTS`` are unmapped. The error registers read
-0 and ignore writes in a build without ``ECC_EN``. A register read in the access phase returns the
+0 in a build without ``ECC_EN``, and ``ERR_LOG`` then ignores writes. A register read in the access phase returns the
 value the register held in the setup phase, except in the statistics window.
 Where ``AGE_LIMIT`` or a ``QUANTUM`` field is 0 in the shadow set, the active
 copy holds 1. In a build without ``STATS_EN``, ``STATS_PORT`` and the window
@@ -827,7 +831,12 @@ each word with a SECDED code, and the word is checked whenever it is read for
 use. A single-bit error is corrected in flight and counted. What an
 uncorrectable error does depends on the memory. The stored word is never
 rewritten by a check, so a word with a lasting error is counted at every
-read. With ``ECC_EN`` clear the memories hold the data alone, no error is ever
+read. A cell bank row is read once for each transfer that moves its cell, and
+an egress row once for the cell's transmission. How often a queue word is
+read is left to the design, beyond once before each use of its value. A word
+whose value is not used is not checked. In particular the link word read at a
+pop that empties its sublist, and any word never written since reset, report
+nothing. With ``ECC_EN`` clear the memories hold the data alone, no error is ever
 reported, and every timing in this document is the same.
 
 Protected memories
@@ -901,7 +910,8 @@ Egress errors
 A cell whose rows, read from an egress bank for transmission, include a row
 with an uncorrectable error is sent in full, with ``m_axis_tuser_o`` high on
 its beat 7 and low on every other beat. The beats of that row carry the data
-as stored. Its credit is returned as usual. Every such row sets
+as stored. Its credit is returned as usual, in the class of the queue it was
+sent from, which is the class chosen at issue. Every such row sets
 ``IRQ_STATUS.EGRESS_UNCORRECTABLE``.
 
 An uncorrectable error in an egress link memory or free list sets
@@ -937,7 +947,8 @@ keeps running throughout.
    cycle ``D+7`` the input buffer returns to its reset state: queues, free
    lists, pending counts, next-bank bits, the multicast window and ``occ``.
    The cells it held are counted as flush drops: ``occ[c]`` of cycle ``D+7``
-   for each class ``c``.
+   for each class ``c``. They are added to the flush drop counters at the end
+   of cycle ``D+8``.
 4. Ingress. ``s_axis_tready_o`` is low in cycles ``D+1`` to ``D+8`` and high
    again from ``D+9``. No cell is allocated at the end of cycles ``D`` to
    ``D+8``. A cell whose header is checked in one of these cycles is checked
@@ -950,12 +961,15 @@ keeps running throughout.
    ``D`` is discarded, up to and including that cell's terminating beat (and,
    when beat 7 lacks ``tlast``, up to the next beat with ``tlast``, as for a
    framing error). The next beat starts a new cell.
-5. Errors found in input ``i`` from ``D`` to ``D+8`` start no new flush. They
-   are counted and logged as usual.
+5. Errors found in the link memories, free lists and fanout RAM of input
+   ``i`` from ``D`` to ``D+9`` start no new flush. They are counted and logged
+   and set no status bit beyond those of the flush.
 
 A reset during a flush ends it, as it ends everything else.
 
-Every flush sets ``IRQ_STATUS.FLUSH`` and bit ``i`` of ``FLUSH_PORTS``.
+Every flush sets ``IRQ_STATUS.FLUSH`` and bit ``i`` of ``FLUSH_PORTS``. As
+in ``IRQ_STATUS``, a ``FLUSH_PORTS`` bit set and written with 1 in the same
+cycle stays set.
 
 Interrupts
 ^^^^^^^^^^
@@ -989,7 +1003,8 @@ The error log keeps the first error found after it was last cleared, corrected
 or uncorrectable, in any memory: whether it was uncorrectable, the memory
 number, the port, the bank, the address and the syndrome. An error found
 while the log is valid sets ``OVERFLOW``. When several errors are found at
-once, one of them is logged and ``OVERFLOW`` is set. Writing 1 to
+once (in one cycle at the control block), the one with the lowest memory
+number is logged, then the lowest port, then bank 0, and ``OVERFLOW`` is set. Writing 1 to
 ``ERR_LOG.VALID`` clears the whole log, ``OVERFLOW`` included, and an error
 found in the same cycle is logged after the clear.
 
