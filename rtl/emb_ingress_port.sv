@@ -53,6 +53,10 @@ module emb_ingress_port
     output logic [   PORT_W-1:0] row_output_o,
     output logic [  CLASS_W-1:0] row_cls_o,
 
+    // Input flush
+    input logic         flush_i,
+    input flush_count_t flush_count_i,
+
     // Drops
     output drop_count_t drop_count_o,
     output drop_event_t drop_event_o
@@ -61,6 +65,7 @@ module emb_ingress_port
   localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(BEATS_PER_CELL - 1);
   localparam logic [ROW_IDX_W-1:0] LAST_ROW = ROW_IDX_W'(ROWS_PER_CELL - 1);
   localparam logic [MAX_PORTS-1:0] PORT_MASK = MAX_PORTS'((64'd1 << NUM_PORTS) - 64'd1);
+  localparam int unsigned FLUSH_SUM_W = OCC_W + CLASS_W;
 
   // Only the type, class, destination and CRC fields are checked
   /* verilator lint_off UNUSEDSIGNAL */
@@ -76,6 +81,16 @@ module emb_ingress_port
   logic                          row_form;
   logic                          row_write;
   logic                          even_cycle;
+
+  // Flush: the cycle after each flush cycle, and the cell it cancels
+  logic                          flush_after_q;
+  logic                          flush_window;
+  logic                          cancel;
+  logic                          cancelled;
+  logic                          cell_cancel_q;
+  logic                          cell_flush_q;
+  logic                          drop_flush_q;
+  logic        [FLUSH_SUM_W-1:0] flush_sum;
 
   // Framing state
   logic        [ BEAT_IDX_W-1:0] beat_q;
@@ -117,8 +132,17 @@ module emb_ingress_port
   logic        [    CLASS_W-1:0] drop_cls_q;
   drop_count_t                   drop_count_q;
 
-  // Ready is a copy of the last reset synchronizer stage
-  assign s_axis_tready_o = ready_i;
+  // Ready is a copy of the last reset synchronizer stage, held low from D+1 to D+8
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_after_q <= 1'b0;
+    end else begin
+      flush_after_q <= flush_i;
+    end
+  end
+
+  assign s_axis_tready_o = ready_i && !flush_after_q;
+  assign flush_window = flush_i || flush_after_q;
 
   assign beat_fire = s_axis_tvalid_i && s_axis_tready_o;
   assign cell_beat = beat_fire && !discard_q;
@@ -183,13 +207,17 @@ module emb_ingress_port
     end
   end
 
-  // Request allocation for a cell that passed its checks
-  assign alloc_req_o = header_stage_q && !header_crc_bad && !header_dest_bad_q;
+  // Request allocation for a cell that passed its checks, except from D to D+8
+  assign alloc_req_o = header_stage_q && !header_crc_bad && !header_dest_bad_q && !flush_window;
   assign alloc_mcast_o = header_mcast_q;
   assign alloc_output_o = header_output_q;
   assign alloc_cls_o = header_cls_q;
   assign alloc_fire = alloc_req_o && alloc_ok_i;
-  assign allocated_now = cell_alloc_q || alloc_fire;
+
+  // A flush cancels the cell in reception: it is never linked or released
+  assign cancel = flush_i && cell_alloc_q;
+  assign cancelled = cancel || cell_cancel_q;
+  assign allocated_now = (cell_alloc_q && !cancel) || alloc_fire;
 
   // Hold the cell state until the cell ends
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -198,6 +226,8 @@ module emb_ingress_port
       cell_crc_bad_q <= 1'b0;
       cell_dest_bad_q <= 1'b0;
       cell_admit_bad_q <= 1'b0;
+      cell_flush_q <= 1'b0;
+      cell_cancel_q <= 1'b0;
       cell_mcast_q <= 1'b0;
       cell_bank_q <= 1'b0;
       cell_addr_q <= '0;
@@ -208,6 +238,7 @@ module emb_ingress_port
         cell_crc_bad_q <= header_crc_bad;
         cell_dest_bad_q <= header_dest_bad_q;
         cell_admit_bad_q <= alloc_req_o && !alloc_ok_i;
+        cell_flush_q <= flush_window && !header_crc_bad && !header_dest_bad_q;
         cell_mcast_q <= header_mcast_q;
         cell_output_q <= header_output_q;
         cell_cls_q <= header_cls_q;
@@ -217,8 +248,13 @@ module emb_ingress_port
         cell_bank_q  <= alloc_bank_i;
         cell_addr_q  <= alloc_addr_i;
       end
+      if (cancel) begin
+        cell_alloc_q  <= 1'b0;
+        cell_cancel_q <= 1'b1;
+      end
       if (terminating) begin
-        cell_alloc_q <= 1'b0;
+        cell_alloc_q  <= 1'b0;
+        cell_cancel_q <= 1'b0;
       end
     end
   end
@@ -247,7 +283,7 @@ module emb_ingress_port
       if (row_write) begin
         row_pending_q <= 1'b1;
         row_index_q   <= beat_q[BEAT_IDX_W-1:1];
-      end else if (row_valid_o) begin
+      end else if (row_valid_o || cancel) begin
         row_pending_q <= 1'b0;
       end else if (terminating && framing_error && (row_index_q != LAST_ROW)) begin
         row_pending_q <= 1'b0;
@@ -256,7 +292,7 @@ module emb_ingress_port
   end
 
   // Write rows in even cycles
-  assign row_valid_o = row_pending_q && even_cycle;
+  assign row_valid_o = row_pending_q && even_cycle && !cancel;
   assign row_bank_o = cell_bank_q;
   assign row_addr_o = cell_addr_q;
   assign row_index_o = row_index_q;
@@ -274,16 +310,19 @@ module emb_ingress_port
       drop_crc_q <= 1'b0;
       drop_dest_q <= 1'b0;
       drop_admit_q <= '0;
+      drop_flush_q <= 1'b0;
       drop_cls_q <= '0;
     end else begin
       release_q <= framing_error && allocated_now;
-      drop_framing_q <= framing_error;
+      drop_framing_q <= framing_error && !cancelled;
       drop_crc_q <= terminating && !framing_error && cell_crc_bad_q;
       drop_dest_q <= terminating && !framing_error && !cell_crc_bad_q && cell_dest_bad_q;
       for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
         drop_admit_q[cls] <= terminating && !framing_error && !cell_crc_bad_q
             && !cell_dest_bad_q && cell_admit_bad_q && (cell_cls_q == CLASS_W'(cls));
       end
+      drop_flush_q <= terminating && !framing_error && !cell_crc_bad_q && !cell_dest_bad_q &&
+          cell_flush_q;
       if (terminating) begin
         drop_cls_q <= cell_cls_q;
       end
@@ -296,6 +335,16 @@ module emb_ingress_port
   assign release_addr_o = cell_addr_q;
   assign release_output_o = cell_output_q;
   assign release_cls_o = cell_cls_q;
+
+  // Add the cells a flush held to the flush drops
+  always_comb begin
+    flush_sum = '0;
+    if (flush_count_i.valid) begin
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        flush_sum = flush_sum + FLUSH_SUM_W'(flush_count_i.count[cls]);
+      end
+    end
+  end
 
   // Count drops
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -316,6 +365,9 @@ module emb_ingress_port
           drop_count_q.admit[cls] <= drop_count_q.admit[cls] + 1'b1;
         end
       end
+      if (drop_flush_q || flush_count_i.valid) begin
+        drop_count_q.flush <= drop_count_q.flush + COUNT_W'(flush_sum) + COUNT_W'(drop_flush_q);
+      end
     end
   end
 
@@ -332,6 +384,8 @@ module emb_ingress_port
       drop_event_o = '{valid: 1'b1, kind: DROP_DEST, cls: drop_cls_q};
     end else if (drop_admit_q != '0) begin
       drop_event_o = '{valid: 1'b1, kind: DROP_ADMIT, cls: drop_cls_q};
+    end else if (drop_flush_q) begin
+      drop_event_o = '{valid: 1'b1, kind: DROP_FLUSH, cls: drop_cls_q};
     end
   end
 
@@ -361,7 +415,7 @@ module emb_ingress_port
       held_q <= 1'b0;
     end else if (alloc_fire) begin
       held_q <= 1'b1;
-    end else if (release_o || (row_valid_o && row_last_o)) begin
+    end else if (release_o || (row_valid_o && row_last_o) || cancel) begin
       held_q <= 1'b0;
     end
   end
@@ -380,8 +434,15 @@ module emb_ingress_port
   `EMB_ASSERT(a_beat0_unallocated, cell_beat && (beat_q == '0) |-> !allocated_now)
 
   // One drop reason per cell
-  `EMB_ASSERT(a_drop_onehot, $onehot0({drop_framing_q, drop_crc_q, drop_dest_q, drop_admit_q}))
+  `EMB_ASSERT(a_drop_onehot,
+              $onehot0({drop_framing_q, drop_crc_q, drop_dest_q, drop_admit_q, drop_flush_q}))
   `EMB_ASSERT(a_drop_admit_class, (drop_admit_q != '0) |-> drop_admit_q[drop_cls_q])
+
+  // Flush: no allocation from D to D+8, no release or row of a cancelled cell
+  `EMB_ASSERT(a_flush_no_alloc, flush_window |-> !alloc_req_o)
+  `EMB_ASSERT(a_flush_no_release, cell_cancel_q |-> !release_o && !row_valid_o)
+  `EMB_ASSERT(a_flush_ready_low, flush_after_q |-> !s_axis_tready_o)
+  `EMB_ASSERT(a_flush_cancel_once, cell_cancel_q |-> !cell_alloc_q)
 
   // Multicast requests carry a bitmap of built ports
   `EMB_ASSERT(

@@ -8,8 +8,10 @@ module emb_voq_buffer
     parameter int unsigned NUM_PORTS = 32,
     parameter int unsigned VOQ_CELLS = 1024,
     parameter bit MCAST_EN = 1'b1,
+    parameter bit ECC_EN = 1'b1,
     localparam int unsigned BANK_CELLS = VOQ_CELLS / 2,
-    localparam int unsigned CELL_W = $clog2(BANK_CELLS)
+    localparam int unsigned CELL_W = $clog2(BANK_CELLS),
+    localparam int unsigned ROW_CODE_W = ecc_code_width(ROW_W, ECC_EN)
 ) (
     input logic               clk_i,
     input logic               rst_ni,
@@ -67,10 +69,16 @@ module emb_voq_buffer
     input  logic [NUM_BANKS-1:0][ROW_IDX_W-1:0] rd_index_i,
     input  logic [NUM_BANKS-1:0]                rd_last_i,
     input  logic [NUM_BANKS-1:0][  CLASS_W-1:0] rd_cls_i,
-    output logic [NUM_BANKS-1:0][    ROW_W-1:0] rd_data_o,
+    output logic [NUM_BANKS-1:0][ROW_CODE_W-1:0] rd_data_o,
 
     // Ingress pause
-    output logic [NUM_CLASSES-1:0] ingress_xoff_o
+    output logic [NUM_CLASSES-1:0] ingress_xoff_o,
+
+    // Queue memory checks and the input flush
+    output ecc_report_t  queue_report_o,
+    output logic         flush_o,
+    output logic         flush_start_o,
+    output flush_count_t flush_count_o
 );
 
   localparam int unsigned NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
@@ -86,6 +94,10 @@ module emb_voq_buffer
   localparam int unsigned FREE_SUM_W = $clog2(VOQ_CELLS + 1);
   localparam int unsigned LIMIT_W = FREE_SUM_W + 3;
   localparam int unsigned LINK_W = CELL_W + AGE_W;
+  localparam int unsigned LINK_CODE_W = ecc_code_width(LINK_W, ECC_EN);
+  localparam int unsigned FANOUT_CODE_W = ecc_code_width(NUM_PORTS, ECC_EN);
+  localparam int unsigned CHECK_SOURCES = 3 * NUM_BANKS;
+  localparam int unsigned FREE_CHECK_W = secded_check_bits(CELL_W);
   localparam logic [MAX_PORTS-1:0] PORT_MASK = MAX_PORTS'((64'd1 << NUM_PORTS) - 64'd1);
 
   if (VOQ_CELLS > (1 << OCC_W) - 1 || (NUM_PORTS & (NUM_PORTS - 1)) != 0) begin : g_bad_size
@@ -177,13 +189,32 @@ module emb_voq_buffer
   logic        [   NUM_BANKS-1:0]                            link_we;
   logic        [   NUM_BANKS-1:0]                            link_re;
   logic        [   NUM_BANKS-1:0]                            refill_link_read;
+  logic        [   NUM_BANKS-1:0]                            refill_link_used;
   logic        [   NUM_BANKS-1:0][   LINK_W-1:0]             link_rdata;
+  logic        [ LINK_CODE_W-1:0]                            link_wcode;
+  logic        [   NUM_BANKS-1:0][LINK_CODE_W-1:0]           link_rcode;
+  logic        [   NUM_BANKS-1:0]                            link_used;
+  logic        [   NUM_BANKS-1:0][   CELL_W-1:0]             link_raddr_q;
+
+  // Flush
+  logic                                                      link_apply;
+  logic                                                      pop_valid;
+  logic                                                      flush_reset;
 
   // Cell banks and free lists
   logic        [   NUM_BANKS-1:0]                            row_we;
   logic        [   NUM_BANKS-1:0]                            bank_take;
   logic        [   NUM_BANKS-1:0]                            bank_release;
   logic        [   NUM_BANKS-1:0]                            read_free;
+  logic        [  ROW_CODE_W-1:0]                            row_code;
+  logic        [   NUM_BANKS-1:0][   CELL_W-1:0]             free_check_addr;
+  logic        [   NUM_BANKS-1:0][FREE_CHECK_W-1:0]          free_check_syndrome;
+
+  // Checks of the queue memories, in the cycle the word returns
+  logic        [CHECK_SOURCES-1:0]                           check_corrected;
+  logic        [CHECK_SOURCES-1:0]                           check_uncorrectable;
+  logic        [CHECK_SOURCES-1:0][ECC_ADDR_W-1:0]           check_addr;
+  logic        [CHECK_SOURCES-1:0][ECC_SYNDROME_W-1:0]       check_syndrome;
 
   // Occupancy and pause
   logic        [ NUM_CLASSES-1:0][    OCC_W-1:0]             occ_q;
@@ -200,7 +231,7 @@ module emb_voq_buffer
   assign admit_limit = {free_total, 3'b000} >> cfg_i.admit_shift[alloc_cls_i];
 
   assign alloc_ok_o = (LIMIT_W'(occ_q[alloc_cls_i]) < admit_limit) &&
-      (free_count[alloc_bank] != '0);
+      (free_count[alloc_bank] != '0) && !flush_o;
   assign alloc_bank_o = alloc_bank;
   assign alloc_addr_o = offer_addr[alloc_bank];
   assign alloc_take = alloc_req_i && alloc_ok_o;
@@ -217,7 +248,7 @@ module emb_voq_buffer
       link_output_q <= '0;
       link_cls_q <= '0;
     end else begin
-      link_valid_q <= row_valid_i && row_last_i;
+      link_valid_q <= row_valid_i && row_last_i && !flush_reset;
       if (row_valid_i && row_last_i) begin
         link_mcast_q <= MCAST_EN && row_mcast_i;
         link_bank_q <= row_bank_i;
@@ -228,8 +259,11 @@ module emb_voq_buffer
     end
   end
 
+  // A cell that would link in a flush is left out, because the flush resets its queue
+  assign link_apply = link_valid_q && !flush_o;
+
   assign enq_o = '{
-          valid: link_valid_q,
+          valid: link_apply,
           mcast: link_mcast_q,
           output_port: link_output_q,
           cls: link_cls_q,
@@ -246,8 +280,9 @@ module emb_voq_buffer
 
   // A multicast pop takes the head cell out only with its last copy
   assign pop_queue = queue_of(pop_mcast_i, pop_output_i[OUTPUT_W-1:0], pop_cls_i);
-  assign pop_mcast = MCAST_EN && pop_valid_i && pop_mcast_i;
-  assign pop_unicast = pop_valid_i && !pop_mcast;
+  assign pop_valid = pop_valid_i && !flush_o;
+  assign pop_mcast = MCAST_EN && pop_valid && pop_mcast_i;
+  assign pop_unicast = pop_valid && !pop_mcast;
   assign pop_taken = pop_unicast ? pop_count_i : {1'b0, pop_mcast && pop_last_i};
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_pop
@@ -256,7 +291,7 @@ module emb_voq_buffer
     assign pop_addr_o[bank] = head_q[pop_queue][bank];
     assign pop_bank[bank] = (pop_taken == 2'd2) ||
         ((pop_taken == 2'd1) && (pop_head_bank_i == BANK_SEL));
-    assign link_we[bank] = link_valid_q && (link_bank_q == BANK_SEL) && !link_to_head;
+    assign link_we[bank] = link_apply && (link_bank_q == BANK_SEL) && !link_to_head;
     assign link_re[bank] = pop_bank[bank] || refill_link_read[bank];
 
     // A cell linked behind a head popped in the same cycle is written while the
@@ -269,7 +304,11 @@ module emb_voq_buffer
         bypass_valid_q[bank] <= 1'b0;
         bypass_addr_q[bank]  <= '0;
         bypass_stamp_q[bank] <= '0;
+        link_raddr_q[bank]   <= '0;
       end else begin
+        if (link_re[bank]) begin
+          link_raddr_q[bank] <= pop_addr_o[bank];
+        end
         bypass_valid_q[bank] <= bypass_valid_d[bank];
         if (bypass_valid_d[bank]) begin
           bypass_addr_q[bank]  <= link_addr_q;
@@ -289,18 +328,71 @@ module emb_voq_buffer
         linked_q[advance_queue_q], head_bank_q[advance_queue_q], BANK_SEL
     );
 
+    // A bypassed read and a pop that empties its sublist leave the word unused
+    assign link_used[bank] = (advance_apply[bank] && !bypass_valid_q[bank]) ||
+        refill_link_used[bank];
+
     emb_rf_1r1w #(
         .WORDS(BANK_CELLS),
-        .WIDTH(LINK_W)
+        .WIDTH(LINK_CODE_W)
     ) u_link (
         .clk_i  (clk_i),
         .we_i   (link_we[bank]),
         .waddr_i(link_tail),
-        .wdata_i({link_addr_q, link_stamp}),
+        .wdata_i(link_wcode),
         .re_i   (link_re[bank]),
         .raddr_i(pop_addr_o[bank]),
-        .rdata_o(link_rdata[bank])
+        .rdata_o(link_rcode[bank])
     );
+
+    assign check_addr[bank] = ECC_ADDR_W'(link_raddr_q[bank]);
+
+    logic corrected;
+    logic uncorrectable;
+
+    if (ECC_EN) begin : g_ecc
+      logic [secded_check_bits(LINK_W)-1:0] syndrome;
+
+      emb_secded_dec #(
+          .DATA_W(LINK_W)
+      ) u_dec (
+          .code_i         (link_rcode[bank]),
+          .data_o         (link_rdata[bank]),
+          .syndrome_o     (syndrome),
+          .corrected_o    (corrected),
+          .uncorrectable_o(uncorrectable)
+      );
+
+      assign check_syndrome[bank] = ECC_SYNDROME_W'(syndrome);
+    end else begin : g_plain
+      assign link_rdata[bank] = link_rcode[bank];
+      assign corrected = 1'b0;
+      assign uncorrectable = 1'b0;
+      assign check_syndrome[bank] = '0;
+    end
+
+    assign check_corrected[bank] = link_used[bank] && corrected;
+    assign check_uncorrectable[bank] = link_used[bank] && uncorrectable;
+  end
+
+  // Encode link entries and rows on their way into the RAMs
+  if (ECC_EN) begin : g_encode
+    emb_secded_enc #(
+        .DATA_W(LINK_W)
+    ) u_link_enc (
+        .data_i({link_addr_q, link_stamp}),
+        .code_o(link_wcode)
+    );
+
+    emb_secded_enc #(
+        .DATA_W(ROW_W)
+    ) u_row_enc (
+        .data_i(row_data_i),
+        .code_o(row_code)
+    );
+  end else begin : g_no_encode
+    assign link_wcode = {link_addr_q, link_stamp};
+    assign row_code = row_data_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -309,7 +401,7 @@ module emb_voq_buffer
       advance_queue_q <= '0;
     end else begin
       advance_q <= pop_bank;
-      if (pop_valid_i) begin
+      if (pop_valid) begin
         advance_queue_q <= pop_queue;
       end
     end
@@ -334,7 +426,7 @@ module emb_voq_buffer
         stamp_output_q <= pop_output_i;
         stamp_cls_q <= pop_cls_i;
       end
-      head_stamp_q.valid <= stamp_due_q;
+      head_stamp_q.valid <= stamp_due_q && !flush_reset;
       if (stamp_due_q) begin
         head_stamp_q.output_port <= stamp_output_q;
         head_stamp_q.cls <= stamp_cls_q;
@@ -344,7 +436,11 @@ module emb_voq_buffer
     end
   end
 
-  assign head_stamp_o = head_stamp_q;
+  // A head stamp is held back in a flush, because the flush clears the committed head
+  always_comb begin
+    head_stamp_o = head_stamp_q;
+    head_stamp_o.valid = head_stamp_q.valid && !flush_o;
+  end
 
   // Update the queue descriptors
   always_comb begin
@@ -368,8 +464,8 @@ module emb_voq_buffer
 
       alloc_hit = alloc_take && (alloc_queue == QUEUE_W'(queue));
       release_hit = release_i && (release_queue == QUEUE_W'(queue));
-      link_hit = link_valid_q && (link_queue == QUEUE_W'(queue));
-      pop_hit = pop_valid_i && (pop_queue == QUEUE_W'(queue));
+      link_hit = link_apply && (link_queue == QUEUE_W'(queue));
+      pop_hit = pop_valid && (pop_queue == QUEUE_W'(queue));
       advance_hit = (advance_queue_q == QUEUE_W'(queue));
 
       // Next bank and pending count
@@ -422,6 +518,11 @@ module emb_voq_buffer
       pending_q <= '0;
       head_bank_q <= '0;
       next_bank_q <= '0;
+    end else if (flush_reset) begin
+      linked_q <= '0;
+      pending_q <= '0;
+      head_bank_q <= '0;
+      next_bank_q <= '0;
     end else begin
       head_q <= head_d;
       tail_q <= tail_d;
@@ -447,6 +548,11 @@ module emb_voq_buffer
     logic [NUM_BANKS-1:0] fanout_re;
     logic [NUM_BANKS-1:0][CELL_W-1:0] fanout_raddr;
     logic [NUM_BANKS-1:0][NUM_PORTS-1:0] fanout_rdata;
+    logic [FANOUT_CODE_W-1:0] fanout_wcode;
+    logic [NUM_BANKS-1:0][FANOUT_CODE_W-1:0] fanout_rcode;
+    logic [NUM_BANKS-1:0][CELL_W-1:0] fanout_raddr_q;
+    logic [NUM_BANKS-1:0] fanout_link_used;
+    logic [NUM_BANKS-1:0] fanout_used;
     logic [LINKED_W-1:0] pop_linked;
     logic refill_start;
 
@@ -480,21 +586,76 @@ module emb_voq_buffer
 
       emb_rf_1r1w #(
           .WORDS(BANK_CELLS),
-          .WIDTH(NUM_PORTS)
+          .WIDTH(FANOUT_CODE_W)
       ) u_fanout (
           .clk_i  (clk_i),
           .we_i   (fanout_we_q[bank]),
           .waddr_i(fanout_waddr_q),
-          .wdata_i(fanout_wdata_q),
+          .wdata_i(fanout_wcode),
           .re_i   (fanout_re[bank]),
           .raddr_i(fanout_raddr[bank]),
-          .rdata_o(fanout_rdata[bank])
+          .rdata_o(fanout_rcode[bank])
       );
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          fanout_raddr_q[bank] <= '0;
+        end else if (fanout_re[bank]) begin
+          fanout_raddr_q[bank] <= fanout_raddr[bank];
+        end
+      end
+
+      assign refill_link_used[bank] = refill_link_q && (refill_bank_q == BANK_SEL);
+
+      // Check the bitmap of a cell that enters the window or refills it
+      assign fanout_used[bank] = fanout_link_used[bank] ||
+          (refill_fill_q && (refill_bank_q == BANK_SEL));
+      assign check_addr[2*NUM_BANKS+bank] = ECC_ADDR_W'(fanout_raddr_q[bank]);
+
+      logic corrected;
+      logic uncorrectable;
+
+      if (ECC_EN) begin : g_ecc
+        logic [secded_check_bits(NUM_PORTS)-1:0] syndrome;
+
+        emb_secded_dec #(
+            .DATA_W(NUM_PORTS)
+        ) u_dec (
+            .code_i         (fanout_rcode[bank]),
+            .data_o         (fanout_rdata[bank]),
+            .syndrome_o     (syndrome),
+            .corrected_o    (corrected),
+            .uncorrectable_o(uncorrectable)
+        );
+
+        assign check_syndrome[2*NUM_BANKS+bank] = ECC_SYNDROME_W'(syndrome);
+      end else begin : g_plain
+        assign fanout_rdata[bank] = fanout_rcode[bank];
+        assign corrected = 1'b0;
+        assign uncorrectable = 1'b0;
+        assign check_syndrome[2*NUM_BANKS+bank] = '0;
+      end
+
+      assign check_corrected[2*NUM_BANKS+bank] = fanout_used[bank] && corrected;
+      assign check_uncorrectable[2*NUM_BANKS+bank] = fanout_used[bank] && uncorrectable;
+    end
+
+    if (ECC_EN) begin : g_fanout_enc
+      emb_secded_enc #(
+          .DATA_W(NUM_PORTS)
+      ) u_enc (
+          .data_i(fanout_wdata_q),
+          .code_o(fanout_wcode)
+      );
+    end else begin : g_fanout_plain
+      assign fanout_wcode = fanout_wdata_q;
     end
 
     // The write leaves the admission path; the bitmap is first read at the cell's last row
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        fanout_we_q <= '0;
+      end else if (flush_reset) begin
         fanout_we_q <= '0;
       end else begin
         fanout_we_q <= fanout_we;
@@ -516,6 +677,10 @@ module emb_voq_buffer
         refill_bank_q <= 1'b0;
         refill_cls_q  <= '0;
         refill_addr_q <= '0;
+      end else if (flush_reset) begin
+        refill_link_q <= 1'b0;
+        refill_read_q <= 1'b0;
+        refill_fill_q <= 1'b0;
       end else begin
         refill_link_q <= refill_start;
         refill_read_q <= refill_link_q;
@@ -534,6 +699,7 @@ module emb_voq_buffer
     // three. The fanout read of the linking cell was made with its last row.
     always_comb begin
       window_d = window_q;
+      fanout_link_used = '0;
       for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
         logic [LINKED_W-1:0] remaining;
 
@@ -546,8 +712,9 @@ module emb_voq_buffer
           remaining = remaining - 1'b1;
         end
         for (int unsigned entry = 0; entry < MCAST_WINDOW; entry++) begin
-          if (link_valid_q && link_mcast_q && (link_cls_q == CLASS_W'(cls)) &&
+          if (link_apply && link_mcast_q && (link_cls_q == CLASS_W'(cls)) &&
               (remaining == LINKED_W'(entry))) begin
+            fanout_link_used[link_bank_q] = 1'b1;
             window_d[cls][entry] = '{
                 valid: 1'b1,
                 bank: link_bank_q,
@@ -567,6 +734,8 @@ module emb_voq_buffer
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        window_q <= '0;
+      end else if (flush_reset) begin
         window_q <= '0;
       end else begin
         window_q <= window_d;
@@ -619,7 +788,12 @@ module emb_voq_buffer
     assign mcast_unused = ^{alloc_mcast_i, alloc_dest_i, release_mcast_i, row_mcast_i,
                             pop_mcast_i, pop_last_i};
     assign refill_link_read = '0;
+    assign refill_link_used = '0;
     assign mcast_window_o = '0;
+    assign check_corrected[2*NUM_BANKS+:NUM_BANKS] = '0;
+    assign check_uncorrectable[2*NUM_BANKS+:NUM_BANKS] = '0;
+    assign check_addr[2*NUM_BANKS+:NUM_BANKS] = '0;
+    assign check_syndrome[2*NUM_BANKS+:NUM_BANKS] = '0;
 
     `EMB_ASSERT(a_no_mcast, !alloc_req_i || !alloc_mcast_i)
   end
@@ -645,29 +819,38 @@ module emb_voq_buffer
 
     emb_sram_sp #(
         .WORDS(BANK_WORDS),
-        .WIDTH(ROW_W)
+        .WIDTH(ROW_CODE_W)
     ) u_cells (
         .clk_i  (clk_i),
         .en_i   (row_we[bank] || rd_valid_i[bank]),
         .we_i   (row_we[bank]),
         .addr_i (word_addr),
-        .wdata_i(row_data_i),
+        .wdata_i(row_code),
         .rdata_o(rd_data_o[bank])
     );
 
     emb_voq_free_list #(
-        .BANK_CELLS(BANK_CELLS)
+        .BANK_CELLS(BANK_CELLS),
+        .ECC_EN    (ECC_EN)
     ) u_free (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .free_count_o    (free_count[bank]),
-        .offer_addr_o    (offer_addr[bank]),
-        .take_i          (bank_take[bank]),
-        .release_i       (bank_release[bank]),
-        .release_addr_i  (release_addr_i),
-        .read_free_i     (read_free[bank]),
-        .read_free_addr_i(rd_addr_i[bank])
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .free_count_o         (free_count[bank]),
+        .offer_addr_o         (offer_addr[bank]),
+        .take_i               (bank_take[bank]),
+        .release_i            (bank_release[bank]),
+        .release_addr_i       (release_addr_i),
+        .read_free_i          (read_free[bank]),
+        .read_free_addr_i     (rd_addr_i[bank]),
+        .flush_reset_i        (flush_reset),
+        .check_corrected_o    (check_corrected[NUM_BANKS+bank]),
+        .check_uncorrectable_o(check_uncorrectable[NUM_BANKS+bank]),
+        .check_addr_o         (free_check_addr[bank]),
+        .check_syndrome_o     (free_check_syndrome[bank])
     );
+
+    assign check_addr[NUM_BANKS+bank] = ECC_ADDR_W'(free_check_addr[bank]);
+    assign check_syndrome[NUM_BANKS+bank] = ECC_SYNDROME_W'(free_check_syndrome[bank]);
 
     `EMB_ASSERT(a_bank_one_access, !(row_we[bank] && rd_valid_i[bank]))
   end
@@ -700,12 +883,91 @@ module emb_voq_buffer
       occ_q  <= '0;
       xoff_q <= '0;
     end else begin
-      occ_q  <= occ_d;
+      occ_q  <= flush_reset ? '0 : occ_d;
       xoff_q <= xoff_d;
     end
   end
 
   assign ingress_xoff_o = xoff_q;
+
+  // Count the checks of this cycle and pick one error for the log,
+  // uncorrectable first, then by memory and bank
+  logic [ECC_COUNT_W-1:0] corrected_count;
+  logic [ECC_COUNT_W-1:0] uncorrectable_count;
+  ecc_report_t            report_d;
+  ecc_report_t            report_q;
+
+  always_comb begin
+    corrected_count = '0;
+    uncorrectable_count = '0;
+    report_d = '0;
+    for (int unsigned source = 0; source < CHECK_SOURCES; source++) begin
+      corrected_count = corrected_count + ECC_COUNT_W'(check_corrected[source]);
+      uncorrectable_count = uncorrectable_count + ECC_COUNT_W'(check_uncorrectable[source]);
+    end
+    for (int source = CHECK_SOURCES - 1; source >= 0; source--) begin
+      if (check_corrected[source]) begin
+        report_d.log_valid = 1'b1;
+        report_d.log_mem = ecc_mem_e'(3'(1 + source / NUM_BANKS));
+        report_d.log_bank = 1'(source % NUM_BANKS);
+        report_d.log_addr = check_addr[source];
+        report_d.log_syndrome = check_syndrome[source];
+      end
+    end
+    for (int source = CHECK_SOURCES - 1; source >= 0; source--) begin
+      if (check_uncorrectable[source]) begin
+        report_d.log_valid = 1'b1;
+        report_d.log_uncorrectable = 1'b1;
+        report_d.log_mem = ecc_mem_e'(3'(1 + source / NUM_BANKS));
+        report_d.log_bank = 1'(source % NUM_BANKS);
+        report_d.log_addr = check_addr[source];
+        report_d.log_syndrome = check_syndrome[source];
+      end
+    end
+    report_d.corrected = corrected_count;
+    report_d.uncorrectable = uncorrectable_count;
+    report_d.log_more = (32'(corrected_count) + 32'(uncorrectable_count)) > 1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_q <= '0;
+    end else begin
+      report_q <= report_d;
+    end
+  end
+
+  assign queue_report_o = report_q;
+
+  // Flush sequence: D is the cycle the uncorrectable word is reported, the
+  // flush runs to D+7 and the input returns to its reset state at that edge.
+  // An error reported while the flush runs starts no new one.
+  localparam int unsigned FLUSH_STEP_W = $clog2(FLUSH_CYCLES);
+  localparam logic [FLUSH_STEP_W-1:0] FLUSH_LAST = FLUSH_STEP_W'(FLUSH_CYCLES - 1);
+
+  logic                    flush_start_q;
+  logic [FLUSH_STEP_W-1:0] flush_step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_start_q <= 1'b0;
+      flush_step_q  <= '0;
+    end else begin
+      flush_start_q <= ECC_EN && (uncorrectable_count != '0) && !flush_o;
+      if (flush_start_q) begin
+        flush_step_q <= FLUSH_STEP_W'(1);
+      end else if (flush_step_q != '0) begin
+        flush_step_q <= flush_reset ? '0 : flush_step_q + 1'b1;
+      end
+    end
+  end
+
+  assign flush_start_o = flush_start_q;
+  assign flush_o = flush_start_q || (flush_step_q != '0);
+  assign flush_reset = (flush_step_q == FLUSH_LAST);
+
+  // Cells held at the reset are counted as flush drops
+  assign flush_count_o = '{valid: flush_reset, count: occ_q};
 
   // Scheduling fields of the configuration and the upper slot bits are not used here
   logic cfg_unused;
@@ -733,12 +995,23 @@ module emb_voq_buffer
   `EMB_ASSERT(a_alloc_release_apart, !(alloc_req_i && release_i && (alloc_queue == release_queue)))
 
   // Queue invariants
-  `EMB_ASSERT(a_pop_head_bank, pop_valid_i |-> pop_head_bank_i == head_bank_q[pop_queue])
+  `EMB_ASSERT(a_pop_head_bank, pop_valid |-> pop_head_bank_i == head_bank_q[pop_queue])
   `EMB_ASSERT(a_pop_not_empty, linked_fault == '0)
   `EMB_ASSERT(a_pending_in_range, pending_fault == '0)
   `EMB_ASSERT(a_occ_no_underflow, occ_fault == '0)
-  `EMB_ASSERT(a_link_after_alloc, link_valid_q |-> pending_q[link_queue] != '0)
+  `EMB_ASSERT(a_link_after_alloc, link_apply |-> pending_q[link_queue] != '0)
   `EMB_ASSERT(a_stamp_one_per_slot, stamp_due_q |-> !pop_valid_i)
+
+  // Flush handshakes. A release in D belongs to a cell that ended before D,
+  // and rows of such a cell are written by D+1.
+  `EMB_ASSERT(a_flush_no_alloc, alloc_req_i |-> !flush_o)
+  `EMB_ASSERT(a_flush_no_enq, enq_o.valid |-> !flush_o)
+  `EMB_ASSERT(a_flush_no_stamp, head_stamp_o.valid |-> !flush_o)
+  `EMB_ASSERT(a_flush_release_first, release_i |-> flush_step_q == '0)
+  `EMB_ASSERT(a_flush_rows_early, row_valid_i |-> flush_step_q < FLUSH_STEP_W'(2))
+  `EMB_ASSERT(a_flush_no_late_read, (rd_valid_i != '0) |-> !flush_reset)
+  `EMB_ASSERT(a_flush_start_edge, flush_start_o |-> flush_step_q == '0)
+  `EMB_ASSERT(a_flush_count_once, flush_count_o.valid |=> !flush_o)
 
 `ifndef SYNTHESIS
   // Cell ownership and per-bank conservation, simulation only
@@ -753,11 +1026,16 @@ module emb_voq_buffer
       linked_cells_q <= '0;
       pending_cells_q <= '0;
       moving_cells_q <= '0;
+    end else if (flush_reset) begin
+      owned_q <= '0;
+      linked_cells_q <= '0;
+      pending_cells_q <= '0;
+      moving_cells_q <= '0;
     end else begin
       for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
         logic link_here;
 
-        link_here = link_valid_q && (link_bank_q == 1'(bank));
+        link_here = link_apply && (link_bank_q == 1'(bank));
         pending_cells_q[bank] <= pending_cells_q[bank] + 32'(bank_take[bank]) -
             32'(bank_release[bank]) - 32'(link_here);
         linked_cells_q[bank] <= linked_cells_q[bank] + 32'(link_here) - 32'(pop_bank[bank]);
@@ -774,6 +1052,24 @@ module emb_voq_buffer
       end
     end
   end
+
+  // Cell reads in progress, from row 0 to row 3
+  logic [NUM_BANKS-1:0] reading_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reading_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        if (rd_valid_i[bank]) begin
+          reading_q[bank] <= (rd_index_i[bank] != ROW_IDX_W'(ROWS_PER_CELL - 1));
+        end
+      end
+    end
+  end
+
+  // The flush counts the cells held only once every started read has ended
+  `EMB_ASSERT(a_flush_count_after_reads, flush_count_o.valid |-> (reading_q == '0))
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_check
     `EMB_ASSERT(a_conservation,

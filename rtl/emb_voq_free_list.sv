@@ -2,10 +2,14 @@
 
 `include "emb_assert.svh"
 
-module emb_voq_free_list #(
+module emb_voq_free_list
+  import emb_pkg::*;
+#(
     parameter int unsigned BANK_CELLS = 512,
+    parameter bit ECC_EN = 1'b1,
     localparam int unsigned CELL_W = $clog2(BANK_CELLS),
-    localparam int unsigned FREE_W = $clog2(BANK_CELLS + 1)
+    localparam int unsigned FREE_W = $clog2(BANK_CELLS + 1),
+    localparam int unsigned CHECK_W = secded_check_bits(CELL_W)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,8 +23,19 @@ module emb_voq_free_list #(
     input logic              release_i,
     input logic [CELL_W-1:0] release_addr_i,
     input logic              read_free_i,
-    input logic [CELL_W-1:0] read_free_addr_i
+    input logic [CELL_W-1:0] read_free_addr_i,
+
+    // Back to the reset state at the end of the cycle
+    input logic flush_reset_i,
+
+    // Check of the word fetched in the cycle before
+    output logic               check_corrected_o,
+    output logic               check_uncorrectable_o,
+    output logic [ CELL_W-1:0] check_addr_o,
+    output logic [CHECK_W-1:0] check_syndrome_o
 );
+
+  localparam int unsigned CODE_W = ecc_code_width(CELL_W, ECC_EN);
 
   if ((BANK_CELLS & (BANK_CELLS - 1)) != 0 || BANK_CELLS < 2) begin : g_bad_size
     $fatal(1, "emb_voq_free_list: BANK_CELLS must be a power of two");
@@ -45,7 +60,7 @@ module emb_voq_free_list #(
   logic              forward_valid_d;
   logic [CELL_W-1:0] forward_q;
   logic [CELL_W-1:0] forward_d;
-  logic [CELL_W-1:0] ram_rdata;
+  logic [CODE_W-1:0] ram_rdata;
   logic [CELL_W-1:0] stored_head;
   logic              take_fill;
   logic              take_skid;
@@ -53,13 +68,21 @@ module emb_voq_free_list #(
   logic              skid_hold;
   logic              ram_we;
   logic [CELL_W-1:0] ram_wdata;
+  logic [CODE_W-1:0] ram_wcode;
+
+  // Fetched head, checked into a register ahead of its allocation
+  logic              fetch_q;
+  logic              fetch_used_q;
+  logic [CELL_W-1:0] fetch_addr_q;
+  logic [CELL_W-1:0] fetch_data;
+  logic [CELL_W-1:0] head_q;
 
   // Offer the fill counter first, then the skid cell, then the stored list
   assign fill_avail  = (fill_q != FREE_W'(BANK_CELLS));
   assign take_fill   = take_i && fill_avail;
   assign take_skid   = take_i && !fill_avail && skid_valid_q;
   assign take_stored = take_i && !fill_avail && !skid_valid_q;
-  assign stored_head = forward_valid_q ? forward_q : ram_rdata;
+  assign stored_head = forward_valid_q ? forward_q : head_q;
 
   always_comb begin
     if (fill_avail) begin
@@ -135,6 +158,14 @@ module emb_voq_free_list #(
       stored_q <= '0;
       forward_valid_q <= 1'b0;
       forward_q <= '0;
+    end else if (flush_reset_i) begin
+      free_q <= FREE_W'(BANK_CELLS);
+      fill_q <= '0;
+      skid_valid_q <= 1'b0;
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      stored_q <= '0;
+      forward_valid_q <= 1'b0;
     end else begin
       free_q <= free_d;
       fill_q <= fill_d;
@@ -148,19 +179,80 @@ module emb_voq_free_list #(
     end
   end
 
+  // A fetch whose word is replaced by a forward, or that runs past the
+  // stored cells, returns nothing that is used
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_q <= 1'b0;
+      fetch_used_q <= 1'b0;
+      fetch_addr_q <= '0;
+    end else if (flush_reset_i) begin
+      fetch_q <= 1'b0;
+      fetch_used_q <= 1'b0;
+    end else begin
+      fetch_q <= take_stored;
+      fetch_used_q <= take_stored && !forward_valid_d && (stored_d != '0);
+      if (take_stored) begin
+        fetch_addr_q <= read_ptr_d;
+      end
+    end
+  end
+
+  // Hold the checked head for the next allocation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+    end else if (fetch_q) begin
+      head_q <= fetch_data;
+    end
+  end
+
   // Stored free cells
   emb_rf_1r1w #(
       .WORDS(BANK_CELLS),
-      .WIDTH(CELL_W)
+      .WIDTH(CODE_W)
   ) u_list (
       .clk_i  (clk_i),
       .we_i   (ram_we),
       .waddr_i(write_ptr_q),
-      .wdata_i(ram_wdata),
+      .wdata_i(ram_wcode),
       .re_i   (take_stored),
       .raddr_i(read_ptr_d),
       .rdata_o(ram_rdata)
   );
+
+  assign check_addr_o = fetch_addr_q;
+
+  logic corrected;
+  logic uncorrectable;
+
+  if (ECC_EN) begin : g_ecc
+    emb_secded_enc #(
+        .DATA_W(CELL_W)
+    ) u_enc (
+        .data_i(ram_wdata),
+        .code_o(ram_wcode)
+    );
+
+    emb_secded_dec #(
+        .DATA_W(CELL_W)
+    ) u_dec (
+        .code_i         (ram_rdata),
+        .data_o         (fetch_data),
+        .syndrome_o     (check_syndrome_o),
+        .corrected_o    (corrected),
+        .uncorrectable_o(uncorrectable)
+    );
+  end else begin : g_no_ecc
+    assign ram_wcode = ram_wdata;
+    assign fetch_data = ram_rdata;
+    assign check_syndrome_o = '0;
+    assign corrected = 1'b0;
+    assign uncorrectable = 1'b0;
+  end
+
+  assign check_corrected_o = fetch_used_q && corrected;
+  assign check_uncorrectable_o = fetch_used_q && uncorrectable;
 
   // Counts and handshakes
   `EMB_ASSERT(a_take_needs_free, take_i |-> free_q != '0)
@@ -169,5 +261,10 @@ module emb_voq_free_list #(
   `EMB_ASSERT(a_free_matches_parts,
               32'(free_q) == BANK_CELLS - 32'(fill_q) + 32'(stored_q) + 32'(skid_valid_q))
   `EMB_ASSERT(a_stored_head_known, take_stored |-> stored_q != '0)
+
+  // The checked head is ready one cycle after its fetch returns
+  `EMB_ASSERT(a_take_spaced, take_i |=> !take_i)
+  `EMB_ASSERT(a_head_checked, take_i |-> !fetch_q)
+  `EMB_ASSERT(a_no_take_in_reset, flush_reset_i |-> !take_i)
 
 endmodule

@@ -1,14 +1,16 @@
 # VOQ buffer unit test, at 4 ports with a small and the default buffer, and
-# without multicast at the small size
+# without multicast or without SECDED at the small size
 
 VOQ_BUILD := $(BUILD)/unit-voq
 VOQ_RTL := rtl/emb_pkg.sv rtl/lib/emb_sram_sp.sv rtl/lib/emb_rf_1r1w.sv \
+           rtl/lib/emb_secded_enc.sv rtl/lib/emb_secded_dec.sv \
            rtl/emb_voq_free_list.sv rtl/emb_voq_buffer.sv
 VOQ_TB := dv/unit/voq/tb_voq_buffer.cpp
-VOQ_VARIANTS := cells64 cells1024 cells64-nomcast
+VOQ_VARIANTS := cells64 cells1024 cells64-nomcast cells64-noecc
 
 voq_cells = $(patsubst cells%,%,$(firstword $(subst -, ,$(1))))
 voq_mcast = $(if $(findstring nomcast,$(1)),0,1)
+voq_ecc = $(if $(findstring noecc,$(1)),0,1)
 
 .PHONY: test-voq
 
@@ -17,9 +19,9 @@ $(VOQ_BUILD)/%/Vemb_voq_buffer: $(VOQ_RTL) $(VOQ_TB) rtl/lib/emb_assert.svh dv/u
 	@mkdir -p $(VOQ_BUILD)
 	$(VERILATOR) $(VFLAGS) --cc --exe --build -j 2 -Mdir $(VOQ_BUILD)/$* \
 	  --top-module emb_voq_buffer -GNUM_PORTS=4 -GVOQ_CELLS=$(call voq_cells,$*) \
-	  -GMCAST_EN=$(call voq_mcast,$*) \
+	  -GMCAST_EN=$(call voq_mcast,$*) -GECC_EN=$(call voq_ecc,$*) \
 	  -CFLAGS "$(CXXFLAGS_TB) -DTB_NUM_PORTS=4 -DTB_VOQ_CELLS=$(call voq_cells,$*) \
-	  -DTB_MCAST_EN=$(call voq_mcast,$*)" \
+	  -DTB_MCAST_EN=$(call voq_mcast,$*) -DTB_ECC_EN=$(call voq_ecc,$*)" \
 	  $(VOQ_RTL) $(abspath $(VOQ_TB)) > $(VOQ_BUILD)/build-$*.log
 
 test-voq: $(foreach variant,$(VOQ_VARIANTS),$(VOQ_BUILD)/$(variant)/Vemb_voq_buffer)

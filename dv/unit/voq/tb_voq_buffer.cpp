@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "Vemb_voq_buffer.h"
+#include "Vemb_voq_buffer___024root.h"
 #include "verilated.h"
 
 namespace {
@@ -31,6 +32,84 @@ constexpr int kCellWidth = [] {
   while ((1 << width) < kBankCells) width++;
   return width;
 }();
+constexpr bool kEcc = TB_ECC_EN != 0;
+constexpr int kFlushCycles = 8;
+constexpr int kRowBits = 512;
+constexpr int kLinkBits = kCellWidth + 10;  // next cell and arrival stamp
+
+// SECDED check bits for a data width: Hamming bits and overall parity
+constexpr int check_bits(int data_bits) {
+  int hamming = 1;
+  while ((1 << hamming) < data_bits + hamming + 1) hamming++;
+  return hamming + 1;
+}
+
+constexpr int code_bits(int data_bits) { return kEcc ? data_bits + check_bits(data_bits) : data_bits; }
+
+constexpr int kRowCodeBits = code_bits(kRowBits);
+constexpr int kLinkCodeBits = code_bits(kLinkBits);
+
+using Bits = std::vector<uint8_t>;
+
+// Column of data bit k: the (k+1)-th integer from 3 up that is not a power of two
+int column_of(int k) {
+  int column = 2;
+  for (int index = 0; index <= k; index++) {
+    column++;
+    while ((column & (column - 1)) == 0) column++;
+  }
+  return column;
+}
+
+// Stored word {P, C, D} of a data word, written from the code definition
+Bits secded_encode(const Bits& data) {
+  int n = static_cast<int>(data.size());
+  int hamming = check_bits(n) - 1;
+  Bits code = data;
+  std::vector<uint8_t> check(hamming, 0);
+  for (int k = 0; k < n; k++) {
+    int column = column_of(k);
+    for (int j = 0; j < hamming; j++) {
+      if ((column >> j) & 1) check[j] ^= data[k];
+    }
+  }
+  uint8_t parity = 0;
+  for (uint8_t bit : data) parity ^= bit;
+  for (int j = 0; j < hamming; j++) {
+    code.push_back(check[j]);
+    parity ^= check[j];
+  }
+  code.push_back(parity);
+  return code;
+}
+
+// Syndrome {e, s} of a stored word
+uint32_t secded_syndrome(const Bits& code, int data_bits) {
+  int hamming = check_bits(data_bits) - 1;
+  Bits data(code.begin(), code.begin() + data_bits);
+  Bits fresh = secded_encode(data);
+  uint32_t syndrome = 0;
+  for (int j = 0; j < hamming; j++) {
+    if (fresh[data_bits + j] != code[data_bits + j]) syndrome |= 1u << j;
+  }
+  uint8_t overall = 0;
+  for (uint8_t bit : code) overall ^= bit;
+  return syndrome | (static_cast<uint32_t>(overall) << hamming);
+}
+
+Bits bits_of(uint64_t value, int count) {
+  Bits bits(count);
+  for (int index = 0; index < count; index++) bits[index] = (value >> index) & 1u;
+  return bits;
+}
+
+uint64_t value_of(const Bits& bits) {
+  uint64_t value = 0;
+  for (size_t index = 0; index < bits.size(); index++) {
+    value |= static_cast<uint64_t>(bits[index] & 1u) << index;
+  }
+  return value;
+}
 
 using Row = std::array<uint32_t, kRowWords>;
 
@@ -50,6 +129,7 @@ struct Cell {
   std::vector<int64_t> beat_cycle;
   std::array<Row, 4> rows{};
   bool allocated = false;
+  bool cancelled = false;      // in reception when a flush started
   int bank = 0;
   int addr = 0;
   int64_t link_cycle = 0;      // cycle in which it is linked
@@ -73,6 +153,9 @@ struct Scenario {
   int xoff_level = 0;
   int xon_level = 0;
   uint64_t reset_at = 0;       // cycle of a reset in mid-traffic, 0 for none
+  double link_single = 0.0;    // probability of a single-bit error in a popped link entry
+  uint64_t link_double_at = 0; // step from which the next usable link entry gets two errors
+  uint64_t free_flip_at = 0;   // step at which every stored free-list word of bank 0 gets one
 };
 
 // Independent model of admission, banks, queues and occupancy
@@ -151,6 +234,20 @@ struct Stats {
   uint64_t mcast_link_at_pop = 0;
   uint64_t stamps = 0;
   uint64_t window_checks = 0;
+  uint64_t reports = 0;
+  uint64_t corrected_link = 0;
+  uint64_t corrected_free = 0;
+  uint64_t flushes = 0;
+};
+
+// A check the buffer must report, in the cycle given
+struct ReportExpect {
+  int64_t cycle;
+  bool uncorrectable;
+  int mem;
+  int bank;
+  int addr;
+  uint32_t syndrome;
 };
 
 struct RowWrite {
@@ -295,6 +392,9 @@ class Testbench {
     links_.clear();
     stamp_expect_ = StampExpect{};
     window_settle_.fill(-1);
+    report_expect_.clear();
+    flush_d_ = -1;
+    free_flip_active_ = false;
     // Give the first cell its beat 0 in the last reset cycle, so its
     // allocation request falls in cycle 0
     next_cell_start_ = -1;
@@ -372,12 +472,15 @@ class Testbench {
     apply_config(scenario);
     Stats stats;
     xoff_changes_ = 0;
+    free_flip_active_ = false;
+    link_double_done_ = false;
     for (uint64_t step = 0; step < scenario.cycles; step++) {
       if (scenario.reset_at != 0 && step == scenario.reset_at) {
         std::printf("  reset in mid-traffic at step %llu\n", static_cast<unsigned long long>(step));
         do_reset();
         apply_config(scenario);
       }
+      step_ = step;
       one_cycle(scenario, stats);
     }
     auto count = [](uint64_t value) { return static_cast<unsigned long long>(value); };
@@ -391,6 +494,20 @@ class Testbench {
     std::printf("  %llu head stamps, %llu window entries compared\n", count(stats.stamps),
                 count(stats.window_checks));
     std::printf("  %llu pause changes\n", static_cast<unsigned long long>(xoff_changes_));
+    std::printf("  %llu queue memory reports: %llu corrected link words, %llu corrected free-list "
+                "words, %llu flushes\n",
+                count(stats.reports), count(stats.corrected_link), count(stats.corrected_free),
+                count(stats.flushes));
+    if (kEcc && scenario.link_single > 0.0) {
+      check(stats.corrected_link > 0, "single-bit link errors were injected and reported");
+    }
+    if (kEcc && scenario.link_double_at != 0) {
+      check(stats.flushes == 1, "one flush after a double-bit link error",
+            static_cast<int>(stats.flushes));
+    }
+    if (kEcc && scenario.free_flip_at != 0) {
+      check(stats.corrected_free > 0, "corrected free-list words reported");
+    }
     std::printf("  %d checks passed, %d failed\n", passed_ - passed_before, failed_ - failed_before);
   }
 
@@ -410,11 +527,140 @@ class Testbench {
     return result;
   }
 
+  // Cancel the cell in reception and the head stamp of the pop that found the error
+  void start_flush(int64_t first) {
+    flush_d_ = first;
+    for (auto& cell : cells_) {
+      if (cell->allocated && cell->beat_cycle[cell->term_beat] >= first) cell->cancelled = true;
+    }
+    stamp_expect_ = StampExpect{};
+  }
+
+  // Link memory words, through the RAM models
+  uint64_t link_word(int bank, int addr) {
+    auto* root = dut_->rootp;
+    return bank ? root->emb_voq_buffer__DOT__g_pop__BRA__1__KET____DOT__u_link__DOT__g_flops__DOT__mem[addr]
+                : root->emb_voq_buffer__DOT__g_pop__BRA__0__KET____DOT__u_link__DOT__g_flops__DOT__mem[addr];
+  }
+
+  void set_link_word(int bank, int addr, uint64_t value) {
+    auto* root = dut_->rootp;
+    if (bank) {
+      root->emb_voq_buffer__DOT__g_pop__BRA__1__KET____DOT__u_link__DOT__g_flops__DOT__mem[addr] =
+          static_cast<uint32_t>(value);
+    } else {
+      root->emb_voq_buffer__DOT__g_pop__BRA__0__KET____DOT__u_link__DOT__g_flops__DOT__mem[addr] =
+          static_cast<uint32_t>(value);
+    }
+  }
+
+  // Flip bits of the link entry that a pop reads now and expect its report
+  void inject_link(int bank, int addr, int flips) {
+    uint64_t word = link_word(bank, addr);
+    int first = pick(kLinkCodeBits);
+    int second = first;
+    while (flips == 2 && second == first) second = pick(kLinkCodeBits);
+    word ^= 1ull << first;
+    if (flips == 2) word ^= 1ull << second;
+    set_link_word(bank, addr, word);
+    uint32_t syndrome = secded_syndrome(bits_of(word, kLinkCodeBits), kLinkBits);
+    report_expect_.push_back({cycle_ + 2, flips == 2, 1, bank, addr, syndrome});
+  }
+
+  // One bit of every stored free-list word of bank 0
+  void flip_free_list() {
+    auto& mem =
+        dut_->rootp->emb_voq_buffer__DOT__g_bank__BRA__0__KET____DOT__u_free__DOT__u_list__DOT__g_flops__DOT__mem;
+    for (int addr = 0; addr < kBankCells; addr++) mem[addr] ^= 1u;
+  }
+
+  bool rd_data_bit(int position) const {
+    return (dut_->rd_data_o[position / 32] >> (position % 32)) & 1u;
+  }
+
+  // Compare the queue memory report with the checks this cycle should make
+  void check_report(Stats& stats) {
+    uint64_t report = dut_->queue_report_o;
+    int syndrome = static_cast<int>(report & 0x7FF);
+    int addr = static_cast<int>((report >> 11) & 0xFFF);
+    int bank = static_cast<int>((report >> 23) & 1);
+    bool log_uncorrectable = (report >> 24) & 1;
+    int mem = static_cast<int>((report >> 25) & 7);
+    bool log_more = (report >> 28) & 1;
+    bool log_valid = (report >> 29) & 1;
+    int uncorrectable = static_cast<int>((report >> 30) & 7);
+    int corrected = static_cast<int>((report >> 33) & 7);
+
+    std::vector<ReportExpect> now;
+    for (const ReportExpect& expect : report_expect_) {
+      if (expect.cycle == cycle_) now.push_back(expect);
+    }
+    std::erase_if(report_expect_, [&](const ReportExpect& expect) { return expect.cycle <= cycle_; });
+    if (report != 0) stats.reports++;
+
+    if (now.empty() && free_flip_active_) {
+      check(uncorrectable == 0 && (corrected == 0 || (log_valid && mem == 2 && bank == 0 &&
+                                                      !log_uncorrectable && syndrome == 0x13)),
+            "free-list report", mem, corrected);
+      stats.corrected_free += corrected;
+      return;
+    }
+    int expect_corrected = 0;
+    int expect_uncorrectable = 0;
+    for (const ReportExpect& expect : now) {
+      (expect.uncorrectable ? expect_uncorrectable : expect_corrected)++;
+    }
+    check(corrected == expect_corrected && uncorrectable == expect_uncorrectable, "report counts",
+          corrected * 8 + uncorrectable, expect_corrected * 8 + expect_uncorrectable);
+    check(log_valid == !now.empty() && log_more == (now.size() > 1), "report log flags", log_valid,
+          log_more);
+    if (now.size() == 1) {
+      const ReportExpect& expect = now.front();
+      check(mem == expect.mem && bank == expect.bank && addr == expect.addr &&
+                log_uncorrectable == expect.uncorrectable,
+            "report log entry", mem * 1000 + bank * 100 + addr,
+            expect.mem * 1000 + expect.bank * 100 + expect.addr);
+      check(static_cast<uint32_t>(syndrome) == expect.syndrome, "report syndrome", syndrome,
+            static_cast<int>(expect.syndrome));
+    }
+    if (now.empty()) check(report == 0, "no report without a check");
+    for (const ReportExpect& expect : now) {
+      if (!expect.uncorrectable && expect.mem == 1) stats.corrected_link++;
+    }
+  }
+
+  // Flush outputs, and the cells it counts from the model
+  void check_flush(bool in_flush) {
+    check(dut_->flush_o == (in_flush ? 1 : 0), "flush", dut_->flush_o, in_flush);
+    bool start = flush_d_ >= 0 && cycle_ == flush_d_;
+    check(dut_->flush_start_o == (start ? 1 : 0), "flush start", dut_->flush_start_o, start);
+    uint64_t count = dut_->flush_count_o;
+    bool last = flush_d_ >= 0 && cycle_ == flush_d_ + kFlushCycles - 1;
+    check(((count >> 44) & 1) == (last ? 1u : 0u), "flush count valid", static_cast<int>(count >> 44),
+          last);
+    if (last) {
+      for (int cls = 0; cls < kClasses; cls++) {
+        int got = static_cast<int>((count >> (11 * cls)) & 0x7FF);
+        check(got == model_.occ[cls], "flush count of a class", got, model_.occ[cls]);
+      }
+    }
+  }
+
   void one_cycle(const Scenario& scenario, Stats& stats) {
     clear_inputs();
     int phase = static_cast<int>(cycle_ % 8);
     dut_->phase_i = phase;
     dut_->slot_i = slot_of(cycle_);
+
+    // Flush cycles D to D+7, and no allocation up to D+8
+    bool in_flush = flush_d_ >= 0 && cycle_ >= flush_d_ && cycle_ < flush_d_ + kFlushCycles;
+    bool alloc_blocked = flush_d_ >= 0 && cycle_ >= flush_d_ && cycle_ <= flush_d_ + kFlushCycles;
+    if (kEcc && scenario.free_flip_at != 0 && step_ == scenario.free_flip_at) {
+      std::printf("  flipping one bit of every free-list word of bank 0 at step %llu\n",
+                  static_cast<unsigned long long>(step_));
+      flip_free_list();
+      free_flip_active_ = true;
+    }
 
     // Start the next cell once the previous one has ended
     if (current_ == nullptr || current_->beat_cycle.back() < cycle_) {
@@ -430,6 +676,11 @@ class Testbench {
         alloc_cell = cell;
       }
     }
+    if (alloc_cell != nullptr && alloc_blocked) {
+      // The ingress port checks no cell for admission in a flush
+      stats.drops++;
+      alloc_cell = nullptr;
+    }
     if (alloc_cell != nullptr) {
       dut_->alloc_req_i = 1;
       dut_->alloc_mcast_i = alloc_cell->mcast;
@@ -441,7 +692,9 @@ class Testbench {
     // Release after a framing error
     Cell* release = nullptr;
     for (const Read& entry : releases_) {
-      if (entry.cycle == cycle_ && entry.cell->allocated) release = entry.cell;
+      if (entry.cycle == cycle_ && entry.cell->allocated && !entry.cell->cancelled) {
+        release = entry.cell;
+      }
     }
     if (release != nullptr) {
       Cell* cell = release;
@@ -458,6 +711,7 @@ class Testbench {
     for (const RowWrite& write : row_writes_) {
       if (write.cycle != cycle_) continue;
       Cell* cell = write.cell;
+      if (cell->cancelled) continue;
       bool last = (write.row == 3);
       dut_->row_valid_i = 1;
       dut_->row_bank_i = cell->bank;
@@ -476,7 +730,7 @@ class Testbench {
     int pop_count = 0;
     bool pop_mcast = false;
     bool pop_last = false;
-    if (phase == 1 && chance(scenario.issue)) {
+    if (phase == 1 && !in_flush && chance(scenario.issue)) {
       // Cells linked by the end of cycle p-2 can be popped in cycle p
       std::vector<int> ready;
       std::vector<int> ready_hot;
@@ -522,6 +776,26 @@ class Testbench {
                                       .stamp = next->stamp};
         }
         if (pop_last && linked.size() > static_cast<size_t>(kWindow)) stats.mcast_refills++;
+
+        // Errors in the link entries this pop reads, where the entry names a next cell
+        if (kEcc && !pop_mcast && flush_d_ < 0) {
+          bool double_due = scenario.link_double_at != 0 && !link_double_done_ &&
+                            step_ >= scenario.link_double_at;
+          for (int index = 0; index < pop_count; index++) {
+            Cell* cell = linked[index];
+            if (linked.size() <= static_cast<size_t>(index) + 2) continue;
+            if (double_due && index == 0) {
+              std::printf("  double-bit error in the link entry of cell %d at cycle %lld\n",
+                          cell->id, static_cast<long long>(cycle_));
+              inject_link(cell->bank, cell->addr, 2);
+              link_double_done_ = true;
+              start_flush(cycle_ + 2);
+              stats.flushes++;
+              break;
+            }
+            if (chance(scenario.link_single)) inject_link(cell->bank, cell->addr, 1);
+          }
+        }
       }
     }
 
@@ -573,6 +847,8 @@ class Testbench {
         check(addr < kBankCells && !model_.owned[alloc_bank][addr], "allocated cell is free",
               alloc_bank, addr);
         alloc_cell->allocated = true;
+        alloc_cell->cancelled =
+            flush_d_ >= 0 && alloc_cell->beat_cycle[alloc_cell->term_beat] >= flush_d_;
         alloc_cell->bank = alloc_bank;
         alloc_cell->addr = addr;
         schedule_rows(alloc_cell);
@@ -600,13 +876,20 @@ class Testbench {
         ++it;
         continue;
       }
-      bool same = true;
-      for (int word = 0; word < kRowWords; word++) {
-        same = same && dut_->rd_data_o[it->bank * kRowWords + word] == it->cell->rows[it->row][word];
+      Bits data(kRowBits);
+      for (int position = 0; position < kRowBits; position++) {
+        data[position] = (it->cell->rows[it->row][position / 32] >> (position % 32)) & 1u;
       }
-      check(same, "read data", it->cell->id, it->row);
+      Bits code = kEcc ? secded_encode(data) : data;
+      bool same = true;
+      for (int position = 0; position < kRowCodeBits; position++) {
+        same = same && rd_data_bit(it->bank * kRowCodeBits + position) == (code[position] != 0);
+      }
+      check(same, "read code word", it->cell->id, it->row);
       it = data_checks_.erase(it);
     }
+    // A cell that would link in a flush is never seen
+    while (in_flush && !links_.empty() && links_.front()->link_cycle == cycle_) links_.pop_front();
     int enq = dut_->enq_o;
     bool expect_enq = !links_.empty() && links_.front()->link_cycle == cycle_;
     check(((enq >> 9) & 1) == (expect_enq ? 1 : 0), "enqueue notice valid", enq, expect_enq);
@@ -654,6 +937,8 @@ class Testbench {
         stats.window_checks++;
       }
     }
+    check_report(stats);
+    check_flush(in_flush);
     int xoff = dut_->ingress_xoff_o;
     for (int cls = 0; cls < kClasses; cls++) {
       check(((xoff >> cls) & 1) == (model_.xoff[cls] ? 1 : 0), "ingress pause", cls,
@@ -755,6 +1040,18 @@ class Testbench {
       }
     }
 
+    // The flush returns the buffer to its reset state at the end of D+7
+    if (flush_d_ >= 0 && cycle_ == flush_d_ + kFlushCycles - 1) {
+      check(reads_.empty(), "no read after the flush count");
+      std::array<bool, kClasses> xoff_kept = model_.xoff;
+      model_.reset();
+      model_.xoff = xoff_kept;
+      links_.clear();
+      stamp_expect_ = StampExpect{};
+      window_settle_.fill(-1);
+    }
+    if (flush_d_ >= 0 && cycle_ == flush_d_ + kFlushCycles) flush_d_ = -1;
+
     // Drop finished schedule entries
     std::erase_if(row_writes_, [&](const RowWrite& write) { return write.cycle <= cycle_; });
     std::erase_if(reads_, [&](const Read& read) { return read.cycle <= cycle_; });
@@ -777,6 +1074,11 @@ class Testbench {
   std::vector<Read> releases_;
   std::deque<Cell*> links_;
   StampExpect stamp_expect_;
+  std::vector<ReportExpect> report_expect_;
+  uint64_t step_ = 0;
+  int64_t flush_d_ = -1;           // first cycle of the flush the testbench caused
+  bool free_flip_active_ = false;  // free-list words of bank 0 carry a corrected error
+  bool link_double_done_ = false;
   std::array<int64_t, kClasses> window_settle_{};  // last cycle a popped window may lag
   int64_t cycle_ = 0;
   int next_id_ = 0;
@@ -882,6 +1184,43 @@ std::vector<Scenario> build_scenarios() {
   after.name = "mixed after reset";
   after.cycles = 30000;
   list.push_back(after);
+
+  if (TB_ECC_EN) {
+    Scenario link_single = pairs;
+    link_single.name = "single-bit errors in popped link entries";
+    link_single.cycles = 20000;
+    link_single.link_single = 0.2;
+    list.push_back(link_single);
+
+    Scenario free_single = mixed;
+    free_single.name = "single-bit errors in stored free-list words";
+    free_single.cycles = 20000;
+    free_single.free_flip_at = 4000;
+    list.push_back(free_single);
+
+    Scenario link_double = mixed;
+    link_double.name = "double-bit link error flushes the input";
+    link_double.cycles = 20000;
+    link_double.issue = 0.6;
+    link_double.link_single = 0.02;
+    link_double.link_double_at = 8000;
+    list.push_back(link_double);
+
+    Scenario flush_hot = hot;
+    flush_hot.name = "flush with one queue at line rate and framing errors";
+    flush_hot.cycles = 12000;
+    flush_hot.framing = 0.1;
+    flush_hot.gap = 0.05;
+    flush_hot.issue = 0.5;
+    flush_hot.pair = 0.5;
+    flush_hot.link_double_at = 3000;
+    list.push_back(flush_hot);
+
+    Scenario recover = mixed;
+    recover.name = "mixed after a flush";
+    recover.cycles = 20000;
+    list.push_back(recover);
+  }
   return list;
 }
 
