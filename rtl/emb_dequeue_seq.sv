@@ -7,7 +7,9 @@ module emb_dequeue_seq
 #(
     parameter int unsigned NUM_PORTS = 32,
     parameter int unsigned VOQ_CELLS = 1024,
-    localparam int unsigned CELL_W = $clog2(VOQ_CELLS / 2)
+    parameter bit ECC_EN = 1'b1,
+    localparam int unsigned CELL_W = $clog2(VOQ_CELLS / 2),
+    localparam int unsigned ROW_CODE_W = ecc_code_width(ROW_W, ECC_EN)
 ) (
     input logic               clk_i,
     input logic               rst_ni,
@@ -17,6 +19,10 @@ module emb_dequeue_seq
     input logic        xfer_valid_i,
     input xfer_t       xfer_i,
     input mcast_xfer_t mcast_xfer_i,
+
+    // Input flush
+    input  logic                           flush_i,
+    output credit_cancel_t [NUM_BANKS-1:0] cancel_o,
 
     // Queue pop
     output logic                             pop_valid_o,
@@ -29,12 +35,15 @@ module emb_dequeue_seq
     input  logic [NUM_BANKS-1:0][CELL_W-1:0] pop_addr_i,
 
     // Row reads
-    output logic [NUM_BANKS-1:0]                rd_valid_o,
-    output logic [NUM_BANKS-1:0][   CELL_W-1:0] rd_addr_o,
-    output logic [NUM_BANKS-1:0][ROW_IDX_W-1:0] rd_index_o,
-    output logic [NUM_BANKS-1:0]                rd_last_o,
-    output logic [NUM_BANKS-1:0][  CLASS_W-1:0] rd_cls_o,
-    input  logic [NUM_BANKS-1:0][    ROW_W-1:0] rd_data_i,
+    output logic [NUM_BANKS-1:0]                 rd_valid_o,
+    output logic [NUM_BANKS-1:0][    CELL_W-1:0] rd_addr_o,
+    output logic [NUM_BANKS-1:0][ ROW_IDX_W-1:0] rd_index_o,
+    output logic [NUM_BANKS-1:0]                 rd_last_o,
+    output logic [NUM_BANKS-1:0][   CLASS_W-1:0] rd_cls_o,
+    input  logic [NUM_BANKS-1:0][ROW_CODE_W-1:0] rd_data_i,
+
+    // Row checks
+    output ecc_report_t data_report_o,
 
     // Crossbar planes
     output plane_beat_t [NUM_BANKS-1:0] plane_o
@@ -43,20 +52,30 @@ module emb_dequeue_seq
   localparam logic [ROW_IDX_W-1:0] LAST_ROW = ROW_IDX_W'(ROWS_PER_CELL - 1);
   localparam logic [PHASE_W-1:0] XFER_PHASE = PHASE_W'(1);
   localparam logic [MAX_PORTS-1:0] PORT_MASK = MAX_PORTS'((64'd1 << NUM_PORTS) - 64'd1);
+  localparam int unsigned SYNDROME_W = secded_check_bits(ROW_W);
 
-  logic                 unicast_pop;
-  logic                 mcast_pop;
-  logic                 pair;
-  logic [MAX_PORTS-1:0] unicast_dest;
-  logic [MAX_PORTS-1:0] pop_dest;
-  logic                 pop_frees;
+  logic                                       unicast_pop;
+  logic                                       mcast_pop;
+  logic                                       moving;
+  logic                                       pair;
+  logic [MAX_PORTS-1:0]                       unicast_dest;
+  logic [MAX_PORTS-1:0]                       pop_dest;
+  logic                                       pop_frees;
+
+  // Row checks per bank, in the cycle the row sits in the row register
+  logic [NUM_BANKS-1:0]                       row_corrected;
+  logic [NUM_BANKS-1:0]                       row_uncorrectable;
+  logic [NUM_BANKS-1:0][      SYNDROME_W-1:0] row_syndrome;
+  logic [NUM_BANKS-1:0][CELL_W+ROW_IDX_W-1:0] row_word;
 
   // Pop the queue when a transfer moves a cell. A multicast copy reads the
   // head cell alone, and only its last copy frees the cell.
   assign unicast_pop = xfer_valid_i && xfer_i.matched && (xfer_i.count != 2'd0);
   assign mcast_pop = xfer_valid_i && mcast_xfer_i.valid && (mcast_xfer_i.dest != '0);
+  assign moving = unicast_pop || mcast_pop;
 
-  assign pop_valid_o = unicast_pop || mcast_pop;
+  // A flush that starts in the pop cycle cancels the transfer before it pops
+  assign pop_valid_o = moving && !flush_i;
   assign pop_mcast_o = mcast_pop;
   assign pop_last_o = mcast_pop && mcast_xfer_i.last;
   assign pop_output_o = mcast_pop ? '0 : xfer_i.output_port;
@@ -76,53 +95,63 @@ module emb_dequeue_seq
   assign pop_dest = mcast_pop ? mcast_xfer_i.dest : unicast_dest;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    logic                 start;
-    logic                 head;
+    logic                  start;
+    logic                  head;
+    logic                  cancel;
 
     // Read stage
-    logic                 read_busy_q;
-    logic [ROW_IDX_W-1:0] read_row_q;
-    logic [   CELL_W-1:0] read_addr_q;
-    logic [  CLASS_W-1:0] read_cls_q;
-    logic                 read_first_q;
-    logic                 read_free_q;
-    logic [MAX_PORTS-1:0] read_dest_q;
+    logic                  read_busy_q;
+    logic                  read_fresh_q;
+    logic [ ROW_IDX_W-1:0] read_row_q;
+    logic [    CELL_W-1:0] read_addr_q;
+    logic [   CLASS_W-1:0] read_cls_q;
+    logic                  read_first_q;
+    logic                  read_free_q;
+    logic [ MAX_PORTS-1:0] read_dest_q;
 
     // Row return stage
-    logic                 return_valid_q;
-    logic [ROW_IDX_W-1:0] return_row_q;
-    logic [  CLASS_W-1:0] return_cls_q;
-    logic                 return_first_q;
-    logic [MAX_PORTS-1:0] return_dest_q;
+    logic                  return_valid_q;
+    logic [ ROW_IDX_W-1:0] return_row_q;
+    logic [   CLASS_W-1:0] return_cls_q;
+    logic                  return_first_q;
+    logic [ MAX_PORTS-1:0] return_dest_q;
 
     // Row register
-    logic                 row_valid_q;
-    logic [ROW_IDX_W-1:0] row_index_q;
-    logic [  CLASS_W-1:0] row_cls_q;
-    logic                 row_first_q;
-    logic [MAX_PORTS-1:0] row_dest_q;
-    logic [    ROW_W-1:0] row_data_q;
+    logic                  row_valid_q;
+    logic [ ROW_IDX_W-1:0] row_index_q;
+    logic [   CLASS_W-1:0] row_cls_q;
+    logic                  row_first_q;
+    logic [ MAX_PORTS-1:0] row_dest_q;
+    logic [ROW_CODE_W-1:0] row_data_q;
 
-    // Check stage, reserved for SECDED
-    logic                 check_valid_q;
-    logic [ROW_IDX_W-1:0] check_index_q;
-    logic [  CLASS_W-1:0] check_cls_q;
-    logic                 check_first_q;
-    logic [MAX_PORTS-1:0] check_dest_q;
-    logic [    ROW_W-1:0] check_data_q;
+    // Check stage
+    logic [     ROW_W-1:0] row_checked;
+    logic                  row_poison;
+    logic                  check_valid_q;
+    logic [ ROW_IDX_W-1:0] check_index_q;
+    logic [   CLASS_W-1:0] check_cls_q;
+    logic                  check_first_q;
+    logic                  check_poison_q;
+    logic [ MAX_PORTS-1:0] check_dest_q;
+    logic [     ROW_W-1:0] check_data_q;
 
     // Plane beat register
-    logic                 beat_high_next_q;
-    logic                 beat_valid_q;
-    logic                 beat_sop_q;
-    logic                 beat_first_q;
-    logic [  CLASS_W-1:0] beat_cls_q;
-    logic [MAX_PORTS-1:0] beat_dest_q;
-    logic [   BEAT_W-1:0] beat_data_q;
+    logic                  beat_high_next_q;
+    logic                  beat_valid_q;
+    logic                  beat_sop_q;
+    logic                  beat_first_q;
+    logic                  beat_poison_q;
+    logic [   CLASS_W-1:0] beat_cls_q;
+    logic [ MAX_PORTS-1:0] beat_dest_q;
+    logic [    BEAT_W-1:0] beat_data_q;
 
     // The head cell sits in the head bank, a second cell in the other one
-    assign head  = (pop_head_bank_o == 1'(unsigned'(bank)));
-    assign start = pop_valid_o && (head || pair);
+    assign head   = (pop_head_bank_o == 1'(unsigned'(bank)));
+    assign start  = moving && (head || pair);
+
+    // Cancel a transfer whose flush starts in its pop cycle or the cycle after,
+    // before its first row read
+    assign cancel = read_fresh_q && flush_i;
 
     // Step through the four rows in odd cycles
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -142,6 +171,8 @@ module emb_dequeue_seq
         read_first_q <= head && pair;
         read_free_q  <= pop_frees;
         read_dest_q  <= pop_dest;
+      end else if (cancel) begin
+        read_busy_q <= 1'b0;
       end else if (rd_valid_o[bank]) begin
         read_row_q <= read_row_q + 1'b1;
         if (read_row_q == LAST_ROW) begin
@@ -150,11 +181,22 @@ module emb_dequeue_seq
       end
     end
 
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_fresh_q <= 1'b0;
+      end else begin
+        read_fresh_q <= start;
+      end
+    end
+
     assign rd_valid_o[bank] = read_busy_q && phase_i[0];
     assign rd_addr_o[bank]  = read_addr_q;
     assign rd_index_o[bank] = read_row_q;
     assign rd_last_o[bank]  = (read_row_q == LAST_ROW) && read_free_q;
     assign rd_cls_o[bank]   = read_cls_q;
+
+    // Return the credits this bank's cell took
+    assign cancel_o[bank]   = '{valid: cancel, cls: read_cls_q, dest: cancel ? read_dest_q : '0};
 
     // Follow each read to its returning row
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -173,6 +215,7 @@ module emb_dequeue_seq
         check_index_q <= '0;
         check_cls_q <= '0;
         check_first_q <= 1'b0;
+        check_poison_q <= 1'b0;
         check_dest_q <= '0;
       end else begin
         return_valid_q <= rd_valid_o[bank];
@@ -193,22 +236,67 @@ module emb_dequeue_seq
 
         check_valid_q <= row_valid_q;
         if (row_valid_q) begin
-          check_index_q <= row_index_q;
-          check_cls_q   <= row_cls_q;
-          check_first_q <= row_first_q;
-          check_dest_q  <= row_dest_q;
+          check_index_q  <= row_index_q;
+          check_cls_q    <= row_cls_q;
+          check_first_q  <= row_first_q;
+          check_poison_q <= row_poison;
+          check_dest_q   <= row_dest_q;
         end
       end
     end
 
-    // Register the row and pass it through the check stage
+    // Register the row, then check it on its way to the check register
     always_ff @(posedge clk_i) begin
       if (return_valid_q) begin
         row_data_q <= rd_data_i[bank];
       end
       if (row_valid_q) begin
-        check_data_q <= row_data_q;
+        check_data_q <= row_checked;
       end
+    end
+
+    if (ECC_EN) begin : g_check
+      logic [CELL_W-1:0] return_addr_q;
+      logic [CELL_W-1:0] row_addr_q;
+      logic              corrected;
+      logic              uncorrectable;
+
+      // Carry the cell address for the error log
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          return_addr_q <= '0;
+          row_addr_q <= '0;
+        end else begin
+          if (rd_valid_o[bank]) begin
+            return_addr_q <= read_addr_q;
+          end
+          if (return_valid_q) begin
+            row_addr_q <= return_addr_q;
+          end
+        end
+      end
+
+      emb_secded_dec #(
+          .DATA_W(ROW_W)
+      ) u_row_dec (
+          .code_i         (row_data_q),
+          .data_o         (row_checked),
+          .syndrome_o     (row_syndrome[bank]),
+          .corrected_o    (corrected),
+          .uncorrectable_o(uncorrectable)
+      );
+
+      assign row_corrected[bank] = row_valid_q && corrected;
+      assign row_uncorrectable[bank] = row_valid_q && uncorrectable;
+      assign row_poison = uncorrectable;
+      assign row_word[bank] = {row_addr_q, row_index_q};
+    end else begin : g_no_check
+      assign row_checked = row_data_q;
+      assign row_poison = 1'b0;
+      assign row_corrected[bank] = 1'b0;
+      assign row_uncorrectable[bank] = 1'b0;
+      assign row_syndrome[bank] = '0;
+      assign row_word[bank] = '0;
     end
 
     // Send the low half of each row, then the high half
@@ -218,6 +306,7 @@ module emb_dequeue_seq
         beat_valid_q <= 1'b0;
         beat_sop_q <= 1'b0;
         beat_first_q <= 1'b0;
+        beat_poison_q <= 1'b0;
         beat_cls_q <= '0;
         beat_dest_q <= '0;
       end else begin
@@ -225,9 +314,10 @@ module emb_dequeue_seq
         beat_valid_q <= check_valid_q || beat_high_next_q;
         beat_sop_q <= check_valid_q && (check_index_q == '0);
         if (check_valid_q) begin
-          beat_first_q <= check_first_q;
-          beat_cls_q   <= check_cls_q;
-          beat_dest_q  <= check_dest_q;
+          beat_first_q  <= check_first_q;
+          beat_poison_q <= check_poison_q;
+          beat_cls_q    <= check_cls_q;
+          beat_dest_q   <= check_dest_q;
         end
       end
     end
@@ -245,7 +335,7 @@ module emb_dequeue_seq
             valid: beat_valid_q,
             sop: beat_sop_q,
             first: beat_valid_q && beat_first_q,
-            poison: 1'b0,
+            poison: beat_valid_q && beat_poison_q,
             cls: beat_cls_q,
             dest: beat_valid_q ? beat_dest_q : '0,
             data: beat_data_q
@@ -269,17 +359,70 @@ module emb_dequeue_seq
     `EMB_ASSERT(a_pop_not_early,
                 start |-> !read_busy_q || (rd_valid_o[bank] && (read_row_q == LAST_ROW)))
 
+    // A cancelled transfer reads no row and sends nothing
+    logic cancelled_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cancelled_q <= 1'b0;
+      end else if (start) begin
+        cancelled_q <= 1'b0;
+      end else if (cancel) begin
+        cancelled_q <= 1'b1;
+      end
+    end
+
+    `EMB_ASSERT(a_cancel_before_read, cancel |-> !rd_valid_o[bank] && (read_row_q == '0))
+    `EMB_ASSERT(a_cancel_reads_nothing, cancelled_q |-> !read_busy_q && !rd_valid_o[bank])
+    `EMB_ASSERT(a_cancel_has_dest, cancel |-> (read_dest_q != '0))
+
     // Plane beats are contiguous, 8 per cell
     `EMB_ASSERT(a_plane_contiguous, (plane_beat_q != '0) |-> beat_valid_q)
     `EMB_ASSERT(a_plane_sop, beat_valid_q |-> (beat_sop_q == (plane_beat_q == '0)))
     `EMB_ASSERT(a_plane_dest,
                 beat_valid_q |-> (beat_dest_q != '0) && ((beat_dest_q & ~PORT_MASK) == '0))
+
+    // Both beats of a row carry its poison
+    logic low_poison_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        low_poison_q <= 1'b0;
+      end else if (beat_valid_q && beat_high_next_q) begin
+        low_poison_q <= beat_poison_q;
+      end
+    end
+
+    `EMB_ASSERT(a_poison_row, beat_valid_q && !beat_high_next_q |-> (beat_poison_q == low_poison_q))
 `endif
   end
+
+  // Report the row checks of both banks, the lower bank logged first
+  logic       report_bank;
+  logic [1:0] report_count;
+
+  assign report_bank = !(row_corrected[0] || row_uncorrectable[0]);
+  assign report_count = 2'(row_corrected[0] || row_uncorrectable[0])
+      + 2'(row_corrected[1] || row_uncorrectable[1]);
+
+  assign data_report_o = '{
+          corrected: ECC_COUNT_W'(row_corrected[0]) + ECC_COUNT_W'(row_corrected[1]),
+          uncorrectable: ECC_COUNT_W'(row_uncorrectable[0]) + ECC_COUNT_W'(row_uncorrectable[1]),
+          log_valid: report_count != 2'd0,
+          log_more: report_count == 2'd2,
+          log_mem: MEM_CELL,
+          log_uncorrectable: row_uncorrectable[report_bank],
+          log_bank: report_bank,
+          log_addr: ECC_ADDR_W'(row_word[report_bank]),
+          log_syndrome: ECC_SYNDROME_W'(row_syndrome[report_bank])
+      };
 
   // Transfers arrive in phase 1 and move at most two cells
   `EMB_ASSERT(a_xfer_phase, xfer_valid_i |-> (phase_i == XFER_PHASE))
   `EMB_ASSERT(a_xfer_count, xfer_valid_i && xfer_i.matched |-> (xfer_i.count != 2'd3))
+
+  // No queue is popped while its input flushes
+  `EMB_ASSERT(a_no_pop_in_flush, flush_i |-> !pop_valid_o)
 
   // A multicast grant takes its input from the unicast matching
   `EMB_ASSERT(a_mcast_alone, xfer_valid_i && mcast_xfer_i.valid |-> !xfer_i.matched)

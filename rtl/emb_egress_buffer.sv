@@ -6,13 +6,17 @@ module emb_egress_buffer
   import emb_pkg::*;
 #(
     parameter int unsigned EGRESS_CELLS = 128,
+    parameter bit ECC_EN = 1'b1,
     localparam int unsigned BANK_CELLS = EGRESS_CELLS / 2,
     localparam int unsigned CELL_W = $clog2(BANK_CELLS),
     localparam int unsigned INDEX_W = CELL_W + 1,
     localparam int unsigned BANK_WORDS = BANK_CELLS * ROWS_PER_CELL,
     localparam int unsigned WORD_W = CELL_W + ROW_IDX_W,
     localparam int unsigned FILL_W = $clog2(BANK_CELLS + 1),
-    localparam int unsigned QUEUE_COUNT_W = $clog2(EGRESS_CELLS + 1)
+    localparam int unsigned QUEUE_COUNT_W = $clog2(EGRESS_CELLS + 1),
+    localparam int unsigned ROW_CODE_W = ecc_code_width(ROW_W, ECC_EN),
+    localparam int unsigned LINK_CODE_W = ecc_code_width(INDEX_W, ECC_EN),
+    localparam int unsigned FREE_CODE_W = ecc_code_width(CELL_W, ECC_EN)
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -25,8 +29,17 @@ module emb_egress_buffer
     output logic         [      ROW_W-1:0] tx_row_data_o,
     output logic                           tx_row_last_o,
     output logic                           tx_row_bank_o,
-    output logic         [    CLASS_W-1:0] tx_row_cls_o
+    output logic         [    CLASS_W-1:0] tx_row_cls_o,
+    output logic                           tx_row_error_o,
+    output credit_ret_t  [  NUM_BANKS-1:0] drop_credit_o,
+    output ecc_report_t                    data_report_o,
+    output ecc_report_t                    queue_report_o
 );
+
+  localparam int unsigned ROW_SYNDROME_W = secded_check_bits(ROW_W);
+  localparam int unsigned LINK_SYNDROME_W = secded_check_bits(INDEX_W);
+  localparam int unsigned FREE_SYNDROME_W = secded_check_bits(CELL_W);
+  localparam int unsigned QUEUE_WORDS = 1 + NUM_BANKS;
 
   logic odd_cycle;
   logic unused_phase;
@@ -35,99 +48,132 @@ module emb_egress_buffer
   assign unused_phase = ^phase_i[PHASE_W-1:1];
 
   // Row assembly and cell state per plane
-  logic [   NUM_BANKS-1:0][   BEAT_IDX_W-1:0] beat_count_q;
-  logic [   NUM_BANKS-1:0]                    open_q;
-  logic [   NUM_BANKS-1:0][       CELL_W-1:0] cell_q;
-  logic [   NUM_BANKS-1:0][      CLASS_W-1:0] cell_cls_q;
-  logic [   NUM_BANKS-1:0]                    cell_first_q;
-  logic [   NUM_BANKS-1:0][       BEAT_W-1:0] low_q;
-  logic [   NUM_BANKS-1:0][        ROW_W-1:0] row_q;
-  logic [   NUM_BANKS-1:0]                    row_pending_q;
-  logic [   NUM_BANKS-1:0][       CELL_W-1:0] row_cell_q;
-  logic [   NUM_BANKS-1:0][    ROW_IDX_W-1:0] row_index_q;
-  logic [   NUM_BANKS-1:0]                    row_last_q;
-  logic [   NUM_BANKS-1:0][      CLASS_W-1:0] row_cls_q;
-  logic [   NUM_BANKS-1:0]                    row_first_q;
-  logic [   NUM_BANKS-1:0]                    link_valid_q;
-  logic [   NUM_BANKS-1:0][       CELL_W-1:0] link_cell_q;
-  logic [   NUM_BANKS-1:0][      CLASS_W-1:0] link_cls_q;
-  logic [   NUM_BANKS-1:0]                    link_first_q;
+  logic [NUM_BANKS-1:0][BEAT_IDX_W-1:0] beat_count_q;
+  logic [NUM_BANKS-1:0] open_q;
+  logic [NUM_BANKS-1:0][CELL_W-1:0] cell_q;
+  logic [NUM_BANKS-1:0][CLASS_W-1:0] cell_cls_q;
+  logic [NUM_BANKS-1:0] cell_first_q;
+  logic [NUM_BANKS-1:0] cell_poison_q;
+  logic [NUM_BANKS-1:0][BEAT_W-1:0] low_q;
+  logic [NUM_BANKS-1:0][ROW_CODE_W-1:0] row_code;
+  logic [NUM_BANKS-1:0][ROW_CODE_W-1:0] row_q;
+  logic [NUM_BANKS-1:0] row_pending_q;
+  logic [NUM_BANKS-1:0][CELL_W-1:0] row_cell_q;
+  logic [NUM_BANKS-1:0][ROW_IDX_W-1:0] row_index_q;
+  logic [NUM_BANKS-1:0] row_last_q;
+  logic [NUM_BANKS-1:0][CLASS_W-1:0] row_cls_q;
+  logic [NUM_BANKS-1:0] row_first_q;
+  logic [NUM_BANKS-1:0] row_poison_q;
+  logic [NUM_BANKS-1:0] link_valid_q;
+  logic [NUM_BANKS-1:0][CELL_W-1:0] link_cell_q;
+  logic [NUM_BANKS-1:0][CLASS_W-1:0] link_cls_q;
+  logic [NUM_BANKS-1:0] link_first_q;
+  logic [NUM_BANKS-1:0] link_poison_q;
+  logic [NUM_BANKS-1:0] link_take;
+  logic [NUM_BANKS-1:0] link_drop;
 
-  logic [   NUM_BANKS-1:0][   BEAT_IDX_W-1:0] beat_index;
-  logic [   NUM_BANKS-1:0]                    alloc;
-  logic [   NUM_BANKS-1:0][       CELL_W-1:0] alloc_cell;
-  logic [   NUM_BANKS-1:0]                    row_capture;
-  logic [   NUM_BANKS-1:0]                    row_write;
+  logic [NUM_BANKS-1:0][BEAT_IDX_W-1:0] beat_index;
+  logic [NUM_BANKS-1:0] beat_poison;
+  logic [NUM_BANKS-1:0] alloc;
+  logic [NUM_BANKS-1:0][CELL_W-1:0] alloc_cell;
+  logic [NUM_BANKS-1:0] row_capture;
+  logic [NUM_BANKS-1:0] row_write;
+
+  // Poisoned cells waiting to go back to the free list
+  logic [NUM_BANKS-1:0] drop_free_q;
+  logic [NUM_BANKS-1:0][CELL_W-1:0] drop_cell_q;
 
   // Free lists
-  logic [   NUM_BANKS-1:0][       FILL_W-1:0] fill_q;
-  logic [   NUM_BANKS-1:0]                    fill_done;
-  logic [   NUM_BANKS-1:0]                    free_push;
-  logic [   NUM_BANKS-1:0]                    free_pop;
-  logic [   NUM_BANKS-1:0][       CELL_W-1:0] free_head;
-  logic [   NUM_BANKS-1:0]                    free_empty;
-  logic [   NUM_BANKS-1:0]                    free_full;
-  logic [   NUM_BANKS-1:0][       FILL_W-1:0] free_count;
+  logic [NUM_BANKS-1:0][FILL_W-1:0] fill_q;
+  logic [NUM_BANKS-1:0] fill_done;
+  logic [NUM_BANKS-1:0] read_free;
+  logic [NUM_BANKS-1:0] free_push;
+  logic [NUM_BANKS-1:0][CELL_W-1:0] free_push_cell;
+  logic [NUM_BANKS-1:0][FREE_CODE_W-1:0] free_push_code;
+  logic [NUM_BANKS-1:0] free_pop;
+  logic [NUM_BANKS-1:0][FREE_CODE_W-1:0] free_head_code;
+  logic [NUM_BANKS-1:0][CELL_W-1:0] free_head;
+  logic [NUM_BANKS-1:0] free_empty;
+  logic [NUM_BANKS-1:0] free_full;
+  logic [NUM_BANKS-1:0][FILL_W-1:0] free_count;
+  logic [NUM_BANKS-1:0][CELL_W-1:0] free_pos_q;
+  logic [NUM_BANKS-1:0] free_corrected;
+  logic [NUM_BANKS-1:0] free_uncorrectable;
+  logic [NUM_BANKS-1:0][FREE_SYNDROME_W-1:0] free_syndrome;
 
-  // Class queues
-  logic [EGRESS_CELLS-1:0][      INDEX_W-1:0] next_q;
-  logic [ NUM_CLASSES-1:0][      INDEX_W-1:0] head_q;
-  logic [ NUM_CLASSES-1:0][      INDEX_W-1:0] tail_q;
-  logic [ NUM_CLASSES-1:0][QUEUE_COUNT_W-1:0] count_q;
-  logic [ NUM_CLASSES-1:0]                    queue_valid_q;
-  logic [ NUM_CLASSES-1:0][      INDEX_W-1:0] head_d;
-  logic [ NUM_CLASSES-1:0][      INDEX_W-1:0] tail_d;
-  logic [ NUM_CLASSES-1:0][QUEUE_COUNT_W-1:0] count_d;
-  logic [ NUM_CLASSES-1:0][QUEUE_COUNT_W-1:0] remain;
+  // Class queues, the link memory holding one code word per egress cell
+  logic [LINK_CODE_W-1:0] next_q[EGRESS_CELLS]  /* verilator public_flat_rw */;
+  logic [NUM_CLASSES-1:0][INDEX_W-1:0] next_head;
+  logic [NUM_CLASSES-1:0] next_corrected;
+  logic [NUM_CLASSES-1:0] next_uncorrectable;
+  logic [NUM_CLASSES-1:0][LINK_SYNDROME_W-1:0] next_syndrome;
+  logic [NUM_CLASSES-1:0][INDEX_W-1:0] head_q;
+  logic [NUM_CLASSES-1:0][INDEX_W-1:0] tail_q;
+  logic [NUM_CLASSES-1:0][QUEUE_COUNT_W-1:0] count_q;
+  logic [NUM_CLASSES-1:0] queue_valid_q;
+  logic [NUM_CLASSES-1:0][INDEX_W-1:0] head_d;
+  logic [NUM_CLASSES-1:0][INDEX_W-1:0] tail_d;
+  logic [NUM_CLASSES-1:0][QUEUE_COUNT_W-1:0] count_d;
+  logic [NUM_CLASSES-1:0][QUEUE_COUNT_W-1:0] remain;
 
   // Link order of the cells completing this cycle
-  logic                                       swap;
-  logic                                       a_valid;
-  logic [     INDEX_W-1:0]                    a_index;
-  logic [     CLASS_W-1:0]                    a_cls;
-  logic                                       b_valid;
-  logic [     INDEX_W-1:0]                    b_index;
-  logic [     CLASS_W-1:0]                    b_cls;
-  logic                                       a_write;
-  logic [     INDEX_W-1:0]                    a_write_addr;
-  logic                                       b_write;
-  logic [     INDEX_W-1:0]                    b_write_addr;
+  logic swap;
+  logic a_valid;
+  logic [INDEX_W-1:0] a_index;
+  logic [CLASS_W-1:0] a_cls;
+  logic b_valid;
+  logic [INDEX_W-1:0] b_index;
+  logic [CLASS_W-1:0] b_cls;
+  logic a_write;
+  logic [INDEX_W-1:0] a_write_addr;
+  logic [LINK_CODE_W-1:0] a_code;
+  logic b_write;
+  logic [INDEX_W-1:0] b_write_addr;
+  logic [LINK_CODE_W-1:0] b_code;
 
   // Pop and transmit reads
-  logic [     INDEX_W-1:0]                    pop_index;
-  logic                                       read_active_q;
-  logic [   ROW_IDX_W-1:0]                    read_row_q;
-  logic                                       read_bank_q;
-  logic [      CELL_W-1:0]                    read_cell_q;
-  logic [     CLASS_W-1:0]                    read_cls_q;
-  logic                                       read_en;
-  logic                                       read_last;
+  logic [INDEX_W-1:0] pop_index;
+  logic pop_link_used;
+  logic read_active_q;
+  logic [ROW_IDX_W-1:0] read_row_q;
+  logic read_bank_q;
+  logic [CELL_W-1:0] read_cell_q;
+  logic [CLASS_W-1:0] read_cls_q;
+  logic read_en;
+  logic read_last;
 
-  logic                                       fetch_valid_q;
-  logic                                       fetch_bank_q;
-  logic                                       fetch_last_q;
-  logic [     CLASS_W-1:0]                    fetch_cls_q;
-  logic                                       check_valid_q;
-  logic [       ROW_W-1:0]                    check_data_q;
-  logic                                       check_bank_q;
-  logic                                       check_last_q;
-  logic [     CLASS_W-1:0]                    check_cls_q;
-  logic                                       tx_valid_q;
-  logic [       ROW_W-1:0]                    tx_data_q;
-  logic                                       tx_bank_q;
-  logic                                       tx_last_q;
-  logic [     CLASS_W-1:0]                    tx_cls_q;
+  logic fetch_valid_q;
+  logic fetch_bank_q;
+  logic fetch_last_q;
+  logic [CLASS_W-1:0] fetch_cls_q;
+  logic check_valid_q;
+  logic [ROW_CODE_W-1:0] check_data_q;
+  logic check_bank_q;
+  logic check_last_q;
+  logic [CLASS_W-1:0] check_cls_q;
+  logic [ROW_W-1:0] check_row;
+  logic check_corrected;
+  logic check_uncorrectable;
+  logic [ROW_SYNDROME_W-1:0] check_syndrome;
+  logic [CELL_W+ROW_IDX_W-1:0] check_word;
+  logic tx_valid_q;
+  logic [ROW_W-1:0] tx_data_q;
+  logic tx_bank_q;
+  logic tx_last_q;
+  logic [CLASS_W-1:0] tx_cls_q;
+  logic tx_error_q;
 
   // Bank ports
-  logic [   NUM_BANKS-1:0]                    bank_en;
-  logic [   NUM_BANKS-1:0]                    bank_we;
-  logic [   NUM_BANKS-1:0][       WORD_W-1:0] bank_addr;
-  logic [   NUM_BANKS-1:0][        ROW_W-1:0] bank_rdata;
+  logic [NUM_BANKS-1:0] bank_en;
+  logic [NUM_BANKS-1:0] bank_we;
+  logic [NUM_BANKS-1:0][WORD_W-1:0] bank_addr;
+  logic [NUM_BANKS-1:0][ROW_CODE_W-1:0] bank_rdata;
 
   for (genvar p = 0; p < NUM_BANKS; p++) begin : g_plane
 
     // Decode the arriving beat
     assign beat_index[p] = beat_i[p].sop ? '0 : beat_count_q[p];
+    assign beat_poison[p] = beat_i[p].poison || (!beat_i[p].sop && cell_poison_q[p]);
     assign alloc[p] = beat_i[p].valid && beat_i[p].sop;
     assign row_capture[p] = beat_i[p].valid && beat_index[p][0];
     assign row_write[p] = row_pending_q[p] && !odd_cycle;
@@ -136,7 +182,11 @@ module emb_egress_buffer
     assign fill_done[p] = (fill_q[p] == FILL_W'(BANK_CELLS));
     assign alloc_cell[p] = fill_done[p] ? free_head[p] : fill_q[p][CELL_W-1:0];
     assign free_pop[p] = alloc[p] && fill_done[p];
-    assign free_push[p] = read_en && read_last && (read_bank_q == 1'(p));
+
+    // Return transmitted cells in odd cycles and dropped cells in even cycles
+    assign read_free[p] = read_en && read_last && (read_bank_q == 1'(p));
+    assign free_push[p] = read_free[p] || drop_free_q[p];
+    assign free_push_cell[p] = drop_free_q[p] ? drop_cell_q[p] : read_cell_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -146,20 +196,69 @@ module emb_egress_buffer
       end
     end
 
+    // Follow the list's read position for the error log
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        free_pos_q[p] <= '0;
+      end else if (free_pop[p]) begin
+        free_pos_q[p] <= (32'(free_pos_q[p]) == BANK_CELLS - 1) ? '0 : free_pos_q[p] + 1'b1;
+      end
+    end
+
     emb_fifo #(
         .DEPTH(BANK_CELLS),
-        .WIDTH(CELL_W)
+        .WIDTH(FREE_CODE_W)
     ) u_free_list (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .push_i     (free_push[p]),
-        .push_data_i(read_cell_q),
+        .push_data_i(free_push_code[p]),
         .pop_i      (free_pop[p]),
-        .pop_data_o (free_head[p]),
+        .pop_data_o (free_head_code[p]),
         .empty_o    (free_empty[p]),
         .full_o     (free_full[p]),
         .count_o    (free_count[p])
     );
+
+    // Free list and row codecs
+    if (ECC_EN) begin : g_codec
+      logic corrected;
+      logic uncorrectable;
+
+      emb_secded_enc #(
+          .DATA_W(CELL_W)
+      ) u_free_enc (
+          .data_i(free_push_cell[p]),
+          .code_o(free_push_code[p])
+      );
+
+      emb_secded_dec #(
+          .DATA_W(CELL_W)
+      ) u_free_dec (
+          .code_i         (free_head_code[p]),
+          .data_o         (free_head[p]),
+          .syndrome_o     (free_syndrome[p]),
+          .corrected_o    (corrected),
+          .uncorrectable_o(uncorrectable)
+      );
+
+      assign free_corrected[p] = free_pop[p] && corrected;
+      assign free_uncorrectable[p] = free_pop[p] && uncorrectable;
+
+      emb_secded_enc #(
+          .DATA_W(ROW_W)
+      ) u_row_enc (
+          .data_i({beat_i[p].data, low_q[p]}),
+          .code_o(row_code[p])
+      );
+    end else begin : g_no_codec
+      assign free_push_code[p] = free_push_cell[p];
+      assign free_head[p] = free_head_code[p];
+      assign free_syndrome[p] = '0;
+      assign free_corrected[p] = 1'b0;
+      assign free_uncorrectable[p] = 1'b0;
+      assign row_code[p] = {beat_i[p].data, low_q[p]};
+    end
 
     // Track the cell being received
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -169,9 +268,11 @@ module emb_egress_buffer
         cell_q[p] <= '0;
         cell_cls_q[p] <= '0;
         cell_first_q[p] <= 1'b0;
+        cell_poison_q[p] <= 1'b0;
       end else if (beat_i[p].valid) begin
         beat_count_q[p] <= beat_index[p] + 1'b1;
         open_q[p] <= (beat_index[p] != BEAT_IDX_W'(BEATS_PER_CELL - 1));
+        cell_poison_q[p] <= beat_poison[p];
         if (alloc[p]) begin
           cell_q[p] <= alloc_cell[p];
           cell_cls_q[p] <= beat_i[p].cls;
@@ -186,7 +287,7 @@ module emb_egress_buffer
         low_q[p] <= beat_i[p].data;
       end
       if (row_capture[p]) begin
-        row_q[p] <= {beat_i[p].data, low_q[p]};
+        row_q[p] <= row_code[p];
       end
     end
 
@@ -199,6 +300,7 @@ module emb_egress_buffer
         row_last_q[p] <= 1'b0;
         row_cls_q[p] <= '0;
         row_first_q[p] <= 1'b0;
+        row_poison_q[p] <= 1'b0;
       end else if (row_capture[p]) begin
         row_pending_q[p] <= 1'b1;
         row_cell_q[p] <= cell_q[p];
@@ -206,6 +308,7 @@ module emb_egress_buffer
         row_last_q[p] <= (beat_index[p] == BEAT_IDX_W'(BEATS_PER_CELL - 1));
         row_cls_q[p] <= cell_cls_q[p];
         row_first_q[p] <= cell_first_q[p];
+        row_poison_q[p] <= beat_poison[p];
       end else if (row_write[p]) begin
         row_pending_q[p] <= 1'b0;
       end
@@ -214,16 +317,37 @@ module emb_egress_buffer
     // Link the cell in the cycle after its last row is written
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        link_valid_q[p] <= 1'b0;
-        link_cell_q[p]  <= '0;
-        link_cls_q[p]   <= '0;
-        link_first_q[p] <= 1'b0;
+        link_valid_q[p]  <= 1'b0;
+        link_cell_q[p]   <= '0;
+        link_cls_q[p]    <= '0;
+        link_first_q[p]  <= 1'b0;
+        link_poison_q[p] <= 1'b0;
       end else begin
         link_valid_q[p] <= row_write[p] && row_last_q[p];
         if (row_write[p] && row_last_q[p]) begin
-          link_cell_q[p]  <= row_cell_q[p];
-          link_cls_q[p]   <= row_cls_q[p];
-          link_first_q[p] <= row_first_q[p];
+          link_cell_q[p]   <= row_cell_q[p];
+          link_cls_q[p]    <= row_cls_q[p];
+          link_first_q[p]  <= row_first_q[p];
+          link_poison_q[p] <= row_poison_q[p];
+        end
+      end
+    end
+
+    // Drop a poisoned cell in place of linking it and return its credit at
+    // once. Its cell goes back to the free list one cycle later, in an even
+    // cycle, because the transmit read may free a cell in this one.
+    assign link_take[p] = link_valid_q[p] && !link_poison_q[p];
+    assign link_drop[p] = link_valid_q[p] && link_poison_q[p];
+    assign drop_credit_o[p] = '{valid: link_drop[p], bank: 1'(p), cls: link_cls_q[p]};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        drop_free_q[p] <= 1'b0;
+        drop_cell_q[p] <= '0;
+      end else begin
+        drop_free_q[p] <= link_drop[p];
+        if (link_drop[p]) begin
+          drop_cell_q[p] <= link_cell_q[p];
         end
       end
     end
@@ -236,7 +360,7 @@ module emb_egress_buffer
 
     emb_sram_sp #(
         .WORDS(BANK_WORDS),
-        .WIDTH(ROW_W)
+        .WIDTH(ROW_CODE_W)
     ) u_bank (
         .clk_i  (clk_i),
         .en_i   (bank_en[p]),
@@ -254,8 +378,8 @@ module emb_egress_buffer
     `EMB_ASSERT(a_beat_first_stable,
                 beat_i[p].valid && !beat_i[p].sop |-> beat_i[p].first == cell_first_q[p])
 
-    // Poisoned cells are not built
-    `EMB_ASSERT(a_no_poison, beat_i[p].valid |-> !beat_i[p].poison)
+    // Poisoned cells come only from a build with SECDED
+    `EMB_ASSERT(a_poison_needs_ecc, beat_i[p].valid |-> ECC_EN || !beat_i[p].poison)
 
     // Rows are written before the next one completes
     `EMB_ASSERT(a_row_not_lost, row_capture[p] |-> !row_pending_q[p] || row_write[p])
@@ -268,19 +392,50 @@ module emb_egress_buffer
     // Credits guarantee a free cell at every allocation
     `EMB_ASSERT(a_alloc_not_empty, alloc[p] && fill_done[p] |-> !free_empty[p])
     `EMB_ASSERT(a_free_not_full, free_push[p] |-> !free_full[p])
+
+    // A dropped cell is freed alone, in the even cycle after its drop
+    `EMB_ASSERT(a_drop_free_even, drop_free_q[p] |-> !odd_cycle && !read_free[p])
+    `EMB_ASSERT(a_drop_at_link, link_drop[p] |-> odd_cycle)
+    `EMB_ASSERT(a_drop_own_bank, drop_credit_o[p].valid |-> (drop_credit_o[p].bank == 1'(p)))
+
+    // No poisoned cell enters a class queue
+    `EMB_ASSERT(a_poison_not_linked,
+                (a_valid && (a_index[INDEX_W-1] == 1'(p))) || (b_valid && (b_index[INDEX_W-1] == 1'(p)))
+                |-> link_take[p])
   end
 
   // Link the first-of-pair cell ahead of the other
-  assign swap = !link_valid_q[0] || (link_valid_q[1] && link_first_q[1] && !link_first_q[0]);
-  assign a_valid = swap ? link_valid_q[1] : link_valid_q[0];
+  assign swap = !link_take[0] || (link_take[1] && link_first_q[1] && !link_first_q[0]);
+  assign a_valid = swap ? link_take[1] : link_take[0];
   assign a_index = swap ? {1'b1, link_cell_q[1]} : {1'b0, link_cell_q[0]};
   assign a_cls = swap ? link_cls_q[1] : link_cls_q[0];
-  assign b_valid = swap ? link_valid_q[0] : link_valid_q[1];
+  assign b_valid = swap ? link_take[0] : link_take[1];
   assign b_index = swap ? {1'b0, link_cell_q[0]} : {1'b1, link_cell_q[1]};
   assign b_cls = swap ? link_cls_q[0] : link_cls_q[1];
 
   // Pop the head of the started class
   assign pop_index = head_q[start_cls_i];
+
+  // Check the link entry of every class head, so the pop never waits on the
+  // class choice. Only the popped entry is used and reported.
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_link_check
+    if (ECC_EN) begin : g_dec
+      emb_secded_dec #(
+          .DATA_W(INDEX_W)
+      ) u_link_dec (
+          .code_i         (next_q[head_q[c]]),
+          .data_o         (next_head[c]),
+          .syndrome_o     (next_syndrome[c]),
+          .corrected_o    (next_corrected[c]),
+          .uncorrectable_o(next_uncorrectable[c])
+      );
+    end else begin : g_no_dec
+      assign next_head[c] = next_q[head_q[c]];
+      assign next_syndrome[c] = '0;
+      assign next_corrected[c] = 1'b0;
+      assign next_uncorrectable[c] = 1'b0;
+    end
+  end
 
   // Next queue state per class
   always_comb begin
@@ -295,7 +450,7 @@ module emb_egress_buffer
       remain[c] = count_q[c] - QUEUE_COUNT_W'(popped);
       count_d[c] = remain[c] + QUEUE_COUNT_W'(take_a) + QUEUE_COUNT_W'(take_b);
 
-      head_d[c] = popped ? next_q[head_q[c]] : head_q[c];
+      head_d[c] = popped ? next_head[c] : head_q[c];
       if ((remain[c] == '0) && take_a) begin
         head_d[c] = a_index;
       end else if ((remain[c] == '0) && take_b) begin
@@ -311,18 +466,40 @@ module emb_egress_buffer
     end
   end
 
+  // A pop that leaves the queue empty does not use its link entry
+  assign pop_link_used = start_i && (remain[start_cls_i] != '0);
+
   // Link memory writes behind each tail
   assign a_write = a_valid && (remain[a_cls] != '0);
   assign a_write_addr = tail_q[a_cls];
   assign b_write = b_valid && ((a_valid && (a_cls == b_cls)) || (remain[b_cls] != '0));
   assign b_write_addr = (a_valid && (a_cls == b_cls)) ? a_index : tail_q[b_cls];
 
+  if (ECC_EN) begin : g_link_enc
+    emb_secded_enc #(
+        .DATA_W(INDEX_W)
+    ) u_a_enc (
+        .data_i(a_index),
+        .code_o(a_code)
+    );
+
+    emb_secded_enc #(
+        .DATA_W(INDEX_W)
+    ) u_b_enc (
+        .data_i(b_index),
+        .code_o(b_code)
+    );
+  end else begin : g_no_link_enc
+    assign a_code = a_index;
+    assign b_code = b_index;
+  end
+
   always_ff @(posedge clk_i) begin
     if (a_write) begin
-      next_q[a_write_addr] <= a_index;
+      next_q[a_write_addr] <= a_code;
     end
     if (b_write) begin
-      next_q[b_write_addr] <= b_index;
+      next_q[b_write_addr] <= b_code;
     end
   end
 
@@ -369,7 +546,7 @@ module emb_egress_buffer
     end
   end
 
-  // Register the returned row, then pass the stage kept for SECDED
+  // Register the returned row, then check it on its way to the transmit register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_valid_q <= 1'b0;
@@ -384,6 +561,7 @@ module emb_egress_buffer
       tx_bank_q <= 1'b0;
       tx_last_q <= 1'b0;
       tx_cls_q <= '0;
+      tx_error_q <= 1'b0;
     end else begin
       fetch_valid_q <= read_en;
       fetch_bank_q <= read_bank_q;
@@ -397,6 +575,7 @@ module emb_egress_buffer
       tx_bank_q <= check_bank_q;
       tx_last_q <= check_last_q;
       tx_cls_q <= check_cls_q;
+      tx_error_q <= check_valid_q && check_uncorrectable;
     end
   end
 
@@ -405,15 +584,131 @@ module emb_egress_buffer
       check_data_q <= bank_rdata[fetch_bank_q];
     end
     if (check_valid_q) begin
-      tx_data_q <= check_data_q;
+      tx_data_q <= check_row;
     end
   end
 
+  if (ECC_EN) begin : g_row_check
+    logic [CELL_W+ROW_IDX_W-1:0] fetch_word_q;
+    logic [CELL_W+ROW_IDX_W-1:0] check_word_q;
+
+    // Carry the row address for the error log
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fetch_word_q <= '0;
+        check_word_q <= '0;
+      end else begin
+        if (read_en) begin
+          fetch_word_q <= {read_cell_q, read_row_q};
+        end
+        if (fetch_valid_q) begin
+          check_word_q <= fetch_word_q;
+        end
+      end
+    end
+
+    emb_secded_dec #(
+        .DATA_W(ROW_W)
+    ) u_row_dec (
+        .code_i         (check_data_q),
+        .data_o         (check_row),
+        .syndrome_o     (check_syndrome),
+        .corrected_o    (check_corrected),
+        .uncorrectable_o(check_uncorrectable)
+    );
+
+    assign check_word = check_word_q;
+  end else begin : g_no_row_check
+    assign check_row = check_data_q;
+    assign check_syndrome = '0;
+    assign check_corrected = 1'b0;
+    assign check_uncorrectable = 1'b0;
+    assign check_word = '0;
+  end
+
   assign tx_row_valid_o = tx_valid_q;
-  assign tx_row_data_o  = tx_data_q;
-  assign tx_row_last_o  = tx_valid_q && tx_last_q;
-  assign tx_row_bank_o  = tx_bank_q;
-  assign tx_row_cls_o   = tx_cls_q;
+  assign tx_row_data_o = tx_data_q;
+  assign tx_row_last_o = tx_valid_q && tx_last_q;
+  assign tx_row_bank_o = tx_bank_q;
+  assign tx_row_cls_o = tx_cls_q;
+  assign tx_row_error_o = tx_valid_q && tx_error_q;
+
+  // Report the transmit row check in the cycle it is made
+  assign data_report_o = '{
+          corrected: ECC_COUNT_W'(check_valid_q && check_corrected),
+          uncorrectable: ECC_COUNT_W'(check_valid_q && check_uncorrectable),
+          log_valid: check_valid_q && (check_corrected || check_uncorrectable),
+          log_more: 1'b0,
+          log_mem: MEM_EGRESS_CELL,
+          log_uncorrectable: check_uncorrectable,
+          log_bank: check_bank_q,
+          log_addr: ECC_ADDR_W'(check_word),
+          log_syndrome: ECC_SYNDROME_W'(check_syndrome)
+      };
+
+  // Gather the link and free list checks of this cycle, the link entry logged first
+  logic        [QUEUE_WORDS-1:0]                     queue_corrected;
+  logic        [QUEUE_WORDS-1:0]                     queue_uncorrectable;
+  ecc_mem_e    [QUEUE_WORDS-1:0]                     queue_mem;
+  logic        [QUEUE_WORDS-1:0]                     queue_bank;
+  logic        [QUEUE_WORDS-1:0][    ECC_ADDR_W-1:0] queue_addr;
+  logic        [QUEUE_WORDS-1:0][ECC_SYNDROME_W-1:0] queue_syndrome;
+  ecc_report_t                                       queue_report;
+  ecc_report_t                                       queue_report_q;
+  ecc_report_t                                       queue_report_late_q;
+
+  always_comb begin
+    queue_corrected[0] = pop_link_used && next_corrected[start_cls_i];
+    queue_uncorrectable[0] = pop_link_used && next_uncorrectable[start_cls_i];
+    queue_mem[0] = MEM_EGRESS_LINK;
+    queue_bank[0] = pop_index[INDEX_W-1];
+    queue_addr[0] = ECC_ADDR_W'(pop_index[CELL_W-1:0]);
+    queue_syndrome[0] = ECC_SYNDROME_W'(next_syndrome[start_cls_i]);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      queue_corrected[1+b] = free_corrected[b];
+      queue_uncorrectable[1+b] = free_uncorrectable[b];
+      queue_mem[1+b] = MEM_EGRESS_FREE;
+      queue_bank[1+b] = 1'(b);
+      queue_addr[1+b] = ECC_ADDR_W'(free_pos_q[b]);
+      queue_syndrome[1+b] = ECC_SYNDROME_W'(free_syndrome[b]);
+    end
+  end
+
+  always_comb begin
+    logic [ECC_COUNT_W-1:0] found;
+
+    queue_report = '0;
+    found = '0;
+    for (int w = QUEUE_WORDS - 1; w >= 0; w--) begin
+      queue_report.corrected = queue_report.corrected + ECC_COUNT_W'(queue_corrected[w]);
+      queue_report.uncorrectable = queue_report.uncorrectable
+          + ECC_COUNT_W'(queue_uncorrectable[w]);
+      if (queue_corrected[w] || queue_uncorrectable[w]) begin
+        found = found + 1'b1;
+        queue_report.log_valid = 1'b1;
+        queue_report.log_mem = queue_mem[w];
+        queue_report.log_uncorrectable = queue_uncorrectable[w];
+        queue_report.log_bank = queue_bank[w];
+        queue_report.log_addr = queue_addr[w];
+        queue_report.log_syndrome = queue_syndrome[w];
+      end
+    end
+    queue_report.log_more = (found > ECC_COUNT_W'(1));
+  end
+
+  // Register the queue checks twice, so every memory reports two cycles
+  // after its read like the banks do
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_report_q <= '0;
+      queue_report_late_q <= '0;
+    end else begin
+      queue_report_q <= queue_report;
+      queue_report_late_q <= queue_report_q;
+    end
+  end
+
+  assign queue_report_o = queue_report_late_q;
 
   // Cells per bank, counted by where they are
   logic [NUM_BANKS-1:0][FILL_W-1:0] queued_q;
@@ -440,6 +735,7 @@ module emb_egress_buffer
       in_flight[b] = FILL_W'(open_q[b])
           + FILL_W'(row_pending_q[b] && row_last_q[b])
           + FILL_W'(link_valid_q[b])
+          + FILL_W'(drop_free_q[b])
           + FILL_W'(read_active_q && (read_bank_q == 1'(b)));
       conserved[b] = (free_total[b] + queued_q[b] + in_flight[b]) == FILL_W'(BANK_CELLS);
     end
@@ -465,5 +761,10 @@ module emb_egress_buffer
   end
 
   `EMB_ASSERT(a_queue_valid_count, queue_valid_q == queue_nonempty)
+
+  // Reports stay within what one cycle can find
+  `EMB_ASSERT(a_queue_report_bound,
+              queue_report.corrected + queue_report.uncorrectable <= ECC_COUNT_W'(QUEUE_WORDS))
+  `EMB_ASSERT(a_row_error_with_row, tx_row_error_o |-> tx_row_valid_o)
 
 endmodule

@@ -18,6 +18,7 @@ module emb_egress_sched
     input  logic                          tx_row_last_i,
     input  logic                          tx_row_bank_i,
     input  logic        [    CLASS_W-1:0] tx_row_cls_i,
+    input  logic                          tx_row_error_i,
     output logic                          m_axis_tvalid_o,
     input  logic                          m_axis_tready_i,
     output logic        [     BEAT_W-1:0] m_axis_tdata_o,
@@ -64,6 +65,9 @@ module emb_egress_sched
   logic        [      TX_ROWS-1:0]                tx_last_q;
   logic        [      TX_ROWS-1:0]                tx_bank_q;
   logic        [      TX_ROWS-1:0][  CLASS_W-1:0] tx_cls_q;
+  logic        [      TX_ROWS-1:0]                tx_user_q;
+  logic                                           cell_error_q;
+  logic                                           cell_error;
   logic        [ TX_ROW_PTR_W-1:0]                write_ptr_q;
   logic        [TX_BEAT_PTR_W-1:0]                read_ptr_q;
   logic        [   TX_COUNT_W-1:0]                tx_count_q;
@@ -166,6 +170,17 @@ module emb_egress_sched
     end
   end
 
+  // Gather row errors over the cell and flag its last row
+  assign cell_error = cell_error_q || tx_row_error_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cell_error_q <= 1'b0;
+    end else if (tx_row_valid_i) begin
+      cell_error_q <= cell_error && !tx_row_last_i;
+    end
+  end
+
   // Store each row as two beats
   always_ff @(posedge clk_i) begin
     if (tx_row_valid_i) begin
@@ -173,6 +188,7 @@ module emb_egress_sched
       tx_last_q[write_ptr_q] <= tx_row_last_i;
       tx_bank_q[write_ptr_q] <= tx_row_bank_i;
       tx_cls_q[write_ptr_q]  <= tx_row_cls_i;
+      tx_user_q[write_ptr_q] <= tx_row_last_i && cell_error;
     end
   end
 
@@ -201,7 +217,7 @@ module emb_egress_sched
   assign m_axis_tdata_o = read_ptr_q[0] ? tx_row_q[read_row][ROW_W-1:BEAT_W]
                                         : tx_row_q[read_row][BEAT_W-1:0];
   assign m_axis_tlast_o = m_axis_tvalid_o && head_last;
-  assign m_axis_tuser_o = 1'b0;
+  assign m_axis_tuser_o = m_axis_tvalid_o && head_last && tx_user_q[read_row];
 
   // Return the credit in the cycle after the last beat leaves
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -281,6 +297,10 @@ module emb_egress_sched
   `EMB_ASSERT(a_outstanding_bound, outstanding_q <= OUTSTANDING_W'(TX_BEATS))
   `EMB_ASSERT(a_row_last_fourth,
               tx_row_valid_i |-> tx_row_last_i == (rows_seen_q == ROW_IDX_W'(ROWS_PER_CELL - 1)))
+
+  // Row errors come with a row, and tuser only with the last beat
+  `EMB_ASSERT(a_row_error_with_row, tx_row_error_i |-> tx_row_valid_i)
+  `EMB_ASSERT(a_tuser_on_last, m_axis_tuser_o |-> m_axis_tlast_o)
 
   // One credit per started cell
   `EMB_ASSERT(a_credit_for_cell, credit_q.valid |-> open_cells_q != '0)

@@ -19,7 +19,7 @@ module emb_fifo #(
   output logic [COUNT_W-1:0] count_o
 );
 
-  logic [WIDTH-1:0]   mem_q [DEPTH];
+  logic [WIDTH-1:0]   mem_q [DEPTH]  /* verilator public_flat_rw */;
   logic [PTR_W-1:0]   read_ptr_q;
   logic [PTR_W-1:0]   write_ptr_q;
   logic [COUNT_W-1:0] count_q;
