@@ -575,14 +575,16 @@ module emb_match_engine
     final_outputs = output_matched_q | output_accepted;
   end
 
-  // The issue step reports this engine's result
+  // The issue step reports this engine's result, except that a matched input whose buffer
+  // is flushing is reported as unmatched
   always_comb begin
     issued_agrees = 1'b1;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      if (issued_xfer_i[i].matched != result_valid_q[i]) begin
+      if (issued_xfer_i[i].matched && !result_valid_q[i]) begin
         issued_agrees = 1'b0;
       end
-      if (result_valid_q[i] && (issued_xfer_i[i].output_port != PORT_W'(result_output_q[i]))) begin
+      if (issued_xfer_i[i].matched &&
+          (issued_xfer_i[i].output_port != PORT_W'(result_output_q[i]))) begin
         issued_agrees = 1'b0;
       end
     end

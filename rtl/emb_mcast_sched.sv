@@ -12,6 +12,7 @@ module emb_mcast_sched
     input  logic                                                           rst_ni,
     input  logic        [  PHASE_W-1:0]                                    phase_i,
     input  logic                                                           issue_i,
+    input  logic        [NUM_PORTS-1:0]                                    flush_i,
     input  logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0]                   pause_i,
     input  logic        [NUM_PORTS-1:0][  NUM_BANKS-1:0][ NUM_CLASSES-1:0] can_take_i,
     input  mcast_cell_t [NUM_PORTS-1:0][NUM_CLASSES-1:0][MCAST_WINDOW-1:0] window_i,
@@ -137,13 +138,16 @@ module emb_mcast_sched
     end
   end
 
-  // Hold offers for the grant phase only
+  // Hold offers for the grant phase only. A flushing input offers nothing, because the buffer
+  // still shows its old window until the flush ends.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       offer_q <= '0;
       offer_cls_q <= '0;
     end else if (phase_i == OFFER_PHASE) begin
-      offer_q <= offer;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        offer_q[i] <= flush_i[i] ? '0 : offer[i];
+      end
       offer_cls_q <= offer_cls;
     end else begin
       offer_q <= '0;
@@ -232,7 +236,7 @@ module emb_mcast_sched
 
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      issue_hit[i] = issue_i && due_valid_q[i];
+      issue_hit[i] = issue_i && due_valid_q[i] && !flush_i[i];
       issue_head[i] = window_i[i][due_cls_q[i]][0];
       issue_residue[i] = committed_residue[i][due_cls_q[i]];
       issue_copies[i] = issue_hit[i] ? (due_grant_q[i] & issue_residue[i] &
@@ -255,13 +259,16 @@ module emb_mcast_sched
     end
   end
 
-  // Record served outputs, and start afresh on the next cell after the last copy
+  // Record served outputs, start afresh on the next cell after the last copy, and forget the
+  // committed heads of a flushing input
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       served_q <= '0;
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        if (issue_sent[i]) begin
+        if (flush_i[i]) begin
+          served_q[i] <= '0;
+        end else if (issue_sent[i]) begin
           served_q[i][due_cls_q[i]] <= issue_last[i] ? '0 :
               (served_q[i][due_cls_q[i]] | issue_copies[i]);
         end

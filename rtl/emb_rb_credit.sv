@@ -9,13 +9,15 @@ module emb_rb_credit
     parameter int unsigned EGRESS_CELLS = 128,
     localparam int unsigned EGRESS_BANK_CELLS = EGRESS_CELLS / 2
 ) (
-    input  logic                                                          clk_i,
-    input  logic                                                          rst_ni,
-    input  logic        [NUM_CLASSES-1:0][ CREDIT_W-1:0]                  reserve_i,
-    input  xfer_t       [  NUM_PORTS-1:0]                                 grant_i,
-    input  mcast_xfer_t [  NUM_PORTS-1:0]                                 mcast_issue_i,
-    input  credit_ret_t [  NUM_PORTS-1:0]                                 credit_i,
-    output logic        [  NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_o
+    input  logic                                                             clk_i,
+    input  logic                                                             rst_ni,
+    input  logic           [NUM_CLASSES-1:0][ CREDIT_W-1:0]                  reserve_i,
+    input  xfer_t          [  NUM_PORTS-1:0]                                 grant_i,
+    input  mcast_xfer_t    [  NUM_PORTS-1:0]                                 mcast_issue_i,
+    input  credit_ret_t    [  NUM_PORTS-1:0]                                 credit_i,
+    input  credit_ret_t    [  NUM_PORTS-1:0][NUM_BANKS-1:0]                  drop_credit_i,
+    input  credit_cancel_t [  NUM_PORTS-1:0][NUM_BANKS-1:0]                  cancel_i,
+    output logic           [  NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_o
 );
 
   // Reserve sums reach four times the largest reserve
@@ -68,9 +70,7 @@ module emb_rb_credit
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] take_source;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] copy_source;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0]                take;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0]                give_back;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0]                                 take_any;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]                                 give_back_any;
 
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
@@ -85,16 +85,46 @@ module emb_rb_credit
                 (mcast_issue_i[i].head_bank == e[0]) && (mcast_issue_i[i].cls == CLASS_W'(c));
           end
           take[j][e][c] = (|take_source[j][e][c]) || (|copy_source[j][e][c]);
-          give_back[j][e][c] = credit_i[j].valid && (credit_i[j].bank == e[0]) &&
-              (credit_i[j].cls == CLASS_W'(c));
         end
         take_any[j][e] = |take[j][e];
-        give_back_any[j][e] = |give_back[j][e];
       end
     end
   end
 
-  // Apply issues and returns of the cycle together
+  // Credit returns. A transmitted cell, a poisoned cell dropped at egress and a cancelled
+  // transfer can each return a credit to one counter in the same cycle. An egress bank
+  // receives from one input per issue, so at most one cancel record names it.
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] cancel_source;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0]                tx_return;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0]                drop_return;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0]                cancel_return;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0][          1:0] give_back;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][            1:0]                give_back_all;
+
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        give_back_all[j][e] = '0;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          for (int i = 0; i < NUM_PORTS; i++) begin
+            cancel_source[j][e][c][i] = cancel_i[i][e].valid && cancel_i[i][e].dest[j] &&
+                (cancel_i[i][e].cls == CLASS_W'(c));
+          end
+          tx_return[j][e][c] = credit_i[j].valid && (credit_i[j].bank == e[0]) &&
+              (credit_i[j].cls == CLASS_W'(c));
+          drop_return[j][e][c] = drop_credit_i[j][e].valid &&
+              (drop_credit_i[j][e].cls == CLASS_W'(c));
+          cancel_return[j][e][c] = |cancel_source[j][e][c];
+          give_back[j][e][c] = 2'(tx_return[j][e][c]) + 2'(drop_return[j][e][c]) +
+              2'(cancel_return[j][e][c]);
+          give_back_all[j][e] = give_back_all[j][e] + give_back[j][e][c];
+        end
+      end
+    end
+  end
+
+  // Apply issues and returns of the cycle together. Returns are subtracted first, because
+  // the issue increment arrives late in the cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
@@ -109,11 +139,11 @@ module emb_rb_credit
       for (int j = 0; j < NUM_PORTS; j++) begin
         for (int e = 0; e < NUM_BANKS; e++) begin
           for (int c = 0; c < NUM_CLASSES; c++) begin
-            used_q[j][e][c] <= used_q[j][e][c] + CREDIT_W'(take[j][e][c]) -
-                CREDIT_W'(give_back[j][e][c]);
+            used_q[j][e][c] <= used_q[j][e][c] - CREDIT_W'(give_back[j][e][c]) +
+                CREDIT_W'(take[j][e][c]);
           end
-          total_q[j][e] <= total_q[j][e] + CREDIT_W'(take_any[j][e]) -
-              CREDIT_W'(give_back_any[j][e]);
+          total_q[j][e] <= total_q[j][e] - CREDIT_W'(give_back_all[j][e]) +
+              CREDIT_W'(take_any[j][e]);
         end
       end
     end
@@ -122,20 +152,25 @@ module emb_rb_credit
   // Counter invariants
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][                  SUM_W-1:0] used_sum;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][2*NUM_CLASSES*NUM_PORTS-1:0] bank_source;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][              NUM_PORTS-1:0] cancel_column;
   logic [NUM_PORTS-1:0]                                             unicast_at_output;
   logic [NUM_PORTS-1:0]                                             copy_at_output;
   logic                                                             count_fault;
   logic                                                             source_fault;
   logic                                                             take_fault;
   logic                                                             return_fault;
+  logic                                                             cancel_fault;
+  logic                                                             drop_bank_fault;
   logic                                                             disjoint_fault;
 
   always_comb begin
-    count_fault    = 1'b0;
-    source_fault   = 1'b0;
-    take_fault     = 1'b0;
-    return_fault   = 1'b0;
-    disjoint_fault = 1'b0;
+    count_fault     = 1'b0;
+    source_fault    = 1'b0;
+    take_fault      = 1'b0;
+    return_fault    = 1'b0;
+    cancel_fault    = 1'b0;
+    drop_bank_fault = 1'b0;
+    disjoint_fault  = 1'b0;
     for (int j = 0; j < NUM_PORTS; j++) begin
       unicast_at_output[j] = 1'b0;
       copy_at_output[j] = 1'b0;
@@ -145,6 +180,16 @@ module emb_rb_credit
         if ((bank_source[j][e] & (bank_source[j][e] - 1'b1)) != '0) begin
           source_fault = 1'b1;
         end
+        cancel_column[j][e] = '0;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          cancel_column[j][e] = cancel_column[j][e] | cancel_source[j][e][c];
+        end
+        if ((cancel_column[j][e] & (cancel_column[j][e] - 1'b1)) != '0) begin
+          cancel_fault = 1'b1;
+        end
+        if (drop_credit_i[j][e].valid && (drop_credit_i[j][e].bank != e[0])) begin
+          drop_bank_fault = 1'b1;
+        end
         for (int c = 0; c < NUM_CLASSES; c++) begin
           unicast_at_output[j] = unicast_at_output[j] || (|take_source[j][e][c]);
           copy_at_output[j] = copy_at_output[j] || (|copy_source[j][e][c]);
@@ -152,7 +197,7 @@ module emb_rb_credit
           if (take[j][e][c] && !can_take_o[j][e][c]) begin
             take_fault = 1'b1;
           end
-          if (give_back[j][e][c] && (used_q[j][e][c] == '0)) begin
+          if (CREDIT_W'(give_back[j][e][c]) > used_q[j][e][c]) begin
             return_fault = 1'b1;
           end
           if (32'(used_q[j][e][c]) > EGRESS_BANK_CELLS) begin
@@ -173,6 +218,10 @@ module emb_rb_credit
   `EMB_ASSERT(a_one_take_per_counter, !source_fault)
   `EMB_ASSERT(a_take_has_credit, !take_fault)
   `EMB_ASSERT(a_return_no_underflow, !return_fault)
+
+  // One cancelled transfer per egress bank, and drop returns name their own bank
+  `EMB_ASSERT(a_one_cancel_per_bank, !cancel_fault)
+  `EMB_ASSERT(a_drop_bank, !drop_bank_fault)
 
   // Unicast pairs and multicast copies of one issue use different outputs
   `EMB_ASSERT(a_copy_unicast_disjoint, !disjoint_fault)

@@ -18,6 +18,7 @@ module emb_rb_slice
     input  logic        [MAX_THRESH-1:0][      OCC_W-1:0]                  thresh_i,
     input  enq_notice_t                                                    enq_i,
     input  head_stamp_t                                                    head_stamp_i,
+    input  logic                                                           flush_i,
     input  logic        [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                  pause_i,
     input  logic        [ NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_i,
     input  logic                                                           issue_i,
@@ -94,7 +95,8 @@ module emb_rb_slice
   logic [      OCC_W-1:0]                   issue_cocc_after;
   logic                                     issue_head_after;
 
-  assign issue_hit = issue_i && match_valid_i;
+  // A flushing input gets nothing, and its pair counts as drained
+  assign issue_hit = issue_i && match_valid_i && !flush_i;
   assign issue_output = match_output_i[OUT_W-1:0];
 
   // Read the matched pair's classes
@@ -301,6 +303,19 @@ module emb_rb_slice
           stamp_q[enq_output][enq_i.cls] <= slot_i;
         end
       end
+
+      // Empty every queue in every flush cycle, which also drops any notice or stamp of the
+      // input. The second band, head bank and stamp are left alone, because they are read
+      // only beside a band above 0 and the next enqueue notice to an empty queue loads them.
+      if (flush_i) begin
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            cocc_q[j][c]     <= '0;
+            band_q[j][c]     <= BAND_NONE;
+            promoted_q[j][c] <= 1'b0;
+          end
+        end
+      end
     end
   end
 
@@ -321,6 +336,11 @@ module emb_rb_slice
         moved_valid_q  <= issue_write;
         moved_output_q <= issue_output;
         moved_cls_q    <= issue_cls;
+      end
+      if (flush_i) begin
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          rr_q[j] <= '0;
+        end
       end
     end
   end
@@ -398,7 +418,7 @@ module emb_rb_slice
 
   // A head stamp names a queue that still holds committed cells
   `EMB_ASSERT(a_stamp_committed,
-              head_stamp_i.valid |-> (cocc_q[stamp_output][head_stamp_i.cls] != '0))
+              (head_stamp_i.valid && !flush_i) |-> (cocc_q[stamp_output][head_stamp_i.cls] != '0))
 
   // A promoted queue always holds a committed cell
   logic promoted_empty;

@@ -49,10 +49,12 @@ struct Move {
 };
 
 // What the issue step reports for a matched pair: the cells it moved, and
-// whether the pair keeps its pointer moves (it was not drained)
+// whether the pair keeps its pointer moves (it was not drained). The input of
+// a flushed pair is reported as unmatched, and the pair counts as drained.
 struct Outcome {
   int count = 0;
   bool keep = false;
+  bool flushed = false;
 };
 
 // Reference model of one engine, written from the scheduling rules
@@ -325,7 +327,7 @@ std::vector<uint32_t> pack_issued(const Matching& m, const std::vector<Outcome>&
   std::vector<uint32_t> words((kPorts * kXferWidth + 31) / 32, 0);
   for (int i = 0; i < kPorts; i++) {
     unsigned base = i * kXferWidth;
-    if (m[i] < 0) continue;
+    if (m[i] < 0 || outcomes[i].flushed) continue;
     put_field(words, base + 10, 1, 1);
     put_field(words, base + 5, 5, m[i]);
     if (outcomes[i].count >= 1) {
@@ -381,6 +383,7 @@ class Testbench {
   uint64_t failed() const { return failed_; }
   uint64_t maximal_checks() const { return maximal_checks_; }
   uint64_t taken_runs() const { return taken_runs_; }
+  uint64_t flushed_pairs() const { return flushed_pairs_; }
   uint64_t kept_moves() const { return model_[0].kept_moves() + model_[1].kept_moves() + kept_before_reset_; }
   uint64_t dropped_moves() const {
     return model_[0].dropped_moves() + model_[1].dropped_moves() + dropped_before_reset_;
@@ -495,7 +498,10 @@ class Testbench {
     for (int i = 0; i < kPorts; i++) {
       if (m[i] < 0) continue;
       int draw = static_cast<int>(rng_() % 100);
-      if (scene_ == Scene::kPromotedDrained || (scene_ == Scene::kRandom && draw < drained_percent)) {
+      if (scene_ == Scene::kRandom && draw >= 95) {
+        outcomes[i] = Outcome{0, false, true};
+        flushed_pairs_++;
+      } else if (scene_ == Scene::kPromotedDrained || (scene_ == Scene::kRandom && draw < drained_percent)) {
         outcomes[i] = Outcome{0, false};
       } else if (scene_ == Scene::kPromotedHeld || draw < drained_percent + held_percent) {
         outcomes[i] = Outcome{0, true};
@@ -776,7 +782,7 @@ class Testbench {
   uint64_t scene_winner_[2] = {0, 0};
   uint64_t cycle_ = 0;
   int assertion_errors_ = 0;
-  uint64_t passed_ = 0, failed_ = 0, maximal_checks_ = 0, taken_runs_ = 0;
+  uint64_t passed_ = 0, failed_ = 0, maximal_checks_ = 0, taken_runs_ = 0, flushed_pairs_ = 0;
   uint64_t kept_before_reset_ = 0, dropped_before_reset_ = 0;
   bool held_ok_[2] = {true, true};
   uint64_t held_cycles_[2] = {0, 0};
@@ -802,6 +808,9 @@ int main(int argc, char** argv) {
               (unsigned long long)tb.maximal_checks(), (unsigned long long)tb.taken_runs());
   std::printf("engine unit test: %llu pointer moves kept, %llu dropped on drained pairs\n",
               (unsigned long long)tb.kept_moves(), (unsigned long long)tb.dropped_moves());
+  std::printf("engine unit test: %llu pairs reported unmatched by a flush\n", (unsigned long long)tb.flushed_pairs());
+  const bool covered = tb.flushed_pairs() > 0;
+  if (!covered) std::printf("engine unit test: FAIL no pair was reported flushed\n");
   std::printf("%llu passed, %llu failed\n", (unsigned long long)tb.passed(), (unsigned long long)tb.failed());
-  return tb.failed() == 0 ? 0 : 1;
+  return (tb.failed() == 0 && covered) ? 0 : 1;
 }

@@ -67,11 +67,22 @@ class Model {
     queue.push_back(cell);
   }
 
-  // The step for the engine of slot `slot`, run on this cycle's state
-  void step(int64_t slot, const Gates& gates, uint32_t* taken_inputs, uint32_t* taken_outputs) {
+  // The first flush cycle of an input ends: its committed heads and residues are gone
+  void flush(int input) {
+    for (int c = 0; c < kClasses; c++) {
+      queues_[input][c].clear();
+      residue_[input][c] = 0;
+    }
+  }
+
+  // The step for the engine of slot `slot`, run on this cycle's state. A flushing input
+  // shows no cell.
+  void step(int64_t slot, const Gates& gates, const std::vector<bool>& flushing,
+            uint32_t* taken_inputs, uint32_t* taken_outputs) {
     std::vector<uint32_t> offer(ports_, 0);
     std::vector<int> offer_cls(ports_, 0);
     for (int i = 0; i < ports_; i++) {
+      if (flushing[i]) continue;
       for (int c = kClasses - 1; c >= 0; c--) {
         uint32_t request = speculative_request(i, c, gates);
         if (request != 0) {
@@ -102,8 +113,9 @@ class Model {
     steps_[slot] = grants;
   }
 
-  // The issue in phase 0 of slot `slot`, of the step made for the engine of slot - 2
-  std::vector<Issued> issue(int64_t slot, const Gates& gates) {
+  // The issue in phase 0 of slot `slot`, of the step made for the engine of slot - 2. A
+  // flushing input gets nothing.
+  std::vector<Issued> issue(int64_t slot, const Gates& gates, const std::vector<bool>& flushing) {
     std::vector<Issued> result(ports_);
     auto found = steps_.find(slot - 2);
     if (found == steps_.end()) return result;
@@ -113,6 +125,10 @@ class Model {
     for (int i = 0; i < ports_; i++) {
       const Grant& grant = grants[i];
       if (!grant.valid) continue;
+      if (flushing[i]) {
+        flushed_grants_++;
+        continue;
+      }
       Issued& out = result[i];
       out.valid = true;
       out.cls = grant.cls;
@@ -157,6 +173,7 @@ class Model {
   }
 
   int advances_seen() const { return advances_; }
+  int flushed_grants() const { return flushed_grants_; }
 
  private:
   // Residue of the speculative head after the outstanding steps, masked by the gates
@@ -191,6 +208,7 @@ class Model {
   std::map<int64_t, std::vector<Grant>> steps_;
   std::vector<std::pair<int, int>> popped_;
   int advances_ = 0;
+  int flushed_grants_ = 0;
 };
 
 }  // namespace mcast

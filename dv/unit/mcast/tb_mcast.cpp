@@ -26,6 +26,7 @@ constexpr int kWindow = 3;
 constexpr int kCellW = 34;
 constexpr int kXferW = 69;
 constexpr int kDrainLimit = 8000;
+constexpr int kFlushCycles = 8;
 constexpr uint32_t kPortMask = kPorts == 32 ? 0xFFFFFFFFu : ((1u << kPorts) - 1);
 
 // Bit fields of Verilator signals of any width
@@ -75,6 +76,7 @@ struct Profile {
   int queue_limit;       // cells per queue in the buffer
   int slots;             // before the drain
   int reset_slot;        // a reset in mid-traffic, or -1
+  double flush_rate;     // chance that a flush of some input starts in a cycle
 };
 
 // A cell as the input buffer holds it
@@ -125,6 +127,9 @@ class Bench {
     model_.reset();
     buffer_.assign(kPorts, std::vector<std::deque<BufferCell>>(kClasses));
     last_bank_.assign(kPorts, std::vector<int>(kClasses, 1));
+    flush_left_.assign(kPorts, 0);
+    flush_since_.assign(kPorts, kFlushCycles + 1);
+    flushing_.assign(kPorts, false);
     cycle_ = 0;
     expect_xfer_.assign(kPorts, mcast::Issued{});
   }
@@ -158,6 +163,14 @@ class Bench {
                 static_cast<unsigned long long>(stale_), static_cast<unsigned long long>(grants_),
                 model_.advances_seen());
     if (copies_ == 0 || lasts_ == 0 || grants_ == 0) fail("run moved nothing");
+    if (profile_.flush_rate > 0.0) {
+      std::printf("  %s: %llu flushes, %llu steps with a hidden window, %d grants dropped in a flush\n",
+                  profile_.name.c_str(), static_cast<unsigned long long>(flushes_),
+                  static_cast<unsigned long long>(hidden_steps_), model_.flushed_grants());
+      if (flushes_ == 0 || hidden_steps_ == 0 || model_.flushed_grants() == 0) {
+        fail("run never hid a window or dropped a grant in a flush");
+      }
+    }
     if (profile_.open_rate < 1.0 && (partials_ == 0 || stale_ == 0)) {
       fail("run never split a fanout or sent an empty grant");
     }
@@ -245,11 +258,43 @@ class Bench {
     return text;
   }
 
+  // Start flushes at random, never within 9 cycles of the last one of the same input
+  void draw_flushes(bool draining) {
+    for (int i = 0; i < kPorts; i++) {
+      flushing_[i] = flush_left_[i] > 0;
+      if (flushing_[i]) flush_since_[i] = 0;
+    }
+    if (draining || !chance(profile_.flush_rate)) return;
+    int i = pick(kPorts);
+    if (flushing_[i] || flush_since_[i] < kFlushCycles + 1) return;
+    flush_left_[i] = kFlushCycles;
+    flushing_[i] = true;
+    flush_since_[i] = 0;
+    flushes_++;
+  }
+
+  // End of a cycle: the first flush cycle empties the committed state, the last the buffer
+  void advance_flushes() {
+    for (int i = 0; i < kPorts; i++) {
+      if (flush_left_[i] == kFlushCycles) model_.flush(i);
+      if (flush_left_[i] == 1) {
+        for (int c = 0; c < kClasses; c++) {
+          buffer_[i][c].clear();
+          last_bank_[i][c] = 1;
+        }
+      }
+      if (flush_left_[i] > 0) flush_left_[i]--;
+      if (flush_since_[i] <= kFlushCycles) flush_since_[i]++;
+    }
+  }
+
   void cycle(bool draining) {
     draw_gates(draining);
+    draw_flushes(draining);
     bool issue = phase() == 0 && slot() >= 2;
     dut_->phase_i = static_cast<uint8_t>(phase());
     dut_->issue_i = issue;
+    for (int i = 0; i < kPorts; i++) set_bits(dut_->flush_i, i, 1, flushing_[i]);
     drive_window();
     drive_gates();
     dut_->clk_i = 0;
@@ -267,7 +312,12 @@ class Bench {
 
     // Multicast step on the state of phase 6, taken ports seen in phase 7
     if (phase() == 6) {
-      model_.step(slot() + 1, gates_, &expect_taken_inputs_, &expect_taken_outputs_);
+      model_.step(slot() + 1, gates_, flushing_, &expect_taken_inputs_, &expect_taken_outputs_);
+      for (int i = 0; i < kPorts; i++) {
+        bool shown = false;
+        for (int c = 0; c < kClasses; c++) shown = shown || !buffer_[i][c].empty();
+        if (flushing_[i] && shown) hidden_steps_++;
+      }
     }
     if (phase() == 7) {
       uint32_t inputs = static_cast<uint32_t>(get_bits(dut_->taken_input_o, 0, kPorts));
@@ -282,7 +332,7 @@ class Bench {
 
     // Issue against the committed state of this cycle
     if (issue) {
-      expect_xfer_ = model_.issue(slot(), gates_);
+      expect_xfer_ = model_.issue(slot(), gates_, flushing_);
       for (int i = 0; i < kPorts; i++) {
         mcast::Issued seen = read_xfer(false, i);
         if (!(seen == expect_xfer_[i])) {
@@ -311,7 +361,7 @@ class Bench {
     // Link new cells at the end of this cycle
     if (!draining) {
       for (int i = 0; i < kPorts; i++) {
-        if (!chance(profile_.link_rate / 8.0)) continue;
+        if (flushing_[i] || !chance(profile_.link_rate / 8.0)) continue;
         int cls = kClasses - 1 - pick(profile_.class_count);
         auto& queue = buffer_[i][cls];
         int live = 0;
@@ -326,6 +376,7 @@ class Bench {
       }
     }
 
+    advance_flushes();
     dut_->clk_i = 1;
     dut_->eval();
     cycle_++;
@@ -344,6 +395,11 @@ class Bench {
   mcast::Gates gates_;
   std::vector<std::vector<std::deque<BufferCell>>> buffer_;
   std::vector<std::vector<int>> last_bank_;
+  std::vector<int> flush_left_;
+  std::vector<int> flush_since_;
+  std::vector<bool> flushing_;
+  uint64_t flushes_ = 0;
+  uint64_t hidden_steps_ = 0;
   std::vector<mcast::Issued> expect_xfer_;
   uint32_t expect_taken_inputs_ = 0;
   uint32_t expect_taken_outputs_ = 0;
@@ -365,11 +421,13 @@ int main(int argc, char** argv) {
 
   // Each profile runs on its own fixed seed
   const std::vector<Profile> profiles = {
-      {"open_broadcast", 1.0, 1.0, 0.0, 4, kPorts, 6, 1500, -1},
-      {"tight_credit", 0.9, 0.6, 0.0, 4, kPorts, 6, 1500, -1},
-      {"paused_classes", 0.9, 0.85, 0.15, 4, kPorts / 2 + 1, 6, 1500, 700},
-      {"one_class_deep", 1.0, 0.7, 0.05, 1, kPorts, 8, 1500, -1},
-      {"small_fanout", 0.95, 0.8, 0.05, 2, 2, 4, 1500, 400},
+      {"open_broadcast", 1.0, 1.0, 0.0, 4, kPorts, 6, 1500, -1, 0.0},
+      {"tight_credit", 0.9, 0.6, 0.0, 4, kPorts, 6, 1500, -1, 0.0},
+      {"paused_classes", 0.9, 0.85, 0.15, 4, kPorts / 2 + 1, 6, 1500, 700, 0.0},
+      {"one_class_deep", 1.0, 0.7, 0.05, 1, kPorts, 8, 1500, -1, 0.0},
+      {"small_fanout", 0.95, 0.8, 0.05, 2, 2, 4, 1500, 400, 0.0},
+      {"flush_open", 1.0, 1.0, 0.0, 4, kPorts, 6, 1500, -1, 0.02},
+      {"flush_tight", 0.9, 0.6, 0.05, 4, kPorts / 2 + 1, 6, 1500, 900, 0.01},
   };
 
   int passed = 0;

@@ -48,11 +48,21 @@ struct Credit {
   int cls = 0;
 };
 
+// Credits of a cancelled transfer in one egress bank: one per output in dest
+struct Cancel {
+  bool valid = false;
+  int cls = 0;
+  uint32_t dest = 0;
+};
+
 // Inputs of one cycle
 struct Inputs {
   Config cfg;
   std::vector<Enq> enq;
   std::vector<Credit> credit;
+  std::vector<std::array<Credit, kBanks>> drop;     // per output and egress bank
+  std::vector<std::array<Cancel, kBanks>> cancel;   // per input and bank
+  std::vector<bool> flush;                          // per input, high from D to D+7
   std::vector<std::array<bool, kClasses>> pause;
   bool issue = false;
   std::vector<int> match;  // output per input, or -1
@@ -73,6 +83,8 @@ class Model {
     used_.assign(ports_ * kBanks * kClasses, 0);
     rr_.assign(ports_ * ports_, 0);
     moved_.assign(ports_, -1);
+    flushing_.assign(ports_, false);
+    keep_.assign(ports_, false);
     cycle_ = 0;
   }
 
@@ -85,6 +97,9 @@ class Model {
   bool promoted(int i, int j, int c) const { return promoted_[q(i, j, c)]; }
   int used(int j, int e, int c) const { return used_[u(j, e, c)]; }
   int rr(int i, int j) const { return rr_[i * ports_ + j]; }
+
+  // Whether each input's pair kept its pointer moves at the last issue
+  bool keep(int i) const { return keep_[i]; }
 
   // Stamp of the committed head, or -1 for an empty queue
   int stamp(int i, int j, int c) const {
@@ -187,9 +202,11 @@ class Model {
     // Issue step on the state of this cycle
     if (phase() == 0) moved_.assign(ports_, -1);
     if (in.issue) {
+      keep_.assign(ports_, false);
       for (int i = 0; i < ports_; i++) {
         int j = in.match[i];
-        if (j < 0) continue;
+        if (j < 0 || in.flush[i]) continue;
+        for (int c = 0; c < kClasses; c++) keep_[i] = keep_[i] || cocc(i, j, c) > 0;
         xfer[i].matched = true;
         xfer[i].output = j;
         int c = choose(i, j, in);
@@ -225,7 +242,7 @@ class Model {
     // Unicast enqueue notices after any same-cycle issue
     for (int i = 0; i < ports_; i++) {
       const Enq& e = in.enq[i];
-      if (!e.valid || e.mcast) continue;
+      if (!e.valid || e.mcast || in.flush[i]) continue;
       int index = q(i, e.output, e.cls);
       if (cells_[index].empty()) head_[index] = e.bank;
       cells_[index].push_back(slot_stamp);
@@ -235,8 +252,37 @@ class Model {
     for (int j = 0; j < ports_; j++) {
       const Credit& r = in.credit[j];
       if (r.valid) delta_used[u(j, r.bank, r.cls)]--;
+      for (int e = 0; e < kBanks; e++) {
+        const Credit& d = in.drop[j][e];
+        if (d.valid) delta_used[u(j, e, d.cls)]--;
+      }
+    }
+    for (int i = 0; i < ports_; i++) {
+      for (int e = 0; e < kBanks; e++) {
+        const Cancel& x = in.cancel[i][e];
+        if (!x.valid) continue;
+        for (int j = 0; j < ports_; j++) {
+          if ((x.dest >> j) & 1u) delta_used[u(j, e, x.cls)]--;
+        }
+      }
     }
     for (size_t k = 0; k < used_.size(); k++) used_[k] += delta_used[k];
+
+    // The first flush cycle empties the input's committed state
+    for (int i = 0; i < ports_; i++) {
+      if (in.flush[i] && !flushing_[i]) {
+        for (int j = 0; j < ports_; j++) {
+          rr_[i * ports_ + j] = 0;
+          for (int c = 0; c < kClasses; c++) {
+            cells_[q(i, j, c)].clear();
+            head_[q(i, j, c)] = 0;
+            promoted_[q(i, j, c)] = false;
+          }
+        }
+        moved_[i] = -1;
+      }
+      flushing_[i] = in.flush[i];
+    }
     cycle_++;
     return xfer;
   }
@@ -259,6 +305,10 @@ class Model {
 
   // Queue each input's issue moved in phase 0 of the current slot
   std::vector<int> moved_;
+
+  // Flush seen in the cycle before, and the keep flags of the last issue
+  std::vector<bool> flushing_;
+  std::vector<bool> keep_;
 };
 
 }  // namespace rb

@@ -29,6 +29,8 @@ constexpr int kBandW = 3;
 constexpr int kXferW = 11;
 constexpr int kEnqW = 10;
 constexpr int kCreditW = 4;
+constexpr int kCancelW = 35;
+constexpr int kFlushCycles = 8;
 constexpr int kHeadStampW = 18;
 constexpr int kOccW = 11;
 constexpr int kCreditFieldW = 7;
@@ -114,6 +116,9 @@ class Bench {
     dut_ = std::make_unique<Vemb_request_builder>(context_.get());
     in_.enq.resize(kPorts);
     in_.credit.resize(kPorts);
+    in_.drop.resize(kPorts);
+    in_.cancel.resize(kPorts);
+    in_.flush.assign(kPorts, false);
     in_.pause.assign(kPorts, {false, false, false, false});
     in_.match.assign(kPorts, -1);
   }
@@ -142,6 +147,11 @@ class Bench {
   void reset() {
     buffer_.assign(kPorts * kPorts * rb::kClasses, {});
     head_stamp_.assign(kPorts, HeadStamp{});
+    flush_left_.assign(kPorts, 0);
+    flush_start_.assign(kPorts, -100);
+    in_.flush.assign(kPorts, false);
+    sent_cycle_ = -100;
+    sent_xfer_.assign(kPorts, rb::Xfer{});
     dut_->rst_ni = 0;
     drive();
     for (int k = 0; k < 2; k++) {
@@ -162,6 +172,8 @@ class Bench {
   // Run one cycle with the inputs in in()
   void step() {
     if (in_.issue && cycle_ < 16) fail("testbench issued before slot 2");
+    flush_inputs();
+    cancel_transfers();
     drive();
     dut_->clk_i = 0;
     dut_->eval();
@@ -175,6 +187,12 @@ class Bench {
     }
     expect_valid_ = in_.issue;
     expect_xfer_ = model_.step(in_);
+    if (in_.issue) {
+      sent_cycle_ = static_cast<int64_t>(cycle_);
+      sent_xfer_ = expect_xfer_;
+      expect_keep_.assign(kPorts, false);
+      for (int i = 0; i < kPorts; i++) expect_keep_[i] = model_.keep(i);
+    }
 
     dut_->clk_i = 1;
     dut_->eval();
@@ -187,6 +205,11 @@ class Bench {
     // Clear one-cycle inputs
     for (auto& e : in_.enq) e = rb::Enq{};
     for (auto& c : in_.credit) c = rb::Credit{};
+    for (auto& d : in_.drop) d = {};
+    for (auto& x : in_.cancel) x = {};
+    for (int i = 0; i < kPorts; i++) {
+      if (flush_left_[i] > 0) flush_left_[i]--;
+    }
     in_.issue = false;
     in_.match.assign(kPorts, -1);
   }
@@ -234,6 +257,36 @@ class Bench {
 
   uint64_t stamps_sent() const { return stamps_sent_; }
 
+  // Make the next stepped cycle the first of a flush of input i
+  void start_flush(int i) {
+    flush_left_[i] = kFlushCycles;
+    flushes_++;
+  }
+
+  bool flushing(int i) const { return flush_left_[i] > 0; }
+
+  // Whether a new flush of input i may start in the next cycle, as the buffer allows
+  bool can_flush(int i) const {
+    return flush_left_[i] == 0 && static_cast<int64_t>(cycle_) >= flush_start_[i] + kFlushCycles + 1;
+  }
+
+  // Credits of the last issue that a cancel may still return, so not returnable by egress
+  int fresh(int j, int e, int c) const {
+    if (static_cast<int64_t>(cycle_) > sent_cycle_ + 2) return 0;
+    int count = 0;
+    for (const rb::Xfer& x : sent_xfer_) {
+      if (x.count == 0 || x.output != j || x.cls != c) continue;
+      if (x.head_bank == e || x.count == 2) count++;
+    }
+    return count;
+  }
+
+  // Send enqueue notices and head stamps of flushing inputs anyway, which the design ignores
+  void set_flush_noise(bool on) { flush_noise_ = on; }
+  void set_auto_cancel(bool on) { auto_cancel_ = on; }
+  uint64_t cancels_sent() const { return cancels_sent_; }
+  uint64_t flushes() const { return flushes_; }
+
  private:
   void drive() {
     clear(dut_->cfg_i);
@@ -259,6 +312,9 @@ class Bench {
     clear(dut_->head_stamp_i);
     clear(dut_->mcast_window_i);
     clear(dut_->credit_i);
+    clear(dut_->drop_credit_i);
+    clear(dut_->cancel_i);
+    clear(dut_->flush_i);
     clear(dut_->pause_i);
     clear(dut_->match_valid_i);
     clear(dut_->match_output_i);
@@ -267,7 +323,8 @@ class Bench {
       uint64_t enq = (uint64_t(e.valid) << 9) | (uint64_t(e.mcast) << 8) | (uint64_t(e.output) << 3) |
                      (uint64_t(e.cls) << 1) | e.bank;
       set_bits(dut_->enq_i, kEnqW * p, kEnqW, e.valid ? enq : 0);
-      if (head_stamp_[p].valid && head_stamp_[p].due == cycle_) {
+      bool send_stamp = !in_.flush[p] || flush_noise_;
+      if (head_stamp_[p].valid && head_stamp_[p].due == cycle_ && send_stamp) {
         const HeadStamp& s = head_stamp_[p];
         uint64_t notice = (uint64_t{1} << 17) | (uint64_t(s.output) << 12) | (uint64_t(s.cls) << 10) | s.stamp;
         set_bits(dut_->head_stamp_i, kHeadStampW * p, kHeadStampW, notice);
@@ -275,6 +332,15 @@ class Bench {
       const rb::Credit& r = in_.credit[p];
       uint64_t credit = (uint64_t(r.valid) << 3) | (uint64_t(r.bank) << 2) | r.cls;
       set_bits(dut_->credit_i, kCreditW * p, kCreditW, r.valid ? credit : 0);
+      set_bits(dut_->flush_i, p, 1, in_.flush[p]);
+      for (int e = 0; e < rb::kBanks; e++) {
+        const rb::Credit& d = in_.drop[p][e];
+        uint64_t drop = (uint64_t{1} << 3) | (uint64_t(e) << 2) | d.cls;
+        set_bits(dut_->drop_credit_i, kCreditW * (2 * p + e), kCreditW, d.valid ? drop : 0);
+        const rb::Cancel& x = in_.cancel[p][e];
+        uint64_t cancel = (uint64_t{1} << 34) | (uint64_t(x.cls) << 32) | x.dest;
+        set_bits(dut_->cancel_i, kCancelW * (2 * p + e), kCancelW, x.valid ? cancel : 0);
+      }
       for (int c = 0; c < rb::kClasses; c++) set_bits(dut_->pause_i, 4 * p + c, 1, in_.pause[p][c]);
       if (in_.match[p] >= 0) {
         set_bits(dut_->match_valid_i, p, 1, 1);
@@ -291,13 +357,13 @@ class Bench {
     for (int i = 0; i < kPorts; i++) {
       if (head_stamp_[i].valid && head_stamp_[i].due == cycle_) head_stamp_[i].valid = false;
       const rb::Enq& e = in_.enq[i];
-      if (e.valid && !e.mcast) buffer_[index(i, e.output, e.cls)].push_back(stamp);
+      if (e.valid && !e.mcast && !in_.flush[i]) buffer_[index(i, e.output, e.cls)].push_back(stamp);
     }
     if (!dut_->xfer_valid_o) return;
     for (int i = 0; i < kPorts; i++) {
       uint64_t v = get_bits(dut_->xfer_o, kXferW * i, kXferW);
       int count = static_cast<int>((v >> 1) & 3);
-      if (count == 0) continue;
+      if (count == 0 || in_.flush[i]) continue;
       int output = static_cast<int>((v >> 5) & 31);
       int cls = static_cast<int>((v >> 3) & 3);
       auto& cells = buffer_[index(i, output, cls)];
@@ -315,6 +381,39 @@ class Bench {
   }
 
   static int index(int i, int j, int c) { return (i * kPorts + j) * rb::kClasses + c; }
+
+  // Flush level of this cycle. The buffer forgets the input's cells in its first cycle, as
+  // far as the request builder can tell, and sends no notice until the flush ends.
+  void flush_inputs() {
+    for (int i = 0; i < kPorts; i++) {
+      in_.flush[i] = flush_left_[i] > 0;
+      if (in_.flush[i] && in_.enq[i].valid) {
+        if (flush_noise_) {
+          flush_notices_++;
+        } else {
+          in_.enq[i] = rb::Enq{};
+        }
+      }
+      if (flush_left_[i] != kFlushCycles) continue;
+      flush_start_[i] = static_cast<int64_t>(cycle_);
+      for (int j = 0; j < kPorts; j++)
+        for (int c = 0; c < rb::kClasses; c++) buffer_[index(i, j, c)].clear();
+    }
+  }
+
+  // The dequeue sequencer cancels a transfer issued in cycle y when the flush of its input
+  // starts in y+1 or y+2, and returns its credits in y+2
+  void cancel_transfers() {
+    if (!auto_cancel_ || static_cast<int64_t>(cycle_) != sent_cycle_ + 2) return;
+    for (int i = 0; i < kPorts; i++) {
+      const rb::Xfer& x = sent_xfer_[i];
+      if (x.count == 0) continue;
+      if (flush_start_[i] != sent_cycle_ + 1 && flush_start_[i] != sent_cycle_ + 2) continue;
+      in_.cancel[i][x.head_bank] = rb::Cancel{true, x.cls, 1u << x.output};
+      if (x.count == 2) in_.cancel[i][1 - x.head_bank] = rb::Cancel{true, x.cls, 1u << x.output};
+      cancels_sent_++;
+    }
+  }
 
   std::vector<rb::Xfer> read_xfer() const {
     std::vector<rb::Xfer> xfer(kPorts);
@@ -344,6 +443,10 @@ class Bench {
                         m.cls, m.count, m.head_bank);
           fail(text);
         }
+      }
+      for (int i = 0; i < kPorts; i++) {
+        bool keep = get_bits(dut_->keep_o, i, 1) != 0;
+        if (keep != expect_keep_[i]) fail("keep of input " + std::to_string(i) + " differs from the model");
       }
       xfer_checks_++;
       for (const rb::Xfer& m : expect_xfer_) {
@@ -387,11 +490,21 @@ class Bench {
   std::vector<std::deque<int>> buffer_;
   std::vector<HeadStamp> head_stamp_;
   uint64_t stamps_sent_ = 0;
+  std::vector<int> flush_left_;
+  std::vector<int64_t> flush_start_;
+  std::vector<bool> expect_keep_ = std::vector<bool>(kPorts, false);
+  int64_t sent_cycle_ = -100;
+  std::vector<rb::Xfer> sent_xfer_ = std::vector<rb::Xfer>(kPorts);
+  bool flush_noise_ = false;
+  bool auto_cancel_ = true;
+  uint64_t cancels_sent_ = 0;
+  uint64_t flushes_ = 0;
 
  public:
   uint64_t req_checks_ = 0;
   uint64_t xfer_checks_ = 0;
   uint64_t top_band_seen_ = 0;
+  uint64_t flush_notices_ = 0;
   std::array<uint64_t, 3> count_seen_{};
 };
 
@@ -825,15 +938,136 @@ bool test_rewrite_promoted(Bench& b, std::mt19937_64& rng) {
   return b.errors() == 0;
 }
 
-// Random traffic, pauses, returns and configuration changes
+// Directed: a flush starting at each offset from an issue that moves a pair
+bool test_flush_issue(Bench& b) {
+  const int j = 1 % kPorts;
+  const int k = 2 % kPorts;
+  for (int offset : {-7, -3, 0, 1, 2, 3, 7}) {
+    std::printf("  flush starts %d cycles after the issue\n", offset);
+    b.reset();
+    b.run(16);
+    for (int n = 0; n < 3; n++) enq(b, 0, j, 2, n & 1);
+    enq(b, 0, k, 1, 0);
+    b.run_to_phase(0);
+    const uint64_t y = b.cycle() + 8;
+    b.set_flush_noise(true);
+    while (b.cycle() <= y + 12) {
+      if (static_cast<int64_t>(b.cycle()) == static_cast<int64_t>(y) + offset) b.start_flush(0);
+      if (b.cycle() == y) {
+        b.in().issue = true;
+        b.in().match = single_match(0, j);
+      }
+      // A notice sent during the flush is ignored
+      if (b.flushing(0) && b.cycle() == y + 4) b.in().enq[0] = rb::Enq{true, j, 2, 0};
+      b.step();
+      if (b.cycle() == y + 2) {
+        const rb::Xfer& x = b.last_xfer()[0];
+        if (offset <= 0) {
+          b.expect(!x.matched && x.count == 0, "issue in a flush gives the input nothing");
+        } else {
+          b.expect(x.matched && x.count == 2 && x.cls == 2, "pair moves before the flush");
+        }
+      }
+    }
+    const bool cancelled = offset == 1 || offset == 2;
+    const int held = (offset <= 0 || cancelled) ? 0 : 2;
+    b.expect(b.dut_used_sum() == held, "credits held after the flush");
+    b.set_flush_noise(false);
+
+    // Nothing is committed after the flush, so a stale match is drained
+    b.run_slots(2);
+    for (int c = 0; c < 4; c++) b.expect(b.model().cocc(0, j, c) == 0, "queue empty after the flush");
+    auto x = b.issue(single_match(0, j));
+    b.expect(x[0].matched && x[0].count == 0, "stale match moves nothing");
+
+    // A new cell starts afresh in its own bank
+    enq(b, 0, j, 2, 0);
+    x = b.issue(single_match(0, j));
+    b.expect(x[0].count == 1 && x[0].cls == 2 && x[0].head_bank == 0, "new cell moves");
+    b.run(16);
+    if (b.errors() != 0) return false;
+  }
+  return b.cancels_sent() > 0;
+}
+
+// Directed: a flush clears promoted bits and the class pointer of every pair
+bool test_flush_promoted(Bench& b) {
+  b.reset();
+  const int j = 1 % kPorts;
+  commit(b, config(2, {1, 2, 4, 8}, {30, 30, 30, 30}, 1));
+  b.run_slots(2);
+  for (int c : {1, 3}) {
+    for (int n = 0; n < 4; n++) enq(b, 0, j, c, n & 1);
+  }
+  b.run_slots(3);
+  auto x = b.issue(single_match(0, j));
+  b.expect(x[0].count == 2 && x[0].cls == 1, "first promoted class from pointer 0");
+  b.expect(b.model().rr(0, j) == 2, "pointer passes the served class");
+
+  // Flush in phase 2, while the sweep visits class 2 and just after it visits class 1
+  b.run_to_phase(2);
+  b.start_flush(0);
+  b.run(kFlushCycles);
+  b.expect(b.model().rr(0, j) == 0 && !b.model().promoted(0, j, 3), "flush clears the pair");
+  b.run_slots(1);
+  for (int c : {1, 3}) {
+    for (int n = 0; n < 4; n++) enq(b, 0, j, c, n & 1);
+  }
+  b.run_slots(3);
+  x = b.issue(single_match(0, j));
+  b.expect(x[0].count == 2 && x[0].cls == 1, "pointer starts again from class 0");
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: an issue, a transmit return, two drop returns and cancels meet on counters
+bool test_returns_meet(Bench& b) {
+  b.reset();
+  b.set_auto_cancel(false);
+  const int j = 1 % kPorts;
+  const int k = 3 % kPorts;
+  const int c = 1;
+  b.run(16);
+  for (int n = 0; n < 3; n++) {
+    enq(b, 1, j, c, 0);
+    b.issue(single_match(1, j));
+  }
+  enq(b, 1, j, c, 1);
+  b.issue(single_match(1, j));
+  enq(b, 1, k, c, 0);
+  b.issue(single_match(1, k));
+  b.expect(b.model().used(j, 0, c) == 3 && b.model().used(j, 1, c) == 1 && b.model().used(k, 0, c) == 1,
+           "credits taken before the meeting");
+  b.expect(b.dut_used_sum() == 5, "design holds the same credits");
+
+  // One cycle: a bank 0 issue at output j, returns of every kind at j, a two-output cancel
+  enq(b, 0, j, c, 0);
+  b.run_to_phase(0);
+  b.in().credit[j] = rb::Credit{true, 0, c};
+  b.in().drop[j][0] = rb::Credit{true, 0, c};
+  b.in().drop[j][1] = rb::Credit{true, 1, c};
+  b.in().cancel[2 % kPorts][0] = rb::Cancel{true, c, (1u << j) | (1u << k)};
+  auto x = b.issue(single_match(0, j));
+  b.expect(x[0].count == 1 && x[0].head_bank == 0, "issue takes a bank 0 credit");
+  b.expect(b.model().used(j, 0, c) == 1, "model applies the issue and three returns");
+  b.expect(b.model().used(j, 1, c) == 0 && b.model().used(k, 0, c) == 0, "other counters returned");
+  b.expect(b.dut_used_sum() == 1, "design applies every change of the cycle");
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Random traffic, pauses, returns, flushes and configuration changes
 bool test_random(Bench& b, uint64_t seed, int slots) {
   std::mt19937_64 rng(seed);
   auto chance = [&](double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; };
   auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<uint64_t>(n)); };
   b.reset();
+  b.set_flush_noise(true);
   b.in().cfg.age_limit = 1 + pick(30);
   double enq_rate = 0.2;
   double return_rate = 0.2;
+  double drop_rate = 0.02;
+  double flush_rate = 0.0;
   double match_rate = 0.9;
   for (int slot = 0; slot < slots; slot++) {
     // Change rates from time to time, so banks fill and drain
@@ -841,6 +1075,8 @@ bool test_random(Bench& b, uint64_t seed, int slots) {
       enq_rate = 0.02 + 0.4 * chance(0.5) * std::uniform_real_distribution<double>(0, 1)(rng);
       return_rate = chance(0.3) ? 0.01 : 0.05 + 0.5 * std::uniform_real_distribution<double>(0, 1)(rng);
       match_rate = 0.3 + 0.7 * std::uniform_real_distribution<double>(0, 1)(rng);
+      drop_rate = chance(0.5) ? 0.0 : 0.1 * return_rate;
+      flush_rate = chance(0.5) ? 0.0 : 0.02;
     }
     for (int p = 0; p < 8; p++) {
       rb::Inputs& in = b.in();
@@ -859,19 +1095,43 @@ bool test_random(Bench& b, uint64_t seed, int slots) {
         in.enq[i] = rb::Enq{true, mcast ? pick(32) : j, c, pick(2), mcast};
       }
 
-      // Credit returns from what the model holds in use
+      // Transmit and drop returns of credits that no cancel can still return
+      std::vector<int> avail(kPorts * 2 * 4);
+      for (int j = 0; j < kPorts; j++)
+        for (int e = 0; e < 2; e++)
+          for (int c = 0; c < 4; c++) avail[(j * 2 + e) * 4 + c] = m.used(j, e, c) - b.fresh(j, e, c);
       for (int j = 0; j < kPorts; j++) {
-        if (!chance(return_rate)) continue;
-        int e = pick(2);
-        int c = pick(4);
-        for (int t = 0; t < 8; t++) {
-          int ee = (e + t / 4) % 2;
-          int cc = (c + t) % 4;
-          if (m.used(j, ee, cc) > 0) {
-            in.credit[j] = rb::Credit{true, ee, cc};
-            break;
+        if (chance(return_rate)) {
+          int e = pick(2);
+          int c = pick(4);
+          for (int t = 0; t < 8; t++) {
+            int ee = (e + t / 4) % 2;
+            int cc = (c + t) % 4;
+            if (avail[(j * 2 + ee) * 4 + cc] > 0) {
+              in.credit[j] = rb::Credit{true, ee, cc};
+              avail[(j * 2 + ee) * 4 + cc]--;
+              break;
+            }
           }
         }
+        for (int e = 0; e < 2; e++) {
+          if (!chance(drop_rate)) continue;
+          int c = pick(4);
+          for (int t = 0; t < 4; t++) {
+            int cc = (c + t) % 4;
+            if (avail[(j * 2 + e) * 4 + cc] > 0) {
+              in.drop[j][e] = rb::Credit{true, e, cc};
+              avail[(j * 2 + e) * 4 + cc]--;
+              break;
+            }
+          }
+        }
+      }
+
+      // Flushes at any phase
+      if (chance(flush_rate)) {
+        int i = pick(kPorts);
+        if (b.can_flush(i)) b.start_flush(i);
       }
 
       // Pause flips
@@ -923,6 +1183,13 @@ bool test_random(Bench& b, uint64_t seed, int slots) {
     }
     if (slot % 1000 == 999) std::printf("  seed %llu: %d slots\n", static_cast<unsigned long long>(seed), slot + 1);
   }
+
+  // Compare every credit in use once the last returns have landed
+  int model_sum = 0;
+  for (int j = 0; j < kPorts; j++)
+    for (int e = 0; e < 2; e++)
+      for (int c = 0; c < 4; c++) model_sum += b.model().used(j, e, c);
+  b.expect(b.dut_used_sum() == model_sum, "design and model hold the same credits at the end");
   return b.errors() == 0;
 }
 
@@ -954,6 +1221,9 @@ int main(int argc, char** argv) {
   report("lone_cell", [&] { Bench b("lone_cell"); return test_lone_cell(b); });
   report("top_band_ties", [&] { Bench b("top_band_ties"); return test_top_band_ties(b); });
   report("rewrite_promoted", [&] { Bench b("rewrite_promoted"); return test_rewrite_promoted(b, rng); });
+  report("flush_issue", [&] { Bench b("flush_issue"); return test_flush_issue(b); });
+  report("flush_promoted", [&] { Bench b("flush_promoted"); return test_flush_promoted(b); });
+  report("returns_meet", [&] { Bench b("returns_meet"); return test_returns_meet(b); });
   const int slots = kPorts <= 8 ? 6000 : 1200;
   for (uint64_t seed : {1ull, 2ull, 3ull}) {
     std::string name = "random_seed_" + std::to_string(seed);
@@ -970,8 +1240,13 @@ int main(int argc, char** argv) {
       std::printf("  top band requests %llu, head stamps %llu\n",
                   static_cast<unsigned long long>(b.top_band_seen_),
                   static_cast<unsigned long long>(b.stamps_sent()));
+      std::printf("  flushes %llu, cancelled transfers %llu, notices ignored in a flush %llu\n",
+                  static_cast<unsigned long long>(b.flushes()),
+                  static_cast<unsigned long long>(b.cancels_sent()),
+                  static_cast<unsigned long long>(b.flush_notices_));
       bool covered = b.count_seen_[0] > 0 && b.count_seen_[1] > 0 && b.count_seen_[2] > 0 &&
-                     b.top_band_seen_ > 0 && b.stamps_sent() > 0;
+                     b.top_band_seen_ > 0 && b.stamps_sent() > 0 && b.flushes() > 0 &&
+                     b.cancels_sent() > 0 && b.flush_notices_ > 0;
       if (!covered) std::printf("  FAIL traffic did not reach every transfer size\n");
       return ok && covered && b.req_checks_ > 0 && b.xfer_checks_ > 0;
     });
