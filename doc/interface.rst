@@ -696,15 +696,15 @@ Index     Counter                           Counted in the cycle
           header's class
 12 to 15  Cells transmitted at this egress  ``x+1``, when the credit of a cell whose beat 7
           port                              was accepted in cycle ``x`` is returned
-16 to 19  Flush drops at this input         For a cell checked in a flush, after its
-                                            terminating beat. For the cells held, by the end
-                                            of cycle ``D+40``.
-20 to 23  Poison drops at this output, by   By the end of the cycle 24 cycles after the drop.
+16 to 19  Flush drops at this input         After the terminating beat, for a cell checked
+                                            in a flush. ``D+7``, all at once, for the
+                                            ``occ[c]`` cells that the input held.
+20 to 23  Poison drops at this output, by   ``y+19``, when the poisoned copy is dropped.
           the class chosen at issue
 24        CRC drops, any class              After the terminating beat.
 25        Framing drops, any class          After the terminating beat.
-26        Corrected words in this input's   By 24 cycles after the detection cycle.
-          memories
+26        Corrected words in this input's   The detection cycle, 2 cycles after the word is
+          memories                          read. Each word counts once per read.
 27        Uncorrectable rows in this        As counter 26.
           input's cell banks
 28        Uncorrectable words in this       As counter 26.
@@ -730,8 +730,8 @@ port through the window. A read of the low word at ``0x800 + 8*k`` returns
 bits 31:0, loads bits 47:32 into a holding register and clears the counter.
 A read of the high word at ``0x804 + 8*k`` returns the holding register in
 bits 15:0. There is one holding register for all counters and ports, so you
-read the low word first and then the high word. A low-word read of a
-reserved counter loads 0. The holding register is 0 after reset.
+read the low word first and then the high word. The holding register is 0
+after reset.
 
 Every read of the window has exactly 6 wait states. If its access phase
 starts in cycle ``a``, ``pready_o`` is low in cycles ``a`` to ``a+5`` and the
@@ -740,52 +740,61 @@ in it, and a read while ``STATS_PORT`` is ``NUM_PORTS`` or more complete at
 once with ``pslverr_o`` high and change nothing, the holding register
 included.
 
-A read and events of the same counter may meet. The value read holds every
-event of that counter from cycle ``a-6`` or earlier (``a-16`` for framing
-drops) and no event from cycle ``a+4`` on. An event in the cycles between is
-either in the value read or left in the counter for the next read. It is
-never lost and never counted twice. Inside the block the clear and the
-increments of a counter are applied one at a time in its bank's pipeline
-(below). An increment applied in the turn before the clear is in the value
-read, and one applied in any later turn is added to the cleared counter.
-A read that starts 16 cycles or more after the last event of its counter
+A read and events of the same counter may meet. Counters 0 to 15 and 24 take
+their events one at a time, and the value read holds every event of the
+counter from cycle ``a-4`` or earlier and none from cycle ``a`` on. The other
+counters take their events as sums, and the value read holds every event from
+cycle ``a-16`` or earlier and none from cycle ``a+2`` on. An event in the
+cycles between is either in the value read or left in the counter for the
+next read. It is never lost and never counted twice. Inside the block the
+clear and the increments of a counter are applied one at a time in its
+register file's pipeline (below). An increment applied before the clear is in
+the value read, and one applied after it is added to the cleared counter. A
+read that starts 16 cycles or more after the last event of its counter
 therefore returns the whole count.
 
 Counter banks
 ^^^^^^^^^^^^^
 
-The counters of ports ``2m`` and ``2m+1`` are kept in one register file, a
-bank of 36 rows, one per stored counter (reserved counters have no row). A
-bank runs a read-modify-write pipeline: a row is read in one cycle and
-written with the sum in the next. The write of the cycle before is forwarded
-when the next operation hits the same row, so two operations on one counter
-in flight are merged. A bank takes one operation per cycle in a fixed frame
-of 5 cycles: an ingress turn for each of its two ports, an egress turn for
-each, and a register turn for a window read.
+Each port has two register files of 48-bit rows, one for the counters of its
+input (0 to 11, 16 to 19 and 24 to 28, 21 rows) and one for the counters of
+its output (12 to 15, 20 to 23 and 29 to 31, 11 rows). A file runs a
+read-modify-write pipeline: a row is read in one cycle and written with the
+sum in the next. The write of the cycle before is forwarded when the next
+operation hits the same row, so two operations on one counter in flight are
+merged.
 
-Each port holds one ingress event, one credit return and a sum of framing
-drops until its turn.
+A file takes one operation per cycle in a fixed frame of 16 cycles, counted
+from cycle 0. Cycles ``4m`` are event turns, cycles ``4m+3`` are register
+turns for a window read, and cycles ``4m+1`` and ``4m+2`` are the eight sum
+turns of the frame, one for each sum. Every port keeps one held event per
+file and one sum per counter that is fed by sums.
 
-================================ ======================== ======================================
-Source                           Fastest rate at one port Taken in
-================================ ======================== ======================================
-Enqueue notice, CRC, destination one per 6 cycles         The port's ingress turn, every 5
-or admission drop                                         cycles.
-Credit return                    one per 8 cycles         The port's egress turn, every 5 cycles.
-Framing drop                     one per cycle            Either turn that finds no other event
-                                                          held, as one addition of the sum.
-================================ ======================== ======================================
+=============================== ================================= ================== =====================
+Source                          Fastest rate at one port          Held as            Taken in
+=============================== ================================= ================== =====================
+Enqueue notice, CRC,            one per 6 cycles                  one event          the input event turn,
+destination or admission drop                                                        every 4 cycles
+Credit return                   one per 8 cycles                  one event          the output event
+                                                                                     turn, every 4 cycles
+Framing drop                    one per cycle                     5-bit sum          its sum turn, every
+                                                                                     16 cycles
+Flush drop                      one cell per 6 cycles at check,   12-bit sum per     its sum turn
+                                and up to 1,024 cells per class   class
+                                at a flush
+Poison drop                     two per cycle                     6-bit sum per      its sum turn
+                                                                  class
+Corrected or uncorrectable      two reports of up to 7 words per  8-bit sum per      its sum turn
+words                           cycle                             counter
+=============================== ================================= ================== =====================
 
-Each of these events ends a well-framed cell, whose terminating beats are at
-least 8 cycles apart. A drop is counted 1 cycle after its terminating beat
-and an enqueue notice 2 or 3 cycles after it, so two ingress events of one
-port are at least 6 cycles apart. Two credit returns are at least 8 cycles
-apart because 8 beats leave between them. Both are therefore taken before
-the next one arrives, even in the worst slot with every port receiving,
-transmitting and dropping at once. Of any three egress turns of a port, at
-least one finds no credit held, so a framing sum waits at most 15 cycles and
-never exceeds 15. The block asserts that no held event is overwritten and
-that no framing sum overflows.
+A held event waits at most 4 cycles for its turn, and the next event of the
+same kind comes at least 6 cycles later, so it is never overwritten. A sum
+collects at most 16 cycles of events, and at most two flushes of one input
+fall in that time, because a flush starts no sooner than 9 cycles after the
+one before. No sum can therefore overflow. The block asserts both. An event is in
+its counter by the end of the cycle 5 cycles after it for a held event, and
+17 cycles after it for a sum.
 
 Reset clears a valid bit per row instead of walking the rows. A row is not
 read from the register file until it has been written, and a row never
@@ -842,17 +851,19 @@ reported, and every timing in this document is the same.
 Protected memories
 ^^^^^^^^^^^^^^^^^^
 
-================== ========= ======================= ============== ========================== =========================
-Memory             Per port  Data word               Stored (32 p.) Checked when read for      Uncorrectable error
-================== ========= ======================= ============== ========================== =========================
-Input cell bank    2         one 512-bit row         523 bits       a transfer                 the cell is poisoned
-Input link memory  2         next cell, arrival stamp 25 bits       a pop or a multicast refill the input is flushed
-Input free list    2         a free cell number      14 bits        an allocation              the input is flushed
-Multicast fanout   2         destination bitmap      39 bits        linking or a refill        the input is flushed
-Egress cell bank   2         one 512-bit row         523 bits       transmission               ``tuser`` on beat 7
-Egress link memory 1         next cell of a queue    12 bits        a queue pop                fatal, no recovery
-Egress free list   2         a free cell number      11 bits        an allocation              fatal, no recovery
-================== ========= ======================= ============== ========================== =========================
+================== ======== ========================= ======== =========================== =====================
+Memory             Per port Data word                 Stored   Checked when read for       Uncorrectable error
+================== ======== ========================= ======== =========================== =====================
+Input cell bank    2        one 512-bit row           523 bits a transfer                  the cell is poisoned
+Input link memory  2        next cell, arrival stamp  25 bits  a pop or a multicast refill the input is flushed
+Input free list    2        a free cell number        14 bits  an allocation               the input is flushed
+Multicast fanout   2        destination bitmap        39 bits  linking or a refill         the input is flushed
+Egress cell bank   2        one 512-bit row           523 bits transmission                ``tuser`` on beat 7
+Egress link memory 1        next cell of a queue      12 bits  a queue pop                 fatal, no recovery
+Egress free list   2        a free cell number        11 bits  an allocation               fatal, no recovery
+================== ======== ========================= ======== =========================== =====================
+
+Stored widths are those of the 32-port build.
 
 The memory numbers used by the error log are 0 to 6 in the order of the
 table. The fanout RAM exists only with ``MCAST_EN``.

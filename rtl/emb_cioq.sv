@@ -8,9 +8,10 @@ module emb_cioq
     parameter int unsigned EGRESS_CELLS = 128,
     parameter bit MCAST_EN = 1'b1,
     parameter bit STATS_EN = 1'b1,
-    parameter bit ECC_EN = 1'b0,
+    parameter bit ECC_EN = 1'b1,
     localparam int unsigned BANK_CELLS = VOQ_CELLS / 2,
-    localparam int unsigned CELL_W = $clog2(BANK_CELLS)
+    localparam int unsigned CELL_W = $clog2(BANK_CELLS),
+    localparam int unsigned ROW_CODE_W = ecc_code_width(ROW_W, ECC_EN)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -47,10 +48,7 @@ module emb_cioq
     output logic irq_fatal_o
 );
 
-  // Build options not yet available
-  if (ECC_EN) begin : g_unbuilt_option
-    $fatal(1, "emb_cioq: ECC_EN is not built yet and must be 0");
-  end
+  // Supported sizes
   if (NUM_PORTS < 2 || NUM_PORTS > MAX_PORTS) begin : g_bad_ports
     $fatal(1, "emb_cioq: NUM_PORTS must be 2 to %0d", MAX_PORTS);
   end
@@ -106,8 +104,16 @@ module emb_cioq
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][ROW_IDX_W-1:0] rd_index;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] rd_last;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][CLASS_W-1:0] rd_cls;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][ROW_W-1:0] rd_data;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][ROW_CODE_W-1:0] rd_data;
   plane_beat_t [NUM_PORTS-1:0][NUM_BANKS-1:0] plane;
+
+  // Input error path
+  ecc_report_t [NUM_PORTS-1:0] in_data_report;
+  ecc_report_t [NUM_PORTS-1:0] in_queue_report;
+  logic [NUM_PORTS-1:0] flush;
+  logic [NUM_PORTS-1:0] flush_begin;
+  flush_count_t [NUM_PORTS-1:0] flush_count;
+  credit_cancel_t [NUM_PORTS-1:0][NUM_BANKS-1:0] cancel;
 
   // Scheduler
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band;
@@ -137,6 +143,12 @@ module emb_cioq
   logic [NUM_PORTS-1:0][CLASS_W-1:0] tx_row_cls;
   credit_ret_t [NUM_PORTS-1:0] credit_ret;
 
+  // Output error path
+  logic [NUM_PORTS-1:0] tx_row_error;
+  credit_ret_t [NUM_PORTS-1:0][NUM_BANKS-1:0] drop_credit;
+  ecc_report_t [NUM_PORTS-1:0] out_data_report;
+  ecc_report_t [NUM_PORTS-1:0] out_queue_report;
+
   // Statistics access
   logic stats_req;
   logic [PORT_W-1:0] stats_port;
@@ -149,6 +161,7 @@ module emb_cioq
   logic issue_valid  /* verilator public_flat_rd */;
   xfer_t [NUM_PORTS-1:0] issue_xfer  /* verilator public_flat_rd */;
   mcast_xfer_t [NUM_PORTS-1:0] issue_mcast  /* verilator public_flat_rd */;
+  logic [NUM_PORTS-1:0] flush_start  /* verilator public_flat_rd */;
 
   // One ready copy per ingress port and one for the APB
   emb_reset_sync #(
@@ -195,31 +208,37 @@ module emb_cioq
       .STATS_EN (STATS_EN),
       .ECC_EN   (ECC_EN)
   ) u_ctrl (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .ready_i      (ready[NUM_PORTS]),
-      .phase_i      (phase_q),
-      .slot_i       (slot_q),
-      .psel_i       (psel_i),
-      .penable_i    (penable_i),
-      .pwrite_i     (pwrite_i),
-      .paddr_i      (paddr_i),
-      .pwdata_i     (pwdata_i),
-      .pstrb_i      (pstrb_i),
-      .pprot_i      (pprot_i),
-      .prdata_o     (prdata_o),
-      .pready_o     (pready_o),
-      .pslverr_o    (pslverr_o),
-      .drop_count_i (drop_count),
-      .stats_req_o  (stats_req),
-      .stats_port_o (stats_port),
-      .stats_index_o(stats_index),
-      .stats_high_o (stats_high),
-      .stats_rdata_i(stats_rdata),
-      .stats_ack_i  (stats_ack),
-      .cfg_o        (cfg),
-      .irq_o        (irq_o),
-      .irq_fatal_o  (irq_fatal_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .ready_i           (ready[NUM_PORTS]),
+      .phase_i           (phase_q),
+      .slot_i            (slot_q),
+      .psel_i            (psel_i),
+      .penable_i         (penable_i),
+      .pwrite_i          (pwrite_i),
+      .paddr_i           (paddr_i),
+      .pwdata_i          (pwdata_i),
+      .pstrb_i           (pstrb_i),
+      .pprot_i           (pprot_i),
+      .prdata_o          (prdata_o),
+      .pready_o          (pready_o),
+      .pslverr_o         (pslverr_o),
+      .drop_count_i      (drop_count),
+      .in_data_report_i  (in_data_report),
+      .in_queue_report_i (in_queue_report),
+      .out_data_report_i (out_data_report),
+      .out_queue_report_i(out_queue_report),
+      .flush_start_i     (flush_begin),
+      .drop_event_i      (drop_event),
+      .stats_req_o       (stats_req),
+      .stats_port_o      (stats_port),
+      .stats_index_o     (stats_index),
+      .stats_high_o      (stats_high),
+      .stats_rdata_i     (stats_rdata),
+      .stats_ack_i       (stats_ack),
+      .cfg_o             (cfg),
+      .irq_o             (irq_o),
+      .irq_fatal_o       (irq_fatal_o)
   );
 
   // Input ports
@@ -260,6 +279,8 @@ module emb_cioq
         .row_mcast_o     (row_mcast[port]),
         .row_output_o    (row_output[port]),
         .row_cls_o       (row_cls[port]),
+        .flush_i         (flush[port]),
+        .flush_count_i   (flush_count[port]),
         .drop_count_o    (drop_count[port]),
         .drop_event_o    (drop_event[port])
     );
@@ -267,7 +288,8 @@ module emb_cioq
     emb_voq_buffer #(
         .NUM_PORTS(NUM_PORTS),
         .VOQ_CELLS(VOQ_CELLS),
-        .MCAST_EN (MCAST_EN)
+        .MCAST_EN (MCAST_EN),
+        .ECC_EN   (ECC_EN)
     ) u_voq (
         .clk_i           (clk_i),
         .rst_ni          (rst_n),
@@ -314,12 +336,17 @@ module emb_cioq
         .rd_last_i       (rd_last[port]),
         .rd_cls_i        (rd_cls[port]),
         .rd_data_o       (rd_data[port]),
-        .ingress_xoff_o  (ingress_xoff_o[port])
+        .ingress_xoff_o  (ingress_xoff_o[port]),
+        .queue_report_o  (in_queue_report[port]),
+        .flush_o         (flush[port]),
+        .flush_start_o   (flush_begin[port]),
+        .flush_count_o   (flush_count[port])
     );
 
     emb_dequeue_seq #(
         .NUM_PORTS(NUM_PORTS),
-        .VOQ_CELLS(VOQ_CELLS)
+        .VOQ_CELLS(VOQ_CELLS),
+        .ECC_EN   (ECC_EN)
     ) u_dequeue (
         .clk_i          (clk_i),
         .rst_ni         (rst_n),
@@ -327,6 +354,8 @@ module emb_cioq
         .xfer_valid_i   (xfer_valid),
         .xfer_i         (xfer[port]),
         .mcast_xfer_i   (mcast_xfer[port]),
+        .flush_i        (flush[port]),
+        .cancel_o       (cancel[port]),
         .pop_valid_o    (pop_valid[port]),
         .pop_mcast_o    (pop_mcast[port]),
         .pop_last_o     (pop_last[port]),
@@ -341,6 +370,7 @@ module emb_cioq
         .rd_last_o      (rd_last[port]),
         .rd_cls_o       (rd_cls[port]),
         .rd_data_i      (rd_data[port]),
+        .data_report_o  (in_data_report[port]),
         .plane_o        (plane[port])
     );
   end
@@ -361,6 +391,9 @@ module emb_cioq
       .head_stamp_i        (head_stamp),
       .mcast_window_i      (mcast_window),
       .credit_i            (credit_ret),
+      .drop_credit_i       (drop_credit),
+      .cancel_i            (cancel),
+      .flush_i             (flush),
       .pause_i             (pause_q),
       .req_band_o          (req_band),
       .req_band2_o         (req_band2),
@@ -420,7 +453,8 @@ module emb_cioq
   // Output ports
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_output
     emb_egress_buffer #(
-        .EGRESS_CELLS(EGRESS_CELLS)
+        .EGRESS_CELLS(EGRESS_CELLS),
+        .ECC_EN      (ECC_EN)
     ) u_egress_buffer (
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
@@ -433,7 +467,11 @@ module emb_cioq
         .tx_row_data_o (tx_row_data[port]),
         .tx_row_last_o (tx_row_last[port]),
         .tx_row_bank_o (tx_row_bank[port]),
-        .tx_row_cls_o  (tx_row_cls[port])
+        .tx_row_cls_o  (tx_row_cls[port]),
+        .tx_row_error_o(tx_row_error[port]),
+        .drop_credit_o (drop_credit[port]),
+        .data_report_o (out_data_report[port]),
+        .queue_report_o(out_queue_report[port])
     );
 
     emb_egress_sched u_egress_sched (
@@ -450,6 +488,7 @@ module emb_cioq
         .tx_row_last_i  (tx_row_last[port]),
         .tx_row_bank_i  (tx_row_bank[port]),
         .tx_row_cls_i   (tx_row_cls[port]),
+        .tx_row_error_i (tx_row_error[port]),
         .m_axis_tvalid_o(m_axis_tvalid_o[port]),
         .m_axis_tready_i(m_axis_tready_i[port]),
         .m_axis_tdata_o (m_axis_tdata_o[port]),
@@ -464,22 +503,28 @@ module emb_cioq
     emb_stats #(
         .NUM_PORTS(NUM_PORTS)
     ) u_stats (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_n),
-        .drop_event_i(drop_event),
-        .enq_i       (enq),
-        .credit_i    (credit_ret),
-        .req_i       (stats_req),
-        .port_i      (stats_port),
-        .index_i     (stats_index),
-        .high_i      (stats_high),
-        .rdata_o     (stats_rdata),
-        .ack_o       (stats_ack)
+        .clk_i             (clk_i),
+        .rst_ni            (rst_n),
+        .drop_event_i      (drop_event),
+        .enq_i             (enq),
+        .flush_count_i     (flush_count),
+        .in_data_report_i  (in_data_report),
+        .in_queue_report_i (in_queue_report),
+        .credit_i          (credit_ret),
+        .drop_credit_i     (drop_credit),
+        .out_data_report_i (out_data_report),
+        .out_queue_report_i(out_queue_report),
+        .req_i             (stats_req),
+        .port_i            (stats_port),
+        .index_i           (stats_index),
+        .high_i            (stats_high),
+        .rdata_o           (stats_rdata),
+        .ack_o             (stats_ack)
     );
   end else begin : g_no_stats
     // The register block maps no counter without statistics, so it never asks
     logic unused_stats;
-    assign unused_stats = ^{drop_event, stats_req, stats_port, stats_index, stats_high};
+    assign unused_stats = ^{stats_req, stats_port, stats_index, stats_high, flush_count};
     assign stats_rdata = '0;
     assign stats_ack = 1'b0;
   end
@@ -488,5 +533,6 @@ module emb_cioq
   assign issue_valid = xfer_valid;
   assign issue_xfer  = xfer;
   assign issue_mcast = mcast_xfer;
+  assign flush_start = flush_begin;
 
 endmodule

@@ -10,10 +10,18 @@ module emb_stats
     input logic clk_i,
     input logic rst_ni,
 
-    // Events
-    input drop_event_t [NUM_PORTS-1:0] drop_event_i,
-    input enq_notice_t [NUM_PORTS-1:0] enq_i,
-    input credit_ret_t [NUM_PORTS-1:0] credit_i,
+    // Input events
+    input drop_event_t  [NUM_PORTS-1:0] drop_event_i,
+    input enq_notice_t  [NUM_PORTS-1:0] enq_i,
+    input flush_count_t [NUM_PORTS-1:0] flush_count_i,
+    input ecc_report_t  [NUM_PORTS-1:0] in_data_report_i,
+    input ecc_report_t  [NUM_PORTS-1:0] in_queue_report_i,
+
+    // Output events
+    input credit_ret_t [NUM_PORTS-1:0]                credit_i,
+    input credit_ret_t [NUM_PORTS-1:0][NUM_BANKS-1:0] drop_credit_i,
+    input ecc_report_t [NUM_PORTS-1:0]                out_data_report_i,
+    input ecc_report_t [NUM_PORTS-1:0]                out_queue_report_i,
 
     // Register access
     input  logic                    req_i,
@@ -29,360 +37,484 @@ module emb_stats
   localparam int unsigned DATA_W = 32;
   localparam int unsigned HIGH_W = STAT_W - DATA_W;
 
-  // Stored counters of one port: kinds 0 to 3 by class, then CRC and framing
-  localparam int unsigned KIND_ENQ = 0;
-  localparam int unsigned KIND_ADMIT = 1;
-  localparam int unsigned KIND_DEST = 2;
-  localparam int unsigned KIND_TX = 3;
-  localparam int unsigned KIND_W = STAT_INDEX_W - CLASS_W;
-  localparam int unsigned STORED_KINDS = 4;
-  localparam int unsigned STORED = STORED_KINDS * NUM_CLASSES + 2;
-  localparam int unsigned STORED_W = $clog2(STORED);
-  localparam logic [STORED_W-1:0] STORED_CRC = STORED_W'(STORED_KINDS * NUM_CLASSES);
-  localparam logic [STORED_W-1:0] STORED_FRAMING = STORED_W'(STORED_KINDS * NUM_CLASSES + 1);
+  // Every port has an input lane and an output lane, each with its own register file
+  localparam int unsigned LANES = 2;
+  localparam int unsigned LANE_IN = 0;
+  localparam int unsigned LANE_OUT = 1;
+  localparam int unsigned LANE_ROWS_MAX = 21;
+  localparam int unsigned LANE_ADDR_W = $clog2(LANE_ROWS_MAX);
+
+  // Register indices
+  localparam logic [STAT_INDEX_W-1:0] INDEX_TX = 5'd12;
+  localparam logic [STAT_INDEX_W-1:0] INDEX_FLUSH = 5'd16;
+  localparam logic [STAT_INDEX_W-1:0] INDEX_POISON = 5'd20;
   localparam logic [STAT_INDEX_W-1:0] INDEX_CRC = 5'd24;
   localparam logic [STAT_INDEX_W-1:0] INDEX_FRAMING = 5'd25;
+  localparam logic [STAT_INDEX_W-1:0] INDEX_IN_ERROR = 5'd26;
+  localparam logic [STAT_INDEX_W-1:0] INDEX_OUT_ERROR = 5'd29;
 
-  // Banks of two ports, each visited twice in a five-cycle frame
-  localparam int unsigned BANK_PORTS = 2;
-  localparam int unsigned STAT_BANKS = (NUM_PORTS + BANK_PORTS - 1) / BANK_PORTS;
-  localparam int unsigned STAT_PORTS = STAT_BANKS * BANK_PORTS;
-  localparam int unsigned BANK_WORDS = BANK_PORTS * STORED;
-  localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS);
-  localparam int unsigned BANK_SEL_W = (STAT_BANKS > 1) ? $clog2(STAT_BANKS) : 1;
-  localparam int unsigned FRAME_W = 3;
-  localparam logic [FRAME_W-1:0] FRAME_LAST = 3'd4;
-  localparam logic [FRAME_W-1:0] FRAME_REGISTER = 3'd4;
+  // Input lane rows: enqueued, admission and destination by class, flush by class, CRC,
+  // framing, then the three input error counters
+  localparam int unsigned IN_ROWS = 21;
+  localparam logic [LANE_ADDR_W-1:0] ROW_ENQ = 5'd0;
+  localparam logic [LANE_ADDR_W-1:0] ROW_ADMIT = 5'd4;
+  localparam logic [LANE_ADDR_W-1:0] ROW_DEST = 5'd8;
+  localparam logic [LANE_ADDR_W-1:0] ROW_FLUSH = 5'd12;
+  localparam logic [LANE_ADDR_W-1:0] ROW_CRC = 5'd16;
+  localparam logic [LANE_ADDR_W-1:0] ROW_FRAMING = 5'd17;
+  localparam logic [LANE_ADDR_W-1:0] ROW_IN_ERROR = 5'd18;
 
-  // Framing drops wait at most 15 cycles for a free visit
+  // Output lane rows: transmitted and poison drops by class, then the output error counters
+  localparam int unsigned OUT_ROWS = 11;
+  localparam logic [LANE_ADDR_W-1:0] ROW_TX = 5'd0;
+  localparam logic [LANE_ADDR_W-1:0] ROW_POISON = 5'd4;
+  localparam logic [LANE_ADDR_W-1:0] ROW_OUT_ERROR = 5'd8;
+
+  // Frame of 16 cycles. In every four cycles the first takes a held event, the next two take
+  // accumulators and the last a register read, so each accumulator is emptied once per frame.
+  localparam int unsigned FRAME_W = 4;
+  localparam int unsigned TURN_W = 2;
+  localparam logic [TURN_W-1:0] TURN_EVENT = 2'd0;
+  localparam logic [TURN_W-1:0] TURN_REGISTER = 2'd3;
+  localparam int unsigned ACCS = 8;
+  localparam int unsigned ACC_INDEX_W = $clog2(ACCS);
+  localparam int unsigned ERROR_COUNTERS = 3;
+
+  // Accumulators of the input lane and the output lane
+  localparam int unsigned ACC_FLUSH = 0;
+  localparam int unsigned ACC_FRAMING = 4;
+  localparam int unsigned ACC_IN_ERROR = 5;
+  localparam int unsigned ACC_POISON = 0;
+  localparam int unsigned ACC_OUT_ERROR = 4;
+
+  // Each accumulator holds the most that one frame can bring. That is two flushes of a whole
+  // buffer plus flush drops at check, a framing drop per cycle, two poison drops per cycle, or
+  // two full error reports per cycle.
+  localparam int unsigned FLUSH_ACC_W = OCC_W + 1;
   localparam int unsigned FRAMING_W = 5;
+  localparam int unsigned POISON_W = 6;
+  localparam int unsigned ERROR_W = ECC_COUNT_W + 1 + FRAME_W;
+  localparam int unsigned AMOUNT_W = FLUSH_ACC_W;
 
-  typedef enum logic [1:0] {
-    READ_COUNTER = 2'd0,
-    READ_ZERO    = 2'd1,
-    READ_HIGH    = 2'd2
+  typedef enum logic {
+    READ_COUNTER = 1'b0,
+    READ_HIGH    = 1'b1
   } read_mode_e;
 
-  // Storage slot of a register index
-  function automatic logic [STORED_W-1:0] stored_slot(logic [STAT_INDEX_W-1:0] index);
-    if (index == INDEX_CRC) begin
-      return STORED_CRC;
+  // Lane and row of a register index
+  function automatic logic index_lane(logic [STAT_INDEX_W-1:0] index);
+    return ((index >= INDEX_TX) && (index < INDEX_FLUSH))
+        || ((index >= INDEX_POISON) && (index < INDEX_CRC)) || (index >= INDEX_OUT_ERROR);
+  endfunction
+
+  function automatic logic [LANE_ADDR_W-1:0] index_row(logic [STAT_INDEX_W-1:0] index);
+    if (index < INDEX_TX) begin
+      return LANE_ADDR_W'(index);
+    end else if (index < INDEX_FLUSH) begin
+      return ROW_TX + LANE_ADDR_W'(index - INDEX_TX);
+    end else if (index < INDEX_POISON) begin
+      return ROW_FLUSH + LANE_ADDR_W'(index - INDEX_FLUSH);
+    end else if (index < INDEX_CRC) begin
+      return ROW_POISON + LANE_ADDR_W'(index - INDEX_POISON);
+    end else if (index == INDEX_CRC) begin
+      return ROW_CRC;
     end else if (index == INDEX_FRAMING) begin
-      return STORED_FRAMING;
+      return ROW_FRAMING;
+    end else if (index < INDEX_OUT_ERROR) begin
+      return ROW_IN_ERROR + LANE_ADDR_W'(index - INDEX_IN_ERROR);
     end
-    return STORED_W'(index);
+    return ROW_OUT_ERROR + LANE_ADDR_W'(index - INDEX_OUT_ERROR);
   endfunction
 
-  function automatic logic index_stored(logic [STAT_INDEX_W-1:0] index);
-    return (32'(index[STAT_INDEX_W-1-:KIND_W]) < STORED_KINDS) || (index == INDEX_CRC)
-        || (index == INDEX_FRAMING);
+  // Row of an accumulator
+  function automatic logic [LANE_ADDR_W-1:0] in_acc_row(logic [ACC_INDEX_W-1:0] acc);
+    if (32'(acc) < ACC_FRAMING) begin
+      return ROW_FLUSH + LANE_ADDR_W'(acc);
+    end else if (32'(acc) == ACC_FRAMING) begin
+      return ROW_FRAMING;
+    end
+    return ROW_IN_ERROR + LANE_ADDR_W'(32'(acc) - ACC_IN_ERROR);
   endfunction
 
-  function automatic logic [STORED_W-1:0] kind_slot(int unsigned kind, logic [CLASS_W-1:0] cls);
-    return STORED_W'(kind * NUM_CLASSES) + STORED_W'(cls);
+  function automatic logic [LANE_ADDR_W-1:0] out_acc_row(logic [ACC_INDEX_W-1:0] acc);
+    if (32'(acc) < ACC_OUT_ERROR) begin
+      return ROW_POISON + LANE_ADDR_W'(acc);
+    end
+    return ROW_OUT_ERROR + LANE_ADDR_W'(32'(acc) - ACC_OUT_ERROR);
   endfunction
 
-  // Events padded to whole banks
-  drop_event_t [ STAT_PORTS-1:0]                drop_event;
-  enq_notice_t [ STAT_PORTS-1:0]                enq;
-  credit_ret_t [ STAT_PORTS-1:0]                credit;
+  // Frame position, shared by every port
+  logic       [    FRAME_W-1:0]                             frame_q;
+  logic       [     TURN_W-1:0]                             turn;
+  logic                                                     event_turn;
+  logic                                                     acc_turn;
+  logic                                                     register_turn;
+  logic       [ACC_INDEX_W-1:0]                             acc_index;
 
-  // Held events per port
-  logic        [ STAT_PORTS-1:0]                cell_event;
-  logic        [ STAT_PORTS-1:0][ STORED_W-1:0] cell_event_slot;
-  logic        [ STAT_PORTS-1:0]                framing_event;
-  logic        [ STAT_PORTS-1:0]                cell_valid_q;
-  logic        [ STAT_PORTS-1:0][ STORED_W-1:0] cell_slot_q;
-  logic        [ STAT_PORTS-1:0]                credit_valid_q;
-  logic        [ STAT_PORTS-1:0][  CLASS_W-1:0] credit_cls_q;
-  logic        [ STAT_PORTS-1:0][FRAMING_W-1:0] framing_q;
-  logic        [ STAT_PORTS-1:0]                cell_take;
-  logic        [ STAT_PORTS-1:0]                credit_take;
-  logic        [ STAT_PORTS-1:0]                framing_take;
-
-  // Frame position, shared by every bank
-  logic        [    FRAME_W-1:0]                frame_q;
-  logic                                         register_turn;
+  // Lane operations
+  logic       [  NUM_PORTS-1:0][LANES-1:0]                  lane_op_valid;
+  logic       [  NUM_PORTS-1:0][LANES-1:0][LANE_ADDR_W-1:0] lane_op_row;
+  logic       [  NUM_PORTS-1:0][LANES-1:0][   AMOUNT_W-1:0] lane_op_amount;
+  logic       [  NUM_PORTS-1:0][LANES-1:0]                  lane_op_clear;
+  logic       [  NUM_PORTS-1:0][LANES-1:0][     STAT_W-1:0] lane_old;
 
   // Register access
-  logic                                         read_stored;
-  logic                                         read_start;
-  logic                                         read_busy_q;
-  logic        [ BANK_SEL_W-1:0]                read_bank;
-  logic        [BANK_ADDR_W-1:0]                read_addr;
-  logic                                         read_valid_q;
-  read_mode_e                                   read_mode_q;
-  logic        [ BANK_SEL_W-1:0]                read_bank_q;
-  logic        [     STAT_W-1:0]                read_value;
-  logic        [     HIGH_W-1:0]                high_q;
-  logic        [ STAT_BANKS-1:0][   STAT_W-1:0] bank_old;
-
-  logic                                         unused_credit_bank;
-
-  // Pad absent ports with idle inputs
-  for (genvar port = 0; port < STAT_PORTS; port++) begin : g_pad
-    if (port < NUM_PORTS) begin : g_present
-      assign drop_event[port] = drop_event_i[port];
-      assign enq[port] = enq_i[port];
-      assign credit[port] = credit_i[port];
-    end else begin : g_absent
-      assign drop_event[port] = '0;
-      assign enq[port] = '0;
-      assign credit[port] = '0;
-    end
-  end
+  logic                                                     read_start;
+  logic                                                     read_busy_q;
+  logic                                                     read_lane;
+  logic       [LANE_ADDR_W-1:0]                             read_row;
+  logic                                                     read_valid_q;
+  logic                                                     read_done_q;
+  read_mode_e                                               read_mode_q;
+  logic       [     PORT_W-1:0]                             read_port_q;
+  logic                                                     read_lane_q;
+  logic       [     DATA_W-1:0]                             read_value_q;
+  logic       [     HIGH_W-1:0]                             high_q;
+  logic       [  NUM_PORTS-1:0]                             unused_bits;
 
   // Advance the frame
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frame_q <= '0;
-    end else if (frame_q == FRAME_LAST) begin
       frame_q <= '0;
     end else begin
       frame_q <= frame_q + 1'b1;
     end
   end
 
-  assign register_turn = (frame_q == FRAME_REGISTER);
+  assign turn = frame_q[TURN_W-1:0];
+  assign event_turn = (turn == TURN_EVENT);
+  assign register_turn = (turn == TURN_REGISTER);
+  assign acc_turn = !event_turn && !register_turn;
+  assign acc_index = {frame_q[FRAME_W-1:TURN_W], turn[1]};
 
-  // Decode events
-  for (genvar port = 0; port < STAT_PORTS; port++) begin : g_decode
-    assign framing_event[port] = drop_event[port].valid && (drop_event[port].kind == DROP_FRAMING);
-    assign cell_event[port] = enq[port].valid || (drop_event[port].valid && !framing_event[port]);
+  // Start a register read: high words at once, counters in the register turn
+  assign read_start = req_i && !read_busy_q && (high_i || register_turn);
+  assign read_lane = index_lane(index_i);
+  assign read_row = index_row(index_i);
 
-    always_comb begin
-      cell_event_slot[port] = kind_slot(KIND_ENQ, enq[port].cls);
-      if (!enq[port].valid) begin
-        case (drop_event[port].kind)
-          DROP_CRC: cell_event_slot[port] = STORED_CRC;
-          DROP_DEST: cell_event_slot[port] = kind_slot(KIND_DEST, drop_event[port].cls);
-          DROP_ADMIT: cell_event_slot[port] = kind_slot(KIND_ADMIT, drop_event[port].cls);
-          default: cell_event_slot[port] = STORED_FRAMING;
-        endcase
-      end
-    end
-  end
-
-  // Hold one cell event, one credit and a framing sum per port until its visit
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cell_valid_q <= '0;
-      cell_slot_q <= '0;
-      credit_valid_q <= '0;
-      credit_cls_q <= '0;
-      framing_q <= '0;
-    end else begin
-      for (int unsigned port = 0; port < STAT_PORTS; port++) begin
-        if (cell_event[port]) begin
-          cell_valid_q[port] <= 1'b1;
-          cell_slot_q[port]  <= cell_event_slot[port];
-        end else if (cell_take[port]) begin
-          cell_valid_q[port] <= 1'b0;
-        end
-
-        if (credit[port].valid) begin
-          credit_valid_q[port] <= 1'b1;
-          credit_cls_q[port]   <= credit[port].cls;
-        end else if (credit_take[port]) begin
-          credit_valid_q[port] <= 1'b0;
-        end
-
-        framing_q[port] <= (framing_take[port] ? '0 : framing_q[port])
-            + FRAMING_W'(framing_event[port]);
-      end
-    end
-  end
-
-  // Start a register read: high words and reserved counters at once, counters in the register turn
-  assign read_stored = index_stored(index_i);
-  assign read_start  = req_i && !read_busy_q && (high_i || !read_stored || register_turn);
-  assign read_bank   = BANK_SEL_W'(port_i[PORT_W-1:1]);
-  assign read_addr   = {stored_slot(index_i), port_i[0]};
-
+  // Answer the read two cycles after its turn and keep the high half
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_busy_q  <= 1'b0;
       read_valid_q <= 1'b0;
+      read_done_q  <= 1'b0;
       read_mode_q  <= READ_COUNTER;
-      read_bank_q  <= '0;
+      read_port_q  <= '0;
+      read_lane_q  <= 1'b0;
+      read_value_q <= '0;
+      high_q       <= '0;
     end else begin
       read_busy_q  <= req_i && (read_busy_q || read_start);
       read_valid_q <= read_start;
+      read_done_q  <= read_valid_q;
       if (read_start) begin
-        read_bank_q <= read_bank;
-        if (high_i) begin
-          read_mode_q <= READ_HIGH;
-        end else if (!read_stored) begin
-          read_mode_q <= READ_ZERO;
-        end else begin
-          read_mode_q <= READ_COUNTER;
-        end
+        read_mode_q <= high_i ? READ_HIGH : READ_COUNTER;
+        read_port_q <= port_i;
+        read_lane_q <= read_lane;
+      end
+      if (read_valid_q && (read_mode_q == READ_COUNTER)) begin
+        read_value_q <= lane_old[read_port_q][read_lane_q][DATA_W-1:0];
+        high_q <= lane_old[read_port_q][read_lane_q][STAT_W-1-:HIGH_W];
       end
     end
   end
 
-  // Counter banks
-  for (genvar bank = 0; bank < STAT_BANKS; bank++) begin : g_bank
-    localparam int unsigned FIRST = bank * BANK_PORTS;
+  assign ack_o   = read_done_q;
+  assign rdata_o = (read_mode_q == READ_HIGH) ? DATA_W'(high_q) : read_value_q;
 
-    logic [ BANK_PORTS-1:0] bank_cell_take;
-    logic [ BANK_PORTS-1:0] bank_credit_take;
-    logic [ BANK_PORTS-1:0] bank_framing_take;
-    logic                   op_valid;
-    logic [BANK_ADDR_W-1:0] op_addr;
-    logic [  FRAMING_W-1:0] op_amount;
-    logic                   op_clear;
-    logic [ BANK_WORDS-1:0] row_valid_q;
+  // Counter lanes of every port
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_file
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      localparam int unsigned ROWS = (lane == LANE_IN) ? IN_ROWS : OUT_ROWS;
+      localparam int unsigned ADDR_W = $clog2(ROWS);
 
-    logic                   stage_valid_q;
-    logic [BANK_ADDR_W-1:0] stage_addr_q;
-    logic [  FRAMING_W-1:0] stage_amount_q;
-    logic                   stage_clear_q;
-    logic                   stage_row_valid_q;
+      logic [    ROWS-1:0] row_valid_q;
+      logic                stage_valid_q;
+      logic [  ADDR_W-1:0] stage_row_q;
+      logic [AMOUNT_W-1:0] stage_amount_q;
+      logic                stage_clear_q;
+      logic                stage_row_valid_q;
+      logic                bypass_valid_q;
+      logic [  ADDR_W-1:0] bypass_row_q;
+      logic [  STAT_W-1:0] bypass_data_q;
+      logic [  STAT_W-1:0] ram_rdata;
+      logic [  STAT_W-1:0] old_value;
+      logic [  STAT_W-1:0] new_value;
+      logic                op_valid;
+      logic [  ADDR_W-1:0] row;
+      logic [AMOUNT_W-1:0] op_amount;
+      logic                op_clear;
 
-    logic                   bypass_valid_q;
-    logic [BANK_ADDR_W-1:0] bypass_addr_q;
-    logic [     STAT_W-1:0] bypass_data_q;
+      assign op_valid = lane_op_valid[port][lane];
+      assign row = lane_op_row[port][lane][ADDR_W-1:0];
+      assign op_amount = lane_op_amount[port][lane];
+      assign op_clear = lane_op_clear[port][lane];
 
-    logic [     STAT_W-1:0] ram_rdata;
-    logic [     STAT_W-1:0] old_value;
-    logic [     STAT_W-1:0] new_value;
+      // Read stage: rows never written are not read and count as zero
+      emb_rf_1r1w #(
+          .WORDS(ROWS),
+          .WIDTH(STAT_W)
+      ) u_counters (
+          .clk_i  (clk_i),
+          .we_i   (stage_valid_q),
+          .waddr_i(stage_row_q),
+          .wdata_i(new_value),
+          .re_i   (op_valid && row_valid_q[row]),
+          .raddr_i(row),
+          .rdata_o(ram_rdata)
+      );
 
-    // Choose this cycle's operation from the frame position
-    always_comb begin
-      op_valid = 1'b0;
-      op_addr = '0;
-      op_amount = FRAMING_W'(1);
-      op_clear = 1'b0;
-      bank_cell_take = '0;
-      bank_credit_take = '0;
-      bank_framing_take = '0;
-
-      if (register_turn) begin
-        if (read_start && !high_i && read_stored && (read_bank == BANK_SEL_W'(bank))) begin
-          op_valid = 1'b1;
-          op_addr  = read_addr;
-          op_clear = 1'b1;
-        end
-      end else begin
-        for (int unsigned local_port = 0; local_port < BANK_PORTS; local_port++) begin
-          if (32'(frame_q[0]) == local_port) begin
-            // Ingress turn takes the cell event, egress turn the credit, either one a framing sum
-            if (!frame_q[1] && cell_valid_q[FIRST+local_port]) begin
-              op_valid = 1'b1;
-              op_addr = {cell_slot_q[FIRST+local_port], 1'(local_port)};
-              bank_cell_take[local_port] = 1'b1;
-            end else if (frame_q[1] && credit_valid_q[FIRST+local_port]) begin
-              op_valid = 1'b1;
-              op_addr = {kind_slot(KIND_TX, credit_cls_q[FIRST+local_port]), 1'(local_port)};
-              bank_credit_take[local_port] = 1'b1;
-            end else if (framing_q[FIRST+local_port] != '0) begin
-              op_valid = 1'b1;
-              op_addr = {STORED_FRAMING, 1'(local_port)};
-              op_amount = framing_q[FIRST+local_port];
-              bank_framing_take[local_port] = 1'b1;
-            end
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          stage_valid_q <= 1'b0;
+          stage_row_q <= '0;
+          stage_amount_q <= '0;
+          stage_clear_q <= 1'b0;
+          stage_row_valid_q <= 1'b0;
+        end else begin
+          stage_valid_q <= op_valid;
+          if (op_valid) begin
+            stage_row_q <= row;
+            stage_amount_q <= op_amount;
+            stage_clear_q <= op_clear;
+            stage_row_valid_q <= row_valid_q[row];
           end
         end
       end
+
+      // Update stage: the write of the cycle before is not yet in the read data, so bypass it
+      assign old_value = (bypass_valid_q && (bypass_row_q == stage_row_q)) ? bypass_data_q
+          : (stage_row_valid_q ? ram_rdata : '0);
+      assign new_value = stage_clear_q ? '0 : old_value + STAT_W'(stage_amount_q);
+      assign lane_old[port][lane] = old_value;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          bypass_valid_q <= 1'b0;
+          bypass_row_q <= '0;
+          bypass_data_q <= '0;
+          row_valid_q <= '0;
+        end else begin
+          bypass_valid_q <= stage_valid_q;
+          if (stage_valid_q) begin
+            bypass_row_q <= stage_row_q;
+            bypass_data_q <= new_value;
+            row_valid_q[stage_row_q] <= 1'b1;
+          end
+        end
+      end
+
+      `EMB_ASSERT(a_row_in_range, lane_op_valid[port][lane] |-> 32'(lane_op_row[port][lane]) < ROWS)
+      `EMB_ASSERT(a_row_bits, lane_op_row[port][lane] == LANE_ADDR_W'(row))
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    // Held events and accumulators of this port
+    logic                                       framing_event;
+    logic                                       flush_event;
+    logic                                       cell_event;
+    logic [   LANE_ADDR_W-1:0]                  cell_event_row;
+    logic                                       cell_valid_q;
+    logic [   LANE_ADDR_W-1:0]                  cell_row_q;
+    logic                                       credit_valid_q;
+    logic [       CLASS_W-1:0]                  credit_cls_q;
+    logic [   NUM_CLASSES-1:0][  FLUSH_ACC_W:0] flush_sum;
+    logic [   NUM_CLASSES-1:0][FLUSH_ACC_W-1:0] flush_acc_q;
+    logic [       FRAMING_W:0]                  framing_sum;
+    logic [     FRAMING_W-1:0]                  framing_q;
+    logic [   NUM_CLASSES-1:0][     POISON_W:0] poison_sum;
+    logic [   NUM_CLASSES-1:0][   POISON_W-1:0] poison_q;
+    logic [ERROR_COUNTERS-1:0][      ERROR_W:0] in_error_sum;
+    logic [ERROR_COUNTERS-1:0][    ERROR_W-1:0] in_error_q;
+    logic [ERROR_COUNTERS-1:0][      ERROR_W:0] out_error_sum;
+    logic [ERROR_COUNTERS-1:0][    ERROR_W-1:0] out_error_q;
+    logic [ERROR_COUNTERS-1:0][    ERROR_W-1:0] in_error_add;
+    logic [ERROR_COUNTERS-1:0][    ERROR_W-1:0] out_error_add;
+    logic [          ACCS-1:0][   AMOUNT_W-1:0] in_acc;
+    logic [          ACCS-1:0][   AMOUNT_W-1:0] out_acc;
+    logic [          ACCS-1:0]                  in_take;
+    logic [          ACCS-1:0]                  out_take;
+    logic                                       cell_take;
+    logic                                       credit_take;
+    logic                                       read_here;
+
+    // Decode the input events
+    assign framing_event = drop_event_i[port].valid && (drop_event_i[port].kind == DROP_FRAMING);
+    assign flush_event = drop_event_i[port].valid && (drop_event_i[port].kind == DROP_FLUSH);
+    assign cell_event = enq_i[port].valid
+        || (drop_event_i[port].valid && !framing_event && !flush_event);
+
+    always_comb begin
+      cell_event_row = ROW_ENQ + LANE_ADDR_W'(enq_i[port].cls);
+      if (!enq_i[port].valid) begin
+        case (drop_event_i[port].kind)
+          DROP_CRC:  cell_event_row = ROW_CRC;
+          DROP_DEST: cell_event_row = ROW_DEST + LANE_ADDR_W'(drop_event_i[port].cls);
+          default:   cell_event_row = ROW_ADMIT + LANE_ADDR_W'(drop_event_i[port].cls);
+        endcase
+      end
     end
 
-    assign cell_take[FIRST+:BANK_PORTS] = bank_cell_take;
-    assign credit_take[FIRST+:BANK_PORTS] = bank_credit_take;
-    assign framing_take[FIRST+:BANK_PORTS] = bank_framing_take;
+    // Sum this cycle's increments into each accumulator, emptied when its turn takes it
+    assign in_error_add[0] = ERROR_W'(in_data_report_i[port].corrected)
+        + ERROR_W'(in_queue_report_i[port].corrected);
+    assign in_error_add[1] = ERROR_W'(in_data_report_i[port].uncorrectable);
+    assign in_error_add[2] = ERROR_W'(in_queue_report_i[port].uncorrectable);
+    assign out_error_add[0] = ERROR_W'(out_data_report_i[port].corrected)
+        + ERROR_W'(out_queue_report_i[port].corrected);
+    assign out_error_add[1] = ERROR_W'(out_data_report_i[port].uncorrectable);
+    assign out_error_add[2] = ERROR_W'(out_queue_report_i[port].uncorrectable);
 
-    // Read stage: rows never written are not read and count as zero
-    emb_rf_1r1w #(
-        .WORDS(BANK_WORDS),
-        .WIDTH(STAT_W)
-    ) u_counters (
-        .clk_i  (clk_i),
-        .we_i   (stage_valid_q),
-        .waddr_i(stage_addr_q),
-        .wdata_i(new_value),
-        .re_i   (op_valid && row_valid_q[op_addr]),
-        .raddr_i(op_addr),
-        .rdata_o(ram_rdata)
-    );
+    always_comb begin
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        flush_sum[cls] = (in_take[ACC_FLUSH+cls] ? '0 : (FLUSH_ACC_W + 1)'(flush_acc_q[cls]))
+            + (flush_count_i[port].valid ? (FLUSH_ACC_W + 1)'(flush_count_i[port].count[cls]) : '0)
+            + (FLUSH_ACC_W + 1)'(flush_event && (32'(drop_event_i[port].cls) == cls));
+        poison_sum[cls] = (out_take[ACC_POISON+cls] ? '0 : (POISON_W + 1)'(poison_q[cls]));
+        for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+          poison_sum[cls] += (POISON_W + 1)'(drop_credit_i[port][bank].valid
+              && (32'(drop_credit_i[port][bank].cls) == cls));
+        end
+      end
+      framing_sum = (in_take[ACC_FRAMING] ? '0 : (FRAMING_W + 1)'(framing_q))
+          + (FRAMING_W + 1)'(framing_event);
+      for (int unsigned counter = 0; counter < ERROR_COUNTERS; counter++) begin
+        in_error_sum[counter] = (in_take[ACC_IN_ERROR+counter] ? '0
+            : (ERROR_W + 1)'(in_error_q[counter])) + (ERROR_W + 1)'(in_error_add[counter]);
+        out_error_sum[counter] = (out_take[ACC_OUT_ERROR+counter] ? '0
+            : (ERROR_W + 1)'(out_error_q[counter])) + (ERROR_W + 1)'(out_error_add[counter]);
+      end
+    end
 
+    // Hold one cell event and one credit until their turn
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        stage_valid_q <= 1'b0;
-        stage_addr_q <= '0;
-        stage_amount_q <= '0;
-        stage_clear_q <= 1'b0;
-        stage_row_valid_q <= 1'b0;
+        cell_valid_q <= 1'b0;
+        cell_row_q <= '0;
+        credit_valid_q <= 1'b0;
+        credit_cls_q <= '0;
+        flush_acc_q <= '0;
+        framing_q <= '0;
+        poison_q <= '0;
+        in_error_q <= '0;
+        out_error_q <= '0;
       end else begin
-        stage_valid_q <= op_valid;
-        if (op_valid) begin
-          stage_addr_q <= op_addr;
-          stage_amount_q <= op_amount;
-          stage_clear_q <= op_clear;
-          stage_row_valid_q <= row_valid_q[op_addr];
+        if (cell_event) begin
+          cell_valid_q <= 1'b1;
+          cell_row_q   <= cell_event_row;
+        end else if (cell_take) begin
+          cell_valid_q <= 1'b0;
+        end
+
+        if (credit_i[port].valid) begin
+          credit_valid_q <= 1'b1;
+          credit_cls_q   <= credit_i[port].cls;
+        end else if (credit_take) begin
+          credit_valid_q <= 1'b0;
+        end
+
+        for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+          flush_acc_q[cls] <= flush_sum[cls][FLUSH_ACC_W-1:0];
+          poison_q[cls] <= poison_sum[cls][POISON_W-1:0];
+        end
+        framing_q <= framing_sum[FRAMING_W-1:0];
+        for (int unsigned counter = 0; counter < ERROR_COUNTERS; counter++) begin
+          in_error_q[counter]  <= in_error_sum[counter][ERROR_W-1:0];
+          out_error_q[counter] <= out_error_sum[counter][ERROR_W-1:0];
         end
       end
     end
 
-    // Update stage: the write of the cycle before is not yet in the read data, so bypass it
-    assign old_value = (bypass_valid_q && (bypass_addr_q == stage_addr_q)) ? bypass_data_q
-        : (stage_row_valid_q ? ram_rdata : '0);
-    assign new_value = stage_clear_q ? '0 : old_value + STAT_W'(stage_amount_q);
-    assign bank_old[bank] = old_value;
+    // Accumulators as turn amounts
+    always_comb begin
+      in_acc  = '0;
+      out_acc = '0;
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        in_acc[ACC_FLUSH+cls]   = AMOUNT_W'(flush_acc_q[cls]);
+        out_acc[ACC_POISON+cls] = AMOUNT_W'(poison_q[cls]);
+      end
+      in_acc[ACC_FRAMING] = AMOUNT_W'(framing_q);
+      for (int unsigned counter = 0; counter < ERROR_COUNTERS; counter++) begin
+        in_acc[ACC_IN_ERROR+counter]   = AMOUNT_W'(in_error_q[counter]);
+        out_acc[ACC_OUT_ERROR+counter] = AMOUNT_W'(out_error_q[counter]);
+      end
+    end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        bypass_valid_q <= 1'b0;
-        bypass_addr_q <= '0;
-        bypass_data_q <= '0;
-        row_valid_q <= '0;
+    assign read_here = read_start && !high_i && (port_i == PORT_W'(port));
+
+    // Choose each lane's operation from the frame position
+    always_comb begin
+      lane_op_valid[port] = '0;
+      lane_op_row[port] = '0;
+      lane_op_amount[port] = '0;
+      lane_op_clear[port] = '0;
+      cell_take = 1'b0;
+      credit_take = 1'b0;
+      in_take = '0;
+      out_take = '0;
+
+      if (register_turn) begin
+        if (read_here) begin
+          lane_op_valid[port][read_lane] = 1'b1;
+          lane_op_row[port][read_lane]   = read_row;
+          lane_op_clear[port][read_lane] = 1'b1;
+        end
+      end else if (event_turn) begin
+        if (cell_valid_q) begin
+          lane_op_valid[port][LANE_IN] = 1'b1;
+          lane_op_row[port][LANE_IN] = cell_row_q;
+          lane_op_amount[port][LANE_IN] = AMOUNT_W'(1);
+          cell_take = 1'b1;
+        end
+        if (credit_valid_q) begin
+          lane_op_valid[port][LANE_OUT] = 1'b1;
+          lane_op_row[port][LANE_OUT] = ROW_TX + LANE_ADDR_W'(credit_cls_q);
+          lane_op_amount[port][LANE_OUT] = AMOUNT_W'(1);
+          credit_take = 1'b1;
+        end
       end else begin
-        bypass_valid_q <= stage_valid_q;
-        if (stage_valid_q) begin
-          bypass_addr_q <= stage_addr_q;
-          bypass_data_q <= new_value;
-          row_valid_q[stage_addr_q] <= 1'b1;
+        if (in_acc[acc_index] != '0) begin
+          lane_op_valid[port][LANE_IN] = 1'b1;
+          lane_op_row[port][LANE_IN] = in_acc_row(acc_index);
+          lane_op_amount[port][LANE_IN] = in_acc[acc_index];
+          in_take[acc_index] = 1'b1;
+        end
+        if (out_acc[acc_index] != '0) begin
+          lane_op_valid[port][LANE_OUT] = 1'b1;
+          lane_op_row[port][LANE_OUT] = out_acc_row(acc_index);
+          lane_op_amount[port][LANE_OUT] = out_acc[acc_index];
+          out_take[acc_index] = 1'b1;
         end
       end
     end
 
-    // One operation per cycle, always on a row of this bank
-    `EMB_ASSERT(a_op_in_range, op_valid |-> 32'(op_addr) < BANK_WORDS)
-    `EMB_ASSERT(a_one_take, $onehot0({bank_cell_take, bank_credit_take, bank_framing_take}))
-  end
+    assign unused_bits[port] = ^{enq_i[port].mcast, enq_i[port].output_port, enq_i[port].bank,
+                                 credit_i[port].bank, drop_credit_i[port], flush_sum, poison_sum,
+                                 framing_sum, in_error_sum, out_error_sum, in_data_report_i[port],
+                                 in_queue_report_i[port], out_data_report_i[port],
+                                 out_queue_report_i[port]};
 
-  // Answer the read in the update stage and keep the high half
-  always_comb begin
-    read_value = '0;
-    if (read_mode_q == READ_COUNTER) begin
-      read_value = bank_old[read_bank_q];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      high_q <= '0;
-    end else if (read_valid_q && (read_mode_q != READ_HIGH)) begin
-      high_q <= read_value[STAT_W-1-:HIGH_W];
-    end
-  end
-
-  assign ack_o   = read_valid_q;
-  assign rdata_o = (read_mode_q == READ_HIGH) ? DATA_W'(high_q) : read_value[DATA_W-1:0];
-
-  always_comb begin
-    unused_credit_bank = 1'b0;
-    for (int unsigned port = 0; port < STAT_PORTS; port++) begin
-      unused_credit_bank ^= credit[port].bank;
-    end
-  end
-
-  // No held event is ever overwritten
-  for (genvar port = 0; port < STAT_PORTS; port++) begin : g_event_checks
-    `EMB_ASSERT(a_cell_kept, cell_event[port] |-> !cell_valid_q[port] || cell_take[port])
-    `EMB_ASSERT(a_credit_kept, credit[port].valid |-> !credit_valid_q[port] || credit_take[port])
-    `EMB_ASSERT(a_framing_kept, framing_event[port] && !framing_take[port] |-> !(&framing_q[port]))
+    // No held event is overwritten and no accumulator overflows
+    `EMB_ASSERT(a_cell_kept, cell_event |-> !cell_valid_q || cell_take)
+    `EMB_ASSERT(a_credit_kept, credit_i[port].valid |-> !credit_valid_q || credit_take)
     `EMB_ASSERT(a_one_cell_event,
-                !(enq[port].valid && drop_event[port].valid && !framing_event[port]))
+                !(enq_i[port].valid && drop_event_i[port].valid && !framing_event && !flush_event))
+    `EMB_ASSERT(a_framing_fits, !framing_sum[FRAMING_W])
+    `EMB_ASSERT(a_poison_fits,
+                !poison_sum[0][POISON_W] && !poison_sum[1][POISON_W]
+                               && !poison_sum[2][POISON_W] && !poison_sum[3][POISON_W])
+    `EMB_ASSERT(a_flush_fits,
+                !flush_sum[0][FLUSH_ACC_W] && !flush_sum[1][FLUSH_ACC_W]
+                              && !flush_sum[2][FLUSH_ACC_W] && !flush_sum[3][FLUSH_ACC_W])
+    `EMB_ASSERT(a_errors_fit,
+                !in_error_sum[0][ERROR_W] && !in_error_sum[1][ERROR_W]
+                              && !in_error_sum[2][ERROR_W] && !out_error_sum[0][ERROR_W]
+                              && !out_error_sum[1][ERROR_W] && !out_error_sum[2][ERROR_W])
+
+    // Accumulators are taken only in their own turn
+    `EMB_ASSERT(a_take_in_turn, (in_take | out_take) == '0 || acc_turn)
+    `EMB_ASSERT(a_take_one, $onehot0(in_take) && $onehot0(out_take))
   end
 
   // Register handshake

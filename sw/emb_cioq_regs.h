@@ -11,6 +11,12 @@
 #define EMB_CIOQ_CTRL_OFFSET           0x008u
 #define EMB_CIOQ_SLOT_OFFSET           0x00Cu
 #define EMB_CIOQ_STATS_PORT_OFFSET     0x010u
+#define EMB_CIOQ_IRQ_STATUS_OFFSET     0x014u
+#define EMB_CIOQ_IRQ_ENABLE_OFFSET     0x018u
+#define EMB_CIOQ_FLUSH_PORTS_OFFSET    0x01Cu
+#define EMB_CIOQ_ERR_LOG_OFFSET        0x020u
+#define EMB_CIOQ_ERR_ADDR_OFFSET       0x024u
+#define EMB_CIOQ_ERR_SYNDROME_OFFSET   0x028u
 
 #define EMB_CIOQ_THRESH_COUNT_OFFSET   0x100u
 #define EMB_CIOQ_THRESH0_OFFSET        0x104u
@@ -41,6 +47,7 @@
 #define EMB_CIOQ_DROP_FRAMING          0x08u
 #define EMB_CIOQ_DROP_ADMIT0           0x0Cu
 #define EMB_CIOQ_DROP_ADMIT(cls)       (EMB_CIOQ_DROP_ADMIT0 + 4u * (uint32_t)(cls))
+#define EMB_CIOQ_DROP_FLUSH            0x1Cu
 #define EMB_CIOQ_NUM_CLASSES           4u
 
 /* Return the offset of one drop counter of port p */
@@ -67,6 +74,12 @@ static inline uint32_t emb_cioq_drop_offset(uint32_t port, uint32_t counter)
 #define EMB_CIOQ_STATS_INDEX(kind, cls) (4u * (uint32_t)(kind) + (uint32_t)(cls))
 #define EMB_CIOQ_STATS_INDEX_CRC       24u
 #define EMB_CIOQ_STATS_INDEX_FRAMING   25u
+#define EMB_CIOQ_STATS_INDEX_IN_CORRECTED       26u
+#define EMB_CIOQ_STATS_INDEX_IN_CELL_ERROR      27u
+#define EMB_CIOQ_STATS_INDEX_IN_QUEUE_ERROR     28u
+#define EMB_CIOQ_STATS_INDEX_OUT_CORRECTED      29u
+#define EMB_CIOQ_STATS_INDEX_OUT_CELL_ERROR     30u
+#define EMB_CIOQ_STATS_INDEX_OUT_QUEUE_ERROR    31u
 #define EMB_CIOQ_STATS_WIDTH           48u
 
 /* Return the offset of the low word of counter index */
@@ -105,6 +118,52 @@ static inline uint32_t emb_cioq_stats_offset(uint32_t index)
 #define EMB_CIOQ_STATS_PORT_SHIFT      0u
 #define EMB_CIOQ_STATS_PORT_MASK       0x0000001Fu
 #define EMB_CIOQ_STATS_PORT_RESET      0x00000000u
+
+/* IRQ_STATUS and IRQ_ENABLE, one bit per event; write 1 to a status bit to clear it */
+#define EMB_CIOQ_IRQ_CORRECTED             0x00000001u
+#define EMB_CIOQ_IRQ_POISONED              0x00000002u
+#define EMB_CIOQ_IRQ_EGRESS_UNCORRECTABLE  0x00000004u
+#define EMB_CIOQ_IRQ_INGRESS_DROP          0x00000008u
+#define EMB_CIOQ_IRQ_FLUSH                 0x00000010u
+#define EMB_CIOQ_IRQ_EGRESS_FATAL          0x00000020u
+#define EMB_CIOQ_IRQ_MASK                  0x0000003Fu
+#define EMB_CIOQ_IRQ_FATAL_MASK            0x00000030u
+#define EMB_CIOQ_IRQ_STATUS_RESET          0x00000000u
+#define EMB_CIOQ_IRQ_ENABLE_RESET          0x00000030u
+
+/* FLUSH_PORTS, bit p for input p; write 1 to clear */
+#define EMB_CIOQ_FLUSH_PORTS_BIT(port) (1u << (uint32_t)(port))
+#define EMB_CIOQ_FLUSH_PORTS_RESET     0x00000000u
+
+/* ERR_LOG; write 1 to VALID to clear the whole log */
+#define EMB_CIOQ_ERR_LOG_VALID_SHIFT         0u
+#define EMB_CIOQ_ERR_LOG_VALID_MASK          0x00000001u
+#define EMB_CIOQ_ERR_LOG_OVERFLOW_SHIFT      1u
+#define EMB_CIOQ_ERR_LOG_OVERFLOW_MASK       0x00000002u
+#define EMB_CIOQ_ERR_LOG_UNCORRECTABLE_SHIFT 2u
+#define EMB_CIOQ_ERR_LOG_UNCORRECTABLE_MASK  0x00000004u
+#define EMB_CIOQ_ERR_LOG_MEM_SHIFT           4u
+#define EMB_CIOQ_ERR_LOG_MEM_MASK            0x00000070u
+#define EMB_CIOQ_ERR_LOG_PORT_SHIFT          8u
+#define EMB_CIOQ_ERR_LOG_PORT_MASK           0x00001F00u
+#define EMB_CIOQ_ERR_LOG_BANK_SHIFT          16u
+#define EMB_CIOQ_ERR_LOG_BANK_MASK           0x00010000u
+#define EMB_CIOQ_ERR_LOG_RESET               0x00000000u
+
+/* Memory numbers in ERR_LOG */
+#define EMB_CIOQ_MEM_INPUT_CELL        0u
+#define EMB_CIOQ_MEM_INPUT_LINK        1u
+#define EMB_CIOQ_MEM_INPUT_FREE        2u
+#define EMB_CIOQ_MEM_FANOUT            3u
+#define EMB_CIOQ_MEM_EGRESS_CELL       4u
+#define EMB_CIOQ_MEM_EGRESS_LINK       5u
+#define EMB_CIOQ_MEM_EGRESS_FREE       6u
+
+/* ERR_ADDR and ERR_SYNDROME */
+#define EMB_CIOQ_ERR_ADDR_SHIFT        0u
+#define EMB_CIOQ_ERR_ADDR_MASK         0x00000FFFu
+#define EMB_CIOQ_ERR_SYNDROME_SHIFT    0u
+#define EMB_CIOQ_ERR_SYNDROME_MASK     0x000007FFu
 
 /* Statistics window high word, bits 47:32 of the counter last read through a low word */
 #define EMB_CIOQ_STATS_HIGH_SHIFT      0u

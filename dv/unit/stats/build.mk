@@ -1,22 +1,23 @@
-# Statistics and control unit testbench: 32 ports, and 3 ports without statistics
+# Statistics and control unit testbench: 32 ports, and 3 ports without statistics or SECDED
 
 STATS_DIR := dv/unit/stats
 STATS_BUILD := $(BUILD)/unit-stats
 STATS_RTL := rtl/emb_pkg.sv rtl/lib/emb_rf_1r1w.sv rtl/emb_ctrl.sv rtl/emb_stats.sv \
              $(STATS_DIR)/emb_stats_tb_top.sv
 STATS_DEPS := $(STATS_RTL) rtl/lib/emb_assert.svh $(STATS_DIR)/tb_stats.cpp $(STATS_DIR)/build.mk
-STATS_CONFIGS := p32s1 p3s0
+STATS_CONFIGS := p32s1e1 p3s0e0
 
 .PHONY: test-stats
 
-# Build one binary per configuration, pPORTSsSTATS_EN. Signals are public so that the
+# Build one binary per configuration, pPORTSsSTATS_ENeECC_EN. Signals are public so that the
 # testbench can write a counter near 2^48 into the bank.
 $(STATS_BUILD)/%/tb_stats: $(STATS_DEPS)
 	@echo "stats: building the $* testbench"
 	@mkdir -p $(STATS_BUILD)/$*
-	@ports=$$(echo $* | sed 's/p\([0-9]*\)s.*/\1/'); stats=$$(echo $* | sed 's/.*s//'); \
+	@ports=$$(echo $* | sed 's/p\([0-9]*\)s.*/\1/'); stats=$$(echo $* | sed 's/.*s\([01]\).*/\1/'); \
+	ecc=$$(echo $* | sed 's/.*e//'); \
 	$(VERILATOR) $(VFLAGS) --cc --exe --build -j 2 --public-flat-rw -GNUM_PORTS=$$ports -GSTATS_EN=$$stats \
-	  -CFLAGS "$(CXXFLAGS_TB) -DTB_PORTS=$$ports -DTB_STATS_EN=$$stats" \
+	  -GECC_EN=$$ecc -CFLAGS "$(CXXFLAGS_TB) -DTB_PORTS=$$ports -DTB_STATS_EN=$$stats -DTB_ECC_EN=$$ecc" \
 	  --top-module emb_stats_tb_top -Mdir $(STATS_BUILD)/$* -o tb_stats \
 	  $(STATS_RTL) $(CURDIR)/$(STATS_DIR)/tb_stats.cpp > $(STATS_BUILD)/$*/build.log 2>&1 || \
 	  { tail -30 $(STATS_BUILD)/$*/build.log; exit 1; }

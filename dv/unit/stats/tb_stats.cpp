@@ -4,6 +4,7 @@
 #include <array>
 #include <cstdint>
 #include <cstdio>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
@@ -19,17 +20,36 @@ namespace {
 
 constexpr int kPorts = TB_PORTS;
 constexpr bool kStats = TB_STATS_EN != 0;
+constexpr bool kEcc = TB_ECC_EN != 0;
 constexpr int kClasses = 4;
+constexpr int kBanks = 2;
 constexpr int kIndices = 32;
 constexpr int kWaitStates = 6;
-constexpr int kIncludeDelay = 6;         // events this old are always in the value read
-constexpr int kIncludeDelayFraming = 16;
-constexpr int kExcludeDelay = 4;         // events this late are always left in the counter
+
+// Read and event race, from the interface specification: an event this many cycles before the
+// access phase is always in the value read, and one this many cycles after it never is
+constexpr int kIncludeDelayHeld = 4;
+constexpr int kExcludeDelayHeld = 0;
+constexpr int kIncludeDelaySummed = 16;
+constexpr int kExcludeDelaySummed = 2;
+
+// Interrupt status is set within this many cycles of its event
+constexpr int kStatusDelay = 4;
 
 // Register map, from the interface specification
 constexpr uint16_t kIdAddr = 0x000;
 constexpr uint16_t kCtrlAddr = 0x008;
+constexpr uint16_t kBuildAddr = 0x004;
 constexpr uint16_t kStatsPortAddr = 0x010;
+constexpr uint16_t kIrqStatusAddr = 0x014;
+constexpr uint16_t kIrqEnableAddr = 0x018;
+constexpr uint16_t kFlushPortsAddr = 0x01C;
+constexpr uint16_t kErrLogAddr = 0x020;
+constexpr uint16_t kErrAddrAddr = 0x024;
+constexpr uint16_t kErrSyndromeAddr = 0x028;
+constexpr uint16_t kDropAddr = 0x400;
+constexpr uint16_t kDropStride = 0x20;
+constexpr uint16_t kDropFlushOffset = 0x1C;
 constexpr uint16_t kAgeLimitAddr = 0x128;
 constexpr uint16_t kEgressModeAddr = 0x12C;
 constexpr uint16_t kQuantumAddr = 0x130;
@@ -41,14 +61,68 @@ constexpr int kKindEnq = 0;
 constexpr int kKindAdmit = 1;
 constexpr int kKindDest = 2;
 constexpr int kKindTx = 3;
+constexpr int kKindFlush = 4;
+constexpr int kKindPoison = 5;
 constexpr int kIndexCrc = 24;
 constexpr int kIndexFraming = 25;
+constexpr int kIndexInCorrected = 26;
+constexpr int kIndexInCellError = 27;
+constexpr int kIndexInQueueError = 28;
+constexpr int kIndexOutCorrected = 29;
+constexpr int kIndexOutCellError = 30;
+constexpr int kIndexOutQueueError = 31;
 
 // Drop kinds as the ingress port codes them
 constexpr int kDropCrc = 0;
 constexpr int kDropDest = 1;
 constexpr int kDropFraming = 2;
 constexpr int kDropAdmit = 3;
+constexpr int kDropFlush = 4;
+
+// Interrupt status bits
+constexpr uint32_t kIrqCorrected = 1u << 0;
+constexpr uint32_t kIrqPoisoned = 1u << 1;
+constexpr uint32_t kIrqEgressUncorrectable = 1u << 2;
+constexpr uint32_t kIrqIngressDrop = 1u << 3;
+constexpr uint32_t kIrqFlush = 1u << 4;
+constexpr uint32_t kIrqEgressFatal = 1u << 5;
+constexpr uint32_t kIrqFatalMask = kIrqFlush | kIrqEgressFatal;
+
+// Error reports of one port, in the order of the flat report input
+constexpr int kReportInData = 0;
+constexpr int kReportInQueue = 1;
+constexpr int kReportOutData = 2;
+constexpr int kReportOutQueue = 3;
+constexpr int kReports = 4;
+constexpr int kReportW = 36;
+constexpr int kOccW = 11;
+
+// One unit's error report: counts, and the error to log
+struct Report {
+  int corrected = 0;
+  int uncorrectable = 0;
+  bool log_valid = false;
+  bool log_more = false;
+  int mem = 0;
+  bool log_uncorrectable = false;
+  int bank = 0;
+  int addr = 0;
+  int syndrome = 0;
+
+  // Packed as emb_pkg::ecc_report_t, first field most significant
+  uint64_t pack() const {
+    uint64_t word = static_cast<uint64_t>(corrected & 7);
+    word = (word << 3) | static_cast<uint64_t>(uncorrectable & 7);
+    word = (word << 1) | (log_valid ? 1 : 0);
+    word = (word << 1) | (log_more ? 1 : 0);
+    word = (word << 3) | static_cast<uint64_t>(mem & 7);
+    word = (word << 1) | (log_uncorrectable ? 1 : 0);
+    word = (word << 1) | static_cast<uint64_t>(bank & 1);
+    word = (word << 12) | static_cast<uint64_t>(addr & 0xFFF);
+    word = (word << 11) | static_cast<uint64_t>(syndrome & 0x7FF);
+    return word;
+  }
+};
 
 struct PortEvents {
   bool drop = false;
@@ -58,6 +132,12 @@ struct PortEvents {
   int enq_cls = 0;
   bool credit = false;
   int credit_cls = 0;
+  bool flush = false;
+  std::array<int, kClasses> flush_count{};
+  std::array<bool, kBanks> poison{};
+  std::array<int, kBanks> poison_cls{};
+  std::array<Report, kReports> report{};
+  bool flush_start = false;
 };
 
 // Traffic mix of one phase of the test
@@ -67,6 +147,10 @@ struct Mix {
   double missing_tlast = 0.0;  // cell without tlast on beat 7
   double credit_gap = 0.0;     // probability of an idle cycle between credits
   bool credits = true;
+  double flush = 0.0;          // probability of a flush count in a cycle, at least 9 apart
+  double poison = 0.0;         // probability of a poison drop per bank and cycle
+  double error = 0.0;          // probability of a non-zero error report per unit and cycle
+  int error_max = 1;           // largest count in one report
 };
 
 // Ingress framing stand-in that produces events with the ingress port's timing
@@ -85,6 +169,7 @@ class Tb {
     ctx_->randReset(2);
     dut_ = std::make_unique<Vemb_stats_tb_top>(ctx_.get());
     credit_next_.assign(kPorts, 0);
+    flush_next_.assign(kPorts, 0);
     gen_.assign(kPorts, IngressGen{});
     clear_model();
   }
@@ -119,6 +204,7 @@ class Tb {
     scheduled_.clear();
     gen_.assign(kPorts, IngressGen{});
     for (int port = 0; port < kPorts; port++) credit_next_[port] = uniform(0, 7);
+    flush_next_.assign(kPorts, 0);
     clear_model();
   }
 
@@ -195,10 +281,12 @@ class Tb {
               std::to_string(high.waits));
     uint64_t value = (static_cast<uint64_t>(high.data & 0xFFFF) << 32) | low.data;
     check((high.data >> 16) == 0, "high word bits 31:16 read 0");
-    const std::vector<int64_t>& history = events_[port][index];
-    int delay = index == kIndexFraming ? kIncludeDelayFraming : kIncludeDelay;
-    uint64_t lower = count_until(history, low.access_cycle - delay);
-    uint64_t upper = count_until(history, low.access_cycle + kExcludeDelay - 1);
+    const History& history = events_[port][index];
+    bool held = held_event(index);
+    int include = held ? kIncludeDelayHeld : kIncludeDelaySummed;
+    int exclude = held ? kExcludeDelayHeld : kExcludeDelaySummed;
+    uint64_t lower = count_until(history, low.access_cycle - include);
+    uint64_t upper = count_until(history, low.access_cycle + exclude - 1);
     uint64_t total = read_sum_[port][index] + value;
     check(total >= lower && total <= upper,
           "port " + std::to_string(port) + " counter " + std::to_string(index) + ": read " +
@@ -206,7 +294,6 @@ class Tb {
               ", expected a running total in [" + std::to_string(lower) + ", " +
               std::to_string(upper) + "]");
     read_sum_[port][index] = total;
-    if (!stored(index)) check(value == 0, "reserved counter reads 0");
   }
 
   // Idle the traffic and read every counter to its end
@@ -214,12 +301,15 @@ class Tb {
     Mix quiet = mix_;
     quiet.beat = 0.0;
     quiet.credits = false;
+    quiet.flush = 0.0;
+    quiet.poison = 0.0;
+    quiet.error = 0.0;
     set_mix(quiet);
     for (int i = 0; i < 64; i++) tick();
     for (int port = 0; port < kPorts; port++) {
       for (int index = 0; index < kIndices; index++) {
         read_counter(port, index);
-        uint64_t expected = events_[port][index].size();
+        uint64_t expected = count_until(events_[port][index], cycle_);
         check(read_sum_[port][index] == expected,
               "port " + std::to_string(port) + " counter " + std::to_string(index) + " total " +
                   std::to_string(read_sum_[port][index]) + ", events " +
@@ -231,7 +321,9 @@ class Tb {
   uint64_t event_total() const {
     uint64_t total = 0;
     for (const auto& port : events_) {
-      for (const auto& index : port) total += index.size();
+      for (const auto& index : port) {
+        for (const auto& entry : index) total += entry.second;
+      }
     }
     return total;
   }
@@ -242,26 +334,44 @@ class Tb {
   uint64_t cfg_low() const { return dut_->cfg_o[0] | (static_cast<uint64_t>(dut_->cfg_o[1]) << 32); }
   void forget_window_port() { window_port_ = -1; }
 
-  static bool stored(int index) { return index < 16 || index == kIndexCrc || index == kIndexFraming; }
+  // Counters of events taken one at a time, as against counters of summed events
+  static bool held_event(int index) {
+    return index < kKindFlush * kClasses || index == kIndexCrc;
+  }
 
-  // Write a counter of port 0 or 1 straight into the first counter bank. Counts near 2^32 and
-  // 2^48 take too long to reach by events, so the high word and the wrap are tested this way.
-  void preload(int port, int index, uint64_t value) {
+  // Write a counter of port 0 straight into its input lane. Counts near 2^32 and 2^48 take too
+  // long to reach by events, so the high word and the wrap are tested this way. The row is the
+  // counter index for indices below 12, which sit in the input lane.
+  void preload(int index, uint64_t value) {
 #if TB_STATS_EN
     auto* root = dut_->rootp;
-    int slot = index == kIndexCrc ? 16 : index == kIndexFraming ? 17 : index;
-    int row = slot * 2 + (port & 1);
-    root->emb_stats_tb_top__DOT__g_stats__DOT__u_stats__DOT__g_bank__BRA__0__KET____DOT__u_counters__DOT__g_flops__DOT__mem[row] = value;
-    root->emb_stats_tb_top__DOT__g_stats__DOT__u_stats__DOT__g_bank__BRA__0__KET____DOT__row_valid_q |=
-        uint64_t{1} << row;
+    root->emb_stats_tb_top__DOT__g_stats__DOT__u_stats__DOT__g_file__BRA__0__KET____DOT__g_lane__BRA__0__KET____DOT__u_counters__DOT__g_flops__DOT__mem[index] = value;
+    root->emb_stats_tb_top__DOT__g_stats__DOT__u_stats__DOT__g_file__BRA__0__KET____DOT__g_lane__BRA__0__KET____DOT__row_valid_q |=
+        uint32_t{1} << index;
 #else
-    (void)port;
     (void)index;
     (void)value;
 #endif
   }
 
   void enqueue_at(int port, int cls, int64_t when) { schedule_enq(port, when, cls); }
+
+  // Directed events for the interrupt and error log tests, counted like any other
+  void report_at(int port, int which, const Report& report, int64_t when) {
+    at(when)[port].report[which] = report;
+    record_report(port, which, report, when);
+  }
+
+  void drop_at(int port, int kind, int cls, int64_t when) { schedule_drop(port, when, kind, cls); }
+
+  void flush_start_at(int port, int64_t when) { at(when)[port].flush_start = true; }
+
+  void set_drop_flush_count(int port, uint32_t value) {
+    set_wide(dut_->drop_flush_count_i, 32 * port, 32, value);
+  }
+
+  bool irq() const { return dut_->irq_o != 0; }
+  bool irq_fatal() const { return dut_->irq_fatal_o != 0; }
 
   // A read request made straight at the statistics block in the first cycle out of reset
   void direct_read_at_reset_end() {
@@ -270,6 +380,9 @@ class Tb {
     Mix quiet = mix_;
     quiet.beat = 0.0;
     quiet.credits = false;
+    quiet.flush = 0.0;
+    quiet.poison = 0.0;
+    quiet.error = 0.0;
     set_mix(quiet);
     dut_->direct_i = 1;
     dut_->direct_req_i = 1;
@@ -313,13 +426,20 @@ class Tb {
     int64_t access_cycle = 0;
   };
 
-  static uint64_t count_until(const std::vector<int64_t>& history, int64_t last_cycle) {
-    return static_cast<uint64_t>(
-        std::upper_bound(history.begin(), history.end(), last_cycle) - history.begin());
+  // Events of one counter: cycle and number of events, sorted by cycle
+  using History = std::vector<std::pair<int64_t, uint64_t>>;
+
+  static uint64_t count_until(const History& history, int64_t last_cycle) {
+    uint64_t total = 0;
+    for (const auto& entry : history) {
+      if (entry.first > last_cycle) break;
+      total += entry.second;
+    }
+    return total;
   }
 
   void clear_model() {
-    events_.assign(kPorts, std::vector<std::vector<int64_t>>(kIndices));
+    events_.assign(kPorts, std::vector<History>(kIndices));
     read_sum_.assign(kPorts, std::vector<uint64_t>(kIndices, 0));
     window_port_ = -1;
   }
@@ -350,14 +470,17 @@ class Tb {
               schedule_drop(port, cycle_ + 1, kDropFraming, cls);
               gen.discard = gen.missing;
             } else {
-              int outcome = uniform(0, 5);
+              int outcome = uniform(0, 6);
               if (outcome <= 2) {
                 // Linked at the end of W+1, W the first even cycle after the last beat
                 int64_t written = cycle_ + ((cycle_ & 1) ? 1 : 2);
                 schedule_enq(port, written + 1, cls);
               } else {
-                schedule_drop(port, cycle_ + 1, outcome == 3 ? kDropCrc : outcome == 4 ? kDropDest : kDropAdmit,
-                              cls);
+                int kind = outcome == 3   ? kDropCrc
+                           : outcome == 4 ? kDropDest
+                           : outcome == 5 ? kDropAdmit
+                                          : kDropFlush;
+                schedule_drop(port, cycle_ + 1, kind, cls);
               }
             }
             gen.beat = 0;
@@ -371,10 +494,69 @@ class Tb {
           int cls = uniform(0, kClasses - 1);
           at(cycle_)[port].credit = true;
           at(cycle_)[port].credit_cls = cls;
-          events_[port][kKindTx * kClasses + cls].push_back(cycle_);
+          record(port, kKindTx * kClasses + cls, cycle_, 1);
           credit_next_[port] = cycle_ + 8;
         }
       }
+      generate_errors(port);
+    }
+  }
+
+  // Flush counts, poison drops and error reports of one port in this cycle
+  void generate_errors(int port) {
+    PortEvents& now = at(cycle_)[port];
+    if (mix_.flush > 0.0 && cycle_ >= flush_next_[port] && chance(mix_.flush)) {
+      // The cells of one buffer, split over the classes
+      int left = chance(0.2) ? 1024 : uniform(0, 1024);
+      now.flush = true;
+      for (int cls = 0; cls < kClasses; cls++) {
+        int count = cls == kClasses - 1 ? left : uniform(0, left);
+        now.flush_count[cls] = count;
+        left -= count;
+        record(port, kKindFlush * kClasses + cls, cycle_, static_cast<uint64_t>(count));
+      }
+      flush_next_[port] = cycle_ + 9;
+    }
+    for (int bank = 0; bank < kBanks; bank++) {
+      if (chance(mix_.poison)) {
+        int cls = uniform(0, kClasses - 1);
+        now.poison[bank] = true;
+        now.poison_cls[bank] = cls;
+        record(port, kKindPoison * kClasses + cls, cycle_, 1);
+      }
+    }
+    for (int which = 0; which < kReports; which++) {
+      if (!chance(mix_.error)) continue;
+      Report report;
+      report.corrected = uniform(0, mix_.error_max);
+      report.uncorrectable = uniform(0, mix_.error_max);
+      int errors = report.corrected + report.uncorrectable;
+      report.log_valid = errors > 0;
+      report.log_more = errors > 1;
+      report.mem = which == kReportInData ? 0 : which == kReportOutData ? 4 : uniform(1, 3);
+      report.log_uncorrectable = report.uncorrectable > 0;
+      report.bank = uniform(0, 1);
+      report.addr = uniform(0, 0xFFF);
+      report.syndrome = uniform(0, 0x7FF);
+      now.report[which] = report;
+      record_report(port, which, report, cycle_);
+    }
+  }
+
+  // Counters of one report: corrected words per side, uncorrectable words per memory group
+  void record_report(int port, int which, const Report& report, int64_t when) {
+    if (!kEcc) return;
+    bool input = which == kReportInData || which == kReportInQueue;
+    if (report.corrected > 0) {
+      record(port, input ? kIndexInCorrected : kIndexOutCorrected, when,
+             static_cast<uint64_t>(report.corrected));
+    }
+    if (report.uncorrectable > 0) {
+      int index = which == kReportInData    ? kIndexInCellError
+                  : which == kReportInQueue ? kIndexInQueueError
+                  : which == kReportOutData ? kIndexOutCellError
+                                            : kIndexOutQueueError;
+      record(port, index, when, static_cast<uint64_t>(report.uncorrectable));
     }
   }
 
@@ -386,21 +568,25 @@ class Tb {
     int index = kind == kDropFraming ? kIndexFraming
                 : kind == kDropCrc   ? kIndexCrc
                 : kind == kDropDest  ? kKindDest * kClasses + cls
+                : kind == kDropFlush ? kKindFlush * kClasses + cls
                                      : kKindAdmit * kClasses + cls;
-    record(port, index, when);
+    record(port, index, when, 1);
   }
 
   void schedule_enq(int port, int64_t when, int cls) {
     PortEvents& slot = at(when)[port];
     slot.enq = true;
     slot.enq_cls = cls;
-    record(port, kKindEnq * kClasses + cls, when);
+    record(port, kKindEnq * kClasses + cls, when, 1);
   }
 
   // Keep each history sorted even though events are scheduled ahead
-  void record(int port, int index, int64_t when) {
+  void record(int port, int index, int64_t when, uint64_t amount) {
+    if (amount == 0) return;
     auto& history = events_[port][index];
-    history.insert(std::upper_bound(history.begin(), history.end(), when), when);
+    auto place = std::upper_bound(history.begin(), history.end(), when,
+                                  [](int64_t cycle, const auto& entry) { return cycle < entry.first; });
+    history.insert(place, {when, amount});
   }
 
   void idle_inputs() {
@@ -449,12 +635,26 @@ class Tb {
     for (int port = 0; port < kPorts; port++) {
       const PortEvents& e = events[port];
       set_wide(dut_->drop_valid_i, port, 1, e.drop);
-      set_wide(dut_->drop_kind_i, 2 * port, 2, static_cast<uint64_t>(e.drop_kind));
+      set_wide(dut_->drop_kind_i, 3 * port, 3, static_cast<uint64_t>(e.drop_kind));
       set_wide(dut_->drop_cls_i, 2 * port, 2, static_cast<uint64_t>(e.drop_cls));
       set_wide(dut_->enq_valid_i, port, 1, e.enq);
       set_wide(dut_->enq_cls_i, 2 * port, 2, static_cast<uint64_t>(e.enq_cls));
       set_wide(dut_->credit_valid_i, port, 1, e.credit);
       set_wide(dut_->credit_cls_i, 2 * port, 2, static_cast<uint64_t>(e.credit_cls));
+      set_wide(dut_->flush_valid_i, port, 1, e.flush);
+      for (int cls = 0; cls < kClasses; cls++) {
+        set_wide(dut_->flush_count_i, (port * kClasses + cls) * kOccW, kOccW,
+                 static_cast<uint64_t>(e.flush_count[cls]));
+      }
+      for (int bank = 0; bank < kBanks; bank++) {
+        set_wide(dut_->poison_valid_i, 2 * port + bank, 1, e.poison[bank]);
+        set_wide(dut_->poison_cls_i, 4 * port + 2 * bank, 2, static_cast<uint64_t>(e.poison_cls[bank]));
+      }
+      for (int which = 0; which < kReports; which++) {
+        set_wide(dut_->report_i, (port * kReports + which) * kReportW, kReportW,
+                 e.report[which].pack());
+      }
+      set_wide(dut_->flush_start_i, port, 1, e.flush_start);
     }
     if (!apb_.active || apb_.done) {
       dut_->psel_i = 0;
@@ -497,8 +697,9 @@ class Tb {
   ApbState apb_;
   std::vector<IngressGen> gen_;
   std::vector<int64_t> credit_next_;
+  std::vector<int64_t> flush_next_;
   std::map<int64_t, std::vector<PortEvents>> scheduled_;
-  std::vector<std::vector<std::vector<int64_t>>> events_;
+  std::vector<std::vector<History>> events_;
   std::vector<std::vector<uint64_t>> read_sum_;
   int window_port_ = -1;
 };
@@ -568,6 +769,227 @@ void test_window_rules(Tb& tb) {
   tb.forget_window_port();
 }
 
+// Run until the given cycle
+void tick_to(Tb& tb, int64_t cycle) {
+  while (tb.cycle() < cycle) tb.tick();
+}
+
+// An event in a cycle close ahead, then IRQ_STATUS read in the last cycle it may take to show
+uint32_t status_after(Tb& tb, const std::function<void(int64_t)>& event) {
+  int64_t when = tb.cycle() + 2;
+  event(when);
+  tick_to(tb, when + kStatusDelay);
+  return tb.read(kIrqStatusAddr);
+}
+
+// Clear every status bit, FLUSH_PORTS and the error log, and let the gathered errors land
+void clear_error_state(Tb& tb) {
+  for (int i = 0; i < 8; i++) tb.tick();
+  tb.write(kIrqStatusAddr, 0x3F);
+  tb.write(kFlushPortsAddr, 0xFFFFFFFFu);
+  tb.write(kErrLogAddr, 1);
+  tb.check(tb.read(kIrqStatusAddr) == 0, "IRQ_STATUS clears");
+  tb.check(tb.read(kFlushPortsAddr) == 0, "FLUSH_PORTS clears");
+  tb.check(tb.read(kErrLogAddr) == 0, "ERR_LOG clears");
+}
+
+Report error_report(int mem, bool uncorrectable, int bank, int addr, int syndrome) {
+  Report report;
+  report.corrected = uncorrectable ? 0 : 1;
+  report.uncorrectable = uncorrectable ? 1 : 0;
+  report.log_valid = true;
+  report.mem = mem;
+  report.log_uncorrectable = uncorrectable;
+  report.bank = bank;
+  report.addr = addr;
+  report.syndrome = syndrome;
+  return report;
+}
+
+uint32_t log_word(const Report& report, int port, bool overflow) {
+  return 1u | (overflow ? 2u : 0u) | (report.log_uncorrectable ? 4u : 0u) |
+         (static_cast<uint32_t>(report.mem) << 4) | (static_cast<uint32_t>(port) << 8) |
+         (static_cast<uint32_t>(report.bank) << 16);
+}
+
+// Interrupt status, enables, lines and FLUSH_PORTS
+void test_interrupts(Tb& tb) {
+  std::printf("stats: interrupt status, enables and lines\n");
+  Mix quiet;
+  quiet.credits = false;
+  tb.set_mix(quiet);
+  tb.check(((tb.read(kBuildAddr) >> 10) & 1) == (kEcc ? 1u : 0u), "BUILD.ECC_EN");
+  tb.check(tb.read(kIrqStatusAddr) == 0, "IRQ_STATUS reset");
+  tb.check(tb.read(kIrqEnableAddr) == 0x30, "IRQ_ENABLE reset");
+  tb.check(tb.read(kFlushPortsAddr) == 0, "FLUSH_PORTS reset");
+  tb.check(!tb.irq() && !tb.irq_fatal(), "interrupt lines low after reset");
+  int last = kPorts - 1;
+
+  // Every ingress drop kind but a flush drop sets INGRESS_DROP
+  for (int kind : {kDropCrc, kDropDest, kDropFraming, kDropAdmit, kDropFlush}) {
+    uint32_t status = status_after(tb, [&](int64_t when) { tb.drop_at(last, kind, 2, when); });
+    uint32_t expected = kind == kDropFlush ? 0 : kIrqIngressDrop;
+    tb.check(status == expected, "drop kind " + std::to_string(kind) + " sets IRQ_STATUS " +
+                                     Tb::hex(status) + ", expected " + Tb::hex(expected));
+    tb.write(kIrqStatusAddr, 0x3F);
+  }
+
+  // Memory errors, each report on its own
+  struct ErrorCase {
+    int which;
+    bool uncorrectable;
+    uint32_t expected;
+  };
+  const ErrorCase cases[] = {
+      {kReportInData, false, kIrqCorrected},        {kReportInQueue, false, kIrqCorrected},
+      {kReportOutData, false, kIrqCorrected},       {kReportOutQueue, false, kIrqCorrected},
+      {kReportInData, true, kIrqPoisoned},          {kReportInQueue, true, 0},
+      {kReportOutData, true, kIrqEgressUncorrectable}, {kReportOutQueue, true, kIrqEgressFatal},
+  };
+  for (const ErrorCase& error : cases) {
+    Report report = error_report(error.which == kReportInData ? 0 : error.which == kReportOutData ? 4 : 5,
+                                 error.uncorrectable, 0, 7, 3);
+    uint32_t status =
+        status_after(tb, [&](int64_t when) { tb.report_at(0, error.which, report, when); });
+    uint32_t expected = kEcc ? error.expected : 0;
+    tb.check(status == expected, "report " + std::to_string(error.which) + (error.uncorrectable ? " uncorrectable" : " corrected") +
+                                     " sets IRQ_STATUS " + Tb::hex(status) + ", expected " + Tb::hex(expected));
+    clear_error_state(tb);
+  }
+
+  // A flush sets FLUSH and its port in FLUSH_PORTS
+  uint32_t status = status_after(tb, [&](int64_t when) {
+    tb.flush_start_at(0, when);
+    tb.flush_start_at(last, when);
+  });
+  uint32_t ports = tb.read(kFlushPortsAddr);
+  uint32_t both = 1u | (1u << last);
+  tb.check(status == (kEcc ? kIrqFlush : 0), "flush sets IRQ_STATUS.FLUSH");
+  tb.check(ports == (kEcc ? both : 0), "flush sets FLUSH_PORTS " + Tb::hex(ports));
+  if (kEcc) {
+    for (int i = 0; i < 2; i++) tb.tick();
+    tb.check(tb.irq_fatal() && !tb.irq(), "FLUSH raises irq_fatal_o with the reset enables");
+    tb.write(kFlushPortsAddr, 0xFFFFFFFEu, 0x1);
+    uint32_t kept = 1u | (last >= 8 ? 1u << last : 0u);
+    tb.check(tb.read(kFlushPortsAddr) == kept, "FLUSH_PORTS write strobes select bytes");
+    tb.write(kIrqEnableAddr, 0x0F);
+    for (int i = 0; i < 2; i++) tb.tick();
+    tb.check(!tb.irq_fatal(), "irq_fatal_o falls when FLUSH is disabled");
+    tb.write(kIrqEnableAddr, 0x30);
+  }
+  clear_error_state(tb);
+  for (int i = 0; i < 2; i++) tb.tick();
+  tb.check(!tb.irq() && !tb.irq_fatal(), "interrupt lines low with no status");
+
+  // A non-fatal bit raises irq_o only when enabled
+  status_after(tb, [&](int64_t when) { tb.drop_at(0, kDropCrc, 0, when); });
+  tb.check(!tb.irq(), "INGRESS_DROP disabled at reset");
+  tb.write(kIrqEnableAddr, 0xFFFFFF08u, 0x1);
+  tb.check(tb.read(kIrqEnableAddr) == 0x08, "IRQ_ENABLE field mask");
+  for (int i = 0; i < 2; i++) tb.tick();
+  tb.check(tb.irq() && !tb.irq_fatal(), "enabled INGRESS_DROP raises irq_o");
+  tb.write(kIrqStatusAddr, 0x08);
+  for (int i = 0; i < 2; i++) tb.tick();
+  tb.check(!tb.irq(), "irq_o falls after the clear");
+
+  // An event after the clear write keeps its bit, one well before it does not
+  int64_t start = tb.cycle();
+  tb.drop_at(0, kDropCrc, 0, start + 2);
+  tb.write(kIrqStatusAddr, 0x08);
+  for (int i = 0; i < 8; i++) tb.tick();
+  tb.check(tb.read(kIrqStatusAddr) == kIrqIngressDrop, "event after the clear write stays set");
+  start = tb.cycle();
+  tb.drop_at(0, kDropCrc, 0, start);
+  for (int i = 0; i < kStatusDelay; i++) tb.tick();
+  tb.write(kIrqStatusAddr, 0x08);
+  tb.check(tb.read(kIrqStatusAddr) == 0, "event 5 cycles before the clear is cleared");
+  tb.write(kIrqEnableAddr, 0x30);
+  clear_error_state(tb);
+}
+
+// Error log: first error, overflow, clear, and errors that meet the clear
+void test_error_log(Tb& tb) {
+  std::printf("stats: error log\n");
+  int port = std::min(5, kPorts - 1);
+  int other = kPorts - 1 == port ? 0 : kPorts - 1;
+  Report first = error_report(5, true, 1, 0x123, 0x45);
+  Report second = error_report(2, false, 0, 0x0FE, 0x7FF);
+  clear_error_state(tb);
+
+  tb.report_at(port, kReportOutQueue, first, tb.cycle() + 2);
+  for (int i = 0; i < 8; i++) tb.tick();
+  uint32_t expected = kEcc ? log_word(first, port, false) : 0;
+  tb.check(tb.read(kErrLogAddr) == expected, "ERR_LOG holds the first error");
+  tb.check(tb.read(kErrAddrAddr) == (kEcc ? 0x123u : 0u), "ERR_ADDR");
+  tb.check(tb.read(kErrSyndromeAddr) == (kEcc ? 0x45u : 0u), "ERR_SYNDROME");
+  tb.write(kErrLogAddr, 0);
+  tb.check(tb.read(kErrLogAddr) == expected, "writing 0 to VALID keeps the log");
+  tb.write(kErrAddrAddr, 0, 0xF, true);
+
+  tb.report_at(other, kReportInQueue, second, tb.cycle() + 2);
+  for (int i = 0; i < 8; i++) tb.tick();
+  expected = kEcc ? log_word(first, port, true) : 0;
+  tb.check(tb.read(kErrLogAddr) == expected, "a later error sets OVERFLOW and keeps the first");
+  tb.check(tb.read(kErrAddrAddr) == (kEcc ? 0x123u : 0u), "ERR_ADDR keeps the first error");
+
+  tb.write(kErrLogAddr, 1);
+  tb.check(tb.read(kErrLogAddr) == 0 && tb.read(kErrAddrAddr) == 0 &&
+               tb.read(kErrSyndromeAddr) == 0,
+           "a clear empties the whole log");
+
+  // Two errors in one cycle: one is logged, with OVERFLOW
+  int64_t when = tb.cycle() + 2;
+  tb.report_at(port, kReportOutQueue, first, when);
+  tb.report_at(other, kReportInQueue, second, when);
+  for (int i = 0; i < 8; i++) tb.tick();
+  uint32_t word = tb.read(kErrLogAddr);
+  tb.check(!kEcc || word == log_word(first, port, true) || word == log_word(second, other, true),
+           "two errors at once log one with OVERFLOW, read " + Tb::hex(word));
+  tb.write(kErrLogAddr, 1);
+
+  // Several errors in one report
+  Report several = second;
+  several.corrected = 2;
+  several.log_more = true;
+  tb.report_at(other, kReportOutData, several, tb.cycle() + 2);
+  for (int i = 0; i < 8; i++) tb.tick();
+  tb.check(tb.read(kErrLogAddr) == (kEcc ? log_word(several, other, true) : 0u),
+           "a report of several errors sets OVERFLOW");
+
+  // An error found in the cycle of the clear is logged after it
+  int64_t setup = tb.cycle();
+  tb.report_at(port, kReportOutQueue, first, setup + 1);
+  tb.write(kErrLogAddr, 1);
+  for (int i = 0; i < 8; i++) tb.tick();
+  tb.check(tb.read(kErrLogAddr) == (kEcc ? log_word(first, port, false) : 0u),
+           "an error in the clear cycle is logged after the clear");
+
+  // An error found in the cycle before the clear is cleared with the log
+  setup = tb.cycle();
+  tb.report_at(other, kReportInData, second, setup);
+  tb.write(kErrLogAddr, 1);
+  for (int i = 0; i < 8; i++) tb.tick();
+  tb.check(tb.read(kErrLogAddr) == 0, "an error before the clear cycle is cleared");
+  clear_error_state(tb);
+}
+
+// Flush drop counters beside the others in the drop block
+void test_drop_flush(Tb& tb) {
+  std::printf("stats: flush drop counters\n");
+  for (int port = 0; port < kPorts; port++) {
+    tb.set_drop_flush_count(port, 0xA5A50000u + static_cast<uint32_t>(port));
+  }
+  for (int port = 0; port < kPorts; port++) {
+    uint16_t addr = static_cast<uint16_t>(kDropAddr + kDropStride * port + kDropFlushOffset);
+    uint32_t value = tb.read(addr);
+    tb.check(value == 0xA5A50000u + static_cast<uint32_t>(port),
+             "DROP + 0x1C of port " + std::to_string(port) + " reads " + Tb::hex(value));
+  }
+  if (kPorts < 32) {
+    tb.read(static_cast<uint16_t>(kDropAddr + kDropStride * kPorts + kDropFlushOffset), true);
+  }
+}
+
 // Random traffic with reads of random counters in flight
 void run_traffic(Tb& tb, const char* name, const Mix& mix, int reads, bool hot_counters) {
   std::printf("stats: %s, %d reads\n", name, reads);
@@ -575,7 +997,9 @@ void run_traffic(Tb& tb, const char* name, const Mix& mix, int reads, bool hot_c
   for (int i = 0; i < 50; i++) tb.tick();
   for (int r = 0; r < reads; r++) {
     int port = tb.uniform(0, kPorts - 1);
-    int index = hot_counters ? (tb.chance(0.5) ? kIndexFraming : tb.uniform(0, 15))
+    static const int kSummed[] = {kIndexFraming, 16, 17, 18, 19, 20, 21, 22, 23,
+                                  26, 27, 28, 29, 30, 31};
+    int index = hot_counters ? (tb.chance(0.5) ? kSummed[tb.uniform(0, 14)] : tb.uniform(0, 15))
                              : tb.uniform(0, kIndices - 1);
     tb.read_counter(port, index);
     int idle = tb.uniform(0, 6);
@@ -592,11 +1016,14 @@ int main(int argc, char** argv) {
 
   test_config(tb);
   test_window_rules(tb);
+  test_interrupts(tb);
+  test_error_log(tb);
+  test_drop_flush(tb);
 
   if (kStats) {
-    Mix busy{0.9, 0.2, 0.05, 0.3, true};
-    Mix worst{1.0, 0.5, 0.1, 0.0, true};
-    Mix framing_storm{1.0, 1.0, 0.0, 0.0, true};
+    Mix busy{0.9, 0.2, 0.05, 0.3, true, 0.02, 0.05, 0.1, 2};
+    Mix worst{1.0, 0.5, 0.1, 0.0, true, 1.0, 1.0, 1.0, 7};
+    Mix framing_storm{1.0, 1.0, 0.0, 0.0, true, 0.0, 0.0, 0.0, 1};
     run_traffic(tb, "random traffic", busy, 400, false);
     run_traffic(tb, "every port receiving, dropping and sending at full rate", worst, 400, true);
     run_traffic(tb, "framing error on every beat", framing_storm, 200, true);
@@ -621,15 +1048,14 @@ int main(int argc, char** argv) {
     // High word and wrap, from counters written into the bank while the traffic is quiet
     std::printf("stats: high word and wrap at 2^48\n");
     tb.forget_window_port();
-    tb.write(kStatsPortAddr, 1);
-    tb.preload(1, 2, (uint64_t{1} << 48) - 2);
-    for (int k = 0; k < 3; k++) tb.enqueue_at(1, 2, tb.cycle() + 4 + 8 * k);
+    tb.write(kStatsPortAddr, 0);
+    tb.preload(2, (uint64_t{1} << 48) - 2);
+    for (int k = 0; k < 3; k++) tb.enqueue_at(0, 2, tb.cycle() + 4 + 8 * k);
     for (int i = 0; i < 64; i++) tb.tick();
     Tb::ApbResult low = tb.apb(false, static_cast<uint16_t>(kWindowAddr + 8 * 2));
     Tb::ApbResult high = tb.apb(false, static_cast<uint16_t>(kWindowAddr + 8 * 2 + 4));
     tb.check(low.data == 1 && high.data == 0, "counter at 2^48 - 2 plus 3 events wraps to 1");
-    tb.write(kStatsPortAddr, 0);
-    tb.preload(0, 5, 0x123456789ABCull);
+    tb.preload(5, 0x123456789ABCull);
     for (int i = 0; i < 16; i++) tb.tick();
     low = tb.apb(false, static_cast<uint16_t>(kWindowAddr + 8 * 5));
     high = tb.apb(false, static_cast<uint16_t>(kWindowAddr + 8 * 5 + 4));
