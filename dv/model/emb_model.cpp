@@ -5,6 +5,9 @@
 #include <algorithm>
 #include <bit>
 #include <deque>
+#include <limits>
+#include <set>
+#include <unordered_map>
 
 namespace emb {
 
@@ -26,11 +29,17 @@ constexpr uint16_t kRegId = 0x000;
 constexpr uint16_t kRegBuild = 0x004;
 constexpr uint16_t kRegCtrl = 0x008;
 constexpr uint16_t kRegSlot = 0x00C;
+constexpr uint16_t kRegIrqStatus = 0x014;
+constexpr uint16_t kRegIrqEnable = 0x018;
+constexpr uint16_t kRegFlushPorts = 0x01C;
+constexpr uint16_t kRegErrLog = 0x020;
+constexpr uint16_t kRegErrAddr = 0x024;
+constexpr uint16_t kRegErrSyndrome = 0x028;
 constexpr uint16_t kShadowBase = 0x100;
 constexpr uint16_t kActiveBase = 0x200;
 constexpr uint16_t kDropBase = 0x400;
 constexpr uint16_t kDropStride = 0x20;
-constexpr int kDropCounters = 7;
+constexpr int kDropCounters = 8;
 constexpr uint32_t kIdValue = 0x454D4201;
 
 // Shadow register indices, in address order
@@ -57,7 +66,25 @@ constexpr std::array<uint32_t, kShadowRegs> kShadowMask = {
     0x3FF, 0xF,   0xFFFFFFFF};
 
 // Drop counter slots, in register order
-enum DropSlot { kSlotCrc, kSlotDest, kSlotFraming, kSlotAdmission };
+enum DropSlot { kSlotCrc, kSlotDest, kSlotFraming, kSlotAdmission, kSlotFlush = 7 };
+
+// Interrupt status bits
+constexpr int kIrqCorrected = 0;
+constexpr int kIrqPoisoned = 1;
+constexpr int kIrqEgressUncorrectable = 2;
+constexpr int kIrqIngressDrop = 3;
+constexpr int kIrqFlush = 4;
+constexpr int kIrqEgressFatal = 5;
+constexpr uint32_t kIrqFatalMask = 0x30;
+constexpr uint32_t kIrqMask = 0x3F;
+
+// Status set "within 4 cycles" of its event is sure from this many cycles after it
+constexpr int64_t kStatusSettle = 5;
+constexpr int64_t kNever = std::numeric_limits<int64_t>::max();
+constexpr int kFlushCycles = 8;
+constexpr int kRowDataBits = 512;
+constexpr int kLinkDataBits = 19;
+constexpr int kFanoutDataBits = 32;
 
 struct Config {
   int thresh_count = 2;
@@ -97,9 +124,102 @@ struct Cell {
   int stamp = 0;
   int copies = 0;        // egress copies not yet transmitted
   bool all_issued = false;  // no copy left to issue, so the last transmitted copy releases it
+  bool live = false;
+  bool accepted = false;    // terminating beat seen as a good cell, so it has an id
+  int64_t written = -1;     // cycle W of its last row
+  bool cancelled = false;   // in reception when its input was flushed
+  bool linked = false;
+  int64_t link_cycle = -1;
+  uint32_t issued_map = 0;     // outputs with a copy issued and not cancelled
+  uint32_t cancelled_map = 0;  // outputs whose issued copy a flush cancelled
+  std::array<bool, 4> row_fault{};
+  std::array<WordError, 4> row_error{};
+  bool link_fault = false;
+  WordError link_error;
+  bool fanout_fault = false;
+  WordError fanout_error;
 };
 
-enum class ActionKind { kFinalize, kLink, kPop, kFree, kEgressQueue, kCreditReturn };
+// A transfer issued in one cycle from one input, kept until a flush can no longer cancel it
+struct Transfer {
+  int input = 0;
+  int64_t issue = 0;
+  bool cancelled = false;
+  std::vector<int> cells;
+  std::vector<int> poisoned;
+  struct Credit {
+    int output;
+    int bank;
+    int cls;
+    int cell;
+  };
+  std::vector<Credit> credits;
+};
+
+// A status register whose bits are set within a few cycles of their events
+struct StatusRegister {
+  uint32_t value = 0;
+  std::array<int64_t, 32> sure_from{};   // the bit is known from this cycle on
+  std::array<int64_t, 32> last_event{};
+
+  StatusRegister() { last_event.fill(-1); }
+
+  void set(int bit, int64_t event, int64_t settle = -1) {
+    value |= 1u << bit;
+    settle = std::max(settle, event + kStatusSettle);
+    sure_from[bit] = sure_from[bit] == kNever ? settle : std::max(sure_from[bit], settle);
+    last_event[bit] = std::max(last_event[bit], event);
+  }
+
+  // A clear written in cycle now, applied at its end
+  void clear(uint32_t mask, int64_t now) {
+    for (int bit = 0; bit < 32; ++bit) {
+      if (!(mask >> bit & 1)) {
+        continue;
+      }
+      if (last_event[bit] >= now) {
+        continue;  // set in or after the write cycle, so it stays set
+      }
+      if (now >= sure_from[bit]) {
+        value &= ~(1u << bit);
+      } else {
+        sure_from[bit] = kNever;
+      }
+    }
+  }
+
+  uint32_t known(int64_t now) const {
+    uint32_t mask = 0;
+    for (int bit = 0; bit < 32; ++bit) {
+      if (now >= sure_from[bit]) {
+        mask |= 1u << bit;
+      }
+    }
+    return mask;
+  }
+};
+
+struct LogEntry {
+  int64_t detect = 0;
+  bool uncorrectable = false;
+  int memory = 0;
+  int port = 0;
+  int bank = 0;
+  uint32_t address = 0;
+  uint32_t syndrome = 0;
+  bool fields_known = true;
+};
+
+enum class ActionKind {
+  kFinalize,
+  kLink,
+  kPop,
+  kFree,
+  kEgressQueue,
+  kCreditReturn,
+  kRowRead,
+  kCreditCancel
+};
 
 struct Action {
   ActionKind kind;
@@ -109,6 +229,8 @@ struct Action {
   int count = 0;
   int bank = 0;
   int cls = 0;
+  int transfer = -1;
+  int row = 0;
 };
 
 struct Allocation {
@@ -120,6 +242,8 @@ struct TxCell {
   int cell;
   int64_t start;
   int next_beat;
+  std::array<Beat, kBeats> beats{};
+  bool error = false;  // an egress row was uncorrectable, so tuser is set on beat 7
 };
 
 struct Ingress {
@@ -134,6 +258,8 @@ struct Ingress {
   std::array<uint8_t, kAllQueues> next_bank{};
   uint8_t xoff = 0;
   std::array<uint32_t, kDropCounters> drops{};
+  int64_t flush = -1;  // first cycle D of the last flush
+  std::set<int> held;  // allocated cells not yet freed
 };
 
 struct CommittedQueue {
@@ -177,6 +303,7 @@ struct Egress {
   uint8_t pause = 0;
   int current = 0;
   std::array<int, kClasses> deficit{};
+  std::unordered_map<int, std::array<std::pair<bool, WordError>, 4>> copy_error;  // by cell
 };
 
 uint32_t crc_table_entry(uint32_t value) {
@@ -213,6 +340,83 @@ uint32_t header_crc(const uint8_t* bytes, int length) {
   }
   return ~crc;
 }
+
+// SECDED code
+
+namespace secded {
+
+int hamming_bits(int data_bits) {
+  int r = 1;
+  while ((1 << r) < data_bits + r + 1) {
+    ++r;
+  }
+  return r;
+}
+
+int stored_bits(int data_bits) { return data_bits + hamming_bits(data_bits) + 1; }
+
+uint32_t column(int data_bit) {
+  static const std::vector<uint32_t> table = [] {
+    std::vector<uint32_t> columns;
+    for (uint32_t value = 3; columns.size() < 1024; ++value) {
+      if (value & (value - 1)) {
+        columns.push_back(value);
+      }
+    }
+    return columns;
+  }();
+  return table[static_cast<size_t>(data_bit)];
+}
+
+uint32_t syndrome_of_flips(int data_bits, const std::vector<int>& flips) {
+  const int r = hamming_bits(data_bits);
+  uint32_t s = 0;
+  uint32_t e = 0;
+  for (int bit : flips) {
+    e ^= 1;
+    if (bit < data_bits) {
+      s ^= column(bit);
+    } else if (bit < data_bits + r) {
+      s ^= 1u << (bit - data_bits);
+    }
+  }
+  return (e << r) | s;
+}
+
+uint32_t encode(const uint32_t* data, int data_bits) {
+  const int r = hamming_bits(data_bits);
+  uint32_t check = 0;
+  uint32_t parity = 0;
+  for (int k = 0; k < data_bits; ++k) {
+    if (data[k / 32] >> (k % 32) & 1) {
+      check ^= column(k);
+      parity ^= 1;
+    }
+  }
+  parity ^= static_cast<uint32_t>(std::popcount(check) & 1);
+  return (parity << r) | check;
+}
+
+int classify(int data_bits, uint32_t syndrome, int& corrected_bit) {
+  const int r = hamming_bits(data_bits);
+  const uint32_t e = syndrome >> r & 1;
+  const uint32_t s = syndrome & ((1u << r) - 1);
+  corrected_bit = -1;
+  if (e == 0) {
+    return s == 0 ? 0 : 2;
+  }
+  if ((s & (s - 1)) == 0) {
+    return 1;
+  }
+  const int k = static_cast<int>(s) - (31 - std::countl_zero(s)) - 2;
+  if (k < data_bits) {
+    corrected_bit = k;
+    return 1;
+  }
+  return 2;
+}
+
+}  // namespace secded
 
 // Matching engine
 
@@ -387,6 +591,25 @@ struct Model::Impl {
   uint32_t stat_high = 0;
   int access_waits = 0;  // wait states given in the current access phase
 
+  // Error path: transfers a flush may cancel, interrupt status, error log, pending flushes
+  std::unordered_map<int, Transfer> transfers;
+  int next_transfer = 0;
+  StatusRegister irq_status;
+  StatusRegister flush_ports;
+  uint32_t irq_enable = kIrqFatalMask;
+  bool irq_q = false;
+  bool irq_known_q = true;
+  bool irq_fatal_q = false;
+  bool irq_fatal_known_q = true;
+  std::vector<LogEntry> log_events;  // since the last clear
+  bool log_unknown = false;
+  int64_t log_sure_from = 0;
+  std::array<bool, kMaxPorts> flush_request{};
+  std::array<int64_t, kMaxPorts> predicted_flush{};
+  std::array<std::vector<std::pair<Memory, WordError>>, kMaxPorts> queue_errors{};
+  uint32_t flush_start_now = 0;
+  uint32_t read_known_latch = 0xFFFFFFFFu;
+
   // Configuration
   std::array<uint32_t, kShadowRegs> shadow = kShadowReset;
   std::array<uint32_t, kShadowRegs> active = kShadowReset;
@@ -407,15 +630,46 @@ struct Model::Impl {
   int new_cell() {
     if (free_cells.empty()) {
       cells.emplace_back();
+      cells.back().live = true;
       return static_cast<int>(cells.size()) - 1;
     }
     const int index = free_cells.back();
     free_cells.pop_back();
     cells[index] = Cell{};
+    cells[index].live = true;
     return index;
   }
 
-  void release_cell(int index) { free_cells.push_back(index); }
+  void release_cell(int index) {
+    cells[index].live = false;
+    free_cells.push_back(index);
+  }
+
+  // Live accepted cell with a model id, -1 for none
+  int find_cell(uint64_t id) const {
+    for (size_t k = 0; k < cells.size(); ++k) {
+      if (cells[k].live && cells[k].accepted && cells[k].id == id) {
+        return static_cast<int>(k);
+      }
+    }
+    return -1;
+  }
+
+  bool stored(int index) const { return index >= 0 && ingress[cells[index].input].held.count(index) != 0; }
+
+  static void add_flips(WordError& target, const WordError& error) {
+    for (int bit : error.flips) {
+      auto it = std::find(target.flips.begin(), target.flips.end(), bit);
+      if (it == target.flips.end()) {
+        target.flips.push_back(bit);
+      } else {
+        target.flips.erase(it);
+      }
+    }
+    target.bank = error.bank;
+    target.address = error.address;
+    target.high_first = error.high_first;
+  }
 
   void schedule(int64_t when, const Action& action) { ring[when % kRing].push_back(action); }
 
@@ -469,8 +723,242 @@ struct Model::Impl {
     apply_active();
     commit_pending = false;
     read_latch = 0;
+    transfers.clear();
+    irq_status = StatusRegister{};
+    flush_ports = StatusRegister{};
+    irq_enable = kIrqFatalMask;
+    irq_q = false;
+    irq_known_q = true;
+    irq_fatal_q = false;
+    irq_fatal_known_q = true;
+    log_events.clear();
+    log_unknown = false;
+    log_sure_from = 0;
+    flush_request.fill(false);
+    predicted_flush.fill(-1);
+    for (auto& list : queue_errors) {
+      list.clear();
+    }
+    flush_start_now = 0;
+    read_known_latch = 0xFFFFFFFFu;
     cycle = 0;
     state_clear = true;
+  }
+
+  bool flushing(int port, int64_t when) const {
+    const int64_t start = ingress[port].flush;
+    return start >= 0 && when >= start && when < start + kFlushCycles;
+  }
+
+  // Ingress closed and no allocation from D to D+8
+  bool flush_closed(int port, int64_t when) const {
+    const int64_t start = ingress[port].flush;
+    return start >= 0 && when >= start && when <= start + kFlushCycles;
+  }
+
+  // Record one memory error found in cycle detect, for the status, the log and the counters
+  void report_error(int64_t detect, int64_t sure, Memory memory, int port, const WordError& error,
+                    uint32_t syndrome, bool uncorrectable) {
+    const int number = static_cast<int>(memory);
+    const bool egress = number >= static_cast<int>(Memory::kEgressCell);
+    if (!uncorrectable) {
+      irq_status.set(kIrqCorrected, detect, sure);
+      stats[port][egress ? kStatOutputCorrected : kStatInputCorrected] += 1;
+    } else if (memory == Memory::kCell) {
+      irq_status.set(kIrqPoisoned, detect, sure);
+      stats[port][kStatInputPoisoned] += 1;
+    } else if (memory == Memory::kEgressCell) {
+      irq_status.set(kIrqEgressUncorrectable, detect, sure);
+      stats[port][kStatOutputUncorrectable] += 1;
+    } else if (egress) {
+      irq_status.set(kIrqEgressFatal, detect, sure);
+      stats[port][kStatOutputQueueError] += 1;
+    } else {
+      stats[port][kStatInputQueueError] += 1;
+    }
+    LogEntry entry{detect, uncorrectable, number, port, error.bank, error.address, syndrome, true};
+    log_error(entry, sure);
+  }
+
+  void log_error(const LogEntry& entry, int64_t sure) {
+    log_events.push_back(entry);
+    std::stable_sort(log_events.begin(), log_events.end(),
+                     [](const LogEntry& a, const LogEntry& b) { return a.detect < b.detect; });
+
+    // Errors found close together may reach the log in either order
+    LogEntry& first = log_events.front();
+    for (size_t k = 1; k < log_events.size(); ++k) {
+      if (log_events[k].detect - first.detect < kStatusSettle) {
+        first.fields_known = false;
+      }
+    }
+    log_sure_from = std::max(log_sure_from, sure);
+  }
+
+  // ERR_LOG cleared by a write in cycle now
+  void clear_log(int64_t now) {
+    std::vector<LogEntry> kept;
+    bool unsure = false;
+    for (const LogEntry& entry : log_events) {
+      if (entry.detect >= now) {
+        kept.push_back(entry);
+      } else if (entry.detect + kStatusSettle > now) {
+        unsure = true;
+      }
+    }
+    log_events = kept;
+    log_unknown = unsure || (log_unknown && now < log_sure_from);
+    if (unsure) {
+      log_sure_from = kNever;
+    }
+    if (!unsure && !log_unknown && log_sure_from == kNever) {
+      log_sure_from = 0;
+    }
+  }
+
+  // Value of an interrupt or log register, and the bits of it the model is sure of
+  uint32_t error_register(uint16_t address, uint32_t& known) const {
+    known = 0xFFFFFFFFu;
+    if (address == kRegIrqStatus) {
+      known = irq_status.known(cycle) | ~kIrqMask;
+      return irq_status.value & kIrqMask;
+    }
+    if (address == kRegIrqEnable) {
+      return irq_enable;
+    }
+    if (address == kRegFlushPorts) {
+      known = flush_ports.known(cycle) | ~port_mask;
+      return flush_ports.value & port_mask;
+    }
+    if (!params.ecc_en) {
+      return 0;
+    }
+    if (log_unknown || cycle < log_sure_from) {
+      known = 0;
+      return 0;
+    }
+    if (log_events.empty()) {
+      return 0;
+    }
+    const LogEntry& first = log_events.front();
+    if (address == kRegErrLog) {
+      if (!first.fields_known) {
+        known = 0x3;
+      }
+      return 1u | (log_events.size() > 1 ? 2u : 0u) | (first.uncorrectable ? 4u : 0u) |
+             static_cast<uint32_t>(first.memory) << 4 | static_cast<uint32_t>(first.port) << 8 |
+             static_cast<uint32_t>(first.bank) << 16;
+    }
+    if (!first.fields_known) {
+      known = 0;
+    }
+    return address == kRegErrAddr ? first.address & 0xFFF : first.syndrome & 0x7FF;
+  }
+
+  // Interrupt lines for the next cycle from the status of this one
+  void update_irq() {
+    const uint32_t known = irq_status.known(cycle);
+    auto line = [&](uint32_t group, bool& level, bool& sure) {
+      const uint32_t enabled = irq_enable & group;
+      const bool sure_one = (irq_status.value & known & enabled) != 0;
+      const bool maybe_one = ((irq_status.value | ~known) & enabled) != 0;
+      level = sure_one;
+      sure = sure_one || !maybe_one;
+    };
+    line(kIrqMask & ~kIrqFatalMask, irq_q, irq_known_q);
+    line(kIrqFatalMask, irq_fatal_q, irq_fatal_known_q);
+  }
+
+  // Start of a flush of input port in cycle D = now
+  void begin_flush(int port, int64_t now, bool reported) {
+    Ingress& state = ingress[port];
+    state.flush = now;
+    flush_start_now |= 1u << port;
+    irq_status.set(kIrqFlush, now);
+    flush_ports.set(port, now);
+    cancel_transfers(port, now);
+    if (reported) {
+      return;  // a predicted link error, counted and logged when read
+    }
+    stats[port][kStatInputQueueError] += 1;
+    LogEntry entry{now, true, static_cast<int>(Memory::kLink), port, 0, 0, 0, false};
+    if (!queue_errors[port].empty()) {
+      const auto& [memory, error] = queue_errors[port].back();
+      const int data_bits = memory == Memory::kLink ? kLinkDataBits
+                            : memory == Memory::kFree ? std::max(1, static_cast<int>(std::bit_width(static_cast<unsigned>(bank_cells - 1))))
+                                                      : kFanoutDataBits;
+      entry = LogEntry{now, true, static_cast<int>(memory), port, error.bank, error.address,
+                       secded::syndrome_of_flips(data_bits, error.flips), true};
+      queue_errors[port].clear();
+    }
+    log_error(entry, now + kStatusSettle);
+  }
+
+  // Cancel transfers issued one or two cycles before D
+  void cancel_transfers(int port, int64_t now) {
+    Ingress& state = ingress[port];
+    for (auto& [handle, transfer] : transfers) {
+      if (transfer.input != port || transfer.cancelled || transfer.issue < now - 2 || transfer.issue >= now) {
+        continue;
+      }
+      transfer.cancelled = true;
+      for (const auto& credit : transfer.credits) {
+        schedule(transfer.issue + 2, Action{ActionKind::kCreditCancel, credit.cell, credit.output, 0, 0,
+                                            credit.bank, credit.cls});
+        Cell& cell = cells[credit.cell];
+        cell.copies -= 1;
+        cell.all_issued = false;
+        cell.issued_map &= ~(1u << credit.output);
+        cell.cancelled_map |= 1u << credit.output;
+      }
+    }
+
+    // The cell in reception, once allocated, is neither linked nor released
+    if (state.cell >= 0 && cells[state.cell].allocated) {
+      cells[state.cell].cancelled = true;
+    }
+  }
+
+  // End of cycle D: committed and multicast state of the input start again
+  void reset_committed(int port) {
+    for (auto& queue : committed[port]) {
+      queue = CommittedQueue{};
+    }
+    for (auto& queue : mcast_queue[port]) {
+      queue = McastQueue{};
+    }
+    promoted_rr[port].fill(0);
+  }
+
+  // End of cycle D+7: the input buffer returns to its reset state and counts what it held
+  void reset_buffer(int port) {
+    Ingress& state = ingress[port];
+    uint32_t total = 0;
+    for (int c = 0; c < kClasses; ++c) {
+      stats[port][stat_index(kStatFlushDrop, c)] += static_cast<uint64_t>(state.occ[c]);
+      total += static_cast<uint32_t>(state.occ[c]);
+    }
+    state.drops[kSlotFlush] += total;
+    for (int index : state.held) {
+      Cell& cell = cells[index];
+      if (cell.cancelled && !cell.accepted) {
+        continue;  // still in reception, released at its terminating beat
+      }
+      const uint32_t dest = cell.multicast ? cell.dest_map : 1u << cell.output;
+      const uint32_t lost = dest & ~cell.issued_map;
+      events.push_back(CellEvent{CellEvent::Kind::kLost, static_cast<uint64_t>(cycle), port, cell.output,
+                                 cell.cls, Drop::kFlush, cell.id, cell.multicast, lost,
+                                 cell.cancelled_map & lost});
+      cell.all_issued = true;
+      if (cell.copies == 0) {
+        release_cell(index);
+      }
+    }
+    state.held.clear();
+    state.occ.fill(0);
+    state.free = {bank_cells, bank_cells};
+    state.buffered.fill(0);
+    state.next_bank.fill(0);
   }
 
   // Decode the active words into the working configuration
@@ -639,6 +1127,9 @@ struct Model::Impl {
     // Speculative head and offer of every input
     std::array<uint32_t, kMaxPorts> offer{};
     for (int i = 0; i < n; ++i) {
+      if (flushing(i, cycle)) {
+        continue;
+      }
       for (int c = kClasses - 1; c >= 0; --c) {
         const McastQueue& queue = mcast_queue[i][c];
         if (queue.cells.empty()) {
@@ -701,6 +1192,23 @@ struct Model::Impl {
     }
   }
 
+  // Transfer record, dropped once no flush can cancel it and its copies are queued
+  int new_transfer(int input) {
+    for (auto it = transfers.begin(); it != transfers.end();) {
+      it = it->second.issue + 24 < cycle ? transfers.erase(it) : std::next(it);
+    }
+    const int handle = next_transfer++;
+    transfers[handle] = Transfer{input, cycle, false, {}, {}, {}};
+    return handle;
+  }
+
+  // Rows of a cell read by a transfer in cycles y+3, y+5, y+7 and y+9
+  void schedule_reads(int index, int handle) {
+    for (int row = 0; row < 4; ++row) {
+      schedule(cycle + 3 + 2 * row, Action{ActionKind::kRowRead, index, 0, 0, 0, 0, 0, handle, row});
+    }
+  }
+
   // Issue step of the matching and multicast grants of the engine that started two slots before
   void issue_step(int64_t slot) {
     const auto& matching = pending[(slot - 2) % kPending];
@@ -709,8 +1217,8 @@ struct Model::Impl {
     std::array<int, kMaxPorts> keep{};
     for (int i = 0; i < n; ++i) {
       const int j = matching[i];
-      if (j < 0) {
-        continue;
+      if (j < 0 || flushing(i, cycle)) {
+        continue;  // a flushing input gets nothing and keeps no pointer move
       }
       issue[i].matched = true;
       issue[i].output = j;
@@ -742,6 +1250,8 @@ struct Model::Impl {
       issue[i].head_bank = h;
 
       // Take the cells and their credits
+      const int handle = new_transfer(i);
+      Transfer& transfer = transfers.at(handle);
       for (int k = 0; k < g; ++k) {
         const int index = queue.cells.front();
         queue.cells.pop_front();
@@ -749,22 +1259,26 @@ struct Model::Impl {
         egress[j].used[bank][c] += 1;
         cells[index].copies = 1;
         cells[index].all_issued = true;
-        schedule(cycle + 9, Action{ActionKind::kFree, index});
-        schedule(cycle + 19, Action{ActionKind::kEgressQueue, index, j, 0, 0, bank, c});
+        cells[index].issued_map = 1u << j;
+        transfer.cells.push_back(index);
+        transfer.credits.push_back(Transfer::Credit{j, bank, c, index});
+        schedule_reads(index, handle);
+        schedule(cycle + 9, Action{ActionKind::kFree, index, 0, 0, 0, 0, 0, handle});
+        schedule(cycle + 19, Action{ActionKind::kEgressQueue, index, j, 0, 0, bank, c, handle});
       }
       if (g & 1) {
         queue.h = 1 - h;
       }
       queue.promoted = false;
       queue.moved_slot = slot;
-      schedule(cycle + 1, Action{ActionKind::kPop, -1, i, j * kClasses + c, g});
+      schedule(cycle + 1, Action{ActionKind::kPop, -1, i, j * kClasses + c, g, 0, 0, handle});
     }
     engines[(slot - 2) % 2].keep_moves(keep);
 
     // Multicast copies, checked again against this cycle's residue, pauses and credits
     const McastGrants& grants = mcast_grants[(slot - 2) % kPending];
     for (int i = 0; i < n; ++i) {
-      if (!grants.valid[i]) {
+      if (!grants.valid[i] || flushing(i, cycle)) {
         continue;
       }
       const int c = grants.cls[i];
@@ -788,13 +1302,19 @@ struct Model::Impl {
       if (copies == 0) {
         continue;
       }
+      const int handle = new_transfer(i);
+      Transfer& transfer = transfers.at(handle);
+      transfer.cells.push_back(index);
+      schedule_reads(index, handle);
       for (int j = 0; j < n; ++j) {
         if (copies >> j & 1) {
           egress[j].used[cell.bank][c] += 1;
-          schedule(cycle + 19, Action{ActionKind::kEgressQueue, index, j, 0, 0, cell.bank, c});
+          transfer.credits.push_back(Transfer::Credit{j, cell.bank, c, index});
+          schedule(cycle + 19, Action{ActionKind::kEgressQueue, index, j, 0, 0, cell.bank, c, handle});
         }
       }
       cell.copies += std::popcount(copies);
+      cell.issued_map |= copies;
       queue.residue &= ~copies;
       entry.dest = copies;
       entry.head_bank = cell.bank;
@@ -803,8 +1323,8 @@ struct Model::Impl {
         cell.all_issued = true;
         queue.cells.pop_front();
         queue.residue = queue.cells.empty() ? 0 : cells[queue.cells.front()].dest_map;
-        schedule(cycle + 1, Action{ActionKind::kPop, -1, i, kQueues + c, 1});
-        schedule(cycle + 9, Action{ActionKind::kFree, index});
+        schedule(cycle + 1, Action{ActionKind::kPop, -1, i, kQueues + c, 1, 0, 0, handle});
+        schedule(cycle + 9, Action{ActionKind::kFree, index, 0, 0, 0, 0, 0, handle});
       }
     }
   }
@@ -849,6 +1369,12 @@ struct Model::Impl {
       return;
     }
 
+    if (flush_closed(port, cycle)) {
+      cell.dropped = true;
+      cell.reason = Drop::kFlush;
+      return;
+    }
+
     // Admission against the dynamic threshold and the alternation bank
     const Ingress& state = ingress[port];
     const int queue = queue_index(cell);
@@ -869,13 +1395,19 @@ struct Model::Impl {
 
   void end_cell(int port, int index, int64_t now) {
     Cell& cell = cells[index];
+    if (cell.cancelled) {
+      schedule(now + 1, Action{ActionKind::kFinalize, index, port});
+      return;
+    }
     if (!cell.framing && !cell.dropped) {
       cell.id = next_id++;
+      cell.accepted = true;
       const int output = cell.multicast ? std::countr_zero(cell.dest_map) : cell.output;
       events.push_back(CellEvent{CellEvent::Kind::kAccepted, static_cast<uint64_t>(now), port,
                                  output, cell.cls, Drop::kCrc, cell.id, cell.multicast,
                                  cell.multicast ? cell.dest_map : 0});
       const int64_t write_cycle = (now & 1) ? now + 1 : now + 2;
+      cell.written = write_cycle;
       schedule(write_cycle + 1, Action{ActionKind::kLink, index, port});
       return;
     }
@@ -959,9 +1491,17 @@ struct Model::Impl {
         slot = kSlotAdmission + cell.cls;
         stat = stat_index(kStatAdmissionDrop, cell.cls);
         break;
+      case Drop::kFlush:
+      case Drop::kPoison:
+        slot = kSlotFlush;
+        stat = stat_index(kStatFlushDrop, cell.cls);
+        break;
     }
     ingress[port].drops[slot] += 1;
     stats[port][stat] += 1;
+    if (reason != Drop::kFlush) {
+      irq_status.set(kIrqIngressDrop, cycle);
+    }
     events.push_back(CellEvent{CellEvent::Kind::kDropped, static_cast<uint64_t>(cycle), port,
                                cell.output, cell.cls, reason, 0, cell.multicast,
                                cell.multicast ? cell.dest_map : 0});
@@ -972,6 +1512,15 @@ struct Model::Impl {
       case ActionKind::kFinalize: {
         Cell& cell = cells[action.cell];
         Ingress& state = ingress[action.port];
+        if (cell.cancelled) {
+          // Counted through occ at the end of the flush and in no other counter
+          state.held.erase(action.cell);
+          events.push_back(CellEvent{CellEvent::Kind::kDropped, static_cast<uint64_t>(cycle), action.port,
+                                     cell.output, cell.cls, Drop::kFlush, 0, cell.multicast,
+                                     cell.multicast ? cell.dest_map : 0});
+          release_cell(action.cell);
+          break;
+        }
         if (cell.framing) {
           if (cell.allocated) {
             const int queue = queue_index(cell);
@@ -979,6 +1528,7 @@ struct Model::Impl {
             state.occ[cell.cls] -= 1;
             state.buffered[queue] -= 1;
             state.next_bank[queue] = static_cast<uint8_t>(cell.bank);
+            state.held.erase(action.cell);
           }
           count_drop(action.port, cell, Drop::kFraming);
         } else {
@@ -989,6 +1539,16 @@ struct Model::Impl {
       }
       case ActionKind::kLink: {
         Cell& cell = cells[action.cell];
+        if (flushing(cell.input, cycle)) {
+          break;
+        }
+        cell.linked = true;
+        cell.link_cycle = cycle;
+        if (cell.fanout_fault) {
+          // The bitmap is read once, when the cell enters its queue's window
+          cell.fanout_fault = false;
+          read_queue_word(cell.input, Memory::kFanout, kFanoutDataBits, cell.fanout_error, cycle);
+        }
         cell.stamp = static_cast<int>((cycle / kSlotCycles) % kStampSlots);
         stats[cell.input][stat_index(kStatEnqueued, cell.cls)] += 1;
         if (cell.multicast) {
@@ -1008,21 +1568,163 @@ struct Model::Impl {
       }
       case ActionKind::kPop:
         ingress[action.port].buffered[action.queue] -= action.count;
+        if (action.transfer >= 0) {
+          pop_links(action);
+        }
         break;
       case ActionKind::kFree: {
+        if (cancelled(action.transfer)) {
+          break;
+        }
         const Cell& cell = cells[action.cell];
         ingress[cell.input].free[cell.bank] += 1;
         ingress[cell.input].occ[cell.cls] -= 1;
+        ingress[cell.input].held.erase(action.cell);
         break;
       }
-      case ActionKind::kEgressQueue:
-        egress[action.port].class_queue[action.cls].push_back(action.cell);
+      case ActionKind::kEgressQueue: {
+        if (cancelled(action.transfer)) {
+          break;
+        }
+        const Transfer& transfer = transfers.at(action.transfer);
+        const bool poisoned = std::find(transfer.poisoned.begin(), transfer.poisoned.end(), action.cell) !=
+                              transfer.poisoned.end();
+        if (!poisoned) {
+          egress[action.port].class_queue[action.cls].push_back(action.cell);
+          break;
+        }
+
+        // Poisoned copy: dropped where it would be queued, credit back at the end of this cycle
+        Cell& cell = cells[action.cell];
+        egress[action.port].used[action.bank][action.cls] -= 1;
+        stats[action.port][stat_index(kStatPoisonDrop, action.cls)] += 1;
+        events.push_back(CellEvent{CellEvent::Kind::kLost, static_cast<uint64_t>(cycle), cell.input,
+                                   action.port, cell.cls, Drop::kPoison, cell.id, cell.multicast,
+                                   1u << action.port, 1u << action.port});
+        if (--cell.copies == 0 && cell.all_issued) {
+          release_cell(action.cell);
+        }
+        break;
+      }
+      case ActionKind::kRowRead:
+        if (!cancelled(action.transfer)) {
+          read_row(action);
+        }
+        break;
+      case ActionKind::kCreditCancel:
+        egress[action.port].used[action.bank][action.cls] -= 1;
         break;
       case ActionKind::kCreditReturn:
         egress[action.port].used[action.bank][action.cls] -= 1;
         stats[action.port][stat_index(kStatTransmitted, action.cls)] += 1;
         break;
     }
+  }
+
+  bool cancelled(int handle) const {
+    auto it = transfers.find(handle);
+    return it != transfers.end() && it->second.cancelled;
+  }
+
+  // One queue word checked in cycle read, reported two cycles later
+  void read_queue_word(int port, Memory memory, int data_bits, const WordError& error, int64_t read) {
+    const uint32_t syndrome = secded::syndrome_of_flips(data_bits, error.flips);
+    int bit = -1;
+    const int kind = secded::classify(data_bits, syndrome, bit);
+    if (kind == 0 || (kind == 2 && memory != Memory::kLink)) {
+      return;  // the flush it starts is taken from the core, and counts and logs it
+    }
+    report_error(read + 2, read + 2 + kStatusSettle, memory, port, error, syndrome, kind == 2);
+    if (kind == 2 && !flush_closed(port, read + 2)) {
+      predicted_flush[port] = read + 2;
+    }
+  }
+
+  // Link entries read by a unicast pop at the end of y+1: the entry of each popped cell whose
+  // sublist still holds a cell linked before this cycle
+  void pop_links(const Action& action) {
+    const Transfer& transfer = transfers.at(action.transfer);
+    if (transfer.cancelled || action.queue >= kQueues) {
+      return;
+    }
+    const auto& queue = committed[action.port][action.queue];
+    for (int index : transfer.cells) {
+      Cell& cell = cells[index];
+      if (!cell.link_fault) {
+        continue;
+      }
+      cell.link_fault = false;
+      for (int next : queue.cells) {
+        if (cells[next].bank == cell.bank && cells[next].link_cycle >= 0 && cells[next].link_cycle < cycle) {
+          read_queue_word(action.port, Memory::kLink, kLinkDataBits, cell.link_error, cycle);
+          break;
+        }
+      }
+    }
+  }
+
+  // Row of an input cell read by a transfer in this cycle
+  void read_row(const Action& action) {
+    Cell& cell = cells[action.cell];
+    if (!cell.row_fault[action.row]) {
+      return;
+    }
+    const WordError& error = cell.row_error[action.row];
+    const uint32_t syndrome = secded::syndrome_of_flips(kRowDataBits, error.flips);
+    int bit = -1;
+    const int kind = secded::classify(kRowDataBits, syndrome, bit);
+    if (kind == 0) {
+      return;
+    }
+    report_error(cycle + 2, cycle + 2 + kStatusSettle, Memory::kCell, cell.input, error, syndrome, kind == 2);
+    if (kind == 2) {
+      Transfer& transfer = transfers.at(action.transfer);
+      if (std::find(transfer.poisoned.begin(), transfer.poisoned.end(), action.cell) == transfer.poisoned.end()) {
+        transfer.poisoned.push_back(action.cell);
+      }
+    }
+  }
+
+  // Beats of an egress copy as read for transmission, with its tuser flag
+  void read_copy(int port, int index, int64_t start, TxCell& tx) {
+    const Cell& cell = cells[index];
+    tx.beats = cell.beats;
+    Egress& eg = egress[port];
+    auto it = eg.copy_error.find(index);
+    if (it == eg.copy_error.end()) {
+      return;
+    }
+    for (int row = 0; row < 4; ++row) {
+      const auto& [present, error] = it->second[row];
+      if (!present) {
+        continue;
+      }
+      const uint32_t syndrome = secded::syndrome_of_flips(kRowDataBits, error.flips);
+      int bit = -1;
+      const int kind = secded::classify(kRowDataBits, syndrome, bit);
+      if (kind == 0) {
+        continue;
+      }
+
+      // Data as delivered: the stored flips, less the bit the decoder inverts
+      std::vector<int> data_flips;
+      for (int flip : error.flips) {
+        if (flip < kRowDataBits) {
+          data_flips.push_back(flip);
+        }
+      }
+      if (kind == 1 && bit >= 0) {
+        data_flips.push_back(bit);
+      }
+      for (int flip : data_flips) {
+        Beat& beat = tx.beats[2 * row + ((flip / 256) ^ (error.high_first ? 1 : 0))];
+        beat[(flip % 256) / 8] ^= static_cast<uint8_t>(1u << (flip % 8));
+      }
+      const int64_t detect = start + 4 + 2 * row;
+      report_error(detect, start + 10 + 2 * row, Memory::kEgressCell, port, error, syndrome, kind == 2);
+      tx.error = tx.error || kind == 2;
+    }
+    eg.copy_error.erase(it);
   }
 
   // Class an egress port starts in this cycle, -1 for none
@@ -1072,7 +1774,7 @@ struct Model::Impl {
     }
     if (address == kRegBuild) {
       value = static_cast<uint32_t>(n) | (params.mcast_en ? 1u << 8 : 0) |
-              (params.stats_en ? 1u << 9 : 0) |
+              (params.stats_en ? 1u << 9 : 0) | (params.ecc_en ? 1u << 10 : 0) |
               (static_cast<uint32_t>(params.voq_cells / 4) << 16);
       return true;
     }
@@ -1082,6 +1784,11 @@ struct Model::Impl {
     }
     if (address == kRegSlot) {
       value = static_cast<uint32_t>((cycle / kSlotCycles) & 0xFFFF);
+      return true;
+    }
+    if (address >= kRegIrqStatus && address <= kRegErrSyndrome) {
+      uint32_t known = 0;
+      value = error_register(address, known);
       return true;
     }
     if (address >= kShadowBase && address < kShadowBase + 4 * kShadowRegs) {
@@ -1124,6 +1831,7 @@ struct Model::Impl {
 
   bool apb_writable(uint16_t address) const {
     return address == kRegCtrl || (params.stats_en && address == kRegStatPort) ||
+           (address >= kRegIrqStatus && address <= kRegErrLog) ||
            (!(address & 3) && address >= kShadowBase && address < kShadowBase + 4 * kShadowRegs);
   }
 
@@ -1142,6 +1850,25 @@ struct Model::Impl {
     }
     if (address == kRegStatPort) {
       stat_port = ((stat_port & ~byte_mask) | (data & byte_mask)) & 0x1F;
+      return;
+    }
+    const uint32_t written = data & byte_mask;
+    if (address == kRegIrqStatus) {
+      irq_status.clear(written & kIrqMask, cycle);
+      return;
+    }
+    if (address == kRegIrqEnable) {
+      irq_enable = ((irq_enable & ~byte_mask) | written) & kIrqMask;
+      return;
+    }
+    if (address == kRegFlushPorts) {
+      flush_ports.clear(written & port_mask, cycle);
+      return;
+    }
+    if (address == kRegErrLog) {
+      if (params.ecc_en && (written & 1)) {
+        clear_log(cycle);
+      }
       return;
     }
     const int index = (address - kShadowBase) / 4;
@@ -1166,10 +1893,28 @@ struct Model::Impl {
     const int phase = static_cast<int>(now % kSlotCycles);
     const int64_t slot = now / kSlotCycles;
 
+    // Flushes that start in this cycle, asked for or predicted from a link entry
+    flush_start_now = 0;
+    for (int p = 0; p < n; ++p) {
+      const bool predicted = predicted_flush[p] == now;
+      if ((flush_request[p] || predicted) && !flush_closed(p, now)) {
+        begin_flush(p, now, predicted);
+      }
+      flush_request[p] = false;
+      if (predicted) {
+        predicted_flush[p] = -1;
+      }
+    }
+    out.flush_start = flush_start_now;
+
     // Present registered outputs
+    out.irq = irq_q;
+    out.irq_known = irq_known_q;
+    out.irq_fatal = irq_fatal_q;
+    out.irq_fatal_known = irq_fatal_known_q;
     for (int p = 0; p < n; ++p) {
       auto& port = out.port[p];
-      port.s_tready = true;
+      port.s_tready = !(flush_closed(p, now) && now > ingress[p].flush);
       port.ingress_xoff = ingress[p].xoff;
       Egress& eg = egress[p];
       eg.presented = false;
@@ -1178,8 +1923,9 @@ struct Model::Impl {
         if (head.start + 5 + head.next_beat <= now) {
           eg.presented = true;
           port.m_tvalid = true;
-          port.m_tdata = cells[head.cell].beats[head.next_beat];
+          port.m_tdata = head.beats[head.next_beat];
           port.m_tlast = head.next_beat == kBeats - 1;
+          port.m_tuser = port.m_tlast && head.error;
         }
       }
     }
@@ -1192,6 +1938,10 @@ struct Model::Impl {
     bool write_now = false;
     if (in.psel && !in.penable) {
       apb_read(in.paddr, read_latch);
+      read_known_latch = 0xFFFFFFFFu;
+      if (in.paddr >= kRegIrqStatus && in.paddr <= kRegErrSyndrome && !(in.paddr & 3)) {
+        error_register(in.paddr, read_known_latch);
+      }
       access_waits = 0;
     }
     if (in.psel && in.penable) {
@@ -1212,6 +1962,7 @@ struct Model::Impl {
             out.prdata = stat_window_read(in.paddr);
           } else {
             out.prdata = mapped ? read_latch : 0;
+            out.prdata_known = mapped ? read_known_latch : 0xFFFFFFFFu;
           }
         }
       }
@@ -1225,7 +1976,7 @@ struct Model::Impl {
         header_check(p, state.check_cell);
         state.check_cycle = -1;
       }
-      if (in.port[p].s_tvalid) {
+      if (in.port[p].s_tvalid && out.port[p].s_tready) {
         ingress_beat(p, in.port[p]);
       }
     }
@@ -1236,7 +1987,9 @@ struct Model::Impl {
       if ((now & 1) == 0 && now - eg.last_start >= kSlotCycles && eg.outstanding <= kBeats) {
         const int c = egress_choice(eg);
         if (c >= 0) {
-          eg.tx.push_back(TxCell{eg.class_queue[c].front(), now, 0});
+          TxCell tx{eg.class_queue[c].front(), now, 0};
+          read_copy(p, tx.cell, now, tx);
+          eg.tx.push_back(tx);
           eg.class_queue[c].pop_front();
           eg.outstanding += kBeats;
           eg.last_start = now;
@@ -1313,6 +2066,7 @@ struct Model::Impl {
       state.next_bank[queue] = static_cast<uint8_t>(1 - allocation.bank);
       cell.allocated = true;
       cell.bank = allocation.bank;
+      state.held.insert(allocation.cell);
     }
     if (!issued) {
       issue = {};
@@ -1323,6 +2077,16 @@ struct Model::Impl {
       commit();
       commit_pending = false;
     }
+    // Flush resets at the end of D and of D+7
+    for (int p = 0; p < n; ++p) {
+      if (ingress[p].flush == now) {
+        reset_committed(p);
+      }
+      if (ingress[p].flush >= 0 && ingress[p].flush + kFlushCycles - 1 == now) {
+        reset_buffer(p);
+      }
+    }
+    update_irq();
     if (write_now) {
       apb_write(in.paddr, in.pwdata, in.pstrb);
     }
@@ -1354,6 +2118,112 @@ std::vector<CellEvent> Model::take_events() {
 int64_t Model::now() const {
   const bool next_in_reset = !(impl_->reset_history1 && impl_->reset_history2);
   return next_in_reset ? -1 : impl_->cycle;
+}
+
+bool Model::inject_cell_error(uint64_t id, int row, const WordError& error) {
+  Impl& m = *impl_;
+  const int index = m.find_cell(id);
+  if (!m.params.ecc_en || row < 0 || row > 3 || !m.stored(index) || m.cells[index].written >= m.cycle) {
+    return false;
+  }
+  Cell& cell = m.cells[index];
+  if (!cell.row_fault[row]) {
+    cell.row_error[row] = WordError{};
+  }
+  cell.row_fault[row] = true;
+  Impl::add_flips(cell.row_error[row], error);
+  return true;
+}
+
+bool Model::inject_egress_error(uint64_t id, int output, int row, const WordError& error) {
+  Impl& m = *impl_;
+  const int index = m.find_cell(id);
+  if (!m.params.ecc_en || index < 0 || output < 0 || output >= m.n || row < 0 || row > 3) {
+    return false;
+  }
+  Egress& eg = m.egress[output];
+  bool queued = false;
+  for (const auto& queue : eg.class_queue) {
+    queued = queued || std::find(queue.begin(), queue.end(), index) != queue.end();
+  }
+  if (!queued) {
+    return false;
+  }
+  auto& rows = eg.copy_error[index];
+  if (!rows[row].first) {
+    rows[row].second = WordError{};
+  }
+  rows[row].first = true;
+  Impl::add_flips(rows[row].second, error);
+  return true;
+}
+
+bool Model::inject_link_error(uint64_t id, const WordError& error) {
+  Impl& m = *impl_;
+  const int index = m.find_cell(id);
+  if (!m.params.ecc_en || index < 0) {
+    return false;
+  }
+  Cell& cell = m.cells[index];
+  if (cell.multicast || !cell.linked || m.flushing(cell.input, m.cycle)) {
+    return false;
+  }
+
+  // The entry is written when the next cell of the sublist links, and read at the pop
+  const auto& queue = m.committed[cell.input][cell.output * kClasses + cell.cls].cells;
+  auto self = std::find(queue.begin(), queue.end(), index);
+  if (self == queue.end()) {
+    return false;
+  }
+  bool successor = false;
+  for (auto it = std::next(self); it != queue.end(); ++it) {
+    successor = successor || (m.cells[*it].bank == cell.bank && m.cells[*it].link_cycle < m.cycle);
+  }
+  if (!successor) {
+    return false;
+  }
+  if (!cell.link_fault) {
+    cell.link_error = WordError{};
+  }
+  cell.link_fault = true;
+  Impl::add_flips(cell.link_error, error);
+  return true;
+}
+
+bool Model::inject_fanout_error(uint64_t id, const WordError& error) {
+  Impl& m = *impl_;
+  const int index = m.find_cell(id);
+  if (!m.params.ecc_en || !m.params.mcast_en || !m.stored(index) || !m.cells[index].multicast ||
+      m.cells[index].linked) {
+    return false;
+  }
+  Cell& cell = m.cells[index];
+  if (!cell.fanout_fault) {
+    cell.fanout_error = WordError{};
+  }
+  cell.fanout_fault = true;
+  Impl::add_flips(cell.fanout_error, error);
+  return true;
+}
+
+void Model::note_queue_error(int input, Memory memory, const WordError& error) {
+  if (input >= 0 && input < impl_->n) {
+    impl_->queue_errors[input].push_back({memory, error});
+  }
+}
+
+bool Model::start_flush(int input) {
+  Impl& m = *impl_;
+  if (!m.params.ecc_en || input < 0 || input >= m.n || m.flush_closed(input, m.cycle)) {
+    return false;
+  }
+  m.flush_request[input] = true;
+  return true;
+}
+
+int Model::cell_bank(uint64_t id) const {
+  const int index = impl_->find_cell(id);
+  return impl_->stored(index) ? impl_->cells[index].bank : -1;
 }
 
 uint64_t Model::stat_count(int port, int index) const {

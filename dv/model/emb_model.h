@@ -22,6 +22,32 @@ struct ModelParams {
   int egress_cells = 128;
   bool mcast_en = true;  // multicast cells are destination drops when false
   bool stats_en = true;
+  bool ecc_en = true;    // SECDED on every memory of the cell and queue paths
+};
+
+// Protected memories, numbered as the error log gives them
+enum class Memory { kCell, kLink, kFree, kFanout, kEgressCell, kEgressLink, kEgressFree };
+
+// SECDED code of the interface specification: a word of n data bits is stored as {P, C, D}
+namespace secded {
+int hamming_bits(int data_bits);                      // r
+int stored_bits(int data_bits);                       // n + r + 1
+uint32_t column(int data_bit);                        // v[k]
+uint32_t syndrome_of_flips(int data_bits, const std::vector<int>& flips);  // {e, s}
+// Check bits {P, C} (P in bit r) of a data word given as 32-bit chunks, least significant first
+uint32_t encode(const uint32_t* data, int data_bits);
+// Result of a read: 0 none, 1 corrected, 2 uncorrectable; corrected data bit or -1
+int classify(int data_bits, uint32_t syndrome, int& corrected_bit);
+}  // namespace secded
+
+// An error planted in one stored word: the flipped bits of {P, C, D} and where the word sits, as
+// the error log names it. Data bit b of a cell row holds bit b % 256 of beat 2r + b / 256, or of
+// beat 2r + 1 - b / 256 when high_first is set.
+struct WordError {
+  std::vector<int> flips;
+  int bank = 0;
+  uint32_t address = 0;
+  bool high_first = false;
 };
 
 // Statistics counter index: 4 * kind + class, then the two classless counters
@@ -35,6 +61,12 @@ enum StatKind {
 };
 constexpr int kStatCrcDrop = 24;
 constexpr int kStatFramingDrop = 25;
+constexpr int kStatInputCorrected = 26;
+constexpr int kStatInputPoisoned = 27;
+constexpr int kStatInputQueueError = 28;
+constexpr int kStatOutputCorrected = 29;
+constexpr int kStatOutputUncorrectable = 30;
+constexpr int kStatOutputQueueError = 31;
 constexpr int kStatCounters = 32;
 constexpr int stat_index(StatKind kind, int cls) { return 4 * static_cast<int>(kind) + cls; }
 
@@ -103,22 +135,28 @@ struct CycleOut {
   };
   std::array<Port, kMaxPorts> port{};
   uint32_t prdata = 0;
+  uint32_t prdata_known = 0xFFFFFFFFu;  // bits of prdata the model is sure of (interrupt and log reads)
   bool pready = false;
   bool pslverr = false;
   bool irq = false;
   bool irq_fatal = false;
+  bool irq_known = true;        // false while a status bit it depends on may or may not be set yet
+  bool irq_fatal_known = true;
   bool issue_valid = false;
   std::array<Xfer, kMaxPorts> issue{};
   std::array<McastXfer, kMaxPorts> mcast{};
+  uint32_t flush_start = 0;  // inputs whose flush starts in this cycle, as emb_cioq.flush_start
 };
 
 // Drop reasons, in counting order
-enum class Drop { kFraming, kCrc, kDest, kAdmission };
+enum class Drop { kFraming, kCrc, kDest, kAdmission, kFlush, kPoison };
 
 // A cell's life as the model sees it
 struct CellEvent {
-  enum class Kind { kAccepted, kDropped, kDeparted } kind;
-  uint64_t cycle = 0;         // last beat accepted, drop counted, or first egress beat
+  // kLost: copies of an accepted cell that will never leave (flushed or poisoned), dest_map
+  // holding the outputs lost and issued_lost those of them that an issue step had sent
+  enum class Kind { kAccepted, kDropped, kDeparted, kLost } kind;
+  uint64_t cycle = 0;         // last beat accepted, drop counted, first egress beat, or loss
   int input = 0;
   int output = 0;
   int cls = 0;
@@ -126,6 +164,7 @@ struct CellEvent {
   uint64_t id = 0;            // order of acceptance over the whole run
   bool multicast = false;
   uint32_t dest_map = 0;      // multicast destinations; output is then the lowest one
+  uint32_t issued_lost = 0;
 };
 
 class Model {
@@ -144,6 +183,26 @@ class Model {
 
   // Total of one statistics counter since reset, never cleared by reads
   uint64_t stat_count(int port, int index) const;
+
+  // Error injection, called between cycles. id is the CellEvent id of an accepted cell. Each call
+  // returns false, and changes nothing, when the word is not where the call needs it:
+  //   cell row    the cell is in its input bank (from its last row written until freed)
+  //   egress row  the copy is queued at that output and not started
+  //   link entry  the unicast cell is linked and not popped, and no successor in its bank yet
+  //   fanout      the multicast cell is allocated and not yet linked
+  // The model decides when each word is read and reports every read as the specification says.
+  bool inject_cell_error(uint64_t id, int row, const WordError& error);
+  bool inject_egress_error(uint64_t id, int output, int row, const WordError& error);
+  bool inject_link_error(uint64_t id, const WordError& error);
+  bool inject_fanout_error(uint64_t id, const WordError& error);
+  // Where an uncorrectable word of the input's queue memories sits, for the log of the next flush
+  void note_queue_error(int input, Memory memory, const WordError& error);
+
+  // A flush of the input starts in the next cycle() call (cycle D); false during a flush of it
+  bool start_flush(int input);
+
+  // Bank of an accepted cell in its input buffer, -1 when not stored
+  int cell_bank(uint64_t id) const;
 
  private:
   struct Impl;

@@ -654,7 +654,7 @@ void test_registers() {
   bench.reset();
   const int id = bench.apb_op(0, false, 0x000);
   const int build = bench.apb_op(2, false, 0x004);
-  const int unmapped = bench.apb_op(4, false, 0x014);
+  const int unmapped = bench.apb_op(4, false, 0x02C);
   const int read_only = bench.apb_op(6, true, 0x000, 0);
   const int strobe = bench.apb_op(8, true, 0x114, 0x0000FFFF, 0x2);
   const int caps = bench.apb_op(10, false, 0x114);
@@ -663,11 +663,12 @@ void test_registers() {
   const int gap = bench.apb_op(24, false, 0x400 + 0x1C);
   bench.run_until(30);
   check(bench.apb[id].rdata == 0x454D4201 && bench.apb[id].ready && !bench.apb[id].error, "ID");
-  check(bench.apb[build].rdata == 0x01000320, "BUILD");
+  check(bench.apb[build].rdata == 0x01000720, "BUILD");
   check(bench.apb[unmapped].error && bench.apb[read_only].error, "unmapped and read-only errors");
   check(!bench.apb[strobe].error && bench.apb[caps].rdata == 0x0F04, "byte strobe on CAPS");
   check(bench.apb[slot].rdata == 2, "SLOT in the setup phase");
-  check(bench.apb[beyond].error && bench.apb[gap].error, "drop counter holes are unmapped");
+  check(!bench.apb[beyond].error && bench.apb[beyond].rdata == 0, "last DROP register of port 31 is mapped");
+  check(!bench.apb[gap].error && bench.apb[gap].rdata == 0, "flush drop counter at DROP + 0x1C");
 }
 
 McastXfer mcast(int cls, uint32_t grant, uint32_t dest, int head_bank, bool last) {
@@ -726,7 +727,7 @@ void test_mcast_basic() {
             disabled.model.stat_count(2, stat_index(kStatDestinationDrop, 1)) == 1 &&
             disabled.mcast_is(49, 2, McastXfer{}),
         "without MCAST_EN a multicast cell is a destination drop");
-  check(disabled.apb[build].rdata == 0x01000220, "BUILD without MCAST_EN");
+  check(disabled.apb[build].rdata == 0x01000620, "BUILD without MCAST_EN");
 }
 
 // A paused output stays in the residue, and the cell is freed after its last copy

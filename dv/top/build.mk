@@ -12,8 +12,9 @@ TOP_MODEL_SRC := $(filter-out %/model_selftest.cpp,$(wildcard dv/model/*.cpp))
 TOP_PORTS ?= 32
 TOP_VFLAGS_EXTRA ?=
 
-# Tests run on the build without multicast and statistics
-TOP_LEAN_TESTS ?= single_cell header_errors mcast_build_off stats_build_off apb_registers random_uniform_moderate
+# Tests run on the build without multicast, statistics and SECDED. A test listed
+# here must not need SECDED.
+TOP_LEAN_TESTS ?= single_cell header_errors mcast_build_off stats_build_off apb_registers irq_registers random_uniform_moderate
 
 # Build options of the lean build, for the core and the harness. It runs at 8
 # ports, which compiles in a fraction of the time of the 32-port build.
@@ -32,7 +33,7 @@ $(TOP_BIN): $(RTL_SRC) $(RTL_F) $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/
 	  -CFLAGS "$(CXXFLAGS_TB) -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(TOP_PORTS) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model)" \
 	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC))
 
-# The same core without multicast and statistics, at 8 ports
+# The same core without multicast, statistics and SECDED, at 8 ports
 $(TOP_LEAN_BIN): $(TOP_DIR)/build.mk $(RTL_SRC) $(RTL_F) $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h
 	@mkdir -p $(TOP_BUILD)/obj_lean
 	$(VERILATOR) --cc --exe --build -j $(JOBS) $(VFLAGS) -f $(RTL_F) --top-module emb_cioq \

@@ -2,13 +2,16 @@
 
 #pragma once
 
+#include <cstring>
 #include <memory>
+#include <string>
 #include <type_traits>
 
 #include "Vemb_cioq.h"
 #include "Vemb_cioq___024root.h"
 #include "emb_model.h"
 #include "verilated.h"
+#include "verilated_syms.h"
 
 namespace tb {
 
@@ -51,7 +54,29 @@ class Dut {
     top_->eval();
     top_->rst_ni = 0;
     top_->eval();
+    const VerilatedScope* scope = context_->scopeFind("TOP.emb_cioq");
+    const VerilatedVar* point = scope ? scope->varFind("flush_start") : nullptr;
+    flush_start_ = point ? static_cast<const uint8_t*>(point->datap()) : nullptr;
   }
+
+  // A public array below the top (scope path as in the RTL hierarchy), one entry per word
+  struct Array {
+    uint8_t* data = nullptr;
+    int entry_bytes = 0;
+    int entries = 0;
+  };
+  Array find_array(const std::string& path, const char* name = "mem") const {
+    Array array;
+    const VerilatedScope* scope = context_->scopeFind(("TOP.emb_cioq." + path).c_str());
+    const VerilatedVar* var = scope ? scope->varFind(name) : nullptr;
+    if (var == nullptr || var->udims() != 1) return array;
+    array.data = static_cast<uint8_t*>(var->datap());
+    array.entry_bytes = static_cast<int>(var->entSize());
+    array.entries = var->elements(1);
+    return array;
+  }
+
+  bool has_flush_start() const { return flush_start_ != nullptr; }
 
   ~Dut() { top_->final(); }
 
@@ -113,6 +138,9 @@ class Dut {
       xfer.head_bank = entry & 1;
     }
 
+    out.flush_start = 0;
+    if (flush_start_) std::memcpy(&out.flush_start, flush_start_, num_ports_ > 16 ? 4 : num_ports_ > 8 ? 2 : 1);
+
     // Multicast entries are 69 bits wide, so they are read only in an issue cycle
     out.mcast = {};
     if (out.issue_valid) {
@@ -142,6 +170,7 @@ class Dut {
 
  private:
   int num_ports_;
+  const uint8_t* flush_start_ = nullptr;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vemb_cioq> top_;
 };

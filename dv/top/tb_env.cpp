@@ -52,11 +52,16 @@ Cell make_multicast_cell(const CellDesc& desc, uint32_t bitmap, int num_ports) {
 Env::Env(const Options& opts)
     : options(opts),
       num_ports(opts.num_ports),
-      model_(emb::ModelParams{opts.num_ports, 1024, 128, opts.mcast_en, opts.stats_en}),
+      model_(emb::ModelParams{opts.num_ports, 1024, 128, opts.mcast_en, opts.stats_en, opts.ecc_en}),
       rng_(mix64(opts.seed * 7919 + 17)) {
 #ifdef EMB_WITH_RTL
   if (!opts.model_only) dut_ = std::make_unique<Dut>(opts.argc, opts.argv, num_ports);
+  if (dut_ && opts.ecc_en && !dut_->has_flush_start()) {
+    throw TestFailure("observation point emb_cioq.flush_start is missing, so flushes cannot be checked");
+  }
 #endif
+  flush_request_.assign(num_ports, false);
+  flush_drops.assign(num_ports, {0, 0, 0, 0});
   egress_xoff.assign(num_ports, 0);
   tready_force.assign(num_ports, -1);
   issue_count.assign(num_ports, std::vector<uint64_t>(num_ports, 0));
@@ -110,7 +115,26 @@ void Env::step() {
   }
 #endif
   hold_apb(in, dut_seen);
+
+  // Flushes start in the core, or in the model alone when a model-only test asks
+  uint32_t flush_bits = 0;
+#ifdef EMB_WITH_RTL
+  if (dut_seen && rst_n_ && cycle_ >= 0) flush_bits = dut_seen->flush_start;
+#endif
+  for (int i = 0; i < num_ports; ++i) {
+    if (flush_request_[i]) flush_bits |= 1u << i;
+    flush_request_[i] = false;
+    if ((flush_bits >> i & 1) && !model_.start_flush(i)) {
+      fail("flush of input " + std::to_string(i) + " started during a flush of it, or in a build without SECDED");
+    }
+  }
   model_.cycle(in, model_out);
+  for (int i = 0; i < num_ports; ++i) {
+    if (model_out.flush_start >> i & 1) {
+      flushes.emplace_back(i, cycle_);
+      if (progress) std::printf("  flush of input %d starts in cycle %lld\n", i, static_cast<long long>(cycle_));
+    }
+  }
   const emb::CycleOut* seen = &model_out;
 #ifdef EMB_WITH_RTL
   // Only power_up_reset compares the first cycle, so that other tests get past power-up
@@ -206,6 +230,11 @@ void Env::on_reset() {
   apb_stage_ = 0;
   apb_wait_ = 0;
   model_wait_left_ = -1;
+  model_id_.clear();
+  harness_id_.clear();
+  corrupt_.clear();
+  std::fill(flush_request_.begin(), flush_request_.end(), false);
+  for (auto& counts : flush_drops) counts = {0, 0, 0, 0};
 }
 
 uint64_t Env::send(int input, int output, int cls, CellKind kind, int beats) {
@@ -395,7 +424,7 @@ void Env::compare(const emb::CycleOut& dut, const emb::CycleOut& model) {
     // Window reads may take or leave events of the last few cycles, so their sums are checked
     // instead
     const bool window_read = !compare_in_.pwrite && emb::is_stat_window(compare_in_.paddr);
-    if (model.pready && !window_read && model.prdata != dut.prdata) {
+    if (model.pready && !window_read && ((model.prdata ^ dut.prdata) & model.prdata_known) != 0) {
       char expected_text[16];
       char seen_text[16];
       std::snprintf(expected_text, sizeof expected_text, "0x%08x", model.prdata);
@@ -403,8 +432,13 @@ void Env::compare(const emb::CycleOut& dut, const emb::CycleOut& model) {
       mismatch("prdata_o", expected_text, seen_text);
     }
   }
-  bit("irq_o", model.irq, dut.irq);
-  bit("irq_fatal_o", model.irq_fatal, dut.irq_fatal);
+  if (model.irq_known) bit("irq_o", model.irq, dut.irq);
+  if (model.irq_fatal_known) bit("irq_fatal_o", model.irq_fatal, dut.irq_fatal);
+  const uint32_t extra_flush = model.flush_start & ~dut.flush_start;
+  if (extra_flush != 0) {
+    mismatch("flush_start", "a flush of input " + std::to_string(std::countr_zero(extra_flush)) +
+             " predicted from its link entry", "none");
+  }
   bit("issue_valid", model.issue_valid, dut.issue_valid);
   if (model.issue_valid) {
     for (int i = 0; i < num_ports; ++i) {
@@ -460,13 +494,17 @@ void Env::observe(const emb::CycleIn& in, const emb::CycleOut& out) {
     if (port_out.m_tvalid && port_in.m_tready) {
       if (monitor.beat == 0) monitor.first_beat_cycle = static_cast<uint64_t>(cycle_);
       std::copy(port_out.m_tdata.begin(), port_out.m_tdata.end(), monitor.cell.begin() + monitor.beat * emb::kBeatBytes);
+      if (port_out.m_tuser && monitor.beat != 7) {
+        fail("egress port " + std::to_string(p) + " tuser on beat " + std::to_string(monitor.beat));
+      }
+      if (monitor.beat == 7) monitor.tuser = port_out.m_tuser;
       if (port_out.m_tlast != (monitor.beat == 7)) {
         fail("egress port " + std::to_string(p) + " tlast " + std::to_string(port_out.m_tlast) + " on beat " +
              std::to_string(monitor.beat));
       }
       if (++monitor.beat == 8) {
         monitor.beat = 0;
-        deliver(p, monitor.cell, monitor.first_beat_cycle);
+        deliver(p, monitor.cell, monitor.first_beat_cycle, monitor.tuser);
       }
     }
   }
@@ -565,7 +603,26 @@ void Env::check_issue(const emb::CycleOut& out) {
   }
 }
 
-void Env::deliver(int port, const Cell& cell, uint64_t first_beat_cycle) {
+void Env::deliver(int port, const Cell& delivered, uint64_t first_beat_cycle, bool tuser) {
+  // Undo the data bits planted in an uncorrectable egress row, which leave as stored
+  Cell cell = delivered;
+  bool expect_tuser = false;
+  for (auto it = corrupt_.lower_bound({port, 0}); it != corrupt_.end() && it->first.first == port; ++it) {
+    Cell trial = delivered;
+    for (int bit : it->second) trial[bit / 8] ^= static_cast<uint8_t>(1u << (bit % 8));
+    if (cell_id(trial) == it->first.second && expected.count(it->first.second)) {
+      cell = trial;
+      expect_tuser = true;
+      corrupt_.erase(it);
+      break;
+    }
+  }
+  if (tuser != expect_tuser) {
+    fail("egress port " + std::to_string(port) + " delivered cell " + std::to_string(cell_id(cell)) + " with tuser " +
+         std::to_string(tuser) + ", harness planted " + (expect_tuser ? "an uncorrectable" : "no uncorrectable") +
+         " egress row");
+  }
+  if (tuser) ++tuser_cells;
   uint64_t id = cell_id(cell);
   auto it = expected.find(id);
   if (it == expected.end()) {
@@ -643,10 +700,14 @@ void Env::deliver_multicast(int port, const Cell& cell, uint64_t first_beat_cycl
 void Env::take_model_events() {
   for (const emb::CellEvent& event : model_.take_events()) {
     if (event.kind == emb::CellEvent::Kind::kDeparted) continue;
+    if (event.kind == emb::CellEvent::Kind::kLost) {
+      lose(event);
+      continue;
+    }
     if (event.input < 0 || event.input >= num_ports) fail("model event names input " + std::to_string(event.input));
     IngressDriver& driver = ingress_[event.input];
     if (driver.terminated.empty()) {
-      fail("model reported a cell on input " + std::to_string(event.input) + " that the harness did not send");
+      fail("model reported a cell on input " + std::to_string(event.input) + " that the harness did not send (kind " + std::to_string(static_cast<int>(event.kind)) + ", drop " + std::to_string(static_cast<int>(event.drop)) + ")");
     }
     uint64_t id = driver.terminated.front();
     driver.terminated.pop_front();
@@ -663,6 +724,8 @@ void Env::take_model_events() {
       check(event.cycle == record.last_beat_cycle,
             "model accepted " + name + " at cycle " + std::to_string(event.cycle) + ", harness saw its last beat at " +
                 std::to_string(record.last_beat_cycle));
+      model_id_[id] = event.id;
+      harness_id_[event.id] = id;
       if (record.dest_map == 0) {
         arrivals.push_back(emb::Arrival{record.last_beat_cycle, event.input, event.output,
                                         emb::zero_load_latency(record.last_beat_cycle)});
@@ -679,8 +742,47 @@ void Env::take_model_events() {
       --pending_count_;
       continue;
     }
+    if (event.drop == emb::Drop::kFlush) {
+      // Checked in a flush or cancelled in reception: never delivered
+      if (good) {
+        expected.erase(it);
+        --pending_count_;
+        ++flush_drops[event.input][event.cls];
+      }
+      continue;
+    }
     check(!good, "model dropped well-formed " + name);
   }
+}
+
+// Copies of an accepted cell that the model says will never leave
+void Env::lose(const emb::CellEvent& event) {
+  auto found = harness_id_.find(event.id);
+  if (found == harness_id_.end()) fail("model lost cell " + std::to_string(event.id) + " that the harness never saw accepted");
+  const uint64_t id = found->second;
+  auto it = expected.find(id);
+  if (it == expected.end()) fail("model lost cell " + std::to_string(id) + ", which already left");
+  Expected& record = it->second;
+  const CellDesc& desc = record.desc;
+  for (int j = 0; j < num_ports; ++j) {
+    if (!(event.dest_map >> j & 1)) continue;
+    ++lost_cells;
+    const size_t flow = (static_cast<size_t>(desc.input) * num_ports + j) * emb::kClasses + desc.cls;
+    if (event.issued_lost >> j & 1) {
+      if (record.dest_map != 0) {
+        ++mcast_departed_[flow];
+      } else {
+        ++flow_departed_[flow];
+      }
+    }
+  }
+  if (record.dest_map != 0) {
+    record.dest_map &= ~event.dest_map;
+    if ((record.delivered & ~record.dest_map) != 0) fail("model lost a copy of cell " + std::to_string(id) + " already delivered");
+    if (record.delivered != record.dest_map && record.dest_map != 0) return;
+  }
+  expected.erase(it);
+  --pending_count_;
 }
 
 uint32_t Env::apb_read(uint16_t addr, bool* error) {
@@ -729,6 +831,199 @@ void Env::check_drop_counters() {
       }
     }
   }
+}
+
+// Error injection
+
+std::string Env::input_path(int input, const std::string& unit, int bank) const {
+  const std::string voq = "g_input[" + std::to_string(input) + "].u_voq.";
+  const std::string b = std::to_string(bank);
+  if (unit == "cells") return voq + "g_bank[" + b + "].u_cells.g_flops";
+  if (unit == "link") return voq + "g_pop[" + b + "].u_link.g_flops";
+  if (unit == "free") return voq + "g_bank[" + b + "].u_free.u_list.g_flops";
+  return voq + "g_mcast.g_bank[" + b + "].u_fanout.g_flops";
+}
+
+// Cell number whose row 0 in a bank array holds the first two beats of cell id, -1 if none
+int Env::scan_row0(const std::string& path, uint64_t id) {
+#ifdef EMB_WITH_RTL
+  auto it = expected.find(id);
+  if (it == expected.end()) fail("cell " + std::to_string(id) + " is not in the core");
+  const Cell bytes = it->second.dest_map != 0 ? make_multicast_cell(it->second.desc, it->second.dest_map, num_ports)
+                                              : make_cell(it->second.desc, num_ports);
+  const Dut::Array array = dut_->find_array(path);
+  if (!array.data) fail("RAM array " + path + ".mem not found");
+  int found = -1;
+  for (int entry = 0; entry < array.entries; entry += 4) {
+    const uint8_t* word = array.data + static_cast<size_t>(entry) * array.entry_bytes;
+    for (int layout = 0; layout < 2; ++layout) {
+      if (row_layout_ >= 0 && layout != row_layout_) continue;
+      const bool match = std::equal(bytes.begin(), bytes.begin() + 32, word + 32 * layout) &&
+                         std::equal(bytes.begin() + 32, bytes.begin() + 64, word + 32 * (1 - layout));
+      if (!match) continue;
+      if (found >= 0) fail("cell " + std::to_string(id) + " found twice in " + path);
+      found = entry / 4;
+      row_layout_ = layout;
+    }
+  }
+  return found;
+#else
+  (void)path;
+  (void)id;
+  return -1;
+#endif
+}
+
+// Flip bits of one stored word after checking its code against the specification's
+void Env::flip_word(const std::string& path, uint32_t address, int data_bits, const std::vector<int>& flips) {
+#ifdef EMB_WITH_RTL
+  const Dut::Array array = dut_->find_array(path);
+  if (!array.data) fail("RAM array " + path + ".mem not found");
+  if (static_cast<int>(address) >= array.entries) fail("address " + std::to_string(address) + " beyond " + path);
+  uint8_t* word = array.data + static_cast<size_t>(address) * array.entry_bytes;
+  const int stored = emb::secded::stored_bits(data_bits);
+  if (stored > array.entry_bytes * 8) fail(path + " entries are narrower than the code word");
+  auto bit_of = [&](int k) { return (word[k / 8] >> (k % 8)) & 1u; };
+  if (!flipped_[{path, address}]) {
+    std::vector<uint32_t> data((data_bits + 31) / 32, 0);
+    for (int k = 0; k < data_bits; ++k) data[k / 32] |= bit_of(k) << (k % 32);
+    uint32_t check = 0;
+    for (int k = data_bits; k < stored; ++k) check |= bit_of(k) << (k - data_bits);
+    const uint32_t expected_check = emb::secded::encode(data.data(), data_bits);
+    if (check != expected_check) {
+      char text[160];
+      std::snprintf(text, sizeof text, "%s word %u stores check bits 0x%x, the specification's code gives 0x%x",
+                    path.c_str(), address, check, expected_check);
+      fail(text);
+    }
+  }
+  flipped_[{path, address}] = true;
+  for (int bit : flips) {
+    if (bit < 0 || bit >= stored) fail("flip of bit " + std::to_string(bit) + " outside the stored word of " + path);
+    word[bit / 8] ^= static_cast<uint8_t>(1u << (bit % 8));
+  }
+#else
+  (void)path;
+  (void)address;
+  (void)data_bits;
+  (void)flips;
+#endif
+}
+
+bool Env::find_cell(uint64_t id, int* bank, int* cell) {
+  auto it = model_id_.find(id);
+  const int model_bank = it == model_id_.end() ? -1 : model_.cell_bank(it->second);
+  if (bank) *bank = model_bank;
+  if (cell) *cell = -1;
+  if (model_bank < 0) return false;
+  if (cell) *cell = 0;  // the model-only build has no RAM, so every cell is cell 0
+#ifdef EMB_WITH_RTL
+  if (dut_) {
+    const int number = scan_row0(input_path(expected.at(id).desc.input, "cells", model_bank), id);
+    if (number < 0) fail("cell " + std::to_string(id) + " is not in input bank " + std::to_string(model_bank));
+    if (cell) *cell = number;
+  }
+#endif
+  return true;
+}
+
+bool Env::inject_cell_error(uint64_t id, int row, const std::vector<int>& flips) {
+  int bank = -1;
+  int number = -1;
+  if (!find_cell(id, &bank, &number)) return false;
+  emb::WordError error{flips, bank, static_cast<uint32_t>(4 * std::max(number, 0) + row), row_layout_ == 1};
+  if (!model_.inject_cell_error(model_id_.at(id), row, error)) return false;
+#ifdef EMB_WITH_RTL
+  if (dut_) flip_word(input_path(expected.at(id).desc.input, "cells", bank), error.address, 512, flips);
+#endif
+  return true;
+}
+
+bool Env::inject_egress_error(uint64_t id, int output, int row, const std::vector<int>& flips) {
+  auto it = model_id_.find(id);
+  if (it == model_id_.end() || output < 0 || output >= num_ports) return false;
+  int bank = 0;
+  int number = 0;
+#ifdef EMB_WITH_RTL
+  std::string path;
+  if (dut_) {
+    number = -1;
+    for (int plane = 0; plane < 2 && number < 0; ++plane) {
+      path = "g_output[" + std::to_string(output) + "].u_egress_buffer.g_plane[" + std::to_string(plane) +
+             "].u_bank.g_flops";
+      number = scan_row0(path, id);
+      bank = plane;
+    }
+    if (number < 0) return false;
+  }
+#endif
+  emb::WordError error{flips, bank, static_cast<uint32_t>(4 * number + row), row_layout_ == 1};
+  if (!model_.inject_egress_error(it->second, output, row, error)) return false;
+#ifdef EMB_WITH_RTL
+  if (dut_) flip_word(path, error.address, 512, flips);
+#endif
+
+  // Remember the data bits an uncorrectable row will deliver as stored
+  int kept = 0;
+  if (emb::secded::classify(512, emb::secded::syndrome_of_flips(512, flips), kept) == 2) {
+    auto& bits = corrupt_[{output, id}];
+    for (int bit : flips) {
+      if (bit >= 512) continue;
+      const int beat = 2 * row + ((bit / 256) ^ (row_layout_ == 1 ? 1 : 0));
+      const int cell_bit = beat * 256 + bit % 256;
+      auto found = std::find(bits.begin(), bits.end(), cell_bit);
+      if (found == bits.end()) {
+        bits.push_back(cell_bit);
+      } else {
+        bits.erase(found);
+      }
+    }
+  }
+  return true;
+}
+
+bool Env::inject_link_error(uint64_t id, const std::vector<int>& flips) {
+  int bank = -1;
+  int number = -1;
+  if (!find_cell(id, &bank, &number)) return false;
+  emb::WordError error{flips, bank, static_cast<uint32_t>(std::max(number, 0)), false};
+  if (!model_.inject_link_error(model_id_.at(id), error)) return false;
+#ifdef EMB_WITH_RTL
+  if (dut_) flip_word(input_path(expected.at(id).desc.input, "link", bank), error.address, 19, flips);
+#endif
+  return true;
+}
+
+bool Env::inject_fanout_error(uint64_t id, const std::vector<int>& flips) {
+  int bank = -1;
+  int number = -1;
+  if (!find_cell(id, &bank, &number)) return false;
+  emb::WordError error{flips, bank, static_cast<uint32_t>(std::max(number, 0)), false};
+  if (!model_.inject_fanout_error(model_id_.at(id), error)) return false;
+  const int input = expected.at(id).desc.input;
+  model_.note_queue_error(input, emb::Memory::kFanout, error);
+#ifdef EMB_WITH_RTL
+  if (dut_) flip_word(input_path(input, "fanout", bank), error.address, 32, flips);
+#endif
+  return true;
+}
+
+bool Env::inject_free_error(int input, int bank, int position, const std::vector<int>& flips) {
+  if (!options.ecc_en || input < 0 || input >= num_ports || bank < 0 || bank > 1 || position < 0) return false;
+  emb::WordError error{flips, bank, static_cast<uint32_t>(position), false};
+  model_.note_queue_error(input, emb::Memory::kFree, error);
+#ifdef EMB_WITH_RTL
+  if (dut_) flip_word(input_path(input, "free", bank), error.address, 9, flips);
+#endif
+  return true;
+}
+
+void Env::start_flush(int input) {
+#ifdef EMB_WITH_RTL
+  if (dut_) fail("start_flush is for the model-only build; the core starts its own flushes");
+#endif
+  check(input >= 0 && input < num_ports, "start_flush of input " + std::to_string(input));
+  flush_request_[input] = true;
 }
 
 // Read one statistics counter through the window and add it to the running sum

@@ -28,6 +28,39 @@
 //              reference model's own counts
 //   Checks     fail(message), check(condition, message); every cycle the core is compared
 //              with the model, including issue_xfer and issue_mcast at each issue_valid
+//   Errors     (ECC builds; each returns false when the word is not where the call needs it)
+//              inject_cell_error(id, row, flips) flips bits of row 0..3 of cell id in its input
+//              bank, from its last row written until its last transfer reads it.
+//              inject_egress_error(id, output, row, flips) flips bits of the copy queued at
+//              output (from y+20 until the copy is started).
+//              inject_link_error(id, flips) flips the link entry of unicast cell id (linked, not
+//              issued, and the next cell of its queue in the same bank already linked, so the
+//              entry is written; it is read at the pop of the cell). The model predicts the
+//              flush of an uncorrectable link entry itself, also in the model-only build.
+//              inject_fanout_error(id, flips) flips the bitmap of multicast cell id (allocated, not
+//              yet linked). inject_free_error(input, bank, position, flips) flips a free-list word.
+//              flips are bit positions in the stored word {P, C, D} (data bits first): one bit is
+//              a corrected error, two are uncorrectable. In the RTL build the bits are flipped in
+//              the RAM arrays through public_flat_rw (cells are found by scanning the bank for
+//              their row 0) and the stored code is checked against emb::secded. The model then
+//              predicts every read: corrected words are delivered intact and counted (26, 29),
+//              poisoned cells are dropped at each output at y+19 with their credits, egress rows
+//              set tuser on beat 7 (30), and so on. Corrected free-list words and multicast link
+//              refills are not predicted, so inject those uncorrectable only.
+//              find_cell(id, &bank, &cell) gives where a cell sits in its input buffer (cell 0
+//              in the model-only build, which then logs address 4 * 0 + row).
+//   Flush      In the RTL build every flush comes from emb_cioq.flush_start, read each cycle and
+//              passed to the model as cycle D; flushes lists (input, D). In the model-only build
+//              start_flush(input) makes the next cycle D. A flushed or poisoned cell is taken off
+//              the scoreboard (lost_cells counts copies), and a flush counts one uncorrectable
+//              queue word (28) logged as the last inject_*/note call on that input named it.
+//   Interrupts IRQ_STATUS, FLUSH_PORTS and the error log are set "within 4 cycles", so the model
+//              marks a bit unsure from its event until 5 cycles after it (egress rows: until 10
+//              cycles after the cell start plus 2 per row). prdata of those reads, irq_o and
+//              irq_fatal_o are compared in lockstep only where the model is sure; a W1C clear
+//              written while a bit is unsure leaves it unsure until the next event or clear.
+//              Read them after the events settle to check them in full. Statistics counters
+//              26 to 31 and 20 to 23 may count up to 24 cycles late: read them with the core idle.
 
 #pragma once
 
@@ -58,6 +91,9 @@
 #ifndef EMB_STATS_EN
 #define EMB_STATS_EN 1
 #endif
+#ifndef EMB_ECC_EN
+#define EMB_ECC_EN 1
+#endif
 
 namespace tb {
 
@@ -71,6 +107,12 @@ constexpr uint16_t kId = 0x000;
 constexpr uint16_t kBuild = 0x004;
 constexpr uint16_t kCtrl = 0x008;
 constexpr uint16_t kSlot = 0x00C;
+constexpr uint16_t kIrqStatus = 0x014;
+constexpr uint16_t kIrqEnable = 0x018;
+constexpr uint16_t kFlushPorts = 0x01C;
+constexpr uint16_t kErrLog = 0x020;
+constexpr uint16_t kErrAddr = 0x024;
+constexpr uint16_t kErrSyndrome = 0x028;
 constexpr uint16_t kThreshCount = 0x100;
 constexpr uint16_t kThresh0 = 0x104;
 constexpr uint16_t kCaps = 0x114;
@@ -86,6 +128,7 @@ constexpr uint16_t kStatWindow = emb::kRegStatWindow;
 constexpr uint16_t kActive = 0x100;  // offset from a shadow register to its active copy
 constexpr uint16_t kDrop = 0x400;
 constexpr uint16_t kDropStride = 0x20;
+constexpr uint16_t kDropFlush = 0x1C;  // offset in a port's DROP block
 }  // namespace reg
 
 struct Options {
@@ -97,6 +140,7 @@ struct Options {
   bool check_power_up = false;
   bool mcast_en = EMB_MCAST_EN != 0;
   bool stats_en = EMB_STATS_EN != 0;
+  bool ecc_en = EMB_ECC_EN != 0;
   int slots = -1;
   int warmup = -1;
   double load = -1;
@@ -159,6 +203,15 @@ class Env {
   void check_stat_counters();
   const emb::Model& model() const { return model_; }
 
+  // Errors and flushes
+  bool inject_cell_error(uint64_t id, int row, const std::vector<int>& flips);
+  bool inject_egress_error(uint64_t id, int output, int row, const std::vector<int>& flips);
+  bool inject_link_error(uint64_t id, const std::vector<int>& flips);
+  bool inject_fanout_error(uint64_t id, const std::vector<int>& flips);
+  bool inject_free_error(int input, int bank, int position, const std::vector<int>& flips);
+  bool find_cell(uint64_t id, int* bank, int* cell);
+  void start_flush(int input);
+
   // Checks
   void fail(const std::string& message);
   void check(bool condition, const std::string& message) {
@@ -196,6 +249,10 @@ class Env {
   std::function<void(uint64_t id)> on_generate;
   std::vector<std::array<uint64_t, 3>> injected_errors;  // [port] crc, dest, framing
   std::vector<std::array<uint64_t, emb::kClasses>> admission_drops;
+  std::vector<std::pair<int, int64_t>> flushes;  // (input, D) of every flush
+  std::vector<std::array<uint64_t, emb::kClasses>> flush_drops;  // cells dropped at ingress in a flush
+  uint64_t lost_cells = 0;                          // copies flushed or poisoned
+  uint64_t tuser_cells = 0;                         // cells delivered with tuser
 
  private:
   struct IngressDriver {
@@ -215,12 +272,13 @@ class Env {
     bool held_valid = false;
     emb::Beat held_data{};
     bool held_last = false;
+    bool tuser = false;
   };
 
   void drive(emb::CycleIn& in);
   void compare(const emb::CycleOut& dut, const emb::CycleOut& model);
   void observe(const emb::CycleIn& in, const emb::CycleOut& out);
-  void deliver(int port, const Cell& cell, uint64_t first_beat_cycle);
+  void deliver(int port, const Cell& cell, uint64_t first_beat_cycle, bool tuser = false);
   void deliver_multicast(int port, const Cell& cell, uint64_t first_beat_cycle, Expected& record);
   Cell build_cell(const CellDesc& desc) const;
   void hold_apb(emb::CycleIn& in, const emb::CycleOut* dut_out);
@@ -228,6 +286,11 @@ class Env {
   void take_model_events();
   void on_reset();
   std::string where() const;
+  void lose(const emb::CellEvent& event);
+  int scan_row0(const std::string& path, uint64_t id);
+  void flip_word(const std::string& path, uint32_t address, int data_bits, const std::vector<int>& flips);
+  std::string input_path(int input, const std::string& unit, int bank) const;
+  void read_flush_start();
 
   emb::Model model_;
   emb::CycleIn compare_in_;
@@ -254,6 +317,13 @@ class Env {
   std::vector<uint64_t> mcast_issued_;     // copies issued per (input, output, class)
   std::vector<uint64_t> mcast_departed_;
   std::vector<std::array<uint64_t, emb::kStatCounters>> stat_sum_;
+  std::unordered_map<uint64_t, uint64_t> model_id_;    // harness id to model id
+  std::unordered_map<uint64_t, uint64_t> harness_id_;  // model id to harness id
+  std::vector<bool> flush_request_;                    // model-only flushes for the next cycle
+  int row_layout_ = -1;  // RAM row holds beat 2r in bits 255:0 (0) or 511:256 (1), once seen
+  // Data bits of an egress copy flipped uncorrectably, by (output, harness id): expected bytes
+  std::map<std::pair<int, uint64_t>, std::vector<int>> corrupt_;
+  std::map<std::pair<std::string, uint32_t>, bool> flipped_;  // words already flipped
   std::mt19937_64 wait_rng_{12345};
 
   // APB master state

@@ -375,13 +375,15 @@ void test_apb_registers(Env& env) {
 
   // Reset values, shadow and active
   uint32_t build = static_cast<uint32_t>(env.num_ports) | (static_cast<uint32_t>(env.options.mcast_en) << 8) |
-                   (static_cast<uint32_t>(env.options.stats_en) << 9) | (256u << 16);
+                   (static_cast<uint32_t>(env.options.stats_en) << 9) | (static_cast<uint32_t>(env.options.ecc_en) << 10) |
+                   (256u << 16);
   const RegisterReset resets[] = {
       {reg::kId, 0x454D4201},   {reg::kBuild, build},      {reg::kCtrl, 0},          {0x100, 2},
       {0x104, 1},               {0x108, 2},                {0x10C, 4},               {0x110, 8},
       {reg::kCaps, 0x0804},     {reg::kAdmitShift, 0x3333}, {reg::kCreditReserve, 0x08080808},
       {reg::kXoffLevel, 512},   {reg::kXonLevel, 384},     {kAgeLimit, 64},          {kEgressMode, 0xF},
-      {kQuantum, 0x01010101}};
+      {kQuantum, 0x01010101},   {reg::kIrqStatus, 0},           {reg::kIrqEnable, 0x30},       {reg::kFlushPorts, 0},
+      {reg::kErrLog, 0},             {reg::kErrAddr, 0},             {reg::kErrSyndrome, 0}};
   for (const auto& entry : resets) {
     bool error = true;
     uint32_t value = env.apb_read(entry.addr, &error);
@@ -447,7 +449,8 @@ void test_apb_registers(Env& env) {
   }
 
   // Errors: unmapped addresses and read-only registers
-  std::vector<uint16_t> unmapped = {0x014, 0x0FC, 0x134, 0x1FC, 0x234, 0x41C, 0x43C, 0xFFC};
+  std::vector<uint16_t> unmapped = {0x02C, 0x0FC, 0x134, 0x1FC, 0x234, 0x402, 0xFFC};
+  if (env.num_ports < 32) unmapped.push_back(static_cast<uint16_t>(reg::kDrop + reg::kDropStride * env.num_ports));
   if (!env.options.stats_en) {
     unmapped.push_back(emb::kRegStatPort);
     unmapped.push_back(emb::stat_low_address(0));
@@ -458,7 +461,9 @@ void test_apb_registers(Env& env) {
     env.check(error, "no pslverr on read of unmapped " + std::to_string(addr));
     env.check(env.apb_write(addr, 0x1234), "no pslverr on write of unmapped " + std::to_string(addr));
   }
-  const uint16_t read_only[] = {reg::kId, reg::kBuild, reg::kSlot, 0x200, 0x204, 0x21C, 0x400, 0x40C};
+  const uint16_t read_only[] = {reg::kId,  reg::kBuild, reg::kSlot, 0x200,    0x204,
+                                0x21C,     0x400,       0x40C,      0x41C,    reg::kErrAddr,
+                                reg::kErrSyndrome};
   for (uint16_t addr : read_only) {
     bool error = false;
     uint32_t before = env.apb_read(addr);
@@ -1378,6 +1383,989 @@ void test_stats_build_off(Env& env) {
   }
 }
 
+// Memory protection tests
+
+// Memory numbers of the error log
+enum MemoryNumber {
+  kMemCell = 0,
+  kMemLink = 1,
+  kMemFree = 2,
+  kMemFanout = 3,
+  kMemEgressCell = 4,
+  kMemEgressLink = 5,
+  kMemEgressFree = 6
+};
+
+enum IrqBit {
+  kIrqCorrected = 0,
+  kIrqPoisoned = 1,
+  kIrqEgressUncorrectable = 2,
+  kIrqIngressDrop = 3,
+  kIrqFlush = 4,
+  kIrqEgressFatal = 5
+};
+
+constexpr int kRowBits = 512;
+constexpr int kLinkBits = 9 + 10;  // next cell of the sublist and its arrival stamp
+constexpr int kFreeBits = 9;
+constexpr int kBankCells = 512;
+
+// Hamming bits r of an n-bit word, the smallest with 2^r >= n + r + 1
+int hamming_bits(int data_bits) {
+  int r = 0;
+  while ((1 << r) < data_bits + r + 1) ++r;
+  return r;
+}
+
+// Column of data bit k: the (k+1)-th integer from 3 up that is not a power of two
+uint32_t data_column(int bit) {
+  uint32_t value = 2;
+  for (int seen = -1; seen < bit;) {
+    ++value;
+    if (value & (value - 1)) ++seen;
+  }
+  return value;
+}
+
+// Syndrome {e, s} of a stored word {P, C, D} read back with the listed bits inverted
+uint32_t expected_syndrome(int data_bits, const std::vector<int>& flips) {
+  const int r = hamming_bits(data_bits);
+  uint32_t s = 0;
+  for (int bit : flips) {
+    if (bit < data_bits) {
+      s ^= data_column(bit);
+    } else if (bit < data_bits + r) {
+      s ^= 1u << (bit - data_bits);
+    }
+  }
+  return static_cast<uint32_t>(flips.size() % 2) << r | s;
+}
+
+// Two distinct data bits in [low, high]
+std::vector<int> two_bits(Env& env, int low, int high) {
+  int first = pick(env, low, high);
+  int second = pick(env, low, high - 1);
+  if (second >= first) ++second;
+  return {first, second};
+}
+
+void require_ecc(Env& env) {
+  env.check(env.options.ecc_en, "this test needs a build with ECC_EN set");
+  env.check(env.options.stats_en, "this test reads the statistics counters");
+  bool built = (env.apb_read(reg::kBuild) >> 10) & 1;
+  env.check(built, "BUILD.ECC_EN reads 0 in a build with ECC_EN set");
+}
+
+void set_pause(Env& env, int output, int cls, bool on) {
+  if (on) {
+    env.egress_xoff[output] = static_cast<uint8_t>(env.egress_xoff[output] | (1 << cls));
+  } else {
+    env.egress_xoff[output] = static_cast<uint8_t>(env.egress_xoff[output] & ~(1 << cls));
+  }
+}
+
+bool all_gone(const Env& env, const std::vector<uint64_t>& ids) {
+  for (uint64_t id : ids) {
+    if (env.expected.count(id)) return false;
+  }
+  return true;
+}
+
+// Wait until every listed cell has been received, written and linked
+void wait_stored(Env& env, const std::vector<uint64_t>& ids) {
+  env.run_until(
+      [&] {
+        for (uint64_t id : ids) {
+          auto it = env.expected.find(id);
+          if (it == env.expected.end() || it->second.last_beat_cycle == 0) return false;
+          if (static_cast<uint64_t>(env.cycle()) < it->second.last_beat_cycle + 8) return false;
+        }
+        return true;
+      },
+      4000, "the held cells to be stored");
+}
+
+void wait_gone(Env& env, const std::vector<uint64_t>& ids, uint64_t bound = 4000) {
+  env.run_until([&] { return all_gone(env, ids); }, bound, "the cells to leave or be dropped");
+}
+
+// Send cells of one queue and return their ids
+std::vector<uint64_t> send_queue(Env& env, int input, int output, int cls, int count) {
+  std::vector<uint64_t> ids;
+  for (int n = 0; n < count; ++n) ids.push_back(env.send(input, output, cls));
+  return ids;
+}
+
+int cell_number(Env& env, uint64_t id, int want_bank) {
+  int bank = -1;
+  int cell = -1;
+  env.check(env.find_cell(id, &bank, &cell), "cell " + std::to_string(id) + " not found in its input buffer");
+  env.check(bank == want_bank, "cell " + std::to_string(id) + " sits in bank " + std::to_string(bank) +
+                                   ", alternation from an empty queue puts it in bank " + std::to_string(want_bank));
+  env.check(cell >= 0 && cell < kBankCells, "cell number out of range");
+  return cell;
+}
+
+struct LogEntry {
+  bool uncorrectable = false;
+  int memory = 0;
+  int port = 0;
+  int bank = 0;
+  int64_t address = -1;  // -1 when the test cannot know it
+  uint32_t syndrome = 0;
+  bool overflow = false;
+};
+
+// Read the error log and compare every field with what the test planted
+void check_log(Env& env, const LogEntry& want) {
+  uint32_t log = env.apb_read(reg::kErrLog);
+  uint32_t address = env.apb_read(reg::kErrAddr);
+  uint32_t syndrome = env.apb_read(reg::kErrSyndrome);
+  say("ERR_LOG 0x%05x (memory %u, port %u, bank %u, overflow %u), ERR_ADDR 0x%03x, ERR_SYNDROME 0x%03x", log,
+      (log >> 4) & 7, (log >> 8) & 0x1F, (log >> 16) & 1, (log >> 1) & 1, address, syndrome);
+  env.check(log & 1, "ERR_LOG.VALID is clear after an error");
+  env.check(((log >> 2) & 1) == want.uncorrectable, "ERR_LOG.UNCORRECTABLE is " + std::to_string((log >> 2) & 1));
+  env.check(((log >> 4) & 7) == static_cast<uint32_t>(want.memory),
+            "ERR_LOG memory " + std::to_string((log >> 4) & 7) + ", planted in memory " + std::to_string(want.memory));
+  env.check(((log >> 8) & 0x1F) == static_cast<uint32_t>(want.port),
+            "ERR_LOG port " + std::to_string((log >> 8) & 0x1F) + ", planted at port " + std::to_string(want.port));
+  env.check(((log >> 16) & 1) == static_cast<uint32_t>(want.bank), "ERR_LOG bank differs from the planted word's");
+  env.check(((log >> 1) & 1) == want.overflow, std::string("ERR_LOG.OVERFLOW is ") + ((log >> 1) & 1 ? "set" : "clear"));
+  env.check((log & ~0x11F77u) == 0, "ERR_LOG has bits set outside its fields");
+  if (want.address >= 0) {
+    env.check(address == static_cast<uint32_t>(want.address),
+              "ERR_ADDR " + std::to_string(address) + ", planted at " + std::to_string(want.address));
+  }
+  env.check(syndrome == want.syndrome,
+            "ERR_SYNDROME " + std::to_string(syndrome) + ", the code gives " + std::to_string(want.syndrome));
+}
+
+void clear_log(Env& env) {
+  env.check(!env.apb_write(reg::kErrLog, 1), "ERR_LOG write failed");
+  env.check(env.apb_read(reg::kErrLog) == 0, "ERR_LOG not clear after writing 1 to VALID");
+  env.check(env.apb_read(reg::kErrAddr) == 0 && env.apb_read(reg::kErrSyndrome) == 0,
+            "ERR_ADDR or ERR_SYNDROME not clear after the log was cleared");
+}
+
+void check_irq_bit(Env& env, int bit, bool set) {
+  uint32_t status = env.apb_read(reg::kIrqStatus);
+  env.check(((status >> bit) & 1) == set, "IRQ_STATUS 0x" + std::to_string(status) + ": bit " + std::to_string(bit) +
+                                               (set ? " is clear" : " is set"));
+}
+
+// Read one counter with the core settled and compare its running sum with the model and the test
+void expect_stat(Env& env, int port, int index, uint64_t want) {
+  env.run(32);
+  env.read_stat(port, index);
+  uint64_t sum = env.stat_sum(port, index);
+  uint64_t model = env.model().stat_count(port, index);
+  say("port %d counter %d: %llu read, model %llu, test %llu", port, index, static_cast<unsigned long long>(sum),
+      static_cast<unsigned long long>(model), static_cast<unsigned long long>(want));
+  env.check(sum == model, "counter " + std::to_string(index) + " of port " + std::to_string(port) + " differs from the model");
+  env.check(sum == want, "counter " + std::to_string(index) + " of port " + std::to_string(port) +
+                             " differs from the errors the test planted");
+}
+
+TrafficConfig background(double load, std::array<double, emb::kClasses> weights) {
+  TrafficConfig config = traffic(Pattern::kUniform, load, false);
+  config.class_weight = weights;
+  return config;
+}
+
+// Plant a bitmap error in a multicast cell whose beat 0 is accepted in cycle start, in the cycle of
+// its last beat, which is after its bitmap is written and before it is linked
+void plant_fanout(Env& env, uint64_t id, int64_t start, const std::vector<int>& flips) {
+  while (env.cycle() < start + 7) env.step();
+  env.check(env.expected.at(id).last_beat_cycle == static_cast<uint64_t>(start + 7),
+            "multicast cell " + std::to_string(id) + " did not end in the cycle planned");
+  env.check(env.inject_fanout_error(id, flips), "cannot flip the bitmap of multicast cell " + std::to_string(id) +
+                                                    " between its allocation and its linking");
+}
+
+// Issue of the unicast queue (input, output, class): the cycle y of its first issue step with a count
+struct IssueWatch {
+  int input = 0;
+  int output = 0;
+  int cls = 0;
+  int64_t issue = -1;
+  int count = 0;
+  void observe(const Env& env, const emb::CycleOut& out) {
+    if (issue >= 0 || !out.issue_valid) return;
+    const emb::Xfer& xfer = out.issue[input];
+    if (xfer.matched && xfer.output == output && xfer.cls == cls && xfer.count > 0) {
+      issue = env.cycle() - 1;
+      count = xfer.count;
+    }
+  }
+};
+
+// Flush of an input seen at the observation point since a given index of the harness's list, -1 if none
+int64_t flush_seen(const Env& env, int input, size_t from) {
+  for (size_t k = from; k < env.flushes.size(); ++k) {
+    if (env.flushes[k].first == input) return env.flushes[k].second;
+  }
+  return -1;
+}
+
+// Wait for the flush of an input, reported by the core at its observation point or predicted by
+// the model from a planted link entry. Without the core, a flush that the model does not predict
+// is started by the test in the cycle D that the specification gives for the planted word.
+int64_t await_flush(Env& env, int input, bool model_predicts, const std::function<int64_t()>& predicted,
+                    uint64_t bound) {
+  const size_t before = env.flushes.size();
+  env.run_until(
+      [&] {
+        if (flush_seen(env, input, before) >= 0) return true;
+        int64_t due = predicted();
+        if (env.options.model_only && !model_predicts && due >= 0 && env.cycle() + 1 == due) env.start_flush(input);
+        return false;
+      },
+      bound, "the flush of input " + std::to_string(input));
+  const int64_t flush = flush_seen(env, input, before);
+  say("input %d flushed from cycle %lld (slot %lld phase %lld), predicted %lld", input, static_cast<long long>(flush),
+      static_cast<long long>(flush / 8), static_cast<long long>(flush % 8), static_cast<long long>(predicted()));
+  for (const auto& entry : env.flushes) {
+    env.check(entry.first == input, "input " + std::to_string(entry.first) + " was flushed as well");
+  }
+  return flush;
+}
+
+// Cells sent and their fate per input, kept by the test beside the harness's scoreboard
+class Conservation {
+ public:
+  explicit Conservation(Env& env) : env_(env), sent_(env.num_ports) {}
+
+  void note(uint64_t id) {
+    const Expected& record = env_.expected.at(id);
+    sent_[record.desc.input][record.desc.cls].push_back(id);
+    dest_[id] = record.dest_map ? record.dest_map : 1u << record.desc.output;
+  }
+
+  // Cells of an input that were neither delivered in full nor admission drops, per class
+  std::array<uint64_t, emb::kClasses> missing(int input) const {
+    std::map<uint64_t, uint32_t> delivered;
+    for (const auto& delivery : env_.deliveries) {
+      if (delivery.input == input) delivered[delivery.id] |= 1u << delivery.output;
+    }
+    std::array<uint64_t, emb::kClasses> count{};
+    for (int c = 0; c < emb::kClasses; ++c) {
+      for (uint64_t id : sent_[input][c]) {
+        auto it = delivered.find(id);
+        if (it == delivered.end() || it->second != dest_.at(id)) ++count[c];
+      }
+      count[c] -= env_.admission_drops[input][c];
+    }
+    return count;
+  }
+
+  // Check that only the flushed input misses cells, and that its flush counters hold exactly those
+  void check(int flushed) {
+    for (int p = 0; p < env_.num_ports; ++p) {
+      auto lost = missing(p);
+      uint64_t total = std::accumulate(lost.begin(), lost.end(), 0ull);
+      if (p != flushed) {
+        env_.check(total == 0, "input " + std::to_string(p) + " lost " + std::to_string(total) + " cells");
+        continue;
+      }
+      uint32_t drop = env_.apb_read(static_cast<uint16_t>(reg::kDrop + reg::kDropStride * p + reg::kDropFlush));
+      uint64_t counted = 0;
+      for (int c = 0; c < emb::kClasses; ++c) {
+        int index = emb::stat_index(emb::kStatFlushDrop, c);
+        env_.read_stat(p, index);
+        counted += env_.stat_sum(p, index);
+        say("input %d class %d: %llu cells neither delivered nor dropped at admission, flush counter %llu", p, c,
+            static_cast<unsigned long long>(lost[c]), static_cast<unsigned long long>(env_.stat_sum(p, index)));
+        env_.check(env_.stat_sum(p, index) == lost[c], "flush drop counter of class " + std::to_string(c) +
+                                                            " differs from the cells the input lost");
+        env_.check(env_.stat_sum(p, index) == env_.model().stat_count(p, index),
+                   "flush drop counter of class " + std::to_string(c) + " differs from the model");
+      }
+      say("input %d: DROP flush register %u, %llu cells lost in all", p, drop, static_cast<unsigned long long>(total));
+      env_.check(drop == total && counted == total, "DROP flush register differs from the cells the input lost");
+    }
+  }
+
+ private:
+  Env& env_;
+  std::vector<std::array<std::vector<uint64_t>, emb::kClasses>> sent_;
+  std::unordered_map<uint64_t, uint32_t> dest_;
+};
+
+// Registers after a flush: the fatal interrupt, its status, FLUSH_PORTS and the uncorrectable count
+void check_flush_registers(Env& env, int input, bool fatal_seen) {
+  env.check(fatal_seen, "irq_fatal_o never rose after the flush, with FLUSH enabled at reset");
+  uint32_t ports = env.apb_read(reg::kFlushPorts);
+  say("FLUSH_PORTS 0x%08x, IRQ_STATUS 0x%02x", ports, env.apb_read(reg::kIrqStatus));
+  env.check(ports == 1u << input, "FLUSH_PORTS does not name exactly the flushed input");
+  check_irq_bit(env, kIrqFlush, true);
+  expect_stat(env, input, emb::kStatInputQueueError, 1);
+
+  // Clear the status and the port bit, and watch irq_fatal_o fall
+  env.check(!env.apb_write(reg::kFlushPorts, 1u << input), "FLUSH_PORTS write failed");
+  env.check(env.apb_read(reg::kFlushPorts) == 0, "FLUSH_PORTS bit not cleared by writing 1");
+  env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqFlush), "IRQ_STATUS write failed");
+  check_irq_bit(env, kIrqFlush, false);
+}
+
+void test_ecc_single_input(Env& env) {
+  env.reset();
+  require_ecc(env);
+  const int input = 3;
+  const int output = 9 % env.num_ports;
+  const int cls = 3;
+  env.check(!env.apb_write(reg::kIrqEnable, 0x31), "IRQ_ENABLE write failed");
+  env.start_traffic(background(0.4, {1, 1, 1, 0}), env.options.seed);
+  env.run(8 * 40);
+
+  // Correct a row of a held cell's input bank copy
+  set_pause(env, output, cls, true);
+  auto ids = send_queue(env, input, output, cls, 3);
+  wait_stored(env, ids);
+  int cell = cell_number(env, ids[0], 0);
+  int row = pick(env, 0, 3);
+  std::vector<int> flips = {pick(env, 0, kRowBits - 1)};
+  env.check(env.inject_cell_error(ids[0], row, flips), "cannot flip a row of a stored cell");
+  say("flipped bit %d of row %d of cell %d in bank 0 of input %d", flips[0], row, cell, input);
+  set_pause(env, output, cls, false);
+  wait_gone(env, ids);
+  say("three cells delivered intact");
+  check_log(env, {false, kMemCell, input, 0, 4 * cell + row, expected_syndrome(kRowBits, flips), false});
+  check_irq_bit(env, kIrqCorrected, true);
+  expect_stat(env, input, emb::kStatInputCorrected, 1);
+  clear_log(env);
+  env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqCorrected), "IRQ_STATUS write failed");
+  check_irq_bit(env, kIrqCorrected, false);
+
+  // Correct the link entry of the first cell, which names the third and is read when the first leaves
+  set_pause(env, output, cls, true);
+  ids = send_queue(env, input, output, cls, 3);
+  wait_stored(env, ids);
+  int head = cell_number(env, ids[0], 0);
+  cell_number(env, ids[2], 0);
+  const std::vector<int> link_flips = {kLinkBits + pick(env, 0, hamming_bits(kLinkBits) - 1)};
+  env.check(env.inject_link_error(ids[0], link_flips), "cannot flip the link entry of a stored cell");
+  say("flipped Hamming bit %d of the link entry of cell %d in bank 0", link_flips[0], head);
+  set_pause(env, output, cls, false);
+  wait_gone(env, ids);
+  const LogEntry link_log{false, kMemLink, input, 0, head, expected_syndrome(kLinkBits, link_flips), false};
+  check_log(env, link_log);
+  expect_stat(env, input, emb::kStatInputCorrected, 2);
+
+  // Correct a multicast bitmap, read at linking, while the log still holds the link error
+  if (env.options.mcast_en) {
+    uint32_t bitmap = (1u << output) | (1u << ((output + 5) % env.num_ports));
+    env.stop_traffic();
+    env.run_until([&] { return env.ingress_idle(); }, 4000, "the ingress drivers to empty");
+    const int64_t start = env.cycle() + 1;
+    uint64_t id = env.send_multicast(input, bitmap, 2);
+    flips.assign(1, pick(env, 0, env.num_ports - 1));
+    plant_fanout(env, id, start, flips);
+    env.start_traffic(background(0.4, {1, 1, 1, 0}), env.options.seed + 1);
+    int bank = -1;
+    int number = -1;
+    env.check(env.find_cell(id, &bank, &number), "the multicast cell is not in its input buffer");
+    say("flipped bit %d of the bitmap of multicast cell %llu in bank %d", flips[0], static_cast<unsigned long long>(id), bank);
+    wait_gone(env, {id});
+    auto copies = copies_by_cell(env);
+    env.check(copies[id] == bitmap, "the multicast cell did not reach exactly its bitmap");
+    LogEntry overflowed = link_log;
+    overflowed.overflow = true;
+    check_log(env, overflowed);
+    expect_stat(env, input, emb::kStatInputCorrected, 3);
+  }
+  clear_log(env);
+
+  env.stop_traffic();
+  finish(env);
+  env.check_stat_counters();
+  say("every counter agrees with the model");
+}
+
+// Plant a corrected error in every word of a free list, because the specification does not say
+// which position an allocation reads
+void test_ecc_single_free_list(Env& env) {
+  env.reset();
+  require_ecc(env);
+  const int input = 4;
+  const int bank = 0;
+
+  // Use every cell of both banks once, so that later allocations read the list's storage
+  for (int n = 0; n < 2 * kBankCells + 64; ++n) env.send(input, n % env.num_ports, 0);
+  env.run_until([&] { return env.outstanding() == 0 && env.ingress_idle(); }, 40000, "the fill traffic to drain");
+  say("%zu cells passed through input %d", env.deliveries.size(), input);
+
+  // Flip one bit in every position, then allocate one cell from bank 0
+  const std::vector<int> flips = {pick(env, 0, kFreeBits - 1)};
+  for (int position = 0; position < kBankCells; ++position) {
+    env.check(env.inject_free_error(input, bank, position, flips),
+              "cannot plant a corrected free-list word: the harness takes uncorrectable free-list errors only");
+  }
+  uint64_t id = env.send(input, 1, 1);
+  wait_gone(env, {id});
+  check_log(env, {false, kMemFree, input, bank, -1, expected_syndrome(kFreeBits, flips), false});
+  expect_stat(env, input, emb::kStatInputCorrected, 1);
+  finish(env);
+}
+
+void test_ecc_single_egress(Env& env) {
+  env.reset();
+  require_ecc(env);
+  const int input = 4;
+  const int output = 12 % env.num_ports;
+  const int cls = 1;
+  env.check(!env.apb_write(reg::kIrqEnable, 0x31), "IRQ_ENABLE write failed");
+  env.start_traffic(background(0.3, {1, 0, 1, 1}), env.options.seed);
+
+  // Stop the egress, so that two cells fill the transmit buffer and the third stays in its bank
+  env.tready_force[output] = 0;
+  auto ids = send_queue(env, input, output, cls, 3);
+  env.run_until([&] { return env.issue_count[input][output] >= 3; }, 4000, "the three cells to be issued");
+  env.run(40);
+  int row = pick(env, 0, 3);
+  std::vector<int> flips = {pick(env, 0, kRowBits - 1)};
+  env.check(env.inject_egress_error(ids[2], output, row, flips), "cannot flip a row of a queued egress copy");
+  say("flipped bit %d of row %d of the third cell in its egress bank at output %d", flips[0], row, output);
+  env.tready_force[output] = -1;
+  wait_gone(env, ids);
+  say("three cells delivered intact");
+
+  // Expect bank 0, because the third cell of a queue that started empty sits in input bank 0
+  uint32_t address = env.apb_read(reg::kErrAddr);
+  env.check(address % 4 == static_cast<uint32_t>(row), "ERR_ADDR does not name the planted row");
+  check_log(env, {false, kMemEgressCell, output, 0, address, expected_syndrome(kRowBits, flips), false});
+  check_irq_bit(env, kIrqCorrected, true);
+  expect_stat(env, output, emb::kStatOutputCorrected, 1);
+  expect_stat(env, input, emb::kStatInputCorrected, 0);
+  env.stop_traffic();
+  finish(env);
+  env.check_stat_counters();
+}
+
+// The egress link memory and free lists have no backdoor in the harness
+void test_ecc_single_egress_queue(Env& env) {
+  env.reset();
+  require_ecc(env);
+  env.fail("cannot inject: the harness has no backdoor into the egress link memory or free lists");
+}
+
+// Poison a held cell at its input bank and check its drop, its credit and its counters
+void poison_run(Env& env, bool header_class) {
+  env.reset();
+  require_ecc(env);
+  const int input = 6;
+  const int output = 14 % env.num_ports;
+  const int cls = 1;
+  const int reserve = 4;
+
+  // Leave class 1 a reserve of 4 per egress bank and no shared pool, class 0 the rest
+  env.check(!env.apb_write(reg::kCreditReserve, static_cast<uint32_t>(reserve << 8 | (64 - reserve))),
+            "CREDIT_RESERVE write failed");
+  env.commit();
+  env.check(!env.apb_write(reg::kIrqEnable, 0x32), "IRQ_ENABLE write failed");
+  env.start_traffic(background(0.3, {1, 0, 0, 0}), env.options.seed);
+  env.run(8 * 20);
+
+  // Hold the cell in its input bank and plant two flipped bits
+  set_pause(env, output, cls, true);
+  uint64_t poisoned = env.send(input, output, cls);
+  wait_stored(env, {poisoned});
+  int cell = cell_number(env, poisoned, 0);
+  int row = 0;
+  std::vector<int> flips;
+  if (header_class) {
+    // Flip bits 2:1 of byte 0 in both halves of row 0, because which half holds beat 0 is not
+    // visible here. The other pair lands in payload byte 32.
+    flips.assign({1, 2, 257, 258});
+    const uint32_t syndrome = expected_syndrome(kRowBits, flips);
+    env.check((syndrome & ((1u << hamming_bits(kRowBits)) - 1)) != 0, "the four flips would not be detected");
+  } else {
+    row = pick(env, 1, 3);
+    flips = two_bits(env, 0, kRowBits - 1);
+  }
+  env.check(env.inject_cell_error(poisoned, row, flips), "cannot flip a row of a stored cell");
+  say("flipped %zu bits (%d, %d, ...) of row %d of cell %d%s", flips.size(), flips[0], flips[1], row, cell,
+      header_class ? ", the class bits of the header" : "");
+
+  // Count class 1 issues at the output while its egress is stopped
+  IssueWatch watch{input, output, cls};
+  int issued = 0;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    watch.observe(env, out);
+    if (!out.issue_valid) return;
+    for (int i = 0; i < env.num_ports; ++i) {
+      const emb::Xfer& xfer = out.issue[i];
+      if (xfer.count > 0 && xfer.output == output && xfer.cls == cls) issued += xfer.count;
+    }
+  };
+  env.tready_force[output] = 0;
+  set_pause(env, output, cls, false);
+  env.run_until([&] { return watch.issue >= 0; }, 2000, "the poisoned cell to be issued");
+  env.run(40);
+  env.check(!env.expected.count(poisoned), "the poisoned cell is still expected after its drop");
+  // Send two cells from each of six inputs, so that both egress banks are asked for
+  std::vector<uint64_t> after;
+  for (int n = 0; n < 12; ++n) after.push_back(env.send((input + 1 + n / 2) % env.num_ports, output, cls));
+  env.run(8 * 80);
+  say("with the egress stopped, %d class %d cells issued to output %d, the poisoned one included", issued, cls, output);
+  env.check(issued == 2 * reserve + 1, "class " + std::to_string(cls) + " took " + std::to_string(issued - 1) +
+                                           " credits after the poison drop, its reserve is " + std::to_string(2 * reserve));
+
+  // Release the egress and drain
+  env.tready_force[output] = -1;
+  env.stop_traffic();
+  wait_gone(env, after, 8000);
+  for (const auto& delivery : env.deliveries) env.check(delivery.id != poisoned, "the poisoned cell was delivered");
+  say("poisoned cell dropped, %zu later cells of the class delivered", after.size());
+  check_log(env, {true, kMemCell, input, 0, 4 * cell + row, expected_syndrome(kRowBits, flips), false});
+  check_irq_bit(env, kIrqPoisoned, true);
+  expect_stat(env, output, emb::stat_index(emb::kStatPoisonDrop, cls), 1);
+  for (int c = 0; c < emb::kClasses; ++c) {
+    if (c != cls) expect_stat(env, output, emb::stat_index(emb::kStatPoisonDrop, c), 0);
+  }
+  expect_stat(env, input, emb::kStatInputPoisoned, 1);
+  env.on_cycle = nullptr;
+  finish(env);
+  env.check_stat_counters();
+}
+
+void test_egress_tuser(Env& env) {
+  env.reset();
+  require_ecc(env);
+  const int input = 2;
+  const int output = 20 % env.num_ports;
+  const int cls = 2;
+  env.check(!env.apb_write(reg::kIrqEnable, 0x34), "IRQ_ENABLE write failed");
+
+  // Hold the third cell in its egress bank behind a stopped egress
+  env.tready_force[output] = 0;
+  auto ids = send_queue(env, input, output, cls, 3);
+  env.run_until([&] { return env.issue_count[input][output] >= 3; }, 4000, "the three cells to be issued");
+  env.run(40);
+  int row = pick(env, 0, 3);
+  std::vector<int> flips = two_bits(env, 0, kRowBits - 1);
+  env.check(env.inject_egress_error(ids[2], output, row, flips), "cannot flip a row of a queued egress copy");
+  say("flipped bits %d and %d of row %d of the third cell at output %d", flips[0], flips[1], row, output);
+
+  // Record tuser on every beat, with the egress always ready from here on
+  int beat = 0;
+  std::vector<int> tuser_beats;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    if (!out.port[output].m_tvalid) return;
+    if (out.port[output].m_tuser) tuser_beats.push_back(beat);
+    ++beat;
+  };
+  env.tready_force[output] = 1;
+  env.run_until([&] { return beat >= 24; }, 2000, "the three cells to leave");
+  env.on_cycle = nullptr;
+  env.tready_force[output] = -1;
+  say("tuser seen on %zu beats, first on beat %d of the output", tuser_beats.size(),
+      tuser_beats.empty() ? -1 : tuser_beats[0]);
+  env.check(tuser_beats.size() == 1 && tuser_beats[0] == 23, "tuser not exactly on beat 7 of the third cell");
+  env.check(env.tuser_cells == 1, "the harness saw " + std::to_string(env.tuser_cells) + " cells with tuser");
+
+  uint32_t address = env.apb_read(reg::kErrAddr);
+  env.check(address % 4 == static_cast<uint32_t>(row), "ERR_ADDR does not name the planted row");
+  check_log(env, {true, kMemEgressCell, output, 0, address, expected_syndrome(kRowBits, flips), false});
+  check_irq_bit(env, kIrqEgressUncorrectable, true);
+  expect_stat(env, output, emb::kStatOutputUncorrectable, 1);
+  finish(env);
+  env.check_stat_counters();
+}
+
+// Watch the issues of one input and irq_fatal_o
+struct FlushWatch {
+  explicit FlushWatch(const IssueWatch& watch) : queue(watch) {}
+  IssueWatch queue;
+  std::map<int64_t, emb::Xfer> issued;  // issue cycle y of each transfer of the input with a count
+  bool fatal_seen = false;
+  void observe(const Env& env, const emb::CycleOut& out) {
+    queue.observe(env, out);
+    if (out.irq_fatal) fatal_seen = true;
+    if (out.issue_valid && out.issue[queue.input].count > 0) issued[env.cycle() - 1] = out.issue[queue.input];
+  }
+  // Transfer of the input cancelled by a flush starting in cycle flush, if any
+  bool cancelled(int64_t flush) const { return issued.count(flush - 1) || issued.count(flush - 2); }
+};
+
+// Hold three cells of one queue, plant a double error in the link entry of the first, which names
+// the third, and release them: the pop of the first reads it in cycle y+1, so the flush starts at y+3
+int64_t flush_by_link(Env& env, FlushWatch& watch, Conservation& conservation, LogEntry& log) {
+  const int input = watch.queue.input;
+  const int output = watch.queue.output;
+  const int cls = watch.queue.cls;
+  set_pause(env, output, cls, true);
+  auto ids = send_queue(env, input, output, cls, 3);
+  for (uint64_t id : ids) conservation.note(id);
+  wait_stored(env, ids);
+  int head = cell_number(env, ids[0], 0);
+  cell_number(env, ids[2], 0);
+  std::vector<int> flips = two_bits(env, 0, kLinkBits - 1);
+  env.check(env.inject_link_error(ids[0], flips), "cannot flip the link entry of a stored cell");
+  say("flipped bits %d and %d of the link entry of cell %d in bank 0 of input %d", flips[0], flips[1], head, input);
+  log = LogEntry{true, kMemLink, input, 0, head, expected_syndrome(kLinkBits, flips), false};
+  env.run(pick(env, 0, 7));
+  set_pause(env, output, cls, false);
+  int64_t flush =
+      await_flush(env, input, true, [&] { return watch.queue.issue >= 0 ? watch.queue.issue + 3 : -1; }, 4000);
+  env.check(flush == watch.queue.issue + 3, "the flush did not start in cycle y+3 of the pop that read the entry");
+  return flush;
+}
+
+// Count the cells an input delivered whose last beat came after a cycle
+size_t delivered_after(const Env& env, int input, int64_t cycle) {
+  size_t count = 0;
+  for (const auto& delivery : env.deliveries) {
+    count += delivery.input == input && static_cast<int64_t>(delivery.last_beat_cycle) > cycle;
+  }
+  return count;
+}
+
+void test_flush_full_load(Env& env) {
+  env.reset();
+  require_ecc(env);
+  const int input = 5;
+  Conservation conservation(env);
+  env.on_generate = [&](uint64_t id) { conservation.note(id); };
+  FlushWatch watch{IssueWatch{input, 17 % env.num_ports, 3}};
+  env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(env, out); };
+  env.start_traffic(background(1.0, {1, 1, 1, 0}), env.options.seed);
+  env.run(8 * 100);
+  say("full load running, %zu cells outstanding", env.outstanding());
+
+  LogEntry log;
+  int64_t flush = flush_by_link(env, watch, conservation, log);
+  say("a transfer of the input was issued at y = %lld and completes", static_cast<long long>(watch.queue.issue));
+
+  // Keep full load on every input, the flushed one included
+  env.run(8 * 200);
+  size_t fresh = delivered_after(env, input, flush + 9);
+  say("input %d delivered %zu cells received after the flush", input, fresh);
+  env.check(fresh > 0, "the flushed input delivered nothing it received after the flush");
+  env.stop_traffic();
+  finish(env, 200000);
+  conservation.check(input);
+  check_log(env, log);
+  check_flush_registers(env, input, watch.fatal_seen);
+  env.check_stat_counters();
+}
+
+void test_flush_mcast_residue(Env& env) {
+  env.reset();
+  require_ecc(env);
+  env.check(env.options.mcast_en, "this test needs a build with multicast");
+  const int input = 7;
+  const int first_out = 2;
+  const int second_out = 9 % env.num_ports;
+  const int held = 21 % env.num_ports;
+  const int mcast_cls = 2;
+  Conservation conservation(env);
+  env.on_generate = [&](uint64_t id) { conservation.note(id); };
+  FlushWatch watch{IssueWatch{input, 11 % env.num_ports, 3}};
+  env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(env, out); };
+  env.start_traffic(background(0.5, {1, 1, 0, 0}), env.options.seed);
+
+  // Leave a residue at a paused output, with a second cell behind it
+  set_pause(env, held, mcast_cls, true);
+  const uint32_t sent_to = (1u << first_out) | (1u << second_out);
+  uint64_t first = env.send_multicast(input, sent_to | (1u << held), mcast_cls);
+  uint64_t second = env.send_multicast(input, sent_to, mcast_cls);
+  conservation.note(first);
+  conservation.note(second);
+  env.run_until([&] { return copies_by_cell(env)[first] == sent_to; }, 4000, "the copies to the unpaused outputs");
+  say("multicast cell %llu holds a residue at paused output %d", static_cast<unsigned long long>(first), held);
+
+  LogEntry log;
+  int64_t flush = flush_by_link(env, watch, conservation, log);
+  env.run(8 * 20);
+  set_pause(env, held, mcast_cls, false);
+  env.run(8 * 40);
+  auto copies = copies_by_cell(env);
+  say("after the flush: first cell copies 0x%x, second cell copies 0x%x", copies[first], copies[second]);
+  env.check(copies[first] == sent_to, "the flushed residue sent a copy");
+  env.check(copies[second] == 0, "the cell behind the flushed residue sent a copy");
+
+  // Send through the multicast queue again from its reset state
+  uint64_t third = env.send_multicast(input, sent_to | (1u << held), mcast_cls);
+  conservation.note(third);
+  env.stop_traffic();
+  finish(env, 200000);
+  env.check(copies_by_cell(env)[third] == (sent_to | (1u << held)), "a multicast cell after the flush was not delivered");
+  env.check(delivered_after(env, input, flush + 9) > 0, "the flushed input delivered nothing after the flush");
+  conservation.check(input);
+  check_log(env, log);
+  check_flush_registers(env, input, watch.fatal_seen);
+  env.check_stat_counters();
+}
+
+void test_flush_fanout(Env& env) {
+  env.reset();
+  require_ecc(env);
+  env.check(env.options.mcast_en, "this test needs a build with multicast");
+  const int input = 9;
+  Conservation conservation(env);
+  FlushWatch watch{IssueWatch{input, 13 % env.num_ports, 0}};
+  env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(env, out); };
+  for (int p = 0; p < 6; ++p) {
+    for (int n = 0; n < 4; ++n) conservation.note(env.send(p, (p + n + 1) % env.num_ports, n));
+  }
+
+  // Hold twelve cells of the input and release them so that they are issued a pair per slot
+  // around the flush. The multicast cell ends at phase 6, so its last row is written in phase 0,
+  // its bitmap is read then for linking in the next cycle, and the flush starts in phase 2.
+  const int busy = 13 % env.num_ports;
+  set_pause(env, busy, 0, true);
+  env.run_to_phase(7);
+  const int64_t start = env.cycle() + 1 + 8 * 12;
+  for (int n = 0; n < 12; ++n) conservation.note(env.send(input, busy, 0));
+  const uint32_t bitmap = (1u << 3) | (1u << (15 % env.num_ports));
+  uint64_t cell = env.send_multicast(input, bitmap, 1);
+  conservation.note(cell);
+  while (env.cycle() < start - 32) env.step();
+  set_pause(env, busy, 0, false);
+  std::vector<int> flips = two_bits(env, 0, env.num_ports - 1);
+  plant_fanout(env, cell, start, flips);
+  int bank = -1;
+  int number = -1;
+  env.check(env.find_cell(cell, &bank, &number), "the multicast cell is not in its input buffer");
+  say("flipped bits %d and %d of the bitmap of multicast cell %llu in bank %d (cell %d)", flips[0], flips[1],
+      static_cast<unsigned long long>(cell), bank, number);
+
+  // Expect D = W+2 from a read in cycle W. The specification bounds it by W+3, a read in the
+  // cycle of the link.
+  auto predicted = [&]() -> int64_t {
+    uint64_t last = env.expected.count(cell) ? env.expected.at(cell).last_beat_cycle : 0;
+    if (last == 0) return -1;
+    return static_cast<int64_t>(last + (last % 2 ? 1 : 2) + 2);
+  };
+  int64_t flush = await_flush(env, input, false, predicted, 400);
+  env.check(flush <= predicted() + 1, "the flush started after the bitmap's read for linking could have reported");
+  bool cancelled = watch.cancelled(flush);
+  say("transfer of the input cancelled by the flush: %s", cancelled ? "yes" : "no");
+  if ((flush - 1) % 8 == 0 || (flush - 2) % 8 == 0) {
+    env.check(cancelled, "no transfer of the busy input was issued just before the flush");
+  }
+
+  // Send new traffic through the flushed input
+  env.run(8 * 20);
+  for (int n = 0; n < 8; ++n) conservation.note(env.send(input, (n + 2) % env.num_ports, n % 4));
+  conservation.note(env.send_multicast(input, bitmap, 1));
+  finish(env, 20000);
+  env.check(copies_by_cell(env)[cell] == 0, "the multicast cell with the bad bitmap sent a copy");
+  env.check(delivered_after(env, input, flush + 9) >= 10, "the flushed input did not deliver its new cells");
+  conservation.check(input);
+  check_log(env, {true, kMemFanout, input, bank, number, expected_syndrome(env.num_ports, flips), false});
+  check_flush_registers(env, input, watch.fatal_seen);
+  env.check_stat_counters();
+}
+
+void test_flush_free_list(Env& env) {
+  env.reset();
+  require_ecc(env);
+  const int input = 10;
+  const int bank = 0;
+  Conservation conservation(env);
+  FlushWatch watch{IssueWatch{input, 0, 0}};
+  env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(env, out); };
+
+  // Use every cell of both banks once, so that allocations read the list's storage
+  for (int n = 0; n < 2 * kBankCells + 64; ++n) conservation.note(env.send(input, n % env.num_ports, n % 4));
+  env.run_until([&] { return env.outstanding() == 0 && env.ingress_idle(); }, 40000, "the fill traffic to drain");
+  say("%zu cells passed through input %d", env.deliveries.size(), input);
+
+  // Plant the same double error in every position of bank 0, then allocate from it
+  const std::vector<int> flips = two_bits(env, 0, kFreeBits - 1);
+  for (int position = 0; position < kBankCells; ++position) {
+    env.check(env.inject_free_error(input, bank, position, flips), "cannot flip a free-list word");
+  }
+  say("flipped bits %d and %d of every word of the bank 0 free list", flips[0], flips[1]);
+  int64_t flush = -1;
+  for (int probe = 0; probe < 4 && flush < 0; ++probe) {
+    size_t from = env.flushes.size();
+    const int64_t start = env.cycle() + 1;
+    say("probe cell %d starts in cycle %lld", probe, static_cast<long long>(start));
+    conservation.note(env.send(input, probe, 1));
+    if (env.options.model_only) {
+      flush = await_flush(env, input, false, [&] { return start + 3; }, 64);
+    } else {
+      env.run(24);
+      flush = flush_seen(env, input, from);
+    }
+    say("probe cell %d: %s", probe, flush >= 0 ? "flush" : "no flush");
+  }
+  env.check(flush >= 0, "no allocation read a planted free-list word");
+
+  env.run(8 * 20);
+  for (int n = 0; n < 8; ++n) conservation.note(env.send(input, (n + 3) % env.num_ports, n % 4));
+  finish(env, 20000);
+  env.check(delivered_after(env, input, flush + 9) >= 8, "the flushed input did not deliver its new cells");
+  conservation.check(input);
+  check_flush_registers(env, input, watch.fatal_seen);
+  check_log(env, {true, kMemFree, input, bank, -1, expected_syndrome(kFreeBits, flips), false});
+  env.check(env.apb_read(reg::kErrAddr) < static_cast<uint32_t>(kBankCells), "ERR_ADDR is not a free-list position");
+  env.check_stat_counters();
+}
+
+void test_irq_registers(Env& env) {
+  env.reset();
+  bool ecc = (env.apb_read(reg::kBuild) >> 10) & 1;
+  env.check(ecc == env.options.ecc_en, "BUILD.ECC_EN differs from the build under test");
+  bool irq = false;
+  bool irq_fatal = false;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    irq = out.irq;
+    irq_fatal = out.irq_fatal;
+  };
+
+  // Check reset values and field masks
+  env.check(env.apb_read(reg::kIrqStatus) == 0, "IRQ_STATUS not 0 after reset");
+  env.check(env.apb_read(reg::kIrqEnable) == 0x30, "IRQ_ENABLE does not enable exactly the fatal bits at reset");
+  env.check(env.apb_read(reg::kFlushPorts) == 0, "FLUSH_PORTS not 0 after reset");
+  env.check(!env.apb_write(reg::kIrqEnable, 0xFFFFFFFF), "IRQ_ENABLE write failed");
+  env.check(env.apb_read(reg::kIrqEnable) == 0x3F, "IRQ_ENABLE field mask");
+  env.check(!env.apb_write(reg::kIrqEnable, 0), "IRQ_ENABLE write failed");
+  env.check(!env.apb_write(reg::kIrqStatus, 0xFFFFFFFF), "IRQ_STATUS write failed");
+  env.check(!env.apb_write(reg::kFlushPorts, 0xFFFFFFFF), "FLUSH_PORTS write failed");
+  env.check(env.apb_read(reg::kIrqStatus) == 0 && env.apb_read(reg::kFlushPorts) == 0,
+            "writing 1 to clear bits that were clear set something");
+  say("reset values and masks correct");
+
+  // Check that an ingress drop sets INGRESS_DROP whatever the enables hold
+  env.send(2, 5, 0, CellKind::kCrc);
+  env.run(24);
+  env.check(env.apb_read(reg::kIrqStatus) == 1u << kIrqIngressDrop, "a CRC drop did not set exactly INGRESS_DROP");
+  env.run(4);
+  env.check(!irq, "irq_o high with every enable clear");
+  env.check(!env.apb_write(reg::kIrqEnable, 1u << kIrqIngressDrop), "IRQ_ENABLE write failed");
+  env.run(4);
+  env.check(irq, "irq_o low with INGRESS_DROP set and enabled");
+  env.check(!irq_fatal, "irq_fatal_o high for a non-fatal bit");
+
+  // Check that writes of 0 and of other bits leave the bit set and writing 1 clears it
+  env.check(!env.apb_write(reg::kIrqStatus, 0), "IRQ_STATUS write failed");
+  env.check(!env.apb_write(reg::kIrqStatus, 0x37), "IRQ_STATUS write failed");
+  env.check(env.apb_read(reg::kIrqStatus) == 1u << kIrqIngressDrop, "INGRESS_DROP cleared by a write of 0 to it");
+  env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqIngressDrop, 0x1), "IRQ_STATUS write failed");
+  env.check(env.apb_read(reg::kIrqStatus) == 0, "INGRESS_DROP not cleared by writing 1");
+  env.run(4);
+  env.check(!irq, "irq_o still high after its status bit was cleared");
+
+  // Check that a masked bit stays set and raises irq_o once enabled
+  env.check(!env.apb_write(reg::kIrqEnable, 0x30), "IRQ_ENABLE write failed");
+  env.send(3, 1, 2, CellKind::kShort, 3);
+  env.run(24);
+  env.check(env.apb_read(reg::kIrqStatus) == 1u << kIrqIngressDrop, "a framing drop did not set INGRESS_DROP");
+  env.check(!irq, "irq_o high for a masked bit");
+  env.check(!env.apb_write(reg::kIrqEnable, 0x38), "IRQ_ENABLE write failed");
+  env.run(4);
+  env.check(irq, "irq_o low after the set bit was enabled");
+  env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqIngressDrop), "IRQ_STATUS write failed");
+  say("INGRESS_DROP set, masked, enabled and cleared as specified");
+
+  if (!ecc) {
+    // Check that the error registers read 0 and ignore writes
+    for (uint16_t addr : {reg::kErrLog, reg::kErrAddr, reg::kErrSyndrome, reg::kFlushPorts}) {
+      bool error = false;
+      env.apb_write(addr, 0xFFFFFFFF);
+      env.check(env.apb_read(addr, &error) == 0 && !error, "error register " + std::to_string(addr) + " not 0");
+    }
+    say("error registers read 0 in the build without ECC_EN");
+    finish(env);
+    return;
+  }
+
+  // Correct two rows, so that the first is logged and the second sets OVERFLOW
+  env.check(env.options.stats_en, "the ECC part of this test reads the statistics counters");
+  const int input = 1;
+  const int output = 6;
+  set_pause(env, output, 3, true);
+  auto ids = send_queue(env, input, output, 3, 2);
+  wait_stored(env, ids);
+  int first = cell_number(env, ids[0], 0);
+  cell_number(env, ids[1], 1);
+  std::vector<int> first_flip = {pick(env, 0, kRowBits - 1)};
+  std::vector<int> second_flip = {kRowBits + pick(env, 0, hamming_bits(kRowBits))};
+  env.check(env.inject_cell_error(ids[0], 0, first_flip), "cannot flip a row of a stored cell");
+  env.check(env.inject_cell_error(ids[1], 3, second_flip), "cannot flip a row of a stored cell");
+  set_pause(env, output, 3, false);
+  wait_gone(env, ids);
+  check_log(env, {false, kMemCell, input, 0, 4 * first, expected_syndrome(kRowBits, first_flip), true});
+  env.check(!env.apb_write(reg::kErrLog, 0), "ERR_LOG write failed");
+  env.check(env.apb_read(reg::kErrLog) & 1, "ERR_LOG cleared by a write of 0");
+  clear_log(env);
+  expect_stat(env, input, emb::kStatInputCorrected, 2);
+  check_irq_bit(env, kIrqCorrected, true);
+  env.run(4);
+  env.check(!irq, "irq_o high for CORRECTED, which is not enabled");
+
+  // Flush an input and check that irq_fatal_o follows its enable
+  Conservation conservation(env);
+  FlushWatch watch{IssueWatch{4, 7, 2}};
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    irq = out.irq;
+    irq_fatal = out.irq_fatal;
+    watch.observe(env, out);
+  };
+  LogEntry log;
+  flush_by_link(env, watch, conservation, log);
+  env.run(12);
+  env.check(irq_fatal, "irq_fatal_o low after a flush, with FLUSH enabled");
+  env.check(!env.apb_write(reg::kIrqEnable, 0x20), "IRQ_ENABLE write failed");
+  env.run(4);
+  env.check(!irq_fatal, "irq_fatal_o high with FLUSH masked");
+  check_irq_bit(env, kIrqFlush, true);
+  env.check(!env.apb_write(reg::kIrqEnable, 0x30), "IRQ_ENABLE write failed");
+  env.run(4);
+  env.check(irq_fatal, "irq_fatal_o low after FLUSH was enabled again");
+  check_log(env, log);
+  check_flush_registers(env, 4, watch.fatal_seen);
+  env.run(4);
+  env.check(!irq_fatal, "irq_fatal_o high after FLUSH was cleared");
+  say("irq_fatal_o follows FLUSH and its enable");
+  finish(env);
+}
+
+void test_flush_reset(Env& env) {
+  env.reset();
+  require_ecc(env);
+  const int input = 11;
+  Conservation conservation(env);
+  FlushWatch watch{IssueWatch{input, 19 % env.num_ports, 3}};
+  env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(env, out); };
+  env.start_traffic(background(0.6, {1, 1, 1, 0}), env.options.seed);
+  env.run(8 * 50);
+  LogEntry log;
+  int64_t flush = flush_by_link(env, watch, conservation, log);
+
+  // Assert reset in the middle of the flush
+  int64_t when = flush + pick(env, 1, 6);
+  while (env.cycle() < when) env.step();
+  say("asserting reset in cycle %lld, flush cycle %lld", static_cast<long long>(env.cycle() + 1),
+      static_cast<long long>(env.cycle() + 1 - flush));
+  bool all_ready = false;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    if (env.cycle() != 0) return;
+    all_ready = true;
+    for (int p = 0; p < env.num_ports; ++p) all_ready = all_ready && out.port[p].s_tready;
+  };
+  env.reset(3);
+  const size_t before = env.deliveries.size();
+  env.check(env.apb_read(reg::kFlushPorts) == 0, "FLUSH_PORTS not 0 in the first cycle after reset");
+  env.check(all_ready, "a port did not accept a beat in the first cycle after reset");
+  env.check(env.apb_read(reg::kIrqStatus) == 0, "IRQ_STATUS not 0 after reset");
+  env.check(env.apb_read(reg::kErrLog) == 0, "ERR_LOG not 0 after reset");
+  say("every port ready and the registers clear from the first cycle after reset");
+
+  // Send traffic through every input, the one that was flushing included
+  env.run(8 * 200);
+  env.stop_traffic();
+  finish(env, 200000);
+  size_t fresh = 0;
+  for (size_t k = before; k < env.deliveries.size(); ++k) fresh += env.deliveries[k].input == input;
+  say("input %d delivered %zu cells after the reset", input, fresh);
+  env.check(fresh > 0, "the input that was flushing delivered nothing after the reset");
+  env.check_stat_counters();
+}
+
 // Random tests
 
 void random_run(Env& env, Pattern pattern, double load, double gap, double backpressure) {
@@ -1553,6 +2541,19 @@ const TestEntry kTests[] = {
     {"stats_reads_in_traffic", test_stats_reads_in_traffic},
     {"stats_reset", test_stats_reset},
     {"stats_build_off", test_stats_build_off},
+    {"ecc_single_input", test_ecc_single_input},
+    {"ecc_single_free_list", test_ecc_single_free_list},
+    {"ecc_single_egress", test_ecc_single_egress},
+    {"ecc_single_egress_queue", test_ecc_single_egress_queue},
+    {"poison_payload", [](Env& env) { poison_run(env, false); }},
+    {"poison_header_class", [](Env& env) { poison_run(env, true); }},
+    {"egress_tuser", test_egress_tuser},
+    {"flush_full_load", test_flush_full_load},
+    {"flush_mcast_residue", test_flush_mcast_residue},
+    {"flush_free_list", test_flush_free_list},
+    {"flush_fanout", test_flush_fanout},
+    {"irq_registers", test_irq_registers},
+    {"flush_reset", test_flush_reset},
     {"random_mcast_uniform", [](Env& env) { random_mcast(env, Pattern::kUniform, 0.5); }},
     {"random_mcast_nonuniform", [](Env& env) { random_mcast(env, Pattern::kNonuniform, 0.5); }},
     {"random_mcast_bursty", [](Env& env) { random_mcast(env, Pattern::kBursty, 0.5); }},
