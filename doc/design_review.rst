@@ -6,7 +6,8 @@ in it. They worked concrete cases through it and reported only faults they
 could show. A second reading of the plan added five cases (rows R1 to R5), the
 first latency measurement added one change to the engines (row L1), and the
 review of the multicast, age promotion, deficit round robin and statistics
-rules, before they were built, added rows R6 to R11. The
+rules, before they were built, added rows R6 to R11, and the review of the
+memory protection and flush rules added rows R12 to R16. The
 table gives each failing case, its severity, the fix in the design or the
 reason for none, and the test or run that covers it. Test names are those of
 ``make test`` (top-level tests) and of the unit targets ``test-voq``,
@@ -71,9 +72,12 @@ reason for none, and the test or run that covers it. Test names are those of
      - An uncorrectable link error leaves transfers reading through a bad
        pointer, so cells are duplicated or invented.
      - High
-     - SECDED and flush are not built. The flush rules are fixed in the
-       specification.
-     - Not built, no test yet
+     - The flush starts in the detection cycle: the issue gives the input
+       nothing, its committed and multicast state is cleared, transfers whose
+       reads have not started are cancelled with their credits returned, and
+       the buffer is reset only after the started reads finish.
+     - ``flush_full_load``, ``flush_mcast_residue``, ``flush_fanout``,
+       ``flush_free_list``, ``test-rb`` (``flush_issue``), ``test-voq``
    * - 7
      - A full egress bank turns a per-class pause into a port-wide stop.
      - High
@@ -121,10 +125,10 @@ reason for none, and the test or run that covers it. Test names are those of
      - A flush during cell reception frees a cell that the ingress port then
        links, so one buffer cell is both free and queued.
      - High
-     - Flush is not built. The specification fixes that a flush cancels the
-       cell in reception, counts it once and discards its beats up to
-       ``tlast``.
-     - Not built, no test yet
+     - A flush cancels the cell in reception, counts it once as a flush drop
+       and discards its beats up to its terminating beat. The buffer is reset
+       only after the started reads finish.
+     - ``flush_full_load`` (a cell in reception at ``D``), ``flush_reset``
    * - R2
      - Credit reserves raised at run time let the classes take more credits
        than the egress bank holds.
@@ -137,9 +141,8 @@ reason for none, and the test or run that covers it. Test names are those of
        to the wrong class.
      - High
      - The class chosen at issue travels beside every beat through the
-       crossbar, and the egress buffer queues and returns credits by it.
-       Poisoning is not built.
-     - Not built, no test yet
+       crossbar, and the egress buffer queues, drops and returns credits by it.
+     - ``poison_header_class``, ``poison_payload``
    * - R4
      - Pointers advance on matches that move nothing, so a promoted queue can
        be passed over indefinitely.
@@ -209,9 +212,9 @@ reason for none, and the test or run that covers it. Test names are those of
        poisoned pair can return in the cycle of a transmit credit, and the
        statistics block holds one credit per port.
      - Medium
-     - Poisoning is not built. The statistics block will need a second
-       holder or a count per port when it is. Listed in the README.
-     - Not built, no test yet
+     - The statistics block counts poison drops as a sum per class, taken
+       from the drop credits of both banks.
+     - ``test-stats``, ``poison_payload``
    * - R11
      - Three rules read two ways: whether a multicast cell with copies still
        to send leaves its queue, whether ports taken by multicast show as
@@ -222,3 +225,48 @@ reason for none, and the test or run that covers it. Test names are those of
        cells after the committed head.
      - ``mcast_broadcast``, ``mcast_vs_unicast``, lockstep comparison of
        ``issue_xfer`` and ``issue_mcast``
+   * - R12
+     - Where a cell is stored is not visible at the ports, so a model cannot
+       tell which delivered cell a flipped bit in a bank row poisons, which
+       output counts it, or which cell gets ``tuser``.
+     - High
+     - No change to the specification, which leaves the allocation order
+       free. The testbench finds the cell's rows by reading the RAM model and
+       tells the model which cell it hit. Where the word read cannot be known
+       (free-list positions), the test checks the log fields itself. The
+       flush, whose start depends on where queue words are stored, is given
+       to the model by the ``flush_start`` observation point.
+     - ``poison_payload``, ``egress_tuser``, ``ecc_single_free_list``,
+       ``flush_free_list``
+   * - R13
+     - The window in which an error starts no new flush ended at ``D+8``,
+       while reads in ``D+7`` report in ``D+9``. A lasting error in a word
+       re-read during the flush starts a second flush.
+     - Medium
+     - Errors found from ``D`` to ``D+9`` start no new flush.
+     - ``flush_free_list`` (every word of a free list in error)
+   * - R14
+     - The statistics frame of five cycles cannot take the new sources (two
+       poison drops per cycle, error counts every cycle, flush counts), and
+       the read race stated for it no longer held.
+     - Medium
+     - Each port has an input and an output lane with a 16-cycle frame, held
+       events and sums sized for the worst case, overflow asserted, and the
+       read race restated in the specification.
+     - ``test-stats``, ``stats_reads_in_traffic``
+   * - R15
+     - An uncorrectable error in an egress link memory or free list can send
+       a cell twice, drive a credit count below zero and stop the output.
+     - Medium
+     - No fix. The error is fatal (``EGRESS_FATAL``) and you must reset the
+       core. Fencing the output is later work. Listed in the README.
+     - ``ecc_single_egress_queue`` covers corrected errors only
+   * - R16
+     - Ten rules read two ways, among them the order of the logged error, the
+       counting order of a flushed cell with a framing error, several credit
+       returns on one counter, the class of a ``tuser`` cell's credit and the
+       check of unused link words.
+     - Medium
+     - Each rule was restated in the specification.
+     - ``irq_registers``, ``flush_full_load``, ``test-rb`` (``returns_meet``),
+       lockstep comparison

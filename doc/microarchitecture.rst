@@ -130,10 +130,10 @@ The transfer ``xfer`` is registered by the request builder and valid in cycle
 sequencer pops the queue in ``y+1``, reads the head cell's rows from bank
 ``h`` and, for a pair, the second cell's rows from bank ``1-h`` in cycles
 ``y+3`` to ``y+9``, registers each row when it arrives (``y+4+2k``), passes it
-through one more register stage (reserved for SECDED) and sends beat ``m`` of
+through the SECDED decoder into the check register and sends beat ``m`` of
 each cell on plane ``b`` (its bank) in cycle ``y+7+m``. Plane beats carry
 ``valid``, ``sop`` on beat 0, ``first`` on every beat of the head cell of a
-pair, ``poison`` (0 in this build), the class and a destination mask: one-hot
+pair, ``poison`` (set on both beats of a row with an uncorrectable error), the class and a destination mask: one-hot
 for unicast, the copy set for a multicast transfer. A multicast transfer pops
 with a count of 1 and sets ``rd_last`` only when it carries the last copy, so
 the cell is freed once.
@@ -235,12 +235,133 @@ and ``mcast_xfer`` is registered. The window is read only in phases 6, 7 and
 Statistics
 ----------
 
-``emb_stats`` keeps one register file of 36 rows of 48 bits for every pair of
-ports (16 counters by kind and class plus CRC and framing drops, per port).
-Each bank runs a fixed frame of five cycles: an ingress turn for each port, an
-egress turn for each port and a register turn. A port holds one ingress event,
-one credit return and a 5-bit sum of framing drops until its turn. The update
-is a read, add and write pipeline with a bypass of the previous write, and a
-valid bit per row makes a row never written read as zero, so reset needs no
-walk. A register read takes the register turn, returns the old value and
-writes zero.
+Each port has two register files of 48-bit rows: an input lane of 21 rows and
+an output lane of 11 rows. Every file runs one read, add and write per cycle,
+with a bypass of the previous write, in a frame of 16 cycles.
+
+============ =====================================================================
+Frame cycle  Operation in every file
+============ =====================================================================
+``4m``       the held event: an enqueue notice or a CRC, destination or admission
+             drop (input lane), a transmit credit (output lane)
+``4m+1``     sum ``2m``
+``4m+2``     sum ``2m+1``
+``4m+3``     register turn: the clear of a window read
+============ =====================================================================
+
+The input lane sums flush drops of each class (the ``DROP_FLUSH`` events and
+the counts of a flush), framing drops and error counters 26 to 28. The output
+lane sums poison drops of each class, from the drop credits of both banks,
+and error counters 29 to 31. The sums are sized for the worst case in one
+frame (flush 12 bits, framing 5, poison 6, errors 8) and their overflow is
+asserted. A valid bit per row makes a row never written read as zero, so reset
+needs no walk. A window read takes the register turn, returns the old value,
+writes zero and answers two cycles later, inside the six wait states.
+
+Memory protection
+-----------------
+
+The SECDED encoder and decoder (``emb_secded_enc`` and ``emb_secded_dec``)
+are combinational. Every decoder sits in a pipeline stage the design already
+had, so ``ECC_EN`` changes no latency. With ``ECC_EN`` clear the codecs are
+left out and every report is zero.
+
+================== ================================ ==============================================
+Memory             Encoded                          Decoded
+================== ================================ ==============================================
+Input cell bank    row data before the bank write   dequeue sequencer, between the row register
+                                                    and the check register (``y+5+2k``)
+Input link memory  in the link cycle                on the RAM output in ``y+2``, ahead of the head
+                                                    advance
+Input free list    on the returned cell             in the cycle after the fetch, into a head
+                                                    register, so the offered address comes from
+                                                    registers only
+Fanout RAM         on the registered bitmap         on the RAM output when the cell enters the
+                                                    window, or at a refill
+Egress cell bank   at row assembly                  between the check and transmit registers
+Egress link memory on the linked index              the entry of every class head in parallel;
+                                                    only the popped one is used and reported
+Egress free list   on the freed cell                on the way to the allocation that takes it
+================== ================================ ==============================================
+
+Each unit gathers its checks into an ``ecc_report_t`` per category (input
+data, input queue, output data, output queue), registered so that every
+report arrives two cycles after the read. A check of a word whose value is not
+used, such as the link entry read at a pop that empties its sublist or a free
+list word replaced by the forward register, reports nothing.
+
+Poison and tuser
+^^^^^^^^^^^^^^^^
+
+The egress buffer ORs the ``poison`` bits of a cell's beats. In ``y+19`` a
+poisoned cell is left out of its class queue and ``drop_credit`` returns its
+credit, with the bank and the class carried beside the beats. The cell goes
+back to the free list in ``y+20``, because in ``y+19`` a transmit read can
+return a cell to the same list. The egress scheduler ORs ``tx_row_error``
+over the four rows of a cell and raises ``m_axis_tuser_o`` with beat 7.
+
+Flush
+^^^^^
+
+The input buffer holds the flush sequencer of its input. ``flush_start`` is
+registered from a report with an uncorrectable queue word, unless a flush is
+under way or ended less than two cycles before.
+
+======================= ===================================================
+Cycle                   Action
+======================= ===================================================
+``D``                   ``flush_start`` and ``flush`` rise. Allocation,
+                        links, enqueue notices, pops and head stamps stop.
+``D`` to ``D+7``        The request builder gates the issue of the input
+                        (``issue_hit``) and clears its committed state and
+                        class pointers in every flush cycle. The multicast
+                        scheduler zeroes its offer and served mask.
+``y+2`` (``D = y+1`` or The dequeue sequencer drops a new transfer before
+``y+2``)                its first read and sends ``cancel`` records, one per
+                        bank, which the credit unit subtracts. With the flush
+                        already high in ``y+1`` the queue is not popped.
+``D+7``                 ``flush_count`` carries ``occ`` of each class.
+end of ``D+7``          Queues, pending counts, head and next banks, ``occ``,
+                        both free lists (through their fill counters) and
+                        the multicast window return to reset.
+======================= ===================================================
+
+The ingress port registers the flush once, so ``s_axis_tready_o`` is low in
+``D+1`` to ``D+8``, and it requests no allocation from ``D`` to ``D+8``. The
+cell in reception that holds an allocation has its allocation flag and
+pending row cleared in ``D``, so it is never written further, released or
+linked.
+
+A credit counter ``(j, e, c)`` can take an issue, a transmit return, a drop
+return and a cancel in one cycle. The returns are summed into a 2-bit amount
+and subtracted before the issue increment is added. An egress bank receives
+from one input per issue, so the cancel records of all inputs are ORed.
+
+Interrupts and error log
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The control block gathers the reports of four ports per group in the
+detection cycle, then picks the first group with an error in the next cycle,
+where ``IRQ_STATUS``, ``FLUSH_PORTS`` and the log are written. A status bit is
+visible two cycles after its event, and ``irq_o`` and ``irq_fatal_o`` one
+cycle later. Status registers are written as ``(q & ~clear) | set``, so an
+event wins over a clear in the same cycle.
+
+Error injection in simulation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The testbench flips stored bits through these arrays, which Verilator keeps
+public. Words are stored as ``{P, C, D}`` with the data in the low bits, and
+row ``r`` of a cell holds beat ``2r`` in data bits 255:0.
+
+================================================================= ===== ==========================
+Array under ``emb_cioq``                                          Bits  Data
+================================================================= ===== ==========================
+``g_input[i].u_voq.g_bank[b].u_cells.g_flops.mem[4*cell+row]``    523   row
+``g_input[i].u_voq.g_pop[b].u_link.g_flops.mem[cell]``            25    next cell, stamp
+``g_input[i].u_voq.g_bank[b].u_free.u_list.g_flops.mem[k]``       14    free cell
+``g_input[i].u_voq.g_mcast.g_bank[b].u_fanout.g_flops.mem[cell]`` 39    bitmap
+``g_output[j].u_egress_buffer.g_plane[b].u_bank.g_flops.mem``     523   row
+``g_output[j].u_egress_buffer.next_q[64*bank+cell]``              12    next cell ``{bank, cell}``
+``g_output[j].u_egress_buffer.g_plane[b].u_free_list.mem_q[k]``   11    free cell
+================================================================= ===== ==========================

@@ -39,8 +39,8 @@ assertions on. Each test prints its progress and ends with ``PASS`` or
 ``FAIL``. The run prints one line per test, the target figures (also written
 to ``build/top/targets.txt``) and a final ``N passed, N failed`` line.
 
-A second build leaves out multicast and statistics (``MCAST_EN`` and
-``STATS_EN`` 0). ``make test-top`` builds it into ``build/top/obj_lean`` and
+A second build leaves out multicast, statistics and SECDED (``MCAST_EN``,
+``STATS_EN`` and ``ECC_EN`` 0). ``make test-top`` builds it into ``build/top/obj_lean`` and
 runs the tests listed in ``TOP_LEAN_TESTS`` on it, with results in
 ``build/top/lean``. The harness gives the model the same build options, and
 every test prints them on its first line. ``make test-top-lean`` runs the lean
@@ -234,28 +234,93 @@ proof in ``dv/mutants/equiv`` is accepted when ``eqy`` proves the two copies
 equal, and at most two rows carry a written waiver. New rows are only ever
 appended by a later draw.
 
-Cases for features not yet built
---------------------------------
+Memory protection tests
+-----------------------
 
-These cases come from the design review. Each needs a feature that is not in
-this build (SECDED and input flush), so no test drives it yet. The rule each
-one checks is fixed in the interface specification, and each becomes a
-directed test when its feature is built.
+These top-level tests run the core and the reference model in lockstep, like
+every other top-level test, so every issued matching, departure, ``tuser``
+beat, interrupt output and register read is compared cycle by cycle. On top of
+that, each test reads the registers it concerns and checks them against its own
+expectations. Syndromes come from the test's own SECDED encoder, written from
+the code in the interface specification. Errors are planted through the
+harness backdoor into the RAM arrays. A test that cannot plant its error fails.
+Every test runs on seed 1 and prints its progress.
 
-=========================== ==================================================
-Case                        Test to add
-=========================== ==================================================
-Flush during cell reception A link error on an input while a cell is half
-                            received. The cell is counted once as a flush
-                            drop, its remaining beats are discarded, and free
-                            plus queued cells equals capacity afterwards.
-Poisoned cell class         A double-bit error in the class bits of a cell's
-                            first row. The credit returns to the class chosen
-                            at issue and the drop is counted there.
-Link error with multicast   A double-bit link error while a multicast residue
-residue                     is outstanding. No cell leaves that the model
-                            does not predict and all credits return.
-=========================== ==================================================
+In the model-only build (``make test-top-model``) a flush is started by the
+test in the cycle ``D`` that the specification gives for the planted word. With
+the core, ``D`` is taken from the ``flush_start`` observation point and
+compared with that cycle where the specification fixes it.
+
+=========================== ================================================ ==================================================
+Test                        Stimulus                                         Checks beyond lockstep and scoreboard
+=========================== ================================================ ==================================================
+ecc_single_input            40% background load. A held queue of three       Cells delivered intact. ERR_LOG memory, port,
+                            cells with one flipped data bit in a row of      bank, address (4 x cell + row, cell number of the
+                            the head cell, then a held queue with one        popped head) and syndrome. OVERFLOW set by the
+                            flipped Hamming bit in the link entry read at    bitmap error while the link error is logged.
+                            the first pop, then a multicast cell with one    IRQ_STATUS.CORRECTED and its W1C clear, irq_o
+                            flipped bitmap bit before it is linked           with CORRECTED enabled. Counter 26 after each
+                                                                             error (1, 2, 3). Every counter against the model
+ecc_single_free_list        1,088 cells through one input, then one flipped  Log memory 2, port, bank 0 and syndrome. Counter
+                            bit in every word of its bank 0 free list and    26 is 1
+                            one new cell
+ecc_single_egress           Egress stopped with three cells of one queue,    Cells delivered intact. Log memory 4, output,
+                            one flipped bit in a row of the third cell,      bank 0, row in ERR_ADDR, syndrome. CORRECTED.
+                            held in its egress bank                          Counter 29 at the output is 1, 26 at the input 0
+ecc_single_egress_queue     Single-bit errors in the egress link memory      Counter 29, log memories 5 and 6
+                            and free lists
+poison_payload              Class 1 given a reserve of 4 per egress bank     The cell is never delivered. With the egress
+                            and no shared pool. A held cell with two         stopped, class 1 still takes its full reserve of
+                            flipped payload bits in rows 1 to 3, released    8 credits after the drop (9 cells issued with the
+                            with the egress stopped, then 12 class 1 cells   poisoned one). Poison drop counter of class 1 at
+                            from six inputs                                  the output is 1, of the other classes 0. Counter
+                                                                             27 at the input is 1. Log uncorrectable, memory
+                                                                             0, address and syndrome. IRQ_STATUS.POISONED,
+                                                                             irq_o with POISONED enabled
+poison_header_class         The same with the two class bits of the header   As poison_payload: the drop, the credit and the
+                            (byte 0 bits 2:1) flipped                        counter use the class chosen at issue
+egress_tuser                Egress stopped with three cells of one queue,    ``tuser`` high on exactly one beat, beat 7 of the
+                            two flipped bits in a row of the third cell in   third cell. Counter 30 at the output is 1. Log
+                            its egress bank                                  uncorrectable, memory 4, row, syndrome.
+                                                                             IRQ_STATUS.EGRESS_UNCORRECTABLE
+flush_full_load             Full load on every input in classes 0 to 2. A    Flush starts at y+3 of the pop that reads the
+                            held class 3 queue with two flipped bits in the  entry. Other inputs lose no cell. The flushed
+                            link entry read at its first pop, released at a  input delivers traffic received after D+9. Per
+                            random phase                                     class, cells neither delivered nor dropped at
+                                                                             admission equal the flush counters and DROP +
+                                                                             0x1C. irq_fatal_o rises with FLUSH enabled at
+                                                                             reset. FLUSH_PORTS names the input. Counter 28
+                                                                             is 1. Log memory 1, cell, syndrome
+flush_mcast_residue         A multicast cell with a residue at a paused      The residue and the cell behind it send no copy,
+                            output and a second cell behind it, then a link  even after the pause ends. A new multicast cell
+                            error at the same input as in flush_full_load    reaches its whole bitmap. Counts, registers and
+                                                                             log as in flush_full_load
+flush_fanout                Twelve cells keep the input's transfers busy,    Flush no later than D = W+3. The transfer issued
+                            then a multicast cell whose last beat is at      just before D is cancelled. The cell sends no
+                            phase 4 gets two flipped bitmap bits before it   copy. New cells of the input are delivered.
+                            is linked                                        Counts, registers and log (memory 3) as in
+                                                                             flush_full_load
+flush_free_list             1,088 cells through one input, then two          A probe allocation flushes the input. Counts,
+                            flipped bits in every word of its bank 0 free    registers and log (memory 2) as in
+                            list and single probe cells                      flush_full_load. ERR_ADDR is a list position
+irq_registers               CRC and framing drops with IRQ_ENABLE masks,     Reset values and masks of IRQ_STATUS, IRQ_ENABLE
+                            two corrected rows, a link-error flush           and FLUSH_PORTS. W1C, writes of 0 keep bits.
+                                                                             irq_o follows status and enable. OVERFLOW on
+                                                                             the second error, ERR_LOG cleared by 1 and not
+                                                                             by 0. irq_fatal_o follows FLUSH and its enable.
+                                                                             Without ECC_EN the error registers read 0
+flush_reset                 60% load, a link-error flush, ``rst_ni``         Every port ready and FLUSH_PORTS, IRQ_STATUS and
+                            asserted 1 to 6 cycles into the flush            ERR_LOG read 0 in the first cycle after reset.
+                                                                             The input that was flushing delivers traffic
+apb_registers (changed)     As before                                        BUILD.ECC_EN, reset values of the error and
+                                                                             interrupt registers, DROP + 0x1C and ERR_ADDR
+                                                                             read-only, new unmapped addresses
+=========================== ================================================ ==================================================
+
+The build without multicast, statistics and SECDED runs ``irq_registers`` in
+addition to its earlier list, so its interrupt registers and the error
+registers that read 0 are covered. The other tests above need SECDED and are
+not in that list.
 
 The multicast credit recheck case, where the last bank credit is taken by the
 previous matching's unicast pair just before a multicast issue, is not forced
