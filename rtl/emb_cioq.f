@@ -8,9 +8,12 @@ rtl/lib/emb_fifo.sv
 rtl/lib/emb_crc32.sv
 rtl/lib/emb_secded_enc.sv
 rtl/lib/emb_secded_dec.sv
+rtl/emb_err_log.sv
 rtl/emb_ctrl.sv
 rtl/emb_ingress_port.sv
 rtl/emb_voq_free_list.sv
+rtl/emb_voq_mcast_window.sv
+rtl/emb_voq_flush.sv
 rtl/emb_voq_buffer.sv
 rtl/emb_dequeue_seq.sv
 rtl/emb_rb_slice.sv

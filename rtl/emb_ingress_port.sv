@@ -291,8 +291,10 @@ module emb_ingress_port
     end
   end
 
-  // Write rows in even cycles
-  assign row_valid_o = row_pending_q && even_cycle && !cancel;
+  // Write rows in even cycles. A row still pending when its cell is cancelled
+  // in an even cycle D is written all the same, so that no formed row is ever
+  // dropped. The flush resets the buffer before that cell could be linked.
+  assign row_valid_o = row_pending_q && even_cycle;
   assign row_bank_o = cell_bank_q;
   assign row_addr_o = cell_addr_q;
   assign row_index_o = row_index_q;

@@ -64,11 +64,11 @@ module emb_voq_buffer
     output logic [NUM_BANKS-1:0][CELL_W-1:0] pop_addr_o,
 
     // Row reads
-    input  logic [NUM_BANKS-1:0]                rd_valid_i,
-    input  logic [NUM_BANKS-1:0][   CELL_W-1:0] rd_addr_i,
-    input  logic [NUM_BANKS-1:0][ROW_IDX_W-1:0] rd_index_i,
-    input  logic [NUM_BANKS-1:0]                rd_last_i,
-    input  logic [NUM_BANKS-1:0][  CLASS_W-1:0] rd_cls_i,
+    input  logic [NUM_BANKS-1:0]                 rd_valid_i,
+    input  logic [NUM_BANKS-1:0][    CELL_W-1:0] rd_addr_i,
+    input  logic [NUM_BANKS-1:0][ ROW_IDX_W-1:0] rd_index_i,
+    input  logic [NUM_BANKS-1:0]                 rd_last_i,
+    input  logic [NUM_BANKS-1:0][   CLASS_W-1:0] rd_cls_i,
     output logic [NUM_BANKS-1:0][ROW_CODE_W-1:0] rd_data_o,
 
     // Ingress pause
@@ -98,7 +98,6 @@ module emb_voq_buffer
   localparam int unsigned FANOUT_CODE_W = ecc_code_width(NUM_PORTS, ECC_EN);
   localparam int unsigned CHECK_SOURCES = 3 * NUM_BANKS;
   localparam int unsigned FREE_CHECK_W = secded_check_bits(CELL_W);
-  localparam logic [MAX_PORTS-1:0] PORT_MASK = MAX_PORTS'((64'd1 << NUM_PORTS) - 64'd1);
 
   if (VOQ_CELLS > (1 << OCC_W) - 1 || (NUM_PORTS & (NUM_PORTS - 1)) != 0) begin : g_bad_size
     $fatal(1, "emb_voq_buffer: VOQ_CELLS must fit OCC_W and NUM_PORTS must be a power of two");
@@ -121,107 +120,107 @@ module emb_voq_buffer
   endfunction
 
   // Queue descriptors
-  logic        [TOTAL_QUEUES-1:0][NUM_BANKS-1:0][CELL_W-1:0] head_q;
-  logic        [TOTAL_QUEUES-1:0][NUM_BANKS-1:0][CELL_W-1:0] head_d;
-  logic        [TOTAL_QUEUES-1:0][NUM_BANKS-1:0][CELL_W-1:0] tail_q;
-  logic        [TOTAL_QUEUES-1:0][NUM_BANKS-1:0][CELL_W-1:0] tail_d;
-  logic        [TOTAL_QUEUES-1:0][NUM_BANKS-1:0][ AGE_W-1:0] sublist_stamp_q;
-  logic        [TOTAL_QUEUES-1:0][NUM_BANKS-1:0][ AGE_W-1:0] sublist_stamp_d;
-  logic        [TOTAL_QUEUES-1:0][ LINKED_W-1:0]             linked_q;
-  logic        [TOTAL_QUEUES-1:0][ LINKED_W-1:0]             linked_d;
-  logic        [TOTAL_QUEUES-1:0][PENDING_W-1:0]             pending_q;
-  logic        [TOTAL_QUEUES-1:0][PENDING_W-1:0]             pending_d;
-  logic        [TOTAL_QUEUES-1:0]                            head_bank_q;
-  logic        [TOTAL_QUEUES-1:0]                            head_bank_d;
-  logic        [TOTAL_QUEUES-1:0]                            next_bank_q;
-  logic        [TOTAL_QUEUES-1:0]                            next_bank_d;
-  logic        [TOTAL_QUEUES-1:0]                            pending_fault;
-  logic        [TOTAL_QUEUES-1:0]                            linked_fault;
+  logic        [ TOTAL_QUEUES-1:0][     NUM_BANKS-1:0][CELL_W-1:0] head_q;
+  logic        [ TOTAL_QUEUES-1:0][     NUM_BANKS-1:0][CELL_W-1:0] head_d;
+  logic        [ TOTAL_QUEUES-1:0][     NUM_BANKS-1:0][CELL_W-1:0] tail_q;
+  logic        [ TOTAL_QUEUES-1:0][     NUM_BANKS-1:0][CELL_W-1:0] tail_d;
+  logic        [ TOTAL_QUEUES-1:0][     NUM_BANKS-1:0][ AGE_W-1:0] sublist_stamp_q;
+  logic        [ TOTAL_QUEUES-1:0][     NUM_BANKS-1:0][ AGE_W-1:0] sublist_stamp_d;
+  logic        [ TOTAL_QUEUES-1:0][      LINKED_W-1:0]             linked_q;
+  logic        [ TOTAL_QUEUES-1:0][      LINKED_W-1:0]             linked_d;
+  logic        [ TOTAL_QUEUES-1:0][     PENDING_W-1:0]             pending_q;
+  logic        [ TOTAL_QUEUES-1:0][     PENDING_W-1:0]             pending_d;
+  logic        [ TOTAL_QUEUES-1:0]                                 head_bank_q;
+  logic        [ TOTAL_QUEUES-1:0]                                 head_bank_d;
+  logic        [ TOTAL_QUEUES-1:0]                                 next_bank_q;
+  logic        [ TOTAL_QUEUES-1:0]                                 next_bank_d;
+  logic        [ TOTAL_QUEUES-1:0]                                 pending_fault;
+  logic        [ TOTAL_QUEUES-1:0]                                 linked_fault;
 
   // Allocation
-  logic        [     QUEUE_W-1:0]                            alloc_queue;
-  logic                                                      alloc_empty;
-  logic                                                      alloc_bank;
-  logic                                                      alloc_take;
-  logic        [  FREE_SUM_W-1:0]                            free_total;
-  logic        [     LIMIT_W-1:0]                            admit_limit;
-  logic        [   NUM_BANKS-1:0][   FREE_W-1:0]             free_count;
-  logic        [   NUM_BANKS-1:0][   CELL_W-1:0]             offer_addr;
-  logic        [     QUEUE_W-1:0]                            release_queue;
+  logic        [      QUEUE_W-1:0]                                 alloc_queue;
+  logic                                                            alloc_empty;
+  logic                                                            alloc_bank;
+  logic                                                            alloc_take;
+  logic        [   FREE_SUM_W-1:0]                                 free_total;
+  logic        [      LIMIT_W-1:0]                                 admit_limit;
+  logic        [    NUM_BANKS-1:0][        FREE_W-1:0]             free_count;
+  logic        [    NUM_BANKS-1:0][        CELL_W-1:0]             offer_addr;
+  logic        [      QUEUE_W-1:0]                                 release_queue;
 
   // Link stage
-  logic                                                      link_valid_q;
-  logic                                                      link_mcast_q;
-  logic                                                      link_bank_q;
-  logic        [      CELL_W-1:0]                            link_addr_q;
-  logic        [      PORT_W-1:0]                            link_output_q;
-  logic        [     CLASS_W-1:0]                            link_cls_q;
-  logic        [       AGE_W-1:0]                            link_stamp;
-  logic        [     QUEUE_W-1:0]                            link_queue;
-  logic                                                      link_to_head;
-  logic        [      CELL_W-1:0]                            link_tail;
+  logic                                                            link_valid_q;
+  logic                                                            link_mcast_q;
+  logic                                                            link_bank_q;
+  logic        [       CELL_W-1:0]                                 link_addr_q;
+  logic        [       PORT_W-1:0]                                 link_output_q;
+  logic        [      CLASS_W-1:0]                                 link_cls_q;
+  logic        [        AGE_W-1:0]                                 link_stamp;
+  logic        [      QUEUE_W-1:0]                                 link_queue;
+  logic                                                            link_to_head;
+  logic        [       CELL_W-1:0]                                 link_tail;
 
   // Pop and head advance
-  logic        [     QUEUE_W-1:0]                            pop_queue;
-  logic                                                      pop_unicast;
-  logic                                                      pop_mcast;
-  logic        [             1:0]                            pop_taken;
-  logic        [   NUM_BANKS-1:0]                            pop_bank;
-  logic        [   NUM_BANKS-1:0]                            advance_q;
-  logic        [     QUEUE_W-1:0]                            advance_queue_q;
-  logic        [   NUM_BANKS-1:0]                            bypass_valid_q;
-  logic        [   NUM_BANKS-1:0][   CELL_W-1:0]             bypass_addr_q;
-  logic        [   NUM_BANKS-1:0][    AGE_W-1:0]             bypass_stamp_q;
-  logic        [   NUM_BANKS-1:0]                            bypass_valid_d;
-  logic        [   NUM_BANKS-1:0][   CELL_W-1:0]             next_head;
-  logic        [   NUM_BANKS-1:0][    AGE_W-1:0]             next_stamp;
-  logic        [   NUM_BANKS-1:0]                            advance_apply;
+  logic        [      QUEUE_W-1:0]                                 pop_queue;
+  logic                                                            pop_unicast;
+  logic                                                            pop_mcast;
+  logic        [              1:0]                                 pop_taken;
+  logic        [    NUM_BANKS-1:0]                                 pop_bank;
+  logic        [    NUM_BANKS-1:0]                                 advance_q;
+  logic        [      QUEUE_W-1:0]                                 advance_queue_q;
+  logic        [    NUM_BANKS-1:0]                                 bypass_valid_q;
+  logic        [    NUM_BANKS-1:0][        CELL_W-1:0]             bypass_addr_q;
+  logic        [    NUM_BANKS-1:0][         AGE_W-1:0]             bypass_stamp_q;
+  logic        [    NUM_BANKS-1:0]                                 bypass_valid_d;
+  logic        [    NUM_BANKS-1:0][        CELL_W-1:0]             next_head;
+  logic        [    NUM_BANKS-1:0][         AGE_W-1:0]             next_stamp;
+  logic        [    NUM_BANKS-1:0]                                 advance_apply;
 
   // Head stamp after a unicast pop
-  logic                                                      stamp_due_q;
-  logic                                                      stamp_pair_q;
-  logic                                                      stamp_bank_q;
-  logic        [      PORT_W-1:0]                            stamp_output_q;
-  logic        [     CLASS_W-1:0]                            stamp_cls_q;
-  head_stamp_t                                               head_stamp_q;
+  logic                                                            stamp_due_q;
+  logic                                                            stamp_pair_q;
+  logic                                                            stamp_bank_q;
+  logic        [       PORT_W-1:0]                                 stamp_output_q;
+  logic        [      CLASS_W-1:0]                                 stamp_cls_q;
+  head_stamp_t                                                     head_stamp_q;
 
   // Link memories
-  logic        [   NUM_BANKS-1:0]                            link_we;
-  logic        [   NUM_BANKS-1:0]                            link_re;
-  logic        [   NUM_BANKS-1:0]                            refill_link_read;
-  logic        [   NUM_BANKS-1:0]                            refill_link_used;
-  logic        [   NUM_BANKS-1:0][   LINK_W-1:0]             link_rdata;
-  logic        [ LINK_CODE_W-1:0]                            link_wcode;
-  logic        [   NUM_BANKS-1:0][LINK_CODE_W-1:0]           link_rcode;
-  logic        [   NUM_BANKS-1:0]                            link_used;
-  logic        [   NUM_BANKS-1:0][   CELL_W-1:0]             link_raddr_q;
+  logic        [    NUM_BANKS-1:0]                                 link_we;
+  logic        [    NUM_BANKS-1:0]                                 link_re;
+  logic        [    NUM_BANKS-1:0]                                 refill_link_read;
+  logic        [    NUM_BANKS-1:0]                                 refill_link_used;
+  logic        [    NUM_BANKS-1:0][        LINK_W-1:0]             link_rdata;
+  logic        [  LINK_CODE_W-1:0]                                 link_wcode;
+  logic        [    NUM_BANKS-1:0][   LINK_CODE_W-1:0]             link_rcode;
+  logic        [    NUM_BANKS-1:0]                                 link_used;
+  logic        [    NUM_BANKS-1:0][        CELL_W-1:0]             link_raddr_q;
 
   // Flush
-  logic                                                      link_apply;
-  logic                                                      pop_valid;
-  logic                                                      flush_reset;
+  logic                                                            link_apply;
+  logic                                                            pop_valid;
+  logic                                                            flush_reset;
 
   // Cell banks and free lists
-  logic        [   NUM_BANKS-1:0]                            row_we;
-  logic        [   NUM_BANKS-1:0]                            bank_take;
-  logic        [   NUM_BANKS-1:0]                            bank_release;
-  logic        [   NUM_BANKS-1:0]                            read_free;
-  logic        [  ROW_CODE_W-1:0]                            row_code;
-  logic        [   NUM_BANKS-1:0][   CELL_W-1:0]             free_check_addr;
-  logic        [   NUM_BANKS-1:0][FREE_CHECK_W-1:0]          free_check_syndrome;
+  logic        [    NUM_BANKS-1:0]                                 row_we;
+  logic        [    NUM_BANKS-1:0]                                 bank_take;
+  logic        [    NUM_BANKS-1:0]                                 bank_release;
+  logic        [    NUM_BANKS-1:0]                                 read_free;
+  logic        [   ROW_CODE_W-1:0]                                 row_code;
+  logic        [    NUM_BANKS-1:0][        CELL_W-1:0]             free_check_addr;
+  logic        [    NUM_BANKS-1:0][  FREE_CHECK_W-1:0]             free_check_syndrome;
 
   // Checks of the queue memories, in the cycle the word returns
-  logic        [CHECK_SOURCES-1:0]                           check_corrected;
-  logic        [CHECK_SOURCES-1:0]                           check_uncorrectable;
-  logic        [CHECK_SOURCES-1:0][ECC_ADDR_W-1:0]           check_addr;
-  logic        [CHECK_SOURCES-1:0][ECC_SYNDROME_W-1:0]       check_syndrome;
+  logic        [CHECK_SOURCES-1:0]                                 check_corrected;
+  logic        [CHECK_SOURCES-1:0]                                 check_uncorrectable;
+  logic        [CHECK_SOURCES-1:0][    ECC_ADDR_W-1:0]             check_addr;
+  logic        [CHECK_SOURCES-1:0][ECC_SYNDROME_W-1:0]             check_syndrome;
 
   // Occupancy and pause
-  logic        [ NUM_CLASSES-1:0][    OCC_W-1:0]             occ_q;
-  logic        [ NUM_CLASSES-1:0][    OCC_W-1:0]             occ_d;
-  logic        [ NUM_CLASSES-1:0]                            occ_fault;
-  logic        [ NUM_CLASSES-1:0]                            xoff_q;
-  logic        [ NUM_CLASSES-1:0]                            xoff_d;
+  logic        [  NUM_CLASSES-1:0][         OCC_W-1:0]             occ_q;
+  logic        [  NUM_CLASSES-1:0][         OCC_W-1:0]             occ_d;
+  logic        [  NUM_CLASSES-1:0]                                 occ_fault;
+  logic        [  NUM_CLASSES-1:0]                                 xoff_q;
+  logic        [  NUM_CLASSES-1:0]                                 xoff_d;
 
   // Choose the bank and admit
   assign alloc_queue = queue_of(alloc_mcast_i, alloc_output_i[OUTPUT_W-1:0], alloc_cls_i);
@@ -392,7 +391,7 @@ module emb_voq_buffer
     );
   end else begin : g_no_encode
     assign link_wcode = {link_addr_q, link_stamp};
-    assign row_code = row_data_i;
+    assign row_code   = row_data_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -534,253 +533,79 @@ module emb_voq_buffer
     end
   end
 
-  // Multicast window
+  // Multicast window, with the fanout RAMs kept here beside the other memories
   if (MCAST_EN) begin : g_mcast
-    localparam logic [LINKED_W-1:0] WINDOW_CELLS = LINKED_W'(MCAST_WINDOW);
-    localparam int unsigned LAST_ENTRY = MCAST_WINDOW - 1;
+    localparam int unsigned FANOUT_CHECK_W = secded_check_bits(NUM_PORTS);
 
-    mcast_cell_t [NUM_CLASSES-1:0][MCAST_WINDOW-1:0] window_q;
-    mcast_cell_t [NUM_CLASSES-1:0][MCAST_WINDOW-1:0] window_d;
     logic [NUM_BANKS-1:0] fanout_we;
-    logic [NUM_BANKS-1:0] fanout_we_q;
-    logic [CELL_W-1:0] fanout_waddr_q;
-    logic [NUM_PORTS-1:0] fanout_wdata_q;
+    logic [NUM_BANKS-1:0][CELL_W-1:0] fanout_waddr;
+    logic [FANOUT_CODE_W-1:0] fanout_wcode;
     logic [NUM_BANKS-1:0] fanout_re;
     logic [NUM_BANKS-1:0][CELL_W-1:0] fanout_raddr;
-    logic [NUM_BANKS-1:0][NUM_PORTS-1:0] fanout_rdata;
-    logic [FANOUT_CODE_W-1:0] fanout_wcode;
     logic [NUM_BANKS-1:0][FANOUT_CODE_W-1:0] fanout_rcode;
-    logic [NUM_BANKS-1:0][CELL_W-1:0] fanout_raddr_q;
-    logic [NUM_BANKS-1:0] fanout_link_used;
-    logic [NUM_BANKS-1:0] fanout_used;
-    logic [LINKED_W-1:0] pop_linked;
-    logic refill_start;
+    logic [NUM_BANKS-1:0][CELL_W-1:0] link_next;
+    logic [NUM_BANKS-1:0][CELL_W-1:0] fanout_check_addr;
+    logic [NUM_BANKS-1:0][FANOUT_CHECK_W-1:0] fanout_check_syndrome;
 
-    // Refill pipeline, one pop per slot
-    logic refill_link_q;
-    logic refill_read_q;
-    logic refill_fill_q;
-    logic refill_bank_q;
-    logic [CLASS_W-1:0] refill_cls_q;
-    logic [CELL_W-1:0] refill_addr_q;
-
-    // Refill entry 2 with the fourth cell when the head leaves. It is the
-    // second cell of the other sublist, so its address is the link entry of
-    // that sublist's head. The unicast pop never uses that read port in a
-    // multicast slot, and the fanout read waits for an odd cycle because the
-    // even ones belong to linking cells.
-    assign pop_linked   = linked_q[pop_queue];
-    assign refill_start = pop_mcast && pop_last_i && (pop_linked > WINDOW_CELLS);
+    emb_voq_mcast_window #(
+        .NUM_PORTS(NUM_PORTS),
+        .VOQ_CELLS(VOQ_CELLS),
+        .ECC_EN   (ECC_EN)
+    ) u_window (
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .odd_cycle_i          (phase_i[0]),
+        .alloc_i              (alloc_take && alloc_mcast_i),
+        .alloc_bank_i         (alloc_bank),
+        .alloc_addr_i         (alloc_addr_o),
+        .alloc_dest_i         (alloc_dest_i),
+        .last_row_i           (row_valid_i && row_last_i && row_mcast_i),
+        .last_row_bank_i      (row_bank_i),
+        .last_row_addr_i      (row_addr_i),
+        .link_i               (link_apply && link_mcast_q),
+        .link_bank_i          (link_bank_q),
+        .link_cls_i           (link_cls_q),
+        .pop_i                (pop_mcast),
+        .pop_last_i           (pop_last_i),
+        .pop_cls_i            (pop_cls_i),
+        .pop_count_i          (pop_count_i),
+        .pop_head_bank_i      (pop_head_bank_i),
+        .linked_i             (linked_q[NUM_QUEUES+:NUM_CLASSES]),
+        .refill_link_read_o   (refill_link_read),
+        .refill_link_used_o   (refill_link_used),
+        .link_next_i          (link_next),
+        .fanout_we_o          (fanout_we),
+        .fanout_waddr_o       (fanout_waddr),
+        .fanout_wcode_o       (fanout_wcode),
+        .fanout_re_o          (fanout_re),
+        .fanout_raddr_o       (fanout_raddr),
+        .fanout_rcode_i       (fanout_rcode),
+        .flush_reset_i        (flush_reset),
+        .window_o             (mcast_window_o),
+        .check_corrected_o    (check_corrected[2*NUM_BANKS+:NUM_BANKS]),
+        .check_uncorrectable_o(check_uncorrectable[2*NUM_BANKS+:NUM_BANKS]),
+        .check_addr_o         (fanout_check_addr),
+        .check_syndrome_o     (fanout_check_syndrome)
+    );
 
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-      localparam bit BANK_SEL = (bank != 0);
-
-      assign refill_link_read[bank] = refill_start && (pop_head_bank_i != BANK_SEL);
-
-      // Write the bitmap in the cycle after allocation, read it for a linking cell or a refill
-      assign fanout_we[bank] = alloc_take && alloc_mcast_i && (alloc_bank == BANK_SEL);
-      assign fanout_re[bank] = (row_valid_i && row_last_i && row_mcast_i &&
-                                (row_bank_i == BANK_SEL)) ||
-          (refill_read_q && (refill_bank_q == BANK_SEL));
-      assign fanout_raddr[bank] = refill_read_q ? refill_addr_q : row_addr_i;
+      assign link_next[bank] = link_rdata[bank][LINK_W-1:AGE_W];
+      assign check_addr[2*NUM_BANKS+bank] = ECC_ADDR_W'(fanout_check_addr[bank]);
+      assign check_syndrome[2*NUM_BANKS+bank] = ECC_SYNDROME_W'(fanout_check_syndrome[bank]);
 
       emb_rf_1r1w #(
           .WORDS(BANK_CELLS),
           .WIDTH(FANOUT_CODE_W)
       ) u_fanout (
           .clk_i  (clk_i),
-          .we_i   (fanout_we_q[bank]),
-          .waddr_i(fanout_waddr_q),
+          .we_i   (fanout_we[bank]),
+          .waddr_i(fanout_waddr[bank]),
           .wdata_i(fanout_wcode),
           .re_i   (fanout_re[bank]),
           .raddr_i(fanout_raddr[bank]),
           .rdata_o(fanout_rcode[bank])
       );
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          fanout_raddr_q[bank] <= '0;
-        end else if (fanout_re[bank]) begin
-          fanout_raddr_q[bank] <= fanout_raddr[bank];
-        end
-      end
-
-      assign refill_link_used[bank] = refill_link_q && (refill_bank_q == BANK_SEL);
-
-      // Check the bitmap of a cell that enters the window or refills it
-      assign fanout_used[bank] = fanout_link_used[bank] ||
-          (refill_fill_q && (refill_bank_q == BANK_SEL));
-      assign check_addr[2*NUM_BANKS+bank] = ECC_ADDR_W'(fanout_raddr_q[bank]);
-
-      logic corrected;
-      logic uncorrectable;
-
-      if (ECC_EN) begin : g_ecc
-        logic [secded_check_bits(NUM_PORTS)-1:0] syndrome;
-
-        emb_secded_dec #(
-            .DATA_W(NUM_PORTS)
-        ) u_dec (
-            .code_i         (fanout_rcode[bank]),
-            .data_o         (fanout_rdata[bank]),
-            .syndrome_o     (syndrome),
-            .corrected_o    (corrected),
-            .uncorrectable_o(uncorrectable)
-        );
-
-        assign check_syndrome[2*NUM_BANKS+bank] = ECC_SYNDROME_W'(syndrome);
-      end else begin : g_plain
-        assign fanout_rdata[bank] = fanout_rcode[bank];
-        assign corrected = 1'b0;
-        assign uncorrectable = 1'b0;
-        assign check_syndrome[2*NUM_BANKS+bank] = '0;
-      end
-
-      assign check_corrected[2*NUM_BANKS+bank] = fanout_used[bank] && corrected;
-      assign check_uncorrectable[2*NUM_BANKS+bank] = fanout_used[bank] && uncorrectable;
     end
-
-    if (ECC_EN) begin : g_fanout_enc
-      emb_secded_enc #(
-          .DATA_W(NUM_PORTS)
-      ) u_enc (
-          .data_i(fanout_wdata_q),
-          .code_o(fanout_wcode)
-      );
-    end else begin : g_fanout_plain
-      assign fanout_wcode = fanout_wdata_q;
-    end
-
-    // The write leaves the admission path; the bitmap is first read at the cell's last row
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        fanout_we_q <= '0;
-      end else if (flush_reset) begin
-        fanout_we_q <= '0;
-      end else begin
-        fanout_we_q <= fanout_we;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (fanout_we != '0) begin
-        fanout_waddr_q <= alloc_addr_o;
-        fanout_wdata_q <= alloc_dest_i[NUM_PORTS-1:0];
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        refill_link_q <= 1'b0;
-        refill_read_q <= 1'b0;
-        refill_fill_q <= 1'b0;
-        refill_bank_q <= 1'b0;
-        refill_cls_q  <= '0;
-        refill_addr_q <= '0;
-      end else if (flush_reset) begin
-        refill_link_q <= 1'b0;
-        refill_read_q <= 1'b0;
-        refill_fill_q <= 1'b0;
-      end else begin
-        refill_link_q <= refill_start;
-        refill_read_q <= refill_link_q;
-        refill_fill_q <= refill_read_q;
-        if (refill_start) begin
-          refill_bank_q <= !pop_head_bank_i;
-          refill_cls_q  <= pop_cls_i;
-        end
-        if (refill_link_q) begin
-          refill_addr_q <= link_rdata[refill_bank_q][LINK_W-1:AGE_W];
-        end
-      end
-    end
-
-    // Shift out a leaving head, then place a linking cell among the oldest
-    // three. The fanout read of the linking cell was made with its last row.
-    always_comb begin
-      window_d = window_q;
-      fanout_link_used = '0;
-      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-        logic [LINKED_W-1:0] remaining;
-
-        remaining = linked_q[NUM_QUEUES+cls];
-        if (pop_mcast && pop_last_i && (pop_cls_i == CLASS_W'(cls))) begin
-          for (int unsigned entry = 0; entry < LAST_ENTRY; entry++) begin
-            window_d[cls][entry] = window_q[cls][entry+1];
-          end
-          window_d[cls][LAST_ENTRY] = '0;
-          remaining = remaining - 1'b1;
-        end
-        for (int unsigned entry = 0; entry < MCAST_WINDOW; entry++) begin
-          if (link_apply && link_mcast_q && (link_cls_q == CLASS_W'(cls)) &&
-              (remaining == LINKED_W'(entry))) begin
-            fanout_link_used[link_bank_q] = 1'b1;
-            window_d[cls][entry] = '{
-                valid: 1'b1,
-                bank: link_bank_q,
-                dest: MAX_PORTS'(fanout_rdata[link_bank_q])
-            };
-          end
-        end
-        if (refill_fill_q && (refill_cls_q == CLASS_W'(cls))) begin
-          window_d[cls][LAST_ENTRY] = '{
-              valid: 1'b1,
-              bank: refill_bank_q,
-              dest: MAX_PORTS'(fanout_rdata[refill_bank_q])
-          };
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        window_q <= '0;
-      end else if (flush_reset) begin
-        window_q <= '0;
-      end else begin
-        window_q <= window_d;
-      end
-    end
-
-    assign mcast_window_o = window_q;
-
-    // Multicast pops and the window
-    `EMB_ASSERT(a_mcast_pop_has_cell, pop_mcast |-> pop_linked != '0)
-    `EMB_ASSERT(a_mcast_pop_window_head,
-                pop_mcast |-> window_q[pop_cls_i][0].valid &&
-                (window_q[pop_cls_i][0].bank == pop_head_bank_i))
-    `EMB_ASSERT(a_mcast_pop_single, pop_mcast |-> pop_count_i == 2'd1)
-    `EMB_ASSERT(a_mcast_one_refill,
-                pop_mcast |-> !refill_link_q && !refill_read_q && !refill_fill_q)
-    `EMB_ASSERT(a_mcast_refill_odd, refill_read_q |-> phase_i[0])
-    `EMB_ASSERT(
-        a_mcast_dest_known,
-        alloc_take && alloc_mcast_i |-> (alloc_dest_i != '0) && ((alloc_dest_i & ~PORT_MASK) == '0))
-
-`ifndef SYNTHESIS
-    // Window holds the oldest cells, apart from entry 2 during a refill
-    for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_check
-      logic [LINKED_W-1:0] shown;
-      logic refilling;
-
-      always_comb begin
-        shown = '0;
-        for (int unsigned entry = 0; entry < MCAST_WINDOW; entry++) begin
-          shown = shown + LINKED_W'(window_q[cls][entry].valid);
-        end
-      end
-
-      assign refilling = (refill_link_q || refill_read_q || refill_fill_q) &&
-          (refill_cls_q == CLASS_W'(cls));
-
-      `EMB_ASSERT(a_window_count,
-                  refilling || (shown == ((linked_q[NUM_QUEUES+cls] < WINDOW_CELLS) ?
-                                          linked_q[NUM_QUEUES+cls] : WINDOW_CELLS)))
-      `EMB_ASSERT(a_window_packed, !window_q[cls][0].valid |-> !window_q[cls][1].valid)
-      `EMB_ASSERT(a_window_banks,
-                  window_q[cls][1].valid |-> window_q[cls][1].bank != window_q[cls][0].bank)
-    end
-`endif
   end else begin : g_no_mcast
     // Multicast inputs are never driven in a build without multicast
     logic mcast_unused;
@@ -890,81 +715,21 @@ module emb_voq_buffer
 
   assign ingress_xoff_o = xoff_q;
 
-  // Count the checks of this cycle and pick one error for the log,
-  // uncorrectable first, then by memory and bank
-  logic [ECC_COUNT_W-1:0] corrected_count;
-  logic [ECC_COUNT_W-1:0] uncorrectable_count;
-  ecc_report_t            report_d;
-  ecc_report_t            report_q;
-
-  always_comb begin
-    corrected_count = '0;
-    uncorrectable_count = '0;
-    report_d = '0;
-    for (int unsigned source = 0; source < CHECK_SOURCES; source++) begin
-      corrected_count = corrected_count + ECC_COUNT_W'(check_corrected[source]);
-      uncorrectable_count = uncorrectable_count + ECC_COUNT_W'(check_uncorrectable[source]);
-    end
-    for (int source = CHECK_SOURCES - 1; source >= 0; source--) begin
-      if (check_corrected[source]) begin
-        report_d.log_valid = 1'b1;
-        report_d.log_mem = ecc_mem_e'(3'(1 + source / NUM_BANKS));
-        report_d.log_bank = 1'(source % NUM_BANKS);
-        report_d.log_addr = check_addr[source];
-        report_d.log_syndrome = check_syndrome[source];
-      end
-    end
-    for (int source = CHECK_SOURCES - 1; source >= 0; source--) begin
-      if (check_uncorrectable[source]) begin
-        report_d.log_valid = 1'b1;
-        report_d.log_uncorrectable = 1'b1;
-        report_d.log_mem = ecc_mem_e'(3'(1 + source / NUM_BANKS));
-        report_d.log_bank = 1'(source % NUM_BANKS);
-        report_d.log_addr = check_addr[source];
-        report_d.log_syndrome = check_syndrome[source];
-      end
-    end
-    report_d.corrected = corrected_count;
-    report_d.uncorrectable = uncorrectable_count;
-    report_d.log_more = (32'(corrected_count) + 32'(uncorrectable_count)) > 1;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      report_q <= '0;
-    end else begin
-      report_q <= report_d;
-    end
-  end
-
-  assign queue_report_o = report_q;
-
-  // Flush sequence: D is the cycle the uncorrectable word is reported, the
-  // flush runs to D+7 and the input returns to its reset state at that edge.
-  // An error reported while the flush runs starts no new one.
-  localparam int unsigned FLUSH_STEP_W = $clog2(FLUSH_CYCLES);
-  localparam logic [FLUSH_STEP_W-1:0] FLUSH_LAST = FLUSH_STEP_W'(FLUSH_CYCLES - 1);
-
-  logic                    flush_start_q;
-  logic [FLUSH_STEP_W-1:0] flush_step_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flush_start_q <= 1'b0;
-      flush_step_q  <= '0;
-    end else begin
-      flush_start_q <= ECC_EN && (uncorrectable_count != '0) && !flush_o;
-      if (flush_start_q) begin
-        flush_step_q <= FLUSH_STEP_W'(1);
-      end else if (flush_step_q != '0) begin
-        flush_step_q <= flush_reset ? '0 : flush_step_q + 1'b1;
-      end
-    end
-  end
-
-  assign flush_start_o = flush_start_q;
-  assign flush_o = flush_start_q || (flush_step_q != '0);
-  assign flush_reset = (flush_step_q == FLUSH_LAST);
+  // Queue memory report and flush sequence
+  emb_voq_flush #(
+      .ECC_EN(ECC_EN)
+  ) u_flush (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .check_corrected_i    (check_corrected),
+      .check_uncorrectable_i(check_uncorrectable),
+      .check_addr_i         (check_addr),
+      .check_syndrome_i     (check_syndrome),
+      .queue_report_o       (queue_report_o),
+      .flush_o              (flush_o),
+      .flush_start_o        (flush_start_o),
+      .flush_reset_o        (flush_reset)
+  );
 
   // Cells held at the reset are counted as flush drops
   assign flush_count_o = '{valid: flush_reset, count: occ_q};
@@ -1007,10 +772,9 @@ module emb_voq_buffer
   `EMB_ASSERT(a_flush_no_alloc, alloc_req_i |-> !flush_o)
   `EMB_ASSERT(a_flush_no_enq, enq_o.valid |-> !flush_o)
   `EMB_ASSERT(a_flush_no_stamp, head_stamp_o.valid |-> !flush_o)
-  `EMB_ASSERT(a_flush_release_first, release_i |-> flush_step_q == '0)
-  `EMB_ASSERT(a_flush_rows_early, row_valid_i |-> flush_step_q < FLUSH_STEP_W'(2))
+  `EMB_ASSERT(a_flush_release_first, release_i |-> !flush_o || flush_start_o)
+  `EMB_ASSERT(a_flush_rows_early, row_valid_i |-> !flush_o || flush_start_o || $past(flush_start_o))
   `EMB_ASSERT(a_flush_no_late_read, (rd_valid_i != '0) |-> !flush_reset)
-  `EMB_ASSERT(a_flush_start_edge, flush_start_o |-> flush_step_q == '0)
   `EMB_ASSERT(a_flush_count_once, flush_count_o.valid |=> !flush_o)
 
 `ifndef SYNTHESIS
