@@ -91,6 +91,9 @@ module emb_ctrl
   localparam logic [WORD_W-1:0] WORD_ERR_ADDR = 6'd9;
   localparam logic [WORD_W-1:0] WORD_ERR_SYNDROME = 6'd10;
 
+  // Interrupt and error log registers, counted from IRQ_STATUS
+  localparam int unsigned ERROR_INDEX_W = 3;
+
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h454D_4201;
   localparam int unsigned BUILD_VOQ_W = 12;
   localparam logic [DATA_W-1:0] BUILD_VALUE = {
@@ -170,13 +173,9 @@ module emb_ctrl
 
   // Byte-masked write of one configuration word
   function automatic cfg_t cfg_write(cfg_t cfg, cfg_reg_e index, logic [DATA_W-1:0] data,
-                                     logic [STRB_W-1:0] strobe);
-    logic [DATA_W-1:0] mask;
+                                     logic [DATA_W-1:0] mask);
     logic [DATA_W-1:0] merged;
     cfg_t result;
-    for (int unsigned byte_index = 0; byte_index < STRB_W; byte_index++) begin
-      mask[8*byte_index+:8] = {8{strobe[byte_index]}};
-    end
     merged = (cfg_word(cfg, index) & ~mask) | (data & mask);
     result = cfg;
     case (index)
@@ -244,60 +243,61 @@ module emb_ctrl
     return result;
   endfunction
 
-  logic                        setup;
-  logic                        access;
-  logic     [      PAGE_W-1:0] page;
-  logic     [      WORD_W-1:0] word;
-  logic                        aligned;
-  logic                        cfg_mapped;
-  logic     [      PORT_W-1:0] drop_port;
-  logic     [ DROP_WORD_W-1:0] drop_word;
-  logic                        drop_mapped;
-  logic                        stats_hit;
-  logic                        stats_port_hit;
-  logic                        stats_port_present;
+  logic                     setup;
+  logic                     access;
+  logic [       PAGE_W-1:0] page;
+  logic [       WORD_W-1:0] word;
+  logic                     aligned;
+  logic                     cfg_mapped;
+  logic [       PORT_W-1:0] drop_port;
+  logic [  DROP_WORD_W-1:0] drop_word;
+  logic                     drop_mapped;
+  logic                     stats_hit;
+  logic                     stats_port_hit;
+  logic                     stats_port_present;
 
-  logic                        mapped;
-  logic                        writable;
-  logic                        shadow_hit;
-  logic                        ctrl_hit;
-  logic     [      DATA_W-1:0] read_value;
-  logic     [      DATA_W-1:0] drop_value;
-  logic     [      DATA_W-1:0] drop_words         [MAX_PORTS][DROP_WORDS];
+  logic                     mapped;
+  logic                     writable;
+  logic                     shadow_hit;
+  logic                     ctrl_hit;
+  logic [       DATA_W-1:0] read_value;
+  logic [       DATA_W-1:0] drop_value;
+  logic [       DATA_W-1:0] drop_words         [MAX_PORTS][DROP_WORDS];
 
-  logic     [      DATA_W-1:0] rdata_q;
-  logic                        error_q;
-  logic                        write_shadow_q;
-  logic                        write_ctrl_q;
-  cfg_reg_e                    cfg_index_q;
+  logic [       DATA_W-1:0] rdata_q;
+  logic                     error_q;
+  logic                     write_shadow_q;
+  logic                     write_ctrl_q;
+  logic [       WORD_W-1:0] word_q;
+  logic [       DATA_W-1:0] write_mask;
 
-  logic                        commit_write;
-  logic                        copy;
-  logic                        pending_d;
-  logic                        pending_q;
-  cfg_t                        shadow_d;
-  cfg_t                        shadow_q;
-  cfg_t                        active_d;
-  cfg_t                        active_q;
+  logic                     commit_write;
+  logic                     copy;
+  logic                     pending_d;
+  logic                     pending_q;
+  cfg_t                     shadow_d;
+  cfg_t                     shadow_q;
+  cfg_t                     active_d;
+  cfg_t                     active_q;
 
   // Statistics access
-  logic     [      PORT_W-1:0] stats_port_d;
-  logic     [      PORT_W-1:0] stats_port_q;
-  logic                        write_stats_port_q;
-  logic                        stats_wait_q;
-  logic     [STATS_WAIT_W-1:0] stats_count_q;
-  logic                        stats_answered_q;
-  logic                        stats_req_q;
-  logic     [STAT_INDEX_W-1:0] stats_index_q;
-  logic                        stats_high_q;
+  logic [       PORT_W-1:0] stats_port_d;
+  logic [       PORT_W-1:0] stats_port_q;
+  logic                     write_stats_port_q;
+  logic                     stats_wait_q;
+  logic [ STATS_WAIT_W-1:0] stats_count_q;
+  logic                     stats_answered_q;
+  logic [ STAT_INDEX_W-1:0] stats_index_q;
+  logic                     stats_high_q;
 
   // Interrupt and error log registers
-  logic     [      DATA_W-1:0] error_value;
-  logic                        error_writable;
-  logic                        write_error_q;
-  logic     [      WORD_W-1:0] error_word_q;
+  logic                     error_hit;
+  logic [ERROR_INDEX_W-1:0] error_index;
+  logic [       DATA_W-1:0] error_value;
+  logic                     error_writable;
+  logic                     write_error_q;
 
-  logic                        unused_pprot;
+  logic                     unused_pprot;
 
   assign setup = psel_i && !penable_i;
   assign access = psel_i && penable_i;
@@ -341,6 +341,7 @@ module emb_ctrl
     writable = 1'b0;
     shadow_hit = 1'b0;
     ctrl_hit = 1'b0;
+    error_hit = 1'b0;
     stats_port_hit = 1'b0;
     read_value = '0;
     if (!aligned) begin
@@ -378,6 +379,7 @@ module emb_ctrl
         WORD_ERR_SYNDROME: begin
           mapped = 1'b1;
           writable = error_writable;
+          error_hit = 1'b1;
           read_value = error_value;
         end
         default: mapped = 1'b0;
@@ -405,17 +407,15 @@ module emb_ctrl
       write_ctrl_q <= 1'b0;
       write_stats_port_q <= 1'b0;
       write_error_q <= 1'b0;
-      error_word_q <= '0;
-      cfg_index_q <= CFG_THRESH_COUNT;
+      word_q <= '0;
     end else if (setup) begin
       rdata_q <= (pwrite_i || !mapped) ? '0 : read_value;
       error_q <= !mapped || (pwrite_i && !writable);
       write_shadow_q <= pwrite_i && shadow_hit;
       write_ctrl_q <= pwrite_i && ctrl_hit;
       write_stats_port_q <= pwrite_i && stats_port_hit;
-      write_error_q <= pwrite_i && aligned && (page == PAGE_GLOBAL) && error_writable;
-      error_word_q <= word;
-      cfg_index_q <= cfg_reg_e'(word[CFG_INDEX_W-1:0]);
+      write_error_q <= pwrite_i && error_hit && error_writable;
+      word_q <= word;
     end else begin
       if (stats_ack_i) begin
         rdata_q <= stats_rdata_i;
@@ -434,14 +434,12 @@ module emb_ctrl
       stats_wait_q <= 1'b0;
       stats_count_q <= '0;
       stats_answered_q <= 1'b0;
-      stats_req_q <= 1'b0;
       stats_index_q <= '0;
       stats_high_q <= 1'b0;
     end else if (setup) begin
       stats_wait_q <= stats_hit && stats_port_present && !pwrite_i && aligned;
       stats_count_q <= '0;
       stats_answered_q <= 1'b0;
-      stats_req_q <= stats_hit && stats_port_present && !pwrite_i && aligned;
       stats_index_q <= paddr_i[STATS_INDEX_LSB+:STAT_INDEX_W];
       stats_high_q <= paddr_i[STATS_HIGH_BIT];
     end else begin
@@ -452,12 +450,12 @@ module emb_ctrl
       end
       if (stats_ack_i) begin
         stats_answered_q <= 1'b1;
-        stats_req_q <= 1'b0;
       end
     end
   end
 
-  assign stats_req_o = stats_req_q;
+  // The request is held from the setup phase until the answer
+  assign stats_req_o = stats_wait_q && !stats_answered_q;
   assign stats_port_o = stats_port_q;
   assign stats_index_o = stats_index_q;
   assign stats_high_o = stats_high_q;
@@ -484,11 +482,18 @@ module emb_ctrl
     end
   end
 
+  // Byte mask of a write
+  always_comb begin
+    for (int unsigned byte_index = 0; byte_index < STRB_W; byte_index++) begin
+      write_mask[8*byte_index+:8] = {8{pstrb_i[byte_index]}};
+    end
+  end
+
   // Write the shadow set in the access phase
   always_comb begin
     shadow_d = shadow_q;
     if (access && write_shadow_q) begin
-      shadow_d = cfg_write(shadow_q, cfg_index_q, pwdata_i, pstrb_i);
+      shadow_d = cfg_write(shadow_q, cfg_reg_e'(word_q[CFG_INDEX_W-1:0]), pwdata_i, write_mask);
     end
   end
 
@@ -512,278 +517,32 @@ module emb_ctrl
 
   assign cfg_o = active_q;
 
-  // ERR_LOG fields
-  localparam int unsigned LOG_VALID_BIT = 0;
-  localparam int unsigned LOG_OVERFLOW_BIT = 1;
-  localparam int unsigned LOG_UNCORRECTABLE_BIT = 2;
-  localparam int unsigned LOG_MEM_LSB = 4;
-  localparam int unsigned LOG_PORT_LSB = 8;
-  localparam int unsigned LOG_BANK_BIT = 16;
-
-  // Error reports are gathered and registered in groups of four ports
-  localparam int unsigned GROUP_PORTS = 4;
-  localparam int unsigned GROUPS = (NUM_PORTS + GROUP_PORTS - 1) / GROUP_PORTS;
-  localparam int unsigned GROUPED_PORTS = GROUPS * GROUP_PORTS;
-
-  // Reports per port, in logging priority
-  localparam int unsigned REPORT_IN_DATA = 0;
-  localparam int unsigned REPORT_IN_QUEUE = 1;
-  localparam int unsigned REPORT_OUT_DATA = 2;
-  localparam int unsigned REPORT_OUT_QUEUE = 3;
-  localparam int unsigned REPORTS = 4;
-
-  // One logged error
-  typedef struct packed {
-    logic                      uncorrectable;
-    ecc_mem_e                  mem;
-    logic [PORT_W-1:0]         port;
-    logic                      bank;
-    logic [ECC_ADDR_W-1:0]     addr;
-    logic [ECC_SYNDROME_W-1:0] syndrome;
-  } err_entry_t;
-
-  // Errors and interrupt events of one group of ports in one cycle
-  typedef struct packed {
-    logic             found;
-    logic             more;
-    err_entry_t       entry;
-    logic [IRQ_W-1:0] events;
-  } err_group_t;
-
   // Interrupts and error log
-  logic        [        IRQ_W-1:0]              status_d;
-  logic        [        IRQ_W-1:0]              status_q;
-  logic        [        IRQ_W-1:0]              status_clear;
-  logic        [        IRQ_W-1:0]              enable_d;
-  logic        [        IRQ_W-1:0]              enable_q;
-  logic        [    NUM_PORTS-1:0]              flush_ports_d;
-  logic        [    NUM_PORTS-1:0]              flush_ports_q;
-  logic        [    NUM_PORTS-1:0]              flush_ports_clear;
-  logic        [    NUM_PORTS-1:0]              flush_start_q;
-  logic        [       DATA_W-1:0]              write_mask;
-  ecc_report_t [GROUPED_PORTS-1:0][REPORTS-1:0] report;
-  logic        [GROUPED_PORTS-1:0]              ingress_drop;
-  logic        [GROUPED_PORTS-1:0]              flush_start;
-  err_group_t  [       GROUPS-1:0]              group_d;
-  err_group_t  [       GROUPS-1:0]              group_q;
-  logic                                         found;
-  logic                                         found_more;
-  err_entry_t                                   found_entry;
-  logic        [        IRQ_W-1:0]              irq_events;
-  logic                                         log_clear;
-  logic                                         log_valid_d;
-  logic                                         log_valid_q;
-  logic                                         log_overflow_d;
-  logic                                         log_overflow_q;
-  err_entry_t                                   log_entry_d;
-  err_entry_t                                   log_entry_q;
-  logic        [       DATA_W-1:0]              log_word;
-  logic                                         irq_q;
-  logic                                         irq_fatal_q;
-  logic                                         unused_error_bits;
+  assign error_index = ERROR_INDEX_W'(word - WORD_IRQ_STATUS);
 
-  // Pad the error inputs to whole groups, tied off without SECDED
-  for (genvar port = 0; port < GROUPED_PORTS; port++) begin : g_error_pad
-    if (port < NUM_PORTS) begin : g_present
-      assign report[port][REPORT_IN_DATA] = ECC_EN ? in_data_report_i[port] : '0;
-      assign report[port][REPORT_IN_QUEUE] = ECC_EN ? in_queue_report_i[port] : '0;
-      assign report[port][REPORT_OUT_DATA] = ECC_EN ? out_data_report_i[port] : '0;
-      assign report[port][REPORT_OUT_QUEUE] = ECC_EN ? out_queue_report_i[port] : '0;
-      assign flush_start[port] = ECC_EN && flush_start_i[port];
-      assign ingress_drop[port] = drop_event_i[port].valid
-          && (drop_event_i[port].kind inside {DROP_CRC, DROP_DEST, DROP_FRAMING, DROP_ADMIT});
-    end else begin : g_absent
-      assign report[port] = '0;
-      assign flush_start[port] = 1'b0;
-      assign ingress_drop[port] = 1'b0;
-    end
-  end
-
-  // Gather the first error and the interrupt events of each group
-  always_comb begin
-    for (int unsigned group = 0; group < GROUPS; group++) begin
-      group_d[group] = '0;
-      for (int unsigned local_port = 0; local_port < GROUP_PORTS; local_port++) begin
-        for (int unsigned kind = 0; kind < REPORTS; kind++) begin
-          if (report[group*GROUP_PORTS+local_port][kind].log_valid) begin
-            group_d[group].more = group_d[group].more || group_d[group].found
-                || report[group*GROUP_PORTS+local_port][kind].log_more;
-            if (!group_d[group].found) begin
-              group_d[group].entry = '{
-                  uncorrectable: report[group*GROUP_PORTS+local_port][kind].log_uncorrectable,
-                  mem: report[group*GROUP_PORTS+local_port][kind].log_mem,
-                  port: PORT_W'(group * GROUP_PORTS + local_port),
-                  bank: report[group*GROUP_PORTS+local_port][kind].log_bank,
-                  addr: report[group*GROUP_PORTS+local_port][kind].log_addr,
-                  syndrome: report[group*GROUP_PORTS+local_port][kind].log_syndrome
-              };
-            end
-            group_d[group].found = 1'b1;
-          end
-          if (report[group*GROUP_PORTS+local_port][kind].corrected != '0) begin
-            group_d[group].events[IRQ_CORRECTED] = 1'b1;
-          end
-        end
-        if (report[group*GROUP_PORTS+local_port][REPORT_IN_DATA].uncorrectable != '0) begin
-          group_d[group].events[IRQ_POISONED] = 1'b1;
-        end
-        if (report[group*GROUP_PORTS+local_port][REPORT_OUT_DATA].uncorrectable != '0) begin
-          group_d[group].events[IRQ_EGRESS_UNCORRECTABLE] = 1'b1;
-        end
-        if (report[group*GROUP_PORTS+local_port][REPORT_OUT_QUEUE].uncorrectable != '0) begin
-          group_d[group].events[IRQ_EGRESS_FATAL] = 1'b1;
-        end
-        if (ingress_drop[group*GROUP_PORTS+local_port]) begin
-          group_d[group].events[IRQ_INGRESS_DROP] = 1'b1;
-        end
-        if (flush_start[group*GROUP_PORTS+local_port]) begin
-          group_d[group].events[IRQ_FLUSH] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      group_q <= '0;
-      flush_start_q <= '0;
-    end else begin
-      group_q <= group_d;
-      flush_start_q <= flush_start[NUM_PORTS-1:0];
-    end
-  end
-
-  // Pick the first group with an error
-  always_comb begin
-    found = 1'b0;
-    found_more = 1'b0;
-    found_entry = '0;
-    irq_events = '0;
-    for (int unsigned group = 0; group < GROUPS; group++) begin
-      if (group_q[group].found) begin
-        found_more = found_more || found || group_q[group].more;
-        if (!found) begin
-          found_entry = group_q[group].entry;
-        end
-        found = 1'b1;
-      end
-      irq_events |= group_q[group].events;
-    end
-  end
-
-  // Byte mask of a write
-  always_comb begin
-    for (int unsigned byte_index = 0; byte_index < STRB_W; byte_index++) begin
-      write_mask[8*byte_index+:8] = {8{pstrb_i[byte_index]}};
-    end
-  end
-
-  // Update the status, an event winning over a clear
-  assign status_clear = (access && write_error_q && (error_word_q == WORD_IRQ_STATUS)) ? (pwdata_i[IRQ_W-1:0] & write_mask[IRQ_W-1:0])
-      : '0;
-  assign status_d = (status_q & ~status_clear) | irq_events;
-
-  assign flush_ports_clear = (access && write_error_q && (error_word_q == WORD_FLUSH_PORTS))
-      ? (pwdata_i[NUM_PORTS-1:0] & write_mask[NUM_PORTS-1:0]) : '0;
-  assign flush_ports_d = (flush_ports_q & ~flush_ports_clear) | flush_start_q;
-
-  assign enable_d = (access && write_error_q && (error_word_q == WORD_IRQ_ENABLE))
-      ? ((enable_q & ~write_mask[IRQ_W-1:0]) | (pwdata_i[IRQ_W-1:0] & write_mask[IRQ_W-1:0]))
-      : enable_q;
-
-  // A clear also drops the errors in the gathering register, because they were found in the
-  // cycle before the clear. Errors found in the clear cycle reach the log one cycle later.
-  assign log_clear = ECC_EN && access && write_error_q && (error_word_q == WORD_ERR_LOG) && pstrb_i[0] && pwdata_i[LOG_VALID_BIT];
-
-  always_comb begin
-    log_valid_d = log_valid_q;
-    log_overflow_d = log_overflow_q;
-    log_entry_d = log_entry_q;
-    if (log_clear) begin
-      log_valid_d = 1'b0;
-      log_overflow_d = 1'b0;
-      log_entry_d = '0;
-    end else if (found) begin
-      if (log_valid_q) begin
-        log_overflow_d = 1'b1;
-      end else begin
-        log_valid_d = 1'b1;
-        log_overflow_d = found_more;
-        log_entry_d = found_entry;
-      end
-    end
-  end
-
-  always_comb begin
-    log_word = '0;
-    log_word[LOG_VALID_BIT] = log_valid_q;
-    log_word[LOG_OVERFLOW_BIT] = log_overflow_q;
-    log_word[LOG_UNCORRECTABLE_BIT] = log_entry_q.uncorrectable;
-    log_word[LOG_MEM_LSB+:$bits(ecc_mem_e)] = log_entry_q.mem;
-    log_word[LOG_PORT_LSB+:PORT_W] = log_entry_q.port;
-    log_word[LOG_BANK_BIT] = log_entry_q.bank;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      status_q <= '0;
-      enable_q <= IRQ_ENABLE_RESET;
-      flush_ports_q <= '0;
-      log_valid_q <= 1'b0;
-      log_overflow_q <= 1'b0;
-      log_entry_q <= '0;
-      irq_q <= 1'b0;
-      irq_fatal_q <= 1'b0;
-    end else begin
-      status_q <= status_d;
-      enable_q <= enable_d;
-      flush_ports_q <= flush_ports_d;
-      log_valid_q <= log_valid_d;
-      log_overflow_q <= log_overflow_d;
-      log_entry_q <= log_entry_d;
-      irq_q <= |(status_q & enable_q & ~IRQ_FATAL_MASK);
-      irq_fatal_q <= |(status_q & enable_q & IRQ_FATAL_MASK);
-    end
-  end
-
-  assign irq_o = irq_q;
-  assign irq_fatal_o = irq_fatal_q;
-
-  // Read value and write access of the interrupt and log registers
-  always_comb begin
-    error_value = '0;
-    error_writable = 1'b0;
-    case (word)
-      WORD_IRQ_STATUS: begin
-        error_value = DATA_W'(status_q);
-        error_writable = 1'b1;
-      end
-      WORD_IRQ_ENABLE: begin
-        error_value = DATA_W'(enable_q);
-        error_writable = 1'b1;
-      end
-      WORD_FLUSH_PORTS: begin
-        error_value = DATA_W'(flush_ports_q);
-        error_writable = 1'b1;
-      end
-      WORD_ERR_LOG: begin
-        error_value = log_word;
-        error_writable = 1'b1;
-      end
-      WORD_ERR_ADDR: error_value = DATA_W'(log_entry_q.addr);
-      WORD_ERR_SYNDROME: error_value = DATA_W'(log_entry_q.syndrome);
-      default: error_value = '0;
-    endcase
-  end
-
-
-  // Input link errors show only through the flush
-  always_comb begin
-    unused_error_bits = ^write_mask;
-    for (int unsigned port = 0; port < GROUPED_PORTS; port++) begin
-      unused_error_bits ^= ^report[port][REPORT_IN_QUEUE].uncorrectable;
-    end
-  end
+  emb_err_log #(
+      .NUM_PORTS(NUM_PORTS),
+      .ECC_EN   (ECC_EN),
+      .INDEX_W  (ERROR_INDEX_W)
+  ) u_err_log (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .index_i           (error_index),
+      .rdata_o           (error_value),
+      .writable_o        (error_writable),
+      .write_i           (access && write_error_q),
+      .write_index_i     (ERROR_INDEX_W'(word_q - WORD_IRQ_STATUS)),
+      .wdata_i           (pwdata_i),
+      .wmask_i           (write_mask),
+      .in_data_report_i  (in_data_report_i),
+      .in_queue_report_i (in_queue_report_i),
+      .out_data_report_i (out_data_report_i),
+      .out_queue_report_i(out_queue_report_i),
+      .flush_start_i     (flush_start_i),
+      .drop_event_i      (drop_event_i),
+      .irq_o             (irq_o),
+      .irq_fatal_o       (irq_fatal_o)
+  );
 
   assign unused_pprot = ^pprot_i;
 
@@ -797,7 +556,6 @@ module emb_ctrl
   // Wait states only for a window read, answered before it completes
   `EMB_ASSERT(a_wait_only_window, access && !pready_o |-> stats_wait_q && !pslverr_o)
   `EMB_ASSERT(a_answer_in_time, access && pready_o && stats_wait_q |-> stats_answered_q)
-  `EMB_ASSERT(a_answer_complete, stats_wait_q && stats_answered_q |-> !stats_req_o)
   `EMB_ASSERT(a_no_stats_build, STATS_EN || !(stats_req_o || stats_wait_q))
 
   // Counter read handshake
@@ -815,25 +573,5 @@ module emb_ctrl
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_quantum_check
     `EMB_ASSERT(a_quantum_in_range, active_q.quantum[cls] != '0)
   end
-
-  // Status bits are sticky, and leave only through a write of 1
-  `EMB_ASSERT(
-      a_status_sticky,
-      !(access && write_error_q && (error_word_q == WORD_IRQ_STATUS)) |=> &(status_q | ~$past
-      (status_q)))
-  `EMB_ASSERT(
-      a_flush_ports_sticky,
-      !(access && write_error_q && (error_word_q == WORD_FLUSH_PORTS)) |=> &(flush_ports_q | ~$past
-      (flush_ports_q)))
-  `EMB_ASSERT(a_flush_port_with_status, |flush_start_q |=> status_q[IRQ_FLUSH])
-
-  // Interrupt lines follow the enabled status one cycle later
-  `EMB_ASSERT(a_irq_follows, irq_o == $past(|(status_q & enable_q & ~IRQ_FATAL_MASK)))
-  `EMB_ASSERT(a_irq_fatal_follows, irq_fatal_o == $past(|(status_q & enable_q & IRQ_FATAL_MASK)))
-
-  // The log keeps its first error until cleared, and exists only with SECDED
-  `EMB_ASSERT(a_log_kept, log_valid_q && !log_clear |=> log_valid_q && $stable(log_entry_q))
-  `EMB_ASSERT(a_overflow_with_log, log_overflow_q |-> log_valid_q)
-  `EMB_ASSERT(a_log_needs_ecc, ECC_EN || !(log_valid_q || (|flush_ports_q)))
 
 endmodule

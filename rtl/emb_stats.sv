@@ -126,21 +126,35 @@ module emb_stats
     return ROW_OUT_ERROR + LANE_ADDR_W'(index - INDEX_OUT_ERROR);
   endfunction
 
-  // Row of an accumulator
-  function automatic logic [LANE_ADDR_W-1:0] in_acc_row(logic [ACC_INDEX_W-1:0] acc);
-    if (32'(acc) < ACC_FRAMING) begin
-      return ROW_FLUSH + LANE_ADDR_W'(acc);
-    end else if (32'(acc) == ACC_FRAMING) begin
-      return ROW_FRAMING;
-    end
-    return ROW_IN_ERROR + LANE_ADDR_W'(32'(acc) - ACC_IN_ERROR);
-  endfunction
-
-  function automatic logic [LANE_ADDR_W-1:0] out_acc_row(logic [ACC_INDEX_W-1:0] acc);
-    if (32'(acc) < ACC_OUT_ERROR) begin
+  // Row and width of an accumulator, zero width for the unused turn of the output lane
+  function automatic logic [LANE_ADDR_W-1:0] acc_row(logic lane, logic [ACC_INDEX_W-1:0] acc);
+    if (lane == 1'(LANE_IN)) begin
+      if (32'(acc) < ACC_FRAMING) begin
+        return ROW_FLUSH + LANE_ADDR_W'(acc);
+      end else if (32'(acc) == ACC_FRAMING) begin
+        return ROW_FRAMING;
+      end
+      return ROW_IN_ERROR + LANE_ADDR_W'(32'(acc) - ACC_IN_ERROR);
+    end else if (32'(acc) < ACC_OUT_ERROR) begin
       return ROW_POISON + LANE_ADDR_W'(acc);
     end
     return ROW_OUT_ERROR + LANE_ADDR_W'(32'(acc) - ACC_OUT_ERROR);
+  endfunction
+
+  function automatic int unsigned acc_width(int unsigned lane, int unsigned acc);
+    if (lane == LANE_IN) begin
+      if (acc < ACC_FRAMING) begin
+        return FLUSH_ACC_W;
+      end else if (acc == ACC_FRAMING) begin
+        return FRAMING_W;
+      end
+      return ERROR_W;
+    end else if (acc < ACC_OUT_ERROR) begin
+      return POISON_W;
+    end else if (acc < ACC_OUT_ERROR + ERROR_COUNTERS) begin
+      return ERROR_W;
+    end
+    return 0;
   endfunction
 
   // Frame position, shared by every port
@@ -310,135 +324,114 @@ module emb_stats
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    // Held events and accumulators of this port
-    logic                                       framing_event;
-    logic                                       flush_event;
-    logic                                       cell_event;
-    logic [   LANE_ADDR_W-1:0]                  cell_event_row;
-    logic                                       cell_valid_q;
-    logic [   LANE_ADDR_W-1:0]                  cell_row_q;
-    logic                                       credit_valid_q;
-    logic [       CLASS_W-1:0]                  credit_cls_q;
-    logic [   NUM_CLASSES-1:0][  FLUSH_ACC_W:0] flush_sum;
-    logic [   NUM_CLASSES-1:0][FLUSH_ACC_W-1:0] flush_acc_q;
-    logic [       FRAMING_W:0]                  framing_sum;
-    logic [     FRAMING_W-1:0]                  framing_q;
-    logic [   NUM_CLASSES-1:0][     POISON_W:0] poison_sum;
-    logic [   NUM_CLASSES-1:0][   POISON_W-1:0] poison_q;
-    logic [ERROR_COUNTERS-1:0][      ERROR_W:0] in_error_sum;
-    logic [ERROR_COUNTERS-1:0][    ERROR_W-1:0] in_error_q;
-    logic [ERROR_COUNTERS-1:0][      ERROR_W:0] out_error_sum;
-    logic [ERROR_COUNTERS-1:0][    ERROR_W-1:0] out_error_q;
-    logic [ERROR_COUNTERS-1:0][    ERROR_W-1:0] in_error_add;
-    logic [ERROR_COUNTERS-1:0][    ERROR_W-1:0] out_error_add;
-    logic [          ACCS-1:0][   AMOUNT_W-1:0] in_acc;
-    logic [          ACCS-1:0][   AMOUNT_W-1:0] out_acc;
-    logic [          ACCS-1:0]                  in_take;
-    logic [          ACCS-1:0]                  out_take;
-    logic                                       cell_take;
-    logic                                       credit_take;
-    logic                                       read_here;
+    logic                                                     framing_event;
+    logic                                                     flush_event;
+    logic                                                     cell_event;
+    logic [         LANES-1:0]                                event_valid;
+    logic [         LANES-1:0][LANE_ADDR_W-1:0]               event_row;
+    logic [         LANES-1:0]                                held_valid_q;
+    logic [         LANES-1:0][LANE_ADDR_W-1:0]               held_row_q;
+    logic [         LANES-1:0]                                held_take;
+    logic [ERROR_COUNTERS-1:0][      LANES-1:0][ ERROR_W-1:0] error_add;
+    logic [         LANES-1:0][       ACCS-1:0][AMOUNT_W-1:0] acc_add;
+    logic [         LANES-1:0][       ACCS-1:0][AMOUNT_W-1:0] acc_amount;
+    logic [         LANES-1:0][       ACCS-1:0]               acc_take;
+    logic                                                     read_here;
 
-    // Decode the input events
+    // Decode the events held for the event turn
     assign framing_event = drop_event_i[port].valid && (drop_event_i[port].kind == DROP_FRAMING);
     assign flush_event = drop_event_i[port].valid && (drop_event_i[port].kind == DROP_FLUSH);
     assign cell_event = enq_i[port].valid
         || (drop_event_i[port].valid && !framing_event && !flush_event);
 
+    assign event_valid[LANE_IN] = cell_event;
+    assign event_valid[LANE_OUT] = credit_i[port].valid;
+    assign event_row[LANE_OUT] = ROW_TX + LANE_ADDR_W'(credit_i[port].cls);
+
     always_comb begin
-      cell_event_row = ROW_ENQ + LANE_ADDR_W'(enq_i[port].cls);
+      event_row[LANE_IN] = ROW_ENQ + LANE_ADDR_W'(enq_i[port].cls);
       if (!enq_i[port].valid) begin
         case (drop_event_i[port].kind)
-          DROP_CRC:  cell_event_row = ROW_CRC;
-          DROP_DEST: cell_event_row = ROW_DEST + LANE_ADDR_W'(drop_event_i[port].cls);
-          default:   cell_event_row = ROW_ADMIT + LANE_ADDR_W'(drop_event_i[port].cls);
+          DROP_CRC:  event_row[LANE_IN] = ROW_CRC;
+          DROP_DEST: event_row[LANE_IN] = ROW_DEST + LANE_ADDR_W'(drop_event_i[port].cls);
+          default:   event_row[LANE_IN] = ROW_ADMIT + LANE_ADDR_W'(drop_event_i[port].cls);
         endcase
       end
     end
 
-    // Sum this cycle's increments into each accumulator, emptied when its turn takes it
-    assign in_error_add[0] = ERROR_W'(in_data_report_i[port].corrected)
+    // Collect this cycle's increments of the summed counters
+    assign error_add[0][LANE_IN] = ERROR_W'(in_data_report_i[port].corrected)
         + ERROR_W'(in_queue_report_i[port].corrected);
-    assign in_error_add[1] = ERROR_W'(in_data_report_i[port].uncorrectable);
-    assign in_error_add[2] = ERROR_W'(in_queue_report_i[port].uncorrectable);
-    assign out_error_add[0] = ERROR_W'(out_data_report_i[port].corrected)
+    assign error_add[1][LANE_IN] = ERROR_W'(in_data_report_i[port].uncorrectable);
+    assign error_add[2][LANE_IN] = ERROR_W'(in_queue_report_i[port].uncorrectable);
+    assign error_add[0][LANE_OUT] = ERROR_W'(out_data_report_i[port].corrected)
         + ERROR_W'(out_queue_report_i[port].corrected);
-    assign out_error_add[1] = ERROR_W'(out_data_report_i[port].uncorrectable);
-    assign out_error_add[2] = ERROR_W'(out_queue_report_i[port].uncorrectable);
+    assign error_add[1][LANE_OUT] = ERROR_W'(out_data_report_i[port].uncorrectable);
+    assign error_add[2][LANE_OUT] = ERROR_W'(out_queue_report_i[port].uncorrectable);
 
     always_comb begin
+      acc_add = '0;
       for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-        flush_sum[cls] = (in_take[ACC_FLUSH+cls] ? '0 : (FLUSH_ACC_W + 1)'(flush_acc_q[cls]))
-            + (flush_count_i[port].valid ? (FLUSH_ACC_W + 1)'(flush_count_i[port].count[cls]) : '0)
-            + (FLUSH_ACC_W + 1)'(flush_event && (32'(drop_event_i[port].cls) == cls));
-        poison_sum[cls] = (out_take[ACC_POISON+cls] ? '0 : (POISON_W + 1)'(poison_q[cls]));
+        acc_add[LANE_IN][ACC_FLUSH+cls] =
+            (flush_count_i[port].valid ? AMOUNT_W'(flush_count_i[port].count[cls]) : '0)
+            + AMOUNT_W'(flush_event && (32'(drop_event_i[port].cls) == cls));
         for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-          poison_sum[cls] += (POISON_W + 1)'(drop_credit_i[port][bank].valid
+          acc_add[LANE_OUT][ACC_POISON+cls] += AMOUNT_W'(drop_credit_i[port][bank].valid
               && (32'(drop_credit_i[port][bank].cls) == cls));
         end
       end
-      framing_sum = (in_take[ACC_FRAMING] ? '0 : (FRAMING_W + 1)'(framing_q))
-          + (FRAMING_W + 1)'(framing_event);
+      acc_add[LANE_IN][ACC_FRAMING] = AMOUNT_W'(framing_event);
       for (int unsigned counter = 0; counter < ERROR_COUNTERS; counter++) begin
-        in_error_sum[counter] = (in_take[ACC_IN_ERROR+counter] ? '0
-            : (ERROR_W + 1)'(in_error_q[counter])) + (ERROR_W + 1)'(in_error_add[counter]);
-        out_error_sum[counter] = (out_take[ACC_OUT_ERROR+counter] ? '0
-            : (ERROR_W + 1)'(out_error_q[counter])) + (ERROR_W + 1)'(out_error_add[counter]);
+        acc_add[LANE_IN][ACC_IN_ERROR+counter]   = AMOUNT_W'(error_add[counter][LANE_IN]);
+        acc_add[LANE_OUT][ACC_OUT_ERROR+counter] = AMOUNT_W'(error_add[counter][LANE_OUT]);
       end
     end
 
-    // Hold one cell event and one credit until their turn
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        cell_valid_q <= 1'b0;
-        cell_row_q <= '0;
-        credit_valid_q <= 1'b0;
-        credit_cls_q <= '0;
-        flush_acc_q <= '0;
-        framing_q <= '0;
-        poison_q <= '0;
-        in_error_q <= '0;
-        out_error_q <= '0;
-      end else begin
-        if (cell_event) begin
-          cell_valid_q <= 1'b1;
-          cell_row_q   <= cell_event_row;
-        end else if (cell_take) begin
-          cell_valid_q <= 1'b0;
-        end
-
-        if (credit_i[port].valid) begin
-          credit_valid_q <= 1'b1;
-          credit_cls_q   <= credit_i[port].cls;
-        end else if (credit_take) begin
-          credit_valid_q <= 1'b0;
-        end
-
-        for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-          flush_acc_q[cls] <= flush_sum[cls][FLUSH_ACC_W-1:0];
-          poison_q[cls] <= poison_sum[cls][POISON_W-1:0];
-        end
-        framing_q <= framing_sum[FRAMING_W-1:0];
-        for (int unsigned counter = 0; counter < ERROR_COUNTERS; counter++) begin
-          in_error_q[counter]  <= in_error_sum[counter][ERROR_W-1:0];
-          out_error_q[counter] <= out_error_sum[counter][ERROR_W-1:0];
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      // Hold one event until its turn
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          held_valid_q[lane] <= 1'b0;
+          held_row_q[lane]   <= '0;
+        end else if (event_valid[lane]) begin
+          held_valid_q[lane] <= 1'b1;
+          held_row_q[lane]   <= event_row[lane];
+        end else if (held_take[lane]) begin
+          held_valid_q[lane] <= 1'b0;
         end
       end
-    end
 
-    // Accumulators as turn amounts
-    always_comb begin
-      in_acc  = '0;
-      out_acc = '0;
-      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-        in_acc[ACC_FLUSH+cls]   = AMOUNT_W'(flush_acc_q[cls]);
-        out_acc[ACC_POISON+cls] = AMOUNT_W'(poison_q[cls]);
+      // Add the increments to each accumulator, emptied when its turn takes it
+      for (genvar acc = 0; acc < ACCS; acc++) begin : g_acc
+        localparam int unsigned WIDTH = acc_width(lane, acc);
+
+        if (WIDTH == 0) begin : g_unused
+          assign acc_amount[lane][acc] = '0;
+        end else begin : g_sum
+          logic [  WIDTH:0] sum;
+          logic [WIDTH-1:0] acc_q;
+
+          assign sum = (acc_take[lane][acc] ? '0 : (WIDTH + 1)'(acc_q))
+              + (WIDTH + 1)'(acc_add[lane][acc]);
+
+          always_ff @(posedge clk_i or negedge rst_ni) begin
+            if (!rst_ni) begin
+              acc_q <= '0;
+            end else begin
+              acc_q <= sum[WIDTH-1:0];
+            end
+          end
+
+          assign acc_amount[lane][acc] = AMOUNT_W'(acc_q);
+
+          `EMB_ASSERT(a_add_fits, 32'(acc_add[lane][acc]) < (32'd1 << WIDTH))
+          `EMB_ASSERT(a_sum_fits, !sum[WIDTH])
+        end
       end
-      in_acc[ACC_FRAMING] = AMOUNT_W'(framing_q);
-      for (int unsigned counter = 0; counter < ERROR_COUNTERS; counter++) begin
-        in_acc[ACC_IN_ERROR+counter]   = AMOUNT_W'(in_error_q[counter]);
-        out_acc[ACC_OUT_ERROR+counter] = AMOUNT_W'(out_error_q[counter]);
-      end
+
+      `EMB_ASSERT(a_held_kept, event_valid[lane] |-> !held_valid_q[lane] || held_take[lane])
+      `EMB_ASSERT(a_take_in_turn, acc_take[lane] == '0 || acc_turn)
+      `EMB_ASSERT(a_take_one, $onehot0(acc_take[lane]))
     end
 
     assign read_here = read_start && !high_i && (port_i == PORT_W'(port));
@@ -449,72 +442,38 @@ module emb_stats
       lane_op_row[port] = '0;
       lane_op_amount[port] = '0;
       lane_op_clear[port] = '0;
-      cell_take = 1'b0;
-      credit_take = 1'b0;
-      in_take = '0;
-      out_take = '0;
-
-      if (register_turn) begin
-        if (read_here) begin
-          lane_op_valid[port][read_lane] = 1'b1;
-          lane_op_row[port][read_lane]   = read_row;
-          lane_op_clear[port][read_lane] = 1'b1;
-        end
-      end else if (event_turn) begin
-        if (cell_valid_q) begin
-          lane_op_valid[port][LANE_IN] = 1'b1;
-          lane_op_row[port][LANE_IN] = cell_row_q;
-          lane_op_amount[port][LANE_IN] = AMOUNT_W'(1);
-          cell_take = 1'b1;
-        end
-        if (credit_valid_q) begin
-          lane_op_valid[port][LANE_OUT] = 1'b1;
-          lane_op_row[port][LANE_OUT] = ROW_TX + LANE_ADDR_W'(credit_cls_q);
-          lane_op_amount[port][LANE_OUT] = AMOUNT_W'(1);
-          credit_take = 1'b1;
-        end
-      end else begin
-        if (in_acc[acc_index] != '0) begin
-          lane_op_valid[port][LANE_IN] = 1'b1;
-          lane_op_row[port][LANE_IN] = in_acc_row(acc_index);
-          lane_op_amount[port][LANE_IN] = in_acc[acc_index];
-          in_take[acc_index] = 1'b1;
-        end
-        if (out_acc[acc_index] != '0) begin
-          lane_op_valid[port][LANE_OUT] = 1'b1;
-          lane_op_row[port][LANE_OUT] = out_acc_row(acc_index);
-          lane_op_amount[port][LANE_OUT] = out_acc[acc_index];
-          out_take[acc_index] = 1'b1;
+      held_take = '0;
+      acc_take = '0;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (register_turn) begin
+          if (read_here && (read_lane == 1'(lane))) begin
+            lane_op_valid[port][lane] = 1'b1;
+            lane_op_row[port][lane]   = read_row;
+            lane_op_clear[port][lane] = 1'b1;
+          end
+        end else if (event_turn) begin
+          if (held_valid_q[lane]) begin
+            lane_op_valid[port][lane] = 1'b1;
+            lane_op_row[port][lane] = held_row_q[lane];
+            lane_op_amount[port][lane] = AMOUNT_W'(1);
+            held_take[lane] = 1'b1;
+          end
+        end else if (acc_amount[lane][acc_index] != '0) begin
+          lane_op_valid[port][lane] = 1'b1;
+          lane_op_row[port][lane] = acc_row(1'(lane), acc_index);
+          lane_op_amount[port][lane] = acc_amount[lane][acc_index];
+          acc_take[lane][acc_index] = 1'b1;
         end
       end
     end
 
     assign unused_bits[port] = ^{enq_i[port].mcast, enq_i[port].output_port, enq_i[port].bank,
-                                 credit_i[port].bank, drop_credit_i[port], flush_sum, poison_sum,
-                                 framing_sum, in_error_sum, out_error_sum, in_data_report_i[port],
+                                 credit_i[port].bank, drop_credit_i[port], in_data_report_i[port],
                                  in_queue_report_i[port], out_data_report_i[port],
                                  out_queue_report_i[port]};
 
-    // No held event is overwritten and no accumulator overflows
-    `EMB_ASSERT(a_cell_kept, cell_event |-> !cell_valid_q || cell_take)
-    `EMB_ASSERT(a_credit_kept, credit_i[port].valid |-> !credit_valid_q || credit_take)
     `EMB_ASSERT(a_one_cell_event,
                 !(enq_i[port].valid && drop_event_i[port].valid && !framing_event && !flush_event))
-    `EMB_ASSERT(a_framing_fits, !framing_sum[FRAMING_W])
-    `EMB_ASSERT(a_poison_fits,
-                !poison_sum[0][POISON_W] && !poison_sum[1][POISON_W]
-                               && !poison_sum[2][POISON_W] && !poison_sum[3][POISON_W])
-    `EMB_ASSERT(a_flush_fits,
-                !flush_sum[0][FLUSH_ACC_W] && !flush_sum[1][FLUSH_ACC_W]
-                              && !flush_sum[2][FLUSH_ACC_W] && !flush_sum[3][FLUSH_ACC_W])
-    `EMB_ASSERT(a_errors_fit,
-                !in_error_sum[0][ERROR_W] && !in_error_sum[1][ERROR_W]
-                              && !in_error_sum[2][ERROR_W] && !out_error_sum[0][ERROR_W]
-                              && !out_error_sum[1][ERROR_W] && !out_error_sum[2][ERROR_W])
-
-    // Accumulators are taken only in their own turn
-    `EMB_ASSERT(a_take_in_turn, (in_take | out_take) == '0 || acc_turn)
-    `EMB_ASSERT(a_take_one, $onehot0(in_take) && $onehot0(out_take))
   end
 
   // Register handshake

@@ -937,15 +937,41 @@ void test_error_log(Tb& tb) {
                tb.read(kErrSyndromeAddr) == 0,
            "a clear empties the whole log");
 
-  // Two errors in one cycle: one is logged, with OVERFLOW
-  int64_t when = tb.cycle() + 2;
-  tb.report_at(port, kReportOutQueue, first, when);
-  tb.report_at(other, kReportInQueue, second, when);
-  for (int i = 0; i < 8; i++) tb.tick();
-  uint32_t word = tb.read(kErrLogAddr);
-  tb.check(!kEcc || word == log_word(first, port, true) || word == log_word(second, other, true),
-           "two errors at once log one with OVERFLOW, read " + Tb::hex(word));
-  tb.write(kErrLogAddr, 1);
+  // Errors in one cycle: the lowest memory number is logged, then the lowest port, with OVERFLOW
+  struct Found {
+    int port;
+    int which;
+    Report report;
+  };
+  const Report cell = error_report(0, true, 1, 0x0A1, 0x101);
+  const Report free_list = error_report(3, false, 1, 0x0B2, 0x202);
+  const Report egress = error_report(4, false, 0, 0x0C3, 0x303);
+  const std::vector<std::vector<Found>> meetings = {
+      {{port, kReportOutQueue, first}, {other, kReportInQueue, second}},
+      {{0, kReportOutData, egress}, {1, kReportInData, cell}},
+      {{0, kReportInQueue, free_list}, {kPorts - 1, kReportInQueue, second}},
+      {{kPorts - 1, kReportInData, cell}, {0, kReportOutQueue, first}, {1, kReportInData, cell}},
+  };
+  for (const auto& meeting : meetings) {
+    int64_t when = tb.cycle() + 2;
+    const Found* lowest = nullptr;
+    for (const Found& error : meeting) {
+      tb.report_at(error.port, error.which, error.report, when);
+      if (lowest == nullptr || error.report.mem < lowest->report.mem ||
+          (error.report.mem == lowest->report.mem && error.port < lowest->port)) {
+        lowest = &error;
+      }
+    }
+    for (int i = 0; i < 8; i++) tb.tick();
+    uint32_t word = tb.read(kErrLogAddr);
+    uint32_t expected = kEcc ? log_word(lowest->report, lowest->port, true) : 0u;
+    tb.check(word == expected, "errors at once log " + Tb::hex(expected) + ", read " +
+                                   Tb::hex(word));
+    uint32_t address = tb.read(kErrAddrAddr);
+    tb.check(address == (kEcc ? static_cast<uint32_t>(lowest->report.addr) : 0u),
+             "ERR_ADDR of the logged error, read " + Tb::hex(address));
+    tb.write(kErrLogAddr, 1);
+  }
 
   // Several errors in one report
   Report several = second;
