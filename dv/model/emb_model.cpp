@@ -161,6 +161,7 @@ struct StatusRegister {
   uint32_t value = 0;
   std::array<int64_t, 32> sure_from{};   // the bit is known from this cycle on
   std::array<int64_t, 32> last_event{};
+  std::array<int64_t, 32> clear_from{};  // a clear of an unknown bit from this cycle on leaves it 0
 
   StatusRegister() { last_event.fill(-1); }
 
@@ -169,6 +170,19 @@ struct StatusRegister {
     settle = std::max(settle, event + kStatusSettle);
     sure_from[bit] = sure_from[bit] == kNever ? settle : std::max(sure_from[bit], settle);
     last_event[bit] = std::max(last_event[bit], event);
+  }
+
+  // Events the model cannot count may set the bit until release() names when they end
+  void hide(int bit) {
+    value |= 1u << bit;
+    sure_from[bit] = kNever;
+    clear_from[bit] = kNever;
+  }
+
+  void release(int bit, int64_t until) {
+    if (clear_from[bit] == kNever) {
+      clear_from[bit] = until;
+    }
   }
 
   // A clear written in cycle now, applied at its end
@@ -180,9 +194,14 @@ struct StatusRegister {
       if (last_event[bit] >= now) {
         continue;  // set in or after the write cycle, so it stays set
       }
-      if (now >= sure_from[bit]) {
+      if (now >= sure_from[bit] || (sure_from[bit] == kNever && now >= clear_from[bit])) {
         value &= ~(1u << bit);
+        sure_from[bit] = 0;
       } else {
+        // The event may land after the clear, so the bit stays unknown until a later clear
+        if (sure_from[bit] != kNever) {
+          clear_from[bit] = std::max(clear_from[bit], sure_from[bit]);
+        }
         sure_from[bit] = kNever;
       }
     }
@@ -208,6 +227,8 @@ struct LogEntry {
   uint32_t address = 0;
   uint32_t syndrome = 0;
   bool fields_known = true;
+  int64_t sure = 0;            // the register holds it from this cycle on
+  bool address_known = true;   // false for a free-list word, whose position the model cannot know
 };
 
 enum class ActionKind {
@@ -304,6 +325,7 @@ struct Egress {
   int current = 0;
   std::array<int, kClasses> deficit{};
   std::unordered_map<int, std::array<std::pair<bool, WordError>, 4>> copy_error;  // by cell
+  std::unordered_map<int, WordError> link_error;  // egress link entry of a queued copy, by cell
 };
 
 uint32_t crc_table_entry(uint32_t value) {
@@ -610,6 +632,11 @@ struct Model::Impl {
   uint32_t flush_start_now = 0;
   uint32_t read_known_latch = 0xFFFFFFFFu;
 
+  // Free-list errors the model cannot place, and the counters they leave inexact
+  int unplaced_open = 0;
+  int64_t unplaced_until = -1;
+  std::array<std::array<bool, kStatCounters>, kMaxPorts> stat_inexact{};
+
   // Configuration
   std::array<uint32_t, kShadowRegs> shadow = kShadowReset;
   std::array<uint32_t, kShadowRegs> active = kShadowReset;
@@ -741,6 +768,9 @@ struct Model::Impl {
     }
     flush_start_now = 0;
     read_known_latch = 0xFFFFFFFFu;
+    unplaced_open = 0;
+    unplaced_until = -1;
+    stat_inexact = {};
     cycle = 0;
     state_clear = true;
   }
@@ -754,6 +784,12 @@ struct Model::Impl {
   bool flush_closed(int port, int64_t when) const {
     const int64_t start = ingress[port].flush;
     return start >= 0 && when >= start && when <= start + kFlushCycles;
+  }
+
+  // Queue-memory errors found from D to D+9 start no new flush
+  bool flush_guarded(int port, int64_t when) const {
+    const int64_t start = ingress[port].flush;
+    return start >= 0 && when >= start && when <= start + kFlushCycles + 1;
   }
 
   // Record one memory error found in cycle detect, for the status, the log and the counters
@@ -782,6 +818,7 @@ struct Model::Impl {
 
   void log_error(const LogEntry& entry, int64_t sure) {
     log_events.push_back(entry);
+    log_events.back().sure = sure;
     std::stable_sort(log_events.begin(), log_events.end(),
                      [](const LogEntry& a, const LogEntry& b) { return a.detect < b.detect; });
 
@@ -807,14 +844,63 @@ struct Model::Impl {
       }
     }
     log_events = kept;
-    log_unknown = unsure || (log_unknown && now < log_sure_from);
-    if (unsure) {
+
+    // An error that may land after the clear leaves the log unknown until a later clear
+    if (unsure || unplaced_open > 0 || now < unplaced_until) {
+      log_unknown = true;
       log_sure_from = kNever;
+      return;
     }
-    if (!unsure && !log_unknown && log_sure_from == kNever) {
-      log_sure_from = 0;
+    log_unknown = false;
+    log_sure_from = 0;
+    for (const LogEntry& entry : log_events) {
+      log_sure_from = std::max(log_sure_from, entry.sure);
     }
   }
+
+  // Open a window in which planted free-list words of a port may be read any number of times
+  void begin_unplaced(int port, Memory memory) {
+    const bool egress = static_cast<int>(memory) >= static_cast<int>(Memory::kEgressCell);
+    stat_inexact[port][egress ? kStatOutputCorrected : kStatInputCorrected] = true;
+    irq_status.hide(kIrqCorrected);
+    log_unknown = true;
+    log_sure_from = kNever;
+    ++unplaced_open;
+  }
+
+  void end_unplaced() {
+    if (unplaced_open == 0) {
+      return;
+    }
+    --unplaced_open;
+    unplaced_until = std::max(unplaced_until, cycle + kStatusSettle);
+    irq_status.release(kIrqCorrected, unplaced_until);
+  }
+
+  // Egress link entry of a copy popped in cycle start: used, and so checked, only when its class
+  // queue still holds a cell
+  void read_egress_link(int port, int index, int cls, int64_t start) {
+    Egress& eg = egress[port];
+    auto it = eg.link_error.find(index);
+    if (it == eg.link_error.end()) {
+      return;
+    }
+    const WordError error = it->second;
+    eg.link_error.erase(it);
+    if (eg.class_queue[cls].empty()) {
+      return;
+    }
+    const int data_bits = egress_link_bits();
+    const uint32_t syndrome = secded::syndrome_of_flips(data_bits, error.flips);
+    int bit = -1;
+    const int kind = secded::classify(data_bits, syndrome, bit);
+    if (kind != 0) {
+      report_error(start, start + 10, Memory::kEgressLink, port, error, syndrome, kind == 2);
+    }
+  }
+
+  int egress_free_bits() const { return std::max(1, static_cast<int>(std::bit_width(static_cast<unsigned>(egress_bank_cells - 1)))); }
+  int egress_link_bits() const { return 1 + egress_free_bits(); }
 
   // Value of an interrupt or log register, and the bits of it the model is sure of
   uint32_t error_register(uint16_t address, uint32_t& known) const {
@@ -849,7 +935,7 @@ struct Model::Impl {
              static_cast<uint32_t>(first.memory) << 4 | static_cast<uint32_t>(first.port) << 8 |
              static_cast<uint32_t>(first.bank) << 16;
     }
-    if (!first.fields_known) {
+    if (!first.fields_known || (address == kRegErrAddr && !first.address_known)) {
       known = 0;
     }
     return address == kRegErrAddr ? first.address & 0xFFF : first.syndrome & 0x7FF;
@@ -889,6 +975,7 @@ struct Model::Impl {
                                                       : kFanoutDataBits;
       entry = LogEntry{now, true, static_cast<int>(memory), port, error.bank, error.address,
                        secded::syndrome_of_flips(data_bits, error.flips), true};
+      entry.address_known = memory != Memory::kFree;
       queue_errors[port].clear();
     }
     log_error(entry, now + kStatusSettle);
@@ -1635,7 +1722,7 @@ struct Model::Impl {
       return;  // the flush it starts is taken from the core, and counts and logs it
     }
     report_error(read + 2, read + 2 + kStatusSettle, memory, port, error, syndrome, kind == 2);
-    if (kind == 2 && !flush_closed(port, read + 2)) {
+    if (kind == 2 && !flush_guarded(port, read + 2)) {
       predicted_flush[port] = read + 2;
     }
   }
@@ -1897,7 +1984,7 @@ struct Model::Impl {
     flush_start_now = 0;
     for (int p = 0; p < n; ++p) {
       const bool predicted = predicted_flush[p] == now;
-      if ((flush_request[p] || predicted) && !flush_closed(p, now)) {
+      if ((flush_request[p] || predicted) && !flush_guarded(p, now)) {
         begin_flush(p, now, predicted);
       }
       flush_request[p] = false;
@@ -1991,6 +2078,7 @@ struct Model::Impl {
           read_copy(p, tx.cell, now, tx);
           eg.tx.push_back(tx);
           eg.class_queue[c].pop_front();
+          read_egress_link(p, tx.cell, c, now);
           eg.outstanding += kBeats;
           eg.last_start = now;
         }
@@ -2206,6 +2294,64 @@ bool Model::inject_fanout_error(uint64_t id, const WordError& error) {
   return true;
 }
 
+bool Model::inject_egress_link_error(uint64_t id, int output, const WordError& error) {
+  Impl& m = *impl_;
+  const int index = m.find_cell(id);
+  if (!m.params.ecc_en || index < 0 || output < 0 || output >= m.n) {
+    return false;
+  }
+  int bit = -1;
+  const int data_bits = m.egress_link_bits();
+  if (secded::classify(data_bits, secded::syndrome_of_flips(data_bits, error.flips), bit) != 1) {
+    return false;
+  }
+
+  // The entry names the next copy of the class queue, so one must be queued behind it
+  Egress& eg = m.egress[output];
+  bool successor = false;
+  for (const auto& queue : eg.class_queue) {
+    auto self = std::find(queue.begin(), queue.end(), index);
+    successor = successor || (self != queue.end() && std::next(self) != queue.end());
+  }
+  if (!successor) {
+    return false;
+  }
+  auto [it, fresh] = eg.link_error.try_emplace(index);
+  Impl::add_flips(it->second, error);
+  return true;
+}
+
+void Model::begin_unplaced_errors(int port, Memory memory) {
+  if (port >= 0 && port < impl_->n) {
+    impl_->begin_unplaced(port, memory);
+  }
+}
+
+void Model::end_unplaced_errors() { impl_->end_unplaced(); }
+
+void Model::report_read(int port, Memory memory, const WordError& error) {
+  Impl& m = *impl_;
+  const bool egress = static_cast<int>(memory) >= static_cast<int>(Memory::kEgressCell);
+  const int data_bits = memory == Memory::kFree ? std::max(1, static_cast<int>(std::bit_width(static_cast<unsigned>(m.bank_cells - 1))))
+                        : memory == Memory::kEgressFree ? m.egress_free_bits()
+                        : memory == Memory::kEgressLink ? m.egress_link_bits()
+                                                        : kLinkDataBits;
+  const uint32_t syndrome = secded::syndrome_of_flips(data_bits, error.flips);
+  int bit = -1;
+  const int kind = secded::classify(data_bits, syndrome, bit);
+  if (port < 0 || port >= m.n || kind == 0 || (kind == 2 && !egress)) {
+    return;
+  }
+  m.report_error(m.cycle, m.cycle + kStatusSettle, memory, port, error, syndrome, kind == 2);
+}
+
+bool Model::stat_exact(int port, int index) const {
+  if (port < 0 || port >= impl_->n || index < 0 || index >= kStatCounters) {
+    return true;
+  }
+  return !impl_->stat_inexact[port][index];
+}
+
 void Model::note_queue_error(int input, Memory memory, const WordError& error) {
   if (input >= 0 && input < impl_->n) {
     impl_->queue_errors[input].push_back({memory, error});
@@ -2214,7 +2360,7 @@ void Model::note_queue_error(int input, Memory memory, const WordError& error) {
 
 bool Model::start_flush(int input) {
   Impl& m = *impl_;
-  if (!m.params.ecc_en || input < 0 || input >= m.n || m.flush_closed(input, m.cycle)) {
+  if (!m.params.ecc_en || input < 0 || input >= m.n || m.flush_guarded(input, m.cycle)) {
     return false;
   }
   m.flush_request[input] = true;

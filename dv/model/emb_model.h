@@ -188,17 +188,35 @@ class Model {
   // returns false, and changes nothing, when the word is not where the call needs it:
   //   cell row    the cell is in its input bank (from its last row written until freed)
   //   egress row  the copy is queued at that output and not started
-  //   link entry  the unicast cell is linked and not popped, and no successor in its bank yet
+  //   link entry  the unicast cell is linked and not popped, and the next cell of its queue in
+  //               the same bank is already linked, so the entry is written
   //   fanout      the multicast cell is allocated and not yet linked
+  //   egress link the copy is queued at that output with the next copy of its class queue behind
+  //               it, and the flips make a corrected error (an uncorrectable one is fatal and not
+  //               followed); the entry is read when the copy is started
   // The model decides when each word is read and reports every read as the specification says.
   bool inject_cell_error(uint64_t id, int row, const WordError& error);
   bool inject_egress_error(uint64_t id, int output, int row, const WordError& error);
   bool inject_link_error(uint64_t id, const WordError& error);
   bool inject_fanout_error(uint64_t id, const WordError& error);
-  // Where an uncorrectable word of the input's queue memories sits, for the log of the next flush
+  bool inject_egress_link_error(uint64_t id, int output, const WordError& error);
+  // Where an uncorrectable word of the input's queue memories sits, for the log of the next flush.
+  // The address of a free-list word is not predicted, because the list order is free.
   void note_queue_error(int input, Memory memory, const WordError& error);
 
-  // A flush of the input starts in the next cycle() call (cycle D); false during a flush of it
+  // Corrected words planted in a free list (memory kFree or kEgressFree): which allocation reads
+  // them is not specified. From begin to end, and until the events settle, the error log and
+  // IRQ_STATUS.CORRECTED are unknown, and the port's corrected-word counter stays inexact (the
+  // test checks it). A later write of 1 to ERR_LOG.VALID or to the status bit makes them known.
+  void begin_unplaced_errors(int port, Memory memory);
+  void end_unplaced_errors();
+  bool stat_exact(int port, int index) const;
+  // One read of a planted word, reported in the next cycle() call's cycle, for a harness that runs
+  // without the core and stands in for it
+  void report_read(int port, Memory memory, const WordError& error);
+
+  // A flush of the input starts in the next cycle() call (cycle D); false from D to D+9 of a flush
+  // of it, because errors found then start no new flush
   bool start_flush(int input);
 
   // Bank of an accepted cell in its input buffer, -1 when not stored

@@ -887,6 +887,203 @@ void test_ideal() {
         "first come first served, ties by input, one cell per slot");
 }
 
+
+// Cell events of one kind and drop reason, by id
+int lost_count(const Bench& bench, uint64_t id, Drop reason, uint64_t cycle) {
+  int total = 0;
+  for (const auto& event : bench.events) {
+    total += event.kind == CellEvent::Kind::kLost && event.id == id && event.drop == reason && event.cycle == cycle;
+  }
+  return total;
+}
+
+// Syndromes below are worked by hand from the code: 512 data bits take r = 10 Hamming bits, data
+// bit 10 has column 15, data bit 3 column 7 and data bit 300 column 310.
+
+// Two corrected rows of one cell: delivered intact, both counted, the first logged
+void test_ecc_corrected() {
+  std::printf("corrected rows, IRQ_STATUS and ERR_LOG\n");
+  Bench bench;
+  bench.reset();
+  const Cell cell = make_cell(2, 5, 300);
+  bench.send(3, cell, 9);
+  bench.run_until(30);
+  check(bench.model.inject_cell_error(0, 0, WordError{{10}, 0, 28}) &&
+            bench.model.inject_cell_error(0, 2, WordError{{512 + 3}, 0, 30}),
+        "rows 0 and 2 of the stored cell take a planted bit");
+  const int status = bench.apb_op(80, false, 0x014);
+  const int log = bench.apb_op(82, false, 0x020);
+  const int address = bench.apb_op(84, false, 0x024);
+  const int syndrome = bench.apb_op(86, false, 0x028);
+  bench.apb_op(88, true, 0x014, 0);
+  const int kept = bench.apb_op(90, false, 0x014);
+  bench.apb_op(92, true, 0x014, 1);
+  const int cleared = bench.apb_op(94, false, 0x014);
+  bench.apb_op(96, true, 0x020, 0);
+  const int log_kept = bench.apb_op(98, false, 0x020);
+  bench.apb_op(100, true, 0x020, 1);
+  const int log_cleared = bench.apb_op(102, false, 0x020);
+  const int address_cleared = bench.apb_op(104, false, 0x024);
+  bench.run_until(110);
+  check(bench.egress_matches(5, 65, cell), "the cell leaves at its zero-load time, bit for bit as received");
+  check(bench.model.stat_count(3, kStatInputCorrected) == 2 && bench.model.stat_count(3, kStatInputPoisoned) == 0,
+        "counter 26 counts both rows");
+  check(bench.apb[status].rdata == 0x1, "IRQ_STATUS.CORRECTED set");
+  check(bench.apb[log].rdata == 0x303, "ERR_LOG: valid, overflow, corrected, memory 0, port 3, bank 0");
+  check(bench.apb[address].rdata == 28 && bench.apb[syndrome].rdata == 0x40F,
+        "ERR_ADDR and ERR_SYNDROME of row 0, read first");
+  check(bench.apb[kept].rdata == 0x1 && bench.apb[cleared].rdata == 0, "IRQ_STATUS kept by 0, cleared by 1");
+  check(bench.apb[log_kept].rdata == 0x303 && bench.apb[log_cleared].rdata == 0 &&
+            bench.apb[address_cleared].rdata == 0,
+        "ERR_LOG kept by a write of 0, cleared with OVERFLOW by a write of 1");
+  check(!bench.history[100].irq && !bench.history[100].irq_fatal, "no interrupt line with CORRECTED masked");
+}
+
+// Poisoned unicast cell: dropped at y+19 with its credit, counted per class at the output
+void test_ecc_poison() {
+  std::printf("poisoned cells\n");
+  Bench bench;
+  bench.reset();
+
+  // Give class 2 one credit per egress bank and no shared pool
+  bench.apb_op(0, true, 0x11C, 0x15011515);
+  bench.apb_op(2, true, 0x008, 1);
+  bench.send(3, make_cell(2, 5, 310), 9);
+  bench.send(4, make_cell(2, 5, 311), 29);
+  const int log = bench.apb_op(100, false, 0x020);
+  const int syndrome = bench.apb_op(102, false, 0x028);
+  const int status = bench.apb_op(104, false, 0x014);
+  bench.run_until(30);
+  check(bench.model.inject_cell_error(0, 2, WordError{{3, 300}, 0, 30}), "row 2 takes two planted bits");
+  bench.run_until(130);
+  check(bench.issue_is(41, 3, xfer(5, 2, 1, 0)), "the poisoned cell is issued in cycle 40");
+  check(bench.find_event(CellEvent::Kind::kDeparted, 0) == nullptr && lost_count(bench, 0, Drop::kPoison, 59) == 1,
+        "dropped in cycle y+19 = 59, never delivered");
+  check(bench.issue_is(73, 4, Xfer{}) && bench.issue_is(81, 4, xfer(5, 2, 1, 0)),
+        "its credit, returned at the end of 59, first reaches the snapshot of slot 8");
+  check(bench.model.stat_count(5, stat_index(kStatPoisonDrop, 2)) == 1 &&
+            bench.model.stat_count(3, kStatInputPoisoned) == 1 &&
+            bench.model.stat_count(5, stat_index(kStatTransmitted, 2)) == 1,
+        "poison drop of class 2 at output 5, one uncorrectable row at input 3");
+  check(bench.apb[log].rdata == 0x305 && bench.apb[syndrome].rdata == 0x131 && bench.apb[status].rdata == 0x2,
+        "logged uncorrectable in memory 0, syndrome {0, 7 ^ 310}, POISONED set");
+
+  // A multicast cell poisoned in its only slot loses both copies
+  Bench multi;
+  multi.reset();
+  multi.send(2, make_mcast(1, 0x60, 320), 9);
+  multi.run_until(30);
+  check(multi.model.inject_cell_error(0, 1, WordError{{3, 300}, 0, 1}), "multicast row 1 takes two planted bits");
+  multi.run_until(100);
+  check(multi.mcast_is(41, 2, mcast(1, 0x60, 0x60, 0, true)), "both copies issued in cycle 40");
+  check(multi.departures(5).empty() && multi.departures(6).empty(), "neither copy is delivered");
+  check(multi.model.stat_count(5, stat_index(kStatPoisonDrop, 1)) == 1 &&
+            multi.model.stat_count(6, stat_index(kStatPoisonDrop, 1)) == 1 &&
+            multi.model.stat_count(2, kStatInputPoisoned) == 1,
+        "a poison drop at each output, one row read once");
+}
+
+// Uncorrectable egress row: sent as stored, tuser on beat 7 only
+void test_ecc_tuser() {
+  std::printf("egress tuser\n");
+  Bench bench;
+  bench.reset();
+  const Cell cell = make_cell(2, 5, 330);
+  bench.send(3, cell, 9);
+  const int log = bench.apb_op(90, false, 0x020);
+  bench.run_until(59);
+  check(bench.model.inject_egress_error(0, 5, 3, WordError{{3, 300}, 0, 11}), "row 3 of the queued copy takes two bits");
+  bench.run_until(100);
+  Cell sent = cell;
+  sent[6][0] ^= 0x08;
+  sent[7][5] ^= 0x10;
+  bool tuser = true;
+  for (int k = 0; k < 8; ++k) {
+    tuser = tuser && bench.history[65 + k].port[5].m_tuser == (k == 7);
+  }
+  check(bench.egress_matches(5, 65, sent), "the cell leaves in full with the row as stored");
+  check(tuser, "tuser high on beat 7 and low on the others");
+  check(bench.model.stat_count(5, kStatOutputUncorrectable) == 1 && bench.model.stat_count(5, stat_index(kStatTransmitted, 2)) == 1,
+        "counter 30 and the transmit counter at output 5");
+  check(bench.apb[log].rdata == 0x545, "logged uncorrectable in memory 4 at port 5");
+}
+
+// Flush of input 3 starting at D = y + offset of a transfer issued in cycle y = 40
+void flush_case(int offset) {
+  Bench bench;
+  bench.reset();
+  bench.apb_op(0, true, 0x11C, 0x15011515);
+  bench.apb_op(2, true, 0x008, 1);
+  bench.send(3, make_cell(2, 5, 340), 9);
+  bench.send(4, make_cell(2, 5, 341), 29);
+  const int64_t flush = 40 + offset;
+  const int ports = bench.apb_op(120, false, 0x01C);
+  const int status = bench.apb_op(122, false, 0x014);
+  const int dropped = bench.apb_op(124, false, 0x400 + 0x20 * 3 + 0x1C);
+  bench.run_until(flush - 1);
+  const bool started = bench.model.start_flush(3);
+  bench.run_until(140);
+  const std::string tag = "D = y+" + std::to_string(offset) + ": ";
+  check(started && bench.history[flush].flush_start == 1u << 3, tag + "flush_start names input 3 in cycle D");
+  bool ready = bench.history[flush].port[3].s_tready && bench.history[flush + 9].port[3].s_tready;
+  for (int64_t c = flush + 1; c <= flush + 8; ++c) {
+    ready = ready && !bench.history[c].port[3].s_tready;
+  }
+  check(ready, tag + "tready low in D+1 to D+8 only");
+  const bool lost = offset < 3;
+  if (offset == 0) {
+    check(bench.issue_is(41, 3, Xfer{}), tag + "the issue step in cycle D gives input 3 nothing");
+  } else {
+    check(bench.issue_is(41, 3, xfer(5, 2, 1, 0)), tag + "the transfer is issued before the flush");
+  }
+  if (lost) {
+    check(bench.find_event(CellEvent::Kind::kDeparted, 0) == nullptr && lost_count(bench, 0, Drop::kFlush, flush + 7) == 1,
+          tag + "the cell is not sent and is lost at D+7");
+    check(bench.issue_is(65, 4, xfer(5, 2, 1, 0)), tag + "the credit is free for the snapshot of slot 6");
+  } else {
+    const CellEvent* departed = bench.find_event(CellEvent::Kind::kDeparted, 0);
+    check(departed && departed->cycle == 65, tag + "the transfer runs to completion");
+    check(bench.issue_is(89, 4, Xfer{}) && bench.issue_is(97, 4, xfer(5, 2, 1, 0)),
+          tag + "the credit returns after transmission, for the snapshot of slot 10");
+  }
+  check(bench.model.stat_count(3, stat_index(kStatFlushDrop, 2)) == (lost ? 1u : 0u) &&
+            bench.apb[dropped].rdata == (lost ? 1u : 0u),
+        tag + "flush drops from occ of D+7");
+  check(bench.apb[ports].rdata == 0x8 && bench.apb[status].rdata == 0x10, tag + "FLUSH_PORTS bit 3 and IRQ_STATUS.FLUSH");
+  check(bench.history[flush + 6].irq_fatal && bench.history[flush + 6].irq_fatal_known,
+        tag + "irq_fatal_o high with FLUSH enabled at reset");
+}
+
+void test_flush() {
+  std::printf("input flush\n");
+  for (int offset = 0; offset <= 3; ++offset) {
+    flush_case(offset);
+  }
+
+  // A cell received before D whose enqueue notice falls in the flush (W+1 = 21 = D) is never linked
+  Bench late;
+  late.reset();
+  late.send(3, make_cell(1, 6, 350), 11);
+  late.run_until(20);
+  late.model.start_flush(3);
+  late.run_until(100);
+  check(late.count(CellEvent::Kind::kDeparted) == 0 && late.model.stat_count(3, stat_index(kStatEnqueued, 1)) == 0 &&
+            late.model.stat_count(3, stat_index(kStatFlushDrop, 1)) == 1,
+        "a cell linked in a flush cycle is not enqueued and is a flush drop");
+
+  // Errors from D to D+9 start no new flush
+  Bench again;
+  again.reset();
+  again.run_until(19);
+  const bool first = again.model.start_flush(3);
+  again.run_until(28);
+  const bool at_nine = again.model.start_flush(3);
+  again.run_until(29);
+  const bool at_ten = again.model.start_flush(3);
+  again.run_until(40);
+  check(first && !at_nine && at_ten && again.history[30].flush_start == 1u << 3,
+        "a second flush starts at D+10 and not at D+9");
+}
 }  // namespace
 
 int main() {
@@ -909,6 +1106,10 @@ int main() {
   test_age_promotion();
   test_egress_drr();
   test_stats_window();
+  test_ecc_corrected();
+  test_ecc_poison();
+  test_ecc_tuser();
+  test_flush();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

@@ -52,7 +52,7 @@ Cell make_multicast_cell(const CellDesc& desc, uint32_t bitmap, int num_ports) {
 Env::Env(const Options& opts)
     : options(opts),
       num_ports(opts.num_ports),
-      model_(emb::ModelParams{opts.num_ports, 1024, 128, opts.mcast_en, opts.stats_en, opts.ecc_en}),
+      model_(emb::ModelParams{opts.num_ports, 2 * kInputBankCells, 2 * kEgressBankCells, opts.mcast_en, opts.stats_en, opts.ecc_en}),
       rng_(mix64(opts.seed * 7919 + 17)) {
 #ifdef EMB_WITH_RTL
   if (!opts.model_only) dut_ = std::make_unique<Dut>(opts.argc, opts.argv, num_ports);
@@ -235,6 +235,7 @@ void Env::on_reset() {
   corrupt_.clear();
   std::fill(flush_request_.begin(), flush_request_.end(), false);
   for (auto& counts : flush_drops) counts = {0, 0, 0, 0};
+  unplaced_.clear();
 }
 
 uint64_t Env::send(int input, int output, int cls, CellKind kind, int beats) {
@@ -853,18 +854,17 @@ int Env::scan_row0(const std::string& path, uint64_t id) {
                                               : make_cell(it->second.desc, num_ports);
   const Dut::Array array = dut_->find_array(path);
   if (!array.data) fail("RAM array " + path + ".mem not found");
+  // Row r holds beat 2r in data bits 255:0 and beat 2r+1 in bits 511:256
   int found = -1;
   for (int entry = 0; entry < array.entries; entry += 4) {
     const uint8_t* word = array.data + static_cast<size_t>(entry) * array.entry_bytes;
-    for (int layout = 0; layout < 2; ++layout) {
-      if (row_layout_ >= 0 && layout != row_layout_) continue;
-      const bool match = std::equal(bytes.begin(), bytes.begin() + 32, word + 32 * layout) &&
-                         std::equal(bytes.begin() + 32, bytes.begin() + 64, word + 32 * (1 - layout));
-      if (!match) continue;
-      if (found >= 0) fail("cell " + std::to_string(id) + " found twice in " + path);
-      found = entry / 4;
-      row_layout_ = layout;
-    }
+    const bool match = std::equal(bytes.begin(), bytes.begin() + 64, word);
+    const bool swapped = std::equal(bytes.begin(), bytes.begin() + 32, word + 32) &&
+                         std::equal(bytes.begin() + 32, bytes.begin() + 64, word);
+    if (swapped && !match) fail("cell " + std::to_string(id) + " is stored in " + path + " with the beats of row 0 swapped");
+    if (!match) continue;
+    if (found >= 0) fail("cell " + std::to_string(id) + " found twice in " + path);
+    found = entry / 4;
   }
   return found;
 #else
@@ -875,10 +875,11 @@ int Env::scan_row0(const std::string& path, uint64_t id) {
 }
 
 // Flip bits of one stored word after checking its code against the specification's
-void Env::flip_word(const std::string& path, uint32_t address, int data_bits, const std::vector<int>& flips) {
+void Env::flip_word(const std::string& path, uint32_t address, int data_bits, const std::vector<int>& flips,
+                    const char* name) {
 #ifdef EMB_WITH_RTL
-  const Dut::Array array = dut_->find_array(path);
-  if (!array.data) fail("RAM array " + path + ".mem not found");
+  const Dut::Array array = dut_->find_array(path, name);
+  if (!array.data) fail("RAM array " + path + "." + name + " not found");
   if (static_cast<int>(address) >= array.entries) fail("address " + std::to_string(address) + " beyond " + path);
   uint8_t* word = array.data + static_cast<size_t>(address) * array.entry_bytes;
   const int stored = emb::secded::stored_bits(data_bits);
@@ -907,6 +908,33 @@ void Env::flip_word(const std::string& path, uint32_t address, int data_bits, co
   (void)address;
   (void)data_bits;
   (void)flips;
+  (void)name;
+#endif
+}
+
+// Data bits of one stored word whose code checks, -1 without the core
+int64_t Env::peek_word(const std::string& path, uint32_t address, int data_bits, const char* name) {
+#ifdef EMB_WITH_RTL
+  if (!dut_) return -1;
+  const Dut::Array array = dut_->find_array(path, name);
+  if (!array.data) fail("RAM array " + path + "." + name + " not found");
+  if (static_cast<int>(address) >= array.entries) fail("address " + std::to_string(address) + " beyond " + path);
+  const uint8_t* word = array.data + static_cast<size_t>(address) * array.entry_bytes;
+  auto bit_of = [&](int k) { return (word[k / 8] >> (k % 8)) & 1u; };
+  uint32_t data = 0;
+  for (int k = 0; k < data_bits; ++k) data |= bit_of(k) << k;
+  uint32_t check = 0;
+  for (int k = data_bits; k < emb::secded::stored_bits(data_bits); ++k) check |= bit_of(k) << (k - data_bits);
+  if (check != emb::secded::encode(&data, data_bits)) {
+    fail(path + "." + name + " word " + std::to_string(address) + " does not hold a code word");
+  }
+  return data;
+#else
+  (void)path;
+  (void)address;
+  (void)data_bits;
+  (void)name;
+  return -1;
 #endif
 }
 
@@ -931,7 +959,7 @@ bool Env::inject_cell_error(uint64_t id, int row, const std::vector<int>& flips)
   int bank = -1;
   int number = -1;
   if (!find_cell(id, &bank, &number)) return false;
-  emb::WordError error{flips, bank, static_cast<uint32_t>(4 * std::max(number, 0) + row), row_layout_ == 1};
+  emb::WordError error{flips, bank, static_cast<uint32_t>(4 * std::max(number, 0) + row), false};
   if (!model_.inject_cell_error(model_id_.at(id), row, error)) return false;
 #ifdef EMB_WITH_RTL
   if (dut_) flip_word(input_path(expected.at(id).desc.input, "cells", bank), error.address, 512, flips);
@@ -957,7 +985,7 @@ bool Env::inject_egress_error(uint64_t id, int output, int row, const std::vecto
     if (number < 0) return false;
   }
 #endif
-  emb::WordError error{flips, bank, static_cast<uint32_t>(4 * number + row), row_layout_ == 1};
+  emb::WordError error{flips, bank, static_cast<uint32_t>(4 * number + row), false};
   if (!model_.inject_egress_error(it->second, output, row, error)) return false;
 #ifdef EMB_WITH_RTL
   if (dut_) flip_word(path, error.address, 512, flips);
@@ -969,7 +997,7 @@ bool Env::inject_egress_error(uint64_t id, int output, int row, const std::vecto
     auto& bits = corrupt_[{output, id}];
     for (int bit : flips) {
       if (bit >= 512) continue;
-      const int beat = 2 * row + ((bit / 256) ^ (row_layout_ == 1 ? 1 : 0));
+      const int beat = 2 * row + bit / 256;
       const int cell_bit = beat * 256 + bit % 256;
       auto found = std::find(bits.begin(), bits.end(), cell_bit);
       if (found == bits.end()) {
@@ -1008,12 +1036,110 @@ bool Env::inject_fanout_error(uint64_t id, const std::vector<int>& flips) {
   return true;
 }
 
+// A corrected free-list flip: the model stops predicting the log and the counter from here on
+bool Env::open_unplaced(int port, emb::Memory memory, const emb::WordError& error) {
+  for (auto& entry : unplaced_) {
+    if (entry.port == port && entry.memory == memory) {
+      entry.error = error;
+      return true;
+    }
+  }
+  unplaced_.push_back(Unplaced{port, memory, error});
+  if (!options.model_only) model_.begin_unplaced_errors(port, memory);
+  return true;
+}
+
 bool Env::inject_free_error(int input, int bank, int position, const std::vector<int>& flips) {
-  if (!options.ecc_en || input < 0 || input >= num_ports || bank < 0 || bank > 1 || position < 0) return false;
+  if (!options.ecc_en || input < 0 || input >= num_ports || bank < 0 || bank > 1 || position < 0 ||
+      position >= kInputBankCells) {
+    return false;
+  }
   emb::WordError error{flips, bank, static_cast<uint32_t>(position), false};
-  model_.note_queue_error(input, emb::Memory::kFree, error);
+  int bit = -1;
+  const int data_bits = std::bit_width(static_cast<unsigned>(kInputBankCells - 1));
+  const int kind = emb::secded::classify(data_bits, emb::secded::syndrome_of_flips(data_bits, flips), bit);
+  if (kind == 0) return false;
+  if (kind == 1) {
+    open_unplaced(input, emb::Memory::kFree, error);
+  } else {
+    model_.note_queue_error(input, emb::Memory::kFree, error);
+  }
 #ifdef EMB_WITH_RTL
-  if (dut_) flip_word(input_path(input, "free", bank), error.address, 9, flips);
+  if (dut_) flip_word(input_path(input, "free", bank), error.address, data_bits, flips);
+#endif
+  return true;
+}
+
+std::string Env::egress_path(int output) const { return "g_output[" + std::to_string(output) + "].u_egress_buffer"; }
+
+bool Env::inject_egress_free_error(int output, int bank, int position, const std::vector<int>& flips) {
+  if (!options.ecc_en || output < 0 || output >= num_ports || bank < 0 || bank > 1 || position < 0 ||
+      position >= kEgressBankCells) {
+    return false;
+  }
+  const int data_bits = std::bit_width(static_cast<unsigned>(kEgressBankCells - 1));
+  int bit = -1;
+  if (emb::secded::classify(data_bits, emb::secded::syndrome_of_flips(data_bits, flips), bit) != 1) return false;
+  emb::WordError error{flips, bank, static_cast<uint32_t>(position), false};
+  open_unplaced(output, emb::Memory::kEgressFree, error);
+#ifdef EMB_WITH_RTL
+  if (dut_) {
+    flip_word(egress_path(output) + ".g_plane[" + std::to_string(bank) + "].u_free_list", error.address, data_bits,
+              flips, "mem_q");
+  }
+#endif
+  return true;
+}
+
+void Env::settle_unplaced_errors() {
+  for (const auto& entry : unplaced_) {
+    if (options.model_only) {
+      model_.report_read(entry.port, entry.memory, entry.error);
+    } else {
+      model_.end_unplaced_errors();
+    }
+  }
+  unplaced_.clear();
+}
+
+// Egress bank and cell number of the copy of id queued at output
+bool Env::egress_location(uint64_t id, int output, int* bank, int* cell) {
+  *bank = 0;
+  *cell = 0;
+  if (!model_id_.count(id) || output < 0 || output >= num_ports) return false;
+#ifdef EMB_WITH_RTL
+  if (dut_) {
+    for (int plane = 0; plane < 2; ++plane) {
+      const int number = scan_row0(egress_path(output) + ".g_plane[" + std::to_string(plane) + "].u_bank.g_flops", id);
+      if (number >= 0) {
+        *bank = plane;
+        *cell = number;
+        return true;
+      }
+    }
+    return false;
+  }
+#endif
+  return true;
+}
+
+int Env::egress_link_entry(int output, int bank, int cell) {
+  const int data_bits = 1 + std::bit_width(static_cast<unsigned>(kEgressBankCells - 1));
+  return static_cast<int>(peek_word(egress_path(output), static_cast<uint32_t>(kEgressBankCells * bank + cell),
+                                    data_bits, "next_q"));
+}
+
+bool Env::inject_egress_link_error(uint64_t id, int output, const std::vector<int>& flips) {
+  int bank = 0;
+  int cell = 0;
+  if (!egress_location(id, output, &bank, &cell)) return false;
+  emb::WordError error{flips, bank, static_cast<uint32_t>(cell), false};
+  if (!model_.inject_egress_link_error(model_id_.at(id), output, error)) return false;
+#ifdef EMB_WITH_RTL
+  if (dut_) {
+    const int data_bits = 1 + std::bit_width(static_cast<unsigned>(kEgressBankCells - 1));
+    flip_word(egress_path(output), static_cast<uint32_t>(kEgressBankCells * bank + cell), data_bits, flips, "next_q");
+  }
 #endif
   return true;
 }
@@ -1047,6 +1173,14 @@ void Env::check_stat_counters() {
     for (int index = 0; index < emb::kStatCounters; ++index) {
       read_stat(p, index);
       uint64_t total = model_.stat_count(p, index);
+      if (!model_.stat_exact(p, index)) {
+        // Free-list reads the model cannot place, which the test has counted itself
+        if (stat_sum_[p][index] < total) {
+          fail("port " + std::to_string(p) + " statistics counter " + std::to_string(index) + " reads a total of " +
+               std::to_string(stat_sum_[p][index]) + ", below the " + std::to_string(total) + " the model counted");
+        }
+        continue;
+      }
       if (stat_sum_[p][index] != total) {
         fail("port " + std::to_string(p) + " statistics counter " + std::to_string(index) + " reads a total of " +
              std::to_string(stat_sum_[p][index]) + ", model counted " + std::to_string(total));

@@ -33,20 +33,36 @@
 //              bank, from its last row written until its last transfer reads it.
 //              inject_egress_error(id, output, row, flips) flips bits of the copy queued at
 //              output (from y+20 until the copy is started).
-//              inject_link_error(id, flips) flips the link entry of unicast cell id (linked, not
-//              issued, and the next cell of its queue in the same bank already linked, so the
-//              entry is written; it is read at the pop of the cell). The model predicts the
-//              flush of an uncorrectable link entry itself, also in the model-only build.
+//              inject_link_error(id, flips) flips the link entry of unicast cell id. The call
+//              needs a successor: the cell is linked and not issued, and a later cell of its queue
+//              in the same bank is already linked, so the entry holds that cell and is read at the
+//              pop of cell id. The model predicts the flush of an uncorrectable link entry itself,
+//              also in the model-only build.
 //              inject_fanout_error(id, flips) flips the bitmap of multicast cell id (allocated, not
-//              yet linked). inject_free_error(input, bank, position, flips) flips a free-list word.
+//              yet linked). inject_free_error(input, bank, position, flips) flips an input free-list
+//              word, inject_egress_free_error(output, bank, position, flips) an egress one.
+//              inject_egress_link_error(id, output, flips) flips the egress link entry of the copy
+//              of id queued at output, which must have the next copy of its class queue behind it
+//              (the entry names it and is read when the copy starts); corrected errors only.
+//              egress_location(id, output, &bank, &cell) finds a queued copy, and
+//              egress_link_entry(output, bank, cell) returns the data of its link entry ({bank,
+//              cell} of the next copy, -1 without the core).
+//              Free lists: which allocation reads a planted word is not specified, so a corrected
+//              free-list flip opens a window in which the model treats the error log,
+//              IRQ_STATUS.CORRECTED and the port's corrected-word counter as unknown;
+//              settle_unplaced_errors() closes it once the reads are done, and the test checks
+//              those registers itself. check_stat_counters() then requires such a counter to be
+//              at least the model's count. Without the core, settle_unplaced_errors() reports one
+//              read of the last planted word, as the core would. An uncorrectable free-list word
+//              flushes its input, and the model does not predict the ERR_ADDR of that flush.
 //              flips are bit positions in the stored word {P, C, D} (data bits first): one bit is
 //              a corrected error, two are uncorrectable. In the RTL build the bits are flipped in
 //              the RAM arrays through public_flat_rw (cells are found by scanning the bank for
 //              their row 0) and the stored code is checked against emb::secded. The model then
 //              predicts every read: corrected words are delivered intact and counted (26, 29),
 //              poisoned cells are dropped at each output at y+19 with their credits, egress rows
-//              set tuser on beat 7 (30), and so on. Corrected free-list words and multicast link
-//              refills are not predicted, so inject those uncorrectable only.
+//              set tuser on beat 7 (30), and so on. Multicast link refills are not predicted, so
+//              inject those uncorrectable only.
 //              find_cell(id, &bank, &cell) gives where a cell sits in its input buffer (cell 0
 //              in the model-only build, which then logs address 4 * 0 + row).
 //   Flush      In the RTL build every flush comes from emb_cioq.flush_start, read each cycle and
@@ -164,6 +180,8 @@ struct Expected {
 Cell make_multicast_cell(const CellDesc& desc, uint32_t bitmap, int num_ports);
 
 constexpr int kApbWaitBound = 32;
+constexpr int kInputBankCells = 512;  // cells per input bank of the builds under test
+constexpr int kEgressBankCells = 64;
 
 struct Delivery {
   uint64_t id;
@@ -209,7 +227,12 @@ class Env {
   bool inject_link_error(uint64_t id, const std::vector<int>& flips);
   bool inject_fanout_error(uint64_t id, const std::vector<int>& flips);
   bool inject_free_error(int input, int bank, int position, const std::vector<int>& flips);
+  bool inject_egress_free_error(int output, int bank, int position, const std::vector<int>& flips);
+  bool inject_egress_link_error(uint64_t id, int output, const std::vector<int>& flips);
+  void settle_unplaced_errors();
   bool find_cell(uint64_t id, int* bank, int* cell);
+  bool egress_location(uint64_t id, int output, int* bank, int* cell);
+  int egress_link_entry(int output, int bank, int cell);
   void start_flush(int input);
 
   // Checks
@@ -288,7 +311,10 @@ class Env {
   std::string where() const;
   void lose(const emb::CellEvent& event);
   int scan_row0(const std::string& path, uint64_t id);
-  void flip_word(const std::string& path, uint32_t address, int data_bits, const std::vector<int>& flips);
+  void flip_word(const std::string& path, uint32_t address, int data_bits, const std::vector<int>& flips,
+                 const char* name = "mem");
+  int64_t peek_word(const std::string& path, uint32_t address, int data_bits, const char* name);
+  std::string egress_path(int output) const;
   std::string input_path(int input, const std::string& unit, int bank) const;
   void read_flush_start();
 
@@ -320,10 +346,17 @@ class Env {
   std::unordered_map<uint64_t, uint64_t> model_id_;    // harness id to model id
   std::unordered_map<uint64_t, uint64_t> harness_id_;  // model id to harness id
   std::vector<bool> flush_request_;                    // model-only flushes for the next cycle
-  int row_layout_ = -1;  // RAM row holds beat 2r in bits 255:0 (0) or 511:256 (1), once seen
   // Data bits of an egress copy flipped uncorrectably, by (output, harness id): expected bytes
   std::map<std::pair<int, uint64_t>, std::vector<int>> corrupt_;
   std::map<std::pair<std::string, uint32_t>, bool> flipped_;  // words already flipped
+  // Corrected free-list flips whose reads the model cannot place: (port, memory, last word)
+  struct Unplaced {
+    int port;
+    emb::Memory memory;
+    emb::WordError error;
+  };
+  std::vector<Unplaced> unplaced_;
+  bool open_unplaced(int port, emb::Memory memory, const emb::WordError& error);
   std::mt19937_64 wait_rng_{12345};
 
   // APB master state

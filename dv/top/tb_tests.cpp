@@ -1409,6 +1409,8 @@ constexpr int kRowBits = 512;
 constexpr int kLinkBits = 9 + 10;  // next cell of the sublist and its arrival stamp
 constexpr int kFreeBits = 9;
 constexpr int kBankCells = 512;
+constexpr int kEgressFreeBits = 6;      // a cell of one egress bank
+constexpr int kEgressLinkBits = 1 + 6;  // next copy of a class queue, {bank, cell}
 
 // Hamming bits r of an n-bit word, the smallest with 2^r >= n + r + 1
 int hamming_bits(int data_bits) {
@@ -1781,8 +1783,33 @@ void test_ecc_single_input(Env& env) {
   say("every counter agrees with the model");
 }
 
-// Plant a corrected error in every word of a free list, because the specification does not say
-// which position an allocation reads
+// Read a corrected-word counter that unplaced free-list reads have left open to the model, and
+// check that it counted at least one word
+uint64_t read_unplaced_count(Env& env, int port, int index) {
+  env.run(32);
+  const uint64_t count = env.read_stat(port, index);
+  say("port %d counter %d: %llu corrected words read", port, index, static_cast<unsigned long long>(count));
+  env.check(count >= 1, "counter " + std::to_string(index) + " of port " + std::to_string(port) +
+                            " counted no corrected word after an allocation read a planted one");
+  return count;
+}
+
+// Check the log of a corrected free-list word planted in every position of one list. Every word
+// read after the first sets OVERFLOW, so the counter gives it.
+void check_free_log(Env& env, int memory, int port, int bank, int data_bits, const std::vector<int>& flips,
+                    uint64_t count, int positions) {
+  check_log(env, {false, memory, port, bank, -1, expected_syndrome(data_bits, flips), count > 1});
+  const uint32_t address = env.apb_read(reg::kErrAddr);
+  env.check(address < static_cast<uint32_t>(positions), "ERR_ADDR " + std::to_string(address) +
+                                                            " is not a position of the free list");
+  check_irq_bit(env, kIrqCorrected, true);
+  clear_log(env);
+  env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqCorrected), "IRQ_STATUS write failed");
+  check_irq_bit(env, kIrqCorrected, false);
+}
+
+// Plant a corrected error in every word of a free list, because the specification leaves the list
+// order free, and allocate one cell from it
 void test_ecc_single_free_list(Env& env) {
   env.reset();
   require_ecc(env);
@@ -1795,16 +1822,19 @@ void test_ecc_single_free_list(Env& env) {
   say("%zu cells passed through input %d", env.deliveries.size(), input);
 
   // Flip one bit in every position, then allocate one cell from bank 0
-  const std::vector<int> flips = {pick(env, 0, kFreeBits - 1)};
+  const std::vector<int> flips = {pick(env, 0, kFreeBits + hamming_bits(kFreeBits))};
   for (int position = 0; position < kBankCells; ++position) {
-    env.check(env.inject_free_error(input, bank, position, flips),
-              "cannot plant a corrected free-list word: the harness takes uncorrectable free-list errors only");
+    env.check(env.inject_free_error(input, bank, position, flips), "cannot flip a free-list word");
   }
+  say("flipped bit %d of every word of the bank 0 free list of input %d", flips[0], input);
   uint64_t id = env.send(input, 1, 1);
   wait_gone(env, {id});
-  check_log(env, {false, kMemFree, input, bank, -1, expected_syndrome(kFreeBits, flips), false});
-  expect_stat(env, input, emb::kStatInputCorrected, 1);
+  env.settle_unplaced_errors();
+  say("probe cell delivered intact");
+  const uint64_t count = read_unplaced_count(env, input, emb::kStatInputCorrected);
+  check_free_log(env, kMemFree, input, bank, kFreeBits, flips, count, kBankCells);
   finish(env);
+  env.check_stat_counters();
 }
 
 void test_ecc_single_egress(Env& env) {
@@ -1841,11 +1871,68 @@ void test_ecc_single_egress(Env& env) {
   env.check_stat_counters();
 }
 
-// The egress link memory and free lists have no backdoor in the harness
+// Correct an egress link entry and an egress free-list word
 void test_ecc_single_egress_queue(Env& env) {
   env.reset();
   require_ecc(env);
-  env.fail("cannot inject: the harness has no backdoor into the egress link memory or free lists");
+  const int input = 8;
+  const int output = 22 % env.num_ports;
+  const int cls = 2;
+  env.check(!env.apb_write(reg::kIrqEnable, 0x31), "IRQ_ENABLE write failed");
+
+  // Stop the egress: two copies start and fill the transmit buffer, three stay queued
+  env.tready_force[output] = 0;
+  auto ids = send_queue(env, input, output, cls, 5);
+  env.run_until([&] { return env.issue_count[input][output] >= 5; }, 4000, "the five cells to be issued");
+  env.run(40);
+
+  // Flip one bit of the link entry of the fourth copy, which names the fifth and is read when the
+  // fourth starts
+  int bank = 0;
+  int cell = 0;
+  int next_bank = 0;
+  int next_cell = 0;
+  env.check(env.egress_location(ids[3], output, &bank, &cell), "the fourth cell is not in an egress bank");
+  env.check(env.egress_location(ids[4], output, &next_bank, &next_cell), "the fifth cell is not in an egress bank");
+  const int entry = env.egress_link_entry(output, bank, cell);
+  if (entry >= 0) {
+    say("link entry of egress cell %d in bank %d holds 0x%02x, the fifth cell is cell %d in bank %d", cell, bank,
+        entry, next_cell, next_bank);
+    env.check(entry == kEgressBankCells * next_bank + next_cell, "the link entry of the fourth copy does not name the fifth");
+  }
+  const std::vector<int> link_flips = {pick(env, 0, kEgressLinkBits + hamming_bits(kEgressLinkBits))};
+  env.check(env.inject_egress_link_error(ids[3], output, link_flips), "cannot flip the egress link entry of a queued copy");
+  say("flipped bit %d of the egress link entry of cell %d in bank %d at output %d", link_flips[0], cell, bank, output);
+  env.tready_force[output] = -1;
+  wait_gone(env, ids);
+  say("five cells delivered intact and in order");
+  check_log(env, {false, kMemEgressLink, output, bank, cell, expected_syndrome(kEgressLinkBits, link_flips), false});
+  check_irq_bit(env, kIrqCorrected, true);
+  expect_stat(env, output, emb::kStatOutputCorrected, 1);
+  expect_stat(env, input, emb::kStatInputCorrected, 0);
+  clear_log(env);
+  env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqCorrected), "IRQ_STATUS write failed");
+
+  // Pass enough cells through the output that every word of both free lists is written
+  const int fill = 3 * kEgressBankCells;
+  for (int n = 0; n < fill; ++n) env.send((input + 1 + n % 12) % env.num_ports, output, n % 4);
+  env.run_until([&] { return env.outstanding() == 0 && env.ingress_idle(); }, 20000, "the fill traffic to drain");
+  say("%d cells passed through output %d", fill, output);
+
+  // Flip one bit in every position of the bank 0 list, then send a cell that lands in egress bank 0
+  const std::vector<int> free_flips = {pick(env, 0, kEgressFreeBits + hamming_bits(kEgressFreeBits))};
+  for (int position = 0; position < kEgressBankCells; ++position) {
+    env.check(env.inject_egress_free_error(output, 0, position, free_flips), "cannot flip an egress free-list word");
+  }
+  say("flipped bit %d of every word of the bank 0 free list of output %d", free_flips[0], output);
+  uint64_t probe = env.send(input, output, cls);
+  wait_gone(env, {probe});
+  env.settle_unplaced_errors();
+  say("probe cell delivered intact");
+  const uint64_t count = read_unplaced_count(env, output, emb::kStatOutputCorrected);
+  check_free_log(env, kMemEgressFree, output, 0, kEgressFreeBits, free_flips, count, kEgressBankCells);
+  finish(env);
+  env.check_stat_counters();
 }
 
 // Poison a held cell at its input bank and check its drop, its credit and its counters
@@ -1873,11 +1960,11 @@ void poison_run(Env& env, bool header_class) {
   int row = 0;
   std::vector<int> flips;
   if (header_class) {
-    // Flip bits 2:1 of byte 0 in both halves of row 0, because which half holds beat 0 is not
-    // visible here. The other pair lands in payload byte 32.
-    flips.assign({1, 2, 257, 258});
+    // Flip the class, bits 2:1 of header byte 0, which row 0 holds in data bits 2:1
+    flips.assign({1, 2});
     const uint32_t syndrome = expected_syndrome(kRowBits, flips);
-    env.check((syndrome & ((1u << hamming_bits(kRowBits)) - 1)) != 0, "the four flips would not be detected");
+    env.check((syndrome >> hamming_bits(kRowBits)) == 0 && syndrome != 0,
+              "the two flips would not be detected as a double error");
   } else {
     row = pick(env, 1, 3);
     flips = two_bits(env, 0, kRowBits - 1);
