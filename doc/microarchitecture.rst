@@ -14,15 +14,19 @@ Units
 Unit                      Instances Job
 ========================= ========= ======================================================
 ``emb_ctrl``              1         APB4 registers, shadow and active configuration, drop
-                                    counter reads, statistics window
+                                    counter reads, statistics window; holds the error log
+``emb_err_log``           1         Interrupt status and enables, flushed ports, error log
 ``emb_ingress_port``      N         AXI4-Stream receive, framing, CRC-32 check, header
                                     decode, row assembly, drop counters and drop events
 ``emb_voq_buffer``        N         Admission, allocation with bank alternation, two cell
                                     banks, per-bank linked sublists, free lists, multicast
-                                    queues and window, fanout RAMs, arrival stamps, pop,
-                                    ingress pause
-``emb_dequeue_seq``       N         Transfer to pops and row reads, 512 to 256-bit gearbox
-                                    onto the planes, multicast destination masks
+                                    queues, fanout RAMs, arrival stamps, pop, ingress
+                                    pause, SECDED on its memories
+``emb_voq_mcast_window``  N         Multicast window and refill, fanout RAM codec
+``emb_voq_flush``         N         Queue-memory error report and the flush sequencer
+``emb_dequeue_seq``       N         Transfer to pops and row reads, SECDED check, poison,
+                                    cancellation in a flush, 512 to 256-bit gearbox onto
+                                    the planes, multicast destination masks
 ``emb_request_builder``   1         Committed state, bands, age promotion, credits,
                                     request matrix, unicast issue step; holds the
                                     multicast scheduler
@@ -32,11 +36,12 @@ Unit                      Instances Job
                                     kept at issue
 ``emb_crossbar``          1         Two planes of ``NUM_PORTS`` x ``NUM_PORTS``, 256 bits,
                                     replication by destination mask
-``emb_egress_buffer``     N         Two egress banks, per-class queues, reads for transmit
+``emb_egress_buffer``     N         Two egress banks, per-class queues, reads for
+                                    transmit, SECDED, poisoned cell drop
 ``emb_egress_sched``      N         Strict priority and deficit round robin, transmit
                                     buffer, AXI4-Stream master, credit return
-``emb_stats``             1         Counter banks per pair of ports with a read-modify-
-                                    write pipeline
+``emb_stats``             1         Two counter files per port with a read-modify-write
+                                    pipeline
 ========================= ========= ======================================================
 
 The top level holds the slot timer (``phase_q``, ``slot_q`` and the issue
@@ -303,9 +308,11 @@ over the four rows of a cell and raises ``m_axis_tuser_o`` with beat 7.
 Flush
 ^^^^^
 
-The input buffer holds the flush sequencer of its input. ``flush_start`` is
+The flush sequencer of an input (``emb_voq_flush``, inside the input buffer)
+also registers the buffer's queue-memory report. ``flush_start`` is
 registered from a report with an uncorrectable queue word, unless a flush is
-under way or ended less than two cycles before.
+under way or ended less than two cycles before. No queue word is read from
+``D`` to ``D+8``, so that hold is reached only by a report already in flight.
 
 ======================= ===================================================
 Cycle                   Action
@@ -328,9 +335,10 @@ end of ``D+7``          Queues, pending counts, head and next banks, ``occ``,
 
 The ingress port registers the flush once, so ``s_axis_tready_o`` is low in
 ``D+1`` to ``D+8``, and it requests no allocation from ``D`` to ``D+8``. The
-cell in reception that holds an allocation has its allocation flag and
-pending row cleared in ``D``, so it is never written further, released or
-linked.
+cell in reception that holds an allocation has its allocation flag cleared in
+``D``. A row still waiting in ``D`` is written when ``D`` is even and dropped
+when it is odd, so no later row of the cell is written, and the cell is never
+released or linked.
 
 A credit counter ``(j, e, c)`` can take an issue, a transmit return, a drop
 return and a cancel in one cycle. The returns are summed into a 2-bit amount

@@ -59,25 +59,39 @@ register header is `sw/emb_cioq_regs.h`.
   pool and a total check, and downstream per-class pause (`egress_xoff_i`).
 - Egress scheduling by strict priority and deficit round robin with quanta in
   cells, chosen per class, with full AXI4-Stream backpressure.
-- Statistics: 48-bit counters per port and class of enqueued cells, drops and
-  transmitted cells, in counter banks per pair of ports, read through a
+- Statistics: 48-bit counters per port and class of enqueued cells, drops,
+  flush and poison drops, transmitted cells and memory errors, read through a
   clear-on-read window.
+- SECDED on every memory of the cell and queue paths (input and egress cell
+  banks, input link memories and free lists, the multicast fanout RAM, the
+  egress link memory and free lists), with corrected errors counted per port.
+- Poisoned cells: an uncorrectable row in an input bank poisons the cell,
+  which is dropped at the egress buffer and counted, and its credit returns in
+  the class chosen at issue. An uncorrectable egress row sets
+  `m_axis_tuser_o` on the cell's last beat.
+- Input flush after an uncorrectable link memory, free list or fanout RAM
+  word: the input's transfers not yet reading are cancelled with their
+  credits, its scheduling state and buffer are reset, its held cells are
+  counted as flush drops, and every other port keeps running.
+- Interrupt status with write-1-to-clear and enables (`irq_o`, and
+  `irq_fatal_o` for flushes and egress queue-memory errors), and an error log
+  of the first error with its memory, port, bank, address and syndrome.
 - Shadow configuration registers applied at a slot boundary after a commit.
 
 ## Use
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the 32-port and 8-port builds and the 8-port build without multicast and statistics |
+| `make lint` | Verilator `-Wall` and slang on the 32-port and 8-port builds and the 8-port build without multicast, statistics and SECDED |
 | `make elab` | Yosys reads the same three builds and rejects latches, loops and driver faults |
-| `make test` | Unit testbenches, top-level tests against the reference model on the 32-port build and on the 8-port build without multicast and statistics, and the target measurements |
+| `make test` | Unit testbenches, top-level tests against the reference model on the 32-port build and on the 8-port build without multicast, statistics and SECDED, and the target measurements |
 | `make mutants` | Runs the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of the tree against its test |
 | `make synth` | Synthesis for ASAP7 and static timing at the slow corner, outside CI (`syn/README.rst`) |
 | `.ci/run` | Runs `make lint elab test` and `make mutants`; this is the command CI runs |
 
 The file lists are `rtl/emb_cioq.f` (32 ports), `rtl/emb_cioq_8p.f`
-(8 ports) and `rtl/emb_cioq_8p_lean.f` (8 ports without multicast and
-statistics). The tools are Verilator 5.040 or newer, slang, Yosys with
+(8 ports) and `rtl/emb_cioq_8p_lean.f` (8 ports without multicast,
+statistics and SECDED). The tools are Verilator 5.040 or newer, slang, Yosys with
 `read_slang`, GNU make, g++ and, to speed up the mutant builds, ccache.
 
 ## Build options
@@ -89,12 +103,12 @@ statistics). The tools are Verilator 5.040 or newer, slang, Yosys with
 | `EGRESS_CELLS` | 128 | Cells per egress buffer |
 | `MCAST_EN` | 1 | Multicast queues, scheduler and replication |
 | `STATS_EN` | 1 | Statistics counters |
-| `ECC_EN` | 0 | SECDED is not built yet; elaboration stops if it is set |
+| `ECC_EN` | 1 | SECDED on the cell and queue memories, poisoned cells, input flush and the error log |
 
 ## Measured results
 
 Measured by `make test` (target `test-top`) on the 32-port build with
-multicast, statistics and age promotion on at their reset settings, with every
+multicast, statistics, SECDED and age promotion on at their reset settings, with every
 run compared cycle for cycle against the reference model. Each throughput and
 latency figure comes from 20,000 slots after 2,000 slots of warm-up, with
 classes drawn uniformly from all four. The figures are also written to
@@ -165,9 +179,8 @@ formal proofs.
 
 | Issue | Reason |
 | --- | --- |
-| SECDED, interrupts, the error log and input flush are not built | Later work. `ECC_EN` must be 0, and `m_axis_tuser_o`, `irq_o` and `irq_fatal_o` are held low. The flush and poison drop counters read 0. The interface specification fixes the rules these features must follow where they meet the built parts. |
+| An uncorrectable error in an egress link memory or free list is not recovered | It raises `irq_fatal_o` (`EGRESS_FATAL`) and is logged, but the output keeps running on the word as read, so cells at that output can be lost or repeated and a credit count can go below zero until the core is reset. Fencing the output is later work. Only corrected errors in these memories are tested. |
 | Multicast queues have no service bound | They are not aged, and multicast has precedence over unicast and higher multicast classes over lower ones, so a low multicast class can wait without limit under higher-class multicast load. A downstream pause raised only in issue cycles makes one multicast grant in three send nothing. |
-| The statistics block holds one credit return per port | Enough for transmitted cells. Poisoned pairs, once built, will return two credits in a cycle and need a second holder. |
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
 | The service bound check is weak at 32 ports | The bound in the interface specification is about 16,400 slots at 32 ports; the worst waits measured by `promo_many_inputs` and `promo_beside_heavy` are 11 and 26 slots. |
 | CI takes longer than the ten-minute aim | `.ci/run` on a fresh clone with an empty HOME passed in 1,087 s (18 minutes, 99 CPU-minutes) on 8 cores. The 32-port elaboration takes about 5 minutes, the four 22,000-slot target runs about 10 CPU-minutes each, and `make mutants` about 10 minutes. The lean build at 8 ports, ccache for the planted-fault builds and one parallel make for lint, elab and test are what was done about it. |
