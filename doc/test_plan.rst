@@ -232,7 +232,11 @@ top-level tests at 8 ports. A test failure or the testbench's cycle watchdog
 is a kill. A build error or a wall-clock time-out is not. A survivor with a
 proof in ``dv/mutants/equiv`` is accepted when ``eqy`` proves the two copies
 equal, and at most two rows carry a written waiver. New rows are only ever
-appended by a later draw.
+appended by a later draw. When a file is split or edited, a row's file and
+line follow its unchanged text. A row whose text is gone (``M07``, ``M24`` and
+``M29``, after the statistics, control and input buffer rewrites of the error
+path) stays in the table and is reported as ``line-gone``, and three rows
+(``M31`` to ``M33``) were drawn to keep 30 faults in play.
 
 Memory protection tests
 -----------------------
@@ -261,14 +265,21 @@ ecc_single_input            40% background load. A held queue of three       Cel
                             the first pop, then a multicast cell with one    IRQ_STATUS.CORRECTED and its W1C clear, irq_o
                             flipped bitmap bit before it is linked           with CORRECTED enabled. Counter 26 after each
                                                                              error (1, 2, 3). Every counter against the model
-ecc_single_free_list        1,088 cells through one input, then one flipped  Log memory 2, port, bank 0 and syndrome. Counter
-                            bit in every word of its bank 0 free list and    26 is 1
-                            one new cell
+ecc_single_free_list        1,088 cells through one input, then one flipped  Probe delivered intact. Counter 26 at least 1.
+                            bit in every word of its bank 0 free list and    Log memory 2, port, bank 0, corrected, syndrome,
+                            one new cell                                     ERR_ADDR a list position, OVERFLOW exactly when
+                                                                             the counter exceeds 1. CORRECTED and its clear.
+                                                                             The model leaves these open while the planted
+                                                                             words can be read, because the list order is free
 ecc_single_egress           Egress stopped with three cells of one queue,    Cells delivered intact. Log memory 4, output,
                             one flipped bit in a row of the third cell,      bank 0, row in ERR_ADDR, syndrome. CORRECTED.
                             held in its egress bank                          Counter 29 at the output is 1, 26 at the input 0
-ecc_single_egress_queue     Single-bit errors in the egress link memory      Counter 29, log memories 5 and 6
-                            and free lists
+ecc_single_egress_queue     Egress stopped with five cells of one queue, one Cells delivered intact and in order. The link
+                            flipped bit in the link entry of the fourth      entry names the fifth cell before the flip. Log
+                            (read when it starts); then 192 cells through    memory 5, output, bank and cell of the fourth,
+                            the output, one flipped bit in every word of     syndrome, counter 29 is 1, 26 at the input 0.
+                            its bank 0 free list and one new cell            Then as ecc_single_free_list with memory 6 and
+                                                                             counter 29
 poison_payload              Class 1 given a reserve of 4 per egress bank     The cell is never delivered. With the egress
                             and no shared pool. A held cell with two         stopped, class 1 still takes its full reserve of
                             flipped payload bits in rows 1 to 3, released    8 credits after the drop (9 cells issued with the
@@ -278,7 +289,8 @@ poison_payload              Class 1 given a reserve of 4 per egress bank     The
                                                                              0, address and syndrome. IRQ_STATUS.POISONED,
                                                                              irq_o with POISONED enabled
 poison_header_class         The same with the two class bits of the header   As poison_payload: the drop, the credit and the
-                            (byte 0 bits 2:1) flipped                        counter use the class chosen at issue
+                            (byte 0 bits 2:1, data bits 2:1 of row 0)        counter use the class chosen at issue. The two
+                            flipped                                          flips are checked to be a detected double error
 egress_tuser                Egress stopped with three cells of one queue,    ``tuser`` high on exactly one beat, beat 7 of the
                             two flipped bits in a row of the third cell in   third cell. Counter 30 at the output is 1. Log
                             its egress bank                                  uncorrectable, memory 4, row, syndrome.
@@ -321,6 +333,17 @@ The build without multicast, statistics and SECDED runs ``irq_registers`` in
 addition to its earlier list, so its interrupt registers and the error
 registers that read 0 are covered. The other tests above need SECDED and are
 not in that list.
+
+The reference model self-test (``make test-model``) adds directed cases worked
+by hand from the specification: two corrected rows of one cell (delivered at
+its zero-load time, counter 26, the log of the first with OVERFLOW, the W1C
+and ERR_LOG clears), a poisoned unicast cell (dropped at y+19, its credit seen
+by the snapshot of slot 8 with a class reserve of one), a poisoned multicast
+copy pair, an uncorrectable egress row (data as stored, ``tuser`` on beat 7
+only), flushes at D = y, y+1, y+2 and y+3 (nothing issued in D, cancellation
+with the credit back at y+2, completion at y+3, ``tready`` low in D+1 to D+8,
+flush drops from ``occ``, FLUSH_PORTS, IRQ_STATUS, ``irq_fatal_o``), a cell
+whose enqueue notice falls in the flush, and no new flush before D+10.
 
 The multicast credit recheck case, where the last bank credit is taken by the
 previous matching's unicast pair just before a multicast issue, is not forced

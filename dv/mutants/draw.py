@@ -14,6 +14,10 @@ TABLE_HEADER = ("# Deliberate test bugs. Each row is a fault planted in a copy o
 UNIT_TESTS = {
     "emb_voq_buffer.sv": "test-voq",
     "emb_voq_free_list.sv": "test-voq",
+    "emb_voq_mcast_window.sv": "test-voq",
+    "emb_voq_flush.sv": "test-voq",
+    "lib/emb_secded_enc.sv": "test-secded",
+    "lib/emb_secded_dec.sv": "test-secded",
     "emb_rb_slice.sv": "test-rb",
     "emb_rb_credit.sv": "test-rb",
     "emb_request_builder.sv": "test-rb",
@@ -21,6 +25,7 @@ UNIT_TESTS = {
     "lib/emb_rr_arbiter.sv": "test-engine",
     "emb_mcast_sched.sv": "test-mcast",
     "emb_stats.sv": "test-stats",
+    "emb_err_log.sv": "test-stats",
 }
 DEFAULT_TEST = "test-top-mutant"
 
