@@ -263,6 +263,24 @@ package emb_pkg;
     return hamming_w + 1;
   endfunction
 
+  // Data bits covered by Hamming bit check_bit. Data bit k takes the k-th
+  // column, from 3 up, that is not a power of two.
+  function automatic logic [ROW_W-1:0] secded_cover(input int unsigned data_w,
+                                                    input int unsigned check_bit);
+    logic [ROW_W-1:0] mask;
+    int unsigned column;
+    mask   = '0;
+    column = 2;
+    for (int unsigned k = 0; k < data_w; k++) begin
+      column++;
+      while ((column & (column - 1)) == 0) begin
+        column++;
+      end
+      mask[k] = ((column >> check_bit) & 1) != 0;
+    end
+    return mask;
+  endfunction
+
   // Stored width of a memory word, with or without SECDED
   function automatic int unsigned ecc_code_width(input int unsigned data_w, input bit ecc_en);
     return ecc_en ? data_w + secded_check_bits(data_w) : data_w;

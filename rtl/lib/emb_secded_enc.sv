@@ -12,20 +12,11 @@ module emb_secded_enc
     output logic [CODE_W-1:0] code_o
 );
 
-  // Data bit k takes the k-th column that is not a power of two, from 3 up
+  // Coverage of each Hamming bit, a constant table
   function automatic logic [HAMMING_W-1:0][DATA_W-1:0] coverage();
     logic [HAMMING_W-1:0][DATA_W-1:0] masks;
-    int unsigned column;
-    masks  = '0;
-    column = 2;
-    for (int unsigned k = 0; k < DATA_W; k++) begin
-      column++;
-      while ((column & (column - 1)) == 0) begin
-        column++;
-      end
-      for (int unsigned j = 0; j < HAMMING_W; j++) begin
-        masks[j][k] = column[j];
-      end
+    for (int unsigned j = 0; j < HAMMING_W; j++) begin
+      masks[j] = DATA_W'(secded_cover(DATA_W, j));
     end
     return masks;
   endfunction
