@@ -35,7 +35,7 @@ module emb_voq_flush
   logic                           flush_tail_q;
   logic                           flush_hold;
 
-  // Count the checks and pick one error for the log, uncorrectable first, then by memory and bank
+  // Count the checks and pick one error for the log, by memory and then bank
   always_comb begin
     corrected_count = '0;
     uncorrectable_count = '0;
@@ -45,18 +45,9 @@ module emb_voq_flush
       uncorrectable_count = uncorrectable_count + ECC_COUNT_W'(check_uncorrectable_i[source]);
     end
     for (int source = CHECK_SOURCES - 1; source >= 0; source--) begin
-      if (check_corrected_i[source]) begin
+      if (check_corrected_i[source] || check_uncorrectable_i[source]) begin
         report_d.log_valid = 1'b1;
-        report_d.log_mem = ecc_mem_e'(3'(1 + source / NUM_BANKS));
-        report_d.log_bank = 1'(source % NUM_BANKS);
-        report_d.log_addr = check_addr_i[source];
-        report_d.log_syndrome = check_syndrome_i[source];
-      end
-    end
-    for (int source = CHECK_SOURCES - 1; source >= 0; source--) begin
-      if (check_uncorrectable_i[source]) begin
-        report_d.log_valid = 1'b1;
-        report_d.log_uncorrectable = 1'b1;
+        report_d.log_uncorrectable = check_uncorrectable_i[source];
         report_d.log_mem = ecc_mem_e'(3'(1 + source / NUM_BANKS));
         report_d.log_bank = 1'(source % NUM_BANKS);
         report_d.log_addr = check_addr_i[source];
