@@ -681,6 +681,9 @@ module emb_match_engine
   `EMB_ASSERT(
       a_maximal,
       (run_valid_q && grant_cycle && !grant_go && !cut_short_q && !cut_now) |-> final_maximal)
+
+  // An accept stage follows a grant stage of a running engine
+  `EMB_ASSERT(a_accept_after_grant, accept_go_q |-> run_valid_q && !grant_cycle)
 `endif
 
 endmodule
