@@ -614,7 +614,8 @@ access) with no wait state, except a read of the statistics window, which has
 exactly 6 (see Statistics). ``pready_o`` is high in every other access phase
 out of reset. An access to an unmapped address, or a write to a read-only register,
 completes with ``pslverr_o`` high and changes nothing. An address that is not
-a multiple of 4 is unmapped. Write strobes select bytes. ``prdata_o`` is
+a multiple of 4 is unmapped. Write strobes select bytes. A read ignores
+``pstrb_i`` and ``pwdata_i``. ``prdata_o`` is
 defined only in the access phase of a read, and is 0 on an error. Reads of shadow registers return the shadow value. ``pprot_i`` is
 ignored.
 

@@ -2,7 +2,7 @@
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_TOP_BIN := $(BUILD)/top/obj/tb_top
-MUTANT_TOP_TESTS := header_errors apb_registers pair_in_order egress_stalls reset_under_load \
+MUTANT_TOP_TESTS := header_errors apb_registers apb_read_strobes pair_in_order egress_stalls reset_under_load \
                     mcast_broadcast mcast_alternating mcast_paused_output stats_counters \
                     random_uniform_moderate random_bursty random_mcast_uniform
 

@@ -391,8 +391,8 @@ void Env::drive(emb::CycleIn& in) {
     in.penable = apb_stage_ == 2;
     in.pwrite = apb_op_->write;
     in.paddr = apb_op_->addr;
-    in.pwdata = apb_op_->write ? apb_op_->data : 0;
-    in.pstrb = apb_op_->write ? apb_op_->strobe : 0;
+    in.pwdata = apb_op_->data;
+    in.pstrb = apb_op_->strobe;
   }
 }
 
@@ -789,6 +789,16 @@ void Env::lose(const emb::CellEvent& event) {
 uint32_t Env::apb_read(uint16_t addr, bool* error) {
   run_until([this] { return !apb_op_; }, 64, "the APB master");
   apb_op_ = ApbOp{false, addr, 0, 0};
+  apb_stage_ = 1;
+  apb_done_ = false;
+  run_until([this] { return apb_done_; }, 16 + kApbWaitBound, "an APB read to complete");
+  if (error) *error = apb_error_;
+  return apb_rdata_;
+}
+
+uint32_t Env::apb_read_strobed(uint16_t addr, uint8_t strobe, uint32_t data, bool* error) {
+  run_until([this] { return !apb_op_; }, 64, "the APB master");
+  apb_op_ = ApbOp{false, addr, data, strobe};
   apb_stage_ = 1;
   apb_done_ = false;
   run_until([this] { return apb_done_; }, 16 + kApbWaitBound, "an APB read to complete");

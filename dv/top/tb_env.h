@@ -10,6 +10,7 @@
 //              make_multicast_cell(desc, bitmap, num_ports) gives its bytes.
 //   Traffic    start_traffic(config, seed), stop_traffic(), drain(bound), ingress_idle()
 //   Registers  apb_read(addr, &error), apb_write(addr, data, strobe) return after the access,
+//              apb_read_strobed(addr, strobe, data, &error) drives strobes and data in a read,
 //              waiting out pready_o low (6 cycles on a window read) for at most kApbWaitBound
 //              cycles. pready_o is compared with the model in every access phase. commit() writes
 //              CTRL.COMMIT and waits until it applies. check_drop_counters().
@@ -213,6 +214,8 @@ class Env {
 
   // Register access, blocking while traffic keeps running
   uint32_t apb_read(uint16_t addr, bool* error = nullptr);
+  // A read that drives write strobes and data, which the core must ignore
+  uint32_t apb_read_strobed(uint16_t addr, uint8_t strobe, uint32_t data, bool* error = nullptr);
   bool apb_write(uint16_t addr, uint32_t data, uint8_t strobe = 0xF);
   void commit();
   void check_drop_counters();

@@ -1159,6 +1159,37 @@ void test_drr_weight_rewrite(Env& env) {
   finish(env, 200000);
 }
 
+// Reads that drive strobes and data must change nothing, window reads with wait states included
+void test_apb_read_strobes(Env& env) {
+  env.reset();
+  const uint16_t shadow[] = {0x100, 0x104, 0x108, 0x10C, 0x110, reg::kCaps, reg::kAdmitShift,
+                             reg::kCreditReserve, reg::kXoffLevel, reg::kXonLevel, kAgeLimit, kEgressMode,
+                             kQuantum};
+  std::vector<uint32_t> before;
+  for (uint16_t addr : shadow) before.push_back(env.apb_read(addr));
+  say("shadow registers read");
+
+  // Read every register and window word with every strobe set and all-ones data
+  for (uint16_t addr = 0; addr < 0x140; addr += 4) env.apb_read_strobed(addr, 0xF, 0xFFFFFFFF);
+  if (env.options.stats_en) {
+    for (int k = 0; k < 2 * emb::kStatCounters; ++k) {
+      bool error = true;
+      env.apb_read_strobed(static_cast<uint16_t>(emb::kRegStatWindow + 4 * k), 0xF, 0xFFFFFFFF, &error);
+      env.check(!error, "window read with strobes gave an error");
+    }
+  }
+  say("reads with strobes done");
+
+  for (size_t n = 0; n < before.size(); ++n) {
+    uint32_t value = env.apb_read(shadow[n]);
+    env.check(value == before[n], "register " + std::to_string(shadow[n]) + " changed by a read with strobes, now " +
+                                      std::to_string(value));
+  }
+  env.check(env.apb_read(reg::kCtrl) == 0, "a read with strobes started a commit");
+  say("no register changed");
+  finish(env);
+}
+
 // Statistics tests
 
 constexpr int kStatsUsed = emb::kStatFramingDrop + 1;
@@ -2605,6 +2636,7 @@ const TestEntry kTests[] = {
     {"reserve_raise", test_reserve_raise},
     {"threshold_rewrite", test_threshold_rewrite},
     {"apb_registers", test_apb_registers},
+    {"apb_read_strobes", test_apb_read_strobes},
     {"reset_under_load", test_reset_under_load},
     {"power_up_reset", test_power_up_reset},
     {"mcast_broadcast", test_mcast_broadcast},
