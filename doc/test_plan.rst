@@ -113,6 +113,8 @@ threshold_rewrite        70% load, thresholds, count and caps rewritten   Every 
 apb_registers            Reset values, field masks, strobes, commit       Values from the register table, active copy
                          completing at phases 0, 3 and 7, unmapped and    changes exactly at the slot boundary, pslverr
                          read-only accesses, access in cycle 0
+apb_read_strobes         Reads of every register and statistics window    No register changes, no commit starts
+                         word with every strobe set and all-ones data
 reset_under_load         Full load, reset mid-slot, traffic again         Every port ready and APB served in cycle 0
 mcast_broadcast          One multicast cell to every output               One copy on each output
 mcast_paused_output      A cell to outputs 2, 4 and 6 with class 1 paused Copies to 2 and 6 leave, the residue waits for

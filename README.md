@@ -137,18 +137,26 @@ wire load before placement. Each unit is built at its 32-port parameters.
 
 | Unit | Worst setup slack (ps) | Cells | Area (um2) | RAM macros |
 | --- | --- | --- | --- | --- |
-| `emb_ingress_port` | 90 | 4,752 | 784 | 0 |
-| `emb_voq_buffer` | 389 | 74,106 | 106,487 | 38 |
-| `emb_dequeue_seq` | 1,193 | 11,526 | 1,807 | 0 |
-| `emb_rb_slice` (one of 32 in the request builder) | 482 | 50,021 | 6,018 | 0 |
-| `emb_rb_credit` | 457 | 51,815 | 6,371 | 0 |
-| `emb_mcast_sched` | 771 | 142,456 | 16,571 | 0 |
+| `emb_ingress_port` | 84 | 5,013 | 826 | 0 |
+| `emb_voq_buffer` | 141 | 78,547 | 107,750 | 40 |
+| `emb_dequeue_seq` | 939 | 17,369 | 2,633 | 0 |
+| `emb_rb_slice` (one of 32 in the request builder) | 351 | 51,987 | 6,202 | 0 |
+| `emb_rb_credit` | 432 | 64,039 | 7,785 | 0 |
+| `emb_mcast_sched` | 749 | 142,624 | 16,824 | 0 |
 | `emb_match_engine` (one of two) | 868 | 127,344 | 15,958 | 0 |
 | `emb_crossbar` | 1,966 | 525,400 | 63,025 | 0 |
-| `emb_egress_buffer` | 1,476 | 27,093 | 14,648 | 4 |
-| `emb_egress_sched` | 1,060 | 22,561 | 3,093 | 0 |
-| `emb_ctrl` | 1,487 | 14,336 | 1,503 | 0 |
-| `emb_stats` | 1,258 | 156,724 | 22,695 | 0 |
+| `emb_egress_buffer` | 1,090 | 43,589 | 22,334 | 6 |
+| `emb_egress_sched` | 1,067 | 22,562 | 3,099 | 0 |
+| `emb_ctrl` (with `emb_err_log`) | 1,514 | 16,738 | 1,716 | 0 |
+| `emb_stats` | 1,168 | 341,313 | 48,587 | 0 |
+
+The figures are for the default build, with SECDED. The engine and the
+crossbar were not synthesized again after the error path was added, because
+only an assertion of the engine changed and the crossbar did not change. The
+error path cost 131 ps of slack in the request slice (buffering of its issue
+write enable) and took the input buffer from +389 ps to -55 ps on the fanout
+RAM write, which drove the lane mask of both banks' macros from one address
+register. Each bank now has its own address register, which gave +141 ps.
 
 Every unit meets the clock on its own; the whole core at 8 ports does not (see
 the known issues). The request builder as one unit (32 slices, the
@@ -165,12 +173,17 @@ the reset tree.
 
 ## Planted faults
 
-`make mutants` runs the 30 deliberate test bugs of `dv/mutants/mutants.tsv`,
-each on its own copy of the tree: 27 are killed by their tests, one (`M08`,
-which only changes when an engine assertion is checked) is proved equivalent
-by eqy, and two are waived as equivalent in use, with their reasons in the
-table (`M02`, a shadow write during window read waits, where APB strobes are 0,
-and `M03`, a reset value masked by the beat valid bit).
+`make mutants` runs the deliberate test bugs of `dv/mutants/mutants.tsv`,
+each on its own copy of the tree. The table has 33 rows. Three (`M07`, `M24`
+and `M29`) lost their lines when the error path rewrote the control block,
+the statistics block and the input buffer's multicast window, and three rows
+(`M31` to `M33`) were drawn in their place, so 30 faults are in play. Of
+those, 27 are killed by their tests, one (`M08`, which only changes when an
+engine assertion is checked) is proved equivalent by eqy, and two are waived
+as equivalent from reset, with their reasons in the table (`M03`, a reset
+value masked by the beat valid bit, and `M31`, a reset value of a header
+field used only with its stage bit). `M02`, waived before, is now killed by
+`apb_read_strobes`, and `M32` by an engine assertion added for it.
 
 Not run yet: layout (`make pnr`, no target), line and branch coverage, and
 formal proofs.
@@ -184,6 +197,6 @@ formal proofs.
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
 | The service bound check is weak at 32 ports | The bound in the interface specification is about 16,400 slots at 32 ports; the worst waits measured by `promo_many_inputs` and `promo_beside_heavy` are 11 and 26 slots. |
 | CI takes longer than the ten-minute aim | `.ci/run` on a fresh clone with an empty HOME passed in 1,087 s (18 minutes, 99 CPU-minutes) on 8 cores. The 32-port elaboration takes about 5 minutes, the four 22,000-slot target runs about 10 CPU-minutes each, and `make mutants` about 10 minutes. The lean build at 8 ports, ccache for the planted-fault builds and one parallel make for lint, elab and test are what was done about it. |
-| The whole core at 8 ports misses timing before placement | `make synth` (unit `emb_cioq_8p`, 1,253,292 cells, 304 macros) gives -115,462 ps, all on paths from the reset synchronizer: synthesis merges its ready copies into one flop that drives every reset pin, with no buffer tree before placement. Leaving those paths out, the worst path is -171 ps, from the registered header beat through the CRC check and admission into the input buffer's free list (two attempts: the CRC was first computed from the input beat, -232 ps). Input paths have +1,207 ps and output paths +1,554 ps. |
+| The whole core at 8 ports misses timing before placement | Measured before SECDED was added and not run again since. `make synth` (unit `emb_cioq_8p`, 1,253,292 cells, 304 macros) gave -115,462 ps, all on paths from the reset synchronizer: synthesis merges its ready copies into one flop that drives every reset pin, with no buffer tree before placement. Leaving those paths out, the worst path is -171 ps, from the registered header beat through the CRC check and admission into the input buffer's free list (two attempts: the CRC was first computed from the input beat, -232 ps). Input paths have +1,207 ps and output paths +1,554 ps. |
 | Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. There is no layout flow. |
 | Per-queue descriptors are flip-flops | About 51 bits per queue in every input buffer and 29 bits per queue in the request builder (10 of them the arrival stamp), which costs area. |
