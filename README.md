@@ -138,7 +138,7 @@ wire load before placement. Each unit is built at its 32-port parameters.
 | Unit | Worst setup slack (ps) | Cells | Area (um2) | RAM macros |
 | --- | --- | --- | --- | --- |
 | `emb_ingress_port` | 84 | 5,013 | 826 | 0 |
-| `emb_voq_buffer` | 141 | 78,547 | 107,750 | 40 |
+| `emb_voq_buffer` | 126 | 77,297 | 107,653 | 40 |
 | `emb_dequeue_seq` | 939 | 17,369 | 2,633 | 0 |
 | `emb_rb_slice` (one of 32 in the request builder) | 351 | 51,987 | 6,202 | 0 |
 | `emb_rb_credit` | 432 | 64,039 | 7,785 | 0 |
@@ -156,7 +156,7 @@ only an assertion of the engine changed and the crossbar did not change. The
 error path cost 131 ps of slack in the request slice (buffering of its issue
 write enable) and took the input buffer from +389 ps to -55 ps on the fanout
 RAM write, which drove the lane mask of both banks' macros from one address
-register. Each bank now has its own address register, which gave +141 ps.
+register. Each bank now has its own address register, which gave +126 ps.
 
 Every unit meets the clock on its own; the whole core at 8 ports does not (see
 the known issues). The request builder as one unit (32 slices, the
