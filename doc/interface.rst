@@ -792,7 +792,7 @@ words                           cycle                             counter
 A held event waits at most 4 cycles for its turn, and the next event of the
 same kind comes at least 6 cycles later, so it is never overwritten. A sum
 collects at most 16 cycles of events, and at most two flushes of one input
-fall in that time, because a flush starts no sooner than 9 cycles after the
+fall in that time, because a flush starts no sooner than 10 cycles after the
 one before. No sum can therefore overflow. The block asserts both. An event is in
 its counter by the end of the cycle 5 cycles after it for a held event, and
 17 cycles after it for a sum.
@@ -960,7 +960,7 @@ keeps running throughout.
    lists, pending counts, next-bank bits, the multicast window and ``occ``.
    The cells it held are counted as flush drops: ``occ[c]`` of cycle ``D+7``
    for each class ``c``. They are added to the flush drop counters at the end
-   of cycle ``D+8``.
+   of cycle ``D+7``.
 4. Ingress. ``s_axis_tready_o`` is low in cycles ``D+1`` to ``D+8`` and high
    again from ``D+9``. No cell is allocated at the end of cycles ``D`` to
    ``D+8``. A cell whose header is checked in one of these cycles is checked
