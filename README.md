@@ -199,7 +199,7 @@ formal proofs.
 | Multicast queues have no service bound | They are not aged, and multicast has precedence over unicast and higher multicast classes over lower ones, so a low multicast class can wait without limit under higher-class multicast load. A downstream pause raised only in issue cycles makes one multicast grant in three send nothing. |
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
 | The service bound check is weak at 32 ports | The bound in the interface specification is about 16,400 slots at 32 ports; the worst waits measured by `promo_many_inputs` and `promo_beside_heavy` are 11 and 26 slots. |
-| CI takes longer than the ten-minute aim | `.ci/run` on a fresh clone with an empty HOME passed in 1,087 s (18 minutes, 99 CPU-minutes) on 8 cores. The 32-port elaboration takes about 5 minutes, the four 22,000-slot target runs about 10 CPU-minutes each, and `make mutants` about 10 minutes. The lean build at 8 ports, ccache for the planted-fault builds and one parallel make for lint, elab and test are what was done about it. |
+| CI takes longer than the ten-minute aim | `.ci/run` on a fresh clone with an empty HOME passed in 1,455 s (24 minutes) on 8 cores, up from 1,087 s before SECDED. The 32-port build and elaboration are larger with the error path, and the new tests and planted faults add their runs. The lean build at 8 ports, ccache for the planted-fault builds and one parallel make for lint, elab and test are what was done about it. |
 | The whole core at 8 ports misses timing before placement | Measured before SECDED was added and not run again since. `make synth` (unit `emb_cioq_8p`, 1,253,292 cells, 304 macros) gave -115,462 ps, all on paths from the reset synchronizer: synthesis merges its ready copies into one flop that drives every reset pin, with no buffer tree before placement. Leaving those paths out, the worst path is -171 ps, from the registered header beat through the CRC check and admission into the input buffer's free list (two attempts: the CRC was first computed from the input beat, -232 ps). Input paths have +1,207 ps and output paths +1,554 ps. |
 | Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. There is no layout flow. |
 | Per-queue descriptors are flip-flops | About 51 bits per queue in every input buffer and 29 bits per queue in the request builder (10 of them the arrival stamp), which costs area. |
