@@ -221,44 +221,38 @@ module emb_egress_buffer
     );
 
     // Free list and row codecs
-    if (ECC_EN) begin : g_codec
-      logic corrected;
-      logic uncorrectable;
+    logic free_error_corrected;
+    logic free_error_uncorrectable;
 
-      emb_secded_enc #(
-          .DATA_W(CELL_W)
-      ) u_free_enc (
-          .data_i(free_push_cell[p]),
-          .code_o(free_push_code[p])
-      );
+    emb_secded_enc #(
+        .DATA_W(CELL_W),
+        .ECC_EN(ECC_EN)
+    ) u_free_enc (
+        .data_i(free_push_cell[p]),
+        .code_o(free_push_code[p])
+    );
 
-      emb_secded_dec #(
-          .DATA_W(CELL_W)
-      ) u_free_dec (
-          .code_i         (free_head_code[p]),
-          .data_o         (free_head[p]),
-          .syndrome_o     (free_syndrome[p]),
-          .corrected_o    (corrected),
-          .uncorrectable_o(uncorrectable)
-      );
+    emb_secded_dec #(
+        .DATA_W(CELL_W),
+        .ECC_EN(ECC_EN)
+    ) u_free_dec (
+        .code_i         (free_head_code[p]),
+        .data_o         (free_head[p]),
+        .syndrome_o     (free_syndrome[p]),
+        .corrected_o    (free_error_corrected),
+        .uncorrectable_o(free_error_uncorrectable)
+    );
 
-      assign free_corrected[p] = free_pop[p] && corrected;
-      assign free_uncorrectable[p] = free_pop[p] && uncorrectable;
+    assign free_corrected[p] = free_pop[p] && free_error_corrected;
+    assign free_uncorrectable[p] = free_pop[p] && free_error_uncorrectable;
 
-      emb_secded_enc #(
-          .DATA_W(ROW_W)
-      ) u_row_enc (
-          .data_i({beat_i[p].data, low_q[p]}),
-          .code_o(row_code[p])
-      );
-    end else begin : g_no_codec
-      assign free_push_code[p] = free_push_cell[p];
-      assign free_head[p] = free_head_code[p];
-      assign free_syndrome[p] = '0;
-      assign free_corrected[p] = 1'b0;
-      assign free_uncorrectable[p] = 1'b0;
-      assign row_code[p] = {beat_i[p].data, low_q[p]};
-    end
+    emb_secded_enc #(
+        .DATA_W(ROW_W),
+        .ECC_EN(ECC_EN)
+    ) u_row_enc (
+        .data_i({beat_i[p].data, low_q[p]}),
+        .code_o(row_code[p])
+    );
 
     // Track the cell being received
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -419,22 +413,16 @@ module emb_egress_buffer
   // Check the link entry of every class head, so the pop never waits on the
   // class choice. Only the popped entry is used and reported.
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_link_check
-    if (ECC_EN) begin : g_dec
-      emb_secded_dec #(
-          .DATA_W(INDEX_W)
-      ) u_link_dec (
-          .code_i         (next_q[head_q[c]]),
-          .data_o         (next_head[c]),
-          .syndrome_o     (next_syndrome[c]),
-          .corrected_o    (next_corrected[c]),
-          .uncorrectable_o(next_uncorrectable[c])
-      );
-    end else begin : g_no_dec
-      assign next_head[c] = next_q[head_q[c]];
-      assign next_syndrome[c] = '0;
-      assign next_corrected[c] = 1'b0;
-      assign next_uncorrectable[c] = 1'b0;
-    end
+    emb_secded_dec #(
+        .DATA_W(INDEX_W),
+        .ECC_EN(ECC_EN)
+    ) u_link_dec (
+        .code_i         (next_q[head_q[c]]),
+        .data_o         (next_head[c]),
+        .syndrome_o     (next_syndrome[c]),
+        .corrected_o    (next_corrected[c]),
+        .uncorrectable_o(next_uncorrectable[c])
+    );
   end
 
   // Next queue state per class
@@ -475,24 +463,21 @@ module emb_egress_buffer
   assign b_write = b_valid && ((a_valid && (a_cls == b_cls)) || (remain[b_cls] != '0));
   assign b_write_addr = (a_valid && (a_cls == b_cls)) ? a_index : tail_q[b_cls];
 
-  if (ECC_EN) begin : g_link_enc
-    emb_secded_enc #(
-        .DATA_W(INDEX_W)
-    ) u_a_enc (
-        .data_i(a_index),
-        .code_o(a_code)
-    );
+  emb_secded_enc #(
+      .DATA_W(INDEX_W),
+      .ECC_EN(ECC_EN)
+  ) u_a_enc (
+      .data_i(a_index),
+      .code_o(a_code)
+  );
 
-    emb_secded_enc #(
-        .DATA_W(INDEX_W)
-    ) u_b_enc (
-        .data_i(b_index),
-        .code_o(b_code)
-    );
-  end else begin : g_no_link_enc
-    assign a_code = a_index;
-    assign b_code = b_index;
-  end
+  emb_secded_enc #(
+      .DATA_W(INDEX_W),
+      .ECC_EN(ECC_EN)
+  ) u_b_enc (
+      .data_i(b_index),
+      .code_o(b_code)
+  );
 
   always_ff @(posedge clk_i) begin
     if (a_write) begin

@@ -348,51 +348,41 @@ module emb_voq_buffer
 
     logic corrected;
     logic uncorrectable;
+    logic [secded_check_bits(LINK_W)-1:0] syndrome;
 
-    if (ECC_EN) begin : g_ecc
-      logic [secded_check_bits(LINK_W)-1:0] syndrome;
+    emb_secded_dec #(
+        .DATA_W(LINK_W),
+        .ECC_EN(ECC_EN)
+    ) u_dec (
+        .code_i         (link_rcode[bank]),
+        .data_o         (link_rdata[bank]),
+        .syndrome_o     (syndrome),
+        .corrected_o    (corrected),
+        .uncorrectable_o(uncorrectable)
+    );
 
-      emb_secded_dec #(
-          .DATA_W(LINK_W)
-      ) u_dec (
-          .code_i         (link_rcode[bank]),
-          .data_o         (link_rdata[bank]),
-          .syndrome_o     (syndrome),
-          .corrected_o    (corrected),
-          .uncorrectable_o(uncorrectable)
-      );
-
-      assign check_syndrome[bank] = ECC_SYNDROME_W'(syndrome);
-    end else begin : g_plain
-      assign link_rdata[bank] = link_rcode[bank];
-      assign corrected = 1'b0;
-      assign uncorrectable = 1'b0;
-      assign check_syndrome[bank] = '0;
-    end
+    assign check_syndrome[bank] = ECC_SYNDROME_W'(syndrome);
 
     assign check_corrected[bank] = link_used[bank] && corrected;
     assign check_uncorrectable[bank] = link_used[bank] && uncorrectable;
   end
 
   // Encode link entries and rows on their way into the RAMs
-  if (ECC_EN) begin : g_encode
-    emb_secded_enc #(
-        .DATA_W(LINK_W)
-    ) u_link_enc (
-        .data_i({link_addr_q, link_stamp}),
-        .code_o(link_wcode)
-    );
+  emb_secded_enc #(
+      .DATA_W(LINK_W),
+      .ECC_EN(ECC_EN)
+  ) u_link_enc (
+      .data_i({link_addr_q, link_stamp}),
+      .code_o(link_wcode)
+  );
 
-    emb_secded_enc #(
-        .DATA_W(ROW_W)
-    ) u_row_enc (
-        .data_i(row_data_i),
-        .code_o(row_code)
-    );
-  end else begin : g_no_encode
-    assign link_wcode = {link_addr_q, link_stamp};
-    assign row_code   = row_data_i;
-  end
+  emb_secded_enc #(
+      .DATA_W(ROW_W),
+      .ECC_EN(ECC_EN)
+  ) u_row_enc (
+      .data_i(row_data_i),
+      .code_o(row_code)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

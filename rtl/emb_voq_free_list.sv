@@ -226,30 +226,24 @@ module emb_voq_free_list
   logic corrected;
   logic uncorrectable;
 
-  if (ECC_EN) begin : g_ecc
-    emb_secded_enc #(
-        .DATA_W(CELL_W)
-    ) u_enc (
-        .data_i(ram_wdata),
-        .code_o(ram_wcode)
-    );
+  emb_secded_enc #(
+      .DATA_W(CELL_W),
+      .ECC_EN(ECC_EN)
+  ) u_enc (
+      .data_i(ram_wdata),
+      .code_o(ram_wcode)
+  );
 
-    emb_secded_dec #(
-        .DATA_W(CELL_W)
-    ) u_dec (
-        .code_i         (ram_rdata),
-        .data_o         (fetch_data),
-        .syndrome_o     (check_syndrome_o),
-        .corrected_o    (corrected),
-        .uncorrectable_o(uncorrectable)
-    );
-  end else begin : g_no_ecc
-    assign ram_wcode = ram_wdata;
-    assign fetch_data = ram_rdata;
-    assign check_syndrome_o = '0;
-    assign corrected = 1'b0;
-    assign uncorrectable = 1'b0;
-  end
+  emb_secded_dec #(
+      .DATA_W(CELL_W),
+      .ECC_EN(ECC_EN)
+  ) u_dec (
+      .code_i         (ram_rdata),
+      .data_o         (fetch_data),
+      .syndrome_o     (check_syndrome_o),
+      .corrected_o    (corrected),
+      .uncorrectable_o(uncorrectable)
+  );
 
   assign check_corrected_o = fetch_used_q && corrected;
   assign check_uncorrectable_o = fetch_used_q && uncorrectable;

@@ -123,37 +123,28 @@ module emb_voq_mcast_window
     logic corrected;
     logic uncorrectable;
 
-    if (ECC_EN) begin : g_ecc
-      emb_secded_dec #(
-          .DATA_W(NUM_PORTS)
-      ) u_dec (
-          .code_i         (fanout_rcode_i[bank]),
-          .data_o         (fanout_rdata[bank]),
-          .syndrome_o     (check_syndrome_o[bank]),
-          .corrected_o    (corrected),
-          .uncorrectable_o(uncorrectable)
-      );
-    end else begin : g_plain
-      assign fanout_rdata[bank] = fanout_rcode_i[bank];
-      assign corrected = 1'b0;
-      assign uncorrectable = 1'b0;
-      assign check_syndrome_o[bank] = '0;
-    end
+    emb_secded_dec #(
+        .DATA_W(NUM_PORTS),
+        .ECC_EN(ECC_EN)
+    ) u_dec (
+        .code_i         (fanout_rcode_i[bank]),
+        .data_o         (fanout_rdata[bank]),
+        .syndrome_o     (check_syndrome_o[bank]),
+        .corrected_o    (corrected),
+        .uncorrectable_o(uncorrectable)
+    );
 
     assign check_corrected_o[bank] = fanout_used[bank] && corrected;
     assign check_uncorrectable_o[bank] = fanout_used[bank] && uncorrectable;
   end
 
-  if (ECC_EN) begin : g_fanout_enc
-    emb_secded_enc #(
-        .DATA_W(NUM_PORTS)
-    ) u_enc (
-        .data_i(fanout_wdata_q),
-        .code_o(fanout_wcode_o)
-    );
-  end else begin : g_fanout_plain
-    assign fanout_wcode_o = fanout_wdata_q;
-  end
+  emb_secded_enc #(
+      .DATA_W(NUM_PORTS),
+      .ECC_EN(ECC_EN)
+  ) u_enc (
+      .data_i(fanout_wdata_q),
+      .code_o(fanout_wcode_o)
+  );
 
   // The write leaves the admission path; the bitmap is first read at the cell's last row
   always_ff @(posedge clk_i or negedge rst_ni) begin
