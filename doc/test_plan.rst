@@ -238,7 +238,11 @@ appended by a later draw. When a file is split or edited, a row's file and
 line follow its unchanged text. A row whose text is gone (``M07``, ``M24`` and
 ``M29``, after the statistics, control and input buffer rewrites of the error
 path) stays in the table and is reported as ``line-gone``, and three rows
-(``M31`` to ``M33``) were drawn to keep 30 faults in play.
+(``M31`` to ``M33``) were drawn to keep 30 faults in play. The run fails when
+fewer than 30 faults are in play, and a row whose file is missing from its
+copy fails rather than counting as ``line-gone``. Each copy's build is
+deleted once its test has run and only its log is kept, so the run needs disk
+for at most as many builds as it runs jobs (about 0.8 GB each).
 
 Memory protection tests
 -----------------------

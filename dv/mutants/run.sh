@@ -12,7 +12,12 @@ rm -rf "$out/source" "$out/results.txt"
 mkdir -p "$out/source"
 
 # Every run starts from one snapshot of the tree
-(cd "$root" && tar -c --exclude=./build --exclude=./.git .) | tar -x -C "$out/source"
+set -o pipefail
+if ! (cd "$root" && tar -c --exclude=./build --exclude=./.git .) | tar -x -C "$out/source"; then
+  echo "mutants: FAILED, could not copy the tree"
+  df -h "$out"
+  exit 1
+fi
 
 # Share compiled objects between the copies, which differ in one line
 if command -v ccache >/dev/null 2>&1; then
@@ -25,9 +30,17 @@ run_one() {
   local dir=$out/$id
   rm -rf "$dir"
   mkdir -p "$dir"
-  cp -r "$out/source" "$dir/tree"
+  if ! cp -r "$out/source" "$dir/tree"; then
+    echo "$id no-copy"
+    return
+  fi
 
   if [ "${id#baseline-}" = "$id" ]; then
+    if [ ! -f "$dir/tree/$file" ]; then
+      echo "$id no-file"
+      return
+    fi
+
     # Find the drawn line where it was, or moved by at most 50 lines
     local found
     found=$(OLD="$old" LINE="$line" awk '
@@ -36,6 +49,7 @@ run_one() {
                                if (d <= 50 && (best == "" || d < bestd)) { best = NR; bestd = d } }
       END { print best }' "$dir/tree/$file")
     if [ -z "$found" ]; then
+      rm -rf "$dir/tree"
       echo "$id line-gone"
       return
     fi
@@ -45,28 +59,33 @@ run_one() {
 
   timeout "$timeout_s" make -C "$dir/tree" "$test" BUILD="$dir/build" JOBS=1 > "$dir/log" 2>&1
   local status=$?
+
+  # Keep the log only, so that the copies never hold more than JOBS builds
+  rm -rf "$dir/build"
+  local result
   if [ $status -eq 0 ]; then
     # A survivor with an equivalence proof is accepted when eqy proves it on this copy
+    result=survived
     local proof=$out/source/dv/mutants/equiv/$id.eqy
     if [ -f "$proof" ]; then
       mkdir -p "$dir/eqy"
       sed -e "s|@GOLD@|$out/source/rtl|g" -e "s|@GATE@|$dir/tree/rtl|g" "$proof" > "$dir/eqy/$id.eqy"
       if (cd "$dir/eqy" && timeout "$timeout_s" eqy -f "$id.eqy" > eqy.log 2>&1); then
-        echo "$id equivalent"
-        return
+        result=equivalent
       fi
     fi
-    echo "$id survived"
   elif [ $status -eq 124 ]; then
-    echo "$id timeout"
+    result=timeout
   elif grep -q 'no binary, build failed' "$dir/log"; then
-    echo "$id no-build"
+    result=no-build
   elif grep -Eq '\*\*\* \[[^]]*: test-[a-z0-9-]+\] Error' "$dir/log"; then
     # Make names the failing recipe: the test's own run is a kill, any build step is not
-    echo "$id killed"
+    result=killed
   else
-    echo "$id no-build"
+    result=no-build
   fi
+  rm -rf "$dir/tree"
+  echo "$id $result"
 }
 export -f run_one
 export out timeout_s
@@ -91,7 +110,8 @@ fi
 fail=0
 while read -r id result; do
   if [ "$result" != survived ]; then
-    echo "mutants: FAILED, ${id#baseline-} does not pass on the unchanged tree (log $out/$id/log)"
+    echo "mutants: FAILED, ${id#baseline-} gives $result on the unchanged tree (log $out/$id/log)"
+    tail -n 5 "$out/$id/log" 2>/dev/null
     fail=1
   fi
 done < <(grep '^baseline-' "$out/results.txt")
@@ -105,10 +125,18 @@ while read -r id result; do
   echo "mutants: $id $result $test${waiver:+ (waived: $waiver)}"
   case $result in
     killed | equivalent | line-gone | no-build) ;;
-    *) [ -z "$waiver" ] && fail=1 ;;
+    survived) [ -z "$waiver" ] && fail=1 ;;
+    *) fail=1 ;;
   esac
 done < <(grep -v '^baseline-' "$out/results.txt")
 total=$(grep -vc '^baseline-' "$out/results.txt")
 killed=$(grep -c ' killed$' "$out/results.txt")
-echo "mutants: $killed of $total killed"
+in_play=$(grep -v '^baseline-' "$out/results.txt" | grep -Evc ' (line-gone|no-build)$')
+echo "mutants: $killed of $in_play faults in play killed ($total rows)"
+
+# Fewer than 30 faults in play means the table needs a new draw
+if [ $# -eq 0 ] && [ "$in_play" -lt 30 ]; then
+  echo "mutants: FAILED, only $in_play faults in play, 30 required"
+  fail=1
+fi
 exit $fail
