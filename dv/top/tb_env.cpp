@@ -61,14 +61,16 @@ Env::Env(const Options& opts)
   }
 #endif
   flush_request_.assign(num_ports, false);
-  flush_drops.assign(num_ports, {0, 0, 0, 0});
-  egress_xoff.assign(num_ports, 0);
-  tready_force.assign(num_ports, -1);
-  issue_count.assign(num_ports, std::vector<uint64_t>(num_ports, 0));
+  flush_drops.attach(this, "flush_drops", num_ports, {0, 0, 0, 0});
+  egress_xoff.attach(this, "egress_xoff", num_ports, 0);
+  tready_force.attach(this, "tready_force", num_ports, -1);
+  PortVector<uint64_t> per_output;
+  per_output.attach(this, "issue_count output", num_ports, 0);
+  issue_count.attach(this, "issue_count input", num_ports, per_output);
   ingress_.resize(num_ports);
   egress_.resize(num_ports);
-  injected_errors.assign(num_ports, {0, 0, 0});
-  admission_drops.assign(num_ports, {0, 0, 0, 0});
+  injected_errors.attach(this, "injected_errors", num_ports, {0, 0, 0});
+  admission_drops.attach(this, "admission_drops", num_ports, {0, 0, 0, 0});
   size_t flows = static_cast<size_t>(num_ports) * num_ports * emb::kClasses;
   flow_seq_.assign(flows, 0);
   flow_delivered_.assign(flows, 0);
@@ -78,7 +80,16 @@ Env::Env(const Options& opts)
   mcast_delivered_.assign(flows, 0);
   mcast_issued_.assign(flows, 0);
   mcast_departed_.assign(flows, 0);
-  stat_sum_.assign(num_ports, {});
+  stat_sum_.attach(this, "statistics port", num_ports, {});
+}
+
+void port_out_of_range(const Env& env, const std::string& what, int port) {
+  env.fail(what + " names port " + std::to_string(port) + ", outside the " + std::to_string(env.num_ports) +
+           " ports of this build");
+}
+
+void Env::check_port(int port, const std::string& what) const {
+  if (port < 0 || port >= num_ports) port_out_of_range(*this, what, port);
 }
 
 std::string Env::where() const {
@@ -89,7 +100,7 @@ std::string Env::where() const {
   return text.str();
 }
 
-void Env::fail(const std::string& message) { throw TestFailure(where() + message); }
+void Env::fail(const std::string& message) const { throw TestFailure(where() + message); }
 
 // One clock cycle of harness, core and model in lockstep
 void Env::step() {
@@ -239,6 +250,8 @@ void Env::on_reset() {
 }
 
 uint64_t Env::send(int input, int output, int cls, CellKind kind, int beats) {
+  check_port(input, "send input");
+  check_port(output, "send output");
   CellDesc desc;
   desc.id = next_id_++;
   desc.input = input;
@@ -258,6 +271,10 @@ uint64_t Env::send(int input, int output, int cls, CellKind kind, int beats) {
 }
 
 uint64_t Env::send_multicast(int input, uint32_t bitmap, int cls) {
+  check_port(input, "send_multicast input");
+  if (num_ports < 32 && (bitmap >> num_ports) != 0) {
+    check_port(31 - std::countl_zero(bitmap), "send_multicast bitmap");
+  }
   CellDesc desc;
   desc.id = next_id_++;
   desc.input = input;
@@ -978,8 +995,9 @@ bool Env::inject_cell_error(uint64_t id, int row, const std::vector<int>& flips)
 }
 
 bool Env::inject_egress_error(uint64_t id, int output, int row, const std::vector<int>& flips) {
+  check_port(output, "inject_egress_error output");
   auto it = model_id_.find(id);
-  if (it == model_id_.end() || output < 0 || output >= num_ports) return false;
+  if (it == model_id_.end()) return false;
   int bank = 0;
   int number = 0;
 #ifdef EMB_WITH_RTL
@@ -1041,7 +1059,7 @@ bool Env::inject_fanout_error(uint64_t id, const std::vector<int>& flips) {
   const int input = expected.at(id).desc.input;
   model_.note_queue_error(input, emb::Memory::kFanout, error);
 #ifdef EMB_WITH_RTL
-  if (dut_) flip_word(input_path(input, "fanout", bank), error.address, 32, flips);
+  if (dut_) flip_word(input_path(input, "fanout", bank), error.address, num_ports, flips);
 #endif
   return true;
 }
@@ -1060,8 +1078,8 @@ bool Env::open_unplaced(int port, emb::Memory memory, const emb::WordError& erro
 }
 
 bool Env::inject_free_error(int input, int bank, int position, const std::vector<int>& flips) {
-  if (!options.ecc_en || input < 0 || input >= num_ports || bank < 0 || bank > 1 || position < 0 ||
-      position >= kInputBankCells) {
+  check_port(input, "inject_free_error input");
+  if (!options.ecc_en || bank < 0 || bank > 1 || position < 0 || position >= kInputBankCells) {
     return false;
   }
   emb::WordError error{flips, bank, static_cast<uint32_t>(position), false};
@@ -1083,8 +1101,8 @@ bool Env::inject_free_error(int input, int bank, int position, const std::vector
 std::string Env::egress_path(int output) const { return "g_output[" + std::to_string(output) + "].u_egress_buffer"; }
 
 bool Env::inject_egress_free_error(int output, int bank, int position, const std::vector<int>& flips) {
-  if (!options.ecc_en || output < 0 || output >= num_ports || bank < 0 || bank > 1 || position < 0 ||
-      position >= kEgressBankCells) {
+  check_port(output, "inject_egress_free_error output");
+  if (!options.ecc_en || bank < 0 || bank > 1 || position < 0 || position >= kEgressBankCells) {
     return false;
   }
   const int data_bits = std::bit_width(static_cast<unsigned>(kEgressBankCells - 1));
@@ -1116,7 +1134,8 @@ void Env::settle_unplaced_errors() {
 bool Env::egress_location(uint64_t id, int output, int* bank, int* cell) {
   *bank = 0;
   *cell = 0;
-  if (!model_id_.count(id) || output < 0 || output >= num_ports) return false;
+  check_port(output, "egress_location output");
+  if (!model_id_.count(id)) return false;
 #ifdef EMB_WITH_RTL
   if (dut_) {
     for (int plane = 0; plane < 2; ++plane) {
@@ -1134,6 +1153,7 @@ bool Env::egress_location(uint64_t id, int output, int* bank, int* cell) {
 }
 
 int Env::egress_link_entry(int output, int bank, int cell) {
+  check_port(output, "egress_link_entry output");
   const int data_bits = 1 + std::bit_width(static_cast<unsigned>(kEgressBankCells - 1));
   return static_cast<int>(peek_word(egress_path(output), static_cast<uint32_t>(kEgressBankCells * bank + cell),
                                     data_bits, "next_q"));
@@ -1158,12 +1178,13 @@ void Env::start_flush(int input) {
 #ifdef EMB_WITH_RTL
   if (dut_) fail("start_flush is for the model-only build; the core starts its own flushes");
 #endif
-  check(input >= 0 && input < num_ports, "start_flush of input " + std::to_string(input));
+  check_port(input, "start_flush input");
   flush_request_[input] = true;
 }
 
 // Read one statistics counter through the window and add it to the running sum
 uint64_t Env::read_stat(int port, int index) {
+  check_port(port, "read_stat port");
   bool error = apb_write(reg::kStatPort, static_cast<uint32_t>(port));
   check(!error, "STAT_PORT write failed");
   const uint16_t low_address = emb::stat_low_address(index);

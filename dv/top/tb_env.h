@@ -29,6 +29,9 @@
 //              reference model's own counts
 //   Checks     fail(message), check(condition, message); every cycle the core is compared
 //              with the model, including issue_xfer and issue_mcast at each issue_valid
+//   Ports      every call, knob and observation indexed by port fails the test, naming the
+//              port, when the port is outside the build (0 to num_ports - 1); so does a
+//              multicast bitmap with a bit at or above num_ports
 //   Errors     (ECC builds; each returns false when the word is not where the call needs it)
 //              inject_cell_error(id, row, flips) flips bits of row 0..3 of cell id in its input
 //              bank, from its last row written until its last transfer reads it.
@@ -116,6 +119,45 @@ namespace tb {
 
 struct TestFailure : std::runtime_error {
   using std::runtime_error::runtime_error;
+};
+
+class Env;
+
+// Fail the test for a port index outside the build (defined with Env)
+[[noreturn]] void port_out_of_range(const Env& env, const std::string& what, int port);
+
+// Per-port vector whose index is checked against the build. A test that names a port beyond
+// the build then fails with that port's number instead of reading past the end.
+template <typename T>
+class PortVector {
+ public:
+  void attach(const Env* env, std::string what, int ports, const T& value) {
+    env_ = env;
+    what_ = std::move(what);
+    values_.assign(static_cast<size_t>(ports), value);
+  }
+  T& operator[](int port) {
+    check(port);
+    return values_[static_cast<size_t>(port)];
+  }
+  const T& operator[](int port) const {
+    check(port);
+    return values_[static_cast<size_t>(port)];
+  }
+  int size() const { return static_cast<int>(values_.size()); }
+  auto begin() { return values_.begin(); }
+  auto end() { return values_.end(); }
+  auto begin() const { return values_.begin(); }
+  auto end() const { return values_.end(); }
+
+ private:
+  void check(int port) const {
+    if (port < 0 || port >= size()) port_out_of_range(*env_, what_, port);
+  }
+
+  const Env* env_ = nullptr;
+  std::string what_;
+  std::vector<T> values_;
 };
 
 // Register map
@@ -239,8 +281,8 @@ class Env {
   void start_flush(int input);
 
   // Checks
-  void fail(const std::string& message);
-  void check(bool condition, const std::string& message) {
+  [[noreturn]] void fail(const std::string& message) const;
+  void check(bool condition, const std::string& message) const {
     if (!condition) fail(message);
   }
   size_t outstanding() const { return pending_count_; }
@@ -254,15 +296,15 @@ class Env {
   int gap_max = 4;
   double backpressure = 0.0;
   int stall_max = 6;
-  std::vector<uint8_t> egress_xoff;
-  std::vector<int> tready_force;  // -1 random, 0 low, 1 high
+  PortVector<uint8_t> egress_xoff;
+  PortVector<int> tready_force;  // -1 random, 0 low, 1 high
   uint64_t watchdog_cycles = 20000;
   bool progress = true;
   int model_apb_wait_max = 0;
 
   // Observations
   std::vector<Delivery> deliveries;
-  std::vector<std::vector<uint64_t>> issue_count;  // [input][output] cells issued
+  PortVector<PortVector<uint64_t>> issue_count;  // [input][output] cells issued
   uint64_t issue_pulses = 0;
   uint64_t zero_count_matches = 0;
   uint64_t mcast_copies_issued = 0;
@@ -273,10 +315,10 @@ class Env {
   std::vector<uint64_t> arrival_ids;
   uint64_t generated = 0;
   std::function<void(uint64_t id)> on_generate;
-  std::vector<std::array<uint64_t, 3>> injected_errors;  // [port] crc, dest, framing
-  std::vector<std::array<uint64_t, emb::kClasses>> admission_drops;
+  PortVector<std::array<uint64_t, 3>> injected_errors;  // [port] crc, dest, framing
+  PortVector<std::array<uint64_t, emb::kClasses>> admission_drops;
   std::vector<std::pair<int, int64_t>> flushes;  // (input, D) of every flush
-  std::vector<std::array<uint64_t, emb::kClasses>> flush_drops;  // cells dropped at ingress in a flush
+  PortVector<std::array<uint64_t, emb::kClasses>> flush_drops;  // cells dropped at ingress in a flush
   uint64_t lost_cells = 0;                          // copies flushed or poisoned
   uint64_t tuser_cells = 0;                         // cells delivered with tuser
 
@@ -320,6 +362,7 @@ class Env {
   std::string egress_path(int output) const;
   std::string input_path(int input, const std::string& unit, int bank) const;
   void read_flush_start();
+  void check_port(int port, const std::string& what) const;
 
   emb::Model model_;
   emb::CycleIn compare_in_;
@@ -345,7 +388,7 @@ class Env {
   std::vector<uint64_t> mcast_delivered_;  // last delivered sequence plus one per (input, output, class)
   std::vector<uint64_t> mcast_issued_;     // copies issued per (input, output, class)
   std::vector<uint64_t> mcast_departed_;
-  std::vector<std::array<uint64_t, emb::kStatCounters>> stat_sum_;
+  PortVector<std::array<uint64_t, emb::kStatCounters>> stat_sum_;
   std::unordered_map<uint64_t, uint64_t> model_id_;    // harness id to model id
   std::unordered_map<uint64_t, uint64_t> harness_id_;  // model id to harness id
   std::vector<bool> flush_request_;                    // model-only flushes for the next cycle
