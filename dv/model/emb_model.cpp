@@ -84,7 +84,6 @@ constexpr int64_t kNever = std::numeric_limits<int64_t>::max();
 constexpr int kFlushCycles = 8;
 constexpr int kRowDataBits = 512;
 constexpr int kLinkDataBits = 19;
-constexpr int kFanoutDataBits = 32;
 
 struct Config {
   int thresh_count = 2;
@@ -972,7 +971,7 @@ struct Model::Impl {
       const auto& [memory, error] = queue_errors[port].back();
       const int data_bits = memory == Memory::kLink ? kLinkDataBits
                             : memory == Memory::kFree ? std::max(1, static_cast<int>(std::bit_width(static_cast<unsigned>(bank_cells - 1))))
-                                                      : kFanoutDataBits;
+                                                      : n;  // the fanout word is the bitmap
       entry = LogEntry{now, true, static_cast<int>(memory), port, error.bank, error.address,
                        secded::syndrome_of_flips(data_bits, error.flips), true};
       entry.address_known = memory != Memory::kFree;
@@ -1634,7 +1633,7 @@ struct Model::Impl {
         if (cell.fanout_fault) {
           // The bitmap is read once, when the cell enters its queue's window
           cell.fanout_fault = false;
-          read_queue_word(cell.input, Memory::kFanout, kFanoutDataBits, cell.fanout_error, cycle);
+          read_queue_word(cell.input, Memory::kFanout, n, cell.fanout_error, cycle);
         }
         cell.stamp = static_cast<int>((cycle / kSlotCycles) % kStampSlots);
         stats[cell.input][stat_index(kStatEnqueued, cell.cls)] += 1;
