@@ -39,14 +39,20 @@ assertions on. Each test prints its progress and ends with ``PASS`` or
 ``FAIL``. The run prints one line per test, the target figures (also written
 to ``build/top/targets.txt``) and a final ``N passed, N failed`` line.
 
-A second build leaves out multicast, statistics and SECDED (``MCAST_EN``,
+The same core at 8 ports, with the default options, is built into
+``build/top/obj_8p`` and runs every test as well, with results in
+``build/top/8p``. Tests choose their ports so that they use the same ports as
+before at 32 ports and distinct ports at 8, and the harness fails a test that
+names a port outside the build.
+
+A third build leaves out multicast, statistics and SECDED (``MCAST_EN``,
 ``STATS_EN`` and ``ECC_EN`` 0). ``make test-top`` builds it into ``build/top/obj_lean`` and
 runs the tests listed in ``TOP_LEAN_TESTS`` on it, with results in
 ``build/top/lean``. The harness gives the model the same build options, and
 every test prints them on its first line. ``make test-top-lean`` runs the lean
 build alone.
 
-``make test-top-model`` runs the same tests, for both builds, with the model
+``make test-top-model`` runs the same tests, for the 32-port and lean lists, with the model
 standing in for the core, so that the generators, the scoreboard and the model
 check each other before the RTL is available.
 
@@ -271,6 +277,10 @@ ecc_single_input            40% background load. A held queue of three       Cel
                             the first pop, then a multicast cell with one    IRQ_STATUS.CORRECTED and its W1C clear, irq_o
                             flipped bitmap bit before it is linked           with CORRECTED enabled. Counter 26 after each
                                                                              error (1, 2, 3). Every counter against the model
+ecc_single_fanout           Twice, with an empty log: a multicast cell with  Copies reach exactly the bitmap. ERR_LOG memory
+                            one flipped bit in its bitmap word before it is  3, port, bank, cell number and the syndrome of a
+                            linked, first a data bit and then a check bit,   NUM_PORTS-bit word, not overflowed. CORRECTED
+                            delivered beside 30% background load             and its clear. Counter 26 after each error (1, 2)
 ecc_single_free_list        1,088 cells through one input, then one flipped  Probe delivered intact. Counter 26 at least 1.
                             bit in every word of its bank 0 free list and    Log memory 2, port, bank 0, corrected, syndrome,
                             one new cell                                     ERR_ADDR a list position, OVERFLOW exactly when

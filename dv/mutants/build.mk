@@ -1,7 +1,7 @@
 # Planted faults: each row of the table runs against a copy of the tree
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
-MUTANT_TOP_BIN := $(BUILD)/top/obj/tb_top
+MUTANT_TOP_BIN := $(BUILD)/top/obj_8p/tb_top_8p
 MUTANT_TOP_TESTS := header_errors apb_registers apb_read_strobes pair_in_order egress_stalls reset_under_load \
                     mcast_broadcast mcast_alternating mcast_paused_output stats_counters \
                     random_uniform_moderate random_bursty random_mcast_uniform
@@ -9,7 +9,6 @@ MUTANT_TOP_TESTS := header_errors apb_registers apb_read_strobes pair_in_order e
 .PHONY: mutants test-top-mutant
 
 # The top level at 8 ports with a short list of tests, for units without a testbench of their own
-test-top-mutant: TOP_PORTS := 8
 test-top-mutant: $(MUTANT_TOP_BIN)
 	@test -x $(MUTANT_TOP_BIN) || { echo "test-top-mutant: no binary, build failed"; exit 1; }
 	@set -e; for test in $(MUTANT_TOP_TESTS); do \

@@ -3,12 +3,14 @@
 TOP_DIR := dv/top
 TOP_BUILD := $(BUILD)/top
 TOP_BIN := $(TOP_BUILD)/obj/tb_top
+TOP_8P_BIN := $(TOP_BUILD)/obj_8p/tb_top_8p
 TOP_MODEL_BIN := $(TOP_BUILD)/tb_top_model
 TOP_LEAN_BIN := $(TOP_BUILD)/obj_lean/tb_top_lean
 TOP_LEAN_MODEL_BIN := $(TOP_BUILD)/tb_top_lean_model
 TOP_TB_SRC := $(TOP_DIR)/tb_env.cpp $(TOP_DIR)/tb_tests.cpp
 TOP_TB_HDR := $(TOP_DIR)/tb_env.h $(TOP_DIR)/traffic.h $(TOP_DIR)/dut.h
 TOP_MODEL_SRC := $(filter-out %/model_selftest.cpp,$(wildcard dv/model/*.cpp))
+TOP_DEPS := $(TOP_DIR)/build.mk $(RTL_SRC) $(RTL_F) $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h
 TOP_PORTS ?= 32
 TOP_VFLAGS_EXTRA ?=
 
@@ -22,25 +24,29 @@ TOP_LEAN_PORTS := 8
 TOP_LEAN_GFLAGS := -GMCAST_EN=0 -GSTATS_EN=0 -GECC_EN=0
 TOP_LEAN_DEFS := -DEMB_MCAST_EN=0 -DEMB_STATS_EN=0 -DEMB_ECC_EN=0
 
-# Verilate the whole core with the harness and the reference model. Loops are
-# kept rolled, because unrolling them all makes about 80 MB of C++ at 32 ports,
-# which takes over ten minutes to compile; simulation speed is the same. Run-once
-# code is built at -O0 and the rest at -O1.
-$(TOP_BIN): $(RTL_SRC) $(RTL_F) $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h
-	@mkdir -p $(TOP_BUILD)/obj
+# Verilate the whole core with the harness and the reference model: folder,
+# binary, ports, core parameters and harness defines. Loops are kept rolled,
+# because unrolling them all makes about 80 MB of C++ at 32 ports, which takes
+# over ten minutes to compile; simulation speed is the same. Run-once code is
+# built at -O0 and the rest at -O1.
+define verilate_top
+	@mkdir -p $(1)
 	$(VERILATOR) --cc --exe --build -j $(JOBS) $(VFLAGS) -f $(RTL_F) --top-module emb_cioq \
-	  -GNUM_PORTS=$(TOP_PORTS) --unroll-count 4 $(TOP_VFLAGS_EXTRA) -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" --Mdir $(TOP_BUILD)/obj -o tb_top \
-	  -CFLAGS "$(CXXFLAGS_TB) -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(TOP_PORTS) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model)" \
+	  -GNUM_PORTS=$(3) $(4) --unroll-count 4 $(TOP_VFLAGS_EXTRA) -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
+	  --Mdir $(1) -o $(2) \
+	  -CFLAGS "$(CXXFLAGS_TB) -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(3) $(5) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model)" \
 	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC))
+endef
 
-# The same core without multicast, statistics and SECDED, at 8 ports
-$(TOP_LEAN_BIN): $(TOP_DIR)/build.mk $(RTL_SRC) $(RTL_F) $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h
-	@mkdir -p $(TOP_BUILD)/obj_lean
-	$(VERILATOR) --cc --exe --build -j $(JOBS) $(VFLAGS) -f $(RTL_F) --top-module emb_cioq \
-	  -GNUM_PORTS=$(TOP_LEAN_PORTS) $(TOP_LEAN_GFLAGS) --unroll-count 4 $(TOP_VFLAGS_EXTRA) -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
-	  --Mdir $(TOP_BUILD)/obj_lean -o tb_top_lean \
-	  -CFLAGS "$(CXXFLAGS_TB) -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(TOP_LEAN_PORTS) $(TOP_LEAN_DEFS) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model)" \
-	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC))
+# The default build at 32 ports, the same at 8 ports, and the lean build
+$(TOP_BIN): $(TOP_DEPS)
+	$(call verilate_top,$(TOP_BUILD)/obj,tb_top,$(TOP_PORTS),,)
+
+$(TOP_8P_BIN): $(TOP_DEPS)
+	$(call verilate_top,$(TOP_BUILD)/obj_8p,tb_top_8p,8,,)
+
+$(TOP_LEAN_BIN): $(TOP_DEPS)
+	$(call verilate_top,$(TOP_BUILD)/obj_lean,tb_top_lean,$(TOP_LEAN_PORTS),$(TOP_LEAN_GFLAGS),$(TOP_LEAN_DEFS))
 
 # The same tests with the model standing in for the core
 $(TOP_MODEL_BIN): $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h
@@ -52,10 +58,11 @@ $(TOP_LEAN_MODEL_BIN): $(TOP_DIR)/build.mk $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MOD
 	$(CXX) $(CXXFLAGS_TB) -DEMB_NUM_PORTS=$(TOP_LEAN_PORTS) $(TOP_LEAN_DEFS) -Wall -Wextra -I$(TOP_DIR) -Idv/model -o $@ $(filter %.cpp,$^)
 
 .PHONY: test-top test-top-model test-top-lean test-top-lean-model
-# Run both builds and fail if either one fails
-test-top: $(TOP_BIN) $(TOP_LEAN_BIN)
+# Run every test at 32 and 8 ports and the lean list, and fail if any run fails
+test-top: $(TOP_BIN) $(TOP_8P_BIN) $(TOP_LEAN_BIN)
 	status=0; \
 	$(TOP_DIR)/run_tests.sh $(TOP_BIN) $(TOP_BUILD) $(JOBS) +verilator+rand+reset+2 || status=1; \
+	$(TOP_DIR)/run_tests.sh $(TOP_8P_BIN) $(TOP_BUILD)/8p $(JOBS) +verilator+rand+reset+2 || status=1; \
 	TESTS="$(TOP_LEAN_TESTS)" $(TOP_DIR)/run_tests.sh $(TOP_LEAN_BIN) $(TOP_BUILD)/lean $(JOBS) +verilator+rand+reset+2 || status=1; \
 	exit $$status
 

@@ -270,7 +270,7 @@ void test_isolated_cells(Env& env) {
 
 void test_pause_high_class(Env& env) {
   env.reset();
-  int output = 8;
+  int output = 8 % env.num_ports;
   env.watchdog_cycles = 0;
   env.egress_xoff[output] = 1 << 2;
   env.on_cycle = [&](const emb::CycleOut& out) {
@@ -294,12 +294,27 @@ void test_pause_high_class(Env& env) {
   finish(env);
 }
 
-// Fill output 10's egress with class 0 cells, then pause class 0 there
+// Inputs that send the held class 0 cells, and the first input after them that the tests use
+struct PoolPorts {
+  int holders;
+  int first_sender;
+};
+
+PoolPorts pool_ports(const Env& env) {
+  env.check(env.num_ports >= 4, "the pool tests need at least 4 ports");
+  const int first_sender = env.num_ports >= 12 ? 9 : env.num_ports - 3;
+  return {std::min(8, first_sender), first_sender};
+}
+
+// Fill an output's egress with 96 class 0 cells, more than class 0 may hold there, then pause
+// class 0 at that output
 void hold_class0(Env& env, int output) {
   env.watchdog_cycles = 0;
   env.tready_force[output] = 0;
-  for (int i = 0; i < 8; ++i) {
-    for (int n = 0; n < 12; ++n) env.send(i, output, 0);
+  const int holders = pool_ports(env).holders;
+  const int cells = (96 + holders - 1) / holders;
+  for (int i = 0; i < holders; ++i) {
+    for (int n = 0; n < cells; ++n) env.send(i, output, 0);
   }
   env.run(1500);
   uint64_t issued = 0;
@@ -312,19 +327,21 @@ void hold_class0(Env& env, int output) {
 
 void test_paused_class_pool(Env& env) {
   env.reset();
-  int output = 10;
+  int output = 10 % env.num_ports;
+  const PoolPorts ports = pool_ports(env);
+  const int sender = ports.first_sender;
   hold_class0(env, output);
   size_t before = env.deliveries.size();
-  for (int n = 0; n < 20; ++n) env.send(9, output, 1);
+  for (int n = 0; n < 20; ++n) env.send(sender, output, 1);
   env.run_until(
       [&] {
         int flowing = 0;
-        for (size_t k = before; k < env.deliveries.size(); ++k) flowing += env.deliveries[k].input == 9;
+        for (size_t k = before; k < env.deliveries.size(); ++k) flowing += env.deliveries[k].input == sender;
         return flowing == 20;
       },
       3000, "class 1 to flow beside the paused class 0");
   int class0 = 0;
-  for (const auto& delivery : env.deliveries) class0 += delivery.input < 8;
+  for (const auto& delivery : env.deliveries) class0 += delivery.input < ports.holders;
   env.check(class0 <= 2, "paused class 0 delivered " + std::to_string(class0) + " cells");
   say("class 1 delivered 20 cells, paused class 0 sent %d already started", class0);
   env.egress_xoff[output] = 0;
@@ -333,11 +350,12 @@ void test_paused_class_pool(Env& env) {
 
 void test_reserve_raise(Env& env) {
   env.reset();
-  int output = 10;
+  int output = 10 % env.num_ports;
+  const int sender = pool_ports(env).first_sender;
   hold_class0(env, output);
   env.check(!env.apb_write(reg::kCreditReserve, 0x10101010), "CREDIT_RESERVE write failed");
   env.commit();
-  for (int n = 0; n < 24; ++n) env.send(9 + n % 3, output, 1 + n % 3);
+  for (int n = 0; n < 24; ++n) env.send(sender + n % 3, output, 1 + n % 3);
   env.run(1500);
   env.egress_xoff[output] = 0;
   finish(env);
@@ -641,12 +659,13 @@ void test_mcast_no_credit(Env& env) {
   env.send(7, full, 0);
   env.run_until([&] { return env.issue_count[7][full] == 2; }, 800, "the unicast pair to take both credits");
 
-  uint32_t bitmap = (1u << full) | (1u << 9) | (1u << 12);
+  const uint32_t served = (1u << (9 % env.num_ports)) | (1u << (12 % env.num_ports));
+  const uint32_t bitmap = (1u << full) | served;
   uint64_t id = env.send_multicast(0, bitmap, 0);
   env.run(8 * 60);
   auto copies = copies_by_cell(env);
   say("with no class 0 credit at output %d the cell reached 0x%x", full, copies[id]);
-  env.check(copies[id] == ((1u << 9) | (1u << 12)), "copies did not go exactly to the outputs with a credit");
+  env.check(copies[id] == served, "copies did not go exactly to the outputs with a credit");
 
   env.tready_force[full] = -1;
   finish(env, 4000);
@@ -690,7 +709,8 @@ void test_mcast_vs_unicast(Env& env) {
   std::mt19937_64 rng(mix64(env.options.seed + 11));
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   int input = 2;
-  uint32_t group = 0xFu << 8;
+  const int first = 8 % env.num_ports;
+  uint32_t group = 0xFu << first;
   std::unordered_map<uint64_t, bool> is_mcast;
   int slots = slots_or(env, 1200);
   for (int slot = 0; slot < slots; ++slot) {
@@ -698,10 +718,10 @@ void test_mcast_vs_unicast(Env& env) {
     if (slot % 2 == 0) {
       is_mcast[env.send_multicast(input, group, 1)] = true;
     } else {
-      is_mcast[env.send(input, 8 + (slot / 2) % 4, 1)] = false;
+      is_mcast[env.send(input, first + (slot / 2) % 4, 1)] = false;
     }
     for (int other = 3; other <= 6; ++other) {
-      if (unit(rng) < 0.3) env.send(other, 8 + static_cast<int>(rng() % 4), 1);
+      if (unit(rng) < 0.3) env.send(other, first + static_cast<int>(rng() % 4), 1);
     }
     env.run(8);
   }
@@ -771,9 +791,19 @@ void test_mcast_reset_residue(Env& env) {
   env.reset();
   env.watchdog_cycles = 0;
   int paused = 4;
+
+  // Choose unicast inputs beside multicast input 0, sending away from outputs 1 and 4
+  const int senders = std::min(8, env.num_ports - 1);
+  const int first_sender = env.num_ports >= 16 ? 8 : 1;
+  std::vector<int> outputs;
+  for (int j = 16; static_cast<int>(outputs.size()) < senders; ++j) {
+    const int output = j % env.num_ports;
+    if (output != 1 && output != paused) outputs.push_back(output);
+  }
+
   env.egress_xoff[paused] = 1;
   for (int n = 0; n < 3; ++n) env.send_multicast(0, (1u << 1) | (1u << paused), 0);
-  for (int p = 8; p < 16; ++p) env.send(p, p + 8, p % 4);
+  for (int k = 0; k < senders; ++k) env.send(first_sender + k, outputs[k], (first_sender + k) % 4);
   env.run_until(
       [&] {
         for (const auto& delivery : env.deliveries) {
@@ -791,10 +821,11 @@ void test_mcast_reset_residue(Env& env) {
   // Send traffic again through the same multicast queue and the output that was paused
   size_t before = env.deliveries.size();
   for (int n = 0; n < 4; ++n) env.send_multicast(0, (1u << 1) | (1u << paused) | (1u << 7), 0);
-  for (int p = 8; p < 16; ++p) env.send(p, paused, p % 4);
+  for (int k = 0; k < senders; ++k) env.send(first_sender + k, paused, (first_sender + k) % 4);
   finish(env, 4000);
   say("%zu copies and cells delivered after the reset", env.deliveries.size() - before);
-  env.check(env.deliveries.size() - before == 12 + 8, "traffic after the reset not delivered in full");
+  env.check(env.deliveries.size() - before == static_cast<size_t>(12 + senders),
+            "traffic after the reset not delivered in full");
 }
 
 void test_mcast_build_off(Env& env) {
@@ -943,7 +974,8 @@ void test_promo_lone_cell(Env& env) {
   set_thresholds(env, 2, 4, 64);
   IssueLog log(env);
   env.on_cycle = [&](const emb::CycleOut& out) { log.observe(out); };
-  uint64_t id = log.send(6, 11, 2);
+  const int output = 11 % env.num_ports;
+  uint64_t id = log.send(6, output, 2);
   finish(env, 8000);
   env.check(log.issued(id), "the lone cell was never issued");
   say("lone cell under thresholds (2, 4) issued after %lld slots, age limit 64", static_cast<long long>(log.wait(id)));
@@ -952,13 +984,13 @@ void test_promo_lone_cell(Env& env) {
 
   // Hold a head past the stamp range, releasing it where its stamp alone would not promote it
   env.watchdog_cycles = 0;
-  env.egress_xoff[11] = 1 << 2;
-  uint64_t held = log.send(6, 11, 2);
+  env.egress_xoff[output] = 1 << 2;
+  uint64_t held = log.send(6, output, 2);
   env.run_until([&] { return env.expected.at(held).last_beat_cycle != 0; }, 200, "the held cell to arrive");
   int64_t release = stamp_slot(env.expected.at(held).last_beat_cycle) + 1024 + 8;
   while (env.cycle() / 8 < release) env.step();
   env.check(!log.issued(held), "a cell of a paused class was issued");
-  env.egress_xoff[11] = 0;
+  env.egress_xoff[output] = 0;
   env.run(8 * 8);
   env.check(log.issued(held), "a head held past the stamp range was not issued within 8 slots of the pause ending");
   say("head held for 1032 slots issued at once after the pause");
@@ -1003,20 +1035,27 @@ std::array<uint64_t, emb::kClasses> class_starts(const Env& env, const std::unor
 class Congestion {
  public:
   Congestion(Env& env, int output, std::array<double, emb::kClasses> rate)
-      : env_(env), output_(output), rate_(rate), rng_(mix64(env.options.seed + 31)), xoff_(env.num_ports, 0) {}
+      : env_(env),
+        output_(output),
+        stride_(std::min(8, env.num_ports / 2)),
+        rate_(rate),
+        rng_(mix64(env.options.seed + 31)),
+        xoff_(env.num_ports, 0) {
+    env.check(stride_ >= emb::kClasses, "congestion needs two inputs per class");
+  }
 
   void observe(const emb::CycleOut& out) {
     for (int p = 0; p < env_.num_ports; ++p) xoff_[p] = out.port[p].ingress_xoff;
   }
 
-  // Offer slots of arrivals, class c from inputs c and 8 + c
+  // Offer slots of arrivals, class c from inputs c and c + 8 (c + 4 below 16 ports)
   void run_slots(int slots) {
     std::uniform_real_distribution<double> unit(0.0, 1.0);
     for (int slot = 0; slot < slots; ++slot) {
       env_.run_to_phase(0);
       for (int c = 0; c < emb::kClasses; ++c) {
         for (int copy = 0; copy < 2; ++copy) {
-          int input = 8 * copy + c;
+          int input = stride_ * copy + c;
           if ((xoff_[input] >> c) & 1) continue;
           if (unit(rng_) < rate_[c] / 2) cls_of[env_.send(input, output_, c)] = c;
         }
@@ -1030,6 +1069,7 @@ class Congestion {
  private:
   Env& env_;
   int output_;
+  int stride_;
   std::array<double, emb::kClasses> rate_;
   std::mt19937_64 rng_;
   std::vector<uint8_t> xoff_;
@@ -1529,6 +1569,16 @@ std::vector<uint64_t> send_queue(Env& env, int input, int output, int cls, int c
   return ids;
 }
 
+// Stop an output and send a queue to it, then wait until its copies sit in the egress buffer
+std::vector<uint64_t> hold_at_egress(Env& env, int input, int output, int cls, int count) {
+  env.tready_force[output] = 0;
+  auto ids = send_queue(env, input, output, cls, count);
+  env.run_until([&] { return env.issue_count[input][output] >= static_cast<uint64_t>(count); }, 4000,
+                "the " + std::to_string(count) + " cells to be issued");
+  env.run(40);
+  return ids;
+}
+
 int cell_number(Env& env, uint64_t id, int want_bank) {
   int bank = -1;
   int cell = -1;
@@ -1609,8 +1659,10 @@ TrafficConfig background(double load, std::array<double, emb::kClasses> weights)
 // its last beat, which is after its bitmap is written and before it is linked
 void plant_fanout(Env& env, uint64_t id, int64_t start, const std::vector<int>& flips) {
   while (env.cycle() < start + 7) env.step();
-  env.check(env.expected.at(id).last_beat_cycle == static_cast<uint64_t>(start + 7),
-            "multicast cell " + std::to_string(id) + " did not end in the cycle planned");
+  const uint64_t last = env.expected.at(id).last_beat_cycle;
+  env.check(last == static_cast<uint64_t>(start + 7),
+            "multicast cell " + std::to_string(id) + " did not end in the cycle planned (" +
+                std::to_string(start + 7) + "), last beat " + (last ? "in cycle " + std::to_string(last) : "not yet"));
   env.check(env.inject_fanout_error(id, flips), "cannot flip the bitmap of multicast cell " + std::to_string(id) +
                                                     " between its allocation and its linking");
 }
@@ -1814,6 +1866,46 @@ void test_ecc_single_input(Env& env) {
   say("every counter agrees with the model");
 }
 
+// Correct a multicast bitmap with a fresh log, once in a data bit and once in a check bit, so that
+// the logged syndrome depends on the bitmap's width
+void test_ecc_single_fanout(Env& env) {
+  env.reset();
+  require_ecc(env);
+  env.check(env.options.mcast_en, "this test needs a build with multicast");
+  const int input = 5;
+  const int width = env.num_ports;
+  const uint32_t bitmap = (1u << 3) | (1u << (14 % width));
+  env.check(!env.apb_write(reg::kIrqEnable, 0x31), "IRQ_ENABLE write failed");
+
+  for (int round = 0; round < 2; ++round) {
+    // Plant the flip while the cell is between its allocation and its linking
+    env.run_until([&] { return env.ingress_idle(); }, 4000, "the ingress drivers to empty");
+    const int64_t start = env.cycle() + 1;
+    uint64_t id = env.send_multicast(input, bitmap, 1 + round);
+    const std::vector<int> flips = {round == 0 ? pick(env, 0, width - 1) : width + pick(env, 0, hamming_bits(width))};
+    plant_fanout(env, id, start, flips);
+    int bank = -1;
+    int number = -1;
+    env.check(env.find_cell(id, &bank, &number), "the multicast cell is not in its input buffer");
+    say("flipped bit %d of the %d-bit bitmap word of multicast cell %d in bank %d", flips[0], width, number, bank);
+
+    // Deliver it beside other traffic, to exactly its bitmap
+    env.start_traffic(background(0.3, {1, 1, 1, 1}), env.options.seed + round);
+    wait_gone(env, {id});
+    env.stop_traffic();
+    env.check(copies_by_cell(env)[id] == bitmap, "the multicast cell did not reach exactly its bitmap");
+    check_log(env, {false, kMemFanout, input, bank, number, expected_syndrome(width, flips), false});
+    check_irq_bit(env, kIrqCorrected, true);
+    expect_stat(env, input, emb::kStatInputCorrected, static_cast<uint64_t>(round + 1));
+    clear_log(env);
+    env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqCorrected), "IRQ_STATUS write failed");
+    check_irq_bit(env, kIrqCorrected, false);
+  }
+  finish(env);
+  env.check_stat_counters();
+  say("every counter agrees with the model");
+}
+
 // Read a corrected-word counter that unplaced free-list reads have left open to the model, and
 // check that it counted at least one word
 uint64_t read_unplaced_count(Env& env, int port, int index) {
@@ -1878,10 +1970,7 @@ void test_ecc_single_egress(Env& env) {
   env.start_traffic(background(0.3, {1, 0, 1, 1}), env.options.seed);
 
   // Stop the egress, so that two cells fill the transmit buffer and the third stays in its bank
-  env.tready_force[output] = 0;
-  auto ids = send_queue(env, input, output, cls, 3);
-  env.run_until([&] { return env.issue_count[input][output] >= 3; }, 4000, "the three cells to be issued");
-  env.run(40);
+  auto ids = hold_at_egress(env, input, output, cls, 3);
   int row = pick(env, 0, 3);
   std::vector<int> flips = {pick(env, 0, kRowBits - 1)};
   env.check(env.inject_egress_error(ids[2], output, row, flips), "cannot flip a row of a queued egress copy");
@@ -1906,16 +1995,13 @@ void test_ecc_single_egress(Env& env) {
 void test_ecc_single_egress_queue(Env& env) {
   env.reset();
   require_ecc(env);
-  const int input = 8;
+  const int input = 8 % env.num_ports;
   const int output = 22 % env.num_ports;
   const int cls = 2;
   env.check(!env.apb_write(reg::kIrqEnable, 0x31), "IRQ_ENABLE write failed");
 
   // Stop the egress: two copies start and fill the transmit buffer, three stay queued
-  env.tready_force[output] = 0;
-  auto ids = send_queue(env, input, output, cls, 5);
-  env.run_until([&] { return env.issue_count[input][output] >= 5; }, 4000, "the five cells to be issued");
-  env.run(40);
+  auto ids = hold_at_egress(env, input, output, cls, 5);
 
   // Flip one bit of the link entry of the fourth copy, which names the fifth and is read when the
   // fourth starts
@@ -2055,10 +2141,7 @@ void test_egress_tuser(Env& env) {
   env.check(!env.apb_write(reg::kIrqEnable, 0x34), "IRQ_ENABLE write failed");
 
   // Hold the third cell in its egress bank behind a stopped egress
-  env.tready_force[output] = 0;
-  auto ids = send_queue(env, input, output, cls, 3);
-  env.run_until([&] { return env.issue_count[input][output] >= 3; }, 4000, "the three cells to be issued");
-  env.run(40);
+  auto ids = hold_at_egress(env, input, output, cls, 3);
   int row = pick(env, 0, 3);
   std::vector<int> flips = two_bits(env, 0, kRowBits - 1);
   env.check(env.inject_egress_error(ids[2], output, row, flips), "cannot flip a row of a queued egress copy");
@@ -2219,9 +2302,13 @@ void test_flush_fanout(Env& env) {
   env.reset();
   require_ecc(env);
   env.check(env.options.mcast_en, "this test needs a build with multicast");
-  const int input = 9;
+
+  // Keep the input off the first six inputs, whose cells would otherwise go on its wire ahead of
+  // the planned ones. Keep the busy output clear of their class 0 cells, which its pause would hold.
+  const int input = env.num_ports >= 16 ? 9 : env.num_ports - 1;
+  const int busy = env.num_ports >= 16 ? 13 : 0;
   Conservation conservation(env);
-  FlushWatch watch{IssueWatch{input, 13 % env.num_ports, 0}};
+  FlushWatch watch{IssueWatch{input, busy, 0}};
   env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(env, out); };
   for (int p = 0; p < 6; ++p) {
     for (int n = 0; n < 4; ++n) conservation.note(env.send(p, (p + n + 1) % env.num_ports, n));
@@ -2230,7 +2317,6 @@ void test_flush_fanout(Env& env) {
   // Hold twelve cells of the input and release them so that they are issued a pair per slot
   // around the flush. The multicast cell ends at phase 6, so its last row is written in phase 0,
   // its bitmap is read then for linking in the next cycle, and the flush starts in phase 2.
-  const int busy = 13 % env.num_ports;
   set_pause(env, busy, 0, true);
   env.run_to_phase(7);
   const int64_t start = env.cycle() + 1 + 8 * 12;
@@ -2279,7 +2365,7 @@ void test_flush_fanout(Env& env) {
 void test_flush_free_list(Env& env) {
   env.reset();
   require_ecc(env);
-  const int input = 10;
+  const int input = 10 % env.num_ports;
   const int bank = 0;
   Conservation conservation(env);
   FlushWatch watch{IssueWatch{input, 0, 0}};
@@ -2445,7 +2531,7 @@ void test_irq_registers(Env& env) {
 void test_flush_reset(Env& env) {
   env.reset();
   require_ecc(env);
-  const int input = 11;
+  const int input = 11 % env.num_ports;
   Conservation conservation(env);
   FlushWatch watch{IssueWatch{input, 19 % env.num_ports, 3}};
   env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(env, out); };
@@ -2661,6 +2747,7 @@ const TestEntry kTests[] = {
     {"stats_reset", test_stats_reset},
     {"stats_build_off", test_stats_build_off},
     {"ecc_single_input", test_ecc_single_input},
+    {"ecc_single_fanout", test_ecc_single_fanout},
     {"ecc_single_free_list", test_ecc_single_free_list},
     {"ecc_single_egress", test_ecc_single_egress},
     {"ecc_single_egress_queue", test_ecc_single_egress_queue},

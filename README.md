@@ -84,7 +84,7 @@ register header is `sw/emb_cioq_regs.h`.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the 32-port and 8-port builds and the 8-port build without multicast, statistics and SECDED |
 | `make elab` | Yosys reads the same three builds and rejects latches, loops and driver faults |
-| `make test` | Unit testbenches, top-level tests against the reference model on the 32-port build and on the 8-port build without multicast, statistics and SECDED, and the target measurements |
+| `make test` | Unit testbenches, every top-level test against the reference model on the 32-port and 8-port builds, a list of them on the 8-port build without multicast, statistics and SECDED, and the target measurements |
 | `make mutants` | Runs the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of the tree against its test |
 | `make synth` | Synthesis for ASAP7 and static timing at the slow corner, outside CI (`syn/README.rst`) |
 | `.ci/run` | Runs `make lint elab test` and `make mutants`; this is the command CI runs |
@@ -193,7 +193,6 @@ formal proofs.
 | Issue | Reason |
 | --- | --- |
 | An uncorrectable error in an egress link memory or free list is not recovered | It raises `irq_fatal_o` (`EGRESS_FATAL`) and is logged, but the output keeps running on the word as read, so cells at that output can be lost or repeated and a credit count can go below zero until the core is reset. Fencing the output is later work. Only corrected errors in these memories are tested. |
-| The memory-error tests run at 32 ports only | The harness's error injection assumes the 32-port word widths: at 8 ports `ecc_single_input` stops because the fanout RAM words are narrower, and `ecc_single_egress_queue` crashes. CI runs these tests on the 32-port build, where they pass. |
 | The hold that keeps a second flush from starting in `D+1` to `D+9` is not exercised | No queue word is read from `D` to `D+8`, so no test can reach it without forcing a report; it is checked by reasoning and by an assertion on the flush length only. |
 | Some error-log and status checks are loose | The model treats the error log and the corrected-error status as unknown where the specification leaves the order of queue-word reads to the design (free-list positions, the egress link word of a started cell), and the tests check those fields themselves. The order in which errors found in one cycle are logged is checked only by the statistics and control unit test. |
 | Multicast queues have no service bound | They are not aged, and multicast has precedence over unicast and higher multicast classes over lower ones, so a low multicast class can wait without limit under higher-class multicast load. A downstream pause raised only in issue cycles makes one multicast grant in three send nothing. |
