@@ -69,6 +69,9 @@ module emb_voq_free_list
   logic              ram_we;
   logic [CELL_W-1:0] ram_wdata;
   logic [CODE_W-1:0] ram_wcode;
+  logic [CODE_W-1:0] skid_code;
+  logic [CODE_W-1:0] read_free_code;
+  logic [CODE_W-1:0] release_code;
 
   // Fetched head, checked into a register ahead of its allocation
   logic              fetch_q;
@@ -104,6 +107,7 @@ module emb_voq_free_list
   always_comb begin
     ram_we = 1'b1;
     ram_wdata = skid_q;
+    ram_wcode = skid_code;
     skid_valid_d = 1'b0;
     skid_d = skid_q;
     if (skid_hold) begin
@@ -116,12 +120,14 @@ module emb_voq_free_list
       end
     end else if (read_free_i) begin
       ram_wdata = read_free_addr_i;
+      ram_wcode = read_free_code;
       if (release_i) begin
         skid_valid_d = 1'b1;
         skid_d = release_addr_i;
       end
     end else if (release_i) begin
       ram_wdata = release_addr_i;
+      ram_wcode = release_code;
     end else begin
       ram_we = 1'b0;
     end
@@ -226,12 +232,30 @@ module emb_voq_free_list
   logic corrected;
   logic uncorrectable;
 
+  // Encode each source ahead of the write select, because a release comes
+  // late in the cycle from the ingress header check
   emb_secded_enc #(
       .DATA_W(CELL_W),
       .ECC_EN(ECC_EN)
-  ) u_enc (
-      .data_i(ram_wdata),
-      .code_o(ram_wcode)
+  ) u_enc_skid (
+      .data_i(skid_q),
+      .code_o(skid_code)
+  );
+
+  emb_secded_enc #(
+      .DATA_W(CELL_W),
+      .ECC_EN(ECC_EN)
+  ) u_enc_read_free (
+      .data_i(read_free_addr_i),
+      .code_o(read_free_code)
+  );
+
+  emb_secded_enc #(
+      .DATA_W(CELL_W),
+      .ECC_EN(ECC_EN)
+  ) u_enc_release (
+      .data_i(release_addr_i),
+      .code_o(release_code)
   );
 
   emb_secded_dec #(
