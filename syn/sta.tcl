@@ -41,6 +41,14 @@ foreach group {reg2reg in2reg reg2out in2out} {
 }
 set tns [format %.0f [total_negative_slack -max]]
 puts $summary "tns|$tns|-|-"
+
+# Worst path again without the reset synchronizer, whose one flop drives every
+# reset pin with no buffer tree before placement
+set sync [get_cells -quiet u_reset_sync*]
+if {[llength $sync] > 0} {
+  set_false_path -from $sync
+  puts $summary [worst_line without_reset_sync]
+}
 close $summary
 puts "sta: $name done, report in $report"
 exit
