@@ -1636,6 +1636,13 @@ void check_irq_bit(Env& env, int bit, bool set) {
                                                (set ? " is clear" : " is set"));
 }
 
+// Clear the log and the CORRECTED status, and check that the status bit falls
+void clear_corrected(Env& env) {
+  clear_log(env);
+  env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqCorrected), "IRQ_STATUS write failed");
+  check_irq_bit(env, kIrqCorrected, false);
+}
+
 // Read one counter with the core settled and compare its running sum with the model and the test
 void expect_stat(Env& env, int port, int index, uint64_t want) {
   env.run(32);
@@ -1817,9 +1824,7 @@ void test_ecc_single_input(Env& env) {
   check_log(env, {false, kMemCell, input, 0, 4 * cell + row, expected_syndrome(kRowBits, flips), false});
   check_irq_bit(env, kIrqCorrected, true);
   expect_stat(env, input, emb::kStatInputCorrected, 1);
-  clear_log(env);
-  env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqCorrected), "IRQ_STATUS write failed");
-  check_irq_bit(env, kIrqCorrected, false);
+  clear_corrected(env);
 
   // Correct the link entry of the first cell, which names the third and is read when the first leaves
   set_pause(env, output, cls, true);
@@ -1897,9 +1902,7 @@ void test_ecc_single_fanout(Env& env) {
     check_log(env, {false, kMemFanout, input, bank, number, expected_syndrome(width, flips), false});
     check_irq_bit(env, kIrqCorrected, true);
     expect_stat(env, input, emb::kStatInputCorrected, static_cast<uint64_t>(round + 1));
-    clear_log(env);
-    env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqCorrected), "IRQ_STATUS write failed");
-    check_irq_bit(env, kIrqCorrected, false);
+    clear_corrected(env);
   }
   finish(env);
   env.check_stat_counters();
@@ -1926,9 +1929,7 @@ void check_free_log(Env& env, int memory, int port, int bank, int data_bits, con
   env.check(address < static_cast<uint32_t>(positions), "ERR_ADDR " + std::to_string(address) +
                                                             " is not a position of the free list");
   check_irq_bit(env, kIrqCorrected, true);
-  clear_log(env);
-  env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqCorrected), "IRQ_STATUS write failed");
-  check_irq_bit(env, kIrqCorrected, false);
+  clear_corrected(env);
 }
 
 // Plant a corrected error in every word of a free list, because the specification leaves the list
@@ -2027,8 +2028,7 @@ void test_ecc_single_egress_queue(Env& env) {
   check_irq_bit(env, kIrqCorrected, true);
   expect_stat(env, output, emb::kStatOutputCorrected, 1);
   expect_stat(env, input, emb::kStatInputCorrected, 0);
-  clear_log(env);
-  env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqCorrected), "IRQ_STATUS write failed");
+  clear_corrected(env);
 
   // Pass enough cells through the output that every word of both free lists is written
   const int fill = 3 * kEgressBankCells;
