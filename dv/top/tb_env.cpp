@@ -803,15 +803,7 @@ void Env::lose(const emb::CellEvent& event) {
   --pending_count_;
 }
 
-uint32_t Env::apb_read(uint16_t addr, bool* error) {
-  run_until([this] { return !apb_op_; }, 64, "the APB master");
-  apb_op_ = ApbOp{false, addr, 0, 0};
-  apb_stage_ = 1;
-  apb_done_ = false;
-  run_until([this] { return apb_done_; }, 16 + kApbWaitBound, "an APB read to complete");
-  if (error) *error = apb_error_;
-  return apb_rdata_;
-}
+uint32_t Env::apb_read(uint16_t addr, bool* error) { return apb_read_strobed(addr, 0, 0, error); }
 
 uint32_t Env::apb_read_strobed(uint16_t addr, uint8_t strobe, uint32_t data, bool* error) {
   run_until([this] { return !apb_op_; }, 64, "the APB master");
