@@ -16,10 +16,11 @@ VFLAGS := -Wall -Wno-fatal --assert -O2 --x-assign unique --x-initial unique --x
           +incdir+rtl/lib $(VLT)
 CXXFLAGS_TB := -O2 -std=c++20
 
-# Unit and top-level test targets add themselves here
+# Unit and top-level test targets add themselves here, and proofs likewise
 TEST_TARGETS :=
+FORMAL_TARGETS :=
 
-.PHONY: all lint lint-verilator lint-slang elab test clean
+.PHONY: all lint lint-verilator lint-slang elab test formal clean
 
 all: lint elab test
 
@@ -49,10 +50,15 @@ elab:
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab_8.log -c syn/elab.tcl -- 8 $(RTL_F_8P)
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab_8_lean.log -c syn/elab.tcl -- 8 $(RTL_F_LEAN)
 
-include $(sort $(wildcard dv/*/build.mk dv/unit/*/build.mk syn/*.mk))
+include $(sort $(wildcard dv/*/build.mk dv/unit/*/build.mk dv/formal/*/build.mk syn/*.mk))
 
 test: $(TEST_TARGETS)
 	@echo "test: all test targets finished"
+
+# Every proof fails the target when it fails, times out or stays undecided
+formal: $(FORMAL_TARGETS)
+	@test -n "$(FORMAL_TARGETS)" || { echo "formal: no proofs found"; exit 1; }
+	@echo "formal: all proofs passed"
 
 clean:
 	rm -rf $(BUILD)
