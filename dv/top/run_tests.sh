@@ -44,9 +44,10 @@ run_one() {
   local name=${1%:*}
   local seed=${1#*:}
   local log="$out/logs/$name.$seed.log"
+  local start=$SECONDS
   if timeout 900 "$binary" --test "$name" --seed "$seed" --targets-out "$out/targets.part.$name" "${plusargs[@]}" \
       >"$log" 2>&1; then
-    echo "PASS $name seed $seed"
+    echo "PASS $name seed $seed ($((SECONDS - start)) s)"
   else
     echo "FAIL $name seed $seed ($(grep -m1 -E '^FAIL|%Error' "$log" | cut -c1-300 || true), log $log)"
   fi
