@@ -4,11 +4,11 @@
 
 #include <cstring>
 #include <memory>
+#include <stdexcept>
 #include <string>
 #include <type_traits>
 
 #include "Vemb_cioq.h"
-#include "Vemb_cioq___024root.h"
 #include "emb_model.h"
 #include "verilated.h"
 #include "verilated_syms.h"
@@ -42,6 +42,15 @@ uint32_t get_field(const T& signal, int lsb, int width) {
   return value;
 }
 
+// Bits of a signal reached through its scope, stored least significant byte first
+inline uint32_t bytes_field(const uint8_t* data, int lsb, int width) {
+  uint32_t value = 0;
+  for (int b = 0; b < width; ++b) {
+    value |= static_cast<uint32_t>((data[(lsb + b) / 8] >> ((lsb + b) % 8)) & 1) << b;
+  }
+  return value;
+}
+
 class Dut {
  public:
   Dut(int argc, char** argv, int num_ports) : num_ports_(num_ports) {
@@ -54,9 +63,19 @@ class Dut {
     top_->eval();
     top_->rst_ni = 0;
     top_->eval();
+    // Observation points by scope, so that builds with and without module inlining agree
     const VerilatedScope* scope = context_->scopeFind("TOP.emb_cioq");
-    const VerilatedVar* point = scope ? scope->varFind("flush_start") : nullptr;
-    flush_start_ = point ? static_cast<const uint8_t*>(point->datap()) : nullptr;
+    auto point = [&](const char* name) -> const uint8_t* {
+      const VerilatedVar* var = scope ? scope->varFind(name) : nullptr;
+      return var ? static_cast<const uint8_t*>(var->datap()) : nullptr;
+    };
+    flush_start_ = point("flush_start");
+    issue_valid_ = point("issue_valid");
+    issue_xfer_ = point("issue_xfer");
+    issue_mcast_ = point("issue_mcast");
+    if (issue_valid_ == nullptr || issue_xfer_ == nullptr || issue_mcast_ == nullptr) {
+      throw std::runtime_error("the core has no issue observation points");
+    }
   }
 
   // A public array below the top (scope path as in the RTL hierarchy), one entry per word
@@ -125,11 +144,10 @@ class Dut {
     out.irq = top_->irq_o;
     out.irq_fatal = top_->irq_fatal_o;
 
-    // Read the observation points through the root
-    auto* root = top_->rootp;
-    out.issue_valid = root->emb_cioq__DOT__issue_valid;
+    // Read the observation points
+    out.issue_valid = *issue_valid_ & 1;
     for (int i = 0; i < num_ports_; ++i) {
-      uint32_t entry = get_field(root->emb_cioq__DOT__issue_xfer, 11 * i, 11);
+      uint32_t entry = bytes_field(issue_xfer_, 11 * i, 11);
       emb::Xfer& xfer = out.issue[i];
       xfer.matched = (entry >> 10) & 1;
       xfer.output = (entry >> 5) & 0x1F;
@@ -144,16 +162,15 @@ class Dut {
     // Multicast entries are 69 bits wide, so they are read only in an issue cycle
     out.mcast = {};
     if (out.issue_valid) {
-      const auto& mcast = root->emb_cioq__DOT__issue_mcast;
       for (int i = 0; i < num_ports_; ++i) {
         const int base = 69 * i;
         emb::McastXfer& entry = out.mcast[i];
-        entry.dest = get_field(mcast, base, 32);
-        entry.grant = get_field(mcast, base + 32, 32);
-        entry.last = get_bit(mcast, base + 64);
-        entry.head_bank = get_bit(mcast, base + 65);
-        entry.cls = static_cast<int>(get_field(mcast, base + 66, 2));
-        entry.valid = get_bit(mcast, base + 68);
+        entry.dest = bytes_field(issue_mcast_, base, 32);
+        entry.grant = bytes_field(issue_mcast_, base + 32, 32);
+        entry.last = bytes_field(issue_mcast_, base + 64, 1);
+        entry.head_bank = bytes_field(issue_mcast_, base + 65, 1);
+        entry.cls = static_cast<int>(bytes_field(issue_mcast_, base + 66, 2));
+        entry.valid = bytes_field(issue_mcast_, base + 68, 1);
       }
     }
   }
@@ -171,6 +188,9 @@ class Dut {
  private:
   int num_ports_;
   const uint8_t* flush_start_ = nullptr;
+  const uint8_t* issue_valid_ = nullptr;
+  const uint8_t* issue_xfer_ = nullptr;
+  const uint8_t* issue_mcast_ = nullptr;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vemb_cioq> top_;
 };
