@@ -26,3 +26,9 @@ test-engine: $(foreach ports,$(ENGINE_PORTS),$(ENGINE_BUILD)/ports$(ports)/Vengi
 	exit $$status
 
 TEST_TARGETS += test-engine
+
+# The 4-port build alone, for planted faults that it catches
+.PHONY: test-engine-p4
+test-engine-p4: $(ENGINE_BUILD)/ports4/Vengine_tb
+	@echo "engine: running at 4 ports"
+	$(ENGINE_BUILD)/ports4/Vengine_tb +verilator+rand+reset+2 +seed=$$((4 * 7919 + 1))

@@ -31,3 +31,10 @@ test-mcast: $(MCAST_BUILD)/p4/tb_mcast $(MCAST_BUILD)/p32/tb_mcast
 	exit $$status
 
 TEST_TARGETS += test-mcast
+
+# The 4-port build alone, for planted faults that it catches
+.PHONY: test-mcast-p4
+test-mcast-p4: $(MCAST_BUILD)/p4/tb_mcast
+	@set -o pipefail; echo "mcast: running at 4 ports"; \
+	$(MCAST_BUILD)/p4/tb_mcast +verilator+rand+reset+2 | tee $(MCAST_BUILD)/p4/run.log; \
+	grep -q '^[0-9]* passed, 0 failed$$' $(MCAST_BUILD)/p4/run.log

@@ -36,3 +36,10 @@ test-rb: $(RB_BUILD)/p4/tb_rb $(RB_BUILD)/p32/tb_rb
 	exit $$status
 
 TEST_TARGETS += test-rb
+
+# The 4-port build alone, for planted faults that it catches
+.PHONY: test-rb-p4
+test-rb-p4: $(RB_BUILD)/p4/tb_rb
+	@set -o pipefail; echo "rb: running at 4 ports"; \
+	$(RB_BUILD)/p4/tb_rb +verilator+rand+reset+2 | tee $(RB_BUILD)/p4/run.log; \
+	grep -q '^[0-9]* passed, 0 failed$$' $(RB_BUILD)/p4/run.log

@@ -32,3 +32,11 @@ test-stats: $(foreach config,$(STATS_CONFIGS),$(STATS_BUILD)/$(config)/tb_stats)
 	exit $$status
 
 TEST_TARGETS += test-stats
+
+# A 4-port build with statistics and SECDED, for planted faults that it catches. CI
+# runs it only for those faults.
+.PHONY: test-stats-p4
+test-stats-p4: $(STATS_BUILD)/p4s1e1/tb_stats
+	@set -o pipefail; echo "stats: running p4s1e1"; \
+	$(STATS_BUILD)/p4s1e1/tb_stats +verilator+rand+reset+2 | tee $(STATS_BUILD)/p4s1e1/run.log; \
+	grep -q '^[0-9]* passed, 0 failed$$' $(STATS_BUILD)/p4s1e1/run.log
