@@ -6,7 +6,7 @@ MUTANT_TOP_TESTS := header_errors apb_registers apb_read_strobes pair_in_order e
                     mcast_broadcast mcast_alternating mcast_paused_output stats_counters \
                     random_uniform_moderate random_bursty random_mcast_uniform
 
-.PHONY: mutants test-top-mutant
+.PHONY: mutants mutants-formal test-top-mutant
 
 # The top level at 8 ports with a short list of tests, for units without a testbench of their own
 test-top-mutant: $(MUTANT_TOP_BIN)
@@ -17,5 +17,10 @@ test-top-mutant: $(MUTANT_TOP_BIN)
 	    || { tail -n 3 $(BUILD)/top/$$test.log; exit 1; }; \
 	done
 
+# The rows run by simulation tests, which CI runs, and the rows run by proofs, which
+# run with the proofs outside CI
 mutants:
-	dv/mutants/run.sh $(MUTANT_TABLE) $(BUILD)/mutants $(JOBS)
+	MUTANT_SELECT=sim MUTANT_BASE_BUILD=$(abspath $(BUILD)) dv/mutants/run.sh $(MUTANT_TABLE) $(BUILD)/mutants $(JOBS)
+
+mutants-formal:
+	MUTANT_SELECT=formal MUTANT_BASE_BUILD=$(abspath $(BUILD)) dv/mutants/run.sh $(MUTANT_TABLE) $(BUILD)/mutants-formal $(JOBS)

@@ -12,20 +12,20 @@ TABLE_HEADER = ("# Deliberate test bugs. Each row is a fault planted in a copy o
 
 # Test that should catch a fault in each unit
 UNIT_TESTS = {
-    "emb_voq_buffer.sv": "test-voq",
-    "emb_voq_free_list.sv": "test-voq",
-    "emb_voq_mcast_window.sv": "test-voq",
-    "emb_voq_flush.sv": "test-voq",
+    "emb_voq_buffer.sv": "test-voq-cells64",
+    "emb_voq_free_list.sv": "test-voq-cells64",
+    "emb_voq_mcast_window.sv": "test-voq-cells64",
+    "emb_voq_flush.sv": "test-voq-cells64",
     "lib/emb_secded_enc.sv": "test-secded",
     "lib/emb_secded_dec.sv": "test-secded",
-    "emb_rb_slice.sv": "test-rb",
-    "emb_rb_credit.sv": "test-rb",
-    "emb_request_builder.sv": "test-rb",
-    "emb_match_engine.sv": "test-engine",
-    "lib/emb_rr_arbiter.sv": "test-engine",
-    "emb_mcast_sched.sv": "test-mcast",
-    "emb_stats.sv": "test-stats",
-    "emb_err_log.sv": "test-stats",
+    "emb_rb_slice.sv": "test-rb-p4",
+    "emb_rb_credit.sv": "test-rb-p4",
+    "emb_request_builder.sv": "test-rb-p4",
+    "emb_match_engine.sv": "test-engine-p4",
+    "lib/emb_rr_arbiter.sv": "test-engine-p4",
+    "emb_mcast_sched.sv": "test-mcast-p4",
+    "emb_stats.sv": "test-stats-p4",
+    "emb_err_log.sv": "test-stats-p4",
 }
 DEFAULT_TEST = "test-top-mutant"
 

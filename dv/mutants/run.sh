@@ -1,12 +1,17 @@
 #!/usr/bin/env bash
 # Apply each planted fault of the table to a copy of the tree and run its test
 # Usage: run.sh TABLE OUTPUT_DIR JOBS [ID...]
+# MUTANT_SELECT=sim takes the rows run by a simulation test, formal the rows run by a
+# proof (test formal-*); unset, every row.
+# The unchanged tree's tests run in place with BUILD set to MUTANT_BASE_BUILD (default
+# build), so that binaries already built there are reused.
 set -u
 table=$(realpath "$1")
 out=$(realpath -m "$2")
 jobs=$3
 shift 3
 root=$(realpath "$(dirname "$0")/../..")
+base_build=$(realpath -m "${MUTANT_BASE_BUILD:-$root/build}")
 timeout_s=${MUTANT_TIMEOUT:-1800}
 rm -rf "$out/source" "$out/results.txt"
 mkdir -p "$out/source"
@@ -24,7 +29,7 @@ if command -v ccache >/dev/null 2>&1; then
   export OBJCACHE=ccache CCACHE_DIR=$out/ccache CCACHE_BASEDIR=$out CCACHE_NOHASHDIR=1
 fi
 
-# Run one test in a fresh copy; the unchanged tree is the row called baseline-TEST
+# Apply one row to a fresh copy and run its test
 run_one() {
   local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
   local dir=$out/$id
@@ -35,27 +40,25 @@ run_one() {
     return
   fi
 
-  if [ "${id#baseline-}" = "$id" ]; then
-    if [ ! -f "$dir/tree/$file" ]; then
-      echo "$id no-file"
-      return
-    fi
-
-    # Find the drawn line where it was, or moved by at most 50 lines
-    local found
-    found=$(OLD="$old" LINE="$line" awk '
-      { text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text) }
-      text == ENVIRON["OLD"] { d = NR - ENVIRON["LINE"]; if (d < 0) d = -d
-                               if (d <= 50 && (best == "" || d < bestd)) { best = NR; bestd = d } }
-      END { print best }' "$dir/tree/$file")
-    if [ -z "$found" ]; then
-      rm -rf "$dir/tree"
-      echo "$id line-gone"
-      return
-    fi
-    OLD="$old" NEW="$new" LINE="$found" perl -i -pe \
-      'if ($. == $ENV{LINE}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ }' "$dir/tree/$file"
+  if [ ! -f "$dir/tree/$file" ]; then
+    echo "$id no-file"
+    return
   fi
+
+  # Find the drawn line where it was, or moved by at most 50 lines
+  local found
+  found=$(OLD="$old" LINE="$line" awk '
+    { text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text) }
+    text == ENVIRON["OLD"] { d = NR - ENVIRON["LINE"]; if (d < 0) d = -d
+                             if (d <= 50 && (best == "" || d < bestd)) { best = NR; bestd = d } }
+    END { print best }' "$dir/tree/$file")
+  if [ -z "$found" ]; then
+    rm -rf "$dir/tree"
+    echo "$id line-gone"
+    return
+  fi
+  OLD="$old" NEW="$new" LINE="$found" perl -i -pe \
+    'if ($. == $ENV{LINE}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ }' "$dir/tree/$file"
 
   timeout "$timeout_s" make -C "$dir/tree" "$test" BUILD="$dir/build" JOBS=1 > "$dir/log" 2>&1
   local status=$?
@@ -78,8 +81,8 @@ run_one() {
     result=timeout
   elif grep -q 'no binary, build failed' "$dir/log"; then
     result=no-build
-  elif grep -Eq '\*\*\* \[[^]]*: test-[a-z0-9-]+\] Error' "$dir/log"; then
-    # Make names the failing recipe: the test's own run is a kill, any build step is not
+  elif grep -Eq '\*\*\* \[[^]]*: (test|formal)-[a-z0-9-]+\] Error' "$dir/log"; then
+    # Make names the failing recipe: the test's or proof's own run is a kill, any build step is not
     result=killed
   else
     result=no-build
@@ -95,16 +98,39 @@ rows=$(awk -F'\t' '$1 != "" && $1 != "id" && $1 !~ /^#/ { print }' "$table")
 if [ $# -gt 0 ]; then
   rows=$(awk -F'\t' 'NR == FNR { keep[$1] = 1; next } keep[$1]' <(printf '%s\n' "$@") <(echo "$rows"))
 fi
+case ${MUTANT_SELECT:-all} in
+  sim) rows=$(awk -F'\t' '$6 !~ /^formal-/' <<< "$rows") ;;
+  formal) rows=$(awk -F'\t' '$6 ~ /^formal-/' <<< "$rows") ;;
+  all) ;;
+  *) echo "mutants: FAILED, MUTANT_SELECT must be sim, formal or unset"; exit 1 ;;
+esac
+if [ -z "$rows" ]; then
+  echo "mutants: FAILED, no rows selected"
+  exit 1
+fi
 
-# Each test on the unchanged tree first, then every row, all in parallel
-{
-  for test in $(cut -f6 <<< "$rows" | sort -u); do
-    printf '%s\0\0\0%s\0\0\0' "baseline-$test" "$test"
-  done
-  echo "$rows" | while IFS=$'\t' read -r id file line kind operator test old new waiver; do
-    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
-  done
-} | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort > "$out/results.txt"
+# Each test on the unchanged tree first, in place and one after another, because
+# several tests can share a binary
+: > "$out/results.txt"
+for test in $(cut -f6 <<< "$rows" | sort -u); do
+  mkdir -p "$out/baseline-$test"
+  echo "mutants: baseline $test"
+  if timeout "$timeout_s" make -C "$root" "$test" BUILD="$base_build" JOBS="$jobs" \
+      > "$out/baseline-$test/log" 2>&1; then
+    echo "baseline-$test survived" >> "$out/results.txt"
+  else
+    echo "baseline-$test failed" >> "$out/results.txt"
+  fi
+done
+
+# Then every row in parallel, each on its own copy
+echo "$rows" | while IFS=$'\t' read -r id file line kind operator test old new waiver; do
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | while read -r line; do
+  echo "mutants: $line"
+  echo "$line" >> "$out/results.txt"
+done
+sort -o "$out/results.txt" "$out/results.txt"
 
 # A test that fails on the unchanged tree makes its kills meaningless
 fail=0
@@ -135,7 +161,7 @@ in_play=$(grep -v '^baseline-' "$out/results.txt" | grep -Evc ' (line-gone|no-bu
 echo "mutants: $killed of $in_play faults in play killed ($total rows)"
 
 # Fewer than 30 faults in play means the table needs a new draw
-if [ $# -eq 0 ] && [ "$in_play" -lt 30 ]; then
+if [ $# -eq 0 ] && [ "${MUTANT_SELECT:-all}" != formal ] && [ "$in_play" -lt 30 ]; then
   echo "mutants: FAILED, only $in_play faults in play, 30 required"
   fail=1
 fi
