@@ -33,17 +33,65 @@ Running the tests
 -----------------
 
 ``make test-top`` builds the 32-port core with the testbench and the model
-into ``build/top`` and runs every test, two at a time by default (``JOBS``).
-The core starts from random initial state (``+verilator+rand+reset+2``) with
-assertions on. Each test prints its progress and ends with ``PASS`` or
-``FAIL``. The run prints one line per test, the target figures (also written
-to ``build/top/targets.txt``) and a final ``N passed, N failed`` line.
+into ``build/top`` and the same core at 8 ports into ``build/top/obj_8p``. Every
+test runs on the 8-port build, with results in ``build/top/8p``. The 32-port
+build runs the tests listed in ``TOP_32_TESTS`` (``dv/top/build.mk``), with
+results in ``build/top``, as many at a time as ``JOBS``. The core starts from
+random initial state (``+verilator+rand+reset+2``) with assertions on. Each
+test prints its progress and ends with ``PASS`` or ``FAIL``. The run prints one
+line per test with its time, the target figures (also written to
+``build/top/targets.txt``) and a final ``N passed, N failed`` line. Tests
+choose their ports so that they use the same ports at 32 ports and distinct
+ports at 8, and the harness fails a test that names a port outside the build.
 
-The same core at 8 ports, with the default options, is built into
-``build/top/obj_8p`` and runs every test as well, with results in
-``build/top/8p``. Tests choose their ports so that they use the same ports as
-before at 32 ports and distinct ports at 8, and the harness fails a test that
-names a port outside the build.
+The 32-port list holds the target runs, which the requirements measure on the
+32-port build, and every test whose outcome depends on the port count:
+
+* the random runs, which load every input and output and so exercise the
+  32-input grant and accept arbiters, their pointers, every request builder
+  slice and every crossbar lane;
+* the multicast tests whose bitmaps use bits 8 to 31 (``mcast_broadcast``,
+  ``mcast_vs_unicast``, ``mcast_no_credit`` and the random multicast runs);
+* the age promotion runs whose bound grows with the port count
+  (``promo_many_inputs``, ``promo_beside_heavy``) and the runs that compare
+  every matching with the model while caps and thresholds change
+  (``threshold_rewrite``, ``promo_threshold_rewrite``), since caps cut phases
+  short more often at 32 ports;
+* the register, statistics and error tests, which read per-port registers and
+  counters of ports above 7 and log ports above 7 (``apb_registers``,
+  ``apb_read_strobes``, ``header_errors``, the ``stats_`` tests but
+  ``stats_build_off``, and every memory-error, poison and flush test);
+* ``reset_under_load`` and ``power_up_reset``, which check every port's ready
+  in the first cycle after reset.
+
+The other tests check one queue, one output or a few low ports, and their
+outcome is the same at any port count, because no timing in the interface
+specification depends on it:
+
+====================================================== ===========================================
+Tests run at 8 ports only                              What they check, and why 8 ports suffice
+====================================================== ===========================================
+``single_cell``, ``pair_in_order``,                    One queue between one input and one output.
+``burst_empty_queue``, ``burst_framing_error``,        The engines see a single request, and bank
+``single_cell_two_engines``, ``two_cell_no_arrivals``, alternation, pairs and zero-count matches are
+``one_credit_left``                                    per queue.
+``ingress_gaps``, ``egress_stalls``                    Handshakes of each port (``tvalid`` gaps,
+                                                       ``tready`` stalls), the same logic on every
+                                                       port. Wide arbiters under load are run at 32
+                                                       ports by the random runs.
+``isolated_cells``, ``pause_high_class``,              Credits, reserves and pauses of one output,
+``paused_class_pool``, ``reserve_raise``               which are per output and class.
+``mcast_paused_output``, ``mcast_alternating``,        Residues and multicast order on outputs below
+``mcast_reset_residue``, ``mcast_build_off``           8. Bitmap bits 8 to 31 are run at 32 ports by
+                                                       the tests listed above.
+``promo_pointer``, ``promo_lone_cell``                 Promotion of lone cells of inputs 1 to 3 and
+                                                       of one queue, against a bound computed for the
+                                                       build.
+``drr_shares``, ``drr_strict``, ``drr_xoff``,          Class scheduling inside one egress port, which
+``drr_weight_rewrite``                                 has no port-count parameter.
+``stats_build_off``                                    Eight cells and the statistics registers of
+                                                       the build without statistics.
+====================================================== ===========================================
 
 A third build leaves out multicast, statistics and SECDED (``MCAST_EN``,
 ``STATS_EN`` and ``ECC_EN`` 0). ``make test-top`` builds it into ``build/top/obj_lean`` and

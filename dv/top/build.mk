@@ -14,6 +14,20 @@ TOP_DEPS := $(TOP_DIR)/build.mk $(RTL_SRC) $(RTL_F) $(TOP_TB_SRC) $(TOP_TB_HDR) 
 TOP_PORTS ?= 32
 TOP_VFLAGS_EXTRA ?=
 
+# Tests run on the 32-port build: the target runs, which the requirements measure
+# there, and every test whose outcome depends on the port count. Every test runs on
+# the 8-port build. The test plan says, for each test not listed here, why the port
+# count does not change what it checks.
+TOP_32_TESTS ?= target_uniform target_nonuniform target_bursty target_latency zero_load_latency \
+  random_uniform_moderate random_uniform_full random_nonuniform random_bursty \
+  random_mcast_uniform random_mcast_nonuniform random_mcast_bursty \
+  mcast_broadcast mcast_vs_unicast mcast_no_credit promo_many_inputs promo_beside_heavy \
+  threshold_rewrite promo_threshold_rewrite apb_registers apb_read_strobes header_errors \
+  reset_under_load power_up_reset stats_counters stats_same_cycle stats_reads_in_traffic stats_reset \
+  ecc_single_input ecc_single_fanout ecc_single_free_list ecc_single_egress ecc_single_egress_queue \
+  poison_payload poison_header_class egress_tuser flush_full_load flush_mcast_residue flush_fanout \
+  flush_free_list irq_registers flush_reset
+
 # Tests run on the build without multicast, statistics and SECDED. A test listed
 # here must not need SECDED.
 TOP_LEAN_TESTS ?= single_cell header_errors mcast_build_off stats_build_off apb_registers irq_registers random_uniform_moderate
@@ -42,8 +56,12 @@ endef
 $(TOP_BIN): $(TOP_DEPS)
 	$(call verilate_top,$(TOP_BUILD)/obj,tb_top,$(TOP_PORTS),,)
 
+# The 8-port build also runs the planted faults. Its modules are kept apart and
+# every file is compiled on its own, so that copies of the tree that differ in one
+# module share the objects of all the others through ccache. It simulates at about
+# half the speed of an inlined build, which its short runs can afford.
 $(TOP_8P_BIN): $(TOP_DEPS)
-	$(call verilate_top,$(TOP_BUILD)/obj_8p,tb_top_8p,8,,)
+	$(call verilate_top,$(TOP_BUILD)/obj_8p,tb_top_8p,8,-fno-inline --output-groups 0,)
 
 $(TOP_LEAN_BIN): $(TOP_DEPS)
 	$(call verilate_top,$(TOP_BUILD)/obj_lean,tb_top_lean,$(TOP_LEAN_PORTS),$(TOP_LEAN_GFLAGS),$(TOP_LEAN_DEFS))
@@ -58,10 +76,10 @@ $(TOP_LEAN_MODEL_BIN): $(TOP_DIR)/build.mk $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MOD
 	$(CXX) $(CXXFLAGS_TB) -DEMB_NUM_PORTS=$(TOP_LEAN_PORTS) $(TOP_LEAN_DEFS) -Wall -Wextra -I$(TOP_DIR) -Idv/model -o $@ $(filter %.cpp,$^)
 
 .PHONY: test-top test-top-model test-top-lean test-top-lean-model
-# Run every test at 32 and 8 ports and the lean list, and fail if any run fails
+# Run the 32-port list, every test at 8 ports and the lean list, and fail if any run fails
 test-top: $(TOP_BIN) $(TOP_8P_BIN) $(TOP_LEAN_BIN)
 	status=0; \
-	$(TOP_DIR)/run_tests.sh $(TOP_BIN) $(TOP_BUILD) $(JOBS) +verilator+rand+reset+2 || status=1; \
+	TESTS="$(TOP_32_TESTS)" $(TOP_DIR)/run_tests.sh $(TOP_BIN) $(TOP_BUILD) $(JOBS) +verilator+rand+reset+2 || status=1; \
 	$(TOP_DIR)/run_tests.sh $(TOP_8P_BIN) $(TOP_BUILD)/8p $(JOBS) +verilator+rand+reset+2 || status=1; \
 	TESTS="$(TOP_LEAN_TESTS)" $(TOP_DIR)/run_tests.sh $(TOP_LEAN_BIN) $(TOP_BUILD)/lean $(JOBS) +verilator+rand+reset+2 || status=1; \
 	exit $$status
