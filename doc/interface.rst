@@ -296,8 +296,10 @@ Eligibility
 ^^^^^^^^^^^
 
 Let ``P[j][c]`` be ``egress_xoff_i[j][c]`` registered: the value sampled at
-the end of cycle ``n-1`` is ``P`` in cycle ``n``. Class ``c`` of output ``j``
-can take a credit in egress bank ``e`` when, with ``used[c]`` the credits of
+the end of cycle ``n-1`` is ``P`` in cycle ``n``. In every cycle of a flush
+of output ``j`` (see Output flush) every rule of this section takes
+``P[j][c]`` as high for every class ``c``, whatever ``egress_xoff_i`` holds.
+Class ``c`` of output ``j`` can take a credit in egress bank ``e`` when, with ``used[c]`` the credits of
 ``(j, e, c)`` in use, ``R[c]`` the active ``credit_reserve`` of class ``c``,
 ``pool = max(0, EGRESS_BANK_CELLS - sum R)`` and
 ``pool_used = sum over c of max(0, used[c] - R[c])``:
@@ -502,6 +504,7 @@ Class queues and transmission
 Each egress port keeps one first-in, first-out queue per class. A cell is
 started in an even cycle ``d`` when all of the following hold:
 
+* ``d`` is not a cycle of a flush of this output (see Output flush);
 * no cell was started in cycles ``d-7`` to ``d-1``;
 * the beats of cells already started that have not been accepted downstream
   before cycle ``d`` number at most 8;
@@ -541,7 +544,8 @@ Credit return
 
 When beat 7 of a cell is accepted downstream in cycle ``x``, the cell's credit
 ``(j, e, c)`` (its egress bank ``e`` and class ``c``) is returned at the end of
-cycle ``x+1``.
+cycle ``x+1``. The one exception is a cell started before a flush of its
+output, whose return would fall in the flush or later (see Output flush).
 
 Zero-load latency
 ^^^^^^^^^^^^^^^^^
@@ -577,6 +581,12 @@ Commit while engines run                            Running engines keep the cap
                                                     that they latched. See Configuration timing.
 Allocation and free on one bank in one cycle        Both apply. The allocation sees the free count
                                                     before the free.
+Credit reset of a flushed output                    No issue, transmit return or poison return
+                                                    reaches the output's counters in that cycle or
+                                                    later for a cell issued before the flush. See
+                                                    Output flush.
+Flushes of two outputs, or of an output and an      Each runs its own sequence. See Flushes that meet.
+input sending to it
 =================================================== ===================================================
 
 Configuration timing
@@ -639,6 +649,7 @@ Address     Name                Access Reset        Fields
                                                     [16] bank
 0x024       ``ERR_ADDR``        RO     0            [11:0] address of the logged error
 0x028       ``ERR_SYNDROME``    RO     0            [10:0] syndrome of the logged error
+0x02C       ``FLUSH_OUTPUTS``   W1C    0            [p] output ``p`` has been flushed
 0x100       ``THRESH_COUNT``    RW     2            [2:0] number of active thresholds
 0x104       ``THRESH0``         RW     1            [10:0] threshold 0
 0x108       ``THRESH1``         RW     2            [10:0] threshold 1
@@ -695,13 +706,16 @@ Index     Counter                           Counted in the cycle
                                             counter.
 8 to 11   Destination drops, by the         After the terminating beat.
           header's class
-12 to 15  Cells transmitted at this egress  ``x+1``, when the credit of a cell whose beat 7
-          port                              was accepted in cycle ``x`` is returned
+12 to 15  Cells transmitted at this egress  ``x+1`` for a cell whose beat 7 was accepted in
+          port                              cycle ``x``, the cycle of its credit return. A
+                                            cell whose credit is not returned because of an
+                                            output flush is counted all the same.
 16 to 19  Flush drops at this input         After the terminating beat, for a cell checked
                                             in a flush. ``D+7``, all at once, for the
                                             ``occ[c]`` cells that the input held.
-20 to 23  Poison drops at this output, by   ``y+19``, when the poisoned copy is dropped.
-          the class chosen at issue
+20 to 23  Drops at this output, by the      ``y+19`` for a poisoned copy, when it is
+          class chosen at issue: poisoned   dropped. ``E+19``, all at once, for the cells
+          copies and output flush drops     that an output flush counts.
 24        CRC drops, any class              After the terminating beat.
 25        Framing drops, any class          After the terminating beat.
 26        Corrected words in this input's   The detection cycle, 2 cycles after the word is
@@ -776,15 +790,16 @@ Source                          Fastest rate at one port          Held as       
 =============================== ================================= ================== =====================
 Enqueue notice, CRC,            one per 6 cycles                  one event          the input event turn,
 destination or admission drop                                                        every 4 cycles
-Credit return                   one per 8 cycles                  one event          the output event
+Transmitted cell                one per 8 cycles                  one event          the output event
                                                                                      turn, every 4 cycles
 Framing drop                    one per cycle                     5-bit sum          its sum turn, every
                                                                                      16 cycles
 Flush drop                      one cell per 6 cycles at check,   12-bit sum per     its sum turn
                                 and up to 1,024 cells per class   class
                                 at a flush
-Poison drop                     two per cycle                     6-bit sum per      its sum turn
-                                                                  class
+Output drop                     two poison drops per cycle, and   8-bit sum per      its sum turn
+                                up to ``EGRESS_CELLS`` cells per  class
+                                class at an output flush
 Corrected or uncorrectable      two reports of up to 7 words per  8-bit sum per      its sum turn
 words                           cycle                             counter
 =============================== ================================= ================== =====================
@@ -793,7 +808,9 @@ A held event waits at most 4 cycles for its turn, and the next event of the
 same kind comes at least 6 cycles later, so it is never overwritten. A sum
 collects at most 16 cycles of events, and at most two flushes of one input
 fall in that time, because a flush starts no sooner than 10 cycles after the
-one before. No sum can therefore overflow. The block asserts both. An event is in
+one before. At most one flush of an output falls in that time, and no poison
+drop at that output comes within 16 cycles before its count, because the
+output queues no cell from ``E`` on. No sum can therefore overflow. The block asserts both. An event is in
 its counter by the end of the cycle 5 cycles after it for a held event, and
 17 cycles after it for a sum.
 
@@ -832,6 +849,9 @@ For verification the top level keeps these signals readable by the simulator
   cycle ``D`` of a flush of input ``i`` (see Input flush). Because where a
   cell's queue words are stored is not visible at the ports, a model predicts
   the effects of a flush from this cycle.
+* ``emb_cioq.output_flush_start``: ``NUM_PORTS`` bits, bit ``j`` high in the
+  first cycle ``E`` of a flush of output ``j`` (see Output flush), for the same
+  reason.
 
 Memory protection and errors
 ----------------------------
@@ -860,8 +880,8 @@ Input link memory  2        next cell, arrival stamp  25 bits  a pop or a multic
 Input free list    2        a free cell number        14 bits  an allocation               the input is flushed
 Multicast fanout   2        destination bitmap        39 bits  linking or a refill         the input is flushed
 Egress cell bank   2        one 512-bit row           523 bits transmission                ``tuser`` on beat 7
-Egress link memory 1        next cell of a queue      12 bits  a queue pop                 fatal, no recovery
-Egress free list   2        a free cell number        11 bits  an allocation               fatal, no recovery
+Egress link memory 1        next cell of a queue      12 bits  a queue pop                 the output is flushed
+Egress free list   2        a free cell number        11 bits  an allocation               the output is flushed
 ================== ======== ========================= ======== =========================== =====================
 
 Stored widths are those of the 32-port build.
@@ -926,10 +946,8 @@ as stored. Its credit is returned as usual, in the class of the queue it was
 sent from, which is the class chosen at issue. Every such row sets
 ``IRQ_STATUS.EGRESS_UNCORRECTABLE``.
 
-An uncorrectable error in an egress link memory or free list sets
-``IRQ_STATUS.EGRESS_FATAL`` and is logged. The output keeps running on the
-word as read, so cells at that output can be lost, repeated or sent out of
-order until the core is reset. You must reset the core after this interrupt.
+An uncorrectable error in an egress link memory or free list flushes the
+output (see Output flush).
 
 Input flush
 ^^^^^^^^^^^
@@ -983,6 +1001,93 @@ Every flush sets ``IRQ_STATUS.FLUSH`` and bit ``i`` of ``FLUSH_PORTS``. As
 in ``IRQ_STATUS``, a ``FLUSH_PORTS`` bit set and written with 1 in the same
 cycle stays set.
 
+Output flush
+^^^^^^^^^^^^
+
+An uncorrectable error in the egress link memory or an egress free list of
+output ``j`` flushes that output. The check of a word read in cycle ``t``
+reports in cycle ``t+2``, and the flush starts in that cycle, called ``E``.
+Cycles ``E`` to ``E+19`` are the flush. Every input and every other output
+keeps running throughout.
+
+1. Fence. In every flush cycle the scheduler takes ``P[j][c]`` as high for
+   every class ``c`` (see Eligibility), as if the output were paused in all
+   classes. No request names output ``j``, an issue step gives it nothing,
+   unicast or multicast, and no multicast step offers it. A matched pair
+   ``(i, j)`` gets ``g = 0`` and keeps its pointer moves as a paused pair does.
+   A multicast residue that names output ``j`` keeps it, so the copy to ``j``
+   is sent by a later issue step, after the flush. The first issue step that
+   can send a cell to output ``j`` is the first one after cycle ``E+19``.
+2. Arriving cells. A cell that reaches output ``j`` from a transfer issued
+   before ``E`` and would be queued for transmission (cycle ``y+19``) in
+   cycle ``E`` or later is not queued. It is dropped, and no credit is ever
+   returned for it. A poisoned cell is dropped in the same way and counted as
+   a flush drop, not as a poison drop. The last such cell would be queued in
+   cycle ``E+18`` at the latest, because the last issue step before ``E`` is
+   no later than ``E-1``.
+3. Transmission. No cell is started in a flush cycle. A cell started before
+   ``E`` is sent in full, and its data is trusted: the output writes no row
+   into its banks from ``E`` on, so no arriving cell, even one placed by a
+   bad free-list word, can overwrite it. ``m_axis_tuser_o`` marks such a cell
+   only for an uncorrectable row of its own, as in Egress errors. It is
+   counted as transmitted as usual, but when its beat 7 is accepted in cycle
+   ``E-1`` or later its credit is not returned, because the reset in item 4
+   covers it. The transmit buffer and the deficit round robin state are kept,
+   and cells may be started again from ``E+20``.
+4. Reset. At the end of cycle ``E+19`` the output's class queues, link memory
+   and free lists return to their reset state, and ``used`` of ``(j, e, c)``
+   returns to 0, which is full, for both banks ``e`` and every class ``c``.
+   In that same cycle the cells the output held are counted as flush drops,
+   each once, in the class chosen at issue: the cells queued before ``E`` and
+   not started before ``E``, and the cells dropped in item 2. They are added
+   to counters 20 to 23 of output ``j`` (see Statistics). No credit is
+   returned later for any cell issued to output ``j`` before ``E``.
+5. Errors found in the link memory and free lists of output ``j`` from ``E``
+   to ``E+19`` start no new flush. They are counted and logged and set no
+   status bit beyond those of the flush. A flush of an output therefore starts
+   no sooner than 20 cycles after the one before.
+
+Every output flush sets ``IRQ_STATUS.OUTPUT_FLUSH`` and bit ``j`` of
+``FLUSH_OUTPUTS``. As in ``IRQ_STATUS``, a ``FLUSH_OUTPUTS`` bit set and
+written with 1 in the same cycle stays set. Software needs to do nothing to
+resume traffic at the output, and the error log keeps the word that started
+the flush as for any error.
+
+Flushes that meet
+^^^^^^^^^^^^^^^^^
+
+Two outputs. A flush of each output follows its own cycle ``E``, and the two
+sequences share no state. Each output counts its own held cells and resets its own
+credits. When both errors are found in one cycle, both flushes start in that
+cycle, both ``FLUSH_OUTPUTS`` bits are set, and the error log keeps one error
+by the rule for errors found at once, with ``OVERFLOW`` set. A multicast
+residue that names both outputs keeps both, and each copy is sent after its
+own output's flush.
+
+An output and an input sending to it. The rules of Input flush for input
+``i`` (first cycle ``D``) and of Output flush for output ``j`` (first cycle
+``E``) both apply, whichever comes first and also when ``D = E``.
+
+* An issue step in a flush cycle of either gives the pair ``(i, j)`` nothing.
+  In a flush cycle of input ``i`` the pair counts as drained for pointer
+  moves, as Input flush states, even when output ``j`` is fenced too.
+* A transfer of input ``i`` cancelled by its flush sends nothing to output
+  ``j``. Its credits are returned at the end of cycle ``y+2``, which is never
+  later than ``E+1``, so they are applied before the reset of item 4 and never
+  after it.
+* A transfer of input ``i`` that is not cancelled sends its cells to output
+  ``j``, where they are queued, dropped or counted by the rules of Output
+  flush. Input ``i`` frees them as usual and does not count them.
+* Each cell is counted once: at input ``i`` (counters 16 to 19 and ``DROP``
+  +0x1C) when it is still in the input buffer at ``D+7``, cancelled cells
+  included, and at output ``j`` (counters 20 to 23) when it has reached the
+  output's buffer and was not started before ``E``.
+
+Reset. A reset during an output flush ends it, as it ends everything else.
+Every counter, credit, queue and status register returns to its reset value,
+so no flush drop of that flush is counted. The output takes traffic from
+cycle 0 like every other.
+
 Interrupts
 ^^^^^^^^^^
 
@@ -998,15 +1103,14 @@ Bit   Name                       Fatal  Set by
 2     ``EGRESS_UNCORRECTABLE``   no     an uncorrectable row in an egress cell bank
 3     ``INGRESS_DROP``           no     a CRC, destination, framing or admission drop
 4     ``FLUSH``                  yes    an input flush
-5     ``EGRESS_FATAL``           yes    an uncorrectable error in an egress link
-                                        memory or free list
+5     ``OUTPUT_FLUSH``           yes    an output flush
 ===== ========================== ====== ==========================================
 
 ``irq_o`` is high in cycle ``n+1`` when a non-fatal bit is set in both
 ``IRQ_STATUS`` and ``IRQ_ENABLE`` in cycle ``n``, and ``irq_fatal_o`` likewise
 for the fatal bits. A status bit is set within 4 cycles of its event: the
-detection cycle of a memory error, ``D`` for a flush, and the counting cycle of
-a drop. The fatal bits are enabled at reset and the others are not.
+detection cycle of a memory error, ``D`` for an input flush, ``E`` for an
+output flush, and the counting cycle of a drop. The fatal bits are enabled at reset and the others are not.
 
 Error log
 ^^^^^^^^^

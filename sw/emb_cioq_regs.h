@@ -17,6 +17,7 @@
 #define EMB_CIOQ_ERR_LOG_OFFSET        0x020u
 #define EMB_CIOQ_ERR_ADDR_OFFSET       0x024u
 #define EMB_CIOQ_ERR_SYNDROME_OFFSET   0x028u
+#define EMB_CIOQ_FLUSH_OUTPUTS_OFFSET  0x02Cu
 
 #define EMB_CIOQ_THRESH_COUNT_OFFSET   0x100u
 #define EMB_CIOQ_THRESH0_OFFSET        0x104u
@@ -70,7 +71,7 @@ static inline uint32_t emb_cioq_drop_offset(uint32_t port, uint32_t counter)
 #define EMB_CIOQ_STATS_KIND_DEST       2u
 #define EMB_CIOQ_STATS_KIND_TRANSMIT   3u
 #define EMB_CIOQ_STATS_KIND_FLUSH      4u
-#define EMB_CIOQ_STATS_KIND_POISON     5u
+#define EMB_CIOQ_STATS_KIND_OUTPUT_DROP 5u
 #define EMB_CIOQ_STATS_INDEX(kind, cls) (4u * (uint32_t)(kind) + (uint32_t)(cls))
 #define EMB_CIOQ_STATS_INDEX_CRC       24u
 #define EMB_CIOQ_STATS_INDEX_FRAMING   25u
@@ -125,7 +126,7 @@ static inline uint32_t emb_cioq_stats_offset(uint32_t index)
 #define EMB_CIOQ_IRQ_EGRESS_UNCORRECTABLE  0x00000004u
 #define EMB_CIOQ_IRQ_INGRESS_DROP          0x00000008u
 #define EMB_CIOQ_IRQ_FLUSH                 0x00000010u
-#define EMB_CIOQ_IRQ_EGRESS_FATAL          0x00000020u
+#define EMB_CIOQ_IRQ_OUTPUT_FLUSH          0x00000020u
 #define EMB_CIOQ_IRQ_MASK                  0x0000003Fu
 #define EMB_CIOQ_IRQ_FATAL_MASK            0x00000030u
 #define EMB_CIOQ_IRQ_STATUS_RESET          0x00000000u
@@ -134,6 +135,10 @@ static inline uint32_t emb_cioq_stats_offset(uint32_t index)
 /* FLUSH_PORTS, bit p for input p; write 1 to clear */
 #define EMB_CIOQ_FLUSH_PORTS_BIT(port) (1u << (uint32_t)(port))
 #define EMB_CIOQ_FLUSH_PORTS_RESET     0x00000000u
+
+/* FLUSH_OUTPUTS, bit p for output p; write 1 to clear */
+#define EMB_CIOQ_FLUSH_OUTPUTS_BIT(port) (1u << (uint32_t)(port))
+#define EMB_CIOQ_FLUSH_OUTPUTS_RESET   0x00000000u
 
 /* ERR_LOG; write 1 to VALID to clear the whole log */
 #define EMB_CIOQ_ERR_LOG_VALID_SHIFT         0u
