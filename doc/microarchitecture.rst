@@ -15,7 +15,8 @@ Unit                      Instances Job
 ========================= ========= ======================================================
 ``emb_ctrl``              1         APB4 registers, shadow and active configuration, drop
                                     counter reads, statistics window; holds the error log
-``emb_err_log``           1         Interrupt status and enables, flushed ports, error log
+``emb_err_log``           1         Interrupt status and enables, flushed inputs and
+                                    outputs, error log
 ``emb_ingress_port``      N         AXI4-Stream receive, framing, CRC-32 check, header
                                     decode, row assembly, drop counters and drop events
 ``emb_voq_buffer``        N         Admission, allocation with bank alternation, two cell
@@ -37,7 +38,9 @@ Unit                      Instances Job
 ``emb_crossbar``          1         Two planes of ``NUM_PORTS`` x ``NUM_PORTS``, 256 bits,
                                     replication by destination mask
 ``emb_egress_buffer``     N         Two egress banks, per-class queues, reads for
-                                    transmit, SECDED, poisoned cell drop
+                                    transmit, SECDED, poisoned cell drop, output flush
+``emb_egress_flush``      N         Egress queue-memory report and the output flush
+                                    sequencer
 ``emb_egress_sched``      N         Strict priority and deficit round robin, transmit
                                     buffer, AXI4-Stream master, credit return
 ``emb_stats``             1         Two counter files per port with a read-modify-write
@@ -168,7 +171,14 @@ Signal                  Direction    Meaning
 ``tx_row_valid``        buf->sched   Cycles ``d+4+2k``: row ``k`` of the started cell,
                                      ``tx_row_last`` on row 3 with its bank and class.
 ``credit``              sched->rb    Cycle ``x+1`` for a cell whose beat 7 left in
-                                     cycle ``x``: credit of (bank, class).
+                                     cycle ``x``: credit of (bank, class), withheld for
+                                     a cell started before an output flush.
+``transmit``            sched->stat  The same event for every cell, withheld or not.
+``flush``               buf->rb      Cycles ``E`` to ``E+19`` of an output flush: the
+                                     fence.
+``flush_start``         buf->sched   Cycle ``E`` only, also to the control block.
+``flush_count``         buf->stat    Cycle ``E+19``: the cells the output held, per
+                                     class. Its valid bit resets the output's credits.
 ======================= ============ ==================================================
 
 The scheduler decides in even cycles as the interface specification states and
@@ -256,10 +266,10 @@ Frame cycle  Operation in every file
 
 The input lane sums flush drops of each class (the ``DROP_FLUSH`` events and
 the counts of a flush), framing drops and error counters 26 to 28. The output
-lane sums poison drops of each class, from the drop credits of both banks,
-and error counters 29 to 31. The sums are sized for the worst case in one
-frame (flush 12 bits, framing 5, poison 6, errors 8) and their overflow is
-asserted. A valid bit per row makes a row never written read as zero, so reset
+lane sums output drops of each class, from the drop credits of both banks and
+the counts of an output flush, and error counters 29 to 31. The sums are sized
+for the worst case in one frame (flush 12 bits, framing 5, output drops 8,
+errors 8) and their overflow is asserted. A valid bit per row makes a row never written read as zero, so reset
 needs no walk. A window read takes the register turn, returns the old value,
 writes zero and answers two cycles later, inside the six wait states.
 
@@ -345,12 +355,61 @@ return and a cancel in one cycle. The returns are summed into a 2-bit amount
 and subtracted before the issue increment is added. An egress bank receives
 from one input per issue, so the cancel records of all inputs are ORed.
 
+Output flush
+^^^^^^^^^^^^
+
+The output flush sequencer (``emb_egress_flush``, inside the egress buffer)
+registers the buffer's link and free-list checks twice, so they report two
+cycles after the read, and raises ``flush_start`` from a report with an
+uncorrectable word unless the output is already flushing. No queue word of the
+output is read from ``E`` to ``E+19``, because nothing is allocated or started
+there, so only a report already in flight meets that hold.
+
+======================= ===================================================
+Cycle                   Action
+======================= ===================================================
+``E``                   ``flush_start`` and ``flush`` rise. The buffer
+                        stops allocating, writing rows, linking and
+                        showing ``queue_valid``, so the scheduler starts
+                        nothing. The request builder ORs ``flush`` into
+                        the registered pauses of the output for the
+                        slices and the multicast scheduler. The egress
+                        scheduler loads the count of its open cells into
+                        the count of withheld credits.
+``E`` to ``E+18``       A cell that reaches its link cycle is dropped with
+                        no drop credit and counted in ``flush_dropped_q``
+                        by class. Reads of cells started before ``E`` run
+                        to their end (``E+6`` at the latest) and free their
+                        cells as usual.
+``E+19``                ``flush_count`` carries the queue counts plus the
+                        dropped counts. The credit unit resets ``used``
+                        and the bank totals of the output at the end of the
+                        cycle.
+end of ``E+19``         Class queues, fill counters, both free lists
+                        (through the FIFO's clear), their read positions
+                        and the dropped counts return to reset.
+======================= ===================================================
+
+Because no row is written from ``E`` on, a cell allocated at ``E-2`` through
+a bad free-list word never overwrites a cell that is still being read, so the
+cells on the wire are sent as read. Their credits are withheld instead of
+returned. The egress scheduler keeps ``open_cells_q``, the cells started and
+not yet returned, copies it into ``owed_q`` at ``E`` and withholds that many
+returns, which are the next ones because cells leave in order. The statistics
+block counts them as transmitted from ``transmit``.
+
+Assertions check that nothing is in flight when the output is reset, that a
+fenced output gets no unicast cell and no multicast copy at issue, that the
+credit reset meets no issue or return on the output's counters, and that no
+credit count goes below zero or above the bank size.
+
 Interrupts and error log
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 The control block gathers the reports of four ports per group in the
 detection cycle, then picks the first group with an error in the next cycle,
-where ``IRQ_STATUS``, ``FLUSH_PORTS`` and the log are written. A status bit is
+where ``IRQ_STATUS``, ``FLUSH_PORTS``, ``FLUSH_OUTPUTS`` and the log are
+written. A status bit is
 visible two cycles after its event, and ``irq_o`` and ``irq_fatal_o`` one
 cycle later. Status registers are written as ``(q & ~clear) | set``, so an
 event wins over a clear in the same cycle.

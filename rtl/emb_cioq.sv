@@ -142,12 +142,17 @@ module emb_cioq
   logic [NUM_PORTS-1:0] tx_row_bank;
   logic [NUM_PORTS-1:0][CLASS_W-1:0] tx_row_cls;
   credit_ret_t [NUM_PORTS-1:0] credit_ret;
+  credit_ret_t [NUM_PORTS-1:0] transmit;
 
   // Output error path
   logic [NUM_PORTS-1:0] tx_row_error;
   credit_ret_t [NUM_PORTS-1:0][NUM_BANKS-1:0] drop_credit;
   ecc_report_t [NUM_PORTS-1:0] out_data_report;
   ecc_report_t [NUM_PORTS-1:0] out_queue_report;
+  logic [NUM_PORTS-1:0] output_flush;
+  logic [NUM_PORTS-1:0] output_flush_begin;
+  flush_count_t [NUM_PORTS-1:0] output_flush_count;
+  logic [NUM_PORTS-1:0] output_credit_reset;
 
   // Statistics access
   logic stats_req;
@@ -162,6 +167,7 @@ module emb_cioq
   xfer_t [NUM_PORTS-1:0] issue_xfer  /* verilator public_flat_rd */;
   mcast_xfer_t [NUM_PORTS-1:0] issue_mcast  /* verilator public_flat_rd */;
   logic [NUM_PORTS-1:0] flush_start  /* verilator public_flat_rd */;
+  logic [NUM_PORTS-1:0] output_flush_start  /* verilator public_flat_rd */;
 
   // One ready copy per ingress port and one for the APB
   emb_reset_sync #(
@@ -229,6 +235,7 @@ module emb_cioq
       .out_data_report_i (out_data_report),
       .out_queue_report_i(out_queue_report),
       .flush_start_i     (flush_begin),
+      .out_flush_start_i (output_flush_begin),
       .drop_event_i      (drop_event),
       .stats_req_o       (stats_req),
       .stats_port_o      (stats_port),
@@ -394,6 +401,8 @@ module emb_cioq
       .drop_credit_i       (drop_credit),
       .cancel_i            (cancel),
       .flush_i             (flush),
+      .fence_i             (output_flush),
+      .credit_reset_i      (output_credit_reset),
       .pause_i             (pause_q),
       .req_band_o          (req_band),
       .req_band2_o         (req_band2),
@@ -471,8 +480,14 @@ module emb_cioq
         .tx_row_error_o(tx_row_error[port]),
         .drop_credit_o (drop_credit[port]),
         .data_report_o (out_data_report[port]),
-        .queue_report_o(out_queue_report[port])
+        .queue_report_o(out_queue_report[port]),
+        .flush_o       (output_flush[port]),
+        .flush_start_o (output_flush_begin[port]),
+        .flush_count_o (output_flush_count[port])
     );
+
+    // Return every credit of the output as its flush counts the cells it held
+    assign output_credit_reset[port] = output_flush_count[port].valid;
 
     emb_egress_sched u_egress_sched (
         .clk_i          (clk_i),
@@ -494,7 +509,9 @@ module emb_cioq
         .m_axis_tdata_o (m_axis_tdata_o[port]),
         .m_axis_tlast_o (m_axis_tlast_o[port]),
         .m_axis_tuser_o (m_axis_tuser_o[port]),
-        .credit_o       (credit_ret[port])
+        .flush_start_i  (output_flush_begin[port]),
+        .credit_o       (credit_ret[port]),
+        .transmit_o     (transmit[port])
     );
   end
 
@@ -510,8 +527,9 @@ module emb_cioq
         .flush_count_i     (flush_count),
         .in_data_report_i  (in_data_report),
         .in_queue_report_i (in_queue_report),
-        .credit_i          (credit_ret),
+        .transmit_i        (transmit),
         .drop_credit_i     (drop_credit),
+        .out_flush_count_i (output_flush_count),
         .out_data_report_i (out_data_report),
         .out_queue_report_i(out_queue_report),
         .req_i             (stats_req),
@@ -524,15 +542,17 @@ module emb_cioq
   end else begin : g_no_stats
     // The register block maps no counter without statistics, so it never asks
     logic unused_stats;
-    assign unused_stats = ^{stats_req, stats_port, stats_index, stats_high, flush_count};
+    assign unused_stats = ^{stats_req, stats_port, stats_index, stats_high, flush_count,
+                            transmit, output_flush_count};
     assign stats_rdata = '0;
     assign stats_ack = 1'b0;
   end
 
   // Issued matching as the testbench sees it
   assign issue_valid = xfer_valid;
-  assign issue_xfer  = xfer;
+  assign issue_xfer = xfer;
   assign issue_mcast = mcast_xfer;
   assign flush_start = flush_begin;
+  assign output_flush_start = output_flush_begin;
 
 endmodule

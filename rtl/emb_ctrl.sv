@@ -34,6 +34,7 @@ module emb_ctrl
     input ecc_report_t [NUM_PORTS-1:0] out_data_report_i,
     input ecc_report_t [NUM_PORTS-1:0] out_queue_report_i,
     input logic        [NUM_PORTS-1:0] flush_start_i,
+    input logic        [NUM_PORTS-1:0] out_flush_start_i,
     input drop_event_t [NUM_PORTS-1:0] drop_event_i,
 
     // Statistics counter reads
@@ -90,6 +91,7 @@ module emb_ctrl
   localparam logic [WORD_W-1:0] WORD_ERR_LOG = 6'd8;
   localparam logic [WORD_W-1:0] WORD_ERR_ADDR = 6'd9;
   localparam logic [WORD_W-1:0] WORD_ERR_SYNDROME = 6'd10;
+  localparam logic [WORD_W-1:0] WORD_FLUSH_OUTPUTS = 6'd11;
 
   // Interrupt and error log registers, counted from IRQ_STATUS
   localparam int unsigned ERROR_INDEX_W = 3;
@@ -376,7 +378,7 @@ module emb_ctrl
           read_value = STATS_EN ? DATA_W'(stats_port_q) : '0;
         end
         WORD_IRQ_STATUS, WORD_IRQ_ENABLE, WORD_FLUSH_PORTS, WORD_ERR_LOG, WORD_ERR_ADDR,
-        WORD_ERR_SYNDROME: begin
+        WORD_ERR_SYNDROME, WORD_FLUSH_OUTPUTS: begin
           mapped = 1'b1;
           writable = error_writable;
           error_hit = 1'b1;
@@ -539,6 +541,7 @@ module emb_ctrl
       .out_data_report_i (out_data_report_i),
       .out_queue_report_i(out_queue_report_i),
       .flush_start_i     (flush_start_i),
+      .out_flush_start_i (out_flush_start_i),
       .drop_event_i      (drop_event_i),
       .irq_o             (irq_o),
       .irq_fatal_o       (irq_fatal_o)

@@ -33,7 +33,10 @@ module emb_egress_buffer
     output logic                           tx_row_error_o,
     output credit_ret_t  [  NUM_BANKS-1:0] drop_credit_o,
     output ecc_report_t                    data_report_o,
-    output ecc_report_t                    queue_report_o
+    output ecc_report_t                    queue_report_o,
+    output logic                           flush_o,
+    output logic                           flush_start_o,
+    output flush_count_t                   flush_count_o
 );
 
   localparam int unsigned ROW_SYNDROME_W = secded_check_bits(ROW_W);
@@ -71,13 +74,20 @@ module emb_egress_buffer
   logic [NUM_BANKS-1:0] link_poison_q;
   logic [NUM_BANKS-1:0] link_take;
   logic [NUM_BANKS-1:0] link_drop;
+  logic [NUM_BANKS-1:0] link_flush;
 
   logic [NUM_BANKS-1:0][BEAT_IDX_W-1:0] beat_index;
   logic [NUM_BANKS-1:0] beat_poison;
   logic [NUM_BANKS-1:0] alloc;
+  logic [NUM_BANKS-1:0] alloc_take;
   logic [NUM_BANKS-1:0][CELL_W-1:0] alloc_cell;
   logic [NUM_BANKS-1:0] row_capture;
   logic [NUM_BANKS-1:0] row_write;
+  logic [NUM_BANKS-1:0] row_store;
+
+  // Output flush
+  logic flush;
+  logic flush_reset;
 
   // Poisoned cells waiting to go back to the free list
   logic [NUM_BANKS-1:0] drop_free_q;
@@ -178,10 +188,15 @@ module emb_egress_buffer
     assign row_capture[p] = beat_i[p].valid && beat_index[p][0];
     assign row_write[p] = row_pending_q[p] && !odd_cycle;
 
+    // A flushing output allocates nothing and writes no row, so a cell placed
+    // by a bad free list word never overwrites a cell still being read
+    assign alloc_take[p] = alloc[p] && !flush;
+    assign row_store[p] = row_write[p] && !flush;
+
     // Take a cell from the fill counter first, then from the returned cells
     assign fill_done[p] = (fill_q[p] == FILL_W'(BANK_CELLS));
     assign alloc_cell[p] = fill_done[p] ? free_head[p] : fill_q[p][CELL_W-1:0];
-    assign free_pop[p] = alloc[p] && fill_done[p];
+    assign free_pop[p] = alloc_take[p] && fill_done[p];
 
     // Return transmitted cells in odd cycles and dropped cells in even cycles
     assign read_free[p] = read_en && read_last && (read_bank_q == 1'(p));
@@ -191,7 +206,9 @@ module emb_egress_buffer
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         fill_q[p] <= '0;
-      end else if (alloc[p] && !fill_done[p]) begin
+      end else if (flush_reset) begin
+        fill_q[p] <= '0;
+      end else if (alloc_take[p] && !fill_done[p]) begin
         fill_q[p] <= fill_q[p] + 1'b1;
       end
     end
@@ -199,6 +216,8 @@ module emb_egress_buffer
     // Follow the list's read position for the error log
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        free_pos_q[p] <= '0;
+      end else if (flush_reset) begin
         free_pos_q[p] <= '0;
       end else if (free_pop[p]) begin
         free_pos_q[p] <= (32'(free_pos_q[p]) == BANK_CELLS - 1) ? '0 : free_pos_q[p] + 1'b1;
@@ -211,6 +230,7 @@ module emb_egress_buffer
     ) u_free_list (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
+        .clear_i    (flush_reset),
         .push_i     (free_push[p]),
         .push_data_i(free_push_code[p]),
         .pop_i      (free_pop[p]),
@@ -329,9 +349,12 @@ module emb_egress_buffer
 
     // Drop a poisoned cell in place of linking it and return its credit at
     // once. Its cell goes back to the free list one cycle later, in an even
-    // cycle, because the transmit read may free a cell in this one.
-    assign link_take[p] = link_valid_q[p] && !link_poison_q[p];
-    assign link_drop[p] = link_valid_q[p] && link_poison_q[p];
+    // cycle, because the transmit read may free a cell in this one. In a
+    // flush every arriving cell is dropped with no credit, because the flush
+    // returns all credits of the output at its end.
+    assign link_take[p] = link_valid_q[p] && !link_poison_q[p] && !flush;
+    assign link_drop[p] = link_valid_q[p] && link_poison_q[p] && !flush;
+    assign link_flush[p] = link_valid_q[p] && flush;
     assign drop_credit_o[p] = '{valid: link_drop[p], bank: 1'(p), cls: link_cls_q[p]};
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -347,8 +370,8 @@ module emb_egress_buffer
     end
 
     // Bank access, writes in even cycles and reads in odd cycles
-    assign bank_en[p] = row_write[p] || (read_en && (read_bank_q == 1'(p)));
-    assign bank_we[p] = row_write[p];
+    assign bank_en[p] = row_store[p] || (read_en && (read_bank_q == 1'(p)));
+    assign bank_we[p] = row_store[p];
     assign bank_addr[p] = row_write[p] ? {row_cell_q[p], row_index_q[p]}
                                        : {read_cell_q, read_row_q};
 
@@ -384,7 +407,7 @@ module emb_egress_buffer
     `EMB_ASSERT(a_no_read_write_clash, row_write[p] |-> !(read_en && (read_bank_q == 1'(p))))
 
     // Credits guarantee a free cell at every allocation
-    `EMB_ASSERT(a_alloc_not_empty, alloc[p] && fill_done[p] |-> !free_empty[p])
+    `EMB_ASSERT(a_alloc_not_empty, alloc_take[p] && fill_done[p] |-> !free_empty[p])
     `EMB_ASSERT(a_free_not_full, free_push[p] |-> !free_full[p])
 
     // A dropped cell is freed alone, in the even cycle after its drop
@@ -494,6 +517,11 @@ module emb_egress_buffer
       tail_q <= '0;
       count_q <= '0;
       queue_valid_q <= '0;
+    end else if (flush_reset) begin
+      head_q <= '0;
+      tail_q <= '0;
+      count_q <= '0;
+      queue_valid_q <= '0;
     end else begin
       head_q  <= head_d;
       tail_q  <= tail_d;
@@ -504,7 +532,8 @@ module emb_egress_buffer
     end
   end
 
-  assign queue_valid_o = queue_valid_q;
+  // Start nothing while the output is flushed
+  assign queue_valid_o = flush ? '0 : queue_valid_q;
 
   // Read the popped cell, one row every other cycle
   assign read_en = read_active_q && odd_cycle;
@@ -639,8 +668,6 @@ module emb_egress_buffer
   logic        [QUEUE_WORDS-1:0][    ECC_ADDR_W-1:0] queue_addr;
   logic        [QUEUE_WORDS-1:0][ECC_SYNDROME_W-1:0] queue_syndrome;
   ecc_report_t                                       queue_report;
-  ecc_report_t                                       queue_report_q;
-  ecc_report_t                                       queue_report_late_q;
 
   always_comb begin
     queue_corrected[0] = pop_link_used && next_corrected[start_cls_i];
@@ -681,19 +708,46 @@ module emb_egress_buffer
     queue_report.log_more = (found > ECC_COUNT_W'(1));
   end
 
-  // Register the queue checks twice, so every memory reports two cycles
-  // after its read like the banks do
+  // Report the queue checks and flush the output on an uncorrectable word
+  emb_egress_flush #(
+      .ECC_EN(ECC_EN)
+  ) u_flush (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .queue_report_i(queue_report),
+      .queue_report_o(queue_report_o),
+      .flush_o       (flush),
+      .flush_start_o (flush_start_o),
+      .flush_reset_o (flush_reset)
+  );
+
+  assign flush_o = flush;
+
+  // Count the cells dropped on arrival in a flush, per class
+  logic [NUM_CLASSES-1:0][QUEUE_COUNT_W-1:0] flush_dropped_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_report_q <= '0;
-      queue_report_late_q <= '0;
+      flush_dropped_q <= '0;
+    end else if (flush_reset) begin
+      flush_dropped_q <= '0;
     end else begin
-      queue_report_q <= queue_report;
-      queue_report_late_q <= queue_report_q;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        flush_dropped_q[c] <= flush_dropped_q[c]
+            + QUEUE_COUNT_W'(link_flush[0] && (link_cls_q[0] == CLASS_W'(c)))
+            + QUEUE_COUNT_W'(link_flush[1] && (link_cls_q[1] == CLASS_W'(c)));
+      end
     end
   end
 
-  assign queue_report_o = queue_report_late_q;
+  // Count the queued and the dropped cells as the queues are reset
+  always_comb begin
+    flush_count_o = '0;
+    flush_count_o.valid = flush_reset;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      flush_count_o.count[c] = OCC_W'(count_q[c]) + OCC_W'(flush_dropped_q[c]);
+    end
+  end
 
   // Cells per bank, counted by where they are
   logic [NUM_BANKS-1:0][FILL_W-1:0] queued_q;
@@ -703,6 +757,8 @@ module emb_egress_buffer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      queued_q <= '0;
+    end else if (flush_reset) begin
       queued_q <= '0;
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -726,7 +782,29 @@ module emb_egress_buffer
     end
   end
 
-  `EMB_ASSERT(a_cells_conserved, conserved == '1)
+  // A flush takes arriving cells out of the count until its reset
+  `EMB_ASSERT(a_cells_conserved, !flush |-> conserved == '1)
+
+  // Nothing is in flight or reading when the flush resets the output
+  logic [NUM_BANKS-1:0] busy;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      busy[b] = open_q[b] || row_pending_q[b] || link_valid_q[b] || drop_free_q[b]
+          || beat_i[b].valid;
+    end
+  end
+
+  `EMB_ASSERT(a_flush_reset_idle, flush_reset |-> busy == '0 && !read_active_q)
+
+  // A flush queues and starts nothing, and drops only what arrives
+  `EMB_ASSERT(a_flush_no_start, flush |-> !start_i)
+  `EMB_ASSERT(a_flush_no_link, flush |-> !a_valid && !b_valid)
+  `EMB_ASSERT(a_flush_no_write, flush |-> bank_we == '0)
+  `EMB_ASSERT(a_flush_no_alloc, flush |-> free_pop == '0)
+  `EMB_ASSERT(
+      a_flush_count_bound,
+      flush_count_o.valid |-> (32'(flush_count_o.count[0]) + 32'(flush_count_o.count[1]) + 32'(flush_count_o.count[2]) + 32'(flush_count_o.count[3])) <= EGRESS_CELLS)
 
   // Pops need a queued cell and a free read path
   `EMB_ASSERT(a_pop_not_empty, start_i |-> queue_valid_q[start_cls_i])

@@ -24,7 +24,9 @@ module emb_egress_sched
     output logic        [     BEAT_W-1:0] m_axis_tdata_o,
     output logic                          m_axis_tlast_o,
     output logic                          m_axis_tuser_o,
-    output credit_ret_t                   credit_o
+    input  logic                          flush_start_i,
+    output credit_ret_t                   credit_o,
+    output credit_ret_t                   transmit_o
 );
 
   localparam int unsigned TX_BEATS = 16;
@@ -76,6 +78,13 @@ module emb_egress_sched
   logic                                           head_last;
 
   credit_ret_t                                    credit_q;
+
+  // Cells started and not yet returned, and those whose credits an output
+  // flush has already taken back
+  logic        [ OPEN_CELLS_W-1:0]                open_cells_q;
+  logic        [ OPEN_CELLS_W-1:0]                owed;
+  logic        [ OPEN_CELLS_W-1:0]                owed_q;
+  logic                                           withhold;
 
   logic                                           unused_cfg;
 
@@ -232,21 +241,39 @@ module emb_egress_sched
     end
   end
 
-  assign credit_o = credit_q;
-
-  // Bookkeeping for the checks below
-  logic [OPEN_CELLS_W-1:0] open_cells_q;
-  logic [   ROW_IDX_W-1:0] rows_seen_q;
-  logic [ SLOT_CYCLES-2:0] start_history_q;
-
+  // Withhold the credits of cells started before an output flush, because
+  // the flush resets the output's credits at its end. Cells leave in order,
+  // so the next returns belong to them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_cells_q <= '0;
+      owed_q <= '0;
+    end else begin
+      open_cells_q <= open_cells_q + OPEN_CELLS_W'(start) - OPEN_CELLS_W'(credit_q.valid);
+      owed_q <= owed - OPEN_CELLS_W'(withhold);
+    end
+  end
+
+  assign owed = flush_start_i ? open_cells_q : owed_q;
+  assign withhold = credit_q.valid && (owed != '0);
+
+  assign credit_o = '{
+          valid: credit_q.valid && !withhold,
+          bank: credit_q.bank,
+          cls: credit_q.cls
+      };
+  assign transmit_o = credit_q;
+
+  // Bookkeeping for the checks below
+  logic [  ROW_IDX_W-1:0] rows_seen_q;
+  logic [SLOT_CYCLES-2:0] start_history_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       rows_seen_q <= '0;
       start_history_q <= '0;
     end else begin
       start_history_q <= {start_history_q[SLOT_CYCLES-3:0], start};
-      open_cells_q <= open_cells_q + OPEN_CELLS_W'(start) - OPEN_CELLS_W'(credit_q.valid);
       if (tx_row_valid_i) begin
         rows_seen_q <= rows_seen_q + 1'b1;
       end
@@ -305,5 +332,9 @@ module emb_egress_sched
   // One credit per started cell
   `EMB_ASSERT(a_credit_for_cell, credit_q.valid |-> open_cells_q != '0)
   `EMB_ASSERT(a_open_cells_bound, open_cells_q <= OPEN_CELLS_W'(3))
+
+  // Withheld credits belong to cells started before the flush
+  `EMB_ASSERT(a_owed_within_open, owed <= open_cells_q)
+  `EMB_ASSERT(a_flush_starts_nothing, flush_start_i |-> !start_o)
 
 endmodule

@@ -27,6 +27,7 @@ module emb_err_log
     input ecc_report_t [NUM_PORTS-1:0] out_data_report_i,
     input ecc_report_t [NUM_PORTS-1:0] out_queue_report_i,
     input logic        [NUM_PORTS-1:0] flush_start_i,
+    input logic        [NUM_PORTS-1:0] out_flush_start_i,
     input drop_event_t [NUM_PORTS-1:0] drop_event_i,
 
     output logic irq_o,
@@ -37,12 +38,13 @@ module emb_err_log
 
   // Registers in address order
   typedef enum logic [INDEX_W-1:0] {
-    REG_IRQ_STATUS   = INDEX_W'(0),
-    REG_IRQ_ENABLE   = INDEX_W'(1),
-    REG_FLUSH_PORTS  = INDEX_W'(2),
-    REG_ERR_LOG      = INDEX_W'(3),
-    REG_ERR_ADDR     = INDEX_W'(4),
-    REG_ERR_SYNDROME = INDEX_W'(5)
+    REG_IRQ_STATUS    = INDEX_W'(0),
+    REG_IRQ_ENABLE    = INDEX_W'(1),
+    REG_FLUSH_PORTS   = INDEX_W'(2),
+    REG_ERR_LOG       = INDEX_W'(3),
+    REG_ERR_ADDR      = INDEX_W'(4),
+    REG_ERR_SYNDROME  = INDEX_W'(5),
+    REG_FLUSH_OUTPUTS = INDEX_W'(6)
   } err_reg_e;
 
   // ERR_LOG fields
@@ -137,12 +139,18 @@ module emb_err_log
   logic        [    NUM_PORTS-1:0]              flush_ports_q;
   logic        [    NUM_PORTS-1:0]              flush_ports_clear;
   logic        [    NUM_PORTS-1:0]              flush_start_q;
+  logic        [    NUM_PORTS-1:0]              flush_outputs_d;
+  logic        [    NUM_PORTS-1:0]              flush_outputs_q;
+  logic        [    NUM_PORTS-1:0]              flush_outputs_clear;
+  logic        [    NUM_PORTS-1:0]              output_flush_start_q;
+  logic                                         write_flush_outputs;
   logic                                         write_status;
   logic                                         write_enable;
   logic                                         write_flush_ports;
   ecc_report_t [GROUPED_PORTS-1:0][REPORTS-1:0] report;
   logic        [GROUPED_PORTS-1:0]              ingress_drop;
   logic        [GROUPED_PORTS-1:0]              flush_start;
+  logic        [GROUPED_PORTS-1:0]              output_flush_start;
   err_group_t  [       GROUPS-1:0]              group_d;
   err_group_t  [       GROUPS-1:0]              group_q;
   err_pick_t                                    found;
@@ -167,11 +175,13 @@ module emb_err_log
       assign report[port][REPORT_OUT_DATA] = ECC_EN ? out_data_report_i[port] : '0;
       assign report[port][REPORT_OUT_QUEUE] = ECC_EN ? out_queue_report_i[port] : '0;
       assign flush_start[port] = ECC_EN && flush_start_i[port];
+      assign output_flush_start[port] = ECC_EN && out_flush_start_i[port];
       assign ingress_drop[port] = drop_event_i[port].valid
           && (drop_event_i[port].kind inside {DROP_CRC, DROP_DEST, DROP_FRAMING, DROP_ADMIT});
     end else begin : g_absent
       assign report[port] = '0;
       assign flush_start[port] = 1'b0;
+      assign output_flush_start[port] = 1'b0;
       assign ingress_drop[port] = 1'b0;
     end
   end
@@ -185,7 +195,6 @@ module emb_err_log
     logic       [GROUP_PORTS-1:0] corrected;
     logic       [GROUP_PORTS-1:0] poisoned;
     logic       [GROUP_PORTS-1:0] egress_uncorrectable;
-    logic       [GROUP_PORTS-1:0] egress_fatal;
     logic       [      IRQ_W-1:0] events;
 
     for (genvar local_port = 0; local_port < GROUP_PORTS; local_port++) begin : g_port
@@ -212,7 +221,6 @@ module emb_err_log
           || (report[PORT][REPORT_OUT_QUEUE].corrected != '0);
       assign poisoned[local_port] = (report[PORT][REPORT_IN_DATA].uncorrectable != '0);
       assign egress_uncorrectable[local_port] = (report[PORT][REPORT_OUT_DATA].uncorrectable != '0);
-      assign egress_fatal[local_port] = (report[PORT][REPORT_OUT_QUEUE].uncorrectable != '0);
     end
 
     assign picked = pick_error(valid, more, entries);
@@ -222,7 +230,7 @@ module emb_err_log
     assign events[IRQ_EGRESS_UNCORRECTABLE] = |egress_uncorrectable;
     assign events[IRQ_INGRESS_DROP] = |ingress_drop[group*GROUP_PORTS+:GROUP_PORTS];
     assign events[IRQ_FLUSH] = |flush_start[group*GROUP_PORTS+:GROUP_PORTS];
-    assign events[IRQ_EGRESS_FATAL] = |egress_fatal;
+    assign events[IRQ_OUTPUT_FLUSH] = |output_flush_start[group*GROUP_PORTS+:GROUP_PORTS];
 
     assign group_d[group] = '{pick: picked, events: events};
   end
@@ -231,9 +239,11 @@ module emb_err_log
     if (!rst_ni) begin
       group_q <= '0;
       flush_start_q <= '0;
+      output_flush_start_q <= '0;
     end else begin
       group_q <= group_d;
       flush_start_q <= flush_start[NUM_PORTS-1:0];
+      output_flush_start_q <= output_flush_start[NUM_PORTS-1:0];
     end
   end
 
@@ -259,6 +269,7 @@ module emb_err_log
   assign write_status = write_i && (write_index_i == REG_IRQ_STATUS);
   assign write_enable = write_i && (write_index_i == REG_IRQ_ENABLE);
   assign write_flush_ports = write_i && (write_index_i == REG_FLUSH_PORTS);
+  assign write_flush_outputs = write_i && (write_index_i == REG_FLUSH_OUTPUTS);
 
   // A clear also drops the errors in the gathering register, because they were found in the
   // cycle before the clear. Errors found in the clear cycle reach the log one cycle later.
@@ -272,6 +283,10 @@ module emb_err_log
   assign flush_ports_clear = write_flush_ports
       ? (wdata_i[NUM_PORTS-1:0] & wmask_i[NUM_PORTS-1:0]) : '0;
   assign flush_ports_d = (flush_ports_q & ~flush_ports_clear) | flush_start_q;
+
+  assign flush_outputs_clear = write_flush_outputs
+      ? (wdata_i[NUM_PORTS-1:0] & wmask_i[NUM_PORTS-1:0]) : '0;
+  assign flush_outputs_d = (flush_outputs_q & ~flush_outputs_clear) | output_flush_start_q;
 
   assign enable_d = write_enable
       ? ((enable_q & ~wmask_i[IRQ_W-1:0]) | (wdata_i[IRQ_W-1:0] & wmask_i[IRQ_W-1:0]))
@@ -302,6 +317,7 @@ module emb_err_log
       status_q <= '0;
       enable_q <= IRQ_ENABLE_RESET;
       flush_ports_q <= '0;
+      flush_outputs_q <= '0;
       log_valid_q <= 1'b0;
       log_overflow_q <= 1'b0;
       log_entry_q <= '0;
@@ -311,6 +327,7 @@ module emb_err_log
       status_q <= status_d;
       enable_q <= enable_d;
       flush_ports_q <= flush_ports_d;
+      flush_outputs_q <= flush_outputs_d;
       log_valid_q <= log_valid_d;
       log_overflow_q <= log_overflow_d;
       log_entry_q <= log_entry_d;
@@ -355,22 +372,30 @@ module emb_err_log
       end
       REG_ERR_ADDR: rdata_o = DATA_W'(log_entry_q.addr);
       REG_ERR_SYNDROME: rdata_o = DATA_W'(log_entry_q.syndrome);
+      REG_FLUSH_OUTPUTS: begin
+        rdata_o = DATA_W'(flush_outputs_q);
+        writable_o = 1'b1;
+      end
       default: rdata_o = '0;
     endcase
   end
 
-  // Input link errors show only through the flush
+  // Queue memory errors show only through the flushes
   always_comb begin
     unused_bits = ^{wdata_i, wmask_i};
     for (int unsigned port = 0; port < GROUPED_PORTS; port++) begin
       unused_bits ^= ^report[port][REPORT_IN_QUEUE].uncorrectable;
+      unused_bits ^= ^report[port][REPORT_OUT_QUEUE].uncorrectable;
     end
   end
 
   // Status bits are sticky, and leave only through a write of 1
   `EMB_ASSERT(a_status_sticky, !write_status |=> &(status_q | ~$past(status_q)))
   `EMB_ASSERT(a_flush_ports_sticky, !write_flush_ports |=> &(flush_ports_q | ~$past(flush_ports_q)))
+  `EMB_ASSERT(a_flush_outputs_sticky, !write_flush_outputs |=> &(flush_outputs_q | ~$past
+                                      (flush_outputs_q)))
   `EMB_ASSERT(a_flush_port_with_status, |flush_start_q |=> status_q[IRQ_FLUSH])
+  `EMB_ASSERT(a_flush_output_with_status, |output_flush_start_q |=> status_q[IRQ_OUTPUT_FLUSH])
 
   // Interrupt lines follow the enabled status one cycle later
   `EMB_ASSERT(a_irq_follows, irq_o == $past(|(status_q & enable_q & ~IRQ_FATAL_MASK)))
@@ -379,9 +404,10 @@ module emb_err_log
   // The log keeps its first error until cleared, and exists only with SECDED
   `EMB_ASSERT(a_log_kept, log_valid_q && !log_clear |=> log_valid_q && $stable(log_entry_q))
   `EMB_ASSERT(a_overflow_with_log, log_overflow_q |-> log_valid_q)
-  `EMB_ASSERT(a_log_needs_ecc, ECC_EN || !(log_valid_q || (|flush_ports_q)))
+  `EMB_ASSERT(a_log_needs_ecc, ECC_EN || !(log_valid_q || (|flush_ports_q) || (|flush_outputs_q)))
 
   // Only the writable registers are written
-  `EMB_ASSERT(a_write_writable, write_i |-> write_index_i <= REG_ERR_LOG)
+  `EMB_ASSERT(a_write_writable,
+              write_i |-> (write_index_i <= REG_ERR_LOG) || (write_index_i == REG_FLUSH_OUTPUTS))
 
 endmodule

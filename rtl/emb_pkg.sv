@@ -66,12 +66,16 @@ package emb_pkg;
   localparam int unsigned IRQ_EGRESS_UNCORRECTABLE = 2;
   localparam int unsigned IRQ_INGRESS_DROP = 3;
   localparam int unsigned IRQ_FLUSH = 4;
-  localparam int unsigned IRQ_EGRESS_FATAL = 5;
+  localparam int unsigned IRQ_OUTPUT_FLUSH = 5;
   localparam logic [IRQ_W-1:0] IRQ_FATAL_MASK = 6'b110000;
   localparam logic [IRQ_W-1:0] IRQ_ENABLE_RESET = IRQ_FATAL_MASK;
 
   // Cycles from the first flush cycle to the reset of the input's queues
   localparam int unsigned FLUSH_CYCLES = 8;
+
+  // Cycles from the first output flush cycle to the reset of the output's
+  // queues, long enough for every cell issued before the flush to arrive
+  localparam int unsigned OUTPUT_FLUSH_CYCLES = 20;
 
   // Cell header, bits of beat 0
   typedef enum logic {
@@ -183,7 +187,7 @@ package emb_pkg;
     logic [MAX_PORTS-1:0] dest;
   } credit_cancel_t;
 
-  // Cells held by an input when its flush resets it, per class
+  // Cells held by an input or an output when its flush resets it, per class
   typedef struct packed {
     logic                            valid;
     logic [NUM_CLASSES-1:0][OCC_W-1:0] count;

@@ -17,6 +17,7 @@ module emb_rb_credit
     input  credit_ret_t    [  NUM_PORTS-1:0]                                 credit_i,
     input  credit_ret_t    [  NUM_PORTS-1:0][NUM_BANKS-1:0]                  drop_credit_i,
     input  credit_cancel_t [  NUM_PORTS-1:0][NUM_BANKS-1:0]                  cancel_i,
+    input  logic           [  NUM_PORTS-1:0]                                 reset_i,
     output logic           [  NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_o
 );
 
@@ -124,7 +125,8 @@ module emb_rb_credit
   end
 
   // Apply issues and returns of the cycle together. Returns are subtracted first, because
-  // the issue increment arrives late in the cycle.
+  // the issue increment arrives late in the cycle. An output flush returns every credit of
+  // its output at once, in the cycle it counts the cells it held.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
@@ -139,10 +141,10 @@ module emb_rb_credit
       for (int j = 0; j < NUM_PORTS; j++) begin
         for (int e = 0; e < NUM_BANKS; e++) begin
           for (int c = 0; c < NUM_CLASSES; c++) begin
-            used_q[j][e][c] <= used_q[j][e][c] - CREDIT_W'(give_back[j][e][c]) +
-                CREDIT_W'(take[j][e][c]);
+            used_q[j][e][c] <= reset_i[j] ? '0 : used_q[j][e][c] -
+                CREDIT_W'(give_back[j][e][c]) + CREDIT_W'(take[j][e][c]);
           end
-          total_q[j][e] <= total_q[j][e] - CREDIT_W'(give_back_all[j][e]) +
+          total_q[j][e] <= reset_i[j] ? '0 : total_q[j][e] - CREDIT_W'(give_back_all[j][e]) +
               CREDIT_W'(take_any[j][e]);
         end
       end
@@ -162,6 +164,8 @@ module emb_rb_credit
   logic                                                             cancel_fault;
   logic                                                             drop_bank_fault;
   logic                                                             disjoint_fault;
+  logic                                                             reset_fault;
+  logic                                                             limit_fault;
 
   always_comb begin
     count_fault     = 1'b0;
@@ -171,6 +175,8 @@ module emb_rb_credit
     cancel_fault    = 1'b0;
     drop_bank_fault = 1'b0;
     disjoint_fault  = 1'b0;
+    reset_fault     = 1'b0;
+    limit_fault     = 1'b0;
     for (int j = 0; j < NUM_PORTS; j++) begin
       unicast_at_output[j] = 1'b0;
       copy_at_output[j] = 1'b0;
@@ -200,6 +206,12 @@ module emb_rb_credit
           if (CREDIT_W'(give_back[j][e][c]) > used_q[j][e][c]) begin
             return_fault = 1'b1;
           end
+          if ((32'(used_q[j][e][c]) + 32'(take[j][e][c])) > EGRESS_BANK_CELLS) begin
+            limit_fault = 1'b1;
+          end
+          if (reset_i[j] && (take[j][e][c] || (give_back[j][e][c] != '0))) begin
+            reset_fault = 1'b1;
+          end
           if (32'(used_q[j][e][c]) > EGRESS_BANK_CELLS) begin
             count_fault = 1'b1;
           end
@@ -217,7 +229,13 @@ module emb_rb_credit
   `EMB_ASSERT(a_used_within_bank, !count_fault)
   `EMB_ASSERT(a_one_take_per_counter, !source_fault)
   `EMB_ASSERT(a_take_has_credit, !take_fault)
+
+  // No credit count goes below zero or above its limit
   `EMB_ASSERT(a_return_no_underflow, !return_fault)
+  `EMB_ASSERT(a_take_no_overflow, !limit_fault)
+
+  // Nothing is issued to or returned from an output in the cycle its flush resets it
+  `EMB_ASSERT(a_reset_quiet, !reset_fault)
 
   // One cancelled transfer per egress bank, and drop returns name their own bank
   `EMB_ASSERT(a_one_cancel_per_bank, !cancel_fault)

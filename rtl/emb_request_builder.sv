@@ -22,6 +22,8 @@ module emb_request_builder
     input  credit_ret_t    [NUM_PORTS-1:0][  NUM_BANKS-1:0]                   drop_credit_i,
     input  credit_cancel_t [NUM_PORTS-1:0][  NUM_BANKS-1:0]                   cancel_i,
     input  logic           [NUM_PORTS-1:0]                                    flush_i,
+    input  logic           [NUM_PORTS-1:0]                                    fence_i,
+    input  logic           [NUM_PORTS-1:0]                                    credit_reset_i,
     input  logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0]                   pause_i,
     output logic           [NUM_PORTS-1:0][  NUM_PORTS-1:0][      BAND_W-1:0] req_band_o,
     output logic           [NUM_PORTS-1:0][  NUM_PORTS-1:0][      BAND_W-1:0] req_band2_o,
@@ -36,10 +38,18 @@ module emb_request_builder
     output mcast_xfer_t    [NUM_PORTS-1:0]                                    mcast_xfer_o
 );
 
-  logic        [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take;
-  xfer_t       [NUM_PORTS-1:0]                                 grant;
-  logic        [NUM_PORTS-1:0]                                 keep;
-  mcast_xfer_t [NUM_PORTS-1:0]                                 mcast_issue;
+  logic        [NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take;
+  logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0]                  pause;
+  xfer_t       [NUM_PORTS-1:0]                                   grant;
+  logic        [NUM_PORTS-1:0]                                   keep;
+  mcast_xfer_t [NUM_PORTS-1:0]                                   mcast_issue;
+
+  // A flushing output is fenced as if every class were paused, so a multicast residue keeps it
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      pause[j] = pause_i[j] | {NUM_CLASSES{fence_i[j]}};
+    end
+  end
 
   // Credits per output, bank and class
   emb_rb_credit #(
@@ -54,6 +64,7 @@ module emb_request_builder
       .credit_i     (credit_i),
       .drop_credit_i(drop_credit_i),
       .cancel_i     (cancel_i),
+      .reset_i      (credit_reset_i),
       .can_take_o   (can_take)
   );
 
@@ -73,7 +84,7 @@ module emb_request_builder
         .enq_i         (enq_i[input_index]),
         .head_stamp_i  (head_stamp_i[input_index]),
         .flush_i       (flush_i[input_index]),
-        .pause_i       (pause_i),
+        .pause_i       (pause),
         .can_take_i    (can_take),
         .issue_i       (issue_i),
         .match_valid_i (match_valid_i[input_index]),
@@ -95,7 +106,7 @@ module emb_request_builder
         .phase_i       (phase_i),
         .issue_i       (issue_i),
         .flush_i       (flush_i),
-        .pause_i       (pause_i),
+        .pause_i       (pause),
         .can_take_i    (can_take),
         .window_i      (mcast_window_i),
         .taken_input_o (mcast_taken_input_o),
@@ -168,6 +179,27 @@ module emb_request_builder
   end
 
   `EMB_ASSERT(a_mcast_unicast_disjoint, issue_i |-> !mcast_overlap)
+
+  // A fenced output gets no cell, unicast or multicast, and its credits are reset only inside
+  // the fence
+  logic fence_fault;
+
+  always_comb begin
+    fence_fault = 1'b0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if ((grant[i].count != 2'd0) && (grant[i].output_port == PORT_W'(j)) && fence_i[j]) begin
+          fence_fault = 1'b1;
+        end
+      end
+      if ((mcast_issue[i].dest[NUM_PORTS-1:0] & fence_i) != '0) begin
+        fence_fault = 1'b1;
+      end
+    end
+  end
+
+  `EMB_ASSERT(a_fence_no_cell, !fence_fault)
+  `EMB_ASSERT(a_credit_reset_fenced, (credit_reset_i & ~fence_i) == '0)
 
   // Issues happen in phase 0 only
   `EMB_ASSERT(a_issue_phase, issue_i |-> (phase_i == '0))

@@ -18,10 +18,11 @@ module emb_stats
     input ecc_report_t  [NUM_PORTS-1:0] in_queue_report_i,
 
     // Output events
-    input credit_ret_t [NUM_PORTS-1:0]                credit_i,
-    input credit_ret_t [NUM_PORTS-1:0][NUM_BANKS-1:0] drop_credit_i,
-    input ecc_report_t [NUM_PORTS-1:0]                out_data_report_i,
-    input ecc_report_t [NUM_PORTS-1:0]                out_queue_report_i,
+    input credit_ret_t  [NUM_PORTS-1:0]                transmit_i,
+    input credit_ret_t  [NUM_PORTS-1:0][NUM_BANKS-1:0] drop_credit_i,
+    input flush_count_t [NUM_PORTS-1:0]                out_flush_count_i,
+    input ecc_report_t  [NUM_PORTS-1:0]                out_data_report_i,
+    input ecc_report_t  [NUM_PORTS-1:0]                out_queue_report_i,
 
     // Register access
     input  logic                    req_i,
@@ -64,7 +65,7 @@ module emb_stats
   localparam logic [LANE_ADDR_W-1:0] ROW_FRAMING = 5'd17;
   localparam logic [LANE_ADDR_W-1:0] ROW_IN_ERROR = 5'd18;
 
-  // Output lane rows: transmitted and poison drops by class, then the output error counters
+  // Output lane rows: transmitted and output drops by class, then the output error counters
   localparam int unsigned OUT_ROWS = 11;
   localparam logic [LANE_ADDR_W-1:0] ROW_TX = 5'd0;
   localparam logic [LANE_ADDR_W-1:0] ROW_POISON = 5'd4;
@@ -84,15 +85,16 @@ module emb_stats
   localparam int unsigned ACC_FLUSH = 0;
   localparam int unsigned ACC_FRAMING = 4;
   localparam int unsigned ACC_IN_ERROR = 5;
-  localparam int unsigned ACC_POISON = 0;
+  localparam int unsigned ACC_OUT_DROP = 0;
   localparam int unsigned ACC_OUT_ERROR = 4;
 
   // Each accumulator holds the most that one frame can bring. That is two flushes of a whole
-  // buffer plus flush drops at check, a framing drop per cycle, two poison drops per cycle, or
-  // two full error reports per cycle.
+  // buffer plus flush drops at check, a framing drop per cycle, one flush of a whole egress
+  // buffer or two poison drops per cycle, or two full error reports per cycle. No poison
+  // drop falls in the frame of an output flush count.
   localparam int unsigned FLUSH_ACC_W = OCC_W + 1;
   localparam int unsigned FRAMING_W = 5;
-  localparam int unsigned POISON_W = 6;
+  localparam int unsigned OUT_DROP_W = 8;
   localparam int unsigned ERROR_W = ECC_COUNT_W + 1 + FRAME_W;
   localparam int unsigned AMOUNT_W = FLUSH_ACC_W;
 
@@ -150,7 +152,7 @@ module emb_stats
       end
       return ERROR_W;
     end else if (acc < ACC_OUT_ERROR) begin
-      return POISON_W;
+      return OUT_DROP_W;
     end else if (acc < ACC_OUT_ERROR + ERROR_COUNTERS) begin
       return ERROR_W;
     end
@@ -345,8 +347,8 @@ module emb_stats
         || (drop_event_i[port].valid && !framing_event && !flush_event);
 
     assign event_valid[LANE_IN] = cell_event;
-    assign event_valid[LANE_OUT] = credit_i[port].valid;
-    assign event_row[LANE_OUT] = ROW_TX + LANE_ADDR_W'(credit_i[port].cls);
+    assign event_valid[LANE_OUT] = transmit_i[port].valid;
+    assign event_row[LANE_OUT] = ROW_TX + LANE_ADDR_W'(transmit_i[port].cls);
 
     always_comb begin
       event_row[LANE_IN] = ROW_ENQ + LANE_ADDR_W'(enq_i[port].cls);
@@ -375,8 +377,10 @@ module emb_stats
         acc_add[LANE_IN][ACC_FLUSH+cls] =
             (flush_count_i[port].valid ? AMOUNT_W'(flush_count_i[port].count[cls]) : '0)
             + AMOUNT_W'(flush_event && (32'(drop_event_i[port].cls) == cls));
+        acc_add[LANE_OUT][ACC_OUT_DROP+cls] = out_flush_count_i[port].valid
+            ? AMOUNT_W'(out_flush_count_i[port].count[cls]) : '0;
         for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-          acc_add[LANE_OUT][ACC_POISON+cls] += AMOUNT_W'(drop_credit_i[port][bank].valid
+          acc_add[LANE_OUT][ACC_OUT_DROP+cls] += AMOUNT_W'(drop_credit_i[port][bank].valid
               && (32'(drop_credit_i[port][bank].cls) == cls));
         end
       end
@@ -468,7 +472,7 @@ module emb_stats
     end
 
     assign unused_bits[port] = ^{enq_i[port].mcast, enq_i[port].output_port, enq_i[port].bank,
-                                 credit_i[port].bank, drop_credit_i[port], in_data_report_i[port],
+                                 transmit_i[port].bank, drop_credit_i[port], in_data_report_i[port],
                                  in_queue_report_i[port], out_data_report_i[port],
                                  out_queue_report_i[port]};
 

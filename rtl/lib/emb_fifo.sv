@@ -10,6 +10,7 @@ module emb_fifo #(
 ) (
   input  logic               clk_i,
   input  logic               rst_ni,
+  input  logic               clear_i,
   input  logic               push_i,
   input  logic [WIDTH-1:0]   push_data_i,
   input  logic               pop_i,
@@ -27,6 +28,10 @@ module emb_fifo #(
   // Pointers and count
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      read_ptr_q <= '0;
+      write_ptr_q <= '0;
+      count_q <= '0;
+    end else if (clear_i) begin
       read_ptr_q <= '0;
       write_ptr_q <= '0;
       count_q <= '0;
@@ -54,7 +59,7 @@ module emb_fifo #(
   assign count_o = count_q;
 
 // Handshake rules
-  `EMB_ASSERT(a_no_overflow, full_o |-> !push_i || pop_i)
-  `EMB_ASSERT(a_no_underflow, empty_o |-> !pop_i)
+  `EMB_ASSERT(a_no_overflow, full_o && !clear_i |-> !push_i || pop_i)
+  `EMB_ASSERT(a_no_underflow, empty_o && !clear_i |-> !pop_i)
 
 endmodule

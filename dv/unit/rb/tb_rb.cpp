@@ -315,6 +315,8 @@ class Bench {
     clear(dut_->drop_credit_i);
     clear(dut_->cancel_i);
     clear(dut_->flush_i);
+    clear(dut_->fence_i);
+    clear(dut_->credit_reset_i);
     clear(dut_->pause_i);
     clear(dut_->match_valid_i);
     clear(dut_->match_output_i);

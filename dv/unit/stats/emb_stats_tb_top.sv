@@ -22,7 +22,8 @@ module emb_stats_tb_top
     input logic [2*NUM_PORTS-1:0] credit_cls_i,
 
     // Error path events: flush counts, poison drops per bank, the four reports of each port in
-    // the order input data, input queue, output data, output queue, and flush starts
+    // the order input data, input queue, output data, output queue, flush starts, and the
+    // starts and counts of output flushes
     input  logic [              NUM_PORTS-1:0] flush_valid_i,
     input  logic [NUM_PORTS*FLUSH_COUNT_W-1:0] flush_count_i,
     input  logic [            2*NUM_PORTS-1:0] poison_valid_i,
@@ -30,6 +31,9 @@ module emb_stats_tb_top
     input  logic [   4*NUM_PORTS*REPORT_W-1:0] report_i,
     input  logic [              NUM_PORTS-1:0] flush_start_i,
     input  logic [           32*NUM_PORTS-1:0] drop_flush_count_i,
+    input  logic [              NUM_PORTS-1:0] out_flush_start_i,
+    input  logic [              NUM_PORTS-1:0] output_flush_valid_i,
+    input  logic [NUM_PORTS*FLUSH_COUNT_W-1:0] out_flush_count_i,
     output logic                               irq_o,
     output logic                               irq_fatal_o,
 
@@ -65,6 +69,7 @@ module emb_stats_tb_top
   enq_notice_t [NUM_PORTS-1:0] enq;
   credit_ret_t [NUM_PORTS-1:0] credit;
   flush_count_t [NUM_PORTS-1:0] flush_count;
+  flush_count_t [NUM_PORTS-1:0] output_flush_count;
   credit_ret_t [NUM_PORTS-1:0][NUM_BANKS-1:0] poison;
   ecc_report_t [NUM_PORTS-1:0] in_data_report;
   ecc_report_t [NUM_PORTS-1:0] in_queue_report;
@@ -114,6 +119,10 @@ module emb_stats_tb_top
             valid: flush_valid_i[port],
             count: flush_count_i[FLUSH_COUNT_W*port+:FLUSH_COUNT_W]
         };
+    assign output_flush_count[port] = '{
+            valid: output_flush_valid_i[port],
+            count: out_flush_count_i[FLUSH_COUNT_W*port+:FLUSH_COUNT_W]
+        };
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
       assign poison[port][bank] = '{
               valid: poison_valid_i[2*port+bank],
@@ -153,6 +162,7 @@ module emb_stats_tb_top
       .out_data_report_i (out_data_report),
       .out_queue_report_i(out_queue_report),
       .flush_start_i     (flush_start_i),
+      .out_flush_start_i (out_flush_start_i),
       .drop_event_i      (drop_event),
       .stats_req_o       (stats_req),
       .stats_port_o      (stats_port),
@@ -176,8 +186,9 @@ module emb_stats_tb_top
         .flush_count_i     (flush_count),
         .in_data_report_i  (in_data_report),
         .in_queue_report_i (in_queue_report),
-        .credit_i          (credit),
+        .transmit_i        (credit),
         .drop_credit_i     (poison),
+        .out_flush_count_i (output_flush_count),
         .out_data_report_i (out_data_report),
         .out_queue_report_i(out_queue_report),
         .req_i             (direct_i ? direct_req_i : stats_req),

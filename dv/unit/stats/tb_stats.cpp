@@ -44,6 +44,7 @@ constexpr uint16_t kStatsPortAddr = 0x010;
 constexpr uint16_t kIrqStatusAddr = 0x014;
 constexpr uint16_t kIrqEnableAddr = 0x018;
 constexpr uint16_t kFlushPortsAddr = 0x01C;
+constexpr uint16_t kFlushOutputsAddr = 0x02C;
 constexpr uint16_t kErrLogAddr = 0x020;
 constexpr uint16_t kErrAddrAddr = 0x024;
 constexpr uint16_t kErrSyndromeAddr = 0x028;
@@ -62,7 +63,7 @@ constexpr int kKindAdmit = 1;
 constexpr int kKindDest = 2;
 constexpr int kKindTx = 3;
 constexpr int kKindFlush = 4;
-constexpr int kKindPoison = 5;
+constexpr int kKindOutputDrop = 5;
 constexpr int kIndexCrc = 24;
 constexpr int kIndexFraming = 25;
 constexpr int kIndexInCorrected = 26;
@@ -85,8 +86,8 @@ constexpr uint32_t kIrqPoisoned = 1u << 1;
 constexpr uint32_t kIrqEgressUncorrectable = 1u << 2;
 constexpr uint32_t kIrqIngressDrop = 1u << 3;
 constexpr uint32_t kIrqFlush = 1u << 4;
-constexpr uint32_t kIrqEgressFatal = 1u << 5;
-constexpr uint32_t kIrqFatalMask = kIrqFlush | kIrqEgressFatal;
+constexpr uint32_t kIrqOutputFlush = 1u << 5;
+constexpr uint32_t kIrqFatalMask = kIrqFlush | kIrqOutputFlush;
 
 // Error reports of one port, in the order of the flat report input
 constexpr int kReportInData = 0;
@@ -138,6 +139,9 @@ struct PortEvents {
   std::array<int, kBanks> poison_cls{};
   std::array<Report, kReports> report{};
   bool flush_start = false;
+  bool output_flush_start = false;
+  bool output_flush = false;
+  std::array<int, kClasses> output_flush_count{};
 };
 
 // Traffic mix of one phase of the test
@@ -151,6 +155,7 @@ struct Mix {
   double poison = 0.0;         // probability of a poison drop per bank and cycle
   double error = 0.0;          // probability of a non-zero error report per unit and cycle
   int error_max = 1;           // largest count in one report
+  double output_flush = 0.0;   // probability of an output flush count in a cycle, at least 20 apart
 };
 
 // Ingress framing stand-in that produces events with the ingress port's timing
@@ -170,6 +175,7 @@ class Tb {
     dut_ = std::make_unique<Vemb_stats_tb_top>(ctx_.get());
     credit_next_.assign(kPorts, 0);
     flush_next_.assign(kPorts, 0);
+    output_flush_next_.assign(kPorts, 0);
     gen_.assign(kPorts, IngressGen{});
     clear_model();
   }
@@ -205,6 +211,7 @@ class Tb {
     gen_.assign(kPorts, IngressGen{});
     for (int port = 0; port < kPorts; port++) credit_next_[port] = uniform(0, 7);
     flush_next_.assign(kPorts, 0);
+    output_flush_next_.assign(kPorts, 0);
     clear_model();
   }
 
@@ -302,6 +309,7 @@ class Tb {
     quiet.beat = 0.0;
     quiet.credits = false;
     quiet.flush = 0.0;
+    quiet.output_flush = 0.0;
     quiet.poison = 0.0;
     quiet.error = 0.0;
     set_mix(quiet);
@@ -366,6 +374,8 @@ class Tb {
 
   void flush_start_at(int port, int64_t when) { at(when)[port].flush_start = true; }
 
+  void output_flush_start_at(int port, int64_t when) { at(when)[port].output_flush_start = true; }
+
   void set_drop_flush_count(int port, uint32_t value) {
     set_wide(dut_->drop_flush_count_i, 32 * port, 32, value);
   }
@@ -381,6 +391,7 @@ class Tb {
     quiet.beat = 0.0;
     quiet.credits = false;
     quiet.flush = 0.0;
+    quiet.output_flush = 0.0;
     quiet.poison = 0.0;
     quiet.error = 0.0;
     set_mix(quiet);
@@ -517,12 +528,24 @@ class Tb {
       }
       flush_next_[port] = cycle_ + 9;
     }
+    if (mix_.output_flush > 0.0 && cycle_ >= output_flush_next_[port] && chance(mix_.output_flush)) {
+      // The cells of one egress buffer, split over the classes
+      int left = chance(0.2) ? 128 : uniform(0, 128);
+      now.output_flush = true;
+      for (int cls = 0; cls < kClasses; cls++) {
+        int count = cls == kClasses - 1 ? left : uniform(0, left);
+        now.output_flush_count[cls] = count;
+        left -= count;
+        record(port, kKindOutputDrop * kClasses + cls, cycle_, static_cast<uint64_t>(count));
+      }
+      output_flush_next_[port] = cycle_ + 20;
+    }
     for (int bank = 0; bank < kBanks; bank++) {
       if (chance(mix_.poison)) {
         int cls = uniform(0, kClasses - 1);
         now.poison[bank] = true;
         now.poison_cls[bank] = cls;
-        record(port, kKindPoison * kClasses + cls, cycle_, 1);
+        record(port, kKindOutputDrop * kClasses + cls, cycle_, 1);
       }
     }
     for (int which = 0; which < kReports; which++) {
@@ -655,6 +678,12 @@ class Tb {
                  e.report[which].pack());
       }
       set_wide(dut_->flush_start_i, port, 1, e.flush_start);
+      set_wide(dut_->out_flush_start_i, port, 1, e.output_flush_start);
+      set_wide(dut_->output_flush_valid_i, port, 1, e.output_flush);
+      for (int cls = 0; cls < kClasses; cls++) {
+        set_wide(dut_->out_flush_count_i, (port * kClasses + cls) * kOccW, kOccW,
+                 static_cast<uint64_t>(e.output_flush_count[cls]));
+      }
     }
     if (!apb_.active || apb_.done) {
       dut_->psel_i = 0;
@@ -698,6 +727,7 @@ class Tb {
   std::vector<IngressGen> gen_;
   std::vector<int64_t> credit_next_;
   std::vector<int64_t> flush_next_;
+  std::vector<int64_t> output_flush_next_;
   std::map<int64_t, std::vector<PortEvents>> scheduled_;
   std::vector<std::vector<History>> events_;
   std::vector<std::vector<uint64_t>> read_sum_;
@@ -787,9 +817,11 @@ void clear_error_state(Tb& tb) {
   for (int i = 0; i < 8; i++) tb.tick();
   tb.write(kIrqStatusAddr, 0x3F);
   tb.write(kFlushPortsAddr, 0xFFFFFFFFu);
+  tb.write(kFlushOutputsAddr, 0xFFFFFFFFu);
   tb.write(kErrLogAddr, 1);
   tb.check(tb.read(kIrqStatusAddr) == 0, "IRQ_STATUS clears");
   tb.check(tb.read(kFlushPortsAddr) == 0, "FLUSH_PORTS clears");
+  tb.check(tb.read(kFlushOutputsAddr) == 0, "FLUSH_OUTPUTS clears");
   tb.check(tb.read(kErrLogAddr) == 0, "ERR_LOG clears");
 }
 
@@ -822,6 +854,7 @@ void test_interrupts(Tb& tb) {
   tb.check(tb.read(kIrqStatusAddr) == 0, "IRQ_STATUS reset");
   tb.check(tb.read(kIrqEnableAddr) == 0x30, "IRQ_ENABLE reset");
   tb.check(tb.read(kFlushPortsAddr) == 0, "FLUSH_PORTS reset");
+  tb.check(tb.read(kFlushOutputsAddr) == 0, "FLUSH_OUTPUTS reset");
   tb.check(!tb.irq() && !tb.irq_fatal(), "interrupt lines low after reset");
   int last = kPorts - 1;
 
@@ -844,7 +877,7 @@ void test_interrupts(Tb& tb) {
       {kReportInData, false, kIrqCorrected},        {kReportInQueue, false, kIrqCorrected},
       {kReportOutData, false, kIrqCorrected},       {kReportOutQueue, false, kIrqCorrected},
       {kReportInData, true, kIrqPoisoned},          {kReportInQueue, true, 0},
-      {kReportOutData, true, kIrqEgressUncorrectable}, {kReportOutQueue, true, kIrqEgressFatal},
+      {kReportOutData, true, kIrqEgressUncorrectable}, {kReportOutQueue, true, 0},
   };
   for (const ErrorCase& error : cases) {
     Report report = error_report(error.which == kReportInData ? 0 : error.which == kReportOutData ? 4 : 5,
@@ -875,6 +908,29 @@ void test_interrupts(Tb& tb) {
     tb.write(kIrqEnableAddr, 0x0F);
     for (int i = 0; i < 2; i++) tb.tick();
     tb.check(!tb.irq_fatal(), "irq_fatal_o falls when FLUSH is disabled");
+    tb.write(kIrqEnableAddr, 0x30);
+  }
+  clear_error_state(tb);
+
+  // An output flush sets OUTPUT_FLUSH and its output in FLUSH_OUTPUTS
+  status = status_after(tb, [&](int64_t when) {
+    tb.output_flush_start_at(0, when);
+    tb.output_flush_start_at(last, when);
+  });
+  uint32_t outputs = tb.read(kFlushOutputsAddr);
+  tb.check(status == (kEcc ? kIrqOutputFlush : 0), "output flush sets IRQ_STATUS.OUTPUT_FLUSH " +
+                                                       Tb::hex(status));
+  tb.check(outputs == (kEcc ? both : 0), "output flush sets FLUSH_OUTPUTS " + Tb::hex(outputs));
+  tb.check(tb.read(kFlushPortsAddr) == 0, "output flush leaves FLUSH_PORTS alone");
+  if (kEcc) {
+    for (int i = 0; i < 2; i++) tb.tick();
+    tb.check(tb.irq_fatal() && !tb.irq(), "OUTPUT_FLUSH raises irq_fatal_o with the reset enables");
+    tb.write(kFlushOutputsAddr, 0xFFFFFFFEu, 0x1);
+    uint32_t kept = 1u | (last >= 8 ? 1u << last : 0u);
+    tb.check(tb.read(kFlushOutputsAddr) == kept, "FLUSH_OUTPUTS write strobes select bytes");
+    tb.write(kIrqEnableAddr, 0x1F);
+    for (int i = 0; i < 2; i++) tb.tick();
+    tb.check(!tb.irq_fatal(), "irq_fatal_o falls when OUTPUT_FLUSH is disabled");
     tb.write(kIrqEnableAddr, 0x30);
   }
   clear_error_state(tb);
@@ -1050,6 +1106,8 @@ int main(int argc, char** argv) {
     Mix busy{0.9, 0.2, 0.05, 0.3, true, 0.02, 0.05, 0.1, 2};
     Mix worst{1.0, 0.5, 0.1, 0.0, true, 1.0, 1.0, 1.0, 7};
     Mix framing_storm{1.0, 1.0, 0.0, 0.0, true, 0.0, 0.0, 0.0, 1};
+    busy.output_flush = 0.01;
+    worst.output_flush = 1.0;
     run_traffic(tb, "random traffic", busy, 400, false);
     run_traffic(tb, "every port receiving, dropping and sending at full rate", worst, 400, true);
     run_traffic(tb, "framing error on every beat", framing_storm, 200, true);

@@ -60,8 +60,8 @@ register header is `sw/emb_cioq_regs.h`.
 - Egress scheduling by strict priority and deficit round robin with quanta in
   cells, chosen per class, with full AXI4-Stream backpressure.
 - Statistics: 48-bit counters per port and class of enqueued cells, drops,
-  flush and poison drops, transmitted cells and memory errors, read through a
-  clear-on-read window.
+  flush drops at each input, poison and flush drops at each output,
+  transmitted cells and memory errors, read through a clear-on-read window.
 - SECDED on every memory of the cell and queue paths (input and egress cell
   banks, input link memories and free lists, the multicast fanout RAM, the
   egress link memory and free lists), with corrected errors counted per port.
@@ -73,9 +73,15 @@ register header is `sw/emb_cioq_regs.h`.
   word: the input's transfers not yet reading are cancelled with their
   credits, its scheduling state and buffer are reset, its held cells are
   counted as flush drops, and every other port keeps running.
+- Output flush after an uncorrectable egress link memory or free-list word:
+  the scheduler treats the output as paused in every class for 20 cycles,
+  cells issued to it before then are dropped and counted, cells already being
+  transmitted finish intact, its queues, free lists and credits are reset, and
+  it takes traffic again with no software action.
 - Interrupt status with write-1-to-clear and enables (`irq_o`, and
-  `irq_fatal_o` for flushes and egress queue-memory errors), and an error log
-  of the first error with its memory, port, bank, address and syndrome.
+  `irq_fatal_o` for input and output flushes), the flushed inputs and outputs,
+  and an error log of the first error with its memory, port, bank, address and
+  syndrome.
 - Shadow configuration registers applied at a slot boundary after a commit.
 
 ## Use
@@ -103,7 +109,7 @@ statistics and SECDED). The tools are Verilator 5.040 or newer, slang, Yosys wit
 | `EGRESS_CELLS` | 128 | Cells per egress buffer |
 | `MCAST_EN` | 1 | Multicast queues, scheduler and replication |
 | `STATS_EN` | 1 | Statistics counters |
-| `ECC_EN` | 1 | SECDED on the cell and queue memories, poisoned cells, input flush and the error log |
+| `ECC_EN` | 1 | SECDED on the cell and queue memories, poisoned cells, input and output flushes and the error log |
 
 ## Measured results
 
