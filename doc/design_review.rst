@@ -6,8 +6,9 @@ in it. They worked concrete cases through it and reported only faults they
 could show. A second reading of the plan added five cases (rows R1 to R5), the
 first latency measurement added one change to the engines (row L1), and the
 review of the multicast, age promotion, deficit round robin and statistics
-rules, before they were built, added rows R6 to R11, and the review of the
-memory protection and flush rules added rows R12 to R16. The
+rules, before they were built, added rows R6 to R11, the review of the
+memory protection and flush rules added rows R12 to R16, and the output flush
+added rows R17 to R19. The
 table gives each failing case, its severity, the fix in the design or the
 reason for none, and the test or run that covers it. Test names are those of
 ``make test`` (top-level tests) and of the unit targets ``test-voq``,
@@ -258,9 +259,9 @@ reason for none, and the test or run that covers it. Test names are those of
      - An uncorrectable error in an egress link memory or free list can send
        a cell twice, drive a credit count below zero and stop the output.
      - Medium
-     - No fix. The error is fatal (``EGRESS_FATAL``) and you must reset the
-       core. Fencing the output is later work. Listed in the README.
-     - ``ecc_single_egress_queue`` covers corrected errors only
+     - At first no fix, the error being fatal. Fixed since by the output
+       flush (row R17).
+     - ``ecc_single_egress_queue`` (corrected errors), and the tests of R17
    * - R16
      - Ten rules read two ways, among them the order of the logged error, the
        counting order of a flushed cell with a framing error, several credit
@@ -270,3 +271,38 @@ reason for none, and the test or run that covers it. Test names are those of
      - Each rule was restated in the specification.
      - ``irq_registers``, ``flush_full_load``, ``test-rb`` (``returns_meet``),
        lockstep comparison
+   * - R17
+     - An uncorrectable egress link or free-list word leaves the output running
+       on the word as read, so its cells are lost, repeated or sent out of
+       order and a credit count can fall below zero until the core is reset.
+     - High
+     - The output is flushed from the detection cycle ``E``: the scheduler
+       takes it as paused in every class until ``E+19``, so a multicast
+       residue keeps it, cells issued before ``E`` that arrive are dropped,
+       and at the end of ``E+19`` its queues, free lists and credits return
+       to reset in the cycle that counts the held cells as output drops.
+       ``FLUSH_OUTPUTS`` and ``IRQ_STATUS.OUTPUT_FLUSH`` report it. Credit
+       counters assert that they never go below zero or above the bank size.
+     - ``output_flush_link``, ``output_flush_free_list``,
+       ``output_flush_mcast_residue``, ``output_flush_two``,
+       ``output_input_flush``, ``output_flush_reset``, ``test-rb``
+       (``output_fence``), ``test-stats``
+   * - R18
+     - A cell being transmitted when the output flush starts returns its
+       credit after the reset to full, so the count goes below zero, or the
+       reset waits on ``tready`` without bound.
+     - High
+     - The egress scheduler withholds the credits of the cells started
+       before ``E`` whose returns fall in ``E`` or later, and counts them as
+       transmitted. The reset covers their credits.
+     - ``output_flush_link`` (a started copy with backpressure), credit unit
+       assertions on underflow and on the reset cycle
+   * - R19
+     - A bad free-list word allocates a cell already queued or being read, so
+       the arriving cell overwrites rows of a cell still on its way out.
+     - High
+     - The output writes no row and allocates nothing from ``E`` on. The
+       first row of a cell allocated at ``E-2`` is written no earlier than
+       ``E``, so every cell on the wire is read intact.
+     - ``output_flush_free_list``, egress buffer assertion that no row is
+       written in a flush

@@ -64,6 +64,8 @@ struct Inputs {
   std::vector<std::array<Cancel, kBanks>> cancel;   // per input and bank
   std::vector<bool> flush;                          // per input, high from D to D+7
   std::vector<std::array<bool, kClasses>> pause;
+  std::vector<bool> fence;                          // per output, high from E to E+19
+  std::vector<bool> credit_reset;                   // per output, high in E+19
   bool issue = false;
   std::vector<int> match;  // output per input, or -1
 };
@@ -137,7 +139,7 @@ class Model {
   }
 
   bool eligible(int i, int j, int c, const Inputs& in) const {
-    return band(i, j, c, in.cfg) >= 1 && !in.pause[j][c] &&
+    return band(i, j, c, in.cfg) >= 1 && !in.pause[j][c] && !in.fence[j] &&
            can_take(j, head(i, j, c), c, in.cfg);
   }
 
@@ -267,6 +269,14 @@ class Model {
       }
     }
     for (size_t k = 0; k < used_.size(); k++) used_[k] += delta_used[k];
+
+    // An output flush returns every credit of its output at once
+    for (int j = 0; j < ports_; j++) {
+      if (!in.credit_reset[j]) continue;
+      for (int e = 0; e < kBanks; e++) {
+        for (int c = 0; c < kClasses; c++) used_[u(j, e, c)] = 0;
+      }
+    }
 
     // The first flush cycle empties the input's committed state
     for (int i = 0; i < ports_; i++) {

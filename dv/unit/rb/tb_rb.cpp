@@ -120,6 +120,8 @@ class Bench {
     in_.cancel.resize(kPorts);
     in_.flush.assign(kPorts, false);
     in_.pause.assign(kPorts, {false, false, false, false});
+    in_.fence.assign(kPorts, false);
+    in_.credit_reset.assign(kPorts, false);
     in_.match.assign(kPorts, -1);
   }
 
@@ -212,6 +214,7 @@ class Bench {
     }
     in_.issue = false;
     in_.match.assign(kPorts, -1);
+    in_.credit_reset.assign(kPorts, false);
   }
 
   void run(int cycles) {
@@ -344,6 +347,8 @@ class Bench {
         set_bits(dut_->cancel_i, kCancelW * (2 * p + e), kCancelW, x.valid ? cancel : 0);
       }
       for (int c = 0; c < rb::kClasses; c++) set_bits(dut_->pause_i, 4 * p + c, 1, in_.pause[p][c]);
+      set_bits(dut_->fence_i, p, 1, in_.fence[p]);
+      set_bits(dut_->credit_reset_i, p, 1, in_.credit_reset[p]);
       if (in_.match[p] >= 0) {
         set_bits(dut_->match_valid_i, p, 1, 1);
         set_bits(dut_->match_output_i, 5 * p, 5, in_.match[p]);
@@ -1058,6 +1063,68 @@ bool test_returns_meet(Bench& b) {
   return b.errors() == 0;
 }
 
+// Directed: an output fenced for 20 cycles and its credits reset in the last one
+bool test_output_fence(Bench& b) {
+  const int j = 1 % kPorts;
+  const int k = 2 % kPorts;
+  const int c = 2;
+  for (int offset : {-1, 0, 1, 7, 19, 20}) {
+    std::printf("  fence starts %d cycles before the issue\n", offset);
+    b.reset();
+    b.set_auto_cancel(false);
+    b.run(16);
+    for (int n = 0; n < 6; n++) enq(b, 0, j, c, n & 1);
+    enq(b, 1, k, c, 0);
+    auto x = b.issue(single_match(0, j));
+    b.expect(x[0].count == 2, "pair moves before the fence");
+    b.expect(b.model().used(j, 0, c) == 1 && b.model().used(j, 1, c) == 1, "two credits held");
+
+    // Fence output j so that the next issue falls at the given offset into it
+    b.run_to_phase(0);
+    const uint64_t y = b.cycle() + 8;
+    const uint64_t fence_start = y - offset;
+    std::vector<int> match(kPorts, -1);
+    match[0] = j;
+    match[1] = k;
+    while (b.cycle() <= std::max(y, fence_start + 20) + 2) {
+      const bool fenced = b.cycle() >= fence_start && b.cycle() < fence_start + 20;
+      b.in().fence[j] = fenced;
+      if (b.cycle() == fence_start + 19) b.in().credit_reset[j] = true;
+      if (b.cycle() == fence_start + 4) b.in().credit[j] = rb::Credit{true, 0, c};
+      if (b.cycle() == y) {
+        b.in().issue = true;
+        b.in().match = match;
+      }
+      b.step();
+      if (b.cycle() == y + 2) {
+        const rb::Xfer& fenced_pair = b.last_xfer()[0];
+        const rb::Xfer& other = b.last_xfer()[1];
+        if (offset >= 0 && offset < 20) {
+          b.expect(fenced_pair.matched && fenced_pair.count == 0, "a fenced output gets nothing");
+          b.expect(b.model().keep(0), "a fenced pair keeps its pointer moves");
+        } else {
+          b.expect(fenced_pair.count >= 1, "an output outside its fence is served");
+        }
+        b.expect(other.count == 1, "another output is served during the fence");
+      }
+    }
+    b.in().fence[j] = false;
+    b.run(4);
+    int held = 0;
+    for (int e = 0; e < 2; e++) held += b.model().used(j, e, c);
+    const int moved_after = offset == 20 ? 2 : 0;
+    b.expect(held == moved_after, "credits of the output full after the fence");
+    b.expect(b.dut_used_sum() == held + 1, "design credits match after the fence");
+
+    // The output takes cells again
+    auto z = b.issue(single_match(0, j));
+    b.expect(z[0].count == 2 && z[0].cls == c, "fenced output served after the fence");
+    b.run(16);
+    if (b.errors() != 0) return false;
+  }
+  return true;
+}
+
 // Random traffic, pauses, returns, flushes and configuration changes
 bool test_random(Bench& b, uint64_t seed, int slots) {
   std::mt19937_64 rng(seed);
@@ -1226,6 +1293,7 @@ int main(int argc, char** argv) {
   report("flush_issue", [&] { Bench b("flush_issue"); return test_flush_issue(b); });
   report("flush_promoted", [&] { Bench b("flush_promoted"); return test_flush_promoted(b); });
   report("returns_meet", [&] { Bench b("returns_meet"); return test_returns_meet(b); });
+  report("output_fence", [&] { Bench b("output_fence"); return test_output_fence(b); });
   const int slots = kPorts <= 8 ? 6000 : 1200;
   for (uint64_t seed : {1ull, 2ull, 3ull}) {
     std::string name = "random_seed_" + std::to_string(seed);
