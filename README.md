@@ -201,8 +201,10 @@ formal proofs.
 
 | Issue | Reason |
 | --- | --- |
-| An uncorrectable error in an egress link memory or free list is not recovered | It raises `irq_fatal_o` (`EGRESS_FATAL`) and is logged, but the output keeps running on the word as read, so cells at that output can be lost or repeated and a credit count can go below zero until the core is reset. Fencing the output is later work. Only corrected errors in these memories are tested. |
+| Output flush drops share counters 20 to 23 with poison drops | Each output keeps 11 counter rows and its counter frame has no free sum turn for four more, so the cells an output flush counts are added to the output drop counters of their class. Software tells the two apart only by `IRQ_STATUS.POISONED` and `IRQ_STATUS.OUTPUT_FLUSH`. |
+| The units changed by the output flush were not synthesized again | `emb_egress_buffer`, `emb_egress_sched`, `emb_rb_credit`, `emb_stats` and the request slices, whose issue step now sees the fence through an OR with the registered pause in `emb_request_builder`, keep the figures measured before the change. |
 | The hold that keeps a second flush from starting in `D+1` to `D+9` is not exercised | No queue word is read from `D` to `D+8`, so no test can reach it without forcing a report; it is checked by reasoning and by an assertion on the flush length only. |
+| The hold that keeps a second output flush from starting in `E+1` to `E+19` is not exercised | No queue word of the output is read from `E` on, so only a second bad word read in `E-1` (reported in `E+1`) reaches it, and no test plants one; it is checked by an assertion on the flush length only. |
 | Some error-log and status checks are loose | The model treats the error log and the corrected-error status as unknown where the specification leaves the order of queue-word reads to the design (free-list positions, the egress link word of a started cell), and the tests check those fields themselves. The order in which errors found in one cycle are logged is checked only by the statistics and control unit test. |
 | Multicast queues have no service bound | They are not aged, and multicast has precedence over unicast and higher multicast classes over lower ones, so a low multicast class can wait without limit under higher-class multicast load. A downstream pause raised only in issue cycles makes one multicast grant in three send nothing. |
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
