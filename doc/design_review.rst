@@ -285,8 +285,8 @@ reason for none, and the test or run that covers it. Test names are those of
        counters assert that they never go below zero or above the bank size.
      - ``output_flush_link``, ``output_flush_free_list``,
        ``output_flush_mcast_residue``, ``output_flush_two``,
-       ``output_input_flush``, ``output_flush_reset``, ``test-rb``
-       (``output_fence``), ``test-stats``
+       ``output_input_flush``, ``output_flush_reset``, ``output_flush_drr``,
+       ``test-rb`` (``output_fence``), ``test-stats``
    * - R18
      - A cell being transmitted when the output flush starts returns its
        credit after the reset to full, so the count goes below zero, or the

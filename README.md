@@ -154,7 +154,7 @@ wire load before placement. Each unit is built at its 32-port parameters.
 | `emb_egress_buffer` | 1,075 | 45,634 | 22,465 | 6 |
 | `emb_egress_sched` | 1,127 | 22,578 | 3,099 | 0 |
 | `emb_ctrl` (with `emb_err_log`) | 1,514 | 16,738 | 1,716 | 0 |
-| `emb_stats` | 1,168 | 341,313 | 48,587 | 0 |
+| `emb_stats` | 1,189 | 351,126 | 49,901 | 0 |
 
 The figures are for the default build, with SECDED. The engine and the
 crossbar were not synthesized again after the error path was added, because
@@ -166,8 +166,8 @@ register. Each bank now has its own address register, which gave +126 ps.
 The free list's write encoders were later moved ahead of the write select, and
 the input buffer gave +101 ps on that RTL, on a path that the change did not
 touch (the link memory's lane mask). After the output flush was added, the
-egress buffer, the egress scheduler and the credit unit were synthesized
-again (their rows above), and the control block and the statistics were not.
+egress buffer, the egress scheduler, the credit unit and the statistics were
+synthesized again (their rows above), and the control block was not.
 
 Every unit meets the clock on its own; the whole core at 8 ports does not (see
 the known issues). The request builder as one unit (32 slices, the
@@ -204,7 +204,7 @@ formal proofs.
 | Issue | Reason |
 | --- | --- |
 | Output flush drops share counters 20 to 23 with poison drops | Each output keeps 11 counter rows and its counter frame has no free sum turn for four more, so the cells an output flush counts are added to the output drop counters of their class. Software tells the two apart only by `IRQ_STATUS.POISONED` and `IRQ_STATUS.OUTPUT_FLUSH`. |
-| Not every unit changed by the output flush was synthesized again | `emb_egress_buffer`, `emb_egress_sched` and `emb_rb_credit` were (their rows in the synthesis table). `emb_ctrl`, `emb_stats` and the whole 8-port core keep the figures measured before the change, and the request slices see the fence through one OR with the registered pause in `emb_request_builder`, which no unit synthesis covers. |
+| Not every unit changed by the output flush was synthesized again | `emb_egress_buffer`, `emb_egress_sched`, `emb_rb_credit` and `emb_stats` were (their rows in the synthesis table). `emb_ctrl` and the whole 8-port core keep the figures measured before the change, and the request slices see the fence through one OR with the registered pause in `emb_request_builder`, which no unit synthesis covers. |
 | The hold that keeps a second flush from starting in `D+1` to `D+9` is not exercised | No queue word is read from `D` to `D+8`, so no test can reach it without forcing a report; it is checked by reasoning and by an assertion on the flush length only. |
 | The hold that keeps a second output flush from starting in `E+1` to `E+19` is not exercised | No queue word of the output is read from `E` on, so only a second bad word read in `E-1` (reported in `E+1`) reaches it, and no test plants one; it is checked by an assertion on the flush length only. |
 | Some error-log and status checks are loose | The model treats the error log and the corrected-error status as unknown where the specification leaves the order of queue-word reads to the design (free-list positions, the egress link word of a started cell), and the tests check those fields themselves. The order in which errors found in one cycle are logged is checked only by the statistics and control unit test. |
