@@ -60,8 +60,8 @@ register header is `sw/emb_cioq_regs.h`.
 - Egress scheduling by strict priority and deficit round robin with quanta in
   cells, chosen per class, with full AXI4-Stream backpressure.
 - Statistics: 48-bit counters per port and class of enqueued cells, drops,
-  flush and poison drops, transmitted cells and memory errors, read through a
-  clear-on-read window.
+  flush drops at each input, poison and flush drops at each output,
+  transmitted cells and memory errors, read through a clear-on-read window.
 - SECDED on every memory of the cell and queue paths (input and egress cell
   banks, input link memories and free lists, the multicast fanout RAM, the
   egress link memory and free lists), with corrected errors counted per port.
@@ -73,9 +73,15 @@ register header is `sw/emb_cioq_regs.h`.
   word: the input's transfers not yet reading are cancelled with their
   credits, its scheduling state and buffer are reset, its held cells are
   counted as flush drops, and every other port keeps running.
+- Output flush after an uncorrectable egress link memory or free-list word:
+  the scheduler treats the output as paused in every class for 20 cycles,
+  cells issued to it before then are dropped and counted, cells already being
+  transmitted finish intact, its queues, free lists and credits are reset, and
+  it takes traffic again with no software action.
 - Interrupt status with write-1-to-clear and enables (`irq_o`, and
-  `irq_fatal_o` for flushes and egress queue-memory errors), and an error log
-  of the first error with its memory, port, bank, address and syndrome.
+  `irq_fatal_o` for input and output flushes), the flushed inputs and outputs,
+  and an error log of the first error with its memory, port, bank, address and
+  syndrome.
 - Shadow configuration registers applied at a slot boundary after a commit.
 
 ## Use
@@ -103,7 +109,7 @@ statistics and SECDED). The tools are Verilator 5.040 or newer, slang, Yosys wit
 | `EGRESS_CELLS` | 128 | Cells per egress buffer |
 | `MCAST_EN` | 1 | Multicast queues, scheduler and replication |
 | `STATS_EN` | 1 | Statistics counters |
-| `ECC_EN` | 1 | SECDED on the cell and queue memories, poisoned cells, input flush and the error log |
+| `ECC_EN` | 1 | SECDED on the cell and queue memories, poisoned cells, input and output flushes and the error log |
 
 ## Measured results
 
@@ -141,14 +147,14 @@ wire load before placement. Each unit is built at its 32-port parameters.
 | `emb_voq_buffer` | 101 | 78,085 | 107,704 | 40 |
 | `emb_dequeue_seq` | 939 | 17,369 | 2,633 | 0 |
 | `emb_rb_slice` (one of 32 in the request builder) | 351 | 51,987 | 6,202 | 0 |
-| `emb_rb_credit` | 432 | 64,039 | 7,785 | 0 |
+| `emb_rb_credit` | 461 | 65,101 | 7,864 | 0 |
 | `emb_mcast_sched` | 749 | 142,624 | 16,824 | 0 |
 | `emb_match_engine` (one of two) | 868 | 127,344 | 15,958 | 0 |
 | `emb_crossbar` | 1,966 | 525,400 | 63,025 | 0 |
-| `emb_egress_buffer` | 1,090 | 43,589 | 22,334 | 6 |
-| `emb_egress_sched` | 1,067 | 22,562 | 3,099 | 0 |
+| `emb_egress_buffer` | 1,075 | 45,634 | 22,465 | 6 |
+| `emb_egress_sched` | 1,127 | 22,578 | 3,099 | 0 |
 | `emb_ctrl` (with `emb_err_log`) | 1,514 | 16,738 | 1,716 | 0 |
-| `emb_stats` | 1,168 | 341,313 | 48,587 | 0 |
+| `emb_stats` | 1,189 | 351,126 | 49,901 | 0 |
 
 The figures are for the default build, with SECDED. The engine and the
 crossbar were not synthesized again after the error path was added, because
@@ -159,7 +165,9 @@ RAM write, which drove the lane mask of both banks' macros from one address
 register. Each bank now has its own address register, which gave +126 ps.
 The free list's write encoders were later moved ahead of the write select, and
 the input buffer gave +101 ps on that RTL, on a path that the change did not
-touch (the link memory's lane mask).
+touch (the link memory's lane mask). After the output flush was added, the
+egress buffer, the egress scheduler, the credit unit and the statistics were
+synthesized again (their rows above), and the control block was not.
 
 Every unit meets the clock on its own; the whole core at 8 ports does not (see
 the known issues). The request builder as one unit (32 slices, the
@@ -195,8 +203,10 @@ formal proofs.
 
 | Issue | Reason |
 | --- | --- |
-| An uncorrectable error in an egress link memory or free list is not recovered | It raises `irq_fatal_o` (`EGRESS_FATAL`) and is logged, but the output keeps running on the word as read, so cells at that output can be lost or repeated and a credit count can go below zero until the core is reset. Fencing the output is later work. Only corrected errors in these memories are tested. |
+| Output flush drops share counters 20 to 23 with poison drops | Each output keeps 11 counter rows and its counter frame has no free sum turn for four more, so the cells an output flush counts are added to the output drop counters of their class. Software tells the two apart only by `IRQ_STATUS.POISONED` and `IRQ_STATUS.OUTPUT_FLUSH`. |
+| Not every unit changed by the output flush was synthesized again | `emb_egress_buffer`, `emb_egress_sched`, `emb_rb_credit` and `emb_stats` were (their rows in the synthesis table). `emb_ctrl` and the whole 8-port core keep the figures measured before the change, and the request slices see the fence through one OR with the registered pause in `emb_request_builder`, which no unit synthesis covers. |
 | The hold that keeps a second flush from starting in `D+1` to `D+9` is not exercised | No queue word is read from `D` to `D+8`, so no test can reach it without forcing a report; it is checked by reasoning and by an assertion on the flush length only. |
+| The hold that keeps a second output flush from starting in `E+1` to `E+19` is not exercised | No queue word of the output is read from `E` on, so only a second bad word read in `E-1` (reported in `E+1`) reaches it, and no test plants one; it is checked by an assertion on the flush length only. |
 | Some error-log and status checks are loose | The model treats the error log and the corrected-error status as unknown where the specification leaves the order of queue-word reads to the design (free-list positions, the egress link word of a started cell), and the tests check those fields themselves. The order in which errors found in one cycle are logged is checked only by the statistics and control unit test. |
 | Multicast queues have no service bound | They are not aged, and multicast has precedence over unicast and higher multicast classes over lower ones, so a low multicast class can wait without limit under higher-class multicast load. A downstream pause raised only in issue cycles makes one multicast grant in three send nothing. |
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
