@@ -35,6 +35,7 @@ constexpr uint16_t kRegFlushPorts = 0x01C;
 constexpr uint16_t kRegErrLog = 0x020;
 constexpr uint16_t kRegErrAddr = 0x024;
 constexpr uint16_t kRegErrSyndrome = 0x028;
+constexpr uint16_t kRegFlushOutputs = 0x02C;
 constexpr uint16_t kShadowBase = 0x100;
 constexpr uint16_t kActiveBase = 0x200;
 constexpr uint16_t kDropBase = 0x400;
@@ -74,7 +75,7 @@ constexpr int kIrqPoisoned = 1;
 constexpr int kIrqEgressUncorrectable = 2;
 constexpr int kIrqIngressDrop = 3;
 constexpr int kIrqFlush = 4;
-constexpr int kIrqEgressFatal = 5;
+constexpr int kIrqOutputFlush = 5;
 constexpr uint32_t kIrqFatalMask = 0x30;
 constexpr uint32_t kIrqMask = 0x3F;
 
@@ -82,6 +83,7 @@ constexpr uint32_t kIrqMask = 0x3F;
 constexpr int64_t kStatusSettle = 5;
 constexpr int64_t kNever = std::numeric_limits<int64_t>::max();
 constexpr int kFlushCycles = 8;
+constexpr int kOutputFlushCycles = 20;
 constexpr int kRowDataBits = 512;
 constexpr int kLinkDataBits = 19;
 
@@ -251,6 +253,7 @@ struct Action {
   int cls = 0;
   int transfer = -1;
   int row = 0;
+  int64_t started = -1;  // start cycle of a transmitted copy, for its credit return
 };
 
 struct Allocation {
@@ -325,6 +328,9 @@ struct Egress {
   std::array<int, kClasses> deficit{};
   std::unordered_map<int, std::array<std::pair<bool, WordError>, 4>> copy_error;  // by cell
   std::unordered_map<int, WordError> link_error;  // egress link entry of a queued copy, by cell
+  int64_t flush = -1;                    // first cycle E of the last output flush
+  std::array<int, kClasses> flush_drops{};  // arrivals dropped in the flush, by class at issue
+  int64_t link_due = -1;                 // flush called for by an uncorrectable link entry
 };
 
 uint32_t crc_table_entry(uint32_t value) {
@@ -617,6 +623,10 @@ struct Model::Impl {
   int next_transfer = 0;
   StatusRegister irq_status;
   StatusRegister flush_ports;
+  StatusRegister flush_outputs;
+  std::array<bool, kMaxPorts> output_flush_request{};
+  std::array<std::vector<std::pair<Memory, WordError>>, kMaxPorts> output_queue_errors{};
+  uint32_t output_flush_start_now = 0;
   uint32_t irq_enable = kIrqFatalMask;
   bool irq_q = false;
   bool irq_known_q = true;
@@ -752,6 +762,12 @@ struct Model::Impl {
     transfers.clear();
     irq_status = StatusRegister{};
     flush_ports = StatusRegister{};
+    flush_outputs = StatusRegister{};
+    output_flush_request.fill(false);
+    for (auto& list : output_queue_errors) {
+      list.clear();
+    }
+    output_flush_start_now = 0;
     irq_enable = kIrqFatalMask;
     irq_q = false;
     irq_known_q = true;
@@ -791,6 +807,24 @@ struct Model::Impl {
     return start >= 0 && when >= start && when <= start + kFlushCycles + 1;
   }
 
+  // Output flush cycles E to E+19, which also start no new flush of the output
+  bool output_flushing(int port, int64_t when) const {
+    const int64_t start = egress[port].flush;
+    return start >= 0 && when >= start && when < start + kOutputFlushCycles;
+  }
+
+  // Pauses as the scheduler sees them: every class of a flushing output is paused
+  uint8_t pause_of(int output) const {
+    return output_flushing(output, cycle) ? static_cast<uint8_t>(0xF) : egress[output].pause;
+  }
+
+  // A transmitted copy started before the output's last flush, whose credit return would fall in
+  // the flush or later, is covered by the credit reset
+  bool credit_covered(int port, int64_t started, int64_t now) const {
+    const int64_t start = egress[port].flush;
+    return start >= 0 && started < start && now >= start;
+  }
+
   // Record one memory error found in cycle detect, for the status, the log and the counters
   void report_error(int64_t detect, int64_t sure, Memory memory, int port, const WordError& error,
                     uint32_t syndrome, bool uncorrectable) {
@@ -806,8 +840,7 @@ struct Model::Impl {
       irq_status.set(kIrqEgressUncorrectable, detect, sure);
       stats[port][kStatOutputUncorrectable] += 1;
     } else if (egress) {
-      irq_status.set(kIrqEgressFatal, detect, sure);
-      stats[port][kStatOutputQueueError] += 1;
+      stats[port][kStatOutputQueueError] += 1;  // the output flush sets the status
     } else {
       stats[port][kStatInputQueueError] += 1;
     }
@@ -893,6 +926,10 @@ struct Model::Impl {
     const uint32_t syndrome = secded::syndrome_of_flips(data_bits, error.flips);
     int bit = -1;
     const int kind = secded::classify(data_bits, syndrome, bit);
+    if (kind == 2 && !output_flushing(port, start + 2)) {
+      eg.link_due = start + 2;  // the flush counts and logs it
+      return;
+    }
     if (kind != 0) {
       report_error(start, start + 10, Memory::kEgressLink, port, error, syndrome, kind == 2);
     }
@@ -914,6 +951,10 @@ struct Model::Impl {
     if (address == kRegFlushPorts) {
       known = flush_ports.known(cycle) | ~port_mask;
       return flush_ports.value & port_mask;
+    }
+    if (address == kRegFlushOutputs) {
+      known = flush_outputs.known(cycle) | ~port_mask;
+      return flush_outputs.value & port_mask;
     }
     if (!params.ecc_en) {
       return 0;
@@ -1047,6 +1088,60 @@ struct Model::Impl {
     state.next_bank.fill(0);
   }
 
+  // Start of a flush of output port in cycle E = now: counted and logged as the word named by the
+  // last note for the port, or with unknown fields
+  void begin_output_flush(int port, int64_t now) {
+    Egress& eg = egress[port];
+    eg.flush = now;
+    eg.flush_drops.fill(0);
+    eg.link_due = -1;
+    output_flush_start_now |= 1u << port;
+    irq_status.set(kIrqOutputFlush, now);
+    flush_outputs.set(port, now);
+    stats[port][kStatOutputQueueError] += 1;
+    LogEntry entry{now, true, static_cast<int>(Memory::kEgressLink), port, 0, 0, 0, false};
+    if (!output_queue_errors[port].empty()) {
+      const auto& [memory, error] = output_queue_errors[port].back();
+      const int data_bits = memory == Memory::kEgressLink ? egress_link_bits() : egress_free_bits();
+      entry = LogEntry{now, true, static_cast<int>(memory), port, error.bank, error.address,
+                       secded::syndrome_of_flips(data_bits, error.flips), true};
+      entry.address_known = memory != Memory::kEgressFree;
+      output_queue_errors[port].clear();
+    }
+    log_error(entry, now + kStatusSettle);
+  }
+
+  // One copy the output holds at its flush, lost and never sent
+  void lose_copy(int port, int index) {
+    Cell& cell = cells[index];
+    events.push_back(CellEvent{CellEvent::Kind::kLost, static_cast<uint64_t>(cycle), cell.input, port, cell.cls,
+                               Drop::kOutputFlush, cell.id, cell.multicast, 1u << port, 1u << port});
+    egress[port].copy_error.erase(index);
+    egress[port].link_error.erase(index);
+    if (--cell.copies == 0 && cell.all_issued) {
+      release_cell(index);
+    }
+  }
+
+  // End of cycle E+19: queues, free lists and credits of the output start again, and the cells
+  // it held are counted
+  void reset_output(int port) {
+    Egress& eg = egress[port];
+    std::array<int, kClasses> count = eg.flush_drops;
+    for (int c = 0; c < kClasses; ++c) {
+      for (int index : eg.class_queue[c]) {
+        lose_copy(port, index);
+        ++count[c];
+      }
+      eg.class_queue[c].clear();
+      stats[port][stat_index(kStatOutputDrop, c)] += static_cast<uint64_t>(count[c]);
+    }
+    eg.flush_drops.fill(0);
+    for (auto& bank : eg.used) {
+      bank.fill(0);
+    }
+  }
+
   // Decode the active words into the working configuration
   void apply_active() {
     config.thresh_count = static_cast<int>(active[kThreshCount]);
@@ -1135,7 +1230,7 @@ struct Model::Impl {
     for (int c = 0; c < kClasses; ++c) {
       const auto& queue = committed[input][output * kClasses + c];
       const int band = band_of_queue(queue);
-      const bool eligible = band >= 1 && !(egress[output].pause >> c & 1) && credit[queue.h][c];
+      const bool eligible = band >= 1 && !(pause_of(output) >> c & 1) && credit[queue.h][c];
       bands[c] = eligible ? band : -1;
     }
     int best = -1;
@@ -1241,7 +1336,7 @@ struct Model::Impl {
         const int bank = cells[queue.cells[head]].bank;
         uint32_t request = 0;
         for (int j = 0; j < n; ++j) {
-          if ((residue >> j & 1) && !(egress[j].pause >> c & 1) && can_take(j, bank, c)) {
+          if ((residue >> j & 1) && !(pause_of(j) >> c & 1) && can_take(j, bank, c)) {
             request |= 1u << j;
           }
         }
@@ -1380,7 +1475,7 @@ struct Model::Impl {
       Cell& cell = cells[index];
       uint32_t copies = 0;
       for (int j = 0; j < n; ++j) {
-        if ((grants.grant[i] & queue.residue) >> j & 1 && !(egress[j].pause >> c & 1) &&
+        if ((grants.grant[i] & queue.residue) >> j & 1 && !(pause_of(j) >> c & 1) &&
             can_take(j, cell.bank, c)) {
           copies |= 1u << j;
         }
@@ -1579,6 +1674,7 @@ struct Model::Impl {
         break;
       case Drop::kFlush:
       case Drop::kPoison:
+      case Drop::kOutputFlush:
         slot = kSlotFlush;
         stat = stat_index(kStatFlushDrop, cell.cls);
         break;
@@ -1672,6 +1768,12 @@ struct Model::Impl {
         if (cancelled(action.transfer)) {
           break;
         }
+        if (output_flushing(action.port, cycle)) {
+          // Arrival in an output flush: dropped, counted at E+19, and its credit never returns
+          egress[action.port].flush_drops[action.cls] += 1;
+          lose_copy(action.port, action.cell);
+          break;
+        }
         const Transfer& transfer = transfers.at(action.transfer);
         const bool poisoned = std::find(transfer.poisoned.begin(), transfer.poisoned.end(), action.cell) !=
                               transfer.poisoned.end();
@@ -1683,7 +1785,7 @@ struct Model::Impl {
         // Poisoned copy: dropped where it would be queued, credit back at the end of this cycle
         Cell& cell = cells[action.cell];
         egress[action.port].used[action.bank][action.cls] -= 1;
-        stats[action.port][stat_index(kStatPoisonDrop, action.cls)] += 1;
+        stats[action.port][stat_index(kStatOutputDrop, action.cls)] += 1;
         events.push_back(CellEvent{CellEvent::Kind::kLost, static_cast<uint64_t>(cycle), cell.input,
                                    action.port, cell.cls, Drop::kPoison, cell.id, cell.multicast,
                                    1u << action.port, 1u << action.port});
@@ -1701,7 +1803,9 @@ struct Model::Impl {
         egress[action.port].used[action.bank][action.cls] -= 1;
         break;
       case ActionKind::kCreditReturn:
-        egress[action.port].used[action.bank][action.cls] -= 1;
+        if (!credit_covered(action.port, action.started, cycle)) {
+          egress[action.port].used[action.bank][action.cls] -= 1;
+        }
         stats[action.port][stat_index(kStatTransmitted, action.cls)] += 1;
         break;
     }
@@ -1872,7 +1976,7 @@ struct Model::Impl {
       value = static_cast<uint32_t>((cycle / kSlotCycles) & 0xFFFF);
       return true;
     }
-    if (address >= kRegIrqStatus && address <= kRegErrSyndrome) {
+    if (address >= kRegIrqStatus && address <= kRegFlushOutputs) {
       uint32_t known = 0;
       value = error_register(address, known);
       return true;
@@ -1917,7 +2021,7 @@ struct Model::Impl {
 
   bool apb_writable(uint16_t address) const {
     return address == kRegCtrl || (params.stats_en && address == kRegStatPort) ||
-           (address >= kRegIrqStatus && address <= kRegErrLog) ||
+           (address >= kRegIrqStatus && address <= kRegErrLog) || address == kRegFlushOutputs ||
            (!(address & 3) && address >= kShadowBase && address < kShadowBase + 4 * kShadowRegs);
   }
 
@@ -1949,6 +2053,10 @@ struct Model::Impl {
     }
     if (address == kRegFlushPorts) {
       flush_ports.clear(written & port_mask, cycle);
+      return;
+    }
+    if (address == kRegFlushOutputs) {
+      flush_outputs.clear(written & port_mask, cycle);
       return;
     }
     if (address == kRegErrLog) {
@@ -1992,6 +2100,14 @@ struct Model::Impl {
       }
     }
     out.flush_start = flush_start_now;
+    output_flush_start_now = 0;
+    for (int p = 0; p < n; ++p) {
+      if (output_flush_request[p] && !output_flushing(p, now)) {
+        begin_output_flush(p, now);
+      }
+      output_flush_request[p] = false;
+    }
+    out.output_flush_start = output_flush_start_now;
 
     // Present registered outputs
     out.irq = irq_q;
@@ -2025,7 +2141,7 @@ struct Model::Impl {
     if (in.psel && !in.penable) {
       apb_read(in.paddr, read_latch);
       read_known_latch = 0xFFFFFFFFu;
-      if (in.paddr >= kRegIrqStatus && in.paddr <= kRegErrSyndrome && !(in.paddr & 3)) {
+      if (in.paddr >= kRegIrqStatus && in.paddr <= kRegFlushOutputs && !(in.paddr & 3)) {
         error_register(in.paddr, read_known_latch);
       }
       access_waits = 0;
@@ -2070,7 +2186,8 @@ struct Model::Impl {
     // Egress: start a cell on even cycles, then accept the presented beat
     for (int p = 0; p < n; ++p) {
       Egress& eg = egress[p];
-      if ((now & 1) == 0 && now - eg.last_start >= kSlotCycles && eg.outstanding <= kBeats) {
+      if ((now & 1) == 0 && now - eg.last_start >= kSlotCycles && eg.outstanding <= kBeats &&
+          !output_flushing(p, now)) {
         const int c = egress_choice(eg);
         if (c >= 0) {
           TxCell tx{eg.class_queue[c].front(), now, 0};
@@ -2093,7 +2210,7 @@ struct Model::Impl {
         }
         if (head.next_beat == kBeats - 1) {
           schedule(now + 1, Action{ActionKind::kCreditReturn, head.cell, p, 0, 0, cell.bank,
-                                   cell.cls});
+                                   cell.cls, -1, 0, head.start});
           if (--cell.copies == 0 && cell.all_issued) {
             release_cell(head.cell);
           }
@@ -2171,6 +2288,9 @@ struct Model::Impl {
       }
       if (ingress[p].flush >= 0 && ingress[p].flush + kFlushCycles - 1 == now) {
         reset_buffer(p);
+      }
+      if (egress[p].flush >= 0 && egress[p].flush + kOutputFlushCycles - 1 == now) {
+        reset_output(p);
       }
     }
     update_irq();
@@ -2301,7 +2421,8 @@ bool Model::inject_egress_link_error(uint64_t id, int output, const WordError& e
   }
   int bit = -1;
   const int data_bits = m.egress_link_bits();
-  if (secded::classify(data_bits, secded::syndrome_of_flips(data_bits, error.flips), bit) != 1) {
+  const int kind = secded::classify(data_bits, secded::syndrome_of_flips(data_bits, error.flips), bit);
+  if (kind == 0) {
     return false;
   }
 
@@ -2317,6 +2438,9 @@ bool Model::inject_egress_link_error(uint64_t id, int output, const WordError& e
   }
   auto [it, fresh] = eg.link_error.try_emplace(index);
   Impl::add_flips(it->second, error);
+  if (kind == 2) {
+    m.output_queue_errors[output].push_back({Memory::kEgressLink, it->second});
+  }
   return true;
 }
 
@@ -2351,10 +2475,28 @@ bool Model::stat_exact(int port, int index) const {
   return !impl_->stat_inexact[port][index];
 }
 
-void Model::note_queue_error(int input, Memory memory, const WordError& error) {
-  if (input >= 0 && input < impl_->n) {
-    impl_->queue_errors[input].push_back({memory, error});
+void Model::note_queue_error(int port, Memory memory, const WordError& error) {
+  if (port < 0 || port >= impl_->n) {
+    return;
   }
+  if (memory == Memory::kEgressLink || memory == Memory::kEgressFree) {
+    impl_->output_queue_errors[port].push_back({memory, error});
+  } else {
+    impl_->queue_errors[port].push_back({memory, error});
+  }
+}
+
+bool Model::start_output_flush(int output) {
+  Impl& m = *impl_;
+  if (!m.params.ecc_en || output < 0 || output >= m.n || m.output_flushing(output, m.cycle)) {
+    return false;
+  }
+  m.output_flush_request[output] = true;
+  return true;
+}
+
+int64_t Model::output_flush_due(int output) const {
+  return output < 0 || output >= impl_->n ? -1 : impl_->egress[output].link_due;
 }
 
 bool Model::start_flush(int input) {

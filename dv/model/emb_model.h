@@ -57,7 +57,7 @@ enum StatKind {
   kStatDestinationDrop = 2,
   kStatTransmitted = 3,
   kStatFlushDrop = 4,
-  kStatPoisonDrop = 5
+  kStatOutputDrop = 5  // poisoned copies and output flush drops
 };
 constexpr int kStatCrcDrop = 24;
 constexpr int kStatFramingDrop = 25;
@@ -146,10 +146,11 @@ struct CycleOut {
   std::array<Xfer, kMaxPorts> issue{};
   std::array<McastXfer, kMaxPorts> mcast{};
   uint32_t flush_start = 0;  // inputs whose flush starts in this cycle, as emb_cioq.flush_start
+  uint32_t output_flush_start = 0;  // outputs whose flush starts in this cycle, as emb_cioq.output_flush_start
 };
 
 // Drop reasons, in counting order
-enum class Drop { kFraming, kCrc, kDest, kAdmission, kFlush, kPoison };
+enum class Drop { kFraming, kCrc, kDest, kAdmission, kFlush, kPoison, kOutputFlush };
 
 // A cell's life as the model sees it
 struct CellEvent {
@@ -192,17 +193,18 @@ class Model {
   //               the same bank is already linked, so the entry is written
   //   fanout      the multicast cell is allocated and not yet linked
   //   egress link the copy is queued at that output with the next copy of its class queue behind
-  //               it, and the flips make a corrected error (an uncorrectable one is fatal and not
-  //               followed); the entry is read when the copy is started
+  //               it; the entry is read when the copy is started, and an uncorrectable one must
+  //               start a flush of the output by two cycles later (see output_flush_due)
   // The model decides when each word is read and reports every read as the specification says.
   bool inject_cell_error(uint64_t id, int row, const WordError& error);
   bool inject_egress_error(uint64_t id, int output, int row, const WordError& error);
   bool inject_link_error(uint64_t id, const WordError& error);
   bool inject_fanout_error(uint64_t id, const WordError& error);
   bool inject_egress_link_error(uint64_t id, int output, const WordError& error);
-  // Where an uncorrectable word of the input's queue memories sits, for the log of the next flush.
-  // The address of a free-list word is not predicted, because the list order is free.
-  void note_queue_error(int input, Memory memory, const WordError& error);
+  // Where an uncorrectable queue word of a port sits, for the log of its next flush: an input flush
+  // for the input memories, an output flush for the egress link memory and free lists. The address
+  // of a free-list word is not predicted, because the list order is free.
+  void note_queue_error(int port, Memory memory, const WordError& error);
 
   // Corrected words planted in a free list (memory kFree or kEgressFree): which allocation reads
   // them is not specified. From begin to end, and until the events settle, the error log and
@@ -218,6 +220,15 @@ class Model {
   // A flush of the input starts in the next cycle() call (cycle D); false from D to D+9 of a flush
   // of it, because errors found then start no new flush
   bool start_flush(int input);
+
+  // A flush of the output starts in the next cycle() call (cycle E); false from E to E+19 of a
+  // flush of it
+  bool start_output_flush(int output);
+
+  // Latest cycle E of a flush of the output that an uncorrectable egress link entry, read for the
+  // start of a copy, calls for, -1 for none. The specification lets the word be read any time
+  // before that start, so a core may flush sooner.
+  int64_t output_flush_due(int output) const;
 
   // Bank of an accepted cell in its input buffer, -1 when not stored
   int cell_bank(uint64_t id) const;

@@ -654,7 +654,7 @@ void test_registers() {
   bench.reset();
   const int id = bench.apb_op(0, false, 0x000);
   const int build = bench.apb_op(2, false, 0x004);
-  const int unmapped = bench.apb_op(4, false, 0x02C);
+  const int unmapped = bench.apb_op(4, false, 0x030);
   const int read_only = bench.apb_op(6, true, 0x000, 0);
   const int strobe = bench.apb_op(8, true, 0x114, 0x0000FFFF, 0x2);
   const int caps = bench.apb_op(10, false, 0x114);
@@ -961,7 +961,7 @@ void test_ecc_poison() {
         "dropped in cycle y+19 = 59, never delivered");
   check(bench.issue_is(73, 4, Xfer{}) && bench.issue_is(81, 4, xfer(5, 2, 1, 0)),
         "its credit, returned at the end of 59, first reaches the snapshot of slot 8");
-  check(bench.model.stat_count(5, stat_index(kStatPoisonDrop, 2)) == 1 &&
+  check(bench.model.stat_count(5, stat_index(kStatOutputDrop, 2)) == 1 &&
             bench.model.stat_count(3, kStatInputPoisoned) == 1 &&
             bench.model.stat_count(5, stat_index(kStatTransmitted, 2)) == 1,
         "poison drop of class 2 at output 5, one uncorrectable row at input 3");
@@ -977,8 +977,8 @@ void test_ecc_poison() {
   multi.run_until(100);
   check(multi.mcast_is(41, 2, mcast(1, 0x60, 0x60, 0, true)), "both copies issued in cycle 40");
   check(multi.departures(5).empty() && multi.departures(6).empty(), "neither copy is delivered");
-  check(multi.model.stat_count(5, stat_index(kStatPoisonDrop, 1)) == 1 &&
-            multi.model.stat_count(6, stat_index(kStatPoisonDrop, 1)) == 1 &&
+  check(multi.model.stat_count(5, stat_index(kStatOutputDrop, 1)) == 1 &&
+            multi.model.stat_count(6, stat_index(kStatOutputDrop, 1)) == 1 &&
             multi.model.stat_count(2, kStatInputPoisoned) == 1,
         "a poison drop at each output, one row read once");
 }

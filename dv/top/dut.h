@@ -57,6 +57,8 @@ class Dut {
     const VerilatedScope* scope = context_->scopeFind("TOP.emb_cioq");
     const VerilatedVar* point = scope ? scope->varFind("flush_start") : nullptr;
     flush_start_ = point ? static_cast<const uint8_t*>(point->datap()) : nullptr;
+    const VerilatedVar* output_point = scope ? scope->varFind("output_flush_start") : nullptr;
+    output_flush_start_ = output_point ? static_cast<const uint8_t*>(output_point->datap()) : nullptr;
   }
 
   // A public array below the top (scope path as in the RTL hierarchy), one entry per word
@@ -76,7 +78,7 @@ class Dut {
     return array;
   }
 
-  bool has_flush_start() const { return flush_start_ != nullptr; }
+  bool has_flush_start() const { return flush_start_ != nullptr && output_flush_start_ != nullptr; }
 
   ~Dut() { top_->final(); }
 
@@ -139,7 +141,10 @@ class Dut {
     }
 
     out.flush_start = 0;
-    if (flush_start_) std::memcpy(&out.flush_start, flush_start_, num_ports_ > 16 ? 4 : num_ports_ > 8 ? 2 : 1);
+    const size_t flush_bytes = num_ports_ > 16 ? 4 : num_ports_ > 8 ? 2 : 1;
+    if (flush_start_) std::memcpy(&out.flush_start, flush_start_, flush_bytes);
+    out.output_flush_start = 0;
+    if (output_flush_start_) std::memcpy(&out.output_flush_start, output_flush_start_, flush_bytes);
 
     // Multicast entries are 69 bits wide, so they are read only in an issue cycle
     out.mcast = {};
@@ -171,6 +176,7 @@ class Dut {
  private:
   int num_ports_;
   const uint8_t* flush_start_ = nullptr;
+  const uint8_t* output_flush_start_ = nullptr;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vemb_cioq> top_;
 };

@@ -57,10 +57,13 @@ Env::Env(const Options& opts)
 #ifdef EMB_WITH_RTL
   if (!opts.model_only) dut_ = std::make_unique<Dut>(opts.argc, opts.argv, num_ports);
   if (dut_ && opts.ecc_en && !dut_->has_flush_start()) {
-    throw TestFailure("observation point emb_cioq.flush_start is missing, so flushes cannot be checked");
+    throw TestFailure(
+        "observation point emb_cioq.flush_start or emb_cioq.output_flush_start is missing, so flushes cannot be "
+        "checked");
   }
 #endif
   flush_request_.assign(num_ports, false);
+  output_flush_request_.assign(num_ports, false);
   flush_drops.attach(this, "flush_drops", num_ports, {0, 0, 0, 0});
   egress_xoff.attach(this, "egress_xoff", num_ports, 0);
   tready_force.attach(this, "tready_force", num_ports, -1);
@@ -139,11 +142,33 @@ void Env::step() {
       fail("flush of input " + std::to_string(i) + " started during a flush of it, or in a build without SECDED");
     }
   }
+  // Output flushes likewise, and one an uncorrectable egress link entry calls for must have come
+  uint32_t output_bits = 0;
+#ifdef EMB_WITH_RTL
+  if (dut_seen && rst_n_ && cycle_ >= 0) output_bits = dut_seen->output_flush_start;
+#endif
+  for (int j = 0; j < num_ports; ++j) {
+    const int64_t due = model_.output_flush_due(j);
+    if (options.model_only && due >= 0 && due == cycle_) output_flush_request_[j] = true;
+    if (output_flush_request_[j]) output_bits |= 1u << j;
+    output_flush_request_[j] = false;
+    if (due >= 0 && cycle_ > due && !(output_bits >> j & 1)) {
+      fail("no flush of output " + std::to_string(j) + " by cycle " + std::to_string(due) +
+           ", two cycles after the start of a copy whose link entry is uncorrectable");
+    }
+    if ((output_bits >> j & 1) && !model_.start_output_flush(j)) {
+      fail("flush of output " + std::to_string(j) + " started during a flush of it, or in a build without SECDED");
+    }
+  }
   model_.cycle(in, model_out);
   for (int i = 0; i < num_ports; ++i) {
     if (model_out.flush_start >> i & 1) {
       flushes.emplace_back(i, cycle_);
       if (progress) std::printf("  flush of input %d starts in cycle %lld\n", i, static_cast<long long>(cycle_));
+    }
+    if (model_out.output_flush_start >> i & 1) {
+      output_flushes.emplace_back(i, cycle_);
+      if (progress) std::printf("  flush of output %d starts in cycle %lld\n", i, static_cast<long long>(cycle_));
     }
   }
   const emb::CycleOut* seen = &model_out;
@@ -245,6 +270,7 @@ void Env::on_reset() {
   harness_id_.clear();
   corrupt_.clear();
   std::fill(flush_request_.begin(), flush_request_.end(), false);
+  std::fill(output_flush_request_.begin(), output_flush_request_.end(), false);
   for (auto& counts : flush_drops) counts = {0, 0, 0, 0};
   unplaced_.clear();
 }
@@ -766,6 +792,7 @@ void Env::take_model_events() {
         expected.erase(it);
         --pending_count_;
         ++flush_drops[event.input][event.cls];
+        input_flush_lost[id] = true;
       }
       continue;
     }
@@ -782,6 +809,11 @@ void Env::lose(const emb::CellEvent& event) {
   if (it == expected.end()) fail("model lost cell " + std::to_string(id) + ", which already left");
   Expected& record = it->second;
   const CellDesc& desc = record.desc;
+  if (event.drop == emb::Drop::kOutputFlush) {
+    output_flush_lost[id] |= event.dest_map;
+  } else if (event.drop == emb::Drop::kFlush) {
+    input_flush_lost[id] = true;
+  }
   for (int j = 0; j < num_ports; ++j) {
     if (!(event.dest_map >> j & 1)) continue;
     ++lost_cells;
@@ -1099,9 +1131,14 @@ bool Env::inject_egress_free_error(int output, int bank, int position, const std
   }
   const int data_bits = std::bit_width(static_cast<unsigned>(kEgressBankCells - 1));
   int bit = -1;
-  if (emb::secded::classify(data_bits, emb::secded::syndrome_of_flips(data_bits, flips), bit) != 1) return false;
+  const int kind = emb::secded::classify(data_bits, emb::secded::syndrome_of_flips(data_bits, flips), bit);
+  if (kind == 0) return false;
   emb::WordError error{flips, bank, static_cast<uint32_t>(position), false};
-  open_unplaced(output, emb::Memory::kEgressFree, error);
+  if (kind == 1) {
+    open_unplaced(output, emb::Memory::kEgressFree, error);
+  } else {
+    model_.note_queue_error(output, emb::Memory::kEgressFree, error);
+  }
 #ifdef EMB_WITH_RTL
   if (dut_) {
     flip_word(egress_path(output) + ".g_plane[" + std::to_string(bank) + "].u_free_list", error.address, data_bits,
@@ -1164,6 +1201,14 @@ bool Env::inject_egress_link_error(uint64_t id, int output, const std::vector<in
   }
 #endif
   return true;
+}
+
+void Env::start_output_flush(int output) {
+#ifdef EMB_WITH_RTL
+  if (dut_) fail("start_output_flush is for the model-only build; the core starts its own flushes");
+#endif
+  check_port(output, "start_output_flush output");
+  output_flush_request_[output] = true;
 }
 
 void Env::start_flush(int input) {

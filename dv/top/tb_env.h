@@ -47,7 +47,9 @@
 //              word, inject_egress_free_error(output, bank, position, flips) an egress one.
 //              inject_egress_link_error(id, output, flips) flips the egress link entry of the copy
 //              of id queued at output, which must have the next copy of its class queue behind it
-//              (the entry names it and is read when the copy starts); corrected errors only.
+//              (the entry names it and is read when the copy starts). An uncorrectable entry must
+//              flush the output by two cycles after that start, or the test fails; the model-only
+//              build starts the flush in that cycle.
 //              egress_location(id, output, &bank, &cell) finds a queued copy, and
 //              egress_link_entry(output, bank, cell) returns the data of its link entry ({bank,
 //              cell} of the next copy, -1 without the core).
@@ -58,7 +60,8 @@
 //              those registers itself. check_stat_counters() then requires such a counter to be
 //              at least the model's count. Without the core, settle_unplaced_errors() reports one
 //              read of the last planted word, as the core would. An uncorrectable free-list word
-//              flushes its input, and the model does not predict the ERR_ADDR of that flush.
+//              flushes its input or output, and the model does not predict the ERR_ADDR of that
+//              flush.
 //              flips are bit positions in the stored word {P, C, D} (data bits first): one bit is
 //              a corrected error, two are uncorrectable. In the RTL build the bits are flipped in
 //              the RAM arrays through public_flat_rw (cells are found by scanning the bank for
@@ -74,6 +77,10 @@
 //              start_flush(input) makes the next cycle D. A flushed or poisoned cell is taken off
 //              the scoreboard (lost_cells counts copies), and a flush counts one uncorrectable
 //              queue word (28) logged as the last inject_*/note call on that input named it.
+//              Output flushes likewise come from emb_cioq.output_flush_start (output_flushes lists
+//              (output, E)), or from start_output_flush(output) without the core, and count one
+//              word in counter 31. input_flush_lost and output_flush_lost name the cells each kind
+//              of flush took off the scoreboard (by output for an output flush).
 //   Interrupts IRQ_STATUS, FLUSH_PORTS and the error log are set "within 4 cycles", so the model
 //              marks a bit unsure from its event until 5 cycles after it (egress rows: until 10
 //              cycles after the cell start plus 2 per row). prdata of those reads, irq_o and
@@ -172,6 +179,7 @@ constexpr uint16_t kFlushPorts = 0x01C;
 constexpr uint16_t kErrLog = 0x020;
 constexpr uint16_t kErrAddr = 0x024;
 constexpr uint16_t kErrSyndrome = 0x028;
+constexpr uint16_t kFlushOutputs = 0x02C;
 constexpr uint16_t kThreshCount = 0x100;
 constexpr uint16_t kThresh0 = 0x104;
 constexpr uint16_t kCaps = 0x114;
@@ -279,6 +287,7 @@ class Env {
   bool egress_location(uint64_t id, int output, int* bank, int* cell);
   int egress_link_entry(int output, int bank, int cell);
   void start_flush(int input);
+  void start_output_flush(int output);
 
   // Checks
   [[noreturn]] void fail(const std::string& message) const;
@@ -318,6 +327,9 @@ class Env {
   PortVector<std::array<uint64_t, 3>> injected_errors;  // [port] crc, dest, framing
   PortVector<std::array<uint64_t, emb::kClasses>> admission_drops;
   std::vector<std::pair<int, int64_t>> flushes;  // (input, D) of every flush
+  std::vector<std::pair<int, int64_t>> output_flushes;  // (output, E) of every output flush
+  std::unordered_map<uint64_t, bool> input_flush_lost;       // by id
+  std::unordered_map<uint64_t, uint32_t> output_flush_lost;  // by id, the outputs that lost a copy
   PortVector<std::array<uint64_t, emb::kClasses>> flush_drops;  // cells dropped at ingress in a flush
   uint64_t lost_cells = 0;                          // copies flushed or poisoned
   uint64_t tuser_cells = 0;                         // cells delivered with tuser
@@ -392,6 +404,7 @@ class Env {
   std::unordered_map<uint64_t, uint64_t> model_id_;    // harness id to model id
   std::unordered_map<uint64_t, uint64_t> harness_id_;  // model id to harness id
   std::vector<bool> flush_request_;                    // model-only flushes for the next cycle
+  std::vector<bool> output_flush_request_;
   // Data bits of an egress copy flipped uncorrectably, by (output, harness id): expected bytes
   std::map<std::pair<int, uint64_t>, std::vector<int>> corrupt_;
   std::map<std::pair<std::string, uint32_t>, bool> flipped_;  // words already flipped

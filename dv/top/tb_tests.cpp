@@ -401,7 +401,8 @@ void test_apb_registers(Env& env) {
       {reg::kCaps, 0x0804},     {reg::kAdmitShift, 0x3333}, {reg::kCreditReserve, 0x08080808},
       {reg::kXoffLevel, 512},   {reg::kXonLevel, 384},     {kAgeLimit, 64},          {kEgressMode, 0xF},
       {kQuantum, 0x01010101},   {reg::kIrqStatus, 0},           {reg::kIrqEnable, 0x30},       {reg::kFlushPorts, 0},
-      {reg::kErrLog, 0},             {reg::kErrAddr, 0},             {reg::kErrSyndrome, 0}};
+      {reg::kErrLog, 0},             {reg::kErrAddr, 0},             {reg::kErrSyndrome, 0},
+      {reg::kFlushOutputs, 0}};
   for (const auto& entry : resets) {
     bool error = true;
     uint32_t value = env.apb_read(entry.addr, &error);
@@ -467,7 +468,7 @@ void test_apb_registers(Env& env) {
   }
 
   // Errors: unmapped addresses and read-only registers
-  std::vector<uint16_t> unmapped = {0x02C, 0x0FC, 0x134, 0x1FC, 0x234, 0x402, 0xFFC};
+  std::vector<uint16_t> unmapped = {0x030, 0x0FC, 0x134, 0x1FC, 0x234, 0x402, 0xFFC};
   if (env.num_ports < 32) unmapped.push_back(static_cast<uint16_t>(reg::kDrop + reg::kDropStride * env.num_ports));
   if (!env.options.stats_en) {
     unmapped.push_back(emb::kRegStatPort);
@@ -1473,7 +1474,7 @@ enum IrqBit {
   kIrqEgressUncorrectable = 2,
   kIrqIngressDrop = 3,
   kIrqFlush = 4,
-  kIrqEgressFatal = 5
+  kIrqOutputFlush = 5
 };
 
 constexpr int kRowBits = 512;
@@ -2122,9 +2123,9 @@ void poison_run(Env& env, bool header_class) {
   say("poisoned cell dropped, %zu later cells of the class delivered", after.size());
   check_log(env, {true, kMemCell, input, 0, 4 * cell + row, expected_syndrome(kRowBits, flips), false});
   check_irq_bit(env, kIrqPoisoned, true);
-  expect_stat(env, output, emb::stat_index(emb::kStatPoisonDrop, cls), 1);
+  expect_stat(env, output, emb::stat_index(emb::kStatOutputDrop, cls), 1);
   for (int c = 0; c < emb::kClasses; ++c) {
-    if (c != cls) expect_stat(env, output, emb::stat_index(emb::kStatPoisonDrop, c), 0);
+    if (c != cls) expect_stat(env, output, emb::stat_index(emb::kStatOutputDrop, c), 0);
   }
   expect_stat(env, input, emb::kStatInputPoisoned, 1);
   env.on_cycle = nullptr;
@@ -2424,12 +2425,15 @@ void test_irq_registers(Env& env) {
   env.check(env.apb_read(reg::kIrqStatus) == 0, "IRQ_STATUS not 0 after reset");
   env.check(env.apb_read(reg::kIrqEnable) == 0x30, "IRQ_ENABLE does not enable exactly the fatal bits at reset");
   env.check(env.apb_read(reg::kFlushPorts) == 0, "FLUSH_PORTS not 0 after reset");
+  env.check(env.apb_read(reg::kFlushOutputs) == 0, "FLUSH_OUTPUTS not 0 after reset");
   env.check(!env.apb_write(reg::kIrqEnable, 0xFFFFFFFF), "IRQ_ENABLE write failed");
   env.check(env.apb_read(reg::kIrqEnable) == 0x3F, "IRQ_ENABLE field mask");
   env.check(!env.apb_write(reg::kIrqEnable, 0), "IRQ_ENABLE write failed");
   env.check(!env.apb_write(reg::kIrqStatus, 0xFFFFFFFF), "IRQ_STATUS write failed");
   env.check(!env.apb_write(reg::kFlushPorts, 0xFFFFFFFF), "FLUSH_PORTS write failed");
-  env.check(env.apb_read(reg::kIrqStatus) == 0 && env.apb_read(reg::kFlushPorts) == 0,
+  env.check(!env.apb_write(reg::kFlushOutputs, 0xFFFFFFFF), "FLUSH_OUTPUTS write failed");
+  env.check(env.apb_read(reg::kIrqStatus) == 0 && env.apb_read(reg::kFlushPorts) == 0 &&
+                env.apb_read(reg::kFlushOutputs) == 0,
             "writing 1 to clear bits that were clear set something");
   say("reset values and masks correct");
 
@@ -2467,7 +2471,7 @@ void test_irq_registers(Env& env) {
 
   if (!ecc) {
     // Check that the error registers read 0 and ignore writes
-    for (uint16_t addr : {reg::kErrLog, reg::kErrAddr, reg::kErrSyndrome, reg::kFlushPorts}) {
+    for (uint16_t addr : {reg::kErrLog, reg::kErrAddr, reg::kErrSyndrome, reg::kFlushPorts, reg::kFlushOutputs}) {
       bool error = false;
       env.apb_write(addr, 0xFFFFFFFF);
       env.check(env.apb_read(addr, &error) == 0 && !error, "error register " + std::to_string(addr) + " not 0");
