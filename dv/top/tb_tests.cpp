@@ -2574,6 +2574,688 @@ void test_flush_reset(Env& env) {
   env.check_stat_counters();
 }
 
+// Output flush tests
+
+// Cells issued into each egress bank of one output, from issue_xfer and issue_mcast
+struct BankIssues {
+  int output = 0;
+  std::array<uint64_t, 2> issued{};
+  void observe(const Env& env, const emb::CycleOut& out) {
+    if (!out.issue_valid) return;
+    for (int i = 0; i < env.num_ports; ++i) {
+      const emb::Xfer& xfer = out.issue[i];
+      if (xfer.matched && xfer.output == output && xfer.count > 0) {
+        ++issued[xfer.head_bank];
+        if (xfer.count == 2) ++issued[1 - xfer.head_bank];
+      }
+      if (out.mcast[i].dest >> output & 1) ++issued[out.mcast[i].head_bank];
+    }
+  }
+};
+
+// Add an observer beside the test's own
+void also_on_cycle(Env& env, const std::function<void(const emb::CycleOut&)>& extra) {
+  auto previous = env.on_cycle;
+  env.on_cycle = [previous, extra](const emb::CycleOut& out) {
+    if (previous) previous(out);
+    extra(out);
+  };
+}
+
+// Wait until a stopped output has taken a number of cells into each egress bank, and check that
+// no more follow
+void await_banks(Env& env, const BankIssues& banks, uint64_t want, const std::string& what) {
+  env.run_until([&] { return banks.issued[0] >= want && banks.issued[1] >= want; }, 8000, what);
+  env.run(8 * 30);
+  say("%s: %llu cells in bank 0 and %llu in bank 1", what.c_str(), static_cast<unsigned long long>(banks.issued[0]),
+      static_cast<unsigned long long>(banks.issued[1]));
+  env.check(banks.issued[0] == want && banks.issued[1] == want,
+            what + ": expected exactly " + std::to_string(want) + " cells in each egress bank");
+}
+
+// Fill both egress banks of an idle output behind a stopped egress, then release it. Every queue
+// alternates banks from bank 0, so the banks fill evenly. With the reset reserves (8 cells per
+// class and bank, a pool of 32), class 0 alone takes 40 cells per bank, and then classes 1 to 3
+// take their reserves, 64 per bank in all. That holds only when the output has every credit and
+// every free cell, and each of the 128 cells must leave intact.
+void check_output_refill(Env& env, int output) {
+  env.check(env.outstanding() == 0 && env.ingress_idle(), "the refill of an output needs an idle core");
+  auto saved = env.on_cycle;
+  BankIssues banks{output};
+  also_on_cycle(env, [&](const emb::CycleOut& out) { banks.observe(env, out); });
+  env.tready_force[output] = 0;
+  std::vector<uint64_t> ids;
+  for (int n = 0; n < 96; ++n) ids.push_back(env.send((output + 1 + n % 4) % env.num_ports, output, 0));
+  await_banks(env, banks, 40, "class 0 at stopped output " + std::to_string(output));
+  for (int cls = 1; cls < emb::kClasses; ++cls) {
+    for (int n = 0; n < 20; ++n) ids.push_back(env.send((output + cls) % env.num_ports, output, cls));
+  }
+  await_banks(env, banks, kEgressBankCells, "every class at stopped output " + std::to_string(output));
+  env.tready_force[output] = -1;
+  wait_gone(env, ids, 20000);
+  env.on_cycle = saved;
+  say("output %d took its full credits again and delivered all %zu cells of the refill", output, ids.size());
+}
+
+// Cells sent and their copies per output, kept by the test beside the harness's scoreboard
+class OutputConservation {
+ public:
+  explicit OutputConservation(Env& env) : env_(env) {}
+
+  void note(uint64_t id) {
+    const Expected& record = env_.expected.at(id);
+    cells_[id] = Sent{record.desc.input, record.desc.cls, record.dest_map ? record.dest_map : 1u << record.desc.output};
+  }
+
+  // Copies to an output, per class, neither delivered nor dropped at admission. With skip_inputs
+  // set, cells lost to their input's flush are left out.
+  std::array<uint64_t, emb::kClasses> missing(int output, bool skip_inputs) const {
+    std::array<uint64_t, emb::kClasses> count{};
+    for (const auto& [id, sent] : cells_) {
+      if (!(sent.dest >> output & 1) || delivered(id, output) || admission_drop(id)) continue;
+      if (skip_inputs && env_.input_flush_lost.count(id)) continue;
+      ++count[sent.cls];
+    }
+    return count;
+  }
+
+  // Cells, per class, from a flushed input or to a flushed output that never fully left and were
+  // not admission drops
+  std::array<uint64_t, emb::kClasses> missing_union(int input, int output) const {
+    std::array<uint64_t, emb::kClasses> count{};
+    for (const auto& [id, sent] : cells_) {
+      if (sent.input != input && !(sent.dest >> output & 1)) continue;
+      if (admission_drop(id)) continue;
+      bool all = true;
+      for (int j = 0; j < env_.num_ports; ++j) all = all && (!(sent.dest >> j & 1) || delivered(id, j));
+      if (!all) ++count[sent.cls];
+    }
+    return count;
+  }
+
+  // Outputs not flushed lose nothing, and each flushed output's drop counters hold exactly the
+  // copies it lost
+  void check(const std::vector<int>& flushed) {
+    for (int j = 0; j < env_.num_ports; ++j) {
+      auto lost = missing(j, true);
+      const uint64_t total = std::accumulate(lost.begin(), lost.end(), 0ull);
+      if (std::find(flushed.begin(), flushed.end(), j) == flushed.end()) {
+        env_.check(total == 0, "output " + std::to_string(j) + " lost " + std::to_string(total) + " cells");
+        continue;
+      }
+      for (int c = 0; c < emb::kClasses; ++c) {
+        const int index = emb::stat_index(emb::kStatOutputDrop, c);
+        env_.read_stat(j, index);
+        say("output %d class %d: %llu copies neither delivered nor dropped at admission, output drop counter %llu", j,
+            c, static_cast<unsigned long long>(lost[c]), static_cast<unsigned long long>(env_.stat_sum(j, index)));
+        env_.check(env_.stat_sum(j, index) == lost[c],
+                   "output drop counter of class " + std::to_string(c) + " differs from the copies the output lost");
+        env_.check(env_.stat_sum(j, index) == env_.model().stat_count(j, index),
+                   "output drop counter of class " + std::to_string(c) + " differs from the model");
+      }
+      say("output %d lost %llu copies in all", j, static_cast<unsigned long long>(total));
+    }
+  }
+
+ private:
+  struct Sent {
+    int input;
+    int cls;
+    uint32_t dest;
+  };
+  bool delivered(uint64_t id, int output) const {
+    auto it = delivered_.find(id);
+    if (it == delivered_.end() || !(it->second >> output & 1)) refresh();
+    it = delivered_.find(id);
+    return it != delivered_.end() && (it->second >> output & 1);
+  }
+  bool admission_drop(uint64_t id) const {
+    auto it = env_.expected.find(id);
+    return it != env_.expected.end() && it->second.dropped;
+  }
+  void refresh() const {
+    for (; seen_ < env_.deliveries.size(); ++seen_) {
+      delivered_[env_.deliveries[seen_].id] |= 1u << env_.deliveries[seen_].output;
+    }
+  }
+
+  Env& env_;
+  std::map<uint64_t, Sent> cells_;
+  mutable std::unordered_map<uint64_t, uint32_t> delivered_;
+  mutable size_t seen_ = 0;
+};
+
+// Output flush seen at the observation point since a given index of the harness's list, -1 if none
+int64_t output_flush_seen(const Env& env, int output, size_t from) {
+  for (size_t k = from; k < env.output_flushes.size(); ++k) {
+    if (env.output_flushes[k].first == output) return env.output_flushes[k].second;
+  }
+  return -1;
+}
+
+// Cycle in which a copy of a cell first appeared at an output, -1 if it has not
+int64_t first_beat_at(const Env& env, uint64_t id, int output) {
+  for (const auto& delivery : env.deliveries) {
+    if (delivery.id == id && delivery.output == output) return static_cast<int64_t>(delivery.first_beat_cycle);
+  }
+  return -1;
+}
+
+// A stopped output with five cells of one queue in its egress buffer, two of them started, and
+// two flipped bits in the link entry of the fourth, which names the fifth
+struct HeldOutput {
+  int input = 0;
+  int output = 0;
+  int cls = 3;
+  std::vector<uint64_t> ids;
+  LogEntry log;
+};
+
+HeldOutput hold_bad_link(Env& env, int input, int output, int cls) {
+  HeldOutput held{input, output, cls, {}, {}};
+  env.tready_force[output] = 0;
+  uint64_t issued = 0;
+  auto saved = env.on_cycle;
+  also_on_cycle(env, [&](const emb::CycleOut& out) {
+    const emb::Xfer& xfer = out.issue[input];
+    if (out.issue_valid && xfer.matched && xfer.output == output && xfer.cls == cls) issued += xfer.count;
+  });
+  held.ids = send_queue(env, input, output, cls, 5);
+  env.run_until([&] { return issued >= 5; }, 8000, "the five held cells to be issued");
+  env.on_cycle = saved;
+  env.run(40);
+  int bank = 0;
+  int cell = 0;
+  int next_bank = 0;
+  int next_cell = 0;
+  env.check(env.egress_location(held.ids[3], output, &bank, &cell), "the fourth cell is not in an egress bank");
+  env.check(env.egress_location(held.ids[4], output, &next_bank, &next_cell), "the fifth cell is not in an egress bank");
+  const int entry = env.egress_link_entry(output, bank, cell);
+  if (entry >= 0) {
+    env.check(entry == kEgressBankCells * next_bank + next_cell, "the link entry of the fourth copy does not name the fifth");
+  }
+  const std::vector<int> flips = two_bits(env, 0, kEgressLinkBits - 1);
+  env.check(env.inject_egress_link_error(held.ids[3], output, flips), "cannot flip the egress link entry of a queued copy");
+  say("flipped bits %d and %d of the egress link entry of cell %d in bank %d at output %d", flips[0], flips[1], cell,
+      bank, output);
+  held.log = LogEntry{true, kMemEgressLink, output, bank, cell, expected_syndrome(kEgressLinkBits, flips), false};
+  return held;
+}
+
+// Release a held output and wait for its flush. The fourth copy starts two copies after the
+// release, and its link entry must be checked by two cycles after that start.
+int64_t release_held(Env& env, const HeldOutput& held) {
+  const size_t before = env.output_flushes.size();
+  env.tready_force[held.output] = -1;
+  env.run_until([&] { return output_flush_seen(env, held.output, before) >= 0; }, 400,
+                "the flush of output " + std::to_string(held.output));
+  const int64_t flush = output_flush_seen(env, held.output, before);
+  say("output %d flushed from cycle %lld (slot %lld phase %lld)", held.output, static_cast<long long>(flush),
+      static_cast<long long>(flush / 8), static_cast<long long>(flush % 8));
+  return flush;
+}
+
+// Registers after output flushes: the fatal interrupt, OUTPUT_FLUSH, FLUSH_OUTPUTS and counter 31
+void check_output_registers(Env& env, const std::vector<int>& outputs, bool fatal_seen) {
+  env.check(fatal_seen, "irq_fatal_o never rose after the output flush, with OUTPUT_FLUSH enabled at reset");
+  uint32_t want = 0;
+  for (int output : outputs) want |= 1u << output;
+  const uint32_t flushed = env.apb_read(reg::kFlushOutputs);
+  say("FLUSH_OUTPUTS 0x%08x, IRQ_STATUS 0x%02x", flushed, env.apb_read(reg::kIrqStatus));
+  env.check(flushed == want, "FLUSH_OUTPUTS does not name exactly the flushed outputs");
+  check_irq_bit(env, kIrqOutputFlush, true);
+  for (int output : outputs) expect_stat(env, output, emb::kStatOutputQueueError, 1);
+
+  // Clear the status and the output bits, and watch irq_fatal_o fall
+  env.check(!env.apb_write(reg::kFlushOutputs, 0), "FLUSH_OUTPUTS write failed");
+  env.check(env.apb_read(reg::kFlushOutputs) == want, "FLUSH_OUTPUTS bits cleared by a write of 0");
+  env.check(!env.apb_write(reg::kFlushOutputs, want), "FLUSH_OUTPUTS write failed");
+  env.check(env.apb_read(reg::kFlushOutputs) == 0, "FLUSH_OUTPUTS bits not cleared by writing 1");
+  env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqOutputFlush), "IRQ_STATUS write failed");
+  check_irq_bit(env, kIrqOutputFlush, false);
+}
+
+// Count the copies an output delivered whose first beat left after a cycle
+size_t sent_after(const Env& env, int output, int64_t cycle) {
+  size_t count = 0;
+  for (const auto& delivery : env.deliveries) {
+    count += delivery.output == output && static_cast<int64_t>(delivery.first_beat_cycle) > cycle;
+  }
+  return count;
+}
+
+// Watch irq_fatal_o and the cells issued to every output
+struct OutputWatch {
+  bool fatal_seen = false;
+  std::vector<std::pair<int64_t, std::array<uint8_t, emb::kMaxPorts>>> issues;  // per issue step y
+  void observe(const Env& env, const emb::CycleOut& out) {
+    if (out.irq_fatal) fatal_seen = true;
+    if (!out.issue_valid) return;
+    std::array<uint8_t, emb::kMaxPorts> cells{};
+    for (int i = 0; i < env.num_ports; ++i) {
+      if (out.issue[i].matched) cells[out.issue[i].output] += static_cast<uint8_t>(out.issue[i].count);
+      for (int j = 0; j < env.num_ports; ++j) cells[j] += out.mcast[i].dest >> j & 1;
+    }
+    issues.emplace_back(env.cycle() - 1, cells);
+  }
+  // Cells issued to an output in issue steps y from first to last
+  uint64_t issued_to(int output, int64_t first, int64_t last) const {
+    uint64_t count = 0;
+    for (const auto& [y, cells] : issues) {
+      if (y >= first && y <= last) count += cells[output];
+    }
+    return count;
+  }
+};
+
+// The held queue at a flushed output: the copies started before the fourth's entry could be read
+// leave in full, and the copy that the bad entry names is dropped. The fourth leaves when it was
+// started before the flush, which depends on when the core reads the entry.
+void check_held_fates(Env& env, const HeldOutput& held, int64_t flush) {
+  for (int k = 0; k < 3; ++k) {
+    env.check(first_beat_at(env, held.ids[k], held.output) >= 0,
+              "copy " + std::to_string(k) + " of the held queue, started before the flush, was not sent");
+  }
+  const bool fourth = first_beat_at(env, held.ids[3], held.output) >= 0;
+  env.check(fourth != (env.output_flush_lost.count(held.ids[3]) != 0), "the fourth copy was both sent and dropped");
+  env.check(first_beat_at(env, held.ids[4], held.output) < 0 && env.output_flush_lost.count(held.ids[4]),
+            "the copy behind the bad link entry was sent instead of being dropped by the flush");
+  say("flush in cycle %lld: the first three copies sent in full, the fourth %s, the fifth dropped",
+      static_cast<long long>(flush), fourth ? "sent" : "dropped");
+}
+
+void test_output_flush_link(Env& env) {
+  env.reset();
+  require_ecc(env);
+  const int input = 6;
+  const int output = 13 % env.num_ports;
+  OutputConservation conservation(env);
+  env.on_generate = [&](uint64_t id) { conservation.note(id); };
+  OutputWatch watch;
+  env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(env, out); };
+  env.start_traffic(background(1.0, {1, 1, 1, 0}), env.options.seed);
+  env.run(8 * 100);
+  say("full load running, %zu cells outstanding", env.outstanding());
+
+  HeldOutput held = hold_bad_link(env, input, output, 3);
+  for (uint64_t id : held.ids) conservation.note(id);
+  const int64_t flush = release_held(env, held);
+  env.run(40);
+  env.check(watch.issued_to(output, flush, flush + 19) == 0, "a cell was issued to the output during its flush");
+
+  // Keep full load on every port, the flushed output included
+  env.run(8 * 200);
+  const size_t fresh = sent_after(env, output, flush + 20);
+  say("output %d sent %zu cells after the flush", output, fresh);
+  env.check(fresh > 0, "the flushed output sent nothing after the flush");
+  env.stop_traffic();
+  finish(env, 200000);
+  check_held_fates(env, held, flush);
+  conservation.check({output});
+  check_log(env, held.log);
+  check_output_registers(env, {output}, watch.fatal_seen);
+  check_output_refill(env, output);
+  env.check_stat_counters();
+}
+
+void test_output_flush_free_list(Env& env) {
+  env.reset();
+  require_ecc(env);
+  const int output = 22 % env.num_ports;
+  OutputConservation conservation(env);
+  env.on_generate = [&](uint64_t id) { conservation.note(id); };
+  OutputWatch watch;
+  BankIssues banks{output};
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    watch.observe(env, out);
+    banks.observe(env, out);
+  };
+
+  // Pass enough cells through the output that every word of both free lists is written
+  const int fill = 3 * kEgressBankCells;
+  for (int n = 0; n < fill; ++n) conservation.note(env.send((output + 1 + n % 12) % env.num_ports, output, n % 4));
+  env.run_until([&] { return env.outstanding() == 0 && env.ingress_idle(); }, 20000, "the fill traffic to drain");
+  say("%d cells passed through output %d", fill, output);
+
+  // Plant the same double error in every word of the bank 0 list under full load
+  env.start_traffic(background(1.0, {1, 1, 1, 0}), env.options.seed);
+  env.run(8 * 50);
+  const std::vector<int> flips = two_bits(env, 0, kEgressFreeBits - 1);
+  for (int position = 0; position < kEgressBankCells; ++position) {
+    env.check(env.inject_egress_free_error(output, 0, position, flips), "cannot flip an egress free-list word");
+  }
+  const int64_t planted = env.cycle();
+  const uint64_t bank0_before = banks.issued[0];
+  say("flipped bits %d and %d of every word of the bank 0 free list of output %d in cycle %lld", flips[0], flips[1],
+      output, static_cast<long long>(planted));
+
+  // Without the core, flush two cycles after the first cell for bank 0 arrives
+  const size_t before = env.output_flushes.size();
+  int64_t arrival = -1;
+  env.run_until(
+      [&] {
+        if (output_flush_seen(env, output, before) >= 0) return true;
+        if (arrival < 0 && banks.issued[0] > bank0_before) arrival = env.cycle() - 1 + 9;
+        if (env.options.model_only && arrival >= 0 && env.cycle() + 1 == arrival + 2) env.start_output_flush(output);
+        return false;
+      },
+      4000, "the flush of output " + std::to_string(output));
+  const int64_t flush = output_flush_seen(env, output, before);
+  say("output %d flushed from cycle %lld; the first cell for bank 0 issued after the flips arrives in cycle %lld",
+      output, static_cast<long long>(flush), static_cast<long long>(arrival));
+  env.check(flush > planted, "the output flushed before the error was planted");
+  env.run(40);
+  env.check(watch.issued_to(output, flush, flush + 19) == 0, "a cell was issued to the output during its flush");
+
+  env.run(8 * 200);
+  const size_t fresh = sent_after(env, output, flush + 20);
+  say("output %d sent %zu cells after the flush", output, fresh);
+  env.check(fresh > 0, "the flushed output sent nothing after the flush");
+  env.stop_traffic();
+  finish(env, 200000);
+  conservation.check({output});
+  check_log(env, {true, kMemEgressFree, output, 0, -1, expected_syndrome(kEgressFreeBits, flips), false});
+  env.check(env.apb_read(reg::kErrAddr) < static_cast<uint32_t>(kEgressBankCells), "ERR_ADDR is not a free-list position");
+  for (const auto& entry : env.output_flushes) {
+    env.check(entry.first == output, "output " + std::to_string(entry.first) + " was flushed as well");
+  }
+  say("output %d was flushed %zu times", output, env.output_flushes.size());
+  env.check(env.output_flushes.size() == 1, "a free list returned to its reset state read a planted word again");
+  check_output_registers(env, {output}, watch.fatal_seen);
+  check_output_refill(env, output);
+  env.check_stat_counters();
+}
+
+void test_output_flush_mcast_residue(Env& env) {
+  env.reset();
+  require_ecc(env);
+  env.check(env.options.mcast_en, "this test needs a build with multicast");
+  const int sender = 7;
+  const int output = 12 % env.num_ports;
+  const int other = 2;
+  const int third = 14 % env.num_ports;
+  const int mcast_cls = 1;
+  OutputConservation conservation(env);
+  env.on_generate = [&](uint64_t id) { conservation.note(id); };
+  OutputWatch watch;
+  int64_t residue_issue = -1;  // issue step that sends the held copy
+  std::vector<int64_t> copy_issues;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    watch.observe(env, out);
+    if (out.issue_valid && out.mcast[sender].valid && (out.mcast[sender].dest >> output & 1)) {
+      copy_issues.push_back(env.cycle() - 1);
+    }
+  };
+  env.start_traffic(background(0.4, {1, 0, 1, 0}), env.options.seed);
+
+  // Hold the copy to the output in the residue with a pause, and a second cell behind it
+  set_pause(env, output, mcast_cls, true);
+  const uint32_t served = (1u << other) | (1u << third);
+  const uint64_t first = env.send_multicast(sender, served | (1u << output), mcast_cls);
+  const uint64_t second = env.send_multicast(sender, (1u << other) | (1u << output), mcast_cls);
+  conservation.note(first);
+  conservation.note(second);
+  env.run_until([&] { return copies_by_cell(env)[first] == served; }, 4000, "the copies to the outputs not paused");
+  say("multicast cell %llu holds a residue at paused output %d", static_cast<unsigned long long>(first), output);
+
+  // Flush the output, and end the pause in its second cycle, while the fence still holds
+  HeldOutput held = hold_bad_link(env, 3, output, 3);
+  for (uint64_t id : held.ids) conservation.note(id);
+  const int64_t flush = release_held(env, held);
+  set_pause(env, output, mcast_cls, false);
+  env.run(8 * 20);
+  env.check(!copy_issues.empty(), "the residue copy was not issued after the flush");
+  residue_issue = copy_issues.front();
+  say("the residue copy to output %d was issued in cycle %lld, flush cycles %lld to %lld", output,
+      static_cast<long long>(residue_issue), static_cast<long long>(flush), static_cast<long long>(flush + 19));
+  env.check(residue_issue > flush + 19, "the residue copy was issued before the flush ended");
+  env.check(copy_issues.size() >= 1 && watch.issued_to(output, flush, flush + 19) == 0,
+            "a cell was issued to the output during its flush");
+
+  env.stop_traffic();
+  finish(env, 200000);
+  auto copies = copies_by_cell(env);
+  env.check(copies[first] == (served | (1u << output)), "the residue copy to the flushed output was not delivered");
+  env.check(copies[second] == ((1u << other) | (1u << output)), "the cell behind the residue was not delivered in full");
+  env.check(first_beat_at(env, first, output) < first_beat_at(env, second, output),
+            "the cell behind the residue overtook it at the flushed output");
+  say("the residue copy and the cell behind it reached output %d after the flush", output);
+  check_held_fates(env, held, flush);
+  conservation.check({output});
+  check_log(env, held.log);
+  check_output_registers(env, {output}, watch.fatal_seen);
+  check_output_refill(env, output);
+  env.check_stat_counters();
+}
+
+// An output flush in the same cycle as the flush of an input that sends to it. The output's flush
+// comes from the link entry of the fourth held copy, which starts 16 cycles after the release of
+// the output (two started copies of eight beats leave first), so E = r + 18 for a release in
+// cycle r. The input's flush comes from the bitmap of a multicast cell whose last beat is in
+// cycle r + 14, read for linking when its last row is written in r + 16, so D = r + 18.
+void test_output_input_flush(Env& env) {
+  env.reset();
+  require_ecc(env);
+  env.check(env.options.mcast_en, "this test needs a build with multicast");
+  const int holder = 4;
+  const int input = 10 % env.num_ports;
+  const int output = 21 % env.num_ports;
+  const int cells = 13;
+  OutputConservation conservation(env);
+  OutputWatch watch;
+  std::map<int64_t, int> input_issues;  // issue cycle y of each transfer of the input to the output
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    watch.observe(env, out);
+    const emb::Xfer& xfer = out.issue[input];
+    if (out.issue_valid && xfer.matched && xfer.output == output && xfer.count > 0) input_issues[env.cycle() - 1] = xfer.count;
+  };
+
+  HeldOutput held = hold_bad_link(env, holder, output, 3);
+  for (uint64_t id : held.ids) conservation.note(id);
+
+  // Release the output in a cycle r at phase 0, and start the input's cells so that the twelve
+  // cells to the output come first and the multicast cell ends in r + 14
+  int64_t release = env.cycle() + 8 * cells + 16;
+  release += (8 - release % 8) % 8;
+  const int64_t begin = release + 7 - 8 * cells;
+  while (env.cycle() + 1 < begin) env.step();
+  for (int n = 0; n < cells; ++n) conservation.note(env.send(input, output, 1));
+  const uint32_t bitmap = (1u << 3) | (1u << (15 % env.num_ports));
+  const uint64_t cell = env.send_multicast(input, bitmap, 2);
+  conservation.note(cell);
+  while (env.cycle() + 1 < release) env.step();
+  const size_t inputs_before = env.flushes.size();
+  const size_t outputs_before = env.output_flushes.size();
+  env.tready_force[output] = -1;
+  say("output %d released in cycle %lld", output, static_cast<long long>(release));
+  const std::vector<int> flips = two_bits(env, 0, env.num_ports - 1);
+  plant_fanout(env, cell, begin + 8 * cells, flips);
+  int bank = -1;
+  int number = -1;
+  env.check(env.find_cell(cell, &bank, &number), "the multicast cell is not in its input buffer");
+  say("flipped bits %d and %d of the bitmap of multicast cell %llu in bank %d (cell %d)", flips[0], flips[1],
+      static_cast<unsigned long long>(cell), bank, number);
+
+  // Without the core, the input flush is started in the cycle the read for linking gives
+  const int64_t planned = release + 18;
+  env.run_until(
+      [&] {
+        if (flush_seen(env, input, inputs_before) >= 0 && output_flush_seen(env, output, outputs_before) >= 0) return true;
+        if (env.options.model_only && env.cycle() + 1 == planned && flush_seen(env, input, inputs_before) < 0) {
+          env.start_flush(input);
+        }
+        return false;
+      },
+      200, "the flushes of input " + std::to_string(input) + " and output " + std::to_string(output));
+  const int64_t input_flush = flush_seen(env, input, inputs_before);
+  const int64_t output_flush = output_flush_seen(env, output, outputs_before);
+  say("input %d flushed from cycle %lld, output %d from cycle %lld, planned for %lld", input,
+      static_cast<long long>(input_flush), output, static_cast<long long>(output_flush), static_cast<long long>(planned));
+  env.check(input_flush == output_flush, "the input and output flushes did not start in one cycle");
+
+  // Check that the flushes met on transfers of the input to the output
+  for (const auto& [y, count] : input_issues) {
+    say("input %d issued %d cells to output %d in cycle %lld", input, count, output, static_cast<long long>(y));
+  }
+  const bool cancelled = input_issues.count(input_flush - 1) || input_issues.count(input_flush - 2);
+  bool arriving = false;
+  for (const auto& [y, count] : input_issues) arriving = arriving || (y + 19 >= output_flush && y < input_flush - 2);
+  say("transfer of the input to the output cancelled: %s, another arriving in the output flush: %s",
+      cancelled ? "yes" : "no", arriving ? "yes" : "no");
+  env.check(cancelled, "no transfer of the input to the output was issued one or two cycles before the flushes");
+  env.check(arriving, "no transfer of the input to the output reached the output in its flush");
+
+  // Send new traffic through both
+  env.run(8 * 20);
+  for (int n = 0; n < 8; ++n) conservation.note(env.send(input, output, n % 4));
+  for (int n = 0; n < 8; ++n) conservation.note(env.send((input + 1) % env.num_ports, output, n % 4));
+  finish(env, 20000);
+  env.check(copies_by_cell(env)[cell] == 0, "the multicast cell with the bad bitmap sent a copy");
+  env.check(delivered_after(env, input, input_flush + 9) >= 8, "the flushed input did not deliver its new cells");
+  env.check(sent_after(env, output, output_flush + 20) >= 16, "the flushed output did not send the new cells");
+
+  // Each lost cell is counted once, at the input or at the output
+  const auto lost = conservation.missing_union(input, output);
+  for (int c = 0; c < emb::kClasses; ++c) {
+    const int in_index = emb::stat_index(emb::kStatFlushDrop, c);
+    const int out_index = emb::stat_index(emb::kStatOutputDrop, c);
+    env.read_stat(input, in_index);
+    env.read_stat(output, out_index);
+    const uint64_t counted = env.stat_sum(input, in_index) + env.stat_sum(output, out_index);
+    say("class %d: %llu cells of the input or to the output lost, %llu counted at the input and %llu at the output", c,
+        static_cast<unsigned long long>(lost[c]), static_cast<unsigned long long>(env.stat_sum(input, in_index)),
+        static_cast<unsigned long long>(env.stat_sum(output, out_index)));
+    env.check(counted == lost[c], "class " + std::to_string(c) + " lost cells not counted exactly once");
+    env.check(env.stat_sum(input, in_index) == env.model().stat_count(input, in_index) &&
+                  env.stat_sum(output, out_index) == env.model().stat_count(output, out_index),
+              "class " + std::to_string(c) + " flush counters differ from the model");
+  }
+  for (int j = 0; j < env.num_ports; ++j) {
+    if (j == output) continue;
+    const auto other = conservation.missing(j, true);
+    env.check(std::accumulate(other.begin(), other.end(), 0ull) == 0, "output " + std::to_string(j) + " lost cells");
+  }
+
+  // Both errors were found in one cycle, so the fanout word (memory 3) is logged with OVERFLOW
+  check_log(env, {true, kMemFanout, input, bank, number, expected_syndrome(env.num_ports, flips), true});
+  check_flush_registers(env, input, watch.fatal_seen);
+  check_output_registers(env, {output}, watch.fatal_seen);
+  check_output_refill(env, output);
+  env.check_stat_counters();
+}
+
+void test_output_flush_two(Env& env) {
+  env.reset();
+  require_ecc(env);
+  env.check(env.options.mcast_en, "this test needs a build with multicast");
+  const int sender = 6;
+  const int first = 10 % env.num_ports;
+  const int second = 27 % env.num_ports;
+  const int served = 16 % env.num_ports;
+  const int mcast_cls = 1;
+  OutputConservation conservation(env);
+  OutputWatch watch;
+  std::vector<std::pair<int64_t, uint32_t>> copy_issues;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    watch.observe(env, out);
+    if (out.issue_valid && out.mcast[sender].dest != 0) copy_issues.emplace_back(env.cycle() - 1, out.mcast[sender].dest);
+  };
+
+  // Hold a multicast residue that names both outputs
+  set_pause(env, first, mcast_cls, true);
+  set_pause(env, second, mcast_cls, true);
+  const uint32_t bitmap = (1u << first) | (1u << second) | (1u << served);
+  const uint64_t cell = env.send_multicast(sender, bitmap, mcast_cls);
+  conservation.note(cell);
+  env.run_until([&] { return copies_by_cell(env)[cell] == 1u << served; }, 4000, "the copy to the output not paused");
+
+  // Flush both outputs from the same cycle
+  HeldOutput one = hold_bad_link(env, 1, first, 3);
+  HeldOutput two = hold_bad_link(env, 4, second, 3);
+  for (uint64_t id : one.ids) conservation.note(id);
+  for (uint64_t id : two.ids) conservation.note(id);
+  const size_t before = env.output_flushes.size();
+  env.tready_force[second] = -1;
+  const int64_t flush = release_held(env, one);
+  env.run(2);
+  set_pause(env, first, mcast_cls, false);
+  set_pause(env, second, mcast_cls, false);
+  const int64_t other_flush = output_flush_seen(env, second, before);
+  say("outputs %d and %d flushed from cycles %lld and %lld", first, second, static_cast<long long>(flush),
+      static_cast<long long>(other_flush));
+  env.check(other_flush == flush, "the two outputs released together did not flush in the same cycle");
+  env.run(8 * 20);
+
+  // Each held copy of the residue went after its own output's flush
+  for (int output : {first, second}) {
+    int64_t issued = -1;
+    for (const auto& [y, dest] : copy_issues) {
+      if ((dest >> output & 1) && issued < 0) issued = y;
+    }
+    say("the residue copy to output %d was issued in cycle %lld", output, static_cast<long long>(issued));
+    env.check(issued > flush + 19, "the residue copy to output " + std::to_string(output) + " was not issued after its flush");
+  }
+  finish(env, 20000);
+  env.check(copies_by_cell(env)[cell] == bitmap, "the residue did not reach both flushed outputs");
+  check_held_fates(env, one, flush);
+  check_held_fates(env, two, flush);
+  conservation.check({first, second});
+
+  // Two egress link words in one cycle: the lower port is logged, with OVERFLOW
+  LogEntry log = first < second ? one.log : two.log;
+  log.overflow = true;
+  check_log(env, log);
+  check_output_registers(env, {first, second}, watch.fatal_seen);
+  check_output_refill(env, first);
+  check_output_refill(env, second);
+  env.check_stat_counters();
+}
+
+void test_output_flush_reset(Env& env) {
+  env.reset();
+  require_ecc(env);
+  const int input = 12 % env.num_ports;
+  const int output = 19 % env.num_ports;
+  OutputWatch watch;
+  env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(env, out); };
+  env.start_traffic(background(0.6, {1, 1, 1, 0}), env.options.seed);
+  env.run(8 * 50);
+  HeldOutput held = hold_bad_link(env, input, output, 3);
+  const int64_t flush = release_held(env, held);
+
+  // Assert reset in the middle of the flush
+  const int64_t when = flush + pick(env, 1, 18);
+  while (env.cycle() + 1 < when) env.step();
+  say("asserting reset in cycle %lld, output flush cycle %lld", static_cast<long long>(when),
+      static_cast<long long>(when - flush));
+  bool all_ready = false;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    if (env.cycle() != 0) return;
+    all_ready = true;
+    for (int p = 0; p < env.num_ports; ++p) all_ready = all_ready && out.port[p].s_tready;
+  };
+  env.reset(3);
+  const size_t before = env.deliveries.size();
+  env.check(env.apb_read(reg::kFlushOutputs) == 0, "FLUSH_OUTPUTS not 0 in the first cycle after reset");
+  env.check(all_ready, "a port did not accept a beat in the first cycle after reset");
+  env.check(env.apb_read(reg::kIrqStatus) == 0, "IRQ_STATUS not 0 after reset");
+  env.check(env.apb_read(reg::kErrLog) == 0, "ERR_LOG not 0 after reset");
+  say("every port ready and the registers clear from the first cycle after reset");
+
+  // Send traffic through every output, the one that was flushing included
+  env.run(8 * 200);
+  env.stop_traffic();
+  finish(env, 200000);
+  size_t fresh = 0;
+  for (size_t k = before; k < env.deliveries.size(); ++k) fresh += env.deliveries[k].output == output;
+  say("output %d sent %zu cells after the reset", output, fresh);
+  env.check(fresh > 0, "the output that was flushing sent nothing after the reset");
+  for (int c = 0; c < emb::kClasses; ++c) expect_stat(env, output, emb::stat_index(emb::kStatOutputDrop, c), 0);
+  expect_stat(env, output, emb::kStatOutputQueueError, 0);
+  check_output_refill(env, output);
+  env.check_stat_counters();
+}
+
 // Random tests
 
 void random_run(Env& env, Pattern pattern, double load, double gap, double backpressure) {
@@ -2764,6 +3446,12 @@ const TestEntry kTests[] = {
     {"flush_fanout", test_flush_fanout},
     {"irq_registers", test_irq_registers},
     {"flush_reset", test_flush_reset},
+    {"output_flush_link", test_output_flush_link},
+    {"output_flush_free_list", test_output_flush_free_list},
+    {"output_flush_mcast_residue", test_output_flush_mcast_residue},
+    {"output_input_flush", test_output_input_flush},
+    {"output_flush_two", test_output_flush_two},
+    {"output_flush_reset", test_output_flush_reset},
     {"random_mcast_uniform", [](Env& env) { random_mcast(env, Pattern::kUniform, 0.5); }},
     {"random_mcast_nonuniform", [](Env& env) { random_mcast(env, Pattern::kNonuniform, 0.5); }},
     {"random_mcast_bursty", [](Env& env) { random_mcast(env, Pattern::kBursty, 0.5); }},
