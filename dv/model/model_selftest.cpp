@@ -1084,6 +1084,142 @@ void test_flush() {
   check(first && !at_nine && at_ten && again.history[30].flush_start == 1u << 3,
         "a second flush starts at D+10 and not at D+9");
 }
+
+// Output flush of output 5 from cycle E. Class 2 has one credit per egress bank and no pool, so
+// the snapshot that first sees the credit again shows when the output's credits came back.
+void credit_one(Bench& bench) {
+  bench.reset();
+  bench.apb_op(0, true, 0x11C, 0x15011515);
+  bench.apb_op(2, true, 0x008, 1);
+}
+
+void test_output_flush() {
+  std::printf("output flush\n");
+
+  // A cell in flight at E is dropped when it arrives and its credit never returns
+  Bench flight;
+  credit_one(flight);
+  flight.send(3, make_cell(2, 5, 360), 9);
+  flight.send(4, make_cell(2, 5, 361), 29);
+  const int outputs = flight.apb_op(120, false, 0x02C);
+  const int status = flight.apb_op(122, false, 0x014);
+  flight.run_until(49);
+  check(flight.model.start_output_flush(5), "output 5 flush requested for E = 50");
+  flight.run_until(140);
+  check(flight.history[50].output_flush_start == 1u << 5 && flight.history[51].output_flush_start == 0,
+        "output_flush_start names output 5 in cycle E only");
+  check(flight.issue_is(41, 3, xfer(5, 2, 1, 0)), "the cell of input 3 is issued in cycle 40");
+  check(flight.find_event(CellEvent::Kind::kDeparted, 0) == nullptr && lost_count(flight, 0, Drop::kOutputFlush, 59) == 1,
+        "it is dropped at y+19 = 59, never sent");
+  check(flight.issue_is(73, 4, Xfer{}) && flight.issue_is(81, 4, Xfer{}) && flight.issue_is(89, 4, xfer(5, 2, 1, 0)),
+        "credits full again at the end of E+19 = 69, first seen by the snapshot of slot 9");
+  check(flight.model.stat_count(5, stat_index(kStatOutputDrop, 2)) == 1 &&
+            flight.model.stat_count(5, kStatOutputQueueError) == 1 &&
+            flight.model.stat_count(5, stat_index(kStatTransmitted, 2)) == 1,
+        "one output drop of class 2, one queue word counted, the later cell transmitted");
+  check(flight.apb[outputs].rdata == 0x20 && flight.apb[status].rdata == 0x20, "FLUSH_OUTPUTS bit 5 and OUTPUT_FLUSH");
+  check(flight.history[56].irq_fatal && flight.history[56].irq_fatal_known, "irq_fatal_o high with OUTPUT_FLUSH enabled");
+
+  // A cell started before E is sent in full without its credit, and a queued one is dropped at E+19
+  Bench held;
+  credit_one(held);
+  const Cell first = make_cell(2, 5, 362);
+  held.send(3, first, 9);
+  held.send(6, make_cell(1, 5, 363), 17);
+  held.send(4, make_cell(2, 5, 364), 29);
+  held.run_until(67);
+  held.model.start_output_flush(5);
+  held.run_until(150);
+  check(held.egress_matches(5, 65, first), "the cell started in cycle 60 leaves in full");
+  check(held.issue_is(49, 6, xfer(5, 1, 1, 0)) && lost_count(held, 1, Drop::kOutputFlush, 87) == 1 &&
+            held.find_event(CellEvent::Kind::kDeparted, 1) == nullptr,
+        "the class 1 cell queued in cycle 67 is never started and is dropped at E+19 = 87");
+  check(held.issue_is(105, 4, Xfer{}) && held.issue_is(113, 4, xfer(5, 2, 1, 0)),
+        "the credit of the cell sent with beat 7 in 72 >= E-1 is not returned, and the reset gives it back at "
+        "the end of 87, first seen by the snapshot of slot 12");
+  check(held.model.stat_count(5, stat_index(kStatOutputDrop, 1)) == 1 &&
+            held.model.stat_count(5, stat_index(kStatOutputDrop, 2)) == 0 &&
+            held.model.stat_count(5, stat_index(kStatTransmitted, 2)) == 2,
+        "the queued cell counted in class 1, both class 2 cells counted as transmitted");
+
+  // A multicast residue keeps the fenced output and sends to it after the flush
+  Bench residue;
+  residue.reset();
+  residue.send(2, make_mcast(1, 0x60, 365), 9);
+  residue.run_until(29);
+  residue.model.start_output_flush(5);
+  residue.run_until(110);
+  check(residue.mcast_is(41, 2, mcast(1, 0x60, 0x40, 0, false)), "the issue in cycle 40 sends only to output 6");
+  check(residue.mcast_is(49, 2, McastXfer{}) && residue.mcast_is(57, 2, McastXfer{}) &&
+            residue.mcast_is(65, 2, McastXfer{}) && residue.mcast_is(73, 2, mcast(1, 0x20, 0x20, 0, true)),
+        "no step offers output 5 in cycles 30 to 49; the step in 54 grants it, issued in 72");
+  check(residue.departures(6) == std::vector<uint64_t>{65} && residue.departures(5) == std::vector<uint64_t>{97},
+        "the copies leave in cycles 65 and 97");
+
+  // Two outputs in one cycle: the grant for both sends nothing, and both copies follow
+  Bench two;
+  two.reset();
+  two.send(2, make_mcast(1, 0x60, 366), 9);
+  const int both = two.apb_op(60, false, 0x02C);
+  const int log = two.apb_op(62, false, 0x020);
+  two.run_until(29);
+  check(two.model.start_output_flush(5) && two.model.start_output_flush(6), "flushes of outputs 5 and 6 requested");
+  two.run_until(110);
+  check(two.history[30].output_flush_start == 0x60, "both flushes start in cycle 30");
+  check(two.mcast_is(41, 2, mcast(1, 0x60, 0, 0, false)) && two.mcast_is(73, 2, mcast(1, 0x60, 0x60, 0, true)),
+        "the grant in cycle 40 sends nothing, both copies go in 72");
+  check(two.apb[both].rdata == 0x60 && (two.apb[log].rdata & 0x3) == 0x3,
+        "FLUSH_OUTPUTS bits 5 and 6, the log valid with OVERFLOW");
+  check(two.model.stat_count(5, kStatOutputQueueError) == 1 && two.model.stat_count(6, kStatOutputQueueError) == 1,
+        "each output counts its own word");
+
+  // An input flush in the flush of the output it sends to: D = E = y+1 cancels the transfer, which
+  // is counted at the input only; D = E = y+3 lets it arrive, counted at the output only
+  for (int offset : {1, 3}) {
+    Bench meet;
+    credit_one(meet);
+    meet.send(3, make_cell(2, 5, 367), 9);
+    meet.send(4, make_cell(2, 5, 368), 29);
+    const int ports = meet.apb_op(100, false, 0x01C);
+    const int outs = meet.apb_op(102, false, 0x02C);
+    meet.run_until(39 + offset);
+    check(meet.model.start_flush(3) && meet.model.start_output_flush(5), "both flushes requested");
+    meet.run_until(140);
+    const std::string tag = "D = E = y+" + std::to_string(offset) + ": ";
+    const bool cancelled = offset == 1;
+    check(meet.model.stat_count(3, stat_index(kStatFlushDrop, 2)) == (cancelled ? 1u : 0u) &&
+              meet.model.stat_count(5, stat_index(kStatOutputDrop, 2)) == (cancelled ? 0u : 1u),
+          tag + "the cell is counted once, at the " + (cancelled ? "input" : "output"));
+    check(meet.find_event(CellEvent::Kind::kDeparted, 0) == nullptr, tag + "the cell is never sent");
+    // The snapshot of slot S takes the state of cycle 8S-2, fenced up to E+19 (60 or 62)
+    const int64_t first_issue = cancelled ? 80 : 88;
+    check(meet.issue_is(first_issue - 7, 4, Xfer{}) && meet.issue_is(first_issue + 1, 4, xfer(5, 2, 1, 0)),
+          tag + "credits full at the end of E+19, first seen by the first snapshot after the fence");
+    check(meet.apb[ports].rdata == 0x8 && meet.apb[outs].rdata == 0x20, tag + "FLUSH_PORTS and FLUSH_OUTPUTS");
+  }
+
+  // Reset in an output flush ends it, and nothing of it is counted
+  Bench reset;
+  credit_one(reset);
+  reset.send(3, make_cell(2, 5, 369), 9);
+  reset.run_until(49);
+  reset.model.start_output_flush(5);
+  reset.run_until(55);
+  reset.reset();
+  for (auto& port : reset.beats) {
+    port.clear();
+  }
+  reset.apb.clear();
+  reset.history.clear();
+  const Cell after = make_cell(2, 5, 370);
+  reset.send(3, after, 9);
+  const int cleared = reset.apb_op(0, false, 0x02C);
+  reset.run_until(100);
+  check(reset.apb[cleared].rdata == 0 && reset.model.stat_count(5, stat_index(kStatOutputDrop, 2)) == 0 &&
+            reset.model.stat_count(5, kStatOutputQueueError) == 0,
+        "FLUSH_OUTPUTS and the counters read 0 after the reset");
+  check(reset.egress_matches(5, 65, after), "a cell after the reset leaves at its zero-load time");
+}
 }  // namespace
 
 int main() {
@@ -1110,6 +1246,7 @@ int main() {
   test_ecc_poison();
   test_ecc_tuser();
   test_flush();
+  test_output_flush();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
