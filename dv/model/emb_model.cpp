@@ -240,7 +240,8 @@ enum class ActionKind {
   kEgressQueue,
   kCreditReturn,
   kRowRead,
-  kCreditCancel
+  kCreditCancel,
+  kRelease
 };
 
 struct Action {
@@ -1040,8 +1041,9 @@ struct Model::Impl {
       }
     }
 
-    // The cell in reception, once allocated, is neither linked nor released
-    if (state.cell >= 0 && cells[state.cell].allocated) {
+    // The cell in reception, once allocated, is neither linked nor released, unless its CRC failed
+    if (state.cell >= 0 && cells[state.cell].allocated &&
+        !(cells[state.cell].dropped && cells[state.cell].reason == Drop::kCrc)) {
       cells[state.cell].cancelled = true;
     }
   }
@@ -1536,23 +1538,29 @@ struct Model::Impl {
                              (static_cast<uint32_t>(header[13]) << 8) |
                              (static_cast<uint32_t>(header[14]) << 16) |
                              (static_cast<uint32_t>(header[15]) << 24);
-    if (header_crc(header, 12) != carried) {
+    // A cell with a bad CRC is still allocated when it would be admitted, and released a cycle
+    // later, because the allocation is decided before the CRC result is known
+    const bool bad_crc = header_crc(header, 12) != carried;
+    if (bad_crc) {
       cell.dropped = true;
       cell.reason = Drop::kCrc;
-      return;
     }
     const bool bad_destination =
         cell.multicast ? !params.mcast_en || cell.dest_map == 0 || (cell.dest_map & ~port_mask) != 0
                        : cell.output >= n;
     if (bad_destination) {
-      cell.dropped = true;
-      cell.reason = Drop::kDest;
+      if (!bad_crc) {
+        cell.dropped = true;
+        cell.reason = Drop::kDest;
+      }
       return;
     }
 
     if (flush_closed(port, cycle)) {
-      cell.dropped = true;
-      cell.reason = Drop::kFlush;
+      if (!bad_crc) {
+        cell.dropped = true;
+        cell.reason = Drop::kFlush;
+      }
       return;
     }
 
@@ -1563,8 +1571,10 @@ struct Model::Impl {
     const uint64_t limit =
         (static_cast<uint64_t>(state.free[0] + state.free[1]) << 3) >> config.admit_shift[cell.cls];
     if (static_cast<uint64_t>(state.occ[cell.cls]) >= limit || state.free[bank] == 0) {
-      cell.dropped = true;
-      cell.reason = Drop::kAdmission;
+      if (!bad_crc) {
+        cell.dropped = true;
+        cell.reason = Drop::kAdmission;
+      }
       return;
     }
     allocations.push_back(Allocation{index, bank});
@@ -1704,14 +1714,7 @@ struct Model::Impl {
           break;
         }
         if (cell.framing) {
-          if (cell.allocated) {
-            const int queue = queue_index(cell);
-            state.free[cell.bank] += 1;
-            state.occ[cell.cls] -= 1;
-            state.buffered[queue] -= 1;
-            state.next_bank[queue] = static_cast<uint8_t>(cell.bank);
-            state.held.erase(action.cell);
-          }
+          release_allocation(action.cell);
           count_drop(action.port, cell, Drop::kFraming);
         } else {
           count_drop(action.port, cell, cell.reason);
@@ -1802,6 +1805,9 @@ struct Model::Impl {
       case ActionKind::kCreditCancel:
         egress[action.port].used[action.bank][action.cls] -= 1;
         break;
+      case ActionKind::kRelease:
+        release_allocation(action.cell);
+        break;
       case ActionKind::kCreditReturn:
         if (!credit_covered(action.port, action.started, cycle)) {
           egress[action.port].used[action.bank][action.cls] -= 1;
@@ -1809,6 +1815,23 @@ struct Model::Impl {
         stats[action.port][stat_index(kStatTransmitted, action.cls)] += 1;
         break;
     }
+  }
+
+  // Free the buffer cell of a cell that reaches no queue, once: its bank, occupancy and the queue's
+  // next bank return to what they were before the allocation
+  void release_allocation(int index) {
+    Cell& cell = cells[index];
+    if (!cell.allocated) {
+      return;
+    }
+    Ingress& state = ingress[cell.input];
+    const int queue = queue_index(cell);
+    state.free[cell.bank] += 1;
+    state.occ[cell.cls] -= 1;
+    state.buffered[queue] -= 1;
+    state.next_bank[queue] = static_cast<uint8_t>(cell.bank);
+    state.held.erase(index);
+    cell.allocated = false;
   }
 
   bool cancelled(int handle) const {
@@ -2271,6 +2294,9 @@ struct Model::Impl {
       cell.allocated = true;
       cell.bank = allocation.bank;
       state.held.insert(allocation.cell);
+      if (cell.dropped && cell.reason == Drop::kCrc) {
+        schedule(now + 1, Action{ActionKind::kRelease, allocation.cell, cell.input});
+      }
     }
     if (!issued) {
       issue = {};

@@ -645,6 +645,31 @@ void test_ingress_pause() {
     shape = shape && bench.history[cycle].port[0].ingress_xoff == (high ? 0x2 : 0x0);
   }
   check(shape, "class 1 pause high from cycle 19 to 58");
+
+  // A cell with a bad CRC is allocated at the end of t0+1 = 17 and released at the end of 18, so
+  // occ counts it in cycle 18 only and the pause is high in cycle 19 only. The same cell with a
+  // bad destination as well is never allocated.
+  Bench crc;
+  crc.reset();
+  crc.apb_op(0, true, 0x120, 1);
+  crc.apb_op(2, true, 0x124, 1);
+  crc.apb_op(4, true, 0x008, 1);
+  Cell bad = make_cell(1, 2, 51);
+  bad[0][12] ^= 1;
+  crc.send(0, bad, 16);
+  Cell worse = make_cell(1, 40, 52);
+  worse[0][12] ^= 1;
+  crc.send(1, worse, 16);
+  const int crc_count = crc.apb_op(40, false, 0x400);
+  crc.run_until(50);
+  bool once = true;
+  for (int64_t cycle = 10; cycle <= 50; ++cycle) {
+    once = once && crc.history[cycle].port[0].ingress_xoff == (cycle == 19 ? 0x2 : 0x0) &&
+           crc.history[cycle].port[1].ingress_xoff == 0;
+  }
+  check(once, "a bad-CRC cell that would be admitted raises the pause for one cycle, one with a bad destination never");
+  check(crc.apb[crc_count].rdata == 1 && crc.count(CellEvent::Kind::kAccepted) == 0,
+        "the bad-CRC cell is counted once as a CRC drop");
 }
 
 // Register map basics
@@ -1070,6 +1095,23 @@ void test_flush() {
   check(late.count(CellEvent::Kind::kDeparted) == 0 && late.model.stat_count(3, stat_index(kStatEnqueued, 1)) == 0 &&
             late.model.stat_count(3, stat_index(kStatFlushDrop, 1)) == 1,
         "a cell linked in a flush cycle is not enqueued and is a flush drop");
+
+  // A bad-CRC cell allocated at the end of t0+1 = 17 is released at the end of D = 18, not cancelled
+  Bench crc;
+  crc.reset();
+  Cell bad = make_cell(1, 6, 351);
+  bad[0][12] ^= 1;
+  for (int k = 0; k < 8; ++k) {
+    crc.beats[3][k < 3 ? 16 + k : 24 + k] = {bad[k], k == 7};  // beats 3 to 7 after tready returns in D+9
+  }
+  const int crc_count = crc.apb_op(60, false, 0x400 + 0x20 * 3);
+  const int flush_count = crc.apb_op(62, false, 0x400 + 0x20 * 3 + 0x1C);
+  crc.run_until(17);
+  crc.model.start_flush(3);
+  crc.run_until(70);
+  check(crc.apb[crc_count].rdata == 1 && crc.apb[flush_count].rdata == 0 &&
+            crc.model.stat_count(3, stat_index(kStatFlushDrop, 1)) == 0,
+        "a bad-CRC cell released in cycle D is a CRC drop and no flush drop");
 
   // Errors from D to D+9 start no new flush
   Bench again;
