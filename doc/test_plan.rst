@@ -265,7 +265,11 @@ Every test runs on seed 1 and prints its progress.
 In the model-only build (``make test-top-model``) a flush is started by the
 test in the cycle ``D`` that the specification gives for the planted word. With
 the core, ``D`` is taken from the ``flush_start`` observation point and
-compared with that cycle where the specification fixes it.
+compared with that cycle where the specification fixes it. Output flushes
+work the same way through ``output_flush_start``. The harness fails a test
+when an uncorrectable egress link entry, read for the start of its copy, has
+not flushed the output by two cycles after that start. Without the core it
+starts the flush in that cycle.
 
 =========================== ================================================ ==================================================
 Test                        Stimulus                                         Checks beyond lockstep and scoreboard
@@ -340,10 +344,55 @@ irq_registers               CRC and framing drops with IRQ_ENABLE masks,     Res
 flush_reset                 60% load, a link-error flush, ``rst_ni``         Every port ready and FLUSH_PORTS, IRQ_STATUS and
                             asserted 1 to 6 cycles into the flush            ERR_LOG read 0 in the first cycle after reset.
                                                                              The input that was flushing delivers traffic
+output_flush_link           Full load on every input in classes 0 to 2. An   Nothing issued to the output in E to E+19. The
+                            output stopped with five class 3 cells of one    three copies started first leave in full, the
+                            queue in its egress buffer and two flipped bits  fifth is dropped. Other outputs lose no cell.
+                            in the link entry of the fourth, then released   Per class, copies to the output neither
+                                                                             delivered nor dropped at admission equal
+                                                                             counters 20 to 23 and the model. The output
+                                                                             sends traffic after E+20. FLUSH_OUTPUTS,
+                                                                             OUTPUT_FLUSH and their W1C clears,
+                                                                             irq_fatal_o, counter 31 is 1, log memory 5
+                                                                             with bank, cell and syndrome. Then the refill
+                                                                             below
+output_flush_free_list      192 cells through the output, then full load     As output_flush_link, with log memory 6 and a
+                            and two flipped bits in every word of its bank   list position in ERR_ADDR. Exactly one flush,
+                            0 free list                                      so the list's reset state reads no planted word
+output_flush_mcast_residue  A multicast cell whose copy to the output waits  The residue copy is issued after E+19 and
+                            in its residue behind a pause, a second cell     delivered, the second cell follows it. Counts,
+                            behind it, then an egress link flush of the      registers, log and refill as in
+                            output and the pause ended in E+1                output_flush_link
+output_input_flush          A held output flushed by its link entry in the   D = E. A transfer of the input to the output
+                            cycle in which 13 cells from one input to it     is cancelled and another arrives in the output
+                            are followed by a multicast cell of that input   flush. Per class, cells of the input or to the
+                            with two flipped bitmap bits                     output that were lost equal the input's flush
+                                                                             counters plus the output's drop counters. The
+                                                                             log holds the fanout word with OVERFLOW. Both
+                                                                             ports carry new traffic. Registers of both
+output_flush_two            A multicast residue held at two paused outputs,  One E for both. Each residue copy is issued
+                            both outputs held and released in one cycle      after the flush and delivered. The log holds
+                            with a flipped link entry each                   the lower output with OVERFLOW. Counts,
+                                                                             registers and refill of both
+output_flush_reset          60% load, an egress link flush, ``rst_ni``       Every port ready and FLUSH_OUTPUTS, IRQ_STATUS
+                            asserted 1 to 18 cycles into the flush           and ERR_LOG read 0 in the first cycle after
+                                                                             reset. The output sends traffic, counters 20
+                                                                             to 23 and 31 read 0, and the refill passes
 apb_registers (changed)     As before                                        BUILD.ECC_EN, reset values of the error and
-                                                                             interrupt registers, DROP + 0x1C and ERR_ADDR
-                                                                             read-only, new unmapped addresses
+                                                                             interrupt registers and FLUSH_OUTPUTS,
+                                                                             DROP + 0x1C and ERR_ADDR read-only, new
+                                                                             unmapped addresses
+irq_registers (changed)     As before                                        FLUSH_OUTPUTS reset value and W1C, and 0 in the
+                                                                             build without ECC_EN
 =========================== ================================================ ==================================================
+
+The refill that ends the output flush tests checks the output's credits and
+free lists after its flush. With the output idle and stopped, class 0 sends
+96 cells and then classes 1 to 3 send 20 each. Every queue alternates banks
+from bank 0, so with the reset reserves exactly 40 cells per egress bank are
+issued in class 0 and then exactly 64 per bank in all, a number that only an
+output holding every credit reaches. The test counts them from ``issue_xfer``
+and ``issue_mcast``, and all 156 cells must be delivered intact once the
+output starts again, which fails when a free list lost or repeated a cell.
 
 The build without multicast, statistics and SECDED runs ``irq_registers`` in
 addition to its earlier list, so its interrupt registers and the error
@@ -359,7 +408,15 @@ copy pair, an uncorrectable egress row (data as stored, ``tuser`` on beat 7
 only), flushes at D = y, y+1, y+2 and y+3 (nothing issued in D, cancellation
 with the credit back at y+2, completion at y+3, ``tready`` low in D+1 to D+8,
 flush drops from ``occ``, FLUSH_PORTS, IRQ_STATUS, ``irq_fatal_o``), a cell
-whose enqueue notice falls in the flush, and no new flush before D+10.
+whose enqueue notice falls in the flush, a cell with a bad CRC released in
+cycle D, and no new flush before D+10. For the output flush it works a cell in
+flight at E (dropped at y+19, its credit first seen by the first snapshot
+after E+19), a cell started before E (sent in full, its credit covered by the
+reset) beside a queued one (dropped at E+19 in its class), a multicast residue
+held by the fence, two outputs in one cycle, input and output flushes with
+D = E = y+1 and y+3 (each cell counted once, at the input or at the output),
+and a reset in the flush. A cell with a bad CRC raises the ingress pause for
+the one cycle it is allocated.
 
 The multicast credit recheck case, where the last bank credit is taken by the
 previous matching's unicast pair just before a multicast issue, is not forced

@@ -3047,14 +3047,17 @@ void test_output_input_flush(Env& env) {
   env.on_cycle = [&](const emb::CycleOut& out) {
     watch.observe(env, out);
     const emb::Xfer& xfer = out.issue[input];
-    if (out.issue_valid && xfer.matched && xfer.output == output && xfer.count > 0) input_issues[env.cycle() - 1] = xfer.count;
+    if (out.issue_valid && xfer.matched && xfer.output == output && xfer.count > 0) {
+      input_issues[env.cycle() - 1] = xfer.count;
+    }
   };
 
   HeldOutput held = hold_bad_link(env, holder, output, 3);
   for (uint64_t id : held.ids) conservation.note(id);
 
-  // Release the output in a cycle r at phase 0, and start the input's cells so that the twelve
-  // cells to the output come first and the multicast cell ends in r + 14
+  // Release the output in a cycle r at phase 0, and start the input's cells so that its cells to
+  // the output come first and the multicast cell ends in r + 14. With 13 cells the engines issue
+  // the input's pairs to the output in phase 0 of r + 16 = D - 2, so that transfer is cancelled.
   int64_t release = env.cycle() + 8 * cells + 16;
   release += (8 - release % 8) % 8;
   const int64_t begin = release + 7 - 8 * cells;
