@@ -2879,6 +2879,12 @@ void test_output_flush_link(Env& env) {
 
   HeldOutput held = hold_bad_link(env, input, output, 3);
   for (uint64_t id : held.ids) conservation.note(id);
+
+  // Give the fourth copy an uncorrectable row too. Sent across the flush, it carries tuser.
+  const int row = pick(env, 0, 3);
+  const std::vector<int> row_flips = two_bits(env, 0, kRowBits - 1);
+  env.check(env.inject_egress_error(held.ids[3], output, row, row_flips), "cannot flip a row of the fourth copy");
+  say("flipped bits %d and %d of row %d of the fourth copy", row_flips[0], row_flips[1], row);
   const int64_t flush = release_held(env, held);
   env.run(40);
   env.check(watch.issued_to(output, flush, flush + 19) == 0, "a cell was issued to the output during its flush");
@@ -2892,7 +2898,15 @@ void test_output_flush_link(Env& env) {
   finish(env, 200000);
   check_held_fates(env, held, flush);
   conservation.check({output});
+
+  // A fourth copy sent across the flush read its bad row after the link word was logged
+  const bool fourth_sent = first_beat_at(env, held.ids[3], output) >= 0;
+  say("tuser seen on %llu cells", static_cast<unsigned long long>(env.tuser_cells));
+  env.check(env.tuser_cells == (fourth_sent ? 1u : 0u), "tuser not on exactly the copy with the bad row");
+  held.log.overflow = fourth_sent;
   check_log(env, held.log);
+  check_irq_bit(env, kIrqEgressUncorrectable, fourth_sent);
+  expect_stat(env, output, emb::kStatOutputUncorrectable, fourth_sent ? 1 : 0);
   check_output_registers(env, {output}, watch.fatal_seen);
   check_output_refill(env, output);
   env.check_stat_counters();
