@@ -346,9 +346,11 @@ flush_reset                 60% load, a link-error flush, ``rst_ni``         Eve
                                                                              The input that was flushing delivers traffic
 output_flush_link           Full load on every input in classes 0 to 2. An   Nothing issued to the output in E to E+19. The
                             output stopped with five class 3 cells of one    three copies started first leave in full, the
-                            queue in its egress buffer and two flipped bits  fifth is dropped. Other outputs lose no cell.
-                            in the link entry of the fourth, then released   Per class, copies to the output neither
-                                                                             delivered nor dropped at admission equal
+                            queue in its egress buffer, two flipped bits in  fifth is dropped. The fourth, when started
+                            the link entry of the fourth and two in one of   before E, leaves in full with ``tuser`` on beat
+                            its rows, then released                          7, counter 30 and OVERFLOW. Other outputs lose
+                                                                             no cell. Per class, copies to the output
+                                                                             neither delivered nor dropped at admission equal
                                                                              counters 20 to 23 and the model. The output
                                                                              sends traffic after E+20. FLUSH_OUTPUTS,
                                                                              OUTPUT_FLUSH and their W1C clears,
