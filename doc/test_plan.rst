@@ -348,8 +348,9 @@ output_flush_link           Full load on every input in classes 0 to 2. An   Not
                             output stopped with five class 3 cells of one    three copies started first leave in full, the
                             queue in its egress buffer, two flipped bits in  fifth is dropped. The fourth, when started
                             the link entry of the fourth and two in one of   before E, leaves in full with ``tuser`` on beat
-                            its rows, then released                          7, counter 30 and OVERFLOW. Other outputs lose
-                                                                             no cell. Per class, copies to the output
+                            its rows, then released, and stopped again from  7, counter 30 and OVERFLOW. Other outputs lose
+                            E to E+32 so that started copies leave after the
+                            flush                                            no cell. Per class, copies to the output
                                                                              neither delivered nor dropped at admission equal
                                                                              counters 20 to 23 and the model. The output
                                                                              sends traffic after E+20. FLUSH_OUTPUTS,
@@ -359,7 +360,7 @@ output_flush_link           Full load on every input in classes 0 to 2. An   Not
                                                                              below
 output_flush_free_list      192 cells through the output, then full load     As output_flush_link, with log memory 6 and a
                             and two flipped bits in every word of its bank   list position in ERR_ADDR. Exactly one flush,
-                            0 free list                                      so the list's reset state reads no planted word
+                            0 free list, the output stopped from E to E+32   so the list's reset state reads no planted word
 output_flush_mcast_residue  A multicast cell whose copy to the output waits  The residue copy is issued after E+19 and
                             in its residue behind a pause, a second cell     delivered, the second cell follows it. Counts,
                             behind it, then an egress link flush of the      registers, log and refill as in
@@ -413,8 +414,9 @@ flush drops from ``occ``, FLUSH_PORTS, IRQ_STATUS, ``irq_fatal_o``), a cell
 whose enqueue notice falls in the flush, a cell with a bad CRC released in
 cycle D, and no new flush before D+10. For the output flush it works a cell in
 flight at E (dropped at y+19, its credit first seen by the first snapshot
-after E+19), a cell started before E (sent in full, its credit covered by the
-reset) beside a queued one (dropped at E+19 in its class), a multicast residue
+after E+19), a cell started before E and stalled past E+19 (sent in full, its
+credit never returned, so the next cell of its class waits for another
+return) beside a queued one (dropped at E+19 in its class), a multicast residue
 held by the fence, two outputs in one cycle, input and output flushes with
 D = E = y+1 and y+3 (each cell counted once, at the input or at the output),
 and a reset in the flush. A cell with a bad CRC raises the ingress pause for

@@ -1162,27 +1162,37 @@ void test_output_flush() {
   check(flight.apb[outputs].rdata == 0x20 && flight.apb[status].rdata == 0x20, "FLUSH_OUTPUTS bit 5 and OUTPUT_FLUSH");
   check(flight.history[56].irq_fatal && flight.history[56].irq_fatal_known, "irq_fatal_o high with OUTPUT_FLUSH enabled");
 
-  // A cell started before E is sent in full without its credit, and a queued one is dropped at E+19
+  // A cell started in cycle 60, before E = 68, is sent in full, but stalled until cycle 96 its
+  // beat 7 leaves after E+19, so a returned credit would be one too many. A class 1 cell queued in
+  // 67 is never started and is dropped at E+19.
   Bench held;
   credit_one(held);
   const Cell first = make_cell(2, 5, 362);
   held.send(3, first, 9);
   held.send(6, make_cell(1, 5, 363), 17);
   held.send(4, make_cell(2, 5, 364), 29);
+  held.send(7, make_cell(2, 5, 365), 90);
+  held.hook = [](int64_t now, CycleIn& in) {
+    if (now >= 65 && now <= 95) {
+      in.port[5].m_tready = false;
+    }
+  };
   held.run_until(67);
   held.model.start_output_flush(5);
-  held.run_until(150);
-  check(held.egress_matches(5, 65, first), "the cell started in cycle 60 leaves in full");
+  held.run_until(220);
+  check(held.egress_matches(5, 96, first), "the cell started in cycle 60 leaves in full from cycle 96");
   check(held.issue_is(49, 6, xfer(5, 1, 1, 0)) && lost_count(held, 1, Drop::kOutputFlush, 87) == 1 &&
             held.find_event(CellEvent::Kind::kDeparted, 1) == nullptr,
         "the class 1 cell queued in cycle 67 is never started and is dropped at E+19 = 87");
   check(held.issue_is(105, 4, Xfer{}) && held.issue_is(113, 4, xfer(5, 2, 1, 0)),
-        "the credit of the cell sent with beat 7 in 72 >= E-1 is not returned, and the reset gives it back at "
-        "the end of 87, first seen by the snapshot of slot 12");
+        "the reset at the end of 87 frees the class 2 credit, first seen by the snapshot of slot 12");
+  check(held.issue_is(161, 7, Xfer{}) && held.issue_is(169, 7, xfer(5, 2, 1, 0)),
+        "the credit of the cell whose beat 7 left in 103 is not returned: the next class 2 cell waits for the "
+        "return of the one issued in 112 (end of 145) and is issued in 168");
   check(held.model.stat_count(5, stat_index(kStatOutputDrop, 1)) == 1 &&
             held.model.stat_count(5, stat_index(kStatOutputDrop, 2)) == 0 &&
-            held.model.stat_count(5, stat_index(kStatTransmitted, 2)) == 2,
-        "the queued cell counted in class 1, both class 2 cells counted as transmitted");
+            held.model.stat_count(5, stat_index(kStatTransmitted, 2)) == 3,
+        "the queued cell counted in class 1, the three class 2 cells counted as transmitted");
 
   // A multicast residue keeps the fenced output and sends to it after the flush
   Bench residue;

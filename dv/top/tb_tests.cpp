@@ -2886,6 +2886,12 @@ void test_output_flush_link(Env& env) {
   env.check(env.inject_egress_error(held.ids[3], output, row, row_flips), "cannot flip a row of the fourth copy");
   say("flipped bits %d and %d of row %d of the fourth copy", row_flips[0], row_flips[1], row);
   const int64_t flush = release_held(env, held);
+
+  // Stop the output past the end of the flush, so that the copies started before E leave after
+  // E+19, when a credit returned for them would be one too many
+  env.tready_force[output] = 0;
+  while (env.cycle() < flush + 32) env.step();
+  env.tready_force[output] = -1;
   env.run(40);
   env.check(watch.issued_to(output, flush, flush + 19) == 0, "a cell was issued to the output during its flush");
 
@@ -2958,6 +2964,11 @@ void test_output_flush_free_list(Env& env) {
   say("output %d flushed from cycle %lld; the first cell for bank 0 issued after the flips arrives in cycle %lld",
       output, static_cast<long long>(flush), static_cast<long long>(arrival));
   env.check(flush > planted, "the output flushed before the error was planted");
+
+  // Hold the cells on the wire until after the flush, as in output_flush_link
+  env.tready_force[output] = 0;
+  while (env.cycle() < flush + 32) env.step();
+  env.tready_force[output] = -1;
   env.run(40);
   env.check(watch.issued_to(output, flush, flush + 19) == 0, "a cell was issued to the output during its flush");
 
