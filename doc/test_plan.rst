@@ -362,9 +362,11 @@ output_flush_free_list      192 cells through the output, then full load     As 
                             and two flipped bits in every word of its bank   list position in ERR_ADDR. Exactly one flush,
                             0 free list, the output stopped from E to E+32   so the list's reset state reads no planted word
 output_flush_mcast_residue  A multicast cell whose copy to the output waits  The residue copy is issued after E+19 and
-                            in its residue behind a pause, a second cell     delivered, the second cell follows it. Counts,
-                            behind it, then an egress link flush of the      registers, log and refill as in
-                            output and the pause ended in E+1                output_flush_link
+                            in its residue behind a pause, a second cell     delivered, the second cell follows it. The
+                            behind it, then an egress link flush of the      four cells lose only their copy to the output,
+                            output with four multicast cells to it and       at least one of them. Counts, registers, log
+                            another output queued or in flight, and the      and refill as in output_flush_link
+                            pause ended in E+1
 output_input_flush          A held output flushed by its link entry in the   D = E. A transfer of the input to the output
                             cycle in which 13 cells from one input to it     is cancelled and another arrives in the output
                             are followed by a multicast cell of that input   flush. Per class, cells of the input or to the

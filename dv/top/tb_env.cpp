@@ -318,6 +318,7 @@ uint64_t Env::send_multicast(int input, uint32_t bitmap, int cls) {
   desc.flow_seq = mcast_seq_[static_cast<size_t>(input) * emb::kClasses + cls]++;
   Expected record{desc, 0, false};
   record.dest_map = bitmap;
+  record.bitmap = bitmap;
   expected[desc.id] = record;
   ++pending_count_;
   ingress_[input].queue.push_back(desc);
@@ -715,7 +716,7 @@ void Env::deliver_multicast(int port, const Cell& cell, uint64_t first_beat_cycl
   check(!record.dropped, name + " was delivered but counted as an admission drop");
   check((record.dest_map >> port & 1) != 0, name + " left on port " + std::to_string(port) + ", not in its bitmap");
   check((record.delivered >> port & 1) == 0, name + " left twice on port " + std::to_string(port));
-  Cell sent = make_multicast_cell(desc, record.dest_map, num_ports);
+  Cell sent = make_multicast_cell(desc, record.bitmap, num_ports);
   for (int k = 0; k < emb::kCellBytes; ++k) {
     if (sent[k] != cell[k]) {
       char text[96];
@@ -901,7 +902,7 @@ int Env::scan_row0(const std::string& path, uint64_t id) {
 #ifdef EMB_WITH_RTL
   auto it = expected.find(id);
   if (it == expected.end()) fail("cell " + std::to_string(id) + " is not in the core");
-  const Cell bytes = it->second.dest_map != 0 ? make_multicast_cell(it->second.desc, it->second.dest_map, num_ports)
+  const Cell bytes = it->second.dest_map != 0 ? make_multicast_cell(it->second.desc, it->second.bitmap, num_ports)
                                               : make_cell(it->second.desc, num_ports);
   const Dut::Array array = dut_->find_array(path);
   if (!array.data) fail("RAM array " + path + ".mem not found");

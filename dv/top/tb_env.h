@@ -223,7 +223,8 @@ struct Expected {
   CellDesc desc;
   uint64_t last_beat_cycle = 0;
   bool dropped = false;
-  uint32_t dest_map = 0;   // multicast destinations, 0 for unicast
+  uint32_t dest_map = 0;   // multicast destinations still expected, 0 for unicast
+  uint32_t bitmap = 0;     // multicast bitmap as sent, which the cell carries
   uint32_t delivered = 0;  // multicast copies delivered so far
 };
 

@@ -3023,9 +3023,14 @@ void test_output_flush_mcast_residue(Env& env) {
   env.run_until([&] { return copies_by_cell(env)[first] == served; }, 4000, "the copies to the outputs not paused");
   say("multicast cell %llu holds a residue at paused output %d", static_cast<unsigned long long>(first), output);
 
-  // Flush the output, and end the pause in its second cycle, while the fence still holds
+  // Flush the output, with multicast copies to it queued and in flight, and end the pause in its
+  // second cycle, while the fence still holds
   HeldOutput held = hold_bad_link(env, 3, output, 3);
   for (uint64_t id : held.ids) conservation.note(id);
+  std::vector<uint64_t> flying;
+  for (int n = 0; n < 4; ++n) flying.push_back(env.send_multicast(5, (1u << output) | (1u << other), 3));
+  for (uint64_t id : flying) conservation.note(id);
+  env.run(8 * 4);
   const int64_t flush = release_held(env, held);
   set_pause(env, output, mcast_cls, false);
   env.run(8 * 20);
@@ -3044,6 +3049,13 @@ void test_output_flush_mcast_residue(Env& env) {
   env.check(copies[second] == ((1u << other) | (1u << output)), "the cell behind the residue was not delivered in full");
   env.check(first_beat_at(env, first, output) < first_beat_at(env, second, output),
             "the cell behind the residue overtook it at the flushed output");
+  int dropped = 0;
+  for (uint64_t id : flying) {
+    env.check(first_beat_at(env, id, other) >= 0, "a multicast copy to the output not flushed was lost");
+    dropped += env.output_flush_lost.count(id) && (env.output_flush_lost.at(id) >> output & 1);
+  }
+  say("%d of %zu multicast cells lost their copy to the flushed output", dropped, flying.size());
+  env.check(dropped > 0, "no multicast copy was queued or in flight at the flushed output");
   say("the residue copy and the cell behind it reached output %d after the flush", output);
   check_held_fates(env, held, flush);
   conservation.check({output});
