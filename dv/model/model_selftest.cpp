@@ -1162,6 +1162,23 @@ void test_output_flush() {
   check(flight.apb[outputs].rdata == 0x20 && flight.apb[status].rdata == 0x20, "FLUSH_OUTPUTS bit 5 and OUTPUT_FLUSH");
   check(flight.history[56].irq_fatal && flight.history[56].irq_fatal_known, "irq_fatal_o high with OUTPUT_FLUSH enabled");
 
+  // A poisoned cell that arrives in the flush is dropped there like any other, and counted once,
+  // at E+19 = 69 and not at y+19 = 59
+  Bench poisoned;
+  credit_one(poisoned);
+  poisoned.send(3, make_cell(2, 5, 366), 9);
+  poisoned.run_until(30);
+  check(poisoned.model.inject_cell_error(0, 2, WordError{{3, 300}, 0, 30}), "row 2 of the cell takes two planted bits");
+  poisoned.run_until(49);
+  poisoned.model.start_output_flush(5);
+  poisoned.run_until(65);
+  const uint64_t at_65 = poisoned.model.stat_count(5, stat_index(kStatOutputDrop, 2));
+  poisoned.run_until(100);
+  check(at_65 == 0 && poisoned.model.stat_count(5, stat_index(kStatOutputDrop, 2)) == 1 &&
+            lost_count(poisoned, 0, Drop::kOutputFlush, 59) == 1 && lost_count(poisoned, 0, Drop::kPoison, 59) == 0 &&
+            poisoned.model.stat_count(3, kStatInputPoisoned) == 1,
+        "a poisoned cell arriving in the flush is an output flush drop counted at E+19, its row still counted");
+
   // A cell started in cycle 60, before E = 68, is sent in full, but stalled until cycle 96 its
   // beat 7 leaves after E+19, so a returned credit would be one too many. A class 1 cell queued in
   // 67 is never started and is dropped at E+19.
