@@ -416,7 +416,8 @@ flush drops from ``occ``, FLUSH_PORTS, IRQ_STATUS, ``irq_fatal_o``), a cell
 whose enqueue notice falls in the flush, a cell with a bad CRC released in
 cycle D, and no new flush before D+10. For the output flush it works a cell in
 flight at E (dropped at y+19, its credit first seen by the first snapshot
-after E+19), a cell started before E and stalled past E+19 (sent in full, its
+after E+19), a poisoned cell in flight (an output flush drop counted at E+19,
+not a poison drop at y+19), a cell started before E and stalled past E+19 (sent in full, its
 credit never returned, so the next cell of its class waits for another
 return) beside a queued one (dropped at E+19 in its class), a multicast residue
 held by the fence, two outputs in one cycle, input and output flushes with
