@@ -358,6 +358,9 @@ output_flush_link           Full load on every input in classes 0 to 2. An   Not
                                                                              irq_fatal_o, counter 31 is 1, log memory 5
                                                                              with bank, cell and syndrome. Then the refill
                                                                              below
+output_flush_drr            As output_flush_link, with every class in the    As output_flush_link. The deficit round robin
+                            deficit round robin group and quanta 1 to 4      state kept across the flush is compared in
+                                                                             lockstep with the departures
 output_flush_free_list      192 cells through the output, then full load     As output_flush_link, with log memory 6 and a
                             and two flipped bits in every word of its bank   list position in ERR_ADDR. Exactly one flush,
                             0 free list, the output stopped from E to E+32   so the list's reset state reads no planted word

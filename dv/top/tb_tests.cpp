@@ -2864,11 +2864,18 @@ void check_held_fates(Env& env, const HeldOutput& held, int64_t flush) {
       static_cast<long long>(flush), fourth ? "sent" : "dropped");
 }
 
-void test_output_flush_link(Env& env) {
+// With drr set, every class is in the deficit round robin group with quanta 1 to 4, whose state
+// the flush keeps
+void output_flush_link(Env& env, bool drr) {
   env.reset();
   require_ecc(env);
   const int input = 6;
   const int output = 13 % env.num_ports;
+  if (drr) {
+    env.check(!env.apb_write(kEgressMode, 0) && !env.apb_write(kQuantum, 0x04030201), "egress mode write failed");
+    env.commit();
+    say("every class in the deficit round robin group, quanta 1 to 4");
+  }
   OutputConservation conservation(env);
   env.on_generate = [&](uint64_t id) { conservation.note(id); };
   OutputWatch watch;
@@ -3486,7 +3493,8 @@ const TestEntry kTests[] = {
     {"flush_fanout", test_flush_fanout},
     {"irq_registers", test_irq_registers},
     {"flush_reset", test_flush_reset},
-    {"output_flush_link", test_output_flush_link},
+    {"output_flush_link", [](Env& env) { output_flush_link(env, false); }},
+    {"output_flush_drr", [](Env& env) { output_flush_link(env, true); }},
     {"output_flush_free_list", test_output_flush_free_list},
     {"output_flush_mcast_residue", test_output_flush_mcast_residue},
     {"output_input_flush", test_output_input_flush},

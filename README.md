@@ -205,12 +205,12 @@ formal proofs.
 | The units changed by the output flush were not synthesized again | `emb_egress_buffer`, `emb_egress_sched`, `emb_rb_credit`, `emb_stats` and the request slices, whose issue step now sees the fence through an OR with the registered pause in `emb_request_builder`, keep the figures measured before the change. |
 | The hold that keeps a second flush from starting in `D+1` to `D+9` is not exercised | No queue word is read from `D` to `D+8`, so no test can reach it without forcing a report; it is checked by reasoning and by an assertion on the flush length only. |
 | The hold that keeps a second output flush from starting in `E+1` to `E+19` is not exercised | No queue word of the output is read from `E` on, so only a second bad word read in `E-1` (reported in `E+1`) reaches it, and no test plants one; it is checked by an assertion on the flush length only. |
-| Some output flush corners are reached only in the model self-test or by chance | The top-level tests start every output flush from a held queue or a free list with a known arrival, so a poisoned cell arriving in the flush, an output flush while the deficit round robin group is in use, and a `FLUSH_OUTPUTS` bit set and cleared in one cycle are not forced there. The first is worked by hand in `make test-model`. The model does not predict when a free-list word is read, so the cycle `E` of a free-list flush is taken from the core, and for an egress link entry it checks only that `E` comes no later than two cycles after the start of its copy. |
+| Some output flush corners are reached only in the model self-test or by chance | The top-level tests start every output flush from a held queue or a free list with a known arrival, so a poisoned cell arriving in the flush and a `FLUSH_OUTPUTS` bit set and cleared in one cycle are not forced there. The first is worked by hand in `make test-model`. The model does not predict when a free-list word is read, so the cycle `E` of a free-list flush is taken from the core, and for an egress link entry it checks only that `E` comes no later than two cycles after the start of its copy. |
 | Some error-log and status checks are loose | The model treats the error log and the corrected-error status as unknown where the specification leaves the order of queue-word reads to the design (free-list positions, the egress link word of a started cell), and the tests check those fields themselves. The order in which errors found in one cycle are logged is checked only by the statistics and control unit test. |
 | Multicast queues have no service bound | They are not aged, and multicast has precedence over unicast and higher multicast classes over lower ones, so a low multicast class can wait without limit under higher-class multicast load. A downstream pause raised only in issue cycles makes one multicast grant in three send nothing. |
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
 | The service bound check is weak at 32 ports | The bound in the interface specification is about 16,400 slots at 32 ports; the worst waits measured by `promo_many_inputs` and `promo_beside_heavy` are 11 and 26 slots. |
-| CI takes longer than its aims | `.ci/run` on a fresh clone with an empty HOME passed in 1,867 s (31 minutes) on 8 cores, against the half-hour aim for a run with planted faults, while one synthesis job shared the machine. Lint, elab and test took 865 s of it, against the ten-minute aim for those three. The 32-port build and its tests (80 at that measurement, 86 now) take most of the test time. What was done about it: the lean and 8-port builds compile in a fraction of the 32-port time, the planted-fault copies share objects through ccache, and lint, elab and test run in one parallel make. No test was dropped and no target run shortened. |
+| CI takes longer than its aims | `.ci/run` on a fresh clone with an empty HOME passed in 1,867 s (31 minutes) on 8 cores, against the half-hour aim for a run with planted faults, while one synthesis job shared the machine. Lint, elab and test took 865 s of it, against the ten-minute aim for those three. The 32-port build and its tests (80 at that measurement, 87 now) take most of the test time. What was done about it: the lean and 8-port builds compile in a fraction of the 32-port time, the planted-fault copies share objects through ccache, and lint, elab and test run in one parallel make. No test was dropped and no target run shortened. |
 | The whole core at 8 ports misses timing before placement | `make synth` (unit `emb_cioq_8p`, with SECDED, 1,154,846 cells, 336 macros) gives -123,715 ps, all on paths from the reset synchronizer: synthesis merges its ready copies into one flop that drives every reset pin, with no buffer tree before placement. The summary's line without the reset synchronizer gives -234 ps, from the registered header beat through the CRC check and the release of a dropped cell into the input free list's forwarding register. Attempts on this path: the CRC computed from the input beat (-232 ps before SECDED), then from the registered beat (-171 ps before SECDED); with SECDED the encoder after the free list's write select made it -345 ps, and encoding each write source ahead of the select gave -234 ps. Input paths have +1,453 ps. |
 | Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. There is no layout flow. |
 | Per-queue descriptors are flip-flops | About 51 bits per queue in every input buffer and 29 bits per queue in the request builder (10 of them the arrival stamp), which costs area. |
