@@ -70,6 +70,7 @@ class Dut {
       return var ? static_cast<const uint8_t*>(var->datap()) : nullptr;
     };
     flush_start_ = point("flush_start");
+    output_flush_start_ = point("output_flush_start");
     issue_valid_ = point("issue_valid");
     issue_xfer_ = point("issue_xfer");
     issue_mcast_ = point("issue_mcast");
@@ -95,7 +96,7 @@ class Dut {
     return array;
   }
 
-  bool has_flush_start() const { return flush_start_ != nullptr; }
+  bool has_flush_start() const { return flush_start_ != nullptr && output_flush_start_ != nullptr; }
 
   ~Dut() { top_->final(); }
 
@@ -157,7 +158,10 @@ class Dut {
     }
 
     out.flush_start = 0;
-    if (flush_start_) std::memcpy(&out.flush_start, flush_start_, num_ports_ > 16 ? 4 : num_ports_ > 8 ? 2 : 1);
+    const size_t flush_bytes = num_ports_ > 16 ? 4 : num_ports_ > 8 ? 2 : 1;
+    if (flush_start_) std::memcpy(&out.flush_start, flush_start_, flush_bytes);
+    out.output_flush_start = 0;
+    if (output_flush_start_) std::memcpy(&out.output_flush_start, output_flush_start_, flush_bytes);
 
     // Multicast entries are 69 bits wide, so they are read only in an issue cycle
     out.mcast = {};
@@ -188,6 +192,7 @@ class Dut {
  private:
   int num_ports_;
   const uint8_t* flush_start_ = nullptr;
+  const uint8_t* output_flush_start_ = nullptr;
   const uint8_t* issue_valid_ = nullptr;
   const uint8_t* issue_xfer_ = nullptr;
   const uint8_t* issue_mcast_ = nullptr;
