@@ -7,7 +7,8 @@ could show. A second reading of the plan added five cases (rows R1 to R5), the
 first latency measurement added one change to the engines (row L1), and the
 review of the multicast, age promotion, deficit round robin and statistics
 rules, before they were built, added rows R6 to R11, and the review of the
-memory protection and flush rules added rows R12 to R16. The
+memory protection and flush rules added rows R12 to R16, and the scheduler
+proofs added row P1. The
 table gives each failing case, its severity, the fix in the design or the
 reason for none, and the test or run that covers it. Test names are those of
 ``make test`` (top-level tests) and of the unit targets ``test-voq``,
@@ -66,8 +67,10 @@ reason for none, and the test or run that covers it. Test names are those of
      - The multicast step runs in the two cycles before each engine start, its
        ports enter the engine as matched, and caps count unicast iterations
        only.
-     - ``test-engine`` (maximal on every band at 4 ports with caps of 4, on the
-       ports multicast left free), engine assertion. Formal proof not run.
+     - ``formal-emm`` (EMM at every active band at 4 ports with caps of at
+       least 4, on the ports multicast left free), ``formal-valid-matching``
+       (multicast and unicast ports disjoint at issue), ``test-engine``,
+       engine assertions ``a_maximal`` and ``a_emm``
    * - 6
      - An uncorrectable link error leaves transfers reading through a bad
        pointer, so cells are duplicated or invented.
@@ -270,3 +273,15 @@ reason for none, and the test or run that covers it. Test names are those of
      - Each rule was restated in the specification.
      - ``irq_registers``, ``flush_full_load``, ``test-rb`` (``returns_meet``),
        lockstep comparison
+   * - P1
+     - The service bound fails for some request patterns. At 4 ports the
+       inputs ahead of a promoted pair at its output's top-band grant pointer
+       take turns refusing that output's first-iteration grant while the
+       pair's input accepts another output, so the pointer never reaches the
+       pair's input. The pattern repeats every 6 slots and the pair is never
+       matched.
+     - High
+     - No fix yet. Only the steps of the bound are proved, and the
+       specification states where the derivation fails. Listed in the
+       README's known issues.
+     - ``formal-service-loop`` (fails), ``formal-age-bound`` (the steps)

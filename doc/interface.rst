@@ -292,6 +292,37 @@ four promoted classes of the pair served in turn. Multicast queues are not
 aged. Multicast has precedence over unicast and higher multicast classes over
 lower ones, so a multicast queue has no such bound.
 
+The engine steps of this bound hold as follows. Take one engine, the top-band
+grant pointer ``G`` of output ``j`` and the top-band accept pointer ``A`` of
+input ``i``, with the pair requesting in band 5.
+
+1. A run that finds its top-band request from ``i`` to ``j`` masked runs
+   beside a matching that holds the pair: its own previous matching, issued in
+   the run's first cycle, or the other engine's, issued 8 cycles later.
+2. A run whose first iteration reads ``G = i`` grants ``i``. Either ``i``
+   accepts ``j``, or it accepts an output met before ``j`` when searching from
+   ``A``, so the run records no move of ``G`` and a move of ``A`` to a
+   position strictly closer to ``j``.
+3. A run's moves are applied after the engine's next run has read its first
+   iteration, so each run reads the moves of the run two before it.
+
+From a run that reads ``G = i`` with no move of ``G`` pending, the later runs
+of that engine form two chains, each of which brings ``A`` at least one
+position closer to ``j`` per run, so the engine matches the pair in its run
+``2 * (NUM_PORTS - 1)`` runs later at the latest. The pair is then issued
+within ``4 * NUM_PORTS - 2`` slots of the first of those runs (14 slots at 4
+ports), unless another matching issues it first.
+
+The step that brings ``G`` to ``i`` does not hold for every request pattern.
+The inputs between ``G`` and ``i`` can withdraw and renew their top-band
+requests to ``j`` so that the one that ``j`` grants in the first iteration
+always accepts another output, while ``i`` is taken by a third output, and
+the pattern can repeat without end. A repeating pattern of 6 slots was found
+at 4 ports on the engines with requests chosen freely within the conditions
+above. Whether traffic, pauses and credits can drive the request builder
+through that pattern has not been checked, so the bound is stated here but is
+not met by the engines for every request sequence.
+
 Eligibility
 ^^^^^^^^^^^
 
@@ -376,6 +407,17 @@ moves from its second iteration on.
 Each engine has its own grant pointer per output and accept pointer per input
 for each of the five bands, all reset to 0. When no phase is cut short by a
 cap, the matching is maximal on the graph of each phase's requests.
+
+EMM. Weigh each pair between ports that the multicast step left free by its
+effective band: a matched pair in the iteration that matched it, and any other
+pair at the end of the run. A matching is EMM(``k``) when every pair of weight
+``k`` or more has its input or its output matched by a pair of weight ``k`` or
+more. The effective band of a pair can only fall during a run, because
+``req2`` never exceeds ``req`` and the pairs that take the second band only
+grow, so a run in which no phase is cut short hands over a matching that is
+EMM(``k``) for ``k = 5`` and for every active threshold ``k``. At 4 ports with
+``band_cap`` and ``total_cap`` of at least 4 no phase is ever cut short,
+because every iteration matches at least one pair.
 
 Ports taken by the multicast step (below) for the engine of slot ``S`` are
 matched from the start of the run, though ``issue_xfer`` shows them as not

@@ -365,3 +365,79 @@ The multicast credit recheck case, where the last bank credit is taken by the
 previous matching's unicast pair just before a multicast issue, is not forced
 by a directed test. The random multicast runs reach it, and the lockstep
 comparison of ``issue_mcast`` checks every copy against the model.
+
+Scheduler proofs
+----------------
+
+SymbiYosys proves the scheduler's invariants at 4 ports. Each proof has a
+harness in ``dv/formal/sched`` that drives the units from free inputs, holds
+reset for the first cycle and runs the slot timer of the top level. Every
+property is written there as a clocked immediate assertion over helper
+registers, because Yosys takes no sequences, and again as concurrent SVA in
+the unit that every simulation runs, so the top-level tests check it at 32
+and 8 ports. Each proof also has a cover of its subject and a planted fault in
+``dv/mutants/mutants.tsv`` that makes it fail. ``make formal`` runs every
+proof, and each target fails on any result but a pass (a failed, unknown or
+timed-out task, or a design that does not elaborate).
+
+The engines' second band, multicast ports and pointer moves are covered, and
+so are the request builder's issue and multicast steps in the first proof.
+Requests, thresholds, caps, pointers, pauses, credits, flushes and the
+multicast window are free unless an assumption below limits them.
+
+======================= =================================================== ==========================================================
+Target                  Property and harness                                Assumptions
+======================= =================================================== ==========================================================
+formal-valid-matching   The issued unicast pairs (``issue_xfer``) and       None: every input of the request builder is free.
+                        multicast copies (``issue_mcast``) use each input
+                        and each output at most once, in every cycle.
+                        Request builder with its slices, credit unit and
+                        multicast scheduler, and both engines. SVA:
+                        ``a_issued_matching_valid`` in the request builder.
+formal-emm              Each engine hands over a matching that is EMM(k),   Thresholds active 1 to 4. Caps 1 to 8 and, as the
+                        as the interface specification defines it, for the  property's condition, at least 4. ``req2`` never above
+                        promoted band and every active threshold k, on the  ``req``, because it is the band after a loss.
+                        ports the multicast step left free. The harness
+                        weighs each pair from the engines' ports alone.
+                        Both engines. SVA: ``a_emm`` in the engine, with
+                        the band of the matching phase as the weight.
+formal-age-bound        Steps of the service bound for a target pair chosen Requests in the bands of the reset thresholds or band 5,
+                        by the solver: a run whose first iteration reads    ``req2`` never above ``req``. The conditions of the
+                        the output's top-band pointer at the target input   bound: the target pair requests in band 5 in every cycle,
+                        matches it or moves the input's pointer strictly    no multicast step takes its input or output, and a pair
+                        closer and leaves the output's pointer; a run that  whose request was in band 5 keeps its moves at issue.
+                        finds the target's top-band request masked runs
+                        beside a matching that holds it; work that holds
+                        the pair keeps it into the result. Both engines.
+                        SVA: ``a_top_pointer_step`` in the engine.
+formal-service-loop     No repeating state of both engines in which the     As formal-age-bound. This check fails: see below.
+                        target pair, requesting in band 5, is never issued.
+======================= =================================================== ==========================================================
+
+Every proof runs with ``NUM_PORTS`` 4 and the shipped defaults of every other
+parameter. The engine invariants that induction needs (busy ports are the
+matched and multicast ones, a registered grant names one free input and a free
+output) are proved with every engine proof.
+
+======================= ===================== ============================== ======== ==================
+Target                  Engine                Depth                          Run time Planted fault
+======================= ===================== ============================== ======== ==================
+formal-valid-matching   smtbmc bitwuzla       unbounded (k-induction, k=@K1) @T1      ``M70``
+formal-emm              smtbmc bitwuzla       unbounded (k-induction, k=18)  @T2      ``M71``
+formal-age-bound        smtbmc yices          unbounded (k-induction, k=17)  @T3      ``M72``
+formal-service-loop     smtbmc yices (bmc)    100 cycles                     @T4      none, fails today
+======================= ===================== ============================== ======== ==================
+
+Run times are wall times on one core of the development machine, covers
+included, measured by the make target.
+
+The service bound is proved only in steps. The interface specification gives
+the derivation: once output ``j``'s top-band grant pointer of an engine names
+input ``i`` with no move pending, the pair is issued within ``4 * NUM_PORTS -
+2`` slots, which follows from the proved steps. The step that brings the
+pointer to ``i`` fails: ``formal-service-loop`` finds, at 82 cycles, a state of
+both engines that recurs after 6 slots with the target never issued, under
+requests chosen freely within the bound's conditions. The check stays in the
+suite and fails until the engines or the bound change. The promotion steps of
+the bound (the sweep and the snapshot) are not proved formally; the request
+builder unit test and the ``promo_*`` top-level tests cover them.

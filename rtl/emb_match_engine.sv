@@ -684,6 +684,140 @@ module emb_match_engine
 
   // An accept stage follows a grant stage of a running engine
   `EMB_ASSERT(a_accept_after_grant, accept_go_q |-> run_valid_q && !grant_cycle)
+
+  // Band of the phase that matched each port in this run, one bit per band
+  band_vec_t [NUM_PORTS-1:0] input_band_q;
+  band_vec_t [NUM_PORTS-1:0] output_band_q;
+  band_vec_t [NUM_PORTS-1:0] input_band;
+  band_vec_t [NUM_PORTS-1:0] output_band;
+  logic emm_ok;
+
+  always_comb begin
+    input_band  = input_band_q;
+    output_band = output_band_q;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (accept_valid[i]) begin
+        input_band[i] = iter_band_q;
+        output_band[accept_index[i]] = iter_band_q;
+      end
+    end
+  end
+
+  // Note the run ending before its iterations ran out, as a_maximal checks it, and whether
+  // its snapshot kept every second band at or below the band, which EMM relies on
+  logic run_done_q;
+  logic second_legal_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_legal_q <= 1'b0;
+    end else if (snapshot) begin
+      second_legal_q <= 1'b1;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          if (req_band2_i[i][j] > req_band_i[i][j]) begin
+            second_legal_q <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      input_band_q  <= '0;
+      output_band_q <= '0;
+      run_done_q    <= 1'b0;
+    end else if (snapshot) begin
+      input_band_q  <= '0;
+      output_band_q <= '0;
+      run_done_q    <= 1'b0;
+    end else begin
+      input_band_q  <= input_band;
+      output_band_q <= output_band;
+      if (run_valid_q && grant_cycle && !grant_go) begin
+        run_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // EMM(k) on every active band: each request of band k or more between ports left free by
+  // the multicast step has a port matched in a phase of band k or more
+  always_comb begin
+    emm_ok = 1'b1;
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          if (active_band[b] && !taken_input_q[i] && !taken_output_q[j]
+              && (second_column[j][i] ? snap_ge2_q[b][j][i] : snap_ge_q[b][j][i])
+              && ((input_band[i] >> b) == '0) && ((output_band[j] >> b) == '0)) begin
+            emm_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Top-band pointers and requests as the first iteration of the run sees them
+  logic [NUM_PORTS-1:0][IDX_W-1:0] top_grant_read_q;
+  logic [NUM_PORTS-1:0][IDX_W-1:0] top_accept_read_q;
+  column_set_t top_request_q;
+  logic top_step_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      top_grant_read_q  <= '0;
+      top_accept_read_q <= '0;
+      top_request_q     <= '0;
+    end else if (run_cycle == '0) begin
+      top_grant_read_q  <= grant_ptr_q[NUM_BANDS-1];
+      top_accept_read_q <= accept_ptr_q[NUM_BANDS-1];
+      top_request_q     <= run_valid_q ? effective_ge[NUM_BANDS-1] : '0;
+    end
+  end
+
+  // Distance from one port index up to another, with wrap-around
+  function automatic int distance(input int from, input int to);
+    return (to >= from) ? to - from : to + int'(NUM_PORTS) - from;
+  endfunction
+
+  // An output whose top-band grant pointer names an input with a top-band request grants it
+  // in the first iteration. Unless that input accepts, the output's pointer keeps no move and
+  // the input's accept pointer moves strictly closer to the output.
+  int moved_distance;
+  int read_distance;
+
+  always_comb begin
+    top_step_ok = 1'b1;
+    moved_distance = 0;
+    read_distance = 0;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        moved_distance = distance(int'(next_port(final_output[i])), j);
+        read_distance  = distance(int'(top_accept_read_q[i]), j);
+        if ((int'(top_grant_read_q[j]) == i) && top_request_q[j][i]
+            && !(final_valid[i] && (int'(final_output[i]) == j))) begin
+          if (!(move_valid_d[i] && move_band_d[i][NUM_BANDS-1])
+              || (moved_distance >= read_distance)) begin
+            top_step_ok = 1'b0;
+          end
+          for (int other = 0; other < NUM_PORTS; other++) begin
+            if (move_valid_d[other] && move_band_d[other][NUM_BANDS-1]
+                && (int'(final_output[other]) == j)) begin
+              top_step_ok = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // A run that ended uncut hands over a matching that is EMM on every active band
+  `EMB_ASSERT(a_emm,
+              (snapshot && run_valid_q && run_done_q && !cut_short_q && second_legal_q) |-> emm_ok)
+
+  // Each run moves the pointers of a refused top-band pair toward it
+  `EMB_ASSERT(a_top_pointer_step, snapshot |-> top_step_ok)
 `endif
 
 endmodule

@@ -169,6 +169,34 @@ module emb_request_builder
 
   `EMB_ASSERT(a_mcast_unicast_disjoint, issue_i |-> !mcast_overlap)
 
+  // Issued pairs and copies use each input and each output at most once
+  logic [NUM_PORTS-1:0][7:0] issued_users;
+  logic                      issued_fault;
+
+  always_comb begin
+    issued_fault = 1'b0;
+    issued_users = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (xfer_o[i].matched && mcast_xfer_o[i].valid) begin
+        issued_fault = 1'b1;
+      end
+      if (xfer_o[i].matched && (32'(xfer_o[i].output_port) >= NUM_PORTS)) begin
+        issued_fault = 1'b1;
+      end
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        issued_users[j] = issued_users[j] + 8'(xfer_o[i].matched
+            && (xfer_o[i].output_port == PORT_W'(j))) + 8'(mcast_xfer_o[i].dest[j]);
+      end
+    end
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      if (issued_users[j] > 8'd1) begin
+        issued_fault = 1'b1;
+      end
+    end
+  end
+
+  `EMB_ASSERT(a_issued_matching_valid, !issued_fault)
+
   // Issues happen in phase 0 only
   `EMB_ASSERT(a_issue_phase, issue_i |-> (phase_i == '0))
 

@@ -3,6 +3,7 @@ prove
 cover
 
 [options]
+timeout 900
 prove: mode prove
 prove: depth 20
 cover: mode cover

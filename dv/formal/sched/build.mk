@@ -3,7 +3,7 @@
 FORMAL_SCHED_DIR := dv/formal/sched
 FORMAL_SCHED_BUILD := $(BUILD)/formal/sched
 
-.PHONY: formal-valid-matching formal-emm formal-age-bound
+.PHONY: formal-valid-matching formal-emm formal-age-bound formal-service-loop
 
 # Run every task of one proof file. A task that does not pass (FAIL, UNKNOWN, ERROR or a
 # time-out) fails the target, and a design that does not elaborate is reported as no build.
@@ -32,4 +32,8 @@ formal-emm:
 formal-age-bound:
 	$(call formal_sched_run,formal-age-bound,age_bound,steps of the service bound (k-induction unbounded))
 
-FORMAL_TARGETS += formal-valid-matching formal-emm formal-age-bound
+# Fails today: the engines can starve a promoted pair under some request patterns
+formal-service-loop:
+	$(call formal_sched_run,formal-service-loop,service_loop,no endless starvation of a promoted pair (bmc to 100 cycles))
+
+FORMAL_TARGETS += formal-valid-matching formal-emm formal-age-bound formal-service-loop

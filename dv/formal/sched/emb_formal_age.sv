@@ -143,202 +143,113 @@ module emb_formal_age
     return (to >= from) ? to - from : to + int'(NUM_PORTS) - from;
   endfunction
 
-  logic [1:0] step_ok;
-  logic [1:0] masked_ok;
-  logic [1:0] kept_ok;
-  logic work_has_0;
-  logic work_has_0_q;
-  logic work_has_1;
-  logic work_has_1_q;
   logic [1:0] refused;
+  logic [1:0] work_has;
 
-  // Engine A: the first iteration's view of the target pair
-  logic [3:0] run_cycle_0;
-  logic [IDX_W-1:0] grant_read_0_q;
-  logic [IDX_W-1:0] accept_read_0_q;
-  logic request_0_q;
-  logic [NUM_PORTS-1:0] final_valid_0;
-  logic [NUM_PORTS-1:0][IDX_W-1:0] final_output_0;
-  logic [NUM_PORTS-1:0] top_move_0;
+  for (genvar engine = 0; engine < 2; engine++) begin : g_step
+    logic [3:0] run_cycle;
+    logic [IDX_W-1:0] grant_read_q;
+    logic [IDX_W-1:0] accept_read_q;
+    logic request_q;
+    logic [NUM_PORTS-1:0] top_move;
+    logic [IDX_W-1:0] target_match;
+    logic target_matched;
+    int moved_distance;
+    int read_distance;
+    logic step_ok;
+    logic masked_ok;
+    logic work_has_q;
+    logic kept_ok;
 
-  assign run_cycle_0 = {slot[0] != 1'b0, phase};
-  assign final_valid_0 = u_pair.g_engine[0].u_engine.final_valid;
-  assign final_output_0 = u_pair.g_engine[0].u_engine.final_output;
+    assign run_cycle = {slot[0] != engine[0], phase};
 
-  always_comb begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      top_move_0[i] = u_pair.g_engine[0].u_engine.move_valid_d[i] && u_pair.g_engine[0].u_engine.move_band_d[i][TOP];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      grant_read_0_q <= '0;
-      accept_read_0_q <= '0;
-      request_0_q <= 1'b0;
-    end else if (run_cycle_0 == 4'd0) begin
-      grant_read_0_q <= u_pair.g_engine[0].u_engine.grant_ptr_q[TOP][target_output_q];
-      accept_read_0_q <= u_pair.g_engine[0].u_engine.accept_ptr_q[TOP][target_input_q];
-      request_0_q <= u_pair.g_engine[0].u_engine.run_valid_q
-          && u_pair.g_engine[0].u_engine.effective_ge[TOP][target_output_q][target_input_q];
-    end
-  end
-
-  // A run whose first iteration finds the output's pointer at the target input matches
-  // the pair, or leaves that pointer alone and moves the input's pointer closer
-  always_comb begin
-    step_ok[0] = 1'b1;
-    refused[0] = 1'b0;
-    if (request_0_q && (grant_read_0_q == target_input_q)
-        && !(final_valid_0[target_input_q] && (final_output_0[target_input_q] == target_output_q))) begin
-      refused[0] = 1'b1;
-      if (!(top_move_0[target_input_q]
-            && (distance(int'(final_output_0[target_input_q]) + 1 == int'(NUM_PORTS) ? 0
-                         : int'(final_output_0[target_input_q]) + 1, int'(target_output_q))
-                < distance(int'(accept_read_0_q), int'(target_output_q))))) begin
-        step_ok[0] = 1'b0;
-      end
+    always_comb begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        if (top_move_0[i] && (final_output_0[i] == target_output_q)) begin
-          step_ok[0] = 1'b0;
+        top_move[i] = u_pair.g_engine[engine].u_engine.move_valid_d[i]
+            && u_pair.g_engine[engine].u_engine.move_band_d[i][TOP];
+      end
+    end
+
+    // Keep the top-band pointers and the target's request as the first iteration sees them
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        grant_read_q <= '0;
+        accept_read_q <= '0;
+        request_q <= 1'b0;
+      end else if (run_cycle == 4'd0) begin
+        grant_read_q <= u_pair.g_engine[engine].u_engine.grant_ptr_q[TOP][target_output_q];
+        accept_read_q <= u_pair.g_engine[engine].u_engine.accept_ptr_q[TOP][target_input_q];
+        request_q <= u_pair.g_engine[engine].u_engine.run_valid_q
+            && u_pair.g_engine[engine].u_engine.effective_ge[TOP][target_output_q][target_input_q];
+      end
+    end
+
+    // Compare the target input's new accept pointer with the one the run read
+    assign target_match = u_pair.g_engine[engine].u_engine.final_output[target_input_q];
+    assign target_matched = u_pair.g_engine[engine].u_engine.final_valid[target_input_q]
+        && (target_match == target_output_q);
+    assign moved_distance = distance(
+        (int'(target_match) == NUM_PORTS - 1) ? 0 : int'(target_match) + 1, int'(target_output_q)
+    );
+    assign read_distance = distance(int'(accept_read_q), int'(target_output_q));
+
+    // A run whose first iteration finds the output's pointer at the target input matches the
+    // pair, or leaves that pointer alone and moves the input's pointer strictly closer
+    always_comb begin
+      step_ok = 1'b1;
+      refused[engine] = request_q && (grant_read_q == target_input_q) && !target_matched;
+      if (refused[engine]) begin
+        if (!top_move[target_input_q] || (moved_distance >= read_distance)) begin
+          step_ok = 1'b0;
+        end
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          if (top_move[i] && (u_pair.g_engine[engine].u_engine.final_output[i] == target_output_q)) begin
+            step_ok = 1'b0;
+          end
         end
       end
     end
-  end
 
-  always @(posedge clk_i) begin
-    if (rst_n && (run_cycle_0 == 4'd15)) begin
-      a_pointer_step_0 : assert (step_ok[0]);
-      c_refused_0 : cover (refused[0]);
-    end
-  end
-
-  // A run that sees no promoted request from the target pair runs beside a matching that
-  // holds it: its own previous one, issued in this cycle, or the other engine's work
-  assign work_has_0 = work_valid[0][target_input_q]
-      && (work_output[0][target_input_q] == PORT_W'(target_output_q));
-
-  always_comb begin
-    masked_ok[0] = 1'b1;
-    if (issue && (run_cycle_0 == 4'd0) && u_pair.g_engine[0].u_engine.run_valid_q
-        && !u_pair.g_engine[0].u_engine.effective_ge[TOP][target_output_q][target_input_q] && !served && !work_has_1) begin
-      masked_ok[0] = 1'b0;
-    end
-  end
-
-  // Work that holds the target pair keeps it to the end of the run, and the result holds it
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      work_has_0_q <= 1'b0;
-    end else begin
-      work_has_0_q <= work_has_0;
-    end
-  end
-
-  assign kept_ok[0] = !work_has_0_q || ((run_cycle_0 == 4'd0)
-      ? (match_valid[0][target_input_q]
-         && (match_output[0][target_input_q] == PORT_W'(target_output_q)))
-      : work_has_0);
-
-  always @(posedge clk_i) begin
-    if (rst_n) begin
-      a_masked_served_0 : assert (masked_ok[0]);
-      a_work_kept_0 : assert (kept_ok[0]);
-    end
-  end
-
-  // Engine B: the first iteration's view of the target pair
-  logic [3:0] run_cycle_1;
-  logic [IDX_W-1:0] grant_read_1_q;
-  logic [IDX_W-1:0] accept_read_1_q;
-  logic request_1_q;
-  logic [NUM_PORTS-1:0] final_valid_1;
-  logic [NUM_PORTS-1:0][IDX_W-1:0] final_output_1;
-  logic [NUM_PORTS-1:0] top_move_1;
-
-  assign run_cycle_1 = {slot[0] != 1'b1, phase};
-  assign final_valid_1 = u_pair.g_engine[1].u_engine.final_valid;
-  assign final_output_1 = u_pair.g_engine[1].u_engine.final_output;
-
-  always_comb begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      top_move_1[i] = u_pair.g_engine[1].u_engine.move_valid_d[i] && u_pair.g_engine[1].u_engine.move_band_d[i][TOP];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      grant_read_1_q <= '0;
-      accept_read_1_q <= '0;
-      request_1_q <= 1'b0;
-    end else if (run_cycle_1 == 4'd0) begin
-      grant_read_1_q <= u_pair.g_engine[1].u_engine.grant_ptr_q[TOP][target_output_q];
-      accept_read_1_q <= u_pair.g_engine[1].u_engine.accept_ptr_q[TOP][target_input_q];
-      request_1_q <= u_pair.g_engine[1].u_engine.run_valid_q
-          && u_pair.g_engine[1].u_engine.effective_ge[TOP][target_output_q][target_input_q];
-    end
-  end
-
-  // A run whose first iteration finds the output's pointer at the target input matches
-  // the pair, or leaves that pointer alone and moves the input's pointer closer
-  always_comb begin
-    step_ok[1] = 1'b1;
-    refused[1] = 1'b0;
-    if (request_1_q && (grant_read_1_q == target_input_q)
-        && !(final_valid_1[target_input_q] && (final_output_1[target_input_q] == target_output_q))) begin
-      refused[1] = 1'b1;
-      if (!(top_move_1[target_input_q]
-            && (distance(int'(final_output_1[target_input_q]) + 1 == int'(NUM_PORTS) ? 0
-                         : int'(final_output_1[target_input_q]) + 1, int'(target_output_q))
-                < distance(int'(accept_read_1_q), int'(target_output_q))))) begin
-        step_ok[1] = 1'b0;
-      end
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        if (top_move_1[i] && (final_output_1[i] == target_output_q)) begin
-          step_ok[1] = 1'b0;
-        end
+    always @(posedge clk_i) begin
+      if (rst_n && (run_cycle == 4'd15)) begin
+        a_pointer_step : assert (step_ok);
+        c_refused : cover (refused[engine]);
       end
     end
-  end
 
-  always @(posedge clk_i) begin
-    if (rst_n && (run_cycle_1 == 4'd15)) begin
-      a_pointer_step_1 : assert (step_ok[1]);
-      c_refused_1 : cover (refused[1]);
+    // A run that sees no promoted request from the target pair runs beside a matching that
+    // holds it: its own previous one, issued in this cycle, or the other engine's work
+    assign work_has[engine] = work_valid[engine][target_input_q]
+        && (work_output[engine][target_input_q] == PORT_W'(target_output_q));
+
+    always_comb begin
+      masked_ok = 1'b1;
+      if (issue && (run_cycle == 4'd0) && u_pair.g_engine[engine].u_engine.run_valid_q
+          && !u_pair.g_engine[engine].u_engine.effective_ge[TOP][target_output_q][target_input_q]
+          && !served && !work_has[1-engine]) begin
+        masked_ok = 1'b0;
+      end
     end
-  end
 
-  // A run that sees no promoted request from the target pair runs beside a matching that
-  // holds it: its own previous one, issued in this cycle, or the other engine's work
-  assign work_has_1 = work_valid[1][target_input_q]
-      && (work_output[1][target_input_q] == PORT_W'(target_output_q));
-
-  always_comb begin
-    masked_ok[1] = 1'b1;
-    if (issue && (run_cycle_1 == 4'd0) && u_pair.g_engine[1].u_engine.run_valid_q
-        && !u_pair.g_engine[1].u_engine.effective_ge[TOP][target_output_q][target_input_q] && !served && !work_has_0) begin
-      masked_ok[1] = 1'b0;
+    // Work that holds the target pair keeps it to the end of the run, and the result holds it
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        work_has_q <= 1'b0;
+      end else begin
+        work_has_q <= work_has[engine];
+      end
     end
-  end
 
-  // Work that holds the target pair keeps it to the end of the run, and the result holds it
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      work_has_1_q <= 1'b0;
-    end else begin
-      work_has_1_q <= work_has_1;
-    end
-  end
+    assign kept_ok = !work_has_q || ((run_cycle == 4'd0)
+        ? (match_valid[engine][target_input_q]
+           && (match_output[engine][target_input_q] == PORT_W'(target_output_q)))
+        : work_has[engine]);
 
-  assign kept_ok[1] = !work_has_1_q || ((run_cycle_1 == 4'd0)
-      ? (match_valid[1][target_input_q]
-         && (match_output[1][target_input_q] == PORT_W'(target_output_q)))
-      : work_has_1);
-
-  always @(posedge clk_i) begin
-    if (rst_n) begin
-      a_masked_served_1 : assert (masked_ok[1]);
-      a_work_kept_1 : assert (kept_ok[1]);
+    always @(posedge clk_i) begin
+      if (rst_n) begin
+        a_masked_served : assert (masked_ok);
+        a_work_kept : assert (kept_ok);
+      end
     end
   end
 
@@ -364,67 +275,67 @@ module emb_formal_age
   logic [2047:0] state;
 
   assign state = 2048'({
-      u_pair.g_engine[0].u_engine.other_finished_q,
-      u_pair.g_engine[0].u_engine.snap_ge_q,
-      u_pair.g_engine[0].u_engine.snap_ge2_q,
-      u_pair.g_engine[0].u_engine.run_valid_q,
-      u_pair.g_engine[0].u_engine.thresh_count_q,
-      u_pair.g_engine[0].u_engine.band_cap_q,
-      u_pair.g_engine[0].u_engine.total_cap_q,
-      u_pair.g_engine[0].u_engine.accept_go_q,
-      u_pair.g_engine[0].u_engine.iter_band_q,
-      u_pair.g_engine[0].u_engine.iter_first_q,
-      u_pair.g_engine[0].u_engine.grant_onehot_q,
-      u_pair.g_engine[0].u_engine.input_matched_q,
-      u_pair.g_engine[0].u_engine.output_matched_q,
-      u_pair.g_engine[0].u_engine.input_busy_q,
-      u_pair.g_engine[0].u_engine.output_busy_q,
-      u_pair.g_engine[0].u_engine.work_output_q,
-      u_pair.g_engine[0].u_engine.move_valid_q,
-      u_pair.g_engine[0].u_engine.move_band_q,
-      u_pair.g_engine[0].u_engine.phase_band_q,
-      u_pair.g_engine[0].u_engine.phase_iter_q,
-      u_pair.g_engine[0].u_engine.total_iter_q,
-      u_pair.g_engine[0].u_engine.cut_short_q,
-      u_pair.g_engine[0].u_engine.grant_ptr_q,
-      u_pair.g_engine[0].u_engine.accept_ptr_q,
-      u_pair.g_engine[0].u_engine.result_valid_q,
-      u_pair.g_engine[0].u_engine.result_output_q,
-      u_pair.g_engine[0].u_engine.result_move_valid_q,
-      u_pair.g_engine[0].u_engine.result_move_band_q,
-      u_pair.g_engine[1].u_engine.other_finished_q,
-      u_pair.g_engine[1].u_engine.snap_ge_q,
-      u_pair.g_engine[1].u_engine.snap_ge2_q,
-      u_pair.g_engine[1].u_engine.run_valid_q,
-      u_pair.g_engine[1].u_engine.thresh_count_q,
-      u_pair.g_engine[1].u_engine.band_cap_q,
-      u_pair.g_engine[1].u_engine.total_cap_q,
-      u_pair.g_engine[1].u_engine.accept_go_q,
-      u_pair.g_engine[1].u_engine.iter_band_q,
-      u_pair.g_engine[1].u_engine.iter_first_q,
-      u_pair.g_engine[1].u_engine.grant_onehot_q,
-      u_pair.g_engine[1].u_engine.input_matched_q,
-      u_pair.g_engine[1].u_engine.output_matched_q,
-      u_pair.g_engine[1].u_engine.input_busy_q,
-      u_pair.g_engine[1].u_engine.output_busy_q,
-      u_pair.g_engine[1].u_engine.work_output_q,
-      u_pair.g_engine[1].u_engine.move_valid_q,
-      u_pair.g_engine[1].u_engine.move_band_q,
-      u_pair.g_engine[1].u_engine.phase_band_q,
-      u_pair.g_engine[1].u_engine.phase_iter_q,
-      u_pair.g_engine[1].u_engine.total_iter_q,
-      u_pair.g_engine[1].u_engine.cut_short_q,
-      u_pair.g_engine[1].u_engine.grant_ptr_q,
-      u_pair.g_engine[1].u_engine.accept_ptr_q,
-      u_pair.g_engine[1].u_engine.result_valid_q,
-      u_pair.g_engine[1].u_engine.result_output_q,
-      u_pair.g_engine[1].u_engine.result_move_valid_q,
-      u_pair.g_engine[1].u_engine.result_move_band_q,
-      issued_valid_q,
-      issued_xfer_q,
-      issued_keep_q,
-      snap_req_q,
-      issued_req_q
+    u_pair.g_engine[0].u_engine.other_finished_q,
+    u_pair.g_engine[0].u_engine.snap_ge_q,
+    u_pair.g_engine[0].u_engine.snap_ge2_q,
+    u_pair.g_engine[0].u_engine.run_valid_q,
+    u_pair.g_engine[0].u_engine.thresh_count_q,
+    u_pair.g_engine[0].u_engine.band_cap_q,
+    u_pair.g_engine[0].u_engine.total_cap_q,
+    u_pair.g_engine[0].u_engine.accept_go_q,
+    u_pair.g_engine[0].u_engine.iter_band_q,
+    u_pair.g_engine[0].u_engine.iter_first_q,
+    u_pair.g_engine[0].u_engine.grant_onehot_q,
+    u_pair.g_engine[0].u_engine.input_matched_q,
+    u_pair.g_engine[0].u_engine.output_matched_q,
+    u_pair.g_engine[0].u_engine.input_busy_q,
+    u_pair.g_engine[0].u_engine.output_busy_q,
+    u_pair.g_engine[0].u_engine.work_output_q,
+    u_pair.g_engine[0].u_engine.move_valid_q,
+    u_pair.g_engine[0].u_engine.move_band_q,
+    u_pair.g_engine[0].u_engine.phase_band_q,
+    u_pair.g_engine[0].u_engine.phase_iter_q,
+    u_pair.g_engine[0].u_engine.total_iter_q,
+    u_pair.g_engine[0].u_engine.cut_short_q,
+    u_pair.g_engine[0].u_engine.grant_ptr_q,
+    u_pair.g_engine[0].u_engine.accept_ptr_q,
+    u_pair.g_engine[0].u_engine.result_valid_q,
+    u_pair.g_engine[0].u_engine.result_output_q,
+    u_pair.g_engine[0].u_engine.result_move_valid_q,
+    u_pair.g_engine[0].u_engine.result_move_band_q,
+    u_pair.g_engine[1].u_engine.other_finished_q,
+    u_pair.g_engine[1].u_engine.snap_ge_q,
+    u_pair.g_engine[1].u_engine.snap_ge2_q,
+    u_pair.g_engine[1].u_engine.run_valid_q,
+    u_pair.g_engine[1].u_engine.thresh_count_q,
+    u_pair.g_engine[1].u_engine.band_cap_q,
+    u_pair.g_engine[1].u_engine.total_cap_q,
+    u_pair.g_engine[1].u_engine.accept_go_q,
+    u_pair.g_engine[1].u_engine.iter_band_q,
+    u_pair.g_engine[1].u_engine.iter_first_q,
+    u_pair.g_engine[1].u_engine.grant_onehot_q,
+    u_pair.g_engine[1].u_engine.input_matched_q,
+    u_pair.g_engine[1].u_engine.output_matched_q,
+    u_pair.g_engine[1].u_engine.input_busy_q,
+    u_pair.g_engine[1].u_engine.output_busy_q,
+    u_pair.g_engine[1].u_engine.work_output_q,
+    u_pair.g_engine[1].u_engine.move_valid_q,
+    u_pair.g_engine[1].u_engine.move_band_q,
+    u_pair.g_engine[1].u_engine.phase_band_q,
+    u_pair.g_engine[1].u_engine.phase_iter_q,
+    u_pair.g_engine[1].u_engine.total_iter_q,
+    u_pair.g_engine[1].u_engine.cut_short_q,
+    u_pair.g_engine[1].u_engine.grant_ptr_q,
+    u_pair.g_engine[1].u_engine.accept_ptr_q,
+    u_pair.g_engine[1].u_engine.result_valid_q,
+    u_pair.g_engine[1].u_engine.result_output_q,
+    u_pair.g_engine[1].u_engine.result_move_valid_q,
+    u_pair.g_engine[1].u_engine.result_move_band_q,
+    issued_valid_q,
+    issued_xfer_q,
+    issued_keep_q,
+    snap_req_q,
+    issued_req_q
   });
 
   // The solver marks one start of an engine A run. The same state found later, with the

@@ -6,9 +6,9 @@ module emb_formal_emm
     parameter int unsigned NUM_PORTS = 4
 ) (
     input logic                                             clk_i,
-    input logic  [            2:0]                          thresh_count_i,
-    input logic  [      CAP_W-1:0]                          band_cap_i,
-    input logic  [      CAP_W-1:0]                          total_cap_i,
+    input logic  [          2:0]                            thresh_count_i,
+    input logic  [    CAP_W-1:0]                            band_cap_i,
+    input logic  [    CAP_W-1:0]                            total_cap_i,
     input logic  [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band_i,
     input logic  [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band2_i,
     input logic  [NUM_PORTS-1:0]                            mcast_taken_input_i,
@@ -63,13 +63,13 @@ module emb_formal_emm
     end
   end
 
-  logic [  PHASE_W-1:0]                            phase;
-  logic [    AGE_W-1:0]                            slot;
-  logic                                            issue;
-  logic [          1:0][NUM_PORTS-1:0]             work_valid;
-  logic [          1:0][NUM_PORTS-1:0][PORT_W-1:0] work_output;
-  logic [          1:0][NUM_PORTS-1:0]             match_valid;
-  logic [          1:0][NUM_PORTS-1:0][PORT_W-1:0] match_output;
+  logic [PHASE_W-1:0]                            phase;
+  logic [  AGE_W-1:0]                            slot;
+  logic                                          issue;
+  logic [        1:0][NUM_PORTS-1:0]             work_valid;
+  logic [        1:0][NUM_PORTS-1:0][PORT_W-1:0] work_output;
+  logic [        1:0][NUM_PORTS-1:0]             match_valid;
+  logic [        1:0][NUM_PORTS-1:0][PORT_W-1:0] match_output;
 
   emb_formal_engine_pair #(
       .NUM_PORTS(NUM_PORTS)
@@ -119,7 +119,7 @@ module emb_formal_emm
     logic [NUM_PORTS-1:0][BAND_W-1:0] output_weight;
 
     assign run_cycle = {slot[0] != engine[0], phase};
-    assign snapshot = (run_cycle == 4'd15);
+    assign snapshot  = (run_cycle == 4'd15);
 
     // Keep the snapshot, the multicast ports and the latched settings of each run
     always_ff @(posedge clk_i or negedge rst_n) begin

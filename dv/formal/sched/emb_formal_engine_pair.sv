@@ -5,23 +5,23 @@ module emb_formal_engine_pair
 #(
     parameter int unsigned NUM_PORTS = 4
 ) (
-    input  logic                                                  clk_i,
-    input  logic                                                  rst_ni,
-    input  cfg_t                                                  cfg_i,
-    input  logic       [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band_i,
-    input  logic       [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band2_i,
-    input  logic       [NUM_PORTS-1:0]                            mcast_taken_input_i,
-    input  logic       [NUM_PORTS-1:0]                            mcast_taken_output_i,
-    input  logic                                                  issued_valid_i,
-    input  xfer_t      [NUM_PORTS-1:0]                            issued_xfer_i,
-    input  logic       [NUM_PORTS-1:0]                            issued_keep_i,
-    output logic       [  PHASE_W-1:0]                            phase_o,
-    output logic       [    AGE_W-1:0]                            slot_o,
-    output logic                                                  issue_o,
-    output logic       [          1:0][NUM_PORTS-1:0]             work_valid_o,
-    output logic       [          1:0][NUM_PORTS-1:0][PORT_W-1:0] work_output_o,
-    output logic       [          1:0][NUM_PORTS-1:0]             match_valid_o,
-    output logic       [          1:0][NUM_PORTS-1:0][PORT_W-1:0] match_output_o
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  cfg_t                                             cfg_i,
+    input  logic  [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band_i,
+    input  logic  [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band2_i,
+    input  logic  [NUM_PORTS-1:0]                            mcast_taken_input_i,
+    input  logic  [NUM_PORTS-1:0]                            mcast_taken_output_i,
+    input  logic                                             issued_valid_i,
+    input  xfer_t [NUM_PORTS-1:0]                            issued_xfer_i,
+    input  logic  [NUM_PORTS-1:0]                            issued_keep_i,
+    output logic  [  PHASE_W-1:0]                            phase_o,
+    output logic  [    AGE_W-1:0]                            slot_o,
+    output logic                                             issue_o,
+    output logic  [          1:0][NUM_PORTS-1:0]             work_valid_o,
+    output logic  [          1:0][NUM_PORTS-1:0][PORT_W-1:0] work_output_o,
+    output logic  [          1:0][NUM_PORTS-1:0]             match_valid_o,
+    output logic  [          1:0][NUM_PORTS-1:0][PORT_W-1:0] match_output_o
 );
 
   logic [PHASE_W-1:0] phase_q;

@@ -103,7 +103,7 @@ module emb_formal_matching
   // Count the users of every output and check every input for a second use
   logic [NUM_PORTS-1:0][1:0] output_users;
   logic                      matching_ok;
-  logic [2:0]                pairs;
+  logic [          2:0]      pairs;
 
   always_comb begin
     matching_ok = 1'b1;

@@ -3,6 +3,7 @@ prove
 cover
 
 [options]
+timeout 900
 prove: mode prove
 cover: mode cover
 cover: depth 40

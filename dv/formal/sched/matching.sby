@@ -3,12 +3,14 @@ prove
 cover
 
 [options]
+timeout 900
 prove: mode prove
 cover: mode cover
 cover: depth 40
+prove: depth 20
 
 [engines]
-prove: abc pdr
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

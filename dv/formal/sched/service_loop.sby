@@ -1,4 +1,5 @@
 [options]
+timeout 900
 mode bmc
 depth 100
 

@@ -86,6 +86,7 @@ register header is `sw/emb_cioq_regs.h`.
 | `make elab` | Yosys reads the same three builds and rejects latches, loops and driver faults |
 | `make test` | Unit testbenches, every top-level test against the reference model on the 32-port and 8-port builds, a list of them on the 8-port build without multicast, statistics and SECDED, and the target measurements |
 | `make mutants` | Runs the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of the tree against its test |
+| `make formal` | SymbiYosys proofs at 4 ports of `dv/formal` (see Formal proofs); not in `.ci/run`, because one check fails (see the known issues) |
 | `make synth` | Synthesis for ASAP7 and static timing at the slow corner, outside CI (`syn/README.rst`) |
 | `.ci/run` | Runs `make lint elab test` and `make mutants`; this is the command CI runs |
 
@@ -177,7 +178,7 @@ the reset tree.
 ## Planted faults
 
 `make mutants` runs the deliberate test bugs of `dv/mutants/mutants.tsv`,
-each on its own copy of the tree. The table has 33 rows. Three (`M07`, `M24`
+each on its own copy of the tree. The table has 36 rows. Three (`M07`, `M24`
 and `M29`) lost their lines when the error path rewrote the control block,
 the statistics block and the input buffer's multicast window, and three rows
 (`M31` to `M33`) were drawn in their place, so 30 faults are in play. Of
@@ -188,8 +189,24 @@ value masked by the beat valid bit, and `M31`, a reset value of a header
 field used only with its stage bit). `M02`, waived before, is now killed by
 `apb_read_strobes`, and `M32` by an engine assertion added for it.
 
-Not run yet: layout (`make pnr`, no target), line and branch coverage, and
-formal proofs.
+The last three rows (`M70` to `M72`) are the planted faults of the
+scheduler proofs, one per proof, run by `make mutants` against the proof's
+own target. Each fails its proof on a copy
+of the tree and the proof passes without it.
+
+## Formal proofs
+
+Measured by `make formal` with SymbiYosys at 4 ports, one core per proof. The
+properties, harnesses and assumptions are in the test plan.
+
+| Proof | Target | Engine | Depth | Run time | Result |
+| --- | --- | --- | --- | --- | --- |
+| Issued pairs and multicast copies use each port once | `formal-valid-matching` | smtbmc bitwuzla | unbounded (k-induction) | @T1 | pass |
+| EMM(k) at every active threshold, caps of at least 4 | `formal-emm` | smtbmc bitwuzla | unbounded (k-induction) | @T2 | pass |
+| Steps of the service bound (pointer step, masked request, kept work) | `formal-age-bound` | smtbmc yices | unbounded (k-induction) | @T3 | pass |
+| No endless starvation of a promoted pair | `formal-service-loop` | smtbmc yices | 100 cycles (bmc) | @T4 | fails at 82 cycles |
+
+Not run yet: layout (`make pnr`, no target) and line and branch coverage.
 
 ## Known issues
 
@@ -200,6 +217,7 @@ formal proofs.
 | Some error-log and status checks are loose | The model treats the error log and the corrected-error status as unknown where the specification leaves the order of queue-word reads to the design (free-list positions, the egress link word of a started cell), and the tests check those fields themselves. The order in which errors found in one cycle are logged is checked only by the statistics and control unit test. |
 | Multicast queues have no service bound | They are not aged, and multicast has precedence over unicast and higher multicast classes over lower ones, so a low multicast class can wait without limit under higher-class multicast load. A downstream pause raised only in issue cycles makes one multicast grant in three send nothing. |
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
+| The engines can starve a promoted queue, and `formal-service-loop` fails | The proof finds a pattern of requests at 4 ports, repeating every 6 slots, under which a pair requesting in the promoted band is never matched: the inputs ahead of it at the output's top-band grant pointer take turns refusing that output's grant while its input is taken by another output. The service bound of the interface specification is therefore not met by the engines for every request sequence; only its steps are proved. Whether traffic, pauses and credits can drive the request builder through the pattern was not checked. |
 | The service bound check is weak at 32 ports | The bound in the interface specification is about 16,400 slots at 32 ports; the worst waits measured by `promo_many_inputs` and `promo_beside_heavy` are 11 and 26 slots. |
 | CI takes longer than its aims | `.ci/run` on a fresh clone with an empty HOME passed in 1,867 s (31 minutes) on 8 cores, against the half-hour aim for a run with planted faults, while one synthesis job shared the machine. Lint, elab and test took 865 s of it, against the ten-minute aim for those three. The 32-port build and its 80 tests take most of the test time. What was done about it: the lean and 8-port builds compile in a fraction of the 32-port time, the planted-fault copies share objects through ccache, and lint, elab and test run in one parallel make. No test was dropped and no target run shortened. |
 | The whole core at 8 ports misses timing before placement | `make synth` (unit `emb_cioq_8p`, with SECDED, 1,154,846 cells, 336 macros) gives -123,715 ps, all on paths from the reset synchronizer: synthesis merges its ready copies into one flop that drives every reset pin, with no buffer tree before placement. The summary's line without the reset synchronizer gives -234 ps, from the registered header beat through the CRC check and the release of a dropped cell into the input free list's forwarding register. Attempts on this path: the CRC computed from the input beat (-232 ps before SECDED), then from the registered beat (-171 ps before SECDED); with SECDED the encoder after the free list's write select made it -345 ps, and encoding each write source ahead of the select gave -234 ps. Input paths have +1,453 ps. |
