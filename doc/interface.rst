@@ -296,9 +296,10 @@ The engine steps of this bound hold as follows. Take one engine, the top-band
 grant pointer ``G`` of output ``j`` and the top-band accept pointer ``A`` of
 input ``i``, with the pair requesting in band 5.
 
-1. A run that finds its top-band request from ``i`` to ``j`` masked runs
-   beside a matching that holds the pair: its own previous matching, issued in
-   the run's first cycle, or the other engine's, issued 8 cycles later.
+1. A run whose first iteration sees the pair with an effective band below 5
+   runs beside a matching that holds the pair: its own previous matching,
+   issued in the run's first cycle, or the other engine's, issued 8 cycles
+   later.
 2. A run whose first iteration reads ``G = i`` grants ``i``. Either ``i``
    accepts ``j``, or it accepts an output met before ``j`` when searching from
    ``A``, so the run records no move of ``G`` and a move of ``A`` to a
