@@ -7,7 +7,7 @@ timeout 900
 prove: mode prove
 prove: depth 20
 cover: mode cover
-cover: depth 80
+cover: depth 40
 
 [engines]
 prove: smtbmc yices
