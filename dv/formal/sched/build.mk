@@ -27,7 +27,7 @@ define formal_sched_run
 endef
 
 formal-valid-matching:
-	$(call formal_sched_run,formal-valid-matching,matching,issued pairs and copies use each port once (abc pdr unbounded))
+	$(call formal_sched_run,formal-valid-matching,matching,issued pairs and copies use each port once (k-induction unbounded))
 
 formal-emm:
 	$(call formal_sched_run,formal-emm,emm,each engine hands over EMM(k) at every active threshold (k-induction unbounded))

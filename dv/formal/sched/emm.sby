@@ -11,7 +11,7 @@ prove: depth 20
 
 [engines]
 prove: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL emb_pkg.sv emb_rr_arbiter.sv emb_match_engine.sv emb_formal_engine_pair.sv emb_formal_emm.sv --top emb_formal_emm -G NUM_PORTS=4

@@ -11,7 +11,7 @@ prove: depth 20
 
 [engines]
 prove: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL emb_pkg.sv emb_rr_arbiter.sv emb_match_engine.sv emb_rb_credit.sv emb_rb_slice.sv emb_mcast_sched.sv emb_request_builder.sv emb_formal_engine_pair.sv emb_formal_matching.sv --top emb_formal_matching -G NUM_PORTS=4
