@@ -419,17 +419,18 @@ parameter. The engine invariants that induction needs (busy ports are the
 matched and multicast ones, a registered grant names one free input and a free
 output) are proved with every engine proof.
 
-======================= ===================== ============================== ======== ==================
-Target                  Engine                Depth                          Run time Planted fault
-======================= ===================== ============================== ======== ==================
-formal-valid-matching   smtbmc bitwuzla       unbounded (k-induction, k=@K1) @T1      ``M70``
-formal-emm              smtbmc bitwuzla       unbounded (k-induction, k=18)  @T2      ``M71``
-formal-age-bound        smtbmc yices          unbounded (k-induction, k=17)  @T3      ``M72``
-formal-service-loop     smtbmc yices (bmc)    100 cycles                     @T4      none, fails today
-======================= ===================== ============================== ======== ==================
+===================== ================== ============================= ======== =================
+Target                Engine             Depth                         Run time Planted fault
+===================== ================== ============================= ======== =================
+formal-valid-matching smtbmc bitwuzla    unbounded (k-induction, k=19) 452 s    ``M70``
+formal-emm            smtbmc bitwuzla    unbounded (k-induction, k=18) 185 s    ``M71``
+formal-age-bound      smtbmc yices       unbounded (k-induction, k=17) 43 s     ``M72``
+formal-service-loop   smtbmc yices (bmc) 100 cycles                    241 s    none, fails today
+===================== ================== ============================= ======== =================
 
-Run times are wall times on one core of the development machine, covers
-included, measured by the make target.
+Run times are wall times of each target, covers included, measured by ``make
+formal -j2`` on the shared development machine with two proofs at a time. The
+four targets took 503 s together.
 
 The service bound is proved only in steps. The interface specification gives
 the derivation: once output ``j``'s top-band grant pointer of an engine names

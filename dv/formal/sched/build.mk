@@ -3,7 +3,7 @@
 FORMAL_SCHED_DIR := dv/formal/sched
 FORMAL_SCHED_BUILD := $(BUILD)/formal/sched
 
-# Solver processes per proof, so that make -j2 stays on two cores
+# One solver process per proof and its tasks in turn, so that make -j2 stays on two cores
 FORMAL_SBY_JOBS ?= 1
 
 .PHONY: formal-valid-matching formal-emm formal-age-bound formal-service-loop
@@ -15,7 +15,7 @@ define formal_sched_run
 	@echo "$(1): $(3)"
 	@mkdir -p $(FORMAL_SCHED_BUILD)
 	@start=$$(date +%s); \
-	TMPDIR=/tmp timeout 1800 sby -j $(FORMAL_SBY_JOBS) -f $(FORMAL_SCHED_DIR)/$(2).sby --prefix $(FORMAL_SCHED_BUILD)/$(2) \
+	TMPDIR=/tmp timeout 1800 sby -j $(FORMAL_SBY_JOBS) --sequential -f $(FORMAL_SCHED_DIR)/$(2).sby --prefix $(FORMAL_SCHED_BUILD)/$(2) \
 	  > $(FORMAL_SCHED_BUILD)/$(2).log 2>&1; status=$$?; \
 	grep -E 'summary: (engine|  (failed|reached|unreached))|DONE' $(FORMAL_SCHED_BUILD)/$(2).log \
 	  | sed 's/^.*\] /$(1): /'; \

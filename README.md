@@ -93,7 +93,8 @@ register header is `sw/emb_cioq_regs.h`.
 The file lists are `rtl/emb_cioq.f` (32 ports), `rtl/emb_cioq_8p.f`
 (8 ports) and `rtl/emb_cioq_8p_lean.f` (8 ports without multicast,
 statistics and SECDED). The tools are Verilator 5.040 or newer, slang, Yosys with
-`read_slang`, GNU make, g++ and, to speed up the mutant builds, ccache.
+`read_slang`, SymbiYosys with the yices and bitwuzla solvers for the proofs, GNU
+make, g++ and, to speed up the mutant builds, ccache.
 
 ## Build options
 
@@ -196,15 +197,16 @@ of the tree and the proof passes without it.
 
 ## Formal proofs
 
-Measured by `make formal` with SymbiYosys at 4 ports, one core per proof. The
-properties, harnesses and assumptions are in the test plan.
+Measured by `make formal -j2` with SymbiYosys at 4 ports, two proofs at a
+time, 503 s for the four. The properties, harnesses and assumptions are in the
+test plan.
 
 | Proof | Target | Engine | Depth | Run time | Result |
 | --- | --- | --- | --- | --- | --- |
-| Issued pairs and multicast copies use each port once | `formal-valid-matching` | smtbmc bitwuzla | unbounded (k-induction) | @T1 | pass |
-| EMM(k) at every active threshold, caps of at least 4 | `formal-emm` | smtbmc bitwuzla | unbounded (k-induction) | @T2 | pass |
-| Steps of the service bound (pointer step, masked request, kept work) | `formal-age-bound` | smtbmc yices | unbounded (k-induction) | @T3 | pass |
-| No endless starvation of a promoted pair | `formal-service-loop` | smtbmc yices | 100 cycles (bmc) | @T4 | fails at 82 cycles |
+| Issued pairs and multicast copies use each port once | `formal-valid-matching` | smtbmc bitwuzla | unbounded (k-induction) | 452 s | pass |
+| EMM(k) at every active threshold, caps of at least 4 | `formal-emm` | smtbmc bitwuzla | unbounded (k-induction) | 185 s | pass |
+| Steps of the service bound (pointer step, masked request, kept work) | `formal-age-bound` | smtbmc yices | unbounded (k-induction) | 43 s | pass |
+| No endless starvation of a promoted pair | `formal-service-loop` | smtbmc yices | 100 cycles (bmc) | 241 s | fails at 82 cycles |
 
 Not run yet: layout (`make pnr`, no target) and line and branch coverage.
 
