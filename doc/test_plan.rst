@@ -380,27 +380,28 @@ and 8 ports. Each proof also has a cover of its subject and a planted fault in
 proof, and each target fails on any result but a pass (a failed, unknown or
 timed-out task, or a design that does not elaborate).
 
-The engines' second band, multicast ports and pointer moves are covered, and
-so are the request builder's issue and multicast steps in the first proof.
-Requests, thresholds, caps, pointers, pauses, credits, flushes and the
-multicast window are free unless an assumption below limits them.
+The first proof takes the request builder (its slices, credit unit and
+multicast scheduler) with both engines, and the others take both engines
+alone, with their second band, multicast ports and pointer moves. Requests,
+thresholds, caps, pointers, pauses, credits, flushes and the multicast window
+are free unless an assumption below limits them.
 
 ======================= =================================================== ==========================================================
 Target                  Property and harness                                Assumptions
 ======================= =================================================== ==========================================================
 formal-valid-matching   The issued unicast pairs (``issue_xfer``) and       None: every input of the request builder is free.
                         multicast copies (``issue_mcast``) use each input
-                        and each output at most once, in every cycle.
-                        Request builder with its slices, credit unit and
-                        multicast scheduler, and both engines. SVA:
+                        and each output at most once, in every cycle. SVA:
                         ``a_issued_matching_valid`` in the request builder.
 formal-emm              Each engine hands over a matching that is EMM(k),   Thresholds active 1 to 4. Caps 1 to 8 and, as the
                         as the interface specification defines it, for the  property's condition, at least 4. ``req2`` never above
                         promoted band and every active threshold k, on the  ``req``, because it is the band after a loss.
                         ports the multicast step left free. The harness
                         weighs each pair from the engines' ports alone.
-                        Both engines. SVA: ``a_emm`` in the engine, with
-                        the band of the matching phase as the weight.
+                        SVA: ``a_emm`` in the engine, with the band of the
+                        matching phase as a matched pair's weight, for runs
+                        that end uncut with every second band at or below
+                        its band.
 formal-age-bound        Steps of the service bound for a target pair chosen Requests in the bands of the reset thresholds or band 5,
                         by the solver: a run whose first iteration reads    ``req2`` never above ``req``. The conditions of the
                         the output's top-band pointer at the target input   bound: the target pair requests in band 5 in every cycle,
@@ -408,8 +409,12 @@ formal-age-bound        Steps of the service bound for a target pair chosen Requ
                         closer and leaves the output's pointer; a run that  whose request was in band 5 keeps its moves at issue.
                         finds the target's top-band request masked runs
                         beside a matching that holds it; work that holds
-                        the pair keeps it into the result. Both engines.
-                        SVA: ``a_top_pointer_step`` in the engine.
+                        the pair keeps it into the result. SVA:
+                        ``a_top_pointer_step`` in the engine. The other two
+                        steps have no SVA of their own: kept work follows
+                        from ``a_accept_free_input`` and ``a_busy_inputs``,
+                        and the masked request is the effective band rule
+                        itself.
 formal-service-loop     No repeating state of both engines in which the     As formal-age-bound. This check fails: see below.
                         target pair, requesting in band 5, is never issued.
 ======================= =================================================== ==========================================================
