@@ -5,7 +5,7 @@ cover
 [options]
 timeout 900
 prove: mode prove
-prove: depth 20
+prove: depth 30
 cover: mode cover
 cover: depth 40
 

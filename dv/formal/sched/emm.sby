@@ -7,7 +7,7 @@ timeout 900
 prove: mode prove
 cover: mode cover
 cover: depth 36
-prove: depth 20
+prove: depth 34
 
 [engines]
 prove: smtbmc bitwuzla

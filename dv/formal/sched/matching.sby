@@ -7,7 +7,7 @@ timeout 900
 prove: mode prove
 cover: mode cover
 cover: depth 30
-prove: depth 20
+prove: depth 30
 
 [engines]
 prove: smtbmc bitwuzla
