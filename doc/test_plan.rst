@@ -427,15 +427,20 @@ output) are proved with every engine proof.
 ===================== ================== ============================= ======== =================
 Target                Engine             Depth                         Run time Planted fault
 ===================== ================== ============================= ======== =================
-formal-valid-matching smtbmc bitwuzla    unbounded (k-induction, k=19) 452 s    ``M70``
-formal-emm            smtbmc bitwuzla    unbounded (k-induction, k=18) 185 s    ``M71``
-formal-age-bound      smtbmc yices       unbounded (k-induction, k=17) 43 s     ``M72``
-formal-service-loop   smtbmc yices (bmc) 100 cycles                    241 s    none, fails today
+formal-valid-matching smtbmc bitwuzla    unbounded (k-induction, k=19) 463 s    ``M70``
+formal-emm            smtbmc bitwuzla    unbounded (k-induction, k=18) 172 s    ``M71``
+formal-age-bound      smtbmc yices       unbounded (k-induction, k=17) 49 s     ``M72``
+formal-service-loop   smtbmc yices (bmc) 100 cycles                    213 s    none, fails today
 ===================== ================== ============================= ======== =================
 
 Run times are wall times of each target, covers included, measured by ``make
-formal -j2`` on the shared development machine with two proofs at a time. The
-four targets took 503 s together.
+formal -j2`` on the shared development machine with two proofs at a time and
+one solver process each. The four targets took 463 s together. The base
+case of each induction runs deeper than ``k`` (30, 34 and 30 cycles), so that
+it reaches the first check of both engines. Each planted fault was applied to
+a copy of the tree and its target failed with a counterexample from the base
+case: ``M70`` at cycle 27 (``a_valid_matching``), ``M71`` at cycle 26
+(``a_emm``) and ``M72`` at cycle 25 (``a_pointer_step``).
 
 The service bound is proved only in steps. The interface specification gives
 the derivation: once output ``j``'s top-band grant pointer of an engine names

@@ -191,22 +191,23 @@ field used only with its stage bit). `M02`, waived before, is now killed by
 `apb_read_strobes`, and `M32` by an engine assertion added for it.
 
 The last three rows (`M70` to `M72`) are the planted faults of the
-scheduler proofs, one per proof, run by `make mutants` against the proof's
-own target. Each fails its proof on a copy
-of the tree and the proof passes without it.
+scheduler proofs, one per proof, beside the 30 drawn faults, and `make
+mutants` runs each against its proof's own target. Each was applied to a copy
+of the tree and failed its proof with a counterexample, and every proof passes
+without them. The whole `make mutants` run has not been repeated with them.
 
 ## Formal proofs
 
 Measured by `make formal -j2` with SymbiYosys at 4 ports, two proofs at a
-time, 503 s for the four. The properties, harnesses and assumptions are in the
-test plan.
+time and one solver process each, 463 s for the four. The properties,
+harnesses and assumptions are in the test plan.
 
 | Proof | Target | Engine | Depth | Run time | Result |
 | --- | --- | --- | --- | --- | --- |
-| Issued pairs and multicast copies use each port once | `formal-valid-matching` | smtbmc bitwuzla | unbounded (k-induction) | 452 s | pass |
-| EMM(k) at every active threshold, caps of at least 4 | `formal-emm` | smtbmc bitwuzla | unbounded (k-induction) | 185 s | pass |
-| Steps of the service bound (pointer step, masked request, kept work) | `formal-age-bound` | smtbmc yices | unbounded (k-induction) | 43 s | pass |
-| No endless starvation of a promoted pair | `formal-service-loop` | smtbmc yices | 100 cycles (bmc) | 241 s | fails at 82 cycles |
+| Issued pairs and multicast copies use each port once | `formal-valid-matching` | smtbmc bitwuzla | unbounded (k-induction) | 463 s | pass |
+| EMM(k) at every active threshold, caps of at least 4 | `formal-emm` | smtbmc bitwuzla | unbounded (k-induction) | 172 s | pass |
+| Steps of the service bound (pointer step, masked request, kept work) | `formal-age-bound` | smtbmc yices | unbounded (k-induction) | 49 s | pass |
+| No endless starvation of a promoted pair | `formal-service-loop` | smtbmc yices | 100 cycles (bmc) | 213 s | fails at 82 cycles |
 
 Not run yet: layout (`make pnr`, no target) and line and branch coverage.
 
