@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <cstdlib>
 #include <cstring>
 #include <memory>
 #include <string>
@@ -12,6 +13,10 @@
 #include "emb_model.h"
 #include "verilated.h"
 #include "verilated_syms.h"
+
+#ifdef EMB_COVERAGE
+#include "tb_coverage.h"
+#endif
 
 namespace tb {
 
@@ -57,6 +62,10 @@ class Dut {
     const VerilatedScope* scope = context_->scopeFind("TOP.emb_cioq");
     const VerilatedVar* point = scope ? scope->varFind("flush_start") : nullptr;
     flush_start_ = point ? static_cast<const uint8_t*>(point->datap()) : nullptr;
+#ifdef EMB_COVERAGE
+    add_port_toggles();
+    coverage_file_ = coverage_file(argc, argv);
+#endif
   }
 
   // A public array below the top (scope path as in the RTL hierarchy), one entry per word
@@ -78,7 +87,12 @@ class Dut {
 
   bool has_flush_start() const { return flush_start_ != nullptr; }
 
-  ~Dut() { top_->final(); }
+  ~Dut() {
+    top_->final();
+#ifdef EMB_COVERAGE
+    context_->coveragep()->write(coverage_file_);
+#endif
+  }
 
   // Apply this cycle's inputs and read the outputs before the clock edge
   void evaluate(const emb::CycleIn& in, emb::CycleOut& out) {
@@ -104,7 +118,8 @@ class Dut {
     top_->paddr_i = in.paddr;
     top_->pwdata_i = in.pwdata;
     top_->pstrb_i = in.pstrb;
-    top_->pprot_i = 0;
+    // Vary pprot_i, which the core ignores, with the address so that it is stable in an access
+    top_->pprot_i = static_cast<uint8_t>((in.paddr >> 2) & 7);
     top_->eval();
 
     for (int p = 0; p < num_ports_; ++p) {
@@ -124,6 +139,9 @@ class Dut {
     out.pslverr = top_->pslverr_o;
     out.irq = top_->irq_o;
     out.irq_fatal = top_->irq_fatal_o;
+#ifdef EMB_COVERAGE
+    toggles_.sample();
+#endif
 
     // Read the observation points through the root
     auto* root = top_->rootp;
@@ -169,6 +187,52 @@ class Dut {
   }
 
  private:
+#ifdef EMB_COVERAGE
+  // Register toggle points for every port bit but the clock
+  void add_port_toggles() {
+    VerilatedContext* context = context_.get();
+    const int ports = num_ports_;
+    toggles_.add(context, "rst_ni", top_->rst_ni, 1);
+    toggles_.add(context, "s_axis_tvalid_i", top_->s_axis_tvalid_i, ports);
+    toggles_.add(context, "s_axis_tready_o", top_->s_axis_tready_o, ports);
+    toggles_.add(context, "s_axis_tdata_i", top_->s_axis_tdata_i, ports * 256);
+    toggles_.add(context, "s_axis_tlast_i", top_->s_axis_tlast_i, ports);
+    toggles_.add(context, "ingress_xoff_o", top_->ingress_xoff_o, ports * emb::kClasses);
+    toggles_.add(context, "m_axis_tvalid_o", top_->m_axis_tvalid_o, ports);
+    toggles_.add(context, "m_axis_tready_i", top_->m_axis_tready_i, ports);
+    toggles_.add(context, "m_axis_tdata_o", top_->m_axis_tdata_o, ports * 256);
+    toggles_.add(context, "m_axis_tlast_o", top_->m_axis_tlast_o, ports);
+    toggles_.add(context, "m_axis_tuser_o", top_->m_axis_tuser_o, ports);
+    toggles_.add(context, "egress_xoff_i", top_->egress_xoff_i, ports * emb::kClasses);
+    toggles_.add(context, "psel_i", top_->psel_i, 1);
+    toggles_.add(context, "penable_i", top_->penable_i, 1);
+    toggles_.add(context, "pwrite_i", top_->pwrite_i, 1);
+    toggles_.add(context, "paddr_i", top_->paddr_i, 12);
+    toggles_.add(context, "pwdata_i", top_->pwdata_i, 32);
+    toggles_.add(context, "pstrb_i", top_->pstrb_i, 4);
+    toggles_.add(context, "pprot_i", top_->pprot_i, 3);
+    toggles_.add(context, "prdata_o", top_->prdata_o, 32);
+    toggles_.add(context, "pready_o", top_->pready_o, 1);
+    toggles_.add(context, "pslverr_o", top_->pslverr_o, 1);
+    toggles_.add(context, "irq_o", top_->irq_o, 1);
+    toggles_.add(context, "irq_fatal_o", top_->irq_fatal_o, 1);
+  }
+
+  // Name the data file after the test and seed, in EMB_COVERAGE_DIR when it is set
+  static std::string coverage_file(int argc, char** argv) {
+    std::string test = "test";
+    std::string seed = "1";
+    for (int k = 1; k + 1 < argc; ++k) {
+      if (std::string(argv[k]) == "--test") test = argv[k + 1];
+      if (std::string(argv[k]) == "--seed") seed = argv[k + 1];
+    }
+    const char* directory = std::getenv("EMB_COVERAGE_DIR");
+    return std::string(directory ? directory : ".") + "/" + test + "." + seed + ".dat";
+  }
+
+  PortToggles toggles_;
+  std::string coverage_file_;
+#endif
   int num_ports_;
   const uint8_t* flush_start_ = nullptr;
   std::unique_ptr<VerilatedContext> context_;

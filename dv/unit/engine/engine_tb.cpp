@@ -14,6 +14,14 @@
 
 #include "Vemb_match_engine_pair_tb.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include <unistd.h>
+
+#include <cstdlib>
+#include <string>
+
+#include "verilated_cov.h"
+#endif
 
 #ifndef NUM_PORTS
 #error "NUM_PORTS must be defined"
@@ -377,6 +385,17 @@ class Testbench {
     rows_.assign(2, make_matrix());
     taken_in_.assign(kPorts, false);
     taken_out_.assign(kPorts, false);
+  }
+
+  ~Testbench() {
+    dut_->final();
+#if VM_COVERAGE
+    // Write the coverage data to EMB_COVERAGE_DIR, one file per bench
+    static int bench_count = 0;
+    const char* directory = std::getenv("EMB_COVERAGE_DIR");
+    context_->coveragep()->write(std::string(directory ? directory : ".") + "/unit." + std::to_string(getpid()) + "." +
+                              std::to_string(bench_count++) + ".dat");
+#endif
   }
 
   uint64_t passed() const { return passed_; }

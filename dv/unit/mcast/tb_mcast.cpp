@@ -13,6 +13,14 @@
 #include "Vemb_mcast_sched.h"
 #include "mcast_model.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include <unistd.h>
+
+#include <cstdlib>
+#include <string>
+
+#include "verilated_cov.h"
+#endif
 
 #ifndef TB_PORTS
 #define TB_PORTS 4
@@ -99,7 +107,16 @@ class Bench {
     gates_.can_take.assign(kPorts, {});
   }
 
-  ~Bench() { dut_->final(); }
+  ~Bench() {
+    dut_->final();
+#if VM_COVERAGE
+    // Write the coverage data to EMB_COVERAGE_DIR, one file per bench
+    static int bench_count = 0;
+    const char* directory = std::getenv("EMB_COVERAGE_DIR");
+    context_->coveragep()->write(std::string(directory ? directory : ".") + "/unit." + std::to_string(getpid()) + "." +
+                              std::to_string(bench_count++) + ".dat");
+#endif
+  }
 
   int errors() const { return errors_; }
 

@@ -15,6 +15,14 @@
 #include "Vemb_stats_tb_top.h"
 #include "Vemb_stats_tb_top___024root.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include <unistd.h>
+
+#include <cstdlib>
+#include <string>
+
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -172,6 +180,17 @@ class Tb {
     flush_next_.assign(kPorts, 0);
     gen_.assign(kPorts, IngressGen{});
     clear_model();
+  }
+
+  ~Tb() {
+    dut_->final();
+#if VM_COVERAGE
+    // Write the coverage data to EMB_COVERAGE_DIR, one file per bench
+    static int bench_count = 0;
+    const char* directory = std::getenv("EMB_COVERAGE_DIR");
+    ctx_->coveragep()->write(std::string(directory ? directory : ".") + "/unit." + std::to_string(getpid()) + "." +
+                              std::to_string(bench_count++) + ".dat");
+#endif
   }
 
   int failures() const { return failures_; }

@@ -12,6 +12,14 @@
 #include "Vemb_voq_buffer.h"
 #include "Vemb_voq_buffer___024root.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include <unistd.h>
+
+#include <cstdlib>
+#include <string>
+
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -272,6 +280,13 @@ class Testbench {
       run_scenario(scenario);
     }
     dut_->final();
+#if VM_COVERAGE
+    // Write the coverage data to EMB_COVERAGE_DIR, one file per bench
+    static int bench_count = 0;
+    const char* directory = std::getenv("EMB_COVERAGE_DIR");
+    context_->coveragep()->write(std::string(directory ? directory : ".") + "/unit." + std::to_string(getpid()) + "." +
+                              std::to_string(bench_count++) + ".dat");
+#endif
   }
 
   int passed() const { return passed_; }
