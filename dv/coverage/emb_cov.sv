@@ -1,0 +1,636 @@
+// Functional coverage
+
+// Band and iteration of every accept
+module emb_cov_engine
+  import emb_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 32
+) (
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic                              accept_go_q,
+    input logic [int'(BAND_TOP)-1:0]         iter_band_q,
+    input logic [CAP_W-1:0]                  total_iter_q,
+    input logic [NUM_PORTS-1:0]              accept_valid
+);
+
+  // Sample only after the first reset, because random initial state is not the core's
+  logic armed_q = 1'b0;
+  always @(posedge clk_i) begin
+    if (!rst_ni) armed_q <= 1'b1;
+  end
+
+  covergroup cg_grant_band_iteration with function sample (int unsigned band, int unsigned iteration);
+    cp_band: coverpoint band {
+      bins band_1 = {1};
+      bins band_2 = {2};
+      bins band_3 = {3};
+      bins band_4 = {4};
+      bins band_5 = {5};
+    }
+    cp_iteration: coverpoint iteration {
+      bins iteration_0 = {0};
+      bins iteration_1 = {1};
+      bins iteration_2 = {2};
+      bins iteration_3 = {3};
+      bins iteration_4 = {4};
+      bins iteration_5 = {5};
+      bins iteration_6 = {6};
+      bins iteration_7 = {7};
+    }
+    band_x_iteration: cross cp_band, cp_iteration;
+  endgroup
+
+  cg_grant_band_iteration grant_band_iteration = new;
+
+  // Sample every accepted pair in its accept cycle; the grant cycle has already counted it
+  always_ff @(posedge clk_i) begin
+    if (armed_q && rst_ni && accept_go_q) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (accept_valid[i]) begin
+          for (int b = 0; b < int'(BAND_TOP); b++) begin
+            if (iter_band_q[b]) grant_band_iteration.sample(b + 1, int'(total_iter_q) - 1);
+          end
+        end
+      end
+    end
+  end
+
+endmodule
+
+// Issue step of one input: band by class, credits left, and queues matched by both engines
+module emb_cov_slice
+  import emb_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 32,
+    parameter int unsigned EGRESS_BANK_CELLS = 64,
+    localparam int unsigned OUT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
+) (
+    input logic                                                   clk_i,
+    input logic                                                   rst_ni,
+    input logic                                                   issue_i,
+    input logic                                                   issue_hit,
+    input logic                                                   issue_write,
+    input logic [OUT_W-1:0]                                       issue_output,
+    input logic [CLASS_W-1:0]                                     issue_cls,
+    input logic [BAND_W-1:0]                                      issue_best_band,
+    input logic [1:0]                                             issue_count,
+    input logic [NUM_CLASSES-1:0][OCC_W-1:0]                      issue_cocc,
+    input logic [NUM_CLASSES-1:0]                                 issue_head,
+    input logic [NUM_CLASSES-1:0][BAND_W-1:0]                     issue_band,
+    input logic                                                   match_valid_i,
+    input logic [PORT_W-1:0]                                      match_output_i,
+    input logic                                                   sweep_active,
+    input logic [CLASS_W-1:0]                                     sweep_cls,
+    input logic                                                   sweep_promote[NUM_PORTS],
+    input logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0][CREDIT_W-1:0] used,
+    input logic [CREDIT_W-1:0]                                    total[NUM_PORTS][NUM_BANKS],
+    input logic [NUM_CLASSES-1:0][CREDIT_W-1:0]                   reserve,
+    input logic [CREDIT_W+1:0]                                    pool
+);
+
+  // Sample only after the first reset, because random initial state is not the core's
+  logic armed_q = 1'b0;
+  always @(posedge clk_i) begin
+    if (!rst_ni) armed_q <= 1'b1;
+  end
+
+  covergroup cg_issue_band_class with function sample (int unsigned band, int unsigned cls);
+    cp_band: coverpoint band {
+      bins band_1 = {1};
+      bins band_2 = {2};
+      bins band_3 = {3};
+      bins band_4 = {4};
+      bins band_5 = {5};
+    }
+    cp_class: coverpoint cls {
+      bins class_0 = {0};
+      bins class_1 = {1};
+      bins class_2 = {2};
+      bins class_3 = {3};
+    }
+    band_x_class: cross cp_band, cp_class;
+  endgroup
+
+  covergroup cg_issue_credit with function sample (int unsigned head_left, int unsigned other_left,
+                                                     int unsigned moved);
+    cp_head_left: coverpoint head_left {
+      bins left_0 = {0};
+      bins left_1 = {1};
+      bins left_2_or_more = {[2:$]};
+    }
+    cp_other_left: coverpoint other_left {
+      bins left_0 = {0};
+      bins left_1 = {1};
+      bins left_2_or_more = {[2:$]};
+    }
+    cp_moved: coverpoint moved {
+      bins moved_0 = {0};
+      bins moved_1 = {1};
+      bins moved_2 = {2};
+    }
+    head_x_moved: cross cp_head_left, cp_moved;
+    other_x_moved: cross cp_other_left, cp_moved;
+  endgroup
+
+  covergroup cg_both_engines with function sample (int unsigned cells);
+    cp_cells: coverpoint cells {
+      bins one_cell = {1};
+      bins two_cells = {2};
+    }
+  endgroup
+
+  covergroup cg_promoted_same_cycle with function sample (int unsigned hit);
+    cp_set_and_cleared: coverpoint hit {bins set_and_cleared = {1};}
+  endgroup
+
+  cg_issue_band_class issue_band_class = new;
+  cg_issue_credit issue_credit = new;
+  cg_both_engines both_engines = new;
+  cg_promoted_same_cycle promoted_same_cycle = new;
+
+  // Credits that class cls could still take in bank e of output j
+  function automatic int unsigned credits_left(input int unsigned j, input int unsigned e,
+                                               input int unsigned cls);
+    int unsigned bank_free;
+    int unsigned class_room;
+    int unsigned pool_used;
+    pool_used = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (used[j][e][c] > reserve[c]) pool_used += int'(used[j][e][c]) - int'(reserve[c]);
+    end
+    bank_free = EGRESS_BANK_CELLS - int'(total[j][e]);
+    class_room = (used[j][e][cls] < reserve[cls]) ? int'(reserve[cls]) - int'(used[j][e][cls]) : 0;
+    class_room += (int'(pool) > pool_used) ? int'(pool) - pool_used : 0;
+    return (bank_free < class_room) ? bank_free : class_room;
+  endfunction
+
+  // Previous issue of this input, made by the other engine
+  logic             last_matched_q;
+  logic [OUT_W-1:0] last_output_q;
+  int unsigned      last_cocc_q;
+
+  int unsigned      chosen;
+  int unsigned      chosen_band;
+  logic             any_cell;
+
+  // Class the issue took, or the one it would take if every class were eligible
+  always_comb begin
+    chosen = int'(issue_cls);
+    chosen_band = 0;
+    any_cell = issue_write;
+    if (!issue_write) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (issue_cocc[c] != '0 && int'(issue_band[c]) >= chosen_band) begin
+          chosen = c;
+          chosen_band = int'(issue_band[c]);
+          any_cell = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (armed_q && rst_ni) begin
+      if (issue_write) issue_band_class.sample(int'(issue_best_band), int'(issue_cls));
+      if (issue_hit && any_cell) begin
+        issue_credit.sample(credits_left(int'(issue_output), int'(issue_head[chosen]), chosen),
+                            credits_left(int'(issue_output), int'(!issue_head[chosen]), chosen),
+                            int'(issue_count));
+      end
+
+      // Sample a pair that the previous issue also matched, by the cells its queue held then
+      if (issue_i) begin
+        if (issue_hit && last_matched_q && (last_output_q == issue_output)) begin
+          both_engines.sample(last_cocc_q);
+        end
+        last_matched_q <= issue_hit && issue_write;
+        last_output_q <= issue_output;
+        last_cocc_q <= int'(issue_cocc[issue_cls]);
+      end
+
+      if (sweep_active && issue_write && (issue_cls == sweep_cls) && sweep_promote[issue_output]) begin
+        promoted_same_cycle.sample(1);
+      end
+    end else begin
+      last_matched_q <= 1'b0;
+    end
+  end
+
+endmodule
+
+// Deficit round robin events at one egress port
+module emb_cov_sched
+  import emb_pkg::*;
+(
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   start,
+    input logic                   drr_start,
+    input logic                   drr_keep,
+    input logic [NUM_CLASSES-1:0] strict_eligible,
+    input logic [NUM_CLASSES-1:0] group_eligible
+);
+
+  // Sample only after the first reset, because random initial state is not the core's
+  logic armed_q = 1'b0;
+  always @(posedge clk_i) begin
+    if (!rst_ni) armed_q <= 1'b1;
+  end
+
+  covergroup cg_drr with function sample (int unsigned event_kind);
+    cp_event: coverpoint event_kind {
+      bins deficit_carried = {0};
+      bins strict_over_group = {1};
+    }
+  endgroup
+
+  cg_drr drr = new;
+
+  always_ff @(posedge clk_i) begin
+    if (armed_q && rst_ni) begin
+      if (drr_start && drr_keep) drr.sample(0);
+      if (start && (strict_eligible != '0) && (group_eligible != '0)) drr.sample(1);
+    end
+  end
+
+endmodule
+
+// Flush of an input while it receives a cell
+module emb_cov_ingress (
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       flush_i,
+    input logic       flush_after_q,
+    input logic [2:0] beat_q
+);
+
+  // Sample only after the first reset, because random initial state is not the core's
+  logic armed_q = 1'b0;
+  always @(posedge clk_i) begin
+    if (!rst_ni) armed_q <= 1'b1;
+  end
+
+  covergroup cg_flush with function sample (int unsigned hit);
+    cp_cell_in_reception: coverpoint hit {bins cell_in_reception = {1};}
+  endgroup
+
+  cg_flush flush = new;
+
+  always_ff @(posedge clk_i) begin
+    if (armed_q && rst_ni && flush_i && !flush_after_q && (beat_q != '0)) flush.sample(1);
+  end
+
+endmodule
+
+// Flush of an input with transfers issued or reading
+module emb_cov_dequeue (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+    input logic xfer_valid_i,
+    input logic busy_0,
+    input logic busy_1,
+    input logic fresh_0,
+    input logic fresh_1
+);
+
+  // Sample only after the first reset, because random initial state is not the core's
+  logic armed_q = 1'b0;
+  always @(posedge clk_i) begin
+    if (!rst_ni) armed_q <= 1'b1;
+  end
+
+  covergroup cg_flush with function sample (int unsigned hit);
+    cp_transfers_in_flight: coverpoint hit {bins transfers_in_flight = {1};}
+  endgroup
+
+  cg_flush flush = new;
+  logic flush_q;
+
+  always_ff @(posedge clk_i) begin
+    flush_q <= rst_ni && flush_i;
+    if (armed_q && rst_ni && flush_i && !flush_q && (busy_0 || busy_1 || fresh_0 || fresh_1 || xfer_valid_i)) begin
+      flush.sample(1);
+    end
+  end
+
+endmodule
+
+// Flush of an input whose multicast cell has copies left
+module emb_cov_mcast
+  import emb_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 32
+) (
+    input logic                                                  clk_i,
+    input logic                                                  rst_ni,
+    input logic [NUM_PORTS-1:0]                                  flush_i,
+    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] served_q
+);
+
+  // Sample only after the first reset, because random initial state is not the core's
+  logic armed_q = 1'b0;
+  always @(posedge clk_i) begin
+    if (!rst_ni) armed_q <= 1'b1;
+  end
+
+  covergroup cg_flush with function sample (int unsigned hit);
+    cp_mcast_residue: coverpoint hit {bins mcast_residue_pending = {1};}
+  endgroup
+
+  cg_flush flush = new;
+  logic [NUM_PORTS-1:0] flush_q;
+
+  always_ff @(posedge clk_i) begin
+    flush_q <= rst_ni ? flush_i : '0;
+    if (armed_q && rst_ni) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (flush_i[i] && !flush_q[i] && (served_q[i] != '0)) flush.sample(1);
+      end
+    end
+  end
+
+endmodule
+
+// Reset of an input in the middle of its flush
+module emb_cov_flush (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_o
+);
+
+  // Sample only after the first reset, because random initial state is not the core's
+  logic armed_q = 1'b0;
+  always @(posedge clk_i) begin
+    if (!rst_ni) armed_q <= 1'b1;
+  end
+
+  covergroup cg_flush with function sample (int unsigned hit);
+    cp_reset: coverpoint hit {bins reset_in_flush = {1};}
+  endgroup
+
+  cg_flush flush = new;
+
+  // Keep the flush seen at the last edge out of reset, so that the first edge in reset sees it
+  logic flush_seen_q;
+
+  always_ff @(posedge clk_i) begin
+    flush_seen_q <= armed_q && rst_ni && flush_o;
+    if (armed_q && !rst_ni && flush_seen_q) flush.sample(1);
+  end
+
+endmodule
+
+// Top level: multicast fanout, commits, memory errors and pauses
+module emb_cov_top
+  import emb_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 32
+) (
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic [PHASE_W-1:0]                    phase_q,
+    input logic [SLOT_W-1:0]                     slot_q,
+    input logic                                  issue_valid,
+    input mcast_xfer_t [NUM_PORTS-1:0]           issue_mcast,
+    input logic                                  commit_write,
+    input ecc_report_t [NUM_PORTS-1:0]           in_data_report,
+    input ecc_report_t [NUM_PORTS-1:0]           in_queue_report,
+    input ecc_report_t [NUM_PORTS-1:0]           out_data_report,
+    input ecc_report_t [NUM_PORTS-1:0]           out_queue_report,
+    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] egress_xoff_i,
+    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_q,
+    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] ingress_xoff_o
+);
+
+  // Sample only after the first reset, because random initial state is not the core's
+  logic armed_q = 1'b0;
+  always @(posedge clk_i) begin
+    if (!rst_ni) armed_q <= 1'b1;
+  end
+
+  covergroup cg_mcast_fanout with function sample (int unsigned size, int unsigned carried,
+                                                     int unsigned plane);
+    cp_size: coverpoint size {
+      bins size_1 = {1};
+      bins size_2 = {2};
+      bins size_3_to_4 = {[3:4]};
+      bins size_5_to_8 = {[5:8]};
+      bins size_9_to_16 = {[9:16]};
+      bins size_17_to_32 = {[17:32]};
+    }
+    cp_residue: coverpoint carried {
+      bins last_copies = {0};
+      bins residue_carried = {1};
+    }
+    cp_plane: coverpoint plane {
+      bins plane_0 = {0};
+      bins plane_1 = {1};
+    }
+    size_x_residue: cross cp_size, cp_residue;
+    size_x_plane: cross cp_size, cp_plane;
+  endgroup
+
+  covergroup cg_commit_engine_cycle with function sample (int unsigned engine_a, int unsigned engine_b);
+    cp_engine_a: coverpoint engine_a {bins cycle[] = {[0:15]};}
+    cp_engine_b: coverpoint engine_b {bins cycle[] = {[0:15]};}
+  endgroup
+
+  covergroup cg_memory_error with function sample (int unsigned kind, int unsigned memory,
+                                                     int unsigned position);
+    cp_kind: coverpoint kind {
+      bins corrected = {0};
+      bins uncorrectable = {1};
+    }
+    cp_memory: coverpoint memory {
+      bins cell_bank = {0};
+      bins link = {1};
+      bins free_list = {2};
+      bins fanout = {3};
+      bins egress_cell_bank = {4};
+      bins egress_link = {5};
+      bins egress_free_list = {6};
+    }
+    cp_position: coverpoint position {
+      bins first_port = {0};
+      bins middle_port = {1};
+      bins last_port = {2};
+    }
+    kind_x_memory_x_position: cross cp_kind, cp_memory, cp_position;
+  endgroup
+
+  covergroup cg_pause_phase with function sample (int unsigned which, int unsigned raised,
+                                                    int unsigned phase);
+    cp_which: coverpoint which {
+      bins egress_pause = {0};
+      bins ingress_pause = {1};
+    }
+    cp_edge: coverpoint raised {
+      bins released = {0};
+      bins raised = {1};
+    }
+    cp_phase: coverpoint phase {bins phase[] = {[0:7]};}
+    which_x_edge_x_phase: cross cp_which, cp_edge, cp_phase;
+  endgroup
+
+  cg_mcast_fanout mcast_fanout = new;
+  cg_commit_engine_cycle commit_engine_cycle = new;
+  cg_memory_error memory_error = new;
+  cg_pause_phase pause_phase = new;
+
+  function automatic int unsigned position_of(input int unsigned port);
+    if (port == 0) return 0;
+    if (port == NUM_PORTS - 1) return 2;
+    return 1;
+  endfunction
+
+  function automatic int unsigned ones(input logic [MAX_PORTS-1:0] bits);
+    int unsigned count;
+    count = 0;
+    for (int k = 0; k < MAX_PORTS; k++) count += int'(bits[k]);
+    return count;
+  endfunction
+
+  // Sample a report that logged an error
+  function automatic void sample_report(input ecc_report_t report, input int unsigned port);
+    if (report.log_valid) begin
+      memory_error.sample(int'(report.log_uncorrectable), int'(report.log_mem), position_of(port));
+    end
+  endfunction
+
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] ingress_xoff_q;
+  int unsigned                           run_cycle;
+
+  assign run_cycle = int'(phase_q) + (slot_q[0] ? 8 : 0);
+
+  always_ff @(posedge clk_i) begin
+    ingress_xoff_q <= rst_ni ? ingress_xoff_o : '0;
+    if (armed_q && rst_ni) begin
+      if (issue_valid) begin
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          if (issue_mcast[i].valid && (issue_mcast[i].dest != '0)) begin
+            mcast_fanout.sample(ones(issue_mcast[i].dest), int'(!issue_mcast[i].last),
+                                int'(issue_mcast[i].head_bank));
+          end
+        end
+      end
+
+      // Engine A starts on even slots and engine B on odd slots
+      if (commit_write) commit_engine_cycle.sample(run_cycle, (run_cycle + 8) % 16);
+
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        sample_report(in_data_report[p], p);
+        sample_report(in_queue_report[p], p);
+        sample_report(out_data_report[p], p);
+        sample_report(out_queue_report[p], p);
+      end
+
+      if ((egress_xoff_i & ~pause_q) != '0) pause_phase.sample(0, 1, int'(phase_q));
+      if ((~egress_xoff_i & pause_q) != '0) pause_phase.sample(0, 0, int'(phase_q));
+      if ((ingress_xoff_o & ~ingress_xoff_q) != '0) pause_phase.sample(1, 1, int'(phase_q));
+      if ((~ingress_xoff_o & ingress_xoff_q) != '0) pause_phase.sample(1, 0, int'(phase_q));
+    end
+  end
+
+endmodule
+
+bind emb_match_engine emb_cov_engine #(
+    .NUM_PORTS(NUM_PORTS)
+) u_cov (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .accept_go_q (accept_go_q),
+    .iter_band_q (iter_band_q),
+    .total_iter_q(total_iter_q),
+    .accept_valid(accept_valid)
+);
+
+bind emb_rb_slice emb_cov_slice #(
+    .NUM_PORTS(NUM_PORTS)
+) u_cov (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .issue_i        (issue_i),
+    .issue_hit      (issue_hit),
+    .issue_write    (issue_write),
+    .issue_output   (issue_output),
+    .issue_cls      (issue_cls),
+    .issue_best_band(issue_best_band),
+    .issue_count    (issue_count),
+    .issue_cocc     (issue_cocc),
+    .issue_head     (issue_head),
+    .issue_band     (issue_band),
+    .match_valid_i  (match_valid_i),
+    .match_output_i (match_output_i),
+    .sweep_active   (sweep_active),
+    .sweep_cls      (sweep_cls),
+    .sweep_promote  (sweep_promote),
+    .used           (u_credit.used_q),
+    .total          (u_credit.total_q),
+    .reserve        (u_credit.reserve_i),
+    .pool           (u_credit.pool)
+);
+
+bind emb_egress_sched emb_cov_sched u_cov (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .start          (start),
+    .drr_start      (drr_start),
+    .drr_keep       (drr_keep),
+    .strict_eligible(strict_eligible),
+    .group_eligible (group_eligible)
+);
+
+bind emb_ingress_port emb_cov_ingress u_cov (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .flush_i      (flush_i),
+    .flush_after_q(flush_after_q),
+    .beat_q       (beat_q)
+);
+
+bind emb_dequeue_seq emb_cov_dequeue u_cov (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (flush_i),
+    .xfer_valid_i(xfer_valid_i),
+    .busy_0      (g_bank[0].read_busy_q),
+    .busy_1      (g_bank[1].read_busy_q),
+    .fresh_0     (g_bank[0].read_fresh_q),
+    .fresh_1     (g_bank[1].read_fresh_q)
+);
+
+bind emb_mcast_sched emb_cov_mcast #(
+    .NUM_PORTS(NUM_PORTS)
+) u_cov (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .flush_i (flush_i),
+    .served_q(served_q)
+);
+
+bind emb_voq_flush emb_cov_flush u_cov (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .flush_o(flush_o)
+);
+
+bind emb_cioq emb_cov_top #(
+    .NUM_PORTS(NUM_PORTS)
+) u_cov (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .phase_q         (phase_q),
+    .slot_q          (slot_q),
+    .issue_valid     (issue_valid),
+    .issue_mcast     (issue_mcast),
+    .commit_write    (u_ctrl.commit_write),
+    .in_data_report  (in_data_report),
+    .in_queue_report (in_queue_report),
+    .out_data_report (out_data_report),
+    .out_queue_report(out_queue_report),
+    .egress_xoff_i   (egress_xoff_i),
+    .pause_q         (pause_q),
+    .ingress_xoff_o  (ingress_xoff_o)
+);
