@@ -13,6 +13,7 @@
 #include <unordered_map>
 
 #include "tb_env.h"
+#include "tb_tests_cov.h"
 
 namespace tb {
 
@@ -2760,6 +2761,11 @@ const TestEntry kTests[] = {
     {"flush_fanout", test_flush_fanout},
     {"irq_registers", test_irq_registers},
     {"flush_reset", test_flush_reset},
+    {"cov_port_toggles", test_cov_port_toggles},
+    {"cov_commit_cycles", test_cov_commit_cycles},
+    {"cov_bands_iterations", test_cov_bands_iterations},
+    {"cov_mcast_fanout", test_cov_mcast_fanout},
+    {"cov_memory_positions", test_cov_memory_positions},
     {"random_mcast_uniform", [](Env& env) { random_mcast(env, Pattern::kUniform, 0.5); }},
     {"random_mcast_nonuniform", [](Env& env) { random_mcast(env, Pattern::kNonuniform, 0.5); }},
     {"random_mcast_bursty", [](Env& env) { random_mcast(env, Pattern::kBursty, 0.5); }},

@@ -1,0 +1,15 @@
+// Top-level tests that close coverage
+
+#pragma once
+
+#include "tb_env.h"
+
+namespace tb {
+
+void test_cov_port_toggles(Env& env);
+void test_cov_commit_cycles(Env& env);
+void test_cov_bands_iterations(Env& env);
+void test_cov_mcast_fanout(Env& env);
+void test_cov_memory_positions(Env& env);
+
+}  // namespace tb
