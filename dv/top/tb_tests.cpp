@@ -2766,6 +2766,8 @@ const TestEntry kTests[] = {
     {"cov_bands_iterations", test_cov_bands_iterations},
     {"cov_mcast_fanout", test_cov_mcast_fanout},
     {"cov_memory_positions", test_cov_memory_positions},
+    {"cov_engine_iterations", test_cov_engine_iterations},
+    {"cov_free_list_positions", test_cov_free_list_positions},
     {"random_mcast_uniform", [](Env& env) { random_mcast(env, Pattern::kUniform, 0.5); }},
     {"random_mcast_nonuniform", [](Env& env) { random_mcast(env, Pattern::kNonuniform, 0.5); }},
     {"random_mcast_bursty", [](Env& env) { random_mcast(env, Pattern::kBursty, 0.5); }},

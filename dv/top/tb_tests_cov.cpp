@@ -23,6 +23,8 @@ void note(const char* format, ...) {
   std::fflush(stdout);
 }
 
+constexpr int kLinkBits = 9 + 10;  // next cell of the sublist and its arrival stamp
+
 void drain_and_check(Env& env, uint64_t bound = 60000) {
   env.drain(bound);
   note("drained: %zu cells delivered", env.deliveries.size());
@@ -91,6 +93,22 @@ void test_cov_port_toggles(Env& env) {
   }
   drain_and_check(env);
 
+  // With both levels at 1 one allocated cell raises the ingress pause, and a framing error releases
+  // it at the cell's end. Gaps spread both edges over the phases.
+  write_and_commit(env, {{reg::kXoffLevel, 1}, {reg::kXonLevel, 1}});
+  env.gap_probability = 0.4;
+  env.gap_max = 7;
+  for (int round = 0; round < 8; ++round) {
+    for (int input = 0; input < ports; ++input) {
+      env.send(input, (input + 1) % ports, round % emb::kClasses, CellKind::kShort, 2 + (round + input) % 6);
+    }
+  }
+  env.run_until([&] { return env.ingress_idle(); }, 20000, "the framing errors to be sent");
+  env.run(40);
+  env.gap_probability = 0.0;
+  note("ingress pauses raised and released by cells with framing errors");
+  drain_and_check(env);
+
   // One cell with an uncorrectable egress row at every output
   if (env.options.ecc_en) {
     for (int port = 0; port < ports; ++port) env.tready_force[port] = 0;
@@ -119,6 +137,93 @@ void test_cov_port_toggles(Env& env) {
   }
 }
 
+// Every pointer at its reset value and a request from every input to every output in one band,
+// so that each iteration of the first runs matches one more pair
+void test_cov_engine_iterations(Env& env) {
+  const int ports = env.num_ports;
+  for (int band = 1; band <= 5; ++band) {
+    env.reset();
+    const int cells = band == 5 ? 1 : band;
+    const uint32_t count = band == 5 ? 1 : static_cast<uint32_t>(band);
+    write_and_commit(env, {{reg::kThreshCount, count},
+                           {reg::kThresh0, 1},
+                           {reg::kThresh0 + 4, 2},
+                           {reg::kThresh0 + 8, 3},
+                           {reg::kThresh0 + 12, 4},
+                           {reg::kAgeLimit, band == 5 ? 1u : 1023u},
+                           {reg::kCaps, 0x0808}});
+
+    // Fill every queue of class 0 behind a pause, so that no run sees a request
+    for (int port = 0; port < ports; ++port) env.egress_xoff[port] = 1;
+    for (int round = 0; round < cells; ++round) {
+      for (int output = 0; output < ports; ++output) {
+        for (int input = 0; input < ports; ++input) env.send(input, output, 0);
+      }
+    }
+    env.run_until([&] { return env.ingress_idle(); }, 200000, "every queue to be filled");
+    env.run(8 * 8);
+    for (int port = 0; port < ports; ++port) env.egress_xoff[port] = 0;
+    env.run(8 * 4);
+    note("band %d: %d cells in every queue released at once", band, cells);
+    env.drain(200000);
+    env.check_drop_counters();
+  }
+  note("%zu cells delivered", env.deliveries.size());
+}
+
+// Free-list words in error at the first and the last port. Every word of a list is written once
+// before it is flipped, because a word never written is never read.
+void test_cov_free_list_positions(Env& env) {
+  env.reset();
+  env.check(env.options.ecc_en, "this test needs a build with ECC_EN set");
+  const int ports = env.num_ports;
+  const int ends[] = {0, ports - 1};
+
+  for (int input : ends) {
+    // Send cells in pairs to one queue, so that both banks take their share
+    for (int n = 0; n < 2 * kInputBankCells + 64; ++n) env.send(input, (n / 2) % ports, (n / 2) % emb::kClasses);
+    env.run_until([&] { return env.outstanding() == 0 && env.ingress_idle(); }, 60000, "the fill traffic to drain");
+
+    // One flipped bit in every word of the bank 0 list, read by the next allocation from bank 0
+    for (int position = 0; position < kInputBankCells; ++position) {
+      env.check(env.inject_free_error(input, 0, position, {0}), "cannot flip an input free-list word");
+    }
+    uint64_t probe = env.send(input, (input + 1) % ports, 1);
+    env.run_until([&] { return !env.expected.count(probe); }, 4000, "the probe cell to leave");
+    env.settle_unplaced_errors();
+    note("input %d: corrected free-list words", input);
+
+    // Two flipped bits in every word of the bank 1 list flush the input at the next allocation from
+    // bank 1, the second cell of a queue. The model-only build cannot place that read.
+    if (!env.options.model_only) {
+      for (int position = 0; position < kInputBankCells; ++position) {
+        env.check(env.inject_free_error(input, 1, position, {0, 1}), "cannot flip an input free-list word");
+      }
+      const size_t before = env.flushes.size();
+      env.send(input, (input + 2) % ports, 2);
+      env.send(input, (input + 2) % ports, 2);
+      env.run(8 * 30);
+      env.check(env.flushes.size() > before, "no flush from the bank 1 free list of input " + std::to_string(input));
+      note("input %d: uncorrectable free-list word flushed the input", input);
+    }
+  }
+
+  // Egress free lists, corrected only, because an uncorrectable word there is fatal
+  for (int output : ends) {
+    const int fill = 3 * kEgressBankCells;
+    for (int n = 0; n < fill; ++n) env.send((output + 1 + n % 6) % ports, output, n % emb::kClasses);
+    env.run_until([&] { return env.outstanding() == 0 && env.ingress_idle(); }, 60000, "the fill traffic to drain");
+    for (int position = 0; position < kEgressBankCells; ++position) {
+      env.check(env.inject_egress_free_error(output, 0, position, {0}), "cannot flip an egress free-list word");
+    }
+    uint64_t probe = env.send((output + 1) % ports, output, 1);
+    env.run_until([&] { return !env.expected.count(probe); }, 4000, "the probe cell to leave");
+    env.settle_unplaced_errors();
+    note("output %d: corrected egress free-list words", output);
+  }
+  drain_and_check(env);
+}
+
 // Commit writes that complete in every cycle of both engines' runs
 void test_cov_commit_cycles(Env& env) {
   env.reset();
@@ -142,17 +247,35 @@ void test_cov_bands_iterations(Env& env) {
                          {reg::kThresh0, 1},
                          {reg::kThresh0 + 4, 2},
                          {reg::kThresh0 + 8, 3},
-                         {reg::kThresh0 + 12, 4},
-                         {reg::kAgeLimit, 6}});
-  TrafficConfig config;
-  config.load = 1.0;
-  config.class_weight = {1, 1, 1, 1};
-  env.start_traffic(config, env.options.seed);
-  const uint32_t caps[] = {0x0801, 0x0802, 0x0808, 0x0604};
-  for (uint32_t value : caps) {
-    write_and_commit(env, {{reg::kCaps, value}});
-    env.run(8 * 300);
-    note("caps 0x%04x: %zu delivered, %zu outstanding", value, env.deliveries.size(), env.outstanding());
+                         {reg::kThresh0 + 12, 4}});
+
+  // Sections of age limit, caps, load and traffic model: promotion fills the top band, a long age
+  // limit leaves the threshold bands to run first, and small band caps push the lower bands to
+  // later iterations
+  struct Section {
+    uint32_t age_limit;
+    uint32_t caps;
+    double load;
+    Pattern pattern;
+  };
+  const Section sections[] = {
+      {6, 0x0801, 1.0, Pattern::kUniform},     {6, 0x0802, 1.0, Pattern::kUniform},
+      {6, 0x0808, 1.0, Pattern::kUniform},     {1023, 0x0801, 1.0, Pattern::kUniform},
+      {1023, 0x0802, 1.0, Pattern::kBursty},   {1023, 0x0808, 0.7, Pattern::kUniform},
+      {1023, 0x0801, 0.5, Pattern::kUniform},  {3, 0x0802, 0.9, Pattern::kBursty},
+      {1023, 0x0604, 0.9, Pattern::kNonuniform},
+  };
+  int index = 0;
+  for (const Section& section : sections) {
+    write_and_commit(env, {{reg::kAgeLimit, section.age_limit}, {reg::kCaps, section.caps}});
+    TrafficConfig config;
+    config.pattern = section.pattern;
+    config.load = section.load;
+    config.class_weight = {1, 1, 1, 1};
+    env.start_traffic(config, env.options.seed + static_cast<uint64_t>(index++));
+    env.run(8 * 200);
+    note("age limit %u, caps 0x%04x, load %.1f: %zu delivered, %zu outstanding", section.age_limit, section.caps,
+         section.load, env.deliveries.size(), env.outstanding());
   }
   env.stop_traffic();
   drain_and_check(env, 200000);
@@ -231,6 +354,58 @@ void test_cov_memory_positions(Env& env) {
       env.run(8 * 10);
       note("output %d: %d flipped bits in an egress row", output, flips);
     }
+  }
+
+  // Input link memories: the head's entry names the third cell of the queue and is read at its pop.
+  // Two flipped bits flush the input.
+  for (int input : positions) {
+    const int output = (input + 3) % ports;
+    for (int flips = 1; flips <= 2; ++flips) {
+      env.egress_xoff[output] = static_cast<uint8_t>(1 << cls);
+      std::vector<uint64_t> ids;
+      for (int k = 0; k < 3; ++k) ids.push_back(env.send(input, output, cls));
+      wait_linked(env, ids);
+      std::vector<int> bits = flips == 1 ? std::vector<int>{kLinkBits} : std::vector<int>{0, 2};
+      env.check(env.inject_link_error(ids[0], bits), "cannot flip the link entry of the held head");
+      env.egress_xoff[output] = 0;
+      env.run(8 * 20);
+      note("input %d: %d flipped bits in a link entry, %zu flushes so far", input, flips, env.flushes.size());
+    }
+  }
+
+  // Fanout RAMs: flip the bitmap between allocation and linking, with the ingress idle so that
+  // the cell ends seven cycles after it starts
+  if (env.options.mcast_en) {
+    for (int input : positions) {
+      const uint32_t bitmap = (1u << ((input + 1) % ports)) | (1u << ((input + 2) % ports));
+      for (int flips = 1; flips <= 2; ++flips) {
+        env.run_until([&] { return env.ingress_idle(); }, 4000, "the ingress drivers to empty");
+        const int64_t start = env.cycle() + 1;
+        const uint64_t id = env.send_multicast(input, bitmap, cls);
+        while (env.cycle() < start + 7) env.step();
+        env.check(env.expected.at(id).last_beat_cycle == static_cast<uint64_t>(start + 7),
+                  "the multicast cell did not end in the cycle planned");
+        std::vector<int> bits = flips == 1 ? std::vector<int>{1} : std::vector<int>{1, 3};
+        env.check(env.inject_fanout_error(id, bits), "cannot flip the bitmap of the multicast cell");
+        env.run(8 * 20);
+        note("input %d: %d flipped bits in a bitmap word", input, flips);
+      }
+    }
+  }
+
+  // Egress link memory: the fourth of five held copies names the fifth and is read when it starts
+  for (int output : positions) {
+    const int input = (output + 4) % ports;
+    env.tready_force[output] = 0;
+    const uint64_t before = env.issue_count[input][output];
+    std::vector<uint64_t> ids;
+    for (int k = 0; k < 5; ++k) ids.push_back(env.send(input, output, cls));
+    env.run_until([&] { return env.issue_count[input][output] >= before + 5; }, 4000, "five cells issued");
+    env.run(40);
+    env.check(env.inject_egress_link_error(ids[3], output, {0}), "cannot flip the egress link entry");
+    env.tready_force[output] = -1;
+    env.run(8 * 20);
+    note("output %d: one flipped bit in an egress link entry", output);
   }
   drain_and_check(env);
 }

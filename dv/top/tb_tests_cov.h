@@ -11,5 +11,7 @@ void test_cov_commit_cycles(Env& env);
 void test_cov_bands_iterations(Env& env);
 void test_cov_mcast_fanout(Env& env);
 void test_cov_memory_positions(Env& env);
+void test_cov_engine_iterations(Env& env);
+void test_cov_free_list_positions(Env& env);
 
 }  // namespace tb
