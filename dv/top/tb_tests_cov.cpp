@@ -224,6 +224,28 @@ void test_cov_free_list_positions(Env& env) {
   drain_and_check(env);
 }
 
+// Caps and threshold counts outside their range, which the commit limits
+void test_cov_config_limits(Env& env) {
+  env.reset();
+  TrafficConfig config;
+  config.load = 0.8;
+  config.class_weight = {1, 1, 1, 1};
+  env.start_traffic(config, env.options.seed);
+  const uint32_t settings[][2] = {{0x0000, 0}, {0x0F0F, 7}, {0x0900, 5}, {0x000C, 0}};
+  for (const auto& setting : settings) {
+    write_and_commit(env, {{reg::kCaps, setting[0]}, {reg::kThreshCount, setting[1]}});
+    env.run(8 * 100);
+    note("caps 0x%04x, threshold count %u: %zu delivered", setting[0], setting[1], env.deliveries.size());
+  }
+  env.stop_traffic();
+
+  // Address bit 0 is set only by an unaligned access, which is unmapped
+  bool error = false;
+  env.apb_read(0x005, &error);
+  env.check(error, "an unaligned read completed without pslverr_o");
+  drain_and_check(env);
+}
+
 // Commit writes that complete in every cycle of both engines' runs
 void test_cov_commit_cycles(Env& env) {
   env.reset();

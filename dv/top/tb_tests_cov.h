@@ -13,5 +13,6 @@ void test_cov_mcast_fanout(Env& env);
 void test_cov_memory_positions(Env& env);
 void test_cov_engine_iterations(Env& env);
 void test_cov_free_list_positions(Env& env);
+void test_cov_config_limits(Env& env);
 
 }  // namespace tb
