@@ -246,6 +246,31 @@ void test_cov_config_limits(Env& env) {
   drain_and_check(env);
 }
 
+// Framing errors beside transfers of the same input once its fill counters are spent, so that a
+// release and a read free meet and the next allocation takes the cell held aside
+void test_cov_free_list_skid(Env& env) {
+  env.reset();
+  const int ports = env.num_ports;
+  const int input = 1;
+  for (int n = 0; n < 2 * kInputBankCells + 64; ++n) env.send(input, (n / 2) % ports, 0);
+  env.run_until([&] { return env.outstanding() == 0 && env.ingress_idle(); }, 60000, "the fill traffic to drain");
+  note("every cell of both banks of input %d used once", input);
+
+  env.gap_probability = 0.2;
+  env.gap_max = 3;
+  for (int n = 0; n < 1200; ++n) {
+    const int output = (input + 1 + n % 3) % ports;
+    if (n % 4 == 3) {
+      env.send(input, output, 1, CellKind::kShort, 2 + n % 6);
+    } else {
+      env.send(input, output, n % emb::kClasses);
+    }
+  }
+  env.run_until([&] { return env.ingress_idle(); }, 200000, "the mixed cells to be sent");
+  env.gap_probability = 0.0;
+  drain_and_check(env);
+}
+
 // Commit writes that complete in every cycle of both engines' runs
 void test_cov_commit_cycles(Env& env) {
   env.reset();
@@ -389,6 +414,12 @@ void test_cov_memory_positions(Env& env) {
       wait_linked(env, ids);
       std::vector<int> bits = flips == 1 ? std::vector<int>{kLinkBits} : std::vector<int>{0, 2};
       env.check(env.inject_link_error(ids[0], bits), "cannot flip the link entry of the held head");
+
+      // Keep cells arriving back to back, so that a header is checked during the flush
+      if (flips == 2) {
+        env.run_to_phase(2);
+        for (int k = 0; k < 6; ++k) env.send(input, (input + 5) % ports, 0);
+      }
       env.egress_xoff[output] = 0;
       env.run(8 * 20);
       note("input %d: %d flipped bits in a link entry, %zu flushes so far", input, flips, env.flushes.size());

@@ -14,5 +14,6 @@ void test_cov_memory_positions(Env& env);
 void test_cov_engine_iterations(Env& env);
 void test_cov_free_list_positions(Env& env);
 void test_cov_config_limits(Env& env);
+void test_cov_free_list_skid(Env& env);
 
 }  // namespace tb
