@@ -42,14 +42,15 @@ COV_UNIT_BINS = $(COV_UNITS)/unit-engine/ports4/Vengine_tb $(COV_UNITS)/unit-mca
 coverage-units:
 	$(MAKE) --no-print-directory BUILD=$(COV_UNITS) VFLAGS="$(VFLAGS) --coverage-line --coverage-user" $(COV_UNIT_BINS)
 
-# Run every top-level test on the three builds and every unit testbench, each writing its own
-# data file, then merge them, annotate the sources and summarize. A failed test or an unreadable
-# report fails the target after the summary is written.
+# Run every top-level test at 8 ports, all but the four 20,000-slot target measurements at 32
+# ports, the lean list and the unit testbenches, each writing its own data file, then merge them,
+# annotate the sources and summarize. A failed test or an unreadable report fails the target
+# after the summary is written.
 coverage: $(COV_TOP_BIN) $(COV_TOP_8P_BIN) $(COV_TOP_LEAN_BIN) coverage-units
 	@rm -rf $(COV_DATA) && mkdir -p $(COV_DATA)/top32 $(COV_DATA)/top8 $(COV_DATA)/lean $(COV_DATA)/unit
 	@start=$$(date +%s); status=0; \
-	EMB_COVERAGE_DIR=$(abspath $(COV_DATA))/top32 $(TOP_DIR)/run_tests.sh $(COV_TOP_BIN) $(COV_BUILD)/top32 \
-	  $(JOBS) +verilator+rand+reset+2 || status=1; \
+	EMB_COVERAGE_DIR=$(abspath $(COV_DATA))/top32 TESTS="$$($(COV_TOP_BIN) --list | grep -v '^target_' | tr '\n' ' ')" \
+	  $(TOP_DIR)/run_tests.sh $(COV_TOP_BIN) $(COV_BUILD)/top32 $(JOBS) +verilator+rand+reset+2 || status=1; \
 	EMB_COVERAGE_DIR=$(abspath $(COV_DATA))/top8 $(TOP_DIR)/run_tests.sh $(COV_TOP_8P_BIN) $(COV_BUILD)/top8 \
 	  $(JOBS) +verilator+rand+reset+2 || status=1; \
 	EMB_COVERAGE_DIR=$(abspath $(COV_DATA))/lean TESTS="$(TOP_LEAN_TESTS)" $(TOP_DIR)/run_tests.sh \

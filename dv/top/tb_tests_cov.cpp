@@ -224,7 +224,7 @@ void test_cov_free_list_positions(Env& env) {
   drain_and_check(env);
 }
 
-// Caps and threshold counts outside their range, which the commit limits
+// Caps, threshold counts and quanta outside their range, which the commit limits
 void test_cov_config_limits(Env& env) {
   env.reset();
   TrafficConfig config;
@@ -237,6 +237,11 @@ void test_cov_config_limits(Env& env) {
     env.run(8 * 100);
     note("caps 0x%04x, threshold count %u: %zu delivered", setting[0], setting[1], env.deliveries.size());
   }
+
+  // Quanta of 0 act as 1, here with every class in the deficit round robin group
+  write_and_commit(env, {{reg::kQuantum, 0}, {reg::kEgressMode, 0}});
+  env.run(8 * 100);
+  note("quanta of 0 committed: %zu delivered", env.deliveries.size());
   env.stop_traffic();
 
   // Address bit 0 is set only by an unaligned access, which is unmapped
