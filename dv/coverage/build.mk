@@ -46,11 +46,19 @@ coverage-units:
 # ports, the lean list and the unit testbenches, each writing its own data file, then merge them,
 # annotate the sources and summarize. A failed test or an unreadable report fails the target
 # after the summary is written.
-coverage: $(COV_TOP_BIN) $(COV_TOP_8P_BIN) $(COV_TOP_LEAN_BIN) coverage-units
+# COVERAGE_32=0 leaves out the 32-port build, whose compile takes over an hour at two jobs
+COVERAGE_32 ?= 1
+COV_TOP32_RUN = $(if $(filter 1,$(COVERAGE_32)),$(COV_TOP_BIN))
+
+coverage: $$(COV_TOP32_RUN) $(COV_TOP_8P_BIN) $(COV_TOP_LEAN_BIN) coverage-units
 	@rm -rf $(COV_DATA) && mkdir -p $(COV_DATA)/top32 $(COV_DATA)/top8 $(COV_DATA)/lean $(COV_DATA)/unit
 	@start=$$(date +%s); status=0; \
-	EMB_COVERAGE_DIR=$(abspath $(COV_DATA))/top32 TESTS="$$($(COV_TOP_BIN) --list | grep -v '^target_' | tr '\n' ' ')" \
-	  $(TOP_DIR)/run_tests.sh $(COV_TOP_BIN) $(COV_BUILD)/top32 $(JOBS) +verilator+rand+reset+2 || status=1; \
+	if [ "$(COVERAGE_32)" = 1 ]; then \
+	  EMB_COVERAGE_DIR=$(abspath $(COV_DATA))/top32 TESTS="$$($(COV_TOP_BIN) --list | grep -v '^target_' | tr '\n' ' ')" \
+	    $(TOP_DIR)/run_tests.sh $(COV_TOP_BIN) $(COV_BUILD)/top32 $(JOBS) +verilator+rand+reset+2 || status=1; \
+	else \
+	  echo "coverage: the 32-port build is left out (COVERAGE_32=$(COVERAGE_32))"; \
+	fi; \
 	EMB_COVERAGE_DIR=$(abspath $(COV_DATA))/top8 $(TOP_DIR)/run_tests.sh $(COV_TOP_8P_BIN) $(COV_BUILD)/top8 \
 	  $(JOBS) +verilator+rand+reset+2 || status=1; \
 	EMB_COVERAGE_DIR=$(abspath $(COV_DATA))/lean TESTS="$(TOP_LEAN_TESTS)" $(TOP_DIR)/run_tests.sh \
@@ -66,6 +74,7 @@ coverage: $(COV_TOP_BIN) $(COV_TOP_8P_BIN) $(COV_TOP_LEAN_BIN) coverage-units
 	verilator_coverage --write $(COV_MERGED) $$(find $(COV_DATA) -name '*.dat' | sort) || status=1; \
 	rm -rf $(COV_BUILD)/annotated; \
 	verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_MERGED) > /dev/null || status=1; \
-	python3 $(COV_DIR)/report.py $(COV_MERGED) $(COV_DIR)/toggle_exclusions.txt $(COV_BUILD)/report.txt || status=1; \
+	python3 $(COV_DIR)/report.py $(COV_MERGED) $(COV_DIR)/line_exclusions.txt $(COV_DIR)/toggle_exclusions.txt \
+	  $(COV_BUILD)/report.txt || status=1; \
 	echo "coverage: tests and report took $$(( $$(date +%s) - start )) s"; \
 	exit $$status

@@ -38,7 +38,7 @@ def parse(path):
 
 
 def read_reasons(path):
-    """Toggle exclusions: one 'signal[bit]:edge' pattern and its reason per line."""
+    """Exclusions: one pattern ('unit:line:kind' or 'signal[bit]:edge') and its reason per line."""
     reasons = []
     with open(path, encoding="utf-8") as table:
         for number, line in enumerate(table, 1):
@@ -53,12 +53,13 @@ def read_reasons(path):
 
 
 def main():
-    if len(sys.argv) != 4:
-        fail("usage: report.py MERGED_DAT TOGGLE_EXCLUSIONS OUTPUT")
-    data_path, exclusion_path, output_path = sys.argv[1:]
+    if len(sys.argv) != 5:
+        fail("usage: report.py MERGED_DAT LINE_EXCLUSIONS TOGGLE_EXCLUSIONS OUTPUT")
+    data_path, line_exclusion_path, exclusion_path, output_path = sys.argv[1:]
     exclusions = read_reasons(exclusion_path)
+    line_exclusions = read_reasons(line_exclusion_path)
 
-    units = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+    units = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "excluded": 0})
     unhit = collections.defaultdict(list)
     toggles = collections.defaultdict(lambda: [0, 0, 0])  # points, hit, excluded
     toggle_missing = []
@@ -99,8 +100,15 @@ def main():
 
     for (unit, line, column, kind, arm), hit in sorted(places.items()):
         units[unit][arm][0] += 1
+        name = f"{unit}:{line}:{kind}"
         if hit:
             units[unit][arm][1] += 1
+            continue
+        for pattern, _, used in line_exclusions:
+            if pattern.fullmatch(name):
+                units[unit]["excluded"] += 1
+                used[0] += 1
+                break
         else:
             unhit[unit].append(f"{line}:{kind}")
 
@@ -110,33 +118,37 @@ def main():
         fail("no port toggle point in the data")
     if not groups:
         fail("no functional coverage in the data")
-    for pattern, reason, used in exclusions:
+    for pattern, reason, used in exclusions + line_exclusions:
         if not used[0]:
-            fail(f"toggle exclusion {pattern.pattern} matches no unhit point")
+            fail(f"exclusion {pattern.pattern} matches no unhit point")
 
     out = []
     status = 0
-    out.append("Line and branch coverage per unit")
-    out.append(f"{'unit':24} {'lines':>13} {'branches':>13} {'both':>7}  status")
-    all_points = [0, 0]
+    # Coverage of a unit: hit points over its points less the excluded ones
+    out.append("Line and branch coverage per unit (points hit / points; excluded points have a written reason)")
+    out.append(f"{'unit':22} {'lines':>11} {'branches':>11} {'excluded':>8} {'raw':>7} {'covered':>8}  status")
+    all_points = [0, 0, 0]
     for unit in sorted(units):
-        lines, branches = units[unit]["line"], units[unit]["branch"]
+        lines, branches, excluded = units[unit]["line"], units[unit]["branch"], units[unit]["excluded"]
         total = lines[0] + branches[0]
         hit = lines[1] + branches[1]
-        all_points[0] += total
-        all_points[1] += hit
-        percent = 100.0 * hit / total
+        all_points = [a + b for a, b in zip(all_points, (total, hit, excluded))]
+        percent = 100.0 * hit / (total - excluded) if total > excluded else 100.0
         ok = percent >= LINE_TARGET
         status |= 0 if ok else 1
         branch_text = f"{branches[1]}/{branches[0]}" if branches[0] else "-"
-        out.append(f"{unit:24} {lines[1]:>6}/{lines[0]:<6} {branch_text:>13} {percent:6.1f}%  "
-                   f"{'met' if ok else 'MISSED'}")
-    out.append(f"{'all units':24} {'':>13} {'':>13} {100.0 * all_points[1] / all_points[0]:6.1f}%")
+        out.append(f"{unit:22} {lines[1]:>5}/{lines[0]:<5} {branch_text:>11} {excluded:>8} "
+                   f"{100.0 * hit / total:6.1f}% {percent:7.1f}%  {'met' if ok else 'MISSED'}")
+    out.append(f"{'all units':22} {'':>11} {'':>11} {all_points[2]:>8} {100.0 * all_points[1] / all_points[0]:6.1f}% "
+               f"{100.0 * all_points[1] / (all_points[0] - all_points[2]):7.1f}%")
 
     out.append("")
-    out.append("Unhit line and branch points (line:kind)")
+    out.append("Unhit line and branch points without an exclusion (line:kind)")
     for unit in sorted(unhit):
         out.append(f"  {unit}: {' '.join(unhit[unit])}")
+    out.append("Exclusions")
+    for pattern, reason, used in line_exclusions:
+        out.append(f"  {pattern.pattern} ({used[0]} points): {reason}")
 
     out.append("")
     out.append("Port toggle coverage, both edges of every bit")
