@@ -365,3 +365,153 @@ The multicast credit recheck case, where the last bank credit is taken by the
 previous matching's unicast pair just before a multicast issue, is not forced
 by a directed test. The random multicast runs reach it, and the lockstep
 comparison of ``issue_mcast`` checks every copy against the model.
+
+Coverage
+--------
+
+``make coverage`` measures line, branch, port toggle and functional coverage.
+It builds the core with the testbench and the reference model three times with
+Verilator's ``--coverage-line`` and ``--coverage-user`` (32 ports, 8 ports and
+the lean 8-port build, into ``build/coverage``), and the unit testbenches at
+their small sizes (the four VOQ buffer variants, the engine, the multicast
+scheduler and the request builder at 4 ports, and the statistics block at 32
+and 3 ports). It then runs every top-level test at 8 ports, every test but the
+four ``target_*`` measurements at 32 ports, the lean list and each unit
+testbench. Every run writes its own data file, ``verilator_coverage`` merges
+them into ``build/coverage/coverage.dat`` and writes the annotated sources to
+``build/coverage/annotated``, and ``dv/coverage/report.py`` writes the summary
+to ``build/coverage/report.txt``. A failed test, a line of the data file that
+the script cannot read or a missing section fails the target, after the
+summary is written. ``COVERAGE_32=0`` leaves out the 32-port build, whose
+coverage compile takes more than 55 minutes at two jobs.
+
+A line or branch point is one place in an RTL source: a block of statements,
+or one arm of an ``if``, ``case`` or ``?:``. A point counts as hit when any
+build, parameter set or instance hit it. The target is 90% of the line and
+branch points of every unit (source file). Points that no test can reach, or
+that Verilator cannot count, are listed with their reason in
+``dv/coverage/line_exclusions.txt`` and left out of the covered figure, and the
+summary gives the raw figure beside it. An exclusion that matches no unhit
+point fails the target, so the list cannot go stale. Verilator never counts an
+``if`` arm whose only statement is ``return``, even when the arm runs, so such
+arms are listed with the test that runs them.
+
+Port toggles are counted by the harness, which compares every bit of every
+port with its value in the cycle before and records both edges as toggle
+points in the same data file. ``clk_i`` is not sampled. Verilator's own toggle
+coverage would instrument every signal of the core. Toggle points that no test
+can reach are listed with their reason in ``dv/coverage/toggle_exclusions.txt``,
+and any other unhit toggle point fails the target.
+
+Functional coverage is written as covergroups with plain crosses in
+``dv/coverage/emb_cov.sv``, bound into the units only in coverage builds, and
+read from the merged data file. Each bin counts once it is sampled.
+
+=========================== ===================================================================
+Covergroup                  Bins
+=========================== ===================================================================
+cg_grant_band_iteration     Band (1 to 5) of every accepted pair crossed with the iteration
+                            (0 to 7) of its engine's run
+cg_issue_band_class         Band (1 to 5) of every issued queue that moves a cell, crossed
+                            with its class
+cg_mcast_fanout             Copies sent by one multicast issue (1, 2, 3 to 4, 5 to 8, 9 to 16,
+                            17 to 32), crossed with whether a residue is carried and with the
+                            plane
+cg_issue_credit             Credits that the issued class can still take in the head bank and
+                            in the other bank (0, 1, 2 or more), each crossed with the cells
+                            moved (0, 1, 2). A pair with no committed cell is not sampled,
+                            and a count of 0 is sampled for the class that the issue would
+                            choose if every class were eligible.
+cg_both_engines             A pair matched by two successive issues, one of each engine,
+                            whose queue held one cell or two cells at the first
+cg_promoted_same_cycle      A promoted bit set by the sweep and cleared by an issue in the
+                            same cycle
+cg_drr                      A group class started on a deficit carried over from an earlier
+                            start, and a strict class started while a group class waits
+cg_commit_engine_cycle      The cycle (0 to 15) of engine A's and engine B's run in which a
+                            ``CTRL.COMMIT`` write completes
+cg_memory_error             Corrected and uncorrectable errors by memory (0 to 6) and by port
+                            position (first, a middle port, last), as each unit reports them
+cg_flush                    An input flush that starts with a cell in reception, with a
+                            transfer issued or reading, with a multicast residue pending, and
+                            a reset during a flush
+cg_pause_phase              Egress pause (``egress_xoff_i``) and ingress pause
+                            (``ingress_xoff_o``) raised and released, in each phase 0 to 7
+=========================== ===================================================================
+
+These top-level tests were added to reach points that the other tests miss.
+Each runs in lockstep with the model and drains through the scoreboard like
+every other test.
+
+======================== ================================================ ===============================================
+Test                     Stimulus                                         Checks beyond lockstep and scoreboard
+======================== ================================================ ===============================================
+cov_port_toggles         Every class paused at every output behind three  One ``tuser`` cell per output
+                         cells per input and class with XOFF level 2, a
+                         pause released and raised in every phase, cells
+                         with framing errors under levels of 1 and gaps,
+                         then a held third cell per output with an
+                         uncorrectable egress row
+cov_commit_cycles        50% load and 48 commits at spread cycles         Drains, drop counters
+cov_bands_iterations     Four thresholds (1 to 4) and nine sections of    Drains, drop counters
+                         age limit, caps, load and traffic model
+cov_engine_iterations    After each reset, every queue of class 0 filled  Drains, drop counters
+                         behind a pause to band 1, 2, 3, 4 and 5 with
+                         caps (8, 8), then released at once
+cov_mcast_fanout         Multicast cells of 1 to 31 outputs, part of      Drains, every copy delivered
+                         them paused at first, and one cell to every
+                         output
+cov_memory_positions     Corrected and uncorrectable input rows, egress   Drains, drop counters
+                         rows, link entries and bitmaps at the first, a
+                         middle and the last port, a corrected egress
+                         link entry at each, and cells back to back
+                         through a link-error flush
+cov_free_list_positions  Corrected and uncorrectable input free-list      A flush for each uncorrectable list (with the
+                         words, corrected egress free-list words, at the  core only, because the model cannot place the
+                         first and the last port                          read)
+cov_config_limits        Caps and threshold counts of 0 and above their   ``pslverr_o`` on an unaligned read
+                         maximum committed under 80% load
+cov_free_list_skid       1,088 cells through one input, then 1,200 cells  Drains, drop counters
+                         with framing errors and gaps
+======================== ================================================ ===============================================
+
+Points not reached
+^^^^^^^^^^^^^^^^^^
+
+Every line and branch point that no run hits is one of these, each listed in
+``dv/coverage/line_exclusions.txt`` with its lines.
+
+================================ ===================================================================
+Points                           Reason
+================================ ===================================================================
+``emb_pkg``, the column tables   Constant functions, evaluated only at elaboration. The same holds
+of ``emb_secded_enc`` and        for ``acc_width`` in ``emb_stats``.
+``emb_secded_dec``
+``if`` arms that only return     Verilator does not count an arm whose only statement is
+(``emb_stats`` row functions,    ``return``, even when it runs. Each such arm runs in the tests
+``limit_cap`` in ``emb_ctrl``,   named in the list: counter reads and sums (``test-stats``,
+``next_port`` in the engine,     ``stats_counters``), caps of 0 and 15 (``cov_config_limits``), the
+``queue_of`` in the input        pointer wrap at the last port, and every multicast allocation.
+buffer)
+Limits in the engine and in the  The control block limits caps, the threshold count, the age limit
+egress scheduler                 and quanta when it copies them, so these copies never see a value
+                                 out of range. ``cov_config_limits`` commits such values.
+Defaults of ``case`` statements  The subject is the register enumeration, reached only by decoded
+in ``emb_ctrl``, the drop word   addresses, and the drop word index has three bits with every word
+guard                            present.
+``emb_egress_buffer`` second     The second link slot is filled only beside the first.
+link slot alone
+Assertion helpers in the credit  Set only when an assertion fails.
+unit, the request builder, the
+multicast scheduler and the
+request slice
+================================ ===================================================================
+
+The functional bins that no run reaches are these. The three ``cg_issue_credit``
+bins with no credit left in the head bank and one or two cells moved, or none
+left in the other bank and two moved, cannot occur, because a cell moves only
+with a credit in its bank. The uncorrectable egress link memory and free-list
+bins are not planted by any test, because the error is fatal, the output is
+undefined until reset, and the model does not follow it. The multicast bins
+of 9 to 16 and 17 to 32 copies need the 32-port build. The output flush is not
+in this design, so ``cg_flush`` counts input flushes only.

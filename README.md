@@ -87,6 +87,7 @@ register header is `sw/emb_cioq_regs.h`.
 | `make test` | Unit testbenches, every top-level test against the reference model on the 32-port and 8-port builds, a list of them on the 8-port build without multicast, statistics and SECDED, and the target measurements |
 | `make mutants` | Runs the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of the tree against its test |
 | `make synth` | Synthesis for ASAP7 and static timing at the slow corner, outside CI (`syn/README.rst`) |
+| `make coverage` | Line, branch, port toggle and functional coverage of the top-level tests on the 32-port, 8-port and lean builds and of the unit testbenches, outside CI; `COVERAGE_32=0` leaves out the 32-port build (`doc/test_plan.rst`, Coverage) |
 | `.ci/run` | Runs `make lint elab test` and `make mutants`; this is the command CI runs |
 
 The file lists are `rtl/emb_cioq.f` (32 ports), `rtl/emb_cioq_8p.f`
@@ -188,8 +189,78 @@ value masked by the beat valid bit, and `M31`, a reset value of a header
 field used only with its stage bit). `M02`, waived before, is now killed by
 `apb_read_strobes`, and `M32` by an engine assertion added for it.
 
-Not run yet: layout (`make pnr`, no target), line and branch coverage, and
-formal proofs.
+## Coverage
+
+Measured by `make coverage COVERAGE_32=0` with Verilator 5.052: every
+top-level test on the 8-port build (89 runs, including the target
+measurements), the lean list on the 8-port build without multicast,
+statistics and SECDED (9 runs), and the unit testbenches at their small sizes
+(9 runs), all passing. The 32-port build is not in these figures, because its
+coverage build did not finish (see the known issues). A point is one place in
+an RTL source, hit when any run hit it. Excluded points are listed with their
+reasons in `dv/coverage/line_exclusions.txt` and in the test plan.
+
+| Unit | Lines | Branches | Excluded | Raw | Covered |
+| --- | --- | --- | --- | --- | --- |
+| `emb_cioq` | 2/2 | 8/8 | 0 | 100.0% | 100.0% |
+| `emb_crossbar` | 25/25 | 4/4 | 0 | 100.0% | 100.0% |
+| `emb_ctrl` | 20/20 | 76/81 | 5 | 95.0% | 100.0% |
+| `emb_dequeue_seq` | 12/12 | 54/54 | 0 | 100.0% | 100.0% |
+| `emb_egress_buffer` | 27/27 | 88/89 | 1 | 99.1% | 100.0% |
+| `emb_egress_sched` | 17/17 | 44/45 | 1 | 98.4% | 100.0% |
+| `emb_err_log` | 13/13 | 36/36 | 0 | 100.0% | 100.0% |
+| `emb_fifo` | 2/2 | 12/12 | 0 | 100.0% | 100.0% |
+| `emb_ingress_port` | 16/16 | 69/69 | 0 | 100.0% | 100.0% |
+| `emb_match_engine` | 71/71 | 79/84 | 5 | 96.8% | 100.0% |
+| `emb_mcast_sched` | 34/34 | 54/57 | 3 | 96.7% | 100.0% |
+| `emb_pkg` | 2/8 | 2/2 | 6 | 40.0% | 100.0% |
+| `emb_rb_credit` | 29/29 | 18/22 | 4 | 92.2% | 100.0% |
+| `emb_rb_slice` | 34/34 | 70/71 | 1 | 99.0% | 100.0% |
+| `emb_request_builder` | 7/7 | 6/8 | 2 | 86.7% | 100.0% |
+| `emb_reset_sync` | 2/2 | 4/4 | 0 | 100.0% | 100.0% |
+| `emb_rf_1r1w` | 1/1 | 4/4 | 0 | 100.0% | 100.0% |
+| `emb_rr_arbiter` | 4/4 | 4/4 | 0 | 100.0% | 100.0% |
+| `emb_secded_dec` | 4/6 | 4/4 | 2 | 80.0% | 100.0% |
+| `emb_secded_enc` | 2/4 | none | 2 | 50.0% | 100.0% |
+| `emb_sram_sp` | 2/2 | 5/5 | 0 | 100.0% | 100.0% |
+| `emb_stats` | 16/17 | 48/66 | 19 | 77.1% | 100.0% |
+| `emb_voq_buffer` | 18/18 | 71/72 | 1 | 98.9% | 100.0% |
+| `emb_voq_flush` | 5/5 | 11/11 | 0 | 100.0% | 100.0% |
+| `emb_voq_free_list` | 7/7 | 27/27 | 0 | 100.0% | 100.0% |
+| `emb_voq_mcast_window` | 12/12 | 28/28 | 0 | 100.0% | 100.0% |
+| All units | | | 52 | 95.9% | 100.0% |
+
+The target is 90% of the line and branch points of every unit. The raw
+figures of `emb_pkg`, `emb_secded_enc`, `emb_secded_dec` and `emb_stats` sit
+below it because their constant functions run only at elaboration and because
+Verilator does not count an `if` arm whose only statement is `return`.
+
+Port toggles, both edges of every bit of every port but `clk_i`: 8,614 of
+8,614 points at 8 ports, none excluded.
+
+| Functional covergroup | Bins hit | Missing bins and reason |
+| --- | --- | --- |
+| Band by iteration of every accept | 53/53 | |
+| Band by class of every issue | 29/29 | |
+| Multicast copies by residue and by plane | 24/34 | The 9 to 16 and 17 to 32 copy bins need more than 8 outputs, so only the 32-port build reaches them, and it was not run |
+| Credits left in each bank by cells moved | 24/27 | Unreachable: a cell moves only with a credit in its head bank (left 0 with 1 or 2 moved), and a pair only with one in the other bank (left 0 with 2 moved) |
+| Both engines on a queue of one and of two cells | 2/2 | |
+| Promoted bit set and cleared in one cycle | 1/1 | |
+| Deficit carried over, strict class over the group | 2/2 | |
+| Commit in every cycle of each engine's run | 32/32 | |
+| Error kind by memory by port position | 48/54 | Uncorrectable egress link and free-list words at every position: the error is fatal, the specification leaves the output undefined until reset, and the model does not follow it, so no lockstep test plants one |
+| Input flush with a cell in reception, transfers in flight, a multicast residue, and reset | 4/4 | The output flush is not in this design, so its bins are not written |
+| Pause raised and released in every phase, egress and ingress | 44/44 | |
+| All | 263/282 (93.3%) | |
+
+The run took 6 min 15 s of wall time and 8 min 1 s of CPU time (user and
+system) with `JOBS=2`, on binaries already built. The coverage builds took
+11 min (8-port, 15 min of CPU), 6 min (lean) and 10 min (unit testbenches) of
+wall time at two jobs. `make coverage` runs outside CI: it does not fit CI's
+budget for two cores.
+
+Not run yet: layout (`make pnr`, no target), formal proofs, and coverage of
+the 32-port build.
 
 ## Known issues
 
@@ -204,4 +275,6 @@ formal proofs.
 | CI takes longer than its aims | `.ci/run` on a fresh clone with an empty HOME passed in 1,867 s (31 minutes) on 8 cores, against the half-hour aim for a run with planted faults, while one synthesis job shared the machine. Lint, elab and test took 865 s of it, against the ten-minute aim for those three. The 32-port build and its 80 tests take most of the test time. What was done about it: the lean and 8-port builds compile in a fraction of the 32-port time, the planted-fault copies share objects through ccache, and lint, elab and test run in one parallel make. No test was dropped and no target run shortened. |
 | The whole core at 8 ports misses timing before placement | `make synth` (unit `emb_cioq_8p`, with SECDED, 1,154,846 cells, 336 macros) gives -123,715 ps, all on paths from the reset synchronizer: synthesis merges its ready copies into one flop that drives every reset pin, with no buffer tree before placement. The summary's line without the reset synchronizer gives -234 ps, from the registered header beat through the CRC check and the release of a dropped cell into the input free list's forwarding register. Attempts on this path: the CRC computed from the input beat (-232 ps before SECDED), then from the registered beat (-171 ps before SECDED); with SECDED the encoder after the free list's write select made it -345 ps, and encoding each write source ahead of the select gave -234 ps. Input paths have +1,453 ps. |
 | Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. There is no layout flow. |
+| The 32-port coverage build did not finish | Its largest generated C++ file was still compiling after 54 minutes at two jobs on a shared machine, so the build was stopped and `make coverage` was run with `COVERAGE_32=0`. The coverage figures are from the 8-port and lean builds and the unit testbenches, the port toggles cover 8 ports, and the multicast fanout bins above 8 copies are missing. The 32-port run leaves out the four 20,000-slot target measurements, which the 8-port run keeps. |
+| Some functional bins are missing | Uncorrectable egress queue-memory errors cannot be run in lockstep, three credit bins are unreachable, and the output flush is not built, so the flush bins count the input flush only (see Coverage). |
 | Per-queue descriptors are flip-flops | About 51 bits per queue in every input buffer and 29 bits per queue in the request builder (10 of them the arrival stamp), which costs area. |
