@@ -253,7 +253,7 @@ Port toggles, both edges of every bit of every port but `clk_i`: 8,614 of
 | Pause raised and released in every phase, egress and ingress | 44/44 | |
 | All | 263/282 (93.3%) | |
 
-The run took 6 min 15 s of wall time and 8 min 1 s of CPU time (user and
+The run took 5 min 34 s of wall time and 7 min 33 s of CPU time (user and
 system) with `JOBS=2`, on binaries already built. The coverage builds took
 11 min (8-port, 15 min of CPU), 6 min (lean) and 10 min (unit testbenches) of
 wall time at two jobs. `make coverage` runs outside CI: it does not fit CI's
