@@ -276,5 +276,6 @@ the 32-port build.
 | The whole core at 8 ports misses timing before placement | `make synth` (unit `emb_cioq_8p`, with SECDED, 1,154,846 cells, 336 macros) gives -123,715 ps, all on paths from the reset synchronizer: synthesis merges its ready copies into one flop that drives every reset pin, with no buffer tree before placement. The summary's line without the reset synchronizer gives -234 ps, from the registered header beat through the CRC check and the release of a dropped cell into the input free list's forwarding register. Attempts on this path: the CRC computed from the input beat (-232 ps before SECDED), then from the registered beat (-171 ps before SECDED); with SECDED the encoder after the free list's write select made it -345 ps, and encoding each write source ahead of the select gave -234 ps. Input paths have +1,453 ps. |
 | Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. There is no layout flow. |
 | The 32-port coverage build did not finish | Its largest generated C++ file was still compiling after 54 minutes at two jobs on a shared machine, so the build was stopped and `make coverage` was run with `COVERAGE_32=0`. The coverage figures are from the 8-port and lean builds and the unit testbenches, the port toggles cover 8 ports, and the multicast fanout bins above 8 copies are missing. The 32-port run leaves out the four 20,000-slot target measurements, which the 8-port run keeps. |
+| The `cov_*` tests have not run on the 32-port core | They passed on the 8-port core (coverage build) and with the model standing in for the core at 32 ports (`make test-top-model`). Their run at 32 ports in `make test`, and the CI time they add, were not measured. |
 | Some functional bins are missing | Uncorrectable egress queue-memory errors cannot be run in lockstep, three credit bins are unreachable, and the output flush is not built, so the flush bins count the input flush only (see Coverage). |
 | Per-queue descriptors are flip-flops | About 51 bits per queue in every input buffer and 29 bits per queue in the request builder (10 of them the arrival stamp), which costs area. |
