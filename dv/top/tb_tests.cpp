@@ -13,6 +13,7 @@
 #include <unordered_map>
 
 #include "tb_env.h"
+#include "tb_tests_cov.h"
 
 namespace tb {
 
@@ -3500,6 +3501,15 @@ const TestEntry kTests[] = {
     {"output_input_flush", test_output_input_flush},
     {"output_flush_two", test_output_flush_two},
     {"output_flush_reset", test_output_flush_reset},
+    {"cov_port_toggles", test_cov_port_toggles},
+    {"cov_commit_cycles", test_cov_commit_cycles},
+    {"cov_bands_iterations", test_cov_bands_iterations},
+    {"cov_mcast_fanout", test_cov_mcast_fanout},
+    {"cov_memory_positions", test_cov_memory_positions},
+    {"cov_engine_iterations", test_cov_engine_iterations},
+    {"cov_free_list_positions", test_cov_free_list_positions},
+    {"cov_config_limits", test_cov_config_limits},
+    {"cov_free_list_skid", test_cov_free_list_skid},
     {"random_mcast_uniform", [](Env& env) { random_mcast(env, Pattern::kUniform, 0.5); }},
     {"random_mcast_nonuniform", [](Env& env) { random_mcast(env, Pattern::kNonuniform, 0.5); }},
     {"random_mcast_bursty", [](Env& env) { random_mcast(env, Pattern::kBursty, 0.5); }},
