@@ -1,0 +1,389 @@
+// Egress buffer proof harness
+
+module emb_egress_formal
+  import emb_pkg::*;
+#(
+    parameter int unsigned EGRESS_CELLS = 8,
+    parameter bit ECC_EN = 1'b1,
+    parameter bit ORDER = 1'b0,
+    localparam int unsigned BANK_CELLS = EGRESS_CELLS / 2,
+    localparam int unsigned CELL_W = $clog2(BANK_CELLS),
+    localparam int unsigned INDEX_W = CELL_W + 1,
+    localparam int unsigned COUNT_W = 10
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Choices of the issue step and the crossbar
+    input logic [NUM_BANKS-1:0]              send_i,
+    input logic [  CLASS_W-1:0]              send_cls_i,
+    input logic                              send_first_i,
+    input logic [NUM_BANKS-1:0]              poison_i,
+    input logic [NUM_BANKS-1:0][ BEAT_W-1:0] data_i,
+
+    // Choices of the egress scheduler
+    input logic               start_i,
+    input logic [CLASS_W-1:0] start_cls_i,
+
+    // Solver's choice of the two tracked cells
+    input logic                 tag_first_i,
+    input logic                 tag_second_i,
+    input logic [NUM_BANKS-1:0] tag_plane_i
+);
+
+  // Start in reset. A later reset may come in any cycle.
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // Slot timer: cycle 0 is phase 0
+  logic [PHASE_W-1:0] phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+    end else begin
+      phase_q <= phase_q + 1'b1;
+    end
+  end
+
+  // Cells arrive on their plane in y+9 to y+16, beat 0 in phase 1. A pair
+  // fills both planes with one class and one first-of-pair cell, and a bank
+  // takes a cell only with a credit, which comes back once the cell is free
+  // (transfer, credit return).
+  logic [NUM_BANKS-1:0] arrive_q;
+  logic [NUM_BANKS-1:0][BEAT_IDX_W-1:0] beat_q;
+  logic [NUM_BANKS-1:0][CLASS_W-1:0] cls_q;
+  logic [NUM_BANKS-1:0] first_q;
+  logic [NUM_BANKS-1:0] sop;
+  logic [NUM_BANKS-1:0][COUNT_W-1:0] credit_used_q;
+  logic [NUM_BANKS-1:0] freed;
+  logic [NUM_BANKS-1:0] freed_q;
+  egress_beat_t [NUM_BANKS-1:0] beat;
+
+  // Cells leave a bank when the read of their last row for transmission
+  // ends, in d+7 of a start in d, or four cycles after the last beat of a
+  // poisoned cell, which is dropped at its link (poisoned cells)
+  logic [NUM_BANKS-1:0] poisoned_q;
+  logic [NUM_BANKS-1:0][3:0] drop_due_q;
+  logic start_bank_q;
+
+  for (genvar p = 0; p < NUM_BANKS; p++) begin : g_plane
+    assign sop[p] = send_i[p] && (phase_q == PHASE_W'(1)) &&
+        (32'(credit_used_q[p]) < BANK_CELLS);
+    assign freed[p] = ((start_gap_q == 4'd1) && (start_bank_q == 1'(p))) || drop_due_q[p][3];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        poisoned_q[p] <= 1'b0;
+        drop_due_q[p] <= '0;
+      end else begin
+        if (beat[p].valid) begin
+          poisoned_q[p] <= beat[p].poison || (!beat[p].sop && poisoned_q[p]);
+        end
+        drop_due_q[p] <= {drop_due_q[p][2:0], arrive_q[p] &&
+                          (beat_q[p] == BEAT_IDX_W'(BEATS_PER_CELL - 1)) &&
+                          (beat[p].poison || poisoned_q[p])};
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        arrive_q[p] <= 1'b0;
+        beat_q[p] <= '0;
+        cls_q[p] <= '0;
+        first_q[p] <= 1'b0;
+        credit_used_q[p] <= '0;
+        freed_q[p] <= 1'b0;
+      end else begin
+        freed_q[p] <= freed[p];
+        credit_used_q[p] <= credit_used_q[p] + COUNT_W'(sop[p]) - COUNT_W'(freed_q[p]);
+        if (sop[p]) begin
+          arrive_q[p] <= 1'b1;
+          beat_q[p] <= BEAT_IDX_W'(1);
+          cls_q[p] <= send_cls_i;
+          first_q[p] <= (sop == 2'b11) && (send_first_i == 1'(p));
+        end else if (arrive_q[p]) begin
+          beat_q[p] <= beat_q[p] + 1'b1;
+          if (beat_q[p] == BEAT_IDX_W'(BEATS_PER_CELL - 1)) begin
+            arrive_q[p] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    // Poisoned beats come only from a build with SECDED (poisoned cells)
+    assign beat[p] = '{
+            valid: sop[p] || arrive_q[p],
+            sop: sop[p],
+            first: sop[p] ? ((sop == 2'b11) && (send_first_i == 1'(p))) : first_q[p],
+            poison: ECC_EN && poison_i[p],
+            cls: sop[p] ? send_cls_i : cls_q[p],
+            data: data_i[p]
+        };
+  end
+
+  // A cell starts in an even cycle, one every 8 cycles, from a class that
+  // holds a cell (class queues and transmission)
+  logic [NUM_CLASSES-1:0] queue_valid;
+  logic [3:0] start_gap_q;
+  logic start;
+
+  assign start = start_i && !phase_q[0] && (start_gap_q == 4'd0) && queue_valid[start_cls_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_gap_q <= '0;
+      start_bank_q <= 1'b0;
+    end else if (start) begin
+      start_gap_q <= 4'd7;
+      start_bank_q <= u_dut.pop_index[INDEX_W-1];
+    end else if (start_gap_q != 4'd0) begin
+      start_gap_q <= start_gap_q - 4'd1;
+    end
+  end
+
+  logic tx_row_valid;
+  logic [ROW_W-1:0] tx_row_data;
+  logic tx_row_last;
+  logic tx_row_bank;
+  logic [CLASS_W-1:0] tx_row_cls;
+  logic tx_row_error;
+  credit_ret_t [NUM_BANKS-1:0] drop_credit;
+  ecc_report_t data_report;
+  ecc_report_t queue_report;
+
+  emb_egress_buffer #(
+      .EGRESS_CELLS(EGRESS_CELLS),
+      .ECC_EN      (ECC_EN)
+  ) u_dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .phase_i       (phase_q),
+      .beat_i        (beat),
+      .queue_valid_o (queue_valid),
+      .start_i       (start),
+      .start_cls_i   (start_cls_i),
+      .tx_row_valid_o(tx_row_valid),
+      .tx_row_data_o (tx_row_data),
+      .tx_row_last_o (tx_row_last),
+      .tx_row_bank_o (tx_row_bank),
+      .tx_row_cls_o  (tx_row_cls),
+      .tx_row_error_o(tx_row_error),
+      .drop_credit_o (drop_credit),
+      .data_report_o (data_report),
+      .queue_report_o(queue_report)
+  );
+
+  // Cells per bank that arrived and are not yet free, counted at the plane
+  // and at the free list's inputs
+  logic [NUM_BANKS-1:0][COUNT_W-1:0] held_q;
+  logic [NUM_BANKS-1:0][COUNT_W-1:0] free_count;
+  logic [COUNT_W-1:0] queued;
+  logic [COUNT_W-1:0] queued_banks;
+
+  for (genvar p = 0; p < NUM_BANKS; p++) begin : g_count
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q[p] <= '0;
+      end else begin
+        held_q[p] <= held_q[p] + COUNT_W'(sop[p]) - COUNT_W'(freed[p]);
+      end
+    end
+
+    assign free_count[p] = COUNT_W'(BANK_CELLS) - COUNT_W'(u_dut.fill_q[p]) +
+        COUNT_W'(u_dut.free_count[p]);
+  end
+
+  always_comb begin
+    queued = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      queued = queued + COUNT_W'(u_dut.count_q[c]);
+    end
+  end
+
+  assign queued_banks = COUNT_W'(u_dut.queued_q[0]) + COUNT_W'(u_dut.queued_q[1]);
+
+  if (!ORDER) begin : g_conservation
+    // Lemmas for the induction: the receive and read pipelines follow the
+    // harness's beats and starts, and credits in use cover the cells held
+    a_credit_cover_0: assert property (@(posedge clk_i) !rst_ni ||
+        (credit_used_q[0] == held_q[0] + COUNT_W'(freed_q[0])));
+    a_credit_cover_1: assert property (@(posedge clk_i) !rst_ni ||
+        (credit_used_q[1] == held_q[1] + COUNT_W'(freed_q[1])));
+    a_free_ranges: assert property (@(posedge clk_i) !rst_ni ||
+        ((32'(u_dut.fill_q[0]) <= BANK_CELLS) && (32'(u_dut.fill_q[1]) <= BANK_CELLS) &&
+         (32'(u_dut.free_count[0]) <= BANK_CELLS) && (32'(u_dut.free_count[1]) <= BANK_CELLS)));
+    a_receive: assert property (@(posedge clk_i) !rst_ni ||
+        ((u_dut.open_q == arrive_q) &&
+         (!arrive_q[0] || (u_dut.beat_count_q[0] == beat_q[0])) &&
+         (!arrive_q[1] || (u_dut.beat_count_q[1] == beat_q[1])) &&
+         (!arrive_q[0] || (32'(beat_q[0]) == (32'(phase_q) + 7) % 8)) &&
+         (!arrive_q[1] || (32'(beat_q[1]) == (32'(phase_q) + 7) % 8))));
+    a_read: assert property (@(posedge clk_i) !rst_ni ||
+        ((u_dut.read_active_q == (start_gap_q != '0)) &&
+         (!u_dut.read_active_q || ((phase_q[0] == start_gap_q[0]) &&
+          (32'(u_dut.read_row_q) == (8 - 32'(start_gap_q)) / 2)))));
+    a_queue_flags: assert property (@(posedge clk_i) !rst_ni ||
+        ((u_dut.queue_valid_q[0] == (u_dut.count_q[0] != '0)) &&
+         (u_dut.queue_valid_q[1] == (u_dut.count_q[1] != '0)) &&
+         (u_dut.queue_valid_q[2] == (u_dut.count_q[2] != '0)) &&
+         (u_dut.queue_valid_q[3] == (u_dut.count_q[3] != '0))));
+
+    // Conservation: free cells plus cells held from arrival to free is the
+    // bank's capacity
+    a_conservation_0: assert property (@(posedge clk_i) !rst_ni ||
+        (free_count[0] + held_q[0] == COUNT_W'(BANK_CELLS)));
+    a_conservation_1: assert property (@(posedge clk_i) !rst_ni ||
+        (free_count[1] + held_q[1] == COUNT_W'(BANK_CELLS)));
+  end
+
+  // Two cells of one class chosen by the solver, the first arriving ahead
+  // of the second, followed to their link and their start. A poisoned cell
+  // is dropped and counted, which retires it.
+  if (ORDER) begin : g_order
+    typedef struct packed {
+      logic                     valid;
+      logic                     linked;
+      logic                     left;
+      logic [INDEX_W-1:0]       index;
+      logic [CLASS_W-1:0]       cls;
+      logic [COUNT_W-1:0]       ahead;
+    } track_t;
+
+    track_t first_q;
+    track_t second_q;
+    track_t first_d;
+    track_t second_d;
+    logic tagged_q;
+    logic first_turn;
+    logic second_turn;
+    logic [NUM_BANKS-1:0][INDEX_W-1:0] arriving;
+    logic [INDEX_W-1:0] popped;
+
+    for (genvar p = 0; p < NUM_BANKS; p++) begin : g_arrive
+      assign arriving[p] = {1'(p), u_dut.alloc_cell[p]};
+    end
+
+    assign popped = u_dut.pop_index;
+    assign first_turn = first_q.linked && !first_q.left && start && (start_cls_i == first_q.cls) &&
+        (first_q.ahead == '0);
+    assign second_turn = second_q.linked && !second_q.left && start &&
+        (start_cls_i == second_q.cls) && (second_q.ahead == '0);
+
+    // Cells ahead at the link: the class queue after this cycle's start,
+    // and the first-of-pair cell when both cells of a pair link together
+    function automatic track_t follow(input track_t track);
+      track_t next;
+      logic plane;
+      next = track;
+      plane = track.index[INDEX_W-1];
+      if (track.valid && !track.linked && u_dut.link_valid_q[plane] &&
+          (u_dut.link_cell_q[plane] == track.index[CELL_W-1:0])) begin
+        if (u_dut.link_poison_q[plane]) begin
+          next.valid = 1'b0;
+        end else begin
+          next.linked = 1'b1;
+          next.ahead = COUNT_W'(u_dut.count_q[track.cls]) -
+              COUNT_W'(start && (start_cls_i == track.cls)) +
+              COUNT_W'(u_dut.link_take[!plane] && (u_dut.link_cls_q[!plane] == track.cls) &&
+                       u_dut.link_first_q[!plane] && !u_dut.link_first_q[plane]);
+        end
+      end
+      if (track.linked && !track.left && start && (start_cls_i == track.cls)) begin
+        if (track.ahead == '0) begin
+          next.left = 1'b1;
+        end else begin
+          next.ahead = track.ahead - 1'b1;
+        end
+      end
+      if (track.left && u_dut.read_free[plane] && (u_dut.read_cell_q == track.index[CELL_W-1:0])) begin
+        next.valid = 1'b0;
+      end
+      if (!next.valid) begin
+        next = '0;
+      end
+      return next;
+    endfunction
+
+    always_comb begin
+      first_d = follow(first_q);
+      second_d = follow(second_q);
+      for (int p = 0; p < NUM_BANKS; p++) begin
+        if (sop[p] && tag_first_i && tag_plane_i[p] && !tagged_q && !first_q.valid) begin
+          first_d = '{
+              valid: 1'b1,
+              linked: 1'b0,
+              left: 1'b0,
+              index: arriving[p],
+              cls: send_cls_i,
+              ahead: '0
+          };
+        end
+      end
+      for (int p = 0; p < NUM_BANKS; p++) begin
+        if (sop[p] && tag_second_i && tag_plane_i[p] && first_q.valid && !second_q.valid &&
+            (send_cls_i == first_q.cls)) begin
+          second_d = '{
+              valid: 1'b1,
+              linked: 1'b0,
+              left: 1'b0,
+              index: arriving[p],
+              cls: send_cls_i,
+              ahead: '0
+          };
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        first_q <= '0;
+        second_q <= '0;
+        tagged_q <= 1'b0;
+      end else begin
+        first_q <= first_d;
+        second_q <= second_d;
+        tagged_q <= tagged_q || (first_d.valid && !first_q.valid);
+      end
+    end
+
+    // Each tracked cell leaves its class queue in its turn and only once
+    a_first_in_turn: assert property (@(posedge clk_i) !rst_ni || !first_turn ||
+        (popped == first_q.index));
+    a_second_in_turn: assert property (@(posedge clk_i) !rst_ni || !second_turn ||
+        (popped == second_q.index));
+    a_first_once: assert property (@(posedge clk_i) !rst_ni || !first_q.left || !start ||
+        (popped != first_q.index));
+    a_second_once: assert property (@(posedge clk_i) !rst_ni || !second_q.left || !start ||
+        (popped != second_q.index));
+
+    // The second never leaves ahead of the first, and a linked cell that has
+    // not left is still counted in its class queue
+    a_order: assert property (@(posedge clk_i) !rst_ni || !second_turn || first_q.left ||
+        !first_q.valid);
+    a_first_kept: assert property (@(posedge clk_i) !rst_ni || !first_q.linked || first_q.left ||
+        (COUNT_W'(u_dut.count_q[first_q.cls]) > first_q.ahead));
+    a_second_kept: assert property (@(posedge clk_i) !rst_ni || !second_q.linked ||
+        second_q.left || (COUNT_W'(u_dut.count_q[second_q.cls]) > second_q.ahead));
+
+    // Reach the second leaving after the first, from a pair
+    c_in_order: cover property (@(posedge clk_i) rst_ni && second_turn && first_q.left);
+    c_pair_in_order: cover property (@(posedge clk_i) rst_ni && second_turn && first_q.left &&
+        (first_q.index[INDEX_W-1] != second_q.index[INDEX_W-1]));
+  end
+
+  // Reach a pair, a full bank and a poisoned drop
+  c_pair: cover property (@(posedge clk_i) rst_ni && (sop == 2'b11));
+  c_bank_full: cover property (@(posedge clk_i) rst_ni && (free_count[1] == '0) && start);
+  c_poison_drop: cover property (@(posedge clk_i) rst_ni && drop_credit[0].valid && (queued != '0));
+
+endmodule
