@@ -153,4 +153,54 @@ module emb_crossbar
 
   `EMB_ASSERT(a_dest_not_empty, dest_empty == '0)
 
+`ifndef SYNTHESIS
+  // Every copy of a beat reaches each output of its mask two cycles after it
+  // was sent, with its data and sideband, and no output shows a beat that
+  // no input sent
+  logic  [NUM_PORTS-1:0][NUM_BANKS-1:0]                sent_valid_q;
+  logic  [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0] sent_dest_q;
+  side_t [NUM_PORTS-1:0][NUM_BANKS-1:0]                sent_side_q;
+  logic  [NUM_PORTS-1:0][NUM_BANKS-1:0][   BEAT_W-1:0] sent_data_q;
+  logic  [NUM_PORTS-1:0][NUM_BANKS-1:0]                copy_lost;
+  logic  [NUM_PORTS-1:0][NUM_BANKS-1:0]                copy_invented;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_valid_q <= '0;
+    end else begin
+      sent_valid_q <= in_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sent_dest_q <= in_dest_q;
+    sent_side_q <= in_side_q;
+    sent_data_q <= in_data_q;
+  end
+
+  always_comb begin
+    copy_lost = '0;
+    copy_invented = '0;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int p = 0; p < NUM_BANKS; p++) begin
+        logic sent;
+        sent = 1'b0;
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          if (sent_valid_q[i][p] && sent_dest_q[i][p][j]) begin
+            sent = 1'b1;
+            if (!out_valid_q[j][p] || (out_data_q[j][p] != sent_data_q[i][p]) ||
+                (out_side_q[j][p] != sent_side_q[i][p])) begin
+              copy_lost[j][p] = 1'b1;
+            end
+          end
+        end
+        copy_invented[j][p] = out_valid_q[j][p] && !sent;
+      end
+    end
+  end
+
+  `EMB_ASSERT(a_copy_arrives, copy_lost == '0)
+  `EMB_ASSERT(a_no_invented_copy, copy_invented == '0)
+`endif
+
 endmodule

@@ -747,6 +747,52 @@ module emb_egress_buffer
 
   `EMB_ASSERT(a_queue_valid_count, queue_valid_q == queue_nonempty)
 
+  // Queued cells split by bank add up to the class queues
+  logic [QUEUE_COUNT_W:0] queued_classes;
+
+  always_comb begin
+    queued_classes = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      queued_classes = queued_classes + (QUEUE_COUNT_W + 1)'(count_q[c]);
+    end
+  end
+
+  `EMB_ASSERT(a_queued_banks,
+              queued_classes == (QUEUE_COUNT_W + 1)'(queued_q[0]) + (QUEUE_COUNT_W + 1)'(queued_q[1]))
+
+`ifndef SYNTHESIS
+  // Number each class's cells as they link, the first-of-pair cell ahead.
+  // A start must take the oldest number of its class.
+  logic [EGRESS_CELLS-1:0][15:0] order_q;
+  logic [NUM_CLASSES-1:0][15:0] link_order_q;
+  logic [NUM_CLASSES-1:0][15:0] start_order_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_order_q  <= '0;
+      start_order_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        link_order_q[c] <= link_order_q[c] + 16'(a_valid && (a_cls == CLASS_W'(c))) +
+            16'(b_valid && (b_cls == CLASS_W'(c)));
+      end
+      if (a_valid) begin
+        order_q[a_index] <= link_order_q[a_cls];
+      end
+      if (b_valid) begin
+        order_q[b_index] <= link_order_q[b_cls] + 16'(a_valid && (a_cls == b_cls));
+      end
+      if (start_i) begin
+        start_order_q[start_cls_i] <= start_order_q[start_cls_i] + 16'd1;
+      end
+    end
+  end
+
+  `EMB_ASSERT(a_start_in_order, start_i |-> order_q[pop_index] == start_order_q[start_cls_i])
+  `EMB_ASSERT(a_pair_first_ahead,
+              a_valid && b_valid && (a_cls == b_cls) |-> link_first_q[a_index[INDEX_W-1]])
+`endif
+
   // Reports stay within what one cycle can find
   `EMB_ASSERT(a_queue_report_bound,
               queue_report.corrected + queue_report.uncorrectable <= ECC_COUNT_W'(QUEUE_WORDS))

@@ -825,7 +825,59 @@ module emb_voq_buffer
   // The flush counts the cells held only once every started read has ended
   `EMB_ASSERT(a_flush_count_after_reads, flush_count_o.valid |-> (reading_q == '0))
 
+  // Queued cells per bank from the descriptors: the head bank's sublist
+  // holds the odd places of its queue and the other bank the even ones
+  logic [NUM_BANKS-1:0][31:0] queued_cells;
+
+  always_comb begin
+    queued_cells = '0;
+    for (int unsigned queue = 0; queue < TOTAL_QUEUES; queue++) begin
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        if (head_bank_q[queue] == 1'(bank)) begin
+          queued_cells[bank] = queued_cells[bank] + (32'(linked_q[queue]) + 1) / 2;
+        end else begin
+          queued_cells[bank] = queued_cells[bank] + 32'(linked_q[queue]) / 2;
+        end
+      end
+    end
+  end
+
+  // Number each queue's cells at allocation. A pop must take the oldest
+  // numbers in order, the head bank's cell first.
+  logic [NUM_BANKS-1:0][BANK_CELLS-1:0][15:0] order_q;
+  logic [TOTAL_QUEUES-1:0][15:0] alloc_order_q;
+  logic [TOTAL_QUEUES-1:0][15:0] pop_order_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_order_q <= '0;
+      pop_order_q <= '0;
+    end else if (flush_reset) begin
+      alloc_order_q <= '0;
+      pop_order_q <= '0;
+    end else begin
+      if (alloc_take) begin
+        order_q[alloc_bank][alloc_addr_o] <= alloc_order_q[alloc_queue];
+        alloc_order_q[alloc_queue] <= alloc_order_q[alloc_queue] + 16'd1;
+      end
+      if (release_i) begin
+        alloc_order_q[release_queue] <= alloc_order_q[release_queue] - 16'd1;
+      end
+      if (pop_valid) begin
+        pop_order_q[pop_queue] <= pop_order_q[pop_queue] + 16'(pop_taken);
+      end
+    end
+  end
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_check
+    localparam bit BANK_SEL = (bank != 0);
+
+    `EMB_ASSERT(a_pop_in_order,
+                pop_bank[bank] |-> order_q[bank][pop_addr_o[bank]] ==
+                pop_order_q[pop_queue] + 16'(pop_head_bank_i != BANK_SEL))
+    `EMB_ASSERT(a_conservation_queues,
+                32'(free_count[bank]) + queued_cells[bank] + pending_cells_q[bank] +
+                moving_cells_q[bank] == BANK_CELLS)
     `EMB_ASSERT(a_conservation,
                 32'(free_count[bank]) + linked_cells_q[bank] + pending_cells_q[bank] +
                 moving_cells_q[bank] == BANK_CELLS)

@@ -98,6 +98,35 @@ module emb_voq_flush
   `EMB_ASSERT(a_flush_start_edge, flush_start_o |-> (flush_step_q == '0) && !flush_tail_q)
   `EMB_ASSERT(a_flush_length, flush_start_o |-> ##(FLUSH_CYCLES-1) flush_reset_o)
 
+`ifndef SYNTHESIS
+  // A report in D+1 to D+9 starts no flush, one outside that window starts
+  // one, and every check is counted in the report of the next cycle
+  localparam int unsigned HOLD_CYCLES = FLUSH_CYCLES + 1;
+
+  logic [HOLD_CYCLES-1:0] started_past_q;
+  logic [ ECC_COUNT_W-1:0] corrected_past_q;
+  logic [ ECC_COUNT_W-1:0] uncorrectable_past_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_past_q <= '0;
+      corrected_past_q <= '0;
+      uncorrectable_past_q <= '0;
+    end else begin
+      started_past_q <= {started_past_q[HOLD_CYCLES-2:0], flush_start_o};
+      corrected_past_q <= corrected_count;
+      uncorrectable_past_q <= uncorrectable_count;
+    end
+  end
+
+  `EMB_ASSERT(a_flush_hold, flush_start_o |-> started_past_q == '0)
+  `EMB_ASSERT(a_flush_outside_hold,
+              ECC_EN && (queue_report_o.uncorrectable != '0) && (started_past_q == '0) |->
+              flush_start_o)
+  `EMB_ASSERT(a_report_counts, (queue_report_o.corrected == corrected_past_q) &&
+              (queue_report_o.uncorrectable == uncorrectable_past_q))
+`endif
+
   if (!ECC_EN) begin : g_no_ecc
     `EMB_ASSERT(a_flush_no_ecc, !flush_o && (report_q == '0))
   end

@@ -78,7 +78,7 @@ run_one() {
     result=timeout
   elif grep -q 'no binary, build failed' "$dir/log"; then
     result=no-build
-  elif grep -Eq '\*\*\* \[[^]]*: test-[a-z0-9-]+\] Error' "$dir/log"; then
+  elif grep -Eq '\*\*\* \[[^]]*: (test|formal)-[a-z0-9-]+\] Error' "$dir/log"; then
     # Make names the failing recipe: the test's own run is a kill, any build step is not
     result=killed
   else

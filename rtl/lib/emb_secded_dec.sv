@@ -1,5 +1,7 @@
 // SECDED decoder
 
+`include "emb_assert.svh"
+
 module emb_secded_dec
   import emb_pkg::*;
 #(
@@ -71,6 +73,29 @@ module emb_secded_dec
     assign syndrome_o = {parity_error, syndrome};
     assign corrected_o = parity_error && (check_bit || data_bit);
     assign uncorrectable_o = (syndrome != '0) && !(parity_error && (check_bit || data_bit));
+
+`ifndef SYNTHESIS
+    // Code word of the decoded data, for the outcome checks below
+    function automatic logic [CODE_W-1:0] encode(input logic [DATA_W-1:0] value);
+      logic [HAMMING_W-1:0] bits;
+      for (int unsigned j = 0; j < HAMMING_W; j++) begin
+        bits[j] = ^(value & COVER[j]);
+      end
+      return {^{bits, value}, bits, value};
+    endfunction
+
+    // A corrected word lies one bit from the code word of its output, and an
+    // uncorrectable word leaves the data as stored
+    always_comb begin
+      if (corrected_o) begin
+        `EMB_ASSERT_COMB(a_corrected_one_bit, $countones(encode(data_o) ^ code_i) == 1)
+      end
+      if (uncorrectable_o) begin
+        `EMB_ASSERT_COMB(a_uncorrectable_as_stored, data_o == data)
+      end
+      `EMB_ASSERT_COMB(a_one_outcome, !(corrected_o && uncorrectable_o))
+    end
+`endif
   end else begin : g_plain
     assign data_o = code_i;
     assign syndrome_o = '0;
