@@ -60,8 +60,8 @@ register header is `sw/emb_cioq_regs.h`.
 - Egress scheduling by strict priority and deficit round robin with quanta in
   cells, chosen per class, with full AXI4-Stream backpressure.
 - Statistics: 48-bit counters per port and class of enqueued cells, drops,
-  flush and poison drops, transmitted cells and memory errors, read through a
-  clear-on-read window.
+  flush drops at each input, poison and flush drops at each output,
+  transmitted cells and memory errors, read through a clear-on-read window.
 - SECDED on every memory of the cell and queue paths (input and egress cell
   banks, input link memories and free lists, the multicast fanout RAM, the
   egress link memory and free lists), with corrected errors counted per port.
@@ -73,9 +73,15 @@ register header is `sw/emb_cioq_regs.h`.
   word: the input's transfers not yet reading are cancelled with their
   credits, its scheduling state and buffer are reset, its held cells are
   counted as flush drops, and every other port keeps running.
+- Output flush after an uncorrectable egress link memory or free-list word:
+  the scheduler treats the output as paused in every class for 20 cycles,
+  cells issued to it before then are dropped and counted, cells already being
+  transmitted finish intact, its queues, free lists and credits are reset, and
+  it takes traffic again with no software action.
 - Interrupt status with write-1-to-clear and enables (`irq_o`, and
-  `irq_fatal_o` for flushes and egress queue-memory errors), and an error log
-  of the first error with its memory, port, bank, address and syndrome.
+  `irq_fatal_o` for input and output flushes), the flushed inputs and outputs,
+  and an error log of the first error with its memory, port, bank, address and
+  syndrome.
 - Shadow configuration registers applied at a slot boundary after a commit.
 
 ## Use
@@ -103,7 +109,7 @@ statistics and SECDED). The tools are Verilator 5.040 or newer, slang, Yosys wit
 | `EGRESS_CELLS` | 128 | Cells per egress buffer |
 | `MCAST_EN` | 1 | Multicast queues, scheduler and replication |
 | `STATS_EN` | 1 | Statistics counters |
-| `ECC_EN` | 1 | SECDED on the cell and queue memories, poisoned cells, input flush and the error log |
+| `ECC_EN` | 1 | SECDED on the cell and queue memories, poisoned cells, input and output flushes and the error log |
 
 ## Measured results
 
@@ -195,8 +201,10 @@ formal proofs.
 
 | Issue | Reason |
 | --- | --- |
-| An uncorrectable error in an egress link memory or free list is not recovered | It raises `irq_fatal_o` (`EGRESS_FATAL`) and is logged, but the output keeps running on the word as read, so cells at that output can be lost or repeated and a credit count can go below zero until the core is reset. Fencing the output is later work. Only corrected errors in these memories are tested. |
+| Output flush drops share counters 20 to 23 with poison drops | Each output keeps 11 counter rows and its counter frame has no free sum turn for four more, so the cells an output flush counts are added to the output drop counters of their class. Software tells the two apart only by `IRQ_STATUS.POISONED` and `IRQ_STATUS.OUTPUT_FLUSH`. |
+| The units changed by the output flush were not synthesized again | `emb_egress_buffer`, `emb_egress_sched`, `emb_rb_credit`, `emb_stats` and the request slices, whose issue step now sees the fence through an OR with the registered pause in `emb_request_builder`, keep the figures measured before the change. |
 | The hold that keeps a second flush from starting in `D+1` to `D+9` is not exercised | No queue word is read from `D` to `D+8`, so no test can reach it without forcing a report; it is checked by reasoning and by an assertion on the flush length only. |
+| The hold that keeps a second output flush from starting in `E+1` to `E+19` is not exercised | No queue word of the output is read from `E` on, so only a second bad word read in `E-1` (reported in `E+1`) reaches it, and no test plants one; it is checked by an assertion on the flush length only. |
 | Some error-log and status checks are loose | The model treats the error log and the corrected-error status as unknown where the specification leaves the order of queue-word reads to the design (free-list positions, the egress link word of a started cell), and the tests check those fields themselves. The order in which errors found in one cycle are logged is checked only by the statistics and control unit test. |
 | Multicast queues have no service bound | They are not aged, and multicast has precedence over unicast and higher multicast classes over lower ones, so a low multicast class can wait without limit under higher-class multicast load. A downstream pause raised only in issue cycles makes one multicast grant in three send nothing. |
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
