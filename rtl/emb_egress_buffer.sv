@@ -849,6 +849,9 @@ module emb_egress_buffer
     if (!rst_ni) begin
       link_order_q  <= '0;
       start_order_q <= '0;
+    end else if (flush_reset) begin
+      link_order_q  <= '0;
+      start_order_q <= '0;
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         link_order_q[c] <= link_order_q[c] + 16'(a_valid && (a_cls == CLASS_W'(c))) +

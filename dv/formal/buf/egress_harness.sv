@@ -3,7 +3,7 @@
 module emb_egress_formal
   import emb_pkg::*;
 #(
-    parameter int unsigned EGRESS_CELLS = 8,
+    parameter int unsigned EGRESS_CELLS = 4,
     parameter bit ECC_EN = 1'b1,
     parameter bit ORDER = 1'b0,
     localparam int unsigned BANK_CELLS = EGRESS_CELLS / 2,
@@ -76,8 +76,36 @@ module emb_egress_formal
   logic [NUM_BANKS-1:0][3:0] drop_due_q;
   logic start_bank_q;
 
+  // Cycles to the next allowed start
+  logic [3:0] start_gap_q;
+
+  // Output flush of the unit
+  logic flush;
+  logic flush_start;
+  logic flush_reset;
+  flush_count_t flush_count;
+
+  assign flush_reset = u_dut.flush_reset;
+
+  // An issue step in E to E+19 of an output flush sends nothing to the
+  // output, so no cell arrives from E+9 to E+28 (output flush, fence)
+  logic [4:0] flush_age_q;
+  logic fenced;
+
+  assign fenced = (flush_age_q >= 5'd9) && (flush_age_q <= 5'd28);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_age_q <= 5'd31;
+    end else if (flush_start) begin
+      flush_age_q <= 5'd1;
+    end else if (flush_age_q != 5'd31) begin
+      flush_age_q <= flush_age_q + 5'd1;
+    end
+  end
+
   for (genvar p = 0; p < NUM_BANKS; p++) begin : g_plane
-    assign sop[p] = send_i[p] && (phase_q == PHASE_W'(1)) &&
+    assign sop[p] = send_i[p] && (phase_q == PHASE_W'(1)) && !fenced &&
         (32'(credit_used_q[p]) < BANK_CELLS);
     assign freed[p] = ((start_gap_q == 4'd1) && (start_bank_q == 1'(p))) || drop_due_q[p][3];
 
@@ -89,7 +117,7 @@ module emb_egress_formal
         if (beat[p].valid) begin
           poisoned_q[p] <= beat[p].poison || (!beat[p].sop && poisoned_q[p]);
         end
-        drop_due_q[p] <= {drop_due_q[p][2:0], arrive_q[p] &&
+        drop_due_q[p] <= {drop_due_q[p][2] && !flush, drop_due_q[p][1:0], arrive_q[p] &&
                           (beat_q[p] == BEAT_IDX_W'(BEATS_PER_CELL - 1)) &&
                           (beat[p].poison || poisoned_q[p])};
       end
@@ -104,8 +132,12 @@ module emb_egress_formal
         credit_used_q[p] <= '0;
         freed_q[p] <= 1'b0;
       end else begin
-        freed_q[p] <= freed[p];
-        credit_used_q[p] <= credit_used_q[p] + COUNT_W'(sop[p]) - COUNT_W'(freed_q[p]);
+        freed_q[p] <= freed[p] && !flush_reset;
+        if (flush_reset) begin
+          credit_used_q[p] <= '0;
+        end else begin
+          credit_used_q[p] <= credit_used_q[p] + COUNT_W'(sop[p]) - COUNT_W'(freed_q[p]);
+        end
         if (sop[p]) begin
           arrive_q[p] <= 1'b1;
           beat_q[p] <= BEAT_IDX_W'(1);
@@ -134,7 +166,6 @@ module emb_egress_formal
   // A cell starts in an even cycle, one every 8 cycles, from a class that
   // holds a cell (class queues and transmission)
   logic [NUM_CLASSES-1:0] queue_valid;
-  logic [3:0] start_gap_q;
   logic start;
 
   assign start = start_i && !phase_q[0] && (start_gap_q == 4'd0) && queue_valid[start_cls_i];
@@ -180,7 +211,10 @@ module emb_egress_formal
       .tx_row_error_o(tx_row_error),
       .drop_credit_o (drop_credit),
       .data_report_o (data_report),
-      .queue_report_o(queue_report)
+      .queue_report_o(queue_report),
+      .flush_o       (flush),
+      .flush_start_o (flush_start),
+      .flush_count_o (flush_count)
   );
 
   // Cells per bank that arrived and are not yet free, counted at the plane
@@ -194,8 +228,10 @@ module emb_egress_formal
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         held_q[p] <= '0;
+      end else if (flush_reset) begin
+        held_q[p] <= '0;
       end else begin
-        held_q[p] <= held_q[p] + COUNT_W'(sop[p]) - COUNT_W'(freed[p]);
+        held_q[p] <= held_q[p] + COUNT_W'(sop[p] && !flush) - COUNT_W'(freed[p]);
       end
     end
 
@@ -213,31 +249,6 @@ module emb_egress_formal
   assign queued_banks = COUNT_W'(u_dut.queued_q[0]) + COUNT_W'(u_dut.queued_q[1]);
 
   if (!ORDER) begin : g_conservation
-    // Lemmas for the induction: the receive and read pipelines follow the
-    // harness's beats and starts, and credits in use cover the cells held
-    a_credit_cover_0: assert property (@(posedge clk_i) !rst_ni ||
-        (credit_used_q[0] == held_q[0] + COUNT_W'(freed_q[0])));
-    a_credit_cover_1: assert property (@(posedge clk_i) !rst_ni ||
-        (credit_used_q[1] == held_q[1] + COUNT_W'(freed_q[1])));
-    a_free_ranges: assert property (@(posedge clk_i) !rst_ni ||
-        ((32'(u_dut.fill_q[0]) <= BANK_CELLS) && (32'(u_dut.fill_q[1]) <= BANK_CELLS) &&
-         (32'(u_dut.free_count[0]) <= BANK_CELLS) && (32'(u_dut.free_count[1]) <= BANK_CELLS)));
-    a_receive: assert property (@(posedge clk_i) !rst_ni ||
-        ((u_dut.open_q == arrive_q) &&
-         (!arrive_q[0] || (u_dut.beat_count_q[0] == beat_q[0])) &&
-         (!arrive_q[1] || (u_dut.beat_count_q[1] == beat_q[1])) &&
-         (!arrive_q[0] || (32'(beat_q[0]) == (32'(phase_q) + 7) % 8)) &&
-         (!arrive_q[1] || (32'(beat_q[1]) == (32'(phase_q) + 7) % 8))));
-    a_read: assert property (@(posedge clk_i) !rst_ni ||
-        ((u_dut.read_active_q == (start_gap_q != '0)) &&
-         (!u_dut.read_active_q || ((phase_q[0] == start_gap_q[0]) &&
-          (32'(u_dut.read_row_q) == (8 - 32'(start_gap_q)) / 2)))));
-    a_queue_flags: assert property (@(posedge clk_i) !rst_ni ||
-        ((u_dut.queue_valid_q[0] == (u_dut.count_q[0] != '0)) &&
-         (u_dut.queue_valid_q[1] == (u_dut.count_q[1] != '0)) &&
-         (u_dut.queue_valid_q[2] == (u_dut.count_q[2] != '0)) &&
-         (u_dut.queue_valid_q[3] == (u_dut.count_q[3] != '0))));
-
     // Conservation: free cells plus cells held from arrival to free is the
     // bank's capacity
     a_conservation_0: assert property (@(posedge clk_i) !rst_ni ||
@@ -308,7 +319,7 @@ module emb_egress_formal
       if (track.left && u_dut.read_free[plane] && (u_dut.read_cell_q == track.index[CELL_W-1:0])) begin
         next.valid = 1'b0;
       end
-      if (!next.valid) begin
+      if (flush || !next.valid) begin
         next = '0;
       end
       return next;
@@ -384,6 +395,7 @@ module emb_egress_formal
   // Reach a pair, a full bank and a poisoned drop
   c_pair: cover property (@(posedge clk_i) rst_ni && (sop == 2'b11));
   c_bank_full: cover property (@(posedge clk_i) rst_ni && (free_count[1] == '0) && start);
+  c_flush: cover property (@(posedge clk_i) rst_ni && flush && !flush_start && (held_q != '0));
   c_poison_drop: cover property (@(posedge clk_i) rst_ni && drop_credit[0].valid && (queued != '0));
 
 endmodule

@@ -98,3 +98,94 @@ module emb_flush_hold_formal
       rst_ni && flush && !flush_start && (queue_report.uncorrectable == 3'd2));
 
 endmodule
+
+// Output flush hold proof harness
+module emb_output_flush_hold_formal
+  import emb_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input ecc_report_t queue_report_i
+);
+
+  // Cycles E+1 to E+19 of the last flush, then the first cycles after it
+  localparam int unsigned HOLD_CYCLES = OUTPUT_FLUSH_CYCLES - 1;
+  localparam int unsigned AGE_MAX = OUTPUT_FLUSH_CYCLES + 1;
+
+  ecc_report_t queue_report;
+  logic        flush;
+  logic        flush_start;
+  logic        flush_reset;
+
+  emb_egress_flush #(
+      .ECC_EN(1'b1)
+  ) u_flush (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .queue_report_i(queue_report_i),
+      .queue_report_o(queue_report),
+      .flush_o       (flush),
+      .flush_start_o (flush_start),
+      .flush_reset_o (flush_reset)
+  );
+
+  // Start in reset. Every later cycle may assert it again, which ends a flush.
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // Count the cycles since the last flush start, and keep the reports of
+  // the two cycles before
+  logic [4:0] age_q;
+  ecc_report_t [1:0] report_past_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= 5'(AGE_MAX);
+      report_past_q <= '0;
+    end else begin
+      if (flush_start) begin
+        age_q <= 5'd1;
+      end else if (32'(age_q) < AGE_MAX) begin
+        age_q <= age_q + 5'd1;
+      end
+      report_past_q <= {report_past_q[0], queue_report_i};
+    end
+  end
+
+  logic in_hold;
+  logic in_flush;
+
+  assign in_hold = (age_q >= 5'd1) && (32'(age_q) <= HOLD_CYCLES);
+  assign in_flush = flush_start || in_hold;
+
+  // No report in E+1 to E+19 starts a flush, and a report starts one outside
+  // E+1 to E+20. A report in E+20 starts none, because the design holds one
+  // cycle longer than the rule; no queue word is read in a flush, so no
+  // report can fall there.
+  a_no_start_in_hold: assert property (@(posedge clk_i) !rst_ni || !(flush_start && in_hold));
+  a_start_outside_hold: assert property (@(posedge clk_i) !rst_ni ||
+      (flush_start == ((queue_report.uncorrectable != '0) && !in_hold &&
+                       (32'(age_q) != OUTPUT_FLUSH_CYCLES))));
+
+  // Every check is reported two cycles after it, in the hold too
+  a_report_kept: assert property (@(posedge clk_i) !rst_ni || (queue_report == report_past_q[1]));
+
+  // The flush runs E to E+19 and resets the output at the end of E+19
+  a_flush_cycles: assert property (@(posedge clk_i) !rst_ni || (flush == in_flush));
+  a_flush_reset: assert property (@(posedge clk_i) !rst_ni ||
+      (flush_reset == (32'(age_q) == HOLD_CYCLES)));
+
+  // Reach a report held back in the last cycle of the hold
+  c_report_at_hold_end: cover property (@(posedge clk_i)
+      rst_ni && (32'(age_q) == HOLD_CYCLES) && (queue_report.uncorrectable != '0));
+
+endmodule

@@ -34,6 +34,7 @@ cover_w512: read_slang -D SYNTHESIS -I . emb_pkg.sv emb_secded_enc.sv emb_secded
 prep -top emb_secded_formal
 
 [files]
+../../../rtl/lib/emb_assert.svh
 ../../../rtl/emb_pkg.sv
 ../../../rtl/lib/emb_secded_enc.sv
 ../../../rtl/lib/emb_secded_dec.sv

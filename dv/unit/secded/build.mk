@@ -7,7 +7,7 @@ SECDED_SRC := rtl/emb_pkg.sv rtl/lib/emb_secded_enc.sv rtl/lib/emb_secded_dec.sv
 
 $(SECDED_BUILD)/tb_secded: $(SECDED_SRC) dv/unit/secded/build.mk
 	@mkdir -p $(SECDED_BUILD)
-	$(VERILATOR) --binary --timing -Wno-fatal -O2 -j 2 --top-module tb_secded --Mdir $(SECDED_BUILD) \
+	$(VERILATOR) --binary --timing -Wno-fatal -O2 -j 2 +incdir+rtl/lib --top-module tb_secded --Mdir $(SECDED_BUILD) \
 	  -o tb_secded $(SECDED_SRC) > $(SECDED_BUILD)/build.log 2>&1 || { tail -30 $(SECDED_BUILD)/build.log; exit 1; }
 
 test-secded: $(SECDED_BUILD)/tb_secded
