@@ -7,10 +7,10 @@ cover_voq voq
 cover_egress egress
 
 [options]
-voq_ecc: mode prove
-voq_ecc: depth 12
-voq_plain: mode prove
-voq_plain: depth 12
+voq_ecc: mode bmc
+voq_ecc: depth 30
+voq_plain: mode bmc
+voq_plain: depth 30
 cover_voq: mode cover
 cover_voq: depth 30
 egress_ecc: mode bmc

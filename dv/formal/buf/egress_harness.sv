@@ -265,6 +265,7 @@ module emb_egress_formal
       logic                     valid;
       logic                     linked;
       logic                     left;
+      logic                     freed;
       logic [INDEX_W-1:0]       index;
       logic [CLASS_W-1:0]       cls;
       logic [COUNT_W-1:0]       ahead;
@@ -317,7 +318,7 @@ module emb_egress_formal
         end
       end
       if (track.left && u_dut.read_free[plane] && (u_dut.read_cell_q == track.index[CELL_W-1:0])) begin
-        next.valid = 1'b0;
+        next.freed = 1'b1;
       end
       if (flush || !next.valid) begin
         next = '0;
@@ -334,6 +335,7 @@ module emb_egress_formal
               valid: 1'b1,
               linked: 1'b0,
               left: 1'b0,
+            freed: 1'b0,
               index: arriving[p],
               cls: send_cls_i,
               ahead: '0
@@ -347,6 +349,7 @@ module emb_egress_formal
               valid: 1'b1,
               linked: 1'b0,
               left: 1'b0,
+            freed: 1'b0,
               index: arriving[p],
               cls: send_cls_i,
               ahead: '0
@@ -372,9 +375,9 @@ module emb_egress_formal
         (popped == first_q.index));
     a_second_in_turn: assert property (@(posedge clk_i) !rst_ni || !second_turn ||
         (popped == second_q.index));
-    a_first_once: assert property (@(posedge clk_i) !rst_ni || !first_q.left || !start ||
+    a_first_once: assert property (@(posedge clk_i) !rst_ni || !first_q.left || first_q.freed || !start ||
         (popped != first_q.index));
-    a_second_once: assert property (@(posedge clk_i) !rst_ni || !second_q.left || !start ||
+    a_second_once: assert property (@(posedge clk_i) !rst_ni || !second_q.left || second_q.freed || !start ||
         (popped != second_q.index));
 
     // The second never leaves ahead of the first, and a linked cell that has

@@ -50,19 +50,10 @@ module emb_fifo #(
   end
 
   // Flip up to two bits of the word read, which SECDED corrects or reports
-  (* anyseq *) logic [1:0] flip_valid;
-  (* anyseq *) logic [$clog2(WIDTH)-1:0] flip_first;
-  (* anyseq *) logic [$clog2(WIDTH)-1:0] flip_second;
-  logic [WIDTH-1:0] flip;
+  (* anyseq *) logic [WIDTH-1:0] flip;
 
   always_comb begin
-    flip = '0;
-    if (flip_valid[0] && (32'(flip_first) < WIDTH)) begin
-      flip[flip_first] = 1'b1;
-    end
-    if (flip_valid[1] && (32'(flip_second) < WIDTH)) begin
-      flip[flip_second] = 1'b1;
-    end
+    assume ($countones(flip) <= 2);
   end
 
   assign pop_data_o = mem_q[read_ptr_q] ^ flip;

@@ -12,7 +12,7 @@ voq: depth 28
 egress: mode bmc
 egress: depth 40
 crossbar: mode prove
-crossbar: depth 3
+crossbar: depth 4
 cover_voq: mode cover
 cover_voq: depth 28
 cover_egress: mode cover

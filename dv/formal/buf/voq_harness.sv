@@ -502,6 +502,7 @@ module emb_voq_formal
       logic                valid;
       logic                linked;
       logic                left;
+      logic                freed;
       logic                bank;
       logic [CELL_W-1:0]   addr;
       logic [QUEUE_W-1:0]  queue;
@@ -557,7 +558,7 @@ module emb_voq_formal
         next.valid = 1'b0;
       end
       if (track.left && rd_last[track.bank] && (rd_addr[track.bank] == track.addr)) begin
-        next.valid = 1'b0;
+        next.freed = 1'b1;
       end
       if (flush || !next.valid) begin
         next = '0;
@@ -573,6 +574,7 @@ module emb_voq_formal
             valid: 1'b1,
             linked: 1'b0,
             left: 1'b0,
+            freed: 1'b0,
             bank: alloc_bank,
             addr: alloc_addr,
             queue: alloc_queue,
@@ -584,6 +586,7 @@ module emb_voq_formal
             valid: 1'b1,
             linked: 1'b0,
             left: 1'b0,
+            freed: 1'b0,
             bank: alloc_bank,
             addr: alloc_addr,
             queue: alloc_queue,
@@ -610,9 +613,9 @@ module emb_voq_formal
         ((first_q.bank == first_head) && (pop_addr[first_q.bank] == first_q.addr)));
     a_second_in_turn: assert property (@(posedge clk_i) !rst_ni || !second_turn ||
         ((second_q.bank == second_head) && (pop_addr[second_q.bank] == second_q.addr)));
-    a_first_once: assert property (@(posedge clk_i) !rst_ni || !first_q.left ||
+    a_first_once: assert property (@(posedge clk_i) !rst_ni || !first_q.left || first_q.freed ||
         !(popped[first_q.bank] && (pop_addr[first_q.bank] == first_q.addr)));
-    a_second_once: assert property (@(posedge clk_i) !rst_ni || !second_q.left ||
+    a_second_once: assert property (@(posedge clk_i) !rst_ni || !second_q.left || second_q.freed ||
         !(popped[second_q.bank] && (pop_addr[second_q.bank] == second_q.addr)));
 
     // The second never leaves ahead of the first
