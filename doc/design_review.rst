@@ -44,7 +44,9 @@ reason for none, and the test or run that covers it. Test names are those of
        count of allocated cells not yet linked. A queue is empty only with no
        linked and no pending cell. A cell dropped after allocation restores the
        bit.
-     - ``burst_empty_queue``, ``burst_framing_error``, ``test-voq``
+     - ``burst_empty_queue``, ``burst_framing_error``, ``test-voq``,
+       ``formal-order`` and ``formal-conservation`` (bank alternation of a
+       queue's cells, framing releases included)
    * - 3
      - The issue step picks a paused or creditless class. A paused class with
        band 2 beside an eligible class with band 1 moves every slot while the
@@ -78,7 +80,8 @@ reason for none, and the test or run that covers it. Test names are those of
        reads have not started are cancelled with their credits returned, and
        the buffer is reset only after the started reads finish.
      - ``flush_full_load``, ``flush_mcast_residue``, ``flush_fanout``,
-       ``flush_free_list``, ``test-rb`` (``flush_issue``), ``test-voq``
+       ``flush_free_list``, ``test-rb`` (``flush_issue``), ``test-voq``,
+       ``formal-conservation`` (flushes started by any queue word)
    * - 7
      - A full egress bank turns a per-class pause into a port-wide stop.
      - High
@@ -129,7 +132,8 @@ reason for none, and the test or run that covers it. Test names are those of
      - A flush cancels the cell in reception, counts it once as a flush drop
        and discards its beats up to its terminating beat. The buffer is reset
        only after the started reads finish.
-     - ``flush_full_load`` (a cell in reception at ``D``), ``flush_reset``
+     - ``flush_full_load`` (a cell in reception at ``D``), ``flush_reset``,
+       ``formal-conservation``
    * - R2
      - Credit reserves raised at run time let the classes take more credits
        than the egress bank holds.
@@ -245,7 +249,8 @@ reason for none, and the test or run that covers it. Test names are those of
        re-read during the flush starts a second flush.
      - Medium
      - Errors found from ``D`` to ``D+9`` start no new flush.
-     - ``flush_free_list`` (every word of a free list in error)
+     - ``flush_free_list`` (every word of a free list in error),
+       ``formal-flush-hold``
    * - R14
      - The statistics frame of five cycles cannot take the new sources (two
        poison drops per cycle, error counts every cycle, flush counts), and
@@ -286,7 +291,9 @@ reason for none, and the test or run that covers it. Test names are those of
      - ``output_flush_link``, ``output_flush_free_list``,
        ``output_flush_mcast_residue``, ``output_flush_two``,
        ``output_input_flush``, ``output_flush_reset``, ``test-rb``
-       (``output_fence``), ``test-stats``
+       (``output_fence``), ``test-stats``, ``formal-flush-hold`` (hold of
+       ``E+1`` to ``E+19``), ``formal-conservation`` and ``formal-order``
+       (flushes started by a bad free-list word)
    * - R18
      - A cell being transmitted when the output flush starts returns its
        credit after the reset to full, so the count goes below zero, or the

@@ -365,3 +365,95 @@ The multicast credit recheck case, where the last bank credit is taken by the
 previous matching's unicast pair just before a multicast issue, is not forced
 by a directed test. The random multicast runs reach it, and the lockstep
 comparison of ``issue_mcast`` checks every copy against the model.
+
+Formal proofs of the buffers
+----------------------------
+
+``make formal`` runs every proof with SymbiYosys. The proofs of the input
+buffer, the crossbar, the egress buffer and the SECDED codec are in
+``dv/formal/buf``, one ``.sby`` file per proof and a small harness around the
+unit it covers. You run one with ``make formal-NAME``, which prints each
+task's result and the run time. A target fails on FAIL, UNKNOWN, ERROR or the
+timeout of its file, and on a task that left no pass behind, so an undecided
+proof never passes.
+
+Yosys takes only immediate assertions and clocked assertions of one
+expression, so each harness keeps the history a property needs in helper
+registers. Each property is written a second time as a concurrent assertion
+in its unit, which every simulation runs, so the 8-port and 32-port
+top-level tests check it as well:
+
+======================================== ============================================================
+Unit                                     Concurrent assertions
+======================================== ============================================================
+``emb_voq_buffer``                       ``a_conservation_queues`` (free, queued by descriptor,
+                                         allocated and popped cells make the bank),
+                                         ``a_pop_in_order`` (a pop takes the oldest cells of its
+                                         queue, head bank first)
+``emb_egress_buffer``                    ``a_queued_banks``, ``a_start_in_order``,
+                                         ``a_pair_first_ahead``
+``emb_crossbar``                         ``a_copy_arrives``, ``a_no_invented_copy``
+``emb_secded_dec``                       ``a_corrected_one_bit``, ``a_uncorrectable_as_stored``,
+                                         ``a_one_outcome``
+``emb_voq_flush``                        ``a_flush_hold``, ``a_flush_outside_hold``,
+                                         ``a_report_counts``
+======================================== ============================================================
+
+The harnesses drive a unit only as the specification's input rules allow,
+and each assumption names its rule in a comment: one header check at a time
+and none in a flush, a release one cycle after the terminating beat and
+before the next allocation, the last row in the first even cycle after beat
+7, pops in phase 1 of no more cells than the queue holds from the head bank
+the transfer carries, row reads in ``y+3`` to ``y+9`` unless a flush
+cancels the transfer, egress cells on their plane in ``y+9`` to ``y+16``
+only with a credit, no arrival from a fenced issue, and one start every
+eight cycles from a class that holds a cell. Reset may come in any cycle.
+The proofs run at 4 ports with 8 input buffer cells (4 per bank) and 4
+egress buffer cells (2 per bank), through the units' own parameters.
+
+Three memory stand-ins in the folder take the place of the library
+wrappers. The cell banks return any word, because no property looks at cell
+data. For the conservation proof of the input buffer the link memories,
+free lists and fanout RAMs also return any word, so every check may report
+an error and start a flush, and the counts hold whatever the words hold. The
+egress free lists of the SECDED build return their word with up to two
+flipped bits, so the harness reaches the output flush from its free inputs.
+
+=================== ============================================ ================== ================ ======
+Target              Property and unit                            Engine             Depth            Fault
+=================== ============================================ ================== ================ ======
+formal-conservation Free plus queued cells is the capacity of    smtbmc Yices       26 cycles (input ``M79``,
+                    each bank, input buffer and egress buffer,                      buffer), 40      ``M80``,
+                    with SECDED on and off, flushes included                        (egress buffer)  ``M84``
+formal-order        A tracked cell leaves its queue once, in     smtbmc Yices       28 cycles (input ``M81``,
+                    its turn and after the tracked cell ahead                       buffer), 32      ``M82``,
+                    of it (input buffer without multicast,                          (egress buffer), ``M83``
+                    egress buffer with its flush), and each copy                    unbounded
+                    of a crossbar beat reaches its outputs once                     (crossbar)
+formal-secded       Single errors corrected and flagged, double  smtbmc Bitwuzla    unbounded        ``M77``
+                    errors flagged with the data as stored, at
+                    widths 512, 32, 19, 9, 8, 7, 6 and 4
+formal-flush-hold   No flush starts in ``D+1`` to ``D+9`` or     abc pdr            unbounded        ``M78``
+                    ``E+1`` to ``E+19``, one starts outside,
+                    every check is counted, and the flush runs
+                    its stated cycles
+=================== ============================================ ================== ================ ======
+
+Run times and results are in the README. Each target also runs cover
+tasks, which show that the proofs reach a two-cell pop, a full bank, a pair
+at the egress, a poisoned drop, an input or output flush under way, both
+tracked cells leaving in order (in one pair and in two pops) and a crossbar
+beat copied to every output.
+
+The SECDED proof closes by itself for every width up to 32 bits. The solver
+cannot close the exclusive-OR trees of 512 free data bits, so the 512-bit
+width is proved in four steps: every clean word of any data, every single
+error of the zero word, distinct syndromes for every two single errors of
+the zero word, and the outcome of every even-parity word with a syndrome
+(which a double error gives). The step to any data is the linearity of
+syndrome and parity, which are exclusive-OR sums of the stored bits in the
+decoder, and it is argued from the RTL, not proved by the solver.
+
+Each proof has a planted fault in ``dv/mutants/mutants.tsv`` whose test is
+the proof's target. The README says which of them were applied by hand to a
+copy of the RTL and made their proof fail.

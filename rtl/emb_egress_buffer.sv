@@ -835,15 +835,16 @@ module emb_egress_buffer
     end
   end
 
-  `EMB_ASSERT(a_queued_banks,
-              queued_classes == (QUEUE_COUNT_W + 1)'(queued_q[0]) + (QUEUE_COUNT_W + 1)'(queued_q[1]))
+  `EMB_ASSERT(
+      a_queued_banks,
+      queued_classes == (QUEUE_COUNT_W + 1)'(queued_q[0]) + (QUEUE_COUNT_W + 1)'(queued_q[1]))
 
 `ifndef SYNTHESIS
   // Number each class's cells as they link, the first-of-pair cell ahead.
   // A start must take the oldest number of its class.
   logic [EGRESS_CELLS-1:0][15:0] order_q;
-  logic [NUM_CLASSES-1:0][15:0] link_order_q;
-  logic [NUM_CLASSES-1:0][15:0] start_order_q;
+  logic [ NUM_CLASSES-1:0][15:0] link_order_q;
+  logic [ NUM_CLASSES-1:0][15:0] start_order_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -851,10 +851,10 @@ module emb_voq_buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_order_q <= '0;
-      pop_order_q <= '0;
+      pop_order_q   <= '0;
     end else if (flush_reset) begin
       alloc_order_q <= '0;
-      pop_order_q <= '0;
+      pop_order_q   <= '0;
     end else begin
       if (alloc_take) begin
         order_q[alloc_bank][alloc_addr_o] <= alloc_order_q[alloc_queue];

@@ -104,8 +104,8 @@ module emb_voq_flush
   localparam int unsigned HOLD_CYCLES = FLUSH_CYCLES + 1;
 
   logic [HOLD_CYCLES-1:0] started_past_q;
-  logic [ ECC_COUNT_W-1:0] corrected_past_q;
-  logic [ ECC_COUNT_W-1:0] uncorrectable_past_q;
+  logic [ECC_COUNT_W-1:0] corrected_past_q;
+  logic [ECC_COUNT_W-1:0] uncorrectable_past_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,11 +120,12 @@ module emb_voq_flush
   end
 
   `EMB_ASSERT(a_flush_hold, flush_start_o |-> started_past_q == '0)
-  `EMB_ASSERT(a_flush_outside_hold,
-              ECC_EN && (queue_report_o.uncorrectable != '0) && (started_past_q == '0) |->
-              flush_start_o)
-  `EMB_ASSERT(a_report_counts, (queue_report_o.corrected == corrected_past_q) &&
-              (queue_report_o.uncorrectable == uncorrectable_past_q))
+  `EMB_ASSERT(
+      a_flush_outside_hold,
+      ECC_EN && (queue_report_o.uncorrectable != '0) && (started_past_q == '0) |-> flush_start_o)
+  `EMB_ASSERT(
+      a_report_counts,
+      (queue_report_o.corrected == corrected_past_q) && (queue_report_o.uncorrectable == uncorrectable_past_q))
 `endif
 
   if (!ECC_EN) begin : g_no_ecc

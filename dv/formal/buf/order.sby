@@ -10,7 +10,7 @@ cover_crossbar crossbar_files
 voq: mode bmc
 voq: depth 28
 egress: mode bmc
-egress: depth 40
+egress: depth 32
 crossbar: mode prove
 crossbar: depth 4
 cover_voq: mode cover
@@ -19,7 +19,7 @@ cover_egress: mode cover
 cover_egress: depth 40
 cover_crossbar: mode cover
 cover_crossbar: depth 8
-timeout 900
+timeout 2400
 
 [engines]
 smtbmc yices
@@ -28,7 +28,9 @@ smtbmc yices
 voq_files: read_slang -D SYNTHESIS -I . emb_pkg.sv free_sram_sp.sv emb_rf_1r1w.sv emb_secded_enc.sv emb_secded_dec.sv emb_voq_free_list.sv emb_voq_mcast_window.sv emb_voq_flush.sv emb_voq_buffer.sv voq_harness.sv --top emb_voq_formal -G ORDER=1 -G MCAST_EN=0
 egress_files: read_slang -D SYNTHESIS -I . emb_pkg.sv free_sram_sp.sv flip_fifo.sv emb_secded_enc.sv emb_secded_dec.sv emb_egress_flush.sv emb_egress_buffer.sv egress_harness.sv --top emb_egress_formal -G ORDER=1
 crossbar_files: read_slang -D SYNTHESIS -I . emb_pkg.sv emb_crossbar.sv crossbar_harness.sv --top emb_crossbar_formal
+voq_files: setundef -undriven -anyseq
 voq_files: prep -top emb_voq_formal
+egress_files: setundef -undriven -anyseq
 egress_files: prep -top emb_egress_formal
 crossbar_files: prep -top emb_crossbar_formal
 

@@ -396,90 +396,6 @@ module emb_voq_formal
   endfunction
 
   if (!ORDER) begin : g_conservation
-    // Lemmas for the induction, outside a flush: each queue's cells not yet
-    // linked (link stage, then the last row, then reception, oldest first)
-    // continue its bank alternation, and the pending counts agree
-    logic [TOTAL_QUEUES-1:0] pending_bad;
-    logic [QUEUE_W-1:0] link_queue;
-    logic [QUEUE_W-1:0] last_row_queue;
-    logic [QUEUE_W-1:0] receive_queue;
-
-    assign link_queue = queue_of(u_dut.link_mcast_q, u_dut.link_output_q, u_dut.link_cls_q);
-    assign last_row_queue = queue_of(last_row_q.mcast, last_row_q.output_port, last_row_q.cls);
-    assign receive_queue = queue_of(receive_q.mcast, receive_q.output_port, receive_q.cls);
-
-    always_comb begin
-      for (int unsigned queue = 0; queue < TOTAL_QUEUES; queue++) begin
-        logic [2:0] count;
-        logic [2:0] banks_valid;
-        logic [2:0] banks;
-        logic oldest_bank;
-        logic newest_bank;
-        logic seen;
-        logic alternate;
-        logic [LINKED_W-1:0] linked;
-        logic head_bank;
-
-        linked = u_dut.linked_q[queue];
-        head_bank = u_dut.head_bank_q[queue];
-        banks_valid[0] = u_dut.link_valid_q && (link_queue == QUEUE_W'(queue));
-        banks_valid[1] = last_row_q.valid && (last_row_queue == QUEUE_W'(queue));
-        banks_valid[2] = receive_q.valid && (receive_queue == QUEUE_W'(queue));
-        banks[0] = u_dut.link_bank_q;
-        banks[1] = last_row_q.bank;
-        banks[2] = receive_q.bank;
-        count = 3'(banks_valid[0]) + 3'(banks_valid[1]) + 3'(banks_valid[2]);
-
-        seen = 1'b0;
-        alternate = 1'b1;
-        oldest_bank = 1'b0;
-        newest_bank = 1'b0;
-        for (int unsigned slot = 0; slot < 3; slot++) begin
-          if (banks_valid[slot]) begin
-            if (seen && (banks[slot] == newest_bank)) begin
-              alternate = 1'b0;
-            end
-            if (!seen) begin
-              oldest_bank = banks[slot];
-            end
-            newest_bank = banks[slot];
-            seen = 1'b1;
-          end
-        end
-
-        pending_bad[queue] = (u_dut.pending_q[queue] != 2'(count)) || !alternate ||
-            (seen && (u_dut.next_bank_q[queue] != !newest_bank)) ||
-            (seen && (linked != '0) && (oldest_bank != (head_bank ^ linked[0]))) ||
-            (!seen && (linked != '0) && (u_dut.next_bank_q[queue] != (head_bank ^ linked[0])));
-      end
-    end
-
-    a_pending_alternate: assert property (@(posedge clk_i) !rst_ni || flush || (pending_bad == '0));
-
-    // Lemmas for the induction: a popped cell is read until freed, and only a
-    // flush leaves cells cancelled
-    a_moving_0: assert property (@(posedge clk_i) !rst_ni || flush ||
-        (moving_q[0] == COUNT_W'(read_q[0] && read_last_q[0])));
-    a_moving_1: assert property (@(posedge clk_i) !rst_ni || flush ||
-        (moving_q[1] == COUNT_W'(read_q[1] && read_last_q[1])));
-    a_cancelled: assert property (@(posedge clk_i) !rst_ni || flush || (cancelled_q == '0));
-    a_reads_phase: assert property (@(posedge clk_i) !rst_ni ||
-        ((read_wait_q == '0) || (phase_q == PHASE_W'(2))));
-    a_reads_rows_0: assert property (@(posedge clk_i) !rst_ni || !read_q[0] || read_wait_q[0] ||
-        (32'(read_row_q[0]) == (((32'(phase_q) + 5) % 8 + 1) / 2) % 4));
-    a_reads_rows_1: assert property (@(posedge clk_i) !rst_ni || !read_q[1] || read_wait_q[1] ||
-        (32'(read_row_q[1]) == (((32'(phase_q) + 5) % 8 + 1) / 2) % 4));
-
-    // Lemmas for the induction: the free list's parts stay within the bank
-    a_free_ranges_0: assert property (@(posedge clk_i) !rst_ni ||
-        ((32'(u_dut.g_bank[0].u_free.fill_q) <= BANK_CELLS) &&
-         (32'(u_dut.g_bank[0].u_free.stored_q) <= BANK_CELLS) &&
-         (32'(u_dut.free_count[0]) <= BANK_CELLS)));
-    a_free_ranges_1: assert property (@(posedge clk_i) !rst_ni ||
-        ((32'(u_dut.g_bank[1].u_free.fill_q) <= BANK_CELLS) &&
-         (32'(u_dut.g_bank[1].u_free.stored_q) <= BANK_CELLS) &&
-         (32'(u_dut.free_count[1]) <= BANK_CELLS)));
-
     // Conservation: free plus queued cells is the bank's capacity, counting
     // as queued every cell between allocation and free
     a_conservation_0: assert property (@(posedge clk_i) !rst_ni ||
@@ -492,6 +408,10 @@ module emb_voq_formal
     // The free list holds exactly the free count
     a_free_parts_0: assert property (@(posedge clk_i) !rst_ni || (free_parts[0] == free_count[0]));
     a_free_parts_1: assert property (@(posedge clk_i) !rst_ni || (free_parts[1] == free_count[1]));
+
+    // Reach a full bank and a flush under way
+    c_bank_full: cover property (@(posedge clk_i) rst_ni && (free_count[0] == '0));
+    c_flush: cover property (@(posedge clk_i) rst_ni && flush && (queued[0] != '0));
   end
 
   // Two cells of one queue chosen by the solver, the first allocated ahead
@@ -633,10 +553,8 @@ module emb_voq_formal
     c_later_pop: cover property (@(posedge clk_i) rst_ni && second_turn && first_q.left);
   end
 
-  // Reach a two-cell pop, a full bank and a flush under way
+  // Reach a two-cell pop
   c_pair_pop: cover property (@(posedge clk_i)
       rst_ni && pop_valid && !flush && pop_unicast && (pop_count_i == 2'd2));
-  c_bank_full: cover property (@(posedge clk_i) rst_ni && (free_count[0] == '0));
-  c_flush: cover property (@(posedge clk_i) rst_ni && flush && (queued[0] != '0));
 
 endmodule

@@ -91,14 +91,16 @@ register header is `sw/emb_cioq_regs.h`.
 | `make lint` | Verilator `-Wall` and slang on the 32-port and 8-port builds and the 8-port build without multicast, statistics and SECDED |
 | `make elab` | Yosys reads the same three builds and rejects latches, loops and driver faults |
 | `make test` | Unit testbenches, every top-level test against the reference model on the 32-port and 8-port builds, a list of them on the 8-port build without multicast, statistics and SECDED, and the target measurements |
+| `make formal` | SymbiYosys proofs at 4 ports (see Formal proofs); `make formal-NAME` runs one |
 | `make mutants` | Runs the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of the tree against its test |
 | `make synth` | Synthesis for ASAP7 and static timing at the slow corner, outside CI (`syn/README.rst`) |
-| `.ci/run` | Runs `make lint elab test` and `make mutants`; this is the command CI runs |
+| `.ci/run` | Runs `make lint elab test`, the fast proofs and `make mutants`; this is the command CI runs |
 
 The file lists are `rtl/emb_cioq.f` (32 ports), `rtl/emb_cioq_8p.f`
 (8 ports) and `rtl/emb_cioq_8p_lean.f` (8 ports without multicast,
 statistics and SECDED). The tools are Verilator 5.040 or newer, slang, Yosys with
-`read_slang`, GNU make, g++ and, to speed up the mutant builds, ccache.
+`read_slang`, SymbiYosys with Yices and Bitwuzla, GNU make, g++ and, to speed
+up the mutant builds, ccache.
 
 ## Build options
 
@@ -132,6 +134,24 @@ classes drawn uniformly from all four. The figures are also written to
 
 The target traffic is unicast, as the requirements define it. Multicast
 traffic is run by the `mcast_*` and `random_mcast_*` tests.
+
+## Formal proofs
+
+Measured by `make formal` on one core per proof, at 4 ports with 8 input
+buffer cells and 4 egress buffer cells. Every property is also a concurrent
+assertion in its unit, which the top-level tests run at 8 and 32 ports.
+`doc/test_plan.rst` describes the harnesses and their assumptions.
+
+| Target | Unit and task | Engine | Depth | Run time | Status |
+| --- | --- | --- | --- | --- | --- |
+| `formal-secded` | SECDED codec, widths 512, 32, 19, 9, 8, 7, 6, 4 and covers | smtbmc Bitwuzla | unbounded | 64 s | passed |
+| `formal-flush-hold` | Input and output flush units, with covers | abc pdr | unbounded | 5 s | passed |
+| `formal-conservation` | Input buffer with SECDED | smtbmc Yices | 26 cycles | not measured | 24 cycles passed in 699 s; 26 cycles not run |
+| `formal-conservation` | Input buffer without SECDED | smtbmc Yices | 26 cycles | not measured | not run to the end |
+| `formal-conservation` | Egress buffer with and without SECDED | smtbmc Yices | 40 cycles | not measured | with SECDED, 40 cycles passed in 244 s before the free-list stand-in was limited to two flipped bits; not run since |
+| `formal-order` | Input buffer without multicast | smtbmc Yices | 28 cycles | 457 s | passed |
+| `formal-order` | Egress buffer with SECDED and its flush | smtbmc Yices | 32 cycles | 254 s | passed |
+| `formal-order` | Crossbar | smtbmc Yices, k-induction | unbounded | 13 s | passed |
 
 ## Synthesis and timing
 
@@ -194,8 +214,12 @@ value masked by the beat valid bit, and `M31`, a reset value of a header
 field used only with its stage bit). `M02`, waived before, is now killed by
 `apb_read_strobes`, and `M32` by an engine assertion added for it.
 
-Not run yet: layout (`make pnr`, no target), line and branch coverage, and
-formal proofs.
+Rows `M77` to `M84` are faults for the proofs of the buffers, whose tests
+are the formal targets. Each was applied by hand to a copy of the RTL and
+run against the task of its proof that it concerns: `M77` (widths 32 and 512) fails at width 32, `M78` fails, `M80` fails at step 15, `M81` at step 27, `M82` at step 14, `M83` at step 3 of the crossbar and `M84` at step 5. `M79` needs a read that frees a cell, which comes at step 25, and its run had not ended when this table was written. `make mutants`
+was not run with them.
+
+Not run yet: layout (`make pnr`, no target) and line and branch coverage.
 
 ## Known issues
 
@@ -203,8 +227,12 @@ formal proofs.
 | --- | --- |
 | Output flush drops share counters 20 to 23 with poison drops | Each output keeps 11 counter rows and its counter frame has no free sum turn for four more, so the cells an output flush counts are added to the output drop counters of their class. Software tells the two apart only by `IRQ_STATUS.POISONED` and `IRQ_STATUS.OUTPUT_FLUSH`. |
 | The units changed by the output flush were not synthesized again | `emb_egress_buffer`, `emb_egress_sched`, `emb_rb_credit`, `emb_stats` and the request slices, whose issue step now sees the fence through an OR with the registered pause in `emb_request_builder`, keep the figures measured before the change. |
-| The hold that keeps a second flush from starting in `D+1` to `D+9` is not exercised | No queue word is read from `D` to `D+8`, so no test can reach it without forcing a report; it is checked by reasoning and by an assertion on the flush length only. |
-| The hold that keeps a second output flush from starting in `E+1` to `E+19` is not exercised | No queue word of the output is read from `E` on, so only a second bad word read in `E-1` (reported in `E+1`) reaches it, and no test plants one; it is checked by an assertion on the flush length only. |
+| The hold that keeps a second flush from starting in `D+1` to `D+9` is not exercised in simulation | No queue word is read from `D` to `D+8`, so no test can reach it without forcing a report. `formal-flush-hold` proves the hold and the report counts on the flush unit with free reports, and `emb_voq_flush` asserts both in every simulation. |
+| The hold that keeps a second output flush from starting in `E+1` to `E+19` is not exercised in simulation | No queue word of the output is read from `E` on, so only a second bad word read in `E-1` (reported in `E+1`) reaches it, and no test plants one. `formal-flush-hold` proves the hold on the output flush unit with free reports. |
+| An output flush report in `E+20` starts no flush | The specification starts a new flush for an error found from `E+20` on, but `emb_egress_flush` holds while the flush of the cycle before is on, which covers `E+20` too. No egress queue word is read in a flush, so no report can fall in `E+20`, and `formal-flush-hold` proves the design's window. |
+| Conservation and order are proved to a depth, not unbounded, and not every task has run to the end | `formal-conservation` checks 26 cycles of the input buffer and 40 of the egress buffer, `formal-order` 28 and 32. Neither abc pdr nor k-induction with lemmas on the bank alternation of cells not yet linked closed the input buffer in 15 minutes, and the egress buffer needs lemmas on its pipeline that were not written. The order proof of the input buffer runs without multicast, whose queue order is checked by `a_pop_in_order` in simulation. The Formal proofs table says which tasks passed. |
+| The 512-bit SECDED width is proved in steps | The solver proves clean words of any data and single and double errors of the zero word. The step to any data rests on the linearity of the syndrome and parity, argued from the decoder's exclusive-OR sums and not proved. |
+| `make formal` takes longer than the CI aim | The buffer proofs take over 40 minutes on one core each, against about ten minutes on two cores for the whole set, so CI runs only `formal-secded` and `formal-flush-hold`. |
 | Some error-log and status checks are loose | The model treats the error log and the corrected-error status as unknown where the specification leaves the order of queue-word reads to the design (free-list positions, the egress link word of a started cell), and the tests check those fields themselves. The order in which errors found in one cycle are logged is checked only by the statistics and control unit test. |
 | Multicast queues have no service bound | They are not aged, and multicast has precedence over unicast and higher multicast classes over lower ones, so a low multicast class can wait without limit under higher-class multicast load. A downstream pause raised only in issue cycles makes one multicast grant in three send nothing. |
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
