@@ -152,6 +152,7 @@ assertion in its unit, which the top-level tests run at 8 and 32 ports.
 | `formal-order` | Input buffer without multicast | smtbmc Yices | 28 cycles | 457 s | passed |
 | `formal-order` | Egress buffer with SECDED and its flush | smtbmc Yices | 32 cycles | 254 s | passed |
 | `formal-order` | Crossbar | smtbmc Yices, k-induction | unbounded | 13 s | passed |
+| `formal-order` | Covers of the three units | smtbmc Yices | 28, 40 and 8 cycles | 61 s | passed, in a run of the cover tasks alone after the input buffer's flush covers moved to the conservation proof |
 
 ## Synthesis and timing
 
