@@ -217,7 +217,7 @@ field used only with its stage bit). `M02`, waived before, is now killed by
 
 Rows `M77` to `M84` are faults for the proofs of the buffers, whose tests
 are the formal targets. Each was applied by hand to a copy of the RTL and
-run against the task of its proof that it concerns: `M77` (widths 32 and 512) fails at width 32, `M78` fails, `M80` fails at step 15, `M81` at step 27, `M82` at step 14, `M83` at step 3 of the crossbar and `M84` at step 5. `M79` needs a read that frees a cell, which comes at step 25, and its run had not ended when this table was written. `make mutants`
+run against the task of its proof that it concerns: `M77` (widths 32 and 512) fails at width 32, `M78` fails, `M80` fails at step 15, `M81` at step 27, `M82` at step 14, `M83` at step 3 of the crossbar and `M84` at step 5. `M79` survives: the first read that frees an input buffer cell ends in step 25, so its count is first seen in step 26, one past the 26 cycles of the input buffer tasks. A depth of 27, which was not run, is needed to catch it. `make mutants`
 was not run with them.
 
 Not run yet: layout (`make pnr`, no target) and line and branch coverage.
@@ -231,7 +231,7 @@ Not run yet: layout (`make pnr`, no target) and line and branch coverage.
 | The hold that keeps a second flush from starting in `D+1` to `D+9` is not exercised in simulation | No queue word is read from `D` to `D+8`, so no test can reach it without forcing a report. `formal-flush-hold` proves the hold and the report counts on the flush unit with free reports, and `emb_voq_flush` asserts both in every simulation. |
 | The hold that keeps a second output flush from starting in `E+1` to `E+19` is not exercised in simulation | No queue word of the output is read from `E` on, so only a second bad word read in `E-1` (reported in `E+1`) reaches it, and no test plants one. `formal-flush-hold` proves the hold on the output flush unit with free reports. |
 | An output flush report in `E+20` starts no flush | The specification starts a new flush for an error found from `E+20` on, but `emb_egress_flush` holds while the flush of the cycle before is on, which covers `E+20` too. No egress queue word is read in a flush, so no report can fall in `E+20`, and `formal-flush-hold` proves the design's window. |
-| Conservation and order are proved to a depth, not unbounded, and not every task has run to the end | `formal-conservation` checks 26 cycles of the input buffer and 40 of the egress buffer, `formal-order` 28 and 32. Neither abc pdr nor k-induction with lemmas on the bank alternation of cells not yet linked closed the input buffer in 15 minutes, and the egress buffer needs lemmas on its pipeline that were not written. The order proof of the input buffer runs without multicast, whose queue order is checked by `a_pop_in_order` in simulation. The Formal proofs table says which tasks passed. |
+| Conservation and order are proved to a depth, not unbounded, not every task has run to the end, and the input buffer's conservation depth stops before the first freed cell | `formal-conservation` checks 26 cycles of the input buffer and 40 of the egress buffer, `formal-order` 28 and 32. Neither abc pdr nor k-induction with lemmas on the bank alternation of cells not yet linked closed the input buffer in 15 minutes, and the egress buffer needs lemmas on its pipeline that were not written. The order proof of the input buffer runs without multicast, whose queue order is checked by `a_pop_in_order` in simulation. The Formal proofs table says which tasks passed. |
 | The 512-bit SECDED width is proved in steps | The solver proves clean words of any data and single and double errors of the zero word. The step to any data rests on the linearity of the syndrome and parity, argued from the decoder's exclusive-OR sums and not proved. |
 | `make formal` takes longer than the CI aim | The buffer proofs take over 40 minutes on one core each, against about ten minutes on two cores for the whole set, so CI runs only `formal-secded` and `formal-flush-hold`. |
 | Some error-log and status checks are loose | The model treats the error log and the corrected-error status as unknown where the specification leaves the order of queue-word reads to the design (free-list positions, the egress link word of a started cell), and the tests check those fields themselves. The order in which errors found in one cycle are logged is checked only by the statistics and control unit test. |
