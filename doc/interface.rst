@@ -185,6 +185,14 @@ end of the cycle after its terminating beat: its buffer cell is free again,
 ``occ[c]`` falls by one and the queue's next bank returns to ``b``. This
 happens before the port's next allocation.
 
+The allocation is decided before the CRC result is known. A cell that fails
+the CRC check but passes the destination check and the admission rule is
+therefore allocated at the end of cycle ``t0+1`` all the same, and released
+at the end of cycle ``t0+2`` in the same way. Its buffer cell and ``occ[c]``
+count it in cycle ``t0+2`` only, so it can raise ``ingress_xoff_o``. It is
+released once even if it also ends with a framing error, and its drop is
+counted as for any other cell.
+
 Each cell that does not reach a queue is counted once, in the first matching
 counter of: framing, CRC, destination, flush (per class, see Input flush),
 admission (per class). The counter is
@@ -968,8 +976,10 @@ keeps running throughout.
    drop of its class in place of admission. A cell allocated before ``D``
    whose terminating beat is not accepted before ``D`` is cancelled: it is
    neither linked nor released, and it is counted as a flush drop through
-   ``occ`` and in no other counter. Every beat accepted from cycle ``D`` on
-   that belongs to a cell whose terminating beat was not accepted before
+   ``occ`` and in no other counter. A cell that failed its CRC check is never
+   cancelled. It is released at the end of ``t0+2`` even when that cycle is
+   ``D``, and its drop is counted as usual. Every beat accepted from cycle
+   ``D`` on that belongs to a cell whose terminating beat was not accepted before
    ``D`` is discarded, up to and including that cell's terminating beat (and,
    when beat 7 lacks ``tlast``, up to the next beat with ``tlast``, as for a
    framing error). The next beat starts a new cell.
