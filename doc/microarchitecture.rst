@@ -63,18 +63,20 @@ holds ``VOQ_CELLS/2`` cells of 4 rows, so row ``r`` of cell ``a`` is word
 ======================= ========== ======================================================
 Signal                  Direction  Meaning
 ======================= ========== ======================================================
-``alloc_req``           port->buf  Cycle ``t0+1``: a cell passed its header checks and
-                                   was not terminated on beat 0. Carries ``alloc_output``
-                                   and ``alloc_cls``.
+``alloc_req``           port->buf  Cycle ``t0+1``: a cell passed its destination check
+                                   and was not terminated on beat 0. The CRC result is
+                                   not waited for. Carries ``alloc_output`` and
+                                   ``alloc_cls``.
 ``alloc_ok``            buf->port  Same cycle, combinational: admitted. With
                                    ``alloc_bank`` and ``alloc_addr``. The buffer
                                    allocates at the end of the cycle when ``alloc_req``
                                    and ``alloc_ok`` are both high.
-``release``             port->buf  End of the cycle after the terminating beat of an
-                                   allocated cell with a framing error. Carries bank,
-                                   address, output and class. The buffer frees the cell,
-                                   lowers the class occupancy and restores the queue's
-                                   next bank.
+``release``             port->buf  Registered. Cycle ``t0+2`` for a cell allocated with
+                                   a bad CRC, otherwise the cycle after the terminating
+                                   beat of an allocated cell with a framing error.
+                                   Carries bank, address, output and class. The buffer
+                                   frees the cell, lowers the class occupancy and
+                                   restores the queue's next bank.
 ``row_valid``           port->buf  Even cycles only: write row ``row_index`` of cell
                                    ``row_addr`` in bank ``row_bank``. ``row_last`` marks
                                    row 3 and carries ``row_output`` and ``row_cls``.

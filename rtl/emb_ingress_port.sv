@@ -78,6 +78,8 @@ module emb_ingress_port
   logic                          framing_error;
   logic                          allocated_now;
   logic                          alloc_fire;
+  logic                          alloc_kept;
+  logic                          alloc_crc_bad;
   logic                          row_form;
   logic                          row_write;
   logic                          even_cycle;
@@ -207,17 +209,21 @@ module emb_ingress_port
     end
   end
 
-  // Request allocation for a cell that passed its checks, except from D to D+8
-  assign alloc_req_o = header_stage_q && !header_crc_bad && !header_dest_bad_q && !flush_window;
+  // Request allocation before the CRC result is known, except from D to D+8.
+  // A cell that fails its CRC is released in the next cycle, so that the CRC
+  // compare drives only flops and stays off the free list paths.
+  assign alloc_req_o = header_stage_q && !header_dest_bad_q && !flush_window;
   assign alloc_mcast_o = header_mcast_q;
   assign alloc_output_o = header_output_q;
   assign alloc_cls_o = header_cls_q;
   assign alloc_fire = alloc_req_o && alloc_ok_i;
+  assign alloc_kept = alloc_fire && !header_crc_bad;
+  assign alloc_crc_bad = alloc_fire && header_crc_bad;
 
   // A flush cancels the cell in reception: it is never linked or released
   assign cancel = flush_i && cell_alloc_q;
   assign cancelled = cancel || cell_cancel_q;
-  assign allocated_now = (cell_alloc_q && !cancel) || alloc_fire;
+  assign allocated_now = (cell_alloc_q && !cancel) || alloc_kept;
 
   // Hold the cell state until the cell ends
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -244,7 +250,7 @@ module emb_ingress_port
         cell_cls_q <= header_cls_q;
       end
       if (alloc_fire) begin
-        cell_alloc_q <= 1'b1;
+        cell_alloc_q <= !header_crc_bad;
         cell_bank_q  <= alloc_bank_i;
         cell_addr_q  <= alloc_addr_i;
       end
@@ -304,7 +310,8 @@ module emb_ingress_port
   assign row_output_o = cell_output_q;
   assign row_cls_o = cell_cls_q;
 
-  // Register release and drop at the terminating beat
+  // Register release and drop at the terminating beat, and the release of a
+  // cell allocated with a bad CRC
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_q <= 1'b0;
@@ -315,7 +322,7 @@ module emb_ingress_port
       drop_flush_q <= 1'b0;
       drop_cls_q <= '0;
     end else begin
-      release_q <= framing_error && allocated_now;
+      release_q <= (framing_error && allocated_now) || alloc_crc_bad;
       drop_framing_q <= framing_error && !cancelled;
       drop_crc_q <= terminating && !framing_error && cell_crc_bad_q;
       drop_dest_q <= terminating && !framing_error && !cell_crc_bad_q && cell_dest_bad_q;
@@ -431,6 +438,8 @@ module emb_ingress_port
   `EMB_ASSERT(a_alloc_once_per_cell, alloc_req_o |=> !alloc_req_o)
   `EMB_ASSERT(a_alloc_after_cell_done, alloc_fire |-> !held_q || (row_valid_o && row_last_o))
   `EMB_ASSERT(a_release_held, release_o |-> held_q)
+  `EMB_ASSERT(a_release_crc_next, alloc_crc_bad |=> release_o)
+  `EMB_ASSERT(a_crc_bad_not_held, alloc_crc_bad |=> !cell_alloc_q)
   `EMB_ASSERT(a_release_before_alloc, alloc_req_o |-> !release_o)
   `EMB_ASSERT(a_release_not_written, release_o |-> !row_valid_o)
   `EMB_ASSERT(a_beat0_unallocated, cell_beat && (beat_q == '0) |-> !allocated_now)

@@ -21,12 +21,14 @@ module emb_reset_sync #(
     end
   end
 
-  // Copies of the last stage for ready outputs, so that no port is driven by the reset tree
+  // Ready copies rise with the last stage and then hold, so that no port is
+  // driven by the reset tree. The hold keeps them a different function from
+  // the last stage, which synthesis would otherwise merge them into.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= '0;
     end else begin
-      ready_q <= {READY_COPIES{sync_q[0]}};
+      ready_q <= ready_q | {READY_COPIES{sync_q[0]}};
     end
   end
 
