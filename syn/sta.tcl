@@ -15,6 +15,48 @@ read_sdc $::env(SYNTH_SDC)
 # Time data pins only, because resets are not buffered before placement
 set sta_recovery_removal_checks_enabled 0
 
+# Flops whose reset or set pin the synchronizer drives, through inverters and
+# buffers
+proc reset_sync_loads {} {
+  set async_pins {}
+  set seen {}
+  set frontier [get_pins -quiet -of_objects [get_cells -quiet u_reset_sync.sync_q*] \
+    -filter "direction == output"]
+  while {[llength $frontier] > 0} {
+    set next {}
+    foreach pin $frontier {
+      set net [get_nets -quiet -of_objects $pin]
+      if {$net eq "" || [lsearch -exact $seen [get_full_name $net]] >= 0} {
+        continue
+      }
+      lappend seen [get_full_name $net]
+      foreach load [get_pins -quiet -of_objects $net -filter "direction == input"] {
+        set cell [get_cells -of_objects $load]
+        set port [get_property $load lib_pin_name]
+        if {[regexp {^(INV|BUF|HB)} [get_property $cell ref_name]]} {
+          lappend next {*}[get_pins -of_objects $cell -filter "direction == output"]
+        } elseif {$port eq "RESETN" || $port eq "SETN"} {
+          lappend async_pins $load
+        }
+      }
+    }
+    set frontier $next
+  }
+  return $async_pins
+}
+
+# The internal reset is one unbuffered net to every flop before placement.
+# Treat it as ideal and do not time through the reset-to-output arcs of the
+# flops it drives. OpenSTA ignores set_ideal_network, so the arcs are disabled
+# one by one. The ready flops are reset by rst_ni and stay timed as data.
+set reset_loads [reset_sync_loads]
+foreach pin $reset_loads {
+  set_disable_timing -from [get_property $pin lib_pin_name] -to QN [get_cells -of_objects $pin]
+}
+if {[llength $reset_loads] > 0} {
+  puts "sta: $name, [llength $reset_loads] reset pins driven by the synchronizer left out"
+}
+
 # Full report of the worst paths
 set report [file join $out_dir timing.txt]
 report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 \
@@ -42,13 +84,6 @@ foreach group {reg2reg in2reg reg2out in2out} {
 set tns [format %.0f [total_negative_slack -max]]
 puts $summary "tns|$tns|-|-"
 
-# Worst path again without the reset synchronizer, whose one flop drives every
-# reset pin with no buffer tree before placement
-set sync [get_cells -quiet u_reset_sync*]
-if {[llength $sync] > 0} {
-  set_false_path -from $sync
-  puts $summary [worst_line without_reset_sync]
-}
 close $summary
 puts "sta: $name done, report in $report"
 exit

@@ -25,7 +25,7 @@ SYNTH_UNITS ?= emb_ingress_port emb_voq_buffer emb_dequeue_seq emb_rb_slice emb_
 SYNTH_TOP_emb_cioq_8p := emb_cioq
 SYNTH_PARAMS_emb_cioq_8p := NUM_PORTS=8
 SYNTH_TOP_emb_cioq_32p := emb_cioq
-SYNTH_PARAMS_emb_ctrl := MCAST_EN=1 STATS_EN=1
+SYNTH_PARAMS_emb_ctrl := MCAST_EN=1 STATS_EN=1 ECC_EN=1
 
 SYNTH_RTL := $(wildcard $(SYNTH_SRC)/rtl/*.sv $(SYNTH_SRC)/rtl/*.f $(SYNTH_SRC)/rtl/lib/*)
 SYNTH_SCRIPTS := syn/synth.tcl syn/sta.tcl syn/constraints.sdc syn/synth.mk

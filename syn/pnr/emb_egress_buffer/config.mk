@@ -1,0 +1,13 @@
+# Egress buffer with its RAM macros
+
+export DESIGN_NAME = emb_egress_buffer
+export DESIGN_NICKNAME = emb_egress_buffer
+
+include $(PNR_SYN)/pnr/common.mk
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+
+# Cell banks
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib

@@ -1,0 +1,10 @@
+# Ingress port at 8 ports
+
+export DESIGN_NAME = emb_ingress_port
+export DESIGN_NICKNAME = emb_ingress_port
+export VERILOG_TOP_PARAMS = NUM_PORTS 8
+
+include $(PNR_SYN)/pnr/common.mk
+
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.60

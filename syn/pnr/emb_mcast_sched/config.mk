@@ -1,0 +1,10 @@
+# Multicast scheduler at 8 ports
+
+export DESIGN_NAME = emb_mcast_sched
+export DESIGN_NICKNAME = emb_mcast_sched
+export VERILOG_TOP_PARAMS = NUM_PORTS 8
+
+include $(PNR_SYN)/pnr/common.mk
+
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.60

@@ -1,0 +1,14 @@
+# Input buffer at 8 ports with its RAM macros at 1,024 cells
+
+export DESIGN_NAME = emb_voq_buffer
+export DESIGN_NICKNAME = emb_voq_buffer
+export VERILOG_TOP_PARAMS = NUM_PORTS 8
+
+include $(PNR_SYN)/pnr/common.mk
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+
+# Cell banks and queue memories
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib

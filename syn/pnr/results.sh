@@ -1,0 +1,83 @@
+#!/usr/bin/env bash
+# Layout results table
+#
+# Usage: syn/pnr/results.sh PNR_DIR UNIT...
+# Prints one row per unit from the flow's reports after routing and fails when
+# a report is missing, a figure cannot be read or a unit misses timing or has
+# routing violations.
+
+set -u
+pnr_dir=$1
+shift
+
+problems=0
+table=$pnr_dir/results.txt
+
+# Print one figure, or note a problem when it is missing or not a number
+figure() {
+  local unit=$1 what=$2 value=$3
+  if [[ ! $value =~ ^-?[0-9]+(\.[0-9]+)?([eE][-+]?[0-9]+)?$ ]]; then
+    echo "pnr: $unit: cannot read $what" >&2
+    return 1
+  fi
+  printf '%s' "$value"
+}
+
+{
+  printf '%-18s %9s %11s %9s %6s %8s %7s %5s %10s\n' unit "setup ps" "setup tns" "hold ps" "util %" cells macros drc "power W"
+  for unit in "$@"; do
+    reports=$pnr_dir/$unit/reports/asap7/$unit/base
+    logs=$pnr_dir/$unit/logs/asap7/$unit/base
+    corners=$reports/6_corners.rpt
+    finish=$reports/6_finish.rpt
+    drc=$reports/5_route_drc.rpt
+    report_log=$logs/6_report.log
+    if [ -f "$pnr_dir/$unit/too_large" ]; then
+      printf '%-18s %9s\n' "$unit" "not laid out, $(cat "$pnr_dir/$unit/too_large") cells"
+      problems=$((problems + 1))
+      continue
+    fi
+    missing=0
+    for file in "$corners" "$finish" "$drc" "$report_log"; do
+      if [ ! -f "$file" ]; then
+        echo "pnr: $unit: $file is missing" >&2
+        missing=1
+      fi
+    done
+    if [ "$missing" -ne 0 ]; then
+      printf '%-18s %9s\n' "$unit" "not run"
+      problems=$((problems + 1))
+      continue
+    fi
+
+    # Slack per corner, utilization, cells, violations and power at the slow corner
+    row_ok=1
+    setup=$(figure "$unit" "setup WNS" "$(awk '$1 == "setup_wns" && $2 == "WC" {print $3}' "$corners")") || row_ok=0
+    tns=$(figure "$unit" "setup TNS" "$(awk '$1 == "setup_tns" && $2 == "WC" {print $3}' "$corners")") || row_ok=0
+    hold=$(figure "$unit" "hold WNS" "$(awk '$1 == "hold_wns" && $2 == "BC" {print $3}' "$corners")") || row_ok=0
+    util=$(figure "$unit" "utilization" \
+      "$(sed -nE 's/^Design area .* ([0-9.]+)% utilization\.$/\1/p' "$report_log" | tail -1)") || row_ok=0
+    cells=$(figure "$unit" "cell count" "$(awk '$1 == "Total" {print $2}' "$report_log" | tail -1)") || row_ok=0
+    macros=$(figure "$unit" "macro count" "$(awk '$1 == "Macro" {n = $2} END {print n + 0}' "$report_log")") || row_ok=0
+    violations=$(figure "$unit" "DRC count" "$(grep -c '^ *violation type' "$drc")") || row_ok=0
+    power=$(figure "$unit" "power" \
+      "$(awk '/^Corner: WC/ {wc = 1} wc && $1 == "Total" {print $5; exit}' "$finish")") || row_ok=0
+    if [ "$row_ok" -eq 0 ]; then
+      printf '%-18s %9s\n' "$unit" "unreadable"
+      problems=$((problems + 1))
+      continue
+    fi
+    printf '%-18s %9.1f %11.1f %9.1f %6.1f %8s %7s %5s %10.3e\n' "$unit" "$setup" "$tns" "$hold" "$util" \
+      "$cells" "$macros" "$violations" "$power"
+    if awk -v s="$setup" -v h="$hold" 'BEGIN {exit !(s < 0 || h < 0)}' || [ "$violations" -ne 0 ]; then
+      problems=$((problems + 1))
+    fi
+  done
+} > "$table"
+cat "$table"
+
+if [ "$problems" -ne 0 ]; then
+  echo "pnr: FAILED, $problems units not laid out, unreadable, missing timing or with DRC errors (table in $table)"
+  exit 1
+fi
+echo "pnr: every unit meets timing after routing with no DRC errors (table in $table)"
