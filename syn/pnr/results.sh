@@ -50,18 +50,22 @@ figure() {
       continue
     fi
 
-    # Slack per corner, utilization, cells, violations and power at the slow corner
+    # Slack per corner, utilization, cells without fill and tap cells, router
+    # violations and power at the slow corner
     row_ok=1
     setup=$(figure "$unit" "setup WNS" "$(awk '$1 == "setup_wns" && $2 == "WC" {print $3}' "$corners")") || row_ok=0
     tns=$(figure "$unit" "setup TNS" "$(awk '$1 == "setup_tns" && $2 == "WC" {print $3}' "$corners")") || row_ok=0
     hold=$(figure "$unit" "hold WNS" "$(awk '$1 == "hold_wns" && $2 == "BC" {print $3}' "$corners")") || row_ok=0
     util=$(figure "$unit" "utilization" \
       "$(sed -nE 's/^Design area .* ([0-9.]+)% utilization\.$/\1/p' "$report_log" | tail -1)") || row_ok=0
-    cells=$(figure "$unit" "cell count" "$(awk '$1 == "Total" {print $2}' "$report_log" | tail -1)") || row_ok=0
+    cells=$(figure "$unit" "cell count" "$(awk '/^Cell type report/ {n = 0; seen = 1}
+      seen && /^  (Fill|Tap) cell/ {n -= $3}
+      seen && $1 == "Total" {n += $2; total = n} END {print total}' "$report_log")") || row_ok=0
     macros=$(figure "$unit" "macro count" "$(awk '$1 == "Macro" {n = $2} END {print n + 0}' "$report_log")") || row_ok=0
     violations=$(figure "$unit" "DRC count" "$(grep -c '^ *violation type' "$drc")") || row_ok=0
     power=$(figure "$unit" "power" \
-      "$(awk '/^Corner: WC/ {wc = 1} wc && $1 == "Total" {print $5; exit}' "$finish")") || row_ok=0
+      "$(awk '/report_power/ {power = 1} power && /^Corner: WC/ {wc = 1}
+        wc && $1 == "Total" {print $5; exit}' "$finish")") || row_ok=0
     if [ "$row_ok" -eq 0 ]; then
       printf '%-18s %9s\n' "$unit" "unreadable"
       problems=$((problems + 1))
