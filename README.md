@@ -87,6 +87,7 @@ register header is `sw/emb_cioq_regs.h`.
 | `make test` | Unit testbenches, every top-level test against the reference model on the 32-port and 8-port builds, a list of them on the 8-port build without multicast, statistics and SECDED, and the target measurements |
 | `make mutants` | Runs the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of the tree against its test |
 | `make synth` | Synthesis for ASAP7 and static timing at the slow corner, outside CI (`syn/README.rst`) |
+| `make pnr` | Layout of the units at 8 ports with the OpenROAD flow for ASAP7, outside CI (`syn/README.rst`) |
 | `.ci/run` | Runs `make lint elab test` and `make mutants`; this is the command CI runs |
 
 The file lists are `rtl/emb_cioq.f` (32 ports), `rtl/emb_cioq_8p.f`
@@ -137,7 +138,7 @@ wire load before placement. Each unit is built at its 32-port parameters.
 
 | Unit | Worst setup slack (ps) | Cells | Area (um2) | RAM macros |
 | --- | --- | --- | --- | --- |
-| `emb_ingress_port` | 84 | 5,013 | 826 | 0 |
+| `emb_ingress_port` | 394 | 4,979 | 818 | 0 |
 | `emb_voq_buffer` | 101 | 78,085 | 107,704 | 40 |
 | `emb_dequeue_seq` | 939 | 17,369 | 2,633 | 0 |
 | `emb_rb_slice` (one of 32 in the request builder) | 351 | 51,987 | 6,202 | 0 |
@@ -147,12 +148,13 @@ wire load before placement. Each unit is built at its 32-port parameters.
 | `emb_crossbar` | 1,966 | 525,400 | 63,025 | 0 |
 | `emb_egress_buffer` | 1,090 | 43,589 | 22,334 | 6 |
 | `emb_egress_sched` | 1,067 | 22,562 | 3,099 | 0 |
-| `emb_ctrl` (with `emb_err_log`) | 1,514 | 16,738 | 1,716 | 0 |
+| `emb_ctrl` (with `emb_err_log`) | 1,211 | 26,990 | 2,689 | 0 |
 | `emb_stats` | 1,168 | 341,313 | 48,587 | 0 |
 
-The figures are for the default build, with SECDED. The engine and the
-crossbar were not synthesized again after the error path was added, because
-only an assertion of the engine changed and the crossbar did not change. The
+The figures are for the default build, with SECDED. The control block was
+built without SECDED before, which left out most of the error log, and is now
+built as in the default build. The engine gives the same figures after the
+error path as before it. The
 error path cost 131 ps of slack in the request slice (buffering of its issue
 write enable) and took the input buffer from +389 ps to -55 ps on the fanout
 RAM write, which drove the lane mask of both banks' macros from one address
@@ -174,6 +176,44 @@ buffer (from -786 ps to +389 ps, one cycle after allocation). Ready outputs are
 driven from copies of the last reset synchronizer stage, so no port hangs on
 the reset tree.
 
+## Layout
+
+Measured by `make pnr` (see `syn/README.rst`): the stock OpenROAD flow for
+ASAP7 lays out each unit on its own at 8 ports, as a hardened block of a
+hierarchical flow, with the port budgets of `make synth` and a minimum input
+delay of 130 ps. After routing it times the unit with extracted parasitics
+against the 384 MHz clock, setup at the slow corner and hold at the fast
+corner. Cells exclude fill and tap cells, and the power is the total at the
+slow corner.
+
+| Unit | Setup WNS (ps) | Setup TNS (ps) | Hold WNS (ps) | Utilization | Cells | RAM macros | DRC errors | Power (mW) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `emb_match_engine` (one of two) | 920.5 | 0 | 35.7 | 49% | 9,908 | 0 | 0 | 2.20 |
+
+The other units have not been laid out. Their cell counts after the flow's
+own synthesis at 8 ports, which `make pnr` checks before it goes on, are
+below. Two are over the 40,000 cells that the flow stops at, because this
+machine routes about 60,000 cells in 18 GB of its 24 GB. The rest are within
+it but were not run, because a layout of about 10,000 cells took an hour and
+a half on the shared machine.
+
+| Unit | Cells after synthesis | Status |
+| --- | --- | --- |
+| `emb_rb_slice` (one slice) | 15,149 | not run yet |
+| `emb_voq_buffer` | 26,833 and 40 macros | not run yet |
+| `emb_egress_buffer` | 44,099 and 6 macros | over the limit, not laid out |
+| `emb_crossbar` | 36,240 | not run yet |
+| `emb_mcast_sched` | 11,150 | not run yet |
+| `emb_rb_credit` | 11,952 | not run yet |
+| `emb_ingress_port` | 5,143 | not run yet |
+| `emb_egress_sched` | 22,735 | not run yet |
+| `emb_dequeue_seq` | 16,962 | not run yet |
+| `emb_ctrl` (with `emb_err_log`) | 8,974 | not run yet |
+| `emb_stats` | 89,507 | over the limit, not laid out |
+
+The whole core at 8 ports (about 1.15 million cells and 336 RAM macros) is
+not laid out on this machine (see the known issues).
+
 ## Planted faults
 
 `make mutants` runs the deliberate test bugs of `dv/mutants/mutants.tsv`,
@@ -188,8 +228,7 @@ value masked by the beat valid bit, and `M31`, a reset value of a header
 field used only with its stage bit). `M02`, waived before, is now killed by
 `apb_read_strobes`, and `M32` by an engine assertion added for it.
 
-Not run yet: layout (`make pnr`, no target), line and branch coverage, and
-formal proofs.
+Not run yet: line and branch coverage and formal proofs.
 
 ## Known issues
 
@@ -202,6 +241,9 @@ formal proofs.
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
 | The service bound check is weak at 32 ports | The bound in the interface specification is about 16,400 slots at 32 ports; the worst waits measured by `promo_many_inputs` and `promo_beside_heavy` are 11 and 26 slots. |
 | CI takes longer than its aims | `.ci/run` on a fresh clone with an empty HOME passed in 1,867 s (31 minutes) on 8 cores, against the half-hour aim for a run with planted faults, while one synthesis job shared the machine. Lint, elab and test took 865 s of it, against the ten-minute aim for those three. The 32-port build and its 80 tests take most of the test time. What was done about it: the lean and 8-port builds compile in a fraction of the 32-port time, the planted-fault copies share objects through ccache, and lint, elab and test run in one parallel make. No test was dropped and no target run shortened. |
-| The whole core at 8 ports misses timing before placement | `make synth` (unit `emb_cioq_8p`, with SECDED, 1,154,846 cells, 336 macros) gives -123,715 ps, all on paths from the reset synchronizer: synthesis merges its ready copies into one flop that drives every reset pin, with no buffer tree before placement. The summary's line without the reset synchronizer gives -234 ps, from the registered header beat through the CRC check and the release of a dropped cell into the input free list's forwarding register. Attempts on this path: the CRC computed from the input beat (-232 ps before SECDED), then from the registered beat (-171 ps before SECDED); with SECDED the encoder after the free list's write select made it -345 ps, and encoding each write source ahead of the select gave -234 ps. Input paths have +1,453 ps. |
-| Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. There is no layout flow. |
+@CORE_ITEM@
+| Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. |
+| The whole core is not laid out | At 8 ports it is about 1.15 million cells with 336 RAM macros, and the machine used routes about 60,000 cells in 18 GB of its 24 GB, so `make pnr` lays out units on their own instead. |
+| Only the matching engine is laid out | `make pnr` has run `emb_match_engine` alone, which meets setup and hold with no DRC error. `emb_egress_buffer` (44,099 cells) and `emb_stats` (89,507 cells) are over the flow's 40,000-cell limit and need to be split or laid out at a reduced size. The other nine units are within the limit and have not been run. |
+| No test looks at a cell with a bad CRC while it is allocated | Such a cell is allocated before its CRC result and released one cycle later, so it counts in `occ` and the free cells for one cycle. No test checks its effect on `ingress_xoff_o`, its release in the first cycle of a flush, or a free-list error found at its allocation, and the reference model does not allocate it. The top-level tests pass because none of them reaches these cases. |
 | Per-queue descriptors are flip-flops | About 51 bits per queue in every input buffer and 29 bits per queue in the request builder (10 of them the arrival stamp), which costs area. |
