@@ -241,7 +241,7 @@ Not run yet: line and branch coverage and formal proofs.
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
 | The service bound check is weak at 32 ports | The bound in the interface specification is about 16,400 slots at 32 ports; the worst waits measured by `promo_many_inputs` and `promo_beside_heavy` are 11 and 26 slots. |
 | CI takes longer than its aims | `.ci/run` on a fresh clone with an empty HOME passed in 1,867 s (31 minutes) on 8 cores, against the half-hour aim for a run with planted faults, while one synthesis job shared the machine. Lint, elab and test took 865 s of it, against the ten-minute aim for those three. The 32-port build and its 80 tests take most of the test time. What was done about it: the lean and 8-port builds compile in a fraction of the 32-port time, the planted-fault copies share objects through ccache, and lint, elab and test run in one parallel make. No test was dropped and no target run shortened. |
-@CORE_ITEM@
+| The whole core at 8 ports has not been timed since its two failing paths were fixed | Before the fixes `make synth` (unit `emb_cioq_8p`, with SECDED, 1,154,846 cells, 336 macros) gave -123,715 ps on the ready outputs, whose flops synthesis had merged with the reset synchronizer's last stage, and -234 ps from the header CRC check into the input free list. The ready flops now hold their value, so they cannot merge, and a cell is allocated before its CRC result. The input buffer alone gives +969 ps on its allocation inputs at 32 ports. |
 | Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. |
 | The whole core is not laid out | At 8 ports it is about 1.15 million cells with 336 RAM macros, and the machine used routes about 60,000 cells in 18 GB of its 24 GB, so `make pnr` lays out units on their own instead. |
 | Only the matching engine is laid out | `make pnr` has run `emb_match_engine` alone, which meets setup and hold with no DRC error. `emb_egress_buffer` (44,099 cells) and `emb_stats` (89,507 cells) are over the flow's 40,000-cell limit and need to be split or laid out at a reduced size. The other nine units are within the limit and have not been run. |
