@@ -60,7 +60,13 @@ The 32-port list holds the target runs, which the requirements measure on the
 * the register, statistics and error tests, which read per-port registers and
   counters of ports above 7 and log ports above 7 (``apb_registers``,
   ``apb_read_strobes``, ``header_errors``, the ``stats_`` tests but
-  ``stats_build_off``, and every memory-error, poison and flush test);
+  ``stats_build_off``, and every memory-error, poison, input flush and output
+  flush test);
+* the coverage tests that toggle every port bit, send multicast fanouts of up
+  to 32 copies, place errors at the first, a middle and the last port, or
+  drive every engine iteration in every band (``cov_port_toggles``,
+  ``cov_mcast_fanout``, ``cov_memory_positions``, ``cov_free_list_positions``,
+  ``cov_engine_iterations``, ``cov_bands_iterations``);
 * ``reset_under_load`` and ``power_up_reset``, which check every port's ready
   in the first cycle after reset.
 
@@ -91,6 +97,11 @@ Tests run at 8 ports only                              What they check, and why 
 ``drr_weight_rewrite``                                 has no port-count parameter.
 ``stats_build_off``                                    Eight cells and the statistics registers of
                                                        the build without statistics.
+``cov_commit_cycles``, ``cov_config_limits``           Commit timing against the engines' cycles and
+                                                       register values out of range, which no port
+                                                       count changes.
+``cov_free_list_skid``                                 Framing releases meeting read frees in one
+                                                       input's free list.
 ====================================================== ===========================================
 
 A third build leaves out multicast, statistics and SECDED (``MCAST_EN``,

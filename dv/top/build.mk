@@ -27,7 +27,10 @@ TOP_32_TESTS ?= target_uniform target_nonuniform target_bursty target_latency ze
   reset_under_load power_up_reset stats_counters stats_same_cycle stats_reads_in_traffic stats_reset \
   ecc_single_input ecc_single_fanout ecc_single_free_list ecc_single_egress ecc_single_egress_queue \
   poison_payload poison_header_class egress_tuser flush_full_load flush_mcast_residue flush_fanout \
-  flush_free_list irq_registers flush_reset
+  flush_free_list irq_registers flush_reset output_flush_link output_flush_drr output_flush_free_list \
+  output_flush_mcast_residue output_input_flush output_flush_two output_flush_reset \
+  cov_port_toggles cov_bands_iterations cov_mcast_fanout cov_memory_positions cov_engine_iterations \
+  cov_free_list_positions
 
 # Tests run on the build without multicast, statistics and SECDED. A test listed
 # here must not need SECDED.
