@@ -120,9 +120,10 @@ module emb_voq_flush
   end
 
   `EMB_ASSERT(a_flush_hold, flush_start_o |-> started_past_q == '0)
-  `EMB_ASSERT(
-      a_flush_outside_hold,
-      ECC_EN && (queue_report_o.uncorrectable != '0) && (started_past_q == '0) |-> flush_start_o)
+  if (ECC_EN) begin : g_ecc_checks
+    `EMB_ASSERT(a_flush_outside_hold,
+                (queue_report_o.uncorrectable != '0) && (started_past_q == '0) |-> flush_start_o)
+  end
   `EMB_ASSERT(
       a_report_counts,
       (queue_report_o.corrected == corrected_past_q) && (queue_report_o.uncorrectable == uncorrectable_past_q))
