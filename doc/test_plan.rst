@@ -289,25 +289,44 @@ the clear of all 48 bits. No top-level test covers them.
 Planted faults
 --------------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults, deliberate test bugs that
-``dv/mutants/draw.py`` drew with ``shuf`` over the logic lines of the units,
-half from control logic, each with an operator from a fixed list. ``make
-mutants`` first runs every named test on an unchanged copy of the tree, then
-applies each fault to its own copy and runs its test: the unit testbench of
-the unit where one exists, and otherwise ``test-top-mutant``, a list of
-top-level tests at 8 ports. A test failure or the testbench's cycle watchdog
-is a kill. A build error or a wall-clock time-out is not. A survivor with a
-proof in ``dv/mutants/equiv`` is accepted when ``eqy`` proves the two copies
-equal, and at most two rows carry a written waiver. New rows are only ever
-appended by a later draw. When a file is split or edited, a row's file and
-line follow its unchanged text. A row whose text is gone (``M07``, ``M24`` and
-``M29``, after the statistics, control and input buffer rewrites of the error
-path) stays in the table and is reported as ``line-gone``, and three rows
-(``M31`` to ``M33``) were drawn to keep 30 faults in play. The run fails when
+``dv/mutants/mutants.tsv`` holds one-line faults, deliberate test bugs.
+Thirty-seven of them were drawn by ``dv/mutants/draw.py`` with ``shuf`` over
+the logic lines of the units, half from control logic, each with an operator
+from a fixed list: 33 over every unit, and four (``M85`` to ``M88``) over the
+output flush unit ``emb_egress_flush`` when it was added (``--files``). The
+rest are the faults of the proofs (``M70`` to ``M72`` and ``M77`` to
+``M84``), one or more per proof, each chosen to show that its proof can fail.
+
+``make mutants``, which CI runs, takes the rows whose test is a simulation
+target. It first runs each named test on the unchanged tree in place, reusing
+the binaries that ``make test`` built, then applies each fault to its own
+copy of the tree and runs its test there. A fault runs at the smallest size
+that catches it: the 4-port unit testbench of its unit (``test-rb-p4``,
+``test-engine-p4``, ``test-mcast-p4``, ``test-stats-p4``), the 64-cell input
+buffer with multicast and SECDED (``test-voq-cells64``), or, for a unit
+without a testbench of its own, ``test-top-mutant``, a list of top-level tests
+on the 8-port build, which ends with the egress queue-memory tests
+``ecc_single_egress_queue`` and ``output_flush_link``. That build keeps its modules apart (Verilator's
+``-fno-inline``) and compiles every file on its own, so ccache gives each copy
+the objects of every module it did not change, and a copy rebuilds in about
+20 to 30 seconds of CPU time instead of about 4 minutes. Faults on the control
+block's configuration merge (``M26``, ``M28``) and shadow writes (``M02``)
+survive the statistics and control unit testbench and stay on the top level.
+``make mutants-formal`` runs the rows of the proofs the same way against their
+``formal-`` targets. It is outside CI, like the slow proofs.
+
+A test failure, a proof that fails or the testbench's cycle watchdog is a
+kill. A build error or a wall-clock time-out is not. A survivor with a proof
+in ``dv/mutants/equiv`` is accepted when ``eqy`` proves the two copies equal,
+and at most two rows carry a written waiver. New rows are only ever appended
+by a later draw. When a file is split or edited, a row's file and line follow
+its unchanged text. A row whose text is gone (``M07``, ``M24`` and ``M29``,
+after the statistics, control and input buffer rewrites of the error path)
+stays in the table and is reported as ``line-gone``, and three rows (``M31``
+to ``M33``) were drawn to keep 30 faults in play. ``make mutants`` fails when
 fewer than 30 faults are in play, and a row whose file is missing from its
-copy fails rather than counting as ``line-gone``. Each copy's build is
-deleted once its test has run and only its log is kept, so the run needs disk
-for at most as many builds as it runs jobs (about 0.8 GB each).
+copy fails rather than counting as ``line-gone``. Each copy's build is deleted
+once its test has run and only its log is kept.
 
 Memory protection tests
 -----------------------

@@ -99,6 +99,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="embrun")
+    parser.add_argument("--files", nargs="*", help="draw only from these files of the RTL folder")
     args = parser.parse_args()
 
     rows = []
@@ -107,11 +108,13 @@ def main():
             rows = [line for line in handle
                     if line.strip() and not line.startswith(("id\t", "#"))]
     taken = {(r.split("\t")[1], r.split("\t")[2]) for r in rows}
-    next_id = len(rows) + 1
+    next_id = max((int(r.split("\t")[0][1:]) for r in rows), default=0) + 1
 
     pool = {"control": [], "datapath": []}
     for name, number, body, kind in candidates(args.rtl):
-        if (name, str(number)) not in taken:
+        if args.files and name not in args.files:
+            continue
+        if ("rtl/" + name, str(number)) not in taken:
             pool[kind].append(f"{name}\t{number}\t{body}")
 
     # Draw half from control logic and half from the datapath, with shuf on a fixed random source

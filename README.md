@@ -90,10 +90,9 @@ register header is `sw/emb_cioq_regs.h`.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the 32-port and 8-port builds and the 8-port build without multicast, statistics and SECDED |
 | `make elab` | Yosys reads the same three builds and rejects latches, loops and driver faults |
-| `make test` | Unit testbenches, every top-level test against the reference model on the 32-port and 8-port builds, a list of them on the 8-port build without multicast, statistics and SECDED, and the target measurements |
-| `make formal` | SymbiYosys proofs at 4 ports (see Formal proofs); `make formal-NAME` runs one |
-| `make mutants` | Runs the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of the tree against its test |
-| `make formal` | SymbiYosys proofs at 4 ports of `dv/formal` (see Formal proofs); not in `.ci/run`, because one check fails (see the known issues) |
+| `make test` | Unit testbenches; every top-level test against the reference model on the 8-port build, and on the 32-port build the target measurements and every test whose outcome depends on the port count (`TOP_32_TESTS`, reasons in `doc/test_plan.rst`); a list of them on the 8-port build without multicast, statistics and SECDED |
+| `make formal` | SymbiYosys proofs at 4 ports of `dv/formal` (see Formal proofs); `make formal-NAME` runs one. Outside CI, but for `formal-secded` and `formal-flush-hold`; it fails today, because `formal-service-loop` fails (see the known issues) |
+| `make mutants` | Runs the planted faults of `dv/mutants/mutants.tsv` whose test is a simulation, each on a copy of the tree at the smallest size that catches it; `make mutants-formal` runs the faults of the proofs, outside CI |
 | `make synth` | Synthesis for ASAP7 and static timing at the slow corner, outside CI (`syn/README.rst`) |
 | `make coverage` | Line, branch, port toggle and functional coverage of the top-level tests on the 32-port, 8-port and lean builds and of the unit testbenches, outside CI; `COVERAGE_32=0` leaves out the 32-port build (`doc/test_plan.rst`, Coverage) |
 | `make pnr` | Layout of the units at 8 ports with the OpenROAD flow for ASAP7, outside CI (`syn/README.rst`) |
@@ -140,13 +139,20 @@ traffic is run by the `mcast_*` and `random_mcast_*` tests.
 
 ## Formal proofs
 
-Measured by `make formal` on one core per proof, at 4 ports with 8 input
-buffer cells and 4 egress buffer cells. Every property is also a concurrent
-assertion in its unit, which the top-level tests run at 8 and 32 ports.
-`doc/test_plan.rst` describes the harnesses and their assumptions.
+Measured by `make formal` with SymbiYosys at 4 ports, one solver process per
+proof. The scheduler proofs ran two at a time on a shared machine, the buffer
+proofs on one core each, with 8 input buffer cells and 4 egress buffer cells.
+Every property is also a concurrent assertion in its unit or in the request
+builder, which the top-level tests run at 8 and 32 ports. `doc/test_plan.rst`
+describes the harnesses and their assumptions. CI runs `formal-secded` and
+`formal-flush-hold`. The others take too long for its two-core budget.
 
-| Target | Unit and task | Engine | Depth | Run time | Status |
+| Target | Property and task | Engine | Depth | Run time | Status |
 | --- | --- | --- | --- | --- | --- |
+| `formal-valid-matching` | Issued pairs and multicast copies use each input and output once | smtbmc Bitwuzla | unbounded (k-induction) | 463 s | passed |
+| `formal-emm` | EMM(k) at every active threshold, caps of at least 4 | smtbmc Bitwuzla | unbounded (k-induction) | 172 s | passed |
+| `formal-age-bound` | Steps of the service bound (pointer step, masked request, kept work) | smtbmc Yices | unbounded (k-induction) | 49 s | passed |
+| `formal-service-loop` | No endless starvation of a promoted pair | smtbmc Yices | 100 cycles (bmc) | 213 s | fails at 82 cycles (see the known issues) |
 | `formal-secded` | SECDED codec, widths 512, 32, 19, 9, 8, 7, 6, 4 and covers | smtbmc Bitwuzla | unbounded | 64 s | passed |
 | `formal-flush-hold` | Input and output flush units, with covers | abc pdr | unbounded | 5 s | passed |
 | `formal-conservation` | Input buffer with SECDED | smtbmc Yices | 26 cycles | not measured | 24 cycles passed in 699 s; 26 cycles not run |
@@ -247,47 +253,36 @@ not laid out on this machine (see the known issues).
 
 ## Planted faults
 
-`make mutants` runs the deliberate test bugs of `dv/mutants/mutants.tsv`,
-each on its own copy of the tree. The table has 36 rows. Three (`M07`, `M24`
-and `M29`) lost their lines when the error path rewrote the control block,
-the statistics block and the input buffer's multicast window, and three rows
-(`M31` to `M33`) were drawn in their place, so 30 faults are in play. Of
-those, 27 are killed by their tests, one (`M08`, which only changes when an
-engine assertion is checked) is proved equivalent by eqy, and two are waived
-as equivalent from reset, with their reasons in the table (`M03`, a reset
-value masked by the beat valid bit, and `M31`, a reset value of a header
-field used only with its stage bit). `M02`, waived before, is now killed by
-`apb_read_strobes`, and `M32` by an engine assertion added for it.
+`make mutants` runs the deliberate test bugs of `dv/mutants/mutants.tsv` that
+a simulation test catches, each on its own copy of the tree, and CI runs it.
+Of the 33 drawn rows, three (`M07`, `M24` and `M29`) lost their lines when
+the error path rewrote the control block, the statistics block and the input
+buffer's multicast window, and three (`M31` to `M33`) were drawn in their
+place, so 30 faults are in play. Each runs at the smallest size that catches
+it (see the test plan). Of the 30, 27 are killed by their tests, one (`M08`,
+which only changes when an engine assertion is checked) is proved equivalent
+by eqy, and two are waived as equivalent from reset, with their reasons in
+the table (`M03`, a reset value masked by the beat valid bit, and `M31`, a
+reset value of a header field used only with its stage bit). Four more rows
+(`M85` to `M88`) were drawn the same way over the output flush unit when it
+was added, and all four are killed, so 34 faults are in play.
 
-The last three rows (`M70` to `M72`) are the planted faults of the
-scheduler proofs, one per proof, beside the 30 drawn faults, and `make
-mutants` runs each against its proof's own target. Each was applied to a copy
-of the tree and failed its proof with a counterexample, and every proof passes
-without them. The whole `make mutants` run has not been repeated with them.
-
-Rows `M77` to `M84` are faults for the proofs of the buffers, whose tests
-are the formal targets. Each was applied by hand to a copy of the RTL and
-run against the task of its proof that it concerns: `M77` (widths 32 and 512) fails at width 32, `M78` fails, `M80` fails at step 15, `M81` at step 27, `M82` at step 14, `M83` at step 3 of the crossbar and `M84` at step 5. `M79` survives: the first read that frees an input buffer cell ends in step 25, so its count is first seen in step 26, one past the 26 cycles of the input buffer tasks. A depth of 27, which was not run, is needed to catch it. `make mutants`
-was not run with them.
-
-## Formal proofs
-
-Measured by `make formal -j2` with SymbiYosys at 4 ports, two proofs at a
-time and one solver process each, 463 s for the four. The properties,
-harnesses and assumptions are in the test plan.
-
-| Proof | Target | Engine | Depth | Run time | Result |
-| --- | --- | --- | --- | --- | --- |
-| Issued pairs and multicast copies use each port once | `formal-valid-matching` | smtbmc bitwuzla | unbounded (k-induction) | 463 s | pass |
-| EMM(k) at every active threshold, caps of at least 4 | `formal-emm` | smtbmc bitwuzla | unbounded (k-induction) | 172 s | pass |
-| Steps of the service bound (pointer step, masked request, kept work) | `formal-age-bound` | smtbmc yices | unbounded (k-induction) | 49 s | pass |
-| No endless starvation of a promoted pair | `formal-service-loop` | smtbmc yices | 100 cycles (bmc) | 213 s | fails at 82 cycles |
-
-Not run yet: layout (`make pnr`, no target).
+The faults of the proofs, `M70` to `M72` for the scheduler and `M77` to `M84`
+for the buffers, run with `make mutants-formal`, outside CI. Each was applied
+by hand to a copy of the RTL and run against its proof: `M70`, `M71` and
+`M72` each fail their proof with a counterexample, `M77` fails at width 32,
+`M78` fails, `M80` at step 15, `M81` at step 27, `M82` at step 14, `M83` at
+step 3 of the crossbar and `M84` at step 5. `M79` survives, because the first
+read that frees an input buffer cell is seen in step 26, one past the 26
+cycles of the input buffer tasks. `make mutants-formal` has not been run as a
+whole.
 
 ## Coverage
 
-Measured by `make coverage COVERAGE_32=0` with Verilator 5.052: every
+These figures were measured before the output flush, the timing fixes of the
+ingress port and the proofs' assertions were added, on the RTL of that time,
+and `make coverage` has not been run again since, so they are not the figures
+of this RTL. Measured by `make coverage COVERAGE_32=0` with Verilator 5.052: every
 top-level test on the 8-port build (89 runs, including the target
 measurements), the lean list on the 8-port build without multicast,
 statistics and SECDED (9 runs), and the unit testbenches at their small sizes
@@ -345,7 +340,7 @@ Port toggles, both edges of every bit of every port but `clk_i`: 8,614 of
 | Deficit carried over, strict class over the group | 2/2 | |
 | Commit in every cycle of each engine's run | 32/32 | |
 | Error kind by memory by port position | 48/54 | Uncorrectable egress link and free-list words at every position: the error is fatal, the specification leaves the output undefined until reset, and the model does not follow it, so no lockstep test plants one |
-| Input flush with a cell in reception, transfers in flight, a multicast residue, and reset | 4/4 | The output flush is not in this design, so its bins are not written |
+| Input flush with a cell in reception, transfers in flight, a multicast residue, and reset | 4/4 | The output flush was not in the measured RTL, so its bins are not written |
 | Pause raised and released in every phase, egress and ingress | 44/44 | |
 | All | 263/282 (93.3%) | |
 
@@ -383,5 +378,5 @@ Not run yet: coverage of the 32-port build.
 | No test looks at a cell with a bad CRC while it is allocated | Such a cell is allocated before its CRC result and released one cycle later, so it counts in `occ` and the free cells for one cycle. No test checks its effect on `ingress_xoff_o`, its release in the first cycle of a flush, or a free-list error found at its allocation, and the reference model does not allocate it. The top-level tests pass because none of them reaches these cases. |
 | The 32-port coverage build did not finish | Its largest generated C++ file was still compiling after 54 minutes at two jobs on a shared machine, so the build was stopped and `make coverage` was run with `COVERAGE_32=0`. The coverage figures are from the 8-port and lean builds and the unit testbenches, the port toggles cover 8 ports, and the multicast fanout bins above 8 copies are missing. The 32-port run leaves out the four 20,000-slot target measurements, which the 8-port run keeps. |
 | The `cov_*` tests have not run on the 32-port core | They passed on the 8-port core (coverage build) and with the model standing in for the core at 32 ports (`make test-top-model`). Their run at 32 ports in `make test`, and the CI time they add, were not measured. |
-| Some functional bins are missing | Uncorrectable egress queue-memory errors cannot be run in lockstep, three credit bins are unreachable, and the output flush is not built, so the flush bins count the input flush only (see Coverage). |
+| Some functional bins are missing | Uncorrectable egress queue-memory errors cannot be run in lockstep, three credit bins are unreachable, and the output flush was not in the RTL that the coverage run measured, so the flush bins count the input flush only (see Coverage). |
 | Per-queue descriptors are flip-flops | About 51 bits per queue in every input buffer and 29 bits per queue in the request builder (10 of them the arrival stamp), which costs area. |
