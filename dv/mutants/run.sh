@@ -160,6 +160,12 @@ killed=$(grep -c ' killed$' "$out/results.txt")
 in_play=$(grep -v '^baseline-' "$out/results.txt" | grep -Evc ' (line-gone|no-build)$')
 echo "mutants: $killed of $in_play faults in play killed ($total rows)"
 
+# A row that reported nothing is a failure, never a skip
+if [ "$total" -ne "$(grep -c . <<< "$rows")" ]; then
+  echo "mutants: FAILED, $total results for $(grep -c . <<< "$rows") rows"
+  fail=1
+fi
+
 # Fewer than 30 faults in play means the table needs a new draw
 if [ $# -eq 0 ] && [ "${MUTANT_SELECT:-all}" != formal ] && [ "$in_play" -lt 30 ]; then
   echo "mutants: FAILED, only $in_play faults in play, 30 required"
