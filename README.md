@@ -153,8 +153,8 @@ wire load before placement. Each unit is built at its 32-port parameters.
 
 The figures are for the default build, with SECDED. The control block was
 built without SECDED before, which left out most of the error log, and is now
-built as in the default build. The engine gives the same figures after the
-error path as before it. The
+built as in the default build. The engine and the crossbar, synthesized
+again after the error path, give the same figures as before it. The
 error path cost 131 ps of slack in the request slice (buffering of its issue
 write enable) and took the input buffer from +389 ps to -55 ps on the fanout
 RAM write, which drove the lane mask of both banks' macros from one address
