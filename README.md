@@ -134,7 +134,8 @@ Measured by `make synth` (see `syn/README.rst`): Yosys with `read_slang` maps
 each unit to the ASAP7 RVT cells and the platform's RAM macros, and OpenSTA
 times it at the slow corner against the 384 MHz clock (2,604 ps), with a fifth
 of the cycle (521 ps) outside the unit on every input and output. There is no
-wire load before placement. Each unit is built at its 32-port parameters.
+wire load before placement. Each unit is built at its 32-port parameters, and
+the whole core at 8 ports.
 
 | Unit | Worst setup slack (ps) | Cells | Area (um2) | RAM macros |
 | --- | --- | --- | --- | --- |
@@ -150,6 +151,7 @@ wire load before placement. Each unit is built at its 32-port parameters.
 | `emb_egress_sched` | 1,067 | 22,562 | 3,099 | 0 |
 | `emb_ctrl` (with `emb_err_log`) | 1,211 | 26,990 | 2,689 | 0 |
 | `emb_stats` | 1,168 | 341,313 | 48,587 | 0 |
+| `emb_cioq` at 8 ports (the whole core) | 28 | 1,152,260 | 1,059,232 | 336 |
 
 The figures are for the default build, with SECDED. The control block was
 built without SECDED before, which left out most of the error log, and is now
@@ -163,8 +165,20 @@ The free list's write encoders were later moved ahead of the write select, and
 the input buffer gave +101 ps on that RTL, on a path that the change did not
 touch (the link memory's lane mask).
 
-Every unit meets the clock on its own; the whole core at 8 ports does not (see
-the known issues). The request builder as one unit (32 slices, the
+Every unit meets the clock on its own, and so does the whole core at 8 ports,
+whose worst path in each group is +28 ps (reg2reg), +1,488 ps (in2reg) and
++1,563 ps (reg2out), with no in2out path. Two paths of the whole core were
+fixed for this. The ready outputs were driven by copies of the reset
+synchronizer's last stage, which synthesis merged with that stage, so one
+flop drove every reset pin and every ready output (-123,715 ps). The ready
+flops now hold their value once set, which keeps them apart, and the reset
+net from the synchronizer is left out of timing before placement (see
+`syn/README.rst`). The header CRC check drove the input free list through the
+allocation (-234 ps). A cell is now allocated before its CRC result and
+released one cycle later when the CRC does not match, as the interface
+specification states, so the CRC compare drives only flops. This took the
+ingress port from +84 ps to +394 ps at 32 ports and added no latency. The
+request builder as one unit (32 slices, the
 credit unit and the multicast scheduler) did not finish synthesis in over an
 hour at about 9 GB, so its parts are reported separately at full size, and
 the wrapper adds only the registered issue outputs. The whole 32-port core was
@@ -172,9 +186,7 @@ not synthesized. Three paths were fixed in the RTL with no added latency: the
 issue step (from -524 ps to +482 ps, by rewriting the issued queue's bands in
 the next cycle and choosing the class by parallel comparison), the header CRC
 (now checked from the registered beat) and the fanout RAM write of the input
-buffer (from -786 ps to +389 ps, one cycle after allocation). Ready outputs are
-driven from copies of the last reset synchronizer stage, so no port hangs on
-the reset tree.
+buffer (from -786 ps to +389 ps, one cycle after allocation).
 
 ## Layout
 
@@ -241,7 +253,7 @@ Not run yet: line and branch coverage and formal proofs.
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
 | The service bound check is weak at 32 ports | The bound in the interface specification is about 16,400 slots at 32 ports; the worst waits measured by `promo_many_inputs` and `promo_beside_heavy` are 11 and 26 slots. |
 | CI takes longer than its aims | `.ci/run` on a fresh clone with an empty HOME passed in 1,867 s (31 minutes) on 8 cores, against the half-hour aim for a run with planted faults, while one synthesis job shared the machine. Lint, elab and test took 865 s of it, against the ten-minute aim for those three. The 32-port build and its 80 tests take most of the test time. What was done about it: the lean and 8-port builds compile in a fraction of the 32-port time, the planted-fault copies share objects through ccache, and lint, elab and test run in one parallel make. No test was dropped and no target run shortened. |
-| The whole core at 8 ports has not been timed since its two failing paths were fixed | Before the fixes `make synth` (unit `emb_cioq_8p`, with SECDED, 1,154,846 cells, 336 macros) gave -123,715 ps on the ready outputs, whose flops synthesis had merged with the reset synchronizer's last stage, and -234 ps from the header CRC check into the input free list. The ready flops now hold their value, so they cannot merge, and a cell is allocated before its CRC result. The input buffer alone gives +969 ps on its allocation inputs at 32 ports. |
+| The whole core at 8 ports meets the clock before placement by a thin margin | `make synth` (unit `emb_cioq_8p`) gives +28 ps, on the slot phase register's fan-out to the bank macro addresses, which synthesis buffers as a chain of about 20 buffers before placement. The layout flow would build a buffer tree instead, but the whole core is not laid out. |
 | Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. |
 | The whole core is not laid out | At 8 ports it is about 1.15 million cells with 336 RAM macros, and the machine used routes about 60,000 cells in 18 GB of its 24 GB, so `make pnr` lays out units on their own instead. |
 | Only the matching engine is laid out | `make pnr` has run `emb_match_engine` alone, which meets setup and hold with no DRC error. `emb_egress_buffer` (44,099 cells) and `emb_stats` (89,507 cells) are over the flow's 40,000-cell limit and need to be split or laid out at a reduced size. The other nine units are within the limit and have not been run. |
