@@ -204,7 +204,11 @@ synthesized again (their rows above), and the control block was not.
 
 Every unit meets the clock on its own, and so does the whole core at 8 ports,
 whose worst path in each group is +28 ps (reg2reg), +1,488 ps (in2reg) and
-+1,563 ps (reg2out), with no in2out path. Two paths of the whole core were
++1,563 ps (reg2out), with no in2out path. That run synthesized the RTL before
+the output flush and the proofs' assertions were merged. The output flush
+adds an OR of the fence into the pause mask ahead of the request builder and
+the egress buffer's flush unit, and the whole core has not been synthesized
+again with them. Two paths of the whole core were
 fixed for this. The ready outputs were driven by copies of the reset
 synchronizer's last stage, which synthesis merged with that stage, so one
 flop drove every reset pin and every ready output (-123,715 ps). The ready
@@ -383,7 +387,7 @@ Not run yet: coverage of the 32-port build.
 | The engines can starve a promoted queue, and `formal-service-loop` fails | The proof finds a pattern of requests at 4 ports, repeating every 6 slots, under which a pair requesting in the promoted band is never matched: the inputs ahead of it at the output's top-band grant pointer take turns refusing that output's grant while its input is taken by another output. The service bound of the interface specification is therefore not met by the engines for every request sequence; only its steps are proved. Whether traffic, pauses and credits can drive the request builder through the pattern was not checked. |
 | The service bound check is weak at 32 ports | The bound in the interface specification is about 16,400 slots at 32 ports; the worst waits measured by `promo_many_inputs` and `promo_beside_heavy` are 11 and 26 slots. |
 | CI takes longer than its aims | `.ci/run` on a fresh clone with an empty HOME passed in 1,867 s (31 minutes) on 8 cores, against the half-hour aim for a run with planted faults, while one synthesis job shared the machine. Lint, elab and test took 865 s of it, against the ten-minute aim for those three. The 32-port build and its 80 tests take most of the test time. What was done about it: the lean and 8-port builds compile in a fraction of the 32-port time, the planted-fault copies share objects through ccache, and lint, elab and test run in one parallel make. No test was dropped and no target run shortened. |
-| The whole core at 8 ports meets the clock before placement by a thin margin | `make synth` (unit `emb_cioq_8p`) gives +28 ps, on the slot phase register's fan-out to the bank macro addresses, which synthesis buffers as a chain of about 20 buffers before placement. The layout flow would build a buffer tree instead, but the whole core is not laid out. |
+| The whole core at 8 ports meets the clock before placement by a thin margin, and not on this RTL | `make synth` (unit `emb_cioq_8p`), run on the RTL before the output flush was merged, gives +28 ps, on the slot phase register's fan-out to the bank macro addresses, which synthesis buffers as a chain of about 20 buffers before placement. The layout flow would build a buffer tree instead, but the whole core is not laid out. |
 | Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. |
 | The whole core is not laid out | At 8 ports it is about 1.15 million cells with 336 RAM macros, and the machine used routes about 60,000 cells in 18 GB of its 24 GB, so `make pnr` lays out units on their own instead. |
 | Only the matching engine is laid out | `make pnr` has run `emb_match_engine` alone, which meets setup and hold with no DRC error. `emb_egress_buffer` (44,099 cells) and `emb_stats` (89,507 cells) are over the flow's 40,000-cell limit and need to be split or laid out at a reduced size. The other nine units are within the limit and have not been run. |
