@@ -24,9 +24,11 @@ if ! (cd "$root" && tar -c --exclude=./build --exclude=./.git .) | tar -x -C "$o
   exit 1
 fi
 
-# Share compiled objects between the copies, which differ in one line
+# Share compiled objects between the copies, which differ in one line. Each copy
+# builds inside its own tree, so that paths relative to the tree match those of the
+# unchanged tree, whose objects a cache set by the caller may already hold.
 if command -v ccache >/dev/null 2>&1; then
-  export OBJCACHE=ccache CCACHE_DIR=$out/ccache CCACHE_BASEDIR=$out CCACHE_NOHASHDIR=1
+  export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$out/ccache} CCACHE_BASEDIR=$root CCACHE_NOHASHDIR=1
 fi
 
 # Apply one row to a fresh copy and run its test
@@ -60,11 +62,11 @@ run_one() {
   OLD="$old" NEW="$new" LINE="$found" perl -i -pe \
     'if ($. == $ENV{LINE}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ }' "$dir/tree/$file"
 
-  timeout "$timeout_s" make -C "$dir/tree" "$test" BUILD="$dir/build" JOBS=1 > "$dir/log" 2>&1
+  timeout "$timeout_s" make -C "$dir/tree" "$test" BUILD=build JOBS=1 > "$dir/log" 2>&1
   local status=$?
 
   # Keep the log only, so that the copies never hold more than JOBS builds
-  rm -rf "$dir/build"
+  rm -rf "$dir/tree/build"
   local result
   if [ $status -eq 0 ]; then
     # A survivor with an equivalence proof is accepted when eqy proves it on this copy
