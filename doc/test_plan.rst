@@ -309,7 +309,10 @@ on the 8-port build, which ends with the egress queue-memory tests
 ``ecc_single_egress_queue`` and ``output_flush_link``. That build keeps its modules apart (Verilator's
 ``-fno-inline``) and compiles every file on its own, so ccache gives each copy
 the objects of every module it did not change, and a copy rebuilds in about
-20 to 30 seconds of CPU time instead of about 4 minutes. Faults on the control
+20 to 30 seconds of CPU time instead of about 4 minutes. ``.ci/run`` puts the
+builds of ``make test`` in the same cache, and each copy builds inside its own
+tree, so that its paths relative to the tree match, and even the first copies
+find the unchanged modules there. Faults on the control
 block's configuration merge (``M26``, ``M28``) and shadow writes (``M02``)
 survive the statistics and control unit testbench and stay on the top level.
 ``make mutants-formal`` runs the rows of the proofs the same way against their
