@@ -304,7 +304,7 @@ parallel make, the two fast proofs and `make mutants`. Measured on
 | Machine | Lint, elab and test | Fast proofs | Planted faults | Total |
 | --- | --- | --- | --- | --- |
 | Two CPUs (taskset, two jobs) | 2,752 s | 40 s | 983 s | 3,775 s (62.9 minutes) |
-| Eight CPUs | LET8 | PRF8 | MUT8 | TOTAL8 |
+| Eight CPUs | 662 s | 40 s | 456 s | 1,158 s (19.3 minutes) |
 
 CI allows 120 minutes, and a run must stay under 75 minutes on two CPUs. The
 two-CPU run was measured in two parts on one tree. The first part is a whole
@@ -312,7 +312,8 @@ two-CPU run was measured in two parts on one tree. The first part is a whole
 were then measured again, 983 s, after the four faults of the output flush
 were drawn, the top-level fault list gained two tests and the copies began
 to share the objects of `make test` through ccache. The total above adds that
-figure to the first two steps of the whole run. The 32-port build (about 20
+figure to the first two steps of the whole run. The eight-CPU run is one
+whole `.ci/run` of the final tree. The 32-port build (about 20
 minutes of CPU time), its elaboration (about 6 minutes, 7.6 GB) and its test
 runs (about 25 minutes, the four target runs 15 of them) take most of the
 time.
@@ -410,7 +411,7 @@ Not run yet: coverage of the 32-port build.
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
 | The engines can starve a promoted queue, and `formal-service-loop` fails | The proof finds a pattern of requests at 4 ports, repeating every 6 slots, under which a pair requesting in the promoted band is never matched: the inputs ahead of it at the output's top-band grant pointer take turns refusing that output's grant while its input is taken by another output. The service bound of the interface specification is therefore not met by the engines for every request sequence; only its steps are proved. Whether traffic, pauses and credits can drive the request builder through the pattern was not checked. |
 | The service bound check is weak at 32 ports | The bound in the interface specification is about 16,400 slots at 32 ports; the worst waits measured by `promo_many_inputs` and `promo_beside_heavy` are 11 and 26 slots. |
-| CI takes longer than its aims | The requirements aim at half an hour for a run with planted faults. `.ci/run` takes 62.9 minutes on two CPUs and TOTAL8 on eight (see Continuous integration), under the 75-minute limit for two CPUs but over the aim. What was done: the 32-port build runs only the target runs and the tests that depend on the port count, planted faults run at the smallest size that catches them and share compiled objects through ccache, and the slow proofs and their faults run outside CI. No test, seed or planted fault was dropped and no target run shortened. |
+| CI takes longer than its aims | The requirements aim at half an hour for a run with planted faults. `.ci/run` takes 62.9 minutes on two CPUs and 19.3 minutes on eight (see Continuous integration), under the 75-minute limit for two CPUs but over the aim. What was done: the 32-port build runs only the target runs and the tests that depend on the port count, planted faults run at the smallest size that catches them and share compiled objects through ccache, and the slow proofs and their faults run outside CI. No test, seed or planted fault was dropped and no target run shortened. |
 | The whole core at 8 ports meets the clock before placement by a thin margin, and not on this RTL | `make synth` (unit `emb_cioq_8p`), run on the RTL before the output flush was merged, gives +28 ps, on the slot phase register's fan-out to the bank macro addresses, which synthesis buffers as a chain of about 20 buffers before placement. The layout flow would build a buffer tree instead, but the whole core is not laid out. |
 | Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. |
 | The whole core is not laid out | At 8 ports it is about 1.15 million cells with 336 RAM macros, and the machine used routes about 60,000 cells in 18 GB of its 24 GB, so `make pnr` lays out units on their own instead. |
