@@ -391,7 +391,12 @@ system) with `JOBS=2`, on binaries already built. The coverage builds took
 wall time at two jobs. `make coverage` runs outside CI: it does not fit CI's
 budget for two cores.
 
-Not run yet: coverage of the 32-port build.
+Not run yet: coverage of the 32-port build, and `make coverage` on this RTL.
+The line exclusions in `dv/coverage/line_exclusions.txt` name source lines of
+the RTL that was measured. The output flush and the proofs' assertions moved
+lines in several units since, so the exclusions must be checked and moved
+before the next run, which fails on an exclusion that no longer matches an
+unhit point.
 
 ## Known issues
 
