@@ -287,50 +287,41 @@ slots stays promoted.
 
 Service bound. The bound covers unicast queues. Consider a cell that becomes
 the committed head of queue ``(i, j, c)`` in slot ``X0`` (the later of the
-slot of its stamp and the slot in which the previous head was issued), where
-the class is eligible in every cycle from then on, no multicast cell takes
-``i`` or ``j``, and every promoted queue matched in a top-band phase gets
-``g >= 1`` at issue. The cell is issued by slot
-``X0 + age_limit + 4 + 16 * NUM_PORTS**2``. The terms are one slot for the
-sweep, one for the next snapshot, two from an engine's start to its issue, and
-then, for each engine, at most ``NUM_PORTS`` grant pointer positions at output
-``j``, each passed within ``NUM_PORTS`` accepts of the input it names, each
-pointer move seen one run late, engines running every second slot, and up to
-four promoted classes of the pair served in turn. Multicast queues are not
-aged. Multicast has precedence over unicast and higher multicast classes over
-lower ones, so a multicast queue has no such bound.
+slot of its stamp and the slot in which the previous head was issued). The
+conditions are that class ``c`` is eligible in every cycle from then on, that
+no multicast step takes ``i`` or ``j``, and that neither ``i`` nor ``j`` is
+flushed. Let ``P = NUM_PORTS`` when ``NUM_PORTS`` is 3 or more, and ``P = 4``
+when ``NUM_PORTS`` is 2. The cell is then issued in phase 0 of slot
+``X0 + age_limit + 3 + 4 * P`` or earlier, which is
+``X0 + age_limit + 19`` at 4 ports, ``X0 + age_limit + 35`` at 8 ports and
+``X0 + age_limit + 131`` at 32 ports. The bound is built from these steps:
 
-The engine steps of this bound hold as follows. Take one engine, the top-band
-grant pointer ``G`` of output ``j`` and the top-band accept pointer ``A`` of
-input ``i``, with the pair requesting in band 5.
+1. Promotion. The sweep sets ``promoted`` of the queue in phase ``c`` of slot
+   ``X0 + age_limit + 1`` at the latest. The extra slot covers a stamp
+   whose age wraps past 1023 as the cell becomes head.
+2. Snapshot. Every engine whose snapshot is taken after that, the engine of
+   slot ``X0 + age_limit + 2`` first, sees the pair request band 5, because
+   class ``c`` is eligible and in band 5.
+3. Diagonal. The pair lies on diagonal ``(j - i) mod NUM_PORTS``, so the
+   engine of every slot ``S`` with ``S mod NUM_PORTS`` equal to it starts a
+   diagonal run, one in every ``NUM_PORTS`` slots. In the first iteration of
+   such a run the pair is matched unless its effective band is below 5, in
+   which case the engine's own previous matching (issued in cycle ``8S``) or
+   the other engine's run (issued in cycle ``8S+8``) holds it. Every diagonal
+   run is therefore followed by an issue of the pair by cycle ``8S+16``. Two
+   diagonal runs ``P`` slots apart are followed by two different issues.
+   At 2 ports, diagonal runs ``S`` and ``S+2`` can share the issue of cycle
+   ``8S+16``, which is why ``P`` is 4 there.
+4. Class rotation. Every issue of the pair from step 2 on chooses a class in
+   band 5 and moves ``g >= 1``, because class ``c`` is eligible and in band 5.
+   Each issue that chooses another class moves ``rr[i][j]`` strictly closer to
+   ``c``, so class ``c`` is chosen by the fourth issue of the pair.
 
-1. A run whose first iteration sees the pair with an effective band below 5
-   runs beside a matching that holds the pair: its own previous matching,
-   issued in the run's first cycle, or the other engine's, issued 8 cycles
-   later.
-2. A run whose first iteration reads ``G = i`` grants ``i``. Either ``i``
-   accepts ``j``, or it accepts an output met before ``j`` when searching from
-   ``A``, so the run records no move of ``G`` and a move of ``A`` to a
-   position strictly closer to ``j``.
-3. A run's moves are applied after the engine's next run has read its first
-   iteration, so each run reads the moves of the run two before it.
-
-From a run that reads ``G = i`` with no move of ``G`` pending, the later runs
-of that engine form two chains, each of which brings ``A`` at least one
-position closer to ``j`` per run, so the engine matches the pair in its run
-``2 * (NUM_PORTS - 1)`` runs later at the latest. The pair is then issued
-within ``4 * NUM_PORTS - 2`` slots of the first of those runs (14 slots at 4
-ports), unless another matching issues it first.
-
-The step that brings ``G`` to ``i`` does not hold for every request pattern.
-The inputs between ``G`` and ``i`` can withdraw and renew their top-band
-requests to ``j`` so that the one that ``j`` grants in the first iteration
-always accepts another output, while ``i`` is taken by a third output, and
-the pattern can repeat without end. A repeating pattern of 6 slots was found
-at 4 ports on the engines with requests chosen freely within the conditions
-above. Whether traffic, pauses and credits can drive the request builder
-through that pattern has not been checked, so the bound is stated here but is
-not met by the engines for every request sequence.
+The first diagonal run comes at most ``P`` slots after the first snapshot of
+step 2, and the fourth issue follows the run ``3 * P`` slots after it, within
+two slots. Multicast queues are not aged. Multicast has precedence over
+unicast and higher multicast classes over lower ones, so a multicast queue
+has no such bound.
 
 Eligibility
 ^^^^^^^^^^^
@@ -406,6 +397,19 @@ request at its start takes no iteration. One iteration:
    output ``j`` to ``(i+1) mod NUM_PORTS`` and the accept pointer of input
    ``i`` to ``(j+1) mod NUM_PORTS``.
 
+The first iteration of the band-5 phase follows a rotating diagonal. The
+engine of slot ``S`` has the diagonal ``d = S mod NUM_PORTS``. In that
+iteration output ``j`` searches from input ``(j - d) mod NUM_PORTS`` in
+place of its band-5 grant pointer, and input ``i`` searches from output
+``(i + d) mod NUM_PORTS`` in place of its band-5 accept pointer. Its accepts
+record the usual moves of step 3: the band-5 grant pointer of ``j`` to
+``(i+1) mod NUM_PORTS`` and the band-5 accept pointer of ``i`` to
+``(j+1) mod NUM_PORTS``. A pair ``(i, (i + d) mod NUM_PORTS)`` with a request
+in that iteration is the first candidate of both its ports, so it is matched.
+The band-5 phase comes first, so it takes iteration 0 of every run that has a
+band-5 request at its start. The later iterations of the band-5 phase and
+every other phase search from the stored pointers.
+
 Recorded moves are dropped for pairs that the issue finds drained. A pair
 ``(i, j)`` is drained when, in the issue cycle of the run's matching
 (``8S+16``), ``cocc`` of ``(i, j, c)`` is 0 for every class ``c``. At the end
@@ -445,7 +449,7 @@ the committed state and ``P`` of that cycle:
 * The class is the eligible class with the highest ``band``, with ties
   broken as for requests using ``rr[i][j]`` of that cycle. With no eligible
   class the count ``g`` is 0. When the class is in band 5, ``rr[i][j]``
-  becomes the next class number modulo 4 at the end of the cycle.
+  becomes the chosen class plus one, modulo 4, at the end of the cycle.
 * Otherwise ``g = min(2, cocc)``. When ``g = 2`` and the class cannot take a
   credit in bank ``1-h`` of output ``j``, ``g = 1``.
 * At the end of the cycle, ``cocc`` falls by ``g``, ``used`` of

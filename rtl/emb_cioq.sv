@@ -1,5 +1,7 @@
 // Embrun-CIOQ top level
 
+`include "emb_assert.svh"
+
 module emb_cioq
   import emb_pkg::*;
 #(
@@ -57,6 +59,7 @@ module emb_cioq
   logic [NUM_PORTS:0] ready;
   logic [PHASE_W-1:0] phase_q;
   logic [SLOT_W-1:0] slot_q;
+  logic [PORT_W-1:0] slot_diag_q;
   logic issue_enable_q;
   logic issue;
   cfg_t cfg;
@@ -179,16 +182,18 @@ module emb_cioq
       .ready_o(ready)
   );
 
-  // Slot timer
+  // Slot timer, with the slot number modulo the port count for the top-band diagonal
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= '0;
       slot_q <= '0;
+      slot_diag_q <= '0;
       issue_enable_q <= 1'b0;
     end else begin
       phase_q <= phase_q + 1'b1;
       if (phase_q == PHASE_W'(SLOT_CYCLES - 1)) begin
         slot_q <= slot_q + 1'b1;
+        slot_diag_q <= (slot_diag_q == PORT_W'(NUM_PORTS - 1)) ? '0 : slot_diag_q + 1'b1;
         if (slot_q == SLOT_W'(1)) begin
           issue_enable_q <= 1'b1;
         end
@@ -427,6 +432,7 @@ module emb_cioq
         .rst_ni              (rst_n),
         .phase_i             (phase_q),
         .slot_parity_i       (slot_q[0]),
+        .slot_diag_i         (slot_diag_q),
         .cfg_i               (cfg),
         .req_band_i          (req_band),
         .req_band2_i         (req_band2),
@@ -554,5 +560,8 @@ module emb_cioq
   assign issue_mcast = mcast_xfer;
   assign flush_start = flush_begin;
   assign output_flush_start = output_flush_begin;
+
+  // The diagonal counter follows the slot number
+  `EMB_ASSERT(a_slot_diag, int'(slot_diag_q) == int'(slot_q) % int'(NUM_PORTS), clk_i, rst_n)
 
 endmodule

@@ -13,6 +13,7 @@ module emb_match_engine
     input  logic                                             rst_ni,
     input  logic  [  PHASE_W-1:0]                            phase_i,
     input  logic                                             slot_parity_i,
+    input  logic  [   PORT_W-1:0]                            slot_diag_i,
     input  cfg_t                                             cfg_i,
     input  logic  [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band_i,
     input  logic  [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band2_i,
@@ -38,6 +39,7 @@ module emb_match_engine
   localparam logic [RUN_W-1:0] ISSUED_CYCLE = RUN_W'(1);
   localparam logic [2:0] THRESH_COUNT_MAX = 3'(MAX_THRESH);
   localparam logic [CAP_W-1:0] CAP_MAX = CAP_W'(MAX_ITER);
+  localparam int unsigned TOP = NUM_BANDS - 1;
 
   // Port vectors are indexed by input; band vectors by band minus one
   typedef logic [NUM_PORTS-1:0] port_vec_t;
@@ -92,6 +94,13 @@ module emb_match_engine
   // Pointer sets, one per band
   logic [NUM_BANDS-1:0][NUM_PORTS-1:0][IDX_W-1:0] grant_ptr_q;
   logic [NUM_BANDS-1:0][NUM_PORTS-1:0][IDX_W-1:0] accept_ptr_q;
+  logic [NUM_BANDS-1:0][NUM_PORTS-1:0][IDX_W-1:0] grant_ptr_d;
+  logic [NUM_BANDS-1:0][NUM_PORTS-1:0][IDX_W-1:0] accept_ptr_d;
+
+  // Top-band search starts: the diagonal in the first iteration, then the stored pointers
+  logic [IDX_W-1:0] run_diag;
+  logic [NUM_PORTS-1:0][IDX_W-1:0] top_grant_from_q;
+  logic [NUM_PORTS-1:0][IDX_W-1:0] top_accept_from_q;
 
   // Pointer moves applied after the issue
   port_vec_t kept;
@@ -142,6 +151,27 @@ module emb_match_engine
     return index + 1'b1;
   endfunction
 
+  // Port index an offset above or below another, with wrap-around
+  function automatic logic [IDX_W-1:0] port_plus(input logic [IDX_W-1:0] index,
+                                                 input logic [IDX_W-1:0] offset);
+    logic [IDX_W:0] sum;
+    sum = {1'b0, index} + {1'b0, offset};
+    if (sum >= (IDX_W + 1)'(NUM_PORTS)) begin
+      sum = sum - (IDX_W + 1)'(NUM_PORTS);
+    end
+    return sum[IDX_W-1:0];
+  endfunction
+
+  function automatic logic [IDX_W-1:0] port_minus(input logic [IDX_W-1:0] index,
+                                                  input logic [IDX_W-1:0] offset);
+    logic [IDX_W:0] difference;
+    difference = {1'b0, index} - {1'b0, offset};
+    if (index < offset) begin
+      difference = difference + (IDX_W + 1)'(NUM_PORTS);
+    end
+    return difference[IDX_W-1:0];
+  endfunction
+
   // Limit a threshold count to 1..4
   function automatic logic [2:0] limit_thresh_count(input logic [2:0] count);
     if (count == '0) begin
@@ -165,7 +195,7 @@ module emb_match_engine
   endfunction
 
   always_comb begin
-    unused_signals = ^{cfg_i.thresh, cfg_i.admit_shift, cfg_i.credit_reserve, cfg_i.xoff_level,
+    unused_signals = ^{slot_diag_i, cfg_i.thresh, cfg_i.admit_shift, cfg_i.credit_reserve, cfg_i.xoff_level,
                       cfg_i.xon_level, cfg_i.age_limit, cfg_i.strict, cfg_i.quantum,
                       band_grant_index, band_grant_valid};
     unused_signals = unused_signals ^ (^issued_xfer_i);
@@ -300,7 +330,7 @@ module emb_match_engine
           .WIDTH(NUM_PORTS)
       ) u_grant_arbiter (
           .request_i     (effective_ge[band][port]),
-          .pointer_i     (grant_ptr_q[band][port]),
+          .pointer_i     ((band == TOP) ? top_grant_from_q[port] : grant_ptr_q[band][port]),
           .grant_valid_o (band_grant_valid[band][port]),
           .grant_index_o (band_grant_index[band][port]),
           .grant_onehot_o(band_grant_onehot[band][port])
@@ -339,8 +369,8 @@ module emb_match_engine
   // Turn the grants around, one accept arbiter per input
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      accept_pointer[i] = '0;
-      for (int b = 0; b < NUM_BANDS; b++) begin
+      accept_pointer[i] = {IDX_W{iter_band_q[TOP]}} & top_accept_from_q[i];
+      for (int b = 0; b < TOP; b++) begin
         accept_pointer[i] = accept_pointer[i] | ({IDX_W{iter_band_q[b]}} & accept_ptr_q[b][i]);
       end
       for (int j = 0; j < NUM_PORTS; j++) begin
@@ -463,18 +493,50 @@ module emb_match_engine
   end
 
   // Apply the kept moves at the end of the cycle that reports the issue
+  always_comb begin
+    grant_ptr_d  = grant_ptr_q;
+    accept_ptr_d = accept_ptr_q;
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (accept_move[b][port]) begin
+          accept_ptr_d[b][port] = next_port(result_output_q[port]);
+        end
+        if (grant_move[b][port]) begin
+          grant_ptr_d[b][port] = grant_move_to[port];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grant_ptr_q  <= '0;
       accept_ptr_q <= '0;
     end else begin
-      for (int b = 0; b < NUM_BANDS; b++) begin
-        for (int port = 0; port < NUM_PORTS; port++) begin
-          if (accept_move[b][port]) begin
-            accept_ptr_q[b][port] <= next_port(result_output_q[port]);
-          end
-          if (grant_move[b][port]) begin
-            grant_ptr_q[b][port] <= grant_move_to[port];
+      grant_ptr_q  <= grant_ptr_d;
+      accept_ptr_q <= accept_ptr_d;
+    end
+  end
+
+  // The run that starts at the next boundary has the next slot's diagonal
+  assign run_diag = next_port(slot_diag_i[IDX_W-1:0]);
+
+  // Load the diagonal search starts at the snapshot, so the first iteration reads them from
+  // registers. The grant side returns to the stored pointer after the first grant cycle and
+  // the accept side after the first accept cycle, each with the moves of the issue applied.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      top_grant_from_q  <= '0;
+      top_accept_from_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (snapshot) begin
+          top_grant_from_q[port]  <= port_minus(IDX_W'(port), run_diag);
+          top_accept_from_q[port] <= port_plus(IDX_W'(port), run_diag);
+        end else begin
+          top_grant_from_q[port] <= grant_ptr_d[TOP][port];
+          if (run_cycle != '0) begin
+            top_accept_from_q[port] <= accept_ptr_d[TOP][port];
           end
         end
       end
@@ -758,56 +820,39 @@ module emb_match_engine
     end
   end
 
-  // Top-band pointers and requests as the first iteration of the run sees them
-  logic [NUM_PORTS-1:0][IDX_W-1:0] top_grant_read_q;
-  logic [NUM_PORTS-1:0][IDX_W-1:0] top_accept_read_q;
-  column_set_t top_request_q;
-  logic top_step_ok;
+  // Diagonal pairs of the run with a top-band request between ports that the multicast step
+  // left free, and not held by the own previous result or the other engine's matching
+  logic [IDX_W-1:0] diag_q;
+  port_vec_t diag_due_q;
+  logic diag_step_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      top_grant_read_q  <= '0;
-      top_accept_read_q <= '0;
-      top_request_q     <= '0;
-    end else if (run_cycle == '0) begin
-      top_grant_read_q  <= grant_ptr_q[NUM_BANDS-1];
-      top_accept_read_q <= accept_ptr_q[NUM_BANDS-1];
-      top_request_q     <= run_valid_q ? effective_ge[NUM_BANDS-1] : '0;
+      diag_q <= '0;
+    end else if (snapshot) begin
+      diag_q <= run_diag;
     end
   end
 
-  // Distance from one port index up to another, with wrap-around
-  function automatic int distance(input int from, input int to);
-    return (to >= from) ? to - from : to + int'(NUM_PORTS) - from;
-  endfunction
-
-  // An output whose top-band grant pointer names an input with a top-band request grants it
-  // in the first iteration. Unless that input accepts, the output's pointer keeps no move and
-  // the input's accept pointer moves strictly closer to the output.
-  int moved_distance;
-  int read_distance;
-
-  always_comb begin
-    top_step_ok = 1'b1;
-    moved_distance = 0;
-    read_distance = 0;
-    for (int j = 0; j < NUM_PORTS; j++) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      diag_due_q <= '0;
+    end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        moved_distance = distance(int'(next_port(final_output[i])), j);
-        read_distance  = distance(int'(top_accept_read_q[i]), j);
-        if ((int'(top_grant_read_q[j]) == i) && top_request_q[j][i]
-            && !(final_valid[i] && (int'(final_output[i]) == j))) begin
-          if (!(move_valid_d[i] && move_band_d[i][NUM_BANDS-1])
-              || (moved_distance >= read_distance)) begin
-            top_step_ok = 1'b0;
-          end
-          for (int other = 0; other < NUM_PORTS; other++) begin
-            if (move_valid_d[other] && move_band_d[other][NUM_BANDS-1]
-                && (int'(final_output[other]) == j)) begin
-              top_step_ok = 1'b0;
-            end
-          end
-        end
+        diag_due_q[i] <= (run_cycle == '0) && run_valid_q && !taken_input_q[i]
+            && !taken_output_q[port_plus(IDX_W'(i), diag_q)]
+            && snap_ge_q[TOP][port_plus(IDX_W'(i), diag_q)][i]
+            && !second_column[port_plus(IDX_W'(i), diag_q)][i];
+      end
+    end
+  end
+
+  // Each such pair is accepted in the first iteration
+  always_comb begin
+    diag_step_ok = 1'b1;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (diag_due_q[i] && !(accept_valid[i] && (accept_index[i] == port_plus(IDX_W'(i), diag_q)))) begin
+        diag_step_ok = 1'b0;
       end
     end
   end
@@ -816,8 +861,8 @@ module emb_match_engine
   `EMB_ASSERT(a_emm,
               (snapshot && run_valid_q && run_done_q && !cut_short_q && second_legal_q) |-> emm_ok)
 
-  // Each run moves the pointers of a refused top-band pair toward it
-  `EMB_ASSERT(a_top_pointer_step, snapshot |-> top_step_ok)
+  // The first iteration matches every due diagonal pair
+  `EMB_ASSERT(a_diag_step, (run_cycle == RUN_W'(1)) |-> diag_step_ok)
 `endif
 
 endmodule
