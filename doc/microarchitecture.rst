@@ -228,6 +228,16 @@ moved, whose new stamp arrives from the buffer in cycle ``y+3``. Band-5 ties
 at issue use a class pointer per pair. The request side needs no pointer,
 because the bands it sends do not depend on which tied class is chosen.
 
+The top band's first iteration reads its search starts from two registers
+per port, ``top_grant_from_q`` and ``top_accept_from_q``. At the snapshot they
+load the run's diagonal, ``(j - d)`` for output ``j`` and ``(i + d)`` for input
+``i``, where ``d`` is the next slot's value of the modulo-``NUM_PORTS`` counter
+``slot_diag_q`` beside the slot timer. After the first grant cycle the grant
+side loads the stored band-5 pointers, and after the first accept cycle the
+accept side does, each with the moves of the issue of that cycle applied. The
+arbiters therefore see a register on their pointer input in every iteration,
+as they did before the diagonal, and the stored pointer sets are unchanged.
+
 The issue step also reports, per input, whether the matched pair still had a
 committed cell in any class. It is registered with ``xfer`` and the engine
 that made the matching applies its recorded first-iteration pointer moves for

@@ -51,6 +51,10 @@ register header is `sw/emb_cioq_regs.h`.
 - Two request-grant-accept engines with one grant and one accept pointer per
   band, per-band and total iteration caps, pointer moves dropped for pairs the
   issue finds drained, and a matching issued every slot.
+- A rotating diagonal in the first iteration of the top band, so that a
+  promoted queue is issued within a bound of its age limit plus
+  `4 * NUM_PORTS + 3` slots (131 at 32 ports), whatever the other queues
+  request.
 - A multicast step ahead of each engine with fanout splitting, a residue
   carried to later slots, and a speculative head that looks past grants not
   yet issued. A multicast cell is stored and read once per slot and
