@@ -2,8 +2,9 @@
 # Synthesis results table
 #
 # Usage: syn/results.sh BUILD_DIR UNIT...
-# Prints one row per unit from its summary and cell statistics and fails when
-# a unit is missing, did not synthesize or has negative setup slack.
+# Prints one row per unit from its summary, cell statistics and run record
+# (worst path with its logic depth, run time and RTL commit) and fails when a
+# unit is missing, did not synthesize or has negative setup slack.
 
 set -u
 build_dir=$1
@@ -12,7 +13,8 @@ shift
 problems=0
 table=$build_dir/results.txt
 {
-  printf '%-20s %9s %10s %12s %8s  %s\n' unit "slack ps" cells "area um2" macros "worst path"
+  printf '%-20s %9s %10s %12s %7s %6s %7s %-13s %s\n' unit "slack ps" cells "area um2" macros \
+    depth "time s" "rtl" "worst path"
   for unit in "$@"; do
     summary=$build_dir/$unit/summary.txt
     stat=$build_dir/$unit/stat.txt
@@ -21,7 +23,11 @@ table=$build_dir/results.txt
       problems=$((problems + 1))
       continue
     fi
-    IFS='|' read -r label slack start end < "$summary"
+    IFS='|' read -r label slack start end depth < "$summary"
+    commit=- seconds=-
+    if [ -f "$build_dir/$unit/run.txt" ]; then
+      IFS='|' read -r commit seconds < "$build_dir/$unit/run.txt"
+    fi
     if [ "$label" != all ]; then
       printf '%-20s %9s\n' "$unit" "$label"
       problems=$((problems + 1))
@@ -30,8 +36,8 @@ table=$build_dir/results.txt
     cells=$(awk '/cells$/ && !done {print $1; done=1}' "$stat")
     area=$(awk '/Chip area for (top )?module/ {print $NF}' "$stat" | tail -1)
     macros=$(awk '/fake(ram|regfile)/ {sum += $1} END {print sum + 0}' "$stat")
-    printf '%-20s %9s %10s %12.0f %8s  %s -> %s\n' "$unit" "$slack" "$cells" "$area" "$macros" \
-      "$start" "$end"
+    printf '%-20s %9s %10s %12.0f %7s %6s %7s %-13s %s -> %s\n' "$unit" "$slack" "$cells" "$area" \
+      "$macros" "${depth:--}" "$seconds" "$commit" "$start" "$end"
     if [ "$slack" -lt 0 ]; then
       problems=$((problems + 1))
     fi

@@ -63,17 +63,31 @@ report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $report
 report_checks -path_delay min -digits 1 >> $report
 
+# Count the cells a path passes through after it is launched, buffers included
+proc logic_depth {path_end} {
+  set depth -1
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if {[get_property $pin is_port]} {
+      set depth [expr {max($depth, 0)}]
+    } elseif {[get_property $pin direction] eq "output"} {
+      incr depth
+    }
+  }
+  return [expr {max($depth, 0)}]
+}
+
 # One line per path group, then the worst path overall
 proc worst_line {label args} {
   set ends [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack {*}$args]
   if {[llength $ends] == 0} {
-    return "$label|none|-|-"
+    return "$label|none|-|-|-"
   }
   set path_end [lindex $ends 0]
   set slack [get_property $path_end slack]
   set start [get_full_name [get_property $path_end startpoint]]
   set end [get_full_name [get_property $path_end endpoint]]
-  return "$label|[format %.0f $slack]|$start|$end"
+  return "$label|[format %.0f $slack]|$start|$end|[logic_depth $path_end]"
 }
 
 set summary [open [file join $out_dir summary.txt] w]

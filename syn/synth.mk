@@ -50,10 +50,19 @@ $(SYNTH_LIB_DIR)/.done:
 
 # Synthesize one unit, then time it. A unit whose source is missing or that
 # fails leaves a summary that says so, and the results step fails the target.
+# The run records the commit of the RTL it read, marked when rtl/ had local
+# changes, and its wall-clock time.
 $(SYNTH_DIR)/%/summary.txt: $(SYNTH_LIB_DIR)/.done $(SYNTH_RTL) $(SYNTH_SCRIPTS)
 	@mkdir -p $(@D)
-	@rm -f $@ $(@D)/netlist.v
-	@top=$(or $(SYNTH_TOP_$*),$*); \
+	@rm -f $@ $(@D)/netlist.v $(@D)/run.txt
+	@start=$$(date +%s); \
+	commit=$$(git -C $(SYNTH_SRC) rev-parse --short=7 HEAD 2>/dev/null || echo unknown); \
+	if [ -n "$$(git -C $(SYNTH_SRC) status --porcelain -- rtl 2>/dev/null)" ]; then \
+	  commit="$$commit+local"; \
+	fi; \
+	trap 'seconds=$$(( $$(date +%s) - start )); echo "$$commit|$$seconds" > $(@D)/run.txt; \
+	  echo "synth: $* finished in $$seconds s on $$commit"' EXIT; \
+	top=$(or $(SYNTH_TOP_$*),$*); \
 	if [ ! -f $(SYNTH_SRC)/rtl/$$top.sv ]; then \
 	  echo "synth: $* has no source in $(SYNTH_SRC)/rtl"; \
 	  echo "missing|-|-|-" > $@; exit 0; \
