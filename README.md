@@ -178,62 +178,51 @@ of the cycle (521 ps) outside the unit on every input and output. There is no
 wire load before placement. Each unit is built at its 32-port parameters, and
 the whole core at 8 ports.
 
-| Unit | Worst setup slack (ps) | Cells | Area (um2) | RAM macros |
-| --- | --- | --- | --- | --- |
-| `emb_ingress_port` | 394 | 4,979 | 818 | 0 |
-| `emb_voq_buffer` | 101 | 78,085 | 107,704 | 40 |
-| `emb_dequeue_seq` | 939 | 17,369 | 2,633 | 0 |
-| `emb_rb_slice` (one of 32 in the request builder) | 351 | 51,987 | 6,202 | 0 |
-| `emb_rb_credit` | 461 | 65,101 | 7,864 | 0 |
-| `emb_mcast_sched` | 749 | 142,624 | 16,824 | 0 |
-| `emb_match_engine` (one of two) | 868 | 127,344 | 15,958 | 0 |
-| `emb_crossbar` | 1,966 | 525,400 | 63,025 | 0 |
-| `emb_egress_buffer` | 1,075 | 45,634 | 22,465 | 6 |
-| `emb_egress_sched` | 1,127 | 22,578 | 3,099 | 0 |
-| `emb_ctrl` (with `emb_err_log`) | 1,211 | 26,990 | 2,689 | 0 |
-| `emb_stats` | 1,189 | 351,126 | 49,901 | 0 |
-| `emb_cioq` at 8 ports (the whole core) | 28 | 1,152,260 | 1,059,232 | 336 |
+The column "RTL" gives the commit whose RTL each row was measured on. Rows
+on 3a2f019 were measured on 2026-12-21 and have the output flush and the
+top-band diagonal. The other units have not changed since, except for
+assertions, formatting and the SECDED pass-through of builds without SECDED,
+which leave the default build's logic as it was.
 
-The figures are for the default build, with SECDED. The control block was
-built without SECDED before, which left out most of the error log, and is now
-built as in the default build. The engine and the crossbar, synthesized
-again after the error path, give the same figures as before it. The
-error path cost 131 ps of slack in the request slice (buffering of its issue
-write enable) and took the input buffer from +389 ps to -55 ps on the fanout
-RAM write, which drove the lane mask of both banks' macros from one address
-register. Each bank now has its own address register, which gave +126 ps.
-The free list's write encoders were later moved ahead of the write select, and
-the input buffer gave +101 ps on that RTL, on a path that the change did not
-touch (the link memory's lane mask). After the output flush was added, the
-egress buffer, the egress scheduler, the credit unit and the statistics were
-synthesized again (their rows above), and the control block was not.
+| Unit | RTL | Worst setup slack (ps) | Cells | Area (um2) | RAM macros |
+| --- | --- | --- | --- | --- | --- |
+| `emb_ingress_port` | 41c7648 | 394 | 4,979 | 818 | 0 |
+| `emb_voq_buffer` | 3a2f019 | 101 | 78,085 | 107,704 | 40 |
+| `emb_dequeue_seq` | e023194 | 939 | 17,369 | 2,633 | 0 |
+| `emb_rb_slice` (one of 32 in the request builder) | 3a2f019 | 351 | 51,987 | 6,202 | 0 |
+| `emb_rb_credit` | 6a0477f | 461 | 65,101 | 7,864 | 0 |
+| `emb_mcast_sched` | e023194 | 749 | 142,624 | 16,824 | 0 |
+| `emb_match_engine` (one of two) | 3a2f019 | 826 | 127,727 | 15,929 | 0 |
+| `emb_crossbar` | 83db73b | 1,966 | 525,400 | 63,025 | 0 |
+| `emb_egress_buffer` | 6a0477f | 1,075 | 45,634 | 22,465 | 6 |
+| `emb_egress_sched` | 6a0477f | 1,127 | 22,578 | 3,099 | 0 |
+| `emb_ctrl` (with `emb_err_log`) | 3a2f019 | 1,232 | 26,904 | 2,716 | 0 |
+| `emb_stats` | 6a0477f | 1,189 | 351,126 | 49,901 | 0 |
+| `emb_cioq` at 8 ports (the whole core) | 3a2f019 | 96 | 1,163,048 | 1,060,409 | 336 |
 
-Every unit meets the clock on its own, and so does the whole core at 8 ports,
-whose worst path in each group is +28 ps (reg2reg), +1,488 ps (in2reg) and
-+1,563 ps (reg2out), with no in2out path. That run synthesized the RTL before
-the output flush and the proofs' assertions were merged. The output flush
-adds an OR of the fence into the pause mask ahead of the request builder and
-the egress buffer's flush unit, and the whole core has not been synthesized
-again with them. Two paths of the whole core were
-fixed for this. The ready outputs were driven by copies of the reset
-synchronizer's last stage, which synthesis merged with that stage, so one
-flop drove every reset pin and every ready output (-123,715 ps). The ready
-flops now hold their value once set, which keeps them apart, and the reset
-net from the synchronizer is left out of timing before placement (see
-`syn/README.rst`). The header CRC check drove the input free list through the
-allocation (-234 ps). A cell is now allocated before its CRC result and
-released one cycle later when the CRC does not match, as the interface
-specification states, so the CRC compare drives only flops. This took the
-ingress port from +84 ps to +394 ps at 32 ports and added no latency. The
-request builder as one unit (32 slices, the
-credit unit and the multicast scheduler) did not finish synthesis in over an
-hour at about 9 GB, so its parts are reported separately at full size, and
-the wrapper adds only the registered issue outputs. The whole 32-port core was
-not synthesized. Three paths were fixed in the RTL with no added latency: the
-issue step (from -524 ps to +482 ps, by rewriting the issued queue's bands in
-the next cycle and choosing the class by parallel comparison), the header CRC
-(now checked from the registered beat) and the fanout RAM write of the input
-buffer (from -786 ps to +389 ps, one cycle after allocation).
+The figures are for the default build, with SECDED. Every unit meets the
+clock on its own, and so does the whole core at 8 ports, whose worst path in
+each group is +96 ps (reg2reg), +1,484 ps (in2reg) and +1,541 ps (reg2out),
+with no in2out path. The reg2reg path runs from the slot phase register
+through 21 buffers and an inverter to the address select of a bank macro. The
+same path gave +28 ps on the RTL before the output flush, so runs of nearly
+the same logic differ by tens of picoseconds, and the margin may not survive
+placement (see the known issues). The engine lost 42 ps to the diagonal's
+search-start registers.
+
+Paths fixed earlier in the RTL, with no added latency: the issue step (from
+-524 ps to +482 ps, by rewriting the issued queue's bands in the next cycle and
+choosing the class by parallel comparison), the header CRC (checked from the
+registered beat, and a cell allocated before its CRC result and released one
+cycle later when it does not match, which the interface specification
+states), the input buffer's fanout RAM write (one cycle after allocation, and
+an address register per bank), and the ready outputs, which now hold their
+value once set so that synthesis keeps them apart from the reset
+synchronizer, whose reset net is left out of timing before placement (see
+`syn/README.rst`). The request builder as one unit (32 slices, the credit unit
+and the multicast scheduler) did not finish synthesis in over an hour at about
+9 GB, so its parts are reported separately at full size, and the wrapper adds
+only the registered issue outputs. The whole 32-port core was not synthesized.
 
 ## Layout
 
@@ -407,7 +396,6 @@ unhit point.
 | Issue | Reason |
 | --- | --- |
 | Output flush drops share counters 20 to 23 with poison drops | Each output keeps 11 counter rows and its counter frame has no free sum turn for four more, so the cells an output flush counts are added to the output drop counters of their class. Software tells the two apart only by `IRQ_STATUS.POISONED` and `IRQ_STATUS.OUTPUT_FLUSH`. |
-| Not every unit changed by the output flush was synthesized again | `emb_egress_buffer`, `emb_egress_sched`, `emb_rb_credit` and `emb_stats` were (their rows in the synthesis table). `emb_ctrl` and the whole 8-port core keep the figures measured before the change, and the request slices see the fence through one OR with the registered pause in `emb_request_builder`, which no unit synthesis covers. |
 | The hold that keeps a second flush from starting in `D+1` to `D+9` is not exercised in simulation | No queue word is read from `D` to `D+8`, so no test can reach it without forcing a report. `formal-flush-hold` proves the hold and the report counts on the flush unit with free reports, and `emb_voq_flush` asserts both in every simulation. |
 | The hold that keeps a second output flush from starting in `E+1` to `E+19` is not exercised in simulation | No queue word of the output is read from `E` on, so only a second bad word read in `E-1` (reported in `E+1`) reaches it, and no test plants one. `formal-flush-hold` proves the hold on the output flush unit with free reports. |
 | An output flush report in `E+20` starts no flush | The specification starts a new flush for an error found from `E+20` on, but `emb_egress_flush` holds while the flush of the cycle before is on, which covers `E+20` too. No egress queue word is read in a flush, so no report can fall in `E+20`, and `formal-flush-hold` proves the design's window. |
@@ -421,7 +409,7 @@ unhit point.
 | The engines can starve a promoted queue, and `formal-service-loop` fails | The proof finds a pattern of requests at 4 ports, repeating every 6 slots, under which a pair requesting in the promoted band is never matched: the inputs ahead of it at the output's top-band grant pointer take turns refusing that output's grant while its input is taken by another output. The service bound of the interface specification is therefore not met by the engines for every request sequence; only its steps are proved. Whether traffic, pauses and credits can drive the request builder through the pattern was not checked. |
 | The service bound check is weak at 32 ports | The bound in the interface specification is about 16,400 slots at 32 ports; the worst waits measured by `promo_many_inputs` and `promo_beside_heavy` are 11 and 26 slots. |
 | CI takes longer than its aims | The requirements aim at half an hour for a run with planted faults. `.ci/run` takes 62.9 minutes on two CPUs and 19.3 minutes on eight (see Continuous integration), under the 75-minute limit for two CPUs but over the aim. What was done: the 32-port build runs only the target runs and the tests that depend on the port count, planted faults run at the smallest size that catches them and share compiled objects through ccache, and the slow proofs and their faults run outside CI. No test, seed or planted fault was dropped and no target run shortened. |
-| The whole core at 8 ports meets the clock before placement by a thin margin, and not on this RTL | `make synth` (unit `emb_cioq_8p`), run on the RTL before the output flush was merged, gives +28 ps, on the slot phase register's fan-out to the bank macro addresses, which synthesis buffers as a chain of about 20 buffers before placement. The layout flow would build a buffer tree instead, but the whole core is not laid out. |
+| The whole core at 8 ports meets the clock before placement by a thin margin | `make synth` (unit `emb_cioq_8p`) gives +96 ps on the slot phase register's fan-out to the bank macro addresses, which synthesis buffers as a chain of about 20 buffers before placement, with slews near 1 ns on the last two nets (maximum slew and capacitance are not checked). The layout flow would build a buffer tree, but the whole core is not laid out. Per-port registered copies of the phase decode would remove the path; Yosys merges plain copies of one register, so each copy would need its own toggling state. |
 | Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. |
 | The whole core is not laid out | At 8 ports it is about 1.15 million cells with 336 RAM macros, and the machine used routes about 60,000 cells in 18 GB of its 24 GB, so `make pnr` lays out units on their own instead. |
 | Only the matching engine is laid out | `make pnr` has run `emb_match_engine` alone, which meets setup and hold with no DRC error. `emb_egress_buffer` (44,099 cells) and `emb_stats` (89,507 cells) are over the flow's 40,000-cell limit and need to be split or laid out at a reduced size. The other nine units are within the limit and have not been run. |
