@@ -476,10 +476,12 @@ void MatchEngine::keep_moves(const std::array<int, kMaxPorts>& keep) {
   moves_.clear();
 }
 
-std::array<int, kMaxPorts> MatchEngine::run(const EngineRequests& requests, int thresh_count,
-                                            int band_cap, int total_cap, const MatchEngine* other,
-                                            uint32_t taken_inputs, uint32_t taken_outputs) {
+std::array<int, kMaxPorts> MatchEngine::run(const EngineRequests& requests, int diagonal,
+                                            int thresh_count, int band_cap, int total_cap,
+                                            const MatchEngine* other, uint32_t taken_inputs,
+                                            uint32_t taken_outputs) {
   const int n = num_ports_;
+  diagonal %= n;
   std::array<int, kMaxPorts> match;
   match.fill(-1);
 
@@ -511,8 +513,16 @@ std::array<int, kMaxPorts> MatchEngine::run(const EngineRequests& requests, int 
 
     for (int iteration = 0; iteration < band_cap && total < total_cap; ++iteration) {
       // Iteration 0 of the run still holds the pointers from before the kept moves
-      const auto& grant_pointer = total == 0 ? grant_first_[band - 1] : grant_[band - 1];
-      const auto& accept_pointer = total == 0 ? accept_first_[band - 1] : accept_[band - 1];
+      std::array<int, kMaxPorts> grant_pointer = total == 0 ? grant_first_[band - 1] : grant_[band - 1];
+      std::array<int, kMaxPorts> accept_pointer = total == 0 ? accept_first_[band - 1] : accept_[band - 1];
+
+      // Search the first top-band iteration from the run's diagonal in place of the pointers
+      if (band == kBands && iteration == 0) {
+        for (int port = 0; port < n; ++port) {
+          grant_pointer[port] = (port - diagonal + n) % n;
+          accept_pointer[port] = (port + diagonal) % n;
+        }
+      }
 
       // Collect requests of this band or higher per output
       std::array<uint32_t, kMaxPorts> request_mask{};
@@ -1293,8 +1303,8 @@ struct Model::Impl {
       return;
     }
     pending[slot % kPending] = engines[slot % 2].run(
-        snapshot.requests, snapshot.thresh_count, snapshot.band_cap, snapshot.total_cap,
-        &engines[1 - slot % 2], taken.inputs, taken.outputs);
+        snapshot.requests, static_cast<int>(slot % n), snapshot.thresh_count, snapshot.band_cap,
+        snapshot.total_cap, &engines[1 - slot % 2], taken.inputs, taken.outputs);
   }
 
   // Multicast step for the engine of a slot, on this cycle's state

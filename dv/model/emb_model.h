@@ -270,8 +270,10 @@ class MatchEngine {
   // other engine's run, one slot older, has matched by then use the second band. Ports taken by
   // the multicast step are matched from the start. Iteration 0 reads the pointers as they were
   // before the moves kept from the previous run, later iterations read them with those moves.
-  std::array<int, kMaxPorts> run(const EngineRequests& requests, int thresh_count, int band_cap,
-                                 int total_cap, const MatchEngine* other = nullptr,
+  // The first top-band iteration searches from the diagonal (the run's slot modulo the port
+  // count) instead: output j from input j - diagonal and input i from output i + diagonal.
+  std::array<int, kMaxPorts> run(const EngineRequests& requests, int diagonal, int thresh_count,
+                                 int band_cap, int total_cap, const MatchEngine* other = nullptr,
                                  uint32_t taken_inputs = 0, uint32_t taken_outputs = 0);
 
   // Apply the pointer moves of the last run for pairs that the issue did not find drained

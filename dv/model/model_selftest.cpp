@@ -422,7 +422,7 @@ void test_engine() {
   std::array<int, kMaxPorts> served{};
   served.fill(1);
 
-  auto match = engine.run(requests, 2, 4, 8);
+  auto match = engine.run(requests, 0, 2, 4, 8);
   check(match[0] == 0 && match[1] == -1 && match[2] == 2 && match[3] == -1,
         "first run matches (0,0) and (2,2)");
   check(engine.iterations() == 1, "first run takes one iteration");
@@ -438,20 +438,20 @@ void test_engine() {
   EngineRequests later = requests;
   later.req[3][3] = 2;
   later.req2 = later.req;
-  match = engine.run(later, 2, 4, 8);
+  match = engine.run(later, 0, 2, 4, 8);
   check(match[0] == 1 && match[1] == 0 && match[2] == 2 && match[3] == 3 && engine.iterations() == 2,
         "band 1 phase in iteration 1 follows the kept moves");
 
   MatchEngine repeat(4);
-  repeat.run(requests, 2, 4, 8);
+  repeat.run(requests, 0, 2, 4, 8);
   repeat.keep_moves(served);
-  match = repeat.run(requests, 2, 4, 8);
+  match = repeat.run(requests, 0, 2, 4, 8);
   check(match[0] == 0 && match[1] == -1 && match[2] == 2,
         "iteration 0 of the next run still reads the old pointers");
 
   // Moves of pairs that moved nothing are dropped
   MatchEngine unserved(4);
-  unserved.run(requests, 2, 4, 8);
+  unserved.run(requests, 0, 2, 4, 8);
   std::array<int, kMaxPorts> partial{};
   partial[2] = 1;
   unserved.keep_moves(partial);
@@ -463,7 +463,7 @@ void test_engine() {
   for (auto& row : drained.req2) {
     row.fill(0);
   }
-  match = engine.run(drained, 2, 4, 8);
+  match = engine.run(drained, 0, 2, 4, 8);
   check(match[0] == -1 && match[1] == -1 && match[2] == 0 && match[3] == -1,
         "pairs of the previous matching use the second band");
 
@@ -473,7 +473,7 @@ void test_engine() {
   late.req[0][0] = late.req[0][1] = 1;
   late.req[1][1] = 1;
   late.req2 = late.req;
-  match = second.run(late, 2, 4, 8);
+  match = second.run(late, 0, 2, 4, 8);
   check(match[0] == 0 && match[1] == 1 && second.iterations() == 2,
         "second iteration matches (1,1)");
   second.keep_moves(served);
@@ -488,14 +488,14 @@ void test_engine() {
     row.fill(1);
   }
   full.req2 = full.req;
-  match = capped.run(full, 1, 1, 8);
+  match = capped.run(full, 0, 1, 1, 8);
   check(match[0] == 0 && match[1] == -1 && match[2] == -1 && match[3] == -1,
         "band cap of one stops after one iteration");
   capped.keep_moves(served);
-  match = capped.run(full, 1, 1, 8);
+  match = capped.run(full, 0, 1, 1, 8);
   check(match[0] == 0 && match[1] == -1, "capped second run reads only the old pointers");
   capped.keep_moves(served);
-  match = capped.run(full, 1, 1, 8);
+  match = capped.run(full, 0, 1, 1, 8);
   check(match[0] == 1 && match[1] == 0 && match[2] == -1 && match[3] == -1,
         "third run reads the moves kept from the first");
 
@@ -506,7 +506,7 @@ void test_engine() {
   bands.req[0][0] = 1;
   bands.req[1][1] = 1;
   bands.req2 = bands.req;
-  match = banded.run(bands, 2, 4, 8);
+  match = banded.run(bands, 0, 2, 4, 8);
   check(match[0] == 1 && match[1] == -1, "band 2 phase runs before band 1");
   banded.keep_moves(served);
   check(banded.grant_pointer(2, 1) == 1 && banded.accept_pointer(2, 0) == 2 &&
@@ -515,10 +515,138 @@ void test_engine() {
 
   // Ports taken by the multicast step take no iteration
   MatchEngine taken(4);
-  match = taken.run(full, 1, 4, 8, nullptr, 0x1, 0x2);
+  match = taken.run(full, 0, 1, 4, 8, nullptr, 0x1, 0x2);
   check(match[0] == -1 && match[1] == 0 && match[2] == 2 && match[3] == 3 &&
             taken.iterations() == 3,
         "multicast ports are left out of the unicast run");
+}
+
+// First top-band iteration searched from the rotating diagonal
+void test_engine_diagonal() {
+  std::printf("matching engine, top-band diagonal\n");
+  std::array<int, kMaxPorts> served{};
+  served.fill(1);
+
+  // Diagonal 1 at 4 ports: output j searches from input j - 1, input i from output i + 1
+  EngineRequests promoted;
+  promoted.req[0][2] = promoted.req[1][2] = promoted.req[1][0] = promoted.req[3][1] = 5;
+  promoted.req2 = promoted.req;
+  MatchEngine stored(4);
+  auto match = stored.run(promoted, 0, 2, 4, 8);
+  check(match[0] == 2 && match[1] == 0 && match[2] == -1 && match[3] == 1,
+        "diagonal 0 matches (0,2), (1,0) and (3,1), as the reset pointers would");
+  MatchEngine diagonal(4);
+  match = diagonal.run(promoted, 1, 2, 4, 8);
+  check(match[0] == -1 && match[1] == 2 && match[2] == -1 && match[3] == 1 && diagonal.iterations() == 1,
+        "diagonal 1 grants input 1 at output 2, and input 1 accepts output 2 before output 0");
+  diagonal.keep_moves(served);
+  check(diagonal.grant_pointer(5, 2) == 2 && diagonal.accept_pointer(5, 1) == 3 &&
+            diagonal.grant_pointer(5, 1) == 0 && diagonal.accept_pointer(5, 3) == 2 &&
+            diagonal.grant_pointer(5, 0) == 0 && diagonal.accept_pointer(5, 0) == 0,
+        "diagonal accepts record the usual top-band moves");
+
+  // Later iterations of the top-band phase search from the stored pointers
+  MatchEngine later(4);
+  EngineRequests first;
+  first.req[1][1] = 5;
+  first.req2 = first.req;
+  later.run(first, 0, 2, 4, 8);
+  later.keep_moves(served);
+  check(later.grant_pointer(5, 1) == 2, "pair (1,1) moves the top grant pointer of output 1 to 2");
+  EngineRequests second;
+  second.req[0][2] = second.req[0][1] = second.req[1][1] = second.req[2][1] = 5;
+  second.req2 = second.req;
+  match = later.run(second, 2, 2, 4, 8);
+  check(match[0] == 2 && match[1] == -1 && match[2] == 1 && later.iterations() == 2,
+        "diagonal 2 matches (0,2), then iteration 1 grants input 2 from the kept pointer of output 1");
+  later.keep_moves(served);
+  check(later.grant_pointer(5, 2) == 1 && later.accept_pointer(5, 0) == 3 && later.grant_pointer(5, 1) == 2,
+        "only the first-iteration accept moves the pointers");
+
+  // A diagonal pair held by the engine's previous matching uses its second band
+  MatchEngine held(4);
+  EngineRequests lone;
+  lone.req[1][1] = 5;
+  held.run(lone, 0, 2, 4, 8);
+  held.keep_moves(served);
+  EngineRequests again;
+  again.req[1][1] = again.req[2][1] = again.req2[2][1] = 5;
+  match = held.run(again, 0, 2, 4, 8);
+  check(match[1] == -1 && match[2] == 1, "diagonal pair (1,1) of the previous matching with req2 0 is passed over");
+  again.req2[1][1] = 5;
+  held.run(lone, 0, 2, 4, 8);
+  match = held.run(again, 0, 2, 4, 8);
+  check(match[1] == 1 && match[2] == -1, "the same pair with another promoted class (req2 5) is matched");
+
+  // The same through the other engine's run, one slot older
+  MatchEngine older(4);
+  MatchEngine younger(4);
+  older.run(lone, 3, 2, 4, 8);
+  EngineRequests other = again;
+  other.req2[1][1] = 0;
+  match = younger.run(other, 0, 2, 4, 8, &older);
+  check(match[1] == -1 && match[2] == 1, "diagonal pair held by the other engine's run is passed over");
+
+  // Two ports: each diagonal is a full matching
+  MatchEngine two(2);
+  EngineRequests all;
+  for (int i = 0; i < 2; ++i) {
+    all.req[i][0] = all.req[i][1] = 5;
+  }
+  all.req2 = all.req;
+  match = two.run(all, 1, 1, 4, 8);
+  check(match[0] == 1 && match[1] == 0, "diagonal 1 at 2 ports matches (0,1) and (1,0)");
+  two.keep_moves(served);
+  match = two.run(all, 0, 1, 4, 8);
+  check(match[0] == 0 && match[1] == 1, "diagonal 0 at 2 ports matches (0,0) and (1,1)");
+  match = two.run(all, 3, 1, 4, 8);
+  check(match[0] == 1 && match[1] == 0, "the diagonal is taken modulo the port count");
+
+  // Threshold bands keep their stored pointers in the first iteration
+  MatchEngine banded(4);
+  EngineRequests low;
+  low.req[0][2] = low.req[1][2] = 2;
+  low.req2 = low.req;
+  match = banded.run(low, 1, 2, 4, 8);
+  check(match[0] == 2 && match[1] == -1, "a band 2 phase ignores the diagonal");
+}
+
+// The engine of slot S runs diagonal S mod NUM_PORTS
+void test_diagonal_slots() {
+  std::printf("top-band diagonal by slot\n");
+
+  // Lone class 0 cells of inputs 1 and 2 to output 9, promoted for the engine of slot 7
+  Bench bench;
+  bench.reset();
+  bench.apb_op(0, true, 0x104, 2);
+  bench.apb_op(2, true, 0x108, 4);
+  bench.apb_op(4, true, 0x128, 3);
+  bench.apb_op(6, true, 0x008, 1);
+  bench.send(1, make_cell(0, 9, 93), 16);
+  bench.send(2, make_cell(0, 9, 94), 16);
+  bench.run_until(110);
+  check(bench.issue_is(65, 1, Xfer{}) && bench.issue_is(65, 2, Xfer{}), "nothing issued before promotion");
+  check(bench.issue_is(73, 2, xfer(9, 0, 1, 0)) && bench.issue_is(73, 1, Xfer{}),
+        "engine of slot 7 searches output 9 from input 2 and issues it in slot 9");
+  check(bench.issue_is(81, 1, xfer(9, 0, 1, 0)) && bench.issue_is(81, 2, Xfer{}),
+        "engine of slot 8 passes (2,9) on its second band and issues input 1 in slot 10");
+  check(bench.issue_is(89, 1, Xfer{}) && bench.issue_is(89, 2, Xfer{}), "both pairs held in slot 9, nothing in slot 11");
+
+  // At 4 ports: (2,3) matched off its diagonal in slot 7, then held on it in slot 9
+  Bench small(4);
+  small.reset();
+  small.apb_op(0, true, 0x104, 2);
+  small.apb_op(2, true, 0x108, 4);
+  small.apb_op(4, true, 0x128, 3);
+  small.apb_op(6, true, 0x008, 1);
+  small.send(2, make_cell(0, 3, 95), 16);
+  small.send(3, make_cell(0, 3, 96), 16);
+  small.run_until(110);
+  check(small.issue_is(73, 2, xfer(3, 0, 1, 0)) && small.issue_is(73, 3, Xfer{}),
+        "slot 7, diagonal 3: output 3 searches from input 0 and grants input 2");
+  check(small.issue_is(81, 3, xfer(3, 0, 1, 0)), "slot 8, diagonal 0: (3,3) matched");
+  check(small.issue_is(89, 2, Xfer{}) && small.issue_is(89, 3, Xfer{}),
+        "slot 9, diagonal 1: (2,3) held by the engine's previous matching is not matched");
 }
 
 // Threshold commit written in phase 7 takes effect one slot later
@@ -1299,6 +1427,8 @@ int main() {
   test_framing();
   test_admission();
   test_engine();
+  test_engine_diagonal();
+  test_diagonal_slots();
   test_commit();
   test_backpressure();
   test_credits();
