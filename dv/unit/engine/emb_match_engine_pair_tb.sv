@@ -1,5 +1,7 @@
 // Matching engine pair for the unit testbench
 
+`include "emb_assert.svh"
+
 module emb_match_engine_pair_tb
   import emb_pkg::*;
 #(
@@ -21,8 +23,31 @@ module emb_match_engine_pair_tb
     output logic  [          1:0][NUM_PORTS-1:0][PORT_W-1:0] match_output_o
 );
 
+  localparam logic [PHASE_W-1:0] LastPhase = PHASE_W'(SLOT_CYCLES - 1);
+  localparam logic [PORT_W-1:0] LastPort = PORT_W'(NUM_PORTS - 1);
+
   logic [1:0][NUM_PORTS-1:0]             work_valid;
   logic [1:0][NUM_PORTS-1:0][PORT_W-1:0] work_output;
+  logic      [   PORT_W-1:0]             slot_diag_d;
+  logic      [   PORT_W-1:0]             slot_diag_q;
+
+  // Count slots modulo NUM_PORTS, as the top level does beside its slot timer
+  always_comb begin
+    slot_diag_d = slot_diag_q;
+    if (phase_i == LastPhase) begin
+      slot_diag_d = (slot_diag_q == LastPort) ? '0 : slot_diag_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_diag_q <= '0;
+    end else begin
+      slot_diag_q <= slot_diag_d;
+    end
+  end
+
+  `EMB_ASSERT(a_slot_diag_range, slot_diag_q <= LastPort)
 
   // Engine A on even slots, engine B on odd slots, each watching the other
   for (genvar engine = 0; engine < 2; engine++) begin : g_engine
@@ -34,6 +59,7 @@ module emb_match_engine_pair_tb
         .rst_ni              (rst_ni),
         .phase_i             (phase_i),
         .slot_parity_i       (slot_parity_i),
+        .slot_diag_i         (slot_diag_q),
         .cfg_i               (cfg_i),
         .req_band_i          (req_band_i),
         .req_band2_i         (req_band2_i),

@@ -85,9 +85,9 @@ class EngineModel {
     dropped_moves_ = 0;
   }
 
-  // Snapshot edge: the previous run completes and a new one starts
+  // Snapshot edge: the previous run completes and a new one starts on its diagonal
   void snapshot(const Matrix& req, const Matrix& req2, const Config& raw, const PortSet& taken_in,
-                const PortSet& taken_out, const EngineModel& other) {
+                const PortSet& taken_out, const EngineModel& other, int diagonal) {
     visible_ = pending_;
     visible_moves_ = pending_moves_;
     visible_outcomes_ = pending_outcomes_;
@@ -98,7 +98,8 @@ class EngineModel {
     last_thresh_count_ = thresh_count;
     last_band_cap_ = band_cap;
     last_total_cap_ = total_cap;
-    pending_ = run(req, req2, thresh_count, band_cap, total_cap, taken_in, taken_out, other);
+    last_diagonal_ = diagonal;
+    pending_ = run(req, req2, thresh_count, band_cap, total_cap, taken_in, taken_out, other, diagonal);
     pending_outcomes_.assign(kPorts, Outcome{});
   }
 
@@ -112,6 +113,8 @@ class EngineModel {
   const Matching& pending() const { return pending_; }
   const std::vector<Outcome>& visible_outcomes() const { return visible_outcomes_; }
   const Matrix& last_effective() const { return effective_; }
+  const Matrix& first_effective() const { return first_effective_; }
+  int last_diagonal() const { return last_diagonal_; }
   bool last_cut() const { return cut_; }
   unsigned last_thresh_count() const { return last_thresh_count_; }
   unsigned last_band_cap() const { return last_band_cap_; }
@@ -157,7 +160,7 @@ class EngineModel {
 
   Matching run(const Matrix& req, const Matrix& req2, unsigned thresh_count, unsigned band_cap,
                unsigned total_cap, const PortSet& taken_in, const PortSet& taken_out,
-               const EngineModel& other) {
+               const EngineModel& other, int diagonal) {
     std::vector<Matching> history(9, Matching(kPorts, -1));
 
     std::vector<int> phases = {kBandTop};
@@ -169,6 +172,8 @@ class EngineModel {
     unsigned total = 0;
     bool applied = false;
     cut_ = false;
+    set_effective(req, req2, other, 0);
+    first_effective_ = effective_;
     for (int band : phases) {
       unsigned in_phase = 0;
       while (true) {
@@ -179,12 +184,16 @@ class EngineModel {
           cut_ = true;
           break;
         }
+        // The first top-band iteration searches from the diagonal, the others from the pointers
+        bool on_diagonal = band == kBandTop && in_phase == 0;
+
         // Grant
         std::vector<int> grant(kPorts, -1);
         for (int j = 0; j < kPorts; j++) {
           if (out_used[j]) continue;
+          int start = on_diagonal ? (j - diagonal + kPorts) % kPorts : grant_ptr_[band][j];
           for (int k = 0; k < kPorts; k++) {
-            int i = (grant_ptr_[band][j] + k) % kPorts;
+            int i = (start + k) % kPorts;
             if (!in_used[i] && effective_[i][j] >= band) {
               grant[j] = i;
               break;
@@ -194,8 +203,9 @@ class EngineModel {
         // Accept
         for (int i = 0; i < kPorts; i++) {
           if (in_used[i]) continue;
+          int start = on_diagonal ? (i + diagonal) % kPorts : accept_ptr_[band][i];
           for (int k = 0; k < kPorts; k++) {
-            int j = (accept_ptr_[band][i] + k) % kPorts;
+            int j = (start + k) % kPorts;
             if (grant[j] == i) {
               result[i] = j;
               in_used[i] = true;
@@ -229,6 +239,8 @@ class EngineModel {
   std::vector<Outcome> visible_outcomes_, pending_outcomes_;
   std::vector<Matching> history_ = std::vector<Matching>(9);
   Matrix effective_;
+  Matrix first_effective_;
+  int last_diagonal_ = 0;
   bool cut_ = false;
   unsigned last_thresh_count_ = 2, last_band_cap_ = 4, last_total_cap_ = 8;
   uint64_t kept_moves_ = 0, dropped_moves_ = 0;
@@ -369,10 +381,11 @@ struct ResultCheck {
   Matrix effective;
   unsigned thresh_count = 1;
   PortSet taken_in, taken_out;
+  std::vector<std::pair<int, int>> diagonal_pairs;  // pairs the result must hold
 };
 
 // Directed stretches between random traffic
-enum class Scene { kRandom, kPromotedDrained, kPromotedHeld };
+enum class Scene { kRandom, kDrained, kHeld };
 
 class Testbench {
  public:
@@ -401,6 +414,7 @@ class Testbench {
   uint64_t passed() const { return passed_; }
   uint64_t failed() const { return failed_; }
   uint64_t maximal_checks() const { return maximal_checks_; }
+  uint64_t diagonal_checks() const { return diagonal_checks_; }
   uint64_t taken_runs() const { return taken_runs_; }
   uint64_t flushed_pairs() const { return flushed_pairs_; }
   uint64_t kept_moves() const { return model_[0].kept_moves() + model_[1].kept_moves() + kept_before_reset_; }
@@ -462,11 +476,11 @@ class Testbench {
   // New request matrices for a snapshot cycle
   void draw_snapshot_requests() {
     if (scene_ != Scene::kRandom) {
-      // Inputs 0 and 1 both promoted towards output 0, nothing else
+      // Inputs 0 and 1 both request output 0 in the scene's band, nothing else
       for (int i = 0; i < kPorts; i++)
         for (int j = 0; j < kPorts; j++) rows_[0][i][j] = rows_[1][i][j] = 0;
-      rows_[0][0][0] = rows_[1][0][0] = kBandTop;
-      rows_[0][1][0] = rows_[1][1][0] = kBandTop;
+      rows_[0][0][0] = rows_[1][0][0] = scene_band_;
+      rows_[0][1][0] = rows_[1][1][0] = scene_band_;
       have_rows_ = true;
       return;
     }
@@ -520,9 +534,9 @@ class Testbench {
       if (scene_ == Scene::kRandom && draw >= 95) {
         outcomes[i] = Outcome{0, false, true};
         flushed_pairs_++;
-      } else if (scene_ == Scene::kPromotedDrained || (scene_ == Scene::kRandom && draw < drained_percent)) {
+      } else if (scene_ == Scene::kDrained || (scene_ == Scene::kRandom && draw < drained_percent)) {
         outcomes[i] = Outcome{0, false};
-      } else if (scene_ == Scene::kPromotedHeld || draw < drained_percent + held_percent) {
+      } else if (scene_ == Scene::kHeld || draw < drained_percent + held_percent) {
         outcomes[i] = Outcome{0, true};
       } else {
         outcomes[i] = Outcome{1 + static_cast<int>(rng_() % 2), true};
@@ -630,7 +644,8 @@ class Testbench {
     if (snapshot_cycle) {
       int engine = 1 - parity;
       finish_engine_period(engine);
-      model_[engine].snapshot(req, req2, cfg, taken_in, taken_out, model_[1 - engine]);
+      int diagonal = static_cast<int>((slot + 1) % kPorts);
+      model_[engine].snapshot(req, req2, cfg, taken_in, taken_out, model_[1 - engine], diagonal);
       model_[engine].set_pending_outcomes(draw_outcomes(model_[engine].pending()));
       check_scene(engine);
       queue_result_check(engine, taken_in, taken_out);
@@ -672,11 +687,17 @@ class Testbench {
 
   // The directed stretches must show what they are for in the model: a
   // drained promoted pair keeps its pointer, a held one passes it on
+  // In the top band output 0 searches from input 1 only on diagonal NUM_PORTS - 1, whatever
+  // the stored pointers hold
   void check_scene(int engine) {
     if (scene_ == Scene::kRandom) return;
     const Matching& m = model_[engine].pending();
     if (m[0] == 0) scene_winner_[0]++;
     if (m[1] == 0) scene_winner_[1]++;
+    if (scene_band_ == kBandTop) {
+      int winner = model_[engine].last_diagonal() == kPorts - 1 ? 1 : 0;
+      check(m[winner] == 0, "model: top-band scene not won by the diagonal's first input " + std::to_string(winner));
+    }
   }
 
   void queue_result_check(int engine, const PortSet& taken_in, const PortSet& taken_out) {
@@ -692,6 +713,13 @@ class Testbench {
     pending.thresh_count = m.last_thresh_count();
     pending.taken_in = taken_in;
     pending.taken_out = taken_out;
+
+    // List the diagonal pairs with a top-band request between free ports in the first iteration
+    int diagonal = m.last_diagonal();
+    for (int i = 0; i < kPorts; i++) {
+      int j = (i + diagonal) % kPorts;
+      if (!taken_in[i] && !taken_out[j] && m.first_effective()[i][j] >= kBandTop) pending.diagonal_pairs.push_back({i, j});
+    }
     if (std::count(taken_in.begin(), taken_in.end(), true) > 0) taken_runs_++;
     result_queue_.push_back(pending);
   }
@@ -723,6 +751,15 @@ class Testbench {
         }
       }
       check(clear_of_multicast, "engine " + std::to_string(e) + " matched a port taken by multicast");
+
+      // Check that every diagonal pair with a top-band request was matched
+      for (auto [i, j] : pending.diagonal_pairs) {
+        bool held = get_field(valid, e * kPorts + i, 1) &&
+                    static_cast<int>(get_field(output, (e * kPorts + i) * kPortWidth, kPortWidth)) == j;
+        diagonal_checks_++;
+        check(held, "engine " + std::to_string(e) + " left diagonal pair (" + std::to_string(i) + "," +
+                        std::to_string(j) + ") with a top-band request unmatched");
+      }
       if (!pending.maximal) continue;
       std::vector<int> bands = {kBandTop};
       for (int b = static_cast<int>(pending.thresh_count); b >= 1; b--) bands.push_back(b);
@@ -743,30 +780,31 @@ class Testbench {
     }
   }
 
-  // A promoted pair matched again and again while the issue finds it
-  // drained: its pointers stay, so the same input keeps winning. When the
-  // pair moves nothing because of a pause or a credit, it is not drained and
-  // the pointer passes the other input its turn.
-  void run_promoted_scene(int slots) {
-    std::printf("  directed: promoted pair matched with count 0 and drained, %d slots\n", slots);
+  // A pair matched again and again while the issue finds it drained keeps
+  // its pointers, so in a threshold band the same input keeps winning. When
+  // the pair moves nothing because of a pause or a credit, it is not drained
+  // and the pointer passes the other input its turn. In the top band the
+  // diagonal decides the first iteration either way.
+  void run_scene(Scene scene, int band, int slots) {
+    std::printf("  directed: band %d pair matched with count 0 and %s, %d slots\n", band,
+                scene == Scene::kDrained ? "drained" : "held by a pause", slots);
     result_queue_.clear();
     apply_reset(2);
-    scene_ = Scene::kPromotedDrained;
+    scene_ = scene;
+    scene_band_ = band;
     scene_winner_[0] = scene_winner_[1] = 0;
     run_cycles(slots * kSlotCycles);
-    check(scene_winner_[0] > 0 && scene_winner_[1] == 0,
-          "model: input 0 should win every run while the pair is drained (" + std::to_string(scene_winner_[0]) + ", " +
-              std::to_string(scene_winner_[1]) + ")");
     std::printf("  directed: input 0 won %llu runs, input 1 won %llu\n", (unsigned long long)scene_winner_[0],
                 (unsigned long long)scene_winner_[1]);
-
-    std::printf("  directed: the same pair held by a pause with count 0, %d slots\n", slots);
-    scene_ = Scene::kPromotedHeld;
-    scene_winner_[0] = scene_winner_[1] = 0;
-    run_cycles(slots * kSlotCycles);
-    check(scene_winner_[0] > 0 && scene_winner_[1] > 0, "model: both inputs should win while the pair is held");
-    std::printf("  directed: input 0 won %llu runs, input 1 won %llu\n", (unsigned long long)scene_winner_[0],
-                (unsigned long long)scene_winner_[1]);
+    std::string counts = " (" + std::to_string(scene_winner_[0]) + ", " + std::to_string(scene_winner_[1]) + ")";
+    if (band == kBandTop) {
+      check(scene_winner_[0] > 0 && scene_winner_[1] > 0, "model: both inputs should win on their diagonals" + counts);
+    } else if (scene == Scene::kDrained) {
+      check(scene_winner_[0] > 0 && scene_winner_[1] == 0,
+            "model: input 0 should win every run while the pair is drained" + counts);
+    } else {
+      check(scene_winner_[0] > 0 && scene_winner_[1] > 0, "model: both inputs should win while the pair is held" + counts);
+    }
     scene_ = Scene::kRandom;
   }
 
@@ -798,10 +836,12 @@ class Testbench {
   bool have_rows_ = false;
   PortSet taken_in_, taken_out_;
   Scene scene_ = Scene::kRandom;
+  int scene_band_ = kBandTop;
   uint64_t scene_winner_[2] = {0, 0};
   uint64_t cycle_ = 0;
   int assertion_errors_ = 0;
   uint64_t passed_ = 0, failed_ = 0, maximal_checks_ = 0, taken_runs_ = 0, flushed_pairs_ = 0;
+  uint64_t diagonal_checks_ = 0;
   uint64_t kept_before_reset_ = 0, dropped_before_reset_ = 0;
   bool held_ok_[2] = {true, true};
   uint64_t held_cycles_[2] = {0, 0};
@@ -821,15 +861,20 @@ int main(int argc, char** argv) {
 
   Testbench tb(seed, argc, argv);
   tb.run(slots, slots / 3);
-  tb.run_promoted_scene(64);
+  for (int band : {2, kBandTop}) {
+    tb.run_scene(Scene::kDrained, band, 64);
+    tb.run_scene(Scene::kHeld, band, 64);
+  }
 
   std::printf("engine unit test: %llu maximality checks, %llu runs with multicast ports\n",
               (unsigned long long)tb.maximal_checks(), (unsigned long long)tb.taken_runs());
+  std::printf("engine unit test: %llu diagonal pairs checked matched\n", (unsigned long long)tb.diagonal_checks());
   std::printf("engine unit test: %llu pointer moves kept, %llu dropped on drained pairs\n",
               (unsigned long long)tb.kept_moves(), (unsigned long long)tb.dropped_moves());
   std::printf("engine unit test: %llu pairs reported unmatched by a flush\n", (unsigned long long)tb.flushed_pairs());
-  const bool covered = tb.flushed_pairs() > 0;
-  if (!covered) std::printf("engine unit test: FAIL no pair was reported flushed\n");
+  const bool covered = tb.flushed_pairs() > 0 && tb.diagonal_checks() > 0;
+  if (tb.flushed_pairs() == 0) std::printf("engine unit test: FAIL no pair was reported flushed\n");
+  if (tb.diagonal_checks() == 0) std::printf("engine unit test: FAIL no diagonal pair was checked\n");
   std::printf("%llu passed, %llu failed\n", (unsigned long long)tb.passed(), (unsigned long long)tb.failed());
   return (tb.failed() == 0 && covered) ? 0 : 1;
 }
