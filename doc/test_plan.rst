@@ -53,7 +53,8 @@ The 32-port list holds the target runs, which the requirements measure on the
 * the multicast tests whose bitmaps use bits 8 to 31 (``mcast_broadcast``,
   ``mcast_vs_unicast``, ``mcast_no_credit`` and the random multicast runs);
 * the age promotion runs whose bound grows with the port count
-  (``promo_many_inputs``, ``promo_beside_heavy``) and the runs that compare
+  (``promo_many_inputs``, ``promo_beside_heavy``, ``promo_diag_pattern``,
+  ``promo_hot_spot``, ``promo_classes_one_pair``) and the runs that compare
   every matching with the model while caps and thresholds change
   (``threshold_rewrite``, ``promo_threshold_rewrite``), since caps cut phases
   short more often at 32 ports;
@@ -195,9 +196,11 @@ mcast_reset_residue      Reset while a residue is held at a paused output Multic
                                                                           queue and output afterwards, counters zero
 mcast_build_off          Valid multicast cells beside unicast cells       Delivered with MCAST_EN 1, destination drops
                                                                           with MCAST_EN 0
-promo_pointer            Thresholds (2, 4), age limit 2, class 1 one      Served in input order 1, 3, 2: the pairs that
-                         credit per bank, lone cells of inputs 1 to 3 to  moved nothing for want of a credit keep their
-                         output 4 with one stamp                          pointer moves. At least one such match.
+promo_pointer            Thresholds (2, 4), age limit 2, class 1 one      Each match at output 4 goes to the first input,
+                         credit per bank, lone cells of inputs 1 to 3 to  searching from the run's diagonal start, whose
+                         output 4 with one stamp                          cell waits and whose pair the two matchings
+                                                                          issued before it do not hold. At least one
+                                                                          match moves nothing for want of a credit
 promo_many_inputs        Thresholds (2, 4), every input keeps a lone cell Worst wait as head within the age bound
                          for output 0, one arrival per slot there
 promo_beside_heavy       A lone class 0 cell every 100 slots beside 90%   Never issued before promotion, worst wait
@@ -206,6 +209,23 @@ promo_lone_cell          A lone cell under thresholds (2, 4), then one    Issued
                          held by a pause for 1032 slots past its stamp    the held head within 8 slots of the pause end
 promo_threshold_rewrite  70% load, thresholds, caps and age limit         Every matching equals the model's
                          rewritten and committed at random phases
+promo_diag_pattern       Thresholds (4, 8), age limit 2. Lone class 0     Every target cell issued within the service
+                         cells of input 5 to output 2, input 5 kept busy  bound. At least one target issue comes from
+                         towards output 7, the other low inputs queued    a run on the pair's diagonal
+                         towards output 2 in classes 1 to 3 and towards
+                         a second output. Before each snapshot the
+                         classes of those inputs are paused at output 2
+                         at random, except that of the first one with a
+                         cell found searching from the run's diagonal
+                         start before input 5
+promo_hot_spot           Thresholds (4, 8), age limit 3. Every input      Every hot-spot cell issued within the service
+                         keeps a lone class 1 cell for output 2, beside   bound
+                         40% uniform load in classes 0, 2 and 3 to the
+                         other outputs
+promo_classes_one_pair   Thresholds (4, 8), age limit 2. Input 6 keeps a  Every cell of each class issued within the
+                         lone cell of every class for output 1 and is     service bound. At least four cells per class
+                         kept busy towards output 3, the other low inputs and one pair issue from a run on the pair's
+                         queued towards output 1                          diagonal
 drr_shares               Every class in the group, quanta 1 to 4, output  Shares of starts within 0.02 of the quanta
                          0 congested in every class, ingress pause obeyed
 drr_strict               Class 3 strict at 0.3 cells per slot, classes 0  Class 3 gets its load, the group shares the
@@ -508,6 +528,17 @@ held by the fence, two outputs in one cycle, input and output flushes with
 D = E = y+1 and y+3 (each cell counted once, at the input or at the output),
 and a reset in the flush. A cell with a bad CRC raises the ingress pause for
 the one cycle it is allocated.
+
+For the top-band diagonal the self-test works these cases at the engine: a run
+on diagonal 1 at 4 ports that matches a pair the reset pointers would pass
+over, and the moves its accepts record; a second iteration that searches from
+a kept pointer; diagonal pairs of the engine's previous matching and of the
+other engine's run, passed over with a second band of 0 and matched when
+another promoted class keeps it at 5; both diagonals at 2 ports; and a
+threshold band that ignores the diagonal. With the whole model it checks
+that the engines of slots 7 and 8 search from diagonals 7 and 8 at 32 ports,
+and that at 4 ports the engine of slot 9 passes over its diagonal pair
+because its own previous matching holds it.
 
 The multicast credit recheck case, where the last bank credit is taken by the
 previous matching's unicast pair just before a multicast issue, is not forced

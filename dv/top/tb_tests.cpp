@@ -530,9 +530,11 @@ void test_power_up_reset(Env& env) {
 
 uint32_t port_mask(int num_ports) { return num_ports >= 32 ? 0xFFFFFFFFu : (1u << num_ports) - 1; }
 
-// Slots from becoming the committed head to issue that the age promotion bound allows
+// Slots from becoming the committed head to issue that the service bound allows. The diagonal
+// period is the port count, but 4 at 2 ports, and an age limit of 0 acts as 1.
 uint64_t age_bound(const Env& env, int age_limit) {
-  return static_cast<uint64_t>(age_limit) + 4 + 16ull * env.num_ports * env.num_ports;
+  uint64_t period = env.num_ports >= 3 ? static_cast<uint64_t>(env.num_ports) : 4;
+  return static_cast<uint64_t>(std::max(age_limit, 1)) + 3 + 4 * period;
 }
 
 // Slot whose arrival stamp a cell gets from the cycle of its last beat
@@ -583,6 +585,10 @@ class IssueLog {
   }
 
   bool issued(uint64_t id) const { return waits_.count(id) != 0; }
+  size_t waiting(int input, int output, int cls) const {
+    auto it = waiting_.find(key(input, output, cls));
+    return it == waiting_.end() ? 0 : it->second.size();
+  }
   int64_t wait(uint64_t id) const { return waits_.at(id); }
   int64_t worst() const { return worst_; }
   const std::vector<uint64_t>& order() const { return order_; }
@@ -875,28 +881,50 @@ void test_promo_pointer(Env& env) {
 
   // Send three lone class 1 cells with one stamp, so that all three are promoted together
   IssueLog log(env);
-  std::vector<std::string> trace;
+  std::map<int64_t, std::vector<std::pair<int, int>>> matches;
   env.on_cycle = [&](const emb::CycleOut& out) {
     log.observe(out);
-    if (!out.issue_valid || trace.size() >= 12) return;
-    std::string line;
+    if (!out.issue_valid) return;
     for (int i = 1; i <= 3; ++i) {
       const emb::Xfer& xfer = out.issue[i];
-      if (xfer.matched && xfer.output == output) line += " input " + std::to_string(i) + " count " + std::to_string(xfer.count);
+      if (xfer.matched && xfer.output == output) matches[(env.cycle() - 1) / 8].push_back({i, xfer.count});
     }
-    if (!line.empty()) trace.push_back("slot " + std::to_string((env.cycle() - 1) / 8) + ":" + line);
   };
   env.run_to_phase(0);
   uint64_t ids[3];
   for (int i = 1; i <= 3; ++i) ids[i - 1] = log.send(i, output, 1);
   finish(env, 8000);
-  for (const auto& line : trace) say("%s", line.c_str());
 
-  // Check the order worked out from the pointer rule. Slot S: engine A grants input 1. Slot S+1:
-  // engine B sees input 1 in A's run at its second band and grants input 2. Slot S+2: A sees
-  // its own pair and B's at their second band and grants input 3. Input 1 takes the only bank 0
-  // credit, so the issues of inputs 2 and 3 move nothing. Their pairs are not drained, so both
-  // engines keep their moves past them, and when the credit returns B grants input 3 first.
+  // Check each match issued in slot s against the diagonal rule. The run of slot s - 2 searches
+  // output 4 from input 4 - (s - 2) mod NUM_PORTS. Its contenders are the inputs whose cell no
+  // issue before slot s - 2 moved, less the pairs of the issues in slots s - 2 and s - 1, which
+  // the run sees at their second band of 0. The three cells share a class and a bank, so either
+  // every contender requests or none does.
+  std::array<bool, 4> moved{};
+  for (const auto& [slot, list] : matches) {
+    std::string line = "slot " + std::to_string(slot) + ":";
+    for (const auto& [input, count] : list) line += " input " + std::to_string(input) + " count " + std::to_string(count);
+    say("%s", line.c_str());
+    env.check(list.size() == 1, "two inputs matched to one output in slot " + std::to_string(slot));
+    std::array<bool, 4> contender{};
+    for (int i = 1; i <= 3; ++i) contender[i] = !moved[i];
+    for (int64_t held = slot - 2; held < slot; ++held) {
+      auto it = matches.find(held);
+      if (it != matches.end()) contender[it->second.front().first] = false;
+    }
+    int64_t start = ((output - (slot - 2)) % env.num_ports + env.num_ports) % env.num_ports;
+    int want = -1;
+    for (int step = 0; step < env.num_ports && want < 0; ++step) {
+      int candidate = static_cast<int>((start + step) % env.num_ports);
+      if (candidate >= 1 && candidate <= 3 && contender[candidate]) want = candidate;
+    }
+    if (list.front().first != want) {
+      env.fail("slot " + std::to_string(slot) + " matched input " + std::to_string(list.front().first) +
+               " to output 4, the diagonal rule gives input " + std::to_string(want));
+    }
+    if (list.front().second >= 1) moved[list.front().first] = true;
+  }
+
   std::vector<int> served;
   for (uint64_t id : log.order()) {
     for (int k = 0; k < 3; ++k) {
@@ -904,10 +932,9 @@ void test_promo_pointer(Env& env) {
     }
   }
   env.check(served.size() == 3, "not every promoted cell was issued");
-  say("served in input order %d, %d, %d after %llu matches that moved nothing (1, 3, 2 expected)", served[0], served[1], served[2],
+  say("served in input order %d, %d, %d after %llu matches that moved nothing", served[0], served[1], served[2],
       static_cast<unsigned long long>(log.zero_matches(output)));
   env.check(log.zero_matches(output) >= 1, "no match at the output moved nothing, the case was not reached");
-  env.check(served == std::vector<int>({1, 3, 2}), "the pointer moves of pairs that moved nothing were not kept");
   for (uint64_t id : ids) env.check(static_cast<uint64_t>(log.wait(id)) <= age_bound(env, 2), "age bound exceeded");
 }
 
@@ -1017,6 +1044,241 @@ void test_promo_threshold_rewrite(Env& env) {
   }
   say("16 commits of thresholds, caps and age limit applied under load");
   finish(env, 200000);
+}
+
+// Top-band diagonal tests
+
+// Issues of one pair, counted by whether the run that matched it was on the pair's diagonal
+class DiagonalIssues {
+ public:
+  DiagonalIssues(const Env& env, int input, int output)
+      : input_(input), output_(output), diagonal_((output - input + env.num_ports) % env.num_ports) {}
+
+  void observe(const Env& env, const emb::CycleOut& out) {
+    if (!out.issue_valid) return;
+    const emb::Xfer& xfer = out.issue[input_];
+    if (!xfer.matched || xfer.output != output_ || xfer.count == 0) return;
+    int64_t run_slot = (env.cycle() - 1) / 8 - 2;
+    if (run_slot % env.num_ports == diagonal_) {
+      ++on_diagonal;
+    } else {
+      ++off_diagonal;
+    }
+  }
+
+  uint64_t on_diagonal = 0;
+  uint64_t off_diagonal = 0;
+
+ private:
+  int input_;
+  int output_;
+  int64_t diagonal_;
+};
+
+// Put every class in the egress round robin. Under strict priority a busy higher class holds a
+// lower class's cells at the egress until its credits run out, which the service bound excludes.
+void share_egress(Env& env) {
+  env.check(!env.apb_write(kEgressMode, 0), "EGRESS_MODE write failed");
+}
+
+// Send a cell on a flow when it has fewer than limit cells waiting, with a probability
+bool offer(IssueLog& log, std::mt19937_64& rng, int input, int output, int cls, size_t limit, double probability,
+           std::vector<uint64_t>* ids = nullptr) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  if (log.waiting(input, output, cls) >= limit || unit(rng) >= probability) return false;
+  uint64_t id = log.send(input, output, cls);
+  if (ids) ids->push_back(id);
+  return true;
+}
+
+// Check every listed cell against the service bound and return the worst wait
+int64_t check_waits(Env& env, const IssueLog& log, const std::vector<uint64_t>& ids, int age_limit,
+                    const std::string& what) {
+  int64_t worst = 0;
+  for (uint64_t id : ids) {
+    env.check(log.issued(id), what + " cell " + std::to_string(id) + " was never issued");
+    worst = std::max(worst, log.wait(id));
+    if (static_cast<uint64_t>(log.wait(id)) > age_bound(env, age_limit)) {
+      env.fail(what + " cell " + std::to_string(id) + " waited " + std::to_string(log.wait(id)) +
+               " slots as head, beyond the bound of " + std::to_string(age_bound(env, age_limit)));
+    }
+  }
+  return worst;
+}
+
+void test_promo_diag_pattern(Env& env) {
+  env.reset();
+  const int input = 5;
+  const int output = 2;
+  const int busy_output = 7;
+  const int age_limit = 2;
+  share_egress(env);
+  set_thresholds(env, 4, 8, age_limit);
+
+  // Every other input is a rival towards the target output, and each has a second output
+  std::vector<int> rivals;
+  std::vector<int> rival_outputs;
+  for (int k = 0; k < env.num_ports; ++k) {
+    if (k == input) continue;
+    int second = (k + 3) % env.num_ports;
+    while (second == output || second == busy_output) second = (second + 1) % env.num_ports;
+    rivals.push_back(k);
+    rival_outputs.push_back(second);
+  }
+  IssueLog log(env);
+  DiagonalIssues pair(env, input, output);
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    log.observe(out);
+    pair.observe(env, out);
+  };
+  std::mt19937_64 rng(mix64(env.options.seed + 41));
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  auto rival_class = [](size_t k) { return 1 + static_cast<int>(k % 3); };
+
+  // Keep the target input busy towards its own output, the rivals queued towards the target
+  // output and their second outputs, and pause rival classes at the target output so that one
+  // of them is ahead of the target at the output's first candidate in each run
+  std::vector<uint64_t> targets;
+  std::array<int, emb::kClasses> open_until{};
+  uint64_t paused_slots = 0;
+  int slots = slots_or(env, 3000);
+  for (int slot = 0; slot < slots; ++slot) {
+    env.run_to_phase(0);
+    offer(log, rng, input, output, 0, 1, 0.25, &targets);
+    offer(log, rng, input, busy_output, 2, 2, 1.0);
+    for (size_t k = 0; k < rivals.size(); ++k) {
+      if (!offer(log, rng, rivals[k], output, rival_class(k), 1, 0.5)) {
+        offer(log, rng, rivals[k], rival_outputs[k], 0, 1, 0.5);
+      }
+    }
+
+    // Pick the pauses that the next engine's snapshot sees. The class of the rival placed ahead
+    // of the target stays open until that engine's matching is issued, two slots on.
+    env.run_to_phase(4);
+    int next_slot = static_cast<int>((env.cycle() + 1) / 8 + 1);
+    int first = (output - next_slot % env.num_ports + env.num_ports) % env.num_ports;
+    uint8_t pause = 0;
+    for (int c = 1; c < emb::kClasses; ++c) {
+      if (open_until[c] < next_slot && unit(rng) < 0.4) pause |= static_cast<uint8_t>(1u << c);
+    }
+    for (int step = 0; step < env.num_ports; ++step) {
+      int candidate = (first + step) % env.num_ports;
+      if (candidate == input) break;
+      auto it = std::find(rivals.begin(), rivals.end(), candidate);
+      if (it == rivals.end()) continue;
+      size_t k = static_cast<size_t>(it - rivals.begin());
+      if (log.waiting(candidate, output, rival_class(k)) == 0) continue;
+      pause &= static_cast<uint8_t>(~(1u << rival_class(k)));
+      open_until[rival_class(k)] = next_slot + 2;
+      break;
+    }
+    env.egress_xoff[output] = pause;
+    paused_slots += pause != 0;
+    if (slot % 500 == 499) {
+      say("slot %d: %zu target cells sent, %llu issued on the diagonal and %llu off it", slot + 1, targets.size(),
+          static_cast<unsigned long long>(pair.on_diagonal), static_cast<unsigned long long>(pair.off_diagonal));
+    }
+  }
+  env.run_to_phase(0);
+  env.egress_xoff[output] = 0;
+  finish(env, 40000);
+
+  int64_t worst = check_waits(env, log, targets, age_limit, "target");
+  say("%zu target cells of pair (%d,%d), worst wait %lld slots, bound %llu, rival pauses in %llu slots", targets.size(),
+      input, output, static_cast<long long>(worst), static_cast<unsigned long long>(age_bound(env, age_limit)),
+      static_cast<unsigned long long>(paused_slots));
+  say("target issues on the pair's diagonal %llu, off it %llu", static_cast<unsigned long long>(pair.on_diagonal),
+      static_cast<unsigned long long>(pair.off_diagonal));
+  env.check(!targets.empty(), "no target cell was sent");
+  env.check(pair.on_diagonal > 0, "no target cell was issued by a run on the pair's diagonal");
+}
+
+void test_promo_hot_spot(Env& env) {
+  env.reset();
+  const int hot = 2;
+  const int age_limit = 3;
+  set_thresholds(env, 4, 8, age_limit);
+  IssueLog log(env);
+  env.on_cycle = [&](const emb::CycleOut& out) { log.observe(out); };
+  std::mt19937_64 rng(mix64(env.options.seed + 43));
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+
+  // Keep a lone class 1 cell of every input waiting for the hot output, beside 40% uniform
+  // load in the other classes to the other outputs
+  std::vector<uint64_t> heads;
+  int slots = slots_or(env, 3000);
+  for (int slot = 0; slot < slots; ++slot) {
+    env.run_to_phase(0);
+    for (int i = 0; i < env.num_ports; ++i) {
+      if (offer(log, rng, i, hot, 1, 1, 0.5, &heads)) continue;
+      if (unit(rng) >= 0.4) continue;
+      int other = static_cast<int>(rng() % (env.num_ports - 1));
+      if (other >= hot) ++other;
+      const int classes[] = {0, 2, 3};
+      env.send(i, other, classes[rng() % 3]);
+    }
+    env.run(8);
+    if (slot % 500 == 499) {
+      say("slot %d: %zu hot-spot cells sent, worst wait so far %lld slots, %zu outstanding", slot + 1, heads.size(),
+          static_cast<long long>(log.worst()), env.outstanding());
+    }
+  }
+  finish(env, 200000);
+
+  int64_t worst = check_waits(env, log, heads, age_limit, "hot-spot");
+  say("%zu hot-spot cells to output %d from %d inputs, worst wait %lld slots, bound %llu", heads.size(), hot,
+      env.num_ports, static_cast<long long>(worst), static_cast<unsigned long long>(age_bound(env, age_limit)));
+}
+
+void test_promo_classes_one_pair(Env& env) {
+  env.reset();
+  const int input = 6;
+  const int output = 1;
+  const int busy_output = 3;
+  const int age_limit = 2;
+  share_egress(env);
+  set_thresholds(env, 4, 8, age_limit);
+  IssueLog log(env);
+  DiagonalIssues pair(env, input, output);
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    log.observe(out);
+    pair.observe(env, out);
+  };
+  std::mt19937_64 rng(mix64(env.options.seed + 47));
+
+  // Keep a lone cell of every class of the pair waiting, the pair's input busy towards another
+  // output, and every other input queued towards the pair's output
+  std::array<std::vector<uint64_t>, emb::kClasses> cells;
+  int slots = slots_or(env, 3000);
+  for (int slot = 0; slot < slots; ++slot) {
+    env.run_to_phase(0);
+    int cls = static_cast<int>(rng() % emb::kClasses);
+    for (int c = 0; c < emb::kClasses; ++c) {
+      if (offer(log, rng, input, output, cls, 1, 1.0, &cells[cls])) break;
+      cls = (cls + 1) % emb::kClasses;
+    }
+    offer(log, rng, input, busy_output, 0, 3, 1.0);
+    for (int k = 0; k < env.num_ports; ++k) {
+      if (k != input) offer(log, rng, k, output, k % emb::kClasses, 1, 1.0);
+    }
+    env.run(8);
+    if (slot % 500 == 499) {
+      say("slot %d: cells per class %zu, %zu, %zu, %zu, pair issues on the diagonal %llu, off it %llu", slot + 1,
+          cells[0].size(), cells[1].size(), cells[2].size(), cells[3].size(),
+          static_cast<unsigned long long>(pair.on_diagonal), static_cast<unsigned long long>(pair.off_diagonal));
+    }
+  }
+  finish(env, 40000);
+
+  for (int c = 0; c < emb::kClasses; ++c) {
+    env.check(cells[c].size() >= 4, "class " + std::to_string(c) + " of the pair sent fewer than four cells");
+    int64_t worst = check_waits(env, log, cells[c], age_limit, "class " + std::to_string(c));
+    say("class %d of pair (%d,%d): %zu cells, worst wait %lld slots, bound %llu", c, input, output, cells[c].size(),
+        static_cast<long long>(worst), static_cast<unsigned long long>(age_bound(env, age_limit)));
+  }
+  say("pair issues on its diagonal %llu, off it %llu", static_cast<unsigned long long>(pair.on_diagonal),
+      static_cast<unsigned long long>(pair.off_diagonal));
+  env.check(pair.on_diagonal > 0, "no issue of the pair came from a run on its diagonal");
 }
 
 // Egress deficit round robin tests
@@ -3471,6 +3733,9 @@ const TestEntry kTests[] = {
     {"promo_beside_heavy", test_promo_beside_heavy},
     {"promo_lone_cell", test_promo_lone_cell},
     {"promo_threshold_rewrite", test_promo_threshold_rewrite},
+    {"promo_diag_pattern", test_promo_diag_pattern},
+    {"promo_hot_spot", test_promo_hot_spot},
+    {"promo_classes_one_pair", test_promo_classes_one_pair},
     {"drr_shares", test_drr_shares},
     {"drr_strict", test_drr_strict},
     {"drr_xoff", test_drr_xoff},
