@@ -292,6 +292,8 @@ in every run:
 * a multicast residue held by a pause and by a missing credit
   (mcast_paused_output, mcast_no_credit);
 * a promoted queue passed over by a match that moved nothing (promo_pointer);
+* a promoted pair issued by a run on its own diagonal (promo_diag_pattern,
+  promo_classes_one_pair);
 * a head promoted longer than the stamp range (promo_lone_cell);
 * a statistics read in the cycle of an increment (stats_same_cycle).
 

@@ -685,10 +685,10 @@ class Testbench {
     }
   }
 
-  // The directed stretches must show what they are for in the model: a
-  // drained promoted pair keeps its pointer, a held one passes it on
-  // In the top band output 0 searches from input 1 only on diagonal NUM_PORTS - 1, whatever
-  // the stored pointers hold
+  // The directed stretches must show what they are for in the model. In a
+  // threshold band a drained pair keeps its pointer and a held one passes it
+  // on. In the top band output 0 searches from input 1 only on diagonal
+  // NUM_PORTS - 1, whatever the stored pointers hold.
   void check_scene(int engine) {
     if (scene_ == Scene::kRandom) return;
     const Matching& m = model_[engine].pending();
