@@ -26,10 +26,10 @@ module emb_match_engine_pair_tb
   localparam logic [PHASE_W-1:0] LastPhase = PHASE_W'(SLOT_CYCLES - 1);
   localparam logic [PORT_W-1:0] LastPort = PORT_W'(NUM_PORTS - 1);
 
-  logic [1:0][NUM_PORTS-1:0]             work_valid;
-  logic [1:0][NUM_PORTS-1:0][PORT_W-1:0] work_output;
-  logic      [   PORT_W-1:0]             slot_diag_d;
-  logic      [   PORT_W-1:0]             slot_diag_q;
+  logic [       1:0][NUM_PORTS-1:0]             work_valid;
+  logic [       1:0][NUM_PORTS-1:0][PORT_W-1:0] work_output;
+  logic [PORT_W-1:0]                            slot_diag_d;
+  logic [PORT_W-1:0]                            slot_diag_q;
 
   // Count slots modulo NUM_PORTS, as the top level does beside its slot timer
   always_comb begin
