@@ -140,8 +140,8 @@ classes drawn uniformly from all four. The figures are also written to
 
 The target traffic is unicast, as the requirements define it. Multicast
 traffic is run by the `mcast_*` and `random_mcast_*` tests. These figures were
-measured again on 2026-12-21 on this RTL, in the two-CPU CI run below, and
-did not change.
+measured again on 2026-12-21 on the RTL with the top-band diagonal, by the
+target runs of the 32-port build, and did not change.
 
 ## Formal proofs
 
