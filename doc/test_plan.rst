@@ -774,7 +774,10 @@ Unit                                     Concurrent assertions
 ``emb_voq_buffer``                       ``a_conservation_queues`` (free, queued by descriptor,
                                          allocated and popped cells make the bank),
                                          ``a_pop_in_order`` (a pop takes the oldest cells of its
-                                         queue, head bank first)
+                                         queue, head bank first), ``a_link_alternates``,
+                                         ``a_next_bank_alternates``
+``emb_voq_free_list``                    ``a_free_bounded``, ``a_parts_bounded``,
+                                         ``a_free_matches_parts``
 ``emb_egress_buffer``                    ``a_queued_banks``, ``a_start_in_order``,
                                          ``a_pair_first_ahead``
 ``emb_crossbar``                         ``a_copy_arrives``, ``a_no_invented_copy``
@@ -788,13 +791,24 @@ The harnesses drive a unit only as the specification's input rules allow,
 and each assumption names its rule in a comment: one header check at a time
 and none in a flush, a release one cycle after the terminating beat and
 before the next allocation, the last row in the first even cycle after beat
-7, pops in phase 1 of no more cells than the queue holds from the head bank
-the transfer carries, row reads in ``y+3`` to ``y+9`` unless a flush
-cancels the transfer, egress cells on their plane in ``y+9`` to ``y+16``
-only with a credit, no arrival from a fenced issue, and one start every
-eight cycles from a class that holds a cell. Reset may come in any cycle.
-The proofs run at 4 ports with 8 input buffer cells (4 per bank) and 4
-egress buffer cells (2 per bank), through the units' own parameters.
+7, pops in phase 1 of one or two cells and never more than the committed
+count, row reads in ``y+3`` to ``y+9`` unless a flush cancels the transfer,
+egress cells on their plane in ``y+9`` to ``y+16`` only with a credit, no
+arrival from a fenced issue, and one start every eight cycles from a class
+that holds a cell. Reset may come in any cycle. The proofs run at 4 ports
+with 8 input buffer cells (4 per bank) and 4 egress buffer cells (2 per
+bank), through the units' own parameters.
+
+No assumption reads the state of the unit under proof. The input buffer
+harness keeps a small copy of the request builder's committed state for
+each queue. The count rises with each enqueue notice and falls with each
+pop, the head bank loads the bank of a notice that finds the count at 0
+after a pop in the same cycle and toggles on a pop of one cell, and every
+flush cycle empties the queues. Each pop carries that head bank. The
+harness then asserts that outside a flush the buffer's linked count and
+head bank of every queue are the committed ones (``a_committed_count``,
+``a_committed_head``), so the request builder's guarantee is checked rather
+than assumed.
 
 Three memory stand-ins in the folder take the place of the library
 wrappers. The cell banks return any word, because no property looks at cell
@@ -807,14 +821,18 @@ flipped bits, so the harness reaches the output flush from its free inputs.
 =================== ============================================ ================== ================ ======
 Target              Property and unit                            Engine             Depth            Fault
 =================== ============================================ ================== ================ ======
-formal-conservation Free plus queued cells is the capacity of    smtbmc Yices       26 cycles (input ``M79``,
-                    each bank, input buffer and egress buffer,                      buffer), 40      ``M80``,
-                    with SECDED on and off, flushes included                        (egress buffer)  ``M84``
-formal-order        A tracked cell leaves its queue once, in     smtbmc Yices       28 cycles (input ``M81``,
-                    its turn and after the tracked cell ahead                       buffer), 32      ``M82``,
-                    of it (input buffer without multicast,                          (egress buffer), ``M83``
+formal-conservation Free plus queued cells is the capacity of    smtbmc Bitwuzla    unbounded        ``M79``,
+                    each bank, input buffer and egress buffer,                      (input buffer,   ``M80``,
+                    with SECDED on and off, flushes included                        k-induction of   ``M84``
+                                                                                    depth 2), 48
+                                                                                    cycles (egress
+                                                                                    buffer)
+formal-order        A tracked cell leaves its queue once, in     smtbmc Bitwuzla    32 cycles (input ``M81``,
+                    its turn and after the tracked cell ahead    (buffers), smtbmc  buffer), 40      ``M82``,
+                    of it (input buffer without multicast,       Yices (crossbar)   (egress buffer), ``M83``
                     egress buffer with its flush), and each copy                    unbounded
-                    of a crossbar beat reaches its outputs once                     (crossbar)
+                    of a crossbar beat reaches its outputs once                     (crossbar,
+                                                                                    k-induction)
 formal-secded       Single errors corrected and flagged, double  smtbmc Bitwuzla    unbounded        ``M77``
                     errors flagged with the data as stored, at
                     widths 512, 32, 19, 9, 8, 7, 6 and 4
@@ -825,10 +843,47 @@ formal-flush-hold   No flush starts in ``D+1`` to ``D+9`` or     abc pdr        
 =================== ============================================ ================== ================ ======
 
 Run times and results are in the README. Each target also runs cover
-tasks, which show that the proofs reach a two-cell pop, a full bank, a pair
-at the egress, a poisoned drop, an input or output flush under way, both
-tracked cells leaving in order (in one pair and in two pops) and a crossbar
-beat copied to every output.
+tasks, which show that the proofs reach a two-cell pop, a full bank, a
+freed input buffer cell, a pair at the egress, a poisoned drop, an input or
+output flush under way, both tracked cells leaving in order (in one pair
+and in two pops) and a crossbar beat copied to every output. The first
+input buffer cell can be freed in cycle 27 after reset, so a bounded check
+of the input buffer needs a depth of at least 29 to see the free list take
+a cell back.
+
+The input buffer's conservation holds for every depth. It is proved by
+k-induction, with a base case and an induction step of 2 cycles, because
+the harness asserts lemmas that make the counts inductive. The solver proves
+each lemma together with the property:
+
+- Outside a flush, the cells allocated and not yet linked (in the link
+  stage, in the last row and in reception, oldest first) make each queue's
+  pending count, they continue the bank alternation of its linked cells
+  from the head bank, and the queue's next bank follows the youngest of them
+  (``a_pending``).
+- A row read runs in step with the slot phase and ends before a flush
+  resets the input, and a popped cell counts as moving until its last row
+  is read, or until the reset if the flush cancelled its read
+  (``a_read_wait``, ``a_read_phase``, ``a_read_before_reset``,
+  ``a_moving``).
+- A cell in the link stage comes in an odd cycle and never beside a cell
+  in the last row. After its first cycle a flush holds no cell in reception
+  or in the last row, after its second none in the link stage, and it
+  cancels at most two cells (``a_link_odd``, ``a_flush_cells``,
+  ``a_flush_link``, ``a_flush_cancelled``, ``a_flush_edge``,
+  ``a_flush_tail``).
+- The free-list counters stay within the bank, and a skid entry drains in
+  the cycle after it fills, because releases are at least three cycles apart
+  and read frees come in odd cycles (``a_free_bounded``, ``a_skid_drains``,
+  ``a_release_spaced``).
+
+The parts of these lemmas that name only the buffer's own state are also
+concurrent assertions in the RTL (``a_link_alternates``,
+``a_next_bank_alternates``, ``a_parts_bounded``, ``a_free_bounded``,
+``a_flush_start_edge``). The egress buffer's conservation and both bounded
+order proofs have no such lemmas. Their induction needs invariants on the
+class lists and the free-list contents (which bank and place each queued
+cell holds), which are not written.
 
 The SECDED proof closes by itself for every width up to 32 bits. The solver
 cannot close the exclusive-OR trees of 512 free data bits, so the 512-bit
@@ -840,5 +895,7 @@ syndrome and parity, which are exclusive-OR sums of the stored bits in the
 decoder, and it is argued from the RTL, not proved by the solver.
 
 Each proof has a planted fault in ``dv/mutants/mutants.tsv`` whose test is
-the proof's target. The README says which of them were applied by hand to a
-copy of the RTL and made their proof fail.
+the proof's target, and ``make mutants-formal`` runs them with
+``dv/mutants/run.sh``. The README gives each row's result. A fault in the
+input buffer's counts makes its induction step fail, which fails the
+target like any other undecided proof.

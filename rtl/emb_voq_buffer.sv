@@ -757,6 +757,22 @@ module emb_voq_buffer
   `EMB_ASSERT(a_link_after_alloc, link_apply |-> pending_q[link_queue] != '0)
   `EMB_ASSERT(a_stamp_one_per_slot, stamp_due_q |-> !pop_valid_i)
 
+  // Linking cells continue the bank alternation of their queue, and so does
+  // the next bank of a queue with no pending cell
+  logic [TOTAL_QUEUES-1:0] next_bank_fault;
+
+  always_comb begin
+    for (int unsigned queue = 0; queue < TOTAL_QUEUES; queue++) begin
+      next_bank_fault[queue] = (linked_q[queue] != '0) && (pending_q[queue] == '0) &&
+          (next_bank_q[queue] != (head_bank_q[queue] ^ linked_q[queue][0]));
+    end
+  end
+
+  `EMB_ASSERT(
+      a_link_alternates,
+      link_apply && (linked_q[link_queue] != '0) |-> link_bank_q == (head_bank_q[link_queue] ^ linked_q[link_queue][0]))
+  `EMB_ASSERT(a_next_bank_alternates, next_bank_fault == '0)
+
   // Flush handshakes. A release in D belongs to a cell that ended before D,
   // and rows of such a cell are written by D+1.
   `EMB_ASSERT(a_flush_no_alloc, alloc_req_i |-> !flush_o)

@@ -276,6 +276,7 @@ module emb_voq_free_list
   `EMB_ASSERT(a_take_needs_free, take_i |-> free_q != '0)
   `EMB_ASSERT(a_skid_no_overflow, !(skid_hold && read_free_i && release_i))
   `EMB_ASSERT(a_free_bounded, free_q <= FREE_W'(BANK_CELLS))
+  `EMB_ASSERT(a_parts_bounded, (fill_q <= FREE_W'(BANK_CELLS)) && (stored_q <= FREE_W'(BANK_CELLS)))
   `EMB_ASSERT(a_free_matches_parts,
               32'(free_q) == BANK_CELLS - 32'(fill_q) + 32'(stored_q) + 32'(skid_valid_q))
   `EMB_ASSERT(a_stored_head_known, take_stored |-> stored_q != '0)

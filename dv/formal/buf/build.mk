@@ -28,10 +28,10 @@ endef
 .PHONY: formal-conservation formal-order formal-secded formal-flush-hold
 
 formal-conservation: $(FORMAL_BUF_DEPS)
-	$(call formal_buf_run,conservation,input buffer to 26 cycles and egress buffer to 40 cycles)
+	$(call formal_buf_run,conservation,input buffer unbounded by k-induction and egress buffer to 48 cycles)
 
 formal-order: $(FORMAL_BUF_DEPS)
-	$(call formal_buf_run,order,input buffer to 28 cycles and egress buffer to 32 cycles and crossbar unbounded)
+	$(call formal_buf_run,order,input buffer to 32 cycles and egress buffer to 40 cycles and crossbar unbounded)
 
 formal-secded: $(FORMAL_BUF_DEPS)
 	$(call formal_buf_run,secded,unbounded)

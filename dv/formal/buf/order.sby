@@ -8,13 +8,13 @@ cover_crossbar crossbar_files
 
 [options]
 voq: mode bmc
-voq: depth 28
+voq: depth 32
 egress: mode bmc
-egress: depth 32
+egress: depth 40
 crossbar: mode prove
 crossbar: depth 4
 cover_voq: mode cover
-cover_voq: depth 28
+cover_voq: depth 32
 cover_egress: mode cover
 cover_egress: depth 40
 cover_crossbar: mode cover
@@ -22,7 +22,12 @@ cover_crossbar: depth 8
 timeout 2400
 
 [engines]
-smtbmc yices
+voq: smtbmc bitwuzla
+egress: smtbmc bitwuzla
+crossbar: smtbmc yices
+cover_voq: smtbmc yices
+cover_egress: smtbmc yices
+cover_crossbar: smtbmc yices
 
 [script]
 voq_files: read_slang -D SYNTHESIS -I . emb_pkg.sv free_sram_sp.sv emb_rf_1r1w.sv emb_secded_enc.sv emb_secded_dec.sv emb_voq_free_list.sv emb_voq_mcast_window.sv emb_voq_flush.sv emb_voq_buffer.sv voq_harness.sv --top emb_voq_formal -G ORDER=1 -G MCAST_EN=0

@@ -35,7 +35,6 @@ module emb_voq_formal
     input logic [ PORT_W-1:0] pop_output_i,
     input logic [CLASS_W-1:0] pop_cls_i,
     input logic [        1:0] pop_count_i,
-    input logic               pop_head_bank_i,
 
     // Solver's choice of the two tracked cells
     input logic tag_first_i,
@@ -47,6 +46,18 @@ module emb_voq_formal
   localparam int unsigned QUEUE_W = $clog2(TOTAL_QUEUES);
   localparam int unsigned OUTPUT_W = $clog2(NUM_PORTS);
   localparam int unsigned LINKED_W = $clog2(VOQ_CELLS + 1);
+  localparam int unsigned PENDING_W = 2;
+  localparam int unsigned FLUSH_STEP_W = $clog2(FLUSH_CYCLES);
+
+  // Queue of a held cell
+  function automatic logic [QUEUE_W-1:0] queue_of(input logic mcast,
+                                                  input logic [PORT_W-1:0] output_port,
+                                                  input logic [CLASS_W-1:0] cls);
+    if (MCAST_EN && mcast) begin
+      return QUEUE_W'(NUM_QUEUES + 32'(cls));
+    end
+    return QUEUE_W'({output_port[OUTPUT_W-1:0], cls});
+  endfunction
 
   // Start in reset. A later reset may come in any cycle.
   logic started_q = 1'b0;
@@ -185,10 +196,13 @@ module emb_voq_formal
     end
   end
 
-  // Pops come in phase 1 of a slot, never more cells than the queue holds
-  // and from the head bank that the transfer carries (issue step, transfer)
+  // Pops come in phase 1 of a slot and never take more cells than the
+  // committed count of their queue (issue step, transfer)
   logic [QUEUE_W-1:0] pop_queue;
   logic pop_unicast;
+  logic pop_head_bank;
+  logic [TOTAL_QUEUES-1:0][LINKED_W-1:0] committed_q;
+  logic [TOTAL_QUEUES-1:0] committed_head_q;
 
   assign pop_valid = pop_i && (phase_q == PHASE_W'(1));
   assign pop_queue = (MCAST_EN && pop_mcast_i) ? QUEUE_W'(NUM_QUEUES + 32'(pop_cls_i)) :
@@ -198,8 +212,7 @@ module emb_voq_formal
   always_comb begin
     if (pop_valid) begin
       assume ((pop_count_i == 2'd1) || (pop_count_i == 2'd2));
-      assume (LINKED_W'(pop_count_i) <= u_dut.linked_q[pop_queue]);
-      assume (pop_head_bank_i == u_dut.head_bank_q[pop_queue]);
+      assume (LINKED_W'(pop_count_i) <= committed_q[pop_queue]);
       if (pop_unicast) begin
         assume (32'(pop_output_i) < NUM_PORTS);
       end else begin
@@ -210,6 +223,9 @@ module emb_voq_formal
       assume (!pop_mcast_i);
     end
   end
+
+  // Each transfer carries the committed head bank
+  assign pop_head_bank = committed_head_q[pop_queue];
 
   // Reads of each popped bank in y+3 to y+9, unless a flush in y+1 or y+2
   // cancels the transfer (transfer, input flush)
@@ -224,7 +240,7 @@ module emb_voq_formal
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_read
     assign popped[bank] = pop_valid && !flush &&
-        ((pop_unicast && (pop_count_i == 2'd2)) || (pop_head_bank_i == 1'(bank)));
+        ((pop_unicast && (pop_count_i == 2'd2)) || (pop_head_bank == 1'(bank)));
     assign removed[bank] = popped[bank] && (pop_unicast || pop_last_i);
     assign rd_valid[bank] = read_q[bank] && !read_wait_q[bank] && phase_q[0];
     assign rd_addr[bank] = read_addr_q[bank];
@@ -309,7 +325,7 @@ module emb_voq_formal
       .pop_output_i    (pop_unicast ? pop_output_i : '0),
       .pop_cls_i       (pop_cls_i),
       .pop_count_i     (pop_count_i),
-      .pop_head_bank_i (pop_head_bank_i),
+      .pop_head_bank_i (pop_head_bank),
       .pop_addr_o      (pop_addr),
       .rd_valid_i      (rd_valid),
       .rd_addr_i       (rd_addr),
@@ -323,6 +339,66 @@ module emb_voq_formal
       .flush_start_o   (flush_start),
       .flush_count_o   (flush_count)
   );
+
+  // Committed count and head bank of each queue, kept from the enqueue
+  // notices and the pops as the request builder keeps them. The head bank
+  // loads the notice's bank when the count is 0 after a same-cycle pop, and
+  // every flush cycle empties the queues (committed state, input flush).
+  logic [TOTAL_QUEUES-1:0][LINKED_W-1:0] committed_d;
+  logic [TOTAL_QUEUES-1:0] committed_head_d;
+  logic [QUEUE_W-1:0] enq_queue;
+  logic [1:0] pop_taken;
+
+  assign enq_queue = queue_of(enq.mcast, enq.output_port, enq.cls);
+  assign pop_taken = pop_unicast ? pop_count_i : {1'b0, pop_last_i};
+
+  always_comb begin
+    committed_d = committed_q;
+    committed_head_d = committed_head_q;
+    for (int unsigned queue = 0; queue < TOTAL_QUEUES; queue++) begin
+      logic pop_hit;
+      logic [LINKED_W-1:0] remaining;
+
+      pop_hit = pop_valid && !flush && (pop_queue == QUEUE_W'(queue));
+      remaining = committed_q[queue] - (pop_hit ? LINKED_W'(pop_taken) : '0);
+      committed_d[queue] = remaining + LINKED_W'(enq.valid && (enq_queue == QUEUE_W'(queue)));
+      if (pop_hit && pop_taken[0]) begin
+        committed_head_d[queue] = !committed_head_q[queue];
+      end
+      if (enq.valid && (enq_queue == QUEUE_W'(queue)) && (remaining == '0)) begin
+        committed_head_d[queue] = enq.bank;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_q <= '0;
+      committed_head_q <= '0;
+    end else if (flush) begin
+      committed_q <= '0;
+    end else begin
+      committed_q <= committed_d;
+      committed_head_q <= committed_head_d;
+    end
+  end
+
+  // The queues hold what the committed state says, outside a flush
+  logic committed_head_ok;
+
+  always_comb begin
+    committed_head_ok = 1'b1;
+    for (int unsigned queue = 0; queue < TOTAL_QUEUES; queue++) begin
+      if ((u_dut.linked_q[queue] != '0) &&
+          (committed_head_q[queue] != u_dut.head_bank_q[queue])) begin
+        committed_head_ok = 1'b0;
+      end
+    end
+  end
+
+  a_committed_count: assert property (@(posedge clk_i) !rst_ni || flush ||
+      (committed_q == u_dut.linked_q));
+  a_committed_head: assert property (@(posedge clk_i) !rst_ni || flush || committed_head_ok);
 
   // Cells per bank outside the queues and the free list: held by the
   // ingress side, in the link stage, popped and not yet freed, and cancelled
@@ -348,7 +424,7 @@ module emb_voq_formal
     assign link_lost = link_here && flush;
     assign receive_lost = flush && receive_q.valid && (receive_q.bank == 1'(bank)) &&
         !(flush_start && release_valid);
-    assign last_row_lost = flush && last_row_q.valid && (last_row_q.bank == 1'(bank));
+    assign last_row_lost = flush && last_row_q.valid && (last_row_q.bank == 1'(bank)) && !row_valid;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -385,16 +461,6 @@ module emb_voq_formal
         COUNT_W'(u_dut.g_bank[bank].u_free.skid_valid_q);
   end
 
-  // Queue of a held cell
-  function automatic logic [QUEUE_W-1:0] queue_of(input logic mcast,
-                                                  input logic [PORT_W-1:0] output_port,
-                                                  input logic [CLASS_W-1:0] cls);
-    if (MCAST_EN && mcast) begin
-      return QUEUE_W'(NUM_QUEUES + 32'(cls));
-    end
-    return QUEUE_W'({output_port[OUTPUT_W-1:0], cls});
-  endfunction
-
   if (!ORDER) begin : g_conservation
     // Conservation: free plus queued cells is the bank's capacity, counting
     // as queued every cell between allocation and free
@@ -409,8 +475,108 @@ module emb_voq_formal
     a_free_parts_0: assert property (@(posedge clk_i) !rst_ni || (free_parts[0] == free_count[0]));
     a_free_parts_1: assert property (@(posedge clk_i) !rst_ni || (free_parts[1] == free_count[1]));
 
-    // Reach a full bank and a flush under way
+    // Lemmas for the induction. Outside a flush, the cells allocated and not
+    // yet linked (the link stage, the last row and the cell in reception,
+    // oldest first) make each queue's pending count, continue the bank
+    // alternation of its linked cells, and the next bank follows the youngest.
+    logic pending_ok;
+
+    always_comb begin
+      pending_ok = 1'b1;
+      for (int unsigned queue = 0; queue < TOTAL_QUEUES; queue++) begin
+        logic [LINKED_W-1:0] linked;
+        logic [PENDING_W-1:0] count;
+        logic known;
+        logic due;
+
+        linked = u_dut.linked_q[queue];
+        known = (linked != '0);
+        due = u_dut.head_bank_q[queue] ^ linked[0];
+        count = '0;
+        if (u_dut.link_valid_q && (u_dut.link_queue == QUEUE_W'(queue))) begin
+          pending_ok = pending_ok && (!known || (u_dut.link_bank_q == due));
+          known = 1'b1;
+          due = !u_dut.link_bank_q;
+          count = count + 1'b1;
+        end
+        if (last_row_q.valid &&
+            (queue_of(last_row_q.mcast, last_row_q.output_port, last_row_q.cls) ==
+             QUEUE_W'(queue))) begin
+          pending_ok = pending_ok && (!known || (last_row_q.bank == due));
+          known = 1'b1;
+          due = !last_row_q.bank;
+          count = count + 1'b1;
+        end
+        if (receive_q.valid &&
+            (queue_of(receive_q.mcast, receive_q.output_port, receive_q.cls) ==
+             QUEUE_W'(queue))) begin
+          pending_ok = pending_ok && (!known || (receive_q.bank == due));
+          known = 1'b1;
+          due = !receive_q.bank;
+          count = count + 1'b1;
+        end
+        pending_ok = pending_ok && (u_dut.pending_q[queue] == count) &&
+            (!known || (u_dut.next_bank_q[queue] == due));
+      end
+    end
+
+    a_pending: assert property (@(posedge clk_i) !rst_ni || flush || pending_ok);
+
+    // A flush holds no cell in reception or in the last row after its first
+    // cycle, and none in the link stage after its second
+    logic [FLUSH_STEP_W-1:0] flush_step;
+
+    assign flush_step = u_dut.u_flush.flush_step_q;
+
+    a_flush_edge: assert property (@(posedge clk_i) !rst_ni || !flush_start ||
+        ((flush_step == '0) && !u_dut.u_flush.flush_tail_q));
+    a_flush_tail: assert property (@(posedge clk_i) !rst_ni || !u_dut.u_flush.flush_tail_q ||
+        (flush_step == '0));
+    a_flush_cells: assert property (@(posedge clk_i) !rst_ni || !flush || flush_start ||
+        (!receive_q.valid && !last_row_q.valid));
+    a_flush_link: assert property (@(posedge clk_i) !rst_ni || (flush_step < FLUSH_STEP_W'(2)) ||
+        !u_dut.link_valid_q);
+    a_flush_cancelled: assert property (@(posedge clk_i) !rst_ni ||
+        ((flush && !flush_start) ?
+             ((cancelled_q[0] <= COUNT_W'(2)) && (cancelled_q[1] <= COUNT_W'(2)) &&
+              (cancelled_q[0] + cancelled_q[1] + COUNT_W'(u_dut.link_valid_q) <= COUNT_W'(2))) :
+             ((cancelled_q[0] == '0) && (cancelled_q[1] == '0))));
+    a_release_spaced: assert property (@(posedge clk_i) !rst_ni || !release_recent_q ||
+        !receive_q.valid);
+    a_link_odd: assert property (@(posedge clk_i) !rst_ni || !u_dut.link_valid_q ||
+        (phase_q[0] && !last_row_q.valid));
+
+    // Reads run in step with the slot and end before a flush resets the
+    // input. A popped cell stays counted as moving until its last row is
+    // read, or until the reset if a flush cancelled its read.
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_lemma
+      logic [FLUSH_STEP_W-1:0] flush_age;
+      logic reading;
+
+      assign flush_age = flush_start ? '0 : flush_step;
+      assign reading = read_q[bank] && !read_wait_q[bank];
+
+      a_read_wait: assert property (@(posedge clk_i) !rst_ni || !read_wait_q[bank] ||
+          (read_q[bank] && (phase_q == PHASE_W'(2)) && (read_row_q[bank] == '0)));
+      a_read_phase: assert property (@(posedge clk_i) !rst_ni || !reading ||
+          (phase_q[2:1] == read_row_q[bank] + 2'd1));
+      a_read_before_reset: assert property (@(posedge clk_i) !rst_ni || !reading || !flush ||
+          (32'(flush_age) + 1 <= 32'(PHASE_W'(phase_q - PHASE_W'(2)))));
+      a_moving: assert property (@(posedge clk_i) !rst_ni ||
+          (flush ? ((moving_q[bank] <= COUNT_W'(1)) &&
+                    (moving_q[bank] >= COUNT_W'(read_q[bank] && read_last_q[bank]))) :
+                   (moving_q[bank] == COUNT_W'(read_q[bank] && read_last_q[bank]))));
+      a_free_bounded: assert property (@(posedge clk_i) !rst_ni ||
+          ((32'(u_dut.g_bank[bank].u_free.fill_q) <= BANK_CELLS) &&
+           (32'(u_dut.g_bank[bank].u_free.stored_q) <= BANK_CELLS) &&
+           (32'(u_dut.g_bank[bank].u_free.free_q) <= BANK_CELLS)));
+      a_skid_drains: assert property (@(posedge clk_i) !rst_ni ||
+          !u_dut.g_bank[bank].u_free.skid_valid_q || release_recent_q || !phase_q[0]);
+    end
+
+    // Reach a full bank, a freed cell and a flush under way
     c_bank_full: cover property (@(posedge clk_i) rst_ni && (free_count[0] == '0));
+    c_cell_freed: cover property (@(posedge clk_i) rst_ni && (rd_last != '0));
     c_flush: cover property (@(posedge clk_i) rst_ni && flush && (queued[0] != '0));
   end
 
@@ -454,8 +620,8 @@ module emb_voq_formal
         (first_q.ahead < leaving);
     assign second_turn = second_q.linked && !second_q.left && (pop_queue == second_q.queue) &&
         (second_q.ahead < leaving);
-    assign first_head = (first_q.ahead == '0) ? pop_head_bank_i : !pop_head_bank_i;
-    assign second_head = (second_q.ahead == '0) ? pop_head_bank_i : !pop_head_bank_i;
+    assign first_head = (first_q.ahead == '0) ? pop_head_bank : !pop_head_bank;
+    assign second_head = (second_q.ahead == '0) ? pop_head_bank : !pop_head_bank;
 
     function automatic track_t follow(input track_t track, input logic turn);
       track_t next;
