@@ -156,7 +156,9 @@ reason for none, and the test or run that covers it. Test names are those of
      - High
      - First-iteration pointer moves are recorded and applied after the issue,
        and dropped for a pair that the issue finds drained (see R7).
-     - ``promo_pointer``, ``test-engine`` (promoted pair matched with count 0)
+     - ``test-engine`` (band-2 scenes: a pair matched with count 0 keeps the
+       pointers where they were), ``promo_pointer`` (promoted cells issued
+       within the service bound)
    * - R5
      - Multicast steps ignore grants not yet issued, which limits an input to
        one multicast cell per three slots.
@@ -195,8 +197,7 @@ reason for none, and the test or run that covers it. Test names are those of
      - Moves are dropped only for a pair that the issue finds drained (no
        committed cell in any class). A pair held by a pause or a missing
        credit keeps its moves.
-     - ``test-engine`` (drained pair keeps the pointer, paused pair moves it),
-       ``promo_pointer``
+     - ``test-engine`` (drained pair keeps the pointer, paused pair moves it)
    * - R8
      - The service bound, measured from the stamp, fails for a cell that
        becomes head long after it arrived, and it left out the two slots from
