@@ -323,7 +323,14 @@ reason for none, and the test or run that covers it. Test names are those of
        pair's input. The pattern repeats every 6 slots and the pair is never
        matched.
      - High
-     - No fix yet. Only the steps of the bound are proved, and the
-       specification states where the derivation fails. Listed in the
-       README's known issues.
-     - ``formal-service-loop`` (fails), ``formal-age-bound`` (the steps)
+     - The first iteration of the top-band phase searches from a diagonal
+       that turns with the slot number (``d = S mod NUM_PORTS``, from one
+       counter beside the slot timer) in place of the top-band pointers, so a
+       free diagonal pair with a top-band request is the first candidate of
+       both its ports and is matched. Top-band ties at issue go to a per-pair
+       class round robin. The interface specification builds the service
+       bound from these steps.
+     - ``formal-diag-step`` and ``formal-class-rotation`` (the steps,
+       unbounded), ``a_diag_step``, ``a_top_moves`` and ``a_class_rotation``
+       in every simulation. ``formal-service-bound`` checks the whole bound
+       at age limit 1 to 200 cycles but is not decided yet.

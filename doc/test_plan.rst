@@ -294,8 +294,9 @@ Thirty-seven of them were drawn by ``dv/mutants/draw.py`` with ``shuf`` over
 the logic lines of the units, half from control logic, each with an operator
 from a fixed list: 33 over every unit, and four (``M85`` to ``M88``) over the
 output flush unit ``emb_egress_flush`` when it was added (``--files``). The
-rest are the faults of the proofs (``M70`` to ``M72`` and ``M77`` to
-``M84``), one or more per proof, each chosen to show that its proof can fail.
+rest are the faults of the proofs (``M70`` to ``M72``, ``M77`` to ``M84``
+and ``M89`` to ``M91``), one or more per proof, each chosen to show that its
+proof can fail.
 
 ``make mutants``, which CI runs, takes the rows whose test is a simulation
 target. It first runs each named test on the unchanged tree in place, reusing
@@ -526,13 +527,21 @@ the unit that every simulation runs, so the top-level tests check it at 32
 and 8 ports. Each proof also has a cover of its subject and a planted fault in
 ``dv/mutants/mutants.tsv`` that makes it fail. ``make formal`` runs every
 proof, and each target fails on any result but a pass (a failed, unknown or
-timed-out task, or a design that does not elaborate).
+timed-out task, or a design that does not elaborate). A target runs the tasks
+of its proof one after another and stops at the first that does not pass.
 
-The first proof takes the request builder (its slices, credit unit and
-multicast scheduler) with both engines, and the others take both engines
-alone, with their second band, multicast ports and pointer moves. Requests,
-thresholds, caps, pointers, pauses, credits, flushes and the multicast window
-are free unless an assumption below limits them.
+The valid matching proof takes the request builder (its slices, credit unit
+and multicast scheduler) with both engines. The EMM and diagonal proofs take
+both engines alone, with their second band, multicast ports and pointer
+moves. The class rotation proof takes one request slice. The service bound
+check takes the request slice of one input with both engines. The other
+inputs' requests and issue results, the credits, the pauses and the
+multicast ports come from free inputs, which allows every behaviour of the
+other slices, the credit unit and the multicast scheduler, and more.
+Promotion, the sweep, the snapshot and the issue of the watched queue are
+the design's own. Requests, thresholds, caps, pointers, pauses, credits,
+flushes and the multicast window are free unless an assumption below limits
+them.
 
 ======================= =================================================== ==========================================================
 Target                  Property and harness                                Assumptions
@@ -550,56 +559,89 @@ formal-emm              Each engine hands over a matching that is EMM(k),   Thre
                         matching phase as a matched pair's weight, for runs
                         that end uncut with every second band at or below
                         its band.
-formal-age-bound        Steps of the service bound for a target pair chosen Requests in the bands of the reset thresholds or band 5,
-                        by the solver: a run whose first iteration reads    ``req2`` never above ``req``. The conditions of the
-                        the output's top-band pointer at the target input   bound: the target pair requests in band 5 in every cycle,
-                        matches it or moves the input's pointer strictly    no multicast step takes its input or output, and a pair
-                        closer and leaves the output's pointer; a run that  whose request was in band 5 keeps its moves at issue.
-                        finds the target's top-band request masked runs
-                        beside a matching that holds it; work that holds
-                        the pair keeps it into the result. SVA:
-                        ``a_top_pointer_step`` in the engine. The other two
-                        steps have no SVA of their own: kept work follows
-                        from ``a_accept_free_input`` and ``a_busy_inputs``,
-                        and the masked request is the effective band rule
+formal-diag-step        Four steps of the service bound, for every pair.    Bands 0 to 5, ``req2`` never above ``req``. Caps and the
+                        Diagonal: in the run of slot S, every pair (i, (i + threshold count are free, because the engine limits them
+                        S) mod 4) whose snapshot request is in band 5,      itself. The issue finds any matched pair drained or not,
+                        between ports that the multicast step left free and as the solver chooses.
+                        not held by the engine's own previous matching or
+                        the other engine's work, is matched by the first
+                        iteration. The harness takes the diagonal from the
+                        slot number, not from the counter. Moves: after the
+                        issue, a pair of that iteration that the issue kept
+                        has the band-5 grant pointer of its output one past
+                        its input and the band-5 accept pointer of its
+                        input one past its output. Masked request: a pair
+                        with a band-5 snapshot request between free ports
+                        whose effective band is below 5 is held by one of
+                        those two matchings. Kept work: the work of a run
+                        keeps every pair into its result. SVA:
+                        ``a_diag_step`` and ``a_top_moves`` in the engine.
+                        The last two steps follow from
+                        ``a_accept_free_input`` and ``a_busy_inputs``, and
+                        the masked request is the effective band rule
                         itself.
-formal-service-loop     No repeating state of both engines in which the     As formal-age-bound. This check fails: see below.
-                        target pair, requesting in band 5, is never issued.
+formal-class-rotation   For a pair and a class chosen by the solver: while  Enqueue notices, head stamps and matches name a real
+                        the class is promoted, an issue of the pair that    output. Issues come in phase 0 from slot 2 on, from the
+                        finds it eligible and passes it over brings the     slot timer.
+                        pair's class pointer strictly closer to it, so the
+                        fourth such issue chooses it. SVA:
+                        ``a_class_rotation`` in the request slice.
+formal-service-bound    For a queue chosen by the solver whose cell arrives The bound's conditions, from the cell's notice until it is
+                        at no committed cell (in slot X0, its stamp), the   issued: its class is not paused and can take a credit in
+                        cell is issued in phase 0 of slot X0 + 20 or        its bank, no multicast step takes its input or output, and
+                        earlier, the bound of the interface specification   its input is not flushed. Other inputs: bands 0 to 5 and
+                        at 4 ports and an age limit of 1. Thresholds and    ``req2`` never above ``req``. Notices name a real output
+                        caps keep their reset values. The steps that        and come in odd cycles at least 8 apart. A head stamp
+                        ``formal-diag-step`` and ``formal-class-rotation``  names the queue that the issue of its slot moved, once,
+                        prove are assumed, and so are the engine            after phase 0.
+                        invariants. SVA: none of its own.
 ======================= =================================================== ==========================================================
+
 
 Every proof runs with ``NUM_PORTS`` 4 and the shipped defaults of every other
 parameter. The engine invariants that induction needs (busy ports are the
 matched and multicast ones, a registered grant names one free input and a free
-output) are proved with every engine proof.
+output, and issues run from slot 2 on) are proved with every engine proof.
 
-===================== ================== ============================= ======== =================
-Target                Engine             Depth                         Run time Planted fault
-===================== ================== ============================= ======== =================
-formal-valid-matching smtbmc bitwuzla    unbounded (k-induction, k=19) 463 s    ``M70``
-formal-emm            smtbmc bitwuzla    unbounded (k-induction, k=18) 172 s    ``M71``
-formal-age-bound      smtbmc yices       unbounded (k-induction, k=17) 49 s     ``M72``
-formal-service-loop   smtbmc yices (bmc) 100 cycles                    213 s    none, fails today
-===================== ================== ============================= ======== =================
+===================== ================== ============================= =============== =================
+Target                Engine             Depth                         Run time        Planted fault
+===================== ================== ============================= =============== =================
+formal-valid-matching smtbmc bitwuzla    unbounded (k-induction, k=19) 691 s           ``M70``
+formal-emm            smtbmc bitwuzla    unbounded (k-induction, k=18) 217 s           ``M71``
+formal-diag-step      smtbmc yices       unbounded (k-induction, k=20) 71 s            ``M72``, ``M89``
+formal-class-rotation smtbmc yices       unbounded (k-induction, k=2)  14 s            ``M90``
+formal-service-bound  smtbmc yices (bmc) 200 cycles, undecided at 161  not finished    ``M91``
+===================== ================== ============================= =============== =================
 
-Run times are wall times of each target, covers included, measured by ``make
-formal -j2`` on the shared development machine with two proofs at a time and
-one solver process each. The four targets took 463 s together. The base
-case of each induction runs deeper than ``k`` (30, 34 and 30 cycles), so that
-it reaches the first check of both engines. Each planted fault was applied to
-a copy of the tree and its target failed with a counterexample from the base
-case: ``M70`` at cycle 27 (``a_valid_matching``), ``M71`` at cycle 26
-(``a_emm``) and ``M72`` at cycle 25 (``a_pointer_step``).
+Run times are wall times of each target, covers included, measured with one
+proof at a time and one solver process on the shared development machine.
+The base case of each induction runs deeper than ``k`` (30, 34, 30 and 20
+cycles), so that it reaches the first check of both engines. Each planted
+fault was applied to a copy of the tree by ``dv/mutants/run.sh`` and its
+target failed with a counterexample from the base case: ``M72`` at step 28
+(``a_top_moves``), ``M89`` at step 12 (``a_diag_step``) and ``M90`` at step
+19 (``a_rotation_distance``, the pointer distance that ``a_class_rotation``
+rests on). ``M70`` and ``M71`` were not run again after the diagonal was
+added.
 
-The service bound is proved only in steps. The interface specification gives
-the derivation: once output ``j``'s top-band grant pointer of an engine names
-input ``i`` with no move pending, the pair is issued within ``4 * NUM_PORTS -
-2`` slots, which follows from the proved steps. The step that brings the
-pointer to ``i`` fails: ``formal-service-loop`` finds, at 82 cycles, a state of
-both engines that recurs after 6 slots with the target never issued, under
-requests chosen freely within the bound's conditions. The check stays in the
-suite and fails until the engines or the bound change. The promotion steps of
-the bound (the sweep and the snapshot) are not proved formally; the request
-builder unit test and the ``promo_*`` top-level tests cover them.
+The whole service bound is not proved. Its first check falls in cycle 160, for
+a cell whose notice comes in slot 0, so the depth of 200 cycles would cover
+cells that become committed head in slots 0 to 4, from reset. The solver did
+not decide that first check: smtbmc with Yices ran for 43 minutes on it, and
+abc bmc3 for 27 minutes on the same harness and for 21 minutes on a harness
+with all four request slices. With all four slices and without the proved
+steps as assumptions, smtbmc slowed to 14 s a cycle by cycle 51. The check
+therefore shows nothing yet. The target fails when it reaches its time limit
+of one hour, which was not run in full. Its cover task, run on its own in 14
+minutes, reaches the checked cycle with the cell still waiting (step 162) and
+an issue of the cell after its pair was issued another class (step 34), so the
+assumptions leave the check reachable. ``M91`` (the sweep never sets
+``promoted``) fails the check at step 162 in 428 s, but ``dv/mutants/run.sh``
+rejects the kill, because the unchanged tree does not pass.
+
+The bound therefore rests on the proved steps and on the derivation in the
+interface specification. In simulation the promotion tests check every wait
+against a bound of their own.
 
 Coverage
 --------

@@ -863,6 +863,42 @@ module emb_match_engine
 
   // The first iteration matches every due diagonal pair
   `EMB_ASSERT(a_diag_step, (run_cycle == RUN_W'(1)) |-> diag_step_ok)
+
+  // Pairs accepted by the first band-5 iteration, in this run and in the last result, and
+  // those of the last result that its issue kept
+  port_vec_t top_first_q;
+  port_vec_t top_first_result_q;
+  port_vec_t top_kept_q;
+  port_vec_t top_grant_moved;
+  port_vec_t top_accept_moved;
+  logic top_moves_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      top_first_q <= '0;
+      top_first_result_q <= '0;
+      top_kept_q <= '0;
+    end else begin
+      if (snapshot) begin
+        top_first_q <= '0;
+        top_first_result_q <= top_first_q;
+      end else if (iter_first_q && iter_band_q[TOP]) begin
+        top_first_q <= top_first_q | accept_valid;
+      end
+      top_kept_q <= issued_cycle ? (top_first_result_q & issued_keep_i) : '0;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      top_grant_moved[i]  = (grant_ptr_q[TOP][result_output_q[i]] == next_port(IDX_W'(i)));
+      top_accept_moved[i] = (accept_ptr_q[TOP][i] == next_port(result_output_q[i]));
+    end
+    top_moves_ok = ((top_kept_q & ~(top_grant_moved & top_accept_moved)) == '0);
+  end
+
+  // A kept pair of the first band-5 iteration has both its band-5 pointers one past it
+  `EMB_ASSERT(a_top_moves, top_moves_ok)
 `endif
 
 endmodule

@@ -439,4 +439,44 @@ module emb_rb_slice
   // Issues come only in phase 0, where the sweep never sees a stale stamp
   `EMB_ASSERT(a_issue_phase_zero, issue_i |-> (phase_i == '0))
 
+`ifndef SYNTHESIS
+  // Count the issues of each pair that passed over a promoted class eligible at the issue,
+  // since that class was last chosen or last found not eligible
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][1:0] passed_q;
+  logic                                       rotation_late;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (flush_i || !promoted_q[j][c]) begin
+            passed_q[j][c] <= '0;
+          end else if (issue_write && (issue_output == OUT_W'(j))) begin
+            if (issue_eligible[c] && (issue_cls != CLASS_W'(c))) begin
+              passed_q[j][c] <= passed_q[j][c] + 1'b1;
+            end else begin
+              passed_q[j][c] <= '0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rotation_late = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (issue_write && promoted_q[issue_output][c] && issue_eligible[c]
+          && (issue_cls != CLASS_W'(c)) && (passed_q[issue_output][c] == 2'd3)) begin
+        rotation_late = 1'b1;
+      end
+    end
+  end
+
+  // A promoted class that is eligible at every issue of its pair is chosen by the fourth
+  `EMB_ASSERT(a_class_rotation, !rotation_late)
+`endif
+
 endmodule

@@ -3,7 +3,9 @@
 module emb_formal_engine_pair
   import emb_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS = 4
+    parameter int unsigned NUM_PORTS = 4,
+    // A proof that has proved the invariants below elsewhere may assume them instead
+    parameter bit LEMMA = 1'b0
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
@@ -17,6 +19,7 @@ module emb_formal_engine_pair
     input  logic  [NUM_PORTS-1:0]                            issued_keep_i,
     output logic  [  PHASE_W-1:0]                            phase_o,
     output logic  [    AGE_W-1:0]                            slot_o,
+    output logic  [   PORT_W-1:0]                            slot_diag_o,
     output logic                                             issue_o,
     output logic  [          1:0][NUM_PORTS-1:0]             work_valid_o,
     output logic  [          1:0][NUM_PORTS-1:0][PORT_W-1:0] work_output_o,
@@ -26,18 +29,22 @@ module emb_formal_engine_pair
 
   logic [PHASE_W-1:0] phase_q;
   logic [  AGE_W-1:0] slot_q;
+  logic [ PORT_W-1:0] slot_diag_q;
   logic               issue_enable_q;
 
-  // Count phases and slots as the top level does, the slot modulo the stamp range
+  // Count phases and slots as the top level does, the slot modulo the stamp range and
+  // modulo the port count
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= '0;
       slot_q <= '0;
+      slot_diag_q <= '0;
       issue_enable_q <= 1'b0;
     end else begin
       phase_q <= phase_q + 1'b1;
       if (phase_q == PHASE_W'(SLOT_CYCLES - 1)) begin
         slot_q <= slot_q + 1'b1;
+        slot_diag_q <= (slot_diag_q == PORT_W'(NUM_PORTS - 1)) ? '0 : slot_diag_q + 1'b1;
         if (slot_q == AGE_W'(1)) begin
           issue_enable_q <= 1'b1;
         end
@@ -46,8 +53,14 @@ module emb_formal_engine_pair
   end
 
   assign phase_o = phase_q;
-  assign slot_o  = slot_q;
+  assign slot_o = slot_q;
+  assign slot_diag_o = slot_diag_q;
   assign issue_o = issue_enable_q && (phase_q == '0);
+
+  // Issues run from slot 2 on, which induction cannot see once the slot count has moved on
+  logic issue_enabled_ok;
+
+  assign issue_enabled_ok = issue_enable_q || (slot_q <= AGE_W'(1));
 
   // Engine A on even slots, engine B on odd slots, each watching the other
   for (genvar engine = 0; engine < 2; engine++) begin : g_engine
@@ -59,6 +72,7 @@ module emb_formal_engine_pair
         .rst_ni              (rst_ni),
         .phase_i             (phase_q),
         .slot_parity_i       (slot_q[0]),
+        .slot_diag_i         (slot_diag_q),
         .cfg_i               (cfg_i),
         .req_band_i          (req_band_i),
         .req_band2_i         (req_band2_i),
@@ -122,10 +136,22 @@ module emb_formal_engine_pair
         end
       end
     end
+  end
 
+  if (LEMMA) begin : g_lemma
     always @(posedge clk_i) begin
       if (rst_ni) begin
-        a_run_state : assert (invariant_ok);
+        l_issue_enabled : assume (issue_enabled_ok);
+        l_run_state_0 : assume (g_invariant[0].invariant_ok);
+        l_run_state_1 : assume (g_invariant[1].invariant_ok);
+      end
+    end
+  end else begin : g_proof
+    always @(posedge clk_i) begin
+      if (rst_ni) begin
+        a_issue_enabled : assert (issue_enabled_ok);
+        a_run_state_0 : assert (g_invariant[0].invariant_ok);
+        a_run_state_1 : assert (g_invariant[1].invariant_ok);
       end
     end
   end
