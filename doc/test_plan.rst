@@ -317,7 +317,7 @@ the logic lines of the units, half from control logic, each with an operator
 from a fixed list: 33 over every unit, and four (``M85`` to ``M88``) over the
 output flush unit ``emb_egress_flush`` when it was added (``--files``). The
 rest are the faults of the proofs (``M70`` to ``M72``, ``M77`` to ``M84``
-and ``M89`` to ``M91``), one or more per proof, each chosen to show that its
+and ``M119`` to ``M121``), one or more per proof, each chosen to show that its
 proof can fail.
 
 ``make mutants``, which CI runs, takes the rows whose test is a simulation
@@ -641,9 +641,9 @@ Target                Engine             Depth                         Run time 
 ===================== ================== ============================= =============== =================
 formal-valid-matching smtbmc bitwuzla    unbounded (k-induction, k=19) 691 s           ``M70``
 formal-emm            smtbmc bitwuzla    unbounded (k-induction, k=18) 217 s           ``M71``
-formal-diag-step      smtbmc yices       unbounded (k-induction, k=20) 71 s            ``M72``, ``M89``
-formal-class-rotation smtbmc yices       unbounded (k-induction, k=2)  14 s            ``M90``
-formal-service-bound  smtbmc yices (bmc) 200 cycles, undecided at 161  not finished    ``M91``
+formal-diag-step      smtbmc yices       unbounded (k-induction, k=20) 71 s            ``M72``, ``M119``
+formal-class-rotation smtbmc yices       unbounded (k-induction, k=2)  14 s            ``M120``
+formal-service-bound  smtbmc yices (bmc) 200 cycles, undecided at 161  not finished    ``M121``
 ===================== ================== ============================= =============== =================
 
 Run times are wall times of each target, covers included, measured with one
@@ -652,7 +652,7 @@ The base case of each induction runs deeper than ``k`` (30, 34, 30 and 20
 cycles), so that it reaches the first check of both engines. Each planted
 fault was applied to a copy of the tree by ``dv/mutants/run.sh`` and its
 target failed with a counterexample from the base case: ``M72`` at step 28
-(``a_top_moves``), ``M89`` at step 12 (``a_diag_step``) and ``M90`` at step
+(``a_top_moves``), ``M119`` at step 12 (``a_diag_step``) and ``M120`` at step
 19 (``a_rotation_distance``, the pointer distance that ``a_class_rotation``
 rests on). ``M70`` and ``M71`` were not run again after the diagonal was
 added.
@@ -668,7 +668,7 @@ therefore shows nothing yet. The target fails when it reaches its time limit
 of one hour, which was not run in full. Its cover task, run on its own in 14
 minutes, reaches the checked cycle with the cell still waiting (step 162) and
 an issue of the cell after its pair was issued another class (step 34), so the
-assumptions leave the check reachable. ``M91`` (the sweep never sets
+assumptions leave the check reachable. ``M121`` (the sweep never sets
 ``promoted``) fails the check at step 162 in 428 s, but ``dv/mutants/run.sh``
 rejects the kill, because the unchanged tree does not pass.
 
