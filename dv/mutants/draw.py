@@ -43,8 +43,16 @@ def candidates(rtl_dir):
     for name in files:
         with open(os.path.join(rtl_dir, name)) as handle:
             in_assert = False
+            in_checks = False
             for number, text in enumerate(handle, 1):
                 body = text.rstrip("\n")
+                # Lines kept from synthesis only check the design, so a fault there is no fault
+                if body.startswith("`ifndef SYNTHESIS"):
+                    in_checks = True
+                elif body.startswith("`endif"):
+                    in_checks = False
+                if in_checks:
+                    continue
                 if "EMB_ASSERT" in body or "EMB_COVER" in body:
                     in_assert = not body.rstrip().endswith(")") and not body.rstrip().endswith(";")
                     continue
@@ -93,6 +101,35 @@ def mutate(text, start):
     return None, None
 
 
+def current_line(rtl_dir, row):
+    """Find a row's line as run.sh does: its text at most 50 lines from where it was drawn."""
+    name, number, old = row[1][len("rtl/"):], int(row[2]), row[6]
+    path = os.path.join(rtl_dir, name)
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        found = [n for n, text in enumerate(handle, 1) if text.strip() == old and abs(n - number) <= 50]
+    return (name, min(found, key=lambda n: abs(n - number))) if found else None
+
+
+def pick(entries, share, random_file):
+    """Shuffle the entries and mutate them in turn until share rows are made."""
+    if share <= 0 or not entries:
+        return []
+    picked = subprocess.run(["shuf", "-n", str(share * 3), f"--random-source={random_file}"],
+                            input="\n".join(entries) + "\n", capture_output=True, text=True,
+                            check=True).stdout.splitlines()
+    rows = []
+    for index, entry in enumerate(picked):
+        name, number, body = entry.split("\t", 2)
+        operator, new = mutate(body, index)
+        if operator is not None:
+            rows.append((name, number, operator, new, body, index))
+        if len(rows) == share:
+            break
+    return rows
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--rtl", default="rtl")
@@ -100,6 +137,7 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="embrun")
     parser.add_argument("--files", nargs="*", help="draw only from these files of the RTL folder")
+    parser.add_argument("--per-file", type=int, default=0, help="rows drawn from each of --files first")
     args = parser.parse_args()
 
     rows = []
@@ -107,42 +145,47 @@ def main():
         with open(args.table) as handle:
             rows = [line for line in handle
                     if line.strip() and not line.startswith(("id\t", "#"))]
-    taken = {(r.split("\t")[1], r.split("\t")[2]) for r in rows}
+    taken = {current_line(args.rtl, r.split("\t")) for r in rows}
     next_id = max((int(r.split("\t")[0][1:]) for r in rows), default=0) + 1
 
     pool = {"control": [], "datapath": []}
     for name, number, body, kind in candidates(args.rtl):
         if args.files and name not in args.files:
             continue
-        if ("rtl/" + name, str(number)) not in taken:
+        if (name, number) not in taken:
             pool[kind].append(f"{name}\t{number}\t{body}")
 
-    # Draw half from control logic and half from the datapath, with shuf on a fixed random source
+    # Draw with shuf on a fixed random source
     random_file = os.path.join(os.path.dirname(args.table) or ".", ".random-source")
     with open(random_file, "w") as handle:
         handle.write((args.seed + "\n") * 200000)
+    shares = {"control": (args.count + 1) // 2, "datapath": args.count // 2}
     drawn = []
-    for kind, share in (("control", (args.count + 1) // 2), ("datapath", args.count // 2)):
-        picked = subprocess.run(["shuf", "-n", str(share * 3), f"--random-source={random_file}"],
-                                input="\n".join(pool[kind]) + "\n", capture_output=True, text=True,
-                                check=True).stdout.splitlines()
-        made = 0
-        for index, entry in enumerate(picked):
-            name, number, body = entry.split("\t", 2)
-            operator, new = mutate(body, index)
-            if operator is None:
-                continue
-            drawn.append((name, number, kind, operator, body, new))
-            made += 1
-            if made == share:
-                break
+
+    # Take the minimum from each file first, half of it from control logic, and let a
+    # file short of one kind make up the rest from the other
+    for name in (args.files or []) if args.per_file else []:
+        for kind, want in (("control", (args.per_file + 1) // 2), ("datapath", args.per_file // 2),
+                           ("control", None), ("datapath", None)):
+            if want is None:
+                want = args.per_file - sum(1 for row in drawn if row[0] == name)
+            entries = [e for e in pool[kind] if e.split("\t", 1)[0] == name]
+            rows = pick(entries, want, random_file)
+            for row in rows:
+                pool[kind].remove(f"{row[0]}\t{row[1]}\t{row[4]}")
+            drawn += [row + (kind,) for row in rows]
+            shares[kind] -= len(rows)
+
+    # Fill the count across all files, half from control logic and half from the datapath
+    for kind in ("control", "datapath"):
+        drawn += [row + (kind,) for row in pick(pool[kind], max(shares[kind], 0), random_file)]
     os.remove(random_file)
 
     write_header = not os.path.exists(args.table)
     with open(args.table, "a") as handle:
         if write_header:
             handle.write(TABLE_HEADER)
-        for name, number, kind, operator, body, new in drawn:
+        for name, number, operator, new, body, _, kind in drawn:
             test = UNIT_TESTS.get(name, DEFAULT_TEST)
             handle.write(f"M{next_id:02d}\trtl/{name}\t{number}\t{kind}\t{operator}\t{test}\t"
                          f"{body.strip()}\t{new.strip()}\t\n")
