@@ -5,7 +5,7 @@ MUTANT_TOP_BIN := $(BUILD)/top/obj_8p/tb_top_8p
 MUTANT_TOP_TESTS := header_errors apb_registers apb_read_strobes pair_in_order egress_stalls reset_under_load \
                     mcast_broadcast mcast_alternating mcast_paused_output stats_counters \
                     random_uniform_moderate random_bursty random_mcast_uniform ecc_single_egress_queue \
-                    output_flush_link
+                    output_flush_link ecc_single_input
 
 .PHONY: mutants mutants-formal test-top-mutant
 

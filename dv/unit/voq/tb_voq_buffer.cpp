@@ -56,6 +56,7 @@ constexpr int code_bits(int data_bits) { return kEcc ? data_bits + check_bits(da
 
 constexpr int kRowCodeBits = code_bits(kRowBits);
 constexpr int kLinkCodeBits = code_bits(kLinkBits);
+constexpr int kFanoutCodeBits = code_bits(kPorts);
 
 using Bits = std::vector<uint8_t>;
 
@@ -164,6 +165,7 @@ struct Scenario {
   double link_single = 0.0;    // probability of a single-bit error in a popped link entry
   uint64_t link_double_at = 0; // step from which the next usable link entry gets two errors
   uint64_t free_flip_at = 0;   // step at which every stored free-list word of bank 0 gets one
+  double fanout_single = 0.0;  // probability of a single-bit error in a bitmap entering the window
 };
 
 // Independent model of admission, banks, queues and occupancy
@@ -245,6 +247,7 @@ struct Stats {
   uint64_t reports = 0;
   uint64_t corrected_link = 0;
   uint64_t corrected_free = 0;
+  uint64_t corrected_fanout = 0;
   uint64_t flushes = 0;
 };
 
@@ -510,9 +513,9 @@ class Testbench {
                 count(stats.window_checks));
     std::printf("  %llu pause changes\n", static_cast<unsigned long long>(xoff_changes_));
     std::printf("  %llu queue memory reports: %llu corrected link words, %llu corrected free-list "
-                "words, %llu flushes\n",
+                "words, %llu corrected bitmaps, %llu flushes\n",
                 count(stats.reports), count(stats.corrected_link), count(stats.corrected_free),
-                count(stats.flushes));
+                count(stats.corrected_fanout), count(stats.flushes));
     if (kEcc && scenario.link_single > 0.0) {
       check(stats.corrected_link > 0, "single-bit link errors were injected and reported");
     }
@@ -522,6 +525,9 @@ class Testbench {
     }
     if (kEcc && scenario.free_flip_at != 0) {
       check(stats.corrected_free > 0, "corrected free-list words reported");
+    }
+    if (kEcc && scenario.fanout_single > 0.0) {
+      check(stats.corrected_fanout > 0, "single-bit bitmap errors were injected and reported");
     }
     std::printf("  %d checks passed, %d failed\n", passed_ - passed_before, failed_ - failed_before);
   }
@@ -580,6 +586,22 @@ class Testbench {
     set_link_word(bank, addr, word);
     uint32_t syndrome = secded_syndrome(bits_of(word, kLinkCodeBits), kLinkBits);
     report_expect_.push_back({cycle_ + 2, flips == 2, 1, bank, addr, syndrome});
+  }
+
+  // Flip one bit of the bitmap that a linking cell reads now and expect its report
+  // in the cycle after its link, when the bitmap enters the window
+  void inject_fanout(const Cell& cell) {
+#if TB_MCAST_EN
+    auto* root = dut_->rootp;
+    auto& mem = cell.bank ? root->emb_voq_buffer__DOT__g_mcast__DOT__g_bank__BRA__1__KET____DOT__u_fanout__DOT__g_flops__DOT__mem
+                          : root->emb_voq_buffer__DOT__g_mcast__DOT__g_bank__BRA__0__KET____DOT__u_fanout__DOT__g_flops__DOT__mem;
+    uint64_t word = mem[cell.addr] ^ (1ull << pick(kFanoutCodeBits));
+    mem[cell.addr] = static_cast<uint8_t>(word);
+    uint32_t syndrome = secded_syndrome(bits_of(word, kFanoutCodeBits), kPorts);
+    report_expect_.push_back({cycle_ + 2, false, 3, cell.bank, cell.addr, syndrome});
+#else
+    (void)cell;
+#endif
   }
 
   // One bit of every stored free-list word of bank 0
@@ -641,6 +663,7 @@ class Testbench {
     if (now.empty()) check(report == 0, "no report without a check");
     for (const ReportExpect& expect : now) {
       if (!expect.uncorrectable && expect.mem == 1) stats.corrected_link++;
+      if (!expect.uncorrectable && expect.mem == 3) stats.corrected_fanout++;
     }
   }
 
@@ -738,6 +761,15 @@ class Testbench {
       dut_->row_output_i = last ? cell->output : 0;
       dut_->row_cls_i = last ? cell->cls : 0;
       if (last) link_cell = cell;
+    }
+
+    // Errors in the bitmap of a multicast cell that will enter the window when it links.
+    // With at most one cell in its queue now, and one more linking this cycle, the window
+    // has room for it.
+    if (kEcc && scenario.fanout_single > 0.0 && link_cell != nullptr && link_cell->mcast &&
+        flush_d_ < 0 && model_.queue[link_cell->queue].linked.size() + 1 < kWindow &&
+        chance(scenario.fanout_single)) {
+      inject_fanout(*link_cell);
     }
 
     // Pop in phase 1 of a slot
@@ -1235,6 +1267,15 @@ std::vector<Scenario> build_scenarios() {
     recover.name = "mixed after a flush";
     recover.cycles = 20000;
     list.push_back(recover);
+
+    if (TB_MCAST_EN) {
+      Scenario fanout_single{.name = "single-bit errors in bitmaps entering the window", .cycles = 10000,
+                             .hot_queues = 1, .gap = 0.05, .framing = 0.0, .header_drop = 0.0,
+                             .issue = 1.0, .pair = 0.5, .cell_gap = 0.05, .mcast = 0.5, .mcast_classes = 2,
+                             .max_copies = 1, .admit_shift = 3, .xoff_level = xoff, .xon_level = xon,
+                             .fanout_single = 0.5};
+      list.push_back(fanout_single);
+    }
   }
   return list;
 }
