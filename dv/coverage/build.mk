@@ -3,6 +3,9 @@
 COV_DIR := dv/coverage
 COV_BUILD := $(BUILD)/coverage
 COV_VFLAGS := --coverage-line --coverage-user -DEMB_COVERAGE
+# Keep every generated file and function small. Verilator otherwise joins the files into one
+# per build job, and one such file of the 32-port build compiled for over 50 minutes.
+COV_SPLIT := --output-groups 0 --output-split 20000 --output-split-cfuncs 5000
 COV_CFLAGS := -DEMB_COVERAGE
 COV_SV := $(COV_DIR)/emb_cov.sv
 
@@ -13,8 +16,17 @@ COV_TOP_LEAN_BIN := $(COV_BUILD)/lean/obj/tb_top_lean
 # This file is read before the top-level and unit ones, so their variables are expanded late
 COV_TOP_DEPS = $(TOP_DEPS) $(COV_SV) $(COV_DIR)/build.mk
 
-$(COV_TOP_BIN) $(COV_TOP_8P_BIN) $(COV_TOP_LEAN_BIN): TOP_VFLAGS_EXTRA += $(COV_VFLAGS) $(abspath $(COV_SV))
-$(COV_TOP_BIN) $(COV_TOP_8P_BIN) $(COV_TOP_LEAN_BIN): CXXFLAGS_TB += $(COV_CFLAGS)
+$(COV_TOP_BIN) $(COV_TOP_8P_BIN) $(COV_TOP_LEAN_BIN): TOP_VFLAGS_EXTRA += $(COV_VFLAGS) $(COV_SPLIT) $(abspath $(COV_SV))
+# Leave out the harness's -O2, which would come after and override the -O0 and -O1 that the
+# generated code is meant to be compiled at
+$(COV_TOP_BIN) $(COV_TOP_8P_BIN) $(COV_TOP_LEAN_BIN): CXXFLAGS_TB := $(filter-out -O%,$(CXXFLAGS_TB)) $(COV_CFLAGS)
+
+# Compile through ccache when it is installed, so that a change to the testbench or the model
+# recompiles only the files it touches
+ifneq ($(shell command -v ccache),)
+$(COV_TOP_BIN) $(COV_TOP_8P_BIN) $(COV_TOP_LEAN_BIN): export OBJCACHE ?= ccache
+$(COV_TOP_BIN) $(COV_TOP_8P_BIN) $(COV_TOP_LEAN_BIN): export CCACHE_DIR ?= $(abspath $(COV_BUILD))/ccache
+endif
 
 .SECONDEXPANSION:
 $(COV_TOP_BIN): $$(COV_TOP_DEPS)
@@ -37,10 +49,12 @@ COV_UNIT_BINS = $(COV_UNITS)/unit-engine/ports4/Vengine_tb $(COV_UNITS)/unit-mca
                  $(COV_UNITS)/unit-rb/p4/tb_rb $(foreach variant,$(VOQ_VARIANTS),$(COV_UNITS)/unit-voq/$(variant)/Vemb_voq_buffer) \
                  $(foreach config,$(STATS_CONFIGS),$(COV_UNITS)/unit-stats/$(config)/tb_stats)
 
-# Build the unit testbenches with coverage through their own rules
+# Build the unit testbenches with coverage through their own rules, at -O1 in place of the
+# testbench's -O2, which took most of the 18 minutes of the 32-port statistics testbench
 .PHONY: coverage-units
 coverage-units:
-	$(MAKE) --no-print-directory BUILD=$(COV_UNITS) VFLAGS="$(VFLAGS) --coverage-line --coverage-user" $(COV_UNIT_BINS)
+	$(MAKE) --no-print-directory BUILD=$(COV_UNITS) VFLAGS="$(VFLAGS) --coverage-line --coverage-user" \
+	  CXXFLAGS_TB="$(filter-out -O%,$(CXXFLAGS_TB)) -O1" $(COV_UNIT_BINS)
 
 # Run every top-level test at 8 ports, all but the four 20,000-slot target measurements at 32
 # ports, the lean list and the unit testbenches, each writing its own data file, then merge them,
