@@ -38,7 +38,7 @@ def parse(path):
 
 
 def read_reasons(path):
-    """Exclusions: one pattern ('unit:line:kind' or 'signal[bit]:edge') and its reason per line."""
+    """Toggle exclusions: one pattern ('signal[bit]:edge') and its reason per line."""
     reasons = []
     with open(path, encoding="utf-8") as table:
         for number, line in enumerate(table, 1):
@@ -52,12 +52,57 @@ def read_reasons(path):
     return reasons
 
 
+def read_line_exclusions(path):
+    """Line exclusions: 'unit:line:kind', the source text of that line in backquotes, and a reason."""
+    entry = re.compile(r"^(\w+):(\d+):(\S+)\s+`([^`]*)`\s*(.*)$")
+    exclusions = []
+    with open(path, encoding="utf-8") as table:
+        for number, line in enumerate(table, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            match = entry.match(line)
+            if not match:
+                fail(f"{path}:{number}: not 'unit:line:kind `source text` reason': {line[:80]}")
+            unit, line_number, kind, text, reason = match.groups()
+            if not reason.strip():
+                fail(f"{path}:{number}: exclusion without a reason")
+            exclusions.append({"unit": unit, "line": int(line_number), "kind": re.compile(kind), "text": text.strip(),
+                               "reason": reason.strip(), "where": f"{path}:{number}", "used": [0]})
+    return exclusions
+
+
+def check_line_texts(exclusions, sources):
+    """Fail when an exclusion's line no longer holds the source text it names."""
+    for exclusion in exclusions:
+        path = sources.get(exclusion["unit"])
+        if path is None:
+            fail(f"{exclusion['where']}: no point of unit {exclusion['unit']} in the data")
+        with open(path, encoding="utf-8", errors="replace") as source:
+            lines = source.read().splitlines()
+        number = exclusion["line"]
+        found = lines[number - 1].strip() if 0 < number <= len(lines) else "(past the end of the file)"
+        if found != exclusion["text"]:
+            fail(f"{exclusion['where']}: {exclusion['unit']} line {number} reads `{found}`, "
+                 f"not `{exclusion['text']}`; move or remove the exclusion")
+
+
+def source_path(name):
+    """A source named in the data, relative to the working folder or to the repository."""
+    root = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+    for candidate in (name, os.path.join(root, name)):
+        if os.path.isfile(candidate):
+            return candidate
+    return None
+
+
 def main():
     if len(sys.argv) != 5:
         fail("usage: report.py MERGED_DAT LINE_EXCLUSIONS TOGGLE_EXCLUSIONS OUTPUT")
     data_path, line_exclusion_path, exclusion_path, output_path = sys.argv[1:]
     exclusions = read_reasons(exclusion_path)
-    line_exclusions = read_reasons(line_exclusion_path)
+    line_exclusions = read_line_exclusions(line_exclusion_path)
+    sources = {}
 
     units = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "excluded": 0})
     unhit = collections.defaultdict(list)
@@ -91,6 +136,8 @@ def main():
                 continue
             # A point is one place in the source, whatever build or parameter set it was counted in
             unit = os.path.splitext(os.path.basename(source))[0]
+            if unit not in sources:
+                sources[unit] = source_path(source)
             arm = "branch" if (page.startswith("v_branch/") or fields.get("o") in BRANCH_ARMS) else "line"
             places[(unit, int(fields.get("l", 0)), int(fields.get("n", 0)), fields.get("o", ""), arm)] |= count > 0
         elif kind == "user" or page.startswith("v_user/"):
@@ -98,16 +145,16 @@ def main():
         else:
             fail(f"point of unknown type: {fields}")
 
+    check_line_texts(line_exclusions, sources)
     for (unit, line, column, kind, arm), hit in sorted(places.items()):
         units[unit][arm][0] += 1
-        name = f"{unit}:{line}:{kind}"
         if hit:
             units[unit][arm][1] += 1
             continue
-        for pattern, _, used in line_exclusions:
-            if pattern.fullmatch(name):
+        for exclusion in line_exclusions:
+            if exclusion["unit"] == unit and exclusion["line"] == line and exclusion["kind"].fullmatch(kind):
                 units[unit]["excluded"] += 1
-                used[0] += 1
+                exclusion["used"][0] += 1
                 break
         else:
             unhit[unit].append(f"{line}:{kind}")
@@ -118,9 +165,12 @@ def main():
         fail("no port toggle point in the data")
     if not groups:
         fail("no functional coverage in the data")
-    for pattern, reason, used in exclusions + line_exclusions:
+    for pattern, reason, used in exclusions:
         if not used[0]:
-            fail(f"exclusion {pattern.pattern} matches no unhit point")
+            fail(f"toggle exclusion {pattern.pattern} matches no unhit point")
+    for exclusion in line_exclusions:
+        if not exclusion["used"][0]:
+            fail(f"{exclusion['where']}: exclusion {exclusion['unit']}:{exclusion['line']} matches no unhit point")
 
     out = []
     status = 0
@@ -147,8 +197,9 @@ def main():
     for unit in sorted(unhit):
         out.append(f"  {unit}: {' '.join(unhit[unit])}")
     out.append("Exclusions")
-    for pattern, reason, used in line_exclusions:
-        out.append(f"  {pattern.pattern} ({used[0]} points): {reason}")
+    for exclusion in line_exclusions:
+        out.append(f"  {exclusion['unit']}:{exclusion['line']}:{exclusion['kind'].pattern} "
+                   f"({exclusion['used'][0]} points): {exclusion['reason']}")
 
     out.append("")
     out.append("Port toggle coverage, both edges of every bit")
