@@ -4,14 +4,18 @@
 module emb_cov_engine
   import emb_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS = 32
+    parameter int unsigned NUM_PORTS = 32,
+    localparam int unsigned IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
 ) (
     input logic                              clk_i,
     input logic                              rst_ni,
     input logic                              accept_go_q,
     input logic [int'(BAND_TOP)-1:0]         iter_band_q,
+    input logic                              iter_first_q,
     input logic [CAP_W-1:0]                  total_iter_q,
-    input logic [NUM_PORTS-1:0]              accept_valid
+    input logic [NUM_PORTS-1:0]              accept_valid,
+    input logic [NUM_PORTS-1:0][IDX_W-1:0]   accept_index,
+    input logic [IDX_W-1:0]                  diag_q
 );
 
   // Sample only after the first reset, because random initial state is not the core's
@@ -41,7 +45,17 @@ module emb_cov_engine
     band_x_iteration: cross cp_band, cp_iteration;
   endgroup
 
+  covergroup cg_top_diagonal with function sample (int unsigned hit);
+    cp_diagonal: coverpoint hit {bins diagonal_pair_matched = {1};}
+  endgroup
+
   cg_grant_band_iteration grant_band_iteration = new;
+  cg_top_diagonal top_diagonal = new;
+
+  // Output on the run's diagonal for input i
+  function automatic int unsigned diagonal_output(input int unsigned i);
+    return (i + int'(diag_q)) % NUM_PORTS;
+  endfunction
 
   // Sample every accepted pair in its accept cycle; the grant cycle has already counted it
   always_ff @(posedge clk_i) begin
@@ -50,6 +64,12 @@ module emb_cov_engine
         if (accept_valid[i]) begin
           for (int b = 0; b < int'(BAND_TOP); b++) begin
             if (iter_band_q[b]) grant_band_iteration.sample(b + 1, int'(total_iter_q) - 1);
+          end
+
+          // Count a diagonal pair accepted in the first iteration of the top band
+          if (iter_band_q[int'(BAND_TOP)-1] && iter_first_q
+              && (int'(accept_index[i]) == diagonal_output(i))) begin
+            top_diagonal.sample(1);
           end
         end
       end
@@ -229,7 +249,9 @@ module emb_cov_sched
     input logic                   drr_start,
     input logic                   drr_keep,
     input logic [NUM_CLASSES-1:0] strict_eligible,
-    input logic [NUM_CLASSES-1:0] group_eligible
+    input logic [NUM_CLASSES-1:0] group_eligible,
+    input logic                   flush_start_i,
+    input logic                   open_cells
 );
 
   // Sample only after the first reset, because random initial state is not the core's
@@ -245,12 +267,20 @@ module emb_cov_sched
     }
   endgroup
 
+  covergroup cg_output_flush with function sample (int unsigned hit);
+    cp_cell_in_transmission: coverpoint hit {bins cell_in_transmission = {1};}
+  endgroup
+
   cg_drr drr = new;
+  cg_output_flush output_flush = new;
 
   always_ff @(posedge clk_i) begin
     if (armed_q && rst_ni) begin
       if (drr_start && drr_keep) drr.sample(0);
       if (start && (strict_eligible != '0) && (group_eligible != '0)) drr.sample(1);
+
+      // A cell started before the flush and not yet sent in full
+      if (flush_start_i && open_cells) output_flush.sample(1);
     end
   end
 
@@ -326,7 +356,9 @@ module emb_cov_mcast
     input logic                                                  clk_i,
     input logic                                                  rst_ni,
     input logic [NUM_PORTS-1:0]                                  flush_i,
-    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] served_q
+    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] served_q,
+    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] committed_residue,
+    input logic [NUM_PORTS-1:0]                                  fence_i
 );
 
   // Sample only after the first reset, because random initial state is not the core's
@@ -339,14 +371,32 @@ module emb_cov_mcast
     cp_mcast_residue: coverpoint hit {bins mcast_residue_pending = {1};}
   endgroup
 
+  covergroup cg_output_flush with function sample (int unsigned hit);
+    cp_mcast_residue: coverpoint hit {bins mcast_residue_pending = {1};}
+  endgroup
+
   cg_flush flush = new;
+  cg_output_flush output_flush = new;
   logic [NUM_PORTS-1:0] flush_q;
+  logic [NUM_PORTS-1:0] fence_q;
 
   always_ff @(posedge clk_i) begin
     flush_q <= rst_ni ? flush_i : '0;
+    fence_q <= rst_ni ? fence_i : '0;
     if (armed_q && rst_ni) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
         if (flush_i[i] && !flush_q[i] && (served_q[i] != '0)) flush.sample(1);
+      end
+
+      // An output flush that starts while a residue still names the output
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (fence_i[j] && !fence_q[j]) begin
+          for (int i = 0; i < NUM_PORTS; i++) begin
+            for (int c = 0; c < NUM_CLASSES; c++) begin
+              if (committed_residue[i][c][j]) output_flush.sample(1);
+            end
+          end
+        end
       end
     end
   end
@@ -378,6 +428,62 @@ module emb_cov_flush (
   always_ff @(posedge clk_i) begin
     flush_seen_q <= armed_q && rst_ni && flush_o;
     if (armed_q && !rst_ni && flush_seen_q) flush.sample(1);
+  end
+
+endmodule
+
+// Cells that reach an output in its flush, from transfers issued before it
+module emb_cov_egress
+  import emb_pkg::*;
+(
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic [NUM_BANKS-1:0] link_flush
+);
+
+  // Sample only after the first reset, because random initial state is not the core's
+  logic armed_q = 1'b0;
+  always @(posedge clk_i) begin
+    if (!rst_ni) armed_q <= 1'b1;
+  end
+
+  covergroup cg_output_flush with function sample (int unsigned hit);
+    cp_transfers_in_flight: coverpoint hit {bins transfers_in_flight = {1};}
+  endgroup
+
+  cg_output_flush output_flush = new;
+
+  always_ff @(posedge clk_i) begin
+    if (armed_q && rst_ni && (link_flush != '0)) output_flush.sample(1);
+  end
+
+endmodule
+
+// Reset of an output in the middle of its flush
+module emb_cov_output_reset (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_o
+);
+
+  // Sample only after the first reset, because random initial state is not the core's
+  logic armed_q = 1'b0;
+  always @(posedge clk_i) begin
+    if (!rst_ni) armed_q <= 1'b1;
+  end
+
+  covergroup cg_output_flush with function sample (int unsigned hit);
+    cp_reset: coverpoint hit {bins reset_in_flush = {1};}
+  endgroup
+
+  cg_output_flush output_flush = new;
+
+  // Keep the flush seen at the last edge out of reset, so that the first edge in reset sees it
+  logic flush_seen_q;
+
+  always_ff @(posedge clk_i) begin
+    flush_seen_q <= armed_q && rst_ni && flush_o;
+    if (armed_q && !rst_ni && flush_seen_q) output_flush.sample(1);
   end
 
 endmodule
@@ -542,8 +648,11 @@ bind emb_match_engine emb_cov_engine #(
     .rst_ni      (rst_ni),
     .accept_go_q (accept_go_q),
     .iter_band_q (iter_band_q),
+    .iter_first_q(iter_first_q),
     .total_iter_q(total_iter_q),
-    .accept_valid(accept_valid)
+    .accept_valid(accept_valid),
+    .accept_index(accept_index),
+    .diag_q      (diag_q)
 );
 
 bind emb_rb_slice emb_cov_slice #(
@@ -579,7 +688,9 @@ bind emb_egress_sched emb_cov_sched u_cov (
     .drr_start      (drr_start),
     .drr_keep       (drr_keep),
     .strict_eligible(strict_eligible),
-    .group_eligible (group_eligible)
+    .group_eligible (group_eligible),
+    .flush_start_i  (flush_start_i),
+    .open_cells     (open_cells_q != '0)
 );
 
 bind emb_ingress_port emb_cov_ingress u_cov (
@@ -606,11 +717,26 @@ bind emb_mcast_sched emb_cov_mcast #(
 ) u_cov (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
-    .flush_i (flush_i),
-    .served_q(served_q)
+    .flush_i          (flush_i),
+    .served_q         (served_q),
+    .committed_residue(committed_residue),
+    // The scheduler sees the fence only folded into its pauses, so take it from the request builder
+    .fence_i          (u_request_builder.fence_i)
 );
 
 bind emb_voq_flush emb_cov_flush u_cov (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .flush_o(flush_o)
+);
+
+bind emb_egress_buffer emb_cov_egress u_cov (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .link_flush(link_flush)
+);
+
+bind emb_egress_flush emb_cov_output_reset u_cov (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .flush_o(flush_o)
