@@ -208,7 +208,7 @@ void test_cov_free_list_positions(Env& env) {
     }
   }
 
-  // Egress free lists, corrected only, because an uncorrectable word there is fatal
+  // Egress free lists
   for (int output : ends) {
     const int fill = 3 * kEgressBankCells;
     for (int n = 0; n < fill; ++n) env.send((output + 1 + n % 6) % ports, output, n % emb::kClasses);
@@ -220,6 +220,26 @@ void test_cov_free_list_positions(Env& env) {
     env.run_until([&] { return !env.expected.count(probe); }, 4000, "the probe cell to leave");
     env.settle_unplaced_errors();
     note("output %d: corrected egress free-list words", output);
+
+    // Two flipped bits in every word of the bank 1 list flush the output at the next arrival in
+    // bank 1. Cells go in pairs to one queue, so that every bank 1 word is written first. The
+    // model-only build cannot place that read.
+    if (!env.options.model_only) {
+      for (int n = 0; n < 2 * fill; ++n) env.send((output + 1 + (n / 2) % 6) % ports, output, (n / 2) % emb::kClasses);
+      env.run_until([&] { return env.outstanding() == 0 && env.ingress_idle(); }, 60000, "the paired cells to drain");
+      for (int position = 0; position < kEgressBankCells; ++position) {
+        env.check(env.inject_egress_free_error(output, 1, position, {0, 1}), "cannot flip an egress free-list word");
+      }
+      const size_t flushes = env.output_flushes.size();
+      const int input = (output + 1) % ports;
+      env.send(input, output, 2);
+      env.send(input, output, 2);
+      env.run_until([&] { return env.output_flushes.size() > flushes; }, 4000,
+                    "the flush of output " + std::to_string(output));
+      env.check(env.output_flushes.back().first == output, "a flush started at another output");
+      env.run(8 * 30);
+      note("output %d: uncorrectable egress free-list word flushed the output", output);
+    }
   }
   drain_and_check(env);
 }
@@ -464,6 +484,26 @@ void test_cov_memory_positions(Env& env) {
     env.tready_force[output] = -1;
     env.run(8 * 20);
     note("output %d: one flipped bit in an egress link entry", output);
+  }
+
+  // The same with two flipped bits, which flush the output when the fourth copy starts
+  for (int output : positions) {
+    const int input = (output + 4) % ports;
+    env.tready_force[output] = 0;
+    const uint64_t before = env.issue_count[input][output];
+    std::vector<uint64_t> ids;
+    for (int k = 0; k < 5; ++k) ids.push_back(env.send(input, output, cls));
+    env.run_until([&] { return env.issue_count[input][output] >= before + 5; }, 4000, "five cells issued");
+    env.run(40);
+    env.check(env.inject_egress_link_error(ids[3], output, {0, 1}), "cannot flip the egress link entry");
+    const size_t flushes = env.output_flushes.size();
+    env.tready_force[output] = -1;
+    env.run_until([&] { return env.output_flushes.size() > flushes; }, 400,
+                  "the flush of output " + std::to_string(output));
+    env.check(env.output_flushes.back().first == output, "a flush started at another output");
+    env.run(8 * 20);
+    note("output %d: two flipped bits in an egress link entry flushed the output in cycle %lld", output,
+         static_cast<long long>(env.output_flushes.back().second));
   }
   drain_and_check(env);
 }
