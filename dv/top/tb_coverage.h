@@ -21,6 +21,10 @@ class PortToggles {
  public:
   template <typename T>
   void add(VerilatedContext* context, const std::string& name, const T& signal, int width) {
+    // Drop every count made before the first reset, because random initial state is not the
+    // core's. The first port is added once the harness has asserted reset.
+    if (signals_.empty()) context->coveragep()->zero();
+
     Signal entry;
     entry.name = name;
     entry.width = width;
