@@ -138,24 +138,22 @@ void test_cov_port_toggles(Env& env) {
 }
 
 // Every pointer at its reset value and a request from every input to every output in one band,
-// so that each iteration of the first runs matches one more pair
+// so that each iteration of the first run matches one more pair
 void test_cov_engine_iterations(Env& env) {
   const int ports = env.num_ports;
-  for (int band = 1; band <= 5; ++band) {
+  for (int band = 1; band <= 4; ++band) {
     env.reset();
-    const int cells = band == 5 ? 1 : band;
-    const uint32_t count = band == 5 ? 1 : static_cast<uint32_t>(band);
-    write_and_commit(env, {{reg::kThreshCount, count},
+    write_and_commit(env, {{reg::kThreshCount, static_cast<uint32_t>(band)},
                            {reg::kThresh0, 1},
                            {reg::kThresh0 + 4, 2},
                            {reg::kThresh0 + 8, 3},
                            {reg::kThresh0 + 12, 4},
-                           {reg::kAgeLimit, band == 5 ? 1u : 1023u},
+                           {reg::kAgeLimit, 1023},
                            {reg::kCaps, 0x0808}});
 
     // Fill every queue of class 0 behind a pause, so that no run sees a request
     for (int port = 0; port < ports; ++port) env.egress_xoff[port] = 1;
-    for (int round = 0; round < cells; ++round) {
+    for (int round = 0; round < band; ++round) {
       for (int output = 0; output < ports; ++output) {
         for (int input = 0; input < ports; ++input) env.send(input, output, 0);
       }
@@ -164,10 +162,56 @@ void test_cov_engine_iterations(Env& env) {
     env.run(8 * 8);
     for (int port = 0; port < ports; ++port) env.egress_xoff[port] = 0;
     env.run(8 * 4);
-    note("band %d: %d cells in every queue released at once", band, cells);
+    note("band %d: %d cells in every queue released at once", band, band);
     env.drain(200000);
     env.check_drop_counters();
   }
+
+  // In band 5 the first iteration searches from the run's diagonal d, which would match every
+  // pair of a full request matrix at once. Input i requests output j only when i < (j - d) mod
+  // N, so every output grants input 0 in that iteration, and the stored pointers, still at 0,
+  // then match one more input per iteration.
+  env.reset();
+  write_and_commit(env, {{reg::kThreshCount, 1}, {reg::kAgeLimit, 1}, {reg::kCaps, 0x0808}});
+  const int diagonal = 5 % ports;
+  for (int port = 0; port < ports; ++port) env.egress_xoff[port] = 1;
+  for (int output = 0; output < ports; ++output) {
+    const int offset = (output - diagonal + ports) % ports;
+    for (int input = 0; input < offset; ++input) env.send(input, output, 0);
+  }
+  env.run_until([&] { return env.ingress_idle(); }, 200000, "the staircase to be filled");
+  env.run(8 * 4);
+
+  // Release in phase 0 of slot m, so that the engine of slot m + 1 (d = m + 1) sees the requests
+  // first
+  for (;;) {
+    env.run_to_phase(0);
+    if (((env.cycle() + 1) / 8 + 1) % ports == diagonal) break;
+    env.step();
+  }
+  int first_input = -1;
+  int first_output = -1;
+  int pairs = 0;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    if (!out.issue_valid || first_input >= 0) return;
+    for (int input = 0; input < ports; ++input) {
+      if (!out.issue[input].matched) continue;
+      ++pairs;
+      if (first_input < 0 || input < first_input) {
+        first_input = input;
+        first_output = out.issue[input].output;
+      }
+    }
+  };
+  for (int port = 0; port < ports; ++port) env.egress_xoff[port] = 0;
+  env.run(8 * 4);
+  env.on_cycle = nullptr;
+  note("band 5: the first matching after the release pairs input %d with output %d, %d pairs", first_input,
+       first_output, pairs);
+  env.check(first_input == 0 && first_output == (diagonal + 1) % ports,
+            "the first band-5 run did not see the staircase on its diagonal");
+  env.drain(200000);
+  env.check_drop_counters();
   note("%zu cells delivered", env.deliveries.size());
 }
 
