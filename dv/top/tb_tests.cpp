@@ -3510,6 +3510,7 @@ const TestEntry kTests[] = {
     {"cov_free_list_positions", test_cov_free_list_positions},
     {"cov_config_limits", test_cov_config_limits},
     {"cov_free_list_skid", test_cov_free_list_skid},
+    {"cov_pause_at_issue", test_cov_pause_at_issue},
     {"random_mcast_uniform", [](Env& env) { random_mcast(env, Pattern::kUniform, 0.5); }},
     {"random_mcast_nonuniform", [](Env& env) { random_mcast(env, Pattern::kNonuniform, 0.5); }},
     {"random_mcast_bursty", [](Env& env) { random_mcast(env, Pattern::kBursty, 0.5); }},

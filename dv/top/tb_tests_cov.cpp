@@ -552,4 +552,64 @@ void test_cov_memory_positions(Env& env) {
   drain_and_check(env);
 }
 
+// A pair matched while its class had one credit left in its head bank, and paused again before
+// the issue, so that the issue moves nothing
+void test_cov_pause_at_issue(Env& env) {
+  env.reset();
+  const int ports = env.num_ports;
+  const int output = 3 % ports;
+  const int cls = 1;
+  const int target = (output + 1) % ports;
+
+  // Hold the output and send cells of the class one at a time until 39 sit in its bank 0. The
+  // class may hold its reserve of 8 and the shared pool of 32 there, so one credit is left.
+  env.tready_force[output] = 0;
+  int bank0 = 0;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    if (!out.issue_valid) return;
+    for (int input = 0; input < ports; ++input) {
+      const emb::Xfer& xfer = out.issue[input];
+      if (!xfer.matched || xfer.output != output || xfer.cls != cls) continue;
+      bank0 += (xfer.count >= 1 && xfer.head_bank == 0) + (xfer.count == 2 && xfer.head_bank == 1);
+    }
+  };
+  for (int n = 0; bank0 < 39; ++n) {
+    int input = n % ports;
+    if (input == output || input == target) continue;
+    const uint64_t before = env.issue_count[input][output];
+    env.send(input, output, cls);
+    env.run_until([&] { return env.issue_count[input][output] > before; }, 4000, "the cell to be issued");
+    env.run(8 * 3);
+  }
+  env.on_cycle = nullptr;
+  note("%d cells of class %d held in bank 0 of output %d", bank0, cls, output);
+  env.check(bank0 == 39, "more than 39 cells went to bank 0");
+
+  // Queue one more cell behind a pause, then lower the pause in phase 0 of slot m and raise it
+  // again 12 cycles later, so that the run of slot m + 1 matches the pair and its issue finds the
+  // class paused
+  env.egress_xoff[output] = static_cast<uint8_t>(1 << cls);
+  const uint64_t id = env.send(target, output, cls);
+  wait_linked(env, {id});
+  env.run(8 * 4);
+  int empty_matches = 0;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    const emb::Xfer& xfer = out.issue[target];
+    if (out.issue_valid && xfer.matched && xfer.output == output && xfer.count == 0) ++empty_matches;
+  };
+  env.run_to_phase(0);
+  const int64_t release = env.cycle() + 1;
+  env.egress_xoff[output] = 0;
+  while (env.cycle() + 1 < release + 12) env.step();
+  env.egress_xoff[output] = static_cast<uint8_t>(1 << cls);
+  env.run(8 * 6);
+  env.on_cycle = nullptr;
+  note("input %d matched to paused output %d with nothing moved %d times", target, output, empty_matches);
+  env.check(empty_matches > 0, "no match of the paused pair reached its issue");
+
+  env.egress_xoff[output] = 0;
+  env.tready_force[output] = -1;
+  drain_and_check(env);
+}
+
 }  // namespace tb

@@ -15,5 +15,6 @@ void test_cov_engine_iterations(Env& env);
 void test_cov_free_list_positions(Env& env);
 void test_cov_config_limits(Env& env);
 void test_cov_free_list_skid(Env& env);
+void test_cov_pause_at_issue(Env& env);
 
 }  // namespace tb
