@@ -617,19 +617,29 @@ them into ``build/coverage/coverage.dat`` and writes the annotated sources to
 ``build/coverage/annotated``, and ``dv/coverage/report.py`` writes the summary
 to ``build/coverage/report.txt``. A failed test, a line of the data file that
 the script cannot read or a missing section fails the target, after the
-summary is written. ``COVERAGE_32=0`` leaves out the 32-port build, whose
-coverage compile takes more than 55 minutes at two jobs.
+summary is written. ``COVERAGE_32=0`` leaves out the 32-port build.
+
+The coverage builds keep Verilator's output in small pieces
+(``--output-groups 0``, ``--output-split 20000`` and ``--output-split-cfuncs
+5000``) and compile the generated code at ``-O1``, its run-once code at
+``-O0``. By default Verilator joins the generated files into one per build
+job, and at 32 ports one such file compiled for over 50 minutes. They go
+through ccache when it is installed (cache in ``build/coverage/ccache``), so
+that a change to the testbench or the model recompiles only what it touches.
 
 A line or branch point is one place in an RTL source: a block of statements,
 or one arm of an ``if``, ``case`` or ``?:``. A point counts as hit when any
 build, parameter set or instance hit it. The target is 90% of the line and
 branch points of every unit (source file). Points that no test can reach, or
-that Verilator cannot count, are listed with their reason in
+that Verilator cannot count, are listed in
 ``dv/coverage/line_exclusions.txt`` and left out of the covered figure, and the
-summary gives the raw figure beside it. An exclusion that matches no unhit
-point fails the target, so the list cannot go stale. Verilator never counts an
-``if`` arm whose only statement is ``return``, even when the arm runs, so such
-arms are listed with the test that runs them.
+summary gives the raw figure beside it. Each entry names one point as
+``unit:line:kind``, gives the text of that source line in backquotes, and
+states its reason. The report fails when an entry has no reason, when its line
+no longer holds that text, or when it matches no unhit point, so the list
+follows the RTL. Verilator never counts an ``if`` arm whose only statement is
+``return``, even when the arm runs, so such arms are listed with the test that
+runs them.
 
 Port toggles are counted by the harness, which compares every bit of every
 port with its value in the cycle before and records both edges as toggle
@@ -647,6 +657,8 @@ Covergroup                  Bins
 =========================== ===================================================================
 cg_grant_band_iteration     Band (1 to 5) of every accepted pair crossed with the iteration
                             (0 to 7) of its engine's run
+cg_top_diagonal             A pair on the run's diagonal (input ``i``, output ``i + d`` modulo
+                            ``NUM_PORTS``) accepted in the first iteration of the top band
 cg_issue_band_class         Band (1 to 5) of every issued queue that moves a cell, crossed
                             with its class
 cg_mcast_fanout             Copies sent by one multicast issue (1, 2, 3 to 4, 5 to 8, 9 to 16,
@@ -670,6 +682,10 @@ cg_memory_error             Corrected and uncorrectable errors by memory (0 to 6
 cg_flush                    An input flush that starts with a cell in reception, with a
                             transfer issued or reading, with a multicast residue pending, and
                             a reset during a flush
+cg_output_flush             An output flush that starts with a cell in transmission (started
+                            and not yet sent in full) or with a multicast residue that names
+                            the output, a cell that reaches the output in its flush from a
+                            transfer issued before it, and a reset during an output flush
 cg_pause_phase              Egress pause (``egress_xoff_i``) and ingress pause
                             (``ingress_xoff_o``) raised and released, in each phase 0 to 7
 =========================== ===================================================================
@@ -690,20 +706,24 @@ cov_port_toggles         Every class paused at every output behind three  One ``
 cov_commit_cycles        50% load and 48 commits at spread cycles         Drains, drop counters
 cov_bands_iterations     Four thresholds (1 to 4) and nine sections of    Drains, drop counters
                          age limit, caps, load and traffic model
-cov_engine_iterations    After each reset, every queue of class 0 filled  Drains, drop counters
-                         behind a pause to band 1, 2, 3, 4 and 5 with
-                         caps (8, 8), then released at once
+cov_engine_iterations    After each reset, every queue of class 0 filled  Drains, drop counters, and in band 5 the
+                         behind a pause to band 1, 2, 3 and 4 with caps   first matching pairs input 0 with output
+                         (8, 8), then released at once. Then promoted     ``d + 1``
+                         queues from input ``i`` to output ``j`` only
+                         where ``i < (j - d) mod NUM_PORTS``, released
+                         so that the run with diagonal ``d`` sees them
+                         first
 cov_mcast_fanout         Multicast cells of 1 to 31 outputs, part of      Drains, every copy delivered
                          them paused at first, and one cell to every
                          output
-cov_memory_positions     Corrected and uncorrectable input rows, egress   Drains, drop counters
-                         rows, link entries and bitmaps at the first, a
-                         middle and the last port, a corrected egress
-                         link entry at each, and cells back to back
-                         through a link-error flush
-cov_free_list_positions  Corrected and uncorrectable input free-list      A flush for each uncorrectable list (with the
-                         words, corrected egress free-list words, at the  core only, because the model cannot place the
-                         first and the last port                          read)
+cov_memory_positions     Corrected and uncorrectable input rows, egress   Drains, drop counters, an output flush of the
+                         rows, link entries, bitmaps and egress link      output named by each uncorrectable egress link
+                         entries at the first, a middle and the last      entry
+                         port, and cells back to back through a
+                         link-error flush
+cov_free_list_positions  Corrected and uncorrectable input and egress     A flush of the input or output for each
+                         free-list words at the first and the last port   uncorrectable list (with the core only,
+                                                                          because the model cannot place the read)
 cov_config_limits        Caps and threshold counts of 0 and above their   ``pslverr_o`` on an unaligned read
                          maximum committed under 80% load
 cov_free_list_skid       1,088 cells through one input, then 1,200 cells  Drains, drop counters
