@@ -103,6 +103,7 @@ Tests run at 8 ports only                              What they check, and why 
                                                        count changes.
 ``cov_free_list_skid``                                 Framing releases meeting read frees in one
                                                        input's free list.
+``cov_pause_at_issue``                                 Credits and a pause of one output and class.
 ====================================================== ===========================================
 
 A third build leaves out multicast, statistics and SECDED (``MCAST_EN``,
@@ -761,13 +762,17 @@ cov_config_limits        Caps and threshold counts of 0 and above their   ``pslv
                          maximum committed under 80% load
 cov_free_list_skid       1,088 cells through one input, then 1,200 cells  Drains, drop counters
                          with framing errors and gaps
+cov_pause_at_issue       39 cells of one class held in bank 0 of a        Drains, drop counters, a match of the paused
+                         stopped output, then one more cell whose pause   pair that moves nothing
+                         is lowered for one run's snapshot and raised
+                         before its issue
 ======================== ================================================ ===============================================
 
 Points not reached
 ^^^^^^^^^^^^^^^^^^
 
 Every line and branch point that no run hits is one of these, each listed in
-``dv/coverage/line_exclusions.txt`` with its lines.
+``dv/coverage/line_exclusions.txt`` with its line and text.
 
 ================================ ===================================================================
 Points                           Reason
@@ -789,20 +794,35 @@ in ``emb_ctrl``, the drop word   addresses, and the drop word index has three bi
 guard                            present.
 ``emb_egress_buffer`` second     The second link slot is filled only beside the first.
 link slot alone
-Assertion helpers in the credit  Set only when an assertion fails.
+``emb_voq_free_list`` read free  The skid fills only when a read free and a release meet and drains
+into a held skid                 in the next cycle, which has no read free, because read frees
+                                 follow the bank reads in every other cycle.
+Assertion helpers in the         Set only when their assertion fails. Each entry names the
+crossbar, the engine, the credit assertion.
 unit, the request builder, the
 multicast scheduler and the
 request slice
+Six combinational blocks of      Verilator moves the counters of these blocks into its evaluation at
+``emb_egress_buffer`` and one of time zero, so they are counted only before the first reset, which
+``emb_egress_sched``             the testbench leaves out. The blocks are evaluated in every cycle:
+                                 queue word reports, output flush counts and checks of
+                                 conservation, flush idleness, queue flags, queued cells and the
+                                 deficit bound.
 ================================ ===================================================================
+
+The top-level testbench zeroes every count, of lines, branches, toggles and
+bins, once it has asserted the first reset, because the core's random initial
+state would otherwise reach points that no operation reaches (assertion
+helpers above all). The unit testbenches do not, so points that only they hit
+may be hit from random initial state or while reset is held.
 
 The functional bins that no run reaches are these. The three ``cg_issue_credit``
 bins with no credit left in the head bank and one or two cells moved, or none
-left in the other bank and two moved, cannot occur, because a cell moves only
-with a credit in its bank. The uncorrectable egress link memory and free-list
-bins are not planted by any test, because the error is fatal, the output is
-undefined until reset, and the model does not follow it. The multicast bins
-of 9 to 16 and 17 to 32 copies need the 32-port build. The output flush is not
-in this design, so ``cg_flush`` counts input flushes only.
+left in the other bank and two moved, cannot occur, because the credits are
+sampled before the issue takes them and a cell moves only with a credit in its
+bank. Some bins are reached only by the 32-port build: band 5 in iterations
+6 and 7 (``cov_engine_iterations`` reaches iterations 0 to 5 at 8 ports) and
+multicast issues of 9 to 16 and 17 to 32 copies.
 
 Formal proofs of the buffers
 ----------------------------
