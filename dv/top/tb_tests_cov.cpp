@@ -138,24 +138,22 @@ void test_cov_port_toggles(Env& env) {
 }
 
 // Every pointer at its reset value and a request from every input to every output in one band,
-// so that each iteration of the first runs matches one more pair
+// so that each iteration of the first run matches one more pair
 void test_cov_engine_iterations(Env& env) {
   const int ports = env.num_ports;
-  for (int band = 1; band <= 5; ++band) {
+  for (int band = 1; band <= 4; ++band) {
     env.reset();
-    const int cells = band == 5 ? 1 : band;
-    const uint32_t count = band == 5 ? 1 : static_cast<uint32_t>(band);
-    write_and_commit(env, {{reg::kThreshCount, count},
+    write_and_commit(env, {{reg::kThreshCount, static_cast<uint32_t>(band)},
                            {reg::kThresh0, 1},
                            {reg::kThresh0 + 4, 2},
                            {reg::kThresh0 + 8, 3},
                            {reg::kThresh0 + 12, 4},
-                           {reg::kAgeLimit, band == 5 ? 1u : 1023u},
+                           {reg::kAgeLimit, 1023},
                            {reg::kCaps, 0x0808}});
 
     // Fill every queue of class 0 behind a pause, so that no run sees a request
     for (int port = 0; port < ports; ++port) env.egress_xoff[port] = 1;
-    for (int round = 0; round < cells; ++round) {
+    for (int round = 0; round < band; ++round) {
       for (int output = 0; output < ports; ++output) {
         for (int input = 0; input < ports; ++input) env.send(input, output, 0);
       }
@@ -164,10 +162,56 @@ void test_cov_engine_iterations(Env& env) {
     env.run(8 * 8);
     for (int port = 0; port < ports; ++port) env.egress_xoff[port] = 0;
     env.run(8 * 4);
-    note("band %d: %d cells in every queue released at once", band, cells);
+    note("band %d: %d cells in every queue released at once", band, band);
     env.drain(200000);
     env.check_drop_counters();
   }
+
+  // In band 5 the first iteration searches from the run's diagonal d, which would match every
+  // pair of a full request matrix at once. Input i requests output j only when i < (j - d) mod
+  // N, so every output grants input 0 in that iteration, and the stored pointers, still at 0,
+  // then match one more input per iteration.
+  env.reset();
+  write_and_commit(env, {{reg::kThreshCount, 1}, {reg::kAgeLimit, 1}, {reg::kCaps, 0x0808}});
+  const int diagonal = 5 % ports;
+  for (int port = 0; port < ports; ++port) env.egress_xoff[port] = 1;
+  for (int output = 0; output < ports; ++output) {
+    const int offset = (output - diagonal + ports) % ports;
+    for (int input = 0; input < offset; ++input) env.send(input, output, 0);
+  }
+  env.run_until([&] { return env.ingress_idle(); }, 200000, "the staircase to be filled");
+  env.run(8 * 4);
+
+  // Release in phase 0 of slot m, so that the engine of slot m + 1 (d = m + 1) sees the requests
+  // first
+  for (;;) {
+    env.run_to_phase(0);
+    if (((env.cycle() + 1) / 8 + 1) % ports == diagonal) break;
+    env.step();
+  }
+  int first_input = -1;
+  int first_output = -1;
+  int pairs = 0;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    if (!out.issue_valid || first_input >= 0) return;
+    for (int input = 0; input < ports; ++input) {
+      if (!out.issue[input].matched) continue;
+      ++pairs;
+      if (first_input < 0 || input < first_input) {
+        first_input = input;
+        first_output = out.issue[input].output;
+      }
+    }
+  };
+  for (int port = 0; port < ports; ++port) env.egress_xoff[port] = 0;
+  env.run(8 * 4);
+  env.on_cycle = nullptr;
+  note("band 5: the first matching after the release pairs input %d with output %d, %d pairs", first_input,
+       first_output, pairs);
+  env.check(first_input == 0 && first_output == (diagonal + 1) % ports,
+            "the first band-5 run did not see the staircase on its diagonal");
+  env.drain(200000);
+  env.check_drop_counters();
   note("%zu cells delivered", env.deliveries.size());
 }
 
@@ -208,7 +252,7 @@ void test_cov_free_list_positions(Env& env) {
     }
   }
 
-  // Egress free lists, corrected only, because an uncorrectable word there is fatal
+  // Egress free lists
   for (int output : ends) {
     const int fill = 3 * kEgressBankCells;
     for (int n = 0; n < fill; ++n) env.send((output + 1 + n % 6) % ports, output, n % emb::kClasses);
@@ -220,6 +264,26 @@ void test_cov_free_list_positions(Env& env) {
     env.run_until([&] { return !env.expected.count(probe); }, 4000, "the probe cell to leave");
     env.settle_unplaced_errors();
     note("output %d: corrected egress free-list words", output);
+
+    // Two flipped bits in every word of the bank 1 list flush the output at the next arrival in
+    // bank 1. Cells go in pairs to one queue, so that every bank 1 word is written first. The
+    // model-only build cannot place that read.
+    if (!env.options.model_only) {
+      for (int n = 0; n < 2 * fill; ++n) env.send((output + 1 + (n / 2) % 6) % ports, output, (n / 2) % emb::kClasses);
+      env.run_until([&] { return env.outstanding() == 0 && env.ingress_idle(); }, 60000, "the paired cells to drain");
+      for (int position = 0; position < kEgressBankCells; ++position) {
+        env.check(env.inject_egress_free_error(output, 1, position, {0, 1}), "cannot flip an egress free-list word");
+      }
+      const size_t flushes = env.output_flushes.size();
+      const int input = (output + 1) % ports;
+      env.send(input, output, 2);
+      env.send(input, output, 2);
+      env.run_until([&] { return env.output_flushes.size() > flushes; }, 4000,
+                    "the flush of output " + std::to_string(output));
+      env.check(env.output_flushes.back().first == output, "a flush started at another output");
+      env.run(8 * 30);
+      note("output %d: uncorrectable egress free-list word flushed the output", output);
+    }
   }
   drain_and_check(env);
 }
@@ -465,6 +529,86 @@ void test_cov_memory_positions(Env& env) {
     env.run(8 * 20);
     note("output %d: one flipped bit in an egress link entry", output);
   }
+
+  // The same with two flipped bits, which flush the output when the fourth copy starts
+  for (int output : positions) {
+    const int input = (output + 4) % ports;
+    env.tready_force[output] = 0;
+    const uint64_t before = env.issue_count[input][output];
+    std::vector<uint64_t> ids;
+    for (int k = 0; k < 5; ++k) ids.push_back(env.send(input, output, cls));
+    env.run_until([&] { return env.issue_count[input][output] >= before + 5; }, 4000, "five cells issued");
+    env.run(40);
+    env.check(env.inject_egress_link_error(ids[3], output, {0, 1}), "cannot flip the egress link entry");
+    const size_t flushes = env.output_flushes.size();
+    env.tready_force[output] = -1;
+    env.run_until([&] { return env.output_flushes.size() > flushes; }, 400,
+                  "the flush of output " + std::to_string(output));
+    env.check(env.output_flushes.back().first == output, "a flush started at another output");
+    env.run(8 * 20);
+    note("output %d: two flipped bits in an egress link entry flushed the output in cycle %lld", output,
+         static_cast<long long>(env.output_flushes.back().second));
+  }
+  drain_and_check(env);
+}
+
+// A pair matched while its class had one credit left in its head bank, and paused again before
+// the issue, so that the issue moves nothing
+void test_cov_pause_at_issue(Env& env) {
+  env.reset();
+  const int ports = env.num_ports;
+  const int output = 3 % ports;
+  const int cls = 1;
+  const int target = (output + 1) % ports;
+
+  // Hold the output and send cells of the class one at a time until 39 sit in its bank 0. The
+  // class may hold its reserve of 8 and the shared pool of 32 there, so one credit is left.
+  env.tready_force[output] = 0;
+  int bank0 = 0;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    if (!out.issue_valid) return;
+    for (int input = 0; input < ports; ++input) {
+      const emb::Xfer& xfer = out.issue[input];
+      if (!xfer.matched || xfer.output != output || xfer.cls != cls) continue;
+      bank0 += (xfer.count >= 1 && xfer.head_bank == 0) + (xfer.count == 2 && xfer.head_bank == 1);
+    }
+  };
+  for (int n = 0; bank0 < 39; ++n) {
+    int input = n % ports;
+    if (input == output || input == target) continue;
+    const uint64_t before = env.issue_count[input][output];
+    env.send(input, output, cls);
+    env.run_until([&] { return env.issue_count[input][output] > before; }, 4000, "the cell to be issued");
+    env.run(8 * 3);
+  }
+  env.on_cycle = nullptr;
+  note("%d cells of class %d held in bank 0 of output %d", bank0, cls, output);
+  env.check(bank0 == 39, "more than 39 cells went to bank 0");
+
+  // Queue one more cell behind a pause, then lower the pause in phase 0 of slot m and raise it
+  // again 12 cycles later, so that the run of slot m + 1 matches the pair and its issue finds the
+  // class paused
+  env.egress_xoff[output] = static_cast<uint8_t>(1 << cls);
+  const uint64_t id = env.send(target, output, cls);
+  wait_linked(env, {id});
+  env.run(8 * 4);
+  int empty_matches = 0;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    const emb::Xfer& xfer = out.issue[target];
+    if (out.issue_valid && xfer.matched && xfer.output == output && xfer.count == 0) ++empty_matches;
+  };
+  env.run_to_phase(0);
+  const int64_t release = env.cycle() + 1;
+  env.egress_xoff[output] = 0;
+  while (env.cycle() + 1 < release + 12) env.step();
+  env.egress_xoff[output] = static_cast<uint8_t>(1 << cls);
+  env.run(8 * 6);
+  env.on_cycle = nullptr;
+  note("input %d matched to paused output %d with nothing moved %d times", target, output, empty_matches);
+  env.check(empty_matches > 0, "no match of the paused pair reached its issue");
+
+  env.egress_xoff[output] = 0;
+  env.tready_force[output] = -1;
   drain_and_check(env);
 }
 
