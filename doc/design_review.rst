@@ -8,7 +8,8 @@ first latency measurement added one change to the engines (row L1), and the
 review of the multicast, age promotion, deficit round robin and statistics
 rules, before they were built, added rows R6 to R11, the review of the
 memory protection and flush rules added rows R12 to R16, the output flush
-added rows R17 to R19, and the scheduler proofs added row P1. The
+added rows R17 to R19, the scheduler proofs added row P1, and the review of
+its fix, the top-band diagonal, added rows D1 to D3. The
 table gives each failing case, its severity, the fix in the design or the
 reason for none, and the test or run that covers it. Test names are those of
 ``make test`` (top-level tests) and of the unit targets ``test-voq``,
@@ -334,4 +335,45 @@ reason for none, and the test or run that covers it. Test names are those of
      - ``formal-diag-step`` and ``formal-class-rotation`` (the steps,
        unbounded), ``a_diag_step``, ``a_top_moves`` and ``a_class_rotation``
        in every simulation. ``formal-service-bound`` checks the whole bound
-       at age limit 1 to 200 cycles but is not decided yet.
+       at age limit 1 to 200 cycles but is not decided yet. The top-level
+       tests ``promo_diag_pattern``, ``promo_hot_spot`` and
+       ``promo_classes_one_pair`` check every wait against the bound at 8 and
+       32 ports.
+   * - D1
+     - Top-band class ties kept as a round robin per input let a promoted
+       class starve. At 4 ports the target is (0, 1, class 0), pair (0, 1)
+       also has a class 1 backlog that is promoted again and again, and
+       (0, 2) has a class 0 backlog. Input 0's issues alternate between
+       (0, 2) and (0, 1), so every issue of (0, 1) finds the pointer at
+       class 1.
+     - High
+     - The round robin is kept per pair and moves one past the chosen class,
+       as the interface specification and the request slice have it.
+     - ``formal-class-rotation``, ``a_class_rotation``,
+       ``promo_classes_one_pair``
+   * - D2
+     - A diagonal counter in each engine gives half the rate. With no offset
+       engines A and B use diagonal ``k`` in slots ``2k`` and ``2k+1``, and
+       B then sees the pair at its second band. With an even port count no
+       offset visits every diagonal in ``NUM_PORTS`` slots.
+     - Medium
+     - One modulo-``NUM_PORTS`` counter beside the slot timer gives
+       ``S mod NUM_PORTS`` to both engines, and each takes the value of its
+       own slot at its snapshot. At 2 ports both diagonals stay with one
+       engine, and the specification's bound states that case on its own.
+     - ``formal-diag-step``, ``a_diag_step``, ``a_slot_diag``, the diagonal
+       cases of ``test-model`` and ``test-engine``
+   * - D3
+     - The diagonal breaks the engine's top-pointer step assertion, because
+       a diagonal grant leaves a requesting input at the stored pointer
+       without a grant, so the old age-bound proof, its planted fault and
+       every promotion test would fail, and the bound's condition that a
+       promoted pair matched in the top band moves a cell is no longer
+       needed.
+     - Medium
+     - The step assertion is replaced by ``a_diag_step`` and ``a_top_moves``,
+       the service-loop check by the bounded check of the whole bound, the
+       planted fault ``M72`` is retargeted to ``formal-diag-step``, and the
+       condition is dropped from the specification.
+     - ``formal-diag-step`` (``M72`` and ``M119`` killed),
+       ``formal-service-bound``
