@@ -95,7 +95,7 @@ register header is `sw/emb_cioq_regs.h`.
 | `make lint` | Verilator `-Wall` and slang on the 32-port and 8-port builds and the 8-port build without multicast, statistics and SECDED |
 | `make elab` | Yosys reads the same three builds and rejects latches, loops and driver faults |
 | `make test` | Unit testbenches; every top-level test against the reference model on the 8-port build, and on the 32-port build the target measurements and every test whose outcome depends on the port count (`TOP_32_TESTS`, reasons in `doc/test_plan.rst`); a list of them on the 8-port build without multicast, statistics and SECDED |
-| `make formal` | SymbiYosys proofs at 4 ports of `dv/formal` (see Formal proofs); `make formal-NAME` runs one. Outside CI, but for `formal-secded` and `formal-flush-hold`; it fails today, because `formal-service-loop` fails (see the known issues) |
+| `make formal` | SymbiYosys proofs at 4 ports of `dv/formal` (see Formal proofs); `make formal-NAME` runs one. Outside CI, but for `formal-secded`, `formal-flush-hold`, `formal-diag-step` and `formal-class-rotation`; it fails today, because `formal-service-bound` stays undecided (see the known issues) |
 | `make mutants` | Runs the planted faults of `dv/mutants/mutants.tsv` whose test is a simulation, each on a copy of the tree at the smallest size that catches it; `make mutants-formal` runs the faults of the proofs, outside CI |
 | `make synth` | Synthesis for ASAP7 and static timing at the slow corner, outside CI (`syn/README.rst`) |
 | `make coverage` | Line, branch, port toggle and functional coverage of the top-level tests on the 32-port, 8-port and lean builds and of the unit testbenches, outside CI; `COVERAGE_32=0` leaves out the 32-port build (`doc/test_plan.rst`, Coverage) |
@@ -150,15 +150,18 @@ proof. The scheduler proofs ran two at a time on a shared machine, the buffer
 proofs on one core each, with 8 input buffer cells and 4 egress buffer cells.
 Every property is also a concurrent assertion in its unit or in the request
 builder, which the top-level tests run at 8 and 32 ports. `doc/test_plan.rst`
-describes the harnesses and their assumptions. CI runs `formal-secded` and
-`formal-flush-hold`. The others take too long for its two-core budget.
+describes the harnesses and their assumptions. CI runs `formal-secded`,
+`formal-flush-hold`, `formal-diag-step` and `formal-class-rotation`. The others
+take too long for its two-core budget. The scheduler rows were measured on
+2026-12-21 on the RTL with the top-band diagonal.
 
 | Target | Property and task | Engine | Depth | Run time | Status |
 | --- | --- | --- | --- | --- | --- |
-| `formal-valid-matching` | Issued pairs and multicast copies use each input and output once | smtbmc Bitwuzla | unbounded (k-induction) | 463 s | passed |
-| `formal-emm` | EMM(k) at every active threshold, caps of at least 4 | smtbmc Bitwuzla | unbounded (k-induction) | 172 s | passed |
-| `formal-age-bound` | Steps of the service bound (pointer step, masked request, kept work) | smtbmc Yices | unbounded (k-induction) | 49 s | passed |
-| `formal-service-loop` | No endless starvation of a promoted pair | smtbmc Yices | 100 cycles (bmc) | 213 s | fails at 82 cycles (see the known issues) |
+| `formal-valid-matching` | Issued pairs and multicast copies use each input and output once | smtbmc Bitwuzla | unbounded (k-induction, k = 19) | 691 s | passed |
+| `formal-emm` | EMM(k) at every active threshold, caps of at least 4 | smtbmc Bitwuzla | unbounded (k-induction, k = 18) | 217 s | passed |
+| `formal-diag-step` | Steps of the service bound in the engines: diagonal match, pointer moves, masked request, kept work | smtbmc Yices | unbounded (k-induction, k = 20) | 71 s | passed |
+| `formal-class-rotation` | A promoted, eligible class of a pair is issued within four issues of the pair | smtbmc Yices | unbounded (k-induction, k = 2) | 14 s | passed |
+| `formal-service-bound` | The whole service bound at 4 ports and age limit 1 (20 slots) | smtbmc Yices | 200 cycles (bmc) | over 43 min | undecided at 161 cycles (see the known issues) |
 | `formal-secded` | SECDED codec, widths 512, 32, 19, 9, 8, 7, 6, 4 and covers | smtbmc Bitwuzla | unbounded | 64 s | passed |
 | `formal-flush-hold` | Input and output flush units, with covers | abc pdr | unbounded | 5 s | passed |
 | `formal-conservation` | Input buffer with SECDED | smtbmc Yices | 26 cycles | not measured | 24 cycles passed in 699 s; 26 cycles not run |
@@ -401,13 +404,13 @@ unhit point.
 | An output flush report in `E+20` starts no flush | The specification starts a new flush for an error found from `E+20` on, but `emb_egress_flush` holds while the flush of the cycle before is on, which covers `E+20` too. No egress queue word is read in a flush, so no report can fall in `E+20`, and `formal-flush-hold` proves the design's window. |
 | Conservation and order are proved to a depth, not unbounded, not every task has run to the end, and the input buffer's conservation depth stops before the first freed cell | `formal-conservation` checks 26 cycles of the input buffer and 40 of the egress buffer, `formal-order` 28 and 32. Neither abc pdr nor k-induction with lemmas on the bank alternation of cells not yet linked closed the input buffer in 15 minutes, and the egress buffer needs lemmas on its pipeline that were not written. The order proof of the input buffer runs without multicast, whose queue order is checked by `a_pop_in_order` in simulation. The Formal proofs table says which tasks passed. |
 | The 512-bit SECDED width is proved in steps | The solver proves clean words of any data and single and double errors of the zero word. The step to any data rests on the linearity of the syndrome and parity, argued from the decoder's exclusive-OR sums and not proved. |
-| `make formal` takes longer than the CI aim | The buffer proofs take over 40 minutes on one core each, against about ten minutes on two cores for the whole set, so CI runs only `formal-secded` and `formal-flush-hold`. |
+| `make formal` takes longer than the CI aim | The buffer proofs and `formal-valid-matching` take several minutes each on one core, and `formal-service-bound` runs to its one-hour limit, against about ten minutes on two cores for the whole set, so CI runs only the four fast proofs. |
 | Some output flush corners are reached only in the model self-test or by chance | The top-level tests start every output flush from a held queue or a free list with a known arrival, so a poisoned cell arriving in the flush and a `FLUSH_OUTPUTS` bit set and cleared in one cycle are not forced there. The first is worked by hand in `make test-model`. The model does not predict when a free-list word is read, so the cycle `E` of a free-list flush is taken from the core, and for an egress link entry it checks only that `E` comes no later than two cycles after the start of its copy. |
 | Some error-log and status checks are loose | The model treats the error log and the corrected-error status as unknown where the specification leaves the order of queue-word reads to the design (free-list positions, the egress link word of a started cell), and the tests check those fields themselves. The order in which errors found in one cycle are logged is checked only by the statistics and control unit test. |
 | Multicast queues have no service bound | They are not aged, and multicast has precedence over unicast and higher multicast classes over lower ones, so a low multicast class can wait without limit under higher-class multicast load. A downstream pause raised only in issue cycles makes one multicast grant in three send nothing. |
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
-| The engines can starve a promoted queue, and `formal-service-loop` fails | The proof finds a pattern of requests at 4 ports, repeating every 6 slots, under which a pair requesting in the promoted band is never matched: the inputs ahead of it at the output's top-band grant pointer take turns refusing that output's grant while its input is taken by another output. The service bound of the interface specification is therefore not met by the engines for every request sequence; only its steps are proved. Whether traffic, pauses and credits can drive the request builder through the pattern was not checked. |
-| The service bound check is weak at 32 ports | The bound in the interface specification is about 16,400 slots at 32 ports; the worst waits measured by `promo_many_inputs` and `promo_beside_heavy` are 11 and 26 slots. |
+| The whole service bound is not proved | The interface specification derives the bound from four steps. `formal-diag-step` and `formal-class-rotation` prove the engine and issue steps by induction at 4 ports, and the promotion tests check every wait against the bound at 8 and 32 ports, but `formal-service-bound`, the bounded check of the whole bound at age limit 1, stays undecided at its first check (cycle 160): smtbmc with Yices ran 43 minutes on it, abc bmc3 27 and 21 minutes on two harnesses. Its depth of 161 cycles does not reach past the bound, so the target fails, and its planted fault `M121`, which fails the check in 428 s, is not counted as a kill. Even when decided, 200 cycles from reset would cover only cells that become head in slots 0 to 4. |
+| The promotion tests do not reach the old starvation pattern | With the diagonal taken out of a copy of the model, no promotion test exceeded the new bound (`promo_diag_pattern` waited at most 11 slots at 8 ports and 55 at 32), so traffic was not shown to drive the engines into the pattern that the diagonal removes. Only `promo_classes_one_pair` comes near the bound (126 of 133 slots at 32 ports). The tests keep the bound's conditions by their set-up (every class in the egress round robin, lone cells) and do not check credit eligibility directly. |
 | CI takes longer than its aims | The requirements aim at half an hour for a run with planted faults. `.ci/run` takes 62.9 minutes on two CPUs and 19.3 minutes on eight (see Continuous integration), under the 75-minute limit for two CPUs but over the aim. What was done: the 32-port build runs only the target runs and the tests that depend on the port count, planted faults run at the smallest size that catches them and share compiled objects through ccache, and the slow proofs and their faults run outside CI. No test, seed or planted fault was dropped and no target run shortened. |
 | The whole core at 8 ports meets the clock before placement by a thin margin | `make synth` (unit `emb_cioq_8p`) gives +96 ps on the slot phase register's fan-out to the bank macro addresses, which synthesis buffers as a chain of about 20 buffers before placement, with slews near 1 ns on the last two nets (maximum slew and capacitance are not checked). The layout flow would build a buffer tree, but the whole core is not laid out. Per-port registered copies of the phase decode would remove the path; Yosys merges plain copies of one register, so each copy would need its own toggling state. |
 | Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. |
