@@ -237,24 +237,26 @@ against the 384 MHz clock, setup at the slow corner and hold at the fast
 corner. Cells exclude fill and tap cells, and the power is the total at the
 slow corner.
 
-| Unit | Setup WNS (ps) | Setup TNS (ps) | Hold WNS (ps) | Utilization | Cells | RAM macros | DRC errors | Power (mW) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `emb_match_engine` (one of two) | 920.5 | 0 | 35.7 | 49% | 9,908 | 0 | 0 | 2.20 |
+| Unit | RTL | Setup WNS (ps) | Setup TNS (ps) | Hold WNS (ps) | Utilization | Cells | RAM macros | DRC errors | Power (mW) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `emb_rb_slice` (one slice) | 6f262d7 | 99.9 | 0 | 45.6 | 46% | 15,459 | 0 | 0 | 1.63 |
+| `emb_match_engine` (one of two) | before the diagonal | 920.5 | 0 | 35.7 | 49% | 9,908 | 0 | 0 | 2.20 |
 
-The other units have not been laid out. Their cell counts after the flow's
-own synthesis at 8 ports, which `make pnr` checks before it goes on, are
-below. Two are over the 40,000 cells that the flow stops at, because this
-machine routes about 60,000 cells in 18 GB of its 24 GB. The rest are within
-it but were not run, because a layout of about 10,000 cells took an hour and
-a half on the shared machine.
+The request slice was laid out on 2026-12-21 from commit 6f262d7, whose slice
+RTL is the current one but for assertions. The engine row was measured before
+the top-band diagonal was added and has to be laid out again. The other units
+have not been laid out yet. A layout of 15,000 cells took about 80 minutes on
+the shared machine, so one or two are started at a time. Their cell counts
+after the flow's own synthesis at 8 ports, which `make pnr` checks before it
+goes on, are below. The flow stops at 60,000 cells (`PNR_CELL_LIMIT`),
+because this machine routes about that many in 18 GB of its 24 GB.
 
 | Unit | Cells after synthesis | Status |
 | --- | --- | --- |
-| `emb_rb_slice` (one slice) | 15,149 | not run yet |
-| `emb_voq_buffer` | 26,833 and 40 macros | not run yet |
-| `emb_egress_buffer` | 44,099 and 6 macros | over the limit, not laid out |
+| `emb_voq_buffer` | 26,833 and 40 macros | routing |
+| `emb_egress_buffer` | 44,099 and 6 macros | not run yet |
 | `emb_crossbar` | 36,240 | not run yet |
-| `emb_mcast_sched` | 11,150 | not run yet |
+| `emb_mcast_sched` | 11,150 | first run stopped at pin placement (4,494 pins on a die sized for its cells), running again on a die sized for its pins |
 | `emb_rb_credit` | 11,952 | not run yet |
 | `emb_ingress_port` | 5,143 | not run yet |
 | `emb_egress_sched` | 22,735 | not run yet |
@@ -415,7 +417,7 @@ unhit point.
 | The whole core at 8 ports meets the clock before placement by a thin margin | `make synth` (unit `emb_cioq_8p`) gives +96 ps on the slot phase register's fan-out to the bank macro addresses, which synthesis buffers as a chain of about 20 buffers before placement, with slews near 1 ns on the last two nets (maximum slew and capacitance are not checked). The layout flow would build a buffer tree, but the whole core is not laid out. Per-port registered copies of the phase decode would remove the path; Yosys merges plain copies of one register, so each copy would need its own toggling state. |
 | Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. |
 | The whole core is not laid out | At 8 ports it is about 1.15 million cells with 336 RAM macros, and the machine used routes about 60,000 cells in 18 GB of its 24 GB, so `make pnr` lays out units on their own instead. |
-| Only the matching engine is laid out | `make pnr` has run `emb_match_engine` alone, which meets setup and hold with no DRC error. `emb_egress_buffer` (44,099 cells) and `emb_stats` (89,507 cells) are over the flow's 40,000-cell limit and need to be split or laid out at a reduced size. The other nine units are within the limit and have not been run. |
+| Most units are not laid out | `make pnr` has laid out `emb_rb_slice`, and `emb_match_engine` before the top-band diagonal; both meet setup and hold with no DRC error. The other units wait their turn, one or two at a time, because a layout of 15,000 cells takes over an hour here; `emb_stats` (89,507 cells) is over the 60,000 cells this machine can route. The Layout section gives each unit's state. |
 | No test looks at a cell with a bad CRC while it is allocated | Such a cell is allocated before its CRC result and released one cycle later, so it counts in `occ` and the free cells for one cycle. The reference model allocates and releases it as the interface specification states, and the model self-test checks both, but no top-level test checks its effect on `ingress_xoff_o`, its release in the first cycle of a flush, or a free-list error found at its allocation against the core. |
 | The 32-port coverage build did not finish | Its largest generated C++ file was still compiling after 54 minutes at two jobs on a shared machine, so the build was stopped and `make coverage` was run with `COVERAGE_32=0`. The coverage figures are from the 8-port and lean builds and the unit testbenches, the port toggles cover 8 ports, and the multicast fanout bins above 8 copies are missing. The 32-port run leaves out the four 20,000-slot target measurements, which the 8-port run keeps. |
 | Some functional bins are missing | Uncorrectable egress queue-memory errors cannot be run in lockstep, three credit bins are unreachable, and the output flush was not in the RTL that the coverage run measured, so the flush bins count the input flush only (see Coverage). |
