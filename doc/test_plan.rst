@@ -312,14 +312,34 @@ the clear of all 48 bits. No top-level test covers them.
 Planted faults
 --------------
 
-``dv/mutants/mutants.tsv`` holds one-line faults, deliberate test bugs.
-Thirty-seven of them were drawn by ``dv/mutants/draw.py`` with ``shuf`` over
-the logic lines of the units, half from control logic, each with an operator
-from a fixed list: 33 over every unit, and four (``M85`` to ``M88``) over the
-output flush unit ``emb_egress_flush`` when it was added (``--files``). The
-rest are the faults of the proofs (``M70`` to ``M72``, ``M77`` to ``M84``
-and ``M119`` to ``M121``), one or more per proof, each chosen to show that its
-proof can fail.
+``dv/mutants/mutants.tsv`` holds one-line faults. They are deliberate test
+bugs. ``dv/mutants/run.sh`` plants each one in a copy of the RTL to show that
+its test fails, and none of them is ever in the product. A row gives the file
+and line, the kind (control or datapath), the operator, the test that must
+catch the fault, the old and new text, and a waiver where one is written.
+
+``dv/mutants/draw.py`` draws the lines with ``shuf`` on a fixed random source
+and applies the first operator of a fixed list that fits each line. Half of
+every draw comes from control logic. The script skips declarations,
+assertions, checker signals and the lines between ```ifndef SYNTHESIS`` and
+```endif``. It finds the rows already in the table by their text, as
+``run.sh`` does, so a line that has moved is never drawn twice. Three draws
+were made, each committed before any of its rows was run:
+
+- ``M01`` to ``M33``, over every unit.
+- ``M85`` to ``M88``, over the output flush unit ``emb_egress_flush`` when it
+  was added (``--files``).
+- ``M89`` to ``M118``, 30 rows over the eleven files that had no rows or were
+  written after the first draw: ``emb_egress_buffer``, ``emb_egress_sched``,
+  ``emb_err_log``, ``emb_voq_flush``, ``emb_secded_enc``, ``emb_secded_dec``,
+  ``emb_voq_mcast_window``, ``emb_dequeue_seq``, ``emb_crossbar``,
+  ``emb_ingress_port`` and ``emb_rb_credit``. With ``--per-file 2`` the script
+  first takes one control and one datapath line from each file, then draws
+  the other eight across all eleven.
+
+The other rows (``M70`` to ``M72``, ``M77`` to ``M84`` and ``M119`` to
+``M121``) are the faults of the proofs, chosen by hand, one or more per
+proof, to show that each proof can fail.
 
 ``make mutants``, which CI runs, takes the rows whose test is a simulation
 target. It first runs each named test on the unchanged tree in place, reusing
@@ -327,20 +347,24 @@ the binaries that ``make test`` built, then applies each fault to its own
 copy of the tree and runs its test there. A fault runs at the smallest size
 that catches it: the 4-port unit testbench of its unit (``test-rb-p4``,
 ``test-engine-p4``, ``test-mcast-p4``, ``test-stats-p4``), the 64-cell input
-buffer with multicast and SECDED (``test-voq-cells64``), or, for a unit
-without a testbench of its own, ``test-top-mutant``, a list of top-level tests
-on the 8-port build, which ends with the egress queue-memory tests
-``ecc_single_egress_queue`` and ``output_flush_link``. That build keeps its modules apart (Verilator's
-``-fno-inline``) and compiles every file on its own, so ccache gives each copy
-the objects of every module it did not change, and a copy rebuilds in about
-20 to 30 seconds of CPU time instead of about 4 minutes. ``.ci/run`` puts the
-builds of ``make test`` in the same cache, and each copy builds inside its own
-tree, so that its paths relative to the tree match, and even the first copies
-find the unchanged modules there. Faults on the control
-block's configuration merge (``M26``, ``M28``) and shadow writes (``M02``)
-survive the statistics and control unit testbench and stay on the top level.
-``make mutants-formal`` runs the rows of the proofs the same way against their
-``formal-`` targets. It is outside CI, like the slow proofs.
+buffer with multicast and SECDED (``test-voq-cells64``), the SECDED library
+test (``test-secded``), or, for a unit without a testbench of its own,
+``test-top-mutant``, a list of top-level tests on the 8-port build. The list
+stops at the first test that fails, so a test at its end costs time only on
+the unchanged tree and for the faults that pass everything before it. It ends
+with the tests of the memory errors that the other tests do not plant
+(``ecc_single_egress_queue``, ``output_flush_link`` and ``ecc_single_input``).
+The 8-port build keeps its modules apart (Verilator's ``-fno-inline``) and
+compiles every file on its own, so ccache gives each copy the objects of
+every module it did not change, and a copy rebuilds in about 20 to 30 seconds
+of CPU time instead of about 4 minutes. ``.ci/run`` puts the builds of ``make
+test`` in the same cache, and each copy builds inside its own tree, so that
+its paths relative to the tree match, and even the first copies find the
+unchanged modules there. Faults on the control block's configuration merge
+(``M26``, ``M28``) and shadow writes (``M02``) survive the statistics and
+control unit testbench and stay on the top level. ``make mutants-formal``
+runs the rows of the proofs the same way against their ``formal-`` targets.
+It is outside CI, like the slow proofs.
 
 A test failure, a proof that fails or the testbench's cycle watchdog is a
 kill. A build error or a wall-clock time-out is not. A survivor with a proof
@@ -349,11 +373,115 @@ and at most two rows carry a written waiver. New rows are only ever appended
 by a later draw. When a file is split or edited, a row's file and line follow
 its unchanged text. A row whose text is gone (``M07``, ``M24`` and ``M29``,
 after the statistics, control and input buffer rewrites of the error path)
-stays in the table and is reported as ``line-gone``, and three rows (``M31``
-to ``M33``) were drawn to keep 30 faults in play. ``make mutants`` fails when
-fewer than 30 faults are in play, and a row whose file is missing from its
-copy fails rather than counting as ``line-gone``. Each copy's build is deleted
-once its test has run and only its log is kept.
+stays in the table and is reported as ``line-gone``. A row whose fault does
+not build stays too and is reported as ``no-build``. ``M90`` writes ``'0``
+to a field of an enumerated type, which Verilator rejects. Neither counts as
+in play. ``make mutants`` fails when fewer than 30 faults are in play, and a
+row whose file is missing from its copy fails rather than counting as
+``line-gone``. Each copy's build is deleted once its test has run and only
+its log is kept.
+
+Three rows of the third draw survived their first run, and each was closed
+as follows:
+
+- ``M92`` clears the start history of ``emb_egress_sched``, which only the
+  start spacing assertion reads. ``dv/mutants/equiv/M92.eqy`` removes the
+  assertions and proves the two schedulers equal.
+- ``M102`` clears the address that ``emb_voq_mcast_window`` reports with a
+  bitmap check. The input buffer testbench gained a scenario that flips one
+  bit of the stored bitmap of a multicast cell as it links, when its queue
+  has room in the window, and expects the corrected report of memory 3 with
+  the cell's bank, address and syndrome in the cycle after the link. The
+  testbench computes the syndrome with its own encoder.
+- ``M118`` clears the address that ``emb_dequeue_seq`` reports with a cell
+  row check. ``ecc_single_input`` reads it back from ``ERR_LOG`` and kills
+  it, so that test was added at the end of the top-level list.
+
+The table gives the result of every simulation row in one ``make mutants``
+run, made with the reference model and engine testbench that follow the
+top-band diagonal of the matching engines. Of the 67 rows, 63 are in play.
+59 are killed, two are proved equivalent by eqy
+(``M08``, which only changes when an engine assertion is checked, and
+``M92``), and two are waived as equivalent from reset, with their reasons in
+the table (``M03``, a reset value masked by the beat valid bit, and ``M31``, a
+reset value of a header field used only with its stage bit). Of the 30 rows of
+the third draw, 28 are killed, ``M92`` is equivalent and ``M90`` does not
+build.
+
+proof of ``M92`` takes about 4 minutes of one CPU, most of it in the
+partitions of the transmit row buffer.
+
+===== =========================== ======== ==================== =================
+Row   File                        Kind     Test                 Result
+===== =========================== ======== ==================== =================
+M01   ``emb_rb_slice.sv``         control  ``test-rb-p4``       killed
+M02   ``emb_ctrl.sv``             control  ``test-top-mutant``  killed
+M03   ``emb_dequeue_seq.sv``      control  ``test-top-mutant``  survived (waived)
+M04   ``emb_voq_mcast_window.sv`` control  ``test-voq-cells64`` killed
+M05   ``emb_crossbar.sv``         control  ``test-top-mutant``  killed
+M06   ``emb_stats.sv``            control  ``test-stats-p4``    killed
+M07   ``emb_ctrl.sv``             control  ``test-top-mutant``  line-gone
+M08   ``emb_match_engine.sv``     control  ``test-engine-p4``   equivalent
+M09   ``emb_stats.sv``            control  ``test-stats-p4``    killed
+M10   ``emb_rb_slice.sv``         control  ``test-rb-p4``       killed
+M11   ``emb_rb_credit.sv``        control  ``test-rb-p4``       killed
+M12   ``emb_match_engine.sv``     control  ``test-engine-p4``   killed
+M13   ``emb_match_engine.sv``     control  ``test-engine-p4``   killed
+M14   ``emb_stats.sv``            control  ``test-stats-p4``    killed
+M15   ``emb_cioq.sv``             control  ``test-top-mutant``  killed
+M16   ``emb_match_engine.sv``     datapath ``test-engine-p4``   killed
+M17   ``emb_voq_buffer.sv``       datapath ``test-voq-cells64`` killed
+M18   ``emb_voq_buffer.sv``       datapath ``test-voq-cells64`` killed
+M19   ``emb_ctrl.sv``             datapath ``test-stats-p4``    killed
+M20   ``emb_match_engine.sv``     datapath ``test-engine-p4``   killed
+M21   ``emb_voq_free_list.sv``    datapath ``test-voq-cells64`` killed
+M22   ``emb_match_engine.sv``     datapath ``test-engine-p4``   killed
+M23   ``emb_mcast_sched.sv``      datapath ``test-mcast-p4``    killed
+M24   ``emb_stats.sv``            datapath ``test-stats-p4``    line-gone
+M25   ``emb_cioq.sv``             datapath ``test-top-mutant``  killed
+M26   ``emb_ctrl.sv``             datapath ``test-top-mutant``  killed
+M27   ``emb_ctrl.sv``             datapath ``test-stats-p4``    killed
+M28   ``emb_ctrl.sv``             datapath ``test-top-mutant``  killed
+M29   ``emb_voq_buffer.sv``       datapath ``test-voq-cells64`` line-gone
+M30   ``emb_rb_slice.sv``         datapath ``test-rb-p4``       killed
+M31   ``emb_ingress_port.sv``     control  ``test-top-mutant``  survived (waived)
+M32   ``emb_match_engine.sv``     control  ``test-engine-p4``   killed
+M33   ``emb_rb_slice.sv``         datapath ``test-rb-p4``       killed
+M85   ``emb_egress_flush.sv``     control  ``test-top-mutant``  killed
+M86   ``emb_egress_flush.sv``     control  ``test-top-mutant``  killed
+M87   ``emb_egress_flush.sv``     datapath ``test-top-mutant``  killed
+M88   ``emb_egress_flush.sv``     datapath ``test-top-mutant``  killed
+M89   ``emb_egress_buffer.sv``    control  ``test-top-mutant``  killed
+M90   ``emb_egress_buffer.sv``    datapath ``test-top-mutant``  no-build
+M91   ``emb_egress_sched.sv``     control  ``test-top-mutant``  killed
+M92   ``emb_egress_sched.sv``     datapath ``test-top-mutant``  equivalent
+M93   ``emb_err_log.sv``          control  ``test-stats-p4``    killed
+M94   ``emb_err_log.sv``          datapath ``test-stats-p4``    killed
+M95   ``emb_voq_flush.sv``        control  ``test-voq-cells64`` killed
+M96   ``emb_voq_flush.sv``        datapath ``test-voq-cells64`` killed
+M97   ``lib/emb_secded_enc.sv``   control  ``test-secded``      killed
+M98   ``lib/emb_secded_enc.sv``   datapath ``test-secded``      killed
+M99   ``lib/emb_secded_dec.sv``   control  ``test-secded``      killed
+M100  ``lib/emb_secded_dec.sv``   datapath ``test-secded``      killed
+M101  ``emb_voq_mcast_window.sv`` control  ``test-voq-cells64`` killed
+M102  ``emb_voq_mcast_window.sv`` datapath ``test-voq-cells64`` killed
+M103  ``emb_dequeue_seq.sv``      control  ``test-top-mutant``  killed
+M104  ``emb_dequeue_seq.sv``      datapath ``test-top-mutant``  killed
+M105  ``emb_crossbar.sv``         control  ``test-top-mutant``  killed
+M106  ``emb_crossbar.sv``         datapath ``test-top-mutant``  killed
+M107  ``emb_ingress_port.sv``     control  ``test-top-mutant``  killed
+M108  ``emb_ingress_port.sv``     datapath ``test-top-mutant``  killed
+M109  ``emb_rb_credit.sv``        control  ``test-rb-p4``       killed
+M110  ``emb_rb_credit.sv``        datapath ``test-rb-p4``       killed
+M111  ``emb_ingress_port.sv``     control  ``test-top-mutant``  killed
+M112  ``emb_rb_credit.sv``        control  ``test-rb-p4``       killed
+M113  ``emb_ingress_port.sv``     control  ``test-top-mutant``  killed
+M114  ``emb_ingress_port.sv``     control  ``test-top-mutant``  killed
+M115  ``emb_ingress_port.sv``     datapath ``test-top-mutant``  killed
+M116  ``emb_egress_buffer.sv``    datapath ``test-top-mutant``  killed
+M117  ``emb_voq_flush.sv``        datapath ``test-voq-cells64`` killed
+M118  ``emb_dequeue_seq.sv``      datapath ``test-top-mutant``  killed
+===== =========================== ======== ==================== =================
 
 Memory protection tests
 -----------------------

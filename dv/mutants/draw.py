@@ -170,11 +170,11 @@ def main():
             if want is None:
                 want = args.per_file - sum(1 for row in drawn if row[0] == name)
             entries = [e for e in pool[kind] if e.split("\t", 1)[0] == name]
-            rows = pick(entries, want, random_file)
-            for row in rows:
+            picked = pick(entries, want, random_file)
+            for row in picked:
                 pool[kind].remove(f"{row[0]}\t{row[1]}\t{row[4]}")
-            drawn += [row + (kind,) for row in rows]
-            shares[kind] -= len(rows)
+            drawn += [row + (kind,) for row in picked]
+            shares[kind] -= len(picked)
 
     # Fill the count across all files, half from control logic and half from the datapath
     for kind in ("control", "datapath"):
