@@ -406,9 +406,7 @@ top-band diagonal of the matching engines. Of the 67 rows, 63 are in play.
 the table (``M03``, a reset value masked by the beat valid bit, and ``M31``, a
 reset value of a header field used only with its stage bit). Of the 30 rows of
 the third draw, 28 are killed, ``M92`` is equivalent and ``M90`` does not
-build.
-
-proof of ``M92`` takes about 4 minutes of one CPU, most of it in the
+build. The eqy proof of ``M92`` takes about 4 minutes of one CPU, most of it in the
 partitions of the transmit row buffer.
 
 ===== =========================== ======== ==================== =================
