@@ -1,11 +1,13 @@
 Embrun-CIOQ microarchitecture
 =============================
 
-This document describes the units inside the core and the signals between
-them. The behaviour at the ports and the cycle of every visible event are
-defined in the interface specification. Here ``y`` is the cycle of an issue
-step (phase 0 of a slot), ``t0`` the cycle in which beat 0 of a cell is
-accepted, and ``W`` the even cycle in which its last row is written.
+The core is built from per-port units (ingress port, input buffer, dequeue
+sequencer, egress buffer and egress scheduler) around one request builder, two
+matching engines, the crossbar, the control block and the statistics block.
+The behaviour at the ports and the cycle of every visible event are defined in
+the interface specification. Here ``y`` is the cycle of an issue step (phase 0
+of a slot), ``t0`` the cycle in which beat 0 of a cell is accepted, and ``W``
+the even cycle in which its last row is written.
 
 Units
 -----
@@ -23,14 +25,19 @@ Unit                      Instances Job
                                     banks, per-bank linked sublists, free lists, multicast
                                     queues, fanout RAMs, arrival stamps, pop, ingress
                                     pause, SECDED on its memories
+``emb_voq_free_list``     2N        Free list of one input bank, with its fill counter,
+                                    skid register and SECDED
 ``emb_voq_mcast_window``  N         Multicast window and refill, fanout RAM codec
 ``emb_voq_flush``         N         Queue-memory error report and the flush sequencer
 ``emb_dequeue_seq``       N         Transfer to pops and row reads, SECDED check, poison,
                                     cancellation in a flush, 512 to 256-bit gearbox onto
                                     the planes, multicast destination masks
-``emb_request_builder``   1         Committed state, bands, age promotion, credits,
-                                    request matrix, unicast issue step; holds the
+``emb_request_builder``   1         Holds the slices, the credit unit and the
                                     multicast scheduler
+``emb_rb_slice``          N         Committed state, bands and age promotion of one
+                                    input, its request row and unicast issue step
+``emb_rb_credit``         1         Egress credits per output, bank and class, credit
+                                    checks, issue increments and returns
 ``emb_mcast_sched``       1         Multicast step before each engine start, multicast
                                     issue
 ``emb_match_engine``      2         Banded request-grant-accept iterations, pointer moves
@@ -54,7 +61,9 @@ the register ``pause_q`` that samples ``egress_xoff_i`` for every user.
 Library blocks in ``rtl/lib``: ``emb_sram_sp`` (single-port SRAM, read data in
 the cycle after the read), ``emb_rf_1r1w`` (register file, read data in the
 cycle after the read), ``emb_rr_arbiter`` (first request at or above a pointer,
-with wrap-around), ``emb_fifo``, ``emb_crc32`` and ``emb_reset_sync``.
+with wrap-around), ``emb_fifo``, ``emb_crc32``, ``emb_reset_sync`` and the
+SECDED codec (``emb_secded_enc`` and ``emb_secded_dec``, see Memory
+protection).
 
 Ingress port and input buffer
 -----------------------------
@@ -143,8 +152,9 @@ sequencer pops the queue in ``y+1``, reads the head cell's rows from bank
 through the SECDED decoder into the check register and sends beat ``m`` of
 each cell on plane ``b`` (its bank) in cycle ``y+7+m``. Plane beats carry
 ``valid``, ``sop`` on beat 0, ``first`` on every beat of the head cell of a
-pair, ``poison`` (set on both beats of a row with an uncorrectable error), the class and a destination mask: one-hot
-for unicast, the copy set for a multicast transfer. A multicast transfer pops
+pair, ``poison`` (set on both beats of a row with an uncorrectable error),
+the class and a destination mask, which is one-hot for unicast and the copy
+set for a multicast transfer. A multicast transfer pops
 with a count of 1 and sets ``rd_last`` only when it carries the last copy, so
 the cell is freed once.
 
@@ -215,16 +225,15 @@ grant cycle the engine applies the second band to those pairs and to the pairs
 of its own previous result, then checks which bands still have a request
 between free ports, chooses the phase and grants. The snapshot is stored as
 one bit vector of inputs per output and band, so these steps are word-wide
-operations. The top level gives the
-request builder the matching of the engine whose parity is the current slot's,
-and the request builder's issue step runs in the issue cycle ``y`` and
-registers ``xfer`` for cycle ``y+1``.
+operations. The top level gives the request builder the matching of the engine
+whose parity is the current slot's, and the request builder's issue step runs
+in the issue cycle ``y`` and registers ``xfer`` for cycle ``y+1``.
 
-Age promotion sits in the request builder slices. Each queue has a 10-bit
-stamp and a sticky promoted bit beside its occupancy. The sweep compares the
-stamps of one class of all outputs per cycle in phases 0 to 3 (one subtract
-and compare per output and input) and skips the queue that the slot's issue
-moved, whose new stamp arrives from the buffer in cycle ``y+3``. Band-5 ties
+Age promotion sits in the request builder slices (``emb_rb_slice``). Each
+queue has a 10-bit stamp and a sticky promoted bit beside its occupancy. The
+sweep compares the stamps of one class of all outputs per cycle in phases 0
+to 3 (one subtract and compare per output and input) and skips the queue that
+the slot's issue moved, whose new stamp arrives from the buffer in cycle ``y+3``. Band-5 ties
 at issue use a class pointer per pair. The request side needs no pointer,
 because the bands it sends do not depend on which tied class is chosen.
 
@@ -236,7 +245,7 @@ load the run's diagonal, ``(j - d)`` for output ``j`` and ``(i + d)`` for input
 side loads the stored band-5 pointers, and after the first accept cycle the
 accept side does, each with the moves of the issue of that cycle applied. The
 arbiters therefore see a register on their pointer input in every iteration,
-as they did before the diagonal, and the stored pointer sets are unchanged.
+and the diagonal needs no stored pointers beyond the five band sets.
 
 The issue step also reports, per input, whether the matched pair still had a
 committed cell in any class. It is registered with ``xfer`` and the engine
@@ -281,9 +290,10 @@ the counts of a flush), framing drops and error counters 26 to 28. The output
 lane sums output drops of each class, from the drop credits of both banks and
 the counts of an output flush, and error counters 29 to 31. The sums are sized
 for the worst case in one frame (flush 12 bits, framing 5, output drops 8,
-errors 8) and their overflow is asserted. A valid bit per row makes a row never written read as zero, so reset
-needs no walk. A window read takes the register turn, returns the old value,
-writes zero and answers two cycles later, inside the six wait states.
+errors 8) and their overflow is asserted. A valid bit per row makes a row
+never written read as zero, so reset needs no walk. A window read takes the
+register turn, returns the old value, writes zero and answers two cycles
+later, inside the six wait states.
 
 Memory protection
 -----------------
@@ -421,10 +431,9 @@ Interrupts and error log
 The control block gathers the reports of four ports per group in the
 detection cycle, then picks the first group with an error in the next cycle,
 where ``IRQ_STATUS``, ``FLUSH_PORTS``, ``FLUSH_OUTPUTS`` and the log are
-written. A status bit is
-visible two cycles after its event, and ``irq_o`` and ``irq_fatal_o`` one
-cycle later. Status registers are written as ``(q & ~clear) | set``, so an
-event wins over a clear in the same cycle.
+written. A status bit is visible two cycles after its event, and ``irq_o``
+and ``irq_fatal_o`` one cycle later. Status registers are written as
+``(q & ~clear) | set``, so an event wins over a clear in the same cycle.
 
 Error injection in simulation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
