@@ -3,17 +3,24 @@ Design review findings
 
 The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they
-could show. A second reading of the plan added five cases (rows R1 to R5), the
-first latency measurement added one change to the engines (row L1), and the
-review of the multicast, age promotion, deficit round robin and statistics
-rules, before they were built, added rows R6 to R11, the review of the
-memory protection and flush rules added rows R12 to R16, the output flush
-added rows R17 to R19, the scheduler proofs added row P1, and the review of
-its fix, the top-band diagonal, added rows D1 to D3. The
-table gives each failing case, its severity, the fix in the design or the
-reason for none, and the test or run that covers it. Test names are those of
-``make test`` (top-level tests) and of the unit targets ``test-voq``,
-``test-rb`` and ``test-engine``.
+could show, and rows 1 to 12 come from that review. Later rows come from
+these sources:
+
+* R1 to R5, a second reading of the plan;
+* L1, the first latency measurement, which changed the engines;
+* R6 to R11, the review of the multicast, age promotion, deficit round robin
+  and statistics rules before they were built;
+* R12 to R16, the review of the memory protection and flush rules;
+* R17 to R19, the output flush;
+* P1, the scheduler proofs;
+* D1 to D3, the review of the top-band diagonal, which is the fix of P1.
+
+The table gives each failing case, its severity, the fix in the design or the
+reason for none, and the test or run that covers it. Top-level tests are
+named as ``tb_top --list`` prints them. Unit testbenches are named by their
+targets (``test-voq``, ``test-rb``, ``test-engine``, ``test-mcast``,
+``test-stats`` and the model self-test ``test-model``), with their scenes in
+parentheses, and proofs by their ``formal-`` targets.
 
 .. list-table::
    :header-rows: 1
