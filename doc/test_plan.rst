@@ -33,8 +33,9 @@ Running the tests
 -----------------
 
 ``make test-top`` builds the 32-port core with the testbench and the model
-into ``build/top`` and the same core at 8 ports into ``build/top/obj_8p``. Every
-test runs on the 8-port build, with results in ``build/top/8p``. The 32-port
+into ``build/top/obj`` and the same core at 8 ports into
+``build/top/obj_8p``. Every test runs on the 8-port build, with results in
+``build/top/8p``. The 32-port
 build runs the tests listed in ``TOP_32_TESTS`` (``dv/top/build.mk``), with
 results in ``build/top``, as many at a time as ``JOBS``. The core starts from
 random initial state (``+verilator+rand+reset+2``) with assertions on. Each
@@ -113,9 +114,10 @@ runs the tests listed in ``TOP_LEAN_TESTS`` on it, with results in
 every test prints them on its first line. ``make test-top-lean`` runs the lean
 build alone.
 
-``make test-top-model`` runs the same tests, for the 32-port and lean lists, with the model
-standing in for the core, so that the generators, the scoreboard and the model
-check each other before the RTL is available.
+``make test-top-model`` runs every test at 32 ports and the lean list on the
+lean build with the model standing in for the core, with results in
+``build/top/model-only`` and ``build/top/model-only-lean``. The generators,
+the scoreboard and the model then check each other without the RTL.
 
 A single test is run as ``tb_top --test NAME --seed N``. The options
 ``--slots``, ``--warmup``, ``--load``, ``--gap`` and ``--backpressure`` resize
@@ -177,12 +179,17 @@ reserve_raise            As above, then reserves raised to 16 and         No los
                          committed while class 0 holds the pool
 threshold_rewrite        70% load, thresholds, count and caps rewritten   Every matching equals the model's
                          and committed at random phases
-apb_registers            Reset values, field masks, strobes, commit       Values from the register table, active copy
-                         completing at phases 0, 3 and 7, unmapped and    changes exactly at the slot boundary, pslverr
-                         read-only accesses, access in cycle 0
+apb_registers            Reset values, field masks, strobes, commit       Values from the register table, error and
+                         completing at phases 0, 3 and 7, unmapped and    interrupt registers and ``BUILD.ECC_EN``
+                         read-only accesses, access in cycle 0            included. Active copy changes exactly at the
+                                                                          slot boundary. pslverr on unmapped addresses
+                                                                          and read-only registers (``DROP`` + 0x1C and
+                                                                          ``ERR_ADDR`` among them)
 apb_read_strobes         Reads of every register and statistics window    No register changes, no commit starts
                          word with every strobe set and all-ones data
 reset_under_load         Full load, reset mid-slot, traffic again         Every port ready and APB served in cycle 0
+power_up_reset           Reset from random initial state, then one cell   Outputs compared from the first cycle of the
+                         from every input                                 run, ``ID`` read in cycle 0
 mcast_broadcast          One multicast cell to every output               One copy on each output
 mcast_paused_output      A cell to outputs 2, 4 and 6 with class 1 paused Copies to 2 and 6 leave, the residue waits for
                          at output 4, then a cell to 2 and 6 behind it    the pause to end, the next cell waits behind it
@@ -239,8 +246,8 @@ stats_counters           50% uniform load, 10% multicast, drops of every  Sum of
                          kind, class 2 admission limited                  testbench's count for every counter, then zero
 stats_same_cycle         CRC drops on one port, the read placed from      Reads plus a final read equal the drops sent
                          eight cycles before to eight after each count
-stats_reads_in_traffic   As stats_counters with counters read at random   Sum of all reads plus a final read equals the
-                         during traffic                                   model's total and the testbench's count
+stats_reads_in_traffic   As stats_counters at 60% load, with counters     Sum of all reads plus a final read equals the
+                         read at random during traffic                    model's total and the testbench's count
 stats_reset              Full load with drops, reset with the core full   Every counter of every port reads zero
 stats_build_off          Eight cells                                      Counter readable with STATS_EN 1, pslverr on the
                                                                           statistics registers with STATS_EN 0
@@ -566,12 +573,13 @@ flush_fanout                Twelve cells keep the input's transfers busy,    Flu
 flush_free_list             1,088 cells through one input, then two          A probe allocation flushes the input. Counts,
                             flipped bits in every word of its bank 0 free    registers and log (memory 2) as in
                             list and single probe cells                      flush_full_load. ERR_ADDR is a list position
-irq_registers               CRC and framing drops with IRQ_ENABLE masks,     Reset values and masks of IRQ_STATUS, IRQ_ENABLE
-                            two corrected rows, a link-error flush           and FLUSH_PORTS. W1C, writes of 0 keep bits.
-                                                                             irq_o follows status and enable. OVERFLOW on
-                                                                             the second error, ERR_LOG cleared by 1 and not
-                                                                             by 0. irq_fatal_o follows FLUSH and its enable.
-                                                                             Without ECC_EN the error registers read 0
+irq_registers               CRC and framing drops with IRQ_ENABLE masks,     Reset values and masks of IRQ_STATUS, IRQ_ENABLE,
+                            two corrected rows, a link-error flush           FLUSH_PORTS and FLUSH_OUTPUTS. W1C, writes of 0
+                                                                             keep bits. irq_o follows status and enable.
+                                                                             OVERFLOW on the second error, ERR_LOG cleared by
+                                                                             1 and not by 0. irq_fatal_o follows FLUSH and
+                                                                             its enable. Without ECC_EN the error registers
+                                                                             and FLUSH_OUTPUTS read 0
 flush_reset                 60% load, a link-error flush, ``rst_ni``         Every port ready and FLUSH_PORTS, IRQ_STATUS and
                             asserted 1 to 6 cycles into the flush            ERR_LOG read 0 in the first cycle after reset.
                                                                              The input that was flushing delivers traffic
@@ -616,12 +624,6 @@ output_flush_reset          60% load, an egress link flush, ``rst_ni``       Eve
                             asserted 1 to 18 cycles into the flush           and ERR_LOG read 0 in the first cycle after
                                                                              reset. The output sends traffic, counters 20
                                                                              to 23 and 31 read 0, and the refill passes
-apb_registers (changed)     As before                                        BUILD.ECC_EN, reset values of the error and
-                                                                             interrupt registers and FLUSH_OUTPUTS,
-                                                                             DROP + 0x1C and ERR_ADDR read-only, new
-                                                                             unmapped addresses
-irq_registers (changed)     As before                                        FLUSH_OUTPUTS reset value and W1C, and 0 in the
-                                                                             build without ECC_EN
 =========================== ================================================ ==================================================
 
 The refill that ends the output flush tests checks the output's credits and
@@ -633,10 +635,10 @@ output holding every credit reaches. The test counts them from ``issue_xfer``
 and ``issue_mcast``, and all 156 cells must be delivered intact once the
 output starts again, which fails when a free list lost or repeated a cell.
 
-The build without multicast, statistics and SECDED runs ``irq_registers`` in
-addition to its earlier list, so its interrupt registers and the error
-registers that read 0 are covered. The other tests above need SECDED and are
-not in that list.
+The build without multicast, statistics and SECDED also runs
+``irq_registers``, so its interrupt registers and the error registers that
+read 0 are covered. The other tests above need SECDED and are not in its
+list.
 
 The reference model self-test (``make test-model``) adds directed cases worked
 by hand from the specification: two corrected rows of one cell (delivered at
