@@ -102,22 +102,22 @@ Clock, reset and slot timing
 ----------------------------
 
 ``rst_ni`` is asserted asynchronously and released through a two-stage
-synchronizer. The internal reset is asserted in every cycle in which
-``rst_ni`` is low, and in the two cycles after it. While the internal reset is
-asserted, ``s_axis_tready_o``, ``m_axis_tvalid_o`` and ``pready_o`` are low
-and ``ingress_xoff_o``, ``irq_o`` and ``irq_fatal_o`` are low. If ``rst_ni`` is low in cycle ``x-1``
-and high in cycles ``x`` and ``x+1``, the first cycle out of reset is
-``x+2``. This cycle is called cycle 0.
+synchronizer. The internal reset is asserted in every cycle in which ``rst_ni``
+is low, and in the two cycles after it. While the internal reset is asserted,
+``s_axis_tready_o``, ``m_axis_tvalid_o`` and ``pready_o`` are low and
+``ingress_xoff_o``, ``irq_o`` and ``irq_fatal_o`` are low. If ``rst_ni`` is low
+in cycle ``x-1`` and high in cycles ``x`` and ``x+1``, the first cycle out of
+reset is ``x+2``. This cycle is called cycle 0.
 
 From cycle 0 on, the core counts cycles. Cycle ``n`` is in slot ``n / 8`` at
 phase ``n % 8``. A slot boundary is the clock edge between phase 7 and phase 0.
 Every port accepts a beat and the APB accepts an access in cycle 0.
 
 A reset discards every cell in the core and returns every counter, queue,
-credit, pointer and register to its reset value. A cell being transmitted
-when reset is asserted is cut off, and ``m_axis_tvalid_o`` falls in the cycle
-in which ``rst_ni`` falls. ``egress_xoff_i`` sampled in reset is ignored, so
-the registered pause is 0 in cycle 0. The core has one clock domain and one reset.
+credit, pointer and register to its reset value. A cell being transmitted when
+reset is asserted is cut off, and ``m_axis_tvalid_o`` falls in the cycle in
+which ``rst_ni`` falls. ``egress_xoff_i`` sampled in reset is ignored, so the
+registered pause is 0 in cycle 0. The core has one clock domain and one reset.
 
 Throughout this document, "in cycle ``n``" refers to the value a register
 holds during cycle ``n``, and "at the end of cycle ``n``" to the clock edge
@@ -326,13 +326,13 @@ has no such bound.
 Eligibility
 ^^^^^^^^^^^
 
-Let ``P[j][c]`` be ``egress_xoff_i[j][c]`` registered: the value sampled at
-the end of cycle ``n-1`` is ``P`` in cycle ``n``. In every cycle of a flush
-of output ``j`` (see Output flush) every rule of this section takes
-``P[j][c]`` as high for every class ``c``, whatever ``egress_xoff_i`` holds.
-Class ``c`` of output ``j`` can take a credit in egress bank ``e`` when, with ``used[c]`` the credits of
-``(j, e, c)`` in use, ``R[c]`` the active ``credit_reserve`` of class ``c``,
-``pool = max(0, EGRESS_BANK_CELLS - sum R)`` and
+Let ``P[j][c]`` be ``egress_xoff_i[j][c]`` registered: the value sampled at the
+end of cycle ``n-1`` is ``P`` in cycle ``n``. In every cycle of a flush of
+output ``j`` (see Output flush) every rule of this section takes ``P[j][c]`` as
+high for every class ``c``, whatever ``egress_xoff_i`` holds. Class ``c`` of
+output ``j`` can take a credit in egress bank ``e`` when, with ``used[c]`` the
+credits of ``(j, e, c)`` in use, ``R[c]`` the active ``credit_reserve`` of
+class ``c``, ``pool = max(0, EGRESS_BANK_CELLS - sum R)`` and
 ``pool_used = sum over c of max(0, used[c] - R[c])``:
 
 * ``sum over c of used[c] < EGRESS_BANK_CELLS``, and
@@ -356,9 +356,10 @@ The request carries two bands:
 
 The request matrix is registered every cycle from the committed state of the
 cycle before. Only the value taken at a snapshot is defined, because stored
-bands may mix two threshold sets in phases 0 to 3 after a commit. The engine of slot ``S`` takes it at the end of cycle ``8S-1``,
-so its snapshot reflects every event of cycle ``8S-3`` or earlier and none
-later. The engine of slot 0 sees no request.
+bands may mix two threshold sets in phases 0 to 3 after a commit. The engine of
+slot ``S`` takes it at the end of cycle ``8S-1``, so its snapshot reflects
+every event of cycle ``8S-3`` or earlier and none later. The engine of slot 0
+sees no request.
 
 Matching engines
 ^^^^^^^^^^^^^^^^
@@ -414,10 +415,10 @@ Recorded moves are dropped for pairs that the issue finds drained. A pair
 ``(i, j)`` is drained when, in the issue cycle of the run's matching
 (``8S+16``), ``cocc`` of ``(i, j, c)`` is 0 for every class ``c``. At the end
 of cycle ``8S+17`` the moves of every other accepted pair are applied. A pair
-whose cells are paused or lack a credit at issue keeps its moves, so a pause
-of one class never holds an output's pointers in place. An iteration reads the pointers held in its own grant and accept
-cycles, so the engine's next run, which starts in cycle ``8S+16``, sees the
-moves from its second iteration on.
+whose cells are paused or lack a credit at issue keeps its moves, so a pause of
+one class never holds an output's pointers in place. An iteration reads the
+pointers held in its own grant and accept cycles, so the engine's next run,
+which starts in cycle ``8S+16``, sees the moves from its second iteration on.
 
 Each engine has its own grant pointer per output and accept pointer per input
 for each of the five bands, all reset to 0. When no phase is cut short by a
@@ -541,14 +542,14 @@ transfer that carries the cell's last copy removes it from its queue (end of
 keeps its queue non-empty for the bank rule.
 
 The issued cells leave their queue in the input buffer at the end of cycle
-``y+1``. A queue whose cells have all left counts as empty for the bank rule
-of a later allocation. The input rows are read in cycles ``y+3``, ``y+5``, ``y+7`` and ``y+9``, and
-each input buffer cell is freed at the end of ``y+9`` (its free cells and
-``occ[c]`` change then). The egress port receives the cell's beats on its
-plane in cycles ``y+9`` to ``y+16`` and writes its last row in cycle
-``y+18``. The cell is queued for transmission at the end of cycle ``y+19``.
-When both cells of a pair are queued in one cycle, the first-of-pair cell is
-queued ahead of the other.
+``y+1``. A queue whose cells have all left counts as empty for the bank rule of
+a later allocation. The input rows are read in cycles ``y+3``, ``y+5``, ``y+7``
+and ``y+9``, and each input buffer cell is freed at the end of ``y+9`` (its
+free cells and ``occ[c]`` change then). The egress port receives the cell's
+beats on its plane in cycles ``y+9`` to ``y+16`` and writes its last row in
+cycle ``y+18``. The cell is queued for transmission at the end of cycle
+``y+19``. When both cells of a pair are queued in one cycle, the first-of-pair
+cell is queued ahead of the other.
 
 Egress
 ------
@@ -677,12 +678,12 @@ Registers
 APB4, 32-bit registers, byte addresses. Accesses take two cycles (setup and
 access) with no wait state, except a read of the statistics window, which has
 exactly 6 (see Statistics). ``pready_o`` is high in every other access phase
-out of reset. An access to an unmapped address, or a write to a read-only register,
-completes with ``pslverr_o`` high and changes nothing. An address that is not
-a multiple of 4 is unmapped. Write strobes select bytes. A read ignores
-``pstrb_i`` and ``pwdata_i``. ``prdata_o`` is
-defined only in the access phase of a read, and is 0 on an error. Reads of shadow registers return the shadow value. ``pprot_i`` is
-ignored.
+out of reset. An access to an unmapped address, or a write to a read-only
+register, completes with ``pslverr_o`` high and changes nothing. An address
+that is not a multiple of 4 is unmapped. Write strobes select bytes. A read
+ignores ``pstrb_i`` and ``pwdata_i``. ``prdata_o`` is defined only in the
+access phase of a read, and is 0 on an error. Reads of shadow registers return
+the shadow value. ``pprot_i`` is ignored.
 
 =========== =================== ====== ============ ==========================================
 Address     Name                Access Reset        Fields
@@ -861,13 +862,13 @@ words                           cycle                             counter
 
 A held event waits at most 4 cycles for its turn, and the next event of the
 same kind comes at least 6 cycles later, so it is never overwritten. A sum
-collects at most 16 cycles of events, and at most two flushes of one input
-fall in that time, because a flush starts no sooner than 10 cycles after the
-one before. At most one flush of an output falls in that time, and no poison
-drop at that output comes within 16 cycles before its count, because the
-output queues no cell from ``E`` on. No sum can therefore overflow. The block asserts both. An event is in
-its counter by the end of the cycle 5 cycles after it for a held event, and
-17 cycles after it for a sum.
+collects at most 16 cycles of events, and at most two flushes of one input fall
+in that time, because a flush starts no sooner than 10 cycles after the one
+before. At most one flush of an output falls in that time, and no poison drop
+at that output comes within 16 cycles before its count, because the output
+queues no cell from ``E`` on. No sum can therefore overflow. The block asserts
+both. An event is in its counter by the end of the cycle 5 cycles after it for
+a held event, and 17 cycles after it for a sum.
 
 Reset clears a valid bit per row instead of walking the rows. A row is not
 read from the register file until it has been written, and a row never
@@ -915,14 +916,14 @@ With ``ECC_EN`` set, every memory that holds cells or queue structure stores
 each word with a SECDED code, and the word is checked whenever it is read for
 use. A single-bit error is corrected in flight and counted. What an
 uncorrectable error does depends on the memory. The stored word is never
-rewritten by a check, so a word with a lasting error is counted at every
-read. A cell bank row is read once for each transfer that moves its cell, and
-an egress row once for the cell's transmission. How often a queue word is
-read is left to the design, beyond once before each use of its value. A word
-whose value is not used is not checked. In particular the link word read at a
-pop that empties its sublist, and any word never written since reset, report
-nothing. With ``ECC_EN`` clear the memories hold the data alone, no error is ever
-reported, and every timing in this document is the same.
+rewritten by a check, so a word with a lasting error is counted at every read.
+A cell bank row is read once for each transfer that moves its cell, and an
+egress row once for the cell's transmission. How often a queue word is read is
+left to the design, beyond once before each use of its value. A word whose
+value is not used is not checked. In particular the link word read at a pop
+that empties its sublist, and any word never written since reset, report
+nothing. With ``ECC_EN`` clear the memories hold the data alone, no error is
+ever reported, and every timing in this document is the same.
 
 Protected memories
 ^^^^^^^^^^^^^^^^^^
@@ -1114,12 +1115,12 @@ Flushes that meet
 ^^^^^^^^^^^^^^^^^
 
 Two outputs. A flush of each output follows its own cycle ``E``, and the two
-sequences share no state. Each output counts its own held cells and resets its own
-credits. When both errors are found in one cycle, both flushes start in that
-cycle, both ``FLUSH_OUTPUTS`` bits are set, and the error log keeps one error
-by the rule for errors found at once, with ``OVERFLOW`` set. A multicast
-residue that names both outputs keeps both, and each copy is sent after its
-own output's flush.
+sequences share no state. Each output counts its own held cells and resets its
+own credits. When both errors are found in one cycle, both flushes start in
+that cycle, both ``FLUSH_OUTPUTS`` bits are set, and the error log keeps one
+error by the rule for errors found at once, with ``OVERFLOW`` set. A multicast
+residue that names both outputs keeps both, and each copy is sent after its own
+output's flush.
 
 An output and an input sending to it. The rules of Input flush for input
 ``i`` (first cycle ``D``) and of Output flush for output ``j`` (first cycle
@@ -1167,18 +1168,19 @@ Bit   Name                       Fatal  Set by
 ``IRQ_STATUS`` and ``IRQ_ENABLE`` in cycle ``n``, and ``irq_fatal_o`` likewise
 for the fatal bits. A status bit is set within 4 cycles of its event: the
 detection cycle of a memory error, ``D`` for an input flush, ``E`` for an
-output flush, and the counting cycle of a drop. The fatal bits are enabled at reset and the others are not.
+output flush, and the counting cycle of a drop. The fatal bits are enabled at
+reset and the others are not.
 
 Error log
 ^^^^^^^^^
 
 The error log keeps the first error found after it was last cleared, corrected
 or uncorrectable, in any memory: whether it was uncorrectable, the memory
-number, the port, the bank, the address and the syndrome. An error found
-while the log is valid sets ``OVERFLOW``. When several errors are found at
-once (in one cycle at the control block), the one with the lowest memory
-number is logged, then the lowest port, then bank 0, and ``OVERFLOW`` is set. Writing 1 to
-``ERR_LOG.VALID`` clears the whole log, ``OVERFLOW`` included, and an error
+number, the port, the bank, the address and the syndrome. An error found while
+the log is valid sets ``OVERFLOW``. When several errors are found at once (in
+one cycle at the control block), the one with the lowest memory number is
+logged, then the lowest port, then bank 0, and ``OVERFLOW`` is set. Writing 1
+to ``ERR_LOG.VALID`` clears the whole log, ``OVERFLOW`` included, and an error
 found in the same cycle is logged after the clear.
 
 =================== ==================================================================
