@@ -642,24 +642,24 @@ list.
 
 The reference model self-test (``make test-model``) adds directed cases worked
 by hand from the specification: two corrected rows of one cell (delivered at
-its zero-load time, counter 26, the log of the first with OVERFLOW, the W1C
-and ERR_LOG clears), a poisoned unicast cell (dropped at y+19, its credit seen
-by the snapshot of slot 8 with a class reserve of one), a poisoned multicast
-copy pair, an uncorrectable egress row (data as stored, ``tuser`` on beat 7
-only), flushes at D = y, y+1, y+2 and y+3 (nothing issued in D, cancellation
-with the credit back at y+2, completion at y+3, ``tready`` low in D+1 to D+8,
-flush drops from ``occ``, FLUSH_PORTS, IRQ_STATUS, ``irq_fatal_o``), a cell
-whose enqueue notice falls in the flush, a cell with a bad CRC released in
-cycle D, and no new flush before D+10. For the output flush it works a cell in
-flight at E (dropped at y+19, its credit first seen by the first snapshot
-after E+19), a poisoned cell in flight (an output flush drop counted at E+19,
-not a poison drop at y+19), a cell started before E and stalled past E+19 (sent in full, its
-credit never returned, so the next cell of its class waits for another
-return) beside a queued one (dropped at E+19 in its class), a multicast residue
-held by the fence, two outputs in one cycle, input and output flushes with
-D = E = y+1 and y+3 (each cell counted once, at the input or at the output),
-and a reset in the flush. A cell with a bad CRC raises the ingress pause for
-the one cycle it is allocated.
+its zero-load time, counter 26, the log of the first with OVERFLOW, the W1C and
+ERR_LOG clears), a poisoned unicast cell (dropped at y+19, its credit seen by
+the snapshot of slot 8 with a class reserve of one), a poisoned multicast copy
+pair, an uncorrectable egress row (data as stored, ``tuser`` on beat 7 only),
+flushes at D = y, y+1, y+2 and y+3 (nothing issued in D, cancellation with the
+credit back at y+2, completion at y+3, ``tready`` low in D+1 to D+8, flush
+drops from ``occ``, FLUSH_PORTS, IRQ_STATUS, ``irq_fatal_o``), a cell whose
+enqueue notice falls in the flush, a cell with a bad CRC released in cycle D,
+and no new flush before D+10. For the output flush it works a cell in flight at
+E (dropped at y+19, its credit first seen by the first snapshot after E+19), a
+poisoned cell in flight (an output flush drop counted at E+19, not a poison
+drop at y+19), a cell started before E and stalled past E+19 (sent in full, its
+credit never returned, so the next cell of its class waits for another return)
+beside a queued one (dropped at E+19 in its class), a multicast residue held by
+the fence, two outputs in one cycle, input and output flushes with D = E = y+1
+and y+3 (each cell counted once, at the input or at the output), and a reset in
+the flush. A cell with a bad CRC raises the ingress pause for the one cycle it
+is allocated.
 
 For the top-band diagonal the self-test works these cases at the engine: a run
 on diagonal 1 at 4 ports that matches a pair the reset pointers would pass
