@@ -1086,14 +1086,14 @@ formal-flush-hold   No flush starts in ``D+1`` to ``D+9`` or     abc pdr        
                     flush runs its stated cycles
 =================== ============================================ ================== ================ ======
 
-Run times and results are in the README. Each target also runs cover
-tasks, which show that the proofs reach a two-cell pop, a full bank, a
-freed input buffer cell, a pair at the egress, a poisoned drop, an input or
-output flush under way, both tracked cells leaving in order (in one pair
-and in two pops) and a crossbar beat copied to every output. The first
-input buffer cell can be freed in cycle 27 after reset, so a bounded check
-of the input buffer needs a depth of at least 29 to see the free list take
-a cell back.
+Run times and results are in the README, section "Formal proofs". Each target
+also runs cover tasks, which show that the proofs reach a two-cell pop, a full
+bank, a freed input buffer cell, a pair at the egress, a poisoned drop, an
+input or output flush under way, both tracked cells leaving in order (in one
+pair and in two pops) and a crossbar beat copied to every output. The first
+input buffer cell can be freed in cycle 27 after reset, so a bounded check of
+the input buffer needs a depth of at least 29 to see the free list take a cell
+back.
 
 The input buffer's conservation holds for every depth. It is proved by
 k-induction, with a base case and an induction step of 2 cycles, because
@@ -1138,8 +1138,8 @@ the zero word, and the outcome of every even-parity word with a syndrome
 syndrome and parity, which are exclusive-OR sums of the stored bits in the
 decoder, and it is argued from the RTL, not proved by the solver.
 
-Each proof has a planted fault in ``dv/mutants/mutants.tsv`` whose test is
-the proof's target, and ``make mutants-formal`` runs them with
-``dv/mutants/run.sh``. The README gives each row's result. A fault in the
-input buffer's counts makes its induction step fail, which fails the
-target like any other undecided proof.
+Each proof has a planted fault in ``dv/mutants/mutants.tsv`` whose test is the
+proof's target, and ``make mutants-formal`` runs them with
+``dv/mutants/run.sh``. The README gives each row's result in its section
+"Planted faults". A fault in the input buffer's counts makes its induction step
+fail, which fails the target like any other undecided proof.
