@@ -55,8 +55,10 @@ Unit                      Instances Job
 ========================= ========= ======================================================
 
 The top level holds the slot timer (``phase_q``, ``slot_q`` and the issue
-strobe in phase 0 of every slot from slot 2 on), the reset synchronizer and
-the register ``pause_q`` that samples ``egress_xoff_i`` for every user.
+strobe in phase 0 of every slot from slot 2 on), the diagonal counter
+``slot_diag_q`` (the slot number modulo ``NUM_PORTS``), the reset
+synchronizer and the register ``pause_q`` that samples ``egress_xoff_i`` for
+every user.
 
 Library blocks in ``rtl/lib``: ``emb_sram_sp`` (single-port SRAM, read data in
 the cycle after the read), ``emb_rf_1r1w`` (register file, read data in the
