@@ -16,7 +16,8 @@ Units
 Unit                      Instances Job
 ========================= ========= ======================================================
 ``emb_ctrl``              1         APB4 registers, shadow and active configuration, drop
-                                    counter reads, statistics window; holds the error log
+                                    counter reads and statistics window. Holds
+                                    ``emb_err_log``.
 ``emb_err_log``           1         Interrupt status and enables, flushed inputs and
                                     outputs, error log
 ``emb_ingress_port``      N         AXI4-Stream receive, framing, CRC-32 check, header
@@ -318,8 +319,9 @@ Input free list    on the returned cell             in the cycle after the fetch
 Fanout RAM         on the registered bitmap         on the RAM output when the cell enters the
                                                     window, or at a refill
 Egress cell bank   at row assembly                  between the check and transmit registers
-Egress link memory on the linked index              the entry of every class head in parallel;
-                                                    only the popped one is used and reported
+Egress link memory on the linked index              the entry of every class head in parallel,
+                                                    of which only the popped one is used and
+                                                    reported
 Egress free list   on the freed cell                on the way to the allocation that takes it
 ================== ================================ ==============================================
 
