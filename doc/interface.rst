@@ -66,7 +66,7 @@ Signal                    Dir   Width                 Description
 ========================= ===== ===================== =================================================
 
 ``m_axis_tuser_o`` is high only on beat 7 of a cell that was read from an
-egress bank with an uncorrectable error (see Memory protection).
+egress bank with an uncorrectable error (see Egress errors).
 
 Cell format
 -----------
