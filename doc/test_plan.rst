@@ -254,8 +254,8 @@ stats_build_off          Eight cells                                      Counte
 random_mcast_*           Uniform, nonuniform and bursty at 50%, 20%       Drains, counters agree, every copy delivered
                          multicast, gaps and backpressure, seeds 1 to 3
 random_*                 Uniform 50% and 100%, nonuniform 90%, bursty     Drains, counters agree
-                         90%, with backpressure and, but for uniform
-                         100%, gaps, seeds 1 to 3
+                         90%, with backpressure, with gaps except at
+                         uniform 100%, seeds 1 to 3
 target_*                 See below                                        Figures against the requirements
 ======================== ================================================ ===============================================
 
