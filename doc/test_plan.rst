@@ -26,8 +26,9 @@ A scoreboard written without the model checks the same run again:
 * egress beats stay stable until accepted, and ``tlast`` is on beat 7 only.
 
 A watchdog fails a test when a cell stays inside the core longer than its
-bound (20,000 cycles unless the test pauses an output) or when a run does not
-drain.
+bound or when a run does not drain. The bound is 20,000 cycles, 200,000 in the
+target and deficit round robin runs, and off in the tests that pause an
+output.
 
 Running the tests
 -----------------
