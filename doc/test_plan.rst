@@ -27,7 +27,7 @@ A scoreboard written without the model checks the same run again:
 
 A watchdog fails a test when a cell stays inside the core longer than its
 bound or when a run does not drain. The bound is 20,000 cycles, 200,000 in the
-target and deficit round robin runs, and off in the tests that pause an
+target and deficit round robin runs, and off in the tests that pause or stop an
 output.
 
 Running the tests
