@@ -303,7 +303,7 @@ parentheses, and proofs by their ``formal-`` targets.
        ``output_flush_mcast_residue``, ``output_flush_two``,
        ``output_input_flush``, ``output_flush_reset``, ``output_flush_drr``,
        ``test-rb`` (``output_fence``), ``test-stats``, ``formal-flush-hold``
-       (hold of ``E+1`` to ``E+19``), ``formal-conservation`` and
+       (hold of ``E+1`` to ``E+20``), ``formal-conservation`` and
        ``formal-order`` (flushes started by a bad free-list word)
    * - R18
      - A cell being transmitted when the output flush starts returns its

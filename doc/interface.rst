@@ -1101,9 +1101,11 @@ keeps running throughout.
    to counters 20 to 23 of output ``j`` (see Statistics). No credit is
    returned later for any cell issued to output ``j`` before ``E``.
 5. Errors found in the link memory and free lists of output ``j`` from ``E``
-   to ``E+19`` start no new flush. They are counted and logged and set no
+   to ``E+20`` start no new flush. They are counted and logged and set no
    status bit beyond those of the flush. A flush of an output therefore starts
-   no sooner than 20 cycles after the one before.
+   no sooner than 21 cycles after the one before. No queue word of the output
+   is read from ``E`` on, so only a word read in ``E-1`` or ``E-2`` can report
+   in this window.
 
 Every output flush sets ``IRQ_STATUS.OUTPUT_FLUSH`` and bit ``j`` of
 ``FLUSH_OUTPUTS``. As in ``IRQ_STATUS``, a ``FLUSH_OUTPUTS`` bit set and

@@ -1082,10 +1082,10 @@ formal-secded       Single errors corrected and flagged, double  smtbmc Bitwuzla
                     errors flagged with the data as stored, at
                     widths 512, 32, 19, 9, 8, 7, 6 and 4
 formal-flush-hold   No flush starts in ``D+1`` to ``D+9`` or     abc pdr            unbounded        ``M78``
-                    ``E+1`` to ``E+19``, a report outside
-                    ``D+1`` to ``D+9`` or ``E+1`` to ``E+20``
-                    starts one, every check is counted, and the
-                    flush runs its stated cycles
+                    ``E+1`` to ``E+20``, a report outside
+                    these windows starts one, every check is
+                    counted, and the flush runs its stated
+                    cycles
 =================== ============================================ ================== ================ ======
 
 Run times and results are in the README, section "Formal proofs". Each target

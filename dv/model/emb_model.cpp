@@ -818,10 +818,16 @@ struct Model::Impl {
     return start >= 0 && when >= start && when <= start + kFlushCycles + 1;
   }
 
-  // Output flush cycles E to E+19, which also start no new flush of the output
+  // Output flush cycles E to E+19
   bool output_flushing(int port, int64_t when) const {
     const int64_t start = egress[port].flush;
     return start >= 0 && when >= start && when < start + kOutputFlushCycles;
+  }
+
+  // Errors found from E to E+20 start no new flush of the output
+  bool output_flush_held(int port, int64_t when) const {
+    const int64_t start = egress[port].flush;
+    return start >= 0 && when >= start && when <= start + kOutputFlushCycles;
   }
 
   // Pauses as the scheduler sees them: every class of a flushing output is paused
@@ -937,7 +943,7 @@ struct Model::Impl {
     const uint32_t syndrome = secded::syndrome_of_flips(data_bits, error.flips);
     int bit = -1;
     const int kind = secded::classify(data_bits, syndrome, bit);
-    if (kind == 2 && !output_flushing(port, start + 2)) {
+    if (kind == 2 && !output_flush_held(port, start + 2)) {
       eg.link_due = start + 2;  // the flush counts and logs it
       return;
     }
@@ -2135,7 +2141,7 @@ struct Model::Impl {
     out.flush_start = flush_start_now;
     output_flush_start_now = 0;
     for (int p = 0; p < n; ++p) {
-      if (output_flush_request[p] && !output_flushing(p, now)) {
+      if (output_flush_request[p] && !output_flush_held(p, now)) {
         begin_output_flush(p, now);
       }
       output_flush_request[p] = false;
@@ -2524,7 +2530,7 @@ void Model::note_queue_error(int port, Memory memory, const WordError& error) {
 
 bool Model::start_output_flush(int output) {
   Impl& m = *impl_;
-  if (!m.params.ecc_en || output < 0 || output >= m.n || m.output_flushing(output, m.cycle)) {
+  if (!m.params.ecc_en || output < 0 || output >= m.n || m.output_flush_held(output, m.cycle)) {
     return false;
   }
   m.output_flush_request[output] = true;

@@ -10,7 +10,7 @@ cover: mode cover
 cover: depth 14
 output_prove: mode prove
 output_cover: mode cover
-output_cover: depth 24
+output_cover: depth 28
 timeout 600
 
 [engines]

@@ -108,8 +108,9 @@ module emb_output_flush_hold_formal
     input ecc_report_t queue_report_i
 );
 
-  // Cycles E+1 to E+19 of the last flush, then the first cycles after it
-  localparam int unsigned HOLD_CYCLES = OUTPUT_FLUSH_CYCLES - 1;
+  // Flush cycles E+1 to E+19, the hold E+1 to E+20, then the first cycles after it
+  localparam int unsigned FLUSH_LAST = OUTPUT_FLUSH_CYCLES - 1;
+  localparam int unsigned HOLD_CYCLES = OUTPUT_FLUSH_CYCLES;
   localparam int unsigned AGE_MAX = OUTPUT_FLUSH_CYCLES + 1;
 
   ecc_report_t queue_report;
@@ -165,16 +166,12 @@ module emb_output_flush_hold_formal
   logic in_flush;
 
   assign in_hold = (age_q >= 5'd1) && (32'(age_q) <= HOLD_CYCLES);
-  assign in_flush = flush_start || in_hold;
+  assign in_flush = flush_start || ((age_q >= 5'd1) && (32'(age_q) <= FLUSH_LAST));
 
-  // No report in E+1 to E+19 starts a flush, and a report starts one outside
-  // E+1 to E+20. A report in E+20 starts none, because the design holds one
-  // cycle longer than the rule; no queue word is read in a flush, so no
-  // report can fall there.
+  // No report in E+1 to E+20 starts a flush, and a report starts one outside
   a_no_start_in_hold: assert property (@(posedge clk_i) !rst_ni || !(flush_start && in_hold));
   a_start_outside_hold: assert property (@(posedge clk_i) !rst_ni ||
-      (flush_start == ((queue_report.uncorrectable != '0) && !in_hold &&
-                       (32'(age_q) != OUTPUT_FLUSH_CYCLES))));
+      (flush_start == ((queue_report.uncorrectable != '0) && !in_hold)));
 
   // Every check is reported two cycles after it, in the hold too
   a_report_kept: assert property (@(posedge clk_i) !rst_ni || (queue_report == report_past_q[1]));
@@ -182,7 +179,7 @@ module emb_output_flush_hold_formal
   // The flush runs E to E+19 and resets the output at the end of E+19
   a_flush_cycles: assert property (@(posedge clk_i) !rst_ni || (flush == in_flush));
   a_flush_reset: assert property (@(posedge clk_i) !rst_ni ||
-      (flush_reset == (32'(age_q) == HOLD_CYCLES)));
+      (flush_reset == (32'(age_q) == FLUSH_LAST)));
 
   // Reach a report held back in the last cycle of the hold
   c_report_at_hold_end: cover property (@(posedge clk_i)

@@ -402,8 +402,7 @@ unhit point.
 | --- | --- |
 | Output flush drops share counters 20 to 23 with poison drops | Each output keeps 11 counter rows and its counter frame has no free sum turn for four more, so the cells an output flush counts are added to the output drop counters of their class. Software tells the two apart only by `IRQ_STATUS.POISONED` and `IRQ_STATUS.OUTPUT_FLUSH`. |
 | The hold that keeps a second flush from starting in `D+1` to `D+9` is not exercised in simulation | No queue word is read from `D` to `D+8`, so no test can reach it without forcing a report. `formal-flush-hold` proves the hold and the report counts on the flush unit with free reports, and `emb_voq_flush` asserts both in every simulation. |
-| The hold that keeps a second output flush from starting in `E+1` to `E+19` is not exercised in simulation | No queue word of the output is read from `E` on, so only a second bad word read in `E-1` (reported in `E+1`) reaches it, and no test plants one. `formal-flush-hold` proves the hold on the output flush unit with free reports. |
-| An output flush report in `E+20` starts no flush | The specification starts a new flush for an error found from `E+20` on, but `emb_egress_flush` holds while the flush of the cycle before is on, which covers `E+20` too. No egress queue word is read in a flush, so no report can fall in `E+20`, and `formal-flush-hold` proves the design's window. |
+| The hold that keeps a second output flush from starting in `E+1` to `E+20` is not exercised in simulation | No queue word of the output is read from `E` on, so only a second bad word read in `E-1` (reported in `E+1`) reaches it, and no test plants one. `formal-flush-hold` proves the hold on the output flush unit with free reports. |
 | Conservation and order are proved to a depth, not unbounded, not every task has run to the end, and the input buffer's conservation depth stops before the first freed cell | `formal-conservation` checks 26 cycles of the input buffer and 40 of the egress buffer, `formal-order` 28 and 32. Neither abc pdr nor k-induction with lemmas on the bank alternation of cells not yet linked closed the input buffer in 15 minutes, and the egress buffer needs lemmas on its pipeline that were not written. The order proof of the input buffer runs without multicast, whose queue order is checked by `a_pop_in_order` in simulation. The Formal proofs table says which tasks passed. |
 | The 512-bit SECDED width is proved in steps | The solver proves clean words of any data and single and double errors of the zero word. The step to any data rests on the linearity of the syndrome and parity, argued from the decoder's exclusive-OR sums and not proved. |
 | `make formal` takes longer than the CI aim | The buffer proofs and `formal-valid-matching` take several minutes each on one core, and `formal-service-bound` runs to its one-hour limit, against about ten minutes on two cores for the whole set, so CI runs only the four fast proofs. |
