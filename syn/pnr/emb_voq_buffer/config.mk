@@ -12,3 +12,7 @@ export PLACE_DENSITY = 0.60
 # Cell banks and queue memories
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+
+# Let the legalizer move a buffer that repair placed in a blocked channel between
+# macros out of the macro rows, which are about 620 placement rows tall
+export DETAIL_PLACEMENT_ARGS = -max_displacement {1000 700}
