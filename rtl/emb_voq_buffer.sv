@@ -29,7 +29,7 @@ module emb_voq_buffer
     output logic                 alloc_bank_o,
     output logic [   CELL_W-1:0] alloc_addr_o,
 
-    // Release after a framing error
+    // Release of a cell dropped after allocation
     input logic               release_i,
     input logic               release_mcast_i,
     input logic               release_bank_i,
@@ -614,7 +614,7 @@ module emb_voq_buffer
   end
 
   if (NUM_PORTS < MAX_PORTS) begin : g_dest_unused
-    // Destinations beyond the built ports are zero and checked above
+    // Destination bits beyond the built ports are always zero
     logic dest_unused;
 
     assign dest_unused = ^alloc_dest_i[MAX_PORTS-1:NUM_PORTS];

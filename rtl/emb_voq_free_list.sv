@@ -232,8 +232,8 @@ module emb_voq_free_list
   logic corrected;
   logic uncorrectable;
 
-  // Encode each source ahead of the write select, because a release comes
-  // late in the cycle from the ingress header check
+  // Encode each source ahead of the write select, because the select waits
+  // for the allocation take, which comes late from the admission check
   emb_secded_enc #(
       .DATA_W(CELL_W),
       .ECC_EN(ECC_EN)

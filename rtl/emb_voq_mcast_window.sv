@@ -44,7 +44,7 @@ module emb_voq_mcast_window
 
     // Fanout RAMs
     output logic [    NUM_BANKS-1:0]                    fanout_we_o,
-    output logic [    NUM_BANKS-1:0][CELL_W-1:0]        fanout_waddr_o,
+    output logic [    NUM_BANKS-1:0][       CELL_W-1:0] fanout_waddr_o,
     output logic [FANOUT_CODE_W-1:0]                    fanout_wcode_o,
     output logic [    NUM_BANKS-1:0]                    fanout_re_o,
     output logic [    NUM_BANKS-1:0][       CELL_W-1:0] fanout_raddr_o,
@@ -146,7 +146,7 @@ module emb_voq_mcast_window
       .code_o(fanout_wcode_o)
   );
 
-  // The write leaves the admission path; the bitmap is first read at the cell's last row
+  // Register the write to keep it off the admission path. The first read is at the last row.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fanout_we_q <= '0;
