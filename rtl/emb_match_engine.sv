@@ -41,7 +41,7 @@ module emb_match_engine
   localparam logic [CAP_W-1:0] CAP_MAX = CAP_W'(MAX_ITER);
   localparam int unsigned TOP = NUM_BANDS - 1;
 
-  // Port vectors are indexed by input; band vectors by band minus one
+  // Port vectors are indexed by input, band vectors by band minus one
   typedef logic [NUM_PORTS-1:0] port_vec_t;
   typedef port_vec_t [NUM_PORTS-1:0] column_set_t;
   typedef logic [NUM_BANDS-1:0] band_vec_t;
@@ -823,6 +823,7 @@ module emb_match_engine
   // Diagonal pairs of the run with a top-band request between ports that the multicast step
   // left free, and not held by the own previous result or the other engine's matching
   logic [IDX_W-1:0] diag_q;
+  logic [NUM_PORTS-1:0][IDX_W-1:0] diag_output;
   port_vec_t diag_due_q;
   logic diag_step_ok;
 
@@ -834,15 +835,20 @@ module emb_match_engine
     end
   end
 
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      diag_output[i] = port_plus(IDX_W'(i), diag_q);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       diag_due_q <= '0;
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
         diag_due_q[i] <= (run_cycle == '0) && run_valid_q && !taken_input_q[i]
-            && !taken_output_q[port_plus(IDX_W'(i), diag_q)]
-            && snap_ge_q[TOP][port_plus(IDX_W'(i), diag_q)][i]
-            && !second_column[port_plus(IDX_W'(i), diag_q)][i];
+            && !taken_output_q[diag_output[i]] && snap_ge_q[TOP][diag_output[i]][i]
+            && !second_column[diag_output[i]][i];
       end
     end
   end
@@ -851,7 +857,7 @@ module emb_match_engine
   always_comb begin
     diag_step_ok = 1'b1;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      if (diag_due_q[i] && !(accept_valid[i] && (accept_index[i] == port_plus(IDX_W'(i), diag_q)))) begin
+      if (diag_due_q[i] && !(accept_valid[i] && (accept_index[i] == diag_output[i]))) begin
         diag_step_ok = 1'b0;
       end
     end
