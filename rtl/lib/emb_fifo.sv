@@ -3,26 +3,26 @@
 `include "emb_assert.svh"
 
 module emb_fifo #(
-  parameter int unsigned DEPTH = 16,
-  parameter int unsigned WIDTH = 32,
-  localparam int unsigned PTR_W = $clog2(DEPTH),
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH   = 16,
+    parameter  int unsigned WIDTH   = 32,
+    localparam int unsigned PTR_W   = $clog2(DEPTH),
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic               clk_i,
-  input  logic               rst_ni,
-  input  logic               clear_i,
-  input  logic               push_i,
-  input  logic [WIDTH-1:0]   push_data_i,
-  input  logic               pop_i,
-  output logic [WIDTH-1:0]   pop_data_o,
-  output logic               empty_o,
-  output logic               full_o,
-  output logic [COUNT_W-1:0] count_o
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               clear_i,
+    input  logic               push_i,
+    input  logic [  WIDTH-1:0] push_data_i,
+    input  logic               pop_i,
+    output logic [  WIDTH-1:0] pop_data_o,
+    output logic               empty_o,
+    output logic               full_o,
+    output logic [COUNT_W-1:0] count_o
 );
 
-  logic [WIDTH-1:0]   mem_q [DEPTH]  /* verilator public_flat_rw */;
-  logic [PTR_W-1:0]   read_ptr_q;
-  logic [PTR_W-1:0]   write_ptr_q;
+  logic [WIDTH-1:0] mem_q[DEPTH]  /* verilator public_flat_rw */;
+  logic [PTR_W-1:0] read_ptr_q;
+  logic [PTR_W-1:0] write_ptr_q;
   logic [COUNT_W-1:0] count_q;
 
   // Pointers and count
@@ -58,7 +58,7 @@ module emb_fifo #(
   assign full_o = (32'(count_q) == DEPTH);
   assign count_o = count_q;
 
-// Handshake rules
+  // Handshake rules
   `EMB_ASSERT(a_no_overflow, full_o && !clear_i |-> !push_i || pop_i)
   `EMB_ASSERT(a_no_underflow, empty_o && !clear_i |-> !pop_i)
 

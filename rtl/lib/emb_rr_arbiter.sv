@@ -3,14 +3,14 @@
 `include "emb_assert.svh"
 
 module emb_rr_arbiter #(
-  parameter int unsigned WIDTH = 32,
-  localparam int unsigned IDX_W = (WIDTH > 1) ? $clog2(WIDTH) : 1
+    parameter  int unsigned WIDTH = 32,
+    localparam int unsigned IDX_W = (WIDTH > 1) ? $clog2(WIDTH) : 1
 ) (
-  input  logic [WIDTH-1:0] request_i,
-  input  logic [IDX_W-1:0] pointer_i,
-  output logic             grant_valid_o,
-  output logic [IDX_W-1:0] grant_index_o,
-  output logic [WIDTH-1:0] grant_onehot_o
+    input  logic [WIDTH-1:0] request_i,
+    input  logic [IDX_W-1:0] pointer_i,
+    output logic             grant_valid_o,
+    output logic [IDX_W-1:0] grant_index_o,
+    output logic [WIDTH-1:0] grant_onehot_o
 );
 
   logic [WIDTH-1:0] upper_mask;
@@ -42,7 +42,7 @@ module emb_rr_arbiter #(
     end
   end
 
-// One winner, and only a requester
+  // One winner, and only a requester
   always_comb begin
     `EMB_ASSERT_COMB(a_onehot, $onehot0(grant_onehot_o))
     `EMB_ASSERT_COMB(a_requester, (grant_onehot_o & ~request_i) == '0)
