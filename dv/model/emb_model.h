@@ -164,7 +164,7 @@ struct CellEvent {
   Drop drop = Drop::kCrc;     // for kDropped
   uint64_t id = 0;            // order of acceptance over the whole run
   bool multicast = false;
-  uint32_t dest_map = 0;      // multicast destinations; output is then the lowest one
+  uint32_t dest_map = 0;      // multicast destinations, with output set to the lowest one
   uint32_t issued_lost = 0;
 };
 
@@ -179,7 +179,7 @@ class Model {
   // Events since the last call, oldest first
   std::vector<CellEvent> take_events();
 
-  // Cycles since reset ended; -1 while in reset
+  // Cycles since reset ended, or -1 while in reset
   int64_t now() const;
 
   // Total of one statistics counter since reset, never cleared by reads
@@ -193,7 +193,7 @@ class Model {
   //               the same bank is already linked, so the entry is written
   //   fanout      the multicast cell is allocated and not yet linked
   //   egress link the copy is queued at that output with the next copy of its class queue behind
-  //               it; the entry is read when the copy is started, and an uncorrectable one must
+  //               it. The entry is read when the copy is started, and an uncorrectable one must
   //               start a flush of the output by two cycles later (see output_flush_due)
   // The model decides when each word is read and reports every read as the specification says.
   bool inject_cell_error(uint64_t id, int row, const WordError& error);
@@ -217,11 +217,11 @@ class Model {
   // without the core and stands in for it
   void report_read(int port, Memory memory, const WordError& error);
 
-  // A flush of the input starts in the next cycle() call (cycle D); false from D to D+9 of a flush
+  // A flush of the input starts in the next cycle() call (cycle D). False from D to D+9 of a flush
   // of it, because errors found then start no new flush
   bool start_flush(int input);
 
-  // A flush of the output starts in the next cycle() call (cycle E); false from E to E+19 of a
+  // A flush of the output starts in the next cycle() call (cycle E). False from E to E+19 of a
   // flush of it
   bool start_output_flush(int output);
 

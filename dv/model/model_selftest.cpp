@@ -1370,8 +1370,8 @@ void test_output_flush() {
   check(two.model.stat_count(5, kStatOutputQueueError) == 1 && two.model.stat_count(6, kStatOutputQueueError) == 1,
         "each output counts its own word");
 
-  // An input flush in the flush of the output it sends to: D = E = y+1 cancels the transfer, which
-  // is counted at the input only; D = E = y+3 lets it arrive, counted at the output only
+  // An input flush in the flush of the output it sends to. D = E = y+1 cancels the transfer, which
+  // is counted at the input only, and D = E = y+3 lets it arrive, counted at the output only
   for (int offset : {1, 3}) {
     Bench meet;
     credit_one(meet);

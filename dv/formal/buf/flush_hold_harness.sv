@@ -169,7 +169,7 @@ module emb_output_flush_hold_formal
 
   // No report in E+1 to E+19 starts a flush, and a report starts one outside
   // E+1 to E+20. A report in E+20 starts none, because the design holds one
-  // cycle longer than the rule; no queue word is read in a flush, so no
+  // cycle longer than the rule. No queue word is read in a flush, so no
   // report can fall there.
   a_no_start_in_hold: assert property (@(posedge clk_i) !rst_ni || !(flush_start && in_hold));
   a_start_outside_hold: assert property (@(posedge clk_i) !rst_ni ||

@@ -181,7 +181,7 @@ class Model {
     }
   }
 
-  // Apply one cycle of events; returns the issue result when issuing
+  // Apply one cycle of events and return the issue result when issuing
   std::vector<Xfer> step(const Inputs& in) {
     std::vector<Xfer> xfer(ports_);
     std::vector<int> delta_used(ports_ * kBanks * kClasses, 0);

@@ -825,7 +825,7 @@ bool test_clear_on_head_change(Bench& b) {
   int promoted_at = first_top_slot(b, 0, j, 30);
   b.expect(promoted_at == first_slot + limit, "first head promoted at the limit");
 
-  // A pair leaves; the sweep must not use the old stamp before the buffer sends the new one
+  // A pair leaves, and the sweep must not use the old stamp before the buffer sends the new one
   b.run_slots(1);
   auto x = b.issue(single_match(0, j));
   b.expect(x[0].count == 2 && x[0].cls == 1, "pair moves");
@@ -951,7 +951,7 @@ bool test_rewrite_promoted(Bench& b, std::mt19937_64& rng) {
       for (int c = 0; c < 4; c++) promoted_before += b.model().promoted(i, j, c);
   b.expect(promoted_before > 0, "some queues promoted before the rewrite");
 
-  // Raise thresholds and the age limit; set bits stay, then lower everything
+  // Raise thresholds and the age limit, keep the set bits, then lower everything
   commit(b, config(4, {3, 6, 9, 12}, {8, 8, 8, 8}, 500));
   traffic(12);
   commit(b, config(1, {1, 8, 8, 8}, {8, 8, 8, 8}, 2));

@@ -212,7 +212,7 @@ class Tb {
     }
   }
 
-  // Hold reset for a few cycles; cycle 0 is the first one out of reset
+  // Hold reset for a few cycles and count cycle 0 as the first one out of reset
   void reset(int cycles) {
     dut_->rst_ni = 0;
     idle_inputs();

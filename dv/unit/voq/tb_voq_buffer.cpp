@@ -383,7 +383,7 @@ class Testbench {
     dut_->rd_cls_i = 0;
   }
 
-  // Hold reset for two cycles; the cycle after is cycle 0
+  // Hold reset for two cycles and count the cycle after as cycle 0
   void do_reset() {
     clear_inputs();
     dut_->slot_i = 0;
@@ -1051,7 +1051,7 @@ class Testbench {
         stats.hazards++;
       }
       if (pop_mcast) {
-        // A copy reads the head cell; the last one also takes it off the queue and frees it
+        // A copy reads the head cell, and the last one also takes it off the queue and frees it
         Cell* cell = linked.front();
         cell->copies_left--;
         for (int row = 0; row < 4; row++) {
