@@ -1,4 +1,4 @@
-# SECDED library test at the widths the core uses
+# SECDED library test at the widths of the 32-port core, and at 64 bits
 
 SECDED_BUILD := $(BUILD)/unit-secded
 SECDED_SRC := rtl/emb_pkg.sv rtl/lib/emb_secded_enc.sv rtl/lib/emb_secded_dec.sv dv/unit/secded/tb_secded.sv
