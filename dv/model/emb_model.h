@@ -28,7 +28,7 @@ struct ModelParams {
 // Protected memories, numbered as the error log gives them
 enum class Memory { kCell, kLink, kFree, kFanout, kEgressCell, kEgressLink, kEgressFree };
 
-// SECDED code of the interface specification: a word of n data bits is stored as {P, C, D}
+// SECDED code of the interface specification, Code. A word of n data bits is stored as {P, C, D}.
 namespace secded {
 int hamming_bits(int data_bits);                      // r
 int stored_bits(int data_bits);                       // n + r + 1

@@ -34,8 +34,9 @@ constexpr int kBanks = 2;
 constexpr int kIndices = 32;
 constexpr int kWaitStates = 6;
 
-// Read and event race, from the interface specification: an event this many cycles before the
-// access phase is always in the value read, and one this many cycles after it never is
+// Read and event race, from the interface specification, Reading a counter. An event this many
+// cycles before the access phase is always in the value read, and one this many cycles after it
+// never is.
 constexpr int kIncludeDelayHeld = 4;
 constexpr int kExcludeDelayHeld = 0;
 constexpr int kIncludeDelaySummed = 16;
@@ -44,7 +45,7 @@ constexpr int kExcludeDelaySummed = 2;
 // Interrupt status is set within this many cycles of its event
 constexpr int kStatusDelay = 4;
 
-// Register map, from the interface specification
+// Register map, from the interface specification, Registers
 constexpr uint16_t kIdAddr = 0x000;
 constexpr uint16_t kCtrlAddr = 0x008;
 constexpr uint16_t kBuildAddr = 0x004;
