@@ -598,9 +598,9 @@ module emb_voq_buffer
     end
   end else begin : g_no_mcast
     // Multicast inputs are never driven in a build without multicast
-    logic mcast_unused;
+    logic unused_mcast;
 
-    assign mcast_unused = ^{alloc_mcast_i, alloc_dest_i, release_mcast_i, row_mcast_i,
+    assign unused_mcast = ^{alloc_mcast_i, alloc_dest_i, release_mcast_i, row_mcast_i,
                             pop_mcast_i, pop_last_i};
     assign refill_link_read = '0;
     assign refill_link_used = '0;
@@ -615,9 +615,9 @@ module emb_voq_buffer
 
   if (NUM_PORTS < MAX_PORTS) begin : g_dest_unused
     // Destination bits beyond the built ports are always zero
-    logic dest_unused;
+    logic unused_dest;
 
-    assign dest_unused = ^alloc_dest_i[MAX_PORTS-1:NUM_PORTS];
+    assign unused_dest = ^alloc_dest_i[MAX_PORTS-1:NUM_PORTS];
   end
 
   // Cell banks and free lists
@@ -725,8 +725,8 @@ module emb_voq_buffer
   assign flush_count_o = '{valid: flush_reset, count: occ_q};
 
   // Scheduling fields of the configuration and the upper slot bits are not used here
-  logic cfg_unused;
-  assign cfg_unused = ^{
+  logic unused_cfg;
+  assign unused_cfg = ^{
           cfg_i.thresh_count,
           cfg_i.thresh,
           cfg_i.band_cap,

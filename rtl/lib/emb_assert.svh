@@ -14,15 +14,10 @@
 `define EMB_ASSERT_COMB(name, expr) \
   name: assert (expr) else $error("assertion %s failed in %m", `"name`");
 
-// Cover point, counted by the coverage run
-`define EMB_COVER(name, prop, clk = clk_i, rst_n = rst_ni) \
-  name: cover property (@(posedge clk) disable iff (!(rst_n)) (prop));
-
 `else
 
 `define EMB_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni)
 `define EMB_ASSERT_COMB(name, expr)
-`define EMB_COVER(name, prop, clk = clk_i, rst_n = rst_ni)
 
 `endif
 
