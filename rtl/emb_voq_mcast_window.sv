@@ -146,7 +146,7 @@ module emb_voq_mcast_window
       .code_o(fanout_wcode_o)
   );
 
-  // Register the write to keep it off the admission path. The first read is at the last row.
+  // Keep the write off the admission path. The bitmap is first read at the cell's last row.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fanout_we_q <= '0;
