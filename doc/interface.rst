@@ -18,7 +18,8 @@ Parameters
 ================== ======= ====================================================
 Parameter          Default Meaning
 ================== ======= ====================================================
-``NUM_PORTS``      32      Ports. Shipped builds use 32 and 8, proofs use 4.
+``NUM_PORTS``      32      Ports, a power of two from 2 to 32. Shipped builds
+                           use 32 and 8, proofs use 4.
 ``VOQ_CELLS``      1024    Cells per input buffer, split evenly over two banks.
 ``EGRESS_CELLS``   128     Cells per egress buffer, split evenly over two banks.
 ``MCAST_EN``       1       Multicast queues, scheduler and replication.

@@ -51,8 +51,8 @@ module emb_cioq
 );
 
   // Supported sizes
-  if (NUM_PORTS < 2 || NUM_PORTS > MAX_PORTS) begin : g_bad_ports
-    $fatal(1, "emb_cioq: NUM_PORTS must be 2 to %0d", MAX_PORTS);
+  if (NUM_PORTS < 2 || NUM_PORTS > MAX_PORTS || (NUM_PORTS & (NUM_PORTS - 1)) != 0) begin : g_bad_ports
+    $fatal(1, "emb_cioq: NUM_PORTS must be a power of two from 2 to %0d", MAX_PORTS);
   end
 
   logic rst_n;

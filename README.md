@@ -112,7 +112,7 @@ make, g++ and, to speed up the mutant builds, ccache.
 
 | Parameter | Default | Meaning |
 | --- | --- | --- |
-| `NUM_PORTS` | 32 | Ports, 2 to 32 |
+| `NUM_PORTS` | 32 | Ports, a power of two from 2 to 32 |
 | `VOQ_CELLS` | 1024 | Cells per input buffer |
 | `EGRESS_CELLS` | 128 | Cells per egress buffer |
 | `MCAST_EN` | 1 | Multicast queues, scheduler and replication |
