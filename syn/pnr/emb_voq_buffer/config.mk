@@ -14,5 +14,5 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef $(PLATFORM_DIR
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 
 # Let the legalizer move a buffer that repair placed in a blocked channel between
-# macros out of the macro rows, which are about 620 placement rows tall
-export DETAIL_PLACEMENT_ARGS = -max_displacement {1000 700}
+# macros out of the band of macros, which is about 170 um tall (displacement in um)
+export DETAIL_PLACEMENT_ARGS = -max_displacement {20 200}
