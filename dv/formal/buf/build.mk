@@ -28,7 +28,7 @@ endef
 .PHONY: formal-conservation formal-order formal-secded formal-flush-hold
 
 formal-conservation: $(FORMAL_BUF_DEPS)
-	$(call formal_buf_run,conservation,input buffer unbounded by k-induction and egress buffer to 48 cycles)
+	$(call formal_buf_run,conservation,input and egress buffers unbounded by k-induction)
 
 formal-order: $(FORMAL_BUF_DEPS)
 	$(call formal_buf_run,order,input buffer to 32 cycles and egress buffer to 40 cycles and crossbar unbounded)

@@ -11,8 +11,8 @@ voq: mode prove
 voq: depth 2
 cover_voq: mode cover
 cover_voq: depth 30
-egress: mode bmc
-egress: depth 48
+egress: mode prove
+egress: depth 2
 cover_egress: mode cover
 cover_egress: depth 48
 timeout 3600

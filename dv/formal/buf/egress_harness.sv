@@ -255,6 +255,293 @@ module emb_egress_formal
         (free_count[0] + held_q[0] == COUNT_W'(BANK_CELLS)));
     a_conservation_1: assert property (@(posedge clk_i) !rst_ni ||
         (free_count[1] + held_q[1] == COUNT_W'(BANK_CELLS)));
+
+    // Lemmas for the induction, proved together with the property
+    localparam int unsigned PLACE_W = $clog2(EGRESS_CELLS);
+    localparam int unsigned FREE_CODE_W = ecc_code_width(CELL_W, ECC_EN);
+    localparam int unsigned LINK_CODE_W = ecc_code_width(INDEX_W, ECC_EN);
+    localparam int unsigned FREE_PTR_W = $clog2(BANK_CELLS);
+    localparam int unsigned FILL_W = $clog2(BANK_CELLS + 1);
+    localparam int unsigned FLUSH_STEP_W = $clog2(OUTPUT_FLUSH_CYCLES);
+
+    logic [FLUSH_STEP_W-1:0] flush_step;
+    logic pending;
+
+    assign flush_step = u_dut.u_flush.flush_step_q;
+    assign pending = (u_dut.u_flush.report_q.uncorrectable != '0) && !flush;
+
+    // Code words of every cell index
+    logic [BANK_CELLS-1:0][FREE_CODE_W-1:0] free_code;
+    logic [EGRESS_CELLS-1:0][LINK_CODE_W-1:0] link_code;
+
+    for (genvar number = 0; number < BANK_CELLS; number++) begin : g_free_code
+      emb_secded_enc #(
+          .DATA_W(CELL_W),
+          .ECC_EN(ECC_EN)
+      ) u_enc (
+          .data_i(CELL_W'(number)),
+          .code_o(free_code[number])
+      );
+    end
+
+    for (genvar number = 0; number < EGRESS_CELLS; number++) begin : g_link_code
+      emb_secded_enc #(
+          .DATA_W(INDEX_W),
+          .ECC_EN(ECC_EN)
+      ) u_enc (
+          .data_i(INDEX_W'(number)),
+          .code_o(link_code[number])
+      );
+    end
+
+    // Class lists as the cells joined them: each listed cell's class and
+    // place from the head, following the buffer's links and starts
+    logic [EGRESS_CELLS-1:0] listed_q;
+    logic [EGRESS_CELLS-1:0] listed_d;
+    logic [EGRESS_CELLS-1:0][CLASS_W-1:0] listed_cls_q;
+    logic [EGRESS_CELLS-1:0][CLASS_W-1:0] listed_cls_d;
+    logic [EGRESS_CELLS-1:0][PLACE_W-1:0] place_q;
+    logic [EGRESS_CELLS-1:0][PLACE_W-1:0] place_d;
+    logic [NUM_CLASSES-1:0][PLACE_W-1:0] remain;
+
+    always_comb begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        remain[c] = PLACE_W'(u_dut.count_q[c]) - PLACE_W'(start && (start_cls_i == CLASS_W'(c)));
+      end
+      listed_d = listed_q;
+      listed_cls_d = listed_cls_q;
+      place_d = place_q;
+      for (int number = 0; number < EGRESS_CELLS; number++) begin
+        if (listed_q[number] && start && (listed_cls_q[number] == start_cls_i)) begin
+          if (place_q[number] == '0) begin
+            listed_d[number] = 1'b0;
+          end else begin
+            place_d[number] = place_q[number] - 1'b1;
+          end
+        end
+        if (u_dut.a_valid && (u_dut.a_index == INDEX_W'(number))) begin
+          listed_d[number] = 1'b1;
+          listed_cls_d[number] = u_dut.a_cls;
+          place_d[number] = remain[u_dut.a_cls];
+        end
+        if (u_dut.b_valid && (u_dut.b_index == INDEX_W'(number))) begin
+          listed_d[number] = 1'b1;
+          listed_cls_d[number] = u_dut.b_cls;
+          place_d[number] = remain[u_dut.b_cls] +
+              PLACE_W'(u_dut.a_valid && (u_dut.a_cls == u_dut.b_cls));
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        listed_q <= '0;
+        listed_cls_q <= '0;
+        place_q <= '0;
+      end else if (flush_reset) begin
+        listed_q <= '0;
+        listed_cls_q <= '0;
+        place_q <= '0;
+      end else begin
+        listed_q <= listed_d;
+        listed_cls_q <= listed_cls_d;
+        place_q <= place_d;
+      end
+    end
+
+    // Flush sequence and its fence
+    always_comb begin
+      if (rst_ni) begin
+        a_flush_edge: assert (!flush_start || (flush_step == '0));
+        a_flush_step: assert (32'(flush_step) < OUTPUT_FLUSH_CYCLES);
+        a_flush_age: assert ((flush_step == '0) || (5'(flush_step) == flush_age_q));
+        a_flush_report: assert ((flush_step == '0) ||
+                                (u_dut.u_flush.report_q.uncorrectable == '0));
+        a_flush_plain: assert (ECC_EN || !flush);
+        a_flush_read: assert ((start_gap_q == '0) || (flush_step == '0) ||
+                              (32'(start_gap_q) + 32'(flush_step) <= 7));
+      end
+    end
+
+    // Reads run in step with the start that began them
+    always_comb begin
+      if (rst_ni) begin
+        a_read_active: assert (u_dut.read_active_q == (start_gap_q != '0));
+        a_read_gap: assert (start_gap_q <= 4'd7);
+        a_read_step: assert ((start_gap_q == '0) ||
+                             ((u_dut.read_bank_q == start_bank_q) &&
+                              (phase_q[0] == start_gap_q[0]) &&
+                              (u_dut.read_row_q == ROW_IDX_W'((4'd8 - start_gap_q) >> 1))));
+      end
+    end
+
+    for (genvar p = 0; p < NUM_BANKS; p++) begin : g_plane_lemma
+      logic last_row;
+      logic reading;
+      logic [FREE_PTR_W-1:0] read_ptr;
+      logic [FREE_PTR_W-1:0] write_ptr;
+      logic [FILL_W-1:0] stored;
+      logic [COUNT_W-1:0] listed_here;
+      logic [BANK_CELLS-1:0] entry_ok;
+      logic [BANK_CELLS-1:0] placed_once;
+
+      assign last_row = u_dut.row_pending_q[p] && u_dut.row_last_q[p];
+      assign reading = u_dut.read_active_q && (u_dut.read_bank_q == 1'(p));
+      assign read_ptr = u_dut.g_plane[p].u_free_list.read_ptr_q;
+      assign write_ptr = u_dut.g_plane[p].u_free_list.write_ptr_q;
+      assign stored = u_dut.g_plane[p].u_free_list.count_q;
+
+      always_comb begin
+        listed_here = '0;
+        for (int number = 0; number < BANK_CELLS; number++) begin
+          listed_here = listed_here + COUNT_W'(listed_q[p*BANK_CELLS+number]);
+        end
+      end
+
+      // Each free list word is the code of a cell, and each cell of the bank
+      // is in exactly one place
+      always_comb begin
+        for (int number = 0; number < BANK_CELLS; number++) begin
+          logic [COUNT_W-1:0] found;
+          logic [CELL_W-1:0] cell_index;
+
+          cell_index = CELL_W'(number);
+          found = COUNT_W'(32'(u_dut.fill_q[p]) <= number);
+          for (int slot = 0; slot < BANK_CELLS; slot++) begin
+            found = found + COUNT_W'((slot < 32'(stored)) &&
+                (u_dut.g_plane[p].u_free_list.mem_q[FREE_PTR_W'(32'(read_ptr) + slot)] ==
+                 free_code[number]));
+          end
+          found = found + COUNT_W'(u_dut.open_q[p] && (u_dut.cell_q[p] == cell_index)) +
+              COUNT_W'(last_row && (u_dut.row_cell_q[p] == cell_index)) +
+              COUNT_W'(u_dut.link_valid_q[p] && (u_dut.link_cell_q[p] == cell_index)) +
+              COUNT_W'(u_dut.drop_free_q[p] && (u_dut.drop_cell_q[p] == cell_index)) +
+              COUNT_W'(listed_q[p*BANK_CELLS+number]) +
+              COUNT_W'(reading && (u_dut.read_cell_q == cell_index));
+          placed_once[number] = (found == COUNT_W'(1));
+        end
+        for (int slot = 0; slot < BANK_CELLS; slot++) begin
+          logic [FREE_CODE_W-1:0] word;
+
+          word = u_dut.g_plane[p].u_free_list.mem_q[FREE_PTR_W'(32'(read_ptr) + slot)];
+          entry_ok[slot] = (slot >= 32'(stored));
+          for (int number = 0; number < BANK_CELLS; number++) begin
+            entry_ok[slot] = entry_ok[slot] || (word == free_code[number]);
+          end
+        end
+      end
+
+      always_comb begin
+        if (rst_ni) begin
+          // Cell reception, rows and link stage in step with the slot
+          a_arrive_open: assert (arrive_q[p] == u_dut.open_q[p]);
+          a_arrive_beat: assert (beat_q[p] == u_dut.beat_count_q[p]);
+          a_arrive_phase: assert (!arrive_q[p] ||
+                                  ((beat_q[p] != '0) && (phase_q == PHASE_W'(beat_q[p]) + 1'b1)));
+          a_arrive_poison: assert (poisoned_q[p] == u_dut.cell_poison_q[p]);
+          a_row_early: assert (!arrive_q[p] || (beat_q[p] < 3'd2) ||
+                               (u_dut.row_pending_q[p] && !u_dut.row_last_q[p]));
+          a_row_middle: assert (!u_dut.row_pending_q[p] || u_dut.row_last_q[p] ||
+                                (arrive_q[p] && (phase_q != 3'd1) && (phase_q != 3'd2)));
+          a_row_last: assert (!last_row || (phase_q == 3'd1) || (phase_q == 3'd2));
+          a_link_phase: assert (!u_dut.link_valid_q[p] || (phase_q == 3'd3));
+          a_drop_due: assert (drop_due_q[p] == {
+              u_dut.drop_free_q[p],
+              u_dut.link_valid_q[p] && u_dut.link_poison_q[p],
+              last_row && u_dut.row_poison_q[p] && (phase_q == 3'd2),
+              last_row && u_dut.row_poison_q[p] && (phase_q == 3'd1)});
+          a_freed_push: assert (freed[p] == u_dut.free_push[p]);
+
+          // Credits and the free list's own counts
+          a_credit: assert ((credit_used_q[p] >= held_q[p] + COUNT_W'(freed_q[p])) &&
+                            (held_q[p] <= COUNT_W'(BANK_CELLS)));
+          a_fill_bound: assert (32'(u_dut.fill_q[p]) <= BANK_CELLS);
+          a_stored_bound: assert (32'(stored) <= BANK_CELLS);
+          a_free_pointers: assert (write_ptr == FREE_PTR_W'(read_ptr + stored));
+
+          // A flush ends its arrivals in time to reset an idle output
+          a_flush_arrive: assert ((flush_step == '0) || !arrive_q[p] ||
+                                  (32'(flush_step) <= 8 + 32'(beat_q[p])));
+          a_flush_last_row: assert ((flush_step == '0) || !last_row ||
+                                    (32'(flush_step) <= 15 + 32'(phase_q)));
+          a_flush_link: assert ((flush_step == '0) || !u_dut.link_valid_q[p] ||
+                                (32'(flush_step) <= 18));
+          a_flush_drop: assert ((flush_step == '0) || !u_dut.drop_free_q[p]);
+          a_flush_held: assert (!flush ||
+              (held_q[p] >= COUNT_W'(reading) + COUNT_W'(u_dut.drop_free_q[p])));
+
+          // Outside a flush every held cell is somewhere in the buffer
+          a_held: assert (flush || (held_q[p] == COUNT_W'(u_dut.open_q[p]) + COUNT_W'(last_row) +
+              COUNT_W'(u_dut.link_valid_q[p]) + COUNT_W'(u_dut.drop_free_q[p]) +
+              COUNT_W'(u_dut.queued_q[p]) + COUNT_W'(reading)));
+          a_listed_bank: assert (flush || (listed_here == COUNT_W'(u_dut.queued_q[p])));
+
+          // Each cell is in one place outside a flush. A bad free list word
+          // can give out a cell in use, so the cycle after it is left out.
+          a_free_words: assert (flush || (entry_ok == '1));
+          a_placed_once: assert (flush || pending || (placed_once == '1));
+        end
+      end
+    end
+
+    // Class lists: count, head, tail and each link word follow the places
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class_lemma
+      logic [COUNT_W-1:0] members;
+      logic [INDEX_W-1:0] head;
+      logic [INDEX_W-1:0] tail;
+      logic [COUNT_W-1:0] count;
+
+      assign head = u_dut.head_q[c];
+      assign tail = u_dut.tail_q[c];
+      assign count = COUNT_W'(u_dut.count_q[c]);
+
+      always_comb begin
+        members = '0;
+        for (int number = 0; number < EGRESS_CELLS; number++) begin
+          members = members + COUNT_W'(listed_q[number] && (listed_cls_q[number] == CLASS_W'(c)));
+        end
+      end
+
+      always_comb begin
+        if (rst_ni && !flush) begin
+          a_list_count: assert (members == count);
+          a_list_valid: assert (u_dut.queue_valid_q[c] == (count != '0));
+          a_list_ends: assert ((count == '0) ||
+              (listed_q[head] && (listed_cls_q[head] == CLASS_W'(c)) && (place_q[head] == '0) &&
+               listed_q[tail] && (listed_cls_q[tail] == CLASS_W'(c)) &&
+               (COUNT_W'(place_q[tail]) + 1'b1 == count)));
+        end
+      end
+    end
+
+    for (genvar number = 0; number < EGRESS_CELLS; number++) begin : g_cell_lemma
+      for (genvar other = 0; other < EGRESS_CELLS; other++) begin : g_other
+        logic same_list;
+
+        assign same_list = listed_q[number] && listed_q[other] &&
+            (listed_cls_q[number] == listed_cls_q[other]);
+
+        always_comb begin
+          if (rst_ni && !flush) begin
+            a_list_apart: assert ((number == other) || !same_list ||
+                                  (place_q[number] != place_q[other]));
+            a_list_link: assert (!same_list ||
+                (COUNT_W'(place_q[other]) != COUNT_W'(place_q[number]) + 1'b1) ||
+                (u_dut.next_q[number] == link_code[other]));
+          end
+        end
+      end
+
+      always_comb begin
+        if (rst_ni && !flush) begin
+          a_list_place: assert (!listed_q[number] ||
+              (COUNT_W'(place_q[number]) < COUNT_W'(u_dut.count_q[listed_cls_q[number]])));
+        end
+      end
+    end
+
+    // Reach a cell taken again from the free list after its free
+    c_cell_reused: cover property (@(posedge clk_i) rst_ni && (u_dut.free_pop != '0) && !flush);
   end
 
   // Two cells of one class chosen by the solver, the first arriving ahead
