@@ -1063,11 +1063,8 @@ flipped bits, so the harness reaches the output flush from its free inputs.
 Target              Property and unit                            Engine             Depth            Fault
 =================== ============================================ ================== ================ ======
 formal-conservation Free plus queued cells is the capacity of    smtbmc Bitwuzla    unbounded        ``M79``,
-                    each bank, input buffer and egress buffer,                      (input buffer,   ``M80``,
-                    with SECDED on and off, flushes included                        k-induction of   ``M84``
-                                                                                    depth 2), 48
-                                                                                    cycles (egress
-                                                                                    buffer)
+                    each bank, input buffer and egress buffer,                      (k-induction of  ``M80``,
+                    with SECDED on and off, flushes included                        depth 2)         ``M84``
 formal-order        A tracked cell leaves its queue once, in     smtbmc Bitwuzla    32 cycles (input ``M81``,
                     its turn and after the tracked cell ahead    (buffers), smtbmc  buffer), 40      ``M82``,
                     of it (input buffer without multicast,       Yices (crossbar)   (egress buffer), ``M83``
@@ -1085,12 +1082,12 @@ formal-flush-hold   No flush starts in ``D+1`` to ``D+9`` or     abc pdr        
 
 Run times and results are in the README. Each target also runs cover
 tasks, which show that the proofs reach a two-cell pop, a full bank, a
-freed input buffer cell, a pair at the egress, a poisoned drop, an input or
-output flush under way, both tracked cells leaving in order (in one pair
-and in two pops) and a crossbar beat copied to every output. The first
-input buffer cell can be freed in cycle 27 after reset, so a bounded check
-of the input buffer needs a depth of at least 29 to see the free list take
-a cell back.
+freed input buffer cell, a pair at the egress, an egress cell taken again
+from its free list, a poisoned drop, an input or output flush under way,
+both tracked cells leaving in order (in one pair and in two pops) and a
+crossbar beat copied to every output. The first input buffer cell can be
+freed in cycle 27 after reset, so a bounded check of the input buffer needs
+a depth of at least 29 to see the free list take a cell back.
 
 The input buffer's conservation holds for every depth. It is proved by
 k-induction, with a base case and an induction step of 2 cycles, because
@@ -1121,10 +1118,40 @@ each lemma together with the property:
 The parts of these lemmas that name only the buffer's own state are also
 concurrent assertions in the RTL (``a_link_alternates``,
 ``a_next_bank_alternates``, ``a_parts_bounded``, ``a_free_bounded``,
-``a_flush_start_edge``). The egress buffer's conservation and both bounded
-order proofs have no such lemmas. Their induction needs invariants on the
-class lists and the free-list contents (which bank and place each queued
-cell holds), which are not written.
+``a_flush_start_edge``).
+
+The egress buffer's conservation is proved the same way, by k-induction of
+depth 2. The harness keeps its own copy of the class lists, which records
+the class of every listed cell and its place from the head as the buffer
+links and starts cells, and every flush reset empties it. Its lemmas are:
+
+- The reception, the held last row, the link stage and the dropped cell
+  move in step with the slot phase and with the harness's view of the
+  arriving cell, and a transmit read runs in step with its start, so the
+  harness frees a cell in exactly the cycle that the buffer pushes it to
+  its free list (``a_arrive_*``, ``a_row_*``, ``a_link_phase``,
+  ``a_drop_due``, ``a_read_*``, ``a_freed_push``).
+- Outside a flush, every cell held by the harness is in reception, in the
+  last row, in the link stage, waiting as a dropped cell, in a class list
+  or being read, and each cell of a bank is in exactly one of these places,
+  in the free list or among the cells not yet handed out. Each free-list
+  word is the code of a cell, and the credits in use cover the held cells.
+  The cycle after a free-list word with two flipped bits is left out,
+  because that word can hand out a cell in use before its flush starts
+  (``a_held``, ``a_placed_once``, ``a_free_words``, ``a_listed_bank``,
+  ``a_credit``).
+- Outside a flush, each class count is the number of its listed cells, the
+  places of a class are distinct and below its count, the head and tail
+  hold the first and last places, and the link word of each listed cell is
+  the code of the cell one place behind it (``a_list_*``).
+- A flush has no arrival after its eighth cycle, no start and no drop, and
+  ends its last read and link before it resets the output. In a flush each
+  bank holds at least the cells that it will still free, and the build
+  without SECDED never flushes (``a_flush_*``).
+
+The RTL asserts the count form of the egress lemmas (``a_cells_conserved``,
+``a_queued_banks``, ``a_queue_valid_count``, ``a_flush_reset_idle``). Both
+order proofs have no lemmas and stay bounded.
 
 The SECDED proof closes by itself for every width up to 32 bits. The solver
 cannot close the exclusive-OR trees of 512 free data bits, so the 512-bit
