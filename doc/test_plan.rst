@@ -177,9 +177,9 @@ reserve_raise            As above, then reserves raised to 16 and         No los
                          committed while class 0 holds the pool
 threshold_rewrite        70% load, thresholds, count and caps rewritten   Every matching equals the model's
                          and committed at random phases
-apb_registers            Reset values, field masks, strobes, commit       Values from the register table, active copy
-                         completing at phases 0, 3 and 7, unmapped and    changes exactly at the slot boundary, pslverr
-                         read-only accesses, access in cycle 0
+apb_registers            Reset values, field masks, strobes, commit       Values from the register table, every ID field
+                         completing at phases 0, 3 and 7, unmapped and    as the model gives it, active copy changes
+                         read-only accesses, access in cycle 0            exactly at the slot boundary, pslverr
 apb_read_strobes         Reads of every register and statistics window    No register changes, no commit starts
                          word with every strobe set and all-ones data
 reset_under_load         Full load, reset mid-slot, traffic again         Every port ready and APB served in cycle 0

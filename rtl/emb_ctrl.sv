@@ -96,7 +96,9 @@ module emb_ctrl
   // Interrupt and error log registers, counted from IRQ_STATUS
   localparam int unsigned ERROR_INDEX_W = 3;
 
-  localparam logic [DATA_W-1:0] ID_VALUE = 32'h454D_4201;
+  // Block identifier, version 1.0
+  localparam id_reg_t ID_VALUE = '{identifier: 16'h454D, major: 8'd1, minor: 8'd0};
+
   localparam int unsigned BUILD_VOQ_W = 12;
   localparam logic [DATA_W-1:0] BUILD_VALUE = {
     4'd0, BUILD_VOQ_W'(VOQ_CELLS / 4), 5'd0, ECC_EN, STATS_EN, MCAST_EN, 8'(NUM_PORTS)

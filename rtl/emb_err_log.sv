@@ -125,6 +125,15 @@ module emb_err_log
     return result;
   endfunction
 
+  // Clear the flushed bits written with 1, a flush starting in the same cycle winning over the clear
+  function automatic logic [NUM_PORTS-1:0] flush_w1c(logic [NUM_PORTS-1:0] flushed, logic write,
+                                                     logic [NUM_PORTS-1:0] written,
+                                                     logic [NUM_PORTS-1:0] started);
+    logic [NUM_PORTS-1:0] clear;
+    clear = write ? written : '0;
+    return (flushed & ~clear) | started;
+  endfunction
+
   // The pick over groups reuses the pick of one group
   if (GROUPS > CANDIDATES) begin : g_bad_groups
     $fatal(1, "emb_err_log: %0d groups do not fit one pick", GROUPS);
@@ -137,11 +146,10 @@ module emb_err_log
   logic        [        IRQ_W-1:0]              enable_q;
   logic        [    NUM_PORTS-1:0]              flush_ports_d;
   logic        [    NUM_PORTS-1:0]              flush_ports_q;
-  logic        [    NUM_PORTS-1:0]              flush_ports_clear;
   logic        [    NUM_PORTS-1:0]              flush_start_q;
   logic        [    NUM_PORTS-1:0]              flush_outputs_d;
   logic        [    NUM_PORTS-1:0]              flush_outputs_q;
-  logic        [    NUM_PORTS-1:0]              flush_outputs_clear;
+  logic        [    NUM_PORTS-1:0]              flush_written;
   logic        [    NUM_PORTS-1:0]              output_flush_start_q;
   logic                                         write_flush_outputs;
   logic                                         write_status;
@@ -280,13 +288,12 @@ module emb_err_log
   assign status_clear = write_status ? (wdata_i[IRQ_W-1:0] & wmask_i[IRQ_W-1:0]) : '0;
   assign status_d = (status_q & ~status_clear) | irq_events;
 
-  assign flush_ports_clear = write_flush_ports
-      ? (wdata_i[NUM_PORTS-1:0] & wmask_i[NUM_PORTS-1:0]) : '0;
-  assign flush_ports_d = (flush_ports_q & ~flush_ports_clear) | flush_start_q;
-
-  assign flush_outputs_clear = write_flush_outputs
-      ? (wdata_i[NUM_PORTS-1:0] & wmask_i[NUM_PORTS-1:0]) : '0;
-  assign flush_outputs_d = (flush_outputs_q & ~flush_outputs_clear) | output_flush_start_q;
+  // Update the flushed inputs and outputs
+  assign flush_written = wdata_i[NUM_PORTS-1:0] & wmask_i[NUM_PORTS-1:0];
+  assign flush_ports_d = flush_w1c(flush_ports_q, write_flush_ports, flush_written, flush_start_q);
+  assign flush_outputs_d = flush_w1c(
+      flush_outputs_q, write_flush_outputs, flush_written, output_flush_start_q
+  );
 
   assign enable_d = write_enable
       ? ((enable_q & ~wmask_i[IRQ_W-1:0]) | (wdata_i[IRQ_W-1:0] & wmask_i[IRQ_W-1:0]))

@@ -242,6 +242,16 @@ package emb_pkg;
     logic [NUM_CLASSES-1:0][COUNT_W-1:0]       admit;
   } drop_count_t;
 
+  // ID register fields
+  localparam int unsigned ID_IDENTIFIER_W = 16;
+  localparam int unsigned ID_VERSION_W = 8;
+
+  typedef struct packed {
+    logic [ID_IDENTIFIER_W-1:0] identifier;
+    logic [ID_VERSION_W-1:0]    major;
+    logic [ID_VERSION_W-1:0]    minor;
+  } id_reg_t;
+
   // Reset values of the configuration
   localparam cfg_t CFG_RESET = '{
     thresh_count:   3'd2,
