@@ -41,7 +41,6 @@ constexpr uint16_t kActiveBase = 0x200;
 constexpr uint16_t kDropBase = 0x400;
 constexpr uint16_t kDropStride = 0x20;
 constexpr int kDropCounters = 8;
-constexpr uint32_t kIdValue = 0x454D4201;
 
 // Shadow register indices, in address order
 enum ShadowReg {

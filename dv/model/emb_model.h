@@ -70,6 +70,12 @@ constexpr int kStatOutputQueueError = 31;
 constexpr int kStatCounters = 32;
 constexpr int stat_index(StatKind kind, int cls) { return 4 * static_cast<int>(kind) + cls; }
 
+// ID register: identifier in bits 31:16, major version in 15:8, minor version in 7:0
+constexpr uint32_t kIdIdentifier = 0x454D;
+constexpr uint32_t kIdMajor = 1;
+constexpr uint32_t kIdMinor = 0;
+constexpr uint32_t kIdValue = kIdIdentifier << 16 | kIdMajor << 8 | kIdMinor;
+
 // Statistics window: STATS_PORT selects the port, counter k has its low word at 0x800 + 8*k
 // and the held high bits at +4
 constexpr uint16_t kRegStatPort = 0x010;

@@ -68,6 +68,25 @@ void finish(Env& env, uint64_t bound = 40000) {
   say("drop counters agree");
 }
 
+// Assert reset for the given cycles, then read one register while watching the first cycle
+// after reset. Every port must accept a beat in that cycle and the read must be served from it.
+// The watcher replaces on_cycle and is removed before returning.
+uint32_t read_after_reset(Env& env, int cycles, uint16_t addr) {
+  bool all_ready = false;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    if (env.cycle() != 0) return;
+    all_ready = true;
+    for (int p = 0; p < env.num_ports; ++p) all_ready = all_ready && out.port[p].s_tready;
+  };
+  env.reset(cycles);
+  bool error = true;
+  const uint32_t value = env.apb_read(addr, &error);
+  env.on_cycle = nullptr;
+  env.check(!error && env.cycle() == 1, "the first read after reset not served in cycles 0 and 1");
+  env.check(all_ready, "a port did not accept a beat in the first cycle after reset");
+  return value;
+}
+
 TrafficConfig traffic(Pattern pattern, double load, bool all_classes) {
   TrafficConfig config;
   config.pattern = pattern;
@@ -388,16 +407,20 @@ struct RegisterReset {
 void test_apb_registers(Env& env) {
   env.reset();
 
-  // Access in the first cycle after reset
+  // Access in the first cycle after reset, each ID field as specified
   env.check(env.cycle() == -1, "reset did not end where expected");
-  env.check(env.apb_read(reg::kId) == 0x454D4201, "ID read in the first cycle after reset");
+  const uint32_t id = env.apb_read(reg::kId);
+  env.check(id >> 16 == emb::kIdIdentifier, "ID identifier reads " + std::to_string(id >> 16));
+  env.check((id >> 8 & 0xFF) == emb::kIdMajor, "ID major version reads " + std::to_string(id >> 8 & 0xFF));
+  env.check((id & 0xFF) == emb::kIdMinor, "ID minor version reads " + std::to_string(id & 0xFF));
+  say("ID reads identifier %04X, version %u.%u", id >> 16, id >> 8 & 0xFF, id & 0xFF);
 
   // Reset values, shadow and active
   uint32_t build = static_cast<uint32_t>(env.num_ports) | (static_cast<uint32_t>(env.options.mcast_en) << 8) |
                    (static_cast<uint32_t>(env.options.stats_en) << 9) | (static_cast<uint32_t>(env.options.ecc_en) << 10) |
                    (256u << 16);
   const RegisterReset resets[] = {
-      {reg::kId, 0x454D4201},   {reg::kBuild, build},      {reg::kCtrl, 0},          {0x100, 2},
+      {reg::kId, emb::kIdValue}, {reg::kBuild, build},      {reg::kCtrl, 0},          {0x100, 2},
       {0x104, 1},               {0x108, 2},                {0x10C, 4},               {0x110, 8},
       {reg::kCaps, 0x0804},     {reg::kAdmitShift, 0x3333}, {reg::kCreditReserve, 0x08080808},
       {reg::kXoffLevel, 512},   {reg::kXonLevel, 384},     {kAgeLimit, 64},          {kEgressMode, 0xF},
@@ -507,15 +530,7 @@ void test_reset_under_load(Env& env) {
   env.run(8 * 200 + pick(env, 0, 7));
   say("asserting reset with %zu cells outstanding", env.outstanding());
   for (int p = 0; p < env.num_ports; ++p) env.send(p, (p + 3) % env.num_ports, p % 4);
-  bool all_ready = false;
-  env.on_cycle = [&](const emb::CycleOut& out) {
-    if (env.cycle() != 0) return;
-    all_ready = true;
-    for (int p = 0; p < env.num_ports; ++p) all_ready = all_ready && out.port[p].s_tready;
-  };
-  env.reset(3);
-  env.check(env.apb_read(reg::kId) == 0x454D4201, "ID read in the first cycle after reset");
-  env.check(all_ready, "a port did not accept a beat in the first cycle after reset");
+  env.check(read_after_reset(env, 3, reg::kId) == emb::kIdValue, "ID read in the first cycle after reset");
   say("every port ready and APB served in the first cycle after reset");
   env.run(8 * 200);
   finish(env);
@@ -523,7 +538,7 @@ void test_reset_under_load(Env& env) {
 
 void test_power_up_reset(Env& env) {
   env.reset();
-  env.check(env.apb_read(reg::kId) == 0x454D4201, "ID read in the first cycle after reset");
+  env.check(env.apb_read(reg::kId) == emb::kIdValue, "ID read in the first cycle after reset");
   for (int p = 0; p < env.num_ports; ++p) env.send(p, (p + 1) % env.num_ports, p % 4);
   finish(env);
 }
@@ -2812,16 +2827,9 @@ void test_flush_reset(Env& env) {
   while (env.cycle() < when) env.step();
   say("asserting reset in cycle %lld, flush cycle %lld", static_cast<long long>(env.cycle() + 1),
       static_cast<long long>(env.cycle() + 1 - flush));
-  bool all_ready = false;
-  env.on_cycle = [&](const emb::CycleOut& out) {
-    if (env.cycle() != 0) return;
-    all_ready = true;
-    for (int p = 0; p < env.num_ports; ++p) all_ready = all_ready && out.port[p].s_tready;
-  };
-  env.reset(3);
+  const uint32_t flushed = read_after_reset(env, 3, reg::kFlushPorts);
   const size_t before = env.deliveries.size();
-  env.check(env.apb_read(reg::kFlushPorts) == 0, "FLUSH_PORTS not 0 in the first cycle after reset");
-  env.check(all_ready, "a port did not accept a beat in the first cycle after reset");
+  env.check(flushed == 0, "FLUSH_PORTS not 0 in the first cycle after reset");
   env.check(env.apb_read(reg::kIrqStatus) == 0, "IRQ_STATUS not 0 after reset");
   env.check(env.apb_read(reg::kErrLog) == 0, "ERR_LOG not 0 after reset");
   say("every port ready and the registers clear from the first cycle after reset");
@@ -3538,16 +3546,9 @@ void test_output_flush_reset(Env& env) {
   while (env.cycle() + 1 < when) env.step();
   say("asserting reset in cycle %lld, output flush cycle %lld", static_cast<long long>(when),
       static_cast<long long>(when - flush));
-  bool all_ready = false;
-  env.on_cycle = [&](const emb::CycleOut& out) {
-    if (env.cycle() != 0) return;
-    all_ready = true;
-    for (int p = 0; p < env.num_ports; ++p) all_ready = all_ready && out.port[p].s_tready;
-  };
-  env.reset(3);
+  const uint32_t flushed = read_after_reset(env, 3, reg::kFlushOutputs);
   const size_t before = env.deliveries.size();
-  env.check(env.apb_read(reg::kFlushOutputs) == 0, "FLUSH_OUTPUTS not 0 in the first cycle after reset");
-  env.check(all_ready, "a port did not accept a beat in the first cycle after reset");
+  env.check(flushed == 0, "FLUSH_OUTPUTS not 0 in the first cycle after reset");
   env.check(env.apb_read(reg::kIrqStatus) == 0, "IRQ_STATUS not 0 after reset");
   env.check(env.apb_read(reg::kErrLog) == 0, "ERR_LOG not 0 after reset");
   say("every port ready and the registers clear from the first cycle after reset");
