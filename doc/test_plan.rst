@@ -182,7 +182,8 @@ threshold_rewrite        70% load, thresholds, count and caps rewritten   Every 
                          and committed at random phases
 apb_registers            Reset values, field masks, strobes, commit       Values from the register table, error and
                          completing at phases 0, 3 and 7, unmapped and    interrupt registers and ``BUILD.ECC_EN``
-                         read-only accesses, access in cycle 0            included. Active copy changes exactly at the
+                         read-only accesses, access in cycle 0            included, and every ``ID`` field as the model
+                                                                          gives it. Active copy changes exactly at the
                                                                           slot boundary. pslverr on unmapped addresses
                                                                           and read-only registers (``DROP`` + 0x1C and
                                                                           ``ERR_ADDR`` among them)
