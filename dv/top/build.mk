@@ -9,7 +9,7 @@ TOP_LEAN_BIN := $(TOP_BUILD)/obj_lean/tb_top_lean
 TOP_LEAN_MODEL_BIN := $(TOP_BUILD)/tb_top_lean_model
 TOP_TB_SRC := $(TOP_DIR)/tb_env.cpp $(TOP_DIR)/tb_tests.cpp $(TOP_DIR)/tb_tests_cov.cpp
 TOP_TB_HDR := $(TOP_DIR)/tb_env.h $(TOP_DIR)/traffic.h $(TOP_DIR)/dut.h $(TOP_DIR)/tb_coverage.h \
-              $(TOP_DIR)/tb_tests_cov.h
+              $(TOP_DIR)/tb_tests_cov.h sw/emb_cioq_regs.h
 TOP_MODEL_SRC := $(filter-out %/model_selftest.cpp,$(wildcard dv/model/*.cpp))
 TOP_DEPS := $(TOP_DIR)/build.mk $(RTL_SRC) $(RTL_F) $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h
 TOP_PORTS ?= 32
@@ -52,7 +52,7 @@ define verilate_top
 	$(VERILATOR) --cc --exe --build -j $(JOBS) $(VFLAGS) -f $(RTL_F) --top-module emb_cioq \
 	  -GNUM_PORTS=$(3) $(4) --unroll-count 4 $(TOP_VFLAGS_EXTRA) -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
 	  --Mdir $(1) -o $(2) \
-	  -CFLAGS "$(CXXFLAGS_TB) -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(3) $(5) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model)" \
+	  -CFLAGS "$(CXXFLAGS_TB) -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(3) $(5) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model) -I$(abspath sw)" \
 	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC))
 endef
 
@@ -73,11 +73,11 @@ $(TOP_LEAN_BIN): $(TOP_DEPS)
 # The same tests with the model standing in for the core
 $(TOP_MODEL_BIN): $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h
 	@mkdir -p $(TOP_BUILD)
-	$(CXX) $(CXXFLAGS_TB) -Wall -Wextra -I$(TOP_DIR) -Idv/model -o $@ $(TOP_TB_SRC) $(TOP_MODEL_SRC)
+	$(CXX) $(CXXFLAGS_TB) -Wall -Wextra -I$(TOP_DIR) -Idv/model -Isw -o $@ $(TOP_TB_SRC) $(TOP_MODEL_SRC)
 
 $(TOP_LEAN_MODEL_BIN): $(TOP_DIR)/build.mk $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h
 	@mkdir -p $(TOP_BUILD)
-	$(CXX) $(CXXFLAGS_TB) -DEMB_NUM_PORTS=$(TOP_LEAN_PORTS) $(TOP_LEAN_DEFS) -Wall -Wextra -I$(TOP_DIR) -Idv/model -o $@ $(filter %.cpp,$^)
+	$(CXX) $(CXXFLAGS_TB) -DEMB_NUM_PORTS=$(TOP_LEAN_PORTS) $(TOP_LEAN_DEFS) -Wall -Wextra -I$(TOP_DIR) -Idv/model -Isw -o $@ $(filter %.cpp,$^)
 
 .PHONY: test-top test-top-model test-top-lean test-top-lean-model
 # Run the 32-port list, every test at 8 ports and the lean list, and fail if any run fails

@@ -12,6 +12,7 @@
 #include <numeric>
 #include <unordered_map>
 
+#include "emb_cioq_regs.h"
 #include "tb_env.h"
 #include "tb_tests_cov.h"
 
@@ -404,6 +405,25 @@ struct RegisterReset {
   uint32_t value;
 };
 
+// The register header that software includes agrees with the testbench's register map
+static_assert(EMB_CIOQ_ID_OFFSET == reg::kId && EMB_CIOQ_BUILD_OFFSET == reg::kBuild &&
+              EMB_CIOQ_CTRL_OFFSET == reg::kCtrl && EMB_CIOQ_SLOT_OFFSET == reg::kSlot &&
+              EMB_CIOQ_STATS_PORT_OFFSET == reg::kStatPort && EMB_CIOQ_IRQ_STATUS_OFFSET == reg::kIrqStatus &&
+              EMB_CIOQ_IRQ_ENABLE_OFFSET == reg::kIrqEnable && EMB_CIOQ_FLUSH_PORTS_OFFSET == reg::kFlushPorts &&
+              EMB_CIOQ_ERR_LOG_OFFSET == reg::kErrLog && EMB_CIOQ_ERR_ADDR_OFFSET == reg::kErrAddr &&
+              EMB_CIOQ_ERR_SYNDROME_OFFSET == reg::kErrSyndrome &&
+              EMB_CIOQ_FLUSH_OUTPUTS_OFFSET == reg::kFlushOutputs);
+static_assert(EMB_CIOQ_THRESH_COUNT_OFFSET == reg::kThreshCount && EMB_CIOQ_THRESH0_OFFSET == reg::kThresh0 &&
+              EMB_CIOQ_CAPS_OFFSET == reg::kCaps && EMB_CIOQ_ADMIT_SHIFT_OFFSET == reg::kAdmitShift &&
+              EMB_CIOQ_CREDIT_RESERVE_OFFSET == reg::kCreditReserve && EMB_CIOQ_XOFF_LEVEL_OFFSET == reg::kXoffLevel &&
+              EMB_CIOQ_XON_LEVEL_OFFSET == reg::kXonLevel && EMB_CIOQ_AGE_LIMIT_OFFSET == reg::kAgeLimit &&
+              EMB_CIOQ_EGRESS_MODE_OFFSET == reg::kEgressMode && EMB_CIOQ_QUANTUM_OFFSET == reg::kQuantum &&
+              EMB_CIOQ_ACTIVE_DELTA == reg::kActive);
+static_assert(EMB_CIOQ_DROP_BASE == reg::kDrop && EMB_CIOQ_DROP_STRIDE == reg::kDropStride &&
+              EMB_CIOQ_DROP_FLUSH == reg::kDropFlush);
+static_assert(EMB_CIOQ_ID_IDENTIFIER == emb::kIdIdentifier && EMB_CIOQ_ID_MAJOR == emb::kIdMajor &&
+              EMB_CIOQ_ID_MINOR == emb::kIdMinor && EMB_CIOQ_ID_VALUE == emb::kIdValue);
+
 void test_apb_registers(Env& env) {
   env.reset();
 
@@ -413,6 +433,10 @@ void test_apb_registers(Env& env) {
   env.check(id >> 16 == emb::kIdIdentifier, "ID identifier reads " + std::to_string(id >> 16));
   env.check((id >> 8 & 0xFF) == emb::kIdMajor, "ID major version reads " + std::to_string(id >> 8 & 0xFF));
   env.check((id & 0xFF) == emb::kIdMinor, "ID minor version reads " + std::to_string(id & 0xFF));
+  env.check((id & EMB_CIOQ_ID_IDENTIFIER_MASK) >> EMB_CIOQ_ID_IDENTIFIER_SHIFT == emb::kIdIdentifier &&
+                (id & EMB_CIOQ_ID_MAJOR_MASK) >> EMB_CIOQ_ID_MAJOR_SHIFT == emb::kIdMajor &&
+                (id & EMB_CIOQ_ID_MINOR_MASK) >> EMB_CIOQ_ID_MINOR_SHIFT == emb::kIdMinor,
+            "ID fields taken with the register header's masks differ from the model");
   say("ID reads identifier %04X, version %u.%u", id >> 16, id >> 8 & 0xFF, id & 0xFF);
 
   // Reset values, shadow and active
