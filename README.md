@@ -318,83 +318,84 @@ time.
 
 ## Coverage
 
-These figures were measured before the output flush, the timing fixes of the
-ingress port and the proofs' assertions were added, on the RTL of that time,
-and `make coverage` has not been run again since, so they are not the figures
-of this RTL. Measured by `make coverage COVERAGE_32=0` with Verilator 5.052: every
-top-level test on the 8-port build (89 runs, including the target
-measurements), the lean list on the 8-port build without multicast,
-statistics and SECDED (9 runs), and the unit testbenches at their small sizes
-(9 runs), all passing. The 32-port build is not in these figures, because its
-coverage build did not finish (see the known issues). A point is one place in
-an RTL source, hit when any run hit it. Excluded points are listed with their
-reasons in `dv/coverage/line_exclusions.txt` and in the test plan.
+Measured by `make coverage` on 2026-12-21 with Verilator 5.052, on commit
+d32a1b3. Since then the control block and the error log gained the `ID`
+fields and one write-1-to-clear function, and comments changed elsewhere, so
+their figures were not measured on this exact RTL. The runs are every
+top-level test on the 32-port build but the four 20,000-slot target
+measurements (96 runs), every top-level test on the 8-port build (100 runs),
+the lean list on the 8-port build without multicast, statistics and SECDED
+(9 runs) and the unit testbenches at their small sizes (36 runs), all
+passing. A point is one place in an RTL source, hit when any run hit it.
+Excluded points are listed with their reasons in
+`dv/coverage/line_exclusions.txt` and in the test plan, and the report fails
+on an unhit point that no entry names.
 
 | Unit | Lines | Branches | Excluded | Raw | Covered |
 | --- | --- | --- | --- | --- | --- |
-| `emb_cioq` | 2/2 | 8/8 | 0 | 100.0% | 100.0% |
-| `emb_crossbar` | 25/25 | 4/4 | 0 | 100.0% | 100.0% |
+| `emb_cioq` | 2/2 | 10/10 | 0 | 100.0% | 100.0% |
+| `emb_crossbar` | 31/31 | 9/10 | 1 | 97.6% | 100.0% |
 | `emb_ctrl` | 20/20 | 76/81 | 5 | 95.0% | 100.0% |
 | `emb_dequeue_seq` | 12/12 | 54/54 | 0 | 100.0% | 100.0% |
-| `emb_egress_buffer` | 27/27 | 88/89 | 1 | 99.1% | 100.0% |
-| `emb_egress_sched` | 17/17 | 44/45 | 1 | 98.4% | 100.0% |
-| `emb_err_log` | 13/13 | 36/36 | 0 | 100.0% | 100.0% |
-| `emb_fifo` | 2/2 | 12/12 | 0 | 100.0% | 100.0% |
+| `emb_egress_buffer` | 24/36 | 104/105 | 13 | 90.8% | 100.0% |
+| `emb_egress_flush` | 2/2 | 9/9 | 0 | 100.0% | 100.0% |
+| `emb_egress_sched` | 16/18 | 48/49 | 3 | 95.5% | 100.0% |
+| `emb_err_log` | 13/13 | 39/39 | 0 | 100.0% | 100.0% |
+| `emb_fifo` | 2/2 | 13/13 | 0 | 100.0% | 100.0% |
 | `emb_ingress_port` | 16/16 | 69/69 | 0 | 100.0% | 100.0% |
-| `emb_match_engine` | 71/71 | 79/84 | 5 | 96.8% | 100.0% |
+| `emb_match_engine` | 94/94 | 116/122 | 6 | 97.2% | 100.0% |
 | `emb_mcast_sched` | 34/34 | 54/57 | 3 | 96.7% | 100.0% |
 | `emb_pkg` | 2/8 | 2/2 | 6 | 40.0% | 100.0% |
-| `emb_rb_credit` | 29/29 | 18/22 | 4 | 92.2% | 100.0% |
-| `emb_rb_slice` | 34/34 | 70/71 | 1 | 99.0% | 100.0% |
-| `emb_request_builder` | 7/7 | 6/8 | 2 | 86.7% | 100.0% |
+| `emb_rb_credit` | 29/29 | 24/30 | 6 | 89.8% | 100.0% |
+| `emb_rb_slice` | 39/39 | 78/80 | 2 | 98.3% | 100.0% |
+| `emb_request_builder` | 16/16 | 11/18 | 7 | 79.4% | 100.0% |
 | `emb_reset_sync` | 2/2 | 4/4 | 0 | 100.0% | 100.0% |
 | `emb_rf_1r1w` | 1/1 | 4/4 | 0 | 100.0% | 100.0% |
 | `emb_rr_arbiter` | 4/4 | 4/4 | 0 | 100.0% | 100.0% |
-| `emb_secded_dec` | 4/6 | 4/4 | 2 | 80.0% | 100.0% |
+| `emb_secded_dec` | 6/8 | 6/6 | 2 | 85.7% | 100.0% |
 | `emb_secded_enc` | 2/4 | none | 2 | 50.0% | 100.0% |
 | `emb_sram_sp` | 2/2 | 5/5 | 0 | 100.0% | 100.0% |
-| `emb_stats` | 16/17 | 48/66 | 19 | 77.1% | 100.0% |
-| `emb_voq_buffer` | 18/18 | 71/72 | 1 | 98.9% | 100.0% |
-| `emb_voq_flush` | 5/5 | 11/11 | 0 | 100.0% | 100.0% |
-| `emb_voq_free_list` | 7/7 | 27/27 | 0 | 100.0% | 100.0% |
+| `emb_stats` | 16/17 | 50/68 | 19 | 77.6% | 100.0% |
+| `emb_voq_buffer` | 24/24 | 82/83 | 1 | 99.1% | 100.0% |
+| `emb_voq_flush` | 6/6 | 13/13 | 0 | 100.0% | 100.0% |
+| `emb_voq_free_list` | 7/7 | 26/27 | 1 | 97.1% | 100.0% |
 | `emb_voq_mcast_window` | 12/12 | 28/28 | 0 | 100.0% | 100.0% |
-| All units | | | 52 | 95.9% | 100.0% |
+| All units | | | 77 | 94.7% | 100.0% |
 
 The target is 90% of the line and branch points of every unit. The raw
-figures of `emb_pkg`, `emb_secded_enc`, `emb_secded_dec` and `emb_stats` sit
-below it because their constant functions run only at elaboration and because
-Verilator does not count an `if` arm whose only statement is `return`.
+figures of `emb_pkg`, `emb_secded_enc`, `emb_secded_dec`, `emb_stats`,
+`emb_rb_credit` and `emb_request_builder` sit below it because of constant
+functions that run only at elaboration, `if` arms whose only statement is
+`return` (which Verilator does not count) and assertion helpers that are set
+only when their assertion fails. The one exclusion added after the run
+(`emb_rb_slice` line 471, the helper of `a_class_rotation`) was checked by
+running the report script again on the same data.
 
-Port toggles, both edges of every bit of every port but `clk_i`: 8,614 of
-8,614 points at 8 ports, none excluded.
+Port toggles, both edges of every bit of every port but `clk_i`: 33,910 of
+33,910 points at 32 ports, none excluded.
 
 | Functional covergroup | Bins hit | Missing bins and reason |
 | --- | --- | --- |
 | Band by iteration of every accept | 53/53 | |
+| Diagonal pair accepted in the first top-band iteration | 1/1 | |
 | Band by class of every issue | 29/29 | |
-| Multicast copies by residue and by plane | 24/34 | The 9 to 16 and 17 to 32 copy bins need more than 8 outputs, so only the 32-port build reaches them, and it was not run |
+| Multicast copies by residue and by plane | 34/34 | |
 | Credits left in each bank by cells moved | 24/27 | Unreachable: a cell moves only with a credit in its head bank (left 0 with 1 or 2 moved), and a pair only with one in the other bank (left 0 with 2 moved) |
 | Both engines on a queue of one and of two cells | 2/2 | |
 | Promoted bit set and cleared in one cycle | 1/1 | |
 | Deficit carried over, strict class over the group | 2/2 | |
 | Commit in every cycle of each engine's run | 32/32 | |
-| Error kind by memory by port position | 48/54 | Uncorrectable egress link and free-list words at every position: the error is fatal, the specification leaves the output undefined until reset, and the model does not follow it, so no lockstep test plants one |
-| Input flush with a cell in reception, transfers in flight, a multicast residue, and reset | 4/4 | The output flush was not in the measured RTL, so its bins are not written |
+| Error kind by memory by port position | 54/54 | |
+| Input flush with a cell in reception, transfers in flight, a multicast residue, and reset | 4/4 | |
+| Output flush with a cell in transmission, a residue, an arrival in the flush, and reset | 4/4 | |
 | Pause raised and released in every phase, egress and ingress | 44/44 | |
-| All | 263/282 (93.3%) | |
+| All | 284/287 (99.0%) | |
 
-The run took 5 min 34 s of wall time and 7 min 33 s of CPU time (user and
-system) with `JOBS=2`, on binaries already built. The coverage builds took
-11 min (8-port, 15 min of CPU), 6 min (lean) and 10 min (unit testbenches) of
-wall time at two jobs. `make coverage` runs outside CI: it does not fit CI's
-budget for two cores.
-
-Not run yet: coverage of the 32-port build, and `make coverage` on this RTL.
-The line exclusions in `dv/coverage/line_exclusions.txt` name source lines of
-the RTL that was measured. The output flush and the proofs' assertions moved
-lines in several units since, so the exclusions must be checked and moved
-before the next run, which fails on an exclusion that no longer matches an
-unhit point.
+The whole run took 4,108 s of wall time with `JOBS=2` pinned to two CPUs,
+builds included, on a machine whose other six CPUs were busy with other
+builds, proofs and a layout. The tests and the report took 2,799 s of it.
+`make coverage` runs outside CI, because it does not fit CI's budget for
+two CPUs beside the other checks.
 
 ## Known issues
 
@@ -418,8 +419,6 @@ unhit point.
 | The whole core is not laid out | At 8 ports it is about 1.15 million cells with 336 RAM macros, and the machine used routes about 60,000 cells in 18 GB of its 24 GB, so `make pnr` lays out units on their own instead. |
 | Most units are not laid out | `make pnr` has laid out `emb_rb_slice`, and `emb_match_engine` before the top-band diagonal; both meet setup and hold with no DRC error. The other units wait their turn, one or two at a time, because a layout of 15,000 cells takes over an hour here; `emb_stats` (89,507 cells) is over the 60,000 cells this machine can route. The Layout section gives each unit's state. |
 | No test looks at a cell with a bad CRC while it is allocated | Such a cell is allocated before its CRC result and released one cycle later, so it counts in `occ` and the free cells for one cycle. The reference model allocates and releases it as the interface specification states, and the model self-test checks both, but no top-level test checks its effect on `ingress_xoff_o`, its release in the first cycle of a flush, or a free-list error found at its allocation against the core. |
-| The 32-port coverage build did not finish | Its largest generated C++ file was still compiling after 54 minutes at two jobs on a shared machine, so the build was stopped and `make coverage` was run with `COVERAGE_32=0`. The coverage figures are from the 8-port and lean builds and the unit testbenches, the port toggles cover 8 ports, and the multicast fanout bins above 8 copies are missing. The 32-port run leaves out the four 20,000-slot target measurements, which the 8-port run keeps. |
-| Some functional bins are missing | Uncorrectable egress queue-memory errors cannot be run in lockstep, three credit bins are unreachable, and the output flush was not in the RTL that the coverage run measured, so the flush bins count the input flush only (see Coverage). |
 | Two assumptions of the buffer proofs read the buffer's own state | A pop is assumed to take no more cells than its queue holds and to start from the queue's head bank. In the core the request builder's committed state guarantees both, but no proof covers the request builder and the input buffer together, so these are assumptions about the design, not only input rules of the specification. |
 | The reset synchronizer has no assertion | An assertion on its stages fired at time 0 on the random initial state before any reset, so it was removed. Its behaviour is checked at the ports by `reset_under_load`, `power_up_reset` and every reset test. |
 | Per-queue descriptors are flip-flops | About 51 bits per queue in every input buffer and 29 bits per queue in the request builder (10 of them the arrival stamp), which costs area. |
