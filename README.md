@@ -145,15 +145,18 @@ target runs of the 32-port build, and did not change.
 
 ## Formal proofs
 
-Measured by `make formal` with SymbiYosys at 4 ports, one solver process per
-proof. The scheduler proofs ran two at a time on a shared machine, the buffer
-proofs on one core each, with 8 input buffer cells and 4 egress buffer cells.
-Every property is also a concurrent assertion in its unit or in the request
-builder, which the top-level tests run at 8 and 32 ports. `doc/test_plan.rst`
-describes the harnesses and their assumptions. CI runs `formal-secded`,
-`formal-flush-hold`, `formal-diag-step` and `formal-class-rotation`. The others
-take too long for its two-core budget. The scheduler rows were measured on
-2026-12-21 on the RTL with the top-band diagonal.
+Measured by `make formal-NAME` with SymbiYosys at 4 ports, with 8 input buffer
+cells and 4 egress buffer cells in the buffer proofs. Each target runs its
+tasks on one CPU. The scheduler rows were measured on 2026-12-21 on the RTL
+with the top-band diagonal, two targets at a time. The buffer rows were
+measured on 2026-12-21 on a machine whose other CPUs were busy with builds
+and tests, which made them slower than on an idle machine (the egress
+conservation tasks take 14 s and 17 s alone). Every property is also a
+concurrent assertion in its unit or in the request builder, which the
+top-level tests run at 8 and 32 ports. `doc/test_plan.rst` describes the
+harnesses and their assumptions. CI runs `formal-secded`,
+`formal-flush-hold`, `formal-diag-step` and `formal-class-rotation`. The
+others take too long for its two-CPU budget.
 
 | Target | Property and task | Engine | Depth | Run time | Status |
 | --- | --- | --- | --- | --- | --- |
@@ -162,15 +165,10 @@ take too long for its two-core budget. The scheduler rows were measured on
 | `formal-diag-step` | Steps of the service bound in the engines: diagonal match, pointer moves, masked request, kept work | smtbmc Yices | unbounded (k-induction, k = 20) | 71 s | passed |
 | `formal-class-rotation` | A promoted, eligible class of a pair is issued within four issues of the pair | smtbmc Yices | unbounded (k-induction, k = 2) | 14 s | passed |
 | `formal-service-bound` | The whole service bound at 4 ports and age limit 1 (20 slots) | smtbmc Yices | 200 cycles (bmc) | over 43 min | undecided at 161 cycles (see the known issues) |
-| `formal-secded` | SECDED codec, widths 512, 32, 19, 9, 8, 7, 6, 4 and covers | smtbmc Bitwuzla | unbounded | 64 s | passed |
-| `formal-flush-hold` | Input and output flush units, with covers | abc pdr | unbounded | 5 s | passed |
-| `formal-conservation` | Input buffer with SECDED | smtbmc Yices | 26 cycles | not measured | 24 cycles passed in 699 s; 26 cycles not run |
-| `formal-conservation` | Input buffer without SECDED | smtbmc Yices | 26 cycles | not measured | not run to the end |
-| `formal-conservation` | Egress buffer with and without SECDED | smtbmc Yices | 40 cycles | not measured | with SECDED, 40 cycles passed in 244 s before the free-list stand-in was limited to two flipped bits; not run since |
-| `formal-order` | Input buffer without multicast | smtbmc Yices | 28 cycles | 457 s | passed |
-| `formal-order` | Egress buffer with SECDED and its flush | smtbmc Yices | 32 cycles | 254 s | passed |
-| `formal-order` | Crossbar | smtbmc Yices, k-induction | unbounded | 13 s | passed |
-| `formal-order` | Covers of the three units | smtbmc Yices | 28, 40 and 8 cycles | 61 s | passed, in a run of the cover tasks alone after the input buffer's flush covers moved to the conservation proof |
+| `formal-secded` | SECDED codec, widths 512, 32, 19, 9, 8, 7, 6, 4 and covers | smtbmc Bitwuzla | unbounded | 50 s | passed |
+| `formal-flush-hold` | Input and output flush units, with covers | abc pdr | unbounded | 6 s | passed |
+| `formal-conservation` | Free plus queued cells is each bank's capacity: input and egress buffers, each with and without SECDED, and covers | smtbmc Bitwuzla (covers Yices and Bitwuzla) | unbounded (k-induction with lemmas, k = 2); covers 30 and 48 cycles | 1,404 s | passed |
+| `formal-order` | Each cell of a queue leaves once and after the cells before it: input buffer without multicast, egress buffer with SECDED and its flush, crossbar, and covers | smtbmc Bitwuzla (crossbar and covers Yices) | input buffer 32 cycles, egress buffer 40 cycles (bmc), crossbar unbounded (k-induction) | 1,320 s | passed |
 
 ## Synthesis and timing
 
@@ -404,7 +402,7 @@ two CPUs beside the other checks.
 | Output flush drops share counters 20 to 23 with poison drops | Each output keeps 11 counter rows and its counter frame has no free sum turn for four more, so the cells an output flush counts are added to the output drop counters of their class. Software tells the two apart only by `IRQ_STATUS.POISONED` and `IRQ_STATUS.OUTPUT_FLUSH`. |
 | The hold that keeps a second flush from starting in `D+1` to `D+9` is not exercised in simulation | No queue word is read from `D` to `D+8`, so no test can reach it without forcing a report. `formal-flush-hold` proves the hold and the report counts on the flush unit with free reports, and `emb_voq_flush` asserts both in every simulation. |
 | The hold that keeps a second output flush from starting in `E+1` to `E+20` is not exercised in simulation | No queue word of the output is read from `E` on, so only a second bad word read in `E-1` (reported in `E+1`) reaches it, and no test plants one. `formal-flush-hold` proves the hold on the output flush unit with free reports. |
-| Conservation and order are proved to a depth, not unbounded, not every task has run to the end, and the input buffer's conservation depth stops before the first freed cell | `formal-conservation` checks 26 cycles of the input buffer and 40 of the egress buffer, `formal-order` 28 and 32. Neither abc pdr nor k-induction with lemmas on the bank alternation of cells not yet linked closed the input buffer in 15 minutes, and the egress buffer needs lemmas on its pipeline that were not written. The order proof of the input buffer runs without multicast, whose queue order is checked by `a_pop_in_order` in simulation. The Formal proofs table says which tasks passed. |
+| Cell order is proved to a depth, not unbounded | `formal-order` checks 32 cycles of the input buffer and 40 of the egress buffer. Conservation closes by k-induction with lemmas on both buffers, but no lemmas were written for the order properties, so they stay bounded. The order proof of the input buffer runs without multicast, whose queue order is checked by `a_pop_in_order` in simulation. |
 | The 512-bit SECDED width is proved in steps | The solver proves clean words of any data and single and double errors of the zero word. The step to any data rests on the linearity of the syndrome and parity, argued from the decoder's exclusive-OR sums and not proved. |
 | `make formal` takes longer than the CI aim | The buffer proofs and `formal-valid-matching` take several minutes each on one core, and `formal-service-bound` runs to its one-hour limit, against about ten minutes on two cores for the whole set, so CI runs only the four fast proofs. |
 | Some output flush corners are reached only in the model self-test or by chance | The top-level tests start every output flush from a held queue or a free list with a known arrival, so a poisoned cell arriving in the flush and a `FLUSH_OUTPUTS` bit set and cleared in one cycle are not forced there. The first is worked by hand in `make test-model`. The model does not predict when a free-list word is read, so the cycle `E` of a free-list flush is taken from the core, and for an egress link entry it checks only that `E` comes no later than two cycles after the start of its copy. |
@@ -419,6 +417,6 @@ two CPUs beside the other checks.
 | The whole core is not laid out | At 8 ports it is about 1.15 million cells with 336 RAM macros, and the machine used routes about 60,000 cells in 18 GB of its 24 GB, so `make pnr` lays out units on their own instead. |
 | Most units are not laid out | `make pnr` has laid out `emb_rb_slice`, and `emb_match_engine` before the top-band diagonal; both meet setup and hold with no DRC error. The other units wait their turn, one or two at a time, because a layout of 15,000 cells takes over an hour here; `emb_stats` (89,507 cells) is over the 60,000 cells this machine can route. The Layout section gives each unit's state. |
 | No test looks at a cell with a bad CRC while it is allocated | Such a cell is allocated before its CRC result and released one cycle later, so it counts in `occ` and the free cells for one cycle. The reference model allocates and releases it as the interface specification states, and the model self-test checks both, but no top-level test checks its effect on `ingress_xoff_o`, its release in the first cycle of a flush, or a free-list error found at its allocation against the core. |
-| Two assumptions of the buffer proofs read the buffer's own state | A pop is assumed to take no more cells than its queue holds and to start from the queue's head bank. In the core the request builder's committed state guarantees both, but no proof covers the request builder and the input buffer together, so these are assumptions about the design, not only input rules of the specification. |
+| The buffer proofs do not release a cell right after its allocation | The input buffer harness releases a cell only when none was allocated in the cycle before, which is the framing-error release. A cell that fails its CRC is released one cycle after its allocation, as the interface specification states, so `formal-conservation` and `formal-order` never take that path. Only the top-level tests run it (`header_errors` and the statistics tests, which send cells with a bad CRC), with the input buffer's conservation assertion on. |
 | The reset synchronizer has no assertion | An assertion on its stages fired at time 0 on the random initial state before any reset, so it was removed. Its behaviour is checked at the ports by `reset_under_load`, `power_up_reset` and every reset test. |
 | Per-queue descriptors are flip-flops | About 51 bits per queue in every input buffer and 29 bits per queue in the request builder (10 of them the arrival stamp), which costs area. |
