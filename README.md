@@ -251,10 +251,10 @@ because this machine routes about that many in 18 GB of its 24 GB.
 
 | Unit | Cells after synthesis | Status |
 | --- | --- | --- |
-| `emb_voq_buffer` | 26,833 and 40 macros | routing |
+| `emb_voq_buffer` | 26,831 and 40 macros | first run stopped in detailed placement, because six long-wire buffers that repair placed in the blocked channels between macros lay further than the legalizer searched; running again with a search that reaches out of the band of macros |
 | `emb_egress_buffer` | 44,099 and 6 macros | not run yet |
 | `emb_crossbar` | 36,240 | not run yet |
-| `emb_mcast_sched` | 11,150 | first run stopped at pin placement (4,494 pins on a die sized for its cells), running again on a die sized for its pins |
+| `emb_mcast_sched` | 11,150 | first run stopped at pin placement (4,494 pins on a die sized for its cells); the die is now sized for its pins (`CORE_UTILIZATION` 11), not run again yet |
 | `emb_rb_credit` | 11,952 | not run yet |
 | `emb_ingress_port` | 5,143 | not run yet |
 | `emb_egress_sched` | 22,735 | not run yet |
