@@ -181,9 +181,12 @@ the whole core at 8 ports.
 
 The column "RTL" gives the commit whose RTL each row was measured on. Rows
 on 3a2f019 were measured on 2026-12-21 and have the output flush and the
-top-band diagonal. The other units have not changed since, except for
-assertions, formatting and the SECDED pass-through of builds without SECDED,
-which leave the default build's logic as it was.
+top-band diagonal. No unit has changed since in a way that moves its logic.
+The changes were assertions, comments, formatting, the SECDED pass-through of
+builds without SECDED, the named fields of the `ID` register (whose value
+changed from one constant to another) and one function for the two
+write-1-to-clear updates of the error log, which were not synthesized
+again.
 
 | Unit | RTL | Worst setup slack (ps) | Cells | Area (um2) | RAM macros |
 | --- | --- | --- | --- | --- | --- |
