@@ -45,8 +45,9 @@ TOP_LEAN_DEFS := -DEMB_MCAST_EN=0 -DEMB_STATS_EN=0 -DEMB_ECC_EN=0
 # Verilate the whole core with the harness and the reference model: folder,
 # binary, ports, core parameters and harness defines. Loops are kept rolled,
 # because unrolling them all makes about 80 MB of C++ at 32 ports, which takes
-# over ten minutes to compile; simulation speed is the same. Run-once code is
-# built at -O0 and the rest at -O1.
+# over ten minutes to compile; simulation speed is the same. The flow is told to
+# build run-once code at -O0 and the rest at -O1, but the testbench's -O2 comes
+# after them and wins, so only the coverage builds, which leave it out, use them.
 define verilate_top
 	@mkdir -p $(1)
 	$(VERILATOR) --cc --exe --build -j $(JOBS) $(VFLAGS) -f $(RTL_F) --top-module emb_cioq \

@@ -270,52 +270,82 @@ not laid out on this machine (see the known issues).
 
 ## Planted faults
 
-`make mutants` runs the deliberate test bugs of `dv/mutants/mutants.tsv` that
-a simulation test catches, each on its own copy of the tree, and CI runs it.
-Of the 33 drawn rows, three (`M07`, `M24` and `M29`) lost their lines when
-the error path rewrote the control block, the statistics block and the input
-buffer's multicast window, and three (`M31` to `M33`) were drawn in their
-place, so 30 faults are in play. Each runs at the smallest size that catches
-it (see the test plan). Of the 30, 27 are killed by their tests, one (`M08`,
-which only changes when an engine assertion is checked) is proved equivalent
-by eqy, and two are waived as equivalent from reset, with their reasons in
-the table (`M03`, a reset value masked by the beat valid bit, and `M31`, a
-reset value of a header field used only with its stage bit). Four more rows
-(`M85` to `M88`) were drawn the same way over the output flush unit when it
-was added, and all four are killed, so 34 faults are in play.
+`make mutants` runs the deliberate test bugs of `dv/mutants/mutants.tsv` whose
+test is a simulation, each on its own copy of the tree at the smallest size
+that catches it, and CI runs it. The rows come from three draws with `shuf`,
+each committed before its first run: `M01` to `M33` over every unit, `M85` to
+`M88` over the output flush unit, and `M89` to `M118` over the eleven files
+that had no rows or were written after the first draw (see the test plan).
+In the `make mutants` run of the CI run below, 63 of the 67 rows are in play
+and every one of them is accounted for:
 
-The faults of the proofs, `M70` to `M72` for the scheduler and `M77` to `M84`
-for the buffers, run with `make mutants-formal`, outside CI. Each was applied
-by hand to a copy of the RTL and run against its proof: `M70`, `M71` and
-`M72` each fail their proof with a counterexample, `M77` fails at width 32,
-`M78` fails, `M80` at step 15, `M81` at step 27, `M82` at step 14, `M83` at
-step 3 of the crossbar and `M84` at step 5. `M79` survives, because the first
-read that frees an input buffer cell is seen in step 26, one past the 26
-cycles of the input buffer tasks. `make mutants-formal` has not been run as a
-whole.
+| Result | Rows |
+| --- | --- |
+| Killed by its test | 59 |
+| Proved equivalent by eqy | 2 (`M08`, which only changes when an engine assertion is checked, and `M92`, which clears a history read only by an assertion) |
+| Survived, waived as equivalent from reset | 2 (`M03` and `M31`, reasons in the table) |
+| Line gone after a rewrite, not in play | 3 (`M07`, `M24`, `M29`) |
+| Does not build, not in play | 1 (`M90`, which writes `'0` to a field of an enumerated type) |
+
+Of the 30 rows of the third draw, 28 are killed, `M92` is equivalent and
+`M90` does not build. `M102` and `M118` survived their first run and are
+killed by tests added for them (a single-bit error in a stored multicast
+bitmap in the input buffer testbench, and `ecc_single_input` at the end of
+the top-level fault list).
+
+The faults of the proofs, `M70` to `M72`, `M77` to `M84` and `M119` to
+`M121`, run against their `formal-` targets outside CI. Each was applied to
+a copy of the tree on 2026-12-21 and its proof run there:
+
+| Row | Proof | Outcome |
+| --- | --- | --- |
+| `M70` | `formal-valid-matching` | fails with a counterexample |
+| `M71` | `formal-emm` | fails with a counterexample |
+| `M72` | `formal-diag-step` | fails with a counterexample |
+| `M77` | `formal-secded` | fails with a counterexample at width 512 |
+| `M78` | `formal-flush-hold` | fails with a counterexample |
+| `M79` | `formal-conservation` | induction step fails on the input buffer tasks, so the target fails; a bounded run reached step 24 with no counterexample, short of the first freed cell (step 27), and was stopped, so no trace shows the fault |
+| `M80` | `formal-conservation` | induction step fails on the egress tasks; a bounded run finds counterexamples at step 13 (with SECDED) and step 20 (without) |
+| `M81` | `formal-order` | fails with a counterexample (input buffer) |
+| `M82` | `formal-order` | fails with a counterexample (egress buffer) |
+| `M83` | `formal-order` | fails with a counterexample at step 3 (crossbar) |
+| `M84` | `formal-conservation` | induction step fails on the input buffer tasks; a bounded run finds a counterexample at step 5 |
+| `M119` | `formal-diag-step` | fails with a counterexample |
+| `M120` | `formal-class-rotation` | fails with a counterexample |
+| `M121` | `formal-service-bound` | fails the check in 428 s, not counted as a kill, because the unchanged check is undecided |
+
+`make mutants-formal` runs these rows with the script. It has not been run
+as a whole on this RTL. A run on one shared CPU let the unchanged proofs
+reach their time limits, so it was stopped and the rows were run one by one
+as above.
 
 ## Continuous integration
 
 `.ci/run` installs what it needs, then runs `make lint elab test` as one
-parallel make, the two fast proofs and `make mutants`. Measured on
-2026-12-21 on a fresh clone with an empty HOME:
+parallel make, the four fast proofs and `make mutants`. Measured on
+2026-12-21 on a fresh clone with an empty HOME, pinned to two CPUs
+(`taskset -c 0,1`, so `nproc` gives two jobs), with the other CPUs of the
+machine idle:
 
-| Machine | Lint, elab and test | Fast proofs | Planted faults | Total |
-| --- | --- | --- | --- | --- |
-| Two CPUs (taskset, two jobs) | 2,752 s | 40 s | 983 s | 3,775 s (62.9 minutes) |
-| Eight CPUs | 662 s | 40 s | 456 s | 1,158 s (19.3 minutes) |
+| Step | Time |
+| --- | --- |
+| Lint, elab and test | 5,037 s |
+| Fast proofs | 93 s |
+| Planted faults | 2,666 s |
+| Total | 7,796 s (130 minutes) |
 
-CI allows 120 minutes, and a run must stay under 75 minutes on two CPUs. The
-two-CPU run was measured in two parts on one tree. The first part is a whole
-`.ci/run` of 3,569 s, whose planted-fault step took 776 s. The planted faults
-were then measured again, 983 s, after the four faults of the output flush
-were drawn, the top-level fault list gained two tests and the copies began
-to share the objects of `make test` through ccache. The total above adds that
-figure to the first two steps of the whole run. The eight-CPU run is one
-whole `.ci/run` of the final tree. The 32-port build (about 20
-minutes of CPU time), its elaboration (about 6 minutes, 7.6 GB) and its test
-runs (about 25 minutes, the four target runs 15 of them) take most of the
-time.
+This is over the 75-minute limit for two CPUs and over the 120 minutes that
+CI allows (see the known issues). The same steps on the tree before the
+third draw of planted faults took 62.9 minutes on an earlier day on the same
+kind of machine. A run of this session with the other six CPUs busy gave a
+test step of 4,223 s, faster than the idle run, so the machine's speed
+varies from run to run by more than the load on its other CPUs explains.
+The 32-port build takes 1,794 s of the test step's wall time and its 72
+test runs 4,677 s of CPU time (the four target runs 2,092 s of it). In the
+planted-fault step, the four faults that change a `generate` condition in a
+unit of the 8-port top level rebuild it in full (368 s to 468 s each), and
+each fault of the input buffer runs its testbench's whole scenario list
+(about 130 s each).
 
 ## Coverage
 
@@ -414,7 +444,7 @@ two CPUs beside the other checks.
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
 | The whole service bound is not proved | The interface specification derives the bound from four steps. `formal-diag-step` and `formal-class-rotation` prove the engine and issue steps by induction at 4 ports, and the promotion tests check every wait against the bound at 8 and 32 ports, but `formal-service-bound`, the bounded check of the whole bound at age limit 1, stays undecided at its first check (cycle 160): smtbmc with Yices ran 43 minutes on it, abc bmc3 27 and 21 minutes on two harnesses. Its depth of 161 cycles does not reach past the bound, so the target fails, and its planted fault `M121`, which fails the check in 428 s, is not counted as a kill. Even when decided, 200 cycles from reset would cover only cells that become head in slots 0 to 4. |
 | The promotion tests do not reach the old starvation pattern | With the diagonal taken out of a copy of the model, no promotion test exceeded the new bound (`promo_diag_pattern` waited at most 11 slots at 8 ports and 55 at 32), so traffic was not shown to drive the engines into the pattern that the diagonal removes. Only `promo_classes_one_pair` comes near the bound (126 of 133 slots at 32 ports). The tests keep the bound's conditions by their set-up (every class in the egress round robin, lone cells) and do not check credit eligibility directly. |
-| CI takes longer than its aims | The requirements aim at half an hour for a run with planted faults. `.ci/run` takes 62.9 minutes on two CPUs and 19.3 minutes on eight (see Continuous integration), under the 75-minute limit for two CPUs but over the aim. What was done: the 32-port build runs only the target runs and the tests that depend on the port count, planted faults run at the smallest size that catches them and share compiled objects through ccache, and the slow proofs and their faults run outside CI. No test, seed or planted fault was dropped and no target run shortened. |
+| CI takes longer than its limits | `.ci/run` took 130 minutes on two CPUs of this machine (see Continuous integration), over the 75-minute limit and over the 120 minutes that CI allows, and far over the requirements' aim of half an hour. The same content without the third draw took 62.9 minutes on an earlier day. What was done: the 32-port build runs only the target runs and the tests that depend on the port count, planted faults run at the smallest size that catches them and share compiled objects through ccache, and the slow proofs and their faults run outside CI. No test, seed or planted fault was dropped and no target run shortened. Not done yet: the top-level builds pass `-O2` after the flow's `-O0` and `-O1` for run-once and run-often code, so every file is compiled at `-O2` (a trial at 8 ports built 21% faster at the intended levels and ran 5% to 13% slower), the input buffer testbench does not stop at its first failure, and the baselines of `make mutants` run one after another. |
 | The whole core at 8 ports meets the clock before placement by a thin margin | `make synth` (unit `emb_cioq_8p`) gives +96 ps on the slot phase register's fan-out to the bank macro addresses, which synthesis buffers as a chain of about 20 buffers before placement, with slews near 1 ns on the last two nets (maximum slew and capacitance are not checked). The layout flow would build a buffer tree, but the whole core is not laid out. Per-port registered copies of the phase decode would remove the path; Yosys merges plain copies of one register, so each copy would need its own toggling state. |
 | Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. |
 | The whole core is not laid out | At 8 ports it is about 1.15 million cells with 336 RAM macros, and the machine used routes about 60,000 cells in 18 GB of its 24 GB, so `make pnr` lays out units on their own instead. |
