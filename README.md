@@ -254,10 +254,10 @@ because this machine routes about that many in 18 GB of its 24 GB.
 
 | Unit | Cells after synthesis | Status |
 | --- | --- | --- |
-| `emb_voq_buffer` | 26,831 and 40 macros | first run stopped in detailed placement, because six long-wire buffers that repair placed in the blocked channels between macros lay further than the legalizer searched; running again with a search that reaches out of the band of macros |
+| `emb_voq_buffer` | 26,831 and 40 macros | not laid out after two runs. Both stopped in detailed placement: the first after placement, because six long-wire buffers that repair put in the blocked 4 um channels between macros lay further than the legalizer searched, and the second, with a wider search (`DETAIL_PLACEMENT_ARGS`), in clock tree synthesis, whose own legalizer does not take that setting, on three clock buffers in the same channels. The next run must space the macros so that the channels hold cells (a larger `MACRO_PLACE_HALO` with a smaller `MACRO_BLOCKAGE_HALO`) |
 | `emb_egress_buffer` | 44,099 and 6 macros | not run yet |
 | `emb_crossbar` | 36,240 | not run yet |
-| `emb_mcast_sched` | 11,150 | first run stopped at pin placement (4,494 pins on a die sized for its cells); the die is now sized for its pins (`CORE_UTILIZATION` 11), not run again yet |
+| `emb_mcast_sched` | 11,150 | first run stopped at pin placement (4,494 pins on a die sized for its cells). The die is now sized for its pins (`CORE_UTILIZATION` 11), and the unit has not been run again |
 | `emb_rb_credit` | 11,952 | not run yet |
 | `emb_ingress_port` | 5,143 | not run yet |
 | `emb_egress_sched` | 22,735 | not run yet |
