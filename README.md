@@ -265,7 +265,7 @@ because this machine routes about that many in 18 GB of its 24 GB.
 | `emb_ctrl` (with `emb_err_log`) | 8,974 | not run yet |
 | `emb_stats` | 89,507 | over the limit, not laid out |
 
-The whole core at 8 ports (about 1.15 million cells and 336 RAM macros) is
+The whole core at 8 ports (about 1.16 million cells and 336 RAM macros) is
 not laid out on this machine (see the known issues).
 
 ## Planted faults
@@ -447,7 +447,7 @@ two CPUs beside the other checks.
 | CI takes longer than its limits | `.ci/run` took 130 minutes on two CPUs of this machine (see Continuous integration), over the 75-minute limit and over the 120 minutes that CI allows, and far over the requirements' aim of half an hour. The same content without the third draw took 62.9 minutes on an earlier day. What was done: the 32-port build runs only the target runs and the tests that depend on the port count, planted faults run at the smallest size that catches them and share compiled objects through ccache, and the slow proofs and their faults run outside CI. No test, seed or planted fault was dropped and no target run shortened. Not done yet: the top-level builds pass `-O2` after the flow's `-O0` and `-O1` for run-once and run-often code, so every file is compiled at `-O2` (a trial at 8 ports built 21% faster at the intended levels and ran 5% to 13% slower), the input buffer testbench does not stop at its first failure, and the baselines of `make mutants` run one after another. |
 | The whole core at 8 ports meets the clock before placement by a thin margin | `make synth` (unit `emb_cioq_8p`) gives +96 ps on the slot phase register's fan-out to the bank macro addresses, which synthesis buffers as a chain of about 20 buffers before placement, with slews near 1 ns on the last two nets (maximum slew and capacitance are not checked). The layout flow would build a buffer tree, but the whole core is not laid out. Per-port registered copies of the phase decode would remove the path; Yosys merges plain copies of one register, so each copy would need its own toggling state. |
 | Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. |
-| The whole core is not laid out | At 8 ports it is about 1.15 million cells with 336 RAM macros, and the machine used routes about 60,000 cells in 18 GB of its 24 GB, so `make pnr` lays out units on their own instead. |
+| The whole core is not laid out | At 8 ports it is about 1.16 million cells with 336 RAM macros, and the machine used routes about 60,000 cells in 18 GB of its 24 GB, so `make pnr` lays out units on their own instead. |
 | Most units are not laid out | `make pnr` has laid out `emb_rb_slice`, and `emb_match_engine` before the top-band diagonal; both meet setup and hold with no DRC error. The other units wait their turn, one or two at a time, because a layout of 15,000 cells takes over an hour here; `emb_stats` (89,507 cells) is over the 60,000 cells this machine can route. The Layout section gives each unit's state. |
 | No test looks at a cell with a bad CRC while it is allocated | Such a cell is allocated before its CRC result and released one cycle later, so it counts in `occ` and the free cells for one cycle. The reference model allocates and releases it as the interface specification states, and the model self-test checks both, but no top-level test checks its effect on `ingress_xoff_o`, its release in the first cycle of a flush, or a free-list error found at its allocation against the core. |
 | The buffer proofs do not release a cell right after its allocation | The input buffer harness releases a cell only when none was allocated in the cycle before, which is the framing-error release. A cell that fails its CRC is released one cycle after its allocation, as the interface specification states, so `formal-conservation` and `formal-order` never take that path. Only the top-level tests run it (`header_errors` and the statistics tests, which send cells with a bad CRC), with the input buffer's conservation assertion on. |
