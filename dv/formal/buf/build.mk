@@ -2,41 +2,36 @@
 
 FORMAL_BUF_DIR := dv/formal/buf
 FORMAL_BUF_BUILD := $(abspath $(BUILD))/formal/buf
-FORMAL_BUF_DEPS := $(wildcard $(FORMAL_BUF_DIR)/*.sv $(FORMAL_BUF_DIR)/*.sby) $(FORMAL_BUF_DIR)/build.mk \
-                   $(RTL_SRC)
 
-# Run every task of one proof with SymbiYosys on one core. sby fails on FAIL,
-# UNKNOWN, ERROR and on the timeout that each file sets, and every task's
-# PASS file is checked as well, so a task that did not run is never a pass.
-# An ERROR (the design does not elaborate) is reported as a build failure.
-define formal_buf_run
-	@mkdir -p $(FORMAL_BUF_BUILD)
-	@echo "$@: running $(1).sby ($(2))"
-	@start=$$(date +%s); \
-	(cd $(FORMAL_BUF_DIR) && TMPDIR=/tmp sby -f -j 1 --prefix $(FORMAL_BUF_BUILD)/$(1) $(1).sby) \
-	  > $(FORMAL_BUF_BUILD)/$(1).log 2>&1; status=$$?; \
-	grep -E 'DONE|summary: +(failed|unreached)' $(FORMAL_BUF_BUILD)/$(1).log | sed 's|$(FORMAL_BUF_BUILD)/||'; \
-	for task in $$(sed -n '/^\[tasks\]/,/^\[/p' $(FORMAL_BUF_DIR)/$(1).sby | grep -Ev '^\[|^$$' | cut -d' ' -f1); do \
-	  test -f $(FORMAL_BUF_BUILD)/$(1)_$$task/PASS || { echo "$@: task $$task did not pass"; status=1; }; \
-	done; \
-	echo "$@: $$(( $$(date +%s) - start )) s"; \
-	if [ $$(( status & 16 )) -ne 0 ]; then echo "$@: no binary, build failed"; fi; \
-	test $$status -eq 0 || { echo "$@: FAILED (log $(FORMAL_BUF_BUILD)/$(1).log)"; exit 1; }
-	@echo "$@: passed"
-endef
+# Time limit of one proof target in seconds; each proof file also sets a limit per task
+FORMAL_BUF_LIMIT ?= 7200
+FORMAL_BUF_BMC_LIMIT ?= 1800
 
-.PHONY: formal-conservation formal-order formal-secded formal-flush-hold
+# The proof files name their sources from their own folder
+formal_buf = $(call formal_run,$(1),$(FORMAL_BUF_DIR),$(2).sby,$(FORMAL_BUF_BUILD),$(3),$(4),$(5))
 
-formal-conservation: $(FORMAL_BUF_DEPS)
-	$(call formal_buf_run,conservation,input and egress buffers unbounded by k-induction)
+.PHONY: formal-conservation formal-order formal-secded formal-flush-hold \
+        formal-conservation-bmc formal-order-bmc
 
-formal-order: $(FORMAL_BUF_DEPS)
-	$(call formal_buf_run,order,input buffer to 32 cycles and egress buffer to 40 cycles and crossbar unbounded)
+formal-conservation:
+	$(call formal_buf,$@,conservation,input and egress buffers unbounded by k-induction,$(FORMAL_BUF_LIMIT),voq_ecc voq_plain egress_ecc egress_plain cover_voq cover_egress)
 
-formal-secded: $(FORMAL_BUF_DEPS)
-	$(call formal_buf_run,secded,unbounded)
+formal-order:
+	$(call formal_buf,$@,order,input buffer to 32 cycles and egress buffer to 40 cycles and crossbar unbounded,$(FORMAL_BUF_LIMIT),voq egress crossbar cover_voq cover_egress cover_crossbar)
 
-formal-flush-hold: $(FORMAL_BUF_DEPS)
-	$(call formal_buf_run,flush_hold,unbounded)
+formal-secded:
+	$(call formal_buf,$@,secded,unbounded,$(FORMAL_BUF_LIMIT),w512 w32 w19 w9 w8 w7 w6 w4 cover cover_w512)
+
+formal-flush-hold:
+	$(call formal_buf,$@,flush_hold,unbounded,$(FORMAL_BUF_LIMIT),prove cover output_prove output_cover)
 
 FORMAL_TARGETS += formal-conservation formal-order formal-secded formal-flush-hold
+
+# Bounded checks from reset of the same harnesses and assertions, deep enough to reach the
+# planted faults of these proofs. make mutants runs them, in CI, where the unbounded
+# proofs would take too long; a kill is a counterexample, never an undecided induction.
+formal-conservation-bmc:
+	$(call formal_buf,$@,conservation,input buffer to 8 cycles and egress buffer to 16 cycles with SECDED,$(FORMAL_BUF_BMC_LIMIT),bmc_voq bmc_egress)
+
+formal-order-bmc:
+	$(call formal_buf,$@,order,input buffer to 22 cycles and egress buffer to 16 cycles and crossbar to 4 cycles,$(FORMAL_BUF_BMC_LIMIT),bmc_voq bmc_egress bmc_crossbar)

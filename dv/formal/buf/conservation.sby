@@ -3,8 +3,10 @@ voq_ecc voq voq_files
 voq_plain voq voq_files
 egress_ecc egress egress_files
 egress_plain egress egress_files
-cover_voq voq_files
-cover_egress egress_files
+cover_voq voq_files voq_read_ecc
+cover_egress egress_files egress_read_ecc
+bmc_voq voq_files voq_read_ecc
+bmc_egress egress_files egress_read_ecc
 
 [options]
 voq: mode prove
@@ -15,6 +17,10 @@ egress: mode prove
 egress: depth 2
 cover_egress: mode cover
 cover_egress: depth 48
+bmc_voq: mode bmc
+bmc_voq: depth 8
+bmc_egress: mode bmc
+bmc_egress: depth 16
 timeout 3600
 
 [engines]
@@ -22,14 +28,16 @@ voq: smtbmc bitwuzla
 cover_voq: smtbmc yices
 egress: smtbmc bitwuzla
 cover_egress: smtbmc bitwuzla
+bmc_voq: smtbmc bitwuzla
+bmc_egress: smtbmc bitwuzla
 
 [script]
 voq_ecc: read_slang -D SYNTHESIS -I . emb_pkg.sv free_sram_sp.sv free_rf_1r1w.sv emb_secded_enc.sv emb_secded_dec.sv emb_voq_free_list.sv emb_voq_mcast_window.sv emb_voq_flush.sv emb_voq_buffer.sv voq_harness.sv --top emb_voq_formal -G ECC_EN=1
 voq_plain: read_slang -D SYNTHESIS -I . emb_pkg.sv free_sram_sp.sv free_rf_1r1w.sv emb_secded_enc.sv emb_secded_dec.sv emb_voq_free_list.sv emb_voq_mcast_window.sv emb_voq_flush.sv emb_voq_buffer.sv voq_harness.sv --top emb_voq_formal -G ECC_EN=0
 egress_ecc: read_slang -D SYNTHESIS -I . emb_pkg.sv free_sram_sp.sv flip_fifo.sv emb_secded_enc.sv emb_secded_dec.sv emb_egress_flush.sv emb_egress_buffer.sv egress_harness.sv --top emb_egress_formal -G ECC_EN=1
 egress_plain: read_slang -D SYNTHESIS -I . emb_pkg.sv free_sram_sp.sv emb_fifo.sv emb_secded_enc.sv emb_secded_dec.sv emb_egress_flush.sv emb_egress_buffer.sv egress_harness.sv --top emb_egress_formal -G ECC_EN=0
-cover_egress: read_slang -D SYNTHESIS -I . emb_pkg.sv free_sram_sp.sv flip_fifo.sv emb_secded_enc.sv emb_secded_dec.sv emb_egress_flush.sv emb_egress_buffer.sv egress_harness.sv --top emb_egress_formal -G ECC_EN=1
-cover_voq: read_slang -D SYNTHESIS -I . emb_pkg.sv free_sram_sp.sv free_rf_1r1w.sv emb_secded_enc.sv emb_secded_dec.sv emb_voq_free_list.sv emb_voq_mcast_window.sv emb_voq_flush.sv emb_voq_buffer.sv voq_harness.sv --top emb_voq_formal -G ECC_EN=1
+egress_read_ecc: read_slang -D SYNTHESIS -I . emb_pkg.sv free_sram_sp.sv flip_fifo.sv emb_secded_enc.sv emb_secded_dec.sv emb_egress_flush.sv emb_egress_buffer.sv egress_harness.sv --top emb_egress_formal -G ECC_EN=1
+voq_read_ecc: read_slang -D SYNTHESIS -I . emb_pkg.sv free_sram_sp.sv free_rf_1r1w.sv emb_secded_enc.sv emb_secded_dec.sv emb_voq_free_list.sv emb_voq_mcast_window.sv emb_voq_flush.sv emb_voq_buffer.sv voq_harness.sv --top emb_voq_formal -G ECC_EN=1
 voq_files: setundef -undriven -anyseq
 voq_files: prep -top emb_voq_formal
 egress_files: setundef -undriven -anyseq

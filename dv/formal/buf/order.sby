@@ -5,6 +5,9 @@ crossbar crossbar_files
 cover_voq voq_files
 cover_egress egress_files
 cover_crossbar crossbar_files
+bmc_voq voq_files
+bmc_egress egress_files
+bmc_crossbar crossbar_files
 
 [options]
 voq: mode bmc
@@ -19,6 +22,12 @@ cover_egress: mode cover
 cover_egress: depth 40
 cover_crossbar: mode cover
 cover_crossbar: depth 8
+bmc_voq: mode bmc
+bmc_voq: depth 22
+bmc_egress: mode bmc
+bmc_egress: depth 16
+bmc_crossbar: mode bmc
+bmc_crossbar: depth 4
 timeout 2400
 
 [engines]
@@ -28,6 +37,9 @@ crossbar: smtbmc yices
 cover_voq: smtbmc yices
 cover_egress: smtbmc yices
 cover_crossbar: smtbmc yices
+bmc_voq: smtbmc yices
+bmc_egress: smtbmc yices
+bmc_crossbar: smtbmc yices
 
 [script]
 voq_files: read_slang -D SYNTHESIS -I . emb_pkg.sv free_sram_sp.sv emb_rf_1r1w.sv emb_secded_enc.sv emb_secded_dec.sv emb_voq_free_list.sv emb_voq_mcast_window.sv emb_voq_flush.sv emb_voq_buffer.sv voq_harness.sv --top emb_voq_formal -G ORDER=1 -G MCAST_EN=0

@@ -1,6 +1,7 @@
 [tasks]
 prove
 cover
+bmc
 
 [options]
 timeout 900
@@ -8,9 +9,12 @@ prove: mode prove
 cover: mode cover
 cover: depth 36
 prove: depth 34
+bmc: mode bmc
+bmc: depth 30
 
 [engines]
 prove: smtbmc bitwuzla
+bmc: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
