@@ -348,13 +348,14 @@ were made, each committed before any of its rows was run:
   the other eight across all eleven.
 
 The other rows (``M70`` to ``M72``, ``M77`` to ``M84`` and ``M119`` to
-``M121``) are the faults of the proofs, chosen by hand, one or more per
+``M122``) are the faults of the proofs, chosen by hand, one or more per
 proof, to show that each proof can fail.
 
-``make mutants``, which CI runs, takes the rows whose test is a simulation
-target. It first runs each named test on the unchanged tree in place, reusing
-the binaries that ``make test`` built, then applies each fault to its own
-copy of the tree and runs its test there. A fault runs at the smallest size
+``make mutants``, which CI runs, takes every row. It runs each named test on
+the unchanged tree in place, reusing the binaries that ``make test`` built,
+and applies each fault to its own copy of the tree and runs its test there,
+all in one pool of jobs. The simulation baselines run one after another in
+one job, because several share a binary. A fault runs at the smallest size
 that catches it: the 4-port unit testbench of its unit (``test-rb-p4``,
 ``test-engine-p4``, ``test-mcast-p4``, ``test-stats-p4``), the 64-cell input
 buffer with multicast and SECDED (``test-voq-cells64``), the SECDED library
@@ -372,15 +373,30 @@ test`` in the same cache, and each copy builds inside its own tree, so that
 its paths relative to the tree match, and even the first copies find the
 unchanged modules there. Faults on the control block's configuration merge
 (``M26``, ``M28``) and shadow writes (``M02``) survive the statistics and
-control unit testbench and stay on the top level. ``make mutants-formal``
-runs the rows of the proofs the same way against their ``formal-`` targets.
-It is outside CI, like the slow proofs.
+control unit testbench and stay on the top level.
 
-A test failure, a proof that fails or the testbench's cycle watchdog is a
-kill. A build error or a wall-clock time-out is not. A survivor with a proof
+A fault of a proof runs against the proof itself where it takes a few
+minutes (``formal-secded``, ``formal-flush-hold``, ``formal-diag-step`` and
+``formal-class-rotation``), and otherwise against a bounded check from reset
+of the proof's harness and assertions, deep enough to reach the fault
+(``formal-valid-matching-bmc``, ``formal-emm-bmc``,
+``formal-conservation-bmc`` and ``formal-order-bmc``). The unbounded proofs
+take too long for CI, and their induction step fails on some faults without
+a trace from reset, which shows nothing about the fault. ``M79`` needs 27
+cycles of the input buffer harness before the first freed cell, beyond what
+a bounded run reaches in half an hour, and ``M121`` belongs to the undecided
+check of the whole service bound, so both run against the simulation test
+that fails on them (``test-voq-cells64`` and ``test-rb-p4``).
+
+A test failure, a proof's counterexample or the testbench's cycle watchdog is
+a kill. A build error or a wall-clock time-out is not, and neither is a
+proof's failed induction step or unreached cover, which leaves the row
+undecided and fails the run. A survivor with a proof
 in ``dv/mutants/equiv`` is accepted when ``eqy`` proves the two copies equal,
-and at most two rows carry a written waiver. New rows are only ever appended
-by a later draw. When a file is split or edited, a row's file and line follow
+and at most two rows carry a written waiver. New rows are only ever appended,
+and a row's fault is never changed. A row's test changes only when its test
+is replaced (``M72`` moved from the age-bound proof to ``formal-diag-step``)
+or cannot decide it (``M79`` and ``M121``, above). When a file is split or edited, a row's file and line follow
 its unchanged text. A row whose text is gone (``M07``, ``M24`` and ``M29``,
 after the statistics, control and input buffer rewrites of the error path)
 stays in the table and is reported as ``line-gone``. A row whose fault does
@@ -771,11 +787,11 @@ output, and issues run from slot 2 on) are proved with every engine proof.
 ===================== ================== ============================= =============== =================
 Target                Engine             Depth                         Run time        Planted fault
 ===================== ================== ============================= =============== =================
-formal-valid-matching smtbmc bitwuzla    unbounded (k-induction, k=19) 691 s           ``M70``
+formal-valid-matching smtbmc bitwuzla    unbounded (k-induction, k=19) 691 s           ``M70``, ``M122``
 formal-emm            smtbmc bitwuzla    unbounded (k-induction, k=18) 217 s           ``M71``
 formal-diag-step      smtbmc yices       unbounded (k-induction, k=20) 71 s            ``M72``, ``M119``
 formal-class-rotation smtbmc yices       unbounded (k-induction, k=2)  14 s            ``M120``
-formal-service-bound  smtbmc yices (bmc) 200 cycles, undecided at 161  not finished    ``M121``
+formal-service-bound  smtbmc yices (bmc) 200 cycles, undecided at 161  not finished    none
 ===================== ================== ============================= =============== =================
 
 Run times are wall times of each target, covers included, measured with one
@@ -786,8 +802,9 @@ fault was applied to a copy of the tree by ``dv/mutants/run.sh`` and its
 target failed with a counterexample from the base case: ``M72`` at step 28
 (``a_top_moves``), ``M119`` at step 12 (``a_diag_step``) and ``M120`` at step
 19 (``a_rotation_distance``, the pointer distance that ``a_class_rotation``
-rests on). ``M70`` and ``M71`` were not run again after the diagonal was
-added.
+rests on). ``M70``, ``M71`` and ``M122`` run against the bounded checks
+``formal-valid-matching-bmc`` and ``formal-emm-bmc`` (30 cycles each), which
+fail on them at steps 27, 26 and 10.
 
 The whole service bound is not proved. Its first check falls in cycle 160, for
 a cell whose notice comes in slot 0, so the depth of 200 cycles would cover
@@ -800,9 +817,10 @@ therefore shows nothing yet. The target fails when it reaches its time limit
 of one hour, which was not run in full. Its cover task, run on its own in 14
 minutes, reaches the checked cycle with the cell still waiting (step 162) and
 an issue of the cell after its pair was issued another class (step 34), so the
-assumptions leave the check reachable. ``M121`` (the sweep never sets
-``promoted``) fails the check at step 162 in 428 s, but ``dv/mutants/run.sh``
-rejects the kill, because the unchanged tree does not pass.
+assumptions leave the check reachable. A copy with the sweep never setting
+``promoted`` (``M121``) fails the check at step 162 in 428 s, which shows
+nothing while the unchanged tree does not pass, so ``M121`` runs against
+``test-rb-p4`` instead.
 
 The bound therefore rests on the proved steps and on the derivation in the
 interface specification. In simulation the promotion tests check every wait
@@ -1067,9 +1085,9 @@ flipped bits, so the harness reaches the output flush from its free inputs.
 =================== ============================================ ================== ================ ======
 Target              Property and unit                            Engine             Depth            Fault
 =================== ============================================ ================== ================ ======
-formal-conservation Free plus queued cells is the capacity of    smtbmc Bitwuzla    unbounded        ``M79``,
-                    each bank, input buffer and egress buffer,                      (k-induction of  ``M80``,
-                    with SECDED on and off, flushes included                        depth 2)         ``M84``
+formal-conservation Free plus queued cells is the capacity of    smtbmc Bitwuzla    unbounded        ``M80``,
+                    each bank, input buffer and egress buffer,                      (k-induction of  ``M84``
+                    with SECDED on and off, flushes included                        depth 2)
 formal-order        A tracked cell leaves its queue once, in     smtbmc Bitwuzla    32 cycles (input ``M81``,
                     its turn and after the tracked cell ahead    (buffers), smtbmc  buffer), 40      ``M82``,
                     of it (input buffer without multicast,       Yices (crossbar)   (egress buffer), ``M83``
@@ -1168,8 +1186,9 @@ the zero word, and the outcome of every even-parity word with a syndrome
 syndrome and parity, which are exclusive-OR sums of the stored bits in the
 decoder, and it is argued from the RTL, not proved by the solver.
 
-Each proof has a planted fault in ``dv/mutants/mutants.tsv`` whose test is the
-proof's target, and ``make mutants-formal`` runs them with
-``dv/mutants/run.sh``. The README gives each row's result in its section
-"Planted faults". A fault in the input buffer's counts makes its induction step
-fail, which fails the target like any other undecided proof.
+Each proof has a planted fault in ``dv/mutants/mutants.tsv``, and ``make
+mutants`` runs them against the proof or its bounded check (see Planted
+faults). The README gives each row's result in its section "Planted faults".
+A fault in the input buffer's free count (``M79``) makes the induction step of
+``formal-conservation`` fail without a trace from reset, so it runs against
+the input buffer testbench.

@@ -7,7 +7,7 @@ MUTANT_TOP_TESTS := header_errors apb_registers apb_read_strobes pair_in_order e
                     random_uniform_moderate random_bursty random_mcast_uniform ecc_single_egress_queue \
                     output_flush_link ecc_single_input
 
-.PHONY: mutants mutants-formal test-top-mutant
+.PHONY: mutants test-top-mutant
 
 # The top level at 8 ports with a short list of tests, for units without a testbench of their own
 test-top-mutant: $(MUTANT_TOP_BIN)
@@ -18,10 +18,6 @@ test-top-mutant: $(MUTANT_TOP_BIN)
 	    || { tail -n 3 $(BUILD)/top/$$test.log; exit 1; }; \
 	done
 
-# The rows run by simulation tests, which CI runs, and the rows run by proofs, which
-# run with the proofs outside CI
+# Every row of the table, simulation tests and bounded proofs alike; CI runs it
 mutants:
-	MUTANT_SELECT=sim MUTANT_BASE_BUILD=$(abspath $(BUILD)) dv/mutants/run.sh $(MUTANT_TABLE) $(BUILD)/mutants $(JOBS)
-
-mutants-formal:
-	MUTANT_SELECT=formal MUTANT_BASE_BUILD=$(abspath $(BUILD)) dv/mutants/run.sh $(MUTANT_TABLE) $(BUILD)/mutants-formal $(JOBS)
+	MUTANT_BASE_BUILD=$(abspath $(BUILD)) dv/mutants/run.sh $(MUTANT_TABLE) $(BUILD)/mutants $(JOBS)

@@ -1,8 +1,6 @@
 #!/usr/bin/env bash
 # Apply each planted fault of the table to a copy of the tree and run its test
 # Usage: run.sh TABLE OUTPUT_DIR JOBS [ID...]
-# MUTANT_SELECT=sim takes the rows run by a simulation test, formal the rows run by a
-# proof (test formal-*); unset, every row.
 # The unchanged tree's tests run in place with BUILD set to MUTANT_BASE_BUILD (default
 # build), so that binaries already built there are reused.
 set -u
@@ -13,7 +11,7 @@ shift 3
 root=$(realpath "$(dirname "$0")/../..")
 base_build=$(realpath -m "${MUTANT_BASE_BUILD:-$root/build}")
 timeout_s=${MUTANT_TIMEOUT:-1800}
-rm -rf "$out/source" "$out/results.txt"
+rm -rf "$out/source" "$out/results.txt" "$out/baselines.txt"
 mkdir -p "$out/source"
 
 # Every run starts from one snapshot of the tree
@@ -84,51 +82,72 @@ run_one() {
   elif grep -q 'no binary, build failed' "$dir/log"; then
     result=no-build
   elif grep -Eq '\*\*\* \[[^]]*: (test|formal)-[a-z0-9-]+\] Error' "$dir/log"; then
-    # Make names the failing recipe: the test's or proof's own run is a kill, any build step is not
+    # Make names the failing recipe: the test's or proof's own run is a kill, any build
+    # step is not. A proof kills only with a counterexample; a failed induction step, a
+    # time limit or an unreached cover leaves the row undecided.
     result=killed
+    if [[ $test == formal-* ]] && ! grep -q 'DONE (FAIL' "$dir/log"; then
+      result=undecided
+    fi
   else
     result=no-build
   fi
   rm -rf "$dir/tree"
   echo "$id $result"
 }
-export -f run_one
-export out timeout_s
+
+# Run the given tests on the unchanged tree, in place, one after another
+run_baselines() {
+  local test
+  for test in "$@"; do
+    mkdir -p "$out/baseline-$test"
+    if timeout "$timeout_s" make -C "$root" "$test" BUILD="$base_build" JOBS=1 \
+        > "$out/baseline-$test/log" 2>&1; then
+      echo "baseline-$test survived"
+    else
+      echo "baseline-$test failed"
+    fi
+  done
+}
+
+# One job of the pool: a list of baselines, or one row
+run_job() {
+  if [ "$1" = baseline ]; then
+    shift
+    run_baselines $1
+  else
+    shift
+    run_one "$@"
+  fi
+}
+export -f run_one run_baselines run_job
+export out timeout_s root base_build
 
 # Rows of the table, optionally limited to the ids given
 rows=$(awk -F'\t' '$1 != "" && $1 != "id" && $1 !~ /^#/ { print }' "$table")
 if [ $# -gt 0 ]; then
   rows=$(awk -F'\t' 'NR == FNR { keep[$1] = 1; next } keep[$1]' <(printf '%s\n' "$@") <(echo "$rows"))
 fi
-case ${MUTANT_SELECT:-all} in
-  sim) rows=$(awk -F'\t' '$6 !~ /^formal-/' <<< "$rows") ;;
-  formal) rows=$(awk -F'\t' '$6 ~ /^formal-/' <<< "$rows") ;;
-  all) ;;
-  *) echo "mutants: FAILED, MUTANT_SELECT must be sim, formal or unset"; exit 1 ;;
-esac
 if [ -z "$rows" ]; then
   echo "mutants: FAILED, no rows selected"
   exit 1
 fi
+tests=$(cut -f6 <<< "$rows" | sort -u)
 
-# Each test on the unchanged tree first, in place and one after another, because
-# several tests can share a binary
-: > "$out/results.txt"
-for test in $(cut -f6 <<< "$rows" | sort -u); do
-  mkdir -p "$out/baseline-$test"
-  echo "mutants: baseline $test"
-  if timeout "$timeout_s" make -C "$root" "$test" BUILD="$base_build" JOBS="$jobs" \
-      > "$out/baseline-$test/log" 2>&1; then
-    echo "baseline-$test survived" >> "$out/results.txt"
-  else
-    echo "baseline-$test failed" >> "$out/results.txt"
+# One pool of jobs, the baselines first: the simulation tests in one job, because several
+# share a binary, then each proof in a job of its own, then every row on its own copy
+{
+  sim_tests=$(grep -v '^formal-' <<< "$tests" | tr '\n' ' ')
+  if [ -n "$sim_tests" ]; then
+    printf '%s\0' baseline "$sim_tests" '' '' '' '' ''
   fi
-done
-
-# Then every row in parallel, each on its own copy
-echo "$rows" | while IFS=$'\t' read -r id file line kind operator test old new waiver; do
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
-done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | while read -r line; do
+  for test in $(grep '^formal-' <<< "$tests"); do
+    printf '%s\0' baseline "$test" '' '' '' '' ''
+  done
+  echo "$rows" | while IFS=$'\t' read -r id file line kind operator test old new waiver; do
+    printf '%s\0' row "$id" "$file" "$line" "$test" "$old" "$new"
+  done
+} | xargs -0 -n 7 -P "$jobs" bash -c 'run_job "$@"' _ | while read -r line; do
   echo "mutants: $line"
   echo "$line" >> "$out/results.txt"
 done
@@ -136,16 +155,19 @@ sort -o "$out/results.txt" "$out/results.txt"
 
 # A test that fails on the unchanged tree makes its kills meaningless
 fail=0
-while read -r id result; do
+for test in $tests; do
+  result=$(awk -v id="baseline-$test" '$1 == id { print $2 }' "$out/results.txt")
   if [ "$result" != survived ]; then
-    echo "mutants: FAILED, ${id#baseline-} gives $result on the unchanged tree (log $out/$id/log)"
-    tail -n 5 "$out/$id/log" 2>/dev/null
+    echo "mutants: FAILED, $test gives ${result:-no result} on the unchanged tree" \
+      "(log $out/baseline-$test/log)"
+    tail -n 5 "$out/baseline-$test/log" 2>/dev/null
     fail=1
   fi
-done < <(grep '^baseline-' "$out/results.txt")
+done
 
 # Summarize, and fail on any survivor that the table does not waive
 echo "mutants: id, result, test, waiver"
+waived=0
 while read -r id result; do
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   test=$(cut -f6 <<< "$row")
@@ -153,14 +175,20 @@ while read -r id result; do
   echo "mutants: $id $result $test${waiver:+ (waived: $waiver)}"
   case $result in
     killed | equivalent | line-gone | no-build) ;;
-    survived) [ -z "$waiver" ] && fail=1 ;;
+    survived) if [ -n "$waiver" ]; then waived=$((waived + 1)); else fail=1; fi ;;
     *) fail=1 ;;
   esac
 done < <(grep -v '^baseline-' "$out/results.txt")
-total=$(grep -vc '^baseline-' "$out/results.txt")
-killed=$(grep -c ' killed$' "$out/results.txt")
-in_play=$(grep -v '^baseline-' "$out/results.txt" | grep -Evc ' (line-gone|no-build)$')
-echo "mutants: $killed of $in_play faults in play killed ($total rows)"
+
+# Counts by result
+results=$(grep -v '^baseline-' "$out/results.txt")
+count() { grep -c " $1\$" <<< "$results"; }
+total=$(grep -c . <<< "$results")
+in_play=$(grep -Evc ' (line-gone|no-build)$' <<< "$results")
+echo "mutants: $total rows, $in_play in play: $(count killed) killed, $(count equivalent) proved" \
+  "equivalent, $waived survived and waived, $(( $(count survived) - waived )) survived unwaived," \
+  "$(count undecided) undecided, $(count timeout) timed out; not in play: $(count line-gone)" \
+  "line gone, $(count no-build) no build"
 
 # A row that reported nothing is a failure, never a skip
 if [ "$total" -ne "$(grep -c . <<< "$rows")" ]; then
@@ -169,7 +197,7 @@ if [ "$total" -ne "$(grep -c . <<< "$rows")" ]; then
 fi
 
 # Fewer than 30 faults in play means the table needs a new draw
-if [ $# -eq 0 ] && [ "${MUTANT_SELECT:-all}" != formal ] && [ "$in_play" -lt 30 ]; then
+if [ $# -eq 0 ] && [ "$in_play" -lt 30 ]; then
   echo "mutants: FAILED, only $in_play faults in play, 30 required"
   fail=1
 fi

@@ -33,8 +33,9 @@ test-voq: $(foreach variant,$(VOQ_VARIANTS),$(VOQ_BUILD)/$(variant)/Vemb_voq_buf
 
 TEST_TARGETS += test-voq
 
-# The small buffer with multicast and SECDED alone, for planted faults that it catches
+# The small buffer with multicast and SECDED alone, for planted faults that it catches,
+# stopping at the first failure
 .PHONY: test-voq-cells64
 test-voq-cells64: $(VOQ_BUILD)/cells64/Vemb_voq_buffer
 	@echo "test-voq: running cells64 at 4 ports"
-	$(VOQ_BUILD)/cells64/Vemb_voq_buffer +verilator+rand+reset+2
+	$(VOQ_BUILD)/cells64/Vemb_voq_buffer +verilator+rand+reset+2 --stop-on-fail

@@ -1,5 +1,6 @@
 // VOQ buffer unit testbench
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdio>
@@ -277,10 +278,11 @@ class Testbench {
   }
 
   void run(const std::vector<std::string>& args, const std::vector<Scenario>& scenarios) {
-    (void)args;
+    stop_on_fail_ = std::find(args.begin(), args.end(), "--stop-on-fail") != args.end();
     do_reset();
     for (const Scenario& scenario : scenarios) {
       run_scenario(scenario);
+      if (stop_on_fail_ && failed_ > 0) break;
     }
     dut_->final();
 #if VM_COVERAGE
@@ -500,6 +502,12 @@ class Testbench {
       }
       step_ = step;
       one_cycle(scenario, stats);
+
+      // Stop at the first failure when asked, which is enough to kill a planted fault
+      if (stop_on_fail_ && failed_ > 0) {
+        std::printf("  stopped at the first failure, step %llu\n", static_cast<unsigned long long>(step));
+        break;
+      }
     }
     auto count = [](uint64_t value) { return static_cast<unsigned long long>(value); };
     std::printf("  %llu allocated, %llu dropped, %llu pops (%llu pairs), %llu pops with a link\n",
@@ -1134,6 +1142,7 @@ class Testbench {
   int xon_level_ = 0;
   int passed_ = 0;
   int failed_ = 0;
+  bool stop_on_fail_ = false;
   uint64_t xoff_changes_ = 0;
 };
 
@@ -1295,6 +1304,7 @@ int main(int argc, char** argv) {
     bench.run(args, build_scenarios());
     passed += bench.passed();
     failed += bench.failed();
+    if (failed > 0 && std::find(args.begin(), args.end(), "--stop-on-fail") != args.end()) break;
   }
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;

@@ -96,7 +96,7 @@ register header is `sw/emb_cioq_regs.h`.
 | `make elab` | Yosys reads the same three builds and rejects latches, loops and driver faults |
 | `make test` | Unit testbenches; every top-level test against the reference model on the 8-port build, and on the 32-port build the target measurements and every test whose outcome depends on the port count (`TOP_32_TESTS`, reasons in `doc/test_plan.rst`); a list of them on the 8-port build without multicast, statistics and SECDED |
 | `make formal` | SymbiYosys proofs at 4 ports of `dv/formal` (see Formal proofs); `make formal-NAME` runs one. Outside CI, but for `formal-secded`, `formal-flush-hold`, `formal-diag-step` and `formal-class-rotation`; it fails today, because `formal-service-bound` stays undecided (see the known issues) |
-| `make mutants` | Runs the planted faults of `dv/mutants/mutants.tsv` whose test is a simulation, each on a copy of the tree at the smallest size that catches it; `make mutants-formal` runs the faults of the proofs, outside CI |
+| `make mutants` | Runs every planted fault of `dv/mutants/mutants.tsv`, each on a copy of the tree against the smallest test or proof that catches it (see Planted faults) |
 | `make synth` | Synthesis for ASAP7 and static timing at the slow corner, outside CI (`syn/README.rst`) |
 | `make coverage` | Line, branch, port toggle and functional coverage of the top-level tests on the 32-port, 8-port and lean builds and of the unit testbenches, outside CI; `COVERAGE_32=0` leaves out the 32-port build (`doc/test_plan.rst`, Coverage) |
 | `make pnr` | Layout of the units at 8 ports with the OpenROAD flow for ASAP7, outside CI (`syn/README.rst`) |
@@ -156,7 +156,9 @@ concurrent assertion in its unit or in the request builder, which the
 top-level tests run at 8 and 32 ports. `doc/test_plan.rst` describes the
 harnesses and their assumptions. CI runs `formal-secded`,
 `formal-flush-hold`, `formal-diag-step` and `formal-class-rotation`. The
-others take too long for its two-CPU budget.
+others take too long for its two-CPU budget, and CI runs bounded checks of
+their harnesses for the planted faults instead (see Planted faults). A target
+runs its tasks in turn and stops at the first that does not pass.
 
 | Target | Property and task | Engine | Depth | Run time | Status |
 | --- | --- | --- | --- | --- | --- |
@@ -270,54 +272,84 @@ not laid out on this machine (see the known issues).
 
 ## Planted faults
 
-`make mutants` runs the deliberate test bugs of `dv/mutants/mutants.tsv` whose
-test is a simulation, each on its own copy of the tree at the smallest size
-that catches it, and CI runs it. The rows come from three draws with `shuf`,
-each committed before its first run: `M01` to `M33` over every unit, `M85` to
+`make mutants` runs every deliberate test bug of `dv/mutants/mutants.tsv`, each
+on its own copy of the tree, and CI runs it. A row's test is the smallest
+check that catches it: a unit testbench at 4 ports, the 64-cell input buffer
+testbench, `test-top-mutant` (a list of top-level tests on the 8-port build)
+or a proof. Each test also runs on the unchanged tree first, and a test that
+fails there fails the run. The rows come from three draws with `shuf`, each
+committed before its first run: `M01` to `M33` over every unit, `M85` to
 `M88` over the output flush unit, and `M89` to `M118` over the eleven files
 that had no rows or were written after the first draw (see the test plan).
-In the `make mutants` run of the CI run below, 63 of the 67 rows are in play
-and every one of them is accounted for:
+The faults of the proofs (`M70` to `M72`, `M77` to `M84`, `M119` to `M122`)
+were chosen by hand, one or more per proof.
+
+A proof row runs the proof itself where it finishes in a few minutes
+(`formal-secded`, `formal-flush-hold`, `formal-diag-step`,
+`formal-class-rotation`). For the others it runs a bounded check from reset
+of the same harness and assertions, deep enough to reach its fault:
+`formal-valid-matching-bmc` (30 cycles), `formal-emm-bmc` (30 cycles),
+`formal-conservation-bmc` (8 cycles of the input buffer, 16 of the egress
+buffer, with SECDED) and `formal-order-bmc` (22, 16 and 4 cycles of the input
+buffer, egress buffer and crossbar). A proof row counts as killed only with
+a counterexample. A failed induction step, a time limit or an unreached cover
+leaves it undecided, which fails the run.
+
+Results of `make mutants` on 2026-12-21 (the simulation rows in the CI run of
+the previous version of the table, the proof rows and `M79`, `M121` and
+`M122` in a run of those rows alone on this table). Of the 82 rows, 78 are
+in play and every one is accounted for:
 
 | Result | Rows |
 | --- | --- |
-| Killed by its test | 59 |
+| Killed by its test | 74 |
 | Proved equivalent by eqy | 2 (`M08`, which only changes when an engine assertion is checked, and `M92`, which clears a history read only by an assertion) |
 | Survived, waived as equivalent from reset | 2 (`M03` and `M31`, reasons in the table) |
 | Line gone after a rewrite, not in play | 3 (`M07`, `M24`, `M29`) |
 | Does not build, not in play | 1 (`M90`, which writes `'0` to a field of an enumerated type) |
 
-Of the 30 rows of the third draw, 28 are killed, `M92` is equivalent and
-`M90` does not build. `M102` and `M118` survived their first run and are
-killed by tests added for them (a single-bit error in a stored multicast
-bitmap in the input buffer testbench, and `ecc_single_input` at the end of
-the top-level fault list).
+The proof rows, with the step of the counterexample each gave:
 
-The faults of the proofs, `M70` to `M72`, `M77` to `M84` and `M119` to
-`M121`, run against their `formal-` targets outside CI. Each was applied to
-a copy of the tree on 2026-12-21 and its proof run there:
-
-| Row | Proof | Outcome |
+| Row | Test | Counterexample |
 | --- | --- | --- |
-| `M70` | `formal-valid-matching` | fails with a counterexample |
-| `M71` | `formal-emm` | fails with a counterexample |
-| `M72` | `formal-diag-step` | fails with a counterexample |
-| `M77` | `formal-secded` | fails with a counterexample at width 512 |
-| `M78` | `formal-flush-hold` | fails with a counterexample |
-| `M79` | `formal-conservation` | induction step fails on the input buffer tasks, so the target fails; a bounded run reached step 24 with no counterexample, short of the first freed cell (step 27), and was stopped, so no trace shows the fault |
-| `M80` | `formal-conservation` | induction step fails on the egress tasks; a bounded run finds counterexamples at step 13 (with SECDED) and step 20 (without) |
-| `M81` | `formal-order` | fails with a counterexample (input buffer) |
-| `M82` | `formal-order` | fails with a counterexample (egress buffer) |
-| `M83` | `formal-order` | fails with a counterexample at step 3 (crossbar) |
-| `M84` | `formal-conservation` | induction step fails on the input buffer tasks; a bounded run finds a counterexample at step 5 |
-| `M119` | `formal-diag-step` | fails with a counterexample |
-| `M120` | `formal-class-rotation` | fails with a counterexample |
-| `M121` | `formal-service-bound` | fails the check in 428 s, not counted as a kill, because the unchanged check is undecided |
+| `M70` | `formal-valid-matching-bmc` | `a_valid_matching`, step 27 |
+| `M71` | `formal-emm-bmc` | `a_emm` of engine 1, step 26 |
+| `M72` | `formal-diag-step` | `a_top_moves`, step 28 |
+| `M77` | `formal-secded` | a correction flag of the 512-bit width |
+| `M78` | `formal-flush-hold` | `a_start_outside_hold`, step 4 |
+| `M80` | `formal-conservation-bmc` | `a_freed_push` of the egress buffer, step 13 |
+| `M81` | `formal-order-bmc` | `a_committed_head` of the input buffer, step 20 |
+| `M82` | `formal-order-bmc` | `a_first_in_turn` of the egress buffer, step 14 |
+| `M83` | `formal-order-bmc` | `a_no_invented_copy` of the crossbar, step 3 |
+| `M84` | `formal-conservation-bmc` | `a_conservation_0` of the input buffer, step 5 |
+| `M119` | `formal-diag-step` | `a_diag_step`, step 12 |
+| `M120` | `formal-class-rotation` | `a_rotation_distance`, step 19 |
+| `M122` | `formal-valid-matching-bmc` | `a_run_state_1` of the engine pair, step 10 |
 
-`make mutants-formal` runs these rows with the script. It has not been run
-as a whole on this RTL. A run on one shared CPU let the unchanged proofs
-reach their time limits, so it was stopped and the rows were run one by one
-as above.
+Changes to the table since the draws, all to tests and never to faults:
+
+- Until this version the proof rows ran only outside CI, against the
+  unbounded proofs, where a failed induction step counted as a kill. `M79`
+  (a read that frees an input buffer cell counts the free cells down) and
+  `M84` failed only that way. A bounded run of `M79` reached step 24 of the 27
+  it needs in 31 minutes, so no proof trace shows it, and `M79` now runs
+  against `test-voq-cells64`, where the free-list assertion
+  `a_free_matches_parts` fails on it. `M84` gives a counterexample at step 5
+  of `formal-conservation-bmc`.
+- `M121` (the age sweep never promotes) ran against `formal-service-bound`,
+  which is undecided on the unchanged tree, so it could not be killed there.
+  It now runs against `test-rb-p4`, whose `promotion_at_limit` case fails on
+  it against the request builder's model.
+- `M70` first stuck the engine's record of inputs taken by multicast at zero.
+  That row was moved to the multicast scheduler's taken outputs before it had
+  been run against its proof. `M122` adds the first fault back on its line and
+  is killed.
+- `M72` moved from the age-bound proof to `formal-diag-step` when that proof
+  replaced it, and the simulation rows moved to the 4-port testbenches when
+  those were added.
+- `M07`, `M24` and `M29` were killed before the error path rewrote their
+  lines. They stay in the table as line-gone, and `M31` to `M33` were drawn
+  in their place. No row has been removed.
 
 ## Continuous integration
 
@@ -442,7 +474,7 @@ two CPUs beside the other checks.
 | Some error-log and status checks are loose | The model treats the error log and the corrected-error status as unknown where the specification leaves the order of queue-word reads to the design (free-list positions, the egress link word of a started cell), and the tests check those fields themselves. The order in which errors found in one cycle are logged is checked only by the statistics and control unit test. |
 | Multicast queues have no service bound | They are not aged, and multicast has precedence over unicast and higher multicast classes over lower ones, so a low multicast class can wait without limit under higher-class multicast load. A downstream pause raised only in issue cycles makes one multicast grant in three send nothing. |
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
-| The whole service bound is not proved | The interface specification derives the bound from four steps. `formal-diag-step` and `formal-class-rotation` prove the engine and issue steps by induction at 4 ports, and the promotion tests check every wait against the bound at 8 and 32 ports, but `formal-service-bound`, the bounded check of the whole bound at age limit 1, stays undecided at its first check (cycle 160): smtbmc with Yices ran 43 minutes on it, abc bmc3 27 and 21 minutes on two harnesses. Its depth of 161 cycles does not reach past the bound, so the target fails, and its planted fault `M121`, which fails the check in 428 s, is not counted as a kill. Even when decided, 200 cycles from reset would cover only cells that become head in slots 0 to 4. |
+| The whole service bound is not proved | The interface specification derives the bound from four steps. `formal-diag-step` and `formal-class-rotation` prove the engine and issue steps by induction at 4 ports, and the promotion tests check every wait against the bound at 8 and 32 ports, but `formal-service-bound`, the bounded check of the whole bound at age limit 1, stays undecided at its first check (cycle 160): smtbmc with Yices ran 43 minutes on it, abc bmc3 27 and 21 minutes on two harnesses. Its depth of 161 cycles does not reach past the bound, so the target fails. A copy with the sweep never promoting (`M121`) fails the check in 428 s, which shows nothing while the unchanged tree does not pass, so that planted fault runs against the request builder testbench instead. Even when decided, 200 cycles from reset would cover only cells that become head in slots 0 to 4. |
 | The promotion tests do not reach the old starvation pattern | With the diagonal taken out of a copy of the model, no promotion test exceeded the new bound (`promo_diag_pattern` waited at most 11 slots at 8 ports and 55 at 32), so traffic was not shown to drive the engines into the pattern that the diagonal removes. Only `promo_classes_one_pair` comes near the bound (126 of 133 slots at 32 ports). The tests keep the bound's conditions by their set-up (every class in the egress round robin, lone cells) and do not check credit eligibility directly. |
 | CI takes longer than its limits | `.ci/run` took 130 minutes on two CPUs of this machine (see Continuous integration), over the 75-minute limit and over the 120 minutes that CI allows, and far over the requirements' aim of half an hour. The same content without the third draw took 62.9 minutes on an earlier day. What was done: the 32-port build runs only the target runs and the tests that depend on the port count, planted faults run at the smallest size that catches them and share compiled objects through ccache, and the slow proofs and their faults run outside CI. No test, seed or planted fault was dropped and no target run shortened. Not done yet: the top-level builds pass `-O2` after the flow's `-O0` and `-O1` for run-once and run-often code, so every file is compiled at `-O2` (a trial at 8 ports built 21% faster at the intended levels and ran 5% to 13% slower), the input buffer testbench does not stop at its first failure, and the baselines of `make mutants` run one after another. |
 | The whole core at 8 ports meets the clock before placement by a thin margin | `make synth` (unit `emb_cioq_8p`) gives +96 ps on the slot phase register's fan-out to the bank macro addresses, which synthesis buffers as a chain of about 20 buffers before placement, with slews near 1 ns on the last two nets (maximum slew and capacitance are not checked). The layout flow would build a buffer tree, but the whole core is not laid out. Per-port registered copies of the phase decode would remove the path; Yosys merges plain copies of one register, so each copy would need its own toggling state. |
