@@ -151,7 +151,8 @@ tasks on one CPU. The scheduler rows were measured on 2026-12-21 on the RTL
 with the top-band diagonal, two targets at a time. The buffer rows were
 measured on 2026-12-21 on a machine whose other CPUs were busy with builds
 and tests, which made them slower than on an idle machine (the egress
-conservation tasks take 14 s and 17 s alone). Every property is also a
+conservation tasks take 14 s and 17 s alone), `formal-conservation` and
+`formal-order` last, together, once each target ran its tasks in turn. Every property is also a
 concurrent assertion in its unit or in the request builder, which the
 top-level tests run at 8 and 32 ports. `doc/test_plan.rst` describes the
 harnesses and their assumptions. CI runs `formal-secded`,
@@ -169,8 +170,8 @@ runs its tasks in turn and stops at the first that does not pass.
 | `formal-service-bound` | The whole service bound at 4 ports and age limit 1 (20 slots) | smtbmc Yices | 200 cycles (bmc) | over 43 min | undecided at 161 cycles (see the known issues) |
 | `formal-secded` | SECDED codec, widths 512, 32, 19, 9, 8, 7, 6, 4 and covers | smtbmc Bitwuzla | unbounded | 50 s | passed |
 | `formal-flush-hold` | Input and output flush units, with covers | abc pdr | unbounded | 6 s | passed |
-| `formal-conservation` | Free plus queued cells is each bank's capacity: input and egress buffers, each with and without SECDED, and covers | smtbmc Bitwuzla (covers Yices and Bitwuzla) | unbounded (k-induction with lemmas, k = 2); covers 30 and 48 cycles | 1,404 s | passed |
-| `formal-order` | Each cell of a queue leaves once and after the cells before it: input buffer without multicast, egress buffer with SECDED and its flush, crossbar, and covers | smtbmc Bitwuzla (crossbar and covers Yices) | input buffer 32 cycles, egress buffer 40 cycles (bmc), crossbar unbounded (k-induction) | 1,320 s | passed |
+| `formal-conservation` | Free plus queued cells is each bank's capacity: input and egress buffers, each with and without SECDED, and covers | smtbmc Bitwuzla (covers Yices and Bitwuzla) | unbounded (k-induction with lemmas, k = 2); covers 30 and 48 cycles | 850 s | passed |
+| `formal-order` | Each cell of a queue leaves once and after the cells before it: input buffer without multicast, egress buffer with SECDED and its flush, crossbar, and covers | smtbmc Bitwuzla (crossbar and covers Yices) | input buffer 32 cycles, egress buffer 40 cycles (bmc), crossbar unbounded (k-induction) | 870 s | passed |
 
 ## Synthesis and timing
 
@@ -282,7 +283,9 @@ committed before its first run: `M01` to `M33` over every unit, `M85` to
 `M88` over the output flush unit, and `M89` to `M118` over the eleven files
 that had no rows or were written after the first draw (see the test plan).
 The faults of the proofs (`M70` to `M72`, `M77` to `M84`, `M119` to `M122`)
-were chosen by hand, one or more per proof.
+were chosen by hand, one or more per proof, and `M123` to `M125` put the
+faults of three first-draw rows whose lines were rewritten on the lines that
+now do their jobs.
 
 A proof row runs the proof itself where it finishes in a few minutes
 (`formal-secded`, `formal-flush-hold`, `formal-diag-step`,
@@ -296,13 +299,13 @@ a counterexample. A failed induction step, a time limit or an unreached cover
 leaves it undecided, which fails the run.
 
 Results of `make mutants` on 2026-12-21 (the simulation rows in the CI run of
-the previous version of the table, the proof rows and `M79`, `M121` and
-`M122` in a run of those rows alone on this table). Of the 82 rows, 78 are
-in play and every one is accounted for:
+the previous version of the table, the proof rows and `M79`, `M121` to
+`M125` in runs of those rows alone on this table). Of the 85 rows, 81 are in
+play and every one is accounted for:
 
 | Result | Rows |
 | --- | --- |
-| Killed by its test | 74 |
+| Killed by its test | 77 |
 | Proved equivalent by eqy | 2 (`M08`, which only changes when an engine assertion is checked, and `M92`, which clears a history read only by an assertion) |
 | Survived, waived as equivalent from reset | 2 (`M03` and `M31`, reasons in the table) |
 | Line gone after a rewrite, not in play | 3 (`M07`, `M24`, `M29`) |
@@ -349,7 +352,11 @@ Changes to the table since the draws, all to tests and never to faults:
   those were added.
 - `M07`, `M24` and `M29` were killed before the error path rewrote their
   lines. They stay in the table as line-gone, and `M31` to `M33` were drawn
-  in their place. No row has been removed.
+  in their place. `M123` to `M125` now put the same faults on the lines that
+  do those jobs today: the reset value of the statistics request (now
+  `stats_wait_q` in `emb_ctrl`), the counter row of a held statistics event
+  (now `held_row_q` in `emb_stats`) and the multicast window output (now in
+  `emb_voq_mcast_window`). All three are killed. No row has been removed.
 
 ## Continuous integration
 
