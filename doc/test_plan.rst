@@ -1021,10 +1021,10 @@ Formal proofs of the buffers
 ``make formal`` runs every proof with SymbiYosys. The proofs of the input
 buffer, the crossbar, the egress buffer and the SECDED codec are in
 ``dv/formal/buf``, one ``.sby`` file per proof and a small harness around the
-unit it covers. You run one with ``make formal-NAME``, which prints each
-task's result and the run time. A target fails on FAIL, UNKNOWN, ERROR or the
-timeout of its file, and on a task that left no pass behind, so an undecided
-proof never passes.
+unit it covers. You run one with ``make formal-NAME``, which runs its tasks
+in turn and prints each task's result and the run time. A target stops and
+fails on FAIL, UNKNOWN, ERROR or the timeout of its file, and on a task that
+left no pass behind, so an undecided proof never passes.
 
 Yosys takes only immediate assertions and clocked assertions of one
 expression, so each harness keeps the history a property needs in helper
