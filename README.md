@@ -247,11 +247,12 @@ slow corner.
 | `emb_match_engine` (one of two) | before the diagonal | 920.5 | 0 | 35.7 | 49% | 9,908 | 0 | 0 | 2.20 |
 | `emb_rb_credit` | 72c3939 | 258.7 | 0 | 48.7 | 47% | 13,454 | 0 | 0 | 3.69 |
 | `emb_mcast_sched` | 72c3939 | 549.7 | 0 | 32.8 | 12% | 12,996 | 0 | 0 | 1.28 |
+| `emb_ingress_port` (one port) | 72c3939 | 510.0 | 0 | 37.6 | 52% | 6,523 | 0 | 0 | 62.3 |
 
 The request slice was laid out on 2026-12-21 from commit 6f262d7, whose slice
-RTL is the current one but for assertions, and the egress credit unit and
-the multicast scheduler on the same day from commit 72c3939, whose RTL is the
-current one. The multicast scheduler's die is sized for its 4,494 pins
+RTL is the current one but for assertions, and the egress credit unit, the
+multicast scheduler and the ingress port on the same day from commit 72c3939,
+whose RTL is the current one. The multicast scheduler's die is sized for its 4,494 pins
 (`CORE_UTILIZATION` 11), which its first run, with a die sized for its cells,
 could not place. The engine row
 was measured before the top-band diagonal was added and has to be laid out
@@ -267,10 +268,9 @@ because this machine routes about that many in 18 GB of its 24 GB.
 | `emb_voq_buffer` | 26,831 and 40 macros | not laid out after two runs. Both stopped in detailed placement: the first after placement, because six long-wire buffers that repair put in the blocked 4 um channels between macros lay further than the legalizer searched, and the second, with a wider search (`DETAIL_PLACEMENT_ARGS`), in clock tree synthesis, whose own legalizer does not take that setting, on three clock buffers in the same channels. The next run must space the macros so that the channels hold cells (a larger `MACRO_PLACE_HALO` with a smaller `MACRO_BLOCKAGE_HALO`) |
 | `emb_egress_buffer` | 44,099 and 6 macros | not run yet |
 | `emb_crossbar` | 36,240 | not run yet |
-| `emb_ingress_port` | 5,143 | not run yet |
 | `emb_egress_sched` | 22,735 | not run yet |
 | `emb_dequeue_seq` | 16,962 | not run yet |
-| `emb_ctrl` (with `emb_err_log`) | 8,974 | not run yet |
+| `emb_ctrl` (with `emb_err_log`) | 9,048 | first run stopped at pin placement (3,588 pins on a die sized for its cells). The die is now sized for its pins (`CORE_UTILIZATION` 10) |
 | `emb_stats` | 89,507 | over the limit, not laid out |
 
 The whole core at 8 ports (about 1.16 million cells and 336 RAM macros) is
@@ -492,7 +492,7 @@ two CPUs beside the other checks.
 | The whole core at 8 ports meets the clock before placement by a thin margin | `make synth` (unit `emb_cioq_8p`) gives +96 ps on the slot phase register's fan-out to the bank macro addresses, which synthesis buffers as a chain of about 20 buffers before placement, with slews near 1 ns on the last two nets (maximum slew and capacitance are not checked). The layout flow would build a buffer tree, but the whole core is not laid out. Per-port registered copies of the phase decode would remove the path; Yosys merges plain copies of one register, so each copy would need its own toggling state. |
 | Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. |
 | The whole core is not laid out | At 8 ports it is about 1.16 million cells with 336 RAM macros, and the machine used routes about 60,000 cells in 18 GB of its 24 GB, so `make pnr` lays out units on their own instead. |
-| Most units are not laid out | `make pnr` has laid out `emb_rb_slice`, `emb_rb_credit`, `emb_mcast_sched`, and `emb_match_engine` before the top-band diagonal; all four meet setup and hold with no DRC error. The other units wait their turn, one or two at a time, because a layout of 15,000 cells takes over an hour here; `emb_stats` (89,507 cells) is over the 60,000 cells this machine can route. The Layout section gives each unit's state. |
+| Most units are not laid out | `make pnr` has laid out `emb_rb_slice`, `emb_rb_credit`, `emb_mcast_sched`, `emb_ingress_port`, and `emb_match_engine` before the top-band diagonal; all five meet setup and hold with no DRC error. The other units wait their turn, one or two at a time, because a layout of 15,000 cells takes over an hour here; `emb_stats` (89,507 cells) is over the 60,000 cells this machine can route. The Layout section gives each unit's state. |
 | No test looks at a cell with a bad CRC while it is allocated | Such a cell is allocated before its CRC result and released one cycle later, so it counts in `occ` and the free cells for one cycle. The reference model allocates and releases it as the interface specification states, and the model self-test checks both, but no top-level test checks its effect on `ingress_xoff_o`, its release in the first cycle of a flush, or a free-list error found at its allocation against the core. |
 | The buffer proofs do not release a cell right after its allocation | The input buffer harness releases a cell only when none was allocated in the cycle before, which is the framing-error release. A cell that fails its CRC is released one cycle after its allocation, as the interface specification states, so `formal-conservation` and `formal-order` never take that path. Only the top-level tests run it (`header_errors` and the statistics tests, which send cells with a bad CRC), with the input buffer's conservation assertion on. |
 | The reset synchronizer has no assertion | An assertion on its stages fired at time 0 on the random initial state before any reset, so it was removed. Its behaviour is checked at the ports by `reset_under_load`, `power_up_reset` and every reset test. |
