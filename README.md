@@ -248,29 +248,29 @@ slow corner.
 | `emb_rb_credit` | 72c3939 | 258.7 | 0 | 48.7 | 47% | 13,454 | 0 | 0 | 3.69 |
 | `emb_mcast_sched` | 72c3939 | 549.7 | 0 | 32.8 | 12% | 12,996 | 0 | 0 | 1.28 |
 | `emb_ingress_port` (one port) | 72c3939 | 510.0 | 0 | 37.6 | 52% | 6,523 | 0 | 0 | 62.3 |
+| `emb_dequeue_seq` | 72c3939 | 453.7 | 0 | 27.0 | 53% | 21,378 | 0 | 0 | 38.0 |
 
 The request slice was laid out on 2026-12-21 from commit 6f262d7, whose slice
 RTL is the current one but for assertions, and the egress credit unit, the
-multicast scheduler and the ingress port on the same day from commit 72c3939,
-whose RTL is the current one. The multicast scheduler's die is sized for its 4,494 pins
-(`CORE_UTILIZATION` 11), which its first run, with a die sized for its cells,
-could not place. The engine row
-was measured before the top-band diagonal was added and has to be laid out
-again. The other units have not been laid out yet. A layout of 13,000 to
-15,000 cells took 65 to 80 minutes on the shared machine, so one or two are
-started at a time. Their cell counts
-after the flow's own synthesis at 8 ports, which `make pnr` checks before it
-goes on, are below. The flow stops at 60,000 cells (`PNR_CELL_LIMIT`),
-because this machine routes about that many in 18 GB of its 24 GB.
+multicast scheduler, the ingress port and the dequeue sequencer on the same
+day from commit 72c3939, whose RTL is the current one. The multicast
+scheduler's die is sized for its 4,494 pins (`CORE_UTILIZATION` 11), which its
+first run, with a die sized for its cells, could not place. The engine row was
+measured before the top-band diagonal was added and has to be laid out again.
+The other units have not been laid out yet. A layout of 13,000 to 21,000 cells
+took 65 to 110 minutes on the shared machine, so two or three are started at a
+time. Their cell counts after the flow's own synthesis at 8 ports, which `make
+pnr` checks before it goes on, are below. The flow stops at 60,000 cells
+(`PNR_CELL_LIMIT`), because this machine routes about that many in 18 GB of
+its 24 GB.
 
 | Unit | Cells after synthesis | Status |
 | --- | --- | --- |
-| `emb_voq_buffer` | 26,831 and 40 macros | not laid out after two runs. Both stopped in detailed placement: the first after placement, because six long-wire buffers that repair put in the blocked 4 um channels between macros lay further than the legalizer searched, and the second, with a wider search (`DETAIL_PLACEMENT_ARGS`), in clock tree synthesis, whose own legalizer does not take that setting, on three clock buffers in the same channels. The next run must space the macros so that the channels hold cells (a larger `MACRO_PLACE_HALO` with a smaller `MACRO_BLOCKAGE_HALO`) |
+| `emb_voq_buffer` | 26,831 and 40 macros | not laid out after three runs. The first two stopped in detailed placement, on long-wire buffers and then on clock buffers that repair and the clock tree put in the blocked 4 um channels between macros. The third spaces the macros (`MACRO_PLACE_HALO` 5 with `MACRO_BLOCKAGE_HALO` 1 and `CORE_UTILIZATION` 30, after a halo of 10 left the macro placer no tiling): it passed placement and clock tree synthesis, with a setup WNS of -888 ps and TNS of -121 ns after the repair that follows the clock tree, on paths into the cell bank macros' write data pins, and was still in global routing when this table was written |
 | `emb_egress_buffer` | 44,099 and 6 macros | not run yet |
 | `emb_crossbar` | 36,240 | not run yet |
-| `emb_egress_sched` | 22,735 | not run yet |
-| `emb_dequeue_seq` | 16,962 | not run yet |
-| `emb_ctrl` (with `emb_err_log`) | 9,048 | first run stopped at pin placement (3,588 pins on a die sized for its cells). The die is now sized for its pins (`CORE_UTILIZATION` 10) |
+| `emb_egress_sched` | 22,799 | run under way when this table was written |
+| `emb_ctrl` (with `emb_err_log`) | 9,048 | first run stopped at pin placement (3,588 pins on a die sized for its cells). The die is now sized for its pins (`CORE_UTILIZATION` 10), and that run was under way when this table was written |
 | `emb_stats` | 89,507 | over the limit, not laid out |
 
 The whole core at 8 ports (about 1.16 million cells and 336 RAM macros) is
@@ -303,10 +303,8 @@ buffer, egress buffer and crossbar). A proof row counts as killed only with
 a counterexample. A failed induction step, a time limit or an unreached cover
 leaves it undecided, which fails the run.
 
-Results of `make mutants` on 2026-12-21 (the simulation rows in the CI run of
-the previous version of the table, the proof rows and `M79`, `M121` to
-`M125` in runs of those rows alone on this table). Of the 85 rows, 81 are in
-play and every one is accounted for:
+Results of `make mutants` in the CI run below, on 2026-12-21. Of the 85 rows,
+81 are in play and every one is accounted for:
 
 | Result | Rows |
 | --- | --- |
@@ -368,28 +366,27 @@ Changes to the table since the draws, all to tests and never to faults:
 `.ci/run` installs what it needs, then runs `make lint elab test` as one
 parallel make, the four fast proofs and `make mutants`. Measured on
 2026-12-21 on a fresh clone with an empty HOME, pinned to two CPUs
-(`taskset -c 0,1`, so `nproc` gives two jobs), with the other CPUs of the
-machine idle:
+(`taskset -c 4,5`, so `nproc` gives two jobs), while layouts ran on other
+CPUs of the machine:
 
 | Step | Time |
 | --- | --- |
-| Lint, elab and test | 5,037 s |
-| Fast proofs | 93 s |
-| Planted faults | 2,666 s |
-| Total | 7,796 s (130 minutes) |
+| Lint, elab and test | 4,998 s |
+| Fast proofs | 88 s |
+| Planted faults (every row, proofs included) | 2,510 s |
+| Total | 7,596 s (127 minutes) |
 
-This is over the 75-minute limit for two CPUs and over the 120 minutes that
-CI allows (see the known issues). The same steps on the tree before the
-third draw of planted faults took 62.9 minutes on an earlier day on the same
-kind of machine. A run of this session with the other six CPUs busy gave a
-test step of 4,223 s, faster than the idle run, so the machine's speed
-varies from run to run by more than the load on its other CPUs explains.
-The 32-port build takes 1,794 s of the test step's wall time and its 72
-test runs 4,677 s of CPU time (the four target runs 2,092 s of it). In the
-planted-fault step, the four faults that change a `generate` condition in a
-unit of the 8-port top level rebuild it in full (368 s to 468 s each), and
-each fault of the input buffer runs its testbench's whole scenario list
-(about 130 s each).
+This is over the 75-minute limit for two CPUs and over the 120 minutes that CI allows (see the
+known issues). The test step took about as long as in the run of the
+previous version on the same machine (5,037 s), and the same steps on the
+tree before the third draw of planted faults took 62.9 minutes on an earlier
+day, so the machine's speed varies from day to day. The 32-port build takes
+about half an hour of the test step's wall time, most of it one compile unit
+of the generated model, and its 72 test runs 4,748 s of CPU time (the four
+target runs 2,411 s of it). A profile of the 32-port runs
+(`perf record`) puts 90% to 92% of their time in the Verilated core and
+about 5% in Verilator's runtime, and 4% to 5% in the reference model and the
+harness.
 
 ## Coverage
 
@@ -488,11 +485,11 @@ two CPUs beside the other checks.
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
 | The whole service bound is not proved | The interface specification derives the bound from four steps. `formal-diag-step` and `formal-class-rotation` prove the engine and issue steps by induction at 4 ports, and the promotion tests check every wait against the bound at 8 and 32 ports, but `formal-service-bound`, the bounded check of the whole bound at age limit 1, stays undecided at its first check (cycle 160): smtbmc with Yices ran 43 minutes on it, abc bmc3 27 and 21 minutes on two harnesses. Its depth of 161 cycles does not reach past the bound, so the target fails. A copy with the sweep never promoting (`M121`) fails the check in 428 s, which shows nothing while the unchanged tree does not pass, so that planted fault runs against the request builder testbench instead. Even when decided, 200 cycles from reset would cover only cells that become head in slots 0 to 4. |
 | The promotion tests do not reach the old starvation pattern | With the diagonal taken out of a copy of the model, no promotion test exceeded the new bound (`promo_diag_pattern` waited at most 11 slots at 8 ports and 55 at 32), so traffic was not shown to drive the engines into the pattern that the diagonal removes. Only `promo_classes_one_pair` comes near the bound (126 of 133 slots at 32 ports). The tests keep the bound's conditions by their set-up (every class in the egress round robin, lone cells) and do not check credit eligibility directly. |
-| CI takes longer than its limits | `.ci/run` took 130 minutes on two CPUs of this machine (see Continuous integration), over the 75-minute limit and over the 120 minutes that CI allows, and far over the requirements' aim of half an hour. The same content without the third draw took 62.9 minutes on an earlier day. What was done: the 32-port build runs only the target runs and the tests that depend on the port count, planted faults run at the smallest size that catches them and share compiled objects through ccache, and the slow proofs and their faults run outside CI. No test, seed or planted fault was dropped and no target run shortened. Not done yet: the top-level builds pass `-O2` after the flow's `-O0` and `-O1` for run-once and run-often code, so every file is compiled at `-O2` (a trial at 8 ports built 21% faster at the intended levels and ran 5% to 13% slower), the input buffer testbench does not stop at its first failure, and the baselines of `make mutants` run one after another. |
+| CI takes longer than its limits | `.ci/run` took 127 minutes on two CPUs of this machine (see Continuous integration), over the 75-minute limit and over the 120 minutes that CI allows, and far over the requirements' aim of half an hour; the test step alone took 83 minutes. The same content without the third draw took 62.9 minutes on an earlier day. What was done: the 32-port build runs only the target runs and the tests that depend on the port count, planted faults run at the smallest size that catches them and share compiled objects through ccache, the slow proofs run outside CI and their planted faults against bounded checks, the input buffer faults stop at their first failure, and the baselines of `make mutants` run beside its rows. No test, seed or planted fault was dropped and no target run shortened. Not done: the top-level builds pass `-O2` after the flow's `-O0` and `-O1` for run-once and run-often code, so every file is compiled at `-O2` (a trial at 8 ports built 21% faster at the intended levels and ran 5% to 13% slower, and `-Os` on the 32-port model ran 23% slower). Harness and model changes that saved 2% to 7% of the 32-port run time were measured but are not in this version, because 90% of each run is the Verilated core. |
 | The whole core at 8 ports meets the clock before placement by a thin margin | `make synth` (unit `emb_cioq_8p`) gives +96 ps on the slot phase register's fan-out to the bank macro addresses, which synthesis buffers as a chain of about 20 buffers before placement, with slews near 1 ns on the last two nets (maximum slew and capacitance are not checked). The layout flow would build a buffer tree, but the whole core is not laid out. Per-port registered copies of the phase decode would remove the path; Yosys merges plain copies of one register, so each copy would need its own toggling state. |
 | Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. |
 | The whole core is not laid out | At 8 ports it is about 1.16 million cells with 336 RAM macros, and the machine used routes about 60,000 cells in 18 GB of its 24 GB, so `make pnr` lays out units on their own instead. |
-| Most units are not laid out | `make pnr` has laid out `emb_rb_slice`, `emb_rb_credit`, `emb_mcast_sched`, `emb_ingress_port`, and `emb_match_engine` before the top-band diagonal; all five meet setup and hold with no DRC error. The other units wait their turn, one or two at a time, because a layout of 15,000 cells takes over an hour here; `emb_stats` (89,507 cells) is over the 60,000 cells this machine can route. The Layout section gives each unit's state. |
+| Most units are not laid out | `make pnr` has laid out `emb_rb_slice`, `emb_rb_credit`, `emb_mcast_sched`, `emb_ingress_port`, `emb_dequeue_seq`, and `emb_match_engine` before the top-band diagonal; all six meet setup and hold with no DRC error. The other units wait their turn, one or two at a time, because a layout of 15,000 cells takes over an hour here; `emb_stats` (89,507 cells) is over the 60,000 cells this machine can route. The Layout section gives each unit's state. |
 | No test looks at a cell with a bad CRC while it is allocated | Such a cell is allocated before its CRC result and released one cycle later, so it counts in `occ` and the free cells for one cycle. The reference model allocates and releases it as the interface specification states, and the model self-test checks both, but no top-level test checks its effect on `ingress_xoff_o`, its release in the first cycle of a flush, or a free-list error found at its allocation against the core. |
 | The buffer proofs do not release a cell right after its allocation | The input buffer harness releases a cell only when none was allocated in the cycle before, which is the framing-error release. A cell that fails its CRC is released one cycle after its allocation, as the interface specification states, so `formal-conservation` and `formal-order` never take that path. Only the top-level tests run it (`header_errors` and the statistics tests, which send cells with a bad CRC), with the input buffer's conservation assertion on. |
 | The reset synchronizer has no assertion | An assertion on its stages fired at time 0 on the random initial state before any reset, so it was removed. Its behaviour is checked at the ports by `reset_under_load`, `power_up_reset` and every reset test. |
