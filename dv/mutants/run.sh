@@ -11,7 +11,7 @@ shift 3
 root=$(realpath "$(dirname "$0")/../..")
 base_build=$(realpath -m "${MUTANT_BASE_BUILD:-$root/build}")
 timeout_s=${MUTANT_TIMEOUT:-1800}
-rm -rf "$out/source" "$out/results.txt" "$out/baselines.txt"
+rm -rf "$out/source" "$out/results.txt"
 mkdir -p "$out/source"
 
 # Every run starts from one snapshot of the tree
