@@ -47,13 +47,15 @@ uint32_t get_field(const T& signal, int lsb, int width) {
   return value;
 }
 
-// Bits of a signal reached through its scope, stored least significant byte first
+// Bits of a signal reached through its scope, stored least significant byte first. Only the
+// bytes that hold the field are read, so a field at the top does not read past the signal.
 inline uint32_t bytes_field(const uint8_t* data, int lsb, int width) {
-  uint32_t value = 0;
-  for (int b = 0; b < width; ++b) {
-    value |= static_cast<uint32_t>((data[(lsb + b) / 8] >> ((lsb + b) % 8)) & 1) << b;
-  }
-  return value;
+  const int first = lsb / 8;
+  const int count = (lsb % 8 + width + 7) / 8;
+  uint64_t window = 0;
+  for (int k = 0; k < count; ++k) window |= static_cast<uint64_t>(data[first + k]) << (8 * k);
+  window >>= lsb % 8;
+  return static_cast<uint32_t>(width >= 32 ? window : window & ((uint64_t{1} << width) - 1));
 }
 
 class Dut {
@@ -197,14 +199,12 @@ class Dut {
     }
   }
 
-  // Close the cycle with a rising clock edge
+  // Close the cycle with a rising clock edge. The next evaluate() lowers the clock together with
+  // the new inputs, because no logic of the core uses the falling edge.
   void clock() {
     top_->clk_i = 1;
     top_->eval();
-    context_->timeInc(1);
-    top_->clk_i = 0;
-    top_->eval();
-    context_->timeInc(1);
+    context_->timeInc(2);
   }
 
  private:

@@ -451,6 +451,13 @@ void Env::compare(const emb::CycleOut& dut, const emb::CycleOut& model) {
   for (int p = 0; p < num_ports; ++p) {
     const auto& e = model.port[p];
     const auto& s = dut.port[p];
+
+    // Skip a matching port before any message text is built
+    const bool beat_matches =
+        !e.m_tvalid || (e.m_tdata == s.m_tdata && e.m_tlast == s.m_tlast && e.m_tuser == s.m_tuser);
+    if (e.s_tready == s.s_tready && e.m_tvalid == s.m_tvalid && beat_matches && e.ingress_xoff == s.ingress_xoff) {
+      continue;
+    }
     std::string index = "[" + std::to_string(p) + "]";
     bit("s_axis_tready_o" + index, e.s_tready, s.s_tready);
     bit("m_axis_tvalid_o" + index, e.m_tvalid, s.m_tvalid);
@@ -596,18 +603,19 @@ void Env::check_issue(const emb::CycleOut& out) {
   std::vector<int> taken(num_ports, -1);
   for (int i = 0; i < num_ports; ++i) {
     const emb::Xfer& xfer = out.issue[i];
-    std::string entry = "issue_xfer[" + std::to_string(i) + "] " + xfer_text(xfer);
+    auto entry = [&] { return "issue_xfer[" + std::to_string(i) + "] " + xfer_text(xfer); };
     if (!xfer.matched) {
-      check(xfer.output == 0 && xfer.cls == 0 && xfer.count == 0 && xfer.head_bank == 0,
-            entry + " is unmatched with nonzero fields");
+      if (!(xfer.output == 0 && xfer.cls == 0 && xfer.count == 0 && xfer.head_bank == 0)) {
+        fail(entry() + " is unmatched with nonzero fields");
+      }
       continue;
     }
-    check(xfer.output < num_ports, entry + " names an output beyond the build");
-    check(taken[xfer.output] < 0, entry + " shares its output with input " + std::to_string(taken[xfer.output]));
+    if (xfer.output >= num_ports) fail(entry() + " names an output beyond the build");
+    if (taken[xfer.output] >= 0) fail(entry() + " shares its output with input " + std::to_string(taken[xfer.output]));
     taken[xfer.output] = i;
-    check(xfer.count <= 2, entry + " moves more than two cells");
+    if (xfer.count > 2) fail(entry() + " moves more than two cells");
     if (xfer.count == 0) {
-      check(xfer.cls == 0 && xfer.head_bank == 0, entry + " moves nothing but has class or bank set");
+      if (!(xfer.cls == 0 && xfer.head_bank == 0)) fail(entry() + " moves nothing but has class or bank set");
       ++zero_count_matches;
       continue;
     }
@@ -621,22 +629,24 @@ void Env::check_issue(const emb::CycleOut& out) {
   uint32_t granted = 0;
   for (int i = 0; i < num_ports; ++i) {
     const emb::McastXfer& entry = out.mcast[i];
-    std::string text = "issue_mcast[" + std::to_string(i) + "] " + mcast_text(entry);
+    auto text = [&] { return "issue_mcast[" + std::to_string(i) + "] " + mcast_text(entry); };
     if (!entry.valid) {
-      check(entry == emb::McastXfer{}, text + " is not valid but has fields set");
+      if (!(entry == emb::McastXfer{})) fail(text() + " is not valid but has fields set");
       continue;
     }
-    check(options.mcast_en, text + " is valid in a build without multicast");
-    check(entry.grant != 0 && (entry.grant & ~ports) == 0, text + " has no grant or one beyond the build");
-    check((entry.grant & granted) == 0, text + " shares a granted output with another input");
-    check(!out.issue[i].matched, text + " is also matched by unicast");
+    if (!options.mcast_en) fail(text() + " is valid in a build without multicast");
+    if (!(entry.grant != 0 && (entry.grant & ~ports) == 0)) fail(text() + " has no grant or one beyond the build");
+    if ((entry.grant & granted) != 0) fail(text() + " shares a granted output with another input");
+    if (out.issue[i].matched) fail(text() + " is also matched by unicast");
     for (int j = 0; j < num_ports; ++j) {
-      if (entry.grant >> j & 1) check(taken[j] < 0, text + " was granted output " + std::to_string(j) + ", which unicast also took");
+      if ((entry.grant >> j & 1) && taken[j] >= 0) {
+        fail(text() + " was granted output " + std::to_string(j) + ", which unicast also took");
+      }
     }
-    check((entry.dest & ~entry.grant) == 0, text + " sends a copy outside its grant");
+    if ((entry.dest & ~entry.grant) != 0) fail(text() + " sends a copy outside its grant");
     granted |= entry.grant;
     if (entry.dest == 0) {
-      check(!entry.last && entry.head_bank == 0, text + " sends nothing but has last or head_bank set");
+      if (!(!entry.last && entry.head_bank == 0)) fail(text() + " sends nothing but has last or head_bank set");
       ++mcast_grants_empty;
       continue;
     }
