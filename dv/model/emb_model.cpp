@@ -605,6 +605,9 @@ struct Model::Impl {
 
   std::array<Ingress, kMaxPorts> ingress;
   std::array<std::array<CommittedQueue, kQueues>, kMaxPorts> committed;
+  // Outputs whose committed queue of a class holds a cell, by input and class, so that the slot
+  // scans skip the empty queues
+  std::array<std::array<uint32_t, kClasses>, kMaxPorts> queued{};
   std::array<std::array<McastQueue, kClasses>, kMaxPorts> mcast_queue;
   std::array<std::array<int, kMaxPorts>, kMaxPorts> promoted_rr{};
   std::array<Egress, kMaxPorts> egress;
@@ -732,6 +735,7 @@ struct Model::Impl {
         queue = CommittedQueue{};
       }
     }
+    queued = {};
     for (auto& port : mcast_queue) {
       for (auto& queue : port) {
         queue = McastQueue{};
@@ -1068,6 +1072,7 @@ struct Model::Impl {
     for (auto& queue : committed[port]) {
       queue = CommittedQueue{};
     }
+    queued[port] = {};
     for (auto& queue : mcast_queue[port]) {
       queue = McastQueue{};
     }
@@ -1277,10 +1282,24 @@ struct Model::Impl {
     snapshot.thresh_count = config.thresh_count;
     snapshot.band_cap = config.band_cap;
     snapshot.total_cap = config.total_cap;
+    // Inputs with a cell for each output, in any class
+    std::array<uint32_t, kMaxPorts> requesting{};
+    for (int i = 0; i < n; ++i) {
+      const uint32_t outputs = queued[i][0] | queued[i][1] | queued[i][2] | queued[i][3];
+      for (int j = 0; j < n; ++j) {
+        requesting[j] |= (outputs >> j & 1u) << i;
+      }
+    }
     for (int j = 0; j < n; ++j) {
+      if (requesting[j] == 0) {
+        continue;
+      }
       std::array<std::array<bool, kClasses>, 2> credit;
       credit_table(j, credit);
       for (int i = 0; i < n; ++i) {
+        if (!(requesting[j] >> i & 1)) {
+          continue;  // no class of the pair holds a cell
+        }
         std::array<int, kClasses> bands;
         const int chosen = choose_class(i, j, credit, bands);
         if (chosen < 0) {
@@ -1467,6 +1486,9 @@ struct Model::Impl {
       if (g & 1) {
         queue.h = 1 - h;
       }
+      if (queue.cells.empty()) {
+        queued[i][c] &= ~(1u << j);
+      }
       queue.promoted = false;
       queue.moved_slot = slot;
       schedule(cycle + 1, Action{ActionKind::kPop, -1, i, j * kClasses + c, g, 0, 0, handle});
@@ -1530,9 +1552,10 @@ struct Model::Impl {
   // Age sweep of one class in phases 0 to 3
   void sweep(int64_t slot, int cls) {
     for (int i = 0; i < n; ++i) {
-      for (int j = 0; j < n; ++j) {
+      for (uint32_t outputs = queued[i][cls]; outputs != 0; outputs &= outputs - 1) {
+        const int j = std::countr_zero(outputs);
         CommittedQueue& queue = committed[i][j * kClasses + cls];
-        if (queue.cells.empty() || queue.moved_slot == slot) {
+        if (queue.moved_slot == slot) {
           continue;
         }
         const int stamp = cells[queue.cells.front()].stamp;
@@ -1764,6 +1787,7 @@ struct Model::Impl {
           queue.h = cell.bank;
         }
         queue.cells.push_back(action.cell);
+        queued[cell.input][cell.cls] |= 1u << cell.output;
         break;
       }
       case ActionKind::kPop:
