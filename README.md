@@ -347,6 +347,20 @@ unit of the 8-port top level rebuild it in full (368 s to 468 s each), and
 each fault of the input buffer runs its testbench's whole scenario list
 (about 130 s each).
 
+Profiles of 32-port runs (`stats_counters` and `promo_hot_spot`) put about
+91% of their CPU time in the Verilated core and 5% in Verilator's runtime,
+mostly the assertion controls that every concurrent assertion reads and the
+queued writes to unpacked arrays. The harness and the reference model took
+4% to 5% before they were made to skip empty queues and to build failure
+messages only on a failure, and take about 3% now. Measured in pairs on two
+CPUs at once, that change and dropping the evaluation at the falling clock
+edge made 32-port runs 3% to 7% faster (2% for a target run), and the
+model-only list runs in 60 s against 98 s. Compiling the generated code at
+`-Os` instead of `-O2` compiled its larger unit in 438 s against about
+1,400 s, but ran `promo_hot_spot` 23% slower in the same kind of pairs.
+Single runs are not comparable, because the same binary ran
+`promo_hot_spot` in 59 s to 82 s on the same day.
+
 ## Coverage
 
 Measured by `make coverage` on 2026-12-21 with Verilator 5.052, on commit
