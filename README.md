@@ -249,13 +249,15 @@ slow corner.
 | `emb_mcast_sched` | 72c3939 | 549.7 | 0 | 32.8 | 12% | 12,996 | 0 | 0 | 1.28 |
 | `emb_ingress_port` (one port) | 72c3939 | 510.0 | 0 | 37.6 | 52% | 6,523 | 0 | 0 | 62.3 |
 | `emb_dequeue_seq` | 72c3939 | 453.7 | 0 | 27.0 | 53% | 21,378 | 0 | 0 | 38.0 |
+| `emb_ctrl` (with `emb_err_log`) | 72c3939 | 911.1 | 0 | 21.1 | 13% | 12,755 | 0 | 0 | 0.98 |
 
 The request slice was laid out on 2026-12-21 from commit 6f262d7, whose slice
 RTL is the current one but for assertions, and the egress credit unit, the
 multicast scheduler, the ingress port and the dequeue sequencer on the same
-day from commit 72c3939, whose RTL is the current one. The multicast
-scheduler's die is sized for its 4,494 pins (`CORE_UTILIZATION` 11), which its
-first run, with a die sized for its cells, could not place. The engine row was
+day from commit 72c3939, whose RTL is the current one, as was the control
+block. The dies of the multicast scheduler and the control block are sized for
+their pins (4,494 and 3,588 pins, `CORE_UTILIZATION` 11 and 10), because the
+first runs, with dies sized for their cells, could not place the pins. The engine row was
 measured before the top-band diagonal was added and has to be laid out again.
 The other units have not been laid out yet. A layout of 13,000 to 21,000 cells
 took 65 to 110 minutes on the shared machine, so two or three are started at a
@@ -266,11 +268,10 @@ its 24 GB.
 
 | Unit | Cells after synthesis | Status |
 | --- | --- | --- |
-| `emb_voq_buffer` | 26,831 and 40 macros | not laid out after three runs. The first two stopped in detailed placement, on long-wire buffers and then on clock buffers that repair and the clock tree put in the blocked 4 um channels between macros. The third spaces the macros (`MACRO_PLACE_HALO` 5 with `MACRO_BLOCKAGE_HALO` 1 and `CORE_UTILIZATION` 30, after a halo of 10 left the macro placer no tiling): it passed placement and clock tree synthesis, with a setup WNS of -888 ps and TNS of -121 ns after the repair that follows the clock tree, on paths into the cell bank macros' write data pins, and was still in global routing when this table was written |
+| `emb_voq_buffer` | 26,831 and 40 macros | not laid out after three runs, and listed with its best figures (see the known issues). The first two stopped in detailed placement, on long-wire buffers and then on clock buffers that repair and the clock tree put in the blocked 4 um channels between macros. The third spaced the macros (`MACRO_PLACE_HALO` 5 with `MACRO_BLOCKAGE_HALO` 1 and `CORE_UTILIZATION` 30, after a halo of 10 left the macro placer no tiling) and passed placement and clock tree synthesis. After global routing, repair brought setup to a WNS of -1.5 ps (three endpoints, on the free list macro's read address), and hold at the fast corner stood at -338.7 ps, down from -531.4 ps on 225 endpoints (write data pins of the cell bank macros), when the run was stopped in hold repair. It was not routed in detail, so it has no DRC count or power |
 | `emb_egress_buffer` | 44,099 and 6 macros | not run yet |
 | `emb_crossbar` | 36,240 | not run yet |
 | `emb_egress_sched` | 22,799 | run under way when this table was written |
-| `emb_ctrl` (with `emb_err_log`) | 9,048 | first run stopped at pin placement (3,588 pins on a die sized for its cells). The die is now sized for its pins (`CORE_UTILIZATION` 10), and that run was under way when this table was written |
 | `emb_stats` | 89,507 | over the limit, not laid out |
 
 The whole core at 8 ports (about 1.16 million cells and 336 RAM macros) is
@@ -503,6 +504,7 @@ two CPUs beside the other checks.
 | The whole core at 8 ports meets the clock before placement by a thin margin | `make synth` (unit `emb_cioq_8p`) gives +96 ps on the slot phase register's fan-out to the bank macro addresses, which synthesis buffers as a chain of about 20 buffers before placement, with slews near 1 ns on the last two nets (maximum slew and capacitance are not checked). The layout flow would build a buffer tree, but the whole core is not laid out. Per-port registered copies of the phase decode would remove the path; Yosys merges plain copies of one register, so each copy would need its own toggling state. |
 | Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. |
 | The whole core is not laid out | At 8 ports it is about 1.16 million cells with 336 RAM macros, and the machine used routes about 60,000 cells in 18 GB of its 24 GB, so `make pnr` lays out units on their own instead. |
+| The input buffer has no finished layout | Three runs of `make pnr` on `emb_voq_buffer` (26,831 cells and 40 RAM macros at 8 ports) did not finish. The best, the third, reached global routing with a setup WNS of -1.5 ps and a hold WNS of -338.7 ps at the fast corner on the write data pins of the cell bank macros, and was stopped in hold repair. The Layout section gives the three runs. |
 | Most units are not laid out | `make pnr` has laid out `emb_rb_slice`, `emb_rb_credit`, `emb_mcast_sched`, `emb_ingress_port`, `emb_dequeue_seq`, and `emb_match_engine` before the top-band diagonal; all six meet setup and hold with no DRC error. The other units wait their turn, one or two at a time, because a layout of 15,000 cells takes over an hour here; `emb_stats` (89,507 cells) is over the 60,000 cells this machine can route. The Layout section gives each unit's state. |
 | No test looks at a cell with a bad CRC while it is allocated | Such a cell is allocated before its CRC result and released one cycle later, so it counts in `occ` and the free cells for one cycle. The reference model allocates and releases it as the interface specification states, and the model self-test checks both, but no top-level test checks its effect on `ingress_xoff_o`, its release in the first cycle of a flush, or a free-list error found at its allocation against the core. |
 | The buffer proofs do not release a cell right after its allocation | The input buffer harness releases a cell only when none was allocated in the cycle before, which is the framing-error release. A cell that fails its CRC is released one cycle after its allocation, as the interface specification states, so `formal-conservation` and `formal-order` never take that path. Only the top-level tests run it (`header_errors` and the statistics tests, which send cells with a bad CRC), with the input buffer's conservation assertion on. |
