@@ -49,6 +49,20 @@ if {[catch {
 }
 yosys hierarchy -check -top $top
 
+# Keep the nets named in SYNTH_KEEP_NETS, which only the gate-level build sets,
+# so that its testbench can read them by name
+set keep_nets {}
+if {[info exists ::env(SYNTH_KEEP_NETS)]} {
+  set keep_nets $::env(SYNTH_KEEP_NETS)
+}
+foreach net $keep_nets {
+  if {[catch {yosys select -assert-count 1 $top/w:$net}]} {
+    fail "net $net not found in $top"
+  }
+  yosys setattr -set keep 1 $top/w:$net
+  progress "keeping net $net"
+}
+
 # Coarse synthesis, then reject large arrays left outside the wrappers
 progress "coarse synthesis"
 yosys synth -top $top -flatten -run begin:fine
@@ -106,7 +120,13 @@ yosys abc -D $clock_ps -script $abc_script -constr $constr_file {*}$liberty_args
 yosys opt_clean -purge
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 yosys setundef -zero
-yosys splitnets
+# Leave kept nets whole, as the testbench reads them as vectors
+if {[llength $keep_nets] > 0} {
+  yosys select -set kept {*}[lmap net $keep_nets {string cat $top/w: $net}]
+  yosys splitnets w:* @kept %d
+} else {
+  yosys splitnets
+}
 yosys insbuf -buf $buffer_cell A Y
 yosys opt_clean -purge
 yosys check -assert
