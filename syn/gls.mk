@@ -1,12 +1,9 @@
 # Gate-level simulation of the synthesized core (make gls)
 
 GLS_PORTS ?= 4
-GLS_TESTS ?= single_cell random_uniform_moderate
 GLS_DIR := $(CURDIR)/$(BUILD)/gls
 GLS_NETLIST := $(GLS_DIR)/synth/netlist.v
-GLS_FLAT := $(GLS_DIR)/flat/flat.v
 GLS_RESET_BIN := $(GLS_DIR)/reset/emb_gls_reset_tb.vvp
-GLS_TOP_BIN := $(GLS_DIR)/top/tb_top_gls
 GLS_KEEP_NETS := issue_valid issue_xfer issue_mcast flush_start output_flush_start
 GLS_MODELS := $(wildcard syn/models/*.sv)
 
@@ -17,10 +14,15 @@ GLS_CELL_MODELS = $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GLS_CEL
 # Liberty files come unpacked from the synthesis build, whose rules follow this file
 GLS_LIB_DONE := $(CURDIR)/$(BUILD)/synth/lib/.done
 
-.PHONY: gls gls-netlist gls-reset gls-top
+.PHONY: gls gls-netlist gls-reset
 
-gls: gls-reset gls-top
-	@echo "gls: PASS, $(GLS_PORTS)-port netlist left reset with every control output known and passed $(GLS_TESTS)"
+# The top-level test on the netlist cannot run yet, because Verilator needs
+# over 6.8 GB to read the 4-port netlist, so the target fails after the reset
+# check (see the known issues)
+gls: gls-reset
+	@echo "gls: reset check passed, the $(GLS_PORTS)-port netlist leaves reset from X with every control output known"
+	@echo "gls: FAILED, no top-level test runs on the netlist"
+	@exit 1
 
 # Synthesize the whole core as make synth does, with the observation nets kept
 gls-netlist: $(GLS_NETLIST)
@@ -34,7 +36,7 @@ $(GLS_NETLIST): $(GLS_LIB_DONE) $(RTL_SRC) $(RTL_F) syn/synth.tcl syn/gls.mk
 	  yosys -q -l $(@D)/yosys.log -c syn/synth.tcl -- emb_cioq $(@D)/files.f $(@D) $(SYNTH_CLOCK_PS) \
 	  NUM_PORTS=$(GLS_PORTS) $(SYNTH_LIBS)
 	@grep -E "Elapsed|Maximum resident" $(@D)/time.txt | sed 's/^\s*/gls: synthesis /'
-	@grep -m1 -E "^ +[0-9]+ +[0-9.E+-]+ +cells$$|Number of cells" $(@D)/stat.txt | sed 's/^\s*/gls: /'
+	@grep -m1 -E "^ +[0-9]+ +[0-9.E+-]+ +cells$$" $(@D)/stat.txt | sed 's/^\s*/gls: /'
 
 # Reset from X in Icarus, with the platform's cell models and the macro models
 gls-reset: $(GLS_RESET_BIN)
@@ -51,28 +53,3 @@ $(GLS_RESET_BIN): $(GLS_NETLIST) dv/gls/emb_gls_reset_tb.sv $(GLS_MODELS)
 	  -s emb_gls_reset_tb -o $@ dv/gls/emb_gls_reset_tb.sv $(GLS_MODELS) $(GLS_NETLIST) \
 	  $(GLS_CELL_MODELS) > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
 	@grep -E "Elapsed|Maximum resident" $(@D)/build_time.txt | sed 's/^\s*/gls: Icarus compile /'
-
-# Flatten the cells into plain logic for Verilator
-$(GLS_FLAT): $(GLS_NETLIST) dv/gls/flatten.tcl
-	@mkdir -p $(@D)
-	@echo "gls: flattening the netlist for Verilator"
-	SYNTH_KEEP_NETS="$(GLS_KEEP_NETS)" TMPDIR=/tmp /usr/bin/time -v -o $(@D)/time.txt \
-	  yosys -q -l $(@D)/yosys.log -c dv/gls/flatten.tcl -- $(GLS_NETLIST) $@ $(SYNTH_LIBS)
-	@grep -E "Elapsed|Maximum resident" $(@D)/time.txt | sed 's/^\s*/gls: flattening /'
-
-# The top-level harness and reference model against the flat netlist
-$(GLS_TOP_BIN): $(GLS_FLAT) $(GLS_MODELS) dv/gls/gls.vlt $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h
-	@mkdir -p $(@D)
-	@echo "gls: verilating the netlist with the top-level harness"
-	/usr/bin/time -v -o $(@D)/time.txt $(VERILATOR) --cc --exe --build -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique --x-initial-edge --top-module emb_cioq \
-	  -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" --Mdir $(@D) -o $(notdir $@) \
-	  -CFLAGS "-O1 -std=c++20 -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(GLS_PORTS) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model) -I$(abspath sw)" \
-	  dv/gls/gls.vlt $(GLS_MODELS) $(GLS_FLAT) $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC)) > $(@D)/build.log 2>&1 \
-	  || { tail -30 $(@D)/build.log; exit 1; }
-	@grep -E "Elapsed|Maximum resident" $(@D)/time.txt | sed 's/^\s*/gls: Verilator build /'
-
-# Run the tests from random initial state, failing on any failed run
-gls-top: $(GLS_TOP_BIN)
-	@echo "gls: running $(GLS_TESTS) on the netlist"
-	TESTS="$(GLS_TESTS)" $(TOP_DIR)/run_tests.sh $(GLS_TOP_BIN) $(GLS_DIR)/top/run $(JOBS) +verilator+rand+reset+2

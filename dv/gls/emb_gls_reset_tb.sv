@@ -112,17 +112,6 @@ module emb_gls_reset_tb;
     check(phase, cycle, "irq_fatal_o", irq_fatal_o, 1, '0, 1'b0);
   endtask
 
-  // Report the egress data bits that are still unknown, which shows that the
-  // run starts from X
-  task automatic report_unknown_data();
-    int unknown = 0;
-    for (int bit_index = 0; bit_index < NumPorts * BeatWidth; bit_index++) begin
-      if ($isunknown(m_axis_tdata_o[bit_index])) unknown++;
-    end
-    $display("gls-reset: reset cycle 0, %0d of %0d bits of m_axis_tdata_o unknown", unknown,
-             NumPorts * BeatWidth);
-  endtask
-
   // Inputs change a quarter cycle after the rising edge, and outputs are
   // sampled a quarter cycle before the next one
   task automatic next_cycle();
@@ -142,7 +131,6 @@ module emb_gls_reset_tb;
     for (int cycle = 0; cycle < ResetCycles; cycle++) begin
       next_cycle();
       sample();
-      if (cycle == 0) report_unknown_data();
       if (cycle >= KnownFrom) check_controls("reset", cycle, 1'b1);
     end
 

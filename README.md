@@ -100,6 +100,7 @@ register header is `sw/emb_cioq_regs.h`.
 | `make synth` | Synthesis for ASAP7 and static timing at the slow corner, outside CI (`syn/README.rst`) |
 | `make coverage` | Line, branch, port toggle and functional coverage of the top-level tests on the 32-port, 8-port and lean builds and of the unit testbenches, outside CI; `COVERAGE_32=0` leaves out the 32-port build (`doc/test_plan.rst`, Coverage) |
 | `make pnr` | Layout of the units at 8 ports with the OpenROAD flow for ASAP7, outside CI (`syn/README.rst`) |
+| `make gls` | Gate-level check of the core synthesized at 4 ports: reset from X in Icarus, outside CI; it fails today because no top-level test runs on the netlist (`syn/README.rst`) |
 | `.ci/run` | Runs `make lint elab test`, the fast proofs and `make mutants`; this is the command CI runs |
 
 The file lists are `rtl/emb_cioq.f` (32 ports), `rtl/emb_cioq_8p.f`
@@ -275,6 +276,44 @@ its 24 GB.
 
 The whole core at 8 ports (about 1.16 million cells and 336 RAM macros) is
 not laid out on this machine (see the known issues).
+
+## Gate-level simulation
+
+Measured by `make gls` (see `syn/README.rst`) on 2026-12-21, on the RTL of
+commit 13a7c76. It synthesizes the whole core in the default build
+(multicast, statistics and SECDED) at 4 ports with the script of `make
+synth`, and checks in Icarus, with the platform's ASAP7 cell models and every
+flip-flop and RAM word starting at X, that the netlist leaves reset with
+every control output known and at the value the interface specification
+gives it. The testbench holds `rst_ni` low for 8 cycles, reads `ID` in the
+first access out of reset and checks the outputs from the fourth cycle of
+reset to cycle 64.
+
+The netlist is built at 4 ports because gate-level simulation of the whole
+core is bounded by memory here. At 4 ports it has 687,885 cells, among them
+112,083 flip-flops and 160 RAM macros, against about 1.16 million cells at 8
+ports, and compiling it in Icarus already takes 7.0 GB. An 8-port netlist
+was not tried.
+
+| Step | Tool | Wall time | Peak memory | Result |
+| --- | --- | --- | --- | --- |
+| Synthesis at 4 ports | Yosys | 28 min 54 s | 2.7 GB | 687,885 cells |
+| Compile | Icarus 13 | 1 min 40 s | 7.0 GB | |
+| Reset from X, 75 cycles | Icarus 13 | 1 min 49 s | 2.6 GB | passed, `ID` read 0x454D0100 |
+
+No top-level test has run on the netlist, so `make gls` fails after the
+reset check, and `make gls-reset` runs the reset check alone. Verilator
+cannot read the UDP tables of the platform's cell models, and with cell
+models written from the Liberty functions or with the netlist flattened into
+plain logic it took over 6.6 GB and 6.8 GB while still reading the 4-port
+netlist, and both builds were stopped there (see the known issues).
+
+Not checked: timing (the simulation has zero delay and no SDF), the 8-port,
+32-port and lean builds, traffic through the netlist, and the platform's own
+RAM models. Their write ORs the data into the word and their output turns to
+X when not enabled, which the RAM wrappers do not expect, so the models of
+`syn/models`, which `make synth-ramcheck` checks against the wrappers, stand
+in for them.
 
 ## Planted faults
 
@@ -507,4 +546,6 @@ two CPUs beside the other checks.
 | No test looks at a cell with a bad CRC while it is allocated | Such a cell is allocated before its CRC result and released one cycle later, so it counts in `occ` and the free cells for one cycle. The reference model allocates and releases it as the interface specification states, and the model self-test checks both, but no top-level test checks its effect on `ingress_xoff_o`, its release in the first cycle of a flush, or a free-list error found at its allocation against the core. |
 | The buffer proofs do not release a cell right after its allocation | The input buffer harness releases a cell only when none was allocated in the cycle before, which is the framing-error release. A cell that fails its CRC is released one cycle after its allocation, as the interface specification states, so `formal-conservation` and `formal-order` never take that path. Only the top-level tests run it (`header_errors` and the statistics tests, which send cells with a bad CRC), with the input buffer's conservation assertion on. |
 | The reset synchronizer has no assertion | An assertion on its stages fired at time 0 on the random initial state before any reset, so it was removed. Its behaviour is checked at the ports by `reset_under_load`, `power_up_reset` and every reset test. |
+| No top-level test runs on the synthesized netlist | The requirements ask for one. Verilator took over 6.6 GB reading the 4-port netlist with cell models written from the Liberty functions, and over 6.8 GB reading it flattened into plain logic, and both builds were stopped there, above the 5 GB a process may take beside the layouts. Yosys passed 6.7 GB reading the netlist back to flatten it. `make gls` fails for this reason after its reset check passes. |
+| The gate-level reset check compiles in 7.0 GB | Icarus holds the 687,885 cells of the 4-port netlist with the platform's cell models, over the 5 GB a process may take beside the layouts, so `make gls` must not run while a large layout does. |
 | Per-queue descriptors are flip-flops | About 51 bits per queue in every input buffer and 29 bits per queue in the request builder (10 of them the arrival stamp), which costs area. |
