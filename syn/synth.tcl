@@ -50,15 +50,13 @@ if {[catch {
 yosys hierarchy -check -top $top
 
 # Keep the nets named in SYNTH_KEEP_NETS, which only the gate-level build sets,
-# so that its testbench can read them by name
+# so that its testbench can read them by name. A missing net stops the run.
 set keep_nets {}
 if {[info exists ::env(SYNTH_KEEP_NETS)]} {
   set keep_nets $::env(SYNTH_KEEP_NETS)
 }
 foreach net $keep_nets {
-  if {[catch {yosys select -assert-count 1 $top/w:$net}]} {
-    fail "net $net not found in $top"
-  }
+  yosys select -assert-count 1 $top/w:$net
   yosys setattr -set keep 1 $top/w:$net
   progress "keeping net $net"
 }
