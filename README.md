@@ -288,7 +288,9 @@ flip-flop and RAM word starting at X, that the netlist leaves reset with
 every control output known and at the value the interface specification
 gives it. The testbench holds `rst_ni` low for 8 cycles, reads `ID` in the
 first access out of reset and checks the outputs from the fourth cycle of
-reset to cycle 64.
+reset to cycle 64. After that run, the synthesis script's stop on a missing
+kept net was rewritten and the testbench lost an unused diagnostic, and the
+run was not repeated.
 
 The netlist is built at 4 ports because gate-level simulation of the whole
 core is bounded by memory here. At 4 ports it has 687,885 cells, among them
@@ -548,6 +550,6 @@ two CPUs beside the other checks.
 | No test looks at a cell with a bad CRC while it is allocated | Such a cell is allocated before its CRC result and released one cycle later, so it counts in `occ` and the free cells for one cycle. The reference model allocates and releases it as the interface specification states, and the model self-test checks both, but no top-level test checks its effect on `ingress_xoff_o`, its release in the first cycle of a flush, or a free-list error found at its allocation against the core. |
 | The buffer proofs do not release a cell right after its allocation | The input buffer harness releases a cell only when none was allocated in the cycle before, which is the framing-error release. A cell that fails its CRC is released one cycle after its allocation, as the interface specification states, so `formal-conservation` and `formal-order` never take that path. Only the top-level tests run it (`header_errors` and the statistics tests, which send cells with a bad CRC), with the input buffer's conservation assertion on. |
 | The reset synchronizer has no assertion | An assertion on its stages fired at time 0 on the random initial state before any reset, so it was removed. Its behaviour is checked at the ports by `reset_under_load`, `power_up_reset` and every reset test. |
-| No top-level test runs on the synthesized netlist | The requirements ask for one. Verilator took over 6.6 GB reading the 4-port netlist with cell models written from the Liberty functions, and over 6.8 GB reading it flattened into plain logic, and both builds were stopped there, above the 5 GB a process may take beside the layouts. Yosys passed 6.7 GB reading the netlist back to flatten it. `make gls` fails for this reason after its reset check passes. |
-| The gate-level reset check compiles in 7.0 GB | Icarus holds the 687,885 cells of the 4-port netlist with the platform's cell models, over the 5 GB a process may take beside the layouts, so `make gls` must not run while a large layout does. |
+| No top-level test runs on the synthesized netlist | The requirements ask for one. Verilator took over 6.6 GB reading the 4-port netlist with cell models written from the Liberty functions, and over 6.8 GB reading it flattened into plain logic, and both builds were stopped there, because layouts of up to 18 GB shared the machine's 24 GB. Yosys passed 6.7 GB reading the netlist back to flatten it. A run on a machine with the memory free is the next step. `make gls` fails for this reason after its reset check passes. |
+| The gate-level reset check compiles in 7.0 GB | Icarus holds the 687,885 cells of the 4-port netlist with the platform's cell models in 7.0 GB, so `make gls` cannot run beside a large layout on a 24 GB machine. |
 | Per-queue descriptors are flip-flops | About 51 bits per queue in every input buffer and 29 bits per queue in the request builder (10 of them the arrival stamp), which costs area. |
