@@ -45,13 +45,16 @@ TOP_LEAN_DEFS := -DEMB_MCAST_EN=0 -DEMB_STATS_EN=0 -DEMB_ECC_EN=0
 # Verilate the whole core with the harness and the reference model: folder,
 # binary, ports, core parameters and harness defines. Loops are kept rolled,
 # because unrolling them all makes about 80 MB of C++ at 32 ports, which takes
-# over ten minutes to compile; simulation speed is the same. The flow is told to
-# build run-once code at -O0 and the rest at -O1, but the testbench's -O2 comes
-# after them and wins, so only the coverage builds, which leave it out, use them.
+# over ten minutes to compile; simulation speed is the same. Functions are split
+# at 3,000 statements, because GCC takes far longer over the generated
+# evaluation functions of up to 24,000 lines than over the same code in smaller
+# functions. The flow is told to build run-once code at -O0 and the rest at
+# -O1, but the testbench's -O2 comes after them and wins, so only the coverage
+# builds, which leave it out, use them.
 define verilate_top
 	@mkdir -p $(1)
 	$(VERILATOR) --cc --exe --build -j $(JOBS) $(VFLAGS) -f $(RTL_F) --top-module emb_cioq \
-	  -GNUM_PORTS=$(3) $(4) --unroll-count 4 $(TOP_VFLAGS_EXTRA) -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
+	  -GNUM_PORTS=$(3) $(4) --unroll-count 4 --output-split-cfuncs 3000 $(TOP_VFLAGS_EXTRA) -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
 	  --Mdir $(1) -o $(2) \
 	  -CFLAGS "$(CXXFLAGS_TB) -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(3) $(5) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model) -I$(abspath sw)" \
 	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC))
