@@ -262,7 +262,7 @@ first runs, with dies sized for their cells, could not place the pins. The engin
 measured before the top-band diagonal was added and has to be laid out again.
 The other units have not been laid out yet. A layout of 13,000 to 21,000 cells
 took 65 to 110 minutes on the shared machine, so two or three are started at a
-time. Their cell counts after the flow's own synthesis at 8 ports, which `make
+time, but only beside units whose detailed routing leaves memory for theirs. Their cell counts after the flow's own synthesis at 8 ports, which `make
 pnr` checks before it goes on, are below. The flow stops at 60,000 cells
 (`PNR_CELL_LIMIT`), because this machine routes about that many in 18 GB of
 its 24 GB.
@@ -270,9 +270,10 @@ its 24 GB.
 | Unit | Cells after synthesis | Status |
 | --- | --- | --- |
 | `emb_voq_buffer` | 26,831 and 40 macros | not laid out after three runs, and listed with its best figures (see the known issues). The first two stopped in detailed placement, on long-wire buffers and then on clock buffers that repair and the clock tree put in the blocked 4 um channels between macros. The third spaced the macros (`MACRO_PLACE_HALO` 5 with `MACRO_BLOCKAGE_HALO` 1 and `CORE_UTILIZATION` 30, after a halo of 10 left the macro placer no tiling) and passed placement and clock tree synthesis. After global routing, repair brought setup to a WNS of -1.5 ps (three endpoints, on the free list macro's read address), and hold at the fast corner stood at -338.7 ps, down from -531.4 ps on 225 endpoints (write data pins of the cell bank macros), when the run was stopped in hold repair. It was not routed in detail, so it has no DRC count or power |
-| `emb_egress_buffer` | 44,099 and 6 macros | not run yet |
-| `emb_crossbar` | 36,240 | not run yet |
-| `emb_egress_sched` | 22,799 | run under way when this table was written |
+| `emb_egress_buffer` | 44,407 and 6 macros | first run under way when this table was written. It passed placement, clock tree synthesis and global routing with no setup violation and hold repaired to +0.006 ps at the fast corner. Detailed routing needs over 21 GB with four threads: two starts were stopped by the machine running out of memory beside other jobs, and the third ended its first iteration with 16,488 violations and was still routing |
+| `emb_crossbar` | 36,240 | not run yet. Its die is sized for its pins (about 8,900 at 8 ports, `CORE_UTILIZATION` 8) |
+| `emb_egress_sched` | 22,799 | first run reached detailed routing and was stopped to free memory for the egress buffer, so it has no figures |
+| `emb_match_engine` again after the diagonal | 9,275 | run reached detailed routing and was stopped to free memory for the egress buffer |
 | `emb_stats` | 89,507 | over the limit, not laid out |
 
 The whole core at 8 ports (about 1.16 million cells and 336 RAM macros) is
@@ -407,42 +408,42 @@ Changes to the table since the draws, all to tests and never to faults:
 
 `.ci/run` installs what it needs, then runs `make lint elab test` as one
 parallel make, the four fast proofs and `make mutants`. Measured on
-2026-12-21 on a fresh clone with an empty HOME, pinned to two CPUs
-(`taskset -c 4,5`, so `nproc` gives two jobs), while layouts ran on other
-CPUs of the machine:
+2026-12-21 on a fresh clone of commit 940f982 with an empty HOME, pinned to
+two CPUs (`taskset -c 4,5`, so `nproc` gives two jobs), while a layout ran on
+other CPUs of the machine:
 
 | Step | Time |
 | --- | --- |
-| Lint, elab and test | 4,998 s |
-| Fast proofs | 88 s |
-| Planted faults (every row, proofs included) | 2,510 s |
-| Total | 7,596 s (127 minutes) |
+| Lint, elab and test | 3,492 s |
+| Fast proofs | 81 s |
+| Planted faults (every row, proofs included) | 2,003 s |
+| Total | 5,576 s (93 minutes) |
 
-This is over the 75-minute limit for two CPUs and over the 120 minutes that CI allows (see the
-known issues). The test step took about as long as in the run of the
-previous version on the same machine (5,037 s), and the same steps on the
-tree before the third draw of planted faults took 62.9 minutes on an earlier
-day, so the machine's speed varies from day to day. The 32-port build takes
-about half an hour of the test step's wall time, most of it one compile unit
-of the generated model, and its 72 test runs 4,748 s of CPU time (the four
-target runs 2,411 s of it). A profile of the 32-port runs
-(`perf record`) puts 90% to 92% of their time in the Verilated core and
-about 5% in Verilator's runtime, and 4% to 5% in the reference model and the
-harness.
+This is under the 120 minutes that CI allows but over the 75-minute limit for
+two CPUs (see the known issues). The run before, without the changes below,
+took 7,596 s on the same machine (4,998 s for lint, elab and test and 2,510 s
+for the planted faults), and the machine's speed varies from day to day.
 
-Profiles of 32-port runs (`stats_counters` and `promo_hot_spot`) put about
-91% of their CPU time in the Verilated core and 5% in Verilator's runtime,
-mostly the assertion controls that every concurrent assertion reads and the
-queued writes to unpacked arrays. The harness and the reference model took
-4% to 5% before they were made to skip empty queues and to build failure
-messages only on a failure, and take about 3% now. Measured in pairs on two
-CPUs at once, that change and dropping the evaluation at the falling clock
-edge made 32-port runs 3% to 7% faster (2% for a target run), and the
-model-only list runs in 60 s against 98 s. Compiling the generated code at
-`-Os` instead of `-O2` compiled its larger unit in 438 s against about
-1,400 s, but ran `promo_hot_spot` 23% slower in the same kind of pairs.
-Single runs are not comparable, because the same binary ran
-`promo_hot_spot` in 59 s to 82 s on the same day.
+The top-level builds split Verilator's generated functions at 3,000
+statements (`--output-split-cfuncs`), because GCC spends far longer on its
+evaluation functions of up to 24,000 lines than on the same code in smaller
+functions. The 32-port build took 506 s with the split and 1,118 s without
+it, each on two otherwise idle CPUs, and its runs took no longer than those
+of the previous version's 32-port build (`promo_hot_spot` and
+`stats_counters`, each run twice beside the other on two CPUs).
+
+Profiles of 32-port runs (`perf record` on `stats_counters` and
+`promo_hot_spot`) put about 91% of their CPU time in the Verilated core and
+5% in Verilator's runtime, mostly the assertion controls that every
+concurrent assertion reads and the queued writes to unpacked arrays. The
+harness and the reference model took 4% to 5% before they were made to skip
+empty queues and to build failure messages only on a failure, and take about
+3% now. Measured in pairs on two CPUs at once, that change and dropping the
+evaluation at the falling clock edge made 32-port runs 3% to 7% faster (2%
+for a target run), and the model-only list runs in 60 s against 98 s.
+Compiling the generated code at `-Os` instead of `-O2` ran `promo_hot_spot`
+23% slower in the same kind of pairs. The four target runs take about half of
+the 32-port runs' CPU time.
 
 ## Coverage
 
@@ -541,12 +542,12 @@ two CPUs beside the other checks.
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
 | The whole service bound is not proved | The interface specification derives the bound from four steps. `formal-diag-step` and `formal-class-rotation` prove the engine and issue steps by induction at 4 ports, and the promotion tests check every wait against the bound at 8 and 32 ports, but `formal-service-bound`, the bounded check of the whole bound at age limit 1, stays undecided at its first check (cycle 160): smtbmc with Yices ran 43 minutes on it, abc bmc3 27 and 21 minutes on two harnesses. Its depth of 161 cycles does not reach past the bound, so the target fails. A copy with the sweep never promoting (`M121`) fails the check in 428 s, which shows nothing while the unchanged tree does not pass, so that planted fault runs against the request builder testbench instead. Even when decided, 200 cycles from reset would cover only cells that become head in slots 0 to 4. |
 | The promotion tests do not reach the old starvation pattern | With the diagonal taken out of a copy of the model, no promotion test exceeded the new bound (`promo_diag_pattern` waited at most 11 slots at 8 ports and 55 at 32), so traffic was not shown to drive the engines into the pattern that the diagonal removes. Only `promo_classes_one_pair` comes near the bound (126 of 133 slots at 32 ports). The tests keep the bound's conditions by their set-up (every class in the egress round robin, lone cells) and do not check credit eligibility directly. |
-| CI takes longer than its limits | `.ci/run` took 127 minutes on two CPUs of this machine (see Continuous integration), over the 75-minute limit and over the 120 minutes that CI allows, and far over the requirements' aim of half an hour; the test step alone took 83 minutes. The same content without the third draw took 62.9 minutes on an earlier day. What was done: the 32-port build runs only the target runs and the tests that depend on the port count, planted faults run at the smallest size that catches them and share compiled objects through ccache, the slow proofs run outside CI and their planted faults against bounded checks, the input buffer faults stop at their first failure, and the baselines of `make mutants` run beside its rows. No test, seed or planted fault was dropped and no target run shortened. Not done: the top-level builds pass `-O2` after the flow's `-O0` and `-O1` for run-once and run-often code, so every file is compiled at `-O2` (a trial at 8 ports built 21% faster at the intended levels and ran 5% to 13% slower, and `-Os` on the 32-port model ran 23% slower). Harness and model changes that saved 2% to 7% of the 32-port run time were measured but are not in this version, because 90% of each run is the Verilated core. |
+| CI takes longer than its limit for two CPUs | `.ci/run` took 93 minutes on two CPUs of this machine (see Continuous integration), over the 75-minute limit and the requirements' aim of half an hour, though under the 120 minutes that CI allows. What was done: the 32-port build runs only the target runs and the tests that depend on the port count, the top-level builds split their generated functions, planted faults run at the smallest size that catches them and share compiled objects through ccache, the slow proofs run outside CI and their planted faults against bounded checks, the input buffer faults stop at their first failure, the baselines of `make mutants` run beside its rows, and the harness and model skip work that the checks do not need. No test, seed or planted fault was dropped and no target run shortened. Not done: the top-level builds pass `-O2` after the flow's `-O0` and `-O1` for run-once and run-often code, so every file is compiled at `-O2` (a trial at 8 ports built 21% faster at the intended levels and ran 5% to 13% slower, and `-Os` on the 32-port model ran 23% slower). About 90% of each run is the Verilated core. |
 | The whole core at 8 ports meets the clock before placement by a thin margin | `make synth` (unit `emb_cioq_8p`) gives +96 ps on the slot phase register's fan-out to the bank macro addresses, which synthesis buffers as a chain of about 20 buffers before placement, with slews near 1 ns on the last two nets (maximum slew and capacitance are not checked). The layout flow would build a buffer tree, but the whole core is not laid out. Per-port registered copies of the phase decode would remove the path; Yosys merges plain copies of one register, so each copy would need its own toggling state. |
 | Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. |
 | The whole core is not laid out | At 8 ports it is about 1.16 million cells with 336 RAM macros, and the machine used routes about 60,000 cells in 18 GB of its 24 GB, so `make pnr` lays out units on their own instead. |
 | The input buffer has no finished layout | Three runs of `make pnr` on `emb_voq_buffer` (26,831 cells and 40 RAM macros at 8 ports) did not finish. The best, the third, reached global routing with a setup WNS of -1.5 ps and a hold WNS of -338.7 ps at the fast corner on the write data pins of the cell bank macros, and was stopped in hold repair. The Layout section gives the three runs. |
-| Most units are not laid out | `make pnr` has laid out `emb_rb_slice`, `emb_rb_credit`, `emb_mcast_sched`, `emb_ingress_port`, `emb_dequeue_seq`, and `emb_match_engine` before the top-band diagonal; all six meet setup and hold with no DRC error. The other units wait their turn, one or two at a time, because a layout of 15,000 cells takes over an hour here; `emb_stats` (89,507 cells) is over the 60,000 cells this machine can route. The Layout section gives each unit's state. |
+| Not every unit is laid out | `make pnr` has laid out `emb_rb_slice`, `emb_rb_credit`, `emb_mcast_sched`, `emb_ingress_port`, `emb_dequeue_seq`, `emb_ctrl`, and `emb_match_engine` before the top-band diagonal; all seven meet setup and hold with no DRC error. `emb_egress_buffer`, `emb_crossbar`, `emb_egress_sched` and the engine with the diagonal have no finished run, because a layout of 15,000 cells takes over an hour here and the egress buffer's detailed routing takes over 21 GB of the machine's 24 GB. `emb_stats` (89,507 cells) is over the 60,000 cells this machine can route. The Layout section gives each unit's state. |
 | No test looks at a cell with a bad CRC while it is allocated | Such a cell is allocated before its CRC result and released one cycle later, so it counts in `occ` and the free cells for one cycle. The reference model allocates and releases it as the interface specification states, and the model self-test checks both, but no top-level test checks its effect on `ingress_xoff_o`, its release in the first cycle of a flush, or a free-list error found at its allocation against the core. |
 | The buffer proofs do not release a cell right after its allocation | The input buffer harness releases a cell only when none was allocated in the cycle before, which is the framing-error release. A cell that fails its CRC is released one cycle after its allocation, as the interface specification states, so `formal-conservation` and `formal-order` never take that path. Only the top-level tests run it (`header_errors` and the statistics tests, which send cells with a bad CRC), with the input buffer's conservation assertion on. |
 | The reset synchronizer has no assertion | An assertion on its stages fired at time 0 on the random initial state before any reset, so it was removed. Its behaviour is checked at the ports by `reset_under_load`, `power_up_reset` and every reset test. |
