@@ -270,7 +270,7 @@ its 24 GB.
 | Unit | Cells after synthesis | Status |
 | --- | --- | --- |
 | `emb_voq_buffer` | 26,831 and 40 macros | not laid out after three runs, and listed with its best figures (see the known issues). The first two stopped in detailed placement, on long-wire buffers and then on clock buffers that repair and the clock tree put in the blocked 4 um channels between macros. The third spaced the macros (`MACRO_PLACE_HALO` 5 with `MACRO_BLOCKAGE_HALO` 1 and `CORE_UTILIZATION` 30, after a halo of 10 left the macro placer no tiling) and passed placement and clock tree synthesis. After global routing, repair brought setup to a WNS of -1.5 ps (three endpoints, on the free list macro's read address), and hold at the fast corner stood at -338.7 ps, down from -531.4 ps on 225 endpoints (write data pins of the cell bank macros), when the run was stopped in hold repair. It was not routed in detail, so it has no DRC count or power |
-| `emb_egress_buffer` | 44,407 and 6 macros | first run under way when this table was written. It passed placement, clock tree synthesis and global routing with no setup violation and hold repaired to +0.006 ps at the fast corner. Detailed routing needs over 21 GB with four threads: two starts were stopped by the machine running out of memory beside other jobs, and the third ended its first iteration with 16,488 violations and was still routing |
+| `emb_egress_buffer` | 44,407 and 6 macros | first run under way when this table was written. It passed placement, clock tree synthesis and global routing with no setup violation and hold repaired to +0.006 ps at the fast corner. Detailed routing needs over 21 GB with four threads: two starts were stopped by the machine running out of memory beside other jobs, and the third, which peaked at 21.2 GB, left 16,488, 2,880 and 1,950 violations after its first three iterations and was still routing |
 | `emb_crossbar` | 36,240 | not run yet. Its die is sized for its pins (about 8,900 at 8 ports, `CORE_UTILIZATION` 8) |
 | `emb_egress_sched` | 22,799 | first run reached detailed routing and was stopped to free memory for the egress buffer, so it has no figures |
 | `emb_match_engine` again after the diagonal | 9,275 | run reached detailed routing and was stopped to free memory for the egress buffer |
