@@ -43,12 +43,15 @@ lint-slang:
 	@echo "lint: slang, 8 ports without multicast and statistics"
 	slang -f $(RTL_F_LEAN) --top emb_cioq -Werror
 
-# Yosys reads the whole design and rejects latches, loops and driver faults
+# Yosys reads the whole design and rejects latches, loops and driver faults, and
+# checks that synthesis keeps the slot timer copies apart
 elab:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab_32.log -c syn/elab.tcl -- 32 $(RTL_F)
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab_8.log -c syn/elab.tcl -- 8 $(RTL_F_8P)
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab_8_lean.log -c syn/elab.tcl -- 8 $(RTL_F_LEAN)
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/slot_copies_32.log -c syn/slot_copies.tcl -- 32 $(RTL_F)
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/slot_copies_8.log -c syn/slot_copies.tcl -- 8 $(RTL_F_8P)
 
 include $(sort $(wildcard dv/*/build.mk dv/unit/*/build.mk dv/formal/*/build.mk syn/*.mk))
 

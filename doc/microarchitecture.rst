@@ -57,9 +57,9 @@ Unit                      Instances Job
 
 The top level holds the slot timer (``phase_q``, ``slot_q`` and the issue
 strobe in phase 0 of every slot from slot 2 on), the diagonal counter
-``slot_diag_q`` (the slot number modulo ``NUM_PORTS``), the reset
-synchronizer and the register ``pause_q`` that samples ``egress_xoff_i`` for
-every user.
+``slot_diag_q`` (the slot number modulo ``NUM_PORTS``), one copy of the slot
+timer per unit (see Slot timing distribution), the reset synchronizer and the
+register ``pause_q`` that samples ``egress_xoff_i`` for every user.
 
 Library blocks in ``rtl/lib``: ``emb_sram_sp`` (single-port SRAM, read data in
 the cycle after the read), ``emb_rf_1r1w`` (register file, read data in the
@@ -67,6 +67,85 @@ cycle after the read), ``emb_rr_arbiter`` (first request at or above a pointer,
 with wrap-around), ``emb_fifo``, ``emb_crc32``, ``emb_reset_sync`` and the
 SECDED codec (``emb_secded_enc`` and ``emb_secded_dec``, see Memory
 protection).
+
+Slot timing distribution
+------------------------
+
+Every unit reads the slot timing from its own copy of the slot timer, an
+``emb_slot_copy`` instance in the top level. A copy counts the phase, the slot
+number, the diagonal and the issue enable exactly as the slot timer does. It
+is reset with the core and counts from its own state, so it holds the same
+value as the slot timer in every cycle and no cycle seen at the ports moves.
+The top-level assertion ``a_slot_copies`` compares every copy with the slot
+timer in every cycle. The slot timer itself drives only the control block and
+the request builder's issued-transfer register (``xfer_valid_o``).
+
+=============================================== ========= ================================= ==========================
+Copy                                            Instances Used by                           Fields used
+=============================================== ========= ================================= ==========================
+``g_port_time[i].u_ingress_time``               N         Ingress port ``i``                phase
+``g_port_time[i].u_voq_time``                   N         Input buffer ``i``                phase, slot
+``g_port_time[i].u_dequeue_time``               N         Dequeue sequencer ``i``           phase
+``g_port_time[j].u_egress_buffer_time``         N         Egress buffer ``j``               phase
+``g_port_time[j].u_egress_sched_time``          N         Egress scheduler ``j``            phase
+``g_port_time[i].u_slice_time``                 N         Request slice ``i``, its engine   phase, low ``AGE_W`` bits
+                                                          select and its ``xfer_valid``     of the slot, issue
+                                                          copy
+``g_engine_time[e].u_engine_time``              2         Matching engine ``e``             phase, slot parity,
+                                                                                            diagonal
+``u_mcast_time``                                1         Multicast scheduler               phase, issue
+=============================================== ========= ================================= ==========================
+
+You must not replace a copy with a register loaded from the slot timer.
+Yosys merges flops whose inputs are identical (``opt_merge``), so registered
+copies of one net fold back into a single register with the whole fan-out.
+A counter whose next state is computed from its own output has a different
+input in every copy and is kept. ``make elab`` checks this with a generic
+synthesis of the top level at 8 and 32 ports with every unit as a black box.
+It requires three phase flops per copy (153 at 8 ports, 585 at 32) and one
+issue enable flop per slice and for the multicast scheduler.
+
+The issue strobe also reaches every dequeue sequencer through the request
+builder's issued-transfer register. Each slice registers its own copy of that
+strobe (``xfer_valid_input_o``) from its own issue, in the same cycle as
+``xfer_valid_o``, and each dequeue sequencer reads its input's copy. The
+assertion ``a_xfer_valid_inputs`` checks the copies against ``xfer_valid_o``,
+which still goes to both engines and to the testbench.
+
+Other nets that one register drives to every port are not copied, because a
+register on them would move an event seen at the ports. The zero-load latency
+margin (53 of 56 cycles) could pay for a cycle, but the interface
+specification fixes the cycle of every one of these events.
+
+============================= ============================== ============================== ======= ===============================
+Net                           Source                         Sinks                          Units   Cycle free
+============================= ============================== ============================== ======= ===============================
+Active configuration          ``u_ctrl.active_q``            Input buffers, slices, credit  3N + 3  No. New settings act from phase
+(``cfg``)                                                    unit, engines, egress                  0 of the slot after the commit.
+                                                             schedulers
+Downstream pause              ``pause_q``                    Every slice, the multicast     N + 2   No. The first issue that a
+(``pause_q``)                                                scheduler, egress scheduler            pause masks would move.
+                                                             ``j``
+Output fence                  Flush unit of egress buffer    Every slice and the multicast  N + 1   No. It would change which
+(``output_flush``)            ``j``                          scheduler, as a pause                  issued cells the output drops.
+Credit check (``can_take``)   Credit counters, through       Every slice, the multicast     N + 1   No. A credit returned in the
+                              logic                          scheduler                              cycle before an issue would
+                                                                                                    reach it a slot late.
+Input flush (``flush``)       Flush unit of input buffer     Ingress port, dequeue          4       Not a whole-core net
+                              ``i``                          sequencer and slice ``i``, the
+                                                             multicast scheduler
+============================= ============================== ============================== ======= ===============================
+
+These nets have no timing figure of their own. Before placement the worst
+register-to-register path of the whole core at 8 ports was the slot phase path
+at +96 ps (``make synth``, unit ``emb_cioq_8p``, commit 3a2f019, measured on
+2026-12-21), so each of them met the clock by at least that margin at 8 ports.
+At 32 ports each has four times the sinks over a larger die, and the whole
+32-port core has not been timed. If one of them fails there, a copy per unit
+can be loaded one cycle ahead from that unit's own slot timer copy, for
+example the active configuration at the same commit as ``active_q``. A copy of
+``pause_q`` cannot be kept apart that way, because every copy would sample the
+same input.
 
 Ingress port and input buffer
 -----------------------------
@@ -228,8 +307,9 @@ grant cycle the engine applies the second band to those pairs and to the pairs
 of its own previous result, then checks which bands still have a request
 between free ports, chooses the phase and grants. The snapshot is stored as
 one bit vector of inputs per output and band, so these steps are word-wide
-operations. The top level gives the request builder the matching of the engine
-whose parity is the current slot's, and the request builder's issue step runs
+operations. The top level gives each slice the matching of the engine whose
+parity is the current slot's, chosen by the slice's own slot timer copy, and
+the request builder's issue step runs
 in the issue cycle ``y`` and registers ``xfer`` for cycle ``y+1``.
 
 Age promotion sits in the request builder slices (``emb_rb_slice``). Each
@@ -243,8 +323,8 @@ because the bands it sends do not depend on which tied class is chosen.
 The top band's first iteration reads its search starts from two registers
 per port, ``top_grant_from_q`` and ``top_accept_from_q``. At the snapshot they
 load the run's diagonal, ``(j - d)`` for output ``j`` and ``(i + d)`` for input
-``i``, where ``d`` is the next slot's value of the modulo-``NUM_PORTS`` counter
-``slot_diag_q`` beside the slot timer. After the first grant cycle the grant
+``i``, where ``d`` is the next slot's value of the modulo-``NUM_PORTS``
+diagonal counter in the engine's own copy of the slot timer. After the first grant cycle the grant
 side loads the stored band-5 pointers, and after the first accept cycle the
 accept side does, each with the moves of the issue of that cycle applied. The
 arbiters therefore see a register on their pointer input in every iteration,

@@ -8,6 +8,7 @@ rtl/lib/emb_fifo.sv
 rtl/lib/emb_crc32.sv
 rtl/lib/emb_secded_enc.sv
 rtl/lib/emb_secded_dec.sv
+rtl/emb_slot_copy.sv
 rtl/emb_err_log.sv
 rtl/emb_ctrl.sv
 rtl/emb_ingress_port.sv

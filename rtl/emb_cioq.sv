@@ -62,6 +62,15 @@ module emb_cioq
   logic [PORT_W-1:0] slot_diag_q;
   logic issue_enable_q;
   logic issue;
+  slot_time_t slot_timer;
+  slot_time_t [NUM_PORTS-1:0] ingress_time;
+  slot_time_t [NUM_PORTS-1:0] voq_time;
+  slot_time_t [NUM_PORTS-1:0] dequeue_time;
+  slot_time_t [NUM_PORTS-1:0] egress_buffer_time;
+  slot_time_t [NUM_PORTS-1:0] egress_sched_time;
+  slot_time_t [NUM_PORTS-1:0] slice_time;
+  slot_time_t [1:0] engine_time;
+  slot_time_t mcast_time;
   cfg_t cfg;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_q;
 
@@ -129,6 +138,7 @@ module emb_cioq
   logic [NUM_PORTS-1:0][PORT_W-1:0] match_output;
   xfer_t [NUM_PORTS-1:0] xfer;
   logic xfer_valid;
+  logic [NUM_PORTS-1:0] xfer_valid_input;
   logic [NUM_PORTS-1:0] issue_keep;
   logic [NUM_PORTS-1:0] mcast_taken_input;
   logic [NUM_PORTS-1:0] mcast_taken_output;
@@ -203,6 +213,82 @@ module emb_cioq
 
   assign issue = issue_enable_q && (phase_q == '0);
 
+  assign slot_timer.phase = phase_q;
+  assign slot_timer.slot = slot_q;
+  assign slot_timer.slot_diag = slot_diag_q;
+  assign slot_timer.issue = issue;
+
+  // Give every unit its own copy of the slot timer. The timer itself serves only the control
+  // block and the request builder's issue register, because its fan-out to every bank address
+  // select of the core cannot meet the clock at 32 ports.
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_time
+    emb_slot_copy #(
+        .NUM_PORTS(NUM_PORTS)
+    ) u_ingress_time (
+        .clk_i (clk_i),
+        .rst_ni(rst_n),
+        .time_o(ingress_time[port])
+    );
+
+    emb_slot_copy #(
+        .NUM_PORTS(NUM_PORTS)
+    ) u_voq_time (
+        .clk_i (clk_i),
+        .rst_ni(rst_n),
+        .time_o(voq_time[port])
+    );
+
+    emb_slot_copy #(
+        .NUM_PORTS(NUM_PORTS)
+    ) u_dequeue_time (
+        .clk_i (clk_i),
+        .rst_ni(rst_n),
+        .time_o(dequeue_time[port])
+    );
+
+    emb_slot_copy #(
+        .NUM_PORTS(NUM_PORTS)
+    ) u_egress_buffer_time (
+        .clk_i (clk_i),
+        .rst_ni(rst_n),
+        .time_o(egress_buffer_time[port])
+    );
+
+    emb_slot_copy #(
+        .NUM_PORTS(NUM_PORTS)
+    ) u_egress_sched_time (
+        .clk_i (clk_i),
+        .rst_ni(rst_n),
+        .time_o(egress_sched_time[port])
+    );
+
+    emb_slot_copy #(
+        .NUM_PORTS(NUM_PORTS)
+    ) u_slice_time (
+        .clk_i (clk_i),
+        .rst_ni(rst_n),
+        .time_o(slice_time[port])
+    );
+  end
+
+  for (genvar engine = 0; engine < 2; engine++) begin : g_engine_time
+    emb_slot_copy #(
+        .NUM_PORTS(NUM_PORTS)
+    ) u_engine_time (
+        .clk_i (clk_i),
+        .rst_ni(rst_n),
+        .time_o(engine_time[engine])
+    );
+  end
+
+  emb_slot_copy #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_mcast_time (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .time_o(mcast_time)
+  );
+
   // Downstream pause, registered once for every user
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,7 +349,7 @@ module emb_cioq
         .clk_i           (clk_i),
         .rst_ni          (rst_n),
         .ready_i         (ready[port]),
-        .phase_i         (phase_q),
+        .phase_i         (ingress_time[port].phase),
         .s_axis_tvalid_i (s_axis_tvalid_i[port]),
         .s_axis_tready_o (s_axis_tready_o[port]),
         .s_axis_tdata_i  (s_axis_tdata_i[port]),
@@ -305,8 +391,8 @@ module emb_cioq
     ) u_voq (
         .clk_i           (clk_i),
         .rst_ni          (rst_n),
-        .phase_i         (phase_q),
-        .slot_i          (slot_q),
+        .phase_i         (voq_time[port].phase),
+        .slot_i          (voq_time[port].slot),
         .cfg_i           (cfg),
         .alloc_req_i     (alloc_req[port]),
         .alloc_mcast_i   (alloc_mcast[port]),
@@ -362,8 +448,8 @@ module emb_cioq
     ) u_dequeue (
         .clk_i          (clk_i),
         .rst_ni         (rst_n),
-        .phase_i        (phase_q),
-        .xfer_valid_i   (xfer_valid),
+        .phase_i        (dequeue_time[port].phase),
+        .xfer_valid_i   (xfer_valid_input[port]),
         .xfer_i         (xfer[port]),
         .mcast_xfer_i   (mcast_xfer[port]),
         .flush_i        (flush[port]),
@@ -397,7 +483,8 @@ module emb_cioq
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
       .phase_i             (phase_q),
-      .slot_i              (slot_q),
+      .slice_time_i        (slice_time),
+      .mcast_time_i        (mcast_time),
       .cfg_i               (cfg),
       .enq_i               (enq),
       .head_stamp_i        (head_stamp),
@@ -416,6 +503,7 @@ module emb_cioq
       .match_output_i      (match_output),
       .xfer_o              (xfer),
       .xfer_valid_o        (xfer_valid),
+      .xfer_valid_input_o  (xfer_valid_input),
       .keep_o              (issue_keep),
       .mcast_taken_input_o (mcast_taken_input),
       .mcast_taken_output_o(mcast_taken_output),
@@ -430,9 +518,9 @@ module emb_cioq
     ) u_engine (
         .clk_i               (clk_i),
         .rst_ni              (rst_n),
-        .phase_i             (phase_q),
-        .slot_parity_i       (slot_q[0]),
-        .slot_diag_i         (slot_diag_q),
+        .phase_i             (engine_time[engine].phase),
+        .slot_parity_i       (engine_time[engine].slot[0]),
+        .slot_diag_i         (engine_time[engine].slot_diag),
         .cfg_i               (cfg),
         .req_band_i          (req_band),
         .req_band2_i         (req_band2),
@@ -452,9 +540,11 @@ module emb_cioq
     );
   end
 
-  // Engine A issues in even slots, engine B in odd slots
-  assign match_valid  = engine_match_valid[slot_q[0]];
-  assign match_output = engine_match_output[slot_q[0]];
+  // Select engine A in even slots and engine B in odd slots, per input on its slice's copy
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_match_select
+    assign match_valid[port]  = engine_match_valid[slice_time[port].slot[0]][port];
+    assign match_output[port] = engine_match_output[slice_time[port].slot[0]][port];
+  end
 
   emb_crossbar #(
       .NUM_PORTS(NUM_PORTS)
@@ -473,7 +563,7 @@ module emb_cioq
     ) u_egress_buffer (
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
-        .phase_i       (phase_q),
+        .phase_i       (egress_buffer_time[port].phase),
         .beat_i        (egress_beat[port]),
         .queue_valid_o (egress_queue_valid[port]),
         .start_i       (egress_start[port]),
@@ -498,7 +588,7 @@ module emb_cioq
     emb_egress_sched u_egress_sched (
         .clk_i          (clk_i),
         .rst_ni         (rst_n),
-        .phase_i        (phase_q),
+        .phase_i        (egress_sched_time[port].phase),
         .cfg_i          (cfg),
         .pause_i        (pause_q[port]),
         .queue_valid_i  (egress_queue_valid[port]),
@@ -563,5 +653,26 @@ module emb_cioq
 
   // The diagonal counter follows the slot number
   `EMB_ASSERT(a_slot_diag, int'(slot_diag_q) == int'(slot_q) % int'(NUM_PORTS), clk_i, rst_n)
+
+  // Compare every copy with the slot timer
+  logic copy_fault;
+
+  always_comb begin
+    copy_fault = (mcast_time != slot_timer);
+    for (int engine = 0; engine < 2; engine++) begin
+      if (engine_time[engine] != slot_timer) begin
+        copy_fault = 1'b1;
+      end
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if ((ingress_time[port] != slot_timer) || (voq_time[port] != slot_timer)
+          || (dequeue_time[port] != slot_timer) || (egress_buffer_time[port] != slot_timer)
+          || (egress_sched_time[port] != slot_timer) || (slice_time[port] != slot_timer)) begin
+        copy_fault = 1'b1;
+      end
+    end
+  end
+
+  `EMB_ASSERT(a_slot_copies, !copy_fault, clk_i, rst_n)
 
 endmodule

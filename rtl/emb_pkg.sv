@@ -103,6 +103,14 @@ package emb_pkg;
     logic               head_bank;
   } xfer_t;
 
+  // Slot timer as one unit sees it
+  typedef struct packed {
+    logic               issue;
+    logic [PORT_W-1:0]  slot_diag;
+    logic [SLOT_W-1:0]  slot;
+    logic [PHASE_W-1:0] phase;
+  } slot_time_t;
+
   // Crossbar plane beat with its sideband
   typedef struct packed {
     logic                 valid;

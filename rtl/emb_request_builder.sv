@@ -13,7 +13,8 @@ module emb_request_builder
     input  logic                                                              clk_i,
     input  logic                                                              rst_ni,
     input  logic           [  PHASE_W-1:0]                                    phase_i,
-    input  logic           [   SLOT_W-1:0]                                    slot_i,
+    input  slot_time_t     [NUM_PORTS-1:0]                                    slice_time_i,
+    input  slot_time_t                                                        mcast_time_i,
     input  cfg_t                                                              cfg_i,
     input  enq_notice_t    [NUM_PORTS-1:0]                                    enq_i,
     input  head_stamp_t    [NUM_PORTS-1:0]                                    head_stamp_i,
@@ -32,6 +33,7 @@ module emb_request_builder
     input  logic           [NUM_PORTS-1:0][     PORT_W-1:0]                   match_output_i,
     output xfer_t          [NUM_PORTS-1:0]                                    xfer_o,
     output logic                                                              xfer_valid_o,
+    output logic           [NUM_PORTS-1:0]                                    xfer_valid_input_o,
     output logic           [NUM_PORTS-1:0]                                    keep_o,
     output logic           [NUM_PORTS-1:0]                                    mcast_taken_input_o,
     output logic           [NUM_PORTS-1:0]                                    mcast_taken_output_o,
@@ -76,8 +78,8 @@ module emb_request_builder
     ) u_slice (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .phase_i       (phase_i),
-        .slot_i        (slot_i[AGE_W-1:0]),
+        .phase_i       (slice_time_i[input_index].phase),
+        .slot_i        (slice_time_i[input_index].slot[AGE_W-1:0]),
         .age_limit_i   (cfg_i.age_limit),
         .thresh_count_i(cfg_i.thresh_count),
         .thresh_i      (cfg_i.thresh),
@@ -86,7 +88,7 @@ module emb_request_builder
         .flush_i       (flush_i[input_index]),
         .pause_i       (pause),
         .can_take_i    (can_take),
-        .issue_i       (issue_i),
+        .issue_i       (slice_time_i[input_index].issue),
         .match_valid_i (match_valid_i[input_index]),
         .match_output_i(match_output_i[input_index]),
         .grant_o       (grant[input_index]),
@@ -94,6 +96,20 @@ module emb_request_builder
         .req_band_o    (req_band_o[input_index]),
         .req_band2_o   (req_band2_o[input_index])
     );
+
+    // Register the issue strobe again for this input's dequeue sequencer, from the slice's own
+    // copy of the slot timer, so that synthesis keeps it apart from the others
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        xfer_valid_input_o[input_index] <= 1'b0;
+      end else begin
+        xfer_valid_input_o[input_index] <= slice_time_i[input_index].issue;
+      end
+    end
+
+    logic unused_time;
+    assign unused_time = ^{slice_time_i[input_index].slot[SLOT_W-1:AGE_W],
+                           slice_time_i[input_index].slot_diag};
   end
 
   // Multicast scheduler
@@ -103,8 +119,8 @@ module emb_request_builder
     ) u_mcast_sched (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .phase_i       (phase_i),
-        .issue_i       (issue_i),
+        .phase_i       (mcast_time_i.phase),
+        .issue_i       (mcast_time_i.issue),
         .flush_i       (flush_i),
         .pause_i       (pause),
         .can_take_i    (can_take),
@@ -115,8 +131,8 @@ module emb_request_builder
         .xfer_o        (mcast_xfer_o)
     );
   end else begin : g_no_mcast
-    logic unused_window;
-    assign unused_window = ^mcast_window_i;
+    logic unused_mcast;
+    assign unused_mcast = ^{mcast_window_i, mcast_time_i.phase, mcast_time_i.issue};
     assign mcast_taken_input_o = '0;
     assign mcast_taken_output_o = '0;
     assign mcast_issue = '0;
@@ -125,10 +141,10 @@ module emb_request_builder
 
   // Caps, ingress and egress settings belong to other units
   logic unused_cfg;
-  logic unused_slot;
+  logic unused_time;
   assign unused_cfg = ^{cfg_i.band_cap, cfg_i.total_cap, cfg_i.admit_shift, cfg_i.xoff_level,
                         cfg_i.xon_level, cfg_i.strict, cfg_i.quantum};
-  assign unused_slot = ^slot_i[SLOT_W-1:AGE_W];
+  assign unused_time = ^{mcast_time_i.slot, mcast_time_i.slot_diag};
 
   // Register the issued transfers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -231,6 +247,9 @@ module emb_request_builder
 
   // Issues happen in phase 0 only
   `EMB_ASSERT(a_issue_phase, issue_i |-> (phase_i == '0))
+
+  // Check every input's copy of the issue register against the shared one
+  `EMB_ASSERT(a_xfer_valid_inputs, xfer_valid_input_o == {NUM_PORTS{xfer_valid_o}})
 
   // Active thresholds are limited to 1 to 4
   `EMB_ASSERT(a_thresh_count_range,

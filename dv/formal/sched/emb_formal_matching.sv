@@ -30,6 +30,8 @@ module emb_formal_matching
   logic        [  PHASE_W-1:0]                            phase;
   logic        [    AGE_W-1:0]                            slot;
   logic                                                   issue;
+  slot_time_t                                             slot_time;
+  logic        [NUM_PORTS-1:0]                            xfer_valid_input;
   logic        [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band;
   logic        [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band2;
   logic        [NUM_PORTS-1:0]                            mcast_taken_input;
@@ -51,7 +53,8 @@ module emb_formal_matching
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
       .phase_i             (phase),
-      .slot_i              (SLOT_W'(slot)),
+      .slice_time_i        ({NUM_PORTS{slot_time}}),
+      .mcast_time_i        (slot_time),
       .cfg_i               (cfg_i),
       .enq_i               (enq_i),
       .head_stamp_i        (head_stamp_i),
@@ -68,6 +71,7 @@ module emb_formal_matching
       .match_output_i      (match_output),
       .xfer_o              (xfer),
       .xfer_valid_o        (xfer_valid),
+      .xfer_valid_input_o  (xfer_valid_input),
       .keep_o              (keep),
       .mcast_taken_input_o (mcast_taken_input),
       .mcast_taken_output_o(mcast_taken_output),
@@ -95,6 +99,12 @@ module emb_formal_matching
       .match_valid_o       (engine_valid),
       .match_output_o      (engine_output)
   );
+
+  // Hand every slice and the multicast scheduler the pair's slot timer
+  assign slot_time.phase = phase;
+  assign slot_time.slot = SLOT_W'(slot);
+  assign slot_time.slot_diag = PORT_W'(slot) & PORT_W'(NUM_PORTS - 1);
+  assign slot_time.issue = issue;
 
   // The engine of the current slot's parity hands its matching to the issue
   assign match_valid  = engine_valid[slot[0]];

@@ -57,6 +57,15 @@ constexpr int kBandCapLsb = kTotalCapLsb + 4;
 constexpr int kThreshLsb = kBandCapLsb + 4;
 constexpr int kThreshCountLsb = kThreshLsb + 4 * kOccW;
 
+// Fields of emb_pkg::slot_time_t, from the least significant end
+constexpr int kPhaseW = 3;
+constexpr int kSlotW = 16;
+constexpr int kPortW = 5;
+constexpr int kTimeSlotLsb = kPhaseW;
+constexpr int kTimeDiagLsb = kTimeSlotLsb + kSlotW;
+constexpr int kTimeIssueLsb = kTimeDiagLsb + kPortW;
+constexpr int kTimeW = kTimeIssueLsb + 1;
+
 // Read and write bit fields of Verilator signals of any width
 template <class T>
 uint64_t get_bits(const T& signal, int lsb, int width) {
@@ -327,7 +336,10 @@ class Bench {
     set_bits(dut_->cfg_i, kQuantumLsb, 32, 0x01010101);
 
     dut_->phase_i = phase();
-    dut_->slot_i = static_cast<uint16_t>(slot());
+    clear(dut_->mcast_time_i);
+    clear(dut_->slice_time_i);
+    set_time(dut_->mcast_time_i, 0);
+    for (int p = 0; p < kPorts; p++) set_time(dut_->slice_time_i, p);
     clear(dut_->enq_i);
     clear(dut_->head_stamp_i);
     clear(dut_->mcast_window_i);
@@ -372,6 +384,16 @@ class Bench {
       }
     }
     dut_->issue_i = in_.issue;
+  }
+
+  // Every unit's copy of the slot timer reads the same as the timer
+  template <class T>
+  void set_time(T& signal, int index) {
+    const int lsb = kTimeW * index;
+    set_bits(signal, lsb, kPhaseW, phase());
+    set_bits(signal, lsb + kTimeSlotLsb, kSlotW, slot() & 0xFFFF);
+    set_bits(signal, lsb + kTimeDiagLsb, kPortW, slot() % kPorts);
+    set_bits(signal, lsb + kTimeIssueLsb, 1, in_.issue);
   }
 
   // Input buffer seen by the request builder: links, pops in the cycle after an issue, and a

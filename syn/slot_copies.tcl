@@ -1,0 +1,59 @@
+# Slot timer copies after synthesis
+
+set start_ms [clock milliseconds]
+
+proc progress {message} {
+  set seconds [expr {([clock milliseconds] - $::start_ms) / 1000}]
+  yosys log -stdout "slot copies: \[${seconds} s\] $message"
+}
+
+proc fail {message} {
+  puts stderr "slot copies: FAILED, $message"
+  exit 1
+}
+
+if {$argc != 2} {
+  puts stderr "usage: yosys -c syn/slot_copies.tcl -- NUM_PORTS FILELIST"
+  exit 2
+}
+set num_ports [lindex $argv 0]
+set file_list [lindex $argv 1]
+
+# Read the top level with every unit left as a black box
+set units {emb_reset_sync emb_ctrl emb_ingress_port emb_voq_buffer emb_dequeue_seq
+  emb_request_builder emb_match_engine emb_crossbar emb_egress_buffer emb_egress_sched emb_stats}
+set blackbox_args {}
+foreach unit $units {
+  lappend blackbox_args --blackboxed-module $unit
+}
+progress "reading $file_list at $num_ports ports, units as black boxes"
+if {[catch {yosys read_slang -f $file_list --top emb_cioq -G NUM_PORTS=$num_ports {*}$blackbox_args}]} {
+  fail "$file_list does not elaborate"
+}
+
+# Run the generic flow, which merges flops with identical inputs
+progress "synthesis"
+yosys synth -top emb_cioq -flatten
+yosys rename -wire -suffix _reg t:\$_*FF*_
+
+# Count the flops of one register over all copies
+proc count_flops {pattern} {
+  set text [yosys tee -q -s result.string select -count {t:$_*FF*_} n:$pattern %i]
+  if {![regexp {(\d+) objects} $text -> found]} {
+    fail "cannot count the flops of $pattern"
+  }
+  return $found
+}
+
+# Check the phase of every copy and the issue enable of the slices and the multicast scheduler
+set copies [expr {6 * $num_ports + 3}]
+set expected_phase [expr {3 * $copies}]
+set expected_issue [expr {$num_ports + 1}]
+set phase_flops [count_flops *_time.phase_q*]
+set issue_flops [count_flops *_time.issue_enable_q*]
+progress "$phase_flops phase flops in $copies copies, $expected_phase expected"
+progress "$issue_flops issue enable flops, $expected_issue expected"
+if {$phase_flops != $expected_phase || $issue_flops != $expected_issue} {
+  fail "synthesis merged or lost copies"
+}
+progress "passed: every copy keeps its own registers"
