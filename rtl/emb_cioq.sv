@@ -655,24 +655,21 @@ module emb_cioq
   `EMB_ASSERT(a_slot_diag, int'(slot_diag_q) == int'(slot_q) % int'(NUM_PORTS), clk_i, rst_n)
 
   // Compare every copy with the slot timer
-  logic copy_fault;
+  localparam int unsigned NUM_COPIES = 6 * NUM_PORTS + 3;
 
-  always_comb begin
-    copy_fault = (mcast_time != slot_timer);
-    for (int engine = 0; engine < 2; engine++) begin
-      if (engine_time[engine] != slot_timer) begin
-        copy_fault = 1'b1;
-      end
-    end
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if ((ingress_time[port] != slot_timer) || (voq_time[port] != slot_timer)
-          || (dequeue_time[port] != slot_timer) || (egress_buffer_time[port] != slot_timer)
-          || (egress_sched_time[port] != slot_timer) || (slice_time[port] != slot_timer)) begin
-        copy_fault = 1'b1;
-      end
-    end
-  end
+  slot_time_t [NUM_COPIES-1:0] copies;
 
-  `EMB_ASSERT(a_slot_copies, !copy_fault, clk_i, rst_n)
+  assign copies = {
+    ingress_time,
+    voq_time,
+    dequeue_time,
+    egress_buffer_time,
+    egress_sched_time,
+    slice_time,
+    engine_time,
+    mcast_time
+  };
+
+  `EMB_ASSERT(a_slot_copies, copies == {NUM_COPIES{slot_timer}}, clk_i, rst_n)
 
 endmodule
