@@ -11,7 +11,7 @@ FORMAL_SERVICE_LIMIT ?= 3600
 formal_sched = $(call formal_run,$(1),.,$(FORMAL_SCHED_DIR)/$(2).sby,$(FORMAL_SCHED_BUILD),$(3),$(4),$(5))
 
 .PHONY: formal-valid-matching formal-emm formal-diag-step formal-class-rotation formal-service-bound \
-        formal-valid-matching-bmc formal-emm-bmc
+        formal-service-engines formal-valid-matching-bmc formal-emm-bmc
 
 formal-valid-matching:
 	$(call formal_sched,$@,matching,issued pairs and copies use each port once (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
@@ -25,11 +25,15 @@ formal-diag-step:
 formal-class-rotation:
 	$(call formal_sched,$@,class_rotation,a promoted eligible class is issued by the fourth issue of its pair (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
 
-# Undecided today: the first check of the bound did not finish in the time limit
 formal-service-bound:
-	$(call formal_sched,$@,service_bound,a unicast head promoted at age limit 1 is issued within the specification's bound of 20 slots (smtbmc bmc to 200 cycles with the proved steps assumed),$(FORMAL_SERVICE_LIMIT),bmc cover)
+	$(call formal_sched,$@,service_compose,a unicast head at age limit 1 is issued within the specification's bound of 20 slots on the request slice with the diagonal step assumed (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
 
 FORMAL_TARGETS += formal-valid-matching formal-emm formal-diag-step formal-class-rotation formal-service-bound
+
+# Kept outside make formal because it stays undecided: the same bound with both engines in
+# the harness, checked from reset to a depth
+formal-service-engines:
+	$(call formal_sched,$@,service_bound,a unicast head at age limit 1 is issued within the specification's bound of 20 slots with both engines in the harness (smtbmc bmc to 200 cycles),$(FORMAL_SERVICE_LIMIT),bmc cover)
 
 # Bounded checks from reset of the same harnesses and assertions, deep enough to reach the
 # planted faults of these proofs. make mutants runs them, in CI, where the unbounded
