@@ -384,9 +384,10 @@ of the proof's harness and assertions, deep enough to reach the fault
 take too long for CI, and their induction step fails on some faults without
 a trace from reset, which shows nothing about the fault. ``M79`` needs 27
 cycles of the input buffer harness before the first freed cell, beyond what
-a bounded run reaches in half an hour, and ``M121`` belongs to the undecided
-check of the whole service bound, so both run against the simulation test
-that fails on them (``test-voq-cells64`` and ``test-rb-p4``).
+a bounded run reaches in half an hour, and ``M121`` was written for the
+bounded check of the whole service bound, which stays undecided, so both run
+against the simulation test that fails on them (``test-voq-cells64`` and
+``test-rb-p4``). ``M126`` runs against ``formal-service-bound`` itself.
 
 A test failure, a proof's counterexample or the testbench's cycle watchdog is
 a kill. A build error or a wall-clock time-out is not, and neither is a
@@ -731,15 +732,16 @@ of its proof one after another and stops at the first that does not pass.
 The valid matching proof takes the request builder (its slices, credit unit
 and multicast scheduler) with both engines. The EMM and diagonal proofs take
 both engines alone, with their second band, multicast ports and pointer
-moves. The class rotation proof takes one request slice. The service bound
-check takes the request slice of one input with both engines. The other
-inputs' requests and issue results, the credits, the pauses and the
+moves. The class rotation proof and the service bound proof take one
+request slice. In the service bound proof the engines are replaced by a
+free matching of the slice's input, which is limited only by the diagonal
+step that ``formal-diag-step`` proves. The credits, the pauses and the
 multicast ports come from free inputs, which allows every behaviour of the
 other slices, the credit unit and the multicast scheduler, and more.
-Promotion, the sweep, the snapshot and the issue of the watched queue are
-the design's own. Requests, thresholds, caps, pointers, pauses, credits,
-flushes and the multicast window are free unless an assumption below limits
-them.
+Promotion, the sweep, the request, the class choice and the issue of the
+watched queue are the design's own. Requests, thresholds, caps, pointers,
+pauses, credits, flushes and the multicast window are free unless an
+assumption below limits them.
 
 ======================= =================================================== ==========================================================
 Target                  Property and harness                                Assumptions
@@ -784,15 +786,24 @@ formal-class-rotation   For a pair and a class chosen by the solver: while  Enqu
                         pair's class pointer strictly closer to it, so the
                         fourth such issue chooses it. SVA:
                         ``a_class_rotation`` in the request slice.
-formal-service-bound    For a queue chosen by the solver whose cell arrives The bound's conditions, from the cell's notice until it is
-                        at no committed cell (in slot X0, its stamp), the   issued: its class is not paused and can take a credit in
-                        cell is issued in phase 0 of slot X0 + 20 or        its bank, no multicast step takes its input or output, and
-                        earlier, the bound of the interface specification   its input is not flushed. Other inputs: bands 0 to 5 and
-                        at 4 ports and an age limit of 1. Thresholds and    ``req2`` never above ``req``. Notices name a real output
-                        caps keep their reset values. The steps that        and come in odd cycles at least 8 apart. A head stamp
-                        ``formal-diag-step`` and ``formal-class-rotation``  names the queue that the issue of its slot moved, once,
-                        prove are assumed, and so are the engine            after phase 0.
-                        invariants. SVA: none of its own.
+formal-service-bound    For a queue chosen by the solver whose cell becomes The bound's conditions while the cell waits: its class is
+                        committed head in slot X0, either by a notice that  not paused and can take a credit in its head bank, no
+                        finds no committed cell or by an issue that moves   multicast step takes its input or output, and its input
+                        the head before it, the cell is issued in phase 0   is not flushed. Notices name a real output, come in odd
+                        of slot X0 + 20 or earlier, the bound of the        cycles at least 8 apart and never take a count past the
+                        interface specification at 4 ports and an age       1,024 cells of the input buffer. A head stamp names the
+                        limit of 1. Thresholds and caps keep their reset    queue that the issue of its slot moved, once, after phase
+                        values. The class rotation step is checked again    0, and carries any stamp. Issues come in phase 0 from
+                        on this slice. Helper assertions give the steps of  slot 2 on. The diagonal step (``l_diag_issue``, below).
+                        the derivation: promotion by phase c of slot X0 +
+                        2, a band-5 request from phase 5 of that slot, and
+                        one issue of the pair for every diagonal run after
+                        it. SVA: none of its own.
+formal-service-engines  The same bound on a harness with the request slice  As for ``formal-service-bound`` before, with both engines
+                        of the target input and both engines, checked from  in place of the diagonal step and the free inputs of the
+                        reset to a depth. Outside ``make formal``.          other inputs limited to bands 0 to 5 and ``req2`` never
+                                                                            above ``req``. The proved steps and the engine invariants
+                                                                            are assumed.
 ======================= =================================================== ==========================================================
 
 
@@ -801,15 +812,16 @@ parameter. The engine invariants that induction needs (busy ports are the
 matched and multicast ones, a registered grant names one free input and a free
 output, and issues run from slot 2 on) are proved with every engine proof.
 
-===================== ================== ============================= =============== =================
-Target                Engine             Depth                         Run time        Planted fault
-===================== ================== ============================= =============== =================
-formal-valid-matching smtbmc bitwuzla    unbounded (k-induction, k=19) 691 s           ``M70``, ``M122``
-formal-emm            smtbmc bitwuzla    unbounded (k-induction, k=18) 217 s           ``M71``
-formal-diag-step      smtbmc yices       unbounded (k-induction, k=20) 71 s            ``M72``, ``M119``
-formal-class-rotation smtbmc yices       unbounded (k-induction, k=2)  14 s            ``M120``
-formal-service-bound  smtbmc yices (bmc) 200 cycles, undecided at 161  not finished    none
-===================== ================== ============================= =============== =================
+====================== ================== ============================= =============== =================
+Target                 Engine             Depth                         Run time        Planted fault
+====================== ================== ============================= =============== =================
+formal-valid-matching  smtbmc bitwuzla    unbounded (k-induction, k=19) 691 s           ``M70``, ``M122``
+formal-emm             smtbmc bitwuzla    unbounded (k-induction, k=18) 217 s           ``M71``
+formal-diag-step       smtbmc yices       unbounded (k-induction, k=20) 71 s            ``M72``, ``M119``
+formal-class-rotation  smtbmc yices       unbounded (k-induction, k=2)  14 s            ``M120``
+formal-service-bound   smtbmc yices       unbounded (k-induction, k=10) 102 s           ``M126``
+formal-service-engines smtbmc yices (bmc) 200 cycles, undecided at 161  not finished    none
+====================== ================== ============================= =============== =================
 
 Run times are wall times of each target, covers included, measured with one
 proof at a time and one solver process on the shared development machine.
@@ -823,25 +835,94 @@ rests on). ``M70``, ``M71`` and ``M122`` run against the bounded checks
 ``formal-valid-matching-bmc`` and ``formal-emm-bmc`` (30 cycles each), which
 fail on them at steps 27, 26 and 10.
 
-The whole service bound is not proved. Its first check falls in cycle 160, for
-a cell whose notice comes in slot 0, so the depth of 200 cycles would cover
-cells that become committed head in slots 0 to 4, from reset. The solver did
-not decide that first check: smtbmc with Yices ran for 43 minutes on it, and
-abc bmc3 for 27 minutes on the same harness and for 21 minutes on a harness
-with all four request slices. With all four slices and without the proved
-steps as assumptions, smtbmc slowed to 14 s a cycle by cycle 51. The check
-therefore shows nothing yet. The target fails when it reaches its time limit
-of one hour, which was not run in full. Its cover task, run on its own in 14
-minutes, reaches the checked cycle with the cell still waiting (step 162) and
-an issue of the cell after its pair was issued another class (step 34), so the
-assumptions leave the check reachable. A copy with the sweep never setting
-``promoted`` (``M121``) fails the check at step 162 in 428 s, which shows
-nothing while the unchanged tree does not pass, so ``M121`` runs against
-``test-rb-p4`` instead.
+Service bound proof
+^^^^^^^^^^^^^^^^^^^
 
-The bound therefore rests on the proved steps and on the derivation in the
-interface specification. In simulation the promotion tests check every wait
-against a bound of their own.
+``formal-service-bound`` proves the whole bound at 4 ports and an age limit
+of 1 by k-induction, so it holds for every cell, not only for cells that
+become head soon after reset. Its harness holds the request slice of the
+target input and the slot timer. The slice runs the sweep, the request and
+the issue step as it does in the core. The engines are left out, and the
+slice gets a free matching at every issue instead. One assumption,
+``l_diag_issue``, limits that matching:
+
+    When the snapshot of the run of slot S, with S mod 4 equal to
+    (j - i) mod 4, sees the pair (i, j) request band 5 and the multicast
+    step takes neither port, the pair is in the matching issued in cycle
+    8S, 8S+8 or 8S+16.
+
+The harness applies it only to snapshots taken once issues have started
+(slot 3 on). It is a direct consequence of two properties that
+``formal-diag-step`` proves for both engines and every pair, and of the way
+the request builder issues:
+
+* ``a_diag_step``: the first iteration of the run matches such a pair,
+  unless the engine's own previous matching or the other engine's work holds
+  it in the run's first cycle (8S).
+* ``a_work_kept``: an engine's work keeps every pair to the end of the run
+  and into its result.
+* The request builder hands every slice the matching of the engine of the
+  current slot's parity. In cycle 8S that is the engine's own previous
+  matching, in 8S+8 the other engine's run, and in 8S+16 the run of slot S.
+
+The diagonal step was proved with free requests, free multicast ports and
+free drained results, so it holds whatever the slices and the multicast
+scheduler do. The assumption leaves out the runs of slots 1 and 2, which
+only weakens it. For slot 1 it would also need the engines' reset state,
+because no issue comes in cycle 8. If you remove ``l_diag_issue``, the
+induction fails on ``a_count``.
+
+The class rotation step is not assumed. The harness instantiates the
+rotation checker of ``formal-class-rotation`` with its assertions, and they
+pass here as well. The other assumptions describe the slice's environment,
+as in the class rotation proof (see the table above).
+
+Helper assertions carry the steps of the interface specification's
+derivation through the induction. Each holds while the target cell waits.
+
+======================= ==================================================================
+Assertion               What it states
+======================= ==================================================================
+``a_stamp``             A head that the sweep of slot X0 + 1 did not promote has the
+                        stamp X0 + 1.
+``a_promoted``          The head is promoted from the cycle after the sweep of its class
+                        in slot X0 + 2.
+``a_request``           The pair requests band 5 from phase 5 of slot X0 + 2.
+``a_count``             One window has opened for every diagonal slot from X0 + 3 whose
+                        snapshot was taken, the last stays open until its third issue,
+                        and the rotation checker has counted at least one pass of the
+                        class for every closed window.
+``a_window``            An open window matches the slot number and its issues.
+``a_moved``             No head stamp for the target queue can arrive after slot X0.
+``a_timer``             Issues have started once the head has waited two slots.
+``a_cocc_held``         The queue keeps a committed cell.
+``a_wait_within``       The wait never passes the bound.
+``a_service_bound``     The cell is issued in phase 0 of slot X0 + 20 at the latest.
+======================= ==================================================================
+
+The proof task passes at k = 10 in about 5 s. The cover task takes about 90 s
+and reaches an issue of the promoted target after its pair was issued
+another class (``c_served_promoted``, step 34), the rotation checker's own
+cover (step 50), and an issue of the target after it waited 18 slots or
+more (``c_served_late``, step 146), so the assumptions leave the bound's
+last slots reachable. At about 100 s on one CPU the target is fast enough to
+join the proofs that CI runs.
+
+``M126`` makes the sweep promote only at an age above the limit, one slot
+late. ``dv/mutants/run.sh`` applied it to a copy of the tree, and the proof
+task failed with a counterexample from the base case at step 11 on
+``a_stamp``, the promotion step of the derivation.
+
+The proof covers an age limit of 1, reset thresholds and caps, and 4 ports.
+Larger age limits need a general form of ``a_stamp`` and were not run.
+
+``formal-service-engines`` keeps the earlier bounded check of the same bound,
+with the request slice and both engines in the harness and the proved steps
+assumed, outside ``make formal``. It is not decided. Its first check falls in
+cycle 160, and smtbmc with Yices ran for 43 minutes on it, and abc bmc3 for
+27 minutes and, on a harness with all four request slices, 21 minutes. A
+copy with the sweep never setting ``promoted`` (``M121``) fails it at step
+162 in 428 s. ``M121`` keeps ``test-rb-p4`` as its test, which decides it.
 
 Coverage
 --------
