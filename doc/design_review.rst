@@ -342,8 +342,8 @@ parentheses, and proofs by their ``formal-`` targets.
      - ``formal-diag-step`` and ``formal-class-rotation`` (the steps,
        unbounded), ``a_diag_step``, ``a_top_moves`` and ``a_class_rotation``
        in every simulation. ``formal-service-bound`` proves the whole bound
-       at age limit 1 by induction on the request slice, with the diagonal
-       step assumed. The top-level
+       for every age limit by induction on the request slice, with the
+       diagonal step assumed. The top-level
        tests ``promo_diag_pattern``, ``promo_hot_spot`` and
        ``promo_classes_one_pair`` check every wait against the bound at 8 and
        32 ports.

@@ -790,15 +790,13 @@ formal-service-bound    For a queue chosen by the solver whose cell becomes The 
                         committed head in slot X0, either by a notice that  not paused and can take a credit in its head bank, no
                         finds no committed cell or by an issue that moves   multicast step takes its input or output, and its input
                         the head before it, the cell is issued in phase 0   is not flushed. Notices name a real output, come in odd
-                        of slot X0 + 20 or earlier, the bound of the        cycles at least 8 apart and never take a count past the
-                        interface specification at 4 ports and an age       1,024 cells of the input buffer. A head stamp names the
-                        limit of 1. Thresholds and caps keep their reset    queue that the issue of its slot moved, once, after phase
-                        values. The class rotation step is checked again    0, and carries any stamp. Issues come in phase 0 from
-                        on this slice. Helper assertions give the steps of  slot 2 on. The diagonal step (``l_diag_issue``, below).
-                        the derivation: promotion by phase c of slot X0 +
-                        2, a band-5 request from phase 5 of that slot, and
-                        one issue of the pair for every diagonal run after
-                        it. SVA: none of its own.
+                        of slot X0 + age limit + 19 or earlier, the bound   cycles at least 8 apart and never take a count past the
+                        of the interface specification at 4 ports. The      1,024 cells of the input buffer. A head stamp names the
+                        solver picks the age limit (0 to 1023, 0 acting as  queue that the issue of its slot moved, once, after phase
+                        1). Thresholds and caps keep their reset values.    0, and carries any stamp. Issues come in phase 0 from
+                        The class rotation step is checked again on this    slot 2 on. The diagonal step (``l_diag_issue``, below).
+                        slice. Helper assertions give the steps of the
+                        derivation (below). SVA: none of its own.
 formal-service-engines  The same bound on a harness with the request slice  As for ``formal-service-bound`` before, with both engines
                         of the target input and both engines, checked from  in place of the diagonal step and the free inputs of the
                         reset to a depth. Outside ``make formal``.          other inputs limited to bands 0 to 5 and ``req2`` never
@@ -819,14 +817,14 @@ formal-valid-matching  smtbmc bitwuzla    unbounded (k-induction, k=19) 691 s   
 formal-emm             smtbmc bitwuzla    unbounded (k-induction, k=18) 217 s           ``M71``
 formal-diag-step       smtbmc yices       unbounded (k-induction, k=20) 71 s            ``M72``, ``M119``
 formal-class-rotation  smtbmc yices       unbounded (k-induction, k=2)  14 s            ``M120``
-formal-service-bound   smtbmc yices       unbounded (k-induction, k=10) 102 s           ``M126``
+formal-service-bound   smtbmc bitwuzla    unbounded (k-induction, k=2)  231 s           ``M126``
 formal-service-engines smtbmc yices (bmc) 200 cycles, undecided at 161  not finished    none
 ====================== ================== ============================= =============== =================
 
 Run times are wall times of each target, covers included, measured with one
 proof at a time and one solver process on the shared development machine.
-The base case of each induction runs deeper than ``k`` (30, 34, 30 and 20
-cycles), so that it reaches the first check of both engines. Each planted
+The base case of each induction runs deeper than ``k`` (30, 34, 30, 20 and
+20 cycles), so that it reaches the first check of both engines. Each planted
 fault was applied to a copy of the tree by ``dv/mutants/run.sh`` and its
 target failed with a counterexample from the base case: ``M72`` at step 28
 (``a_top_moves``), ``M119`` at step 12 (``a_diag_step``) and ``M120`` at step
@@ -838,8 +836,8 @@ fail on them at steps 27, 26 and 10.
 Service bound proof
 ^^^^^^^^^^^^^^^^^^^
 
-``formal-service-bound`` proves the whole bound at 4 ports and an age limit
-of 1 by k-induction, so it holds for every cell, not only for cells that
+``formal-service-bound`` proves the whole bound at 4 ports for every age
+limit by k-induction, so it holds for every cell, not only for cells that
 become head soon after reset. Its harness holds the request slice of the
 target input and the slot timer. The slice runs the sweep, the request and
 the issue step as it does in the core. The engines are left out, and the
@@ -883,38 +881,48 @@ derivation through the induction. Each holds while the target cell waits.
 ======================= ==================================================================
 Assertion               What it states
 ======================= ==================================================================
-``a_stamp``             A head that the sweep of slot X0 + 1 did not promote has the
-                        stamp X0 + 1.
+``a_stamp``             A head that the sweeps since slot X0 have not promoted has an age
+                        of at least its wait less one slot, and an age below the limit
+                        once the sweep has passed its class in the current slot.
 ``a_promoted``          The head is promoted from the cycle after the sweep of its class
-                        in slot X0 + 2.
-``a_request``           The pair requests band 5 from phase 5 of slot X0 + 2.
-``a_count``             One window has opened for every diagonal slot from X0 + 3 whose
-                        snapshot was taken, the last stays open until its third issue,
-                        and the rotation checker has counted at least one pass of the
-                        class for every closed window.
+                        in slot X0 + age limit + 1.
+``a_request``           The pair requests band 5 from phase 5 of that slot.
+``a_bands``             Every stored threshold band of the slice is below band 5.
+``a_count``             One window has opened for every diagonal slot from X0 + age limit
+                        + 2 whose snapshot was taken, the last stays open until its third
+                        issue, and the rotation checker has counted at least one pass of
+                        the class for every closed window.
 ``a_window``            An open window matches the slot number and its issues.
 ``a_moved``             No head stamp for the target queue can arrive after slot X0.
-``a_timer``             Issues have started once the head has waited two slots.
+``a_timer``             The wait counter follows the slot number, and issues have started
+                        once the head has waited two slots.
 ``a_cocc_held``         The queue keeps a committed cell.
 ``a_wait_within``       The wait never passes the bound.
-``a_service_bound``     The cell is issued in phase 0 of slot X0 + 20 at the latest.
+``a_service_bound``     The cell is issued in phase 0 of slot X0 + age limit + 19 at the
+                        latest.
 ======================= ==================================================================
 
-The proof task passes at k = 10 in about 5 s. The cover task takes about 90 s
-and reaches an issue of the promoted target after its pair was issued
-another class (``c_served_promoted``, step 34), the rotation checker's own
-cover (step 50), and an issue of the target after it waited 18 slots or
-more (``c_served_late``, step 146), so the assumptions leave the bound's
-last slots reachable. At about 100 s on one CPU the target is fast enough to
-join the proofs that CI runs.
+The proof task runs on Bitwuzla and passes at k = 2 in 21 s. Yices did not
+finish the same induction step in 10 minutes. The cover task runs on Yices
+in 208 s and reaches an issue of the promoted target after its pair was
+issued another class (``c_served_promoted``, step 34), the same at an age
+limit of 4 (``c_served_limit_4``, step 34), the rotation checker's own
+cover (step 50), and an issue of the target within two slots of the bound
+(``c_served_late``, step 146), so the assumptions leave the bound's last
+slots reachable. These times were measured beside one other proof run,
+while the machine's load was about 10 on 8 CPUs. The cover of an earlier
+form of the harness, fixed at age limit 1, took 92 s at a lower load. At 231 s the target is over the two minutes that a proof of
+CI's fast set may take, so it stays outside CI, although its proof task
+alone would fit.
 
 ``M126`` makes the sweep promote only at an age above the limit, one slot
 late. ``dv/mutants/run.sh`` applied it to a copy of the tree, and the proof
 task failed with a counterexample from the base case at step 11 on
 ``a_stamp``, the promotion step of the derivation.
 
-The proof covers an age limit of 1, reset thresholds and caps, and 4 ports.
-Larger age limits need a general form of ``a_stamp`` and were not run.
+The proof covers 4 ports with reset thresholds and caps. The wait is
+counted in its own 11-bit register, because the bound passes the 1,024-slot
+range of the stamps at age limits above 1004.
 
 ``formal-service-engines`` keeps the earlier bounded check of the same bound,
 with the request slice and both engines in the harness and the proved steps

@@ -26,7 +26,7 @@ formal-class-rotation:
 	$(call formal_sched,$@,class_rotation,a promoted eligible class is issued by the fourth issue of its pair (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
 
 formal-service-bound:
-	$(call formal_sched,$@,service_compose,a unicast head at age limit 1 is issued within the specification's bound of 20 slots on the request slice with the diagonal step assumed (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
+	$(call formal_sched,$@,service_compose,a unicast head is issued within the specification's bound of the age limit plus 19 slots for every age limit on the request slice with the diagonal step assumed (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
 
 FORMAL_TARGETS += formal-valid-matching formal-emm formal-diag-step formal-class-rotation formal-service-bound
 

@@ -18,8 +18,8 @@ module emb_formal_compose
 );
 
   localparam int unsigned IDX_W = $clog2(NUM_PORTS);
-  localparam int unsigned AGE_LIMIT = 1;
-  localparam int unsigned BOUND = AGE_LIMIT + 3 + 4 * NUM_PORTS;
+  localparam int unsigned WAIT_W = AGE_W + 1;
+  localparam int unsigned SPAN = 3 + 4 * NUM_PORTS;
   localparam int unsigned COUNT_W = 3;
   localparam int unsigned VOQ_CELLS_DEFAULT = 1024;
 
@@ -62,12 +62,22 @@ module emb_formal_compose
 
   assign issue = issue_enable_q && (phase_q == '0);
 
-  // Reset settings with the chosen age limit
-  cfg_t cfg;
+  // Reset settings with an age limit chosen by the solver, 0 acting as 1
+  logic [ AGE_W-1:0] age_limit_q;
+  logic [WAIT_W-1:0] age_limit;
+  logic [WAIT_W-1:0] bound;
+  cfg_t              cfg;
+
+  always_ff @(posedge clk_i) begin
+    age_limit_q <= age_limit_q;
+  end
+
+  assign age_limit = (age_limit_q == '0) ? WAIT_W'(1) : WAIT_W'(age_limit_q);
+  assign bound = age_limit + WAIT_W'(SPAN);
 
   always_comb begin
     cfg = CFG_RESET;
-    cfg.age_limit = AGE_W'(AGE_LIMIT);
+    cfg.age_limit = age_limit_q;
   end
 
   // The target queue is chosen by the solver and never changes
@@ -176,7 +186,7 @@ module emb_formal_compose
   logic             served;
   logic             served_q;
   logic             waiting;
-  logic [AGE_W-1:0] waited;
+  logic [WAIT_W-1:0] waited_q;
 
   assign head_notice = enq_i.valid && !enq_i.mcast && !flush_i
       && (enq_i.output_port == PORT_W'(target_output_q)) && (enq_i.cls == target_cls_q)
@@ -203,8 +213,18 @@ module emb_formal_compose
     end
   end
 
+  // Count the slots waited, wider than the stamps because the bound can pass 1,023
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      waited_q <= '0;
+    end else if (became_head) begin
+      waited_q <= WAIT_W'(phase_q == PHASE_W'(SLOT_CYCLES - 1));
+    end else if (waiting && !served && (phase_q == PHASE_W'(SLOT_CYCLES - 1))) begin
+      waited_q <= waited_q + 1'b1;
+    end
+  end
+
   assign waiting = active_q && !served_q;
-  assign waited = slot_q - start_slot_q;
 
   // Conditions of the bound while the target waits: its class is eligible, no multicast
   // step takes its input or output, and its input is not flushed
@@ -245,7 +265,7 @@ module emb_formal_compose
       && (IDX_W'(slot_q + 1'b1) == pair_diag)
       && (req_band[target_output_q] == BAND_TOP) && !mcast_taken_input_i && !mcast_taken_output_i;
   assign pair_match = issue && match_valid_i && (match_output_i == PORT_W'(target_output_q));
-  assign counted = waiting && (waited >= AGE_W'(AGE_LIMIT + 1));
+  assign counted = waiting && (waited_q >= age_limit + 1'b1);
   assign window_close = window_q && issue && (window_issues_q == 2'd2);
   assign window_kept = !window_close || window_hit_q || pair_match;
 
@@ -323,11 +343,12 @@ module emb_formal_compose
   always_comb begin
     opened_expected = '0;
     open_expected = 1'b0;
-    for (int unsigned step = AGE_LIMIT + 2; step <= BOUND; step++) begin
-      if ((waited >= AGE_W'(step)) && (IDX_W'(start_slot_q + AGE_W'(step)) == pair_diag)) begin
+    for (int unsigned offset = 2; offset <= SPAN; offset++) begin
+      if ((waited_q >= age_limit + WAIT_W'(offset))
+          && (IDX_W'(start_slot_q) + IDX_W'(age_limit) + IDX_W'(offset) == pair_diag)) begin
         opened_expected = opened_expected + 1'b1;
-        if ((waited - AGE_W'(step) < AGE_W'(2))
-            || ((waited - AGE_W'(step) == AGE_W'(2)) && (phase_q == '0))) begin
+        if ((waited_q < age_limit + WAIT_W'(offset + 2))
+            || ((waited_q == age_limit + WAIT_W'(offset + 2)) && (phase_q == '0))) begin
           open_expected = 1'b1;
         end
       end
@@ -343,13 +364,29 @@ module emb_formal_compose
   logic               request_ok;
   logic               timer_ok;
   logic [AGE_W-1:0]   target_stamp;
+  logic [AGE_W-1:0]   target_age;
   logic [PHASE_W-1:0] sweep_phase;
 
   assign target_stamp = u_slice.stamp_q[target_output_q][target_cls_q];
   assign sweep_phase = PHASE_W'(target_cls_q);
 
+  // Stored threshold bands stay below the promoted band
+  logic bands_ok;
+
+  always_comb begin
+    bands_ok = 1'b1;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (u_slice.band_q[j][c] >= BAND_TOP) begin
+          bands_ok = 1'b0;
+        end
+      end
+    end
+  end
+
   assign timer_ok = (issue_enable_q || (slot_q <= AGE_W'(1)))
-      && (!active_q || issue_enable_q || (start_slot_q <= slot_q))
+      && (!waiting || issue_enable_q || (waited_q <= WAIT_W'(slot_q)))
+      && (!waiting || (slot_q == start_slot_q + AGE_W'(waited_q)))
       && (!window_q || issue_enable_q);
 
   assign window_ok = !window_q || ((window_issues_q <= 2'd2)
@@ -362,32 +399,32 @@ module emb_formal_compose
       && (3'(u_rotation.passed_q) >= closed_q + COUNT_W'(window_q && window_counted_q
                                                           && window_hit_q)));
 
-  assign promoted_ok = !waiting || (waited < AGE_W'(AGE_LIMIT + 1))
-      || ((waited == AGE_W'(AGE_LIMIT + 1)) && (phase_q <= sweep_phase))
+  assign promoted_ok = !waiting || (waited_q < age_limit + 1'b1)
+      || ((waited_q == age_limit + 1'b1) && (phase_q <= sweep_phase))
       || target_promoted;
 
-  // With age limit 1, a head not promoted after its sweep in slot X0 + 1 has the stamp
-  // X0 + 1, which the sweep of slot X0 + 2 then promotes
-  assign stamp_ok = !waiting || target_promoted
-      || (waited == '0) || ((waited == AGE_W'(1)) && (phase_q <= sweep_phase))
-      || ((waited == AGE_W'(1)) && (target_stamp == slot_q))
-      || ((waited == AGE_W'(2)) && (target_stamp == slot_q - 1'b1));
+  // A head not promoted after the sweep of slot X0 + 1 ages one slot per slot from below the
+  // limit, so the sweep of slot X0 + age limit + 1 promotes it
+  assign target_age = slot_q - target_stamp;
+  assign stamp_ok = !waiting || target_promoted || (waited_q == '0)
+      || ((WAIT_W'(target_age) + 1'b1 >= waited_q)
+          && ((phase_q <= sweep_phase) || (WAIT_W'(target_age) < age_limit)));
 
-  assign moved_ok = !waiting || (waited == '0) || ((waited == AGE_W'(1)) && (phase_q == '0))
+  assign moved_ok = !waiting || (waited_q == '0) || ((waited_q == WAIT_W'(1)) && (phase_q == '0))
       || (!(moved_q && (moved_output_q == PORT_W'(target_output_q))
             && (moved_cls_q == target_cls_q))
           && !(u_slice.moved_valid_q && (u_slice.moved_output_q == target_output_q)
                && (u_slice.moved_cls_q == target_cls_q)));
 
-  assign request_ok = !waiting || (waited < AGE_W'(AGE_LIMIT + 1))
-      || ((waited == AGE_W'(AGE_LIMIT + 1)) && (phase_q <= PHASE_W'(NUM_CLASSES)))
+  assign request_ok = !waiting || (waited_q < age_limit + 1'b1)
+      || ((waited_q == age_limit + 1'b1) && (phase_q <= PHASE_W'(NUM_CLASSES)))
       || (req_band[target_output_q] == BAND_TOP);
 
   always @(posedge clk_i) begin
     if (rst_n) begin
-      a_service_bound : assert (!(waiting && issue && (waited == AGE_W'(BOUND)) && !served));
-      a_wait_within : assert (!waiting || (waited < AGE_W'(BOUND))
-                              || ((waited == AGE_W'(BOUND)) && (phase_q == '0)));
+      a_service_bound : assert (!(waiting && issue && (waited_q == bound) && !served));
+      a_wait_within : assert (!waiting || (waited_q < bound)
+                              || ((waited_q == bound) && (phase_q == '0)));
       a_cocc_held : assert (!waiting || (u_slice.cocc_q[target_output_q][target_cls_q] != '0));
       a_counted_active : assert (!window_counted_q || active_q);
       a_timer : assert (timer_ok);
@@ -397,15 +434,17 @@ module emb_formal_compose
       a_stamp : assert (stamp_ok);
       a_moved : assert (moved_ok);
       a_request : assert (request_ok);
+      a_bands : assert (bands_ok);
     end
   end
 
-  // Reach an issue of the promoted target after its pair was issued another class, and
-  // the last issue before the bound with the target still waiting
+  // Reach an issue of the promoted target after its pair was issued another class, one
+  // within two slots of the bound, and one at a longer age limit
   always @(posedge clk_i) begin
     if (rst_n) begin
       c_served_promoted : cover (served && target_promoted && (u_rotation.passed_q != '0));
-      c_served_late : cover (served && (waited >= AGE_W'(BOUND - 2)));
+      c_served_late : cover (served && (waited_q + 2'd2 >= bound));
+      c_served_limit_4 : cover (served && target_promoted && (age_limit_q == AGE_W'(4)));
     end
   end
 

@@ -10,7 +10,7 @@ cover: mode cover
 cover: depth 200
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
