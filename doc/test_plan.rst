@@ -376,9 +376,10 @@ unchanged modules there. Faults on the control block's configuration merge
 control unit testbench and stay on the top level.
 
 A fault of a proof runs against the proof itself where it takes a few
-minutes (``formal-secded``, ``formal-flush-hold``, ``formal-diag-step`` and
-``formal-class-rotation``), and otherwise against a bounded check from reset
-of the proof's harness and assertions, deep enough to reach the fault
+minutes (``formal-secded``, ``formal-flush-hold``, ``formal-diag-step``,
+``formal-class-rotation`` and ``formal-service-bound``), and otherwise
+against a bounded check from reset of the proof's harness and assertions,
+deep enough to reach the fault
 (``formal-valid-matching-bmc``, ``formal-emm-bmc``,
 ``formal-conservation-bmc`` and ``formal-order-bmc``). The unbounded proofs
 take too long for CI, and their induction step fails on some faults without
@@ -725,9 +726,10 @@ registers, because Yosys takes no sequences, and again as concurrent SVA in
 the unit that every simulation runs, so the top-level tests check it at 32
 and 8 ports. Each proof also has a cover of its subject and a planted fault in
 ``dv/mutants/mutants.tsv`` that makes it fail. ``make formal`` runs every
-proof, and each target fails on any result but a pass (a failed, unknown or
-timed-out task, or a design that does not elaborate). A target runs the tasks
-of its proof one after another and stops at the first that does not pass.
+proof but the undecided ``formal-service-engines``, and each target fails on
+any result but a pass (a failed, unknown or timed-out task, or a design that
+does not elaborate). A target runs the tasks of its proof one after another
+and stops at the first that does not pass.
 
 The valid matching proof takes the request builder (its slices, credit unit
 and multicast scheduler) with both engines. The EMM and diagonal proofs take
