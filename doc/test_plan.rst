@@ -854,28 +854,29 @@ slice gets a free matching at every issue instead. One assumption,
 The harness applies it only to snapshots taken once issues have started
 (slot 3 on). It is a direct consequence of two properties that
 ``formal-diag-step`` proves for both engines and every pair, and of the way
-the request builder issues:
+the top level issues:
 
 * ``a_diag_step``: the first iteration of the run matches such a pair,
   unless the engine's own previous matching or the other engine's work holds
   it in the run's first cycle (8S).
 * ``a_work_kept``: an engine's work keeps every pair to the end of the run
   and into its result.
-* The request builder hands every slice the matching of the engine of the
-  current slot's parity. In cycle 8S that is the engine's own previous
-  matching, in 8S+8 the other engine's run, and in 8S+16 the run of slot S.
+* The top level hands every request slice the matching of the engine of the
+  current slot's parity, and every slice's request goes to the engines
+  unchanged. In cycle 8S the issued matching is the engine's own previous
+  one, in 8S+8 the other engine's run, and in 8S+16 the run of slot S.
 
 The diagonal step was proved with free requests, free multicast ports and
 free drained results, so it holds whatever the slices and the multicast
 scheduler do. The assumption leaves out the runs of slots 1 and 2, which
 only weakens it. For slot 1 it would also need the engines' reset state,
 because no issue comes in cycle 8. If you remove ``l_diag_issue``, the
-induction fails on ``a_count``.
+induction fails.
 
 The class rotation step is not assumed. The harness instantiates the
 rotation checker of ``formal-class-rotation`` with its assertions, and they
-pass here as well. The other assumptions describe the slice's environment,
-as in the class rotation proof (see the table above).
+pass here as well. The other assumptions describe the slice's environment
+(see the table above).
 
 Helper assertions carry the steps of the interface specification's
 derivation through the induction. Each holds while the target cell waits.
