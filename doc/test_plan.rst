@@ -376,17 +376,19 @@ unchanged modules there. Faults on the control block's configuration merge
 control unit testbench and stay on the top level.
 
 A fault of a proof runs against the proof itself where it takes a few
-minutes (``formal-secded``, ``formal-flush-hold``, ``formal-diag-step`` and
-``formal-class-rotation``), and otherwise against a bounded check from reset
-of the proof's harness and assertions, deep enough to reach the fault
+minutes (``formal-secded``, ``formal-flush-hold``, ``formal-diag-step``,
+``formal-class-rotation`` and ``formal-service-bound``), and otherwise
+against a bounded check from reset of the proof's harness and assertions,
+deep enough to reach the fault
 (``formal-valid-matching-bmc``, ``formal-emm-bmc``,
 ``formal-conservation-bmc`` and ``formal-order-bmc``). The unbounded proofs
 take too long for CI, and their induction step fails on some faults without
 a trace from reset, which shows nothing about the fault. ``M79`` needs 27
 cycles of the input buffer harness before the first freed cell, beyond what
-a bounded run reaches in half an hour, and ``M121`` belongs to the undecided
-check of the whole service bound, so both run against the simulation test
-that fails on them (``test-voq-cells64`` and ``test-rb-p4``).
+a bounded run reaches in half an hour, and ``M121`` was written for the
+bounded check of the whole service bound, which stays undecided, so both run
+against the simulation test that fails on them (``test-voq-cells64`` and
+``test-rb-p4``). ``M126`` runs against ``formal-service-bound`` itself.
 
 A test failure, a proof's counterexample or the testbench's cycle watchdog is
 a kill. A build error or a wall-clock time-out is not, and neither is a
@@ -724,22 +726,24 @@ registers, because Yosys takes no sequences, and again as concurrent SVA in
 the unit that every simulation runs, so the top-level tests check it at 32
 and 8 ports. Each proof also has a cover of its subject and a planted fault in
 ``dv/mutants/mutants.tsv`` that makes it fail. ``make formal`` runs every
-proof, and each target fails on any result but a pass (a failed, unknown or
-timed-out task, or a design that does not elaborate). A target runs the tasks
-of its proof one after another and stops at the first that does not pass.
+proof but the undecided ``formal-service-engines``, and each target fails on
+any result but a pass (a failed, unknown or timed-out task, or a design that
+does not elaborate). A target runs the tasks of its proof one after another
+and stops at the first that does not pass.
 
 The valid matching proof takes the request builder (its slices, credit unit
 and multicast scheduler) with both engines. The EMM and diagonal proofs take
 both engines alone, with their second band, multicast ports and pointer
-moves. The class rotation proof takes one request slice. The service bound
-check takes the request slice of one input with both engines. The other
-inputs' requests and issue results, the credits, the pauses and the
+moves. The class rotation proof and the service bound proof take one
+request slice. In the service bound proof the engines are replaced by a
+free matching of the slice's input, which is limited only by the diagonal
+step that ``formal-diag-step`` proves. The credits, the pauses and the
 multicast ports come from free inputs, which allows every behaviour of the
 other slices, the credit unit and the multicast scheduler, and more.
-Promotion, the sweep, the snapshot and the issue of the watched queue are
-the design's own. Requests, thresholds, caps, pointers, pauses, credits,
-flushes and the multicast window are free unless an assumption below limits
-them.
+Promotion, the sweep, the request, the class choice and the issue of the
+watched queue are the design's own. Requests, thresholds, caps, pointers,
+pauses, credits, flushes and the multicast window are free unless an
+assumption below limits them.
 
 ======================= =================================================== ==========================================================
 Target                  Property and harness                                Assumptions
@@ -784,15 +788,22 @@ formal-class-rotation   For a pair and a class chosen by the solver: while  Enqu
                         pair's class pointer strictly closer to it, so the
                         fourth such issue chooses it. SVA:
                         ``a_class_rotation`` in the request slice.
-formal-service-bound    For a queue chosen by the solver whose cell arrives The bound's conditions, from the cell's notice until it is
-                        at no committed cell (in slot X0, its stamp), the   issued: its class is not paused and can take a credit in
-                        cell is issued in phase 0 of slot X0 + 20 or        its bank, no multicast step takes its input or output, and
-                        earlier, the bound of the interface specification   its input is not flushed. Other inputs: bands 0 to 5 and
-                        at 4 ports and an age limit of 1. Thresholds and    ``req2`` never above ``req``. Notices name a real output
-                        caps keep their reset values. The steps that        and come in odd cycles at least 8 apart. A head stamp
-                        ``formal-diag-step`` and ``formal-class-rotation``  names the queue that the issue of its slot moved, once,
-                        prove are assumed, and so are the engine            after phase 0.
-                        invariants. SVA: none of its own.
+formal-service-bound    For a queue chosen by the solver whose cell becomes The bound's conditions while the cell waits: its class is
+                        committed head in slot X0, either by a notice that  not paused and can take a credit in its head bank, no
+                        finds no committed cell or by an issue that moves   multicast step takes its input or output, and its input
+                        the head before it, the cell is issued in phase 0   is not flushed. Notices name a real output, come in odd
+                        of slot X0 + age limit + 19 or earlier, the bound   cycles at least 8 apart and never take a count past the
+                        of the interface specification at 4 ports. The      1,024 cells of the input buffer. A head stamp names the
+                        solver picks the age limit (0 to 1023, 0 acting as  queue that the issue of its slot moved, once, after phase
+                        1). Thresholds and caps keep their reset values.    0, and carries any stamp. Issues come in phase 0 from
+                        The class rotation step is checked again on this    slot 2 on. The diagonal step (``l_diag_issue``, below).
+                        slice. Helper assertions give the steps of the
+                        derivation (below). SVA: none of its own.
+formal-service-engines  The same bound on a harness with the request slice  As for ``formal-service-bound`` before, with both engines
+                        of the target input and both engines, checked from  in place of the diagonal step and the free inputs of the
+                        reset to a depth. Outside ``make formal``.          other inputs limited to bands 0 to 5 and ``req2`` never
+                                                                            above ``req``. The proved steps and the engine invariants
+                                                                            are assumed.
 ======================= =================================================== ==========================================================
 
 
@@ -801,20 +812,21 @@ parameter. The engine invariants that induction needs (busy ports are the
 matched and multicast ones, a registered grant names one free input and a free
 output, and issues run from slot 2 on) are proved with every engine proof.
 
-===================== ================== ============================= =============== =================
-Target                Engine             Depth                         Run time        Planted fault
-===================== ================== ============================= =============== =================
-formal-valid-matching smtbmc bitwuzla    unbounded (k-induction, k=19) 691 s           ``M70``, ``M122``
-formal-emm            smtbmc bitwuzla    unbounded (k-induction, k=18) 217 s           ``M71``
-formal-diag-step      smtbmc yices       unbounded (k-induction, k=20) 71 s            ``M72``, ``M119``
-formal-class-rotation smtbmc yices       unbounded (k-induction, k=2)  14 s            ``M120``
-formal-service-bound  smtbmc yices (bmc) 200 cycles, undecided at 161  not finished    none
-===================== ================== ============================= =============== =================
+====================== ================== ============================= =============== =================
+Target                 Engine             Depth                         Run time        Planted fault
+====================== ================== ============================= =============== =================
+formal-valid-matching  smtbmc bitwuzla    unbounded (k-induction, k=19) 691 s           ``M70``, ``M122``
+formal-emm             smtbmc bitwuzla    unbounded (k-induction, k=18) 217 s           ``M71``
+formal-diag-step       smtbmc yices       unbounded (k-induction, k=20) 71 s            ``M72``, ``M119``
+formal-class-rotation  smtbmc yices       unbounded (k-induction, k=2)  14 s            ``M120``
+formal-service-bound   smtbmc bitwuzla    unbounded (k-induction, k=2)  231 s           ``M126``
+formal-service-engines smtbmc yices (bmc) 200 cycles, undecided at 161  not finished    none
+====================== ================== ============================= =============== =================
 
 Run times are wall times of each target, covers included, measured with one
 proof at a time and one solver process on the shared development machine.
-The base case of each induction runs deeper than ``k`` (30, 34, 30 and 20
-cycles), so that it reaches the first check of both engines. Each planted
+The base case of each induction runs deeper than ``k`` (30, 34, 30, 20 and
+20 cycles), so that it reaches the first check of both engines. Each planted
 fault was applied to a copy of the tree by ``dv/mutants/run.sh`` and its
 target failed with a counterexample from the base case: ``M72`` at step 28
 (``a_top_moves``), ``M119`` at step 12 (``a_diag_step``) and ``M120`` at step
@@ -823,25 +835,105 @@ rests on). ``M70``, ``M71`` and ``M122`` run against the bounded checks
 ``formal-valid-matching-bmc`` and ``formal-emm-bmc`` (30 cycles each), which
 fail on them at steps 27, 26 and 10.
 
-The whole service bound is not proved. Its first check falls in cycle 160, for
-a cell whose notice comes in slot 0, so the depth of 200 cycles would cover
-cells that become committed head in slots 0 to 4, from reset. The solver did
-not decide that first check: smtbmc with Yices ran for 43 minutes on it, and
-abc bmc3 for 27 minutes on the same harness and for 21 minutes on a harness
-with all four request slices. With all four slices and without the proved
-steps as assumptions, smtbmc slowed to 14 s a cycle by cycle 51. The check
-therefore shows nothing yet. The target fails when it reaches its time limit
-of one hour, which was not run in full. Its cover task, run on its own in 14
-minutes, reaches the checked cycle with the cell still waiting (step 162) and
-an issue of the cell after its pair was issued another class (step 34), so the
-assumptions leave the check reachable. A copy with the sweep never setting
-``promoted`` (``M121``) fails the check at step 162 in 428 s, which shows
-nothing while the unchanged tree does not pass, so ``M121`` runs against
-``test-rb-p4`` instead.
+Service bound proof
+^^^^^^^^^^^^^^^^^^^
 
-The bound therefore rests on the proved steps and on the derivation in the
-interface specification. In simulation the promotion tests check every wait
-against a bound of their own.
+``formal-service-bound`` proves the whole bound at 4 ports for every age
+limit by k-induction, so it holds for every cell, not only for cells that
+become head soon after reset. Its harness holds the request slice of the
+target input and the slot timer. The slice runs the sweep, the request and
+the issue step as it does in the core. The engines are left out, and the
+slice gets a free matching at every issue instead. One assumption,
+``l_diag_issue``, limits that matching:
+
+    When the snapshot of the run of slot S, with S mod 4 equal to
+    (j - i) mod 4, sees the pair (i, j) request band 5 and the multicast
+    step takes neither port, the pair is in the matching issued in cycle
+    8S, 8S+8 or 8S+16.
+
+The harness applies it only to snapshots taken once issues have started
+(slot 3 on). It is a direct consequence of two properties that
+``formal-diag-step`` proves for both engines and every pair, and of the way
+the top level issues:
+
+* ``a_diag_step``: the first iteration of the run matches such a pair,
+  unless the engine's own previous matching or the other engine's work holds
+  it in the run's first cycle (8S).
+* ``a_work_kept``: an engine's work keeps every pair to the end of the run
+  and into its result.
+* The top level hands every request slice the matching of the engine of the
+  current slot's parity, and every slice's request goes to the engines
+  unchanged. In cycle 8S the issued matching is the engine's own previous
+  one, in 8S+8 the other engine's run, and in 8S+16 the run of slot S.
+
+The diagonal step was proved with free requests, free multicast ports and
+free drained results, so it holds whatever the slices and the multicast
+scheduler do. The assumption leaves out the runs of slots 1 and 2, which
+only weakens it. For slot 1 it would also need the engines' reset state,
+because no issue comes in cycle 8. If you remove ``l_diag_issue``, the
+induction fails.
+
+The class rotation step is not assumed. The harness instantiates the
+rotation checker of ``formal-class-rotation`` with its assertions, and they
+pass here as well. The other assumptions describe the slice's environment
+(see the table above).
+
+Helper assertions carry the steps of the interface specification's
+derivation through the induction. Each holds while the target cell waits.
+
+======================= ==================================================================
+Assertion               What it states
+======================= ==================================================================
+``a_stamp``             A head that the sweeps since slot X0 have not promoted has an age
+                        of at least its wait less one slot, and an age below the limit
+                        once the sweep has passed its class in the current slot.
+``a_promoted``          The head is promoted from the cycle after the sweep of its class
+                        in slot X0 + age limit + 1.
+``a_request``           The pair requests band 5 from phase 5 of that slot.
+``a_bands``             Every stored threshold band of the slice is below band 5.
+``a_count``             One window has opened for every diagonal slot from X0 + age limit
+                        + 2 whose snapshot was taken, the last stays open until its third
+                        issue, and the rotation checker has counted at least one pass of
+                        the class for every closed window.
+``a_window``            An open window matches the slot number and its issues.
+``a_moved``             No head stamp for the target queue can arrive after slot X0.
+``a_timer``             The wait counter follows the slot number, and issues have started
+                        once the head has waited two slots.
+``a_cocc_held``         The queue keeps a committed cell.
+``a_wait_within``       The wait never passes the bound.
+``a_service_bound``     The cell is issued in phase 0 of slot X0 + age limit + 19 at the
+                        latest.
+======================= ==================================================================
+
+The proof task runs on Bitwuzla and passes at k = 2 in 21 s. Yices did not
+finish the same induction step in 10 minutes. The cover task runs on Yices
+in 208 s and reaches an issue of the promoted target after its pair was
+issued another class (``c_served_promoted``, step 34), the same at an age
+limit of 4 (``c_served_limit_4``, step 34), the rotation checker's own
+cover (step 50), and an issue of the target within two slots of the bound
+(``c_served_late``, step 146), so the assumptions leave the bound's last
+slots reachable. These times were measured beside one other proof run,
+while the machine's load was about 10 on 8 CPUs. The cover of an earlier
+form of the harness, fixed at age limit 1, took 92 s at a lower load. At 231 s the target is over the two minutes that a proof of
+CI's fast set may take, so it stays outside CI, although its proof task
+alone would fit.
+
+``M126`` makes the sweep promote only at an age above the limit, one slot
+late. ``dv/mutants/run.sh`` applied it to a copy of the tree, and the proof
+task failed with a counterexample from the base case at step 11 on
+``a_stamp``, the promotion step of the derivation.
+
+The proof covers 4 ports with reset thresholds and caps. The wait is
+counted in its own 11-bit register, because the bound passes the 1,024-slot
+range of the stamps at age limits above 1004.
+
+``formal-service-engines`` keeps the earlier bounded check of the same bound,
+with the request slice and both engines in the harness and the proved steps
+assumed, outside ``make formal``. It is not decided. Its first check falls in
+cycle 160, and smtbmc with Yices ran for 43 minutes on it, and abc bmc3 for
+27 minutes and, on a harness with all four request slices, 21 minutes. A
+copy with the sweep never setting ``promoted`` (``M121``) fails it at step
+162 in 428 s. ``M121`` keeps ``test-rb-p4`` as its test, which decides it.
 
 Coverage
 --------
