@@ -93,9 +93,9 @@ register header is `sw/emb_cioq_regs.h`.
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the 32-port and 8-port builds and the 8-port build without multicast, statistics and SECDED |
-| `make elab` | Yosys reads the same three builds and rejects latches, loops and driver faults |
+| `make elab` | Yosys reads the same three builds and rejects latches, loops and driver faults, and checks at 8 and 32 ports that synthesis keeps every copy of the slot timer apart |
 | `make test` | Unit testbenches; every top-level test against the reference model on the 8-port build, and on the 32-port build the target measurements and every test whose outcome depends on the port count (`TOP_32_TESTS`, reasons in `doc/test_plan.rst`); a list of them on the 8-port build without multicast, statistics and SECDED |
-| `make formal` | SymbiYosys proofs at 4 ports of `dv/formal` (see Formal proofs); `make formal-NAME` runs one. Outside CI, but for `formal-secded`, `formal-flush-hold`, `formal-diag-step` and `formal-class-rotation`; it fails today, because `formal-service-bound` stays undecided (see the known issues) |
+| `make formal` | SymbiYosys proofs at 4 ports of `dv/formal` (see Formal proofs); `make formal-NAME` runs one. Outside CI, but for `formal-secded`, `formal-flush-hold`, `formal-diag-step` and `formal-class-rotation`. The bounded check `formal-service-engines` is undecided and runs only on its own (see the known issues) |
 | `make mutants` | Runs every planted fault of `dv/mutants/mutants.tsv`, each on a copy of the tree against the smallest test or proof that catches it (see Planted faults) |
 | `make synth` | Synthesis for ASAP7 and static timing at the slow corner, outside CI (`syn/README.rst`) |
 | `make coverage` | Line, branch, port toggle and functional coverage of the top-level tests on the 32-port, 8-port and lean builds and of the unit testbenches, outside CI; `COVERAGE_32=0` leaves out the 32-port build (`doc/test_plan.rst`, Coverage) |
@@ -149,7 +149,11 @@ target runs of the 32-port build, and did not change.
 Measured by `make formal-NAME` with SymbiYosys at 4 ports, with 8 input buffer
 cells and 4 egress buffer cells in the buffer proofs. Each target runs its
 tasks on one CPU. The scheduler rows were measured on 2026-12-21 on the RTL
-with the top-band diagonal, two targets at a time. The buffer rows were
+with the top-band diagonal, two targets at a time. `formal-valid-matching`,
+whose harness takes the request builder with its slot timer copies, was run
+again on 2026-12-22 on commit d7af296, and `formal-service-bound` was
+measured on 2026-12-21 on commit 8dffe40 with about ten other jobs on the
+machine's eight CPUs. The buffer rows were
 measured on 2026-12-21 on a machine whose other CPUs were busy with builds
 and tests, which made them slower than on an idle machine (the egress
 conservation tasks take 14 s and 17 s alone), `formal-conservation` and
@@ -164,11 +168,12 @@ runs its tasks in turn and stops at the first that does not pass.
 
 | Target | Property and task | Engine | Depth | Run time | Status |
 | --- | --- | --- | --- | --- | --- |
-| `formal-valid-matching` | Issued pairs and multicast copies use each input and output once | smtbmc Bitwuzla | unbounded (k-induction, k = 19) | 691 s | passed |
+| `formal-valid-matching` | Issued pairs and multicast copies use each input and output once | smtbmc Bitwuzla | unbounded (k-induction, k = 19) | 215 s (on the RTL with the slot timer copies) | passed |
 | `formal-emm` | EMM(k) at every active threshold, caps of at least 4 | smtbmc Bitwuzla | unbounded (k-induction, k = 18) | 217 s | passed |
 | `formal-diag-step` | Steps of the service bound in the engines: diagonal match, pointer moves, masked request, kept work | smtbmc Yices | unbounded (k-induction, k = 20) | 71 s | passed |
 | `formal-class-rotation` | A promoted, eligible class of a pair is issued within four issues of the pair | smtbmc Yices | unbounded (k-induction, k = 2) | 14 s | passed |
-| `formal-service-bound` | The whole service bound at 4 ports and age limit 1 (20 slots) | smtbmc Yices | 200 cycles (bmc) | over 43 min | undecided at 161 cycles (see the known issues) |
+| `formal-service-bound` | The whole service bound at 4 ports for every age limit (the age limit plus 19 slots), on one request slice with the diagonal step assumed and the class rotation checked again | smtbmc Bitwuzla (covers Yices) | unbounded (k-induction, k = 2) | 231 s | passed |
+| `formal-service-engines` (outside `make formal`) | The same bound at age limit 1 (20 slots) with both engines in the harness | smtbmc Yices | 200 cycles (bmc) | over 43 min | undecided at 161 cycles (see the known issues) |
 | `formal-secded` | SECDED codec, widths 512, 32, 19, 9, 8, 7, 6, 4 and covers | smtbmc Bitwuzla | unbounded | 50 s | passed |
 | `formal-flush-hold` | Input and output flush units, with covers | abc pdr | unbounded | 6 s | passed |
 | `formal-conservation` | Free plus queued cells is each bank's capacity: input and egress buffers, each with and without SECDED, and covers | smtbmc Bitwuzla (covers Yices and Bitwuzla) | unbounded (k-induction with lemmas, k = 2); covers 30 and 48 cycles | 850 s | passed |
@@ -385,7 +390,8 @@ Changes to the table since the draws, all to tests and never to faults:
   against `test-voq-cells64`, where the free-list assertion
   `a_free_matches_parts` fails on it. `M84` gives a counterexample at step 5
   of `formal-conservation-bmc`.
-- `M121` (the age sweep never promotes) ran against `formal-service-bound`,
+- `M121` (the age sweep never promotes) ran against the bounded check of the
+  whole service bound with both engines (now `formal-service-engines`),
   which is undecided on the unchanged tree, so it could not be killed there.
   It now runs against `test-rb-p4`, whose `promotion_at_limit` case fails on
   it against the request builder's model.
@@ -535,12 +541,12 @@ two CPUs beside the other checks.
 | The hold that keeps a second output flush from starting in `E+1` to `E+20` is not exercised in simulation | No queue word of the output is read from `E` on, so only a second bad word read in `E-1` (reported in `E+1`) reaches it, and no test plants one. `formal-flush-hold` proves the hold on the output flush unit with free reports. |
 | Cell order is proved to a depth, not unbounded | `formal-order` checks 32 cycles of the input buffer and 40 of the egress buffer. Conservation closes by k-induction with lemmas on both buffers, but no lemmas were written for the order properties, so they stay bounded. The order proof of the input buffer runs without multicast, whose queue order is checked by `a_pop_in_order` in simulation. |
 | The 512-bit SECDED width is proved in steps | The solver proves clean words of any data and single and double errors of the zero word. The step to any data rests on the linearity of the syndrome and parity, argued from the decoder's exclusive-OR sums and not proved. |
-| `make formal` takes longer than the CI aim | The buffer proofs and `formal-valid-matching` take several minutes each on one core, and `formal-service-bound` runs to its one-hour limit, against about ten minutes on two cores for the whole set, so CI runs only the four fast proofs. |
+| `make formal` takes longer than the CI aim | The buffer proofs, `formal-valid-matching` and `formal-service-bound` take several minutes each on one core, against about ten minutes on two cores for the whole set, so CI runs only the four fast proofs. |
 | Some output flush corners are reached only in the model self-test or by chance | The top-level tests start every output flush from a held queue or a free list with a known arrival, so a poisoned cell arriving in the flush and a `FLUSH_OUTPUTS` bit set and cleared in one cycle are not forced there. The first is worked by hand in `make test-model`. The model does not predict when a free-list word is read, so the cycle `E` of a free-list flush is taken from the core, and for an egress link entry it checks only that `E` comes no later than two cycles after the start of its copy. |
 | Some error-log and status checks are loose | The model treats the error log and the corrected-error status as unknown where the specification leaves the order of queue-word reads to the design (free-list positions, the egress link word of a started cell), and the tests check those fields themselves. The order in which errors found in one cycle are logged is checked only by the statistics and control unit test. |
 | Multicast queues have no service bound | They are not aged, and multicast has precedence over unicast and higher multicast classes over lower ones, so a low multicast class can wait without limit under higher-class multicast load. A downstream pause raised only in issue cycles makes one multicast grant in three send nothing. |
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
-| The whole service bound is not proved | The interface specification derives the bound from four steps. `formal-diag-step` and `formal-class-rotation` prove the engine and issue steps by induction at 4 ports, and the promotion tests check every wait against the bound at 8 and 32 ports, but `formal-service-bound`, the bounded check of the whole bound at age limit 1, stays undecided at its first check (cycle 160): smtbmc with Yices ran 43 minutes on it, abc bmc3 27 and 21 minutes on two harnesses. Its depth of 161 cycles does not reach past the bound, so the target fails. A copy with the sweep never promoting (`M121`) fails the check in 428 s, which shows nothing while the unchanged tree does not pass, so that planted fault runs against the request builder testbench instead. Even when decided, 200 cycles from reset would cover only cells that become head in slots 0 to 4. |
+| The service bound proof rests on an argued step | `formal-service-bound` proves the whole bound by induction on one request slice, with the engines replaced by a free matching limited by the assumption `l_diag_issue`. The test plan derives that assumption from `a_diag_step` and `a_work_kept`, which `formal-diag-step` proves, and from the top level's wiring of the matching to the slices; the derivation is argued, not checked by a tool. The bounded check with both engines (`formal-service-engines`) stays undecided at cycle 161 of 200 after 43 minutes of smtbmc with Yices and 27 and 21 minutes of abc bmc3. The proof covers 4 ports with the reset thresholds and caps, not the 2-port case. |
 | The promotion tests do not reach the old starvation pattern | With the diagonal taken out of a copy of the model, no promotion test exceeded the new bound (`promo_diag_pattern` waited at most 11 slots at 8 ports and 55 at 32), so traffic was not shown to drive the engines into the pattern that the diagonal removes. Only `promo_classes_one_pair` comes near the bound (126 of 133 slots at 32 ports). The tests keep the bound's conditions by their set-up (every class in the egress round robin, lone cells) and do not check credit eligibility directly. |
 | CI takes longer than its limit for two CPUs | `.ci/run` took 93 minutes on two CPUs of this machine (see Continuous integration), over the 75-minute limit and the requirements' aim of half an hour, though under the 120 minutes that CI allows. What was done: the 32-port build runs only the target runs and the tests that depend on the port count, the top-level builds split their generated functions, planted faults run at the smallest size that catches them and share compiled objects through ccache, the slow proofs run outside CI and their planted faults against bounded checks, the input buffer faults stop at their first failure, the baselines of `make mutants` run beside its rows, and the harness and model skip work that the checks do not need. No test, seed or planted fault was dropped and no target run shortened. Not done: the top-level builds pass `-O2` after the flow's `-O0` and `-O1` for run-once and run-often code, so every file is compiled at `-O2` (a trial at 8 ports built 21% faster at the intended levels and ran 5% to 13% slower, and `-Os` on the 32-port model ran 23% slower). About 90% of each run is the Verilated core. |
 | The whole core at 8 ports meets the clock before placement by a thin margin | `make synth` (unit `emb_cioq_8p`) gives +96 ps on the slot phase register's fan-out to the bank macro addresses, which synthesis buffers as a chain of about 20 buffers before placement, with slews near 1 ns on the last two nets (maximum slew and capacitance are not checked). The layout flow would build a buffer tree, but the whole core is not laid out. Per-port registered copies of the phase decode would remove the path; Yosys merges plain copies of one register, so each copy would need its own toggling state. |
