@@ -2,19 +2,23 @@
 
 GLS_PORTS ?= 4
 GLS_BUILD ?= lean
-GLS_PARAMS_default :=
-GLS_PARAMS_lean := MCAST_EN=0 STATS_EN=0 ECC_EN=0
-GLS_PARAMS := NUM_PORTS=$(GLS_PORTS) $(GLS_PARAMS_$(GLS_BUILD))
-GLS_DEFS_default :=
-GLS_DEFS_lean := $(TOP_LEAN_DEFS)
-GLS_TEST ?= random_uniform_moderate
-GLS_SEED ?= 1
-GLS_TIMEOUT ?= 3600
+GLS_TESTS ?= random_uniform_moderate random_uniform_full
 GLS_DIR := $(CURDIR)/$(BUILD)/gls/$(GLS_BUILD)_$(GLS_PORTS)p
 GLS_NETLIST := $(GLS_DIR)/synth/netlist.v
 GLS_RESET_BIN := $(GLS_DIR)/reset/emb_gls_reset_tb.vvp
+GLS_FLAT := $(GLS_DIR)/verilator/netlist_flat.v
+GLS_SIM_BIN := $(GLS_DIR)/verilator/obj/tb_top_gls
+GLS_RTL_BIN := $(GLS_DIR)/rtl/tb_top_gls_rtl
 GLS_KEEP_NETS := issue_valid issue_xfer issue_mcast flush_start output_flush_start
 GLS_MODELS := $(wildcard syn/models/*.sv)
+
+# Core parameters and harness defines of each build
+GLS_PARAMS_default :=
+GLS_PARAMS_lean := MCAST_EN=0 STATS_EN=0 ECC_EN=0
+GLS_DEFS_default :=
+GLS_DEFS_lean := $(TOP_LEAN_DEFS)
+GLS_PARAMS := NUM_PORTS=$(GLS_PORTS) $(GLS_PARAMS_$(GLS_BUILD))
+GLS_DEFS := -DEMB_NUM_PORTS=$(GLS_PORTS) $(GLS_DEFS_$(GLS_BUILD))
 
 # The platform's cell models, typical corner RVT, and its empty tap and filler cells
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -23,14 +27,14 @@ GLS_CELL_MODELS = $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GLS_CEL
 # Liberty files come unpacked from the synthesis build, whose rules follow this file
 GLS_LIB_DONE := $(CURDIR)/$(BUILD)/synth/lib/.done
 
-.PHONY: gls gls-netlist gls-reset gls-test
+.PHONY: gls gls-netlist gls-reset gls-test gls-rtl
 
 # Run both checks even when the first fails, and fail unless both pass
 gls:
 	@status=0; \
 	$(MAKE) --no-print-directory gls-reset || { echo "gls: FAILED, reset check"; status=1; }; \
-	$(MAKE) --no-print-directory gls-test || { echo "gls: FAILED, $(GLS_TEST) on the netlist"; status=1; }; \
-	[ $$status -eq 0 ] && echo "gls: passed, reset check and $(GLS_TEST) on the $(GLS_BUILD) $(GLS_PORTS)-port netlist"; \
+	$(MAKE) --no-print-directory gls-test || { echo "gls: FAILED, top-level tests on the netlist"; status=1; }; \
+	[ $$status -eq 0 ] && echo "gls: passed, reset check and top-level tests on the $(GLS_BUILD) $(GLS_PORTS)-port netlist"; \
 	exit $$status
 
 # Synthesize the whole core as make synth does, with the observation nets kept
@@ -63,23 +67,7 @@ $(GLS_RESET_BIN): $(GLS_NETLIST) dv/gls/emb_gls_reset_tb.sv $(GLS_MODELS)
 	  $(GLS_CELL_MODELS) > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
 	@grep -E "Elapsed|Maximum resident" $(@D)/build_time.txt | sed 's/^\s*/gls: Icarus compile /'
 
-# The same test on the RTL at the netlist's size and options
-GLS_RTL_BIN := $(GLS_DIR)/rtl/tb_top_gls_rtl
-
-.PHONY: gls-rtl
-gls-rtl: $(GLS_RTL_BIN)
-	@echo "gls: $(GLS_TEST) seed $(GLS_SEED) on the RTL, $(GLS_BUILD) build at $(GLS_PORTS) ports"
-	/usr/bin/time -v -o $(GLS_DIR)/rtl/run_time.txt $(GLS_RTL_BIN) --test $(GLS_TEST) --seed $(GLS_SEED) \
-	  +verilator+rand+reset+2 > $(GLS_DIR)/rtl/run.log 2>&1; status=$$?; tail -3 $(GLS_DIR)/rtl/run.log; \
-	  grep -E "Elapsed|Maximum resident" $(GLS_DIR)/rtl/run_time.txt | sed 's/^\s*/gls: RTL run /'; exit $$status
-
-$(GLS_RTL_BIN): $(TOP_DEPS) syn/gls.mk
-	$(call verilate_top,$(@D),$(notdir $@),$(GLS_PORTS),$(addprefix -G,$(GLS_PARAMS_$(GLS_BUILD))),$(GLS_DEFS_$(GLS_BUILD)))
-
-# The netlist in plain logic, with the cells written from their Liberty functions
-GLS_FLAT := $(GLS_DIR)/verilator/netlist_flat.v
-GLS_SIM_BIN := $(GLS_DIR)/verilator/obj/tb_top_gls
-
+# Write the netlist as plain logic, each cell from its Liberty function
 $(GLS_FLAT): $(GLS_NETLIST) dv/gls/emb_gls_flatten.tcl
 	@mkdir -p $(@D)
 	@rm -f $@
@@ -89,22 +77,31 @@ $(GLS_FLAT): $(GLS_NETLIST) dv/gls/emb_gls_flatten.tcl
 
 # Verilate the plain netlist with the macro models, the top-level harness and the
 # reference model. Lint is off, because the netlist is machine-written.
-$(GLS_SIM_BIN): $(GLS_FLAT) $(GLS_MODELS) dv/gls/emb_gls.vlt $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h
+$(GLS_SIM_BIN): $(GLS_FLAT) $(GLS_MODELS) dv/gls/emb_gls.vlt $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) \
+                dv/model/emb_model.h
 	@mkdir -p $(@D)
 	@echo "gls: verilating the $(GLS_BUILD) $(GLS_PORTS)-port netlist"
-	/usr/bin/time -v -o $(@D)/../build_time.txt \
+	/usr/bin/time -v -o $(GLS_DIR)/verilator/build_time.txt \
 	  $(VERILATOR) --cc --exe --build -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style -O2 \
 	  --x-assign unique --x-initial unique --x-initial-edge dv/gls/emb_gls.vlt \
 	  $(GLS_MODELS) $(GLS_FLAT) --top-module emb_cioq --output-split-cfuncs 3000 \
 	  -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" --Mdir $(@D) -o $(notdir $@) \
-	  -CFLAGS "-O1 -std=c++20 -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(GLS_PORTS) $(GLS_DEFS_$(GLS_BUILD)) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model) -I$(abspath sw)" \
-	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC)) > $(@D)/../build.log 2>&1 || { tail -20 $(@D)/../build.log; exit 1; }
-	@grep -E "Elapsed|Maximum resident" $(@D)/../build_time.txt | sed 's/^\s*/gls: Verilator build /'
+	  -CFLAGS "-O1 -std=c++20 -DEMB_WITH_RTL $(GLS_DEFS) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model) -I$(abspath sw)" \
+	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC)) > $(GLS_DIR)/verilator/build.log 2>&1 \
+	  || { tail -20 $(GLS_DIR)/verilator/build.log; exit 1; }
+	@grep -E "Elapsed|Maximum resident" $(GLS_DIR)/verilator/build_time.txt | sed 's/^\s*/gls: Verilator build /'
 
-# The top-level test on the netlist, checked against the reference model
+# Run the top-level tests on the netlist, each checked cycle by cycle against the
+# reference model, on three seeds each
 gls-test: $(GLS_SIM_BIN)
-	@echo "gls: $(GLS_TEST) seed $(GLS_SEED) on the $(GLS_BUILD) $(GLS_PORTS)-port netlist"
-	@cd $(GLS_DIR)/verilator && /usr/bin/time -v -o run_time.txt timeout $(GLS_TIMEOUT) \
-	  $(GLS_SIM_BIN) --test $(GLS_TEST) --seed $(GLS_SEED) +verilator+rand+reset+2 2>&1 | tee run.log
-	@grep -E "Elapsed|Maximum resident" $(GLS_DIR)/verilator/run_time.txt | sed 's/^\s*/gls: netlist run /'
-	@grep -q "^PASS $(GLS_TEST) seed $(GLS_SEED)$$" $(GLS_DIR)/verilator/run.log
+	@echo "gls: $(GLS_TESTS) on the $(GLS_BUILD) $(GLS_PORTS)-port netlist"
+	TESTS="$(GLS_TESTS)" /usr/bin/time -v -o $(GLS_DIR)/verilator/run_time.txt \
+	  $(TOP_DIR)/run_tests.sh $(GLS_SIM_BIN) $(GLS_DIR)/verilator 1 +verilator+rand+reset+2
+	@grep -E "Elapsed|Maximum resident" $(GLS_DIR)/verilator/run_time.txt | sed 's/^\s*/gls: netlist runs /'
+
+# Run the same tests on the RTL in the same build and size
+gls-rtl: $(GLS_RTL_BIN)
+	TESTS="$(GLS_TESTS)" $(TOP_DIR)/run_tests.sh $(GLS_RTL_BIN) $(GLS_DIR)/rtl 1 +verilator+rand+reset+2
+
+$(GLS_RTL_BIN): $(TOP_DEPS) syn/gls.mk
+	$(call verilate_top,$(@D),$(notdir $@),$(GLS_PORTS),$(addprefix -G,$(GLS_PARAMS_$(GLS_BUILD))),$(GLS_DEFS_$(GLS_BUILD)))

@@ -1,4 +1,4 @@
-// Verilator configuration for the gate-level build
+// Gate-level build configuration
 
 `verilator_config
 
