@@ -100,7 +100,7 @@ register header is `sw/emb_cioq_regs.h`.
 | `make synth` | Synthesis for ASAP7 and static timing at the slow corner, outside CI (`syn/README.rst`) |
 | `make coverage` | Line, branch, port toggle and functional coverage of the top-level tests on the 32-port, 8-port and lean builds and of the unit testbenches, outside CI; `COVERAGE_32=0` leaves out the 32-port build (`doc/test_plan.rst`, Coverage) |
 | `make pnr` | Layout of the units at 8 ports with the OpenROAD flow for ASAP7, outside CI (`syn/README.rst`) |
-| `make gls` | Gate-level check of the core synthesized at 4 ports: reset from X in Icarus, outside CI; it fails today because no top-level test runs on the netlist (`syn/README.rst`) |
+| `make gls` | Gate-level checks of the core synthesized in the lean build at 4 ports, outside CI: reset from X in Icarus, and `random_uniform_moderate` and `random_uniform_full` on three seeds each in Verilator against the reference model (`syn/README.rst`) |
 | `.ci/run` | Runs `make lint elab test`, the fast proofs and `make mutants`; this is the command CI runs |
 
 The file lists are `rtl/emb_cioq.f` (32 ports), `rtl/emb_cioq_8p.f`
@@ -286,43 +286,50 @@ not laid out on this machine (see the known issues).
 
 ## Gate-level simulation
 
-Measured by `make gls` (see `syn/README.rst`) on 2026-12-21, on the RTL of
-commit 13a7c76. It synthesizes the whole core in the default build
-(multicast, statistics and SECDED) at 4 ports with the script of `make
-synth`, and checks in Icarus, with the platform's ASAP7 cell models and every
-flip-flop and RAM word starting at X, that the netlist leaves reset with
-every control output known and at the value the interface specification
-gives it. The testbench holds `rst_ni` low for 8 cycles, reads `ID` in the
-first access out of reset and checks the outputs from the fourth cycle of
-reset to cycle 64. After that run, the synthesis script's stop on a missing
-kept net was rewritten and the testbench lost an unused diagnostic, and the
-run was not repeated.
+Measured by `make gls` (see `syn/README.rst`) on 2026-12-22, on commit
+fbe3c14, whose RTL is that of d7af296 with the slot timer copies. It
+synthesizes the whole core in the lean build (no multicast, statistics or
+SECDED) at 4 ports with the script of `make synth`, and runs two checks on
+the netlist. The reset check runs in Icarus with the platform's ASAP7 cell
+models and every flip-flop and RAM word at X: the netlist must leave reset
+with every control output known and at the value the interface
+specification gives it, and an `ID` read in the first access out of reset
+must return 0x454D0100. The traffic check runs the top-level harness and
+the reference model in Verilator on the netlist, with each cell written as
+the function of its Liberty file, and compares every output and every
+issued matching with the model in every cycle, as the RTL runs do:
+`random_uniform_moderate` (50% load, 5% egress backpressure) and
+`random_uniform_full` (full load, 10% egress backpressure), on seeds 1 to 3,
+each 500 slots of unicast traffic on every port and then drained.
 
-The netlist is built at 4 ports because gate-level simulation of the whole
-core is bounded by memory here. At 4 ports it has 687,885 cells, among them
-112,083 flip-flops and 160 RAM macros, against about 1.16 million cells at 8
-ports, and compiling it in Icarus already takes 7.0 GB. An 8-port netlist
-was not tried.
+The lean build at 4 ports is the smallest that the harness and model run,
+and the size of the proofs. Its netlist has half the cells of the default
+build at 4 ports (687,885 cells), which Verilator could not read in the
+memory that was free on earlier tries.
 
 | Step | Tool | Wall time | Peak memory | Result |
 | --- | --- | --- | --- | --- |
-| Synthesis at 4 ports | Yosys | 28 min 54 s | 2.7 GB | 687,885 cells |
-| Compile | Icarus 13 | 1 min 40 s | 7.0 GB | |
-| Reset from X, 75 cycles | Icarus 13 | 1 min 49 s | 2.6 GB | passed, `ID` read 0x454D0100 |
+| Synthesis, lean build at 4 ports | Yosys | 6 min 9 s | 1.46 GB | 333,958 cells, 63,218 flip-flops, 152 RAM macros |
+| Compile | Icarus 13 | 36 s | 3.52 GB | |
+| Reset from X | Icarus 13 | 30 s | 1.33 GB | passed |
+| Netlist as plain logic | Yosys | 1 min 47 s | 4.04 GB | |
+| Build of harness, model and netlist | Verilator 5.052 | 7 min 32 s | 4.06 GB | |
+| Six runs | Verilator 5.052 | 7 s | 20 MB | 6 of 6 passed, 979 to 2,000 cells each |
 
-No top-level test has run on the netlist, so `make gls` fails after the
-reset check, and `make gls-reset` runs the reset check alone. Verilator
-cannot read the UDP tables of the platform's cell models, and with cell
-models written from the Liberty functions or with the netlist flattened into
-plain logic it took over 6.6 GB and 6.8 GB while still reading the 4-port
-netlist, and both builds were stopped there (see the known issues).
+The whole target took 16 min 42 s. `make gls-rtl` runs the same six tests on
+the lean RTL at 4 ports, where they pass. A copy of the netlist with one
+flip-flop input of an engine's grant register tied low failed the first
+test at cycle 33 on an issued matching, which shows that the netlist check
+can fail; that copy is not part of the project.
 
-Not checked: timing (the simulation has zero delay and no SDF), the 8-port,
-32-port and lean builds, traffic through the netlist, and the platform's own
-RAM models. Their write ORs the data into the word and their output turns to
-X when not enabled, which the RAM wrappers do not expect, so the models of
-`syn/models`, which `make synth-ramcheck` checks against the wrappers, stand
-in for them.
+Not checked: timing (the simulation has zero delay and no SDF), the default,
+8-port and 32-port builds as gates, multicast, SECDED and statistics as
+gates, and the platform's own RAM models. Their write ORs the data into the
+word and their output turns to X when not enabled, which the RAM wrappers do
+not expect, so the models of `syn/models`, which `make synth-ramcheck`
+checks against the wrappers, stand in for them. The traffic check takes its
+cell functions from the slow-corner Liberty files and the reset check uses
+the platform's Verilog models, so the two checks do not share cell models.
 
 ## Planted faults
 
@@ -557,6 +564,5 @@ two CPUs beside the other checks.
 | No test looks at a cell with a bad CRC while it is allocated | Such a cell is allocated before its CRC result and released one cycle later, so it counts in `occ` and the free cells for one cycle. The reference model allocates and releases it as the interface specification states, and the model self-test checks both, but no top-level test checks its effect on `ingress_xoff_o`, its release in the first cycle of a flush, or a free-list error found at its allocation against the core. |
 | The buffer proofs do not release a cell right after its allocation | The input buffer harness releases a cell only when none was allocated in the cycle before, which is the framing-error release. A cell that fails its CRC is released one cycle after its allocation, as the interface specification states, so `formal-conservation` and `formal-order` never take that path. Only the top-level tests run it (`header_errors` and the statistics tests, which send cells with a bad CRC), with the input buffer's conservation assertion on. |
 | The reset synchronizer has no assertion | An assertion on its stages fired at time 0 on the random initial state before any reset, so it was removed. Its behaviour is checked at the ports by `reset_under_load`, `power_up_reset` and every reset test. |
-| No top-level test runs on the synthesized netlist | The requirements ask for one. Verilator took over 6.6 GB reading the 4-port netlist with cell models written from the Liberty functions, and over 6.8 GB reading it flattened into plain logic, and both builds were stopped there, because layouts of up to 18 GB shared the machine's 24 GB. Yosys passed 6.7 GB reading the netlist back to flatten it. A run on a machine with the memory free is the next step. `make gls` fails for this reason after its reset check passes. |
-| The gate-level reset check compiles in 7.0 GB | Icarus holds the 687,885 cells of the 4-port netlist with the platform's cell models in 7.0 GB, so `make gls` cannot run beside a large layout on a 24 GB machine. |
+| The netlist test covers the lean build only | The default build at 4 ports is 687,885 cells, about twice the lean netlist, and its flattening and Verilator build were estimated at about 8 GB each and not run, so multicast, SECDED and statistics have not run as gates. `GLS_BUILD=default` selects it in `make gls`, and that setting has not been run. |
 | Per-queue descriptors are flip-flops | About 51 bits per queue in every input buffer and 29 bits per queue in the request builder (10 of them the arrival stamp), which costs area. |
