@@ -4,11 +4,20 @@
 # Usage: syn/results.sh BUILD_DIR UNIT...
 # Prints one row per unit from its summary, cell statistics and run record
 # (worst path with its logic depth, run time and RTL commit) and fails when a
-# unit is missing, did not synthesize or has negative setup slack.
+# unit is missing, did not synthesize or has negative setup slack. A build from
+# timing models counts the cells of its units and lists its path groups.
 
 set -u
 build_dir=$1
 shift
+
+stat_cells() {
+  awk '/cells$/ && !done {print $1; done=1}' "$1"
+}
+
+stat_macros() {
+  awk '/fake(ram|regfile)/ {sum += $1} END {print sum + 0}' "$1"
+}
 
 problems=0
 table=$build_dir/results.txt
@@ -33,11 +42,33 @@ table=$build_dir/results.txt
       problems=$((problems + 1))
       continue
     fi
-    cells=$(awk '/cells$/ && !done {print $1; done=1}' "$stat")
+    cells=$(stat_cells "$stat")
     area=$(awk '/Chip area for (top )?module/ {print $NF}' "$stat" | tail -1)
-    macros=$(awk '/fake(ram|regfile)/ {sum += $1} END {print sum + 0}' "$stat")
+    macros=$(stat_macros "$stat")
+
+    # Count the cells and macros of units read as timing models
+    while read -r count model; do
+      model_stat=$build_dir/$model/stat.txt
+      if [ "$model" != "$unit" ] && [ -f "$model_stat" ]; then
+        cells=$((cells - count + count * $(stat_cells "$model_stat")))
+        macros=$((macros + count * $(stat_macros "$model_stat")))
+      fi
+    done < <(awk '$1 ~ /^[0-9]+$/ && $NF ~ /^emb_/ {print $1, $NF}' "$stat")
+
     printf '%-20s %9s %10s %12.0f %7s %6s %7s %-13s %s -> %s\n' "$unit" "$slack" "$cells" "$area" \
       "$macros" "${depth:--}" "$seconds" "$commit" "$start" "$end"
+
+    # Give each path group of a build from models, and the worst path inside its units
+    if grep -q '^inside|' "$summary"; then
+      while IFS='|' read -r group group_slack group_start group_end group_depth; do
+        case $group in
+          reg2reg | in2reg | reg2out | in2out | inside)
+            printf '  %-18s %9s %s -> %s, depth %s\n' "$group" "$group_slack" "$group_start" \
+              "$group_end" "${group_depth:--}"
+            ;;
+        esac
+      done < "$summary"
+    fi
     if [ "$slack" -lt 0 ]; then
       problems=$((problems + 1))
     fi

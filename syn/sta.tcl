@@ -8,9 +8,33 @@ puts "sta: $name, reading libraries and netlist"
 foreach lib $::env(SYNTH_LIBS) {
   read_liberty $lib
 }
+
+# Units built on their own come in as their timing models
+set models {}
+if {[info exists ::env(SYNTH_MODELS)]} {
+  set models $::env(SYNTH_MODELS)
+}
+foreach model $models {
+  read_liberty [lindex $model 1]
+}
 read_verilog [file join $out_dir netlist.v]
 link_design $top
 read_sdc $::env(SYNTH_SDC)
+
+# Paths into, out of and through the models are grouped with those of the
+# flops, since a model's inputs and outputs stand for flops inside its unit
+set model_cells {}
+foreach model $models {
+  lappend model_cells {*}[get_cells -quiet -filter "ref_name == [lindex $model 0]" *]
+}
+if {[llength $model_cells] > 0} {
+  set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+  set sequential [concat [all_registers -cells] $model_cells]
+  group_path -name reg2reg -from $sequential -to $sequential
+  group_path -name in2reg -from $data_inputs -to $sequential
+  group_path -name reg2out -from $sequential -to [all_outputs]
+  puts "sta: $name, [llength $model_cells] unit instances read as timing models"
+}
 
 # Time data pins only, because resets are not buffered before placement
 set sta_recovery_removal_checks_enabled 0
@@ -90,14 +114,44 @@ proc worst_line {label args} {
   return "$label|[format %.0f $slack]|$start|$end|[logic_depth $path_end]"
 }
 
+# Paths inside the units are timed in their own runs, so take the worst of
+# them from their summaries
+set inside {}
+foreach model $models {
+  set unit [lindex $model 0]
+  set unit_summary [file join [file dirname [lindex $model 1]] summary.txt]
+  set unit_line {}
+  if {![catch {open $unit_summary} unit_file]} {
+    set unit_line [lsearch -inline [split [read $unit_file] "\n"] reg2reg|*]
+    close $unit_file
+  }
+  lassign [split $unit_line |] -> slack start end depth
+  if {![string is integer -strict $slack]} {
+    puts stderr "sta: FAILED, no reg2reg result for unit $unit in $unit_summary"
+    exit 1
+  }
+  if {$inside eq "" || $slack < [lindex $inside 0]} {
+    set inside [list $slack $unit/$start $unit/$end $depth]
+  }
+}
+
 set summary [open [file join $out_dir summary.txt] w]
-puts $summary [worst_line all]
+set all_line [worst_line all]
+if {$inside ne ""} {
+  set top_slack [lindex [split $all_line |] 1]
+  if {![string is integer -strict $top_slack] || [lindex $inside 0] < $top_slack} {
+    set all_line "all|[join $inside |]"
+  }
+}
+puts $summary $all_line
 foreach group {reg2reg in2reg reg2out in2out} {
   puts $summary [worst_line $group -path_group $group]
 }
 set tns [format %.0f [total_negative_slack -max]]
 puts $summary "tns|$tns|-|-"
-
+if {$inside ne ""} {
+  puts $summary "inside|[join $inside |]"
+}
 close $summary
 puts "sta: $name done, report in $report"
 exit

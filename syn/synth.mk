@@ -16,21 +16,35 @@ SYNTH_CELL_LIBS := asap7sc7p5t_AO_RVT_SS_nldm_211120.lib \
 SYNTH_MACRO_LIBS := fakeram7_2048x39.lib fakeram7_256x256.lib fakeregfile_128x64.lib
 SYNTH_LIBS := $(addprefix $(SYNTH_LIB_DIR)/,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
 
-# Every unit at 32 ports, and the whole core at 8 ports. The request builder is
-# built as its parts (one slice, the credit unit and the multicast scheduler),
-# because the whole of it does not finish synthesis in an hour.
+# Every unit at 32 ports, the request builder and the whole core at 32 ports
+# from the timing models of their units, and the whole core at 8 ports flat
 SYNTH_UNITS ?= emb_ingress_port emb_voq_buffer emb_dequeue_seq emb_rb_slice emb_rb_credit \
-               emb_match_engine emb_mcast_sched emb_crossbar emb_egress_buffer \
-               emb_egress_sched emb_ctrl emb_stats emb_cioq_8p
+               emb_match_engine emb_match_engine_b emb_mcast_sched emb_crossbar \
+               emb_egress_buffer emb_egress_sched emb_ctrl emb_stats emb_request_builder \
+               emb_cioq_32p emb_cioq_8p
 SYNTH_TOP_emb_cioq_8p := emb_cioq
 SYNTH_PARAMS_emb_cioq_8p := NUM_PORTS=8
 SYNTH_TOP_emb_cioq_32p := emb_cioq
 SYNTH_PARAMS_emb_ctrl := MCAST_EN=1 STATS_EN=1 ECC_EN=1
+SYNTH_PARAMS_emb_match_engine := ENGINE_ID=0
+SYNTH_TOP_emb_match_engine_b := emb_match_engine
+SYNTH_PARAMS_emb_match_engine_b := ENGINE_ID=1
+
+# Builds that read their units as timing models. Every unit is synthesized
+# once, and each of its instances is an instance of its model.
+SYNTH_MODELS_emb_request_builder := emb_rb_slice emb_rb_credit emb_mcast_sched
+SYNTH_MODELS_emb_cioq_32p := emb_ingress_port emb_voq_buffer emb_dequeue_seq emb_rb_slice \
+                             emb_rb_credit emb_mcast_sched emb_match_engine emb_match_engine_b \
+                             emb_crossbar emb_egress_buffer emb_egress_sched emb_ctrl emb_stats
 
 SYNTH_RTL := $(wildcard $(SYNTH_SRC)/rtl/*.sv $(SYNTH_SRC)/rtl/*.f $(SYNTH_SRC)/rtl/lib/*)
 SYNTH_SCRIPTS := syn/synth.tcl syn/sta.tcl syn/constraints.sdc syn/synth.mk
 
 .PHONY: synth synth-ramcheck
+
+# Each model entry: cell name, Liberty file, module and parameters
+synth_models = $(foreach model,$(SYNTH_MODELS_$(1)),{$(model) $(SYNTH_DIR)/$(model)/model.lib \
+  $(or $(SYNTH_TOP_$(model)),$(model)) $(SYNTH_PARAMS_$(model))})
 
 synth: synth-ramcheck $(SYNTH_UNITS:%=$(SYNTH_DIR)/%/summary.txt)
 	@syn/results.sh $(SYNTH_DIR) $(SYNTH_UNITS)
@@ -71,6 +85,7 @@ $(SYNTH_DIR)/%/summary.txt: $(SYNTH_LIB_DIR)/.done $(SYNTH_RTL) $(SYNTH_SCRIPTS)
 	grep -v '^-' $(SYNTH_SRC)/rtl/emb_cioq.f | while read -r file; do \
 	  if [ -f $(SYNTH_SRC)/$$file ] || [ "$${file#+}" != "$$file" ]; then echo "$$file"; fi; \
 	done > $(@D)/files.f; \
+	export SYNTH_MODELS="$(call synth_models,$*)"; \
 	if ! (cd $(SYNTH_SRC) && TMPDIR=/tmp yosys -q -l $(@D)/yosys.log -c $(CURDIR)/syn/synth.tcl -- \
 	    $$top $(@D)/files.f $(@D) $(SYNTH_CLOCK_PS) $(SYNTH_PARAMS_$*) $(SYNTH_LIBS)); then \
 	  echo "failed|-|-|-" > $@; exit 0; \
@@ -78,6 +93,24 @@ $(SYNTH_DIR)/%/summary.txt: $(SYNTH_LIB_DIR)/.done $(SYNTH_RTL) $(SYNTH_SCRIPTS)
 	SYNTH_TOP=$$top SYNTH_NAME=$* SYNTH_OUT=$(@D) SYNTH_SDC=$(CURDIR)/syn/constraints.sdc \
 	  SYNTH_LIBS="$(SYNTH_LIBS)" sta -no_init -no_splash -exit syn/sta.tcl > $(@D)/sta.log 2>&1 \
 	  || { echo "failed|-|-|-" > $@; echo "synth: $* timing failed, see $(@D)/sta.log"; }
+
+# A build from models waits for the models of its units
+$(foreach build,$(SYNTH_UNITS),$(if $(SYNTH_MODELS_$(build)),$(eval \
+  $(SYNTH_DIR)/$(build)/summary.txt: $(SYNTH_MODELS_$(build):%=$(SYNTH_DIR)/%/model.lib))))
+
+# Extract a unit's timing model from its netlist. Without one, the builds
+# that read it fail to synthesize and the results step fails the target.
+$(SYNTH_DIR)/%/model.lib: $(SYNTH_DIR)/%/summary.txt syn/model.tcl
+	@rm -f $@
+	@if ! grep -q '^all|' $<; then \
+	  echo "synth: $* did not synthesize, so it has no timing model"; \
+	elif ! SYNTH_TOP=$(or $(SYNTH_TOP_$*),$*) SYNTH_NAME=$* SYNTH_OUT=$(@D) \
+	    SYNTH_CLOCK_PS=$(SYNTH_CLOCK_PS) SYNTH_LIBS="$(SYNTH_LIBS)" \
+	    sta -no_init -no_splash -exit syn/model.tcl > $(@D)/model.log 2>&1 || [ ! -s $@ ]; then \
+	  echo "synth: timing model of $* failed, see $(@D)/model.log"; rm -f $@; \
+	else \
+	  echo "synth: timing model of $* written"; \
+	fi
 
 # Check the macro branch of the RAM wrappers against a reference model
 SYNTH_CHECK_SRC := rtl/lib/emb_sram_sp.sv rtl/lib/emb_rf_1r1w.sv $(wildcard syn/models/*.sv) \

@@ -40,12 +40,93 @@ foreach lib $libs {
   yosys read_liberty -lib $lib
 }
 
+# Units listed in SYNTH_MODELS stay black boxes, each an instance of its
+# timing model. An entry is the model's cell name, its Liberty file, the
+# module and the parameters the model was built with.
+set models {}
+if {[info exists ::env(SYNTH_MODELS)]} {
+  set models $::env(SYNTH_MODELS)
+}
+set blackbox_args {}
+foreach model $models {
+  lassign $model name lib module
+  yosys read_liberty -lib $lib
+  if {[lsearch -exact $blackbox_args $module] < 0} {
+    lappend blackbox_args --blackboxed-module $module
+  }
+}
+
 # Read and elaborate, with the RAM wrappers on their macro branch
 progress "reading $file_list, top $top $params"
 if {[catch {
-  yosys read_slang -D EMB_ASAP7_MACROS -f $file_list --top $top {*}$params --unroll-limit 1000000
+  yosys read_slang -D EMB_ASAP7_MACROS -f $file_list --top $top {*}$params --unroll-limit 1000000 \
+    {*}$blackbox_args
 } message]} {
   fail "$top does not elaborate: $message"
+}
+
+# Give each black box the model of its parameters. Models built under another
+# name than their module are matched first, and every instance left must have
+# the parameters of the model that keeps the module name.
+proc object_count {args} {
+  set text [yosys tee -q -s result.string select -count {*}$args]
+  if {![regexp {(\d+) objects} $text -> count]} {
+    fail "cannot count the selection $args"
+  }
+  return $count
+}
+
+proc parameter_select {module overrides} {
+  set select [list t:$module]
+  foreach override $overrides {
+    lappend select r:$override %i
+  }
+  return $select
+}
+
+foreach model $models {
+  lassign $model name lib module
+  if {$name ne $module} {
+    set select [parameter_select $module [lrange $model 3 end]]
+    set count [object_count {*}$select]
+    if {$count == 0} {
+      fail "no instance of $module fits model $name"
+    }
+    yosys setparam -type $name {*}$select
+    progress "model $name for $count instances of $module"
+  }
+}
+foreach model $models {
+  lassign $model name lib module
+  if {$name ne $module} {
+    continue
+  }
+  foreach override [lrange $model 3 end] {
+    lassign [split $override =] parameter value
+    if {[object_count t:$module r:$parameter!=$value %i] > 0} {
+      fail "an instance of $module has $parameter other than $value, and no model fits it"
+    }
+  }
+  set count [object_count t:$name]
+  if {$count == 0} {
+    fail "no instance of $module uses model $name"
+  }
+  progress "model $name for $count instances"
+}
+
+# The timing netlist carries no parameters, so drop them from the black boxes
+if {[llength $models] > 0} {
+  set model_select [lmap model $models {string cat t: [lindex $model 0]}]
+  set dump [yosys tee -q -s result.string dump {*}$model_select]
+  set unset_args {}
+  foreach {-> parameter} [regexp -all -inline {parameter \\(\S+)} $dump] {
+    if {[lsearch -exact $unset_args $parameter] < 0} {
+      lappend unset_args -unset $parameter
+    }
+  }
+  if {[llength $unset_args] > 0} {
+    yosys setparam {*}$unset_args {*}$model_select
+  }
 }
 yosys hierarchy -check -top $top
 
@@ -131,7 +212,7 @@ yosys check -assert
 
 # Cells, area and netlist
 set all_liberty {}
-foreach lib $libs {
+foreach lib [concat $libs [lmap model $models {lindex $model 1}]] {
   lappend all_liberty -liberty $lib
 }
 yosys tee -q -o [file join $out_dir stat.txt] stat {*}$all_liberty
