@@ -298,8 +298,9 @@ foreach port [concat [list $clock_port $reset_port] $data_inputs $outputs] {
 }
 
 progress "writing the model"
+# Write to a scratch file first, so that a run that stops leaves no model
 set model [file join $out_dir model.lib]
-set lib [open $model w]
+set lib [open $model.part w]
 puts $lib "library (${name}_model) {
   delay_model : table_lookup;
   time_unit : \"1ps\";
@@ -348,5 +349,6 @@ dict for {base indices} $buses {
 }
 puts $lib "  }\n}"
 close $lib
+file rename -force $model.part $model
 progress "model written to $model"
 exit

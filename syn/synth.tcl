@@ -76,10 +76,35 @@ proc object_count {args} {
   return $count
 }
 
+# Yosys prints a parameter as a decimal or as a width and binary digits
+proc parameter_value {text} {
+  if {[regexp {^(\d+)'([01]+)$} $text -> width bits]} {
+    return [expr "0b$bits"]
+  }
+  return $text
+}
+
+# Select the instances of a module whose parameters equal the overrides, each
+# matched in the form that Yosys prints it
 proc parameter_select {module overrides} {
+  set dump [yosys tee -q -s result.string dump t:$module]
   set select [list t:$module]
   foreach override $overrides {
-    lappend select r:$override %i
+    lassign [split $override =] parameter value
+    set forms {}
+    foreach {-> printed} [regexp -all -inline "parameter \\\\$parameter (\\S+)" $dump] {
+      if {[parameter_value $printed] == $value && [lsearch -exact $forms $printed] < 0} {
+        lappend forms $printed
+      }
+    }
+    if {[llength $forms] == 0} {
+      return {}
+    }
+    lappend select {*}[lmap form $forms {string cat r:$parameter=$form}]
+    if {[llength $forms] > 1} {
+      lappend select {*}[lrepeat [expr {[llength $forms] - 1}] %u]
+    }
+    lappend select %i
   }
   return $select
 }
@@ -88,7 +113,7 @@ foreach model $models {
   lassign $model name lib module
   if {$name ne $module} {
     set select [parameter_select $module [lrange $model 3 end]]
-    set count [object_count {*}$select]
+    set count [expr {$select eq "" ? 0 : [object_count {*}$select]}]
     if {$count == 0} {
       fail "no instance of $module fits model $name"
     }
@@ -101,11 +126,10 @@ foreach model $models {
   if {$name ne $module} {
     continue
   }
-  foreach override [lrange $model 3 end] {
-    lassign [split $override =] parameter value
-    if {[object_count t:$module r:$parameter!=$value %i] > 0} {
-      fail "an instance of $module has $parameter other than $value, and no model fits it"
-    }
+  set select [parameter_select $module [lrange $model 3 end]]
+  set matching [expr {$select eq "" ? 0 : [object_count {*}$select]}]
+  if {$matching != [object_count t:$module]} {
+    fail "an instance of $module has parameters other than [lrange $model 3 end], and no model fits it"
   }
   set count [object_count t:$name]
   if {$count == 0} {
