@@ -29,36 +29,22 @@ module emb_rb_credit
 /* verilator public_flat_rd */;
   logic [CREDIT_W-1:0] total_q[NUM_PORTS][NUM_BANKS];
 
-  // Shared pool left over by the reserves
-  logic [SUM_W-1:0] reserve_sum;
-  logic [SUM_W-1:0] pool;
-
-  always_comb begin
-    reserve_sum = '0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      reserve_sum = reserve_sum + SUM_W'(reserve_i[c]);
-    end
-  end
-
-  assign pool = (reserve_sum >= SUM_W'(EGRESS_BANK_CELLS)) ? '0 :
-      SUM_W'(EGRESS_BANK_CELLS) - reserve_sum;
-
-  // Credit check per output, bank and class
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][SUM_W-1:0] pool_used;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]            bank_room;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]            pool_room;
+  // Credit check per output, bank and class. Each class counts at no less than its reserve, so
+  // the shared pool has room while that sum stays below the bank, with no subtraction.
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][SUM_W-1:0] claimed;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] bank_room;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] pool_room;
 
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
       for (int e = 0; e < NUM_BANKS; e++) begin
-        pool_used[j][e] = '0;
+        claimed[j][e] = '0;
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          if (used_q[j][e][c] > reserve_i[c]) begin
-            pool_used[j][e] = pool_used[j][e] + SUM_W'(used_q[j][e][c] - reserve_i[c]);
-          end
+          claimed[j][e] = claimed[j][e] + SUM_W'((used_q[j][e][c] > reserve_i[c]) ?
+              used_q[j][e][c] : reserve_i[c]);
         end
         bank_room[j][e] = (total_q[j][e] < CREDIT_W'(EGRESS_BANK_CELLS));
-        pool_room[j][e] = (pool_used[j][e] < pool);
+        pool_room[j][e] = (claimed[j][e] < SUM_W'(EGRESS_BANK_CELLS));
         for (int c = 0; c < NUM_CLASSES; c++) begin
           can_take_o[j][e][c] = bank_room[j][e] &&
               ((used_q[j][e][c] < reserve_i[c]) || pool_room[j][e]);
