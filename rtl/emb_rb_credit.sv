@@ -110,23 +110,8 @@ module emb_rb_credit
     end
   end
 
-  // Subtract returns first, because the issue increment arrives late in the cycle and should
-  // only select the incremented count
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0][CREDIT_W-1:0] used_kept;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][   CREDIT_W-1:0]               total_kept;
-
-  always_comb begin
-    for (int j = 0; j < NUM_PORTS; j++) begin
-      for (int e = 0; e < NUM_BANKS; e++) begin
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          used_kept[j][e][c] = used_q[j][e][c] - CREDIT_W'(give_back[j][e][c]);
-        end
-        total_kept[j][e] = total_q[j][e] - CREDIT_W'(give_back_all[j][e]);
-      end
-    end
-  end
-
-  // Apply issues and returns of the cycle together. An output flush returns every credit of
+  // Apply issues and returns of the cycle together. Returns are subtracted first, because
+  // the issue increment arrives late in the cycle. An output flush returns every credit of
   // its output at once, in the cycle it counts the cells it held.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,11 +127,11 @@ module emb_rb_credit
       for (int j = 0; j < NUM_PORTS; j++) begin
         for (int e = 0; e < NUM_BANKS; e++) begin
           for (int c = 0; c < NUM_CLASSES; c++) begin
-            used_q[j][e][c] <= reset_i[j] ? '0 :
-                take[j][e][c] ? used_kept[j][e][c] + 1'b1 : used_kept[j][e][c];
+            used_q[j][e][c] <= reset_i[j] ? '0 : used_q[j][e][c] -
+                CREDIT_W'(give_back[j][e][c]) + CREDIT_W'(take[j][e][c]);
           end
-          total_q[j][e] <= reset_i[j] ? '0 :
-              take_any[j][e] ? total_kept[j][e] + 1'b1 : total_kept[j][e];
+          total_q[j][e] <= reset_i[j] ? '0 : total_q[j][e] - CREDIT_W'(give_back_all[j][e]) +
+              CREDIT_W'(take_any[j][e]);
         end
       end
     end
