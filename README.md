@@ -185,12 +185,18 @@ Measured by `make synth` (see `syn/README.rst`): Yosys with `read_slang` maps
 each unit to the ASAP7 RVT cells and the platform's RAM macros, and OpenSTA
 times it at the slow corner against the 384 MHz clock (2,604 ps), with a fifth
 of the cycle (521 ps) outside the unit on every input and output. There is no
-wire load before placement. Each unit is built at its 32-port parameters, and
-the whole core at 8 ports.
+wire load before placement. Each unit is built at its 32-port parameters,
+the whole core at 8 ports is built flat, and the request builder and the
+whole core at 32 ports are timed from timing models of their units.
 
 The column "RTL" gives the commit whose RTL each row was measured on. Rows
 on 3a2f019 were measured on 2026-12-21 and have the output flush and the
-top-band diagonal. No unit has changed since in a way that moves its logic.
+top-band diagonal. Rows on 0634647 were measured again on 2026-12-21 and
+2026-12-22, and rows on 5825062 and 08fc7fd on 2026-12-22: 5825062 has the
+slot timer copies, and 08fc7fd also has the shorter credit check of
+`emb_rb_credit`, whose RTL is otherwise that of 0634647 (`eqy` shows the two
+equal at 4 ports). The units read by the 32-port rows are those of 0634647
+but for the credit unit. No unit has changed since in a way that moves its logic.
 The changes were assertions, comments, formatting, the SECDED pass-through of
 builds without SECDED, the named fields of the `ID` register (whose value
 changed from one constant to another) and one function for the two
@@ -199,29 +205,59 @@ again.
 
 | Unit | RTL | Worst setup slack (ps) | Cells | Area (um2) | RAM macros |
 | --- | --- | --- | --- | --- | --- |
-| `emb_ingress_port` | 41c7648 | 394 | 4,979 | 818 | 0 |
-| `emb_voq_buffer` | 3a2f019 | 101 | 78,085 | 107,704 | 40 |
-| `emb_dequeue_seq` | e023194 | 939 | 17,369 | 2,633 | 0 |
-| `emb_rb_slice` (one of 32 in the request builder) | 3a2f019 | 351 | 51,987 | 6,202 | 0 |
-| `emb_rb_credit` | 6a0477f | 461 | 65,101 | 7,864 | 0 |
-| `emb_mcast_sched` | e023194 | 749 | 142,624 | 16,824 | 0 |
-| `emb_match_engine` (one of two) | 3a2f019 | 826 | 127,727 | 15,929 | 0 |
-| `emb_crossbar` | 83db73b | 1,966 | 525,400 | 63,025 | 0 |
-| `emb_egress_buffer` | 6a0477f | 1,075 | 45,634 | 22,465 | 6 |
-| `emb_egress_sched` | 6a0477f | 1,127 | 22,578 | 3,099 | 0 |
-| `emb_ctrl` (with `emb_err_log`) | 3a2f019 | 1,232 | 26,904 | 2,716 | 0 |
-| `emb_stats` | 6a0477f | 1,189 | 351,126 | 49,901 | 0 |
-| `emb_cioq` at 8 ports (the whole core) | 3a2f019 | 96 | 1,163,048 | 1,060,409 | 336 |
+| `emb_ingress_port` | 0634647 | 394 | 4,979 | 818 | 0 |
+| `emb_voq_buffer` | 0634647 | 125 | 77,634 | 107,691 | 40 |
+| `emb_dequeue_seq` | 0634647 | 939 | 17,369 | 2,633 | 0 |
+| `emb_rb_slice` (one of 32 in the request builder) | 0634647 | 351 | 51,987 | 6,202 | 0 |
+| `emb_rb_credit` | 08fc7fd | 728 | 61,590 | 7,182 | 0 |
+| `emb_mcast_sched` | 0634647 | 749 | 142,624 | 16,824 | 0 |
+| `emb_match_engine` (engine A) | 0634647 | 826 | 127,727 | 15,929 | 0 |
+| `emb_match_engine_b` (engine B, `ENGINE_ID` 1) | 0634647 | 780 | 128,531 | 16,021 | 0 |
+| `emb_crossbar` | 0634647 | 1,966 | 525,400 | 63,025 | 0 |
+| `emb_egress_buffer` | 0634647 | 1,036 | 45,063 | 22,404 | 6 |
+| `emb_egress_sched` | 0634647 | 1,127 | 22,578 | 3,099 | 0 |
+| `emb_ctrl` (with `emb_err_log`) | 0634647 | 1,196 | 26,893 | 2,711 | 0 |
+| `emb_stats` | 0634647 | 1,189 | 351,126 | 49,901 | 0 |
+| `emb_request_builder` (32 slices, credit unit and multicast scheduler, from unit models) | 08fc7fd | -640 | 1,868,761 | 222,667 | 0 |
+| `emb_cioq` at 8 ports (the whole core, flat) | 5825062 | 97 | 1,160,002 | 1,060,305 | 336 |
+| `emb_cioq` at 32 ports (the whole core, from unit models) | 08fc7fd | -233 | 8,398,535 | 4,743,966 | 1,472 |
 
-The figures are for the default build, with SECDED. Every unit meets the
-clock on its own, and so does the whole core at 8 ports, whose worst path in
-each group is +96 ps (reg2reg), +1,484 ps (in2reg) and +1,541 ps (reg2out),
-with no in2out path. The reg2reg path runs from the slot phase register
-through 21 buffers and an inverter to the address select of a bank macro. The
-same path gave +28 ps on the RTL before the output flush, so runs of nearly
-the same logic differ by tens of picoseconds, and the margin may not survive
-placement (see the known issues). The engine lost 42 ps to the diagonal's
-search-start registers.
+The figures are for the default build, with SECDED, and were measured by
+`make synth` with `SYNTH_UNITS` naming the row. Every unit meets the clock on
+its own. The whole core at 8 ports meets it too, with +97 ps (reg2reg),
++1,490 ps (in2reg) and +1,556 ps (reg2out) and no in2out path. Its worst path
+now lies inside an input buffer, from the class register of a link write to
+the write mask of a link memory macro (+125 ps in the unit alone). The slot
+phase path, which was the worst at +96 ps before every unit had its own copy
+of the slot timer, no longer appears.
+
+The whole core at 32 ports misses the clock by 233 ps, in one loop of the
+request builder: from the active credit reserves of the control block
+(`cfg_o`) through the credit check to `can_take_o`, which drives 33 loads,
+through the issue step of a slice and back into the credit counters
+(`grant_i`). The 192 failing endpoints are the credit unit's `grant_i` (160,
+worst -233 ps) and `mcast_issue_i` (32, worst -158 ps), and the total
+negative slack is -31,317 ps. Every other path between units meets the
+clock, with +1,388 ps (in2reg) and +1,544 ps (reg2out). Two attempts were
+made in the credit unit's RTL: summing each class at no less than its
+reserve, which removes a subtraction from the check and took the core from
+-639 ps to -233 ps (kept), and selecting the issued count late in the credit
+update, which made it worse (-344 ps, undone). The remaining fix retimes the
+issue step or gives every slice its own copy of the credit check, and both
+move a cycle that the interface specification fixes (see the known issues).
+The request builder alone, with the unit budgets on its ports, gives -640 ps
+(in2reg, from `cfg_i`) and -125 ps (reg2reg, from `can_take_o`).
+
+The 32-port figures come from timing models. Each distinct unit is
+synthesized once at its 32-port parameters, and `syn/model.tcl` writes a
+Liberty model of its netlist (setup and hold of every input, delay of every
+output), which agrees with OpenSTA's own `write_timing_model` within 0.01 ps
+on setup and hold and is up to 44 ps more pessimistic on delays on the two
+units compared. The top level and the request builder wrapper are then
+synthesized with the units as black boxes and timed from the models. Nets
+between units are not buffered, because only the top-level logic is mapped,
+the model delays do not depend on input slew, and hold is not checked at the
+top level, so these figures are approximate.
 
 Paths fixed earlier in the RTL, with no added latency: the issue step (from
 -524 ps to +482 ps, by rewriting the issued queue's bands in the next cycle and
@@ -234,8 +270,7 @@ value once set so that synthesis keeps them apart from the reset
 synchronizer, whose reset net is left out of timing before placement (see
 `syn/README.rst`). The request builder as one unit (32 slices, the credit unit
 and the multicast scheduler) did not finish synthesis in over an hour at about
-9 GB, so its parts are reported separately at full size, and the wrapper adds
-only the registered issue outputs. The whole 32-port core was not synthesized.
+9 GB, so it is timed from models of its parts, as the whole 32-port core is.
 
 ## Layout
 
@@ -556,8 +591,8 @@ two CPUs beside the other checks.
 | The service bound proof rests on an argued step | `formal-service-bound` proves the whole bound by induction on one request slice, with the engines replaced by a free matching limited by the assumption `l_diag_issue`. The test plan derives that assumption from `a_diag_step` and `a_work_kept`, which `formal-diag-step` proves, and from the top level's wiring of the matching to the slices; the derivation is argued, not checked by a tool. The bounded check with both engines (`formal-service-engines`) stays undecided at cycle 161 of 200 after 43 minutes of smtbmc with Yices and 27 and 21 minutes of abc bmc3. The proof covers 4 ports with the reset thresholds and caps, not the 2-port case. |
 | The promotion tests do not reach the old starvation pattern | With the diagonal taken out of a copy of the model, no promotion test exceeded the new bound (`promo_diag_pattern` waited at most 11 slots at 8 ports and 55 at 32), so traffic was not shown to drive the engines into the pattern that the diagonal removes. Only `promo_classes_one_pair` comes near the bound (126 of 133 slots at 32 ports). The tests keep the bound's conditions by their set-up (every class in the egress round robin, lone cells) and do not check credit eligibility directly. |
 | CI takes longer than its limit for two CPUs | `.ci/run` took 93 minutes on two CPUs of this machine (see Continuous integration), over the 75-minute limit and the requirements' aim of half an hour, though under the 120 minutes that CI allows. What was done: the 32-port build runs only the target runs and the tests that depend on the port count, the top-level builds split their generated functions, planted faults run at the smallest size that catches them and share compiled objects through ccache, the slow proofs run outside CI and their planted faults against bounded checks, the input buffer faults stop at their first failure, the baselines of `make mutants` run beside its rows, and the harness and model skip work that the checks do not need. No test, seed or planted fault was dropped and no target run shortened. Not done: the top-level builds pass `-O2` after the flow's `-O0` and `-O1` for run-once and run-often code, so every file is compiled at `-O2` (a trial at 8 ports built 21% faster at the intended levels and ran 5% to 13% slower, and `-Os` on the 32-port model ran 23% slower). About 90% of each run is the Verilated core. |
-| The whole core at 8 ports meets the clock before placement by a thin margin | `make synth` (unit `emb_cioq_8p`) gives +96 ps on the slot phase register's fan-out to the bank macro addresses, which synthesis buffers as a chain of about 20 buffers before placement, with slews near 1 ns on the last two nets (maximum slew and capacitance are not checked). The layout flow would build a buffer tree, but the whole core is not laid out. Per-port registered copies of the phase decode would remove the path; Yosys merges plain copies of one register, so each copy would need its own toggling state. |
-| Not all of the core was synthesized | The request builder as one unit did not finish synthesis in over an hour, so its parts were synthesized at full size, and the whole 32-port core was not synthesized. |
+| The whole core at 32 ports misses the clock by 233 ps | `make synth` (unit `emb_cioq_32p`, from unit models) gives -233 ps on the request builder's loop from the credit reserves and counters through `can_take_o` and a slice's issue step into the credit counters (192 endpoints, TNS -31,317 ps), after two attempts in the credit unit's RTL. Retiming the issue step or copying the credit check per slice would move a cycle that the interface specification fixes, and the reference model with it, so it was not done. The figure is before placement, with unbuffered nets between units. |
+| The 32-port timing is approximate | The whole 32-port core (8.4 million cells) is timed from a Liberty model of each unit rather than as one netlist. Nets between units are unbuffered, the model delays ignore input slew, and hold is not checked at the top level. |
 | The whole core is not laid out | At 8 ports it is about 1.16 million cells with 336 RAM macros, and the machine used routes about 60,000 cells in 18 GB of its 24 GB, so `make pnr` lays out units on their own instead. |
 | The input buffer has no finished layout | Three runs of `make pnr` on `emb_voq_buffer` (26,831 cells and 40 RAM macros at 8 ports) did not finish. The best, the third, reached global routing with a setup WNS of -1.5 ps and a hold WNS of -338.7 ps at the fast corner on the write data pins of the cell bank macros, and was stopped in hold repair. The Layout section gives the three runs. |
 | Not every unit is laid out | `make pnr` has laid out `emb_rb_slice`, `emb_rb_credit`, `emb_mcast_sched`, `emb_ingress_port`, `emb_dequeue_seq`, `emb_ctrl`, and `emb_match_engine` before the top-band diagonal; all seven meet setup and hold with no DRC error. `emb_egress_buffer`, `emb_crossbar`, `emb_egress_sched` and the engine with the diagonal have no finished run, because a layout of 15,000 cells takes over an hour here and the egress buffer's detailed routing takes over 21 GB of the machine's 24 GB. `emb_stats` (89,507 cells) is over the 60,000 cells this machine can route. The Layout section gives each unit's state. |
