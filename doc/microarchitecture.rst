@@ -136,16 +136,22 @@ Input flush (``flush``)       Flush unit of input buffer     Ingress port, deque
                                                              multicast scheduler
 ============================= ============================== ============================== ======= ===============================
 
-These nets have no timing figure of their own. Before placement the worst
-register-to-register path of the whole core at 8 ports was the slot phase path
-at +96 ps (``make synth``, unit ``emb_cioq_8p``, commit 3a2f019, measured on
-2026-12-21), so each of them met the clock by at least that margin at 8 ports.
-At 32 ports each has four times the sinks over a larger die, and the whole
-32-port core has not been timed. If one of them fails there, a copy per unit
-can be loaded one cycle ahead from that unit's own slot timer copy, for
-example the active configuration at the same commit as ``active_q``. A copy of
-``pause_q`` cannot be kept apart that way, because every copy would sample the
-same input.
+Before placement the whole core at 8 ports meets the clock with +97 ps, and
+none of these nets is on its worst path (``make synth``, unit
+``emb_cioq_8p``, commit 5825062). At 32 ports, timed from unit models
+(``make synth``, unit ``emb_cioq_32p``, commit 08fc7fd), every path between
+units meets the clock but one loop through the credit check. It runs from
+the active credit reserves and the credit counters through ``can_take``,
+which drives every slice and the multicast scheduler, and through a slice's
+issue step back into the credit counters, and it misses by 233 ps. A copy of
+``can_take`` per slice would add a cycle between a credit's return and the
+issue that can use it, which the interface specification does not allow, so
+the loop is listed as a known issue rather than fixed here. If another of
+these nets fails after placement, a copy per unit can be loaded one cycle
+ahead from that unit's own slot timer copy, for example the active
+configuration at the same commit as ``active_q``. A copy of ``pause_q``
+cannot be kept apart that way, because every copy would sample the same
+input.
 
 Ingress port and input buffer
 -----------------------------
