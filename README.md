@@ -377,14 +377,15 @@ fails there fails the run. The rows come from three draws with `shuf`, each
 committed before its first run: `M01` to `M33` over every unit, `M85` to
 `M88` over the output flush unit, and `M89` to `M118` over the eleven files
 that had no rows or were written after the first draw (see the test plan).
-The faults of the proofs (`M70` to `M72`, `M77` to `M84`, `M119` to `M122`)
+The faults of the proofs (`M70` to `M72`, `M77` to `M84`, `M119` to `M122`,
+`M126`)
 were chosen by hand, one or more per proof, and `M123` to `M125` put the
 faults of three first-draw rows whose lines were rewritten on the lines that
 now do their jobs.
 
 A proof row runs the proof itself where it finishes in a few minutes
 (`formal-secded`, `formal-flush-hold`, `formal-diag-step`,
-`formal-class-rotation`). For the others it runs a bounded check from reset
+`formal-class-rotation`, `formal-service-bound`). For the others it runs a bounded check from reset
 of the same harness and assertions, deep enough to reach its fault:
 `formal-valid-matching-bmc` (30 cycles), `formal-emm-bmc` (30 cycles),
 `formal-conservation-bmc` (8 cycles of the input buffer, 16 of the egress
@@ -393,12 +394,12 @@ buffer, egress buffer and crossbar). A proof row counts as killed only with
 a counterexample. A failed induction step, a time limit or an unreached cover
 leaves it undecided, which fails the run.
 
-Results of `make mutants` in the CI run below, on 2026-12-21. Of the 85 rows,
-81 are in play and every one is accounted for:
+Results of `make mutants` in the CI run below, on 2026-12-22. Of the 86 rows,
+82 are in play and every one is accounted for:
 
 | Result | Rows |
 | --- | --- |
-| Killed by its test | 77 |
+| Killed by its test | 78 |
 | Proved equivalent by eqy | 2 (`M08`, which only changes when an engine assertion is checked, and `M92`, which clears a history read only by an assertion) |
 | Survived, waived as equivalent from reset | 2 (`M03` and `M31`, reasons in the table) |
 | Line gone after a rewrite, not in play | 3 (`M07`, `M24`, `M29`) |
@@ -421,6 +422,7 @@ The proof rows, with the step of the counterexample each gave:
 | `M119` | `formal-diag-step` | `a_diag_step`, step 12 |
 | `M120` | `formal-class-rotation` | `a_rotation_distance`, step 19 |
 | `M122` | `formal-valid-matching-bmc` | `a_run_state_1` of the engine pair, step 10 |
+| `M126` | `formal-service-bound` | `a_stamp`, the proof's promotion step, step 11 |
 
 Changes to the table since the draws, all to tests and never to faults:
 
