@@ -426,7 +426,7 @@ as follows:
   it, so that test was added at the end of the top-level list.
 
 The table gives the result of every row in the ``make mutants`` run of the
-CI run that the README reports. Of the 85 rows, 81 are in play. 77 are
+CI run that the README reports. Of the 86 rows, 82 are in play. 78 are
 killed, two are proved equivalent by eqy
 (``M08``, which only changes when an engine assertion is checked, and
 ``M92``), and two are waived as equivalent from reset, with their reasons in
@@ -524,6 +524,7 @@ M122 ``emb_match_engine.sv``     datapath ``formal-valid-matching-bmc`` killed
 M123 ``emb_ctrl.sv``             control  ``test-top-mutant``           killed
 M124 ``emb_stats.sv``            datapath ``test-stats-p4``             killed
 M125 ``emb_voq_mcast_window.sv`` datapath ``test-voq-cells64``          killed
+M126 ``emb_rb_slice.sv``         control  ``formal-service-bound``      killed
 ==== =========================== ======== ============================= =================
 
 Memory protection tests
