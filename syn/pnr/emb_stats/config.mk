@@ -1,8 +1,11 @@
-# Statistics at 8 ports
+# Statistics at 3 ports, a reduced size
 
 export DESIGN_NAME = emb_stats
 export DESIGN_NICKNAME = emb_stats
-export VERILOG_TOP_PARAMS = NUM_PORTS 8
+
+# At 8 ports the unit is over PNR_CELL_LIMIT. At 4 ports (45,324 cells) its
+# detailed routing would need about 12 GB, so it is laid out at 3 ports.
+export VERILOG_TOP_PARAMS = NUM_PORTS 3
 
 include $(PNR_SYN)/pnr/common.mk
 
