@@ -3,8 +3,8 @@
 export DESIGN_NAME = emb_stats
 export DESIGN_NICKNAME = emb_stats
 
-# At 8 ports the unit is over PNR_CELL_LIMIT. At 4 ports (45,324 cells) its
-# detailed routing would need about 12 GB, so it is laid out at 3 ports.
+# At 8 ports the unit is over PNR_CELL_LIMIT. At 3 ports its detailed routing
+# peaks at 10 GB, and 4 ports (45,324 cells) would need about 13 GB.
 export VERILOG_TOP_PARAMS = NUM_PORTS 3
 
 include $(PNR_SYN)/pnr/common.mk
