@@ -285,36 +285,44 @@ slow corner.
 | Unit | RTL | Setup WNS (ps) | Setup TNS (ps) | Hold WNS (ps) | Utilization | Cells | RAM macros | DRC errors | Power (mW) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `emb_rb_slice` (one slice) | 6f262d7 | 99.9 | 0 | 45.6 | 46% | 15,459 | 0 | 0 | 1.63 |
-| `emb_match_engine` (one of two) | before the diagonal | 920.5 | 0 | 35.7 | 49% | 9,908 | 0 | 0 | 2.20 |
+| `emb_match_engine` (one of two) | 0634647 | 871.6 | 0 | 37.0 | 49% | 10,127 | 0 | 0 | 2.15 |
 | `emb_rb_credit` | 72c3939 | 258.7 | 0 | 48.7 | 47% | 13,454 | 0 | 0 | 3.69 |
 | `emb_mcast_sched` | 72c3939 | 549.7 | 0 | 32.8 | 12% | 12,996 | 0 | 0 | 1.28 |
 | `emb_ingress_port` (one port) | 72c3939 | 510.0 | 0 | 37.6 | 52% | 6,523 | 0 | 0 | 62.3 |
 | `emb_dequeue_seq` | 72c3939 | 453.7 | 0 | 27.0 | 53% | 21,378 | 0 | 0 | 38.0 |
+| `emb_egress_sched` (one port) | 0634647 | 821.6 | 0 | 40.5 | 48% | 23,601 | 0 | 0 | 9.33 |
 | `emb_ctrl` (with `emb_err_log`) | 72c3939 | 911.1 | 0 | 21.1 | 13% | 12,755 | 0 | 0 | 0.98 |
+| `emb_stats` at 3 ports (reduced size) | 0634647 | 872.2 | 0 | 35.6 | 47% | 33,710 | 0 | 0 | 9.04 |
 
 The request slice was laid out on 2026-12-21 from commit 6f262d7, whose slice
-RTL is the current one but for assertions, and the egress credit unit, the
-multicast scheduler, the ingress port and the dequeue sequencer on the same
-day from commit 72c3939, whose RTL is the current one, as was the control
-block. The dies of the multicast scheduler and the control block are sized for
-their pins (4,494 and 3,588 pins, `CORE_UTILIZATION` 11 and 10), because the
-first runs, with dies sized for their cells, could not place the pins. The engine row was
-measured before the top-band diagonal was added and has to be laid out again.
-The other units have not been laid out yet. A layout of 13,000 to 21,000 cells
-took 65 to 110 minutes on the shared machine, so two or three are started at a
-time, but only beside units whose detailed routing leaves memory for theirs. Their cell counts after the flow's own synthesis at 8 ports, which `make
-pnr` checks before it goes on, are below. The flow stops at 60,000 cells
-(`PNR_CELL_LIMIT`), because this machine routes about that many in 18 GB of
-its 24 GB.
+RTL is the current one but for assertions. The egress credit unit, the
+multicast scheduler, the ingress port, the dequeue sequencer and the control
+block were laid out on 2026-12-21 from commit 72c3939, whose RTL is the
+current one for every unit but the credit unit, which later took the shorter
+credit check (equal to the old one by `eqy` at 4 ports, +728 ps against
++461 ps in `make synth`) and was not laid out again. The engine with the
+top-band diagonal, the egress scheduler and the statistics unit were laid out
+on 2026-12-21 and 2026-12-22 from commit 0634647, whose unit RTL is the
+current one. The dies of the multicast scheduler and the control block are
+sized for their pins (4,494 and 3,588 pins, `CORE_UTILIZATION` 11 and 10).
+The engine took 36 minutes and 3.6 GB, the egress scheduler 60 minutes and
+6.8 GB, and the statistics unit 78 minutes and 10.0 GB, with two router
+threads each beside other jobs.
+
+The statistics unit is laid out at 3 ports, because at 8 ports it is 89,507
+cells, over `PNR_CELL_LIMIT`. Its counters are per port (34,023 cells after
+the flow's synthesis at 3 ports, 45,324 at 4). Four ports is under the limit
+and a size the core supports, but from the 10.0 GB of the 3-port run its
+routing was estimated at about 13 GB, more than was free beside the other
+jobs of the session, so it was not run.
+
+The other units have no finished layout:
 
 | Unit | Cells after synthesis | Status |
 | --- | --- | --- |
-| `emb_voq_buffer` | 26,831 and 40 macros | not laid out after three runs, and listed with its best figures (see the known issues). The first two stopped in detailed placement, on long-wire buffers and then on clock buffers that repair and the clock tree put in the blocked 4 um channels between macros. The third spaced the macros (`MACRO_PLACE_HALO` 5 with `MACRO_BLOCKAGE_HALO` 1 and `CORE_UTILIZATION` 30, after a halo of 10 left the macro placer no tiling) and passed placement and clock tree synthesis. After global routing, repair brought setup to a WNS of -1.5 ps (three endpoints, on the free list macro's read address), and hold at the fast corner stood at -338.7 ps, down from -531.4 ps on 225 endpoints (write data pins of the cell bank macros), when the run was stopped in hold repair. It was not routed in detail, so it has no DRC count or power |
-| `emb_egress_buffer` | 44,407 and 6 macros | first run under way when this table was written. It passed placement, clock tree synthesis and global routing with no setup violation and hold repaired to +0.006 ps at the fast corner. Detailed routing needs over 21 GB with four threads: two starts were stopped by the machine running out of memory beside other jobs, and the third, which peaked at 21.2 GB, left 16,488, 2,880 and 1,950 violations after its first three iterations and was still routing |
-| `emb_crossbar` | 36,240 | not run yet. Its die is sized for its pins (about 8,900 at 8 ports, `CORE_UTILIZATION` 8) |
-| `emb_egress_sched` | 22,799 | first run reached detailed routing and was stopped to free memory for the egress buffer, so it has no figures |
-| `emb_match_engine` again after the diagonal | 9,275 | run reached detailed routing and was stopped to free memory for the egress buffer |
-| `emb_stats` | 89,507 | over the limit, not laid out |
+| `emb_voq_buffer` | 26,831 and 40 macros | a miss after three runs (see the known issues). The third spaced the macros (`MACRO_PLACE_HALO` 5 with `MACRO_BLOCKAGE_HALO` 1 and `CORE_UTILIZATION` 30) and passed placement and clock tree synthesis. After global routing, repair brought setup to a WNS of -1.5 ps (three endpoints, on the free list macro's read address), and hold at the fast corner stood at -338.7 ps on the write data pins of the cell bank macros when the run was stopped in hold repair. It was not routed in detail, so it has no DRC count or power |
+| `emb_crossbar` | 36,240 | a miss after two runs (see the known issues). Its clock tree takes nine buffer levels over the 280 um die and arrives at 490 ps at the fast corner, so all 4,346 input registers miss hold against the 130 ps minimum input delay. The first run stopped in clock tree synthesis with hold at -449 ps after the resizer reached its limit of hold buffers. The second skipped hold repair: after global routing it had no overflow, setup +1,246.7 ps with no negative slack, and hold -222.9 ps at the fast corner (-407.6 ps at the slow corner). Its detailed routing passed 24 GB with four threads in ten minutes and was stopped by the kernel, so it has no DRC count or power |
+| `emb_egress_buffer` | 44,407 and 6 macros | not laid out: beyond this machine's memory. Its one run passed placement, clock tree synthesis and global routing with no setup violation and hold repaired to +0.006 ps at the fast corner. Detailed routing needs over 21 GB with four threads: two starts were stopped by the machine running out of memory beside other jobs, and the third, which peaked at 21.2 GB, left 16,488, 2,880 and 1,950 violations after its first three iterations before the run was stopped. Fewer threads or a floorplan change would not bring it near the memory free beside other jobs, so it was not run again |
 
 The whole core at 8 ports (about 1.16 million cells and 336 RAM macros) is
 not laid out on this machine (see the known issues).
@@ -596,8 +604,10 @@ two CPUs beside the other checks.
 | The whole core at 32 ports misses the clock by 233 ps | `make synth` (unit `emb_cioq_32p`, from unit models) gives -233 ps on the request builder's loop from the credit reserves and counters through `can_take_o` and a slice's issue step into the credit counters (192 endpoints, TNS -31,317 ps), after two attempts in the credit unit's RTL. Retiming the issue step or copying the credit check per slice would move a cycle that the interface specification fixes, and the reference model with it, so it was not done. The figure is before placement, with unbuffered nets between units. |
 | The 32-port timing is approximate | The whole 32-port core (8.4 million cells) is timed from a Liberty model of each unit rather than as one netlist. Nets between units are unbuffered, the model delays ignore input slew, and hold is not checked at the top level. |
 | The whole core is not laid out | At 8 ports it is about 1.16 million cells with 336 RAM macros, and the machine used routes about 60,000 cells in 18 GB of its 24 GB, so `make pnr` lays out units on their own instead. |
+| The crossbar and the egress buffer cannot be routed on this machine | The crossbar's detailed routing passed 24 GB with four threads for 36,240 cells, because of its 8,900 pins and large die, and the egress buffer's needs over 21 GB, so the cell count alone (`PNR_CELL_LIMIT`) does not say what fits. |
 | The input buffer has no finished layout | Three runs of `make pnr` on `emb_voq_buffer` (26,831 cells and 40 RAM macros at 8 ports) did not finish. The best, the third, reached global routing with a setup WNS of -1.5 ps and a hold WNS of -338.7 ps at the fast corner on the write data pins of the cell bank macros, and was stopped in hold repair. The Layout section gives the three runs. |
-| Not every unit is laid out | `make pnr` has laid out `emb_rb_slice`, `emb_rb_credit`, `emb_mcast_sched`, `emb_ingress_port`, `emb_dequeue_seq`, `emb_ctrl`, and `emb_match_engine` before the top-band diagonal; all seven meet setup and hold with no DRC error. `emb_egress_buffer`, `emb_crossbar`, `emb_egress_sched` and the engine with the diagonal have no finished run, because a layout of 15,000 cells takes over an hour here and the egress buffer's detailed routing takes over 21 GB of the machine's 24 GB. `emb_stats` (89,507 cells) is over the 60,000 cells this machine can route. The Layout section gives each unit's state. |
+| The crossbar misses hold at its inputs | Its own clock tree arrives at 490 ps at the fast corner, while `syn/constraints.sdc` gives every unit's inputs a minimum delay of 130 ps, which stands for a neighbouring unit's clock tree and clock-to-output. All 4,346 input registers miss hold, by 222.9 ps at the fast corner after global routing, and the resizer reaches its limit of hold buffers long before it repairs them. A fix needs the units' clock latencies in their input constraints or a shallower tree; the constraint applies to every unit and was not changed. |
+| Not every unit is laid out | `make pnr` has laid out, with setup and hold met and no DRC error, `emb_rb_slice`, `emb_match_engine`, `emb_rb_credit`, `emb_mcast_sched`, `emb_ingress_port`, `emb_dequeue_seq`, `emb_egress_sched`, `emb_ctrl` and `emb_stats` at 3 ports. `emb_voq_buffer` and `emb_crossbar` miss after three and two runs, and `emb_egress_buffer` needs over 21 GB to route; the Layout section gives each unit's best figures. `emb_stats` was not laid out at 4 ports, the largest size under `PNR_CELL_LIMIT`, because its routing was estimated at about 13 GB beside other jobs. |
 | No test looks at a cell with a bad CRC while it is allocated | Such a cell is allocated before its CRC result and released one cycle later, so it counts in `occ` and the free cells for one cycle. The reference model allocates and releases it as the interface specification states, and the model self-test checks both, but no top-level test checks its effect on `ingress_xoff_o`, its release in the first cycle of a flush, or a free-list error found at its allocation against the core. |
 | The buffer proofs do not release a cell right after its allocation | The input buffer harness releases a cell only when none was allocated in the cycle before, which is the framing-error release. A cell that fails its CRC is released one cycle after its allocation, as the interface specification states, so `formal-conservation` and `formal-order` never take that path. Only the top-level tests run it (`header_errors` and the statistics tests, which send cells with a bad CRC), with the input buffer's conservation assertion on. |
 | The reset synchronizer has no assertion | An assertion on its stages fired at time 0 on the random initial state before any reset, so it was removed. Its behaviour is checked at the ports by `reset_under_load`, `power_up_reset` and every reset test. |
