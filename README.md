@@ -141,8 +141,10 @@ classes drawn uniformly from all four. The figures are also written to
 
 The target traffic is unicast, as the requirements define it. Multicast
 traffic is run by the `mcast_*` and `random_mcast_*` tests. These figures were
-measured again on 2026-12-21 on the RTL with the top-band diagonal, by the
-target runs of the 32-port build, and did not change.
+measured again on 2026-12-22 by the target runs of the 32-port build in the
+CI runs of commit c882483, which has every unit on its own copy of the slot
+timer, and of commit 6019246, which also has the shorter credit check, and
+did not change.
 
 ## Formal proofs
 
