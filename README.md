@@ -468,21 +468,22 @@ Changes to the table since the draws, all to tests and never to faults:
 
 `.ci/run` installs what it needs, then runs `make lint elab test` as one
 parallel make, the four fast proofs and `make mutants`. Measured on
-2026-12-21 on a fresh clone of commit 940f982 with an empty HOME, pinned to
-two CPUs (`taskset -c 4,5`, so `nproc` gives two jobs), while a layout ran on
-other CPUs of the machine:
+2026-12-22 on a fresh clone of commit 6019246 with an empty HOME, pinned to
+two CPUs (`taskset -c 6,7`, so `nproc` gives two jobs), while a layout and a
+synthesis ran on other CPUs of the machine:
 
 | Step | Time |
 | --- | --- |
-| Lint, elab and test | 3,492 s |
-| Fast proofs | 81 s |
-| Planted faults (every row, proofs included) | 2,003 s |
-| Total | 5,576 s (93 minutes) |
+| Lint, elab and test | 1,866 s |
+| Fast proofs | 51 s |
+| Planted faults (every row, proofs included) | 1,526 s |
+| Total | 3,443 s (57 minutes) |
 
-This is under the 120 minutes that CI allows but over the 75-minute limit for
-two CPUs (see the known issues). The run before, without the changes below,
-took 7,596 s on the same machine (4,998 s for lint, elab and test and 2,510 s
-for the planted faults), and the machine's speed varies from day to day.
+This is under the 75-minute limit for two CPUs. A run of commit c882483
+earlier the same day, before the shorter credit check, took 3,046 s (1,718 s,
+43 s and 1,285 s). The runs of 2026-12-21, which took 5,576 s and 7,596 s,
+shared the machine with layouts whose detailed routing held most of its
+memory, and the machine's speed varies from day to day.
 
 The top-level builds split Verilator's generated functions at 3,000
 statements (`--output-split-cfuncs`), because GCC spends far longer on its
@@ -602,7 +603,6 @@ two CPUs beside the other checks.
 | The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
 | The service bound proof rests on an argued step | `formal-service-bound` proves the whole bound by induction on one request slice, with the engines replaced by a free matching limited by the assumption `l_diag_issue`. The test plan derives that assumption from `a_diag_step` and `a_work_kept`, which `formal-diag-step` proves, and from the top level's wiring of the matching to the slices; the derivation is argued, not checked by a tool. The bounded check with both engines (`formal-service-engines`) stays undecided at cycle 161 of 200 after 43 minutes of smtbmc with Yices and 27 and 21 minutes of abc bmc3. The proof covers 4 ports with the reset thresholds and caps, not the 2-port case. |
 | The promotion tests do not reach the old starvation pattern | With the diagonal taken out of a copy of the model, no promotion test exceeded the new bound (`promo_diag_pattern` waited at most 11 slots at 8 ports and 55 at 32), so traffic was not shown to drive the engines into the pattern that the diagonal removes. Only `promo_classes_one_pair` comes near the bound (126 of 133 slots at 32 ports). The tests keep the bound's conditions by their set-up (every class in the egress round robin, lone cells) and do not check credit eligibility directly. |
-| CI takes longer than its limit for two CPUs | `.ci/run` took 93 minutes on two CPUs of this machine (see Continuous integration), over the 75-minute limit and the requirements' aim of half an hour, though under the 120 minutes that CI allows. What was done: the 32-port build runs only the target runs and the tests that depend on the port count, the top-level builds split their generated functions, planted faults run at the smallest size that catches them and share compiled objects through ccache, the slow proofs run outside CI and their planted faults against bounded checks, the input buffer faults stop at their first failure, the baselines of `make mutants` run beside its rows, and the harness and model skip work that the checks do not need. No test, seed or planted fault was dropped and no target run shortened. Not done: the top-level builds pass `-O2` after the flow's `-O0` and `-O1` for run-once and run-often code, so every file is compiled at `-O2` (a trial at 8 ports built 21% faster at the intended levels and ran 5% to 13% slower, and `-Os` on the 32-port model ran 23% slower). About 90% of each run is the Verilated core. |
 | The whole core at 32 ports misses the clock by 233 ps | `make synth` (unit `emb_cioq_32p`, from unit models) gives -233 ps on the request builder's loop from the credit reserves and counters through `can_take_o` and a slice's issue step into the credit counters (192 endpoints, TNS -31,317 ps), after two attempts in the credit unit's RTL. Retiming the issue step or copying the credit check per slice would move a cycle that the interface specification fixes, and the reference model with it, so it was not done. The figure is before placement, with unbuffered nets between units. |
 | The 32-port timing is approximate | The whole 32-port core (8.4 million cells) is timed from a Liberty model of each unit rather than as one netlist. Nets between units are unbuffered, the model delays ignore input slew, and hold is not checked at the top level. |
 | The whole core is not laid out | At 8 ports it is about 1.16 million cells with 336 RAM macros, and the machine used routes about 60,000 cells in 18 GB of its 24 GB, so `make pnr` lays out units on their own instead. |
