@@ -24,7 +24,8 @@ figure() {
 }
 
 {
-  printf '%-18s %9s %11s %9s %6s %8s %7s %5s %10s\n' unit "setup ps" "setup tns" "hold ps" "util %" cells macros drc "power W"
+  printf '%-18s %9s %11s %9s %9s %9s %6s %8s %7s %5s %10s\n' unit "setup ps" "setup tns" "hold ps" \
+    "setup ff" "hold ss" "util %" cells macros drc "power W"
   for unit in "$@"; do
     reports=$pnr_dir/$unit/reports/asap7/$unit/base
     logs=$pnr_dir/$unit/logs/asap7/$unit/base
@@ -56,6 +57,10 @@ figure() {
     setup=$(figure "$unit" "setup WNS" "$(awk '$1 == "setup_wns" && $2 == "WC" {print $3}' "$corners")") || row_ok=0
     tns=$(figure "$unit" "setup TNS" "$(awk '$1 == "setup_tns" && $2 == "WC" {print $3}' "$corners")") || row_ok=0
     hold=$(figure "$unit" "hold WNS" "$(awk '$1 == "hold_wns" && $2 == "BC" {print $3}' "$corners")") || row_ok=0
+    setup_fast=$(figure "$unit" "fast corner setup WNS" \
+      "$(awk '$1 == "setup_wns" && $2 == "BC" {print $3}' "$corners")") || row_ok=0
+    hold_slow=$(figure "$unit" "slow corner hold WNS" \
+      "$(awk '$1 == "hold_wns" && $2 == "WC" {print $3}' "$corners")") || row_ok=0
     util=$(figure "$unit" "utilization" \
       "$(sed -nE 's/^Design area .* ([0-9.]+)% utilization\.$/\1/p' "$report_log" | tail -1)") || row_ok=0
     cells=$(figure "$unit" "cell count" "$(awk '/^Cell type report/ {n = 0; seen = 1}
@@ -71,9 +76,10 @@ figure() {
       problems=$((problems + 1))
       continue
     fi
-    printf '%-18s %9.1f %11.1f %9.1f %6.1f %8s %7s %5s %10.3e\n' "$unit" "$setup" "$tns" "$hold" "$util" \
-      "$cells" "$macros" "$violations" "$power"
-    if awk -v s="$setup" -v h="$hold" 'BEGIN {exit !(s < 0 || h < 0)}' || [ "$violations" -ne 0 ]; then
+    printf '%-18s %9.1f %11.1f %9.1f %9.1f %9.1f %6.1f %8s %7s %5s %10.3e\n' "$unit" "$setup" "$tns" "$hold" \
+      "$setup_fast" "$hold_slow" "$util" "$cells" "$macros" "$violations" "$power"
+    if awk -v s="$setup" -v h="$hold" -v sf="$setup_fast" -v hs="$hold_slow" \
+      'BEGIN {exit !(s < 0 || h < 0 || sf < 0 || hs < 0)}' || [ "$violations" -ne 0 ]; then
       problems=$((problems + 1))
     fi
   done
