@@ -44,7 +44,7 @@ $(GLS_NETLIST): $(GLS_LIB_DONE) $(RTL_SRC) $(RTL_F) syn/synth.tcl
 	@mkdir -p $(@D)
 	@rm -f $@
 	@echo "gls: synthesizing emb_cioq, $(GLS_BUILD) build at $(GLS_PORTS) ports"
-	grep -v '^-' rtl/emb_cioq.f > $(@D)/files.f
+	$(call synth_file_list,$(CURDIR)) > $(@D)/files.f
 	SYNTH_KEEP_NETS="$(GLS_KEEP_NETS)" TMPDIR=/tmp /usr/bin/time -v -o $(@D)/time.txt \
 	  yosys -q -l $(@D)/yosys.log -c syn/synth.tcl -- emb_cioq $(@D)/files.f $(@D) $(SYNTH_CLOCK_PS) \
 	  $(GLS_PARAMS) $(SYNTH_LIBS)

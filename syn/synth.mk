@@ -38,6 +38,10 @@ SYNTH_MODELS_emb_cioq_32p := emb_ingress_port emb_voq_buffer emb_dequeue_seq emb
                              emb_crossbar emb_egress_buffer emb_egress_sched emb_ctrl emb_stats
 
 SYNTH_RTL := $(wildcard $(SYNTH_SRC)/rtl/*.sv $(SYNTH_SRC)/rtl/*.f $(SYNTH_SRC)/rtl/lib/*)
+
+# Core file list of the tree in $(1) without its tool options, as synthesis
+# reads it from that tree. make gls uses it too.
+synth_file_list = grep -v '^-' $(1)/rtl/emb_cioq.f
 SYNTH_SCRIPTS := syn/synth.tcl syn/sta.tcl syn/constraints.sdc syn/synth.mk
 
 .PHONY: synth synth-ramcheck
@@ -82,9 +86,7 @@ $(SYNTH_DIR)/%/summary.txt: $(SYNTH_LIB_DIR)/.done $(SYNTH_RTL) $(SYNTH_SCRIPTS)
 	  echo "missing|-|-|-" > $@; exit 0; \
 	fi; \
 	echo "synth: $* (top $$top $(SYNTH_PARAMS_$*))"; \
-	grep -v '^-' $(SYNTH_SRC)/rtl/emb_cioq.f | while read -r file; do \
-	  if [ -f $(SYNTH_SRC)/$$file ] || [ "$${file#+}" != "$$file" ]; then echo "$$file"; fi; \
-	done > $(@D)/files.f; \
+	$(call synth_file_list,$(SYNTH_SRC)) > $(@D)/files.f; \
 	export SYNTH_MODELS="$(call synth_models,$*)"; \
 	if ! (cd $(SYNTH_SRC) && TMPDIR=/tmp yosys -q -l $(@D)/yosys.log -c $(CURDIR)/syn/synth.tcl -- \
 	    $$top $(@D)/files.f $(@D) $(SYNTH_CLOCK_PS) $(SYNTH_PARAMS_$*) $(SYNTH_LIBS)); then \
