@@ -29,7 +29,6 @@ foreach arg [lrange $argv 4 end] {
     lappend libs $arg
   }
 }
-set macro_libs [lsearch -all -inline $libs *fake*]
 set cell_libs [lsearch -all -inline -not $libs *fake*]
 set seq_lib [lsearch -inline $cell_libs *SEQ*]
 set buffer_cell BUFx2_ASAP7_75t_R
