@@ -73,9 +73,7 @@ proc port_slack {port property} {
   return $slack
 }
 
-# Record the arrival and slew of each output at each load. An output whose net
-# stays inside the unit's own cone is swept alone, and the others together,
-# since their loads change no other path.
+# Record the arrival and slew of each output at the present loads
 proc record_outputs {ports arrival_name slew_name} {
   upvar #0 $arrival_name arrival $slew_name slew
   foreach port $ports {
@@ -89,6 +87,8 @@ proc record_outputs {ports arrival_name slew_name} {
   }
 }
 
+# Sweep each output whose net also drives logic inside the unit alone, and the
+# others together, since their loads change no other path
 proc sweep_outputs {arrival_name slew_name} {
   set_load $::nominal_load [get_ports $::outputs]
   if {[llength $::plain_outputs] > 0} {
