@@ -23,13 +23,25 @@ pnr: $(PNR_UNITS:%=$(PNR_DIR)/%/done)
 # done file, so the results step reports it.
 $(PNR_DIR)/%/done: syn/pnr/%/config.mk syn/pnr/common.mk syn/pnr/corners.tcl syn/constraints.sdc
 	@mkdir -p $(@D)
-	@rm -f $@ $(@D)/too_large
+	@rm -f $@ $(@D)/too_large $(@D)/run.txt
+
+# Record the RTL commit, marked when rtl/ has local changes, and the port count
+	@commit=$$(git -C $(PNR_SRC) rev-parse --short=7 HEAD 2>/dev/null || echo unknown); \
+	if [ -n "$$(git -C $(PNR_SRC) status --porcelain -- rtl 2>/dev/null)" ]; then \
+	  commit="$$commit+local"; \
+	fi; \
+	ports=$$(sed -nE 's/^export VERILOG_TOP_PARAMS *=.*NUM_PORTS +([0-9]+).*/\1/p' syn/pnr/$*/config.mk); \
+	echo "$$commit|$${ports:--}" > $(@D)/run.txt
+
 	@echo "pnr: $* synthesis from $(PNR_SRC), log in $(@D)/flow.log"
 	@if ! $(PNR_FLOW) synth > $(@D)/flow.log 2>&1; then \
 	  echo "pnr: $* synthesis failed"; exit 0; \
 	fi; \
 	cells=$$(awk '/ cells$$/ {print $$1; exit}' $(@D)/reports/asap7/$*/base/synth_stat.txt); \
-	if [ -z "$$cells" ] || [ "$$cells" -gt $(PNR_CELL_LIMIT) ]; then \
+	if [ -z "$$cells" ]; then \
+	  echo "pnr: $* has no cell count after synthesis, not laid out"; exit 0; \
+	fi; \
+	if [ "$$cells" -gt $(PNR_CELL_LIMIT) ]; then \
 	  echo "$$cells" > $(@D)/too_large; \
 	  echo "pnr: $* has $$cells cells, over $(PNR_CELL_LIMIT), not laid out"; exit 0; \
 	fi; \

@@ -2,13 +2,16 @@
 # Layout results table
 #
 # Usage: syn/pnr/results.sh PNR_DIR UNIT...
-# Prints one row per unit from the flow's reports after routing and fails when
-# a report is missing, a figure cannot be read or a unit misses timing or has
-# routing violations.
+# The units named are those of this run, and only they can fail it. The table
+# also keeps the rows of units laid out in earlier runs.
 
 set -u
 pnr_dir=$1
 shift
+config_dir=$(dirname "$0")
+
+# Core size the units are laid out for. A unit built for fewer ports is marked.
+layout_ports=8
 
 problems=0
 table=$pnr_dir/results.txt
@@ -23,9 +26,27 @@ figure() {
   printf '%s' "$value"
 }
 
-{
-  printf '%-18s %9s %11s %9s %6s %8s %7s %5s %10s\n' unit "setup ps" "setup tns" "hold ps" "util %" cells macros drc "power W"
-  for unit in "$@"; do
+# Print the port count, marked when reduced, and the RTL commit of a unit's run
+run_columns() {
+  local unit=$1 commit=- ports=
+  if [ -f "$pnr_dir/$unit/run.txt" ]; then
+    IFS='|' read -r commit ports < "$pnr_dir/$unit/run.txt"
+  else
+    ports=$(sed -nE 's/^export VERILOG_TOP_PARAMS *=.*NUM_PORTS +([0-9]+).*/\1/p' "$config_dir/$unit/config.mk")
+  fi
+  ports=${ports:--}
+  if [[ $ports =~ ^[0-9]+$ ]] && [ "$ports" -lt "$layout_ports" ]; then
+    ports="$ports reduced"
+  fi
+  printf '%-18s %-10s %-13s' "$unit" "$ports" "$commit"
+}
+
+# Write one row per unit to the unit's folder and count the units of this run
+# that fail
+for unit in "$@"; do
+  mkdir -p "$pnr_dir/$unit"
+  (
+    run_columns "$unit"
     reports=$pnr_dir/$unit/reports/asap7/$unit/base
     logs=$pnr_dir/$unit/logs/asap7/$unit/base
     corners=$reports/6_corners.rpt
@@ -33,9 +54,8 @@ figure() {
     drc=$reports/5_route_drc.rpt
     report_log=$logs/6_report.log
     if [ -f "$pnr_dir/$unit/too_large" ]; then
-      printf '%-18s %9s\n' "$unit" "not laid out, $(cat "$pnr_dir/$unit/too_large") cells"
-      problems=$((problems + 1))
-      continue
+      printf ' not laid out, %s cells\n' "$(cat "$pnr_dir/$unit/too_large")"
+      exit 1
     fi
     missing=0
     for file in "$corners" "$finish" "$drc" "$report_log"; do
@@ -45,9 +65,8 @@ figure() {
       fi
     done
     if [ "$missing" -ne 0 ]; then
-      printf '%-18s %9s\n' "$unit" "not run"
-      problems=$((problems + 1))
-      continue
+      printf ' not run\n'
+      exit 1
     fi
 
     # Slack per corner, utilization, cells without fill and tap cells, router
@@ -67,21 +86,40 @@ figure() {
       "$(awk '/report_power/ {power = 1} power && /^Corner: WC/ {wc = 1}
         wc && $1 == "Total" {print $5; exit}' "$finish")") || row_ok=0
     if [ "$row_ok" -eq 0 ]; then
-      printf '%-18s %9s\n' "$unit" "unreadable"
-      problems=$((problems + 1))
-      continue
+      printf ' unreadable\n'
+      exit 1
     fi
-    printf '%-18s %9.1f %11.1f %9.1f %6.1f %8s %7s %5s %10.3e\n' "$unit" "$setup" "$tns" "$hold" "$util" \
+    printf ' %9.1f %11.1f %9.1f %6.1f %8s %7s %5s %10.3e\n' "$setup" "$tns" "$hold" "$util" \
       "$cells" "$macros" "$violations" "$power"
     if awk -v s="$setup" -v h="$hold" 'BEGIN {exit !(s < 0 || h < 0)}' || [ "$violations" -ne 0 ]; then
-      problems=$((problems + 1))
+      exit 1
+    fi
+  ) > "$pnr_dir/$unit/row.txt" || problems=$((problems + 1))
+done
+
+# Give the units of this run first, then those of earlier runs by name
+{
+  printf '%-18s %-10s %-13s %9s %11s %9s %6s %8s %7s %5s %10s\n' unit ports rtl "setup ps" "setup tns" \
+    "hold ps" "util %" cells macros drc "power W"
+  for unit in "$@"; do
+    cat "$pnr_dir/$unit/row.txt"
+  done
+  earlier=()
+  for row in "$pnr_dir"/*/row.txt; do
+    unit=$(basename "$(dirname "$row")")
+    if [ -f "$row" ] && [[ " $* " != *" $unit "* ]]; then
+      cat "$row"
+      earlier+=("$unit")
     fi
   done
+  if [ "${#earlier[@]}" -gt 0 ]; then
+    echo "Rows from earlier runs: ${earlier[*]}"
+  fi
 } > "$table"
 cat "$table"
 
 if [ "$problems" -ne 0 ]; then
-  echo "pnr: FAILED, $problems units not laid out, unreadable, missing timing or with DRC errors (table in $table)"
+  echo "pnr: FAILED, $problems of $# units not laid out, unreadable, missing timing or with DRC errors (table in $table)"
   exit 1
 fi
-echo "pnr: every unit meets timing after routing with no DRC errors (table in $table)"
+echo "pnr: $# units meet timing after routing with no DRC errors (table in $table)"
