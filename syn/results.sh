@@ -4,8 +4,9 @@
 # Usage: syn/results.sh BUILD_DIR UNIT...
 # Prints one row per unit from its summary, cell statistics and run record
 # (worst path with its logic depth, run time and RTL commit) and fails when a
-# unit is missing, did not synthesize or has negative setup slack. A build from
-# timing models counts the cells of its units and lists its path groups.
+# unit is missing, did not synthesize, cannot be read or has negative setup
+# slack. A build from timing models counts the cells of its units and lists its
+# path groups.
 
 set -u
 build_dir=$1
@@ -42,9 +43,16 @@ table=$build_dir/results.txt
       problems=$((problems + 1))
       continue
     fi
-    cells=$(stat_cells "$stat")
-    area=$(awk '/Chip area for (top )?module/ {print $NF}' "$stat" | tail -1)
-    macros=$(stat_macros "$stat")
+    cells=$(stat_cells "$stat" 2>/dev/null)
+    area=$(awk '/Chip area for (top )?module/ {print $NF}' "$stat" 2>/dev/null | tail -1)
+    macros=$(stat_macros "$stat" 2>/dev/null)
+
+    # A unit with no timed path or no cell statistics has no result
+    if [[ ! $slack =~ ^-?[0-9]+$ ]] || [[ ! $cells =~ ^[0-9]+$ ]] || [[ ! $area =~ ^[0-9.]+$ ]]; then
+      printf '%-20s %9s\n' "$unit" "unreadable"
+      problems=$((problems + 1))
+      continue
+    fi
 
     # Count the cells and macros of units read as timing models
     while read -r count model; do
@@ -77,7 +85,7 @@ table=$build_dir/results.txt
 cat "$table"
 
 if [ "$problems" -ne 0 ]; then
-  echo "synth: FAILED, $problems units missing, not synthesized or with negative slack (table in $table)"
+  echo "synth: FAILED, $problems units missing, not synthesized, unreadable or with negative slack (table in $table)"
   exit 1
 fi
 echo "synth: every unit meets timing (table in $table)"
