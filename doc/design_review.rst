@@ -6,14 +6,14 @@ in it. They worked concrete cases through it and reported only faults they
 could show, and rows 1 to 12 come from that review. Later rows come from
 these sources:
 
-* R1 to R5, a second reading of the plan;
-* L1, the first latency measurement, which changed the engines;
+* R1 to R5, a second reading of the plan
+* L1, the first latency measurement, which changed the engines
 * R6 to R11, the review of the multicast, age promotion, deficit round robin
-  and statistics rules before they were built;
-* R12 to R16, the review of the memory protection and flush rules;
-* R17 to R19, the output flush;
-* P1, the scheduler proofs;
-* D1 to D3, the review of the top-band diagonal, which is the fix of P1.
+  and statistics rules before they were built
+* R12 to R16, the review of the memory protection and flush rules
+* R17 to R19, the output flush
+* P1, the scheduler proofs
+* D1 to D3, the review of the top-band diagonal, which is the fix of P1
 
 The table gives each failing case, its severity, the fix in the design or the
 reason for none, and the test or run that covers it. Top-level tests are
