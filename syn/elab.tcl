@@ -16,13 +16,13 @@ proc count_selected {args} {
   return $count
 }
 
-if {$argc < 2 || $argc > 3} {
-  puts stderr "usage: yosys -c syn/elab.tcl -- NUM_PORTS FILELIST \[TOP\]"
+if {$argc != 2} {
+  puts stderr "usage: yosys -c syn/elab.tcl -- NUM_PORTS FILELIST"
   exit 2
 }
 set num_ports [lindex $argv 0]
 set file_list [lindex $argv 1]
-set top [expr {$argc == 3 ? [lindex $argv 2] : "emb_cioq"}]
+set top emb_cioq
 if {![string is integer -strict $num_ports]} {
   puts stderr "elab: NUM_PORTS must be a number, got $num_ports"
   exit 2
@@ -58,16 +58,19 @@ yosys hierarchy -check -top $top
 yosys proc -noopt
 
 # Make sure the file list and the requested port count agree
-if {[count_selected w:s_axis_tvalid_i] == 1} {
-  set port_wire [yosys tee -q -s result.string dump w:s_axis_tvalid_i]
-  if {![regexp {wire width (\d+)} $port_wire -> port_width]} {
-    set port_width 1
-  }
-  if {$port_width != $num_ports} {
-    puts stderr "elab: FAILED, $file_list builds $port_width ports, not $num_ports"
-    exit 1
-  }
+if {[count_selected $top/w:s_axis_tvalid_i] != 1} {
+  puts stderr "elab: FAILED, $top has no s_axis_tvalid_i to check the port count on"
+  exit 1
 }
+set port_wire [yosys tee -q -s result.string dump $top/w:s_axis_tvalid_i]
+if {![regexp {wire width (\d+)} $port_wire -> port_width]} {
+  set port_width 1
+}
+if {$port_width != $num_ports} {
+  puts stderr "elab: FAILED, $file_list builds $port_width ports, not $num_ports"
+  exit 1
+}
+progress "$file_list builds $port_width ports"
 
 # Reject undriven variables, which the frontend ties to x through a buffer
 progress "checking for undriven variables"
