@@ -226,8 +226,9 @@ the window has room. A last pop at the end of ``y+1`` shifts the window from
 ``y+2``. When the queue holds a fourth cell, entry 2 is refilled by a link
 read of the other bank at ``y+1`` (that bank's port is free, because a
 multicast input has no unicast pop in the same slot) and a fanout RAM read at
-``y+3``, and is valid again from ``y+5``. The fanout RAM is written at
-allocation in even cycles and read only in odd cycles.
+``y+3``, and is valid again from ``y+5``. The fanout RAM is written in the
+cycle after allocation. It is read with a cell's last row, in an even cycle,
+and for a refill only in odd cycles, so the two reads never meet.
 
 Dequeue sequencer
 -----------------

@@ -42,7 +42,7 @@ module emb_egress_flush
   assign queue_report_o = report_late_q;
 
   // Start the flush in the cycle the uncorrectable word is reported (E) and
-  // reset the output at the end of E+19. Reports inside the flush start none.
+  // reset the output at the end of E+19. Reports in E+1 to E+20 start none.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_start_q <= 1'b0;

@@ -209,8 +209,8 @@ module emb_ingress_port
     end
   end
 
-  // Request allocation before the CRC result is known, except from D to D+8.
-  // A cell that fails its CRC is released in the next cycle, so that the CRC
+  // Request allocation without waiting for the CRC compare, except from D to
+  // D+8. A cell that fails its CRC is released in the next cycle, so that the
   // compare drives only flops and stays off the free list paths.
   assign alloc_req_o = header_stage_q && !header_dest_bad_q && !flush_window;
   assign alloc_mcast_o = header_mcast_q;

@@ -597,7 +597,7 @@ module emb_voq_buffer
       );
     end
   end else begin : g_no_mcast
-    // Multicast inputs are never driven in a build without multicast
+    // Multicast inputs stay low in a build without multicast
     logic unused_mcast;
 
     assign unused_mcast = ^{alloc_mcast_i, alloc_dest_i, release_mcast_i, row_mcast_i,
