@@ -495,8 +495,9 @@ Cycle                   Action
                         to their end (``E+6`` at the latest) and free their
                         cells as usual.
 ``E+19``                ``flush_count`` carries the queue counts plus the
-                        dropped counts. The credit unit resets ``used``
-                        and the bank totals of the output at the end of the
+                        dropped counts. The credit unit resets the class
+                        counts (``used_q``) and the bank totals
+                        (``total_q``) of the output at the end of the
                         cycle.
 end of ``E+19``         Class queues, fill counters, both free lists
                         (through the FIFO's clear), their read positions
