@@ -226,8 +226,9 @@ the window has room. A last pop at the end of ``y+1`` shifts the window from
 ``y+2``. When the queue holds a fourth cell, entry 2 is refilled by a link
 read of the other bank at ``y+1`` (that bank's port is free, because a
 multicast input has no unicast pop in the same slot) and a fanout RAM read at
-``y+3``, and is valid again from ``y+5``. The fanout RAM is written at
-allocation in even cycles and read only in odd cycles.
+``y+3``, and is valid again from ``y+5``. The fanout RAM is written in the
+cycle after allocation. It is read with a cell's last row, in an even cycle,
+and for a refill only in odd cycles, so the two reads never meet.
 
 Dequeue sequencer
 -----------------
@@ -494,8 +495,9 @@ Cycle                   Action
                         to their end (``E+6`` at the latest) and free their
                         cells as usual.
 ``E+19``                ``flush_count`` carries the queue counts plus the
-                        dropped counts. The credit unit resets ``used``
-                        and the bank totals of the output at the end of the
+                        dropped counts. The credit unit resets the class
+                        counts (``used_q``) and the bank totals
+                        (``total_q``) of the output at the end of the
                         cycle.
 end of ``E+19``         Class queues, fill counters, both free lists
                         (through the FIFO's clear), their read positions
