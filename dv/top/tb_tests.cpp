@@ -20,11 +20,6 @@ namespace tb {
 
 namespace {
 
-// Registers beside the harness's map
-constexpr uint16_t kAgeLimit = 0x128;
-constexpr uint16_t kEgressMode = 0x12C;
-constexpr uint16_t kQuantum = 0x130;
-
 constexpr int kZeroLoadRequirement = 56;
 constexpr double kThroughputRequirement = 0.99;
 constexpr double kLatencyRatioRequirement = 1.5;
@@ -67,6 +62,14 @@ void finish(Env& env, uint64_t bound = 40000) {
   say("drained: %zu cells delivered", env.deliveries.size());
   env.check_drop_counters();
   say("drop counters agree");
+}
+
+// Check that a run without planted errors flushed nothing. The harness passes every flush that
+// the core starts on to the model, so lockstep alone would not catch one.
+void check_no_flush(Env& env) {
+  env.check(env.flushes.empty() && env.output_flushes.empty() && env.lost_cells == 0,
+            "a flush started or a cell was lost in a run without planted errors");
+  say("no flush, no cell lost");
 }
 
 // Assert reset for the given cycles, then read one register while watching the first cycle
@@ -443,14 +446,29 @@ void test_apb_registers(Env& env) {
   uint32_t build = static_cast<uint32_t>(env.num_ports) | (static_cast<uint32_t>(env.options.mcast_en) << 8) |
                    (static_cast<uint32_t>(env.options.stats_en) << 9) | (static_cast<uint32_t>(env.options.ecc_en) << 10) |
                    (256u << 16);
-  const RegisterReset resets[] = {
-      {reg::kId, emb::kIdValue}, {reg::kBuild, build},      {reg::kCtrl, 0},          {0x100, 2},
-      {0x104, 1},               {0x108, 2},                {0x10C, 4},               {0x110, 8},
-      {reg::kCaps, 0x0804},     {reg::kAdmitShift, 0x3333}, {reg::kCreditReserve, 0x08080808},
-      {reg::kXoffLevel, 512},   {reg::kXonLevel, 384},     {kAgeLimit, 64},          {kEgressMode, 0xF},
-      {kQuantum, 0x01010101},   {reg::kIrqStatus, 0},           {reg::kIrqEnable, 0x30},       {reg::kFlushPorts, 0},
-      {reg::kErrLog, 0},             {reg::kErrAddr, 0},             {reg::kErrSyndrome, 0},
-      {reg::kFlushOutputs, 0}};
+  const RegisterReset resets[] = {{reg::kId, emb::kIdValue},
+                                  {reg::kBuild, build},
+                                  {reg::kCtrl, 0},
+                                  {reg::kThreshCount, 2},
+                                  {reg::kThresh0, 1},
+                                  {reg::kThresh0 + 4, 2},
+                                  {reg::kThresh0 + 8, 4},
+                                  {reg::kThresh0 + 12, 8},
+                                  {reg::kCaps, 0x0804},
+                                  {reg::kAdmitShift, 0x3333},
+                                  {reg::kCreditReserve, 0x08080808},
+                                  {reg::kXoffLevel, 512},
+                                  {reg::kXonLevel, 384},
+                                  {reg::kAgeLimit, 64},
+                                  {reg::kEgressMode, 0xF},
+                                  {reg::kQuantum, 0x01010101},
+                                  {reg::kIrqStatus, 0},
+                                  {reg::kIrqEnable, 0x30},
+                                  {reg::kFlushPorts, 0},
+                                  {reg::kErrLog, 0},
+                                  {reg::kErrAddr, 0},
+                                  {reg::kErrSyndrome, 0},
+                                  {reg::kFlushOutputs, 0}};
   for (const auto& entry : resets) {
     bool error = true;
     uint32_t value = env.apb_read(entry.addr, &error);
@@ -471,10 +489,15 @@ void test_apb_registers(Env& env) {
   }
 
   // Fields beyond the listed bits read 0
-  const RegisterReset masks[] = {{0x100, 0x7},       {0x104, 0x7FF},        {reg::kCaps, 0x0F0F},
-                                 {reg::kAdmitShift, 0xFFFF}, {reg::kCreditReserve, 0x7F7F7F7F},
-                                 {reg::kXoffLevel, 0x7FF},   {kAgeLimit, 0x3FF},
-                                 {kEgressMode, 0xF},         {kQuantum, 0xFFFFFFFF}};
+  const RegisterReset masks[] = {{reg::kThreshCount, 0x7},
+                                 {reg::kThresh0, 0x7FF},
+                                 {reg::kCaps, 0x0F0F},
+                                 {reg::kAdmitShift, 0xFFFF},
+                                 {reg::kCreditReserve, 0x7F7F7F7F},
+                                 {reg::kXoffLevel, 0x7FF},
+                                 {reg::kAgeLimit, 0x3FF},
+                                 {reg::kEgressMode, 0xF},
+                                 {reg::kQuantum, 0xFFFFFFFF}};
   for (const auto& entry : masks) {
     env.check(!env.apb_write(entry.addr, 0xFFFFFFFF), "write error at a read-write register");
     env.check(env.apb_read(entry.addr) == entry.value, "field mask of " + std::to_string(entry.addr));
@@ -561,8 +584,8 @@ void test_reset_under_load(Env& env) {
 }
 
 void test_power_up_reset(Env& env) {
-  env.reset();
-  env.check(env.apb_read(reg::kId) == emb::kIdValue, "ID read in the first cycle after reset");
+  env.check(read_after_reset(env, 4, reg::kId) == emb::kIdValue, "ID read in the first cycle after reset");
+  say("every port ready and APB served in the first cycle after power-up reset");
   for (int p = 0; p < env.num_ports; ++p) env.send(p, (p + 1) % env.num_ports, p % 4);
   finish(env);
 }
@@ -830,6 +853,7 @@ void random_mcast(Env& env, Pattern pattern, double load) {
   }
   env.check(multicast > 0, "the generator sent no multicast cell");
   finish(env, 200000);
+  check_no_flush(env);
   say("%llu multicast copies issued, %llu multicast grants sent nothing",
       static_cast<unsigned long long>(env.mcast_copies_issued), static_cast<unsigned long long>(env.mcast_grants_empty));
 }
@@ -907,7 +931,7 @@ void set_thresholds(Env& env, uint32_t low, uint32_t high, uint32_t age_limit) {
   env.check(!env.apb_write(reg::kThreshCount, 2), "THRESH_COUNT write failed");
   env.check(!env.apb_write(reg::kThresh0, low), "THRESH0 write failed");
   env.check(!env.apb_write(reg::kThresh0 + 4, high), "THRESH1 write failed");
-  env.check(!env.apb_write(kAgeLimit, age_limit), "AGE_LIMIT write failed");
+  env.check(!env.apb_write(reg::kAgeLimit, age_limit), "AGE_LIMIT write failed");
   env.commit();
 }
 
@@ -1076,7 +1100,7 @@ void test_promo_threshold_rewrite(Env& env) {
     env.apb_write(reg::kThreshCount, count);
     for (int k = 0; k < 4; ++k) env.apb_write(reg::kThresh0 + 4 * k, base + k * pick(env, 1, 3));
     env.apb_write(reg::kCaps, pick(env, 1, 4) | (pick(env, 2, 8) << 8));
-    env.apb_write(kAgeLimit, pick(env, 0, 12));
+    env.apb_write(reg::kAgeLimit, pick(env, 0, 12));
     env.run_to_phase(pick(env, 0, 7));
     env.check(!env.apb_write(reg::kCtrl, 1), "commit write failed");
     env.run(pick(env, 20, 160));
@@ -1117,7 +1141,7 @@ class DiagonalIssues {
 // Put every class in the egress round robin. Under strict priority a busy higher class holds a
 // lower class's cells at the egress until its credits run out, which the service bound excludes.
 void share_egress(Env& env) {
-  env.check(!env.apb_write(kEgressMode, 0), "EGRESS_MODE write failed");
+  env.check(!env.apb_write(reg::kEgressMode, 0), "EGRESS_MODE write failed");
 }
 
 // Send a cell on a flow when it has fewer than limit cells waiting, with a probability
@@ -1382,8 +1406,8 @@ void drr_setup(Env& env, uint32_t mode, uint32_t quantum) {
   env.watchdog_cycles = 200000;
   env.check(!env.apb_write(reg::kXoffLevel, 48), "XOFF_LEVEL write failed");
   env.check(!env.apb_write(reg::kXonLevel, 32), "XON_LEVEL write failed");
-  env.check(!env.apb_write(kEgressMode, mode), "EGRESS_MODE write failed");
-  env.check(!env.apb_write(kQuantum, quantum), "QUANTUM write failed");
+  env.check(!env.apb_write(reg::kEgressMode, mode), "EGRESS_MODE write failed");
+  env.check(!env.apb_write(reg::kQuantum, quantum), "QUANTUM write failed");
   env.commit();
 }
 
@@ -1492,7 +1516,7 @@ void test_drr_weight_rewrite(Env& env) {
 
   // Rewrite the quanta in mid-traffic
   env.run_to_phase(pick(env, 0, 7));
-  env.check(!env.apb_write(kQuantum, 0x05010101), "QUANTUM write failed");
+  env.check(!env.apb_write(reg::kQuantum, 0x05010101), "QUANTUM write failed");
   env.commit();
   load.run_slots(300);
   from = static_cast<uint64_t>(env.cycle());
@@ -1506,8 +1530,8 @@ void test_drr_weight_rewrite(Env& env) {
 void test_apb_read_strobes(Env& env) {
   env.reset();
   const uint16_t shadow[] = {0x100, 0x104, 0x108, 0x10C, 0x110, reg::kCaps, reg::kAdmitShift,
-                             reg::kCreditReserve, reg::kXoffLevel, reg::kXonLevel, kAgeLimit, kEgressMode,
-                             kQuantum};
+                             reg::kCreditReserve, reg::kXoffLevel, reg::kXonLevel, reg::kAgeLimit, reg::kEgressMode,
+                             reg::kQuantum};
   std::vector<uint32_t> before;
   for (uint16_t addr : shadow) before.push_back(env.apb_read(addr));
   say("shadow registers read");
@@ -1740,6 +1764,7 @@ void test_stats_reset(Env& env) {
 }
 
 void test_stats_build_off(Env& env) {
+  env.check(env.num_ports >= 8, "this test sends from inputs 0 to 7 and needs at least 8 ports");
   env.reset();
   bool enabled = (env.apb_read(reg::kBuild) >> 9) & 1;
   env.check(enabled == env.options.stats_en, "BUILD.STATS_EN differs from the build under test");
@@ -2713,6 +2738,7 @@ void test_flush_free_list(Env& env) {
 }
 
 void test_irq_registers(Env& env) {
+  env.check(env.num_ports >= 8, "this test uses ports up to 7 and needs at least 8 ports");
   env.reset();
   bool ecc = (env.apb_read(reg::kBuild) >> 10) & 1;
   env.check(ecc == env.options.ecc_en, "BUILD.ECC_EN differs from the build under test");
@@ -2834,6 +2860,19 @@ void test_irq_registers(Env& env) {
   finish(env);
 }
 
+// Assert reset so that it is seen in the given cycle of a flush, then check that the flush
+// register, IRQ_STATUS and ERR_LOG read 0 from the first cycle after reset
+void reset_in_flush(Env& env, int64_t reset_cycle, int64_t flush, uint16_t flush_register, const std::string& name) {
+  while (env.cycle() + 1 < reset_cycle) env.step();
+  say("asserting reset in cycle %lld, flush cycle %lld", static_cast<long long>(reset_cycle),
+      static_cast<long long>(reset_cycle - flush));
+  const uint32_t flushed = read_after_reset(env, 3, flush_register);
+  env.check(flushed == 0, name + " not 0 in the first cycle after reset");
+  env.check(env.apb_read(reg::kIrqStatus) == 0, "IRQ_STATUS not 0 after reset");
+  env.check(env.apb_read(reg::kErrLog) == 0, "ERR_LOG not 0 after reset");
+  say("every port ready and the registers clear from the first cycle after reset");
+}
+
 void test_flush_reset(Env& env) {
   env.reset();
   require_ecc(env);
@@ -2847,16 +2886,8 @@ void test_flush_reset(Env& env) {
   int64_t flush = flush_by_link(env, watch, conservation, log);
 
   // Assert reset in the middle of the flush
-  int64_t when = flush + pick(env, 1, 6);
-  while (env.cycle() < when) env.step();
-  say("asserting reset in cycle %lld, flush cycle %lld", static_cast<long long>(env.cycle() + 1),
-      static_cast<long long>(env.cycle() + 1 - flush));
-  const uint32_t flushed = read_after_reset(env, 3, reg::kFlushPorts);
+  reset_in_flush(env, flush + pick(env, 1, 6) + 1, flush, reg::kFlushPorts, "FLUSH_PORTS");
   const size_t before = env.deliveries.size();
-  env.check(flushed == 0, "FLUSH_PORTS not 0 in the first cycle after reset");
-  env.check(env.apb_read(reg::kIrqStatus) == 0, "IRQ_STATUS not 0 after reset");
-  env.check(env.apb_read(reg::kErrLog) == 0, "ERR_LOG not 0 after reset");
-  say("every port ready and the registers clear from the first cycle after reset");
 
   // Send traffic through every input, the one that was flushing included
   env.run(8 * 200);
@@ -3167,7 +3198,7 @@ void output_flush_link(Env& env, bool drr) {
   const int input = 6;
   const int output = 13 % env.num_ports;
   if (drr) {
-    env.check(!env.apb_write(kEgressMode, 0) && !env.apb_write(kQuantum, 0x04030201), "egress mode write failed");
+    env.check(!env.apb_write(reg::kEgressMode, 0) && !env.apb_write(reg::kQuantum, 0x04030201), "egress mode write failed");
     env.commit();
     say("every class in the deficit round robin group, quanta 1 to 4");
   }
@@ -3566,16 +3597,8 @@ void test_output_flush_reset(Env& env) {
   const int64_t flush = release_held(env, held);
 
   // Assert reset in the middle of the flush
-  const int64_t when = flush + pick(env, 1, 18);
-  while (env.cycle() + 1 < when) env.step();
-  say("asserting reset in cycle %lld, output flush cycle %lld", static_cast<long long>(when),
-      static_cast<long long>(when - flush));
-  const uint32_t flushed = read_after_reset(env, 3, reg::kFlushOutputs);
+  reset_in_flush(env, flush + pick(env, 1, 18), flush, reg::kFlushOutputs, "FLUSH_OUTPUTS");
   const size_t before = env.deliveries.size();
-  env.check(flushed == 0, "FLUSH_OUTPUTS not 0 in the first cycle after reset");
-  env.check(env.apb_read(reg::kIrqStatus) == 0, "IRQ_STATUS not 0 after reset");
-  env.check(env.apb_read(reg::kErrLog) == 0, "ERR_LOG not 0 after reset");
-  say("every port ready and the registers clear from the first cycle after reset");
 
   // Send traffic through every output, the one that was flushing included
   env.run(8 * 200);
@@ -3606,6 +3629,7 @@ void random_run(Env& env, Pattern pattern, double load, double gap, double backp
         env.outstanding());
   }
   finish(env, 200000);
+  check_no_flush(env);
   say("%llu matched pairs moved nothing", static_cast<unsigned long long>(env.zero_count_matches));
 }
 
@@ -3876,9 +3900,9 @@ int main(int argc, char** argv) {
   }
 
   options.check_power_up = entry->name == std::string("power_up_reset");
-  std::printf("%s: seed %llu, %d ports, MCAST_EN %d, STATS_EN %d, %s\n", entry->name,
+  std::printf("%s: seed %llu, %d ports, MCAST_EN %d, STATS_EN %d, ECC_EN %d, %s\n", entry->name,
               static_cast<unsigned long long>(options.seed), options.num_ports, options.mcast_en, options.stats_en,
-              options.model_only ? "model only" : "RTL against the model");
+              options.ecc_en, options.model_only ? "model only" : "RTL against the model");
   std::fflush(stdout);
   try {
     tb::Env env(options);
