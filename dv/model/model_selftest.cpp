@@ -307,6 +307,9 @@ void test_pair() {
 // CRC and destination errors and their counters
 void test_header_errors() {
   std::printf("header errors\n");
+  const uint8_t check_string[] = {'1', '2', '3', '4', '5', '6', '7', '8', '9'};
+  check(header_crc(check_string, 9) == 0xCBF43926u, "header CRC gives the CRC-32 check value of 123456789");
+
   Bench bench;
   bench.reset();
   Cell bad_crc = make_cell(1, 4, 3);

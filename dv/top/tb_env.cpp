@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <bit>
+#include <cstdarg>
 #include <sstream>
 
 namespace tb {
@@ -84,6 +85,23 @@ Env::Env(const Options& opts)
   mcast_issued_.assign(flows, 0);
   mcast_departed_.assign(flows, 0);
   stat_sum_.attach(this, "statistics port", num_ports, {});
+}
+
+void say(const char* format, ...) {
+  va_list args;
+  va_start(args, format);
+  std::printf("  ");
+  std::vprintf(format, args);
+  std::printf("\n");
+  std::fflush(stdout);
+  va_end(args);
+}
+
+void finish(Env& env, uint64_t bound) {
+  env.drain(bound);
+  say("drained: %zu cells delivered", env.deliveries.size());
+  env.check_drop_counters();
+  say("drop counters agree");
 }
 
 void port_out_of_range(const Env& env, const std::string& what, int port) {

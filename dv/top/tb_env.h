@@ -76,7 +76,7 @@
 //              passed to the model as cycle D; flushes lists (input, D). In the model-only build
 //              start_flush(input) makes the next cycle D. A flushed or poisoned cell is taken off
 //              the scoreboard (lost_cells counts copies), and a flush counts one uncorrectable
-//              queue word (28) logged as the last inject_*/note call on that input named it.
+//              queue word (28) logged as the last inject_* call on that input named it.
 //              Output flushes likewise come from emb_cioq.output_flush_start (output_flushes lists
 //              (output, E)), or from start_output_flush(output) without the core, and count one
 //              word in counter 31. input_flush_lost and output_flush_lost name the cells each kind
@@ -234,6 +234,7 @@ Cell make_multicast_cell(const CellDesc& desc, uint32_t bitmap, int num_ports);
 constexpr int kApbWaitBound = 32;
 constexpr int kInputBankCells = 512;  // cells per input bank of the builds under test
 constexpr int kEgressBankCells = 64;
+constexpr int kLinkBits = 9 + 10;  // next cell of the sublist and its arrival stamp
 
 struct Delivery {
   uint64_t id;
@@ -434,5 +435,11 @@ class Env {
   int apb_wait_ = 0;
   int model_wait_left_ = -1;
 };
+
+// Print one indented line of a test's progress
+void say(const char* format, ...) __attribute__((format(printf, 1, 2)));
+
+// Drain the core, then compare the drop counters with the model and the testbench
+void finish(Env& env, uint64_t bound = 40000);
 
 }  // namespace tb

@@ -2,7 +2,6 @@
 
 #include <algorithm>
 #include <cmath>
-#include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -24,17 +23,6 @@ constexpr int kZeroLoadRequirement = 56;
 constexpr double kThroughputRequirement = 0.99;
 constexpr double kLatencyRatioRequirement = 1.5;
 
-void say(const char* format, ...) __attribute__((format(printf, 1, 2)));
-void say(const char* format, ...) {
-  va_list args;
-  va_start(args, format);
-  std::printf("  ");
-  std::vprintf(format, args);
-  std::printf("\n");
-  std::fflush(stdout);
-  va_end(args);
-}
-
 // Print a target figure and keep it for the summary file
 void report_target(Env& env, const std::string& name, const std::string& value, const std::string& requirement,
                    bool met) {
@@ -55,13 +43,6 @@ int pick(Env& env, int low, int high) {
     seeded = true;
   }
   return low + static_cast<int>(rng() % static_cast<uint64_t>(high - low + 1));
-}
-
-void finish(Env& env, uint64_t bound = 40000) {
-  env.drain(bound);
-  say("drained: %zu cells delivered", env.deliveries.size());
-  env.check_drop_counters();
-  say("drop counters agree");
 }
 
 // Check that a run without planted errors flushed nothing. The harness passes every flush that
@@ -1805,9 +1786,7 @@ enum IrqBit {
 };
 
 constexpr int kRowBits = 512;
-constexpr int kLinkBits = 9 + 10;  // next cell of the sublist and its arrival stamp
 constexpr int kFreeBits = 9;
-constexpr int kBankCells = 512;
 constexpr int kEgressFreeBits = 6;      // a cell of one egress bank
 constexpr int kEgressLinkBits = 1 + 6;  // next copy of a class queue, {bank, cell}
 
@@ -1913,7 +1892,7 @@ int cell_number(Env& env, uint64_t id, int want_bank) {
   env.check(env.find_cell(id, &bank, &cell), "cell " + std::to_string(id) + " not found in its input buffer");
   env.check(bank == want_bank, "cell " + std::to_string(id) + " sits in bank " + std::to_string(bank) +
                                    ", alternation from an empty queue puts it in bank " + std::to_string(want_bank));
-  env.check(cell >= 0 && cell < kBankCells, "cell number out of range");
+  env.check(cell >= 0 && cell < kInputBankCells, "cell number out of range");
   return cell;
 }
 
@@ -2269,13 +2248,13 @@ void test_ecc_single_free_list(Env& env) {
   const int bank = 0;
 
   // Use every cell of both banks once, so that later allocations read the list's storage
-  for (int n = 0; n < 2 * kBankCells + 64; ++n) env.send(input, n % env.num_ports, 0);
+  for (int n = 0; n < 2 * kInputBankCells + 64; ++n) env.send(input, n % env.num_ports, 0);
   env.run_until([&] { return env.outstanding() == 0 && env.ingress_idle(); }, 40000, "the fill traffic to drain");
   say("%zu cells passed through input %d", env.deliveries.size(), input);
 
   // Flip one bit in every position, then allocate one cell from bank 0
   const std::vector<int> flips = {pick(env, 0, kFreeBits + hamming_bits(kFreeBits))};
-  for (int position = 0; position < kBankCells; ++position) {
+  for (int position = 0; position < kInputBankCells; ++position) {
     env.check(env.inject_free_error(input, bank, position, flips), "cannot flip a free-list word");
   }
   say("flipped bit %d of every word of the bank 0 free list of input %d", flips[0], input);
@@ -2284,7 +2263,7 @@ void test_ecc_single_free_list(Env& env) {
   env.settle_unplaced_errors();
   say("probe cell delivered intact");
   const uint64_t count = read_unplaced_count(env, input, emb::kStatInputCorrected);
-  check_free_log(env, kMemFree, input, bank, kFreeBits, flips, count, kBankCells);
+  check_free_log(env, kMemFree, input, bank, kFreeBits, flips, count, kInputBankCells);
   finish(env);
   env.check_stat_counters();
 }
@@ -2700,13 +2679,13 @@ void test_flush_free_list(Env& env) {
   env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(env, out); };
 
   // Use every cell of both banks once, so that allocations read the list's storage
-  for (int n = 0; n < 2 * kBankCells + 64; ++n) conservation.note(env.send(input, n % env.num_ports, n % 4));
+  for (int n = 0; n < 2 * kInputBankCells + 64; ++n) conservation.note(env.send(input, n % env.num_ports, n % 4));
   env.run_until([&] { return env.outstanding() == 0 && env.ingress_idle(); }, 40000, "the fill traffic to drain");
   say("%zu cells passed through input %d", env.deliveries.size(), input);
 
   // Plant the same double error in every position of bank 0, then allocate from it
   const std::vector<int> flips = two_bits(env, 0, kFreeBits - 1);
-  for (int position = 0; position < kBankCells; ++position) {
+  for (int position = 0; position < kInputBankCells; ++position) {
     env.check(env.inject_free_error(input, bank, position, flips), "cannot flip a free-list word");
   }
   say("flipped bits %d and %d of every word of the bank 0 free list", flips[0], flips[1]);
@@ -2733,7 +2712,7 @@ void test_flush_free_list(Env& env) {
   conservation.check(input);
   check_flush_registers(env, input, watch.fatal_seen);
   check_log(env, {true, kMemFree, input, bank, -1, expected_syndrome(kFreeBits, flips), false});
-  env.check(env.apb_read(reg::kErrAddr) < static_cast<uint32_t>(kBankCells), "ERR_ADDR is not a free-list position");
+  env.check(env.apb_read(reg::kErrAddr) < static_cast<uint32_t>(kInputBankCells), "ERR_ADDR is not a free-list position");
   env.check_stat_counters();
 }
 

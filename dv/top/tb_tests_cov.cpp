@@ -1,6 +1,5 @@
 // Top-level tests that close coverage
 
-#include <cstdarg>
 #include <cstdio>
 #include <string>
 #include <vector>
@@ -12,25 +11,6 @@
 namespace tb {
 
 namespace {
-
-void note(const char* format, ...) __attribute__((format(printf, 1, 2)));
-void note(const char* format, ...) {
-  va_list args;
-  va_start(args, format);
-  std::vprintf(format, args);
-  va_end(args);
-  std::printf("\n");
-  std::fflush(stdout);
-}
-
-constexpr int kLinkBits = 9 + 10;  // next cell of the sublist and its arrival stamp
-
-void drain_and_check(Env& env, uint64_t bound = 60000) {
-  env.drain(bound);
-  note("drained: %zu cells delivered", env.deliveries.size());
-  env.check_drop_counters();
-  note("drop counters agree");
-}
 
 void write_and_commit(Env& env, const std::vector<std::pair<uint16_t, uint32_t>>& writes) {
   for (const auto& [address, value] : writes) {
@@ -71,7 +51,7 @@ void test_cov_port_toggles(Env& env) {
   env.run_until(
       [&] { return env.ingress_idle(); }, 20000, "the paused cells to be received");
   env.run(40);
-  note("every class paused at every output with three cells per class and input");
+  say("every class paused at every output with three cells per class and input");
 
   // Release and raise the pause of one output in every phase, both edges
   for (int phase = 0; phase < 8; ++phase) {
@@ -82,7 +62,7 @@ void test_cov_port_toggles(Env& env) {
     env.egress_xoff[phase % ports] = 0xF;
     env.run(1);
   }
-  note("pauses raised and released in every phase");
+  say("pauses raised and released in every phase");
 
   // Release every class, one output and class at a time
   for (int port = 0; port < ports; ++port) {
@@ -91,7 +71,7 @@ void test_cov_port_toggles(Env& env) {
       env.run(3);
     }
   }
-  drain_and_check(env);
+  finish(env, 60000);
 
   // With both levels at 1 one allocated cell raises the ingress pause, and a framing error releases
   // it at the cell's end. Gaps spread both edges over the phases.
@@ -106,8 +86,8 @@ void test_cov_port_toggles(Env& env) {
   env.run_until([&] { return env.ingress_idle(); }, 20000, "the framing errors to be sent");
   env.run(40);
   env.gap_probability = 0.0;
-  note("ingress pauses raised and released by cells with framing errors");
-  drain_and_check(env);
+  say("ingress pauses raised and released by cells with framing errors");
+  finish(env, 60000);
 
   // One cell with an uncorrectable egress row at every output
   if (env.options.ecc_en) {
@@ -131,8 +111,8 @@ void test_cov_port_toggles(Env& env) {
                 "cannot flip a row of the third cell at output " + std::to_string(output));
     }
     for (int port = 0; port < ports; ++port) env.tready_force[port] = -1;
-    drain_and_check(env);
-    note("%llu cells delivered with tuser", static_cast<unsigned long long>(env.tuser_cells));
+    finish(env, 60000);
+    say("%llu cells delivered with tuser", static_cast<unsigned long long>(env.tuser_cells));
     env.check(env.tuser_cells == static_cast<uint64_t>(ports), "expected one tuser cell per output");
   }
 }
@@ -162,7 +142,7 @@ void test_cov_engine_iterations(Env& env) {
     env.run(8 * 8);
     for (int port = 0; port < ports; ++port) env.egress_xoff[port] = 0;
     env.run(8 * 4);
-    note("band %d: %d cells in every queue released at once", band, band);
+    say("band %d: %d cells in every queue released at once", band, band);
     env.drain(200000);
     env.check_drop_counters();
   }
@@ -206,13 +186,13 @@ void test_cov_engine_iterations(Env& env) {
   for (int port = 0; port < ports; ++port) env.egress_xoff[port] = 0;
   env.run(8 * 4);
   env.on_cycle = nullptr;
-  note("band 5: the first matching after the release pairs input %d with output %d, %d pairs", first_input,
+  say("band 5: the first matching after the release pairs input %d with output %d, %d pairs", first_input,
        first_output, pairs);
   env.check(first_input == 0 && first_output == (diagonal + 1) % ports,
             "the first band-5 run did not see the staircase on its diagonal");
   env.drain(200000);
   env.check_drop_counters();
-  note("%zu cells delivered", env.deliveries.size());
+  say("%zu cells delivered", env.deliveries.size());
 }
 
 // Free-list words in error at the first and the last port. Every word of a list is written once
@@ -235,7 +215,7 @@ void test_cov_free_list_positions(Env& env) {
     uint64_t probe = env.send(input, (input + 1) % ports, 1);
     env.run_until([&] { return !env.expected.count(probe); }, 4000, "the probe cell to leave");
     env.settle_unplaced_errors();
-    note("input %d: corrected free-list words", input);
+    say("input %d: corrected free-list words", input);
 
     // Two flipped bits in every word of the bank 1 list flush the input at the next allocation from
     // bank 1, the second cell of a queue. The model-only build cannot place that read.
@@ -248,7 +228,7 @@ void test_cov_free_list_positions(Env& env) {
       env.send(input, (input + 2) % ports, 2);
       env.run(8 * 30);
       env.check(env.flushes.size() > before, "no flush from the bank 1 free list of input " + std::to_string(input));
-      note("input %d: uncorrectable free-list word flushed the input", input);
+      say("input %d: uncorrectable free-list word flushed the input", input);
     }
   }
 
@@ -263,7 +243,7 @@ void test_cov_free_list_positions(Env& env) {
     uint64_t probe = env.send((output + 1) % ports, output, 1);
     env.run_until([&] { return !env.expected.count(probe); }, 4000, "the probe cell to leave");
     env.settle_unplaced_errors();
-    note("output %d: corrected egress free-list words", output);
+    say("output %d: corrected egress free-list words", output);
 
     // Two flipped bits in every word of the bank 1 list flush the output at the next arrival in
     // bank 1. Cells go in pairs to one queue, so that every bank 1 word is written first. The
@@ -282,10 +262,10 @@ void test_cov_free_list_positions(Env& env) {
                     "the flush of output " + std::to_string(output));
       env.check(env.output_flushes.back().first == output, "a flush started at another output");
       env.run(8 * 30);
-      note("output %d: uncorrectable egress free-list word flushed the output", output);
+      say("output %d: uncorrectable egress free-list word flushed the output", output);
     }
   }
-  drain_and_check(env);
+  finish(env, 60000);
 }
 
 // Caps, threshold counts and quanta outside their range, which the commit limits
@@ -299,20 +279,20 @@ void test_cov_config_limits(Env& env) {
   for (const auto& setting : settings) {
     write_and_commit(env, {{reg::kCaps, setting[0]}, {reg::kThreshCount, setting[1]}});
     env.run(8 * 100);
-    note("caps 0x%04x, threshold count %u: %zu delivered", setting[0], setting[1], env.deliveries.size());
+    say("caps 0x%04x, threshold count %u: %zu delivered", setting[0], setting[1], env.deliveries.size());
   }
 
   // Quanta of 0 act as 1, here with every class in the deficit round robin group
   write_and_commit(env, {{reg::kQuantum, 0}, {reg::kEgressMode, 0}});
   env.run(8 * 100);
-  note("quanta of 0 committed: %zu delivered", env.deliveries.size());
+  say("quanta of 0 committed: %zu delivered", env.deliveries.size());
   env.stop_traffic();
 
   // Address bit 0 is set only by an unaligned access, which is unmapped
   bool error = false;
   env.apb_read(0x005, &error);
   env.check(error, "an unaligned read completed without pslverr_o");
-  drain_and_check(env);
+  finish(env, 60000);
 }
 
 // Framing errors beside transfers of the same input once its fill counters are spent, so that a
@@ -323,7 +303,7 @@ void test_cov_free_list_skid(Env& env) {
   const int input = 1;
   for (int n = 0; n < 2 * kInputBankCells + 64; ++n) env.send(input, (n / 2) % ports, 0);
   env.run_until([&] { return env.outstanding() == 0 && env.ingress_idle(); }, 60000, "the fill traffic to drain");
-  note("every cell of both banks of input %d used once", input);
+  say("every cell of both banks of input %d used once", input);
 
   env.gap_probability = 0.2;
   env.gap_max = 3;
@@ -337,7 +317,7 @@ void test_cov_free_list_skid(Env& env) {
   }
   env.run_until([&] { return env.ingress_idle(); }, 200000, "the mixed cells to be sent");
   env.gap_probability = 0.0;
-  drain_and_check(env);
+  finish(env, 60000);
 }
 
 // Commit writes that complete in every cycle of both engines' runs
@@ -351,9 +331,9 @@ void test_cov_commit_cycles(Env& env) {
     env.run(static_cast<uint64_t>(1 + (k * 5) % 17));
     write_and_commit(env, {{static_cast<uint16_t>(reg::kThresh0 + 4 * (k % 2)), static_cast<uint32_t>(1 + k % 3)}});
   }
-  note("48 commits written at spread cycles");
+  say("48 commits written at spread cycles");
   env.stop_traffic();
-  drain_and_check(env);
+  finish(env, 60000);
 }
 
 // Four threshold bands, promotion and several caps under full load
@@ -390,11 +370,11 @@ void test_cov_bands_iterations(Env& env) {
     config.class_weight = {1, 1, 1, 1};
     env.start_traffic(config, env.options.seed + static_cast<uint64_t>(index++));
     env.run(8 * 200);
-    note("age limit %u, caps 0x%04x, load %.1f: %zu delivered, %zu outstanding", section.age_limit, section.caps,
+    say("age limit %u, caps 0x%04x, load %.1f: %zu delivered, %zu outstanding", section.age_limit, section.caps,
          section.load, env.deliveries.size(), env.outstanding());
   }
   env.stop_traffic();
-  drain_and_check(env, 200000);
+  finish(env, 200000);
 }
 
 // Multicast copies of every size, with and without a residue, on both planes
@@ -419,7 +399,7 @@ void test_cov_mcast_fanout(Env& env) {
     env.run(8 * 12);
     for (int k = 0; k < fanout; ++k) env.egress_xoff[1 + k] = 0;
     env.run(8 * 12);
-    note("fanout %d with %d outputs paused at first", fanout, paused);
+    say("fanout %d with %d outputs paused at first", fanout, paused);
   }
 
   // Every output of the build
@@ -428,7 +408,7 @@ void test_cov_mcast_fanout(Env& env) {
     env.send_multicast(input, all, cls);
     env.send_multicast(input, all, cls);
   }
-  drain_and_check(env);
+  finish(env, 60000);
 }
 
 // Corrected and uncorrectable rows at the first, a middle and the last port
@@ -450,7 +430,7 @@ void test_cov_memory_positions(Env& env) {
       env.check(env.inject_cell_error(id, 1, bits), "cannot flip a row of the held cell");
       env.egress_xoff[output] = 0;
       env.run(8 * 10);
-      note("input %d: %d flipped bits in an input row", input, flips);
+      say("input %d: %d flipped bits in an input row", input, flips);
     }
   }
 
@@ -468,7 +448,7 @@ void test_cov_memory_positions(Env& env) {
       env.check(env.inject_egress_error(id, output, 2, bits), "cannot flip a row of the queued egress copy");
       env.tready_force[output] = -1;
       env.run(8 * 10);
-      note("output %d: %d flipped bits in an egress row", output, flips);
+      say("output %d: %d flipped bits in an egress row", output, flips);
     }
   }
 
@@ -491,7 +471,7 @@ void test_cov_memory_positions(Env& env) {
       }
       env.egress_xoff[output] = 0;
       env.run(8 * 20);
-      note("input %d: %d flipped bits in a link entry, %zu flushes so far", input, flips, env.flushes.size());
+      say("input %d: %d flipped bits in a link entry, %zu flushes so far", input, flips, env.flushes.size());
     }
   }
 
@@ -510,7 +490,7 @@ void test_cov_memory_positions(Env& env) {
         std::vector<int> bits = flips == 1 ? std::vector<int>{1} : std::vector<int>{1, 3};
         env.check(env.inject_fanout_error(id, bits), "cannot flip the bitmap of the multicast cell");
         env.run(8 * 20);
-        note("input %d: %d flipped bits in a bitmap word", input, flips);
+        say("input %d: %d flipped bits in a bitmap word", input, flips);
       }
     }
   }
@@ -527,7 +507,7 @@ void test_cov_memory_positions(Env& env) {
     env.check(env.inject_egress_link_error(ids[3], output, {0}), "cannot flip the egress link entry");
     env.tready_force[output] = -1;
     env.run(8 * 20);
-    note("output %d: one flipped bit in an egress link entry", output);
+    say("output %d: one flipped bit in an egress link entry", output);
   }
 
   // The same with two flipped bits, which flush the output when the fourth copy starts
@@ -546,10 +526,10 @@ void test_cov_memory_positions(Env& env) {
                   "the flush of output " + std::to_string(output));
     env.check(env.output_flushes.back().first == output, "a flush started at another output");
     env.run(8 * 20);
-    note("output %d: two flipped bits in an egress link entry flushed the output in cycle %lld", output,
+    say("output %d: two flipped bits in an egress link entry flushed the output in cycle %lld", output,
          static_cast<long long>(env.output_flushes.back().second));
   }
-  drain_and_check(env);
+  finish(env, 60000);
 }
 
 // A pair matched while its class had one credit left in its head bank, and paused again before
@@ -582,7 +562,7 @@ void test_cov_pause_at_issue(Env& env) {
     env.run(8 * 3);
   }
   env.on_cycle = nullptr;
-  note("%d cells of class %d held in bank 0 of output %d", bank0, cls, output);
+  say("%d cells of class %d held in bank 0 of output %d", bank0, cls, output);
   env.check(bank0 == 39, "more than 39 cells went to bank 0");
 
   // Queue one more cell behind a pause, then lower the pause in phase 0 of slot m and raise it
@@ -604,12 +584,12 @@ void test_cov_pause_at_issue(Env& env) {
   env.egress_xoff[output] = static_cast<uint8_t>(1 << cls);
   env.run(8 * 6);
   env.on_cycle = nullptr;
-  note("input %d matched to paused output %d with nothing moved %d times", target, output, empty_matches);
+  say("input %d matched to paused output %d with nothing moved %d times", target, output, empty_matches);
   env.check(empty_matches > 0, "no match of the paused pair reached its issue");
 
   env.egress_xoff[output] = 0;
   env.tready_force[output] = -1;
-  drain_and_check(env);
+  finish(env, 60000);
 }
 
 }  // namespace tb
