@@ -1,94 +1,5 @@
 // Top-level test environment
 
-// Test API of Env (harness and reference model in lockstep with the core)
-//   Cycles     step(), run(n), run_until(done, bound, what), run_to_phase(p), reset(cycles),
-//              cycle() (cycles since reset, -1 in reset)
-//   Unicast    send(input, output, cls, kind, beats) queues one cell and returns its id
-//   Multicast  send_multicast(input, bitmap, cls) queues a well-formed multicast cell (type 1,
-//              bitmap in bytes 4 to 7, valid CRC) and returns its id. The scoreboard expects
-//              one copy on every port of the bitmap, in order per (input, class, output).
-//              make_multicast_cell(desc, bitmap, num_ports) gives its bytes.
-//   Traffic    start_traffic(config, seed), stop_traffic(), drain(bound), ingress_idle()
-//   Registers  apb_read(addr, &error), apb_write(addr, data, strobe) return after the access,
-//              apb_read_strobed(addr, strobe, data, &error) drives strobes and data in a read,
-//              waiting out pready_o low (6 cycles on a window read) for at most kApbWaitBound
-//              cycles. pready_o is compared with the model in every access phase. commit() writes
-//              CTRL.COMMIT and waits until it applies. check_drop_counters().
-//   Statistics read_stat(port, index) selects the port, reads the low then the high word of a
-//              48-bit clear-on-read counter and adds the value to stat_sum(port, index).
-//              check_stat_counters() reads every counter and compares each sum with the model's
-//              total (call it with the core idle). Indices are emb::stat_index(kind, cls),
-//              emb::kStatCrcDrop and emb::kStatFramingDrop.
-//   Knobs      gap_probability, gap_max, backpressure, stall_max, egress_xoff[port],
-//              tready_force[port], watchdog_cycles, progress, model_apb_wait_max (extra wait
-//              states the model-only build adds to statistics accesses, 0 by default)
-//   Observed   deliveries (one per copy), issue_count, issue_pulses, zero_count_matches,
-//              mcast_copies_issued, mcast_grants_empty (grants that sent nothing), arrivals
-//              (unicast only, for the ideal switch), admission_drops, injected_errors,
-//              on_cycle(out) with out.issue and out.mcast as observed, model() for the
-//              reference model's own counts
-//   Checks     fail(message), check(condition, message); every cycle the core is compared
-//              with the model, including issue_xfer and issue_mcast at each issue_valid
-//   Ports      every call, knob and observation indexed by port fails the test, naming the
-//              port, when the port is outside the build (0 to num_ports - 1); so does a
-//              multicast bitmap with a bit at or above num_ports
-//   Errors     (ECC builds; each returns false when the word is not where the call needs it)
-//              inject_cell_error(id, row, flips) flips bits of row 0..3 of cell id in its input
-//              bank, from its last row written until its last transfer reads it.
-//              inject_egress_error(id, output, row, flips) flips bits of the copy queued at
-//              output (from y+20 until the copy is started).
-//              inject_link_error(id, flips) flips the link entry of unicast cell id. The call
-//              needs a successor: the cell is linked and not issued, and a later cell of its queue
-//              in the same bank is already linked, so the entry holds that cell and is read at the
-//              pop of cell id. The model predicts the flush of an uncorrectable link entry itself,
-//              also in the model-only build.
-//              inject_fanout_error(id, flips) flips the bitmap of multicast cell id (allocated, not
-//              yet linked). inject_free_error(input, bank, position, flips) flips an input free-list
-//              word, inject_egress_free_error(output, bank, position, flips) an egress one.
-//              inject_egress_link_error(id, output, flips) flips the egress link entry of the copy
-//              of id queued at output, which must have the next copy of its class queue behind it
-//              (the entry names it and is read when the copy starts). An uncorrectable entry must
-//              flush the output by two cycles after that start, or the test fails; the model-only
-//              build starts the flush in that cycle.
-//              egress_location(id, output, &bank, &cell) finds a queued copy, and
-//              egress_link_entry(output, bank, cell) returns the data of its link entry ({bank,
-//              cell} of the next copy, -1 without the core).
-//              Free lists: which allocation reads a planted word is not specified, so a corrected
-//              free-list flip opens a window in which the model treats the error log,
-//              IRQ_STATUS.CORRECTED and the port's corrected-word counter as unknown;
-//              settle_unplaced_errors() closes it once the reads are done, and the test checks
-//              those registers itself. check_stat_counters() then requires such a counter to be
-//              at least the model's count. Without the core, settle_unplaced_errors() reports one
-//              read of the last planted word, as the core would. An uncorrectable free-list word
-//              flushes its input or output, and the model does not predict the ERR_ADDR of that
-//              flush.
-//              flips are bit positions in the stored word {P, C, D} (data bits first): one bit is
-//              a corrected error, two are uncorrectable. In the RTL build the bits are flipped in
-//              the RAM arrays through public_flat_rw (cells are found by scanning the bank for
-//              their row 0) and the stored code is checked against emb::secded. The model then
-//              predicts every read: corrected words are delivered intact and counted (26, 29),
-//              poisoned cells are dropped at each output at y+19 with their credits, egress rows
-//              set tuser on beat 7 (30), and so on. Multicast link refills are not predicted, so
-//              inject those uncorrectable only.
-//              find_cell(id, &bank, &cell) gives where a cell sits in its input buffer (cell 0
-//              in the model-only build, which then logs address 4 * 0 + row).
-//   Flush      In the RTL build every flush comes from emb_cioq.flush_start, read each cycle and
-//              passed to the model as cycle D; flushes lists (input, D). In the model-only build
-//              start_flush(input) makes the next cycle D. A flushed or poisoned cell is taken off
-//              the scoreboard (lost_cells counts copies), and a flush counts one uncorrectable
-//              queue word (28) logged as the last inject_* call on that input named it.
-//              Output flushes likewise come from emb_cioq.output_flush_start (output_flushes lists
-//              (output, E)), or from start_output_flush(output) without the core, and count one
-//              word in counter 31. input_flush_lost and output_flush_lost name the cells each kind
-//              of flush took off the scoreboard (by output for an output flush).
-//   Interrupts IRQ_STATUS, FLUSH_PORTS and the error log are set "within 4 cycles", so the model
-//              marks a bit unsure from its event until 5 cycles after it (egress rows: until 10
-//              cycles after the cell start plus 2 per row). prdata of those reads, irq_o and
-//              irq_fatal_o are compared in lockstep only where the model is sure; a W1C clear
-//              written while a bit is unsure leaves it unsure until the next event or clear.
-//              Read them after the events settle to check them in full. Statistics counters
-//              26 to 31 and 20 to 23 may count up to 24 cycles late: read them with the core idle.
-
 #pragma once
 
 #include <cstdint>
@@ -249,14 +160,16 @@ class Env {
  public:
   explicit Env(const Options& options);
 
-  // Cycle control
+  // Cycle control. cycle() counts cycles since reset and is -1 in reset.
   void step();
   void run(uint64_t cycles);
   void run_until(const std::function<bool()>& done, uint64_t bound, const std::string& what);
   void reset(int cycles = 4);
   void run_to_phase(int phase);
 
-  // Stimulus
+  // Stimulus. send() and send_multicast() queue one cell and return its id. A multicast cell is
+  // well formed (type 1, bitmap in bytes 4 to 7, valid CRC), and the scoreboard expects one copy
+  // on every port of its bitmap, in order per (input, class, output).
   uint64_t send(int input, int output, int cls, CellKind kind = CellKind::kGood, int beats = 0);
   uint64_t send_multicast(int input, uint32_t bitmap, int cls);
   void start_traffic(const TrafficConfig& config, uint64_t seed);
@@ -264,19 +177,56 @@ class Env {
   bool ingress_idle() const;
   void drain(uint64_t bound);
 
-  // Register access, blocking while traffic keeps running
+  // Register access, blocking while traffic keeps running. Each call returns after the access and
+  // waits out pready_o low (6 cycles on a window read) for at most kApbWaitBound cycles. pready_o
+  // is compared with the model in every access phase. commit() writes CTRL.COMMIT and waits until
+  // it applies.
+  //
+  // IRQ_STATUS, FLUSH_PORTS and the error log are set within 4 cycles, so the model marks a bit
+  // unsure from its event until 5 cycles after it (egress rows until 10 cycles after the cell
+  // start plus 2 per row). Those reads, irq_o and irq_fatal_o are compared only where the model
+  // is sure, and a clear written while a bit is unsure leaves it unsure until the next event or
+  // clear. Read them after the events settle to check them in full.
   uint32_t apb_read(uint16_t addr, bool* error = nullptr);
   // A read that drives write strobes and data, which the core must ignore
   uint32_t apb_read_strobed(uint16_t addr, uint8_t strobe, uint32_t data, bool* error = nullptr);
   bool apb_write(uint16_t addr, uint32_t data, uint8_t strobe = 0xF);
   void commit();
   void check_drop_counters();
+  // Statistics. read_stat() selects the port, reads the low then the high word of a 48-bit
+  // clear-on-read counter and adds the value to stat_sum(). check_stat_counters() reads every
+  // counter and compares each sum with the model's total. Counters 20 to 23 and 26 to 31 may
+  // count up to 24 cycles late, so read them with the core idle.
   uint64_t read_stat(int port, int index);
   uint64_t stat_sum(int port, int index) const { return stat_sum_[port][index]; }
   void check_stat_counters();
   const emb::Model& model() const { return model_; }
 
-  // Errors and flushes
+  // Errors and flushes, in builds with SECDED. Each call returns false when the word is not where
+  // it needs to be. flips are bit positions in the stored word {P, C, D}, data bits first: one bit
+  // is a corrected error and two are uncorrectable. The RTL build flips bits in the RAM arrays
+  // through public_flat_rw (a cell is found by scanning its bank for row 0) and checks the stored
+  // code against emb::secded. The model then predicts every read.
+  //
+  // inject_cell_error flips a row (0 to 3) of a cell in its input bank, from its last row written
+  // until its last transfer reads it. inject_egress_error flips a row of the copy queued at an
+  // output, from y+20 until the copy starts. inject_link_error needs a successor: the cell is
+  // linked and not issued, and a later cell of its queue in the same bank is already linked, so
+  // the entry is read at the pop of the cell. The model predicts the resulting flush itself.
+  // inject_fanout_error flips the bitmap of a multicast cell that is allocated and not yet
+  // linked. Multicast link refills are not predicted, so inject those uncorrectable only.
+  // inject_egress_link_error needs the next copy of the class queue behind the copy, and an
+  // uncorrectable entry must flush the output by two cycles after the copy starts.
+  //
+  // Which allocation reads a planted free-list word is not specified. A corrected free-list flip
+  // therefore opens a window in which the error log, IRQ_STATUS.CORRECTED and the port's
+  // corrected-word counter are unknown to the model, and settle_unplaced_errors() closes it once
+  // the reads are done. The test then checks those registers itself, and check_stat_counters()
+  // requires such a counter to be at least the model's count. An uncorrectable free-list word
+  // flushes its input or output, and the model does not predict the ERR_ADDR of that flush.
+  //
+  // find_cell() gives where a cell sits in its input buffer (cell 0 in the model-only build).
+  // egress_link_entry() returns {bank, cell} of the next copy, or -1 without the core.
   bool inject_cell_error(uint64_t id, int row, const std::vector<int>& flips);
   bool inject_egress_error(uint64_t id, int output, int row, const std::vector<int>& flips);
   bool inject_link_error(uint64_t id, const std::vector<int>& flips);
@@ -288,10 +238,12 @@ class Env {
   bool find_cell(uint64_t id, int* bank, int* cell);
   bool egress_location(uint64_t id, int output, int* bank, int* cell);
   int egress_link_entry(int output, int bank, int cell);
+  // Flushes of the model-only build, started in the next cycle
   void start_flush(int input);
   void start_output_flush(int output);
 
-  // Checks
+  // Checks. Every cycle the core is compared with the model, issue_xfer and issue_mcast included
+  // at each issue_valid, and the first mismatch fails the test.
   [[noreturn]] void fail(const std::string& message) const;
   void check(bool condition, const std::string& message) const {
     if (!condition) fail(message);
@@ -311,7 +263,7 @@ class Env {
   PortVector<int> tready_force;  // -1 random, 0 low, 1 high
   uint64_t watchdog_cycles = 20000;
   bool progress = true;
-  int model_apb_wait_max = 0;
+  int model_apb_wait_max = 0;  // extra wait states of model-only statistics accesses
 
   // Observations
   std::vector<Delivery> deliveries;
@@ -319,15 +271,18 @@ class Env {
   uint64_t issue_pulses = 0;
   uint64_t zero_count_matches = 0;
   uint64_t mcast_copies_issued = 0;
-  uint64_t mcast_grants_empty = 0;
+  uint64_t mcast_grants_empty = 0;  // multicast grants that sent nothing
   std::function<void(const emb::CycleOut&)> on_cycle;
   std::map<uint64_t, Expected> expected;  // by id
-  std::vector<emb::Arrival> arrivals;
+  std::vector<emb::Arrival> arrivals;  // unicast only, for the ideal switch
   std::vector<uint64_t> arrival_ids;
   uint64_t generated = 0;
   std::function<void(uint64_t id)> on_generate;
   PortVector<std::array<uint64_t, 3>> injected_errors;  // [port] crc, dest, framing
   PortVector<std::array<uint64_t, emb::kClasses>> admission_drops;
+  // In the RTL build every flush is read from emb_cioq.flush_start and output_flush_start and
+  // passed to the model. A flushed or poisoned cell is taken off the scoreboard, and a flush counts
+  // one uncorrectable queue word, logged as the last inject_* call on that port named it.
   std::vector<std::pair<int, int64_t>> flushes;  // (input, D) of every flush
   std::vector<std::pair<int, int64_t>> output_flushes;  // (output, E) of every output flush
   std::unordered_map<uint64_t, bool> input_flush_lost;       // by id
