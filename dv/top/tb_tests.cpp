@@ -366,21 +366,31 @@ void test_reserve_raise(Env& env) {
   finish(env);
 }
 
-void test_threshold_rewrite(Env& env) {
+// Write thresholds and caps, and the age limit when asked, at random phases under 70% uniform
+// load, and commit each set at another random phase
+void rewrite_under_load(Env& env, int rounds, bool age_limit, int longest_gap) {
   env.reset();
   env.start_traffic(traffic(Pattern::kUniform, 0.7, true), env.options.seed);
   env.run(400);
-  for (int round = 0; round < 12; ++round) {
+  for (int round = 0; round < rounds; ++round) {
     int count = pick(env, 1, 4);
     int base = pick(env, 1, 3);
     env.run_to_phase(pick(env, 0, 7));
-    env.apb_write(reg::kThreshCount, count);
-    for (int k = 0; k < 4; ++k) env.apb_write(reg::kThresh0 + 4 * k, base + k * pick(env, 1, 3));
-    env.apb_write(reg::kCaps, pick(env, 1, 4) | (pick(env, 2, 8) << 8));
+    env.check(!env.apb_write(reg::kThreshCount, count), "THRESH_COUNT write failed");
+    for (int k = 0; k < 4; ++k) {
+      env.check(!env.apb_write(reg::kThresh0 + 4 * k, base + k * pick(env, 1, 3)), "THRESH write failed");
+    }
+    env.check(!env.apb_write(reg::kCaps, pick(env, 1, 4) | (pick(env, 2, 8) << 8)), "CAPS write failed");
+    if (age_limit) env.check(!env.apb_write(reg::kAgeLimit, pick(env, 0, 12)), "AGE_LIMIT write failed");
     env.run_to_phase(pick(env, 0, 7));
     env.check(!env.apb_write(reg::kCtrl, 1), "commit write failed");
-    env.run(pick(env, 20, 120));
+    env.run(pick(env, 20, longest_gap));
   }
+}
+
+void test_threshold_rewrite(Env& env) {
+  rewrite_under_load(env, 12, false, 120);
+  say("12 commits of thresholds and caps applied under load");
   finish(env);
 }
 
@@ -1071,21 +1081,7 @@ void test_promo_lone_cell(Env& env) {
 }
 
 void test_promo_threshold_rewrite(Env& env) {
-  env.reset();
-  env.start_traffic(traffic(Pattern::kUniform, 0.7, true), env.options.seed);
-  env.run(400);
-  for (int round = 0; round < 16; ++round) {
-    int count = pick(env, 1, 4);
-    int base = pick(env, 1, 3);
-    env.run_to_phase(pick(env, 0, 7));
-    env.apb_write(reg::kThreshCount, count);
-    for (int k = 0; k < 4; ++k) env.apb_write(reg::kThresh0 + 4 * k, base + k * pick(env, 1, 3));
-    env.apb_write(reg::kCaps, pick(env, 1, 4) | (pick(env, 2, 8) << 8));
-    env.apb_write(reg::kAgeLimit, pick(env, 0, 12));
-    env.run_to_phase(pick(env, 0, 7));
-    env.check(!env.apb_write(reg::kCtrl, 1), "commit write failed");
-    env.run(pick(env, 20, 160));
-  }
+  rewrite_under_load(env, 16, true, 160);
   say("16 commits of thresholds, caps and age limit applied under load");
   finish(env, 200000);
 }
