@@ -905,7 +905,9 @@ void Env::check_drop_counters() {
       }
     }
     for (int c = 0; c < emb::kClasses; ++c) {
-      uint32_t value = apb_read(static_cast<uint16_t>(base + 0xC + 4 * c));
+      bool error = false;
+      uint32_t value = apb_read(static_cast<uint16_t>(base + 0xC + 4 * c), &error);
+      check(!error, "DROP register read failed");
       if (value != admission_drops[p][c]) {
         fail("port " + std::to_string(p) + " class " + std::to_string(c) + " admission drop counter reads " +
              std::to_string(value) + ", cells missing at the egress " + std::to_string(admission_drops[p][c]));

@@ -1602,7 +1602,7 @@ class StatExpect {
 
 const char* stat_name(int index) {
   static const char* kinds[] = {"enqueued", "admission drop", "destination drop", "transmitted", "flush drop",
-                                "poison drop"};
+                                "output drop"};
   if (index == emb::kStatCrcDrop) return "CRC drop";
   if (index == emb::kStatFramingDrop) return "framing drop";
   return index < 24 ? kinds[index / 4] : "unused";
@@ -1697,6 +1697,7 @@ void test_stats_same_cycle(Env& env) {
   env.run(32);
   bool error = false;
   total += read_stat_raw(env, emb::kStatCrcDrop, &error);
+  env.check(!error, "final statistics read failed");
   say("%d CRC drops, reads around each increment sum to %llu", sent, static_cast<unsigned long long>(total));
   env.check(total == static_cast<uint64_t>(sent), "a read in the cycle of an increment lost or doubled a count");
   env.check(total == env.model().stat_count(port, emb::kStatCrcDrop), "the sum of reads differs from the model's total");
