@@ -1936,7 +1936,7 @@ void clear_log(Env& env) {
 
 void check_irq_bit(Env& env, int bit, bool set) {
   uint32_t status = env.apb_read(reg::kIrqStatus);
-  env.check(((status >> bit) & 1) == set, "IRQ_STATUS 0x" + std::to_string(status) + ": bit " + std::to_string(bit) +
+  env.check(((status >> bit) & 1) == set, "IRQ_STATUS " + std::to_string(status) + ": bit " + std::to_string(bit) +
                                                (set ? " is clear" : " is set"));
 }
 
