@@ -191,7 +191,8 @@ apb_read_strobes         Reads of every register and statistics window    No reg
                          word with every strobe set and all-ones data
 reset_under_load         Full load, reset mid-slot, traffic again         Every port ready and APB served in cycle 0
 power_up_reset           Reset from random initial state, then one cell   Outputs compared from the first cycle of the
-                         from every input                                 run, ``ID`` read in cycle 0
+                         from every input                                 run, every port ready and ``ID`` read in
+                                                                          cycle 0
 mcast_broadcast          One multicast cell to every output               One copy on each output
 mcast_paused_output      A cell to outputs 2, 4 and 6 with class 1 paused Copies to 2 and 6 leave, the residue waits for
                          at output 4, then a cell to 2 and 6 behind it    the pause to end, the next cell waits behind it
@@ -253,9 +254,9 @@ stats_reads_in_traffic   As stats_counters at 60% load, with counters     Sum of
 stats_reset              Full load with drops, reset with the core full   Every counter of every port reads zero
 stats_build_off          Eight cells                                      Counter readable with STATS_EN 1, pslverr on the
                                                                           statistics registers with STATS_EN 0
-random_mcast_*           Uniform, nonuniform and bursty at 50%, 20%       Drains, counters agree, every copy delivered
-                         multicast, gaps and backpressure, seeds 1 to 3
-random_*                 Uniform 50% and 100%, nonuniform 90%, bursty     Drains, counters agree
+random_mcast_*           Uniform, nonuniform and bursty at 50%, 20%       Drains, counters agree, every copy delivered,
+                         multicast, gaps and backpressure, seeds 1 to 3   no flush
+random_*                 Uniform 50% and 100%, nonuniform 90%, bursty     Drains, counters agree, no flush
                          90%, with backpressure, with gaps except at
                          uniform 100%, seeds 1 to 3
 target_*                 See below                                        Figures against the requirements
