@@ -699,7 +699,8 @@ beside a queued one (dropped at E+19 in its class), a multicast residue held by
 the fence, two outputs in one cycle, input and output flushes with D = E = y+1
 and y+3 (each cell counted once, at the input or at the output), and a reset in
 the flush. A cell with a bad CRC raises the ingress pause for the one cycle it
-is allocated.
+is allocated. The model's header CRC is also checked against the CRC-32 check
+value of the string ``123456789`` (``0xCBF43926``).
 
 For the top-band diagonal the self-test works these cases at the engine: a run
 on diagonal 1 at 4 ports that matches a pair the reset pointers would pass
