@@ -1368,6 +1368,15 @@ class Congestion {
     }
   }
 
+  // Offer slots to settle, then the measured slots, and count the starts of each class in those
+  std::array<uint64_t, emb::kClasses> measure(int settle, int slots) {
+    run_slots(settle);
+    const uint64_t from = static_cast<uint64_t>(env_.cycle());
+    run_slots(slots);
+    const uint64_t to = static_cast<uint64_t>(env_.cycle());
+    return class_starts(env_, cls_of, output_, from, to);
+  }
+
   std::unordered_map<uint64_t, int> cls_of;
 
  private:
@@ -1416,11 +1425,7 @@ void test_drr_shares(Env& env) {
   drr_setup(env, 0x0, quantum);
   Congestion load(env, output, {1.0, 1.0, 1.0, 1.0});
   env.on_cycle = [&](const emb::CycleOut& out) { load.observe(out); };
-  load.run_slots(300);
-  uint64_t from = static_cast<uint64_t>(env.cycle());
-  load.run_slots(slots_or(env, 4000));
-  uint64_t to = static_cast<uint64_t>(env.cycle());
-  check_shares(env, class_starts(env, load.cls_of, output, from, to), 0x0, quantum, "quanta 1, 2, 3, 4");
+  check_shares(env, load.measure(300, slots_or(env, 4000)), 0x0, quantum, "quanta 1, 2, 3, 4");
   finish(env, 200000);
 }
 
@@ -1432,12 +1437,8 @@ void test_drr_strict(Env& env) {
   drr_setup(env, mode, quantum);
   Congestion load(env, output, {1.0, 1.0, 1.0, 0.3});
   env.on_cycle = [&](const emb::CycleOut& out) { load.observe(out); };
-  load.run_slots(300);
-  uint64_t from = static_cast<uint64_t>(env.cycle());
-  int slots = slots_or(env, 4000);
-  load.run_slots(slots);
-  uint64_t to = static_cast<uint64_t>(env.cycle());
-  auto starts = class_starts(env, load.cls_of, output, from, to);
+  const int slots = slots_or(env, 4000);
+  auto starts = load.measure(300, slots);
 
   // Check that the strict class got its load and the group shared the rest by quanta
   double strict_rate = static_cast<double>(starts[3]) / slots;
@@ -1460,22 +1461,14 @@ void test_drr_xoff(Env& env) {
 
   // Pause class 1 of the group, whose starts the other three then share
   env.egress_xoff[output] = 1 << 1;
-  load.run_slots(20);
-  uint64_t from = static_cast<uint64_t>(env.cycle());
-  load.run_slots(slots_or(env, 2000));
-  uint64_t to = static_cast<uint64_t>(env.cycle());
-  auto paused = class_starts(env, load.cls_of, output, from, to);
+  auto paused = load.measure(20, slots_or(env, 2000));
   say("class 1 paused: %llu class 1 starts", static_cast<unsigned long long>(paused[1]));
   env.check(paused[1] == 0, "a paused group class was started");
   check_shares(env, paused, 0x2, quantum, "class 1 paused");
 
   // Resume and share four ways again
   env.egress_xoff[output] = 0;
-  load.run_slots(300);
-  from = static_cast<uint64_t>(env.cycle());
-  load.run_slots(slots_or(env, 2000));
-  to = static_cast<uint64_t>(env.cycle());
-  check_shares(env, class_starts(env, load.cls_of, output, from, to), 0x0, quantum, "class 1 resumed");
+  check_shares(env, load.measure(300, slots_or(env, 2000)), 0x0, quantum, "class 1 resumed");
   finish(env, 200000);
 }
 
@@ -1485,21 +1478,13 @@ void test_drr_weight_rewrite(Env& env) {
   drr_setup(env, 0x0, 0x01010101);
   Congestion load(env, output, {1.0, 1.0, 1.0, 1.0});
   env.on_cycle = [&](const emb::CycleOut& out) { load.observe(out); };
-  load.run_slots(300);
-  uint64_t from = static_cast<uint64_t>(env.cycle());
-  load.run_slots(slots_or(env, 2000));
-  uint64_t to = static_cast<uint64_t>(env.cycle());
-  check_shares(env, class_starts(env, load.cls_of, output, from, to), 0x0, 0x01010101, "equal quanta");
+  check_shares(env, load.measure(300, slots_or(env, 2000)), 0x0, 0x01010101, "equal quanta");
 
   // Rewrite the quanta in mid-traffic
   env.run_to_phase(pick(env, 0, 7));
   env.check(!env.apb_write(reg::kQuantum, 0x05010101), "QUANTUM write failed");
   env.commit();
-  load.run_slots(300);
-  from = static_cast<uint64_t>(env.cycle());
-  load.run_slots(slots_or(env, 2000));
-  to = static_cast<uint64_t>(env.cycle());
-  check_shares(env, class_starts(env, load.cls_of, output, from, to), 0x0, 0x05010101, "class 3 quantum 5");
+  check_shares(env, load.measure(300, slots_or(env, 2000)), 0x0, 0x05010101, "class 3 quantum 5");
   finish(env, 200000);
 }
 
