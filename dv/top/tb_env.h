@@ -216,14 +216,17 @@ class Env {
   // inject_fanout_error flips the bitmap of a multicast cell that is allocated and not yet
   // linked. Multicast link refills are not predicted, so inject those uncorrectable only.
   // inject_egress_link_error needs the next copy of the class queue behind the copy, and an
-  // uncorrectable entry must flush the output by two cycles after the copy starts.
+  // uncorrectable entry must flush the output by two cycles after the copy starts (the model-only
+  // build starts it in that cycle).
   //
   // Which allocation reads a planted free-list word is not specified. A corrected free-list flip
   // therefore opens a window in which the error log, IRQ_STATUS.CORRECTED and the port's
   // corrected-word counter are unknown to the model, and settle_unplaced_errors() closes it once
   // the reads are done. The test then checks those registers itself, and check_stat_counters()
-  // requires such a counter to be at least the model's count. An uncorrectable free-list word
-  // flushes its input or output, and the model does not predict the ERR_ADDR of that flush.
+  // requires such a counter to be at least the model's count. Without the core,
+  // settle_unplaced_errors() reports one read of the last planted word. An uncorrectable
+  // free-list word flushes its input or output, and the model does not predict the ERR_ADDR of
+  // that flush.
   //
   // find_cell() gives where a cell sits in its input buffer (cell 0 in the model-only build).
   // egress_link_entry() returns {bank, cell} of the next copy, or -1 without the core.
