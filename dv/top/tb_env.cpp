@@ -65,6 +65,8 @@ Env::Env(const Options& opts)
 #endif
   flush_request_.assign(num_ports, false);
   output_flush_request_.assign(num_ports, false);
+  input_error_planted_.assign(num_ports, false);
+  output_error_planted_.assign(num_ports, false);
   flush_drops.attach(this, "flush_drops", num_ports, {0, 0, 0, 0});
   egress_xoff.attach(this, "egress_xoff", num_ports, 0);
   tready_force.attach(this, "tready_force", num_ports, -1);
@@ -151,7 +153,10 @@ void Env::step() {
   // Flushes start in the core, or in the model alone when a model-only test asks
   uint32_t flush_bits = 0;
 #ifdef EMB_WITH_RTL
-  if (dut_seen && rst_n_ && cycle_ >= 0) flush_bits = dut_seen->flush_start;
+  if (dut_seen && rst_n_ && cycle_ >= 0) {
+    flush_bits = dut_seen->flush_start;
+    check_flush_cause(flush_bits, input_error_planted_, "input");
+  }
 #endif
   for (int i = 0; i < num_ports; ++i) {
     if (flush_request_[i]) flush_bits |= 1u << i;
@@ -163,7 +168,10 @@ void Env::step() {
   // Output flushes likewise, and one an uncorrectable egress link entry calls for must have come
   uint32_t output_bits = 0;
 #ifdef EMB_WITH_RTL
-  if (dut_seen && rst_n_ && cycle_ >= 0) output_bits = dut_seen->output_flush_start;
+  if (dut_seen && rst_n_ && cycle_ >= 0) {
+    output_bits = dut_seen->output_flush_start;
+    check_flush_cause(output_bits, output_error_planted_, "output");
+  }
 #endif
   for (int j = 0; j < num_ports; ++j) {
     const int64_t due = model_.output_flush_due(j);
@@ -210,6 +218,17 @@ void Env::step() {
     std::printf("  cycle %lld: %zu cells delivered, %zu outstanding\n", static_cast<long long>(cycle_),
                 deliveries.size(), pending_count_);
     std::fflush(stdout);
+  }
+}
+
+// Fail on a flush that the core starts at a port where no test planted a queue-memory error,
+// because the model follows every flush of the core and would not catch it
+void Env::check_flush_cause(uint32_t bits, const std::vector<bool>& planted, const char* kind) const {
+  for (int p = 0; p < num_ports; ++p) {
+    if ((bits >> p & 1) && !planted[p]) {
+      fail(std::string("the core flushed ") + kind + " " + std::to_string(p) +
+           ", where no queue-memory error was planted");
+    }
   }
 }
 
@@ -1099,6 +1118,7 @@ bool Env::inject_link_error(uint64_t id, const std::vector<int>& flips) {
   if (!find_cell(id, &bank, &number)) return false;
   emb::WordError error{flips, bank, static_cast<uint32_t>(std::max(number, 0)), false};
   if (!model_.inject_link_error(model_id_.at(id), error)) return false;
+  input_error_planted_[expected.at(id).desc.input] = true;
 #ifdef EMB_WITH_RTL
   if (dut_) flip_word(input_path(expected.at(id).desc.input, "link", bank), error.address, 19, flips);
 #endif
@@ -1112,6 +1132,7 @@ bool Env::inject_fanout_error(uint64_t id, const std::vector<int>& flips) {
   emb::WordError error{flips, bank, static_cast<uint32_t>(std::max(number, 0)), false};
   if (!model_.inject_fanout_error(model_id_.at(id), error)) return false;
   const int input = expected.at(id).desc.input;
+  input_error_planted_[input] = true;
   model_.note_queue_error(input, emb::Memory::kFanout, error);
 #ifdef EMB_WITH_RTL
   if (dut_) flip_word(input_path(input, "fanout", bank), error.address, num_ports, flips);
@@ -1142,6 +1163,7 @@ bool Env::inject_free_error(int input, int bank, int position, const std::vector
   const int data_bits = std::bit_width(static_cast<unsigned>(kInputBankCells - 1));
   const int kind = emb::secded::classify(data_bits, emb::secded::syndrome_of_flips(data_bits, flips), bit);
   if (kind == 0) return false;
+  input_error_planted_[input] = true;
   if (kind == 1) {
     open_unplaced(input, emb::Memory::kFree, error);
   } else {
@@ -1165,6 +1187,7 @@ bool Env::inject_egress_free_error(int output, int bank, int position, const std
   const int kind = emb::secded::classify(data_bits, emb::secded::syndrome_of_flips(data_bits, flips), bit);
   if (kind == 0) return false;
   emb::WordError error{flips, bank, static_cast<uint32_t>(position), false};
+  output_error_planted_[output] = true;
   if (kind == 1) {
     open_unplaced(output, emb::Memory::kEgressFree, error);
   } else {
@@ -1225,6 +1248,7 @@ bool Env::inject_egress_link_error(uint64_t id, int output, const std::vector<in
   if (!egress_location(id, output, &bank, &cell)) return false;
   emb::WordError error{flips, bank, static_cast<uint32_t>(cell), false};
   if (!model_.inject_egress_link_error(model_id_.at(id), output, error)) return false;
+  output_error_planted_[output] = true;
 #ifdef EMB_WITH_RTL
   if (dut_) {
     const int data_bits = 1 + std::bit_width(static_cast<unsigned>(kEgressBankCells - 1));

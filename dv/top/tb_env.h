@@ -333,7 +333,7 @@ class Env {
   int64_t peek_word(const std::string& path, uint32_t address, int data_bits, const char* name);
   std::string egress_path(int output) const;
   std::string input_path(int input, const std::string& unit, int bank) const;
-  void read_flush_start();
+  void check_flush_cause(uint32_t bits, const std::vector<bool>& planted, const char* kind) const;
   void check_port(int port, const std::string& what) const;
 
   emb::Model model_;
@@ -365,6 +365,10 @@ class Env {
   std::unordered_map<uint64_t, uint64_t> harness_id_;  // model id to harness id
   std::vector<bool> flush_request_;                    // model-only flushes for the next cycle
   std::vector<bool> output_flush_request_;
+  // Ports with a planted queue-memory error since the start of the run, kept across resets
+  // because the RAMs keep their words
+  std::vector<bool> input_error_planted_;
+  std::vector<bool> output_error_planted_;
   // Data bits of an egress copy flipped uncorrectably, by (output, harness id): expected bytes
   std::map<std::pair<int, uint64_t>, std::vector<int>> corrupt_;
   std::map<std::pair<std::string, uint32_t>, bool> flipped_;  // words already flipped
