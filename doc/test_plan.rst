@@ -547,7 +547,10 @@ compared with that cycle where the specification fixes it. Output flushes
 work the same way through ``output_flush_start``. The harness fails a test
 when an uncorrectable egress link entry, read for the start of its copy, has
 not flushed the output by two cycles after that start. Without the core it
-starts the flush in that cycle.
+starts the flush in that cycle. Because the model follows every flush that the
+core starts, the harness also fails a test when the core flushes an input or an
+output where the test planted no link, fanout or free-list error, and the
+random runs check that no flush started and no cell was lost.
 
 =========================== ================================================ ==================================================
 Test                        Stimulus                                         Checks beyond lockstep and scoreboard
