@@ -191,7 +191,8 @@ apb_read_strobes         Reads of every register and statistics window    No reg
                          word with every strobe set and all-ones data
 reset_under_load         Full load, reset mid-slot, traffic again         Every port ready and APB served in cycle 0
 power_up_reset           Reset from random initial state, then one cell   Outputs compared from the first cycle of the
-                         from every input                                 run, ``ID`` read in cycle 0
+                         from every input                                 run, every port ready and ``ID`` read in
+                                                                          cycle 0
 mcast_broadcast          One multicast cell to every output               One copy on each output
 mcast_paused_output      A cell to outputs 2, 4 and 6 with class 1 paused Copies to 2 and 6 leave, the residue waits for
                          at output 4, then a cell to 2 and 6 behind it    the pause to end, the next cell waits behind it
@@ -253,9 +254,9 @@ stats_reads_in_traffic   As stats_counters at 60% load, with counters     Sum of
 stats_reset              Full load with drops, reset with the core full   Every counter of every port reads zero
 stats_build_off          Eight cells                                      Counter readable with STATS_EN 1, pslverr on the
                                                                           statistics registers with STATS_EN 0
-random_mcast_*           Uniform, nonuniform and bursty at 50%, 20%       Drains, counters agree, every copy delivered
-                         multicast, gaps and backpressure, seeds 1 to 3
-random_*                 Uniform 50% and 100%, nonuniform 90%, bursty     Drains, counters agree
+random_mcast_*           Uniform, nonuniform and bursty at 50%, 20%       Drains, counters agree, every copy delivered,
+                         multicast, gaps and backpressure, seeds 1 to 3   no flush
+random_*                 Uniform 50% and 100%, nonuniform 90%, bursty     Drains, counters agree, no flush
                          90%, with backpressure, with gaps except at
                          uniform 100%, seeds 1 to 3
 target_*                 See below                                        Figures against the requirements
@@ -546,7 +547,10 @@ compared with that cycle where the specification fixes it. Output flushes
 work the same way through ``output_flush_start``. The harness fails a test
 when an uncorrectable egress link entry, read for the start of its copy, has
 not flushed the output by two cycles after that start. Without the core it
-starts the flush in that cycle.
+starts the flush in that cycle. Because the model follows every flush that the
+core starts, the harness also fails a test when the core flushes an input or an
+output where the test planted no link, fanout or free-list error, and the
+random runs check that no flush started and no cell was lost.
 
 =========================== ================================================ ==================================================
 Test                        Stimulus                                         Checks beyond lockstep and scoreboard
@@ -698,7 +702,8 @@ beside a queued one (dropped at E+19 in its class), a multicast residue held by
 the fence, two outputs in one cycle, input and output flushes with D = E = y+1
 and y+3 (each cell counted once, at the input or at the output), and a reset in
 the flush. A cell with a bad CRC raises the ingress pause for the one cycle it
-is allocated.
+is allocated. The model's header CRC is also checked against the CRC-32 check
+value of the string ``123456789`` (``0xCBF43926``).
 
 For the top-band diagonal the self-test works these cases at the engine: a run
 on diagonal 1 at 4 ports that matches a pair the reset pointers would pass

@@ -2,7 +2,6 @@
 
 #include <algorithm>
 #include <cmath>
-#include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -20,25 +19,9 @@ namespace tb {
 
 namespace {
 
-// Registers beside the harness's map
-constexpr uint16_t kAgeLimit = 0x128;
-constexpr uint16_t kEgressMode = 0x12C;
-constexpr uint16_t kQuantum = 0x130;
-
 constexpr int kZeroLoadRequirement = 56;
 constexpr double kThroughputRequirement = 0.99;
 constexpr double kLatencyRatioRequirement = 1.5;
-
-void say(const char* format, ...) __attribute__((format(printf, 1, 2)));
-void say(const char* format, ...) {
-  va_list args;
-  va_start(args, format);
-  std::printf("  ");
-  std::vprintf(format, args);
-  std::printf("\n");
-  std::fflush(stdout);
-  va_end(args);
-}
 
 // Print a target figure and keep it for the summary file
 void report_target(Env& env, const std::string& name, const std::string& value, const std::string& requirement,
@@ -62,11 +45,12 @@ int pick(Env& env, int low, int high) {
   return low + static_cast<int>(rng() % static_cast<uint64_t>(high - low + 1));
 }
 
-void finish(Env& env, uint64_t bound = 40000) {
-  env.drain(bound);
-  say("drained: %zu cells delivered", env.deliveries.size());
-  env.check_drop_counters();
-  say("drop counters agree");
+// Check that a run without planted errors flushed nothing. The harness passes every flush that
+// the core starts on to the model, so lockstep alone would not catch one.
+void check_no_flush(Env& env) {
+  env.check(env.flushes.empty() && env.output_flushes.empty() && env.lost_cells == 0,
+            "a flush started or a cell was lost in a run without planted errors");
+  say("no flush, no cell lost");
 }
 
 // Assert reset for the given cycles, then read one register while watching the first cycle
@@ -382,21 +366,31 @@ void test_reserve_raise(Env& env) {
   finish(env);
 }
 
-void test_threshold_rewrite(Env& env) {
+// Write thresholds and caps, and the age limit when asked, at random phases under 70% uniform
+// load, and commit each set at another random phase
+void rewrite_under_load(Env& env, int rounds, bool age_limit, int longest_gap) {
   env.reset();
   env.start_traffic(traffic(Pattern::kUniform, 0.7, true), env.options.seed);
   env.run(400);
-  for (int round = 0; round < 12; ++round) {
+  for (int round = 0; round < rounds; ++round) {
     int count = pick(env, 1, 4);
     int base = pick(env, 1, 3);
     env.run_to_phase(pick(env, 0, 7));
-    env.apb_write(reg::kThreshCount, count);
-    for (int k = 0; k < 4; ++k) env.apb_write(reg::kThresh0 + 4 * k, base + k * pick(env, 1, 3));
-    env.apb_write(reg::kCaps, pick(env, 1, 4) | (pick(env, 2, 8) << 8));
+    env.check(!env.apb_write(reg::kThreshCount, count), "THRESH_COUNT write failed");
+    for (int k = 0; k < 4; ++k) {
+      env.check(!env.apb_write(reg::kThresh0 + 4 * k, base + k * pick(env, 1, 3)), "THRESH write failed");
+    }
+    env.check(!env.apb_write(reg::kCaps, pick(env, 1, 4) | (pick(env, 2, 8) << 8)), "CAPS write failed");
+    if (age_limit) env.check(!env.apb_write(reg::kAgeLimit, pick(env, 0, 12)), "AGE_LIMIT write failed");
     env.run_to_phase(pick(env, 0, 7));
     env.check(!env.apb_write(reg::kCtrl, 1), "commit write failed");
-    env.run(pick(env, 20, 120));
+    env.run(pick(env, 20, longest_gap));
   }
+}
+
+void test_threshold_rewrite(Env& env) {
+  rewrite_under_load(env, 12, false, 120);
+  say("12 commits of thresholds and caps applied under load");
   finish(env);
 }
 
@@ -443,14 +437,29 @@ void test_apb_registers(Env& env) {
   uint32_t build = static_cast<uint32_t>(env.num_ports) | (static_cast<uint32_t>(env.options.mcast_en) << 8) |
                    (static_cast<uint32_t>(env.options.stats_en) << 9) | (static_cast<uint32_t>(env.options.ecc_en) << 10) |
                    (256u << 16);
-  const RegisterReset resets[] = {
-      {reg::kId, emb::kIdValue}, {reg::kBuild, build},      {reg::kCtrl, 0},          {0x100, 2},
-      {0x104, 1},               {0x108, 2},                {0x10C, 4},               {0x110, 8},
-      {reg::kCaps, 0x0804},     {reg::kAdmitShift, 0x3333}, {reg::kCreditReserve, 0x08080808},
-      {reg::kXoffLevel, 512},   {reg::kXonLevel, 384},     {kAgeLimit, 64},          {kEgressMode, 0xF},
-      {kQuantum, 0x01010101},   {reg::kIrqStatus, 0},           {reg::kIrqEnable, 0x30},       {reg::kFlushPorts, 0},
-      {reg::kErrLog, 0},             {reg::kErrAddr, 0},             {reg::kErrSyndrome, 0},
-      {reg::kFlushOutputs, 0}};
+  const RegisterReset resets[] = {{reg::kId, emb::kIdValue},
+                                  {reg::kBuild, build},
+                                  {reg::kCtrl, 0},
+                                  {reg::kThreshCount, 2},
+                                  {reg::kThresh0, 1},
+                                  {reg::kThresh0 + 4, 2},
+                                  {reg::kThresh0 + 8, 4},
+                                  {reg::kThresh0 + 12, 8},
+                                  {reg::kCaps, 0x0804},
+                                  {reg::kAdmitShift, 0x3333},
+                                  {reg::kCreditReserve, 0x08080808},
+                                  {reg::kXoffLevel, 512},
+                                  {reg::kXonLevel, 384},
+                                  {reg::kAgeLimit, 64},
+                                  {reg::kEgressMode, 0xF},
+                                  {reg::kQuantum, 0x01010101},
+                                  {reg::kIrqStatus, 0},
+                                  {reg::kIrqEnable, 0x30},
+                                  {reg::kFlushPorts, 0},
+                                  {reg::kErrLog, 0},
+                                  {reg::kErrAddr, 0},
+                                  {reg::kErrSyndrome, 0},
+                                  {reg::kFlushOutputs, 0}};
   for (const auto& entry : resets) {
     bool error = true;
     uint32_t value = env.apb_read(entry.addr, &error);
@@ -471,10 +480,15 @@ void test_apb_registers(Env& env) {
   }
 
   // Fields beyond the listed bits read 0
-  const RegisterReset masks[] = {{0x100, 0x7},       {0x104, 0x7FF},        {reg::kCaps, 0x0F0F},
-                                 {reg::kAdmitShift, 0xFFFF}, {reg::kCreditReserve, 0x7F7F7F7F},
-                                 {reg::kXoffLevel, 0x7FF},   {kAgeLimit, 0x3FF},
-                                 {kEgressMode, 0xF},         {kQuantum, 0xFFFFFFFF}};
+  const RegisterReset masks[] = {{reg::kThreshCount, 0x7},
+                                 {reg::kThresh0, 0x7FF},
+                                 {reg::kCaps, 0x0F0F},
+                                 {reg::kAdmitShift, 0xFFFF},
+                                 {reg::kCreditReserve, 0x7F7F7F7F},
+                                 {reg::kXoffLevel, 0x7FF},
+                                 {reg::kAgeLimit, 0x3FF},
+                                 {reg::kEgressMode, 0xF},
+                                 {reg::kQuantum, 0xFFFFFFFF}};
   for (const auto& entry : masks) {
     env.check(!env.apb_write(entry.addr, 0xFFFFFFFF), "write error at a read-write register");
     env.check(env.apb_read(entry.addr) == entry.value, "field mask of " + std::to_string(entry.addr));
@@ -561,8 +575,8 @@ void test_reset_under_load(Env& env) {
 }
 
 void test_power_up_reset(Env& env) {
-  env.reset();
-  env.check(env.apb_read(reg::kId) == emb::kIdValue, "ID read in the first cycle after reset");
+  env.check(read_after_reset(env, 4, reg::kId) == emb::kIdValue, "ID read in the first cycle after reset");
+  say("every port ready and APB served in the first cycle after power-up reset");
   for (int p = 0; p < env.num_ports; ++p) env.send(p, (p + 1) % env.num_ports, p % 4);
   finish(env);
 }
@@ -830,6 +844,7 @@ void random_mcast(Env& env, Pattern pattern, double load) {
   }
   env.check(multicast > 0, "the generator sent no multicast cell");
   finish(env, 200000);
+  check_no_flush(env);
   say("%llu multicast copies issued, %llu multicast grants sent nothing",
       static_cast<unsigned long long>(env.mcast_copies_issued), static_cast<unsigned long long>(env.mcast_grants_empty));
 }
@@ -907,7 +922,7 @@ void set_thresholds(Env& env, uint32_t low, uint32_t high, uint32_t age_limit) {
   env.check(!env.apb_write(reg::kThreshCount, 2), "THRESH_COUNT write failed");
   env.check(!env.apb_write(reg::kThresh0, low), "THRESH0 write failed");
   env.check(!env.apb_write(reg::kThresh0 + 4, high), "THRESH1 write failed");
-  env.check(!env.apb_write(kAgeLimit, age_limit), "AGE_LIMIT write failed");
+  env.check(!env.apb_write(reg::kAgeLimit, age_limit), "AGE_LIMIT write failed");
   env.commit();
 }
 
@@ -1066,21 +1081,7 @@ void test_promo_lone_cell(Env& env) {
 }
 
 void test_promo_threshold_rewrite(Env& env) {
-  env.reset();
-  env.start_traffic(traffic(Pattern::kUniform, 0.7, true), env.options.seed);
-  env.run(400);
-  for (int round = 0; round < 16; ++round) {
-    int count = pick(env, 1, 4);
-    int base = pick(env, 1, 3);
-    env.run_to_phase(pick(env, 0, 7));
-    env.apb_write(reg::kThreshCount, count);
-    for (int k = 0; k < 4; ++k) env.apb_write(reg::kThresh0 + 4 * k, base + k * pick(env, 1, 3));
-    env.apb_write(reg::kCaps, pick(env, 1, 4) | (pick(env, 2, 8) << 8));
-    env.apb_write(kAgeLimit, pick(env, 0, 12));
-    env.run_to_phase(pick(env, 0, 7));
-    env.check(!env.apb_write(reg::kCtrl, 1), "commit write failed");
-    env.run(pick(env, 20, 160));
-  }
+  rewrite_under_load(env, 16, true, 160);
   say("16 commits of thresholds, caps and age limit applied under load");
   finish(env, 200000);
 }
@@ -1117,7 +1118,7 @@ class DiagonalIssues {
 // Put every class in the egress round robin. Under strict priority a busy higher class holds a
 // lower class's cells at the egress until its credits run out, which the service bound excludes.
 void share_egress(Env& env) {
-  env.check(!env.apb_write(kEgressMode, 0), "EGRESS_MODE write failed");
+  env.check(!env.apb_write(reg::kEgressMode, 0), "EGRESS_MODE write failed");
 }
 
 // Send a cell on a flow when it has fewer than limit cells waiting, with a probability
@@ -1367,6 +1368,15 @@ class Congestion {
     }
   }
 
+  // Offer slots to settle, then the measured slots, and count the starts of each class in those
+  std::array<uint64_t, emb::kClasses> measure(int settle, int slots) {
+    run_slots(settle);
+    const uint64_t from = static_cast<uint64_t>(env_.cycle());
+    run_slots(slots);
+    const uint64_t to = static_cast<uint64_t>(env_.cycle());
+    return class_starts(env_, cls_of, output_, from, to);
+  }
+
   std::unordered_map<uint64_t, int> cls_of;
 
  private:
@@ -1382,8 +1392,8 @@ void drr_setup(Env& env, uint32_t mode, uint32_t quantum) {
   env.watchdog_cycles = 200000;
   env.check(!env.apb_write(reg::kXoffLevel, 48), "XOFF_LEVEL write failed");
   env.check(!env.apb_write(reg::kXonLevel, 32), "XON_LEVEL write failed");
-  env.check(!env.apb_write(kEgressMode, mode), "EGRESS_MODE write failed");
-  env.check(!env.apb_write(kQuantum, quantum), "QUANTUM write failed");
+  env.check(!env.apb_write(reg::kEgressMode, mode), "EGRESS_MODE write failed");
+  env.check(!env.apb_write(reg::kQuantum, quantum), "QUANTUM write failed");
   env.commit();
 }
 
@@ -1415,11 +1425,7 @@ void test_drr_shares(Env& env) {
   drr_setup(env, 0x0, quantum);
   Congestion load(env, output, {1.0, 1.0, 1.0, 1.0});
   env.on_cycle = [&](const emb::CycleOut& out) { load.observe(out); };
-  load.run_slots(300);
-  uint64_t from = static_cast<uint64_t>(env.cycle());
-  load.run_slots(slots_or(env, 4000));
-  uint64_t to = static_cast<uint64_t>(env.cycle());
-  check_shares(env, class_starts(env, load.cls_of, output, from, to), 0x0, quantum, "quanta 1, 2, 3, 4");
+  check_shares(env, load.measure(300, slots_or(env, 4000)), 0x0, quantum, "quanta 1, 2, 3, 4");
   finish(env, 200000);
 }
 
@@ -1431,12 +1437,8 @@ void test_drr_strict(Env& env) {
   drr_setup(env, mode, quantum);
   Congestion load(env, output, {1.0, 1.0, 1.0, 0.3});
   env.on_cycle = [&](const emb::CycleOut& out) { load.observe(out); };
-  load.run_slots(300);
-  uint64_t from = static_cast<uint64_t>(env.cycle());
-  int slots = slots_or(env, 4000);
-  load.run_slots(slots);
-  uint64_t to = static_cast<uint64_t>(env.cycle());
-  auto starts = class_starts(env, load.cls_of, output, from, to);
+  const int slots = slots_or(env, 4000);
+  auto starts = load.measure(300, slots);
 
   // Check that the strict class got its load and the group shared the rest by quanta
   double strict_rate = static_cast<double>(starts[3]) / slots;
@@ -1459,22 +1461,14 @@ void test_drr_xoff(Env& env) {
 
   // Pause class 1 of the group, whose starts the other three then share
   env.egress_xoff[output] = 1 << 1;
-  load.run_slots(20);
-  uint64_t from = static_cast<uint64_t>(env.cycle());
-  load.run_slots(slots_or(env, 2000));
-  uint64_t to = static_cast<uint64_t>(env.cycle());
-  auto paused = class_starts(env, load.cls_of, output, from, to);
+  auto paused = load.measure(20, slots_or(env, 2000));
   say("class 1 paused: %llu class 1 starts", static_cast<unsigned long long>(paused[1]));
   env.check(paused[1] == 0, "a paused group class was started");
   check_shares(env, paused, 0x2, quantum, "class 1 paused");
 
   // Resume and share four ways again
   env.egress_xoff[output] = 0;
-  load.run_slots(300);
-  from = static_cast<uint64_t>(env.cycle());
-  load.run_slots(slots_or(env, 2000));
-  to = static_cast<uint64_t>(env.cycle());
-  check_shares(env, class_starts(env, load.cls_of, output, from, to), 0x0, quantum, "class 1 resumed");
+  check_shares(env, load.measure(300, slots_or(env, 2000)), 0x0, quantum, "class 1 resumed");
   finish(env, 200000);
 }
 
@@ -1484,21 +1478,13 @@ void test_drr_weight_rewrite(Env& env) {
   drr_setup(env, 0x0, 0x01010101);
   Congestion load(env, output, {1.0, 1.0, 1.0, 1.0});
   env.on_cycle = [&](const emb::CycleOut& out) { load.observe(out); };
-  load.run_slots(300);
-  uint64_t from = static_cast<uint64_t>(env.cycle());
-  load.run_slots(slots_or(env, 2000));
-  uint64_t to = static_cast<uint64_t>(env.cycle());
-  check_shares(env, class_starts(env, load.cls_of, output, from, to), 0x0, 0x01010101, "equal quanta");
+  check_shares(env, load.measure(300, slots_or(env, 2000)), 0x0, 0x01010101, "equal quanta");
 
   // Rewrite the quanta in mid-traffic
   env.run_to_phase(pick(env, 0, 7));
-  env.check(!env.apb_write(kQuantum, 0x05010101), "QUANTUM write failed");
+  env.check(!env.apb_write(reg::kQuantum, 0x05010101), "QUANTUM write failed");
   env.commit();
-  load.run_slots(300);
-  from = static_cast<uint64_t>(env.cycle());
-  load.run_slots(slots_or(env, 2000));
-  to = static_cast<uint64_t>(env.cycle());
-  check_shares(env, class_starts(env, load.cls_of, output, from, to), 0x0, 0x05010101, "class 3 quantum 5");
+  check_shares(env, load.measure(300, slots_or(env, 2000)), 0x0, 0x05010101, "class 3 quantum 5");
   finish(env, 200000);
 }
 
@@ -1506,8 +1492,8 @@ void test_drr_weight_rewrite(Env& env) {
 void test_apb_read_strobes(Env& env) {
   env.reset();
   const uint16_t shadow[] = {0x100, 0x104, 0x108, 0x10C, 0x110, reg::kCaps, reg::kAdmitShift,
-                             reg::kCreditReserve, reg::kXoffLevel, reg::kXonLevel, kAgeLimit, kEgressMode,
-                             kQuantum};
+                             reg::kCreditReserve, reg::kXoffLevel, reg::kXonLevel, reg::kAgeLimit, reg::kEgressMode,
+                             reg::kQuantum};
   std::vector<uint32_t> before;
   for (uint16_t addr : shadow) before.push_back(env.apb_read(addr));
   say("shadow registers read");
@@ -1601,7 +1587,7 @@ class StatExpect {
 
 const char* stat_name(int index) {
   static const char* kinds[] = {"enqueued", "admission drop", "destination drop", "transmitted", "flush drop",
-                                "poison drop"};
+                                "output drop"};
   if (index == emb::kStatCrcDrop) return "CRC drop";
   if (index == emb::kStatFramingDrop) return "framing drop";
   return index < 24 ? kinds[index / 4] : "unused";
@@ -1696,6 +1682,7 @@ void test_stats_same_cycle(Env& env) {
   env.run(32);
   bool error = false;
   total += read_stat_raw(env, emb::kStatCrcDrop, &error);
+  env.check(!error, "final statistics read failed");
   say("%d CRC drops, reads around each increment sum to %llu", sent, static_cast<unsigned long long>(total));
   env.check(total == static_cast<uint64_t>(sent), "a read in the cycle of an increment lost or doubled a count");
   env.check(total == env.model().stat_count(port, emb::kStatCrcDrop), "the sum of reads differs from the model's total");
@@ -1740,6 +1727,7 @@ void test_stats_reset(Env& env) {
 }
 
 void test_stats_build_off(Env& env) {
+  env.check(env.num_ports >= 8, "this test sends from inputs 0 to 7 and needs at least 8 ports");
   env.reset();
   bool enabled = (env.apb_read(reg::kBuild) >> 9) & 1;
   env.check(enabled == env.options.stats_en, "BUILD.STATS_EN differs from the build under test");
@@ -1780,9 +1768,7 @@ enum IrqBit {
 };
 
 constexpr int kRowBits = 512;
-constexpr int kLinkBits = 9 + 10;  // next cell of the sublist and its arrival stamp
 constexpr int kFreeBits = 9;
-constexpr int kBankCells = 512;
 constexpr int kEgressFreeBits = 6;      // a cell of one egress bank
 constexpr int kEgressLinkBits = 1 + 6;  // next copy of a class queue, {bank, cell}
 
@@ -1888,7 +1874,7 @@ int cell_number(Env& env, uint64_t id, int want_bank) {
   env.check(env.find_cell(id, &bank, &cell), "cell " + std::to_string(id) + " not found in its input buffer");
   env.check(bank == want_bank, "cell " + std::to_string(id) + " sits in bank " + std::to_string(bank) +
                                    ", alternation from an empty queue puts it in bank " + std::to_string(want_bank));
-  env.check(cell >= 0 && cell < kBankCells, "cell number out of range");
+  env.check(cell >= 0 && cell < kInputBankCells, "cell number out of range");
   return cell;
 }
 
@@ -1935,7 +1921,7 @@ void clear_log(Env& env) {
 
 void check_irq_bit(Env& env, int bit, bool set) {
   uint32_t status = env.apb_read(reg::kIrqStatus);
-  env.check(((status >> bit) & 1) == set, "IRQ_STATUS 0x" + std::to_string(status) + ": bit " + std::to_string(bit) +
+  env.check(((status >> bit) & 1) == set, "IRQ_STATUS " + std::to_string(status) + ": bit " + std::to_string(bit) +
                                                (set ? " is clear" : " is set"));
 }
 
@@ -2244,13 +2230,13 @@ void test_ecc_single_free_list(Env& env) {
   const int bank = 0;
 
   // Use every cell of both banks once, so that later allocations read the list's storage
-  for (int n = 0; n < 2 * kBankCells + 64; ++n) env.send(input, n % env.num_ports, 0);
+  for (int n = 0; n < 2 * kInputBankCells + 64; ++n) env.send(input, n % env.num_ports, 0);
   env.run_until([&] { return env.outstanding() == 0 && env.ingress_idle(); }, 40000, "the fill traffic to drain");
   say("%zu cells passed through input %d", env.deliveries.size(), input);
 
   // Flip one bit in every position, then allocate one cell from bank 0
   const std::vector<int> flips = {pick(env, 0, kFreeBits + hamming_bits(kFreeBits))};
-  for (int position = 0; position < kBankCells; ++position) {
+  for (int position = 0; position < kInputBankCells; ++position) {
     env.check(env.inject_free_error(input, bank, position, flips), "cannot flip a free-list word");
   }
   say("flipped bit %d of every word of the bank 0 free list of input %d", flips[0], input);
@@ -2259,7 +2245,7 @@ void test_ecc_single_free_list(Env& env) {
   env.settle_unplaced_errors();
   say("probe cell delivered intact");
   const uint64_t count = read_unplaced_count(env, input, emb::kStatInputCorrected);
-  check_free_log(env, kMemFree, input, bank, kFreeBits, flips, count, kBankCells);
+  check_free_log(env, kMemFree, input, bank, kFreeBits, flips, count, kInputBankCells);
   finish(env);
   env.check_stat_counters();
 }
@@ -2675,13 +2661,13 @@ void test_flush_free_list(Env& env) {
   env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(env, out); };
 
   // Use every cell of both banks once, so that allocations read the list's storage
-  for (int n = 0; n < 2 * kBankCells + 64; ++n) conservation.note(env.send(input, n % env.num_ports, n % 4));
+  for (int n = 0; n < 2 * kInputBankCells + 64; ++n) conservation.note(env.send(input, n % env.num_ports, n % 4));
   env.run_until([&] { return env.outstanding() == 0 && env.ingress_idle(); }, 40000, "the fill traffic to drain");
   say("%zu cells passed through input %d", env.deliveries.size(), input);
 
   // Plant the same double error in every position of bank 0, then allocate from it
   const std::vector<int> flips = two_bits(env, 0, kFreeBits - 1);
-  for (int position = 0; position < kBankCells; ++position) {
+  for (int position = 0; position < kInputBankCells; ++position) {
     env.check(env.inject_free_error(input, bank, position, flips), "cannot flip a free-list word");
   }
   say("flipped bits %d and %d of every word of the bank 0 free list", flips[0], flips[1]);
@@ -2708,11 +2694,12 @@ void test_flush_free_list(Env& env) {
   conservation.check(input);
   check_flush_registers(env, input, watch.fatal_seen);
   check_log(env, {true, kMemFree, input, bank, -1, expected_syndrome(kFreeBits, flips), false});
-  env.check(env.apb_read(reg::kErrAddr) < static_cast<uint32_t>(kBankCells), "ERR_ADDR is not a free-list position");
+  env.check(env.apb_read(reg::kErrAddr) < static_cast<uint32_t>(kInputBankCells), "ERR_ADDR is not a free-list position");
   env.check_stat_counters();
 }
 
 void test_irq_registers(Env& env) {
+  env.check(env.num_ports >= 8, "this test uses ports up to 7 and needs at least 8 ports");
   env.reset();
   bool ecc = (env.apb_read(reg::kBuild) >> 10) & 1;
   env.check(ecc == env.options.ecc_en, "BUILD.ECC_EN differs from the build under test");
@@ -2834,6 +2821,19 @@ void test_irq_registers(Env& env) {
   finish(env);
 }
 
+// Assert reset so that it is seen in the given cycle of a flush, then check that the flush
+// register, IRQ_STATUS and ERR_LOG read 0 from the first cycle after reset
+void reset_in_flush(Env& env, int64_t reset_cycle, int64_t flush, uint16_t flush_register, const std::string& name) {
+  while (env.cycle() + 1 < reset_cycle) env.step();
+  say("asserting reset in cycle %lld, flush cycle %lld", static_cast<long long>(reset_cycle),
+      static_cast<long long>(reset_cycle - flush));
+  const uint32_t flushed = read_after_reset(env, 3, flush_register);
+  env.check(flushed == 0, name + " not 0 in the first cycle after reset");
+  env.check(env.apb_read(reg::kIrqStatus) == 0, "IRQ_STATUS not 0 after reset");
+  env.check(env.apb_read(reg::kErrLog) == 0, "ERR_LOG not 0 after reset");
+  say("every port ready and the registers clear from the first cycle after reset");
+}
+
 void test_flush_reset(Env& env) {
   env.reset();
   require_ecc(env);
@@ -2847,16 +2847,8 @@ void test_flush_reset(Env& env) {
   int64_t flush = flush_by_link(env, watch, conservation, log);
 
   // Assert reset in the middle of the flush
-  int64_t when = flush + pick(env, 1, 6);
-  while (env.cycle() < when) env.step();
-  say("asserting reset in cycle %lld, flush cycle %lld", static_cast<long long>(env.cycle() + 1),
-      static_cast<long long>(env.cycle() + 1 - flush));
-  const uint32_t flushed = read_after_reset(env, 3, reg::kFlushPorts);
+  reset_in_flush(env, flush + pick(env, 1, 6) + 1, flush, reg::kFlushPorts, "FLUSH_PORTS");
   const size_t before = env.deliveries.size();
-  env.check(flushed == 0, "FLUSH_PORTS not 0 in the first cycle after reset");
-  env.check(env.apb_read(reg::kIrqStatus) == 0, "IRQ_STATUS not 0 after reset");
-  env.check(env.apb_read(reg::kErrLog) == 0, "ERR_LOG not 0 after reset");
-  say("every port ready and the registers clear from the first cycle after reset");
 
   // Send traffic through every input, the one that was flushing included
   env.run(8 * 200);
@@ -3167,7 +3159,7 @@ void output_flush_link(Env& env, bool drr) {
   const int input = 6;
   const int output = 13 % env.num_ports;
   if (drr) {
-    env.check(!env.apb_write(kEgressMode, 0) && !env.apb_write(kQuantum, 0x04030201), "egress mode write failed");
+    env.check(!env.apb_write(reg::kEgressMode, 0) && !env.apb_write(reg::kQuantum, 0x04030201), "egress mode write failed");
     env.commit();
     say("every class in the deficit round robin group, quanta 1 to 4");
   }
@@ -3566,16 +3558,8 @@ void test_output_flush_reset(Env& env) {
   const int64_t flush = release_held(env, held);
 
   // Assert reset in the middle of the flush
-  const int64_t when = flush + pick(env, 1, 18);
-  while (env.cycle() + 1 < when) env.step();
-  say("asserting reset in cycle %lld, output flush cycle %lld", static_cast<long long>(when),
-      static_cast<long long>(when - flush));
-  const uint32_t flushed = read_after_reset(env, 3, reg::kFlushOutputs);
+  reset_in_flush(env, flush + pick(env, 1, 18), flush, reg::kFlushOutputs, "FLUSH_OUTPUTS");
   const size_t before = env.deliveries.size();
-  env.check(flushed == 0, "FLUSH_OUTPUTS not 0 in the first cycle after reset");
-  env.check(env.apb_read(reg::kIrqStatus) == 0, "IRQ_STATUS not 0 after reset");
-  env.check(env.apb_read(reg::kErrLog) == 0, "ERR_LOG not 0 after reset");
-  say("every port ready and the registers clear from the first cycle after reset");
 
   // Send traffic through every output, the one that was flushing included
   env.run(8 * 200);
@@ -3606,6 +3590,7 @@ void random_run(Env& env, Pattern pattern, double load, double gap, double backp
         env.outstanding());
   }
   finish(env, 200000);
+  check_no_flush(env);
   say("%llu matched pairs moved nothing", static_cast<unsigned long long>(env.zero_count_matches));
 }
 
@@ -3876,9 +3861,9 @@ int main(int argc, char** argv) {
   }
 
   options.check_power_up = entry->name == std::string("power_up_reset");
-  std::printf("%s: seed %llu, %d ports, MCAST_EN %d, STATS_EN %d, %s\n", entry->name,
+  std::printf("%s: seed %llu, %d ports, MCAST_EN %d, STATS_EN %d, ECC_EN %d, %s\n", entry->name,
               static_cast<unsigned long long>(options.seed), options.num_ports, options.mcast_en, options.stats_en,
-              options.model_only ? "model only" : "RTL against the model");
+              options.ecc_en, options.model_only ? "model only" : "RTL against the model");
   std::fflush(stdout);
   try {
     tb::Env env(options);
