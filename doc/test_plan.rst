@@ -267,8 +267,8 @@ Targets
 
 Each target run offers traffic to every input of the 32-port build for 2,000
 slots of warm-up and measures the next 20,000 slots, then drains and runs the
-scoreboard's final checks. A missed target is printed as ``MISSED`` but does
-not fail the run. A mismatch or a scoreboard error does.
+scoreboard's final checks. A missed target is printed as ``MISSED`` and
+fails the run, as a mismatch or a scoreboard error does.
 
 =========================== ================================= ==============================================
 Figure                      Runs                              Requirement

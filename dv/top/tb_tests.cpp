@@ -23,7 +23,7 @@ constexpr int kZeroLoadRequirement = 56;
 constexpr double kThroughputRequirement = 0.99;
 constexpr double kLatencyRatioRequirement = 1.5;
 
-// Print a target figure and keep it for the summary file
+// Print a target figure, keep it for the summary file and fail the run on a miss
 void report_target(Env& env, const std::string& name, const std::string& value, const std::string& requirement,
                    bool met) {
   std::string line = "TARGET " + name + ": " + value + " (requirement " + requirement + ") " + (met ? "MET" : "MISSED");
@@ -33,6 +33,7 @@ void report_target(Env& env, const std::string& name, const std::string& value, 
     std::ofstream file(env.options.targets_out, std::ios::app);
     file << line << "\n";
   }
+  env.check(met, "target missed: " + name + " is " + value + ", requirement " + requirement);
 }
 
 int pick(Env& env, int low, int high) {
