@@ -51,7 +51,7 @@
 #define EMB_CIOQ_DROP_FLUSH            0x1Cu
 #define EMB_CIOQ_NUM_CLASSES           4u
 
-/* Return the offset of one drop counter of port p */
+/* Return the offset of one drop counter of a port */
 static inline uint32_t emb_cioq_drop_offset(uint32_t port, uint32_t counter)
 {
     return EMB_CIOQ_DROP_BASE + EMB_CIOQ_DROP_STRIDE * port + counter;
@@ -65,7 +65,7 @@ static inline uint32_t emb_cioq_drop_offset(uint32_t port, uint32_t counter)
 #define EMB_CIOQ_STATS_COUNTERS        32u
 #define EMB_CIOQ_STATS_WAIT_STATES     6u
 
-/* Counter index: kind times 4 plus class, or a per-port index */
+/* Counter index: kind times 4 plus class, or a classless index from 24 */
 #define EMB_CIOQ_STATS_KIND_ENQUEUED   0u
 #define EMB_CIOQ_STATS_KIND_ADMIT      1u
 #define EMB_CIOQ_STATS_KIND_DEST       2u

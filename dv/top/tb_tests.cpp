@@ -423,6 +423,32 @@ static_assert(EMB_CIOQ_DROP_BASE == reg::kDrop && EMB_CIOQ_DROP_STRIDE == reg::k
               EMB_CIOQ_DROP_FLUSH == reg::kDropFlush);
 static_assert(EMB_CIOQ_ID_IDENTIFIER == emb::kIdIdentifier && EMB_CIOQ_ID_MAJOR == emb::kIdMajor &&
               EMB_CIOQ_ID_MINOR == emb::kIdMinor && EMB_CIOQ_ID_VALUE == emb::kIdValue);
+static_assert(EMB_CIOQ_STATS_BASE == reg::kStatWindow && EMB_CIOQ_STATS_COUNTERS == emb::kStatCounters &&
+              EMB_CIOQ_STATS_WAIT_STATES == emb::kStatWaitStates &&
+              EMB_CIOQ_STATS_KIND_ENQUEUED == emb::kStatEnqueued &&
+              EMB_CIOQ_STATS_KIND_ADMIT == emb::kStatAdmissionDrop &&
+              EMB_CIOQ_STATS_KIND_DEST == emb::kStatDestinationDrop &&
+              EMB_CIOQ_STATS_KIND_TRANSMIT == emb::kStatTransmitted &&
+              EMB_CIOQ_STATS_KIND_FLUSH == emb::kStatFlushDrop &&
+              EMB_CIOQ_STATS_KIND_OUTPUT_DROP == emb::kStatOutputDrop);
+static_assert(EMB_CIOQ_STATS_INDEX_CRC == emb::kStatCrcDrop && EMB_CIOQ_STATS_INDEX_FRAMING == emb::kStatFramingDrop &&
+              EMB_CIOQ_STATS_INDEX_IN_CORRECTED == emb::kStatInputCorrected &&
+              EMB_CIOQ_STATS_INDEX_IN_CELL_ERROR == emb::kStatInputPoisoned &&
+              EMB_CIOQ_STATS_INDEX_IN_QUEUE_ERROR == emb::kStatInputQueueError &&
+              EMB_CIOQ_STATS_INDEX_OUT_CORRECTED == emb::kStatOutputCorrected &&
+              EMB_CIOQ_STATS_INDEX_OUT_CELL_ERROR == emb::kStatOutputUncorrectable &&
+              EMB_CIOQ_STATS_INDEX_OUT_QUEUE_ERROR == emb::kStatOutputQueueError);
+
+// The header's reset values are those of the reset table in test_apb_registers
+static_assert(EMB_CIOQ_CTRL_RESET == 0 && EMB_CIOQ_SLOT_RESET == 0 && EMB_CIOQ_STATS_PORT_RESET == 0 &&
+              EMB_CIOQ_IRQ_STATUS_RESET == 0 && EMB_CIOQ_IRQ_ENABLE_RESET == 0x30 &&
+              EMB_CIOQ_FLUSH_PORTS_RESET == 0 && EMB_CIOQ_FLUSH_OUTPUTS_RESET == 0 && EMB_CIOQ_ERR_LOG_RESET == 0);
+static_assert(EMB_CIOQ_THRESH_COUNT_RESET == 2 && EMB_CIOQ_THRESH0_RESET == 1 && EMB_CIOQ_THRESH1_RESET == 2 &&
+              EMB_CIOQ_THRESH2_RESET == 4 && EMB_CIOQ_THRESH3_RESET == 8 && EMB_CIOQ_CAPS_RESET == 0x0804 &&
+              EMB_CIOQ_ADMIT_SHIFT_RESET == 0x3333 && EMB_CIOQ_CREDIT_RESERVE_RESET == 0x08080808 &&
+              EMB_CIOQ_XOFF_LEVEL_RESET == 512 && EMB_CIOQ_XON_LEVEL_RESET == 384 &&
+              EMB_CIOQ_AGE_LIMIT_RESET == 64 && EMB_CIOQ_EGRESS_MODE_RESET == 0xF &&
+              EMB_CIOQ_QUANTUM_RESET == 0x01010101 && EMB_CIOQ_DROP_RESET == 0);
 
 void test_apb_registers(Env& env) {
   env.reset();
@@ -1778,6 +1804,17 @@ enum IrqBit {
   kIrqFlush = 4,
   kIrqOutputFlush = 5
 };
+
+// The register header's interrupt bits and memory numbers agree with these
+static_assert(EMB_CIOQ_IRQ_CORRECTED == 1u << kIrqCorrected && EMB_CIOQ_IRQ_POISONED == 1u << kIrqPoisoned &&
+              EMB_CIOQ_IRQ_EGRESS_UNCORRECTABLE == 1u << kIrqEgressUncorrectable &&
+              EMB_CIOQ_IRQ_INGRESS_DROP == 1u << kIrqIngressDrop && EMB_CIOQ_IRQ_FLUSH == 1u << kIrqFlush &&
+              EMB_CIOQ_IRQ_OUTPUT_FLUSH == 1u << kIrqOutputFlush && EMB_CIOQ_IRQ_MASK == 0x3Fu &&
+              EMB_CIOQ_IRQ_FATAL_MASK == (1u << kIrqFlush | 1u << kIrqOutputFlush));
+static_assert(EMB_CIOQ_MEM_INPUT_CELL == kMemCell && EMB_CIOQ_MEM_INPUT_LINK == kMemLink &&
+              EMB_CIOQ_MEM_INPUT_FREE == kMemFree && EMB_CIOQ_MEM_FANOUT == kMemFanout &&
+              EMB_CIOQ_MEM_EGRESS_CELL == kMemEgressCell && EMB_CIOQ_MEM_EGRESS_LINK == kMemEgressLink &&
+              EMB_CIOQ_MEM_EGRESS_FREE == kMemEgressFree);
 
 constexpr int kRowBits = 512;
 constexpr int kLinkBits = 9 + 10;  // next cell of the sublist and its arrival stamp
