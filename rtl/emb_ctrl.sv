@@ -320,7 +320,7 @@ module emb_ctrl
   assign stats_hit = STATS_EN && (page == PAGE_STATS);
   assign stats_port_present = (32'(stats_port_q) < NUM_PORTS);
 
-  // Arrange the drop counters as words, absent ports reading zero
+  // Arrange the drop counters as words, absent ports tied to zero
   for (genvar port = 0; port < MAX_PORTS; port++) begin : g_drop_words
     if (port < NUM_PORTS) begin : g_present
       assign drop_words[port][0] = drop_count_i[port].crc;
@@ -458,7 +458,7 @@ module emb_ctrl
     end
   end
 
-  // The request is held from the setup phase until the answer
+  // Counter read request
   assign stats_req_o = stats_wait_q && !stats_answered_q;
   assign stats_port_o = stats_port_q;
   assign stats_index_o = stats_index_q;
@@ -467,7 +467,7 @@ module emb_ctrl
   assign prdata_o = rdata_q;
   assign pslverr_o = error_q;
 
-  // The synchronized reset doubles as ready, so an access can start in the first cycle out of reset
+  // The reset synchronizer's ready copy is high from the first cycle out of reset
   assign pready_o = ready_i && !(stats_wait_q && (32'(stats_count_q) < STATS_WAIT));
 
   // Write the counter window port in the access phase
