@@ -738,13 +738,16 @@ Address     Name                Access Reset        Fields
 =========== =================== ====== ============ ==========================================
 
 Fields beyond the listed bits read 0 and ignore writes. A W1C register clears
-the bits written with 1. Drop counters are 32
-bits and wrap. Ports ``p >= NUM_PORTS`` are unmapped. The error registers read
-0 in a build without ``ECC_EN``, and ``ERR_LOG`` then ignores writes. A register read in the access phase returns the
-value the register held in the setup phase, except in the statistics window.
-Where ``AGE_LIMIT`` or a ``QUANTUM`` field is 0 in the shadow set, the active
-copy holds 1. In a build without ``STATS_EN``, ``STATS_PORT`` and the window
-are unmapped.
+the bits written with 1. Drop counters are 32 bits and wrap, and the ``DROP``
+blocks of ports ``p >= NUM_PORTS`` are unmapped. A register read in the access
+phase returns the value the register held in the setup phase, except in the
+statistics window. Where ``AGE_LIMIT`` or a ``QUANTUM`` field is 0 in the
+shadow set, the active copy holds 1.
+
+In a build without ``ECC_EN``, ``ERR_LOG``, ``ERR_ADDR``, ``ERR_SYNDROME``,
+``FLUSH_PORTS`` and ``FLUSH_OUTPUTS`` read 0 and ``ERR_LOG`` ignores writes.
+``IRQ_STATUS`` then sets only ``INGRESS_DROP``. In a build without
+``STATS_EN``, ``STATS_PORT`` and the window are unmapped.
 
 A C header, ``sw/emb_cioq_regs.h``, gives the same map.
 
