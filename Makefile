@@ -32,7 +32,7 @@ lint-verilator:
 	$(VERILATOR) --lint-only -Wall +incdir+rtl/lib $(VLT) -f $(RTL_F) --top-module emb_cioq
 	@echo "lint: verilator, 8 ports"
 	$(VERILATOR) --lint-only -Wall +incdir+rtl/lib $(VLT) -f $(RTL_F_8P) --top-module emb_cioq
-	@echo "lint: verilator, 8 ports without multicast and statistics"
+	@echo "lint: verilator, 8 ports without multicast, statistics and SECDED"
 	$(VERILATOR) --lint-only -Wall +incdir+rtl/lib $(VLT) -f $(RTL_F_LEAN) --top-module emb_cioq
 
 lint-slang:
@@ -40,7 +40,7 @@ lint-slang:
 	slang -f $(RTL_F) --top emb_cioq -Werror
 	@echo "lint: slang, 8 ports"
 	slang -f $(RTL_F_8P) --top emb_cioq -Werror
-	@echo "lint: slang, 8 ports without multicast and statistics"
+	@echo "lint: slang, 8 ports without multicast, statistics and SECDED"
 	slang -f $(RTL_F_LEAN) --top emb_cioq -Werror
 
 # Yosys reads the whole design and rejects latches, loops and driver faults, and

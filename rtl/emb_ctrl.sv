@@ -7,9 +7,9 @@ module emb_ctrl
 #(
     parameter int unsigned NUM_PORTS = 32,
     parameter int unsigned VOQ_CELLS = 1024,
-    parameter bit MCAST_EN = 1'b0,
-    parameter bit STATS_EN = 1'b0,
-    parameter bit ECC_EN = 1'b0
+    parameter bit MCAST_EN = 1'b1,
+    parameter bit STATS_EN = 1'b1,
+    parameter bit ECC_EN = 1'b1
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
