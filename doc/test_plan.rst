@@ -322,14 +322,15 @@ the clear of all 48 bits. No top-level test covers them.
 Planted faults
 --------------
 
-``dv/mutants/mutants.tsv`` holds one-line faults. They are deliberate test
-bugs. ``dv/mutants/run.sh`` plants each one in a copy of the RTL to show that
-its test fails, and none of them is ever in the product. A row gives the file
+``dv/mutants/mutants.tsv`` holds one-line RTL faults. ``dv/mutants/run.sh``
+plants each one in a copy of the tree to show that its test fails, and none
+of them is ever in the product. A row gives the file
 and line, the kind (control or datapath), the operator, the test that must
 catch the fault, the old and new text, and a waiver where one is written.
 
-``dv/mutants/draw.py`` draws the lines with ``shuf`` on a fixed random source
-and applies the first operator of a fixed list that fits each line. Half of
+``dv/mutants/draw.py`` draws the lines with ``shuf`` on a fixed random source.
+For each line it tries the operators of a fixed list in turn, starting at the
+line's place in the draw, and applies the first that fits. Half of
 every draw comes from control logic. The script skips declarations,
 assertions, checker signals and the lines between ```ifndef SYNTHESIS`` and
 ```endif``. It finds the rows already in the table by their text, as
@@ -347,9 +348,11 @@ were made, each committed before any of its rows was run:
   first takes one control and one datapath line from each file, then draws
   the other eight across all eleven.
 
-The other rows (``M70`` to ``M72``, ``M77`` to ``M84`` and ``M119`` to
-``M122``) are the faults of the proofs, chosen by hand, one or more per
-proof, to show that each proof can fail.
+The rows ``M70`` to ``M72``, ``M77`` to ``M84``, ``M119`` to ``M122`` and
+``M126`` are the faults of the proofs, chosen by hand, one or more per
+proof, to show that each proof can fail. ``M123`` to ``M125`` put the faults
+of ``M07``, ``M24`` and ``M29``, whose lines are gone, on the lines that now
+do their jobs.
 
 ``make mutants``, which CI runs, takes every row. It runs each named test on
 the unchanged tree in place, reusing the binaries that ``make test`` built,
@@ -927,6 +930,13 @@ task failed with a counterexample from the base case at step 11 on
 The proof covers 4 ports with reset thresholds and caps. The wait is
 counted in its own 11-bit register, because the bound passes the 1,024-slot
 range of the stamps at age limits above 1004.
+
+The harness of this proof (``emb_formal_compose.sv``) repeats about 30 lines
+of the harness of ``formal-service-engines`` (``emb_formal_service.sv``),
+mostly the assumptions on enqueue notices and head stamps, and counts its
+own slot timer, a copy of the top level's, because it has no engine pair to
+take the timer from. The two harnesses were left apart, so a change to those
+assumptions must be made in both.
 
 ``formal-service-engines`` keeps the earlier bounded check of the same bound,
 with the request slice and both engines in the harness and the proved steps
