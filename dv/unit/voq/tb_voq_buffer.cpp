@@ -277,8 +277,8 @@ class Testbench {
     dut_ = std::make_unique<Vemb_voq_buffer>(context_.get());
   }
 
-  void run(const std::vector<std::string>& args, const std::vector<Scenario>& scenarios) {
-    stop_on_fail_ = std::find(args.begin(), args.end(), "--stop-on-fail") != args.end();
+  void run(bool stop_on_fail, const std::vector<Scenario>& scenarios) {
+    stop_on_fail_ = stop_on_fail;
     do_reset();
     for (const Scenario& scenario : scenarios) {
       run_scenario(scenario);
@@ -316,7 +316,6 @@ class Testbench {
     }
   }
 
-  // Configuration struct fields above kCfgBase, LSB first: xon, xoff, credit_reserve, admit_shift
   template <std::size_t N>
   void set_bits(VlWide<N>& wide, int low, int width, uint32_t value) {
     for (int bit = 0; bit < width; bit++) {
@@ -330,6 +329,8 @@ class Testbench {
     }
   }
 
+  // Fields of cfg_t from the least significant end: quantum, strict and age limit below
+  // kCfgBase, then xon, xoff, credit reserves, admission shifts, caps, thresholds and count
   void apply_config(const Scenario& scenario) {
     VlWide<6> cfg;
     for (int word = 0; word < 6; word++) cfg[word] = 0;
@@ -565,33 +566,22 @@ class Testbench {
     stamp_expect_ = StampExpect{};
   }
 
-  // Link memory words, through the RAM models
-  uint64_t link_word(int bank, int addr) {
+  // Link memory of a bank, through its RAM model
+  auto& link_memory(int bank) {
     auto* root = dut_->rootp;
-    return bank ? root->emb_voq_buffer__DOT__g_pop__BRA__1__KET____DOT__u_link__DOT__g_flops__DOT__mem[addr]
-                : root->emb_voq_buffer__DOT__g_pop__BRA__0__KET____DOT__u_link__DOT__g_flops__DOT__mem[addr];
-  }
-
-  void set_link_word(int bank, int addr, uint64_t value) {
-    auto* root = dut_->rootp;
-    if (bank) {
-      root->emb_voq_buffer__DOT__g_pop__BRA__1__KET____DOT__u_link__DOT__g_flops__DOT__mem[addr] =
-          static_cast<uint32_t>(value);
-    } else {
-      root->emb_voq_buffer__DOT__g_pop__BRA__0__KET____DOT__u_link__DOT__g_flops__DOT__mem[addr] =
-          static_cast<uint32_t>(value);
-    }
+    return bank ? root->emb_voq_buffer__DOT__g_pop__BRA__1__KET____DOT__u_link__DOT__g_flops__DOT__mem
+                : root->emb_voq_buffer__DOT__g_pop__BRA__0__KET____DOT__u_link__DOT__g_flops__DOT__mem;
   }
 
   // Flip bits of the link entry that a pop reads now and expect its report
   void inject_link(int bank, int addr, int flips) {
-    uint64_t word = link_word(bank, addr);
+    uint64_t word = link_memory(bank)[addr];
     int first = pick(kLinkCodeBits);
     int second = first;
     while (flips == 2 && second == first) second = pick(kLinkCodeBits);
     word ^= 1ull << first;
     if (flips == 2) word ^= 1ull << second;
-    set_link_word(bank, addr, word);
+    link_memory(bank)[addr] = static_cast<uint32_t>(word);
     uint32_t syndrome = secded_syndrome(bits_of(word, kLinkCodeBits), kLinkBits);
     report_expect_.push_back({cycle_ + 2, flips == 2, 1, bank, addr, syndrome});
   }
@@ -1296,15 +1286,16 @@ int main(int argc, char** argv) {
   std::vector<std::string> args(argv + 1, argv + argc);
   std::printf("VOQ buffer unit test: %d ports, %d cells, multicast %s\n", kPorts, kCells,
               TB_MCAST_EN ? "on" : "off");
+  bool stop_on_fail = std::find(args.begin(), args.end(), "--stop-on-fail") != args.end();
   int passed = 0;
   int failed = 0;
   for (uint64_t seed : {1ull, 2ull}) {
     std::printf("seed %llu\n", static_cast<unsigned long long>(seed));
     Testbench bench(seed);
-    bench.run(args, build_scenarios());
+    bench.run(stop_on_fail, build_scenarios());
     passed += bench.passed();
     failed += bench.failed();
-    if (failed > 0 && std::find(args.begin(), args.end(), "--stop-on-fail") != args.end()) break;
+    if (failed > 0 && stop_on_fail) break;
   }
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
