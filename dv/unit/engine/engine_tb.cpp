@@ -454,17 +454,11 @@ class Testbench {
       e.reset();
     }
     cycle_ = 0;
-    for (int e = 0; e < 2; e++) held_ok_[e] = true;
   }
 
   // Close the held period of every engine
   void finish_held() {
-    for (int e = 0; e < 2; e++) {
-      if (held_cycles_[e] > 0)
-        check(held_ok_[e], "engine " + std::to_string(e) + " result differs from the model while held");
-      held_cycles_[e] = 0;
-      held_ok_[e] = true;
-    }
+    for (int e = 0; e < 2; e++) finish_engine_period(e);
   }
 
   int random_band(int density_percent, int top_percent) {
