@@ -18,6 +18,6 @@ test-top-mutant: $(MUTANT_TOP_BIN)
 	    || { tail -n 3 $(BUILD)/top/$$test.log; exit 1; }; \
 	done
 
-# Every row of the table, simulation tests and bounded proofs alike; CI runs it
+# Every row of the table, against simulation tests, proofs and bounded checks alike; CI runs it
 mutants:
 	MUTANT_BASE_BUILD=$(abspath $(BUILD)) dv/mutants/run.sh $(MUTANT_TABLE) $(BUILD)/mutants $(JOBS)
