@@ -325,14 +325,7 @@ class Tb {
 
   // Idle the traffic and read every counter to its end
   void drain_and_compare() {
-    Mix quiet = mix_;
-    quiet.beat = 0.0;
-    quiet.credits = false;
-    quiet.flush = 0.0;
-    quiet.output_flush = 0.0;
-    quiet.poison = 0.0;
-    quiet.error = 0.0;
-    set_mix(quiet);
+    set_mix(quiet_mix());
     for (int i = 0; i < 64; i++) tick();
     for (int port = 0; port < kPorts; port++) {
       for (int index = 0; index < kIndices; index++) {
@@ -407,14 +400,7 @@ class Tb {
   void direct_read_at_reset_end() {
     check(cycle_ == 0, "direct read starts in the first cycle out of reset");
     Mix saved = mix_;
-    Mix quiet = mix_;
-    quiet.beat = 0.0;
-    quiet.credits = false;
-    quiet.flush = 0.0;
-    quiet.output_flush = 0.0;
-    quiet.poison = 0.0;
-    quiet.error = 0.0;
-    set_mix(quiet);
+    set_mix(quiet_mix());
     dut_->direct_i = 1;
     dut_->direct_req_i = 1;
     dut_->direct_port_i = 0;
@@ -467,6 +453,18 @@ class Tb {
       total += entry.second;
     }
     return total;
+  }
+
+  // The current mix with every event source off
+  Mix quiet_mix() const {
+    Mix quiet = mix_;
+    quiet.beat = 0.0;
+    quiet.credits = false;
+    quiet.flush = 0.0;
+    quiet.output_flush = 0.0;
+    quiet.poison = 0.0;
+    quiet.error = 0.0;
+    return quiet;
   }
 
   void clear_model() {
@@ -537,27 +535,13 @@ class Tb {
   void generate_errors(int port) {
     PortEvents& now = at(cycle_)[port];
     if (mix_.flush > 0.0 && cycle_ >= flush_next_[port] && chance(mix_.flush)) {
-      // The cells of one buffer, split over the classes
-      int left = chance(0.2) ? 1024 : uniform(0, 1024);
       now.flush = true;
-      for (int cls = 0; cls < kClasses; cls++) {
-        int count = cls == kClasses - 1 ? left : uniform(0, left);
-        now.flush_count[cls] = count;
-        left -= count;
-        record(port, kKindFlush * kClasses + cls, cycle_, static_cast<uint64_t>(count));
-      }
+      split_flush(port, 1024, kKindFlush, now.flush_count);
       flush_next_[port] = cycle_ + 9;
     }
     if (mix_.output_flush > 0.0 && cycle_ >= output_flush_next_[port] && chance(mix_.output_flush)) {
-      // The cells of one egress buffer, split over the classes
-      int left = chance(0.2) ? 128 : uniform(0, 128);
       now.output_flush = true;
-      for (int cls = 0; cls < kClasses; cls++) {
-        int count = cls == kClasses - 1 ? left : uniform(0, left);
-        now.output_flush_count[cls] = count;
-        left -= count;
-        record(port, kKindOutputDrop * kClasses + cls, cycle_, static_cast<uint64_t>(count));
-      }
+      split_flush(port, 128, kKindOutputDrop, now.output_flush_count);
       output_flush_next_[port] = cycle_ + 20;
     }
     for (int bank = 0; bank < kBanks; bank++) {
@@ -583,6 +567,17 @@ class Tb {
       report.syndrome = uniform(0, 0x7FF);
       now.report[which] = report;
       record_report(port, which, report, cycle_);
+    }
+  }
+
+  // Split the cells of one flushed buffer over the classes and count them
+  void split_flush(int port, int capacity, int kind, std::array<int, kClasses>& counts) {
+    int left = chance(0.2) ? capacity : uniform(0, capacity);
+    for (int cls = 0; cls < kClasses; cls++) {
+      int count = cls == kClasses - 1 ? left : uniform(0, left);
+      counts[cls] = count;
+      left -= count;
+      record(port, kind * kClasses + cls, cycle_, static_cast<uint64_t>(count));
     }
   }
 
@@ -648,22 +643,15 @@ class Tb {
     dut_->pstrb_i = 0;
   }
 
-  template <typename T>
-  static void set_bits(T& target, int lsb, int width, uint64_t value) {
-    for (int bit = 0; bit < width; bit++) {
-      int position = lsb + bit;
-      uint64_t mask = uint64_t{1} << position;
-      if constexpr (std::is_integral_v<T>) {
-        if ((value >> bit) & 1) target |= static_cast<T>(mask);
-        else target &= static_cast<T>(~mask);
-      }
-    }
-  }
-
+  // Write a field of a port of any width
   template <typename T>
   static void set_wide(T& target, int lsb, int width, uint64_t value) {
     if constexpr (std::is_integral_v<T>) {
-      set_bits(target, lsb, width, value);
+      for (int bit = 0; bit < width; bit++) {
+        uint64_t mask = uint64_t{1} << (lsb + bit);
+        if ((value >> bit) & 1) target |= static_cast<T>(mask);
+        else target &= static_cast<T>(~mask);
+      }
     } else {
       for (int bit = 0; bit < width; bit++) {
         int position = lsb + bit;
@@ -754,7 +742,7 @@ class Tb {
   int window_port_ = -1;
 };
 
-// New configuration registers: reset values, masks, strobes and limits on commit
+// Age limit, egress mode and quantum registers: reset values, masks, strobes and limits on commit
 void test_config(Tb& tb) {
   std::printf("stats: configuration registers\n");
   tb.check(tb.read(kIdAddr) == 0x454D0100u, "ID");
