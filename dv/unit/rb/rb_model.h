@@ -72,8 +72,7 @@ struct Inputs {
 
 class Model {
  public:
-  Model(int ports, int voq_cells, int egress_cells)
-      : ports_(ports), voq_cells_(voq_cells), bank_cells_(egress_cells / 2) {
+  Model(int ports, int egress_cells) : ports_(ports), bank_cells_(egress_cells / 2) {
     reset();
   }
 
@@ -302,7 +301,6 @@ class Model {
   int u(int j, int e, int c) const { return (j * kBanks + e) * kClasses + c; }
 
   int ports_;
-  int voq_cells_;
   int bank_cells_;
   uint64_t cycle_ = 0;
 

@@ -124,7 +124,7 @@ struct HeadStamp {
 class Bench {
  public:
   explicit Bench(const std::string& name)
-      : name_(name), model_(kPorts, kVoqCells, kEgressCells),
+      : name_(name), model_(kPorts, kEgressCells),
         rng_(std::hash<std::string>{}(name)) {
     context_ = std::make_unique<VerilatedContext>();
     context_->commandArgs(g_argc, g_argv);
@@ -705,6 +705,21 @@ bool test_isolated_cells(Bench& b, std::mt19937_64& rng) {
     rb::Credit credit;
   };
   std::vector<Pending> pending;
+
+  // Return the credits that are due, one per output per cycle
+  auto return_due = [&](bool all) {
+    std::vector<bool> busy(kPorts, false);
+    for (auto it = pending.begin(); it != pending.end();) {
+      if ((all || it->due <= b.cycle()) && !busy[it->output]) {
+        b.in().credit[it->output] = it->credit;
+        busy[it->output] = true;
+        it = pending.erase(it);
+      } else {
+        ++it;
+      }
+    }
+  };
+
   for (int k = 0; k < 2000; k++) {
     int i = static_cast<int>(rng() % kPorts);
     int j = static_cast<int>(rng() % kPorts);
@@ -714,31 +729,11 @@ bool test_isolated_cells(Bench& b, std::mt19937_64& rng) {
     auto x = b.issue(single_match(i, j));
     b.expect(x[i].count == 1 && x[i].head_bank == 0, "isolated cell moves from bank 0");
     if (x[i].count >= 1) pending.push_back({b.cycle() + 20, j, rb::Credit{true, x[i].head_bank, x[i].cls}});
-
-    // Return credits that are due, one per output per cycle
-    std::vector<bool> busy(kPorts, false);
-    for (auto it = pending.begin(); it != pending.end();) {
-      if (it->due <= b.cycle() && !busy[it->output]) {
-        b.in().credit[it->output] = it->credit;
-        busy[it->output] = true;
-        it = pending.erase(it);
-      } else {
-        ++it;
-      }
-    }
+    return_due(false);
     if (k % 500 == 499) std::printf("  isolated cells: %d issued\n", k + 1);
   }
   while (!pending.empty()) {
-    std::vector<bool> busy(kPorts, false);
-    for (auto it = pending.begin(); it != pending.end();) {
-      if (!busy[it->output]) {
-        b.in().credit[it->output] = it->credit;
-        busy[it->output] = true;
-        it = pending.erase(it);
-      } else {
-        ++it;
-      }
-    }
+    return_due(true);
     b.step();
   }
   b.run(32);
@@ -1356,7 +1351,10 @@ int main(int argc, char** argv) {
       bool covered = b.count_seen_[0] > 0 && b.count_seen_[1] > 0 && b.count_seen_[2] > 0 &&
                      b.top_band_seen_ > 0 && b.stamps_sent() > 0 && b.flushes() > 0 &&
                      b.cancels_sent() > 0 && b.flush_notices_ > 0;
-      if (!covered) std::printf("  FAIL traffic did not reach every transfer size\n");
+      if (!covered) {
+        std::printf("  FAIL traffic missed a transfer size, a top-band request, a head stamp, a flush, "
+                    "a cancel or a notice in a flush\n");
+      }
       return ok && covered && b.req_checks_ > 0 && b.xfer_checks_ > 0;
     });
   }
