@@ -114,8 +114,8 @@ which still goes to both engines and to the testbench.
 
 Other nets that one register drives to every port are not copied, because a
 register on them would move an event seen at the ports. The zero-load latency
-margin (53 of 56 cycles) could pay for a cycle, but the interface
-specification fixes the cycle of every one of these events.
+(53 cycles against the specification's limit of 56) could pay for a cycle,
+but the interface specification fixes the cycle of every one of these events.
 
 ============================= ============================== ============================== ======= ===============================
 Net                           Source                         Sinks                          Units   Cycle free
@@ -290,9 +290,9 @@ Request builder and engines
 The request builder keeps committed state per queue (occupancy, head bank,
 stored ``band`` and ``band2``) and credits per output, egress bank and class.
 Stored bands are rewritten by an enqueue from the stored occupancy, in the
-cycle after an issue for the issued queue, and by a sweep of 32 queues of
-every input per cycle in phases 0 to 3, so new thresholds reach every queue
-before the snapshot at the end of phase 7. Rewriting the issued queue one cycle
+cycle after an issue for the issued queue, and by a sweep that rewrites one
+class of every output in each slice per cycle in phases 0 to 3, so new
+thresholds reach every queue before the snapshot at the end of phase 7. Rewriting the issued queue one cycle
 later keeps the band computation off the issue path. The issue step computes
 the bands of the matched queues from their occupancy and the active
 thresholds, so it never depends on the sweep, and it picks its class by
@@ -315,24 +315,26 @@ between free ports, chooses the phase and grants. The snapshot is stored as
 one bit vector of inputs per output and band, so these steps are word-wide
 operations. The top level gives each slice the matching of the engine whose
 parity is the current slot's, chosen by the slice's own slot timer copy, and
-the request builder's issue step runs
-in the issue cycle ``y`` and registers ``xfer`` for cycle ``y+1``.
+the request builder's issue step runs in the issue cycle ``y`` and registers
+``xfer`` for cycle ``y+1``.
 
 Age promotion sits in the request builder slices (``emb_rb_slice``). Each
 queue has a 10-bit stamp and a sticky promoted bit beside its occupancy. The
 sweep compares the stamps of one class of all outputs per cycle in phases 0
 to 3 (one subtract and compare per output and input) and skips the queue that
-the slot's issue moved, whose new stamp arrives from the buffer in cycle ``y+3``. Band-5 ties
-at issue use a class pointer per pair. The request side needs no pointer,
-because the bands it sends do not depend on which tied class is chosen.
+the slot's issue moved, whose new stamp arrives from the buffer in cycle
+``y+3``. Band-5 ties at issue use a class pointer per pair. The request side
+needs no pointer, because the bands it sends do not depend on which tied class
+is chosen.
 
 The top band's first iteration reads its search starts from two registers
 per port, ``top_grant_from_q`` and ``top_accept_from_q``. At the snapshot they
 load the run's diagonal, ``(j - d)`` for output ``j`` and ``(i + d)`` for input
 ``i``, where ``d`` is the next slot's value of the modulo-``NUM_PORTS``
-diagonal counter in the engine's own copy of the slot timer. After the first grant cycle the grant
-side loads the stored band-5 pointers, and after the first accept cycle the
-accept side does, each with the moves of the issue of that cycle applied. The
+diagonal counter in the engine's own copy of the slot timer. After the first
+grant cycle the grant side loads the stored band-5 pointers, and after the
+first accept cycle the accept side does, each with the moves of the issue of
+that cycle applied. The
 arbiters therefore see a register on their pointer input in every iteration,
 and the diagonal needs no stored pointers beyond the five band sets.
 
@@ -349,8 +351,9 @@ table and the registered pauses. In phase 6 it builds, per input and class,
 the speculative head and residue from the window, a mask of outputs already
 served by issued copies of the committed head, and the two grants not yet
 issued, then masks them by pauses and credits and registers one offer per
-input. In phase 7 one 32-way round-robin arbiter per output grants, and the
-taken inputs and outputs go to the engine that starts at the next edge. Three
+input. In phase 7 one round-robin arbiter per output grants one of the
+inputs that offer it, and the taken inputs and outputs go to the engine that
+starts at the next edge. Three
 registers hold the grants of the last three steps (newer, older and the one
 due). In phase 0 the due grant is intersected with the served mask, pauses
 and credits of the committed head, the credit unit takes one credit per copy,

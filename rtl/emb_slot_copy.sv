@@ -46,10 +46,12 @@ module emb_slot_copy
     end
   end
 
-  // Raise issue in phase 0 from slot 2 on
+  // Drive the copy
   assign time_o.phase = phase_q;
   assign time_o.slot = slot_q;
   assign time_o.slot_diag = slot_diag_q;
+
+  // Raise issue in phase 0 from slot 2 on
   assign time_o.issue = issue_enable_q && (phase_q == '0);
 
   `EMB_ASSERT(a_issue_enable_held, issue_enable_q |=> issue_enable_q)
