@@ -46,7 +46,8 @@ module emb_request_builder
   logic        [NUM_PORTS-1:0]                                   keep;
   mcast_xfer_t [NUM_PORTS-1:0]                                   mcast_issue;
 
-  // A flushing output is fenced as if every class were paused, so a multicast residue keeps it
+  // Fence a flushing output as if every class were paused, so a multicast residue keeps the
+  // output for a later slot
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
       pause[j] = pause_i[j] | {NUM_CLASSES{fence_i[j]}};
