@@ -73,9 +73,12 @@ Slot timing distribution
 
 Every unit reads the slot timing from its own copy of the slot timer, an
 ``emb_slot_copy`` instance in the top level. A copy counts the phase, the slot
-number, the diagonal and the issue enable exactly as the slot timer does. It
-is reset with the core and counts from its own state, so it holds the same
-value as the slot timer in every cycle and no cycle seen at the ports moves.
+number, the diagonal and the issue enable as the slot timer does, except that
+it sets the issue enable at the end of any odd slot (the flag is sticky, so
+only slot 1 counts), which lets synthesis trim the slot bits a unit does not
+read. It is reset with the core and counts from its own state, so it holds
+the same value as the slot timer in every cycle and no cycle seen at the ports
+moves.
 The top-level assertion ``a_slot_copies`` compares every copy with the slot
 timer in every cycle. The slot timer itself drives only the control block and
 the request builder's issued-transfer register (``xfer_valid_o``).
