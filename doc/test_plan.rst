@@ -323,7 +323,7 @@ the clear of all 48 bits. No top-level test covers them.
 Planted faults
 --------------
 
-``dv/mutants/mutants.tsv`` holds one-line RTL faults. ``dv/mutants/run.sh``
+``dv/mutants/mutants.tsv`` holds deliberate test bugs, one-line RTL faults. ``dv/mutants/run.sh``
 plants each one in a copy of the tree to show that its test fails, and none
 of them is ever in the product. A row gives the file
 and line, the kind (control or datapath), the operator, the test that must

@@ -6,8 +6,8 @@ import re
 import subprocess
 import sys
 
-TABLE_HEADER = ("# Planted faults. Each row is a one-line RTL fault that dv/mutants/run.sh plants\n"
-                "# in a copy of the tree, never in the product. Rows are only ever appended.\n"
+TABLE_HEADER = ("# Deliberate test bugs. Each row is a fault planted in a copy of the RTL by\n"
+                "# dv/mutants/run.sh, never in the product. Rows are only ever appended.\n"
                 "id\tfile\tline\tkind\toperator\ttest\told\tnew\twaiver\n")
 
 # Test that should catch a fault in each unit
