@@ -105,8 +105,7 @@ module emb_cov_slice
     input logic                                                   sweep_promote[NUM_PORTS],
     input logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0][CREDIT_W-1:0] used,
     input logic [CREDIT_W-1:0]                                    total[NUM_PORTS][NUM_BANKS],
-    input logic [NUM_CLASSES-1:0][CREDIT_W-1:0]                   reserve,
-    input logic [CREDIT_W+1:0]                                    pool
+    input logic [NUM_CLASSES-1:0][CREDIT_W-1:0]                   reserve
 );
 
   // Sample only after the first reset, because random initial state is not the core's
@@ -174,11 +173,16 @@ module emb_cov_slice
                                                input int unsigned cls);
     int unsigned bank_free;
     int unsigned class_room;
+    int unsigned pool;
     int unsigned pool_used;
+    int unsigned reserve_sum;
     pool_used = 0;
+    reserve_sum = 0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
+      reserve_sum += int'(reserve[c]);
       if (used[j][e][c] > reserve[c]) pool_used += int'(used[j][e][c]) - int'(reserve[c]);
     end
+    pool = (reserve_sum < EGRESS_BANK_CELLS) ? EGRESS_BANK_CELLS - reserve_sum : 0;
     bank_free = EGRESS_BANK_CELLS - int'(total[j][e]);
     class_room = (used[j][e][cls] < reserve[cls]) ? int'(reserve[cls]) - int'(used[j][e][cls]) : 0;
     class_room += (int'(pool) > pool_used) ? int'(pool) - pool_used : 0;
@@ -677,8 +681,7 @@ bind emb_rb_slice emb_cov_slice #(
     .sweep_promote  (sweep_promote),
     .used           (u_credit.used_q),
     .total          (u_credit.total_q),
-    .reserve        (u_credit.reserve_i),
-    .pool           (u_credit.pool)
+    .reserve        (u_credit.reserve_i)
 );
 
 bind emb_egress_sched emb_cov_sched u_cov (
