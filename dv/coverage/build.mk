@@ -60,7 +60,7 @@ coverage-units:
 # ports, the lean list and the unit testbenches, each writing its own data file, then merge them,
 # annotate the sources and summarize. A failed test or an unreadable report fails the target
 # after the summary is written.
-# COVERAGE_32=0 leaves out the 32-port build, whose compile takes more than 55 minutes at two jobs
+# COVERAGE_32=0 leaves out the 32-port build, the longest to compile and run
 COVERAGE_32 ?= 1
 COV_TOP32_RUN = $(if $(filter 1,$(COVERAGE_32)),$(COV_TOP_BIN))
 

@@ -1,5 +1,8 @@
 # Embrun-CIOQ
 
+Version 1.0. The release notes, with the tools it was checked with and every
+known issue, are in `doc/release_notes.rst`.
+
 Embrun-CIOQ is a combined input/output-queued cell switch core in
 SystemVerilog. It has 32 ports of 98.3 Gb/s (a 256-bit AXI4-Stream per port at
 384 MHz, one 256-byte cell per 8-cycle slot), four traffic classes, 1,024 cells
@@ -45,8 +48,9 @@ register header is `sw/emb_cioq_regs.h`.
   as per-bank linked sublists, with bank alternation chosen at allocation so
   that every flow leaves in order.
 - Committed occupancy per queue, up to four programmable thresholds, a second
-  band that stops an engine from matching a queue its own previous matching
-  has drained, and age promotion of waiting queue heads into a top band with a
+  band that an engine applies to the pairs held by its own previous matching
+  and by the other engine, so that it does not match a queue those matchings
+  may drain, and age promotion of waiting queue heads into a top band with a
   programmable age limit.
 - Two request-grant-accept engines with one grant and one accept pointer per
   band, per-band and total iteration caps, pointer moves dropped for pairs the
@@ -99,7 +103,7 @@ register header is `sw/emb_cioq_regs.h`.
 | `make mutants` | Runs every planted fault of `dv/mutants/mutants.tsv`, each on a copy of the tree against the smallest test or proof that catches it (see Planted faults) |
 | `make synth` | Synthesis for ASAP7 and static timing at the slow corner, outside CI (`syn/README.rst`) |
 | `make coverage` | Line, branch, port toggle and functional coverage of the top-level tests on the 32-port, 8-port and lean builds and of the unit testbenches, outside CI; `COVERAGE_32=0` leaves out the 32-port build (`doc/test_plan.rst`, Coverage) |
-| `make pnr` | Layout of the units at 8 ports with the OpenROAD flow for ASAP7, outside CI (`syn/README.rst`) |
+| `make pnr` | Layout of the units with the OpenROAD flow for ASAP7, each at 8 ports but `emb_stats` at 3, outside CI. `build/pnr/results.txt` gives each unit's port count and RTL commit and keeps the rows of earlier runs (`syn/README.rst`) |
 | `make gls` | Gate-level checks of the core synthesized in the lean build at 4 ports, outside CI: reset from X in Icarus, and `random_uniform_moderate` and `random_uniform_full` on three seeds each in Verilator against the reference model (`syn/README.rst`) |
 | `.ci/run` | Runs `make lint elab test`, the fast proofs and `make mutants`; this is the command CI runs |
 
@@ -141,45 +145,38 @@ classes drawn uniformly from all four. The figures are also written to
 
 The target traffic is unicast, as the requirements define it. Multicast
 traffic is run by the `mcast_*` and `random_mcast_*` tests. These figures were
-measured again on 2026-12-22 by the target runs of the 32-port build in the
-CI runs of commit c882483, which has every unit on its own copy of the slot
-timer, and of commit 6019246, which also has the shorter credit check, and
-did not change.
+measured on 2026-12-22 by the target runs of the 32-port build in the CI run
+of commit e768fcc (see Continuous integration). A target run fails when its
+figure misses the requirement.
 
 ## Formal proofs
 
-Measured by `make formal-NAME` with SymbiYosys at 4 ports, with 8 input buffer
-cells and 4 egress buffer cells in the buffer proofs. Each target runs its
-tasks on one CPU. The scheduler rows were measured on 2026-12-21 on the RTL
-with the top-band diagonal, two targets at a time. `formal-valid-matching`,
-whose harness takes the request builder with its slot timer copies, was run
-again on 2026-12-22 on commit d7af296, and `formal-service-bound` was
-measured on 2026-12-21 on commit 8dffe40 with about ten other jobs on the
-machine's eight CPUs. The buffer rows were
-measured on 2026-12-21 on a machine whose other CPUs were busy with builds
-and tests, which made them slower than on an idle machine (the egress
-conservation tasks take 14 s and 17 s alone), `formal-conservation` and
-`formal-order` last, together, once each target ran its tasks in turn. Every property is also a
-concurrent assertion in its unit or in the request builder, which the
-top-level tests run at 8 and 32 ports. `doc/test_plan.rst` describes the
-harnesses and their assumptions. CI runs `formal-secded`,
+Measured by `make formal` with SymbiYosys at 4 ports, with 8 input buffer
+cells and 4 egress buffer cells in the buffer proofs, on 2026-12-22 on commit
+93bf61f, whose RTL differs from this release only in comments and in the
+defaults of the control block's build enables, which the proofs do not read.
+The whole target ran as `make -j2 formal` on two CPUs beside layouts and
+syntheses on the machine's other CPUs, and took 26 min 8 s. Each target runs
+its tasks in turn on one CPU and stops at the first that does not pass. Every
+property is also a concurrent assertion in its unit or in the request
+builder, which the top-level tests run at 8 and 32 ports. `doc/test_plan.rst`
+describes the harnesses and their assumptions. CI runs `formal-secded`,
 `formal-flush-hold`, `formal-diag-step` and `formal-class-rotation`. The
 others take too long for its two-CPU budget, and CI runs bounded checks of
-their harnesses for the planted faults instead (see Planted faults). A target
-runs its tasks in turn and stops at the first that does not pass.
+their harnesses for the planted faults instead (see Planted faults).
 
 | Target | Property and task | Engine | Depth | Run time | Status |
 | --- | --- | --- | --- | --- | --- |
-| `formal-valid-matching` | Issued pairs and multicast copies use each input and output once | smtbmc Bitwuzla | unbounded (k-induction, k = 19) | 215 s (on the RTL with the slot timer copies) | passed |
-| `formal-emm` | EMM(k) at every active threshold, caps of at least 4 | smtbmc Bitwuzla | unbounded (k-induction, k = 18) | 217 s | passed |
-| `formal-diag-step` | Steps of the service bound in the engines: diagonal match, pointer moves, masked request, kept work | smtbmc Yices | unbounded (k-induction, k = 20) | 71 s | passed |
+| `formal-valid-matching` | Issued pairs and multicast copies use each input and output once | smtbmc Bitwuzla | unbounded (k-induction, k = 19) | 316 s | passed |
+| `formal-emm` | EMM(k) at every active threshold, caps of at least 4 | smtbmc Bitwuzla | unbounded (k-induction, k = 18) | 160 s | passed |
+| `formal-diag-step` | Steps of the service bound in the engines: diagonal match, pointer moves, masked request, kept work | smtbmc Yices | unbounded (k-induction, k = 20) | 67 s | passed |
 | `formal-class-rotation` | A promoted, eligible class of a pair is issued within four issues of the pair | smtbmc Yices | unbounded (k-induction, k = 2) | 14 s | passed |
-| `formal-service-bound` | The whole service bound at 4 ports for every age limit (the age limit plus 19 slots), on one request slice with the diagonal step assumed and the class rotation checked again | smtbmc Bitwuzla (covers Yices) | unbounded (k-induction, k = 2) | 231 s | passed |
-| `formal-service-engines` (outside `make formal`) | The same bound at age limit 1 (20 slots) with both engines in the harness | smtbmc Yices | 200 cycles (bmc) | over 43 min | undecided at 161 cycles (see the known issues) |
-| `formal-secded` | SECDED codec, widths 512, 32, 19, 9, 8, 7, 6, 4 and covers | smtbmc Bitwuzla | unbounded | 50 s | passed |
+| `formal-service-bound` | The whole service bound at 4 ports for every age limit (the age limit plus 19 slots), on one request slice with the diagonal step assumed and the class rotation checked again | smtbmc Bitwuzla (covers Yices) | unbounded (k-induction, k = 2) | 216 s | passed |
+| `formal-service-engines` (outside `make formal`) | The same bound at age limit 1 (20 slots) with both engines in the harness | smtbmc Yices | 200 cycles (bmc) | over 43 min (2026-12-21, not run again) | undecided at 161 cycles (see the known issues) |
+| `formal-secded` | SECDED codec, widths 512, 32, 19, 9, 8, 7, 6, 4 and covers | smtbmc Bitwuzla | unbounded | 61 s | passed |
 | `formal-flush-hold` | Input and output flush units, with covers | abc pdr | unbounded | 6 s | passed |
-| `formal-conservation` | Free plus queued cells is each bank's capacity: input and egress buffers, each with and without SECDED, and covers | smtbmc Bitwuzla (covers Yices and Bitwuzla) | unbounded (k-induction with lemmas, k = 2); covers 30 and 48 cycles | 850 s | passed |
-| `formal-order` | Each cell of a queue leaves once and after the cells before it: input buffer without multicast, egress buffer with SECDED and its flush, crossbar, and covers | smtbmc Bitwuzla (crossbar and covers Yices) | input buffer 32 cycles, egress buffer 40 cycles (bmc), crossbar unbounded (k-induction) | 870 s | passed |
+| `formal-conservation` | Free plus queued cells is each bank's capacity: input and egress buffers, each with and without SECDED, and covers | smtbmc Bitwuzla (covers Yices and Bitwuzla) | unbounded (k-induction with lemmas, k = 2); covers 30 and 48 cycles | 944 s | passed |
+| `formal-order` | Each cell of a queue leaves once and after the cells before it: input buffer without multicast, egress buffer with SECDED and its flush, crossbar, and covers | smtbmc Bitwuzla (crossbar and covers Yices) | input buffer 32 cycles, egress buffer 40 cycles (bmc), crossbar unbounded (k-induction) | 1,035 s | passed |
 
 ## Synthesis and timing
 
@@ -191,44 +188,39 @@ wire load before placement. Each unit is built at its 32-port parameters,
 the whole core at 8 ports is built flat, and the request builder and the
 whole core at 32 ports are timed from timing models of their units.
 
-The column "RTL" gives the commit whose RTL each row was measured on. Rows
-on 3a2f019 were measured on 2026-12-21 and have the output flush and the
-top-band diagonal. Rows on 0634647 were measured again on 2026-12-21 and
-2026-12-22, and rows on 5825062 and 08fc7fd on 2026-12-22: 5825062 has the
-slot timer copies, and 08fc7fd also has the shorter credit check of
-`emb_rb_credit`, whose RTL is otherwise that of 0634647 (`eqy` shows the two
-equal at 4 ports). The units read by the 32-port rows are those of 0634647
-but for the credit unit. No unit has changed since in a way that moves its logic.
-The changes were assertions, comments, formatting, the SECDED pass-through of
-builds without SECDED, the named fields of the `ID` register (whose value
-changed from one constant to another) and one function for the two
-write-1-to-clear updates of the error log, which were not synthesized
-again.
+Every row was measured on 2026-12-22 by one run of `make -j2 synth` on two
+CPUs, from commits 93bf61f and fb7420e, which have the same RTL (fb7420e
+changes only the layout reports). That RTL differs from this release only in
+comments and in the defaults of the control block's build enables, which the
+unit row and the top level set. The unit rows, the request builder and the
+32-port core gave the same figures as on the previous RTL. The 8-port core
+gained 17 ps over its last run, which was made before the shorter credit
+check of `emb_rb_credit`.
 
-| Unit | RTL | Worst setup slack (ps) | Cells | Area (um2) | RAM macros |
-| --- | --- | --- | --- | --- | --- |
-| `emb_ingress_port` | 0634647 | 394 | 4,979 | 818 | 0 |
-| `emb_voq_buffer` | 0634647 | 125 | 77,634 | 107,691 | 40 |
-| `emb_dequeue_seq` | 0634647 | 939 | 17,369 | 2,633 | 0 |
-| `emb_rb_slice` (one of 32 in the request builder) | 0634647 | 351 | 51,987 | 6,202 | 0 |
-| `emb_rb_credit` | 08fc7fd | 728 | 61,590 | 7,182 | 0 |
-| `emb_mcast_sched` | 0634647 | 749 | 142,624 | 16,824 | 0 |
-| `emb_match_engine` (engine A) | 0634647 | 826 | 127,727 | 15,929 | 0 |
-| `emb_match_engine_b` (engine B, `ENGINE_ID` 1) | 0634647 | 780 | 128,531 | 16,021 | 0 |
-| `emb_crossbar` | 0634647 | 1,966 | 525,400 | 63,025 | 0 |
-| `emb_egress_buffer` | 0634647 | 1,036 | 45,063 | 22,404 | 6 |
-| `emb_egress_sched` | 0634647 | 1,127 | 22,578 | 3,099 | 0 |
-| `emb_ctrl` (with `emb_err_log`) | 0634647 | 1,196 | 26,893 | 2,711 | 0 |
-| `emb_stats` | 0634647 | 1,189 | 351,126 | 49,901 | 0 |
-| `emb_request_builder` (32 slices, credit unit and multicast scheduler, from unit models) | 08fc7fd | -640 | 1,868,761 | 222,667 | 0 |
-| `emb_cioq` at 8 ports (the whole core, flat) | 5825062 | 97 | 1,160,002 | 1,060,305 | 336 |
-| `emb_cioq` at 32 ports (the whole core, from unit models) | 08fc7fd | -233 | 8,398,535 | 4,743,966 | 1,472 |
+| Unit | Worst setup slack (ps) | Cells | Area (um2) | RAM macros |
+| --- | --- | --- | --- | --- |
+| `emb_ingress_port` | 394 | 4,979 | 818 | 0 |
+| `emb_voq_buffer` | 125 | 77,634 | 107,691 | 40 |
+| `emb_dequeue_seq` | 939 | 17,369 | 2,633 | 0 |
+| `emb_rb_slice` (one of 32 in the request builder) | 351 | 51,987 | 6,202 | 0 |
+| `emb_rb_credit` | 728 | 61,590 | 7,182 | 0 |
+| `emb_mcast_sched` | 749 | 142,624 | 16,824 | 0 |
+| `emb_match_engine` (engine A) | 826 | 127,727 | 15,929 | 0 |
+| `emb_match_engine_b` (engine B, `ENGINE_ID` 1) | 780 | 128,531 | 16,021 | 0 |
+| `emb_crossbar` | 1,966 | 525,400 | 63,025 | 0 |
+| `emb_egress_buffer` | 1,036 | 45,063 | 22,404 | 6 |
+| `emb_egress_sched` | 1,127 | 22,578 | 3,099 | 0 |
+| `emb_ctrl` (with `emb_err_log`) | 1,196 | 26,893 | 2,711 | 0 |
+| `emb_stats` | 1,189 | 351,126 | 49,901 | 0 |
+| `emb_request_builder` (32 slices, credit unit and multicast scheduler, from unit models) | -640 | 1,868,761 | 222,667 | 0 |
+| `emb_cioq` at 8 ports (the whole core, flat) | 114 | 1,158,344 | 1,060,166 | 336 |
+| `emb_cioq` at 32 ports (the whole core, from unit models) | -233 | 8,398,535 | 4,743,966 | 1,472 |
 
-The figures are for the default build, with SECDED, and were measured by
-`make synth` with `SYNTH_UNITS` naming the row. Every unit meets the clock on
-its own. The whole core at 8 ports meets it too, with +97 ps (reg2reg),
-+1,490 ps (in2reg) and +1,556 ps (reg2out) and no in2out path. Its worst path
-now lies inside an input buffer, from the class register of a link write to
+The figures are for the default build, with SECDED. `make synth
+SYNTH_UNITS=NAME` builds one row, and the target fails on the two rows with
+negative slack. Every unit meets the clock on its own. The whole core at 8 ports meets it too, with +114 ps (reg2reg),
++1,483 ps (in2reg) and +1,557 ps (reg2out) and no in2out path. Its worst
+path lies inside an input buffer, from the class register of a link write to
 the write mask of a link memory macro (+125 ps in the unit alone). The slot
 phase path, which was the worst at +96 ps before every unit had its own copy
 of the slot timer, no longer appears.
@@ -332,7 +324,7 @@ not laid out on this machine (see the known issues).
 ## Gate-level simulation
 
 Measured by `make gls` (see `syn/README.rst`) on 2026-12-22, on commit
-fbe3c14, whose RTL is that of d7af296 with the slot timer copies. It
+5f413fb, whose RTL is that of this release. It
 synthesizes the whole core in the lean build (no multicast, statistics or
 SECDED) at 4 ports with the script of `make synth`, and runs two checks on
 the netlist. The reset check runs in Icarus with the platform's ASAP7 cell
@@ -354,18 +346,20 @@ memory that was free on earlier tries.
 
 | Step | Tool | Wall time | Peak memory | Result |
 | --- | --- | --- | --- | --- |
-| Synthesis, lean build at 4 ports | Yosys | 6 min 9 s | 1.46 GB | 333,958 cells, 63,218 flip-flops, 152 RAM macros |
-| Compile | Icarus 13 | 36 s | 3.52 GB | |
-| Reset from X | Icarus 13 | 30 s | 1.33 GB | passed |
-| Netlist as plain logic | Yosys | 1 min 47 s | 4.04 GB | |
-| Build of harness, model and netlist | Verilator 5.052 | 7 min 32 s | 4.06 GB | |
-| Six runs | Verilator 5.052 | 7 s | 20 MB | 6 of 6 passed, 979 to 2,000 cells each |
+| Synthesis, lean build at 4 ports | Yosys | 6 min 19 s | 1.49 GB | 334,058 cells, 63,218 flip-flops, 152 RAM macros |
+| Compile | Icarus 13 | 37 s | 3.51 GB | |
+| Reset from X | Icarus 13 | 36 s | 1.33 GB | passed |
+| Netlist as plain logic | Yosys | 1 min 57 s | 4.05 GB | |
+| Build of harness, model and netlist | Verilator 5.052 | 20 min 53 s | 3.95 GB | |
+| Six runs | Verilator 5.052 | 31 s | 19 MB | 6 of 6 passed, 979 to 2,000 cells each |
 
-The whole target took 16 min 42 s. `make gls-rtl` runs the same six tests on
-the lean RTL at 4 ports, where they pass. A copy of the netlist with one
-flip-flop input of an engine's grant register tied low failed the first
-test at cycle 33 on an issued matching, which shows that the netlist check
-can fail; that copy is not part of the project.
+The whole target took 30 min 54 s beside coverage, layouts and a CI run on
+the machine's other CPUs. `make gls-rtl` runs the same six tests on the lean
+RTL at 4 ports, where they passed when it was last run, on commit fbe3c14. On
+that commit's netlist, a copy with one flip-flop input of an engine's grant
+register tied low failed the first test at cycle 33 on an issued matching,
+which shows that the netlist check can fail; that copy is not part of the
+project.
 
 Not checked: timing (the simulation has zero delay and no SDF), the default,
 8-port and 32-port builds as gates, multicast, SECDED and statistics as
@@ -468,22 +462,21 @@ Changes to the table since the draws, all to tests and never to faults:
 
 `.ci/run` installs what it needs, then runs `make lint elab test` as one
 parallel make, the four fast proofs and `make mutants`. Measured on
-2026-12-22 on a fresh clone of commit 6019246 with an empty HOME, pinned to
-two CPUs (`taskset -c 6,7`, so `nproc` gives two jobs), while a layout and a
-synthesis ran on other CPUs of the machine:
+2026-12-22 on a fresh clone of commit e768fcc with an empty HOME, pinned to
+two CPUs (`taskset -c 6,7`, so `nproc` gives two jobs), while layouts,
+syntheses, coverage and the gate-level check ran on the machine's other
+CPUs. It passed:
 
 | Step | Time |
 | --- | --- |
-| Lint, elab and test | 1,866 s |
-| Fast proofs | 51 s |
-| Planted faults (every row, proofs included) | 1,526 s |
-| Total | 3,443 s (57 minutes) |
+| Lint, elab and test | 1,763 s |
+| Fast proofs | 42 s |
+| Planted faults (every row, proofs included) | 1,422 s |
+| Total | 3,227 s (54 minutes) |
 
-This is under the 75-minute limit for two CPUs. A run of commit c882483
-earlier the same day, before the shorter credit check, took 3,046 s (1,718 s,
-43 s and 1,285 s). The runs of 2026-12-21, which took 5,576 s and 7,596 s,
-shared the machine with layouts whose detailed routing held most of its
-memory, and the machine's speed varies from day to day.
+This is under the 75-minute limit for two CPUs. Commits after e768fcc change
+the documents, the layout configuration of the statistics unit and the
+coverage collection, none of which CI runs.
 
 The top-level builds split Verilator's generated functions at 3,000
 statements (`--output-split-cfuncs`), because GCC spends far longer on its
@@ -508,10 +501,8 @@ the 32-port runs' CPU time.
 
 ## Coverage
 
-Measured by `make coverage` on 2026-12-21 with Verilator 5.052, on commit
-d32a1b3. Since then the control block and the error log gained the `ID`
-fields and one write-1-to-clear function, and comments changed elsewhere, so
-their figures were not measured on this exact RTL. The runs are every
+Measured by `make coverage JOBS=2` on 2026-12-22 with Verilator 5.052, on
+commit 5f413fb, whose RTL is that of this release. The runs are every
 top-level test on the 32-port build but the four 20,000-slot target
 measurements (96 runs), every top-level test on the 8-port build (100 runs),
 the lean list on the 8-port build without multicast, statistics and SECDED
@@ -519,7 +510,10 @@ the lean list on the 8-port build without multicast, statistics and SECDED
 passing. A point is one place in an RTL source, hit when any run hit it.
 Excluded points are listed with their reasons in
 `dv/coverage/line_exclusions.txt` and in the test plan, and the report fails
-on an unhit point that no entry names.
+on an unhit point that no entry names. In that run the report stopped on
+exclusions whose lines had moved with the slot timer copies and the shorter
+credit check. The entries were moved to the lines that now hold their text
+(commit c600e5b), and the report was run again on the same merged data.
 
 | Unit | Lines | Branches | Excluded | Raw | Covered |
 | --- | --- | --- | --- | --- | --- |
@@ -530,20 +524,21 @@ on an unhit point that no entry names.
 | `emb_egress_buffer` | 24/36 | 104/105 | 13 | 90.8% | 100.0% |
 | `emb_egress_flush` | 2/2 | 9/9 | 0 | 100.0% | 100.0% |
 | `emb_egress_sched` | 16/18 | 48/49 | 3 | 95.5% | 100.0% |
-| `emb_err_log` | 13/13 | 39/39 | 0 | 100.0% | 100.0% |
+| `emb_err_log` | 14/14 | 37/37 | 0 | 100.0% | 100.0% |
 | `emb_fifo` | 2/2 | 13/13 | 0 | 100.0% | 100.0% |
 | `emb_ingress_port` | 16/16 | 69/69 | 0 | 100.0% | 100.0% |
-| `emb_match_engine` | 94/94 | 116/122 | 6 | 97.2% | 100.0% |
+| `emb_match_engine` | 96/96 | 116/122 | 6 | 97.2% | 100.0% |
 | `emb_mcast_sched` | 34/34 | 54/57 | 3 | 96.7% | 100.0% |
 | `emb_pkg` | 2/8 | 2/2 | 6 | 40.0% | 100.0% |
-| `emb_rb_credit` | 29/29 | 24/30 | 6 | 89.8% | 100.0% |
+| `emb_rb_credit` | 27/27 | 20/26 | 6 | 88.7% | 100.0% |
 | `emb_rb_slice` | 39/39 | 78/80 | 2 | 98.3% | 100.0% |
-| `emb_request_builder` | 16/16 | 11/18 | 7 | 79.4% | 100.0% |
+| `emb_request_builder` | 17/17 | 13/20 | 7 | 81.1% | 100.0% |
 | `emb_reset_sync` | 2/2 | 4/4 | 0 | 100.0% | 100.0% |
 | `emb_rf_1r1w` | 1/1 | 4/4 | 0 | 100.0% | 100.0% |
 | `emb_rr_arbiter` | 4/4 | 4/4 | 0 | 100.0% | 100.0% |
 | `emb_secded_dec` | 6/8 | 6/6 | 2 | 85.7% | 100.0% |
 | `emb_secded_enc` | 2/4 | none | 2 | 50.0% | 100.0% |
+| `emb_slot_copy` | 1/1 | 8/8 | 0 | 100.0% | 100.0% |
 | `emb_sram_sp` | 2/2 | 5/5 | 0 | 100.0% | 100.0% |
 | `emb_stats` | 16/17 | 50/68 | 19 | 77.6% | 100.0% |
 | `emb_voq_buffer` | 24/24 | 82/83 | 1 | 99.1% | 100.0% |
@@ -557,9 +552,7 @@ figures of `emb_pkg`, `emb_secded_enc`, `emb_secded_dec`, `emb_stats`,
 `emb_rb_credit` and `emb_request_builder` sit below it because of constant
 functions that run only at elaboration, `if` arms whose only statement is
 `return` (which Verilator does not count) and assertion helpers that are set
-only when their assertion fails. The one exclusion added after the run
-(`emb_rb_slice` line 471, the helper of `a_class_rotation`) was checked by
-running the report script again on the same data.
+only when their assertion fails.
 
 Port toggles, both edges of every bit of every port but `clk_i`: 33,910 of
 33,910 points at 32 ports, none excluded.
@@ -581,9 +574,9 @@ Port toggles, both edges of every bit of every port but `clk_i`: 33,910 of
 | Pause raised and released in every phase, egress and ingress | 44/44 | |
 | All | 284/287 (99.0%) | |
 
-The whole run took 4,108 s of wall time with `JOBS=2` pinned to two CPUs,
-builds included, on a machine whose other six CPUs were busy with other
-builds, proofs and a layout. The tests and the report took 2,799 s of it.
+The whole run took 2,047 s of wall time with `JOBS=2` on four CPUs that it
+shared with layouts and the gate-level check, builds included. The tests
+and the report took 1,316 s of it.
 `make coverage` runs outside CI, because it does not fit CI's budget for
 two CPUs beside the other checks.
 
