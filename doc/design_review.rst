@@ -221,7 +221,7 @@ parentheses, and proofs by their ``formal-`` targets.
        makes one multicast grant in three send nothing.
      - Medium
      - No change. The specification states that the bound covers unicast only.
-       Listed in the README, section "Known issues".
+       Listed in the release notes, section "Known issues".
      - None
    * - R10
      - Once poisoned cells are dropped at the egress, both credits of a

@@ -1,0 +1,237 @@
+Release notes
+=============
+
+Version 1.0
+-----------
+
+Embrun-CIOQ 1.0 is the first release of the core. The ``ID`` register reads
+0x454D0100 (identifier 0x454D, version 1.0), and ``sw/emb_cioq_regs.h`` gives
+the same fields.
+
+The release contains:
+
+* the RTL in ``rtl/``, with one file list per supported build:
+  ``emb_cioq.f`` (32 ports), ``emb_cioq_8p.f`` (8 ports) and
+  ``emb_cioq_8p_lean.f`` (8 ports without multicast, statistics and SECDED);
+* the interface specification, the microarchitecture guide, the test plan and
+  the design-review findings in ``doc/``, and the C register header in
+  ``sw/``;
+* the testbench in ``dv/``: the transaction-level reference model and its
+  self-test, the top-level tests, the unit testbenches, the SymbiYosys proofs,
+  the coverage collection and the planted faults;
+* the synthesis, layout and gate-level scripts in ``syn/``, the ``Makefile``
+  and the CI entry point ``.ci/run``.
+
+Every feature of the README's feature list is in the top level, wired, and
+driven by top-level tests against the reference model. No test fails, and no
+known issue corrupts data or hangs the core.
+
+Build options
+-------------
+
+The top level ``emb_cioq`` takes these parameters. The three builds of the
+file lists are linted and simulated against the reference model, and the
+32-port and 8-port builds are synthesized. The proofs and the netlist test
+run at 4 ports, and the unit testbenches at their own small sizes. No other
+combination was checked for this release.
+
+================ ======= ======================================================
+Parameter        Default Meaning
+================ ======= ======================================================
+``NUM_PORTS``    32      Ports, a power of two from 2 to 32
+``VOQ_CELLS``    1024    Cells per input buffer
+``EGRESS_CELLS`` 128     Cells per egress buffer
+``MCAST_EN``     1       Multicast queues, scheduler and replication
+``STATS_EN``     1       Statistics counters
+``ECC_EN``       1       SECDED on the cell and queue memories, poisoned cells,
+                         input and output flushes and the error log
+================ ======= ======================================================
+
+Tools
+-----
+
+The release was checked with these tools. ``make lint``, ``make elab`` and
+``make test`` need Verilator 5.040 or newer, slang and Yosys with
+``read_slang``. The proofs need SymbiYosys with Yices and Bitwuzla.
+
+=================================== ===================================
+Tool                                Version
+=================================== ===================================
+Verilator                           5.052
+slang                               11.0.0
+Yosys (with ``read_slang``)         0.69
+SymbiYosys                          0.68
+Yices                               2.7.0
+Bitwuzla                            0.8.2
+Icarus Verilog                      13.0
+OpenROAD                            26Q2
+OpenSTA                             3.1.0
+OpenROAD flow scripts, ASAP7        2026-06-09 (commit time of the
+                                    installed flow)
+GCC                                 12.4.0
+GNU make                            4.4.1
+Python                              3.11.7
+=================================== ===================================
+
+Measured figures
+----------------
+
+The README gives every figure of this release with the make target that
+measured it. They were measured on 2026-12-22 on these commits. The RTL of
+93bf61f and fb7420e differs from the release only in comments and in the
+defaults of the control block's build enables, which the top level sets,
+and every later commit has the release RTL.
+
+=================================== ============================ ===============
+Figures                             Target                       Commit
+=================================== ============================ ===============
+Throughput, latency ratio and       ``make test`` (``test-top``, e768fcc
+zero-load latency at 32 ports       in ``.ci/run``)
+Planted faults, 78 of 82 killed     ``make mutants`` (in         e768fcc
+                                    ``.ci/run``)
+CI run time on two CPUs             ``.ci/run``                  e768fcc
+Proofs, depths and run times        ``make formal``              93bf61f
+Coverage per unit and functional    ``make coverage``            5f413fb
+bins
+Synthesis of every unit and of the  ``make synth``               93bf61f, fb7420e
+whole core at 8 and 32 ports
+Layout of seven units               ``make pnr``                 93bf61f, fb7420e,
+                                                                 5f413fb
+Layout of the statistics unit       ``make pnr``                 52eeab8
+Netlist test, lean build at 4 ports ``make gls``                 5f413fb
+=================================== ============================ ===============
+
+The layout of the egress scheduler is from 2026-12-21, on commit 0634647,
+whose unit RTL is the release's but for comments. It was timed again at
+both corners on 2026-12-22. The runs that missed (input
+buffer, crossbar, egress buffer) and the bounded check
+``formal-service-engines`` were not repeated.
+
+Known issues
+------------
+
+Each known issue gives its reason and the test, proof or run that shows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 46 28
+
+   * - Issue
+     - Reason
+     - Shown by
+
+   * - **Function and statistics**
+     -
+     -
+
+   * - Output flush drops share counters 20 to 23 with poison drops
+     - Each output keeps 11 counter rows, and its counter frame has no free sum turn for four more, so the cells an output flush counts are added to the output drop counters of their class. Software tells the two apart by ``IRQ_STATUS.POISONED`` and ``IRQ_STATUS.OUTPUT_FLUSH``.
+     - The output flush tests (``output_flush_link`` and the others) check each class's output drop counter against the cells the output lost and against the model
+
+   * - Multicast queues have no service bound
+     - They are not aged, and multicast has precedence over unicast and higher multicast classes over lower ones, so a low multicast class can wait without limit under higher-class multicast load. A downstream pause raised only in issue cycles makes one multicast grant in three send nothing.
+     - The interface specification states it (Age promotion); no test bounds a multicast wait
+
+   * - Per-queue descriptors are flip-flops
+     - About 51 bits per queue in every input buffer and 29 bits per queue in the request builder (10 of them the arrival stamp), which costs area.
+     - ``make synth``, unit rows ``emb_voq_buffer`` and ``emb_rb_slice``
+
+   * - **Tests and proofs**
+     -
+     -
+
+   * - The holds that keep a second input flush from starting in ``D+1`` to ``D+9``, and a second output flush in ``E+1`` to ``E+20``, are not exercised in simulation
+     - No queue word of the port is read in those cycles, so no test can reach either hold without forcing a report.
+     - ``formal-flush-hold`` proves both holds on the flush units with free reports, and ``emb_voq_flush`` asserts the input hold in every simulation
+
+   * - Some output flush corners are reached only in the model self-test or by chance
+     - The top-level tests start every output flush from a held queue or a free list with a known arrival, so a poisoned cell arriving in the flush and a ``FLUSH_OUTPUTS`` bit set and cleared in one cycle are not forced. The model does not predict when a free-list word is read, so the cycle ``E`` of a free-list flush is taken from the core, and for an egress link entry the harness checks only that ``E`` comes no later than two cycles after the start of its copy. The harness fails a test in which the core flushes a port where no error was planted.
+     - ``make test-model`` works the poisoned arrival by hand; ``output_flush_free_list`` and ``output_flush_link``
+
+   * - Some error-log and status checks are loose
+     - The model treats the error log and the corrected-error status as unknown where the specification leaves the order of queue-word reads to the design (free-list positions, the egress link word of a started cell), and the tests check those fields themselves.
+     - The order of errors found in one cycle is checked only by ``make test-stats``
+
+   * - No top-level test looks at a cell with a bad CRC while it is allocated
+     - Such a cell is allocated before its CRC result and released one cycle later, so it counts in the occupancy and the free cells for one cycle. No top-level test checks its effect on ``ingress_xoff_o``, its release in the first cycle of a flush, or a free-list error found at its allocation.
+     - ``make test-model`` checks the allocation and release in the model; ``header_errors`` sends such cells with the input buffer's assertions on
+
+   * - The buffer proofs do not release a cell right after its allocation
+     - The input buffer harness releases a cell only when none was allocated in the cycle before, which is the framing-error release, so the release of a cell that fails its CRC is not in ``formal-conservation`` or ``formal-order``.
+     - Only the top-level tests run that path (``header_errors`` and the statistics tests), with the conservation assertion on
+
+   * - Cell order is proved to a depth, not unbounded
+     - No induction lemmas were written for the order properties. The input buffer's order proof runs without multicast.
+     - ``formal-order``: 32 cycles of the input buffer, 40 of the egress buffer; ``a_pop_in_order`` checks multicast order in simulation
+
+   * - The 512-bit SECDED width is proved in steps
+     - The solver proves clean words of any data and single and double errors of the zero word. The step to any data rests on the linearity of the syndrome and parity, argued from the decoder's exclusive-OR sums and not proved.
+     - ``formal-secded``, task ``w512``
+
+   * - The service bound proof rests on an argued step
+     - The proof replaces the engines with a free matching limited by the assumption ``l_diag_issue``, which the test plan derives from ``a_diag_step`` and ``a_work_kept`` and the top level's wiring without a tool. The bounded check with both engines stays undecided at cycle 161 of 200 after 43 minutes. The proof covers 4 ports with the reset thresholds and caps.
+     - ``formal-service-bound``, ``formal-diag-step``; ``formal-service-engines`` (undecided)
+
+   * - The promotion tests do not reach the old starvation pattern
+     - With the diagonal taken out of a copy of the model, no promotion test exceeded the bound, so traffic was not shown to drive the engines into the pattern that the diagonal removes. Only ``promo_classes_one_pair`` comes near the bound (126 of 133 slots at 32 ports).
+     - ``promo_diag_pattern``, ``promo_classes_one_pair``
+
+   * - The 48-bit counter wrap is not tested
+     - Reaching it takes 2^48 events, and no register presets a counter.
+     - None
+
+   * - The reset synchronizer has no assertion
+     - An assertion on its stages fired at time 0 on the random initial state before any reset, so it was removed.
+     - ``reset_under_load``, ``power_up_reset`` and every reset test check it at the ports
+
+   * - Four assertions restate the logic they check
+     - ``a_drop_own_bank`` and ``a_queue_valid_count`` of ``emb_egress_buffer``, ``a_flush_reset_in_flush`` of ``emb_egress_flush`` and ``a_report_counts`` of ``emb_voq_flush`` compare signals that are built from the same source, so they fail only if that logic is edited. Two of them serve as induction lemmas of the buffer proofs.
+     - Reading of the RTL; ``formal-conservation`` and ``formal-flush-hold`` use them
+
+   * - Some unit testbench checks read only their model
+     - Directed checks in the request builder testbench (``reserve_raise``, ``single_cell_twice``, ``flush_promoted``, ``sticky_wrap``) and the engine testbench's scene check look at the model's state. The design is compared with the model in every cycle of the same runs.
+     - ``make test-rb``, ``make test-engine``
+
+   * - The register header check leaves out field masks
+     - The top-level testbench compares every offset, reset value, interrupt bit, statistics constant and ``ID`` field of the header with its register map at compile time, but not the masks and shifts of the other fields.
+     - ``apb_registers`` and the header's static checks in the top-level testbench
+
+   * - The request builder and multicast unit testbenches draw their seeds through ``std::hash``
+     - The seed of a named test depends on the C++ library, so a run is repeatable only with the same library.
+     - ``make test-rb``, ``make test-mcast``
+
+   * - **Timing and layout**
+     -
+     -
+
+   * - The whole core at 32 ports misses the clock by 233 ps
+     - The loop runs from the credit reserves and counters through ``can_take_o`` and a slice's issue step into the credit counters (192 endpoints, TNS -31,317 ps), after two attempts in the credit unit's RTL. Retiming the issue step or copying the credit check per slice would move a cycle that the interface specification fixes. The figure is before placement, with unbuffered nets between units.
+     - ``make synth SYNTH_UNITS=emb_cioq_32p``
+
+   * - The 32-port timing is approximate
+     - The whole 32-port core is timed from a Liberty model of each unit. Nets between units are unbuffered, the model delays ignore input slew, and hold is not checked at the top level.
+     - ``make synth SYNTH_UNITS=emb_cioq_32p``
+
+   * - The whole core is not laid out, and three units have no finished layout
+     - At 8 ports the core is about 1.16 million cells with 336 RAM macros, beyond what the machine used can route, so ``make pnr`` lays out units. The input buffer missed after three runs (setup -1.5 ps and hold -338.7 ps at the fast corner after global routing). The crossbar missed after two: its clock tree arrives at 490 ps, so its input registers miss hold against the shared 130 ps minimum input delay by 222.9 ps, and its detailed routing passed 24 GB. The egress buffer's detailed routing needs over 21 GB. The statistics unit is laid out at 3 ports, not at 4, the largest size under ``PNR_CELL_LIMIT``, whose routing was estimated at about 13 GB.
+     - ``make pnr``; the README's Layout section gives each unit's best figures
+
+   * - The netlist test covers the lean build only
+     - The default build at 4 ports is about twice the lean netlist, and its flattening and Verilator build were estimated at about 8 GB each and not run, so multicast, SECDED and statistics have not run as gates, and no netlist run has SDF timing.
+     - ``make gls``; ``GLS_BUILD=default`` has not been run
+
+   * - **Flow**
+     -
+     -
+
+   * - ``make formal`` and ``make coverage`` are not in CI
+     - They take about 26 and 70 minutes on two CPUs, beyond CI's budget beside the other checks. CI runs the four fast proofs and bounded checks of the other harnesses for the planted faults.
+     - ``.ci/run``
+
+   * - ``.ci/run`` does not install the EDA tools
+     - It installs make, g++, Python, Perl and ccache when they are missing, but Verilator 5.040 or newer, slang, Yosys with ``read_slang``, SymbiYosys, Yices and Bitwuzla are not packaged at those versions by the distribution, so it stops with a message when one is missing.
+     - ``.ci/run``
+
+   * - A layout is not redone after an RTL change
+     - ``make pnr`` keeps a unit's layout until its configuration or the flow scripts change. The results table gives the RTL commit of each row.
+     - ``make pnr``
