@@ -97,7 +97,8 @@ Synthesis of every unit and of the  ``make synth``               93bf61f, fb7420
 whole core at 8 and 32 ports
 Layout of seven units               ``make pnr``                 93bf61f, fb7420e,
                                                                  5f413fb
-Layout of the statistics unit       ``make pnr``                 52eeab8
+Layout of the statistics unit at 4  ``make pnr``                 52eeab8
+ports
 Netlist test, lean build at 4 ports ``make gls``                 5f413fb
 =================================== ============================ ===============
 
@@ -213,7 +214,7 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - ``make synth SYNTH_UNITS=emb_cioq_32p``
 
    * - The whole core is not laid out, and three units have no finished layout
-     - At 8 ports the core is about 1.16 million cells with 336 RAM macros, beyond what the machine used can route, so ``make pnr`` lays out units. The input buffer missed after three runs (setup -1.5 ps and hold -338.7 ps at the fast corner after global routing). The crossbar missed after two: its clock tree arrives at 490 ps, so its input registers miss hold against the shared 130 ps minimum input delay by 222.9 ps, and its detailed routing passed 24 GB. The egress buffer's detailed routing needs over 21 GB. The statistics unit is laid out at 3 ports, not at 4, the largest size under ``PNR_CELL_LIMIT``, whose routing was estimated at about 13 GB.
+     - At 8 ports the core is about 1.16 million cells with 336 RAM macros, beyond what the machine used can route, so ``make pnr`` lays out units. The input buffer missed after three runs (setup -1.5 ps and hold -338.7 ps at the fast corner after global routing). The crossbar missed after two: its clock tree arrives at 490 ps, so its input registers miss hold against the shared 130 ps minimum input delay by 222.9 ps, and its detailed routing passed 24 GB. The egress buffer's detailed routing needs over 21 GB. The statistics unit is laid out at 4 ports, the largest supported size under ``PNR_CELL_LIMIT``, not at 8.
      - ``make pnr``; the README's Layout section gives each unit's best figures
 
    * - The netlist test covers the lean build only
@@ -225,7 +226,7 @@ Each known issue gives its reason and the test, proof or run that shows it.
      -
 
    * - ``make formal`` and ``make coverage`` are not in CI
-     - They take about 26 and 70 minutes on two CPUs, beyond CI's budget beside the other checks. CI runs the four fast proofs and bounded checks of the other harnesses for the planted faults.
+     - They took 26 and 34 minutes with two jobs, beyond CI's budget beside the other checks. CI runs the four fast proofs and bounded checks of the other harnesses for the planted faults.
      - ``.ci/run``
 
    * - ``.ci/run`` does not install the EDA tools

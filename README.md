@@ -103,7 +103,7 @@ register header is `sw/emb_cioq_regs.h`.
 | `make mutants` | Runs every planted fault of `dv/mutants/mutants.tsv`, each on a copy of the tree against the smallest test or proof that catches it (see Planted faults) |
 | `make synth` | Synthesis for ASAP7 and static timing at the slow corner, outside CI (`syn/README.rst`) |
 | `make coverage` | Line, branch, port toggle and functional coverage of the top-level tests on the 32-port, 8-port and lean builds and of the unit testbenches, outside CI; `COVERAGE_32=0` leaves out the 32-port build (`doc/test_plan.rst`, Coverage) |
-| `make pnr` | Layout of the units with the OpenROAD flow for ASAP7, each at 8 ports but `emb_stats` at 3, outside CI. `build/pnr/results.txt` gives each unit's port count and RTL commit and keeps the rows of earlier runs (`syn/README.rst`) |
+| `make pnr` | Layout of the units with the OpenROAD flow for ASAP7, each at 8 ports but `emb_stats` at 4, outside CI. `build/pnr/results.txt` gives each unit's port count and RTL commit and keeps the rows of earlier runs (`syn/README.rst`) |
 | `make gls` | Gate-level checks of the core synthesized in the lean build at 4 ports, outside CI: reset from X in Icarus, and `random_uniform_moderate` and `random_uniform_full` on three seeds each in Verilator against the reference model (`syn/README.rst`) |
 | `.ci/run` | Runs `make lint elab test`, the fast proofs and `make mutants`; this is the command CI runs |
 
@@ -238,7 +238,7 @@ reserve, which removes a subtraction from the check and took the core from
 -639 ps to -233 ps (kept), and selecting the issued count late in the credit
 update, which made it worse (-344 ps, undone). The remaining fix retimes the
 issue step or gives every slice its own copy of the credit check, and both
-move a cycle that the interface specification fixes (see the known issues).
+move a cycle that the interface specification fixes (see Known issues).
 The request builder alone, with the unit budgets on its ports, gives -640 ps
 (in2reg, from `cfg_i`) and -125 ps (reg2reg, from `can_take_o`).
 
@@ -269,57 +269,65 @@ and the multicast scheduler) did not finish synthesis in over an hour at about
 ## Layout
 
 Measured by `make pnr` (see `syn/README.rst`): the stock OpenROAD flow for
-ASAP7 lays out each unit on its own at 8 ports, as a hardened block of a
-hierarchical flow, with the port budgets of `make synth` and a minimum input
-delay of 130 ps. After routing it times the unit with extracted parasitics
-against the 384 MHz clock, setup at the slow corner and hold at the fast
-corner. Cells exclude fill and tap cells, and the power is the total at the
-slow corner.
+ASAP7 lays out each unit on its own at 8 ports (the statistics unit at 4),
+as a hardened block of a hierarchical flow, with the port budgets of
+`make synth` and a minimum input delay of 130 ps. After routing it times the unit with extracted parasitics
+against the 384 MHz clock, setup and hold at both the slow corner (SS) and
+the fast corner (FF). Cells exclude fill and tap cells, and the power is the
+total at the slow corner.
 
-| Unit | RTL | Setup WNS (ps) | Setup TNS (ps) | Hold WNS (ps) | Utilization | Cells | RAM macros | DRC errors | Power (mW) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `emb_rb_slice` (one slice) | 6f262d7 | 99.9 | 0 | 45.6 | 46% | 15,459 | 0 | 0 | 1.63 |
-| `emb_match_engine` (one of two) | 0634647 | 871.6 | 0 | 37.0 | 49% | 10,127 | 0 | 0 | 2.15 |
-| `emb_rb_credit` | 72c3939 | 258.7 | 0 | 48.7 | 47% | 13,454 | 0 | 0 | 3.69 |
-| `emb_mcast_sched` | 72c3939 | 549.7 | 0 | 32.8 | 12% | 12,996 | 0 | 0 | 1.28 |
-| `emb_ingress_port` (one port) | 72c3939 | 510.0 | 0 | 37.6 | 52% | 6,523 | 0 | 0 | 62.3 |
-| `emb_dequeue_seq` | 72c3939 | 453.7 | 0 | 27.0 | 53% | 21,378 | 0 | 0 | 38.0 |
-| `emb_egress_sched` (one port) | 0634647 | 821.6 | 0 | 40.5 | 48% | 23,601 | 0 | 0 | 9.33 |
-| `emb_ctrl` (with `emb_err_log`) | 72c3939 | 911.1 | 0 | 21.1 | 13% | 12,755 | 0 | 0 | 0.98 |
-| `emb_stats` at 3 ports (reduced size) | 0634647 | 872.2 | 0 | 35.6 | 47% | 33,710 | 0 | 0 | 9.04 |
+| Unit | RTL | Setup WNS, SS (ps) | Setup TNS, SS (ps) | Hold WNS, FF (ps) | Setup WNS, FF (ps) | Hold WNS, SS (ps) | Utilization | Cells | RAM macros | DRC errors | Power (mW) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `emb_rb_slice` (one slice) | 93bf61f | 99.9 | 0 | 45.6 | 852.6 | 23.4 | 46% | 15,459 | 0 | 0 | 1.63 |
+| `emb_match_engine` (one of two) | 5f413fb | 871.6 | 0 | 37.0 | 1,554.4 | 13.7 | 49% | 10,127 | 0 | 0 | 2.15 |
+| `emb_rb_credit` | 93bf61f | 504.8 | 0 | 48.5 | 1,069.9 | 24.0 | 48% | 10,899 | 0 | 0 | 2.45 |
+| `emb_mcast_sched` | fb7420e | 549.7 | 0 | 32.8 | 1,105.2 | 80.7 | 12% | 12,996 | 0 | 0 | 1.28 |
+| `emb_ingress_port` (one port) | fb7420e | 510.0 | 0 | 37.6 | 1,440.5 | 31.3 | 52% | 6,523 | 0 | 0 | 62.3 |
+| `emb_dequeue_seq` | fb7420e | 453.7 | 0 | 27.0 | 1,299.4 | 37.9 | 53% | 21,378 | 0 | 0 | 38.0 |
+| `emb_egress_sched` (one port) | 0634647 | 821.6 | 0 | 40.5 | 1,329.8 | 37.7 | 48% | 23,601 | 0 | 0 | 9.33 |
+| `emb_ctrl` (with `emb_err_log`) | fb7420e | 911.1 | 0 | 21.1 | 1,503.1 | 55.3 | 13% | 12,755 | 0 | 0 | 0.98 |
+| `emb_stats` at 4 ports (reduced size) | 52eeab8 | 813.2 | 0 | 35.4 | 1,548.4 | 70.3 | 47% | 46,418 | 0 | 0 | 12.0 |
 
-The request slice was laid out on 2026-12-21 from commit 6f262d7, whose slice
-RTL is the current one but for assertions. The egress credit unit, the
-multicast scheduler, the ingress port, the dequeue sequencer and the control
-block were laid out on 2026-12-21 from commit 72c3939, whose RTL is the
-current one for every unit but the credit unit, which later took the shorter
-credit check (equal to the old one by `eqy` at 4 ports, +728 ps against
-+461 ps in `make synth`) and was not laid out again. The engine with the
-top-band diagonal, the egress scheduler and the statistics unit were laid out
-on 2026-12-21 and 2026-12-22 from commit 0634647, whose unit RTL is the
-current one. The dies of the multicast scheduler and the control block are
-sized for their pins (4,494 and 3,588 pins, `CORE_UTILIZATION` 11 and 10).
-The engine took 36 minutes and 3.6 GB, the egress scheduler 60 minutes and
-6.8 GB, and the statistics unit 78 minutes and 10.0 GB, with two router
-threads each beside other jobs.
+Every unit meets setup and hold at both corners with no DRC error. The
+request slice, the egress credit unit, the multicast scheduler, the ingress
+port, the dequeue sequencer and the control block were laid out again on
+2026-12-22 from commits 93bf61f and fb7420e, which have the same RTL and
+differ from this release only in comments and in the defaults of the
+control block's build enables, which its layout sets. The engine was laid
+out again the same day from commit 5f413fb, which has the release RTL. Each of these
+runs took 21 to 48 minutes with two router threads, beside other jobs, and
+the largest peaked at 7.5 GB. The credit unit, which has the shorter credit
+check since its last layout, now has +504.8 ps against +258.7 ps and 10,899
+cells against 13,454. The other six gave the same figures at the slow
+corner as on their earlier runs, to the cell, so the flow is repeatable.
+The egress scheduler was laid out on 2026-12-21 from commit 0634647, whose
+unit RTL is the release's but for comments, and was not laid out again. Its
+routed layout was timed again at both corners on 2026-12-22 by the flow's
+final report step with the current report script. The dies of the
+multicast scheduler and the control block are sized for their pins (4,494
+and 3,588 pins, `CORE_UTILIZATION` 11 and 10).
 
-The statistics unit is laid out at 3 ports, because at 8 ports it is 89,507
-cells, over `PNR_CELL_LIMIT`. Its counters are per port (34,023 cells after
-the flow's synthesis at 3 ports, 45,324 at 4). Four ports is under the limit
-and a size the core supports, but from the 10.0 GB of the 3-port run its
-routing was estimated at about 13 GB, more than was free beside the other
-jobs of the session, so it was not run.
+The statistics unit is laid out at 4 ports, the largest port count that the
+core supports under `PNR_CELL_LIMIT`, because at 8 ports it is 89,507 cells.
+Its counters are per port (45,324 cells after the flow's synthesis at 4
+ports). It was laid out on 2026-12-22 from commit 52eeab8, which has the
+release RTL, in 1 hour 47 minutes with two router threads, and its detailed
+routing peaked at 13.9 GB. An earlier layout at 3 ports had +872.2 ps.
 
 The other units have no finished layout:
 
 | Unit | Cells after synthesis | Status |
 | --- | --- | --- |
-| `emb_voq_buffer` | 26,831 and 40 macros | a miss after three runs (see the known issues). The third spaced the macros (`MACRO_PLACE_HALO` 5 with `MACRO_BLOCKAGE_HALO` 1 and `CORE_UTILIZATION` 30) and passed placement and clock tree synthesis. After global routing, repair brought setup to a WNS of -1.5 ps (three endpoints, on the free list macro's read address), and hold at the fast corner stood at -338.7 ps on the write data pins of the cell bank macros when the run was stopped in hold repair. It was not routed in detail, so it has no DRC count or power |
-| `emb_crossbar` | 36,240 | a miss after two runs (see the known issues). Its clock tree takes nine buffer levels over the 280 um die and arrives at 490 ps at the fast corner, so all 4,346 input registers miss hold against the 130 ps minimum input delay. The first run stopped in clock tree synthesis with hold at -449 ps after the resizer reached its limit of hold buffers. The second skipped hold repair: after global routing it had no overflow, setup +1,246.7 ps with no negative slack, and hold -222.9 ps at the fast corner (-407.6 ps at the slow corner). Its detailed routing passed 24 GB with four threads in ten minutes and was stopped by the kernel, so it has no DRC count or power |
+| `emb_voq_buffer` | 26,831 and 40 macros | a miss after three runs. The third spaced the macros (`MACRO_PLACE_HALO` 5 with `MACRO_BLOCKAGE_HALO` 1 and `CORE_UTILIZATION` 30) and passed placement and clock tree synthesis. After global routing, repair brought setup to a WNS of -1.5 ps (three endpoints, on the free list macro's read address), and hold at the fast corner stood at -338.7 ps on the write data pins of the cell bank macros when the run was stopped in hold repair. It was not routed in detail, so it has no DRC count or power |
+| `emb_crossbar` | 36,240 | a miss after two runs. Its clock tree takes nine buffer levels over the 280 um die and arrives at 490 ps at the fast corner, so all 4,346 input registers miss hold against the 130 ps minimum input delay. The first run stopped in clock tree synthesis with hold at -449 ps after the resizer reached its limit of hold buffers. The second skipped hold repair: after global routing it had no overflow, setup +1,246.7 ps with no negative slack, and hold -222.9 ps at the fast corner (-407.6 ps at the slow corner). Its detailed routing passed 24 GB with four threads in ten minutes and was stopped by the kernel, so it has no DRC count or power |
 | `emb_egress_buffer` | 44,407 and 6 macros | not laid out: beyond this machine's memory. Its one run passed placement, clock tree synthesis and global routing with no setup violation and hold repaired to +0.006 ps at the fast corner. Detailed routing needs over 21 GB with four threads: two starts were stopped by the machine running out of memory beside other jobs, and the third, which peaked at 21.2 GB, left 16,488, 2,880 and 1,950 violations after its first three iterations before the run was stopped. Fewer threads or a floorplan change would not bring it near the memory free beside other jobs, so it was not run again |
 
-The whole core at 8 ports (about 1.16 million cells and 336 RAM macros) is
-not laid out on this machine (see the known issues).
+These runs were made on 2026-12-21 and 2026-12-22. The RTL of the three
+units has changed since only in comments, and the runs were not repeated
+for this release, because each had missed after two or three runs or needs
+more memory than this machine has free beside other jobs. The whole core at
+8 ports (about 1.16 million cells and 336 RAM macros) is not laid out on
+this machine.
 
 ## Gate-level simulation
 
@@ -582,29 +590,8 @@ two CPUs beside the other checks.
 
 ## Known issues
 
-| Issue | Reason |
-| --- | --- |
-| Output flush drops share counters 20 to 23 with poison drops | Each output keeps 11 counter rows and its counter frame has no free sum turn for four more, so the cells an output flush counts are added to the output drop counters of their class. Software tells the two apart only by `IRQ_STATUS.POISONED` and `IRQ_STATUS.OUTPUT_FLUSH`. |
-| The hold that keeps a second flush from starting in `D+1` to `D+9` is not exercised in simulation | No queue word is read from `D` to `D+8`, so no test can reach it without forcing a report. `formal-flush-hold` proves the hold and the report counts on the flush unit with free reports, and `emb_voq_flush` asserts both in every simulation. |
-| The hold that keeps a second output flush from starting in `E+1` to `E+20` is not exercised in simulation | No queue word of the output is read from `E` on, so only a second bad word read in `E-1` (reported in `E+1`) reaches it, and no test plants one. `formal-flush-hold` proves the hold on the output flush unit with free reports. |
-| Cell order is proved to a depth, not unbounded | `formal-order` checks 32 cycles of the input buffer and 40 of the egress buffer. Conservation closes by k-induction with lemmas on both buffers, but no lemmas were written for the order properties, so they stay bounded. The order proof of the input buffer runs without multicast, whose queue order is checked by `a_pop_in_order` in simulation. |
-| The 512-bit SECDED width is proved in steps | The solver proves clean words of any data and single and double errors of the zero word. The step to any data rests on the linearity of the syndrome and parity, argued from the decoder's exclusive-OR sums and not proved. |
-| `make formal` takes longer than the CI aim | The buffer proofs, `formal-valid-matching` and `formal-service-bound` take several minutes each on one core, against about ten minutes on two cores for the whole set, so CI runs only the four fast proofs. |
-| Some output flush corners are reached only in the model self-test or by chance | The top-level tests start every output flush from a held queue or a free list with a known arrival, so a poisoned cell arriving in the flush and a `FLUSH_OUTPUTS` bit set and cleared in one cycle are not forced there. The first is worked by hand in `make test-model`. The model does not predict when a free-list word is read, so the cycle `E` of a free-list flush is taken from the core, and for an egress link entry it checks only that `E` comes no later than two cycles after the start of its copy. |
-| Some error-log and status checks are loose | The model treats the error log and the corrected-error status as unknown where the specification leaves the order of queue-word reads to the design (free-list positions, the egress link word of a started cell), and the tests check those fields themselves. The order in which errors found in one cycle are logged is checked only by the statistics and control unit test. |
-| Multicast queues have no service bound | They are not aged, and multicast has precedence over unicast and higher multicast classes over lower ones, so a low multicast class can wait without limit under higher-class multicast load. A downstream pause raised only in issue cycles makes one multicast grant in three send nothing. |
-| The 48-bit counter wrap is not tested | Reaching it takes 2^48 events, and no register presets a counter. |
-| The service bound proof rests on an argued step | `formal-service-bound` proves the whole bound by induction on one request slice, with the engines replaced by a free matching limited by the assumption `l_diag_issue`. The test plan derives that assumption from `a_diag_step` and `a_work_kept`, which `formal-diag-step` proves, and from the top level's wiring of the matching to the slices; the derivation is argued, not checked by a tool. The bounded check with both engines (`formal-service-engines`) stays undecided at cycle 161 of 200 after 43 minutes of smtbmc with Yices and 27 and 21 minutes of abc bmc3. The proof covers 4 ports with the reset thresholds and caps, not the 2-port case. |
-| The promotion tests do not reach the old starvation pattern | With the diagonal taken out of a copy of the model, no promotion test exceeded the new bound (`promo_diag_pattern` waited at most 11 slots at 8 ports and 55 at 32), so traffic was not shown to drive the engines into the pattern that the diagonal removes. Only `promo_classes_one_pair` comes near the bound (126 of 133 slots at 32 ports). The tests keep the bound's conditions by their set-up (every class in the egress round robin, lone cells) and do not check credit eligibility directly. |
-| The whole core at 32 ports misses the clock by 233 ps | `make synth` (unit `emb_cioq_32p`, from unit models) gives -233 ps on the request builder's loop from the credit reserves and counters through `can_take_o` and a slice's issue step into the credit counters (192 endpoints, TNS -31,317 ps), after two attempts in the credit unit's RTL. Retiming the issue step or copying the credit check per slice would move a cycle that the interface specification fixes, and the reference model with it, so it was not done. The figure is before placement, with unbuffered nets between units. |
-| The 32-port timing is approximate | The whole 32-port core (8.4 million cells) is timed from a Liberty model of each unit rather than as one netlist. Nets between units are unbuffered, the model delays ignore input slew, and hold is not checked at the top level. |
-| The whole core is not laid out | At 8 ports it is about 1.16 million cells with 336 RAM macros, and the machine used routes about 60,000 cells in 18 GB of its 24 GB, so `make pnr` lays out units on their own instead. |
-| The crossbar and the egress buffer cannot be routed on this machine | The crossbar's detailed routing passed 24 GB with four threads for 36,240 cells, because of its 8,900 pins and large die, and the egress buffer's needs over 21 GB, so the cell count alone (`PNR_CELL_LIMIT`) does not say what fits. |
-| The input buffer has no finished layout | Three runs of `make pnr` on `emb_voq_buffer` (26,831 cells and 40 RAM macros at 8 ports) did not finish. The best, the third, reached global routing with a setup WNS of -1.5 ps and a hold WNS of -338.7 ps at the fast corner on the write data pins of the cell bank macros, and was stopped in hold repair. The Layout section gives the three runs. |
-| The crossbar misses hold at its inputs | Its own clock tree arrives at 490 ps at the fast corner, while `syn/constraints.sdc` gives every unit's inputs a minimum delay of 130 ps, which stands for a neighbouring unit's clock tree and clock-to-output. All 4,346 input registers miss hold, by 222.9 ps at the fast corner after global routing, and the resizer reaches its limit of hold buffers long before it repairs them. A fix needs the units' clock latencies in their input constraints or a shallower tree; the constraint applies to every unit and was not changed. |
-| Not every unit is laid out | `make pnr` has laid out, with setup and hold met and no DRC error, `emb_rb_slice`, `emb_match_engine`, `emb_rb_credit`, `emb_mcast_sched`, `emb_ingress_port`, `emb_dequeue_seq`, `emb_egress_sched`, `emb_ctrl` and `emb_stats` at 3 ports. `emb_voq_buffer` and `emb_crossbar` miss after three and two runs, and `emb_egress_buffer` needs over 21 GB to route; the Layout section gives each unit's best figures. `emb_stats` was not laid out at 4 ports, the largest size under `PNR_CELL_LIMIT`, because its routing was estimated at about 13 GB beside other jobs. |
-| No test looks at a cell with a bad CRC while it is allocated | Such a cell is allocated before its CRC result and released one cycle later, so it counts in `occ` and the free cells for one cycle. The reference model allocates and releases it as the interface specification states, and the model self-test checks both, but no top-level test checks its effect on `ingress_xoff_o`, its release in the first cycle of a flush, or a free-list error found at its allocation against the core. |
-| The buffer proofs do not release a cell right after its allocation | The input buffer harness releases a cell only when none was allocated in the cycle before, which is the framing-error release. A cell that fails its CRC is released one cycle after its allocation, as the interface specification states, so `formal-conservation` and `formal-order` never take that path. Only the top-level tests run it (`header_errors` and the statistics tests, which send cells with a bad CRC), with the input buffer's conservation assertion on. |
-| The reset synchronizer has no assertion | An assertion on its stages fired at time 0 on the random initial state before any reset, so it was removed. Its behaviour is checked at the ports by `reset_under_load`, `power_up_reset` and every reset test. |
-| The netlist test covers the lean build only | The default build at 4 ports is 687,885 cells, about twice the lean netlist, and its flattening and Verilator build were estimated at about 8 GB each and not run, so multicast, SECDED and statistics have not run as gates. `GLS_BUILD=default` selects it in `make gls`, and that setting has not been run. |
-| Per-queue descriptors are flip-flops | About 51 bits per queue in every input buffer and 29 bits per queue in the request builder (10 of them the arrival stamp), which costs area. |
+The known issues, each with its reason and the test, proof or run that shows
+it, are listed in `doc/release_notes.rst`. None of them corrupts data or
+hangs the core. The misses are the whole core's timing at 32 ports (-233 ps
+before placement, from unit models) and the layouts of the input buffer,
+the crossbar and the egress buffer.
