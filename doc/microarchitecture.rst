@@ -139,10 +139,10 @@ Input flush (``flush``)       Flush unit of input buffer     Ingress port, deque
                                                              multicast scheduler
 ============================= ============================== ============================== ======= ===============================
 
-Before placement the whole core at 8 ports meets the clock with +97 ps, and
-none of these nets is on its worst path (``make synth``, unit
-``emb_cioq_8p``, commit 5825062). At 32 ports, timed from unit models
-(``make synth``, unit ``emb_cioq_32p``, commit 08fc7fd), every path between
+Before placement the whole core at 8 ports meets the clock with +114 ps,
+and none of these nets is on its worst path (``make synth``, unit
+``emb_cioq_8p``, commit fb7420e). At 32 ports, timed from unit models
+(``make synth``, unit ``emb_cioq_32p``, commit fb7420e), every path between
 units meets the clock but one loop through the credit check. It runs from
 the active credit reserves and the credit counters through ``can_take``,
 which drives every slice and the multicast scheduler, and through a slice's
