@@ -8,7 +8,6 @@
 set -u
 pnr_dir=$1
 shift
-config_dir=$(dirname "$0")
 
 # Core size the units are laid out for. A unit built for fewer ports is marked.
 layout_ports=8
@@ -26,13 +25,13 @@ figure() {
   printf '%s' "$value"
 }
 
-# Print the port count, marked when reduced, and the RTL commit of a unit's run
+# Print the port count, marked when reduced, and the RTL commit of a unit's
+# run. A layout made before make pnr recorded them shows both as unknown,
+# because its configuration may have changed since.
 run_columns() {
-  local unit=$1 commit=- ports=
+  local unit=$1 commit=unknown ports=unknown
   if [ -f "$pnr_dir/$unit/run.txt" ]; then
     IFS='|' read -r commit ports < "$pnr_dir/$unit/run.txt"
-  else
-    ports=$(sed -nE 's/^export VERILOG_TOP_PARAMS *=.*NUM_PORTS +([0-9]+).*/\1/p' "$config_dir/$unit/config.mk")
   fi
   ports=${ports:--}
   if [[ $ports =~ ^[0-9]+$ ]] && [ "$ports" -lt "$layout_ports" ]; then
