@@ -7,18 +7,19 @@ module emb_rb_credit
 #(
     parameter int unsigned NUM_PORTS = 32,
     parameter int unsigned EGRESS_CELLS = 128,
+    parameter int unsigned NUM_READERS = NUM_PORTS + 1,
     localparam int unsigned EGRESS_BANK_CELLS = EGRESS_CELLS / 2
 ) (
-    input  logic                                                             clk_i,
-    input  logic                                                             rst_ni,
-    input  logic           [NUM_CLASSES-1:0][ CREDIT_W-1:0]                  reserve_i,
-    input  xfer_t          [  NUM_PORTS-1:0]                                 grant_i,
-    input  mcast_xfer_t    [  NUM_PORTS-1:0]                                 mcast_issue_i,
-    input  credit_ret_t    [  NUM_PORTS-1:0]                                 credit_i,
-    input  credit_ret_t    [  NUM_PORTS-1:0][NUM_BANKS-1:0]                  drop_credit_i,
-    input  credit_cancel_t [  NUM_PORTS-1:0][NUM_BANKS-1:0]                  cancel_i,
-    input  logic           [  NUM_PORTS-1:0]                                 reset_i,
-    output logic           [  NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [NUM_CLASSES-1:0][CREDIT_W-1:0] reserve_i,
+    input xfer_t [NUM_PORTS-1:0] grant_i,
+    input mcast_xfer_t [NUM_PORTS-1:0] mcast_issue_i,
+    input credit_ret_t [NUM_PORTS-1:0] credit_i,
+    input credit_ret_t [NUM_PORTS-1:0][NUM_BANKS-1:0] drop_credit_i,
+    input credit_cancel_t [NUM_PORTS-1:0][NUM_BANKS-1:0] cancel_i,
+    input logic [NUM_PORTS-1:0] reset_i,
+    output logic [NUM_READERS-1:0][NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_o
 );
 
   // Reserve sums reach four times the largest reserve
@@ -34,6 +35,7 @@ module emb_rb_credit
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][SUM_W-1:0] claimed;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] bank_room;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] pool_room;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take;
 
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
@@ -46,9 +48,24 @@ module emb_rb_credit
         bank_room[j][e] = (total_q[j][e] < CREDIT_W'(EGRESS_BANK_CELLS));
         pool_room[j][e] = (claimed[j][e] < SUM_W'(EGRESS_BANK_CELLS));
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          can_take_o[j][e][c] = bank_room[j][e] &&
+          can_take[j][e][c] = bank_room[j][e] &&
               ((used_q[j][e][c] < reserve_i[c]) || pool_room[j][e]);
         end
+      end
+    end
+  end
+
+  // Register the check once per reader. Credits are taken only in phase 0, so the value of the
+  // cycle before already holds the previous issue's takes and can only hide a credit returned
+  // since. Each copy drives one reader alone, and keep stops synthesis from merging the copies
+  // back into one register with 33 loads.
+  for (genvar reader = 0; reader < NUM_READERS; reader++) begin : g_reader
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        can_take_o[reader] <= '1;
+      end else begin
+        can_take_o[reader] <= can_take;
       end
     end
   end
@@ -186,7 +203,7 @@ module emb_rb_credit
           unicast_at_output[j] = unicast_at_output[j] || (|take_source[j][e][c]);
           copy_at_output[j] = copy_at_output[j] || (|copy_source[j][e][c]);
           used_sum[j][e] = used_sum[j][e] + SUM_W'(used_q[j][e][c]);
-          if (take[j][e][c] && !can_take_o[j][e][c]) begin
+          if (take[j][e][c] && !can_take_o[0][j][e][c]) begin
             take_fault = 1'b1;
           end
           if (CREDIT_W'(give_back[j][e][c]) > used_q[j][e][c]) begin
@@ -215,6 +232,21 @@ module emb_rb_credit
   `EMB_ASSERT(a_used_within_bank, !count_fault)
   `EMB_ASSERT(a_one_take_per_counter, !source_fault)
   `EMB_ASSERT(a_take_has_credit, !take_fault)
+
+  // Every reader sees the same check, one cycle after the counters it was made from
+  logic copy_fault;
+
+  always_comb begin
+    copy_fault = 1'b0;
+    for (int unsigned reader = 1; reader < NUM_READERS; reader++) begin
+      if (can_take_o[reader] != can_take_o[0]) begin
+        copy_fault = 1'b1;
+      end
+    end
+  end
+
+  `EMB_ASSERT(a_copies_agree, !copy_fault)
+  `EMB_ASSERT(a_check_registered, can_take_o[0] == $past(can_take))
 
   // No credit count goes below zero or above its limit
   `EMB_ASSERT(a_return_no_underflow, !return_fault)

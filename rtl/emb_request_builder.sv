@@ -40,11 +40,14 @@ module emb_request_builder
     output mcast_xfer_t    [NUM_PORTS-1:0]                                    mcast_xfer_o
 );
 
-  logic        [NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take;
-  logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0]                  pause;
-  xfer_t       [NUM_PORTS-1:0]                                   grant;
-  logic        [NUM_PORTS-1:0]                                   keep;
-  mcast_xfer_t [NUM_PORTS-1:0]                                   mcast_issue;
+  // One registered copy of the credit check per slice, and one for the multicast scheduler
+  localparam int unsigned NUM_READERS = NUM_PORTS + (MCAST_EN ? 1 : 0);
+
+  logic        [NUM_READERS-1:0][  NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take;
+  logic        [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                                 pause;
+  xfer_t       [  NUM_PORTS-1:0]                                                  grant;
+  logic        [  NUM_PORTS-1:0]                                                  keep;
+  mcast_xfer_t [  NUM_PORTS-1:0]                                                  mcast_issue;
 
   // Fence a flushing output as if every class were paused, so a multicast residue keeps the
   // output for a later slot
@@ -57,7 +60,8 @@ module emb_request_builder
   // Credits per output, bank and class
   emb_rb_credit #(
       .NUM_PORTS   (NUM_PORTS),
-      .EGRESS_CELLS(EGRESS_CELLS)
+      .EGRESS_CELLS(EGRESS_CELLS),
+      .NUM_READERS (NUM_READERS)
   ) u_credit (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -88,7 +92,7 @@ module emb_request_builder
         .head_stamp_i  (head_stamp_i[input_index]),
         .flush_i       (flush_i[input_index]),
         .pause_i       (pause),
-        .can_take_i    (can_take),
+        .can_take_i    (can_take[input_index]),
         .issue_i       (slice_time_i[input_index].issue),
         .match_valid_i (match_valid_i[input_index]),
         .match_output_i(match_output_i[input_index]),
@@ -124,7 +128,7 @@ module emb_request_builder
         .issue_i       (mcast_time_i.issue),
         .flush_i       (flush_i),
         .pause_i       (pause),
-        .can_take_i    (can_take),
+        .can_take_i    (can_take[NUM_PORTS]),
         .window_i      (mcast_window_i),
         .taken_input_o (mcast_taken_input_o),
         .taken_output_o(mcast_taken_output_o),
