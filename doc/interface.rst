@@ -240,7 +240,8 @@ For every pair (input ``i``, output ``j``) it keeps ``rr[i][j]``, a class
 pointer for ties among promoted queues (0 to 3).
 
 For every output ``j``, egress bank ``e`` and class ``c`` it keeps ``used``,
-the credits in use. All are reset to 0.
+the credits in use, and ``CT``, the credit check of the cycle (see
+Eligibility). All ``used`` are reset to 0.
 
 Events change committed state at the end of the cycle they happen in:
 
@@ -330,14 +331,26 @@ Eligibility
 Let ``P[j][c]`` be ``egress_xoff_i[j][c]`` registered: the value sampled at the
 end of cycle ``n-1`` is ``P`` in cycle ``n``. In every cycle of a flush of
 output ``j`` (see Output flush) every rule of this section takes ``P[j][c]`` as
-high for every class ``c``, whatever ``egress_xoff_i`` holds. Class ``c`` of
-output ``j`` can take a credit in egress bank ``e`` when, with ``used[c]`` the
-credits of ``(j, e, c)`` in use, ``R[c]`` the active ``credit_reserve`` of
-class ``c``, ``pool = max(0, EGRESS_BANK_CELLS - sum R)`` and
+high for every class ``c``, whatever ``egress_xoff_i`` holds.
+
+The credit check is registered. ``CT[j][e][c]`` in cycle ``n`` is high when,
+with ``used[c]`` the credits of ``(j, e, c)`` in use in cycle ``n-1``,
+``R[c]`` the active ``credit_reserve`` of class ``c`` in cycle ``n-1``,
+``pool = max(0, EGRESS_BANK_CELLS - sum R)`` and
 ``pool_used = sum over c of max(0, used[c] - R[c])``:
 
 * ``sum over c of used[c] < EGRESS_BANK_CELLS``, and
 * ``used[c] < R[c]`` or ``pool_used < pool``.
+
+In cycle 0 every ``CT`` is high. Class ``c`` of output ``j`` can take a credit
+in egress bank ``e`` in cycle ``n`` when ``CT[j][e][c]`` is high in cycle
+``n``. Every rule of this document that asks whether a class can take a
+credit reads ``CT``: eligibility, requests, the issue step, the multicast step
+and the multicast issue. ``CT`` therefore misses the events of the cycle
+before. Credits are taken only by the issue step in phase 0, so ``CT`` in
+phase 0 holds every earlier take and misses at most the returns and output
+credit resets of phase 7. A missed return only hides a free credit for one
+more slot, and no counter can exceed its bank.
 
 Queue ``(i, j, c)`` is eligible when ``band >= 1``, ``P[j][c]`` is low and
 class ``c`` of output ``j`` can take a credit in bank ``h``.
@@ -359,8 +372,10 @@ The request matrix is registered every cycle from the committed state of the
 cycle before. Only the value taken at a snapshot is defined, because stored
 bands may mix two threshold sets in phases 0 to 3 after a commit. The engine of
 slot ``S`` takes it at the end of cycle ``8S-1``, so its snapshot reflects
-every event of cycle ``8S-3`` or earlier and none later. The engine of slot 0
-sees no request.
+every event of cycle ``8S-3`` or earlier and none later, except credits. Its
+credit horizon is ``CT`` of cycle ``8S-2``, which reflects every credit take,
+return and output credit reset of cycle ``8S-4`` or earlier, and the reserves
+active in cycle ``8S-3``. The engine of slot 0 sees no request.
 
 Matching engines
 ^^^^^^^^^^^^^^^^
@@ -446,7 +461,7 @@ Issue step
 
 In phase 0 of every slot from slot 2 on, the matching of the engine that
 started two slots before is issued. For each matched pair ``(i, j)``, using
-the committed state and ``P`` of that cycle:
+the committed state, ``CT`` and ``P`` of that cycle:
 
 * The class is the eligible class with the highest ``band``, with ties
   broken as for requests using ``rr[i][j]`` of that cycle. With no eligible
@@ -479,7 +494,8 @@ have no occupancy bands and are never promoted.
 Multicast step. The step for the engine of slot ``S`` runs in cycles
 ``8S-2`` and ``8S-1`` on the state of cycle ``8S-2``: the queues and
 committed heads as left by every event of cycle ``8S-3`` or earlier, and
-``used`` and ``P`` of cycle ``8S-2``. The grants of the two previous steps
+``CT`` and ``P`` of cycle ``8S-2``. Its credit horizon is therefore the
+snapshot's: credit events of cycle ``8S-4`` or earlier. The grants of the two previous steps
 (slots ``S-2`` and ``S-1``) are not issued yet and are called outstanding.
 
 1. Speculative head. For each queue, start from the committed head and ``R``
@@ -505,7 +521,7 @@ over unicast at every port it takes.
 
 Multicast issue. In the issue cycle of the engine of slot ``S`` (cycle
 ``8S+16``), for each input ``i`` granted by that step in class ``c``, using
-the committed state, ``used`` and ``P`` of that cycle: the copies go to the
+the committed state, ``CT`` and ``P`` of that cycle: the copies go to the
 outputs in the grant set that are also in ``R`` of the committed head of
 ``(i, c)``, with ``P[j][c]`` low, and where class ``c`` can take a credit in
 the committed head's bank ``h``. At the end of the cycle ``used`` of
@@ -601,8 +617,9 @@ Credit return
 
 When beat 7 of a cell is accepted downstream in cycle ``x``, the cell's credit
 ``(j, e, c)`` (its egress bank ``e`` and class ``c``) is returned at the end of
-cycle ``x+1``. The one exception is a cell started before a flush of its
-output, whose return would fall in the flush or later (see Output flush).
+cycle ``x+1``, so it is first seen by ``CT`` in cycle ``x+3``. The one
+exception is a cell started before a flush of its output, whose return would
+fall in the flush or later (see Output flush).
 
 Zero-load latency
 ^^^^^^^^^^^^^^^^^
@@ -630,6 +647,16 @@ Two engines match the same queue                    Each issue uses the committe
 Credit return and issue on one counter in one cycle Both apply.
 Several credit returns on one counter in one cycle  ``used`` falls by their number: a transmit return,
                                                     a poison drop and a cancellation can meet.
+Credit return or output credit reset in phase 7    ``used`` changes at the end of the cycle. ``CT``
+                                                    shows it from the next cycle on, so the issue of
+                                                    the next phase 0 does not see it and the issue
+                                                    after that does.
+Credit return or output credit reset in cycle       The snapshot and the multicast step of slot ``S``
+``8S-3``, one cycle past the snapshot's credit      miss it. Those of slot ``S+1`` see it.
+horizon
+Commit of new credit reserves                       The issue of the commit's phase 0 uses the old
+                                                    reserves, the next issue the new ones. See
+                                                    Configuration timing.
 APB write in the cycle of a slot boundary           The write is stored at the end of its cycle. A
                                                     commit is applied at the end of the first phase-7
                                                     cycle after the commit write, never in the same
@@ -663,9 +690,14 @@ If the copy happens at the end of cycle ``8S-1``:
 * the engine of slot ``S`` still uses the old caps and threshold count, and its
   snapshot uses the old thresholds;
 * from cycle ``8S`` on, bands, eligibility, the issue step, admission, pause
-  levels, credit reserves, the age limit of the sweep and the egress modes and
-  quanta use the new values, so the engine of slot ``S+1`` is the first to use
-  the new set. A promoted bit already set stays set when the age limit rises.
+  levels, the age limit of the sweep and the egress modes and quanta use the
+  new values, so the engine of slot ``S+1`` is the first to use the new set.
+  A promoted bit already set stays set when the age limit rises;
+* the credit reserves are active from cycle ``8S`` on too, but ``CT`` reads
+  them one cycle late (see Eligibility). The issue step of cycle ``8S`` still
+  checks credits with the old reserves, and the issue of cycle ``8S+8``, the
+  second after the commit, is the first to use the new ones, as is the
+  snapshot of the engine of slot ``S+1``.
 
 Out-of-range values are limited when copied: a threshold count of 0 counts as
 1 and above 4 as 4, and a cap of 0 counts as 1 and above 8 as 8. A threshold of
@@ -689,9 +721,9 @@ the shadow value. ``pprot_i`` is ignored.
 =========== =================== ====== ============ ==========================================
 Address     Name                Access Reset        Fields
 =========== =================== ====== ============ ==========================================
-0x000       ``ID``              RO     0x454D0100   [31:16] identifier 0x454D, [15:8] major
+0x000       ``ID``              RO     0x454D0101   [31:16] identifier 0x454D, [15:8] major
                                                     version, [7:0] minor version. This core
-                                                    is version 1.0.
+                                                    is version 1.1.
 0x004       ``BUILD``           RO     see fields   [7:0] NUM_PORTS, [8] MCAST_EN, [9] STATS_EN,
                                                     [10] ECC_EN, [27:16] VOQ_CELLS/4,
                                                     [31:28] 0
