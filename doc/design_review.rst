@@ -14,6 +14,8 @@ these sources:
 * R17 to R19, the output flush
 * P1, the scheduler proofs
 * D1 to D3, the review of the top-band diagonal, which is the fix of P1
+* T1 and T2, the whole-core timing at 32 ports and the review of its fix,
+  the registered credit check
 
 The table gives each failing case, its severity, the fix in the design or the
 reason for none, and the test or run that covers it. Top-level tests are
@@ -385,3 +387,30 @@ parentheses, and proofs by their ``formal-`` targets.
        condition is dropped from the specification.
      - ``formal-diag-step`` (``M72`` and ``M119`` killed),
        ``formal-service-bound``
+   * - T1
+     - The whole core at 32 ports misses the clock by 233 ps in one loop:
+       the credit counters and reserves, the credit check, 33 readers, a
+       slice's issue step and back into the counters. The request builder
+       alone misses by 640 ps from its configuration input on the same loop.
+     - High
+     - The credit check is registered in the credit unit, one copy per
+       reader, and every reader (eligibility, the request masks, the
+       multicast step, both issue steps) uses the registered value. Takes
+       happen only in phase 0, so the check read then holds every earlier
+       take and can only hide a credit returned in phase 7.
+     - ``make synth`` rows ``emb_request_builder`` and ``emb_cioq_32p``,
+       ``a_take_has_credit``, ``a_take_no_overflow``, ``a_copies_agree``,
+       every top-level test against the model
+   * - T2
+     - The registered check moves more than the issue. The snapshot and the
+       multicast step also see the counters one cycle older, so a return or
+       an output credit reset in the last cycle before them is missed, and a
+       reserve applied at the slot boundary reaches the phase-0 check one
+       cycle late. The matching then differs from the one the earlier
+       specification predicts.
+     - Low
+     - The interface specification states the credit horizon of the
+       snapshot, the multicast step and the issue, and that the second issue
+       after a commit is the first to use new reserves. The reference model
+       follows it.
+     - ``credit_check_horizon``, and every top-level test against the model

@@ -131,9 +131,8 @@ Downstream pause              ``pause_q``                    Every slice, the mu
                                                              ``j``
 Output fence                  Flush unit of egress buffer    Every slice and the multicast  N + 1   No. It would change which
 (``output_flush``)            ``j``                          scheduler, as a pause                  issued cells the output drops.
-Credit check (``can_take``)   Credit counters, through       Every slice, the multicast     N + 1   No. A credit returned in the
-                              logic                          scheduler                              cycle before an issue would
-                                                                                                    reach it a slot late.
+Credit check (``can_take``)   Credit unit, one register per  Every slice, the multicast     N + 1   Copied. Each reader has its
+                              reader                         scheduler                              own register (see below).
 Input flush (``flush``)       Flush unit of input buffer     Ingress port, dequeue          4       Not a whole-core net
                               ``i``                          sequencer and slice ``i``, the
                                                              multicast scheduler
@@ -143,13 +142,18 @@ Before placement the whole core at 8 ports meets the clock with +114 ps,
 and none of these nets is on its worst path (``make synth``, unit
 ``emb_cioq_8p``, commit fb7420e). At 32 ports, timed from unit models
 (``make synth``, unit ``emb_cioq_32p``, commit fb7420e), every path between
-units meets the clock but one loop through the credit check. It runs from
-the active credit reserves and the credit counters through ``can_take``,
-which drives every slice and the multicast scheduler, and through a slice's
-issue step back into the credit counters, and it misses by 233 ps. A copy of
-``can_take`` per slice would add a cycle between a credit's return and the
-issue that can use it, which the interface specification does not allow, so
-the loop is listed as a known issue rather than fixed here. If another of
+units met the clock but one loop through the credit check, from the active
+credit reserves and the credit counters through ``can_take``, which drove
+every slice and the multicast scheduler, and through a slice's issue step
+back into the credit counters. It missed by 233 ps. The credit check is now
+registered, as the interface specification states under Eligibility, so the
+loop is cut in two: the counters and reserves to the check registers inside
+the credit unit, and a check register through a slice's issue step back into
+the counters. The credit unit keeps one copy of the check register per
+reader (32 slices and the multicast scheduler). Every copy has the same
+input, so the ``always_ff`` carries a ``keep`` attribute, which stops Yosys
+from merging the copies into one register with 33 loads. The assertion
+``a_copies_agree`` checks the copies against each other. If another of
 these nets fails after placement, a copy per unit can be loaded one cycle
 ahead from that unit's own slot timer copy, for example the active
 configuration at the same commit as ``active_q``. A copy of ``pause_q``
@@ -473,6 +477,15 @@ A credit counter ``(j, e, c)`` can take an issue, a transmit return, a drop
 return and a cancel in one cycle. The returns are summed into a 2-bit amount
 and subtracted before the issue increment is added. An egress bank receives
 from one input per issue, so the cancel records of all inputs are ORed.
+
+The check ``can_take`` is computed from the counters and the reserves of
+``cfg_i`` and registered in every cycle, once per reader. Issues, and so
+credit takes, happen only in phase 0, so the check read in phase 0 already
+holds the takes of the previous slot. It can only miss a return or an output
+credit reset of the cycle before, which hides a free credit and never lets a
+counter pass its bank. A reserve copied to the active set at the end of phase 7
+reaches the check of phase 1, so the issue of the next phase 0 still uses the
+old reserves, as the interface specification states.
 
 Output flush
 ^^^^^^^^^^^^
