@@ -611,6 +611,10 @@ struct Model::Impl {
   std::array<std::array<McastQueue, kClasses>, kMaxPorts> mcast_queue;
   std::array<std::array<int, kMaxPorts>, kMaxPorts> promoted_rr{};
   std::array<Egress, kMaxPorts> egress;
+  // Registered credit check CT by output, egress bank and class, and its value for the next cycle
+  using CreditCheck = std::array<std::array<std::array<bool, kClasses>, 2>, kMaxPorts>;
+  CreditCheck credit_check{};
+  CreditCheck credit_check_next{};
   std::array<MatchEngine, 2> engines{MatchEngine(32), MatchEngine(32)};
   std::array<std::array<int, kMaxPorts>, kPending> pending{};
   std::array<Snapshot, kPending> snapshots{};
@@ -746,6 +750,11 @@ struct Model::Impl {
     }
     for (auto& port : egress) {
       port = Egress{};
+    }
+    for (auto& output : credit_check) {
+      for (auto& bank : output) {
+        bank.fill(true);
+      }
     }
     for (auto& engine : engines) {
       engine.reset();
@@ -1220,7 +1229,8 @@ struct Model::Impl {
     return bandof(cocc);
   }
 
-  bool can_take(int output, int bank, int cls) const {
+  // Credit rule on the counters and reserves of this cycle, registered into the check
+  bool credit_rule(int output, int bank, int cls) const {
     const auto& used = egress[output].used[bank];
     int reserve_sum = 0;
     int total = 0;
@@ -1236,6 +1246,9 @@ struct Model::Impl {
     }
     return used[cls] < config.reserve[cls] || pool_used < pool;
   }
+
+  // Credit check of this cycle, made from the counters and reserves of the cycle before
+  bool can_take(int output, int bank, int cls) const { return credit_check[output][bank][cls]; }
 
   void credit_table(int output, std::array<std::array<bool, kClasses>, 2>& credit) const {
     for (int bank = 0; bank < 2; ++bank) {
@@ -2149,6 +2162,16 @@ struct Model::Impl {
     const int phase = static_cast<int>(now % kSlotCycles);
     const int64_t slot = now / kSlotCycles;
 
+    // Register the credit check from the counters and reserves as they stand in this cycle,
+    // before the issue step takes credits
+    for (int j = 0; j < n; ++j) {
+      for (int bank = 0; bank < 2; ++bank) {
+        for (int c = 0; c < kClasses; ++c) {
+          credit_check_next[j][bank][c] = credit_rule(j, bank, c);
+        }
+      }
+    }
+
     // Flushes that start in this cycle, asked for or predicted from a link entry
     flush_start_now = 0;
     for (int p = 0; p < n; ++p) {
@@ -2358,6 +2381,7 @@ struct Model::Impl {
         reset_output(p);
       }
     }
+    credit_check = credit_check_next;
     update_irq();
     if (write_now) {
       apb_write(in.paddr, in.pwdata, in.pstrb);

@@ -1284,8 +1284,10 @@ void test_output_flush() {
   check(flight.issue_is(41, 3, xfer(5, 2, 1, 0)), "the cell of input 3 is issued in cycle 40");
   check(flight.find_event(CellEvent::Kind::kDeparted, 0) == nullptr && lost_count(flight, 0, Drop::kOutputFlush, 59) == 1,
         "it is dropped at y+19 = 59, never sent");
-  check(flight.issue_is(73, 4, Xfer{}) && flight.issue_is(81, 4, Xfer{}) && flight.issue_is(89, 4, xfer(5, 2, 1, 0)),
-        "credits full again at the end of E+19 = 69, first seen by the snapshot of slot 9");
+  check(flight.issue_is(73, 4, Xfer{}) && flight.issue_is(81, 4, Xfer{}) && flight.issue_is(89, 4, Xfer{}) &&
+            flight.issue_is(97, 4, xfer(5, 2, 1, 0)),
+        "credits full again at the end of E+19 = 69, past the horizon of slot 9 (cycle 68), first seen by "
+        "the snapshot of slot 10");
   check(flight.model.stat_count(5, stat_index(kStatOutputDrop, 2)) == 1 &&
             flight.model.stat_count(5, kStatOutputQueueError) == 1 &&
             flight.model.stat_count(5, stat_index(kStatTransmitted, 2)) == 1,
