@@ -82,6 +82,7 @@ class Model {
     head_.assign(ports_ * ports_ * kClasses, 0);
     promoted_.assign(ports_ * ports_ * kClasses, false);
     used_.assign(ports_ * kBanks * kClasses, 0);
+    check_.assign(ports_ * kBanks * kClasses, true);
     rr_.assign(ports_ * ports_, 0);
     moved_.assign(ports_, -1);
     flushing_.assign(ports_, false);
@@ -97,6 +98,7 @@ class Model {
   int head(int i, int j, int c) const { return head_[q(i, j, c)]; }
   bool promoted(int i, int j, int c) const { return promoted_[q(i, j, c)]; }
   int used(int j, int e, int c) const { return used_[u(j, e, c)]; }
+  bool credit_check(int j, int e, int c) const { return check_[u(j, e, c)]; }
   int rr(int i, int j) const { return rr_[i * ports_ + j]; }
 
   // Whether each input's pair kept its pointer moves at the last issue
@@ -124,7 +126,8 @@ class Model {
     return (promoted(i, j, c) && x >= 1) ? kTopBand : band_of(x, cfg);
   }
 
-  bool can_take(int j, int e, int c, const Config& cfg) const {
+  // Credit rule on this cycle's counters and reserves, registered as the check of the next cycle
+  bool credit_rule(int j, int e, int c, const Config& cfg) const {
     int total = 0;
     int reserve_sum = 0;
     int pool_used = 0;
@@ -139,7 +142,7 @@ class Model {
 
   bool eligible(int i, int j, int c, const Inputs& in) const {
     return band(i, j, c, in.cfg) >= 1 && !in.pause[j][c] && !in.fence[j] &&
-           can_take(j, head(i, j, c), c, in.cfg);
+           check_[u(j, head(i, j, c), c)];
   }
 
   // Eligible class with the highest band, ties by class number or, in the top band, from the pair's rr
@@ -187,6 +190,14 @@ class Model {
     const int slot_stamp = static_cast<int>(slot() % kStampRange);
     const int limit = std::max(1, in.cfg.age_limit);
 
+    // Credit check of the next cycle from the counters and reserves before this cycle's changes
+    std::vector<bool> next_check(check_.size());
+    for (int j = 0; j < ports_; j++) {
+      for (int e = 0; e < kBanks; e++) {
+        for (int c = 0; c < kClasses; c++) next_check[u(j, e, c)] = credit_rule(j, e, c, in.cfg);
+      }
+    }
+
     // Sweep decisions on the state of this cycle
     std::vector<int> promote;
     if (phase() < kSweepPhases) {
@@ -214,7 +225,7 @@ class Model {
         if (c < 0) continue;
         int h = head(i, j, c);
         int g = std::min(2, cocc(i, j, c));
-        if (g == 2 && !can_take(j, 1 - h, c, in.cfg)) g = 1;
+        if (g == 2 && !check_[u(j, 1 - h, c)]) g = 1;
         xfer[i].cls = c;
         xfer[i].count = g;
         xfer[i].head_bank = h;
@@ -292,6 +303,7 @@ class Model {
       }
       flushing_[i] = in.flush[i];
     }
+    check_ = next_check;
     cycle_++;
     return xfer;
   }
@@ -309,6 +321,7 @@ class Model {
   std::vector<int> head_;
   std::vector<bool> promoted_;
   std::vector<int> used_;
+  std::vector<bool> check_;  // registered credit check, high in cycle 0
   std::vector<int> rr_;
 
   // Queue each input's issue moved in phase 0 of the current slot
