@@ -100,18 +100,32 @@ $(SYNTH_DIR)/%/summary.txt: $(SYNTH_LIB_DIR)/.done $(SYNTH_RTL) $(SYNTH_SCRIPTS)
 $(foreach build,$(SYNTH_UNITS),$(if $(SYNTH_MODELS_$(build)),$(eval \
   $(SYNTH_DIR)/$(build)/summary.txt: $(SYNTH_MODELS_$(build):%=$(SYNTH_DIR)/%/model.lib))))
 
-# Extract a unit's timing model from its netlist. Without one, the builds
+# Write a unit's timing model with OpenSTA from its netlist. The model is kept
+# while the netlist, the script and the constraints that made it are the same,
+# because the models of the large units take hours. Without a model, the builds
 # that read it fail to synthesize and the results step fails the target.
-$(SYNTH_DIR)/%/model.lib: $(SYNTH_DIR)/%/summary.txt syn/model.tcl
-	@rm -f $@
+SYNTH_MODEL_INPUTS := syn/model.tcl syn/constraints.sdc
+
+$(SYNTH_DIR)/%/model.lib: $(SYNTH_DIR)/%/summary.txt $(SYNTH_MODEL_INPUTS)
 	@if ! grep -q '^all|' $<; then \
-	  echo "synth: $* did not synthesize, so it has no timing model"; \
-	elif ! SYNTH_TOP=$(or $(SYNTH_TOP_$*),$*) SYNTH_NAME=$* SYNTH_OUT=$(@D) \
-	    SYNTH_CLOCK_PS=$(SYNTH_CLOCK_PS) SYNTH_LIBS="$(SYNTH_LIBS)" \
-	    sta -no_init -no_splash -exit syn/model.tcl > $(@D)/model.log 2>&1 || [ ! -s $@ ]; then \
-	  echo "synth: timing model of $* failed, see $(@D)/model.log"; rm -f $@; \
+	  echo "synth: $* did not synthesize, so it has no timing model"; rm -f $@ $(@D)/model.key; \
+	  exit 0; \
+	fi; \
+	key=$$(cat $(@D)/netlist.v $(SYNTH_MODEL_INPUTS) | sha256sum | cut -d ' ' -f 1); \
+	if [ -s $@ ] && [ "$$(cat $(@D)/model.key 2>/dev/null)" = "$$key" ]; then \
+	  echo "synth: timing model of $* kept, its netlist is unchanged"; touch $@; exit 0; \
+	fi; \
+	rm -f $@ $(@D)/model.key $(@D)/model_run.txt; \
+	echo "synth: writing the timing model of $*"; \
+	start=$$(date +%s); \
+	if SYNTH_TOP=$(or $(SYNTH_TOP_$*),$*) SYNTH_NAME=$* SYNTH_OUT=$(@D) \
+	    SYNTH_SDC=$(CURDIR)/syn/constraints.sdc SYNTH_LIBS="$(SYNTH_LIBS)" \
+	    sta -no_init -no_splash -exit syn/model.tcl > $(@D)/model.log 2>&1 && [ -s $@ ]; then \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  echo "$$seconds" > $(@D)/model_run.txt; echo "$$key" > $(@D)/model.key; \
+	  echo "synth: timing model of $* written in $$seconds s"; \
 	else \
-	  echo "synth: timing model of $* written"; \
+	  echo "synth: timing model of $* failed, see $(@D)/model.log"; rm -f $@; \
 	fi
 
 # Check the macro branch of the RAM wrappers against a reference model
