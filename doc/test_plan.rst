@@ -170,6 +170,10 @@ single_cell_two_engines  One cell in one queue                            One ce
 one_credit_left          Class 1 given one credit per bank and no pool,   The head moves alone from bank 0, the second
                          a pair held at a stopped egress, then a          cell follows from bank 1 in order
                          two-cell queue with a credit in one bank only
+credit_check_horizon     Class 2 given one credit per bank, a held pair   Credit returns fall in all 8 phases, every issue
+                         released in each of the 8 phases in turn with a  and departure as the model predicts, including
+                         pair waiting, then 16 reserve commits at random  the issue at each reserve commit
+                         phases under 90% load and 50% backpressure
 two_cell_no_arrivals     Two cells, then nothing                          Two cells move, zero-count matches as the model
 isolated_cells           2,000 single cells to one output, idle, then     Everything drains, no credit leaks
                          160 cells to fill both banks again

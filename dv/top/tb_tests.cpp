@@ -367,6 +367,73 @@ void test_reserve_raise(Env& env) {
   finish(env);
 }
 
+// Return credits in every phase of the slot, with a queue waiting on them, and rewrite the
+// reserves at random commits under egress backpressure. The credit check is registered, so a
+// return in phase 7 or one cycle past a snapshot's horizon is seen a slot later; the model
+// predicts every issue and departure of both parts.
+void test_credit_check_horizon(Env& env) {
+  env.reset();
+  const int output = 5 % env.num_ports;
+  const int holder = 1 % env.num_ports;
+  const int waiter = 3 % env.num_ports;
+  const int cls = 2;
+
+  // Give class 2 one credit per egress bank and no shared pool
+  env.check(!env.apb_write(reg::kCreditReserve, 0x15011515), "CREDIT_RESERVE write failed");
+  env.commit();
+
+  // Watch the returns of the held pair, one release phase per round
+  std::array<bool, 8> return_phase{};
+  uint64_t watched = 0;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    if (env.tready_force[output] == 1 && out.port[output].m_tvalid && out.port[output].m_tlast) {
+      return_phase[(env.cycle() + 1) % 8] = true;
+      ++watched;
+    }
+  };
+  for (int round = 0; round < 8; ++round) {
+    const size_t delivered = env.deliveries.size();
+
+    // Take both class 2 credits with a pair held at the stopped output
+    env.tready_force[output] = 0;
+    const uint64_t issued = env.issue_count[holder][output];
+    env.send(holder, output, cls);
+    env.send(holder, output, cls);
+    env.run_until([&] { return env.issue_count[holder][output] == issued + 2; }, 600, "the held pair to issue");
+
+    // Queue a pair that waits for those credits, then release the output in phase round
+    env.send(waiter, output, cls);
+    env.send(waiter, output, cls);
+    env.run(80);
+    env.run_to_phase(round);
+    env.tready_force[output] = 1;
+    env.run_until([&] { return env.deliveries.size() == delivered + 4; }, 600, "the waiting pair to leave");
+  }
+  env.on_cycle = nullptr;
+  env.tready_force[output] = -1;
+  int phases = 0;
+  for (bool hit : return_phase) phases += hit;
+  say("%llu credit returns of held cells, in %d of the 8 phases", static_cast<unsigned long long>(watched), phases);
+  env.check(phases == 8, "held-cell credit returns reached only " + std::to_string(phases) + " phases");
+
+  // Rewrite the reserves at random phases while credits bind, with and without a shared pool
+  const uint32_t reserve_sets[] = {0x15011515, 0x01151515, 0x10101010, 0x3D010101, 0x08080808, 0x01010101};
+  env.backpressure = 0.5;
+  env.start_traffic(traffic(Pattern::kUniform, 0.9, true), env.options.seed);
+  env.run(400);
+  for (int round = 0; round < 16; ++round) {
+    env.run_to_phase(pick(env, 0, 7));
+    env.check(!env.apb_write(reg::kCreditReserve, reserve_sets[pick(env, 0, 5)]), "CREDIT_RESERVE write failed");
+    env.run_to_phase(pick(env, 0, 7));
+    env.check(!env.apb_write(reg::kCtrl, 1), "commit write failed");
+    env.run(pick(env, 20, 90));
+  }
+  env.stop_traffic();
+  env.backpressure = 0;
+  finish(env);
+  say("16 reserve commits under load applied as the model predicts");
+}
+
 // Write thresholds and caps, and the age limit when asked, at random phases under 70% uniform
 // load, and commit each set at another random phase
 void rewrite_under_load(Env& env, int rounds, bool age_limit, int longest_gap) {
@@ -3764,6 +3831,7 @@ const TestEntry kTests[] = {
     {"pause_high_class", test_pause_high_class},
     {"paused_class_pool", test_paused_class_pool},
     {"reserve_raise", test_reserve_raise},
+    {"credit_check_horizon", test_credit_check_horizon},
     {"threshold_rewrite", test_threshold_rewrite},
     {"apb_registers", test_apb_registers},
     {"apb_read_strobes", test_apb_read_strobes},
