@@ -1,6 +1,44 @@
 Release notes
 =============
 
+Version 1.1
+-----------
+
+Version 1.1 registers the egress credit check. The ``ID`` register reads
+0x454D0101. What changed:
+
+* ``emb_rb_credit`` registers ``can_take`` in every cycle, one copy per
+  reader (32 slices and the multicast scheduler). The interface
+  specification states the new credit horizon of the snapshot, the multicast
+  step and the issue (Eligibility, Requests, Multicast, Credit return,
+  Resources that meet) and that the second issue after a commit is the first
+  to use new credit reserves (Configuration timing). The reference model and
+  the request builder testbench's model follow it.
+* New top-level test ``credit_check_horizon``. It passes on the 8-port build
+  against the model. It was not shown to fail on a model that reads the
+  unregistered check.
+* ``syn/model.tcl`` writes the unit timing models with OpenSTA's
+  ``write_timing_model``.
+* Measured on this version: ``.ci/run`` passed in 3,413 s on two CPUs
+  (commit 746306f, before the new test), with every top-level list, the
+  fast proofs and the planted faults. ``formal-valid-matching`` passed
+  (207 s, commit 9703c95). ``make synth`` rows as in the README. ``make pnr``
+  of ``emb_rb_credit`` met setup and hold at both corners.
+
+Known issues added or changed by this version:
+
+* The whole core at 32 ports misses the clock by 100 ps (``make synth``,
+  unit ``emb_cioq_32p``) on the output flush pause net described in the
+  README. Registering it per reader would move the cycle at which a pause or
+  flush is seen and was not done.
+* The crossbar at 4 ports (reduced size) met hold after clock tree synthesis
+  with a hook that raises the resizer's buffer limit, but its detailed
+  routing was stopped unfinished after 71 minutes (1,200 violations after
+  four iterations). The input buffer and egress buffer layouts were not run
+  again.
+* ``make coverage``, ``make formal`` as a whole, ``make gls`` and the
+  planted faults' row ``M127`` outside CI were not run on this version.
+
 Version 1.0
 -----------
 
@@ -205,8 +243,8 @@ Each known issue gives its reason and the test, proof or run that shows it.
      -
      -
 
-   * - The whole core at 32 ports misses the clock by 233 ps
-     - The loop runs from the credit reserves and counters through ``can_take_o`` and a slice's issue step into the credit counters (192 endpoints, TNS -31,317 ps), after two attempts in the credit unit's RTL. Retiming the issue step or copying the credit check per slice would move a cycle that the interface specification fixes. The figure is before placement, with unbuffered nets between units.
+   * - The whole core at 32 ports misses the clock by 100 ps
+     - Version 1.1 cut the credit loop (-233 ps before) by registering the credit check. The worst path now runs from an egress buffer's ``flush_o`` through the pause mask, one unbuffered net to all 32 slices, and a slice's issue step into the credit counters (TNS -7,125 ps). The figure is before placement, with unbuffered nets between units.
      - ``make synth SYNTH_UNITS=emb_cioq_32p``
 
    * - The 32-port timing is approximate

@@ -1,6 +1,6 @@
 # Embrun-CIOQ
 
-Version 1.0. The release notes, with the tools it was checked with and every
+Version 1.1. The release notes, with the tools it was checked with and every
 known issue, are in `doc/release_notes.rst`.
 
 Embrun-CIOQ is a combined input/output-queued cell switch core in
@@ -180,6 +180,19 @@ their harnesses for the planted faults instead (see Planted faults).
 
 ## Synthesis and timing
 
+Version 1.1 registers the egress credit check (one copy per reader), so the
+credit loop that missed the clock at 32 ports is cut. The rows of
+`emb_rb_credit`, `emb_request_builder` and both whole-core builds were
+measured again by `make synth` on 2026-12-22 from commit 9703c95, with unit
+models written by OpenSTA's `write_timing_model` (`syn/README.rst`). The
+request builder now meets the clock (+18 ps in2reg, +934 ps reg2reg). The
+whole core at 32 ports misses by 100 ps (TNS -7,125 ps) on another net: the
+pause mask of an output flush (`output_flush` of egress buffer 16 combined
+with the downstream pause) drives all 32 slices on one unbuffered net with a
+slew of about 2 ns, through a slice's issue step into the credit counters.
+It is listed in the known issues. The other unit rows are the figures of
+the earlier runs below, whose unit RTL is unchanged.
+
 Measured by `make synth` (see `syn/README.rst`): Yosys with `read_slang` maps
 each unit to the ASAP7 RVT cells and the platform's RAM macros, and OpenSTA
 times it at the slow corner against the 384 MHz clock (2,604 ps), with a fifth
@@ -203,7 +216,7 @@ check of `emb_rb_credit`.
 | `emb_voq_buffer` | 125 | 77,634 | 107,691 | 40 |
 | `emb_dequeue_seq` | 939 | 17,369 | 2,633 | 0 |
 | `emb_rb_slice` (one of 32 in the request builder) | 351 | 51,987 | 6,202 | 0 |
-| `emb_rb_credit` | 728 | 61,590 | 7,182 | 0 |
+| `emb_rb_credit` | 1,110 | 78,302 | 10,746 | 0 |
 | `emb_mcast_sched` | 749 | 142,624 | 16,824 | 0 |
 | `emb_match_engine` (engine A) | 826 | 127,727 | 15,929 | 0 |
 | `emb_match_engine_b` (engine B, `ENGINE_ID` 1) | 780 | 128,531 | 16,021 | 0 |
@@ -212,9 +225,9 @@ check of `emb_rb_credit`.
 | `emb_egress_sched` | 1,127 | 22,578 | 3,099 | 0 |
 | `emb_ctrl` (with `emb_err_log`) | 1,196 | 26,893 | 2,711 | 0 |
 | `emb_stats` | 1,189 | 351,126 | 49,901 | 0 |
-| `emb_request_builder` (32 slices, credit unit and multicast scheduler, from unit models) | -640 | 1,868,761 | 222,667 | 0 |
-| `emb_cioq` at 8 ports (the whole core, flat) | 114 | 1,158,344 | 1,060,166 | 336 |
-| `emb_cioq` at 32 ports (the whole core, from unit models) | -233 | 8,398,535 | 4,743,966 | 1,472 |
+| `emb_request_builder` (32 slices, credit unit and multicast scheduler, from unit models) | 18 | 1,885,473 | 226,202 | 0 |
+| `emb_cioq` at 8 ports (the whole core, flat) | 86 | 1,151,753 | 1,059,856 | 336 |
+| `emb_cioq` at 32 ports (the whole core, from unit models) | -100 | 8,415,247 | 4,748,838 | 1,472 |
 
 The figures are for the default build, with SECDED. `make synth
 SYNTH_UNITS=NAME` builds one row, and the target fails on the two rows with
@@ -280,7 +293,7 @@ total at the slow corner.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `emb_rb_slice` (one slice) | 93bf61f | 99.9 | 0 | 45.6 | 852.6 | 23.4 | 46% | 15,459 | 0 | 0 | 1.63 |
 | `emb_match_engine` (one of two) | 5f413fb | 871.6 | 0 | 37.0 | 1,554.4 | 13.7 | 49% | 10,127 | 0 | 0 | 2.15 |
-| `emb_rb_credit` | 93bf61f | 504.8 | 0 | 48.5 | 1,069.9 | 24.0 | 48% | 10,899 | 0 | 0 | 2.45 |
+| `emb_rb_credit` | 9703c95 | 1,117.5 | 0 | 49.3 | 1,657.6 | 23.5 | 50% | 12,859 | 0 | 0 | 3.22 |
 | `emb_mcast_sched` | fb7420e | 549.7 | 0 | 32.8 | 1,105.2 | 80.7 | 12% | 12,996 | 0 | 0 | 1.28 |
 | `emb_ingress_port` (one port) | fb7420e | 510.0 | 0 | 37.6 | 1,440.5 | 31.3 | 52% | 6,523 | 0 | 0 | 62.3 |
 | `emb_dequeue_seq` | fb7420e | 453.7 | 0 | 27.0 | 1,299.4 | 37.9 | 53% | 21,378 | 0 | 0 | 38.0 |
