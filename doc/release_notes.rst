@@ -36,8 +36,8 @@ Known issues added or changed by this version:
   routing was stopped unfinished after 71 minutes (1,200 violations after
   four iterations). The input buffer and egress buffer layouts were not run
   again.
-* ``make coverage``, ``make formal`` as a whole, ``make gls`` and the
-  planted faults' row ``M127`` outside CI were not run on this version.
+* ``make coverage``, ``make formal`` as a whole and ``make gls`` were not
+  run on this version.
 
 Version 1.0
 -----------

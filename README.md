@@ -605,6 +605,6 @@ two CPUs beside the other checks.
 
 The known issues, each with its reason and the test, proof or run that shows
 it, are listed in `doc/release_notes.rst`. None of them corrupts data or
-hangs the core. The misses are the whole core's timing at 32 ports (-233 ps
+hangs the core. The misses are the whole core's timing at 32 ports (-100 ps
 before placement, from unit models) and the layouts of the input buffer,
 the crossbar and the egress buffer.
