@@ -142,7 +142,7 @@ class Model {
 
   bool eligible(int i, int j, int c, const Inputs& in) const {
     return band(i, j, c, in.cfg) >= 1 && !in.pause[j][c] && !in.fence[j] &&
-           check_[u(j, head(i, j, c), c)];
+           credit_check(j, head(i, j, c), c);
   }
 
   // Eligible class with the highest band, ties by class number or, in the top band, from the pair's rr
@@ -225,7 +225,7 @@ class Model {
         if (c < 0) continue;
         int h = head(i, j, c);
         int g = std::min(2, cocc(i, j, c));
-        if (g == 2 && !check_[u(j, 1 - h, c)]) g = 1;
+        if (g == 2 && !credit_check(j, 1 - h, c)) g = 1;
         xfer[i].cls = c;
         xfer[i].count = g;
         xfer[i].head_bank = h;
