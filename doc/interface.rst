@@ -329,9 +329,17 @@ Eligibility
 ^^^^^^^^^^^
 
 Let ``P[j][c]`` be ``egress_xoff_i[j][c]`` registered: the value sampled at the
-end of cycle ``n-1`` is ``P`` in cycle ``n``. In every cycle of a flush of
-output ``j`` (see Output flush) every rule of this section takes ``P[j][c]`` as
-high for every class ``c``, whatever ``egress_xoff_i`` holds.
+end of cycle ``n-1`` is ``P`` in cycle ``n``. The egress scheduler reads ``P``
+(see Egress). The scheduler's pause mask ``PM[j][c]`` is registered
+once more. In cycle ``n`` it is ``P[j][c]`` of cycle ``n-1``, which is
+``egress_xoff_i[j][c]`` sampled at the end of cycle ``n-2``, and it is high for
+every class ``c`` in every cycle of a flush of output ``j`` (cycles ``E`` to
+``E+19``, see Output flush), whatever ``egress_xoff_i`` holds. A downstream
+pause therefore reaches the scheduler two cycles after it is sampled, while a
+flush fences the output in exactly its own cycles. ``PM`` is 0 in cycles 0
+and 1. Every rule of this document that asks whether a class is paused at an
+output for scheduling reads ``PM``: eligibility, requests, the issue step, the
+multicast step and the multicast issue.
 
 The credit check is registered. ``CT[j][e][c]`` in cycle ``n`` is high when,
 with ``used[c]`` the credits of ``(j, e, c)`` in use in cycle ``n-1``,
@@ -352,7 +360,7 @@ phase 0 holds every earlier take and misses at most the returns and output
 credit resets of phase 7. A missed return only hides a free credit for one
 more slot, and no counter can exceed its bank.
 
-Queue ``(i, j, c)`` is eligible when ``band >= 1``, ``P[j][c]`` is low and
+Queue ``(i, j, c)`` is eligible when ``band >= 1``, ``PM[j][c]`` is low and
 class ``c`` of output ``j`` can take a credit in bank ``h``.
 
 Requests
@@ -372,10 +380,13 @@ The request matrix is registered every cycle from the committed state of the
 cycle before. Only the value taken at a snapshot is defined, because stored
 bands may mix two threshold sets in phases 0 to 3 after a commit. The engine of
 slot ``S`` takes it at the end of cycle ``8S-1``, so its snapshot reflects
-every event of cycle ``8S-3`` or earlier and none later, except credits. Its
-credit horizon is ``CT`` of cycle ``8S-2``, which reflects every credit take,
-return and output credit reset of cycle ``8S-4`` or earlier, and the reserves
-active in cycle ``8S-3``. The engine of slot 0 sees no request.
+every event of cycle ``8S-3`` or earlier and none later, except credits and
+pauses. Its credit horizon is ``CT`` of cycle ``8S-2``, which reflects every
+credit take, return and output credit reset of cycle ``8S-4`` or earlier, and
+the reserves active in cycle ``8S-3``. Its pause horizon is ``PM`` of cycle
+``8S-2``, which reflects ``egress_xoff_i`` sampled at the end of cycle
+``8S-4`` or earlier and the output flushes under way in cycle ``8S-2``. The
+engine of slot 0 sees no request.
 
 Matching engines
 ^^^^^^^^^^^^^^^^
@@ -461,7 +472,7 @@ Issue step
 
 In phase 0 of every slot from slot 2 on, the matching of the engine that
 started two slots before is issued. For each matched pair ``(i, j)``, using
-the committed state, ``CT`` and ``P`` of that cycle:
+the committed state, ``CT`` and ``PM`` of that cycle:
 
 * The class is the eligible class with the highest ``band``, with ties
   broken as for requests using ``rr[i][j]`` of that cycle. With no eligible
@@ -494,8 +505,9 @@ have no occupancy bands and are never promoted.
 Multicast step. The step for the engine of slot ``S`` runs in cycles
 ``8S-2`` and ``8S-1`` on the state of cycle ``8S-2``: the queues and
 committed heads as left by every event of cycle ``8S-3`` or earlier, and
-``CT`` and ``P`` of cycle ``8S-2``. Its credit horizon is therefore the
-snapshot's: credit events of cycle ``8S-4`` or earlier. The grants of the two previous steps
+``CT`` and ``PM`` of cycle ``8S-2``. Its credit and pause horizons are
+therefore the snapshot's: credit events and ``egress_xoff_i`` samples of cycle
+``8S-4`` or earlier. The grants of the two previous steps
 (slots ``S-2`` and ``S-1``) are not issued yet and are called outstanding.
 
 1. Speculative head. For each queue, start from the committed head and ``R``
@@ -506,7 +518,7 @@ snapshot's: credit events of cycle ``8S-4`` or earlier. The grants of the two pr
    speculative head is at most two cells after the committed head. Without a
    next cell there is no speculative head.
 2. Offer. The request of queue ``(i, c)`` is the speculative residue, less
-   the outputs ``j`` with ``P[j][c]`` high, less the outputs where class ``c``
+   the outputs ``j`` with ``PM[j][c]`` high, less the outputs where class ``c``
    cannot take a credit in the bank of the speculative head. Input ``i``
    offers the request of its highest class with a request that is not empty.
 3. Grant. Each output ``j`` grants the offering input found first searching
@@ -521,9 +533,9 @@ over unicast at every port it takes.
 
 Multicast issue. In the issue cycle of the engine of slot ``S`` (cycle
 ``8S+16``), for each input ``i`` granted by that step in class ``c``, using
-the committed state, ``CT`` and ``P`` of that cycle: the copies go to the
+the committed state, ``CT`` and ``PM`` of that cycle: the copies go to the
 outputs in the grant set that are also in ``R`` of the committed head of
-``(i, c)``, with ``P[j][c]`` low, and where class ``c`` can take a credit in
+``(i, c)``, with ``PM[j][c]`` low, and where class ``c`` can take a credit in
 the committed head's bank ``h``. At the end of the cycle ``used`` of
 ``(j, h, c)`` rises by one for every copy, and the outputs served leave ``R``.
 When ``R`` becomes empty the copy is the cell's last and the next linked cell,
@@ -654,6 +666,15 @@ Credit return or output credit reset in phase 7    ``used`` changes at the end o
 Credit return or output credit reset in cycle       The snapshot and the multicast step of slot ``S``
 ``8S-3``, one cycle past the snapshot's credit      miss it. Those of slot ``S+1`` see it.
 horizon
+``egress_xoff_i`` changed and sampled at the end    ``PM`` shows the change two cycles later, in cycle
+of cycle ``t``                                      ``t+2``. An issue step in phase 0 of cycle ``t+1``
+                                                    still uses the old value. The snapshot and the
+                                                    multicast step of slot ``S`` see a change sampled
+                                                    at the end of cycle ``8S-4`` or earlier.
+Output flush starting in cycle ``E``                ``PM`` of the output is high from ``E`` to
+                                                    ``E+19``, so an issue step in ``E`` gives the
+                                                    output nothing and one in ``E-1`` can still send
+                                                    to it.
 Commit of new credit reserves                       The issue of the commit's phase 0 uses the old
                                                     reserves, the next issue the new ones. See
                                                     Configuration timing.
@@ -721,9 +742,9 @@ the shadow value. ``pprot_i`` is ignored.
 =========== =================== ====== ============ ==========================================
 Address     Name                Access Reset        Fields
 =========== =================== ====== ============ ==========================================
-0x000       ``ID``              RO     0x454D0101   [31:16] identifier 0x454D, [15:8] major
+0x000       ``ID``              RO     0x454D0102   [31:16] identifier 0x454D, [15:8] major
                                                     version, [7:0] minor version. This core
-                                                    is version 1.1.
+                                                    is version 1.2.
 0x004       ``BUILD``           RO     see fields   [7:0] NUM_PORTS, [8] MCAST_EN, [9] STATS_EN,
                                                     [10] ECC_EN, [27:16] VOQ_CELLS/4,
                                                     [31:28] 0
@@ -1106,7 +1127,7 @@ reports in cycle ``t+2``, and the flush starts in that cycle, called ``E``.
 Cycles ``E`` to ``E+19`` are the flush. Every input and every other output
 keeps running throughout.
 
-1. Fence. In every flush cycle the scheduler takes ``P[j][c]`` as high for
+1. Fence. In every flush cycle ``PM[j][c]`` is high for
    every class ``c`` (see Eligibility), as if the output were paused in all
    classes. No request names output ``j``, an issue step gives it nothing,
    unicast or multicast, and no multicast step offers it. A matched pair
