@@ -163,6 +163,7 @@ module emb_cioq
   ecc_report_t [NUM_PORTS-1:0] out_data_report;
   ecc_report_t [NUM_PORTS-1:0] out_queue_report;
   logic [NUM_PORTS-1:0] output_flush;
+  logic [NUM_PORTS-1:0] output_flush_next;
   logic [NUM_PORTS-1:0] output_flush_begin;
   flush_count_t [NUM_PORTS-1:0] output_flush_count;
   logic [NUM_PORTS-1:0] output_credit_reset;
@@ -494,6 +495,7 @@ module emb_cioq
       .cancel_i            (cancel),
       .flush_i             (flush),
       .fence_i             (output_flush),
+      .fence_next_i        (output_flush_next),
       .credit_reset_i      (output_credit_reset),
       .pause_i             (pause_q),
       .req_band_o          (req_band),
@@ -578,6 +580,7 @@ module emb_cioq
         .data_report_o (out_data_report[port]),
         .queue_report_o(out_queue_report[port]),
         .flush_o       (output_flush[port]),
+        .flush_next_o  (output_flush_next[port]),
         .flush_start_o (output_flush_begin[port]),
         .flush_count_o (output_flush_count[port])
     );

@@ -35,6 +35,7 @@ module emb_egress_buffer
     output ecc_report_t                    data_report_o,
     output ecc_report_t                    queue_report_o,
     output logic                           flush_o,
+    output logic                           flush_next_o,
     output logic                           flush_start_o,
     output flush_count_t                   flush_count_o
 );
@@ -717,6 +718,7 @@ module emb_egress_buffer
       .queue_report_i(queue_report),
       .queue_report_o(queue_report_o),
       .flush_o       (flush),
+      .flush_next_o  (flush_next_o),
       .flush_start_o (flush_start_o),
       .flush_reset_o (flush_reset)
   );

@@ -24,6 +24,7 @@ module emb_request_builder
     input  credit_cancel_t [NUM_PORTS-1:0][  NUM_BANKS-1:0]                   cancel_i,
     input  logic           [NUM_PORTS-1:0]                                    flush_i,
     input  logic           [NUM_PORTS-1:0]                                    fence_i,
+    input  logic           [NUM_PORTS-1:0]                                    fence_next_i,
     input  logic           [NUM_PORTS-1:0]                                    credit_reset_i,
     input  logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0]                   pause_i,
     output logic           [NUM_PORTS-1:0][  NUM_PORTS-1:0][      BAND_W-1:0] req_band_o,
@@ -40,20 +41,36 @@ module emb_request_builder
     output mcast_xfer_t    [NUM_PORTS-1:0]                                    mcast_xfer_o
 );
 
-  // One registered copy of the credit check per slice, and one for the multicast scheduler
+  // One registered copy of the credit check and of the pause mask per slice, and one for the
+  // multicast scheduler
   localparam int unsigned NUM_READERS = NUM_PORTS + (MCAST_EN ? 1 : 0);
 
-  logic        [NUM_READERS-1:0][  NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take;
-  logic        [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                                 pause;
-  xfer_t       [  NUM_PORTS-1:0]                                                  grant;
-  logic        [  NUM_PORTS-1:0]                                                  keep;
-  mcast_xfer_t [  NUM_PORTS-1:0]                                                  mcast_issue;
+  logic        [NUM_READERS-1:0][  NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take;
+  logic        [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                                   pause_next;
+  logic        [NUM_READERS-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  pause_q;
+  xfer_t       [  NUM_PORTS-1:0]                                                    grant;
+  logic        [  NUM_PORTS-1:0]                                                    keep;
+  mcast_xfer_t [  NUM_PORTS-1:0]                                                    mcast_issue;
 
   // Fence a flushing output as if every class were paused, so a multicast residue keeps the
-  // output for a later slot
+  // output for a later slot. The fence comes from the flush unit's next state, so the
+  // registered mask holds it in exactly the cycles of the flush.
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
-      pause[j] = pause_i[j] | {NUM_CLASSES{fence_i[j]}};
+      pause_next[j] = pause_i[j] | {NUM_CLASSES{fence_next_i[j]}};
+    end
+  end
+
+  // Register the mask once per reader. Every copy has the same input, and keep stops synthesis
+  // from merging them back into one register with 33 loads.
+  for (genvar reader = 0; reader < NUM_READERS; reader++) begin : g_pause_reader
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pause_q[reader] <= '0;
+      end else begin
+        pause_q[reader] <= pause_next;
+      end
     end
   end
 
@@ -91,7 +108,7 @@ module emb_request_builder
         .enq_i         (enq_i[input_index]),
         .head_stamp_i  (head_stamp_i[input_index]),
         .flush_i       (flush_i[input_index]),
-        .pause_i       (pause),
+        .pause_i       (pause_q[input_index]),
         .can_take_i    (can_take[input_index]),
         .issue_i       (slice_time_i[input_index].issue),
         .match_valid_i (match_valid_i[input_index]),
@@ -127,7 +144,7 @@ module emb_request_builder
         .phase_i       (mcast_time_i.phase),
         .issue_i       (mcast_time_i.issue),
         .flush_i       (flush_i),
-        .pause_i       (pause),
+        .pause_i       (pause_q[NUM_PORTS]),
         .can_take_i    (can_take[NUM_PORTS]),
         .window_i      (mcast_window_i),
         .taken_input_o (mcast_taken_input_o),
@@ -221,6 +238,26 @@ module emb_request_builder
 
   `EMB_ASSERT(a_fence_no_cell, !fence_fault)
   `EMB_ASSERT(a_credit_reset_fenced, (credit_reset_i & ~fence_i) == '0)
+
+  // Every reader sees the same mask: the pause of the cycle before, fenced in the cycles of the
+  // flush itself
+  logic                                  pause_copy_fault;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_fenced;
+
+  always_comb begin
+    pause_copy_fault = 1'b0;
+    for (int unsigned reader = 1; reader < NUM_READERS; reader++) begin
+      if (pause_q[reader] != pause_q[0]) begin
+        pause_copy_fault = 1'b1;
+      end
+    end
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      pause_fenced[j] = {NUM_CLASSES{fence_i[j]}};
+    end
+  end
+
+  `EMB_ASSERT(a_pause_copies_agree, !pause_copy_fault)
+  `EMB_ASSERT(a_pause_registered, pause_q[0] == ($past(pause_i) | pause_fenced))
 
   // Issued pairs and copies use each input and each output at most once
   logic [NUM_PORTS-1:0][7:0] issued_users;

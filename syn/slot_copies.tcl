@@ -1,4 +1,4 @@
-# Slot timer copies after synthesis
+# Slot timer and pause mask copies after synthesis
 
 set start_ms [clock milliseconds]
 
@@ -55,5 +55,26 @@ progress "$phase_flops phase flops in $copies copies, $expected_phase expected"
 progress "$issue_flops issue enable flops, $expected_issue expected"
 if {$phase_flops != $expected_phase || $issue_flops != $expected_issue} {
   fail "synthesis merged or lost copies"
+}
+
+# Read the request builder alone, with its slices, credit unit and multicast scheduler as
+# black boxes, for the pause mask copies of every slice and the multicast scheduler
+yosys design -reset
+progress "reading the request builder at $num_ports ports"
+if {[catch {yosys read_slang -f $file_list --top emb_request_builder -G NUM_PORTS=$num_ports \
+    --blackboxed-module emb_rb_slice --blackboxed-module emb_rb_credit \
+    --blackboxed-module emb_mcast_sched}]} {
+  fail "the request builder does not elaborate"
+}
+progress "synthesis of the request builder"
+yosys synth -top emb_request_builder -flatten
+yosys rename -wire -suffix _reg t:\$_*FF*_
+
+# Check every pause mask copy, one flop per output and class
+set expected_pause [expr {($num_ports + 1) * $num_ports * 4}]
+set pause_flops [count_flops pause_q*]
+progress "$pause_flops pause mask flops, $expected_pause expected"
+if {$pause_flops != $expected_pause} {
+  fail "synthesis merged or lost pause mask copies"
 }
 progress "passed: every copy keeps its own registers"

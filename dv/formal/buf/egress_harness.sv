@@ -81,6 +81,7 @@ module emb_egress_formal
 
   // Output flush of the unit
   logic flush;
+  logic flush_next;
   logic flush_start;
   logic flush_reset;
   flush_count_t flush_count;
@@ -213,6 +214,7 @@ module emb_egress_formal
       .data_report_o (data_report),
       .queue_report_o(queue_report),
       .flush_o       (flush),
+      .flush_next_o  (flush_next),
       .flush_start_o (flush_start),
       .flush_count_o (flush_count)
   );

@@ -115,6 +115,7 @@ module emb_output_flush_hold_formal
 
   ecc_report_t queue_report;
   logic        flush;
+  logic        flush_next;
   logic        flush_start;
   logic        flush_reset;
 
@@ -126,6 +127,7 @@ module emb_output_flush_hold_formal
       .queue_report_i(queue_report_i),
       .queue_report_o(queue_report),
       .flush_o       (flush),
+      .flush_next_o  (flush_next),
       .flush_start_o (flush_start),
       .flush_reset_o (flush_reset)
   );
@@ -143,16 +145,19 @@ module emb_output_flush_hold_formal
     end
   end
 
-  // Count the cycles since the last flush start, and keep the reports of
-  // the two cycles before
+  // Count the cycles since the last flush start, keep the reports of the two
+  // cycles before, and keep the flush next state of the cycle before
   logic [4:0] age_q;
   ecc_report_t [1:0] report_past_q;
+  logic flush_next_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       age_q <= 5'(AGE_MAX);
       report_past_q <= '0;
+      flush_next_q <= 1'b0;
     end else begin
+      flush_next_q <= flush_next;
       if (flush_start) begin
         age_q <= 5'd1;
       end else if (32'(age_q) < AGE_MAX) begin
@@ -180,6 +185,9 @@ module emb_output_flush_hold_formal
   a_flush_cycles: assert property (@(posedge clk_i) !rst_ni || (flush == in_flush));
   a_flush_reset: assert property (@(posedge clk_i) !rst_ni ||
       (flush_reset == (32'(age_q) == FLUSH_LAST)));
+
+  // The next state given to the scheduler's pause mask is the flush of the next cycle
+  a_flush_next: assert property (@(posedge clk_i) !rst_ni || (flush == flush_next_q));
 
   // Reach a report held back in the last cycle of the hold
   c_report_at_hold_end: cover property (@(posedge clk_i)

@@ -14,6 +14,7 @@ module emb_formal_matching
     input credit_ret_t    [NUM_PORTS-1:0][  NUM_BANKS-1:0]                   drop_credit_i,
     input credit_cancel_t [NUM_PORTS-1:0][  NUM_BANKS-1:0]                   cancel_i,
     input logic           [NUM_PORTS-1:0]                                    flush_i,
+    input logic           [NUM_PORTS-1:0]                                    fence_next_i,
     input logic           [NUM_PORTS-1:0][NUM_CLASSES-1:0]                   pause_i
 );
 
@@ -63,6 +64,7 @@ module emb_formal_matching
       .drop_credit_i       (drop_credit_i),
       .cancel_i            (cancel_i),
       .flush_i             (flush_i),
+      .fence_next_i        (fence_next_i),
       .pause_i             (pause_i),
       .req_band_o          (req_band),
       .req_band2_o         (req_band2),

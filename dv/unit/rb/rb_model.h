@@ -63,8 +63,9 @@ struct Inputs {
   std::vector<std::array<Credit, kBanks>> drop;     // per output and egress bank
   std::vector<std::array<Cancel, kBanks>> cancel;   // per input and bank
   std::vector<bool> flush;                          // per input, high from D to D+7
-  std::vector<std::array<bool, kClasses>> pause;
+  std::vector<std::array<bool, kClasses>> pause;   // registered downstream pause
   std::vector<bool> fence;                          // per output, high from E to E+19
+  std::vector<bool> fence_next;                     // per output, fence of the next cycle
   std::vector<bool> credit_reset;                   // per output, high in E+19
   bool issue = false;
   std::vector<int> match;  // output per input, or -1
@@ -87,6 +88,7 @@ class Model {
     moved_.assign(ports_, -1);
     flushing_.assign(ports_, false);
     keep_.assign(ports_, false);
+    pause_.assign(ports_, {});
     cycle_ = 0;
   }
 
@@ -140,8 +142,11 @@ class Model {
     return total < bank_cells_ && (used(j, e, c) < cfg.reserve[c] || pool_used < pool);
   }
 
+  // Pause as the scheduler sees it, one cycle after the registered downstream pause
+  bool paused(int j, int c) const { return pause_[j][c]; }
+
   bool eligible(int i, int j, int c, const Inputs& in) const {
-    return band(i, j, c, in.cfg) >= 1 && !in.pause[j][c] && !in.fence[j] &&
+    return band(i, j, c, in.cfg) >= 1 && !paused(j, c) && !in.fence[j] &&
            credit_check(j, head(i, j, c), c);
   }
 
@@ -304,6 +309,7 @@ class Model {
       flushing_[i] = in.flush[i];
     }
     check_ = next_check;
+    pause_ = in.pause;
     cycle_++;
     return xfer;
   }
@@ -322,6 +328,7 @@ class Model {
   std::vector<bool> promoted_;
   std::vector<int> used_;
   std::vector<bool> check_;  // registered credit check, high in cycle 0
+  std::vector<std::array<bool, kClasses>> pause_;  // pause of the cycle before, low in cycle 0
   std::vector<int> rr_;
 
   // Queue each input's issue moved in phase 0 of the current slot

@@ -138,6 +138,7 @@ class Bench {
     in_.flush.assign(kPorts, false);
     in_.pause.assign(kPorts, {false, false, false, false});
     in_.fence.assign(kPorts, false);
+    in_.fence_next.assign(kPorts, false);
     in_.credit_reset.assign(kPorts, false);
     in_.match.assign(kPorts, -1);
   }
@@ -178,6 +179,12 @@ class Bench {
     flush_left_.assign(kPorts, 0);
     flush_start_.assign(kPorts, -100);
     in_.flush.assign(kPorts, false);
+
+    // The registered pause and the output flush are low in reset, as in the core
+    in_.pause.assign(kPorts, {false, false, false, false});
+    in_.fence.assign(kPorts, false);
+    in_.fence_next.assign(kPorts, false);
+    fence_next_q_.assign(kPorts, false);
     sent_cycle_ = -100;
     sent_xfer_.assign(kPorts, rb::Xfer{});
     dut_->rst_ni = 0;
@@ -202,6 +209,7 @@ class Bench {
     if (in_.issue && cycle_ < 16) fail("testbench issued before slot 2");
     flush_inputs();
     cancel_transfers();
+    fence_outputs();
     drive();
     dut_->clk_i = 0;
     dut_->eval();
@@ -348,6 +356,7 @@ class Bench {
     clear(dut_->cancel_i);
     clear(dut_->flush_i);
     clear(dut_->fence_i);
+    clear(dut_->fence_next_i);
     clear(dut_->credit_reset_i);
     clear(dut_->pause_i);
     clear(dut_->match_valid_i);
@@ -377,6 +386,7 @@ class Bench {
       }
       for (int c = 0; c < rb::kClasses; c++) set_bits(dut_->pause_i, 4 * p + c, 1, in_.pause[p][c]);
       set_bits(dut_->fence_i, p, 1, in_.fence[p]);
+      set_bits(dut_->fence_next_i, p, 1, in_.fence_next[p]);
       set_bits(dut_->credit_reset_i, p, 1, in_.credit_reset[p]);
       if (in_.match[p] >= 0) {
         set_bits(dut_->match_valid_i, p, 1, 1);
@@ -445,6 +455,12 @@ class Bench {
       for (int j = 0; j < kPorts; j++)
         for (int c = 0; c < rb::kClasses; c++) buffer_[index(i, j, c)].clear();
     }
+  }
+
+  // Each output's flush unit registers its next state, which the test sets in fence_next
+  void fence_outputs() {
+    in_.fence = fence_next_q_;
+    fence_next_q_ = in_.fence_next;
   }
 
   // The dequeue sequencer cancels a transfer issued in cycle y when the flush of its input
@@ -538,6 +554,7 @@ class Bench {
   uint64_t stamps_sent_ = 0;
   std::vector<int> flush_left_;
   std::vector<int64_t> flush_start_;
+  std::vector<bool> fence_next_q_;
   std::vector<bool> expect_keep_ = std::vector<bool>(kPorts, false);
   int64_t sent_cycle_ = -100;
   std::vector<rb::Xfer> sent_xfer_ = std::vector<rb::Xfer>(kPorts);
@@ -1113,16 +1130,19 @@ bool test_output_fence(Bench& b) {
     b.expect(x[0].count == 2, "pair moves before the fence");
     b.expect(b.model().used(j, 0, c) == 1 && b.model().used(j, 1, c) == 1, "two credits held");
 
-    // Fence output j so that the next issue falls at the given offset into it
-    b.run_to_phase(0);
-    const uint64_t y = b.cycle() + 8;
+    // Fence output j so that the next issue falls at the given offset into it, from the
+    // phase 0 before it at the earliest. The flush unit knows the fence a cycle ahead.
+    b.run_to_phase(7);
+    const uint64_t y = b.cycle() + 9;
     const uint64_t fence_start = y - offset;
     std::vector<int> match(kPorts, -1);
     match[0] = j;
     match[1] = k;
+    auto fenced = [&](uint64_t cycle) {
+      return cycle >= std::max(fence_start, y - 8) && cycle < fence_start + 20;
+    };
     while (b.cycle() <= std::max(y, fence_start + 20) + 2) {
-      const bool fenced = b.cycle() >= fence_start && b.cycle() < fence_start + 20;
-      b.in().fence[j] = fenced;
+      b.in().fence_next[j] = fenced(b.cycle() + 1);
       if (b.cycle() == fence_start + 19) b.in().credit_reset[j] = true;
       if (b.cycle() == fence_start + 4) b.in().credit[j] = rb::Credit{true, 0, c};
       if (b.cycle() == y) {
@@ -1142,7 +1162,7 @@ bool test_output_fence(Bench& b) {
         b.expect(other.count == 1, "another output is served during the fence");
       }
     }
-    b.in().fence[j] = false;
+    b.in().fence_next[j] = false;
     b.run(4);
     int held = 0;
     for (int e = 0; e < 2; e++) held += b.model().used(j, e, c);
