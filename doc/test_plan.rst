@@ -64,7 +64,8 @@ The 32-port list holds the target runs, which the requirements measure on the
   counters of ports above 7 and log ports above 7 (``apb_registers``,
   ``apb_read_strobes``, ``header_errors``, the ``stats_`` tests but
   ``stats_build_off``, and every memory-error, poison, input flush and output
-  flush test);
+  flush test but ``pause_flush_phases``, which uses its flushes only as a
+  fence);
 * the coverage tests that toggle every port bit, send multicast fanouts of up
   to 32 copies, place errors at the first, a middle and the last port, or
   drive every engine iteration in every band (``cov_port_toggles``,
@@ -106,6 +107,12 @@ Tests run at 8 ports only                              What they check, and why 
 ``cov_free_list_skid``                                 Framing releases meeting read frees in one
                                                        input's free list.
 ``cov_pause_at_issue``                                 Credits and a pause of one output and class.
+``pause_flush_phases``                                 The pause mask and the flush fence are kept
+                                                       per output and class, and the horizons it
+                                                       checks are cycles of the slot, so no number it
+                                                       expects depends on the port count. It drives
+                                                       one input and one output below 8 and reads no
+                                                       per-port register.
 ====================================================== ===========================================
 
 A third build leaves out multicast, statistics and SECDED (``MCAST_EN``,
@@ -174,6 +181,15 @@ credit_check_horizon     Class 2 given one credit per bank, a held pair   Credit
                          released in each of the 8 phases in turn with a  and departure as the model predicts, including
                          pair waiting, then 16 reserve commits at random  the issue at each reserve commit
                          phases under 90% load and 50% backpressure
+pause_flush_phases       Eight cells of one class wait behind a pause at  Every issue step of the pair as the two-cycle
+                         an output, released in each of the 8 phases in   pause horizon gives it: the first request from
+                         turn and raised again in the same phase a slot   the snapshot two or more cycles after the
+                         after the first issue. Then 12 cells wait behind release, the raise seen by an issue step two or
+                         a pause released 34 cycles before an output      more cycles after it and by the snapshot likewise.
+                         flush, started by an egress link entry read at   For each flush, the issue before E sends, none
+                         the start of a held copy, with E in phases 0, 2, from E to E+19 reaches the output, no snapshot
+                         4 and 6 (and, in the model-only build, started   in E to E+19 requests it, and the first snapshot
+                         by the test in phases 1, 3, 5 and 7)             after E+19 is issued with two cells
 two_cell_no_arrivals     Two cells, then nothing                          Two cells move, zero-count matches as the model
 isolated_cells           2,000 single cells to one output, idle, then     Everything drains, no credit leaks
                          160 cells to fill both banks again
@@ -708,9 +724,15 @@ credit never returned, so the next cell of its class waits for another return)
 beside a queued one (dropped at E+19 in its class), a multicast residue held by
 the fence, two outputs in one cycle, input and output flushes with D = E = y+1
 and y+3 (each cell counted once, at the input or at the output), and a reset in
-the flush. A cell with a bad CRC raises the ingress pause for the one cycle it
-is allocated. The model's header CRC is also checked against the CRC-32 check
-value of the string ``123456789`` (``0xCBF43926``).
+the flush. The scheduler's pause mask is checked at its horizons with one cell:
+a release first sampled low at the end of cycle 28 is requested by the snapshot
+of slot 4 and one sampled at the end of 29 by that of slot 5, and a raise first
+sampled at the end of 46 stops the issue of cycle 48 while one sampled at the
+end of 47 does not. The fence is checked with flushes starting in cycles 10, 11,
+30, 48 and 49, so that a snapshot or an issue falls in E-1, E, E+19 and E+20. A
+cell with a bad CRC raises the ingress pause for the one cycle it is allocated.
+The model's header CRC is also checked against the CRC-32 check value of the
+string ``123456789`` (``0xCBF43926``).
 
 For the top-band diagonal the self-test works these cases at the engine: a run
 on diagonal 1 at 4 ports that matches a pair the reset pointers would pass

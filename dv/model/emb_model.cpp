@@ -323,7 +323,8 @@ struct Egress {
   int64_t last_start = -kSlotCycles;
   bool presented = false;
   std::array<std::array<int, kClasses>, 2> used{};
-  uint8_t pause = 0;
+  uint8_t pause = 0;            // P, read by the egress scheduler
+  uint8_t scheduler_pause = 0;  // P of the cycle before, the scheduler's pause mask PM before the fence
   int current = 0;
   std::array<int, kClasses> deficit{};
   std::unordered_map<int, std::array<std::pair<bool, WordError>, 4>> copy_error;  // by cell
@@ -842,9 +843,10 @@ struct Model::Impl {
     return start >= 0 && when >= start && when <= start + kOutputFlushCycles;
   }
 
-  // Pauses as the scheduler sees them: every class of a flushing output is paused
+  // Pause mask PM as the scheduler sees it: P registered once more, and every class of a flushing
+  // output paused in exactly the flush cycles
   uint8_t pause_of(int output) const {
-    return output_flushing(output, cycle) ? static_cast<uint8_t>(0xF) : egress[output].pause;
+    return output_flushing(output, cycle) ? static_cast<uint8_t>(0xF) : egress[output].scheduler_pause;
   }
 
   // A transmitted copy started before the output's last flush, whose credit return would fall in
@@ -2388,6 +2390,7 @@ struct Model::Impl {
     }
     for (int p = 0; p < n; ++p) {
       ingress[p].xoff = xoff[p];
+      egress[p].scheduler_pause = egress[p].pause;
       egress[p].pause = in.port[p].egress_xoff & 0xF;
     }
     ++cycle;

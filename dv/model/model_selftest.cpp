@@ -803,6 +803,45 @@ void test_ingress_pause() {
         "the bad-CRC cell is counted once as a CRC drop");
 }
 
+// The scheduler reads the downstream pause registered twice. One cell at input 0 for output 1,
+// linked at the end of cycle 25, is requested first by the snapshot of slot 4 (cycle 30) and
+// issued in cycle 48.
+void test_scheduler_pause() {
+  std::printf("scheduler pause mask\n");
+
+  // Release the pause: the snapshot of slot 4 reads PM of cycle 30, sampled at the end of 28
+  for (int64_t last_high : {27, 28}) {
+    Bench bench;
+    bench.reset();
+    bench.send(0, make_cell(0, 1, 60), 16);
+    bench.hook = [last_high](int64_t now, CycleIn& in) { in.port[1].egress_xoff = now <= last_high ? 0x1 : 0; };
+    bench.run_until(70);
+    const std::string tag = "pause last sampled high at the end of " + std::to_string(last_high) + ": ";
+    if (last_high == 27) {
+      check(bench.issue_is(49, 0, xfer(1, 0, 1, 0)), tag + "the snapshot of slot 4 sees the release");
+    } else {
+      check(bench.issue_is(49, 0, Xfer{}) && bench.issue_is(57, 0, xfer(1, 0, 1, 0)),
+            tag + "the release reaches PM in cycle 31, so slot 5 is the first to request");
+    }
+  }
+
+  // Raise the pause under a matched pair: the issue in cycle 48 reads PM sampled at the end of 46
+  for (int64_t first_high : {46, 47}) {
+    Bench bench;
+    bench.reset();
+    bench.send(0, make_cell(0, 1, 61), 16);
+    bench.hook = [first_high](int64_t now, CycleIn& in) { in.port[1].egress_xoff = now >= first_high ? 0x1 : 0; };
+    bench.run_until(100);
+    const std::string tag = "pause first sampled high at the end of " + std::to_string(first_high) + ": ";
+    if (first_high == 46) {
+      check(bench.issue_is(49, 0, Xfer{true, 1, 0, 0, 0}), tag + "the issue in cycle 48 finds the class paused");
+    } else {
+      check(bench.issue_is(49, 0, xfer(1, 0, 1, 0)), tag + "the issue in cycle 48 still moves the cell");
+      check(bench.departures(1).empty(), tag + "the egress scheduler, reading P, holds the cell at the output");
+    }
+  }
+}
+
 // Register map basics
 void test_registers() {
   std::printf("registers\n");
@@ -818,7 +857,7 @@ void test_registers() {
   const int beyond = bench.apb_op(22, false, 0x400 + 0x20 * 31 + 0x20 - 4);
   const int gap = bench.apb_op(24, false, 0x400 + 0x1C);
   bench.run_until(30);
-  check(bench.apb[id].rdata == 0x454D0101 && bench.apb[id].ready && !bench.apb[id].error, "ID");
+  check(bench.apb[id].rdata == 0x454D0102 && bench.apb[id].ready && !bench.apb[id].error, "ID");
   check(bench.apb[build].rdata == 0x01000720, "BUILD");
   check(bench.apb[unmapped].error && bench.apb[read_only].error, "unmapped and read-only errors");
   check(!bench.apb[strobe].error && bench.apb[caps].rdata == 0x0F04, "byte strobe on CAPS");
@@ -1269,6 +1308,38 @@ void credit_one(Bench& bench) {
 void test_output_flush() {
   std::printf("output flush\n");
 
+  // The fence covers exactly E to E+19 for the issue step and the snapshot. One cell at input 0
+  // for output 1 is first requested by the snapshot of slot 4 (cycle 30) and issued in cycle 48.
+  struct FenceCase {
+    int64_t flush;
+    int64_t issued;  // cycle in which issue_valid shows the cell moving
+    bool matched_in_48;
+    const char* what;
+  };
+  const FenceCase fence_cases[] = {
+      {10, 49, true, "E = 10: the snapshot in E+20 = 30 is past the fence"},
+      {11, 57, false, "E = 11: the snapshot in E+19 = 30 is fenced, slot 5 requests"},
+      {30, 73, false, "E = 30: the snapshot in E is fenced, the first one after E+19 is in 54"},
+      {48, 89, true, "E = 48: the issue in E matches the pair with g = 0, the snapshot in 70 is the first after E+19"},
+      {49, 49, true, "E = 49: the issue in E-1 still moves the cell"},
+  };
+  for (const FenceCase& fence : fence_cases) {
+    Bench bench;
+    bench.reset();
+    bench.send(0, make_cell(0, 1, 350), 16);
+    bench.run_until(fence.flush - 1);
+    bench.model.start_output_flush(1);
+    bench.run_until(100);
+    bool first = true;
+    for (int64_t cycle = 17; cycle < fence.issued; cycle += 8) {
+      const bool in_48 = cycle == 49 && fence.matched_in_48;
+      first = first && bench.issue_is(cycle, 0, in_48 ? Xfer{true, 1, 0, 0, 0} : Xfer{});
+    }
+    check(bench.history[fence.flush].output_flush_start == 1u << 1 && first &&
+              bench.issue_is(fence.issued, 0, xfer(1, 0, 1, 0)),
+          fence.what);
+  }
+
   // A cell in flight at E is dropped when it arrives and its credit never returns
   Bench flight;
   credit_one(flight);
@@ -1438,6 +1509,7 @@ int main() {
   test_backpressure();
   test_credits();
   test_ingress_pause();
+  test_scheduler_pause();
   test_registers();
   test_ideal();
   test_mcast_basic();

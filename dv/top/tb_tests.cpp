@@ -3680,6 +3680,183 @@ void test_output_flush_reset(Env& env) {
   env.check_stat_counters();
 }
 
+// Pause and fence phases
+
+// Issue steps as one output sees them: the input matched to it (-1 for none) and the cells it gets
+struct OutputIssues {
+  int output = 0;
+  std::map<int64_t, std::pair<int, int>> by_cycle;  // by issue cycle y
+  void observe(const Env& env, const emb::CycleOut& out) {
+    if (!out.issue_valid) return;
+    int input = -1;
+    int cells = 0;
+    for (int i = 0; i < env.num_ports; ++i) {
+      const emb::Xfer& xfer = out.issue[i];
+      if (xfer.matched && xfer.output == output) {
+        input = i;
+        cells += xfer.count;
+      }
+      if (out.mcast[i].grant >> output & 1) input = i;
+      cells += static_cast<int>(out.mcast[i].dest >> output & 1);
+    }
+    by_cycle[env.cycle() - 1] = {input, cells};
+  }
+
+  // Compare one issue step with what the specification gives, naming the round in a failure. An
+  // input of kAnyInput checks the cells alone.
+  static constexpr int kAnyInput = -2;
+  void expect(Env& env, int64_t y, int input, int cells, const std::string& round, const std::string& why) const {
+    auto it = by_cycle.find(y);
+    env.check(it != by_cycle.end(), round + ": no issue step seen in cycle " + std::to_string(y));
+    const auto [seen_input, seen_cells] = it->second;
+    if ((input == kAnyInput || seen_input == input) && seen_cells == cells) return;
+    env.fail(round + ": issue step in cycle " + std::to_string(y) + " (" + why + ") matched input " +
+             std::to_string(seen_input) + " to output " + std::to_string(output) + " with " +
+             std::to_string(seen_cells) + " cells, the specification gives input " + std::to_string(input) + " with " +
+             std::to_string(cells));
+  }
+};
+
+// First snapshot cycle (phase 6) at or after a cycle
+int64_t snapshot_from(int64_t cycle) { return cycle + (6 - cycle % 8 + 8) % 8; }
+
+// Eight cells wait behind a pause of their class, which is released in the given phase and raised
+// again in the same phase one slot after the first issue. PM follows egress_xoff_i sampled two
+// cycles before, so the release is first requested by the snapshot (cycle 8S-2) at least two
+// cycles after it, and the raise stops the issue step (phase 0) at least two cycles after it.
+void pause_round(Env& env, OutputIssues& issues, int input, int cls, int phase) {
+  const int output = issues.output;
+  const std::string round = "pause released and raised in phase " + std::to_string(phase);
+  set_pause(env, output, cls, true);
+  const auto ids = send_queue(env, input, output, cls, 8);
+  wait_stored(env, ids);
+  env.run(16);
+
+  // Release in the phase, then raise in the same phase of the slot after the first issue
+  env.run_to_phase(phase);
+  set_pause(env, output, cls, false);
+  const int64_t release = env.cycle() + 1;
+  const int64_t first = snapshot_from(release + 2) + 18;
+  const int64_t raise = first + 8 + phase;
+  while (env.cycle() + 1 < raise) env.step();
+  set_pause(env, output, cls, true);
+  env.run(8 * 7);
+  say("%s: released in cycle %lld, first issue in %lld, raised in %lld", round.c_str(), static_cast<long long>(release),
+      static_cast<long long>(first), static_cast<long long>(raise));
+
+  // Check every issue step against the two horizons
+  for (int64_t y = first - 16; y < first; y += 8) issues.expect(env, y, -1, 0, round, "snapshot before the release");
+  issues.expect(env, first, input, 2, round, "first snapshot two cycles after the release");
+  issues.expect(env, first + 8, input, 2, round, "issued before the raise");
+  issues.expect(env, first + 16, input, phase == 7 ? 2 : 0, round,
+                phase == 7 ? "raise sampled one cycle after the issue's PM" : "raise seen by the issue step");
+  issues.expect(env, first + 24, input, 0, round, "snapshot before the raise, issue after it");
+  issues.expect(env, first + 32, phase >= 5 ? input : -1, 0, round,
+                phase >= 5 ? "raise too late for the snapshot in phase 6" : "raise seen by the snapshot");
+  issues.expect(env, first + 40, -1, 0, round, "snapshot after the raise");
+
+  // Let the rest go
+  set_pause(env, output, cls, false);
+  wait_gone(env, ids);
+  env.run(40);
+}
+
+// Cells wait behind a pause, released 34 cycles before the output flush's first cycle E so that
+// the pair is matched and has cells on both sides of the fence. With the core, E comes from an
+// uncorrectable egress link entry read at the start of a held copy, and copies start only in even
+// cycles, so the odd phases run only in the model-only build, which starts the flush itself.
+// Returns the phase E fell in, or -1 when the round cannot run.
+int flush_round(Env& env, OutputIssues& issues, int input, int holder, int cls, int phase) {
+  const int output = issues.output;
+  std::string round = "output flush aimed at phase " + std::to_string(phase);
+  const bool by_link = phase % 2 == 0;
+  if (!by_link && !env.options.model_only) {
+    say("%s: skipped, a held copy starts only in an even cycle", round.c_str());
+    return -1;
+  }
+  set_pause(env, output, cls, true);
+  const auto ids = send_queue(env, input, output, cls, 12);
+  wait_stored(env, ids);
+
+  // Hold the output with a bad link entry, or plan the flush directly
+  HeldOutput held;
+  if (by_link) held = hold_bad_link(env, holder, output, 3);
+  int64_t planned = env.cycle() + 64;
+  planned += (phase - planned % 8 + 8) % 8;
+  const size_t before = env.output_flushes.size();
+  while (env.cycle() + 1 < planned - 34) env.step();
+  set_pause(env, output, cls, false);
+
+  // Release the output in R, so that its fourth held copy starts in R+16 and its entry flushes in R+18
+  if (by_link) {
+    while (env.cycle() + 1 < planned - 18) env.step();
+    env.tready_force[output] = -1;
+  }
+  env.run_until(
+      [&] {
+        if (output_flush_seen(env, output, before) >= 0) return true;
+        if (!by_link && env.cycle() + 1 == planned) env.start_output_flush(output);
+        return false;
+      },
+      200, "the flush of output " + std::to_string(output));
+  const int64_t flush = output_flush_seen(env, output, before);
+  round = "output flush in cycle " + std::to_string(flush) + " (phase " + std::to_string(flush % 8) + ")";
+  env.run_until([&] { return env.cycle() > flush + 64; }, 200, "the cycles after the flush");
+
+  // Check that the last issue before E sends and none from E to E+19 reaches the output
+  const int64_t last_before = (flush - 1) / 8 * 8;
+  issues.expect(env, last_before, input, 2, round, "last issue step before E");
+  for (int64_t y = last_before + 8; y <= flush + 19; y += 8) {
+    issues.expect(env, y, OutputIssues::kAnyInput, 0, round, "issue step in E to E+19");
+  }
+
+  // Check that no snapshot in E to E+19 requests the output and the first one after them does
+  const int64_t resumed = snapshot_from(flush + 20) + 18;
+  for (int64_t y = last_before + 8; y < resumed; y += 8) {
+    const bool fenced = y - 18 >= flush && y - 18 <= flush + 19;
+    if (fenced) issues.expect(env, y, -1, 0, round, "snapshot in E to E+19");
+  }
+  issues.expect(env, resumed, input, 2, round, "first snapshot after E+19");
+  say("%s: the issue in %lld sent 2 cells, none reached the output from E to E+19, the first snapshot after "
+      "E+19 was issued in %lld",
+      round.c_str(), static_cast<long long>(last_before), static_cast<long long>(resumed));
+  if (by_link) check_held_fates(env, held, flush);
+  wait_gone(env, ids);
+  env.run(40);
+  return static_cast<int>(flush % 8);
+}
+
+void test_pause_flush_phases(Env& env) {
+  env.reset();
+  require_ecc(env);
+  env.watchdog_cycles = 0;
+  const int output = 5 % env.num_ports;
+  const int input = 2;
+  const int holder = 1;
+  OutputIssues issues{output, {}};
+  env.on_cycle = [&](const emb::CycleOut& out) { issues.observe(env, out); };
+
+  // Walk the release and the raise of a pause through the slot
+  for (int phase = 0; phase < 8; ++phase) pause_round(env, issues, input, 1, phase);
+  say("pause released and raised in all 8 phases, every issue as the two-cycle pause horizon gives");
+
+  // Walk the first cycle of an output flush through the slot
+  std::array<bool, 8> hit{};
+  for (int phase = 0; phase < 8; ++phase) {
+    const int seen = flush_round(env, issues, input, holder, 0, phase);
+    if (seen >= 0) hit[seen] = true;
+  }
+  std::string phases;
+  for (int phase = 0; phase < 8; ++phase) {
+    if (hit[phase]) phases += " " + std::to_string(phase);
+  }
+  say("output flushes started in phases%s", phases.c_str());
+  for (int phase = 0; phase < 8; phase += env.options.model_only ? 1 : 2) {
+    env.check(hit[phase], "no output flush started in phase " + std::to_string(phase));
+  }
+  finish(env);
+}
+
 // Random tests
 
 void random_run(Env& env, Pattern pattern, double load, double gap, double backpressure) {
@@ -3882,6 +4059,7 @@ const TestEntry kTests[] = {
     {"output_input_flush", test_output_input_flush},
     {"output_flush_two", test_output_flush_two},
     {"output_flush_reset", test_output_flush_reset},
+    {"pause_flush_phases", test_pause_flush_phases},
     {"cov_port_toggles", test_cov_port_toggles},
     {"cov_commit_cycles", test_cov_commit_cycles},
     {"cov_bands_iterations", test_cov_bands_iterations},
