@@ -96,8 +96,8 @@ module emb_ctrl
   // Interrupt and error log registers, counted from IRQ_STATUS
   localparam int unsigned ERROR_INDEX_W = 3;
 
-  // Block identifier, version 1.1
-  localparam id_reg_t ID_VALUE = '{identifier: 16'h454D, major: 8'd1, minor: 8'd1};
+  // Block identifier, version 1.2
+  localparam id_reg_t ID_VALUE = '{identifier: 16'h454D, major: 8'd1, minor: 8'd2};
 
   localparam int unsigned BUILD_VOQ_W = 12;
   localparam logic [DATA_W-1:0] BUILD_VALUE = {

@@ -89,17 +89,17 @@ static inline uint32_t emb_cioq_stats_offset(uint32_t index)
     return EMB_CIOQ_STATS_BASE + EMB_CIOQ_STATS_STRIDE * index + EMB_CIOQ_STATS_LOW;
 }
 
-/* ID, version 1.1 */
+/* ID, version 1.2 */
 #define EMB_CIOQ_ID_MINOR_SHIFT        0u
 #define EMB_CIOQ_ID_MINOR_MASK         0x000000FFu
 #define EMB_CIOQ_ID_MAJOR_SHIFT        8u
 #define EMB_CIOQ_ID_MAJOR_MASK         0x0000FF00u
 #define EMB_CIOQ_ID_IDENTIFIER_SHIFT   16u
 #define EMB_CIOQ_ID_IDENTIFIER_MASK    0xFFFF0000u
-#define EMB_CIOQ_ID_MINOR              0x01u
+#define EMB_CIOQ_ID_MINOR              0x02u
 #define EMB_CIOQ_ID_MAJOR              0x01u
 #define EMB_CIOQ_ID_IDENTIFIER         0x454Du
-#define EMB_CIOQ_ID_VALUE              0x454D0101u
+#define EMB_CIOQ_ID_VALUE              0x454D0102u
 
 /* BUILD */
 #define EMB_CIOQ_BUILD_NUM_PORTS_SHIFT 0u
