@@ -16,6 +16,9 @@ these sources:
 * D1 to D3, the review of the top-band diagonal, which is the fix of P1
 * T1 and T2, the whole-core timing at 32 ports and the review of its fix,
   the registered credit check
+* T3 to T6, the whole-core timing at 32 ports after that fix, and the review
+  of the registered pause mask and of the port budgets of a unit laid out
+  alone
 
 The table gives each failing case, its severity, the fix in the design or the
 reason for none, and the test or run that covers it. Top-level tests are
@@ -414,3 +417,56 @@ parentheses, and proofs by their ``formal-`` targets.
        after a commit is the first to use new reserves. The reference model
        follows it.
      - ``credit_check_horizon``, and every top-level test against the model
+   * - T3
+     - The whole core at 32 ports misses the clock by 100 ps on the pause
+       mask. The fence of an output flush, combined with the registered
+       downstream pause, drives all 32 slices and the multicast scheduler on
+       one net and goes through a slice's issue step into the credit
+       counters.
+     - High
+     - The combined mask is registered once per reader in the request
+       builder, kept apart in synthesis, and every reader uses its own copy.
+       The interface specification moves the downstream pause by one cycle
+       for the scheduler (``PM`` under Eligibility) and the reference model
+       follows it.
+     - ``make synth`` rows ``emb_request_builder`` and ``emb_cioq_32p``,
+       ``a_pause_registered``, ``a_pause_copies_agree``, ``make elab``,
+       ``pause_flush_phases`` and every top-level test against the model
+   * - T4
+     - A fence copy registered from the flush itself is seen from ``E+1``,
+       so a phase-0 issue in the first flush cycle ``E`` sends cells to the
+       flushing output. They are linked in the reset cycle, miss the flush
+       count and fire ``a_flush_reset_idle``.
+     - Medium
+     - The copies load from the flush unit's next state, which is known a
+       cycle early, so they see the fence in exactly ``E`` to ``E+19``. Only
+       the downstream pause moves.
+     - ``pause_flush_phases`` (an output flush starting in each phase of a
+       slot with a pair waiting), ``a_pause_registered``, ``a_fence_no_cell``
+   * - T5
+     - A unit laid out alone took one fixed figure for the clock of the
+       blocks around it. Its own registers see the clock 300 to 500 ps after
+       the edge, and differently at each corner (the crossbar's tree arrives
+       about 190 ps later at the slow corner than at the fast one), so a
+       fixed figure hides slow-corner setup or fast-corner hold and goes
+       stale with every layout.
+     - High
+     - Port delays are referenced to the clock at one of the unit's own
+       flip-flops (``-reference_pin``), which OpenSTA times per corner. Before
+       clock tree synthesis that is the ideal edge, so ``make synth``
+       figures stand.
+     - ``make pnr`` of every unit with the new constraints, setup and hold
+       at both corners
+   * - T6
+     - Inputs were credited with 130 ps of minimum delay while outputs
+       guaranteed none, and a path that passes through a unit with no flop
+       had a fifth of the cycle outside each unit on both of its ports, so
+       the units on it could together use up to 2.2 cycles. Such paths pass
+       each unit's own layout and fail on the chip.
+     - Medium
+     - One minimum delay, the fastest flip-flop clock-to-output at the fast
+       corner, is credited to every input and required of every output, with
+       a hold margin for the skew between two units' trees. The ports of
+       paths that cross two unit boundaries in one cycle, which ``make synth``
+       of the 32-port core lists, get budgets that sum to one cycle.
+     - ``make synth`` unit ``emb_cioq_32p`` (``crossing.txt``), ``make pnr``

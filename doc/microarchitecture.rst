@@ -126,11 +126,12 @@ Net                           Source                         Sinks              
 Active configuration          ``u_ctrl.active_q``            Input buffers, slices, credit  3N + 3  No. New settings act from phase
 (``cfg``)                                                    unit, engines, egress                  0 of the slot after the commit.
                                                              schedulers
-Downstream pause              ``pause_q``                    Every slice, the multicast     N + 2   No. The first issue that a
-(``pause_q``)                                                scheduler, egress scheduler            pause masks would move.
-                                                             ``j``
-Output fence                  Flush unit of egress buffer    Every slice and the multicast  N + 1   No. It would change which
-(``output_flush``)            ``j``                          scheduler, as a pause                  issued cells the output drops.
+Downstream pause              ``pause_q``                    Pause mask copies, egress      2       The copies register it
+(``pause_q``)                                                scheduler ``j``                        again, one cycle later.
+Pause mask (``pause_q`` of    Request builder, one register  Every slice, the multicast     N + 1   Copied. Each reader has its
+the request builder)          per reader                     scheduler                              own register (see below).
+Output fence (``flush_o``     Flush unit of egress buffer    Pause mask copies              1       Loaded one cycle ahead, so
+and ``flush_next_o``)         ``j``                                                                 the fence keeps its cycles.
 Credit check (``can_take``)   Credit unit, one register per  Every slice, the multicast     N + 1   Copied. Each reader has its
                               reader                         scheduler                              own register (see below).
 Input flush (``flush``)       Flush unit of input buffer     Ingress port, dequeue          4       Not a whole-core net
@@ -153,12 +154,24 @@ the counters. The credit unit keeps one copy of the check register per
 reader (32 slices and the multicast scheduler). Every copy has the same
 input, so the ``always_ff`` carries a ``keep`` attribute, which stops Yosys
 from merging the copies into one register with 33 loads. The assertion
-``a_copies_agree`` checks the copies against each other. If another of
-these nets fails after placement, a copy per unit can be loaded one cycle
-ahead from that unit's own slot timer copy, for example the active
-configuration at the same commit as ``active_q``. A copy of ``pause_q``
-cannot be kept apart that way, because every copy would sample the same
-input.
+``a_copies_agree`` checks the copies against each other.
+
+With the credit check registered, the 32-port core still missed the clock
+by 100 ps on the pause mask: the fence of an output flush, combined with
+``pause_q``, drove all 32 slices on one net and went through a slice's issue
+step into the credit counters. The request builder therefore registers the
+combined mask once per reader, with a ``keep`` attribute as for the credit
+check, and every reader uses its own copy. The copies load ``pause_q`` and
+the next state of each output's flush (``flush_next_o`` of the flush unit),
+so a downstream pause reaches the scheduler one cycle later than before
+while a flush still fences the output in exactly its cycles ``E`` to
+``E+19``. The assertion ``a_pause_registered`` checks copy 0 against the
+previous cycle's ``pause_q`` and this cycle's fence, and
+``a_pause_copies_agree`` checks the copies against each other. ``make
+elab`` checks that synthesis keeps every copy apart. If another of these
+nets fails after placement, a copy per unit can be loaded one cycle ahead
+from that unit's own slot timer copy, for example the active configuration
+at the same commit as ``active_q``.
 
 Ingress port and input buffer
 -----------------------------
