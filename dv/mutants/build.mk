@@ -18,6 +18,13 @@ test-top-mutant: $(MUTANT_TOP_BIN)
 	    || { tail -n 3 $(BUILD)/top/$$test.log; exit 1; }; \
 	done
 
+# One top-level test on the 8-port build, for a row that one test is written to catch
+test-top-case-%: $(MUTANT_TOP_BIN)
+	@test -x $(MUTANT_TOP_BIN) || { echo "test-top-case: no binary, build failed"; exit 1; }
+	@echo "test-top-case: $*"
+	@$(MUTANT_TOP_BIN) --test $* --seed 1 +verilator+rand+reset+2 > $(BUILD)/top/$*.log 2>&1 \
+	  || { tail -n 3 $(BUILD)/top/$*.log; exit 1; }
+
 # Every row of the table, against simulation tests, proofs and bounded checks alike; CI runs it
 mutants:
 	MUTANT_BASE_BUILD=$(abspath $(BUILD)) dv/mutants/run.sh $(MUTANT_TABLE) $(BUILD)/mutants $(JOBS)

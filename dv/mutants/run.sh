@@ -81,7 +81,7 @@ run_one() {
     result=timeout
   elif grep -q 'no binary, build failed' "$dir/log"; then
     result=no-build
-  elif grep -Eq '\*\*\* \[[^]]*: (test|formal)-[a-z0-9-]+\] Error' "$dir/log"; then
+  elif grep -Eq '\*\*\* \[[^]]*: (test|formal)-[a-z0-9_-]+\] Error' "$dir/log"; then
     # Make names the failing recipe: the test's or proof's own run is a kill, any build
     # step is not. A proof kills only with a counterexample; a failed induction step, a
     # time limit or an unreached cover leaves the row undecided.
