@@ -135,6 +135,66 @@ foreach model $models {
   }
 }
 
+# Combinational arcs of each model, input to output, by port name without
+# the bit index
+proc model_arcs {lib_file} {
+  set arcs {}
+  set file [open $lib_file]
+  set pin {}
+  set related {}
+  while {[gets $file line] >= 0} {
+    if {[regexp {^    pin\("([^"]+)"\)} $line -> name]} {
+      set pin [regsub {\[\d+\]$} $name {}]
+    } elseif {[regexp {related_pin : "([^"]+)"} $line -> name]} {
+      set related [regsub {\[\d+\]$} $name {}]
+    } elseif {[string match "*timing_type : combinational;*" $line]} {
+      dict set arcs "$related $pin" 1
+    }
+  }
+  close $file
+  return [dict keys $arcs]
+}
+
+# List every path that passes through a unit with no flop, so crosses two unit
+# boundaries in one cycle, once per unit port pair with its worst slack
+set crossing_lines {}
+foreach model $models {
+  lassign $model cell_name lib_file
+  set arcs [model_arcs $lib_file]
+  if {[llength $arcs] == 0} {
+    continue
+  }
+  set port_pins {}
+  foreach cell [get_cells -quiet -filter "ref_name == $cell_name" *] {
+    foreach pin [get_pins -of_objects $cell] {
+      dict lappend port_pins [regsub {\[\d+\]$} [get_property $pin lib_pin_name] {}] $pin
+    }
+  }
+  foreach arc $arcs {
+    lassign $arc in_port out_port
+    set through_in [dict get $port_pins $in_port]
+    set through_out [dict get $port_pins $out_port]
+    set ends [find_timing_paths -path_delay max -through $through_in -through $through_out \
+      -group_path_count 1 -sort_by_slack]
+    if {[llength $ends] == 0} {
+      continue
+    }
+    set path_end [lindex $ends 0]
+    lappend crossing_lines [list [format %.0f [get_property $path_end slack]] $cell_name \
+      $in_port $out_port [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]]]
+  }
+}
+if {[llength $models] > 0} {
+  set crossing [open [file join $out_dir crossing.txt] w]
+  puts $crossing "# slack unit input output worst_startpoint worst_endpoint"
+  foreach line [lsort -integer -index 0 $crossing_lines] {
+    puts $crossing [join $line " "]
+  }
+  close $crossing
+  puts "sta: $name, [llength $crossing_lines] unit port pairs crossed in one cycle"
+}
+
 set summary [open [file join $out_dir summary.txt] w]
 set all_line [worst_line all]
 if {$inside ne ""} {
