@@ -42,14 +42,128 @@ set_output_delay -clock clk {*}$reference -min [expr {-$port_min}] [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.898 [all_outputs]
 
-# Ports on paths that cross two unit boundaries in one cycle, with the
-# fraction of the cycle left outside the unit, so that the units on such a
-# path share one cycle
+# Ports on paths that pass through a unit with no flop, so cross two unit
+# boundaries in one cycle, with the fraction of the cycle outside the unit.
+# Each path's cycle is shared among the parts before, inside and after the
+# unit: each part gets the time it took in the whole core at 32 ports, raised
+# to a fifth of the cycle where the path has room, plus a share of the rest
+# in proportion to that time. A port takes the share of its path with the
+# least slack. The figures are budgets.txt of make synth, unit emb_cioq_32p,
+# on the RTL of commit 111c41a.
 set combined_budgets {
+  emb_ctrl {
+    cfg_o 0.656
+    pready_o 0.497
+    ready_i 0.261
+  }
+  emb_dequeue_seq {
+    cancel_o 0.509
+    flush_i 0.248
+    mcast_xfer_i 0.214
+    phase_i 0.257
+    pop_addr_i 0.788
+    pop_cls_o 0.526
+    pop_count_o 0.479
+    pop_head_bank_o 0.380
+    pop_last_o 0.498
+    pop_mcast_o 0.509
+    pop_output_o 0.502
+    pop_valid_o 0.513
+    rd_valid_o 0.489
+    xfer_i 0.218
+    xfer_valid_i 0.217
+  }
+  emb_egress_buffer {
+    flush_start_o 0.750
+    queue_valid_o 0.742
+    start_cls_i 0.570
+    start_i 0.508
+  }
+  emb_egress_sched {
+    cfg_i 0.315
+    credit_o 0.494
+    flush_start_i 0.250
+    pause_i 0.225
+    phase_i 0.228
+    queue_valid_i 0.258
+    start_cls_o 0.430
+    start_o 0.492
+  }
+  emb_ingress_port {
+    alloc_addr_i 0.765
+    alloc_bank_i 0.757
+    alloc_cls_o 0.757
+    alloc_mcast_o 0.741
+    alloc_ok_i 0.722
+    alloc_output_o 0.757
+    alloc_req_o 0.439
+    flush_i 0.314
+    phase_i 0.257
+    ready_i 0.266
+    row_valid_o 0.531
+    s_axis_tready_o 0.508
+  }
+  emb_match_engine {
+    match_output_o 0.794
+    match_valid_o 0.728
+  }
+  emb_mcast_sched {
+    can_take_i 0.217
+    flush_i 0.253
+    issue_i 0.227
+    issue_o 0.460
+    pause_i 0.214
+    window_i 0.217
+    xfer_o 0.786
+  }
+  emb_rb_credit {
+    can_take_o 0.788
+    cancel_i 0.491
+    credit_i 0.506
+    grant_i 0.685
+    mcast_issue_i 0.540
+  }
+  emb_rb_slice {
+    can_take_i 0.212
+    flush_i 0.259
+    grant_o 0.315
+    issue_i 0.234
+    keep_o 0.204
+    match_output_i 0.206
+    match_valid_i 0.272
+    pause_i 0.214
+    thresh_count_i 0.336
+    thresh_i 0.344
+  }
+  emb_voq_buffer {
+    alloc_addr_o 0.235
+    alloc_bank_o 0.243
+    alloc_cls_i 0.243
+    alloc_mcast_i 0.259
+    alloc_ok_o 0.278
+    alloc_output_i 0.243
+    alloc_req_i 0.561
+    cfg_i 0.334
+    flush_o 0.747
+    mcast_window_o 0.783
+    pop_addr_o 0.212
+    pop_cls_i 0.474
+    pop_count_i 0.521
+    pop_head_bank_i 0.620
+    pop_last_i 0.502
+    pop_mcast_i 0.491
+    pop_output_i 0.498
+    pop_valid_i 0.487
+    rd_valid_i 0.511
+    row_valid_i 0.469
+  }
 }
 if {[dict exists $combined_budgets $design_name]} {
   dict for {port fraction} [dict get $combined_budgets $design_name] {
-    set ports [get_ports $port]
+    set ports [get_ports -quiet $port]
+    if {[llength $ports] == 0} {
+      set ports [get_ports "$port\[*\]"]
+    }
     set delay [expr {$fraction * $clk_period}]
     if {[get_property [lindex $ports 0] direction] eq "output"} {
       set_output_delay -clock clk {*}$reference -max $delay $ports

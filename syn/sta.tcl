@@ -155,8 +155,38 @@ proc model_arcs {lib_file} {
   return [dict keys $arcs]
 }
 
+# Ports of model instances, by unit and port name without the bit index
+proc is_model_pin {pin} {
+  if {[get_property $pin is_port]} {
+    return 0
+  }
+  set cell [get_cells -of_objects $pin]
+  return [expr {[lsearch -exact $::model_names [get_property $cell ref_name]] >= 0}]
+}
+
+proc model_of {pin} {
+  return [get_property [get_cells -of_objects $pin] ref_name]
+}
+
+proc port_of {pin} {
+  return [regsub {\[\d+\]$} [get_property $pin lib_pin_name] {}]
+}
+
+proc keep_budget {unit port slack fraction} {
+  set key "$unit $port"
+  if {![dict exists $::budgets $key] || [lindex [dict get $::budgets $key] 0] > $slack} {
+    dict set ::budgets $key [list $slack $fraction]
+  }
+}
+
 # List every path that passes through a unit with no flop, so crosses two unit
 # boundaries in one cycle, once per unit port pair with its worst slack
+set clk_period [get_property [get_clocks clk] period]
+set model_names {}
+foreach model $models {
+  lappend model_names [lindex $model 0]
+}
+set budgets {}
 set crossing_lines {}
 foreach model $models {
   lassign $model cell_name lib_file
@@ -180,9 +210,51 @@ foreach model $models {
       continue
     }
     set path_end [lindex $ends 0]
-    lappend crossing_lines [list [format %.0f [get_property $path_end slack]] $cell_name \
+    set slack [get_property $path_end slack]
+    lappend crossing_lines [list [format %.0f $slack] $cell_name \
       $in_port $out_port [get_full_name [get_property $path_end startpoint]] \
       [get_full_name [get_property $path_end endpoint]]]
+
+    # Split the cycle among the three parts of the path, before, inside and
+    # after the unit. Each part gets the time it takes, raised to a fifth of
+    # the cycle where the path has room, and the rest of the cycle is shared
+    # in proportion to the time taken. A port takes its budget from its path
+    # with the least slack.
+    set t_in {}
+    set t_out {}
+    foreach point [get_property $path_end points] {
+      set pin [get_property $point pin]
+      if {$t_in eq "" && [lsearch -exact $through_in $pin] >= 0} {
+        set t_in [get_property $point arrival]
+      } elseif {$t_in ne "" && [lsearch -exact $through_out $pin] >= 0} {
+        set t_out [get_property $point arrival]
+      }
+    }
+    set parts [list $t_in [expr {$t_out - $t_in}] [expr {$clk_period - $slack - $t_out}]]
+    set floor [expr {0.2 * $clk_period}]
+    set shares {}
+    foreach part $parts {
+      lappend shares [expr {max($part, $floor)}]
+    }
+    if {[tcl::mathop::+ {*}$shares] > $clk_period} {
+      set shares $parts
+    }
+    set spare [expr {$clk_period - [tcl::mathop::+ {*}$shares]}]
+    set taken [expr {$clk_period - $slack}]
+    lassign [lmap share $shares part $parts {expr {$share + $spare * $part / $taken}}] \
+      share_before share_inside
+    set before [expr {$share_before / $clk_period}]
+    set after [expr {1.0 - ($share_before + $share_inside) / $clk_period}]
+    keep_budget $cell_name $in_port $slack $before
+    keep_budget $cell_name $out_port $slack $after
+    set start_pin [get_property $path_end startpoint]
+    if {[is_model_pin $start_pin]} {
+      keep_budget [model_of $start_pin] [port_of $start_pin] $slack [expr {1.0 - $before}]
+    }
+    set end_pin [get_property $path_end endpoint]
+    if {[is_model_pin $end_pin]} {
+      keep_budget [model_of $end_pin] [port_of $end_pin] $slack [expr {1.0 - $after}]
+    }
   }
 }
 if {[llength $models] > 0} {
@@ -193,6 +265,15 @@ if {[llength $models] > 0} {
   }
   close $crossing
   puts "sta: $name, [llength $crossing_lines] unit port pairs crossed in one cycle"
+
+  # Fraction of the cycle outside the unit on each port of such a path
+  set budget_file [open [file join $out_dir budgets.txt] w]
+  puts $budget_file "# unit port fraction_outside slack_of_its_path"
+  foreach key [lsort [dict keys $budgets]] {
+    lassign [dict get $budgets $key] slack fraction
+    puts $budget_file "$key [format %.3f $fraction] [format %.0f $slack]"
+  }
+  close $budget_file
 }
 
 set summary [open [file join $out_dir summary.txt] w]
