@@ -14,6 +14,11 @@ export ADDER_MAP_FILE =
 # Clock and port budgets are the same as for make synth
 export SDC_FILE = $(PNR_SYN)/constraints.sdc
 
+# Repair hold to 15 ps beyond zero, because the control block's worst hold
+# path, repaired before detailed routing, lost 3.2 ps to the routed
+# parasitics at the fast corner
+export HOLD_SLACK_MARGIN = 15
+
 # Slow corner for setup, fast corner for hold
 export CORNER = WC
 export CORNERS = WC BC
