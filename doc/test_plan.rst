@@ -371,9 +371,18 @@ were made, each committed before any of its rows was run:
 
 The rows ``M70`` to ``M72``, ``M77`` to ``M84``, ``M119`` to ``M122`` and
 ``M126`` are the faults of the proofs, chosen by hand, one or more per
-proof, to show that each proof can fail. ``M123`` to ``M125`` put the faults
-of ``M07``, ``M24`` and ``M29``, whose lines are gone, on the lines that now
-do their jobs.
+proof, to show that each proof can fail. ``M123`` to ``M125`` and ``M127``
+put the faults of ``M07``, ``M24``, ``M29`` and ``M11``, whose lines are
+gone, on the lines that now do their jobs. ``M128`` to ``M130`` were chosen
+by hand for the registered credit check and pause mask: every reader takes
+the credit check unregistered, every reader takes the pause mask
+unregistered (both by turning the copies' ``always_ff`` into
+``always_comb``), and the fence copies load from the flush itself, a cycle
+late. Each runs against the one top-level test written for it on the
+8-port build (``test-top-case-NAME``). The first two are caught by the
+assertions ``a_check_registered`` and ``a_pause_registered`` in those tests,
+and the third by ``a_fence_no_cell``, when an issue in the first flush
+cycle sends a cell to the flushing output.
 
 ``make mutants``, which CI runs, takes every row. It runs each named test on
 the unchanged tree in place, reusing the binaries that ``make test`` built,
@@ -460,96 +469,100 @@ the third draw, 28 are killed, ``M92`` is equivalent and ``M90`` does not
 build. The eqy proof of ``M92`` takes about 4 minutes of one CPU, most of it in the
 partitions of the transmit row buffer.
 
-==== =========================== ======== ============================= =================
-Row  File                        Kind     Test                          Result
-==== =========================== ======== ============================= =================
-M01  ``emb_rb_slice.sv``         control  ``test-rb-p4``                killed
-M02  ``emb_ctrl.sv``             control  ``test-top-mutant``           killed
-M03  ``emb_dequeue_seq.sv``      control  ``test-top-mutant``           survived (waived)
-M04  ``emb_voq_mcast_window.sv`` control  ``test-voq-cells64``          killed
-M05  ``emb_crossbar.sv``         control  ``test-top-mutant``           killed
-M06  ``emb_stats.sv``            control  ``test-stats-p4``             killed
-M07  ``emb_ctrl.sv``             control  ``test-top-mutant``           line-gone
-M08  ``emb_match_engine.sv``     control  ``test-engine-p4``            equivalent
-M09  ``emb_stats.sv``            control  ``test-stats-p4``             killed
-M10  ``emb_rb_slice.sv``         control  ``test-rb-p4``                killed
-M11  ``emb_rb_credit.sv``        control  ``test-rb-p4``                killed
-M12  ``emb_match_engine.sv``     control  ``test-engine-p4``            killed
-M13  ``emb_match_engine.sv``     control  ``test-engine-p4``            killed
-M14  ``emb_stats.sv``            control  ``test-stats-p4``             killed
-M15  ``emb_cioq.sv``             control  ``test-top-mutant``           killed
-M16  ``emb_match_engine.sv``     datapath ``test-engine-p4``            killed
-M17  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``          killed
-M18  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``          killed
-M19  ``emb_ctrl.sv``             datapath ``test-stats-p4``             killed
-M20  ``emb_match_engine.sv``     datapath ``test-engine-p4``            killed
-M21  ``emb_voq_free_list.sv``    datapath ``test-voq-cells64``          killed
-M22  ``emb_match_engine.sv``     datapath ``test-engine-p4``            killed
-M23  ``emb_mcast_sched.sv``      datapath ``test-mcast-p4``             killed
-M24  ``emb_stats.sv``            datapath ``test-stats-p4``             line-gone
-M25  ``emb_cioq.sv``             datapath ``test-top-mutant``           killed
-M26  ``emb_ctrl.sv``             datapath ``test-top-mutant``           killed
-M27  ``emb_ctrl.sv``             datapath ``test-stats-p4``             killed
-M28  ``emb_ctrl.sv``             datapath ``test-top-mutant``           killed
-M29  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``          line-gone
-M30  ``emb_rb_slice.sv``         datapath ``test-rb-p4``                killed
-M31  ``emb_ingress_port.sv``     control  ``test-top-mutant``           survived (waived)
-M32  ``emb_match_engine.sv``     control  ``test-engine-p4``            killed
-M33  ``emb_rb_slice.sv``         datapath ``test-rb-p4``                killed
-M70  ``emb_mcast_sched.sv``      datapath ``formal-valid-matching-bmc`` killed
-M71  ``emb_match_engine.sv``     control  ``formal-emm-bmc``            killed
-M72  ``emb_match_engine.sv``     control  ``formal-diag-step``          killed
-M77  ``emb_secded_dec.sv``       control  ``formal-secded``             killed
-M78  ``emb_voq_flush.sv``        control  ``formal-flush-hold``         killed
-M79  ``emb_voq_free_list.sv``    datapath ``test-voq-cells64``          killed
-M80  ``emb_egress_buffer.sv``    control  ``formal-conservation-bmc``   killed
-M81  ``emb_voq_buffer.sv``       control  ``formal-order-bmc``          killed
-M82  ``emb_egress_buffer.sv``    control  ``formal-order-bmc``          killed
-M83  ``emb_crossbar.sv``         control  ``formal-order-bmc``          killed
-M84  ``emb_voq_buffer.sv``       control  ``formal-conservation-bmc``   killed
-M85  ``emb_egress_flush.sv``     control  ``test-top-mutant``           killed
-M86  ``emb_egress_flush.sv``     control  ``test-top-mutant``           killed
-M87  ``emb_egress_flush.sv``     datapath ``test-top-mutant``           killed
-M88  ``emb_egress_flush.sv``     datapath ``test-top-mutant``           killed
-M89  ``emb_egress_buffer.sv``    control  ``test-top-mutant``           killed
-M90  ``emb_egress_buffer.sv``    datapath ``test-top-mutant``           no-build
-M91  ``emb_egress_sched.sv``     control  ``test-top-mutant``           killed
-M92  ``emb_egress_sched.sv``     datapath ``test-top-mutant``           equivalent
-M93  ``emb_err_log.sv``          control  ``test-stats-p4``             killed
-M94  ``emb_err_log.sv``          datapath ``test-stats-p4``             killed
-M95  ``emb_voq_flush.sv``        control  ``test-voq-cells64``          killed
-M96  ``emb_voq_flush.sv``        datapath ``test-voq-cells64``          killed
-M97  ``emb_secded_enc.sv``       control  ``test-secded``               killed
-M98  ``emb_secded_enc.sv``       datapath ``test-secded``               killed
-M99  ``emb_secded_dec.sv``       control  ``test-secded``               killed
-M100 ``emb_secded_dec.sv``       datapath ``test-secded``               killed
-M101 ``emb_voq_mcast_window.sv`` control  ``test-voq-cells64``          killed
-M102 ``emb_voq_mcast_window.sv`` datapath ``test-voq-cells64``          killed
-M103 ``emb_dequeue_seq.sv``      control  ``test-top-mutant``           killed
-M104 ``emb_dequeue_seq.sv``      datapath ``test-top-mutant``           killed
-M105 ``emb_crossbar.sv``         control  ``test-top-mutant``           killed
-M106 ``emb_crossbar.sv``         datapath ``test-top-mutant``           killed
-M107 ``emb_ingress_port.sv``     control  ``test-top-mutant``           killed
-M108 ``emb_ingress_port.sv``     datapath ``test-top-mutant``           killed
-M109 ``emb_rb_credit.sv``        control  ``test-rb-p4``                killed
-M110 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                killed
-M111 ``emb_ingress_port.sv``     control  ``test-top-mutant``           killed
-M112 ``emb_rb_credit.sv``        control  ``test-rb-p4``                killed
-M113 ``emb_ingress_port.sv``     control  ``test-top-mutant``           killed
-M114 ``emb_ingress_port.sv``     control  ``test-top-mutant``           killed
-M115 ``emb_ingress_port.sv``     datapath ``test-top-mutant``           killed
-M116 ``emb_egress_buffer.sv``    datapath ``test-top-mutant``           killed
-M117 ``emb_voq_flush.sv``        datapath ``test-voq-cells64``          killed
-M118 ``emb_dequeue_seq.sv``      datapath ``test-top-mutant``           killed
-M119 ``emb_match_engine.sv``     datapath ``formal-diag-step``          killed
-M120 ``emb_rb_slice.sv``         datapath ``formal-class-rotation``     killed
-M121 ``emb_rb_slice.sv``         control  ``test-rb-p4``                killed
-M122 ``emb_match_engine.sv``     datapath ``formal-valid-matching-bmc`` killed
-M123 ``emb_ctrl.sv``             control  ``test-top-mutant``           killed
-M124 ``emb_stats.sv``            datapath ``test-stats-p4``             killed
-M125 ``emb_voq_mcast_window.sv`` datapath ``test-voq-cells64``          killed
-M126 ``emb_rb_slice.sv``         control  ``formal-service-bound``      killed
-==== =========================== ======== ============================= =================
+==== =========================== ======== ====================================== =================
+Row  File                        Kind     Test                                   Result
+==== =========================== ======== ====================================== =================
+M01  ``emb_rb_slice.sv``         control  ``test-rb-p4``                         killed
+M02  ``emb_ctrl.sv``             control  ``test-top-mutant``                    killed
+M03  ``emb_dequeue_seq.sv``      control  ``test-top-mutant``                    survived (waived)
+M04  ``emb_voq_mcast_window.sv`` control  ``test-voq-cells64``                   killed
+M05  ``emb_crossbar.sv``         control  ``test-top-mutant``                    killed
+M06  ``emb_stats.sv``            control  ``test-stats-p4``                      killed
+M07  ``emb_ctrl.sv``             control  ``test-top-mutant``                    line-gone
+M08  ``emb_match_engine.sv``     control  ``test-engine-p4``                     equivalent
+M09  ``emb_stats.sv``            control  ``test-stats-p4``                      killed
+M10  ``emb_rb_slice.sv``         control  ``test-rb-p4``                         killed
+M11  ``emb_rb_credit.sv``        control  ``test-rb-p4``                         line-gone
+M12  ``emb_match_engine.sv``     control  ``test-engine-p4``                     killed
+M13  ``emb_match_engine.sv``     control  ``test-engine-p4``                     killed
+M14  ``emb_stats.sv``            control  ``test-stats-p4``                      killed
+M15  ``emb_cioq.sv``             control  ``test-top-mutant``                    killed
+M16  ``emb_match_engine.sv``     datapath ``test-engine-p4``                     killed
+M17  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                   killed
+M18  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                   killed
+M19  ``emb_ctrl.sv``             datapath ``test-stats-p4``                      killed
+M20  ``emb_match_engine.sv``     datapath ``test-engine-p4``                     killed
+M21  ``emb_voq_free_list.sv``    datapath ``test-voq-cells64``                   killed
+M22  ``emb_match_engine.sv``     datapath ``test-engine-p4``                     killed
+M23  ``emb_mcast_sched.sv``      datapath ``test-mcast-p4``                      killed
+M24  ``emb_stats.sv``            datapath ``test-stats-p4``                      line-gone
+M25  ``emb_cioq.sv``             datapath ``test-top-mutant``                    killed
+M26  ``emb_ctrl.sv``             datapath ``test-top-mutant``                    killed
+M27  ``emb_ctrl.sv``             datapath ``test-stats-p4``                      killed
+M28  ``emb_ctrl.sv``             datapath ``test-top-mutant``                    killed
+M29  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                   line-gone
+M30  ``emb_rb_slice.sv``         datapath ``test-rb-p4``                         killed
+M31  ``emb_ingress_port.sv``     control  ``test-top-mutant``                    survived (waived)
+M32  ``emb_match_engine.sv``     control  ``test-engine-p4``                     killed
+M33  ``emb_rb_slice.sv``         datapath ``test-rb-p4``                         killed
+M70  ``emb_mcast_sched.sv``      datapath ``formal-valid-matching-bmc``          killed
+M71  ``emb_match_engine.sv``     control  ``formal-emm-bmc``                     killed
+M72  ``emb_match_engine.sv``     control  ``formal-diag-step``                   killed
+M77  ``emb_secded_dec.sv``       control  ``formal-secded``                      killed
+M78  ``emb_voq_flush.sv``        control  ``formal-flush-hold``                  killed
+M79  ``emb_voq_free_list.sv``    datapath ``test-voq-cells64``                   killed
+M80  ``emb_egress_buffer.sv``    control  ``formal-conservation-bmc``            killed
+M81  ``emb_voq_buffer.sv``       control  ``formal-order-bmc``                   killed
+M82  ``emb_egress_buffer.sv``    control  ``formal-order-bmc``                   killed
+M83  ``emb_crossbar.sv``         control  ``formal-order-bmc``                   killed
+M84  ``emb_voq_buffer.sv``       control  ``formal-conservation-bmc``            killed
+M85  ``emb_egress_flush.sv``     control  ``test-top-mutant``                    killed
+M86  ``emb_egress_flush.sv``     control  ``test-top-mutant``                    killed
+M87  ``emb_egress_flush.sv``     datapath ``test-top-mutant``                    killed
+M88  ``emb_egress_flush.sv``     datapath ``test-top-mutant``                    killed
+M89  ``emb_egress_buffer.sv``    control  ``test-top-mutant``                    killed
+M90  ``emb_egress_buffer.sv``    datapath ``test-top-mutant``                    no-build
+M91  ``emb_egress_sched.sv``     control  ``test-top-mutant``                    killed
+M92  ``emb_egress_sched.sv``     datapath ``test-top-mutant``                    equivalent
+M93  ``emb_err_log.sv``          control  ``test-stats-p4``                      killed
+M94  ``emb_err_log.sv``          datapath ``test-stats-p4``                      killed
+M95  ``emb_voq_flush.sv``        control  ``test-voq-cells64``                   killed
+M96  ``emb_voq_flush.sv``        datapath ``test-voq-cells64``                   killed
+M97  ``emb_secded_enc.sv``       control  ``test-secded``                        killed
+M98  ``emb_secded_enc.sv``       datapath ``test-secded``                        killed
+M99  ``emb_secded_dec.sv``       control  ``test-secded``                        killed
+M100 ``emb_secded_dec.sv``       datapath ``test-secded``                        killed
+M101 ``emb_voq_mcast_window.sv`` control  ``test-voq-cells64``                   killed
+M102 ``emb_voq_mcast_window.sv`` datapath ``test-voq-cells64``                   killed
+M103 ``emb_dequeue_seq.sv``      control  ``test-top-mutant``                    killed
+M104 ``emb_dequeue_seq.sv``      datapath ``test-top-mutant``                    killed
+M105 ``emb_crossbar.sv``         control  ``test-top-mutant``                    killed
+M106 ``emb_crossbar.sv``         datapath ``test-top-mutant``                    killed
+M107 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    killed
+M108 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                    killed
+M109 ``emb_rb_credit.sv``        control  ``test-rb-p4``                         killed
+M110 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                         killed
+M111 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    killed
+M112 ``emb_rb_credit.sv``        control  ``test-rb-p4``                         killed
+M113 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    killed
+M114 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    killed
+M115 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                    killed
+M116 ``emb_egress_buffer.sv``    datapath ``test-top-mutant``                    killed
+M117 ``emb_voq_flush.sv``        datapath ``test-voq-cells64``                   killed
+M118 ``emb_dequeue_seq.sv``      datapath ``test-top-mutant``                    killed
+M119 ``emb_match_engine.sv``     datapath ``formal-diag-step``                   killed
+M120 ``emb_rb_slice.sv``         datapath ``formal-class-rotation``              killed
+M121 ``emb_rb_slice.sv``         control  ``test-rb-p4``                         killed
+M122 ``emb_match_engine.sv``     datapath ``formal-valid-matching-bmc``          killed
+M123 ``emb_ctrl.sv``             control  ``test-top-mutant``                    killed
+M124 ``emb_stats.sv``            datapath ``test-stats-p4``                      killed
+M125 ``emb_voq_mcast_window.sv`` datapath ``test-voq-cells64``                   killed
+M126 ``emb_rb_slice.sv``         control  ``formal-service-bound``               killed
+M127 ``emb_rb_credit.sv``        control  ``test-rb-p4``                         killed
+M128 ``emb_rb_credit.sv``        control  ``test-top-case-credit_check_horizon`` killed
+M129 ``emb_request_builder.sv``  control  ``test-top-case-pause_flush_phases``   killed
+M130 ``emb_request_builder.sv``  control  ``test-top-case-pause_flush_phases``   killed
+==== =========================== ======== ====================================== =================
 
 Memory protection tests
 -----------------------
