@@ -159,7 +159,8 @@ from merging the copies into one register with 33 loads. The assertion
 With the credit check registered, the 32-port core still missed the clock
 by 100 ps on the pause mask: the fence of an output flush, combined with
 ``pause_q``, drove all 32 slices on one net and went through a slice's issue
-step into the credit counters. The request builder therefore registers the
+step into the credit counters (``make synth``, unit ``emb_cioq_32p``, commit
+9703c95). The request builder therefore registers the
 combined mask once per reader, with a ``keep`` attribute as for the credit
 check, and every reader uses its own copy. The copies load ``pause_q`` and
 the next state of each output's flush (``flush_next_o`` of the flush unit),
@@ -168,7 +169,9 @@ while a flush still fences the output in exactly its cycles ``E`` to
 ``E+19``. The assertion ``a_pause_registered`` checks copy 0 against the
 previous cycle's ``pause_q`` and this cycle's fence, and
 ``a_pause_copies_agree`` checks the copies against each other. ``make
-elab`` checks that synthesis keeps every copy apart. If another of these
+elab`` checks that synthesis keeps every copy apart. With the copies the
+32-port core meets the clock with +59 ps (``make synth``, unit
+``emb_cioq_32p``, commit 07b7d34). If another of these
 nets fails after placement, a copy per unit can be loaded one cycle ahead
 from that unit's own slot timer copy, for example the active configuration
 at the same commit as ``active_q``.
