@@ -1,6 +1,47 @@
 Release notes
 =============
 
+Version 1.2
+-----------
+
+Version 1.2 registers the scheduler's pause mask once per reader and
+changes the port budgets of a unit laid out alone. The ``ID`` register reads
+0x454D0102. What changed:
+
+* The request builder registers the combined downstream pause and output
+  flush fence once per reader (32 slices and the multicast scheduler), kept
+  apart in synthesis like the credit check copies. The copies load the
+  registered downstream pause and the next state of each output's flush
+  unit (``flush_next_o``, new), so a downstream pause reaches the scheduler
+  one cycle later than before and a flush still fences its output in exactly
+  cycles ``E`` to ``E+19``. The interface specification names the
+  scheduler's mask ``PM`` (Eligibility, Requests, Issue step, Multicast,
+  Output flush, Resources that meet). The reference model and the request
+  builder testbench's model follow it.
+* New top-level test ``pause_flush_phases`` and three planted faults
+  (``M128`` to ``M130``), each killed by a top-level test. ``make elab``
+  checks that synthesis keeps every pause mask copy.
+* ``syn/constraints.sdc`` references port delays to a flip-flop of the
+  unit (``-reference_pin``), credits inputs with the minimum delay that
+  outputs guarantee (33 ps) with a hold uncertainty of 20 ps, and gives the
+  86 ports of paths that cross two unit boundaries in one cycle their share
+  of one cycle, from the whole-core timing at 32 ports (``crossing.txt`` and
+  ``budgets.txt`` of ``make synth``). The crossbar's hook that raised the
+  hold buffer limit is gone, and the layouts repair hold to 15 ps
+  (``HOLD_SLACK_MARGIN``).
+* Measured on this version: ``.ci/run`` passed in 3,476 s on two CPUs
+  (commit 7584bbd), with every top-level list, the fast proofs and the
+  planted faults (81 of 85 in play killed, the rest equivalent or waived as
+  before). ``make formal`` passed as a whole in 660 s with two jobs (commit
+  72d0838, whose RTL is this version's). ``make synth`` and ``make pnr``
+  figures are in the README.
+
+Known issues added or changed by this version:
+
+* The slice misses by 104 ps in its own ``make synth`` row under the new
+  budgets. See the known issues table.
+* ``make coverage`` and ``make gls`` were not run on this version.
+
 Version 1.1
 -----------
 
@@ -211,6 +252,10 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - The proof replaces the engines with a free matching limited by the assumption ``l_diag_issue``, which the test plan derives from ``a_diag_step`` and ``a_work_kept`` and the top level's wiring without a tool. The bounded check with both engines stays undecided at cycle 161 of 200 after 43 minutes. The proof covers 4 ports with the reset thresholds and caps.
      - ``formal-service-bound``, ``formal-diag-step``; ``formal-service-engines`` (undecided)
 
+   * - Output flushes in odd phases are reached only in the model-only build
+     - ``pause_flush_phases`` starts each output flush from a held egress link entry, which is read when a cell starts, in an even cycle, so on the RTL the first flush cycle ``E`` falls in phases 0, 2, 4 and 6 only. The model-only build starts flushes itself in the odd phases too. Copies of the model that see the pause a cycle early or late, or load the fence a cycle late, each failed the test on the RTL build.
+     - ``pause_flush_phases``, ``make test-model``
+
    * - The promotion tests do not reach the old starvation pattern
      - With the diagonal taken out of a copy of the model, no promotion test exceeded the bound, so traffic was not shown to drive the engines into the pattern that the diagonal removes. Only ``promo_classes_one_pair`` comes near the bound (126 of 133 slots at 32 ports).
      - ``promo_diag_pattern``, ``promo_classes_one_pair``
@@ -243,9 +288,13 @@ Each known issue gives its reason and the test, proof or run that shows it.
      -
      -
 
-   * - The whole core at 32 ports misses the clock by 100 ps
-     - Version 1.1 cut the credit loop (-233 ps before) by registering the credit check. The worst path now runs from an egress buffer's ``flush_o`` through the pause mask, one unbuffered net to all 32 slices, and a slice's issue step into the credit counters (TNS -7,125 ps). The figure is before placement, with unbuffered nets between units.
-     - ``make synth SYNTH_UNITS=emb_cioq_32p``
+   * - The slice misses its own synthesis row by 104 ps
+     - Under the shared budgets of the paths that cross two unit boundaries, the slice's path from the active thresholds (``thresh_i``) through its issue step to ``grant_o`` has a third of the cycle outside on each side and takes 992 ps alone against 888 ps. The same path from the control block through a slice to the credit counters meets the clock with +59 ps in the whole core at 32 ports, whose unit models see no load on ``grant_o`` and no input slew. A copy of the active thresholds per slice, loaded at the commit, would take the control block out of the path. The slice at 8 ports is laid out and meets the clock.
+     - ``make synth SYNTH_UNITS=emb_rb_slice``, ``make synth SYNTH_UNITS=emb_cioq_32p`` (``crossing.txt``)
+
+   * - The shared budgets come from an approximate build
+     - The budgets of the 86 ports on paths that cross two unit boundaries are taken from the whole core at 32 ports timed from unit models, with nets between units unbuffered. The slow edges of those nets are counted in the parts before and after a unit, and the models ignore input slew.
+     - ``make synth SYNTH_UNITS=emb_cioq_32p`` (``budgets.txt``), ``syn/constraints.sdc``
 
    * - The 32-port timing is approximate
      - The whole 32-port core is timed from a Liberty model of each unit. Nets between units are unbuffered, the model delays ignore input slew, and hold is not checked at the top level.

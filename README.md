@@ -1,6 +1,6 @@
 # Embrun-CIOQ
 
-Version 1.1. The release notes, with the tools it was checked with and every
+Version 1.2. The release notes, with the tools it was checked with and every
 known issue, are in `doc/release_notes.rst`.
 
 Embrun-CIOQ is a combined input/output-queued cell switch core in
@@ -146,7 +146,8 @@ classes drawn uniformly from all four. The figures are also written to
 The target traffic is unicast, as the requirements define it. Multicast
 traffic is run by the `mcast_*` and `random_mcast_*` tests. These figures were
 measured on 2026-12-22 by the target runs of the 32-port build in the CI run
-of commit e768fcc (see Continuous integration). A target run fails when its
+of commit 7584bbd (see Continuous integration), with the same figures as
+version 1.1. A target run fails when its
 figure misses the requirement.
 
 ## Formal proofs
@@ -156,7 +157,12 @@ cells and 4 egress buffer cells in the buffer proofs, on 2026-12-22 on commit
 93bf61f, whose RTL differs from this release only in comments and in the
 defaults of the control block's build enables, which the proofs do not read.
 The whole target ran as `make -j2 formal` on two CPUs beside layouts and
-syntheses on the machine's other CPUs, and took 26 min 8 s. Each target runs
+syntheses on the machine's other CPUs, and took 26 min 8 s. It passed again
+on commit 72d0838, which has the RTL of version 1.2, in 11 min 0 s in the
+same way. The depths and run times in the table are those
+of the earlier run. `formal-flush-hold` now also proves that the flush
+unit's next state, which loads the scheduler's pause mask copies, is the
+next cycle's flush. Each target runs
 its tasks in turn on one CPU and stops at the first that does not pass. Every
 property is also a concurrent assertion in its unit or in the request
 builder, which the top-level tests run at 8 and 32 ports. `doc/test_plan.rst`
@@ -180,91 +186,86 @@ their harnesses for the planted faults instead (see Planted faults).
 
 ## Synthesis and timing
 
-Version 1.1 registers the egress credit check (one copy per reader), so the
-credit loop that missed the clock at 32 ports is cut. The rows of
-`emb_rb_credit`, `emb_request_builder` and both whole-core builds were
-measured again by `make synth` on 2026-12-22 from commit 9703c95, with unit
-models written by OpenSTA's `write_timing_model` (`syn/README.rst`). The
-request builder now meets the clock (+18 ps in2reg, +934 ps reg2reg). The
-whole core at 32 ports misses by 100 ps (TNS -7,125 ps) on another net: the
-pause mask of an output flush (`output_flush` of egress buffer 16 combined
-with the downstream pause) drives all 32 slices on one unbuffered net with a
-slew of about 2 ns, through a slice's issue step into the credit counters.
-It is listed in the known issues. The other unit rows are the figures of
-the earlier runs below, whose unit RTL is unchanged.
+Version 1.2 registers the scheduler's pause mask once per reader, as
+version 1.1 did for the credit check, so the net that made the whole core
+at 32 ports miss by 100 ps is cut. The whole core at 32 ports now meets the
+clock with +59 ps, and the request builder with +18 ps. Every row was
+measured again by one run of `make -j2 synth` on 2026-12-22 from commit
+07b7d34, with the port budgets described under Layout.
 
 Measured by `make synth` (see `syn/README.rst`): Yosys with `read_slang` maps
 each unit to the ASAP7 RVT cells and the platform's RAM macros, and OpenSTA
-times it at the slow corner against the 384 MHz clock (2,604 ps), with a fifth
-of the cycle (521 ps) outside the unit on every input and output. There is no
-wire load before placement. Each unit is built at its 32-port parameters,
-the whole core at 8 ports is built flat, and the request builder and the
-whole core at 32 ports are timed from timing models of their units.
+times it at the slow corner against the 384 MHz clock (2,604 ps). Each port
+has a fifth of the cycle (521 ps) outside the unit, except the ports of
+paths that cross two unit boundaries in one cycle, which have their share of
+one cycle (see Layout). There is no wire load before placement. Each unit is
+built at its 32-port parameters, the whole core at 8 ports is built flat,
+and the request builder and the whole core at 32 ports are timed from timing
+models of their units.
 
-Every row was measured on 2026-12-22 by one run of `make -j2 synth` on two
-CPUs, from commits 93bf61f and fb7420e, which have the same RTL (fb7420e
-changes only the layout reports). That RTL differs from this release only in
-comments and in the defaults of the control block's build enables, which the
-unit row and the top level set. The unit rows, the request builder and the
-32-port core gave the same figures as on the previous RTL. The 8-port core
-gained 17 ps over its last run, which was made before the shorter credit
-check of `emb_rb_credit`.
+Those shares are new in this version. The reference pin and minimum delays
+change no setup figure, which was checked on `emb_ctrl` with the earlier and
+the new constraints on one netlist, but the shares move every unit with such
+ports. The slice, the credit unit, the multicast scheduler, the engines, the
+dequeue sequencer, the egress buffer and scheduler and the control block
+have less slack than in version 1.1. The slice misses by 104 ps on the path
+from the active thresholds (`thresh_i`) through its issue step to
+`grant_o`, whose budgets (a third of the cycle outside on each side) come
+from the path from the control block through the slice to the credit
+counters, which has +59 ps in the whole core (see Known issues).
 
 | Unit | Worst setup slack (ps) | Cells | Area (um2) | RAM macros |
 | --- | --- | --- | --- | --- |
 | `emb_ingress_port` | 394 | 4,979 | 818 | 0 |
 | `emb_voq_buffer` | 125 | 77,634 | 107,691 | 40 |
-| `emb_dequeue_seq` | 939 | 17,369 | 2,633 | 0 |
-| `emb_rb_slice` (one of 32 in the request builder) | 351 | 51,987 | 6,202 | 0 |
-| `emb_rb_credit` | 1,110 | 78,302 | 10,746 | 0 |
-| `emb_mcast_sched` | 749 | 142,624 | 16,824 | 0 |
-| `emb_match_engine` (engine A) | 826 | 127,727 | 15,929 | 0 |
-| `emb_match_engine_b` (engine B, `ENGINE_ID` 1) | 780 | 128,531 | 16,021 | 0 |
+| `emb_dequeue_seq` | 255 | 17,369 | 2,633 | 0 |
+| `emb_rb_slice` (one of 32 in the request builder) | -104 | 51,987 | 6,202 | 0 |
+| `emb_rb_credit` | 18 | 78,302 | 10,746 | 0 |
+| `emb_mcast_sched` | 36 | 142,624 | 16,824 | 0 |
+| `emb_match_engine` (engine A) | 279 | 127,727 | 15,929 | 0 |
+| `emb_match_engine_b` (engine B, `ENGINE_ID` 1) | 257 | 128,531 | 16,021 | 0 |
 | `emb_crossbar` | 1,966 | 525,400 | 63,025 | 0 |
-| `emb_egress_buffer` | 1,036 | 45,063 | 22,404 | 6 |
-| `emb_egress_sched` | 1,127 | 22,578 | 3,099 | 0 |
-| `emb_ctrl` (with `emb_err_log`) | 1,196 | 26,893 | 2,711 | 0 |
+| `emb_egress_buffer` | 245 | 44,033 | 22,354 | 6 |
+| `emb_egress_sched` | 247 | 22,578 | 3,099 | 0 |
+| `emb_ctrl` (with `emb_err_log`) | 557 | 26,422 | 2,691 | 0 |
 | `emb_stats` | 1,189 | 351,126 | 49,901 | 0 |
-| `emb_request_builder` (32 slices, credit unit and multicast scheduler, from unit models) | 18 | 1,885,473 | 226,202 | 0 |
-| `emb_cioq` at 8 ports (the whole core, flat) | 86 | 1,151,753 | 1,059,856 | 336 |
-| `emb_cioq` at 32 ports (the whole core, from unit models) | -100 | 8,415,247 | 4,748,838 | 1,472 |
+| `emb_request_builder` (32 slices, credit unit and multicast scheduler, from unit models) | 18 | 1,893,921 | 227,988 | 0 |
+| `emb_cioq` at 8 ports (the whole core, flat) | 105 | 1,151,123 | 1,059,864 | 336 |
+| `emb_cioq` at 32 ports (the whole core, from unit models) | 59 | 8,390,360 | 4,749,003 | 1,472 |
 
 The figures are for the default build, with SECDED. `make synth
-SYNTH_UNITS=NAME` builds one row, and the target fails on the two rows with
-negative slack. Every unit meets the clock on its own. The whole core at 8 ports meets it too, with +114 ps (reg2reg),
-+1,483 ps (in2reg) and +1,557 ps (reg2out) and no in2out path. Its worst
-path lies inside an input buffer, from the class register of a link write to
-the write mask of a link memory macro (+125 ps in the unit alone). The slot
-phase path, which was the worst at +96 ps before every unit had its own copy
-of the slot timer, no longer appears.
+SYNTH_UNITS=NAME` builds one row, and the target fails on a row with
+negative slack, which is now the slice's. The unit rows of the egress
+buffer and the control block are new RTL (a flush output and the `ID`
+value), and the other unit netlists are those of version 1.1.
 
-The whole core at 32 ports misses the clock by 233 ps, in one loop of the
-request builder: from the active credit reserves of the control block
-(`cfg_o`) through the credit check to `can_take_o`, which drives 33 loads,
-through the issue step of a slice and back into the credit counters
-(`grant_i`). The 192 failing endpoints are the credit unit's `grant_i` (160,
-worst -233 ps) and `mcast_issue_i` (32, worst -158 ps), and the total
-negative slack is -31,317 ps. Every other path between units meets the
-clock, with +1,388 ps (in2reg) and +1,544 ps (reg2out). Two attempts were
-made in the credit unit's RTL: summing each class at no less than its
-reserve, which removes a subtraction from the check and took the core from
--639 ps to -233 ps (kept), and selecting the issued count late in the credit
-update, which made it worse (-344 ps, undone). The remaining fix retimes the
-issue step or gives every slice its own copy of the credit check, and both
-move a cycle that the interface specification fixes (see Known issues).
-The request builder alone, with the unit budgets on its ports, gives -640 ps
-(in2reg, from `cfg_i`) and -125 ps (reg2reg, from `can_take_o`).
+The whole core at 8 ports, built flat, meets the clock with +105 ps
+(reg2reg, inside an input buffer from a link write register to the write
+mask of a link memory macro), +1,519 ps (in2reg) and +1,550 ps (reg2out), and
+no path runs from input to output. Its synthesis took 30 minutes.
+
+The whole core at 32 ports meets the clock with +59 ps (reg2reg), +1,383 ps
+(in2reg) and +1,545 ps (reg2out), and no path runs from input to output. Its
+worst path runs from the active thresholds of the control block (`cfg_o`)
+through a slice's issue step into the credit unit's `grant_i`, and
+passes through the slice with no flop. The pause mask now reaches the
+slices from their own registers, and its worst path, from a copy through a
+slice's issue step to the credit counters, has +965 ps. 63 port pairs of
+units are crossed in one cycle by such paths (`crossing.txt`). Every one
+meets the clock. The worst are the slice's thresholds, threshold count and
+matched output to its `grant_o` (+59, +141 and +315 ps), and the rest have
++750 ps or more. The request builder alone, with the unit budgets on its
+ports, gives +18 ps (in2reg, from `cfg_i` to the credit unit's `grant_i`)
+and +934 ps (reg2reg).
 
 The 32-port figures come from timing models. Each distinct unit is
 synthesized once at its 32-port parameters, and `syn/model.tcl` writes a
-Liberty model of its netlist (setup and hold of every input, delay of every
-output), which agrees with OpenSTA's own `write_timing_model` within 0.01 ps
-on setup and hold and is up to 44 ps more pessimistic on delays on the two
-units compared. The top level and the request builder wrapper are then
-synthesized with the units as black boxes and timed from the models. Nets
-between units are not buffered, because only the top-level logic is mapped,
-the model delays do not depend on input slew, and hold is not checked at the
-top level, so these figures are approximate.
+Liberty model of its netlist with OpenSTA's `write_timing_model`. The top
+level and the request builder wrapper are then synthesized with the units
+as black boxes and timed from the models. Nets between units are not
+buffered, because only the top-level logic is mapped, the model delays do
+not depend on input slew, and hold is not checked at the top level, so
+these figures are approximate.
 
 Paths fixed earlier in the RTL, with no added latency: the issue step (from
 -524 ps to +482 ps, by rewriting the issued queue's bands in the next cycle and
@@ -282,12 +283,28 @@ and the multicast scheduler) did not finish synthesis in over an hour at about
 ## Layout
 
 Measured by `make pnr` (see `syn/README.rst`): the stock OpenROAD flow for
-ASAP7 lays out each unit on its own at 8 ports (the statistics unit at 4),
-as a hardened block of a hierarchical flow, with the port budgets of
-`make synth` and a minimum input delay of 130 ps. After routing it times the unit with extracted parasitics
-against the 384 MHz clock, setup and hold at both the slow corner (SS) and
-the fast corner (FF). Cells exclude fill and tap cells, and the power is the
-total at the slow corner.
+ASAP7 lays out each unit on its own at 8 ports (the statistics unit and the
+crossbar at 4), as a hardened block of a hierarchical flow. After routing it
+times the unit with extracted parasitics against the 384 MHz clock, setup
+and hold at both the slow corner (SS) and the fast corner (FF). Cells
+exclude fill and tap cells, and the power is the total at the slow corner.
+
+A unit's port budgets follow one rule on both sides of every boundary,
+written in `syn/constraints.sdc`:
+
+- Port delays are referenced to the clock at one of the unit's own
+  flip-flops (`-reference_pin`), so after clock tree synthesis they follow
+  the unit's insertion delay at each corner. Before it that is the ideal
+  edge, so `make synth` times the same budgets.
+- Every input is credited with a minimum delay of 33 ps and every output
+  must hold its value that long (`set_output_delay -min -33`). The figure
+  is the fastest flip-flop clock-to-output at the fast corner. A hold
+  uncertainty of 20 ps covers the skew between two units' clock trees.
+- A port has a fifth of the cycle outside the unit as its maximum delay,
+  except the 86 ports of paths that pass through a unit with no flop. Those
+  paths cross two unit boundaries in one cycle, so the units on each share
+  one cycle, with budgets taken from the whole-core timing at 32 ports and
+  listed by name in `combined_budgets`.
 
 | Unit | RTL | Setup WNS, SS (ps) | Setup TNS, SS (ps) | Hold WNS, FF (ps) | Setup WNS, FF (ps) | Hold WNS, SS (ps) | Utilization | Cells | RAM macros | DRC errors | Power (mW) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -396,7 +413,8 @@ the platform's Verilog models, so the two checks do not share cell models.
 `make mutants` runs every deliberate test bug of `dv/mutants/mutants.tsv`, each
 on its own copy of the tree, and CI runs it. A row's test is the smallest
 check that catches it: a unit testbench at 4 ports, the 64-cell input buffer
-testbench, `test-top-mutant` (a list of top-level tests on the 8-port build)
+testbench, `test-top-mutant` (a list of top-level tests on the 8-port build),
+`test-top-case-NAME` (the one top-level test `NAME` on the 8-port build)
 or a proof. Each test also runs on the unchanged tree first, and a test that
 fails there fails the run. The rows come from three draws with `shuf`, each
 committed before its first run: `M01` to `M33` over every unit, `M85` to
@@ -404,9 +422,13 @@ committed before its first run: `M01` to `M33` over every unit, `M85` to
 that had no rows or were written after the first draw (see the test plan).
 The faults of the proofs (`M70` to `M72`, `M77` to `M84`, `M119` to `M122`,
 `M126`)
-were chosen by hand, one or more per proof, and `M123` to `M125` put the
-faults of three first-draw rows whose lines were rewritten on the lines that
-now do their jobs.
+were chosen by hand, one or more per proof, and `M123` to `M125` and `M127`
+put the faults of first-draw rows whose lines were rewritten on the lines
+that now do their jobs. `M128` to `M130` were chosen by hand for the
+registered credit check and pause mask, each against the top-level test
+written for it: every reader takes the credit check unregistered
+(`credit_check_horizon`), every reader takes the pause mask unregistered,
+and the fence copies load a cycle late (both `pause_flush_phases`).
 
 A proof row runs the proof itself where it finishes in a few minutes
 (`formal-secded`, `formal-flush-hold`, `formal-diag-step`,
@@ -419,15 +441,15 @@ buffer, egress buffer and crossbar). A proof row counts as killed only with
 a counterexample. A failed induction step, a time limit or an unreached cover
 leaves it undecided, which fails the run.
 
-Results of `make mutants` in the CI run below, on 2026-12-22. Of the 86 rows,
-82 are in play and every one is accounted for:
+Results of `make mutants` in the CI run below, on 2026-12-22. Of the 90 rows,
+85 are in play and every one is accounted for:
 
 | Result | Rows |
 | --- | --- |
-| Killed by its test | 78 |
+| Killed by its test | 81 |
 | Proved equivalent by eqy | 2 (`M08`, which only changes when an engine assertion is checked, and `M92`, which clears a history read only by an assertion) |
 | Survived, waived as equivalent from reset | 2 (`M03` and `M31`, reasons in the table) |
-| Line gone after a rewrite, not in play | 3 (`M07`, `M24`, `M29`) |
+| Line gone after a rewrite, not in play | 4 (`M07`, `M11`, `M24`, `M29`) |
 | Does not build, not in play | 1 (`M90`, which writes `'0` to a field of an enumerated type) |
 
 The proof rows, with the step of the counterexample each gave:
@@ -483,21 +505,20 @@ Changes to the table since the draws, all to tests and never to faults:
 
 `.ci/run` installs what it needs, then runs `make lint elab test` as one
 parallel make, the four fast proofs and `make mutants`. Measured on
-2026-12-22 on a fresh clone of commit e768fcc with an empty HOME, pinned to
-two CPUs (`taskset -c 6,7`, so `nproc` gives two jobs), while layouts,
-syntheses, coverage and the gate-level check ran on the machine's other
-CPUs. It passed:
+2026-12-22 on a fresh clone of commit 7584bbd with an empty HOME, pinned to
+two CPUs (`taskset -c 6,7`, so `nproc` gives two jobs), while layouts and
+syntheses ran on the machine's other CPUs. It passed:
 
 | Step | Time |
 | --- | --- |
-| Lint, elab and test | 1,763 s |
-| Fast proofs | 42 s |
-| Planted faults (every row, proofs included) | 1,422 s |
-| Total | 3,227 s (54 minutes) |
+| Lint, elab and test | 1,799 s |
+| Fast proofs | 38 s |
+| Planted faults (every row, proofs included) | 1,639 s |
+| Total | 3,476 s (58 minutes) |
 
-This is under the 75-minute limit for two CPUs. Commits after e768fcc change
-the documents, the layout configuration of the statistics unit and the
-coverage collection, none of which CI runs.
+This is under the 75-minute limit for two CPUs. Commits after 7584bbd change
+the documents and the synthesis and layout scripts and constraints, none of
+which CI runs.
 
 The top-level builds split Verilator's generated functions at 3,000
 statements (`--output-split-cfuncs`), because GCC spends far longer on its
@@ -605,6 +626,7 @@ two CPUs beside the other checks.
 
 The known issues, each with its reason and the test, proof or run that shows
 it, are listed in `doc/release_notes.rst`. None of them corrupts data or
-hangs the core. The misses are the whole core's timing at 32 ports (-100 ps
-before placement, from unit models) and the layouts of the input buffer,
-the crossbar and the egress buffer.
+hangs the core. The misses are the slice's own synthesis row at 32 ports
+under the shared port budgets (-104 ps before placement), and the layouts of
+the input buffer, the crossbar and the egress buffer. Some units keep
+layouts made with the earlier port budgets (see Layout).
