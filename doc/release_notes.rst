@@ -301,8 +301,12 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - ``make synth SYNTH_UNITS=emb_cioq_32p``
 
    * - The whole core is not laid out, and three units have no finished layout
-     - At 8 ports the core is about 1.16 million cells with 336 RAM macros, beyond what the machine used can route, so ``make pnr`` lays out units. The input buffer missed after three runs (setup -1.5 ps and hold -338.7 ps at the fast corner after global routing). The crossbar missed after two: its clock tree arrives at 490 ps, so its input registers miss hold against the shared 130 ps minimum input delay by 222.9 ps, and its detailed routing passed 24 GB. The egress buffer's detailed routing needs over 21 GB. The statistics unit is laid out at 4 ports, the largest supported size under ``PNR_CELL_LIMIT``, not at 8.
+     - At 8 ports the core is about 1.15 million cells with 336 RAM macros, beyond what the machine used can route, so ``make pnr`` lays out units. The crossbar's detailed routing does not fit in memory at 8 ports with one or two threads (13.0 and 15.6 GB at a tenth of its first iteration, still rising), and at 4 ports it was stopped in its third iteration with 4,538 violations left, when the machine ran short of memory beside other jobs. The input buffer missed after three runs and the egress buffer's detailed routing needs over 21 GB, both with the 1.1 budgets, and neither was laid out again for version 1.2. The statistics unit is laid out at 4 ports, the largest supported size under ``PNR_CELL_LIMIT``, not at 8.
      - ``make pnr``; the README's Layout section gives each unit's best figures
+
+   * - Three units keep layouts made with the 1.1 budgets
+     - The dequeue sequencer, the egress scheduler and the statistics unit were not laid out again with the reference pin, the shared minimum delay and the budgets of paths that cross two unit boundaries, which cost the six units laid out again between 90 and 1,100 ps of setup slack.
+     - ``make pnr``; the README's Layout table, column Port budgets
 
    * - The netlist test covers the lean build only
      - The default build at 4 ports is about twice the lean netlist, and its flattening and Verilator build were estimated at about 8 GB each and not run, so multicast, SECDED and statistics have not run as gates, and no netlist run has SDF timing.

@@ -306,36 +306,39 @@ written in `syn/constraints.sdc`:
   one cycle, with budgets taken from the whole-core timing at 32 ports and
   listed by name in `combined_budgets`.
 
-| Unit | RTL | Setup WNS, SS (ps) | Setup TNS, SS (ps) | Hold WNS, FF (ps) | Setup WNS, FF (ps) | Hold WNS, SS (ps) | Utilization | Cells | RAM macros | DRC errors | Power (mW) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `emb_rb_slice` (one slice) | 93bf61f | 99.9 | 0 | 45.6 | 852.6 | 23.4 | 46% | 15,459 | 0 | 0 | 1.63 |
-| `emb_match_engine` (one of two) | 5f413fb | 871.6 | 0 | 37.0 | 1,554.4 | 13.7 | 49% | 10,127 | 0 | 0 | 2.15 |
-| `emb_rb_credit` | 9703c95 | 1,117.5 | 0 | 49.3 | 1,657.6 | 23.5 | 50% | 12,859 | 0 | 0 | 3.22 |
-| `emb_mcast_sched` | fb7420e | 549.7 | 0 | 32.8 | 1,105.2 | 80.7 | 12% | 12,996 | 0 | 0 | 1.28 |
-| `emb_ingress_port` (one port) | fb7420e | 510.0 | 0 | 37.6 | 1,440.5 | 31.3 | 52% | 6,523 | 0 | 0 | 62.3 |
-| `emb_dequeue_seq` | fb7420e | 453.7 | 0 | 27.0 | 1,299.4 | 37.9 | 53% | 21,378 | 0 | 0 | 38.0 |
-| `emb_egress_sched` (one port) | 0634647 | 821.6 | 0 | 40.5 | 1,329.8 | 37.7 | 48% | 23,601 | 0 | 0 | 9.33 |
-| `emb_ctrl` (with `emb_err_log`) | fb7420e | 911.1 | 0 | 21.1 | 1,503.1 | 55.3 | 13% | 12,755 | 0 | 0 | 0.98 |
-| `emb_stats` at 4 ports (reduced size) | 52eeab8 | 813.2 | 0 | 35.4 | 1,548.4 | 70.3 | 47% | 46,418 | 0 | 0 | 12.0 |
+| Unit | RTL | Port budgets | Setup WNS, SS (ps) | Setup TNS, SS (ps) | Hold WNS, FF (ps) | Setup WNS, FF (ps) | Hold WNS, SS (ps) | Utilization | Cells | RAM macros | DRC errors | Power (mW) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `emb_rb_slice` (one slice) | 07b7d34 | 1.2 | 10.1 | 0 | 4.8 | 474.9 | 15.5 | 47% | 15,663 | 0 | 0 | 1.63 |
+| `emb_match_engine` (one of two) | 4a4d40d | 1.2 | 216.5 | 0 | 15.3 | 395.1 | 34.1 | 49% | 10,111 | 0 | 0 | 2.17 |
+| `emb_rb_credit` | 4a4d40d | 1.2 | 17.9 | 0 | 15.4 | 447.9 | 34.3 | 52% | 13,957 | 0 | 0 | 3.38 |
+| `emb_mcast_sched` | 4a4d40d | 1.2 | 73.6 | 0 | 11.1 | 435.9 | 22.1 | 13% | 13,273 | 0 | 0 | 1.30 |
+| `emb_ingress_port` (one port) | 07b7d34 | 1.2 | 322.3 | 0 | 8.2 | 509.3 | 9.7 | 52% | 6,526 | 0 | 0 | 62.1 |
+| `emb_ctrl` (with `emb_err_log`) | 4a4d40d | 1.2 | 526.3 | 0 | 6.1 | 580.7 | 44.1 | 13% | 12,679 | 0 | 0 | 1.00 |
+| `emb_dequeue_seq` | fb7420e | 1.1 | 453.7 | 0 | 27.0 | 1,299.4 | 37.9 | 53% | 21,378 | 0 | 0 | 38.0 |
+| `emb_egress_sched` (one port) | 0634647 | 1.1 | 821.6 | 0 | 40.5 | 1,329.8 | 37.7 | 48% | 23,601 | 0 | 0 | 9.33 |
+| `emb_stats` at 4 ports (reduced size) | 52eeab8 | 1.1 | 813.2 | 0 | 35.4 | 1,548.4 | 70.3 | 47% | 46,418 | 0 | 0 | 12.0 |
 
-Every unit meets setup and hold at both corners with no DRC error. The
-request slice, the egress credit unit, the multicast scheduler, the ingress
-port, the dequeue sequencer and the control block were laid out again on
-2026-12-22 from commits 93bf61f and fb7420e, which have the same RTL and
-differ from this release only in comments and in the defaults of the
-control block's build enables, which its layout sets. The engine was laid
-out again the same day from commit 5f413fb, which has the release RTL. Each of these
-runs took 21 to 48 minutes with two router threads, beside other jobs, and
-the largest peaked at 7.5 GB. The credit unit, which has the shorter credit
-check since its last layout, now has +504.8 ps against +258.7 ps and 10,899
-cells against 13,454. The other six gave the same figures at the slow
-corner as on their earlier runs, to the cell, so the flow is repeatable.
-The egress scheduler was laid out on 2026-12-21 from commit 0634647, whose
-unit RTL is the release's but for comments, and was not laid out again. Its
-routed layout was timed again at both corners on 2026-12-22 by the flow's
-final report step with the current report script. The dies of the
-multicast scheduler and the control block are sized for their pins (4,494
-and 3,588 pins, `CORE_UTILIZATION` 11 and 10).
+Every unit in the table meets setup and hold at both corners with no DRC
+error. The column Port budgets gives the constraints of the run: 1.2 for the
+rule above, and 1.1 for the earlier constraints, with a fifth of the cycle
+on every port, a minimum input delay of 130 ps from the ideal clock edge and
+no minimum output delay. The six units with 1.2 budgets were laid out on
+2026-12-22 from commits 07b7d34 and 4a4d40d, which have this version's RTL
+(4a4d40d adds the hold repair margin of 15 ps, which the slice and the
+ingress port did not have). Each took 20 to 45 minutes with two router
+threads beside other jobs. Their setup slack at the slow corner is lower
+than with the earlier budgets, because the ports of paths that cross two
+unit boundaries now leave each unit only its share of the cycle: the slice
+by 89.8 ps, the engine by 655.1 ps, the credit unit by 1,099.6 ps, the
+multicast scheduler by 476.1 ps, the ingress port by 187.7 ps and the
+control block by 384.8 ps. The first run of the control block, without the
+hold margin, missed hold at the fast corner by 3.2 ps on an output
+(`cfg_o[2]`, launched 16 ps earlier in the tree than the reference
+flip-flop), and the second, with it, met. The dequeue sequencer, the egress
+scheduler and the statistics unit were not laid out again with the 1.2
+budgets, so their rows are from version 1.1 (see Known issues). The dies of
+the multicast scheduler and the control block are sized for their pins
+(4,494 and 3,588 pins, `CORE_UTILIZATION` 11 and 10).
 
 The statistics unit is laid out at 4 ports, the largest port count that the
 core supports under `PNR_CELL_LIMIT`, because at 8 ports it is 89,507 cells.
@@ -349,13 +352,13 @@ The other units have no finished layout:
 | Unit | Cells after synthesis | Status |
 | --- | --- | --- |
 | `emb_voq_buffer` | 26,831 and 40 macros | a miss after three runs. The third spaced the macros (`MACRO_PLACE_HALO` 5 with `MACRO_BLOCKAGE_HALO` 1 and `CORE_UTILIZATION` 30) and passed placement and clock tree synthesis. After global routing, repair brought setup to a WNS of -1.5 ps (three endpoints, on the free list macro's read address), and hold at the fast corner stood at -338.7 ps on the write data pins of the cell bank macros when the run was stopped in hold repair. It was not routed in detail, so it has no DRC count or power |
-| `emb_crossbar` | 36,240 | a miss after two runs. Its clock tree takes nine buffer levels over the 280 um die and arrives at 490 ps at the fast corner, so all 4,346 input registers miss hold against the 130 ps minimum input delay. The first run stopped in clock tree synthesis with hold at -449 ps after the resizer reached its limit of hold buffers. The second skipped hold repair: after global routing it had no overflow, setup +1,246.7 ps with no negative slack, and hold -222.9 ps at the fast corner (-407.6 ps at the slow corner). Its detailed routing passed 24 GB with four threads in ten minutes and was stopped by the kernel, so it has no DRC count or power |
+| `emb_crossbar` | 36,240 at 8 ports, 9,825 at 4 | a miss. With the 1.2 budgets (commit 01fdf3f, 8 ports, and 72d0838, 4 ports) hold no longer needs thousands of buffers per input: at 8 ports 3,236 hold buffers after clock tree synthesis, and after global routing setup +1,368.2 ps and hold -1.5 ps; at 4 ports 338 hold buffers, and after global routing setup +1,655.9 ps and no hold violation. At 8 ports its detailed routing does not fit in memory: it reached 15.6 GB at a tenth of its first iteration with two threads and 13.0 GB with one, still rising, and earlier passed 24 GB with four. At 4 ports it peaked at 9.6 GB with two threads and left 11,809 violations after its first iteration and 4,538 after its second, and was stopped 44 minutes in, during its third, when the machine ran short of memory beside other jobs. It has no DRC count or power |
 | `emb_egress_buffer` | 44,407 and 6 macros | not laid out: beyond this machine's memory. Its one run passed placement, clock tree synthesis and global routing with no setup violation and hold repaired to +0.006 ps at the fast corner. Detailed routing needs over 21 GB with four threads: two starts were stopped by the machine running out of memory beside other jobs, and the third, which peaked at 21.2 GB, left 16,488, 2,880 and 1,950 violations after its first three iterations before the run was stopped. Fewer threads or a floorplan change would not bring it near the memory free beside other jobs, so it was not run again |
 
-These runs were made on 2026-12-21 and 2026-12-22. The RTL of the three
-units has changed since only in comments, and the runs were not repeated
-for this release, because each had missed after two or three runs or needs
-more memory than this machine has free beside other jobs. The whole core at
+The input buffer and egress buffer runs were made on 2026-12-21 and
+2026-12-22 with the 1.1 budgets. Their RTL has changed since only in
+comments and in the egress buffer's new flush output, and they were not laid
+out again for this version (see Known issues). The whole core at
 8 ports (about 1.16 million cells and 336 RAM macros) is not laid out on
 this machine.
 
