@@ -34,12 +34,16 @@ changes the port budgets of a unit laid out alone. The ``ID`` register reads
   planted faults (81 of 85 in play killed, the rest equivalent or waived as
   before). ``make formal`` passed as a whole in 660 s with two jobs (commit
   72d0838, whose RTL is this version's). ``make synth`` and ``make pnr``
-  figures are in the README.
+  figures are in the README. Six units were laid out again with the new
+  budgets and meet setup and hold at both corners. The crossbar does not
+  fit in memory at 8 ports and did not finish at 4.
 
 Known issues added or changed by this version:
 
 * The slice misses by 104 ps in its own ``make synth`` row under the new
-  budgets. See the known issues table.
+  budgets. The dequeue sequencer, the egress scheduler, the statistics unit,
+  the input buffer and the egress buffer were not laid out again. See the
+  known issues table.
 * ``make coverage`` and ``make gls`` were not run on this version.
 
 Version 1.1

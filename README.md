@@ -103,7 +103,7 @@ register header is `sw/emb_cioq_regs.h`.
 | `make mutants` | Runs every planted fault of `dv/mutants/mutants.tsv`, each on a copy of the tree against the smallest test or proof that catches it (see Planted faults) |
 | `make synth` | Synthesis for ASAP7 and static timing at the slow corner, outside CI (`syn/README.rst`) |
 | `make coverage` | Line, branch, port toggle and functional coverage of the top-level tests on the 32-port, 8-port and lean builds and of the unit testbenches, outside CI; `COVERAGE_32=0` leaves out the 32-port build (`doc/test_plan.rst`, Coverage) |
-| `make pnr` | Layout of the units with the OpenROAD flow for ASAP7, each at 8 ports but `emb_stats` at 4, outside CI. `build/pnr/results.txt` gives each unit's port count and RTL commit and keeps the rows of earlier runs (`syn/README.rst`) |
+| `make pnr` | Layout of the units with the OpenROAD flow for ASAP7, each at 8 ports but `emb_stats` and `emb_crossbar` at 4, outside CI. `build/pnr/results.txt` gives each unit's port count and RTL commit and keeps the rows of earlier runs (`syn/README.rst`) |
 | `make gls` | Gate-level checks of the core synthesized in the lean build at 4 ports, outside CI: reset from X in Icarus, and `random_uniform_moderate` and `random_uniform_full` on three seeds each in Verilator against the reference model (`syn/README.rst`) |
 | `.ci/run` | Runs `make lint elab test`, the fast proofs and `make mutants`; this is the command CI runs |
 
