@@ -34,15 +34,15 @@ changes the port budgets of a unit laid out alone. The ``ID`` register reads
   planted faults (81 of 85 in play killed, the rest equivalent or waived as
   before). ``make formal`` passed as a whole in 660 s with two jobs (commit
   72d0838, whose RTL is this version's). ``make synth`` and ``make pnr``
-  figures are in the README. Seven units were laid out again with the new
+  figures are in the README. Eight units were laid out again with the new
   budgets and meet setup and hold at both corners. The crossbar does not
   fit in memory at 8 ports and did not finish at 4.
 
 Known issues added or changed by this version:
 
 * The slice misses by 104 ps in its own ``make synth`` row under the new
-  budgets. The egress scheduler, the statistics unit, the input buffer and
-  the egress buffer were not laid out again. See the known issues table.
+  budgets. The statistics unit, the input buffer and the egress buffer were
+  not laid out again. See the known issues table.
 * ``make coverage`` and ``make gls`` were not run on this version.
 
 Version 1.1
@@ -307,8 +307,8 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - At 8 ports the core is about 1.15 million cells with 336 RAM macros, beyond what the machine used can route, so ``make pnr`` lays out units. The crossbar's detailed routing does not fit in memory at 8 ports with one or two threads (13.0 and 15.6 GB at a tenth of its first iteration, still rising), and at 4 ports it was stopped in its third iteration with 4,538 violations left, when the machine ran short of memory beside other jobs. The input buffer missed after three runs and the egress buffer's detailed routing needs over 21 GB, both with the 1.1 budgets, and neither was laid out again for version 1.2. The statistics unit is laid out at 4 ports, the largest supported size under ``PNR_CELL_LIMIT``, not at 8.
      - ``make pnr``; the README's Layout section gives each unit's best figures
 
-   * - Two units keep layouts made with the 1.1 budgets
-     - The egress scheduler and the statistics unit were not laid out again with the reference pin, the shared minimum delay and the budgets of paths that cross two unit boundaries, which cost the seven units laid out again between 90 and 1,100 ps of setup slack.
+   * - The statistics unit keeps a layout made with the 1.1 budgets
+     - The statistics unit was not laid out again with the reference pin, the shared minimum delay and the budgets of paths that cross two unit boundaries, which cost the eight units laid out again between 90 and 1,100 ps of setup slack.
      - ``make pnr``; the README's Layout table, column Port budgets
 
    * - The netlist test covers the lean build only

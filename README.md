@@ -315,14 +315,14 @@ written in `syn/constraints.sdc`:
 | `emb_ingress_port` (one port) | 07b7d34 | 1.2 | 322.3 | 0 | 8.2 | 509.3 | 9.7 | 52% | 6,526 | 0 | 0 | 62.1 |
 | `emb_ctrl` (with `emb_err_log`) | 4a4d40d | 1.2 | 526.3 | 0 | 6.1 | 580.7 | 44.1 | 13% | 12,679 | 0 | 0 | 1.00 |
 | `emb_dequeue_seq` | 4a4d40d | 1.2 | 220.9 | 0 | 7.8 | 471.0 | 28.7 | 50% | 19,043 | 0 | 0 | 38.0 |
-| `emb_egress_sched` (one port) | 0634647 | 1.1 | 821.6 | 0 | 40.5 | 1,329.8 | 37.7 | 48% | 23,601 | 0 | 0 | 9.33 |
+| `emb_egress_sched` (one port) | 4a4d40d | 1.2 | 192.9 | 0 | 14.0 | 445.7 | 25.8 | 47% | 22,826 | 0 | 0 | 9.31 |
 | `emb_stats` at 4 ports (reduced size) | 52eeab8 | 1.1 | 813.2 | 0 | 35.4 | 1,548.4 | 70.3 | 47% | 46,418 | 0 | 0 | 12.0 |
 
 Every unit in the table meets setup and hold at both corners with no DRC
 error. The column Port budgets gives the constraints of the run: 1.2 for the
 rule above, and 1.1 for the earlier constraints, with a fifth of the cycle
 on every port, a minimum input delay of 130 ps from the ideal clock edge and
-no minimum output delay. The seven units with 1.2 budgets were laid out on
+no minimum output delay. The eight units with 1.2 budgets were laid out on
 2026-12-22 from commits 07b7d34 and 4a4d40d, which have this version's RTL
 (4a4d40d adds the hold repair margin of 15 ps, which the slice and the
 ingress port did not have). Each took 20 to 45 minutes with two router
@@ -331,11 +331,12 @@ than with the earlier budgets, because the ports of paths that cross two
 unit boundaries now leave each unit only its share of the cycle: the slice
 by 89.8 ps, the engine by 655.1 ps, the credit unit by 1,099.6 ps, the
 multicast scheduler by 476.1 ps, the ingress port by 187.7 ps, the
-dequeue sequencer by 232.8 ps and the control block by 384.8 ps. The first run of the control block, without the
+dequeue sequencer by 232.8 ps, the egress scheduler by 628.7 ps and the
+control block by 384.8 ps. The first run of the control block, without the
 hold margin, missed hold at the fast corner by 3.2 ps on an output
 (`cfg_o[2]`, launched 16 ps earlier in the tree than the reference
-flip-flop), and the second, with it, met. The egress scheduler and the
-statistics unit were not laid out again with the 1.2 budgets, so their rows are from version 1.1 (see Known issues). The dies of
+flip-flop), and the second, with it, met. The statistics unit was not laid
+out again with the 1.2 budgets, so its row is from version 1.1 (see Known issues). The dies of
 the multicast scheduler and the control block are sized for their pins
 (4,494 and 3,588 pins, `CORE_UTILIZATION` 11 and 10).
 
