@@ -197,7 +197,7 @@ foreach model $models {
   set port_pins {}
   foreach cell [get_cells -quiet -filter "ref_name == $cell_name" *] {
     foreach pin [get_pins -of_objects $cell] {
-      dict lappend port_pins [regsub {\[\d+\]$} [get_property $pin lib_pin_name] {}] $pin
+      dict lappend port_pins [port_of $pin] $pin
     }
   }
   foreach arc $arcs {
