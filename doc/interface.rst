@@ -52,6 +52,7 @@ Signal                    Dir   Width                 Description
 ``m_axis_tlast_o``        out   N                     Egress last beat of a cell
 ``m_axis_tuser_o``        out   N                     Egress cell error flag, on the last beat
 ``egress_xoff_i``         in    N x 4                 Pause from the downstream device, per class, level
+``plane_fence_i``         in    2                     Plane fenced after reset, quasi-static (see Single-plane operation)
 ``psel_i``                in    1                     APB select
 ``penable_i``             in    1                     APB enable
 ``pwrite_i``              in    1                     APB write
@@ -268,8 +269,10 @@ each at least 1, normally increasing). For an occupancy ``x``:
   ``x >= T[k]``.
 
 ``band`` is 5, the promoted band, when ``promoted`` is set and ``cocc >= 1``,
-and ``bandof(cocc)`` otherwise. ``band2 = bandof(cocc - min(2, cocc))`` in
-both cases, because a queue that loses its head is no longer promoted.
+and ``bandof(cocc)`` otherwise. ``band2 = bandof(cocc - min(K, cocc))`` in
+both cases, because a queue that loses its head is no longer promoted. ``K``
+is the most cells a pair can move: 2 in two-plane operation and 1 while a
+plane is fenced (see Single-plane operation).
 
 Age promotion
 ^^^^^^^^^^^^^
@@ -478,8 +481,10 @@ the committed state, ``CT`` and ``PM`` of that cycle:
   broken as for requests using ``rr[i][j]`` of that cycle. With no eligible
   class the count ``g`` is 0. When the class is in band 5, ``rr[i][j]``
   becomes the chosen class plus one, modulo 4, at the end of the cycle.
-* Otherwise ``g = min(2, cocc)``. When ``g = 2`` and the class cannot take a
-  credit in bank ``1-h`` of output ``j``, ``g = 1``.
+* Otherwise ``g = min(2, cocc)`` in two-plane operation and
+  ``g = min(1, cocc)`` while a plane is fenced, as the active fence of that
+  cycle says. When ``g = 2`` and the class cannot take a credit in bank
+  ``1-h`` of output ``j``, ``g = 1``.
 * At the end of the cycle, ``cocc`` falls by ``g``, ``used`` of
   ``(j, h, c)`` rises by one when ``g >= 1``, ``used`` of ``(j, 1-h, c)``
   rises by one when ``g = 2``, and ``h`` toggles when ``g`` is odd.
@@ -556,15 +561,17 @@ Transfer
 ^^^^^^^^
 
 A transfer issued in cycle ``y = 8X`` with count ``g >= 1`` moves the head
-cell from input bank ``h`` over crossbar plane ``h`` to egress bank ``h``, and
-for ``g = 2`` the next cell of the queue from bank ``1-h`` over plane ``1-h``
-to egress bank ``1-h``. The two cells of a pair are the oldest two issued
+cell from input bank ``h`` to egress bank ``h``, and for ``g = 2`` the next
+cell of the queue from bank ``1-h`` to egress bank ``1-h``. In two-plane
+operation a cell read from bank ``b`` crosses plane ``b``. While a plane is
+fenced every cell crosses the other plane. The two cells of a pair are the oldest two issued
 cells of the queue, in order, and the first is called first-of-pair.
 
 A multicast transfer issued in cycle ``y`` with at least one copy reads the
 committed head cell once from bank ``h`` in the same cycles as the first cell
-of a pair, carries it on plane ``h`` and writes it into egress bank ``h`` of
-every output that gets a copy. Each copy is a single cell at its output. The
+of a pair, carries it on one plane (``h``, or the plane in use while a plane
+is fenced) and writes it into egress bank ``h`` of every output that gets a
+copy. Each copy is a single cell at its output. The
 cell is read once in every slot in which copies of it are issued. Only the
 transfer that carries the cell's last copy removes it from its queue (end of
 ``y+1``) and frees it (end of ``y+9``), so a cell with copies still to send
@@ -579,6 +586,74 @@ beats on its plane in cycles ``y+9`` to ``y+16`` and writes its last row in
 cycle ``y+18``. The cell is queued for transmission at the end of cycle
 ``y+19``. When both cells of a pair are queued in one cycle, the first-of-pair
 cell is queued ahead of the other.
+
+Single-plane operation
+^^^^^^^^^^^^^^^^^^^^^^
+
+You can fence off one crossbar plane, for example to take a faulty plane out
+of service. The core then runs on the other plane alone, at a data speedup of
+one. Nothing that a fenced plane carries is written anywhere.
+
+The fence is the ``PLANE_FENCE`` field of the shadow set: 0 for none, 1 for
+plane 0 and 2 for plane 1. It is copied to the active set at a commit like
+every other setting (see Configuration timing). A write that would make the
+field 3 (both planes) completes with ``pslverr_o`` high and leaves the shadow
+value as it was. You can move the fence from one plane to the other in one
+commit.
+
+``plane_fence_i`` gives the fence that holds after reset. The shadow and
+active ``PLANE_FENCE`` take its value at the end of cycle 0, so the issue
+steps, which start in cycle 16, never use a plane it names. The input must
+hold its value from the assertion of ``rst_ni`` to the end of cycle 0, and
+the value 3 loads as 0. After cycle 0 it is ignored.
+
+While the active fence names a plane:
+
+* the issue step moves ``g = min(1, cocc)`` cells per matched pair, the one
+  cell needing a class credit in bank ``h`` as before, and ``band2`` uses
+  ``K = 1`` (see Bands and Issue step);
+* a multicast issue moves one cell as before;
+* every cell crosses the plane in use and is still written into egress bank
+  ``h``, the bank it was read from, so both egress banks keep filling and the
+  credits keep their meaning per bank. At most one cell per slot is written
+  into one egress bank of an output, in either operation.
+
+The issue step reads the active fence of its own cycle. A fence copied at the
+end of cycle ``8S-1`` is used by the issue of cycle ``8S``, while the bands
+in the snapshot of slot ``S`` still use the old ``K``. The sweep of slot
+``S`` applies the new ``K`` to every queue, so the engine of slot ``S+1`` is
+the first whose requests use it. No snapshot mixes the two. Transfers issued
+before the change finish on the planes they were issued on. The beats of one
+issue arrive at the egress in cycles ``y+9`` to ``y+16`` only, so beats of
+transfers issued before and after a change never meet on a plane or in an
+egress bank. The zero-load latency does not change.
+
+Egress isolation. Cycles ``y+9`` to ``y+16`` are the arrival window of the
+issue step of cycle ``y``, and a plane is in use in that window when the
+active fence of cycle ``y`` did not name it. The arrival windows before the
+first issue (cycles 0 to 24) belong to no issue step, and no plane is in use
+in them. Each egress port discards every valid beat that arrives on a plane
+that is not in use in its window, whatever its sideband says. A discarded
+beat is written into no bank, takes no bank cycle, queues no cell and returns
+no credit. Each one is counted in ``FENCED_BEATS`` of its output and plane
+(by the end of the cycle 4 cycles after its arrival), sets
+``IRQ_STATUS.FENCED_BEAT`` and is logged as an error of memory 7 (see Error
+log).
+
+Drain. ``PLANE_STATUS.DRAINED`` says whether the plane fenced after the last
+change of the active fence has been left by every beat of the issues made
+before that change. A change copied at the end of cycle ``8S-1`` that fences
+a plane clears the bit at that edge, and the bit is set at the end of cycle
+``8S+10``, after the last row of the issue of cycle ``8S-8`` has been written
+at the egress (cycle ``8S+10``). A change that removes the fence sets the bit
+at the end of cycle ``8S-1``. Each setting also sets
+``IRQ_STATUS.PLANE_DRAINED``. A commit that leaves the fence as it was changes
+neither. A change during a pending drain starts a new one. The bit is 1 after
+reset, because no issue precedes the fence loaded from ``plane_fence_i``, and
+that load sets no status bit.
+
+Flushes, poisoned cells, credits, the multicast residue and the error log
+work as in two-plane operation.
 
 Egress
 ------
@@ -692,6 +767,14 @@ Credit reset of a flushed output                    No issue, transmit return or
                                                     Output flush.
 Flushes of two outputs, or of an output and an      Each runs its own sequence. See Flushes that meet.
 input sending to it
+Fence change and issue at the commit boundary       The issue of cycle ``8S`` uses the new fence. The
+                                                    snapshot of slot ``S`` holds bands of the old
+                                                    fence, so a pair requested with ``band2`` of two
+                                                    cells may move one.
+Fence change with beats of earlier issues on the    The beats arrive in their own window and are kept
+newly fenced plane                                  when their issue used the plane.
+Fenced-plane beat in the cycle of a bank write      The beat is discarded and the bank write of the
+                                                    plane in use goes ahead.
 =================================================== ===================================================
 
 Configuration timing
@@ -711,8 +794,8 @@ If the copy happens at the end of cycle ``8S-1``:
 * the engine of slot ``S`` still uses the old caps and threshold count, and its
   snapshot uses the old thresholds;
 * from cycle ``8S`` on, bands, eligibility, the issue step, admission, pause
-  levels, the age limit of the sweep and the egress modes and quanta use the
-  new values, so the engine of slot ``S+1`` is the first to use the new set.
+  levels, the age limit of the sweep, the plane fence and the egress modes
+  and quanta use the new values, so the engine of slot ``S+1`` is the first to use the new set.
   A promoted bit already set stays set when the age limit rises;
 * the credit reserves are active from cycle ``8S`` on too, but ``CT`` reads
   them one cycle late (see Eligibility). The issue step of cycle ``8S`` still
@@ -742,9 +825,9 @@ the shadow value. ``pprot_i`` is ignored.
 =========== =================== ====== ============ ==========================================
 Address     Name                Access Reset        Fields
 =========== =================== ====== ============ ==========================================
-0x000       ``ID``              RO     0x454D0102   [31:16] identifier 0x454D, [15:8] major
+0x000       ``ID``              RO     0x454D0103   [31:16] identifier 0x454D, [15:8] major
                                                     version, [7:0] minor version. This core
-                                                    is version 1.2.
+                                                    is version 1.3.
 0x004       ``BUILD``           RO     see fields   [7:0] NUM_PORTS, [8] MCAST_EN, [9] STATS_EN,
                                                     [10] ECC_EN, [27:16] VOQ_CELLS/4,
                                                     [31:28] 0
@@ -752,8 +835,8 @@ Address     Name                Access Reset        Fields
                                                     pending. Other bits read 0.
 0x00C       ``SLOT``            RO     0            [15:0] current slot number, wrapping
 0x010       ``STATS_PORT``      RW     0            [4:0] port shown in the statistics window
-0x014       ``IRQ_STATUS``      W1C    0            [5:0] interrupt status (see Interrupts)
-0x018       ``IRQ_ENABLE``      RW     0x30         [5:0] interrupt enables
+0x014       ``IRQ_STATUS``      W1C    0            [7:0] interrupt status (see Interrupts)
+0x018       ``IRQ_ENABLE``      RW     0x30         [7:0] interrupt enables
 0x01C       ``FLUSH_PORTS``     W1C    0            [p] input ``p`` has been flushed
 0x020       ``ERR_LOG``         RW     0            [0] VALID, write 1 to clear the log,
                                                     [1] OVERFLOW, [2] UNCORRECTABLE,
@@ -762,6 +845,8 @@ Address     Name                Access Reset        Fields
 0x024       ``ERR_ADDR``        RO     0            [11:0] address of the logged error
 0x028       ``ERR_SYNDROME``    RO     0            [10:0] syndrome of the logged error
 0x02C       ``FLUSH_OUTPUTS``   W1C    0            [p] output ``p`` has been flushed
+0x030       ``PLANE_STATUS``    RO     0x100        [1:0] active ``PLANE_FENCE``, [8] DRAINED
+                                                    (see Single-plane operation)
 0x100       ``THRESH_COUNT``    RW     2            [2:0] number of active thresholds
 0x104       ``THRESH0``         RW     1            [10:0] threshold 0
 0x108       ``THRESH1``         RW     2            [10:0] threshold 1
@@ -778,7 +863,10 @@ Address     Name                Access Reset        Fields
                                                     the deficit round robin group (0)
 0x130       ``QUANTUM``         RW     0x01010101   [8c+7:8c] deficit round robin quantum of
                                                     class c in cells, 0 acts as 1
-0x200-0x230 active copies       RO     as above     Active set, same layout as 0x100-0x130
+0x134       ``PLANE_FENCE``     RW     see fields   [1:0] fenced plane: 0 none, 1 plane 0,
+                                                    2 plane 1. A write of 3 is refused. Loaded
+                                                    from ``plane_fence_i`` at the end of cycle 0
+0x200-0x234 active copies       RO     as above     Active set, same layout as 0x100-0x134
 0x400       ``DROP[p]``         RO     0            Per port ``p`` at ``0x400 + 0x20*p``:
                                                     +0x00 CRC, +0x04 destination, +0x08 framing,
                                                     +0x0C..+0x18 admission of classes 0 to 3,
@@ -788,18 +876,23 @@ Address     Name                Access Reset        Fields
                                                     +0x0 bits 31:0, clear on read,
                                                     +0x4 [15:0] bits 47:32 held by the
                                                     last low-word read
+0x900       ``FENCED_BEATS[p]`` RO     0            Per output ``p`` at ``0x900 + 8*p``: +0x0
+                                                    beats discarded from plane 0, +0x4 from
+                                                    plane 1
 =========== =================== ====== ============ ==========================================
 
 Fields beyond the listed bits read 0 and ignore writes. A W1C register clears
 the bits written with 1. Drop counters are 32 bits and wrap, and the ``DROP``
-blocks of ports ``p >= NUM_PORTS`` are unmapped. A register read in the access
+and ``FENCED_BEATS`` blocks of ports ``p >= NUM_PORTS`` are unmapped.
+``FENCED_BEATS`` counters are 32 bits, wrap and are not cleared by a read. A register read in the access
 phase returns the value the register held in the setup phase, except in the
 statistics window. Where ``AGE_LIMIT`` or a ``QUANTUM`` field is 0 in the
 shadow set, the active copy holds 1.
 
 In a build without ``ECC_EN``, ``ERR_LOG``, ``ERR_ADDR``, ``ERR_SYNDROME``,
 ``FLUSH_PORTS`` and ``FLUSH_OUTPUTS`` read 0 and ``ERR_LOG`` ignores writes.
-``IRQ_STATUS`` then sets only ``INGRESS_DROP``. In a build without
+``IRQ_STATUS`` then sets only ``INGRESS_DROP``, ``PLANE_DRAINED`` and
+``FENCED_BEAT``, and a discarded beat is counted but not logged. In a build without
 ``STATS_EN``, ``STATS_PORT`` and the window are unmapped.
 
 A C header, ``sw/emb_cioq_regs.h``, gives the same map.
@@ -943,22 +1036,26 @@ For verification the top level keeps these signals readable by the simulator
   is phase 1 of every slot from slot 2 on.
 * ``emb_cioq.issue_xfer``: ``NUM_PORTS`` entries of ``emb_pkg::xfer_t``,
   entry ``i`` for input ``i``, holding the result of that issue step while
-  ``issue_valid`` is high. Entry ``i`` occupies bits ``11*i+10 : 11*i`` of
-  the packed array. Within an entry, ``matched`` is bit 10, ``output_port``
-  bits 9:5, ``cls`` bits 4:3, ``count`` bits 2:1 and ``head_bank`` bit 0. ``matched`` is set
-  for every matched input, including those with ``count`` 0. ``output_port``
-  is the matched output. ``cls``, ``count`` and ``head_bank`` are the issue
-  step's class, ``g`` and ``h`` when ``count >= 1``, and 0 when ``count`` is
-  0. All fields are 0 for an unmatched input.
+  ``issue_valid`` is high. Entry ``i`` occupies bits ``13*i+12 : 13*i`` of
+  the packed array. Within an entry, ``matched`` is bit 12, ``output_port``
+  bits 11:7, ``cls`` bits 6:5, ``count`` bits 4:3, ``head_bank`` bit 2 and
+  ``plane`` bits 1:0. ``matched`` is set for every matched input, including
+  those with ``count`` 0. ``output_port`` is the matched output. ``cls``,
+  ``count`` and ``head_bank`` are the issue step's class, ``g`` and ``h``
+  when ``count >= 1``, and 0 when ``count`` is 0. ``plane`` bit 0 is the
+  plane of the first cell when ``count >= 1``, and bit 1 the plane of the
+  second when ``count`` is 2. Each is 0 otherwise. All fields are 0 for an
+  unmatched input.
 * ``emb_cioq.issue_mcast``: ``NUM_PORTS`` entries of ``emb_pkg::mcast_xfer_t``,
   entry ``i`` for input ``i``, valid with ``issue_valid``. Entry ``i``
-  occupies bits ``69*i+68 : 69*i``. Within an entry, ``valid`` is bit 68,
-  ``cls`` bits 67:66, ``head_bank`` bit 65, ``last`` bit 64, ``grant`` bits
-  63:32 and ``dest`` bits 31:0. ``valid``, ``cls`` and ``grant`` give the
-  multicast step's grant to input ``i`` for the issued slot. ``dest`` holds the
-  outputs that got a copy, ``head_bank`` the bank read and ``last`` whether the
-  copy was the cell's last. ``dest``, ``head_bank`` and ``last`` are 0 when no
-  copy was sent. All fields are 0 for an input without a multicast grant, and
+  occupies bits ``70*i+69 : 70*i``. Within an entry, ``valid`` is bit 69,
+  ``cls`` bits 68:67, ``head_bank`` bit 66, ``plane`` bit 65, ``last`` bit
+  64, ``grant`` bits 63:32 and ``dest`` bits 31:0. ``valid``, ``cls`` and
+  ``grant`` give the multicast step's grant to input ``i`` for the issued
+  slot. ``dest`` holds the outputs that got a copy, ``head_bank`` the bank
+  read, ``plane`` the plane that carries the cell and ``last`` whether the
+  copy was the cell's last. ``dest``, ``head_bank``, ``plane`` and ``last``
+  are 0 when no copy was sent. All fields are 0 for an input without a multicast grant, and
   in a build without multicast.
 * ``emb_cioq.flush_start``: ``NUM_PORTS`` bits, bit ``i`` high in the first
   cycle ``D`` of a flush of input ``i`` (see Input flush). Because where a
@@ -967,6 +1064,19 @@ For verification the top level keeps these signals readable by the simulator
 * ``emb_cioq.output_flush_start``: ``NUM_PORTS`` bits, bit ``j`` high in the
   first cycle ``E`` of a flush of output ``j`` (see Output flush), for the same
   reason.
+* ``emb_cioq.plane_valid``: ``NUM_PORTS`` by 2 bits, bit ``2*i+p`` high in a
+  cycle in which input ``i`` drives a valid beat into plane ``p`` of the
+  crossbar.
+
+A testbench may also force ``emb_cioq.egress_beat``, the crossbar's output:
+``NUM_PORTS`` by 2 entries of ``emb_pkg::egress_beat_t``, entry ``2*j+p``
+for plane ``p`` at output ``j``, each of 263 bits with ``valid`` in bit 262,
+``sop`` 261, ``first`` 260, ``poison`` 259, ``bank`` 258, ``cls`` 257:256
+and the data in 255:0 (Verilator ``forceable``, set in the testbench's own
+configuration file). ``sop`` marks beat 0 of a cell, ``first`` a first-of-pair
+cell, ``poison`` a poisoned cell, ``bank`` the egress bank the cell is written
+into and ``cls`` the class chosen at issue. Forcing a valid beat onto a plane not in use is how the
+egress isolation is tested.
 
 Memory protection and errors
 ----------------------------
@@ -1223,13 +1333,17 @@ Bit   Name                       Fatal  Set by
 3     ``INGRESS_DROP``           no     a CRC, destination, framing or admission drop
 4     ``FLUSH``                  yes    an input flush
 5     ``OUTPUT_FLUSH``           yes    an output flush
+6     ``PLANE_DRAINED``          no     ``PLANE_STATUS.DRAINED`` set by a fence change
+                                        or the end of a drain
+7     ``FENCED_BEAT``            no     a valid beat discarded on a plane not in use
 ===== ========================== ====== ==========================================
 
 ``irq_o`` is high in cycle ``n+1`` when a non-fatal bit is set in both
 ``IRQ_STATUS`` and ``IRQ_ENABLE`` in cycle ``n``, and ``irq_fatal_o`` likewise
 for the fatal bits. A status bit is set within 4 cycles of its event: the
 detection cycle of a memory error, ``D`` for an input flush, ``E`` for an
-output flush, and the counting cycle of a drop. The fatal bits are enabled at
+output flush, the counting cycle of a drop and the arrival of a discarded
+beat. ``PLANE_DRAINED`` is set at the same edge as ``DRAINED``. The fatal bits are enabled at
 reset and the others are not.
 
 Error log
@@ -1253,7 +1367,12 @@ Fanout RAM          the cell number whose bitmap was read
 Free lists          the position of the word in the list's storage
 =================== ==================================================================
 
-The port is the input for memories 0 to 3 and the output for memories 4 to 6.
+A beat discarded on a plane not in use (see Single-plane operation) is logged
+as memory 7, with its output as the port, its plane as the bank,
+``UNCORRECTABLE`` clear and address and syndrome 0. It counts as found in
+its arrival cycle, as a memory error counts as found in its detection cycle.
+
+The port is the input for memories 0 to 3 and the output for memories 4 to 7.
 The egress link memory is one memory for both banks. Its bank field and cell
 number are those of the cell whose entry was read. The syndrome is
 ``{e, s}``, right-aligned.

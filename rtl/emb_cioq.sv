@@ -33,6 +33,9 @@ module emb_cioq
     output logic [NUM_PORTS-1:0]                  m_axis_tuser_o,
     input  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] egress_xoff_i,
 
+    // Crossbar plane fenced from reset on, quasi-static
+    input logic [1:0] plane_fence_i,
+
     // APB4
     input  logic        psel_i,
     input  logic        penable_i,
@@ -117,7 +120,7 @@ module emb_cioq
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] rd_last;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][CLASS_W-1:0] rd_cls;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][ROW_CODE_W-1:0] rd_data;
-  plane_beat_t [NUM_PORTS-1:0][NUM_BANKS-1:0] plane;
+  plane_beat_t [NUM_PORTS-1:0][NUM_PLANES-1:0] plane;
 
   // Input error path
   ecc_report_t [NUM_PORTS-1:0] in_data_report;
@@ -145,7 +148,8 @@ module emb_cioq
   mcast_xfer_t [NUM_PORTS-1:0] mcast_xfer;
 
   // Output side
-  egress_beat_t [NUM_PORTS-1:0][NUM_BANKS-1:0] egress_beat;
+  egress_beat_t [NUM_PORTS-1:0][NUM_PLANES-1:0] egress_beat;
+  logic [NUM_PORTS-1:0][NUM_PLANES-1:0] fenced_beat;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] egress_queue_valid;
   logic [NUM_PORTS-1:0] egress_start;
   logic [NUM_PORTS-1:0][CLASS_W-1:0] egress_start_cls;
@@ -182,6 +186,7 @@ module emb_cioq
   mcast_xfer_t [NUM_PORTS-1:0] issue_mcast  /* verilator public_flat_rd */;
   logic [NUM_PORTS-1:0] flush_start  /* verilator public_flat_rd */;
   logic [NUM_PORTS-1:0] output_flush_start  /* verilator public_flat_rd */;
+  logic [NUM_PORTS-1:0][NUM_PLANES-1:0] plane_valid  /* verilator public_flat_rd */;
 
   // One ready copy per ingress port and one for the APB
   emb_reset_sync #(
@@ -329,6 +334,8 @@ module emb_cioq
       .flush_start_i     (flush_begin),
       .out_flush_start_i (output_flush_begin),
       .drop_event_i      (drop_event),
+      .plane_fence_i     (plane_fence_i),
+      .fenced_beat_i     (fenced_beat),
       .stats_req_o       (stats_req),
       .stats_port_o      (stats_port),
       .stats_index_o     (stats_index),
@@ -566,7 +573,10 @@ module emb_cioq
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
         .phase_i       (egress_buffer_time[port].phase),
+        .issue_i       (egress_buffer_time[port].issue),
+        .plane_fence_i (cfg.plane_fence),
         .beat_i        (egress_beat[port]),
+        .fenced_beat_o (fenced_beat[port]),
         .queue_valid_o (egress_queue_valid[port]),
         .start_i       (egress_start[port]),
         .start_cls_i   (egress_start_cls[port]),
@@ -653,6 +663,13 @@ module emb_cioq
   assign issue_mcast = mcast_xfer;
   assign flush_start = flush_begin;
   assign output_flush_start = output_flush_begin;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_plane_valid
+    for (genvar p = 0; p < NUM_PLANES; p++) begin : g_plane
+      assign plane_valid[port][p] = plane[port][p].valid;
+    end
+  end
+
 
   // The diagonal counter follows the slot number
   `EMB_ASSERT(a_slot_diag, int'(slot_diag_q) == int'(slot_q) % int'(NUM_PORTS), clk_i, rst_n)

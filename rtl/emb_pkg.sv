@@ -17,6 +17,7 @@ package emb_pkg;
   localparam int unsigned BEAT_IDX_W = 3;
   localparam int unsigned ROW_IDX_W = 2;
   localparam int unsigned NUM_BANKS = 2;
+  localparam int unsigned NUM_PLANES = 2;
 
   // Slot timing
   localparam int unsigned SLOT_CYCLES = 8;
@@ -60,14 +61,16 @@ package emb_pkg;
   localparam int unsigned ECC_COUNT_W = 3;
 
   // Interrupt status bits
-  localparam int unsigned IRQ_W = 6;
+  localparam int unsigned IRQ_W = 8;
   localparam int unsigned IRQ_CORRECTED = 0;
   localparam int unsigned IRQ_POISONED = 1;
   localparam int unsigned IRQ_EGRESS_UNCORRECTABLE = 2;
   localparam int unsigned IRQ_INGRESS_DROP = 3;
   localparam int unsigned IRQ_FLUSH = 4;
   localparam int unsigned IRQ_OUTPUT_FLUSH = 5;
-  localparam logic [IRQ_W-1:0] IRQ_FATAL_MASK = 6'b110000;
+  localparam int unsigned IRQ_PLANE_DRAINED = 6;
+  localparam int unsigned IRQ_FENCED_BEAT = 7;
+  localparam logic [IRQ_W-1:0] IRQ_FATAL_MASK = 8'b0011_0000;
   localparam logic [IRQ_W-1:0] IRQ_ENABLE_RESET = IRQ_FATAL_MASK;
 
   // Cycles from the first flush cycle to the reset of the input's queues
@@ -76,6 +79,26 @@ package emb_pkg;
   // Cycles from the first output flush cycle to the reset of the output's
   // queues, long enough for every cell issued before the flush to arrive
   localparam int unsigned OUTPUT_FLUSH_CYCLES = 20;
+
+  // Cycles from the copy cycle of a fence change to the last row written at
+  // the egress by the last issue made before the change
+  localparam int unsigned PLANE_DRAIN_CYCLES = 11;
+
+  // Crossbar plane fence
+  typedef enum logic [1:0] {
+    FENCE_NONE   = 2'd0,
+    FENCE_PLANE0 = 2'd1,
+    FENCE_PLANE1 = 2'd2
+  } plane_fence_e;
+
+  // Planes that a fence leaves in use
+  function automatic logic [NUM_PLANES-1:0] planes_in_use(input plane_fence_e fence);
+    unique case (fence)
+      FENCE_PLANE0: return 2'b10;
+      FENCE_PLANE1: return 2'b01;
+      default:      return 2'b11;
+    endcase
+  endfunction
 
   // Cell header, bits of beat 0
   typedef enum logic {
@@ -101,6 +124,7 @@ package emb_pkg;
     logic [CLASS_W-1:0] cls;
     logic [1:0]         count;
     logic               head_bank;
+    logic [1:0]         plane;      // plane of the first cell in bit 0, of the second in bit 1
   } xfer_t;
 
   // Slot timer as one unit sees it
@@ -111,12 +135,13 @@ package emb_pkg;
     logic [PHASE_W-1:0] phase;
   } slot_time_t;
 
-  // Crossbar plane beat with its sideband
+  // Crossbar plane beat with its sideband, including the egress bank of its cell
   typedef struct packed {
     logic                 valid;
     logic                 sop;
     logic                 first;
     logic                 poison;
+    logic                 bank;
     logic [CLASS_W-1:0]   cls;
     logic [MAX_PORTS-1:0] dest;
     logic [BEAT_W-1:0]    data;
@@ -128,6 +153,7 @@ package emb_pkg;
     logic               sop;
     logic               first;
     logic               poison;
+    logic               bank;
     logic [CLASS_W-1:0] cls;
     logic [BEAT_W-1:0]  data;
   } egress_beat_t;
@@ -161,6 +187,7 @@ package emb_pkg;
     logic                 valid;
     logic [CLASS_W-1:0]   cls;
     logic                 head_bank;
+    logic                 plane;
     logic                 last;
     logic [MAX_PORTS-1:0] grant;
     logic [MAX_PORTS-1:0] dest;
@@ -209,7 +236,8 @@ package emb_pkg;
     MEM_FANOUT      = 3'd3,
     MEM_EGRESS_CELL = 3'd4,
     MEM_EGRESS_LINK = 3'd5,
-    MEM_EGRESS_FREE = 3'd6
+    MEM_EGRESS_FREE = 3'd6,
+    MEM_FENCED_PLANE = 3'd7
   } ecc_mem_e;
 
   // Errors found by one unit in one cycle: counts for the statistics and
@@ -239,6 +267,7 @@ package emb_pkg;
     logic [AGE_W-1:0]                          age_limit;
     logic [NUM_CLASSES-1:0]                    strict;
     logic [NUM_CLASSES-1:0][QUANTUM_W-1:0]     quantum;
+    plane_fence_e                              plane_fence;
   } cfg_t;
 
   // Per-port ingress drop counters
@@ -272,7 +301,8 @@ package emb_pkg;
     xon_level:      11'd384,
     age_limit:      10'd64,
     strict:         4'b1111,
-    quantum:        {8'd1, 8'd1, 8'd1, 8'd1}
+    quantum:        {8'd1, 8'd1, 8'd1, 8'd1},
+    plane_fence:    FENCE_NONE
   };
 
   // SECDED check bits for a data width: Hamming bits plus overall parity
