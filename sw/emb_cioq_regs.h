@@ -18,6 +18,7 @@
 #define EMB_CIOQ_ERR_ADDR_OFFSET       0x024u
 #define EMB_CIOQ_ERR_SYNDROME_OFFSET   0x028u
 #define EMB_CIOQ_FLUSH_OUTPUTS_OFFSET  0x02Cu
+#define EMB_CIOQ_PLANE_STATUS_OFFSET   0x030u
 
 #define EMB_CIOQ_THRESH_COUNT_OFFSET   0x100u
 #define EMB_CIOQ_THRESH0_OFFSET        0x104u
@@ -32,6 +33,7 @@
 #define EMB_CIOQ_AGE_LIMIT_OFFSET      0x128u
 #define EMB_CIOQ_EGRESS_MODE_OFFSET    0x12Cu
 #define EMB_CIOQ_QUANTUM_OFFSET        0x130u
+#define EMB_CIOQ_PLANE_FENCE_OFFSET    0x134u
 
 /* Active copies keep the shadow layout at this distance */
 #define EMB_CIOQ_ACTIVE_DELTA          0x100u
@@ -96,10 +98,10 @@ static inline uint32_t emb_cioq_stats_offset(uint32_t index)
 #define EMB_CIOQ_ID_MAJOR_MASK         0x0000FF00u
 #define EMB_CIOQ_ID_IDENTIFIER_SHIFT   16u
 #define EMB_CIOQ_ID_IDENTIFIER_MASK    0xFFFF0000u
-#define EMB_CIOQ_ID_MINOR              0x02u
+#define EMB_CIOQ_ID_MINOR              0x03u
 #define EMB_CIOQ_ID_MAJOR              0x01u
 #define EMB_CIOQ_ID_IDENTIFIER         0x454Du
-#define EMB_CIOQ_ID_VALUE              0x454D0102u
+#define EMB_CIOQ_ID_VALUE              0x454D0103u
 
 /* BUILD */
 #define EMB_CIOQ_BUILD_NUM_PORTS_SHIFT 0u
@@ -136,7 +138,9 @@ static inline uint32_t emb_cioq_stats_offset(uint32_t index)
 #define EMB_CIOQ_IRQ_INGRESS_DROP          0x00000008u
 #define EMB_CIOQ_IRQ_FLUSH                 0x00000010u
 #define EMB_CIOQ_IRQ_OUTPUT_FLUSH          0x00000020u
-#define EMB_CIOQ_IRQ_MASK                  0x0000003Fu
+#define EMB_CIOQ_IRQ_PLANE_DRAINED         0x00000040u
+#define EMB_CIOQ_IRQ_FENCED_BEAT           0x00000080u
+#define EMB_CIOQ_IRQ_MASK                  0x000000FFu
 #define EMB_CIOQ_IRQ_FATAL_MASK            0x00000030u
 #define EMB_CIOQ_IRQ_STATUS_RESET          0x00000000u
 #define EMB_CIOQ_IRQ_ENABLE_RESET          0x00000030u
@@ -172,6 +176,7 @@ static inline uint32_t emb_cioq_stats_offset(uint32_t index)
 #define EMB_CIOQ_MEM_EGRESS_CELL       4u
 #define EMB_CIOQ_MEM_EGRESS_LINK       5u
 #define EMB_CIOQ_MEM_EGRESS_FREE       6u
+#define EMB_CIOQ_MEM_FENCED_PLANE      7u
 
 /* ERR_ADDR and ERR_SYNDROME */
 #define EMB_CIOQ_ERR_ADDR_SHIFT        0u
@@ -233,6 +238,30 @@ static inline uint32_t emb_cioq_stats_offset(uint32_t index)
 #define EMB_CIOQ_QUANTUM_SHIFT(cls)    (8u * (uint32_t)(cls))
 #define EMB_CIOQ_QUANTUM_MASK(cls)     (0xFFu << EMB_CIOQ_QUANTUM_SHIFT(cls))
 #define EMB_CIOQ_QUANTUM_RESET         0x01010101u
+
+/* PLANE_FENCE: the fenced crossbar plane; a write of 3 is refused */
+#define EMB_CIOQ_PLANE_FENCE_SHIFT     0u
+#define EMB_CIOQ_PLANE_FENCE_MASK      0x00000003u
+#define EMB_CIOQ_PLANE_FENCE_NONE      0u
+#define EMB_CIOQ_PLANE_FENCE_PLANE0    1u
+#define EMB_CIOQ_PLANE_FENCE_PLANE1    2u
+
+/* PLANE_STATUS: active fence and drained bit */
+#define EMB_CIOQ_PLANE_STATUS_FENCE_SHIFT   0u
+#define EMB_CIOQ_PLANE_STATUS_FENCE_MASK    0x00000003u
+#define EMB_CIOQ_PLANE_STATUS_DRAINED_SHIFT 8u
+#define EMB_CIOQ_PLANE_STATUS_DRAINED_MASK  0x00000100u
+#define EMB_CIOQ_PLANE_STATUS_RESET         0x00000100u
+
+/* Beats discarded on a plane not in use, per output and plane */
+#define EMB_CIOQ_FENCED_BEATS_BASE     0x900u
+#define EMB_CIOQ_FENCED_BEATS_STRIDE   0x8u
+
+/* Return the offset of the discarded-beat counter of an output and plane */
+static inline uint32_t emb_cioq_fenced_beats_offset(uint32_t port, uint32_t plane)
+{
+    return EMB_CIOQ_FENCED_BEATS_BASE + EMB_CIOQ_FENCED_BEATS_STRIDE * port + 4u * plane;
+}
 
 /* Drop counters */
 #define EMB_CIOQ_DROP_RESET            0x00000000u
