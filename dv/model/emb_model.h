@@ -26,7 +26,7 @@ struct ModelParams {
 };
 
 // Protected memories, numbered as the error log gives them
-enum class Memory { kCell, kLink, kFree, kFanout, kEgressCell, kEgressLink, kEgressFree };
+enum class Memory { kCell, kLink, kFree, kFanout, kEgressCell, kEgressLink, kEgressFree, kFencedPlane };
 
 // SECDED code of the interface specification, Code. A word of n data bits is stored as {P, C, D}.
 namespace secded {
@@ -103,6 +103,7 @@ struct CycleIn {
   uint16_t paddr = 0;
   uint32_t pwdata = 0;
   uint8_t pstrb = 0xF;
+  uint8_t plane_fence = 0;  // plane_fence_i, read at the end of cycle 0
   // Extra wait states a harness asks for beyond those the model gives itself. The model then
   // holds pready low with no side effect and completes the access in a later cycle.
   bool apb_hold = false;
@@ -115,6 +116,7 @@ struct Xfer {
   int cls = 0;
   int count = 0;
   int head_bank = 0;
+  int plane = 0;  // plane of the first cell in bit 0, of the second in bit 1
   bool operator==(const Xfer&) const = default;
 };
 
@@ -123,6 +125,7 @@ struct McastXfer {
   bool valid = false;
   int cls = 0;
   int head_bank = 0;
+  int plane = 0;
   bool last = false;
   uint32_t grant = 0;
   uint32_t dest = 0;
@@ -235,6 +238,11 @@ class Model {
   // start of a copy, calls for, -1 for none. The specification lets the word be read any time
   // before that start, so a core may flush sooner.
   int64_t output_flush_due(int output) const;
+
+  // A valid beat is forced onto plane p at output j's egress in the next cycle() call. Returns
+  // whether the plane is out of use in that cycle's arrival window, so that the beat is discarded
+  // and counted. The result for a plane in use is not predicted, and the test must not ask for it.
+  bool force_beat(int output, int plane);
 
   // Bank of an accepted cell in its input buffer, -1 when not stored
   int cell_bank(uint64_t id) const;
