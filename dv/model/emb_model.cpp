@@ -19,7 +19,7 @@ constexpr int kQueues = kMaxPorts * kClasses;
 constexpr int kAllQueues = kQueues + kClasses;  // unicast, then one multicast queue per class
 constexpr int kRing = 32;
 constexpr int kPending = 4;
-constexpr int kShadowRegs = 13;
+constexpr int kShadowRegs = 14;
 constexpr int kStampSlots = 1024;
 constexpr int kTopBand = 5;
 constexpr uint64_t kStatMask = (uint64_t{1} << 48) - 1;
@@ -36,11 +36,14 @@ constexpr uint16_t kRegErrLog = 0x020;
 constexpr uint16_t kRegErrAddr = 0x024;
 constexpr uint16_t kRegErrSyndrome = 0x028;
 constexpr uint16_t kRegFlushOutputs = 0x02C;
+constexpr uint16_t kRegPlaneStatus = 0x030;
 constexpr uint16_t kShadowBase = 0x100;
 constexpr uint16_t kActiveBase = 0x200;
 constexpr uint16_t kDropBase = 0x400;
 constexpr uint16_t kDropStride = 0x20;
 constexpr int kDropCounters = 8;
+constexpr uint16_t kFencedBase = 0x900;
+constexpr uint16_t kFencedStride = 0x8;
 
 // Shadow register indices, in address order
 enum ShadowReg {
@@ -56,14 +59,15 @@ enum ShadowReg {
   kXonLevel,
   kAgeLimit,
   kEgressMode,
-  kQuantum
+  kQuantum,
+  kPlaneFence
 };
 
 constexpr std::array<uint32_t, kShadowRegs> kShadowReset = {
-    2, 1, 2, 4, 8, 0x0804, 0x3333, 0x08080808, 512, 384, 64, 0xF, 0x01010101};
+    2, 1, 2, 4, 8, 0x0804, 0x3333, 0x08080808, 512, 384, 64, 0xF, 0x01010101, 0};
 constexpr std::array<uint32_t, kShadowRegs> kShadowMask = {
     0x7,   0x7FF, 0x7FF, 0x7FF, 0x7FF, 0x0F0F, 0xFFFF, 0x7F7F7F7F, 0x7FF, 0x7FF,
-    0x3FF, 0xF,   0xFFFFFFFF};
+    0x3FF, 0xF,   0xFFFFFFFF, 0x3};
 
 // Drop counter slots, in register order
 enum DropSlot { kSlotCrc, kSlotDest, kSlotFraming, kSlotAdmission, kSlotFlush = 7 };
@@ -75,8 +79,10 @@ constexpr int kIrqEgressUncorrectable = 2;
 constexpr int kIrqIngressDrop = 3;
 constexpr int kIrqFlush = 4;
 constexpr int kIrqOutputFlush = 5;
+constexpr int kIrqPlaneDrained = 6;
+constexpr int kIrqFencedBeat = 7;
 constexpr uint32_t kIrqFatalMask = 0x30;
-constexpr uint32_t kIrqMask = 0x3F;
+constexpr uint32_t kIrqMask = 0xFF;
 
 // Status set "within 4 cycles" of its event is sure from this many cycles after it
 constexpr int64_t kStatusSettle = 5;
@@ -85,6 +91,8 @@ constexpr int kFlushCycles = 8;
 constexpr int kOutputFlushCycles = 20;
 constexpr int kRowDataBits = 512;
 constexpr int kLinkDataBits = 19;
+constexpr int kPlaneDrainCycles = 11;
+constexpr int64_t kFirstWindow = 25;  // arrival window of the first issue step, cycle 16
 
 struct Config {
   int thresh_count = 2;
@@ -98,6 +106,7 @@ struct Config {
   int age_limit = 64;
   uint8_t strict = 0xF;
   std::array<int, kClasses> quantum{1, 1, 1, 1};
+  int plane_fence = 0;  // 0 none, 1 plane 0, 2 plane 1
 };
 
 int limit_count(uint32_t value, int high) {
@@ -170,6 +179,13 @@ struct StatusRegister {
     settle = std::max(settle, event + kStatusSettle);
     sure_from[bit] = sure_from[bit] == kNever ? settle : std::max(sure_from[bit], settle);
     last_event[bit] = std::max(last_event[bit], event);
+  }
+
+  // A bit the specification sets at one exact edge, the end of cycle edge
+  void set_at(int bit, int64_t edge) {
+    value |= 1u << bit;
+    sure_from[bit] = sure_from[bit] == kNever ? edge + 1 : std::max(sure_from[bit], edge + 1);
+    last_event[bit] = std::max(last_event[bit], edge);
   }
 
   // Events the model cannot count may set the bit until release() names when they end
@@ -664,6 +680,17 @@ struct Model::Impl {
   int64_t unplaced_until = -1;
   std::array<std::array<bool, kStatCounters>, kMaxPorts> stat_inexact{};
 
+  // Plane fence: drained bit, the edge that sets it, the fence of the last issue steps by slot,
+  // forced beats of the next cycle and the discarded-beat counters with their last arrival
+  bool plane_drained = true;
+  int64_t drain_due = -1;
+  bool drain_edge = false;
+  std::array<int64_t, kPending> fence_slot{};
+  std::array<int, kPending> fence_value{};
+  std::vector<std::pair<int, int>> forced;
+  std::array<std::array<uint32_t, 2>, kMaxPorts> fenced_beats{};
+  std::array<std::array<int64_t, 2>, kMaxPorts> fenced_arrival{};
+
   // Configuration
   std::array<uint32_t, kShadowRegs> shadow = kShadowReset;
   std::array<uint32_t, kShadowRegs> active = kShadowReset;
@@ -810,6 +837,16 @@ struct Model::Impl {
     unplaced_open = 0;
     unplaced_until = -1;
     stat_inexact = {};
+    plane_drained = true;
+    drain_due = -1;
+    drain_edge = false;
+    fence_slot.fill(-1);
+    fence_value.fill(0);
+    forced.clear();
+    fenced_beats = {};
+    for (auto& port : fenced_arrival) {
+      port.fill(-kFirstWindow);
+    }
     cycle = 0;
     state_clear = true;
   }
@@ -968,6 +1005,17 @@ struct Model::Impl {
 
   int egress_free_bits() const { return std::max(1, static_cast<int>(std::bit_width(static_cast<unsigned>(egress_bank_cells - 1)))); }
   int egress_link_bits() const { return 1 + egress_free_bits(); }
+
+  // A valid beat on a plane out of use in its window: counted, flagged and logged as memory 7
+  void discard_beat(int output, int plane, int64_t arrival) {
+    fenced_beats[output][plane] += 1;
+    fenced_arrival[output][plane] = arrival;
+    irq_status.set(kIrqFencedBeat, arrival);
+    if (params.ecc_en) {
+      log_error(LogEntry{arrival, false, static_cast<int>(Memory::kFencedPlane), output, plane, 0, 0, true},
+                arrival + kStatusSettle);
+    }
+  }
 
   // Value of an interrupt or log register, and the bits of it the model is sure of
   uint32_t error_register(uint16_t address, uint32_t& known) const {
@@ -1192,10 +1240,12 @@ struct Model::Impl {
     config.xon_level = active[kXonLevel];
     config.age_limit = std::max(1, static_cast<int>(active[kAgeLimit]));
     config.strict = static_cast<uint8_t>(active[kEgressMode] & 0xF);
+    config.plane_fence = static_cast<int>(active[kPlaneFence] & 0x3);
   }
 
   // Copy shadow to active, limiting counts and caps
   void commit() {
+    const int old_fence = config.plane_fence;
     active = shadow;
     active[kThreshCount] = static_cast<uint32_t>(limit_count(shadow[kThreshCount], 4));
     const uint32_t band_cap = static_cast<uint32_t>(limit_count(shadow[kCaps] & 0xF, 8));
@@ -1208,6 +1258,26 @@ struct Model::Impl {
       }
     }
     apply_active();
+
+    // Start a drain of the newly fenced plane, or end any drain when the fence is removed
+    if (config.plane_fence != old_fence) {
+      plane_drained = config.plane_fence == 0;
+      drain_due = plane_drained ? -1 : cycle + kPlaneDrainCycles;
+      drain_edge = drain_edge || plane_drained;
+    }
+  }
+
+  // Plane that carries every cell while a plane is fenced, -1 in two-plane operation
+  int plane_in_use() const { return config.plane_fence == 0 ? -1 : 2 - config.plane_fence; }
+
+  // Whether plane p is in use in the arrival window that holds cycle t
+  bool window_uses(int64_t t, int plane) const {
+    if (t < kFirstWindow) {
+      return false;
+    }
+    const int64_t slot = (t - 9) / kSlotCycles;
+    const int fence = fence_slot[slot % kPending] == slot ? fence_value[slot % kPending] : 0;
+    return fence != plane + 1;
   }
 
   int bandof(int occupancy) const {
@@ -1321,7 +1391,9 @@ struct Model::Impl {
           continue;
         }
         const int cocc = static_cast<int>(committed[i][j * kClasses + chosen].cells.size());
-        int second = bandof(cocc - std::min(2, cocc));
+        // The second band drops the cells one issue can move: one while a plane is fenced
+        const int most = config.plane_fence == 0 ? 2 : 1;
+        int second = bandof(cocc - std::min(most, cocc));
         for (int c = 0; c < kClasses; ++c) {
           if (c != chosen) {
             second = std::max(second, bands[c]);
@@ -1446,6 +1518,9 @@ struct Model::Impl {
     const auto& matching = pending[(slot - 2) % kPending];
     issue = {};
     issue_mcast = {};
+    const int single = plane_in_use();
+    fence_slot[slot % kPending] = slot;
+    fence_value[slot % kPending] = config.plane_fence;
     std::array<int, kMaxPorts> keep{};
     for (int i = 0; i < n; ++i) {
       const int j = matching[i];
@@ -1473,13 +1548,16 @@ struct Model::Impl {
       }
       auto& queue = committed[i][j * kClasses + c];
       const int h = queue.h;
-      int g = std::min<int>(2, static_cast<int>(queue.cells.size()));
+      int g = std::min<int>(single < 0 ? 2 : 1, static_cast<int>(queue.cells.size()));
       if (g == 2 && !credit[1 - h][c]) {
         g = 1;
       }
       issue[i].cls = c;
       issue[i].count = g;
       issue[i].head_bank = h;
+      if (g >= 1) {
+        issue[i].plane = single < 0 ? h | (g == 2 ? (1 - h) << 1 : 0) : single;
+      }
 
       // Take the cells and their credits
       const int handle = new_transfer(i);
@@ -1553,6 +1631,7 @@ struct Model::Impl {
       queue.residue &= ~copies;
       entry.dest = copies;
       entry.head_bank = cell.bank;
+      entry.plane = single < 0 ? cell.bank : single;
       entry.last = queue.residue == 0;
       if (entry.last) {
         cell.all_issued = true;
@@ -2058,6 +2137,10 @@ struct Model::Impl {
       value = error_register(address, known);
       return true;
     }
+    if (address == kRegPlaneStatus) {
+      value = static_cast<uint32_t>(config.plane_fence) | (plane_drained ? 1u << 8 : 0);
+      return true;
+    }
     if (address >= kShadowBase && address < kShadowBase + 4 * kShadowRegs) {
       value = shadow[(address - kShadowBase) / 4];
       return true;
@@ -2074,6 +2157,14 @@ struct Model::Impl {
         return true;
       }
       return false;
+    }
+    if (address >= kFencedBase && address < kFencedBase + kFencedStride * kMaxPorts) {
+      const int port = (address - kFencedBase) / kFencedStride;
+      if (port >= n) {
+        return false;
+      }
+      value = fenced_beats[port][(address - kFencedBase) % kFencedStride / 4];
+      return true;
     }
     if (stat_address(address)) {
       value = address == kRegStatPort ? stat_port : 0;
@@ -2102,13 +2193,27 @@ struct Model::Impl {
            (!(address & 3) && address >= kShadowBase && address < kShadowBase + 4 * kShadowRegs);
   }
 
-  void apb_write(uint16_t address, uint32_t data, uint8_t strobe) {
+  static uint32_t strobe_mask(uint8_t strobe) {
     uint32_t byte_mask = 0;
     for (int k = 0; k < 4; ++k) {
       if (strobe >> k & 1) {
         byte_mask |= 0xFFu << (8 * k);
       }
     }
+    return byte_mask;
+  }
+
+  // A write that would fence both planes is refused
+  bool apb_refused(uint16_t address, uint32_t data, uint8_t strobe) const {
+    if (address != kShadowBase + 4 * kPlaneFence) {
+      return false;
+    }
+    const uint32_t byte_mask = strobe_mask(strobe);
+    return (((shadow[kPlaneFence] & ~byte_mask) | (data & byte_mask)) & 0x3) == 0x3;
+  }
+
+  void apb_write(uint16_t address, uint32_t data, uint8_t strobe) {
+    const uint32_t byte_mask = strobe_mask(strobe);
     if (address == kRegCtrl) {
       if (data & byte_mask & 1) {
         commit_pending = true;
@@ -2231,6 +2336,13 @@ struct Model::Impl {
       if (in.paddr >= kRegIrqStatus && in.paddr <= kRegFlushOutputs && !(in.paddr & 3)) {
         error_register(in.paddr, read_known_latch);
       }
+      if (in.paddr >= kFencedBase && in.paddr < kFencedBase + kFencedStride * n && !(in.paddr & 3)) {
+        const int port = (in.paddr - kFencedBase) / kFencedStride;
+        const int plane = (in.paddr - kFencedBase) % kFencedStride / 4;
+        if (now - fenced_arrival[port][plane] < kStatusSettle) {
+          read_known_latch = 0;  // the last discarded beat may or may not be counted yet
+        }
+      }
       access_waits = 0;
     }
     if (in.psel && in.penable) {
@@ -2243,7 +2355,7 @@ struct Model::Impl {
         out.pready = true;
         access_waits = 0;
         if (in.pwrite) {
-          out.pslverr = !mapped || !apb_writable(in.paddr);
+          out.pslverr = !mapped || !apb_writable(in.paddr) || apb_refused(in.paddr, in.pwdata, in.pstrb);
           write_now = !out.pslverr;
         } else {
           out.pslverr = !mapped;
@@ -2326,6 +2438,12 @@ struct Model::Impl {
       sweep(slot, phase);
     }
 
+    // Discard forced beats on planes out of use in their window
+    for (const auto& [output, plane] : forced) {
+      discard_beat(output, plane, now);
+    }
+    forced.clear();
+
     // Ingress pause from this cycle's occupancy
     std::array<uint8_t, kMaxPorts> xoff{};
     for (int p = 0; p < n; ++p) {
@@ -2367,6 +2485,11 @@ struct Model::Impl {
       issue_mcast = {};
     }
     issue_valid = issued;
+    if (drain_due == now) {
+      plane_drained = true;
+      drain_due = -1;
+      drain_edge = true;
+    }
     if (phase == kSlotCycles - 1 && commit_pending) {
       commit();
       commit_pending = false;
@@ -2385,8 +2508,22 @@ struct Model::Impl {
     }
     credit_check = credit_check_next;
     update_irq();
+
+    // The drained bit and its status bit are set at one exact edge, so irq_o follows a cycle later
+    if (drain_edge) {
+      irq_status.set_at(kIrqPlaneDrained, now);
+      drain_edge = false;
+    }
     if (write_now) {
       apb_write(in.paddr, in.pwdata, in.pstrb);
+    }
+
+    // Load the fence that holds after reset, 3 acting as none
+    if (now == 0) {
+      const uint32_t fence = in.plane_fence & 0x3;
+      shadow[kPlaneFence] = fence == 0x3 ? 0 : fence;
+      active[kPlaneFence] = shadow[kPlaneFence];
+      apply_active();
     }
     for (int p = 0; p < n; ++p) {
       ingress[p].xoff = xoff[p];
@@ -2597,6 +2734,15 @@ bool Model::start_flush(int input) {
     return false;
   }
   m.flush_request[input] = true;
+  return true;
+}
+
+bool Model::force_beat(int output, int plane) {
+  Impl& m = *impl_;
+  if (now() < 0 || output < 0 || output >= m.n || plane < 0 || plane > 1 || m.window_uses(m.cycle, plane)) {
+    return false;
+  }
+  m.forced.emplace_back(output, plane);
   return true;
 }
 

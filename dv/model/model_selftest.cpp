@@ -221,8 +221,15 @@ struct Bench {
   }
 };
 
+// Issued transfer in two-plane operation, where each cell crosses the plane of its bank
 Xfer xfer(int output, int cls, int count, int head_bank) {
-  return Xfer{true, output, cls, count, head_bank};
+  const int plane = count == 0 ? 0 : head_bank | (count == 2 ? (1 - head_bank) << 1 : 0);
+  return Xfer{true, output, cls, count, head_bank, plane};
+}
+
+// Issued transfer with a plane fenced, its one cell on the plane in use
+Xfer fenced_xfer(int output, int cls, int count, int head_bank, int plane) {
+  return Xfer{true, output, cls, count, head_bank, count == 0 ? 0 : plane};
 }
 
 // Reset release takes two cycles through the synchronizer
@@ -849,7 +856,7 @@ void test_registers() {
   bench.reset();
   const int id = bench.apb_op(0, false, 0x000);
   const int build = bench.apb_op(2, false, 0x004);
-  const int unmapped = bench.apb_op(4, false, 0x030);
+  const int unmapped = bench.apb_op(4, false, 0x034);
   const int read_only = bench.apb_op(6, true, 0x000, 0);
   const int strobe = bench.apb_op(8, true, 0x114, 0x0000FFFF, 0x2);
   const int caps = bench.apb_op(10, false, 0x114);
@@ -857,7 +864,7 @@ void test_registers() {
   const int beyond = bench.apb_op(22, false, 0x400 + 0x20 * 31 + 0x20 - 4);
   const int gap = bench.apb_op(24, false, 0x400 + 0x1C);
   bench.run_until(30);
-  check(bench.apb[id].rdata == 0x454D0102 && bench.apb[id].ready && !bench.apb[id].error, "ID");
+  check(bench.apb[id].rdata == 0x454D0103 && bench.apb[id].ready && !bench.apb[id].error, "ID");
   check(bench.apb[build].rdata == 0x01000720, "BUILD");
   check(bench.apb[unmapped].error && bench.apb[read_only].error, "unmapped and read-only errors");
   check(!bench.apb[strobe].error && bench.apb[caps].rdata == 0x0F04, "byte strobe on CAPS");
@@ -867,7 +874,7 @@ void test_registers() {
 }
 
 McastXfer mcast(int cls, uint32_t grant, uint32_t dest, int head_bank, bool last) {
-  return McastXfer{true, cls, head_bank, last, grant, dest};
+  return McastXfer{true, cls, head_bank, head_bank, last, grant, dest};
 }
 
 // One multicast cell to two outputs on an idle core
