@@ -9,33 +9,34 @@ module emb_crossbar
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
-    input  plane_beat_t  [NUM_PORTS-1:0][NUM_BANKS-1:0] plane_i,
-    output egress_beat_t [NUM_PORTS-1:0][NUM_BANKS-1:0] egress_o
+    input  plane_beat_t  [NUM_PORTS-1:0][NUM_PLANES-1:0] plane_i,
+    output egress_beat_t [NUM_PORTS-1:0][NUM_PLANES-1:0] egress_o
 );
 
-  localparam int unsigned SIDE_W = 3 + CLASS_W;
+  localparam int unsigned SIDE_W = 4 + CLASS_W;
 
   typedef struct packed {
     logic               sop;
     logic               first;
     logic               poison;
+    logic               bank;
     logic [CLASS_W-1:0] cls;
   } side_t;
 
-  logic  [NUM_PORTS-1:0][NUM_BANKS-1:0]                in_valid_q;
-  logic  [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0] in_dest_q;
-  side_t [NUM_PORTS-1:0][NUM_BANKS-1:0]                in_side_q;
-  logic  [NUM_PORTS-1:0][NUM_BANKS-1:0][   BEAT_W-1:0] in_data_q;
+  logic  [NUM_PORTS-1:0][NUM_PLANES-1:0]                in_valid_q;
+  logic  [NUM_PORTS-1:0][NUM_PLANES-1:0][NUM_PORTS-1:0] in_dest_q;
+  side_t [NUM_PORTS-1:0][NUM_PLANES-1:0]                in_side_q;
+  logic  [NUM_PORTS-1:0][NUM_PLANES-1:0][   BEAT_W-1:0] in_data_q;
 
-  logic  [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0] select;
-  logic  [NUM_PORTS-1:0][NUM_BANKS-1:0]                out_valid_d;
-  side_t [NUM_PORTS-1:0][NUM_BANKS-1:0]                out_side_d;
-  logic  [NUM_PORTS-1:0][NUM_BANKS-1:0][   BEAT_W-1:0] out_data_d;
-  logic  [NUM_PORTS-1:0][NUM_BANKS-1:0]                collision;
+  logic  [NUM_PORTS-1:0][NUM_PLANES-1:0][NUM_PORTS-1:0] select;
+  logic  [NUM_PORTS-1:0][NUM_PLANES-1:0]                out_valid_d;
+  side_t [NUM_PORTS-1:0][NUM_PLANES-1:0]                out_side_d;
+  logic  [NUM_PORTS-1:0][NUM_PLANES-1:0][   BEAT_W-1:0] out_data_d;
+  logic  [NUM_PORTS-1:0][NUM_PLANES-1:0]                collision;
 
-  logic  [NUM_PORTS-1:0][NUM_BANKS-1:0]                out_valid_q;
-  side_t [NUM_PORTS-1:0][NUM_BANKS-1:0]                out_side_q;
-  logic  [NUM_PORTS-1:0][NUM_BANKS-1:0][   BEAT_W-1:0] out_data_q;
+  logic  [NUM_PORTS-1:0][NUM_PLANES-1:0]                out_valid_q;
+  side_t [NUM_PORTS-1:0][NUM_PLANES-1:0]                out_side_q;
+  logic  [NUM_PORTS-1:0][NUM_PLANES-1:0][   BEAT_W-1:0] out_data_q;
 
   // Input registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -43,7 +44,7 @@ module emb_crossbar
       in_valid_q <= '0;
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        for (int p = 0; p < NUM_BANKS; p++) begin
+        for (int p = 0; p < NUM_PLANES; p++) begin
           in_valid_q[i][p] <= plane_i[i][p].valid;
         end
       end
@@ -52,12 +53,13 @@ module emb_crossbar
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      for (int p = 0; p < NUM_BANKS; p++) begin
+      for (int p = 0; p < NUM_PLANES; p++) begin
         in_dest_q[i][p] <= plane_i[i][p].dest[NUM_PORTS-1:0];
         in_side_q[i][p] <= '{
             sop: plane_i[i][p].sop,
             first: plane_i[i][p].first,
             poison: plane_i[i][p].poison,
+            bank: plane_i[i][p].bank,
             cls: plane_i[i][p].cls
         };
         in_data_q[i][p] <= plane_i[i][p].data;
@@ -68,7 +70,7 @@ module emb_crossbar
   // Select matrix, one column per output and plane
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
-      for (int p = 0; p < NUM_BANKS; p++) begin
+      for (int p = 0; p < NUM_PLANES; p++) begin
         for (int i = 0; i < NUM_PORTS; i++) begin
           select[j][p][i] = in_valid_q[i][p] && in_dest_q[i][p][j];
         end
@@ -79,7 +81,7 @@ module emb_crossbar
   // AND-OR replication onto every selected output
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
-      for (int p = 0; p < NUM_BANKS; p++) begin
+      for (int p = 0; p < NUM_PLANES; p++) begin
         out_valid_d[j][p] = |select[j][p];
         out_side_d[j][p]  = '0;
         out_data_d[j][p]  = '0;
@@ -108,12 +110,13 @@ module emb_crossbar
 
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
-      for (int p = 0; p < NUM_BANKS; p++) begin
+      for (int p = 0; p < NUM_PLANES; p++) begin
         egress_o[j][p] = '{
             valid: out_valid_q[j][p],
             sop: out_side_q[j][p].sop,
             first: out_side_q[j][p].first,
             poison: out_side_q[j][p].poison,
+            bank: out_side_q[j][p].bank,
             cls: out_side_q[j][p].cls,
             data: out_data_q[j][p]
         };
@@ -126,11 +129,11 @@ module emb_crossbar
 
   // Destination bits beyond the port count stay clear
   if (NUM_PORTS < MAX_PORTS) begin : g_dest_range
-    logic [NUM_PORTS-1:0][NUM_BANKS-1:0] dest_out_of_range;
+    logic [NUM_PORTS-1:0][NUM_PLANES-1:0] dest_out_of_range;
 
     always_comb begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        for (int p = 0; p < NUM_BANKS; p++) begin
+        for (int p = 0; p < NUM_PLANES; p++) begin
           dest_out_of_range[i][p] = plane_i[i][p].valid
               && (plane_i[i][p].dest[MAX_PORTS-1:NUM_PORTS] != '0);
         end
@@ -141,11 +144,11 @@ module emb_crossbar
   end
 
   // Every valid beat reaches some output
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] dest_empty;
+  logic [NUM_PORTS-1:0][NUM_PLANES-1:0] dest_empty;
 
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      for (int p = 0; p < NUM_BANKS; p++) begin
+      for (int p = 0; p < NUM_PLANES; p++) begin
         dest_empty[i][p] = in_valid_q[i][p] && (in_dest_q[i][p] == '0);
       end
     end
@@ -157,12 +160,12 @@ module emb_crossbar
   // Every copy of a beat reaches each output of its mask two cycles after it
   // was sent, with its data and sideband, and no output shows a beat that
   // no input sent
-  logic  [NUM_PORTS-1:0][NUM_BANKS-1:0]                sent_valid_q;
-  logic  [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0] sent_dest_q;
-  side_t [NUM_PORTS-1:0][NUM_BANKS-1:0]                sent_side_q;
-  logic  [NUM_PORTS-1:0][NUM_BANKS-1:0][   BEAT_W-1:0] sent_data_q;
-  logic  [NUM_PORTS-1:0][NUM_BANKS-1:0]                copy_lost;
-  logic  [NUM_PORTS-1:0][NUM_BANKS-1:0]                copy_invented;
+  logic  [NUM_PORTS-1:0][NUM_PLANES-1:0]                sent_valid_q;
+  logic  [NUM_PORTS-1:0][NUM_PLANES-1:0][NUM_PORTS-1:0] sent_dest_q;
+  side_t [NUM_PORTS-1:0][NUM_PLANES-1:0]                sent_side_q;
+  logic  [NUM_PORTS-1:0][NUM_PLANES-1:0][   BEAT_W-1:0] sent_data_q;
+  logic  [NUM_PORTS-1:0][NUM_PLANES-1:0]                copy_lost;
+  logic  [NUM_PORTS-1:0][NUM_PLANES-1:0]                copy_invented;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,7 +185,7 @@ module emb_crossbar
     copy_lost = '0;
     copy_invented = '0;
     for (int j = 0; j < NUM_PORTS; j++) begin
-      for (int p = 0; p < NUM_BANKS; p++) begin
+      for (int p = 0; p < NUM_PLANES; p++) begin
         logic sent;
         sent = 1'b0;
         for (int i = 0; i < NUM_PORTS; i++) begin

@@ -8,7 +8,7 @@ module emb_crossbar_formal
 ) (
     input logic                                       clk_i,
     input logic                                       rst_ni,
-    input plane_beat_t [NUM_PORTS-1:0][NUM_BANKS-1:0] plane_i
+    input plane_beat_t [NUM_PORTS-1:0][NUM_PLANES-1:0] plane_i
 );
 
   // Start in reset. A later reset may come in any cycle.
@@ -27,7 +27,7 @@ module emb_crossbar_formal
   // Outputs taken in one issue are disjoint, destinations name built ports
   // and at least one (multicast issue, transfer)
   always_comb begin
-    for (int p = 0; p < NUM_BANKS; p++) begin
+    for (int p = 0; p < NUM_PLANES; p++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
         logic [2:0] senders;
         senders = '0;
@@ -45,7 +45,7 @@ module emb_crossbar_formal
     end
   end
 
-  egress_beat_t [NUM_PORTS-1:0][NUM_BANKS-1:0] egress;
+  egress_beat_t [NUM_PORTS-1:0][NUM_PLANES-1:0] egress;
 
   emb_crossbar #(
       .NUM_PORTS(NUM_PORTS)
@@ -90,14 +90,14 @@ module emb_crossbar_formal
   assign copy_due = sent_valid_q[1] && sent_q[1].dest[watch_output];
 
   // A beat sent two cycles ago to this output arrives with its data and
-  // sideband, and a beat arrives only where some input sent one
+  // sideband, egress bank included, and a beat arrives only where some input sent one
   a_copy_arrives: assert property (@(posedge clk_i) !rst_ni || !copy_due ||
       (seen.valid && (seen.data == sent_q[1].data) && (seen.sop == sent_q[1].sop) &&
        (seen.first == sent_q[1].first) && (seen.poison == sent_q[1].poison) &&
-       (seen.cls == sent_q[1].cls)));
+       (seen.bank == sent_q[1].bank) && (seen.cls == sent_q[1].cls)));
 
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] source_valid_q;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] source_valid_past_q;
+  logic [NUM_PORTS-1:0][NUM_PLANES-1:0] source_valid_q;
+  logic [NUM_PORTS-1:0][NUM_PLANES-1:0] source_valid_past_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -105,7 +105,7 @@ module emb_crossbar_formal
       source_valid_past_q <= '0;
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        for (int p = 0; p < NUM_BANKS; p++) begin
+        for (int p = 0; p < NUM_PLANES; p++) begin
           source_valid_q[i][p] <= plane_i[i][p].valid && plane_i[i][p].dest[watch_output];
         end
       end
