@@ -46,11 +46,12 @@ module emb_dequeue_seq
     output ecc_report_t data_report_o,
 
     // Crossbar planes
-    output plane_beat_t [NUM_BANKS-1:0] plane_o
+    output plane_beat_t [NUM_PLANES-1:0] plane_o
 );
 
   localparam logic [ROW_IDX_W-1:0] LAST_ROW = ROW_IDX_W'(ROWS_PER_CELL - 1);
   localparam logic [PHASE_W-1:0] XFER_PHASE = PHASE_W'(1);
+  localparam logic [PHASE_W-1:0] LAST_LOW_PHASE = PHASE_W'(6);
   localparam logic [MAX_PORTS-1:0] PORT_MASK = MAX_PORTS'((64'd1 << NUM_PORTS) - 64'd1);
   localparam int unsigned SYNDROME_W = secded_check_bits(ROW_W);
 
@@ -67,6 +68,16 @@ module emb_dequeue_seq
   logic [NUM_BANKS-1:0]                       row_uncorrectable;
   logic [NUM_BANKS-1:0][      SYNDROME_W-1:0] row_syndrome;
   logic [NUM_BANKS-1:0][CELL_W+ROW_IDX_W-1:0] row_word;
+
+  // Checked rows per bank, each going to the plane its transfer named
+  logic [NUM_BANKS-1:0]                       check_valid;
+  logic [NUM_BANKS-1:0]                       check_plane;
+  logic [NUM_BANKS-1:0][       ROW_IDX_W-1:0] check_index;
+  logic [NUM_BANKS-1:0][         CLASS_W-1:0] check_cls;
+  logic [NUM_BANKS-1:0]                       check_first;
+  logic [NUM_BANKS-1:0]                       check_poison;
+  logic [NUM_BANKS-1:0][       MAX_PORTS-1:0] check_dest;
+  logic [NUM_BANKS-1:0][           ROW_W-1:0] check_data;
 
   // Pop the queue when a transfer moves a cell. A multicast copy reads the
   // head cell alone, and only its last copy frees the cell.
@@ -98,6 +109,7 @@ module emb_dequeue_seq
     logic                  start;
     logic                  head;
     logic                  cancel;
+    logic                  named_plane;
 
     // Read stage
     logic                  read_busy_q;
@@ -107,6 +119,7 @@ module emb_dequeue_seq
     logic [   CLASS_W-1:0] read_cls_q;
     logic                  read_first_q;
     logic                  read_free_q;
+    logic                  read_plane_q;
     logic [ MAX_PORTS-1:0] read_dest_q;
 
     // Row return stage
@@ -114,6 +127,7 @@ module emb_dequeue_seq
     logic [ ROW_IDX_W-1:0] return_row_q;
     logic [   CLASS_W-1:0] return_cls_q;
     logic                  return_first_q;
+    logic                  return_plane_q;
     logic [ MAX_PORTS-1:0] return_dest_q;
 
     // Row register
@@ -121,6 +135,7 @@ module emb_dequeue_seq
     logic [ ROW_IDX_W-1:0] row_index_q;
     logic [   CLASS_W-1:0] row_cls_q;
     logic                  row_first_q;
+    logic                  row_plane_q;
     logic [ MAX_PORTS-1:0] row_dest_q;
     logic [ROW_CODE_W-1:0] row_data_q;
 
@@ -132,22 +147,24 @@ module emb_dequeue_seq
     logic [   CLASS_W-1:0] check_cls_q;
     logic                  check_first_q;
     logic                  check_poison_q;
+    logic                  check_plane_q;
     logic [ MAX_PORTS-1:0] check_dest_q;
     logic [     ROW_W-1:0] check_data_q;
-
-    // Plane beat register
-    logic                  beat_high_next_q;
-    logic                  beat_valid_q;
-    logic                  beat_sop_q;
-    logic                  beat_first_q;
-    logic                  beat_poison_q;
-    logic [   CLASS_W-1:0] beat_cls_q;
-    logic [ MAX_PORTS-1:0] beat_dest_q;
-    logic [    BEAT_W-1:0] beat_data_q;
 
     // The head cell sits in the head bank, a second cell in the other one
     assign head   = (pop_head_bank_o == 1'(unsigned'(bank)));
     assign start  = moving && (head || pair);
+
+    // Take the plane that the transfer names for this bank's cell
+    always_comb begin
+      if (mcast_pop) begin
+        named_plane = mcast_xfer_i.plane;
+      end else if (head) begin
+        named_plane = xfer_i.plane[0];
+      end else begin
+        named_plane = xfer_i.plane[1];
+      end
+    end
 
     // Cancel a transfer whose flush starts in its pop cycle or the cycle after,
     // before its first row read
@@ -162,6 +179,7 @@ module emb_dequeue_seq
         read_cls_q   <= '0;
         read_first_q <= 1'b0;
         read_free_q  <= 1'b0;
+        read_plane_q <= 1'b0;
         read_dest_q  <= '0;
       end else if (start) begin
         read_busy_q  <= 1'b1;
@@ -170,6 +188,7 @@ module emb_dequeue_seq
         read_cls_q   <= pop_cls_o;
         read_first_q <= head && pair;
         read_free_q  <= pop_frees;
+        read_plane_q <= named_plane;
         read_dest_q  <= pop_dest;
       end else if (cancel) begin
         read_busy_q <= 1'b0;
@@ -205,17 +224,20 @@ module emb_dequeue_seq
         return_row_q <= '0;
         return_cls_q <= '0;
         return_first_q <= 1'b0;
+        return_plane_q <= 1'b0;
         return_dest_q <= '0;
         row_valid_q <= 1'b0;
         row_index_q <= '0;
         row_cls_q <= '0;
         row_first_q <= 1'b0;
+        row_plane_q <= 1'b0;
         row_dest_q <= '0;
         check_valid_q <= 1'b0;
         check_index_q <= '0;
         check_cls_q <= '0;
         check_first_q <= 1'b0;
         check_poison_q <= 1'b0;
+        check_plane_q <= 1'b0;
         check_dest_q <= '0;
       end else begin
         return_valid_q <= rd_valid_o[bank];
@@ -223,6 +245,7 @@ module emb_dequeue_seq
           return_row_q   <= read_row_q;
           return_cls_q   <= read_cls_q;
           return_first_q <= read_first_q;
+          return_plane_q <= read_plane_q;
           return_dest_q  <= read_dest_q;
         end
 
@@ -231,6 +254,7 @@ module emb_dequeue_seq
           row_index_q <= return_row_q;
           row_cls_q   <= return_cls_q;
           row_first_q <= return_first_q;
+          row_plane_q <= return_plane_q;
           row_dest_q  <= return_dest_q;
         end
 
@@ -240,6 +264,7 @@ module emb_dequeue_seq
           check_cls_q    <= row_cls_q;
           check_first_q  <= row_first_q;
           check_poison_q <= row_poison;
+          check_plane_q  <= row_plane_q;
           check_dest_q   <= row_dest_q;
         end
       end
@@ -299,60 +324,17 @@ module emb_dequeue_seq
       assign row_word[bank] = '0;
     end
 
-    // Send the low half of each row, then the high half
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        beat_high_next_q <= 1'b0;
-        beat_valid_q <= 1'b0;
-        beat_sop_q <= 1'b0;
-        beat_first_q <= 1'b0;
-        beat_poison_q <= 1'b0;
-        beat_cls_q <= '0;
-        beat_dest_q <= '0;
-      end else begin
-        beat_high_next_q <= check_valid_q;
-        beat_valid_q <= check_valid_q || beat_high_next_q;
-        beat_sop_q <= check_valid_q && (check_index_q == '0);
-        if (check_valid_q) begin
-          beat_first_q  <= check_first_q;
-          beat_poison_q <= check_poison_q;
-          beat_cls_q    <= check_cls_q;
-          beat_dest_q   <= check_dest_q;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (check_valid_q) begin
-        beat_data_q <= check_data_q[BEAT_W-1:0];
-      end else if (beat_high_next_q) begin
-        beat_data_q <= check_data_q[ROW_W-1:BEAT_W];
-      end
-    end
-
-    // Drive the plane, which copies the beat to every destination
-    assign plane_o[bank] = '{
-            valid: beat_valid_q,
-            sop: beat_sop_q,
-            first: beat_valid_q && beat_first_q,
-            poison: beat_valid_q && beat_poison_q,
-            cls: beat_cls_q,
-            dest: beat_valid_q ? beat_dest_q : '0,
-            data: beat_data_q
-        };
+    // Hand the checked row to the plane stage
+    assign check_valid[bank]  = check_valid_q;
+    assign check_plane[bank]  = check_plane_q;
+    assign check_index[bank]  = check_index_q;
+    assign check_cls[bank]    = check_cls_q;
+    assign check_first[bank]  = check_first_q;
+    assign check_poison[bank] = check_poison_q;
+    assign check_dest[bank]   = check_dest_q;
+    assign check_data[bank]   = check_data_q;
 
 `ifndef SYNTHESIS
-    // Count beats of the cell on the plane
-    logic [BEAT_IDX_W-1:0] plane_beat_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        plane_beat_q <= '0;
-      end else if (beat_valid_q) begin
-        plane_beat_q <= plane_beat_q + 1'b1;
-      end
-    end
-
     // Reads follow the schedule
     `EMB_ASSERT(a_read_odd_cycle, rd_valid_o[bank] |-> phase_i[0])
     `EMB_ASSERT(a_read_phase, rd_valid_o[bank] |-> (phase_i == {read_row_q + 1'b1, 1'b1}))
@@ -375,12 +357,137 @@ module emb_dequeue_seq
     `EMB_ASSERT(a_cancel_before_read, cancel |-> !rd_valid_o[bank] && (read_row_q == '0))
     `EMB_ASSERT(a_cancel_reads_nothing, cancelled_q |-> !read_busy_q && !rd_valid_o[bank])
     `EMB_ASSERT(a_cancel_has_dest, cancel |-> (read_dest_q != '0))
+`endif
+  end
 
-    // Plane beats are contiguous, 8 per cell
+  // Planes named by the transfer of this slot, then by the one whose beats
+  // are on the planes. Beats of the transfer of phase 1 leave in phases 7 to 6.
+  logic [NUM_PLANES-1:0] named_planes;
+  logic [NUM_PLANES-1:0] slot_planes_q;
+  logic [NUM_PLANES-1:0] beat_planes_q;
+
+  always_comb begin
+    named_planes = '0;
+    if (unicast_pop) begin
+      named_planes[xfer_i.plane[0]] = 1'b1;
+    end
+    if (pair) begin
+      named_planes[xfer_i.plane[1]] = 1'b1;
+    end
+    if (mcast_pop) begin
+      named_planes[mcast_xfer_i.plane] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_planes_q <= '0;
+      beat_planes_q <= '0;
+    end else begin
+      if (phase_i == XFER_PHASE) begin
+        slot_planes_q <= named_planes;
+      end
+      if (phase_i == LAST_LOW_PHASE) begin
+        beat_planes_q <= slot_planes_q;
+      end
+    end
+  end
+
+  for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : g_plane
+    logic [NUM_BANKS-1:0]  row_here;
+    logic                  low;
+    logic                  low_bank;
+
+    // Plane beat register
+    logic                  beat_high_next_q;
+    logic                  beat_bank_q;
+    logic                  beat_valid_q;
+    logic                  beat_sop_q;
+    logic                  beat_first_q;
+    logic                  beat_poison_q;
+    logic [   CLASS_W-1:0] beat_cls_q;
+    logic [ MAX_PORTS-1:0] beat_dest_q;
+    logic [    BEAT_W-1:0] beat_data_q;
+
+    // Pick the bank whose checked row goes to this plane
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_source
+      assign row_here[bank] = check_valid[bank] && (check_plane[bank] == 1'(plane));
+    end
+
+    assign low = |row_here;
+    assign low_bank = row_here[1];
+
+    // Send the low half of each row, then the high half
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        beat_high_next_q <= 1'b0;
+        beat_bank_q <= 1'b0;
+        beat_valid_q <= 1'b0;
+        beat_sop_q <= 1'b0;
+        beat_first_q <= 1'b0;
+        beat_poison_q <= 1'b0;
+        beat_cls_q <= '0;
+        beat_dest_q <= '0;
+      end else begin
+        beat_high_next_q <= low;
+        beat_valid_q <= low || beat_high_next_q;
+        beat_sop_q <= low && (check_index[low_bank] == '0);
+        if (low) begin
+          beat_bank_q   <= low_bank;
+          beat_first_q  <= check_first[low_bank];
+          beat_poison_q <= check_poison[low_bank];
+          beat_cls_q    <= check_cls[low_bank];
+          beat_dest_q   <= check_dest[low_bank];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (low) begin
+        beat_data_q <= check_data[low_bank][BEAT_W-1:0];
+      end else if (beat_high_next_q) begin
+        beat_data_q <= check_data[beat_bank_q][ROW_W-1:BEAT_W];
+      end
+    end
+
+    // Drive the plane, which copies the beat to every destination. The
+    // egress writes the cell into the bank it was read from.
+    assign plane_o[plane] = '{
+            valid: beat_valid_q,
+            sop: beat_sop_q,
+            first: beat_valid_q && beat_first_q,
+            poison: beat_valid_q && beat_poison_q,
+            bank: beat_valid_q && beat_bank_q,
+            cls: beat_cls_q,
+            dest: beat_valid_q ? beat_dest_q : '0,
+            data: beat_data_q
+        };
+
+`ifndef SYNTHESIS
+    // Count beats of the cell on the plane
+    logic [BEAT_IDX_W-1:0] plane_beat_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        plane_beat_q <= '0;
+      end else if (beat_valid_q) begin
+        plane_beat_q <= plane_beat_q + 1'b1;
+      end
+    end
+
+    // One bank at a time, and no row before the last one has left
+    `EMB_ASSERT(a_one_bank_per_plane, row_here != '1)
+    `EMB_ASSERT(a_plane_free, low |-> !beat_high_next_q)
+
+    // Only a plane that the transfer named carries its beats
+    `EMB_ASSERT(a_plane_named, beat_valid_q |-> beat_planes_q[plane])
+
+    // Plane beats are contiguous, 8 per cell, from one bank
     `EMB_ASSERT(a_plane_contiguous, (plane_beat_q != '0) |-> beat_valid_q)
     `EMB_ASSERT(a_plane_sop, beat_valid_q |-> (beat_sop_q == (plane_beat_q == '0)))
     `EMB_ASSERT(a_plane_dest,
                 beat_valid_q |-> (beat_dest_q != '0) && ((beat_dest_q & ~PORT_MASK) == '0))
+    `EMB_ASSERT(a_plane_one_bank, low && (plane_beat_q != '0) |-> (low_bank == beat_bank_q))
 
     // Both beats of a row carry its poison
     logic low_poison_q;
@@ -420,6 +527,9 @@ module emb_dequeue_seq
   // Transfers arrive in phase 1 and move at most two cells
   `EMB_ASSERT(a_xfer_phase, xfer_valid_i |-> (phase_i == XFER_PHASE))
   `EMB_ASSERT(a_xfer_count, xfer_valid_i && xfer_i.matched |-> (xfer_i.count != 2'd3))
+
+  // The two cells of a pair never share a plane
+  `EMB_ASSERT(a_pair_planes, pop_valid_o && pair |-> (xfer_i.plane[0] != xfer_i.plane[1]))
 
   // No queue is popped while its input flushes
   `EMB_ASSERT(a_no_pop_in_flush, flush_i |-> !pop_valid_o)
