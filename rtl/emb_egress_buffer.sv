@@ -21,7 +21,10 @@ module emb_egress_buffer
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic         [    PHASE_W-1:0] phase_i,
-    input  egress_beat_t [  NUM_BANKS-1:0] beat_i,
+    input  logic                           issue_i,
+    input  plane_fence_e                   plane_fence_i,
+    input  egress_beat_t [ NUM_PLANES-1:0] beat_i,
+    output logic         [ NUM_PLANES-1:0] fenced_beat_o,
     output logic         [NUM_CLASSES-1:0] queue_valid_o,
     input  logic                           start_i,
     input  logic         [    CLASS_W-1:0] start_cls_i,
@@ -46,12 +49,45 @@ module emb_egress_buffer
   localparam int unsigned QUEUE_WORDS = 1 + NUM_BANKS;
 
   logic odd_cycle;
-  logic unused_phase;
 
   assign odd_cycle = phase_i[0];
-  assign unused_phase = ^phase_i[PHASE_W-1:1];
 
-  // Row assembly and cell state per plane
+  // Planes used by the last issue, then by the issue that owns the arrival
+  // window. The window of the issue of phase 0 opens 9 cycles later.
+  logic [NUM_PLANES-1:0] issue_planes_q;
+  logic [NUM_PLANES-1:0] window_planes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_planes_q  <= '0;
+      window_planes_q <= '0;
+    end else if (phase_i == '0) begin
+      issue_planes_q  <= issue_i ? planes_in_use(plane_fence_i) : '0;
+      window_planes_q <= issue_planes_q;
+    end
+  end
+
+  // Discard every beat on a plane out of use, and steer the others to the
+  // bank they name
+  logic         [NUM_PLANES-1:0]                kept;
+  logic         [ NUM_BANKS-1:0][NUM_PLANES-1:0] bank_select;
+  egress_beat_t [ NUM_BANKS-1:0]                bank_beat;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      kept[p] = beat_i[p].valid && window_planes_q[p];
+      fenced_beat_o[p] = beat_i[p].valid && !window_planes_q[p];
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_beat[b] = '0;
+      for (int p = 0; p < NUM_PLANES; p++) begin
+        bank_select[b][p] = kept[p] && (beat_i[p].bank == 1'(b));
+        bank_beat[b] = bank_beat[b] | ({$bits(egress_beat_t){bank_select[b][p]}} & beat_i[p]);
+      end
+    end
+  end
+
+  // Row assembly and cell state per bank
   logic [NUM_BANKS-1:0][BEAT_IDX_W-1:0] beat_count_q;
   logic [NUM_BANKS-1:0] open_q;
   logic [NUM_BANKS-1:0][CELL_W-1:0] cell_q;
@@ -183,10 +219,10 @@ module emb_egress_buffer
   for (genvar p = 0; p < NUM_BANKS; p++) begin : g_plane
 
     // Decode the arriving beat
-    assign beat_index[p] = beat_i[p].sop ? '0 : beat_count_q[p];
-    assign beat_poison[p] = beat_i[p].poison || (!beat_i[p].sop && cell_poison_q[p]);
-    assign alloc[p] = beat_i[p].valid && beat_i[p].sop;
-    assign row_capture[p] = beat_i[p].valid && beat_index[p][0];
+    assign beat_index[p] = bank_beat[p].sop ? '0 : beat_count_q[p];
+    assign beat_poison[p] = bank_beat[p].poison || (!bank_beat[p].sop && cell_poison_q[p]);
+    assign alloc[p] = bank_beat[p].valid && bank_beat[p].sop;
+    assign row_capture[p] = bank_beat[p].valid && beat_index[p][0];
     assign row_write[p] = row_pending_q[p] && !odd_cycle;
 
     // A flushing output allocates nothing and writes no row, so a cell placed
@@ -271,7 +307,7 @@ module emb_egress_buffer
         .DATA_W(ROW_W),
         .ECC_EN(ECC_EN)
     ) u_row_enc (
-        .data_i({beat_i[p].data, low_q[p]}),
+        .data_i({bank_beat[p].data, low_q[p]}),
         .code_o(row_code[p])
     );
 
@@ -284,22 +320,22 @@ module emb_egress_buffer
         cell_cls_q[p] <= '0;
         cell_first_q[p] <= 1'b0;
         cell_poison_q[p] <= 1'b0;
-      end else if (beat_i[p].valid) begin
+      end else if (bank_beat[p].valid) begin
         beat_count_q[p] <= beat_index[p] + 1'b1;
         open_q[p] <= (beat_index[p] != BEAT_IDX_W'(BEATS_PER_CELL - 1));
         cell_poison_q[p] <= beat_poison[p];
         if (alloc[p]) begin
           cell_q[p] <= alloc_cell[p];
-          cell_cls_q[p] <= beat_i[p].cls;
-          cell_first_q[p] <= beat_i[p].first;
+          cell_cls_q[p] <= bank_beat[p].cls;
+          cell_first_q[p] <= bank_beat[p].first;
         end
       end
     end
 
     // Assemble rows, low beat first
     always_ff @(posedge clk_i) begin
-      if (beat_i[p].valid && !beat_index[p][0]) begin
-        low_q[p] <= beat_i[p].data;
+      if (bank_beat[p].valid && !beat_index[p][0]) begin
+        low_q[p] <= bank_beat[p].data;
       end
       if (row_capture[p]) begin
         row_q[p] <= row_code[p];
@@ -389,15 +425,15 @@ module emb_egress_buffer
     );
 
     // Beats of one cell agree on their sideband
-    `EMB_ASSERT(a_sop_when_idle, beat_i[p].valid && beat_i[p].sop |-> !open_q[p])
-    `EMB_ASSERT(a_beat_in_cell, beat_i[p].valid && !beat_i[p].sop |-> open_q[p])
+    `EMB_ASSERT(a_sop_when_idle, bank_beat[p].valid && bank_beat[p].sop |-> !open_q[p])
+    `EMB_ASSERT(a_beat_in_cell, bank_beat[p].valid && !bank_beat[p].sop |-> open_q[p])
     `EMB_ASSERT(a_beat_cls_stable,
-                beat_i[p].valid && !beat_i[p].sop |-> beat_i[p].cls == cell_cls_q[p])
+                bank_beat[p].valid && !bank_beat[p].sop |-> bank_beat[p].cls == cell_cls_q[p])
     `EMB_ASSERT(a_beat_first_stable,
-                beat_i[p].valid && !beat_i[p].sop |-> beat_i[p].first == cell_first_q[p])
+                bank_beat[p].valid && !bank_beat[p].sop |-> bank_beat[p].first == cell_first_q[p])
 
     // Poisoned cells come only from a build with SECDED
-    `EMB_ASSERT(a_poison_needs_ecc, beat_i[p].valid |-> ECC_EN || !beat_i[p].poison)
+    `EMB_ASSERT(a_poison_needs_ecc, bank_beat[p].valid |-> ECC_EN || !bank_beat[p].poison)
 
     // Rows are written before the next one completes
     `EMB_ASSERT(a_row_not_lost, row_capture[p] |-> !row_pending_q[p] || row_write[p])
@@ -793,7 +829,7 @@ module emb_egress_buffer
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       busy[b] = open_q[b] || row_pending_q[b] || link_valid_q[b] || drop_free_q[b]
-          || beat_i[b].valid;
+          || bank_beat[b].valid;
     end
   end
 
@@ -881,5 +917,32 @@ module emb_egress_buffer
   `EMB_ASSERT(a_queue_report_bound,
               queue_report.corrected + queue_report.uncorrectable <= ECC_COUNT_W'(QUEUE_WORDS))
   `EMB_ASSERT(a_row_error_with_row, tx_row_error_o |-> tx_row_valid_o)
+
+`ifndef SYNTHESIS
+  // Cells that began in each bank in the current arrival window
+  logic [NUM_BANKS-1:0] window_cell_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_cell_q <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        window_cell_q[b] <= (phase_i != '0) && (window_cell_q[b] || alloc[b]);
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_check
+    // At most one cell per bank and window, from one plane in use
+    `EMB_ASSERT(a_one_cell_per_window, alloc[b] |-> !window_cell_q[b])
+    `EMB_ASSERT(a_bank_one_plane, bank_select[b] != '1)
+    `EMB_ASSERT(a_out_of_use_not_steered, (bank_select[b] & ~window_planes_q) == '0)
+  end
+
+  for (genvar p = 0; p < NUM_PLANES; p++) begin : g_plane_check
+    // With both planes in use a plane writes its own bank
+    `EMB_ASSERT(a_two_plane_bank, kept[p] && (window_planes_q == '1) |-> (beat_i[p].bank == 1'(p)))
+  end
+`endif
 
 endmodule
