@@ -66,6 +66,7 @@ struct ApbOp {
   uint32_t data;
   uint8_t strobe = 0xF;
   uint32_t rdata = 0;
+  uint32_t known = 0;
   bool error = false;
   bool ready = false;
   int64_t done = -1;
@@ -146,6 +147,7 @@ struct Bench {
       model.cycle(in, out);
       if (access && out.pready) {
         access->rdata = out.prdata;
+        access->known = out.prdata_known;
         access->error = out.pslverr;
         access->ready = true;
         access->done = now;
@@ -1500,6 +1502,345 @@ void test_output_flush() {
         "FLUSH_OUTPUTS and the counters read 0 after the reset");
   check(reset.egress_matches(5, 65, after), "a cell after the reset leaves at its zero-load time");
 }
+
+// Single-plane operation. Every expected value below follows from the interface specification,
+// Single-plane operation, worked through the slot timing of the cases above.
+
+using Scenario = std::function<void(Bench&)>;
+
+// One register read with its setup phase in cycle setup, on a fresh run of the scenario
+ApbOp probe(const Scenario& scenario, int64_t setup, uint16_t address, const ModelParams& params = ModelParams{}) {
+  Bench bench(params);
+  scenario(bench);
+  const int op = bench.apb_op(setup, false, address);
+  bench.run_until(setup + 2);
+  return bench.apb[op];
+}
+
+bool reads(const ApbOp& op, uint32_t value) {
+  return op.ready && !op.error && op.known == 0xFFFFFFFFu && op.rdata == value;
+}
+
+// Reset with plane_fence_i held at a value
+Scenario fence_reset(uint8_t fence) {
+  return [fence](Bench& bench) {
+    bench.in.plane_fence = fence;
+    bench.reset();
+  };
+}
+
+// A fence written and committed so that the copy is at the end of cycle 31 (slot 4 boundary)
+void commit_at_31(Bench& bench, uint32_t fence) {
+  bench.apb_op(20, true, 0x134, fence);
+  bench.apb_op(24, true, 0x008, 1);
+}
+
+// Two cells of one queue with plane 1 fenced from reset: each issue moves one cell on plane 0,
+// and band2 = bandof(2 - 1) = 1 lets the engine of slot 5 match the pair that slot 4 holds
+void test_single_plane_issue() {
+  std::printf("single-plane issue\n");
+  Bench bench;
+  bench.in.plane_fence = 2;
+  bench.reset();
+  const Cell first = make_cell(0, 1, 500);
+  const Cell second = make_cell(0, 1, 501);
+  bench.send(0, first, 16);
+  bench.send(0, second, 24);
+  bench.run_until(100);
+  check(bench.issue_is(49, 0, fenced_xfer(1, 0, 1, 0, 0)),
+        "g = min(1, cocc) = 1 for a two-cell queue in cycle 48, head bank 0 on plane 0");
+  check(bench.issue_is(57, 0, fenced_xfer(1, 0, 1, 1, 0)),
+        "snapshot of slot 5 requests band2 = 1 with K = 1, so the held pair moves the bank 1 cell on plane 0");
+  check(bench.issue_is(65, 0, Xfer{true, 1, 0, 0, 0, 0}),
+        "engine of slot 6 matches the pair by its band2 and finds it drained");
+  check(bench.issue_is(73, 0, Xfer{}), "snapshot of slot 7 has band2 0, so the pair is passed over");
+  check(bench.departures(1) == std::vector<uint64_t>{73, 81} && bench.egress_matches(1, 73, first) &&
+            bench.egress_matches(1, 81, second),
+        "cells leave in order in cycles 73 and 81, as in two-plane operation");
+
+  // Two-plane pair for comparison: the first cell on plane 0, the second on plane 1
+  Bench pair;
+  pair.reset();
+  pair.send(0, first, 16);
+  pair.send(0, second, 24);
+  pair.run_until(60);
+  check(pair.issue_is(49, 0, Xfer{true, 1, 0, 2, 0, 2}) && pair.issue_is(57, 0, Xfer{}),
+        "without a fence the pair moves in cycle 48 with plane field 0b10");
+}
+
+// Plane 0 fenced by a commit copied at the end of cycle 47: the issue of cycle 48 moves one cell
+// on plane 1 although the snapshot of slot 4 asked with band2 of two cells. The snapshots of
+// slots 5 and 6 still use K = 2 (band2 0) and pass the held pair over; slot 7 uses K = 1.
+void test_fence_commit_boundary() {
+  std::printf("fence change at a commit boundary\n");
+  const Scenario scenario = [](Bench& bench) {
+    bench.reset();
+    bench.apb_op(0, true, 0x018, 0x40);
+    bench.apb_op(36, true, 0x134, 1);
+    bench.apb_op(40, true, 0x008, 1);
+    bench.send(0, make_cell(0, 1, 510), 16);
+    bench.send(0, make_cell(0, 1, 511), 24);
+  };
+  Bench bench;
+  scenario(bench);
+  bench.run_until(110);
+  check(bench.issue_is(49, 0, fenced_xfer(1, 0, 1, 0, 1)), "issue of cycle 48 uses the new fence: one cell, plane 1");
+  check(bench.issue_is(57, 0, Xfer{}) && bench.issue_is(65, 0, Xfer{}),
+        "engines of slots 5 and 6 use band2 with K = 2 and pass the pair over");
+  check(bench.issue_is(73, 0, fenced_xfer(1, 0, 1, 1, 1)), "engine of slot 7 matches the remaining cell, bank 1 on plane 1");
+  check(bench.departures(1) == std::vector<uint64_t>{73, 97}, "cells leave in cycles 73 and 97");
+
+  // Drain of plane 0: cleared at the end of 47, set at the end of 58 with PLANE_DRAINED
+  check(reads(probe(scenario, 47, 0x030), 0x100) && reads(probe(scenario, 48, 0x030), 0x001),
+        "none to plane 0: PLANE_STATUS 0x100 in cycle 47, 0x001 from cycle 48");
+  check(reads(probe(scenario, 58, 0x030), 0x001) && reads(probe(scenario, 59, 0x030), 0x101),
+        "DRAINED set at the end of cycle 58");
+  check(reads(probe(scenario, 58, 0x014), 0x00) && reads(probe(scenario, 59, 0x014), 0x40),
+        "IRQ_STATUS.PLANE_DRAINED set at the same edge");
+  check(!bench.history[59].irq && bench.history[59].irq_known && bench.history[60].irq &&
+            bench.history[60].irq_known,
+        "irq_o high from cycle 60");
+  check(reads(probe(scenario, 47, 0x234), 0) && reads(probe(scenario, 48, 0x234), 1),
+        "active PLANE_FENCE copied at the end of cycle 47");
+
+  // Window rule: the issue of cycle 40 used plane 0, so its window (49 to 56) accepts plane 0
+  // beats, and the window of the issue of cycle 48 (57 to 64) does not
+  Bench window;
+  scenario(window);
+  std::map<int64_t, bool> answers;
+  window.hook = [&window, &answers](int64_t now, CycleIn&) {
+    if (now == 56 || now == 57) {
+      answers[now] = window.model.force_beat(2, 0);
+    }
+  };
+  const int counted = window.apb_op(70, false, 0x910);
+  window.run_until(75);
+  check(!answers[56] && answers[57], "plane 0 is in use in cycle 56 and out of use from cycle 57");
+  check(reads(window.apb[counted], 1), "FENCED_BEATS of output 2, plane 0, counts the beat of cycle 57 only");
+}
+
+// Drained bit across fence changes, with every copy at a slot boundary
+void test_plane_drain() {
+  std::printf("plane drain status\n");
+
+  // Plane 0 to plane 1 in one commit: the bit now refers to plane 1
+  const Scenario move = [](Bench& bench) {
+    fence_reset(1)(bench);
+    commit_at_31(bench, 2);
+  };
+  check(reads(probe(move, 31, 0x030), 0x101) && reads(probe(move, 32, 0x030), 0x002) &&
+            reads(probe(move, 42, 0x030), 0x002) && reads(probe(move, 43, 0x030), 0x102),
+        "plane 0 to plane 1: DRAINED clear from the end of 31 to the end of 42");
+  check(reads(probe(move, 42, 0x014), 0x00) && reads(probe(move, 43, 0x014), 0x40),
+        "plane 0 to plane 1: PLANE_DRAINED set at the end of 42");
+
+  // Removal sets the bit and the status bit at the copy
+  const Scenario removal = [](Bench& bench) {
+    fence_reset(2)(bench);
+    commit_at_31(bench, 0);
+  };
+  check(reads(probe(removal, 31, 0x030), 0x102) && reads(probe(removal, 32, 0x030), 0x100),
+        "removal: fence 0 and DRAINED from cycle 32");
+  check(reads(probe(removal, 31, 0x014), 0x00) && reads(probe(removal, 32, 0x014), 0x40),
+        "removal: PLANE_DRAINED set at the end of 31");
+
+  // A commit that keeps the fence changes neither, also during a pending drain
+  const Scenario keep = [](Bench& bench) {
+    fence_reset(1)(bench);
+    bench.apb_op(20, true, 0x104, 1);
+    bench.apb_op(24, true, 0x008, 1);
+  };
+  check(reads(probe(keep, 32, 0x030), 0x101) && reads(probe(keep, 45, 0x014), 0x00),
+        "commit keeping plane 0 fenced: DRAINED stays set, no PLANE_DRAINED");
+  const Scenario keep_pending = [](Bench& bench) {
+    bench.reset();
+    commit_at_31(bench, 1);
+    bench.apb_op(32, true, 0x104, 1);
+    bench.apb_op(34, true, 0x008, 1);
+  };
+  check(reads(probe(keep_pending, 42, 0x030), 0x001) && reads(probe(keep_pending, 43, 0x030), 0x101) &&
+            reads(probe(keep_pending, 42, 0x014), 0x00) && reads(probe(keep_pending, 43, 0x014), 0x40),
+        "commit at the end of 39 keeping the fence leaves the drain due at the end of 42");
+
+  // A change during a pending drain starts a new one
+  const Scenario restart = [](Bench& bench) {
+    bench.reset();
+    commit_at_31(bench, 1);
+    bench.apb_op(32, true, 0x134, 2);
+    bench.apb_op(34, true, 0x008, 1);
+  };
+  check(reads(probe(restart, 40, 0x030), 0x002) && reads(probe(restart, 43, 0x030), 0x002) &&
+            reads(probe(restart, 50, 0x030), 0x002) && reads(probe(restart, 51, 0x030), 0x102),
+        "plane 0 then plane 1 at the end of 39: DRAINED set at the end of 50, not 42");
+  check(reads(probe(restart, 43, 0x014), 0x00) && reads(probe(restart, 50, 0x014), 0x00) &&
+            reads(probe(restart, 51, 0x014), 0x40),
+        "the abandoned drain sets no PLANE_DRAINED");
+
+  // Removal during a pending drain sets the bit at once and nothing follows at the end of 42
+  const Scenario cancel = [](Bench& bench) {
+    bench.reset();
+    commit_at_31(bench, 1);
+    bench.apb_op(32, true, 0x134, 0);
+    bench.apb_op(34, true, 0x008, 1);
+    bench.apb_op(40, true, 0x014, 0x40);
+  };
+  check(reads(probe(cancel, 39, 0x030), 0x001) && reads(probe(cancel, 43, 0x030), 0x100),
+        "removal at the end of 39 ends the pending drain");
+  check(reads(probe(cancel, 38, 0x014), 0x00) && reads(probe(cancel, 44, 0x014), 0x00) &&
+            reads(probe(cancel, 52, 0x014), 0x00),
+        "PLANE_DRAINED set at the end of 39, cleared at the end of 41 and not set again");
+  Bench unclear;
+  cancel(unclear);
+  const int before_clear = unclear.apb_op(37, false, 0x014);
+  unclear.run_until(45);
+  check(reads(unclear.apb[before_clear], 0x00) && unclear.history[41].irq == false, "PLANE_DRAINED clear in cycle 37, and no interrupt while it is masked");
+}
+
+// The fence after reset comes from plane_fence_i at the end of cycle 0
+void test_fence_reset_load() {
+  std::printf("plane fence reset load\n");
+  check(reads(probe(fence_reset(2), 0, 0x030), 0x100) && reads(probe(fence_reset(2), 0, 0x134), 0),
+        "cycle 0 still holds the reset value 0");
+  check(reads(probe(fence_reset(2), 1, 0x134), 2) && reads(probe(fence_reset(2), 1, 0x234), 2) &&
+            reads(probe(fence_reset(2), 1, 0x030), 0x102),
+        "plane_fence_i = 2 loads shadow and active at the end of cycle 0, drained");
+  check(reads(probe(fence_reset(2), 30, 0x014), 0), "the load sets no status bit");
+  check(reads(probe(fence_reset(3), 1, 0x134), 0) && reads(probe(fence_reset(3), 1, 0x234), 0) &&
+            reads(probe(fence_reset(3), 1, 0x030), 0x100),
+        "plane_fence_i = 3 loads as 0");
+
+  // The input is ignored after cycle 0, and the value 3 leaves both planes in use
+  Bench later;
+  later.in.plane_fence = 3;
+  later.reset();
+  later.hook = [](int64_t now, CycleIn& in) { in.plane_fence = now >= 1 ? 1 : 3; };
+  later.send(0, make_cell(0, 1, 520), 16);
+  later.send(0, make_cell(0, 1, 521), 24);
+  const int fence = later.apb_op(40, false, 0x234);
+  later.run_until(60);
+  check(later.issue_is(49, 0, xfer(1, 0, 2, 0)) && reads(later.apb[fence], 0),
+        "with plane_fence_i = 3 the pair moves on both planes, and a later change of the input is ignored");
+}
+
+// A write that would fence both planes is refused and changes nothing
+void test_fence_register() {
+  std::printf("plane fence register\n");
+  Bench bench;
+  bench.in.plane_fence = 1;
+  bench.reset();
+  const int both = bench.apb_op(2, true, 0x134, 3);
+  const int after_both = bench.apb_op(4, false, 0x134);
+  const int wide = bench.apb_op(6, true, 0x134, 7);
+  const int other_byte = bench.apb_op(8, true, 0x134, 0x0303, 0x2);
+  const int after_byte = bench.apb_op(10, false, 0x134);
+  const int plane1 = bench.apb_op(12, true, 0x134, 0x6);
+  const int after_plane1 = bench.apb_op(14, false, 0x134);
+  const int then_both = bench.apb_op(16, true, 0x134, 1, 0x1);
+  const int status_write = bench.apb_op(18, true, 0x030, 0);
+  const int active_write = bench.apb_op(20, true, 0x234, 0);
+  const int commit = bench.apb_op(22, true, 0x008, 1);
+  const int active = bench.apb_op(26, false, 0x234);
+  const int beyond = bench.apb_op(28, false, 0x138);
+  bench.run_until(40);
+  check(bench.apb[both].error && reads(bench.apb[after_both], 1), "write of 3 refused with pslverr, shadow stays 1");
+  check(bench.apb[wide].error, "write of 7 makes the field 3 and is refused");
+  check(!bench.apb[other_byte].error && reads(bench.apb[after_byte], 1),
+        "write to byte 1 only leaves the field at 1 and is accepted");
+  check(!bench.apb[plane1].error && reads(bench.apb[after_plane1], 2), "write of 6 sets plane 1, bit 2 ignored");
+  check(!bench.apb[then_both].error, "write of 1 over 2 makes 1, not 3, and is accepted");
+  check(bench.apb[status_write].error && bench.apb[active_write].error,
+        "PLANE_STATUS and the active copy are read-only");
+  check(!bench.apb[commit].error && reads(bench.apb[active], 1), "commit copies the last accepted value");
+  check(bench.apb[beyond].error, "0x138 is unmapped");
+}
+
+// Multicast issues carry the plane in use, whatever bank the head is in
+void test_fenced_mcast() {
+  std::printf("multicast with a plane fenced\n");
+  Bench bench;
+  bench.in.plane_fence = 2;
+  bench.reset();
+  const Cell first = make_mcast(0, 0x08, 530);
+  const Cell second = make_mcast(0, 0x08, 531);
+  bench.send(2, first, 16);
+  bench.send(2, second, 24);
+  bench.run_until(100);
+  check(bench.mcast_is(49, 2, McastXfer{true, 0, 0, 0, true, 0x08, 0x08}), "bank 0 cell on plane 0");
+  check(bench.mcast_is(57, 2, McastXfer{true, 0, 1, 0, true, 0x08, 0x08}),
+        "bank 1 cell on plane 0, one cell per issue as before");
+  check(bench.departures(3) == std::vector<uint64_t>{73, 81}, "copies leave in cycles 73 and 81");
+
+  Bench both;
+  both.reset();
+  both.send(2, first, 16);
+  both.send(2, second, 24);
+  both.run_until(60);
+  check(both.mcast_is(57, 2, McastXfer{true, 0, 1, 1, true, 0x08, 0x08}), "without a fence the bank 1 cell crosses plane 1");
+}
+
+// Beats forced onto a plane out of use: counted, flagged and logged as memory 7
+void test_forced_beats() {
+  std::printf("forced beats on a fenced plane\n");
+  std::map<int64_t, std::vector<bool>> answers;
+  const Scenario fenced = [&answers](Bench& bench) {
+    bench.in.plane_fence = 1;
+    bench.reset();
+    bench.apb_op(0, true, 0x018, 0x80);
+    bench.hook = [&bench, &answers](int64_t now, CycleIn&) {
+      if (now == 10) {
+        answers[now] = {bench.model.force_beat(3, 1)};
+      }
+      if (now == 40) {
+        answers[now] = {bench.model.force_beat(5, 0), bench.model.force_beat(5, 1)};
+      }
+    };
+  };
+  Bench bench;
+  fenced(bench);
+  const int log_first = bench.apb_op(20, false, 0x020);
+  const int status = bench.apb_op(22, false, 0x014);
+  const int in_use = bench.apb_op(47, false, 0x92C);
+  const int log_both = bench.apb_op(50, false, 0x020);
+  const int address = bench.apb_op(52, false, 0x024);
+  const int syndrome = bench.apb_op(54, false, 0x028);
+  const int drained = bench.apb_op(56, false, 0x030);
+  bench.run_until(60);
+  check(answers[10] == std::vector<bool>{true}, "cycle 10 lies before the first arrival window, so plane 1 is out of use");
+  check(answers[40] == std::vector<bool>{true, false},
+        "cycle 40, window of the issue of cycle 24: plane 0 fenced is out of use, plane 1 is in use and not asked");
+  check(reads(bench.apb[log_first], 0x10371), "ERR_LOG: valid, UNCORRECTABLE clear, memory 7, port 3, bank 1");
+  check(reads(bench.apb[status], 0x80), "IRQ_STATUS.FENCED_BEAT set");
+  check(!bench.history[10].irq && bench.history[10].irq_known && bench.history[16].irq && bench.history[16].irq_known,
+        "irq_o low in cycle 10 and high by cycle 16");
+  check(reads(bench.apb[in_use], 0), "nothing counted for the beat on the plane in use");
+  check(reads(bench.apb[log_both], 0x10373) && reads(bench.apb[address], 0) && reads(bench.apb[syndrome], 0),
+        "the second beat sets OVERFLOW, address and syndrome 0");
+  check(reads(bench.apb[drained], 0x101), "PLANE_STATUS unchanged");
+
+  // The counter holds the beat by the end of the cycle 4 cycles after its arrival
+  check(reads(probe(fenced, 10, 0x91C), 0), "FENCED_BEATS[3] plane 1 reads 0 in the arrival cycle");
+  const ApbOp window = probe(fenced, 12, 0x91C);
+  check(window.ready && !window.error && window.known == 0, "and is unknown from cycle 11 to 14");
+  check(reads(probe(fenced, 15, 0x91C), 1) && reads(probe(fenced, 45, 0x928), 1),
+        "FENCED_BEATS[3] plane 1 and FENCED_BEATS[5] plane 0 count one beat each");
+
+  // Counted but not logged without ECC_EN
+  ModelParams lean;
+  lean.ecc_en = false;
+  check(reads(probe(fenced, 50, 0x928, lean), 1) && reads(probe(fenced, 50, 0x020, lean), 0) &&
+            reads(probe(fenced, 50, 0x014, lean), 0x80),
+        "without ECC_EN the beat is counted and flagged, the log reads 0");
+
+  // Blocks of ports at or beyond NUM_PORTS are unmapped
+  Bench small(8);
+  small.reset();
+  const int last = small.apb_op(2, false, 0x900 + 8 * 7 + 4);
+  const int outside = small.apb_op(4, false, 0x900 + 8 * 8);
+  const int write = small.apb_op(6, true, 0x900, 1);
+  small.run_until(10);
+  check(reads(small.apb[last], 0) && small.apb[outside].error && small.apb[write].error,
+        "FENCED_BEATS of port 7 mapped at 8 ports, port 8 unmapped, writes refused");
+}
 }  // namespace
 
 int main() {
@@ -1530,6 +1871,13 @@ int main() {
   test_ecc_tuser();
   test_flush();
   test_output_flush();
+  test_single_plane_issue();
+  test_fence_commit_boundary();
+  test_plane_drain();
+  test_fence_reset_load();
+  test_fence_register();
+  test_fenced_mcast();
+  test_forced_beats();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
