@@ -181,7 +181,7 @@ struct StatusRegister {
     last_event[bit] = std::max(last_event[bit], event);
   }
 
-  // A bit the specification sets at one exact edge, the end of cycle edge
+  // Set a bit at one exact edge, the end of cycle edge
   void set_at(int bit, int64_t edge) {
     value |= 1u << bit;
     sure_from[bit] = sure_from[bit] == kNever ? edge + 1 : std::max(sure_from[bit], edge + 1);
@@ -680,8 +680,9 @@ struct Model::Impl {
   int64_t unplaced_until = -1;
   std::array<std::array<bool, kStatCounters>, kMaxPorts> stat_inexact{};
 
-  // Plane fence: drained bit, the edge that sets it, the fence of the last issue steps by slot,
-  // forced beats of the next cycle and the discarded-beat counters with their last arrival
+  // Plane fence state
+  // fence_value holds the active fence of the issue step of slot fence_slot, and fenced_arrival
+  // the last discarded beat of each counter, for the reads that may or may not see it.
   bool plane_drained = true;
   int64_t drain_due = -1;
   bool drain_edge = false;
@@ -1006,7 +1007,7 @@ struct Model::Impl {
   int egress_free_bits() const { return std::max(1, static_cast<int>(std::bit_width(static_cast<unsigned>(egress_bank_cells - 1)))); }
   int egress_link_bits() const { return 1 + egress_free_bits(); }
 
-  // A valid beat on a plane out of use in its window: counted, flagged and logged as memory 7
+  // Count, flag and log a discarded beat as memory 7
   void discard_beat(int output, int plane, int64_t arrival) {
     fenced_beats[output][plane] += 1;
     fenced_arrival[output][plane] = arrival;
@@ -1391,7 +1392,7 @@ struct Model::Impl {
           continue;
         }
         const int cocc = static_cast<int>(committed[i][j * kClasses + chosen].cells.size());
-        // The second band drops the cells one issue can move: one while a plane is fenced
+        // Take off the cells one issue can move, one while a plane is fenced
         const int most = config.plane_fence == 0 ? 2 : 1;
         int second = bandof(cocc - std::min(most, cocc));
         for (int c = 0; c < kClasses; ++c) {
@@ -2509,7 +2510,8 @@ struct Model::Impl {
     credit_check = credit_check_next;
     update_irq();
 
-    // The drained bit and its status bit are set at one exact edge, so irq_o follows a cycle later
+    // Set the drained status bit after the interrupt lines are registered, because irq_o rises a
+    // cycle after the bit and not with it
     if (drain_edge) {
       irq_status.set_at(kIrqPlaneDrained, now);
       drain_edge = false;
