@@ -603,9 +603,10 @@ commit.
 
 ``plane_fence_i`` gives the fence that holds after reset. The shadow and
 active ``PLANE_FENCE`` take its value at the end of cycle 0, so the issue
-steps, which start in cycle 16, never use a plane it names. The input must
-hold its value from the assertion of ``rst_ni`` to the end of cycle 0, and
-the value 3 loads as 0. After cycle 0 it is ignored.
+steps, which start in cycle 16, never use a plane it names. They read 0 in
+cycle 0, and the load wins over a write that completes in cycle 0. The input
+must hold its value from the assertion of ``rst_ni`` to the end of cycle 0,
+and the value 3 loads as 0. After cycle 0 it is ignored.
 
 While the active fence names a plane:
 
@@ -647,8 +648,9 @@ a plane clears the bit at that edge, and the bit is set at the end of cycle
 ``8S+10``, after the last row of the issue of cycle ``8S-8`` has been written
 at the egress (cycle ``8S+10``). A change that removes the fence sets the bit
 at the end of cycle ``8S-1``. Each setting also sets
-``IRQ_STATUS.PLANE_DRAINED``. A commit that leaves the fence as it was changes
-neither. A change during a pending drain starts a new one. The bit is 1 after
+``IRQ_STATUS.PLANE_DRAINED``, even when ``DRAINED`` was already 1. A commit that leaves the fence as it was changes
+neither. A change during a pending drain starts a new one, and the
+drain it replaces sets nothing. The bit is 1 after
 reset, because no issue precedes the fence loaded from ``plane_fence_i``, and
 that load sets no status bit.
 

@@ -511,7 +511,10 @@ module emb_cov_top
     input ecc_report_t [NUM_PORTS-1:0]           out_queue_report,
     input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] egress_xoff_i,
     input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_q,
-    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] ingress_xoff_o
+    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] ingress_xoff_o,
+    input plane_fence_e                          plane_fence,
+    input xfer_t [NUM_PORTS-1:0]                 issue_xfer,
+    input logic [NUM_PORTS-1:0][NUM_PLANES-1:0]  fenced_beat
 );
 
   // Sample only after the first reset, because random initial state is not the core's
@@ -519,6 +522,36 @@ module emb_cov_top
   always @(posedge clk_i) begin
     if (!rst_ni) armed_q <= 1'b1;
   end
+
+  covergroup cg_plane_fence with function sample (int unsigned from, int unsigned to);
+    cp_change: coverpoint 3 * from + to {
+      bins none_to_plane0 = {1};
+      bins none_to_plane1 = {2};
+      bins plane0_to_none = {3};
+      bins plane0_to_plane1 = {5};
+      bins plane1_to_none = {6};
+      bins plane1_to_plane0 = {7};
+    }
+  endgroup
+
+  covergroup cg_single_plane_cell with function sample (int unsigned plane, int unsigned bank,
+                                                          int unsigned multicast);
+    cp_plane: coverpoint plane {bins plane[] = {[0:1]};}
+    cp_bank: coverpoint bank {bins bank[] = {[0:1]};}
+    cp_kind: coverpoint multicast {
+      bins unicast = {0};
+      bins multicast = {1};
+    }
+    plane_x_bank_x_kind: cross cp_plane, cp_bank, cp_kind;
+  endgroup
+
+  covergroup cg_fenced_beat with function sample (int unsigned plane);
+    cp_plane: coverpoint plane {bins discarded[] = {[0:1]};}
+  endgroup
+
+  cg_plane_fence plane_fence_change = new;
+  cg_single_plane_cell single_plane_cell = new;
+  cg_fenced_beat fenced_beat_seen = new;
 
   covergroup cg_mcast_fanout with function sample (int unsigned size, int unsigned carried,
                                                      int unsigned plane);
@@ -614,9 +647,37 @@ module emb_cov_top
 
   assign run_cycle = int'(phase_q) + (slot_q[0] ? 8 : 0);
 
+  plane_fence_e plane_fence_q;
+  logic         fence_issue_q;
+
   always_ff @(posedge clk_i) begin
     ingress_xoff_q <= rst_ni ? ingress_xoff_o : '0;
+    plane_fence_q <= rst_ni ? plane_fence : FENCE_NONE;
+    fence_issue_q <= rst_ni && (plane_fence != FENCE_NONE) && (phase_q == '0);
     if (armed_q && rst_ni) begin
+      // Fence changes after the load from the input in cycle 0
+      if ((plane_fence != plane_fence_q) && (slot_q != '0)) begin
+        plane_fence_change.sample(int'(plane_fence_q), int'(plane_fence));
+      end
+
+      // Cells issued with a plane fenced, by plane and input bank
+      if (issue_valid && fence_issue_q) begin
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          if (issue_xfer[i].count != '0) begin
+            single_plane_cell.sample(int'(issue_xfer[i].plane[0]), int'(issue_xfer[i].head_bank), 0);
+          end
+          if (issue_mcast[i].valid && (issue_mcast[i].dest != '0)) begin
+            single_plane_cell.sample(int'(issue_mcast[i].plane), int'(issue_mcast[i].head_bank), 1);
+          end
+        end
+      end
+
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        for (int p = 0; p < NUM_PLANES; p++) begin
+          if (fenced_beat[j][p]) fenced_beat_seen.sample(p);
+        end
+      end
+
       if (issue_valid) begin
         for (int i = 0; i < NUM_PORTS; i++) begin
           if (issue_mcast[i].valid && (issue_mcast[i].dest != '0)) begin
@@ -761,5 +822,8 @@ bind emb_cioq emb_cov_top #(
     .out_queue_report(out_queue_report),
     .egress_xoff_i   (egress_xoff_i),
     .pause_q         (pause_q),
-    .ingress_xoff_o  (ingress_xoff_o)
+    .ingress_xoff_o  (ingress_xoff_o),
+    .plane_fence     (cfg.plane_fence),
+    .issue_xfer      (issue_xfer),
+    .fenced_beat     (fenced_beat)
 );

@@ -101,6 +101,22 @@ def mutate(text, start):
     return None, None
 
 
+def changed_lines(rtl_dir, base):
+    """Return the (file, line) pairs that were added or changed since commit base."""
+    diff = subprocess.run(["git", "diff", "-U0", base, "--", "."], cwd=rtl_dir, capture_output=True,
+                          text=True, check=True).stdout
+    changed, name, number = set(), None, 0
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            name = line[len("+++ b/rtl/"):] if line.startswith("+++ b/rtl/") else None
+        elif line.startswith("@@"):
+            number = int(re.match(r"@@ -\S+ \+(\d+)", line).group(1))
+        elif line.startswith("+") and name is not None:
+            changed.add((name, number))
+            number += 1
+    return changed
+
+
 def current_line(rtl_dir, row):
     """Find a row's line as run.sh does: its text at most 50 lines from where it was drawn."""
     name, number, old = row[1][len("rtl/"):], int(row[2]), row[6]
@@ -138,6 +154,8 @@ def main():
     parser.add_argument("--seed", default="embrun")
     parser.add_argument("--files", nargs="*", help="draw only from these files of the RTL folder")
     parser.add_argument("--per-file", type=int, default=0, help="rows drawn from each of --files first")
+    parser.add_argument("--since", help="draw only from lines added or changed since this commit")
+    parser.add_argument("--test", help="test target of every drawn row, in place of the unit's own")
     args = parser.parse_args()
 
     rows = []
@@ -149,8 +167,11 @@ def main():
     next_id = max((int(r.split("\t")[0][1:]) for r in rows), default=0) + 1
 
     pool = {"control": [], "datapath": []}
+    changed = changed_lines(args.rtl, args.since) if args.since else None
     for name, number, body, kind in candidates(args.rtl):
         if args.files and name not in args.files:
+            continue
+        if changed is not None and (name, number) not in changed:
             continue
         if (name, number) not in taken:
             pool[kind].append(f"{name}\t{number}\t{body}")
@@ -186,7 +207,7 @@ def main():
         if write_header:
             handle.write(TABLE_HEADER)
         for name, number, operator, new, body, _, kind in drawn:
-            test = UNIT_TESTS.get(name, DEFAULT_TEST)
+            test = args.test or UNIT_TESTS.get(name, DEFAULT_TEST)
             handle.write(f"M{next_id:02d}\trtl/{name}\t{number}\t{kind}\t{operator}\t{test}\t"
                          f"{body.strip()}\t{new.strip()}\t\n")
             next_id += 1
