@@ -11,7 +11,8 @@ TOP_TB_SRC := $(TOP_DIR)/tb_env.cpp $(TOP_DIR)/tb_tests.cpp $(TOP_DIR)/tb_tests_
 TOP_TB_HDR := $(TOP_DIR)/tb_env.h $(TOP_DIR)/traffic.h $(TOP_DIR)/dut.h $(TOP_DIR)/tb_coverage.h \
               $(TOP_DIR)/tb_tests_cov.h sw/emb_cioq_regs.h
 TOP_MODEL_SRC := $(filter-out %/model_selftest.cpp,$(wildcard dv/model/*.cpp))
-TOP_DEPS := $(TOP_DIR)/build.mk $(RTL_SRC) $(RTL_F) $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h
+TOP_VLT := $(TOP_DIR)/forceable.vlt
+TOP_DEPS := $(TOP_DIR)/build.mk $(TOP_VLT) $(RTL_SRC) $(RTL_F) $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h
 TOP_PORTS ?= 32
 TOP_VFLAGS_EXTRA ?=
 
@@ -53,7 +54,7 @@ TOP_LEAN_DEFS := -DEMB_MCAST_EN=0 -DEMB_STATS_EN=0 -DEMB_ECC_EN=0
 # builds, which leave it out, use them.
 define verilate_top
 	@mkdir -p $(1)
-	$(VERILATOR) --cc --exe --build -j $(JOBS) $(VFLAGS) -f $(RTL_F) --top-module emb_cioq \
+	$(VERILATOR) --cc --exe --build -j $(JOBS) $(VFLAGS) $(TOP_VLT) -f $(RTL_F) --top-module emb_cioq \
 	  -GNUM_PORTS=$(3) $(4) --unroll-count 4 --output-split-cfuncs 3000 $(TOP_VFLAGS_EXTRA) -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
 	  --Mdir $(1) -o $(2) \
 	  -CFLAGS "$(CXXFLAGS_TB) -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(3) $(5) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model) -I$(abspath sw)" \

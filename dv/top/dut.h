@@ -2,12 +2,14 @@
 
 #pragma once
 
+#include <array>
 #include <cstdlib>
 #include <cstring>
 #include <memory>
 #include <stdexcept>
 #include <string>
 #include <type_traits>
+#include <vector>
 
 #include "Vemb_cioq.h"
 #include "emb_model.h"
@@ -81,8 +83,19 @@ class Dut {
     issue_valid_ = point("issue_valid");
     issue_xfer_ = point("issue_xfer");
     issue_mcast_ = point("issue_mcast");
+    plane_valid_ = point("plane_valid");
     if (issue_valid_ == nullptr || issue_xfer_ == nullptr || issue_mcast_ == nullptr) {
       throw std::runtime_error("the core has no issue observation points");
+    }
+
+    // Force controls of the crossbar's output, made by dv/top/forceable.vlt. A netlist build has
+    // neither them nor plane_valid, and the harness fails a test that needs them.
+    const VerilatedVar* force_enable = scope ? scope->varFind("egress_beat__VforceEn") : nullptr;
+    const VerilatedVar* force_value = scope ? scope->varFind("egress_beat__VforceVal") : nullptr;
+    if (force_enable != nullptr && force_value != nullptr) {
+      force_enable_ = static_cast<uint8_t*>(force_enable->datap());
+      force_value_ = static_cast<uint8_t*>(force_value->datap());
+      force_bytes_ = (2 * num_ports_ * kEgressBeatBits + 7) / 8;
     }
 #ifdef EMB_COVERAGE
     add_port_toggles();
@@ -106,6 +119,24 @@ class Dut {
     array.entries = var->elements(1);
     return array;
   }
+
+  // One beat forced onto the crossbar's output for plane p at output j in the next cycle only
+  struct ForcedBeat {
+    int output = 0;
+    int plane = 0;
+    bool sop = false;
+    bool first = false;
+    bool poison = false;
+    int bank = 0;
+    int cls = 0;
+    emb::Beat data{};
+  };
+  void force_next(const ForcedBeat& beat) { forced_.push_back(beat); }
+  bool can_force() const { return force_enable_ != nullptr; }
+  bool has_plane_valid() const { return plane_valid_ != nullptr; }
+
+  // Inputs that drove a valid beat into each plane in the last evaluated cycle, bit 2*i+p
+  uint64_t plane_valid() const { return plane_valid_bits_; }
 
   bool has_flush_start() const { return flush_start_ != nullptr && output_flush_start_ != nullptr; }
 
@@ -142,6 +173,8 @@ class Dut {
     top_->pstrb_i = in.pstrb;
     // Vary pprot_i, which the core ignores, with the address so that it is stable in an access
     top_->pprot_i = static_cast<uint8_t>((in.paddr >> 2) & 7);
+    top_->plane_fence_i = in.plane_fence & 3;
+    apply_forces();
     top_->eval();
 
     for (int p = 0; p < num_ports_; ++p) {
@@ -168,13 +201,18 @@ class Dut {
     // Read the observation points
     out.issue_valid = *issue_valid_ & 1;
     for (int i = 0; i < num_ports_; ++i) {
-      uint32_t entry = bytes_field(issue_xfer_, 11 * i, 11);
+      uint32_t entry = bytes_field(issue_xfer_, kXferBits * i, kXferBits);
       emb::Xfer& xfer = out.issue[i];
-      xfer.matched = (entry >> 10) & 1;
-      xfer.output = (entry >> 5) & 0x1F;
-      xfer.cls = (entry >> 3) & 3;
-      xfer.count = (entry >> 1) & 3;
-      xfer.head_bank = entry & 1;
+      xfer.matched = (entry >> 12) & 1;
+      xfer.output = (entry >> 7) & 0x1F;
+      xfer.cls = (entry >> 5) & 3;
+      xfer.count = (entry >> 3) & 3;
+      xfer.head_bank = (entry >> 2) & 1;
+      xfer.plane = entry & 3;
+    }
+    plane_valid_bits_ = 0;
+    for (int i = 0; plane_valid_ && i < num_ports_; ++i) {
+      plane_valid_bits_ |= static_cast<uint64_t>(bytes_field(plane_valid_, 2 * i, 2)) << (2 * i);
     }
 
     out.flush_start = 0;
@@ -183,18 +221,19 @@ class Dut {
     out.output_flush_start = 0;
     if (output_flush_start_) std::memcpy(&out.output_flush_start, output_flush_start_, flush_bytes);
 
-    // Multicast entries are 69 bits wide, so they are read only in an issue cycle
+    // Multicast entries are 70 bits wide, so they are read only in an issue cycle
     out.mcast = {};
     if (out.issue_valid) {
       for (int i = 0; i < num_ports_; ++i) {
-        const int base = 69 * i;
+        const int base = kMcastBits * i;
         emb::McastXfer& entry = out.mcast[i];
         entry.dest = bytes_field(issue_mcast_, base, 32);
         entry.grant = bytes_field(issue_mcast_, base + 32, 32);
         entry.last = bytes_field(issue_mcast_, base + 64, 1);
-        entry.head_bank = bytes_field(issue_mcast_, base + 65, 1);
-        entry.cls = static_cast<int>(bytes_field(issue_mcast_, base + 66, 2));
-        entry.valid = bytes_field(issue_mcast_, base + 68, 1);
+        entry.plane = static_cast<int>(bytes_field(issue_mcast_, base + 65, 1));
+        entry.head_bank = static_cast<int>(bytes_field(issue_mcast_, base + 66, 1));
+        entry.cls = static_cast<int>(bytes_field(issue_mcast_, base + 67, 2));
+        entry.valid = bytes_field(issue_mcast_, base + 69, 1);
       }
     }
   }
@@ -208,6 +247,38 @@ class Dut {
   }
 
  private:
+  static constexpr int kXferBits = 13;
+  static constexpr int kMcastBits = 70;
+  static constexpr int kEgressBeatBits = 263;
+
+  static void put_bits(uint8_t* data, int lsb, int width, const uint8_t* bits) {
+    for (int b = 0; b < width; ++b) {
+      const int k = lsb + b;
+      const bool value = (bits[b / 8] >> (b % 8)) & 1;
+      data[k / 8] = static_cast<uint8_t>(value ? data[k / 8] | (1u << (k % 8)) : data[k / 8] & ~(1u << (k % 8)));
+    }
+  }
+
+  // Release last cycle's forces and apply this cycle's, each on one whole egress_beat_t entry
+  void apply_forces() {
+    if (!forcing_ && forced_.empty()) return;
+    if (!can_force()) throw std::runtime_error("emb_cioq.egress_beat is not forceable in this build");
+    std::memset(force_enable_, 0, force_bytes_);
+    for (const ForcedBeat& beat : forced_) {
+      std::array<uint8_t, (kEgressBeatBits + 7) / 8> entry{};
+      std::memcpy(entry.data(), beat.data.data(), emb::kBeatBytes);
+      entry[32] = static_cast<uint8_t>((beat.cls & 3) | (beat.bank & 1) << 2 | beat.poison << 3 | beat.first << 4 |
+                                       beat.sop << 5 | 1u << 6);
+      std::array<uint8_t, (kEgressBeatBits + 7) / 8> ones{};
+      ones.fill(0xFF);
+      const int lsb = kEgressBeatBits * (2 * beat.output + beat.plane);
+      put_bits(force_value_, lsb, kEgressBeatBits, entry.data());
+      put_bits(force_enable_, lsb, kEgressBeatBits, ones.data());
+    }
+    forcing_ = !forced_.empty();
+    forced_.clear();
+  }
+
 #ifdef EMB_COVERAGE
   // Register toggle points for every port bit but the clock
   void add_port_toggles() {
@@ -225,6 +296,7 @@ class Dut {
     toggles_.add(context, "m_axis_tlast_o", top_->m_axis_tlast_o, ports);
     toggles_.add(context, "m_axis_tuser_o", top_->m_axis_tuser_o, ports);
     toggles_.add(context, "egress_xoff_i", top_->egress_xoff_i, ports * emb::kClasses);
+    toggles_.add(context, "plane_fence_i", top_->plane_fence_i, 2);
     toggles_.add(context, "psel_i", top_->psel_i, 1);
     toggles_.add(context, "penable_i", top_->penable_i, 1);
     toggles_.add(context, "pwrite_i", top_->pwrite_i, 1);
@@ -260,6 +332,13 @@ class Dut {
   const uint8_t* issue_valid_ = nullptr;
   const uint8_t* issue_xfer_ = nullptr;
   const uint8_t* issue_mcast_ = nullptr;
+  const uint8_t* plane_valid_ = nullptr;
+  uint64_t plane_valid_bits_ = 0;
+  uint8_t* force_enable_ = nullptr;
+  uint8_t* force_value_ = nullptr;
+  size_t force_bytes_ = 0;
+  std::vector<ForcedBeat> forced_;
+  bool forcing_ = false;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vemb_cioq> top_;
 };

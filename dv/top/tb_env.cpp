@@ -23,8 +23,8 @@ std::string hex_beat(const emb::Beat& beat) {
 
 std::string mcast_text(const emb::McastXfer& entry) {
   char text[160];
-  std::snprintf(text, sizeof text, "{valid %d cls %d head_bank %d last %d grant 0x%08x dest 0x%08x}",
-                entry.valid, entry.cls, entry.head_bank, entry.last, entry.grant, entry.dest);
+  std::snprintf(text, sizeof text, "{valid %d cls %d head_bank %d plane %d last %d grant 0x%08x dest 0x%08x}",
+                entry.valid, entry.cls, entry.head_bank, entry.plane, entry.last, entry.grant, entry.dest);
   return text;
 }
 
@@ -33,7 +33,7 @@ bool stat_address(uint16_t addr) { return addr == reg::kStatPort || emb::is_stat
 std::string xfer_text(const emb::Xfer& xfer) {
   std::ostringstream text;
   text << "{matched " << xfer.matched << " output " << xfer.output << " cls " << xfer.cls << " count "
-       << xfer.count << " head_bank " << xfer.head_bank << "}";
+       << xfer.count << " head_bank " << xfer.head_bank << " plane " << xfer.plane << "}";
   return text.str();
 }
 
@@ -137,6 +137,7 @@ void Env::step() {
 
   emb::CycleIn in;
   in.rst_n = rst_n_;
+  in.plane_fence = plane_fence_input;
   drive(in);
 
   emb::CycleOut model_out;
@@ -146,6 +147,10 @@ void Env::step() {
   if (dut_) {
     dut_->evaluate(in, dut_out);
     dut_seen = &dut_out;
+    if (!dut_->has_plane_valid() && (plane_fence_input != 0 || active_fence_ != 0 || !fence_changes.empty())) {
+      fail("observation point emb_cioq.plane_valid is missing, so the beats of a fenced plane cannot be checked");
+    }
+    check_plane_valid(dut_->plane_valid());
   }
 #endif
   hold_apb(in, dut_seen);
@@ -302,6 +307,9 @@ void Env::on_reset() {
   apb_op_.reset();
   apb_stage_ = 0;
   apb_wait_ = 0;
+  posted_.clear();
+  fence_pending_ = false;
+  issue_fences_.clear();
   model_wait_left_ = -1;
   model_id_.clear();
   harness_id_.clear();
@@ -466,6 +474,14 @@ void Env::drive(emb::CycleIn& in) {
     port.egress_xoff = egress_xoff[p];
   }
 
+  // Posted writes start when the master is free
+  churn_fence();
+  if (!apb_op_ && !posted_.empty() && rst_n_ && cycle_ >= 0) {
+    apb_op_ = posted_.front();
+    posted_.pop_front();
+    apb_stage_ = 1;
+  }
+
   // APB phases
   if (apb_op_ && apb_stage_ > 0) {
     in.psel = true;
@@ -543,6 +559,7 @@ void Env::compare(const emb::CycleOut& dut, const emb::CycleOut& model) {
 
 // Update drivers, monitors and the scoreboard from what the core presented
 void Env::observe(const emb::CycleIn& in, const emb::CycleOut& out) {
+  track_fence(in, out);
   for (int p = 0; p < num_ports; ++p) {
     IngressDriver& driver = ingress_[p];
     const auto& port_in = in.port[p];
@@ -638,11 +655,14 @@ void Env::observe(const emb::CycleIn& in, const emb::CycleOut& out) {
 void Env::check_issue(const emb::CycleOut& out) {
   ++issue_pulses;
   std::vector<int> taken(num_ports, -1);
+  const int fence = issue_fence(cycle_ - 1);
+  const int in_use = fence == 0 ? -1 : 2 - fence;
+  if (fence != 0) ++fenced_issues;
   for (int i = 0; i < num_ports; ++i) {
     const emb::Xfer& xfer = out.issue[i];
     auto entry = [&] { return "issue_xfer[" + std::to_string(i) + "] " + xfer_text(xfer); };
     if (!xfer.matched) {
-      if (!(xfer.output == 0 && xfer.cls == 0 && xfer.count == 0 && xfer.head_bank == 0)) {
+      if (!(xfer.output == 0 && xfer.cls == 0 && xfer.count == 0 && xfer.head_bank == 0 && xfer.plane == 0)) {
         fail(entry() + " is unmatched with nonzero fields");
       }
       continue;
@@ -652,9 +672,19 @@ void Env::check_issue(const emb::CycleOut& out) {
     taken[xfer.output] = i;
     if (xfer.count > 2) fail(entry() + " moves more than two cells");
     if (xfer.count == 0) {
-      if (!(xfer.cls == 0 && xfer.head_bank == 0)) fail(entry() + " moves nothing but has class or bank set");
+      if (!(xfer.cls == 0 && xfer.head_bank == 0 && xfer.plane == 0)) {
+        fail(entry() + " moves nothing but has class, bank or plane set");
+      }
       ++zero_count_matches;
       continue;
+    }
+
+    // Planes as the fence of the issue cycle gives them
+    if (fence != 0 && xfer.count > 1) fail(entry() + " moves two cells while plane " + std::to_string(fence - 1) + " is fenced");
+    const int first_plane = fence == 0 ? xfer.head_bank : in_use;
+    const int second_plane = xfer.count == 2 ? 1 - xfer.head_bank : 0;
+    if (xfer.plane != (first_plane | second_plane << 1)) {
+      fail(entry() + " names planes that differ from those of the issue's fence " + std::to_string(fence));
     }
     size_t flow = (static_cast<size_t>(i) * num_ports + xfer.output) * emb::kClasses + xfer.cls;
     flow_issued_[flow] += xfer.count;
@@ -683,9 +713,14 @@ void Env::check_issue(const emb::CycleOut& out) {
     if ((entry.dest & ~entry.grant) != 0) fail(text() + " sends a copy outside its grant");
     granted |= entry.grant;
     if (entry.dest == 0) {
-      if (!(!entry.last && entry.head_bank == 0)) fail(text() + " sends nothing but has last or head_bank set");
+      if (!(!entry.last && entry.head_bank == 0 && entry.plane == 0)) {
+        fail(text() + " sends nothing but has last, head_bank or plane set");
+      }
       ++mcast_grants_empty;
       continue;
+    }
+    if (entry.plane != (fence == 0 ? entry.head_bank : in_use)) {
+      fail(text() + " names a plane that differs from that of the issue's fence " + std::to_string(fence));
     }
     for (int j = 0; j < num_ports; ++j) {
       if (!(entry.dest >> j & 1)) continue;
@@ -883,10 +918,123 @@ void Env::lose(const emb::CellEvent& event) {
   --pending_count_;
 }
 
+// Follow the fence as the specification's copy rule gives it, from the writes the master completes
+void Env::track_fence(const emb::CycleIn& in, const emb::CycleOut& out) {
+  if (!rst_n_ || cycle_ < 0) {
+    fence_pending_ = false;
+    issue_fences_.clear();
+    return;
+  }
+
+  // Load plane_fence_i at the end of cycle 0, 3 acting as none
+  if (cycle_ == 0) {
+    const int loaded = plane_fence_input & 3;
+    shadow_fence_ = loaded == 3 ? 0 : loaded;
+    active_fence_ = shadow_fence_;
+  }
+
+  // Note the fence that this cycle's issue step reads
+  if (cycle_ >= 16 && cycle_ % 8 == 0) {
+    issue_fences_.emplace_back(cycle_, active_fence_);
+    if (issue_fences_.size() > 4) issue_fences_.pop_front();
+  }
+
+  // Copy at the end of the first phase-7 cycle after the commit write, before this cycle's write
+  if (cycle_ % 8 == 7 && fence_pending_ && fence_commit_cycle_ < cycle_) {
+    if (shadow_fence_ != active_fence_) fence_changes.push_back(FenceChange{cycle_, active_fence_, shadow_fence_});
+    active_fence_ = shadow_fence_;
+    fence_pending_ = false;
+  }
+
+  // Writes that complete in this cycle
+  if (apb_stage_ == 2 && in.psel && in.penable && in.pwrite && out.pready && !out.pslverr && (in.pstrb & 1)) {
+    if (in.paddr == reg::kPlaneFence) {
+      if ((in.pwdata & 3) == 3) fail("a write of 3 to PLANE_FENCE completed without pslverr_o");
+      shadow_fence_ = static_cast<int>(in.pwdata & 3);
+    }
+    if (in.paddr == reg::kCtrl && (in.pwdata & 1)) {
+      fence_pending_ = true;
+      fence_commit_cycle_ = cycle_;
+    }
+  }
+}
+
+int Env::issue_fence(int64_t issue_cycle) const {
+  for (const auto& [cycle, fence] : issue_fences_) {
+    if (cycle == issue_cycle) return fence;
+  }
+  fail("no record of the fence of the issue step of cycle " + std::to_string(issue_cycle));
+}
+
+// A beat is driven into a plane only when an issue step of the 16 cycles before left it in use.
+// The window is wider than any transfer needs, so that the check does not depend on the
+// pipeline depth of the dequeue sequencer.
+void Env::check_plane_valid(uint64_t bits) {
+  plane_valid_now = bits;
+  if (bits == 0 || !rst_n_) return;
+  for (int p = 0; p < 2; ++p) {
+    bool used = false;
+    for (const auto& [cycle, fence] : issue_fences_) {
+      if (cycle >= cycle_ - 16 && cycle < cycle_ && fence != p + 1) used = true;
+    }
+    for (int i = 0; i < num_ports; ++i) {
+      if (!(bits >> (2 * i + p) & 1)) continue;
+      ++plane_beats[p];
+      if (!used) {
+        fail("input " + std::to_string(i) + " drives a valid beat into plane " + std::to_string(p) +
+             ", which no issue step of the 16 cycles before left in use (active fence " +
+             std::to_string(active_fence_) + ")");
+      }
+    }
+  }
+}
+
+bool Env::force_beat(const BeatForce& beat) {
+  check_port(beat.output, "force_beat output");
+  if (beat.plane < 0 || beat.plane > 1) fail("force_beat names plane " + std::to_string(beat.plane));
+  if (!model_.force_beat(beat.output, beat.plane)) return false;
+  ++forced_beats;
+#ifdef EMB_WITH_RTL
+  if (dut_) {
+    if (!dut_->can_force()) fail("emb_cioq.egress_beat is not forceable in this build (dv/top/forceable.vlt)");
+    Dut::ForcedBeat forced;
+    forced.output = beat.output;
+    forced.plane = beat.plane;
+    forced.sop = beat.sop;
+    forced.first = beat.first;
+    forced.poison = beat.poison;
+    forced.bank = beat.bank;
+    forced.cls = beat.cls;
+    forced.data = beat.data;
+    dut_->force_next(forced);
+  }
+#endif
+  return true;
+}
+
+void Env::post_write(uint16_t addr, uint32_t data, uint8_t strobe) { posted_.push_back(ApbOp{true, addr, data, strobe}); }
+
+// Post a fence change and its commit at phase 0 of a chosen slot
+void Env::churn_fence() {
+  if (fence_churn_period <= 0 || !rst_n_ || cycle_ < 16 || cycle_ % 8 != 0) return;
+  if (fence_pending_ || !posted_.empty()) return;
+  uint32_t value = 0;
+  if (fence_churn_random) {
+    if (churn_rng_() % static_cast<uint64_t>(fence_churn_period) != 0) return;
+    value = static_cast<uint32_t>(churn_rng_() % 4);
+  } else {
+    if ((cycle_ / 8) % fence_churn_period != 0) return;
+    static const uint32_t order[3] = {1, 2, 0};
+    value = order[churn_step_++ % 3];
+  }
+  post_write(reg::kPlaneFence, value);
+  post_write(reg::kCtrl, 1);
+}
+
 uint32_t Env::apb_read(uint16_t addr, bool* error) { return apb_read_strobed(addr, 0, 0, error); }
 
 uint32_t Env::apb_read_strobed(uint16_t addr, uint8_t strobe, uint32_t data, bool* error) {
-  run_until([this] { return !apb_op_; }, 64, "the APB master");
+  run_until([this] { return !apb_op_ && posted_.empty(); }, 64, "the APB master");
   apb_op_ = ApbOp{false, addr, data, strobe};
   apb_stage_ = 1;
   apb_done_ = false;
@@ -896,7 +1044,7 @@ uint32_t Env::apb_read_strobed(uint16_t addr, uint8_t strobe, uint32_t data, boo
 }
 
 bool Env::apb_write(uint16_t addr, uint32_t data, uint8_t strobe) {
-  run_until([this] { return !apb_op_; }, 64, "the APB master");
+  run_until([this] { return !apb_op_ && posted_.empty(); }, 64, "the APB master");
   apb_op_ = ApbOp{true, addr, data, strobe};
   apb_stage_ = 1;
   apb_done_ = false;

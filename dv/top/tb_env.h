@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -91,6 +92,7 @@ constexpr uint16_t kErrLog = 0x020;
 constexpr uint16_t kErrAddr = 0x024;
 constexpr uint16_t kErrSyndrome = 0x028;
 constexpr uint16_t kFlushOutputs = 0x02C;
+constexpr uint16_t kPlaneStatus = 0x030;
 constexpr uint16_t kThreshCount = 0x100;
 constexpr uint16_t kThresh0 = 0x104;
 constexpr uint16_t kCaps = 0x114;
@@ -101,12 +103,15 @@ constexpr uint16_t kXonLevel = 0x124;
 constexpr uint16_t kAgeLimit = 0x128;
 constexpr uint16_t kEgressMode = 0x12C;
 constexpr uint16_t kQuantum = 0x130;
+constexpr uint16_t kPlaneFence = 0x134;
 constexpr uint16_t kStatPort = emb::kRegStatPort;
 constexpr uint16_t kStatWindow = emb::kRegStatWindow;
 constexpr uint16_t kActive = 0x100;  // offset from a shadow register to its active copy
 constexpr uint16_t kDrop = 0x400;
 constexpr uint16_t kDropStride = 0x20;
 constexpr uint16_t kDropFlush = 0x1C;  // offset in a port's DROP block
+constexpr uint16_t kFencedBeats = 0x900;
+constexpr uint16_t kFencedBeatsStride = 0x8;
 }  // namespace reg
 
 struct Options {
@@ -146,6 +151,25 @@ constexpr int kApbWaitBound = 32;
 constexpr int kInputBankCells = 512;  // cells per input bank of the builds under test
 constexpr int kEgressBankCells = 64;
 constexpr int kLinkBits = 9 + 10;  // next cell of the sublist and its arrival stamp
+
+// A valid beat forced onto the crossbar's output for one plane at one output
+struct BeatForce {
+  int output = 0;
+  int plane = 0;
+  bool sop = false;
+  bool first = false;
+  bool poison = false;
+  int bank = 0;
+  int cls = 0;
+  emb::Beat data{};
+};
+
+// A change of the active plane fence, copied at the end of a phase-7 cycle
+struct FenceChange {
+  int64_t copy_cycle;
+  int from;
+  int to;
+};
 
 struct Delivery {
   uint64_t id;
@@ -192,6 +216,10 @@ class Env {
   uint32_t apb_read_strobed(uint16_t addr, uint8_t strobe, uint32_t data, bool* error = nullptr);
   bool apb_write(uint16_t addr, uint32_t data, uint8_t strobe = 0xF);
   void commit();
+  // A write made by the master when it is free, without blocking the test. Blocking accesses wait
+  // for the writes queued before them.
+  void post_write(uint16_t addr, uint32_t data, uint8_t strobe = 0xF);
+  bool writes_posted() const { return !posted_.empty(); }
   void check_drop_counters();
   // Statistics. read_stat() selects the port, reads the low then the high word of a 48-bit
   // clear-on-read counter and adds the value to stat_sum(). check_stat_counters() reads every
@@ -244,6 +272,34 @@ class Env {
   // Flushes of the model-only build, started in the next cycle
   void start_flush(int input);
   void start_output_flush(int output);
+
+  // Plane fence. plane_fence_input drives plane_fence_i, which a reset loads. The harness keeps
+  // its own record of the fence from the PLANE_FENCE and CTRL.COMMIT writes it completes and the
+  // copy rule of the specification, and fails a run in which an input drives a valid beat into
+  // a plane that every issue step of the 16 cycles before had fenced, or an issue step gives a
+  // plane or a count that the fence of its cycle rules out.
+  //
+  // force_beat() forces one valid beat onto the crossbar's output for a plane at an output in
+  // the next cycle, and tells the model. It returns false, forcing nothing, when the model says
+  // the plane is in use in that cycle's arrival window, where the outcome is not specified.
+  //
+  // With fence_churn_period above 0, the master posts a new PLANE_FENCE value and a commit at
+  // phase 0 of every slot whose number it divides, when nothing is pending, cycling through
+  // plane 0, plane 1 and none; with fence_churn_random it picks a random value (3 among them,
+  // which is refused) and commits at random slots with a chance of one in the period.
+  bool force_beat(const BeatForce& beat);
+  int active_fence() const { return active_fence_; }
+  int shadow_fence() const { return shadow_fence_; }
+  bool fence_commit_pending() const { return fence_pending_; }
+  int issue_fence(int64_t issue_cycle) const;
+  uint8_t plane_fence_input = 0;
+  int fence_churn_period = 0;
+  bool fence_churn_random = false;
+  std::vector<FenceChange> fence_changes;
+  std::array<uint64_t, 2> plane_beats{};  // input beats seen on each plane, RTL only
+  uint64_t plane_valid_now = 0;           // bit 2*i+p of this cycle, RTL only
+  uint64_t forced_beats = 0;
+  uint64_t fenced_issues = 0;  // issue steps made with a plane fenced
 
   // Checks. Every cycle the core is compared with the model, issue_xfer and issue_mcast included
   // at each issue_valid, and the first mismatch fails the test.
@@ -323,6 +379,9 @@ class Env {
   Cell build_cell(const CellDesc& desc) const;
   void hold_apb(emb::CycleIn& in, const emb::CycleOut* dut_out);
   void check_issue(const emb::CycleOut& out);
+  void track_fence(const emb::CycleIn& in, const emb::CycleOut& out);
+  void check_plane_valid(uint64_t bits);
+  void churn_fence();
   void take_model_events();
   void on_reset();
   std::string where() const;
@@ -396,6 +455,16 @@ class Env {
   bool apb_error_ = false;
   int apb_wait_ = 0;
   int model_wait_left_ = -1;
+  std::deque<ApbOp> posted_;
+
+  // Fence record
+  int shadow_fence_ = 0;
+  int active_fence_ = 0;
+  bool fence_pending_ = false;
+  int64_t fence_commit_cycle_ = -1;
+  std::deque<std::pair<int64_t, int>> issue_fences_;  // (issue cycle, active fence) of recent issues
+  int churn_step_ = 0;
+  std::mt19937_64 churn_rng_{977};
 };
 
 // Print one indented line of a test's progress

@@ -474,7 +474,13 @@ static_assert(EMB_CIOQ_ID_OFFSET == reg::kId && EMB_CIOQ_BUILD_OFFSET == reg::kB
               EMB_CIOQ_IRQ_ENABLE_OFFSET == reg::kIrqEnable && EMB_CIOQ_FLUSH_PORTS_OFFSET == reg::kFlushPorts &&
               EMB_CIOQ_ERR_LOG_OFFSET == reg::kErrLog && EMB_CIOQ_ERR_ADDR_OFFSET == reg::kErrAddr &&
               EMB_CIOQ_ERR_SYNDROME_OFFSET == reg::kErrSyndrome &&
-              EMB_CIOQ_FLUSH_OUTPUTS_OFFSET == reg::kFlushOutputs);
+              EMB_CIOQ_FLUSH_OUTPUTS_OFFSET == reg::kFlushOutputs &&
+              EMB_CIOQ_PLANE_STATUS_OFFSET == reg::kPlaneStatus && EMB_CIOQ_PLANE_FENCE_OFFSET == reg::kPlaneFence &&
+              EMB_CIOQ_FENCED_BEATS_BASE == reg::kFencedBeats &&
+              EMB_CIOQ_FENCED_BEATS_STRIDE == reg::kFencedBeatsStride);
+static_assert(EMB_CIOQ_PLANE_FENCE_NONE == 0 && EMB_CIOQ_PLANE_FENCE_PLANE0 == 1 && EMB_CIOQ_PLANE_FENCE_PLANE1 == 2 &&
+              EMB_CIOQ_PLANE_FENCE_MASK == 3 && EMB_CIOQ_PLANE_STATUS_FENCE_MASK == 3 &&
+              EMB_CIOQ_PLANE_STATUS_DRAINED_MASK == 1u << 8 && EMB_CIOQ_PLANE_STATUS_RESET == 0x100);
 static_assert(EMB_CIOQ_THRESH_COUNT_OFFSET == reg::kThreshCount && EMB_CIOQ_THRESH0_OFFSET == reg::kThresh0 &&
               EMB_CIOQ_CAPS_OFFSET == reg::kCaps && EMB_CIOQ_ADMIT_SHIFT_OFFSET == reg::kAdmitShift &&
               EMB_CIOQ_CREDIT_RESERVE_OFFSET == reg::kCreditReserve && EMB_CIOQ_XOFF_LEVEL_OFFSET == reg::kXoffLevel &&
@@ -547,6 +553,8 @@ void test_apb_registers(Env& env) {
                                   {reg::kAgeLimit, 64},
                                   {reg::kEgressMode, 0xF},
                                   {reg::kQuantum, 0x01010101},
+                                  {reg::kPlaneFence, 0},
+                                  {reg::kPlaneStatus, 0x100},
                                   {reg::kIrqStatus, 0},
                                   {reg::kIrqEnable, 0x30},
                                   {reg::kFlushPorts, 0},
@@ -588,6 +596,12 @@ void test_apb_registers(Env& env) {
     env.check(env.apb_read(entry.addr) == entry.value, "field mask of " + std::to_string(entry.addr));
   }
 
+  // PLANE_FENCE keeps two bits, and all ones would fence both planes
+  env.check(!env.apb_write(reg::kPlaneFence, 0xFFFFFFFE), "write error at PLANE_FENCE");
+  env.check(env.apb_read(reg::kPlaneFence) == 2, "field mask of PLANE_FENCE");
+  env.check(env.apb_write(reg::kPlaneFence, 0xFFFFFFFF), "no pslverr on a write of 3 to PLANE_FENCE");
+  env.check(env.apb_read(reg::kPlaneFence) == 2, "a refused PLANE_FENCE write changed the field");
+
   // Write strobes select bytes
   env.apb_write(reg::kXoffLevel, 0x000, 0x2);
   env.check(env.apb_read(reg::kXoffLevel) == 0x0FF, "strobe 0x2 did not clear byte 1 only");
@@ -624,8 +638,12 @@ void test_apb_registers(Env& env) {
   }
 
   // Errors: unmapped addresses and read-only registers
-  std::vector<uint16_t> unmapped = {0x030, 0x0FC, 0x134, 0x1FC, 0x234, 0x402, 0xFFC};
-  if (env.num_ports < 32) unmapped.push_back(static_cast<uint16_t>(reg::kDrop + reg::kDropStride * env.num_ports));
+  std::vector<uint16_t> unmapped = {0x034, 0x0FC, 0x138, 0x1FC, 0x238, 0x402, 0x902, 0xFFC};
+  if (env.num_ports < 32) {
+    unmapped.push_back(static_cast<uint16_t>(reg::kDrop + reg::kDropStride * env.num_ports));
+    unmapped.push_back(static_cast<uint16_t>(reg::kFencedBeats + reg::kFencedBeatsStride * env.num_ports));
+    unmapped.push_back(static_cast<uint16_t>(reg::kFencedBeats + reg::kFencedBeatsStride * env.num_ports + 4));
+  }
   if (!env.options.stats_en) {
     unmapped.push_back(emb::kRegStatPort);
     unmapped.push_back(emb::stat_low_address(0));
@@ -636,9 +654,11 @@ void test_apb_registers(Env& env) {
     env.check(error, "no pslverr on read of unmapped " + std::to_string(addr));
     env.check(env.apb_write(addr, 0x1234), "no pslverr on write of unmapped " + std::to_string(addr));
   }
-  const uint16_t read_only[] = {reg::kId,  reg::kBuild, reg::kSlot, 0x200,    0x204,
-                                0x21C,     0x400,       0x40C,      0x41C,    reg::kErrAddr,
-                                reg::kErrSyndrome};
+  const uint16_t last_fenced = static_cast<uint16_t>(reg::kFencedBeats + reg::kFencedBeatsStride * (env.num_ports - 1) + 4);
+  const uint16_t read_only[] = {reg::kId,          reg::kBuild,    reg::kSlot,      0x200,       0x204,
+                                0x21C,             0x234,          0x400,           0x40C,       0x41C,
+                                reg::kErrAddr,     reg::kErrSyndrome, reg::kPlaneStatus, reg::kFencedBeats,
+                                last_fenced};
   for (uint16_t addr : read_only) {
     bool error = false;
     uint32_t before = env.apb_read(addr);
@@ -1849,7 +1869,8 @@ enum MemoryNumber {
   kMemFanout = 3,
   kMemEgressCell = 4,
   kMemEgressLink = 5,
-  kMemEgressFree = 6
+  kMemEgressFree = 6,
+  kMemFencedPlane = 7
 };
 
 enum IrqBit {
@@ -1858,19 +1879,23 @@ enum IrqBit {
   kIrqEgressUncorrectable = 2,
   kIrqIngressDrop = 3,
   kIrqFlush = 4,
-  kIrqOutputFlush = 5
+  kIrqOutputFlush = 5,
+  kIrqPlaneDrained = 6,
+  kIrqFencedBeat = 7
 };
 
 // The register header's interrupt bits and memory numbers agree with these
 static_assert(EMB_CIOQ_IRQ_CORRECTED == 1u << kIrqCorrected && EMB_CIOQ_IRQ_POISONED == 1u << kIrqPoisoned &&
               EMB_CIOQ_IRQ_EGRESS_UNCORRECTABLE == 1u << kIrqEgressUncorrectable &&
               EMB_CIOQ_IRQ_INGRESS_DROP == 1u << kIrqIngressDrop && EMB_CIOQ_IRQ_FLUSH == 1u << kIrqFlush &&
-              EMB_CIOQ_IRQ_OUTPUT_FLUSH == 1u << kIrqOutputFlush && EMB_CIOQ_IRQ_MASK == 0x3Fu &&
+              EMB_CIOQ_IRQ_OUTPUT_FLUSH == 1u << kIrqOutputFlush &&
+              EMB_CIOQ_IRQ_PLANE_DRAINED == 1u << kIrqPlaneDrained &&
+              EMB_CIOQ_IRQ_FENCED_BEAT == 1u << kIrqFencedBeat && EMB_CIOQ_IRQ_MASK == 0xFFu &&
               EMB_CIOQ_IRQ_FATAL_MASK == (1u << kIrqFlush | 1u << kIrqOutputFlush));
 static_assert(EMB_CIOQ_MEM_INPUT_CELL == kMemCell && EMB_CIOQ_MEM_INPUT_LINK == kMemLink &&
               EMB_CIOQ_MEM_INPUT_FREE == kMemFree && EMB_CIOQ_MEM_FANOUT == kMemFanout &&
               EMB_CIOQ_MEM_EGRESS_CELL == kMemEgressCell && EMB_CIOQ_MEM_EGRESS_LINK == kMemEgressLink &&
-              EMB_CIOQ_MEM_EGRESS_FREE == kMemEgressFree);
+              EMB_CIOQ_MEM_EGRESS_FREE == kMemEgressFree && EMB_CIOQ_MEM_FENCED_PLANE == kMemFencedPlane);
 
 constexpr int kRowBits = 512;
 constexpr int kFreeBits = 9;
@@ -2821,7 +2846,7 @@ void test_irq_registers(Env& env) {
   env.check(env.apb_read(reg::kFlushPorts) == 0, "FLUSH_PORTS not 0 after reset");
   env.check(env.apb_read(reg::kFlushOutputs) == 0, "FLUSH_OUTPUTS not 0 after reset");
   env.check(!env.apb_write(reg::kIrqEnable, 0xFFFFFFFF), "IRQ_ENABLE write failed");
-  env.check(env.apb_read(reg::kIrqEnable) == 0x3F, "IRQ_ENABLE field mask");
+  env.check(env.apb_read(reg::kIrqEnable) == 0xFF, "IRQ_ENABLE field mask");
   env.check(!env.apb_write(reg::kIrqEnable, 0), "IRQ_ENABLE write failed");
   env.check(!env.apb_write(reg::kIrqStatus, 0xFFFFFFFF), "IRQ_STATUS write failed");
   env.check(!env.apb_write(reg::kFlushPorts, 0xFFFFFFFF), "FLUSH_PORTS write failed");
@@ -2844,7 +2869,7 @@ void test_irq_registers(Env& env) {
 
   // Check that writes of 0 and of other bits leave the bit set and writing 1 clears it
   env.check(!env.apb_write(reg::kIrqStatus, 0), "IRQ_STATUS write failed");
-  env.check(!env.apb_write(reg::kIrqStatus, 0x37), "IRQ_STATUS write failed");
+  env.check(!env.apb_write(reg::kIrqStatus, 0xF7), "IRQ_STATUS write failed");
   env.check(env.apb_read(reg::kIrqStatus) == 1u << kIrqIngressDrop, "INGRESS_DROP cleared by a write of 0 to it");
   env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqIngressDrop, 0x1), "IRQ_STATUS write failed");
   env.check(env.apb_read(reg::kIrqStatus) == 0, "INGRESS_DROP not cleared by writing 1");
@@ -2862,6 +2887,26 @@ void test_irq_registers(Env& env) {
   env.check(irq, "irq_o low after the set bit was enabled");
   env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqIngressDrop), "IRQ_STATUS write failed");
   say("INGRESS_DROP set, masked, enabled and cleared as specified");
+
+  // Check that a fence change sets PLANE_DRAINED once its drain ends, and its removal at once
+  env.check(!env.apb_write(reg::kPlaneFence, EMB_CIOQ_PLANE_FENCE_PLANE0), "PLANE_FENCE write failed");
+  env.commit();
+  env.run(16);
+  env.check(env.apb_read(reg::kIrqStatus) == 1u << kIrqPlaneDrained, "a fence change did not set exactly PLANE_DRAINED");
+  env.check(!irq, "irq_o high for PLANE_DRAINED, which is not enabled");
+  env.check(!env.apb_write(reg::kIrqEnable, 0x30 | 1u << kIrqPlaneDrained), "IRQ_ENABLE write failed");
+  env.run(4);
+  env.check(irq, "irq_o low with PLANE_DRAINED set and enabled");
+  env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqPlaneDrained), "IRQ_STATUS write failed");
+  env.run(4);
+  env.check(!irq, "irq_o still high after PLANE_DRAINED was cleared");
+  env.check(!env.apb_write(reg::kPlaneFence, EMB_CIOQ_PLANE_FENCE_NONE), "PLANE_FENCE write failed");
+  env.commit();
+  env.run(2);
+  env.check(env.apb_read(reg::kIrqStatus) == 1u << kIrqPlaneDrained, "removing the fence did not set PLANE_DRAINED");
+  env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqPlaneDrained), "IRQ_STATUS write failed");
+  env.check(!env.apb_write(reg::kIrqEnable, 0x30), "IRQ_ENABLE write failed");
+  say("PLANE_DRAINED set by a fence change and by its removal, masked and enabled as specified");
 
   if (!ecc) {
     // Check that the error registers read 0 and ignore writes
