@@ -10,6 +10,7 @@ rtl/lib/emb_secded_enc.sv
 rtl/lib/emb_secded_dec.sv
 rtl/emb_slot_copy.sv
 rtl/emb_err_log.sv
+rtl/emb_plane_status.sv
 rtl/emb_ctrl.sv
 rtl/emb_ingress_port.sv
 rtl/emb_voq_free_list.sv
