@@ -37,6 +37,10 @@ module emb_ctrl
     input logic        [NUM_PORTS-1:0] out_flush_start_i,
     input drop_event_t [NUM_PORTS-1:0] drop_event_i,
 
+    // Plane fence after reset, and beats discarded at each output
+    input logic [$bits(plane_fence_e)-1:0] plane_fence_i,
+    input logic [NUM_PORTS-1:0][NUM_PLANES-1:0] fenced_beat_i,
+
     // Statistics counter reads
     output logic                    stats_req_o,
     output logic [      PORT_W-1:0] stats_port_o,
@@ -63,6 +67,11 @@ module emb_ctrl
   localparam logic [PAGE_W-1:0] PAGE_SHADOW = 4'h1;
   localparam logic [PAGE_W-1:0] PAGE_ACTIVE = 4'h2;
   localparam logic [PAGE_W-1:0] PAGE_STATS = 4'h8;
+  localparam logic [PAGE_W-1:0] PAGE_FENCED = 4'h9;
+
+  // Discarded beat counters, 8 bytes per output
+  localparam int unsigned FENCED_PLANE_BIT = 2;
+  localparam int unsigned FENCED_PORT_LSB = 3;
 
   // Statistics window, 8 bytes per counter
   localparam int unsigned STATS_HIGH_BIT = 2;
@@ -92,12 +101,20 @@ module emb_ctrl
   localparam logic [WORD_W-1:0] WORD_ERR_ADDR = 6'd9;
   localparam logic [WORD_W-1:0] WORD_ERR_SYNDROME = 6'd10;
   localparam logic [WORD_W-1:0] WORD_FLUSH_OUTPUTS = 6'd11;
+  localparam logic [WORD_W-1:0] WORD_PLANE_STATUS = 6'd12;
+
+  // PLANE_STATUS fields
+  localparam int unsigned PLANE_DRAINED_BIT = 8;
+
+  // Fence field, whose value 3 would name both planes
+  localparam int unsigned FENCE_W = $bits(plane_fence_e);
+  localparam logic [FENCE_W-1:0] FENCE_BOTH = 2'b11;
 
   // Interrupt and error log registers, counted from IRQ_STATUS
   localparam int unsigned ERROR_INDEX_W = 3;
 
-  // Block identifier, version 1.2
-  localparam id_reg_t ID_VALUE = '{identifier: 16'h454D, major: 8'd1, minor: 8'd2};
+  // Block identifier, version 1.3
+  localparam id_reg_t ID_VALUE = '{identifier: 16'h454D, major: 8'd1, minor: 8'd3};
 
   localparam int unsigned BUILD_VOQ_W = 12;
   localparam logic [DATA_W-1:0] BUILD_VALUE = {
@@ -127,10 +144,11 @@ module emb_ctrl
     CFG_XON_LEVEL      = 4'd9,
     CFG_AGE_LIMIT      = 4'd10,
     CFG_EGRESS_MODE    = 4'd11,
-    CFG_QUANTUM        = 4'd12
+    CFG_QUANTUM        = 4'd12,
+    CFG_PLANE_FENCE    = 4'd13
   } cfg_reg_e;
 
-  localparam int unsigned CFG_REGS = 13;
+  localparam int unsigned CFG_REGS = 14;
   localparam int unsigned CFG_INDEX_W = $bits(cfg_reg_e);
   localparam int unsigned CAPS_TOTAL_LSB = 8;
   localparam int unsigned ADMIT_SHIFT_W = 4;
@@ -170,6 +188,7 @@ module emb_ctrl
           image[QUANTUM_STRIDE*cls+:QUANTUM_W] = cfg.quantum[cls];
         end
       end
+      CFG_PLANE_FENCE: image[FENCE_W-1:0] = cfg.plane_fence;
       default: image = '0;
     endcase
     return image;
@@ -211,6 +230,7 @@ module emb_ctrl
           result.quantum[cls] = merged[QUANTUM_STRIDE*cls+:QUANTUM_W];
         end
       end
+      CFG_PLANE_FENCE: result.plane_fence = plane_fence_e'(merged[FENCE_W-1:0]);
       default: result = cfg;
     endcase
     return result;
@@ -259,6 +279,9 @@ module emb_ctrl
   logic                     stats_hit;
   logic                     stats_port_hit;
   logic                     stats_port_present;
+  logic [       PORT_W-1:0] fenced_port;
+  logic [       DATA_W-1:0] fenced_value;
+  logic                     fence_refused;
 
   logic                     mapped;
   logic                     writable;
@@ -283,6 +306,12 @@ module emb_ctrl
   cfg_t                     shadow_q;
   cfg_t                     active_d;
   cfg_t                     active_q;
+
+  // Plane fence and status
+  logic                     started_q;
+  logic                     plane_drained;
+  logic                     plane_drained_set;
+  logic [       DATA_W-1:0] plane_status_value;
 
   // Statistics access
   logic [       PORT_W-1:0] stats_port_d;
@@ -315,6 +344,7 @@ module emb_ctrl
   assign drop_word = paddr_i[BYTE_OFFSET_W+:DROP_WORD_W];
   assign drop_mapped = (paddr_i[ADDR_W-1-:DROP_SELECT_W] == DROP_SELECT)
       && (32'(drop_word) < DROP_WORDS) && (32'(drop_port) < NUM_PORTS);
+  assign fenced_port = paddr_i[FENCED_PORT_LSB+:PORT_W];
 
   // Statistics registers exist only in a build with statistics
   assign stats_hit = STATS_EN && (page == PAGE_STATS);
@@ -379,6 +409,10 @@ module emb_ctrl
           stats_port_hit = STATS_EN;
           read_value = STATS_EN ? DATA_W'(stats_port_q) : '0;
         end
+        WORD_PLANE_STATUS: begin
+          mapped = 1'b1;
+          read_value = plane_status_value;
+        end
         WORD_IRQ_STATUS, WORD_IRQ_ENABLE, WORD_FLUSH_PORTS, WORD_ERR_LOG, WORD_ERR_ADDR,
         WORD_ERR_SYNDROME, WORD_FLUSH_OUTPUTS: begin
           mapped = 1'b1;
@@ -388,6 +422,9 @@ module emb_ctrl
         end
         default: mapped = 1'b0;
       endcase
+    end else if (page == PAGE_FENCED) begin
+      mapped = (32'(fenced_port) < NUM_PORTS);
+      read_value = fenced_value;
     end else if (stats_hit) begin
       // The window takes reads only, and only for a port that is built
       mapped = stats_port_present;
@@ -402,6 +439,11 @@ module emb_ctrl
     end
   end
 
+  // Refuse a write that would fence both planes. APB holds the write data from the setup phase
+  // on, so the refusal is registered there and pslverr_o stays a flop output.
+  assign fence_refused = shadow_hit && (word == WORD_W'(CFG_PLANE_FENCE)) && pstrb_i[0]
+      && (pwdata_i[FENCE_W-1:0] == FENCE_BOTH);
+
   // Register the response during the setup phase
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -414,8 +456,8 @@ module emb_ctrl
       word_q <= '0;
     end else if (setup) begin
       rdata_q <= (pwrite_i || !mapped) ? '0 : read_value;
-      error_q <= !mapped || (pwrite_i && !writable);
-      write_shadow_q <= pwrite_i && shadow_hit;
+      error_q <= !mapped || (pwrite_i && (!writable || fence_refused));
+      write_shadow_q <= pwrite_i && shadow_hit && !fence_refused;
       write_ctrl_q <= pwrite_i && ctrl_hit;
       write_stats_port_q <= pwrite_i && stats_port_hit;
       write_error_q <= pwrite_i && error_hit && error_writable;
@@ -493,11 +535,19 @@ module emb_ctrl
     end
   end
 
+  // Load the fence that holds after reset, 3 counting as none
+  plane_fence_e fence_at_reset;
+
+  assign fence_at_reset = (plane_fence_i == FENCE_BOTH) ? FENCE_NONE : plane_fence_e'(plane_fence_i);
+
   // Write the shadow set in the access phase
   always_comb begin
     shadow_d = shadow_q;
     if (access && write_shadow_q) begin
       shadow_d = cfg_write(shadow_q, cfg_reg_e'(word_q[CFG_INDEX_W-1:0]), pwdata_i, write_mask);
+    end
+    if (!started_q) begin
+      shadow_d.plane_fence = fence_at_reset;
     end
   end
 
@@ -505,21 +555,53 @@ module emb_ctrl
   assign commit_write = access && write_ctrl_q && pstrb_i[0] && pwdata_i[0];
   assign copy = pending_q && (phase_i == PHASE_LAST);
   assign pending_d = (pending_q && !copy) || commit_write;
-  assign active_d = copy ? limit_cfg(shadow_q) : active_q;
 
+  always_comb begin
+    active_d = copy ? limit_cfg(shadow_q) : active_q;
+    if (!started_q) begin
+      active_d.plane_fence = fence_at_reset;
+    end
+  end
+
+  // Cycle 0 is the only one with started_q low
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= 1'b0;
+      started_q <= 1'b0;
       shadow_q  <= CFG_RESET;
       active_q  <= CFG_RESET;
     end else begin
       pending_q <= pending_d;
+      started_q <= 1'b1;
       shadow_q  <= shadow_d;
       active_q  <= active_d;
     end
   end
 
   assign cfg_o = active_q;
+
+  // Drained bit and discarded beat counters
+  emb_plane_status #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_plane_status (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .fence_i      (active_q.plane_fence),
+      .next_fence_i (shadow_q.plane_fence),
+      .copy_i       (copy),
+      .drained_o    (plane_drained),
+      .drained_set_o(plane_drained_set),
+      .fenced_beat_i(fenced_beat_i),
+      .read_port_i  (fenced_port),
+      .read_plane_i (paddr_i[FENCED_PLANE_BIT]),
+      .read_count_o (fenced_value)
+  );
+
+  always_comb begin
+    plane_status_value = '0;
+    plane_status_value[FENCE_W-1:0] = active_q.plane_fence;
+    plane_status_value[PLANE_DRAINED_BIT] = plane_drained;
+  end
 
   // Interrupts and error log
   assign error_index = ERROR_INDEX_W'(word - WORD_IRQ_STATUS);
@@ -545,6 +627,8 @@ module emb_ctrl
       .flush_start_i     (flush_start_i),
       .out_flush_start_i (out_flush_start_i),
       .drop_event_i      (drop_event_i),
+      .fenced_beat_i     (fenced_beat_i),
+      .plane_drained_i   (plane_drained_set),
       .irq_o             (irq_o),
       .irq_fatal_o       (irq_fatal_o)
   );
@@ -570,11 +654,21 @@ module emb_ctrl
   `EMB_ASSERT(a_stats_ack_on_req, stats_ack_i |-> stats_req_o)
 
   // Active set moves only at a slot boundary
-  `EMB_ASSERT(a_active_at_boundary, phase_i != PHASE_LAST |=> $stable(active_q))
+  `EMB_ASSERT(a_active_at_boundary, started_q && (phase_i != PHASE_LAST) |=> $stable(active_q))
   `EMB_ASSERT(
       a_active_in_range,
       active_q.thresh_count >= 3'd1 && active_q.thresh_count <= THRESH_COUNT_MAX && active_q.band_cap >= CAP_MIN && active_q.band_cap <= CAP_MAX && active_q.total_cap >= CAP_MIN && active_q.total_cap <= CAP_MAX && active_q.age_limit != '0)
   `EMB_ASSERT(a_commit_marks, commit_write |=> pending_q)
+
+  // Fence load, range and refused writes
+  `EMB_ASSERT(a_shadow_fence_at_reset, !started_q |=> shadow_q.plane_fence == $past(fence_at_reset))
+  `EMB_ASSERT(a_active_fence_at_reset, !started_q |=> active_q.plane_fence == $past(fence_at_reset))
+  `EMB_ASSERT(a_shadow_one_plane, FENCE_W'(shadow_q.plane_fence) != FENCE_BOTH)
+  `EMB_ASSERT(a_active_one_plane, FENCE_W'(active_q.plane_fence) != FENCE_BOTH)
+  `EMB_ASSERT(a_fence_refused, setup && pwrite_i && fence_refused |=> pslverr_o)
+  `EMB_ASSERT(a_error_keeps_shadow, pslverr_o |=> $stable(shadow_q))
+  `EMB_ASSERT(a_write_data_stable, $past(setup) && pwrite_i |-> $stable({pwdata_i, pstrb_i}))
+
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_quantum_check
     `EMB_ASSERT(a_quantum_in_range, active_q.quantum[cls] != '0)
   end

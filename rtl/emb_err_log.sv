@@ -30,6 +30,12 @@ module emb_err_log
     input logic        [NUM_PORTS-1:0] out_flush_start_i,
     input drop_event_t [NUM_PORTS-1:0] drop_event_i,
 
+    // Beats discarded on a plane not in use, in their arrival cycle
+    input logic [NUM_PORTS-1:0][NUM_PLANES-1:0] fenced_beat_i,
+
+    // Edge that sets PLANE_STATUS.DRAINED
+    input logic plane_drained_i,
+
     output logic irq_o,
     output logic irq_fatal_o
 );
@@ -65,7 +71,8 @@ module emb_err_log
   localparam int unsigned REPORT_IN_QUEUE = 1;
   localparam int unsigned REPORT_OUT_DATA = 2;
   localparam int unsigned REPORT_OUT_QUEUE = 3;
-  localparam int unsigned REPORTS = 4;
+  localparam int unsigned REPORT_FENCED = 4;
+  localparam int unsigned REPORTS = 5;
 
   // Candidates of one pick: the reports of a group, or the groups
   localparam int unsigned CANDIDATES = GROUP_PORTS * REPORTS;
@@ -125,6 +132,17 @@ module emb_err_log
     return result;
   endfunction
 
+  // Log a discarded beat like a memory error of its output, plane 0 ahead of plane 1
+  function automatic ecc_report_t fenced_report(logic [NUM_PLANES-1:0] fenced);
+    ecc_report_t result;
+    result = '0;
+    result.log_valid = |fenced;
+    result.log_more = &fenced;
+    result.log_mem = MEM_FENCED_PLANE;
+    result.log_bank = !fenced[0];
+    return result;
+  endfunction
+
   // Clear the flushed bits written with 1, a flush starting in the same cycle winning over the clear
   function automatic logic [NUM_PORTS-1:0] flush_w1c(logic [NUM_PORTS-1:0] flushed, logic write,
                                                      logic [NUM_PORTS-1:0] written,
@@ -159,6 +177,7 @@ module emb_err_log
   logic        [GROUPED_PORTS-1:0]              ingress_drop;
   logic        [GROUPED_PORTS-1:0]              flush_start;
   logic        [GROUPED_PORTS-1:0]              output_flush_start;
+  logic        [GROUPED_PORTS-1:0]              fenced_beat;
   err_group_t  [       GROUPS-1:0]              group_d;
   err_group_t  [       GROUPS-1:0]              group_q;
   err_pick_t                                    found;
@@ -182,6 +201,8 @@ module emb_err_log
       assign report[port][REPORT_IN_QUEUE] = ECC_EN ? in_queue_report_i[port] : '0;
       assign report[port][REPORT_OUT_DATA] = ECC_EN ? out_data_report_i[port] : '0;
       assign report[port][REPORT_OUT_QUEUE] = ECC_EN ? out_queue_report_i[port] : '0;
+      assign report[port][REPORT_FENCED] = ECC_EN ? fenced_report(fenced_beat_i[port]) : '0;
+      assign fenced_beat[port] = |fenced_beat_i[port];
       assign flush_start[port] = ECC_EN && flush_start_i[port];
       assign output_flush_start[port] = ECC_EN && out_flush_start_i[port];
       assign ingress_drop[port] = drop_event_i[port].valid
@@ -190,6 +211,7 @@ module emb_err_log
       assign report[port] = '0;
       assign flush_start[port] = 1'b0;
       assign output_flush_start[port] = 1'b0;
+      assign fenced_beat[port] = 1'b0;
       assign ingress_drop[port] = 1'b0;
     end
   end
@@ -239,6 +261,8 @@ module emb_err_log
     assign events[IRQ_INGRESS_DROP] = |ingress_drop[group*GROUP_PORTS+:GROUP_PORTS];
     assign events[IRQ_FLUSH] = |flush_start[group*GROUP_PORTS+:GROUP_PORTS];
     assign events[IRQ_OUTPUT_FLUSH] = |output_flush_start[group*GROUP_PORTS+:GROUP_PORTS];
+    assign events[IRQ_PLANE_DRAINED] = 1'b0;
+    assign events[IRQ_FENCED_BEAT] = |fenced_beat[group*GROUP_PORTS+:GROUP_PORTS];
 
     assign group_d[group] = '{pick: picked, events: events};
   end
@@ -255,7 +279,8 @@ module emb_err_log
     end
   end
 
-  // Pick the first error over the groups and merge their events
+  // Pick the first error over the groups and merge their events. The drained event skips the
+  // group register, because its status bit must rise at the same edge as DRAINED.
   always_comb begin
     logic       [CANDIDATES-1:0] valid;
     logic       [CANDIDATES-1:0] more;
@@ -270,6 +295,7 @@ module emb_err_log
       entries[group] = group_q[group].pick.entry;
       irq_events |= group_q[group].events;
     end
+    irq_events[IRQ_PLANE_DRAINED] = plane_drained_i;
     found = pick_error(valid, more, entries);
   end
 
@@ -403,6 +429,13 @@ module emb_err_log
                                       (flush_outputs_q)))
   `EMB_ASSERT(a_flush_port_with_status, |flush_start_q |=> status_q[IRQ_FLUSH])
   `EMB_ASSERT(a_flush_output_with_status, |output_flush_start_q |=> status_q[IRQ_OUTPUT_FLUSH])
+
+  // Plane events reach the status, a discarded beat also the log unless cleared meanwhile
+  `EMB_ASSERT(a_drained_with_status, plane_drained_i |=> status_q[IRQ_PLANE_DRAINED])
+  `EMB_ASSERT(a_fenced_with_status, |fenced_beat_i |-> ##2 status_q[IRQ_FENCED_BEAT])
+  if (ECC_EN) begin : g_fenced_log_check
+    `EMB_ASSERT(a_fenced_logged, (|fenced_beat_i) ##1 !log_clear |=> log_valid_q)
+  end
 
   // Interrupt lines follow the enabled status one cycle later
   `EMB_ASSERT(a_irq_follows, irq_o == $past(|(status_q & enable_q & ~IRQ_FATAL_MASK)))
