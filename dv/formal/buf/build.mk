@@ -1,4 +1,5 @@
-# Proofs of the buffers: conservation per bank, cell order, SECDED and the flush hold
+# Proofs of the buffers: conservation per bank, cell order, SECDED, the flush hold and the
+# isolation of a plane out of use at the egress
 
 FORMAL_BUF_DIR := dv/formal/buf
 FORMAL_BUF_BUILD := $(abspath $(BUILD))/formal/buf
@@ -11,7 +12,7 @@ FORMAL_BUF_BMC_LIMIT ?= 1800
 formal_buf = $(call formal_run,$(1),$(FORMAL_BUF_DIR),$(2).sby,$(FORMAL_BUF_BUILD),$(3),$(4),$(5))
 
 .PHONY: formal-conservation formal-order formal-secded formal-flush-hold \
-        formal-conservation-bmc formal-order-bmc
+        formal-plane-isolation formal-conservation-bmc formal-order-bmc
 
 formal-conservation:
 	$(call formal_buf,$@,conservation,input and egress buffers unbounded by k-induction,$(FORMAL_BUF_LIMIT),voq_ecc voq_plain egress_ecc egress_plain cover_voq cover_egress)
@@ -25,7 +26,11 @@ formal-secded:
 formal-flush-hold:
 	$(call formal_buf,$@,flush_hold,unbounded,$(FORMAL_BUF_LIMIT),prove cover output_prove output_cover)
 
-FORMAL_TARGETS += formal-conservation formal-order formal-secded formal-flush-hold
+formal-plane-isolation:
+	$(call formal_buf,$@,plane_isolation,egress buffer unbounded by k-induction with the fence free at every issue,$(FORMAL_BUF_LIMIT),prove_ecc prove_plain cover)
+
+FORMAL_TARGETS += formal-conservation formal-order formal-secded formal-flush-hold \
+                  formal-plane-isolation
 
 # Bounded checks from reset of the same harnesses and assertions, deep enough to reach the
 # planted faults of these proofs. make mutants runs them, in CI, where the unbounded

@@ -6,6 +6,7 @@ module emb_egress_formal
     parameter int unsigned EGRESS_CELLS = 4,
     parameter bit ECC_EN = 1'b1,
     parameter bit ORDER = 1'b0,
+    parameter bit ISOLATION = 1'b0,
     localparam int unsigned BANK_CELLS = EGRESS_CELLS / 2,
     localparam int unsigned CELL_W = $clog2(BANK_CELLS),
     localparam int unsigned INDEX_W = CELL_W + 1,
@@ -24,6 +25,11 @@ module emb_egress_formal
     // Choices of the egress scheduler
     input logic               start_i,
     input logic [CLASS_W-1:0] start_cls_i,
+
+    // Issues, the fence at each commit, and whatever a plane out of use carries
+    input logic                                issue_i,
+    input logic         [               1:0] fence_i,
+    input egress_beat_t [    NUM_PLANES-1:0] stray_i,
 
     // Solver's choice of the two tracked cells
     input logic                 tag_first_i,
@@ -55,7 +61,45 @@ module emb_egress_formal
     end
   end
 
-  // Cells arrive on their plane in y+9 to y+16, beat 0 in phase 1. A pair
+  // The fence changes only at a commit, at the end of phase 7, so any issue
+  // can see a new one. An issue may or may not happen in each phase 0, which
+  // covers the slots before the first issue.
+  plane_fence_e fence_q;
+  logic issue;
+  logic [NUM_PLANES-1:0] issue_planes;
+
+  assign issue = issue_i && (phase_q == '0);
+  assign issue_planes = issue ? planes_in_use(fence_q) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_q <= FENCE_NONE;
+    end else if ((phase_q == PHASE_W'(SLOT_CYCLES - 1)) && (fence_i != 2'd3)) begin
+      fence_q <= plane_fence_e'(fence_i);
+    end
+  end
+
+  // Planes in use, delayed by the 9 cycles from an issue to its first beat
+  // and held for its 8 beats (egress isolation)
+  logic [8:0][NUM_PLANES-1:0] issue_line_q;
+  logic [NUM_PLANES-1:0] window_hold_q;
+  logic [NUM_PLANES-1:0] window;
+
+  assign window = (phase_q == PHASE_W'(1)) ? issue_line_q[8] : window_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_line_q <= '0;
+      window_hold_q <= '0;
+    end else begin
+      issue_line_q <= {issue_line_q[7:0], issue_planes};
+      window_hold_q <= window;
+    end
+  end
+
+  // Cells arrive in y+9 to y+16, beat 0 in phase 1, on a plane that the
+  // issue of y used: their own plane with both planes in use, else the one
+  // in use, which then carries one cell per slot. A pair
   // fills both planes with one class and one first-of-pair cell, and a bank
   // takes a cell only with a credit, which comes back once the cell is free
   // (transfer, credit return).
@@ -64,6 +108,8 @@ module emb_egress_formal
   logic [NUM_BANKS-1:0][CLASS_W-1:0] cls_q;
   logic [NUM_BANKS-1:0] first_q;
   logic [NUM_BANKS-1:0] sop;
+  logic [NUM_BANKS-1:0] carrier_q;
+  logic [NUM_BANKS-1:0] carrier;
   logic [NUM_BANKS-1:0][COUNT_W-1:0] credit_used_q;
   logic [NUM_BANKS-1:0] freed;
   logic [NUM_BANKS-1:0] freed_q;
@@ -105,9 +151,11 @@ module emb_egress_formal
     end
   end
 
-  for (genvar p = 0; p < NUM_BANKS; p++) begin : g_plane
+  for (genvar p = 0; p < NUM_BANKS; p++) begin : g_bank
     assign sop[p] = send_i[p] && (phase_q == PHASE_W'(1)) && !fenced &&
-        (32'(credit_used_q[p]) < BANK_CELLS);
+        (32'(credit_used_q[p]) < BANK_CELLS) && (window != '0) &&
+        ((window == '1) || (p == 0) || !sop[0]);
+    assign carrier[p] = !sop[p] ? carrier_q[p] : (window == '1) ? 1'(p) : window[1];
     assign freed[p] = ((start_gap_q == 4'd1) && (start_bank_q == 1'(p))) || drop_due_q[p][3];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -130,9 +178,11 @@ module emb_egress_formal
         beat_q[p] <= '0;
         cls_q[p] <= '0;
         first_q[p] <= 1'b0;
+        carrier_q[p] <= 1'b0;
         credit_used_q[p] <= '0;
         freed_q[p] <= 1'b0;
       end else begin
+        carrier_q[p] <= carrier[p];
         freed_q[p] <= freed[p] && !flush_reset;
         if (flush_reset) begin
           credit_used_q[p] <= '0;
@@ -153,15 +203,36 @@ module emb_egress_formal
       end
     end
 
-    // Poisoned beats come only from a build with SECDED (poisoned cells)
+    // Poisoned beats come only from a build with SECDED (poisoned cells).
+    // Bit 0 of a cell's beat is clear, so any set bit 0 in a written row
+    // came from a beat on a plane out of use.
     assign beat[p] = '{
             valid: sop[p] || arrive_q[p],
             sop: sop[p],
             first: sop[p] ? ((sop == 2'b11) && (send_first_i == 1'(p))) : first_q[p],
             poison: ECC_EN && poison_i[p],
+            bank: 1'(p),
             cls: sop[p] ? send_cls_i : cls_q[p],
-            data: data_i[p]
+            data: {data_i[p][BEAT_W-1:1], 1'b0}
         };
+  end
+
+  // Each plane carries the cell that uses it, nothing else while in use,
+  // and anything at all while out of use
+  egress_beat_t [NUM_PLANES-1:0] plane_beat;
+
+  always_comb begin
+    for (int q = 0; q < NUM_PLANES; q++) begin
+      plane_beat[q] = stray_i[q];
+      if (window[q]) begin
+        plane_beat[q].valid = 1'b0;
+      end
+      for (int p = 0; p < NUM_BANKS; p++) begin
+        if (beat[p].valid && (carrier[p] == 1'(q))) begin
+          plane_beat[q] = beat[p];
+        end
+      end
+    end
   end
 
   // A cell starts in an even cycle, one every 8 cycles, from a class that
@@ -193,6 +264,8 @@ module emb_egress_formal
   ecc_report_t data_report;
   ecc_report_t queue_report;
 
+  logic [NUM_PLANES-1:0] fenced_beat;
+
   emb_egress_buffer #(
       .EGRESS_CELLS(EGRESS_CELLS),
       .ECC_EN      (ECC_EN)
@@ -200,7 +273,10 @@ module emb_egress_formal
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .phase_i       (phase_q),
-      .beat_i        (beat),
+      .issue_i       (issue),
+      .plane_fence_i (fence_q),
+      .beat_i        (plane_beat),
+      .fenced_beat_o (fenced_beat),
       .queue_valid_o (queue_valid),
       .start_i       (start),
       .start_cls_i   (start_cls_i),
@@ -250,7 +326,7 @@ module emb_egress_formal
 
   assign queued_banks = COUNT_W'(u_dut.queued_q[0]) + COUNT_W'(u_dut.queued_q[1]);
 
-  if (!ORDER) begin : g_conservation
+  if (!ORDER && !ISOLATION) begin : g_conservation
     // Conservation: free cells plus cells held from arrival to free is the
     // bank's capacity
     a_conservation_0: assert property (@(posedge clk_i) !rst_ni ||
@@ -377,7 +453,7 @@ module emb_egress_formal
       end
     end
 
-    for (genvar p = 0; p < NUM_BANKS; p++) begin : g_plane_lemma
+    for (genvar p = 0; p < NUM_BANKS; p++) begin : g_bank_lemma
       logic last_row;
       logic reading;
       logic [FREE_PTR_W-1:0] read_ptr;
@@ -682,6 +758,85 @@ module emb_egress_formal
     c_in_order: cover property (@(posedge clk_i) rst_ni && second_turn && first_q.left);
     c_pair_in_order: cover property (@(posedge clk_i) rst_ni && second_turn && first_q.left &&
         (first_q.index[INDEX_W-1] != second_q.index[INDEX_W-1]));
+  end
+
+  // The buffer's windows follow the issues, and a cell stays on a plane in
+  // use. These hold in every proof and serve each induction.
+  always_comb begin
+    if (rst_ni) begin
+      a_window: assert (window == u_dut.window_planes_q);
+      a_issue_planes: assert (u_dut.issue_planes_q == issue_line_q[3'(phase_q - 1'b1)]);
+      a_one_carried: assert ((arrive_q != '1) || (window == '1));
+      a_fence_legal: assert (fence_q != plane_fence_e'(2'd3));
+    end
+  end
+
+  for (genvar k = 0; k < 9; k++) begin : g_line
+    always_comb begin
+      if (rst_ni) begin
+        a_issue_line: assert ((k % 8 == 32'(3'(phase_q - 1'b1))) || (issue_line_q[k] == '0));
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_BANKS; p++) begin : g_carrier
+    always_comb begin
+      if (rst_ni) begin
+        a_carrier_in_use: assert (!arrive_q[p] || window[carrier_q[p]]);
+        a_carrier_own: assert (!arrive_q[p] || (window != '1) || (carrier_q[p] == 1'(p)));
+      end
+    end
+  end
+
+  // Beats on a plane out of use are reported and never written: every bank
+  // write is a row of a cell that arrived on a plane in use, two cycles after
+  // its second beat, with none of the stray beats' bits
+  if (ISOLATION) begin : g_isolation
+    logic [NUM_BANKS-1:0][1:0] row_due_q;
+
+    for (genvar p = 0; p < NUM_BANKS; p++) begin : g_due
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          row_due_q[p] <= '0;
+        end else begin
+          row_due_q[p] <= {row_due_q[p][0], beat[p].valid && !sop[p] && beat_q[p][0]};
+        end
+      end
+    end
+
+    for (genvar q = 0; q < NUM_PLANES; q++) begin : g_plane_pulse
+      a_fenced_pulse: assert property (@(posedge clk_i) !rst_ni ||
+          (fenced_beat[q] == (plane_beat[q].valid && !window[q])));
+    end
+
+    for (genvar p = 0; p < NUM_BANKS; p++) begin : g_bank_write
+      a_stray_not_written: assert property (@(posedge clk_i) !rst_ni || !u_dut.bank_we[p] ||
+          (row_due_q[p][1] && !u_dut.row_q[p][0] && !u_dut.row_q[p][BEAT_W]));
+
+      // Lemmas for the induction: the windows, the cell on its plane, and the
+      // row stages in step with the arrivals
+      always_comb begin
+        if (rst_ni) begin
+          a_arrive_open: assert (arrive_q[p] == u_dut.open_q[p]);
+          a_arrive_beat: assert (beat_q[p] == u_dut.beat_count_q[p]);
+          a_arrive_phase: assert (!arrive_q[p] ||
+                                  ((beat_q[p] != '0) && (phase_q == PHASE_W'(beat_q[p]) + 1'b1)));
+          a_row_due: assert (u_dut.row_pending_q[p] == (row_due_q[p] != '0));
+          a_row_due_odd: assert (!row_due_q[p][0] || phase_q[0]);
+          a_row_due_even: assert (!row_due_q[p][1] || !phase_q[0]);
+          a_row_clean: assert (!u_dut.row_pending_q[p] ||
+                               (!u_dut.row_q[p][0] && !u_dut.row_q[p][BEAT_W]));
+          a_low_clean: assert (!arrive_q[p] || !beat_q[p][0] || !u_dut.low_q[p][0]);
+        end
+      end
+    end
+
+
+    // Reach a stray beat beside a cell in one cycle, and a fence moved between planes
+    c_stray_beside_cell: cover property (@(posedge clk_i) rst_ni && (fenced_beat != '0) &&
+        (u_dut.bank_we != '0));
+    c_fence_moved: cover property (@(posedge clk_i) rst_ni && (u_dut.window_planes_q == 2'b01) &&
+        (u_dut.issue_planes_q == 2'b10) && (fenced_beat != '0));
   end
 
   // Reach a pair, a full bank and a poisoned drop
