@@ -7,8 +7,8 @@ module emb_crossbar
 #(
     parameter int unsigned NUM_PORTS = 32
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     input  plane_beat_t  [NUM_PORTS-1:0][NUM_PLANES-1:0] plane_i,
     output egress_beat_t [NUM_PORTS-1:0][NUM_PLANES-1:0] egress_o
 );

@@ -152,8 +152,8 @@ module emb_dequeue_seq
     logic [     ROW_W-1:0] check_data_q;
 
     // The head cell sits in the head bank, a second cell in the other one
-    assign head   = (pop_head_bank_o == 1'(unsigned'(bank)));
-    assign start  = moving && (head || pair);
+    assign head  = (pop_head_bank_o == 1'(unsigned'(bank)));
+    assign start = moving && (head || pair);
 
     // Take the plane that the transfer names for this bank's cell
     always_comb begin
@@ -394,20 +394,20 @@ module emb_dequeue_seq
   end
 
   for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : g_plane
-    logic [NUM_BANKS-1:0]  row_here;
-    logic                  low;
-    logic                  low_bank;
+    logic [NUM_BANKS-1:0] row_here;
+    logic                 low;
+    logic                 low_bank;
 
     // Plane beat register
-    logic                  beat_high_next_q;
-    logic                  beat_bank_q;
-    logic                  beat_valid_q;
-    logic                  beat_sop_q;
-    logic                  beat_first_q;
-    logic                  beat_poison_q;
-    logic [   CLASS_W-1:0] beat_cls_q;
-    logic [ MAX_PORTS-1:0] beat_dest_q;
-    logic [    BEAT_W-1:0] beat_data_q;
+    logic                 beat_high_next_q;
+    logic                 beat_bank_q;
+    logic                 beat_valid_q;
+    logic                 beat_sop_q;
+    logic                 beat_first_q;
+    logic                 beat_poison_q;
+    logic [  CLASS_W-1:0] beat_cls_q;
+    logic [MAX_PORTS-1:0] beat_dest_q;
+    logic [   BEAT_W-1:0] beat_data_q;
 
     // Pick the bank whose checked row goes to this plane
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_source

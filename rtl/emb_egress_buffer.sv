@@ -69,9 +69,9 @@ module emb_egress_buffer
 
   // Discard every beat on a plane out of use, and steer the others to the
   // bank they name
-  logic         [NUM_PLANES-1:0]                kept;
+  logic         [NUM_PLANES-1:0]                 kept;
   logic         [ NUM_BANKS-1:0][NUM_PLANES-1:0] bank_select;
-  egress_beat_t [ NUM_BANKS-1:0]                bank_beat;
+  egress_beat_t [ NUM_BANKS-1:0]                 bank_beat;
 
   always_comb begin
     for (int p = 0; p < NUM_PLANES; p++) begin
@@ -82,7 +82,7 @@ module emb_egress_buffer
       bank_beat[b] = '0;
       for (int p = 0; p < NUM_PLANES; p++) begin
         bank_select[b][p] = kept[p] && (beat_i[p].bank == 1'(b));
-        bank_beat[b] = bank_beat[b] | ({$bits(egress_beat_t){bank_select[b][p]}} & beat_i[p]);
+        bank_beat[b] = bank_beat[b] | ({$bits(egress_beat_t) {bank_select[b][p]}} & beat_i[p]);
       end
     end
   end
