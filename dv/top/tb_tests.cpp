@@ -436,7 +436,7 @@ void test_credit_check_horizon(Env& env) {
 
 // Write thresholds and caps, and the age limit when asked, at random phases under 70% uniform
 // load, and commit each set at another random phase
-void rewrite_under_load(Env& env, int rounds, bool age_limit, int longest_gap) {
+void rewrite_under_load(Env& env, int rounds, bool age_limit, int longest_gap, bool fence = false) {
   env.reset();
   env.start_traffic(traffic(Pattern::kUniform, 0.7, true), env.options.seed);
   env.run(400);
@@ -450,6 +450,7 @@ void rewrite_under_load(Env& env, int rounds, bool age_limit, int longest_gap) {
     }
     env.check(!env.apb_write(reg::kCaps, pick(env, 1, 4) | (pick(env, 2, 8) << 8)), "CAPS write failed");
     if (age_limit) env.check(!env.apb_write(reg::kAgeLimit, pick(env, 0, 12)), "AGE_LIMIT write failed");
+    if (fence) env.check(!env.apb_write(reg::kPlaneFence, pick(env, 0, 2)), "PLANE_FENCE write failed");
     env.run_to_phase(pick(env, 0, 7));
     env.check(!env.apb_write(reg::kCtrl, 1), "commit write failed");
     env.run(pick(env, 20, longest_gap));
@@ -3902,6 +3903,437 @@ void test_pause_flush_phases(Env& env) {
   finish(env);
 }
 
+// Single-plane operation
+
+// Write the fence at a random phase, commit it at another and wait for the copy. Returns the copy
+// cycle of the change, or -1 when the fence was already the one written.
+int64_t commit_fence(Env& env, int fence) {
+  env.run_to_phase(pick(env, 0, 7));
+  env.check(!env.apb_write(reg::kPlaneFence, static_cast<uint32_t>(fence)), "PLANE_FENCE write failed");
+  env.run_to_phase(pick(env, 0, 7));
+  const size_t changes = env.fence_changes.size();
+  env.check(!env.apb_write(reg::kCtrl, 1), "commit write failed");
+  env.run_until([&] { return !env.fence_commit_pending(); }, 32, "the fence commit to apply");
+  env.check(env.active_fence() == fence, "the harness's fence record holds " + std::to_string(env.active_fence()) +
+                                             " after a commit of " + std::to_string(fence));
+  if (env.fence_changes.size() == changes) return -1;
+  const int64_t copy = env.fence_changes.back().copy_cycle;
+  say("fence %d copied at the end of cycle %lld", fence, static_cast<long long>(copy));
+  return copy;
+}
+
+// Read PLANE_STATUS until a cycle, and check each read against the drain of a change copied at
+// the end of cycle copy: DRAINED is clear in the reads set up from copy+1 to copy+11 and set from
+// copy+12 on, or set from copy+1 on when the change removed the fence
+void watch_drain(Env& env, int64_t copy, int fence, int64_t until) {
+  int reads = 0;
+  while (env.cycle() < until) {
+    const int64_t setup = env.cycle() + 1;
+    const uint32_t status = env.apb_read(reg::kPlaneStatus);
+    if (setup <= copy) continue;
+    const bool drained = fence == 0 || setup >= copy + 12;
+    env.check((status & 3) == static_cast<uint32_t>(fence),
+              "PLANE_STATUS shows fence " + std::to_string(status & 3) + " in cycle " + std::to_string(setup));
+    env.check(((status >> 8) & 1) == drained, std::string("PLANE_STATUS.DRAINED is ") + (drained ? "clear" : "set") +
+                                                  " in cycle " + std::to_string(setup) + ", " +
+                                                  std::to_string(setup - copy) + " cycles after the copy");
+    env.check((status & ~0x103u) == 0, "PLANE_STATUS has bits set outside its fields");
+    ++reads;
+  }
+  env.check(reads > 0, "no PLANE_STATUS read after the copy");
+}
+
+// Plane that carries every cell while a fence names the other
+int plane_in_use(int fence) { return fence == 0 ? -1 : 2 - fence; }
+
+void test_plane_fence_full_load(Env& env) {
+  env.reset();
+  env.start_traffic(traffic(Pattern::kUniform, 1.0, true), env.options.seed);
+  env.run(8 * 60);
+  for (int fenced = 0; fenced < 2; ++fenced) {
+    const auto before = env.plane_beats;
+    const int64_t copy = commit_fence(env, fenced + 1);
+    watch_drain(env, copy, fenced + 1, copy + 24);
+    env.run(8 * 80);
+    if (!env.options.model_only) {
+      env.check(env.plane_beats[1 - fenced] > before[1 - fenced], "the plane in use carried no beat");
+    }
+    say("plane %d fenced for 80 slots at full load, %zu delivered, %zu outstanding", fenced, env.deliveries.size(),
+        env.outstanding());
+    const int64_t removed = commit_fence(env, 0);
+    watch_drain(env, removed, 0, removed + 8);
+    env.run(8 * 40);
+  }
+  env.stop_traffic();
+  finish(env, 200000);
+  check_no_flush(env);
+  say("%llu issue steps with a plane fenced, beats per plane %llu and %llu",
+      static_cast<unsigned long long>(env.fenced_issues), static_cast<unsigned long long>(env.plane_beats[0]),
+      static_cast<unsigned long long>(env.plane_beats[1]));
+}
+
+// Move the fence from plane 0 to plane 1 in one commit under full load, then remove it
+void test_plane_fence_move(Env& env) {
+  env.reset();
+  env.check(!env.apb_write(reg::kIrqEnable, 0x30 | 1u << kIrqPlaneDrained), "IRQ_ENABLE write failed");
+  std::vector<int64_t> irq_rises;
+  bool irq = false;
+  std::array<int64_t, 2> last_beat{-1, -1};
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    if (out.irq && !irq) irq_rises.push_back(env.cycle());
+    irq = out.irq;
+    for (int i = 0; i < env.num_ports; ++i) {
+      for (int p = 0; p < 2; ++p) {
+        if (env.plane_valid_now >> (2 * i + p) & 1) last_beat[p] = env.cycle();
+      }
+    }
+  };
+  env.start_traffic(traffic(Pattern::kUniform, 1.0, true), env.options.seed);
+  env.run(8 * 40);
+  commit_fence(env, 1);
+  env.run(8 * 30);
+  env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqPlaneDrained), "IRQ_STATUS write failed");
+  env.run(4);
+  irq_rises.clear();
+
+  // Move the fence to plane 1 and follow its drain
+  const int64_t copy = commit_fence(env, 2);
+  env.check(copy >= 0, "moving the fence made no change");
+  watch_drain(env, copy, 2, copy + 24);
+  env.check(!irq_rises.empty() && irq_rises.front() == copy + 13,
+            "irq_o rose in cycle " + std::to_string(irq_rises.empty() ? -1 : irq_rises.front()) + ", not in cycle " +
+                std::to_string(copy + 13) + " after DRAINED was set at the end of cycle " + std::to_string(copy + 11));
+  say("DRAINED set at the end of cycle %lld and irq_o high from cycle %lld", static_cast<long long>(copy + 11),
+      static_cast<long long>(irq_rises.front()));
+  env.run(8 * 30);
+  if (!env.options.model_only) {
+    say("last beat on plane 1 in cycle %lld", static_cast<long long>(last_beat[1]));
+    env.check(last_beat[1] > copy, "plane 1 carried no beat after the change, so its drain was empty");
+    env.check(last_beat[1] < copy + 12, "plane 1 carried a beat after its drain ended");
+  }
+
+  // Remove the fence, which sets DRAINED at the copy
+  env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqPlaneDrained), "IRQ_STATUS write failed");
+  env.run(4);
+  irq_rises.clear();
+  const int64_t removed = commit_fence(env, 0);
+  watch_drain(env, removed, 0, removed + 8);
+  env.check(!irq_rises.empty() && irq_rises.front() == removed + 2,
+            "irq_o did not rise two cycles after the copy that removed the fence");
+  env.stop_traffic();
+  finish(env, 200000);
+  check_no_flush(env);
+}
+
+// A multicast residue held at a paused output while the fence is set, then sent on the plane in use
+void test_plane_fence_mcast_residue(Env& env) {
+  env.reset();
+  env.check(env.options.mcast_en, "this test needs a build with multicast");
+  env.watchdog_cycles = 0;
+  const int paused = 4;
+  const int fence = 1 + pick(env, 0, 1);
+  std::vector<int> residue_planes;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    if (out.issue_valid && out.mcast[0].dest >> paused & 1) residue_planes.push_back(out.mcast[0].plane);
+  };
+  set_pause(env, paused, 1, true);
+  const uint32_t first_map = 1u << 2 | 1u << paused | 1u << 6;
+  const uint64_t first = env.send_multicast(0, first_map, 1);
+  const uint64_t second = env.send_multicast(0, 1u << 2 | 1u << 6, 1);
+  env.run_until([&] { return copies_by_cell(env)[first] == (1u << 2 | 1u << 6); }, 2000, "the copies beside the pause");
+  env.run(8 * 4);
+  env.check(copies_by_cell(env)[second] == 0, "the next cell overtook the held residue");
+  commit_fence(env, fence);
+  env.run(8 * 6);
+  set_pause(env, paused, 1, false);
+  finish(env, 4000);
+  env.check(copies_by_cell(env)[first] == first_map, "the residue copy was not delivered");
+  env.check(residue_planes.size() == 1 && residue_planes[0] == plane_in_use(fence),
+            "the residue copy did not cross the plane in use");
+  say("residue copy sent on plane %d with plane %d fenced", residue_planes[0], fence - 1);
+}
+
+// Change the fence at every slot while an existing flush test runs, and check that a change was
+// copied inside the flush
+void fence_during_flush(Env& env, bool output) {
+  env.fence_churn_period = 1;
+  if (output) {
+    output_flush_link(env, false);
+  } else {
+    test_flush_full_load(env);
+  }
+  const auto& flushes = output ? env.output_flushes : env.flushes;
+  env.check(!flushes.empty(), "no flush started");
+  const int64_t start = flushes.back().second;
+  const int64_t end = start + (output ? 19 : 7);
+  int inside = 0;
+  for (const auto& change : env.fence_changes) inside += change.copy_cycle >= start && change.copy_cycle <= end;
+  say("%zu fence changes in the run, %d copied during the flush (cycles %lld to %lld)", env.fence_changes.size(),
+      inside, static_cast<long long>(start), static_cast<long long>(end));
+  env.check(inside > 0, "no fence change was copied during the flush");
+}
+
+void test_plane_fence_threshold_rewrite(Env& env) {
+  rewrite_under_load(env, 12, false, 120, true);
+  say("12 commits of thresholds, caps and fence applied under load, %zu fence changes",
+      env.fence_changes.size());
+  env.check(!env.fence_changes.empty(), "no commit changed the fence");
+  finish(env, 200000);
+}
+
+// Reset under load with plane_fence_i naming each plane in turn
+void test_plane_fence_reset_load(Env& env) {
+  for (int fence = 1; fence <= 3; ++fence) {
+    env.plane_fence_input = static_cast<uint8_t>(fence);
+    if (fence == 1) {
+      env.reset();
+    } else {
+      say("asserting reset with plane_fence_i %d and %zu cells outstanding", fence, env.outstanding());
+      env.check(read_after_reset(env, 3, reg::kId) == emb::kIdValue, "ID read in the first cycle after reset");
+    }
+    const int loaded = fence == 3 ? 0 : fence;
+    env.run(4);
+    const uint32_t status = env.apb_read(reg::kPlaneStatus);
+    env.check(status == (0x100u | static_cast<uint32_t>(loaded)),
+              "PLANE_STATUS reads " + std::to_string(status) + " after a reset with plane_fence_i " + std::to_string(fence));
+    env.check(env.apb_read(reg::kPlaneFence) == static_cast<uint32_t>(loaded) &&
+                  env.apb_read(reg::kPlaneFence + reg::kActive) == static_cast<uint32_t>(loaded),
+              "PLANE_FENCE or its active copy does not hold the fence loaded at reset");
+    env.check((env.apb_read(reg::kIrqStatus) >> kIrqPlaneDrained & 1) == 0, "the fence loaded at reset set PLANE_DRAINED");
+    const auto before = env.plane_beats;
+    const uint64_t fenced_before = env.fenced_issues;
+    env.start_traffic(traffic(Pattern::kUniform, 1.0, true), env.options.seed + static_cast<uint64_t>(fence));
+    env.run(8 * 120 + pick(env, 0, 7));
+    if (!env.options.model_only) {
+      for (int p = 0; p < 2; ++p) {
+        const uint64_t beats = env.plane_beats[p] - before[p];
+        say("plane %d: %llu beats since the reset", p, static_cast<unsigned long long>(beats));
+        if (loaded == p + 1) env.check(beats == 0, "the plane named by plane_fence_i carried a beat");
+        if (loaded != p + 1) env.check(beats > 0, "a plane in use carried no beat");
+      }
+    }
+    env.check((env.fenced_issues > fenced_before) == (loaded != 0), "issue steps did not follow the fence loaded at reset");
+  }
+  env.stop_traffic();
+  finish(env, 200000);
+}
+
+// PLANE_FENCE writes, the refused write of both planes, and PLANE_STATUS after each commit
+void test_plane_fence_register(Env& env) {
+  env.plane_fence_input = 3;
+  env.reset();
+  env.check(env.apb_read(reg::kPlaneFence) == 0 && env.apb_read(reg::kPlaneStatus) == 0x100,
+            "plane_fence_i of 3 did not load as no fence");
+  bool error = false;
+  env.check(!env.apb_write(reg::kPlaneFence, 1), "PLANE_FENCE write of plane 0 failed");
+  env.check(env.apb_read(reg::kPlaneFence) == 1, "PLANE_FENCE does not read back 1");
+  env.check(env.apb_read(reg::kPlaneFence + reg::kActive) == 0, "the active fence changed before a commit");
+
+  // Refused writes leave the shadow value as it was
+  const uint32_t refused[] = {3, 7, 0xFFFFFFFF};
+  for (uint32_t value : refused) {
+    env.check(env.apb_write(reg::kPlaneFence, value), "no pslverr on a PLANE_FENCE write of " + std::to_string(value));
+    env.check(env.apb_read(reg::kPlaneFence, &error) == 1 && !error, "a refused PLANE_FENCE write changed the field");
+  }
+  env.check(!env.apb_write(reg::kPlaneFence, 0xFFFFFF03, 0xE), "a write that leaves the field alone was refused");
+  env.check(env.apb_read(reg::kPlaneFence) == 1, "a write without byte 0 changed the field");
+  env.check(!env.apb_write(reg::kPlaneFence, 0x6), "PLANE_FENCE write of plane 1 failed");
+  env.check(env.apb_read(reg::kPlaneFence) == 2, "bits beyond the field reached PLANE_FENCE");
+  say("writes of 3 refused with pslverr, shadow kept");
+
+  // Commit plane 1 and follow DRAINED, then commit the same fence again
+  env.send(1, 2, 0);
+  int64_t copy = commit_fence(env, 2);
+  watch_drain(env, copy, 2, copy + 20);
+  env.check(env.apb_read(reg::kIrqStatus) >> kIrqPlaneDrained & 1, "PLANE_DRAINED not set by the drain");
+  env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqPlaneDrained), "IRQ_STATUS write failed");
+  env.check(env.apb_write(reg::kPlaneFence, 3), "no pslverr on a write of 3 with plane 1 fenced");
+  const size_t changes = env.fence_changes.size();
+  env.commit();
+  env.check(env.fence_changes.size() == changes, "the harness saw a fence change in a commit that kept the fence");
+  env.run(24);
+  env.check((env.apb_read(reg::kIrqStatus) >> kIrqPlaneDrained & 1) == 0, "a commit that kept the fence set PLANE_DRAINED");
+  env.check(env.apb_read(reg::kPlaneStatus) == 0x102, "a commit that kept the fence changed PLANE_STATUS");
+
+  // Remove the fence in the commit after a change, while its drain is pending
+  env.run_to_phase(0);
+  env.post_write(reg::kPlaneFence, 1);
+  env.post_write(reg::kCtrl, 1);
+  env.run_until([&] { return env.active_fence() == 1; }, 24, "the change to plane 0");
+  const int64_t moved = env.fence_changes.back().copy_cycle;
+  env.post_write(reg::kPlaneFence, 0);
+  env.post_write(reg::kCtrl, 1);
+  env.run_until([&] { return env.active_fence() == 0; }, 24, "the removal");
+  const int64_t removed = env.fence_changes.back().copy_cycle;
+  env.check(removed == moved + 8, "the removal was not copied in the slot after the change");
+  watch_drain(env, removed, 0, removed + 16);
+  say("fence removed at the end of cycle %lld, 8 cycles into the drain of plane 0", static_cast<long long>(removed));
+
+  // FENCED_BEATS read 0 and refuse writes
+  for (int j : {0, env.num_ports - 1}) {
+    for (int p = 0; p < 2; ++p) {
+      const uint16_t addr = static_cast<uint16_t>(reg::kFencedBeats + reg::kFencedBeatsStride * j + 4 * p);
+      env.check(env.apb_read(addr, &error) == 0 && !error, "FENCED_BEATS does not read 0 without forced beats");
+      env.check(env.apb_write(addr, 5), "no pslverr on a write of FENCED_BEATS");
+    }
+  }
+  env.check(env.apb_write(reg::kPlaneStatus, 0), "no pslverr on a write of PLANE_STATUS");
+  finish(env);
+}
+
+// A cell that no input sent, whose beats a faulty plane could carry
+Cell phantom_cell(const Env& env, int output, int cls, uint64_t number) {
+  CellDesc desc;
+  desc.id = 0xF00D0000ull + number;
+  desc.input = 0;
+  desc.output = output;
+  desc.cls = cls;
+  return make_cell(desc, env.num_ports);
+}
+
+// Force the beats of a phantom cell onto a plane out of use at an output, one per cycle from beat
+// first_beat on. Returns the number forced.
+int force_phantom(Env& env, int output, int plane, int bank, int cls, int first_beat, uint64_t number) {
+  const Cell cell = phantom_cell(env, output, cls, number);
+  int forced = 0;
+  for (int beat = first_beat; beat < 8; ++beat) {
+    BeatForce force;
+    force.output = output;
+    force.plane = plane;
+    force.sop = beat == 0;
+    force.first = number % 2 == 1;
+    force.poison = number % 3 == 2;
+    force.bank = bank;
+    force.cls = cls;
+    std::copy_n(cell.begin() + beat * emb::kBeatBytes, emb::kBeatBytes, force.data.begin());
+    env.check(env.force_beat(force), "the model says plane " + std::to_string(plane) + " is in use at output " +
+                                         std::to_string(output) + " in cycle " + std::to_string(env.cycle() + 1));
+    ++forced;
+    env.step();
+  }
+  return forced;
+}
+
+// Valid beats forced onto a fenced plane are discarded, counted and logged, and take no credit
+void test_plane_fenced_beat(Env& env) {
+  env.reset();
+  const int output = 5 % env.num_ports;
+  const int early_output = 3 % env.num_ports;
+  const int cls = 1;
+  const int sender = 1;
+  std::map<std::pair<int, int>, uint64_t> forced;
+
+  // Before the first issue no plane is in use
+  while (env.cycle() < 4) env.step();
+  forced[{early_output, 0}] += force_phantom(env, early_output, 0, 0, 2, 7, 0);
+  say("one beat forced on plane 0 at output %d in cycle 5, before the first issue", early_output);
+
+  // Fence plane 1 and force phantom cells onto it while a real cell per slot reaches the output
+  const int fence = 2;
+  commit_fence(env, fence);
+  env.run(8 * 4);
+  const uint64_t reserve_start = env.issue_count[sender][output];
+  for (int round = 0; round < 12; ++round) {
+    env.send(sender, output, 0);
+    env.send(sender, output, 0);
+    env.run(pick(env, 0, 15));
+    const int beat = round < 4 ? 0 : pick(env, 0, 7);
+    forced[{output, 1}] += force_phantom(env, output, 1, pick(env, 0, 1), pick(env, 0, 3), beat, 1 + round);
+  }
+  say("%llu beats forced on plane 1 at output %d beside real cells on plane 0",
+      static_cast<unsigned long long>(forced[{output, 1}]), output);
+  env.run(64);
+  env.check(env.issue_count[sender][output] > reserve_start, "no real cell reached the output while beats were forced");
+
+  // Counters, status and log
+  for (const auto& [where, count] : forced) {
+    const uint16_t addr =
+        static_cast<uint16_t>(reg::kFencedBeats + reg::kFencedBeatsStride * where.first + 4 * where.second);
+    const uint32_t value = env.apb_read(addr);
+    say("FENCED_BEATS of output %d plane %d reads %u, %llu forced", where.first, where.second, value,
+        static_cast<unsigned long long>(count));
+    env.check(value == count, "FENCED_BEATS differs from the beats forced");
+  }
+  const uint16_t other = static_cast<uint16_t>(reg::kFencedBeats + reg::kFencedBeatsStride * output);
+  env.check(env.apb_read(other) == 0, "FENCED_BEATS counts beats on the plane in use");
+  check_irq_bit(env, kIrqFencedBeat, true);
+  if (env.options.ecc_en) {
+    check_log(env, LogEntry{false, kMemFencedPlane, early_output, 0, 0, 0, true});
+  }
+
+  // Every credit is back: with the output stopped, class 1 takes exactly its reserve and the
+  // shared pool in each egress bank
+  env.drain(40000);
+  env.watchdog_cycles = 0;
+  env.tready_force[output] = 0;
+  std::array<int, 2> per_bank{};
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    if (!out.issue_valid) return;
+    for (int i = 0; i < env.num_ports; ++i) {
+      const emb::Xfer& xfer = out.issue[i];
+      if (xfer.matched && xfer.output == output && xfer.count > 0 && xfer.cls == cls) per_bank[xfer.head_bank] += xfer.count;
+    }
+  };
+  const int reserve = 8;
+  const int pool = kEgressBankCells - emb::kClasses * reserve;
+  for (int n = 0; n < 2 * (reserve + pool) + 16; ++n) env.send(1 + n % 2, output, cls);
+  env.run(8 * 200);
+  say("class %d issued %d cells into egress bank 0 and %d into bank 1 of the stopped output", cls, per_bank[0],
+      per_bank[1]);
+  env.check(per_bank[0] == reserve + pool && per_bank[1] == reserve + pool,
+            "the credits of the output are not back at their start value of " + std::to_string(reserve + pool) +
+                " per bank");
+  env.on_cycle = nullptr;
+  env.tready_force[output] = -1;
+  finish(env);
+}
+
+// Single-plane operation at every output, with cells read from both input banks
+void test_plane_single_every_output(Env& env) {
+  std::vector<std::array<int, 2>> banks(env.num_ports);
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    if (!out.issue_valid || env.active_fence() == 0) return;
+    for (int i = 0; i < env.num_ports; ++i) {
+      if (out.issue[i].count > 0) ++banks[out.issue[i].output][out.issue[i].head_bank];
+    }
+  };
+  env.reset();
+  for (int fence = 1; fence <= 2; ++fence) {
+    commit_fence(env, fence);
+    for (auto& entry : banks) entry = {0, 0};
+    for (int j = 0; j < env.num_ports; ++j) {
+      for (int n = 0; n < 4; ++n) env.send((j + 1) % env.num_ports, j, j % 4);
+      for (int n = 0; n < 3; ++n) env.send((j + 3) % env.num_ports, j, (j + 1) % 4);
+    }
+    env.drain(20000);
+    for (int j = 0; j < env.num_ports; ++j) {
+      env.check(banks[j][0] > 0 && banks[j][1] > 0,
+                "output " + std::to_string(j) + " did not receive cells from both input banks with plane " +
+                    std::to_string(fence - 1) + " fenced");
+    }
+    say("plane %d fenced: every output received cells of both banks on plane %d", fence - 1, plane_in_use(fence));
+  }
+  commit_fence(env, 0);
+  finish(env);
+}
+
+// Run an existing test with the fence loaded at reset and check that it ran fenced
+void with_fence(Env& env, int fence, void (*test)(Env&)) {
+  env.plane_fence_input = static_cast<uint8_t>(fence);
+  test(env);
+  say("%llu issue steps with plane %d fenced", static_cast<unsigned long long>(env.fenced_issues), fence - 1);
+  env.check(env.fenced_issues > 0, "no issue step ran with the plane fenced");
+}
+
+void random_plane_fence(Env& env) {
+  env.fence_churn_period = 16;
+  env.fence_churn_random = true;
+  random_mcast(env, Pattern::kUniform, 0.6);
+  say("%zu fence changes, %llu issue steps with a plane fenced", env.fence_changes.size(),
+      static_cast<unsigned long long>(env.fenced_issues));
+  env.check(!env.fence_changes.empty() && env.fenced_issues > 0, "the run never fenced a plane");
+}
+
 // Random tests
 
 void random_run(Env& env, Pattern pattern, double load, double gap, double backpressure) {
@@ -4032,6 +4464,43 @@ void target_latency(Env& env) {
   }
 }
 
+// Delivered fraction with plane 0 fenced from reset, for information only, because the targets
+// of the requirements are those of two-plane operation
+void info_plane_fenced(Env& env, double load) {
+  const int warmup = env.options.warmup >= 0 ? env.options.warmup : 2000;
+  const int slots = slots_or(env, 20000);
+  env.plane_fence_input = 1;
+  env.reset();
+  env.watchdog_cycles = 0;
+  env.progress = false;
+  env.start_traffic(traffic(Pattern::kUniform, load, true), env.options.seed);
+  env.run(8ull * warmup);
+  say("warm-up of %d slots done with plane 0 fenced, measuring %d slots", warmup, slots);
+  const uint64_t generated0 = env.generated;
+  const size_t delivered0 = env.deliveries.size();
+  for (int done = 0; done < slots; done += 2000) {
+    env.run(8ull * std::min(2000, slots - done));
+    say("slot %d of %d: %zu delivered, %zu outstanding", done + std::min(2000, slots - done), slots,
+        env.deliveries.size(), env.outstanding());
+  }
+  const uint64_t offered = env.generated - generated0;
+  const uint64_t delivered = env.deliveries.size() - delivered0;
+  uint64_t drops = 0;
+  for (const auto& counts : env.admission_drops) drops += std::accumulate(counts.begin(), counts.end(), 0ull);
+  char line[192];
+  std::snprintf(line, sizeof line, "INFO delivered/offered with plane 0 fenced, uniform %d%%: %.4f (%llu of %llu), %llu admission drops",
+                static_cast<int>(load * 100 + 0.5), offered ? static_cast<double>(delivered) / offered : 0.0,
+                static_cast<unsigned long long>(delivered), static_cast<unsigned long long>(offered),
+                static_cast<unsigned long long>(drops));
+  std::printf("  %s\n", line);
+  if (!env.options.targets_out.empty()) {
+    std::ofstream file(env.options.targets_out, std::ios::app);
+    file << line << "\n";
+  }
+  env.check(env.fenced_issues > 0, "no issue step ran with plane 0 fenced");
+  finish(env, 400000);
+}
+
 struct TestEntry {
   const char* name;
   void (*run)(Env&);
@@ -4105,6 +4574,19 @@ const TestEntry kTests[] = {
     {"output_flush_two", test_output_flush_two},
     {"output_flush_reset", test_output_flush_reset},
     {"pause_flush_phases", test_pause_flush_phases},
+    {"plane_fence_full_load", test_plane_fence_full_load},
+    {"plane_fence_move", test_plane_fence_move},
+    {"plane_fence_mcast_residue", test_plane_fence_mcast_residue},
+    {"plane_fence_input_flush", [](Env& env) { fence_during_flush(env, false); }},
+    {"plane_fence_output_flush", [](Env& env) { fence_during_flush(env, true); }},
+    {"plane_fence_threshold_rewrite", test_plane_fence_threshold_rewrite},
+    {"plane_fence_reset_load", test_plane_fence_reset_load},
+    {"plane_fence_register", test_plane_fence_register},
+    {"plane_fenced_beat", test_plane_fenced_beat},
+    {"plane_single_every_output", test_plane_single_every_output},
+    {"plane_corner_two_engines", [](Env& env) { with_fence(env, 1, test_single_cell_two_engines); }},
+    {"plane_corner_one_credit", [](Env& env) { with_fence(env, 2, test_one_credit_left); }},
+    {"plane_corner_reset_load", [](Env& env) { with_fence(env, 1, test_reset_under_load); }},
     {"cov_port_toggles", test_cov_port_toggles},
     {"cov_commit_cycles", test_cov_commit_cycles},
     {"cov_bands_iterations", test_cov_bands_iterations},
@@ -4122,10 +4604,17 @@ const TestEntry kTests[] = {
     {"random_uniform_full", [](Env& env) { random_run(env, Pattern::kUniform, 1.0, 0.0, 0.1); }},
     {"random_nonuniform", [](Env& env) { random_run(env, Pattern::kNonuniform, 0.9, 0.05, 0.05); }},
     {"random_bursty", [](Env& env) { random_run(env, Pattern::kBursty, 0.9, 0.05, 0.1); }},
+    {"random_plane_fence", random_plane_fence},
     {"target_uniform", [](Env& env) { target_throughput(env, Pattern::kUniform); }},
     {"target_nonuniform", [](Env& env) { target_throughput(env, Pattern::kNonuniform); }},
     {"target_bursty", [](Env& env) { target_throughput(env, Pattern::kBursty); }},
     {"target_latency", target_latency},
+};
+
+// Runs that print figures for information, left out of --list so that no test list runs them
+const TestEntry kInfoTests[] = {
+    {"info_plane_fenced_95", [](Env& env) { info_plane_fenced(env, 0.95); }},
+    {"info_plane_fenced_50", [](Env& env) { info_plane_fenced(env, 0.50); }},
 };
 
 }  // namespace
@@ -4182,6 +4671,9 @@ int main(int argc, char** argv) {
 
   const tb::TestEntry* entry = nullptr;
   for (const auto& candidate : tb::kTests) {
+    if (options.test == candidate.name) entry = &candidate;
+  }
+  for (const auto& candidate : tb::kInfoTests) {
     if (options.test == candidate.name) entry = &candidate;
   }
   if (!entry) {
