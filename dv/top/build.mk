@@ -31,7 +31,7 @@ TOP_32_TESTS ?= target_uniform target_nonuniform target_bursty target_latency ze
   flush_free_list irq_registers flush_reset output_flush_link output_flush_drr output_flush_free_list \
   output_flush_mcast_residue output_input_flush output_flush_two output_flush_reset \
   cov_port_toggles cov_bands_iterations cov_mcast_fanout cov_memory_positions cov_engine_iterations \
-  cov_free_list_positions
+  cov_free_list_positions plane_single_every_output random_plane_fence
 
 # Tests run on the build without multicast, statistics and SECDED. A test listed
 # here must not need SECDED.
@@ -100,6 +100,23 @@ test-top-model: $(TOP_MODEL_BIN) $(TOP_LEAN_MODEL_BIN)
 	status=0; \
 	$(TOP_DIR)/run_tests.sh $(TOP_MODEL_BIN) $(TOP_BUILD)/model-only $(JOBS) || status=1; \
 	TESTS="$(TOP_LEAN_TESTS)" $(TOP_DIR)/run_tests.sh $(TOP_LEAN_MODEL_BIN) $(TOP_BUILD)/model-only-lean $(JOBS) || status=1; \
+	exit $$status
+
+# Delivered fraction with plane 0 fenced at 32 ports, 95% and 50% uniform load, for
+# information. It is not part of test-top, because the targets of the requirements are
+# those of two-plane operation and each run takes 22,000 slots.
+.PHONY: target-plane-fenced
+target-plane-fenced: $(TOP_BIN)
+	@mkdir -p $(TOP_BUILD)/plane-fenced
+	@rm -f $(TOP_BUILD)/plane-fenced/info.txt
+	status=0; \
+	$(TOP_BIN) --test info_plane_fenced_95 --targets-out $(TOP_BUILD)/plane-fenced/info.txt +verilator+rand+reset+2 \
+	  >$(TOP_BUILD)/plane-fenced/95.log 2>&1 & high=$$!; \
+	$(TOP_BIN) --test info_plane_fenced_50 --targets-out $(TOP_BUILD)/plane-fenced/info.txt +verilator+rand+reset+2 \
+	  >$(TOP_BUILD)/plane-fenced/50.log 2>&1 & low=$$!; \
+	wait $$high || status=1; wait $$low || status=1; \
+	grep -h -E '^(PASS|FAIL)' $(TOP_BUILD)/plane-fenced/95.log $(TOP_BUILD)/plane-fenced/50.log; \
+	cat $(TOP_BUILD)/plane-fenced/info.txt; \
 	exit $$status
 
 TEST_TARGETS += test-top

@@ -4326,6 +4326,7 @@ void with_fence(Env& env, int fence, void (*test)(Env&)) {
 }
 
 void random_plane_fence(Env& env) {
+  if (env.options.slots < 0) env.options.slots = 300;
   env.fence_churn_period = 16;
   env.fence_churn_random = true;
   random_mcast(env, Pattern::kUniform, 0.6);
