@@ -8,18 +8,19 @@ module emb_mcast_sched
     parameter int unsigned NUM_PORTS = 32,
     localparam int unsigned OUT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
 ) (
-    input  logic                                                           clk_i,
-    input  logic                                                           rst_ni,
-    input  logic        [  PHASE_W-1:0]                                    phase_i,
-    input  logic                                                           issue_i,
-    input  logic        [NUM_PORTS-1:0]                                    flush_i,
-    input  logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0]                   pause_i,
-    input  logic        [NUM_PORTS-1:0][  NUM_BANKS-1:0][ NUM_CLASSES-1:0] can_take_i,
-    input  mcast_cell_t [NUM_PORTS-1:0][NUM_CLASSES-1:0][MCAST_WINDOW-1:0] window_i,
-    output logic        [NUM_PORTS-1:0]                                    taken_input_o,
-    output logic        [NUM_PORTS-1:0]                                    taken_output_o,
-    output mcast_xfer_t [NUM_PORTS-1:0]                                    issue_o,
-    output mcast_xfer_t [NUM_PORTS-1:0]                                    xfer_o
+    input  logic                                                            clk_i,
+    input  logic                                                            rst_ni,
+    input  logic         [  PHASE_W-1:0]                                    phase_i,
+    input  logic                                                            issue_i,
+    input  logic         [NUM_PORTS-1:0]                                    flush_i,
+    input  plane_fence_e                                                    plane_fence_i,
+    input  logic         [NUM_PORTS-1:0][NUM_CLASSES-1:0]                   pause_i,
+    input  logic         [NUM_PORTS-1:0][  NUM_BANKS-1:0][ NUM_CLASSES-1:0] can_take_i,
+    input  mcast_cell_t  [NUM_PORTS-1:0][NUM_CLASSES-1:0][MCAST_WINDOW-1:0] window_i,
+    output logic         [NUM_PORTS-1:0]                                    taken_input_o,
+    output logic         [NUM_PORTS-1:0]                                    taken_output_o,
+    output mcast_xfer_t  [NUM_PORTS-1:0]                                    issue_o,
+    output mcast_xfer_t  [NUM_PORTS-1:0]                                    xfer_o
 );
 
   // The step runs in the last two phases of the slot before its engine starts
@@ -225,6 +226,13 @@ module emb_mcast_sched
     end
   end
 
+  // Decode the active fence of the issue cycle
+  logic [NUM_PLANES-1:0] plane_open;
+  logic                  single_plane;
+
+  assign plane_open   = planes_in_use(plane_fence_i);
+  assign single_plane = (plane_open != '1);
+
   // Issue the due step against the committed head
   logic        [NUM_PORTS-1:0]                issue_hit;
   mcast_cell_t [NUM_PORTS-1:0]                issue_head;
@@ -252,6 +260,8 @@ module emb_mcast_sched
         issue_o[i].grant[NUM_PORTS-1:0] = due_grant_q[i];
         if (issue_sent[i]) begin
           issue_o[i].head_bank = issue_head[i].bank;
+          issue_o[i].plane = plane_open[issue_head[i].bank] ? issue_head[i].bank :
+              !issue_head[i].bank;
           issue_o[i].last = issue_last[i];
           issue_o[i].dest[NUM_PORTS-1:0] = issue_copies[i];
         end
@@ -345,6 +355,27 @@ module emb_mcast_sched
 
   // Copies stay inside the grant, and each output serves one input per step
   `EMB_ASSERT(a_dest_in_grant, !due_fault)
+
+  // The cell crosses the plane of its bank on two planes and the plane in use on one
+  logic [NUM_PORTS-1:0] plane_fault;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      plane_fault[i] = 1'b0;
+      if (issue_sent[i]) begin
+        if (!plane_open[issue_o[i].plane]) begin
+          plane_fault[i] = 1'b1;
+        end
+        if (!single_plane && (issue_o[i].plane != issue_o[i].head_bank)) begin
+          plane_fault[i] = 1'b1;
+        end
+      end else if (issue_o[i].plane || issue_o[i].head_bank) begin
+        plane_fault[i] = 1'b1;
+      end
+    end
+  end
+
+  `EMB_ASSERT(a_mcast_plane, plane_fault == '0)
 
   // Issues happen in phase 0, and a due step is never skipped
   `EMB_ASSERT(a_issue_phase, issue_i |-> (phase_i == ISSUE_PHASE))

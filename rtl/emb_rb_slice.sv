@@ -9,25 +9,26 @@ module emb_rb_slice
     parameter int unsigned VOQ_CELLS = 1024,
     localparam int unsigned OUT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
 ) (
-    input  logic                                                           clk_i,
-    input  logic                                                           rst_ni,
-    input  logic        [   PHASE_W-1:0]                                   phase_i,
-    input  logic        [     AGE_W-1:0]                                   slot_i,
-    input  logic        [     AGE_W-1:0]                                   age_limit_i,
-    input  logic        [           2:0]                                   thresh_count_i,
-    input  logic        [MAX_THRESH-1:0][      OCC_W-1:0]                  thresh_i,
-    input  enq_notice_t                                                    enq_i,
-    input  head_stamp_t                                                    head_stamp_i,
-    input  logic                                                           flush_i,
-    input  logic        [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                  pause_i,
-    input  logic        [ NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_i,
-    input  logic                                                           issue_i,
-    input  logic                                                           match_valid_i,
-    input  logic        [    PORT_W-1:0]                                   match_output_i,
-    output xfer_t                                                          grant_o,
-    output logic                                                           keep_o,
-    output logic        [ NUM_PORTS-1:0][     BAND_W-1:0]                  req_band_o,
-    output logic        [ NUM_PORTS-1:0][     BAND_W-1:0]                  req_band2_o
+    input  logic                                                            clk_i,
+    input  logic                                                            rst_ni,
+    input  logic         [   PHASE_W-1:0]                                   phase_i,
+    input  logic         [     AGE_W-1:0]                                   slot_i,
+    input  logic         [     AGE_W-1:0]                                   age_limit_i,
+    input  logic         [           2:0]                                   thresh_count_i,
+    input  logic         [MAX_THRESH-1:0][      OCC_W-1:0]                  thresh_i,
+    input  plane_fence_e                                                    plane_fence_i,
+    input  enq_notice_t                                                     enq_i,
+    input  head_stamp_t                                                     head_stamp_i,
+    input  logic                                                            flush_i,
+    input  logic         [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                  pause_i,
+    input  logic         [ NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_i,
+    input  logic                                                            issue_i,
+    input  logic                                                            match_valid_i,
+    input  logic         [    PORT_W-1:0]                                   match_output_i,
+    output xfer_t                                                           grant_o,
+    output logic                                                            keep_o,
+    output logic         [ NUM_PORTS-1:0][     BAND_W-1:0]                  req_band_o,
+    output logic         [ NUM_PORTS-1:0][     BAND_W-1:0]                  req_band2_o
 );
 
   localparam int unsigned SWEEP_PHASES = 4;
@@ -48,14 +49,31 @@ module emb_rb_slice
     return band;
   endfunction
 
-  // Band after the queue loses up to two cells
-  function automatic logic [BAND_W-1:0] band2_of(input logic [OCC_W-1:0] occupancy,
-                                                 input logic [2:0] thresh_count,
-                                                 input logic [MAX_THRESH-1:0][OCC_W-1:0] thresh);
+  // Band after the queue loses the most cells one pair can move: two, or one on a single plane
+  function automatic logic [BAND_W-1:0] band2_of(
+      input logic [OCC_W-1:0] occupancy, input logic [2:0] thresh_count,
+      input logic [MAX_THRESH-1:0][OCC_W-1:0] thresh, input logic single_plane);
     logic [OCC_W-1:0] remaining;
-    remaining = (occupancy > OCC_W'(2)) ? occupancy - OCC_W'(2) : '0;
+    if (single_plane) begin
+      remaining = (occupancy != '0) ? occupancy - OCC_W'(1) : '0;
+    end else begin
+      remaining = (occupancy > OCC_W'(2)) ? occupancy - OCC_W'(2) : '0;
+    end
     return band_of(remaining, thresh_count, thresh);
   endfunction
+
+  // Plane that carries a cell read from a bank: the bank's own plane unless it is fenced
+  function automatic logic plane_of(input logic bank, input logic [NUM_PLANES-1:0] open);
+    return open[bank] ? bank : !bank;
+  endfunction
+
+  // Decode the active fence. It is read from the active set and not from a registered copy,
+  // because a copy would reach the issue of the commit cycle one cycle late.
+  logic [NUM_PLANES-1:0] plane_open;
+  logic                  single_plane;
+
+  assign plane_open   = planes_in_use(plane_fence_i);
+  assign single_plane = (plane_open != '1);
 
   // Committed state per (output, class)
   logic [      OCC_W-1:0]                   cocc_q           [NUM_PORTS] [NUM_CLASSES];
@@ -122,8 +140,12 @@ module emb_rb_slice
   // band never tie, so each class compares against the others at once.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      issue_key[c]   = {issue_eligible[c], issue_band[c], issue_rank[c]};
-      pair_ok_cls[c] = (issue_cocc[c] >= OCC_W'(2)) && can_take_i[issue_output][!issue_head[c]][c];
+      issue_key[c] = {issue_eligible[c], issue_band[c], issue_rank[c]};
+
+      // Allow a second cell on two planes only. The fence meets the credit check here, beside
+      // the class choice, so it adds no depth to the issue path.
+      pair_ok_cls[c] = !single_plane && (issue_cocc[c] >= OCC_W'(2)) &&
+          can_take_i[issue_output][!issue_head[c]][c];
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
       issue_win[c] = issue_eligible[c];
@@ -178,6 +200,8 @@ module emb_rb_slice
         grant_o.cls = issue_cls;
         grant_o.count = issue_count;
         grant_o.head_bank = chosen_head;
+        grant_o.plane[0] = plane_of(chosen_head, plane_open);
+        grant_o.plane[1] = issue_count[1] && plane_of(!chosen_head, plane_open);
       end
     end
   end
@@ -209,7 +233,7 @@ module emb_rb_slice
   // issue they are one issue too high for a cycle, until the refresh below rewrites them.
   assign enq_band_cocc = cocc_q[enq_output][enq_i.cls] + 1'b1;
   assign enq_band_after = band_of(enq_band_cocc, thresh_count_i, thresh_i);
-  assign enq_band2_after = band2_of(enq_band_cocc, thresh_count_i, thresh_i);
+  assign enq_band2_after = band2_of(enq_band_cocc, thresh_count_i, thresh_i, single_plane);
 
   // Rewrite the bands of the queue the issue moved, in the cycle after the issue
   logic              refresh;
@@ -220,7 +244,7 @@ module emb_rb_slice
   assign refresh = moved_valid_q && (phase_i == PHASE_W'(1));
   assign refresh_cocc = cocc_q[moved_output_q][moved_cls_q];
   assign refresh_band = band_of(refresh_cocc, thresh_count_i, thresh_i);
-  assign refresh_band2 = band2_of(refresh_cocc, thresh_count_i, thresh_i);
+  assign refresh_band2 = band2_of(refresh_cocc, thresh_count_i, thresh_i, single_plane);
 
   // Head stamp from the input buffer
   logic [OUT_W-1:0] stamp_output;
@@ -246,7 +270,7 @@ module emb_rb_slice
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
       sweep_band[j] = band_of(cocc_q[j][sweep_cls], thresh_count_i, thresh_i);
-      sweep_band2[j] = band2_of(cocc_q[j][sweep_cls], thresh_count_i, thresh_i);
+      sweep_band2[j] = band2_of(cocc_q[j][sweep_cls], thresh_count_i, thresh_i, single_plane);
       sweep_age[j] = slot_i - stamp_q[j][sweep_cls];
       sweep_moved[j] = (phase_i != '0) && moved_valid_q && (moved_output_q == OUT_W'(j)) &&
           (moved_cls_q == sweep_cls);
@@ -415,6 +439,34 @@ module emb_rb_slice
   // A moved class was eligible and its credits were free
   `EMB_ASSERT(a_issue_eligible, issue_write |-> issue_eligible[issue_cls])
   `EMB_ASSERT(a_pair_credit, (issue_count == 2'd2) |-> pair_ok)
+
+  // With a plane fenced a pair moves at most one cell, and no cell names a fenced plane
+  `EMB_ASSERT(a_single_plane_count, single_plane |-> (grant_o.count <= 2'd1))
+  `EMB_ASSERT(a_first_plane_open, (grant_o.count != 2'd0) |-> plane_open[grant_o.plane[0]])
+  `EMB_ASSERT(a_second_plane_open, (grant_o.count == 2'd2) |-> plane_open[grant_o.plane[1]])
+
+  // On two planes each cell crosses the plane of its bank, and planes of absent cells are 0
+  logic [1:0] bank_planes;
+
+  assign bank_planes = {grant_o.count[1] && !grant_o.head_bank, grant_o.head_bank};
+
+  `EMB_ASSERT(a_plane_is_bank, (issue_write && !single_plane) |-> (grant_o.plane == bank_planes))
+  `EMB_ASSERT(a_plane_absent_zero, (grant_o.count == 2'd0) |-> (grant_o.plane == '0))
+  `EMB_ASSERT(a_second_plane_absent_zero, (grant_o.count != 2'd2) |-> !grant_o.plane[1])
+
+  // The second band never exceeds the band, which the engines rely on for EMM
+  logic req_band2_high;
+
+  always_comb begin
+    req_band2_high = 1'b0;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      if (req_band2_o[j] > req_band_o[j]) begin
+        req_band2_high = 1'b1;
+      end
+    end
+  end
+
+  `EMB_ASSERT(a_req_band2_within, !req_band2_high)
 
   // A head stamp names a queue that still holds committed cells
   `EMB_ASSERT(a_stamp_committed,

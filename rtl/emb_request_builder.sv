@@ -105,6 +105,7 @@ module emb_request_builder
         .age_limit_i   (cfg_i.age_limit),
         .thresh_count_i(cfg_i.thresh_count),
         .thresh_i      (cfg_i.thresh),
+        .plane_fence_i (cfg_i.plane_fence),
         .enq_i         (enq_i[input_index]),
         .head_stamp_i  (head_stamp_i[input_index]),
         .flush_i       (flush_i[input_index]),
@@ -144,6 +145,7 @@ module emb_request_builder
         .phase_i       (mcast_time_i.phase),
         .issue_i       (mcast_time_i.issue),
         .flush_i       (flush_i),
+        .plane_fence_i (cfg_i.plane_fence),
         .pause_i       (pause_q[NUM_PORTS]),
         .can_take_i    (can_take[NUM_PORTS]),
         .window_i      (mcast_window_i),
@@ -289,6 +291,31 @@ module emb_request_builder
 
   // Issues happen in phase 0 only
   `EMB_ASSERT(a_issue_phase, issue_i |-> (phase_i == '0))
+
+  // The active fence never names both planes, and it holds from the issue to the registered
+  // transfers, so they name only planes in use
+  logic [NUM_PLANES-1:0] plane_open;
+  logic                  issued_plane_fault;
+
+  assign plane_open = planes_in_use(cfg_i.plane_fence);
+
+  always_comb begin
+    issued_plane_fault = 1'b0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if ((xfer_o[i].count != 2'd0) && !plane_open[xfer_o[i].plane[0]]) begin
+        issued_plane_fault = 1'b1;
+      end
+      if ((xfer_o[i].count == 2'd2) && !plane_open[xfer_o[i].plane[1]]) begin
+        issued_plane_fault = 1'b1;
+      end
+      if ((mcast_xfer_o[i].dest != '0) && !plane_open[mcast_xfer_o[i].plane]) begin
+        issued_plane_fault = 1'b1;
+      end
+    end
+  end
+
+  `EMB_ASSERT(a_fence_one_plane, cfg_i.plane_fence != plane_fence_e'(2'd3))
+  `EMB_ASSERT(a_issued_planes_open, xfer_valid_o |-> !issued_plane_fault)
 
   // Check every input's copy of the issue register against the shared one
   `EMB_ASSERT(a_xfer_valid_inputs, xfer_valid_input_o == {NUM_PORTS{xfer_valid_o}})
