@@ -23,6 +23,7 @@ struct Config {
   std::array<int, kMaxThresh> thresh{1, 2, 4, 8};
   std::array<int, kClasses> reserve{8, 8, 8, 8};
   int age_limit = 64;
+  int plane_fence = 0;  // 0 none, 1 plane 0, 2 plane 1
 };
 
 struct Xfer {
@@ -31,6 +32,7 @@ struct Xfer {
   int cls = 0;
   int count = 0;
   int head_bank = 0;
+  int plane = 0;  // plane of the first cell in bit 0, of the second in bit 1
   bool operator==(const Xfer&) const = default;
 };
 
@@ -121,7 +123,19 @@ class Model {
     return band;
   }
 
-  static int band2_of(int x, const Config& cfg) { return band_of(x - std::min(2, x), cfg); }
+  // Most cells one pair moves: two on two planes, one while a plane is fenced
+  static int pair_limit(const Config& cfg) { return cfg.plane_fence != 0 ? 1 : 2; }
+
+  static int band2_of(int x, const Config& cfg) {
+    return band_of(x - std::min(pair_limit(cfg), x), cfg);
+  }
+
+  // Plane that carries a cell read from a bank: the bank's own on two planes, else the one in use
+  static int plane_of(int bank, const Config& cfg) {
+    if (cfg.plane_fence == 1) return 1;
+    if (cfg.plane_fence == 2) return 0;
+    return bank;
+  }
 
   int band(int i, int j, int c, const Config& cfg) const {
     int x = cocc(i, j, c);
@@ -229,11 +243,13 @@ class Model {
         int c = choose(i, j, in);
         if (c < 0) continue;
         int h = head(i, j, c);
-        int g = std::min(2, cocc(i, j, c));
+        int g = std::min(pair_limit(in.cfg), cocc(i, j, c));
         if (g == 2 && !credit_check(j, 1 - h, c)) g = 1;
         xfer[i].cls = c;
         xfer[i].count = g;
         xfer[i].head_bank = h;
+        if (g >= 1) xfer[i].plane = plane_of(h, in.cfg);
+        if (g == 2) xfer[i].plane |= plane_of(1 - h, in.cfg) << 1;
         if (band(i, j, c, in.cfg) == kTopBand) rr_[i * ports_ + j] = (c + 1) % kClasses;
       }
       for (int i = 0; i < ports_; i++) {

@@ -34,7 +34,7 @@ constexpr int kPorts = TB_PORTS;
 constexpr int kVoqCells = 1024;
 constexpr int kEgressCells = 128;
 constexpr int kBandW = 3;
-constexpr int kXferW = 11;
+constexpr int kXferW = 13;
 constexpr int kEnqW = 10;
 constexpr int kCreditW = 4;
 constexpr int kCancelW = 35;
@@ -45,7 +45,8 @@ constexpr int kCreditFieldW = 7;
 constexpr int kAgeW = 10;
 
 // Fields of emb_pkg::cfg_t, from the least significant end
-constexpr int kQuantumLsb = 0;
+constexpr int kFenceLsb = 0;
+constexpr int kQuantumLsb = kFenceLsb + 2;
 constexpr int kStrictLsb = kQuantumLsb + 4 * 8;
 constexpr int kAgeLimitLsb = kStrictLsb + 4;
 constexpr int kXonLsb = kAgeLimitLsb + kAgeW;
@@ -222,6 +223,7 @@ class Bench {
       have_req_ = true;
     }
     expect_valid_ = in_.issue;
+    if (in_.issue) issue_fence_ = in_.cfg.plane_fence;
     expect_xfer_ = model_.step(in_);
     if (in_.issue) {
       sent_cycle_ = static_cast<int64_t>(cycle_);
@@ -277,6 +279,11 @@ class Bench {
   // Request band of a pair in the design, meaningful in phase 7
   int dut_req(int i, int j) const {
     return static_cast<int>(get_bits(dut_->req_band_o, (i * kPorts + j) * kBandW, kBandW));
+  }
+
+  // Second request band of a pair in the design, meaningful in phase 7
+  int dut_req2(int i, int j) const {
+    return static_cast<int>(get_bits(dut_->req_band2_o, (i * kPorts + j) * kBandW, kBandW));
   }
 
   // Snapshot band the model predicted for a pair
@@ -342,6 +349,7 @@ class Bench {
     set_bits(dut_->cfg_i, kAgeLimitLsb, kAgeW, in_.cfg.age_limit);
     set_bits(dut_->cfg_i, kStrictLsb, 4, 0xF);
     set_bits(dut_->cfg_i, kQuantumLsb, 32, 0x01010101);
+    set_bits(dut_->cfg_i, kFenceLsb, 2, in_.cfg.plane_fence);
 
     dut_->phase_i = phase();
     clear(dut_->mcast_time_i);
@@ -418,10 +426,10 @@ class Bench {
     if (!dut_->xfer_valid_o) return;
     for (int i = 0; i < kPorts; i++) {
       uint64_t v = get_bits(dut_->xfer_o, kXferW * i, kXferW);
-      int count = static_cast<int>((v >> 1) & 3);
+      int count = static_cast<int>((v >> 3) & 3);
       if (count == 0 || in_.flush[i]) continue;
-      int output = static_cast<int>((v >> 5) & 31);
-      int cls = static_cast<int>((v >> 3) & 3);
+      int output = static_cast<int>((v >> 7) & 31);
+      int cls = static_cast<int>((v >> 5) & 3);
       auto& cells = buffer_[index(i, output, cls)];
       if (static_cast<int>(cells.size()) < count) {
         fail("transfer pops more cells than the buffer holds");
@@ -481,11 +489,12 @@ class Bench {
     std::vector<rb::Xfer> xfer(kPorts);
     for (int i = 0; i < kPorts; i++) {
       uint64_t v = get_bits(dut_->xfer_o, kXferW * i, kXferW);
-      xfer[i].matched = (v >> 10) & 1;
-      xfer[i].output = (v >> 5) & 31;
-      xfer[i].cls = (v >> 3) & 3;
-      xfer[i].count = (v >> 1) & 3;
-      xfer[i].head_bank = v & 1;
+      xfer[i].matched = (v >> 12) & 1;
+      xfer[i].output = (v >> 7) & 31;
+      xfer[i].cls = (v >> 5) & 3;
+      xfer[i].count = (v >> 3) & 3;
+      xfer[i].head_bank = (v >> 2) & 1;
+      xfer[i].plane = v & 3;
     }
     return xfer;
   }
@@ -500,9 +509,9 @@ class Bench {
         if (!(d == m)) {
           char text[200];
           std::snprintf(text, sizeof text,
-                        "xfer input %d: dut m%d o%d c%d n%d h%d, model m%d o%d c%d n%d h%d", i,
-                        d.matched, d.output, d.cls, d.count, d.head_bank, m.matched, m.output,
-                        m.cls, m.count, m.head_bank);
+                        "xfer input %d: dut m%d o%d c%d n%d h%d p%d, model m%d o%d c%d n%d h%d p%d",
+                        i, d.matched, d.output, d.cls, d.count, d.head_bank, d.plane, m.matched,
+                        m.output, m.cls, m.count, m.head_bank, m.plane);
           fail(text);
         }
       }
@@ -513,6 +522,8 @@ class Bench {
       xfer_checks_++;
       for (const rb::Xfer& m : expect_xfer_) {
         if (m.matched) count_seen_[m.count]++;
+        if (m.count >= 1 && issue_fence_ != 0) single_plane_cells_++;
+        if (m.count >= 1 && m.plane != m.head_bank) crossed_cells_++;
       }
     }
     if (phase() == 7 && have_req_) {
@@ -558,6 +569,7 @@ class Bench {
   std::vector<bool> expect_keep_ = std::vector<bool>(kPorts, false);
   int64_t sent_cycle_ = -100;
   std::vector<rb::Xfer> sent_xfer_ = std::vector<rb::Xfer>(kPorts);
+  int issue_fence_ = 0;
   bool flush_noise_ = false;
   bool auto_cancel_ = true;
   uint64_t cancels_sent_ = 0;
@@ -568,6 +580,8 @@ class Bench {
   uint64_t xfer_checks_ = 0;
   uint64_t top_band_seen_ = 0;
   uint64_t flush_notices_ = 0;
+  uint64_t single_plane_cells_ = 0;
+  uint64_t crossed_cells_ = 0;
   std::array<uint64_t, 3> count_seen_{};
 };
 
@@ -1179,6 +1193,97 @@ bool test_output_fence(Bench& b) {
   return true;
 }
 
+// Active set with one plane fenced, 0 for none, 1 for plane 0 and 2 for plane 1
+rb::Config fence_config(int fence) {
+  rb::Config cfg;
+  cfg.plane_fence = fence;
+  return cfg;
+}
+
+// Directed: with a plane fenced a pair moves min(1, cocc) cells, each on the plane in use
+bool test_single_plane_issue(Bench& b) {
+  b.reset();
+  const int j = 1 % kPorts;
+  const int c = 1;
+  b.run(16);
+  for (int n = 0; n < 5; n++) enq(b, 0, j, c, n & 1);
+
+  // The issue of the commit cycle already uses the new fence
+  commit(b, fence_config(2));
+  auto x = b.issue(single_match(0, j));
+  b.expect(x[0].count == 1 && x[0].head_bank == 0 && x[0].plane == 0,
+           "plane 1 fenced: one bank 0 cell on plane 0");
+  x = b.issue(single_match(0, j));
+  b.expect(x[0].count == 1 && x[0].head_bank == 1 && x[0].plane == 0,
+           "plane 1 fenced: one bank 1 cell on plane 0");
+
+  // Move the fence to the other plane in one commit
+  commit(b, fence_config(1));
+  x = b.issue(single_match(0, j));
+  b.expect(x[0].count == 1 && x[0].head_bank == 0 && x[0].plane == 1,
+           "plane 0 fenced: one bank 0 cell on plane 1");
+
+  // Back on two planes the last two cells move as a pair, each on its own bank's plane
+  commit(b, fence_config(0));
+  x = b.issue(single_match(0, j));
+  b.expect(x[0].count == 2 && x[0].head_bank == 1 && x[0].plane == 1,
+           "two planes: pair from banks 1 and 0 on planes 1 and 0");
+
+  // An empty queue moves nothing and a single cell moves alone under a fence
+  commit(b, fence_config(2));
+  x = b.issue(single_match(0, j));
+  b.expect(x[0].matched && x[0].count == 0 && x[0].plane == 0, "fenced empty queue moves nothing");
+  enq(b, 0, j, c, 1);
+  enq(b, 0, j, c, 0);
+  x = b.issue(single_match(0, j));
+  b.expect(x[0].count == 1 && x[0].head_bank == 1 && x[0].plane == 0, "fenced queue of two moves one");
+  x = b.issue(single_match(0, j));
+  b.expect(x[0].count == 1 && x[0].head_bank == 0 && x[0].plane == 0, "last cell moves alone");
+  b.expect(b.model().cocc(0, j, c) == 0, "queue empty after the fenced issues");
+  b.expect(b.dut_used_sum() == 7, "one credit per moved cell");
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: the second band uses K = 1 with a plane fenced, from the sweep of the commit slot on
+bool test_single_plane_band2(Bench& b) {
+  b.reset();
+  rb::Config cfg = config(4, {1, 2, 3, 4}, {8, 8, 8, 8});
+  commit(b, cfg);
+  b.run_slots(2);
+
+  // Queues of 1 to 4 cells of classes 0 to 3 at outputs 0 to 3 of input 1
+  const int input = 1 % kPorts;
+  for (int c = 0; c < 4; c++) {
+    for (int n = 0; n <= c; n++) enq(b, input, c % kPorts, c, n & 1);
+  }
+  auto check = [&](int fence, const char* what) {
+    b.run_to_phase(7);
+    for (int c = 0; c < 4; c++) {
+      const int j = c % kPorts;
+      const int cells = c + 1;
+      const int expect2 = std::max(0, cells - (fence != 0 ? 1 : 2));
+      b.expect(b.dut_req(input, j) == cells, std::string(what) + ": band of the queue");
+      b.expect(b.dut_req2(input, j) == expect2, std::string(what) + ": second band of the queue");
+    }
+    b.step();
+  };
+  check(0, "two planes");
+
+  // The sweep of the commit slot rewrites every class before the next snapshot
+  cfg.plane_fence = 2;
+  commit(b, cfg);
+  check(2, "plane 1 fenced");
+  cfg.plane_fence = 1;
+  commit(b, cfg);
+  check(1, "fence moved to plane 0");
+  cfg.plane_fence = 0;
+  commit(b, cfg);
+  check(0, "fence removed");
+  b.run(16);
+  return b.errors() == 0;
+}
+
 // Random traffic, pauses, returns, flushes and configuration changes
 bool test_random(Bench& b, uint64_t seed, int slots) {
   std::mt19937_64 rng(seed);
@@ -1192,6 +1297,13 @@ bool test_random(Bench& b, uint64_t seed, int slots) {
   double drop_rate = 0.02;
   double flush_rate = 0.0;
   double match_rate = 0.9;
+
+  // Draw the fence from a generator of its own, so the rest of the traffic is as before
+  std::mt19937_64 fence_rng(seed + 0x9e3779b97f4a7c15ull);
+  auto fence_draw = [&]() {
+    return fence_rng() % 2 == 0 ? 0 : 1 + static_cast<int>(fence_rng() % 2);
+  };
+  uint64_t fence_changes = 0;
   for (int slot = 0; slot < slots; slot++) {
     // Change rates from time to time, so banks fill and drain
     if (slot % 150 == 0) {
@@ -1300,12 +1412,28 @@ bool test_random(Bench& b, uint64_t seed, int slots) {
         }
         for (int c = 0; c < 4; c++) cfg.reserve[c] = chance(0.1) ? 40 + pick(60) : pick(20);
         cfg.age_limit = chance(0.1) ? pick(1024) : pick(40);
+        cfg.plane_fence = fence_draw();
+        if (cfg.plane_fence != in.cfg.plane_fence) fence_changes++;
         in.cfg = cfg;
+      }
+
+      // Fence, move or clear a plane alone at a slot boundary
+      if (p == 0 && fence_rng() % 25 == 0) {
+        int fence = static_cast<int>(fence_rng() % 3);
+        if (fence != in.cfg.plane_fence) fence_changes++;
+        in.cfg.plane_fence = fence;
       }
       b.step();
     }
     if (slot % 1000 == 999) std::printf("  seed %llu: %d slots\n", static_cast<unsigned long long>(seed), slot + 1);
   }
+
+  std::printf("  fence changes %llu, cells moved with a plane fenced %llu, on the other plane %llu\n",
+              static_cast<unsigned long long>(fence_changes),
+              static_cast<unsigned long long>(b.single_plane_cells_),
+              static_cast<unsigned long long>(b.crossed_cells_));
+  b.expect(fence_changes > 0 && b.single_plane_cells_ > 0 && b.crossed_cells_ > 0,
+           "traffic missed a fence change or a cell on the other plane");
 
   // Compare every credit in use once the last returns have landed
   int model_sum = 0;
@@ -1348,6 +1476,8 @@ int main(int argc, char** argv) {
   report("flush_promoted", [&] { Bench b("flush_promoted"); return test_flush_promoted(b); });
   report("returns_meet", [&] { Bench b("returns_meet"); return test_returns_meet(b); });
   report("output_fence", [&] { Bench b("output_fence"); return test_output_fence(b); });
+  report("single_plane_issue", [&] { Bench b("single_plane_issue"); return test_single_plane_issue(b); });
+  report("single_plane_band2", [&] { Bench b("single_plane_band2"); return test_single_plane_band2(b); });
   const int slots = kPorts <= 8 ? 6000 : 1200;
   for (uint64_t seed : {1ull, 2ull, 3ull}) {
     std::string name = "random_seed_" + std::to_string(seed);
