@@ -29,13 +29,14 @@ struct Issued {
   bool valid = false;
   int cls = 0;
   int head_bank = 0;
+  int plane = 0;
   bool last = false;
   uint32_t grant = 0;
   uint32_t dest = 0;
 
   bool operator==(const Issued& other) const {
     return valid == other.valid && cls == other.cls && head_bank == other.head_bank &&
-           last == other.last && grant == other.grant && dest == other.dest;
+           plane == other.plane && last == other.last && grant == other.grant && dest == other.dest;
   }
 };
 
@@ -113,9 +114,10 @@ class Model {
     steps_[slot] = grants;
   }
 
-  // The issue in phase 0 of slot `slot`, of the step made for the engine of slot - 2. A
-  // flushing input gets nothing.
-  std::vector<Issued> issue(int64_t slot, const Gates& gates, const std::vector<bool>& flushing) {
+  // The issue in phase 0 of slot `slot`, of the step made for the engine of slot - 2, under the
+  // active plane fence (0 none, 1 plane 0, 2 plane 1). A flushing input gets nothing.
+  std::vector<Issued> issue(int64_t slot, const Gates& gates, const std::vector<bool>& flushing,
+                            int plane_fence) {
     std::vector<Issued> result(ports_);
     auto found = steps_.find(slot - 2);
     if (found == steps_.end()) return result;
@@ -147,6 +149,7 @@ class Model {
       residue &= ~copies;
       out.dest = copies;
       out.head_bank = head.bank;
+      out.plane = plane_fence == 1 ? 1 : plane_fence == 2 ? 0 : head.bank;
       out.last = (residue == 0);
       if (out.last) {
         queue.pop_front();

@@ -1,5 +1,6 @@
 // Multicast scheduler unit testbench
 
+#include <array>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
@@ -32,7 +33,7 @@ constexpr int kPorts = TB_PORTS;
 constexpr int kClasses = mcast::kClasses;
 constexpr int kWindow = 3;
 constexpr int kCellW = 34;
-constexpr int kXferW = 69;
+constexpr int kXferW = 70;
 constexpr int kDrainLimit = 8000;
 constexpr int kFlushCycles = 8;
 constexpr uint32_t kPortMask = kPorts == 32 ? 0xFFFFFFFFu : ((1u << kPorts) - 1);
@@ -85,6 +86,7 @@ struct Profile {
   int slots;             // before the drain
   int reset_slot;        // a reset in mid-traffic, or -1
   double flush_rate;     // chance that a flush of some input starts in a cycle
+  double fence_rate;     // chance that a commit changes the plane fence at a slot boundary
 };
 
 // A cell as the input buffer holds it
@@ -97,7 +99,8 @@ struct BufferCell {
 class Bench {
  public:
   explicit Bench(const Profile& profile)
-      : profile_(profile), model_(kPorts), rng_(std::hash<std::string>{}(profile.name) + kPorts) {
+      : profile_(profile), model_(kPorts), rng_(std::hash<std::string>{}(profile.name) + kPorts),
+        fence_rng_(std::hash<std::string>{}(profile.name + "/fence") + kPorts) {
     context_ = std::make_unique<VerilatedContext>();
     context_->commandArgs(g_argc, g_argv);
     context_->fatalOnError(false);
@@ -188,6 +191,19 @@ class Bench {
         fail("run never hid a window or dropped a grant in a flush");
       }
     }
+    if (profile_.fence_rate > 0.0) {
+      std::printf("  %s: %llu fence changes, cells sent with no fence, plane 0 fenced, plane 1 "
+                  "fenced: %llu, %llu, %llu, on the other plane %llu\n",
+                  profile_.name.c_str(), static_cast<unsigned long long>(fence_changes_),
+                  static_cast<unsigned long long>(fenced_copies_[0]),
+                  static_cast<unsigned long long>(fenced_copies_[1]),
+                  static_cast<unsigned long long>(fenced_copies_[2]),
+                  static_cast<unsigned long long>(crossed_));
+      if (fence_changes_ == 0 || fenced_copies_[0] == 0 || fenced_copies_[1] == 0 ||
+          fenced_copies_[2] == 0 || crossed_ == 0) {
+        fail("run never sent a cell under every fence or on the other plane");
+      }
+    }
     if (profile_.open_rate < 1.0 && (partials_ == 0 || stale_ == 0)) {
       fail("run never split a fanout or sent an empty grant");
     }
@@ -259,9 +275,10 @@ class Bench {
       return registered ? get_bits(dut_->xfer_o, lsb + offset, width)
                         : get_bits(dut_->issue_o, lsb + offset, width);
     };
-    seen.valid = field(68, 1);
-    seen.cls = static_cast<int>(field(66, 2));
-    seen.head_bank = static_cast<int>(field(65, 1));
+    seen.valid = field(69, 1);
+    seen.cls = static_cast<int>(field(67, 2));
+    seen.head_bank = static_cast<int>(field(66, 1));
+    seen.plane = static_cast<int>(field(65, 1));
     seen.last = field(64, 1);
     seen.grant = static_cast<uint32_t>(field(32, 32));
     seen.dest = static_cast<uint32_t>(field(0, 32));
@@ -270,8 +287,8 @@ class Bench {
 
   static std::string describe(const mcast::Issued& x) {
     char text[128];
-    std::snprintf(text, sizeof text, "valid %d cls %d bank %d last %d grant %08x dest %08x",
-                  x.valid, x.cls, x.head_bank, x.last, x.grant, x.dest);
+    std::snprintf(text, sizeof text, "valid %d cls %d bank %d plane %d last %d grant %08x dest %08x",
+                  x.valid, x.cls, x.head_bank, x.plane, x.last, x.grant, x.dest);
     return text;
   }
 
@@ -305,12 +322,25 @@ class Bench {
     }
   }
 
+  // A commit copies a new fence at the end of phase 7, so it holds from phase 0 on. The fence
+  // has a generator of its own, so the rest of the traffic is as before.
+  void draw_fence() {
+    if (phase() != 0) return;
+    const double draw = std::uniform_real_distribution<double>(0.0, 1.0)(fence_rng_);
+    if (draw >= profile_.fence_rate) return;
+    int fence = std::uniform_int_distribution<int>(0, 2)(fence_rng_);
+    if (fence != fence_) fence_changes_++;
+    fence_ = fence;
+  }
+
   void cycle(bool draining) {
     draw_gates(draining);
     draw_flushes(draining);
+    draw_fence();
     bool issue = phase() == 0 && slot() >= 2;
     dut_->phase_i = static_cast<uint8_t>(phase());
     dut_->issue_i = issue;
+    dut_->plane_fence_i = static_cast<uint8_t>(fence_);
     for (int i = 0; i < kPorts; i++) set_bits(dut_->flush_i, i, 1, flushing_[i]);
     drive_window();
     drive_gates();
@@ -349,7 +379,7 @@ class Bench {
 
     // Issue against the committed state of this cycle
     if (issue) {
-      expect_xfer_ = model_.issue(slot(), gates_, flushing_);
+      expect_xfer_ = model_.issue(slot(), gates_, flushing_, fence_);
       for (int i = 0; i < kPorts; i++) {
         mcast::Issued seen = read_xfer(false, i);
         if (!(seen == expect_xfer_[i])) {
@@ -362,6 +392,8 @@ class Bench {
         if (x.dest != 0 && !x.last) partials_++;
         if (x.last) lasts_++;
         copies_ += __builtin_popcount(x.dest);
+        if (x.dest != 0) fenced_copies_[fence_]++;
+        if (x.dest != 0 && x.plane != x.head_bank) crossed_++;
       }
       // The buffer pops a head after its last copy and shows it within six cycles
       for (const auto& [input, cls] : model_.take_pops()) {
@@ -407,6 +439,7 @@ class Bench {
   Profile profile_;
   mcast::Model model_;
   std::mt19937_64 rng_;
+  std::mt19937_64 fence_rng_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vemb_mcast_sched> dut_;
   mcast::Gates gates_;
@@ -426,6 +459,10 @@ class Bench {
   uint64_t partials_ = 0;
   uint64_t stale_ = 0;
   uint64_t grants_ = 0;
+  int fence_ = 0;
+  uint64_t fence_changes_ = 0;
+  std::array<uint64_t, 3> fenced_copies_{};
+  uint64_t crossed_ = 0;
   int assertion_errors_ = 0;
   int errors_ = 0;
 };
@@ -438,13 +475,14 @@ int main(int argc, char** argv) {
 
   // Each profile runs on its own fixed seed
   const std::vector<Profile> profiles = {
-      {"open_broadcast", 1.0, 1.0, 0.0, 4, kPorts, 6, 1500, -1, 0.0},
-      {"tight_credit", 0.9, 0.6, 0.0, 4, kPorts, 6, 1500, -1, 0.0},
-      {"paused_classes", 0.9, 0.85, 0.15, 4, kPorts / 2 + 1, 6, 1500, 700, 0.0},
-      {"one_class_deep", 1.0, 0.7, 0.05, 1, kPorts, 8, 1500, -1, 0.0},
-      {"small_fanout", 0.95, 0.8, 0.05, 2, 2, 4, 1500, 400, 0.0},
-      {"flush_open", 1.0, 1.0, 0.0, 4, kPorts, 6, 1500, -1, 0.02},
-      {"flush_tight", 0.9, 0.6, 0.05, 4, kPorts / 2 + 1, 6, 1500, 900, 0.01},
+      {"open_broadcast", 1.0, 1.0, 0.0, 4, kPorts, 6, 1500, -1, 0.0, 0.0},
+      {"tight_credit", 0.9, 0.6, 0.0, 4, kPorts, 6, 1500, -1, 0.0, 0.02},
+      {"paused_classes", 0.9, 0.85, 0.15, 4, kPorts / 2 + 1, 6, 1500, 700, 0.0, 0.02},
+      {"one_class_deep", 1.0, 0.7, 0.05, 1, kPorts, 8, 1500, -1, 0.0, 0.02},
+      {"small_fanout", 0.95, 0.8, 0.05, 2, 2, 4, 1500, 400, 0.0, 0.02},
+      {"flush_open", 1.0, 1.0, 0.0, 4, kPorts, 6, 1500, -1, 0.02, 0.02},
+      {"flush_tight", 0.9, 0.6, 0.05, 4, kPorts / 2 + 1, 6, 1500, 900, 0.01, 0.02},
+      {"fence_moves", 0.95, 0.8, 0.05, 4, kPorts / 2 + 1, 6, 1500, 800, 0.0, 0.3},
   };
 
   int passed = 0;
