@@ -23,7 +23,24 @@ A scoreboard written without the model checks the same run again:
 * after a drained run every accepted cell was delivered or counted as an
   admission drop, and every drop counter read over APB equals the errors the
   testbench injected and the admission drops the model reported;
-* egress beats stay stable until accepted, and ``tlast`` is on beat 7 only.
+* egress beats stay stable until accepted, and ``tlast`` is on beat 7 only;
+* every issued cell names the plane that the fence of its issue cycle gives
+  it (the bank it is read from in two-plane operation, the plane in use while
+  a plane is fenced), no pair moves two cells while a plane is fenced, and a
+  transfer that moves nothing names no plane;
+* no input drives a valid beat into a plane (``emb_cioq.plane_valid``) that
+  every issue step of the 16 cycles before had fenced. A transfer issued in
+  cycle ``y`` puts its beats on a plane after ``y`` and before its arrival
+  window ends in ``y+16``, so the window holds every issue that can own a
+  beat whatever the depth of the dequeue pipeline. Before the first issue
+  after a reset no plane is in use, and any beat fails.
+
+The harness keeps its own record of the fence for these checks. It loads
+``plane_fence_i`` (3 as none) at the end of cycle 0, follows the
+``PLANE_FENCE`` and ``CTRL.COMMIT`` writes that complete without
+``pslverr_o``, and copies the shadow value at the end of the first phase-7
+cycle after the commit write, as Configuration timing states. A write of 3
+that completes without ``pslverr_o`` fails the run.
 
 A watchdog fails a test when a cell stays inside the core longer than its
 bound or when a run does not drain. The bound is 20,000 cycles, 200,000 in the
@@ -72,7 +89,13 @@ The 32-port list holds the target runs, which the requirements measure on the
   ``cov_mcast_fanout``, ``cov_memory_positions``, ``cov_free_list_positions``,
   ``cov_engine_iterations``, ``cov_bands_iterations``);
 * ``reset_under_load`` and ``power_up_reset``, which check every port's ready
-  in the first cycle after reset.
+  in the first cycle after reset;
+* ``plane_single_every_output``, which sends cells of both input banks
+  through the plane in use to every output, so that every crossbar lane, the
+  bank bit of every lane and the egress isolation of every output are run,
+  and ``random_plane_fence``, which changes the fence under random load on
+  every port, for the same reason as the other random runs. It runs 300
+  slots on each seed to keep the 32-port run short.
 
 The other tests check one queue, one output or a few low ports, and their
 outcome is the same at any port count, because no timing in the interface
@@ -107,6 +130,21 @@ Tests run at 8 ports only                              What they check, and why 
 ``cov_free_list_skid``                                 Framing releases meeting read frees in one
                                                        input's free list.
 ``cov_pause_at_issue``                                 Credits and a pause of one output and class.
+``plane_fence_full_load``, ``plane_fence_move``,       The fence is one field for the whole core, and
+``plane_fence_threshold_rewrite``,                     the drain and its status bit follow fixed
+``plane_fence_register``,                              cycles of the slot. Load on 8 ports fills
+``plane_fence_reset_load``                             both planes as it does on 32.
+``plane_fence_mcast_residue``                          A residue held at output 4 below 8.
+``plane_fence_input_flush``,                           The flush tests they run at 32 ports already
+``plane_fence_output_flush``                           cover the per-port logging and counters, and
+                                                       the fence changes they add are global.
+``plane_fenced_beat``                                  Egress isolation of one output and its two
+                                                       planes. Every output's isolation is run at
+                                                       32 ports by ``plane_single_every_output``.
+``plane_corner_two_engines``,                          The corner cases of the requirements, which
+``plane_corner_one_credit``,                           run at 8 ports as their two-plane forms do,
+``plane_corner_reset_load``                            except that the ready check in cycle 0 of
+                                                       every port runs at 32 in ``reset_under_load``.
 ``pause_flush_phases``                                 The pause mask and the flush fence are kept
                                                        per output and class, and the horizons it
                                                        checks are cycles of the slot, so no number it
@@ -282,6 +320,90 @@ random_*                 Uniform 50% and 100%, nonuniform 90%, bursty     Drains
 target_*                 See below                                        Figures against the requirements
 ======================== ================================================ ===============================================
 
+Single-plane operation
+----------------------
+
+These tests fence a crossbar plane. Each is compared with the model in every
+cycle like the others, so every matching, departure, register read and
+interrupt is checked against the model's single-plane rules, and the
+harness's fence checks above run throughout.
+
+============================= ============================================= ============================================
+Test                          Stimulus                                      Checks beyond lockstep and scoreboard
+============================= ============================================= ============================================
+plane_fence_full_load         Full uniform load. Plane 0 fenced for 80      ``PLANE_STATUS`` read in every other cycle
+                              slots and the fence removed, then the same    after each change: ``DRAINED`` clear from
+                              for plane 1, each write and commit at a       the copy to 11 cycles after it and set from
+                              random phase                                  the 12th, set at once on removal. The plane
+                                                                            in use carries beats. No flush
+plane_fence_move              Full load with plane 0 fenced, then the       ``DRAINED`` as above, ``irq_o`` (with
+                              fence moved to plane 1 in one commit, then    ``PLANE_DRAINED`` enabled) rises exactly
+                              removed                                       13 cycles after the copy, and 2 after the
+                                                                            removal. Plane 1 carries beats after the
+                                                                            move and none from 12 cycles after it
+plane_fence_mcast_residue     A residue held by a pause at output 4, the    The residue copy crosses the plane in use
+                              fence set to a random plane, then the pause   and is delivered, the next cell behind it
+                              released
+plane_fence_input_flush       ``flush_full_load`` with a fence change       Everything that test checks, and a fence
+                              committed in every slot (plane 0, plane 1,    change copied in a cycle of the flush
+                              none in turn)
+plane_fence_output_flush      ``output_flush_link`` with the same fence     Everything that test checks, and a fence
+                              changes                                       change copied in a cycle of the flush
+plane_fence_threshold_rewrite ``threshold_rewrite`` with a random fence     Every matching equals the model's, at least
+                              written into each commit beside thresholds    one commit changes the fence
+                              and caps
+plane_fence_reset_load        Full load, reset with ``plane_fence_i`` at    ``PLANE_STATUS``, ``PLANE_FENCE`` and its
+                              1, then 2, then 3, each after 120 slots       active copy hold the loaded fence, which
+                                                                            sets no status bit. The named plane never
+                                                                            carries a beat, the other does, every cell
+                                                                            is delivered
+plane_fence_register          ``plane_fence_i`` at 3, writes of 3, 7 and    Refused writes complete with ``pslverr_o``
+                              all ones, a write without byte 0, commits of  and keep the shadow value. A commit that
+                              a change, of the same fence and of a          keeps the fence changes no status. A removal
+                              removal in the slot after a change            during a drain sets ``DRAINED`` at once.
+                                                                            ``FENCED_BEATS`` and ``PLANE_STATUS`` refuse
+                                                                            writes
+plane_fenced_beat             One beat forced on plane 0 in cycle 5,        ``FENCED_BEATS`` equals the beats forced,
+                              before the first issue. Plane 1 fenced, and   and 0 on the plane in use.
+                              12 phantom cells (whole or from a random      ``IRQ_STATUS.FENCED_BEAT`` set. ``ERR_LOG``
+                              beat, random bank, class, ``first`` and       holds memory 7, output 3, plane 0 with
+                              ``poison``) forced onto it at output 5 while  ``OVERFLOW``. No phantom cell is delivered.
+                              real cells reach output 5 on plane 0          Then, with output 5 stopped, class 1 is
+                                                                            issued exactly its reserve and the shared
+                                                                            pool (40 cells) into each egress bank
+plane_single_every_output     With each plane fenced in turn, four cells    Every output receives cells read from both
+                              and three cells of two inputs to every        input banks over the plane in use
+                              output
+plane_corner_two_engines      ``single_cell_two_engines`` with plane 0      As that test, with issue steps run fenced
+                              fenced from reset
+plane_corner_one_credit       ``one_credit_left`` with plane 1 fenced from  As that test, with issue steps run fenced
+                              reset
+plane_corner_reset_load       ``reset_under_load`` with plane 0 fenced      As that test, with issue steps run fenced
+                              from reset
+random_plane_fence            ``random_mcast_uniform`` at 60% for 300       Drains, counters agree, no flush, the fence
+                              slots, with a random fence value (3, which    changed at least once
+                              is refused, included) committed at random
+                              slots, one in 16 on average, seeds 1 to 3
+============================= ============================================= ============================================
+
+Forced beats. The egress isolation is tested by forcing valid beats onto the
+crossbar's output, ``emb_cioq.egress_beat``, never by a switch in the RTL.
+``dv/top/forceable.vlt`` makes that signal forceable (Verilator's
+``forceable``), and ``dv/top/build.mk`` passes the file on every Verilator
+command line of the top-level builds. The harness sets the force enable and
+value bits of one whole 263-bit entry (plane ``p`` of output ``j``) for one
+cycle and releases them in the next, and calls ``Model::force_beat`` for the
+same cycle. The model says whether the plane is out of use in that cycle's
+arrival window. A test forces a beat only where it is, and fails otherwise,
+because the outcome on a plane in use is not specified. A phantom cell
+carries a valid header and the id of no sent cell, so a phantom written into
+a bank and sent would fail the scoreboard. That credits are back at their
+start value is checked from the issues, because the credit counters are not
+visible at the ports: with the output stopped, a class can take exactly its
+reserve plus the shared pool in each bank (8 plus 64 less the four reserves
+of 8, with the reset values), and a credit taken or returned by a phantom
+changes that number.
+
 Targets
 -------
 
@@ -301,6 +423,14 @@ Queueing delay ratio        Uniform at 80%                    Reported for infor
 Zero-load latency           zero_load_latency                 At most 56 cycles, last beat to first beat
 Matching every slot         Every target run                  One ``issue_valid`` pulse per slot
 =========================== ================================= ==============================================
+
+The targets are those of two-plane operation. ``make target-plane-fenced``
+builds the 32-port harness and runs uniform traffic at 95% and at 50% load
+with plane 0 fenced from reset, over the same warm-up and window, and prints
+the delivered fraction of each as an ``INFO`` line (also written to
+``build/top/plane-fenced/info.txt``). The runs still compare every cycle with
+the model and fail on a mismatch, but the fraction has no requirement. The
+target is not part of ``make test``.
 
 Latency is counted from the cycle in which beat 7 is accepted to the cycle in
 which beat 0 leaves. The queueing delay of a cell is its latency minus the
@@ -327,7 +457,15 @@ in every run:
 * a promoted pair issued by a run on its own diagonal (promo_diag_pattern,
   promo_classes_one_pair);
 * a head promoted longer than the stamp range (promo_lone_cell);
-* a statistics read in the cycle of an increment (stats_same_cycle).
+* a statistics read in the cycle of an increment (stats_same_cycle);
+* a fence change copied during an input flush and during an output flush
+  (plane_fence_input_flush, plane_fence_output_flush);
+* a drain of a plane that still carries beats at the change, and a removal
+  while a drain is pending (plane_fence_move, plane_fence_register);
+* a beat forced on a plane before the first issue and beats forced beside a
+  real cell on the plane in use (plane_fenced_beat);
+* cells of both input banks at every output over one plane
+  (plane_single_every_output).
 
 Matched pairs that move nothing, because another matching drained the queue
 first, are counted and printed by every random run rather than forced by a
