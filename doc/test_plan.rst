@@ -168,6 +168,8 @@ the scoreboard and the model then check each other without the RTL.
 A single test is run as ``tb_top --test NAME --seed N``. The options
 ``--slots``, ``--warmup``, ``--load``, ``--gap`` and ``--backpressure`` resize
 or reshape a run, and ``--list`` prints the test names.
+``--assertions-off`` turns the core's assertions off, to look past a failed
+assertion while triaging a run. No test list uses it.
 
 Traffic
 -------

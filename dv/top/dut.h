@@ -65,6 +65,10 @@ class Dut {
   Dut(int argc, char** argv, int num_ports) : num_ports_(num_ports) {
     context_ = std::make_unique<VerilatedContext>();
     context_->commandArgs(argc, argv);
+    // Turn the core's assertions off to look past a failed one while triaging a run
+    for (int k = 1; k < argc; ++k) {
+      if (std::string(argv[k]) == "--assertions-off") context_->assertOn(false);
+    }
     top_ = std::make_unique<Vemb_cioq>(context_.get());
     // Force a falling reset edge, because the random initial value of rst_ni may already be 0
     top_->clk_i = 0;

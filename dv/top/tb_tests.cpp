@@ -4657,6 +4657,8 @@ int main(int argc, char** argv) {
       options.backpressure = std::stod(value());
     } else if (arg == "--targets-out") {
       options.targets_out = value();
+    } else if (arg == "--assertions-off") {
+      continue;
     } else if (arg == "--model-only") {
       options.model_only = true;
     } else if (arg == "--list") {
