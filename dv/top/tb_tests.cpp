@@ -4232,7 +4232,7 @@ void test_plane_fenced_beat(Env& env) {
   const int fence = 2;
   commit_fence(env, fence);
   env.run(8 * 4);
-  const uint64_t reserve_start = env.issue_count[sender][output];
+  const uint64_t issued_before = env.issue_count[sender][output];
   for (int round = 0; round < 12; ++round) {
     env.send(sender, output, 0);
     env.send(sender, output, 0);
@@ -4243,7 +4243,7 @@ void test_plane_fenced_beat(Env& env) {
   say("%llu beats forced on plane 1 at output %d beside real cells on plane 0",
       static_cast<unsigned long long>(forced[{output, 1}]), output);
   env.run(64);
-  env.check(env.issue_count[sender][output] > reserve_start, "no real cell reached the output while beats were forced");
+  env.check(env.issue_count[sender][output] > issued_before, "no real cell reached the output while beats were forced");
 
   // Counters, status and log
   for (const auto& [where, count] : forced) {
