@@ -487,7 +487,8 @@ module emb_dequeue_seq
     `EMB_ASSERT(a_plane_sop, beat_valid_q |-> (beat_sop_q == (plane_beat_q == '0)))
     `EMB_ASSERT(a_plane_dest,
                 beat_valid_q |-> (beat_dest_q != '0) && ((beat_dest_q & ~PORT_MASK) == '0))
-    `EMB_ASSERT(a_plane_one_bank, low && (plane_beat_q != '0) |-> (low_bank == beat_bank_q))
+    `EMB_ASSERT(a_plane_one_bank,
+                low && (check_index[low_bank] != '0) |-> (low_bank == beat_bank_q))
 
     // Both beats of a row carry its poison
     logic low_poison_q;
