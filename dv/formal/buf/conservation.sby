@@ -27,7 +27,7 @@ timeout 3600
 voq: smtbmc bitwuzla
 cover_voq: smtbmc yices
 egress: smtbmc bitwuzla
-cover_egress: smtbmc bitwuzla
+cover_egress: smtbmc yices
 bmc_voq: smtbmc bitwuzla
 bmc_egress: smtbmc bitwuzla
 
