@@ -839,8 +839,9 @@ module emb_egress_formal
         (u_dut.issue_planes_q == 2'b10) && (fenced_beat != '0));
   end
 
-  // Reach a pair, a full bank and a poisoned drop
+  // Reach a pair, a cell with one plane in use, a full bank and a poisoned drop
   c_pair: cover property (@(posedge clk_i) rst_ni && (sop == 2'b11));
+  c_single_plane: cover property (@(posedge clk_i) rst_ni && (sop != '0) && (window != '1));
   c_bank_full: cover property (@(posedge clk_i) rst_ni && (free_count[1] == '0) && start);
   c_flush: cover property (@(posedge clk_i) rst_ni && flush && !flush_start && (held_q != '0));
   c_poison_drop: cover property (@(posedge clk_i) rst_ni && drop_credit[0].valid && (queued != '0));
