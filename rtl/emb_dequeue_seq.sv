@@ -51,7 +51,6 @@ module emb_dequeue_seq
 
   localparam logic [ROW_IDX_W-1:0] LAST_ROW = ROW_IDX_W'(ROWS_PER_CELL - 1);
   localparam logic [PHASE_W-1:0] XFER_PHASE = PHASE_W'(1);
-  localparam logic [PHASE_W-1:0] LAST_LOW_PHASE = PHASE_W'(6);
   localparam logic [MAX_PORTS-1:0] PORT_MASK = MAX_PORTS'((64'd1 << NUM_PORTS) - 64'd1);
   localparam int unsigned SYNDROME_W = secded_check_bits(ROW_W);
 
@@ -360,8 +359,11 @@ module emb_dequeue_seq
 `endif
   end
 
+`ifndef SYNTHESIS
   // Planes named by the transfer of this slot, then by the one whose beats
   // are on the planes. Beats of the transfer of phase 1 leave in phases 7 to 6.
+  localparam logic [PHASE_W-1:0] LAST_BEAT_PHASE = PHASE_W'(6);
+
   logic [NUM_PLANES-1:0] named_planes;
   logic [NUM_PLANES-1:0] slot_planes_q;
   logic [NUM_PLANES-1:0] beat_planes_q;
@@ -387,11 +389,12 @@ module emb_dequeue_seq
       if (phase_i == XFER_PHASE) begin
         slot_planes_q <= named_planes;
       end
-      if (phase_i == LAST_LOW_PHASE) begin
+      if (phase_i == LAST_BEAT_PHASE) begin
         beat_planes_q <= slot_planes_q;
       end
     end
   end
+`endif
 
   for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : g_plane
     logic [NUM_BANKS-1:0] row_here;
