@@ -10,7 +10,7 @@ FORMAL_SERVICE_LIMIT ?= 3600
 # The proof files name their sources from the top of the tree
 formal_sched = $(call formal_run,$(1),.,$(FORMAL_SCHED_DIR)/$(2).sby,$(FORMAL_SCHED_BUILD),$(3),$(4),$(5))
 
-.PHONY: formal-valid-matching formal-emm formal-diag-step formal-class-rotation formal-service-bound \
+.PHONY: formal-valid-matching formal-emm formal-band2 formal-diag-step formal-class-rotation formal-service-bound \
         formal-service-engines formal-valid-matching-bmc formal-emm-bmc
 
 formal-valid-matching:
@@ -18,6 +18,9 @@ formal-valid-matching:
 
 formal-emm:
 	$(call formal_sched,$@,emm,each engine hands over EMM(k) at every active threshold (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
+
+formal-band2:
+	$(call formal_sched,$@,band2,a request's second band never exceeds its band with the plane fence changed at slot boundaries (abc pdr unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
 
 formal-diag-step:
 	$(call formal_sched,$@,diag_step,a free diagonal pair in band 5 is matched by the first iteration or held by a matching that issues it and a kept first-iteration pair moves the band-5 pointers (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
@@ -28,7 +31,7 @@ formal-class-rotation:
 formal-service-bound:
 	$(call formal_sched,$@,service_compose,a unicast head is issued within the specification's bound of the age limit plus 19 slots for every age limit on the request slice with the diagonal step assumed (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
 
-FORMAL_TARGETS += formal-valid-matching formal-emm formal-diag-step formal-class-rotation formal-service-bound
+FORMAL_TARGETS += formal-valid-matching formal-emm formal-band2 formal-diag-step formal-class-rotation formal-service-bound
 
 # Kept outside make formal because it stays undecided: the same bound with both engines in
 # the harness, checked from reset to a depth

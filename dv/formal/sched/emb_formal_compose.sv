@@ -14,7 +14,8 @@ module emb_formal_compose
     input logic                                                          match_valid_i,
     input logic        [   PORT_W-1:0]                                   match_output_i,
     input logic                                                          mcast_taken_input_i,
-    input logic                                                          mcast_taken_output_i
+    input logic                                                          mcast_taken_output_i,
+    input plane_fence_e                                                  plane_fence_i
 );
 
   localparam int unsigned IDX_W = $clog2(NUM_PORTS);
@@ -78,6 +79,21 @@ module emb_formal_compose
   always_comb begin
     cfg = CFG_RESET;
     cfg.age_limit = age_limit_q;
+    cfg.plane_fence = plane_fence_i;
+  end
+
+  // Let the plane fence change at any slot boundary, never to both planes
+  plane_fence_e fence_q;
+
+  always_ff @(posedge clk_i) begin
+    fence_q <= plane_fence_i;
+  end
+
+  always_comb begin
+    assume (plane_fence_i != plane_fence_e'(2'd3));
+    if (rst_n && (phase_q != '0)) begin
+      assume (plane_fence_i == fence_q);
+    end
   end
 
   // The target queue is chosen by the solver and never changes
@@ -107,6 +123,7 @@ module emb_formal_compose
       .age_limit_i   (cfg.age_limit),
       .thresh_count_i(cfg.thresh_count),
       .thresh_i      (cfg.thresh),
+      .plane_fence_i (cfg.plane_fence),
       .enq_i         (enq_i),
       .head_stamp_i  (head_stamp_i),
       .flush_i       (flush_i),

@@ -54,7 +54,10 @@ module emb_formal_emm
     assume (total_cap_i >= CAP_W'(4) && total_cap_i <= CAP_W'(MAX_ITER));
   end
 
-  // Requests: the second band never exceeds the band, because it is the band after a loss
+  // Requests: the second band never exceeds the band, because it is the band after a loss.
+  // Both plane modes are covered here, because the fence changes only how many cells the loss
+  // takes (two, or one with a plane fenced). The second band proof checks this bound on a
+  // request slice with the fence free at every slot boundary.
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin

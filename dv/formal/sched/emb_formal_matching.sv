@@ -102,6 +102,21 @@ module emb_formal_matching
       .match_output_o      (engine_output)
   );
 
+  // Let a commit change the plane fence at any slot boundary, never to both planes. The
+  // thresholds, caps and the rest of the active set stay free in every cycle.
+  plane_fence_e fence_q;
+
+  always_ff @(posedge clk_i) begin
+    fence_q <= cfg_i.plane_fence;
+  end
+
+  always_comb begin
+    assume (cfg_i.plane_fence != plane_fence_e'(2'd3));
+    if (rst_n && (phase != '0)) begin
+      assume (cfg_i.plane_fence == fence_q);
+    end
+  end
+
   // Hand every slice and the multicast scheduler the pair's slot timer
   assign slot_time.phase = phase;
   assign slot_time.slot = SLOT_W'(slot);
@@ -156,6 +171,54 @@ module emb_formal_matching
     end
   end
 
+  // Check the registered transfers against the fence of their issue cycle: one cell per pair
+  // with a plane fenced, each cell on a plane in use, on its own bank's plane with none fenced
+  logic [NUM_PLANES-1:0] plane_open;
+  logic                  planes_ok;
+  logic                  crossed;
+  logic                  mcast_crossed;
+
+  assign plane_open = planes_in_use(fence_q);
+
+  always_comb begin
+    planes_ok = 1'b1;
+    crossed = 1'b0;
+    mcast_crossed = 1'b0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if ((xfer[i].count != 2'd0) && !plane_open[xfer[i].plane[0]]) begin
+        planes_ok = 1'b0;
+      end
+      if ((xfer[i].count == 2'd2) && (fence_q != FENCE_NONE)) begin
+        planes_ok = 1'b0;
+      end
+      if ((xfer[i].count == 2'd2) && !plane_open[xfer[i].plane[1]]) begin
+        planes_ok = 1'b0;
+      end
+      if ((fence_q == FENCE_NONE) && (xfer[i].count != 2'd0) && (xfer[i].plane !=
+          {xfer[i].count[1] && !xfer[i].head_bank, xfer[i].head_bank})) begin
+        planes_ok = 1'b0;
+      end
+      if ((mcast_xfer[i].dest != '0) && !plane_open[mcast_xfer[i].plane]) begin
+        planes_ok = 1'b0;
+      end
+      if ((fence_q == FENCE_NONE) && (mcast_xfer[i].plane != mcast_xfer[i].head_bank)) begin
+        planes_ok = 1'b0;
+      end
+      if ((xfer[i].count != 2'd0) && (xfer[i].plane[0] != xfer[i].head_bank)) begin
+        crossed = 1'b1;
+      end
+      if ((mcast_xfer[i].dest != '0) && (mcast_xfer[i].plane != mcast_xfer[i].head_bank)) begin
+        mcast_crossed = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_n && xfer_valid) begin
+      a_planes_in_use : assert (planes_ok);
+    end
+  end
+
   // Reach an issue with four pairs matched, and one with a multicast copy beside a pair
   logic mcast_beside_pair;
 
@@ -172,6 +235,8 @@ module emb_formal_matching
     if (rst_n && xfer_valid) begin
       c_four_pairs : cover (pairs == 3'd4);
       c_mcast_beside_pair : cover (mcast_beside_pair);
+      c_single_plane_crossed : cover ((fence_q != FENCE_NONE) && crossed);
+      c_mcast_crossed : cover (mcast_crossed);
     end
   end
 

@@ -5,17 +5,18 @@ module emb_formal_rotation
 #(
     parameter int unsigned NUM_PORTS = 4
 ) (
-    input logic                                                           clk_i,
-    input logic        [     AGE_W-1:0]                                   age_limit_i,
-    input logic        [           2:0]                                   thresh_count_i,
-    input logic        [MAX_THRESH-1:0][      OCC_W-1:0]                  thresh_i,
-    input enq_notice_t                                                    enq_i,
-    input head_stamp_t                                                    head_stamp_i,
-    input logic                                                           flush_i,
-    input logic        [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                  pause_i,
-    input logic        [ NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_i,
-    input logic                                                           match_valid_i,
-    input logic        [    PORT_W-1:0]                                   match_output_i
+    input logic                                                            clk_i,
+    input logic         [     AGE_W-1:0]                                   age_limit_i,
+    input logic         [           2:0]                                   thresh_count_i,
+    input logic         [MAX_THRESH-1:0][      OCC_W-1:0]                  thresh_i,
+    input plane_fence_e                                                    plane_fence_i,
+    input enq_notice_t                                                     enq_i,
+    input head_stamp_t                                                     head_stamp_i,
+    input logic                                                            flush_i,
+    input logic         [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                  pause_i,
+    input logic         [ NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_i,
+    input logic                                                            match_valid_i,
+    input logic         [    PORT_W-1:0]                                   match_output_i
 );
 
   localparam int unsigned OUT_W = $clog2(NUM_PORTS);
@@ -61,6 +62,20 @@ module emb_formal_rotation
     assume (!match_valid_i || (32'(match_output_i) < NUM_PORTS));
   end
 
+  // Let the plane fence change at any slot boundary, never to both planes
+  plane_fence_e fence_q;
+
+  always_ff @(posedge clk_i) begin
+    fence_q <= plane_fence_i;
+  end
+
+  always_comb begin
+    assume (plane_fence_i != plane_fence_e'(2'd3));
+    if (rst_n && (phase_q != '0)) begin
+      assume (plane_fence_i == fence_q);
+    end
+  end
+
   xfer_t grant;
   logic keep;
   logic [NUM_PORTS-1:0][BAND_W-1:0] req_band;
@@ -76,6 +91,7 @@ module emb_formal_rotation
       .age_limit_i   (age_limit_i),
       .thresh_count_i(thresh_count_i),
       .thresh_i      (thresh_i),
+      .plane_fence_i (plane_fence_i),
       .enq_i         (enq_i),
       .head_stamp_i  (head_stamp_i),
       .flush_i       (flush_i),

@@ -82,6 +82,7 @@ module emb_formal_service
       .age_limit_i   (cfg.age_limit),
       .thresh_count_i(cfg.thresh_count),
       .thresh_i      (cfg.thresh),
+      .plane_fence_i (cfg.plane_fence),
       .enq_i         (enq_i),
       .head_stamp_i  (head_stamp_i),
       .flush_i       (flush_i),
