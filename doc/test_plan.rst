@@ -157,7 +157,9 @@ A third build leaves out multicast, statistics and SECDED (``MCAST_EN``,
 ``STATS_EN`` and ``ECC_EN`` 0). ``make test-top`` builds it into ``build/top/obj_lean`` and
 runs the tests listed in ``TOP_LEAN_TESTS`` on it, with results in
 ``build/top/lean``. The harness gives the model the same build options, and
-every test prints them on its first line. ``make test-top-lean`` runs the lean
+every test prints them on its first line. ``plane_fenced_beat`` is in that
+list, because a build without SECDED counts a discarded beat and logs
+nothing. ``make test-top-lean`` runs the lean
 build alone.
 
 ``make test-top-model`` runs every test at 32 ports and the lean list on the
@@ -369,10 +371,12 @@ plane_fenced_beat             One beat forced on plane 0 in cycle 5,        ``FE
                               before the first issue. Plane 1 fenced, and   and 0 on the plane in use.
                               12 phantom cells (whole or from a random      ``IRQ_STATUS.FENCED_BEAT`` set. ``ERR_LOG``
                               beat, random bank, class, ``first`` and       holds memory 7, output 3, plane 0 with
-                              ``poison``) forced onto it at output 5 while  ``OVERFLOW``. No phantom cell is delivered.
-                              real cells reach output 5 on plane 0          Then, with output 5 stopped, class 1 is
-                                                                            issued exactly its reserve and the shared
-                                                                            pool (40 cells) into each egress bank
+                              ``poison``) forced onto it at output 5 while  ``OVERFLOW``, and stays empty in the build
+                              real cells reach output 5 on plane 0          without SECDED. No phantom cell is
+                                                                            delivered. Then, with output 5 stopped,
+                                                                            class 1 is issued exactly its reserve and
+                                                                            the shared pool (40 cells) into each
+                                                                            egress bank
 plane_single_every_output     With each plane fenced in turn, four cells    Every output receives cells read from both
                               and three cells of two inputs to every        input banks over the plane in use
                               output

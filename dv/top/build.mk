@@ -35,7 +35,8 @@ TOP_32_TESTS ?= target_uniform target_nonuniform target_bursty target_latency ze
 
 # Tests run on the build without multicast, statistics and SECDED. A test listed
 # here must not need SECDED.
-TOP_LEAN_TESTS ?= single_cell header_errors mcast_build_off stats_build_off apb_registers irq_registers random_uniform_moderate
+TOP_LEAN_TESTS ?= single_cell header_errors mcast_build_off stats_build_off apb_registers irq_registers random_uniform_moderate \
+  plane_fenced_beat
 
 # Build options of the lean build, for the core and the harness. It runs at 8
 # ports, which compiles in a fraction of the time of the 32-port build.

@@ -4259,6 +4259,8 @@ void test_plane_fenced_beat(Env& env) {
   check_irq_bit(env, kIrqFencedBeat, true);
   if (env.options.ecc_en) {
     check_log(env, LogEntry{false, kMemFencedPlane, early_output, 0, 0, 0, true});
+  } else {
+    env.check(env.apb_read(reg::kErrLog) == 0, "a discarded beat was logged in a build without SECDED");
   }
 
   // Every credit is back: with the output stopped, class 1 takes exactly its reserve and the
