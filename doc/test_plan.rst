@@ -405,7 +405,8 @@ because the outcome on a plane in use is not specified. A phantom cell
 carries a valid header and the id of no sent cell, so a phantom written into
 a bank and sent would fail the scoreboard. That credits are back at their
 start value is checked from the issues, because the credit counters are not
-visible at the ports: with the output stopped, a class can take exactly its
+visible at the ports: with the output stopped (``m_axis_tready_i`` low, because
+``egress_xoff_i`` would stop the issues themselves), a class can take exactly its
 reserve plus the shared pool in each bank (8 plus 64 less the four reserves
 of 8, with the reset values), and a credit taken or returned by a phantom
 changes that number.

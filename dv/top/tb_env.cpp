@@ -680,7 +680,9 @@ void Env::check_issue(const emb::CycleOut& out) {
     }
 
     // Planes as the fence of the issue cycle gives them
-    if (fence != 0 && xfer.count > 1) fail(entry() + " moves two cells while plane " + std::to_string(fence - 1) + " is fenced");
+    if (fence != 0 && xfer.count > 1) {
+      fail(entry() + " moves two cells while plane " + std::to_string(fence - 1) + " is fenced");
+    }
     const int first_plane = fence == 0 ? xfer.head_bank : in_use;
     const int second_plane = xfer.count == 2 ? 1 - xfer.head_bank : 0;
     if (xfer.plane != (first_plane | second_plane << 1)) {
