@@ -735,6 +735,7 @@ module emb_voq_buffer
           cfg_i.age_limit,
           cfg_i.strict,
           cfg_i.quantum,
+          cfg_i.plane_fence,
           slot_i[SLOT_W-1:AGE_W]
       };
 

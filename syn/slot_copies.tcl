@@ -45,10 +45,11 @@ proc count_flops {pattern} {
   return $found
 }
 
-# Check the phase of every copy and the issue enable of the slices and the multicast scheduler
+# Check the phase of every copy and the issue enable of the slices, the egress buffers and the
+# multicast scheduler
 set copies [expr {6 * $num_ports + 3}]
 set expected_phase [expr {3 * $copies}]
-set expected_issue [expr {$num_ports + 1}]
+set expected_issue [expr {2 * $num_ports + 1}]
 set phase_flops [count_flops *_time.phase_q*]
 set issue_flops [count_flops *_time.issue_enable_q*]
 progress "$phase_flops phase flops in $copies copies, $expected_phase expected"

@@ -2,7 +2,7 @@
 
 STATS_DIR := dv/unit/stats
 STATS_BUILD := $(BUILD)/unit-stats
-STATS_RTL := rtl/emb_pkg.sv rtl/lib/emb_rf_1r1w.sv rtl/emb_err_log.sv rtl/emb_ctrl.sv rtl/emb_stats.sv \
+STATS_RTL := rtl/emb_pkg.sv rtl/lib/emb_rf_1r1w.sv rtl/emb_err_log.sv rtl/emb_plane_status.sv rtl/emb_ctrl.sv rtl/emb_stats.sv \
              $(STATS_DIR)/emb_stats_tb_top.sv
 STATS_DEPS := $(STATS_RTL) rtl/lib/emb_assert.svh $(STATS_DIR)/tb_stats.cpp $(STATS_DIR)/build.mk
 STATS_CONFIGS := p32s1e1 p3s0e0

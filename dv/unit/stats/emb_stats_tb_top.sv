@@ -164,6 +164,8 @@ module emb_stats_tb_top
       .flush_start_i     (flush_start_i),
       .out_flush_start_i (out_flush_start_i),
       .drop_event_i      (drop_event),
+      .plane_fence_i     (2'b00),
+      .fenced_beat_i     ('0),
       .stats_req_o       (stats_req),
       .stats_port_o      (stats_port),
       .stats_index_o     (stats_index),

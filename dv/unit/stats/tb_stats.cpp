@@ -745,15 +745,16 @@ class Tb {
 // Age limit, egress mode and quantum registers: reset values, masks, strobes and limits on commit
 void test_config(Tb& tb) {
   std::printf("stats: configuration registers\n");
-  tb.check(tb.read(kIdAddr) == 0x454D0102u, "ID");
+  tb.check(tb.read(kIdAddr) == 0x454D0103u, "ID");
   tb.check(tb.read(kAgeLimitAddr) == 64, "AGE_LIMIT reset");
   tb.check(tb.read(kEgressModeAddr) == 0xF, "EGRESS_MODE reset");
   tb.check(tb.read(kQuantumAddr) == 0x01010101u, "QUANTUM reset");
   tb.check(tb.read(kAgeLimitAddr + kActiveDelta) == 64, "active AGE_LIMIT reset");
   tb.check(tb.read(kEgressModeAddr + kActiveDelta) == 0xF, "active EGRESS_MODE reset");
   tb.check(tb.read(kQuantumAddr + kActiveDelta) == 0x01010101u, "active QUANTUM reset");
-  tb.check((tb.cfg_low() & 0x3FFFFFFFFFFFull) ==
-               ((uint64_t{64} << 36) | (uint64_t{0xF} << 32) | 0x01010101u),
+  // The plane fence takes the two lowest bits, and the tied-off fence input loads 0
+  tb.check((tb.cfg_low() & 0xFFFFFFFFFFFFull) ==
+               ((uint64_t{64} << 38) | (uint64_t{0xF} << 34) | (uint64_t{0x01010101u} << 2)),
            "cfg_o reset fields");
 
   tb.write(kAgeLimitAddr, 0xFFFFFFFFu);
@@ -823,7 +824,7 @@ uint32_t status_after(Tb& tb, const std::function<void(int64_t)>& event) {
 // Clear every status bit, FLUSH_PORTS and the error log, and let the gathered errors land
 void clear_error_state(Tb& tb) {
   for (int i = 0; i < 8; i++) tb.tick();
-  tb.write(kIrqStatusAddr, 0x3F);
+  tb.write(kIrqStatusAddr, 0xFF);
   tb.write(kFlushPortsAddr, 0xFFFFFFFFu);
   tb.write(kFlushOutputsAddr, 0xFFFFFFFFu);
   tb.write(kErrLogAddr, 1);
@@ -872,7 +873,7 @@ void test_interrupts(Tb& tb) {
     uint32_t expected = kind == kDropFlush ? 0 : kIrqIngressDrop;
     tb.check(status == expected, "drop kind " + std::to_string(kind) + " sets IRQ_STATUS " +
                                      Tb::hex(status) + ", expected " + Tb::hex(expected));
-    tb.write(kIrqStatusAddr, 0x3F);
+    tb.write(kIrqStatusAddr, 0xFF);
   }
 
   // Memory errors, each report on its own
