@@ -1372,7 +1372,8 @@ Free lists          the position of the word in the list's storage
 A beat discarded on a plane not in use (see Single-plane operation) is logged
 as memory 7, with its output as the port, its plane as the bank,
 ``UNCORRECTABLE`` clear and address and syndrome 0. It counts as found in
-its arrival cycle, as a memory error counts as found in its detection cycle.
+the cycle after its arrival, as a memory error counts as found in its
+detection cycle.
 
 The port is the input for memories 0 to 3 and the output for memories 4 to 7.
 The egress link memory is one memory for both banks. Its bank field and cell

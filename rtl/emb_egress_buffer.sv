@@ -70,13 +70,15 @@ module emb_egress_buffer
   // Discard every beat on a plane out of use, and steer the others to the
   // bank they name
   logic         [NUM_PLANES-1:0]                 kept;
+  logic         [NUM_PLANES-1:0]                 stray;
+  logic         [NUM_PLANES-1:0]                 stray_q;
   logic         [ NUM_BANKS-1:0][NUM_PLANES-1:0] bank_select;
   egress_beat_t [ NUM_BANKS-1:0]                 bank_beat;
 
   always_comb begin
     for (int p = 0; p < NUM_PLANES; p++) begin
       kept[p] = beat_i[p].valid && window_planes_q[p];
-      fenced_beat_o[p] = beat_i[p].valid && !window_planes_q[p];
+      stray[p] = beat_i[p].valid && !window_planes_q[p];
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       bank_beat[b] = '0;
@@ -86,6 +88,17 @@ module emb_egress_buffer
       end
     end
   end
+
+  // Report discarded beats from a flop, because the control block's error pick is a long path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stray_q <= '0;
+    end else begin
+      stray_q <= stray;
+    end
+  end
+
+  assign fenced_beat_o = stray_q;
 
   // Row assembly and cell state per bank
   logic [NUM_BANKS-1:0][BEAT_IDX_W-1:0] beat_count_q;

@@ -1013,7 +1013,7 @@ struct Model::Impl {
     fenced_arrival[output][plane] = arrival;
     irq_status.set(kIrqFencedBeat, arrival);
     if (params.ecc_en) {
-      log_error(LogEntry{arrival, false, static_cast<int>(Memory::kFencedPlane), output, plane, 0, 0, true},
+      log_error(LogEntry{arrival + 1, false, static_cast<int>(Memory::kFencedPlane), output, plane, 0, 0, true},
                 arrival + kStatusSettle);
     }
   }

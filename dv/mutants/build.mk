@@ -7,13 +7,27 @@ MUTANT_TOP_TESTS := header_errors apb_registers apb_read_strobes pair_in_order e
                     random_uniform_moderate random_bursty random_mcast_uniform ecc_single_egress_queue \
                     output_flush_link ecc_single_input
 
-.PHONY: mutants test-top-mutant
+# Single-plane operation: the fence, its registers, the drain and the egress isolation
+MUTANT_FENCE_TESTS := plane_fence_full_load plane_fence_move plane_fence_mcast_residue plane_fence_register \
+                      plane_fenced_beat plane_single_every_output plane_corner_one_credit plane_fence_reset_load \
+                      random_plane_fence
+
+.PHONY: mutants test-top-mutant test-top-fence
 
 # The top level at 8 ports with a short list of tests, for units without a testbench of their own
 test-top-mutant: $(MUTANT_TOP_BIN)
 	@test -x $(MUTANT_TOP_BIN) || { echo "test-top-mutant: no binary, build failed"; exit 1; }
 	@set -e; for test in $(MUTANT_TOP_TESTS); do \
 	  echo "test-top-mutant: $$test"; \
+	  $(MUTANT_TOP_BIN) --test $$test --seed 1 +verilator+rand+reset+2 > $(BUILD)/top/$$test.log 2>&1 \
+	    || { tail -n 3 $(BUILD)/top/$$test.log; exit 1; }; \
+	done
+
+# The single-plane tests on the 8-port build, for rows drawn from the lines of that feature
+test-top-fence: $(MUTANT_TOP_BIN)
+	@test -x $(MUTANT_TOP_BIN) || { echo "test-top-fence: no binary, build failed"; exit 1; }
+	@set -e; for test in $(MUTANT_FENCE_TESTS); do \
+	  echo "test-top-fence: $$test"; \
 	  $(MUTANT_TOP_BIN) --test $$test --seed 1 +verilator+rand+reset+2 > $(BUILD)/top/$$test.log 2>&1 \
 	    || { tail -n 3 $(BUILD)/top/$$test.log; exit 1; }; \
 	done

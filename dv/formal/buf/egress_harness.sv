@@ -804,9 +804,17 @@ module emb_egress_formal
       end
     end
 
+    // The discard pulse comes from a flop, one cycle after the beat
+    logic [NUM_PLANES-1:0] stray;
+    logic [NUM_PLANES-1:0] stray_q;
+
+    always_ff @(posedge clk_i) begin
+      stray_q <= rst_ni ? stray : '0;
+    end
+
     for (genvar q = 0; q < NUM_PLANES; q++) begin : g_plane_pulse
-      a_fenced_pulse: assert property (@(posedge clk_i) !rst_ni ||
-          (fenced_beat[q] == (plane_beat[q].valid && !window[q])));
+      assign stray[q] = plane_beat[q].valid && !window[q];
+      a_fenced_pulse: assert property (@(posedge clk_i) !rst_ni || (fenced_beat[q] == stray_q[q]));
     end
 
     for (genvar p = 0; p < NUM_BANKS; p++) begin : g_bank_write
@@ -833,10 +841,10 @@ module emb_egress_formal
 
 
     // Reach a stray beat beside a cell in one cycle, and a fence moved between planes
-    c_stray_beside_cell: cover property (@(posedge clk_i) rst_ni && (fenced_beat != '0) &&
+    c_stray_beside_cell: cover property (@(posedge clk_i) rst_ni && (stray != '0) &&
         (u_dut.bank_we != '0));
     c_fence_moved: cover property (@(posedge clk_i) rst_ni && (u_dut.window_planes_q == 2'b01) &&
-        (u_dut.issue_planes_q == 2'b10) && (fenced_beat != '0));
+        (u_dut.issue_planes_q == 2'b10) && (stray != '0));
   end
 
   // Reach a pair, a cell with one plane in use, a full bank and a poisoned drop

@@ -309,7 +309,7 @@ struct Field {
 constexpr Field kConfigFields[] = {
     {"thresh_count", 3}, {"thresh", 44},    {"band_cap", 4}, {"total_cap", 4},
     {"admit_shift", 16}, {"credit_reserve", 28}, {"xoff_level", 11}, {"xon_level", 11},
-    {"age_limit", 10},   {"strict", 4},     {"quantum", 32},
+    {"age_limit", 10},   {"strict", 4},     {"quantum", 32}, {"plane_fence", 2},
 };
 
 unsigned config_width() {
@@ -340,20 +340,20 @@ std::vector<uint32_t> pack_config(const Config& c, std::mt19937_64& rng) {
   return words;
 }
 
-// emb_pkg::xfer_t: matched, output_port, cls, count, head_bank
-constexpr unsigned kXferWidth = 11;
+// emb_pkg::xfer_t: matched, output_port, cls, count, head_bank, plane
+constexpr unsigned kXferWidth = 13;
 
 std::vector<uint32_t> pack_issued(const Matching& m, const std::vector<Outcome>& outcomes, std::mt19937_64& rng) {
   std::vector<uint32_t> words((kPorts * kXferWidth + 31) / 32, 0);
   for (int i = 0; i < kPorts; i++) {
     unsigned base = i * kXferWidth;
     if (m[i] < 0 || outcomes[i].flushed) continue;
-    put_field(words, base + 10, 1, 1);
-    put_field(words, base + 5, 5, m[i]);
+    put_field(words, base + 12, 1, 1);
+    put_field(words, base + 7, 5, m[i]);
     if (outcomes[i].count >= 1) {
-      put_field(words, base + 3, 2, rng());
-      put_field(words, base + 1, 2, outcomes[i].count);
-      put_field(words, base + 0, 1, rng());
+      put_field(words, base + 5, 2, rng());
+      put_field(words, base + 3, 2, outcomes[i].count);
+      put_field(words, base + 0, 3, rng());
     }
   }
   return words;

@@ -35,7 +35,7 @@ constexpr int kWindow = 3;        // multicast cells shown per class
 constexpr int kWindowEntryBits = 34;
 constexpr int kStampMask = 1023;  // arrival stamps are the slot modulo 1024
 constexpr int kSlotStart = 65536 - 900;  // slot number of cycle 0, so that it wraps early
-constexpr int kCfgBase = 46;      // age limit, strict and quantum fields sit below xon
+constexpr int kCfgBase = 48;      // plane fence, quantum, strict and age limit fields sit below xon
 constexpr int kCellWidth = [] {
   int width = 0;
   while ((1 << width) < kBankCells) width++;
@@ -329,14 +329,14 @@ class Testbench {
     }
   }
 
-  // Fields of cfg_t from the least significant end: quantum, strict and age limit below
+  // Fields of cfg_t from the least significant end: plane fence (0), quantum, strict and age limit below
   // kCfgBase, then xon, xoff, credit reserves, admission shifts, caps, thresholds and count
   void apply_config(const Scenario& scenario) {
     VlWide<6> cfg;
     for (int word = 0; word < 6; word++) cfg[word] = 0;
-    set_bits(cfg, 0, 32, 0x01010101u);
-    set_bits(cfg, 32, 4, 0xF);
-    set_bits(cfg, 36, 10, 64);
+    set_bits(cfg, 2, 32, 0x01010101u);
+    set_bits(cfg, 34, 4, 0xF);
+    set_bits(cfg, 38, 10, 64);
     set_bits(cfg, kCfgBase + 0, 11, scenario.xon_level);
     set_bits(cfg, kCfgBase + 11, 11, scenario.xoff_level);
     for (int cls = 0; cls < kClasses; cls++) {
