@@ -19,6 +19,7 @@ these sources:
 * T3 to T6, the whole-core timing at 32 ports after that fix, and the review
   of the registered pause mask and of the port budgets of a unit laid out
   alone
+* S1 to S4, the review of degraded single-plane operation
 
 The table gives each failing case, its severity, the fix in the design or the
 reason for none, and the test or run that covers it. Top-level tests are
@@ -470,3 +471,59 @@ parentheses, and proofs by their ``formal-`` targets.
        paths that cross two unit boundaries in one cycle, which ``make synth``
        of the 32-port core lists, get budgets that sum to one cycle.
      - ``make synth`` unit ``emb_cioq_32p`` (``crossing.txt``), ``make pnr``
+   * - S1
+     - A faulty fenced plane can still write the egress banks. With plane 1
+       fenced and its output register for output 5 stuck with valid high and
+       bank low, its rows hit bank 0 in the same even cycles as a real plane 0
+       cell (two writes to a single-port bank), a phantom cell is queued with
+       no credit taken and sent, and its credit return drives ``used`` below
+       zero, after which the class can stall for good.
+     - High
+     - Each egress buffer keeps, per plane, whether the issue that owns the
+       arrival window used the plane (the fence at that issue), and discards
+       every valid beat outside that use. The beat is counted per output and
+       plane (``FENCED_BEATS``), logged as memory 7 and sets
+       ``IRQ_STATUS.FENCED_BEAT``. The dequeue sequencer drives nothing on a
+       fenced plane.
+     - ``plane_fenced_beat`` (a testbench force of valid beats on the crossbar
+       output of the plane not in use, on the 8-port and lean builds: no
+       cell written, counters, log and interrupt as the model predicts, and
+       exactly the credit limit issued to the output afterwards),
+       ``formal-plane-isolation``, ``a_out_of_use_not_steered``
+   * - S2
+     - A reset puts a faulty plane back into service before software can
+       fence it. A cell arriving in cycle 7 after reset is issued in cycle 32,
+       and no register holds the ingress off meanwhile. Plane data has no
+       SECDED, so corrupted cells would leave with ``tuser`` low.
+     - High
+     - A quasi-static input, ``plane_fence_i``, is loaded into the shadow and
+       active fence at the end of cycle 0, before the first issue.
+     - ``plane_fence_reset_load`` and ``plane_corner_reset_load`` (reset under
+       load with ``plane_fence_i`` naming each plane), and the harness check
+       in every test that no input drives a plane that every issue of the
+       16 cycles before had fenced
+   * - S3
+     - The drained bit is set early when the fence moves from plane 0 to
+       plane 1. Read as "the plane fenced before the change", it refers to
+       plane 0, which carried nothing, while up to 32 cells are still on
+       plane 1.
+     - Medium
+     - The bit refers to the plane fenced after the change. It is set at the
+       end of cycle ``8S+10`` for a change copied at the end of ``8S-1``,
+       after the last row of the last issue before the change has been
+       written at the egress, and at once when the change removes the fence.
+     - ``plane_fence_move`` (the fence moved in one commit under full load:
+       ``DRAINED`` and the interrupt at the cycles the model gives, and no
+       beat on the newly fenced plane from 12 cycles after the copy), and the
+       hand-worked drain cases of ``test-model``
+   * - S4
+     - Every beat must carry its egress bank, but the crossbar carried only
+       the plane, so with a plane fenced the egress buffer could not tell
+       which bank a cell belongs to.
+     - Low
+     - The plane sideband and every pipeline stage that carries it, in the
+       dequeue sequencer and the crossbar, widen by one bank bit, and the
+       egress buffer writes each cell into the bank its beats name.
+     - ``plane_single_every_output`` (every output fed on one plane from both
+       input banks, also at 32 ports), ``formal-order`` (crossbar with the bank
+       bit), and the cover group ``cg_single_plane_cell``

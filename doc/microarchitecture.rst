@@ -20,6 +20,8 @@ Unit                      Instances Job
                                     ``emb_err_log``.
 ``emb_err_log``           1         Interrupt status and enables, flushed inputs and
                                     outputs, error log
+``emb_plane_status``      1         Plane drain countdown and ``DRAINED``, discarded-beat
+                                    counters per output and plane
 ``emb_ingress_port``      N         AXI4-Stream receive, framing, CRC-32 check, header
                                     decode, row assembly, drop counters and drop events
 ``emb_voq_buffer``        N         Admission, allocation with bank alternation, two cell
@@ -123,9 +125,10 @@ but the interface specification fixes the cycle of every one of these events.
 ============================= ============================== ============================== ======= ===============================
 Net                           Source                         Sinks                          Units   Cycle free
 ============================= ============================== ============================== ======= ===============================
-Active configuration          ``u_ctrl.active_q``            Input buffers, slices, credit  3N + 3  No. New settings act from phase
+Active configuration          ``u_ctrl.active_q``            Input buffers, slices, credit  4N + 3  No. New settings act from phase
 (``cfg``)                                                    unit, engines, egress                  0 of the slot after the commit.
-                                                             schedulers
+                                                             schedulers, egress buffers
+                                                             (plane fence)
 Downstream pause              ``pause_q``                    Pause mask copies, egress      2       The copies register it
 (``pause_q``)                                                scheduler ``j``                        again, one cycle later.
 Pause mask (``pause_q`` of    Request builder, one register  Every slice, the multicast     N + 1   Copied. Each reader has its
@@ -262,9 +265,14 @@ sequencer pops the queue in ``y+1``, reads the head cell's rows from bank
 ``h`` and, for a pair, the second cell's rows from bank ``1-h`` in cycles
 ``y+3`` to ``y+9``, registers each row when it arrives (``y+4+2k``), passes it
 through the SECDED decoder into the check register and sends beat ``m`` of
-each cell on plane ``b`` (its bank) in cycle ``y+7+m``. Plane beats carry
+each cell in cycle ``y+7+m`` on the plane that its transfer names (bank ``b``
+in two-plane operation). Each bank's pipeline carries the plane of its read
+along with the row, and the output stage holds one beat register per plane,
+loaded through a two-way select of the banks, so ``plane_o`` still comes from
+flops. Plane beats carry
 ``valid``, ``sop`` on beat 0, ``first`` on every beat of the head cell of a
 pair, ``poison`` (set on both beats of a row with an uncorrectable error),
+``bank`` (the input bank read, which is the egress bank the cell goes to),
 the class and a destination mask, which is one-hot for unicast and the copy
 set for a multicast transfer. A multicast transfer pops
 with a count of 1 and sets ``rd_last`` only when it carries the last copy, so
@@ -281,7 +289,8 @@ plane in one cycle, and the crossbar asserts it.
 Egress buffer and scheduler
 ---------------------------
 
-Plane ``p`` writes egress bank ``p``. A cell whose beats arrive in cycles
+Each plane's beats are steered to the bank that their ``bank`` bit names
+(plane ``p`` to bank ``p`` in two-plane operation). A cell whose beats arrive in cycles
 ``y+9`` to ``y+16`` is allocated a bank cell at its first beat, writes row
 ``k`` in cycle ``y+12+2k`` and is linked to its class queue at the end of
 ``y+19``. A pair links both cells at that edge, first-of-pair ahead.
@@ -383,6 +392,40 @@ due). In phase 0 the due grant is intersected with the served mask, pauses
 and credits of the committed head, the credit unit takes one credit per copy,
 and ``mcast_xfer`` is registered. The window is read only in phases 6, 7 and
 0, when the buffer's shifts and refills of the last issue have landed.
+
+Single-plane operation
+----------------------
+
+The active fence (``cfg.plane_fence``) comes from the control block's active
+register. Each slice and the multicast scheduler read it directly in the
+issue cycle: a copy registered per reader from the active value would see a
+commit one cycle late, after the issue that the specification gives the new
+fence. The fence only selects the pair's cell limit, beside the credit check
+and in parallel with the class choice, so the issue step gets no deeper. The
+stored second band is rewritten with the active fence by enqueues, issues
+and the sweep, as for new thresholds.
+
+Each egress buffer keeps two plane masks. At the end of every phase-0 cycle
+``issue_planes_q`` takes the planes in use at that issue (none when no issue
+step runs), and ``window_planes_q`` takes the previous value of
+``issue_planes_q``, so that it holds in cycles ``y+9`` to ``y+16`` the planes
+of the issue of cycle ``y``. A valid beat on a plane outside
+``window_planes_q`` is dropped before the bank steering and reported from a
+flop (``fenced_beat_o``) one cycle later, because the control block's error
+pick is a long path. Assertions check that such a beat never reaches a bank
+and that at most one cell is written into a bank per arrival window.
+
+The control block loads the shadow and active fence from ``plane_fence_i`` in
+cycle 0 (``started_q`` is low only then). ``emb_plane_status`` compares the
+shadow fence with the active one at a commit copy. A change to a fenced plane
+clears ``DRAINED`` and loads a countdown of ``PLANE_DRAIN_CYCLES - 1``, so the
+bit is set at the end of ``8S+10``. A change to no fence sets it at once. The
+discarded-beat pulses are registered once and added to 64 counters of 32 bits
+at 32 ports. The error log takes them as a fifth report per port, memory 7,
+which loses to any memory error of the same cycle. A write of 3 to
+``PLANE_FENCE`` is refused in the setup phase, so ``pslverr_o`` stays a flop
+output. APB holds the write data from the setup phase on, and an assertion
+checks it.
 
 Statistics
 ----------

@@ -1222,6 +1222,11 @@ cg_output_flush             An output flush that starts with a cell in transmiss
                             transfer issued before it, and a reset during an output flush
 cg_pause_phase              Egress pause (``egress_xoff_i``) and ingress pause
                             (``ingress_xoff_o``) raised and released, in each phase 0 to 7
+cg_plane_fence              Every change of the active fence after cycle 0: none to each
+                            plane, each plane to none, and each plane to the other
+cg_single_plane_cell        Cells issued with a plane fenced, by plane, input bank and
+                            unicast or multicast
+cg_fenced_beat              A beat discarded at an egress port on each plane
 =========================== ===================================================================
 
 These top-level tests were added to reach points that the other tests miss.

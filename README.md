@@ -1,6 +1,6 @@
 # Embrun-CIOQ
 
-Version 1.2. The release notes, with the tools it was checked with and every
+Version 1.3. The release notes, with the tools it was checked with and every
 known issue, are in `doc/release_notes.rst`.
 
 Embrun-CIOQ is a combined input/output-queued cell switch core in
@@ -90,6 +90,12 @@ register header is `sw/emb_cioq_regs.h`.
   `irq_fatal_o` for input and output flushes), the flushed inputs and outputs,
   and an error log of the first error with its memory, port, bank, address and
   syndrome.
+- Degraded single-plane operation: software fences one crossbar plane
+  (`PLANE_FENCE`, applied at a commit, or `plane_fence_i` from reset on), and
+  the core runs on the other plane with one cell per matched pair while both
+  egress banks keep filling. Every egress buffer discards, counts
+  (`FENCED_BEATS`), logs and flags any beat on a plane out of use, and
+  `PLANE_STATUS` gives the active fence and a drained bit with its interrupt.
 - Shadow configuration registers applied at a slot boundary after a commit.
 
 ## Use
