@@ -77,6 +77,19 @@ run_one() {
         result=equivalent
       fi
     fi
+
+    # Or when a sequential equivalence check from reset passes: the mutated module is renamed
+    # with a _gate suffix and compared with the unchanged one in a harness of its own
+    local miter=$out/source/dv/mutants/equiv/$id.sby
+    if [ -f "$miter" ]; then
+      mkdir -p "$dir/sby"
+      sed -E 's/^module ([a-z0-9_]+)$/module \1_gate/' "$dir/tree/$file" > "$dir/sby/gate.sv"
+      sed -e "s|@GOLD@|$out/source/rtl|g" -e "s|@GATE@|$dir/sby/gate.sv|g" \
+        -e "s|@EQUIV@|$out/source/dv/mutants/equiv|g" "$miter" > "$dir/sby/$id.sby"
+      if (cd "$dir/sby" && timeout "$timeout_s" sby -f "$id.sby" > sby.log 2>&1); then
+        result=equivalent
+      fi
+    fi
   elif [ $status -eq 124 ]; then
     result=timeout
   elif grep -q 'no binary, build failed' "$dir/log"; then

@@ -4223,10 +4223,26 @@ void test_plane_fenced_beat(Env& env) {
   const int sender = 1;
   std::map<std::pair<int, int>, uint64_t> forced;
 
-  // Before the first issue no plane is in use
+  // Before the first issue no plane is in use. Beats on both planes of one output in one cycle are
+  // two errors found at once: the log keeps plane 0 and sets OVERFLOW.
   while (env.cycle() < 4) env.step();
-  forced[{early_output, 0}] += force_phantom(env, early_output, 0, 0, 2, 7, 0);
-  say("one beat forced on plane 0 at output %d in cycle 5, before the first issue", early_output);
+  for (int plane = 0; plane < 2; ++plane) {
+    BeatForce force;
+    force.output = early_output;
+    force.plane = plane;
+    force.sop = true;
+    force.bank = plane;
+    force.cls = 2;
+    env.check(env.force_beat(force), "the model says plane " + std::to_string(plane) + " is in use before the first issue");
+    ++forced[{early_output, plane}];
+  }
+  env.step();
+  say("a beat forced on each plane at output %d in cycle 5, before the first issue", early_output);
+  env.run(4);
+  if (env.options.ecc_en) {
+    check_log(env, LogEntry{false, kMemFencedPlane, early_output, 0, 0, 0, true});
+    clear_log(env);
+  }
 
   // Fence plane 1 and force phantom cells onto it while a real cell per slot reaches the output
   const int fence = 2;
@@ -4258,7 +4274,7 @@ void test_plane_fenced_beat(Env& env) {
   env.check(env.apb_read(other) == 0, "FENCED_BEATS counts beats on the plane in use");
   check_irq_bit(env, kIrqFencedBeat, true);
   if (env.options.ecc_en) {
-    check_log(env, LogEntry{false, kMemFencedPlane, early_output, 0, 0, 0, true});
+    check_log(env, LogEntry{false, kMemFencedPlane, output, 1, 0, 0, true});
   } else {
     env.check(env.apb_read(reg::kErrLog) == 0, "a discarded beat was logged in a build without SECDED");
   }
