@@ -357,7 +357,7 @@ The other units have no finished layout:
 
 | Unit | Cells after synthesis | Status |
 | --- | --- | --- |
-| `emb_voq_buffer` | 26,831 and 40 macros | a miss after three runs. The third spaced the macros (`MACRO_PLACE_HALO` 5 with `MACRO_BLOCKAGE_HALO` 1 and `CORE_UTILIZATION` 30) and passed placement and clock tree synthesis. After global routing, repair brought setup to a WNS of -1.5 ps (three endpoints, on the free list macro's read address), and hold at the fast corner stood at -338.7 ps on the write data pins of the cell bank macros when the run was stopped in hold repair. It was not routed in detail, so it has no DRC count or power |
+| `emb_voq_buffer` | 26,831 and 40 macros | a miss. With the 1.2 budgets (commit ed161a4) it passed placement, clock tree synthesis and global routing: after global routing setup is -177.1 ps at the slow corner (TNS -1,439 ps) and hold +15.0 ps at the fast corner after 585 hold buffers. The worst path runs from `row_data_i` through the row's SECDED encoder to a cell bank macro's write data. The clock tree puts 16 delay buffers ahead of the registers to balance them with the macros, so the flip-flop that the port delays are referenced to sees the clock 905 ps after the edge against 665 ps at the macros, and an input path into a macro loses that 240 ps of skew. Its detailed routing does not fit beside other jobs: two starts were stopped in the first iteration when the machine ran short of memory, at 20.5 GB with four threads and at 17.0 GB with one. It has no DRC count or power. Earlier runs with the 1.1 budgets reached -1.5 ps setup after global routing |
 | `emb_crossbar` | 36,240 at 8 ports, 9,825 at 4 | a miss. With the 1.2 budgets (commit 01fdf3f, 8 ports, and 72d0838, 4 ports) hold no longer needs thousands of buffers per input: at 8 ports 3,236 hold buffers after clock tree synthesis, and after global routing setup +1,368.2 ps and hold -1.5 ps; at 4 ports 338 hold buffers, and after global routing setup +1,655.9 ps and no hold violation. At 8 ports its detailed routing does not fit in memory: it reached 15.6 GB at a tenth of its first iteration with two threads and 13.0 GB with one, still rising, and earlier passed 24 GB with four. At 4 ports it peaked at 9.6 GB with two threads and left 11,809 violations after its first iteration and 4,538 after its second, and was stopped 44 minutes in, during its third, when the machine ran short of memory beside other jobs. It has no DRC count or power |
 | `emb_egress_buffer` | 44,407 and 6 macros | not laid out: beyond this machine's memory. Its one run passed placement, clock tree synthesis and global routing with no setup violation and hold repaired to +0.006 ps at the fast corner. Detailed routing needs over 21 GB with four threads: two starts were stopped by the machine running out of memory beside other jobs, and the third, which peaked at 21.2 GB, left 16,488, 2,880 and 1,950 violations after its first three iterations before the run was stopped. Fewer threads or a floorplan change would not bring it near the memory free beside other jobs, so it was not run again |
 
