@@ -1,6 +1,41 @@
 Release notes
 =============
 
+Version 1.3
+-----------
+
+Version 1.3 adds degraded single-plane operation. The ``ID`` register reads
+0x454D0103. What changed:
+
+* ``PLANE_FENCE`` (0x134, shadow set, active copy 0x234) fences crossbar
+  plane 0 or plane 1 at a commit, and a write that would fence both is
+  refused with ``pslverr_o``. The new input ``plane_fence_i`` gives the fence
+  from reset on, loaded at the end of cycle 0. ``PLANE_STATUS`` (0x030) gives
+  the active fence and ``DRAINED``, ``IRQ_STATUS`` gains ``PLANE_DRAINED``
+  (bit 6) and ``FENCED_BEAT`` (bit 7), and ``FENCED_BEATS`` (0x900 + 8*p)
+  counts the beats discarded per output and plane. The error log takes a
+  discarded beat as memory 7.
+* With a plane fenced every matched pair moves at most one cell, the second
+  band drops one cell, and every cell crosses the plane in use into the
+  egress bank it was read from. Every issued transfer names the plane of
+  each cell (``issue_xfer`` is now 13 bits per input and ``issue_mcast`` 70
+  bits). The crossbar and the dequeue sequencer carry the egress bank on
+  every beat. Each egress buffer discards every beat on a plane that the
+  issue owning its arrival window did not use. The interface specification
+  describes the mode in Single-plane operation.
+* The reference model predicts every single-plane transfer, departure,
+  status bit and counter. Fourteen new top-level tests, the forced-beat test
+  through a Verilator ``forceable`` configuration of the testbench, new unit
+  testbench cases for the request builder and the multicast scheduler, the
+  proofs ``formal-plane-isolation`` and ``formal-band2``, the fence free at
+  every commit in the matching, EMM, service, conservation and order
+  harnesses, cover groups for fence changes, single-plane cells and
+  discarded beats, and twelve planted faults drawn over the new lines
+  (``M131`` to ``M142``), ten killed and two proved equivalent from reset by
+  a new sequential check of ``dv/mutants/run.sh``.
+* ``make target-plane-fenced`` measures the delivered fraction with a plane
+  fenced at 32 ports, for information.
+
 Version 1.2
 -----------
 

@@ -529,6 +529,25 @@ assertions ``a_check_registered`` and ``a_pause_registered`` in those tests,
 and the third by ``a_fence_no_cell``, when an issue in the first flush
 cycle sends a cell to the flushing output.
 
+``M131`` to ``M142`` were drawn once with ``draw.py --since ed161a4 --count 12
+--test test-top-fence`` over the lines that single-plane operation added or
+changed, six in control logic and six in the datapath, and committed
+before their first run. ``test-top-fence`` runs nine of the single-plane
+tests on the 8-port build. ``M141`` clears the poison bit of a plane beat,
+which no single-plane test reaches, and runs against ``poison_payload``
+instead. ``M139`` survived its first run, because no test discarded beats of
+both planes of one output in one cycle. ``plane_fenced_beat`` now does so
+before the first issue and checks that the log keeps plane 0 and sets
+``OVERFLOW``. ``M131`` (the reset value of a bank's read plane register,
+loaded at every start before it is read) and ``M135`` (the counter words of
+a port past ``NUM_PORTS``, which the control block never maps) are proved
+equivalent by sequential checks in ``dv/mutants/equiv``: ``run.sh`` renames
+the mutated module with a ``_gate`` suffix and SymbiYosys (abc pdr) proves
+from reset and the same power-up state that a harness sees the same outputs
+from both copies, for ``M135`` on the counts of the ports that are built.
+``M131`` is checked without SECDED, whose decoder its register does not
+feed, because with it the check does not finish.
+
 ``make mutants``, which CI runs, takes every row. It runs each named test on
 the unchanged tree in place, reusing the binaries that ``make test`` built,
 and applies each fault to its own copy of the tree and runs its test there,
@@ -707,6 +726,18 @@ M127 ``emb_rb_credit.sv``        control  ``test-rb-p4``                        
 M128 ``emb_rb_credit.sv``        control  ``test-top-case-credit_check_horizon`` killed
 M129 ``emb_request_builder.sv``  control  ``test-top-case-pause_flush_phases``   killed
 M130 ``emb_request_builder.sv``  control  ``test-top-case-pause_flush_phases``   killed
+M131 ``emb_dequeue_seq.sv``      control  ``test-top-fence``                     equivalent
+M132 ``emb_ctrl.sv``             control  ``test-top-fence``                     killed
+M133 ``emb_cioq.sv``             control  ``test-top-fence``                     killed
+M134 ``emb_ctrl.sv``             control  ``test-top-fence``                     killed
+M135 ``emb_plane_status.sv``     control  ``test-top-fence``                     equivalent
+M136 ``emb_ctrl.sv``             control  ``test-top-fence``                     killed
+M137 ``emb_err_log.sv``          datapath ``test-top-fence``                     killed
+M138 ``emb_egress_buffer.sv``    datapath ``test-top-fence``                     killed
+M139 ``emb_err_log.sv``          datapath ``test-top-fence``                     killed
+M140 ``emb_plane_status.sv``     datapath ``test-top-fence``                     killed
+M141 ``emb_dequeue_seq.sv``      datapath ``test-top-case-poison_payload``       killed
+M142 ``emb_rb_slice.sv``         datapath ``test-top-fence``                     killed
 ==== =========================== ======== ====================================== =================
 
 Memory protection tests

@@ -105,7 +105,7 @@ register header is `sw/emb_cioq_regs.h`.
 | `make lint` | Verilator `-Wall` and slang on the 32-port and 8-port builds and the 8-port build without multicast, statistics and SECDED |
 | `make elab` | Yosys reads the same three builds and rejects latches, loops and driver faults, and checks at 8 and 32 ports that synthesis keeps every copy of the slot timer apart |
 | `make test` | Unit testbenches; every top-level test against the reference model on the 8-port build, and on the 32-port build the target measurements and every test whose outcome depends on the port count (`TOP_32_TESTS`, reasons in `doc/test_plan.rst`); a list of them on the 8-port build without multicast, statistics and SECDED |
-| `make formal` | SymbiYosys proofs at 4 ports of `dv/formal` (see Formal proofs); `make formal-NAME` runs one. Outside CI, but for `formal-secded`, `formal-flush-hold`, `formal-diag-step` and `formal-class-rotation`. The bounded check `formal-service-engines` is undecided and runs only on its own (see the known issues) |
+| `make formal` | SymbiYosys proofs at 4 ports of `dv/formal` (see Formal proofs); `make formal-NAME` runs one. Outside CI, but for `formal-secded`, `formal-flush-hold`, `formal-diag-step`, `formal-class-rotation`, `formal-plane-isolation` and `formal-band2`. The bounded check `formal-service-engines` is undecided and runs only on its own (see the known issues) |
 | `make mutants` | Runs every planted fault of `dv/mutants/mutants.tsv`, each on a copy of the tree against the smallest test or proof that catches it (see Planted faults) |
 | `make synth` | Synthesis for ASAP7 and static timing at the slow corner, outside CI (`syn/README.rst`) |
 | `make coverage` | Line, branch, port toggle and functional coverage of the top-level tests on the 32-port, 8-port and lean builds and of the unit testbenches, outside CI; `COVERAGE_32=0` leaves out the 32-port build (`doc/test_plan.rst`, Coverage) |
@@ -160,44 +160,46 @@ figure misses the requirement.
 
 Measured by `make formal` with SymbiYosys at 4 ports, with 8 input buffer
 cells and 4 egress buffer cells in the buffer proofs, on 2026-12-22 on commit
-93bf61f, whose RTL differs from this release only in comments and in the
-defaults of the control block's build enables, which the proofs do not read.
-The whole target ran as `make -j2 formal` on two CPUs beside layouts and
-syntheses on the machine's other CPUs, and took 26 min 8 s. It passed again
-on commit 72d0838, which has the RTL of version 1.2, in 11 min 0 s in the
-same way. The depths and run times in the table are those
-of the earlier run. `formal-flush-hold` now also proves that the flush
-unit's next state, which loads the scheduler's pause mask copies, is the
-next cycle's flush. Each target runs
+2d14f87, whose RTL is that of version 1.3. The whole target ran as
+`make -j2 formal` on two CPUs beside syntheses, coverage and CI on the
+machine's other CPUs, and took about 20 minutes. The depths and run times in
+the table are those of this run. The matching, EMM, class rotation, service
+bound, conservation and order harnesses leave the plane fence free to change
+at every commit (every issue in the buffer harnesses), never naming both
+planes. Each target runs
 its tasks in turn on one CPU and stops at the first that does not pass. Every
 property is also a concurrent assertion in its unit or in the request
 builder, which the top-level tests run at 8 and 32 ports. `doc/test_plan.rst`
 describes the harnesses and their assumptions. CI runs `formal-secded`,
-`formal-flush-hold`, `formal-diag-step` and `formal-class-rotation`. The
+`formal-flush-hold`, `formal-diag-step`, `formal-class-rotation`,
+`formal-plane-isolation` and `formal-band2`. The
 others take too long for its two-CPU budget, and CI runs bounded checks of
 their harnesses for the planted faults instead (see Planted faults).
 
 | Target | Property and task | Engine | Depth | Run time | Status |
 | --- | --- | --- | --- | --- | --- |
-| `formal-valid-matching` | Issued pairs and multicast copies use each input and output once | smtbmc Bitwuzla | unbounded (k-induction, k = 19) | 316 s | passed |
-| `formal-emm` | EMM(k) at every active threshold, caps of at least 4 | smtbmc Bitwuzla | unbounded (k-induction, k = 18) | 160 s | passed |
-| `formal-diag-step` | Steps of the service bound in the engines: diagonal match, pointer moves, masked request, kept work | smtbmc Yices | unbounded (k-induction, k = 20) | 67 s | passed |
+| `formal-valid-matching` | Issued pairs and multicast copies use each input and output once | smtbmc Bitwuzla | unbounded (k-induction, k = 19) | 211 s | passed |
+| `formal-emm` | EMM(k) at every active threshold, caps of at least 4 | smtbmc Bitwuzla | unbounded (k-induction, k = 18) | 64 s | passed |
+| `formal-diag-step` | Steps of the service bound in the engines: diagonal match, pointer moves, masked request, kept work | smtbmc Yices | unbounded (k-induction, k = 20) | 37 s | passed |
 | `formal-class-rotation` | A promoted, eligible class of a pair is issued within four issues of the pair | smtbmc Yices | unbounded (k-induction, k = 2) | 14 s | passed |
-| `formal-service-bound` | The whole service bound at 4 ports for every age limit (the age limit plus 19 slots), on one request slice with the diagonal step assumed and the class rotation checked again | smtbmc Bitwuzla (covers Yices) | unbounded (k-induction, k = 2) | 216 s | passed |
+| `formal-service-bound` | The whole service bound at 4 ports for every age limit (the age limit plus 19 slots), on one request slice with the diagonal step assumed and the class rotation checked again | smtbmc Bitwuzla (covers Yices) | unbounded (k-induction, k = 2) | 271 s | passed |
 | `formal-service-engines` (outside `make formal`) | The same bound at age limit 1 (20 slots) with both engines in the harness | smtbmc Yices | 200 cycles (bmc) | over 43 min (2026-12-21, not run again) | undecided at 161 cycles (see the known issues) |
-| `formal-secded` | SECDED codec, widths 512, 32, 19, 9, 8, 7, 6, 4 and covers | smtbmc Bitwuzla | unbounded | 61 s | passed |
-| `formal-flush-hold` | Input and output flush units, with covers | abc pdr | unbounded | 6 s | passed |
-| `formal-conservation` | Free plus queued cells is each bank's capacity: input and egress buffers, each with and without SECDED, and covers | smtbmc Bitwuzla (covers Yices and Bitwuzla) | unbounded (k-induction with lemmas, k = 2); covers 30 and 48 cycles | 944 s | passed |
-| `formal-order` | Each cell of a queue leaves once and after the cells before it: input buffer without multicast, egress buffer with SECDED and its flush, crossbar, and covers | smtbmc Bitwuzla (crossbar and covers Yices) | input buffer 32 cycles, egress buffer 40 cycles (bmc), crossbar unbounded (k-induction) | 1,035 s | passed |
+| `formal-secded` | SECDED codec, widths 512, 32, 19, 9, 8, 7, 6, 4 and covers | smtbmc Bitwuzla | unbounded | 35 s | passed |
+| `formal-flush-hold` | Input and output flush units, with covers | abc pdr | unbounded | 4 s | passed |
+| `formal-conservation` | Free plus queued cells is each bank's capacity: input and egress buffers, each with and without SECDED, the egress buffer with the plane fence free at every issue, and covers | smtbmc Bitwuzla (covers Yices) | unbounded (k-induction with lemmas, k = 2); covers 30 and 48 cycles | 412 s | passed |
+| `formal-order` | Each cell of a queue leaves once and after the cells before it: input buffer without multicast, egress buffer with SECDED, its flush and the plane fence free at every issue, crossbar with the bank bit, and covers | smtbmc Bitwuzla (crossbar and covers Yices) | input buffer 32 cycles, egress buffer 40 cycles (bmc), crossbar unbounded (k-induction) | 495 s | passed |
+| `formal-plane-isolation` | No valid beat of a plane out of use in its arrival window reaches an egress bank: every bank write is a real cell's row on its schedule, with the fence free at every issue, with and without SECDED, and covers | smtbmc Bitwuzla (covers Yices) | unbounded (k-induction, k = 2); covers 40 cycles | 79 s | passed |
+| `formal-band2` | The second band never exceeds the band, in both modes, on one request slice | abc pdr (covers Yices) | unbounded | 66 s | passed |
 
 ## Synthesis and timing
 
-Version 1.2 registers the scheduler's pause mask once per reader, as
-version 1.1 did for the credit check, so the net that made the whole core
-at 32 ports miss by 100 ps is cut. The whole core at 32 ports now meets the
-clock with +59 ps, and the request builder with +18 ps. Every row was
-measured again by one run of `make -j2 synth` on 2026-12-22 from commit
-07b7d34, with the port budgets described under Layout.
+Version 1.3 adds single-plane operation to the control block, the request
+builder, the dequeue sequencer, the crossbar and the egress buffer. The whole
+core at 32 ports meets the clock with +44 ps, and the request builder with
++48 ps. Every row but the 8-port core was measured again by one run of
+`make -j3 synth` on 2026-12-22 from commit 66d2aa1, the slice's row once
+more on e2bd109 after its new port's budget (the same -62 ps), and the
+8-port core by `make synth SYNTH_UNITS=emb_cioq_8p` from 66d2aa1.
 
 Measured by `make synth` (see `syn/README.rst`): Yosys with `read_slang` maps
 each unit to the ASAP7 RVT cells and the platform's RAM macros, and OpenSTA
@@ -224,45 +226,40 @@ counters, which has +59 ps in the whole core (see Known issues).
 | --- | --- | --- | --- | --- |
 | `emb_ingress_port` | 394 | 4,979 | 818 | 0 |
 | `emb_voq_buffer` | 125 | 77,634 | 107,691 | 40 |
-| `emb_dequeue_seq` | 255 | 17,369 | 2,633 | 0 |
-| `emb_rb_slice` (one of 32 in the request builder) | -104 | 51,987 | 6,202 | 0 |
+| `emb_dequeue_seq` | 274 | 17,249 | 2,630 | 0 |
+| `emb_rb_slice` (one of 32 in the request builder) | -62 | 52,091 | 6,302 | 0 |
 | `emb_rb_credit` | 18 | 78,302 | 10,746 | 0 |
-| `emb_mcast_sched` | 36 | 142,624 | 16,824 | 0 |
+| `emb_mcast_sched` | 31 | 142,169 | 16,784 | 0 |
 | `emb_match_engine` (engine A) | 279 | 127,727 | 15,929 | 0 |
 | `emb_match_engine_b` (engine B, `ENGINE_ID` 1) | 257 | 128,531 | 16,021 | 0 |
-| `emb_crossbar` | 1,966 | 525,400 | 63,025 | 0 |
-| `emb_egress_buffer` | 245 | 44,033 | 22,354 | 6 |
+| `emb_crossbar` | 1,966 | 527,254 | 63,245 | 0 |
+| `emb_egress_buffer` | 209 | 45,875 | 22,537 | 6 |
 | `emb_egress_sched` | 247 | 22,578 | 3,099 | 0 |
-| `emb_ctrl` (with `emb_err_log`) | 557 | 26,422 | 2,691 | 0 |
+| `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | 557 | 35,816 | 4,293 | 0 |
 | `emb_stats` | 1,189 | 351,126 | 49,901 | 0 |
-| `emb_request_builder` (32 slices, credit unit and multicast scheduler, from unit models) | 18 | 1,893,921 | 227,988 | 0 |
+| `emb_request_builder` (32 slices, credit unit and multicast scheduler, from unit models) | 48 | 1,896,922 | 231,184 | 0 |
 | `emb_cioq` at 8 ports (the whole core, flat) | 105 | 1,151,123 | 1,059,864 | 336 |
-| `emb_cioq` at 32 ports (the whole core, from unit models) | 59 | 8,390,360 | 4,749,003 | 1,472 |
+| `emb_cioq` at 32 ports (the whole core, from unit models) | 44 | 8,459,937 | 4,759,796 | 1,472 |
 
 The figures are for the default build, with SECDED. `make synth
 SYNTH_UNITS=NAME` builds one row, and the target fails on a row with
-negative slack, which is now the slice's. The unit rows of the egress
-buffer and the control block are new RTL (a flush output and the `ID`
-value), and the other unit netlists are those of version 1.1.
+negative slack, which is now the slice's.
 
 The whole core at 8 ports, built flat, meets the clock with +105 ps
 (reg2reg, inside an input buffer from a link write register to the write
 mask of a link memory macro), +1,519 ps (in2reg) and +1,550 ps (reg2out), and
 no path runs from input to output. Its synthesis took 30 minutes.
 
-The whole core at 32 ports meets the clock with +59 ps (reg2reg), +1,383 ps
+The whole core at 32 ports meets the clock with +44 ps (reg2reg), +1,365 ps
 (in2reg) and +1,545 ps (reg2out), and no path runs from input to output. Its
 worst path runs from the active thresholds of the control block (`cfg_o`)
 through a slice's issue step into the credit unit's `grant_i`, and
-passes through the slice with no flop. The pause mask now reaches the
-slices from their own registers, and its worst path, from a copy through a
-slice's issue step to the credit counters, has +965 ps. 63 port pairs of
-units are crossed in one cycle by such paths (`crossing.txt`). Every one
-meets the clock. The worst are the slice's thresholds, threshold count and
-matched output to its `grant_o` (+59, +141 and +315 ps), and the rest have
-+750 ps or more. The request builder alone, with the unit budgets on its
-ports, gives +18 ps (in2reg, from `cfg_i` to the credit unit's `grant_i`)
-and +934 ps (reg2reg).
+passes through the slice with no flop. 64 port pairs of units are crossed in
+one cycle by such paths (`crossing.txt`). Every one meets the clock. The
+worst are the slice's thresholds, plane fence and matched output to its
+`grant_o` (+44, +190 and +382 ps). The request builder alone, with the unit
+budgets on its ports, gives +48 ps (in2reg, from `cfg_i` to the credit
+unit's `grant_i`) and +971 ps (reg2reg).
 
 The 32-port figures come from timing models. Each distinct unit is
 synthesized once at its 32-port parameters, and `syn/model.tcl` writes a
