@@ -357,7 +357,7 @@ plane_fence_threshold_rewrite ``threshold_rewrite`` with a random fence     Ever
                               written into each commit beside thresholds    one commit changes the fence
                               and caps
 plane_fence_reset_load        Full load, reset with ``plane_fence_i`` at    ``PLANE_STATUS``, ``PLANE_FENCE`` and its
-                              1, then 2, then 3, each after 120 slots       active copy hold the loaded fence, which
+                              1, then 2, 3 and 0, each after 120 slots      active copy hold the loaded fence, which
                                                                             sets no status bit. The named plane never
                                                                             carries a beat, the other does, every cell
                                                                             is delivered
@@ -1352,13 +1352,16 @@ state would otherwise reach points that no operation reaches (assertion
 helpers above all). The unit testbenches do not, so points that only they hit
 may be hit from random initial state or while reset is held.
 
-The functional bins that no run reaches are these. The three ``cg_issue_credit``
+Some bins are reached only by the 32-port build: band 5 in iterations 6 and
+7 (``cov_engine_iterations`` reaches iterations 0 to 5 at 8 ports) and
+multicast issues of 9 to 16 and 17 to 32 copies. The three ``cg_issue_credit``
 bins with no credit left in the head bank and one or two cells moved, or none
-left in the other bank and two moved, cannot occur, because the credits are
-sampled before the issue takes them and a cell moves only with a credit in its
-bank. Some bins are reached only by the 32-port build: band 5 in iterations
-6 and 7 (``cov_engine_iterations`` reaches iterations 0 to 5 at 8 ports) and
-multicast issues of 9 to 16 and 17 to 32 copies.
+left in the other bank and two moved, were not reached before single-plane
+operation and were reached in the 1.3 run at 8 ports. The sample reads the
+reserves of the issue cycle, while the issue uses the credit check registered
+a cycle earlier, so a commit of new reserves at the slot boundary can show no
+credit left where the issue took one. Which test reached them was not
+traced.
 
 Formal proofs of the buffers
 ----------------------------

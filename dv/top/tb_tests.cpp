@@ -4083,7 +4083,7 @@ void test_plane_fence_threshold_rewrite(Env& env) {
 
 // Reset under load with plane_fence_i naming each plane in turn
 void test_plane_fence_reset_load(Env& env) {
-  for (int fence = 1; fence <= 3; ++fence) {
+  for (int fence : {1, 2, 3, 0}) {
     env.plane_fence_input = static_cast<uint8_t>(fence);
     if (fence == 1) {
       env.reset();

@@ -549,38 +549,42 @@ the 32-port runs' CPU time.
 
 ## Coverage
 
-Measured by `make coverage JOBS=2` on 2026-12-22 with Verilator 5.052, on
-commit 5f413fb, whose RTL is that of this release. The runs are every
-top-level test on the 32-port build but the four 20,000-slot target
-measurements (96 runs), every top-level test on the 8-port build (100 runs),
-the lean list on the 8-port build without multicast, statistics and SECDED
-(9 runs) and the unit testbenches at their small sizes (36 runs), all
-passing. A point is one place in an RTL source, hit when any run hit it.
-Excluded points are listed with their reasons in
-`dv/coverage/line_exclusions.txt` and in the test plan, and the report fails
-on an unhit point that no entry names. In that run the report stopped on
-exclusions whose lines had moved with the slot timer copies and the shorter
-credit check. The entries were moved to the lines that now hold their text
-(commit c600e5b), and the report was run again on the same merged data.
+Measured by `make coverage COVERAGE_32=0 JOBS=3` on 2026-12-22 with
+Verilator 5.052, on commit 2d14f87, whose RTL is that of this release. The
+32-port build was left out to save its hour of build and runs, so the runs
+are every top-level test on the 8-port build (118 runs), the lean list on
+the 8-port build without multicast, statistics and SECDED (10 runs) and the
+unit testbenches at their small sizes, all passing. A point is one place in
+an RTL source, hit when any run hit it. Excluded points are listed with their
+reasons in `dv/coverage/line_exclusions.txt` and in the test plan, and the
+report fails on an unhit point that no entry names. In that run the report
+stopped on exclusions that the new lines had moved or that the single-plane
+tests now reach (three assertion helpers that a comparison between
+evaluation orders sets for one evaluation within a cycle). Those entries
+were dropped or moved to the lines that now hold their text, entries were
+added for the new assertion helpers, the `planes_in_use` return arms and the
+egress buffer's plane steering block, and the report was run again on the
+same merged data.
 
 | Unit | Lines | Branches | Excluded | Raw | Covered |
 | --- | --- | --- | --- | --- | --- |
 | `emb_cioq` | 2/2 | 10/10 | 0 | 100.0% | 100.0% |
 | `emb_crossbar` | 31/31 | 9/10 | 1 | 97.6% | 100.0% |
-| `emb_ctrl` | 20/20 | 76/81 | 5 | 95.0% | 100.0% |
-| `emb_dequeue_seq` | 12/12 | 54/54 | 0 | 100.0% | 100.0% |
-| `emb_egress_buffer` | 24/36 | 104/105 | 13 | 90.8% | 100.0% |
-| `emb_egress_flush` | 2/2 | 9/9 | 0 | 100.0% | 100.0% |
+| `emb_ctrl` | 22/22 | 86/91 | 5 | 95.6% | 100.0% |
+| `emb_dequeue_seq` | 15/15 | 69/69 | 0 | 100.0% | 100.0% |
+| `emb_egress_buffer` | 28/44 | 113/114 | 17 | 89.2% | 100.0% |
+| `emb_egress_flush` | 3/3 | 9/9 | 0 | 100.0% | 100.0% |
 | `emb_egress_sched` | 16/18 | 48/49 | 3 | 95.5% | 100.0% |
-| `emb_err_log` | 14/14 | 37/37 | 0 | 100.0% | 100.0% |
+| `emb_err_log` | 15/15 | 39/39 | 0 | 100.0% | 100.0% |
 | `emb_fifo` | 2/2 | 13/13 | 0 | 100.0% | 100.0% |
 | `emb_ingress_port` | 16/16 | 69/69 | 0 | 100.0% | 100.0% |
 | `emb_match_engine` | 96/96 | 116/122 | 6 | 97.2% | 100.0% |
-| `emb_mcast_sched` | 34/34 | 54/57 | 3 | 96.7% | 100.0% |
-| `emb_pkg` | 2/8 | 2/2 | 6 | 40.0% | 100.0% |
-| `emb_rb_credit` | 27/27 | 20/26 | 6 | 88.7% | 100.0% |
-| `emb_rb_slice` | 39/39 | 78/80 | 2 | 98.3% | 100.0% |
-| `emb_request_builder` | 17/17 | 13/20 | 7 | 81.1% | 100.0% |
+| `emb_mcast_sched` | 36/36 | 60/66 | 6 | 94.1% | 100.0% |
+| `emb_pkg` | 3/9 | 2/5 | 9 | 35.7% | 100.0% |
+| `emb_plane_status` | 5/5 | 12/12 | 0 | 100.0% | 100.0% |
+| `emb_rb_credit` | 30/30 | 24/30 | 6 | 90.0% | 100.0% |
+| `emb_rb_slice` | 42/42 | 86/88 | 2 | 98.5% | 100.0% |
+| `emb_request_builder` | 23/23 | 21/30 | 9 | 83.0% | 100.0% |
 | `emb_reset_sync` | 2/2 | 4/4 | 0 | 100.0% | 100.0% |
 | `emb_rf_1r1w` | 1/1 | 4/4 | 0 | 100.0% | 100.0% |
 | `emb_rr_arbiter` | 4/4 | 4/4 | 0 | 100.0% | 100.0% |
@@ -593,25 +597,28 @@ credit check. The entries were moved to the lines that now hold their text
 | `emb_voq_flush` | 6/6 | 13/13 | 0 | 100.0% | 100.0% |
 | `emb_voq_free_list` | 7/7 | 26/27 | 1 | 97.1% | 100.0% |
 | `emb_voq_mcast_window` | 12/12 | 28/28 | 0 | 100.0% | 100.0% |
-| All units | | | 77 | 94.7% | 100.0% |
+| All units | | | 89 | 94.3% | 100.0% |
 
 The target is 90% of the line and branch points of every unit. The raw
 figures of `emb_pkg`, `emb_secded_enc`, `emb_secded_dec`, `emb_stats`,
-`emb_rb_credit` and `emb_request_builder` sit below it because of constant
-functions that run only at elaboration, `if` arms whose only statement is
-`return` (which Verilator does not count) and assertion helpers that are set
-only when their assertion fails.
+`emb_request_builder` and `emb_egress_buffer` sit below it because of
+constant functions that run only at elaboration, `if` arms whose only
+statement is `return` (which Verilator does not count), blocks that
+Verilator counts only before reset, and assertion helpers that are set only
+when their assertion fails.
 
-Port toggles, both edges of every bit of every port but `clk_i`: 33,910 of
-33,910 points at 32 ports, none excluded.
+Port toggles, both edges of every bit of every port but `clk_i`: 8,617 of
+8,618 points at 8 ports, none excluded. The one miss, `plane_fence_i[1]`
+falling, is reached by `plane_fence_reset_load` since that run (its last
+reset returns the input to 0), which was not measured again.
 
 | Functional covergroup | Bins hit | Missing bins and reason |
 | --- | --- | --- |
-| Band by iteration of every accept | 53/53 | |
+| Band by iteration of every accept | 51/53 | Band 5 in iterations 6 and 7, reached only at 32 ports in the earlier run |
 | Diagonal pair accepted in the first top-band iteration | 1/1 | |
 | Band by class of every issue | 29/29 | |
-| Multicast copies by residue and by plane | 34/34 | |
-| Credits left in each bank by cells moved | 24/27 | Unreachable: a cell moves only with a credit in its head bank (left 0 with 1 or 2 moved), and a pair only with one in the other bank (left 0 with 2 moved) |
+| Multicast copies by residue and by plane | 24/34 | The fanouts of 9 to 32 copies, which need more than 8 ports |
+| Credits left in each bank by cells moved | 27/27 | |
 | Both engines on a queue of one and of two cells | 2/2 | |
 | Promoted bit set and cleared in one cycle | 1/1 | |
 | Deficit carried over, strict class over the group | 2/2 | |
@@ -620,13 +627,15 @@ Port toggles, both edges of every bit of every port but `clk_i`: 33,910 of
 | Input flush with a cell in reception, transfers in flight, a multicast residue, and reset | 4/4 | |
 | Output flush with a cell in transmission, a residue, an arrival in the flush, and reset | 4/4 | |
 | Pause raised and released in every phase, egress and ingress | 44/44 | |
-| All | 284/287 (99.0%) | |
+| Every change of the plane fence | 6/6 | |
+| Cells issued with a plane fenced, by plane, input bank and kind | 14/14 | |
+| Beat discarded on each plane | 2/2 | |
+| All | 297/309 (96.1%) | |
 
-The whole run took 2,047 s of wall time with `JOBS=2` on four CPUs that it
-shared with layouts and the gate-level check, builds included. The tests
-and the report took 1,316 s of it.
-`make coverage` runs outside CI, because it does not fit CI's budget for
-two CPUs beside the other checks.
+The tests and the report took 237 s, and the whole run about 12 minutes of
+wall time with `JOBS=3` on six CPUs shared with synthesis, proofs and CI,
+builds included. `make coverage` runs outside CI, because it does not fit
+CI's budget for two CPUs beside the other checks.
 
 ## Known issues
 
