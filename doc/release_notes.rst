@@ -322,16 +322,32 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - The seed of a named test depends on the C++ library, so a run is repeatable only with the same library.
      - ``make test-rb``, ``make test-mcast``
 
+   * - The harness's check that nothing is driven on a fenced plane is loose
+     - It fails a beat on a plane that every issue step of the 16 cycles before had fenced, a window wider than the pipeline needs. Only ``plane_fence_move`` checks the tight rule (no beat on the newly fenced plane from 12 cycles after the copy). The dequeue sequencer asserts that a plane carries beats only when its transfer named it.
+     - ``plane_fence_move``; ``a_plane_named`` in every test
+
+   * - The strong egress isolation property is proved, not simulated
+     - That every bank write is a real cell's row on its schedule, with no bit of a discarded beat, is checked by ``formal-plane-isolation`` with the fence free at every issue. In simulation the egress buffer asserts the discard at the bank steering only (``a_out_of_use_not_steered``). A plane in use that carries a wrong beat is outside single-plane operation and no check covers it.
+     - ``formal-plane-isolation``; ``plane_fenced_beat``
+
+   * - The gate-level check runs no single-plane test
+     - A netlist build keeps neither ``plane_valid`` nor a forceable ``egress_beat``, so the harness fails any fenced test on it, and ``make gls`` runs two tests of two-plane operation. ``make gls`` was not run on this version.
+     - ``make gls``
+
+   * - Two planted faults are proved equivalent under stated conditions
+     - ``M131`` is checked without SECDED (its register does not feed the decoder, and with SECDED the check times out), and both ``M131`` and ``M135`` start both copies from the same power-up state of their registers without reset, which the RTL does not rely on.
+     - ``dv/mutants/equiv/M131.sby`` and ``M135.sby`` through ``make mutants``
+
    * - **Timing and layout**
      -
      -
 
-   * - The slice misses its own synthesis row by 104 ps
-     - Under the shared budgets of the paths that cross two unit boundaries, the slice's path from the active thresholds (``thresh_i``) through its issue step to ``grant_o`` has a third of the cycle outside on each side and takes 992 ps alone against 888 ps. The same path from the control block through a slice to the credit counters meets the clock with +59 ps in the whole core at 32 ports, whose unit models see no load on ``grant_o`` and no input slew. A copy of the active thresholds per slice, loaded at the commit, would take the control block out of the path. The slice at 8 ports is laid out and meets the clock.
+   * - The slice misses its own synthesis row by 62 ps
+     - Under the shared budgets of the paths that cross two unit boundaries, the slice's path from the active thresholds (``thresh_i``) through its issue step to ``grant_o`` has a third of the cycle outside on each side and takes longer alone than the cycle leaves it. The same path from the control block through a slice to the credit counters meets the clock with +44 ps in the whole core at 32 ports, whose unit models see no load on ``grant_o`` and no input slew. A copy of the active thresholds per slice, loaded at the commit, would take the control block out of the path. The slice at 8 ports is laid out and meets the clock.
      - ``make synth SYNTH_UNITS=emb_rb_slice``, ``make synth SYNTH_UNITS=emb_cioq_32p`` (``crossing.txt``)
 
    * - The shared budgets come from an approximate build
-     - The budgets of the 86 ports on paths that cross two unit boundaries are taken from the whole core at 32 ports timed from unit models, with nets between units unbuffered. The slow edges of those nets are counted in the parts before and after a unit, and the models ignore input slew.
+     - The budgets of the 87 ports on paths that cross two unit boundaries are taken from the whole core at 32 ports timed from unit models, with nets between units unbuffered. The slow edges of those nets are counted in the parts before and after a unit, and the models ignore input slew.
      - ``make synth SYNTH_UNITS=emb_cioq_32p`` (``budgets.txt``), ``syn/constraints.sdc``
 
    * - The 32-port timing is approximate
@@ -339,7 +355,7 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - ``make synth SYNTH_UNITS=emb_cioq_32p``
 
    * - The whole core is not laid out, and three units have no finished layout
-     - At 8 ports the core is about 1.15 million cells with 336 RAM macros, beyond what the machine used can route, so ``make pnr`` lays out units. The crossbar's detailed routing does not fit in memory at 8 ports with one or two threads (13.0 and 15.6 GB at a tenth of its first iteration, still rising), and at 4 ports it was stopped in its third iteration with 4,538 violations left, when the machine ran short of memory beside other jobs. The input buffer missed after three runs and the egress buffer's detailed routing needs over 21 GB, both with the 1.1 budgets, and neither was laid out again for version 1.2. The statistics unit is laid out at 4 ports, the largest supported size under ``PNR_CELL_LIMIT``, not at 8.
+     - At 8 ports the core is about 1.15 million cells with 336 RAM macros, beyond what the machine used can route, so ``make pnr`` lays out units. The crossbar's detailed routing does not fit in memory at 8 ports with one or two threads (13.0 and 15.6 GB at a tenth of its first iteration, still rising), and at 4 ports it was stopped in its third iteration with 4,538 violations left, when the machine ran short of memory beside other jobs. The input buffer passed global routing with the 1.2 budgets at -177.1 ps of setup, because the clock tree delays its registers 240 ps behind its RAM macros and the port budgets are referenced to a register, and its detailed routing was stopped twice in its first iteration when the machine ran short of memory beside other jobs (20.5 GB with four threads, 17.0 GB with one). The egress buffer's detailed routing needed over 21 GB with the 1.1 budgets, and it was not laid out again. The statistics unit is laid out at 4 ports, the largest supported size under ``PNR_CELL_LIMIT``, not at 8.
      - ``make pnr``; the README's Layout section gives each unit's best figures
 
    * - The statistics unit keeps a layout made with the 1.1 budgets

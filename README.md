@@ -148,13 +148,17 @@ classes drawn uniformly from all four. The figures are also written to
 | Queueing delay over ideal | Uniform Bernoulli, 80% | 1.77 (27.25 against 15.36 cycles) | for information | |
 | Zero-load latency, worst arrival phase | Single cells | 53 cycles | at most 56 cycles | met |
 | Matchings issued | Every target run | one in every slot | one per slot | met |
+| Delivered over offered, plane 0 fenced | Uniform Bernoulli, 95% | 0.9998, no admission drop | for information | |
+| Delivered over offered, plane 0 fenced | Uniform Bernoulli, 50% | 1.0000, no admission drop | for information | |
 
 The target traffic is unicast, as the requirements define it. Multicast
 traffic is run by the `mcast_*` and `random_mcast_*` tests. These figures were
-measured on 2026-12-22 by the target runs of the 32-port build in the CI run
-of commit 7584bbd (see Continuous integration), with the same figures as
-version 1.1. A target run fails when its
-figure misses the requirement.
+measured on 2026-12-22 by `make test` on the 32-port build of commit
+66d2aa1, with the same figures as versions 1.1 and 1.2. A target run fails
+when its figure misses the requirement. The two rows with a plane fenced were
+measured by `make target-plane-fenced` on the 32-port build of commit 2d14f87
+over the same 20,000 slots after 2,000 of warm-up. The requirements' targets
+are those of two-plane operation, so these rows are for information.
 
 ## Formal proofs
 
@@ -304,7 +308,7 @@ written in `syn/constraints.sdc`:
   is the fastest flip-flop clock-to-output at the fast corner. A hold
   uncertainty of 20 ps covers the skew between two units' clock trees.
 - A port has a fifth of the cycle outside the unit as its maximum delay,
-  except the 86 ports of paths that pass through a unit with no flop. Those
+  except the 87 ports of paths that pass through a unit with no flop. Those
   paths cross two unit boundaries in one cycle, so the units on each share
   one cycle, with budgets taken from the whole-core timing at 32 ports and
   listed by name in `combined_budgets`.
@@ -642,6 +646,6 @@ CI's budget for two CPUs beside the other checks.
 The known issues, each with its reason and the test, proof or run that shows
 it, are listed in `doc/release_notes.rst`. None of them corrupts data or
 hangs the core. The misses are the slice's own synthesis row at 32 ports
-under the shared port budgets (-104 ps before placement), and the layouts of
+under the shared port budgets (-62 ps before placement), and the layouts of
 the input buffer, the crossbar and the egress buffer. Some units keep
 layouts made with the earlier port budgets (see Layout).
