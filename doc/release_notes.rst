@@ -346,6 +346,10 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - Under the shared budgets of the paths that cross two unit boundaries, the slice's path from the active thresholds (``thresh_i``) through its issue step to ``grant_o`` has a third of the cycle outside on each side and takes longer alone than the cycle leaves it. The same path from the control block through a slice to the credit counters meets the clock with +44 ps in the whole core at 32 ports, whose unit models see no load on ``grant_o`` and no input slew. A copy of the active thresholds per slice, loaded at the commit, would take the control block out of the path. The slice at 8 ports is laid out and meets the clock.
      - ``make synth SYNTH_UNITS=emb_rb_slice``, ``make synth SYNTH_UNITS=emb_cioq_32p`` (``crossing.txt``)
 
+   * - The whole core at 8 ports misses by 28 ps before placement
+     - The flat 8-port build fails on a path inside an input buffer, from the link register's output port through the queue select of the link step to a link memory macro's write mask, 20 cells deep with six buffers on the register's fan-out. Its RTL is the same as in version 1.2, where this path had +105 ps, and the input buffer's own row has +125 ps. The flat build maps it differently now that the egress buffers and the control block are larger. Computing the link step's sublist test a cycle earlier would shorten the path. It was synthesized once on this version.
+     - ``make synth SYNTH_UNITS=emb_cioq_8p``
+
    * - The shared budgets come from an approximate build
      - The budgets of the 87 ports on paths that cross two unit boundaries are taken from the whole core at 32 ports timed from unit models, with nets between units unbuffered. The slow edges of those nets are counted in the parts before and after a unit, and the models ignore input slew.
      - ``make synth SYNTH_UNITS=emb_cioq_32p`` (``budgets.txt``), ``syn/constraints.sdc``

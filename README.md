@@ -242,17 +242,23 @@ counters, which has +59 ps in the whole core (see Known issues).
 | `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | 557 | 35,816 | 4,293 | 0 |
 | `emb_stats` | 1,189 | 351,126 | 49,901 | 0 |
 | `emb_request_builder` (32 slices, credit unit and multicast scheduler, from unit models) | 48 | 1,896,922 | 231,184 | 0 |
-| `emb_cioq` at 8 ports (the whole core, flat) | 105 | 1,151,123 | 1,059,864 | 336 |
+| `emb_cioq` at 8 ports (the whole core, flat) | -28 | 1,167,573 | 1,062,143 | 336 |
 | `emb_cioq` at 32 ports (the whole core, from unit models) | 44 | 8,459,937 | 4,759,796 | 1,472 |
 
 The figures are for the default build, with SECDED. `make synth
 SYNTH_UNITS=NAME` builds one row, and the target fails on a row with
-negative slack, which is now the slice's.
+negative slack, which are now the slice's and the 8-port core's.
 
-The whole core at 8 ports, built flat, meets the clock with +105 ps
-(reg2reg, inside an input buffer from a link write register to the write
-mask of a link memory macro), +1,519 ps (in2reg) and +1,550 ps (reg2out), and
-no path runs from input to output. Its synthesis took 30 minutes.
+The whole core at 8 ports, built flat, misses the clock by 28 ps (reg2reg,
+TNS -2,834 ps), +1,493 ps (in2reg) and +1,565 ps (reg2out), and no path runs
+from input to output. Its worst path is the one that had +105 ps in version
+1.2, inside an input buffer from the link register's output port through
+the queue select of the link step to the write mask of a link memory macro,
+20 cells deep with six buffers on the register's fan-out. That RTL is
+unchanged, and the input buffer's own row meets the clock with +125 ps on
+the same path, so the flat build maps the input buffer differently beside
+the larger egress buffers and control block (see Known issues). Its
+synthesis took 39 minutes.
 
 The whole core at 32 ports meets the clock with +44 ps (reg2reg), +1,365 ps
 (in2reg) and +1,545 ps (reg2out), and no path runs from input to output. Its
@@ -646,6 +652,7 @@ CI's budget for two CPUs beside the other checks.
 The known issues, each with its reason and the test, proof or run that shows
 it, are listed in `doc/release_notes.rst`. None of them corrupts data or
 hangs the core. The misses are the slice's own synthesis row at 32 ports
-under the shared port budgets (-62 ps before placement), and the layouts of
-the input buffer, the crossbar and the egress buffer. Some units keep
+under the shared port budgets (-62 ps before placement), the whole core at 8
+ports built flat (-28 ps before placement), and the layouts of the input
+buffer, the crossbar and the egress buffer. Some units keep
 layouts made with the earlier port budgets (see Layout).
