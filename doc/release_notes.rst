@@ -34,7 +34,25 @@ Version 1.3 adds degraded single-plane operation. The ``ID`` register reads
   (``M131`` to ``M142``), ten killed and two proved equivalent from reset by
   a new sequential check of ``dv/mutants/run.sh``.
 * ``make target-plane-fenced`` measures the delivered fraction with a plane
-  fenced at 32 ports, for information.
+  fenced at 32 ports, for information: 0.9998 at 95% and 1.0000 at 50%
+  uniform load, with no admission drop.
+* Measured on this version: ``make test`` passed on the 32-port, 8-port and
+  lean builds (commit 66d2aa1), ``make formal`` passed as a whole in about
+  20 minutes with two jobs (commit 2d14f87), and ``make coverage`` without
+  the 32-port build met the line and branch target in every unit (commit
+  2d14f87). ``make synth`` and ``make pnr`` figures are in the README.
+
+Known issues added or changed by this version:
+
+* The whole core at 8 ports, built flat, misses by 28 ps before placement
+  on an input buffer path whose RTL did not change. The slice's own row now
+  misses by 62 ps.
+* The input buffer's layout was run twice more and stopped both times in
+  detailed routing by the machine's memory. The control block, the dequeue
+  sequencer, the slice and the multicast scheduler were laid out again on
+  this version's RTL only where the README's Layout table says so.
+* ``make gls`` was not run on this version, and ``make coverage`` was run
+  without the 32-port build.
 
 Version 1.2
 -----------
