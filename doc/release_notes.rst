@@ -356,6 +356,10 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - ``M131`` is checked without SECDED (its register does not feed the decoder, and with SECDED the check times out), and both ``M131`` and ``M135`` start both copies from the same power-up state of their registers without reset, which the RTL does not rely on.
      - ``dv/mutants/equiv/M131.sby`` and ``M135.sby`` through ``make mutants``
 
+   * - No test holds an APB access across a reset of the core
+     - While the core is in reset ``pready_o`` is low, so an access under way when reset is asserted completes in cycle 0. No top-level test does this, so the planted fault ``M02`` (the reset value of the register that marks a shadow write) survives and is waived.
+     - ``make mutants``, row ``M02``
+
    * - **Timing and layout**
      -
      -

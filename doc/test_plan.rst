@@ -622,13 +622,18 @@ as follows:
   row check. ``ecc_single_input`` reads it back from ``ERR_LOG`` and kills
   it, so that test was added at the end of the top-level list.
 
-The table gives the result of every row in the ``make mutants`` run of the
-CI run that the README reports. Of the 86 rows, 82 are in play. 78 are
-killed, two are proved equivalent by eqy
-(``M08``, which only changes when an engine assertion is checked, and
-``M92``), and two are waived as equivalent from reset, with their reasons in
-the table (``M03``, a reset value masked by the beat valid bit, and ``M31``, a
-reset value of a header field used only with its stage bit). Of the 30 rows of
+The table gives the result of every row on version 1.3 (the README's
+Planted faults section says which runs gave them). Of the 102 rows, 94 are
+in play. 88 are killed, four are proved equivalent (``M08``, which only
+changes when an engine assertion is checked, and ``M92`` by eqy, and
+``M131`` and ``M135`` by the sequential checks above), and two are waived
+with their reasons in the table (``M31``, a reset value of a header field
+used only with its stage bit, and ``M02``, the reset value of the shadow
+write mark, which only an APB access held across a reset would use).
+``M03`` is gone with the dequeue sequencer's plane stage, ``M33`` with the
+slice's pair check and ``M103`` with the dequeue sequencer's check stage.
+The egress buffer's bounded checks run 24 cycles, up from 16, because a cell
+now needs an issue step before it arrives. Of the 30 rows of
 the third draw, 28 are killed, ``M92`` is equivalent and ``M90`` does not
 build. The eqy proof of ``M92`` takes about 4 minutes of one CPU, most of it in the
 partitions of the transmit row buffer.
@@ -637,8 +642,8 @@ partitions of the transmit row buffer.
 Row  File                        Kind     Test                                   Result
 ==== =========================== ======== ====================================== =================
 M01  ``emb_rb_slice.sv``         control  ``test-rb-p4``                         killed
-M02  ``emb_ctrl.sv``             control  ``test-top-mutant``                    killed
-M03  ``emb_dequeue_seq.sv``      control  ``test-top-mutant``                    survived (waived)
+M02  ``emb_ctrl.sv``             control  ``test-top-mutant``                    survived (waived)
+M03  ``emb_dequeue_seq.sv``      control  ``test-top-mutant``                    line gone
 M04  ``emb_voq_mcast_window.sv`` control  ``test-voq-cells64``                   killed
 M05  ``emb_crossbar.sv``         control  ``test-top-mutant``                    killed
 M06  ``emb_stats.sv``            control  ``test-stats-p4``                      killed
@@ -668,7 +673,7 @@ M29  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                  
 M30  ``emb_rb_slice.sv``         datapath ``test-rb-p4``                         killed
 M31  ``emb_ingress_port.sv``     control  ``test-top-mutant``                    survived (waived)
 M32  ``emb_match_engine.sv``     control  ``test-engine-p4``                     killed
-M33  ``emb_rb_slice.sv``         datapath ``test-rb-p4``                         killed
+M33  ``emb_rb_slice.sv``         datapath ``test-rb-p4``                         line gone
 M70  ``emb_mcast_sched.sv``      datapath ``formal-valid-matching-bmc``          killed
 M71  ``emb_match_engine.sv``     control  ``formal-emm-bmc``                     killed
 M72  ``emb_match_engine.sv``     control  ``formal-diag-step``                   killed
@@ -698,7 +703,7 @@ M99  ``emb_secded_dec.sv``       control  ``test-secded``                       
 M100 ``emb_secded_dec.sv``       datapath ``test-secded``                        killed
 M101 ``emb_voq_mcast_window.sv`` control  ``test-voq-cells64``                   killed
 M102 ``emb_voq_mcast_window.sv`` datapath ``test-voq-cells64``                   killed
-M103 ``emb_dequeue_seq.sv``      control  ``test-top-mutant``                    killed
+M103 ``emb_dequeue_seq.sv``      control  ``test-top-mutant``                    line gone
 M104 ``emb_dequeue_seq.sv``      datapath ``test-top-mutant``                    killed
 M105 ``emb_crossbar.sv``         control  ``test-top-mutant``                    killed
 M106 ``emb_crossbar.sv``         datapath ``test-top-mutant``                    killed

@@ -20,7 +20,7 @@ cover_egress: depth 48
 bmc_voq: mode bmc
 bmc_voq: depth 8
 bmc_egress: mode bmc
-bmc_egress: depth 16
+bmc_egress: depth 24
 timeout 3600
 
 [engines]

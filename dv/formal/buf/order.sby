@@ -25,7 +25,7 @@ cover_crossbar: depth 8
 bmc_voq: mode bmc
 bmc_voq: depth 22
 bmc_egress: mode bmc
-bmc_egress: depth 16
+bmc_egress: depth 24
 bmc_crossbar: mode bmc
 bmc_crossbar: depth 4
 timeout 2400

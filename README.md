@@ -451,22 +451,31 @@ A proof row runs the proof itself where it finishes in a few minutes
 `formal-class-rotation`, `formal-service-bound`). For the others it runs a bounded check from reset
 of the same harness and assertions, deep enough to reach its fault:
 `formal-valid-matching-bmc` (30 cycles), `formal-emm-bmc` (30 cycles),
-`formal-conservation-bmc` (8 cycles of the input buffer, 16 of the egress
-buffer, with SECDED) and `formal-order-bmc` (22, 16 and 4 cycles of the input
+`formal-conservation-bmc` (8 cycles of the input buffer, 24 of the egress
+buffer, with SECDED) and `formal-order-bmc` (22, 24 and 4 cycles of the input
 buffer, egress buffer and crossbar). A proof row counts as killed only with
 a counterexample. A failed induction step, a time limit or an unreached cover
 leaves it undecided, which fails the run.
 
-Results of `make mutants` in the CI run below, on 2026-12-22. Of the 90 rows,
-85 are in play and every one is accounted for:
+Results of `make mutants` on version 1.3, on 2026-12-22. Of the 102 rows,
+94 are in play and every one is accounted for:
 
 | Result | Rows |
 | --- | --- |
-| Killed by its test | 81 |
-| Proved equivalent by eqy | 2 (`M08`, which only changes when an engine assertion is checked, and `M92`, which clears a history read only by an assertion) |
-| Survived, waived as equivalent from reset | 2 (`M03` and `M31`, reasons in the table) |
-| Line gone after a rewrite, not in play | 4 (`M07`, `M11`, `M24`, `M29`) |
+| Killed by its test | 88 |
+| Proved equivalent | 4 (`M08` and `M92` by eqy, which only change what an assertion reads; `M131` and `M135` by sequential checks from reset, see the test plan) |
+| Survived, waived | 2 (`M31`, equivalent from reset, and `M02`, reasons in the table) |
+| Line gone after a rewrite, not in play | 7 (`M03`, `M07`, `M11`, `M24`, `M29`, `M33`, `M103`) |
 | Does not build, not in play | 1 (`M90`, which writes `'0` to a field of an enumerated type) |
+
+The CI run below, on commit a8ace3f, reported 85 of these killed and three
+survivors: `M80` and `M82`, whose bounded checks of the egress buffer no
+longer reached their faults in 16 cycles now that a cell needs an issue step
+before it arrives, and `M02`. The egress bounds were raised to 24 cycles,
+and both rows were then killed in a run of those two rows (`run.sh ... M80
+M82`), and `M02` was waived. The whole table was not run again after those
+changes. `M131` to `M142` are the rows of single-plane operation, drawn over
+its new lines (see the test plan).
 
 The proof rows, with the step of the counterexample each gave:
 
@@ -477,9 +486,9 @@ The proof rows, with the step of the counterexample each gave:
 | `M72` | `formal-diag-step` | `a_top_moves`, step 28 |
 | `M77` | `formal-secded` | a correction flag of the 512-bit width |
 | `M78` | `formal-flush-hold` | `a_start_outside_hold`, step 4 |
-| `M80` | `formal-conservation-bmc` | `a_freed_push` of the egress buffer, step 13 |
+| `M80` | `formal-conservation-bmc` | `a_freed_push` of the egress buffer, step 21 |
 | `M81` | `formal-order-bmc` | `a_committed_head` of the input buffer, step 20 |
-| `M82` | `formal-order-bmc` | `a_first_in_turn` of the egress buffer, step 14 |
+| `M82` | `formal-order-bmc` | `a_first_in_turn` of the egress buffer, step 22 |
 | `M83` | `formal-order-bmc` | `a_no_invented_copy` of the crossbar, step 3 |
 | `M84` | `formal-conservation-bmc` | `a_conservation_0` of the input buffer, step 5 |
 | `M119` | `formal-diag-step` | `a_diag_step`, step 12 |
@@ -520,21 +529,23 @@ Changes to the table since the draws, all to tests and never to faults:
 ## Continuous integration
 
 `.ci/run` installs what it needs, then runs `make lint elab test` as one
-parallel make, the four fast proofs and `make mutants`. Measured on
-2026-12-22 on a fresh clone of commit 7584bbd with an empty HOME, pinned to
-two CPUs (`taskset -c 6,7`, so `nproc` gives two jobs), while layouts and
-syntheses ran on the machine's other CPUs. It passed:
+parallel make, the six fast proofs and `make mutants`. Measured on
+2026-12-22 on a fresh clone of commit a8ace3f with an empty HOME, pinned to
+two CPUs (`taskset -c 6,7`, so `nproc` gives two jobs), while syntheses,
+layouts, proofs and coverage ran on the machine's other CPUs:
 
 | Step | Time |
 | --- | --- |
-| Lint, elab and test | 1,799 s |
-| Fast proofs | 38 s |
-| Planted faults (every row, proofs included) | 1,639 s |
-| Total | 3,476 s (58 minutes) |
+| Lint, elab and test | 1,750 s, passed |
+| Fast proofs | 100 s, passed |
+| Planted faults (every row, proofs included) | about 2,120 s, failed on three survivors (see Planted faults) |
+| Total | about 3,970 s (66 minutes) |
 
-This is under the 75-minute limit for two CPUs. Commits after 7584bbd change
-the documents and the synthesis and layout scripts and constraints, none of
-which CI runs.
+This is under the 75-minute limit for two CPUs, with less margin than
+before, because the twelve new rows each build a copy of the 8-port core.
+The fixes after it raise two bounded checks from 16 to 24 cycles and add
+one waiver, and the test changes after it add one reset to a short test.
+CI was not run again on the final commit.
 
 The top-level builds split Verilator's generated functions at 3,000
 statements (`--output-split-cfuncs`), because GCC spends far longer on its
