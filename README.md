@@ -321,30 +321,40 @@ written in `syn/constraints.sdc`:
 
 | Unit | RTL | Port budgets | Setup WNS, SS (ps) | Setup TNS, SS (ps) | Hold WNS, FF (ps) | Setup WNS, FF (ps) | Hold WNS, SS (ps) | Utilization | Cells | RAM macros | DRC errors | Power (mW) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `emb_rb_slice` (one slice) | 07b7d34 | 1.2 | 10.1 | 0 | 4.8 | 474.9 | 15.5 | 47% | 15,663 | 0 | 0 | 1.63 |
+| `emb_rb_slice` (one slice) | 8de1828 | 1.3 | 12.4 | 0 | 13.8 | 387.9 | 35.9 | 46% | 15,706 | 0 | 0 | 1.64 |
 | `emb_match_engine` (one of two) | 4a4d40d | 1.2 | 216.5 | 0 | 15.3 | 395.1 | 34.1 | 49% | 10,111 | 0 | 0 | 2.17 |
 | `emb_rb_credit` | 4a4d40d | 1.2 | 17.9 | 0 | 15.4 | 447.9 | 34.3 | 52% | 13,957 | 0 | 0 | 3.38 |
-| `emb_mcast_sched` | 4a4d40d | 1.2 | 73.6 | 0 | 11.1 | 435.9 | 22.1 | 13% | 13,273 | 0 | 0 | 1.30 |
+| `emb_mcast_sched` | 8de1828 | 1.3 | 61.3 | 0 | 10.0 | 442.3 | 57.9 | 12% | 13,322 | 0 | 0 | 1.33 |
 | `emb_ingress_port` (one port) | 07b7d34 | 1.2 | 322.3 | 0 | 8.2 | 509.3 | 9.7 | 52% | 6,526 | 0 | 0 | 62.1 |
-| `emb_ctrl` (with `emb_err_log`) | 4a4d40d | 1.2 | 526.3 | 0 | 6.1 | 580.7 | 44.1 | 13% | 12,679 | 0 | 0 | 1.00 |
-| `emb_dequeue_seq` | 4a4d40d | 1.2 | 220.9 | 0 | 7.8 | 471.0 | 28.7 | 50% | 19,043 | 0 | 0 | 38.0 |
+| `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | e2bd109 | 1.3 | 486.8 | 0 | 13.2 | 561.5 | 21.5 | 13% | 16,070 | 0 | 0 | 1.44 |
+| `emb_dequeue_seq` | e2bd109 | 1.3 | 178.8 | 0 | 10.7 | 450.7 | 26.0 | 49% | 18,879 | 0 | 0 | 38.4 |
 | `emb_egress_sched` (one port) | 4a4d40d | 1.2 | 192.9 | 0 | 14.0 | 445.7 | 25.8 | 47% | 22,826 | 0 | 0 | 9.31 |
 | `emb_stats` at 4 ports (reduced size) | 52eeab8 | 1.1 | 813.2 | 0 | 35.4 | 1,548.4 | 70.3 | 47% | 46,418 | 0 | 0 | 12.0 |
 
 Every unit in the table meets setup and hold at both corners with no DRC
-error. The column Port budgets gives the constraints of the run: 1.2 for the
-rule above, and 1.1 for the earlier constraints, with a fifth of the cycle
-on every port, a minimum input delay of 130 ps from the ideal clock edge and
-no minimum output delay. The eight units with 1.2 budgets were laid out on
-2026-12-22 from commits 07b7d34 and 4a4d40d, which have this version's RTL
-(4a4d40d adds the hold repair margin of 15 ps, which the slice and the
+error. The column Port budgets gives the constraints of the run: 1.3 for the
+rule above, 1.2 for the same rule before the slice's `plane_fence_i` had its
+share (a port that only the slice has), and 1.1 for the earlier constraints,
+with a fifth of the cycle on every port, a minimum input delay of 130 ps from
+the ideal clock edge and no minimum output delay. The slice, the multicast
+scheduler and the dequeue sequencer, whose RTL single-plane operation
+changed, were laid out again on 2026-12-22 from commits 8de1828 and e2bd109,
+which have this version's RTL, each with two router threads beside other
+jobs, and so was the control block from e2bd109, whose first start was
+stopped in detailed routing when the machine ran out of memory beside a
+whole-core synthesis. The engines and the egress scheduler changed only in a
+lint sink of the new configuration field, which synthesis removes, so their
+1.2 layouts stand. The eight units with 1.2 budgets were laid out on
+2026-12-22 from commits 07b7d34 and 4a4d40d, which have the RTL of version
+1.2 (4a4d40d adds the hold repair margin of 15 ps, which the slice and the
 ingress port did not have). Each took 20 to 45 minutes with two router
 threads beside other jobs. Their setup slack at the slow corner is lower
 than with the earlier budgets, because the ports of paths that cross two
 unit boundaries now leave each unit only its share of the cycle: the slice
 by 89.8 ps, the engine by 655.1 ps, the credit unit by 1,099.6 ps, the
 multicast scheduler by 476.1 ps, the ingress port by 187.7 ps, the
-dequeue sequencer by 232.8 ps, the egress scheduler by 628.7 ps and the
+dequeue sequencer by 232.8 ps (these figures compare the 1.2 layouts with
+those of version 1.1), the egress scheduler by 628.7 ps and the
 control block by 384.8 ps. The first run of the control block, without the
 hold margin, missed hold at the fast corner by 3.2 ps on an output
 (`cfg_o[2]`, launched 16 ps earlier in the tree than the reference
