@@ -590,8 +590,9 @@ an RTL source, hit when any run hit it. Excluded points are listed with their
 reasons in `dv/coverage/line_exclusions.txt` and in the test plan, and the
 report fails on an unhit point that no entry names. In that run the report
 stopped on exclusions that the new lines had moved or that the single-plane
-tests now reach (three assertion helpers that a comparison between
-evaluation orders sets for one evaluation within a cycle). Those entries
+tests now reach (three assertion helpers counted as set in one or two
+evaluations of their blocks while their assertions, sampled at the clock,
+never fired, which was not traced further). Those entries
 were dropped or moved to the lines that now hold their text, entries were
 added for the new assertion helpers, the `planes_in_use` return arms and the
 egress buffer's plane steering block, and the report was run again on the
