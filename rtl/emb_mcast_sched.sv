@@ -260,8 +260,7 @@ module emb_mcast_sched
         issue_o[i].grant[NUM_PORTS-1:0] = due_grant_q[i];
         if (issue_sent[i]) begin
           issue_o[i].head_bank = issue_head[i].bank;
-          issue_o[i].plane = plane_open[issue_head[i].bank] ? issue_head[i].bank :
-              !issue_head[i].bank;
+          issue_o[i].plane = plane_of(issue_head[i].bank, plane_open);
           issue_o[i].last = issue_last[i];
           issue_o[i].dest[NUM_PORTS-1:0] = issue_copies[i];
         end

@@ -100,6 +100,11 @@ package emb_pkg;
     endcase
   endfunction
 
+  // Plane that carries a cell read from a bank: the bank's own plane unless it is out of use
+  function automatic logic plane_of(input logic bank, input logic [NUM_PLANES-1:0] open);
+    return open[bank] ? bank : !bank;
+  endfunction
+
   // Cell header, bits of beat 0
   typedef enum logic {
     CELL_UNICAST   = 1'b0,

@@ -62,11 +62,6 @@ module emb_rb_slice
     return band_of(remaining, thresh_count, thresh);
   endfunction
 
-  // Plane that carries a cell read from a bank: the bank's own plane unless it is fenced
-  function automatic logic plane_of(input logic bank, input logic [NUM_PLANES-1:0] open);
-    return open[bank] ? bank : !bank;
-  endfunction
-
   // Decode the active fence. It is read from the active set and not from a registered copy,
   // because a copy would reach the issue of the commit cycle one cycle late.
   logic [NUM_PLANES-1:0] plane_open;
