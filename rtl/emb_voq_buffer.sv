@@ -159,6 +159,9 @@ module emb_voq_buffer
   logic        [      QUEUE_W-1:0]                                 link_queue;
   logic                                                            link_to_head;
   logic        [       CELL_W-1:0]                                 link_tail;
+  logic        [      QUEUE_W-1:0]                                 row_queue;
+  logic                                                            link_to_head_q;
+  logic        [       CELL_W-1:0]                                 link_tail_q;
 
   // Pop and head advance
   logic        [      QUEUE_W-1:0]                                 pop_queue;
@@ -237,7 +240,12 @@ module emb_voq_buffer
 
   assign release_queue = queue_of(release_mcast_i, release_output_i[OUTPUT_W-1:0], release_cls_i);
 
-  // Register the last row for linking
+  // Register the last row for linking. The sublist test and the tail are taken
+  // here, a cycle ahead, to keep the queue select off the link memory's write
+  // enable. Rows come in even cycles and pops and links in odd ones, so the
+  // queue cannot change in between.
+  assign row_queue = queue_of(row_mcast_i, row_output_i[OUTPUT_W-1:0], row_cls_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link_valid_q <= 1'b0;
@@ -246,6 +254,8 @@ module emb_voq_buffer
       link_addr_q <= '0;
       link_output_q <= '0;
       link_cls_q <= '0;
+      link_to_head_q <= 1'b0;
+      link_tail_q <= '0;
     end else begin
       link_valid_q <= row_valid_i && row_last_i && !flush_reset;
       if (row_valid_i && row_last_i) begin
@@ -254,6 +264,10 @@ module emb_voq_buffer
         link_addr_q <= row_addr_i;
         link_output_q <= (MCAST_EN && row_mcast_i) ? '0 : row_output_i;
         link_cls_q <= row_cls_i;
+        link_to_head_q <= !sublist_busy(
+            linked_q[row_queue], head_bank_q[row_queue], row_bank_i
+        );
+        link_tail_q <= tail_q[row_queue][row_bank_i];
       end
     end
   end
@@ -274,8 +288,8 @@ module emb_voq_buffer
 
   // Append to the sublist, through the link memory unless the sublist is empty
   assign link_queue = queue_of(link_mcast_q, link_output_q[OUTPUT_W-1:0], link_cls_q);
-  assign link_to_head = !sublist_busy(linked_q[link_queue], head_bank_q[link_queue], link_bank_q);
-  assign link_tail = tail_q[link_queue][link_bank_q];
+  assign link_to_head = link_to_head_q;
+  assign link_tail = link_tail_q;
 
   // A multicast pop takes the head cell out only with its last copy
   assign pop_queue = queue_of(pop_mcast_i, pop_output_i[OUTPUT_W-1:0], pop_cls_i);
@@ -736,6 +750,8 @@ module emb_voq_buffer
           cfg_i.strict,
           cfg_i.quantum,
           cfg_i.plane_fence,
+          cfg_i.weight,
+          cfg_i.wait_thresh,
           slot_i[SLOT_W-1:AGE_W]
       };
 
@@ -756,6 +772,11 @@ module emb_voq_buffer
   `EMB_ASSERT(a_pending_in_range, pending_fault == '0)
   `EMB_ASSERT(a_occ_no_underflow, occ_fault == '0)
   `EMB_ASSERT(a_link_after_alloc, link_apply |-> pending_q[link_queue] != '0)
+  `EMB_ASSERT(a_link_ahead_head,
+              link_apply |-> link_to_head == !sublist_busy(
+                  linked_q[link_queue], head_bank_q[link_queue], link_bank_q
+              ))
+  `EMB_ASSERT(a_link_ahead_tail, link_apply |-> link_tail == tail_q[link_queue][link_bank_q])
   `EMB_ASSERT(a_stamp_one_per_slot, stamp_due_q |-> !pop_valid_i)
 
   // Linking cells continue the bank alternation of their queue, and so does
