@@ -235,7 +235,8 @@ For every queue (input ``i``, output ``j``, class ``c``) the scheduler keeps:
   issued;
 * ``stamp``, the arrival stamp of that cell (below), and ``promoted``, a
   sticky bit;
-* ``band`` and ``band2`` derived from ``cocc`` and ``promoted`` (below).
+* ``sband``, the stored band (0 to 4), and ``band`` and ``band2``, derived
+  from ``cocc``, ``promoted`` and ``sband`` (below).
 
 For every pair (input ``i``, output ``j``) it keeps ``rr[i][j]``, a class
 pointer for ties among promoted queues (0 to 3).
@@ -249,10 +250,12 @@ Events change committed state at the end of the cycle they happen in:
 * an enqueue notice (cycle ``W+1`` of a cell): ``cocc`` rises by one, and
   ``h`` loads the cell's bank and ``stamp`` the cell's stamp when ``cocc`` is
   0 after any issue in the same cycle;
-* the issue step (phase 0, below): ``cocc`` falls by the count ``g``, ``h``
-  toggles when ``g`` is odd, ``used`` rises, and when ``g >= 1`` the committed
-  head changes, so ``promoted`` clears and ``stamp`` becomes the stamp of the
-  new committed head cell;
+* the issue step in cycle ``y`` (phase 0, below): ``cocc`` falls by the count
+  ``g``, ``h`` toggles when ``g`` is odd, ``used`` rises, and when ``g >= 1``
+  the committed head changes, so ``promoted`` clears. When the queue still
+  holds a committed cell at the end of cycle ``y``, ``stamp`` becomes the
+  stamp of the new committed head cell at the end of cycle ``y+3``, when the
+  input buffer reports it;
 * a credit return (egress, below): ``used`` falls by one.
 
 An enqueue notice and an issue on one queue in one cycle both apply:
@@ -261,18 +264,66 @@ An enqueue notice and an issue on one queue in one cycle both apply:
 Bands
 ^^^^^
 
-``thresh_count`` thresholds ``T[0] .. T[thresh_count-1]`` are active (1 to 4,
-each at least 1, normally increasing). For an occupancy ``x``:
+The band of a queue is taken either from its committed occupancy or from the
+wait of its committed head, as the active ``WEIGHT`` register selects.
+Occupancy is the reset weight. ``thresh_count`` thresholds are active under
+both (1 to 4).
+
+For an occupancy ``x`` and the occupancy thresholds ``T[0] ..
+T[thresh_count-1]`` (each at least 1, normally increasing):
 
 * ``bandof(x) = 0`` when ``x = 0``;
 * otherwise ``bandof(x)`` is the number of ``k < thresh_count`` with
   ``x >= T[k]``.
 
-``band`` is 5, the promoted band, when ``promoted`` is set and ``cocc >= 1``,
-and ``bandof(cocc)`` otherwise. ``band2 = bandof(cocc - min(K, cocc))`` in
-both cases, because a queue that loses its head is no longer promoted. ``K``
-is the most cells a pair can move: 2 in two-plane operation and 1 while a
-plane is fenced (see Single-plane operation).
+For a wait ``w`` in slots and the wait thresholds ``WT[0] ..
+WT[thresh_count-1]`` (0 to 1023, normally increasing), ``wbandof(w)`` is the
+number of ``k < thresh_count`` with ``w >= WT[k]``. In slot ``X`` the wait of
+a committed head is ``(X - stamp) mod 1024``.
+The reset values (0, 4, 16 and 48 slots) put every queue that holds a
+committed cell in band 1 and a head that has waited 4 slots or more in band
+2, and the reset age limit of 64 slots lies above all four.
+
+``K`` is the most cells a pair can move: 2 in two-plane operation and 1
+while a plane is fenced (see Single-plane operation).
+
+Under occupancy, ``band`` is 5, the promoted band, when ``promoted`` is set
+and ``cocc >= 1``, and ``bandof(cocc)`` otherwise. ``band2 =
+bandof(cocc - min(K, cocc))`` in both cases, because a queue that loses its
+head is no longer promoted.
+
+Under wait, ``band`` is 0 when ``cocc`` is 0, 5 when ``promoted`` is set, and
+``sband`` otherwise. ``band2`` is 0 when ``cocc <= K``, so that the drain of
+a pair empties the queue, and ``sband`` otherwise. The head that the drain
+would uncover is not known when the request is formed, so ``band2`` keeps the
+current head's band without promotion, which can over-estimate it. A
+queue whose head has waited less than ``WT[0]`` requests nothing and is
+served through promotion, as a queue below ``T[0]`` is under occupancy.
+
+``sband`` is written at the end of a cycle by these events, and where several
+meet on one queue the later one in the list wins:
+
+1. the sweep (see Age promotion), in phase ``p`` of slot ``X``, for every
+   queue of class ``p``: ``bandof(cocc)`` under occupancy and
+   ``wbandof((X - stamp) mod 1024)`` under wait, from ``cocc`` and ``stamp``
+   at the start of the cycle;
+2. under occupancy, the refresh, in phase 1, for the queue moved by the issue
+   of phase 0 of the same slot: ``bandof(cocc)``;
+3. an enqueue notice, with ``x`` the ``cocc`` at the start of the cycle,
+   before any issue of the same cycle: ``bandof(x + 1)`` under occupancy,
+   and under wait ``wbandof(0)`` when ``x`` is 0 and no change otherwise;
+4. a flush of the input: 0.
+
+Each event uses the weight and thresholds active in its cycle. Under
+occupancy ``sband`` therefore equals ``bandof(cocc)`` at the start of every
+phase 0. Under wait a head moved by an issue keeps the band of the stamp
+before it until the sweep of the next slot reads its own, because the new
+stamp arrives in cycle ``y+3``. Its band can be too high for those cycles, and
+an issue that then finds the queue drained moves nothing, as it already can.
+
+The wait is read modulo 1024 slots. A head whose stamp is more than 1023
+slots old when it becomes head therefore reads a shorter wait than it has
+had. Promotion still bounds its wait, because the ``promoted`` bit is sticky.
 
 Age promotion
 ^^^^^^^^^^^^^
@@ -288,7 +339,9 @@ slot. In phase ``p`` of slot ``X`` it sets ``promoted`` of queue
 ``(X - stamp) mod 1024 >= age_limit``, and no issue has moved a cell of that
 queue in phase 0 of slot ``X``. A bit that is cleared and set in one cycle
 ends cleared. Because the bit is sticky, a head that waits more than 1024
-slots stays promoted.
+slots stays promoted. In the same cycles the sweep writes ``sband`` (see
+Bands), so every queue is evaluated once per slot under the settings of that
+slot.
 
 Service bound. The bound covers unicast queues. Consider a cell that becomes
 the committed head of queue ``(i, j, c)`` in slot ``X0`` (the later of the
@@ -324,7 +377,8 @@ when ``NUM_PORTS`` is 2. The cell is then issued in phase 0 of slot
 
 The first diagonal run comes at most ``P`` slots after the first snapshot of
 step 2, and the fourth issue follows the run ``3 * P`` slots after it, within
-two slots. Multicast queues are not aged. Multicast has precedence over
+two slots. The bound holds under both weights, because it rests on
+promotion alone. Multicast queues are not aged. Multicast has precedence over
 unicast and higher multicast classes over lower ones, so a multicast queue
 has no such bound.
 
@@ -478,8 +532,10 @@ started two slots before is issued. For each matched pair ``(i, j)``, using
 the committed state, ``CT`` and ``PM`` of that cycle:
 
 * The class is the eligible class with the highest ``band``, with ties
-  broken as for requests using ``rr[i][j]`` of that cycle. With no eligible
-  class the count ``g`` is 0. When the class is in band 5, ``rr[i][j]``
+  broken as for requests using ``rr[i][j]`` of that cycle. Under occupancy
+  ``band`` is computed from ``cocc`` with the thresholds active in that
+  cycle, and under wait it is read from ``sband`` as stored at the start of
+  the cycle. With no eligible class the count ``g`` is 0. When the class is in band 5, ``rr[i][j]``
   becomes the chosen class plus one, modulo 4, at the end of the cycle.
 * Otherwise ``g = min(2, cocc)`` in two-plane operation and
   ``g = min(1, cocc)`` while a plane is fenced, as the active fence of that
@@ -777,6 +833,25 @@ Fence change with beats of earlier issues on the    The beats arrive in their ow
 newly fenced plane                                  when their issue used the plane.
 Fenced-plane beat in the cycle of a bank write      The beat is discarded and the bank write of the
                                                     plane in use goes ahead.
+Sweep and issue on one queue in phase 0             Both apply. The issue's ``cocc``, ``h`` and
+                                                    ``promoted`` win, and ``sband`` takes the sweep's
+                                                    value, computed from ``cocc`` and ``stamp`` before
+                                                    the issue. A queue that the issue empties has band
+                                                    0 from the next cycle on under either weight.
+Sweep and enqueue notice on one queue               The notice's ``sband`` wins where the notice writes
+                                                    one: always under occupancy, and under wait when
+                                                    ``cocc`` was 0 at the start of the cycle.
+Sweep and flush of an input                         The flush wins. Every queue of the input has
+                                                    ``cocc`` 0 and ``sband`` 0.
+Commit of ``WEIGHT``, wait thresholds or            The issue of cycle ``8S`` uses the new ``WEIGHT``.
+occupancy thresholds and the issue at the           Under occupancy it computes ``bandof(cocc)`` with
+boundary                                            the new thresholds. Under wait it reads ``sband``
+                                                    as stored, which was written under the settings of
+                                                    slot ``S-1``: the occupancy bands of the old
+                                                    thresholds when the commit switched from occupancy
+                                                    to wait. The snapshot of slot ``S`` holds bands of
+                                                    the old settings, and the snapshot of slot ``S+1``
+                                                    is the first with the new ones.
 =================================================== ===================================================
 
 Configuration timing
@@ -796,9 +871,11 @@ If the copy happens at the end of cycle ``8S-1``:
 * the engine of slot ``S`` still uses the old caps and threshold count, and its
   snapshot uses the old thresholds;
 * from cycle ``8S`` on, bands, eligibility, the issue step, admission, pause
-  levels, the age limit of the sweep, the plane fence and the egress modes
-  and quanta use the new values, so the engine of slot ``S+1`` is the first to use the new set.
-  A promoted bit already set stays set when the age limit rises;
+  levels, the age limit of the sweep, the weight and wait thresholds, the
+  plane fence and the egress modes and quanta use the new values, so the
+  engine of slot ``S+1`` is the first to use the new set. A promoted bit
+  already set stays set when the age limit rises. The issue of cycle ``8S``
+  reads stored bands under wait (see Bands and Resources that meet);
 * the credit reserves are active from cycle ``8S`` on too, but ``CT`` reads
   them one cycle late (see Eligibility). The issue step of cycle ``8S`` still
   checks credits with the old reserves, and the issue of cycle ``8S+8``, the
@@ -827,9 +904,9 @@ the shadow value. ``pprot_i`` is ignored.
 =========== =================== ====== ============ ==========================================
 Address     Name                Access Reset        Fields
 =========== =================== ====== ============ ==========================================
-0x000       ``ID``              RO     0x454D0103   [31:16] identifier 0x454D, [15:8] major
+0x000       ``ID``              RO     0x454D0104   [31:16] identifier 0x454D, [15:8] major
                                                     version, [7:0] minor version. This core
-                                                    is version 1.3.
+                                                    is version 1.4.
 0x004       ``BUILD``           RO     see fields   [7:0] NUM_PORTS, [8] MCAST_EN, [9] STATS_EN,
                                                     [10] ECC_EN, [27:16] VOQ_CELLS/4,
                                                     [31:28] 0
@@ -868,7 +945,12 @@ Address     Name                Access Reset        Fields
 0x134       ``PLANE_FENCE``     RW     see fields   [1:0] fenced plane: 0 none, 1 plane 0,
                                                     2 plane 1. A write of 3 is refused. Loaded
                                                     from ``plane_fence_i`` at the end of cycle 0
-0x200-0x234 active copies       RO     as above     Active set, same layout as 0x100-0x134
+0x138       ``WEIGHT``          RW     0            [0] band weight: 0 occupancy, 1 wait
+0x13C       ``WAIT_THRESH0``    RW     0            [9:0] wait threshold 0 in slots
+0x140       ``WAIT_THRESH1``    RW     4            [9:0] wait threshold 1 in slots
+0x144       ``WAIT_THRESH2``    RW     16           [9:0] wait threshold 2 in slots
+0x148       ``WAIT_THRESH3``    RW     48           [9:0] wait threshold 3 in slots
+0x200-0x248 active copies       RO     as above     Active set, same layout as 0x100-0x148
 0x400       ``DROP[p]``         RO     0            Per port ``p`` at ``0x400 + 0x20*p``:
                                                     +0x00 CRC, +0x04 destination, +0x08 framing,
                                                     +0x0C..+0x18 admission of classes 0 to 3,

@@ -113,8 +113,8 @@ module emb_ctrl
   // Interrupt and error log registers, counted from IRQ_STATUS
   localparam int unsigned ERROR_INDEX_W = 3;
 
-  // Block identifier, version 1.3
-  localparam id_reg_t ID_VALUE = '{identifier: 16'h454D, major: 8'd1, minor: 8'd3};
+  // Block identifier, version 1.4
+  localparam id_reg_t ID_VALUE = '{identifier: 16'h454D, major: 8'd1, minor: 8'd4};
 
   localparam int unsigned BUILD_VOQ_W = 12;
   localparam logic [DATA_W-1:0] BUILD_VALUE = {
@@ -131,24 +131,29 @@ module emb_ctrl
   localparam logic [QUANTUM_W-1:0] QUANTUM_MIN = QUANTUM_W'(1);
 
   // Configuration registers, in address order
-  typedef enum logic [3:0] {
-    CFG_THRESH_COUNT   = 4'd0,
-    CFG_THRESH0        = 4'd1,
-    CFG_THRESH1        = 4'd2,
-    CFG_THRESH2        = 4'd3,
-    CFG_THRESH3        = 4'd4,
-    CFG_CAPS           = 4'd5,
-    CFG_ADMIT_SHIFT    = 4'd6,
-    CFG_CREDIT_RESERVE = 4'd7,
-    CFG_XOFF_LEVEL     = 4'd8,
-    CFG_XON_LEVEL      = 4'd9,
-    CFG_AGE_LIMIT      = 4'd10,
-    CFG_EGRESS_MODE    = 4'd11,
-    CFG_QUANTUM        = 4'd12,
-    CFG_PLANE_FENCE    = 4'd13
+  typedef enum logic [4:0] {
+    CFG_THRESH_COUNT   = 5'd0,
+    CFG_THRESH0        = 5'd1,
+    CFG_THRESH1        = 5'd2,
+    CFG_THRESH2        = 5'd3,
+    CFG_THRESH3        = 5'd4,
+    CFG_CAPS           = 5'd5,
+    CFG_ADMIT_SHIFT    = 5'd6,
+    CFG_CREDIT_RESERVE = 5'd7,
+    CFG_XOFF_LEVEL     = 5'd8,
+    CFG_XON_LEVEL      = 5'd9,
+    CFG_AGE_LIMIT      = 5'd10,
+    CFG_EGRESS_MODE    = 5'd11,
+    CFG_QUANTUM        = 5'd12,
+    CFG_PLANE_FENCE    = 5'd13,
+    CFG_WEIGHT         = 5'd14,
+    CFG_WAIT_THRESH0   = 5'd15,
+    CFG_WAIT_THRESH1   = 5'd16,
+    CFG_WAIT_THRESH2   = 5'd17,
+    CFG_WAIT_THRESH3   = 5'd18
   } cfg_reg_e;
 
-  localparam int unsigned CFG_REGS = 14;
+  localparam int unsigned CFG_REGS = 19;
   localparam int unsigned CFG_INDEX_W = $bits(cfg_reg_e);
   localparam int unsigned CAPS_TOTAL_LSB = 8;
   localparam int unsigned ADMIT_SHIFT_W = 4;
@@ -189,6 +194,11 @@ module emb_ctrl
         end
       end
       CFG_PLANE_FENCE: image[FENCE_W-1:0] = cfg.plane_fence;
+      CFG_WEIGHT: image[0] = cfg.weight;
+      CFG_WAIT_THRESH0: image[AGE_W-1:0] = cfg.wait_thresh[0];
+      CFG_WAIT_THRESH1: image[AGE_W-1:0] = cfg.wait_thresh[1];
+      CFG_WAIT_THRESH2: image[AGE_W-1:0] = cfg.wait_thresh[2];
+      CFG_WAIT_THRESH3: image[AGE_W-1:0] = cfg.wait_thresh[3];
       default: image = '0;
     endcase
     return image;
@@ -231,6 +241,11 @@ module emb_ctrl
         end
       end
       CFG_PLANE_FENCE: result.plane_fence = plane_fence_e'(merged[FENCE_W-1:0]);
+      CFG_WEIGHT: result.weight = weight_e'(merged[0]);
+      CFG_WAIT_THRESH0: result.wait_thresh[0] = merged[AGE_W-1:0];
+      CFG_WAIT_THRESH1: result.wait_thresh[1] = merged[AGE_W-1:0];
+      CFG_WAIT_THRESH2: result.wait_thresh[2] = merged[AGE_W-1:0];
+      CFG_WAIT_THRESH3: result.wait_thresh[3] = merged[AGE_W-1:0];
       default: result = cfg;
     endcase
     return result;

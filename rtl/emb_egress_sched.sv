@@ -90,7 +90,8 @@ module emb_egress_sched
 
   assign unused_cfg = ^{cfg_i.thresh_count, cfg_i.thresh, cfg_i.band_cap, cfg_i.total_cap,
                         cfg_i.admit_shift, cfg_i.credit_reserve, cfg_i.xoff_level,
-                        cfg_i.xon_level, cfg_i.age_limit, cfg_i.plane_fence};
+                        cfg_i.xon_level, cfg_i.age_limit, cfg_i.plane_fence, cfg_i.weight,
+                        cfg_i.wait_thresh};
 
   // A class with a queued cell that is not paused is a candidate
   assign eligible = queue_valid_i & ~pause_i;

@@ -197,7 +197,7 @@ module emb_match_engine
   always_comb begin
     unused_signals = ^{slot_diag_i, cfg_i.thresh, cfg_i.admit_shift, cfg_i.credit_reserve, cfg_i.xoff_level,
                       cfg_i.xon_level, cfg_i.age_limit, cfg_i.strict, cfg_i.quantum, cfg_i.plane_fence,
-                      band_grant_index, band_grant_valid};
+                      cfg_i.weight, cfg_i.wait_thresh, band_grant_index, band_grant_valid};
     unused_signals = unused_signals ^ (^issued_xfer_i);
   end
 

@@ -91,6 +91,12 @@ package emb_pkg;
     FENCE_PLANE1 = 2'd2
   } plane_fence_e;
 
+  // Weight that sets the band of a queue
+  typedef enum logic {
+    WEIGHT_OCCUPANCY = 1'b0,
+    WEIGHT_WAIT      = 1'b1
+  } weight_e;
+
   // Planes that a fence leaves in use
   function automatic logic [NUM_PLANES-1:0] planes_in_use(input plane_fence_e fence);
     unique case (fence)
@@ -273,6 +279,8 @@ package emb_pkg;
     logic [NUM_CLASSES-1:0]                    strict;
     logic [NUM_CLASSES-1:0][QUANTUM_W-1:0]     quantum;
     plane_fence_e                              plane_fence;
+    weight_e                                   weight;
+    logic [MAX_THRESH-1:0][AGE_W-1:0]          wait_thresh;
   } cfg_t;
 
   // Per-port ingress drop counters
@@ -307,7 +315,9 @@ package emb_pkg;
     age_limit:      10'd64,
     strict:         4'b1111,
     quantum:        {8'd1, 8'd1, 8'd1, 8'd1},
-    plane_fence:    FENCE_NONE
+    plane_fence:    FENCE_NONE,
+    weight:         WEIGHT_OCCUPANCY,
+    wait_thresh:    {10'd48, 10'd16, 10'd4, 10'd0}
   };
 
   // SECDED check bits for a data width: Hamming bits plus overall parity

@@ -167,7 +167,8 @@ module emb_request_builder
   logic unused_cfg;
   logic unused_time;
   assign unused_cfg = ^{cfg_i.band_cap, cfg_i.total_cap, cfg_i.admit_shift, cfg_i.xoff_level,
-                        cfg_i.xon_level, cfg_i.strict, cfg_i.quantum};
+                        cfg_i.xon_level, cfg_i.strict, cfg_i.quantum, cfg_i.weight,
+                        cfg_i.wait_thresh};
   assign unused_time = ^{mcast_time_i.slot, mcast_time_i.slot_diag};
 
   // Register the issued transfers

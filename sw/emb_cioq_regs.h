@@ -34,6 +34,11 @@
 #define EMB_CIOQ_EGRESS_MODE_OFFSET    0x12Cu
 #define EMB_CIOQ_QUANTUM_OFFSET        0x130u
 #define EMB_CIOQ_PLANE_FENCE_OFFSET    0x134u
+#define EMB_CIOQ_WEIGHT_OFFSET         0x138u
+#define EMB_CIOQ_WAIT_THRESH0_OFFSET   0x13Cu
+#define EMB_CIOQ_WAIT_THRESH1_OFFSET   0x140u
+#define EMB_CIOQ_WAIT_THRESH2_OFFSET   0x144u
+#define EMB_CIOQ_WAIT_THRESH3_OFFSET   0x148u
 
 /* Active copies keep the shadow layout at this distance */
 #define EMB_CIOQ_ACTIVE_DELTA          0x100u
@@ -41,6 +46,7 @@
 
 #define EMB_CIOQ_THRESH_OFFSET(k)      (EMB_CIOQ_THRESH0_OFFSET + 4u * (uint32_t)(k))
 #define EMB_CIOQ_NUM_THRESH            4u
+#define EMB_CIOQ_WAIT_THRESH_OFFSET(k) (EMB_CIOQ_WAIT_THRESH0_OFFSET + 4u * (uint32_t)(k))
 
 /* Per-port drop counters */
 #define EMB_CIOQ_DROP_BASE             0x400u
@@ -101,7 +107,7 @@ static inline uint32_t emb_cioq_stats_offset(uint32_t index)
 #define EMB_CIOQ_ID_MINOR              0x03u
 #define EMB_CIOQ_ID_MAJOR              0x01u
 #define EMB_CIOQ_ID_IDENTIFIER         0x454Du
-#define EMB_CIOQ_ID_VALUE              0x454D0103u
+#define EMB_CIOQ_ID_VALUE              0x454D0104u
 
 /* BUILD */
 #define EMB_CIOQ_BUILD_NUM_PORTS_SHIFT 0u
@@ -245,6 +251,21 @@ static inline uint32_t emb_cioq_stats_offset(uint32_t index)
 #define EMB_CIOQ_PLANE_FENCE_NONE      0u
 #define EMB_CIOQ_PLANE_FENCE_PLANE0    1u
 #define EMB_CIOQ_PLANE_FENCE_PLANE1    2u
+
+/* WEIGHT: band weight of every queue */
+#define EMB_CIOQ_WEIGHT_SHIFT          0u
+#define EMB_CIOQ_WEIGHT_MASK           0x00000001u
+#define EMB_CIOQ_WEIGHT_OCCUPANCY      0u
+#define EMB_CIOQ_WEIGHT_WAIT           1u
+#define EMB_CIOQ_WEIGHT_RESET          0x00000000u
+
+/* WAIT_THRESH0..3, in slots */
+#define EMB_CIOQ_WAIT_THRESH_SHIFT     0u
+#define EMB_CIOQ_WAIT_THRESH_MASK      0x000003FFu
+#define EMB_CIOQ_WAIT_THRESH0_RESET    0x00000000u
+#define EMB_CIOQ_WAIT_THRESH1_RESET    0x00000004u
+#define EMB_CIOQ_WAIT_THRESH2_RESET    0x00000010u
+#define EMB_CIOQ_WAIT_THRESH3_RESET    0x00000030u
 
 /* PLANE_STATUS: active fence and drained bit */
 #define EMB_CIOQ_PLANE_STATUS_FENCE_SHIFT   0u
