@@ -19,7 +19,7 @@ constexpr int kQueues = kMaxPorts * kClasses;
 constexpr int kAllQueues = kQueues + kClasses;  // unicast, then one multicast queue per class
 constexpr int kRing = 32;
 constexpr int kPending = 4;
-constexpr int kShadowRegs = 14;
+constexpr int kShadowRegs = 19;
 constexpr int kStampSlots = 1024;
 constexpr int kTopBand = 5;
 constexpr uint64_t kStatMask = (uint64_t{1} << 48) - 1;
@@ -60,14 +60,19 @@ enum ShadowReg {
   kAgeLimit,
   kEgressMode,
   kQuantum,
-  kPlaneFence
+  kPlaneFence,
+  kWeight,
+  kWaitThresh0,
+  kWaitThresh1,
+  kWaitThresh2,
+  kWaitThresh3
 };
 
 constexpr std::array<uint32_t, kShadowRegs> kShadowReset = {
-    2, 1, 2, 4, 8, 0x0804, 0x3333, 0x08080808, 512, 384, 64, 0xF, 0x01010101, 0};
+    2, 1, 2, 4, 8, 0x0804, 0x3333, 0x08080808, 512, 384, 64, 0xF, 0x01010101, 0, 0, 0, 4, 16, 48};
 constexpr std::array<uint32_t, kShadowRegs> kShadowMask = {
     0x7,   0x7FF, 0x7FF, 0x7FF, 0x7FF, 0x0F0F, 0xFFFF, 0x7F7F7F7F, 0x7FF, 0x7FF,
-    0x3FF, 0xF,   0xFFFFFFFF, 0x3};
+    0x3FF, 0xF,   0xFFFFFFFF, 0x3, 0x1, 0x3FF, 0x3FF, 0x3FF, 0x3FF};
 
 // Drop counter slots, in register order
 enum DropSlot { kSlotCrc, kSlotDest, kSlotFraming, kSlotAdmission, kSlotFlush = 7 };
@@ -107,6 +112,8 @@ struct Config {
   uint8_t strict = 0xF;
   std::array<int, kClasses> quantum{1, 1, 1, 1};
   int plane_fence = 0;  // 0 none, 1 plane 0, 2 plane 1
+  bool wait_weight = false;  // bands from the head's wait instead of the committed occupancy
+  std::array<uint32_t, 4> wait_thresh{0, 4, 16, 48};
 };
 
 int limit_count(uint32_t value, int high) {
@@ -256,7 +263,8 @@ enum class ActionKind {
   kCreditReturn,
   kRowRead,
   kCreditCancel,
-  kRelease
+  kRelease,
+  kStampLoad
 };
 
 struct Action {
@@ -306,6 +314,10 @@ struct CommittedQueue {
   int h = 0;
   bool promoted = false;
   int64_t moved_slot = -1;  // slot whose issue step last moved a cell
+  int stamp = 0;            // arrival stamp register of the committed head
+  int sband = 0;            // stored band
+  int64_t issue_cycle = -1;  // cycle of the last issue that moved a cell, and its count
+  int issue_count = 0;
 };
 
 // Linked multicast cells with a copy still to issue, the front one being the committed head
@@ -627,6 +639,14 @@ struct Model::Impl {
   std::array<std::array<uint32_t, kClasses>, kMaxPorts> queued{};
   std::array<std::array<McastQueue, kClasses>, kMaxPorts> mcast_queue;
   std::array<std::array<int, kMaxPorts>, kMaxPorts> promoted_rr{};
+  // Queues the issue of this slot moved, and the bands the sweep of this cycle writes
+  std::vector<std::pair<int, int>> moved;
+  struct SweptBand {
+    int input;
+    int queue;
+    int band;
+  };
+  std::vector<SweptBand> swept;
   std::array<Egress, kMaxPorts> egress;
   // Registered credit check CT by output, egress bank and class, and its value for the next cycle
   using CreditCheck = std::array<std::array<std::array<bool, kClasses>, 2>, kMaxPorts>;
@@ -777,6 +797,8 @@ struct Model::Impl {
     for (auto& row : promoted_rr) {
       row.fill(0);
     }
+    moved.clear();
+    swept.clear();
     for (auto& port : egress) {
       port = Egress{};
     }
@@ -1242,6 +1264,10 @@ struct Model::Impl {
     config.age_limit = std::max(1, static_cast<int>(active[kAgeLimit]));
     config.strict = static_cast<uint8_t>(active[kEgressMode] & 0xF);
     config.plane_fence = static_cast<int>(active[kPlaneFence] & 0x3);
+    config.wait_weight = (active[kWeight] & 1) != 0;
+    for (int k = 0; k < 4; ++k) {
+      config.wait_thresh[k] = active[kWaitThresh0 + k];
+    }
   }
 
   // Copy shadow to active, limiting counts and caps
@@ -1294,12 +1320,42 @@ struct Model::Impl {
     return band;
   }
 
+  int wbandof(int wait) const {
+    int band = 0;
+    for (int k = 0; k < config.thresh_count; ++k) {
+      if (static_cast<uint32_t>(wait) >= config.wait_thresh[k]) {
+        ++band;
+      }
+    }
+    return band;
+  }
+
+  static int wait_of(int64_t slot, int stamp) {
+    return static_cast<int>(((slot - stamp) % kStampSlots + kStampSlots) % kStampSlots);
+  }
+
+  // Most cells one issue moves: one while a plane is fenced
+  int pair_cells() const { return config.plane_fence == 0 ? 2 : 1; }
+
   int band_of_queue(const CommittedQueue& queue) const {
     const int cocc = static_cast<int>(queue.cells.size());
-    if (queue.promoted && cocc >= 1) {
+    if (cocc == 0) {
+      return 0;
+    }
+    if (queue.promoted) {
       return kTopBand;
     }
-    return bandof(cocc);
+    return config.wait_weight ? queue.sband : bandof(cocc);
+  }
+
+  // Band of the queue once a pair's drain has taken its head, never promoted
+  int second_band_of_queue(const CommittedQueue& queue) const {
+    const int cocc = static_cast<int>(queue.cells.size());
+    const int drain = std::min(pair_cells(), cocc);
+    if (config.wait_weight) {
+      return cocc <= drain ? 0 : queue.sband;
+    }
+    return bandof(cocc - drain);
   }
 
   // Credit rule on the counters and reserves of this cycle, registered into the check
@@ -1391,10 +1447,7 @@ struct Model::Impl {
         if (chosen < 0) {
           continue;
         }
-        const int cocc = static_cast<int>(committed[i][j * kClasses + chosen].cells.size());
-        // Take off the cells one issue can move, one while a plane is fenced
-        const int most = config.plane_fence == 0 ? 2 : 1;
-        int second = bandof(cocc - std::min(most, cocc));
+        int second = second_band_of_queue(committed[i][j * kClasses + chosen]);
         for (int c = 0; c < kClasses; ++c) {
           if (c != chosen) {
             second = std::max(second, bands[c]);
@@ -1549,7 +1602,7 @@ struct Model::Impl {
       }
       auto& queue = committed[i][j * kClasses + c];
       const int h = queue.h;
-      int g = std::min<int>(single < 0 ? 2 : 1, static_cast<int>(queue.cells.size()));
+      int g = std::min<int>(pair_cells(), static_cast<int>(queue.cells.size()));
       if (g == 2 && !credit[1 - h][c]) {
         g = 1;
       }
@@ -1585,6 +1638,12 @@ struct Model::Impl {
       }
       queue.promoted = false;
       queue.moved_slot = slot;
+      queue.issue_cycle = cycle;
+      queue.issue_count = g;
+      moved.push_back({i, j * kClasses + c});
+
+      // The input buffer reports the new head's stamp three cycles later
+      schedule(cycle + 3, Action{ActionKind::kStampLoad, -1, i, j * kClasses + c});
       schedule(cycle + 1, Action{ActionKind::kPop, -1, i, j * kClasses + c, g, 0, 0, handle});
     }
     engines[(slot - 2) % 2].keep_moves(keep);
@@ -1644,8 +1703,37 @@ struct Model::Impl {
     }
   }
 
-  // Age sweep of one class in phases 0 to 3
+  // Stored bands the sweep writes for one class, from the state at the start of the cycle. Only
+  // queues holding a committed cell are listed, because an empty queue's band is 0 whatever it
+  // stores and its first enqueue notice overwrites it.
+  void sweep_bands(int64_t slot, int cls) {
+    swept.clear();
+    for (int i = 0; i < n; ++i) {
+      for (uint32_t outputs = queued[i][cls]; outputs != 0; outputs &= outputs - 1) {
+        const int j = std::countr_zero(outputs);
+        const CommittedQueue& queue = committed[i][j * kClasses + cls];
+        const int band = config.wait_weight ? wbandof(wait_of(slot, queue.stamp))
+                                            : bandof(static_cast<int>(queue.cells.size()));
+        swept.push_back({i, j * kClasses + cls, band});
+      }
+    }
+  }
+
+  // Age sweep of class p in phase p, after the issue step of the cycle
   void sweep(int64_t slot, int cls) {
+    for (const auto& [i, q, band] : swept) {
+      committed[i][q].sband = band;
+    }
+    swept.clear();
+
+    // Refresh the queues the issue of phase 0 moved
+    if (cls == 1 && !config.wait_weight) {
+      for (const auto& [i, q] : moved) {
+        CommittedQueue& queue = committed[i][q];
+        queue.sband = bandof(static_cast<int>(queue.cells.size()));
+      }
+    }
+
     for (int i = 0; i < n; ++i) {
       for (uint32_t outputs = queued[i][cls]; outputs != 0; outputs &= outputs - 1) {
         const int j = std::countr_zero(outputs);
@@ -1653,9 +1741,7 @@ struct Model::Impl {
         if (queue.moved_slot == slot) {
           continue;
         }
-        const int stamp = cells[queue.cells.front()].stamp;
-        const int waited = static_cast<int>(((slot - stamp) % kStampSlots + kStampSlots) % kStampSlots);
-        if (waited >= config.age_limit) {
+        if (wait_of(slot, queue.stamp) >= config.age_limit) {
           queue.promoted = true;
         }
       }
@@ -1878,8 +1964,18 @@ struct Model::Impl {
           break;
         }
         auto& queue = committed[cell.input][cell.output * kClasses + cell.cls];
+
+        // Stored band from the occupancy before any issue of this cycle
+        const int issued = queue.issue_cycle == cycle ? queue.issue_count : 0;
+        const int before = static_cast<int>(queue.cells.size()) + issued;
+        if (!config.wait_weight) {
+          queue.sband = bandof(before + 1);
+        } else if (before == 0) {
+          queue.sband = wbandof(0);
+        }
         if (queue.cells.empty()) {
           queue.h = cell.bank;
+          queue.stamp = cell.stamp;
         }
         queue.cells.push_back(action.cell);
         queued[cell.input][cell.cls] |= 1u << cell.output;
@@ -1942,6 +2038,13 @@ struct Model::Impl {
       case ActionKind::kRelease:
         release_allocation(action.cell);
         break;
+      case ActionKind::kStampLoad: {
+        CommittedQueue& queue = committed[action.port][action.queue];
+        if (!queue.cells.empty()) {
+          queue.stamp = cells[queue.cells.front()].stamp;
+        }
+        break;
+      }
       case ActionKind::kCreditReturn:
         if (!credit_covered(action.port, action.started, cycle)) {
           egress[action.port].used[action.bank][action.cls] -= 1;
@@ -2427,6 +2530,12 @@ struct Model::Impl {
       take_snapshot(slot + 1);
       mcast_step(slot + 1);
     }
+    if (phase < kClasses) {
+      sweep_bands(slot, phase);
+    }
+    if (phase == 0) {
+      moved.clear();
+    }
     bool issued = false;
     if (phase == 0 && slot >= 2) {
       issue_step(slot);
@@ -2751,6 +2860,19 @@ bool Model::force_beat(int output, int plane) {
 int Model::cell_bank(uint64_t id) const {
   const int index = impl_->find_cell(id);
   return impl_->stored(index) ? impl_->cells[index].bank : -1;
+}
+
+QueueState Model::queue_state(int input, int output, int cls) const {
+  const auto& queue = impl_->committed[input][output * kClasses + cls];
+  QueueState state;
+  state.cocc = static_cast<int>(queue.cells.size());
+  state.head_bank = queue.h;
+  state.stamp = queue.stamp;
+  state.promoted = queue.promoted;
+  state.sband = queue.sband;
+  state.band = impl_->band_of_queue(queue);
+  state.band2 = impl_->second_band_of_queue(queue);
+  return state;
 }
 
 uint64_t Model::stat_count(int port, int index) const {

@@ -158,6 +158,17 @@ struct CycleOut {
   uint32_t output_flush_start = 0;  // outputs whose flush starts in this cycle, as emb_cioq.output_flush_start
 };
 
+// Committed state of one unicast queue, with its bands under the active weight
+struct QueueState {
+  int cocc = 0;
+  int head_bank = 0;
+  int stamp = 0;
+  bool promoted = false;
+  int sband = 0;
+  int band = 0;
+  int band2 = 0;
+};
+
 // Drop reasons, in counting order
 enum class Drop { kFraming, kCrc, kDest, kAdmission, kFlush, kPoison, kOutputFlush };
 
@@ -246,6 +257,9 @@ class Model {
 
   // Bank of an accepted cell in its input buffer, -1 when not stored
   int cell_bank(uint64_t id) const;
+
+  // State of queue (input, output, class) as the next cycle() call starts with it
+  QueueState queue_state(int input, int output, int cls) const;
 
  private:
   struct Impl;

@@ -1740,7 +1740,7 @@ void test_fence_register() {
   const int active_write = bench.apb_op(20, true, 0x234, 0);
   const int commit = bench.apb_op(22, true, 0x008, 1);
   const int active = bench.apb_op(26, false, 0x234);
-  const int beyond = bench.apb_op(28, false, 0x138);
+  const int beyond = bench.apb_op(28, false, 0x14C);
   bench.run_until(40);
   check(bench.apb[both].error && reads(bench.apb[after_both], 1), "write of 3 refused with pslverr, shadow stays 1");
   check(bench.apb[wide].error, "write of 7 makes the field 3 and is refused");
@@ -1751,7 +1751,7 @@ void test_fence_register() {
   check(bench.apb[status_write].error && bench.apb[active_write].error,
         "PLANE_STATUS and the active copy are read-only");
   check(!bench.apb[commit].error && reads(bench.apb[active], 1), "commit copies the last accepted value");
-  check(bench.apb[beyond].error, "0x138 is unmapped");
+  check(bench.apb[beyond].error, "0x14C, past the last wait threshold, is unmapped");
 }
 
 // Multicast issues carry the plane in use, whatever bank the head is in
