@@ -1841,6 +1841,422 @@ void test_forced_beats() {
   check(reads(small.apb[last], 0) && small.apb[outside].error && small.apb[write].error,
         "FENCED_BEATS of port 7 mapped at 8 ports, port 8 unmapped, writes refused");
 }
+
+// Head-of-line wait weight. Every expected value below is worked by hand from the interface
+// specification (Bands, Age promotion, Requests, Issue step, Resources that meet and Configuration
+// timing) with the slot timing of the cases above: a cell whose first beat is accepted in cycle
+// 16 is linked at the end of cycle 25 with stamp 3, the snapshot of slot S reads the state of
+// cycle 8S-2, and the engine of slot S is issued in cycle 8S+16 and observed a cycle later.
+
+using StateLog = std::map<int64_t, QueueState>;
+
+// Record one queue's state at the start of every cycle of the run
+void watch_queue(Bench& bench, int input, int output, int cls, StateLog& log) {
+  auto previous = bench.hook;
+  bench.hook = [&bench, &log, previous, input, output, cls](int64_t now, CycleIn& in) {
+    if (previous) {
+      previous(now, in);
+    }
+    log[now] = bench.model.queue_state(input, output, cls);
+  };
+}
+
+// Commit written so that the copy is at the end of cycle 7
+void commit_at_7(Bench& bench) { bench.apb_op(6, true, 0x008, 1); }
+
+void test_wait_registers() {
+  std::printf("wait weight registers\n");
+  Bench bench;
+  bench.reset();
+  std::vector<int> shadow_reset;
+  std::vector<int> active_reset;
+  for (int k = 0; k < 5; ++k) {
+    shadow_reset.push_back(bench.apb_op(2 * k, false, static_cast<uint16_t>(0x138 + 4 * k)));
+    active_reset.push_back(bench.apb_op(10 + 2 * k, false, static_cast<uint16_t>(0x238 + 4 * k)));
+  }
+  bench.apb_op(20, true, 0x138, 0xFFFFFFFF);
+  bench.apb_op(22, true, 0x13C, 0xFFFF);
+  bench.apb_op(24, true, 0x140, 0x1234, 0x1);
+  bench.apb_op(26, true, 0x144, 0x0200, 0x2);
+  const int weight = bench.apb_op(28, false, 0x138);
+  const int thresh0 = bench.apb_op(30, false, 0x13C);
+  const int thresh1 = bench.apb_op(32, false, 0x140);
+  const int thresh2 = bench.apb_op(34, false, 0x144);
+  const int before = bench.apb_op(36, false, 0x238);
+  bench.apb_op(38, true, 0x008, 1);
+  std::vector<int> active;
+  for (int k = 0; k < 5; ++k) {
+    active.push_back(bench.apb_op(48 + 2 * k, false, static_cast<uint16_t>(0x238 + 4 * k)));
+  }
+  const int active_write = bench.apb_op(58, true, 0x238, 0);
+  const int past_shadow = bench.apb_op(60, false, 0x14C);
+  const int past_active = bench.apb_op(62, false, 0x24C);
+  bench.run_until(70);
+  const std::vector<uint32_t> reset_values = {0, 0, 4, 16, 48};
+  bool reset_ok = true;
+  for (int k = 0; k < 5; ++k) {
+    reset_ok = reset_ok && reads(bench.apb[shadow_reset[k]], reset_values[k]) &&
+               reads(bench.apb[active_reset[k]], reset_values[k]);
+  }
+  check(reset_ok, "WEIGHT 0 and WAIT_THRESH0..3 0, 4, 16, 48 in the shadow and active copies after reset");
+  check(reads(bench.apb[weight], 1) && reads(bench.apb[thresh0], 0x3FF), "writes keep bit 0 of WEIGHT and bits 9:0 of a threshold");
+  check(reads(bench.apb[thresh1], 0x34), "byte 0 written alone replaces the low byte of 4: 0x34");
+  check(reads(bench.apb[thresh2], 0x210), "byte 1 written alone over 16 gives 0x210");
+  check(reads(bench.apb[before], 0), "the active WEIGHT holds 0 before the commit");
+  const std::vector<uint32_t> committed = {1, 0x3FF, 0x34, 0x210, 48};
+  bool active_ok = true;
+  for (int k = 0; k < 5; ++k) {
+    active_ok = active_ok && reads(bench.apb[active[k]], committed[k]);
+  }
+  check(active_ok, "the commit copies the shadow values unchanged, a wait threshold of 0x3FF included");
+  check(bench.apb[active_write].error && bench.apb[past_shadow].error && bench.apb[past_active].error,
+        "the active copy is read-only, 0x14C and 0x24C are unmapped");
+
+  // A reset returns every copy to its reset value
+  bench.reset();
+  bench.apb.clear();
+  bench.history.clear();
+  std::vector<int> again;
+  for (int k = 0; k < 5; ++k) {
+    again.push_back(bench.apb_op(2 * k, false, static_cast<uint16_t>(0x238 + 4 * k)));
+    again.push_back(bench.apb_op(10 + 2 * k, false, static_cast<uint16_t>(0x138 + 4 * k)));
+  }
+  bench.run_until(22);
+  bool cleared = true;
+  for (int k = 0; k < 5; ++k) {
+    cleared = cleared && reads(bench.apb[again[2 * k]], reset_values[k]) && reads(bench.apb[again[2 * k + 1]], reset_values[k]);
+  }
+  check(cleared, "after a second reset both copies read their reset values again");
+}
+
+// An enqueue to an empty queue stores wbandof(0), and one to a queue with a cell changes nothing
+void test_wait_enqueue() {
+  std::printf("wait weight enqueue\n");
+  Bench bench;
+  bench.reset();
+  bench.apb_op(0, true, 0x138, 1);
+  bench.apb_op(2, true, 0x100, 4);
+  bench.apb_op(4, true, 0x140, 1);
+  commit_at_7(bench);
+  bench.send(0, make_cell(0, 1, 600), 16);
+  bench.send(0, make_cell(0, 1, 601), 24);
+  StateLog log;
+  watch_queue(bench, 0, 1, 0, log);
+  bench.run_until(40);
+  check(log[25].cocc == 0 && log[26].cocc == 1 && log[26].stamp == 3, "the first cell is linked at the end of cycle 25 with stamp 3");
+  check(log[26].sband == 1 && log[26].band == 1, "WT = (0, 1, 16, 48): the enqueue stores wbandof(0) = 1");
+  check(log[33].sband == 2, "the sweep of slot 4 in cycle 32 stores wbandof(1) = 2");
+  check(log[34].cocc == 2 && log[34].sband == 2 && log[34].stamp == 3,
+        "the second enqueue, to a queue holding a cell, keeps the band 2 and the stamp 3");
+
+  // A lone cell is first requested when its band reaches 1: WT0 = 0, 1, 2 give issues in cycles
+  // 48, 56 and 64, and departures 25 cycles after each
+  const std::array<int64_t, 3> issue_cycle = {48, 56, 64};
+  for (int wt0 = 0; wt0 < 3; ++wt0) {
+    Bench lone;
+    lone.reset();
+    lone.apb_op(0, true, 0x138, 1);
+    lone.apb_op(2, true, 0x13C, static_cast<uint32_t>(wt0));
+    commit_at_7(lone);
+    lone.send(0, make_cell(0, 1, 610 + wt0), 16);
+    lone.run_until(100);
+    const int64_t y = issue_cycle[wt0];
+    const std::string tag = "WT0 = " + std::to_string(wt0) + ": ";
+    check(lone.issue_is(y - 7, 0, Xfer{}) && lone.issue_is(y + 1, 0, xfer(1, 0, 1, 0)),
+          tag + "nothing issued in cycle " + std::to_string(y - 8) + ", the cell issued in cycle " + std::to_string(y));
+    check(lone.departures(1) == std::vector<uint64_t>{static_cast<uint64_t>(y + 25)}, tag + "departs 25 cycles after its issue");
+  }
+}
+
+// A paused class 2 cell with stamp 3 and WT = (2, 5, 9, 14): the sweep of slot X in cycle 8X+2
+// stores wbandof(X - 3), seen from cycle 8X+3
+void test_wait_sweep_edges() {
+  std::printf("wait weight sweep at the threshold edges\n");
+  Bench bench;
+  bench.reset();
+  bench.apb_op(0, true, 0x138, 1);
+  bench.apb_op(2, true, 0x100, 4);
+  bench.apb_op(4, true, 0x13C, 2);
+  bench.apb_op(8, true, 0x140, 5);
+  bench.apb_op(10, true, 0x144, 9);
+  bench.apb_op(12, true, 0x148, 14);
+  bench.apb_op(14, true, 0x128, 1023);
+  bench.apb_op(16, true, 0x008, 1);
+  bench.send(0, make_cell(2, 1, 620), 16);
+  bench.hook = [](int64_t, CycleIn& in) { in.port[1].egress_xoff = 0xF; };
+  StateLog log;
+  watch_queue(bench, 0, 1, 2, log);
+  bench.run_until(160);
+  check(log[26].sband == 0 && log[26].band == 0, "the enqueue stores wbandof(0) = 0 below WT0 = 2");
+  struct Edge {
+    int64_t slot;
+    int below;
+    int at;
+    const char* name;
+  };
+  const std::array<Edge, 4> edges = {Edge{5, 0, 1, "wait 2 reaches WT0: band 0 to 1 at the end of cycle 42"},
+                                     Edge{8, 1, 2, "wait 5 reaches WT1: band 1 to 2 at the end of cycle 66"},
+                                     Edge{12, 2, 3, "wait 9 reaches WT2: band 2 to 3 at the end of cycle 98"},
+                                     Edge{17, 3, 4, "wait 14 reaches WT3: band 3 to 4 at the end of cycle 138"}};
+  for (const Edge& edge : edges) {
+    const int64_t sweep = 8 * edge.slot + 2;
+    check(log[sweep].sband == edge.below && log[sweep + 1].sband == edge.at && log[sweep + 1].band == edge.at,
+          edge.name);
+  }
+  check(log[8 * 16 + 3].sband == 3 && log[8 * 11 + 3].sband == 2 && log[8 * 7 + 3].sband == 1,
+        "waits 13, 8 and 4, one slot below each edge, read bands 3, 2 and 1");
+  check(bench.issue_is(153, 0, Xfer{}) && !log[159].promoted, "the paused queue is never issued nor promoted");
+}
+
+// A queue emptied by the issue of phase 0 has band 0 from the next cycle on under either weight,
+// though the sweep of class 0 in the same cycle stores the band of the stamp before the issue
+void test_wait_emptied() {
+  std::printf("queue emptied by the phase-0 issue\n");
+  for (int weight = 0; weight < 2; ++weight) {
+    Bench bench;
+    bench.reset();
+    bench.apb_op(0, true, 0x138, static_cast<uint32_t>(weight));
+    commit_at_7(bench);
+    bench.send(0, make_cell(0, 1, 630), 16);
+    StateLog log;
+    watch_queue(bench, 0, 1, 0, log);
+    bench.run_until(90);
+    const std::string tag = weight ? "wait: " : "occupancy: ";
+    check(bench.issue_is(49, 0, xfer(1, 0, 1, 0)), tag + "the lone cell is issued in cycle 48");
+    check(log[48].band == 1 && log[49].cocc == 0 && log[49].band == 0 && log[49].band2 == 0,
+          tag + "band 1 in cycle 48, band 0 from cycle 49");
+    check(log[49].sband == 1, tag + "the sweep of cycle 48 stores band 1 from the state before the issue");
+    if (weight == 0) {
+      check(log[50].sband == 0, tag + "the refresh of phase 1 stores bandof(0) = 0");
+    } else {
+      check(log[50].sband == 1 && log[56].band == 0, tag + "the stored band stays 1, the band stays 0");
+    }
+    check(bench.issue_is(57, 0, Xfer{}) && bench.issue_is(65, 0, Xfer{}) && bench.issue_is(73, 0, Xfer{}),
+          tag + "the snapshot of slot 7 (cycle 54) requests nothing, so no match follows");
+  }
+
+  // A flush in cycle 40 meets the sweep of class 0 and wins: stored band 0
+  Bench flush;
+  flush.reset();
+  flush.apb_op(0, true, 0x138, 1);
+  commit_at_7(flush);
+  flush.send(0, make_cell(0, 1, 631), 16);
+  StateLog log;
+  watch_queue(flush, 0, 1, 0, log);
+  flush.run_until(39);
+  check(flush.model.start_flush(0), "flush of input 0 requested for cycle 40");
+  flush.run_until(45);
+  check(log[40].sband == 1 && log[41].sband == 0 && log[41].cocc == 0, "the flush of cycle 40 leaves cocc 0 and sband 0");
+}
+
+// Cells A and B (stamps 3 and 4) and C (stamp 10) in one queue, WT0 = 8 with one threshold. The
+// engine of slot 12 moves A and B in cycle 112, and the engine of slot 13 holds the pair by its
+// second band (cocc 3, band 1). The sweep of slot 14 reads the stamp of A, because the stamp of
+// C is loaded at the end of cycle 115, so the issue of cycle 120 finds band 1 and moves C.
+void test_wait_new_head() {
+  std::printf("new head keeps the band of the old stamp\n");
+  for (int cls : {0, 3}) {
+    const std::string tag = "class " + std::to_string(cls) + ": ";
+    const Scenario scenario = [cls](Bench& bench) {
+      bench.reset();
+      bench.apb_op(0, true, 0x138, 1);
+      bench.apb_op(2, true, 0x100, 1);
+      bench.apb_op(4, true, 0x13C, 8);
+      commit_at_7(bench);
+      bench.send(0, make_cell(cls, 1, 640), 16);
+      bench.send(0, make_cell(cls, 1, 641), 24);
+      bench.send(0, make_cell(cls, 1, 642), 72);
+    };
+    Bench bench;
+    scenario(bench);
+    StateLog log;
+    watch_queue(bench, 0, 1, cls, log);
+    bench.run_until(160);
+    check(bench.issue_is(105, 0, Xfer{}) && bench.issue_is(113, 0, xfer(1, cls, 2, 0)),
+          tag + "first requested by the snapshot of slot 12, A and B issued in cycle 112");
+    check(log[115].stamp == 3 && log[116].stamp == 10, tag + "the stamp of C is loaded at the end of cycle 115");
+    check(log[116].sband == 1 && log[120].sband == 1, tag + "the sweep of slot 14 stored wbandof(14 - 3) = 1");
+    check(bench.issue_is(121, 0, xfer(1, cls, 1, 0)), tag + "the issue of cycle 120 reads band 1 and moves C from bank 0");
+    check(bench.issue_is(129, 0, Xfer{true, 1, 0, 0, 0, 0}), tag + "the engine of slot 14 finds the queue drained in cycle 128");
+    check(bench.issue_is(137, 0, Xfer{}), tag + "the engine of slot 15 passes the pair over on its second band 0");
+    check(bench.departures(1) == std::vector<uint64_t>{137, 145, 153}, tag + "A, B and C depart in cycles 137, 145 and 153");
+
+    // Paused from cycle 113, C stays. The sweep of slot 15 reads its own stamp 10, so the band
+    // falls to wbandof(5) = 0, and returns to 1 at wait 8 in slot 18
+    Bench paused;
+    scenario(paused);
+    paused.hook = [](int64_t now, CycleIn& in) { in.port[1].egress_xoff = now >= 113 ? 0xF : 0; };
+    StateLog held;
+    watch_queue(paused, 0, 1, cls, held);
+    paused.run_until(160);
+    const int64_t sweep15 = 120 + cls;
+    const int64_t sweep18 = 144 + cls;
+    check(paused.issue_is(121, 0, Xfer{true, 1, 0, 0, 0, 0}), tag + "paused, the issue of cycle 120 moves nothing");
+    check(held[sweep15].sband == 1 && held[sweep15 + 1].sband == 0,
+          tag + "the old stamp's band 1 holds until the sweep of slot 15 in cycle " + std::to_string(sweep15));
+    check(held[sweep18].sband == 0 && held[sweep18 + 1].sband == 1 && held[sweep18 + 1].cocc == 1,
+          tag + "C reaches wait 8 in slot 18 and band 1 again");
+  }
+}
+
+// A weight switch committed at the end of cycle 47 with a pair issued in cycle 48. Cells A and
+// B of queue (0, 1, 0) are linked at the ends of cycles 25 and 33.
+void test_wait_commit() {
+  std::printf("weight switch at a commit\n");
+
+  // Occupancy to wait, with high wait thresholds and new occupancy thresholds (3, 4) in the same
+  // commit. The issue reads the stored band, bandof(2) = 2 under the old thresholds (1, 2).
+  Bench to_wait;
+  to_wait.reset();
+  to_wait.apb_op(20, true, 0x13C, 100);
+  to_wait.apb_op(22, true, 0x140, 200);
+  to_wait.apb_op(24, true, 0x104, 3);
+  to_wait.apb_op(26, true, 0x108, 4);
+  to_wait.apb_op(28, true, 0x138, 1);
+  to_wait.apb_op(40, true, 0x008, 1);
+  const int old_weight = to_wait.apb_op(44, false, 0x238);
+  const int new_weight = to_wait.apb_op(48, false, 0x238);
+  to_wait.send(0, make_cell(0, 1, 650), 16);
+  to_wait.send(0, make_cell(0, 1, 651), 24);
+  StateLog log;
+  watch_queue(to_wait, 0, 1, 0, log);
+  to_wait.run_until(100);
+  check(reads(to_wait.apb[old_weight], 0) && reads(to_wait.apb[new_weight], 1), "active WEIGHT copied at the end of cycle 47");
+  check(log[48].sband == 2 && log[48].band == 2, "in cycle 48 the stored band is the occupancy band 2 of the old thresholds");
+  check(to_wait.issue_is(49, 0, xfer(1, 0, 2, 0)), "the issue of cycle 48 reads it and moves the pair");
+  check(to_wait.departures(1) == std::vector<uint64_t>{73, 81}, "the pair departs in cycles 73 and 81");
+
+  // Wait to occupancy, with occupancy thresholds (3, 4) and an age limit of 10 in the same commit.
+  // The issue computes bandof(2) = 0 with the new thresholds and moves nothing; the queue is
+  // promoted by the sweep of slot 13 and the engine of slot 14 issues it in cycle 128.
+  Bench to_occupancy;
+  to_occupancy.reset();
+  to_occupancy.apb_op(0, true, 0x138, 1);
+  to_occupancy.apb_op(2, true, 0x008, 1);
+  to_occupancy.apb_op(20, true, 0x104, 3);
+  to_occupancy.apb_op(22, true, 0x108, 4);
+  to_occupancy.apb_op(24, true, 0x138, 0);
+  to_occupancy.apb_op(26, true, 0x128, 10);
+  to_occupancy.apb_op(40, true, 0x008, 1);
+  to_occupancy.send(0, make_cell(0, 1, 652), 16);
+  to_occupancy.send(0, make_cell(0, 1, 653), 24);
+  StateLog back;
+  watch_queue(to_occupancy, 0, 1, 0, back);
+  to_occupancy.run_until(170);
+  check(back[47].sband == 1 && back[48].band == 0, "the stored wait band is 1 and the occupancy band of cycle 48 is 0");
+  check(to_occupancy.issue_is(49, 0, Xfer{true, 1, 0, 0, 0, 0}), "the issue of cycle 48 matched under wait moves nothing");
+  bool quiet = true;
+  for (int64_t observed = 57; observed <= 121; observed += 8) {
+    quiet = quiet && to_occupancy.issue_is(observed, 0, Xfer{});
+  }
+  check(quiet, "slots 5 and 6 pass the pair on band2 0, slots 7 to 13 see band 0");
+  check(!back[104].promoted && back[105].promoted, "promoted at wait 10 by the sweep of cycle 104");
+  check(to_occupancy.issue_is(129, 0, xfer(1, 0, 2, 0)), "the engine of slot 14 moves the pair in cycle 128");
+  check(to_occupancy.departures(1) == std::vector<uint64_t>{153, 161}, "the pair departs in cycles 153 and 161");
+}
+
+// The second band under wait is 0 when the drain of a pair empties the queue and the stored band
+// otherwise. WT0 = 1 with one threshold, cells linked at the ends of cycles 25, 33 and 41.
+void test_wait_band2() {
+  std::printf("wait weight second band\n");
+
+  // K = 2 and three cells: band2 = 1 at cocc 3, so the engine of slot 6 matches the pair that
+  // slot 5 holds, and its issue moves C, the band of the old stamp still stored
+  const Scenario three = [](Bench& bench) {
+    bench.reset();
+    bench.apb_op(0, true, 0x138, 1);
+    bench.apb_op(2, true, 0x100, 1);
+    bench.apb_op(4, true, 0x13C, 1);
+    commit_at_7(bench);
+    bench.send(0, make_cell(0, 1, 660), 16);
+    bench.send(0, make_cell(0, 1, 661), 24);
+  };
+  Bench bench;
+  three(bench);
+  bench.send(0, make_cell(0, 1, 662), 32);
+  StateLog log;
+  watch_queue(bench, 0, 1, 0, log);
+  bench.run_until(110);
+  check(log[38].cocc == 2 && log[38].band == 1 && log[38].band2 == 0, "K = 2, cocc 2: band 1, band2 0");
+  check(log[46].cocc == 3 && log[46].band2 == 1, "K = 2, cocc 3: band2 is the stored band 1");
+  check(bench.issue_is(49, 0, Xfer{}) && bench.issue_is(57, 0, xfer(1, 0, 2, 0)), "A and B issued in cycle 56");
+  check(bench.issue_is(65, 0, xfer(1, 0, 1, 0)), "the engine of slot 6 matches on band2 1 and moves C in cycle 64");
+  check(bench.issue_is(73, 0, Xfer{true, 1, 0, 0, 0, 0}) && bench.issue_is(81, 0, Xfer{}),
+        "slot 7 matches on band2 and finds the queue drained, slot 8 passes the pair over");
+  check(bench.departures(1) == std::vector<uint64_t>{81, 89, 97}, "departures in cycles 81, 89 and 97");
+
+  // K = 2 and two cells: band2 = 0 and the engine of slot 6 passes the pair over
+  Bench two;
+  three(two);
+  two.run_until(70);
+  check(two.issue_is(57, 0, xfer(1, 0, 2, 0)) && two.issue_is(65, 0, Xfer{}), "two cells: the engine of slot 6 passes the pair over");
+
+  // K = 1 with plane 1 fenced: band2 = 1 at cocc 2 and 0 at cocc 1
+  Bench fenced;
+  fenced.in.plane_fence = 2;
+  three(fenced);
+  StateLog single;
+  watch_queue(fenced, 0, 1, 0, single);
+  fenced.run_until(110);
+  check(single[46].cocc == 2 && single[46].band2 == 1, "K = 1, cocc 2: band2 is the stored band 1");
+  check(single[62].cocc == 1 && single[62].band == 1 && single[62].band2 == 0, "K = 1, cocc 1: band2 0");
+  check(fenced.issue_is(57, 0, fenced_xfer(1, 0, 1, 0, 0)) && fenced.issue_is(65, 0, fenced_xfer(1, 0, 1, 1, 0)),
+        "one cell per issue in cycles 56 and 64, the second matched on band2 by the engine of slot 6");
+  check(fenced.issue_is(73, 0, Xfer{true, 1, 0, 0, 0, 0}) && fenced.issue_is(81, 0, Xfer{}),
+        "slot 7 finds the queue drained, slot 8 passes the pair over on band2 0");
+  check(fenced.departures(1) == std::vector<uint64_t>{81, 89}, "departures in cycles 81 and 89");
+}
+
+// The wait is read modulo 1024 slots. A paused cell with stamp 3 at 4 ports, WT = (0, 5, 1000,
+// 1023) and an age limit of 1023: the sweep of slot X in cycle 8X stores wbandof((X - 3) mod 1024)
+void test_wait_wrap() {
+  std::printf("wait modulo 1024 slots\n");
+  Bench bench(4);
+  bench.reset();
+  bench.apb_op(0, true, 0x138, 1);
+  bench.apb_op(2, true, 0x100, 4);
+  bench.apb_op(4, true, 0x140, 5);
+  bench.apb_op(6, true, 0x144, 1000);
+  bench.apb_op(8, true, 0x148, 1023);
+  bench.apb_op(10, true, 0x128, 1023);
+  bench.apb_op(12, true, 0x008, 1);
+  bench.send(0, make_cell(0, 1, 670), 16);
+  bench.hook = [](int64_t, CycleIn& in) { in.port[1].egress_xoff = 0xF; };
+  StateLog log;
+  watch_queue(bench, 0, 1, 0, log);
+  bench.run_until(8 * 1032 + 2);
+  const auto after = [&log](int64_t slot) { return log[8 * slot + 1]; };
+  check(after(1002).sband == 2 && after(1003).sband == 3, "wait 999 reads band 2, wait 1000 band 3");
+  check(after(1025).sband == 3 && !after(1025).promoted, "wait 1022: band 3, not promoted");
+  check(after(1026).sband == 4 && after(1026).promoted && after(1026).band == 5, "wait 1023: band 4 and promoted");
+  check(after(1027).sband == 1 && after(1027).promoted && after(1027).band == 5,
+        "slot 1027: the wait wraps to 0, stored band 1, the promoted bit holds band 5");
+  check(after(1032).sband == 2 && after(1032).band == 5, "slot 1032: wait 5 reads band 2");
+}
+
+// Under wait the older head wins the class choice. Class 1 cell A (stamp 3) and class 2 cell B
+// (stamp 7) at pair (0, 1), paused until the snapshot of slot 10, WT = (0, 6): A has band 2 and B
+// band 1 at that snapshot and at the issue of cycle 96. Under occupancy both have band 1 and the
+// higher class goes first.
+void test_wait_class_choice() {
+  std::printf("class choice by wait\n");
+  for (int weight = 0; weight < 2; ++weight) {
+    Bench bench;
+    bench.reset();
+    bench.apb_op(0, true, 0x138, static_cast<uint32_t>(weight));
+    bench.apb_op(2, true, 0x140, 6);
+    commit_at_7(bench);
+    bench.send(0, make_cell(1, 1, 680), 16);
+    bench.send(0, make_cell(2, 1, 681), 48);
+    bench.hook = [](int64_t now, CycleIn& in) { in.port[1].egress_xoff = now < 70 ? 0xF : 0; };
+    bench.run_until(110);
+    const int first = weight ? 1 : 2;
+    const std::string tag = weight ? "wait: " : "occupancy: ";
+    check(bench.issue_is(89, 0, Xfer{}) && bench.issue_is(97, 0, xfer(1, first, 1, 0)),
+          tag + "the issue of cycle 96 chooses class " + std::to_string(first));
+    check(bench.issue_is(105, 0, xfer(1, 3 - first, 1, 0)), tag + "the engine of slot 11 moves the other class in cycle 104");
+  }
+}
 }  // namespace
 
 int main() {
@@ -1878,6 +2294,15 @@ int main() {
   test_fence_register();
   test_fenced_mcast();
   test_forced_beats();
+  test_wait_registers();
+  test_wait_enqueue();
+  test_wait_sweep_edges();
+  test_wait_emptied();
+  test_wait_new_head();
+  test_wait_commit();
+  test_wait_band2();
+  test_wait_wrap();
+  test_wait_class_choice();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
