@@ -95,7 +95,13 @@ The 32-port list holds the target runs, which the requirements measure on the
   bank bit of every lane and the egress isolation of every output are run,
   and ``random_plane_fence``, which changes the fence under random load on
   every port, for the same reason as the other random runs. It runs 300
-  slots on each seed to keep the 32-port run short.
+  slots on each seed to keep the 32-port run short;
+* the wait weight runs that load every port (``wait_uniform_95`` to
+  ``wait_bursty_80``, ``random_weight_switch``), for the same reason as the
+  random runs, ``wait_switch_mid_matching``, which checks the issue at each
+  commit boundary on every pair that the engines matched, as
+  ``threshold_rewrite`` does, and ``wait_promotion`` and
+  ``wait_service_bound``, whose bound grows with the port count.
 
 The other tests check one queue, one output or a few low ports, and their
 outcome is the same at any port count, because no timing in the interface
@@ -145,6 +151,14 @@ Tests run at 8 ports only                              What they check, and why 
 ``plane_corner_one_credit``,                           run at 8 ports as their two-plane forms do,
 ``plane_corner_reset_load``                            except that the ready check in cycle 0 of
                                                        every port runs at 32 in ``reset_under_load``.
+``wait_hot_pair``, ``wait_issue_empties``              One pair, whose bands and second band are kept
+                                                       per queue.
+``wait_long_pause``                                    Five low inputs and one output, against a bound
+                                                       computed for the build, as ``promo_lone_cell``.
+``wait_plane_fenced``                                  The fence is global and the single-plane second
+                                                       band is per queue. The wait bands under load on
+                                                       every port of the 32-port build are run by the
+                                                       wait load runs.
 ``pause_flush_phases``                                 The pause mask and the flush fence are kept
                                                        per output and class, and the horizons it
                                                        checks are cycles of the slot, so no number it
@@ -243,12 +257,17 @@ reserve_raise            As above, then reserves raised to 16 and         No los
 threshold_rewrite        70% load, thresholds, count and caps rewritten   Every matching equals the model's
                          and committed at random phases
 apb_registers            Reset values, field masks, strobes, commit       Values from the register table, error and
-                         completing at phases 0, 3 and 7, unmapped and    interrupt registers and ``BUILD.ECC_EN``
-                         read-only accesses, access in cycle 0            included, and every ``ID`` field as the model
-                                                                          gives it. Active copy changes exactly at the
-                                                                          slot boundary. pslverr on unmapped addresses
-                                                                          and read-only registers (``DROP`` + 0x1C and
-                                                                          ``ERR_ADDR`` among them)
+                         completing at phases 0, 3 and 7, each with       interrupt registers, ``BUILD.ECC_EN``,
+                         ``THRESH0``, ``WEIGHT`` and ``WAIT_THRESH3``,    ``WEIGHT`` and ``WAIT_THRESH0`` to ``3``
+                         unmapped and read-only accesses, access in       included, and every ``ID`` field as the model
+                         cycle 0                                          gives it. Shadow and active copies of
+                                                                          ``THRESH0``, ``WEIGHT`` and ``WAIT_THRESH3``
+                                                                          change exactly as written and at the slot
+                                                                          boundary. pslverr on unmapped addresses
+                                                                          (0x14C and 0x24C past the wait thresholds)
+                                                                          and read-only registers (``DROP`` + 0x1C,
+                                                                          ``ERR_ADDR`` and the active ``WEIGHT`` and
+                                                                          ``WAIT_THRESH3`` among them)
 apb_read_strobes         Reads of every register and statistics window    No register changes, no commit starts
                          word with every strobe set and all-ones data
 reset_under_load         Full load, reset mid-slot, traffic again         Every port ready and APB served in cycle 0
@@ -411,6 +430,93 @@ reserve plus the shared pool in each bank (8 plus 64 less the four reserves
 of 8, with the reset values), and a credit taken or returned by a phantom
 changes that number.
 
+Wait weight
+-----------
+
+These tests set ``WEIGHT`` to wait. Each is compared with the model in every
+cycle, so every matching and departure is checked against the wait bands,
+the second band, the stored bands at a commit and promotion, and each adds
+the checks below. Unless a row says otherwise, the wait thresholds are their
+reset values with two active (0 and 4 slots), so every queue that holds a
+committed cell is in band 1 or 2.
+
+========================= ============================================= ============================================
+Test                      Stimulus                                      Checks beyond lockstep and scoreboard
+========================= ============================================= ============================================
+wait_uniform_95,          Uniform traffic in all classes at 95% and at  Drains, counters agree, no flush. No
+wait_uniform_80           80% for 3,000 slots                           admission drop at 80%. The drops at 95% are
+                                                                        printed
+wait_nonuniform_95,       The nonuniform model at ``w = 0.6``, the same As above
+wait_nonuniform_80        loads
+wait_bursty_95,           Bursts of mean length 10, the same loads      As above
+wait_bursty_80
+wait_hot_pair             One pair (input 3 to output 5, class 0)       No admission drop. The largest backlog is
+                          offered 95% of line rate for 4,000 slots,     printed. A second band of 0 for a held pair
+                          wait thresholds (2, 8)                        would match it at most once in three slots
+                                                                        and overflow its input within the run
+wait_issue_empties        One and then two cells into one idle queue,   The issue that moves the last cell is the
+                          in classes 0 and 3, under each weight         pair's last match. A match in the next two
+                                                                        slots moves nothing, and none comes from an
+                                                                        engine whose snapshot follows that issue,
+                                                                        so the queue is at band 0 there. Class 0 is
+                                                                        swept in the cycle of the issue
+wait_switch_mid_matching  Four parts at 50% uniform load from an empty  See below
+                          core, age limit 300. Occupancy to wait with
+                          wait thresholds (100, 200). Wait to
+                          occupancy with thresholds (8, 16). Wait
+                          thresholds (0, 4) to (30, 60). Thresholds
+                          (1, 2) to (8, 16) under occupancy. Each
+                          written and committed at random phases
+wait_long_pause           Class 1 paused at output 4 for 1,100 slots    Nothing issued during the pause. Every cell
+                          past the first stamp with ten cells queued    delivered, each issued within the service
+                          at each of five inputs, stamps spread over    bound counted from the later of its becoming
+                          60 slots, then released at phase 0            head and the first slot in which its class
+                                                                        is eligible again
+wait_promotion            Age limit 20, wait thresholds (200, 300). A   Every lone cell issued after at least 20
+                          lone class 0 cell from input 5 to output 3    slots, so through promotion, and within the
+                          every 50 slots, beside 60% uniform load in    service bound
+                          classes 1 to 3 on the other inputs
+wait_service_bound        Age limit 4, wait thresholds (2, 8). Every    Every hot-spot cell issued within the
+                          input keeps a lone class 1 cell for output 2, service bound
+                          beside 40% uniform load in classes 0, 2 and 3
+                          to the other outputs
+wait_plane_fenced         60% nonuniform load, wait thresholds (1, 4),  Drains, counters agree, no flush, three
+                          plane 0 fenced from reset, the fence moved to fence changes and issue steps run fenced
+                          plane 1, removed in one commit with wait
+                          thresholds (0, 6), then plane 0 fenced again
+random_weight_switch      70% uniform load with gaps and backpressure,  Drains, counters agree, no flush, the weight
+                          24 commits at random phases of a random       switched both ways
+                          weight, wait thresholds, threshold count,
+                          thresholds, caps and age limit, the weight
+                          flipped at least every fifth commit, seeds 1
+                          to 3
+========================= ============================================= ============================================
+
+Every commit is copied at the end of a phase-7 cycle ``8S-1``, while the
+engine of slot ``S-1`` is halfway through its run and the matching of the
+engine of slot ``S-2`` waits for the issue of cycle ``8S``.
+``wait_switch_mid_matching`` follows the committed occupancy of every queue
+from the cells sent and the issues seen (a cell counts from cycle ``W+2``)
+and checks each part of that test against the rules of the interface
+specification (Resources that meet, commit of the weight or thresholds):
+
+* Occupancy to wait. The issue of cycle ``8S`` reads the occupancy bands
+  stored before the commit and moves cells. The issues of the next two slots
+  read the wait bands of the new thresholds, which are 0 because no cell has
+  waited 100 slots, and move nothing, though they match pairs with cells.
+  No issue from slot ``S+3`` to ``S+10`` matches a pair.
+* Wait to occupancy, and the rewrite of the occupancy thresholds. From cycle
+  ``8S`` on the issue computes bands from the committed occupancy and the new
+  thresholds, so a matched pair whose queues hold fewer than 8 cells moves
+  nothing, in the boundary issue and the six after it. The boundary issue
+  has such a pair with at least one cell.
+* Wait thresholds rewritten. The same as occupancy to wait, with every cell
+  younger than 30 slots until the last issue checked.
+
+A design that applied the new settings to the stored wait bands at the
+boundary, or kept the old ones for a slot longer, fails the first and third
+parts, and one that read stored bands under occupancy fails the second.
+
 Targets
 -------
 
@@ -438,6 +544,16 @@ the delivered fraction of each as an ``INFO`` line (also written to
 ``build/top/plane-fenced/info.txt``). The runs still compare every cycle with
 the model and fail on a mismatch, but the fraction has no requirement. The
 target is not part of ``make test``.
+
+The targets are also those of the occupancy weight. ``make
+target-wait-weight`` builds the 32-port harness and, with ``WEIGHT`` set to
+wait and the reset wait thresholds, runs the three throughput runs at 95% and
+the latency run at 80% over the same warm-up and window. Each figure is
+printed as an ``INFO`` line against the requirement it would answer, with
+``MET`` or ``MISSED`` (also written to ``build/top/wait-weight/info.txt``). A
+missed figure does not fail the target. Only a run that cannot complete
+does, which includes a mismatch with the model. The target is not part of
+``make test``.
 
 Latency is counted from the cycle in which beat 7 is accepted to the cycle in
 which beat 0 leaves. The queueing delay of a cell is its latency minus the
@@ -472,7 +588,14 @@ in every run:
 * a beat forced on a plane before the first issue and beats forced beside a
   real cell on the plane in use (plane_fenced_beat);
 * cells of both input banks at every output over one plane
-  (plane_single_every_output).
+  (plane_single_every_output);
+* a queue emptied by the phase-0 issue in the cycle of its sweep, under each
+  weight (wait_issue_empties);
+* an issue at a commit boundary that moves cells by the stored occupancy or
+  old wait bands, followed by issues that move none, and one that moves
+  nothing by new occupancy thresholds (wait_switch_mid_matching);
+* a wait read past the stamp range, and a head served only through
+  promotion under the wait weight (wait_long_pause, wait_promotion).
 
 Matched pairs that move nothing, because another matching drained the queue
 first, are counted and printed by every random run rather than forced by a

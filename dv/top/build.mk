@@ -31,7 +31,9 @@ TOP_32_TESTS ?= target_uniform target_nonuniform target_bursty target_latency ze
   flush_free_list irq_registers flush_reset output_flush_link output_flush_drr output_flush_free_list \
   output_flush_mcast_residue output_input_flush output_flush_two output_flush_reset \
   cov_port_toggles cov_bands_iterations cov_mcast_fanout cov_memory_positions cov_engine_iterations \
-  cov_free_list_positions plane_single_every_output random_plane_fence
+  cov_free_list_positions plane_single_every_output random_plane_fence \
+  wait_uniform_95 wait_uniform_80 wait_nonuniform_95 wait_nonuniform_80 wait_bursty_95 wait_bursty_80 \
+  wait_switch_mid_matching wait_promotion wait_service_bound random_weight_switch
 
 # Tests run on the build without multicast, statistics and SECDED. A test listed
 # here must not need SECDED.
@@ -118,6 +120,24 @@ target-plane-fenced: $(TOP_BIN)
 	wait $$high || status=1; wait $$low || status=1; \
 	grep -h -E '^(PASS|FAIL)' $(TOP_BUILD)/plane-fenced/95.log $(TOP_BUILD)/plane-fenced/50.log; \
 	cat $(TOP_BUILD)/plane-fenced/info.txt; \
+	exit $$status
+
+# Throughput at 95% and latency ratio at 80% under the wait weight at 32 ports, for information.
+# Each figure is printed against the requirement it would answer, and only a run that cannot
+# complete fails the target. It is not part of test-top, because the targets of the requirements
+# are those of the occupancy weight and each run takes 22,000 slots.
+WAIT_WEIGHT_RUNS := info_wait_uniform_95 info_wait_nonuniform_95 info_wait_bursty_95 info_wait_latency_80
+
+.PHONY: target-wait-weight
+target-wait-weight: $(TOP_BIN)
+	@mkdir -p $(TOP_BUILD)/wait-weight
+	@rm -f $(TOP_BUILD)/wait-weight/info.txt $(TOP_BUILD)/wait-weight/*.log
+	status=0; \
+	printf '%s\n' $(WAIT_WEIGHT_RUNS) | xargs -P $(JOBS) -I{} sh -c \
+	  '$(TOP_BIN) --test {} --targets-out $(TOP_BUILD)/wait-weight/info.txt +verilator+rand+reset+2 \
+	  >$(TOP_BUILD)/wait-weight/{}.log 2>&1' || status=1; \
+	grep -h -E '^(PASS|FAIL)' $(TOP_BUILD)/wait-weight/*.log; \
+	sort $(TOP_BUILD)/wait-weight/info.txt; \
 	exit $$status
 
 TEST_TARGETS += test-top

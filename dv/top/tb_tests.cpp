@@ -23,17 +23,19 @@ constexpr int kZeroLoadRequirement = 56;
 constexpr double kThroughputRequirement = 0.99;
 constexpr double kLatencyRatioRequirement = 1.5;
 
-// Print a target figure, keep it for the summary file and fail the run on a miss
+// Print a target figure, keep it for the summary file and fail the run on a miss. A figure taken
+// for information is printed against the same requirement and never fails the run.
 void report_target(Env& env, const std::string& name, const std::string& value, const std::string& requirement,
-                   bool met) {
-  std::string line = "TARGET " + name + ": " + value + " (requirement " + requirement + ") " + (met ? "MET" : "MISSED");
+                   bool met, bool enforce = true) {
+  std::string line = std::string(enforce ? "TARGET " : "INFO ") + name + ": " + value + " (requirement " +
+                     requirement + ") " + (met ? "MET" : "MISSED");
   std::printf("  %s\n", line.c_str());
   std::fflush(stdout);
   if (!env.options.targets_out.empty()) {
     std::ofstream file(env.options.targets_out, std::ios::app);
     file << line << "\n";
   }
-  env.check(met, "target missed: " + name + " is " + value + ", requirement " + requirement);
+  if (enforce) env.check(met, "target missed: " + name + " is " + value + ", requirement " + requirement);
 }
 
 int pick(Env& env, int low, int high) {
@@ -82,6 +84,34 @@ TrafficConfig traffic(Pattern pattern, double load, bool all_classes) {
 }
 
 int slots_or(const Env& env, int value) { return env.options.slots > 0 ? env.options.slots : value; }
+
+// Band weight
+
+constexpr uint32_t kOccupancy = 0;
+constexpr uint32_t kWait = 1;
+constexpr std::array<uint32_t, 4> kResetWaitThresholds = {0, 4, 16, 48};
+
+// Write the band weight and the four wait thresholds into the shadow set
+void write_weight(Env& env, uint32_t weight, const std::array<uint32_t, 4>& wait_thresholds) {
+  env.check(!env.apb_write(reg::kWeight, weight), "WEIGHT write failed");
+  for (int k = 0; k < 4; ++k) {
+    env.check(!env.apb_write(static_cast<uint16_t>(reg::kWaitThresh0 + 4 * k), wait_thresholds[k]),
+              "WAIT_THRESH" + std::to_string(k) + " write failed");
+  }
+}
+
+// Commit a weight and its wait thresholds, and check the active copies
+void set_weight(Env& env, uint32_t weight, const std::array<uint32_t, 4>& wait_thresholds = kResetWaitThresholds) {
+  write_weight(env, weight, wait_thresholds);
+  env.commit();
+  env.check(env.apb_read(reg::kWeight + reg::kActive) == weight, "active WEIGHT differs from the committed value");
+  for (int k = 0; k < 4; ++k) {
+    env.check(env.apb_read(static_cast<uint16_t>(reg::kWaitThresh0 + 4 * k + reg::kActive)) == wait_thresholds[k],
+              "active WAIT_THRESH" + std::to_string(k) + " differs from the committed value");
+  }
+  say("%s weight active, wait thresholds %u, %u, %u and %u slots", weight == kWait ? "wait" : "occupancy",
+      wait_thresholds[0], wait_thresholds[1], wait_thresholds[2], wait_thresholds[3]);
+}
 
 // Directed tests
 
@@ -488,6 +518,9 @@ static_assert(EMB_CIOQ_THRESH_COUNT_OFFSET == reg::kThreshCount && EMB_CIOQ_THRE
               EMB_CIOQ_XON_LEVEL_OFFSET == reg::kXonLevel && EMB_CIOQ_AGE_LIMIT_OFFSET == reg::kAgeLimit &&
               EMB_CIOQ_EGRESS_MODE_OFFSET == reg::kEgressMode && EMB_CIOQ_QUANTUM_OFFSET == reg::kQuantum &&
               EMB_CIOQ_ACTIVE_DELTA == reg::kActive);
+static_assert(EMB_CIOQ_WEIGHT_OFFSET == reg::kWeight && EMB_CIOQ_WAIT_THRESH0_OFFSET == reg::kWaitThresh0 &&
+              EMB_CIOQ_WAIT_THRESH_OFFSET(3) == reg::kWaitThresh0 + 12 && EMB_CIOQ_WEIGHT_MASK == 1 &&
+              EMB_CIOQ_WEIGHT_OCCUPANCY == 0 && EMB_CIOQ_WEIGHT_WAIT == 1 && EMB_CIOQ_WAIT_THRESH_MASK == 0x3FF);
 static_assert(EMB_CIOQ_DROP_BASE == reg::kDrop && EMB_CIOQ_DROP_STRIDE == reg::kDropStride &&
               EMB_CIOQ_DROP_FLUSH == reg::kDropFlush);
 static_assert(EMB_CIOQ_ID_IDENTIFIER == emb::kIdIdentifier && EMB_CIOQ_ID_MAJOR == emb::kIdMajor &&
@@ -518,6 +551,8 @@ static_assert(EMB_CIOQ_THRESH_COUNT_RESET == 2 && EMB_CIOQ_THRESH0_RESET == 1 &&
               EMB_CIOQ_XOFF_LEVEL_RESET == 512 && EMB_CIOQ_XON_LEVEL_RESET == 384 &&
               EMB_CIOQ_AGE_LIMIT_RESET == 64 && EMB_CIOQ_EGRESS_MODE_RESET == 0xF &&
               EMB_CIOQ_QUANTUM_RESET == 0x01010101 && EMB_CIOQ_DROP_RESET == 0);
+static_assert(EMB_CIOQ_WEIGHT_RESET == 0 && EMB_CIOQ_WAIT_THRESH0_RESET == 0 && EMB_CIOQ_WAIT_THRESH1_RESET == 4 &&
+              EMB_CIOQ_WAIT_THRESH2_RESET == 16 && EMB_CIOQ_WAIT_THRESH3_RESET == 48);
 
 void test_apb_registers(Env& env) {
   env.reset();
@@ -555,6 +590,11 @@ void test_apb_registers(Env& env) {
                                   {reg::kEgressMode, 0xF},
                                   {reg::kQuantum, 0x01010101},
                                   {reg::kPlaneFence, 0},
+                                  {reg::kWeight, 0},
+                                  {reg::kWaitThresh0, 0},
+                                  {reg::kWaitThresh0 + 4, 4},
+                                  {reg::kWaitThresh0 + 8, 16},
+                                  {reg::kWaitThresh0 + 12, 48},
                                   {reg::kPlaneStatus, 0x100},
                                   {reg::kIrqStatus, 0},
                                   {reg::kIrqEnable, 0x30},
@@ -591,7 +631,12 @@ void test_apb_registers(Env& env) {
                                  {reg::kXoffLevel, 0x7FF},
                                  {reg::kAgeLimit, 0x3FF},
                                  {reg::kEgressMode, 0xF},
-                                 {reg::kQuantum, 0xFFFFFFFF}};
+                                 {reg::kQuantum, 0xFFFFFFFF},
+                                 {reg::kWeight, 0x1},
+                                 {reg::kWaitThresh0, 0x3FF},
+                                 {reg::kWaitThresh0 + 4, 0x3FF},
+                                 {reg::kWaitThresh0 + 8, 0x3FF},
+                                 {reg::kWaitThresh0 + 12, 0x3FF}};
   for (const auto& entry : masks) {
     env.check(!env.apb_write(entry.addr, 0xFFFFFFFF), "write error at a read-write register");
     env.check(env.apb_read(entry.addr) == entry.value, "field mask of " + std::to_string(entry.addr));
@@ -608,21 +653,40 @@ void test_apb_registers(Env& env) {
   env.check(env.apb_read(reg::kXoffLevel) == 0x0FF, "strobe 0x2 did not clear byte 1 only");
   env.apb_write(reg::kCreditReserve, 0x01020304, 0x5);
   env.check(env.apb_read(reg::kCreditReserve) == 0x7F027F04, "strobe 0x5 wrote other bytes");
+  env.apb_write(reg::kWaitThresh0 + 8, 0x00000000, 0x1);
+  env.check(env.apb_read(reg::kWaitThresh0 + 8) == 0x300, "strobe 0x1 on WAIT_THRESH2 did not clear bits 7:0 only");
+  env.apb_write(reg::kWeight, 0x00000000, 0xE);
+  env.check(env.apb_read(reg::kWeight) == 1, "a write to WEIGHT without byte 0 changed the field");
 
   // Put sane values back in the shadow set
   for (const auto& entry : resets) {
     if (entry.addr >= 0x100) env.apb_write(entry.addr, entry.value);
   }
   env.check(env.apb_read(0x204) == 1, "active THRESH0 changed before any commit");
+  env.check(env.apb_read(reg::kWeight + reg::kActive) == 0 && env.apb_read(reg::kWaitThresh0 + reg::kActive) == 0,
+            "active WEIGHT or WAIT_THRESH0 changed before any commit");
 
-  // Commit at phases 3 and 7 and watch the active copy change at the slot boundary
+  // Commit at phases 3 and 7 and watch the active copies change at the slot boundary, the
+  // weight and a wait threshold with THRESH0
   const int values[3] = {5, 6, 7};
   const int phases[3] = {3, 7, 0};
+  const uint16_t wait_thresh3 = reg::kWaitThresh0 + 12;
   for (int k = 0; k < 3; ++k) {
     uint32_t old_value = env.apb_read(0x204);
+    const uint32_t old_weight = env.apb_read(reg::kWeight + reg::kActive);
+    const uint32_t old_wait = env.apb_read(wait_thresh3 + reg::kActive);
+    const uint32_t weight = static_cast<uint32_t>((k + 1) % 2);
+    const uint32_t wait = static_cast<uint32_t>(1000 + k);
     env.apb_write(reg::kThresh0, values[k]);
+    env.apb_write(reg::kWeight, weight);
+    env.apb_write(wait_thresh3, wait);
     env.check(env.apb_read(reg::kThresh0) == static_cast<uint32_t>(values[k]), "shadow THRESH0 readback");
+    env.check(env.apb_read(reg::kWeight) == weight && env.apb_read(wait_thresh3) == wait,
+              "shadow WEIGHT or WAIT_THRESH3 readback");
     env.check(env.apb_read(0x204) == old_value, "active THRESH0 changed on a shadow write");
+    env.check(env.apb_read(reg::kWeight + reg::kActive) == old_weight &&
+                  env.apb_read(wait_thresh3 + reg::kActive) == old_wait,
+              "active WEIGHT or WAIT_THRESH3 changed on a shadow write");
     env.run_to_phase((phases[k] + 7) % 8);
     env.apb_write(reg::kCtrl, 1);
     int64_t access = env.cycle();
@@ -634,12 +698,15 @@ void test_apb_registers(Env& env) {
     int64_t after = copy + 1 + (k % 2 ? 0 : 1);
     while (env.cycle() + 1 < after) env.step();
     env.check(env.apb_read(0x204) == static_cast<uint32_t>(values[k]), "active THRESH0 not changed after the boundary");
+    env.check(env.apb_read(reg::kWeight + reg::kActive) == weight, "active WEIGHT not changed after the boundary");
+    env.check(env.apb_read(wait_thresh3 + reg::kActive) == wait, "active WAIT_THRESH3 not changed after the boundary");
     env.check(env.apb_read(reg::kCtrl) == 0, "COMMIT still pending after the copy");
-    say("commit completing at phase %d applied at the end of cycle %lld", phases[k], static_cast<long long>(copy));
+    say("commit completing at phase %d applied at the end of cycle %lld, WEIGHT now %u", phases[k],
+        static_cast<long long>(copy), weight);
   }
 
   // Errors: unmapped addresses and read-only registers
-  std::vector<uint16_t> unmapped = {0x034, 0x0FC, 0x138, 0x1FC, 0x238, 0x402, 0x902, 0xFFC};
+  std::vector<uint16_t> unmapped = {0x034, 0x0FC, 0x14C, 0x1FC, 0x24C, 0x402, 0x902, 0xFFC};
   if (env.num_ports < 32) {
     unmapped.push_back(static_cast<uint16_t>(reg::kDrop + reg::kDropStride * env.num_ports));
     unmapped.push_back(static_cast<uint16_t>(reg::kFencedBeats + reg::kFencedBeatsStride * env.num_ports));
@@ -656,10 +723,10 @@ void test_apb_registers(Env& env) {
     env.check(env.apb_write(addr, 0x1234), "no pslverr on write of unmapped " + std::to_string(addr));
   }
   const uint16_t last_fenced = static_cast<uint16_t>(reg::kFencedBeats + reg::kFencedBeatsStride * (env.num_ports - 1) + 4);
-  const uint16_t read_only[] = {reg::kId,          reg::kBuild,    reg::kSlot,      0x200,       0x204,
-                                0x21C,             0x234,          0x400,           0x40C,       0x41C,
-                                reg::kErrAddr,     reg::kErrSyndrome, reg::kPlaneStatus, reg::kFencedBeats,
-                                last_fenced};
+  const uint16_t read_only[] = {reg::kId,   reg::kBuild, reg::kSlot,    0x200,           0x204,
+                                0x21C,      0x234,       0x238,         0x248,           0x400,
+                                0x40C,      0x41C,       reg::kErrAddr, reg::kErrSyndrome, reg::kPlaneStatus,
+                                reg::kFencedBeats, last_fenced};
   for (uint16_t addr : read_only) {
     bool error = false;
     uint32_t before = env.apb_read(addr);
@@ -670,9 +737,12 @@ void test_apb_registers(Env& env) {
   }
   say("pslverr on unmapped and read-only registers");
 
-  // Restore the lowest threshold so that a lone cell is requested again
+  // Restore the lowest threshold and the weight, so that a lone cell is requested again
   env.apb_write(reg::kThresh0, 1);
+  env.apb_write(reg::kWeight, 0);
+  env.apb_write(wait_thresh3, 48);
   env.commit();
+  env.check(env.apb_read(reg::kWeight + reg::kActive) == 0, "active WEIGHT not back at occupancy");
   env.send(0, 1, 0);
   finish(env);
 }
@@ -746,6 +816,7 @@ class IssueLog {
         head_issue_[it->first] = slot;
         int64_t wait = slot - head_slot;
         waits_[id] = wait;
+        head_slots_[id] = head_slot;
         order_.push_back(id);
         worst_ = std::max(worst_, wait);
       }
@@ -758,6 +829,7 @@ class IssueLog {
     return it == waiting_.end() ? 0 : it->second.size();
   }
   int64_t wait(uint64_t id) const { return waits_.at(id); }
+  int64_t head_slot(uint64_t id) const { return head_slots_.at(id); }
   int64_t worst() const { return worst_; }
   const std::vector<uint64_t>& order() const { return order_; }
   uint64_t zero_matches(int output) const {
@@ -772,6 +844,7 @@ class IssueLog {
   std::unordered_map<int, std::deque<uint64_t>> waiting_;
   std::unordered_map<int, int64_t> head_issue_;
   std::unordered_map<uint64_t, int64_t> waits_;
+  std::unordered_map<uint64_t, int64_t> head_slots_;
   std::unordered_map<int, uint64_t> zero_matches_;
   std::vector<uint64_t> order_;
   int64_t worst_ = 0;
@@ -4379,12 +4452,15 @@ struct Window {
   uint64_t end_cycle;
 };
 
-Window measure(Env& env, Pattern pattern, double load) {
+// Run a target measurement. Under the wait weight the figures are for information, printed
+// against the same requirements, and a miss does not fail the run.
+Window measure(Env& env, Pattern pattern, double load, bool wait_weight = false) {
   int warmup = env.options.warmup >= 0 ? env.options.warmup : 2000;
   int slots = slots_or(env, 20000);
   env.reset();
   env.watchdog_cycles = 200000;
   env.progress = false;
+  if (wait_weight) set_weight(env, kWait);
   env.start_traffic(traffic(pattern, load, true), env.options.seed);
   env.run(8ull * warmup);
   say("warm-up of %d slots done, measuring %d slots", warmup, slots);
@@ -4405,7 +4481,8 @@ Window measure(Env& env, Pattern pattern, double load) {
   uint64_t drops = 0;
   for (const auto& counts : env.admission_drops) drops += std::accumulate(counts.begin(), counts.end(), 0ull);
 
-  std::string tag = std::string(pattern_name(pattern)) + " " + std::to_string(static_cast<int>(load * 100 + 0.5)) + "%";
+  std::string tag = std::string(wait_weight ? "wait weight, " : "") + pattern_name(pattern) + " " +
+                    std::to_string(static_cast<int>(load * 100 + 0.5)) + "%";
   double ratio = offered ? static_cast<double>(delivered) / offered : 0.0;
   char text[128];
   std::snprintf(text, sizeof text, "%.4f (%llu of %llu), %llu admission drops", ratio,
@@ -4413,12 +4490,13 @@ Window measure(Env& env, Pattern pattern, double load) {
                 static_cast<unsigned long long>(drops));
   if (load > 0.9) {
     report_target(env, "delivered/offered, " + tag, text, "at least 0.99, no admission drops",
-                  ratio >= kThroughputRequirement && drops == 0);
+                  ratio >= kThroughputRequirement && drops == 0, !wait_weight);
   } else {
     say("delivered/offered, %s: %s", tag.c_str(), text);
   }
   std::snprintf(text, sizeof text, "%llu matchings in %d slots", static_cast<unsigned long long>(pulses), slots);
-  report_target(env, "matching every slot, " + tag, text, "one per slot", pulses == static_cast<uint64_t>(slots));
+  report_target(env, "matching every slot, " + tag, text, "one per slot", pulses == static_cast<uint64_t>(slots),
+                !wait_weight);
   return window;
 }
 
@@ -4427,9 +4505,9 @@ void target_throughput(Env& env, Pattern pattern) {
   finish(env, 400000);
 }
 
-void target_latency(Env& env) {
+void target_latency(Env& env, bool wait_weight = false) {
   double load = env.options.load > 0 ? env.options.load : 0.80;
-  Window window = measure(env, Pattern::kUniform, load);
+  Window window = measure(env, Pattern::kUniform, load, wait_weight);
   finish(env, 400000);
 
   // Pair each core departure with the ideal switch's departure of the same arrival
@@ -4469,16 +4547,18 @@ void target_latency(Env& env) {
   char text[160];
   std::snprintf(text, sizeof text, "%.3f (core %.2f cycles, ideal output-queued %.2f, %llu cells)", ratio, core_mean,
                 ideal_mean, static_cast<unsigned long long>(cells));
-  report_target(env, "mean latency ratio, uniform " + std::to_string(static_cast<int>(load * 100 + 0.5)) + "%", text,
-                "at most 1.5", ratio <= kLatencyRatioRequirement);
+  const std::string tag = std::string(wait_weight ? "wait weight, " : "") + "uniform " +
+                          std::to_string(static_cast<int>(load * 100 + 0.5)) + "%";
+  report_target(env, "mean latency ratio, " + tag, text, "at most 1.5", ratio <= kLatencyRatioRequirement,
+                !wait_weight);
   double queue_ratio = ideal_queue > 0 ? core_queue / ideal_queue : 0.0;
   say("queueing delay ratio (for information): %.3f (core %.2f, ideal %.2f cycles)", queue_ratio, core_queue / cells,
       ideal_queue / cells);
   if (!env.options.targets_out.empty()) {
     std::ofstream file(env.options.targets_out, std::ios::app);
     char line[160];
-    std::snprintf(line, sizeof line, "INFO queueing delay ratio, uniform 80%%: %.3f (core %.2f, ideal %.2f cycles)\n",
-                  queue_ratio, core_queue / cells, ideal_queue / cells);
+    std::snprintf(line, sizeof line, "INFO queueing delay ratio, %s: %.3f (core %.2f, ideal %.2f cycles)\n",
+                  tag.c_str(), queue_ratio, core_queue / cells, ideal_queue / cells);
     file << line;
   }
 }
@@ -4517,6 +4597,555 @@ void info_plane_fenced(Env& env, double load) {
     file << line << "\n";
   }
   env.check(env.fenced_issues > 0, "no issue step ran with plane 0 fenced");
+  finish(env, 400000);
+}
+
+// Wait weight
+
+uint64_t admission_drop_total(const Env& env) {
+  uint64_t drops = 0;
+  for (const auto& counts : env.admission_drops) drops += std::accumulate(counts.begin(), counts.end(), 0ull);
+  return drops;
+}
+
+// Offer a traffic model under the wait weight with the reset wait thresholds, every matching and
+// departure compared with the model
+void wait_load(Env& env, Pattern pattern, double load) {
+  env.reset();
+  set_weight(env, kWait);
+  const uint64_t generated0 = env.generated;
+  env.start_traffic(traffic(pattern, load, true), env.options.seed);
+  const int slots = slots_or(env, 3000);
+  for (int done = 0; done < slots; done += 500) {
+    env.run(8ull * std::min(500, slots - done));
+    say("slot %d of %d: %zu delivered, %zu outstanding", done + std::min(500, slots - done), slots,
+        env.deliveries.size(), env.outstanding());
+  }
+  env.stop_traffic();
+  const uint64_t offered = env.generated - generated0;
+  finish(env, 200000);
+  check_no_flush(env);
+  const uint64_t drops = admission_drop_total(env);
+  say("%s %d%% under the wait weight: %llu cells offered, %llu admission drops, %llu matched pairs moved nothing",
+      pattern_name(pattern), static_cast<int>(load * 100 + 0.5), static_cast<unsigned long long>(offered),
+      static_cast<unsigned long long>(drops), static_cast<unsigned long long>(env.zero_count_matches));
+  if (load < 0.9) env.check(drops == 0, std::to_string(drops) + " admission drops at " + pattern_name(pattern) + " 80%");
+}
+
+// One pair offered 95% of line rate with WT[0] above 0. A pair held by an earlier matching keeps
+// its head's wait band as its second band, so it is matched again at once and keeps up.
+void test_wait_hot_pair(Env& env) {
+  env.reset();
+  const int input = 3;
+  const int output = 5;
+  set_weight(env, kWait, {2, 8, 16, 48});
+  std::mt19937_64 rng(mix64(env.options.seed + 53));
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  const int slots = slots_or(env, 4000);
+  uint64_t offered = 0;
+  size_t backlog = 0;
+  for (int slot = 0; slot < slots; ++slot) {
+    env.run_to_phase(0);
+    if (unit(rng) < 0.95) {
+      env.send(input, output, 0);
+      ++offered;
+    }
+    env.run(8);
+    backlog = std::max(backlog, env.outstanding());
+    if (slot % 500 == 499) {
+      say("slot %d: %llu offered, %zu delivered, %zu outstanding", slot + 1, static_cast<unsigned long long>(offered),
+          env.deliveries.size(), env.outstanding());
+    }
+  }
+  const size_t delivered = env.deliveries.size();
+  finish(env);
+  const uint64_t drops = admission_drop_total(env);
+  say("pair (%d,%d): %llu cells offered, %zu delivered while offering, largest backlog %zu cells, %llu admission drops",
+      input, output, static_cast<unsigned long long>(offered), delivered, backlog,
+      static_cast<unsigned long long>(drops));
+  env.check(drops == 0, std::to_string(drops) + " admission drops of the hot pair");
+}
+
+// Send one or two cells to an idle queue and check that the issue which empties it is the
+// pair's last match: the matchings issued in the next two slots were made before it and may
+// match the pair with nothing to move, and the next snapshot finds the queue at band 0
+void test_wait_issue_empties(Env& env) {
+  env.reset();
+  const int input = 1;
+  const int output = 6;
+  std::map<int64_t, emb::Xfer> matches;  // by issue slot
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    if (!out.issue_valid) return;
+    const emb::Xfer& xfer = out.issue[input];
+    if (xfer.matched && xfer.output == output) matches[(env.cycle() - 1) / 8] = xfer;
+  };
+  auto emptied_in = [&](int cells) -> int64_t {
+    int moved = 0;
+    for (const auto& [slot, xfer] : matches) {
+      moved += xfer.count;
+      if (moved >= cells) return slot;
+    }
+    return -1;
+  };
+  for (uint32_t weight : {kOccupancy, kWait}) {
+    set_weight(env, weight);
+    for (int cls : {0, 3}) {
+      for (int cells = 1; cells <= 2; ++cells) {
+        matches.clear();
+        env.run_to_phase(pick(env, 0, 7));
+        for (int n = 0; n < cells; ++n) env.send(input, output, cls);
+        env.run_until([&] { return emptied_in(cells) >= 0; }, 2000, "the queue to be emptied");
+        const int64_t emptied = emptied_in(cells);
+        env.run_until([&] { return env.cycle() >= 8 * (emptied + 8) + 2; }, 200, "eight more issues");
+        int late = 0;
+        for (const auto& [slot, xfer] : matches) {
+          if (slot <= emptied) continue;
+          env.check(xfer.count == 0, "pair moved a cell after its queue was emptied");
+          if (slot >= emptied + 3) {
+            env.fail("pair matched in the issue of slot " + std::to_string(slot) + ", by an engine whose snapshot " +
+                     "followed the issue of slot " + std::to_string(emptied) + " that emptied its queue");
+          }
+          ++late;
+        }
+        say("%s weight, class %d, %d cell%s: emptied by the issue of slot %lld, then %d empty match%s from earlier "
+            "snapshots and none from later ones",
+            weight == kWait ? "wait" : "occupancy", cls, cells, cells == 1 ? "" : "s", static_cast<long long>(emptied),
+            late, late == 1 ? "" : "es");
+      }
+    }
+  }
+  env.on_cycle = nullptr;
+  finish(env);
+}
+
+// Committed occupancy of each unicast queue, followed from the cells sent and the issues seen:
+// a cell counts from cycle W+2, after its enqueue notice, until the issue that moves it
+class CommittedCount {
+ public:
+  explicit CommittedCount(Env& env) : env_(env) {}
+
+  void sent(uint64_t id) {
+    const CellDesc& desc = env_.expected.at(id).desc;
+    queues_[key(desc.input, desc.output, desc.cls)].push_back(id);
+  }
+
+  // Committed occupancy at the start of a cycle
+  int count(int input, int output, int cls, int64_t cycle) const {
+    auto queue = queues_.find(key(input, output, cls));
+    if (queue == queues_.end()) return 0;
+    int linked = 0;
+    for (uint64_t id : queue->second) {
+      const Expected& record = env_.expected.at(id);
+      if (record.dropped) continue;
+      const uint64_t last = record.last_beat_cycle;
+      if (last == 0) break;
+      const int64_t write = static_cast<int64_t>(last + (last % 2 ? 1 : 2));
+      if (write + 2 > cycle) break;
+      ++linked;
+    }
+    return linked;
+  }
+
+  // Take the cells of one issue off their queues
+  void issued(const emb::CycleOut& out) {
+    for (int i = 0; i < env_.num_ports; ++i) {
+      const emb::Xfer& xfer = out.issue[i];
+      if (!xfer.matched || xfer.count == 0) continue;
+      std::deque<uint64_t>& queue = queues_[key(i, xfer.output, xfer.cls)];
+      int left = xfer.count;
+      while (left > 0 && !queue.empty()) {
+        const bool dropped = env_.expected.at(queue.front()).dropped;
+        queue.pop_front();
+        if (!dropped) --left;
+      }
+      if (left > 0) env_.fail("an issue moved more cells than its queue holds");
+    }
+  }
+
+ private:
+  static int key(int input, int output, int cls) { return (input * 64 + output) * 4 + cls; }
+
+  Env& env_;
+  std::unordered_map<int, std::deque<uint64_t>> queues_;
+};
+
+// A matched pair of one issue and the largest committed occupancy among its classes
+struct PairIssue {
+  int input;
+  int count;
+  int largest;
+};
+
+// Write the commit at a random phase and return the slot S whose boundary copies it, at the end
+// of cycle 8S-1. The engine of slot S-1 is then halfway through its run and the matching of the
+// engine of slot S-2 waits for the issue of cycle 8S.
+int64_t commit_at_boundary(Env& env) {
+  env.run_to_phase(pick(env, 0, 7));
+  env.check(!env.apb_write(reg::kCtrl, 1), "commit write failed");
+  int64_t copy = env.cycle() + 1;
+  while (copy % 8 != 7) ++copy;
+  return (copy + 1) / 8;
+}
+
+void write_thresholds(Env& env, uint32_t low, uint32_t high) {
+  env.check(!env.apb_write(reg::kThresh0, low), "THRESH0 write failed");
+  env.check(!env.apb_write(reg::kThresh0 + 4, high), "THRESH1 write failed");
+}
+
+void test_wait_switch_mid_matching(Env& env) {
+  env.reset();
+  CommittedCount counts(env);
+  std::map<int64_t, std::vector<PairIssue>> issues;  // by issue slot
+  env.on_generate = [&](uint64_t id) { counts.sent(id); };
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    if (!out.issue_valid) return;
+    const int64_t issue_cycle = env.cycle() - 1;
+    std::vector<PairIssue>& list = issues[issue_cycle / 8];
+    for (int i = 0; i < env.num_ports; ++i) {
+      const emb::Xfer& xfer = out.issue[i];
+      if (!xfer.matched) continue;
+      int largest = 0;
+      for (int c = 0; c < emb::kClasses; ++c) largest = std::max(largest, counts.count(i, xfer.output, c, issue_cycle));
+      list.push_back(PairIssue{i, xfer.count, largest});
+    }
+    counts.issued(out);
+  };
+
+  // Keep every part far below the age limit, so that no head is promoted
+  env.check(!env.apb_write(reg::kAgeLimit, 300), "AGE_LIMIT write failed");
+  env.commit();
+  int part = 0;
+  auto start = [&](int slots) {
+    issues.clear();
+    const int64_t first = (env.cycle() + 8) / 8;
+    env.start_traffic(traffic(Pattern::kUniform, 0.5, true), env.options.seed + static_cast<uint64_t>(++part));
+    env.run(8ull * slots);
+    return first;
+  };
+  auto run_through = [&](int64_t slot) {
+    env.run_until([&] { return env.cycle() >= 8 * slot + 2; }, 8 * 64, "the issues after the commit");
+    env.stop_traffic();
+  };
+  auto moved = [&](int64_t slot) {
+    int pairs = 0;
+    for (const PairIssue& pair : issues[slot]) pairs += pair.count > 0;
+    env.check(pairs > 0, "the issue of slot " + std::to_string(slot) + " moved no cell");
+    return pairs;
+  };
+  // Check that the matched pairs of an issue whose queues hold fewer cells than below move
+  // nothing, and count those that hold any
+  auto still = [&](int64_t slot, int below) {
+    int held = 0;
+    for (const PairIssue& pair : issues[slot]) {
+      if (pair.largest >= below) continue;
+      if (pair.count != 0) {
+        env.fail("the issue of slot " + std::to_string(slot) + " moved " + std::to_string(pair.count) +
+                 " cells for input " + std::to_string(pair.input) + ", whose queues hold at most " +
+                 std::to_string(pair.largest) + ", below the lowest threshold of the new settings");
+      }
+      held += pair.largest >= 1;
+    }
+    return held;
+  };
+  const int kAnyCount = 1 << 30;
+  auto unmatched = [&](int64_t slot) {
+    env.check(issues[slot].empty(), "the issue of slot " + std::to_string(slot) +
+                                        " matched a pair, which no snapshot under the new settings requests");
+  };
+
+  // Occupancy to wait, with wait thresholds that no cell reaches in this part. The issue at the
+  // boundary reads the occupancy bands stored before the commit and moves cells. The next two
+  // read the wait bands of the new settings, which are 0, and no later snapshot requests a pair.
+  int64_t first = start(40);
+  write_weight(env, kWait, {100, 200, 300, 400});
+  int64_t boundary = commit_at_boundary(env);
+  run_through(boundary + 10);
+  env.check(boundary + 10 < first + 100, "the part ran into the wait thresholds");
+  int pairs = moved(boundary);
+  int held = still(boundary + 1, kAnyCount) + still(boundary + 2, kAnyCount);
+  for (int64_t slot = boundary + 3; slot <= boundary + 10; ++slot) unmatched(slot);
+  env.check(held > 0, "no pair with cells was matched in the two issues after the switch to wait");
+  say("occupancy to wait copied into slot %lld: %d pairs moved at the boundary, %d pairs with cells matched and "
+      "held in the next two issues, none matched after",
+      static_cast<long long>(boundary), pairs, held);
+  set_weight(env, kOccupancy);
+  finish(env, 200000);
+
+  // Wait to occupancy with thresholds (8, 16). From the boundary on the issue computes bands from
+  // the committed occupancy, so a pair matched under wait whose queues hold fewer than 8 cells
+  // moves nothing.
+  set_weight(env, kWait);
+  start(40);
+  write_weight(env, kOccupancy, kResetWaitThresholds);
+  write_thresholds(env, 8, 16);
+  boundary = commit_at_boundary(env);
+  run_through(boundary + 6);
+  held = still(boundary, 8);
+  env.check(held > 0, "no pair with cells was matched at the boundary of the switch to occupancy");
+  for (int64_t slot = boundary + 1; slot <= boundary + 6; ++slot) held += still(slot, 8);
+  say("wait to occupancy with thresholds (8, 16) copied into slot %lld: %d matched pairs with fewer than 8 cells "
+      "moved nothing",
+      static_cast<long long>(boundary), held);
+  write_thresholds(env, 1, 2);
+  env.commit();
+  finish(env, 200000);
+
+  // Wait thresholds from (0, 4) to (30, 60) under wait. The boundary issue reads the bands stored
+  // under the old thresholds. Every cell has waited less than 30 slots until the part ends, so the
+  // later issues move nothing and no snapshot under the new thresholds requests a pair.
+  set_weight(env, kWait);
+  first = start(16);
+  write_weight(env, kWait, {30, 60, 90, 120});
+  boundary = commit_at_boundary(env);
+  const int64_t last = std::min(boundary + 8, first + 29);
+  env.check(last >= boundary + 3, "the commit came too late in the part");
+  run_through(last);
+  pairs = moved(boundary);
+  held = still(boundary + 1, kAnyCount) + still(boundary + 2, kAnyCount);
+  for (int64_t slot = boundary + 3; slot <= last; ++slot) unmatched(slot);
+  env.check(held > 0, "no pair with cells was matched in the two issues after the wait threshold rewrite");
+  say("wait thresholds (30, 60) copied into slot %lld: %d pairs moved at the boundary, %d pairs with cells held "
+      "in the next two issues, none matched up to slot %lld",
+      static_cast<long long>(boundary), pairs, held, static_cast<long long>(last));
+  set_weight(env, kWait);
+  finish(env, 200000);
+
+  // Occupancy thresholds from (1, 2) to (8, 16) under occupancy, the same rule as the switch
+  set_weight(env, kOccupancy);
+  start(40);
+  write_thresholds(env, 8, 16);
+  boundary = commit_at_boundary(env);
+  run_through(boundary + 6);
+  held = still(boundary, 8);
+  env.check(held > 0, "no pair with cells was matched at the boundary of the threshold rewrite");
+  for (int64_t slot = boundary + 1; slot <= boundary + 6; ++slot) held += still(slot, 8);
+  say("occupancy thresholds (8, 16) copied into slot %lld: %d matched pairs with fewer than 8 cells moved nothing",
+      static_cast<long long>(boundary), held);
+  write_thresholds(env, 1, 2);
+  env.commit();
+  env.on_generate = nullptr;
+  env.on_cycle = nullptr;
+  finish(env, 200000);
+  check_no_flush(env);
+}
+
+// Hold an output's class for more than 1,024 slots with cells queued for it at five inputs. Heads
+// older than the stamp range read a wrapped wait, and promotion still serves every cell within
+// the bound, counted from the later of its becoming head and the first slot in which its class
+// is eligible again.
+void test_wait_long_pause(Env& env) {
+  env.reset();
+  set_weight(env, kWait);
+  const int output = 4;
+  const int cls = 1;
+  const int age_limit = 64;
+  const int inputs[] = {0, 1, 2, 5, 6};
+  env.watchdog_cycles = 0;
+  env.egress_xoff[output] = 1 << cls;
+  IssueLog log(env);
+  env.on_cycle = [&](const emb::CycleOut& out) { log.observe(out); };
+
+  // Queue ten cells at each input, one every six slots, so that their stamps spread over 60 slots
+  std::vector<uint64_t> ids;
+  for (int round = 0; round < 10; ++round) {
+    env.run_to_phase(0);
+    for (int input : inputs) ids.push_back(log.send(input, output, cls));
+    env.run(8 * 6);
+  }
+  env.run_until([&] { return env.expected.at(ids.front()).last_beat_cycle != 0; }, 200, "the first cell to arrive");
+  const int64_t first_stamp = stamp_slot(env.expected.at(ids.front()).last_beat_cycle);
+  const int64_t release = first_stamp + 1100;
+  while (env.cycle() / 8 < release - 1) {
+    env.step();
+    if (env.cycle() % (8 * 250) == 0) {
+      say("slot %lld: class %d still paused at output %d", static_cast<long long>(env.cycle() / 8), cls, output);
+    }
+  }
+  env.run_to_phase(0);
+  env.check(log.order().empty(), "a cell of the paused class was issued");
+
+  // The pause register sees the release in cycle 8 * release + 2, so the class is eligible in
+  // every cycle from the next slot on
+  env.egress_xoff[output] = 0;
+  const int64_t eligible = release + 1;
+  finish(env, 40000);
+  int64_t worst = 0;
+  for (uint64_t id : ids) {
+    env.check(log.issued(id), "cell " + std::to_string(id) + " was never issued");
+    const int64_t issue = log.head_slot(id) + log.wait(id);
+    const int64_t waited = issue - std::max(log.head_slot(id), eligible);
+    worst = std::max(worst, waited);
+    if (static_cast<uint64_t>(waited) > age_bound(env, age_limit)) {
+      env.fail("cell " + std::to_string(id) + " waited " + std::to_string(waited) +
+               " slots after becoming head and eligible, beyond the bound of " +
+               std::to_string(age_bound(env, age_limit)));
+    }
+  }
+  say("%zu cells held for %lld slots past the first stamp, all delivered, worst wait once eligible %lld slots, "
+      "bound %llu",
+      ids.size(), static_cast<long long>(release - first_stamp), static_cast<long long>(worst),
+      static_cast<unsigned long long>(age_bound(env, age_limit)));
+}
+
+// A lone cell whose head stays below WT[0] for longer than the bound is served only through
+// promotion, beside 60% load in the other classes that is served the same way
+void test_wait_promotion(Env& env) {
+  env.reset();
+  const int output = 3;
+  const int lone_input = 5;
+  const int age_limit = 20;
+  env.check(!env.apb_write(reg::kAgeLimit, age_limit), "AGE_LIMIT write failed");
+  set_weight(env, kWait, {200, 300, 400, 500});
+  env.check(age_bound(env, age_limit) < 200, "the bound reaches WT[0], so a lone cell could leave through its band");
+  IssueLog log(env);
+  env.on_cycle = [&](const emb::CycleOut& out) { log.observe(out); };
+  std::mt19937_64 rng(mix64(env.options.seed + 59));
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+
+  std::vector<uint64_t> lone;
+  const int slots = slots_or(env, 2000);
+  for (int slot = 0; slot < slots; ++slot) {
+    env.run_to_phase(0);
+    if (slot % 50 == 25) lone.push_back(log.send(lone_input, output, 0));
+    for (int i = 0; i < env.num_ports; ++i) {
+      if (i == lone_input || unit(rng) >= 0.6) continue;
+      env.send(i, static_cast<int>(rng() % env.num_ports), 1 + static_cast<int>(rng() % 3));
+    }
+    env.run(8);
+    if (slot % 500 == 499) {
+      say("slot %d: %zu lone cells sent, %zu delivered, %zu outstanding", slot + 1, lone.size(), env.deliveries.size(),
+          env.outstanding());
+    }
+  }
+  finish(env, 200000);
+  int64_t worst = 0;
+  for (uint64_t id : lone) {
+    env.check(log.issued(id), "lone cell " + std::to_string(id) + " was never issued");
+    env.check(log.wait(id) >= age_limit, "lone cell " + std::to_string(id) + " below WT[0] was issued after " +
+                                             std::to_string(log.wait(id)) + " slots, before its promotion");
+    worst = std::max(worst, log.wait(id));
+  }
+  env.check(static_cast<uint64_t>(worst) <= age_bound(env, age_limit), "a lone cell waited beyond the service bound");
+  say("%zu lone cells below WT[0] of 200 slots: every one issued after promotion, worst wait %lld slots, bound %llu",
+      lone.size(), static_cast<long long>(worst), static_cast<unsigned long long>(age_bound(env, age_limit)));
+}
+
+// Every input keeps a lone class 1 cell for one output under the wait weight, beside 40% load
+// in the other classes to the other outputs, so the hot-spot heads compete in wait bands 1 and 2
+// and in the promoted band
+void test_wait_service_bound(Env& env) {
+  env.reset();
+  const int hot = 2;
+  const int age_limit = 4;
+  env.check(!env.apb_write(reg::kAgeLimit, age_limit), "AGE_LIMIT write failed");
+  set_weight(env, kWait, {2, 8, 16, 48});
+  IssueLog log(env);
+  env.on_cycle = [&](const emb::CycleOut& out) { log.observe(out); };
+  std::mt19937_64 rng(mix64(env.options.seed + 61));
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+
+  std::vector<uint64_t> heads;
+  const int slots = slots_or(env, 3000);
+  for (int slot = 0; slot < slots; ++slot) {
+    env.run_to_phase(0);
+    for (int i = 0; i < env.num_ports; ++i) {
+      if (offer(log, rng, i, hot, 1, 1, 0.5, &heads)) continue;
+      if (unit(rng) >= 0.4) continue;
+      int other = static_cast<int>(rng() % (env.num_ports - 1));
+      if (other >= hot) ++other;
+      const int classes[] = {0, 2, 3};
+      env.send(i, other, classes[rng() % 3]);
+    }
+    env.run(8);
+    if (slot % 500 == 499) {
+      say("slot %d: %zu hot-spot cells sent, worst wait so far %lld slots, %zu outstanding", slot + 1, heads.size(),
+          static_cast<long long>(log.worst()), env.outstanding());
+    }
+  }
+  finish(env, 200000);
+  const int64_t worst = check_waits(env, log, heads, age_limit, "hot-spot");
+  say("%zu hot-spot cells to output %d from %d inputs under the wait weight, worst wait %lld slots, bound %llu",
+      heads.size(), hot, env.num_ports, static_cast<long long>(worst),
+      static_cast<unsigned long long>(age_bound(env, age_limit)));
+}
+
+// Rewrite the weight, both sets of thresholds, the threshold count, the caps and the age limit at
+// random commits under 70% uniform load. The weight flips at least every fifth commit.
+void random_weight_switch(Env& env) {
+  env.reset();
+  env.gap_probability = env.options.gap >= 0 ? env.options.gap : 0.05;
+  env.backpressure = env.options.backpressure >= 0 ? env.options.backpressure : 0.05;
+  env.start_traffic(traffic(Pattern::kUniform, env.options.load > 0 ? env.options.load : 0.7, true), env.options.seed);
+  env.run(400);
+  const int rounds = 24;
+  uint32_t weight = kOccupancy;
+  std::array<int, 2> switches{};
+  for (int round = 0; round < rounds; ++round) {
+    uint32_t next = static_cast<uint32_t>(pick(env, 0, 1));
+    if (round % 5 == 4 && next == weight) next = 1 - weight;
+    std::array<uint32_t, 4> wait_thresholds{};
+    const int wait_base = pick(env, 0, 6);
+    for (int k = 0; k < 4; ++k) wait_thresholds[k] = static_cast<uint32_t>(wait_base + k * pick(env, 0, 12));
+    const int base = pick(env, 1, 3);
+    env.run_to_phase(pick(env, 0, 7));
+    write_weight(env, next, wait_thresholds);
+    env.check(!env.apb_write(reg::kThreshCount, pick(env, 1, 4)), "THRESH_COUNT write failed");
+    for (int k = 0; k < 4; ++k) {
+      env.check(!env.apb_write(static_cast<uint16_t>(reg::kThresh0 + 4 * k), base + k * pick(env, 1, 3)),
+                "THRESH write failed");
+    }
+    env.check(!env.apb_write(reg::kCaps, pick(env, 1, 4) | (pick(env, 2, 8) << 8)), "CAPS write failed");
+    env.check(!env.apb_write(reg::kAgeLimit, pick(env, 4, 64)), "AGE_LIMIT write failed");
+    env.run_to_phase(pick(env, 0, 7));
+    env.check(!env.apb_write(reg::kCtrl, 1), "commit write failed");
+    if (next != weight) ++switches[next];
+    weight = next;
+    env.run(pick(env, 20, 200));
+  }
+  env.stop_traffic();
+  say("%d commits, %d switches to wait and %d back to occupancy, %zu delivered, %zu outstanding", rounds, switches[1],
+      switches[0], env.deliveries.size(), env.outstanding());
+  env.check(switches[0] > 0 && switches[1] > 0, "the weight did not switch both ways");
+  finish(env, 200000);
+  check_no_flush(env);
+  say("%llu matched pairs moved nothing", static_cast<unsigned long long>(env.zero_count_matches));
+}
+
+// Wait weight with plane 0 fenced from reset, the fence moved to plane 1, removed in the same
+// commit as a wait threshold rewrite, and set again, under 60% nonuniform load, whose heavy pairs
+// are often held by an earlier matching with more than one cell
+void test_wait_plane_fenced(Env& env) {
+  env.plane_fence_input = 1;
+  env.reset();
+  set_weight(env, kWait, {1, 4, 16, 48});
+  env.start_traffic(traffic(Pattern::kNonuniform, 0.6, true), env.options.seed);
+  env.run(8 * 150);
+  say("plane 0 fenced for 150 slots: %zu delivered, %zu outstanding", env.deliveries.size(), env.outstanding());
+  commit_fence(env, 2);
+  env.run(8 * 150);
+  say("plane 1 fenced for 150 slots: %zu delivered, %zu outstanding", env.deliveries.size(), env.outstanding());
+
+  // Remove the fence and rewrite the wait thresholds in one commit
+  env.run_to_phase(pick(env, 0, 7));
+  env.check(!env.apb_write(reg::kPlaneFence, 0), "PLANE_FENCE write failed");
+  write_weight(env, kWait, {0, 6, 16, 48});
+  env.commit();
+  env.check(env.active_fence() == 0, "the fence was not removed by the commit");
+  env.run(8 * 100);
+  commit_fence(env, 1);
+  env.run(8 * 100);
+  env.stop_traffic();
+  finish(env, 200000);
+  check_no_flush(env);
+  say("%zu fence changes, %llu issue steps with a plane fenced, %llu matched pairs moved nothing",
+      env.fence_changes.size(), static_cast<unsigned long long>(env.fenced_issues),
+      static_cast<unsigned long long>(env.zero_count_matches));
+  env.check(env.fence_changes.size() >= 3 && env.fenced_issues > 0, "the run did not change the fence three times");
+}
+
+// Target figures under the wait weight at 95% and 80%, for information
+void info_wait_throughput(Env& env, Pattern pattern) {
+  measure(env, pattern, env.options.load > 0 ? env.options.load : 0.95, true);
   finish(env, 400000);
 }
 
@@ -4624,16 +5253,34 @@ const TestEntry kTests[] = {
     {"random_nonuniform", [](Env& env) { random_run(env, Pattern::kNonuniform, 0.9, 0.05, 0.05); }},
     {"random_bursty", [](Env& env) { random_run(env, Pattern::kBursty, 0.9, 0.05, 0.1); }},
     {"random_plane_fence", random_plane_fence},
+    {"wait_uniform_95", [](Env& env) { wait_load(env, Pattern::kUniform, 0.95); }},
+    {"wait_uniform_80", [](Env& env) { wait_load(env, Pattern::kUniform, 0.80); }},
+    {"wait_nonuniform_95", [](Env& env) { wait_load(env, Pattern::kNonuniform, 0.95); }},
+    {"wait_nonuniform_80", [](Env& env) { wait_load(env, Pattern::kNonuniform, 0.80); }},
+    {"wait_bursty_95", [](Env& env) { wait_load(env, Pattern::kBursty, 0.95); }},
+    {"wait_bursty_80", [](Env& env) { wait_load(env, Pattern::kBursty, 0.80); }},
+    {"wait_hot_pair", test_wait_hot_pair},
+    {"wait_issue_empties", test_wait_issue_empties},
+    {"wait_switch_mid_matching", test_wait_switch_mid_matching},
+    {"wait_long_pause", test_wait_long_pause},
+    {"wait_promotion", test_wait_promotion},
+    {"wait_service_bound", test_wait_service_bound},
+    {"wait_plane_fenced", test_wait_plane_fenced},
+    {"random_weight_switch", random_weight_switch},
     {"target_uniform", [](Env& env) { target_throughput(env, Pattern::kUniform); }},
     {"target_nonuniform", [](Env& env) { target_throughput(env, Pattern::kNonuniform); }},
     {"target_bursty", [](Env& env) { target_throughput(env, Pattern::kBursty); }},
-    {"target_latency", target_latency},
+    {"target_latency", [](Env& env) { target_latency(env); }},
 };
 
 // Runs that print figures for information, left out of --list so that no test list runs them
 const TestEntry kInfoTests[] = {
     {"info_plane_fenced_95", [](Env& env) { info_plane_fenced(env, 0.95); }},
     {"info_plane_fenced_50", [](Env& env) { info_plane_fenced(env, 0.50); }},
+    {"info_wait_uniform_95", [](Env& env) { info_wait_throughput(env, Pattern::kUniform); }},
+    {"info_wait_nonuniform_95", [](Env& env) { info_wait_throughput(env, Pattern::kNonuniform); }},
+    {"info_wait_bursty_95", [](Env& env) { info_wait_throughput(env, Pattern::kBursty); }},
+    {"info_wait_latency_80", [](Env& env) { target_latency(env, true); }},
 };
 
 }  // namespace
