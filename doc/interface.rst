@@ -883,8 +883,9 @@ If the copy happens at the end of cycle ``8S-1``:
   snapshot of the engine of slot ``S+1``.
 
 Out-of-range values are limited when copied: a threshold count of 0 counts as
-1 and above 4 as 4, and a cap of 0 counts as 1 and above 8 as 8. A threshold of
-0 is kept and acts as 1. Reserves
+1 and above 4 as 4, and a cap of 0 counts as 1 and above 8 as 8. An occupancy
+threshold of 0 is kept and acts as 1, and a wait threshold of 0 is a wait of
+0 slots. Reserves
 whose sum exceeds the egress bank leave no shared pool, and the total check
 still holds.
 
