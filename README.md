@@ -376,7 +376,7 @@ The other units have no finished layout:
 | --- | --- | --- |
 | `emb_voq_buffer` | 26,831 and 40 macros | a miss. With the 1.2 budgets (commit ed161a4) it passed placement, clock tree synthesis and global routing: after global routing setup is -177.1 ps at the slow corner (TNS -1,439 ps) and hold +15.0 ps at the fast corner after 585 hold buffers. The worst path runs from `row_data_i` through the row's SECDED encoder to a cell bank macro's write data. The clock tree puts 16 delay buffers ahead of the registers to balance them with the macros, so the flip-flop that the port delays are referenced to sees the clock 905 ps after the edge against 665 ps at the macros, and an input path into a macro loses that 240 ps of skew. Its detailed routing does not fit beside other jobs: two starts were stopped in the first iteration when the machine ran short of memory, at 20.5 GB with four threads and at 17.0 GB with one. It has no DRC count or power. Earlier runs with the 1.1 budgets reached -1.5 ps setup after global routing |
 | `emb_crossbar` | 36,240 at 8 ports, 9,825 at 4 | a miss. With the 1.2 budgets (commit 01fdf3f, 8 ports, and 72d0838, 4 ports) hold no longer needs thousands of buffers per input: at 8 ports 3,236 hold buffers after clock tree synthesis, and after global routing setup +1,368.2 ps and hold -1.5 ps; at 4 ports 338 hold buffers, and after global routing setup +1,655.9 ps and no hold violation. At 8 ports its detailed routing does not fit in memory: it reached 15.6 GB at a tenth of its first iteration with two threads and 13.0 GB with one, still rising, and earlier passed 24 GB with four. At 4 ports it peaked at 9.6 GB with two threads and left 11,809 violations after its first iteration and 4,538 after its second, and was stopped 44 minutes in, during its third, when the machine ran short of memory beside other jobs. It has no DRC count or power |
-| `emb_egress_buffer` | 44,407 and 6 macros | not laid out: beyond this machine's memory. Its one run passed placement, clock tree synthesis and global routing with no setup violation and hold repaired to +0.006 ps at the fast corner. Detailed routing needs over 21 GB with four threads: two starts were stopped by the machine running out of memory beside other jobs, and the third, which peaked at 21.2 GB, left 16,488, 2,880 and 1,950 violations after its first three iterations before the run was stopped. Fewer threads or a floorplan change would not bring it near the memory free beside other jobs, so it was not run again |
+| `emb_egress_buffer` | 45,589 and 6 macros | a miss. With the 1.3 budgets (commit e827f82, one router thread, alone on the machine) it passed placement and stopped in clock tree synthesis: after the tree was built, 1,461 endpoints missed hold, nearly all of them write-data pins of the bank macros, worst -203.3 ps and TNS -129,737 ps against the 15 ps margin, because the tree reaches the macros about 200 ps after the row registers that feed them and the macro's Liberty asks 50 ps of hold. Hold repair stopped at the flow's buffer limit after 10,022 buffers with -92.3 ps left (TNS -18,854 ps), so routing was not reached. The run took 13 minutes and peaked at 1.3 GB. With the 1.1 budgets its one finished run passed global routing with hold repaired to +0.006 ps, and its detailed routing peaked at 21.2 GB with four threads and was stopped with 1,950 violations after its third iteration |
 
 The input buffer and egress buffer runs were made on 2026-12-21 and
 2026-12-22 with the 1.1 budgets. Their RTL has changed since only in
