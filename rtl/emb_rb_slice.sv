@@ -17,6 +17,8 @@ module emb_rb_slice
     input  logic         [           2:0]                                   thresh_count_i,
     input  logic         [MAX_THRESH-1:0][      OCC_W-1:0]                  thresh_i,
     input  plane_fence_e                                                    plane_fence_i,
+    input  weight_e                                                         weight_i,
+    input  logic         [MAX_THRESH-1:0][      AGE_W-1:0]                  wait_thresh_i,
     input  enq_notice_t                                                     enq_i,
     input  head_stamp_t                                                     head_stamp_i,
     input  logic                                                            flush_i,
@@ -33,20 +35,25 @@ module emb_rb_slice
 
   localparam int unsigned SWEEP_PHASES = 4;
 
+  // Count the active thresholds that a value reaches
+  function automatic logic [BAND_W-1:0] thresholds_reached(
+      input logic [OCC_W-1:0] value, input logic [2:0] thresh_count,
+      input logic [MAX_THRESH-1:0][OCC_W-1:0] thresh);
+    logic [BAND_W-1:0] band;
+    band = '0;
+    for (int k = 0; k < MAX_THRESH; k++) begin
+      if ((k < int'(thresh_count)) && (value >= thresh[k])) begin
+        band = band + 1'b1;
+      end
+    end
+    return band;
+  endfunction
+
   // Band of an occupancy under the active thresholds
   function automatic logic [BAND_W-1:0] band_of(input logic [OCC_W-1:0] occupancy,
                                                 input logic [2:0] thresh_count,
                                                 input logic [MAX_THRESH-1:0][OCC_W-1:0] thresh);
-    logic [BAND_W-1:0] band;
-    band = '0;
-    if (occupancy != '0) begin
-      for (int k = 0; k < MAX_THRESH; k++) begin
-        if ((k < int'(thresh_count)) && (occupancy >= thresh[k])) begin
-          band = band + 1'b1;
-        end
-      end
-    end
-    return band;
+    return (occupancy != '0) ? thresholds_reached(occupancy, thresh_count, thresh) : BAND_NONE;
   endfunction
 
   // Band after the queue loses the most cells one pair can move: two, or one on a single plane
@@ -62,6 +69,12 @@ module emb_rb_slice
     return band_of(remaining, thresh_count, thresh);
   endfunction
 
+  // Tell whether a queue keeps a cell after the largest drain of one pair
+  function automatic logic beyond_drain(input logic [OCC_W-1:0] occupancy,
+                                        input logic single_plane);
+    return single_plane ? (occupancy > OCC_W'(1)) : (occupancy > OCC_W'(2));
+  endfunction
+
   // Decode the active fence. It is read from the active set and not from a registered copy,
   // because a copy would reach the issue of the commit cycle one cycle late.
   logic [NUM_PLANES-1:0] plane_open;
@@ -69,6 +82,22 @@ module emb_rb_slice
 
   assign plane_open   = planes_in_use(plane_fence_i);
   assign single_plane = (plane_open != '1);
+
+  // Decode the weight, a quasi-static active register
+  logic                             wait_weight;
+  logic [MAX_THRESH-1:0][OCC_W-1:0] wait_thresh;
+  logic [    BAND_W-1:0]            wait_band_new;
+
+  assign wait_weight = (weight_i == WEIGHT_WAIT);
+
+  always_comb begin
+    for (int k = 0; k < MAX_THRESH; k++) begin
+      wait_thresh[k] = OCC_W'(wait_thresh_i[k]);
+    end
+  end
+
+  // Wait band of a head that has just arrived
+  assign wait_band_new = thresholds_reached('0, thresh_count_i, wait_thresh);
 
   // Committed state per (output, class)
   logic [      OCC_W-1:0]                   cocc_q           [NUM_PORTS] [NUM_CLASSES];
@@ -91,6 +120,8 @@ module emb_rb_slice
   logic [      OUT_W-1:0]                   issue_output;
   logic [NUM_CLASSES-1:0][       OCC_W-1:0] issue_cocc;
   logic [NUM_CLASSES-1:0]                   issue_head;
+  logic [NUM_CLASSES-1:0][      BAND_W-1:0] issue_stored;
+  logic [NUM_CLASSES-1:0][      BAND_W-1:0] issue_computed;
   logic [NUM_CLASSES-1:0][      BAND_W-1:0] issue_band;
   logic [NUM_CLASSES-1:0][     CLASS_W-1:0] issue_rank;
   logic [NUM_CLASSES-1:0]                   issue_eligible;
@@ -117,8 +148,17 @@ module emb_rb_slice
     for (int c = 0; c < NUM_CLASSES; c++) begin
       issue_cocc[c] = cocc_q[issue_output][c];
       issue_head[c] = head_q[issue_output][c];
-      issue_band[c] = promoted_q[issue_output][c] ? BAND_TOP :
-          band_of(issue_cocc[c], thresh_count_i, thresh_i);
+      issue_stored[c] = (issue_cocc[c] != '0) ? band_q[issue_output][c] : BAND_NONE;
+      issue_computed[c] = band_of(issue_cocc[c], thresh_count_i, thresh_i);
+
+      // Select the weight beside the band, ahead of the class choice
+      if (promoted_q[issue_output][c]) begin
+        issue_band[c] = BAND_TOP;
+      end else if (wait_weight) begin
+        issue_band[c] = issue_stored[c];
+      end else begin
+        issue_band[c] = issue_computed[c];
+      end
       issue_eligible[c] = (issue_band[c] != BAND_NONE) && !pause_i[issue_output][c] &&
           can_take_i[issue_output][issue_head[c]][c];
 
@@ -211,6 +251,7 @@ module emb_rb_slice
   logic [ OCC_W-1:0] enq_cocc_after;
   logic [ OCC_W-1:0] enq_band_cocc;
   logic              enq_head_after;
+  logic              enq_band_write;
   logic [BAND_W-1:0] enq_band_after;
   logic [BAND_W-1:0] enq_band2_after;
 
@@ -227,16 +268,28 @@ module emb_rb_slice
   // Bands from the stored count only, to keep them off the issue path. After a same-queue
   // issue they are one issue too high for a cycle, until the refresh below rewrites them.
   assign enq_band_cocc = cocc_q[enq_output][enq_i.cls] + 1'b1;
-  assign enq_band_after = band_of(enq_band_cocc, thresh_count_i, thresh_i);
-  assign enq_band2_after = band2_of(enq_band_cocc, thresh_count_i, thresh_i, single_plane);
 
-  // Rewrite the bands of the queue the issue moved, in the cycle after the issue
+  // Under wait only a notice to a queue with no stored cell sets the band, to that of a new head
+  always_comb begin
+    if (wait_weight) begin
+      enq_band_write  = (cocc_q[enq_output][enq_i.cls] == '0);
+      enq_band_after  = wait_band_new;
+      enq_band2_after = wait_band_new;
+    end else begin
+      enq_band_write  = 1'b1;
+      enq_band_after  = band_of(enq_band_cocc, thresh_count_i, thresh_i);
+      enq_band2_after = band2_of(enq_band_cocc, thresh_count_i, thresh_i, single_plane);
+    end
+  end
+
+  // Rewrite the bands of the queue the issue moved, in the cycle after the issue. A wait band
+  // does not follow the count, so under wait the queue keeps its band until the next sweep.
   logic              refresh;
   logic [ OCC_W-1:0] refresh_cocc;
   logic [BAND_W-1:0] refresh_band;
   logic [BAND_W-1:0] refresh_band2;
 
-  assign refresh = moved_valid_q && (phase_i == PHASE_W'(1));
+  assign refresh = moved_valid_q && (phase_i == PHASE_W'(1)) && !wait_weight;
   assign refresh_cocc = cocc_q[moved_output_q][moved_cls_q];
   assign refresh_band = band_of(refresh_cocc, thresh_count_i, thresh_i);
   assign refresh_band2 = band2_of(refresh_cocc, thresh_count_i, thresh_i, single_plane);
@@ -247,30 +300,43 @@ module emb_rb_slice
   assign stamp_output = head_stamp_i.output_port[OUT_W-1:0];
 
   // Sweep one class of every output per cycle in phases 0 to 3
-  logic               sweep_active;
-  logic [CLASS_W-1:0] sweep_cls;
-  logic [  AGE_W-1:0] age_limit;
-  logic [ BAND_W-1:0] sweep_band   [NUM_PORTS];
-  logic [ BAND_W-1:0] sweep_band2  [NUM_PORTS];
-  logic [  AGE_W-1:0] sweep_age    [NUM_PORTS];
-  logic               sweep_moved  [NUM_PORTS];
-  logic               sweep_promote[NUM_PORTS];
+  logic                             sweep_active;
+  logic [   CLASS_W-1:0]            sweep_cls;
+  logic [     AGE_W-1:0]            age_limit;
+  logic [MAX_THRESH-1:0][OCC_W-1:0] sweep_thresh;
+  logic [     OCC_W-1:0]            sweep_value  [NUM_PORTS];
+  logic                             sweep_empty  [NUM_PORTS];
+  logic [    BAND_W-1:0]            sweep_band   [NUM_PORTS];
+  logic [    BAND_W-1:0]            sweep_band2  [NUM_PORTS];
+  logic [     AGE_W-1:0]            sweep_age    [NUM_PORTS];
+  logic                             sweep_moved  [NUM_PORTS];
+  logic                             sweep_promote[NUM_PORTS];
 
   assign sweep_active = (phase_i < PHASE_W'(SWEEP_PHASES));
   assign sweep_cls = phase_i[CLASS_W-1:0];
   assign age_limit = (age_limit_i == '0) ? AGE_W'(1) : age_limit_i;
+  assign sweep_thresh = wait_weight ? wait_thresh : thresh_i;
 
-  // A head moved in phase 0 has a stale stamp until the buffer sends the new one, so the
-  // sweep skips that queue for the rest of the slot.
+  // The two weights share the threshold comparators: the occupancy meets T, or the wait, from
+  // the promotion check's subtraction, meets WT. A head moved in phase 0 has a stale stamp
+  // until the buffer sends the new one, so the sweep does not promote that queue for the rest
+  // of the slot. Its wait band comes from the stale stamp until the next slot.
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
-      sweep_band[j] = band_of(cocc_q[j][sweep_cls], thresh_count_i, thresh_i);
-      sweep_band2[j] = band2_of(cocc_q[j][sweep_cls], thresh_count_i, thresh_i, single_plane);
       sweep_age[j] = slot_i - stamp_q[j][sweep_cls];
+      sweep_empty[j] = (cocc_q[j][sweep_cls] == '0);
+      sweep_value[j] = wait_weight ? OCC_W'(sweep_age[j]) : cocc_q[j][sweep_cls];
+      sweep_band[j] = (sweep_empty[j] && !wait_weight) ? BAND_NONE :
+          thresholds_reached(sweep_value[j], thresh_count_i, sweep_thresh);
+
+      // Under wait the second band register follows the band, so that it never exceeds the
+      // band after a switch back to occupancy
+      sweep_band2[j] = wait_weight ? sweep_band[j] :
+          band2_of(cocc_q[j][sweep_cls], thresh_count_i, thresh_i, single_plane);
       sweep_moved[j] = (phase_i != '0) && moved_valid_q && (moved_output_q == OUT_W'(j)) &&
           (moved_cls_q == sweep_cls);
-      sweep_promote[j] = sweep_active && (cocc_q[j][sweep_cls] != '0) &&
-          (sweep_age[j] >= age_limit) && !sweep_moved[j];
+      sweep_promote[j] = sweep_active && !sweep_empty[j] && (sweep_age[j] >= age_limit) &&
+          !sweep_moved[j];
     end
   end
 
@@ -314,10 +380,12 @@ module emb_rb_slice
         promoted_q[issue_output][issue_cls] <= 1'b0;
       end
       if (enq_valid) begin
-        cocc_q[enq_output][enq_i.cls]  <= enq_cocc_after;
-        head_q[enq_output][enq_i.cls]  <= enq_head_after;
-        band_q[enq_output][enq_i.cls]  <= enq_band_after;
-        band2_q[enq_output][enq_i.cls] <= enq_band2_after;
+        cocc_q[enq_output][enq_i.cls] <= enq_cocc_after;
+        head_q[enq_output][enq_i.cls] <= enq_head_after;
+        if (enq_band_write) begin
+          band_q[enq_output][enq_i.cls]  <= enq_band_after;
+          band2_q[enq_output][enq_i.cls] <= enq_band2_after;
+        end
         if (enq_new_head) begin
           stamp_q[enq_output][enq_i.cls] <= slot_i;
         end
@@ -367,6 +435,7 @@ module emb_rb_slice
   // Request per output from the stored bands
   logic               eligible   [NUM_PORTS] [NUM_CLASSES];
   logic [ BAND_W-1:0] stored_band[NUM_PORTS] [NUM_CLASSES];
+  logic [ BAND_W-1:0] queue_band2[NUM_PORTS] [NUM_CLASSES];
   logic [CLASS_W-1:0] best_cls   [NUM_PORTS];
   logic [ BAND_W-1:0] best_band  [NUM_PORTS];
   logic [ BAND_W-1:0] second_band[NUM_PORTS];
@@ -375,9 +444,19 @@ module emb_rb_slice
   // depend on which tied class is taken, because the other keeps the same band.
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
-      // Mask classes that are empty, paused or out of credit
+      // Mask classes that are empty, paused or out of credit. An empty queue has band 0 from
+      // its count, whatever the sweep stored. Under wait the second band is 0 when one pair can
+      // drain the queue, and otherwise the stored band that its register follows.
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        stored_band[j][c] = promoted_q[j][c] ? BAND_TOP : band_q[j][c];
+        if (promoted_q[j][c]) begin
+          stored_band[j][c] = BAND_TOP;
+        end else if (cocc_q[j][c] == '0) begin
+          stored_band[j][c] = BAND_NONE;
+        end else begin
+          stored_band[j][c] = band_q[j][c];
+        end
+        queue_band2[j][c] = (wait_weight && !beyond_drain(cocc_q[j][c], single_plane)) ? BAND_NONE :
+            band2_q[j][c];
         eligible[j][c] = (stored_band[j][c] != BAND_NONE) && !pause_i[j][c] &&
             can_take_i[j][head_q[j][c]][c];
       end
@@ -397,8 +476,8 @@ module emb_rb_slice
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (eligible[j][c]) begin
           if (CLASS_W'(c) == best_cls[j]) begin
-            if (band2_q[j][c] > second_band[j]) begin
-              second_band[j] = band2_q[j][c];
+            if (queue_band2[j][c] > second_band[j]) begin
+              second_band[j] = queue_band2[j][c];
             end
           end else if (stored_band[j][c] > second_band[j]) begin
             second_band[j] = stored_band[j][c];
@@ -485,6 +564,52 @@ module emb_rb_slice
 
   // Issues come only in phase 0, where the sweep never sees a stale stamp
   `EMB_ASSERT(a_issue_phase_zero, issue_i |-> (phase_i == '0))
+
+  // A new head's stamp comes in phase 3 only, so the sweep of a moved queue in phases 0 to 3
+  // reads the stamp from before the issue
+  `EMB_ASSERT(a_stamp_phase_three, head_stamp_i.valid |-> (phase_i == PHASE_W'(3)))
+
+  // Check the bands of every queue under both weights. Once the sweep has run, every stored
+  // band was written under the active settings, and under wait the second band register
+  // holds the stored band of a queue with cells.
+  logic              sweep_done;
+  logic [BAND_W-1:0] band_limit;
+  logic              empty_requests;
+  logic              queue_band2_high;
+  logic              stored_band_high;
+  logic              wait_band2_apart;
+
+  assign sweep_done = (phase_i >= PHASE_W'(SWEEP_PHASES));
+  assign band_limit = sweep_done ? BAND_W'(thresh_count_i) : BAND_W'(MAX_THRESH);
+
+  always_comb begin
+    empty_requests   = 1'b0;
+    queue_band2_high = 1'b0;
+    stored_band_high = 1'b0;
+    wait_band2_apart = 1'b0;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (eligible[j][c] && (cocc_q[j][c] == '0)) begin
+          empty_requests = 1'b1;
+        end
+        if ((cocc_q[j][c] != '0) && (queue_band2[j][c] > stored_band[j][c])) begin
+          queue_band2_high = 1'b1;
+        end
+        if (band_q[j][c] > band_limit) begin
+          stored_band_high = 1'b1;
+        end
+        if (wait_weight && sweep_done && (cocc_q[j][c] != '0) && (band2_q[j][c] != band_q[j][c]))
+        begin
+          wait_band2_apart = 1'b1;
+        end
+      end
+    end
+  end
+
+  `EMB_ASSERT(a_empty_no_request, !empty_requests)
+  `EMB_ASSERT(a_queue_band2_within, !queue_band2_high)
+  `EMB_ASSERT(a_stored_band_range, !stored_band_high)
+  `EMB_ASSERT(a_wait_band2_follows, !wait_band2_apart)
 
 `ifndef SYNTHESIS
   // Count the issues of each pair that passed over a promoted class eligible at the issue,

@@ -106,6 +106,8 @@ module emb_request_builder
         .thresh_count_i(cfg_i.thresh_count),
         .thresh_i      (cfg_i.thresh),
         .plane_fence_i (cfg_i.plane_fence),
+        .weight_i      (cfg_i.weight),
+        .wait_thresh_i (cfg_i.wait_thresh),
         .enq_i         (enq_i[input_index]),
         .head_stamp_i  (head_stamp_i[input_index]),
         .flush_i       (flush_i[input_index]),
@@ -167,8 +169,7 @@ module emb_request_builder
   logic unused_cfg;
   logic unused_time;
   assign unused_cfg = ^{cfg_i.band_cap, cfg_i.total_cap, cfg_i.admit_shift, cfg_i.xoff_level,
-                        cfg_i.xon_level, cfg_i.strict, cfg_i.quantum, cfg_i.weight,
-                        cfg_i.wait_thresh};
+                        cfg_i.xon_level, cfg_i.strict, cfg_i.quantum};
   assign unused_time = ^{mcast_time_i.slot, mcast_time_i.slot_diag};
 
   // Register the issued transfers

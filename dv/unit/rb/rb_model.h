@@ -6,6 +6,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <utility>
 #include <vector>
 
 namespace rb {
@@ -24,6 +25,8 @@ struct Config {
   std::array<int, kClasses> reserve{8, 8, 8, 8};
   int age_limit = 64;
   int plane_fence = 0;  // 0 none, 1 plane 0, 2 plane 1
+  int weight = 0;       // 0 occupancy, 1 wait
+  std::array<int, kMaxThresh> wait_thresh{0, 4, 16, 48};
 };
 
 struct Xfer {
@@ -84,6 +87,9 @@ class Model {
     cells_.assign(ports_ * ports_ * kClasses, {});
     head_.assign(ports_ * ports_ * kClasses, 0);
     promoted_.assign(ports_ * ports_ * kClasses, false);
+    stamp_.assign(ports_ * ports_ * kClasses, 0);
+    sband_.assign(ports_ * ports_ * kClasses, 0);
+    stamp_due_.clear();
     used_.assign(ports_ * kBanks * kClasses, 0);
     check_.assign(ports_ * kBanks * kClasses, true);
     rr_.assign(ports_ * ports_, 0);
@@ -108,17 +114,30 @@ class Model {
   // Whether each input's pair kept its pointer moves at the last issue
   bool keep(int i) const { return keep_[i]; }
 
-  // Stamp of the committed head, or -1 for an empty queue
+  // Arrival stamp of the committed head cell, or -1 for an empty queue
   int stamp(int i, int j, int c) const {
     const auto& cells = cells_[q(i, j, c)];
     return cells.empty() ? -1 : cells.front();
   }
+
+  // Stamp as the committed state holds it, which follows a moved head three cycles late
+  int stored_stamp(int i, int j, int c) const { return stamp_[q(i, j, c)]; }
+  int sband(int i, int j, int c) const { return sband_[q(i, j, c)]; }
 
   static int band_of(int x, const Config& cfg) {
     if (x == 0) return 0;
     int band = 0;
     for (int k = 0; k < cfg.thresh_count; k++) {
       if (x >= std::max(1, cfg.thresh[k])) band++;
+    }
+    return band;
+  }
+
+  // Number of active wait thresholds that a wait in slots reaches
+  static int wait_band_of(int wait, const Config& cfg) {
+    int band = 0;
+    for (int k = 0; k < cfg.thresh_count; k++) {
+      if (wait >= cfg.wait_thresh[k]) band++;
     }
     return band;
   }
@@ -139,7 +158,16 @@ class Model {
 
   int band(int i, int j, int c, const Config& cfg) const {
     int x = cocc(i, j, c);
-    return (promoted(i, j, c) && x >= 1) ? kTopBand : band_of(x, cfg);
+    if (cfg.weight == 0) return (promoted(i, j, c) && x >= 1) ? kTopBand : band_of(x, cfg);
+    if (x == 0) return 0;
+    return promoted(i, j, c) ? kTopBand : sband(i, j, c);
+  }
+
+  // Band of the queue after the largest drain of one pair, without promotion
+  int band2(int i, int j, int c, const Config& cfg) const {
+    int x = cocc(i, j, c);
+    if (cfg.weight == 0) return band2_of(x, cfg);
+    return x <= pair_limit(cfg) ? 0 : sband(i, j, c);
   }
 
   // Credit rule on this cycle's counters and reserves, registered as the check of the next cycle
@@ -194,7 +222,7 @@ class Model {
         int second = 0;
         for (int c = 0; c < kClasses; c++) {
           if (!eligible(i, j, c, in)) continue;
-          int b = (c == best) ? band2_of(cocc(i, j, c), in.cfg) : band(i, j, c, in.cfg);
+          int b = (c == best) ? band2(i, j, c, in.cfg) : band(i, j, c, in.cfg);
           second = std::max(second, b);
         }
         req2[i * ports_ + j] = second;
@@ -208,6 +236,10 @@ class Model {
     std::vector<int> delta_used(ports_ * kBanks * kClasses, 0);
     const int slot_stamp = static_cast<int>(slot() % kStampRange);
     const int limit = std::max(1, in.cfg.age_limit);
+    const bool wait = in.cfg.weight != 0;
+
+    // Stored band writes of this cycle in the order of the rules, so a later one wins
+    std::vector<std::pair<int, int>> band_writes;
 
     // Credit check of the next cycle from the counters and reserves before this cycle's changes
     std::vector<bool> next_check(check_.size());
@@ -217,16 +249,40 @@ class Model {
       }
     }
 
-    // Sweep decisions on the state of this cycle
+    // Sweep decisions on the state of this cycle, before any issue
     std::vector<int> promote;
     if (phase() < kSweepPhases) {
       int c = phase();
       for (int i = 0; i < ports_; i++) {
         for (int j = 0; j < ports_; j++) {
-          if (cocc(i, j, c) == 0) continue;
-          int age = (slot_stamp - stamp(i, j, c) + kStampRange) % kStampRange;
-          if (age >= limit) promote.push_back(q(i, j, c));
+          int index = q(i, j, c);
+          int x = cocc(i, j, c);
+          int age = (slot_stamp - stamp_[index] + kStampRange) % kStampRange;
+          band_writes.push_back({index, wait ? wait_band_of(age, in.cfg) : band_of(x, in.cfg)});
+          if (x >= 1 && age >= limit) promote.push_back(index);
         }
+      }
+    }
+
+    // Refresh under occupancy of the queue that this slot's issue moved
+    if (phase() == 1 && !wait) {
+      for (int i = 0; i < ports_; i++) {
+        if (moved_[i] >= 0) {
+          band_writes.push_back({moved_[i], band_of(static_cast<int>(cells_[moved_[i]].size()), in.cfg)});
+        }
+      }
+    }
+
+    // Notice bands from the count before any issue of this cycle
+    for (int i = 0; i < ports_; i++) {
+      const Enq& e = in.enq[i];
+      if (!e.valid || e.mcast || in.flush[i]) continue;
+      int x = cocc(i, e.output, e.cls);
+      int index = q(i, e.output, e.cls);
+      if (!wait) {
+        band_writes.push_back({index, band_of(x + 1, in.cfg)});
+      } else if (x == 0) {
+        band_writes.push_back({index, wait_band_of(0, in.cfg)});
       }
     }
 
@@ -277,8 +333,30 @@ class Model {
       const Enq& e = in.enq[i];
       if (!e.valid || e.mcast || in.flush[i]) continue;
       int index = q(i, e.output, e.cls);
-      if (cells_[index].empty()) head_[index] = e.bank;
+      if (cells_[index].empty()) {
+        head_[index] = e.bank;
+        stamp_[index] = slot_stamp;
+      }
       cells_[index].push_back(slot_stamp);
+    }
+    for (const auto& write : band_writes) sband_[write.first] = write.second;
+
+    // A moved queue that still holds a cell takes its new head's stamp at the end of cycle y+3
+    if (in.issue) {
+      for (int i = 0; i < ports_; i++) {
+        const Xfer& x = xfer[i];
+        if (x.count == 0) continue;
+        int index = q(i, x.output, x.cls);
+        if (!cells_[index].empty()) stamp_due_.push_back({index, cycle_ + 3});
+      }
+    }
+    for (auto it = stamp_due_.begin(); it != stamp_due_.end();) {
+      if (it->second != cycle_) {
+        ++it;
+        continue;
+      }
+      if (!cells_[it->first].empty()) stamp_[it->first] = cells_[it->first].front();
+      it = stamp_due_.erase(it);
     }
 
     // Credit returns
@@ -309,7 +387,8 @@ class Model {
       }
     }
 
-    // The first flush cycle empties the input's committed state
+    // The first flush cycle empties the input's committed state, and every flush cycle
+    // clears its stored bands
     for (int i = 0; i < ports_; i++) {
       if (in.flush[i] && !flushing_[i]) {
         for (int j = 0; j < ports_; j++) {
@@ -317,10 +396,16 @@ class Model {
           for (int c = 0; c < kClasses; c++) {
             cells_[q(i, j, c)].clear();
             head_[q(i, j, c)] = 0;
+            stamp_[q(i, j, c)] = 0;
             promoted_[q(i, j, c)] = false;
           }
         }
         moved_[i] = -1;
+      }
+      if (in.flush[i]) {
+        for (int j = 0; j < ports_; j++) {
+          for (int c = 0; c < kClasses; c++) sband_[q(i, j, c)] = 0;
+        }
       }
       flushing_[i] = in.flush[i];
     }
@@ -341,6 +426,9 @@ class Model {
   // Stamps of the committed cells of each queue, head first
   std::vector<std::deque<int>> cells_;
   std::vector<int> head_;
+  std::vector<int> stamp_;   // stamp of the committed state, loaded by notices and late after issues
+  std::vector<int> sband_;   // stored band
+  std::vector<std::pair<int, uint64_t>> stamp_due_;  // queue and cycle of a new head's stamp
   std::vector<bool> promoted_;
   std::vector<int> used_;
   std::vector<bool> check_;  // registered credit check, high in cycle 0

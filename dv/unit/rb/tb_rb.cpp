@@ -45,7 +45,9 @@ constexpr int kCreditFieldW = 7;
 constexpr int kAgeW = 10;
 
 // Fields of emb_pkg::cfg_t, from the least significant end
-constexpr int kFenceLsb = 0;
+constexpr int kWaitThreshLsb = 0;
+constexpr int kWeightLsb = kWaitThreshLsb + 4 * kAgeW;
+constexpr int kFenceLsb = kWeightLsb + 1;
 constexpr int kQuantumLsb = kFenceLsb + 2;
 constexpr int kStrictLsb = kQuantumLsb + 4 * 8;
 constexpr int kAgeLimitLsb = kStrictLsb + 4;
@@ -125,8 +127,7 @@ struct HeadStamp {
 class Bench {
  public:
   explicit Bench(const std::string& name)
-      : name_(name), model_(kPorts, kEgressCells),
-        rng_(std::hash<std::string>{}(name)) {
+      : name_(name), model_(kPorts, kEgressCells) {
     context_ = std::make_unique<VerilatedContext>();
     context_->commandArgs(g_argc, g_argv);
     context_->fatalOnError(false);
@@ -223,7 +224,10 @@ class Bench {
       have_req_ = true;
     }
     expect_valid_ = in_.issue;
-    if (in_.issue) issue_fence_ = in_.cfg.plane_fence;
+    if (in_.issue) {
+      issue_fence_ = in_.cfg.plane_fence;
+      issue_weight_ = in_.cfg.weight;
+    }
     expect_xfer_ = model_.step(in_);
     if (in_.issue) {
       sent_cycle_ = static_cast<int64_t>(cycle_);
@@ -350,6 +354,10 @@ class Bench {
     set_bits(dut_->cfg_i, kStrictLsb, 4, 0xF);
     set_bits(dut_->cfg_i, kQuantumLsb, 32, 0x01010101);
     set_bits(dut_->cfg_i, kFenceLsb, 2, in_.cfg.plane_fence);
+    set_bits(dut_->cfg_i, kWeightLsb, 1, in_.cfg.weight);
+    for (int k = 0; k < rb::kMaxThresh; k++) {
+      set_bits(dut_->cfg_i, kWaitThreshLsb + kAgeW * k, kAgeW, in_.cfg.wait_thresh[k]);
+    }
 
     dut_->phase_i = phase();
     clear(dut_->mcast_time_i);
@@ -414,15 +422,22 @@ class Bench {
     set_bits(signal, lsb + kTimeIssueLsb, 1, in_.issue);
   }
 
-  // Input buffer seen by the request builder: links, pops in the cycle after an issue, and a
-  // head stamp in one of the six cycles after a pop that leaves its queue non-empty
+  // Input buffer seen by the request builder: pops in the cycle after an issue, then links, and
+  // a head stamp two cycles after a pop that leaves linked cells behind (cycle y+3)
   void buffer_step() {
     const int stamp = static_cast<int>(slot() % rb::kStampRange);
     for (int i = 0; i < kPorts; i++) {
       if (head_stamp_[i].valid && head_stamp_[i].due == cycle_) head_stamp_[i].valid = false;
+    }
+    buffer_pop();
+    for (int i = 0; i < kPorts; i++) {
       const rb::Enq& e = in_.enq[i];
       if (e.valid && !e.mcast && !in_.flush[i]) buffer_[index(i, e.output, e.cls)].push_back(stamp);
     }
+  }
+
+  // Pop the issued cells, which does not see a link of the same cycle
+  void buffer_pop() {
     if (!dut_->xfer_valid_o) return;
     for (int i = 0; i < kPorts; i++) {
       uint64_t v = get_bits(dut_->xfer_o, kXferW * i, kXferW);
@@ -438,8 +453,7 @@ class Bench {
       }
       cells.erase(cells.begin(), cells.begin() + count);
       if (cells.empty()) continue;
-      int delay = 1 + static_cast<int>(rng_() % 6);
-      head_stamp_[i] = HeadStamp{true, cycle_ + delay, output, cls, cells.front()};
+      head_stamp_[i] = HeadStamp{true, cycle_ + 2, output, cls, cells.front()};
       stamps_sent_++;
     }
   }
@@ -523,6 +537,7 @@ class Bench {
       for (const rb::Xfer& m : expect_xfer_) {
         if (m.matched) count_seen_[m.count]++;
         if (m.count >= 1 && issue_fence_ != 0) single_plane_cells_++;
+        if (issue_weight_ != 0) wait_cells_ += static_cast<uint64_t>(m.count);
         if (m.count >= 1 && m.plane != m.head_bank) crossed_cells_++;
       }
     }
@@ -550,7 +565,6 @@ class Bench {
   std::unique_ptr<Vemb_request_builder> dut_;
   rb::Model model_;
   rb::Inputs in_;
-  std::mt19937_64 rng_;
   uint64_t cycle_ = 0;
   int errors_ = 0;
   int assertion_errors_ = 0;
@@ -570,6 +584,7 @@ class Bench {
   int64_t sent_cycle_ = -100;
   std::vector<rb::Xfer> sent_xfer_ = std::vector<rb::Xfer>(kPorts);
   int issue_fence_ = 0;
+  int issue_weight_ = 0;
   bool flush_noise_ = false;
   bool auto_cancel_ = true;
   uint64_t cancels_sent_ = 0;
@@ -582,6 +597,7 @@ class Bench {
   uint64_t flush_notices_ = 0;
   uint64_t single_plane_cells_ = 0;
   uint64_t crossed_cells_ = 0;
+  uint64_t wait_cells_ = 0;
   std::array<uint64_t, 3> count_seen_{};
 };
 
@@ -1284,8 +1300,341 @@ bool test_single_plane_band2(Bench& b) {
   return b.errors() == 0;
 }
 
+// Active set under the wait weight, with occupancy thresholds for a later switch
+rb::Config wait_config(int count, std::array<int, 4> wait_thresh, int age_limit,
+                       std::array<int, 4> thresh = {1, 2, 4, 8}) {
+  rb::Config cfg = config(count, thresh, {8, 8, 8, 8}, age_limit);
+  cfg.weight = 1;
+  cfg.wait_thresh = wait_thresh;
+  return cfg;
+}
+
+// Wait band counted from the thresholds, for the expectations of the directed cases
+int wait_band(int wait, int count, const std::array<int, 4>& wait_thresh) {
+  int band = 0;
+  for (int k = 0; k < count; k++) band += wait >= wait_thresh[k] ? 1 : 0;
+  return band;
+}
+
+// Step to a phase of a slot that has not passed
+void run_to(Bench& b, int slot, int phase) {
+  b.expect(static_cast<int>(b.slot()) <= slot, "directed case reached its slot late");
+  while (static_cast<int>(b.slot()) < slot || b.phase() != phase) b.step();
+}
+
+// Directed: a queue's snapshot band follows its head's wait through bands 0 to 4
+bool test_wait_bands(Bench& b) {
+  b.reset();
+  const std::array<int, 4> wt{2, 5, 17, 40};
+  commit(b, wait_config(4, wt, 200));
+  b.run_slots(2);
+  const int j0 = 1 % kPorts;
+  const int j1 = 2 % kPorts;
+
+  // Three cells at input 0 and one at input 1, all in one slot
+  b.run_to_phase(4);
+  const int s = static_cast<int>(b.slot());
+  for (int n = 0; n < 3; n++) {
+    b.in().enq[0] = rb::Enq{true, j0, 1, n & 1};
+    if (n == 0) b.in().enq[1] = rb::Enq{true, j1, 2, 0};
+    b.step();
+  }
+  std::array<bool, 5> seen{};
+  for (int w = 0; w <= 42; w++) {
+    run_to(b, s + w, 7);
+    const int band = wait_band(w, 4, wt);
+    seen[band] = true;
+    b.expect(b.dut_req(0, j0) == band, "three-cell queue in the band of its wait " + std::to_string(w));
+    b.expect(b.dut_req2(0, j0) == band, "three cells keep their band after one pair");
+    b.expect(b.dut_req(1, j1) == band, "single cell in the band of its wait " + std::to_string(w));
+    b.expect(b.dut_req2(1, j1) == 0, "one pair drains a single cell");
+  }
+  for (int band = 0; band <= 4; band++) b.expect(seen[band], "every wait band reached");
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: the issue takes the class with the higher wait band, whatever its number
+bool test_wait_issue_band(Bench& b) {
+  b.reset();
+  const std::array<int, 4> wt{2, 5, 17, 40};
+  commit(b, wait_config(4, wt, 500));
+  b.run_slots(2);
+  const int j = 1 % kPorts;
+
+  // Six cells of class 0 in slot s and six of class 3 in slot s + 4
+  b.run_to_phase(1);
+  const int s = static_cast<int>(b.slot());
+  for (int n = 0; n < 6; n++) enq(b, 0, j, 0, n & 1);
+  run_to(b, s + 4, 1);
+  for (int n = 0; n < 6; n++) enq(b, 0, j, 3, n & 1);
+
+  // The issue of slot s + n reads the bands that the sweep of slot s + n - 1 stored: class 0
+  // in band wait_band(n - 1) and class 3 in band wait_band(n - 5), ties to class 3
+  struct Step {
+    int slot;
+    int cls;
+    int count;
+  };
+  const std::vector<Step> steps{{6, 0, 2},  {10, 3, 2}, {18, 0, 2},
+                                {22, 3, 2}, {41, 0, 2}, {42, 3, 2}};
+  for (const Step& step : steps) {
+    run_to(b, s + step.slot, 0);
+    auto x = b.issue(single_match(0, j));
+    b.expect(x[0].count == step.count && x[0].cls == step.cls,
+             "issue in slot s+" + std::to_string(step.slot) + " takes the class of the higher wait band");
+  }
+  b.expect(b.model().cocc(0, j, 0) == 0 && b.model().cocc(0, j, 3) == 0, "both queues issued");
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: a band-0 head under wait is not eligible at the issue
+bool test_wait_band_zero(Bench& b) {
+  b.reset();
+  commit(b, wait_config(2, {3, 6, 16, 48}, 500));
+  b.run_slots(2);
+  const int j = 1 % kPorts;
+  b.run_to_phase(5);
+  const int s = static_cast<int>(b.slot());
+  enq(b, 0, j, 2, 0);
+
+  // Wait 0 to 2 gives band 0, and wait 3 band 1
+  for (int w = 1; w <= 3; w++) {
+    run_to(b, s + w + 1, 0);
+    auto x = b.issue(single_match(0, j));
+    if (w < 3) {
+      b.expect(x[0].matched && x[0].count == 0, "band-0 head moves nothing");
+    } else {
+      b.expect(x[0].count == 1 && x[0].cls == 2, "band-1 head moves");
+    }
+  }
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: a weight switch in each direction with the issue at the commit boundary
+bool test_weight_switch(Bench& b) {
+  const int j = 1 % kPorts;
+
+  // Occupancy to wait. The boundary issue reads the stored occupancy bands of the old
+  // thresholds, where the new thresholds would give no band and the wait bands a tie.
+  b.reset();
+  rb::Config occupancy = config(2, {1, 3, 4, 8}, {8, 8, 8, 8}, 500);
+  occupancy.wait_thresh = {0, 200, 300, 400};
+  commit(b, occupancy);
+  b.run_slots(2);
+  b.run_to_phase(1);
+  for (int n = 0; n < 3; n++) enq(b, 0, j, 0, n & 1);
+  enq(b, 0, j, 3, 0);
+  b.run_slots(2);
+  b.run_to_phase(7);
+  b.expect(b.dut_req(0, j) == 2, "occupancy snapshot before the switch");
+  b.step();
+  rb::Config wait = occupancy;
+  wait.weight = 1;
+  wait.thresh = {5, 6, 8, 8};
+  commit(b, wait);
+  auto x = b.issue(single_match(0, j));
+  b.expect(x[0].count == 2 && x[0].cls == 0, "boundary issue reads the old occupancy bands");
+  b.run_to_phase(7);
+  b.expect(b.dut_req(0, j) == 1, "first snapshot after the switch holds wait bands");
+  x = b.issue(single_match(0, j));
+  b.expect(x[0].count == 1 && x[0].cls == 3, "next issue breaks the wait-band tie by class");
+  b.run(16);
+  if (b.errors() != 0) return false;
+
+  // Wait to occupancy. The boundary issue computes occupancy bands with the new thresholds.
+  b.reset();
+  wait = wait_config(2, {0, 8, 16, 48}, 500, {1, 2, 4, 8});
+  commit(b, wait);
+  b.run_slots(2);
+  b.run_to_phase(1);
+  const int s = static_cast<int>(b.slot());
+  enq(b, 0, j, 0, 0);
+  run_to(b, s + 5, 1);
+  for (int n = 0; n < 3; n++) enq(b, 0, j, 3, n & 1);
+  run_to(b, s + 9, 7);
+  b.expect(b.dut_req(0, j) == 2, "wait snapshot before the switch");
+  b.step();
+  occupancy = config(2, {2, 3, 4, 8}, {8, 8, 8, 8}, 500);
+  occupancy.wait_thresh = wait.wait_thresh;
+  commit(b, occupancy);
+  x = b.issue(single_match(0, j));
+  b.expect(x[0].count == 2 && x[0].cls == 3, "boundary issue computes occupancy bands");
+  b.run_to_phase(7);
+  b.expect(b.dut_req(0, j) == 0, "first snapshot after the switch holds the new occupancy bands");
+  x = b.issue(single_match(0, j));
+  b.expect(x[0].matched && x[0].count == 0, "single cells are below the new first threshold");
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: queues emptied by the phase-0 issue have band 0 at the next snapshot, under both
+// weights, whichever phase sweeps their class
+bool test_emptied_by_issue(Bench& b) {
+  const int j = 1 % kPorts;
+  const int k = 2 % kPorts;
+  for (int weight = 0; weight < 2; weight++) {
+    std::printf("  weight %s\n", weight ? "wait" : "occupancy");
+    b.reset();
+    rb::Config cfg = wait_config(2, {0, 4, 16, 48}, 500, {1, 2, 4, 8});
+    cfg.weight = weight;
+    commit(b, cfg);
+    b.run_slots(2);
+    b.run_to_phase(1);
+    for (int n = 0; n < 2; n++) {
+      b.in().enq[0] = rb::Enq{true, j, 0, n};
+      b.in().enq[1] = rb::Enq{true, k, 2, n};
+      b.step();
+    }
+    b.run_slots(6);
+    b.run_to_phase(7);
+    b.expect(b.dut_req(0, j) == 2 && b.dut_req(1, k) == 2, "both queues in band 2");
+    std::vector<int> match(kPorts, -1);
+    match[0] = j;
+    match[1] = k;
+    auto x = b.issue(match);
+    b.expect(x[0].count == 2 && x[1].count == 2, "both queues drained by one issue");
+    if (weight == 1) {
+      b.expect(b.model().sband(0, j, 0) == 2, "the sweep beside the issue stored the old band");
+    }
+    b.run_to_phase(7);
+    b.expect(b.dut_req(0, j) == 0 && b.dut_req(1, k) == 0, "emptied queues request nothing");
+    x = b.issue(match);
+    b.expect(x[0].matched && x[0].count == 0 && x[1].matched && x[1].count == 0,
+             "stale matches move nothing");
+    b.run(16);
+    if (b.errors() != 0) return false;
+  }
+  return true;
+}
+
+// Directed: a moved head keeps the band of the old stamp until the sweep of the next slot
+bool test_new_head_band(Bench& b) {
+  const std::array<int, 4> wt{0, 10, 20, 48};
+  const int j = 1 % kPorts;
+  for (int issue_next : {0, 1}) {
+    std::printf("  %s\n", issue_next ? "issue in the next slot" : "no issue in the next slot");
+    b.reset();
+    commit(b, wait_config(3, wt, 500));
+    b.run_slots(2);
+
+    // Class 3: two cells in slot s and one in s + 30. Class 0: one cell in s + 20.
+    b.run_to_phase(4);
+    const int s = static_cast<int>(b.slot());
+    enq(b, 0, j, 3, 0);
+    enq(b, 0, j, 3, 1);
+    run_to(b, s + 20, 4);
+    enq(b, 0, j, 0, 0);
+    run_to(b, s + 30, 4);
+    enq(b, 0, j, 3, 0);
+
+    // Class 3 in band 3 takes the issue of slot s + 35 over class 0 in band 2
+    const int x_slot = s + 35;
+    run_to(b, x_slot, 0);
+    auto x = b.issue(single_match(0, j));
+    b.expect(x[0].count == 2 && x[0].cls == 3, "older class moves a pair");
+    b.run_to_phase(7);
+    b.expect(b.dut_req(0, j) == 3, "new head keeps the old stamp's band in the issue slot");
+    b.expect(wait_band(x_slot - (s + 30), 3, wt) == 1, "new head's own wait band is 1");
+    b.step();
+    if (issue_next) {
+      x = b.issue(single_match(0, j));
+      b.expect(x[0].count == 1 && x[0].cls == 3, "next issue reads the kept band");
+    } else {
+      b.run_to_phase(7);
+      b.expect(b.dut_req(0, j) == 2, "the next sweep reads the new stamp");
+      b.step();
+      x = b.issue(single_match(0, j));
+      b.expect(x[0].count == 1 && x[0].cls == 0, "class 0 now holds the higher band");
+    }
+    b.run(16);
+    if (b.errors() != 0) return false;
+  }
+  return true;
+}
+
+// Directed: the wait reads modulo 1024 slots, so a head uncovered after over 1023 slots reads
+// a short wait, and promotion outlasts the wrap
+bool test_wait_wrap(Bench& b) {
+  b.reset();
+  const std::array<int, 4> wt{0, 4, 16, 48};
+  const int j = 1 % kPorts;
+  commit(b, wait_config(4, wt, 1023));
+  b.run_slots(2);
+  b.run_to_phase(4);
+  const int s = static_cast<int>(b.slot());
+  enq(b, 0, j, 2, 0);
+  enq(b, 0, j, 2, 1);
+  run_to(b, s + 10, 4);
+  enq(b, 0, j, 2, 0);
+
+  // The head is promoted when its wait reaches the limit and stays so past the wrap
+  run_to(b, s + 1022, 7);
+  b.expect(b.dut_req(0, j) == 4, "head in band 4 one slot before the limit");
+  run_to(b, s + 1023, 7);
+  b.expect(b.dut_req(0, j) == rb::kTopBand, "head promoted at the limit");
+  run_to(b, s + 1030, 7);
+  b.expect(b.dut_req(0, j) == rb::kTopBand, "head stays promoted when its wait wraps");
+
+  // The pair leaves, and the third cell, 1,031 slots old, reads a wait of 7
+  run_to(b, s + 1040, 0);
+  auto x = b.issue(single_match(0, j));
+  b.expect(x[0].count == 2 && x[0].cls == 2, "promoted pair moves");
+  run_to(b, s + 1041, 7);
+  b.expect(b.dut_req(0, j) == wait_band(7, 4, wt), "uncovered head reads its wrapped wait");
+  run_to(b, s + 1050, 7);
+  b.expect(b.dut_req(0, j) == wait_band(16, 4, wt), "wrapped wait keeps counting");
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: under wait the second band drains one cell with a plane fenced and two without
+bool test_wait_single_plane(Bench& b) {
+  b.reset();
+  rb::Config cfg = wait_config(2, {0, 4, 16, 48}, 500);
+  commit(b, cfg);
+  b.run_slots(2);
+
+  // Queues of 1 to 4 cells of classes 0 to 3 at outputs 0 to 3 of input 1, in one slot
+  const int input = 1 % kPorts;
+  b.run_to_phase(1);
+  for (int c = 0; c < 4; c++) {
+    for (int n = 0; n <= c; n++) enq(b, input, c % kPorts, c, n & 1);
+  }
+  b.run_slots(6);
+  auto check = [&](int fence, const char* what) {
+    b.run_to_phase(7);
+    for (int c = 0; c < 4; c++) {
+      const int j = c % kPorts;
+      const int cells = c + 1;
+      const int expect2 = cells > (fence != 0 ? 1 : 2) ? 2 : 0;
+      b.expect(b.dut_req(input, j) == 2, std::string(what) + ": wait band of the queue");
+      b.expect(b.dut_req2(input, j) == expect2, std::string(what) + ": second band of the queue");
+    }
+    b.step();
+  };
+  check(0, "two planes");
+  for (int fence : {2, 1, 0, 1}) {
+    cfg.plane_fence = fence;
+    commit(b, cfg);
+    check(fence, fence == 0 ? "fence removed" : "plane fenced");
+  }
+
+  // With plane 0 fenced a two-cell queue moves one cell, on plane 1
+  auto x = b.issue(single_match(input, 1 % kPorts));
+  b.expect(x[input].count == 1 && x[input].cls == 1 && x[input].head_bank == 0 && x[input].plane == 1,
+           "fenced pair moves one cell on the plane in use");
+  b.run_to_phase(7);
+  b.expect(b.dut_req(input, 1 % kPorts) == 2 && b.dut_req2(input, 1 % kPorts) == 0,
+           "remaining cell keeps its band and drains");
+  b.run(16);
+  return b.errors() == 0;
+}
+
 // Random traffic, pauses, returns, flushes and configuration changes
-bool test_random(Bench& b, uint64_t seed, int slots) {
+bool test_random(Bench& b, uint64_t seed, int slots, bool mix_weight = false) {
   std::mt19937_64 rng(seed);
   auto chance = [&](double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; };
   auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<uint64_t>(n)); };
@@ -1304,6 +1653,18 @@ bool test_random(Bench& b, uint64_t seed, int slots) {
     return fence_rng() % 2 == 0 ? 0 : 1 + static_cast<int>(fence_rng() % 2);
   };
   uint64_t fence_changes = 0;
+
+  // Draw the weight and the wait thresholds from a third generator, only where they are mixed
+  std::mt19937_64 weight_rng(seed + 0x3c6ef372fe94f82bull);
+  auto wait_draw = [&](rb::Config& cfg) {
+    cfg.weight = static_cast<int>(weight_rng() % 2);
+    int w = static_cast<int>(weight_rng() % 3);
+    for (int k = 0; k < 4; k++) {
+      cfg.wait_thresh[k] = weight_rng() % 25 == 0 ? static_cast<int>(weight_rng() % 1024) : w;
+      w += static_cast<int>(weight_rng() % 12);
+    }
+  };
+  uint64_t weight_changes = 0;
   for (int slot = 0; slot < slots; slot++) {
     // Change rates from time to time, so banks fill and drain
     if (slot % 150 == 0) {
@@ -1414,7 +1775,15 @@ bool test_random(Bench& b, uint64_t seed, int slots) {
         cfg.age_limit = chance(0.1) ? pick(1024) : pick(40);
         cfg.plane_fence = fence_draw();
         if (cfg.plane_fence != in.cfg.plane_fence) fence_changes++;
+        if (mix_weight) wait_draw(cfg);
+        if (cfg.weight != in.cfg.weight) weight_changes++;
         in.cfg = cfg;
+      }
+
+      // Switch the weight alone at a slot boundary
+      if (mix_weight && p == 0 && weight_rng() % 20 == 0) {
+        in.cfg.weight ^= 1;
+        weight_changes++;
       }
 
       // Fence, move or clear a plane alone at a slot boundary
@@ -1434,6 +1803,12 @@ bool test_random(Bench& b, uint64_t seed, int slots) {
               static_cast<unsigned long long>(b.crossed_cells_));
   b.expect(fence_changes > 0 && b.single_plane_cells_ > 0 && b.crossed_cells_ > 0,
            "traffic missed a fence change or a cell on the other plane");
+  if (mix_weight) {
+    std::printf("  weight changes %llu, cells moved under wait %llu\n",
+                static_cast<unsigned long long>(weight_changes),
+                static_cast<unsigned long long>(b.wait_cells_));
+    b.expect(weight_changes > 0 && b.wait_cells_ > 0, "traffic missed a weight change or a cell under wait");
+  }
 
   // Compare every credit in use once the last returns have landed
   int model_sum = 0;
@@ -1478,12 +1853,22 @@ int main(int argc, char** argv) {
   report("output_fence", [&] { Bench b("output_fence"); return test_output_fence(b); });
   report("single_plane_issue", [&] { Bench b("single_plane_issue"); return test_single_plane_issue(b); });
   report("single_plane_band2", [&] { Bench b("single_plane_band2"); return test_single_plane_band2(b); });
+  report("wait_bands", [&] { Bench b("wait_bands"); return test_wait_bands(b); });
+  report("wait_issue_band", [&] { Bench b("wait_issue_band"); return test_wait_issue_band(b); });
+  report("wait_band_zero", [&] { Bench b("wait_band_zero"); return test_wait_band_zero(b); });
+  report("weight_switch", [&] { Bench b("weight_switch"); return test_weight_switch(b); });
+  report("emptied_by_issue", [&] { Bench b("emptied_by_issue"); return test_emptied_by_issue(b); });
+  report("new_head_band", [&] { Bench b("new_head_band"); return test_new_head_band(b); });
+  report("wait_wrap", [&] { Bench b("wait_wrap"); return test_wait_wrap(b); });
+  report("wait_single_plane", [&] { Bench b("wait_single_plane"); return test_wait_single_plane(b); });
   const int slots = kPorts <= 8 ? 6000 : 1200;
-  for (uint64_t seed : {1ull, 2ull, 3ull}) {
-    std::string name = "random_seed_" + std::to_string(seed);
+  for (uint64_t seed : {1ull, 2ull, 3ull, 4ull, 5ull}) {
+    // Seeds 4 and 5 mix the two weights
+    const bool mix_weight = seed >= 4;
+    std::string name = (mix_weight ? "random_wait_seed_" : "random_seed_") + std::to_string(seed);
     report(name.c_str(), [&] {
       Bench b(name);
-      bool ok = test_random(b, seed, slots);
+      bool ok = test_random(b, seed, slots, mix_weight);
       std::printf("  %llu request checks, %llu transfer checks\n",
                   static_cast<unsigned long long>(b.req_checks_),
                   static_cast<unsigned long long>(b.xfer_checks_));
