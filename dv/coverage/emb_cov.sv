@@ -243,6 +243,113 @@ module emb_cov_slice
 
 endmodule
 
+// Wait weight in one input slice: bands reached, weight switches and events that meet the sweep
+module emb_cov_wait
+  import emb_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 32
+) (
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input logic                               wait_weight,
+    input logic [    PHASE_W-1:0]             phase_i,
+    input logic                               flush_i,
+    input logic                               issue_hit,
+    input logic                               issue_write,
+    input logic [    CLASS_W-1:0]             issue_cls,
+    input logic [NUM_CLASSES-1:0][ OCC_W-1:0] issue_cocc,
+    input logic [NUM_CLASSES-1:0][BAND_W-1:0] issue_band,
+    input logic [      OCC_W-1:0]             issue_cocc_after,
+    input logic [  NUM_PORTS-1:0][BAND_W-1:0] req_band_o,
+    input logic                               sweep_active,
+    input logic [    CLASS_W-1:0]             sweep_cls,
+    input logic                               enq_valid,
+    input logic [    CLASS_W-1:0]             enq_cls,
+    input logic                               enq_band_write
+);
+
+  // Sample only after the first reset, because random initial state is not the core's
+  logic armed_q = 1'b0;
+  always @(posedge clk_i) begin
+    if (!rst_ni) armed_q <= 1'b1;
+  end
+
+  covergroup cg_wait_band with function sample (int unsigned band);
+    cp_band: coverpoint band {
+      bins band_0 = {0};
+      bins band_1 = {1};
+      bins band_2 = {2};
+      bins band_3 = {3};
+      bins band_4 = {4};
+    }
+  endgroup
+
+  covergroup cg_weight_switch with function sample (int unsigned to_wait, int unsigned moved);
+    cp_direction: coverpoint to_wait {
+      bins wait_to_occupancy = {0};
+      bins occupancy_to_wait = {1};
+    }
+    cp_boundary_issue: coverpoint moved {
+      bins nothing_moved = {0};
+      bins cells_moved = {1};
+    }
+    direction_x_issue: cross cp_direction, cp_boundary_issue;
+  endgroup
+
+  covergroup cg_wait_sweep_issue with function sample (int unsigned emptied);
+    cp_queue: coverpoint emptied {
+      bins left_non_empty = {0};
+      bins emptied = {1};
+    }
+  endgroup
+
+  covergroup cg_wait_sweep_notice with function sample (int unsigned sets_band);
+    cp_notice: coverpoint sets_band {
+      bins band_kept = {0};
+      bins band_set = {1};
+    }
+  endgroup
+
+  cg_wait_band wait_band = new;
+  cg_weight_switch weight_switch = new;
+  cg_wait_sweep_issue wait_sweep_issue = new;
+  cg_wait_sweep_notice wait_sweep_notice = new;
+
+  logic wait_weight_q;
+
+  always_ff @(posedge clk_i) begin
+    wait_weight_q <= rst_ni && wait_weight;
+    if (armed_q && rst_ni) begin
+      // Threshold bands of the snapshot's requests, and of every class holding cells at an issue
+      if (wait_weight && (phase_i == PHASE_W'(SLOT_CYCLES - 1))) begin
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          if ((req_band_o[j] != BAND_NONE) && (req_band_o[j] != BAND_TOP)) begin
+            wait_band.sample(int'(req_band_o[j]));
+          end
+        end
+      end
+      if (wait_weight && issue_hit) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if ((issue_cocc[c] != '0) && (issue_band[c] != BAND_TOP)) begin
+            wait_band.sample(int'(issue_band[c]));
+          end
+        end
+      end
+
+      // The first cycle under a new weight is the phase 0 of the boundary issue
+      if (wait_weight != wait_weight_q) weight_switch.sample(int'(wait_weight), int'(issue_write));
+
+      if (wait_weight && sweep_active && issue_write && (issue_cls == sweep_cls)) begin
+        wait_sweep_issue.sample(int'(issue_cocc_after == '0));
+      end
+      if (wait_weight && sweep_active && enq_valid && !flush_i && (enq_cls == sweep_cls)) begin
+        wait_sweep_notice.sample(int'(enq_band_write));
+      end
+    end
+  end
+
+endmodule
+
 // Deficit round robin events at one egress port
 module emb_cov_sched
   import emb_pkg::*;
@@ -743,6 +850,28 @@ bind emb_rb_slice emb_cov_slice #(
     .used           (u_credit.used_q),
     .total          (u_credit.total_q),
     .reserve        (u_credit.reserve_i)
+);
+
+bind emb_rb_slice emb_cov_wait #(
+    .NUM_PORTS(NUM_PORTS)
+) u_cov_wait (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .wait_weight     (wait_weight),
+    .phase_i         (phase_i),
+    .flush_i         (flush_i),
+    .issue_hit       (issue_hit),
+    .issue_write     (issue_write),
+    .issue_cls       (issue_cls),
+    .issue_cocc      (issue_cocc),
+    .issue_band      (issue_band),
+    .issue_cocc_after(issue_cocc_after),
+    .req_band_o      (req_band_o),
+    .sweep_active    (sweep_active),
+    .sweep_cls       (sweep_cls),
+    .enq_valid       (enq_valid),
+    .enq_cls         (enq_i.cls),
+    .enq_band_write  (enq_band_write)
 );
 
 bind emb_egress_sched emb_cov_sched u_cov (
