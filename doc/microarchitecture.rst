@@ -376,6 +376,49 @@ committed cell in any class. It is registered with ``xfer`` and the engine
 that made the matching applies its recorded first-iteration pointer moves for
 those pairs at the end of ``y+1``.
 
+Under the wait weight (``cfg.weight``) the slices keep no new state per queue.
+The stored band ``band_q`` holds the wait band, and the events below write it.
+The sweep takes the wait from the subtraction that the promotion check
+already makes (``slot - stamp``, modulo 1024 slots). Each output of a slice
+has one set of four threshold comparators, and a select set once per slice
+feeds them either the occupancy and ``T[k]`` or the wait and ``WT[k]``.
+
+===================================== ============================= ==============================
+Event                                 Occupancy                     Wait
+===================================== ============================= ==============================
+Sweep of class ``p`` in phase ``p``   ``bandof(cocc)``              ``wbandof(slot - stamp)``
+Refresh of the moved queue in phase 1 ``bandof(cocc)``              no write
+Enqueue notice                        ``bandof(cocc + 1)`` from the ``wbandof(0)`` when the stored
+                                      stored count                  count is 0, else no write
+Flush of the input                    0                             0
+===================================== ============================= ==============================
+
+The band that a request or the issue step uses is gated by the committed
+occupancy. A queue with ``cocc = 0`` has band 0 whatever ``band_q`` holds, so
+a queue that the phase-0 issue empties never keeps the band that the sweep of
+class 0 stored in the same cycle. Under wait the second band is 0 when
+``cocc`` is at most 2 (at most 1 with a plane fenced) and the stored band
+otherwise. Both gates compare ``cocc`` with constants, which costs a few gates
+per queue, and the fence acts on the second band at once rather than through
+the sweep. Under wait the sweep and the notices write the same value into
+``band2_q`` as into ``band_q``. After a switch back to occupancy the queues
+that the sweep has not yet reached then hold a second band no higher than
+their band, and the assertion that the second band never exceeds the band
+holds in every cycle, not only at the snapshot.
+
+The issue step selects the weight per class beside the band computation and
+ahead of the class choice. Under occupancy it computes ``bandof(cocc)`` as
+before, and under wait it reads the gated ``band_q`` as stored at the start of
+the cycle. The stored band is reached through a shallower path than the
+threshold comparators, and ``cfg.weight`` is a quasi-static active register,
+so the issue path grows only by the select.
+
+The input buffer sends a moved head's stamp in cycle ``y+3``, which is phase
+3, and the slice asserts this. The sweep of the issue's slot therefore reads
+the stamp of the old head for every class, and a queue whose head moved keeps
+the old head's wait band until the sweep of the next slot, as the interface
+specification states.
+
 Multicast scheduler
 -------------------
 
