@@ -20,7 +20,7 @@ formal-emm:
 	$(call formal_sched,$@,emm,each engine hands over EMM(k) at every active threshold (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
 
 formal-band2:
-	$(call formal_sched,$@,band2,a request's second band never exceeds its band with the plane fence changed at slot boundaries (abc pdr unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
+	$(call formal_sched,$@,band2,a request's second band never exceeds its band in both weights with the weight and wait thresholds and plane fence changed at slot boundaries (abc pdr unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
 
 formal-diag-step:
 	$(call formal_sched,$@,diag_step,a free diagonal pair in band 5 is matched by the first iteration or held by a matching that issues it and a kept first-iteration pair moves the band-5 pointers (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
@@ -29,7 +29,7 @@ formal-class-rotation:
 	$(call formal_sched,$@,class_rotation,a promoted eligible class is issued by the fourth issue of its pair (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
 
 formal-service-bound:
-	$(call formal_sched,$@,service_compose,a unicast head is issued within the specification's bound of the age limit plus 19 slots for every age limit on the request slice with the diagonal step assumed (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
+	$(call formal_sched,$@,service_compose,a unicast head is issued within the specification's bound of the age limit plus 19 slots for every age limit under both weights on the request slice with the diagonal step assumed (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
 
 FORMAL_TARGETS += formal-valid-matching formal-emm formal-band2 formal-diag-step formal-class-rotation formal-service-bound
 

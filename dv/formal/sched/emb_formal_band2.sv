@@ -10,6 +10,8 @@ module emb_formal_band2
     input logic         [           2:0]                                   thresh_count_i,
     input logic         [MAX_THRESH-1:0][      OCC_W-1:0]                  thresh_i,
     input plane_fence_e                                                    plane_fence_i,
+    input weight_e                                                         weight_i,
+    input logic         [MAX_THRESH-1:0][      AGE_W-1:0]                  wait_thresh_i,
     input enq_notice_t                                                     enq_i,
     input head_stamp_t                                                     head_stamp_i,
     input logic                                                            flush_i,
@@ -62,18 +64,25 @@ module emb_formal_band2
     assume (!match_valid_i || (32'(match_output_i) < NUM_PORTS));
   end
 
-  // Let the plane fence change at any slot boundary, never to both planes. The thresholds and
-  // the age limit stay free in every cycle.
-  plane_fence_e fence_q;
+  // Let a commit change the plane fence, the weight and the wait thresholds at any slot
+  // boundary, never fencing both planes. The thresholds and the age limit stay free in every
+  // cycle.
+  plane_fence_e                             fence_q;
+  weight_e                                  weight_q;
+  logic         [MAX_THRESH-1:0][AGE_W-1:0] wait_thresh_q;
 
   always_ff @(posedge clk_i) begin
     fence_q <= plane_fence_i;
+    weight_q <= weight_i;
+    wait_thresh_q <= wait_thresh_i;
   end
 
   always_comb begin
     assume (plane_fence_i != plane_fence_e'(2'd3));
     if (rst_n && (phase_q != '0)) begin
       assume (plane_fence_i == fence_q);
+      assume (weight_i == weight_q);
+      assume (wait_thresh_i == wait_thresh_q);
     end
   end
 
@@ -93,6 +102,8 @@ module emb_formal_band2
       .thresh_count_i(thresh_count_i),
       .thresh_i      (thresh_i),
       .plane_fence_i (plane_fence_i),
+      .weight_i      (weight_i),
+      .wait_thresh_i (wait_thresh_i),
       .enq_i         (enq_i),
       .head_stamp_i  (head_stamp_i),
       .flush_i       (flush_i),
@@ -115,6 +126,7 @@ module emb_formal_band2
   // Compare the two bands of every request
   logic                 bands_ok;
   logic [NUM_PORTS-1:0] band_kept;
+  logic [NUM_PORTS-1:0] band_drained;
 
   always_comb begin
     bands_ok = 1'b1;
@@ -124,13 +136,15 @@ module emb_formal_band2
       end
       band_kept[j] = (req_band[j] != BAND_TOP) && (req_band2[j] != BAND_NONE) &&
           (req_band2[j] == req_band[j]);
+      band_drained[j] = (req_band[j] != BAND_TOP) && (req_band[j] != BAND_NONE) &&
+          (req_band2[j] == BAND_NONE);
     end
   end
 
   // Check the stored bands too, so induction needs no deep window: the sweep, an enqueue and the
-  // refresh write both bands of a queue from one count, a threshold band stays below the
-  // promoted band, and a flush leaves the second band stale only beside band 0 and a clear
-  // promoted bit, where no request reads it
+  // refresh write both bands of a queue from one count, or under wait both from one wait band,
+  // a threshold band stays below the promoted band, and a flush leaves the second band stale
+  // only beside band 0 and a clear promoted bit, where no request reads it
   logic stored_ok;
 
   always_comb begin
@@ -154,17 +168,27 @@ module emb_formal_band2
     end
   end
 
-  // The second band never exceeds the band, in both plane modes, so the EMM proof may assume it
+  // The second band never exceeds the band, in both weights and both plane modes, so the EMM
+  // proof may assume it
   always @(posedge clk_i) begin
     if (rst_n) begin
       a_band2_within_band : assert (bands_ok);
     end
   end
 
-  // Reach a fenced request whose loss of one cell keeps its threshold band
+  // Reach a fenced request whose loss of one cell keeps its threshold band, under the wait
+  // weight a request that keeps its wait band and one whose drain empties its queue, and a
+  // commit that switches to wait while a threshold band is requested
+  logic switched_to_wait;
+
+  assign switched_to_wait = (weight_i == WEIGHT_WAIT) && (weight_q == WEIGHT_OCCUPANCY);
+
   always @(posedge clk_i) begin
     if (rst_n) begin
       c_single_plane_band2 : cover ((fence_q != FENCE_NONE) && (band_kept != '0));
+      c_wait_band2_kept : cover ((weight_q == WEIGHT_WAIT) && (band_kept != '0));
+      c_wait_band2_drained : cover ((weight_q == WEIGHT_WAIT) && (band_drained != '0));
+      c_switch_to_wait : cover (switched_to_wait && (band_kept != '0));
     end
   end
 

@@ -5,17 +5,19 @@ module emb_formal_compose
 #(
     parameter int unsigned NUM_PORTS = 4
 ) (
-    input logic                                                          clk_i,
-    input enq_notice_t                                                   enq_i,
-    input head_stamp_t                                                   head_stamp_i,
-    input logic                                                          flush_i,
-    input logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0]                  pause_i,
-    input logic        [NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_i,
-    input logic                                                          match_valid_i,
-    input logic        [   PORT_W-1:0]                                   match_output_i,
-    input logic                                                          mcast_taken_input_i,
-    input logic                                                          mcast_taken_output_i,
-    input plane_fence_e                                                  plane_fence_i
+    input logic                                                            clk_i,
+    input enq_notice_t                                                     enq_i,
+    input head_stamp_t                                                     head_stamp_i,
+    input logic                                                            flush_i,
+    input logic         [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                  pause_i,
+    input logic         [ NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_i,
+    input logic                                                            match_valid_i,
+    input logic         [    PORT_W-1:0]                                   match_output_i,
+    input logic                                                            mcast_taken_input_i,
+    input logic                                                            mcast_taken_output_i,
+    input plane_fence_e                                                    plane_fence_i,
+    input weight_e                                                         weight_i,
+    input logic         [MAX_THRESH-1:0][      AGE_W-1:0]                  wait_thresh_i
 );
 
   localparam int unsigned IDX_W = $clog2(NUM_PORTS);
@@ -63,7 +65,8 @@ module emb_formal_compose
 
   assign issue = issue_enable_q && (phase_q == '0);
 
-  // Reset settings with an age limit chosen by the solver, 0 acting as 1
+  // Reset settings with an age limit chosen by the solver, 0 acting as 1, and the fence, the
+  // weight and the wait thresholds set by commits
   logic [ AGE_W-1:0] age_limit_q;
   logic [WAIT_W-1:0] age_limit;
   logic [WAIT_W-1:0] bound;
@@ -80,19 +83,28 @@ module emb_formal_compose
     cfg = CFG_RESET;
     cfg.age_limit = age_limit_q;
     cfg.plane_fence = plane_fence_i;
+    cfg.weight = weight_i;
+    cfg.wait_thresh = wait_thresh_i;
   end
 
-  // Let the plane fence change at any slot boundary, never to both planes
-  plane_fence_e fence_q;
+  // Let a commit change the plane fence, the weight and the wait thresholds at any slot
+  // boundary, never fencing both planes
+  plane_fence_e                             fence_q;
+  weight_e                                  weight_q;
+  logic         [MAX_THRESH-1:0][AGE_W-1:0] wait_thresh_q;
 
   always_ff @(posedge clk_i) begin
     fence_q <= plane_fence_i;
+    weight_q <= weight_i;
+    wait_thresh_q <= wait_thresh_i;
   end
 
   always_comb begin
     assume (plane_fence_i != plane_fence_e'(2'd3));
     if (rst_n && (phase_q != '0)) begin
       assume (plane_fence_i == fence_q);
+      assume (weight_i == weight_q);
+      assume (wait_thresh_i == wait_thresh_q);
     end
   end
 
@@ -124,6 +136,8 @@ module emb_formal_compose
       .thresh_count_i(cfg.thresh_count),
       .thresh_i      (cfg.thresh),
       .plane_fence_i (cfg.plane_fence),
+      .weight_i      (cfg.weight),
+      .wait_thresh_i (cfg.wait_thresh),
       .enq_i         (enq_i),
       .head_stamp_i  (head_stamp_i),
       .flush_i       (flush_i),
@@ -195,14 +209,14 @@ module emb_formal_compose
 
   // The target cell becomes committed head in slot X0, either by a notice that finds the
   // queue with no committed cell or by an issue that moves the head before it
-  logic             head_notice;
-  logic             head_issue;
-  logic             became_head;
-  logic             active_q;
-  logic [AGE_W-1:0] start_slot_q;
-  logic             served;
-  logic             served_q;
-  logic             waiting;
+  logic              head_notice;
+  logic              head_issue;
+  logic              became_head;
+  logic              active_q;
+  logic [ AGE_W-1:0] start_slot_q;
+  logic              served;
+  logic              served_q;
+  logic              waiting;
   logic [WAIT_W-1:0] waited_q;
 
   assign head_notice = enq_i.valid && !enq_i.mcast && !flush_i
@@ -359,7 +373,7 @@ module emb_formal_compose
 
   always_comb begin
     opened_expected = '0;
-    open_expected = 1'b0;
+    open_expected   = 1'b0;
     for (int unsigned offset = 2; offset <= SPAN; offset++) begin
       if ((waited_q >= age_limit + WAIT_W'(offset))
           && (IDX_W'(start_slot_q) + IDX_W'(age_limit) + IDX_W'(offset) == pair_diag)) begin
@@ -380,12 +394,12 @@ module emb_formal_compose
   logic               moved_ok;
   logic               request_ok;
   logic               timer_ok;
-  logic [AGE_W-1:0]   target_stamp;
-  logic [AGE_W-1:0]   target_age;
+  logic [  AGE_W-1:0] target_stamp;
+  logic [  AGE_W-1:0] target_age;
   logic [PHASE_W-1:0] sweep_phase;
 
   assign target_stamp = u_slice.stamp_q[target_output_q][target_cls_q];
-  assign sweep_phase = PHASE_W'(target_cls_q);
+  assign sweep_phase  = PHASE_W'(target_cls_q);
 
   // Stored threshold bands stay below the promoted band
   logic bands_ok;
@@ -440,8 +454,8 @@ module emb_formal_compose
   always @(posedge clk_i) begin
     if (rst_n) begin
       a_service_bound : assert (!(waiting && issue && (waited_q == bound) && !served));
-      a_wait_within : assert (!waiting || (waited_q < bound)
-                              || ((waited_q == bound) && (phase_q == '0)));
+      a_wait_within :
+      assert (!waiting || (waited_q < bound) || ((waited_q == bound) && (phase_q == '0)));
       a_cocc_held : assert (!waiting || (u_slice.cocc_q[target_output_q][target_cls_q] != '0));
       a_counted_active : assert (!window_counted_q || active_q);
       a_timer : assert (timer_ok);
@@ -456,12 +470,18 @@ module emb_formal_compose
   end
 
   // Reach an issue of the promoted target after its pair was issued another class, one
-  // within two slots of the bound, and one at a longer age limit
+  // within two slots of the bound, one at a longer age limit, and one under the wait weight
+  logic served_wait;
+
+  assign served_wait = served && target_promoted && (weight_i == WEIGHT_WAIT) &&
+      (u_rotation.passed_q != '0);
+
   always @(posedge clk_i) begin
     if (rst_n) begin
       c_served_promoted : cover (served && target_promoted && (u_rotation.passed_q != '0));
       c_served_late : cover (served && (waited_q + 2'd2 >= bound));
       c_served_limit_4 : cover (served && target_promoted && (age_limit_q == AGE_W'(4)));
+      c_served_wait : cover (served_wait);
     end
   end
 

@@ -54,10 +54,11 @@ module emb_formal_emm
     assume (total_cap_i >= CAP_W'(4) && total_cap_i <= CAP_W'(MAX_ITER));
   end
 
-  // Requests: the second band never exceeds the band, because it is the band after a loss.
-  // Both plane modes are covered here, because the fence changes only how many cells the loss
-  // takes (two, or one with a plane fenced). The second band proof checks this bound on a
-  // request slice with the fence free at every slot boundary.
+  // Requests: the second band never exceeds the band. Both weights and both plane modes are
+  // covered here, because the engines read neither and the requests are free: the weight
+  // changes only how a slice forms its bands, and the fence how many cells the second band
+  // takes off. The second band proof checks this bound on a request slice with the weight,
+  // the wait thresholds and the fence free at every commit.
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin

@@ -103,7 +103,8 @@ module emb_formal_matching
   );
 
   // Let a commit change the plane fence at any slot boundary, never to both planes. The
-  // thresholds, caps and the rest of the active set stay free in every cycle.
+  // thresholds, caps, weight, wait thresholds and the rest of the active set stay free in
+  // every cycle.
   plane_fence_e fence_q;
 
   always_ff @(posedge clk_i) begin

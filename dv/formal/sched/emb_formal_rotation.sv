@@ -10,6 +10,8 @@ module emb_formal_rotation
     input logic         [           2:0]                                   thresh_count_i,
     input logic         [MAX_THRESH-1:0][      OCC_W-1:0]                  thresh_i,
     input plane_fence_e                                                    plane_fence_i,
+    input weight_e                                                         weight_i,
+    input logic         [MAX_THRESH-1:0][      AGE_W-1:0]                  wait_thresh_i,
     input enq_notice_t                                                     enq_i,
     input head_stamp_t                                                     head_stamp_i,
     input logic                                                            flush_i,
@@ -62,17 +64,24 @@ module emb_formal_rotation
     assume (!match_valid_i || (32'(match_output_i) < NUM_PORTS));
   end
 
-  // Let the plane fence change at any slot boundary, never to both planes
-  plane_fence_e fence_q;
+  // Let a commit change the plane fence, the weight and the wait thresholds at any slot
+  // boundary, never fencing both planes
+  plane_fence_e                             fence_q;
+  weight_e                                  weight_q;
+  logic         [MAX_THRESH-1:0][AGE_W-1:0] wait_thresh_q;
 
   always_ff @(posedge clk_i) begin
     fence_q <= plane_fence_i;
+    weight_q <= weight_i;
+    wait_thresh_q <= wait_thresh_i;
   end
 
   always_comb begin
     assume (plane_fence_i != plane_fence_e'(2'd3));
     if (rst_n && (phase_q != '0)) begin
       assume (plane_fence_i == fence_q);
+      assume (weight_i == weight_q);
+      assume (wait_thresh_i == wait_thresh_q);
     end
   end
 
@@ -92,6 +101,8 @@ module emb_formal_rotation
       .thresh_count_i(thresh_count_i),
       .thresh_i      (thresh_i),
       .plane_fence_i (plane_fence_i),
+      .weight_i      (weight_i),
+      .wait_thresh_i (wait_thresh_i),
       .enq_i         (enq_i),
       .head_stamp_i  (head_stamp_i),
       .flush_i       (flush_i),
@@ -135,6 +146,39 @@ module emb_formal_rotation
       .pointer_i (u_slice.rr_q[target_output_q]),
       .grant_i   (grant)
   );
+
+  // Stored bands stay threshold bands. Under wait the issue reads them directly, so induction
+  // would otherwise start from a stored band of 5 or more and need a full sweep to clear it.
+  logic bands_ok;
+
+  always_comb begin
+    bands_ok = 1'b1;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (u_slice.band_q[j][c] > BAND_W'(MAX_THRESH)) begin
+          bands_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_n) begin
+      a_bands : assert (bands_ok);
+    end
+  end
+
+  // Reach the fourth issue under the wait weight, where the other classes' bands are wait bands
+  logic wait_fourth_issue;
+
+  assign wait_fourth_issue = (weight_i == WEIGHT_WAIT) && u_step.pair_issue && eligible &&
+      u_step.chosen && (u_step.passed_q == 3'd3);
+
+  always @(posedge clk_i) begin
+    if (rst_n) begin
+      c_wait_class_after_others : cover (wait_fourth_issue);
+    end
+  end
 
   logic unused_outputs;
 

@@ -83,6 +83,8 @@ module emb_formal_service
       .thresh_count_i(cfg.thresh_count),
       .thresh_i      (cfg.thresh),
       .plane_fence_i (cfg.plane_fence),
+      .weight_i      (cfg.weight),
+      .wait_thresh_i (cfg.wait_thresh),
       .enq_i         (enq_i),
       .head_stamp_i  (head_stamp_i),
       .flush_i       (flush_i),
