@@ -346,7 +346,9 @@ slot.
 Service bound. The bound covers unicast queues. Consider a cell that becomes
 the committed head of queue ``(i, j, c)`` in slot ``X0`` (the later of the
 slot of its stamp and the slot in which the previous head was issued). The
-conditions are that class ``c`` is eligible in every cycle from then on, that
+conditions are that, in every cycle from then on, class ``c`` is not paused at
+output ``j`` (``PM`` low) and can take a credit in the bank of the queue's
+committed head, so that it is eligible whenever its band is above 0, that
 no multicast step takes ``i`` or ``j``, and that neither ``i`` nor ``j`` is
 flushed. Let ``P = NUM_PORTS`` when ``NUM_PORTS`` is 3 or more, and ``P = 4``
 when ``NUM_PORTS`` is 2. The cell is then issued in phase 0 of slot
