@@ -409,9 +409,10 @@ holds in every cycle, not only at the snapshot.
 The issue step selects the weight per class beside the band computation and
 ahead of the class choice. Under occupancy it computes ``bandof(cocc)`` as
 before, and under wait it reads the gated ``band_q`` as stored at the start of
-the cycle. The stored band is reached through a shallower path than the
-threshold comparators, and ``cfg.weight`` is a quasi-static active register,
-so the issue path grows only by the select.
+the cycle. The promoted band and the stored band arrive early and are merged
+first. The computed band, which comes late from the threshold comparators,
+then passes one select whose control (``cfg.weight`` or the promoted bit) is
+also early, as the promoted band alone needed before.
 
 The input buffer sends a moved head's stamp in cycle ``y+3``, which is phase
 3, and the slice asserts this. The sweep of the issue's slot therefore reads

@@ -122,6 +122,7 @@ module emb_rb_slice
   logic [NUM_CLASSES-1:0]                   issue_head;
   logic [NUM_CLASSES-1:0][      BAND_W-1:0] issue_stored;
   logic [NUM_CLASSES-1:0][      BAND_W-1:0] issue_computed;
+  logic [NUM_CLASSES-1:0][      BAND_W-1:0] issue_early;
   logic [NUM_CLASSES-1:0][      BAND_W-1:0] issue_band;
   logic [NUM_CLASSES-1:0][     CLASS_W-1:0] issue_rank;
   logic [NUM_CLASSES-1:0]                   issue_eligible;
@@ -151,14 +152,12 @@ module emb_rb_slice
       issue_stored[c] = (issue_cocc[c] != '0) ? band_q[issue_output][c] : BAND_NONE;
       issue_computed[c] = band_of(issue_cocc[c], thresh_count_i, thresh_i);
 
-      // Select the weight beside the band, ahead of the class choice
-      if (promoted_q[issue_output][c]) begin
-        issue_band[c] = BAND_TOP;
-      end else if (wait_weight) begin
-        issue_band[c] = issue_stored[c];
-      end else begin
-        issue_band[c] = issue_computed[c];
-      end
+      // Select the weight beside the band, ahead of the class choice. The promoted band and the
+      // stored band arrive early and are merged first, so the computed band, which comes late
+      // from the threshold comparators, passes a single select.
+      issue_early[c] = promoted_q[issue_output][c] ? BAND_TOP : issue_stored[c];
+      issue_band[c] = (wait_weight || promoted_q[issue_output][c]) ? issue_early[c] :
+          issue_computed[c];
       issue_eligible[c] = (issue_band[c] != BAND_NONE) && !pause_i[issue_output][c] &&
           can_take_i[issue_output][issue_head[c]][c];
 
