@@ -568,6 +568,7 @@ module emb_rb_slice
   // reads the stamp from before the issue
   `EMB_ASSERT(a_stamp_phase_three, head_stamp_i.valid |-> (phase_i == PHASE_W'(3)))
 
+`ifndef SYNTHESIS
   // Check the bands of every queue under both weights. Once the sweep has run, every stored
   // band was written under the active settings, and under wait the second band register
   // holds the stored band of a queue with cells.
@@ -610,7 +611,6 @@ module emb_rb_slice
   `EMB_ASSERT(a_stored_band_range, !stored_band_high)
   `EMB_ASSERT(a_wait_band2_follows, !wait_band2_apart)
 
-`ifndef SYNTHESIS
   // Count the issues of each pair that passed over a promoted class eligible at the issue,
   // since that class was last chosen or last found not eligible
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][1:0] passed_q;
