@@ -12,7 +12,11 @@ MUTANT_FENCE_TESTS := plane_fence_full_load plane_fence_move plane_fence_mcast_r
                       plane_fenced_beat plane_single_every_output plane_corner_one_credit plane_fence_reset_load \
                       random_plane_fence
 
-.PHONY: mutants test-top-mutant test-top-fence
+# The wait weight: its registers, the stored bands, the commit boundary and the sweep
+MUTANT_WAIT_TESTS := apb_registers wait_issue_empties wait_switch_mid_matching wait_hot_pair wait_promotion \
+                     wait_plane_fenced random_weight_switch
+
+.PHONY: mutants test-top-mutant test-top-fence test-top-wait
 
 # The top level at 8 ports with a short list of tests, for units without a testbench of their own
 test-top-mutant: $(MUTANT_TOP_BIN)
@@ -28,6 +32,15 @@ test-top-fence: $(MUTANT_TOP_BIN)
 	@test -x $(MUTANT_TOP_BIN) || { echo "test-top-fence: no binary, build failed"; exit 1; }
 	@set -e; for test in $(MUTANT_FENCE_TESTS); do \
 	  echo "test-top-fence: $$test"; \
+	  $(MUTANT_TOP_BIN) --test $$test --seed 1 +verilator+rand+reset+2 > $(BUILD)/top/$$test.log 2>&1 \
+	    || { tail -n 3 $(BUILD)/top/$$test.log; exit 1; }; \
+	done
+
+# The wait weight tests on the 8-port build, for rows drawn from the lines of that feature
+test-top-wait: $(MUTANT_TOP_BIN)
+	@test -x $(MUTANT_TOP_BIN) || { echo "test-top-wait: no binary, build failed"; exit 1; }
+	@set -e; for test in $(MUTANT_WAIT_TESTS); do \
+	  echo "test-top-wait: $$test"; \
 	  $(MUTANT_TOP_BIN) --test $$test --seed 1 +verilator+rand+reset+2 > $(BUILD)/top/$$test.log 2>&1 \
 	    || { tail -n 3 $(BUILD)/top/$$test.log; exit 1; }; \
 	done
