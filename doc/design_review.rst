@@ -20,6 +20,7 @@ these sources:
   of the registered pause mask and of the port budgets of a unit laid out
   alone
 * S1 to S4, the review of degraded single-plane operation
+* W1 to W4, the review of the head-of-line wait weight
 
 The table gives each failing case, its severity, the fix in the design or the
 reason for none, and the test or run that covers it. Top-level tests are
@@ -527,3 +528,56 @@ parentheses, and proofs by their ``formal-`` targets.
      - ``plane_single_every_output`` (every output fed on one plane from both
        input banks, also at 32 ports), ``formal-order`` (crossbar with the bank
        bit), and the cover group ``cg_single_plane_cell``
+   * - W1
+     - Under the wait weight, a second band taken as the band of a head that
+       has just arrived is 0 whenever ``WT[0]`` is above 0. A pair held by the
+       engine's own previous matching is then not matched again by the next
+       two runs, so a single pair offered at 95% gets at most two cells in
+       three slots and its input overflows.
+     - High
+     - Under wait ``band2`` is 0 when the drain of the pair (two cells, or one
+       with a plane fenced) empties the queue, and otherwise the current
+       head's stored wait band without promotion.
+     - ``wait_hot_pair`` (one pair at 95% with ``WT[0]`` above 0: no admission
+       drop, every matching as the model gives), ``wait_nonuniform_95``,
+       ``formal-band2`` (the weight free at every commit)
+   * - W2
+     - The sweep and an issue, or a flush, write the band of one queue in one
+       cycle with no stated outcome. A queue emptied by the phase-0 issue can
+       keep band 2 from the sweep until the next slot, so an empty pair is
+       requested and matched and both its ports are wasted.
+     - Medium
+     - Band 0 follows from ``cocc = 0`` and is never a stored value. The sweep
+       writes the stored band from the state before the issue, and the issue
+       and the flush win on ``cocc``, so the emptied queue has band 0 from the
+       next cycle. The interface specification lists the case under Resources
+       that meet.
+     - ``wait_issue_empties`` (under both weights: the next snapshot shows
+       band 0, as the model predicts), the hand-worked cases of
+       ``test-model``, ``test-rb`` (``emptied_by_issue``), the cover group
+       ``cg_wait_sweep_issue``
+   * - W3
+     - The first issue after a commit uses bands stored under the old weight
+       while the specification said the new values apply: after a switch to
+       wait with high thresholds, the core moves two cells where the model
+       moves none.
+     - Medium
+     - The interface specification states the settings of the issue of cycle
+       ``8S`` after a copy at the end of ``8S-1``: the new weight, bands
+       computed from ``cocc`` with the new thresholds under occupancy, and the
+       stored bands of the slot before under wait, which are occupancy bands
+       of the old thresholds right after a switch to wait. The model follows.
+     - ``wait_switch_mid_matching`` (switches in both directions and threshold
+       rewrites of both kinds while both engines run, the issue at the
+       boundary checked against the model), ``random_weight_switch``,
+       ``test-rb`` (``weight_switch``), ``cg_weight_switch``
+   * - W4
+     - The wait is read modulo 1024 slots, so a head that becomes head with a
+       stamp over 1023 slots old reads a short wait and sits below heads that
+       waited less, until promotion.
+     - Low
+     - No change to the design. The interface specification states the limit
+       (Bands), and the sticky promoted bit still bounds the wait.
+     - ``wait_long_pause`` (an output paused for more than 1024 slots under
+       wait: every cell delivered within the service bound),
+       ``test-rb`` (``wait_wrap``), ``formal-service-bound`` (both weights)

@@ -1386,6 +1386,14 @@ cg_plane_fence              Every change of the active fence after cycle 0: none
 cg_single_plane_cell        Cells issued with a plane fenced, by plane, input bank and
                             unicast or multicast
 cg_fenced_beat              A beat discarded at an egress port on each plane
+cg_wait_band                Under the wait weight, each band 0 to 4 of a queue that requests
+                            or is issued
+cg_weight_switch            A commit that switches the weight in each direction, crossed with
+                            whether the issue at the commit boundary moves cells
+cg_wait_sweep_issue         Under wait, the sweep and the phase-0 issue on one queue in one
+                            cycle, with the queue left non-empty and emptied
+cg_wait_sweep_notice        Under wait, the sweep and an enqueue notice on one queue in one
+                            cycle, with the notice setting the band and keeping it
 =========================== ===================================================================
 
 These top-level tests were added to reach points that the other tests miss.
