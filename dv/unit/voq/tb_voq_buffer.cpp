@@ -35,7 +35,8 @@ constexpr int kWindow = 3;        // multicast cells shown per class
 constexpr int kWindowEntryBits = 34;
 constexpr int kStampMask = 1023;  // arrival stamps are the slot modulo 1024
 constexpr int kSlotStart = 65536 - 900;  // slot number of cycle 0, so that it wraps early
-constexpr int kCfgBase = 48;      // plane fence, quantum, strict and age limit fields sit below xon
+constexpr int kCfgWeight = 41;    // wait thresholds and weight sit at the bottom, unused here
+constexpr int kCfgBase = kCfgWeight + 48;  // plane fence, quantum, strict and age limit sit below xon
 constexpr int kCellWidth = [] {
   int width = 0;
   while ((1 << width) < kBankCells) width++;
@@ -329,14 +330,15 @@ class Testbench {
     }
   }
 
-  // Fields of cfg_t from the least significant end: plane fence (0), quantum, strict and age limit below
-  // kCfgBase, then xon, xoff, credit reserves, admission shifts, caps, thresholds and count
+  // Fields of cfg_t from the least significant end: wait thresholds and weight, plane fence (0),
+  // quantum, strict and age limit below kCfgBase, then xon, xoff, credit reserves, admission
+  // shifts, caps, thresholds and count
   void apply_config(const Scenario& scenario) {
-    VlWide<6> cfg;
-    for (int word = 0; word < 6; word++) cfg[word] = 0;
-    set_bits(cfg, 2, 32, 0x01010101u);
-    set_bits(cfg, 34, 4, 0xF);
-    set_bits(cfg, 38, 10, 64);
+    VlWide<7> cfg;
+    for (int word = 0; word < 7; word++) cfg[word] = 0;
+    set_bits(cfg, kCfgWeight + 2, 32, 0x01010101u);
+    set_bits(cfg, kCfgWeight + 34, 4, 0xF);
+    set_bits(cfg, kCfgWeight + 38, 10, 64);
     set_bits(cfg, kCfgBase + 0, 11, scenario.xon_level);
     set_bits(cfg, kCfgBase + 11, 11, scenario.xoff_level);
     for (int cls = 0; cls < kClasses; cls++) {
