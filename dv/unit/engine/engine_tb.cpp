@@ -310,6 +310,7 @@ constexpr Field kConfigFields[] = {
     {"thresh_count", 3}, {"thresh", 44},    {"band_cap", 4}, {"total_cap", 4},
     {"admit_shift", 16}, {"credit_reserve", 28}, {"xoff_level", 11}, {"xon_level", 11},
     {"age_limit", 10},   {"strict", 4},     {"quantum", 32}, {"plane_fence", 2},
+    {"weight", 1},       {"wait_thresh", 40},
 };
 
 unsigned config_width() {
