@@ -352,7 +352,14 @@ class Tb {
   int uniform(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
   bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
   int64_t cycle() const { return cycle_; }
-  uint64_t cfg_low() const { return dut_->cfg_o[0] | (static_cast<uint64_t>(dut_->cfg_o[1]) << 32); }
+  uint32_t cfg_bits(int low, int width) const {
+    uint32_t value = 0;
+    for (int bit = 0; bit < width; bit++) {
+      int position = low + bit;
+      value |= ((dut_->cfg_o[position / 32] >> (position % 32)) & 1u) << bit;
+    }
+    return value;
+  }
   void forget_window_port() { window_port_ = -1; }
 
   // Counters of events taken one at a time, as against counters of summed events
@@ -752,9 +759,15 @@ void test_config(Tb& tb) {
   tb.check(tb.read(kAgeLimitAddr + kActiveDelta) == 64, "active AGE_LIMIT reset");
   tb.check(tb.read(kEgressModeAddr + kActiveDelta) == 0xF, "active EGRESS_MODE reset");
   tb.check(tb.read(kQuantumAddr + kActiveDelta) == 0x01010101u, "active QUANTUM reset");
-  // The plane fence takes the two lowest bits, and the tied-off fence input loads 0
-  tb.check((tb.cfg_low() & 0xFFFFFFFFFFFFull) ==
-               ((uint64_t{64} << 38) | (uint64_t{0xF} << 34) | (uint64_t{0x01010101u} << 2)),
+  // From the least significant end: four wait thresholds, the weight, the plane fence (the
+  // tied-off fence input loads 0), quantum, strict and age limit
+  const uint32_t wait_reset[] = {0, 4, 16, 48};
+  for (int k = 0; k < 4; k++) {
+    tb.check(tb.cfg_bits(10 * k, 10) == wait_reset[k], "cfg_o wait threshold reset");
+  }
+  tb.check(tb.cfg_bits(40, 1) == 0 && tb.cfg_bits(41, 2) == 0, "cfg_o weight and fence reset");
+  tb.check(tb.cfg_bits(43, 32) == 0x01010101u && tb.cfg_bits(75, 4) == 0xF &&
+               tb.cfg_bits(79, 10) == 64,
            "cfg_o reset fields");
 
   tb.write(kAgeLimitAddr, 0xFFFFFFFFu);
