@@ -50,9 +50,8 @@ set_load 3.898 [all_outputs]
 # in proportion to that time. A port takes the share of its path with the
 # least slack. The figures are budgets.txt of make synth, unit emb_cioq_32p,
 # on the RTL of commit 111c41a, and for the slice's plane_fence_i, which was
-# added later, on the RTL of commit 66d2aa1. The slice's weight_i, added after
-# that, selects the band on the same path through the issue step as thresh_i
-# and takes its share.
+# added later, on the RTL of commit 66d2aa1, and for the slice's weight_i,
+# added after that, on the RTL of commit 0d04ee8.
 set combined_budgets {
   emb_ctrl {
     cfg_o 0.656
@@ -138,7 +137,7 @@ set combined_budgets {
     plane_fence_i 0.448
     thresh_count_i 0.336
     thresh_i 0.344
-    weight_i 0.344
+    weight_i 0.377
   }
   emb_voq_buffer {
     alloc_addr_o 0.235
