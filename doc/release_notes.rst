@@ -1,6 +1,61 @@
 Release notes
 =============
 
+Version 1.4
+-----------
+
+Version 1.4 adds the head-of-line wait as an alternative weight for the
+bands. The ``ID`` register reads 0x454D0104. What changed:
+
+* ``WEIGHT`` (0x138) selects occupancy, the reset value, or wait, and
+  ``WAIT_THRESH0`` to ``WAIT_THRESH3`` (0x13C to 0x148, reset 0, 4, 16 and
+  48 slots) give the wait thresholds, which share the active threshold
+  count. All five are in the shadow set, with active copies at 0x238 to
+  0x248, and apply at a commit like every other setting.
+* Under wait a queue's band is the number of active wait thresholds that
+  the wait of its committed head reaches, 0 for an empty queue and the top
+  band when promoted. The request slices keep it in the stored band, which
+  the sweep rewrites for class ``p`` in phase ``p`` with the promotion
+  check, sharing the threshold comparators and the promotion subtraction.
+  The second band under wait is 0 when the drain of one pair empties the
+  queue and otherwise the head's stored band. The interface specification
+  states the stored band's write events, the settings of the issue at a
+  commit boundary under each weight, the wrap of the wait at 1024 slots and
+  the new head's stamp in cycle ``y+3`` (Bands, Committed state, Resources
+  that meet).
+* The input buffer takes a link's sublist test and tail in the cycle of the
+  cell's last row, a cycle ahead of the link, which takes the queue select
+  off the link memory's write enable. Its row has +189 ps, and the whole
+  core at 8 ports built flat now meets the clock.
+* The reference model predicts every wait band, second band and issue under
+  both weights. Fourteen new top-level tests, ten of them also at 32 ports,
+  new unit testbench cases for the request builder, the weight and wait
+  thresholds free at every commit in the second band, class rotation and
+  service bound proofs, four cover groups and eleven planted faults drawn
+  over the new lines (``M143`` to ``M153``).
+* ``make target-wait-weight`` measures the three throughput figures at 95%
+  and the latency ratio at 80% at 32 ports under wait, for information:
+  0.9998 uniform, 1.0000 nonuniform and 0.9951 bursty, with no admission
+  drop, and 1.217 (79.54 against 65.36 cycles).
+* Measured on this version: ``make test`` passed on the 32-port, 8-port and
+  lean builds in the CI run of commit 711eeef, the slice's proofs passed one
+  at a time (commit 77ef5a1), and ``make coverage`` without the 32-port
+  build met the line and branch target in every unit (commit f778d1d).
+  ``make synth`` and ``make pnr`` figures are in the README.
+
+Known issues added or changed by this version:
+
+* The slice's own synthesis row misses by 127 ps with the new share of
+  ``weight_i`` (-53 ps before it). The whole core at 32 ports meets the
+  clock with +11 ps, and at 8 ports with +297 ps.
+* The slice's layout with the 1.4 budgets misses setup at the slow corner by
+  64.5 ps, on the path of its synthesis row. It was laid out once on this
+  version.
+* The egress buffer's layout with one router thread stopped in clock tree
+  synthesis on hold repair.
+* ``make gls`` was not run on this version, and ``make coverage`` was run
+  without the 32-port build.
+
 Version 1.3
 -----------
 
@@ -365,16 +420,16 @@ Each known issue gives its reason and the test, proof or run that shows it.
      -
      -
 
-   * - The slice misses its own synthesis row by 62 ps
-     - Under the shared budgets of the paths that cross two unit boundaries, the slice's path from the active thresholds (``thresh_i``) through its issue step to ``grant_o`` has a third of the cycle outside on each side and takes longer alone than the cycle leaves it. The same path from the control block through a slice to the credit counters meets the clock with +44 ps in the whole core at 32 ports, whose unit models see no load on ``grant_o`` and no input slew. A copy of the active thresholds per slice, loaded at the commit, would take the control block out of the path. The slice at 8 ports is laid out and meets the clock.
+   * - The slice misses its own synthesis row by 127 ps
+     - Under the shared budgets of the paths that cross two unit boundaries, the slice's path from the active thresholds (``thresh_i``) through its issue step to ``grant_o`` has about a third of the cycle outside on each side and takes longer alone than the cycle leaves it. The wait weight's select on that path was rebuilt once (from -134 ps to -53 ps), and the share that ``weight_i`` then took from the whole-core run moved the mapping to -127 ps. The same path from the control block through a slice to the credit counters meets the clock with +11 ps in the whole core at 32 ports, which times the slice from the model of the -53 ps netlist, sees no load on ``grant_o`` and no input slew, and was not run again with the later netlist. A copy of the active thresholds and weight per slice, loaded one cycle ahead from the control block's next state, would take the control block out of the path.
      - ``make synth SYNTH_UNITS=emb_rb_slice``, ``make synth SYNTH_UNITS=emb_cioq_32p`` (``crossing.txt``)
 
-   * - The whole core at 8 ports misses by 28 ps before placement
-     - The flat 8-port build fails on a path inside an input buffer, from the link register's output port through the queue select of the link step to a link memory macro's write mask, 20 cells deep with six buffers on the register's fan-out. Its RTL is the same as in version 1.2, where this path had +105 ps, and the input buffer's own row has +125 ps. The flat build maps it differently now that the egress buffers and the control block are larger. Computing the link step's sublist test a cycle earlier would shorten the path. It was synthesized once on this version.
-     - ``make synth SYNTH_UNITS=emb_cioq_8p``
+   * - The slice's layout misses setup by 64.5 ps
+     - Laid out once with the 1.4 budgets (commit 7abfdf5), the slice misses setup at the slow corner by 64.5 ps (TNS -243.1 ps), hold and the fast corner are met and there is no DRC error. The path is that of its synthesis row, from the shared-budget inputs through the issue step to ``grant_o``, and the same fix applies. Its 1.3 layout had +12.4 ps before ``weight_i`` took its share.
+     - ``make pnr PNR_UNITS=emb_rb_slice``
 
    * - The shared budgets come from an approximate build
-     - The budgets of the 87 ports on paths that cross two unit boundaries are taken from the whole core at 32 ports timed from unit models, with nets between units unbuffered. The slow edges of those nets are counted in the parts before and after a unit, and the models ignore input slew.
+     - The budgets of the 88 ports on paths that cross two unit boundaries are taken from the whole core at 32 ports timed from unit models, with nets between units unbuffered. The slow edges of those nets are counted in the parts before and after a unit, and the models ignore input slew.
      - ``make synth SYNTH_UNITS=emb_cioq_32p`` (``budgets.txt``), ``syn/constraints.sdc``
 
    * - The 32-port timing is approximate

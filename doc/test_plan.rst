@@ -671,6 +671,19 @@ from both copies, for ``M135`` on the counts of the ports that are built.
 ``M131`` is checked without SECDED, whose decoder its register does not
 feed, because with it the check does not finish.
 
+``M143`` to ``M153`` were drawn once with ``draw.py --since 3db6f5a --count 12
+--test test-top-wait`` over the lines that the wait weight added or changed,
+six in control logic and five in the datapath (the datapath pool held no
+more), and committed before their first run. Before the draw, the slice's
+new band checkers were moved under ``ifndef SYNTHESIS`` beside its other
+checkers, which the draw leaves out, because a first draw had landed on
+them. ``test-top-wait`` runs seven of the wait weight tests and
+``apb_registers`` on the 8-port build. ``M153`` (the occupancy second band of
+an enqueue notice stuck at 0) survived its first run, because the wait tests
+run mostly under wait, where the notice writes another value, and the sweep
+rewrites the band every slot. It runs against ``random_uniform_full``, which
+kills it.
+
 ``make mutants``, which CI runs, takes every row. It runs each named test on
 the unchanged tree in place, reusing the binaries that ``make test`` built,
 and applies each fault to its own copy of the tree and runs its test there,
@@ -745,9 +758,9 @@ as follows:
   row check. ``ecc_single_input`` reads it back from ``ERR_LOG`` and kills
   it, so that test was added at the end of the top-level list.
 
-The table gives the result of every row on version 1.3 (the README's
-Planted faults section says which runs gave them). Of the 102 rows, 94 are
-in play. 88 are killed, four are proved equivalent (``M08``, which only
+The table gives the result of every row on version 1.4 (the README's
+Planted faults section says which runs gave them). Of the 113 rows, 105 are
+in play. 99 are killed, four are proved equivalent (``M08``, which only
 changes when an engine assertion is checked, and ``M92`` by eqy, and
 ``M131`` and ``M135`` by the sequential checks above), and two are waived
 with their reasons in the table (``M31``, a reset value of a header field
@@ -866,6 +879,17 @@ M139 ``emb_err_log.sv``          datapath ``test-top-fence``                    
 M140 ``emb_plane_status.sv``     datapath ``test-top-fence``                     killed
 M141 ``emb_dequeue_seq.sv``      datapath ``test-top-case-poison_payload``       killed
 M142 ``emb_rb_slice.sv``         datapath ``test-top-fence``                     killed
+M143 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
+M144 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
+M145 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
+M146 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
+M147 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
+M148 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
+M149 ``emb_rb_slice.sv``         datapath ``test-top-wait``                      killed
+M150 ``emb_rb_slice.sv``         datapath ``test-top-wait``                      killed
+M151 ``emb_rb_slice.sv``         datapath ``test-top-wait``                      killed
+M152 ``emb_rb_slice.sv``         datapath ``test-top-wait``                      killed
+M153 ``emb_rb_slice.sv``         datapath ``test-top-case-random_uniform_full``  killed
 ==== =========================== ======== ====================================== =================
 
 Memory protection tests
