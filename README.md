@@ -510,25 +510,22 @@ buffer, egress buffer and crossbar). A proof row counts as killed only with
 a counterexample. A failed induction step, a time limit or an unreached cover
 leaves it undecided, which fails the run.
 
-Results of `make mutants` on version 1.3, on 2026-12-22. Of the 102 rows,
-94 are in play and every one is accounted for:
+Results of `make mutants` on version 1.4, in the CI run below on commit
+711eeef, on 2026-12-23. Of the 113 rows, 105 are in play and every one is
+accounted for:
 
 | Result | Rows |
 | --- | --- |
-| Killed by its test | 88 |
+| Killed by its test | 99 |
 | Proved equivalent | 4 (`M08` and `M92` by eqy, which only change what an assertion reads; `M131` and `M135` by sequential checks from reset, see the test plan) |
 | Survived, waived | 2 (`M31`, equivalent from reset, and `M02`, reasons in the table) |
 | Line gone after a rewrite, not in play | 7 (`M03`, `M07`, `M11`, `M24`, `M29`, `M33`, `M103`) |
 | Does not build, not in play | 1 (`M90`, which writes `'0` to a field of an enumerated type) |
 
-The CI run below, on commit a8ace3f, reported 85 of these killed and three
-survivors: `M80` and `M82`, whose bounded checks of the egress buffer no
-longer reached their faults in 16 cycles now that a cell needs an issue step
-before it arrives, and `M02`. The egress bounds were raised to 24 cycles,
-and both rows were then killed in a run of those two rows (`run.sh ... M80
-M82`), and `M02` was waived. The whole table was not run again after those
-changes. `M131` to `M142` are the rows of single-plane operation, drawn over
-its new lines (see the test plan).
+`M131` to `M142` are the rows of single-plane operation and `M143` to
+`M153` those of the wait weight, each set drawn over its feature's new
+lines (see the test plan). `M153` survived its first run against the wait
+tests and runs against `random_uniform_full`, which kills it.
 
 The proof rows, with the step of the counterexample each gave:
 
