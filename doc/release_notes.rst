@@ -53,6 +53,8 @@ Known issues added or changed by this version:
   version.
 * The egress buffer's layout with one router thread stopped in clock tree
   synthesis on hold repair.
+* ``.ci/run`` took 96 minutes on two pinned CPUs of a loaded machine, over
+  the 75-minute limit, and was not measured on an idle machine.
 * ``make gls`` was not run on this version, and ``make coverage`` was run
   without the 32-port build.
 
@@ -451,6 +453,10 @@ Each known issue gives its reason and the test, proof or run that shows it.
    * - **Flow**
      -
      -
+
+   * - ``.ci/run`` was measured over its time limit
+     - On a fresh clone pinned to two CPUs of a machine whose other six CPUs ran a whole-core synthesis, two layouts and coverage, ``.ci/run`` took 5,770 s (96 minutes), over the 75 minutes allowed for two CPUs. The same run of version 1.3 took 3,970 s under similar load, and its landing CI 1,554 s. It was not measured on an idle machine, and seven planted-fault rows were added after it.
+     - ``.ci/run``
 
    * - ``make formal`` and ``make coverage`` are not in CI
      - They took 26 and 34 minutes with two jobs, beyond CI's budget beside the other checks. CI runs the four fast proofs and bounded checks of the other harnesses for the planted faults.

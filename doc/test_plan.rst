@@ -684,6 +684,15 @@ run mostly under wait, where the notice writes another value, and the sweep
 rewrites the band every slot. It runs against ``random_uniform_full``, which
 kills it.
 
+The wait weight moved the lines of ``M01``, ``M120``, ``M121`` and ``M123``
+more than 50 lines from where they were drawn, changed the spacing of
+``M30``'s and rewrote those of ``M10`` and ``M126``, so ``run.sh`` finds them
+gone. ``M154`` to ``M160`` put the same faults, in that order, on the lines
+that now hold that text or do that job (``M155`` turns the empty-queue test
+of ``band_of``, which took over ``M10``'s job, and ``M160`` is the age check
+of the sweep's promotion, the fault that ``formal-service-bound`` must
+catch), each against the test of the row it replaces.
+
 ``make mutants``, which CI runs, takes every row. It runs each named test on
 the unchanged tree in place, reusing the binaries that ``make test`` built,
 and applies each fault to its own copy of the tree and runs its test there,
@@ -759,7 +768,7 @@ as follows:
   it, so that test was added at the end of the top-level list.
 
 The table gives the result of every row on version 1.4 (the README's
-Planted faults section says which runs gave them). Of the 113 rows, 105 are
+Planted faults section says which runs gave them). Of the 120 rows, 105 are
 in play. 99 are killed, four are proved equivalent (``M08``, which only
 changes when an engine assertion is checked, and ``M92`` by eqy, and
 ``M131`` and ``M135`` by the sequential checks above), and two are waived
@@ -777,7 +786,7 @@ partitions of the transmit row buffer.
 ==== =========================== ======== ====================================== =================
 Row  File                        Kind     Test                                   Result
 ==== =========================== ======== ====================================== =================
-M01  ``emb_rb_slice.sv``         control  ``test-rb-p4``                         killed
+M01  ``emb_rb_slice.sv``         control  ``test-rb-p4``                         line gone
 M02  ``emb_ctrl.sv``             control  ``test-top-mutant``                    survived (waived)
 M03  ``emb_dequeue_seq.sv``      control  ``test-top-mutant``                    line gone
 M04  ``emb_voq_mcast_window.sv`` control  ``test-voq-cells64``                   killed
@@ -786,7 +795,7 @@ M06  ``emb_stats.sv``            control  ``test-stats-p4``                     
 M07  ``emb_ctrl.sv``             control  ``test-top-mutant``                    line-gone
 M08  ``emb_match_engine.sv``     control  ``test-engine-p4``                     equivalent
 M09  ``emb_stats.sv``            control  ``test-stats-p4``                      killed
-M10  ``emb_rb_slice.sv``         control  ``test-rb-p4``                         killed
+M10  ``emb_rb_slice.sv``         control  ``test-rb-p4``                         line gone
 M11  ``emb_rb_credit.sv``        control  ``test-rb-p4``                         line-gone
 M12  ``emb_match_engine.sv``     control  ``test-engine-p4``                     killed
 M13  ``emb_match_engine.sv``     control  ``test-engine-p4``                     killed
@@ -806,7 +815,7 @@ M26  ``emb_ctrl.sv``             datapath ``test-top-mutant``                   
 M27  ``emb_ctrl.sv``             datapath ``test-stats-p4``                      killed
 M28  ``emb_ctrl.sv``             datapath ``test-top-mutant``                    killed
 M29  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                   line-gone
-M30  ``emb_rb_slice.sv``         datapath ``test-rb-p4``                         killed
+M30  ``emb_rb_slice.sv``         datapath ``test-rb-p4``                         line gone
 M31  ``emb_ingress_port.sv``     control  ``test-top-mutant``                    survived (waived)
 M32  ``emb_match_engine.sv``     control  ``test-engine-p4``                     killed
 M33  ``emb_rb_slice.sv``         datapath ``test-rb-p4``                         line gone
@@ -856,13 +865,13 @@ M116 ``emb_egress_buffer.sv``    datapath ``test-top-mutant``                   
 M117 ``emb_voq_flush.sv``        datapath ``test-voq-cells64``                   killed
 M118 ``emb_dequeue_seq.sv``      datapath ``test-top-mutant``                    killed
 M119 ``emb_match_engine.sv``     datapath ``formal-diag-step``                   killed
-M120 ``emb_rb_slice.sv``         datapath ``formal-class-rotation``              killed
-M121 ``emb_rb_slice.sv``         control  ``test-rb-p4``                         killed
+M120 ``emb_rb_slice.sv``         datapath ``formal-class-rotation``              line gone
+M121 ``emb_rb_slice.sv``         control  ``test-rb-p4``                         line gone
 M122 ``emb_match_engine.sv``     datapath ``formal-valid-matching-bmc``          killed
-M123 ``emb_ctrl.sv``             control  ``test-top-mutant``                    killed
+M123 ``emb_ctrl.sv``             control  ``test-top-mutant``                    line gone
 M124 ``emb_stats.sv``            datapath ``test-stats-p4``                      killed
 M125 ``emb_voq_mcast_window.sv`` datapath ``test-voq-cells64``                   killed
-M126 ``emb_rb_slice.sv``         control  ``formal-service-bound``               killed
+M126 ``emb_rb_slice.sv``         control  ``formal-service-bound``               line gone
 M127 ``emb_rb_credit.sv``        control  ``test-rb-p4``                         killed
 M128 ``emb_rb_credit.sv``        control  ``test-top-case-credit_check_horizon`` killed
 M129 ``emb_request_builder.sv``  control  ``test-top-case-pause_flush_phases``   killed
@@ -890,6 +899,13 @@ M150 ``emb_rb_slice.sv``         datapath ``test-top-wait``                     
 M151 ``emb_rb_slice.sv``         datapath ``test-top-wait``                      killed
 M152 ``emb_rb_slice.sv``         datapath ``test-top-wait``                      killed
 M153 ``emb_rb_slice.sv``         datapath ``test-top-case-random_uniform_full``  killed
+M154 ``emb_rb_slice.sv``         control  ``test-rb-p4``                         killed
+M155 ``emb_rb_slice.sv``         control  ``test-rb-p4``                         killed
+M156 ``emb_rb_slice.sv``         datapath ``test-rb-p4``                         killed
+M157 ``emb_rb_slice.sv``         datapath ``formal-class-rotation``              killed
+M158 ``emb_rb_slice.sv``         control  ``test-rb-p4``                         killed
+M159 ``emb_ctrl.sv``             control  ``test-top-mutant``                    killed
+M160 ``emb_rb_slice.sv``         control  ``formal-service-bound``               killed
 ==== =========================== ======== ====================================== =================
 
 Memory protection tests

@@ -510,22 +510,28 @@ buffer, egress buffer and crossbar). A proof row counts as killed only with
 a counterexample. A failed induction step, a time limit or an unreached cover
 leaves it undecided, which fails the run.
 
-Results of `make mutants` on version 1.4, in the CI run below on commit
-711eeef, on 2026-12-23. Of the 113 rows, 105 are in play and every one is
-accounted for:
+Results of `make mutants` on version 1.4, on 2026-12-23: the CI run below
+on commit 711eeef for `M01` to `M153`, and a run of `M154` to `M160` on their
+own (`run.sh ... M154 ... M160`). Of the 120 rows, 105 are in play and every
+one is accounted for:
 
 | Result | Rows |
 | --- | --- |
 | Killed by its test | 99 |
 | Proved equivalent | 4 (`M08` and `M92` by eqy, which only change what an assertion reads; `M131` and `M135` by sequential checks from reset, see the test plan) |
 | Survived, waived | 2 (`M31`, equivalent from reset, and `M02`, reasons in the table) |
-| Line gone after a rewrite, not in play | 7 (`M03`, `M07`, `M11`, `M24`, `M29`, `M33`, `M103`) |
+| Line gone after a rewrite, not in play | 14 (`M01`, `M03`, `M07`, `M10`, `M11`, `M24`, `M29`, `M30`, `M33`, `M103`, `M120`, `M121`, `M123`, `M126`) |
 | Does not build, not in play | 1 (`M90`, which writes `'0` to a field of an enumerated type) |
 
 `M131` to `M142` are the rows of single-plane operation and `M143` to
 `M153` those of the wait weight, each set drawn over its feature's new
 lines (see the test plan). `M153` survived its first run against the wait
-tests and runs against `random_uniform_full`, which kills it.
+tests and runs against `random_uniform_full`, which kills it. The wait
+weight moved seven earlier rows' lines more than the 50 lines that
+`run.sh` searches, or rewrote them (`M01`, `M10`, `M30`, `M120`, `M121`,
+`M123`, `M126`), so CI counted them as line gone. `M154` to `M160` put the
+same faults on the lines that now hold that text or do that job, each
+against the test of the row it replaces.
 
 The proof rows, with the step of the counterexample each gave:
 
@@ -580,22 +586,26 @@ Changes to the table since the draws, all to tests and never to faults:
 
 `.ci/run` installs what it needs, then runs `make lint elab test` as one
 parallel make, the six fast proofs and `make mutants`. Measured on
-2026-12-22 on a fresh clone of commit a8ace3f with an empty HOME, pinned to
-two CPUs (`taskset -c 6,7`, so `nproc` gives two jobs), while syntheses,
-layouts, proofs and coverage ran on the machine's other CPUs:
+2026-12-23 on a fresh clone of commit 711eeef with an empty HOME, pinned to
+two CPUs (`taskset -c 6,7`, so `nproc` gives two jobs), while a whole-core
+synthesis, two layouts, coverage and planted-fault runs shared the machine's
+other six CPUs and its memory:
 
 | Step | Time |
 | --- | --- |
-| Lint, elab and test | 1,750 s, passed |
-| Fast proofs | 100 s, passed |
-| Planted faults (every row, proofs included) | about 2,120 s, failed on three survivors (see Planted faults) |
-| Total | about 3,970 s (66 minutes) |
+| Lint, elab and test | 2,315 s, passed |
+| Fast proofs | 129 s, passed |
+| Planted faults (every row, proofs included) | 3,326 s, passed |
+| Total | 5,770 s (96 minutes), passed |
 
-This is under the 75-minute limit for two CPUs, with less margin than
-before, because the twelve new rows each build a copy of the 8-port core.
-The fixes after it raise two bounded checks from 16 to 24 cycles and add
-one waiver, and the test changes after it add one reset to a short test.
-CI was not run again on the final commit.
+That is over the 75-minute limit for two CPUs. The same steps took 3,970 s
+on 2026-12-22 for version 1.3 under the same kind of load, and the landing
+CI of version 1.3 ran them in 1,554 s. Version 1.4 adds ten 32-port tests
+(about 280 s of CPU), eleven planted-fault rows that each rebuild the slice,
+and the seven rows added after this run (`M154` to `M160`), which were not
+in it. How much of the rise is the load beside it was not measured, and
+`.ci/run` was not run again on an idle machine or on the final commit (see
+Known issues).
 
 The top-level builds split Verilator's generated functions at 3,000
 statements (`--output-split-cfuncs`), because GCC spends far longer on its
