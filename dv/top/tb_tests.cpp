@@ -1421,20 +1421,12 @@ void test_promo_diag_pattern(Env& env) {
   env.check(pair.on_diagonal > 0, "no target cell was issued by a run on the pair's diagonal");
 }
 
-void test_promo_hot_spot(Env& env) {
-  env.reset();
-  const int hot = 2;
-  const int age_limit = 3;
-  set_thresholds(env, 4, 8, age_limit);
-  IssueLog log(env);
-  env.on_cycle = [&](const emb::CycleOut& out) { log.observe(out); };
-  std::mt19937_64 rng(mix64(env.options.seed + 43));
+// Keep a lone class 1 cell of every input waiting for the hot output, beside 40% uniform load
+// in the other classes to the other outputs, then drain, and return the ids of the lone cells
+std::vector<uint64_t> run_hot_spot(Env& env, IssueLog& log, std::mt19937_64& rng, int hot) {
   std::uniform_real_distribution<double> unit(0.0, 1.0);
-
-  // Keep a lone class 1 cell of every input waiting for the hot output, beside 40% uniform
-  // load in the other classes to the other outputs
   std::vector<uint64_t> heads;
-  int slots = slots_or(env, 3000);
+  const int slots = slots_or(env, 3000);
   for (int slot = 0; slot < slots; ++slot) {
     env.run_to_phase(0);
     for (int i = 0; i < env.num_ports; ++i) {
@@ -1452,7 +1444,18 @@ void test_promo_hot_spot(Env& env) {
     }
   }
   finish(env, 200000);
+  return heads;
+}
 
+void test_promo_hot_spot(Env& env) {
+  env.reset();
+  const int hot = 2;
+  const int age_limit = 3;
+  set_thresholds(env, 4, 8, age_limit);
+  IssueLog log(env);
+  env.on_cycle = [&](const emb::CycleOut& out) { log.observe(out); };
+  std::mt19937_64 rng(mix64(env.options.seed + 43));
+  std::vector<uint64_t> heads = run_hot_spot(env, log, rng, hot);
   int64_t worst = check_waits(env, log, heads, age_limit, "hot-spot");
   say("%zu hot-spot cells to output %d from %d inputs, worst wait %lld slots, bound %llu", heads.size(), hot,
       env.num_ports, static_cast<long long>(worst), static_cast<unsigned long long>(age_bound(env, age_limit)));
@@ -5042,27 +5045,7 @@ void test_wait_service_bound(Env& env) {
   IssueLog log(env);
   env.on_cycle = [&](const emb::CycleOut& out) { log.observe(out); };
   std::mt19937_64 rng(mix64(env.options.seed + 61));
-  std::uniform_real_distribution<double> unit(0.0, 1.0);
-
-  std::vector<uint64_t> heads;
-  const int slots = slots_or(env, 3000);
-  for (int slot = 0; slot < slots; ++slot) {
-    env.run_to_phase(0);
-    for (int i = 0; i < env.num_ports; ++i) {
-      if (offer(log, rng, i, hot, 1, 1, 0.5, &heads)) continue;
-      if (unit(rng) >= 0.4) continue;
-      int other = static_cast<int>(rng() % (env.num_ports - 1));
-      if (other >= hot) ++other;
-      const int classes[] = {0, 2, 3};
-      env.send(i, other, classes[rng() % 3]);
-    }
-    env.run(8);
-    if (slot % 500 == 499) {
-      say("slot %d: %zu hot-spot cells sent, worst wait so far %lld slots, %zu outstanding", slot + 1, heads.size(),
-          static_cast<long long>(log.worst()), env.outstanding());
-    }
-  }
-  finish(env, 200000);
+  const std::vector<uint64_t> heads = run_hot_spot(env, log, rng, hot);
   const int64_t worst = check_waits(env, log, heads, age_limit, "hot-spot");
   say("%zu hot-spot cells to output %d from %d inputs under the wait weight, worst wait %lld slots, bound %llu",
       heads.size(), hot, env.num_ports, static_cast<long long>(worst),
