@@ -97,11 +97,15 @@ module emb_cioq
   logic [NUM_PORTS-1:0] row_bank;
   logic [NUM_PORTS-1:0][CELL_W-1:0] row_addr;
   logic [NUM_PORTS-1:0][ROW_IDX_W-1:0] row_index;
-  logic [NUM_PORTS-1:0][ROW_W-1:0] row_data;
   logic [NUM_PORTS-1:0] row_last;
   logic [NUM_PORTS-1:0] row_mcast;
   logic [NUM_PORTS-1:0][PORT_W-1:0] row_output;
   logic [NUM_PORTS-1:0][CLASS_W-1:0] row_cls;
+  logic [NUM_PORTS-1:0] row_valid_next;
+  logic [NUM_PORTS-1:0] row_alloc_next;
+  logic [NUM_PORTS-1:0][ROW_IDX_W-1:0] row_index_next;
+  logic [NUM_PORTS-1:0] row_load;
+  logic [NUM_PORTS-1:0][ROW_W-1:0] row_data_next;
   drop_count_t [NUM_PORTS-1:0] drop_count;
   drop_event_t [NUM_PORTS-1:0] drop_event;
   enq_notice_t [NUM_PORTS-1:0] enq;
@@ -116,6 +120,7 @@ module emb_cioq
   logic [NUM_PORTS-1:0] pop_head_bank;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][CELL_W-1:0] pop_addr;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] rd_valid;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] rd_valid_next;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][CELL_W-1:0] rd_addr;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][ROW_IDX_W-1:0] rd_index;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] rd_last;
@@ -382,11 +387,15 @@ module emb_cioq
         .row_bank_o      (row_bank[port]),
         .row_addr_o      (row_addr[port]),
         .row_index_o     (row_index[port]),
-        .row_data_o      (row_data[port]),
         .row_last_o      (row_last[port]),
         .row_mcast_o     (row_mcast[port]),
         .row_output_o    (row_output[port]),
         .row_cls_o       (row_cls[port]),
+        .row_valid_next_o(row_valid_next[port]),
+        .row_alloc_next_o(row_alloc_next[port]),
+        .row_index_next_o(row_index_next[port]),
+        .row_load_o      (row_load[port]),
+        .row_data_next_o (row_data_next[port]),
         .flush_i         (flush[port]),
         .flush_count_i   (flush_count[port]),
         .drop_count_o    (drop_count[port]),
@@ -422,11 +431,15 @@ module emb_cioq
         .row_bank_i      (row_bank[port]),
         .row_addr_i      (row_addr[port]),
         .row_index_i     (row_index[port]),
-        .row_data_i      (row_data[port]),
         .row_last_i      (row_last[port]),
         .row_mcast_i     (row_mcast[port]),
         .row_output_i    (row_output[port]),
         .row_cls_i       (row_cls[port]),
+        .row_valid_next_i(row_valid_next[port]),
+        .row_alloc_next_i(row_alloc_next[port]),
+        .row_index_next_i(row_index_next[port]),
+        .row_load_i      (row_load[port]),
+        .row_data_next_i (row_data_next[port]),
         .enq_o           (enq[port]),
         .head_stamp_o    (head_stamp[port]),
         .mcast_window_o  (mcast_window[port]),
@@ -439,6 +452,7 @@ module emb_cioq
         .pop_head_bank_i (pop_head_bank[port]),
         .pop_addr_o      (pop_addr[port]),
         .rd_valid_i      (rd_valid[port]),
+        .rd_valid_next_i (rd_valid_next[port]),
         .rd_addr_i       (rd_addr[port]),
         .rd_index_i      (rd_index[port]),
         .rd_last_i       (rd_last[port]),
@@ -473,6 +487,7 @@ module emb_cioq
         .pop_head_bank_o(pop_head_bank[port]),
         .pop_addr_i     (pop_addr[port]),
         .rd_valid_o     (rd_valid[port]),
+        .rd_valid_next_o(rd_valid_next[port]),
         .rd_addr_o      (rd_addr[port]),
         .rd_index_o     (rd_index[port]),
         .rd_last_o      (rd_last[port]),

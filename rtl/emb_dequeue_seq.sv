@@ -36,6 +36,7 @@ module emb_dequeue_seq
 
     // Row reads
     output logic [NUM_BANKS-1:0]                 rd_valid_o,
+    output logic [NUM_BANKS-1:0]                 rd_valid_next_o,
     output logic [NUM_BANKS-1:0][    CELL_W-1:0] rd_addr_o,
     output logic [NUM_BANKS-1:0][ ROW_IDX_W-1:0] rd_index_o,
     output logic [NUM_BANKS-1:0]                 rd_last_o,
@@ -111,6 +112,7 @@ module emb_dequeue_seq
     logic                  named_plane;
 
     // Read stage
+    logic                  read_busy_d;
     logic                  read_busy_q;
     logic                  read_fresh_q;
     logic [ ROW_IDX_W-1:0] read_row_q;
@@ -170,6 +172,14 @@ module emb_dequeue_seq
     assign cancel = read_fresh_q && flush_i;
 
     // Step through the four rows in odd cycles
+    assign read_busy_d = start || (read_busy_q && !cancel &&
+        !(rd_valid_o[bank] && (read_row_q == LAST_ROW)));
+
+    // Send the read strobe of the next cycle to the input buffer, which registers
+    // its bank enables from it. The address and row change only after odd cycles,
+    // so their registers hold them a cycle ahead of every read.
+    assign rd_valid_next_o[bank] = read_busy_d && !phase_i[0];
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         read_busy_q  <= 1'b0;
@@ -180,21 +190,18 @@ module emb_dequeue_seq
         read_free_q  <= 1'b0;
         read_plane_q <= 1'b0;
         read_dest_q  <= '0;
-      end else if (start) begin
-        read_busy_q  <= 1'b1;
-        read_row_q   <= '0;
-        read_addr_q  <= pop_addr_i[bank];
-        read_cls_q   <= pop_cls_o;
-        read_first_q <= head && pair;
-        read_free_q  <= pop_frees;
-        read_plane_q <= named_plane;
-        read_dest_q  <= pop_dest;
-      end else if (cancel) begin
-        read_busy_q <= 1'b0;
-      end else if (rd_valid_o[bank]) begin
-        read_row_q <= read_row_q + 1'b1;
-        if (read_row_q == LAST_ROW) begin
-          read_busy_q <= 1'b0;
+      end else begin
+        read_busy_q <= read_busy_d;
+        if (start) begin
+          read_row_q   <= '0;
+          read_addr_q  <= pop_addr_i[bank];
+          read_cls_q   <= pop_cls_o;
+          read_first_q <= head && pair;
+          read_free_q  <= pop_frees;
+          read_plane_q <= named_plane;
+          read_dest_q  <= pop_dest;
+        end else if (rd_valid_o[bank]) begin
+          read_row_q <= read_row_q + 1'b1;
         end
       end
     end
@@ -339,6 +346,8 @@ module emb_dequeue_seq
     `EMB_ASSERT(a_read_phase, rd_valid_o[bank] |-> (phase_i == {read_row_q + 1'b1, 1'b1}))
     `EMB_ASSERT(a_pop_not_early,
                 start |-> !read_busy_q || (rd_valid_o[bank] && (read_row_q == LAST_ROW)))
+    `EMB_ASSERT(a_read_valid_next, rd_valid_o[bank] == $past(rd_valid_next_o[bank]))
+    `EMB_ASSERT(a_read_held, rd_valid_o[bank] |-> $stable(read_addr_q) && $stable(read_row_q))
 
     // A cancelled transfer reads no row and sends nothing
     logic cancelled_q;

@@ -47,11 +47,18 @@ module emb_ingress_port
     output logic                 row_bank_o,
     output logic [   CELL_W-1:0] row_addr_o,
     output logic [ROW_IDX_W-1:0] row_index_o,
-    output logic [    ROW_W-1:0] row_data_o,
     output logic                 row_last_o,
     output logic                 row_mcast_o,
     output logic [   PORT_W-1:0] row_output_o,
     output logic [  CLASS_W-1:0] row_cls_o,
+
+    // Row writes of the next cycle and the next state of the row, which the
+    // input buffer registers in front of its banks
+    output logic                 row_valid_next_o,
+    output logic                 row_alloc_next_o,
+    output logic [ROW_IDX_W-1:0] row_index_next_o,
+    output logic                 row_load_o,
+    output logic [    ROW_W-1:0] row_data_next_o,
 
     // Input flush
     input logic         flush_i,
@@ -82,6 +89,9 @@ module emb_ingress_port
   logic                          alloc_crc_bad;
   logic                          row_form;
   logic                          row_write;
+  logic                          row_write_held;
+  logic                          row_write_alloc;
+  logic                          row_pending_kept;
   logic                          even_cycle;
 
   // Flush: the cycle after each flush cycle, and the cell it cancels
@@ -121,7 +131,6 @@ module emb_ingress_port
 
   // Row assembly
   logic        [     BEAT_W-1:0] low_beat_q;
-  logic        [      ROW_W-1:0] row_data_q;
   logic                          row_pending_q;
   logic        [  ROW_IDX_W-1:0] row_index_q;
 
@@ -265,34 +274,34 @@ module emb_ingress_port
     end
   end
 
-  // Assemble rows from beat pairs
-  assign row_form  = cell_beat && beat_q[0];
-  assign row_write = row_form && allocated_now && !framing_error;
+  // Assemble rows from beat pairs. The row register sits in the input buffer,
+  // which encodes the row on its way in. A row formed in the cycle of the
+  // allocation is written only if the allocation is granted.
+  assign row_form = cell_beat && beat_q[0];
+  assign row_write_held = row_form && !framing_error && cell_alloc_q && !cancel;
+  assign row_write_alloc = row_form && !framing_error && alloc_req_o && !header_crc_bad;
+  assign row_write = row_write_held || (row_write_alloc && alloc_ok_i);
 
   always_ff @(posedge clk_i) begin
     if (cell_beat && !beat_q[0]) begin
       low_beat_q <= s_axis_tdata_i;
-    end
-    if (row_form) begin
-      row_data_q <= {s_axis_tdata_i, low_beat_q};
     end
   end
 
   // A pending row that is not a last row belongs to a cell with a framing
   // error, so it is cancelled when that error ends a cell to avoid writing a
   // cell in the cycle it is released.
+  assign row_pending_kept = row_pending_q && !row_valid_o && !cancel &&
+      !(terminating && framing_error && (row_index_q != LAST_ROW));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       row_pending_q <= 1'b0;
       row_index_q   <= '0;
     end else begin
+      row_pending_q <= row_write || row_pending_kept;
       if (row_write) begin
-        row_pending_q <= 1'b1;
-        row_index_q   <= beat_q[BEAT_IDX_W-1:1];
-      end else if (row_valid_o || cancel) begin
-        row_pending_q <= 1'b0;
-      end else if (terminating && framing_error && (row_index_q != LAST_ROW)) begin
-        row_pending_q <= 1'b0;
+        row_index_q <= beat_q[BEAT_IDX_W-1:1];
       end
     end
   end
@@ -304,11 +313,20 @@ module emb_ingress_port
   assign row_bank_o = cell_bank_q;
   assign row_addr_o = cell_addr_q;
   assign row_index_o = row_index_q;
-  assign row_data_o = row_data_q;
   assign row_last_o = (row_index_q == LAST_ROW);
   assign row_mcast_o = cell_mcast_q;
   assign row_output_o = cell_output_q;
   assign row_cls_o = cell_cls_q;
+
+  // Send the rows of the next cycle. The bank and cell of a row that waits for
+  // this cycle's allocation are the input buffer's own. A formed row always
+  // takes its index, which differs from the register's next state only when
+  // no row is written next.
+  assign row_valid_next_o = phase_i[0] && (row_write_held || row_pending_kept);
+  assign row_alloc_next_o = phase_i[0] && row_write_alloc;
+  assign row_index_next_o = row_form ? beat_q[BEAT_IDX_W-1:1] : row_index_q;
+  assign row_load_o = row_form;
+  assign row_data_next_o = {s_axis_tdata_i, low_beat_q};
 
   // Register release and drop at the terminating beat, and the release of a
   // cell allocated with a bad CRC
@@ -429,8 +447,14 @@ module emb_ingress_port
     end
   end
 
-  // Row writes
+  // Row writes, and the row strobe sent a cycle ahead
+  logic row_write_sent;
+
+  assign row_write_sent = row_valid_next_o || (row_alloc_next_o && alloc_ok_i);
+
   `EMB_ASSERT(a_row_even_cycle, row_valid_o |-> even_cycle)
+  `EMB_ASSERT(a_row_valid_next, row_valid_o == $past(row_write_sent))
+  `EMB_ASSERT(a_row_index_next, row_valid_o |-> row_index_q == $past(row_index_next_o))
   `EMB_ASSERT(a_row_no_overrun, row_form && row_pending_q |-> row_valid_o)
   `EMB_ASSERT(a_row_of_held_cell, row_valid_o |-> held_q)
 

@@ -42,11 +42,17 @@ module emb_voq_buffer
     input logic                 row_bank_i,
     input logic [   CELL_W-1:0] row_addr_i,
     input logic [ROW_IDX_W-1:0] row_index_i,
-    input logic [    ROW_W-1:0] row_data_i,
     input logic                 row_last_i,
     input logic                 row_mcast_i,
     input logic [   PORT_W-1:0] row_output_i,
     input logic [  CLASS_W-1:0] row_cls_i,
+
+    // Row writes of the next cycle and the next state of the row
+    input logic                 row_valid_next_i,
+    input logic                 row_alloc_next_i,
+    input logic [ROW_IDX_W-1:0] row_index_next_i,
+    input logic                 row_load_i,
+    input logic [    ROW_W-1:0] row_data_next_i,
 
     // Enqueue notice, head stamps and the multicast window
     output enq_notice_t                                     enq_o,
@@ -65,6 +71,7 @@ module emb_voq_buffer
 
     // Row reads
     input  logic [NUM_BANKS-1:0]                 rd_valid_i,
+    input  logic [NUM_BANKS-1:0]                 rd_valid_next_i,
     input  logic [NUM_BANKS-1:0][    CELL_W-1:0] rd_addr_i,
     input  logic [NUM_BANKS-1:0][ ROW_IDX_W-1:0] rd_index_i,
     input  logic [NUM_BANKS-1:0]                 rd_last_i,
@@ -91,6 +98,7 @@ module emb_voq_buffer
   localparam int unsigned PENDING_W = 2;
   localparam int unsigned BANK_WORDS = BANK_CELLS * ROWS_PER_CELL;
   localparam int unsigned WORD_W = CELL_W + ROW_IDX_W;
+  localparam logic [ROW_IDX_W-1:0] LAST_ROW = ROW_IDX_W'(ROWS_PER_CELL - 1);
   localparam int unsigned FREE_SUM_W = $clog2(VOQ_CELLS + 1);
   localparam int unsigned LIMIT_W = FREE_SUM_W + 3;
   localparam int unsigned LINK_W = CELL_W + AGE_W;
@@ -162,6 +170,9 @@ module emb_voq_buffer
   logic        [      QUEUE_W-1:0]                                 row_queue;
   logic                                                            link_to_head_q;
   logic        [       CELL_W-1:0]                                 link_tail_q;
+  logic        [    NUM_BANKS-1:0]                                 link_we_q;
+  logic        [  LINK_CODE_W-1:0]                                 link_wcode_next;
+  logic        [  LINK_CODE_W-1:0]                                 link_wcode_q;
 
   // Pop and head advance
   logic        [      QUEUE_W-1:0]                                 pop_queue;
@@ -188,12 +199,10 @@ module emb_voq_buffer
   head_stamp_t                                                     head_stamp_q;
 
   // Link memories
-  logic        [    NUM_BANKS-1:0]                                 link_we;
   logic        [    NUM_BANKS-1:0]                                 link_re;
   logic        [    NUM_BANKS-1:0]                                 refill_link_read;
   logic        [    NUM_BANKS-1:0]                                 refill_link_used;
   logic        [    NUM_BANKS-1:0][        LINK_W-1:0]             link_rdata;
-  logic        [  LINK_CODE_W-1:0]                                 link_wcode;
   logic        [    NUM_BANKS-1:0][   LINK_CODE_W-1:0]             link_rcode;
   logic        [    NUM_BANKS-1:0]                                 link_used;
   logic        [    NUM_BANKS-1:0][        CELL_W-1:0]             link_raddr_q;
@@ -202,13 +211,18 @@ module emb_voq_buffer
   logic                                                            link_apply;
   logic                                                            pop_valid;
   logic                                                            flush_reset;
+  logic                                                            flush_next;
 
   // Cell banks and free lists
   logic        [    NUM_BANKS-1:0]                                 row_we;
   logic        [    NUM_BANKS-1:0]                                 bank_take;
   logic        [    NUM_BANKS-1:0]                                 bank_release;
   logic        [    NUM_BANKS-1:0]                                 read_free;
-  logic        [   ROW_CODE_W-1:0]                                 row_code;
+  logic                                                            row_write_next;
+  logic                                                            row_bank_next;
+  logic        [       CELL_W-1:0]                                 row_addr_next;
+  logic        [   ROW_CODE_W-1:0]                                 row_code_next;
+  logic        [   ROW_CODE_W-1:0]                                 row_code_q;
   logic        [    NUM_BANKS-1:0][        CELL_W-1:0]             free_check_addr;
   logic        [    NUM_BANKS-1:0][  FREE_CHECK_W-1:0]             free_check_syndrome;
 
@@ -256,8 +270,15 @@ module emb_voq_buffer
       link_cls_q <= '0;
       link_to_head_q <= 1'b0;
       link_tail_q <= '0;
+      link_we_q <= '0;
+      link_wcode_q <= '0;
     end else begin
       link_valid_q <= row_valid_i && row_last_i && !flush_reset;
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+        link_we_q[bank] <= row_valid_i && row_last_i && !flush_reset && !flush_next &&
+            (row_bank_i == 1'(bank)) &&
+            sublist_busy(linked_q[row_queue], head_bank_q[row_queue], row_bank_i);
+      end
       if (row_valid_i && row_last_i) begin
         link_mcast_q <= MCAST_EN && row_mcast_i;
         link_bank_q <= row_bank_i;
@@ -268,6 +289,7 @@ module emb_voq_buffer
             linked_q[row_queue], head_bank_q[row_queue], row_bank_i
         );
         link_tail_q <= tail_q[row_queue][row_bank_i];
+        link_wcode_q <= link_wcode_next;
       end
     end
   end
@@ -304,12 +326,11 @@ module emb_voq_buffer
     assign pop_addr_o[bank] = head_q[pop_queue][bank];
     assign pop_bank[bank] = (pop_taken == 2'd2) ||
         ((pop_taken == 2'd1) && (pop_head_bank_i == BANK_SEL));
-    assign link_we[bank] = link_apply && (link_bank_q == BANK_SEL) && !link_to_head;
     assign link_re[bank] = pop_bank[bank] || refill_link_read[bank];
 
     // A cell linked behind a head popped in the same cycle is written while the
     // head's entry is read, so catch the written value for the head advance.
-    assign bypass_valid_d[bank] = pop_bank[bank] && link_we[bank] &&
+    assign bypass_valid_d[bank] = pop_bank[bank] && link_we_q[bank] &&
         (link_tail == pop_addr_o[bank]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -350,9 +371,9 @@ module emb_voq_buffer
         .WIDTH(LINK_CODE_W)
     ) u_link (
         .clk_i  (clk_i),
-        .we_i   (link_we[bank]),
+        .we_i   (link_we_q[bank]),
         .waddr_i(link_tail),
-        .wdata_i(link_wcode),
+        .wdata_i(link_wcode_q),
         .re_i   (link_re[bank]),
         .raddr_i(pop_addr_o[bank]),
         .rdata_o(link_rcode[bank])
@@ -381,22 +402,30 @@ module emb_voq_buffer
     assign check_uncorrectable[bank] = link_used[bank] && uncorrectable;
   end
 
-  // Encode link entries and rows on their way into the RAMs
+  // Encode link entries and rows on their way into the registers in front of the
+  // RAMs. The link entry's stamp is the slot of the last row's write, which is the
+  // slot of the link cycle, because rows are written in even cycles.
   emb_secded_enc #(
       .DATA_W(LINK_W),
       .ECC_EN(ECC_EN)
   ) u_link_enc (
-      .data_i({link_addr_q, link_stamp}),
-      .code_o(link_wcode)
+      .data_i({row_addr_i, slot_i[AGE_W-1:0]}),
+      .code_o(link_wcode_next)
   );
 
   emb_secded_enc #(
       .DATA_W(ROW_W),
       .ECC_EN(ECC_EN)
   ) u_row_enc (
-      .data_i(row_data_i),
-      .code_o(row_code)
+      .data_i(row_data_next_i),
+      .code_o(row_code_next)
   );
+
+  always_ff @(posedge clk_i) begin
+    if (row_load_i) begin
+      row_code_q <= row_code_next;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -566,6 +595,9 @@ module emb_voq_buffer
         .last_row_i           (row_valid_i && row_last_i && row_mcast_i),
         .last_row_bank_i      (row_bank_i),
         .last_row_addr_i      (row_addr_i),
+        .last_row_next_i      (row_write_next && (row_index_next_i == LAST_ROW) && row_mcast_i),
+        .last_row_next_bank_i (row_bank_next),
+        .last_row_next_addr_i (row_addr_next),
         .link_i               (link_apply && link_mcast_q),
         .link_bank_i          (link_bank_q),
         .link_cls_i           (link_cls_q),
@@ -634,29 +666,63 @@ module emb_voq_buffer
     assign unused_dest = ^alloc_dest_i[MAX_PORTS-1:NUM_PORTS];
   end
 
+  // Rows of the next cycle. A row that waits for this cycle's allocation goes to
+  // the allocated cell, which the ingress port's cell register takes at the same edge.
+  assign row_write_next = row_valid_next_i || (row_alloc_next_i && alloc_take);
+  assign row_bank_next  = alloc_take ? alloc_bank : row_bank_i;
+  assign row_addr_next  = alloc_take ? alloc_addr_o : row_addr_i;
+
   // Cell banks and free lists
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     localparam bit BANK_SEL = (bank != 0);
-    logic [WORD_W-1:0] word_addr;
 
     assign row_we[bank] = row_valid_i && (row_bank_i == BANK_SEL);
-    assign word_addr = row_we[bank] ? {row_addr_i, row_index_i} :
-        {rd_addr_i[bank], rd_index_i[bank]};
     assign bank_take[bank] = alloc_take && (alloc_bank == BANK_SEL);
     assign bank_release[bank] = release_i && (release_bank_i == BANK_SEL);
     assign read_free[bank] = rd_valid_i[bank] && rd_last_i[bank];
+
+    // Drive every bank pin from a register loaded a cycle ahead. A read's cell
+    // and row are held from its pop on, so they need no next state.
+    logic              bank_we_next;
+    logic              bank_en_q;
+    logic              bank_we_q;
+    logic [WORD_W-1:0] bank_addr_q;
+
+    assign bank_we_next = row_write_next && (row_bank_next == BANK_SEL);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_en_q <= 1'b0;
+        bank_we_q <= 1'b0;
+      end else begin
+        bank_en_q <= bank_we_next || rd_valid_next_i[bank];
+        bank_we_q <= bank_we_next;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      bank_addr_q <= bank_we_next ? {row_addr_next, row_index_next_i} :
+          {rd_addr_i[bank], rd_index_i[bank]};
+    end
 
     emb_sram_sp #(
         .WORDS(BANK_WORDS),
         .WIDTH(ROW_CODE_W)
     ) u_cells (
         .clk_i  (clk_i),
-        .en_i   (row_we[bank] || rd_valid_i[bank]),
-        .we_i   (row_we[bank]),
-        .addr_i (word_addr),
-        .wdata_i(row_code),
+        .en_i   (bank_en_q),
+        .we_i   (bank_we_q),
+        .addr_i (bank_addr_q),
+        .wdata_i(row_code_q),
         .rdata_o(rd_data_o[bank])
     );
+
+    // The bank pins are what the row and the read of this cycle ask for
+    `EMB_ASSERT(a_bank_en_ahead, bank_en_q == (row_we[bank] || rd_valid_i[bank]))
+    `EMB_ASSERT(a_bank_we_ahead, bank_we_q == row_we[bank])
+    `EMB_ASSERT(a_bank_addr_ahead,
+                bank_en_q |-> bank_addr_q == (row_we[bank] ? {row_addr_i, row_index_i} :
+                                              {rd_addr_i[bank], rd_index_i[bank]}))
 
     emb_voq_free_list #(
         .BANK_CELLS(BANK_CELLS),
@@ -732,7 +798,8 @@ module emb_voq_buffer
       .queue_report_o       (queue_report_o),
       .flush_o              (flush_o),
       .flush_start_o        (flush_start_o),
-      .flush_reset_o        (flush_reset)
+      .flush_reset_o        (flush_reset),
+      .flush_next_o         (flush_next)
   );
 
   // Cells held at the reset are counted as flush drops
@@ -806,6 +873,40 @@ module emb_voq_buffer
   `EMB_ASSERT(a_flush_count_once, flush_count_o.valid |=> !flush_o)
 
 `ifndef SYNTHESIS
+  // Check the code registers against the link entry and the row that the RAMs
+  // take. The row is kept here as the ingress port's row register held it.
+  logic [ROW_W-1:0] row_data_q;
+  logic [LINK_CODE_W-1:0] link_wcode;
+  logic [ROW_CODE_W-1:0] row_code;
+
+  always_ff @(posedge clk_i) begin
+    if (row_load_i) begin
+      row_data_q <= row_data_next_i;
+    end
+  end
+
+  emb_secded_enc #(
+      .DATA_W(LINK_W),
+      .ECC_EN(ECC_EN)
+  ) u_check_link_enc (
+      .data_i({link_addr_q, link_stamp}),
+      .code_o(link_wcode)
+  );
+
+  emb_secded_enc #(
+      .DATA_W(ROW_W),
+      .ECC_EN(ECC_EN)
+  ) u_check_row_enc (
+      .data_i(row_data_q),
+      .code_o(row_code)
+  );
+
+  `EMB_ASSERT(
+      a_link_we_ahead,
+      link_we_q == ({NUM_BANKS{link_apply && !link_to_head}} & NUM_BANKS'(1 << link_bank_q)))
+  `EMB_ASSERT(a_link_code_ahead, (link_we_q != '0) |-> link_wcode_q == link_wcode)
+  `EMB_ASSERT(a_row_code_ahead, (row_we != '0) |-> row_code_q == row_code)
+
   // Cell ownership and per-bank conservation, simulation only
   logic [NUM_BANKS-1:0][BANK_CELLS-1:0] owned_q;
   logic [NUM_BANKS-1:0][31:0] linked_cells_q;

@@ -20,7 +20,8 @@ module emb_voq_flush
     output ecc_report_t queue_report_o,
     output logic        flush_o,
     output logic        flush_start_o,
-    output logic        flush_reset_o
+    output logic        flush_reset_o,
+    output logic        flush_next_o
 );
 
   localparam int unsigned FLUSH_STEP_W = $clog2(FLUSH_CYCLES);
@@ -30,6 +31,7 @@ module emb_voq_flush
   logic        [ ECC_COUNT_W-1:0] uncorrectable_count;
   ecc_report_t                    report_d;
   ecc_report_t                    report_q;
+  logic                           flush_start_d;
   logic                           flush_start_q;
   logic        [FLUSH_STEP_W-1:0] flush_step_q;
   logic                           flush_tail_q;
@@ -73,6 +75,7 @@ module emb_voq_flush
   // reset the input at the end of D+7. Errors reported up to D+9 start no new
   // flush, so the hold runs one cycle past the flush.
   assign flush_hold = flush_o || flush_tail_q;
+  assign flush_start_d = ECC_EN && (uncorrectable_count != '0) && !flush_hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -80,7 +83,7 @@ module emb_voq_flush
       flush_step_q  <= '0;
       flush_tail_q  <= 1'b0;
     end else begin
-      flush_start_q <= ECC_EN && (uncorrectable_count != '0) && !flush_hold;
+      flush_start_q <= flush_start_d;
       flush_tail_q  <= flush_reset_o;
       if (flush_start_q) begin
         flush_step_q <= FLUSH_STEP_W'(1);
@@ -94,9 +97,13 @@ module emb_voq_flush
   assign flush_o = flush_start_q || (flush_step_q != '0);
   assign flush_reset_o = (flush_step_q == FLUSH_LAST);
 
+  // Give the flush of the next cycle to the link memory write enables
+  assign flush_next_o = flush_start_d || flush_start_q || ((flush_step_q != '0) && !flush_reset_o);
+
   // Flush sequence
   `EMB_ASSERT(a_flush_start_edge, flush_start_o |-> (flush_step_q == '0) && !flush_tail_q)
   `EMB_ASSERT(a_flush_length, flush_start_o |-> ##(FLUSH_CYCLES-1) flush_reset_o)
+  `EMB_ASSERT(a_flush_next, flush_o == $past(flush_next_o))
 
 `ifndef SYNTHESIS
   // A report in D+1 to D+9 starts no flush, one outside that window starts

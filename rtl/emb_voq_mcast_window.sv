@@ -17,7 +17,7 @@ module emb_voq_mcast_window
     input logic rst_ni,
     input logic odd_cycle_i,
 
-    // Multicast allocation, last row and link
+    // Multicast allocation, last row of this cycle and of the next, and link
     input logic                 alloc_i,
     input logic                 alloc_bank_i,
     input logic [   CELL_W-1:0] alloc_addr_i,
@@ -25,6 +25,9 @@ module emb_voq_mcast_window
     input logic                 last_row_i,
     input logic                 last_row_bank_i,
     input logic [   CELL_W-1:0] last_row_addr_i,
+    input logic                 last_row_next_i,
+    input logic                 last_row_next_bank_i,
+    input logic [   CELL_W-1:0] last_row_next_addr_i,
     input logic                 link_i,
     input logic                 link_bank_i,
     input logic [  CLASS_W-1:0] link_cls_i,
@@ -70,7 +73,8 @@ module emb_voq_mcast_window
   logic [NUM_BANKS-1:0] fanout_we;
   logic [NUM_BANKS-1:0] fanout_we_q;
   logic [NUM_BANKS-1:0][CELL_W-1:0] fanout_waddr_q;
-  logic [NUM_PORTS-1:0] fanout_wdata_q;
+  logic [FANOUT_CODE_W-1:0] fanout_wcode;
+  logic [FANOUT_CODE_W-1:0] fanout_wcode_q;
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] fanout_rdata;
   logic [NUM_BANKS-1:0][CELL_W-1:0] fanout_raddr_q;
   logic [NUM_BANKS-1:0] fanout_link_used;
@@ -99,11 +103,8 @@ module emb_voq_mcast_window
 
     assign refill_link_read_o[bank] = refill_start && (pop_head_bank_i != BANK_SEL);
 
-    // Write the bitmap in the cycle after allocation, read it for a linking cell or a refill
+    // Write the bitmap in the cycle after allocation
     assign fanout_we[bank] = alloc_i && (alloc_bank_i == BANK_SEL);
-    assign fanout_re_o[bank] = (last_row_i && (last_row_bank_i == BANK_SEL)) ||
-        (refill_read_q && (refill_bank_q == BANK_SEL));
-    assign fanout_raddr_o[bank] = refill_read_q ? refill_addr_q : last_row_addr_i;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -142,8 +143,8 @@ module emb_voq_mcast_window
       .DATA_W(NUM_PORTS),
       .ECC_EN(ECC_EN)
   ) u_enc (
-      .data_i(fanout_wdata_q),
-      .code_o(fanout_wcode_o)
+      .data_i(alloc_dest_i[NUM_PORTS-1:0]),
+      .code_o(fanout_wcode)
   );
 
   // Keep the write off the admission path. The bitmap is first read at the cell's last row.
@@ -159,7 +160,7 @@ module emb_voq_mcast_window
 
   always_ff @(posedge clk_i) begin
     if (fanout_we != '0) begin
-      fanout_wdata_q <= alloc_dest_i[NUM_PORTS-1:0];
+      fanout_wcode_q <= fanout_wcode;
     end
   end
 
@@ -250,6 +251,48 @@ module emb_voq_mcast_window
 
   assign window_o = window_q;
 
+  // Register the fanout read port from the next cycle's last row and refill, which
+  // read the bitmap of a linking cell and of the cell that refills entry 2
+  logic refill_read_next;
+  logic refill_bank_next;
+  logic [CELL_W-1:0] refill_addr_next;
+  logic [NUM_BANKS-1:0] fanout_re_q;
+  logic [NUM_BANKS-1:0][CELL_W-1:0] fanout_read_addr_q;
+
+  assign refill_read_next = refill_link_q && !flush_reset_i;
+  assign refill_bank_next = (refill_start && !flush_reset_i) ? !pop_head_bank_i : refill_bank_q;
+  assign refill_addr_next = (refill_link_q && !flush_reset_i) ? link_next_i[refill_bank_q] :
+      refill_addr_q;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_read_port
+    localparam bit BANK_SEL = (bank != 0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fanout_re_q[bank] <= 1'b0;
+      end else begin
+        fanout_re_q[bank] <= (last_row_next_i && (last_row_next_bank_i == BANK_SEL)) ||
+            (refill_read_next && (refill_bank_next == BANK_SEL));
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      fanout_read_addr_q[bank] <= refill_read_next ? refill_addr_next : last_row_next_addr_i;
+    end
+
+    // The read port holds what the last row and the refill of this cycle ask for
+    `EMB_ASSERT(a_fanout_re_ahead,
+                fanout_re_q[bank] == ((last_row_i && (last_row_bank_i == BANK_SEL)) ||
+                                      (refill_read_q && (refill_bank_q == BANK_SEL))))
+    `EMB_ASSERT(a_fanout_raddr_ahead,
+                fanout_re_q[bank] |->
+                fanout_read_addr_q[bank] == (refill_read_q ? refill_addr_q : last_row_addr_i))
+  end
+
+  assign fanout_re_o = fanout_re_q;
+  assign fanout_raddr_o = fanout_read_addr_q;
+  assign fanout_wcode_o = fanout_wcode_q;
+
   // Multicast pops and the window
   `EMB_ASSERT(a_mcast_pop_has_cell, pop_i |-> pop_linked != '0)
   `EMB_ASSERT(
@@ -262,6 +305,27 @@ module emb_voq_mcast_window
               alloc_i |-> (alloc_dest_i != '0) && ((alloc_dest_i & ~PORT_MASK) == '0))
 
 `ifndef SYNTHESIS
+  // The write data is the code of the bitmap registered with the write, as the
+  // encoder behind the bitmap register gave it
+  logic [NUM_PORTS-1:0] fanout_wdata_q;
+  logic [FANOUT_CODE_W-1:0] fanout_wdata_code;
+
+  always_ff @(posedge clk_i) begin
+    if (fanout_we != '0) begin
+      fanout_wdata_q <= alloc_dest_i[NUM_PORTS-1:0];
+    end
+  end
+
+  emb_secded_enc #(
+      .DATA_W(NUM_PORTS),
+      .ECC_EN(ECC_EN)
+  ) u_check_enc (
+      .data_i(fanout_wdata_q),
+      .code_o(fanout_wdata_code)
+  );
+
+  `EMB_ASSERT(a_fanout_code_ahead, (fanout_we_q != '0) |-> fanout_wcode_q == fanout_wdata_code)
+
   // Window holds the oldest cells, apart from entry 2 during a refill
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_check
     logic [LINKED_W-1:0] shown;

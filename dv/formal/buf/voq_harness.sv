@@ -282,6 +282,17 @@ module emb_voq_formal
     end
   end
 
+  // Rows and reads of the next cycle, as the ingress port and the dequeue
+  // sequencer send them. A harness row never waits for an allocation.
+  logic row_valid_next;
+  logic [NUM_BANKS-1:0] rd_valid_next;
+
+  assign row_valid_next = phase_q[0] && (complete || (last_row_q.valid && !flush));
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_read_next
+    assign rd_valid_next[bank] = !phase_q[0] && read_q[bank] && !(read_wait_q[bank] && flush);
+  end
+
   emb_voq_buffer #(
       .NUM_PORTS(NUM_PORTS),
       .VOQ_CELLS(VOQ_CELLS),
@@ -311,11 +322,15 @@ module emb_voq_formal
       .row_bank_i      (last_row_q.bank),
       .row_addr_i      (last_row_q.addr),
       .row_index_i     (ROW_IDX_W'(ROWS_PER_CELL - 1)),
-      .row_data_i      (row_data_i),
       .row_last_i      (1'b1),
       .row_mcast_i     (last_row_q.mcast),
       .row_output_i    (last_row_q.output_port),
       .row_cls_i       (last_row_q.cls),
+      .row_valid_next_i(row_valid_next),
+      .row_alloc_next_i(1'b0),
+      .row_index_next_i(ROW_IDX_W'(ROWS_PER_CELL - 1)),
+      .row_load_i      (complete),
+      .row_data_next_i (row_data_i),
       .enq_o           (enq),
       .head_stamp_o    (head_stamp),
       .mcast_window_o  (mcast_window),
@@ -328,6 +343,7 @@ module emb_voq_formal
       .pop_head_bank_i (pop_head_bank),
       .pop_addr_o      (pop_addr),
       .rd_valid_i      (rd_valid),
+      .rd_valid_next_i (rd_valid_next),
       .rd_addr_i       (rd_addr),
       .rd_index_i      (rd_index),
       .rd_last_i       (rd_last),

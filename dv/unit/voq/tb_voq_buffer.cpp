@@ -269,6 +269,15 @@ struct RowWrite {
   Cell* cell;
 };
 
+// The ingress port's register of the cell in reception, loaded when its allocation is granted
+struct CellRegister {
+  int bank = 0;
+  int addr = 0;
+  bool mcast = false;
+  int output = 0;
+  int cls = 0;
+};
+
 class Testbench {
  public:
   explicit Testbench(uint64_t seed) : rng_(seed) {
@@ -374,6 +383,11 @@ class Testbench {
     dut_->row_mcast_i = 0;
     dut_->row_output_i = 0;
     dut_->row_cls_i = 0;
+    dut_->row_valid_next_i = 0;
+    dut_->row_alloc_next_i = 0;
+    dut_->row_index_next_i = 0;
+    dut_->row_load_i = 0;
+    for (int word = 0; word < kRowWords; word++) dut_->row_data_next_i[word] = 0;
     dut_->pop_valid_i = 0;
     dut_->pop_mcast_i = 0;
     dut_->pop_last_i = 0;
@@ -382,6 +396,7 @@ class Testbench {
     dut_->pop_count_i = 0;
     dut_->pop_head_bank_i = 0;
     dut_->rd_valid_i = 0;
+    dut_->rd_valid_next_i = 0;
     dut_->rd_addr_i = 0;
     dut_->rd_index_i = 0;
     dut_->rd_last_i = 0;
@@ -409,6 +424,7 @@ class Testbench {
     current_ = nullptr;
     next_cell_start_ = 0;
     row_writes_.clear();
+    cell_register_ = CellRegister{};
     reads_.clear();
     data_checks_.clear();
     releases_.clear();
@@ -684,6 +700,50 @@ class Testbench {
     }
   }
 
+  // Inputs that the ingress port and the dequeue sequencer send a cycle ahead: the rows and
+  // reads of the next cycle, the row register's next state, and the read registers, which
+  // hold a read's cell and row from before its first read on
+  void drive_next_state(const Cell* alloc_cell, const std::array<bool, 2>& read_here) {
+    for (const RowWrite& write : row_writes_) {
+      if (write.cycle != cycle_ + 1 || write.cell->cancelled) continue;
+      dut_->row_valid_next_i = 1;
+      dut_->row_index_next_i = write.row;
+    }
+
+    // Row 0 written in the next cycle, if the allocation of this cycle is granted
+    if (alloc_cell != nullptr && cycle_ % 2 == 1 && alloc_cell->beat_cycle.size() > 1 &&
+        alloc_cell->beat_cycle[1] == cycle_ && (!alloc_cell->framing || alloc_cell->term_beat > 1) &&
+        !(flush_d_ >= 0 && alloc_cell->beat_cycle[alloc_cell->term_beat] >= flush_d_)) {
+      dut_->row_alloc_next_i = 1;
+      dut_->row_index_next_i = 0;
+    }
+
+    // The row register loads on the second beat of every row, written or not
+    for (auto it = cells_.rbegin(); it != cells_.rend() && it - cells_.rbegin() < 3; ++it) {
+      const Cell* cell = it->get();
+      int last_beat = std::min(cell->term_beat, 7);
+      for (int beat = 1; beat <= last_beat; beat += 2) {
+        if (cell->beat_cycle[beat] != cycle_) continue;
+        dut_->row_load_i = 1;
+        for (int word = 0; word < kRowWords; word++) dut_->row_data_next_i[word] = cell->rows[beat / 2][word];
+      }
+    }
+
+    uint32_t rd_valid_next = 0;
+    uint64_t rd_addr = dut_->rd_addr_i;
+    uint32_t rd_index = dut_->rd_index_i;
+    for (const Read& read : reads_) {
+      if (read.cycle != cycle_ + 1) continue;
+      rd_valid_next |= 1u << read.bank;
+      if (read_here[read.bank]) continue;
+      rd_addr |= static_cast<uint64_t>(read.cell->addr) << (read.bank * kCellWidth);
+      rd_index |= static_cast<uint32_t>(read.row) << (read.bank * 2);
+    }
+    dut_->rd_valid_next_i = rd_valid_next;
+    dut_->rd_addr_i = rd_addr;
+    dut_->rd_index_i = rd_index;
+  }
+
   void one_cycle(const Scenario& scenario, Stats& stats) {
     clear_inputs();
     int phase = static_cast<int>(cycle_ % 8);
@@ -744,22 +804,23 @@ class Testbench {
       dut_->release_cls_i = cell->cls;
     }
 
-    // Row write
+    // Row write, from the cell register that the ingress port holds in every cycle
+    dut_->row_bank_i = cell_register_.bank;
+    dut_->row_addr_i = cell_register_.addr;
+    dut_->row_mcast_i = cell_register_.mcast;
+    dut_->row_output_i = cell_register_.output;
+    dut_->row_cls_i = cell_register_.cls;
     Cell* link_cell = nullptr;
     for (const RowWrite& write : row_writes_) {
       if (write.cycle != cycle_) continue;
       Cell* cell = write.cell;
       if (cell->cancelled) continue;
       bool last = (write.row == 3);
+      check(cell->bank == cell_register_.bank && cell->addr == cell_register_.addr,
+            "testbench row of the cell in the cell register", cell->id);
       dut_->row_valid_i = 1;
-      dut_->row_bank_i = cell->bank;
-      dut_->row_addr_i = cell->addr;
       dut_->row_index_i = write.row;
-      for (int word = 0; word < kRowWords; word++) dut_->row_data_i[word] = cell->rows[write.row][word];
       dut_->row_last_i = last;
-      dut_->row_mcast_i = cell->mcast;
-      dut_->row_output_i = last ? cell->output : 0;
-      dut_->row_cls_i = last ? cell->cls : 0;
       if (last) link_cell = cell;
     }
 
@@ -874,6 +935,7 @@ class Testbench {
     dut_->rd_index_i = rd_index;
     dut_->rd_last_i = rd_last;
     dut_->rd_cls_i = rd_cls;
+    drive_next_state(alloc_cell, read_here);
 
     dut_->clk_i = 0;
     dut_->eval();
@@ -1010,6 +1072,11 @@ class Testbench {
     }
     if (admitted) {
       Model::Queue& queue = model_.queue[alloc_cell->queue];
+      cell_register_ = CellRegister{.bank = alloc_bank,
+                                    .addr = alloc_cell->addr,
+                                    .mcast = alloc_cell->mcast,
+                                    .output = alloc_cell->output,
+                                    .cls = alloc_cell->cls};
       stats.allocs++;
       model_.owned[alloc_bank][alloc_cell->addr] = true;
       model_.free_cells[alloc_bank]--;
@@ -1116,6 +1183,7 @@ class Testbench {
   const Scenario* scenario_ = nullptr;
   int64_t next_cell_start_ = 0;
   std::vector<RowWrite> row_writes_;
+  CellRegister cell_register_;
   std::vector<Read> reads_;
   std::vector<Read> data_checks_;
   std::vector<Read> releases_;
