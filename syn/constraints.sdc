@@ -53,7 +53,10 @@ set_load 3.898 [all_outputs]
 # became registered copies inside the slice, so they are off these paths and
 # have no entry. The control block's cfg_o keeps the share that its path through
 # the slice gave it, which leaves the control block less time than its other
-# paths need.
+# paths need. The ports that carry the rows and reads of the next cycle to the
+# input buffer's bank registers were added later still, and each takes the
+# share of the port it runs beside: row_valid_o and row_valid_i for the row
+# ports, rd_valid_o and rd_valid_i for the read ports.
 set combined_budgets {
   emb_ctrl {
     cfg_o 0.656
@@ -73,6 +76,7 @@ set combined_budgets {
     pop_mcast_o 0.509
     pop_output_o 0.502
     pop_valid_o 0.513
+    rd_valid_next_o 0.489
     rd_valid_o 0.489
     xfer_i 0.218
     xfer_valid_i 0.217
@@ -104,6 +108,11 @@ set combined_budgets {
     flush_i 0.314
     phase_i 0.257
     ready_i 0.266
+    row_alloc_next_o 0.531
+    row_data_next_o 0.531
+    row_index_next_o 0.531
+    row_load_o 0.531
+    row_valid_next_o 0.531
     row_valid_o 0.531
     s_axis_tready_o 0.508
   }
@@ -157,7 +166,13 @@ set combined_budgets {
     pop_output_i 0.498
     pop_valid_i 0.487
     rd_valid_i 0.511
+    rd_valid_next_i 0.511
+    row_alloc_next_i 0.469
+    row_data_next_i 0.469
+    row_index_next_i 0.469
+    row_load_i 0.469
     row_valid_i 0.469
+    row_valid_next_i 0.469
   }
 }
 if {[dict exists $combined_budgets $design_name]} {
