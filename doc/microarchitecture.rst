@@ -228,6 +228,14 @@ Signal                  Direction  Meaning
 ``row_valid``           port->buf  Even cycles only: write row ``row_index`` of cell
                                    ``row_addr`` in bank ``row_bank``. ``row_last`` marks
                                    row 3 and carries ``row_output`` and ``row_cls``.
+``row_valid_next``      port->buf  ``row_valid`` of the next cycle, with
+                                   ``row_index_next``, for a row of the cell that the port
+                                   already holds.
+``row_alloc_next``      port->buf  ``row_valid`` of the next cycle for row 0 of the cell
+                                   that asks for allocation in this cycle. It holds only
+                                   if the buffer grants the allocation.
+``row_load``            port->buf  The second beat of a row is accepted: ``row_data_next``
+                                   is the row, and the buffer registers its code.
 ``enq``                 buf->rb    Cycle ``W+1``: enqueue notice with output, class and
                                    bank. The cell is linked at the end of ``W+1``.
 ``pop_valid``           dq->buf    Cycle ``y+1``: pop ``pop_count`` cells of queue
@@ -239,6 +247,9 @@ Signal                  Direction  Meaning
                                    ``rd_index`` of cell ``rd_addr`` from bank ``b``.
                                    ``rd_last`` on row 3 frees the cell at the end of the
                                    cycle and lowers the occupancy of class ``rd_cls``.
+                                   ``rd_addr`` and ``rd_index`` are registers that hold
+                                   their value from the cycle before each read.
+``rd_valid_next[b]``    dq->buf    ``rd_valid[b]`` of the next cycle.
 ``rd_data[b]``          buf->dq    The row, in the cycle after the read.
 ``ingress_xoff``        buf->port  Per class, registered.
 ``alloc_mcast``         port->buf  With ``alloc_req``: the cell is multicast, its queue
@@ -262,6 +273,32 @@ has a link memory whose entry for a cell holds the next cell of its sublist
 and that cell's arrival slot, and a free list that starts full through a fill
 counter. A queue's sublists are linked in the banks' link memories, so an
 enqueue writes one link entry and a pop reads one per bank.
+
+After clock tree synthesis the buffer's registers see the clock later than its
+macros, so a macro pin driven through logic from a register loses that skew as
+well. Every input of the cell banks, of the link memories' write ports and of
+the fanout RAMs therefore comes straight from a register of the buffer, which
+is loaded one cycle ahead with the value that the pin needs in the next cycle:
+
+* The bank enable, write enable and address, from ``row_valid_next``,
+  ``row_alloc_next`` and ``rd_valid_next``. A row that waits for the
+  allocation of the same cycle goes to the bank and cell that the buffer
+  allocates, so the grant does not travel to the ingress port and back.
+* The row code, from ``row_data_next`` on ``row_load``, through the row's
+  SECDED encoder. The ingress port keeps no row register of its own.
+* The link memory's write enable and entry, from the last row, a cycle before
+  the link. The entry's stamp is the slot of that row write, which is the slot
+  of the link cycle, because rows are written in even cycles.
+* The fanout RAM's read enable and address, from the last row and the refill
+  of the next cycle, and its write data as the code of the bitmap.
+
+Each of these registers has an assertion, named with the suffix ``_ahead``,
+that compares it with the expression that drove the pin before. Three groups
+of pins are still driven through logic. The read port of each link memory is
+selected by the pop in the cycle of the read, because the pop is known only
+then. The register-file wrapper decodes its lane mask from the write address.
+The free lists' RAMs take their strobes from the allocation of the same
+cycle.
 
 Arrival stamps travel in the link entries. The stamp of each sublist's head is
 kept in flops beside the queue descriptor, so after a single pop the new
@@ -551,14 +588,14 @@ left out and every report is zero.
 ================== ================================ ==============================================
 Memory             Encoded                          Decoded
 ================== ================================ ==============================================
-Input cell bank    row data before the bank write   dequeue sequencer, between the row register
+Input cell bank    next row, into the bank register dequeue sequencer, between the row register
                                                     and the check register (``y+5+2k``)
-Input link memory  in the link cycle                on the RAM output in ``y+2``, ahead of the head
+Input link memory  at the last row, into a register on the RAM output in ``y+2``, ahead of the head
                                                     advance
 Input free list    on the returned cell             in the cycle after the fetch, into a head
                                                     register, so the offered address comes from
                                                     registers only
-Fanout RAM         on the registered bitmap         on the RAM output when the cell enters the
+Fanout RAM         on the bitmap, into a register   on the RAM output when the cell enters the
                                                     window, or at a refill
 Egress cell bank   at row assembly                  between the check and transmit registers
 Egress link memory on the linked index              the entry of every class head in parallel,
