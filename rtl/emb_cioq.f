@@ -16,6 +16,10 @@ rtl/emb_ingress_port.sv
 rtl/emb_voq_free_list.sv
 rtl/emb_voq_mcast_window.sv
 rtl/emb_voq_flush.sv
+rtl/emb_voq_occupancy.sv
+rtl/emb_voq_queues.sv
+rtl/emb_voq_link_step.sv
+rtl/emb_voq_banks.sv
 rtl/emb_voq_buffer.sv
 rtl/emb_dequeue_seq.sv
 rtl/emb_rb_slice.sv

@@ -1090,9 +1090,9 @@ void Env::check_drop_counters() {
 std::string Env::input_path(int input, const std::string& unit, int bank) const {
   const std::string voq = "g_input[" + std::to_string(input) + "].u_voq.";
   const std::string b = std::to_string(bank);
-  if (unit == "cells") return voq + "g_bank[" + b + "].u_cells.g_flops";
-  if (unit == "link") return voq + "g_pop[" + b + "].u_link.g_flops";
-  if (unit == "free") return voq + "g_bank[" + b + "].u_free.u_list.g_flops";
+  if (unit == "cells") return voq + "u_banks.g_bank[" + b + "].u_cells.g_flops";
+  if (unit == "link") return voq + "u_queues.g_pop[" + b + "].u_link.g_flops";
+  if (unit == "free") return voq + "u_banks.g_bank[" + b + "].u_free.u_list.g_flops";
   return voq + "g_mcast.g_bank[" + b + "].u_fanout.g_flops";
 }
 

@@ -42,7 +42,7 @@ bmc_egress: smtbmc yices
 bmc_crossbar: smtbmc yices
 
 [script]
-voq_files: read_slang -D SYNTHESIS -I . emb_pkg.sv free_sram_sp.sv emb_rf_1r1w.sv emb_secded_enc.sv emb_secded_dec.sv emb_voq_free_list.sv emb_voq_mcast_window.sv emb_voq_flush.sv emb_voq_buffer.sv voq_harness.sv --top emb_voq_formal -G ORDER=1 -G MCAST_EN=0
+voq_files: read_slang -D SYNTHESIS -I . emb_pkg.sv free_sram_sp.sv emb_rf_1r1w.sv emb_secded_enc.sv emb_secded_dec.sv emb_voq_free_list.sv emb_voq_mcast_window.sv emb_voq_flush.sv emb_voq_occupancy.sv emb_voq_queues.sv emb_voq_link_step.sv emb_voq_banks.sv emb_voq_buffer.sv voq_harness.sv --top emb_voq_formal -G ORDER=1 -G MCAST_EN=0
 egress_files: read_slang -D SYNTHESIS -I . emb_pkg.sv free_sram_sp.sv flip_fifo.sv emb_secded_enc.sv emb_secded_dec.sv emb_egress_flush.sv emb_egress_read.sv emb_egress_link_check.sv emb_egress_buffer.sv egress_harness.sv --top emb_egress_formal -G ORDER=1
 crossbar_files: read_slang -D SYNTHESIS -I . emb_pkg.sv emb_crossbar.sv crossbar_harness.sv --top emb_crossbar_formal
 voq_files: setundef -undriven -anyseq
@@ -61,6 +61,10 @@ free_sram_sp.sv
 ../../../rtl/emb_voq_free_list.sv
 ../../../rtl/emb_voq_mcast_window.sv
 ../../../rtl/emb_voq_flush.sv
+../../../rtl/emb_voq_occupancy.sv
+../../../rtl/emb_voq_queues.sv
+../../../rtl/emb_voq_link_step.sv
+../../../rtl/emb_voq_banks.sv
 ../../../rtl/emb_voq_buffer.sv
 flip_fifo.sv
 ../../../rtl/emb_egress_flush.sv

@@ -405,15 +405,15 @@ module emb_voq_formal
   always_comb begin
     committed_head_ok = 1'b1;
     for (int unsigned queue = 0; queue < TOTAL_QUEUES; queue++) begin
-      if ((u_dut.linked_q[queue] != '0) &&
-          (committed_head_q[queue] != u_dut.head_bank_q[queue])) begin
+      if ((u_dut.u_queues.linked_q[queue] != '0) &&
+          (committed_head_q[queue] != u_dut.u_queues.head_bank_q[queue])) begin
         committed_head_ok = 1'b0;
       end
     end
   end
 
   a_committed_count: assert property (@(posedge clk_i) !rst_ni || flush ||
-      (committed_q == u_dut.linked_q));
+      (committed_q == u_dut.u_queues.linked_q));
   a_committed_head: assert property (@(posedge clk_i) !rst_ni || flush || committed_head_ok);
 
   // Cells per bank outside the queues and the free list: held by the
@@ -435,7 +435,8 @@ module emb_voq_formal
 
     assign held[bank] = COUNT_W'(receive_q.valid && (receive_q.bank == 1'(bank))) +
         COUNT_W'(last_row_q.valid && (last_row_q.bank == 1'(bank)));
-    assign link_here = u_dut.link_valid_q && (u_dut.link_bank_q == 1'(bank));
+    assign link_here = u_dut.u_link_step.link_valid_q &&
+        (u_dut.u_link_step.link_bank_q == 1'(bank));
     assign link_stage[bank] = COUNT_W'(link_here);
     assign link_lost = link_here && flush;
     assign receive_lost = flush && receive_q.valid && (receive_q.bank == 1'(bank)) &&
@@ -462,8 +463,8 @@ module emb_voq_formal
       queued[bank] = '0;
       for (int unsigned queue = 0; queue < TOTAL_QUEUES; queue++) begin
         logic [LINKED_W-1:0] linked;
-        linked = u_dut.linked_q[queue];
-        if (u_dut.head_bank_q[queue] == 1'(bank)) begin
+        linked = u_dut.u_queues.linked_q[queue];
+        if (u_dut.u_queues.head_bank_q[queue] == 1'(bank)) begin
           queued[bank] = queued[bank] + COUNT_W'((32'(linked) + 1) / 2);
         end else begin
           queued[bank] = queued[bank] + COUNT_W'(32'(linked) / 2);
@@ -472,9 +473,10 @@ module emb_voq_formal
     end
 
     assign free_count[bank] = COUNT_W'(u_dut.free_count[bank]);
-    assign free_parts[bank] = COUNT_W'(BANK_CELLS) - COUNT_W'(u_dut.g_bank[bank].u_free.fill_q) +
-        COUNT_W'(u_dut.g_bank[bank].u_free.stored_q) +
-        COUNT_W'(u_dut.g_bank[bank].u_free.skid_valid_q);
+    assign free_parts[bank] = COUNT_W'(BANK_CELLS) -
+        COUNT_W'(u_dut.u_banks.g_bank[bank].u_free.fill_q) +
+        COUNT_W'(u_dut.u_banks.g_bank[bank].u_free.stored_q) +
+        COUNT_W'(u_dut.u_banks.g_bank[bank].u_free.skid_valid_q);
   end
 
   if (!ORDER) begin : g_conservation
@@ -505,14 +507,14 @@ module emb_voq_formal
         logic known;
         logic due;
 
-        linked = u_dut.linked_q[queue];
+        linked = u_dut.u_queues.linked_q[queue];
         known = (linked != '0);
-        due = u_dut.head_bank_q[queue] ^ linked[0];
+        due = u_dut.u_queues.head_bank_q[queue] ^ linked[0];
         count = '0;
-        if (u_dut.link_valid_q && (u_dut.link_queue == QUEUE_W'(queue))) begin
-          pending_ok = pending_ok && (!known || (u_dut.link_bank_q == due));
+        if (u_dut.u_link_step.link_valid_q && (u_dut.u_queues.link_queue == QUEUE_W'(queue))) begin
+          pending_ok = pending_ok && (!known || (u_dut.u_link_step.link_bank_q == due));
           known = 1'b1;
-          due = !u_dut.link_bank_q;
+          due = !u_dut.u_link_step.link_bank_q;
           count = count + 1'b1;
         end
         if (last_row_q.valid &&
@@ -531,8 +533,8 @@ module emb_voq_formal
           due = !receive_q.bank;
           count = count + 1'b1;
         end
-        pending_ok = pending_ok && (u_dut.pending_q[queue] == count) &&
-            (!known || (u_dut.next_bank_q[queue] == due));
+        pending_ok = pending_ok && (u_dut.u_queues.pending_q[queue] == count) &&
+            (!known || (u_dut.u_queues.next_bank_q[queue] == due));
       end
     end
 
@@ -551,15 +553,16 @@ module emb_voq_formal
     a_flush_cells: assert property (@(posedge clk_i) !rst_ni || !flush || flush_start ||
         (!receive_q.valid && !last_row_q.valid));
     a_flush_link: assert property (@(posedge clk_i) !rst_ni || (flush_step < FLUSH_STEP_W'(2)) ||
-        !u_dut.link_valid_q);
+        !u_dut.u_link_step.link_valid_q);
     a_flush_cancelled: assert property (@(posedge clk_i) !rst_ni ||
         ((flush && !flush_start) ?
              ((cancelled_q[0] <= COUNT_W'(2)) && (cancelled_q[1] <= COUNT_W'(2)) &&
-              (cancelled_q[0] + cancelled_q[1] + COUNT_W'(u_dut.link_valid_q) <= COUNT_W'(2))) :
+              (cancelled_q[0] + cancelled_q[1] + COUNT_W'(u_dut.u_link_step.link_valid_q) <=
+               COUNT_W'(2))) :
              ((cancelled_q[0] == '0) && (cancelled_q[1] == '0))));
     a_release_spaced: assert property (@(posedge clk_i) !rst_ni || !release_recent_q ||
         !receive_q.valid);
-    a_link_odd: assert property (@(posedge clk_i) !rst_ni || !u_dut.link_valid_q ||
+    a_link_odd: assert property (@(posedge clk_i) !rst_ni || !u_dut.u_link_step.link_valid_q ||
         (phase_q[0] && !last_row_q.valid));
 
     // Reads run in step with the slot and end before a flush resets the
@@ -583,11 +586,11 @@ module emb_voq_formal
                     (moving_q[bank] >= COUNT_W'(read_q[bank] && read_last_q[bank]))) :
                    (moving_q[bank] == COUNT_W'(read_q[bank] && read_last_q[bank]))));
       a_free_bounded: assert property (@(posedge clk_i) !rst_ni ||
-          ((32'(u_dut.g_bank[bank].u_free.fill_q) <= BANK_CELLS) &&
-           (32'(u_dut.g_bank[bank].u_free.stored_q) <= BANK_CELLS) &&
-           (32'(u_dut.g_bank[bank].u_free.free_q) <= BANK_CELLS)));
+          ((32'(u_dut.u_banks.g_bank[bank].u_free.fill_q) <= BANK_CELLS) &&
+           (32'(u_dut.u_banks.g_bank[bank].u_free.stored_q) <= BANK_CELLS) &&
+           (32'(u_dut.u_banks.g_bank[bank].u_free.free_q) <= BANK_CELLS)));
       a_skid_drains: assert property (@(posedge clk_i) !rst_ni ||
-          !u_dut.g_bank[bank].u_free.skid_valid_q || release_recent_q || !phase_q[0]);
+          !u_dut.u_banks.g_bank[bank].u_free.skid_valid_q || release_recent_q || !phase_q[0]);
     end
 
     // Reach a full bank, a freed cell and a flush under way
@@ -642,10 +645,11 @@ module emb_voq_formal
     function automatic track_t follow(input track_t track, input logic turn);
       track_t next;
       next = track;
-      if (track.valid && !track.linked && u_dut.link_apply && (u_dut.link_bank_q == track.bank) &&
-          (u_dut.link_addr_q == track.addr)) begin
+      if (track.valid && !track.linked && u_dut.link_apply &&
+          (u_dut.u_link_step.link_bank_q == track.bank) &&
+          (u_dut.u_link_step.link_addr_q == track.addr)) begin
         next.linked = 1'b1;
-        next.ahead = u_dut.linked_q[track.queue] -
+        next.ahead = u_dut.u_queues.linked_q[track.queue] -
             ((pop_queue == track.queue) ? leaving : '0);
       end
       if (track.linked && !track.left && (pop_queue == track.queue)) begin
@@ -726,9 +730,9 @@ module emb_voq_formal
 
     // A linked cell that has not left is still counted in its queue
     a_first_kept: assert property (@(posedge clk_i) !rst_ni || !first_q.linked || first_q.left ||
-        (u_dut.linked_q[first_q.queue] > first_q.ahead));
+        (u_dut.u_queues.linked_q[first_q.queue] > first_q.ahead));
     a_second_kept: assert property (@(posedge clk_i) !rst_ni || !second_q.linked ||
-        second_q.left || (u_dut.linked_q[second_q.queue] > second_q.ahead));
+        second_q.left || (u_dut.u_queues.linked_q[second_q.queue] > second_q.ahead));
 
     // Reach both cells leaving in one pair, and in two pops
     c_pair_in_order: cover property (@(posedge clk_i) rst_ni && first_turn && second_turn);

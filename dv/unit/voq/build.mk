@@ -5,7 +5,8 @@ VOQ_BUILD := $(BUILD)/unit-voq
 VOQ_RTL := rtl/emb_pkg.sv rtl/lib/emb_sram_sp.sv rtl/lib/emb_rf_1r1w.sv \
            rtl/lib/emb_secded_enc.sv rtl/lib/emb_secded_dec.sv \
            rtl/emb_voq_free_list.sv rtl/emb_voq_mcast_window.sv rtl/emb_voq_flush.sv \
-           rtl/emb_voq_buffer.sv
+           rtl/emb_voq_occupancy.sv rtl/emb_voq_queues.sv rtl/emb_voq_link_step.sv \
+           rtl/emb_voq_banks.sv rtl/emb_voq_buffer.sv
 VOQ_TB := dv/unit/voq/tb_voq_buffer.cpp
 VOQ_VARIANTS := cells64 cells1024 cells64-nomcast cells64-noecc
 

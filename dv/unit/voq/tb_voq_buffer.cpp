@@ -587,8 +587,8 @@ class Testbench {
   // Link memory of a bank, through its RAM model
   auto& link_memory(int bank) {
     auto* root = dut_->rootp;
-    return bank ? root->emb_voq_buffer__DOT__g_pop__BRA__1__KET____DOT__u_link__DOT__g_flops__DOT__mem
-                : root->emb_voq_buffer__DOT__g_pop__BRA__0__KET____DOT__u_link__DOT__g_flops__DOT__mem;
+    return bank ? root->emb_voq_buffer__DOT__u_queues__DOT__g_pop__BRA__1__KET____DOT__u_link__DOT__g_flops__DOT__mem
+                : root->emb_voq_buffer__DOT__u_queues__DOT__g_pop__BRA__0__KET____DOT__u_link__DOT__g_flops__DOT__mem;
   }
 
   // Flip bits of the link entry that a pop reads now and expect its report
@@ -623,7 +623,7 @@ class Testbench {
   // One bit of every stored free-list word of bank 0
   void flip_free_list() {
     auto& mem =
-        dut_->rootp->emb_voq_buffer__DOT__g_bank__BRA__0__KET____DOT__u_free__DOT__u_list__DOT__g_flops__DOT__mem;
+        dut_->rootp->emb_voq_buffer__DOT__u_banks__DOT__g_bank__BRA__0__KET____DOT__u_free__DOT__u_list__DOT__g_flops__DOT__mem;
     for (int addr = 0; addr < kBankCells; addr++) mem[addr] ^= 1u;
   }
 
