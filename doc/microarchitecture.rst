@@ -27,7 +27,15 @@ Unit                      Instances Job
 ``emb_voq_buffer``        N         Admission, allocation with bank alternation, two cell
                                     banks, per-bank linked sublists, free lists, multicast
                                     queues, fanout RAMs, arrival stamps, pop, ingress
-                                    pause, SECDED on its memories
+                                    pause, SECDED on its memories. Holds the five units
+                                    below and the fanout RAMs.
+``emb_voq_occupancy``     N         Admission test, class occupancy and ingress pause
+``emb_voq_queues``        N         Queue descriptors and bank choice, link memories, pop,
+                                    head advance and head stamps
+``emb_voq_link_step``     N         Last row to link, the link memories' write registers
+                                    and the enqueue notice
+``emb_voq_banks``         N         Cell banks with their pin registers, the row encoder
+                                    and the free lists
 ``emb_voq_free_list``     2N        Free list of one input bank, with its fill counter,
                                     skid register and SECDED
 ``emb_voq_mcast_window``  N         Multicast window and refill, fanout RAM codec
@@ -265,6 +273,31 @@ Signal                  Direction  Meaning
                                    the buffer only returns its address.
 ``drop_event``          port->stat Cycle of the drop counter increment: kind and class.
 ======================= ========== ======================================================
+
+The input buffer is split into submodules along its steps. It keeps the
+multicast window with its fanout RAMs, the flush sequencer and the report of
+its queue memories itself.
+
+==================== ========================= ==============================================
+Instance             Module                    Contents
+==================== ========================= ==============================================
+``u_occupancy``      ``emb_voq_occupancy``     The admission test against the class
+                                               occupancy and the free cells, the occupancy
+                                               counters and ``ingress_xoff``
+``u_queues``         ``emb_voq_queues``        The queue descriptors, the bank choice of an
+                                               allocation, the link memories with their
+                                               decoders, the pop, the head advance and the
+                                               head stamps
+``u_link_step``      ``emb_voq_link_step``     The last row's register stage, which looks up
+                                               its sublist a cycle ahead and drives the link
+                                               memories' write ports, and the enqueue notice
+``u_banks``          ``emb_voq_banks``         The cell banks and the registers in front of
+                                               them, the row encoder and both free lists
+``u_flush``          ``emb_voq_flush``         The queue-memory report and the flush
+                                               sequence
+``g_mcast.u_window`` ``emb_voq_mcast_window``  The multicast window, its refill and the
+                                               fanout RAM codec
+==================== ========================= ==============================================
 
 The input buffer keeps, per queue (output, class): the head and tail cell of
 its sublist in each bank, the number of linked cells, the head bank, the next
@@ -735,14 +768,14 @@ The testbench flips stored bits through these arrays, which Verilator keeps
 public. Words are stored as ``{P, C, D}`` with the data in the low bits, and
 row ``r`` of a cell holds beat ``2r`` in data bits 255:0.
 
-================================================================= ===== ==========================
-Array under ``emb_cioq``                                          Bits  Data
-================================================================= ===== ==========================
-``g_input[i].u_voq.g_bank[b].u_cells.g_flops.mem[4*cell+row]``    523   row
-``g_input[i].u_voq.g_pop[b].u_link.g_flops.mem[cell]``            25    next cell, stamp
-``g_input[i].u_voq.g_bank[b].u_free.u_list.g_flops.mem[k]``       14    free cell
-``g_input[i].u_voq.g_mcast.g_bank[b].u_fanout.g_flops.mem[cell]`` 39    bitmap
-``g_output[j].u_egress_buffer.g_plane[b].u_bank.g_flops.mem``     523   row
-``g_output[j].u_egress_buffer.next_q[64*bank+cell]``              12    next cell ``{bank, cell}``
-``g_output[j].u_egress_buffer.g_plane[b].u_free_list.mem_q[k]``   11    free cell
-================================================================= ===== ==========================
+====================================================================== ===== ==========================
+Array under ``emb_cioq``                                               Bits  Data
+====================================================================== ===== ==========================
+``g_input[i].u_voq.u_banks.g_bank[b].u_cells.g_flops.mem[4*cell+row]`` 523   row
+``g_input[i].u_voq.u_queues.g_pop[b].u_link.g_flops.mem[cell]``        25    next cell, stamp
+``g_input[i].u_voq.u_banks.g_bank[b].u_free.u_list.g_flops.mem[k]``    14    free cell
+``g_input[i].u_voq.g_mcast.g_bank[b].u_fanout.g_flops.mem[cell]``      39    bitmap
+``g_output[j].u_egress_buffer.g_plane[b].u_bank.g_flops.mem``          523   row
+``g_output[j].u_egress_buffer.next_q[64*bank+cell]``                   12    next cell ``{bank, cell}``
+``g_output[j].u_egress_buffer.g_plane[b].u_free_list.mem_q[k]``        11    free cell
+====================================================================== ===== ==========================

@@ -1573,7 +1573,7 @@ top-level tests check it as well:
 ======================================== ============================================================
 Unit                                     Concurrent assertions
 ======================================== ============================================================
-``emb_voq_buffer``                       ``a_conservation_queues`` (free, queued by descriptor,
+``emb_voq_queues``                       ``a_conservation_queues`` (free, queued by descriptor,
                                          allocated and popped cells make the bank),
                                          ``a_pop_in_order`` (a pop takes the oldest cells of its
                                          queue, head bank first), ``a_link_alternates``,
