@@ -88,7 +88,6 @@ module emb_voq_link_step
       link_to_head_q <= 1'b0;
       link_tail_q <= '0;
       link_we_q <= '0;
-      link_wcode_q <= '0;
     end else begin
       link_valid_q <= last_row && !flush_reset_i;
       for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
@@ -103,8 +102,17 @@ module emb_voq_link_step
         link_cls_q <= row_cls_i;
         link_to_head_q <= row_to_head_i;
         link_tail_q <= row_tail_i;
-        link_wcode_q <= link_wcode_next;
       end
+    end
+  end
+
+  // Keep the code register apart from the link stage. Its data bits hold what
+  // link_addr_q holds, and merged with it they would drive the link memories
+  // through the fan-out of the queue descriptors.
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    if (last_row) begin
+      link_wcode_q <= link_wcode_next;
     end
   end
 

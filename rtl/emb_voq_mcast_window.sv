@@ -251,11 +251,11 @@ module emb_voq_mcast_window
 
   assign window_o = window_q;
 
-  // Register the fanout read port from the next cycle's last row and refill, which
-  // read the bitmap of a linking cell and of the cell that refills entry 2
+  // Register the fanout read port from the last row and the refill of the next cycle
   logic refill_read_next;
   logic refill_bank_next;
   logic [CELL_W-1:0] refill_addr_next;
+  logic [NUM_BANKS-1:0] fanout_re_next;
   logic [NUM_BANKS-1:0] fanout_re_q;
   logic [NUM_BANKS-1:0][CELL_W-1:0] fanout_read_addr_q;
 
@@ -267,17 +267,23 @@ module emb_voq_mcast_window
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_read_port
     localparam bit BANK_SEL = (bank != 0);
 
+    assign fanout_re_next[bank] = (last_row_next_i && (last_row_next_bank_i == BANK_SEL)) ||
+        (refill_read_next && (refill_bank_next == BANK_SEL));
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         fanout_re_q[bank] <= 1'b0;
       end else begin
-        fanout_re_q[bank] <= (last_row_next_i && (last_row_next_bank_i == BANK_SEL)) ||
-            (refill_read_next && (refill_bank_next == BANK_SEL));
+        fanout_re_q[bank] <= fanout_re_next[bank];
       end
     end
 
+    // Load each bank's address only for its own reads, so that the two
+    // registers stay apart, one beside each bank's macros
     always_ff @(posedge clk_i) begin
-      fanout_read_addr_q[bank] <= refill_read_next ? refill_addr_next : last_row_next_addr_i;
+      if (fanout_re_next[bank]) begin
+        fanout_read_addr_q[bank] <= refill_read_next ? refill_addr_next : last_row_next_addr_i;
+      end
     end
 
     // The read port holds what the last row and the refill of this cycle ask for
