@@ -255,9 +255,17 @@ Signal                  Direction  Meaning
                                    ``rd_index`` of cell ``rd_addr`` from bank ``b``.
                                    ``rd_last`` on row 3 frees the cell at the end of the
                                    cycle and lowers the occupancy of class ``rd_cls``.
-                                   ``rd_addr`` and ``rd_index`` are registers that hold
-                                   their value from the cycle before each read.
+                                   ``rd_addr`` and ``rd_index`` are registers of the
+                                   sequencer.
 ``rd_valid_next[b]``    dq->buf    ``rd_valid[b]`` of the next cycle.
+``rd_start[b]``         dq->buf    The pop of this cycle starts the transfer of bank
+                                   ``b``'s cell: ``rd_addr[b]`` takes ``pop_addr[b]`` and
+                                   ``rd_index[b]`` takes 0 at the end of the cycle. A
+                                   cell popped in an even cycle is read in the odd cycle
+                                   after, before the sequencer's register could reach
+                                   the buffer's bank registers, so the buffer takes the
+                                   address of a starting transfer from its own pop
+                                   address.
 ``rd_data[b]``          buf->dq    The row, in the cycle after the read.
 ``ingress_xoff``        buf->port  Per class, registered.
 ``alloc_mcast``         port->buf  With ``alloc_req``: the cell is multicast, its queue
@@ -314,7 +322,9 @@ the fanout RAMs therefore comes straight from a register of the buffer, which
 is loaded one cycle ahead with the value that the pin needs in the next cycle:
 
 * The bank enable, write enable and address, from ``row_valid_next``,
-  ``row_alloc_next`` and ``rd_valid_next``. A row that waits for the
+  ``row_alloc_next`` and ``rd_valid_next``, and for a read from
+  ``rd_start`` with the buffer's own ``pop_addr``, or else from ``rd_addr``
+  and the row after ``rd_index``. A row that waits for the
   allocation of the same cycle goes to the bank and cell that the buffer
   allocates, so the grant does not travel to the ingress port and back.
 * The row code, from ``row_data_next`` on ``row_load``, through the row's

@@ -397,6 +397,7 @@ class Testbench {
     dut_->pop_head_bank_i = 0;
     dut_->rd_valid_i = 0;
     dut_->rd_valid_next_i = 0;
+    dut_->rd_start_i = 0;
     dut_->rd_addr_i = 0;
     dut_->rd_index_i = 0;
     dut_->rd_last_i = 0;
@@ -419,6 +420,8 @@ class Testbench {
     dut_->rst_ni = 1;
     dut_->eval();
     cycle_ = 0;
+    seq_addr_.fill(0);
+    seq_row_.fill(0);
     model_.reset();
     cells_.clear();
     current_ = nullptr;
@@ -703,7 +706,7 @@ class Testbench {
   // Inputs that the ingress port and the dequeue sequencer send a cycle ahead: the rows and
   // reads of the next cycle, the row register's next state, and the read registers, which
   // hold a read's cell and row from before its first read on
-  void drive_next_state(const Cell* alloc_cell, const std::array<bool, 2>& read_here) {
+  void drive_next_state(const Cell* alloc_cell) {
     for (const RowWrite& write : row_writes_) {
       if (write.cycle != cycle_ + 1 || write.cell->cancelled) continue;
       dut_->row_valid_next_i = 1;
@@ -730,18 +733,11 @@ class Testbench {
     }
 
     uint32_t rd_valid_next = 0;
-    uint64_t rd_addr = dut_->rd_addr_i;
-    uint32_t rd_index = dut_->rd_index_i;
     for (const Read& read : reads_) {
       if (read.cycle != cycle_ + 1) continue;
       rd_valid_next |= 1u << read.bank;
-      if (read_here[read.bank]) continue;
-      rd_addr |= static_cast<uint64_t>(read.cell->addr) << (read.bank * kCellWidth);
-      rd_index |= static_cast<uint32_t>(read.row) << (read.bank * 2);
     }
     dut_->rd_valid_next_i = rd_valid_next;
-    dut_->rd_addr_i = rd_addr;
-    dut_->rd_index_i = rd_index;
   }
 
   void one_cycle(const Scenario& scenario, Stats& stats) {
@@ -836,6 +832,7 @@ class Testbench {
     // Pop in phase 1 of a slot
     int pop_queue = -1;
     int pop_count = 0;
+    std::array<const Cell*, 2> start_cell{nullptr, nullptr};
     bool pop_mcast = false;
     bool pop_last = false;
     if (phase == 1 && !in_flush && chance(scenario.issue)) {
@@ -870,6 +867,11 @@ class Testbench {
         dut_->pop_cls_i = head->cls;
         dut_->pop_count_i = pop_count;
         dut_->pop_head_bank_i = head->bank;
+
+        // The sequencer starts the transfer of each popped cell in the pop cycle
+        for (int index = 0; index < pop_count; index++) {
+          start_cell[linked[index]->bank] = linked[index];
+        }
 
         // The next head's stamp follows a unicast pop that leaves cells behind
         int remaining = static_cast<int>(linked.size()) - pop_count;
@@ -916,26 +918,32 @@ class Testbench {
       read_now[read.bank] = read;
       read_here[read.bank] = true;
     }
+    // The read address and row are the sequencer's registers, held between reads
     uint32_t rd_valid = 0;
+    uint32_t rd_start = 0;
     uint64_t rd_addr = 0;
     uint32_t rd_index = 0;
     uint32_t rd_last = 0;
     uint32_t rd_cls = 0;
     for (int bank = 0; bank < 2; bank++) {
+      if (start_cell[bank] != nullptr) rd_start |= 1u << bank;
+      rd_addr |= static_cast<uint64_t>(seq_addr_[bank]) << (bank * kCellWidth);
+      rd_index |= static_cast<uint32_t>(seq_row_[bank]) << (bank * 2);
       if (!read_here[bank]) continue;
       const Read* read = &read_now[bank];
+      check(seq_addr_[bank] == read->cell->addr && seq_row_[bank] == read->row,
+            "testbench read follows its start", bank, read->row);
       rd_valid |= 1u << bank;
-      rd_addr |= static_cast<uint64_t>(read->cell->addr) << (bank * kCellWidth);
-      rd_index |= static_cast<uint32_t>(read->row) << (bank * 2);
       rd_last |= (read->last ? 1u : 0u) << bank;
       rd_cls |= static_cast<uint32_t>(read->cell->cls) << (bank * 2);
     }
     dut_->rd_valid_i = rd_valid;
+    dut_->rd_start_i = rd_start;
     dut_->rd_addr_i = rd_addr;
     dut_->rd_index_i = rd_index;
     dut_->rd_last_i = rd_last;
     dut_->rd_cls_i = rd_cls;
-    drive_next_state(alloc_cell, read_here);
+    drive_next_state(alloc_cell);
 
     dut_->clk_i = 0;
     dut_->eval();
@@ -1171,6 +1179,16 @@ class Testbench {
     std::erase_if(reads_, [&](const Read& read) { return read.cycle <= cycle_; });
     std::erase_if(releases_, [&](const Read& entry) { return entry.cycle <= cycle_; });
 
+    // The sequencer's registers: a start loads the cell and row 0, a read steps the row
+    for (int bank = 0; bank < 2; bank++) {
+      if (start_cell[bank] != nullptr) {
+        seq_addr_[bank] = start_cell[bank]->addr;
+        seq_row_[bank] = 0;
+      } else if (read_here[bank]) {
+        seq_row_[bank] = (seq_row_[bank] + 1) & 3;
+      }
+    }
+
     cycle_++;
   }
 
@@ -1196,6 +1214,8 @@ class Testbench {
   bool link_double_done_ = false;
   std::array<int64_t, kClasses> window_settle_{};  // last cycle a popped window may lag
   int64_t cycle_ = 0;
+  std::array<int, 2> seq_addr_{};  // the dequeue sequencer's read address per bank
+  std::array<int, 2> seq_row_{};   // and its row
   int next_id_ = 0;
   int admit_shift_ = 3;
   int xoff_level_ = 0;
