@@ -27,7 +27,15 @@ Unit                      Instances Job
 ``emb_voq_buffer``        N         Admission, allocation with bank alternation, two cell
                                     banks, per-bank linked sublists, free lists, multicast
                                     queues, fanout RAMs, arrival stamps, pop, ingress
-                                    pause, SECDED on its memories
+                                    pause, SECDED on its memories. Holds the five units
+                                    below and the fanout RAMs.
+``emb_voq_occupancy``     N         Admission test, class occupancy and ingress pause
+``emb_voq_queues``        N         Queue descriptors and bank choice, link memories, pop,
+                                    head advance and head stamps
+``emb_voq_link_step``     N         Last row to link, the link memories' write registers
+                                    and the enqueue notice
+``emb_voq_banks``         N         Cell banks with their pin registers, the row encoder
+                                    and the free lists
 ``emb_voq_free_list``     2N        Free list of one input bank, with its fill counter,
                                     skid register and SECDED
 ``emb_voq_mcast_window``  N         Multicast window and refill, fanout RAM codec
@@ -228,6 +236,14 @@ Signal                  Direction  Meaning
 ``row_valid``           port->buf  Even cycles only: write row ``row_index`` of cell
                                    ``row_addr`` in bank ``row_bank``. ``row_last`` marks
                                    row 3 and carries ``row_output`` and ``row_cls``.
+``row_valid_next``      port->buf  ``row_valid`` of the next cycle, with
+                                   ``row_index_next``, for a row of the cell that the port
+                                   already holds.
+``row_alloc_next``      port->buf  ``row_valid`` of the next cycle for row 0 of the cell
+                                   that asks for allocation in this cycle. It holds only
+                                   if the buffer grants the allocation.
+``row_load``            port->buf  The second beat of a row is accepted: ``row_data_next``
+                                   is the row, and the buffer registers its code.
 ``enq``                 buf->rb    Cycle ``W+1``: enqueue notice with output, class and
                                    bank. The cell is linked at the end of ``W+1``.
 ``pop_valid``           dq->buf    Cycle ``y+1``: pop ``pop_count`` cells of queue
@@ -239,6 +255,17 @@ Signal                  Direction  Meaning
                                    ``rd_index`` of cell ``rd_addr`` from bank ``b``.
                                    ``rd_last`` on row 3 frees the cell at the end of the
                                    cycle and lowers the occupancy of class ``rd_cls``.
+                                   ``rd_addr`` and ``rd_index`` are registers of the
+                                   sequencer.
+``rd_valid_next[b]``    dq->buf    ``rd_valid[b]`` of the next cycle.
+``rd_start[b]``         dq->buf    The pop of this cycle starts the transfer of bank
+                                   ``b``'s cell: ``rd_addr[b]`` takes ``pop_addr[b]`` and
+                                   ``rd_index[b]`` takes 0 at the end of the cycle. A
+                                   cell popped in an even cycle is read in the odd cycle
+                                   after, before the sequencer's register could reach
+                                   the buffer's bank registers, so the buffer takes the
+                                   address of a starting transfer from its own pop
+                                   address.
 ``rd_data[b]``          buf->dq    The row, in the cycle after the read.
 ``ingress_xoff``        buf->port  Per class, registered.
 ``alloc_mcast``         port->buf  With ``alloc_req``: the cell is multicast, its queue
@@ -255,6 +282,31 @@ Signal                  Direction  Meaning
 ``drop_event``          port->stat Cycle of the drop counter increment: kind and class.
 ======================= ========== ======================================================
 
+The input buffer is split into submodules along its steps. It keeps the
+multicast window with its fanout RAMs, the flush sequencer and the report of
+its queue memories itself.
+
+==================== ========================= ==============================================
+Instance             Module                    Contents
+==================== ========================= ==============================================
+``u_occupancy``      ``emb_voq_occupancy``     The admission test against the class
+                                               occupancy and the free cells, the occupancy
+                                               counters and ``ingress_xoff``
+``u_queues``         ``emb_voq_queues``        The queue descriptors, the bank choice of an
+                                               allocation, the link memories with their
+                                               decoders, the pop, the head advance and the
+                                               head stamps
+``u_link_step``      ``emb_voq_link_step``     The last row's register stage, which looks up
+                                               its sublist a cycle ahead and drives the link
+                                               memories' write ports, and the enqueue notice
+``u_banks``          ``emb_voq_banks``         The cell banks and the registers in front of
+                                               them, the row encoder and both free lists
+``u_flush``          ``emb_voq_flush``         The queue-memory report and the flush
+                                               sequence
+``g_mcast.u_window`` ``emb_voq_mcast_window``  The multicast window, its refill and the
+                                               fanout RAM codec
+==================== ========================= ==============================================
+
 The input buffer keeps, per queue (output, class): the head and tail cell of
 its sublist in each bank, the number of linked cells, the head bank, the next
 bank for allocation and the count of allocated cells not yet linked. Each bank
@@ -262,6 +314,34 @@ has a link memory whose entry for a cell holds the next cell of its sublist
 and that cell's arrival slot, and a free list that starts full through a fill
 counter. A queue's sublists are linked in the banks' link memories, so an
 enqueue writes one link entry and a pop reads one per bank.
+
+After clock tree synthesis the buffer's registers see the clock later than its
+macros, so a macro pin driven through logic from a register loses that skew as
+well. Every input of the cell banks, of the link memories' write ports and of
+the fanout RAMs therefore comes straight from a register of the buffer, which
+is loaded one cycle ahead with the value that the pin needs in the next cycle:
+
+* The bank enable, write enable and address, from ``row_valid_next``,
+  ``row_alloc_next`` and ``rd_valid_next``, and for a read from
+  ``rd_start`` with the buffer's own ``pop_addr``, or else from ``rd_addr``
+  and the row after ``rd_index``. A row that waits for the
+  allocation of the same cycle goes to the bank and cell that the buffer
+  allocates, so the grant does not travel to the ingress port and back.
+* The row code, from ``row_data_next`` on ``row_load``, through the row's
+  SECDED encoder. The ingress port keeps no row register of its own.
+* The link memory's write enable and entry, from the last row, a cycle before
+  the link. The entry's stamp is the slot of that row write, which is the slot
+  of the link cycle, because rows are written in even cycles.
+* The fanout RAM's read enable and address, from the last row and the refill
+  of the next cycle, and its write data as the code of the bitmap.
+
+Each of these registers has an assertion, named with the suffix ``_ahead``,
+that compares it with the expression that drove the pin before. Three groups
+of pins are still driven through logic. The read port of each link memory is
+selected by the pop in the cycle of the read, because the pop is known only
+then. The register-file wrapper decodes its lane mask from the write address.
+The free lists' RAMs take their strobes from the allocation of the same
+cycle.
 
 Arrival stamps travel in the link entries. The stamp of each sublist's head is
 kept in flops beside the queue descriptor, so after a single pop the new
@@ -551,14 +631,14 @@ left out and every report is zero.
 ================== ================================ ==============================================
 Memory             Encoded                          Decoded
 ================== ================================ ==============================================
-Input cell bank    row data before the bank write   dequeue sequencer, between the row register
+Input cell bank    next row, into the bank register dequeue sequencer, between the row register
                                                     and the check register (``y+5+2k``)
-Input link memory  in the link cycle                on the RAM output in ``y+2``, ahead of the head
+Input link memory  at the last row, into a register on the RAM output in ``y+2``, ahead of the head
                                                     advance
 Input free list    on the returned cell             in the cycle after the fetch, into a head
                                                     register, so the offered address comes from
                                                     registers only
-Fanout RAM         on the registered bitmap         on the RAM output when the cell enters the
+Fanout RAM         on the bitmap, into a register   on the RAM output when the cell enters the
                                                     window, or at a refill
 Egress cell bank   at row assembly                  between the check and transmit registers
 Egress link memory on the linked index              the entry of every class head in parallel,
@@ -698,14 +778,14 @@ The testbench flips stored bits through these arrays, which Verilator keeps
 public. Words are stored as ``{P, C, D}`` with the data in the low bits, and
 row ``r`` of a cell holds beat ``2r`` in data bits 255:0.
 
-================================================================= ===== ==========================
-Array under ``emb_cioq``                                          Bits  Data
-================================================================= ===== ==========================
-``g_input[i].u_voq.g_bank[b].u_cells.g_flops.mem[4*cell+row]``    523   row
-``g_input[i].u_voq.g_pop[b].u_link.g_flops.mem[cell]``            25    next cell, stamp
-``g_input[i].u_voq.g_bank[b].u_free.u_list.g_flops.mem[k]``       14    free cell
-``g_input[i].u_voq.g_mcast.g_bank[b].u_fanout.g_flops.mem[cell]`` 39    bitmap
-``g_output[j].u_egress_buffer.g_plane[b].u_bank.g_flops.mem``     523   row
-``g_output[j].u_egress_buffer.next_q[64*bank+cell]``              12    next cell ``{bank, cell}``
-``g_output[j].u_egress_buffer.g_plane[b].u_free_list.mem_q[k]``   11    free cell
-================================================================= ===== ==========================
+====================================================================== ===== ==========================
+Array under ``emb_cioq``                                               Bits  Data
+====================================================================== ===== ==========================
+``g_input[i].u_voq.u_banks.g_bank[b].u_cells.g_flops.mem[4*cell+row]`` 523   row
+``g_input[i].u_voq.u_queues.g_pop[b].u_link.g_flops.mem[cell]``        25    next cell, stamp
+``g_input[i].u_voq.u_banks.g_bank[b].u_free.u_list.g_flops.mem[k]``    14    free cell
+``g_input[i].u_voq.g_mcast.g_bank[b].u_fanout.g_flops.mem[cell]``      39    bitmap
+``g_output[j].u_egress_buffer.g_plane[b].u_bank.g_flops.mem``          523   row
+``g_output[j].u_egress_buffer.next_q[64*bank+cell]``                   12    next cell ``{bank, cell}``
+``g_output[j].u_egress_buffer.g_plane[b].u_free_list.mem_q[k]``        11    free cell
+====================================================================== ===== ==========================

@@ -282,6 +282,17 @@ module emb_voq_formal
     end
   end
 
+  // Rows and reads of the next cycle, as the ingress port and the dequeue
+  // sequencer send them. A harness row never waits for an allocation.
+  logic row_valid_next;
+  logic [NUM_BANKS-1:0] rd_valid_next;
+
+  assign row_valid_next = phase_q[0] && (complete || (last_row_q.valid && !flush));
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_read_next
+    assign rd_valid_next[bank] = !phase_q[0] && read_q[bank] && !(read_wait_q[bank] && flush);
+  end
+
   emb_voq_buffer #(
       .NUM_PORTS(NUM_PORTS),
       .VOQ_CELLS(VOQ_CELLS),
@@ -311,11 +322,15 @@ module emb_voq_formal
       .row_bank_i      (last_row_q.bank),
       .row_addr_i      (last_row_q.addr),
       .row_index_i     (ROW_IDX_W'(ROWS_PER_CELL - 1)),
-      .row_data_i      (row_data_i),
       .row_last_i      (1'b1),
       .row_mcast_i     (last_row_q.mcast),
       .row_output_i    (last_row_q.output_port),
       .row_cls_i       (last_row_q.cls),
+      .row_valid_next_i(row_valid_next),
+      .row_alloc_next_i(1'b0),
+      .row_index_next_i(ROW_IDX_W'(ROWS_PER_CELL - 1)),
+      .row_load_i      (complete),
+      .row_data_next_i (row_data_i),
       .enq_o           (enq),
       .head_stamp_o    (head_stamp),
       .mcast_window_o  (mcast_window),
@@ -328,6 +343,8 @@ module emb_voq_formal
       .pop_head_bank_i (pop_head_bank),
       .pop_addr_o      (pop_addr),
       .rd_valid_i      (rd_valid),
+      .rd_valid_next_i (rd_valid_next),
+      .rd_start_i      (popped),
       .rd_addr_i       (rd_addr),
       .rd_index_i      (rd_index),
       .rd_last_i       (rd_last),
@@ -389,15 +406,15 @@ module emb_voq_formal
   always_comb begin
     committed_head_ok = 1'b1;
     for (int unsigned queue = 0; queue < TOTAL_QUEUES; queue++) begin
-      if ((u_dut.linked_q[queue] != '0) &&
-          (committed_head_q[queue] != u_dut.head_bank_q[queue])) begin
+      if ((u_dut.u_queues.linked_q[queue] != '0) &&
+          (committed_head_q[queue] != u_dut.u_queues.head_bank_q[queue])) begin
         committed_head_ok = 1'b0;
       end
     end
   end
 
   a_committed_count: assert property (@(posedge clk_i) !rst_ni || flush ||
-      (committed_q == u_dut.linked_q));
+      (committed_q == u_dut.u_queues.linked_q));
   a_committed_head: assert property (@(posedge clk_i) !rst_ni || flush || committed_head_ok);
 
   // Cells per bank outside the queues and the free list: held by the
@@ -419,7 +436,8 @@ module emb_voq_formal
 
     assign held[bank] = COUNT_W'(receive_q.valid && (receive_q.bank == 1'(bank))) +
         COUNT_W'(last_row_q.valid && (last_row_q.bank == 1'(bank)));
-    assign link_here = u_dut.link_valid_q && (u_dut.link_bank_q == 1'(bank));
+    assign link_here = u_dut.u_link_step.link_valid_q &&
+        (u_dut.u_link_step.link_bank_q == 1'(bank));
     assign link_stage[bank] = COUNT_W'(link_here);
     assign link_lost = link_here && flush;
     assign receive_lost = flush && receive_q.valid && (receive_q.bank == 1'(bank)) &&
@@ -446,8 +464,8 @@ module emb_voq_formal
       queued[bank] = '0;
       for (int unsigned queue = 0; queue < TOTAL_QUEUES; queue++) begin
         logic [LINKED_W-1:0] linked;
-        linked = u_dut.linked_q[queue];
-        if (u_dut.head_bank_q[queue] == 1'(bank)) begin
+        linked = u_dut.u_queues.linked_q[queue];
+        if (u_dut.u_queues.head_bank_q[queue] == 1'(bank)) begin
           queued[bank] = queued[bank] + COUNT_W'((32'(linked) + 1) / 2);
         end else begin
           queued[bank] = queued[bank] + COUNT_W'(32'(linked) / 2);
@@ -456,9 +474,10 @@ module emb_voq_formal
     end
 
     assign free_count[bank] = COUNT_W'(u_dut.free_count[bank]);
-    assign free_parts[bank] = COUNT_W'(BANK_CELLS) - COUNT_W'(u_dut.g_bank[bank].u_free.fill_q) +
-        COUNT_W'(u_dut.g_bank[bank].u_free.stored_q) +
-        COUNT_W'(u_dut.g_bank[bank].u_free.skid_valid_q);
+    assign free_parts[bank] = COUNT_W'(BANK_CELLS) -
+        COUNT_W'(u_dut.u_banks.g_bank[bank].u_free.fill_q) +
+        COUNT_W'(u_dut.u_banks.g_bank[bank].u_free.stored_q) +
+        COUNT_W'(u_dut.u_banks.g_bank[bank].u_free.skid_valid_q);
   end
 
   if (!ORDER) begin : g_conservation
@@ -489,14 +508,14 @@ module emb_voq_formal
         logic known;
         logic due;
 
-        linked = u_dut.linked_q[queue];
+        linked = u_dut.u_queues.linked_q[queue];
         known = (linked != '0);
-        due = u_dut.head_bank_q[queue] ^ linked[0];
+        due = u_dut.u_queues.head_bank_q[queue] ^ linked[0];
         count = '0;
-        if (u_dut.link_valid_q && (u_dut.link_queue == QUEUE_W'(queue))) begin
-          pending_ok = pending_ok && (!known || (u_dut.link_bank_q == due));
+        if (u_dut.u_link_step.link_valid_q && (u_dut.u_queues.link_queue == QUEUE_W'(queue))) begin
+          pending_ok = pending_ok && (!known || (u_dut.u_link_step.link_bank_q == due));
           known = 1'b1;
-          due = !u_dut.link_bank_q;
+          due = !u_dut.u_link_step.link_bank_q;
           count = count + 1'b1;
         end
         if (last_row_q.valid &&
@@ -515,8 +534,8 @@ module emb_voq_formal
           due = !receive_q.bank;
           count = count + 1'b1;
         end
-        pending_ok = pending_ok && (u_dut.pending_q[queue] == count) &&
-            (!known || (u_dut.next_bank_q[queue] == due));
+        pending_ok = pending_ok && (u_dut.u_queues.pending_q[queue] == count) &&
+            (!known || (u_dut.u_queues.next_bank_q[queue] == due));
       end
     end
 
@@ -535,15 +554,16 @@ module emb_voq_formal
     a_flush_cells: assert property (@(posedge clk_i) !rst_ni || !flush || flush_start ||
         (!receive_q.valid && !last_row_q.valid));
     a_flush_link: assert property (@(posedge clk_i) !rst_ni || (flush_step < FLUSH_STEP_W'(2)) ||
-        !u_dut.link_valid_q);
+        !u_dut.u_link_step.link_valid_q);
     a_flush_cancelled: assert property (@(posedge clk_i) !rst_ni ||
         ((flush && !flush_start) ?
              ((cancelled_q[0] <= COUNT_W'(2)) && (cancelled_q[1] <= COUNT_W'(2)) &&
-              (cancelled_q[0] + cancelled_q[1] + COUNT_W'(u_dut.link_valid_q) <= COUNT_W'(2))) :
+              (cancelled_q[0] + cancelled_q[1] + COUNT_W'(u_dut.u_link_step.link_valid_q) <=
+               COUNT_W'(2))) :
              ((cancelled_q[0] == '0) && (cancelled_q[1] == '0))));
     a_release_spaced: assert property (@(posedge clk_i) !rst_ni || !release_recent_q ||
         !receive_q.valid);
-    a_link_odd: assert property (@(posedge clk_i) !rst_ni || !u_dut.link_valid_q ||
+    a_link_odd: assert property (@(posedge clk_i) !rst_ni || !u_dut.u_link_step.link_valid_q ||
         (phase_q[0] && !last_row_q.valid));
 
     // Reads run in step with the slot and end before a flush resets the
@@ -567,11 +587,11 @@ module emb_voq_formal
                     (moving_q[bank] >= COUNT_W'(read_q[bank] && read_last_q[bank]))) :
                    (moving_q[bank] == COUNT_W'(read_q[bank] && read_last_q[bank]))));
       a_free_bounded: assert property (@(posedge clk_i) !rst_ni ||
-          ((32'(u_dut.g_bank[bank].u_free.fill_q) <= BANK_CELLS) &&
-           (32'(u_dut.g_bank[bank].u_free.stored_q) <= BANK_CELLS) &&
-           (32'(u_dut.g_bank[bank].u_free.free_q) <= BANK_CELLS)));
+          ((32'(u_dut.u_banks.g_bank[bank].u_free.fill_q) <= BANK_CELLS) &&
+           (32'(u_dut.u_banks.g_bank[bank].u_free.stored_q) <= BANK_CELLS) &&
+           (32'(u_dut.u_banks.g_bank[bank].u_free.free_q) <= BANK_CELLS)));
       a_skid_drains: assert property (@(posedge clk_i) !rst_ni ||
-          !u_dut.g_bank[bank].u_free.skid_valid_q || release_recent_q || !phase_q[0]);
+          !u_dut.u_banks.g_bank[bank].u_free.skid_valid_q || release_recent_q || !phase_q[0]);
     end
 
     // Reach a full bank, a freed cell and a flush under way
@@ -626,10 +646,11 @@ module emb_voq_formal
     function automatic track_t follow(input track_t track, input logic turn);
       track_t next;
       next = track;
-      if (track.valid && !track.linked && u_dut.link_apply && (u_dut.link_bank_q == track.bank) &&
-          (u_dut.link_addr_q == track.addr)) begin
+      if (track.valid && !track.linked && u_dut.link_apply &&
+          (u_dut.u_link_step.link_bank_q == track.bank) &&
+          (u_dut.u_link_step.link_addr_q == track.addr)) begin
         next.linked = 1'b1;
-        next.ahead = u_dut.linked_q[track.queue] -
+        next.ahead = u_dut.u_queues.linked_q[track.queue] -
             ((pop_queue == track.queue) ? leaving : '0);
       end
       if (track.linked && !track.left && (pop_queue == track.queue)) begin
@@ -710,9 +731,9 @@ module emb_voq_formal
 
     // A linked cell that has not left is still counted in its queue
     a_first_kept: assert property (@(posedge clk_i) !rst_ni || !first_q.linked || first_q.left ||
-        (u_dut.linked_q[first_q.queue] > first_q.ahead));
+        (u_dut.u_queues.linked_q[first_q.queue] > first_q.ahead));
     a_second_kept: assert property (@(posedge clk_i) !rst_ni || !second_q.linked ||
-        second_q.left || (u_dut.linked_q[second_q.queue] > second_q.ahead));
+        second_q.left || (u_dut.u_queues.linked_q[second_q.queue] > second_q.ahead));
 
     // Reach both cells leaving in one pair, and in two pops
     c_pair_in_order: cover property (@(posedge clk_i) rst_ni && first_turn && second_turn);

@@ -269,6 +269,15 @@ struct RowWrite {
   Cell* cell;
 };
 
+// The ingress port's register of the cell in reception, loaded when its allocation is granted
+struct CellRegister {
+  int bank = 0;
+  int addr = 0;
+  bool mcast = false;
+  int output = 0;
+  int cls = 0;
+};
+
 class Testbench {
  public:
   explicit Testbench(uint64_t seed) : rng_(seed) {
@@ -374,6 +383,11 @@ class Testbench {
     dut_->row_mcast_i = 0;
     dut_->row_output_i = 0;
     dut_->row_cls_i = 0;
+    dut_->row_valid_next_i = 0;
+    dut_->row_alloc_next_i = 0;
+    dut_->row_index_next_i = 0;
+    dut_->row_load_i = 0;
+    for (int word = 0; word < kRowWords; word++) dut_->row_data_next_i[word] = 0;
     dut_->pop_valid_i = 0;
     dut_->pop_mcast_i = 0;
     dut_->pop_last_i = 0;
@@ -382,6 +396,8 @@ class Testbench {
     dut_->pop_count_i = 0;
     dut_->pop_head_bank_i = 0;
     dut_->rd_valid_i = 0;
+    dut_->rd_valid_next_i = 0;
+    dut_->rd_start_i = 0;
     dut_->rd_addr_i = 0;
     dut_->rd_index_i = 0;
     dut_->rd_last_i = 0;
@@ -404,11 +420,14 @@ class Testbench {
     dut_->rst_ni = 1;
     dut_->eval();
     cycle_ = 0;
+    seq_addr_.fill(0);
+    seq_row_.fill(0);
     model_.reset();
     cells_.clear();
     current_ = nullptr;
     next_cell_start_ = 0;
     row_writes_.clear();
+    cell_register_ = CellRegister{};
     reads_.clear();
     data_checks_.clear();
     releases_.clear();
@@ -571,8 +590,8 @@ class Testbench {
   // Link memory of a bank, through its RAM model
   auto& link_memory(int bank) {
     auto* root = dut_->rootp;
-    return bank ? root->emb_voq_buffer__DOT__g_pop__BRA__1__KET____DOT__u_link__DOT__g_flops__DOT__mem
-                : root->emb_voq_buffer__DOT__g_pop__BRA__0__KET____DOT__u_link__DOT__g_flops__DOT__mem;
+    return bank ? root->emb_voq_buffer__DOT__u_queues__DOT__g_pop__BRA__1__KET____DOT__u_link__DOT__g_flops__DOT__mem
+                : root->emb_voq_buffer__DOT__u_queues__DOT__g_pop__BRA__0__KET____DOT__u_link__DOT__g_flops__DOT__mem;
   }
 
   // Flip bits of the link entry that a pop reads now and expect its report
@@ -607,7 +626,7 @@ class Testbench {
   // One bit of every stored free-list word of bank 0
   void flip_free_list() {
     auto& mem =
-        dut_->rootp->emb_voq_buffer__DOT__g_bank__BRA__0__KET____DOT__u_free__DOT__u_list__DOT__g_flops__DOT__mem;
+        dut_->rootp->emb_voq_buffer__DOT__u_banks__DOT__g_bank__BRA__0__KET____DOT__u_free__DOT__u_list__DOT__g_flops__DOT__mem;
     for (int addr = 0; addr < kBankCells; addr++) mem[addr] ^= 1u;
   }
 
@@ -684,6 +703,43 @@ class Testbench {
     }
   }
 
+  // Inputs that the ingress port and the dequeue sequencer send a cycle ahead: the rows and
+  // reads of the next cycle, the row register's next state, and the read registers, which
+  // hold a read's cell and row from before its first read on
+  void drive_next_state(const Cell* alloc_cell) {
+    for (const RowWrite& write : row_writes_) {
+      if (write.cycle != cycle_ + 1 || write.cell->cancelled) continue;
+      dut_->row_valid_next_i = 1;
+      dut_->row_index_next_i = write.row;
+    }
+
+    // Row 0 written in the next cycle, if the allocation of this cycle is granted
+    if (alloc_cell != nullptr && cycle_ % 2 == 1 && alloc_cell->beat_cycle.size() > 1 &&
+        alloc_cell->beat_cycle[1] == cycle_ && (!alloc_cell->framing || alloc_cell->term_beat > 1) &&
+        !(flush_d_ >= 0 && alloc_cell->beat_cycle[alloc_cell->term_beat] >= flush_d_)) {
+      dut_->row_alloc_next_i = 1;
+      dut_->row_index_next_i = 0;
+    }
+
+    // The row register loads on the second beat of every row, written or not
+    for (auto it = cells_.rbegin(); it != cells_.rend() && it - cells_.rbegin() < 3; ++it) {
+      const Cell* cell = it->get();
+      int last_beat = std::min(cell->term_beat, 7);
+      for (int beat = 1; beat <= last_beat; beat += 2) {
+        if (cell->beat_cycle[beat] != cycle_) continue;
+        dut_->row_load_i = 1;
+        for (int word = 0; word < kRowWords; word++) dut_->row_data_next_i[word] = cell->rows[beat / 2][word];
+      }
+    }
+
+    uint32_t rd_valid_next = 0;
+    for (const Read& read : reads_) {
+      if (read.cycle != cycle_ + 1) continue;
+      rd_valid_next |= 1u << read.bank;
+    }
+    dut_->rd_valid_next_i = rd_valid_next;
+  }
+
   void one_cycle(const Scenario& scenario, Stats& stats) {
     clear_inputs();
     int phase = static_cast<int>(cycle_ % 8);
@@ -744,22 +800,23 @@ class Testbench {
       dut_->release_cls_i = cell->cls;
     }
 
-    // Row write
+    // Row write, from the cell register that the ingress port holds in every cycle
+    dut_->row_bank_i = cell_register_.bank;
+    dut_->row_addr_i = cell_register_.addr;
+    dut_->row_mcast_i = cell_register_.mcast;
+    dut_->row_output_i = cell_register_.output;
+    dut_->row_cls_i = cell_register_.cls;
     Cell* link_cell = nullptr;
     for (const RowWrite& write : row_writes_) {
       if (write.cycle != cycle_) continue;
       Cell* cell = write.cell;
       if (cell->cancelled) continue;
       bool last = (write.row == 3);
+      check(cell->bank == cell_register_.bank && cell->addr == cell_register_.addr,
+            "testbench row of the cell in the cell register", cell->id);
       dut_->row_valid_i = 1;
-      dut_->row_bank_i = cell->bank;
-      dut_->row_addr_i = cell->addr;
       dut_->row_index_i = write.row;
-      for (int word = 0; word < kRowWords; word++) dut_->row_data_i[word] = cell->rows[write.row][word];
       dut_->row_last_i = last;
-      dut_->row_mcast_i = cell->mcast;
-      dut_->row_output_i = last ? cell->output : 0;
-      dut_->row_cls_i = last ? cell->cls : 0;
       if (last) link_cell = cell;
     }
 
@@ -775,6 +832,7 @@ class Testbench {
     // Pop in phase 1 of a slot
     int pop_queue = -1;
     int pop_count = 0;
+    std::array<const Cell*, 2> start_cell{nullptr, nullptr};
     bool pop_mcast = false;
     bool pop_last = false;
     if (phase == 1 && !in_flush && chance(scenario.issue)) {
@@ -809,6 +867,11 @@ class Testbench {
         dut_->pop_cls_i = head->cls;
         dut_->pop_count_i = pop_count;
         dut_->pop_head_bank_i = head->bank;
+
+        // The sequencer starts the transfer of each popped cell in the pop cycle
+        for (int index = 0; index < pop_count; index++) {
+          start_cell[linked[index]->bank] = linked[index];
+        }
 
         // The next head's stamp follows a unicast pop that leaves cells behind
         int remaining = static_cast<int>(linked.size()) - pop_count;
@@ -855,25 +918,32 @@ class Testbench {
       read_now[read.bank] = read;
       read_here[read.bank] = true;
     }
+    // The read address and row are the sequencer's registers, held between reads
     uint32_t rd_valid = 0;
+    uint32_t rd_start = 0;
     uint64_t rd_addr = 0;
     uint32_t rd_index = 0;
     uint32_t rd_last = 0;
     uint32_t rd_cls = 0;
     for (int bank = 0; bank < 2; bank++) {
+      if (start_cell[bank] != nullptr) rd_start |= 1u << bank;
+      rd_addr |= static_cast<uint64_t>(seq_addr_[bank]) << (bank * kCellWidth);
+      rd_index |= static_cast<uint32_t>(seq_row_[bank]) << (bank * 2);
       if (!read_here[bank]) continue;
       const Read* read = &read_now[bank];
+      check(seq_addr_[bank] == read->cell->addr && seq_row_[bank] == read->row,
+            "testbench read follows its start", bank, read->row);
       rd_valid |= 1u << bank;
-      rd_addr |= static_cast<uint64_t>(read->cell->addr) << (bank * kCellWidth);
-      rd_index |= static_cast<uint32_t>(read->row) << (bank * 2);
       rd_last |= (read->last ? 1u : 0u) << bank;
       rd_cls |= static_cast<uint32_t>(read->cell->cls) << (bank * 2);
     }
     dut_->rd_valid_i = rd_valid;
+    dut_->rd_start_i = rd_start;
     dut_->rd_addr_i = rd_addr;
     dut_->rd_index_i = rd_index;
     dut_->rd_last_i = rd_last;
     dut_->rd_cls_i = rd_cls;
+    drive_next_state(alloc_cell);
 
     dut_->clk_i = 0;
     dut_->eval();
@@ -1010,6 +1080,11 @@ class Testbench {
     }
     if (admitted) {
       Model::Queue& queue = model_.queue[alloc_cell->queue];
+      cell_register_ = CellRegister{.bank = alloc_bank,
+                                    .addr = alloc_cell->addr,
+                                    .mcast = alloc_cell->mcast,
+                                    .output = alloc_cell->output,
+                                    .cls = alloc_cell->cls};
       stats.allocs++;
       model_.owned[alloc_bank][alloc_cell->addr] = true;
       model_.free_cells[alloc_bank]--;
@@ -1104,6 +1179,16 @@ class Testbench {
     std::erase_if(reads_, [&](const Read& read) { return read.cycle <= cycle_; });
     std::erase_if(releases_, [&](const Read& entry) { return entry.cycle <= cycle_; });
 
+    // The sequencer's registers: a start loads the cell and row 0, a read steps the row
+    for (int bank = 0; bank < 2; bank++) {
+      if (start_cell[bank] != nullptr) {
+        seq_addr_[bank] = start_cell[bank]->addr;
+        seq_row_[bank] = 0;
+      } else if (read_here[bank]) {
+        seq_row_[bank] = (seq_row_[bank] + 1) & 3;
+      }
+    }
+
     cycle_++;
   }
 
@@ -1116,6 +1201,7 @@ class Testbench {
   const Scenario* scenario_ = nullptr;
   int64_t next_cell_start_ = 0;
   std::vector<RowWrite> row_writes_;
+  CellRegister cell_register_;
   std::vector<Read> reads_;
   std::vector<Read> data_checks_;
   std::vector<Read> releases_;
@@ -1128,6 +1214,8 @@ class Testbench {
   bool link_double_done_ = false;
   std::array<int64_t, kClasses> window_settle_{};  // last cycle a popped window may lag
   int64_t cycle_ = 0;
+  std::array<int, 2> seq_addr_{};  // the dequeue sequencer's read address per bank
+  std::array<int, 2> seq_row_{};   // and its row
   int next_id_ = 0;
   int admit_shift_ = 3;
   int xoff_level_ = 0;
