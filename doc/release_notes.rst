@@ -1,6 +1,42 @@
 Release notes
 =============
 
+Changes after version 1.5
+-------------------------
+
+These changes are on the main line and go into the next version; the ``ID``
+register still reads 0x454D0105. Nothing changes at the ports or in the slot
+timing. What changed:
+
+* Every input of the input buffer's cell banks, of its link memories' write
+  ports and of its fanout RAMs comes straight from a register of the buffer,
+  loaded one cycle ahead from the next state that the ingress port
+  (``row_valid_next``, ``row_alloc_next``, ``row_index_next``, and
+  ``row_data_next`` with ``row_load``) and the dequeue sequencer
+  (``rd_valid_next``, ``rd_start``) send. Each register has an assertion
+  with the suffix ``_ahead`` that compares it with the expression that drove
+  the pin before. The row's SECDED encoder now sits before the row register.
+* A cell popped in an even cycle is read in the odd cycle after, so the
+  buffer takes the bank address of a starting transfer from its own pop
+  address (``rd_start``). A first version that registered the sequencer's
+  read address a cycle ahead failed ``a_read_held`` in
+  ``random_uniform_full`` and ``wait_uniform_95`` at 8 ports.
+* The ingress port computes the header CRC as the parity of each row of its
+  matrix, which the serial definition of CRC-32 gives at elaboration, with
+  an assertion against the serial form.
+* The input buffer is split into ``emb_voq_queues``, ``emb_voq_link_step``,
+  ``emb_voq_banks`` and ``emb_voq_occupancy``. The planted faults whose
+  lines moved to another file (``M17``, ``M18``, ``M81`` and ``M84``) are
+  placed again on their new lines as ``M181`` to ``M184``, and all four are
+  killed.
+* Measured on this RTL (commit 88103b9): every top-level test at 8 ports
+  (134 runs), the 32-port list (88 runs) and the lean list (10 runs), all
+  input buffer unit variants, ``formal-conservation`` and ``formal-order``,
+  the 33 planted faults on the changed files (24 killed, ``M131`` proved
+  equivalent, ``M31`` waived, 7 line gone), and ``make synth`` of the
+  ingress port (+200 ps), the input buffer (+176 ps) and the dequeue
+  sequencer (+150 ps).
+
 Version 1.5
 -----------
 
@@ -658,9 +694,9 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - The rows of the whole core at 8 and 32 ports are from commit 0d04ee8 (version 1.4). The slice, the request builder, the control block, the credit unit and the multicast scheduler were synthesized again on their own and meet the clock but for the slice's -3 ps.
      - ``make synth SYNTH_UNITS="emb_cioq_8p emb_cioq_32p"``
 
-   * - The input buffer's RAM pins are driven through logic
-     - The address, enable and write data of the cell banks are muxed from the row and read ports, the write data passes the row's SECDED encoder, and the link memories' pins come through the link step's logic. After the clock tree delays the unit's registers about 240 ps behind its macros, the path from ``row_data_i`` through the encoder to a bank's write data misses setup by 177 ps after global routing. Registers in front of the pins, loaded a cycle ahead from the next state of the ingress port and the dequeue sequencer, are the planned fix. They are not in this version, because a read address taken a cycle ahead differed from the address read when the sequencer loaded a new one in the cycle before its first read (``a_read_held`` in ``random_uniform_full`` at 8 ports).
-     - ``make pnr PNR_UNITS=emb_voq_buffer``
+   * - Three groups of the input buffer's RAM pins are still driven through logic
+     - The cell banks, the link memories' write ports and the fanout RAMs take every pin from a register of the buffer loaded a cycle ahead. The read port of each link memory is selected by the pop of the same cycle, because the pop is known only then; a register in front of it would move the head stamp, the link error flush and the multicast refill a cycle later. The register-file wrapper decodes its lane mask from the registered write address, and the free lists' RAMs take their read strobe and address from the allocation of the same cycle. Before placement the buffer meets the clock with +176 ps. It was not laid out on this RTL, so whether these paths meet after the clock tree is not known.
+     - ``make synth SYNTH_UNITS=emb_voq_buffer``; ``make pnr PNR_UNITS=emb_voq_buffer`` not run on this RTL
 
    * - The shared budgets come from an approximate build
      - The budgets of the 84 ports on paths that cross two unit boundaries are taken from the whole core at 32 ports timed from unit models, with nets between units unbuffered. The slow edges of those nets are counted in the parts before and after a unit, and the models ignore input slew.

@@ -805,8 +805,8 @@ M13  ``emb_match_engine.sv``     control  ``test-engine-p4``                    
 M14  ``emb_stats.sv``            control  ``test-stats-p4``                      killed
 M15  ``emb_cioq.sv``             control  ``test-top-mutant``                    killed
 M16  ``emb_match_engine.sv``     datapath ``test-engine-p4``                     killed
-M17  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                   killed
-M18  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                   killed
+M17  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                   line gone
+M18  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                   line gone
 M19  ``emb_ctrl.sv``             datapath ``test-stats-p4``                      killed
 M20  ``emb_match_engine.sv``     datapath ``test-engine-p4``                     killed
 M21  ``emb_voq_free_list.sv``    datapath ``test-voq-cells64``                   killed
@@ -829,10 +829,10 @@ M77  ``emb_secded_dec.sv``       control  ``formal-secded``                     
 M78  ``emb_voq_flush.sv``        control  ``formal-flush-hold``                  killed
 M79  ``emb_voq_free_list.sv``    datapath ``test-voq-cells64``                   killed
 M80  ``emb_egress_buffer.sv``    control  ``formal-conservation-bmc``            killed
-M81  ``emb_voq_buffer.sv``       control  ``formal-order-bmc``                   killed
+M81  ``emb_voq_buffer.sv``       control  ``formal-order-bmc``                   line gone
 M82  ``emb_egress_buffer.sv``    control  ``formal-order-bmc``                   killed
 M83  ``emb_crossbar.sv``         control  ``formal-order-bmc``                   killed
-M84  ``emb_voq_buffer.sv``       control  ``formal-conservation-bmc``            killed
+M84  ``emb_voq_buffer.sv``       control  ``formal-conservation-bmc``            line gone
 M85  ``emb_egress_flush.sv``     control  ``test-top-mutant``                    killed
 M86  ``emb_egress_flush.sv``     control  ``test-top-mutant``                    killed
 M87  ``emb_egress_flush.sv``     datapath ``test-top-mutant``                    killed
@@ -919,6 +919,10 @@ M167 ``emb_match_pointers.sv``   control  ``formal-diag-step``                  
 M168 ``emb_match_pointers.sv``   datapath ``formal-diag-step``                   killed
 M169 ``emb_match_engine.sv``     datapath ``formal-valid-matching-bmc``          killed
 M170 ``emb_rb_slice.sv``         datapath ``test-top-fence``                     killed
+M181 ``emb_voq_queues.sv``       datapath ``test-voq-cells64``                   killed
+M182 ``emb_voq_queues.sv``       datapath ``test-voq-cells64``                   killed
+M183 ``emb_voq_queues.sv``       control  ``formal-order-bmc``                   killed
+M184 ``emb_voq_banks.sv``        control  ``formal-conservation-bmc``            killed
 ==== =========================== ======== ====================================== =================
 
 Memory protection tests

@@ -236,9 +236,9 @@ alone (see the known issues). Rows on commit 0d04ee8 have the RTL of version
 
 | Unit | Worst setup slack (ps) | Cells | Area (um2) | RAM macros | Commit |
 | --- | --- | --- | --- | --- | --- |
-| `emb_ingress_port` | 394 | 4,979 | 818 | 0 | 0d04ee8 |
-| `emb_voq_buffer` | 189 | 79,852 | 107,861 | 40 | 0d04ee8 |
-| `emb_dequeue_seq` | 274 | 17,249 | 2,630 | 0 | 0d04ee8 |
+| `emb_ingress_port` | 200 | 3,615 | 547 | 0 | 88103b9 |
+| `emb_voq_buffer` | 176 | 81,440 | 108,213 | 40 | 88103b9 |
+| `emb_dequeue_seq` | 150 | 17,285 | 2,646 | 0 | 88103b9 |
 | `emb_rb_slice` (one of 32 in the request builder) | -3 | 56,125 | 6,641 | 0 | 103622d |
 | `emb_rb_credit` | 18 | 78,302 | 10,746 | 0 | 7f260f7 |
 | `emb_mcast_sched` | 18 | 142,290 | 16,821 | 0 | 7f260f7 |
@@ -350,18 +350,18 @@ The proof rows, with the step of the counterexample each gave:
 | --- | --- | --- |
 | `M70` | `formal-valid-matching-bmc` | `a_valid_matching`, step 27 |
 | `M71` | `formal-emm-bmc` | `a_emm` of engine 1, step 26 |
-| `M72` | `formal-diag-step` | `a_top_moves`, step 28 |
 | `M77` | `formal-secded` | a correction flag of the 512-bit width |
 | `M78` | `formal-flush-hold` | `a_start_outside_hold`, step 4 |
 | `M80` | `formal-conservation-bmc` | `a_freed_push` of the egress buffer, step 21 |
-| `M81` | `formal-order-bmc` | `a_committed_head` of the input buffer, step 20 |
 | `M82` | `formal-order-bmc` | `a_first_in_turn` of the egress buffer, step 22 |
 | `M83` | `formal-order-bmc` | `a_no_invented_copy` of the crossbar, step 3 |
-| `M84` | `formal-conservation-bmc` | `a_conservation_0` of the input buffer, step 5 |
-| `M119` | `formal-diag-step` | `a_diag_step`, step 12 |
-| `M120` | `formal-class-rotation` | `a_rotation_distance`, step 19 |
-| `M122` | `formal-valid-matching-bmc` | `a_run_state_1` of the engine pair, step 10 |
-| `M126` | `formal-service-bound` | `a_stamp`, the proof's promotion step, step 11 |
+| `M157` | `formal-class-rotation` | `a_rotation_distance`, step 19 |
+| `M160` | `formal-service-bound` | `a_stamp`, the proof's promotion step, step 11 |
+| `M167` | `formal-diag-step` | `a_top_moves`, step 28 |
+| `M168` | `formal-diag-step` | `a_diag_step`, step 12 |
+| `M169` | `formal-valid-matching-bmc` | `a_run_state_1` of the engine pair, step 10 |
+| `M183` | `formal-order-bmc` | `a_committed_head` of the input buffer, step 20 |
+| `M184` | `formal-conservation-bmc` | `a_conservation_0` of the input buffer, step 5 |
 
 ### CI run time
 
