@@ -29,6 +29,11 @@ timing. What changed:
   lines moved to another file (``M17``, ``M18``, ``M81`` and ``M84``) are
   placed again on their new lines as ``M181`` to ``M184``, and all four are
   killed.
+* The egress buffer's layout, with its macro clock step, was run to the
+  end as the only layout on the machine: detailed routing reached no
+  violation in its sixth iteration, and the unit meets setup at the slow
+  corner with +61.5 ps and hold at the fast corner with +10.3 ps, with no
+  DRC error (``make pnr PNR_UNITS=emb_egress_buffer``, commit 2b6ea17).
 * Measured on this RTL (commit 88103b9): every top-level test at 8 ports
   (134 runs), the 32-port list (88 runs) and the lean list (10 runs), all
   input buffer unit variants, ``formal-conservation`` and ``formal-order``,
@@ -706,8 +711,8 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - The whole 32-port core is timed from a Liberty model of each unit. Nets between units are unbuffered, the model delays ignore input slew, and hold is not checked at the top level.
      - ``make synth SYNTH_UNITS=emb_cioq_32p``
 
-   * - The whole core is not laid out, and two units have no finished layout
-     - At 8 ports the core is about 1.15 million cells with 336 RAM macros, beyond what the machine used can route, so ``make pnr`` lays out units, the crossbar and the statistics unit at 4 ports. The input buffer passed global routing with the 1.2 budgets at -177.1 ps of setup, because its RAM pins are driven through logic (above), and its detailed routing was stopped twice in its first iteration when the machine ran short of memory beside other jobs (20.5 GB with four threads, 17.0 GB with one). It was not laid out again on this version. The egress buffer, with its macro clock wires buffered, met hold after clock tree synthesis and setup (+58.2 ps) after global routing, and its detailed routing was stopped after the first iteration (17,452 violations, 19.8 GB with two threads) to leave the machine to the measurement of ``.ci/run``.
+   * - The whole core is not laid out, and the input buffer has no finished layout
+     - At 8 ports the core is about 1.15 million cells with 336 RAM macros, beyond what the machine used can route, so ``make pnr`` lays out units, the crossbar and the statistics unit at 4 ports. The input buffer passed global routing with the 1.2 budgets at -177.1 ps of setup, when its RAM pins were driven through logic, and its detailed routing was stopped twice in its first iteration when the machine ran short of memory beside other jobs (20.5 GB with four threads, 17.0 GB with one). It has not been laid out with its registered RAM pins.
      - ``make pnr``; the README's Layout section gives each unit's best figures
 
    * - The statistics unit keeps a layout made with the 1.1 budgets

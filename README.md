@@ -287,18 +287,20 @@ ideal clock edge and no minimum output delay.
 | `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | 2de9f70 | 1.4 | 494.8 | 0 | 11.4 | 566.0 | 48.0 | 13% | 16,518 | 0 | 0 | 1.60 |
 | `emb_dequeue_seq` | e2bd109 | 1.3 | 178.8 | 0 | 10.7 | 450.7 | 26.0 | 49% | 18,879 | 0 | 0 | 38.4 |
 | `emb_egress_sched` (one port) | 4a4d40d | 1.2 | 192.9 | 0 | 14.0 | 445.7 | 25.8 | 47% | 22,826 | 0 | 0 | 9.31 |
+| `emb_egress_buffer` (one port) | 2b6ea17 | 1.5 | 61.5 | 0 | 10.3 | 433.0 | 60.4 | 41% | 47,640 | 6 | 0 | 28.0 |
 | `emb_crossbar` at 4 ports (reduced size) | 7ce4236 | 1.4 | 1,724.6 | 0 | 7.4 | 1,929.1 | 22.2 | 20% | 16,463 | 0 | 0 | 4.18 |
 | `emb_stats` at 4 ports (reduced size) | 52eeab8 | 1.1 | 813.2 | 0 | 35.4 | 1,548.4 | 70.3 | 47% | 46,418 | 0 | 0 | 12.0 |
 
 Every unit in the table meets setup and hold at both corners with no DRC
-error. The other units have no finished layout, and the whole core at 8 ports (about 1.16 million cells and 336 RAM
+error. The egress buffer's layout buffers its macro clock wires after clock
+tree synthesis (`syn/pnr/emb_egress_buffer/cts_macro_clock.tcl`). The other
+units have no finished layout, and the whole core at 8 ports (about 1.16 million cells and 336 RAM
 macros) is not laid out on this machine.
 
 | Unit | Cells after synthesis | Port budgets | RTL | Furthest step | Figures there |
 | --- | --- | --- | --- | --- | --- |
 | `emb_voq_buffer` | 26,831 and 40 macros | 1.2 | ed161a4 | detailed routing, stopped twice in its first iteration | after global routing setup -177.1 ps at SS (TNS -1,439 ps), hold +15.0 ps at FF after 585 hold buffers |
 | `emb_crossbar` at 8 ports | 36,240 | 1.2 | 01fdf3f | detailed routing, stopped at a tenth of its first iteration | after global routing setup +1,368.2 ps, hold -1.5 ps |
-| `emb_egress_buffer` | 45,212 and 6 macros | 1.5 | 5830ec6 | detailed routing, stopped after its first iteration | after clock tree synthesis hold met with 2,057 buffers; after global routing setup +58.2 ps at SS and hold met after 7 buffers; 17,452 violations after the first routing iteration, at 19.8 GB with two threads |
 
 ### Gate-level simulation
 
