@@ -457,6 +457,7 @@ The known issues, each with its reason and the test, proof or run that shows
 it, are listed in the release notes, section Known issues. None of them
 corrupts data or hangs the core. The misses are the slice's own synthesis row
 (-3 ps before placement, while its layout meets the clock) and the layout of
-the input buffer, whose RAM pins are driven through logic from its ports. The whole core was not synthesized again
-on this version, and some units keep layouts made with earlier port budgets
+the input buffer, which has not been laid out since its RAM pins were
+registered. The whole core was not synthesized again after the slice's
+registered copies, and some units keep layouts made with earlier port budgets
 or RTL (see Layout).
