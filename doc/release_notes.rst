@@ -675,6 +675,10 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - That every bank write is a real cell's row on its schedule, with no bit of a discarded beat, is checked by ``formal-plane-isolation`` with the fence free at every issue. In simulation the egress buffer asserts the discard at the bank steering only (``a_out_of_use_not_steered``). A plane in use that carries a wrong beat is outside single-plane operation and no check covers it.
      - ``formal-plane-isolation``; ``plane_fenced_beat``
 
+   * - A branch arm of the slice that its assertion rules out is counted by the request builder's unit testbench
+     - The arm of ``emb_rb_slice`` that sets ``wait_band2_apart`` counted 3,483 evaluations in ``make test-rb``'s coverage build, while ``a_wait_band2_follows``, which fails when that flag is high at a clock edge, never failed there or in any top-level run. The evaluations are ones that the assertion does not sample; which inputs of the unit testbench cause them was not found out.
+     - ``make coverage`` (merged data, ``emb_rb_slice`` line 625)
+
    * - The gate-level check runs no single-plane test
      - A netlist build keeps neither ``plane_valid`` nor a forceable ``egress_beat``, so the harness fails any fenced test on it, and ``make gls`` runs two tests of two-plane operation. ``make gls`` was not run on this version.
      - ``make gls``

@@ -383,33 +383,43 @@ minute to spare.
 
 ### Coverage
 
-Measured by `make coverage COVERAGE_32=0 JOBS=2` on 2026-12-23 with Verilator
-5.052, on commit f778d1d, whose RTL is that of version 1.4. The runs are every
-top-level test on the 8-port build (134 runs), the lean list on the lean build
-(10 runs) and the unit testbenches at their small sizes, all passing. The
-32-port build was left out. The target is 90% of the line and branch points of
-every unit, after the exclusions that `dv/coverage/line_exclusions.txt` and
-the test plan list with their reasons.
+Measured by `make coverage JOBS=3` on 2026-12-23 with Verilator 5.052, on
+commit ffa1e2b. The runs are every top-level test but the four 20,000-slot
+target measurements on the 32-port build (130 runs), every top-level test on
+the 8-port build (134 runs), the lean list on the lean build (10 runs) and the
+unit testbenches at their small sizes, all passing; they took 16 minutes. The
+report step first failed on an exclusion of `emb_rb_slice` that no longer
+matched an unhit point (the request builder's unit testbench now reaches that
+arm) and on the new `emb_crc32`'s constant function; the stale exclusion was
+removed, the function's three points were excluded with their reason, and the
+report step was run again on the same merged data. The target is 90% of the
+line and branch points of every unit, after the exclusions that
+`dv/coverage/line_exclusions.txt` and the test plan list with their reasons.
 
 | Unit | Lines | Branches | Excluded | Raw | Covered |
 | --- | --- | --- | --- | --- | --- |
 | `emb_cioq` | 2/2 | 10/10 | 0 | 100.0% | 100.0% |
+| `emb_crc32` | 0/3 | none | 3 | 0.0% | 100.0% |
 | `emb_crossbar` | 31/31 | 9/10 | 1 | 97.6% | 100.0% |
 | `emb_ctrl` | 22/22 | 96/101 | 5 | 95.9% | 100.0% |
-| `emb_dequeue_seq` | 15/15 | 69/69 | 0 | 100.0% | 100.0% |
-| `emb_egress_buffer` | 28/44 | 113/114 | 17 | 89.2% | 100.0% |
+| `emb_dequeue_seq` | 16/16 | 71/71 | 0 | 100.0% | 100.0% |
+| `emb_egress_buffer` | 22/36 | 93/94 | 15 | 88.5% | 100.0% |
 | `emb_egress_flush` | 3/3 | 9/9 | 0 | 100.0% | 100.0% |
+| `emb_egress_link_check` | 2/4 | 2/2 | 2 | 66.7% | 100.0% |
+| `emb_egress_read` | 4/4 | 18/18 | 0 | 100.0% | 100.0% |
 | `emb_egress_sched` | 16/18 | 48/49 | 3 | 95.5% | 100.0% |
 | `emb_err_log` | 15/15 | 39/39 | 0 | 100.0% | 100.0% |
 | `emb_fifo` | 2/2 | 13/13 | 0 | 100.0% | 100.0% |
-| `emb_ingress_port` | 16/16 | 69/69 | 0 | 100.0% | 100.0% |
-| `emb_match_engine` | 96/96 | 116/122 | 6 | 97.2% | 100.0% |
+| `emb_ingress_port` | 16/16 | 67/67 | 0 | 100.0% | 100.0% |
+| `emb_match_arbiters` | 13/13 | 6/6 | 0 | 100.0% | 100.0% |
+| `emb_match_engine` | 57/57 | 79/84 | 5 | 96.5% | 100.0% |
+| `emb_match_pointers` | 33/33 | 42/43 | 1 | 98.7% | 100.0% |
 | `emb_mcast_sched` | 36/36 | 58/64 | 6 | 94.0% | 100.0% |
 | `emb_pkg` | 4/10 | 2/5 | 9 | 40.0% | 100.0% |
 | `emb_plane_status` | 5/5 | 12/12 | 0 | 100.0% | 100.0% |
 | `emb_rb_credit` | 30/30 | 24/30 | 6 | 90.0% | 100.0% |
-| `emb_rb_slice` | 49/49 | 113/117 | 4 | 97.6% | 100.0% |
-| `emb_request_builder` | 23/23 | 21/30 | 9 | 83.0% | 100.0% |
+| `emb_rb_slice` | 50/50 | 116/119 | 3 | 98.2% | 100.0% |
+| `emb_request_builder` | 24/24 | 23/32 | 9 | 83.9% | 100.0% |
 | `emb_reset_sync` | 2/2 | 4/4 | 0 | 100.0% | 100.0% |
 | `emb_rf_1r1w` | 1/1 | 4/4 | 0 | 100.0% | 100.0% |
 | `emb_rr_arbiter` | 4/4 | 4/4 | 0 | 100.0% | 100.0% |
@@ -418,21 +428,25 @@ the test plan list with their reasons.
 | `emb_slot_copy` | 1/1 | 8/8 | 0 | 100.0% | 100.0% |
 | `emb_sram_sp` | 2/2 | 5/5 | 0 | 100.0% | 100.0% |
 | `emb_stats` | 16/17 | 50/68 | 19 | 77.6% | 100.0% |
-| `emb_voq_buffer` | 24/24 | 82/83 | 1 | 99.1% | 100.0% |
+| `emb_voq_banks` | 7/7 | 26/26 | 0 | 100.0% | 100.0% |
+| `emb_voq_buffer` | 2/2 | 4/4 | 0 | 100.0% | 100.0% |
 | `emb_voq_flush` | 6/6 | 13/13 | 0 | 100.0% | 100.0% |
 | `emb_voq_free_list` | 7/7 | 26/27 | 1 | 97.1% | 100.0% |
-| `emb_voq_mcast_window` | 12/12 | 28/28 | 0 | 100.0% | 100.0% |
-| All units | | | 91 | 94.4% | 100.0% |
+| `emb_voq_link_step` | 3/3 | 8/8 | 0 | 100.0% | 100.0% |
+| `emb_voq_mcast_window` | 15/15 | 38/38 | 0 | 100.0% | 100.0% |
+| `emb_voq_occupancy` | 3/3 | 7/7 | 0 | 100.0% | 100.0% |
+| `emb_voq_queues` | 18/18 | 57/58 | 1 | 98.7% | 100.0% |
+| All units | | | 93 | 94.5% | 100.0% |
 
-Port toggles, both edges of every bit of every port but `clk_i`, hit 8,618 of
-8,618 points at 8 ports, none excluded.
+Port toggles, both edges of every bit of every port but `clk_i`, hit 33,914 of
+33,914 points at 32 ports, none excluded.
 
 | Functional covergroup | Bins hit | Missing bins and reason |
 | --- | --- | --- |
-| Band by iteration of every accept | 51/53 | Band 5 in iterations 6 and 7, reached only at 32 ports in the earlier run |
+| Band by iteration of every accept | 53/53 | |
 | Diagonal pair accepted in the first top-band iteration | 1/1 | |
 | Band by class of every issue | 29/29 | |
-| Multicast copies by residue and by plane | 24/34 | The fanouts of 9 to 32 copies, which need more than 8 ports |
+| Multicast copies by residue and by plane | 34/34 | |
 | Credits left in each bank by cells moved | 27/27 | |
 | Both engines on a queue of one and of two cells | 2/2 | |
 | Promoted bit set and cleared in one cycle | 1/1 | |
@@ -449,7 +463,7 @@ Port toggles, both edges of every bit of every port but `clk_i`, hit 8,618 of
 | Weight switch in each direction, with and without cells moved at the boundary | 8/8 | |
 | Sweep and phase-0 issue on one queue under wait, queue emptied or not | 2/2 | |
 | Sweep and enqueue notice on one queue under wait, band set or kept | 2/2 | |
-| All | 314/326 (96.3%) | |
+| All | 326/326 (100.0%) | |
 
 ## Known issues
 
