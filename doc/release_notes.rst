@@ -34,6 +34,11 @@ timing. What changed:
   violation in its sixth iteration, and the unit meets setup at the slow
   corner with +61.5 ps and hold at the fast corner with +10.3 ps, with no
   DRC error (``make pnr PNR_UNITS=emb_egress_buffer``, commit 2b6ea17).
+* ``make gls`` passed on the lean build at 4 ports and, for the first time,
+  on the default build at 2 ports (``GLS_BUILD=default GLS_PORTS=2``), and
+  ``make coverage`` ran with the 32-port build: every unit meets 90% of its
+  line and branch points after the exclusions, and every covergroup bin is
+  hit (README, Coverage).
 * Measured on this RTL (commit 88103b9): every top-level test at 8 ports
   (134 runs), the 32-port list (88 runs) and the lean list (10 runs), all
   input buffer unit variants, ``formal-conservation`` and ``formal-order``,
@@ -680,7 +685,7 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - ``make coverage`` (merged data, ``emb_rb_slice`` line 625)
 
    * - The gate-level check runs no single-plane test
-     - A netlist build keeps neither ``plane_valid`` nor a forceable ``egress_beat``, so the harness fails any fenced test on it, and ``make gls`` runs two tests of two-plane operation. ``make gls`` was not run on this version.
+     - A netlist build keeps neither ``plane_valid`` nor a forceable ``egress_beat``, so the harness fails any fenced test on it, and ``make gls`` runs two tests of two-plane operation.
      - ``make gls``
 
    * - Two planted faults are proved equivalent under stated conditions
@@ -723,9 +728,9 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - The statistics unit was not laid out again with the reference pin, the shared minimum delay and the budgets of paths that cross two unit boundaries, which cost the eight units laid out again between 90 and 1,100 ps of setup slack.
      - ``make pnr``; the README's Layout table, column Port budgets
 
-   * - The netlist test covers the lean build only
-     - The default build at 4 ports is about twice the lean netlist, and its flattening and Verilator build were estimated at about 8 GB each and not run, so multicast, SECDED and statistics have not run as gates, and no netlist run has SDF timing.
-     - ``make gls``; ``GLS_BUILD=default`` has not been run
+   * - The netlist test sends unicast traffic only
+     - ``make gls`` passes on the lean build at 4 ports and on the default build (multicast, statistics and SECDED) at 2 ports, but its two tests send unicast cells, so the multicast logic of the default netlist is not exercised, and no netlist run has SDF timing. The 8-port and 32-port builds were not run as gates.
+     - ``make gls``, ``make gls GLS_BUILD=default GLS_PORTS=2``
 
    * - **Flow**
      -

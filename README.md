@@ -135,7 +135,7 @@ Three builds are shipped, each with its own file list.
 | `make synth` | Synthesis for ASAP7 and static timing at the slow corner, outside CI |
 | `make coverage` | Line, branch, port toggle and functional coverage of the top-level tests on the 32-port, 8-port and lean builds and of the unit testbenches, outside CI. `COVERAGE_32=0` leaves out the 32-port build (test plan, section Coverage) |
 | `make pnr` | Layout of the units with the OpenROAD flow for ASAP7, each at 8 ports but `emb_stats` and `emb_crossbar` at 4, outside CI. `build/pnr/results.txt` gives each unit's port count and RTL commit and keeps the rows of earlier runs |
-| `make gls` | Gate-level checks of the core synthesized in the lean build at 4 ports, outside CI: reset from X in Icarus, and `random_uniform_moderate` and `random_uniform_full` on three seeds each in Verilator against the reference model |
+| `make gls` | Gate-level checks of the core synthesized in the lean build at 4 ports (`GLS_BUILD=default` and `GLS_PORTS` for others), outside CI: reset from X in Icarus, and `random_uniform_moderate` and `random_uniform_full` on three seeds each in Verilator against the reference model |
 | `.ci/run` | The command CI runs (see Tools and continuous integration) |
 
 The test plan (Running the tests) tells you how to run one test, and the
@@ -304,29 +304,35 @@ macros) is not laid out on this machine.
 
 ### Gate-level simulation
 
-`make gls` synthesizes the whole core in the lean build at 4 ports with the
-script of `make synth`. The reset check runs the netlist in Icarus from X in
-every flip-flop and RAM word, and every control output must leave reset known
-and at the value the interface specification gives it. The traffic check runs
-the harness and the reference model in Verilator on the netlist and compares
-every output and issued matching with the model in every cycle, on
-`random_uniform_moderate` (50% load, 5% egress backpressure) and
-`random_uniform_full` (full load, 10% egress backpressure), seeds 1 to 3, each
-500 slots of unicast traffic on every port and then drained. It was run on
-2026-12-22 on commit 5f413fb, whose RTL is that of version 1.0.
+`make gls` synthesizes the whole core with the script of `make synth`, in the
+lean build at 4 ports unless `GLS_BUILD` and `GLS_PORTS` say otherwise. The
+reset check runs the netlist in Icarus from X in every flip-flop and RAM word,
+and every control output must leave reset known and at the value the
+interface specification gives it. The traffic check runs the harness and the
+reference model in Verilator on the netlist and compares every output and
+issued matching with the model in every cycle, on `random_uniform_moderate`
+(50% load, 5% egress backpressure) and `random_uniform_full` (full load, 10%
+egress backpressure), seeds 1 to 3, each 500 slots of unicast traffic on
+every port and then drained. Both builds below were run on 2026-12-23 on the
+RTL of commit 88103b9, each passing the reset check and 6 of 6 runs: `make gls`
+(lean, 4 ports) and `make gls GLS_BUILD=default GLS_PORTS=2` (multicast,
+statistics and SECDED, at the smallest port count the core allows; `make
+gls-rtl` with the same settings passed first, the harness's first run at 2
+ports).
 
-| Step | Tool | Wall time | Peak memory | Result |
-| --- | --- | --- | --- | --- |
-| Synthesis, lean build at 4 ports | Yosys | 6 min 19 s | 1.49 GB | 334,058 cells, 63,218 flip-flops, 152 RAM macros |
-| Compile | Icarus 13 | 37 s | 3.51 GB | |
-| Reset from X | Icarus 13 | 36 s | 1.33 GB | passed |
-| Netlist as plain logic | Yosys | 1 min 57 s | 4.05 GB | |
-| Build of harness, model and netlist | Verilator 5.052 | 20 min 53 s | 3.95 GB | |
-| Six runs | Verilator 5.052 | 31 s | 19 MB | 6 of 6 passed, 979 to 2,000 cells each |
+| Step | Lean, 4 ports | Default, 2 ports |
+| --- | --- | --- |
+| Synthesis (Yosys) | 4 min 31 s, 1.54 GB: 341,248 cells, 64,104 flip-flops, 152 RAM macros | 4 min 41 s, 1.21 GB: 277,312 cells, 44,762 flip-flops, 80 RAM macros |
+| Compile (Icarus 13) | 29 s, 3.66 GB | 20 s, 2.89 GB |
+| Reset from X (Icarus 13) | 30 s, 1.39 GB, passed | 21 s, 1.09 GB, passed |
+| Netlist as plain logic (Yosys) | 1 min 33 s, 4.23 GB | 1 min 24 s, 3.47 GB |
+| Build of harness, model and netlist (Verilator 5.052, 3 jobs) | 5 min 34 s, 4.26 GB | 5 min 0 s, 3.62 GB |
+| Six runs (Verilator 5.052) | 5 s, 6 of 6 passed | 4 s, 6 of 6 passed |
 
-Not checked: timing (the simulation has zero delay and no SDF), the default,
-8-port and 32-port builds as gates, multicast, SECDED and statistics as gates,
-and the platform's own RAM models.
+Not checked: timing (the simulation has zero delay and no SDF), the 8-port
+and 32-port builds as gates, multicast traffic on the netlist (the default
+netlist holds the multicast logic, but both tests send unicast cells), and
+the platform's own RAM models.
 
 ### Planted faults
 
