@@ -35,7 +35,7 @@ timing. What changed:
   corner with +61.5 ps and hold at the fast corner with +10.3 ps, with no
   DRC error (``make pnr PNR_UNITS=emb_egress_buffer``, commit 2b6ea17).
 * ``make gls`` passed on the lean build at 4 ports and, for the first time,
-  on the default build at 2 ports (``GLS_BUILD=default GLS_PORTS=2``), and
+  on the default build at 2 and 4 ports (``GLS_BUILD=default``), and
   ``make coverage`` ran with the 32-port build: every unit meets 90% of its
   line and branch points after the exclusions, and every covergroup bin is
   hit (README, Coverage).
@@ -729,8 +729,8 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - ``make pnr``; the README's Layout table, column Port budgets
 
    * - The netlist test sends unicast traffic only
-     - ``make gls`` passes on the lean build at 4 ports and on the default build (multicast, statistics and SECDED) at 2 ports, but its two tests send unicast cells, so the multicast logic of the default netlist is not exercised, and no netlist run has SDF timing. The 8-port and 32-port builds were not run as gates.
-     - ``make gls``, ``make gls GLS_BUILD=default GLS_PORTS=2``
+     - ``make gls`` passes on the lean build at 4 ports and on the default build (multicast, statistics and SECDED) at 2 and 4 ports, but its two tests send unicast cells, so the multicast logic of the default netlist is not exercised, and no netlist run has SDF timing. The 8-port and 32-port builds were not run as gates.
+     - ``make gls``, ``make gls GLS_BUILD=default GLS_PORTS=2`` and ``GLS_PORTS=4``
 
    * - **Flow**
      -

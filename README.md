@@ -315,19 +315,19 @@ issued matching with the model in every cycle, on `random_uniform_moderate`
 egress backpressure), seeds 1 to 3, each 500 slots of unicast traffic on
 every port and then drained. Both builds below were run on 2026-12-23 on the
 RTL of commit 88103b9, each passing the reset check and 6 of 6 runs: `make gls`
-(lean, 4 ports) and `make gls GLS_BUILD=default GLS_PORTS=2` (multicast,
+(lean, 4 ports), `make gls GLS_BUILD=default GLS_PORTS=2` (multicast,
 statistics and SECDED, at the smallest port count the core allows; `make
 gls-rtl` with the same settings passed first, the harness's first run at 2
-ports).
+ports) and `make gls GLS_BUILD=default GLS_PORTS=4`.
 
-| Step | Lean, 4 ports | Default, 2 ports |
-| --- | --- | --- |
-| Synthesis (Yosys) | 4 min 31 s, 1.54 GB: 341,248 cells, 64,104 flip-flops, 152 RAM macros | 4 min 41 s, 1.21 GB: 277,312 cells, 44,762 flip-flops, 80 RAM macros |
-| Compile (Icarus 13) | 29 s, 3.66 GB | 20 s, 2.89 GB |
-| Reset from X (Icarus 13) | 30 s, 1.39 GB, passed | 21 s, 1.09 GB, passed |
-| Netlist as plain logic (Yosys) | 1 min 33 s, 4.23 GB | 1 min 24 s, 3.47 GB |
-| Build of harness, model and netlist (Verilator 5.052, 3 jobs) | 5 min 34 s, 4.26 GB | 5 min 0 s, 3.62 GB |
-| Six runs (Verilator 5.052) | 5 s, 6 of 6 passed | 4 s, 6 of 6 passed |
+| Step | Lean, 4 ports | Default, 2 ports | Default, 4 ports |
+| --- | --- | --- | --- |
+| Synthesis (Yosys) | 4 min 31 s, 1.54 GB: 341,248 cells, 64,104 flip-flops, 152 RAM macros | 4 min 41 s, 1.21 GB: 277,312 cells, 44,762 flip-flops, 80 RAM macros | 12 min 37 s, 2.66 GB: 698,638 cells, 113,291 flip-flops, 160 RAM macros |
+| Compile (Icarus 13) | 29 s, 3.66 GB | 20 s, 2.89 GB | 1 min 6 s, 7.20 GB |
+| Reset from X (Icarus 13) | 30 s, 1.39 GB, passed | 21 s, 1.09 GB, passed | 54 s, 2.70 GB, passed |
+| Netlist as plain logic (Yosys) | 1 min 33 s, 4.23 GB | 1 min 24 s, 3.47 GB | 3 min 34 s, 8.47 GB |
+| Build of harness, model and netlist (Verilator 5.052, 3 jobs) | 5 min 34 s, 4.26 GB | 5 min 0 s, 3.62 GB | 12 min 19 s, 8.70 GB |
+| Six runs (Verilator 5.052) | 5 s, 6 of 6 passed | 4 s, 6 of 6 passed | 12 s, 6 of 6 passed |
 
 Not checked: timing (the simulation has zero delay and no SDF), the 8-port
 and 32-port builds as gates, multicast traffic on the netlist (the default
