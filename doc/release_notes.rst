@@ -43,9 +43,11 @@ timing. What changed:
   (134 runs), the 32-port list (88 runs) and the lean list (10 runs), all
   input buffer unit variants, ``formal-conservation`` and ``formal-order``,
   the 33 planted faults on the changed files (24 killed, ``M131`` proved
-  equivalent, ``M31`` waived, 7 line gone), and ``make synth`` of the
+  equivalent, ``M31`` waived, 7 line gone), ``make synth`` of the
   ingress port (+200 ps), the input buffer (+176 ps) and the dequeue
-  sequencer (+150 ps).
+  sequencer (+150 ps), and ``make pnr`` of the ingress port (+148.1 ps) and
+  the dequeue sequencer (+175.5 ps) on commit ffa1e2b, both with no DRC
+  error.
 
 Version 1.5
 -----------
