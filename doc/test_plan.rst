@@ -767,17 +767,20 @@ as follows:
   row check. ``ecc_single_input`` reads it back from ``ERR_LOG`` and kills
   it, so that test was added at the end of the top-level list.
 
-The table gives the result of every row on version 1.5, from the run of
-``.ci/run`` on commit d78bb16. Of the 130 rows, 105 are in play. The rows
-``M161`` to ``M170`` put the faults of ``M89``, ``M147``, ``M151``,
+The table gives the result of every row on the RTL of commit 88103b9, from
+the run of ``.ci/run`` on commit ffa1e2b. Of the 134 rows, 105 are in play.
+The rows ``M161`` to ``M170`` put the faults of ``M89``, ``M147``, ``M151``,
 ``M153``, ``M12``, ``M32``, ``M72``, ``M119``, ``M122`` and ``M142`` on the
 lines that the splits of the egress buffer and the engine and the slice's
-copies moved them to, and all ten are killed. 99 are killed, four are proved equivalent (``M08``, which only
-changes when an engine assertion is checked, and ``M92`` by eqy, and
-``M131`` and ``M135`` by the sequential checks above), and two are waived
-with their reasons in the table (``M31``, a reset value of a header field
-used only with its stage bit, and ``M02``, the reset value of the shadow
-write mark, which only an APB access held across a reset would use).
+copies moved them to, and ``M181`` to ``M184`` put those of ``M17``,
+``M18``, ``M81`` and ``M84`` on the lines that the split of the input buffer
+moved them to; all fourteen are killed. 99 are killed, four are proved
+equivalent (``M08``, which only changes when an engine assertion is checked,
+and ``M92`` by eqy, and ``M131`` and ``M135`` by the sequential checks
+above), and two are waived with their reasons in the table (``M31``, a reset
+value of a header field used only with its stage bit, and ``M02``, the reset
+value of the shadow write mark, which only an APB access held across a reset
+would use).
 ``M03`` is gone with the dequeue sequencer's plane stage, ``M33`` with the
 slice's pair check and ``M103`` with the dequeue sequencer's check stage.
 The egress buffer's bounded checks run 24 cycles, up from 16, because a cell

@@ -341,16 +341,16 @@ its own copy of the tree, against the smallest check that catches it. Each
 test also runs on the unchanged tree first, and a test that fails there fails
 the run. A proof row counts as killed only with a counterexample. A failed
 induction step, a time limit or an unreached cover leaves it undecided, which
-fails the run. The results below are from version 1.5, in the run of
-`.ci/run` on commit d78bb16 on 2026-12-23. Of the 130 rows, 105 are in play
-and every one is accounted for.
+fails the run. The results below are from the RTL of commit 88103b9, in the
+run of `.ci/run` on commit ffa1e2b on 2026-12-23. Of the 134 rows, 105 are in
+play and every one is accounted for.
 
 | Result | Rows |
 | --- | --- |
 | Killed by its test | 99 |
 | Proved equivalent | 4 (`M08` and `M92` by eqy, which only change what an assertion reads; `M131` and `M135` by sequential checks from reset, see the test plan) |
 | Survived, waived | 2 (`M31`, equivalent from reset, and `M02`, reasons in the table) |
-| Line gone after a rewrite or split, not in play | 25 (`M01`, `M03`, `M07`, `M10`, `M11`, `M12`, `M24`, `M29`, `M30`, `M32`, `M33`, `M72`, `M89`, `M90`, `M103`, `M119`, `M120`, `M121`, `M122`, `M123`, `M126`, `M142`, `M147`, `M151`, `M153`) |
+| Line gone after a rewrite or split, not in play | 29 (`M01`, `M03`, `M07`, `M10`, `M11`, `M12`, `M17`, `M18`, `M24`, `M29`, `M30`, `M32`, `M33`, `M72`, `M81`, `M84`, `M89`, `M90`, `M103`, `M119`, `M120`, `M121`, `M122`, `M123`, `M126`, `M142`, `M147`, `M151`, `M153`) |
 
 The proof rows, with the step of the counterexample each gave:
 
