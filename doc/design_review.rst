@@ -21,6 +21,8 @@ these sources:
   alone
 * S1 to S4, the review of degraded single-plane operation
 * W1 to W4, the review of the head-of-line wait weight
+* B1 to B3, the layouts of the egress and input buffers and the registers
+  in front of the input buffer's RAM pins
 
 The table gives each failing case, its severity, the fix in the design or the
 reason for none, and the test or run that covers it. Top-level tests are
@@ -581,3 +583,47 @@ parentheses, and proofs by their ``formal-`` targets.
      - ``wait_long_pause`` (an output paused for more than 1024 slots under
        wait: every cell delivered within the service bound),
        ``test-rb`` (``wait_wrap``), ``formal-service-bound`` (both weights)
+   * - B1
+     - The egress buffer's clock tree reaches its six bank macros about
+       200 ps after the row registers that feed them: the flow builds a
+       separate macro tree whose two buffers drive about 400 um of wire, and
+       its latency balancing adds no delay. 1,461 write-data pins missed hold
+       by up to 203 ps, and hold repair stopped at 10,022 buffers.
+     - High
+     - A Tcl step beside the unit's layout configuration buffers the macro
+       clock wires after clock tree synthesis (``repair_clock_nets`` with a
+       40 um limit) and then runs the flow's own timing repair. No RTL
+       change.
+     - ``make pnr PNR_UNITS=emb_egress_buffer``: 594 hold endpoints repaired
+       with 2,057 buffers, then setup +61.5 ps and hold +10.3 ps after
+       routing, no DRC error
+   * - B2
+     - The input buffer's bank, link and fanout RAM pins were driven through
+       logic from its ports, and the clock tree reaches its registers about
+       240 ps after its macros, so the path from ``row_data_i`` through the
+       row's SECDED encoder to a bank's write data missed setup by 177 ps
+       after global routing.
+     - High
+     - Every input of the cell banks, of the link memories' write ports and
+       of the fanout RAMs comes from a register loaded a cycle ahead from the
+       next state that the ingress port and the dequeue sequencer send, with
+       an ``_ahead`` assertion per register. Nothing changes at the ports or
+       in the slot timing. The link memories' read ports, the lane mask and
+       the free lists' RAMs still take logic (known issues).
+     - ``make synth`` of the ingress port, input buffer and dequeue sequencer,
+       the ``_ahead`` assertions in every test, ``test-voq``,
+       ``formal-conservation``, ``formal-order``; the buffer's layout has not
+       been run on this RTL
+   * - B3
+     - The first version of B2 registered the bank address of a read from
+       the sequencer's read address, which holds the transfer before when a
+       cell popped in an even cycle is read in the odd cycle after. The bank
+       would read the wrong cell's row.
+     - High
+     - The sequencer sends ``rd_start`` with each pop, and the buffer loads
+       the bank address from its own pop address on a start, or else from
+       the sequencer's address and the row after its index.
+     - ``random_uniform_full`` seed 3 and ``wait_uniform_95`` seed 1 at 8
+       ports, which failed ``a_read_held`` on the first version,
+       ``a_bank_addr_ahead`` in every test, ``test-voq`` (the testbench holds
+       the sequencer's registers between reads and checks them at each read)
