@@ -39,6 +39,8 @@ timing. What changed:
   ``make coverage`` ran with the 32-port build: every unit meets 90% of its
   line and branch points after the exclusions, and every covergroup bin is
   hit (README, Coverage).
+* ``.ci/run`` passed on commit ffa1e2b in 4,681 s on two pinned CPUs, over
+  its 75-minute limit (known issues).
 * Measured on this RTL (commit 88103b9): every top-level test at 8 ports
   (134 runs), the 32-port list (88 runs) and the lean list (10 runs), all
   input buffer unit variants, ``formal-conservation`` and ``formal-order``,
@@ -738,8 +740,8 @@ Each known issue gives its reason and the test, proof or run that shows it.
      -
      -
 
-   * - ``.ci/run`` is at its time limit
-     - On a fresh clone pinned to two CPUs of an otherwise idle machine (two proofs ran on other CPUs during its first 19 minutes), ``.ci/run`` of version 1.5 took 4,476 s (74.6 minutes) against the 75 minutes allowed for two CPUs: 1,843 s for lint, elab and test, 88 s for the fast proofs and 2,545 s for the planted faults. Any added build, test or fault will take it over.
+   * - ``.ci/run`` takes longer than its limit
+     - On a fresh clone of commit ffa1e2b pinned to two CPUs, with the gate-level runs and two small layouts on the other CPUs, ``.ci/run`` passed in 4,681 s (78.0 minutes) against the 75 minutes allowed for two CPUs: 1,831 s for lint, elab and test, 93 s for the fast proofs and 2,757 s for the planted faults. A second run with nothing else on the machine was slower in its first steps (2,266 s and 134 s) and did not finish within the session. Most of the planted-fault time is the C++ build of the 8-port top-level copies: 3,002 s of compile in that run. In 14 rows a fault changes which port name Verilator keeps for a net, which renames a sampled-value member in a module header; the precompiled header includes every module header, so all 197 files of the copy compile again (150 to 230 s each) instead of coming from ccache. The fix is not made yet.
      - ``.ci/run``
 
    * - ``make formal`` and ``make coverage`` are not in CI

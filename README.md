@@ -373,19 +373,21 @@ The proof rows, with the step of the counterexample each gave:
 
 ### CI run time
 
-Measured on 2026-12-23 on a fresh clone of commit d78bb16 with an empty HOME,
-pinned to two CPUs of the machine. No other job ran on the machine but two
-proofs on other CPUs during its first 19 minutes.
+Measured on 2026-12-23 on a fresh clone of commit ffa1e2b with an empty HOME,
+pinned to two CPUs of the machine, while the gate-level runs and two small
+layouts used the other CPUs.
 
 | Step | Time |
 | --- | --- |
-| Lint, elab and test | 1,843 s, passed |
-| Fast proofs | 88 s, passed |
-| Planted faults (every row, proofs included) | 2,545 s, passed |
-| Total | 4,476 s (74.6 minutes), passed |
+| Lint, elab and test | 1,831 s, passed |
+| Fast proofs | 93 s, passed |
+| Planted faults (every row, proofs included) | 2,757 s, passed |
+| Total | 4,681 s (78.0 minutes), passed |
 
-That is within the 75-minute limit for two CPUs, with less than half a
-minute to spare.
+That is over the 75-minute limit for two CPUs (see the known issues). A
+second run on a fresh clone of commit c305abc with nothing else on the
+machine took 2,266 s for lint, elab and test and 134 s for the fast proofs,
+and had not finished its planted faults when the session ended.
 
 ### Coverage
 
@@ -478,6 +480,7 @@ it, are listed in the release notes, section Known issues. None of them
 corrupts data or hangs the core. The misses are the slice's own synthesis row
 (-3 ps before placement, while its layout meets the clock) and the layout of
 the input buffer, which has not been laid out since its RAM pins were
-registered. The whole core was not synthesized again after the slice's
-registered copies, and some units keep layouts made with earlier port budgets
-or RTL (see Layout).
+registered. `.ci/run` took 78 minutes on two CPUs, over its 75-minute limit.
+The whole core was not synthesized again after the slice's registered copies,
+and some units keep layouts made with earlier port budgets or RTL (see
+Layout).
