@@ -136,6 +136,9 @@ run_job() {
 export -f run_one run_baselines run_job
 export out timeout_s root base_build
 
+# Let a copy of the 8-port build compare its generated headers with the unchanged one
+export MUTANT_BASE_OBJ=$base_build/top/obj_8p
+
 # Rows of the table, optionally limited to the ids given
 rows=$(awk -F'\t' '$1 != "" && $1 != "id" && $1 !~ /^#/ { print }' "$table")
 if [ $# -gt 0 ]; then

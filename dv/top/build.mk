@@ -47,7 +47,8 @@ TOP_LEAN_GFLAGS := -GMCAST_EN=0 -GSTATS_EN=0 -GECC_EN=0
 TOP_LEAN_DEFS := -DEMB_MCAST_EN=0 -DEMB_STATS_EN=0 -DEMB_ECC_EN=0
 
 # Verilate the whole core with the harness and the reference model: folder,
-# binary, ports, core parameters and harness defines. Loops are kept rolled,
+# binary, ports, core parameters, harness defines and make variables for the
+# compile. Loops are kept rolled,
 # because unrolling them all makes about 80 MB of C++ at 32 ports, which takes
 # over ten minutes to compile; simulation speed is the same. Functions are split
 # at 3,000 statements, because GCC takes far longer over the generated
@@ -57,11 +58,12 @@ TOP_LEAN_DEFS := -DEMB_MCAST_EN=0 -DEMB_STATS_EN=0 -DEMB_ECC_EN=0
 # builds, which leave it out, use them.
 define verilate_top
 	@mkdir -p $(1)
-	$(VERILATOR) --cc --exe --build -j $(JOBS) $(VFLAGS) $(TOP_VLT) -f $(RTL_F) --top-module emb_cioq \
-	  -GNUM_PORTS=$(3) $(4) --unroll-count 4 --output-split-cfuncs 3000 $(TOP_VFLAGS_EXTRA) -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
+	$(VERILATOR) --cc --exe $(VFLAGS) $(TOP_VLT) -f $(RTL_F) --top-module emb_cioq \
+	  -GNUM_PORTS=$(3) $(4) --unroll-count 4 --output-split-cfuncs 3000 $(TOP_VFLAGS_EXTRA) \
 	  --Mdir $(1) -o $(2) \
 	  -CFLAGS "$(CXXFLAGS_TB) -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(3) $(5) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model) -I$(abspath sw)" \
 	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC))
+	$(MAKE) -C $(1) -f Vemb_cioq.mk -j $(JOBS) OPT_SLOW=-O0 OPT_FAST=-O1 $(6)
 endef
 
 # The default build at 32 ports, the same at 8 ports, and the lean build
@@ -72,8 +74,17 @@ $(TOP_BIN): $(TOP_DEPS)
 # every file is compiled on its own, so that copies of the tree that differ in one
 # module share the objects of all the others through ccache. It simulates at about
 # half the speed of an inlined build, which its short runs can afford.
+#
+# A fault that changes any module's class layout changes the precompiled header,
+# so every file of that copy compiles again. Such a copy is compiled as one file,
+# which takes half the time of 197 files that each load the 100 MB header. The
+# planted-fault run names the unchanged build's folder in MUTANT_BASE_OBJ, and a
+# copy whose generated headers differ from it is built that way.
+TOP_8P_MAKEFLAGS = $(if $(MUTANT_BASE_OBJ),VM_PARALLEL_BUILDS=$$(cmp -s <(cat $(MUTANT_BASE_OBJ)/*.h 2>/dev/null) \
+                   <(cat $(TOP_BUILD)/obj_8p/*.h) && echo 1 || echo 0))
+
 $(TOP_8P_BIN): $(TOP_DEPS)
-	$(call verilate_top,$(TOP_BUILD)/obj_8p,tb_top_8p,8,-fno-inline --output-groups 0,)
+	$(call verilate_top,$(TOP_BUILD)/obj_8p,tb_top_8p,8,-fno-inline --output-groups 0,,$(TOP_8P_MAKEFLAGS))
 
 $(TOP_LEAN_BIN): $(TOP_DEPS)
 	$(call verilate_top,$(TOP_BUILD)/obj_lean,tb_top_lean,$(TOP_LEAN_PORTS),$(TOP_LEAN_GFLAGS),$(TOP_LEAN_DEFS))
