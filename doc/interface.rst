@@ -907,9 +907,9 @@ the shadow value. ``pprot_i`` is ignored.
 =========== =================== ====== ============ ==========================================
 Address     Name                Access Reset        Fields
 =========== =================== ====== ============ ==========================================
-0x000       ``ID``              RO     0x454D0105   [31:16] identifier 0x454D, [15:8] major
+0x000       ``ID``              RO     0x454D0106   [31:16] identifier 0x454D, [15:8] major
                                                     version, [7:0] minor version. This core
-                                                    is version 1.5.
+                                                    is version 1.6.
 0x004       ``BUILD``           RO     see fields   [7:0] NUM_PORTS, [8] MCAST_EN, [9] STATS_EN,
                                                     [10] ECC_EN, [27:16] VOQ_CELLS/4,
                                                     [31:28] 0

@@ -114,8 +114,8 @@ module emb_ctrl
   // Interrupt and error log registers, counted from IRQ_STATUS
   localparam int unsigned ERROR_INDEX_W = 3;
 
-  // Block identifier, version 1.5
-  localparam id_reg_t ID_VALUE = '{identifier: 16'h454D, major: 8'd1, minor: 8'd5};
+  // Block identifier, version 1.6
+  localparam id_reg_t ID_VALUE = '{identifier: 16'h454D, major: 8'd1, minor: 8'd6};
 
   localparam int unsigned BUILD_VOQ_W = 12;
   localparam logic [DATA_W-1:0] BUILD_VALUE = {

@@ -104,10 +104,10 @@ static inline uint32_t emb_cioq_stats_offset(uint32_t index)
 #define EMB_CIOQ_ID_MAJOR_MASK         0x0000FF00u
 #define EMB_CIOQ_ID_IDENTIFIER_SHIFT   16u
 #define EMB_CIOQ_ID_IDENTIFIER_MASK    0xFFFF0000u
-#define EMB_CIOQ_ID_MINOR              0x05u
+#define EMB_CIOQ_ID_MINOR              0x06u
 #define EMB_CIOQ_ID_MAJOR              0x01u
 #define EMB_CIOQ_ID_IDENTIFIER         0x454Du
-#define EMB_CIOQ_ID_VALUE              0x454D0105u
+#define EMB_CIOQ_ID_VALUE              0x454D0106u
 
 /* BUILD */
 #define EMB_CIOQ_BUILD_NUM_PORTS_SHIFT 0u
