@@ -21,7 +21,7 @@ these sources:
   alone
 * S1 to S4, the review of degraded single-plane operation
 * W1 to W4, the review of the head-of-line wait weight
-* B1 to B3, the layouts of the egress and input buffers and the registers
+* B1 to B4, the layouts of the egress and input buffers and the registers
   in front of the input buffer's RAM pins
 
 The table gives each failing case, its severity, the fix in the design or the
@@ -612,8 +612,9 @@ parentheses, and proofs by their ``formal-`` targets.
        the free lists' RAMs still take logic (known issues).
      - ``make synth`` of the ingress port, input buffer and dequeue sequencer,
        the ``_ahead`` assertions in every test, ``test-voq``,
-       ``formal-conservation``, ``formal-order``; the buffer's layout has not
-       been run on this RTL
+       ``formal-conservation``, ``formal-order``,
+       ``make pnr PNR_UNITS=emb_voq_buffer`` (routed with no DRC error and
+       hold met; 18 endpoints miss setup at the slow corner, see B4)
    * - B3
      - The first version of B2 registered the bank address of a read from
        the sequencer's read address, which holds the transfer before when a
@@ -627,3 +628,15 @@ parentheses, and proofs by their ``formal-`` targets.
        ports, which failed ``a_read_held`` on the first version,
        ``a_bank_addr_ahead`` in every test, ``test-voq`` (the testbench holds
        the sequencer's registers between reads and checks them at each read)
+   * - B4
+     - The input buffer's layout on the B2 RTL misses setup at the slow
+       corner by 23.3 ps (TNS -187.7 ps) from ``alloc_req_i`` through the
+       free list's write-data select to a free list RAM's write data. The
+       macro's clock arrives about 83 ps before the register that the port
+       delays are referenced to, and hold repair put 16 buffers (562 ps)
+       on the path. 18 endpoints miss, and only the worst path was read.
+     - Medium
+     - Not fixed yet: the free lists' RAM write data and strobes are to be
+       loaded from registers a cycle ahead, as the bank pins are. Listed
+       among the known issues.
+     - ``make pnr PNR_UNITS=emb_voq_buffer`` (commit 8b648ef)

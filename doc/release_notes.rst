@@ -1,12 +1,13 @@
 Release notes
 =============
 
-Changes after version 1.5
--------------------------
+Version 1.6
+-----------
 
-These changes are on the main line and go into the next version; the ``ID``
-register still reads 0x454D0105. Nothing changes at the ports or in the slot
-timing. What changed:
+Version 1.6 registers the input buffer's RAM pins, lays out the input and
+egress buffers to the end, and runs the gate-level check and coverage on the
+current RTL. Nothing changes at the ports or in the slot timing, and the
+``ID`` register reads 0x454D0106. What changed:
 
 * Every input of the input buffer's cell banks, of its link memories' write
   ports and of its fanout RAMs comes straight from a register of the buffer,
@@ -39,8 +40,21 @@ timing. What changed:
   ``make coverage`` ran with the 32-port build: every unit meets 90% of its
   line and branch points after the exclusions, and every covergroup bin is
   hit (README, Coverage).
-* ``.ci/run`` passed on commit ffa1e2b in 4,681 s on two pinned CPUs, over
-  its 75-minute limit (known issues).
+* The input buffer was laid out to the end on its registered RAM pins. It
+  routes with no DRC error and meets hold, and misses setup at the slow
+  corner by 23.3 ps on a free list RAM's write data, which still takes
+  logic from ``alloc_req_i`` (known issues).
+* A planted-fault copy of the 8-port build whose fault changes the class
+  layout of any module (the generated headers differ from the unchanged
+  build's) is compiled as one file, because the precompiled header then
+  changes and every one of its 197 files would compile again. In the
+  ``.ci/run`` of commit 8b648ef 16 rows changed a generated header, and 14
+  of them compiled every file again, taking about 230 s each with their
+  tests.
+* ``.ci/run`` on a fresh clone of commit 8b648ef, pinned to two CPUs beside
+  the input buffer's layout, passed in 5,891 s (98 minutes) before that
+  change: 2,323 s for lint, elab and test, 165 s for the fast proofs and
+  3,403 s for the planted faults.
 * Measured on this RTL (commit 88103b9): every top-level test at 8 ports
   (134 runs), the 32-port list (88 runs) and the lean list (10 runs), all
   input buffer unit variants, ``formal-conservation`` and ``formal-order``,
@@ -49,7 +63,16 @@ timing. What changed:
   ingress port (+200 ps), the input buffer (+176 ps) and the dequeue
   sequencer (+150 ps), and ``make pnr`` of the ingress port (+148.1 ps) and
   the dequeue sequencer (+175.5 ps) on commit ffa1e2b, both with no DRC
-  error.
+  error. The ``ID`` constant changed after these runs, and ``make gls`` was
+  not run again on it.
+
+Known issues added or changed by this version:
+
+* The input buffer's layout misses setup at the slow corner by 23.3 ps on
+  the free lists' RAM write data.
+* ``.ci/run`` is over its 75-minute limit for two CPUs.
+* The whole core was not synthesized again, and the netlist test sends
+  unicast traffic only.
 
 Version 1.5
 -----------
@@ -712,9 +735,9 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - The rows of the whole core at 8 and 32 ports are from commit 0d04ee8 (version 1.4). The slice, the request builder, the control block, the credit unit and the multicast scheduler were synthesized again on their own and meet the clock but for the slice's -3 ps.
      - ``make synth SYNTH_UNITS="emb_cioq_8p emb_cioq_32p"``
 
-   * - Three groups of the input buffer's RAM pins are still driven through logic
-     - The cell banks, the link memories' write ports and the fanout RAMs take every pin from a register of the buffer loaded a cycle ahead. The read port of each link memory is selected by the pop of the same cycle, because the pop is known only then; a register in front of it would move the head stamp, the link error flush and the multicast refill a cycle later. The register-file wrapper decodes its lane mask from the registered write address, and the free lists' RAMs take their read strobe and address from the allocation of the same cycle. Before placement the buffer meets the clock with +176 ps. It was not laid out on this RTL, so whether these paths meet after the clock tree is not known.
-     - ``make synth SYNTH_UNITS=emb_voq_buffer``; ``make pnr PNR_UNITS=emb_voq_buffer`` not run on this RTL
+   * - Three groups of the input buffer's RAM pins are still driven through logic, and its layout misses setup
+     - The cell banks, the link memories' write ports and the fanout RAMs take every pin from a register of the buffer loaded a cycle ahead. The read port of each link memory is selected by the pop of the same cycle, because the pop is known only then; a register in front of it would move the head stamp, the link error flush and the multicast refill a cycle later. The register-file wrapper decodes its lane mask from the registered write address, and the free lists' RAMs take their read strobe and address from the allocation of the same cycle. Before placement the buffer meets the clock with +176 ps. Its layout routes with no DRC error and meets hold, but 18 endpoints miss setup at the slow corner, worst by 23.3 ps (TNS -187.7 ps): the path from ``alloc_req_i`` through the free list's write-data select to a free list RAM's write data, which also carries 16 hold buffers (562 ps) because the macro's clock arrives about 83 ps before the register the port delays are referenced to. Loading the free lists' RAM write data and strobes from registers a cycle ahead, as the bank pins are, is the fix, not made yet.
+     - ``make synth SYNTH_UNITS=emb_voq_buffer``, ``make pnr PNR_UNITS=emb_voq_buffer`` (commit 8b648ef)
 
    * - The shared budgets come from an approximate build
      - The budgets of the 84 ports on paths that cross two unit boundaries are taken from the whole core at 32 ports timed from unit models, with nets between units unbuffered. The slow edges of those nets are counted in the parts before and after a unit, and the models ignore input slew.
@@ -724,8 +747,8 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - The whole 32-port core is timed from a Liberty model of each unit. Nets between units are unbuffered, the model delays ignore input slew, and hold is not checked at the top level.
      - ``make synth SYNTH_UNITS=emb_cioq_32p``
 
-   * - The whole core is not laid out, and the input buffer has no finished layout
-     - At 8 ports the core is about 1.15 million cells with 336 RAM macros, beyond what the machine used can route, so ``make pnr`` lays out units, the crossbar and the statistics unit at 4 ports. The input buffer passed global routing with the 1.2 budgets at -177.1 ps of setup, when its RAM pins were driven through logic, and its detailed routing was stopped twice in its first iteration when the machine ran short of memory beside other jobs (20.5 GB with four threads, 17.0 GB with one). It has not been laid out with its registered RAM pins.
+   * - The whole core is not laid out
+     - At 8 ports the core is about 1.15 million cells with 336 RAM macros, beyond what the machine used can route, so ``make pnr`` lays out units, the crossbar and the statistics unit at 4 ports. The input buffer's layout misses setup by 23.3 ps (the entry on its RAM pins above).
      - ``make pnr``; the README's Layout section gives each unit's best figures
 
    * - The statistics unit keeps a layout made with the 1.1 budgets

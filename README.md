@@ -1,7 +1,7 @@
 # Embrun-CIOQ
 
 Embrun-CIOQ is a combined input/output-queued cell switch core in
-SystemVerilog, at version 1.5. It has 32 ports of 98.3 Gb/s (a 256-bit
+SystemVerilog, at version 1.6. It has 32 ports of 98.3 Gb/s (a 256-bit
 AXI4-Stream per port at 384 MHz, one 256-byte cell per 8-cycle slot), four
 traffic classes, 1,024 cells of virtual output queue buffering per input in two
 single-port banks, a banded request-grant-accept scheduler with two engines that
@@ -283,6 +283,7 @@ ideal clock edge and no minimum output delay.
 | `emb_match_engine` (one of two) | 4a4d40d | 1.2 | 216.5 | 0 | 15.3 | 395.1 | 34.1 | 49% | 10,111 | 0 | 0 | 2.17 |
 | `emb_rb_credit` | 4a4d40d | 1.2 | 17.9 | 0 | 15.4 | 447.9 | 34.3 | 52% | 13,957 | 0 | 0 | 3.38 |
 | `emb_mcast_sched` | 8de1828 | 1.3 | 61.3 | 0 | 10.0 | 442.3 | 57.9 | 12% | 13,322 | 0 | 0 | 1.33 |
+| `emb_voq_buffer` (one port) | 8b648ef | 1.5 | -23.3 | -187.7 | 10.1 | 403.8 | 49.7 | 31% | 41,574 | 36 | 0 | 59.7 |
 | `emb_ingress_port` (one port) | ffa1e2b | 1.5 | 148.1 | 0 | 13.4 | 284.4 | 23.3 | 54% | 4,982 | 0 | 0 | 2.87 |
 | `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | 2de9f70 | 1.4 | 494.8 | 0 | 11.4 | 566.0 | 48.0 | 13% | 16,518 | 0 | 0 | 1.60 |
 | `emb_dequeue_seq` | ffa1e2b | 1.5 | 175.5 | 0 | 12.3 | 456.9 | 23.1 | 49% | 19,130 | 0 | 0 | 39.4 |
@@ -291,15 +292,18 @@ ideal clock edge and no minimum output delay.
 | `emb_crossbar` at 4 ports (reduced size) | 7ce4236 | 1.4 | 1,724.6 | 0 | 7.4 | 1,929.1 | 22.2 | 20% | 16,463 | 0 | 0 | 4.18 |
 | `emb_stats` at 4 ports (reduced size) | 52eeab8 | 1.1 | 813.2 | 0 | 35.4 | 1,548.4 | 70.3 | 47% | 46,418 | 0 | 0 | 12.0 |
 
-Every unit in the table meets setup and hold at both corners with no DRC
-error. The egress buffer's layout buffers its macro clock wires after clock
-tree synthesis (`syn/pnr/emb_egress_buffer/cts_macro_clock.tcl`). The other
-units have no finished layout, and the whole core at 8 ports (about 1.16 million cells and 336 RAM
-macros) is not laid out on this machine.
+Every unit in the table routes with no DRC error and meets hold at both
+corners. All but the input buffer meet setup. The input buffer misses setup
+at the slow corner by 23.3 ps on the write data of a free list's RAM, which
+is still driven through logic from `alloc_req_i` (release notes, Known
+issues). The egress buffer's layout buffers its macro clock wires after clock
+tree synthesis (`syn/pnr/emb_egress_buffer/cts_macro_clock.tcl`). The
+crossbar at 8 ports has no finished layout, and the whole core at 8 ports
+(about 1.16 million cells and 336 RAM macros) is not laid out on this
+machine.
 
 | Unit | Cells after synthesis | Port budgets | RTL | Furthest step | Figures there |
 | --- | --- | --- | --- | --- | --- |
-| `emb_voq_buffer` | 26,831 and 40 macros | 1.2 | ed161a4 | detailed routing, stopped twice in its first iteration | after global routing setup -177.1 ps at SS (TNS -1,439 ps), hold +15.0 ps at FF after 585 hold buffers |
 | `emb_crossbar` at 8 ports | 36,240 | 1.2 | 01fdf3f | detailed routing, stopped at a tenth of its first iteration | after global routing setup +1,368.2 ps, hold -1.5 ps |
 
 ### Gate-level simulation
