@@ -482,9 +482,9 @@ Port toggles, both edges of every bit of every port but `clk_i`, hit 33,914 of
 The known issues, each with its reason and the test, proof or run that shows
 it, are listed in the release notes, section Known issues. None of them
 corrupts data or hangs the core. The misses are the slice's own synthesis row
-(-3 ps before placement, while its layout meets the clock) and the layout of
-the input buffer, which has not been laid out since its RAM pins were
-registered. `.ci/run` took 78 minutes on two CPUs, over its 75-minute limit.
+(-3 ps before placement, while its layout meets the clock), the input
+buffer's layout (-23.3 ps at the slow corner on its free lists' RAM write
+data) and the time of `.ci/run`, over its 75-minute limit on two CPUs.
 The whole core was not synthesized again after the slice's registered copies,
 and some units keep layouts made with earlier port budgets or RTL (see
 Layout).
