@@ -48,9 +48,9 @@ TOP_LEAN_DEFS := -DEMB_MCAST_EN=0 -DEMB_STATS_EN=0 -DEMB_ECC_EN=0
 
 # Verilate the whole core with the harness and the reference model: folder,
 # binary, ports, core parameters, harness defines and make variables for the
-# compile. Loops are kept rolled,
-# because unrolling them all makes about 80 MB of C++ at 32 ports, which takes
-# over ten minutes to compile; simulation speed is the same. Functions are split
+# compile. Loops are kept rolled, because unrolling them all makes about 80 MB
+# of C++ at 32 ports, which takes over ten minutes to compile; simulation speed
+# is the same. Functions are split
 # at 3,000 statements, because GCC takes far longer over the generated
 # evaluation functions of up to 24,000 lines than over the same code in smaller
 # functions. The flow is told to build run-once code at -O0 and the rest at
