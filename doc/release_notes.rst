@@ -54,7 +54,9 @@ current RTL. Nothing changes at the ports or in the slot timing, and the
 * ``.ci/run`` on a fresh clone of commit 8b648ef, pinned to two CPUs beside
   the input buffer's layout, passed in 5,891 s (98 minutes) before that
   change: 2,323 s for lint, elab and test, 165 s for the fast proofs and
-  3,403 s for the planted faults.
+  3,403 s for the planted faults. With the change above it passed on a
+  fresh clone of commit 67ddf1c in 5,008 s (83.5 minutes), still over the
+  limit: 2,364 s, 113 s and 2,531 s.
 * Measured on this RTL (commit 88103b9): every top-level test at 8 ports
   (134 runs), the 32-port list (88 runs) and the lean list (10 runs), all
   input buffer unit variants, ``formal-conservation`` and ``formal-order``,
@@ -764,7 +766,7 @@ Each known issue gives its reason and the test, proof or run that shows it.
      -
 
    * - ``.ci/run`` takes longer than its limit
-     - On a fresh clone of commit ffa1e2b pinned to two CPUs, with the gate-level runs and two small layouts on the other CPUs, ``.ci/run`` passed in 4,681 s (78.0 minutes) against the 75 minutes allowed for two CPUs: 1,831 s for lint, elab and test, 93 s for the fast proofs and 2,757 s for the planted faults. A second run with nothing else on the machine was slower in its first steps (2,266 s and 134 s) and did not finish within the session. Most of the planted-fault time is the C++ build of the 8-port top-level copies: 3,002 s of compile in that run. In 14 rows a fault changes which port name Verilator keeps for a net, which renames a sampled-value member in a module header; the precompiled header includes every module header, so all 197 files of the copy compile again (150 to 230 s each) instead of coming from ccache. The fix is not made yet.
+     - On a fresh clone of commit 67ddf1c pinned to two CPUs, beside a second run of the same steps on two other CPUs, ``.ci/run`` passed in 5,008 s (83.5 minutes) against the 75 minutes allowed for two CPUs: 2,364 s for lint, elab and test, 113 s for the fast proofs and 2,531 s for the planted faults. The 32-port tests alone take about 2,200 CPU seconds, the four 20,000-slot target runs 985 of them, and the 32-port build about 640. A planted-fault copy whose fault changes a class layout is now compiled as one file, which cut the time of those rows by a third to a half (5,891 s for the whole run before, 3,403 s of it planted faults, beside a layout). Building the 32-port model at -O1 saves 210 CPU seconds of compile and costs about 10% of its simulation time, so it was not taken. No further cut that keeps every check was found.
      - ``.ci/run``
 
    * - ``make formal`` and ``make coverage`` are not in CI

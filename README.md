@@ -345,8 +345,8 @@ its own copy of the tree, against the smallest check that catches it. Each
 test also runs on the unchanged tree first, and a test that fails there fails
 the run. A proof row counts as killed only with a counterexample. A failed
 induction step, a time limit or an unreached cover leaves it undecided, which
-fails the run. The results below are from the RTL of commit 88103b9, in the
-run of `.ci/run` on commit ffa1e2b on 2026-12-23. Of the 134 rows, 105 are in
+fails the run. The results below are from the run of `.ci/run` on commit
+67ddf1c on 2026-12-23. Of the 134 rows, 105 are in
 play and every one is accounted for.
 
 | Result | Rows |
@@ -377,21 +377,21 @@ The proof rows, with the step of the counterexample each gave:
 
 ### CI run time
 
-Measured on 2026-12-23 on a fresh clone of commit ffa1e2b with an empty HOME,
-pinned to two CPUs of the machine, while the gate-level runs and two small
-layouts used the other CPUs.
+Measured on 2026-12-23 on a fresh clone of commit 67ddf1c with an empty HOME,
+pinned to two CPUs of the machine, while a run of the same steps without lint
+and elab used two other CPUs.
 
 | Step | Time |
 | --- | --- |
-| Lint, elab and test | 1,831 s, passed |
-| Fast proofs | 93 s, passed |
-| Planted faults (every row, proofs included) | 2,757 s, passed |
-| Total | 4,681 s (78.0 minutes), passed |
+| Lint, elab and test | 2,364 s, passed |
+| Fast proofs | 113 s, passed |
+| Planted faults (every row, proofs included) | 2,531 s, passed |
+| Total | 5,008 s (83.5 minutes), passed |
 
-That is over the 75-minute limit for two CPUs (see the known issues). A
-second run on a fresh clone of commit c305abc with nothing else on the
-machine took 2,266 s for lint, elab and test and 134 s for the fast proofs,
-and had not finished its planted faults when the session ended.
+That is over the 75-minute limit for two CPUs (see the known issues). On
+commit 8b648ef, before a planted-fault copy whose class layout changes was
+compiled as one file, the same run took 5,891 s, 3,403 s of it for the
+planted faults, beside the input buffer's layout.
 
 ### Coverage
 
