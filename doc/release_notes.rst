@@ -47,10 +47,11 @@ current RTL. Nothing changes at the ports or in the slot timing, and the
 * A planted-fault copy of the 8-port build whose fault changes the class
   layout of any module (the generated headers differ from the unchanged
   build's) is compiled as one file, because the precompiled header then
-  changes and every one of its 197 files would compile again. In the
-  ``.ci/run`` of commit 8b648ef 16 rows changed a generated header, and 14
-  of them compiled every file again, taking about 230 s each with their
-  tests.
+  changes and every one of its 197 files would compile again. Verilating
+  each row's copy of commit 8b648ef shows 16 rows that change a generated
+  header. In the ``.ci/run`` of that commit 14 of them compiled every file
+  again, taking about 230 s each with their tests, and two found another
+  row's objects in ccache.
 * ``.ci/run`` on a fresh clone of commit 8b648ef, pinned to two CPUs beside
   the input buffer's layout, passed in 5,891 s (98 minutes) before that
   change: 2,323 s for lint, elab and test, 165 s for the fast proofs and

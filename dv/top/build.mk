@@ -50,10 +50,9 @@ TOP_LEAN_DEFS := -DEMB_MCAST_EN=0 -DEMB_STATS_EN=0 -DEMB_ECC_EN=0
 # binary, ports, core parameters, harness defines and make variables for the
 # compile. Loops are kept rolled, because unrolling them all makes about 80 MB
 # of C++ at 32 ports, which takes over ten minutes to compile; simulation speed
-# is the same. Functions are split
-# at 3,000 statements, because GCC takes far longer over the generated
-# evaluation functions of up to 24,000 lines than over the same code in smaller
-# functions. The flow is told to build run-once code at -O0 and the rest at
+# is the same. Functions are split at 3,000 statements, because GCC takes far
+# longer over the generated evaluation functions of up to 24,000 lines than
+# over the same code in smaller functions. The flow is told to build run-once code at -O0 and the rest at
 # -O1, but the testbench's -O2 comes after them and wins, so only the coverage
 # builds, which leave it out, use them.
 define verilate_top
