@@ -116,17 +116,6 @@ module emb_match_engine
 
   logic unused_signals;
 
-  // Port index an offset above another, with wrap-around
-  function automatic logic [IDX_W-1:0] port_plus(input logic [IDX_W-1:0] index,
-                                                 input logic [IDX_W-1:0] offset);
-    logic [IDX_W:0] sum;
-    sum = {1'b0, index} + {1'b0, offset};
-    if (sum >= (IDX_W + 1)'(NUM_PORTS)) begin
-      sum = sum - (IDX_W + 1)'(NUM_PORTS);
-    end
-    return sum[IDX_W-1:0];
-  endfunction
-
   // Limit a threshold count to 1..4
   function automatic logic [2:0] limit_thresh_count(input logic [2:0] count);
     if (count == '0) begin
@@ -607,7 +596,7 @@ module emb_match_engine
 
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      diag_output[i] = port_plus(IDX_W'(i), diag_q);
+      diag_output[i] = IDX_W'(port_plus(PORT_W'(i), PORT_W'(diag_q), NUM_PORTS));
     end
   end
 

@@ -57,6 +57,7 @@ module emb_match_pointers
 
   // Top-band search starts: the diagonal in the first iteration, then the stored pointers
   logic [IDX_W-1:0] run_diag;
+  logic [NUM_PORTS-1:0][IDX_W-1:0] diag_output;
   logic [NUM_PORTS-1:0][IDX_W-1:0] top_grant_from_q;
   logic [NUM_PORTS-1:0][IDX_W-1:0] top_accept_from_q;
 
@@ -76,17 +77,7 @@ module emb_match_pointers
     return index + 1'b1;
   endfunction
 
-  // Port index an offset above or below another, with wrap-around
-  function automatic logic [IDX_W-1:0] port_plus(input logic [IDX_W-1:0] index,
-                                                 input logic [IDX_W-1:0] offset);
-    logic [IDX_W:0] sum;
-    sum = {1'b0, index} + {1'b0, offset};
-    if (sum >= (IDX_W + 1)'(NUM_PORTS)) begin
-      sum = sum - (IDX_W + 1)'(NUM_PORTS);
-    end
-    return sum[IDX_W-1:0];
-  endfunction
-
+  // Port index an offset below another, with wrap-around
   function automatic logic [IDX_W-1:0] port_minus(input logic [IDX_W-1:0] index,
                                                   input logic [IDX_W-1:0] offset);
     logic [IDX_W:0] difference;
@@ -196,6 +187,13 @@ module emb_match_pointers
   assign run_diag   = next_port(slot_diag_i);
   assign run_diag_o = run_diag;
 
+  // Find the output of each input on that diagonal
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      diag_output[port] = IDX_W'(port_plus(PORT_W'(port), PORT_W'(run_diag), NUM_PORTS));
+    end
+  end
+
   // Load the diagonal search starts at the snapshot, so the first iteration reads them from
   // registers. The grant side returns to the stored pointer after the first grant cycle and
   // the accept side after the first accept cycle, each with the moves of the issue applied.
@@ -207,7 +205,7 @@ module emb_match_pointers
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (snapshot_i) begin
           top_grant_from_q[port]  <= port_minus(IDX_W'(port), run_diag);
-          top_accept_from_q[port] <= port_plus(IDX_W'(port), run_diag);
+          top_accept_from_q[port] <= diag_output[port];
         end else begin
           top_grant_from_q[port] <= grant_ptr_d[TOP][port];
           if (!first_cycle_i) begin

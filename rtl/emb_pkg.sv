@@ -111,6 +111,18 @@ package emb_pkg;
     return open[bank] ? bank : !bank;
   endfunction
 
+  // Port index an offset above another, modulo the port count
+  function automatic logic [PORT_W-1:0] port_plus(input logic [PORT_W-1:0] index,
+                                                  input logic [PORT_W-1:0] offset,
+                                                  input int unsigned num_ports);
+    logic [PORT_W:0] sum;
+    sum = {1'b0, index} + {1'b0, offset};
+    if (32'(sum) >= num_ports) begin
+      sum = sum - (PORT_W + 1)'(num_ports);
+    end
+    return sum[PORT_W-1:0];
+  endfunction
+
   // Cell header, bits of beat 0
   typedef enum logic {
     CELL_UNICAST   = 1'b0,
