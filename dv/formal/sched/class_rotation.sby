@@ -22,4 +22,5 @@ emb_assert.svh rtl/lib/emb_assert.svh
 emb_pkg.sv rtl/emb_pkg.sv
 emb_rb_slice.sv rtl/emb_rb_slice.sv
 dv/formal/sched/emb_formal_rotation_step.sv
+dv/formal/sched/emb_formal_commit_timing.svh
 dv/formal/sched/emb_formal_rotation.sv

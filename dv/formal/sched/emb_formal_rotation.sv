@@ -64,37 +64,8 @@ module emb_formal_rotation
     assume (!match_valid_i || (32'(match_output_i) < NUM_PORTS));
   end
 
-  // Let a commit change the plane fence, the weight and the wait thresholds at any slot
-  // boundary, never fencing both planes
-  plane_fence_e                             fence_q;
-  weight_e                                  weight_q;
-  logic         [MAX_THRESH-1:0][AGE_W-1:0] wait_thresh_q;
-
-  logic                                     running_q;
-
-  // The inputs are the next state of the active set, which the slice copies at each edge. They
-  // may change in phase 7, so that the copy changes at the slot boundary, and in the first
-  // cycle after reset, where the control block loads the fence.
-  assign fence_q = u_slice.plane_fence_q;
-  assign weight_q = u_slice.weight_q;
-  assign wait_thresh_q = u_slice.wait_thresh_q;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      running_q <= 1'b0;
-    end else begin
-      running_q <= 1'b1;
-    end
-  end
-
-  always_comb begin
-    assume (plane_fence_i != plane_fence_e'(2'd3));
-    if (running_q && (phase_q != PHASE_W'(SLOT_CYCLES - 1))) begin
-      assume (plane_fence_i == fence_q);
-      assume (weight_i == weight_q);
-      assume (wait_thresh_i == wait_thresh_q);
-    end
-  end
+  // Commit timing of the fence, the weight and the wait thresholds
+  `include "emb_formal_commit_timing.svh"
 
   xfer_t grant;
   logic keep;
