@@ -122,7 +122,6 @@ module emb_cioq
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] rd_valid;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] rd_valid_next;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][CELL_W-1:0] rd_addr;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] rd_start;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][ROW_IDX_W-1:0] rd_index;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] rd_last;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][CLASS_W-1:0] rd_cls;
@@ -455,7 +454,6 @@ module emb_cioq
         .rd_valid_i      (rd_valid[port]),
         .rd_valid_next_i (rd_valid_next[port]),
         .rd_addr_i       (rd_addr[port]),
-        .rd_start_i      (rd_start[port]),
         .rd_index_i      (rd_index[port]),
         .rd_last_i       (rd_last[port]),
         .rd_cls_i        (rd_cls[port]),
@@ -491,7 +489,6 @@ module emb_cioq
         .rd_valid_o     (rd_valid[port]),
         .rd_valid_next_o(rd_valid_next[port]),
         .rd_addr_o      (rd_addr[port]),
-        .rd_start_o     (rd_start[port]),
         .rd_index_o     (rd_index[port]),
         .rd_last_o      (rd_last[port]),
         .rd_cls_o       (rd_cls[port]),

@@ -37,7 +37,6 @@ module emb_dequeue_seq
     // Row reads
     output logic [NUM_BANKS-1:0]                 rd_valid_o,
     output logic [NUM_BANKS-1:0]                 rd_valid_next_o,
-    output logic [NUM_BANKS-1:0]                 rd_start_o,
     output logic [NUM_BANKS-1:0][    CELL_W-1:0] rd_addr_o,
     output logic [NUM_BANKS-1:0][ ROW_IDX_W-1:0] rd_index_o,
     output logic [NUM_BANKS-1:0]                 rd_last_o,
@@ -114,8 +113,6 @@ module emb_dequeue_seq
 
     // Read stage
     logic                  read_busy_d;
-    logic [ ROW_IDX_W-1:0] read_row_d;
-    logic [    CELL_W-1:0] read_addr_d;
     logic                  read_busy_q;
     logic                  read_fresh_q;
     logic [ ROW_IDX_W-1:0] read_row_q;
@@ -178,23 +175,11 @@ module emb_dequeue_seq
     assign read_busy_d = start || (read_busy_q && !cancel &&
         !(rd_valid_o[bank] && (read_row_q == LAST_ROW)));
 
-    assign read_addr_d = start ? pop_addr_i[bank] : read_addr_q;
-    always_comb begin
-      if (start) begin
-        read_row_d = '0;
-      end else if (rd_valid_o[bank]) begin
-        read_row_d = read_row_q + 1'b1;
-      end else begin
-        read_row_d = read_row_q;
-      end
-    end
-
-    // Send the read strobe of the next cycle and the start of a transfer to the
-    // input buffer, which registers its bank pins from them. A pop in an even
-    // cycle reads in the odd cycle after, so the buffer takes the address of a
-    // starting transfer from its own pop address.
+    // Send the read strobe of the next cycle to the input buffer, which registers
+    // its bank enable from it. The address and row load only after odd cycles, so
+    // the buffer registers its bank address from them in the even cycle before
+    // every read.
     assign rd_valid_next_o[bank] = read_busy_d && !phase_i[0];
-    assign rd_start_o[bank]      = start;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -208,14 +193,16 @@ module emb_dequeue_seq
         read_dest_q  <= '0;
       end else begin
         read_busy_q <= read_busy_d;
-        read_row_q  <= read_row_d;
-        read_addr_q <= read_addr_d;
         if (start) begin
+          read_row_q   <= '0;
+          read_addr_q  <= pop_addr_i[bank];
           read_cls_q   <= pop_cls_o;
           read_first_q <= head && pair;
           read_free_q  <= pop_frees;
           read_plane_q <= named_plane;
           read_dest_q  <= pop_dest;
+        end else if (rd_valid_o[bank]) begin
+          read_row_q <= read_row_q + 1'b1;
         end
       end
     end
@@ -361,6 +348,22 @@ module emb_dequeue_seq
     `EMB_ASSERT(a_pop_not_early,
                 start |-> !read_busy_q || (rd_valid_o[bank] && (read_row_q == LAST_ROW)))
     `EMB_ASSERT(a_read_valid_next, rd_valid_o[bank] == $past(rd_valid_next_o[bank]))
+
+    // The buffer registers its bank address from the read address and row in the
+    // cycle before each read. Keep their history in a register, because Verilator
+    // fails $stable in this consequent at the first read after reset even with
+    // both registers unchanged.
+    logic [CELL_W+ROW_IDX_W-1:0] read_word_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_word_q <= '0;
+      end else begin
+        read_word_q <= {read_addr_q, read_row_q};
+      end
+    end
+
+    `EMB_ASSERT(a_read_held, rd_valid_o[bank] |-> (read_word_q == {read_addr_q, read_row_q}))
 
     // A cancelled transfer reads no row and sends nothing
     logic cancelled_q;

@@ -44,8 +44,6 @@ module emb_voq_banks
     // Row reads, and the cells they free
     input  logic [NUM_BANKS-1:0]                 rd_valid_i,
     input  logic [NUM_BANKS-1:0]                 rd_valid_next_i,
-    input  logic [NUM_BANKS-1:0]                 rd_start_i,
-    input  logic [NUM_BANKS-1:0][    CELL_W-1:0] pop_addr_i,
     input  logic [NUM_BANKS-1:0][    CELL_W-1:0] rd_addr_i,
     input  logic [NUM_BANKS-1:0][ ROW_IDX_W-1:0] rd_index_i,
     input  logic [NUM_BANKS-1:0]                 rd_last_i,
@@ -111,27 +109,14 @@ module emb_voq_banks
     assign read_free_o[bank] = rd_valid_i[bank] && rd_last_i[bank];
 
     // Drive every bank pin from a register loaded a cycle ahead. A read's cell
-    // and row are the dequeue sequencer's registers, which load the pop address
-    // and row 0 when a transfer starts and step the row after each read.
+    // and row are the dequeue sequencer's registers, which change only after odd
+    // cycles, so in the even cycle before a read they already hold its word.
     logic              bank_we_next;
-    logic [CELL_W-1:0] read_addr_next;
-    logic [ROW_IDX_W-1:0] read_index_next;
     logic              bank_en_q;
     logic              bank_we_q;
     logic [WORD_W-1:0] bank_addr_q;
 
     assign bank_we_next = row_write_next && (row_bank_next == BANK_SEL);
-    assign read_addr_next = rd_start_i[bank] ? pop_addr_i[bank] : rd_addr_i[bank];
-
-    always_comb begin
-      if (rd_start_i[bank]) begin
-        read_index_next = '0;
-      end else if (rd_valid_i[bank]) begin
-        read_index_next = rd_index_i[bank] + 1'b1;
-      end else begin
-        read_index_next = rd_index_i[bank];
-      end
-    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -145,7 +130,7 @@ module emb_voq_banks
 
     always_ff @(posedge clk_i) begin
       bank_addr_q <= bank_we_next ? {row_addr_next, row_index_next_i} :
-          {read_addr_next, read_index_next};
+          {rd_addr_i[bank], rd_index_i[bank]};
     end
 
     emb_sram_sp #(

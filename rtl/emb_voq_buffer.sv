@@ -72,7 +72,6 @@ module emb_voq_buffer
     // Row reads
     input  logic [NUM_BANKS-1:0]                 rd_valid_i,
     input  logic [NUM_BANKS-1:0]                 rd_valid_next_i,
-    input  logic [NUM_BANKS-1:0]                 rd_start_i,
     input  logic [NUM_BANKS-1:0][    CELL_W-1:0] rd_addr_i,
     input  logic [NUM_BANKS-1:0][ ROW_IDX_W-1:0] rd_index_i,
     input  logic [NUM_BANKS-1:0]                 rd_last_i,
@@ -305,8 +304,6 @@ module emb_voq_buffer
       .row_addr_next_o      (row_addr_next),
       .rd_valid_i           (rd_valid_i),
       .rd_valid_next_i      (rd_valid_next_i),
-      .rd_start_i           (rd_start_i),
-      .pop_addr_i           (pop_addr_o),
       .rd_addr_i            (rd_addr_i),
       .rd_index_i           (rd_index_i),
       .rd_last_i            (rd_last_i),

@@ -76,7 +76,6 @@ set combined_budgets {
     pop_mcast_o 0.509
     pop_output_o 0.502
     pop_valid_o 0.513
-    rd_start_o 0.489
     rd_valid_next_o 0.489
     rd_valid_o 0.489
     xfer_i 0.218
@@ -167,7 +166,6 @@ set combined_budgets {
     pop_output_i 0.498
     pop_valid_i 0.487
     rd_valid_i 0.511
-    rd_start_i 0.511
     rd_valid_next_i 0.511
     row_alloc_next_i 0.469
     row_data_next_i 0.469

@@ -344,7 +344,6 @@ module emb_voq_formal
       .pop_addr_o      (pop_addr),
       .rd_valid_i      (rd_valid),
       .rd_valid_next_i (rd_valid_next),
-      .rd_start_i      (popped),
       .rd_addr_i       (rd_addr),
       .rd_index_i      (rd_index),
       .rd_last_i       (rd_last),

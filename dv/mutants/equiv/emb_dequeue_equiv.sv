@@ -30,7 +30,6 @@ module emb_dequeue_equiv
     logic [NUM_BANKS-1:0] rd_valid;
     logic [NUM_BANKS-1:0] rd_valid_next;
     logic [NUM_BANKS-1:0][CELL_W-1:0] rd_addr;
-    logic [NUM_BANKS-1:0] rd_start;
     logic [NUM_BANKS-1:0][ROW_IDX_W-1:0] rd_index;
     logic [NUM_BANKS-1:0] rd_last;
     logic [NUM_BANKS-1:0][CLASS_W-1:0] rd_cls;
@@ -46,7 +45,7 @@ module emb_dequeue_equiv
       .cancel_o(gold.cancel), .pop_valid_o(gold.pop_valid), .pop_mcast_o(gold.pop_mcast),
       .pop_last_o(gold.pop_last), .pop_output_o(gold.pop_output), .pop_cls_o(gold.pop_cls),
       .pop_count_o(gold.pop_count), .pop_head_bank_o(gold.pop_head_bank), .pop_addr_i,
-      .rd_valid_o(gold.rd_valid), .rd_valid_next_o(gold.rd_valid_next), .rd_start_o(gold.rd_start),
+      .rd_valid_o(gold.rd_valid), .rd_valid_next_o(gold.rd_valid_next),
       .rd_addr_o(gold.rd_addr), .rd_index_o(gold.rd_index), .rd_last_o(gold.rd_last), .rd_cls_o(gold.rd_cls), .rd_data_i,
       .data_report_o(gold.data_report), .plane_o(gold.plane));
 
@@ -55,7 +54,7 @@ module emb_dequeue_equiv
       .cancel_o(gate.cancel), .pop_valid_o(gate.pop_valid), .pop_mcast_o(gate.pop_mcast),
       .pop_last_o(gate.pop_last), .pop_output_o(gate.pop_output), .pop_cls_o(gate.pop_cls),
       .pop_count_o(gate.pop_count), .pop_head_bank_o(gate.pop_head_bank), .pop_addr_i,
-      .rd_valid_o(gate.rd_valid), .rd_valid_next_o(gate.rd_valid_next), .rd_start_o(gate.rd_start),
+      .rd_valid_o(gate.rd_valid), .rd_valid_next_o(gate.rd_valid_next),
       .rd_addr_o(gate.rd_addr), .rd_index_o(gate.rd_index), .rd_last_o(gate.rd_last), .rd_cls_o(gate.rd_cls), .rd_data_i,
       .data_report_o(gate.data_report), .plane_o(gate.plane));
 

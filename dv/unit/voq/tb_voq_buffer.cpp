@@ -397,7 +397,6 @@ class Testbench {
     dut_->pop_head_bank_i = 0;
     dut_->rd_valid_i = 0;
     dut_->rd_valid_next_i = 0;
-    dut_->rd_start_i = 0;
     dut_->rd_addr_i = 0;
     dut_->rd_index_i = 0;
     dut_->rd_last_i = 0;
@@ -920,13 +919,11 @@ class Testbench {
     }
     // The read address and row are the sequencer's registers, held between reads
     uint32_t rd_valid = 0;
-    uint32_t rd_start = 0;
     uint64_t rd_addr = 0;
     uint32_t rd_index = 0;
     uint32_t rd_last = 0;
     uint32_t rd_cls = 0;
     for (int bank = 0; bank < 2; bank++) {
-      if (start_cell[bank] != nullptr) rd_start |= 1u << bank;
       rd_addr |= static_cast<uint64_t>(seq_addr_[bank]) << (bank * kCellWidth);
       rd_index |= static_cast<uint32_t>(seq_row_[bank]) << (bank * 2);
       if (!read_here[bank]) continue;
@@ -938,7 +935,6 @@ class Testbench {
       rd_cls |= static_cast<uint32_t>(read->cell->cls) << (bank * 2);
     }
     dut_->rd_valid_i = rd_valid;
-    dut_->rd_start_i = rd_start;
     dut_->rd_addr_i = rd_addr;
     dut_->rd_index_i = rd_index;
     dut_->rd_last_i = rd_last;
