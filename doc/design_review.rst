@@ -617,17 +617,23 @@ parentheses, and proofs by their ``formal-`` targets.
        hold met; 18 endpoints miss setup at the slow corner, see B4)
    * - B3
      - The first version of B2 registered the bank address of a read from
-       the sequencer's read address, which holds the transfer before when a
-       cell popped in an even cycle is read in the odd cycle after. The bank
-       would read the wrong cell's row.
-     - High
-     - The sequencer sends ``rd_start`` with each pop, and the buffer loads
-       the bank address from its own pop address on a start, or else from
-       the sequencer's address and the row after its index.
+       the sequencer's read address and row. ``a_read_held``, written with
+       ``$stable``, failed in ``random_uniform_full`` seed 3 and
+       ``wait_uniform_95`` seed 1 at 8 ports, which was read as a bank
+       reading the row of the transfer before.
+     - Low
+     - No fault in the design. A pop arrives only in cycle ``y+1``, which is
+       odd, so the sequencer's read address and row load only at the end of
+       odd cycles and hold a read's cell and row from the even cycle before
+       it. The ``$stable`` form fails under Verilator at the first read
+       after reset with both registers unchanged, so ``a_read_held``
+       compares them with a history register. The buffer registers its bank
+       address from them, and the next read address is computed in the
+       sequencer alone.
      - ``random_uniform_full`` seed 3 and ``wait_uniform_95`` seed 1 at 8
-       ports, which failed ``a_read_held`` on the first version,
-       ``a_bank_addr_ahead`` in every test, ``test-voq`` (the testbench holds
-       the sequencer's registers between reads and checks them at each read)
+       ports with ``a_read_held`` and ``a_bank_addr_ahead`` on, every
+       top-level test, ``test-voq`` (the testbench holds the sequencer's
+       registers between reads and checks them at each read)
    * - B4
      - The input buffer's layout on the B2 RTL misses setup at the slow
        corner by 23.3 ps (TNS -187.7 ps) from ``alloc_req_i`` through the

@@ -257,15 +257,10 @@ Signal                  Direction  Meaning
                                    cycle and lowers the occupancy of class ``rd_cls``.
                                    ``rd_addr`` and ``rd_index`` are registers of the
                                    sequencer.
-``rd_valid_next[b]``    dq->buf    ``rd_valid[b]`` of the next cycle.
-``rd_start[b]``         dq->buf    The pop of this cycle starts the transfer of bank
-                                   ``b``'s cell: ``rd_addr[b]`` takes ``pop_addr[b]`` and
-                                   ``rd_index[b]`` takes 0 at the end of the cycle. A
-                                   cell popped in an even cycle is read in the odd cycle
-                                   after, before the sequencer's register could reach
-                                   the buffer's bank registers, so the buffer takes the
-                                   address of a starting transfer from its own pop
-                                   address.
+``rd_valid_next[b]``    dq->buf    ``rd_valid[b]`` of the next cycle. It is raised only in
+                                   even cycles, in which ``rd_addr[b]`` and
+                                   ``rd_index[b]`` already hold the cell and row of that
+                                   read.
 ``rd_data[b]``          buf->dq    The row, in the cycle after the read.
 ``ingress_xoff``        buf->port  Per class, registered.
 ``alloc_mcast``         port->buf  With ``alloc_req``: the cell is multicast, its queue
@@ -322,9 +317,11 @@ the fanout RAMs therefore comes straight from a register of the buffer, which
 is loaded one cycle ahead with the value that the pin needs in the next cycle:
 
 * The bank enable, write enable and address, from ``row_valid_next``,
-  ``row_alloc_next`` and ``rd_valid_next``, and for a read from
-  ``rd_start`` with the buffer's own ``pop_addr``, or else from ``rd_addr``
-  and the row after ``rd_index``. A row that waits for the
+  ``row_alloc_next`` and ``rd_valid_next``, and for a read from ``rd_addr``
+  and ``rd_index``. The sequencer loads these only at the end of an odd
+  cycle (a pop in cycle ``y+1`` or a read), so in the even cycle before a
+  read they already hold its cell and row, and the next read address is
+  computed in the sequencer alone. A row that waits for the
   allocation of the same cycle goes to the bank and cell that the buffer
   allocates, so the grant does not travel to the ingress port and back.
 * The row code, from ``row_data_next`` on ``row_load``, through the row's
