@@ -237,8 +237,8 @@ alone (see the known issues). Rows on commit 0d04ee8 have the RTL of version
 | Unit | Worst setup slack (ps) | Cells | Area (um2) | RAM macros | Commit |
 | --- | --- | --- | --- | --- | --- |
 | `emb_ingress_port` | 200 | 3,615 | 547 | 0 | 88103b9 |
-| `emb_voq_buffer` | 176 | 81,440 | 108,213 | 40 | 88103b9 |
-| `emb_dequeue_seq` | 150 | 17,285 | 2,646 | 0 | 88103b9 |
+| `emb_voq_buffer` | 140 | 80,586 | 108,116 | 40 | e7c3923 |
+| `emb_dequeue_seq` | 243 | 17,116 | 2,651 | 0 | e7c3923 |
 | `emb_rb_slice` (one of 32 in the request builder) | -3 | 56,125 | 6,641 | 0 | 103622d |
 | `emb_rb_credit` | 18 | 78,302 | 10,746 | 0 | 7f260f7 |
 | `emb_mcast_sched` | 18 | 142,290 | 16,821 | 0 | 7f260f7 |
