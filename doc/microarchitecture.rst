@@ -317,9 +317,10 @@ enqueue writes one link entry and a pop reads one per bank.
 
 After clock tree synthesis the buffer's registers see the clock later than its
 macros, so a macro pin driven through logic from a register loses that skew as
-well. Every input of the cell banks, of the link memories' write ports and of
-the fanout RAMs therefore comes straight from a register of the buffer, which
-is loaded one cycle ahead with the value that the pin needs in the next cycle:
+well. Every input of the cell banks, of the link memories' write ports, of
+the free lists' RAMs and of the fanout RAMs therefore comes straight from a
+register of the buffer, which is loaded one cycle ahead with the value that
+the pin needs in the next cycle:
 
 * The bank enable, write enable and address, from ``row_valid_next``,
   ``row_alloc_next`` and ``rd_valid_next``, and for a read from
@@ -334,14 +335,21 @@ is loaded one cycle ahead with the value that the pin needs in the next cycle:
   of the link cycle, because rows are written in even cycles.
 * The fanout RAM's read enable and address, from the last row and the refill
   of the next cycle, and its write data as the code of the bitmap.
+* The free list's write enable, address and code, from the cell that the list
+  stores in the cycle before. The RAM is written one cycle late, and a read
+  of the word in its write cycle takes the code from a bypass register.
+* The free list's read enable and address, from the read pointer plus one,
+  in every cycle after one without a take in which the fill counter is spent
+  and the list holds two or more words after its store. A take never
+  follows a take, so the word after the head is read in the cycle of every
+  take that uses it, and the check and the head register keep their cycles.
 
 Each of these registers has an assertion, named with the suffix ``_ahead``,
-that compares it with the expression that drove the pin before. Three groups
-of pins are still driven through logic. The read port of each link memory is
-selected by the pop in the cycle of the read, because the pop is known only
-then. The register-file wrapper decodes its lane mask from the write address.
-The free lists' RAMs take their strobes from the allocation of the same
-cycle.
+that compares it with the expression that drove the pin before, or with the
+list state that the pin must match. Two groups of pins are still driven
+through logic. The read port of each link memory is selected by the pop in
+the cycle of the read, because the pop is known only then. The register-file
+wrapper decodes its lane mask from the write address.
 
 Arrival stamps travel in the link entries. The stamp of each sublist's head is
 kept in flops beside the queue descriptor, so after a single pop the new

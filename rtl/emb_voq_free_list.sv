@@ -72,6 +72,19 @@ module emb_voq_free_list
   logic [CODE_W-1:0] skid_code;
   logic [CODE_W-1:0] read_free_code;
   logic [CODE_W-1:0] release_code;
+  logic              write_if_idle;
+
+  // RAM pins, each a register loaded a cycle ahead
+  logic              ram_we_q;
+  logic [CELL_W-1:0] ram_waddr_q;
+  logic [CODE_W-1:0] ram_wcode_q;
+  logic              ram_re_d;
+  logic              ram_re_q;
+  logic [CELL_W-1:0] ram_raddr_q;
+  logic              bypass_d;
+  logic              bypass_q;
+  logic [CODE_W-1:0] bypass_code_q;
+  logic [CODE_W-1:0] fetch_code;
 
   // Fetched head, checked into a register ahead of its allocation
   logic              fetch_q;
@@ -142,8 +155,9 @@ module emb_voq_free_list
     free_d = free_q - FREE_W'(take_i) + FREE_W'(release_i) + FREE_W'(read_free_i);
   end
 
-  // Forward a write that lands on the next read address. The RAM is read only
-  // when the head is taken, so the forwarded cell is held until then.
+  // Forward a write that lands on the next read address. The RAM word after
+  // the head is used only when the head is taken, so the forwarded cell is
+  // held until then.
   always_comb begin
     forward_d = forward_q;
     forward_valid_d = forward_valid_q && !take_stored;
@@ -213,19 +227,74 @@ module emb_voq_free_list
     end
   end
 
+  // Write each stored cell from registers in the cycle after it is stored,
+  // because the write select waits for the allocation take. A flush drops the
+  // write of its own cycle, since the list restarts empty.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_we_q <= 1'b0;
+      ram_waddr_q <= '0;
+      ram_wcode_q <= '0;
+    end else begin
+      ram_we_q <= ram_we && !flush_reset_i;
+      ram_waddr_q <= write_ptr_q;
+      ram_wcode_q <= ram_wcode;
+    end
+  end
+
+  // Read the word after the head in every cycle that can take it, before the
+  // take is known. No take follows a take, and only a list of two or more
+  // words returns a word that is used, so the read waits for no take.
+  assign write_if_idle = skid_valid_q || read_free_i || release_i;
+  assign ram_re_d = !take_i && !fill_avail &&
+      ((stored_q > FREE_W'(1)) || ((stored_q == FREE_W'(1)) && write_if_idle));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_re_q <= 1'b0;
+      ram_raddr_q <= CELL_W'(1);
+    end else if (flush_reset_i) begin
+      ram_re_q <= 1'b0;
+      ram_raddr_q <= CELL_W'(1);
+    end else begin
+      ram_re_q <= ram_re_d;
+      ram_raddr_q <= read_ptr_q + 1'b1;
+    end
+  end
+
+  // Bypass a read of the word still in the write register, which the RAM
+  // would return old
+  assign bypass_d = ram_re_q && ram_we_q && (ram_raddr_q == ram_waddr_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_q <= 1'b0;
+      bypass_code_q <= '0;
+    end else if (flush_reset_i) begin
+      bypass_q <= 1'b0;
+    end else begin
+      bypass_q <= bypass_d;
+      if (bypass_d) begin
+        bypass_code_q <= ram_wcode_q;
+      end
+    end
+  end
+
   // Stored free cells
   emb_rf_1r1w #(
       .WORDS(BANK_CELLS),
       .WIDTH(CODE_W)
   ) u_list (
       .clk_i  (clk_i),
-      .we_i   (ram_we),
-      .waddr_i(write_ptr_q),
-      .wdata_i(ram_wcode),
-      .re_i   (take_stored),
-      .raddr_i(read_ptr_d),
+      .we_i   (ram_we_q),
+      .waddr_i(ram_waddr_q),
+      .wdata_i(ram_wcode_q),
+      .re_i   (ram_re_q),
+      .raddr_i(ram_raddr_q),
       .rdata_o(ram_rdata)
   );
+
+  assign fetch_code   = bypass_q ? bypass_code_q : ram_rdata;
 
   assign check_addr_o = fetch_addr_q;
 
@@ -262,7 +331,7 @@ module emb_voq_free_list
       .DATA_W(CELL_W),
       .ECC_EN(ECC_EN)
   ) u_dec (
-      .code_i         (ram_rdata),
+      .code_i         (fetch_code),
       .data_o         (fetch_data),
       .syndrome_o     (check_syndrome_o),
       .corrected_o    (corrected),
@@ -285,5 +354,56 @@ module emb_voq_free_list
   `EMB_ASSERT(a_take_spaced, take_i |=> !take_i)
   `EMB_ASSERT(a_head_checked, take_i |-> !fetch_q)
   `EMB_ASSERT(a_no_take_in_reset, flush_reset_i |-> !take_i)
+
+  // RAM pins against the stored list
+  `EMB_ASSERT(a_ram_we_flush, $past(flush_reset_i) |-> !ram_we_q)
+  `EMB_ASSERT(a_ram_we_ahead, !$past(flush_reset_i) |-> ram_we_q == !$stable(write_ptr_q))
+  `EMB_ASSERT(a_ram_waddr_ahead, ram_we_q |-> ram_waddr_q == write_ptr_q - 1'b1)
+  `EMB_ASSERT(a_ram_re_ahead, (take_stored && (stored_q > FREE_W'(1))) |-> ram_re_q)
+  `EMB_ASSERT(a_ram_re_stored, ram_re_q |-> !fill_avail && (stored_q > FREE_W'(1)))
+  `EMB_ASSERT(a_ram_raddr_ahead, take_stored |-> ram_raddr_q == read_ptr_d)
+  `EMB_ASSERT(a_ram_raddr_next, ram_re_q |-> ram_raddr_q == read_ptr_q + 1'b1)
+  `EMB_ASSERT(a_bypass_second_word, bypass_d |-> stored_q == FREE_W'(2))
+
+`ifndef SYNTHESIS
+  // Shadow the list without the write delay, to check the write code, the
+  // fetched word and the offered head against it
+  logic [CELL_W-1:0] list_q[BANK_CELLS];
+  logic [CELL_W-1:0] written_q;
+  logic [CODE_W-1:0] written_code;
+  logic head_bad_q;
+
+  always_ff @(posedge clk_i) begin
+    if (ram_we) begin
+      list_q[write_ptr_q] <= ram_wdata;
+    end
+    written_q <= ram_wdata;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_bad_q <= 1'b0;
+    end else if (flush_reset_i) begin
+      head_bad_q <= 1'b0;
+    end else if (fetch_used_q) begin
+      head_bad_q <= uncorrectable;
+    end
+  end
+
+  emb_secded_enc #(
+      .DATA_W(CELL_W),
+      .ECC_EN(ECC_EN)
+  ) u_check_enc (
+      .data_i(written_q),
+      .code_o(written_code)
+  );
+
+  `EMB_ASSERT(a_ram_wcode_ahead, ram_we_q |-> ram_wcode_q == written_code)
+  `EMB_ASSERT(a_fetch_matches_list,
+              (fetch_used_q && !uncorrectable) |-> fetch_data == list_q[fetch_addr_q])
+  `EMB_ASSERT(
+      a_head_matches_list,
+      (take_stored && (forward_valid_q || !head_bad_q)) |-> stored_head == list_q[read_ptr_q])
+`endif
 
 endmodule

@@ -13,6 +13,7 @@
 #include "Vemb_voq_buffer.h"
 #include "Vemb_voq_buffer___024root.h"
 #include "verilated.h"
+#include "verilated_syms.h"
 #if VM_COVERAGE
 #include <unistd.h>
 
@@ -623,11 +624,17 @@ class Testbench {
 #endif
   }
 
-  // One bit of every stored free-list word of bank 0
+  // One bit of every stored free-list word of bank 0. The array is found by its scope, because
+  // Verilator keeps the free list as a class of its own rather than inlining it.
   void flip_free_list() {
-    auto& mem =
-        dut_->rootp->emb_voq_buffer__DOT__u_banks__DOT__g_bank__BRA__0__KET____DOT__u_free__DOT__u_list__DOT__g_flops__DOT__mem;
-    for (int addr = 0; addr < kBankCells; addr++) mem[addr] ^= 1u;
+    const VerilatedScope* scope =
+        context_->scopeFind("TOP.emb_voq_buffer.u_banks.g_bank[0].u_free.u_list.g_flops");
+    const VerilatedVar* var = scope ? scope->varFind("mem") : nullptr;
+    const bool found = var != nullptr && var->udims() == 1 && var->elements(1) == kBankCells;
+    check(found, "free-list array of bank 0 found", var ? var->elements(1) : -1, kBankCells);
+    if (!found) return;
+    auto* data = static_cast<uint8_t*>(var->datap());
+    for (int addr = 0; addr < kBankCells; addr++) data[static_cast<size_t>(addr) * var->entSize()] ^= 1u;
   }
 
   bool rd_data_bit(int position) const {
