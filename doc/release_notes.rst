@@ -40,6 +40,14 @@ current RTL. Nothing changes at the ports or in the slot timing, and the
   ``make coverage`` ran with the 32-port build: every unit meets 90% of its
   line and branch points after the exclusions, and every covergroup bin is
   hit (README, Coverage).
+* Every pin of the input free lists' RAMs comes from a register loaded a
+  cycle ahead. A stored cell is written one cycle late, and a read of that
+  word in its write cycle takes it from a bypass register. The word after
+  the head is read in every cycle that can take it, before the take is
+  known, so the check, the head and every cycle at the ports stay as they
+  were. New assertions check each pin register (``a_ram_*_ahead``), and a
+  copy of the list checks every fetched word and offered head
+  (``a_fetch_matches_list``, ``a_head_matches_list``).
 * The input buffer was laid out to the end on its registered RAM pins. It
   routes with no DRC error and meets hold, and misses setup at the slow
   corner by 23.3 ps on a free list RAM's write data, which still takes
@@ -71,8 +79,9 @@ current RTL. Nothing changes at the ports or in the slot timing, and the
 
 Known issues added or changed by this version:
 
-* The input buffer's layout misses setup at the slow corner by 23.3 ps on
-  the free lists' RAM write data.
+* The input buffer's layout missed setup at the slow corner by 23.3 ps on
+  the free lists' RAM write data, and it has not been run again since those
+  pins were registered.
 * ``.ci/run`` is over its 75-minute limit for two CPUs.
 * The whole core was not synthesized again, and the netlist test sends
   unicast traffic only.
@@ -738,9 +747,9 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - The rows of the whole core at 8 and 32 ports are from commit 0d04ee8 (version 1.4). The slice, the request builder, the control block, the credit unit and the multicast scheduler were synthesized again on their own and meet the clock but for the slice's -3 ps.
      - ``make synth SYNTH_UNITS="emb_cioq_8p emb_cioq_32p"``
 
-   * - Three groups of the input buffer's RAM pins are still driven through logic, and its layout misses setup
-     - The cell banks, the link memories' write ports and the fanout RAMs take every pin from a register of the buffer loaded a cycle ahead. The read port of each link memory is selected by the pop of the same cycle, because the pop is known only then; a register in front of it would move the head stamp, the link error flush and the multicast refill a cycle later. The register-file wrapper decodes its lane mask from the registered write address, and the free lists' RAMs take their read strobe and address from the allocation of the same cycle. Before placement the buffer meets the clock with +176 ps. Its layout routes with no DRC error and meets hold, but 18 endpoints miss setup at the slow corner, worst by 23.3 ps (TNS -187.7 ps): the path from ``alloc_req_i`` through the free list's write-data select to a free list RAM's write data, which also carries 16 hold buffers (562 ps) because the macro's clock arrives about 83 ps before the register the port delays are referenced to. Loading the free lists' RAM write data and strobes from registers a cycle ahead, as the bank pins are, is the fix, not made yet.
-     - ``make synth SYNTH_UNITS=emb_voq_buffer``, ``make pnr PNR_UNITS=emb_voq_buffer`` (commit 8b648ef)
+   * - Two groups of the input buffer's RAM pins are still driven through logic, and its last layout missed setup
+     - The cell banks, the link memories' write ports, the free lists' RAMs and the fanout RAMs take every pin from a register of the buffer loaded a cycle ahead. The read port of each link memory is selected by the pop of the same cycle, because the pop is known only then; a register in front of it would move the head stamp, the link error flush and the multicast refill a cycle later. The register-file wrapper decodes its lane mask from the registered write address. Before placement the buffer meets the clock with +128 ps (commit 867ea39), its worst path from ``pop_cls_i`` to ``pop_addr_o``. Its layout routes with no DRC error and meets hold, but 18 endpoints miss setup at the slow corner, worst by 23.3 ps (TNS -187.7 ps): the path from ``alloc_req_i`` through the free list's write-data select to a free list RAM's write data, which also carries 16 hold buffers (562 ps) because the macro's clock arrives about 83 ps before the register the port delays are referenced to. That layout was made before the free lists' RAM pins were registered, and it has not been run again.
+     - ``make synth SYNTH_UNITS=emb_voq_buffer`` (commit 867ea39), ``make pnr PNR_UNITS=emb_voq_buffer`` (commit 8b648ef)
 
    * - The shared budgets come from an approximate build
      - The budgets of the 84 ports on paths that cross two unit boundaries are taken from the whole core at 32 ports timed from unit models, with nets between units unbuffered. The slow edges of those nets are counted in the parts before and after a unit, and the models ignore input slew.

@@ -237,7 +237,7 @@ alone (see the known issues). Rows on commit 0d04ee8 have the RTL of version
 | Unit | Worst setup slack (ps) | Cells | Area (um2) | RAM macros | Commit |
 | --- | --- | --- | --- | --- | --- |
 | `emb_ingress_port` | 200 | 3,615 | 547 | 0 | 88103b9 |
-| `emb_voq_buffer` | 176 | 81,440 | 108,213 | 40 | 88103b9 |
+| `emb_voq_buffer` | 128 | 81,495 | 108,196 | 40 | 867ea39 |
 | `emb_dequeue_seq` | 150 | 17,285 | 2,646 | 0 | 88103b9 |
 | `emb_rb_slice` (one of 32 in the request builder) | -3 | 56,125 | 6,641 | 0 | 103622d |
 | `emb_rb_credit` | 18 | 78,302 | 10,746 | 0 | 7f260f7 |
@@ -295,8 +295,9 @@ ideal clock edge and no minimum output delay.
 Every unit in the table routes with no DRC error and meets hold at both
 corners. All but the input buffer meet setup. The input buffer misses setup
 at the slow corner by 23.3 ps on the write data of a free list's RAM, which
-is still driven through logic from `alloc_req_i` (release notes, Known
-issues). The egress buffer's layout buffers its macro clock wires after clock
+was then driven through logic from `alloc_req_i`. Every pin of those RAMs
+now comes from a register, and the layout has not been run again (release
+notes, Known issues). The egress buffer's layout buffers its macro clock wires after clock
 tree synthesis (`syn/pnr/emb_egress_buffer/cts_macro_clock.tcl`). The
 crossbar at 8 ports has no finished layout, and the whole core at 8 ports
 (about 1.16 million cells and 336 RAM macros) is not laid out on this
@@ -484,7 +485,7 @@ it, are listed in the release notes, section Known issues. None of them
 corrupts data or hangs the core. The misses are the slice's own synthesis row
 (-3 ps before placement, while its layout meets the clock), the input
 buffer's layout (-23.3 ps at the slow corner on its free lists' RAM write
-data) and the time of `.ci/run`, over its 75-minute limit on two CPUs.
+data, not run again since those pins were registered) and the time of `.ci/run`, over its 75-minute limit on two CPUs.
 The whole core was not synthesized again after the slice's registered copies,
 and some units keep layouts made with earlier port budgets or RTL (see
 Layout).
