@@ -115,7 +115,7 @@ module emb_ctrl
   localparam int unsigned ERROR_INDEX_W = 3;
 
   // Block identifier, version 1.6
-  localparam id_reg_t ID_VALUE = '{identifier: 16'h454D, major: 8'd1, minor: 8'd6};
+  localparam id_reg_t ID_VALUE = '{identifier: 16'h454D, major: 8'd1, minor: 8'd7};
 
   localparam int unsigned BUILD_VOQ_W = 12;
   localparam logic [DATA_W-1:0] BUILD_VALUE = {

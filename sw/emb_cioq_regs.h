@@ -97,17 +97,17 @@ static inline uint32_t emb_cioq_stats_offset(uint32_t index)
     return EMB_CIOQ_STATS_BASE + EMB_CIOQ_STATS_STRIDE * index + EMB_CIOQ_STATS_LOW;
 }
 
-/* ID, version 1.2 */
+/* ID */
 #define EMB_CIOQ_ID_MINOR_SHIFT        0u
 #define EMB_CIOQ_ID_MINOR_MASK         0x000000FFu
 #define EMB_CIOQ_ID_MAJOR_SHIFT        8u
 #define EMB_CIOQ_ID_MAJOR_MASK         0x0000FF00u
 #define EMB_CIOQ_ID_IDENTIFIER_SHIFT   16u
 #define EMB_CIOQ_ID_IDENTIFIER_MASK    0xFFFF0000u
-#define EMB_CIOQ_ID_MINOR              0x06u
+#define EMB_CIOQ_ID_MINOR              0x07u
 #define EMB_CIOQ_ID_MAJOR              0x01u
 #define EMB_CIOQ_ID_IDENTIFIER         0x454Du
-#define EMB_CIOQ_ID_VALUE              0x454D0106u
+#define EMB_CIOQ_ID_VALUE              0x454D0107u
 
 /* BUILD */
 #define EMB_CIOQ_BUILD_NUM_PORTS_SHIFT 0u

@@ -17,7 +17,7 @@ module emb_gls_reset_tb;
 
   // ID register, version 1.6
   localparam logic [11:0] IdAddress = 12'h000;
-  localparam logic [31:0] IdValue = 32'h454D_0106;
+  localparam logic [31:0] IdValue = 32'h454D_0107;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
