@@ -142,10 +142,12 @@ module emb_cioq
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][BAND_W-1:0] req_band2;
   logic [1:0][NUM_PORTS-1:0] engine_match_valid;
   logic [1:0][NUM_PORTS-1:0][PORT_W-1:0] engine_match_output;
+  logic [1:0][NUM_PORTS-1:0][PORT_W-1:0] engine_match_output_next;
   logic [1:0][NUM_PORTS-1:0] engine_work_valid;
   logic [1:0][NUM_PORTS-1:0][PORT_W-1:0] engine_work_output;
   logic [NUM_PORTS-1:0] match_valid;
   logic [NUM_PORTS-1:0][PORT_W-1:0] match_output;
+  logic [NUM_PORTS-1:0][PORT_W-1:0] match_output_next;
   xfer_t [NUM_PORTS-1:0] xfer;
   logic xfer_valid;
   logic [NUM_PORTS-1:0] xfer_valid_input;
@@ -531,6 +533,7 @@ module emb_cioq
       .issue_i             (issue),
       .match_valid_i       (match_valid),
       .match_output_i      (match_output),
+      .match_output_next_i (match_output_next),
       .xfer_o              (xfer),
       .xfer_valid_o        (xfer_valid),
       .xfer_valid_input_o  (xfer_valid_input),
@@ -566,7 +569,8 @@ module emb_cioq
         .work_valid_o        (engine_work_valid[engine]),
         .work_output_o       (engine_work_output[engine]),
         .match_valid_o       (engine_match_valid[engine]),
-        .match_output_o      (engine_match_output[engine])
+        .match_output_o      (engine_match_output[engine]),
+        .match_output_next_o (engine_match_output_next[engine])
     );
   end
 
@@ -574,6 +578,12 @@ module emb_cioq
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_match_select
     assign match_valid[port]  = engine_match_valid[slice_time[port].slot[0]][port];
     assign match_output[port] = engine_match_output[slice_time[port].slot[0]][port];
+  end
+
+  // Hand each slice in phase 7 the result that the next phase 0 issues, from the engine whose
+  // run ends there
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_match_next_select
+    assign match_output_next[port] = engine_match_output_next[!slice_time[port].slot[0]][port];
   end
 
   emb_crossbar #(

@@ -29,7 +29,8 @@ module emb_match_engine
     output logic  [NUM_PORTS-1:0]                            work_valid_o,
     output logic  [NUM_PORTS-1:0][   PORT_W-1:0]             work_output_o,
     output logic  [NUM_PORTS-1:0]                            match_valid_o,
-    output logic  [NUM_PORTS-1:0][   PORT_W-1:0]             match_output_o
+    output logic  [NUM_PORTS-1:0][   PORT_W-1:0]             match_output_o,
+    output logic  [NUM_PORTS-1:0][   PORT_W-1:0]             match_output_next_o
 );
 
   localparam int unsigned NUM_BANDS = int'(BAND_TOP);
@@ -403,6 +404,13 @@ module emb_match_engine
       work_output_o[i]  = input_matched_q[i] ? PORT_W'(work_output_q[i]) : '0;
       match_valid_o[i]  = result_valid_q[i];
       match_output_o[i] = PORT_W'(result_output_q[i]);
+    end
+  end
+
+  // Result of the last iteration, in the cycle before it is registered
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      match_output_next_o[i] = PORT_W'(final_output[i]);
     end
   end
 

@@ -27,6 +27,7 @@ module emb_rb_slice
     input  logic                                                            issue_i,
     input  logic                                                            match_valid_i,
     input  logic         [    PORT_W-1:0]                                   match_output_i,
+    input  logic         [    PORT_W-1:0]                                   match_output_next_i,
     output xfer_t                                                           grant_o,
     output logic                                                            keep_o,
     output logic         [ NUM_PORTS-1:0][     BAND_W-1:0]                  req_band_o,
@@ -34,6 +35,7 @@ module emb_rb_slice
 );
 
   localparam int unsigned SWEEP_PHASES = 4;
+  localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(SLOT_CYCLES - 1);
 
   // Count the active thresholds that a value reaches
   function automatic logic [BAND_W-1:0] thresholds_reached(
@@ -124,20 +126,27 @@ module emb_rb_slice
   assign wait_band_new = thresholds_reached('0, thresh_count_q, wait_thresh);
 
   // Committed state per (output, class)
-  logic [      OCC_W-1:0]                   cocc_q           [NUM_PORTS] [NUM_CLASSES];
-  logic                                     head_q           [NUM_PORTS] [NUM_CLASSES];
-  logic [     BAND_W-1:0]                   band_q           [NUM_PORTS] [NUM_CLASSES];
-  logic [     BAND_W-1:0]                   band2_q          [NUM_PORTS] [NUM_CLASSES];
-  logic [      AGE_W-1:0]                   stamp_q          [NUM_PORTS] [NUM_CLASSES];
-  logic                                     promoted_q       [NUM_PORTS] [NUM_CLASSES];
+  logic [      OCC_W-1:0]                   cocc_q             [NUM_PORTS] [NUM_CLASSES];
+  logic                                     head_q             [NUM_PORTS] [NUM_CLASSES];
+  logic [     BAND_W-1:0]                   band_q             [NUM_PORTS] [NUM_CLASSES];
+  logic [     BAND_W-1:0]                   band2_q            [NUM_PORTS] [NUM_CLASSES];
+  logic [      AGE_W-1:0]                   stamp_q            [NUM_PORTS] [NUM_CLASSES];
+  logic                                     promoted_q         [NUM_PORTS] [NUM_CLASSES];
 
   // Class pointer per output for ties in the promoted band
-  logic [    CLASS_W-1:0]                   rr_q             [NUM_PORTS];
+  logic [    CLASS_W-1:0]                   rr_q               [NUM_PORTS];
 
   // Queue moved by this slot's issue
   logic                                     moved_valid_q;
   logic [      OUT_W-1:0]                   moved_output_q;
   logic [    CLASS_W-1:0]                   moved_cls_q;
+
+  // Matched output's state as the issue will see it, registered in phase 7
+  logic [NUM_CLASSES-1:0][       OCC_W-1:0] matched_cocc_q;
+  logic [NUM_CLASSES-1:0]                   matched_head_q;
+  logic [NUM_CLASSES-1:0][      BAND_W-1:0] matched_band_q;
+  logic [NUM_CLASSES-1:0]                   matched_promoted_q;
+  logic [    CLASS_W-1:0]                   matched_rr_q;
 
   // Issue step
   logic                                     issue_hit;
@@ -168,26 +177,26 @@ module emb_rb_slice
   assign issue_hit = issue_i && match_valid_i && !flush_i;
   assign issue_output = match_output_i[OUT_W-1:0];
 
-  // Read the matched pair's classes
+  // Read the matched pair's classes from the registered state, and its pauses and credits,
+  // which can change in phase 7, by the match itself
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      issue_cocc[c] = cocc_q[issue_output][c];
-      issue_head[c] = head_q[issue_output][c];
-      issue_stored[c] = (issue_cocc[c] != '0) ? band_q[issue_output][c] : BAND_NONE;
+      issue_cocc[c] = matched_cocc_q[c];
+      issue_head[c] = matched_head_q[c];
+      issue_stored[c] = (issue_cocc[c] != '0) ? matched_band_q[c] : BAND_NONE;
       issue_computed[c] = band_of(issue_cocc[c], thresh_count_q, thresh_q);
 
       // Select the weight beside the band, ahead of the class choice. The promoted band and the
       // stored band arrive early and are merged first, so the computed band, which comes late
       // from the threshold comparators, passes a single select.
-      issue_early[c] = promoted_q[issue_output][c] ? BAND_TOP : issue_stored[c];
-      issue_band[c] = (wait_weight || promoted_q[issue_output][c]) ? issue_early[c] :
-          issue_computed[c];
+      issue_early[c] = matched_promoted_q[c] ? BAND_TOP : issue_stored[c];
+      issue_band[c] = (wait_weight || matched_promoted_q[c]) ? issue_early[c] : issue_computed[c];
       issue_eligible[c] = (issue_band[c] != BAND_NONE) && !pause_i[issue_output][c] &&
           can_take_i[issue_output][issue_head[c]][c];
 
       // Rank promoted classes from the pointer on, others by class number
       if (issue_band[c] == BAND_TOP) begin
-        issue_rank[c] = CLASS_W'(NUM_CLASSES - 1) - (CLASS_W'(c) - rr_q[issue_output]);
+        issue_rank[c] = CLASS_W'(NUM_CLASSES - 1) - (CLASS_W'(c) - matched_rr_q);
       end else begin
         issue_rank[c] = CLASS_W'(c);
       end
@@ -523,6 +532,63 @@ module emb_rb_slice
     end
   end
 
+  // Take the matched output's state in phase 7 from the engine's result of its last iteration,
+  // so that the issue step does not select it. Phase 7 holds no issue, sweep or refresh, so only
+  // an enqueue notice or a flush there can change it, and both are applied here as the state
+  // registers apply them.
+  logic                               matched_load;
+  logic [      OUT_W-1:0]             next_output;
+  logic                               enq_stored_empty;
+  logic                               enq_stored_head;
+  logic [NUM_CLASSES-1:0]             next_enq_hit;
+  logic [NUM_CLASSES-1:0][ OCC_W-1:0] matched_cocc_d;
+  logic [NUM_CLASSES-1:0]             matched_head_d;
+  logic [NUM_CLASSES-1:0][BAND_W-1:0] matched_band_d;
+  logic [NUM_CLASSES-1:0]             matched_promoted_d;
+  logic [    CLASS_W-1:0]             matched_rr_d;
+
+  assign matched_load = (phase_i == PHASE_LAST);
+  assign next_output = match_output_next_i[OUT_W-1:0];
+
+  // Head of a notice with no issue to fold in
+  assign enq_stored_empty = (cocc_q[enq_output][enq_i.cls] == '0);
+  assign enq_stored_head = enq_stored_empty ? enq_i.bank : head_q[enq_output][enq_i.cls];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      next_enq_hit[c] = enq_valid && (enq_output == next_output) && (enq_i.cls == CLASS_W'(c));
+      matched_cocc_d[c] = next_enq_hit[c] ? enq_band_cocc : cocc_q[next_output][c];
+      matched_head_d[c] = next_enq_hit[c] ? enq_stored_head : head_q[next_output][c];
+      matched_band_d[c] = (next_enq_hit[c] && enq_band_write) ? enq_band_after :
+          band_q[next_output][c];
+      matched_promoted_d[c] = promoted_q[next_output][c];
+
+      // Empty the queue in a flush, which leaves the head bank alone
+      if (flush_i) begin
+        matched_cocc_d[c] = '0;
+        matched_band_d[c] = BAND_NONE;
+        matched_promoted_d[c] = 1'b0;
+      end
+    end
+    matched_rr_d = flush_i ? '0 : rr_q[next_output];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      matched_cocc_q     <= '0;
+      matched_head_q     <= '0;
+      matched_band_q     <= '0;
+      matched_promoted_q <= '0;
+      matched_rr_q       <= '0;
+    end else if (matched_load) begin
+      matched_cocc_q     <= matched_cocc_d;
+      matched_head_q     <= matched_head_d;
+      matched_band_q     <= matched_band_d;
+      matched_promoted_q <= matched_promoted_d;
+      matched_rr_q       <= matched_rr_d;
+    end
+  end
+
   // Notices and matches name a real output
   `EMB_ASSERT(a_enq_output_range, enq_valid |-> (32'(enq_i.output_port) < NUM_PORTS))
   `EMB_ASSERT(a_match_output_range, issue_hit |-> (32'(match_output_i) < NUM_PORTS))
@@ -585,6 +651,9 @@ module emb_rb_slice
 
   `EMB_ASSERT(a_promoted_committed, !promoted_empty)
 
+  // An issue takes the output that the engine named in the cycle before
+  `EMB_ASSERT(a_match_next, issue_hit |-> (match_output_i == $past(match_output_next_i)))
+
   // Issues come only in phase 0, where the sweep never sees a stale stamp
   `EMB_ASSERT(a_issue_phase_zero, issue_i |-> (phase_i == '0))
 
@@ -634,6 +703,23 @@ module emb_rb_slice
   `EMB_ASSERT(a_queue_band2_within, !queue_band2_high)
   `EMB_ASSERT(a_stored_band_range, !stored_band_high)
   `EMB_ASSERT(a_wait_band2_follows, !wait_band2_apart)
+
+  // The registered state of the matched output is its committed state at the issue
+  logic matched_stale;
+
+  always_comb begin
+    matched_stale = (matched_rr_q != rr_q[issue_output]);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if ((matched_cocc_q[c] != cocc_q[issue_output][c])
+          || (matched_head_q[c] != head_q[issue_output][c])
+          || (matched_band_q[c] != band_q[issue_output][c])
+          || (matched_promoted_q[c] != promoted_q[issue_output][c])) begin
+        matched_stale = 1'b1;
+      end
+    end
+  end
+
+  `EMB_ASSERT(a_matched_state, issue_hit |-> !matched_stale)
 
   // Count the issues of each pair that passed over a promoted class eligible at the issue,
   // since that class was last chosen or last found not eligible

@@ -24,7 +24,8 @@ module emb_formal_engine_pair
     output logic  [          1:0][NUM_PORTS-1:0]             work_valid_o,
     output logic  [          1:0][NUM_PORTS-1:0][PORT_W-1:0] work_output_o,
     output logic  [          1:0][NUM_PORTS-1:0]             match_valid_o,
-    output logic  [          1:0][NUM_PORTS-1:0][PORT_W-1:0] match_output_o
+    output logic  [          1:0][NUM_PORTS-1:0][PORT_W-1:0] match_output_o,
+    output logic  [          1:0][NUM_PORTS-1:0][PORT_W-1:0] match_output_next_o
 );
 
   logic [PHASE_W-1:0] phase_q;
@@ -88,7 +89,8 @@ module emb_formal_engine_pair
         .work_valid_o        (work_valid_o[engine]),
         .work_output_o       (work_output_o[engine]),
         .match_valid_o       (match_valid_o[engine]),
-        .match_output_o      (match_output_o[engine])
+        .match_output_o      (match_output_o[engine]),
+        .match_output_next_o (match_output_next_o[engine])
     );
   end
 

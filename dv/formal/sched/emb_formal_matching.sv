@@ -45,8 +45,10 @@ module emb_formal_matching
   logic        [          1:0][NUM_PORTS-1:0][PORT_W-1:0] work_output;
   logic        [          1:0][NUM_PORTS-1:0]             engine_valid;
   logic        [          1:0][NUM_PORTS-1:0][PORT_W-1:0] engine_output;
+  logic        [          1:0][NUM_PORTS-1:0][PORT_W-1:0] engine_output_next;
   logic        [NUM_PORTS-1:0]                            match_valid;
   logic        [NUM_PORTS-1:0][   PORT_W-1:0]             match_output;
+  logic        [NUM_PORTS-1:0][   PORT_W-1:0]             match_output_next;
   cfg_t                                                   cfg;
   logic                                                   running_q;
 
@@ -74,6 +76,7 @@ module emb_formal_matching
       .issue_i             (issue),
       .match_valid_i       (match_valid),
       .match_output_i      (match_output),
+      .match_output_next_i (match_output_next),
       .xfer_o              (xfer),
       .xfer_valid_o        (xfer_valid),
       .xfer_valid_input_o  (xfer_valid_input),
@@ -102,7 +105,8 @@ module emb_formal_matching
       .work_valid_o        (work_valid),
       .work_output_o       (work_output),
       .match_valid_o       (engine_valid),
-      .match_output_o      (engine_output)
+      .match_output_o      (engine_output),
+      .match_output_next_o (engine_output_next)
   );
 
   // The input is the next state of the active set, as the control block presents it. A commit
@@ -135,6 +139,9 @@ module emb_formal_matching
   // The engine of the current slot's parity hands its matching to the issue
   assign match_valid  = engine_valid[slot[0]];
   assign match_output = engine_output[slot[0]];
+
+  // The engine that ends its run in phase 7 hands its result over a cycle early
+  assign match_output_next = engine_output_next[!slot[0]];
 
   // Count the users of every output and check every input for a second use
   logic [NUM_PORTS-1:0][1:0] output_users;

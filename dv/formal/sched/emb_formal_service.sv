@@ -59,6 +59,7 @@ module emb_formal_service
   logic  [          1:0][NUM_PORTS-1:0][PORT_W-1:0] work_output;
   logic  [          1:0][NUM_PORTS-1:0]             engine_valid;
   logic  [          1:0][NUM_PORTS-1:0][PORT_W-1:0] engine_output;
+  logic  [          1:0][NUM_PORTS-1:0][PORT_W-1:0] engine_output_next;
 
   // The target queue is chosen by the solver and never changes
   logic  [    IDX_W-1:0]                            target_input_q;
@@ -93,6 +94,7 @@ module emb_formal_service
       .issue_i       (issue),
       .match_valid_i (engine_valid[slot[0]][target_input_q]),
       .match_output_i(engine_output[slot[0]][target_input_q]),
+      .match_output_next_i(engine_output_next[!slot[0]][target_input_q]),
       .grant_o       (grant),
       .keep_o        (keep),
       .req_band_o    (target_band),
@@ -173,7 +175,8 @@ module emb_formal_service
       .work_valid_o        (work_valid),
       .work_output_o       (work_output),
       .match_valid_o       (engine_valid),
-      .match_output_o      (engine_output)
+      .match_output_o      (engine_output),
+      .match_output_next_o (engine_output_next)
   );
 
   // Enqueue notices and head stamps name a real output

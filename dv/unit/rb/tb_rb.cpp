@@ -195,6 +195,8 @@ class Bench {
     fence_next_q_.assign(kPorts, false);
     sent_cycle_ = -100;
     sent_xfer_.assign(kPorts, rb::Xfer{});
+    announced_ = false;
+    handed_over_ = false;
     dut_->rst_ni = 0;
     drive();
     for (int k = 0; k < 2; k++) {
@@ -214,6 +216,12 @@ class Bench {
 
   // Run one cycle with the inputs in in()
   void step() {
+    if (in_.issue) {
+      if (!handed_over_ || in_.match != announced_match_) {
+        fail("testbench issued a matching that no engine handed over in phase 7");
+      }
+      announced_ = false;
+    }
     if (in_.issue && cycle_ < 16) fail("testbench issued before slot 2");
     flush_inputs();
     cancel_transfers();
@@ -241,6 +249,8 @@ class Bench {
       expect_keep_.assign(kPorts, false);
       for (int i = 0; i < kPorts; i++) expect_keep_[i] = model_.keep(i);
     }
+
+    handed_over_ = phase() == 7 && announced_;
 
     dut_->clk_i = 1;
     dut_->eval();
@@ -274,12 +284,32 @@ class Bench {
 
   void run_slots(int slots) { run(8 * slots); }
 
-  // Issue a matching at the next phase 0 and return the transfers seen in phase 1
-  std::vector<rb::Xfer> issue(const std::vector<int>& match) {
-    run_to_phase(0);
-    while (cycle_ < 16) run(8);
+  // Hand a matching to the slices in every phase 7 from now on, as the engine that ends its
+  // run there does, until a phase 0 issues it
+  void announce(const std::vector<int>& match) {
+    announced_ = true;
+    announced_match_ = match;
+  }
+
+  bool handed_over() const { return handed_over_; }
+
+  // Issue the matching handed over in the phase 7 just stepped
+  void issue_handed_over() {
     in_.issue = true;
-    in_.match = match;
+    in_.match = announced_match_;
+  }
+
+  // Issue a matching at the next phase 0 and return the transfers seen in phase 1. A test that
+  // issues in the phase 0 it stands at announces the matching before the phase 7 ahead of it.
+  std::vector<rb::Xfer> issue(const std::vector<int>& match) {
+    if (!(handed_over_ && announced_match_ == match)) {
+      if (phase() == 0) fail("issue at phase 0 with no matching handed over in the phase 7 before");
+      announce(match);
+      run_to_phase(7);
+      while (cycle_ < 15) run(8);
+      step();
+    }
+    issue_handed_over();
     step();
     drive();
     dut_->clk_i = 0;
@@ -391,6 +421,7 @@ class Bench {
     clear(dut_->pause_i);
     clear(dut_->match_valid_i);
     clear(dut_->match_output_i);
+    clear(dut_->match_output_next_i);
     for (int p = 0; p < kPorts; p++) {
       const rb::Enq& e = in_.enq[p];
       uint64_t enq = (uint64_t(e.valid) << 9) | (uint64_t(e.mcast) << 8) | (uint64_t(e.output) << 3) |
@@ -422,6 +453,12 @@ class Bench {
         set_bits(dut_->match_valid_i, p, 1, 1);
         set_bits(dut_->match_output_i, 5 * p, 5, in_.match[p]);
       }
+
+      // An engine's early result changes in every cycle of its run, and a slice must take it
+      // in phase 7 only
+      int next = static_cast<int>((cycle_ * 5 + 3 * p) % kPorts);
+      if (phase() == 7 && announced_ && announced_match_[p] >= 0) next = announced_match_[p];
+      set_bits(dut_->match_output_next_i, 5 * p, 5, next);
     }
     dut_->issue_i = in_.issue;
   }
@@ -600,6 +637,9 @@ class Bench {
   std::vector<rb::Xfer> sent_xfer_ = std::vector<rb::Xfer>(kPorts);
   int issue_fence_ = 0;
   int issue_weight_ = 0;
+  bool announced_ = false;
+  bool handed_over_ = false;
+  std::vector<int> announced_match_;
   bool flush_noise_ = false;
   bool auto_cancel_ = true;
   uint64_t cancels_sent_ = 0;
@@ -712,6 +752,7 @@ bool test_paused_class(Bench& b) {
   for (int k = 0; k < 3; k++) enq(b, 0, 1, 2, k & 1);
   enq(b, 0, 1, 0, 0);
   b.in().pause[1][2] = true;
+  b.announce(single_match(0, 1));
   b.run_to_phase(7);
   b.step();
   auto x = b.issue(single_match(0, 1));
@@ -738,6 +779,7 @@ bool test_reserve_raise(Bench& b) {
 
   // Reserves now sum past the bank, leaving no pool
   commit(b, config(2, {1, 2, 4, 8}, {20, 20, 20, 20}));
+  b.announce(single_match(1, j));
   for (int k = 0; k < 40; k++) enq(b, 1, j, 1, k & 1);
   int moved = 0;
   for (int k = 0; k < 20; k++) {
@@ -1017,10 +1059,8 @@ bool test_rewrite_promoted(Bench& b, std::mt19937_64& rng) {
         int i = static_cast<int>(rng() % kPorts);
         b.in().enq[i] = rb::Enq{true, static_cast<int>(rng() % 4), static_cast<int>(rng() % 4),
                                 static_cast<int>(rng() % 2)};
-        if (p == 0 && b.cycle() >= 16) {
-          b.in().issue = true;
-          b.in().match = random_match();
-        }
+        if (p == 0 && b.handed_over()) b.issue_handed_over();
+        if (p == 7 && b.cycle() >= 15) b.announce(random_match());
         b.step();
       }
     }
@@ -1047,7 +1087,7 @@ bool test_rewrite_promoted(Bench& b, std::mt19937_64& rng) {
 bool test_flush_issue(Bench& b) {
   const int j = 1 % kPorts;
   const int k = 2 % kPorts;
-  for (int offset : {-7, -3, 0, 1, 2, 3, 7}) {
+  for (int offset : {-8, -7, -3, 0, 1, 2, 3, 7}) {
     std::printf("  flush starts %d cycles after the issue\n", offset);
     b.reset();
     b.run(16);
@@ -1056,18 +1096,20 @@ bool test_flush_issue(Bench& b) {
     b.run_to_phase(0);
     const uint64_t y = b.cycle() + 8;
     b.set_flush_noise(true);
+    b.announce(single_match(0, j));
     while (b.cycle() <= y + 12) {
       if (static_cast<int64_t>(b.cycle()) == static_cast<int64_t>(y) + offset) b.start_flush(0);
-      if (b.cycle() == y) {
-        b.in().issue = true;
-        b.in().match = single_match(0, j);
+      if (b.cycle() == y) b.issue_handed_over();
+      // A notice sent during the flush is ignored, also one in the phase 7 before the issue
+      if (b.flushing(0) && (b.cycle() == y + 4 || b.cycle() + 1 == y)) {
+        b.in().enq[0] = rb::Enq{true, j, 2, 0};
       }
-      // A notice sent during the flush is ignored
-      if (b.flushing(0) && b.cycle() == y + 4) b.in().enq[0] = rb::Enq{true, j, 2, 0};
       b.step();
       if (b.cycle() == y + 2) {
         const rb::Xfer& x = b.last_xfer()[0];
-        if (offset <= 0) {
+        if (offset == -8) {
+          b.expect(x.matched && x.count == 0, "issue after a flush that ends in phase 7 finds nothing");
+        } else if (offset <= 0) {
           b.expect(!x.matched && x.count == 0, "issue in a flush gives the input nothing");
         } else {
           b.expect(x.matched && x.count == 2 && x.cls == 2, "pair moves before the flush");
@@ -1104,6 +1146,7 @@ bool test_flush_promoted(Bench& b) {
   for (int c : {1, 3}) {
     for (int n = 0; n < 4; n++) enq(b, 0, j, c, n & 1);
   }
+  b.announce(single_match(0, j));
   b.run_slots(3);
   auto x = b.issue(single_match(0, j));
   b.expect(x[0].count == 2 && x[0].cls == 1, "first promoted class from pointer 0");
@@ -1147,6 +1190,7 @@ bool test_returns_meet(Bench& b) {
 
   // One cycle: a bank 0 issue at output j, returns of every kind at j, a two-output cancel
   enq(b, 0, j, c, 0);
+  b.announce(single_match(0, j));
   b.run_to_phase(0);
   b.in().credit[j] = rb::Credit{true, 0, c};
   b.in().drop[j][0] = rb::Credit{true, 0, c};
@@ -1192,10 +1236,8 @@ bool test_output_fence(Bench& b) {
       b.in().fence_next[j] = fenced(b.cycle() + 1);
       if (b.cycle() == fence_start + 19) b.in().credit_reset[j] = true;
       if (b.cycle() == fence_start + 4) b.in().credit[j] = rb::Credit{true, 0, c};
-      if (b.cycle() == y) {
-        b.in().issue = true;
-        b.in().match = match;
-      }
+      if (b.cycle() + 1 == y) b.announce(match);
+      if (b.cycle() == y) b.issue_handed_over();
       b.step();
       if (b.cycle() == y + 2) {
         const rb::Xfer& fenced_pair = b.last_xfer()[0];
@@ -1210,6 +1252,7 @@ bool test_output_fence(Bench& b) {
       }
     }
     b.in().fence_next[j] = false;
+    b.announce(single_match(0, j));
     b.run(4);
     int held = 0;
     for (int e = 0; e < 2; e++) held += b.model().used(j, e, c);
@@ -1242,6 +1285,7 @@ bool test_single_plane_issue(Bench& b) {
   for (int n = 0; n < 5; n++) enq(b, 0, j, c, n & 1);
 
   // The issue of the commit cycle already uses the new fence
+  b.announce(single_match(0, j));
   commit(b, fence_config(2));
   auto x = b.issue(single_match(0, j));
   b.expect(x[0].count == 1 && x[0].head_bank == 0 && x[0].plane == 0,
@@ -1251,18 +1295,21 @@ bool test_single_plane_issue(Bench& b) {
            "plane 1 fenced: one bank 1 cell on plane 0");
 
   // Move the fence to the other plane in one commit
+  b.announce(single_match(0, j));
   commit(b, fence_config(1));
   x = b.issue(single_match(0, j));
   b.expect(x[0].count == 1 && x[0].head_bank == 0 && x[0].plane == 1,
            "plane 0 fenced: one bank 0 cell on plane 1");
 
   // Back on two planes the last two cells move as a pair, each on its own bank's plane
+  b.announce(single_match(0, j));
   commit(b, fence_config(0));
   x = b.issue(single_match(0, j));
   b.expect(x[0].count == 2 && x[0].head_bank == 1 && x[0].plane == 1,
            "two planes: pair from banks 1 and 0 on planes 1 and 0");
 
   // An empty queue moves nothing and a single cell moves alone under a fence
+  b.announce(single_match(0, j));
   commit(b, fence_config(2));
   x = b.issue(single_match(0, j));
   b.expect(x[0].matched && x[0].count == 0 && x[0].plane == 0, "fenced empty queue moves nothing");
@@ -1339,6 +1386,12 @@ void run_to(Bench& b, int slot, int phase) {
   while (static_cast<int>(b.slot()) < slot || b.phase() != phase) b.step();
 }
 
+// Run to phase 0 of a slot, with the matching of its issue handed over in the phase 7 before
+void run_to_issue(Bench& b, int slot, const std::vector<int>& match) {
+  b.announce(match);
+  run_to(b, slot, 0);
+}
+
 // Directed: a queue's snapshot band follows its head's wait through bands 0 to 4
 bool test_wait_bands(Bench& b) {
   b.reset();
@@ -1396,7 +1449,7 @@ bool test_wait_issue_band(Bench& b) {
   const std::vector<Step> steps{{6, 0, 2},  {10, 3, 2}, {18, 0, 2},
                                 {22, 3, 2}, {41, 0, 2}, {42, 3, 2}};
   for (const Step& step : steps) {
-    run_to(b, s + step.slot, 0);
+    run_to_issue(b, s + step.slot, single_match(0, j));
     auto x = b.issue(single_match(0, j));
     b.expect(x[0].count == step.count && x[0].cls == step.cls,
              "issue in slot s+" + std::to_string(step.slot) + " takes the class of the higher wait band");
@@ -1418,7 +1471,7 @@ bool test_wait_band_zero(Bench& b) {
 
   // Wait 0 to 2 gives band 0, and wait 3 band 1
   for (int w = 1; w <= 3; w++) {
-    run_to(b, s + w + 1, 0);
+    run_to_issue(b, s + w + 1, single_match(0, j));
     auto x = b.issue(single_match(0, j));
     if (w < 3) {
       b.expect(x[0].matched && x[0].count == 0, "band-0 head moves nothing");
@@ -1451,6 +1504,7 @@ bool test_weight_switch(Bench& b) {
   rb::Config wait = occupancy;
   wait.weight = 1;
   wait.thresh = {5, 6, 8, 8};
+  b.announce(single_match(0, j));
   commit(b, wait);
   auto x = b.issue(single_match(0, j));
   b.expect(x[0].count == 2 && x[0].cls == 0, "boundary issue reads the old occupancy bands");
@@ -1476,6 +1530,7 @@ bool test_weight_switch(Bench& b) {
   b.step();
   occupancy = config(2, {2, 3, 4, 8}, {8, 8, 8, 8}, 500);
   occupancy.wait_thresh = wait.wait_thresh;
+  b.announce(single_match(0, j));
   commit(b, occupancy);
   x = b.issue(single_match(0, j));
   b.expect(x[0].count == 2 && x[0].cls == 3, "boundary issue computes occupancy bands");
@@ -1549,12 +1604,13 @@ bool test_new_head_band(Bench& b) {
 
     // Class 3 in band 3 takes the issue of slot s + 35 over class 0 in band 2
     const int x_slot = s + 35;
-    run_to(b, x_slot, 0);
+    run_to_issue(b, x_slot, single_match(0, j));
     auto x = b.issue(single_match(0, j));
     b.expect(x[0].count == 2 && x[0].cls == 3, "older class moves a pair");
     b.run_to_phase(7);
     b.expect(b.dut_req(0, j) == 3, "new head keeps the old stamp's band in the issue slot");
     b.expect(wait_band(x_slot - (s + 30), 3, wt) == 1, "new head's own wait band is 1");
+    b.announce(single_match(0, j));
     b.step();
     if (issue_next) {
       x = b.issue(single_match(0, j));
@@ -1562,6 +1618,7 @@ bool test_new_head_band(Bench& b) {
     } else {
       b.run_to_phase(7);
       b.expect(b.dut_req(0, j) == 2, "the next sweep reads the new stamp");
+      b.announce(single_match(0, j));
       b.step();
       x = b.issue(single_match(0, j));
       b.expect(x[0].count == 1 && x[0].cls == 0, "class 0 now holds the higher band");
@@ -1596,7 +1653,7 @@ bool test_wait_wrap(Bench& b) {
   b.expect(b.dut_req(0, j) == rb::kTopBand, "head stays promoted when its wait wraps");
 
   // The pair leaves, and the third cell, 1,031 slots old, reads a wait of 7
-  run_to(b, s + 1040, 0);
+  run_to_issue(b, s + 1040, single_match(0, j));
   auto x = b.issue(single_match(0, j));
   b.expect(x[0].count == 2 && x[0].cls == 2, "promoted pair moves");
   run_to(b, s + 1041, 7);
@@ -1633,6 +1690,9 @@ bool test_wait_single_plane(Bench& b) {
     b.step();
   };
   check(0, "two planes");
+
+  // Hand over the matching of the issue after the last commit
+  b.announce(single_match(input, 1 % kPorts));
   for (int fence : {2, 1, 0, 1}) {
     cfg.plane_fence = fence;
     commit(b, cfg);
@@ -1756,9 +1816,11 @@ bool test_random(Bench& b, uint64_t seed, int slots, bool mix_weight = false) {
         in.pause[j][c] = !in.pause[j][c];
       }
 
-      // Random valid matching, biased toward queues with cells
-      if (p == 0 && b.cycle() >= 16) {
-        in.issue = true;
+      // Random valid matching, biased toward queues with cells, handed over in phase 7 and
+      // issued in the next phase 0
+      if (p == 0 && b.handed_over()) b.issue_handed_over();
+      if (p == 7 && b.cycle() >= 15) {
+        std::vector<int> match(kPorts, -1);
         std::vector<bool> taken(kPorts, false);
         std::vector<int> order(kPorts);
         for (int i = 0; i < kPorts; i++) order[i] = i;
@@ -1776,8 +1838,9 @@ bool test_random(Bench& b, uint64_t seed, int slots, bool mix_weight = false) {
           if (candidates.empty()) continue;
           int j = candidates[pick(static_cast<int>(candidates.size()))];
           taken[j] = true;
-          in.match[i] = j;
+          match[i] = j;
         }
+        b.announce(match);
       }
 
       // Draw the changes of the active set in phase 0 and let the next state carry them in
