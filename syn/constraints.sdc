@@ -57,6 +57,14 @@ set_load 3.898 [all_outputs]
 # input buffer's bank registers were added later still, and each takes the
 # share of the port it runs beside: row_valid_o and row_valid_i for the row
 # ports, rd_valid_o and rd_valid_i for the read ports.
+#
+# The matching that an engine hands each slice in phase 7, a cycle before the
+# issue, runs from the engine's accept arbiter through the slice's select of
+# the matched output into the slice's registers, so it is combinational on
+# both sides of one boundary. The two units share its cycle in proportion to
+# the time each took in its own run at a fifth of the cycle outside: 1,173 ps
+# from the engine's clock to match_output_next_o and 513 ps from the slice's
+# match_output_next_i to its registers, setup included.
 set combined_budgets {
   emb_ctrl {
     cfg_o 0.656
@@ -118,6 +126,7 @@ set combined_budgets {
     s_axis_tready_o 0.508
   }
   emb_match_engine {
+    match_output_next_o 0.304
     match_output_o 0.794
     match_valid_o 0.728
   }
@@ -144,6 +153,7 @@ set combined_budgets {
     issue_i 0.234
     keep_o 0.204
     match_output_i 0.206
+    match_output_next_i 0.696
     match_valid_i 0.272
     pause_i 0.214
   }
