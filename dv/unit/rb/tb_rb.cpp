@@ -974,6 +974,9 @@ bool test_lone_cell(Bench& b) {
   const int limit = 12;
   commit(b, config(2, {2, 4, 8, 8}, {8, 8, 8, 8}, limit));
   b.run_slots(2);
+  std::vector<int> match(kPorts);
+  for (int i = 0; i < kPorts; i++) match[i] = (i + 1) % kPorts;
+  b.announce(match);
   std::vector<int> stamp(kPorts);
   for (int i = 0; i < kPorts; i++) {
     b.run_to_phase(i % 8);
@@ -981,8 +984,6 @@ bool test_lone_cell(Bench& b) {
     enq(b, i, (i + 1) % kPorts, i % 4, i & 1);
   }
   std::vector<int> moved_at(kPorts, -1);
-  std::vector<int> match(kPorts);
-  for (int i = 0; i < kPorts; i++) match[i] = (i + 1) % kPorts;
   for (int s = 0; s < limit + 8; s++) {
     auto x = b.issue(match);
     int issue_slot = static_cast<int>(b.slot());
