@@ -209,6 +209,14 @@ assertion ``a_cfg_next_ahead`` in the request builder checks that the next
 state leads the active set by exactly one cycle from reset on. The age
 limit is still read from the active set, because only the sweep uses it.
 
+With the copies the slice still missed its own row by 3 ps, on the path from
+``match_output_i`` through the select of the matched output's state, which
+synthesis buffered as a chain of 11 buffers, the band comparison and the
+class choice to ``grant_o`` (``make synth``, unit ``emb_rb_slice``, commit
+103622d). The slice now registers that state in phase 7 from the engine's
+early result (see Request builder and engines), and its row has +277 ps
+(commit 6ff41a5).
+
 Ingress port and input buffer
 -----------------------------
 
@@ -462,6 +470,24 @@ operations. The top level gives each slice the matching of the engine whose
 parity is the current slot's, chosen by the slice's own slot timer copy, and
 the request builder's issue step runs in the issue cycle ``y`` and registers
 ``xfer`` for cycle ``y+1``.
+
+The issue step does not select the matched output's committed state in the
+issue cycle. Each engine also drives ``match_output_next[i]``, the output
+that its last iteration gives input ``i`` (its accepts merged with the work
+registers), in the cycle before the result is registered. The top level
+hands each slice that value from the engine of the other parity, whose run
+ends in the current slot. In phase 7 the slice selects the state of that
+output (occupancy, head bank, stored band and promoted bit of every class,
+and the pair's class pointer) and registers it. Phase 7 holds no issue,
+sweep, refresh or head stamp, so only an enqueue notice or a flush in that
+cycle can change this state, and the slice applies both to the registered
+copy exactly as the state registers apply them. In the issue cycle the copy
+therefore equals the committed state of the matched output. The pause mask
+and the credit check can change in phase 7, so the issue step still selects
+them by ``match_output`` in the issue cycle. ``a_match_next`` checks that an
+issue takes the output handed over in the cycle before, and
+``a_matched_state`` that the copy equals the committed state of the matched
+output at every issue.
 
 The engine keeps these steps, the phase state and the matching registers
 itself, and two submodules hold the rest of an iteration.

@@ -730,12 +730,8 @@ Each known issue gives its reason and the test, proof or run that shows it.
      -
      -
 
-   * - The slice misses its own synthesis row by 3 ps
-     - With its registered copies of the bands' settings and the fence, the slice's worst path before placement starts at ``match_output_i``, whose select of the matched output's state ABC buffers as a chain of 11 stages, and runs through the band comparison and the class choice to ``grant_o``. Two restructurings of the select, a one-hot select and the promoted classes' ranks taken ahead of it, mapped to -42, -84 and -89 ps and were not kept. The layout flow rebuffers the select, and the slice's layout meets setup at the slow corner with +4.2 ps.
-     - ``make synth SYNTH_UNITS=emb_rb_slice``, ``make pnr PNR_UNITS=emb_rb_slice``
-
    * - The whole core was not synthesized again after the slice copies
-     - The rows of the whole core at 8 and 32 ports are from commit 0d04ee8 (version 1.4). The slice, the request builder, the control block, the credit unit and the multicast scheduler were synthesized again on their own and meet the clock but for the slice's -3 ps.
+     - The rows of the whole core at 8 and 32 ports are from commit 0d04ee8 (version 1.4). The slice, the request builder, the control block, the credit unit and the multicast scheduler were synthesized again on their own and meet the clock. The path of an engine's early matching through the top level's select into the slices, whose budgets share one cycle, was timed only in the engine's and the slice's own rows.
      - ``make synth SYNTH_UNITS="emb_cioq_8p emb_cioq_32p"``
 
    * - Three groups of the input buffer's RAM pins are still driven through logic, and its layout misses setup

@@ -226,24 +226,25 @@ version 1.5 (103622d has its slice).
 parameters to the ASAP7 RVT cells and RAM macros with Yosys (`read_slang`), and
 OpenSTA times it at the slow corner against the 384 MHz clock (2,604 ps) with
 no wire load. A port has a fifth of the cycle (521 ps) outside the unit, except
-the ports of paths that cross two unit boundaries in one cycle, which have
-their share of one cycle. The whole core at 8 ports is built flat. The request
+the ports of paths that cross two unit boundaries in one cycle, and the
+engine's early matching into the slices, which have their share of one
+cycle. The whole core at 8 ports is built flat. The request
 builder and the whole core at 32 ports are timed from timing models of their
 units, so their figures are approximate. `make synth SYNTH_UNITS=NAME` builds
-one row, and the target fails on a row with negative slack, now the slice's
-alone (see the known issues). Rows on commit 0d04ee8 have the RTL of version
-1.4 and the earlier budgets of the slice's thresholds, weight and fence.
+one row, and the target fails on a row with negative slack. Rows on commit
+0d04ee8 have the RTL of version 1.4 and the earlier budgets of the slice's
+thresholds, weight and fence.
 
 | Unit | Worst setup slack (ps) | Cells | Area (um2) | RAM macros | Commit |
 | --- | --- | --- | --- | --- | --- |
 | `emb_ingress_port` | 200 | 3,615 | 547 | 0 | 88103b9 |
 | `emb_voq_buffer` | 176 | 81,440 | 108,213 | 40 | 88103b9 |
 | `emb_dequeue_seq` | 150 | 17,285 | 2,646 | 0 | 88103b9 |
-| `emb_rb_slice` (one of 32 in the request builder) | -3 | 56,125 | 6,641 | 0 | 103622d |
+| `emb_rb_slice` (one of 32 in the request builder) | 277 | 57,198 | 6,717 | 0 | 6ff41a5 |
 | `emb_rb_credit` | 18 | 78,302 | 10,746 | 0 | 7f260f7 |
 | `emb_mcast_sched` | 18 | 142,290 | 16,821 | 0 | 7f260f7 |
-| `emb_match_engine` (engine A) | 279 | 127,727 | 15,929 | 0 | 0d04ee8 |
-| `emb_match_engine_b` (engine B, `ENGINE_ID` 1) | 257 | 128,531 | 16,021 | 0 | 0d04ee8 |
+| `emb_match_engine` (engine A) | 276 | 129,181 | 16,168 | 0 | 9ecfd31 |
+| `emb_match_engine_b` (engine B, `ENGINE_ID` 1) | 284 | 129,552 | 16,249 | 0 | 9ecfd31 |
 | `emb_crossbar` | 1,966 | 527,254 | 63,245 | 0 | 0d04ee8 |
 | `emb_egress_buffer` | 209 | 45,875 | 22,537 | 6 | 0d04ee8 |
 | `emb_egress_sched` | 247 | 22,578 | 3,099 | 0 | 0d04ee8 |
@@ -481,10 +482,9 @@ Port toggles, both edges of every bit of every port but `clk_i`, hit 33,914 of
 
 The known issues, each with its reason and the test, proof or run that shows
 it, are listed in the release notes, section Known issues. None of them
-corrupts data or hangs the core. The misses are the slice's own synthesis row
-(-3 ps before placement, while its layout meets the clock), the input
-buffer's layout (-23.3 ps at the slow corner on its free lists' RAM write
-data) and the time of `.ci/run`, over its 75-minute limit on two CPUs.
-The whole core was not synthesized again after the slice's registered copies,
-and some units keep layouts made with earlier port budgets or RTL (see
-Layout).
+corrupts data or hangs the core. The misses are the input buffer's layout
+(-23.3 ps at the slow corner on its free lists' RAM write data) and the time
+of `.ci/run`, over its 75-minute limit on two CPUs. The whole core was not
+synthesized again after the slice's registered copies and its early matching
+from the engines, and some units keep layouts made with earlier port budgets
+or RTL (see Layout).
