@@ -135,7 +135,8 @@ Handshake and framing
 A beat is accepted in a cycle in which ``s_axis_tvalid_i`` and
 ``s_axis_tready_o`` are both high. Out of reset, ``s_axis_tready_o`` is high in
 every cycle, except in cycles ``D+1`` to ``D+8`` of a flush of that input (see
-Input flush). The port never stalls for buffer space. It drops instead.
+Input flush) and while the input is stopped (see Port disable). The port never
+stalls for buffer space. It drops instead.
 
 Beats are counted from 0 in each cell. A cell is well framed when
 ``s_axis_tlast_i`` is low on beats 0 to 6 and high on beat 7. Gaps
@@ -161,7 +162,12 @@ cycle ``t0+1``, in this order:
 2. Destination error, counted as a destination drop: a unicast destination
    ``>= NUM_PORTS``; a multicast cell when ``MCAST_EN`` is 0; a multicast
    bitmap with no bit set, or with a bit set at or above ``NUM_PORTS``.
-3. Admission. The cell's queue is (destination ``j``, class ``c``) for a
+3. Disabled outputs, counted as a destination drop: a unicast destination
+   ``j`` with ``V[j]`` set, or a multicast bitmap whose every bit is set in
+   ``V``, where ``V`` is the value of ``PORT_DISABLE`` in cycle ``t0``. A
+   multicast cell that passes keeps as its fanout the outputs of its bitmap
+   that are not set in ``V`` (see Port disable).
+4. Admission. The cell's queue is (destination ``j``, class ``c``) for a
    unicast cell and the multicast queue of class ``c`` for a multicast cell.
    The bank
    ``b`` is 0 if the queue is empty, otherwise the bank after the one given to
@@ -216,11 +222,12 @@ input buffer and not yet freed. A bank's free cells are those not allocated.
 Ingress pause
 ^^^^^^^^^^^^^
 
-``ingress_xoff_o[i][c]`` is a registered flag. It rises in cycle ``n+1`` when
-``occ[c] >= xoff_level`` in cycle ``n``, and falls in cycle ``n+1`` when
-``occ[c] < xon_level`` in cycle ``n``. Otherwise it holds. If both hold
-(``xon_level`` above ``xoff_level``), it rises. The core does not
-depend on the upstream device honouring it.
+``ingress_xoff_o[i][c]`` is high while a registered flag of class ``c`` is
+set or while input ``i`` is stopped (see Port disable). The flag rises in cycle
+``n+1`` when ``occ[c] >= xoff_level`` in cycle ``n``, and falls in cycle
+``n+1`` when ``occ[c] < xon_level`` in cycle ``n``. Otherwise it holds. If both
+hold (``xon_level`` above ``xoff_level``), it rises. The core does not depend
+on the upstream device honouring ``ingress_xoff_o``.
 
 Scheduling
 ----------
@@ -560,10 +567,11 @@ written, as a unicast cell is, and is stored once whatever its fanout.
 
 For every multicast queue (input ``i``, class ``c``) the scheduler keeps the
 committed head, the oldest linked cell with a copy not yet issued, and its
-committed residue ``R``, the outputs of the cell's bitmap to which no copy has
-been issued. When a cell becomes the committed head, ``R`` is its whole
-bitmap. The head's bank is the bank the cell was stored in. Multicast queues
-have no occupancy bands and are never promoted.
+committed residue ``R``, the outputs of the cell's fanout to which no copy has
+been issued. A cell's fanout is its bitmap less the outputs disabled at its
+header check (see Port disable). When a cell becomes the committed head, ``R``
+is its whole fanout. The head's bank is the bank the cell was stored in.
+Multicast queues have no occupancy bands and are never promoted.
 
 Multicast step. The step for the engine of slot ``S`` runs in cycles
 ``8S-2`` and ``8S-1`` on the state of cycle ``8S-2``: the queues and
@@ -577,7 +585,7 @@ therefore the snapshot's: credit events and ``egress_xoff_i`` samples of cycle
    (no head when the queue has no linked cell with a copy to issue). For each
    outstanding grant of input ``i`` in class ``c``, older first, remove its
    outputs from the residue. When the residue becomes empty, the next linked
-   cell of the queue becomes the speculative head with its whole bitmap. The
+   cell of the queue becomes the speculative head with its whole fanout. The
    speculative head is at most two cells after the committed head. Without a
    next cell there is no speculative head.
 2. Offer. The request of queue ``(i, c)`` is the speculative residue, less
@@ -854,6 +862,14 @@ boundary                                            the new thresholds. Under wa
                                                     to wait. The snapshot of slot ``S`` holds bands of
                                                     the old settings, and the snapshot of slot ``S+1``
                                                     is the first with the new ones.
+``PORT_DISABLE`` write with its access phase in     The cell is checked with the old value, at every
+cycle ``a`` and beat 0 of a cell in cycle ``a``     input. A beat 0 accepted in cycle ``a+1`` is
+                                                    checked with the new value. See Port disable.
+``PORT_DISABLE[p]`` set and the terminating beat    Input ``p`` is stopped from cycle ``t+1``. A bit
+of input ``p`` in cycle ``t``                       that is 1 first in cycle ``t+1`` stops it from
+                                                    cycle ``t+2``.
+``PORT_DISABLE[p]`` set and a flush of input ``p``  Both apply. ``s_axis_tready_o[p]`` is low when
+                                                    either holds it low.
 =================================================== ===================================================
 
 Configuration timing
@@ -891,6 +907,151 @@ threshold of 0 is kept and acts as 1, and a wait threshold of 0 is a wait of
 whose sum exceeds the egress bank leave no shared pool, and the total check
 still holds.
 
+Port disable
+------------
+
+You can take a port out of service while the core runs by setting its bit in
+``PORT_DISABLE``. Bit ``p`` disables both directions of port ``p``: input
+``p`` stops taking cells at its next cell boundary, and no input admits a new
+cell to output ``p``. The cells that the core has already accepted from port
+``p``, and those already queued for it, are scheduled, sent and transmitted as
+usual. You clear the bit to return the port to service.
+
+``PORT_DISABLE`` is not part of the shadow set and needs no commit. A write
+whose access phase is cycle ``a`` changes it at the end of cycle ``a``, so the
+new value holds from cycle ``a+1``. Reset clears it, so every port is in
+service from cycle 0.
+
+Input side
+^^^^^^^^^^
+
+Each input has a stop flag, and the input is stopped while its flag is set. At
+the end of every cycle ``n`` the flag of input ``p``:
+
+* is cleared when ``PORT_DISABLE[p]`` is 0 in cycle ``n``;
+* is set when ``PORT_DISABLE[p]`` is 1 in cycle ``n`` and the ingress is
+  between cells at the end of cycle ``n``;
+* holds otherwise.
+
+The ingress is between cells when every beat it has accepted, a beat accepted
+in cycle ``n`` included, belongs to a cell whose terminating beat has been
+accepted, and it is not discarding beats after a beat 7 without ``tlast``.
+Beats discarded after a missing ``tlast`` therefore keep the ingress in a cell
+until the beat with ``tlast`` that ends them. A cell cancelled by an input
+flush keeps it in a cell until its terminating beat, because the rest of that
+cell is still accepted and discarded.
+
+While input ``p`` is stopped, ``s_axis_tready_o[p]`` is low and
+``ingress_xoff_o[p][c]`` is high for every class ``c``. A stopped ingress
+accepts no beat, so it stays between cells. The cells in the input buffer of
+``p`` are scheduled and sent as usual, and its pause flags keep following
+``occ[c]`` (see Ingress pause). From the cycle after the flag clears,
+``s_axis_tready_o[p]`` and ``ingress_xoff_o[p]`` follow their other rules
+again.
+
+The table gives the cycles for a write that sets bit ``p`` with its access
+phase in cycle ``a``, the bit staying set, and for a write that clears it with
+its access phase in cycle ``b``. A cell is in progress from the acceptance of
+its beat 0 to the acceptance of its terminating beat, and a discard after a
+missing ``tlast`` is in progress until its beat with ``tlast``.
+
+=================================================== ===================================================
+Case                                                Input ``p``
+=================================================== ===================================================
+No cell in progress at the end of cycle ``a+1``     Stopped from cycle ``a+2``. A beat offered in cycle
+                                                    ``a+1`` is accepted, and when it is a beat 0
+                                                    without ``tlast`` the next row applies.
+Cell in progress at the end of cycle ``a+1``, its   Stopped from cycle ``t+1``. The cell completes
+terminating beat accepted in cycle ``t`` with       normally, whatever gaps ``tvalid`` has. Its header
+``tlast``                                           was checked with the value of its own cycle ``t0``.
+Beat 7 without ``tlast`` accepted in cycle ``t``,   Stopped from cycle ``u+1``. The beats up to ``u``
+the next beat with ``tlast`` accepted in cycle      are discarded as after any framing error.
+``u``
+Bit cleared while the input is stopped              ``s_axis_tready_o[p]`` is high again from cycle
+                                                    ``b+2``, unless a flush holds it low, and
+                                                    ``ingress_xoff_o[p][c]`` follows the pause flag
+                                                    from cycle ``b+2``.
+Bit cleared with ``b+1 <= t``, where the cell in    The input is never stopped, and nothing seen at
+progress ends in cycle ``t``                        ingress ``p`` changes.
+Input flush of ``p`` while the bit is set           ``s_axis_tready_o[p]`` is low in cycles ``D+1`` to
+                                                    ``D+8`` by the flush, and in every cycle in which
+                                                    the input is stopped.
+=================================================== ===================================================
+
+Output side
+^^^^^^^^^^^
+
+The header check of a cell whose beat 0 is accepted in cycle ``t0`` uses
+``V``, the value of ``PORT_DISABLE`` in cycle ``t0`` (step 3 of Header checks
+and admission). A write with its access phase in cycle ``a`` therefore applies
+at every input to every cell whose beat 0 is accepted in cycle ``a+1`` or
+later. A cell whose beat 0 was accepted in cycle ``a`` or earlier keeps the old
+value, even while it is still in progress.
+
+* A unicast cell for output ``j`` with ``V[j]`` set is dropped and counted as
+  a destination drop. It is not allocated.
+* A multicast cell keeps as its fanout the outputs of its bitmap that are not
+  set in ``V``. When none is left, the cell is dropped and counted as a
+  destination drop, and it is not allocated. Otherwise it goes through
+  admission in the multicast queue of its class as usual, and the scheduler
+  serves its fanout (see Multicast). The cell is stored and delivered
+  unchanged, bitmap included, so the header of a copy can name outputs that
+  receive no copy.
+
+The CRC check and the destination error check come first, so a cell that
+fails either is counted as before whatever ``V`` holds. A multicast cell that
+fails its CRC is allocated with its fanout and released as in Header checks
+and admission. A cell admitted to output ``p`` before ``p`` is disabled is
+delivered as usual. The queues for a disabled output at every input, multicast
+copies included, are requested, issued, sent and transmitted as usual, and the
+output keeps following ``egress_xoff_i`` and ``m_axis_tready_i``.
+
+Removed copies
+^^^^^^^^^^^^^^
+
+Every output that ``V`` removes from the bitmap of a multicast cell is a
+disabled-output copy drop when the cell enters the input buffer. A cell enters
+the input buffer when it is allocated and its terminating beat is accepted
+with no framing error and before any flush that would cancel it. These are
+exactly the allocated cells that are neither released nor cancelled. For such
+a cell of input ``i`` and class ``c``, the number ``k`` of outputs set in both
+its bitmap and ``V`` is added at the end of the cycle after its terminating
+beat:
+
+* to ``DISABLED_DROP[i]``, a 32-bit drop counter of input ``i`` beside the
+  ``DROP`` counters, present in every build;
+* with ``STATS_EN``, to statistics counter ``32+c`` of input ``i`` (see
+  Statistics).
+
+Nothing is counted when ``k`` is 0, and ``k`` is at most ``NUM_PORTS-1``. A
+cell that does not enter the input buffer is counted once as a whole, in the
+drop counter that Header checks and admission or Input flush gives it, and
+none of its copies is counted as a copy drop. A cell that entered the buffer
+and is later flushed keeps its copy drops and is counted as a flush drop as
+usual. Copy drops set no interrupt status bit.
+
+Every copy is therefore counted once. For every input, the outputs named by
+the bitmaps of the multicast cells that enter its buffer equal the outputs of
+their fanouts plus the copy drops of that input, and a copy of a fanout is
+delivered or dropped as any multicast copy is.
+
+Interactions
+^^^^^^^^^^^^
+
+A port disabled in both directions by one write with its access phase in cycle
+``a`` keeps its own cells apart by the same rules. A cell of input ``p`` whose
+beat 0 was accepted in cycle ``a`` or earlier was checked with the old value and
+goes to its outputs, output ``p`` included. A cell of input ``p`` whose beat 0
+is accepted in cycle ``a+1``, the last cell that the input can start, is
+checked with the new value, so a unicast cell for output ``p`` is a destination
+drop and a multicast cell loses ``p`` from its fanout.
+
+Input and output flushes, the plane fence, the weights, thresholds, credits,
+reserves, pause levels and egress modes are unchanged by ``PORT_DISABLE``, and a
+flush of a disabled input or output works as on an enabled one. A write of
+``PORT_DISABLE`` by itself changes no matching, issue, credit or departure.
+Reset clears ``PORT_DISABLE`` and every stop flag.
+
 Registers
 ---------
 
@@ -904,73 +1065,85 @@ ignores ``pstrb_i`` and ``pwdata_i``. ``prdata_o`` is defined only in the
 access phase of a read, and is 0 on an error. Reads of shadow registers return
 the shadow value. ``pprot_i`` is ignored.
 
-=========== =================== ====== ============ ==========================================
-Address     Name                Access Reset        Fields
-=========== =================== ====== ============ ==========================================
-0x000       ``ID``              RO     0x454D0106   [31:16] identifier 0x454D, [15:8] major
-                                                    version, [7:0] minor version. This core
-                                                    is version 1.6.
-0x004       ``BUILD``           RO     see fields   [7:0] NUM_PORTS, [8] MCAST_EN, [9] STATS_EN,
-                                                    [10] ECC_EN, [27:16] VOQ_CELLS/4,
-                                                    [31:28] 0
-0x008       ``CTRL``            RW     0            [0] COMMIT: write 1 to commit, reads 1 while
-                                                    pending. Other bits read 0.
-0x00C       ``SLOT``            RO     0            [15:0] current slot number, wrapping
-0x010       ``STATS_PORT``      RW     0            [4:0] port shown in the statistics window
-0x014       ``IRQ_STATUS``      W1C    0            [7:0] interrupt status (see Interrupts)
-0x018       ``IRQ_ENABLE``      RW     0x30         [7:0] interrupt enables
-0x01C       ``FLUSH_PORTS``     W1C    0            [p] input ``p`` has been flushed
-0x020       ``ERR_LOG``         RW     0            [0] VALID, write 1 to clear the log,
-                                                    [1] OVERFLOW, [2] UNCORRECTABLE,
-                                                    [6:4] memory number, [12:8] port,
-                                                    [16] bank
-0x024       ``ERR_ADDR``        RO     0            [11:0] address of the logged error
-0x028       ``ERR_SYNDROME``    RO     0            [10:0] syndrome of the logged error
-0x02C       ``FLUSH_OUTPUTS``   W1C    0            [p] output ``p`` has been flushed
-0x030       ``PLANE_STATUS``    RO     0x100        [1:0] active ``PLANE_FENCE``, [8] DRAINED
-                                                    (see Single-plane operation)
-0x100       ``THRESH_COUNT``    RW     2            [2:0] number of active thresholds
-0x104       ``THRESH0``         RW     1            [10:0] threshold 0
-0x108       ``THRESH1``         RW     2            [10:0] threshold 1
-0x10C       ``THRESH2``         RW     4            [10:0] threshold 2
-0x110       ``THRESH3``         RW     8            [10:0] threshold 3
-0x114       ``CAPS``            RW     0x0804       [3:0] per-band cap, [11:8] total cap
-0x118       ``ADMIT_SHIFT``     RW     0x3333       [4c+3:4c] admission shift of class c
-0x11C       ``CREDIT_RESERVE``  RW     0x08080808   [8c+6:8c] egress credit reserve of class c,
-                                                    per egress bank
-0x120       ``XOFF_LEVEL``      RW     512          [10:0] ingress pause level
-0x124       ``XON_LEVEL``       RW     384          [10:0] ingress resume level
-0x128       ``AGE_LIMIT``       RW     64           [9:0] age limit in slots, 0 acts as 1
-0x12C       ``EGRESS_MODE``     RW     0xF          [c] class c is strict priority (1) or in
-                                                    the deficit round robin group (0)
-0x130       ``QUANTUM``         RW     0x01010101   [8c+7:8c] deficit round robin quantum of
-                                                    class c in cells, 0 acts as 1
-0x134       ``PLANE_FENCE``     RW     see fields   [1:0] fenced plane: 0 none, 1 plane 0,
-                                                    2 plane 1. A write of 3 is refused. Loaded
-                                                    from ``plane_fence_i`` at the end of cycle 0
-0x138       ``WEIGHT``          RW     0            [0] band weight: 0 occupancy, 1 wait
-0x13C       ``WAIT_THRESH0``    RW     0            [9:0] wait threshold 0 in slots
-0x140       ``WAIT_THRESH1``    RW     4            [9:0] wait threshold 1 in slots
-0x144       ``WAIT_THRESH2``    RW     16           [9:0] wait threshold 2 in slots
-0x148       ``WAIT_THRESH3``    RW     48           [9:0] wait threshold 3 in slots
-0x200-0x248 active copies       RO     as above     Active set, same layout as 0x100-0x148
-0x400       ``DROP[p]``         RO     0            Per port ``p`` at ``0x400 + 0x20*p``:
-                                                    +0x00 CRC, +0x04 destination, +0x08 framing,
-                                                    +0x0C..+0x18 admission of classes 0 to 3,
-                                                    +0x1C flush drops of all classes
-0x800       ``STATS[k]``        RO     0            Counter ``k`` (0 to 31) of port
-                                                    ``STATS_PORT`` at ``0x800 + 8*k``:
-                                                    +0x0 bits 31:0, clear on read,
-                                                    +0x4 [15:0] bits 47:32 held by the
-                                                    last low-word read
-0x900       ``FENCED_BEATS[p]`` RO     0            Per output ``p`` at ``0x900 + 8*p``: +0x0
-                                                    beats discarded from plane 0, +0x4 from
-                                                    plane 1
-=========== =================== ====== ============ ==========================================
+=========== ===================== ====== ============ ==========================================
+Address     Name                  Access Reset        Fields
+=========== ===================== ====== ============ ==========================================
+0x000       ``ID``                RO     0x454D0106   [31:16] identifier 0x454D, [15:8] major
+                                                      version, [7:0] minor version. This core
+                                                      is version 1.6.
+0x004       ``BUILD``             RO     see fields   [7:0] NUM_PORTS, [8] MCAST_EN, [9] STATS_EN,
+                                                      [10] ECC_EN, [27:16] VOQ_CELLS/4,
+                                                      [31:28] 0
+0x008       ``CTRL``              RW     0            [0] COMMIT: write 1 to commit, reads 1 while
+                                                      pending. Other bits read 0.
+0x00C       ``SLOT``              RO     0            [15:0] current slot number, wrapping
+0x010       ``STATS_PORT``        RW     0            [4:0] port shown in the statistics window
+0x014       ``IRQ_STATUS``        W1C    0            [7:0] interrupt status (see Interrupts)
+0x018       ``IRQ_ENABLE``        RW     0x30         [7:0] interrupt enables
+0x01C       ``FLUSH_PORTS``       W1C    0            [p] input ``p`` has been flushed
+0x020       ``ERR_LOG``           RW     0            [0] VALID, write 1 to clear the log,
+                                                      [1] OVERFLOW, [2] UNCORRECTABLE,
+                                                      [6:4] memory number, [12:8] port,
+                                                      [16] bank
+0x024       ``ERR_ADDR``          RO     0            [11:0] address of the logged error
+0x028       ``ERR_SYNDROME``      RO     0            [10:0] syndrome of the logged error
+0x02C       ``FLUSH_OUTPUTS``     W1C    0            [p] output ``p`` has been flushed
+0x030       ``PLANE_STATUS``      RO     0x100        [1:0] active ``PLANE_FENCE``, [8] DRAINED
+                                                      (see Single-plane operation)
+0x040       ``PORT_DISABLE``      RW     0            [p] port ``p`` disabled in both directions,
+                                                      applied directly (see Port disable)
+0x100       ``THRESH_COUNT``      RW     2            [2:0] number of active thresholds
+0x104       ``THRESH0``           RW     1            [10:0] threshold 0
+0x108       ``THRESH1``           RW     2            [10:0] threshold 1
+0x10C       ``THRESH2``           RW     4            [10:0] threshold 2
+0x110       ``THRESH3``           RW     8            [10:0] threshold 3
+0x114       ``CAPS``              RW     0x0804       [3:0] per-band cap, [11:8] total cap
+0x118       ``ADMIT_SHIFT``       RW     0x3333       [4c+3:4c] admission shift of class c
+0x11C       ``CREDIT_RESERVE``    RW     0x08080808   [8c+6:8c] egress credit reserve of class c,
+                                                      per egress bank
+0x120       ``XOFF_LEVEL``        RW     512          [10:0] ingress pause level
+0x124       ``XON_LEVEL``         RW     384          [10:0] ingress resume level
+0x128       ``AGE_LIMIT``         RW     64           [9:0] age limit in slots, 0 acts as 1
+0x12C       ``EGRESS_MODE``       RW     0xF          [c] class c is strict priority (1) or in
+                                                      the deficit round robin group (0)
+0x130       ``QUANTUM``           RW     0x01010101   [8c+7:8c] deficit round robin quantum of
+                                                      class c in cells, 0 acts as 1
+0x134       ``PLANE_FENCE``       RW     see fields   [1:0] fenced plane: 0 none, 1 plane 0,
+                                                      2 plane 1. A write of 3 is refused. Loaded
+                                                      from ``plane_fence_i`` at the end of cycle 0
+0x138       ``WEIGHT``            RW     0            [0] band weight: 0 occupancy, 1 wait
+0x13C       ``WAIT_THRESH0``      RW     0            [9:0] wait threshold 0 in slots
+0x140       ``WAIT_THRESH1``      RW     4            [9:0] wait threshold 1 in slots
+0x144       ``WAIT_THRESH2``      RW     16           [9:0] wait threshold 2 in slots
+0x148       ``WAIT_THRESH3``      RW     48           [9:0] wait threshold 3 in slots
+0x200-0x248 active copies         RO     as above     Active set, same layout as 0x100-0x148
+0x380       ``DISABLED_DROP[p]``  RO     0            Per input ``p`` at ``0x380 + 4*p``:
+                                                      disabled-output copy drops of all classes
+                                                      (see Port disable)
+0x400       ``DROP[p]``           RO     0            Per port ``p`` at ``0x400 + 0x20*p``:
+                                                      +0x00 CRC, +0x04 destination, +0x08 framing,
+                                                      +0x0C..+0x18 admission of classes 0 to 3,
+                                                      +0x1C flush drops of all classes
+0x800       ``STATS[k]``          RO     0            Counter ``k`` (0 to 31) of port
+                                                      ``STATS_PORT`` at ``0x800 + 8*k``:
+                                                      +0x0 bits 31:0, clear on read,
+                                                      +0x4 [15:0] bits 47:32 held by the
+                                                      last low-word read
+0x900       ``FENCED_BEATS[p]``   RO     0            Per output ``p`` at ``0x900 + 8*p``: +0x0
+                                                      beats discarded from plane 0, +0x4 from
+                                                      plane 1
+0xA00       ``STATS[k]``          RO     0            Counter ``k`` (32 to 35) of port
+                                                      ``STATS_PORT`` at ``0xA00 + 8*(k-32)``,
+                                                      laid out as at 0x800
+=========== ===================== ====== ============ ==========================================
 
-Fields beyond the listed bits read 0 and ignore writes. A W1C register clears
-the bits written with 1. Drop counters are 32 bits and wrap, and the ``DROP``
-and ``FENCED_BEATS`` blocks of ports ``p >= NUM_PORTS`` are unmapped.
+Fields beyond the listed bits read 0 and ignore writes, and so do the bits of
+``PORT_DISABLE`` at and above ``NUM_PORTS``. A W1C register clears
+the bits written with 1. Drop counters, ``DISABLED_DROP`` included, are 32 bits,
+wrap and are not cleared by a read. The ``DROP``, ``DISABLED_DROP`` and
+``FENCED_BEATS`` blocks of ports ``p >= NUM_PORTS`` are unmapped, and so are
+the addresses of counters 36 to 63 in the second window (``0xA20`` to
+``0xAFF``).
 ``FENCED_BEATS`` counters are 32 bits, wrap and are not cleared by a read. A register read in the access
 phase returns the value the register held in the setup phase, except in the
 statistics window. Where ``AGE_LIMIT`` or a ``QUANTUM`` field is 0 in the
@@ -980,16 +1153,17 @@ In a build without ``ECC_EN``, ``ERR_LOG``, ``ERR_ADDR``, ``ERR_SYNDROME``,
 ``FLUSH_PORTS`` and ``FLUSH_OUTPUTS`` read 0 and ``ERR_LOG`` ignores writes.
 ``IRQ_STATUS`` then sets only ``INGRESS_DROP``, ``PLANE_DRAINED`` and
 ``FENCED_BEAT``, and a discarded beat is counted but not logged. In a build without
-``STATS_EN``, ``STATS_PORT`` and the window are unmapped.
+``STATS_EN``, ``STATS_PORT`` and both windows are unmapped. ``PORT_DISABLE`` and
+``DISABLED_DROP`` are present in every build.
 
 A C header, ``sw/emb_cioq_regs.h``, gives the same map.
 
 Statistics
 ----------
 
-With ``STATS_EN`` set, every port has 32 counters of 48 bits. Counter ``k``
+With ``STATS_EN`` set, every port has 36 counters of 48 bits. Counter ``k``
 of a port counts events of kind ``k / 4`` and class ``k % 4`` for ``k`` below
-24. The cycle of an event is the one given in the table, and every event is
+24 and from 32 on. The cycle of an event is the one given in the table, and every event is
 counted once.
 
 ========= ================================= ====================================================
@@ -1027,6 +1201,9 @@ Index     Counter                           Counted in the cycle
 31        Uncorrectable words in this       As counter 26.
           output's link memory and free
           lists
+32 to 35  Disabled-output copy drops at     After the terminating beat, as
+          this input, by the header's       ``DISABLED_DROP``, by the number of copies
+          class                             removed (see Port disable).
 ========= ================================= ====================================================
 
 Counters wrap at 2^48 and are cleared by reset. The 32-bit ``DROP`` counters
@@ -1036,10 +1213,11 @@ Reading a counter
 ^^^^^^^^^^^^^^^^^
 
 You select a port by writing ``STATS_PORT`` and read counter ``k`` of that
-port through the window. A read of the low word at ``0x800 + 8*k`` returns
-bits 31:0, loads bits 47:32 into a holding register and clears the counter.
-A read of the high word at ``0x804 + 8*k`` returns the holding register in
-bits 15:0. There is one holding register for all counters and ports, so you
+port through the window. The low word of counter ``k`` is at ``0x800 + 8*k``
+for ``k`` up to 31 and at ``0xA00 + 8*(k-32)`` from 32 on, and its high word
+is 4 bytes above. A read of the low word returns bits 31:0, loads bits 47:32
+into a holding register and clears the counter. A read of the high word
+returns the holding register in bits 15:0. There is one holding register for all counters and ports, so you
 read the low word first and then the high word. The holding register is 0
 after reset.
 
@@ -1052,7 +1230,9 @@ included.
 
 A read and events of the same counter may meet. Counters 0 to 15 and 24 take
 their events one at a time, and the value read holds every event of the
-counter from cycle ``a-4`` or earlier and none from cycle ``a`` on. The other
+counter from cycle ``a-4`` or earlier and none from cycle ``a`` on. Counters 32
+to 35 also take their events one at a time, and the value read holds every
+event from cycle ``a-8`` or earlier and none from cycle ``a`` on. The other
 counters take their events as sums, and the value read holds every event from
 cycle ``a-16`` or earlier and none from cycle ``a+2`` on. An event in the
 cycles between is either in the value read or left in the counter for the
@@ -1067,8 +1247,8 @@ Counter banks
 ^^^^^^^^^^^^^
 
 Each port has two register files of 48-bit rows, one for the counters of its
-input (0 to 11, 16 to 19 and 24 to 28, 21 rows) and one for the counters of
-its output (12 to 15, 20 to 23 and 29 to 31, 11 rows). A file runs a
+input (0 to 11, 16 to 19, 24 to 28 and 32 to 35, 25 rows) and one for the
+counters of its output (12 to 15, 20 to 23 and 29 to 31, 11 rows). A file runs a
 read-modify-write pipeline: a row is read in one cycle and written with the
 sum in the next. The write of the cycle before is forwarded when the next
 operation hits the same row, so two operations on one counter in flight are
@@ -1078,13 +1258,17 @@ A file takes one operation per cycle in a fixed frame of 16 cycles, counted
 from cycle 0. Cycles ``4m`` are event turns, cycles ``4m+3`` are register
 turns for a window read, and cycles ``4m+1`` and ``4m+2`` are the eight sum
 turns of the frame, one for each sum. Every port keeps one held event per
-file and one sum per counter that is fed by sums.
+file, a second held event with its count for the copy drops of its input, and
+one sum per counter that is fed by sums. The input event turn takes the held
+cell event when there is one and the held copy drop otherwise.
 
 =============================== ================================= ================== =====================
 Source                          Fastest rate at one port          Held as            Taken in
 =============================== ================================= ================== =====================
 Enqueue notice, CRC,            one per 6 cycles                  one event          the input event turn,
 destination or admission drop                                                        every 4 cycles
+Disabled-output copy drops      one cell per 8 cycles, up to      one event with     an input event turn
+                                ``NUM_PORTS-1`` copies            its count          with no cell event
 Transmitted cell                one per 8 cycles                  one event          the output event
                                                                                      turn, every 4 cycles
 Framing drop                    one per cycle                     5-bit sum          its sum turn, every
@@ -1100,14 +1284,20 @@ words                           cycle                             counter
 =============================== ================================= ================== =====================
 
 A held event waits at most 4 cycles for its turn, and the next event of the
-same kind comes at least 6 cycles later, so it is never overwritten. A sum
+same kind comes at least 6 cycles later, so it is never overwritten. A copy
+drop comes with a cell that also sends its enqueue notice 1 or 2 cycles later,
+and the cell events of the cells before and after it come at least 6 cycles
+before and 8 cycles after it. The copy drop therefore waits behind at most one
+cell event and is taken within 8 cycles, before the next copy drop of the
+input. A sum
 collects at most 16 cycles of events, and at most two flushes of one input fall
 in that time, because a flush starts no sooner than 10 cycles after the one
 before. At most one flush of an output falls in that time, and no poison drop
 at that output comes within 16 cycles before its count, because the output
 queues no cell from ``E`` on. No sum can therefore overflow. The block asserts
 both. An event is in its counter by the end of the cycle 5 cycles after it for
-a held event, and 17 cycles after it for a sum.
+a held event, 9 cycles after it for a copy drop, and 17 cycles after it for a
+sum.
 
 Reset clears a valid bit per row instead of walking the rows. A row is not
 read from the register file until it has been written, and a row never

@@ -19,6 +19,7 @@
 #define EMB_CIOQ_ERR_SYNDROME_OFFSET   0x028u
 #define EMB_CIOQ_FLUSH_OUTPUTS_OFFSET  0x02Cu
 #define EMB_CIOQ_PLANE_STATUS_OFFSET   0x030u
+#define EMB_CIOQ_PORT_DISABLE_OFFSET   0x040u
 
 #define EMB_CIOQ_THRESH_COUNT_OFFSET   0x100u
 #define EMB_CIOQ_THRESH0_OFFSET        0x104u
@@ -65,12 +66,26 @@ static inline uint32_t emb_cioq_drop_offset(uint32_t port, uint32_t counter)
     return EMB_CIOQ_DROP_BASE + EMB_CIOQ_DROP_STRIDE * port + counter;
 }
 
-/* Statistics window, one 48-bit counter per 8 bytes for the port in STATS_PORT */
+/* Disabled-output copy drops of all classes, one counter per input */
+#define EMB_CIOQ_DISABLED_DROP_BASE    0x380u
+#define EMB_CIOQ_DISABLED_DROP_STRIDE  0x4u
+
+/* Return the offset of the copy drop counter of an input */
+static inline uint32_t emb_cioq_disabled_drop_offset(uint32_t port)
+{
+    return EMB_CIOQ_DISABLED_DROP_BASE + EMB_CIOQ_DISABLED_DROP_STRIDE * port;
+}
+
+/* Statistics windows, one 48-bit counter per 8 bytes for the port in STATS_PORT. Counters 0
+ * to 31 are in the first window and counters from 32 on in the second. */
 #define EMB_CIOQ_STATS_BASE            0x800u
 #define EMB_CIOQ_STATS_STRIDE          0x8u
 #define EMB_CIOQ_STATS_LOW             0x0u
 #define EMB_CIOQ_STATS_HIGH            0x4u
 #define EMB_CIOQ_STATS_COUNTERS        32u
+#define EMB_CIOQ_STATS_UPPER_BASE      0xA00u
+#define EMB_CIOQ_STATS_UPPER_FIRST     32u
+#define EMB_CIOQ_STATS_UPPER_COUNTERS  4u
 #define EMB_CIOQ_STATS_WAIT_STATES     6u
 
 /* Counter index: kind times 4 plus class, or a classless index from 24 */
@@ -80,6 +95,7 @@ static inline uint32_t emb_cioq_drop_offset(uint32_t port, uint32_t counter)
 #define EMB_CIOQ_STATS_KIND_TRANSMIT   3u
 #define EMB_CIOQ_STATS_KIND_FLUSH      4u
 #define EMB_CIOQ_STATS_KIND_OUTPUT_DROP 5u
+#define EMB_CIOQ_STATS_KIND_DISABLED_COPY 8u
 #define EMB_CIOQ_STATS_INDEX(kind, cls) (4u * (uint32_t)(kind) + (uint32_t)(cls))
 #define EMB_CIOQ_STATS_INDEX_CRC       24u
 #define EMB_CIOQ_STATS_INDEX_FRAMING   25u
@@ -94,6 +110,10 @@ static inline uint32_t emb_cioq_drop_offset(uint32_t port, uint32_t counter)
 /* Return the offset of the low word of counter index */
 static inline uint32_t emb_cioq_stats_offset(uint32_t index)
 {
+    if (index >= EMB_CIOQ_STATS_UPPER_FIRST) {
+        return EMB_CIOQ_STATS_UPPER_BASE +
+               EMB_CIOQ_STATS_STRIDE * (index - EMB_CIOQ_STATS_UPPER_FIRST) + EMB_CIOQ_STATS_LOW;
+    }
     return EMB_CIOQ_STATS_BASE + EMB_CIOQ_STATS_STRIDE * index + EMB_CIOQ_STATS_LOW;
 }
 
@@ -273,6 +293,10 @@ static inline uint32_t emb_cioq_stats_offset(uint32_t index)
 #define EMB_CIOQ_PLANE_STATUS_DRAINED_SHIFT 8u
 #define EMB_CIOQ_PLANE_STATUS_DRAINED_MASK  0x00000100u
 #define EMB_CIOQ_PLANE_STATUS_RESET         0x00000100u
+
+/* PORT_DISABLE, bit p disables both directions of port p; applied without a commit */
+#define EMB_CIOQ_PORT_DISABLE_BIT(port) (1u << (uint32_t)(port))
+#define EMB_CIOQ_PORT_DISABLE_RESET    0x00000000u
 
 /* Beats discarded on a plane not in use, per output and plane */
 #define EMB_CIOQ_FENCED_BEATS_BASE     0x900u
