@@ -15,15 +15,16 @@ Units
 ========================= ========= ======================================================
 Unit                      Instances Job
 ========================= ========= ======================================================
-``emb_ctrl``              1         APB4 registers, shadow and active configuration, drop
-                                    counter reads and statistics window. Holds
-                                    ``emb_err_log``.
+``emb_ctrl``              1         APB4 registers, shadow and active configuration,
+                                    ``PORT_DISABLE``, drop counter reads and statistics
+                                    windows. Holds ``emb_err_log``.
 ``emb_err_log``           1         Interrupt status and enables, flushed inputs and
                                     outputs, error log
 ``emb_plane_status``      1         Plane drain countdown and ``DRAINED``, discarded-beat
                                     counters per output and plane
 ``emb_ingress_port``      N         AXI4-Stream receive, framing, CRC-32 check, header
-                                    decode, row assembly, drop counters and drop events
+                                    decode, disabled-output mask, input stop, row
+                                    assembly, drop counters and drop events
 ``emb_voq_buffer``        N         Admission, allocation with bank alternation, two cell
                                     banks, per-bank linked sublists, free lists, multicast
                                     queues, fanout RAMs, arrival stamps, pop, ingress
@@ -267,7 +268,8 @@ Signal                  Direction  Meaning
                                    address of a starting transfer from its own pop
                                    address.
 ``rd_data[b]``          buf->dq    The row, in the cycle after the read.
-``ingress_xoff``        buf->port  Per class, registered.
+``ingress_xoff``        buf->port  Per class, registered. The port raises every class
+                                   while it is stopped and drives ``ingress_xoff_o``.
 ``alloc_mcast``         port->buf  With ``alloc_req``: the cell is multicast, its queue
                                    is the multicast queue of ``alloc_cls`` and
                                    ``alloc_dest`` holds its bitmap, which the buffer
@@ -280,6 +282,12 @@ Signal                  Direction  Meaning
                                    ``pop_cls``. ``pop_last`` removes the cell, otherwise
                                    the buffer only returns its address.
 ``drop_event``          port->stat Cycle of the drop counter increment: kind and class.
+``copy_drop``           port->stat Cycle of the ``DISABLED_DROP`` increment: the class
+                                   and the number of copies removed from a multicast
+                                   cell that enters the buffer.
+``port_disable``        ctrl->port ``PORT_DISABLE`` from the control block's register.
+                                   Each port reads its own bit for the input stop and
+                                   every bit at beat 0.
 ======================= ========== ======================================================
 
 The input buffer is split into submodules along its steps. It keeps the
@@ -558,6 +566,33 @@ and credits of the committed head, the credit unit takes one credit per copy,
 and ``mcast_xfer`` is registered. The window is read only in phases 6, 7 and
 0, when the buffer's shifts and refills of the last issue have landed.
 
+Port disable
+------------
+
+``PORT_DISABLE`` is a register of the control block, written in the access
+phase like ``STATS_PORT`` and outside the shadow set. It reaches every
+ingress port on one net from that register, as the active configuration
+does, and each port uses it only into flops.
+
+The port keeps a stop flag, ``stopped_q``, loaded every cycle with its own
+disable bit and the next state of its framing: the beat counter back at 0
+and no discard after a missing ``tlast``. The flag is set only between cells
+and gates ``s_axis_tready_o`` beside the flush, so the port never needs to
+cut a cell. The port ORs it into every class of the buffer's pause flags.
+
+At beat 0 the port registers the unicast destination's disable bit into the
+destination error (``header_dest_bad_q``), so a cell for a disabled output
+takes the destination drop path and never requests allocation. For a
+multicast cell it registers the bitmap and, beside it, the bitmap's disabled
+outputs (``header_removed_q``). The fanout sent with the allocation is the
+bitmap less that register, which adds one gate and no path from the control
+block to the allocation, whose request is already on the input buffer's
+critical free-list path. A cell whose every output is disabled is a
+destination error too. In the header stage the port counts the removed bits
+into the cell state. When the cell's terminating beat comes with no framing
+error, while it is still allocated, that count goes out as ``copy_drop`` in
+the next cycle and into the ``DISABLED_DROP`` counter at its end.
+
 Single-plane operation
 ----------------------
 
@@ -596,7 +631,7 @@ checks it.
 Statistics
 ----------
 
-Each port has two register files of 48-bit rows: an input lane of 21 rows and
+Each port has two register files of 48-bit rows: an input lane of 25 rows and
 an output lane of 11 rows. Every file runs one read, add and write per cycle,
 with a bypass of the previous write, in a frame of 16 cycles.
 
@@ -604,7 +639,8 @@ with a bypass of the previous write, in a frame of 16 cycles.
 Frame cycle  Operation in every file
 ============ =====================================================================
 ``4m``       the held event: an enqueue notice or a CRC, destination or admission
-             drop (input lane), a transmit credit (output lane)
+             drop (input lane), a transmit credit (output lane). With no held
+             event the input lane takes the held copy drop.
 ``4m+1``     sum ``2m``
 ``4m+2``     sum ``2m+1``
 ``4m+3``     register turn: the clear of a window read
@@ -619,6 +655,16 @@ errors 8) and their overflow is asserted. A valid bit per row makes a row
 never written read as zero, so reset needs no walk. A window read takes the
 register turn, returns the old value, writes zero and answers two cycles
 later, inside the six wait states.
+
+The copy drops of counters 32 to 35 have no sum turn left in the input
+lane's frame. They are held per port as one event with its class and count,
+and the input event turn takes them when it holds no cell event. A copy drop
+comes one or two cycles before the enqueue notice of its own cell and at
+least 6 cycles after the previous cell's event, so it waits behind at most
+one cell event and the existing counters keep their timing. The assertion
+``a_copy_wait`` checks that it is taken within 8 cycles, and ``a_copy_kept``
+that it is never overwritten. The control block reads counters 32 to 35
+through the second window at ``0xA00``, with index bit 5 set.
 
 Memory protection
 -----------------

@@ -108,6 +108,10 @@ module emb_cioq
   logic [NUM_PORTS-1:0][ROW_W-1:0] row_data_next;
   drop_count_t [NUM_PORTS-1:0] drop_count;
   drop_event_t [NUM_PORTS-1:0] drop_event;
+  copy_drop_t [NUM_PORTS-1:0] copy_drop;
+  logic [NUM_PORTS-1:0] port_disable;
+  logic [MAX_PORTS-1:0] output_disable;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] occupancy_xoff;
   enq_notice_t [NUM_PORTS-1:0] enq;
   head_stamp_t [NUM_PORTS-1:0] head_stamp;
   mcast_cell_t [NUM_PORTS-1:0][NUM_CLASSES-1:0][MCAST_WINDOW-1:0] mcast_window;
@@ -351,9 +355,13 @@ module emb_cioq
       .stats_ack_i       (stats_ack),
       .cfg_o             (cfg),
       .cfg_next_o        (cfg_next),
+      .port_disable_o    (port_disable),
       .irq_o             (irq_o),
       .irq_fatal_o       (irq_fatal_o)
   );
+
+  // Every input masks the outputs that are disabled
+  assign output_disable = MAX_PORTS'(port_disable);
 
   // Input ports
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_input
@@ -370,6 +378,10 @@ module emb_cioq
         .s_axis_tready_o (s_axis_tready_o[port]),
         .s_axis_tdata_i  (s_axis_tdata_i[port]),
         .s_axis_tlast_i  (s_axis_tlast_i[port]),
+        .input_disable_i (port_disable[port]),
+        .output_disable_i(output_disable),
+        .xoff_i          (occupancy_xoff[port]),
+        .ingress_xoff_o  (ingress_xoff_o[port]),
         .alloc_req_o     (alloc_req[port]),
         .alloc_mcast_o   (alloc_mcast[port]),
         .alloc_dest_o    (alloc_dest[port]),
@@ -400,7 +412,8 @@ module emb_cioq
         .flush_i         (flush[port]),
         .flush_count_i   (flush_count[port]),
         .drop_count_o    (drop_count[port]),
-        .drop_event_o    (drop_event[port])
+        .drop_event_o    (drop_event[port]),
+        .copy_drop_o     (copy_drop[port])
     );
 
     emb_voq_buffer #(
@@ -460,7 +473,7 @@ module emb_cioq
         .rd_last_i       (rd_last[port]),
         .rd_cls_i        (rd_cls[port]),
         .rd_data_o       (rd_data[port]),
-        .ingress_xoff_o  (ingress_xoff_o[port]),
+        .ingress_xoff_o  (occupancy_xoff[port]),
         .queue_report_o  (in_queue_report[port]),
         .flush_o         (flush[port]),
         .flush_start_o   (flush_begin[port]),
@@ -657,6 +670,7 @@ module emb_cioq
         .flush_count_i     (flush_count),
         .in_data_report_i  (in_data_report),
         .in_queue_report_i (in_queue_report),
+        .copy_drop_i       (copy_drop),
         .transmit_i        (transmit),
         .drop_credit_i     (drop_credit),
         .out_flush_count_i (output_flush_count),
@@ -673,7 +687,7 @@ module emb_cioq
     // The register block maps no counter without statistics, so it never asks
     logic unused_stats;
     assign unused_stats = ^{stats_req, stats_port, stats_index, stats_high, flush_count,
-                            transmit, output_flush_count};
+                            transmit, output_flush_count, copy_drop};
     assign stats_rdata = '0;
     assign stats_ack = 1'b0;
   end

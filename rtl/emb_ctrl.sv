@@ -49,10 +49,11 @@ module emb_ctrl
     input  logic [            31:0] stats_rdata_i,
     input  logic                    stats_ack_i,
 
-    output cfg_t cfg_o,
-    output cfg_t cfg_next_o,
-    output logic irq_o,
-    output logic irq_fatal_o
+    output cfg_t                 cfg_o,
+    output cfg_t                 cfg_next_o,
+    output logic [NUM_PORTS-1:0] port_disable_o,
+    output logic                 irq_o,
+    output logic                 irq_fatal_o
 );
 
   // Bus geometry
@@ -63,20 +64,25 @@ module emb_ctrl
   localparam int unsigned PAGE_W = 4;
   localparam int unsigned WORD_W = ADDR_W - PAGE_W - BYTE_OFFSET_W;
 
-  // Address map pages
+  // Address map pages. The copy drop counters take the upper half of theirs.
   localparam logic [PAGE_W-1:0] PAGE_GLOBAL = 4'h0;
   localparam logic [PAGE_W-1:0] PAGE_SHADOW = 4'h1;
   localparam logic [PAGE_W-1:0] PAGE_ACTIVE = 4'h2;
   localparam logic [PAGE_W-1:0] PAGE_STATS = 4'h8;
   localparam logic [PAGE_W-1:0] PAGE_FENCED = 4'h9;
+  localparam logic [PAGE_W-1:0] PAGE_STATS_UPPER = 4'hA;
+  localparam logic [PAGE_W-1:0] PAGE_DISABLED_DROP = 4'h3;
+  localparam int unsigned DISABLED_HALF_BIT = BYTE_OFFSET_W + PORT_W;
 
   // Discarded beat counters, 8 bytes per output
   localparam int unsigned FENCED_PLANE_BIT = 2;
   localparam int unsigned FENCED_PORT_LSB = 3;
 
-  // Statistics window, 8 bytes per counter
+  // Statistics windows, 8 bytes per counter
   localparam int unsigned STATS_HIGH_BIT = 2;
   localparam int unsigned STATS_INDEX_LSB = 3;
+  localparam int unsigned STATS_WINDOW_W = STAT_INDEX_W - 1;
+  localparam int unsigned STATS_UPPER_COUNTERS = 4;
 
   // Window reads complete after a fixed number of wait states, the bound of the counter frame
   localparam int unsigned STATS_WAIT = 6;
@@ -103,6 +109,7 @@ module emb_ctrl
   localparam logic [WORD_W-1:0] WORD_ERR_SYNDROME = 6'd10;
   localparam logic [WORD_W-1:0] WORD_FLUSH_OUTPUTS = 6'd11;
   localparam logic [WORD_W-1:0] WORD_PLANE_STATUS = 6'd12;
+  localparam logic [WORD_W-1:0] WORD_PORT_DISABLE = 6'd16;
 
   // PLANE_STATUS fields
   localparam int unsigned PLANE_DRAINED_BIT = 8;
@@ -298,6 +305,8 @@ module emb_ctrl
   logic [       PORT_W-1:0] fenced_port;
   logic [       DATA_W-1:0] fenced_value;
   logic                     fence_refused;
+  logic [       PORT_W-1:0] disabled_port;
+  logic                     disabled_mapped;
 
   logic                     mapped;
   logic                     writable;
@@ -346,6 +355,11 @@ module emb_ctrl
   logic                     error_writable;
   logic                     write_error_q;
 
+  // Port disable
+  logic                     port_disable_hit;
+  logic                     write_disable_q;
+  logic [    NUM_PORTS-1:0] port_disable_q;
+
   logic                     unused_pprot;
 
   assign setup = psel_i && !penable_i;
@@ -361,12 +375,17 @@ module emb_ctrl
   assign drop_mapped = (paddr_i[ADDR_W-1-:DROP_SELECT_W] == DROP_SELECT)
       && (32'(drop_word) < DROP_WORDS) && (32'(drop_port) < NUM_PORTS);
   assign fenced_port = paddr_i[FENCED_PORT_LSB+:PORT_W];
+  assign disabled_port = paddr_i[BYTE_OFFSET_W+:PORT_W];
+  assign disabled_mapped = (page == PAGE_DISABLED_DROP) && paddr_i[DISABLED_HALF_BIT]
+      && (32'(disabled_port) < NUM_PORTS);
 
   // Statistics registers exist only in a build with statistics
-  assign stats_hit = STATS_EN && (page == PAGE_STATS);
+  assign stats_hit = STATS_EN && ((page == PAGE_STATS) || ((page == PAGE_STATS_UPPER)
+      && (32'(paddr_i[STATS_INDEX_LSB+:STATS_WINDOW_W]) < STATS_UPPER_COUNTERS)));
   assign stats_port_present = (32'(stats_port_q) < NUM_PORTS);
 
   // Arrange the drop counters as words, absent ports tied to zero
+  logic [MAX_PORTS-1:0][DATA_W-1:0] disabled_words;
   for (genvar port = 0; port < MAX_PORTS; port++) begin : g_drop_words
     if (port < NUM_PORTS) begin : g_present
       assign drop_words[port][0] = drop_count_i[port].crc;
@@ -376,10 +395,12 @@ module emb_ctrl
         assign drop_words[port][3+cls] = drop_count_i[port].admit[cls];
       end
       assign drop_words[port][3+NUM_CLASSES] = drop_count_i[port].flush;
+      assign disabled_words[port] = drop_count_i[port].disabled;
     end else begin : g_absent
       for (genvar index = 0; index < DROP_WORDS; index++) begin : g_word
         assign drop_words[port][index] = '0;
       end
+      assign disabled_words[port] = '0;
     end
   end
 
@@ -393,12 +414,16 @@ module emb_ctrl
     ctrl_hit = 1'b0;
     error_hit = 1'b0;
     stats_port_hit = 1'b0;
+    port_disable_hit = 1'b0;
     read_value = '0;
     if (!aligned) begin
       mapped = 1'b0;
     end else if (drop_mapped) begin
       mapped = 1'b1;
       read_value = drop_value;
+    end else if (disabled_mapped) begin
+      mapped = 1'b1;
+      read_value = disabled_words[disabled_port];
     end else if (page == PAGE_GLOBAL) begin
       case (word)
         WORD_ID: begin
@@ -428,6 +453,12 @@ module emb_ctrl
         WORD_PLANE_STATUS: begin
           mapped = 1'b1;
           read_value = plane_status_value;
+        end
+        WORD_PORT_DISABLE: begin
+          mapped = 1'b1;
+          writable = 1'b1;
+          port_disable_hit = 1'b1;
+          read_value = DATA_W'(port_disable_q);
         end
         WORD_IRQ_STATUS, WORD_IRQ_ENABLE, WORD_FLUSH_PORTS, WORD_ERR_LOG, WORD_ERR_ADDR,
         WORD_ERR_SYNDROME, WORD_FLUSH_OUTPUTS: begin
@@ -469,6 +500,7 @@ module emb_ctrl
       write_ctrl_q <= 1'b0;
       write_stats_port_q <= 1'b0;
       write_error_q <= 1'b0;
+      write_disable_q <= 1'b0;
       word_q <= '0;
     end else if (setup) begin
       rdata_q <= (pwrite_i || !mapped) ? '0 : read_value;
@@ -477,6 +509,7 @@ module emb_ctrl
       write_ctrl_q <= pwrite_i && ctrl_hit;
       write_stats_port_q <= pwrite_i && stats_port_hit;
       write_error_q <= pwrite_i && error_hit && error_writable;
+      write_disable_q <= pwrite_i && port_disable_hit;
       word_q <= word;
     end else begin
       if (stats_ack_i) begin
@@ -487,6 +520,7 @@ module emb_ctrl
       write_ctrl_q <= 1'b0;
       write_stats_port_q <= 1'b0;
       write_error_q <= 1'b0;
+      write_disable_q <= 1'b0;
     end
   end
 
@@ -502,7 +536,7 @@ module emb_ctrl
       stats_wait_q <= stats_hit && stats_port_present && !pwrite_i && aligned;
       stats_count_q <= '0;
       stats_answered_q <= 1'b0;
-      stats_index_q <= paddr_i[STATS_INDEX_LSB+:STAT_INDEX_W];
+      stats_index_q <= {page == PAGE_STATS_UPPER, paddr_i[STATS_INDEX_LSB+:STATS_WINDOW_W]};
       stats_high_q <= paddr_i[STATS_HIGH_BIT];
     end else begin
       if (access && pready_o) begin
@@ -598,6 +632,30 @@ module emb_ctrl
   assign cfg_o = active_q;
   assign cfg_next_o = active_d;
 
+  // Write PORT_DISABLE in the access phase, outside the shadow set
+  logic                 port_disable_write;
+  logic [NUM_PORTS-1:0] port_disable_d;
+
+  assign port_disable_write = access && write_disable_q;
+
+  always_comb begin
+    port_disable_d = port_disable_q;
+    if (port_disable_write) begin
+      port_disable_d = (port_disable_q & ~write_mask[NUM_PORTS-1:0])
+          | (pwdata_i[NUM_PORTS-1:0] & write_mask[NUM_PORTS-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_disable_q <= '0;
+    end else begin
+      port_disable_q <= port_disable_d;
+    end
+  end
+
+  assign port_disable_o = port_disable_q;
+
   // Drained bit and discarded beat counters
   emb_plane_status #(
       .NUM_PORTS(NUM_PORTS)
@@ -686,6 +744,9 @@ module emb_ctrl
   `EMB_ASSERT(a_fence_refused, setup && pwrite_i && fence_refused |=> pslverr_o)
   `EMB_ASSERT(a_error_keeps_shadow, pslverr_o |=> $stable(shadow_q))
   `EMB_ASSERT(a_write_data_stable, $past(setup) && pwrite_i |-> $stable({pwdata_i, pstrb_i}))
+
+  // PORT_DISABLE changes only in the access phase of its own write
+  `EMB_ASSERT(a_disable_by_write, $changed(port_disable_q) |-> $past(port_disable_write))
 
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_quantum_check
     `EMB_ASSERT(a_quantum_in_range, active_q.quantum[cls] != '0)

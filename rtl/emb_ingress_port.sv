@@ -24,6 +24,12 @@ module emb_ingress_port
     input  logic [BEAT_W-1:0] s_axis_tdata_i,
     input  logic              s_axis_tlast_i,
 
+    // Port disable: this input's bit and every output's, and the ingress pause
+    input  logic                   input_disable_i,
+    input  logic [  MAX_PORTS-1:0] output_disable_i,
+    input  logic [NUM_CLASSES-1:0] xoff_i,
+    output logic [NUM_CLASSES-1:0] ingress_xoff_o,
+
     // Allocation
     output logic                 alloc_req_o,
     output logic                 alloc_mcast_o,
@@ -66,7 +72,8 @@ module emb_ingress_port
 
     // Drops
     output drop_count_t drop_count_o,
-    output drop_event_t drop_event_o
+    output drop_event_t drop_event_o,
+    output copy_drop_t  copy_drop_o
 );
 
   localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(BEATS_PER_CELL - 1);
@@ -107,6 +114,8 @@ module emb_ingress_port
   // Framing state
   logic        [ BEAT_IDX_W-1:0] beat_q;
   logic                          discard_q;
+  logic                          between_cells;
+  logic                          stopped_q;
 
   // Header stage, the cycle after beat 0
   logic                          header_stage_q;
@@ -115,6 +124,7 @@ module emb_ingress_port
   logic                          header_mcast_q;
   logic                          header_mcast;
   logic                          header_dest_bad;
+  logic                          header_disabled;
   logic        [     PORT_W-1:0] header_output_q;
   logic        [    CLASS_W-1:0] header_cls_q;
 
@@ -142,6 +152,8 @@ module emb_ingress_port
   logic        [NUM_CLASSES-1:0] drop_admit_q;
   logic        [    CLASS_W-1:0] drop_cls_q;
   drop_count_t                   drop_count_q;
+  logic        [     PORT_W-1:0] cell_copies;
+  copy_drop_t                    copy_drop_q;
 
   // Ready is a copy of the last reset synchronizer stage, held low from D+1 to D+8
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -152,7 +164,7 @@ module emb_ingress_port
     end
   end
 
-  assign s_axis_tready_o = ready_i && !flush_after_q;
+  assign s_axis_tready_o = ready_i && !flush_after_q && !stopped_q;
   assign flush_window = flush_i || flush_after_q;
 
   assign beat_fire = s_axis_tvalid_i && s_axis_tready_o;
@@ -192,6 +204,10 @@ module emb_ingress_port
     end
   end
 
+  // Drop a cell whose every output is disabled in the cycle of its beat 0
+  assign header_disabled = header_mcast ? ((header.dest_map & ~output_disable_i) == '0)
+      : output_disable_i[header.dest_port[PORT_W-1:0]];
+
   // Check the CRC in the cycle after beat 0, from the registered beat, to keep it off the input path
   emb_crc32 u_crc32 (
       .data_i(low_beat_q[95:0]),
@@ -210,7 +226,7 @@ module emb_ingress_port
     end else begin
       header_stage_q <= cell_beat && (beat_q == '0) && !s_axis_tlast_i;
       if (cell_beat && (beat_q == '0)) begin
-        header_dest_bad_q <= header_dest_bad;
+        header_dest_bad_q <= header_dest_bad || header_disabled;
         header_mcast_q <= MCAST_EN && header_mcast;
         header_output_q <= header_mcast ? '0 : header.dest_port[PORT_W-1:0];
         header_cls_q <= header.cls;
@@ -395,6 +411,9 @@ module emb_ingress_port
       if (drop_flush_q || flush_count_i.valid) begin
         drop_count_q.flush <= drop_count_q.flush + COUNT_W'(flush_sum) + COUNT_W'(drop_flush_q);
       end
+      if (copy_drop_q.valid) begin
+        drop_count_q.disabled <= drop_count_q.disabled + COUNT_W'(copy_drop_q.count);
+      end
     end
   end
 
@@ -416,22 +435,84 @@ module emb_ingress_port
     end
   end
 
-  // Keep the bitmap for the allocation request
+  // Keep the bitmap for the allocation request and the outputs disabled at beat 0
   if (MCAST_EN) begin : g_mcast
+    localparam int unsigned COPIES_W = $clog2(MAX_PORTS + 1);
+
     logic [MAX_PORTS-1:0] header_dest_q;
+    logic [MAX_PORTS-1:0] header_removed_q;
+    logic [ COPIES_W-1:0] removed_count;
+    logic [   PORT_W-1:0] cell_copies_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         header_dest_q <= '0;
+        header_removed_q <= '0;
       end else if (cell_beat && (beat_q == '0)) begin
         header_dest_q <= header.dest_map;
+        header_removed_q <= header.dest_map & output_disable_i;
       end
     end
 
-    assign alloc_dest_o = header_mcast_q ? header_dest_q : '0;
+    // The disabled outputs leave the fanout through a registered mask, so that no path from the
+    // control block reaches the allocation
+    assign alloc_dest_o = header_mcast_q ? (header_dest_q & ~header_removed_q) : '0;
+
+    // Count the removed copies in the header stage
+    always_comb begin
+      removed_count = '0;
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        removed_count = removed_count + COPIES_W'(header_removed_q[port]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cell_copies_q <= '0;
+      end else if (header_stage_q) begin
+        cell_copies_q <= header_mcast_q ? PORT_W'(removed_count) : '0;
+      end
+    end
+
+    assign cell_copies = cell_copies_q;
+
+    // A cell that keeps one output has fewer removed copies than ports
+    `EMB_ASSERT(
+        a_removed_fits,
+        header_stage_q && header_mcast_q && !header_dest_bad_q |-> 32'(removed_count) < NUM_PORTS)
   end else begin : g_no_mcast
     assign alloc_dest_o = '0;
+    assign cell_copies  = '0;
   end
+
+  // Report the removed copies of a multicast cell that enters the buffer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_drop_q <= '0;
+    end else begin
+      copy_drop_q.valid <= terminating && !framing_error && allocated_now && (cell_copies != '0);
+      if (terminating) begin
+        copy_drop_q.cls   <= cell_cls_q;
+        copy_drop_q.count <= cell_copies;
+      end
+    end
+  end
+
+  assign copy_drop_o = copy_drop_q;
+
+  // Stop at the first cell boundary while this input is disabled
+  assign between_cells = beat_fire ? (s_axis_tlast_i && (discard_q || terminating))
+      : ((beat_q == '0) && !discard_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stopped_q <= 1'b0;
+    end else begin
+      stopped_q <= input_disable_i && between_cells;
+    end
+  end
+
+  assign ingress_xoff_o = xoff_i | {NUM_CLASSES{stopped_q}};
 
 `ifndef SYNTHESIS
   // Track the allocated cell for the pairing checks
@@ -478,6 +559,33 @@ module emb_ingress_port
   `EMB_ASSERT(a_flush_no_release, cell_cancel_q |-> !release_o && !row_valid_o)
   `EMB_ASSERT(a_flush_ready_low, flush_after_q |-> !s_axis_tready_o)
   `EMB_ASSERT(a_flush_cancel_once, cell_cancel_q |-> !cell_alloc_q)
+
+  // Port disable: no beat while stopped, which happens only between cells of a disabled input
+  `EMB_ASSERT(a_stopped_not_ready, stopped_q |-> !s_axis_tready_o)
+  `EMB_ASSERT(a_stopped_between_cells, stopped_q |-> (beat_q == '0) && !discard_q)
+  `EMB_ASSERT(a_stopped_pause, stopped_q |-> (ingress_xoff_o == '1))
+  `EMB_ASSERT(a_stopped_disabled, stopped_q |-> $past(input_disable_i))
+  `EMB_ASSERT(a_enabled_runs, $past(!input_disable_i) |-> !stopped_q)
+
+  // No allocation to an output disabled at beat 0
+  logic [MAX_PORTS-1:0] past_disable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_disable_q <= '0;
+    end else begin
+      past_disable_q <= output_disable_i;
+    end
+  end
+
+  `EMB_ASSERT(a_unicast_enabled, alloc_req_o && !alloc_mcast_o |-> !past_disable_q[alloc_output_o])
+  `EMB_ASSERT(a_fanout_enabled, alloc_req_o |-> (alloc_dest_o & past_disable_q) == '0)
+
+  // Copy drops only for a cell that enters the buffer
+  `EMB_ASSERT(a_copy_drop_kept, copy_drop_o.valid |-> !drop_event_o.valid && !release_o)
+  `EMB_ASSERT(
+      a_copy_drop_count,
+      copy_drop_o.valid |-> (copy_drop_o.count != '0) && (32'(copy_drop_o.count) < NUM_PORTS))
 
   // Multicast requests carry a bitmap of built ports
   `EMB_ASSERT(

@@ -49,8 +49,8 @@ package emb_pkg;
   // Multicast cells visible to the multicast step per input and class
   localparam int unsigned MCAST_WINDOW = 3;
 
-  // Statistics counters per port, addressed by kind and class
-  localparam int unsigned STAT_INDEX_W = 5;
+  // Statistics counters per port, addressed by kind and class, 36 in two windows
+  localparam int unsigned STAT_INDEX_W = 6;
 
   // Deficit round robin quantum, in cells
   localparam int unsigned QUANTUM_W = 8;
@@ -219,6 +219,13 @@ package emb_pkg;
     logic [CLASS_W-1:0] cls;
   } drop_event_t;
 
+  // Copies that the disabled outputs removed from a multicast cell entering the input buffer
+  typedef struct packed {
+    logic               valid;
+    logic [CLASS_W-1:0] cls;
+    logic [PORT_W-1:0]  count;
+  } copy_drop_t;
+
   // Credit return from an egress port
   typedef struct packed {
     logic               valid;
@@ -285,6 +292,7 @@ package emb_pkg;
 
   // Per-port ingress drop counters
   typedef struct packed {
+    logic [COUNT_W-1:0]                        disabled;
     logic [COUNT_W-1:0]                        flush;
     logic [COUNT_W-1:0]                        crc;
     logic [COUNT_W-1:0]                        dest;

@@ -16,6 +16,7 @@ module emb_stats
     input flush_count_t [NUM_PORTS-1:0] flush_count_i,
     input ecc_report_t  [NUM_PORTS-1:0] in_data_report_i,
     input ecc_report_t  [NUM_PORTS-1:0] in_queue_report_i,
+    input copy_drop_t   [NUM_PORTS-1:0] copy_drop_i,
 
     // Output events
     input credit_ret_t  [NUM_PORTS-1:0]                transmit_i,
@@ -42,21 +43,22 @@ module emb_stats
   localparam int unsigned LANES = 2;
   localparam int unsigned LANE_IN = 0;
   localparam int unsigned LANE_OUT = 1;
-  localparam int unsigned LANE_ROWS_MAX = 21;
+  localparam int unsigned LANE_ROWS_MAX = 25;
   localparam int unsigned LANE_ADDR_W = $clog2(LANE_ROWS_MAX);
 
   // Register indices
-  localparam logic [STAT_INDEX_W-1:0] INDEX_TX = 5'd12;
-  localparam logic [STAT_INDEX_W-1:0] INDEX_FLUSH = 5'd16;
-  localparam logic [STAT_INDEX_W-1:0] INDEX_POISON = 5'd20;
-  localparam logic [STAT_INDEX_W-1:0] INDEX_CRC = 5'd24;
-  localparam logic [STAT_INDEX_W-1:0] INDEX_FRAMING = 5'd25;
-  localparam logic [STAT_INDEX_W-1:0] INDEX_IN_ERROR = 5'd26;
-  localparam logic [STAT_INDEX_W-1:0] INDEX_OUT_ERROR = 5'd29;
+  localparam logic [STAT_INDEX_W-1:0] INDEX_TX = 6'd12;
+  localparam logic [STAT_INDEX_W-1:0] INDEX_FLUSH = 6'd16;
+  localparam logic [STAT_INDEX_W-1:0] INDEX_POISON = 6'd20;
+  localparam logic [STAT_INDEX_W-1:0] INDEX_CRC = 6'd24;
+  localparam logic [STAT_INDEX_W-1:0] INDEX_FRAMING = 6'd25;
+  localparam logic [STAT_INDEX_W-1:0] INDEX_IN_ERROR = 6'd26;
+  localparam logic [STAT_INDEX_W-1:0] INDEX_OUT_ERROR = 6'd29;
+  localparam logic [STAT_INDEX_W-1:0] INDEX_COPY = 6'd32;
 
   // Input lane rows: enqueued, admission and destination by class, flush by class, CRC,
-  // framing, then the three input error counters
-  localparam int unsigned IN_ROWS = 21;
+  // framing, the three input error counters, then disabled-output copy drops by class
+  localparam int unsigned IN_ROWS = 25;
   localparam logic [LANE_ADDR_W-1:0] ROW_ENQ = 5'd0;
   localparam logic [LANE_ADDR_W-1:0] ROW_ADMIT = 5'd4;
   localparam logic [LANE_ADDR_W-1:0] ROW_DEST = 5'd8;
@@ -64,6 +66,7 @@ module emb_stats
   localparam logic [LANE_ADDR_W-1:0] ROW_CRC = 5'd16;
   localparam logic [LANE_ADDR_W-1:0] ROW_FRAMING = 5'd17;
   localparam logic [LANE_ADDR_W-1:0] ROW_IN_ERROR = 5'd18;
+  localparam logic [LANE_ADDR_W-1:0] ROW_COPY = 5'd21;
 
   // Output lane rows: transmitted and output drops by class, then the output error counters
   localparam int unsigned OUT_ROWS = 11;
@@ -106,7 +109,8 @@ module emb_stats
   // Lane and row of a register index
   function automatic logic index_lane(logic [STAT_INDEX_W-1:0] index);
     return ((index >= INDEX_TX) && (index < INDEX_FLUSH))
-        || ((index >= INDEX_POISON) && (index < INDEX_CRC)) || (index >= INDEX_OUT_ERROR);
+        || ((index >= INDEX_POISON) && (index < INDEX_CRC))
+        || ((index >= INDEX_OUT_ERROR) && (index < INDEX_COPY));
   endfunction
 
   function automatic logic [LANE_ADDR_W-1:0] index_row(logic [STAT_INDEX_W-1:0] index);
@@ -124,8 +128,10 @@ module emb_stats
       return ROW_FRAMING;
     end else if (index < INDEX_OUT_ERROR) begin
       return ROW_IN_ERROR + LANE_ADDR_W'(index - INDEX_IN_ERROR);
+    end else if (index < INDEX_COPY) begin
+      return ROW_OUT_ERROR + LANE_ADDR_W'(index - INDEX_OUT_ERROR);
     end
-    return ROW_OUT_ERROR + LANE_ADDR_W'(index - INDEX_OUT_ERROR);
+    return ROW_COPY + LANE_ADDR_W'(index - INDEX_COPY);
   endfunction
 
   // Row and width of an accumulator, zero width for the unused turn of the output lane
@@ -438,6 +444,26 @@ module emb_stats
       `EMB_ASSERT(a_take_one, $onehot0(acc_take[lane]))
     end
 
+    // Hold the copy drops of one cell until an input event turn with no cell event
+    logic                   copy_valid_q;
+    logic [LANE_ADDR_W-1:0] copy_row_q;
+    logic [     PORT_W-1:0] copy_count_q;
+    logic                   copy_take;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        copy_valid_q <= 1'b0;
+        copy_row_q   <= '0;
+        copy_count_q <= '0;
+      end else if (copy_drop_i[port].valid) begin
+        copy_valid_q <= 1'b1;
+        copy_row_q   <= ROW_COPY + LANE_ADDR_W'(copy_drop_i[port].cls);
+        copy_count_q <= copy_drop_i[port].count;
+      end else if (copy_take) begin
+        copy_valid_q <= 1'b0;
+      end
+    end
+
     assign read_here = read_start && !high_i && (port_i == PORT_W'(port));
 
     // Choose each lane's operation from the frame position
@@ -447,6 +473,7 @@ module emb_stats
       lane_op_amount[port] = '0;
       lane_op_clear[port] = '0;
       held_take = '0;
+      copy_take = 1'b0;
       acc_take = '0;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         if (register_turn) begin
@@ -461,6 +488,11 @@ module emb_stats
             lane_op_row[port][lane] = held_row_q[lane];
             lane_op_amount[port][lane] = AMOUNT_W'(1);
             held_take[lane] = 1'b1;
+          end else if ((lane == LANE_IN) && copy_valid_q) begin
+            lane_op_valid[port][lane] = 1'b1;
+            lane_op_row[port][lane] = copy_row_q;
+            lane_op_amount[port][lane] = AMOUNT_W'(copy_count_q);
+            copy_take = 1'b1;
           end
         end else if (acc_amount[lane][acc_index] != '0) begin
           lane_op_valid[port][lane] = 1'b1;
@@ -478,10 +510,30 @@ module emb_stats
 
     `EMB_ASSERT(a_one_cell_event,
                 !(enq_i[port].valid && drop_event_i[port].valid && !framing_event && !flush_event))
+
+`ifndef SYNTHESIS
+    // A copy drop waits behind at most one cell event, so it is taken within 8 cycles
+    logic [FRAME_W-1:0] copy_wait_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        copy_wait_q <= '0;
+      end else if (copy_drop_i[port].valid) begin
+        copy_wait_q <= '0;
+      end else if (copy_valid_q && !copy_take) begin
+        copy_wait_q <= copy_wait_q + 1'b1;
+      end
+    end
+
+    `EMB_ASSERT(a_copy_kept, copy_drop_i[port].valid |-> !copy_valid_q || copy_take)
+    `EMB_ASSERT(a_copy_wait, copy_valid_q |-> copy_wait_q < FRAME_W'(8))
+    `EMB_ASSERT(a_copy_count, copy_drop_i[port].valid |-> copy_drop_i[port].count != '0)
+`endif
   end
 
   // Register handshake
   `EMB_ASSERT(a_port_present, req_i |-> 32'(port_i) < NUM_PORTS)
+  `EMB_ASSERT(a_index_present, req_i |-> index_i < INDEX_COPY + STAT_INDEX_W'(NUM_CLASSES))
   `EMB_ASSERT(a_request_held, req_i && !ack_o |=> req_i)
   `EMB_ASSERT(a_request_stable, req_i && $past(req_i) |-> $stable(port_i) && $stable(index_i)
                                 && $stable(high_i))

@@ -173,6 +173,7 @@ module emb_stats_tb_top
       .stats_rdata_i     (stats_rdata),
       .stats_ack_i       (stats_ack && !direct_i),
       .cfg_o             (cfg),
+      .port_disable_o    (),
       .irq_o             (irq_o),
       .irq_fatal_o       (irq_fatal_o)
   );
@@ -188,6 +189,7 @@ module emb_stats_tb_top
         .flush_count_i     (flush_count),
         .in_data_report_i  (in_data_report),
         .in_queue_report_i (in_queue_report),
+        .copy_drop_i       ('0),
         .transmit_i        (credit),
         .drop_credit_i     (poison),
         .out_flush_count_i (output_flush_count),
