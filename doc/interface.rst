@@ -1048,9 +1048,11 @@ drop and a multicast cell loses ``p`` from its fanout.
 
 Input and output flushes, the plane fence, the weights, thresholds, credits,
 reserves, pause levels and egress modes are unchanged by ``PORT_DISABLE``, and a
-flush of a disabled input or output works as on an enabled one. A write of
-``PORT_DISABLE`` by itself changes no matching, issue, credit or departure.
-Reset clears ``PORT_DISABLE`` and every stop flag.
+flush of a disabled input or output works as on an enabled one. The register
+changes only the handshake of a stopped input and the admission of new cells,
+so the cells already queued are requested, matched, issued and credited
+exactly as if no port were disabled. Reset clears ``PORT_DISABLE`` and every
+stop flag.
 
 Registers
 ---------
