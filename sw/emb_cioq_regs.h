@@ -88,7 +88,7 @@ static inline uint32_t emb_cioq_disabled_drop_offset(uint32_t port)
 #define EMB_CIOQ_STATS_UPPER_COUNTERS  4u
 #define EMB_CIOQ_STATS_WAIT_STATES     6u
 
-/* Counter index: kind times 4 plus class, or a classless index from 24 */
+/* Counter index: kind times 4 plus class, or a classless index from 24 to 31 */
 #define EMB_CIOQ_STATS_KIND_ENQUEUED   0u
 #define EMB_CIOQ_STATS_KIND_ADMIT      1u
 #define EMB_CIOQ_STATS_KIND_DEST       2u
