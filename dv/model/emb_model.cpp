@@ -130,6 +130,9 @@ struct Cell {
   int cls = 0;
   bool multicast = false;
   uint32_t dest_map = 0;
+  uint32_t disabled = 0;  // PORT_DISABLE in the cycle of beat 0
+  uint32_t fanout = 0;    // outputs the cell is admitted to
+  uint32_t removed = 0;   // outputs taken away by disabled outputs
   std::array<Beat, kBeats> beats{};
   bool framing = false;
   bool checked = false;
@@ -264,7 +267,8 @@ enum class ActionKind {
   kRowRead,
   kCreditCancel,
   kRelease,
-  kStampLoad
+  kStampLoad,
+  kCopyDrop
 };
 
 struct Action {
@@ -307,6 +311,8 @@ struct Ingress {
   std::array<uint32_t, kDropCounters> drops{};
   int64_t flush = -1;  // first cycle D of the last flush
   std::set<int> held;  // allocated cells not yet freed
+  bool stopped = false;         // stop flag of a disabled input
+  uint32_t disabled_drops = 0;  // DISABLED_DROP
 };
 
 struct CommittedQueue {
@@ -712,6 +718,9 @@ struct Model::Impl {
   std::array<std::array<uint32_t, 2>, kMaxPorts> fenced_beats{};
   std::array<std::array<int64_t, 2>, kMaxPorts> fenced_arrival{};
 
+  // PORT_DISABLE, applied without a commit
+  uint32_t port_disable = 0;
+
   // Configuration
   std::array<uint32_t, kShadowRegs> shadow = kShadowReset;
   std::array<uint32_t, kShadowRegs> active = kShadowReset;
@@ -870,6 +879,7 @@ struct Model::Impl {
     for (auto& port : fenced_arrival) {
       port.fill(-kFirstWindow);
     }
+    port_disable = 0;
     cycle = 0;
     state_clear = true;
   }
@@ -1175,7 +1185,7 @@ struct Model::Impl {
       if (cell.cancelled && !cell.accepted) {
         continue;  // still in reception, released at its terminating beat
       }
-      const uint32_t dest = cell.multicast ? cell.dest_map : 1u << cell.output;
+      const uint32_t dest = cell.multicast ? cell.fanout : 1u << cell.output;
       const uint32_t lost = dest & ~cell.issued_map;
       events.push_back(CellEvent{CellEvent::Kind::kLost, static_cast<uint64_t>(cycle), port, cell.output,
                                  cell.cls, Drop::kFlush, cell.id, cell.multicast, lost,
@@ -1504,7 +1514,7 @@ struct Model::Impl {
           if (residue == 0) {
             ++head;
             exists = head < queue.cells.size();
-            residue = exists ? cells[queue.cells[head]].dest_map : 0;
+            residue = exists ? cells[queue.cells[head]].fanout : 0;
           }
         }
         if (!exists) {
@@ -1696,7 +1706,7 @@ struct Model::Impl {
       if (entry.last) {
         cell.all_issued = true;
         queue.cells.pop_front();
-        queue.residue = queue.cells.empty() ? 0 : cells[queue.cells.front()].dest_map;
+        queue.residue = queue.cells.empty() ? 0 : cells[queue.cells.front()].fanout;
         schedule(cycle + 1, Action{ActionKind::kPop, -1, i, kQueues + c, 1, 0, 0, handle});
         schedule(cycle + 9, Action{ActionKind::kFree, index, 0, 0, 0, 0, 0, handle});
       }
@@ -1775,6 +1785,18 @@ struct Model::Impl {
       return;
     }
 
+    // Take the outputs disabled in the cycle of beat 0 out of the destinations
+    const uint32_t destinations = cell.multicast ? cell.dest_map : 1u << cell.output;
+    cell.fanout = destinations & ~cell.disabled;
+    if (cell.fanout == 0) {
+      if (!bad_crc) {
+        cell.dropped = true;
+        cell.reason = Drop::kDest;
+        cell.removed = destinations;
+      }
+      return;
+    }
+
     if (flush_closed(port, cycle)) {
       if (!bad_crc) {
         cell.dropped = true;
@@ -1813,9 +1835,15 @@ struct Model::Impl {
       cell.id = next_id++;
       cell.accepted = true;
       const int output = cell.multicast ? std::countr_zero(cell.dest_map) : cell.output;
+      cell.removed = cell.multicast ? cell.dest_map & ~cell.fanout : 0;
       events.push_back(CellEvent{CellEvent::Kind::kAccepted, static_cast<uint64_t>(now), port,
                                  output, cell.cls, Drop::kCrc, cell.id, cell.multicast,
-                                 cell.multicast ? cell.dest_map : 0});
+                                 cell.multicast ? cell.dest_map : 0, 0, cell.removed});
+
+      // Count the copies removed from the fanout once the cell is in the buffer
+      if (cell.removed != 0) {
+        schedule(now + 1, Action{ActionKind::kCopyDrop, index, port, 0, std::popcount(cell.removed), 0, cell.cls});
+      }
       const int64_t write_cycle = (now & 1) ? now + 1 : now + 2;
       cell.written = write_cycle;
       schedule(write_cycle + 1, Action{ActionKind::kLink, index, port});
@@ -1845,6 +1873,7 @@ struct Model::Impl {
                       (static_cast<uint32_t>(in.s_tdata[5]) << 8) |
                       (static_cast<uint32_t>(in.s_tdata[6]) << 16) |
                       (static_cast<uint32_t>(in.s_tdata[7]) << 24);
+      cell.disabled = port_disable;
       state.cell = index;
       if (in.s_tlast) {
         cell.framing = true;
@@ -1915,7 +1944,7 @@ struct Model::Impl {
     }
     events.push_back(CellEvent{CellEvent::Kind::kDropped, static_cast<uint64_t>(cycle), port,
                                cell.output, cell.cls, reason, 0, cell.multicast,
-                               cell.multicast ? cell.dest_map : 0});
+                               cell.multicast ? cell.dest_map : 0, 0, reason == Drop::kDest ? cell.removed : 0});
   }
 
   void apply_action(const Action& action) {
@@ -1958,7 +1987,7 @@ struct Model::Impl {
         if (cell.multicast) {
           auto& queue = mcast_queue[cell.input][cell.cls];
           if (queue.cells.empty()) {
-            queue.residue = cell.dest_map;
+            queue.residue = cell.fanout;
           }
           queue.cells.push_back(action.cell);
           break;
@@ -2045,6 +2074,10 @@ struct Model::Impl {
         }
         break;
       }
+      case ActionKind::kCopyDrop:
+        ingress[action.port].disabled_drops += static_cast<uint32_t>(action.count);
+        stats[action.port][stat_index(kStatDisabledCopy, action.cls)] += static_cast<uint64_t>(action.count);
+        break;
       case ActionKind::kCreditReturn:
         if (!credit_covered(action.port, action.started, cycle)) {
           egress[action.port].used[action.bank][action.cls] -= 1;
@@ -2245,6 +2278,18 @@ struct Model::Impl {
       value = static_cast<uint32_t>(config.plane_fence) | (plane_drained ? 1u << 8 : 0);
       return true;
     }
+    if (address == kRegPortDisable) {
+      value = port_disable;
+      return true;
+    }
+    if (address >= kRegDisabledDrop && address < kDropBase) {
+      const int port = (address - kRegDisabledDrop) / kDisabledDropStride;
+      if (port >= n) {
+        return false;
+      }
+      value = ingress[port].disabled_drops;
+      return true;
+    }
     if (address >= kShadowBase && address < kShadowBase + 4 * kShadowRegs) {
       value = shadow[(address - kShadowBase) / 4];
       return true;
@@ -2279,8 +2324,8 @@ struct Model::Impl {
 
   // Window read at the end of its access: the low word clears the counter
   uint32_t stat_window_read(uint16_t address) {
-    const int index = (address - kRegStatWindow) / 8;
-    const bool high = (address - kRegStatWindow) % 8 == 4;
+    const int index = stat_window_index(address);
+    const bool high = address % 8 == 4;
     if (high) {
       return stat_high;
     }
@@ -2292,7 +2337,7 @@ struct Model::Impl {
   }
 
   bool apb_writable(uint16_t address) const {
-    return address == kRegCtrl || (params.stats_en && address == kRegStatPort) ||
+    return address == kRegCtrl || address == kRegPortDisable || (params.stats_en && address == kRegStatPort) ||
            (address >= kRegIrqStatus && address <= kRegErrLog) || address == kRegFlushOutputs ||
            (!(address & 3) && address >= kShadowBase && address < kShadowBase + 4 * kShadowRegs);
   }
@@ -2326,6 +2371,10 @@ struct Model::Impl {
     }
     if (address == kRegStatPort) {
       stat_port = ((stat_port & ~byte_mask) | (data & byte_mask)) & 0x1F;
+      return;
+    }
+    if (address == kRegPortDisable) {
+      port_disable = ((port_disable & ~byte_mask) | (data & byte_mask)) & port_mask;
       return;
     }
     const uint32_t written = data & byte_mask;
@@ -2412,8 +2461,8 @@ struct Model::Impl {
     out.irq_fatal_known = irq_fatal_known_q;
     for (int p = 0; p < n; ++p) {
       auto& port = out.port[p];
-      port.s_tready = !(flush_closed(p, now) && now > ingress[p].flush);
-      port.ingress_xoff = ingress[p].xoff;
+      port.s_tready = !(flush_closed(p, now) && now > ingress[p].flush) && !ingress[p].stopped;
+      port.ingress_xoff = ingress[p].stopped ? static_cast<uint8_t>(0xF) : ingress[p].xoff;
       Egress& eg = egress[p];
       eg.presented = false;
       if (!eg.tx.empty()) {
@@ -2624,6 +2673,15 @@ struct Model::Impl {
     if (drain_edge) {
       irq_status.set_at(kIrqPlaneDrained, now);
       drain_edge = false;
+    }
+    // Stop flags from this cycle's PORT_DISABLE, set only between cells
+    for (int p = 0; p < n; ++p) {
+      Ingress& state = ingress[p];
+      if (!(port_disable >> p & 1)) {
+        state.stopped = false;
+      } else if (state.beat == 0 && !state.discard) {
+        state.stopped = true;
+      }
     }
     if (write_now) {
       apb_write(in.paddr, in.pwdata, in.pstrb);

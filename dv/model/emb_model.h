@@ -57,7 +57,8 @@ enum StatKind {
   kStatDestinationDrop = 2,
   kStatTransmitted = 3,
   kStatFlushDrop = 4,
-  kStatOutputDrop = 5  // poisoned copies and output flush drops
+  kStatOutputDrop = 5,  // poisoned copies and output flush drops
+  kStatDisabledCopy = 8  // copies removed from a multicast fanout by PORT_DISABLE
 };
 constexpr int kStatCrcDrop = 24;
 constexpr int kStatFramingDrop = 25;
@@ -67,7 +68,8 @@ constexpr int kStatInputQueueError = 28;
 constexpr int kStatOutputCorrected = 29;
 constexpr int kStatOutputUncorrectable = 30;
 constexpr int kStatOutputQueueError = 31;
-constexpr int kStatCounters = 32;
+constexpr int kStatFirstWindow = 32;  // counters of the window at 0x800, the rest at 0xA00
+constexpr int kStatCounters = 36;
 constexpr int stat_index(StatKind kind, int cls) { return 4 * static_cast<int>(kind) + cls; }
 
 // ID register: identifier in bits 31:16, major version in 15:8, minor version in 7:0
@@ -76,15 +78,30 @@ constexpr uint32_t kIdMajor = 1;
 constexpr uint32_t kIdMinor = 6;
 constexpr uint32_t kIdValue = kIdIdentifier << 16 | kIdMajor << 8 | kIdMinor;
 
-// Statistics window: STATS_PORT selects the port, counter k has its low word at 0x800 + 8*k
-// and the held high bits at +4
+// Statistics windows: STATS_PORT selects the port, counter k has its low word at 0x800 + 8*k
+// (0xA00 + 8*(k-32) from counter 32 on) and the held high bits at +4
 constexpr uint16_t kRegStatPort = 0x010;
 constexpr uint16_t kRegStatWindow = 0x800;
+constexpr uint16_t kRegStatUpperWindow = 0xA00;
 constexpr int kStatWaitStates = 6;
-constexpr uint16_t stat_low_address(int index) { return static_cast<uint16_t>(kRegStatWindow + 8 * index); }
-constexpr bool is_stat_window(uint16_t address) {
-  return address >= kRegStatWindow && address < kRegStatWindow + 8 * kStatCounters;
+constexpr uint16_t stat_low_address(int index) {
+  return static_cast<uint16_t>(index < kStatFirstWindow ? kRegStatWindow + 8 * index
+                                                        : kRegStatUpperWindow + 8 * (index - kStatFirstWindow));
 }
+constexpr bool is_stat_window(uint16_t address) {
+  return (address >= kRegStatWindow && address < kRegStatWindow + 8 * kStatFirstWindow) ||
+         (address >= kRegStatUpperWindow && address < kRegStatUpperWindow + 8 * (kStatCounters - kStatFirstWindow));
+}
+// Counter index of a window address
+constexpr int stat_window_index(uint16_t address) {
+  return address >= kRegStatUpperWindow ? kStatFirstWindow + (address - kRegStatUpperWindow) / 8
+                                        : (address - kRegStatWindow) / 8;
+}
+
+// Run-time port disable and the copy drops it counts per input
+constexpr uint16_t kRegPortDisable = 0x040;
+constexpr uint16_t kRegDisabledDrop = 0x380;
+constexpr uint16_t kDisabledDropStride = 0x4;
 
 // Inputs the testbench drives during one cycle
 struct CycleIn {
@@ -186,6 +203,9 @@ struct CellEvent {
   bool multicast = false;
   uint32_t dest_map = 0;      // multicast destinations, with output set to the lowest one
   uint32_t issued_lost = 0;
+  // Outputs that PORT_DISABLE took away: from the fanout of an accepted multicast cell, or every
+  // output of a cell dropped for that reason as a destination drop
+  uint32_t removed = 0;
 };
 
 class Model {

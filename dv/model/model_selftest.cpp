@@ -2259,6 +2259,206 @@ void test_wait_class_choice() {
 }
 }  // namespace
 
+// Port disable
+
+bool ready_in(const Bench& bench, int64_t cycle, int port) { return bench.history.at(cycle).port[port].s_tready; }
+uint8_t xoff_in(const Bench& bench, int64_t cycle, int port) { return bench.history.at(cycle).port[port].ingress_xoff; }
+
+// Ready of a port in every cycle of [first, last]
+bool ready_from_to(const Bench& bench, int port, int64_t first, int64_t last, bool ready) {
+  for (int64_t cycle = first; cycle <= last; ++cycle) {
+    if (ready_in(bench, cycle, port) != ready) {
+      return false;
+    }
+  }
+  return true;
+}
+
+// The input stops at its next cell boundary and starts again two cycles after the clear
+void test_disable_input() {
+  std::printf("port disable at the input\n");
+
+  // Idle input: stopped from a+2, back from b+2
+  Bench idle(8);
+  idle.reset();
+  idle.apb_op(9, true, kRegPortDisable, 0x04);
+  idle.apb_op(29, true, kRegPortDisable, 0);
+  idle.run_until(40);
+  check(ready_in(idle, 11, 2) && xoff_in(idle, 11, 2) == 0 && !ready_in(idle, 12, 2) && xoff_in(idle, 12, 2) == 0xF,
+        "idle input: ready in a+1, stopped with every class paused from a+2");
+  check(ready_from_to(idle, 2, 12, 31, false) && ready_in(idle, 32, 2) && xoff_in(idle, 32, 2) == 0,
+        "cleared with access in b: stopped in b+1, ready from b+2");
+  check(ready_from_to(idle, 3, 0, 40, true), "other inputs stay ready");
+
+  // Cell in progress with a gap in tvalid, and the next cell waiting
+  Bench gaps(8);
+  gaps.reset();
+  gaps.apb_op(9, true, kRegPortDisable, 0x08);
+  const Cell first = make_cell(1, 5, 80);
+  for (int k = 0; k < 8; ++k) {
+    const int64_t when = 11 + k + (k >= 3 ? 2 : 0);
+    gaps.beats[3][when] = {first[k], k == 7};
+  }
+  gaps.send(3, make_cell(1, 5, 81), 21);
+  gaps.run_until(100);
+  check(ready_from_to(gaps, 3, 11, 20, true) && !ready_in(gaps, 21, 3) && xoff_in(gaps, 21, 3) == 0xF,
+        "cell started in a+1 completes through a gap, input stopped from t+1");
+  check(gaps.count(CellEvent::Kind::kAccepted) == 1 && gaps.departures(5).size() == 1,
+        "the cell in progress is delivered and the next is not taken");
+
+  // Beat 7 without tlast: stopped only after the beat with tlast that ends the discard
+  Bench discard(8);
+  discard.reset();
+  discard.apb_op(9, true, kRegPortDisable, 0x10);
+  discard.send(4, make_cell(0, 2, 82), 8, 7, false);
+  discard.beats[4][16] = {Beat{}, false};
+  discard.beats[4][17] = {Beat{}, true};
+  discard.run_until(40);
+  check(ready_from_to(discard, 4, 8, 17, true) && !ready_in(discard, 18, 4),
+        "discard after a missing tlast keeps the input in a cell until its tlast");
+  check(discard.model.stat_count(4, kStatFramingDrop) == 1, "the framing drop is counted");
+
+  // Bit cleared with b+1 <= t: the input is never stopped
+  Bench brief(8);
+  brief.reset();
+  brief.apb_op(9, true, kRegPortDisable, 0x40);
+  brief.apb_op(16, true, kRegPortDisable, 0);
+  brief.send(6, make_cell(2, 1, 83), 11);
+  brief.run_until(40);
+  check(ready_from_to(brief, 6, 0, 40, true) && xoff_in(brief, 20, 6) == 0,
+        "a bit cleared before the cell in progress ends never stops the input");
+
+  // A cell that ends in the cycle after the clear write still stops the input for one cycle
+  Bench edge(8);
+  edge.reset();
+  edge.apb_op(9, true, kRegPortDisable, 0x40);
+  edge.apb_op(17, true, kRegPortDisable, 0);
+  edge.send(6, make_cell(2, 1, 84), 11);
+  edge.run_until(40);
+  check(ready_from_to(edge, 6, 0, 18, true) && !ready_in(edge, 19, 6) && ready_in(edge, 20, 6),
+        "bit 1 in the cycle of the terminating beat stops the input until the clear reaches the flag");
+}
+
+// Outputs disabled at the header check: destination drops and removed copies
+void test_disable_output() {
+  std::printf("port disable at the output\n");
+  Bench bench(8);
+  bench.reset();
+  bench.apb_op(19, true, kRegPortDisable, 0x20);
+  const Cell old_value = make_cell(0, 5, 90);
+  bench.send(0, old_value, 20);
+  bench.send(1, make_cell(0, 5, 91), 21);
+  const Cell partial = make_mcast(1, 0x28, 92);
+  bench.send(2, partial, 21);
+  bench.send(3, make_mcast(1, 0x20, 93), 21);
+  Cell bad_crc = make_mcast(2, 0x28, 94);
+  bad_crc[0][9] ^= 4;
+  bench.send(4, bad_crc, 21);
+  const int before = bench.apb_op(28, false, kRegDisabledDrop + 4 * 2);
+  const int after = bench.apb_op(30, false, kRegDisabledDrop + 4 * 2);
+  const int dest1 = bench.apb_op(32, false, 0x400 + 0x20 * 1 + 4);
+  const int dest3 = bench.apb_op(34, false, 0x400 + 0x20 * 3 + 4);
+  const int none = bench.apb_op(36, false, kRegDisabledDrop + 4 * 3);
+  const int crc = bench.apb_op(38, false, kRegDisabledDrop + 4 * 4);
+  bench.apb_op(40, true, kRegStatPort, 2);
+  const int window = bench.apb_op(42, false, stat_low_address(stat_index(kStatDisabledCopy, 1)));
+  const int high = bench.apb_op(50, false, stat_low_address(stat_index(kStatDisabledCopy, 1)) + 4);
+  bench.run_until(120);
+
+  const CellEvent* accepted = nullptr;
+  const CellEvent* unicast = nullptr;
+  const CellEvent* whole = nullptr;
+  for (const auto& event : bench.events) {
+    if (event.kind == CellEvent::Kind::kAccepted && event.input == 2) accepted = &event;
+    if (event.kind == CellEvent::Kind::kDropped && event.input == 1) unicast = &event;
+    if (event.kind == CellEvent::Kind::kDropped && event.input == 3) whole = &event;
+  }
+  check(bench.departures(5).size() == 1 && bench.egress_matches(5, bench.departures(5)[0], old_value),
+        "a cell whose beat 0 is in the write's access cycle keeps the old value and is delivered");
+  check(unicast && unicast->drop == Drop::kDest && unicast->removed == 0x20 && unicast->cycle == 29,
+        "a unicast cell for a disabled output is a destination drop");
+  check(accepted && accepted->dest_map == 0x28 && accepted->removed == 0x20, "multicast accepted with output 5 removed");
+  check(bench.departures(3).size() == 1 && bench.egress_matches(3, bench.departures(3)[0], partial),
+        "its copy to output 3 leaves unchanged, bitmap included");
+  check(whole && whole->drop == Drop::kDest && whole->removed == 0x20,
+        "a multicast cell whose every output is disabled is a destination drop");
+  check(bench.apb[before].rdata == 0 && bench.apb[after].rdata == 1,
+        "DISABLED_DROP counts the copy at the end of the cycle after the terminating beat");
+  check(bench.apb[dest1].rdata == 1 && bench.apb[dest3].rdata == 1 && bench.apb[none].rdata == 0,
+        "destination drops counted, no copy drop for a cell dropped whole");
+  check(bench.apb[crc].rdata == 0 && bench.model.stat_count(4, kStatCrcDrop) == 1,
+        "a CRC-failed multicast cell counts as a CRC drop and no copy");
+  check(bench.apb[window].done == 49 && bench.apb[window].rdata == 1 && bench.apb[high].rdata == 0,
+        "counter 33 read through the second window with six wait states");
+  check(bench.model.stat_count(2, stat_index(kStatDisabledCopy, 1)) == 1 &&
+            bench.model.stat_count(2, stat_index(kStatEnqueued, 1)) == 1,
+        "the cell is enqueued once and its removed copy counted once");
+}
+
+// A port disabled in both directions keeps its own cells apart by beat 0
+void test_disable_own_traffic() {
+  std::printf("port disable of both directions\n");
+  Bench bench(8);
+  bench.reset();
+  bench.apb_op(19, true, kRegPortDisable, 0x40);
+  const Cell before = make_cell(3, 6, 95);
+  bench.send(6, before, 13);
+  bench.send(6, make_cell(3, 6, 96), 21);
+  bench.send(6, make_mcast(3, 0x42, 97), 29);
+  bench.apb_op(40, true, kRegPortDisable, 0);
+  const int drops = bench.apb_op(50, false, kRegDisabledDrop + 4 * 6);
+  bench.run_until(140);
+  check(bench.departures(6).size() == 1 && bench.egress_matches(6, bench.departures(6)[0], before),
+        "the cell started before the write reaches output 6");
+  check(bench.model.stat_count(6, stat_index(kStatDestinationDrop, 3)) == 1,
+        "the cell started in a+1 is a destination drop");
+  check(ready_from_to(bench, 6, 29, 42, false) && ready_in(bench, 43, 6),
+        "the input stops after that cell and the waiting cell is not taken");
+  check(bench.count(CellEvent::Kind::kAccepted) == 1 && bench.apb[drops].rdata == 0, "nothing else is accepted or counted");
+}
+
+// PORT_DISABLE and DISABLED_DROP in the register map
+void test_disable_registers() {
+  std::printf("port disable registers\n");
+  Bench bench(8);
+  bench.reset();
+  const int reset = bench.apb_op(0, false, kRegPortDisable);
+  bench.apb_op(2, true, kRegPortDisable, 0xFFFFFFFF);
+  const int masked = bench.apb_op(4, false, kRegPortDisable);
+  bench.apb_op(6, true, kRegPortDisable, 0x00000000, 0xE);
+  const int strobe = bench.apb_op(8, false, kRegPortDisable);
+  const int read_only = bench.apb_op(10, true, kRegDisabledDrop, 1);
+  const int last = bench.apb_op(12, false, kRegDisabledDrop + 4 * 7);
+  const int beyond = bench.apb_op(14, false, kRegDisabledDrop + 4 * 8);
+  const int upper = bench.apb_op(16, false, 0xA18);
+  const int past = bench.apb_op(30, false, 0xA20);
+  const int gap = bench.apb_op(32, false, 0x044);
+  bench.apb_op(34, true, kRegPortDisable, 0);
+  bench.run_until(40);
+  check(bench.apb[reset].rdata == 0 && !bench.apb[reset].error, "PORT_DISABLE resets to 0");
+  check(bench.apb[masked].rdata == 0xFF && bench.apb[strobe].rdata == 0xFF, "bits at NUM_PORTS and up read 0, strobes");
+  check(bench.apb[read_only].error && !bench.apb[last].error && bench.apb[beyond].error,
+        "DISABLED_DROP is read-only and mapped for ports below NUM_PORTS");
+  check(!bench.apb[upper].error && bench.apb[upper].done == 23 && bench.apb[past].error && bench.apb[past].done == 31,
+        "second window holds counters 32 to 35 only");
+  check(bench.apb[gap].error, "the word after PORT_DISABLE is unmapped");
+
+  ModelParams lean;
+  lean.num_ports = 8;
+  lean.mcast_en = false;
+  lean.stats_en = false;
+  lean.ecc_en = false;
+  Bench small(lean);
+  small.reset();
+  small.apb_op(0, true, kRegPortDisable, 0x01);
+  const int value = small.apb_op(2, false, kRegPortDisable);
+  const int drop = small.apb_op(4, false, kRegDisabledDrop);
+  const int window = small.apb_op(6, false, 0xA00);
+  small.run_until(10);
+  check(small.apb[value].rdata == 1 && !small.apb[drop].error && small.apb[window].error,
+        "the lean build has PORT_DISABLE and DISABLED_DROP and no second window");
+}
+
 int main() {
   test_reset();
   test_phases();
@@ -2303,6 +2503,10 @@ int main() {
   test_wait_band2();
   test_wait_wrap();
   test_wait_class_choice();
+  test_disable_input();
+  test_disable_output();
+  test_disable_own_traffic();
+  test_disable_registers();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
