@@ -5,6 +5,7 @@
 #include <algorithm>
 #include <bit>
 #include <cstdarg>
+#include <numeric>
 #include <sstream>
 
 namespace tb {
@@ -77,6 +78,9 @@ Env::Env(const Options& opts)
   egress_.resize(num_ports);
   injected_errors.attach(this, "injected_errors", num_ports, {0, 0, 0});
   admission_drops.attach(this, "admission_drops", num_ports, {0, 0, 0, 0});
+  disabled_dest_drops.attach(this, "disabled_dest_drops", num_ports, 0);
+  copy_drops.attach(this, "copy_drops", num_ports, {0, 0, 0, 0});
+  output_copies.attach(this, "output_copies", num_ports, OutputCopies{});
   size_t flows = static_cast<size_t>(num_ports) * num_ports * emb::kClasses;
   flow_seq_.assign(flows, 0);
   flow_delivered_.assign(flows, 0);
@@ -102,8 +106,10 @@ void say(const char* format, ...) {
 void finish(Env& env, uint64_t bound) {
   env.drain(bound);
   say("drained: %zu cells delivered", env.deliveries.size());
+  env.check_conservation();
   env.check_drop_counters();
   say("drop counters agree");
+  if (env.options.stats_en) env.check_copy_drop_stats();
 }
 
 void port_out_of_range(const Env& env, const std::string& what, int port) {
@@ -215,6 +221,7 @@ void Env::step() {
   observe(in, *seen);
   take_model_events();
   if (on_cycle) on_cycle(*seen);
+  if (on_cycle_extra) on_cycle_extra(*seen);
 #ifdef EMB_WITH_RTL
   if (dut_) dut_->clock();
 #endif
@@ -301,6 +308,13 @@ void Env::on_reset() {
   std::fill(flow_departed_.begin(), flow_departed_.end(), 0);
   for (auto& counts : injected_errors) counts = {0, 0, 0};
   for (auto& counts : admission_drops) counts = {0, 0, 0, 0};
+  for (auto& count : disabled_dest_drops) count = 0;
+  for (auto& counts : copy_drops) counts = {0, 0, 0, 0};
+  for (auto& copies : output_copies) copies = OutputCopies{};
+  removed_copies.clear();
+  disabled_drop_ids.clear();
+  disable_now_ = 0;
+  disable_prev_ = 0;
   std::fill(mcast_issued_.begin(), mcast_issued_.end(), 0);
   std::fill(mcast_departed_.begin(), mcast_departed_.end(), 0);
   for (auto& sums : stat_sum_) sums.fill(0);
@@ -565,10 +579,22 @@ void Env::observe(const emb::CycleIn& in, const emb::CycleOut& out) {
     const auto& port_in = in.port[p];
     const auto& port_out = out.port[p];
 
-    // Ingress handshake
+    // Ingress handshake. A beat 0 needs the input's bit clear in the cycle before, or the input
+    // would have stopped at the cell boundary that precedes it.
     if (port_in.s_tvalid && port_out.s_tready) {
       const CellDesc desc = driver.queue.front();
       int beat = driver.beat;
+      if (beat == 0) {
+        if (rst_n_ && (disable_prev_ >> p & 1)) {
+          fail("input " + std::to_string(p) + " accepted beat 0 of cell " + std::to_string(desc.id) +
+               " though PORT_DISABLE had its bit set in the cycle before");
+        }
+        auto record = expected.find(desc.id);
+        if (record != expected.end()) {
+          record->second.disabled = disable_now_;
+          record->second.first_beat_cycle = cycle_;
+        }
+      }
       bool terminating = desc.kind == CellKind::kLong ? beat == 7 : port_in.s_tlast;
       if (terminating) {
         driver.terminated.push_back(desc.id);
@@ -613,6 +639,16 @@ void Env::observe(const emb::CycleIn& in, const emb::CycleOut& out) {
         deliver(p, monitor.cell, monitor.first_beat_cycle, monitor.tuser);
       }
     }
+  }
+
+  // Follow PORT_DISABLE: a write completing in this cycle holds from the next
+  disable_prev_ = disable_now_;
+  if (apb_stage_ == 2 && in.psel && in.penable && in.pwrite && out.pready && !out.pslverr &&
+      in.paddr == reg::kPortDisable) {
+    uint32_t byte_mask = 0;
+    for (int k = 0; k < 4; ++k) byte_mask |= (in.pstrb >> k & 1) ? 0xFFu << (8 * k) : 0;
+    const uint32_t ports = num_ports >= 32 ? 0xFFFFFFFFu : (1u << num_ports) - 1;
+    disable_now_ = ((disable_now_ & ~byte_mask) | (in.pwdata & byte_mask)) & ports;
   }
 
   // APB completion
@@ -786,6 +822,7 @@ void Env::deliver(int port, const Cell& delivered, uint64_t first_beat_cycle, bo
   if (flow_departed_[flow] > flow_issued_[flow]) fail(name + " delivered before any transfer of its flow was issued");
   check(first_beat_cycle > record.last_beat_cycle, name + " left before its last beat arrived");
   deliveries.push_back(Delivery{id, desc.input, desc.output, record.last_beat_cycle, first_beat_cycle});
+  ++output_copies[port].delivered;
   expected.erase(it);
   --pending_count_;
 }
@@ -818,6 +855,7 @@ void Env::deliver_multicast(int port, const Cell& cell, uint64_t first_beat_cycl
   if (++mcast_departed_[flow] > mcast_issued_[flow]) fail(name + " delivered on port " + std::to_string(port) + " before its copy was issued");
   check(first_beat_cycle > record.last_beat_cycle, name + " left before its last beat arrived");
   deliveries.push_back(Delivery{id, desc.input, port, record.last_beat_cycle, first_beat_cycle, true});
+  ++output_copies[port].delivered;
   record.delivered |= 1u << port;
   if (record.delivered == record.dest_map) {
     expected.erase(id);
@@ -843,6 +881,7 @@ void Env::take_model_events() {
     auto it = expected.find(id);
     bool good = it != expected.end();
     std::string name = "cell " + std::to_string(id) + " on input " + std::to_string(event.input);
+    if (good) count_copies(it->second, 0, &OutputCopies::offered);
     if (event.kind == emb::CellEvent::Kind::kAccepted) {
       check(good, "model accepted " + name + ", which carries an injected error");
       Expected& record = it->second;
@@ -850,6 +889,22 @@ void Env::take_model_events() {
             "model accepted " + name + " with a different type or bitmap");
       check(event.output == record.desc.output && event.cls == record.desc.cls,
             "model accepted " + name + " for a different queue");
+
+      // Outputs disabled in the cycle of beat 0 leave the fanout, each a copy drop
+      const uint32_t destinations = record.dest_map != 0 ? record.dest_map : 1u << record.desc.output;
+      const uint32_t removed = destinations & record.disabled;
+      if (event.removed != removed || (record.dest_map == 0 && removed != 0)) {
+        char text[160];
+        std::snprintf(text, sizeof text, " with outputs 0x%08x removed, PORT_DISABLE was 0x%08x at its beat 0",
+                      event.removed, record.disabled);
+        fail("model accepted " + name + text);
+      }
+      if (removed != 0) {
+        record.dest_map &= ~removed;
+        removed_copies[id] = removed;
+        copy_drops[event.input][record.desc.cls] += static_cast<uint64_t>(std::popcount(removed));
+        count_copies(record, removed, &OutputCopies::removed);
+      }
       check(event.cycle == record.last_beat_cycle,
             "model accepted " + name + " at cycle " + std::to_string(event.cycle) + ", harness saw its last beat at " +
                 std::to_string(record.last_beat_cycle));
@@ -868,12 +923,31 @@ void Env::take_model_events() {
       check(event.cls == record.desc.cls, "model counted " + name + " as an admission drop of another class");
       record.dropped = true;
       ++admission_drops[event.input][record.desc.cls];
+      count_copies(record, 0, &OutputCopies::admission);
+      --pending_count_;
+      continue;
+    }
+    if (event.drop == emb::Drop::kDest && good) {
+      // A well-formed cell is a destination drop only when every output it names was disabled
+      const Expected& record = it->second;
+      const uint32_t destinations = record.dest_map != 0 ? record.dest_map : 1u << record.desc.output;
+      if ((destinations & ~record.disabled) != 0 || event.removed != destinations) {
+        char text[160];
+        std::snprintf(text, sizeof text, " (outputs 0x%08x) as a destination drop, PORT_DISABLE was 0x%08x at its beat 0",
+                      destinations, record.disabled);
+        fail("model dropped well-formed " + name + text);
+      }
+      ++disabled_dest_drops[event.input];
+      disabled_drop_ids[id] = true;
+      count_copies(record, 0, &OutputCopies::disabled);
+      expected.erase(it);
       --pending_count_;
       continue;
     }
     if (event.drop == emb::Drop::kFlush) {
       // Checked in a flush or cancelled in reception: never delivered
       if (good) {
+        count_copies(it->second, 0, &OutputCopies::flushed);
         expected.erase(it);
         --pending_count_;
         ++flush_drops[event.input][event.cls];
@@ -902,6 +976,7 @@ void Env::lose(const emb::CellEvent& event) {
   for (int j = 0; j < num_ports; ++j) {
     if (!(event.dest_map >> j & 1)) continue;
     ++lost_cells;
+    ++output_copies[j].lost;
     const size_t flow = (static_cast<size_t>(desc.input) * num_ports + j) * emb::kClasses + desc.cls;
     if (event.issued_lost >> j & 1) {
       if (record.dest_map != 0) {
@@ -1068,10 +1143,20 @@ void Env::check_drop_counters() {
       bool error = false;
       uint32_t value = apb_read(static_cast<uint16_t>(base + 4 * k), &error);
       check(!error, "DROP register read failed");
-      if (value != injected_errors[p][k]) {
+      const uint64_t want = injected_errors[p][k] + (k == 1 ? disabled_dest_drops[p] : 0);
+      if (value != want) {
         fail(std::string("port ") + std::to_string(p) + " " + names[k] + " drop counter reads " +
-             std::to_string(value) + ", harness injected " + std::to_string(injected_errors[p][k]));
+             std::to_string(value) + ", harness injected " + std::to_string(injected_errors[p][k]) +
+             (k == 1 ? " and saw " + std::to_string(disabled_dest_drops[p]) + " cells for disabled outputs" : ""));
       }
+    }
+    bool error = false;
+    const uint32_t copies = apb_read(static_cast<uint16_t>(reg::kDisabledDrop + reg::kDisabledDropStride * p), &error);
+    check(!error, "DISABLED_DROP register read failed");
+    const uint64_t removed = std::accumulate(copy_drops[p].begin(), copy_drops[p].end(), 0ull);
+    if (copies != removed) {
+      fail("input " + std::to_string(p) + " DISABLED_DROP reads " + std::to_string(copies) + ", harness saw " +
+           std::to_string(removed) + " copies removed for disabled outputs");
     }
     for (int c = 0; c < emb::kClasses; ++c) {
       bool error = false;
@@ -1083,6 +1168,70 @@ void Env::check_drop_counters() {
       }
     }
   }
+}
+
+void Env::set_port_disable(uint32_t value) {
+  check(!apb_write(reg::kPortDisable, value), "PORT_DISABLE write failed");
+  if (progress) {
+    std::printf("  PORT_DISABLE 0x%08x from cycle %lld\n", disable_now_, static_cast<long long>(cycle_ + 1));
+  }
+}
+
+// Add the outputs of a cell, or the given ones, to one field of the output tally
+void Env::count_copies(const Expected& record, uint32_t dest, uint64_t OutputCopies::*field) {
+  if (dest == 0) dest = record.bitmap != 0 ? record.bitmap : 1u << record.desc.output;
+  for (int j = 0; j < num_ports; ++j) {
+    if (dest >> j & 1) ++(output_copies[j].*field);
+  }
+}
+
+// Every copy offered to an output is delivered or counted once, after a drain
+void Env::check_conservation() {
+  check(pending_count_ == 0, "conservation checked with cells still in the core");
+  uint64_t removed = 0;
+  uint64_t disabled = 0;
+  for (int j = 0; j < num_ports; ++j) {
+    const OutputCopies& c = output_copies[j];
+    const uint64_t accounted = c.delivered + c.removed + c.disabled + c.admission + c.flushed + c.lost;
+    if (c.offered != accounted) {
+      char text[256];
+      std::snprintf(text, sizeof text,
+                    "output %d was offered %llu copies but delivered %llu, removed %llu, dropped %llu for a disabled "
+                    "output, %llu at admission, %llu in an input flush and lost %llu",
+                    j, static_cast<unsigned long long>(c.offered), static_cast<unsigned long long>(c.delivered),
+                    static_cast<unsigned long long>(c.removed), static_cast<unsigned long long>(c.disabled),
+                    static_cast<unsigned long long>(c.admission), static_cast<unsigned long long>(c.flushed),
+                    static_cast<unsigned long long>(c.lost));
+      fail(text);
+    }
+    removed += c.removed;
+    disabled += c.disabled;
+  }
+  uint64_t counted = 0;
+  for (const auto& counts : copy_drops) counted += std::accumulate(counts.begin(), counts.end(), 0ull);
+  check(counted == removed, "copy drops per input differ from the removed copies per output");
+  if (removed != 0 || disabled != 0) {
+    say("copies balance at every output, %llu removed from fanouts and %llu dropped for disabled outputs",
+        static_cast<unsigned long long>(removed), static_cast<unsigned long long>(disabled));
+  }
+}
+
+void Env::check_copy_drop_stats() {
+  uint64_t total = 0;
+  for (int p = 0; p < num_ports; ++p) {
+    for (int c = 0; c < emb::kClasses; ++c) {
+      const int index = emb::stat_index(emb::kStatDisabledCopy, c);
+      read_stat(p, index);
+      const uint64_t sum = stat_sum(p, index);
+      total += sum;
+      if (sum != copy_drops[p][c] || sum != model_.stat_count(p, index)) {
+        fail("input " + std::to_string(p) + " statistics counter " + std::to_string(index) + " reads a total of " +
+             std::to_string(sum) + ", harness saw " + std::to_string(copy_drops[p][c]) + " copies removed, model " +
+             std::to_string(model_.stat_count(p, index)));
+      }
+    }
+  }
+  say("copy drop counters 32 to 35 agree, %llu in all", static_cast<unsigned long long>(total));
 }
 
 // Error injection

@@ -112,6 +112,9 @@ constexpr uint16_t kActive = 0x100;  // offset from a shadow register to its act
 constexpr uint16_t kDrop = 0x400;
 constexpr uint16_t kDropStride = 0x20;
 constexpr uint16_t kDropFlush = 0x1C;  // offset in a port's DROP block
+constexpr uint16_t kPortDisable = emb::kRegPortDisable;
+constexpr uint16_t kDisabledDrop = emb::kRegDisabledDrop;
+constexpr uint16_t kDisabledDropStride = emb::kDisabledDropStride;
 constexpr uint16_t kFencedBeats = 0x900;
 constexpr uint16_t kFencedBeatsStride = 0x8;
 }  // namespace reg
@@ -144,6 +147,8 @@ struct Expected {
   uint32_t dest_map = 0;   // multicast destinations still expected, 0 for unicast
   uint32_t bitmap = 0;     // multicast bitmap as sent, which the cell carries
   uint32_t delivered = 0;  // multicast copies delivered so far
+  uint32_t disabled = 0;   // PORT_DISABLE in the cycle its beat 0 was accepted
+  int64_t first_beat_cycle = -1;  // beat 0 accepted
 };
 
 // Bytes of a multicast cell: the unicast bytes of desc with type 1, the bitmap and a new CRC
@@ -275,6 +280,36 @@ class Env {
   void start_flush(int input);
   void start_output_flush(int output);
 
+  // Port disable. The harness keeps its own record of PORT_DISABLE from the writes that complete
+  // without pslverr_o, each holding from the cycle after its access phase, and takes the value of
+  // the cycle of each cell's beat 0 as the one its header check uses. It checks every verdict of
+  // the model against that record: a unicast cell for a disabled output and a multicast cell with
+  // every output disabled are destination drops, and an accepted multicast cell loses exactly its
+  // disabled outputs, each a copy drop of its input and class. It fails a run in which an input
+  // accepts a beat 0 in a cycle after one in which its bit was set, because the stop flag is set
+  // at the first cell boundary. set_port_disable() writes the register and checks the write.
+  void set_port_disable(uint32_t value);
+  uint32_t port_disable() const { return disable_now_; }
+  PortVector<uint64_t> disabled_dest_drops;                  // cells dropped whole, per input
+  PortVector<std::array<uint64_t, emb::kClasses>> copy_drops;  // removed copies, per input and class
+  std::unordered_map<uint64_t, uint32_t> removed_copies;     // by id, outputs taken from the fanout
+  std::unordered_map<uint64_t, bool> disabled_drop_ids;      // by id, cells dropped whole
+  // Copies per output since reset: offered (every bitmap bit of a cell with a verdict), delivered,
+  // and each kind of drop or loss. check_conservation() requires them to balance after a drain.
+  struct OutputCopies {
+    uint64_t offered = 0;
+    uint64_t delivered = 0;
+    uint64_t removed = 0;
+    uint64_t disabled = 0;
+    uint64_t admission = 0;
+    uint64_t flushed = 0;
+    uint64_t lost = 0;
+  };
+  PortVector<OutputCopies> output_copies;
+  void check_conservation();
+  // Read counters 32 to 35 of every input and compare them with the copy drops and the model
+  void check_copy_drop_stats();
+
   // Plane fence. plane_fence_input drives plane_fence_i, which a reset loads. The harness keeps
   // its own record of the fence from the PLANE_FENCE and CTRL.COMMIT writes it completes and the
   // copy rule of the specification, and fails a run in which an input drives a valid beat into
@@ -334,6 +369,8 @@ class Env {
   uint64_t mcast_copies_issued = 0;
   uint64_t mcast_grants_empty = 0;  // multicast grants that sent nothing
   std::function<void(const emb::CycleOut&)> on_cycle;
+  // A second watcher, called after on_cycle, for a test that wraps another test which sets its own
+  std::function<void(const emb::CycleOut&)> on_cycle_extra;
   std::map<uint64_t, Expected> expected;  // by id
   std::vector<emb::Arrival> arrivals;  // unicast only, for the ideal switch
   std::vector<uint64_t> arrival_ids;
@@ -382,6 +419,7 @@ class Env {
   void hold_apb(emb::CycleIn& in, const emb::CycleOut* dut_out);
   void check_issue(const emb::CycleOut& out);
   void track_fence(const emb::CycleIn& in, const emb::CycleOut& out);
+  void count_copies(const Expected& record, uint32_t dest, uint64_t OutputCopies::*field);
   void check_plane_valid(uint64_t bits);
   void churn_fence();
   void take_model_events();
@@ -458,6 +496,10 @@ class Env {
   int apb_wait_ = 0;
   int model_wait_left_ = -1;
   std::deque<ApbOp> posted_;
+
+  // PORT_DISABLE record: the value of this cycle and of the one before
+  uint32_t disable_now_ = 0;
+  uint32_t disable_prev_ = 0;
 
   // Fence record
   int shadow_fence_ = 0;

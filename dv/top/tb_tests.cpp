@@ -85,6 +85,8 @@ TrafficConfig traffic(Pattern pattern, double load, bool all_classes) {
 
 int slots_or(const Env& env, int value) { return env.options.slots > 0 ? env.options.slots : value; }
 
+uint32_t port_mask(int num_ports) { return num_ports >= 32 ? 0xFFFFFFFFu : (1u << num_ports) - 1; }
+
 // Band weight
 
 constexpr uint32_t kOccupancy = 0;
@@ -525,7 +527,14 @@ static_assert(EMB_CIOQ_DROP_BASE == reg::kDrop && EMB_CIOQ_DROP_STRIDE == reg::k
               EMB_CIOQ_DROP_FLUSH == reg::kDropFlush);
 static_assert(EMB_CIOQ_ID_IDENTIFIER == emb::kIdIdentifier && EMB_CIOQ_ID_MAJOR == emb::kIdMajor &&
               EMB_CIOQ_ID_MINOR == emb::kIdMinor && EMB_CIOQ_ID_VALUE == emb::kIdValue);
-static_assert(EMB_CIOQ_STATS_BASE == reg::kStatWindow && EMB_CIOQ_STATS_COUNTERS == emb::kStatCounters &&
+static_assert(EMB_CIOQ_STATS_BASE == reg::kStatWindow && EMB_CIOQ_STATS_COUNTERS == emb::kStatFirstWindow &&
+              EMB_CIOQ_STATS_UPPER_BASE == emb::kRegStatUpperWindow &&
+              EMB_CIOQ_STATS_UPPER_FIRST == emb::kStatFirstWindow &&
+              EMB_CIOQ_STATS_COUNTERS + EMB_CIOQ_STATS_UPPER_COUNTERS == emb::kStatCounters &&
+              EMB_CIOQ_STATS_KIND_DISABLED_COPY == emb::kStatDisabledCopy &&
+              EMB_CIOQ_PORT_DISABLE_OFFSET == reg::kPortDisable && EMB_CIOQ_PORT_DISABLE_RESET == 0 &&
+              EMB_CIOQ_DISABLED_DROP_BASE == reg::kDisabledDrop &&
+              EMB_CIOQ_DISABLED_DROP_STRIDE == reg::kDisabledDropStride &&
               EMB_CIOQ_STATS_WAIT_STATES == emb::kStatWaitStates &&
               EMB_CIOQ_STATS_KIND_ENQUEUED == emb::kStatEnqueued &&
               EMB_CIOQ_STATS_KIND_ADMIT == emb::kStatAdmissionDrop &&
@@ -596,6 +605,7 @@ void test_apb_registers(Env& env) {
                                   {reg::kWaitThresh0 + 8, 16},
                                   {reg::kWaitThresh0 + 12, 48},
                                   {reg::kPlaneStatus, 0x100},
+                                  {reg::kPortDisable, 0},
                                   {reg::kIrqStatus, 0},
                                   {reg::kIrqEnable, 0x30},
                                   {reg::kFlushPorts, 0},
@@ -647,6 +657,18 @@ void test_apb_registers(Env& env) {
   env.check(env.apb_read(reg::kPlaneFence) == 2, "field mask of PLANE_FENCE");
   env.check(env.apb_write(reg::kPlaneFence, 0xFFFFFFFF), "no pslverr on a write of 3 to PLANE_FENCE");
   env.check(env.apb_read(reg::kPlaneFence) == 2, "a refused PLANE_FENCE write changed the field");
+
+  // PORT_DISABLE keeps one bit per port of the build, written by byte, and is cleared again
+  const uint32_t ports = port_mask(env.num_ports);
+  env.check(!env.apb_write(reg::kPortDisable, 0xFFFFFFFF), "write error at PORT_DISABLE");
+  env.check(env.apb_read(reg::kPortDisable) == ports, "bits of PORT_DISABLE at and above NUM_PORTS do not read 0");
+  env.check(!env.apb_write(reg::kPortDisable, 0, 0xE), "write error at PORT_DISABLE with strobes");
+  env.check(env.apb_read(reg::kPortDisable) == (ports & 0xFF), "strobe 0xE on PORT_DISABLE did not clear bits 31:8 only");
+  env.check(!env.apb_write(reg::kPortDisable, 0x5A, 0x1), "write error at PORT_DISABLE byte 0");
+  env.check(env.apb_read(reg::kPortDisable) == (ports & 0x5A), "strobe 0x1 on PORT_DISABLE");
+  env.set_port_disable(0);
+  env.check(env.apb_read(reg::kPortDisable) == 0, "PORT_DISABLE not clear after a write of 0");
+  say("PORT_DISABLE holds 0x%08x at most, written by byte", ports);
 
   // Write strobes select bytes
   env.apb_write(reg::kXoffLevel, 0x000, 0x2);
@@ -706,15 +728,19 @@ void test_apb_registers(Env& env) {
   }
 
   // Errors: unmapped addresses and read-only registers
-  std::vector<uint16_t> unmapped = {0x034, 0x0FC, 0x14C, 0x1FC, 0x24C, 0x402, 0x902, 0xFFC};
+  std::vector<uint16_t> unmapped = {0x034, 0x03C, 0x044, 0x0FC, 0x14C, 0x1FC, 0x24C, 0x382, 0x402, 0x902, 0xFFC};
   if (env.num_ports < 32) {
+    unmapped.push_back(static_cast<uint16_t>(reg::kDisabledDrop + reg::kDisabledDropStride * env.num_ports));
     unmapped.push_back(static_cast<uint16_t>(reg::kDrop + reg::kDropStride * env.num_ports));
     unmapped.push_back(static_cast<uint16_t>(reg::kFencedBeats + reg::kFencedBeatsStride * env.num_ports));
     unmapped.push_back(static_cast<uint16_t>(reg::kFencedBeats + reg::kFencedBeatsStride * env.num_ports + 4));
   }
+  unmapped.push_back(static_cast<uint16_t>(emb::stat_low_address(emb::kStatCounters)));
+  unmapped.push_back(0xAFC);
   if (!env.options.stats_en) {
     unmapped.push_back(emb::kRegStatPort);
     unmapped.push_back(emb::stat_low_address(0));
+    unmapped.push_back(emb::stat_low_address(emb::kStatCounters - 1));
   }
   for (uint16_t addr : unmapped) {
     bool error = false;
@@ -723,10 +749,11 @@ void test_apb_registers(Env& env) {
     env.check(env.apb_write(addr, 0x1234), "no pslverr on write of unmapped " + std::to_string(addr));
   }
   const uint16_t last_fenced = static_cast<uint16_t>(reg::kFencedBeats + reg::kFencedBeatsStride * (env.num_ports - 1) + 4);
+  const uint16_t last_disabled = static_cast<uint16_t>(reg::kDisabledDrop + reg::kDisabledDropStride * (env.num_ports - 1));
   const uint16_t read_only[] = {reg::kId,   reg::kBuild, reg::kSlot,    0x200,           0x204,
                                 0x21C,      0x234,       0x238,         0x248,           0x400,
                                 0x40C,      0x41C,       reg::kErrAddr, reg::kErrSyndrome, reg::kPlaneStatus,
-                                reg::kFencedBeats, last_fenced};
+                                reg::kFencedBeats, last_fenced, reg::kDisabledDrop, last_disabled};
   for (uint16_t addr : read_only) {
     bool error = false;
     uint32_t before = env.apb_read(addr);
@@ -766,7 +793,6 @@ void test_power_up_reset(Env& env) {
   finish(env);
 }
 
-uint32_t port_mask(int num_ports) { return num_ports >= 32 ? 0xFFFFFFFFu : (1u << num_ports) - 1; }
 
 // Slots from becoming the committed head to issue that the service bound allows. The diagonal
 // period is the port count, but 4 at 2 ports, and an age limit of 0 acts as 1.
@@ -1684,7 +1710,7 @@ void test_apb_read_strobes(Env& env) {
   env.reset();
   const uint16_t shadow[] = {0x100, 0x104, 0x108, 0x10C, 0x110, reg::kCaps, reg::kAdmitShift,
                              reg::kCreditReserve, reg::kXoffLevel, reg::kXonLevel, reg::kAgeLimit, reg::kEgressMode,
-                             reg::kQuantum};
+                             reg::kQuantum, reg::kPortDisable};
   std::vector<uint32_t> before;
   for (uint16_t addr : shadow) before.push_back(env.apb_read(addr));
   say("shadow registers read");
@@ -1694,7 +1720,8 @@ void test_apb_read_strobes(Env& env) {
   if (env.options.stats_en) {
     for (int k = 0; k < 2 * emb::kStatCounters; ++k) {
       bool error = true;
-      env.apb_read_strobed(static_cast<uint16_t>(emb::kRegStatWindow + 4 * k), 0xF, 0xFFFFFFFF, &error);
+      const uint16_t addr = static_cast<uint16_t>(emb::stat_low_address(k / 2) + 4 * (k % 2));
+      env.apb_read_strobed(addr, 0xF, 0xFFFFFFFF, &error);
       env.check(!error, "window read with strobes gave an error");
     }
   }
@@ -2238,8 +2265,11 @@ class Conservation {
     std::array<uint64_t, emb::kClasses> count{};
     for (int c = 0; c < emb::kClasses; ++c) {
       for (uint64_t id : sent_[input][c]) {
+        if (env_.disabled_drop_ids.count(id)) continue;
+        auto removed = env_.removed_copies.find(id);
+        const uint32_t dest = dest_.at(id) & ~(removed == env_.removed_copies.end() ? 0u : removed->second);
         auto it = delivered.find(id);
-        if (it == delivered.end() || it->second != dest_.at(id)) ++count[c];
+        if (it == delivered.end() || it->second != dest) ++count[c];
       }
       count[c] -= env_.admission_drops[input][c];
     }
@@ -3166,7 +3196,7 @@ class OutputConservation {
   std::array<uint64_t, emb::kClasses> missing(int output, bool skip_inputs) const {
     std::array<uint64_t, emb::kClasses> count{};
     for (const auto& [id, sent] : cells_) {
-      if (!(sent.dest >> output & 1) || delivered(id, output) || admission_drop(id)) continue;
+      if (!(sent.dest >> output & 1) || delivered(id, output) || admission_drop(id) || disabled(id, output)) continue;
       if (skip_inputs && env_.input_flush_lost.count(id)) continue;
       ++count[sent.cls];
     }
@@ -3181,7 +3211,9 @@ class OutputConservation {
       if (sent.input != input && !(sent.dest >> output & 1)) continue;
       if (admission_drop(id)) continue;
       bool all = true;
-      for (int j = 0; j < env_.num_ports; ++j) all = all && (!(sent.dest >> j & 1) || delivered(id, j));
+      for (int j = 0; j < env_.num_ports; ++j) {
+        all = all && (!(sent.dest >> j & 1) || delivered(id, j) || disabled(id, j));
+      }
       if (!all) ++count[sent.cls];
     }
     return count;
@@ -3226,6 +3258,11 @@ class OutputConservation {
   bool admission_drop(uint64_t id) const {
     auto it = env_.expected.find(id);
     return it != env_.expected.end() && it->second.dropped;
+  }
+  // The copy was never admitted, because the output was disabled at the cell's header check
+  bool disabled(uint64_t id, int output) const {
+    auto it = env_.removed_copies.find(id);
+    return env_.disabled_drop_ids.count(id) || (it != env_.removed_copies.end() && (it->second >> output & 1));
   }
   void refresh() const {
     for (; seen_ < env_.deliveries.size(); ++seen_) {
@@ -5137,6 +5174,458 @@ struct TestEntry {
   void (*run)(Env&);
 };
 
+// Port disable tests
+
+// s_axis_tready_o and ingress_xoff_o of one input in every cycle
+struct ReadyLog {
+  int port = 0;
+  std::map<int64_t, std::pair<bool, uint8_t>> seen;
+  void observe(const Env& env, const emb::CycleOut& out) {
+    if (env.cycle() >= 0) seen[env.cycle()] = {out.port[port].s_tready, out.port[port].ingress_xoff};
+  }
+  // Every cycle of [first, last] has the given ready, and the paused classes that go with it
+  bool holds(int64_t first, int64_t last, bool ready) const {
+    for (int64_t cycle = first; cycle <= last; ++cycle) {
+      auto it = seen.find(cycle);
+      if (it == seen.end() || it->second.first != ready || (!ready && it->second.second != 0xF)) return false;
+    }
+    return true;
+  }
+};
+
+// Write PORT_DISABLE with its access phase in a given cycle
+void write_disable_at(Env& env, int64_t access, uint32_t value) {
+  env.check(env.cycle() <= access - 2, "the PORT_DISABLE write was planned for a cycle already past");
+  while (env.cycle() < access - 2) env.step();
+  env.set_port_disable(value);
+  env.check(env.cycle() == access, "the PORT_DISABLE write did not complete in its planned cycle");
+}
+
+int64_t beat0_of(const Env& env, uint64_t id) {
+  auto it = env.expected.find(id);
+  return it == env.expected.end() ? -2 : it->second.first_beat_cycle;
+}
+
+void test_disable_idle_port(Env& env) {
+  env.reset();
+  const int port = 5;
+  ReadyLog log{port, {}};
+  also_on_cycle(env, [&](const emb::CycleOut& out) { log.observe(env, out); });
+  env.send(1, 2, 0);
+  env.run(16);
+
+  // Disable the idle port: its input stops two cycles later, and no input admits a cell to it
+  env.set_port_disable(1u << port);
+  const int64_t a = env.cycle();
+
+  // Offer a cell from cycle a+2, because one offered in a+1 would still be taken
+  env.step();
+  const uint64_t waiting = env.send(port, 2, 1);
+  const uint64_t dropped = env.send(1, port, 2);
+  env.send(2, 3, 0);
+  env.run(8 * 20);
+  env.check(log.holds(a - 4, a + 1, true) && log.holds(a + 2, env.cycle(), false),
+            "input " + std::to_string(port) + " not stopped with every class paused exactly from a+2");
+  env.check(beat0_of(env, waiting) == -1, "the stopped input accepted a beat");
+  env.check(env.disabled_drop_ids.count(dropped) != 0, "the cell for the disabled output was not dropped");
+  env.check(env.apb_read(reg::kPortDisable) == 1u << port, "PORT_DISABLE does not read back");
+  say("input %d stopped from cycle %lld, the cell for output %d a destination drop", port,
+      static_cast<long long>(a + 2), port);
+
+  // Enable it again: the waiting cell goes at b+2 and the output takes cells again
+  env.set_port_disable(0);
+  const int64_t b = env.cycle();
+  env.run_until([&] { return beat0_of(env, waiting) != -1; }, 40, "the waiting cell to start");
+  env.check(beat0_of(env, waiting) == b + 2, "the waiting cell did not start in cycle b+2");
+  env.check(log.holds(b + 1, b + 1, false) && log.holds(b + 2, b + 2, true), "input not ready again exactly from b+2");
+  const uint64_t after = env.send(1, port, 2);
+  finish(env);
+  env.check(copies_by_cell(env)[after] == 1u << port && env.disabled_dest_drops[1] == 1,
+            "the output did not take cells again after the enable");
+  say("input %d ready again from cycle %lld", port, static_cast<long long>(b + 2));
+}
+
+// Cells of one input accepted so far
+int accepted_from(const Env& env, const std::vector<uint64_t>& ids) {
+  int count = 0;
+  for (uint64_t id : ids) {
+    auto it = env.expected.find(id);
+    count += it == env.expected.end() || it->second.first_beat_cycle >= 0;
+  }
+  return count;
+}
+
+void test_disable_loaded_input(Env& env) {
+  env.reset();
+  env.watchdog_cycles = 0;
+  const int input = 2;
+  const int outputs[2] = {4, 6};
+  env.tready_force[outputs[0]] = 0;
+  env.tready_force[outputs[1]] = 0;
+  std::vector<uint64_t> ids;
+  for (int n = 0; n < 24; ++n) {
+    ids.push_back(env.send(input, outputs[n % 2], n % 4));
+    if (env.options.mcast_en && n % 4 == 3) ids.push_back(env.send_multicast(input, 0x52, n % 4));
+  }
+  env.run_until([&] { return accepted_from(env, ids) >= 12; }, 400, "half the cells to be accepted");
+  env.run(pick(env, 0, 7));
+
+  // Stop the input with a backlog in front of stopped outputs and at its own driver
+  env.set_port_disable(1u << input);
+  env.run(24);
+  const int accepted = accepted_from(env, ids);
+  env.run(8 * 40);
+  env.check(accepted_from(env, ids) == accepted, "the disabled input admitted a cell after its cell boundary");
+  say("input %d stopped with %d of %zu cells accepted", input, accepted, ids.size());
+
+  // Release the outputs: every accepted cell of the disabled input leaves, in order
+  env.tready_force[outputs[0]] = -1;
+  env.tready_force[outputs[1]] = -1;
+  env.run_until(
+      [&] {
+        for (uint64_t id : ids) {
+          auto it = env.expected.find(id);
+          if (it != env.expected.end() && it->second.first_beat_cycle >= 0) return false;
+        }
+        return true;
+      },
+      8000, "the accepted cells of the disabled input to leave");
+  env.check(accepted_from(env, ids) == accepted, "the disabled input admitted a cell while its queues drained");
+  say("every accepted cell of the disabled input delivered, %d waiting", static_cast<int>(ids.size()) - accepted);
+  env.set_port_disable(0);
+  finish(env, 20000);
+}
+
+void test_disable_loaded_output(Env& env) {
+  env.reset();
+  env.watchdog_cycles = 0;
+  const int output = 5;
+  const int other = 2;
+  env.tready_force[output] = 0;
+  std::vector<uint64_t> held;
+  for (int n = 0; n < 10; ++n) {
+    for (int input : {0, 1, 3}) held.push_back(env.send(input, output, (input + n) % 4));
+  }
+  if (env.options.mcast_en) {
+    for (int n = 0; n < 4; ++n) held.push_back(env.send_multicast(4, 1u << output | 1u << other, n % 4));
+  }
+  env.run_until([&] { return accepted_from(env, held) == static_cast<int>(held.size()); }, 4000,
+                "the held cells to be accepted");
+
+  // Disable the loaded output and offer it more cells
+  env.set_port_disable(1u << output);
+  std::vector<uint64_t> unicast;
+  std::vector<uint64_t> masked;
+  for (int n = 0; n < 6; ++n) unicast.push_back(env.send(n % 2, output, n % 4));
+  uint64_t whole = 0;
+  if (env.options.mcast_en) {
+    for (int n = 0; n < 3; ++n) masked.push_back(env.send_multicast(4, 1u << output | 1u << other, 1));
+    whole = env.send_multicast(3, 1u << output, 2);
+  }
+  env.run(8 * 30);
+  env.tready_force[output] = -1;
+  wait_gone(env, held, 8000);
+  say("output %d delivered its %zu held cells and copies while disabled", output, held.size());
+  for (uint64_t id : unicast) env.check(env.disabled_drop_ids.count(id) != 0, "a new cell for the disabled output was admitted");
+  for (uint64_t id : masked) {
+    env.check(env.removed_copies[id] == 1u << output, "a new multicast cell kept the disabled output");
+  }
+  if (whole) env.check(env.disabled_drop_ids.count(whole) != 0, "a multicast cell for the disabled output alone was admitted");
+  env.set_port_disable(0);
+  const uint64_t after = env.send(1, output, 3);
+  finish(env, 20000);
+  auto copies = copies_by_cell(env);
+  for (uint64_t id : masked) env.check(copies[id] == 1u << other, "a masked multicast cell reached the disabled output");
+  env.check(copies[after] == 1u << output, "the output took no cell after the enable");
+  env.check(env.copy_drops[4][1] == masked.size(), "input 4 class 1 copy drops differ from the cells masked");
+  say("%zu unicast destination drops, %zu copies removed, one multicast cell dropped whole", unicast.size(),
+      masked.size());
+}
+
+// Acceptance cycles of one cell, kept while it is in the core
+struct CellSpan {
+  uint64_t id = 0;
+  int64_t beat0 = -1;
+  int64_t end = -1;
+  void observe(const Env& env) {
+    auto it = env.expected.find(id);
+    if (it == env.expected.end()) return;
+    beat0 = it->second.first_beat_cycle;
+    if (it->second.last_beat_cycle != 0) end = static_cast<int64_t>(it->second.last_beat_cycle);
+  }
+  bool inside(int64_t cycle) const { return beat0 >= 0 && cycle >= beat0 && (end < 0 || cycle < end); }
+};
+
+void test_disable_cell_states(Env& env) {
+  env.reset();
+  const int input = 3;
+  const int output = 6;
+  ReadyLog log{input, {}};
+  std::map<int64_t, bool> bit;  // PORT_DISABLE[input] by cycle, from the harness's record
+  std::array<CellSpan, 2> spans{};
+  also_on_cycle(env, [&](const emb::CycleOut& out) {
+    log.observe(env, out);
+    bit[env.cycle() + 1] = env.port_disable() >> input & 1;
+    for (auto& span : spans) span.observe(env);
+  });
+  int rounds = 0;
+  int stopped_rounds = 0;
+  for (int gaps = 0; gaps < 2; ++gaps) {
+    env.gap_probability = gaps ? 0.3 : 0.0;
+    for (int part = 0; part < 2; ++part) {
+      for (int offset = part == 0 ? -2 : 1; offset <= 9; ++offset) {
+        env.run(24);
+        env.run_to_phase(0);
+        const int64_t base = env.cycle() + 8;
+
+        // Part 0 sets the bit from each beat on and clears it 40 cycles later. Part 1 sets it
+        // from beat 0 and clears it after each beat.
+        const int64_t first = part == 0 ? base + offset : base;
+        const int64_t last = part == 0 ? base + 40 : base + offset - 1;
+        while (env.cycle() < base + 48) {
+          if (env.cycle() == first - 3) env.post_write(reg::kPortDisable, 1u << input);
+          if (env.cycle() == last - 2) env.post_write(reg::kPortDisable, 0);
+          if (env.cycle() == base - 1) {
+            spans[0] = CellSpan{env.send(input, output, offset & 3)};
+            spans[1] = CellSpan{env.send(input, output, offset & 3)};
+          }
+          env.step();
+        }
+        env.run_until([&] { return !env.expected.count(spans[1].id) && !env.writes_posted(); }, 400,
+                      "the two cells of the round to leave");
+
+        // Follow the stop flag by its rule from the bit and the cells' acceptance cycles
+        bool flag = false;
+        bool stopped_here = false;
+        for (int64_t cycle = base - 4; cycle <= base + 60; ++cycle) {
+          const auto& [ready, xoff] = log.seen.at(cycle);
+          if (ready == flag || (flag && xoff != 0xF)) {
+            env.fail("round " + std::to_string(rounds) + " (part " + std::to_string(part) + ", offset " +
+                     std::to_string(offset) + "): ready " + std::to_string(ready) + ", ingress_xoff " +
+                     std::to_string(xoff) + " in cycle " + std::to_string(cycle) + ", cells from " +
+                     std::to_string(spans[0].beat0) + " to " + std::to_string(spans[0].end) + " and from " +
+                     std::to_string(spans[1].beat0) + " to " + std::to_string(spans[1].end));
+          }
+          stopped_here = stopped_here || flag;
+          const bool between = !spans[0].inside(cycle) && !spans[1].inside(cycle);
+          if (!bit.at(cycle)) {
+            flag = false;
+          } else if (between) {
+            flag = true;
+          }
+        }
+        stopped_rounds += stopped_here;
+        ++rounds;
+      }
+    }
+    say("%s: the input stopped at its cell boundary in every round", gaps ? "with tvalid gaps" : "back to back");
+  }
+  say("%d rounds, %d of them stopped the input", rounds, stopped_rounds);
+  env.check(stopped_rounds > 0 && stopped_rounds < rounds, "the rounds did not both stop and spare the input");
+  finish(env);
+}
+
+// A port disabled in both directions by one write, with its own cells to itself: the cell whose
+// beat 0 is in the write's access cycle keeps the old value, the next one is checked with the new
+void test_disable_own_traffic(Env& env) {
+  env.reset();
+  const int port = 6;
+  const int other = 1;
+  for (int round = 0; round < 2; ++round) {
+    const bool multicast = round == 1;
+    if (multicast && !env.options.mcast_en) continue;
+    env.run(16);
+    env.run_to_phase(0);
+    const int64_t start = env.cycle() + 1;
+    const uint64_t first = env.send(port, port, 2);
+    const uint64_t second = multicast ? env.send_multicast(port, 1u << port | 1u << other, 2) : env.send(port, port, 2);
+    const uint64_t third = env.send(port, other, 2);
+    write_disable_at(env, start + 7, 1u << port);
+    env.run(8 * 8);
+    env.check(beat0_of(env, first) == start || !env.expected.count(first), "the first cell did not start as planned");
+    env.check(beat0_of(env, third) == -1, "the input took a cell after the one that started in a+1");
+    env.set_port_disable(0);
+    wait_gone(env, {first, second, third});
+    auto copies = copies_by_cell(env);
+    env.check(copies[first] == 1u << port, "the cell started in the write's access cycle did not reach its own port");
+    if (multicast) {
+      env.check(copies[second] == 1u << other && env.removed_copies[second] == 1u << port,
+                "the multicast cell started in a+1 kept its own disabled port");
+    } else {
+      env.check(env.disabled_drop_ids.count(second) != 0, "the unicast cell started in a+1 reached its disabled port");
+    }
+    env.check(copies[third] == 1u << other, "the waiting cell was not delivered after the enable");
+    say("%s round: the cell of cycle a went to port %d, the cell of cycle a+1 %s", multicast ? "multicast" : "unicast",
+        port, multicast ? "lost that copy" : "was a destination drop");
+  }
+  finish(env);
+  env.check(env.copy_drops[port][2] == (env.options.mcast_en ? 1u : 0u) && env.disabled_dest_drops[port] == 1,
+            "copy and destination drops of the port differ from one each");
+}
+
+// Disable ports in the first cycle of a flush and enable them again 80 cycles later, around an
+// existing flush test
+void disable_during_flush(Env& env, bool output) {
+  int64_t flush = -1;
+  int64_t applied = -1;
+  uint32_t mask = 0;
+  env.on_cycle_extra = [&](const emb::CycleOut& out) {
+    const uint32_t started = output ? out.output_flush_start : out.flush_start;
+    if (flush < 0 && started != 0) {
+      flush = env.cycle();
+      const int port = std::countr_zero(started);
+      mask = 1u << port | 1u << (output ? 2 : 3);
+      env.post_write(reg::kPortDisable, mask);
+    }
+    if (applied < 0 && mask != 0 && env.port_disable() == mask) applied = env.cycle() + 1;
+    if (flush >= 0 && env.cycle() == flush + 80) env.post_write(reg::kPortDisable, 0);
+  };
+  if (output) {
+    output_flush_link(env, false);
+  } else {
+    test_flush_full_load(env);
+  }
+  env.on_cycle_extra = nullptr;
+  const int64_t last = flush + (output ? 19 : 7);
+  say("PORT_DISABLE 0x%08x from cycle %lld, in the flush of cycles %lld to %lld", mask,
+      static_cast<long long>(applied), static_cast<long long>(flush), static_cast<long long>(last));
+  env.check(flush >= 0 && applied > flush && applied <= last, "the ports were not disabled during the flush");
+  uint64_t drops = 0;
+  for (int p = 0; p < env.num_ports; ++p) drops += env.disabled_dest_drops[p];
+  env.check(drops > 0, "no cell met the disabled output during the run");
+}
+
+// Every port but two disabled under load, then every port enabled again
+void test_disable_all_but_two(Env& env) {
+  env.reset();
+  env.watchdog_cycles = 0;
+  const int kept[2] = {1, env.num_ports - 2};
+  const uint32_t keep = 1u << kept[0] | 1u << kept[1];
+  const uint32_t all = port_mask(env.num_ports);
+  Generator generator(mixed_traffic(Pattern::kUniform, 0.5, env.options.mcast_en ? 0.2 : 0.0), env.num_ports,
+                      env.options.seed);
+  for (int slot = 0; slot < 60; ++slot) offer_slot(env, generator);
+  env.set_port_disable(all & ~keep);
+  const int64_t a = env.cycle();
+  std::vector<uint64_t> window;
+  for (int slot = 0; slot < 120; ++slot) offer_slot(env, generator, [&](uint64_t id) { window.push_back(id); });
+  env.set_port_disable(0);
+  const int64_t b = env.cycle();
+
+  // Cells started while the ports were disabled came from the two kept inputs and reached only them
+  int started = 0;
+  for (uint64_t id : window) {
+    auto it = env.expected.find(id);
+    if (it == env.expected.end() || it->second.first_beat_cycle < a + 2 || it->second.first_beat_cycle > b) continue;
+    ++started;
+    env.check((keep >> it->second.desc.input & 1) != 0, "a disabled input started a cell");
+  }
+  finish(env, 200000);
+  uint64_t dest = 0;
+  uint64_t copies = 0;
+  for (int p = 0; p < env.num_ports; ++p) {
+    dest += env.disabled_dest_drops[p];
+    copies += std::accumulate(env.copy_drops[p].begin(), env.copy_drops[p].end(), 0ull);
+    if (!(keep >> p & 1)) {
+      env.check(env.disabled_dest_drops[p] == 0 && env.copy_drops[p] == std::array<uint64_t, emb::kClasses>{},
+                "a disabled input counted a drop for a disabled output");
+    }
+  }
+  say("ports %d and %d kept: %d cells still in flight at the enable, %llu destination drops, %llu copies removed",
+      kept[0], kept[1], started, static_cast<unsigned long long>(dest), static_cast<unsigned long long>(copies));
+  env.check(dest > 0, "no cell from a kept input met a disabled output");
+  env.check(!env.options.mcast_en || copies > 0, "no multicast fanout lost a disabled output");
+  check_no_flush(env);
+}
+
+// Multicast cells with copies removed, each counted once, and a cell with every output disabled
+void test_disable_mcast_copies(Env& env) {
+  env.reset();
+  env.check(env.options.mcast_en, "this test needs a build with multicast");
+  const uint32_t all = port_mask(env.num_ports);
+  const uint32_t disabled = (0x24u | 0x90000000u | 0x00A00000u) & all & ~1u;
+  env.set_port_disable(disabled);
+  std::vector<std::pair<uint64_t, uint32_t>> sent;
+  std::vector<std::array<uint64_t, emb::kClasses>> want(env.num_ports);
+  uint64_t whole = 0;
+  std::mt19937_64 rng(mix64(env.options.seed + 29));
+  for (int n = 0; n < 48; ++n) {
+    // Send from enabled inputs only, because a disabled port's input is stopped too
+    int input = static_cast<int>(rng() % env.num_ports);
+    while (disabled >> input & 1) input = (input + 1) % env.num_ports;
+    const int cls = n % 4;
+    uint32_t bitmap = static_cast<uint32_t>(rng()) & all;
+    if (n == 7) bitmap = disabled;
+    if ((bitmap & ~disabled) == 0 && n != 7) bitmap |= 1;
+    if (bitmap == 0) bitmap = 1;
+    const uint64_t id = env.send_multicast(input, bitmap, cls);
+    if (n == 7) whole = id;
+    sent.emplace_back(id, bitmap);
+    if ((bitmap & ~disabled) != 0) want[input][cls] += static_cast<uint64_t>(std::popcount(bitmap & disabled));
+  }
+  env.run_until([&] { return env.ingress_idle(); }, 40000, "the multicast cells to be received");
+  env.set_port_disable(0);
+  finish(env, 40000);
+  auto copies = copies_by_cell(env);
+  for (const auto& [id, bitmap] : sent) {
+    if (id == whole) continue;
+    env.check(copies[id] == (bitmap & ~disabled), "cell " + std::to_string(id) + " did not reach exactly its enabled outputs");
+  }
+  env.check(env.disabled_drop_ids.count(whole) != 0 && copies[whole] == 0,
+            "the cell whose every output was disabled was not a destination drop");
+  uint64_t total = 0;
+  for (int p = 0; p < env.num_ports; ++p) {
+    for (int c = 0; c < emb::kClasses; ++c) {
+      env.check(env.copy_drops[p][c] == want[p][c], "input " + std::to_string(p) + " class " + std::to_string(c) +
+                                                         " copy drops differ from the disabled bits the test sent");
+      total += want[p][c];
+    }
+  }
+  say("%zu multicast cells, %llu copies removed and counted once, one cell dropped whole", sent.size(),
+      static_cast<unsigned long long>(total));
+  env.check_stat_counters();
+}
+
+// Random unicast and multicast traffic with ports disabled and enabled at random slots
+void random_port_disable(Env& env) {
+  env.reset();
+  env.backpressure = env.options.backpressure >= 0 ? env.options.backpressure : 0.05;
+  env.gap_probability = env.options.gap >= 0 ? env.options.gap : 0.02;
+  Generator generator(
+      mixed_traffic(Pattern::kUniform, env.options.load > 0 ? env.options.load : 0.5, env.options.mcast_en ? 0.2 : 0.0),
+      env.num_ports, env.options.seed);
+  std::mt19937_64 rng(mix64(env.options.seed + 41));
+  const uint32_t all = port_mask(env.num_ports);
+  const int slots = slots_or(env, 500);
+  int changes = 0;
+  for (int slot = 1; slot <= slots; ++slot) {
+    offer_slot(env, generator);
+    if (rng() % 12 == 0 && !env.writes_posted()) {
+      uint32_t value = 0;
+      for (int p = 0; p < env.num_ports; ++p) value |= (rng() % 4 == 0 ? 1u : 0u) << p;
+      env.post_write(reg::kPortDisable, value & all);
+      ++changes;
+    }
+    if (slot % 100 == 0) {
+      say("slot %d: %zu delivered, %zu outstanding, PORT_DISABLE 0x%08x", slot, env.deliveries.size(),
+          env.outstanding(), env.port_disable());
+    }
+  }
+  env.post_write(reg::kPortDisable, 0);
+  finish(env, 200000);
+  check_no_flush(env);
+  uint64_t dest = 0;
+  uint64_t copies = 0;
+  for (int p = 0; p < env.num_ports; ++p) {
+    dest += env.disabled_dest_drops[p];
+    copies += std::accumulate(env.copy_drops[p].begin(), env.copy_drops[p].end(), 0ull);
+  }
+  say("%d PORT_DISABLE writes, %llu destination drops, %llu copies removed", changes,
+      static_cast<unsigned long long>(dest), static_cast<unsigned long long>(copies));
+  env.check(changes > 0 && dest > 0 && (!env.options.mcast_en || copies > 0), "the run disabled no port that traffic met");
+  if (env.options.stats_en) env.check_stat_counters();
+}
+
 const TestEntry kTests[] = {
     {"single_cell", test_single_cell},
     {"zero_load_latency", test_zero_load_latency},
@@ -5250,6 +5739,16 @@ const TestEntry kTests[] = {
     {"wait_service_bound", test_wait_service_bound},
     {"wait_plane_fenced", test_wait_plane_fenced},
     {"random_weight_switch", random_weight_switch},
+    {"disable_idle_port", test_disable_idle_port},
+    {"disable_loaded_input", test_disable_loaded_input},
+    {"disable_loaded_output", test_disable_loaded_output},
+    {"disable_cell_states", test_disable_cell_states},
+    {"disable_own_traffic", test_disable_own_traffic},
+    {"disable_input_flush", [](Env& env) { disable_during_flush(env, false); }},
+    {"disable_output_flush", [](Env& env) { disable_during_flush(env, true); }},
+    {"disable_all_but_two", test_disable_all_but_two},
+    {"disable_mcast_copies", test_disable_mcast_copies},
+    {"random_port_disable", random_port_disable},
     {"target_uniform", [](Env& env) { target_throughput(env, Pattern::kUniform); }},
     {"target_nonuniform", [](Env& env) { target_throughput(env, Pattern::kNonuniform); }},
     {"target_bursty", [](Env& env) { target_throughput(env, Pattern::kBursty); }},
