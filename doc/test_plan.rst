@@ -23,6 +23,14 @@ A scoreboard written without the model checks the same run again:
 * after a drained run every accepted cell was delivered or counted as an
   admission drop, and every drop counter read over APB equals the errors the
   testbench injected and the admission drops the model reported;
+* after a drained run the copies offered to every output (each bitmap bit
+  of a cell, or its unicast output) equal those delivered there plus those
+  removed from a fanout, dropped for a disabled output, dropped at
+  admission, dropped in an input flush or lost to a flush or a poisoned
+  row. The destination drop counter also holds the cells dropped for a
+  disabled output, ``DISABLED_DROP`` holds the removed copies of its input,
+  and, with statistics, counters 32 to 35 of every input hold them per
+  class;
 * egress beats stay stable until accepted, and ``tlast`` is on beat 7 only;
 * every issued cell names the plane that the fence of its issue cycle gives
   it (the bank it is read from in two-plane operation, the plane in use while
@@ -34,6 +42,16 @@ A scoreboard written without the model checks the same run again:
   window ends in ``y+16``, so the window holds every issue that can own a
   beat whatever the depth of the dequeue pipeline. Before the first issue
   after a reset no plane is in use, and any beat fails.
+
+The harness keeps its own record of ``PORT_DISABLE`` from the writes that
+complete without ``pslverr_o``, each holding from the cycle after its access
+phase, and notes the value of the cycle in which each cell's beat 0 is
+accepted. It checks every verdict of the model against that value: a
+unicast cell for a disabled output, or a multicast cell whose every output
+is disabled, is a destination drop, and an accepted multicast cell loses
+exactly its disabled outputs. It fails a run in which an input accepts a
+beat 0 in the cycle after one in which its bit was set, because the input
+stops at the cell boundary before that beat.
 
 The harness keeps its own record of the fence for these checks. It loads
 ``plane_fence_i`` (3 as none) at the end of cycle 0, follows the
@@ -101,7 +119,12 @@ The 32-port list holds the target runs, which the requirements measure on the
   random runs, ``wait_switch_mid_matching``, which checks the issue at each
   commit boundary on every pair that the engines matched, as
   ``threshold_rewrite`` does, and ``wait_promotion`` and
-  ``wait_service_bound``, whose bound grows with the port count.
+  ``wait_service_bound``, whose bound grows with the port count;
+* the port disable tests whose outcome depends on the port count:
+  ``disable_mcast_copies``, whose bitmaps use bits 8 to 31,
+  ``disable_all_but_two``, which writes every bit of ``PORT_DISABLE`` and
+  reads every input's drop counters, and ``random_port_disable``, for the
+  same reason as the other random runs.
 
 The other tests check one queue, one output or a few low ports, and their
 outcome is the same at any port count, because no timing in the interface
@@ -165,6 +188,14 @@ Tests run at 8 ports only                              What they check, and why 
                                                        expects depends on the port count. It drives
                                                        one input and one output below 8 and reads no
                                                        per-port register.
+``disable_idle_port``, ``disable_loaded_input``,       One or two ports below 8. The stop flag, the
+``disable_loaded_output``, ``disable_cell_states``,    header check's mask and the copy drop count
+``disable_own_traffic``                                are per port and follow the same cycles at
+                                                       every port, and every bit of the register is
+                                                       written at 32 ports by the three tests listed
+                                                       above.
+``disable_input_flush``,                               The flush tests they wrap run at 32 ports,
+``disable_output_flush``                               and the disable they add is per port.
 ====================================================== ===========================================
 
 A third build leaves out multicast, statistics and SECDED (``MCAST_EN``,
@@ -173,7 +204,9 @@ runs the tests listed in ``TOP_LEAN_TESTS`` on it, with results in
 ``build/top/lean``. The harness gives the model the same build options, and
 every test prints them on its first line. ``plane_fenced_beat`` is in that
 list, because a build without SECDED counts a discarded beat and logs
-nothing. ``make test-top-lean`` runs the lean
+nothing. ``disable_idle_port`` and ``disable_cell_states`` are in that list
+too, because ``PORT_DISABLE`` and ``DISABLED_DROP`` are in every build, and
+``apb_registers`` checks both there. ``make test-top-lean`` runs the lean
 build alone.
 
 ``make test-top-model`` runs every test at 32 ports and the lean list on the
@@ -267,7 +300,12 @@ apb_registers            Reset values, field masks, strobes, commit       Values
                                                                           (0x14C and 0x24C past the wait thresholds)
                                                                           and read-only registers (``DROP`` + 0x1C,
                                                                           ``ERR_ADDR`` and the active ``WEIGHT`` and
-                                                                          ``WAIT_THRESH3`` among them)
+                                                                          ``WAIT_THRESH3`` among them).
+                                                                          ``PORT_DISABLE`` keeps the bits of the
+                                                                          build's ports by byte. pslverr on the word
+                                                                          after it, past the last counter of each
+                                                                          window, on writes to ``DISABLED_DROP`` and
+                                                                          on its block past the build's ports
 apb_read_strobes         Reads of every register and statistics window    No register changes, no commit starts
                          word with every strobe set and all-ones data
 reset_under_load         Full load, reset mid-slot, traffic again         Every port ready and APB served in cycle 0
@@ -516,6 +554,72 @@ specification (Resources that meet, commit of the weight or thresholds):
 A design that applied the new settings to the stored wait bands at the
 boundary, or kept the old ones for a slot longer, fails the first and third
 parts, and one that read stored bands under occupancy fails the second.
+
+Port disable
+------------
+
+These tests write ``PORT_DISABLE``. Each is compared with the model in every
+cycle, so every ``s_axis_tready_o`` and ``ingress_xoff_o`` of a stopped input,
+every matching and departure and every drop counter read is checked against
+the rules of the interface specification (Port disable), and each drains
+with the checks of the scoreboard above, the balance of copies per output
+included. A stopped input's driver keeps its cells until the input is
+enabled again, and each test enables every port before it drains.
+
+===================== ============================================= ============================================
+Test                  Stimulus                                      Checks beyond lockstep and scoreboard
+===================== ============================================= ============================================
+disable_idle_port     Port 5 disabled while idle, a cell offered    Input 5 ready up to the write's access
+                      to it from cycle ``a+2`` and one sent to      cycle ``a`` plus one and stopped, every
+                      output 5, then the port enabled again         class paused, from ``a+2``. The waiting
+                                                                    cell starts exactly in ``b+2`` of the
+                                                                    enable. The cell for output 5 is a
+                                                                    destination drop, one sent after the
+                                                                    enable is delivered
+disable_loaded_input  Input 2 with 24 unicast cells and 6           No cell accepted after the stop. Every
+                      multicast cells behind two stopped outputs,   accepted cell leaves, in order, while the
+                      disabled when half are accepted, then the     input stays stopped
+                      outputs released
+disable_loaded_output Output 5 stopped with 30 unicast cells and 4  Every held cell and copy is delivered.
+                      multicast cells queued for it, disabled, then Every new unicast cell is a destination
+                      sent 6 unicast and 3 multicast cells for 5    drop, the multicast cells lose exactly
+                      and 2 and one for 5 alone, then released      output 5 (three copy drops of input 4,
+                                                                    class 1) and the one for 5 alone is a
+                                                                    destination drop. A cell after the enable
+                                                                    reaches output 5
+disable_cell_states   42 rounds of two back-to-back cells from      In every cycle of every round, ready and the
+                      input 3: the bit set from each cycle of the   paused classes follow the stop flag, which
+                      first cell (two before beat 0 to two after    the test computes from the bit's cycles and
+                      ``tlast``) and cleared 40 cycles later, or    the beats accepted as the specification's
+                      set from beat 0 and cleared after each beat.  rule gives it. Some rounds stop the input
+                      Each set without and with random ``tvalid``   and some never do
+                      gaps
+disable_own_traffic   Port 6 disabled in both directions with its   The cell started in ``a`` reaches port 6,
+                      write's access cycle ``a`` on beat 7 of a     the unicast cell started in ``a+1`` is a
+                      cell from input 6 to 6, the next cell (once   destination drop and the multicast one
+                      unicast to 6, once multicast to 6 and 1)      loses only its copy to 6. The third cell
+                      starting in ``a+1`` and a third waiting       waits until the enable
+disable_input_flush   ``flush_full_load``, with the flushed input   Everything that test checks, the ports
+                      and output 3 disabled by a write posted in    disabled within the flush, and at least one
+                      the flush's first cycle, and enabled 80       destination drop
+                      cycles later
+disable_output_flush  ``output_flush_link``, with the flushed       As above, within the output flush
+                      output and input 2 disabled the same way
+disable_all_but_two   50% uniform load with 20% multicast, every    Only the two kept inputs start cells or
+                      port but 1 and ``NUM_PORTS-2`` disabled for   count drops for disabled outputs, and both
+                      120 slots, then enabled                       kinds of drop occur
+disable_mcast_copies  ``PORT_DISABLE`` set to ports 2, 5, 7, 21,    Each cell reaches exactly its bitmap less
+                      23, 28 and 31 of the build, 48 multicast      the disabled ports. The copy drops per input
+                      cells with random bitmaps from enabled        and class equal the disabled bits the test
+                      inputs, one of them to disabled ports only    sent, and the cell to disabled ports only is
+                                                                    a destination drop. Every statistics counter
+                                                                    agrees with the model
+random_port_disable   50% uniform load with 20% multicast, gaps     Drains, counters agree, no flush, drops of
+                      and backpressure, a random ``PORT_DISABLE``   both kinds occur, every statistics counter
+                      (each port with probability 1/4) written at   agrees with the model
+                      random slots, one in 12 on average, for 500
+                      slots, seeds 1 to 3
+===================== ============================================= ============================================
 
 Targets
 -------
