@@ -5232,6 +5232,15 @@ void test_disable_idle_port(Env& env) {
   say("input %d stopped from cycle %lld, the cell for output %d a destination drop", port,
       static_cast<long long>(a + 2), port);
 
+  // With pause levels of 1, ingress_xoff_o shows whether a CRC-failed cell for the disabled output
+  // is allocated for a cycle, which lockstep compares with the model
+  env.check(!env.apb_write(reg::kXoffLevel, 1) && !env.apb_write(reg::kXonLevel, 1), "pause level write failed");
+  env.commit();
+  env.send(1, port, 3, CellKind::kCrc);
+  env.run(8 * 4);
+  env.check(!env.apb_write(reg::kXoffLevel, 512) && !env.apb_write(reg::kXonLevel, 384), "pause level write failed");
+  env.commit();
+
   // Enable it again: the waiting cell goes at b+2 and the output takes cells again
   env.set_port_disable(0);
   const int64_t b = env.cycle();
