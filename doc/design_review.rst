@@ -21,8 +21,9 @@ these sources:
   alone
 * S1 to S4, the review of degraded single-plane operation
 * W1 to W4, the review of the head-of-line wait weight
-* B1 to B4, the layouts of the egress and input buffers and the registers
-  in front of the input buffer's RAM pins
+* B1 to B5, the layouts of the egress and input buffers, the registers
+  in front of the input buffer's RAM pins and the slice's own synthesis row
+* E1 to E4, the review of run-time port disable
 
 The table gives each failing case, its severity, the fix in the design or the
 reason for none, and the test or run that covers it. Top-level tests are
@@ -642,7 +643,73 @@ parentheses, and proofs by their ``formal-`` targets.
        delays are referenced to, and hold repair put 16 buffers (562 ps)
        on the path. 18 endpoints miss, and only the worst path was read.
      - Medium
-     - Not fixed yet: the free lists' RAM write data and strobes are to be
-       loaded from registers a cycle ahead, as the bank pins are. Listed
-       among the known issues.
-     - ``make pnr PNR_UNITS=emb_voq_buffer`` (commit 8b648ef)
+     - Every pin of each free list's RAM comes from a register loaded a
+       cycle ahead: the write is stored a cycle late with a bypass, and the
+       word after the head is read before the take is known. Nothing
+       changes at the ports. After global routing of the new RTL no
+       free-list RAM pin misses setup, and the one failing endpoint is on
+       the pop path (known issues). Its detailed routing was stopped, so
+       the fix has no routed figure yet.
+     - ``a_ram_*_ahead`` and ``a_fetch_matches_list`` in every test,
+       ``test-voq``, ``formal-conservation``, ``formal-order``,
+       ``make pnr PNR_UNITS=emb_voq_buffer`` to global routing (commit
+       49de185)
+   * - B5
+     - The slice's own synthesis row missed by 3 ps on the path from
+       ``match_output_i`` through the select of the matched output's state,
+       which ABC buffers as a chain of 11 stages, the band comparison and the
+       class choice to ``grant_o``. A one-hot select and ranks of the
+       promoted classes taken ahead of it mapped to -42 to -89 ps.
+     - Medium
+     - Each engine sends its last iteration's result a cycle before it
+       registers it, and the slice selects and registers the matched
+       output's state in phase 7, applying an enqueue notice or a flush of
+       that cycle. The issue step reads only pauses and credits through the
+       match. The engine's output and the slice's input share one cycle in
+       the constraints. Nothing changes at the ports.
+     - ``make synth SYNTH_UNITS=emb_rb_slice`` (+277 ps), ``a_match_next``
+       and ``a_matched_state`` in every test, ``test-rb`` (a flush ending in
+       the phase 7 before an issue, with a notice in that cycle)
+   * - E1
+     - A per-input marker of freed multicast cells ends an output's drain
+       early or never. Output ``p`` is disabled while input 3's head cell
+       still owes ``p`` a copy behind a pause; a multicast cell at input 3
+       fails its CRC after allocation and is released, the freed count meets
+       the marker, and the output reads as drained while the copy is owed.
+     - High
+     - Owed-copy counters per (input, output), plus one per fanout bit at
+       allocation, minus one per copy issued, minus the rest at a release or
+       cancel, cleared by an input flush. Not built yet: the drained status
+       is not part of the port disable built so far (known issues).
+     - None yet
+   * - E2
+     - An upstream device that stops in the middle of a cell keeps that
+       input's cell in progress for ever, so neither the input nor the
+       cell's output can drain.
+     - High
+     - ``PORT_DISCARD`` on a disabled port cancels the cell in progress
+       through the input flush's cancel path and discards the rest of it up
+       to ``tlast``. Not built yet (known issues). Without it a disabled
+       input whose upstream stops inside a cell stays in that cell, as
+       ``disable_cell_states`` shows for a gap inside a cell.
+     - ``disable_cell_states`` (the stop waits for the terminating beat)
+   * - E3
+     - Copies removed from a multicast fanout at admission are counted
+       nowhere. A cell for outputs 5 and 9 with output 5 disabled reaches
+       only 9, and per-output conservation fails.
+     - High
+     - Every removed copy of a multicast cell that enters the input buffer
+       is counted once, per input, in ``DISABLED_DROP`` and, with
+       statistics, per input and class in counters 32 to 35. A cell that
+       does not enter the buffer is counted once as a whole in its own drop
+       counter.
+     - ``disable_mcast_copies``, ``random_port_disable``, the harness's
+       per-output balance of offered, delivered and dropped copies after
+       every drained run, ``test-model``
+   * - E4
+     - An input drained bit set when the buffer empties claims a drain while
+       the input's last cell is still on a plane.
+     - Medium
+     - An input is drained only when no transfer of it is in flight. Not
+       built yet, with the drained bits (known issues).
+     - None yet

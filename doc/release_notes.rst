@@ -1,6 +1,79 @@
 Release notes
 =============
 
+Changes after version 1.7
+-------------------------
+
+These changes are the first part of run-time port disable. They landed on
+top of version 1.7, whose ``ID`` value (0x454D0107) they keep, and the
+feature takes the next version number when it is complete.
+
+* Run-time port disable, first part. ``PORT_DISABLE`` (0x040) disables both
+  directions of a port at once, outside the shadow set. Input ``p`` stops at
+  its next cell boundary, with ``s_axis_tready_o[p]`` low and
+  ``ingress_xoff_o[p]`` high in every class. No input admits a new cell to
+  output ``p``: a unicast cell for it is a destination drop, and a
+  multicast cell loses ``p`` from its fanout, counted once per removed copy
+  in ``DISABLED_DROP[i]`` (0x380 + 4i, every build) and, with statistics, in
+  counters 32 to 35 of the input, read through a second window at 0xA00.
+  Cells already queued for or from the port are delivered as usual. The
+  interface specification gives every cycle (Port disable).
+* The reference model follows ``PORT_DISABLE`` cycle for cycle, and the
+  harness checks, after every drained run, that the copies offered to each
+  output equal those delivered plus every counted drop. Ten top-level tests
+  cover the new register (``disable_*`` and ``random_port_disable``), three
+  of them also at 32 ports and two in the lean build.
+* Not built yet: ``PORT_DISCARD``, the drained status bits
+  (``PORT_IN_DRAINED``, ``PORT_OUT_DRAINED``) and their interrupt, and the
+  owed-copy counters that the output drain needs (known issues).
+
+Version 1.7
+-----------
+
+Version 1.7 closes timing on the input buffer's free lists and on the
+request slice, and times the whole core again. Nothing changes at the ports
+or in the slot timing, and the ``ID`` register reads 0x454D0107. What
+changed:
+
+* Every pin of the input free lists' RAMs (write enable, write address,
+  write data, read enable and read address) comes from a register loaded a
+  cycle ahead. A stored cell is written one cycle late, and a read of that
+  word in the cycle of its write takes it from a bypass register. The word
+  after the head is read in every cycle that can take it, before the take
+  is known, because no take follows a take. The check of the fetched word,
+  the offered head and every cycle at the ports stay as they were. New
+  assertions tie each pin register to the list (``a_ram_*_ahead``), and a
+  copy of the list kept for simulation checks every fetched word and
+  offered head (``a_fetch_matches_list``, ``a_head_matches_list``).
+* The next address and row of a bank read are computed once, in the
+  dequeue sequencer. A pop arrives only in the odd cycle ``y+1``, so the
+  sequencer's read address and row change only at the end of odd cycles,
+  and the input buffer loads its bank address from them in the even cycle
+  before each read. ``rd_start`` is gone. The reason given in version 1.6
+  for it, a pop in an even cycle, was wrong: ``a_read_held`` written with
+  ``$stable`` fails under Verilator at the first read after reset with both
+  registers unchanged, and now compares them with a history register.
+* Each engine sends the result of its last iteration a cycle before it
+  registers it (``match_output_next_o``), and the top level hands each
+  slice that of the engine whose run ends in the slot. In phase 7 the slice
+  selects the matched output's committed state (occupancy, head bank,
+  stored band and promoted bit per class, and the class pointer), applies
+  an enqueue notice or a flush of that cycle, and registers it, so the
+  issue step no longer selects it. Pauses and credits are still read in
+  the issue cycle. ``a_match_next`` and ``a_matched_state`` check the
+  handover and the copy. The path from the engine through the select into
+  the slice has logic on both sides of the boundary, so the two ports share
+  one cycle in ``syn/constraints.sdc``. The slice's own synthesis row went
+  from -3 to +277 ps.
+* ``port_plus`` is defined once, in the package, and the commit-timing
+  assumptions of three scheduler proof harnesses are kept in one include
+  file.
+* The planted faults whose lines these changes moved more than 50 lines or
+  rewrote are placed again: ``M185`` to ``M187`` carry the faults of
+  ``M08``, ``M16`` and ``M20`` in the engine, ``M188`` to ``M190`` those of
+  ``M143``, ``M145`` and ``M148`` in the slice, and ``M191`` and ``M192``
+  those of ``M02`` and ``M27`` in the control block.
+
 Version 1.6
 -----------
 
@@ -40,14 +113,6 @@ current RTL. Nothing changes at the ports or in the slot timing, and the
   ``make coverage`` ran with the 32-port build: every unit meets 90% of its
   line and branch points after the exclusions, and every covergroup bin is
   hit (README, Coverage).
-* Every pin of the input free lists' RAMs comes from a register loaded a
-  cycle ahead. A stored cell is written one cycle late, and a read of that
-  word in its write cycle takes it from a bypass register. The word after
-  the head is read in every cycle that can take it, before the take is
-  known, so the check, the head and every cycle at the ports stay as they
-  were. New assertions check each pin register (``a_ram_*_ahead``), and a
-  copy of the list checks every fetched word and offered head
-  (``a_fetch_matches_list``, ``a_head_matches_list``).
 * The input buffer was laid out to the end on its registered RAM pins. It
   routes with no DRC error and meets hold, and misses setup at the slow
   corner by 23.3 ps on a free list RAM's write data, which still takes
@@ -79,9 +144,8 @@ current RTL. Nothing changes at the ports or in the slot timing, and the
 
 Known issues added or changed by this version:
 
-* The input buffer's layout missed setup at the slow corner by 23.3 ps on
-  the free lists' RAM write data, and it has not been run again since those
-  pins were registered.
+* The input buffer's layout misses setup at the slow corner by 23.3 ps on
+  the free lists' RAM write data.
 * ``.ci/run`` is over its 75-minute limit for two CPUs.
 * The whole core was not synthesized again, and the netlist test sends
   unicast traffic only.
@@ -643,9 +707,33 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - About 51 bits per queue in every input buffer and 29 bits per queue in the request builder (10 of them the arrival stamp), which costs area.
      - ``make synth``, unit rows ``emb_voq_buffer`` and ``emb_rb_slice``
 
+   * - Run-time port disable is built in part
+     - ``PORT_DISABLE`` with the input stop, the admission mask and the copy drop counters is built. ``PORT_DISCARD``, ``PORT_IN_DRAINED``, ``PORT_OUT_DRAINED``, their interrupt and the owed-copy counters per input and output that the output drain needs are not. Software therefore cannot yet tell when a disabled port has drained, and a disabled input whose upstream device stops inside a cell stays in that cell until its terminating beat. The design review rows E1, E2 and E4 belong to that part.
+     - The interface specification (Port disable); ``disable_cell_states``
+
+   * - Three later features of the requirements are not built
+     - In-band queue-depth telemetry, variable-length packet segmentation and reassembly at the ports, and the multi-chip fabric mode with cell resequencing are not in the RTL.
+     - None
+
    * - **Tests and proofs**
      -
      -
+   * - Parts of port disable are checked only through the model
+     - No test sends a multicast cell with disabled outputs that is then cut short by a framing error, cancelled by an input flush or dropped at admission, each of which must count no copy drop. The statistics unit's own testbench ties the copy drop input to 0, so counters 32 to 35 are checked only by the top-level tests.
+     - ``disable_mcast_copies``, ``random_port_disable``, ``test-model``
+
+   * - The free list's write bypass is reached rarely
+     - A read of the word still in the write register of an input free list takes it from a bypass register. With the bypass disabled in a copy of the tree, ``test-voq-cells64`` failed only at cycle 281,507, through ``a_fetch_matches_list``, a simulation-only check. No directed test or cover point reaches the case, and the buffer proofs use a RAM stand-in that returns any word, so they do not look at the pin registers.
+     - ``test-voq``, ``a_fetch_matches_list``
+
+   * - The slice's handover checks are simulation only
+     - ``a_match_next`` and ``a_matched_state`` are not compiled into the proof models, which instead assume that the issued output equals the one handed over the cycle before. The engine's unit testbench does not compare ``match_output_next_o`` with the next cycle's ``match_output_o``.
+     - ``a_match_next`` in every top-level test, ``test-rb``
+
+   * - ``$stable`` in a consequent can fail falsely under Verilator 5.052
+     - ``a_read_held`` written with ``$stable`` failed at the first read after reset with both registers unchanged. It now compares with a history register. Other assertions that use ``$stable`` or ``$past`` in a consequent were not reviewed for the same effect.
+     - ``random_uniform_full`` seed 3 at 8 ports
+
 
    * - The holds that keep a second input flush from starting in ``D+1`` to ``D+9``, and a second output flush in ``E+1`` to ``E+20``, are not exercised in simulation
      - No queue word of the port is read in those cycles, so no test can reach either hold without forcing a report.
@@ -743,9 +831,9 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - The rows of the whole core at 8 and 32 ports are from commit 0d04ee8 (version 1.4). The slice, the request builder, the control block, the credit unit and the multicast scheduler were synthesized again on their own and meet the clock. The path of an engine's early matching through the top level's select into the slices, whose budgets share one cycle, was timed only in the engine's and the slice's own rows.
      - ``make synth SYNTH_UNITS="emb_cioq_8p emb_cioq_32p"``
 
-   * - Two groups of the input buffer's RAM pins are still driven through logic, and its last layout missed setup
-     - The cell banks, the link memories' write ports, the free lists' RAMs and the fanout RAMs take every pin from a register of the buffer loaded a cycle ahead. The read port of each link memory is selected by the pop of the same cycle, because the pop is known only then; a register in front of it would move the head stamp, the link error flush and the multicast refill a cycle later. The register-file wrapper decodes its lane mask from the registered write address. Before placement the buffer meets the clock with +128 ps (commit 867ea39), its worst path from ``pop_cls_i`` to ``pop_addr_o``. Its layout routes with no DRC error and meets hold, but 18 endpoints miss setup at the slow corner, worst by 23.3 ps (TNS -187.7 ps): the path from ``alloc_req_i`` through the free list's write-data select to a free list RAM's write data, which also carries 16 hold buffers (562 ps) because the macro's clock arrives about 83 ps before the register the port delays are referenced to. That layout was made before the free lists' RAM pins were registered, and it has not been run again.
-     - ``make synth SYNTH_UNITS=emb_voq_buffer`` (commit 867ea39), ``make pnr PNR_UNITS=emb_voq_buffer`` (commit 8b648ef)
+   * - The input buffer has no routed layout on its current RTL, and its pop path misses after global routing
+     - Every pin of the cell banks, of the link memories' write ports, of the free lists' RAMs and of the fanout RAMs comes from a register of the buffer loaded a cycle ahead. The read port of each link memory is still selected by the pop of the same cycle, because the pop is known only then, and the register-file wrapper decodes its lane mask from the registered write address. On commit 49de185 the layout passed clock tree synthesis and global routing, where one endpoint missed setup at the slow corner by 68.1 ps: the path from ``pop_output_i`` to ``pop_addr_o``, combinational through the buffer with its share of one cycle on both ports. No free-list RAM pin failed. Detailed routing needed over 21 GB with four threads and was stopped at 60% of its first iteration to leave the machine to the other runs of this version. The last routed layout (commit 8b648ef, before the free lists' pins were registered) missed by 23.3 ps on a free list RAM's write data. Registering the pop address, or moving the pop a cycle, is the fix still to be made for the pop path.
+     - ``make pnr PNR_UNITS=emb_voq_buffer`` (commits 49de185 and 8b648ef)
 
    * - The shared budgets come from an approximate build
      - The budgets of the 84 ports on paths that cross two unit boundaries are taken from the whole core at 32 ports timed from unit models, with nets between units unbuffered. The slow edges of those nets are counted in the parts before and after a unit, and the models ignore input slew.

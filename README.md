@@ -1,7 +1,7 @@
 # Embrun-CIOQ
 
 Embrun-CIOQ is a combined input/output-queued cell switch core in
-SystemVerilog, at version 1.6. It has 32 ports of 98.3 Gb/s (a 256-bit
+SystemVerilog, at version 1.7. It has 32 ports of 98.3 Gb/s (a 256-bit
 AXI4-Stream per port at 384 MHz, one 256-byte cell per 8-cycle slot), four
 traffic classes, 1,024 cells of virtual output queue buffering per input in two
 single-port banks, a banded request-grant-accept scheduler with two engines that
@@ -69,8 +69,9 @@ two-bank egress buffers.
   Egress scheduling by strict priority and deficit round robin with quanta in
   cells, chosen per class, with full AXI4-Stream backpressure.
 - 48-bit statistics counters per port and class of enqueued cells, drops,
-  flush drops at each input, poison and flush drops at each output,
-  transmitted cells and memory errors, read through a clear-on-read window.
+  flush drops and disabled-output copy drops at each input, poison and flush
+  drops at each output, transmitted cells and memory errors, read through two
+  clear-on-read windows.
 - SECDED on every memory of the cell and queue paths (input and egress cell
   banks, input link memories and free lists, the multicast fanout RAM, the
   egress link memory and free lists), with corrected errors counted per port.
@@ -102,6 +103,14 @@ two-bank egress buffers.
   committed head, against four wait thresholds in slots (`WAIT_THRESH0` to
   `WAIT_THRESH3`) that share the active threshold count. Promotion, the
   service bound and every proof hold under both weights.
+- Run-time port disable, first part. Bit `p` of `PORT_DISABLE` takes effect
+  without a commit and disables both directions of port `p`. Input `p` stops
+  at its next cell boundary, with `s_axis_tready_o` low and every class of
+  `ingress_xoff_o` high. No input admits a new cell to output `p`: a unicast
+  cell for it is a destination drop, and a multicast cell loses it from its
+  fanout, each removed copy counted in `DISABLED_DROP` and in statistics
+  counters 32 to 35. Cells already queued are delivered. `PORT_DISCARD` and
+  the drained status are not built yet (see the known issues).
 - Shadow configuration registers applied at a slot boundary after a commit.
 
 ## Build options
@@ -202,23 +211,25 @@ The proofs run with SymbiYosys at 4 ports, with 8 input buffer cells and 4
 egress buffer cells in the buffer proofs. Each target runs its tasks in turn
 on one CPU and stops at the first that does not pass. The run column gives the
 commit and date of the run whose depth and time are shown. Commit 2d14f87 has
-the RTL of version 1.3, 77ef5a1 that of version 1.4, and d78bb16 that of
-version 1.5 (103622d has its slice).
+the RTL of version 1.3, 77ef5a1 that of version 1.4, d78bb16 that of
+version 1.5 (103622d has its slice), and f3f9a47 that of version 1.7 with the
+first part of port disable. The runs on f3f9a47 shared the machine with
+synthesis, gate-level runs and a layout.
 
 | Target | Property and task | Engine | Depth | Run time | Status | Run |
 | --- | --- | --- | --- | --- | --- | --- |
-| `formal-valid-matching` | Issued pairs and multicast copies use each input and output once | smtbmc Bitwuzla | unbounded (k-induction, k = 19) | 238 s | passed | d78bb16, 2026-12-23 |
-| `formal-emm` | EMM(k) at every active threshold, caps of at least 4, with free requests whose second band never exceeds the band, so under either weight | smtbmc Bitwuzla | unbounded (k-induction, k = 18) | 62 s | passed | d78bb16, 2026-12-23 |
-| `formal-diag-step` | Steps of the service bound in the engines: diagonal match, pointer moves, masked request, kept work | smtbmc Yices | unbounded (k-induction, k = 20) | 30 s | passed | 7ad440b, 2026-12-23 |
-| `formal-class-rotation` | A promoted, eligible class of a pair is issued within four issues of the pair | smtbmc Yices | unbounded (k-induction, k = 2) | 26 s | passed | 103622d, 2026-12-23 |
-| `formal-service-bound` | The whole service bound at 4 ports for every age limit (the age limit plus 19 slots), on one request slice with the diagonal step assumed and the class rotation checked again, under both weights | smtbmc Bitwuzla (covers Yices) | unbounded (k-induction, k = 2) | 323 s | passed | d78bb16, 2026-12-23 |
+| `formal-valid-matching` | Issued pairs and multicast copies use each input and output once | smtbmc Bitwuzla | unbounded (k-induction, k = 19) | 275 s | passed | f3f9a47, 2026-12-24 |
+| `formal-emm` | EMM(k) at every active threshold, caps of at least 4, with free requests whose second band never exceeds the band, so under either weight | smtbmc Bitwuzla | unbounded (k-induction, k = 18) | 65 s | passed | f3f9a47, 2026-12-24 |
+| `formal-diag-step` | Steps of the service bound in the engines: diagonal match, pointer moves, masked request, kept work | smtbmc Yices | unbounded (k-induction, k = 20) | 41 s | passed | f3f9a47, 2026-12-24 |
+| `formal-class-rotation` | A promoted, eligible class of a pair is issued within four issues of the pair | smtbmc Yices | unbounded (k-induction, k = 2) | 36 s | passed | f3f9a47, 2026-12-24 |
+| `formal-service-bound` | The whole service bound at 4 ports for every age limit (the age limit plus 19 slots), on one request slice with the diagonal step assumed and the class rotation checked again, under both weights | smtbmc Bitwuzla (covers Yices) | unbounded (k-induction, k = 2) | 314 s | passed | f3f9a47, 2026-12-24 |
 | `formal-service-engines` (outside `make formal`) | The same bound at age limit 1 (20 slots) with both engines in the harness | smtbmc Yices | 200 cycles (bmc) | over 43 min (2026-12-21, not run again) | undecided at 161 cycles (see the known issues) | 2026-12-21 |
 | `formal-secded` | SECDED codec, widths 512, 32, 19, 9, 8, 7, 6, 4 and covers | smtbmc Bitwuzla | unbounded | 35 s | passed | 2d14f87, 2026-12-22 |
 | `formal-flush-hold` | Input and output flush units, with covers | abc pdr | unbounded | 4 s | passed | 2d14f87, 2026-12-22 |
-| `formal-conservation` | Free plus queued cells is each bank's capacity: input and egress buffers, each with and without SECDED, the egress buffer with the plane fence free at every issue, and covers | smtbmc Bitwuzla (covers Yices) | unbounded (k-induction with lemmas, k = 2); covers 30 and 48 cycles | 256 s | passed | d78bb16, 2026-12-23 |
-| `formal-order` | Each cell of a queue leaves once and after the cells before it: input buffer without multicast, egress buffer with SECDED, its flush and the plane fence free at every issue, crossbar with the bank bit, and covers | smtbmc Bitwuzla (crossbar and covers Yices) | input buffer 32 cycles, egress buffer 40 cycles (bmc), crossbar unbounded (k-induction) | 332 s | passed | d78bb16, 2026-12-23 |
+| `formal-conservation` | Free plus queued cells is each bank's capacity: input and egress buffers, each with and without SECDED, the egress buffer with the plane fence free at every issue, and covers | smtbmc Bitwuzla (covers Yices) | unbounded (k-induction with lemmas, k = 2); covers 30 and 48 cycles | 280 s | passed | f3f9a47, 2026-12-24 |
+| `formal-order` | Each cell of a queue leaves once and after the cells before it: input buffer without multicast, egress buffer with SECDED, its flush and the plane fence free at every issue, crossbar with the bank bit, and covers | smtbmc Bitwuzla (crossbar and covers Yices) | input buffer 32 cycles, egress buffer 40 cycles (bmc), crossbar unbounded (k-induction) | 400 s | passed | f3f9a47, 2026-12-24 |
 | `formal-plane-isolation` | No valid beat of a plane out of use in its arrival window reaches an egress bank: every bank write is a real cell's row on its schedule, with the fence free at every issue, with and without SECDED, and covers | smtbmc Bitwuzla (covers Yices) | unbounded (k-induction, k = 2); covers 40 cycles | 79 s | passed | 2d14f87, 2026-12-22 |
-| `formal-band2` | The second band never exceeds the band, in both plane modes and both weights, on one request slice | abc pdr (covers Yices) | unbounded | 65 s | passed | 103622d, 2026-12-23 |
+| `formal-band2` | The second band never exceeds the band, in both plane modes and both weights, on one request slice | abc pdr (covers Yices) | unbounded | 66 s | passed | f3f9a47, 2026-12-24 |
 
 ### Synthesis and timing
 
@@ -297,9 +308,11 @@ Every unit in the table routes with no DRC error and meets hold at both
 corners. All but the input buffer meet setup. The input buffer misses setup
 at the slow corner by 23.3 ps on the write data of a free list's RAM, which
 was then driven through logic from `alloc_req_i`. Every pin of those RAMs
-now comes from a register, and the layout has not been run again (release
-notes, Known issues). The egress buffer's layout buffers its macro clock wires after clock
-tree synthesis (`syn/pnr/emb_egress_buffer/cts_macro_clock.tcl`). The
+now comes from a register. The layout on that RTL was stopped in detailed
+routing, and after global routing its one failing endpoint is on the pop
+path, not on a free list (second table, and release notes, Known issues).
+The egress buffer's layout buffers its macro clock wires after clock tree
+synthesis (`syn/pnr/emb_egress_buffer/cts_macro_clock.tcl`). The
 crossbar at 8 ports has no finished layout, and the whole core at 8 ports
 (about 1.16 million cells and 336 RAM macros) is not laid out on this
 machine.
@@ -307,6 +320,7 @@ machine.
 | Unit | Cells after synthesis | Port budgets | RTL | Furthest step | Figures there |
 | --- | --- | --- | --- | --- | --- |
 | `emb_crossbar` at 8 ports | 36,240 | 1.2 | 01fdf3f | detailed routing, stopped at a tenth of its first iteration | after global routing setup +1,368.2 ps, hold -1.5 ps |
+| `emb_voq_buffer` (one port) | 29,135 | 1.5 | 49de185 | detailed routing, stopped at 60% of its first iteration (21.2 GB, four threads) | after global routing setup -68.1 ps at SS, one endpoint (`pop_output_i` to `pop_addr_o`), no free-list RAM pin failing |
 
 ### Gate-level simulation
 
@@ -319,26 +333,28 @@ reference model in Verilator on the netlist and compares every output and
 issued matching with the model in every cycle, on `random_uniform_moderate`
 (50% load, 5% egress backpressure) and `random_uniform_full` (full load, 10%
 egress backpressure), seeds 1 to 3, each 500 slots of unicast traffic on
-every port and then drained. Both builds below were run on 2026-12-23 on the
-RTL of commit 88103b9, each passing the reset check and 6 of 6 runs: `make gls`
-(lean, 4 ports), `make gls GLS_BUILD=default GLS_PORTS=2` (multicast,
-statistics and SECDED, at the smallest port count the core allows; `make
-gls-rtl` with the same settings passed first, the harness's first run at 2
-ports) and `make gls GLS_BUILD=default GLS_PORTS=4`.
+every port and then drained. The two builds below were run on 2026-12-24 on
+the RTL of commit f3f9a47 (version 1.7 with the first part of port disable),
+with two build jobs and beside synthesis, a layout and a `.ci/run`
+measurement, and each passed the reset check and 6 of 6 runs: `make gls`
+(lean, 4 ports) and `make gls GLS_BUILD=default GLS_PORTS=4` (multicast,
+statistics and SECDED). The default build at 2 ports last ran on commit
+88103b9 (version 1.6) and passed there.
 
-| Step | Lean, 4 ports | Default, 2 ports | Default, 4 ports |
-| --- | --- | --- | --- |
-| Synthesis (Yosys) | 4 min 31 s, 1.54 GB: 341,248 cells, 64,104 flip-flops, 152 RAM macros | 4 min 41 s, 1.21 GB: 277,312 cells, 44,762 flip-flops, 80 RAM macros | 12 min 37 s, 2.66 GB: 698,638 cells, 113,291 flip-flops, 160 RAM macros |
-| Compile (Icarus 13) | 29 s, 3.66 GB | 20 s, 2.89 GB | 1 min 6 s, 7.20 GB |
-| Reset from X (Icarus 13) | 30 s, 1.39 GB, passed | 21 s, 1.09 GB, passed | 54 s, 2.70 GB, passed |
-| Netlist as plain logic (Yosys) | 1 min 33 s, 4.23 GB | 1 min 24 s, 3.47 GB | 3 min 34 s, 8.47 GB |
-| Build of harness, model and netlist (Verilator 5.052, 3 jobs) | 5 min 34 s, 4.26 GB | 5 min 0 s, 3.62 GB | 12 min 19 s, 8.70 GB |
-| Six runs (Verilator 5.052) | 5 s, 6 of 6 passed | 4 s, 6 of 6 passed | 12 s, 6 of 6 passed |
+| Step | Lean, 4 ports | Default, 4 ports |
+| --- | --- | --- |
+| Synthesis (Yosys) | 5 min 49 s, 1.57 GB: 343,812 cells, 64,769 flip-flops, 152 RAM macros | 15 min 18 s, 2.77 GB: 705,608 cells, 114,949 flip-flops, 160 RAM macros |
+| Compile (Icarus 13) | 38 s, 3.71 GB | 1 min 3 s, 7.30 GB |
+| Reset from X (Icarus 13) | 42 s, 1.41 GB, passed | 57 s, 2.74 GB, passed |
+| Netlist as plain logic (Yosys) | 2 min 7 s, 4.26 GB | 3 min 29 s, 8.51 GB |
+| Build of harness, model and netlist (Verilator 5.052, 2 jobs) | 7 min 3 s, 4.33 GB | 16 min 13 s, 8.93 GB |
+| Six runs (Verilator 5.052) | 5 s, 6 of 6 passed | 12 s, 6 of 6 passed |
 
 Not checked: timing (the simulation has zero delay and no SDF), the 8-port
 and 32-port builds as gates, multicast traffic on the netlist (the default
-netlist holds the multicast logic, but both tests send unicast cells), and
-the platform's own RAM models.
+netlist holds the multicast logic, but both tests send unicast cells), port
+disable on the netlist (neither test writes `PORT_DISABLE`), and the
+platform's own RAM models.
 
 ### Planted faults
 
