@@ -859,10 +859,6 @@ Each known issue gives its reason and the test, proof or run that shows it.
      -
      -
 
-   * - ``.ci/run`` takes longer than its limit
-     - On a fresh clone of commit 67ddf1c pinned to two CPUs, beside a second run of the same steps on two other CPUs, ``.ci/run`` passed in 5,008 s (83.5 minutes) against the 75 minutes allowed for two CPUs: 2,364 s for lint, elab and test, 113 s for the fast proofs and 2,531 s for the planted faults. The 32-port tests alone take about 2,200 CPU seconds, the four 20,000-slot target runs 985 of them, and the 32-port build about 640. A planted-fault copy whose fault changes a class layout is now compiled as one file, which cut the time of those rows by a third to a half (5,891 s for the whole run before, 3,403 s of it planted faults, beside a layout). Building the 32-port model at -O1 saves 210 CPU seconds of compile and costs about 10% of its simulation time, so it was not taken. No further cut that keeps every check was found.
-     - ``.ci/run``
-
    * - ``make formal`` and ``make coverage`` are not in CI
      - They took 26 and 34 minutes with two jobs, beyond CI's budget beside the other checks. CI runs the four fast proofs and bounded checks of the other harnesses for the planted faults.
      - ``.ci/run``

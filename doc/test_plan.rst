@@ -871,9 +871,20 @@ as follows:
   row check. ``ecc_single_input`` reads it back from ``ERR_LOG`` and kills
   it, so that test was added at the end of the top-level list.
 
-The table gives the result of every row on the RTL of commit 88103b9, from
-the run of ``.ci/run`` on commit ffa1e2b. Of the 134 rows, 105 are in play.
-The rows ``M161`` to ``M170`` put the faults of ``M89``, ``M147``, ``M151``,
+The table gives the result of every row on the RTL of commit f3f9a47, from
+the measured run of ``.ci/run`` on that commit. Of the 142 rows, 105 are in
+play. ``M185`` to ``M190`` put the faults of ``M08``, ``M16``, ``M20``,
+``M143``, ``M145`` and ``M148`` on the lines that moving ``port_plus`` into
+the package and registering the slice's matched state moved or rewrote, and
+``M191`` and ``M192`` those of ``M02`` and ``M27`` on the lines that the
+port disable registers moved, each against the test of the row it replaces.
+``M185`` only changes when an engine assertion is checked and is proved
+equivalent by eqy, as ``M08`` was, and ``M191`` keeps ``M02``'s waiver.
+99 are killed, four are proved equivalent (``M185`` and ``M92`` by eqy, and
+``M131`` and ``M135`` by the sequential checks above), and two are waived
+with their reasons in the table (``M31`` and ``M191``).
+
+In the earlier run on commit ffa1e2b, the rows ``M161`` to ``M170`` put the faults of ``M89``, ``M147``, ``M151``,
 ``M153``, ``M12``, ``M32``, ``M72``, ``M119``, ``M122`` and ``M142`` on the
 lines that the splits of the egress buffer and the engine and the slice's
 copies moved them to, and ``M181`` to ``M184`` put those of ``M17``,
@@ -897,13 +908,13 @@ partitions of the transmit row buffer.
 Row  File                        Kind     Test                                   Result
 ==== =========================== ======== ====================================== =================
 M01  ``emb_rb_slice.sv``         control  ``test-rb-p4``                         line gone
-M02  ``emb_ctrl.sv``             control  ``test-top-mutant``                    survived (waived)
+M02  ``emb_ctrl.sv``             control  ``test-top-mutant``                    line gone
 M03  ``emb_dequeue_seq.sv``      control  ``test-top-mutant``                    line gone
 M04  ``emb_voq_mcast_window.sv`` control  ``test-voq-cells64``                   killed
 M05  ``emb_crossbar.sv``         control  ``test-top-mutant``                    killed
 M06  ``emb_stats.sv``            control  ``test-stats-p4``                      killed
 M07  ``emb_ctrl.sv``             control  ``test-top-mutant``                    line-gone
-M08  ``emb_match_engine.sv``     control  ``test-engine-p4``                     equivalent
+M08  ``emb_match_engine.sv``     control  ``test-engine-p4``                     line gone
 M09  ``emb_stats.sv``            control  ``test-stats-p4``                      killed
 M10  ``emb_rb_slice.sv``         control  ``test-rb-p4``                         line gone
 M11  ``emb_rb_credit.sv``        control  ``test-rb-p4``                         line-gone
@@ -911,18 +922,18 @@ M12  ``emb_match_engine.sv``     control  ``test-engine-p4``                    
 M13  ``emb_match_engine.sv``     control  ``test-engine-p4``                     killed
 M14  ``emb_stats.sv``            control  ``test-stats-p4``                      killed
 M15  ``emb_cioq.sv``             control  ``test-top-mutant``                    killed
-M16  ``emb_match_engine.sv``     datapath ``test-engine-p4``                     killed
+M16  ``emb_match_engine.sv``     datapath ``test-engine-p4``                     line gone
 M17  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                   line gone
 M18  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                   line gone
 M19  ``emb_ctrl.sv``             datapath ``test-stats-p4``                      killed
-M20  ``emb_match_engine.sv``     datapath ``test-engine-p4``                     killed
+M20  ``emb_match_engine.sv``     datapath ``test-engine-p4``                     line gone
 M21  ``emb_voq_free_list.sv``    datapath ``test-voq-cells64``                   killed
 M22  ``emb_match_engine.sv``     datapath ``test-engine-p4``                     killed
 M23  ``emb_mcast_sched.sv``      datapath ``test-mcast-p4``                      killed
 M24  ``emb_stats.sv``            datapath ``test-stats-p4``                      line-gone
 M25  ``emb_cioq.sv``             datapath ``test-top-mutant``                    killed
 M26  ``emb_ctrl.sv``             datapath ``test-top-mutant``                    killed
-M27  ``emb_ctrl.sv``             datapath ``test-stats-p4``                      killed
+M27  ``emb_ctrl.sv``             datapath ``test-stats-p4``                      line gone
 M28  ``emb_ctrl.sv``             datapath ``test-top-mutant``                    killed
 M29  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                   line-gone
 M30  ``emb_rb_slice.sv``         datapath ``test-rb-p4``                         line gone
@@ -998,12 +1009,12 @@ M139 ``emb_err_log.sv``          datapath ``test-top-fence``                    
 M140 ``emb_plane_status.sv``     datapath ``test-top-fence``                     killed
 M141 ``emb_dequeue_seq.sv``      datapath ``test-top-case-poison_payload``       killed
 M142 ``emb_rb_slice.sv``         datapath ``test-top-fence``                     line gone
-M143 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
+M143 ``emb_rb_slice.sv``         control  ``test-top-wait``                      line gone
 M144 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
-M145 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
+M145 ``emb_rb_slice.sv``         control  ``test-top-wait``                      line gone
 M146 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
 M147 ``emb_rb_slice.sv``         control  ``test-top-wait``                      line gone
-M148 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
+M148 ``emb_rb_slice.sv``         control  ``test-top-wait``                      line gone
 M149 ``emb_rb_slice.sv``         datapath ``test-top-wait``                      killed
 M150 ``emb_rb_slice.sv``         datapath ``test-top-wait``                      killed
 M151 ``emb_rb_slice.sv``         datapath ``test-top-wait``                      line gone
@@ -1030,6 +1041,14 @@ M181 ``emb_voq_queues.sv``       datapath ``test-voq-cells64``                  
 M182 ``emb_voq_queues.sv``       datapath ``test-voq-cells64``                   killed
 M183 ``emb_voq_queues.sv``       control  ``formal-order-bmc``                   killed
 M184 ``emb_voq_banks.sv``        control  ``formal-conservation-bmc``            killed
+M185 ``emb_match_engine.sv``     control  ``test-engine-p4``                     equivalent
+M186 ``emb_match_engine.sv``     datapath ``test-engine-p4``                     killed
+M187 ``emb_match_engine.sv``     datapath ``test-engine-p4``                     killed
+M188 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
+M189 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
+M190 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
+M191 ``emb_ctrl.sv``             control  ``test-top-mutant``                    survived (waived)
+M192 ``emb_ctrl.sv``             datapath ``test-stats-p4``                      killed
 ==== =========================== ======== ====================================== =================
 
 Memory protection tests

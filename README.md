@@ -291,7 +291,7 @@ ideal clock edge and no minimum output delay.
 
 | Unit | RTL | Port budgets | Setup WNS, SS (ps) | Setup TNS, SS (ps) | Hold WNS, FF (ps) | Setup WNS, FF (ps) | Hold WNS, SS (ps) | Utilization | Cells | RAM macros | DRC errors | Power (mW) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `emb_rb_slice` (one slice) | 7f260f7 | 1.5 | 4.2 | 0 | 10.1 | 642.3 | 38.6 | 47% | 17,745 | 0 | 0 | 1.87 |
+| `emb_rb_slice` (one slice) | f3f9a47 | 1.5 | 84.7 | 0 | 10.0 | 412.0 | 26.9 | 46% | 18,768 | 0 | 0 | 1.99 |
 | `emb_match_engine` (one of two) | 4a4d40d | 1.2 | 216.5 | 0 | 15.3 | 395.1 | 34.1 | 49% | 10,111 | 0 | 0 | 2.17 |
 | `emb_rb_credit` | 4a4d40d | 1.2 | 17.9 | 0 | 15.4 | 447.9 | 34.3 | 52% | 13,957 | 0 | 0 | 3.38 |
 | `emb_mcast_sched` | 8de1828 | 1.3 | 61.3 | 0 | 10.0 | 442.3 | 57.9 | 12% | 13,322 | 0 | 0 | 1.33 |
@@ -363,18 +363,20 @@ its own copy of the tree, against the smallest check that catches it. Each
 test also runs on the unchanged tree first, and a test that fails there fails
 the run. A proof row counts as killed only with a counterexample. A failed
 induction step, a time limit or an unreached cover leaves it undecided, which
-fails the run. The results below are from the run of `.ci/run` on commit
-67ddf1c on 2026-12-23. Of the 134 rows, 105 are in
-play and every one is accounted for.
+fails the run. The results below are from the measured run of `.ci/run` on
+commit f3f9a47 on 2026-12-24. Of the 142 rows, 105 are in play and every one
+is accounted for. `M185` to `M192` carry the faults of rows whose lines
+version 1.7 and port disable moved more than 50 lines or rewrote.
 
 | Result | Rows |
 | --- | --- |
 | Killed by its test | 99 |
-| Proved equivalent | 4 (`M08` and `M92` by eqy, which only change what an assertion reads; `M131` and `M135` by sequential checks from reset, see the test plan) |
-| Survived, waived | 2 (`M31`, equivalent from reset, and `M02`, reasons in the table) |
-| Line gone after a rewrite or split, not in play | 29 (`M01`, `M03`, `M07`, `M10`, `M11`, `M12`, `M17`, `M18`, `M24`, `M29`, `M30`, `M32`, `M33`, `M72`, `M81`, `M84`, `M89`, `M90`, `M103`, `M119`, `M120`, `M121`, `M122`, `M123`, `M126`, `M142`, `M147`, `M151`, `M153`) |
+| Proved equivalent | 4 (`M185` and `M92` by eqy, which only change what an assertion reads; `M131` and `M135` by sequential checks from reset, see the test plan) |
+| Survived, waived | 2 (`M31`, equivalent from reset, and `M191`, the fault of `M02`, reasons in the table) |
+| Line gone after a rewrite or split, not in play | 37 (`M01`, `M02`, `M03`, `M07`, `M08`, `M10`, `M11`, `M12`, `M16`, `M17`, `M18`, `M20`, `M24`, `M27`, `M29`, `M30`, `M32`, `M33`, `M72`, `M81`, `M84`, `M89`, `M90`, `M103`, `M119`, `M120`, `M121`, `M122`, `M123`, `M126`, `M142`, `M143`, `M145`, `M147`, `M148`, `M151`, `M153`) |
 
-The proof rows, with the step of the counterexample each gave:
+The proof rows, each killed again in that run, with the step of the
+counterexample each gave in the run on commit 67ddf1c:
 
 | Row | Test | Counterexample |
 | --- | --- | --- |
@@ -395,21 +397,19 @@ The proof rows, with the step of the counterexample each gave:
 
 ### CI run time
 
-Measured on 2026-12-23 on a fresh clone of commit 67ddf1c with an empty HOME,
-pinned to two CPUs of the machine, while a run of the same steps without lint
-and elab used two other CPUs.
+Measured on 2026-12-24 on a fresh clone of commit f3f9a47 with an empty HOME,
+pinned to two CPUs of the machine, while synthesis, two layouts and the
+gate-level runs used the other CPUs.
 
 | Step | Time |
 | --- | --- |
-| Lint, elab and test | 2,364 s, passed |
-| Fast proofs | 113 s, passed |
-| Planted faults (every row, proofs included) | 2,531 s, passed |
-| Total | 5,008 s (83.5 minutes), passed |
+| Lint, elab and test | 2,322 s, passed |
+| Fast proofs | 91 s, passed |
+| Planted faults (every row, proofs included) | 2,062 s, passed |
+| Total | 4,475 s (74.6 minutes), passed |
 
-That is over the 75-minute limit for two CPUs (see the known issues). On
-commit 8b648ef, before a planted-fault copy whose class layout changes was
-compiled as one file, the same run took 5,891 s, 3,403 s of it for the
-planted faults, beside the input buffer's layout.
+That is within the 100-minute limit for two CPUs. On commit 67ddf1c
+(version 1.6) the same run took 5,008 s beside another run of its steps.
 
 ### Coverage
 
