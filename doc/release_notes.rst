@@ -73,6 +73,27 @@ changed:
   ``M08``, ``M16`` and ``M20`` in the engine, ``M188`` to ``M190`` those of
   ``M143``, ``M145`` and ``M148`` in the slice, and ``M191`` and ``M192``
   those of ``M02`` and ``M27`` in the control block.
+* Measured on commit f3f9a47, which has this RTL and the first part of port
+  disable: ``make synth`` of every unit, the request builder and the whole
+  core at 8 ports (flat, +826 ps) and 32 ports (from unit models, +593 ps),
+  every row with positive slack; ``make pnr`` of the slice (+84.7 ps), the
+  dequeue sequencer (+140.4 ps) and the engine (+207.8 ps), each with hold
+  met at the fast corner and no DRC error; ``make gls`` of the lean and the
+  default build at 4 ports, both passing; every proof of ``make formal``
+  but ``formal-service-engines``, all passing; and ``.ci/run`` on two pinned
+  CPUs in 4,475 s (74.6 minutes) with every one of the 105 planted faults in
+  play accounted for. The input buffer's layout passed global routing on
+  commit 49de185 with one endpoint 68.1 ps short of setup, on the pop path,
+  and its detailed routing was stopped (known issues). ``make coverage``
+  was not run on this version, and the line exclusions of the slice and
+  the engine were moved by hand with their lines.
+
+Known issues added or changed by this version:
+
+* The input buffer's pop path (``pop_output_i`` to ``pop_addr_o``) misses
+  setup by 68.1 ps after global routing, and the unit has no routed layout
+  on its current RTL.
+* ``make coverage`` was not run.
 
 Version 1.6
 -----------
@@ -827,10 +848,6 @@ Each known issue gives its reason and the test, proof or run that shows it.
      -
      -
 
-   * - The whole core was not synthesized again after the slice copies
-     - The rows of the whole core at 8 and 32 ports are from commit 0d04ee8 (version 1.4). The slice, the request builder, the control block, the credit unit and the multicast scheduler were synthesized again on their own and meet the clock. The path of an engine's early matching through the top level's select into the slices, whose budgets share one cycle, was timed only in the engine's and the slice's own rows.
-     - ``make synth SYNTH_UNITS="emb_cioq_8p emb_cioq_32p"``
-
    * - The input buffer has no routed layout on its current RTL, and its pop path misses after global routing
      - Every pin of the cell banks, of the link memories' write ports, of the free lists' RAMs and of the fanout RAMs comes from a register of the buffer loaded a cycle ahead. The read port of each link memory is still selected by the pop of the same cycle, because the pop is known only then, and the register-file wrapper decodes its lane mask from the registered write address. On commit 49de185 the layout passed clock tree synthesis and global routing, where one endpoint missed setup at the slow corner by 68.1 ps: the path from ``pop_output_i`` to ``pop_addr_o``, combinational through the buffer with its share of one cycle on both ports. No free-list RAM pin failed. Detailed routing needed over 21 GB with four threads and was stopped at 60% of its first iteration to leave the machine to the other runs of this version. The last routed layout (commit 8b648ef, before the free lists' pins were registered) missed by 23.3 ps on a free list RAM's write data. Registering the pop address, or moving the pop a cycle, is the fix still to be made for the pop path.
      - ``make pnr PNR_UNITS=emb_voq_buffer`` (commits 49de185 and 8b648ef)
@@ -844,7 +861,7 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - ``make synth SYNTH_UNITS=emb_cioq_32p``
 
    * - The whole core is not laid out
-     - At 8 ports the core is about 1.15 million cells with 336 RAM macros, beyond what the machine used can route, so ``make pnr`` lays out units, the crossbar and the statistics unit at 4 ports. The input buffer's layout misses setup by 23.3 ps (the entry on its RAM pins above).
+     - At 8 ports the core is about 1.15 million cells with 336 RAM macros, beyond what the machine used can route, so ``make pnr`` lays out units, the crossbar and the statistics unit at 4 ports. The input buffer has no routed layout on its current RTL (the entry above).
      - ``make pnr``; the README's Layout section gives each unit's best figures
 
    * - The statistics unit keeps a layout made with the 1.1 budgets
@@ -852,7 +869,7 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - ``make pnr``; the README's Layout table, column Port budgets
 
    * - The netlist test sends unicast traffic only
-     - ``make gls`` passes on the lean build at 4 ports and on the default build (multicast, statistics and SECDED) at 2 and 4 ports, but its two tests send unicast cells, so the multicast logic of the default netlist is not exercised, and no netlist run has SDF timing. The 8-port and 32-port builds were not run as gates.
+     - ``make gls`` passes on the lean build and the default build (multicast, statistics and SECDED) at 4 ports on version 1.7, and on the default build at 2 ports on version 1.6, but its two tests send unicast cells and write no ``PORT_DISABLE``, so the multicast logic of the default netlist is not exercised, and no netlist run has SDF timing. The 8-port and 32-port builds were not run as gates.
      - ``make gls``, ``make gls GLS_BUILD=default GLS_PORTS=2`` and ``GLS_PORTS=4``
 
    * - **Flow**

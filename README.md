@@ -242,37 +242,38 @@ engine's early matching into the slices, which have their share of one
 cycle. The whole core at 8 ports is built flat. The request
 builder and the whole core at 32 ports are timed from timing models of their
 units, so their figures are approximate. `make synth SYNTH_UNITS=NAME` builds
-one row, and the target fails on a row with negative slack. Rows on commit
-0d04ee8 have the RTL of version 1.4 and the earlier budgets of the slice's
-thresholds, weight and fence.
+one row, and the target fails on a row with negative slack. Every row below
+is from one run of `make -j2 synth` on commit f3f9a47 (version 1.7 with the
+first part of port disable) on 2026-12-24, beside other jobs; every row
+meets the clock.
 
 | Unit | Worst setup slack (ps) | Cells | Area (um2) | RAM macros | Commit |
 | --- | --- | --- | --- | --- | --- |
-| `emb_ingress_port` | 200 | 3,615 | 547 | 0 | 88103b9 |
-| `emb_voq_buffer` | 128 | 81,495 | 108,196 | 40 | 867ea39 |
-| `emb_dequeue_seq` | 243 | 17,116 | 2,651 | 0 | e7c3923 |
-| `emb_rb_slice` (one of 32 in the request builder) | 277 | 57,198 | 6,717 | 0 | 6ff41a5 |
-| `emb_rb_credit` | 18 | 78,302 | 10,746 | 0 | 7f260f7 |
-| `emb_mcast_sched` | 18 | 142,290 | 16,821 | 0 | 7f260f7 |
-| `emb_match_engine` (engine A) | 276 | 129,181 | 16,168 | 0 | 9ecfd31 |
-| `emb_match_engine_b` (engine B, `ENGINE_ID` 1) | 284 | 129,552 | 16,249 | 0 | 9ecfd31 |
-| `emb_crossbar` | 1,966 | 527,254 | 63,245 | 0 | 0d04ee8 |
-| `emb_egress_buffer` | 209 | 45,875 | 22,537 | 6 | 0d04ee8 |
-| `emb_egress_sched` | 247 | 22,578 | 3,099 | 0 | 0d04ee8 |
-| `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | 558 | 37,978 | 4,421 | 0 | 7f260f7 |
-| `emb_stats` | 1,189 | 351,126 | 49,901 | 0 | 0d04ee8 |
-| `emb_request_builder` (32 slices, credit unit and multicast scheduler, from unit models) | 29 | 2,026,131 | 242,041 | 0 | 7f260f7 |
-| `emb_cioq` at 8 ports (the whole core, flat) | 297 | 1,176,362 | 1,062,944 | 336 | 0d04ee8 |
-| `emb_cioq` at 32 ports (the whole core, from unit models) | 11 | 8,679,916 | 4,776,539 | 1,472 | 0d04ee8 |
+| `emb_ingress_port` | 163 | 4,161 | 620 | 0 | f3f9a47 |
+| `emb_voq_buffer` | 166 | 81,954 | 108,258 | 40 | f3f9a47 |
+| `emb_dequeue_seq` | 243 | 17,116 | 2,651 | 0 | f3f9a47 |
+| `emb_rb_slice` (one of 32 in the request builder) | 277 | 57,198 | 6,717 | 0 | f3f9a47 |
+| `emb_rb_credit` | 18 | 78,302 | 10,746 | 0 | f3f9a47 |
+| `emb_mcast_sched` | 18 | 142,290 | 16,821 | 0 | f3f9a47 |
+| `emb_match_engine` (engine A) | 267 | 128,025 | 15,962 | 0 | f3f9a47 |
+| `emb_match_engine_b` (engine B, `ENGINE_ID` 1) | 263 | 128,159 | 16,096 | 0 | f3f9a47 |
+| `emb_crossbar` | 1,966 | 527,254 | 63,245 | 0 | f3f9a47 |
+| `emb_egress_buffer` | 265 | 45,515 | 22,626 | 6 | f3f9a47 |
+| `emb_egress_sched` | 247 | 22,578 | 3,099 | 0 | f3f9a47 |
+| `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | 559 | 35,403 | 4,393 | 0 | f3f9a47 |
+| `emb_stats` | 1,144 | 383,805 | 54,572 | 0 | f3f9a47 |
+| `emb_request_builder` (32 slices, credit unit and multicast scheduler, from unit models) | 381 | 2,060,467 | 244,491 | 0 | f3f9a47 |
+| `emb_cioq` at 8 ports (the whole core, flat) | 826 | 1,199,739 | 1,066,352 | 336 | f3f9a47 |
+| `emb_cioq` at 32 ports (the whole core, from unit models) | 593 | 8,752,356 | 4,793,350 | 1,472 | f3f9a47 |
 
 The worst slack of each path group of the larger builds, from the runs above,
 is given below in ps. Neither whole-core build has a path from input to output.
 
 | Build | reg2reg | in2reg | reg2out | Commit |
 | --- | --- | --- | --- | --- |
-| `emb_cioq` at 8 ports | +297 | +1,489 | +1,564 | 0d04ee8 |
-| `emb_cioq` at 32 ports | +11 | +1,411 | +1,545 | 0d04ee8 |
-| `emb_request_builder` | +916 | +29 | +1,129 | 7f260f7 |
+| `emb_cioq` at 8 ports | +826 | +1,316 | +1,545 | f3f9a47 |
+| `emb_cioq` at 32 ports | +593 | +1,355 | +1,545 | f3f9a47 |
+| `emb_request_builder` | +666 | +381 | +1,129 | f3f9a47 |
 
 ### Layout
 
@@ -292,13 +293,13 @@ ideal clock edge and no minimum output delay.
 | Unit | RTL | Port budgets | Setup WNS, SS (ps) | Setup TNS, SS (ps) | Hold WNS, FF (ps) | Setup WNS, FF (ps) | Hold WNS, SS (ps) | Utilization | Cells | RAM macros | DRC errors | Power (mW) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `emb_rb_slice` (one slice) | f3f9a47 | 1.5 | 84.7 | 0 | 10.0 | 412.0 | 26.9 | 46% | 18,768 | 0 | 0 | 1.99 |
-| `emb_match_engine` (one of two) | 4a4d40d | 1.2 | 216.5 | 0 | 15.3 | 395.1 | 34.1 | 49% | 10,111 | 0 | 0 | 2.17 |
+| `emb_match_engine` (one of two) | f3f9a47 | 1.5 | 207.8 | 0 | 10.7 | 391.7 | 40.6 | 49% | 10,198 | 0 | 0 | 2.17 |
 | `emb_rb_credit` | 4a4d40d | 1.2 | 17.9 | 0 | 15.4 | 447.9 | 34.3 | 52% | 13,957 | 0 | 0 | 3.38 |
 | `emb_mcast_sched` | 8de1828 | 1.3 | 61.3 | 0 | 10.0 | 442.3 | 57.9 | 12% | 13,322 | 0 | 0 | 1.33 |
 | `emb_voq_buffer` (one port) | 8b648ef | 1.5 | -23.3 | -187.7 | 10.1 | 403.8 | 49.7 | 31% | 41,574 | 36 | 0 | 59.7 |
 | `emb_ingress_port` (one port) | ffa1e2b | 1.5 | 148.1 | 0 | 13.4 | 284.4 | 23.3 | 54% | 4,982 | 0 | 0 | 2.87 |
 | `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | 2de9f70 | 1.4 | 494.8 | 0 | 11.4 | 566.0 | 48.0 | 13% | 16,518 | 0 | 0 | 1.60 |
-| `emb_dequeue_seq` | ffa1e2b | 1.5 | 175.5 | 0 | 12.3 | 456.9 | 23.1 | 49% | 19,130 | 0 | 0 | 39.4 |
+| `emb_dequeue_seq` | f3f9a47 | 1.5 | 140.4 | 0 | 11.3 | 452.1 | 28.0 | 49% | 19,238 | 0 | 0 | 38.3 |
 | `emb_egress_sched` (one port) | 4a4d40d | 1.2 | 192.9 | 0 | 14.0 | 445.7 | 25.8 | 47% | 22,826 | 0 | 0 | 9.31 |
 | `emb_egress_buffer` (one port) | 2b6ea17 | 1.5 | 61.5 | 0 | 10.3 | 433.0 | 60.4 | 41% | 47,640 | 6 | 0 | 28.0 |
 | `emb_crossbar` at 4 ports (reduced size) | 7ce4236 | 1.4 | 1,724.6 | 0 | 7.4 | 1,929.1 | 22.2 | 20% | 16,463 | 0 | 0 | 4.18 |
@@ -499,9 +500,9 @@ Port toggles, both edges of every bit of every port but `clk_i`, hit 33,914 of
 
 The known issues, each with its reason and the test, proof or run that shows
 it, are listed in the release notes, section Known issues. None of them
-corrupts data or hangs the core. The misses are the input buffer's layout
-(-23.3 ps at the slow corner on its free lists' RAM write data, not run
-again since those pins were registered) and the time of `.ci/run`. The whole
-core was not synthesized again after the slice's registered copies and its
-early matching from the engines, and some units keep layouts made with
-earlier port budgets or RTL (see Layout).
+corrupts data or hangs the core. The one miss is the input buffer's
+layout: on its current RTL it was stopped in detailed routing, and after
+global routing one endpoint misses setup by 68.1 ps on the pop path
+(`pop_output_i` to `pop_addr_o`). Run-time port disable is built in part
+(no `PORT_DISCARD` and no drained status yet), and some units keep layouts
+made with earlier port budgets or RTL (see Layout).
