@@ -100,19 +100,6 @@ module emb_formal_band2
       .req_band2_o   (req_band2)
   );
 
-  // The engine hands the slice its matching in phase 7, and the next phase 0 issues it
-  logic [PORT_W-1:0] match_output_q;
-
-  always_ff @(posedge clk_i) begin
-    match_output_q <= match_output_i;
-  end
-
-  always_comb begin
-    if (issue && match_valid_i) begin
-      assume (match_output_i == match_output_q);
-    end
-  end
-
   // A queue never holds more cells than the buffer, as the input buffer guarantees
   always_comb begin
     assume (!enq_i.valid || enq_i.mcast || (32'(u_slice.enq_base_cocc) < VOQ_CELLS_DEFAULT));

@@ -1,7 +1,8 @@
 // Commit timing of a slice harness
 
 // This file is included in the body of a harness, which declares clk_i, rst_n, phase_q, the
-// inputs plane_fence_i, weight_i and wait_thresh_i, and the request slice u_slice.
+// inputs plane_fence_i, weight_i, wait_thresh_i, match_valid_i and match_output_i, the issue
+// cycle issue, and the request slice u_slice.
 
 // Let a commit change the plane fence, the weight and the wait thresholds at any slot
 // boundary, never fencing both planes
@@ -32,5 +33,18 @@ always_comb begin
     assume (plane_fence_i == fence_q);
     assume (weight_i == weight_q);
     assume (wait_thresh_i == wait_thresh_q);
+  end
+end
+
+// The engine hands the slice its matching in phase 7, and the next phase 0 issues it
+logic [PORT_W-1:0] match_output_q;
+
+always_ff @(posedge clk_i) begin
+  match_output_q <= match_output_i;
+end
+
+always_comb begin
+  if (issue && match_valid_i) begin
+    assume (match_output_i == match_output_q);
   end
 end

@@ -135,19 +135,6 @@ module emb_formal_compose
       .req_band2_o   (req_band2)
   );
 
-  // The engine hands the slice its matching in phase 7, and the next phase 0 issues it
-  logic [PORT_W-1:0] match_output_q;
-
-  always_ff @(posedge clk_i) begin
-    match_output_q <= match_output_i;
-  end
-
-  always_comb begin
-    if (issue && match_valid_i) begin
-      assume (match_output_i == match_output_q);
-    end
-  end
-
   // Notices, head stamps and matches name a real output
   always_comb begin
     assume (!enq_i.valid || (32'(enq_i.output_port) < NUM_PORTS));

@@ -100,19 +100,6 @@ module emb_formal_rotation
       .req_band2_o   (req_band2)
   );
 
-  // The engine hands the slice its matching in phase 7, and the next phase 0 issues it
-  logic [PORT_W-1:0] match_output_q;
-
-  always_ff @(posedge clk_i) begin
-    match_output_q <= match_output_i;
-  end
-
-  always_comb begin
-    if (issue && match_valid_i) begin
-      assume (match_output_i == match_output_q);
-    end
-  end
-
   // The target class and output are chosen by the solver and never change
   logic [  OUT_W-1:0] target_output_q;
   logic [CLASS_W-1:0] target_cls_q;
