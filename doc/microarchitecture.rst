@@ -258,8 +258,11 @@ Signal                  Direction  Meaning
 ``pop_valid``           dq->buf    Cycle ``y+1``: pop ``pop_count`` cells of queue
                                    (``pop_output``, ``pop_cls``), the first from bank
                                    ``pop_head_bank``.
-``pop_addr``            buf->dq    Same cycle, combinational: the head cell address of the
-                                   queue's sublist in each bank.
+``pop_addr``            buf->dq    Same cycle: the head cell address of the queue's
+                                   sublist in each bank, selected by class among
+                                   registers (below).
+``match_output``        eng->buf   Cycle ``y``: the output that the issued matching gives
+                                   the input, the same value the slice issues with.
 ``rd_valid[b]``         dq->buf    Cycles ``y+3``, ``y+5``, ``y+7``, ``y+9``: read row
                                    ``rd_index`` of cell ``rd_addr`` from bank ``b``.
                                    ``rd_last`` on row 3 frees the cell at the end of the
@@ -359,10 +362,18 @@ the pin needs in the next cycle:
 
 Each of these registers has an assertion, named with the suffix ``_ahead``,
 that compares it with the expression that drove the pin before, or with the
-list state that the pin must match. Two groups of pins are still driven
-through logic. The read port of each link memory is selected by the pop in
-the cycle of the read, because the pop is known only then. The register-file
-wrapper decodes its lane mask from the write address.
+list state that the pin must match. The register-file wrapper still decodes
+its lane mask from the write address.
+
+The pop selects its head addresses among registers. In the issue cycle ``y``
+the buffer takes ``match_output`` from the engine and registers the next
+state of the heads of that output's four class queues, so a cell linked into
+an empty sublist in ``y`` is already there. In ``y+1`` a unicast pop selects
+among these by ``pop_cls`` and a multicast pop among the four multicast queue
+heads, which keeps the late transfer off the full queue select and shortens
+the path into the link memories' read ports. ``a_pop_matched_output`` checks
+that a unicast pop names the output registered in ``y``, and ``a_pop_head``
+that every popped address equals the queue's head.
 
 Arrival stamps travel in the link entries. The stamp of each sublist's head is
 kept in flops beside the queue descriptor, so after a single pop the new

@@ -458,6 +458,7 @@ module emb_cioq
         .enq_o           (enq[port]),
         .head_stamp_o    (head_stamp[port]),
         .mcast_window_o  (mcast_window[port]),
+        .match_output_i  (match_output[port]),
         .pop_valid_i     (pop_valid[port]),
         .pop_mcast_i     (pop_mcast[port]),
         .pop_last_i      (pop_last[port]),

@@ -60,6 +60,7 @@ module emb_voq_buffer
     output mcast_cell_t [NUM_CLASSES-1:0][MCAST_WINDOW-1:0] mcast_window_o,
 
     // Pop
+    input  logic [   PORT_W-1:0]             match_output_i,
     input  logic                             pop_valid_i,
     input  logic                             pop_mcast_i,
     input  logic                             pop_last_i,
@@ -217,6 +218,7 @@ module emb_voq_buffer
       .link_tail_i          (link_tail),
       .link_we_i            (link_we),
       .link_wcode_i         (link_wcode),
+      .match_output_i       (match_output_i),
       .pop_valid_i          (pop_valid_i),
       .pop_mcast_i          (pop_mcast_i),
       .pop_last_i           (pop_last_i),

@@ -57,6 +57,7 @@ module emb_voq_queues
     input logic [LINK_CODE_W-1:0] link_wcode_i,
 
     // Pop
+    input  logic        [   PORT_W-1:0]             match_output_i,
     input  logic                                    pop_valid_i,
     input  logic                                    pop_mcast_i,
     input  logic                                    pop_last_i,
@@ -152,6 +153,8 @@ module emb_voq_queues
   logic        [   NUM_BANKS-1:0][     CELL_W-1:0]             next_head;
   logic        [   NUM_BANKS-1:0][      AGE_W-1:0]             next_stamp;
   logic        [   NUM_BANKS-1:0]                              advance_apply;
+  logic        [      PORT_W-1:0]                              match_output_q;
+  logic        [ NUM_CLASSES-1:0][  NUM_BANKS-1:0][CELL_W-1:0] match_head_q;
 
   // Head stamp after a unicast pop
   logic                                                        stamp_due_q;
@@ -196,7 +199,13 @@ module emb_voq_queues
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_pop
     localparam bit BANK_SEL = (bank != 0);
 
-    assign pop_addr_o[bank] = head_q[pop_queue][bank];
+    if (MCAST_EN) begin : g_pop_head
+      assign pop_addr_o[bank] = pop_mcast_i ? head_q[queue_of(
+          1'b1, '0, pop_cls_i
+      )][bank] : match_head_q[pop_cls_i][bank];
+    end else begin : g_pop_head_unicast
+      assign pop_addr_o[bank] = match_head_q[pop_cls_i][bank];
+    end
     assign pop_bank[bank] = (pop_taken == 2'd2) ||
         ((pop_taken == 2'd1) && (pop_head_bank_i == BANK_SEL));
     assign link_re[bank] = pop_bank[bank] || refill_link_read_i[bank];
@@ -414,6 +423,26 @@ module emb_voq_queues
     end
   end
 
+  // Take the heads of the matched output's queues in the issue cycle, from
+  // the next state, so that the pop of the following cycle selects among
+  // registers by class alone. The output comes from the engine a cycle before
+  // the transfer does.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_output_q <= '0;
+      match_head_q   <= '0;
+    end else begin
+      match_output_q <= match_output_i;
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (flush_reset_i) begin
+          match_head_q[cls] <= head_q[queue_of(1'b0, match_output_i[OUTPUT_W-1:0], CLASS_W'(cls))];
+        end else begin
+          match_head_q[cls] <= head_d[queue_of(1'b0, match_output_i[OUTPUT_W-1:0], CLASS_W'(cls))];
+        end
+      end
+    end
+  end
+
   // Show the multicast queues to the window
   if (MCAST_EN) begin : g_mcast_linked
     assign mcast_linked_o = linked_q[NUM_QUEUES+:NUM_CLASSES];
@@ -431,6 +460,10 @@ module emb_voq_queues
                                  linked_q[link_queue], head_bank_q[link_queue], link_bank_i))
   `EMB_ASSERT(a_link_ahead_tail, link_apply_i |-> link_tail_i == tail_q[link_queue][link_bank_i])
   `EMB_ASSERT(a_stamp_one_per_slot, stamp_due_q |-> !pop_valid_i)
+  `EMB_ASSERT(a_pop_matched_output, pop_unicast |-> pop_output_i == match_output_q)
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_pop_check
+    `EMB_ASSERT(a_pop_head, pop_valid |-> pop_addr_o[bank] == head_q[pop_queue][bank])
+  end
 
   // Linking cells continue the bank alternation of their queue, and so does
   // the next bank of a queue with no pending cell

@@ -29,6 +29,7 @@ module emb_voq_formal
     input logic [    ROW_W-1:0] row_data_i,
 
     // Choices of the issue step
+    input logic [ PORT_W-1:0] match_output_i,
     input logic               pop_i,
     input logic               pop_mcast_i,
     input logic               pop_last_i,
@@ -204,6 +205,17 @@ module emb_voq_formal
   logic [TOTAL_QUEUES-1:0][LINKED_W-1:0] committed_q;
   logic [TOTAL_QUEUES-1:0] committed_head_q;
 
+  // The engine names a unicast pop's output in the cycle before it
+  logic [PORT_W-1:0] match_output_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_output_q <= '0;
+    end else begin
+      match_output_q <= match_output_i;
+    end
+  end
+
   assign pop_valid = pop_i && (phase_q == PHASE_W'(1));
   assign pop_queue = (MCAST_EN && pop_mcast_i) ? QUEUE_W'(NUM_QUEUES + 32'(pop_cls_i)) :
       QUEUE_W'({pop_output_i[OUTPUT_W-1:0], pop_cls_i});
@@ -215,6 +227,7 @@ module emb_voq_formal
       assume (LINKED_W'(pop_count_i) <= committed_q[pop_queue]);
       if (pop_unicast) begin
         assume (32'(pop_output_i) < NUM_PORTS);
+        assume (pop_output_i == match_output_q);
       end else begin
         assume (pop_count_i == 2'd1);
       end
@@ -334,6 +347,7 @@ module emb_voq_formal
       .enq_o           (enq),
       .head_stamp_o    (head_stamp),
       .mcast_window_o  (mcast_window),
+      .match_output_i  (match_output_i),
       .pop_valid_i     (pop_valid),
       .pop_mcast_i     (MCAST_EN && pop_mcast_i),
       .pop_last_i      (pop_last_i),

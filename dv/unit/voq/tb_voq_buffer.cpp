@@ -433,6 +433,7 @@ class Testbench {
     releases_.clear();
     links_.clear();
     stamp_expect_ = StampExpect{};
+    planned_pop_ = -1;
     window_settle_.fill(-1);
     report_expect_.clear();
     flush_d_ = -1;
@@ -835,27 +836,40 @@ class Testbench {
       inject_fanout(*link_cell);
     }
 
+    // Choose the pop of phase 1 in phase 0, where the engine names the matched
+    // output. Cells linked by the end of cycle p-2 can be popped in cycle p.
+    dut_->match_output_i = pick(kPorts);
+    if (phase == 0) {
+      planned_pop_ = -1;
+      if (!in_flush && chance(scenario.issue)) {
+        std::vector<int> ready;
+        std::vector<int> ready_hot;
+        for (int queue = 0; queue < kQueues; queue++) {
+          const auto& linked = model_.queue[queue].linked;
+          if (!linked.empty() && linked.front()->link_cycle + 2 <= cycle_ + 1) {
+            ready.push_back(queue);
+            bool hot = queue < scenario.hot_queues || queue >= kUnicastQueues;
+            if (scenario.hot_queues > 0 && hot) ready_hot.push_back(queue);
+          }
+        }
+        if (!ready_hot.empty()) ready = ready_hot;
+        if (!ready.empty()) planned_pop_ = ready[pick(static_cast<int>(ready.size()))];
+      }
+      if (planned_pop_ >= 0 && planned_pop_ < kUnicastQueues) {
+        dut_->match_output_i = model_.queue[planned_pop_].linked.front()->output;
+      }
+    }
+
     // Pop in phase 1 of a slot
     int pop_queue = -1;
     int pop_count = 0;
     std::array<const Cell*, 2> start_cell{nullptr, nullptr};
     bool pop_mcast = false;
     bool pop_last = false;
-    if (phase == 1 && !in_flush && chance(scenario.issue)) {
-      // Cells linked by the end of cycle p-2 can be popped in cycle p
-      std::vector<int> ready;
-      std::vector<int> ready_hot;
-      for (int queue = 0; queue < kQueues; queue++) {
-        const auto& linked = model_.queue[queue].linked;
-        if (!linked.empty() && linked.front()->link_cycle + 2 <= cycle_) {
-          ready.push_back(queue);
-          bool hot = queue < scenario.hot_queues || queue >= kUnicastQueues;
-          if (scenario.hot_queues > 0 && hot) ready_hot.push_back(queue);
-        }
-      }
-      if (!ready_hot.empty()) ready = ready_hot;
-      if (!ready.empty()) {
-        pop_queue = ready[pick(static_cast<int>(ready.size()))];
+    if (phase == 1 && !in_flush && planned_pop_ >= 0) {
+      {
+        pop_queue = planned_pop_;
+        planned_pop_ = -1;
         const auto& linked = model_.queue[pop_queue].linked;
         int available = 0;
         while (available < 2 && available < static_cast<int>(linked.size()) &&
@@ -1210,6 +1224,7 @@ class Testbench {
   std::vector<Read> releases_;
   std::deque<Cell*> links_;
   StampExpect stamp_expect_;
+  int planned_pop_ = -1;
   std::vector<ReportExpect> report_expect_;
   uint64_t step_ = 0;
   int64_t flush_d_ = -1;           // first cycle of the flush the testbench caused
