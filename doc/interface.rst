@@ -1070,7 +1070,7 @@ the shadow value. ``pprot_i`` is ignored.
 =========== ===================== ====== ============ ==========================================
 Address     Name                  Access Reset        Fields
 =========== ===================== ====== ============ ==========================================
-0x000       ``ID``                RO     0x454D0106   [31:16] identifier 0x454D, [15:8] major
+0x000       ``ID``                RO     0x454D0107   [31:16] identifier 0x454D, [15:8] major
                                                       version, [7:0] minor version. This core
                                                       is version 1.6.
 0x004       ``BUILD``             RO     see fields   [7:0] NUM_PORTS, [8] MCAST_EN, [9] STATS_EN,
