@@ -1072,7 +1072,7 @@ Address     Name                  Access Reset        Fields
 =========== ===================== ====== ============ ==========================================
 0x000       ``ID``                RO     0x454D0107   [31:16] identifier 0x454D, [15:8] major
                                                       version, [7:0] minor version. This core
-                                                      is version 1.6.
+                                                      is version 1.7.
 0x004       ``BUILD``             RO     see fields   [7:0] NUM_PORTS, [8] MCAST_EN, [9] STATS_EN,
                                                       [10] ECC_EN, [27:16] VOQ_CELLS/4,
                                                       [31:28] 0
