@@ -204,7 +204,8 @@ counted as for any other cell.
 Each cell that does not reach a queue is counted once, in the first matching
 counter of: framing, CRC, destination, flush (per class, see Input flush),
 admission (per class). The counter is
-incremented at the end of the cycle after the cell's terminating beat.
+incremented at the end of the cycle after the cell's terminating beat, or
+after the cycle in which a discard ends the cell (see Discard at the input).
 
 Enqueue
 ^^^^^^^
@@ -395,7 +396,8 @@ Eligibility
 ^^^^^^^^^^^
 
 Let ``P[j][c]`` be ``egress_xoff_i[j][c]`` registered: the value sampled at the
-end of cycle ``n-1`` is ``P`` in cycle ``n``. The egress scheduler reads ``P``
+end of cycle ``n-1`` is ``P`` in cycle ``n``, except that ``P[j][c]`` is 0 in
+every cycle in which output ``j`` discards (see Discard at the output). The egress scheduler reads ``P``
 (see Egress). The scheduler's pause mask ``PM[j][c]`` is registered
 once more. In cycle ``n`` it is ``P[j][c]`` of cycle ``n-1``, which is
 ``egress_xoff_i[j][c]`` sampled at the end of cycle ``n-2``, and it is high for
@@ -733,6 +735,7 @@ Each egress port keeps one first-in, first-out queue per class. A cell is
 started in an even cycle ``d`` when all of the following hold:
 
 * ``d`` is not a cycle of a flush of this output (see Output flush);
+* the output does not discard in cycle ``d`` (see Discard at the output);
 * no cell was started in cycles ``d-7`` to ``d-1``;
 * the beats of cells already started that have not been accepted downstream
   before cycle ``d`` number at most 8;
@@ -802,7 +805,7 @@ Two engines match the same queue                    Each issue uses the committe
 Credit return and issue on one counter in one cycle Both apply.
 Several credit returns on one counter in one cycle  ``used`` falls by their number: a transmit return,
                                                     a poison drop and a cancellation can meet.
-Credit return or output credit reset in phase 7    ``used`` changes at the end of the cycle. ``CT``
+Credit return or output credit reset in phase 7     ``used`` changes at the end of the cycle. ``CT``
                                                     shows it from the next cycle on, so the issue of
                                                     the next phase 0 does not see it and the issue
                                                     after that does.
@@ -870,6 +873,18 @@ of input ``p`` in cycle ``t``                       that is 1 first in cycle ``t
                                                     cycle ``t+2``.
 ``PORT_DISABLE[p]`` set and a flush of input ``p``  Both apply. ``s_axis_tready_o[p]`` is low when
                                                     either holds it low.
+Discard of input ``p`` and a flush of input ``p``   The flush cancels the cell and counts it through
+starting in the same cycle                          ``occ``. The discard only ends it, and releases
+                                                    and counts nothing.
+Discard of input ``p`` ending a cell in cycle       The release at the end of ``D`` goes ahead, and
+``D-1``                                             the cell is a flush drop counted at the end of
+                                                    ``D``, not a cell held at ``D+7``.
+Discard of output ``p`` and a poisoned cell         The cell is dropped once, its credit returned
+arriving there                                      once and counted once in counter ``20+c``.
+Discard of output ``p`` and a cell arriving in a    The flush rule wins: a flush drop with no credit
+flush of ``p``                                      returned.
+Discard of output ``p`` and a transmit return on    Both apply, as for every pair of credit returns.
+one counter in one cycle
 =================================================== ===================================================
 
 Configuration timing
@@ -939,7 +954,9 @@ accepted, and it is not discarding beats after a beat 7 without ``tlast``.
 Beats discarded after a missing ``tlast`` therefore keep the ingress in a cell
 until the beat with ``tlast`` that ends them. A cell cancelled by an input
 flush keeps it in a cell until its terminating beat, because the rest of that
-cell is still accepted and discarded.
+cell is still accepted and discarded. The rest of a cell ended by a discard
+is the exception: the ingress is between cells while it waits to be discarded
+(see Discard at the input).
 
 While input ``p`` is stopped, ``s_axis_tready_o[p]`` is low and
 ``ingress_xoff_o[p][c]`` is high for every class ``c``. A stopped ingress
@@ -1034,6 +1051,156 @@ Every copy is therefore counted once. For every input, the outputs named by
 the bitmaps of the multicast cells that enter its buffer equal the outputs of
 their fanouts plus the copy drops of that input, and a copy of a fanout is
 delivered or dropped as any multicast copy is.
+
+Discard at the input
+^^^^^^^^^^^^^^^^^^^^
+
+A drain can be held up by an upstream device that stops in the middle of a
+cell, because the cell stays in progress. ``PORT_DISCARD`` ends such a cell.
+Bit ``p`` acts only while port ``p`` is disabled: input ``p`` and output ``p``
+discard in cycle ``n`` when ``PORT_DISABLE[p]`` and ``PORT_DISCARD[p]`` are
+both 1 in cycle ``n-1``. A write with its access phase in cycle ``a`` changes
+either register at the end of cycle ``a``, so a discard that the write starts
+acts from cycle ``a+2``, and one that it ends acts for the last time in cycle
+``a+1``. A bit of ``PORT_DISCARD`` set while its port is enabled changes
+nothing until the port is disabled.
+
+In every cycle ``n`` in which input ``p`` discards, a cell in progress at the
+ingress whose beat 0 was accepted in cycle ``n-2`` or earlier, and whose
+terminating beat was not accepted before cycle ``n``, is ended:
+
+* Its beats accepted from cycle ``n`` on are discarded up to and including the
+  next beat with ``tlast`` high, as after a missing ``tlast``. When the beat
+  accepted in cycle ``n`` has ``tlast`` high, nothing more is discarded. None
+  of these beats makes a framing drop, and the beat after the one with
+  ``tlast`` is beat 0 of a new cell.
+* A cell that was allocated and passed its CRC check is cancelled. It is never
+  linked, and it is released at the end of cycle ``n+1`` as a cell with a
+  framing error is: its buffer cell is free again, ``occ[c]`` falls by one and
+  its queue's next bank returns to ``b``. This happens before the port's next
+  allocation. The cell is counted once, as a flush drop of its class ``c``, at
+  the end of cycle ``n+1`` (``DROP`` +0x1C and statistics counter ``16+c``). It
+  does not enter the input buffer, so none of its removed copies is a copy drop.
+* Any other cell (one that failed its CRC check, or was a destination,
+  admission or flush drop at its header check) is counted at the end of cycle
+  ``n+1`` in the counter that Header checks and admission gives it, in place
+  of the cycle after its terminating beat.
+
+The ingress is between cells from the end of cycle ``n``, while the rest of
+the cell is still to be discarded. The stop flag (see Input side) is therefore
+set at the end of cycle ``n`` when ``PORT_DISABLE[p]`` is 1 in that cycle, and
+from cycle ``n+1`` ``s_axis_tready_o[p]`` is low and ``ingress_xoff_o[p][c]``
+is high for every class. The rest of the cell is accepted and discarded once
+the input takes beats again, after ``PORT_DISABLE[p]`` is cleared, whatever
+``PORT_DISCARD[p]`` holds by then. An upstream device that gives up a cell
+while its port is disabled must still end that cell with ``tlast`` before it
+sends the next one, because every beat up to that ``tlast`` is discarded.
+
+A discard after a missing ``tlast`` that is in progress in a cycle ``n`` in
+which the input discards is ended in the same way. Its beats go on being
+discarded up to the next beat with ``tlast``, nothing is counted, and the
+ingress is between cells from the end of cycle ``n``.
+
+An input flush keeps its own rules. When ``n`` is the first cycle ``D`` of a
+flush of input ``p``, the flush cancels an allocated cell as Input flush
+states: the discard only ends the cell, and nothing is released or counted by
+it. A cell cancelled by a flush earlier is ended in the same way and is not
+counted again.
+
+The table gives the cycles for a cell of input ``p`` whose beat 0 is accepted
+in cycle ``t0``. The write that completes the pair of bits has its access
+phase in cycle ``a``, and ``n = max(a+2, t0+2)`` is the cycle the cell is
+ended in.
+
+=================================================== ===================================================
+Case                                                Input ``p``
+=================================================== ===================================================
+``PORT_DISCARD[p]`` set while the input is stopped  Nothing changes at the ingress.
+``PORT_DISCARD[p]`` set while a cell is in          The cell is ended in cycle ``n``. When it was
+progress and ``PORT_DISABLE[p]`` is 1               allocated it is released and counted at the end of
+                                                    cycle ``n+1``. The input is stopped from cycle
+                                                    ``n+1``.
+``PORT_DISABLE[p]`` set while ``PORT_DISCARD[p]``   The cell is ended in cycle ``n``. A beat 0
+is 1, with a cell in progress at the end of cycle   accepted in cycle ``a+1`` is checked with the new
+``a+1``                                             ``PORT_DISABLE`` in cycle ``a+2``, allocated at
+                                                    its end, ended in cycle ``a+3`` and, when
+                                                    allocated, released and counted at the end of
+                                                    cycle ``a+4``. The input is stopped from ``a+4``.
+``PORT_DISABLE[p]`` set while ``PORT_DISCARD[p]``   Stopped from cycle ``a+2``, as without a discard.
+is 1, with no cell in progress at the end of cycle
+``a+1``
+Terminating beat accepted in cycle ``n``            The cell is ended and, when allocated, cancelled.
+                                                    It is not linked even though its last beat was
+                                                    accepted.
+Terminating beat accepted before cycle ``n``        The cell completes normally and is linked in its
+                                                    cycle ``W+1``, even when that comes after ``n``.
+``PORT_DISABLE[p]`` cleared with its access phase   ``s_axis_tready_o[p]`` is high again from cycle
+in cycle ``b`` while the rest of an ended cell is   ``b+2`` (unless a flush holds it low), and the
+still to come                                       beats are discarded up to the next ``tlast``.
+``PORT_DISCARD[p]`` cleared while the input is      The input stays stopped, and the rest of the
+stopped with the rest of an ended cell to come      cell is discarded after the port is enabled.
+=================================================== ===================================================
+
+Discard at the output
+^^^^^^^^^^^^^^^^^^^^^
+
+A drain can also be held up downstream, by a pause that ``egress_xoff_i``
+never releases. While output ``p`` discards (same cycles as input ``p``, see
+Discard at the input), it is a sink: it takes every cell sent to it and drops
+it, so that the queues for ``p`` at every input drain as fast as they are
+issued. Each rule below is decided by whether ``p`` discards in the cycle of
+the event.
+
+* Arriving cells. A cell that reaches output ``p`` and would be queued for
+  transmission in cycle ``y+19`` (see Transfer) is dropped instead when ``p``
+  discards in cycle ``y+19``, as a poisoned cell is: the egress cell is free
+  again and the credit ``(p, e, c)`` is returned at the end of cycle ``y+19``,
+  with ``e`` its egress bank and ``c`` the class chosen at issue. Each cell of
+  a pair and each multicast copy is dropped on its own.
+* Queued cells. No cell is started at output ``p`` in a cycle in which it
+  discards. In every cycle ``n`` at phase 1, 5 or 7 in which ``p`` discards and
+  is not flushed, the head cell of the highest-numbered class queue that holds
+  a cell in cycle ``n`` is dropped: it leaves its queue, the egress cell is free
+  again and its credit ``(p, e, c)`` is returned at the end of cycle ``n``,
+  with ``c`` the class of its queue, which is the class chosen at issue. A
+  queue holds a cell in cycle ``n`` when the cell was queued at the end of cycle
+  ``n-1`` or earlier and has not been started or dropped. Up to three queued
+  cells are dropped per slot.
+* Started cells. A cell started before ``p`` discards is sent in full, beat by
+  beat as ``m_axis_tready_i`` accepts it, and its credit returns as usual (see
+  Credit return). Up to two started cells can still wait for
+  ``m_axis_tready_i``, and a discard does not end that wait.
+
+Each dropped cell is counted once, as a drop of class ``c`` at output ``p``
+(statistics counter ``20+c``), at the end of the cycle of its drop. A poisoned
+cell that arrives while ``p`` discards is dropped and counted once in the same
+way. A drop sets no interrupt status bit.
+
+Pause. While output ``p`` discards, ``egress_xoff_i[p]`` is ignored: ``P[p][c]``
+is 0 for every class in every cycle in which ``p`` discards (see Eligibility).
+The pause mask ``PM`` follows ``P`` one cycle later, so eligibility, requests,
+the issue step, the multicast step and the multicast issue ignore the pause one
+cycle after the egress does. For a discard started by a write with its access
+phase in cycle ``a`` and ended by one with its access phase in cycle ``b``:
+
+* ``P[p][c]`` is 0 from cycle ``a+2`` to cycle ``b+1``, and from cycle ``b+2``
+  it is ``egress_xoff_i[p][c]`` sampled at the end of the cycle before;
+* ``PM[p][c]`` is 0 from cycle ``a+3`` to cycle ``b+2``, except in an output
+  flush, and from cycle ``b+3`` it follows ``P`` of the cycle before;
+* the snapshot and the multicast step of slot ``S`` ignore the pause of ``p``
+  when ``p`` discards in cycle ``8S-3``.
+
+A flush of output ``p`` while it discards runs as Output flush states. In
+cycles ``E`` to ``E+19`` ``PM`` fences the output, a cell that arrives is a
+flush drop with no credit returned, and no queued cell is dropped by the
+discard, because the flush counts the queued cells at the end of ``E+19``.
+From ``E+20`` the output is a sink again while it discards.
+
+Enabling the port again, or clearing ``PORT_DISCARD[p]``, ends the sink from
+the first cycle in which ``p`` no longer discards. A drop takes one cycle, so
+no drop is left half done. From that cycle a cell that arrives is queued as
+usual, the queued cells that remain are started by the usual rules, and
+``P`` follows ``egress_xoff_i`` again.
 
 Interactions
 ^^^^^^^^^^^^
@@ -1183,10 +1350,13 @@ Index     Counter                           Counted in the cycle
                                             output flush is counted all the same.
 16 to 19  Flush drops at this input         After the terminating beat, for a cell checked
                                             in a flush. ``D+7``, all at once, for the
-                                            ``occ[c]`` cells that the input held.
-20 to 23  Drops at this output, by the      ``y+19`` for a poisoned copy, when it is
-          class chosen at issue: poisoned   dropped. ``E+19``, all at once, for the cells
-          copies and output flush drops     that an output flush counts.
+                                            ``occ[c]`` cells that the input held. ``n+1``
+                                            for a cell that a discard ends in cycle ``n``.
+20 to 23  Drops at this output, by the      ``y+19`` for a poisoned copy or a cell arriving
+          class chosen at issue: poisoned   at a discarding output, when it is dropped. The
+          copies, output flush drops and    drop cycle for a queued cell dropped by a
+          cells dropped by a discard        discard. ``E+19``, all at once, for the cells
+                                            that an output flush counts.
 24        CRC drops, any class              After the terminating beat.
 25        Framing drops, any class          After the terminating beat.
 26        Corrected words in this input's   The detection cycle, 2 cycles after the word is
