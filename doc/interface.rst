@@ -802,7 +802,7 @@ Two engines match the same queue                    Each issue uses the committe
 Credit return and issue on one counter in one cycle Both apply.
 Several credit returns on one counter in one cycle  ``used`` falls by their number: a transmit return,
                                                     a poison drop and a cancellation can meet.
-Credit return or output credit reset in phase 7    ``used`` changes at the end of the cycle. ``CT``
+Credit return or output credit reset in phase 7     ``used`` changes at the end of the cycle. ``CT``
                                                     shows it from the next cycle on, so the issue of
                                                     the next phase 0 does not see it and the issue
                                                     after that does.
@@ -870,6 +870,8 @@ of input ``p`` in cycle ``t``                       that is 1 first in cycle ``t
                                                     cycle ``t+2``.
 ``PORT_DISABLE[p]`` set and a flush of input ``p``  Both apply. ``s_axis_tready_o[p]`` is low when
                                                     either holds it low.
+``PORT_DISABLE[p]`` cleared at the edge that would  The clear wins, and both drained bits of ``p`` are
+set a drained bit of ``p``                          0 from the next cycle. ``PORT_DRAINED`` is not set.
 =================================================== ===================================================
 
 Configuration timing
@@ -915,11 +917,21 @@ You can take a port out of service while the core runs by setting its bit in
 ``p`` stops taking cells at its next cell boundary, and no input admits a new
 cell to output ``p``. The cells that the core has already accepted from port
 ``p``, and those already queued for it, are scheduled, sent and transmitted as
-usual. You clear the bit to return the port to service.
+usual. ``PORT_IN_DRAINED`` and ``PORT_OUT_DRAINED`` tell you when the port has
+no cell left in each direction, and ``IRQ_STATUS.PORT_DRAINED`` tells you
+when both are set. You clear the bit to return the port to service.
 
-``PORT_DISABLE`` is not part of the shadow set and needs no commit. A write
-whose access phase is cycle ``a`` changes it at the end of cycle ``a``, so the
-new value holds from cycle ``a+1``. Reset clears it, so every port is in
+A drain cannot end while the downstream device holds ``egress_xoff_i[p]``
+high or ``m_axis_tready_i[p]`` low, or while the upstream device stops in the
+middle of a cell. Set ``PORT_DISCARD[p]`` to end such a drain: output ``p``
+then drops the cells that reach it and input ``p`` cancels its cell in
+progress (see Discard at the input and Discard at the output).
+
+``PORT_DISABLE`` and ``PORT_DISCARD`` are not part of the shadow set and need
+no commit. A write whose access phase is cycle ``a`` changes them at the end
+of cycle ``a``, so the new value holds from cycle ``a+1``. Bit ``p`` of
+``PORT_DISCARD`` acts only while bit ``p`` of ``PORT_DISABLE`` is set, so you
+can set it ahead of the disable. Reset clears both, so every port is in
 service from cycle 0.
 
 Input side
@@ -1035,6 +1047,163 @@ the bitmaps of the multicast cells that enter its buffer equal the outputs of
 their fanouts plus the copy drops of that input, and a copy of a fanout is
 delivered or dropped as any multicast copy is.
 
+Owed copies
+^^^^^^^^^^^
+
+For every input ``i`` and output ``j`` the core counts ``owed[i][j]``, the
+multicast copies that input ``i`` still has to issue to output ``j``. The
+count is not visible in a register, but it decides when an output is drained
+(below). It is 0 after reset and changes at the end of a cycle:
+
+* It rises by one at the end of cycle ``t0+1`` of every multicast cell that
+  input ``i`` allocates with ``j`` in its fanout. The fanout is the bitmap
+  less the outputs disabled at the header check, so a cell whose beat 0 is
+  accepted while ``j`` is disabled adds nothing.
+* It falls by one at the end of cycle ``y+1`` of every issue step in cycle
+  ``y`` that issues a copy from input ``i`` to output ``j``, that is, with bit
+  ``j`` set in ``dest`` of entry ``i`` of ``issue_mcast`` (see Observation
+  points). A transfer cancelled later by an input flush still counts.
+* It falls by one at the end of the cycle in which input ``i`` releases an
+  allocated multicast cell with ``j`` in its fanout: a cell that fails its
+  CRC check (end of ``t0+2``), a cell that ends with a framing error (the end
+  of the cycle after its terminating beat) and a cell cancelled by a discard
+  (see Discard at the input). A released cell has issued no copy, so its
+  whole fanout is removed.
+* It becomes 0 at the end of cycle ``D+7`` of a flush of input ``i``, whatever
+  else happens in that cycle.
+
+Events of one cycle add up. The count never falls below 0 and never exceeds
+``VOQ_CELLS``. Outside a flush it equals the copies to ``j`` still owed by the
+multicast cells of input ``i`` that are allocated and not released.
+
+Drain status
+^^^^^^^^^^^^
+
+``PORT_IN_DRAINED[p]`` says that input ``p`` has no cell left in the core: its
+ingress holds no cell, its buffer is empty and its last cell has reached its
+output. ``PORT_OUT_DRAINED[p]`` says that output ``p`` has no cell left
+anywhere: no input holds or owes it a cell, nothing is on the way to it, and
+its last cell has left the port. Both bits are 0 while ``PORT_DISABLE[p]`` is
+0, and once set they stay set until ``PORT_DISABLE[p]`` is cleared.
+
+Let ``a`` be the access phase of the write that last changed
+``PORT_DISABLE[p]`` from 0 to 1. For a cycle ``m`` the input conditions of
+port ``p`` are:
+
+1. Input ``p`` is stopped in cycle ``m`` (see Input side), or its ingress
+   discards in cycle ``m`` the rest of a cell that a discard cancelled (see
+   Discard at the input).
+2. ``occ[c]`` of input ``p`` is 0 for every class ``c`` in cycle ``m``, so the
+   input buffer holds no cell.
+3. No issue step in cycles ``m-19`` to ``m`` issued a cell of input ``p``: entry
+   ``p`` of ``issue_xfer`` has ``count`` 0, and ``dest`` of entry ``p`` of
+   ``issue_mcast`` is 0, for every issue step in those cycles.
+
+The output conditions of port ``p`` for a cycle ``m`` are:
+
+1. No input holds a unicast cell for output ``p`` in cycle ``m``. A unicast
+   cell is held in its queue from the end of its allocation (cycle ``t0+1``)
+   until it leaves the queue: at the end of cycle ``y+1`` of the issue step in
+   cycle ``y`` that moves it, at the end of its release, or at the end of cycle
+   ``D+7`` of a flush of its input.
+2. ``owed[i][p]`` is 0 for every input ``i`` in cycle ``m``.
+3. No issue step in cycles ``m-19`` to ``m`` issued a cell or a copy to output
+   ``p``: no entry of ``issue_xfer`` with ``output_port`` ``p`` has a
+   ``count`` of 1 or more, and no entry of ``issue_mcast`` has bit ``p`` set
+   in ``dest``, for every issue step in those cycles.
+4. Output ``p`` holds no cell in cycle ``m``. Every cell queued for
+   transmission at output ``p`` at the end of cycle ``m-1`` or earlier has left
+   it by the end of cycle ``m-1``: it was dropped (by a discard or the reset of
+   an output flush), or it was started and its beat 7 was accepted in cycle
+   ``m-1`` or earlier.
+
+``PORT_IN_DRAINED[p]`` is set at the end of cycle ``m+2`` for the first cycle
+``m`` with ``m >= a+2`` in which the three input conditions hold, and
+``PORT_OUT_DRAINED[p]`` at the end of cycle ``m+2`` for the first such cycle in
+which the four output conditions hold. A write that clears
+``PORT_DISABLE[p]`` clears both bits at the end of its access phase, so they
+read 0 in every cycle in which ``PORT_DISABLE[p]`` reads 0, and it wins over a
+setting at the same edge. A later write that sets ``PORT_DISABLE[p]`` again
+starts a new drain with its own ``a``. A write of 1 to a bit that is already 1
+changes nothing.
+
+A transfer issued in cycle ``y`` writes its last row at the egress in cycle
+``y+18`` and is queued or dropped there in cycle ``y+19`` (see Transfer), so
+condition 3 holds from cycle ``y+20`` of the last issue on. The conditions
+cannot be met before every cell that the port had accepted, or that was
+admitted to it before the disable, has left. No new cell is admitted to a
+disabled output and a stopped input accepts no cell, so once a condition holds
+it keeps holding while the port stays disabled.
+
+``IRQ_STATUS.PORT_DRAINED`` is set at the end of the cycle in which the second
+of the two bits of a port is set, or both at once, so it comes once for every
+drain that ends in both directions. It is not set again while the bits stay
+set, and a write that clears ``PORT_DISABLE`` sets nothing.
+
+The cycles that follow from these rules, for a write that sets
+``PORT_DISABLE[p]`` with its access phase in cycle ``a``:
+
+=================================================== ===================================================
+Case                                                Drain status of port ``p``
+=================================================== ===================================================
+Idle port: no cell in progress at ingress ``p`` at  Both bits and ``PORT_DRAINED`` are set at the end
+the end of cycle ``a+1``, no cell held by or for    of cycle ``a+4``. A read whose setup phase is cycle
+port ``p``                                          ``a+5`` or later returns them, and ``irq_o`` is
+                                                    high from cycle ``a+6`` when the bit is enabled.
+Loaded input, its last transfer issued in cycle     ``PORT_IN_DRAINED[p]`` is set at the end of cycle
+``y``                                               ``y+22``, when the input was stopped by cycle
+                                                    ``y+20``. The output that receives the cell and its
+                                                    pauses do not matter.
+Loaded output, the beat 7 of its last cell          ``PORT_OUT_DRAINED[p]`` is set at the end of cycle
+accepted in cycle ``x``                             ``x+3``, when no other cell is held or owed for it.
+Cell in progress at input ``p``, its terminating    Input ``p`` is stopped from cycle ``t+1``. The cell
+beat accepted in cycle ``t``                        is queued and sent as usual, and the input bit
+                                                    follows the loaded input row. A cell whose beat 0
+                                                    was accepted in cycle ``a`` or earlier and that was
+                                                    admitted to output ``p`` keeps the output bit clear
+                                                    until it has left output ``p``.
+Output ``p`` paused by ``egress_xoff_i``, or        The cells for output ``p`` wait, and the output bit
+``m_axis_tready_i[p]`` held low                     stays clear for as long as they wait. The input
+                                                    bit does not wait for them.
+Input flush of ``p`` (first cycle ``D``), the last  Condition 2 holds from cycle ``D+8``, cancelled
+transfer of input ``p`` issued in cycle ``y``       cells included, and the input bit is set at the
+                                                    end of the later of cycles ``D+10`` and ``y+22``.
+Output flush of ``p`` (first cycle ``E``)           The cells held at output ``p`` leave at the end of
+                                                    cycle ``E+19``, so the output bit is set at the
+                                                    end of cycle ``E+22`` at the earliest.
+Discard at the output, the last cell for ``p``      The cell is dropped in cycle ``y+19``, and the
+issued in cycle ``y``                               output bit is set at the end of cycle ``y+22`` when
+                                                    output ``p`` holds no cell by then.
+Re-enabled before the drain ends (write clearing    The bits stay 0 and nothing is set. The cells keep
+``PORT_DISABLE[p]`` with its access phase in cycle  flowing as on an enabled port.
+``b``)
+Re-enabled after the drain ends                     Both bits are 0 from cycle ``b+1``.
+                                                    ``IRQ_STATUS.PORT_DRAINED`` stays set until you
+                                                    clear it.
+=================================================== ===================================================
+
+Example. Output 5 is disabled while multicast cell A at input 3 owes it a
+copy that a downstream pause of A's class at output 5 holds back. Multicast
+cell B at input 3 then fails its CRC check after allocation and is released.
+``owed[3][5]`` falls by B's copy to output 5, if B had one, and stays at 1 for
+A's copy, so ``PORT_OUT_DRAINED[5]`` stays clear. When the pause ends and
+A's copy is issued in cycle ``y`` and its beat 7 accepted in cycle ``x``, the
+bit is set at the end of cycle ``x+3``. With ``PORT_DISCARD[5]`` set instead,
+the copy is issued while the pause holds, dropped at the egress in cycle
+``y+19``, and the bit is set at the end of cycle ``y+22``.
+
+To take a port out of service you set its bit in ``PORT_DISABLE`` and wait
+until both drained bits read 1, either by reading them or through
+``IRQ_STATUS.PORT_DRAINED`` with its enable bit set. When a drain does not end
+because output ``p`` is paused or its ``tready`` is held low, or because the
+upstream device stopped inside a cell, set ``PORT_DISCARD[p]``. A cell already
+started at output ``p`` is still sent in full, so the output bit waits for its
+last beat to be accepted.
+
+The drain status changes no counter. ``DISABLED_DROP``, the ``DROP``
+counters and the statistics count every cell as Removed copies and
+Statistics state, whether a port drains or not.
+
 Interactions
 ^^^^^^^^^^^^
 
@@ -1048,11 +1217,14 @@ drop and a multicast cell loses ``p`` from its fanout.
 
 Input and output flushes, the plane fence, the weights, thresholds, credits,
 reserves, pause levels and egress modes are unchanged by ``PORT_DISABLE``, and a
-flush of a disabled input or output works as on an enabled one. The register
-changes only the handshake of a stopped input and the admission of new cells,
+flush of a disabled input or output works as on an enabled one. Without
+``PORT_DISCARD``, the register changes only the handshake of a stopped input and the admission of new cells,
 so the cells already queued are requested, matched, issued and credited
-exactly as if no port were disabled. Reset clears ``PORT_DISABLE`` and every
-stop flag.
+exactly as if no port were disabled. A flush of a draining input or output
+removes cells as it always does, and the drain status counts them as gone
+from the cycles that Drain status gives. Reset clears ``PORT_DISABLE``,
+``PORT_DISCARD``, both drained registers, every owed count and every stop
+flag.
 
 Registers
 ---------
@@ -1070,9 +1242,9 @@ the shadow value. ``pprot_i`` is ignored.
 =========== ===================== ====== ============ ==========================================
 Address     Name                  Access Reset        Fields
 =========== ===================== ====== ============ ==========================================
-0x000       ``ID``                RO     0x454D0107   [31:16] identifier 0x454D, [15:8] major
+0x000       ``ID``                RO     0x454D0108   [31:16] identifier 0x454D, [15:8] major
                                                       version, [7:0] minor version. This core
-                                                      is version 1.7.
+                                                      is version 1.8.
 0x004       ``BUILD``             RO     see fields   [7:0] NUM_PORTS, [8] MCAST_EN, [9] STATS_EN,
                                                       [10] ECC_EN, [27:16] VOQ_CELLS/4,
                                                       [31:28] 0
@@ -1080,8 +1252,8 @@ Address     Name                  Access Reset        Fields
                                                       pending. Other bits read 0.
 0x00C       ``SLOT``              RO     0            [15:0] current slot number, wrapping
 0x010       ``STATS_PORT``        RW     0            [4:0] port shown in the statistics window
-0x014       ``IRQ_STATUS``        W1C    0            [7:0] interrupt status (see Interrupts)
-0x018       ``IRQ_ENABLE``        RW     0x30         [7:0] interrupt enables
+0x014       ``IRQ_STATUS``        W1C    0            [8:0] interrupt status (see Interrupts)
+0x018       ``IRQ_ENABLE``        RW     0x30         [8:0] interrupt enables
 0x01C       ``FLUSH_PORTS``       W1C    0            [p] input ``p`` has been flushed
 0x020       ``ERR_LOG``           RW     0            [0] VALID, write 1 to clear the log,
                                                       [1] OVERFLOW, [2] UNCORRECTABLE,
@@ -1094,6 +1266,12 @@ Address     Name                  Access Reset        Fields
                                                       (see Single-plane operation)
 0x040       ``PORT_DISABLE``      RW     0            [p] port ``p`` disabled in both directions,
                                                       applied directly (see Port disable)
+0x044       ``PORT_DISCARD``      RW     0            [p] a disabled port ``p`` drops its cells,
+                                                      applied directly (see Port disable)
+0x048       ``PORT_IN_DRAINED``   RO     0            [p] input ``p`` is disabled and drained
+                                                      (see Drain status)
+0x04C       ``PORT_OUT_DRAINED``  RO     0            [p] output ``p`` is disabled and drained
+                                                      (see Drain status)
 0x100       ``THRESH_COUNT``      RW     2            [2:0] number of active thresholds
 0x104       ``THRESH0``           RW     1            [10:0] threshold 0
 0x108       ``THRESH1``           RW     2            [10:0] threshold 1
@@ -1140,7 +1318,8 @@ Address     Name                  Access Reset        Fields
 =========== ===================== ====== ============ ==========================================
 
 Fields beyond the listed bits read 0 and ignore writes, and so do the bits of
-``PORT_DISABLE`` at and above ``NUM_PORTS``. A W1C register clears
+``PORT_DISABLE``, ``PORT_DISCARD``, ``PORT_IN_DRAINED`` and
+``PORT_OUT_DRAINED`` at and above ``NUM_PORTS``. A W1C register clears
 the bits written with 1. Drop counters, ``DISABLED_DROP`` included, are 32 bits,
 wrap and are not cleared by a read. The ``DROP``, ``DISABLED_DROP`` and
 ``FENCED_BEATS`` blocks of ports ``p >= NUM_PORTS`` are unmapped, and so are
@@ -1153,9 +1332,11 @@ shadow set, the active copy holds 1.
 
 In a build without ``ECC_EN``, ``ERR_LOG``, ``ERR_ADDR``, ``ERR_SYNDROME``,
 ``FLUSH_PORTS`` and ``FLUSH_OUTPUTS`` read 0 and ``ERR_LOG`` ignores writes.
-``IRQ_STATUS`` then sets only ``INGRESS_DROP``, ``PLANE_DRAINED`` and
-``FENCED_BEAT``, and a discarded beat is counted but not logged. In a build without
-``STATS_EN``, ``STATS_PORT`` and both windows are unmapped. ``PORT_DISABLE`` and
+``IRQ_STATUS`` then sets only ``INGRESS_DROP``, ``PLANE_DRAINED``,
+``FENCED_BEAT`` and ``PORT_DRAINED``, and a discarded beat is counted but not
+logged. In a build without
+``STATS_EN``, ``STATS_PORT`` and both windows are unmapped. ``PORT_DISABLE``,
+``PORT_DISCARD``, ``PORT_IN_DRAINED``, ``PORT_OUT_DRAINED`` and
 ``DISABLED_DROP`` are present in every build.
 
 A C header, ``sw/emb_cioq_regs.h``, gives the same map.
@@ -1181,12 +1362,16 @@ Index     Counter                           Counted in the cycle
           port                              cycle ``x``, the cycle of its credit return. A
                                             cell whose credit is not returned because of an
                                             output flush is counted all the same.
-16 to 19  Flush drops at this input         After the terminating beat, for a cell checked
-                                            in a flush. ``D+7``, all at once, for the
-                                            ``occ[c]`` cells that the input held.
+16 to 19  Flush drops at this input, and    After the terminating beat, for a cell checked
+          cells cancelled there by a        in a flush. ``D+7``, all at once, for the
+          discard                           ``occ[c]`` cells that the input held. The cycle
+                                            that Discard at the input gives for a cancelled
+                                            cell.
 20 to 23  Drops at this output, by the      ``y+19`` for a poisoned copy, when it is
           class chosen at issue: poisoned   dropped. ``E+19``, all at once, for the cells
-          copies and output flush drops     that an output flush counts.
+          copies, output flush drops and    that an output flush counts. The cycle of the
+          discard drops                     drop for a cell that a discard drops (see
+                                            Discard at the output).
 24        CRC drops, any class              After the terminating beat.
 25        Framing drops, any class          After the terminating beat.
 26        Corrected words in this input's   The detection cycle, 2 cycles after the word is
@@ -1278,9 +1463,10 @@ Framing drop                    one per cycle                     5-bit sum     
 Flush drop                      one cell per 6 cycles at check,   12-bit sum per     its sum turn
                                 and up to 1,024 cells per class   class
                                 at a flush
-Output drop                     two poison drops per cycle, and   8-bit sum per      its sum turn
-                                up to ``EGRESS_CELLS`` cells per  class
-                                class at an output flush
+Output drop                     two poison or discard drops per   8-bit sum per      its sum turn
+                                cycle, and up to ``EGRESS_CELLS`` class
+                                cells per class at an output
+                                flush
 Corrected or uncorrectable      two reports of up to 7 words per  8-bit sum per      its sum turn
 words                           cycle                             counter
 =============================== ================================= ================== =====================
@@ -1294,9 +1480,9 @@ cell event and is taken within 8 cycles, before the next copy drop of the
 input. A sum
 collects at most 16 cycles of events, and at most two flushes of one input fall
 in that time, because a flush starts no sooner than 10 cycles after the one
-before. At most one flush of an output falls in that time, and no poison drop
-at that output comes within 16 cycles before its count, because the output
-queues no cell from ``E`` on. No sum can therefore overflow. The block asserts
+before. At most one flush of an output falls in that time, and no poison or
+discard drop at that output comes within 16 cycles before its count, because
+the output queues and drops no cell through a credit return from ``E`` on. No sum can therefore overflow. The block asserts
 both. An event is in its counter by the end of the cycle 5 cycles after it for
 a held event, 9 cycles after it for a copy drop, and 17 cycles after it for a
 sum.
@@ -1615,6 +1801,8 @@ Bit   Name                       Fatal  Set by
 6     ``PLANE_DRAINED``          no     ``PLANE_STATUS.DRAINED`` set by a fence change
                                         or the end of a drain
 7     ``FENCED_BEAT``            no     a valid beat discarded on a plane not in use
+8     ``PORT_DRAINED``           no     a disabled port drained in both directions
+                                        (see Drain status)
 ===== ========================== ====== ==========================================
 
 ``irq_o`` is high in cycle ``n+1`` when a non-fatal bit is set in both
@@ -1622,7 +1810,8 @@ Bit   Name                       Fatal  Set by
 for the fatal bits. A status bit is set within 4 cycles of its event: the
 detection cycle of a memory error, ``D`` for an input flush, ``E`` for an
 output flush, the counting cycle of a drop and the arrival of a discarded
-beat. ``PLANE_DRAINED`` is set at the same edge as ``DRAINED``. The fatal bits are enabled at
+beat. ``PLANE_DRAINED`` is set at the same edge as ``DRAINED``, and
+``PORT_DRAINED`` at the same edge as the second drained bit of its port. The fatal bits are enabled at
 reset and the others are not.
 
 Error log

@@ -16,8 +16,8 @@ Units
 Unit                      Instances Job
 ========================= ========= ======================================================
 ``emb_ctrl``              1         APB4 registers, shadow and active configuration,
-                                    ``PORT_DISABLE``, drop counter reads and statistics
-                                    windows. Holds ``emb_err_log``.
+                                    ``PORT_DISABLE``, ``PORT_DISCARD``, drop counter
+                                    reads and statistics windows. Holds ``emb_err_log``.
 ``emb_err_log``           1         Interrupt status and enables, flushed inputs and
                                     outputs, error log
 ``emb_plane_status``      1         Plane drain countdown and ``DRAINED``, discarded-beat
@@ -75,6 +75,11 @@ Unit                      Instances Job
                                     buffer, AXI4-Stream master, credit return
 ``emb_stats``             1         Two counter files per port with a read-modify-write
                                     pipeline
+``emb_input_drain``       N         Owed copies per output of one input, the cells its
+                                    buffer holds, and the registered vectors that the
+                                    drain status reads
+``emb_port_drain``        1         Transfers in flight per input and output, the drained
+                                    bits and the drained event
 ========================= ========= ======================================================
 
 The top level holds the slot timer (``phase_q``, ``slot_q`` and the issue
@@ -634,6 +639,89 @@ destination error too. In the header stage the port counts the removed bits
 into the cell state. When the cell's terminating beat comes with no framing
 error, while it is still allocated, that count goes out as ``copy_drop`` in
 the next cycle and into the ``DISABLED_DROP`` counter at its end.
+
+Drain status
+------------
+
+The drained bits are formed in ``emb_port_drain`` from registered vectors
+only, so nothing of it sits on the slice's issue step, the credit loop or the
+ingress allocation request. Every condition of the interface specification
+(Drain status) for a cycle ``m`` reaches the unit's last stage in cycle
+``m+2``, where the conditions are ANDed per port and the bits are written at
+the end of that cycle. The conditions come from these sources:
+
+======================= ================= ==========================================================
+Signal                  Direction         Meaning
+======================= ================= ==========================================================
+``holds_unicast``       buf->drain        Per input, one bit per output, registered in the input
+                                          buffer's queue unit: in cycle ``m+1``, bit ``j`` is set
+                                          when some unicast queue ``(j, c)`` held a linked or
+                                          pending cell in cycle ``m``.
+``ingress_idle``        port->drain       Per input, registered: high in cycle ``m+1`` when, in
+                                          cycle ``m``, the input was stopped (``stopped_q``) or its
+                                          ingress was discarding the rest of a cell that a discard
+                                          cancelled. This is input condition 1 of cycle ``m``.
+``queue_empty``         buf->drain        Per output, registered: high in cycle ``m+1`` when, in
+                                          cycle ``m``, no class queue of the output held a cell.
+                                          A cell is held from the end of its link cycle
+                                          (``y+19``) until the end of the cycle it is started,
+                                          dropped by a discard or removed by an output flush's
+                                          reset (``E+19``).
+``transmit_idle``       sched->drain      Per output, registered: high in cycle ``m+1`` when, in
+                                          cycle ``m``, beat 7 of every cell started in cycle
+                                          ``m-1`` or earlier had been accepted in cycle ``m-1`` or
+                                          earlier. With ``queue_empty`` this is output condition
+                                          4 of cycle ``m``.
+``drop_credit[b]``      buf->rb, stat     A cell dropped at the egress buffer, poisoned or by a
+                                          discard, in the cycle of its drop, with its egress bank
+                                          and the class chosen at issue. At most one record per
+                                          bank and cycle, and none in cycles ``E`` to ``E+19`` of
+                                          an output flush. The statistics count every record in
+                                          counters 20 to 23, so a discard drop needs no signal of
+                                          its own.
+``port_discard``        ctrl->port, buf,  ``PORT_DISCARD`` from the control block's register, in
+                        sched, rb         the cycle it holds. Each unit ANDs its own bit with
+                                          ``port_disable``.
+``port_disable_next``   ctrl->drain       The value ``PORT_DISABLE`` takes at the end of the cycle,
+                                          so a write that clears a bit clears the drained bits at
+                                          the same edge.
+``in_drained``,         drain->ctrl       The drained registers, read at 0x048 and 0x04C.
+``out_drained``
+``drained_event``       drain->ctrl       High in a cycle at whose end the second drained bit of
+                                          some port is set, or both at once. The interrupt status
+                                          takes it directly, as it takes the plane's drained edge,
+                                          so ``PORT_DRAINED`` rises at the same edge.
+======================= ================= ==========================================================
+
+Each input has an ``emb_input_drain``, fed from the top level so that the
+input buffer keeps its layout. It counts ``owed[i][j]`` in an 11-bit counter
+per output (1,024 at 32 ports) from the allocation (``alloc_req`` with
+``alloc_ok``, the fanout on ``alloc_dest``), the multicast transfer of the
+issue (``mcast_xfer.dest`` in cycle ``y+1``) and the release. The release
+carries no fanout, but it always belongs to the input's latest allocation,
+because a cell is released before the port allocates again, so the unit keeps
+the fanout of that allocation in a register. The flush count's valid bit
+(``D+7``) clears every counter. A second counter mirrors the cells that the
+buffer holds, from the allocation, the release, the frees of both banks
+(``rd_valid`` with ``rd_last``) and the flush reset, which is the sum of
+``occ[c]`` that the specification uses. The unit registers one "owes" bit
+per output and one "empty" bit, so in cycle ``m+1`` they describe cycle
+``m``. Assertions check that no counter underflows or passes ``VOQ_CELLS``,
+that a release follows an allocation not yet released, and that the mirror
+never disagrees with a zero owed count (an input with no cell owes nothing).
+
+``emb_port_drain`` ORs the "owes" and ``holds_unicast`` vectors of all inputs
+per output and registers them, so they reach the last stage in ``m+2``. It
+decodes the transfers of each issue (``xfer`` and ``mcast_xfer`` with
+``xfer_valid`` in ``y+1``) into one bit per input with a cell and one bit per
+output with a cell or copy, registered in ``y+2``, and loads a countdown of
+19 per port from them. A port has a transfer in flight in cycle ``m+2`` while
+that bit or its countdown is set, which covers the issues of cycles ``m-19``
+to ``m``. ``ingress_idle``, ``queue_empty``, ``transmit_idle`` and the
+buffer's "empty" bit are registered once more. ``PORT_DISABLE`` is delayed
+by three registers, and a bit may be set only when ``PORT_DISABLE`` was 1 in
+cycles ``m-1`` to ``m+2`` and ``port_disable_next`` is 1, which gives the rule
+``m >= a+2`` and lets a clearing write win.
 
 Single-plane operation
 ----------------------

@@ -20,6 +20,9 @@
 #define EMB_CIOQ_FLUSH_OUTPUTS_OFFSET  0x02Cu
 #define EMB_CIOQ_PLANE_STATUS_OFFSET   0x030u
 #define EMB_CIOQ_PORT_DISABLE_OFFSET   0x040u
+#define EMB_CIOQ_PORT_DISCARD_OFFSET   0x044u
+#define EMB_CIOQ_PORT_IN_DRAINED_OFFSET  0x048u
+#define EMB_CIOQ_PORT_OUT_DRAINED_OFFSET 0x04Cu
 
 #define EMB_CIOQ_THRESH_COUNT_OFFSET   0x100u
 #define EMB_CIOQ_THRESH0_OFFSET        0x104u
@@ -124,10 +127,10 @@ static inline uint32_t emb_cioq_stats_offset(uint32_t index)
 #define EMB_CIOQ_ID_MAJOR_MASK         0x0000FF00u
 #define EMB_CIOQ_ID_IDENTIFIER_SHIFT   16u
 #define EMB_CIOQ_ID_IDENTIFIER_MASK    0xFFFF0000u
-#define EMB_CIOQ_ID_MINOR              0x07u
+#define EMB_CIOQ_ID_MINOR              0x08u
 #define EMB_CIOQ_ID_MAJOR              0x01u
 #define EMB_CIOQ_ID_IDENTIFIER         0x454Du
-#define EMB_CIOQ_ID_VALUE              0x454D0107u
+#define EMB_CIOQ_ID_VALUE              0x454D0108u
 
 /* BUILD */
 #define EMB_CIOQ_BUILD_NUM_PORTS_SHIFT 0u
@@ -166,7 +169,8 @@ static inline uint32_t emb_cioq_stats_offset(uint32_t index)
 #define EMB_CIOQ_IRQ_OUTPUT_FLUSH          0x00000020u
 #define EMB_CIOQ_IRQ_PLANE_DRAINED         0x00000040u
 #define EMB_CIOQ_IRQ_FENCED_BEAT           0x00000080u
-#define EMB_CIOQ_IRQ_MASK                  0x000000FFu
+#define EMB_CIOQ_IRQ_PORT_DRAINED          0x00000100u
+#define EMB_CIOQ_IRQ_MASK                  0x000001FFu
 #define EMB_CIOQ_IRQ_FATAL_MASK            0x00000030u
 #define EMB_CIOQ_IRQ_STATUS_RESET          0x00000000u
 #define EMB_CIOQ_IRQ_ENABLE_RESET          0x00000030u
@@ -297,6 +301,15 @@ static inline uint32_t emb_cioq_stats_offset(uint32_t index)
 /* PORT_DISABLE, bit p disables both directions of port p; applied without a commit */
 #define EMB_CIOQ_PORT_DISABLE_BIT(port) (1u << (uint32_t)(port))
 #define EMB_CIOQ_PORT_DISABLE_RESET    0x00000000u
+
+/* PORT_DISCARD, bit p makes disabled port p drop its cells; applied without a commit */
+#define EMB_CIOQ_PORT_DISCARD_BIT(port) (1u << (uint32_t)(port))
+#define EMB_CIOQ_PORT_DISCARD_RESET    0x00000000u
+
+/* PORT_IN_DRAINED and PORT_OUT_DRAINED, bit p for disabled port p drained in that direction */
+#define EMB_CIOQ_PORT_DRAINED_BIT(port) (1u << (uint32_t)(port))
+#define EMB_CIOQ_PORT_IN_DRAINED_RESET  0x00000000u
+#define EMB_CIOQ_PORT_OUT_DRAINED_RESET 0x00000000u
 
 /* Beats discarded on a plane not in use, per output and plane */
 #define EMB_CIOQ_FENCED_BEATS_BASE     0x900u
