@@ -1233,9 +1233,9 @@ count is not visible in a register, but it decides when an output is drained
 * It falls by one at the end of the cycle in which input ``i`` releases an
   allocated multicast cell with ``j`` in its fanout: a cell that fails its
   CRC check (end of ``t0+2``), a cell that ends with a framing error (the end
-  of the cycle after its terminating beat) and a cell cancelled by a discard
-  (see Discard at the input). A released cell has issued no copy, so its
-  whole fanout is removed.
+  of the cycle after its terminating beat) and an allocated cell that a
+  discard ends in cycle ``n`` (end of ``n+1``, see Discard at the input). A
+  released cell has issued no copy, so its whole fanout is removed.
 * It becomes 0 at the end of cycle ``D+7`` of a flush of input ``i``, whatever
   else happens in that cycle.
 
@@ -1257,9 +1257,10 @@ Let ``a`` be the access phase of the write that last changed
 ``PORT_DISABLE[p]`` from 0 to 1. For a cycle ``m`` the input conditions of
 port ``p`` are:
 
-1. Input ``p`` is stopped in cycle ``m`` (see Input side), or its ingress
-   discards in cycle ``m`` the rest of a cell that a discard cancelled (see
-   Discard at the input).
+1. Input ``p`` is stopped in cycle ``m`` (see Input side). A discard that ends
+   a cell in progress stops the input from the next cycle (see Discard at the
+   input), so an upstream device that stopped inside a cell no longer holds
+   up the drain.
 2. ``occ[c]`` of input ``p`` is 0 for every class ``c`` in cycle ``m``, so the
    input buffer holds no cell.
 3. No issue step in cycles ``m-19`` to ``m`` issued a cell of input ``p``: entry
@@ -1529,16 +1530,15 @@ Index     Counter                           Counted in the cycle
           port                              cycle ``x``, the cycle of its credit return. A
                                             cell whose credit is not returned because of an
                                             output flush is counted all the same.
-16 to 19  Flush drops at this input, and    After the terminating beat, for a cell checked
-          cells cancelled there by a        in a flush. ``D+7``, all at once, for the
-          discard                           ``occ[c]`` cells that the input held. The cycle
-                                            that Discard at the input gives for a cancelled
-                                            cell.
-20 to 23  Drops at this output, by the      ``y+19`` for a poisoned copy, when it is
-          class chosen at issue: poisoned   dropped. ``E+19``, all at once, for the cells
-          copies, output flush drops and    that an output flush counts. The cycle of the
-          discard drops                     drop for a cell that a discard drops (see
-                                            Discard at the output).
+16 to 19  Flush drops at this input         After the terminating beat, for a cell checked
+                                            in a flush. ``D+7``, all at once, for the
+                                            ``occ[c]`` cells that the input held. ``n+1``
+                                            for a cell that a discard ends in cycle ``n``.
+20 to 23  Drops at this output, by the      ``y+19`` for a poisoned copy or a cell arriving
+          class chosen at issue: poisoned   at a discarding output, when it is dropped. The
+          copies, output flush drops and    drop cycle for a queued cell dropped by a
+          cells dropped by a discard        discard. ``E+19``, all at once, for the cells
+                                            that an output flush counts.
 24        CRC drops, any class              After the terminating beat.
 25        Framing drops, any class          After the terminating beat.
 26        Corrected words in this input's   The detection cycle, 2 cycles after the word is

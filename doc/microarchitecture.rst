@@ -658,9 +658,9 @@ Signal                  Direction         Meaning
                                           when some unicast queue ``(j, c)`` held a linked or
                                           pending cell in cycle ``m``.
 ``ingress_idle``        port->drain       Per input, registered: high in cycle ``m+1`` when, in
-                                          cycle ``m``, the input was stopped (``stopped_q``) or its
-                                          ingress was discarding the rest of a cell that a discard
-                                          cancelled. This is input condition 1 of cycle ``m``.
+                                          cycle ``m``, the input was stopped (``stopped_q``). This
+                                          is input condition 1 of cycle ``m``, and a discard that
+                                          ends a cell sets the stop flag like any cell boundary.
 ``queue_empty``         buf->drain        Per output, registered: high in cycle ``m+1`` when, in
                                           cycle ``m``, no class queue of the output held a cell.
                                           A cell is held from the end of its link cycle
