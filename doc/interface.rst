@@ -886,7 +886,8 @@ flush of ``p``                                      returned.
 Discard of output ``p`` and a transmit return on    Both apply, as for every pair of credit returns.
 one counter in one cycle
 ``PORT_DISABLE[p]`` cleared at the edge that would  The clear wins, and both drained bits of ``p`` are
-set a drained bit of ``p``                          0 from the next cycle. ``PORT_DRAINED`` is not set.
+set a drained bit of ``p``, or at the next edge     0 from the next cycle. ``PORT_DRAINED`` is not set
+                                                    for that drain.
 =================================================== ===================================================
 
 Configuration timing
@@ -1303,10 +1304,12 @@ admitted to it before the disable, has left. No new cell is admitted to a
 disabled output and a stopped input accepts no cell, so once a condition holds
 it keeps holding while the port stays disabled.
 
-``IRQ_STATUS.PORT_DRAINED`` is set at the end of the cycle in which the second
-of the two bits of a port is set, or both at once, so it comes once for every
-drain that ends in both directions. It is not set again while the bits stay
-set, and a write that clears ``PORT_DISABLE`` sets nothing.
+``IRQ_STATUS.PORT_DRAINED`` is set one cycle after the second of the two bits
+of a port, or both at once: when that bit is set at the end of cycle ``n``,
+the status bit is set at the end of cycle ``n+1``, provided ``PORT_DISABLE[p]``
+is still 1 in cycle ``n+1``. It therefore comes once for every drain that
+ends in both directions, and only when both bits could be read as 1. It is
+not set again while the bits stay set.
 
 The cycles that follow from these rules, for a write that sets
 ``PORT_DISABLE[p]`` with its access phase in cycle ``a``:
@@ -1314,10 +1317,11 @@ The cycles that follow from these rules, for a write that sets
 =================================================== ===================================================
 Case                                                Drain status of port ``p``
 =================================================== ===================================================
-Idle port: no cell in progress at ingress ``p`` at  Both bits and ``PORT_DRAINED`` are set at the end
-the end of cycle ``a+1``, no cell held by or for    of cycle ``a+4``. A read whose setup phase is cycle
-port ``p``                                          ``a+5`` or later returns them, and ``irq_o`` is
-                                                    high from cycle ``a+6`` when the bit is enabled.
+Idle port: no cell in progress at ingress ``p`` at  Both bits are set at the end of cycle ``a+4``, and
+the end of cycle ``a+1``, no cell held by or for    a read whose setup phase is cycle ``a+5`` or later
+port ``p``                                          returns them. ``PORT_DRAINED`` is set at the end
+                                                    of cycle ``a+5``, and ``irq_o`` is high from cycle
+                                                    ``a+7`` when the bit is enabled.
 Loaded input, its last transfer issued in cycle     ``PORT_IN_DRAINED[p]`` is set at the end of cycle
 ``y``                                               ``y+22``, when the input was stopped by cycle
                                                     ``y+20``. The output that receives the cell and its
@@ -1978,7 +1982,8 @@ for the fatal bits. A status bit is set within 4 cycles of its event: the
 detection cycle of a memory error, ``D`` for an input flush, ``E`` for an
 output flush, the counting cycle of a drop and the arrival of a discarded
 beat. ``PLANE_DRAINED`` is set at the same edge as ``DRAINED``, and
-``PORT_DRAINED`` at the same edge as the second drained bit of its port. The fatal bits are enabled at
+``PORT_DRAINED`` one cycle after the second drained bit of its port (see Drain
+status). The fatal bits are enabled at
 reset and the others are not.
 
 Error log

@@ -682,15 +682,14 @@ Signal                  Direction         Meaning
 ``port_discard``        ctrl->port, buf,  ``PORT_DISCARD`` from the control block's register, in
                         sched, rb         the cycle it holds. Each unit ANDs its own bit with
                                           ``port_disable``.
-``port_disable_next``   ctrl->drain       The value ``PORT_DISABLE`` takes at the end of the cycle,
-                                          so a write that clears a bit clears the drained bits at
-                                          the same edge.
-``in_drained``,         drain->ctrl       The drained registers, read at 0x048 and 0x04C.
-``out_drained``
-``drained_event``       drain->ctrl       High in a cycle at whose end the second drained bit of
-                                          some port is set, or both at once. The interrupt status
-                                          takes it directly, as it takes the plane's drained edge,
-                                          so ``PORT_DRAINED`` rises at the same edge.
+``in_drained``,         drain->ctrl       The drained registers. The control block ANDs them with
+``out_drained``                           ``PORT_DISABLE`` for the reads at 0x048 and 0x04C, so a
+                                          write that enables a port hides its bits from the next
+                                          cycle, one cycle before the registers clear.
+``drained_edge``        drain->ctrl       Per port, registered: high in the cycle after the edge
+                                          that set the second drained bit of the port, or both.
+                                          The control block ANDs it with ``PORT_DISABLE`` and
+                                          sets ``PORT_DRAINED`` at the end of that cycle.
 ======================= ================= ==========================================================
 
 Each input has an ``emb_input_drain``, fed from the top level so that the
@@ -720,8 +719,9 @@ that bit or its countdown is set, which covers the issues of cycles ``m-19``
 to ``m``. ``ingress_idle``, ``queue_empty``, ``transmit_idle`` and the
 buffer's "empty" bit are registered once more. ``PORT_DISABLE`` is delayed
 by three registers, and a bit may be set only when ``PORT_DISABLE`` was 1 in
-cycles ``m-1`` to ``m+2`` and ``port_disable_next`` is 1, which gives the rule
-``m >= a+2`` and lets a clearing write win.
+cycles ``m-1`` to ``m+2``, which gives the rule ``m >= a+2``. The unit has
+no path from an input port to an output port, so the control block and the
+unit each meet the clock alone.
 
 Single-plane operation
 ----------------------
