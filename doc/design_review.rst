@@ -678,10 +678,16 @@ parentheses, and proofs by their ``formal-`` targets.
        the marker, and the output reads as drained while the copy is owed.
      - High
      - Owed-copy counters per (input, output), plus one per fanout bit at
-       allocation, minus one per copy issued, minus the rest at a release or
-       cancel, cleared by an input flush. Not built yet: the drained status
-       is not part of the port disable built so far (known issues).
-     - None yet
+       allocation, minus one per copy issued, minus the whole fanout at a
+       release (a CRC or framing drop, or a cell that a discard ends),
+       cleared by an input flush's reset. An output is drained only when no
+       input owes it a copy, holds a unicast cell for it or has one on the
+       way, and its own queues and transmit path are empty. The counters sit
+       beside the input buffer, fed from its interface, and assert that
+       they never leave their range.
+     - ``drain_owed_copy`` (the case above, the bit clear until the copy
+       leaves), ``random_port_drain`` against the model, ``a_owed_in_range``
+       and ``a_owed_needs_cell`` in every test
    * - E2
      - An upstream device that stops in the middle of a cell keeps that
        input's cell in progress for ever, so neither the input nor the
@@ -710,6 +716,10 @@ parentheses, and proofs by their ``formal-`` targets.
      - An input drained bit set when the buffer empties claims a drain while
        the input's last cell is still on a plane.
      - Medium
-     - An input is drained only when no transfer of it is in flight. Not
-       built yet, with the drained bits (known issues).
-     - None yet
+     - An input is drained only when its buffer is empty and no issue in the
+       last 20 cycles moved a cell of it, so its last cell has been written
+       into, or dropped at, its output's egress buffer (cycle ``y+19``). Its
+       bit is set at the end of cycle ``y+22`` of its last issue, whatever
+       the output's pause does to the cell afterwards.
+     - ``drain_last_cell_paused``, ``drain_loaded_input``,
+       ``a_drained_input_sends_nothing`` in every test
