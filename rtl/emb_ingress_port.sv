@@ -24,8 +24,10 @@ module emb_ingress_port
     input  logic [BEAT_W-1:0] s_axis_tdata_i,
     input  logic              s_axis_tlast_i,
 
-    // Port disable: this input's bit and every output's, and the ingress pause
+    // Port disable: this input's bit and every output's, this input's discard, and the ingress
+    // pause
     input  logic                   input_disable_i,
+    input  logic                   input_discard_i,
     input  logic [  MAX_PORTS-1:0] output_disable_i,
     input  logic [NUM_CLASSES-1:0] xoff_i,
     output logic [NUM_CLASSES-1:0] ingress_xoff_o,
@@ -73,7 +75,10 @@ module emb_ingress_port
     // Drops
     output drop_count_t drop_count_o,
     output drop_event_t drop_event_o,
-    output copy_drop_t  copy_drop_o
+    output copy_drop_t  copy_drop_o,
+
+    // Stopped in the cycle before
+    output logic idle_o
 );
 
   localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(BEATS_PER_CELL - 1);
@@ -104,6 +109,7 @@ module emb_ingress_port
   // Flush: the cycle after each flush cycle, and the cell it cancels
   logic                          flush_after_q;
   logic                          flush_window;
+  logic                          flush_cancel;
   logic                          cancel;
   logic                          cancelled;
   logic                          cell_cancel_q;
@@ -116,6 +122,15 @@ module emb_ingress_port
   logic                          discard_q;
   logic                          between_cells;
   logic                          stopped_q;
+
+  // Discard of a disabled input: the cell it ends, and the rest of that cell
+  logic                          discarding_q;
+  logic                          discard_end;
+  logic                          discard_rest;
+  logic                          discard_cancel;
+  logic                          purge_q;
+  logic                          cell_finish;
+  logic                          cell_counted;
 
   // Header stage, the cycle after beat 0
   logic                          header_stage_q;
@@ -167,20 +182,40 @@ module emb_ingress_port
   assign s_axis_tready_o = ready_i && !flush_after_q && !stopped_q;
   assign flush_window = flush_i || flush_after_q;
 
+  // Register the discard of this input, to keep the control block off the row path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      discarding_q <= 1'b0;
+    end else begin
+      discarding_q <= input_disable_i && input_discard_i;
+    end
+  end
+
+  // End the cell in progress once its header is checked, and turn a discard after a missing
+  // tlast into the rest of an ended cell
+  assign discard_end = discarding_q && (beat_q != '0) && !header_stage_q;
+  assign discard_rest = discarding_q && discard_q;
+
   assign beat_fire = s_axis_tvalid_i && s_axis_tready_o;
-  assign cell_beat = beat_fire && !discard_q;
+  assign cell_beat = beat_fire && !discard_q && !discard_end;
   assign terminating = cell_beat && (s_axis_tlast_i || (beat_q == LAST_BEAT));
   assign framing_error = cell_beat && (s_axis_tlast_i != (beat_q == LAST_BEAT));
   assign even_cycle = !phase_i[0];
 
-  // Track beats and discard after a missing tlast
+  // Track beats and discard after a missing tlast or an ended cell, up to the next tlast
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q <= '0;
       discard_q <= 1'b0;
+      purge_q <= 1'b0;
+    end else if (discard_end || discard_rest) begin
+      beat_q <= '0;
+      discard_q <= !(beat_fire && s_axis_tlast_i);
+      purge_q <= !(beat_fire && s_axis_tlast_i);
     end else if (beat_fire) begin
       if (discard_q) begin
         discard_q <= !s_axis_tlast_i;
+        purge_q   <= purge_q && !s_axis_tlast_i;
       end else if (terminating) begin
         beat_q <= '0;
         discard_q <= !s_axis_tlast_i;
@@ -245,8 +280,11 @@ module emb_ingress_port
   assign alloc_kept = alloc_fire && !header_crc_bad;
   assign alloc_crc_bad = alloc_fire && header_crc_bad;
 
-  // A flush cancels the cell in reception: it is never linked or released
-  assign cancel = flush_i && cell_alloc_q;
+  // A flush cancels the cell in reception: it is never linked or released. A discard cancels
+  // it too, and releases it in the next cycle, unless a flush starts in the same cycle.
+  assign flush_cancel = flush_i && cell_alloc_q;
+  assign discard_cancel = discard_end && cell_alloc_q && !flush_i;
+  assign cancel = flush_cancel || discard_cancel;
   assign cancelled = cancel || cell_cancel_q;
   assign allocated_now = (cell_alloc_q && !cancel) || alloc_kept;
 
@@ -283,7 +321,7 @@ module emb_ingress_port
         cell_alloc_q  <= 1'b0;
         cell_cancel_q <= 1'b1;
       end
-      if (terminating) begin
+      if (terminating || discard_end) begin
         cell_alloc_q  <= 1'b0;
         cell_cancel_q <= 1'b0;
       end
@@ -344,8 +382,12 @@ module emb_ingress_port
   assign row_load_o = row_form;
   assign row_data_next_o = {s_axis_tdata_i, low_beat_q};
 
-  // Register release and drop at the terminating beat, and the release of a
-  // cell allocated with a bad CRC
+  // A cell is counted when it ends well framed or when a discard ends it
+  assign cell_finish = terminating && !framing_error;
+  assign cell_counted = cell_finish || discard_end;
+
+  // Register release and drop at the terminating beat, the release of a
+  // cell allocated with a bad CRC, and those of a cell a discard ends
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_q <= 1'b0;
@@ -356,17 +398,17 @@ module emb_ingress_port
       drop_flush_q <= 1'b0;
       drop_cls_q <= '0;
     end else begin
-      release_q <= (framing_error && allocated_now) || alloc_crc_bad;
+      release_q <= (framing_error && allocated_now) || alloc_crc_bad || discard_cancel;
       drop_framing_q <= framing_error && !cancelled;
-      drop_crc_q <= terminating && !framing_error && cell_crc_bad_q;
-      drop_dest_q <= terminating && !framing_error && !cell_crc_bad_q && cell_dest_bad_q;
+      drop_crc_q <= cell_counted && cell_crc_bad_q;
+      drop_dest_q <= cell_counted && !cell_crc_bad_q && cell_dest_bad_q;
       for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-        drop_admit_q[cls] <= terminating && !framing_error && !cell_crc_bad_q
-            && !cell_dest_bad_q && cell_admit_bad_q && (cell_cls_q == CLASS_W'(cls));
+        drop_admit_q[cls] <= cell_counted && !cell_crc_bad_q && !cell_dest_bad_q &&
+            cell_admit_bad_q && (cell_cls_q == CLASS_W'(cls));
       end
-      drop_flush_q <= terminating && !framing_error && !cell_crc_bad_q && !cell_dest_bad_q &&
-          cell_flush_q;
-      if (terminating) begin
+      drop_flush_q <= (cell_counted && !cell_crc_bad_q && !cell_dest_bad_q && cell_flush_q) ||
+          discard_cancel;
+      if (terminating || discard_end) begin
         drop_cls_q <= cell_cls_q;
       end
     end
@@ -500,9 +542,12 @@ module emb_ingress_port
 
   assign copy_drop_o = copy_drop_q;
 
-  // Stop at the first cell boundary while this input is disabled
-  assign between_cells = beat_fire ? (s_axis_tlast_i && (discard_q || terminating))
-      : ((beat_q == '0) && !discard_q);
+  // Stop at the first cell boundary while this input is disabled. The rest of an ended cell
+  // waits at the upstream device while the input is stopped, and is discarded after it is
+  // enabled again.
+  assign between_cells = discard_end || discard_rest || (beat_fire ?
+      ((s_axis_tlast_i && (discard_q || terminating)) || purge_q) :
+      ((beat_q == '0) && (!discard_q || purge_q)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -514,6 +559,19 @@ module emb_ingress_port
 
   assign ingress_xoff_o = xoff_i | {NUM_CLASSES{stopped_q}};
 
+  // Report the stop flag a cycle late
+  logic idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= stopped_q;
+    end
+  end
+
+  assign idle_o = idle_q;
+
 `ifndef SYNTHESIS
   // Track the allocated cell for the pairing checks
   logic held_q;
@@ -523,7 +581,7 @@ module emb_ingress_port
       held_q <= 1'b0;
     end else if (alloc_fire) begin
       held_q <= 1'b1;
-    end else if (release_o || (row_valid_o && row_last_o) || cancel) begin
+    end else if (release_o || (row_valid_o && row_last_o) || flush_cancel) begin
       held_q <= 1'b0;
     end
   end
@@ -562,10 +620,24 @@ module emb_ingress_port
 
   // Port disable: no beat while stopped, which happens only between cells of a disabled input
   `EMB_ASSERT(a_stopped_not_ready, stopped_q |-> !s_axis_tready_o)
-  `EMB_ASSERT(a_stopped_between_cells, stopped_q |-> (beat_q == '0) && !discard_q)
+  `EMB_ASSERT(a_stopped_between_cells, stopped_q |-> (beat_q == '0) && (!discard_q || purge_q))
   `EMB_ASSERT(a_stopped_pause, stopped_q |-> (ingress_xoff_o == '1))
   `EMB_ASSERT(a_stopped_disabled, stopped_q |-> $past(input_disable_i))
   `EMB_ASSERT(a_enabled_runs, $past(!input_disable_i) |-> !stopped_q)
+
+  // Discard: only while disabled, one release and one drop for an ended allocated cell, and
+  // no cell beat until the rest of the ended cell has passed
+  `EMB_ASSERT(a_discard_disabled, discarding_q |-> $past(input_disable_i && input_discard_i))
+  `EMB_ASSERT(a_discard_after_header, discard_end |-> !header_stage_q && !alloc_req_o)
+  `EMB_ASSERT(a_discard_release_next, discard_cancel |=> release_o && !row_valid_o)
+  `EMB_ASSERT(
+      a_discard_counted,
+      discard_cancel |=> drop_event_o.valid && (drop_event_o.kind == DROP_FLUSH) && !copy_drop_o.valid)
+  `EMB_ASSERT(a_discard_ends_cell,
+              discard_end |=> (beat_q == '0) && !cell_alloc_q && !cell_cancel_q)
+  `EMB_ASSERT(a_purge_discards, purge_q |-> discard_q && !cell_beat)
+  `EMB_ASSERT(a_purge_between,
+              discard_end || discard_rest |=> (beat_q == '0) && (!discard_q || purge_q))
 
   // No allocation to an output disabled at beat 0
   logic [MAX_PORTS-1:0] past_disable_q;
