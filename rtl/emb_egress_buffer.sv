@@ -23,6 +23,7 @@ module emb_egress_buffer
     input  logic         [    PHASE_W-1:0] phase_i,
     input  logic                           issue_i,
     input  plane_fence_e                   plane_fence_i,
+    input  logic                           discard_i,
     input  egress_beat_t [ NUM_PLANES-1:0] beat_i,
     output logic         [ NUM_PLANES-1:0] fenced_beat_o,
     output logic         [NUM_CLASSES-1:0] queue_valid_o,
@@ -40,14 +41,29 @@ module emb_egress_buffer
     output logic                           flush_o,
     output logic                           flush_next_o,
     output logic                           flush_start_o,
-    output flush_count_t                   flush_count_o
+    output flush_count_t                   flush_count_o,
+    output logic                           queue_empty_o
 );
 
   localparam int unsigned FREE_SYNDROME_W = secded_check_bits(CELL_W);
 
+  // Arriving cells reach the class queues in this phase (issue plus 19 cycles)
+  localparam logic [PHASE_W-1:0] LINK_PHASE = PHASE_W'(3);
+
   logic odd_cycle;
 
   assign odd_cycle = phase_i[0];
+
+  // Discard of this disabled output, registered off the control block
+  logic sink_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sink_q <= 1'b0;
+    end else begin
+      sink_q <= discard_i;
+    end
+  end
 
   // Planes used by the last issue, then by the issue that owns the arrival
   // window. The window of the issue of phase 0 opens 9 cycles later.
@@ -136,9 +152,14 @@ module emb_egress_buffer
   logic flush;
   logic flush_reset;
 
-  // Poisoned cells waiting to go back to the free list
+  // Dropped cells waiting to go back to the free list
   logic [NUM_BANKS-1:0] drop_free_q;
   logic [NUM_BANKS-1:0][CELL_W-1:0] drop_cell_q;
+
+  // Queued cells dropped by a discard, one per cycle in odd cycles without a link
+  logic purge;
+  logic [CLASS_W-1:0] purge_cls;
+  logic [NUM_BANKS-1:0] purge_bank;
 
   // Free lists
   logic [NUM_BANKS-1:0][FILL_W-1:0] fill_q;
@@ -187,6 +208,8 @@ module emb_egress_buffer
   logic [LINK_CODE_W-1:0] b_code;
 
   // Pop and transmit reads
+  logic pop;
+  logic [CLASS_W-1:0] pop_cls;
   logic [INDEX_W-1:0] pop_index;
   logic pop_link_used;
   logic read_active;
@@ -370,24 +393,30 @@ module emb_egress_buffer
       end
     end
 
-    // Drop a poisoned cell in place of linking it and return its credit at
-    // once. Its cell goes back to the free list one cycle later, in an even
-    // cycle, because the transmit read may free a cell in this one. In a
-    // flush every arriving cell is dropped with no credit, because the flush
-    // returns all credits of the output at its end.
-    assign link_take[p] = link_valid_q[p] && !link_poison_q[p] && !flush;
-    assign link_drop[p] = link_valid_q[p] && link_poison_q[p] && !flush;
+    // Drop a poisoned cell, or any cell while the output discards, in place
+    // of linking it and return its credit at once. Its cell goes back to the
+    // free list one cycle later, in an even cycle, because the transmit read
+    // may free a cell in this one. In a flush every arriving cell is dropped
+    // with no credit, because the flush returns all credits of the output at
+    // its end.
+    assign link_take[p] = link_valid_q[p] && !link_poison_q[p] && !sink_q && !flush;
+    assign link_drop[p] = link_valid_q[p] && (link_poison_q[p] || sink_q) && !flush;
     assign link_flush[p] = link_valid_q[p] && flush;
-    assign drop_credit_o[p] = '{valid: link_drop[p], bank: 1'(p), cls: link_cls_q[p]};
+    assign purge_bank[p] = purge && (pop_index[INDEX_W-1] == 1'(p));
+    assign drop_credit_o[p] = link_drop[p] ?
+        '{valid: 1'b1, bank: 1'(p), cls: link_cls_q[p]}
+        : '{valid: purge_bank[p], bank: 1'(p), cls: purge_cls};
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         drop_free_q[p] <= 1'b0;
         drop_cell_q[p] <= '0;
       end else begin
-        drop_free_q[p] <= link_drop[p];
+        drop_free_q[p] <= link_drop[p] || purge_bank[p];
         if (link_drop[p]) begin
           drop_cell_q[p] <= link_cell_q[p];
+        end else if (purge_bank[p]) begin
+          drop_cell_q[p] <= pop_index[CELL_W-1:0];
         end
       end
     end
@@ -437,6 +466,7 @@ module emb_egress_buffer
     `EMB_ASSERT(a_drop_free_even, drop_free_q[p] |-> !odd_cycle && !read_free[p])
     `EMB_ASSERT(a_drop_at_link, link_drop[p] |-> odd_cycle)
     `EMB_ASSERT(a_drop_own_bank, drop_credit_o[p].valid |-> (drop_credit_o[p].bank == 1'(p)))
+    `EMB_ASSERT(a_drop_one_source, !(link_drop[p] && purge_bank[p]))
 
     // No poisoned cell enters a class queue
     `EMB_ASSERT(a_poison_not_linked,
@@ -453,8 +483,24 @@ module emb_egress_buffer
   assign b_index = swap ? {1'b0, link_cell_q[0]} : {1'b1, link_cell_q[1]};
   assign b_cls = swap ? link_cls_q[0] : link_cls_q[1];
 
-  // Pop the head of the started class
-  assign pop_index = head_q[start_cls_i];
+  // Drop the head of the highest class that holds a cell while the output
+  // discards, in odd cycles, when no start, link or link drop can meet it
+  always_comb begin
+    purge_cls = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (queue_valid_q[c]) begin
+        purge_cls = CLASS_W'(c);
+      end
+    end
+  end
+
+  assign purge = sink_q && !flush && odd_cycle && (phase_i != LINK_PHASE) &&
+      (link_valid_q == '0) && (queue_valid_q != '0);
+
+  // Pop the head of the started or dropped class
+  assign pop = start_i || purge;
+  assign pop_cls = purge ? purge_cls : start_cls_i;
+  assign pop_index = head_q[pop_cls];
 
   // Read the link entry of every class head
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_head_code
@@ -468,7 +514,7 @@ module emb_egress_buffer
       logic take_a;
       logic take_b;
 
-      popped = start_i && (start_cls_i == CLASS_W'(c));
+      popped = pop && (pop_cls == CLASS_W'(c));
       take_a = a_valid && (a_cls == CLASS_W'(c));
       take_b = b_valid && (b_cls == CLASS_W'(c));
       remain[c] = count_q[c] - QUEUE_COUNT_W'(popped);
@@ -491,7 +537,7 @@ module emb_egress_buffer
   end
 
   // A pop that leaves the queue empty does not use its link entry
-  assign pop_link_used = start_i && (remain[start_cls_i] != '0);
+  assign pop_link_used = pop && (remain[pop_cls] != '0);
 
   // Link memory writes behind each tail
   assign a_write = a_valid && (remain[a_cls] != '0);
@@ -545,8 +591,8 @@ module emb_egress_buffer
     end
   end
 
-  // Start nothing while the output is flushed
-  assign queue_valid_o = flush ? '0 : queue_valid_q;
+  // Start nothing while the output is flushed or discards
+  assign queue_valid_o = (flush || sink_q) ? '0 : queue_valid_q;
 
   // Read the popped cell for transmission and check each row
   emb_egress_read #(
@@ -587,7 +633,7 @@ module emb_egress_buffer
       .head_code_i         (head_code),
       .next_head_o         (next_head),
       .pop_link_used_i     (pop_link_used),
-      .start_cls_i         (start_cls_i),
+      .pop_cls_i           (pop_cls),
       .pop_index_i         (pop_index),
       .free_corrected_i    (free_corrected),
       .free_uncorrectable_i(free_uncorrectable),
@@ -654,7 +700,7 @@ module emb_egress_buffer
         queued_q[b] <= queued_q[b]
             + FILL_W'(a_valid && (a_index[INDEX_W-1] == 1'(b)))
             + FILL_W'(b_valid && (b_index[INDEX_W-1] == 1'(b)))
-            - FILL_W'(start_i && (pop_index[INDEX_W-1] == 1'(b)));
+            - FILL_W'(pop && (pop_index[INDEX_W-1] == 1'(b)));
       end
     end
   end
@@ -686,6 +732,19 @@ module emb_egress_buffer
 
   `EMB_ASSERT(a_flush_reset_idle, flush_reset |-> busy == '0 && !read_active)
 
+  // Report empty class queues a cycle late, from flops only
+  logic queue_empty_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_empty_q <= 1'b1;
+    end else begin
+      queue_empty_q <= (queue_valid_q == '0);
+    end
+  end
+
+  assign queue_empty_o = queue_empty_q;
+
   // A flush queues and starts nothing, and drops only what arrives
   `EMB_ASSERT(a_flush_no_start, flush |-> !start_i)
   `EMB_ASSERT(a_flush_no_link, flush |-> !a_valid && !b_valid)
@@ -696,7 +755,12 @@ module emb_egress_buffer
       flush_count_o.valid |-> (32'(flush_count_o.count[0]) + 32'(flush_count_o.count[1]) + 32'(flush_count_o.count[2]) + 32'(flush_count_o.count[3])) <= EGRESS_CELLS)
 
   // Pops need a queued cell
-  `EMB_ASSERT(a_pop_not_empty, start_i |-> queue_valid_q[start_cls_i])
+  `EMB_ASSERT(a_pop_not_empty, pop |-> queue_valid_q[pop_cls])
+
+  // A discarding output starts nothing, and its drops meet no start, link or flush
+  `EMB_ASSERT(a_sink_no_start, sink_q |-> !start_i)
+  `EMB_ASSERT(a_purge_alone, purge |-> !start_i && !flush && (link_valid_q == '0))
+  `EMB_ASSERT(a_sink_no_link, sink_q |-> !a_valid && !b_valid)
 
   // A pair carries exactly one first-of-pair cell
   `EMB_ASSERT(a_pair_one_first, link_valid_q == '1 |-> link_first_q[0] != link_first_q[1])
@@ -751,13 +815,13 @@ module emb_egress_buffer
       if (b_valid) begin
         order_q[b_index] <= link_order_q[b_cls] + 16'(a_valid && (a_cls == b_cls));
       end
-      if (start_i) begin
-        start_order_q[start_cls_i] <= start_order_q[start_cls_i] + 16'd1;
+      if (pop) begin
+        start_order_q[pop_cls] <= start_order_q[pop_cls] + 16'd1;
       end
     end
   end
 
-  `EMB_ASSERT(a_start_in_order, start_i |-> order_q[pop_index] == start_order_q[start_cls_i])
+  `EMB_ASSERT(a_start_in_order, pop |-> order_q[pop_index] == start_order_q[pop_cls])
   `EMB_ASSERT(a_pair_first_ahead,
               a_valid && b_valid && (a_cls == b_cls) |-> link_first_q[a_index[INDEX_W-1]])
 `endif

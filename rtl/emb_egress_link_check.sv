@@ -20,7 +20,7 @@ module emb_egress_link_check
     input  logic [NUM_CLASSES-1:0][LINK_CODE_W-1:0] head_code_i,
     output logic [NUM_CLASSES-1:0][    INDEX_W-1:0] next_head_o,
     input  logic                                    pop_link_used_i,
-    input  logic [    CLASS_W-1:0]                  start_cls_i,
+    input  logic [    CLASS_W-1:0]                  pop_cls_i,
     input  logic [    INDEX_W-1:0]                  pop_index_i,
 
     // Free list words taken this cycle
@@ -64,12 +64,12 @@ module emb_egress_link_check
   ecc_report_t                                       queue_report;
 
   always_comb begin
-    queue_corrected[0] = pop_link_used_i && next_corrected[start_cls_i];
-    queue_uncorrectable[0] = pop_link_used_i && next_uncorrectable[start_cls_i];
+    queue_corrected[0] = pop_link_used_i && next_corrected[pop_cls_i];
+    queue_uncorrectable[0] = pop_link_used_i && next_uncorrectable[pop_cls_i];
     queue_mem[0] = MEM_EGRESS_LINK;
     queue_bank[0] = pop_index_i[INDEX_W-1];
     queue_addr[0] = ECC_ADDR_W'(pop_index_i[CELL_W-1:0]);
-    queue_syndrome[0] = ECC_SYNDROME_W'(next_syndrome[start_cls_i]);
+    queue_syndrome[0] = ECC_SYNDROME_W'(next_syndrome[pop_cls_i]);
     for (int b = 0; b < NUM_BANKS; b++) begin
       queue_corrected[1+b] = free_corrected_i[b];
       queue_uncorrectable[1+b] = free_uncorrectable_i[b];

@@ -275,6 +275,7 @@ module emb_egress_formal
       .phase_i       (phase_q),
       .issue_i       (issue),
       .plane_fence_i (fence_q),
+      .discard_i     (1'b0),
       .beat_i        (plane_beat),
       .fenced_beat_o (fenced_beat),
       .queue_valid_o (queue_valid),
@@ -292,7 +293,8 @@ module emb_egress_formal
       .flush_o       (flush),
       .flush_next_o  (flush_next),
       .flush_start_o (flush_start),
-      .flush_count_o (flush_count)
+      .flush_count_o (flush_count),
+      .queue_empty_o ()
   );
 
   // Cells per bank that arrived and are not yet free, counted at the plane
