@@ -26,7 +26,8 @@ module emb_egress_sched
     output logic                          m_axis_tuser_o,
     input  logic                          flush_start_i,
     output credit_ret_t                   credit_o,
-    output credit_ret_t                   transmit_o
+    output credit_ret_t                   transmit_o,
+    output logic                          transmit_idle_o
 );
 
   localparam int unsigned TX_BEATS = 16;
@@ -264,6 +265,19 @@ module emb_egress_sched
           cls: credit_q.cls
       };
   assign transmit_o = credit_q;
+
+  // Report a cycle late, from a flop, that every started beat was accepted
+  logic transmit_idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      transmit_idle_q <= 1'b1;
+    end else begin
+      transmit_idle_q <= (outstanding_q == '0);
+    end
+  end
+
+  assign transmit_idle_o = transmit_idle_q;
 
   // Bookkeeping for the checks below
   logic [  ROW_IDX_W-1:0] rows_seen_q;
