@@ -640,6 +640,45 @@ into the cell state. When the cell's terminating beat comes with no framing
 error, while it is still allocated, that count goes out as ``copy_drop`` in
 the next cycle and into the ``DISABLED_DROP`` counter at its end.
 
+Discard
+-------
+
+Every unit that acts on ``PORT_DISCARD`` registers the AND of its own port's
+``port_disable`` and ``port_discard`` bits, so the discard reaches its logic
+from one local flop, in exactly the cycles in which the interface
+specification says that the port discards.
+
+The ingress port ends a cell in progress through the flush's cancel path.
+``discard_end`` is high while the port discards, its beat counter is not at 0
+and the cell's header stage is over. It clears the cell's allocation as a
+flush cancel does and, unless a flush starts in the same cycle, raises
+``release`` in the next cycle, so the input buffer frees the cell, lowers
+``occ`` and restores the queue's next-bank bit as it does for a framing error.
+The release always names the port's latest allocation, because it comes
+before the next header stage. The drop is registered as a flush drop of the
+cell's class, and a cell without an allocation takes the drop that its header
+check registered. The beat counter then returns to 0, and the port discards
+up to the next ``tlast`` with ``purge_q`` set beside ``discard_q``. The
+framing state counts as between cells while ``purge_q`` is set, so the stop
+flag is loaded at once and the upstream device's remaining beats wait until
+the port is enabled. A discard after a missing ``tlast`` gets ``purge_q`` in
+the same way.
+
+The egress buffer drops every cell at its link while its ``sink_q`` is set,
+on the poisoned cell's path: the cell's credit leaves on ``drop_credit`` of
+its bank and the cell returns to the free list in the next, even, cycle. It
+also holds ``queue_valid`` low towards the scheduler, so nothing is started,
+and in odd cycles with no link (phases 1, 5 and 7) it pops the head of the
+highest class that holds a cell. That pop shares the start's pop path and link
+decode. Starts come in even cycles and links in phase 3, so neither meets it,
+and its free and credit return take the link drop's registers. Each bank's
+free list and ``drop_credit`` record still see at most one event per cycle.
+
+The top level loads the downstream pause register with 0 for a discarding
+output, in the same cycles as that output's ``sink_q``. The scheduler and the
+per-reader pause mask copies of the request slices and the multicast
+scheduler all take that one register, so none of them needs a discard bit.
+
 Drain status
 ------------
 
