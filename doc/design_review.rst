@@ -687,12 +687,20 @@ parentheses, and proofs by their ``formal-`` targets.
        input's cell in progress for ever, so neither the input nor the
        cell's output can drain.
      - High
-     - ``PORT_DISCARD`` on a disabled port cancels the cell in progress
-       through the input flush's cancel path and discards the rest of it up
-       to ``tlast``. Not built yet (known issues). Without it a disabled
-       input whose upstream stops inside a cell stays in that cell, as
-       ``disable_cell_states`` shows for a gap inside a cell.
-     - ``disable_cell_states`` (the stop waits for the terminating beat)
+     - ``PORT_DISCARD`` on a disabled port ends the cell in progress once
+       its header is checked. An allocated cell is cancelled through the
+       input flush's cancel path, released in the next cycle with its
+       queue's next-bank bit restored and its owed copies removed, and
+       counted once as a flush drop of its class. The rest of the cell is
+       discarded up to the next ``tlast``, also after the port is enabled
+       again, and the ingress counts as between cells at once, so the input
+       stops and can drain.
+     - ``discard_stopped_upstream`` (upstream stopped at beat 3 of a
+       unicast cell, the port disabled and discarded: the cell counted once,
+       both drained bits set, the late beats discarded after the port is
+       enabled again), ``random_port_discard``, ``disable_cell_states``,
+       and ``a_discard_release_next``, ``a_discard_counted`` and
+       ``a_discard_ends_cell`` in every test
    * - E3
      - Copies removed from a multicast fanout at admission are counted
        nowhere. A cell for outputs 5 and 9 with output 5 disabled reaches
