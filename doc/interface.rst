@@ -886,8 +886,11 @@ flush of ``p``                                      returned.
 Discard of output ``p`` and a transmit return on    Both apply, as for every pair of credit returns.
 one counter in one cycle
 ``PORT_DISABLE[p]`` cleared at the edge that would  The clear wins, and both drained bits of ``p`` are
-set a drained bit of ``p``, or at the next edge     0 from the next cycle. ``PORT_DRAINED`` is not set
-                                                    for that drain.
+set the second drained bit of ``p`` (end of cycle   0 from cycle ``n+1``. ``PORT_DRAINED`` is not set
+``n``)                                              for that drain.
+``PORT_DISABLE[p]`` cleared at the end of cycle     Both bits read 1 in cycle ``n+1`` and 0 from cycle
+``n+1``, after the second drained bit was set at    ``n+2``. ``PORT_DRAINED`` is set at the end of
+the end of cycle ``n``                              cycle ``n+1``.
 =================================================== ===================================================
 
 Configuration timing
