@@ -87,7 +87,7 @@ constexpr int kIrqOutputFlush = 5;
 constexpr int kIrqPlaneDrained = 6;
 constexpr int kIrqFencedBeat = 7;
 constexpr uint32_t kIrqFatalMask = 0x30;
-constexpr uint32_t kIrqMask = 0xFF;
+constexpr uint32_t kIrqMask = 0x1FF;
 
 // Status set "within 4 cycles" of its event is sure from this many cycles after it
 constexpr int64_t kStatusSettle = 5;
@@ -98,6 +98,8 @@ constexpr int kRowDataBits = 512;
 constexpr int kLinkDataBits = 19;
 constexpr int kPlaneDrainCycles = 11;
 constexpr int64_t kFirstWindow = 25;  // arrival window of the first issue step, cycle 16
+constexpr int64_t kTransferCycles = 20;  // an issue of cycle y is queued or dropped at the egress by y+19
+constexpr int64_t kDrainDelay = 2;       // a drained bit is set at the end of m+2 for conditions of m
 
 struct Config {
   int thresh_count = 2;
@@ -133,6 +135,7 @@ struct Cell {
   uint32_t disabled = 0;  // PORT_DISABLE in the cycle of beat 0
   uint32_t fanout = 0;    // outputs the cell is admitted to
   uint32_t removed = 0;   // outputs taken away by disabled outputs
+  int64_t first_beat = -1;  // cycle t0 of beat 0
   std::array<Beat, kBeats> beats{};
   bool framing = false;
   bool checked = false;
@@ -268,7 +271,9 @@ enum class ActionKind {
   kCreditCancel,
   kRelease,
   kStampLoad,
-  kCopyDrop
+  kCopyDrop,
+  kDiscardEnd,
+  kOwedIssue
 };
 
 struct Action {
@@ -282,6 +287,7 @@ struct Action {
   int transfer = -1;
   int row = 0;
   int64_t started = -1;  // start cycle of a transmitted copy, for its credit return
+  uint32_t outputs = 0;  // copies issued, for the owed counts
 };
 
 struct Allocation {
@@ -312,6 +318,7 @@ struct Ingress {
   int64_t flush = -1;  // first cycle D of the last flush
   std::set<int> held;  // allocated cells not yet freed
   bool stopped = false;         // stop flag of a disabled input
+  bool rest = false;            // discarding the rest of a cell that a discard ended, between cells
   uint32_t disabled_drops = 0;  // DISABLED_DROP
 };
 
@@ -718,8 +725,23 @@ struct Model::Impl {
   std::array<std::array<uint32_t, 2>, kMaxPorts> fenced_beats{};
   std::array<std::array<int64_t, 2>, kMaxPorts> fenced_arrival{};
 
-  // PORT_DISABLE, applied without a commit
+  // PORT_DISABLE and PORT_DISCARD, applied without a commit, and the ports that discard in this
+  // cycle (both bits set in the cycle before)
   uint32_t port_disable = 0;
+  uint32_t port_discard = 0;
+  uint32_t discarding = 0;
+
+  // Drain status: owed multicast copies by input and output, the drained registers, the access
+  // phase of the write that last disabled each port, the edges at which the bits are due, and the
+  // last issue step that moved a cell of each input and to each output
+  std::array<std::array<int, kMaxPorts>, kMaxPorts> owed{};
+  uint32_t in_drained = 0;
+  uint32_t out_drained = 0;
+  std::array<int64_t, kMaxPorts> disable_write{};
+  std::array<int64_t, kMaxPorts> in_due{};
+  std::array<int64_t, kMaxPorts> out_due{};
+  std::array<int64_t, kMaxPorts> last_issue_from{};
+  std::array<int64_t, kMaxPorts> last_issue_to{};
 
   // Configuration
   std::array<uint32_t, kShadowRegs> shadow = kShadowReset;
@@ -880,6 +902,16 @@ struct Model::Impl {
       port.fill(-kFirstWindow);
     }
     port_disable = 0;
+    port_discard = 0;
+    discarding = 0;
+    owed = {};
+    in_drained = 0;
+    out_drained = 0;
+    disable_write.fill(-1);
+    in_due.fill(-1);
+    out_due.fill(-1);
+    last_issue_from.fill(-kTransferCycles);
+    last_issue_to.fill(-kTransferCycles);
     cycle = 0;
     state_clear = true;
   }
@@ -1200,6 +1232,7 @@ struct Model::Impl {
     state.free = {bank_cells, bank_cells};
     state.buffered.fill(0);
     state.next_bank.fill(0);
+    owed[port].fill(0);
   }
 
   // Start of a flush of output port in cycle E = now: counted and logged as the word named by the
@@ -1621,6 +1654,8 @@ struct Model::Impl {
       issue[i].head_bank = h;
       if (g >= 1) {
         issue[i].plane = single < 0 ? h | (g == 2 ? (1 - h) << 1 : 0) : single;
+        last_issue_from[i] = cycle;
+        last_issue_to[j] = cycle;
       }
 
       // Take the cells and their credits
@@ -1699,6 +1734,13 @@ struct Model::Impl {
       cell.copies += std::popcount(copies);
       cell.issued_map |= copies;
       queue.residue &= ~copies;
+      last_issue_from[i] = cycle;
+      for (uint32_t outputs = copies; outputs != 0; outputs &= outputs - 1) {
+        last_issue_to[std::countr_zero(outputs)] = cycle;
+      }
+      Action owed_issue{ActionKind::kOwedIssue, index, i};
+      owed_issue.outputs = copies;
+      schedule(cycle + 1, owed_issue);
       entry.dest = copies;
       entry.head_bank = cell.bank;
       entry.plane = single < 0 ? cell.bank : single;
@@ -1854,9 +1896,10 @@ struct Model::Impl {
 
   void ingress_beat(int port, const CycleIn::Port& in) {
     Ingress& state = ingress[port];
-    if (state.discard) {
+    if (state.discard || state.rest) {
       if (in.s_tlast) {
         state.discard = false;
+        state.rest = false;
       }
       return;
     }
@@ -1874,6 +1917,7 @@ struct Model::Impl {
                       (static_cast<uint32_t>(in.s_tdata[6]) << 16) |
                       (static_cast<uint32_t>(in.s_tdata[7]) << 24);
       cell.disabled = port_disable;
+      cell.first_beat = cycle;
       state.cell = index;
       if (in.s_tlast) {
         cell.framing = true;
@@ -1910,7 +1954,50 @@ struct Model::Impl {
     state.cell = -1;
   }
 
-  void count_drop(int port, Cell& cell, Drop reason) {
+  // Discard at the input in cycle now: end the cell in progress whose beat 0 came two cycles ago or
+  // earlier, or a discard after a missing tlast, and discard the rest up to the next tlast between
+  // cells. The beat of this cycle is already part of that rest.
+  void discard_ingress(int port, int64_t now) {
+    Ingress& state = ingress[port];
+    if (state.discard) {
+      state.discard = false;
+      state.rest = true;
+      return;
+    }
+    if (state.cell < 0 || cells[state.cell].first_beat > now - 2) {
+      return;
+    }
+    schedule(now + 1, Action{ActionKind::kDiscardEnd, state.cell, port});
+    state.cell = -1;
+    state.beat = 0;
+    state.rest = true;
+  }
+
+  // A cell ended by a discard, in the cycle after: an allocated cell that passed its CRC check is
+  // released and counted as a flush drop, one cancelled by a flush is not counted again, and any
+  // other is counted as its header check decided
+  void end_discarded(int port, int index) {
+    Cell& cell = cells[index];
+    Ingress& state = ingress[port];
+    if (cell.cancelled) {
+      state.held.erase(index);
+      events.push_back(CellEvent{CellEvent::Kind::kDropped, static_cast<uint64_t>(cycle), port, cell.output,
+                                 cell.cls, Drop::kFlush, 0, cell.multicast, cell.multicast ? cell.dest_map : 0,
+                                 0, 0, true});
+    } else if (cell.allocated && !(cell.dropped && cell.reason == Drop::kCrc)) {
+      release_allocation(index);
+      state.drops[kSlotFlush] += 1;
+      stats[port][stat_index(kStatFlushDrop, cell.cls)] += 1;
+      events.push_back(CellEvent{CellEvent::Kind::kDropped, static_cast<uint64_t>(cycle), port, cell.output,
+                                 cell.cls, Drop::kDiscard, 0, cell.multicast, cell.multicast ? cell.dest_map : 0,
+                                 0, 0, true});
+    } else {
+      count_drop(port, cell, cell.reason, true);
+    }
+    release_cell(index);
+  }
+
+  void count_drop(int port, Cell& cell, Drop reason, bool ended = false) {
     int slot = kSlotFraming;
     int stat = kStatFramingDrop;
     switch (reason) {
@@ -1933,18 +2020,20 @@ struct Model::Impl {
       case Drop::kFlush:
       case Drop::kPoison:
       case Drop::kOutputFlush:
+      case Drop::kDiscard:
         slot = kSlotFlush;
         stat = stat_index(kStatFlushDrop, cell.cls);
         break;
     }
     ingress[port].drops[slot] += 1;
     stats[port][stat] += 1;
-    if (reason != Drop::kFlush) {
+    if (reason != Drop::kFlush && reason != Drop::kDiscard) {
       irq_status.set(kIrqIngressDrop, cycle);
     }
     events.push_back(CellEvent{CellEvent::Kind::kDropped, static_cast<uint64_t>(cycle), port,
                                cell.output, cell.cls, reason, 0, cell.multicast,
-                               cell.multicast ? cell.dest_map : 0, 0, reason == Drop::kDest ? cell.removed : 0});
+                               cell.multicast ? cell.dest_map : 0, 0, reason == Drop::kDest ? cell.removed : 0,
+                               ended});
   }
 
   void apply_action(const Action& action) {
@@ -2039,21 +2128,15 @@ struct Model::Impl {
         const Transfer& transfer = transfers.at(action.transfer);
         const bool poisoned = std::find(transfer.poisoned.begin(), transfer.poisoned.end(), action.cell) !=
                               transfer.poisoned.end();
-        if (!poisoned) {
+        const bool sink = (discarding >> action.port & 1) != 0;
+        if (!poisoned && !sink) {
           egress[action.port].class_queue[action.cls].push_back(action.cell);
           break;
         }
 
-        // Poisoned copy: dropped where it would be queued, credit back at the end of this cycle
-        Cell& cell = cells[action.cell];
-        egress[action.port].used[action.bank][action.cls] -= 1;
-        stats[action.port][stat_index(kStatOutputDrop, action.cls)] += 1;
-        events.push_back(CellEvent{CellEvent::Kind::kLost, static_cast<uint64_t>(cycle), cell.input,
-                                   action.port, cell.cls, Drop::kPoison, cell.id, cell.multicast,
-                                   1u << action.port, 1u << action.port});
-        if (--cell.copies == 0 && cell.all_issued) {
-          release_cell(action.cell);
-        }
+        // Poisoned copy, or any copy at a discarding output: dropped where it would be queued, credit
+        // back at the end of this cycle
+        drop_copy(action.port, action.cell, action.bank, action.cls, sink ? Drop::kDiscard : Drop::kPoison);
         break;
       }
       case ActionKind::kRowRead:
@@ -2074,6 +2157,12 @@ struct Model::Impl {
         }
         break;
       }
+      case ActionKind::kDiscardEnd:
+        end_discarded(action.port, action.cell);
+        break;
+      case ActionKind::kOwedIssue:
+        add_owed(action.port, action.outputs, -1);
+        break;
       case ActionKind::kCopyDrop:
         ingress[action.port].disabled_drops += static_cast<uint32_t>(action.count);
         stats[action.port][stat_index(kStatDisabledCopy, action.cls)] += static_cast<uint64_t>(action.count);
@@ -2084,6 +2173,20 @@ struct Model::Impl {
         }
         stats[action.port][stat_index(kStatTransmitted, action.cls)] += 1;
         break;
+    }
+  }
+
+  // A copy dropped at its egress buffer, its credit returned at the end of this cycle and counted as
+  // a drop of the class chosen at issue
+  void drop_copy(int port, int index, int bank, int cls, Drop reason) {
+    Cell& cell = cells[index];
+    egress[port].used[bank][cls] -= 1;
+    egress[port].copy_error.erase(index);
+    stats[port][stat_index(kStatOutputDrop, cls)] += 1;
+    events.push_back(CellEvent{CellEvent::Kind::kLost, static_cast<uint64_t>(cycle), cell.input, port, cell.cls,
+                               reason, cell.id, cell.multicast, 1u << port, 1u << port});
+    if (--cell.copies == 0 && cell.all_issued) {
+      release_cell(index);
     }
   }
 
@@ -2102,6 +2205,15 @@ struct Model::Impl {
     state.next_bank[queue] = static_cast<uint8_t>(cell.bank);
     state.held.erase(index);
     cell.allocated = false;
+    if (cell.multicast) {
+      add_owed(cell.input, cell.fanout, -1);
+    }
+  }
+
+  void add_owed(int input, uint32_t outputs, int step) {
+    for (; outputs != 0; outputs &= outputs - 1) {
+      owed[input][std::countr_zero(outputs)] += step;
+    }
   }
 
   bool cancelled(int handle) const {
@@ -2211,10 +2323,15 @@ struct Model::Impl {
   }
 
   // Class an egress port starts in this cycle, -1 for none
-  int egress_choice(Egress& eg) {
+  // P of an output in this cycle: the registered downstream pause, 0 while the output discards
+  uint8_t egress_pause(int port) const { return (discarding >> port & 1) ? 0 : egress[port].pause; }
+
+  int egress_choice(int port) {
+    Egress& eg = egress[port];
+    const uint8_t pause = egress_pause(port);
     uint8_t candidates = 0;
     for (int c = 0; c < kClasses; ++c) {
-      if (!eg.class_queue[c].empty() && !(eg.pause >> c & 1)) {
+      if (!eg.class_queue[c].empty() && !(pause >> c & 1)) {
         candidates |= static_cast<uint8_t>(1u << c);
       }
     }
@@ -2282,6 +2399,18 @@ struct Model::Impl {
       value = port_disable;
       return true;
     }
+    if (address == kRegPortDiscard) {
+      value = port_discard;
+      return true;
+    }
+    if (address == kRegPortInDrained) {
+      value = in_drained;
+      return true;
+    }
+    if (address == kRegPortOutDrained) {
+      value = out_drained;
+      return true;
+    }
     if (address >= kRegDisabledDrop && address < kDropBase) {
       const int port = (address - kRegDisabledDrop) / kDisabledDropStride;
       if (port >= n) {
@@ -2337,7 +2466,7 @@ struct Model::Impl {
   }
 
   bool apb_writable(uint16_t address) const {
-    return address == kRegCtrl || address == kRegPortDisable || (params.stats_en && address == kRegStatPort) ||
+    return address == kRegCtrl || address == kRegPortDisable || address == kRegPortDiscard || (params.stats_en && address == kRegStatPort) ||
            (address >= kRegIrqStatus && address <= kRegErrLog) || address == kRegFlushOutputs ||
            (!(address & 3) && address >= kShadowBase && address < kShadowBase + 4 * kShadowRegs);
   }
@@ -2374,7 +2503,25 @@ struct Model::Impl {
       return;
     }
     if (address == kRegPortDisable) {
-      port_disable = ((port_disable & ~byte_mask) | (data & byte_mask)) & port_mask;
+      const uint32_t value = ((port_disable & ~byte_mask) | (data & byte_mask)) & port_mask;
+      const uint32_t cleared = port_disable & ~value;
+      const uint32_t set = value & ~port_disable;
+      in_drained &= ~cleared;
+      out_drained &= ~cleared;
+      for (int p = 0; p < n; ++p) {
+        if (cleared >> p & 1) {
+          in_due[p] = -1;
+          out_due[p] = -1;
+        }
+        if (set >> p & 1) {
+          disable_write[p] = cycle;
+        }
+      }
+      port_disable = value;
+      return;
+    }
+    if (address == kRegPortDiscard) {
+      port_discard = ((port_discard & ~byte_mask) | (data & byte_mask)) & port_mask;
       return;
     }
     const uint32_t written = data & byte_mask;
@@ -2405,6 +2552,80 @@ struct Model::Impl {
     shadow[index] = value & kShadowMask[index];
   }
 
+  // Input and output conditions of the drain status that the state of this cycle decides: for an
+  // input, stopped (or discarding the rest of an ended cell) with an empty buffer; for an output,
+  // no unicast cell held and no copy owed by any input, and nothing queued or being transmitted
+  void drain_state(uint32_t& inputs, uint32_t& outputs) const {
+    inputs = 0;
+    outputs = 0;
+    for (int p = 0; p < n; ++p) {
+      const Ingress& state = ingress[p];
+      const bool idle = state.stopped || state.rest;
+      const bool empty = std::all_of(state.occ.begin(), state.occ.end(), [](int count) { return count == 0; });
+      if (idle && empty) {
+        inputs |= 1u << p;
+      }
+    }
+    for (int j = 0; j < n; ++j) {
+      bool held = false;
+      for (int i = 0; i < n && !held; ++i) {
+        held = owed[i][j] != 0;
+        for (int c = 0; c < kClasses && !held; ++c) {
+          held = ingress[i].buffered[j * kClasses + c] != 0;
+        }
+      }
+      const Egress& eg = egress[j];
+      for (int c = 0; c < kClasses && !held; ++c) {
+        held = !eg.class_queue[c].empty();
+      }
+      if (!held && eg.tx.empty()) {
+        outputs |= 1u << j;
+      }
+    }
+  }
+
+  // A disabled port whose conditions hold in cycle now, two cycles or more after its disabling
+  // write, gets the bit set at the end of now+2, unless a write enables it first
+  void arm_drained(int64_t now, uint32_t inputs, uint32_t outputs) {
+    for (int p = 0; p < n; ++p) {
+      if (!(port_disable >> p & 1) || now < disable_write[p] + 2) {
+        continue;
+      }
+      if (!(in_drained >> p & 1) && in_due[p] < 0 && (inputs >> p & 1) &&
+          now - last_issue_from[p] >= kTransferCycles) {
+        in_due[p] = now + kDrainDelay;
+      }
+      if (!(out_drained >> p & 1) && out_due[p] < 0 && (outputs >> p & 1) &&
+          now - last_issue_to[p] >= kTransferCycles) {
+        out_due[p] = now + kDrainDelay;
+      }
+    }
+  }
+
+  // Drained bits due at this edge. PORT_DRAINED is set at the edge that sets the second bit of a
+  // port, after the interrupt lines are registered, as the plane's drained edge is.
+  void set_drained(int64_t now) {
+    bool event = false;
+    for (int p = 0; p < n; ++p) {
+      const uint32_t bit = 1u << p;
+      bool fresh = false;
+      if (in_due[p] == now) {
+        in_due[p] = -1;
+        in_drained |= bit;
+        fresh = true;
+      }
+      if (out_due[p] == now) {
+        out_due[p] = -1;
+        out_drained |= bit;
+        fresh = true;
+      }
+      event = event || (fresh && (in_drained & out_drained & bit) != 0);
+    }
+    if (event) {
+      irq_status.set_at(kIrqPortDrained, now);
+    }
+  }
+
   void step(const CycleIn& in, CycleOut& out) {
     out = CycleOut{};
     in_reset = !in.rst_n || !(reset_history1 && reset_history2);
@@ -2421,6 +2642,13 @@ struct Model::Impl {
     const int64_t now = cycle;
     const int phase = static_cast<int>(now % kSlotCycles);
     const int64_t slot = now / kSlotCycles;
+    const uint32_t discarding_now = discarding;
+
+    // Drain conditions from the state this cycle starts with. The issue step of this cycle joins
+    // them once it has run.
+    uint32_t inputs_empty = 0;
+    uint32_t outputs_empty = 0;
+    drain_state(inputs_empty, outputs_empty);
 
     // Register the credit check from the counters and reserves as they stand in this cycle,
     // before the issue step takes credits
@@ -2530,6 +2758,9 @@ struct Model::Impl {
         header_check(p, state.check_cell);
         state.check_cycle = -1;
       }
+      if (discarding >> p & 1) {
+        discard_ingress(p, now);
+      }
       if (in.port[p].s_tvalid && out.port[p].s_tready) {
         ingress_beat(p, in.port[p]);
       }
@@ -2538,9 +2769,10 @@ struct Model::Impl {
     // Egress: start a cell on even cycles, then accept the presented beat
     for (int p = 0; p < n; ++p) {
       Egress& eg = egress[p];
+      const bool sink = (discarding >> p & 1) != 0;
       if ((now & 1) == 0 && now - eg.last_start >= kSlotCycles && eg.outstanding <= kBeats &&
-          !output_flushing(p, now)) {
-        const int c = egress_choice(eg);
+          !output_flushing(p, now) && !sink) {
+        const int c = egress_choice(p);
         if (c >= 0) {
           TxCell tx{eg.class_queue[c].front(), now, 0};
           read_copy(p, tx.cell, now, tx);
@@ -2549,6 +2781,20 @@ struct Model::Impl {
           read_egress_link(p, tx.cell, c, now);
           eg.outstanding += kBeats;
           eg.last_start = now;
+        }
+      }
+
+      // Drop the head of the highest class queue at phases 1, 5 and 7 of a discarding output
+      if (sink && (phase == 1 || phase == 5 || phase == 7) && !output_flushing(p, now)) {
+        for (int c = kClasses - 1; c >= 0; --c) {
+          if (eg.class_queue[c].empty()) {
+            continue;
+          }
+          const int index = eg.class_queue[c].front();
+          eg.class_queue[c].pop_front();
+          read_egress_link(p, index, c, now);
+          drop_copy(p, index, cells[index].bank, c, Drop::kDiscard);
+          break;
         }
       }
       if (eg.presented && in.port[p].m_tready) {
@@ -2597,6 +2843,8 @@ struct Model::Impl {
       sweep(slot, phase);
     }
 
+    arm_drained(now, inputs_empty, outputs_empty);
+
     // Discard forced beats on planes out of use in their window
     for (const auto& [output, plane] : forced) {
       discard_beat(output, plane, now);
@@ -2635,6 +2883,9 @@ struct Model::Impl {
       cell.allocated = true;
       cell.bank = allocation.bank;
       state.held.insert(allocation.cell);
+      if (cell.multicast) {
+        add_owed(cell.input, cell.fanout, 1);
+      }
       if (cell.dropped && cell.reason == Drop::kCrc) {
         schedule(now + 1, Action{ActionKind::kRelease, allocation.cell, cell.input});
       }
@@ -2683,9 +2934,11 @@ struct Model::Impl {
         state.stopped = true;
       }
     }
+    discarding = port_disable & port_discard;
     if (write_now) {
       apb_write(in.paddr, in.pwdata, in.pstrb);
     }
+    set_drained(now);
 
     // Load the fence that holds after reset, 3 acting as none
     if (now == 0) {
@@ -2696,7 +2949,7 @@ struct Model::Impl {
     }
     for (int p = 0; p < n; ++p) {
       ingress[p].xoff = xoff[p];
-      egress[p].scheduler_pause = egress[p].pause;
+      egress[p].scheduler_pause = (discarding_now >> p & 1) ? 0 : egress[p].pause;
       egress[p].pause = in.port[p].egress_xoff & 0xF;
     }
     ++cycle;
@@ -2918,6 +3171,17 @@ bool Model::force_beat(int output, int plane) {
 int Model::cell_bank(uint64_t id) const {
   const int index = impl_->find_cell(id);
   return impl_->stored(index) ? impl_->cells[index].bank : -1;
+}
+
+uint32_t Model::in_drained() const { return impl_->in_drained; }
+
+uint32_t Model::out_drained() const { return impl_->out_drained; }
+
+int Model::owed(int input, int output) const {
+  if (input < 0 || input >= impl_->n || output < 0 || output >= impl_->n) {
+    return 0;
+  }
+  return impl_->owed[input][output];
 }
 
 QueueState Model::queue_state(int input, int output, int cls) const {

@@ -98,8 +98,12 @@ constexpr int stat_window_index(uint16_t address) {
                                         : (address - kRegStatWindow) / 8;
 }
 
-// Run-time port disable and the copy drops it counts per input
+// Run-time port disable, its discard, the drained status and the copy drops counted per input
 constexpr uint16_t kRegPortDisable = 0x040;
+constexpr uint16_t kRegPortDiscard = 0x044;
+constexpr uint16_t kRegPortInDrained = 0x048;
+constexpr uint16_t kRegPortOutDrained = 0x04C;
+constexpr int kIrqPortDrained = 8;  // IRQ_STATUS and IRQ_ENABLE bit
 constexpr uint16_t kRegDisabledDrop = 0x380;
 constexpr uint16_t kDisabledDropStride = 0x4;
 
@@ -186,8 +190,9 @@ struct QueueState {
   int band2 = 0;
 };
 
-// Drop reasons, in counting order
-enum class Drop { kFraming, kCrc, kDest, kAdmission, kFlush, kPoison, kOutputFlush };
+// Drop reasons, in counting order. kDiscard is a cell that PORT_DISCARD cancels at its input or
+// drops at its output.
+enum class Drop { kFraming, kCrc, kDest, kAdmission, kFlush, kPoison, kOutputFlush, kDiscard };
 
 // A cell's life as the model sees it
 struct CellEvent {
@@ -206,6 +211,9 @@ struct CellEvent {
   // Outputs that PORT_DISABLE took away: from the fanout of an accepted multicast cell, or every
   // output of a cell dropped for that reason as a destination drop
   uint32_t removed = 0;
+  // kDropped of a cell that a discard ended before its terminating beat was taken as one. Its later
+  // beats, up to the next tlast, belong to no cell.
+  bool ended = false;
 };
 
 class Model {
@@ -280,6 +288,12 @@ class Model {
 
   // State of queue (input, output, class) as the next cycle() call starts with it
   QueueState queue_state(int input, int output, int cls) const;
+
+  // PORT_IN_DRAINED, PORT_OUT_DRAINED and the owed multicast copies of input to output, as the next
+  // cycle() call starts with them
+  uint32_t in_drained() const;
+  uint32_t out_drained() const;
+  int owed(int input, int output) const;
 
  private:
   struct Impl;

@@ -2432,7 +2432,7 @@ void test_disable_registers() {
   const int beyond = bench.apb_op(14, false, kRegDisabledDrop + 4 * 8);
   const int upper = bench.apb_op(16, false, 0xA18);
   const int past = bench.apb_op(30, false, 0xA20);
-  const int gap = bench.apb_op(32, false, 0x044);
+  const int gap = bench.apb_op(32, false, 0x050);
   bench.apb_op(34, true, kRegPortDisable, 0);
   bench.run_until(40);
   check(bench.apb[reset].rdata == 0 && !bench.apb[reset].error, "PORT_DISABLE resets to 0");
@@ -2441,7 +2441,7 @@ void test_disable_registers() {
         "DISABLED_DROP is read-only and mapped for ports below NUM_PORTS");
   check(!bench.apb[upper].error && bench.apb[upper].done == 23 && bench.apb[past].error && bench.apb[past].done == 31,
         "second window holds counters 32 to 35 only");
-  check(bench.apb[gap].error, "the word after PORT_DISABLE is unmapped");
+  check(bench.apb[gap].error, "the word after PORT_OUT_DRAINED is unmapped");
 
   ModelParams lean;
   lean.num_ports = 8;
