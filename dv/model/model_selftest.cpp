@@ -80,6 +80,7 @@ struct Bench {
   std::array<std::map<int64_t, std::pair<Beat, bool>>, kMaxPorts> beats;
   std::vector<ApbOp> apb;
   std::function<void(int64_t, CycleIn&)> hook;
+  std::map<int64_t, std::pair<uint32_t, uint32_t>> drained;  // PORT_IN_DRAINED, PORT_OUT_DRAINED per cycle
 
   explicit Bench(int ports = 32) : model(make_params(ports)) {}
   explicit Bench(const ModelParams& params) : model(params) {}
@@ -143,6 +144,7 @@ struct Bench {
       if (hook) {
         hook(now, in);
       }
+      drained[now] = {model.in_drained(), model.out_drained()};
       CycleOut out;
       model.cycle(in, out);
       if (access && out.pready) {
@@ -200,6 +202,28 @@ struct Bench {
       }
     }
     return cycles;
+  }
+
+  // Cycle at whose end a drained bit of a port is first set, -1 if never
+  int64_t drained_edge(int port, bool output) const {
+    for (auto it = drained.begin(); it != drained.end(); ++it) {
+      const uint32_t bits = output ? it->second.second : it->second.first;
+      if (bits >> port & 1) {
+        return it == drained.begin() ? -1 : it->first - 1;
+      }
+    }
+    return -1;
+  }
+
+  // Events of one kind and drop reason, in order
+  std::vector<const CellEvent*> events_of(CellEvent::Kind kind, Drop drop) const {
+    std::vector<const CellEvent*> found;
+    for (const auto& event : events) {
+      if (event.kind == kind && event.drop == drop) {
+        found.push_back(&event);
+      }
+    }
+    return found;
   }
 
   bool issue_is(int64_t cycle, int input, Xfer expected) const {
@@ -2459,6 +2483,409 @@ void test_disable_registers() {
         "the lean build has PORT_DISABLE and DISABLED_DROP and no second window");
 }
 
+// PORT_DISCARD, the drained registers and the PORT_DRAINED bit in the register map
+void test_discard_registers() {
+  std::printf("port discard and drain registers\n");
+  Bench bench(8);
+  bench.reset();
+  const int reset = bench.apb_op(0, false, kRegPortDiscard);
+  bench.apb_op(2, true, kRegPortDiscard, 0xFFFFFFFF);
+  const int masked = bench.apb_op(4, false, kRegPortDiscard);
+  bench.apb_op(6, true, kRegPortDiscard, 0x00000000, 0xE);
+  const int strobe = bench.apb_op(8, false, kRegPortDiscard);
+  const int in_write = bench.apb_op(10, true, kRegPortInDrained, 1);
+  const int out_write = bench.apb_op(12, true, kRegPortOutDrained, 1);
+  const int in_reset = bench.apb_op(14, false, kRegPortInDrained);
+  const int out_reset = bench.apb_op(16, false, kRegPortOutDrained);
+  const int enable_reset = bench.apb_op(18, false, 0x018);
+  bench.apb_op(20, true, 0x018, 0xFFFFFFFF);
+  const int enable = bench.apb_op(22, false, 0x018);
+  bench.apb_op(24, true, kRegPortDiscard, 0);
+  bench.run_until(30);
+  check(bench.apb[reset].rdata == 0 && !bench.apb[reset].error, "PORT_DISCARD resets to 0");
+  check(bench.apb[masked].rdata == 0xFF && bench.apb[strobe].rdata == 0xFF, "PORT_DISCARD keeps bits below NUM_PORTS, by strobe");
+  check(bench.apb[in_write].error && bench.apb[out_write].error, "both drained registers are read-only");
+  check(bench.apb[in_reset].rdata == 0 && bench.apb[out_reset].rdata == 0 && !bench.apb[in_reset].error,
+        "drained registers read 0 with every port enabled, discard bits set or not");
+  check(bench.apb[enable_reset].rdata == 0x30 && bench.apb[enable].rdata == 0x1FF, "IRQ_ENABLE holds bits 8:0, reset 0x30");
+
+  ModelParams lean;
+  lean.num_ports = 8;
+  lean.mcast_en = false;
+  lean.stats_en = false;
+  lean.ecc_en = false;
+  Bench small(lean);
+  small.reset();
+  small.apb_op(0, true, kRegPortDiscard, 0x81);
+  const int value = small.apb_op(2, false, kRegPortDiscard);
+  const int in_drained = small.apb_op(4, false, kRegPortInDrained);
+  const int out_drained = small.apb_op(6, false, kRegPortOutDrained);
+  small.run_until(10);
+  check(small.apb[value].rdata == 0x81 && !small.apb[in_drained].error && !small.apb[out_drained].error,
+        "the lean build has PORT_DISCARD and both drained registers");
+}
+
+// An idle port drains at a+4, a second write of the same bit starts nothing, and a write that
+// enables the port at the edge that would set the bits wins
+void test_drain_idle() {
+  std::printf("drain of an idle port\n");
+  Bench bench(8);
+  bench.reset();
+  bench.apb_op(0, true, 0x018, 0x130);
+  bench.apb_op(8, true, kRegPortDisable, 0x20);   // a = 9
+  bench.apb_op(10, true, kRegPortDisable, 0x20);  // a bit already 1 changes nothing
+  const int early = bench.apb_op(12, false, kRegPortInDrained);
+  const int in_bits = bench.apb_op(14, false, kRegPortInDrained);
+  const int out_bits = bench.apb_op(16, false, kRegPortOutDrained);
+  const int status = bench.apb_op(18, false, 0x014);
+  bench.apb_op(29, true, kRegPortDisable, 0);  // b = 30
+  const int cleared = bench.apb_op(31, false, kRegPortOutDrained);
+  const int kept = bench.apb_op(33, false, 0x014);
+  bench.apb_op(35, true, 0x014, 0x100);
+  bench.apb_op(39, true, kRegPortDisable, 0x20);  // a = 40, bits due at the end of 44
+  bench.apb_op(43, true, kRegPortDisable, 0);     // b = 44
+  const int none = bench.apb_op(48, false, 0x014);
+  bench.apb_op(59, true, kRegPortDisable, 0x20);  // a = 60
+  bench.run_until(80);
+  check(bench.drained_edge(5, false) == 13 && bench.drained_edge(5, true) == 13,
+        "both bits set at the end of a+4, the repeated write changing nothing");
+  check(bench.apb[early].rdata == 0 && bench.apb[in_bits].rdata == 0x20 && bench.apb[out_bits].rdata == 0x20,
+        "a read with its setup phase in a+5 returns them, one in a+3 does not");
+  check(bench.apb[status].rdata == 0x100, "IRQ_STATUS.PORT_DRAINED set with the second bit");
+  check(!bench.history[14].irq && bench.history[15].irq && bench.history[15].irq_known, "irq_o high from a+6 with the bit enabled");
+  check(bench.drained.at(30).first == 0x20 && bench.drained.at(31).first == 0 && bench.drained.at(31).second == 0 &&
+            bench.apb[cleared].rdata == 0,
+        "enabling the port clears both bits at the end of its access phase");
+  check(bench.apb[kept].rdata == 0x100, "PORT_DRAINED stays set after the port is enabled");
+  bool quiet = true;
+  for (int64_t c = 40; c <= 59; ++c) {
+    quiet = quiet && bench.drained.at(c).first == 0 && bench.drained.at(c).second == 0;
+  }
+  check(quiet && bench.apb[none].rdata == 0, "a clear at the edge that would set the bits wins, and PORT_DRAINED is not set");
+  check(bench.drained.at(64).first == 0 && bench.drained.at(65).first == 0x20 && bench.drained.at(65).second == 0x20,
+        "a later disable starts a new drain from its own write");
+}
+
+// Finding 28: a disabled input's last cell goes to a paused output. The cell of input 2 for output
+// 6 has beat 7 in cycle 18, is issued in cycle 40 and written at the egress in cycle 58, and a
+// pause of class 1 at output 6 from cycle 40 keeps it there.
+void test_drain_input_last_cell() {
+  std::printf("drain of an input whose last cell waits at a paused output\n");
+  Bench bench(8);
+  bench.reset();
+  bench.apb_op(0, true, 0x018, 0x130);
+  bench.send(2, make_cell(1, 6, 400), 11);
+  bench.apb_op(19, true, kRegPortDisable, 0x04);  // a = 20
+  const int before = bench.apb_op(62, false, 0x014);
+  const int after = bench.apb_op(64, false, 0x014);
+  bench.hook = [](int64_t now, CycleIn& in) { in.port[6].egress_xoff = now >= 40 && now < 120 ? 0x2 : 0; };
+  bench.run_until(160);
+  check(bench.issue_is(41, 2, xfer(6, 1, 1, 0)), "the last cell is issued in cycle 40");
+  check(bench.drained_edge(2, false) == 62, "PORT_IN_DRAINED set at the end of y+22, the output still paused");
+  check(bench.drained_edge(2, true) == 24, "the idle output of port 2 drains at a+4");
+  check(bench.apb[before].rdata == 0 && bench.apb[after].rdata == 0x100, "PORT_DRAINED with the input bit, the second one");
+  check(bench.departures(6) == std::vector<uint64_t>{127}, "the cell leaves output 6 only after the pause, from cycle 122");
+}
+
+// An output drains three cycles after the last beat of its last cell, however long tready is low
+void test_drain_output_tready() {
+  std::printf("drain of an output behind tready\n");
+  Bench bench(8);
+  bench.reset();
+  bench.send(0, make_cell(0, 5, 410), 11);
+  bench.apb_op(29, true, kRegPortDisable, 0x20);  // a = 30
+  bench.hook = [](int64_t now, CycleIn& in) { in.port[5].m_tready = !(now >= 68 && now < 81); };
+  bench.run_until(120);
+  check(bench.departures(5) == std::vector<uint64_t>{65}, "the queued cell is sent after the disable");
+  check(bench.history[85].port[5].m_tvalid && bench.history[85].port[5].m_tlast && !bench.history[86].port[5].m_tvalid,
+        "beat 7 accepted in cycle 85 after the stall");
+  check(bench.drained_edge(5, true) == 88, "PORT_OUT_DRAINED set at the end of x+3");
+  check(bench.drained_edge(5, false) == 34, "the idle input of port 5 drains at a+4");
+}
+
+// Finding 26: the upstream device stops at beat 3 of a unicast cell of input 3 for output 4.
+// Ports 3 and 4 are disabled in cycle 20 and port 3 discarded from cycle 22, so input 3 discards
+// from cycle 24, and the rest of the cell comes after the port is enabled in cycle 40.
+void test_discard_stopped_upstream() {
+  std::printf("discard of a cell the upstream device stopped\n");
+  Bench bench(8);
+  bench.reset();
+  bench.apb_op(0, true, 0x018, 0x100);
+  const Cell stalled = make_cell(2, 4, 420);
+  bench.send(3, stalled, 10, 3, false);
+  bench.apb_op(19, true, kRegPortDisable, 0x18);  // a = 20
+  bench.apb_op(21, true, kRegPortDiscard, 0x08);  // discard from 24
+  bench.apb_op(29, true, kRegPortDiscard, 0);     // input 3 stays stopped with the rest to come
+  const int flush_drops = bench.apb_op(31, false, 0x400 + 0x20 * 3 + 0x1C);
+  const int status = bench.apb_op(33, false, 0x014);
+  bench.apb_op(39, true, kRegPortDisable, 0);  // b = 40
+  for (int k = 4; k < 8; ++k) {
+    bench.beats[3][41 + k] = {stalled[k], k == 7};
+  }
+  const Cell next = make_cell(2, 4, 421);
+  bench.send(3, next, 49);
+  bench.run_until(160);
+
+  const auto discarded = bench.events_of(CellEvent::Kind::kDropped, Drop::kDiscard);
+  check(discarded.size() == 1 && discarded[0]->cycle == 25 && discarded[0]->input == 3 && discarded[0]->cls == 2 &&
+            discarded[0]->ended,
+        "the cell is ended in cycle 24, released and counted at the end of cycle 25");
+  check(bench.model.stat_count(3, stat_index(kStatFlushDrop, 2)) == 1 && bench.apb[flush_drops].rdata == 1,
+        "counted once as a flush drop of its class");
+  check(ready_from_to(bench, 3, 14, 24, true) && ready_from_to(bench, 3, 25, 41, false) && ready_in(bench, 42, 3) &&
+            xoff_in(bench, 25, 3) == 0xF,
+        "input 3 stopped from cycle 25 to b+1");
+  check(bench.drained_edge(3, false) == 28 && bench.drained_edge(4, true) == 28,
+        "input 3 and output 4 drain at the end of cycle 28, once the cell is released");
+  check(bench.drained_edge(3, true) == 24 && bench.drained_edge(4, false) == 24, "the idle directions drain at a+4");
+  check(bench.apb[status].rdata == 0x100 && bench.history[30].irq, "PORT_DRAINED set and irq_o high");
+  check(bench.model.stat_count(3, kStatFramingDrop) == 0 && bench.count(CellEvent::Kind::kAccepted) == 1 &&
+            bench.departures(4).size() == 1 && bench.egress_matches(4, bench.departures(4)[0], next),
+        "the late beats up to tlast are discarded without a drop, and the next cell is delivered");
+}
+
+// Cells ended at each stage of a discard, input 1 to output 6 with port 1 disabled
+void discard_case(const char* what, int64_t disable, int64_t discard, int64_t start, bool bad_crc,
+                  const std::function<void(Bench&)>& checks) {
+  Bench bench(8);
+  bench.reset();
+  Cell cell = make_cell(3, 6, 430);
+  if (bad_crc) {
+    cell[0][13] ^= 1;
+  }
+  bench.apb_op(discard - 1, true, kRegPortDiscard, 0x02);
+  bench.apb_op(disable - 1, true, kRegPortDisable, 0x02);
+  bench.send(1, cell, start);
+  bench.run_until(120);
+  std::printf(" %s\n", what);
+  checks(bench);
+}
+
+void test_discard_input_cases() {
+  std::printf("discard at the input\n");
+
+  // Discard set ahead, disable in a = 20, beat 0 in a+1: ended in a+3, stopped from a+4
+  discard_case("beat 0 in a+1", 20, 5, 21, false, [](Bench& bench) {
+    const auto discarded = bench.events_of(CellEvent::Kind::kDropped, Drop::kDiscard);
+    check(discarded.size() == 1 && discarded[0]->cycle == 24, "the cell allocated in a+2 is released and counted in a+4");
+    check(ready_from_to(bench, 1, 21, 23, true) && ready_from_to(bench, 1, 24, 60, false), "input 1 stopped from a+4");
+    check(bench.drained_edge(1, false) == 27, "input 1 drains once occ is 0 in a+5");
+  });
+
+  // Disable in 14, discard in 15, so input 1 discards from 17, the cycle of the terminating beat
+  discard_case("terminating beat in n", 14, 15, 10, false, [](Bench& bench) {
+    const auto discarded = bench.events_of(CellEvent::Kind::kDropped, Drop::kDiscard);
+    check(discarded.size() == 1 && discarded[0]->cycle == 18 && bench.count(CellEvent::Kind::kAccepted) == 0 &&
+              bench.model.stat_count(1, stat_index(kStatEnqueued, 3)) == 0,
+          "a cell whose last beat comes in n is cancelled and never linked");
+    check(bench.model.stat_count(1, kStatFramingDrop) == 0 && ready_in(bench, 17, 1) && !ready_in(bench, 18, 1),
+          "no framing drop, stopped from n+1");
+  });
+
+  // Discard from 18, one cycle after the terminating beat: the cell completes and is delivered
+  discard_case("terminating beat before n", 15, 16, 10, false, [](Bench& bench) {
+    check(bench.count(CellEvent::Kind::kAccepted) == 1 && bench.departures(6).size() == 1 &&
+              bench.events_of(CellEvent::Kind::kDropped, Drop::kDiscard).empty(),
+          "the cell is linked and sent");
+    check(bench.drained_edge(1, false) == 62, "input 1 drains at y+22 of its transfer in cycle 40");
+  });
+
+  // A cell that failed its CRC check keeps its own counter, in the cycle after it is ended
+  discard_case("bad CRC", 14, 15, 12, true, [](Bench& bench) {
+    const auto crc = bench.events_of(CellEvent::Kind::kDropped, Drop::kCrc);
+    check(crc.size() == 1 && crc[0]->cycle == 18 && crc[0]->ended && bench.model.stat_count(1, kStatCrcDrop) == 1 &&
+              bench.model.stat_count(1, stat_index(kStatFlushDrop, 3)) == 0,
+          "counted as a CRC drop at n+1, not as a flush drop");
+  });
+}
+
+// Output 5 as a sink. Three cells queued there behind a pause of every class (classes 2, 0 and 1,
+// queued in cycles 51, 59 and 67) are dropped at phases 5, 7 and 1 from the first cycle of the
+// discard (84), highest class first, and a class-3 cell waiting at input 3 is requested by the
+// snapshot of slot 11, the first to see the pause ignored, and dropped as it arrives.
+void test_discard_output() {
+  std::printf("discard at the output\n");
+  Bench bench(8);
+  bench.reset();
+  bench.apb_op(0, true, 0x018, 0x100);
+  bench.send(0, make_cell(2, 5, 440), 3);
+  bench.send(1, make_cell(0, 5, 441), 11);
+  bench.send(2, make_cell(1, 5, 442), 19);
+  bench.send(3, make_cell(3, 5, 443), 35);
+  bench.apb_op(79, true, kRegPortDisable, 0x20);  // a = 80
+  bench.apb_op(81, true, kRegPortDiscard, 0x20);  // discard from 84
+  bench.apb_op(129, true, kRegPortDiscard, 0);
+  const int drops = bench.apb_op(140, false, 0x014);
+  bench.hook = [](int64_t now, CycleIn& in) { in.port[5].egress_xoff = now >= 47 ? 0xF : 0; };
+  bench.run_until(160);
+
+  check(bench.issue_is(33, 0, xfer(5, 2, 1, 0)) && bench.issue_is(41, 1, xfer(5, 0, 1, 0)) &&
+            bench.issue_is(49, 2, xfer(5, 1, 1, 0)),
+        "three cells issued before the pause reaches the scheduler");
+  check(bench.issue_is(97, 3, Xfer{}) && bench.issue_is(105, 3, xfer(5, 3, 1, 0)),
+        "the paused class-3 cell is issued by the engine of slot 11 and not before");
+  const auto lost = bench.events_of(CellEvent::Kind::kLost, Drop::kDiscard);
+  std::vector<std::pair<uint64_t, int>> seen;
+  for (const CellEvent* event : lost) {
+    seen.push_back({event->cycle, event->cls});
+  }
+  const std::vector<std::pair<uint64_t, int>> expected = {{85, 2}, {87, 1}, {89, 0}, {123, 3}};
+  check(seen == expected, "queued cells dropped in cycles 85, 87 and 89 by class, the arrival in y+19 = 123");
+  check(lost.size() == 4 && lost[3]->dest_map == 0x20 && lost[3]->issued_lost == 0x20, "each drop names output 5");
+  bool counted = true;
+  for (int c = 0; c < kClasses; ++c) {
+    counted = counted && bench.model.stat_count(5, stat_index(kStatOutputDrop, c)) == 1;
+  }
+  check(counted, "each dropped cell counted once at output 5 in the class chosen at issue");
+  check(bench.departures(5).empty() && bench.count(CellEvent::Kind::kDeparted) == 0, "nothing leaves output 5");
+  check(bench.drained_edge(5, true) == 126 && bench.drained_edge(5, false) == 84,
+        "output 5 drains at y+22 of the last arrival, its idle input at a+4");
+  check(bench.apb[drops].rdata == 0x100, "a discard drop sets no status bit besides PORT_DRAINED");
+}
+
+// Credits come back at the drop. Class 2 has one credit per egress bank and no shared pool, and
+// output 5 is paused from cycle 0. Its three queued cells at input 0 move as a pair in cycle 56
+// once output 5 discards, and the third cell needs the bank-0 credit that the drop in 75 returns.
+void test_discard_output_credits() {
+  std::printf("discard at the output returns credits\n");
+  Bench bench(8);
+  credit_one(bench);
+  bench.send(0, make_cell(2, 5, 450), 3);
+  bench.send(0, make_cell(2, 5, 451), 11);
+  bench.send(0, make_cell(2, 5, 452), 19);
+  bench.apb_op(29, true, kRegPortDisable, 0x20);  // a = 30
+  bench.apb_op(31, true, kRegPortDiscard, 0x20);  // discard from 34
+  bench.hook = [](int64_t, CycleIn& in) { in.port[5].egress_xoff = 0xF; };
+  bench.run_until(140);
+  check(bench.issue_is(49, 0, Xfer{}) && bench.issue_is(57, 0, xfer(5, 2, 2, 0)),
+        "the engine of slot 5 is the first to see the pause ignored and moves a pair");
+  check(bench.issue_is(81, 0, Xfer{}) && bench.issue_is(89, 0, Xfer{}) && bench.issue_is(97, 0, xfer(5, 2, 1, 0)),
+        "the third cell waits for the bank-0 credit, first seen by the snapshot of slot 10");
+  std::vector<uint64_t> cycles;
+  for (const CellEvent* event : bench.events_of(CellEvent::Kind::kLost, Drop::kDiscard)) {
+    cycles.push_back(event->cycle);
+  }
+  check(cycles == std::vector<uint64_t>{75, 75, 115} &&
+            bench.model.stat_count(5, stat_index(kStatOutputDrop, 2)) == 3,
+        "each cell of the pair and the third cell dropped as they arrive");
+  check(bench.drained_edge(5, true) == 118, "output 5 drains at y+22");
+}
+
+// Finding 25: multicast cell A of input 3 owes output 5 a copy that a class-1 pause holds back.
+// Cell B of input 3, checked before output 5 is disabled in cycle 22, fails its CRC check and is
+// released. Output 5 stays undrained until A's copy leaves, or with PORT_DISCARD until it is dropped.
+void owed_case(bool discard) {
+  Bench bench(8);
+  bench.reset();
+  const Cell a = make_mcast(1, 0x24, 460);
+  bench.send(3, a, 11);
+  Cell b = make_mcast(1, 0x60, 461);
+  b[0][12] ^= 0x80;
+  bench.send(3, b, 20);
+  bench.apb_op(21, true, kRegPortDisable, 0x20);  // a = 22
+  if (discard) {
+    bench.apb_op(59, true, kRegPortDiscard, 0x20);  // discard from 62
+  }
+  std::map<int64_t, std::array<int, 3>> owed;
+  bench.hook = [&](int64_t now, CycleIn& in) {
+    in.port[5].egress_xoff = discard || now < 100 ? 0x2 : 0;
+    owed[now] = {bench.model.owed(3, 2), bench.model.owed(3, 5), bench.model.owed(3, 6)};
+  };
+  bench.run_until(200);
+  const std::string tag = discard ? "discard: " : "pause released: ";
+
+  bool counts = true;
+  for (const auto& [cycle, value] : owed) {
+    const int to2 = cycle >= 13 && cycle < 42 ? 1 : 0;
+    const int to6 = cycle == 22 ? 1 : 0;
+    const int64_t leaves = discard ? 90 : 122;
+    const int to5 = cycle < 13 || cycle >= leaves ? 0 : cycle == 22 ? 2 : 1;
+    counts = counts && value == std::array<int, 3>{to2, to5, to6};
+  }
+  check(counts, tag + "owed counts rise at t0+1, fall at the CRC release and at y+1 of each copy");
+  check(bench.mcast_is(41, 3, mcast(1, 0x04, 0x04, 0, false)), tag + "the copy to output 2 leaves in cycle 40");
+  check(bench.model.stat_count(3, kStatCrcDrop) == 1, tag + "B counted as a CRC drop");
+  check(bench.drained_edge(5, false) == 26, tag + "input 5 idle, drained at a+4");
+  if (discard) {
+    check(bench.mcast_is(89, 3, mcast(1, 0x20, 0x20, 0, true)), tag + "A's copy to output 5 issued in 88, the pause ignored");
+    const auto lost = bench.events_of(CellEvent::Kind::kLost, Drop::kDiscard);
+    check(lost.size() == 1 && lost[0]->cycle == 107 && lost[0]->dest_map == 0x20, tag + "and dropped at output 5 in 107");
+    check(bench.drained_edge(5, true) == 110, tag + "output 5 drains at y+22");
+  } else {
+    check(bench.mcast_is(121, 3, mcast(1, 0x20, 0x20, 0, true)), tag + "A's copy to output 5 issued in 120");
+    check(bench.departures(5) == std::vector<uint64_t>{145}, tag + "and sent from cycle 145");
+    check(bench.drained_edge(5, true) == 155, tag + "output 5 drains at x+3 of that copy");
+  }
+}
+
+// Owed counts of a framing release, a flush and a discard cancel
+void test_owed_counts() {
+  std::printf("owed multicast copies\n");
+  owed_case(false);
+  owed_case(true);
+
+  Bench bench(8);
+  bench.reset();
+  bench.send(1, make_mcast(0, 0x0C, 470), 10, 4, true);  // tlast on beat 4
+  bench.send(1, make_mcast(0, 0x0C, 471), 20);
+  const Cell stalled = make_mcast(2, 0x60, 472);
+  bench.send(4, stalled, 12, 3, false);
+  bench.apb_op(4, true, kRegPortDiscard, 0x10);
+  bench.apb_op(19, true, kRegPortDisable, 0x10);  // input 4 discards from 22
+  std::map<int64_t, std::array<int, 2>> owed;
+  bench.hook = [&](int64_t now, CycleIn& in) {
+    in.port[2].egress_xoff = 0x1;
+    in.port[3].egress_xoff = 0x1;
+    owed[now] = {bench.model.owed(1, 3), bench.model.owed(4, 6)};
+  };
+  bench.run_until(39);
+  bench.model.start_flush(1);  // D = 40
+  bench.run_until(60);
+  bool framing = true;
+  bool flush = true;
+  bool cancel = true;
+  for (const auto& [cycle, value] : owed) {
+    if (cycle < 20) {
+      framing = framing && value[0] == (cycle >= 12 && cycle < 16 ? 1 : 0);
+    } else {
+      flush = flush && value[0] == (cycle >= 22 && cycle < 48 ? 1 : 0);
+    }
+    cancel = cancel && value[1] == (cycle >= 14 && cycle < 24 ? 1 : 0);
+  }
+  check(framing, "a framing release at the end of the cycle after tlast removes the fanout");
+  check(flush, "a flush clears the count at the end of D+7");
+  check(cancel, "a multicast cell cancelled by a discard removes its fanout at n+1");
+  check(bench.model.stat_count(4, stat_index(kStatFlushDrop, 2)) == 1 && bench.model.stat_count(4, stat_index(kStatDisabledCopy, 2)) == 0,
+        "the cancelled cell is a flush drop and none of its copies a copy drop");
+}
+
+// A flush empties a draining input or output: the input bit at D+10, the output bit at E+22
+void test_drain_flushes() {
+  std::printf("drain through flushes\n");
+  Bench input(8);
+  input.reset();
+  input.send(6, make_cell(0, 7, 480), 11);
+  input.apb_op(29, true, kRegPortDisable, 0x40);
+  input.hook = [](int64_t, CycleIn& in) { in.port[7].egress_xoff = 0x1; };
+  input.run_until(49);
+  input.model.start_flush(6);  // D = 50
+  input.run_until(80);
+  check(input.drained_edge(6, false) == 60 && input.model.stat_count(6, stat_index(kStatFlushDrop, 0)) == 1,
+        "input 6 drains at D+10 with its paused cell flushed");
+
+  Bench output(8);
+  output.reset();
+  output.send(6, make_cell(0, 7, 481), 11);
+  output.apb_op(29, true, kRegPortDisable, 0x80);
+  output.hook = [](int64_t now, CycleIn& in) { in.port[7].egress_xoff = now >= 45 ? 0x1 : 0; };
+  output.run_until(69);
+  output.model.start_output_flush(7);  // E = 70
+  output.run_until(110);
+  check(output.issue_is(41, 6, xfer(7, 0, 1, 0)) && output.departures(7).empty(), "the cell waits at output 7");
+  check(output.drained_edge(7, true) == 92 && output.model.stat_count(7, stat_index(kStatOutputDrop, 0)) == 1,
+        "output 7 drains at E+22 with its queued cell flushed");
+}
+
 int main() {
   test_reset();
   test_phases();
@@ -2507,6 +2934,16 @@ int main() {
   test_disable_output();
   test_disable_own_traffic();
   test_disable_registers();
+  test_discard_registers();
+  test_drain_idle();
+  test_drain_input_last_cell();
+  test_drain_output_tready();
+  test_discard_stopped_upstream();
+  test_discard_input_cases();
+  test_discard_output();
+  test_discard_output_credits();
+  test_owed_counts();
+  test_drain_flushes();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
