@@ -2553,16 +2553,15 @@ struct Model::Impl {
   }
 
   // Input and output conditions of the drain status that the state of this cycle decides: for an
-  // input, stopped (or discarding the rest of an ended cell) with an empty buffer; for an output,
+  // input, stopped with an empty buffer; for an output,
   // no unicast cell held and no copy owed by any input, and nothing queued or being transmitted
   void drain_state(uint32_t& inputs, uint32_t& outputs) const {
     inputs = 0;
     outputs = 0;
     for (int p = 0; p < n; ++p) {
       const Ingress& state = ingress[p];
-      const bool idle = state.stopped || state.rest;
       const bool empty = std::all_of(state.occ.begin(), state.occ.end(), [](int count) { return count == 0; });
-      if (idle && empty) {
+      if (state.stopped && empty) {
         inputs |= 1u << p;
       }
     }
