@@ -2322,10 +2322,10 @@ struct Model::Impl {
     eg.copy_error.erase(it);
   }
 
-  // Class an egress port starts in this cycle, -1 for none
   // P of an output in this cycle: the registered downstream pause, 0 while the output discards
   uint8_t egress_pause(int port) const { return (discarding >> port & 1) ? 0 : egress[port].pause; }
 
+  // Class an egress port starts in this cycle, -1 for none
   int egress_choice(int port) {
     Egress& eg = egress[port];
     const uint8_t pause = egress_pause(port);
@@ -2466,8 +2466,8 @@ struct Model::Impl {
   }
 
   bool apb_writable(uint16_t address) const {
-    return address == kRegCtrl || address == kRegPortDisable || address == kRegPortDiscard || (params.stats_en && address == kRegStatPort) ||
-           (address >= kRegIrqStatus && address <= kRegErrLog) || address == kRegFlushOutputs ||
+    return address == kRegCtrl || address == kRegPortDisable || address == kRegPortDiscard ||
+           (params.stats_en && address == kRegStatPort) || (address >= kRegIrqStatus && address <= kRegErrLog) || address == kRegFlushOutputs ||
            (!(address & 3) && address >= kShadowBase && address < kShadowBase + 4 * kShadowRegs);
   }
 
@@ -2552,13 +2552,16 @@ struct Model::Impl {
     shadow[index] = value & kShadowMask[index];
   }
 
-  // Input and output conditions of the drain status that the state of this cycle decides: for an
-  // input, stopped with an empty buffer; for an output,
-  // no unicast cell held and no copy owed by any input, and nothing queued or being transmitted
+  // Drain conditions that the state of this cycle decides, for the disabled ports: an input stopped
+  // with an empty buffer, and an output for which no input holds a unicast cell or owes a copy and
+  // which has nothing queued or being transmitted
   void drain_state(uint32_t& inputs, uint32_t& outputs) const {
     inputs = 0;
     outputs = 0;
     for (int p = 0; p < n; ++p) {
+      if (!(port_disable >> p & 1)) {
+        continue;
+      }
       const Ingress& state = ingress[p];
       const bool empty = std::all_of(state.occ.begin(), state.occ.end(), [](int count) { return count == 0; });
       if (state.stopped && empty) {
@@ -2566,6 +2569,9 @@ struct Model::Impl {
       }
     }
     for (int j = 0; j < n; ++j) {
+      if (!(port_disable >> j & 1)) {
+        continue;
+      }
       bool held = false;
       for (int i = 0; i < n && !held; ++i) {
         held = owed[i][j] != 0;

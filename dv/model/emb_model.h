@@ -75,7 +75,7 @@ constexpr int stat_index(StatKind kind, int cls) { return 4 * static_cast<int>(k
 // ID register: identifier in bits 31:16, major version in 15:8, minor version in 7:0
 constexpr uint32_t kIdIdentifier = 0x454D;
 constexpr uint32_t kIdMajor = 1;
-constexpr uint32_t kIdMinor = 7;
+constexpr uint32_t kIdMinor = 8;
 constexpr uint32_t kIdValue = kIdIdentifier << 16 | kIdMajor << 8 | kIdMinor;
 
 // Statistics windows: STATS_PORT selects the port, counter k has its low word at 0x800 + 8*k

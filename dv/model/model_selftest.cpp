@@ -890,7 +890,7 @@ void test_registers() {
   const int beyond = bench.apb_op(22, false, 0x400 + 0x20 * 31 + 0x20 - 4);
   const int gap = bench.apb_op(24, false, 0x400 + 0x1C);
   bench.run_until(30);
-  check(bench.apb[id].rdata == 0x454D0107 && bench.apb[id].ready && !bench.apb[id].error, "ID");
+  check(bench.apb[id].rdata == 0x454D0108 && bench.apb[id].ready && !bench.apb[id].error, "ID");
   check(bench.apb[build].rdata == 0x01000720, "BUILD");
   check(bench.apb[unmapped].error && bench.apb[read_only].error, "unmapped and read-only errors");
   check(!bench.apb[strobe].error && bench.apb[caps].rdata == 0x0F04, "byte strobe on CAPS");
