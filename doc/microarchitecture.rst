@@ -640,6 +640,45 @@ into the cell state. When the cell's terminating beat comes with no framing
 error, while it is still allocated, that count goes out as ``copy_drop`` in
 the next cycle and into the ``DISABLED_DROP`` counter at its end.
 
+Discard
+-------
+
+Every unit that acts on ``PORT_DISCARD`` registers the AND of its own port's
+``port_disable`` and ``port_discard`` bits, so the discard reaches its logic
+from one local flop, in exactly the cycles in which the interface
+specification says that the port discards.
+
+The ingress port ends a cell in progress through the flush's cancel path.
+``discard_end`` is high while the port discards, its beat counter is not at 0
+and the cell's header stage is over. It clears the cell's allocation as a
+flush cancel does and, unless a flush starts in the same cycle, raises
+``release`` in the next cycle, so the input buffer frees the cell, lowers
+``occ`` and restores the queue's next-bank bit as it does for a framing error.
+The release always names the port's latest allocation, because it comes
+before the next header stage. The drop is registered as a flush drop of the
+cell's class, and a cell without an allocation takes the drop that its header
+check registered. The beat counter then returns to 0, and the port discards
+up to the next ``tlast`` with ``purge_q`` set beside ``discard_q``. The
+framing state counts as between cells while ``purge_q`` is set, so the stop
+flag is loaded at once and the upstream device's remaining beats wait until
+the port is enabled. A discard after a missing ``tlast`` gets ``purge_q`` in
+the same way.
+
+The egress buffer drops every cell at its link while its ``sink_q`` is set,
+on the poisoned cell's path: the cell's credit leaves on ``drop_credit`` of
+its bank and the cell returns to the free list in the next, even, cycle. It
+also holds ``queue_valid`` low towards the scheduler, so nothing is started,
+and in odd cycles with no link (phases 1, 5 and 7) it pops the head of the
+highest class that holds a cell. That pop shares the start's pop path and link
+decode. Starts come in even cycles and links in phase 3, so neither meets it,
+and its free and credit return take the link drop's registers. Each bank's
+free list and ``drop_credit`` record still see at most one event per cycle.
+
+The top level loads the downstream pause register with 0 for a discarding
+output, in the same cycles as that output's ``sink_q``. The scheduler and the
+per-reader pause mask copies of the request slices and the multicast
+scheduler all take that one register, so none of them needs a discard bit.
+
 Drain status
 ------------
 
@@ -682,15 +721,14 @@ Signal                  Direction         Meaning
 ``port_discard``        ctrl->port, buf,  ``PORT_DISCARD`` from the control block's register, in
                         sched, rb         the cycle it holds. Each unit ANDs its own bit with
                                           ``port_disable``.
-``port_disable_next``   ctrl->drain       The value ``PORT_DISABLE`` takes at the end of the cycle,
-                                          so a write that clears a bit clears the drained bits at
-                                          the same edge.
-``in_drained``,         drain->ctrl       The drained registers, read at 0x048 and 0x04C.
-``out_drained``
-``drained_event``       drain->ctrl       High in a cycle at whose end the second drained bit of
-                                          some port is set, or both at once. The interrupt status
-                                          takes it directly, as it takes the plane's drained edge,
-                                          so ``PORT_DRAINED`` rises at the same edge.
+``in_drained``,         drain->ctrl       The drained registers. The control block ANDs them with
+``out_drained``                           ``PORT_DISABLE`` for the reads at 0x048 and 0x04C, so a
+                                          write that enables a port hides its bits from the next
+                                          cycle, one cycle before the registers clear.
+``drained_edge``        drain->ctrl       Per port, registered: high in the cycle after the edge
+                                          that set the second drained bit of the port, or both.
+                                          The control block ANDs it with ``PORT_DISABLE`` and
+                                          sets ``PORT_DRAINED`` at the end of that cycle.
 ======================= ================= ==========================================================
 
 Each input has an ``emb_input_drain``, fed from the top level so that the
@@ -720,8 +758,9 @@ that bit or its countdown is set, which covers the issues of cycles ``m-19``
 to ``m``. ``ingress_idle``, ``queue_empty``, ``transmit_idle`` and the
 buffer's "empty" bit are registered once more. ``PORT_DISABLE`` is delayed
 by three registers, and a bit may be set only when ``PORT_DISABLE`` was 1 in
-cycles ``m-1`` to ``m+2`` and ``port_disable_next`` is 1, which gives the rule
-``m >= a+2`` and lets a clearing write win.
+cycles ``m-1`` to ``m+2``, which gives the rule ``m >= a+2``. The unit has
+no path from an input port to an output port, so the control block and the
+unit each meet the clock alone.
 
 Single-plane operation
 ----------------------
