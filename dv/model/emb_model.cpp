@@ -742,6 +742,7 @@ struct Model::Impl {
   std::array<int64_t, kMaxPorts> out_due{};
   std::array<int64_t, kMaxPorts> last_issue_from{};
   std::array<int64_t, kMaxPorts> last_issue_to{};
+  uint32_t drained_event = 0;  // ports whose second bit was set at the last edge
 
   // Configuration
   std::array<uint32_t, kShadowRegs> shadow = kShadowReset;
@@ -912,6 +913,7 @@ struct Model::Impl {
     out_due.fill(-1);
     last_issue_from.fill(-kTransferCycles);
     last_issue_to.fill(-kTransferCycles);
+    drained_event = 0;
     cycle = 0;
     state_clear = true;
   }
@@ -2607,10 +2609,9 @@ struct Model::Impl {
     }
   }
 
-  // Drained bits due at this edge. PORT_DRAINED is set at the edge that sets the second bit of a
-  // port, after the interrupt lines are registered, as the plane's drained edge is.
+  // Drained bits due at this edge, and the ports whose second bit they set
   void set_drained(int64_t now) {
-    bool event = false;
+    drained_event = 0;
     for (int p = 0; p < n; ++p) {
       const uint32_t bit = 1u << p;
       bool fresh = false;
@@ -2624,10 +2625,9 @@ struct Model::Impl {
         out_drained |= bit;
         fresh = true;
       }
-      event = event || (fresh && (in_drained & out_drained & bit) != 0);
-    }
-    if (event) {
-      irq_status.set_at(kIrqPortDrained, now);
+      if (fresh && (in_drained & out_drained & bit) != 0) {
+        drained_event |= bit;
+      }
     }
   }
 
@@ -2938,6 +2938,11 @@ struct Model::Impl {
       } else if (state.beat == 0 && !state.discard) {
         state.stopped = true;
       }
+    }
+    // Set PORT_DRAINED a cycle after the second drained bit of a port still disabled in this cycle,
+    // after the interrupt lines are registered, as the plane's drained edge is
+    if ((drained_event & port_disable) != 0) {
+      irq_status.set_at(kIrqPortDrained, now);
     }
     discarding = port_disable & port_discard;
     if (write_now) {

@@ -2535,9 +2535,10 @@ void test_drain_idle() {
   bench.apb_op(8, true, kRegPortDisable, 0x20);   // a = 9
   bench.apb_op(10, true, kRegPortDisable, 0x20);  // a bit already 1 changes nothing
   const int early = bench.apb_op(12, false, kRegPortInDrained);
-  const int in_bits = bench.apb_op(14, false, kRegPortInDrained);
-  const int out_bits = bench.apb_op(16, false, kRegPortOutDrained);
-  const int status = bench.apb_op(18, false, 0x014);
+  const int status_early = bench.apb_op(14, false, 0x014);
+  const int in_bits = bench.apb_op(16, false, kRegPortInDrained);
+  const int out_bits = bench.apb_op(18, false, kRegPortOutDrained);
+  const int status = bench.apb_op(20, false, 0x014);
   bench.apb_op(29, true, kRegPortDisable, 0);  // b = 30
   const int cleared = bench.apb_op(31, false, kRegPortOutDrained);
   const int kept = bench.apb_op(33, false, 0x014);
@@ -2550,9 +2551,10 @@ void test_drain_idle() {
   check(bench.drained_edge(5, false) == 13 && bench.drained_edge(5, true) == 13,
         "both bits set at the end of a+4, the repeated write changing nothing");
   check(bench.apb[early].rdata == 0 && bench.apb[in_bits].rdata == 0x20 && bench.apb[out_bits].rdata == 0x20,
-        "a read with its setup phase in a+5 returns them, one in a+3 does not");
-  check(bench.apb[status].rdata == 0x100, "IRQ_STATUS.PORT_DRAINED set with the second bit");
-  check(!bench.history[14].irq && bench.history[15].irq && bench.history[15].irq_known, "irq_o high from a+6 with the bit enabled");
+        "reads set up in a+7 and later return them, one in a+3 does not");
+  check(bench.apb[status_early].rdata == 0 && bench.apb[status].rdata == 0x100,
+        "IRQ_STATUS.PORT_DRAINED set at the end of a+5, a cycle after the second bit");
+  check(!bench.history[15].irq && bench.history[16].irq && bench.history[16].irq_known, "irq_o high from a+7 with the bit enabled");
   check(bench.drained.at(30).first == 0x20 && bench.drained.at(31).first == 0 && bench.drained.at(31).second == 0 &&
             bench.apb[cleared].rdata == 0,
         "enabling the port clears both bits at the end of its access phase");
@@ -2576,14 +2578,15 @@ void test_drain_input_last_cell() {
   bench.apb_op(0, true, 0x018, 0x130);
   bench.send(2, make_cell(1, 6, 400), 11);
   bench.apb_op(19, true, kRegPortDisable, 0x04);  // a = 20
-  const int before = bench.apb_op(62, false, 0x014);
-  const int after = bench.apb_op(64, false, 0x014);
+  const int before = bench.apb_op(63, false, 0x014);
+  const int after = bench.apb_op(65, false, 0x014);
   bench.hook = [](int64_t now, CycleIn& in) { in.port[6].egress_xoff = now >= 40 && now < 120 ? 0x2 : 0; };
   bench.run_until(160);
   check(bench.issue_is(41, 2, xfer(6, 1, 1, 0)), "the last cell is issued in cycle 40");
   check(bench.drained_edge(2, false) == 62, "PORT_IN_DRAINED set at the end of y+22, the output still paused");
   check(bench.drained_edge(2, true) == 24, "the idle output of port 2 drains at a+4");
-  check(bench.apb[before].rdata == 0 && bench.apb[after].rdata == 0x100, "PORT_DRAINED with the input bit, the second one");
+  check(bench.apb[before].rdata == 0 && bench.apb[after].rdata == 0x100,
+        "PORT_DRAINED a cycle after the input bit, the second one");
   check(bench.departures(6) == std::vector<uint64_t>{127}, "the cell leaves output 6 only after the pause, from cycle 122");
 }
 
@@ -2638,7 +2641,8 @@ void test_discard_stopped_upstream() {
   check(bench.drained_edge(3, false) == 28 && bench.drained_edge(4, true) == 28,
         "input 3 and output 4 drain at the end of cycle 28, once the cell is released");
   check(bench.drained_edge(3, true) == 24 && bench.drained_edge(4, false) == 24, "the idle directions drain at a+4");
-  check(bench.apb[status].rdata == 0x100 && bench.history[30].irq, "PORT_DRAINED set and irq_o high");
+  check(bench.apb[status].rdata == 0x100 && !bench.history[30].irq && bench.history[31].irq,
+        "PORT_DRAINED set at the end of cycle 29 and irq_o high from 31");
   check(bench.model.stat_count(3, kStatFramingDrop) == 0 && bench.count(CellEvent::Kind::kAccepted) == 1 &&
             bench.departures(4).size() == 1 && bench.egress_matches(4, bench.departures(4)[0], next),
         "the late beats up to tlast are discarded without a drop, and the next cell is delivered");
