@@ -81,6 +81,13 @@ Env::Env(const Options& opts)
   disabled_dest_drops.attach(this, "disabled_dest_drops", num_ports, 0);
   copy_drops.attach(this, "copy_drops", num_ports, {0, 0, 0, 0});
   output_copies.attach(this, "output_copies", num_ports, OutputCopies{});
+  ingress_hold.attach(this, "ingress_hold", num_ports, -1);
+  ended_drops.attach(this, "ended_drops", num_ports, {0, 0, 0, 0});
+  drained_seen.attach(this, "drained_seen", num_ports, DrainSeen{});
+  last_issue_from_.assign(num_ports, -1);
+  last_issue_to_.assign(num_ports, -1);
+  last_beat7_.assign(num_ports, -1);
+  last_discard_drop_.assign(num_ports, -1);
   size_t flows = static_cast<size_t>(num_ports) * num_ports * emb::kClasses;
   flow_seq_.assign(flows, 0);
   flow_delivered_.assign(flows, 0);
@@ -292,6 +299,7 @@ void Env::on_reset() {
       driver.beat = -1;
       driver.presenting = false;
     }
+    driver.ended = false;
     driver.terminated.clear();
     for (const auto& desc : driver.queue) keep[desc.id] = true;
   }
@@ -315,6 +323,18 @@ void Env::on_reset() {
   disabled_drop_ids.clear();
   disable_now_ = 0;
   disable_prev_ = 0;
+  discard_now_ = 0;
+  port_history_.clear();
+  apb_setup_cycle_ = -1;
+  for (auto& seen : drained_seen) seen = DrainSeen{};
+  std::fill(last_issue_from_.begin(), last_issue_from_.end(), -1);
+  std::fill(last_issue_to_.begin(), last_issue_to_.end(), -1);
+  std::fill(last_beat7_.begin(), last_beat7_.end(), -1);
+  std::fill(last_discard_drop_.begin(), last_discard_drop_.end(), -1);
+  ended_ids.clear();
+  framing_ids_.clear();
+  discarded_copies.clear();
+  for (auto& counts : ended_drops) counts = {0, 0, 0, 0};
   std::fill(mcast_issued_.begin(), mcast_issued_.end(), 0);
   std::fill(mcast_departed_.begin(), mcast_departed_.end(), 0);
   for (auto& sums : stat_sum_) sums.fill(0);
@@ -355,7 +375,7 @@ uint64_t Env::send(int input, int output, int cls, CellKind kind, int beats) {
   return desc.id;
 }
 
-uint64_t Env::send_multicast(int input, uint32_t bitmap, int cls) {
+uint64_t Env::send_multicast(int input, uint32_t bitmap, int cls, CellKind kind) {
   check_port(input, "send_multicast input");
   if (num_ports < 32 && (bitmap >> num_ports) != 0) {
     check_port(31 - std::countl_zero(bitmap), "send_multicast bitmap");
@@ -366,6 +386,13 @@ uint64_t Env::send_multicast(int input, uint32_t bitmap, int cls) {
   desc.output = bitmap ? std::countr_zero(bitmap) : 0;
   desc.cls = cls;
   multicast_dest_[desc.id] = bitmap;
+
+  // A multicast cell with a wrong CRC is a CRC drop in any build
+  if (kind == CellKind::kCrc) {
+    desc.kind = CellKind::kCrc;
+    ingress_[input].queue.push_back(desc);
+    return desc.id;
+  }
 
   // Without multicast the cell is a destination error, expected nowhere
   if (!options.mcast_en) {
@@ -386,7 +413,11 @@ uint64_t Env::send_multicast(int input, uint32_t bitmap, int cls) {
 
 Cell Env::build_cell(const CellDesc& desc) const {
   auto it = multicast_dest_.find(desc.id);
-  if (it != multicast_dest_.end()) return make_multicast_cell(desc, it->second, num_ports);
+  if (it != multicast_dest_.end()) {
+    Cell cell = make_multicast_cell(desc, it->second, num_ports);
+    if (desc.kind == CellKind::kCrc) cell[12] ^= 0x10;
+    return cell;
+  }
   return make_cell(desc, num_ports);
 }
 
@@ -448,7 +479,9 @@ void Env::drive(emb::CycleIn& in) {
 
     // Choose a beat or a gap
     if (!driver.presenting && !driver.queue.empty()) {
-      if (driver.gap > 0) {
+      if (ingress_hold[p] >= 0 && std::max(driver.beat, 0) >= ingress_hold[p]) {
+        // The upstream device stops before this beat
+      } else if (driver.gap > 0) {
         --driver.gap;
       } else if (gap_probability > 0 && unit(rng_) < gap_probability) {
         driver.gap = static_cast<int>(rng_() % gap_max);
@@ -574,6 +607,10 @@ void Env::compare(const emb::CycleOut& dut, const emb::CycleOut& model) {
 // Update drivers, monitors and the scoreboard from what the core presented
 void Env::observe(const emb::CycleIn& in, const emb::CycleOut& out) {
   track_fence(in, out);
+  if (rst_n_ && cycle_ >= 0) {
+    port_history_.push_back(PortRecord{cycle_, disable_now_, discard_now_});
+    if (port_history_.size() > 64) port_history_.pop_front();
+  }
   for (int p = 0; p < num_ports; ++p) {
     IngressDriver& driver = ingress_[p];
     const auto& port_in = in.port[p];
@@ -596,18 +633,22 @@ void Env::observe(const emb::CycleIn& in, const emb::CycleOut& out) {
         }
       }
       bool terminating = desc.kind == CellKind::kLong ? beat == 7 : port_in.s_tlast;
-      if (terminating) {
+      if (terminating && !driver.ended) {
         driver.terminated.push_back(desc.id);
         if (desc.kind == CellKind::kGood) expected[desc.id].last_beat_cycle = static_cast<uint64_t>(cycle_);
         if (desc.kind == CellKind::kCrc) ++injected_errors[p][0];
         if (desc.kind == CellKind::kDest || desc.kind == CellKind::kMulticast) ++injected_errors[p][1];
-        if (desc.kind == CellKind::kShort || desc.kind == CellKind::kLong) ++injected_errors[p][2];
+        if (desc.kind == CellKind::kShort || desc.kind == CellKind::kLong) {
+          ++injected_errors[p][2];
+          framing_ids_[desc.id] = true;
+        }
       }
       driver.presenting = false;
       if (port_in.s_tlast) {
         multicast_dest_.erase(desc.id);
         driver.queue.pop_front();
         driver.beat = -1;
+        driver.ended = false;
       } else {
         ++driver.beat;
       }
@@ -636,6 +677,8 @@ void Env::observe(const emb::CycleIn& in, const emb::CycleOut& out) {
       }
       if (++monitor.beat == 8) {
         monitor.beat = 0;
+        last_beat7_[p] = cycle_;
+        check_after_drained(p, false, cycle_, "accepted beat 7 of a cell");
         deliver(p, monitor.cell, monitor.first_beat_cycle, monitor.tuser);
       }
     }
@@ -649,6 +692,21 @@ void Env::observe(const emb::CycleIn& in, const emb::CycleOut& out) {
     for (int k = 0; k < 4; ++k) byte_mask |= (in.pstrb >> k & 1) ? 0xFFu << (8 * k) : 0;
     const uint32_t ports = num_ports >= 32 ? 0xFFFFFFFFu : (1u << num_ports) - 1;
     disable_now_ = ((disable_now_ & ~byte_mask) | (in.pwdata & byte_mask)) & ports;
+    // A port enabled again starts a new drain when it is next disabled
+    for (int p = 0; p < num_ports; ++p) {
+      if (!(disable_now_ >> p & 1)) drained_seen[p] = DrainSeen{};
+    }
+  }
+  if (apb_stage_ == 2 && in.psel && in.penable && in.pwrite && out.pready && !out.pslverr &&
+      in.paddr == reg::kPortDiscard) {
+    uint32_t byte_mask = 0;
+    for (int k = 0; k < 4; ++k) byte_mask |= (in.pstrb >> k & 1) ? 0xFFu << (8 * k) : 0;
+    const uint32_t ports = num_ports >= 32 ? 0xFFFFFFFFu : (1u << num_ports) - 1;
+    discard_now_ = ((discard_now_ & ~byte_mask) | (in.pwdata & byte_mask)) & ports;
+  }
+  if (apb_stage_ == 2 && in.psel && in.penable && !in.pwrite && out.pready && !out.pslverr && rst_n_ &&
+      (in.paddr == reg::kPortInDrained || in.paddr == reg::kPortOutDrained)) {
+    check_drained_read(in.paddr, apb_setup_cycle_, out.prdata);
   }
 
   // APB completion
@@ -666,6 +724,7 @@ void Env::observe(const emb::CycleIn& in, const emb::CycleOut& out) {
     }
   } else if (apb_stage_ == 1) {
     apb_stage_ = 2;
+    apb_setup_cycle_ = cycle_;
   }
 
   // Issued matching
@@ -727,6 +786,10 @@ void Env::check_issue(const emb::CycleOut& out) {
     size_t flow = (static_cast<size_t>(i) * num_ports + xfer.output) * emb::kClasses + xfer.cls;
     flow_issued_[flow] += xfer.count;
     issue_count[i][xfer.output] += xfer.count;
+    last_issue_from_[i] = cycle_ - 1;
+    last_issue_to_[xfer.output] = cycle_ - 1;
+    check_after_drained(i, true, cycle_ - 1, "issued a cell of the input");
+    check_after_drained(xfer.output, false, cycle_ - 1, "issued a cell to the output");
   }
 
   // Multicast grants take ports the unicast matching leaves alone, and copies stay in the grant
@@ -760,10 +823,14 @@ void Env::check_issue(const emb::CycleOut& out) {
     if (entry.plane != (fence == 0 ? entry.head_bank : in_use)) {
       fail(text() + " names a plane that differs from that of the issue's fence " + std::to_string(fence));
     }
+    last_issue_from_[i] = cycle_ - 1;
+    check_after_drained(i, true, cycle_ - 1, "issued a multicast copy of the input");
     for (int j = 0; j < num_ports; ++j) {
       if (!(entry.dest >> j & 1)) continue;
       ++mcast_issued_[(static_cast<size_t>(i) * num_ports + j) * emb::kClasses + entry.cls];
       ++mcast_copies_issued;
+      last_issue_to_[j] = cycle_ - 1;
+      check_after_drained(j, false, cycle_ - 1, "issued a multicast copy to the output");
     }
   }
 }
@@ -872,16 +939,16 @@ void Env::take_model_events() {
       continue;
     }
     if (event.input < 0 || event.input >= num_ports) fail("model event names input " + std::to_string(event.input));
-    IngressDriver& driver = ingress_[event.input];
-    if (driver.terminated.empty()) {
-      fail("model reported a cell on input " + std::to_string(event.input) + " that the harness did not send (kind " + std::to_string(static_cast<int>(event.kind)) + ", drop " + std::to_string(static_cast<int>(event.drop)) + ")");
-    }
-    uint64_t id = driver.terminated.front();
-    driver.terminated.pop_front();
+    const uint64_t id = pair_verdict(event);
     auto it = expected.find(id);
     bool good = it != expected.end();
     std::string name = "cell " + std::to_string(id) + " on input " + std::to_string(event.input);
     if (good) count_copies(it->second, 0, &OutputCopies::offered);
+    if (event.kind == emb::CellEvent::Kind::kDropped && event.drop == emb::Drop::kDiscard) {
+      end_cell(event, id, good);
+      continue;
+    }
+    framing_ids_.erase(id);
     if (event.kind == emb::CellEvent::Kind::kAccepted) {
       check(good, "model accepted " + name + ", which carries an injected error");
       Expected& record = it->second;
@@ -959,6 +1026,135 @@ void Env::take_model_events() {
   }
 }
 
+// The cell that a verdict of the model is about: the oldest one whose terminating beat was
+// accepted, or else the cell in progress, which a discard ends before its tlast
+uint64_t Env::pair_verdict(const emb::CellEvent& event) {
+  IngressDriver& driver = ingress_[event.input];
+  if (!driver.terminated.empty()) {
+    const uint64_t id = driver.terminated.front();
+    driver.terminated.pop_front();
+    return id;
+  }
+  const std::string input = std::to_string(event.input);
+  if (driver.queue.empty() || driver.ended || driver.beat < 1 || driver.beat > 7) {
+    fail("model reported a cell on input " + input + " that the harness did not send (kind " +
+         std::to_string(static_cast<int>(event.kind)) + ", drop " + std::to_string(static_cast<int>(event.drop)) + ")");
+  }
+  const CellDesc& desc = driver.queue.front();
+  const std::string name = "cell " + std::to_string(desc.id) + " on input " + input;
+  if (event.kind != emb::CellEvent::Kind::kDropped) fail("model accepted " + name + " before its terminating beat");
+  if (!(discarding(event.cycle - 1) >> event.input & 1)) {
+    fail("model counted " + name + " in cycle " + std::to_string(event.cycle) + " before its terminating beat, but input " +
+         input + " does not discard in cycle " + std::to_string(event.cycle - 1));
+  }
+
+  // Its beats up to tlast belong to no cell, and an injected error is counted now
+  driver.ended = true;
+  ended_ids[desc.id] = true;
+  if (desc.kind == CellKind::kCrc) ++injected_errors[event.input][0];
+  if (desc.kind == CellKind::kDest || desc.kind == CellKind::kMulticast) ++injected_errors[event.input][1];
+  if (progress) {
+    std::printf("  cell %llu ended at beat %d of input %d, counted in cycle %llu\n", static_cast<unsigned long long>(desc.id),
+                driver.beat, event.input, static_cast<unsigned long long>(event.cycle));
+  }
+  return desc.id;
+}
+
+// A cell that a discard cancelled: a flush drop of its class, counted in cycle n+1 when the input
+// discards in cycle n
+void Env::end_cell(const emb::CellEvent& event, uint64_t id, bool good) {
+  const std::string name = "cell " + std::to_string(id) + " on input " + std::to_string(event.input);
+  if (!(discarding(event.cycle - 1) >> event.input & 1)) {
+    fail("model cancelled " + name + " by a discard counted in cycle " + std::to_string(event.cycle) +
+         ", but the input does not discard in cycle " + std::to_string(event.cycle - 1));
+  }
+  if (!ended_ids.count(id)) {
+    // Ended by the discard in the cycle of its terminating beat, whose counts are taken back
+    ended_ids[id] = true;
+    auto framing = framing_ids_.find(id);
+    if (framing != framing_ids_.end()) {
+      --injected_errors[event.input][2];
+      framing_ids_.erase(framing);
+    }
+  }
+  if (!good) return;
+  Expected& record = expected.at(id);
+  check(event.cls == record.desc.cls, "model cancelled " + name + " as a drop of another class");
+  count_copies(record, 0, &OutputCopies::ended);
+  ++ended_drops[event.input][record.desc.cls];
+  expected.erase(id);
+  --pending_count_;
+}
+
+uint32_t Env::disabled_at(int64_t cycle) const {
+  if (cycle < 0) return 0;
+  for (auto it = port_history_.rbegin(); it != port_history_.rend(); ++it) {
+    if (it->cycle == cycle) return it->disable;
+  }
+  fail("no record of PORT_DISABLE in cycle " + std::to_string(cycle));
+}
+
+uint32_t Env::discarding(int64_t cycle) const {
+  if (cycle <= 0) return 0;
+  for (auto it = port_history_.rbegin(); it != port_history_.rend(); ++it) {
+    if (it->cycle == cycle - 1) return it->disable & it->discard;
+  }
+  fail("no record of PORT_DISABLE and PORT_DISCARD in cycle " + std::to_string(cycle - 1));
+}
+
+void Env::set_port_discard(uint32_t value) {
+  check(!apb_write(reg::kPortDiscard, value), "PORT_DISCARD write failed");
+  if (progress) {
+    std::printf("  PORT_DISCARD 0x%08x from cycle %lld\n", discard_now_, static_cast<long long>(cycle_ + 1));
+  }
+}
+
+// A read of a drained register set up in cycle setup
+void Env::check_drained_read(uint16_t addr, int64_t setup, uint32_t value) {
+  const bool input = addr == reg::kPortInDrained;
+  const char* name = input ? "PORT_IN_DRAINED" : "PORT_OUT_DRAINED";
+  const uint32_t disabled = disabled_at(setup);
+  if ((value & ~disabled) != 0) {
+    char text[160];
+    std::snprintf(text, sizeof text, "%s reads 0x%08x in cycle %lld, when PORT_DISABLE is 0x%08x", name, value,
+                  static_cast<long long>(setup), disabled);
+    fail(text);
+  }
+  for (int p = 0; p < num_ports; ++p) {
+    int64_t& seen = input ? drained_seen[p].in : drained_seen[p].out;
+    const bool bit = value >> p & 1;
+    const std::string where = std::string(name) + "[" + std::to_string(p) + "] ";
+    if (seen >= 0 && !bit) {
+      fail(where + "read 1 in cycle " + std::to_string(seen) + " and 0 in cycle " + std::to_string(setup) +
+           ", with the port disabled throughout");
+    }
+    if (!bit || seen >= 0) continue;
+    seen = setup;
+    auto late = [&](int64_t last, int64_t bound, const char* what) {
+      if (last >= bound) {
+        fail(where + "reads 1 in cycle " + std::to_string(setup) + ", but " + what + " in cycle " +
+             std::to_string(last));
+      }
+    };
+    if (input) {
+      late(last_issue_from_[p], setup - 22, "an issue step sent a cell of the input");
+    } else {
+      late(last_issue_to_[p], setup - 22, "an issue step sent a cell to the output");
+      late(last_beat7_[p], setup - 3, "the output had beat 7 of a cell accepted");
+      late(last_discard_drop_[p], setup - 3, "the output dropped a copy");
+    }
+  }
+}
+
+// An event that a drained bit already read as 1 rules out while the port stays disabled
+void Env::check_after_drained(int port, bool input, int64_t cycle, const char* what) {
+  const int64_t seen = input ? drained_seen[port].in : drained_seen[port].out;
+  if (seen < 0) return;
+  fail(std::string(input ? "input " : "output ") + std::to_string(port) + " " + what + " in cycle " +
+       std::to_string(cycle) + ", after " + (input ? "PORT_IN_DRAINED" : "PORT_OUT_DRAINED") + " read 1 in cycle " +
+       std::to_string(seen));
+}
+
 // Copies of an accepted cell that the model says will never leave
 void Env::lose(const emb::CellEvent& event) {
   auto found = harness_id_.find(event.id);
@@ -968,15 +1164,32 @@ void Env::lose(const emb::CellEvent& event) {
   if (it == expected.end()) fail("model lost cell " + std::to_string(id) + ", which already left");
   Expected& record = it->second;
   const CellDesc& desc = record.desc;
+  const bool discard = event.drop == emb::Drop::kDiscard;
   if (event.drop == emb::Drop::kOutputFlush) {
     output_flush_lost[id] |= event.dest_map;
   } else if (event.drop == emb::Drop::kFlush) {
     input_flush_lost[id] = true;
+  } else if (discard) {
+    const uint32_t sinks = discarding(static_cast<int64_t>(event.cycle));
+    if ((event.dest_map & ~sinks) != 0) {
+      char text[160];
+      std::snprintf(text, sizeof text, "model dropped copies of cell %llu at outputs 0x%08x in cycle %llu, where 0x%08x discard",
+                    static_cast<unsigned long long>(id), event.dest_map, static_cast<unsigned long long>(event.cycle), sinks);
+      fail(text);
+    }
+    discarded_copies[id] |= event.dest_map;
   }
   for (int j = 0; j < num_ports; ++j) {
     if (!(event.dest_map >> j & 1)) continue;
-    ++lost_cells;
-    ++output_copies[j].lost;
+    if (discard) {
+      ++discarded_cells;
+      ++output_copies[j].discarded;
+      last_discard_drop_[j] = static_cast<int64_t>(event.cycle);
+      check_after_drained(j, false, static_cast<int64_t>(event.cycle), "dropped a copy");
+    } else {
+      ++lost_cells;
+      ++output_copies[j].lost;
+    }
     const size_t flow = (static_cast<size_t>(desc.input) * num_ports + j) * emb::kClasses + desc.cls;
     if (event.issued_lost >> j & 1) {
       if (record.dest_map != 0) {
@@ -1190,22 +1403,29 @@ void Env::check_conservation() {
   check(pending_count_ == 0, "conservation checked with cells still in the core");
   uint64_t removed = 0;
   uint64_t disabled = 0;
+  uint64_t ended = 0;
+  uint64_t discarded = 0;
   for (int j = 0; j < num_ports; ++j) {
     const OutputCopies& c = output_copies[j];
-    const uint64_t accounted = c.delivered + c.removed + c.disabled + c.admission + c.flushed + c.lost;
+    const uint64_t accounted =
+        c.delivered + c.removed + c.disabled + c.admission + c.flushed + c.lost + c.ended + c.discarded;
     if (c.offered != accounted) {
-      char text[256];
+      char text[320];
       std::snprintf(text, sizeof text,
                     "output %d was offered %llu copies but delivered %llu, removed %llu, dropped %llu for a disabled "
-                    "output, %llu at admission, %llu in an input flush and lost %llu",
+                    "output, %llu at admission, %llu in an input flush, %llu in cells ended by a discard, %llu at "
+                    "the discarding output, and lost %llu",
                     j, static_cast<unsigned long long>(c.offered), static_cast<unsigned long long>(c.delivered),
                     static_cast<unsigned long long>(c.removed), static_cast<unsigned long long>(c.disabled),
                     static_cast<unsigned long long>(c.admission), static_cast<unsigned long long>(c.flushed),
+                    static_cast<unsigned long long>(c.ended), static_cast<unsigned long long>(c.discarded),
                     static_cast<unsigned long long>(c.lost));
       fail(text);
     }
     removed += c.removed;
     disabled += c.disabled;
+    ended += c.ended;
+    discarded += c.discarded;
   }
   uint64_t counted = 0;
   for (const auto& counts : copy_drops) counted += std::accumulate(counts.begin(), counts.end(), 0ull);
@@ -1213,6 +1433,10 @@ void Env::check_conservation() {
   if (removed != 0 || disabled != 0) {
     say("copies balance at every output, %llu removed from fanouts and %llu dropped for disabled outputs",
         static_cast<unsigned long long>(removed), static_cast<unsigned long long>(disabled));
+  }
+  if (ended != 0 || discarded != 0) {
+    say("copies balance with %llu in cells ended by a discard at their input and %llu dropped at discarding outputs",
+        static_cast<unsigned long long>(ended), static_cast<unsigned long long>(discarded));
   }
 }
 

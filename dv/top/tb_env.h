@@ -16,6 +16,7 @@
 #include <unordered_map>
 #include <vector>
 
+#include "emb_cioq_regs.h"
 #include "emb_model.h"
 #include "traffic.h"
 
@@ -113,6 +114,9 @@ constexpr uint16_t kDrop = 0x400;
 constexpr uint16_t kDropStride = 0x20;
 constexpr uint16_t kDropFlush = 0x1C;  // offset in a port's DROP block
 constexpr uint16_t kPortDisable = emb::kRegPortDisable;
+constexpr uint16_t kPortDiscard = EMB_CIOQ_PORT_DISCARD_OFFSET;
+constexpr uint16_t kPortInDrained = EMB_CIOQ_PORT_IN_DRAINED_OFFSET;
+constexpr uint16_t kPortOutDrained = EMB_CIOQ_PORT_OUT_DRAINED_OFFSET;
 constexpr uint16_t kDisabledDrop = emb::kRegDisabledDrop;
 constexpr uint16_t kDisabledDropStride = emb::kDisabledDropStride;
 constexpr uint16_t kFencedBeats = 0x900;
@@ -202,7 +206,8 @@ class Env {
   // well formed (type 1, bitmap in bytes 4 to 7, valid CRC), and the scoreboard expects one copy
   // on every port of its bitmap, in order per (input, class, output).
   uint64_t send(int input, int output, int cls, CellKind kind = CellKind::kGood, int beats = 0);
-  uint64_t send_multicast(int input, uint32_t bitmap, int cls);
+  // A multicast cell of kind kCrc carries its bitmap and a wrong CRC, and is expected nowhere.
+  uint64_t send_multicast(int input, uint32_t bitmap, int cls, CellKind kind = CellKind::kGood);
   void start_traffic(const TrafficConfig& config, uint64_t seed);
   void stop_traffic() { generator_.reset(); }
   bool ingress_idle() const;
@@ -304,11 +309,51 @@ class Env {
     uint64_t admission = 0;
     uint64_t flushed = 0;
     uint64_t lost = 0;
+    uint64_t ended = 0;      // cells ended in progress by a discard at their input
+    uint64_t discarded = 0;  // copies dropped at this output while it discards
   };
   PortVector<OutputCopies> output_copies;
   void check_conservation();
   // Read counters 32 to 35 of every input and compare them with the copy drops and the model
   void check_copy_drop_stats();
+
+  // Port discard. The harness keeps its own record of PORT_DISCARD as it does of PORT_DISABLE, and
+  // port p discards in cycle n when both bits are set in cycle n-1. It fails a run in which the
+  // model ends a cell at an input, or drops a copy at an output, in a cycle in which that port does
+  // not discard by the record. A cell ended in progress is paired with the model's verdict in its
+  // counting cycle n+1, and the driver then sends its remaining beats up to tlast, which belong to
+  // no cell. ingress_hold[p] stops the upstream before the given beat of the cell in progress at
+  // input p (-1 for none), so that a cell can stay in progress.
+  void set_port_discard(uint32_t value);
+  uint32_t port_discard() const { return discard_now_; }
+  uint32_t discarding(int64_t cycle) const;
+  PortVector<int> ingress_hold;
+  std::unordered_map<uint64_t, bool> ended_ids;           // by id, cells ended in progress
+  std::unordered_map<uint64_t, uint32_t> discarded_copies;  // by id, outputs that dropped a copy
+  PortVector<std::array<uint64_t, emb::kClasses>> ended_drops;  // allocated cells ended, per input and class
+  uint64_t discarded_cells = 0;  // copies dropped at discarding outputs
+
+  // Drain status. Every read of PORT_IN_DRAINED and PORT_OUT_DRAINED is checked against the rules
+  // of the specification that need no model: a bit reads 1 only while its port is disabled and,
+  // once read as 1, reads 1 until the port is enabled again. When a read set up in cycle s finds a
+  // bit set, no issue step of cycle s-22 or later issued a cell of that input, or a cell or copy to
+  // that output, no beat 7 was accepted at that output and no copy was dropped there from cycle
+  // s-3 on, and none of these may happen later while the port stays disabled. drained_seen gives
+  // the setup cycle of the first such read since the port was last disabled, -1 for none.
+  struct DrainSeen {
+    int64_t in = -1;
+    int64_t out = -1;
+  };
+  PortVector<DrainSeen> drained_seen;
+  uint32_t disabled_at(int64_t cycle) const;
+  // Last issue step y of a cell of an input and of a cell or copy to an output, last cycle in which
+  // an output had beat 7 of a cell accepted, and last cycle in which it dropped a copy, -1 for none
+  int64_t last_issue_from(int port) const { return last_issue_from_.at(port); }
+  int64_t last_issue_to(int port) const { return last_issue_to_.at(port); }
+  int64_t last_beat7(int port) const { return last_beat7_.at(port); }
+  int64_t last_discard_drop(int port) const { return last_discard_drop_.at(port); }
+  // Setup cycle of the latest APB access
+  int64_t last_setup() const { return apb_setup_cycle_; }
 
   // Plane fence. plane_fence_input drives plane_fence_i, which a reset loads. The harness keeps
   // its own record of the fence from the PLANE_FENCE and CTRL.COMMIT writes it completes and the
@@ -396,6 +441,7 @@ class Env {
     int beat = -1;  // beat of queue.front() on the wire, -1 when none started
     int gap = 0;
     bool presenting = false;
+    bool ended = false;  // the cell at the front was ended by a discard, its beats belong to no cell
     std::deque<uint64_t> terminated;  // ids awaiting the model's verdict, oldest first
   };
 
@@ -420,6 +466,10 @@ class Env {
   void check_issue(const emb::CycleOut& out);
   void track_fence(const emb::CycleIn& in, const emb::CycleOut& out);
   void count_copies(const Expected& record, uint32_t dest, uint64_t OutputCopies::*field);
+  uint64_t pair_verdict(const emb::CellEvent& event);
+  void end_cell(const emb::CellEvent& event, uint64_t id, bool good);
+  void check_drained_read(uint16_t addr, int64_t setup, uint32_t value);
+  void check_after_drained(int port, bool input, int64_t cycle, const char* what);
   void check_plane_valid(uint64_t bits);
   void churn_fence();
   void take_model_events();
@@ -500,6 +550,23 @@ class Env {
   // PORT_DISABLE record: the value of this cycle and of the one before
   uint32_t disable_now_ = 0;
   uint32_t disable_prev_ = 0;
+
+  // PORT_DISCARD record, and PORT_DISABLE and PORT_DISCARD of the last cycles by the record
+  uint32_t discard_now_ = 0;
+  struct PortRecord {
+    int64_t cycle;
+    uint32_t disable;
+    uint32_t discard;
+  };
+  std::deque<PortRecord> port_history_;
+  int64_t apb_setup_cycle_ = -1;
+  std::unordered_map<uint64_t, bool> framing_ids_;  // framing errors terminated, awaiting their verdict
+
+  // Last cycles of the events that a drained bit rules out
+  std::vector<int64_t> last_issue_from_;
+  std::vector<int64_t> last_issue_to_;
+  std::vector<int64_t> last_beat7_;
+  std::vector<int64_t> last_discard_drop_;
 
   // Fence record
   int shadow_fence_ = 0;
