@@ -606,6 +606,9 @@ void test_apb_registers(Env& env) {
                                   {reg::kWaitThresh0 + 12, 48},
                                   {reg::kPlaneStatus, 0x100},
                                   {reg::kPortDisable, 0},
+                                  {reg::kPortDiscard, 0},
+                                  {reg::kPortInDrained, 0},
+                                  {reg::kPortOutDrained, 0},
                                   {reg::kIrqStatus, 0},
                                   {reg::kIrqEnable, 0x30},
                                   {reg::kFlushPorts, 0},
@@ -670,6 +673,17 @@ void test_apb_registers(Env& env) {
   env.check(env.apb_read(reg::kPortDisable) == 0, "PORT_DISABLE not clear after a write of 0");
   say("PORT_DISABLE holds 0x%08x at most, written by byte", ports);
 
+  // PORT_DISCARD likewise, and acts on no enabled port
+  env.check(!env.apb_write(reg::kPortDiscard, 0xFFFFFFFF), "write error at PORT_DISCARD");
+  env.check(env.apb_read(reg::kPortDiscard) == ports, "bits of PORT_DISCARD at and above NUM_PORTS do not read 0");
+  env.check(!env.apb_write(reg::kPortDiscard, 0, 0xE), "write error at PORT_DISCARD with strobes");
+  env.check(env.apb_read(reg::kPortDiscard) == (ports & 0xFF), "strobe 0xE on PORT_DISCARD did not clear bits 31:8 only");
+  env.check(env.apb_read(reg::kPortInDrained) == 0 && env.apb_read(reg::kPortOutDrained) == 0,
+            "a drained bit reads 1 on an enabled port");
+  env.set_port_discard(0);
+  env.check(env.apb_read(reg::kPortDiscard) == 0, "PORT_DISCARD not clear after a write of 0");
+  say("PORT_DISCARD holds 0x%08x at most, written by byte", ports);
+
   // Write strobes select bytes
   env.apb_write(reg::kXoffLevel, 0x000, 0x2);
   env.check(env.apb_read(reg::kXoffLevel) == 0x0FF, "strobe 0x2 did not clear byte 1 only");
@@ -728,7 +742,7 @@ void test_apb_registers(Env& env) {
   }
 
   // Errors: unmapped addresses and read-only registers
-  std::vector<uint16_t> unmapped = {0x034, 0x03C, 0x044, 0x0FC, 0x14C, 0x1FC, 0x24C, 0x382, 0x402, 0x902, 0xFFC};
+  std::vector<uint16_t> unmapped = {0x034, 0x03C, 0x050, 0x0FC, 0x14C, 0x1FC, 0x24C, 0x382, 0x402, 0x902, 0xFFC};
   if (env.num_ports < 32) {
     unmapped.push_back(static_cast<uint16_t>(reg::kDisabledDrop + reg::kDisabledDropStride * env.num_ports));
     unmapped.push_back(static_cast<uint16_t>(reg::kDrop + reg::kDropStride * env.num_ports));
@@ -753,7 +767,8 @@ void test_apb_registers(Env& env) {
   const uint16_t read_only[] = {reg::kId,   reg::kBuild, reg::kSlot,    0x200,           0x204,
                                 0x21C,      0x234,       0x238,         0x248,           0x400,
                                 0x40C,      0x41C,       reg::kErrAddr, reg::kErrSyndrome, reg::kPlaneStatus,
-                                reg::kFencedBeats, last_fenced, reg::kDisabledDrop, last_disabled};
+                                reg::kFencedBeats, last_fenced, reg::kDisabledDrop, last_disabled,
+                                reg::kPortInDrained, reg::kPortOutDrained};
   for (uint16_t addr : read_only) {
     bool error = false;
     uint32_t before = env.apb_read(addr);
@@ -1985,7 +2000,8 @@ enum IrqBit {
   kIrqFlush = 4,
   kIrqOutputFlush = 5,
   kIrqPlaneDrained = 6,
-  kIrqFencedBeat = 7
+  kIrqFencedBeat = 7,
+  kIrqPortDrained = 8
 };
 
 // The register header's interrupt bits and memory numbers agree with these
@@ -1993,6 +2009,7 @@ static_assert(EMB_CIOQ_IRQ_CORRECTED == 1u << kIrqCorrected && EMB_CIOQ_IRQ_POIS
               EMB_CIOQ_IRQ_EGRESS_UNCORRECTABLE == 1u << kIrqEgressUncorrectable &&
               EMB_CIOQ_IRQ_INGRESS_DROP == 1u << kIrqIngressDrop && EMB_CIOQ_IRQ_FLUSH == 1u << kIrqFlush &&
               EMB_CIOQ_IRQ_OUTPUT_FLUSH == 1u << kIrqOutputFlush &&
+              EMB_CIOQ_IRQ_PORT_DRAINED == 1u << kIrqPortDrained &&
               EMB_CIOQ_IRQ_PLANE_DRAINED == 1u << kIrqPlaneDrained &&
               EMB_CIOQ_IRQ_FENCED_BEAT == 1u << kIrqFencedBeat && EMB_CIOQ_IRQ_MASK == 0xFFu &&
               EMB_CIOQ_IRQ_FATAL_MASK == (1u << kIrqFlush | 1u << kIrqOutputFlush));
@@ -2953,7 +2970,7 @@ void test_irq_registers(Env& env) {
   env.check(env.apb_read(reg::kFlushPorts) == 0, "FLUSH_PORTS not 0 after reset");
   env.check(env.apb_read(reg::kFlushOutputs) == 0, "FLUSH_OUTPUTS not 0 after reset");
   env.check(!env.apb_write(reg::kIrqEnable, 0xFFFFFFFF), "IRQ_ENABLE write failed");
-  env.check(env.apb_read(reg::kIrqEnable) == 0xFF, "IRQ_ENABLE field mask");
+  env.check(env.apb_read(reg::kIrqEnable) == EMB_CIOQ_IRQ_MASK, "IRQ_ENABLE field mask");
   env.check(!env.apb_write(reg::kIrqEnable, 0), "IRQ_ENABLE write failed");
   env.check(!env.apb_write(reg::kIrqStatus, 0xFFFFFFFF), "IRQ_STATUS write failed");
   env.check(!env.apb_write(reg::kFlushPorts, 0xFFFFFFFF), "FLUSH_PORTS write failed");
@@ -3014,6 +3031,26 @@ void test_irq_registers(Env& env) {
   env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqPlaneDrained), "IRQ_STATUS write failed");
   env.check(!env.apb_write(reg::kIrqEnable, 0x30), "IRQ_ENABLE write failed");
   say("PLANE_DRAINED set by a fence change and by its removal, masked and enabled as specified");
+
+  // Check that an idle port's drain sets PORT_DRAINED at the end of a+4, masked until enabled
+  env.set_port_disable(1u << 4);
+  const int64_t a = env.cycle();
+  while (env.cycle() < a + 3) env.step();
+  env.check(env.apb_read(reg::kIrqStatus) == 0, "PORT_DRAINED set before the end of cycle a+4");
+  env.check(env.apb_read(reg::kIrqStatus) == 1u << kIrqPortDrained, "an idle port's drain did not set exactly PORT_DRAINED");
+  env.check(!irq, "irq_o high for PORT_DRAINED, which is not enabled");
+  env.check(!env.apb_write(reg::kIrqEnable, 0x30 | 1u << kIrqPortDrained), "IRQ_ENABLE write failed");
+  env.run(4);
+  env.check(irq, "irq_o low with PORT_DRAINED set and enabled");
+  env.set_port_disable(0);
+  env.run(4);
+  env.check(env.apb_read(reg::kIrqStatus) == 1u << kIrqPortDrained && irq,
+            "enabling the port cleared PORT_DRAINED, which stays until written with 1");
+  env.check(!env.apb_write(reg::kIrqStatus, 1u << kIrqPortDrained), "IRQ_STATUS write failed");
+  env.run(4);
+  env.check(!irq && env.apb_read(reg::kIrqStatus) == 0, "PORT_DRAINED not cleared by writing 1");
+  env.check(!env.apb_write(reg::kIrqEnable, 0x30), "IRQ_ENABLE write failed");
+  say("PORT_DRAINED set by an idle port's drain, masked, enabled and cleared as specified");
 
   if (!ecc) {
     // Check that the error registers read 0 and ignore writes
@@ -5635,6 +5672,930 @@ void random_port_disable(Env& env) {
   if (env.options.stats_en) env.check_stat_counters();
 }
 
+// Drain status and discard tests
+
+// Drain status of the ports under test: every read of PORT_IN_DRAINED and PORT_OUT_DRAINED with
+// its setup cycle, the cycles in which irq_o rose, and the last cycle in which each input was not
+// stopped (ready, or a class not paused)
+class DrainLog {
+ public:
+  struct Read {
+    int64_t setup;
+    bool input;
+    uint32_t value;
+  };
+
+  explicit DrainLog(Env& env) : env_(env), open_(env.num_ports, -1) {
+    env.on_cycle_extra = [this](const emb::CycleOut& out) { observe(out); };
+  }
+  ~DrainLog() { env_.on_cycle_extra = nullptr; }
+
+  uint32_t read(bool input) {
+    const uint32_t value = env_.apb_read(input ? reg::kPortInDrained : reg::kPortOutDrained);
+    reads_.push_back(Read{env_.last_setup(), input, value});
+    return value;
+  }
+
+  // Read both registers in turn until a cycle
+  void poll(int64_t until) {
+    bool input = true;
+    while (env_.cycle() < until) {
+      read(input);
+      input = !input;
+    }
+  }
+
+  // Read both registers in turn until both bits of every listed port read 1, then four more times
+  void poll_drained(uint32_t ports, int64_t bound, const std::string& what) {
+    const int64_t limit = env_.cycle() + bound;
+    uint32_t in = 0;
+    uint32_t out = 0;
+    bool input = true;
+    while ((in & ports) != ports || (out & ports) != ports) {
+      if (env_.cycle() > limit) {
+        env_.fail("timed out after " + std::to_string(bound) + " cycles waiting for " + what + " to drain");
+      }
+      (input ? in : out) = read(input);
+      input = !input;
+    }
+    poll(env_.cycle() + 8);
+  }
+
+  // First cycle from which input p is stopped, for a disable with its access phase in cycle a
+  int64_t stop(int p, int64_t a) const { return std::max(a + 2, open_[p] + 1); }
+
+  // Cycles at whose end the drained bits of port p are set, from the events the harness saw, for
+  // a drain started in cycle a and ended, with nothing left for the port. later holds a condition
+  // that the test knows of beyond the events, such as the end of a flush.
+  int64_t in_set(int p, int64_t a, int64_t later = -1) const {
+    return std::max({a + 2, stop(p, a), env_.last_issue_from(p) + 20, later}) + 2;
+  }
+  int64_t out_set(int p, int64_t a, int64_t later = -1) const {
+    return std::max({a + 2, env_.last_issue_to(p) + 20, env_.last_beat7(p) + 1, env_.last_discard_drop(p) + 1, later}) + 2;
+  }
+
+  // Every read set up in [from, to] finds bit p set exactly when set up after cycle set (-1 never)
+  void check(int p, bool input, int64_t set, int64_t from, int64_t to = INT64_MAX) const {
+    int checked = 0;
+    for (const Read& r : reads_) {
+      if (r.input != input || r.setup < from || r.setup > to) continue;
+      const bool want = set >= 0 && r.setup > set;
+      if ((r.value >> p & 1) != static_cast<uint32_t>(want)) {
+        env_.fail(std::string(input ? "PORT_IN_DRAINED[" : "PORT_OUT_DRAINED[") + std::to_string(p) + "] reads " +
+                  std::to_string(r.value >> p & 1) + " set up in cycle " + std::to_string(r.setup) +
+                  (set >= 0 ? ", the events give it set at the end of cycle " + std::to_string(set)
+                            : ", which no event sets"));
+      }
+      ++checked;
+    }
+    env_.check(checked > 0, std::string("no read of ") + (input ? "PORT_IN_DRAINED[" : "PORT_OUT_DRAINED[") +
+                                std::to_string(p) + "] to check from cycle " + std::to_string(from));
+  }
+
+  // irq_o rose exactly once after cycle after, two cycles after the later drained bit was set
+  void check_irq(int64_t after, int64_t set) const {
+    std::vector<int64_t> rises;
+    for (int64_t cycle : rises_) {
+      if (cycle > after) rises.push_back(cycle);
+    }
+    env_.check(rises.size() == 1 && rises[0] == set + 2,
+               "irq_o rose " + std::to_string(rises.size()) + " times after cycle " + std::to_string(after) +
+                   (rises.empty() ? "" : ", first in cycle " + std::to_string(rises[0])) + ", PORT_DRAINED due at the end of cycle " +
+                   std::to_string(set));
+  }
+  size_t irq_rises_after(int64_t after) const {
+    return static_cast<size_t>(std::count_if(rises_.begin(), rises_.end(), [&](int64_t c) { return c > after; }));
+  }
+
+ private:
+  void observe(const emb::CycleOut& out) {
+    if (env_.cycle() < 0) return;
+    if (out.irq && !irq_) rises_.push_back(env_.cycle());
+    irq_ = out.irq;
+    for (int p = 0; p < env_.num_ports; ++p) {
+      if (out.port[p].s_tready || out.port[p].ingress_xoff != 0xF) open_[p] = env_.cycle();
+    }
+  }
+
+  Env& env_;
+  std::vector<int64_t> open_;
+  std::vector<Read> reads_;
+  std::vector<int64_t> rises_;
+  bool irq_ = false;
+};
+
+void enable_port_drained_irq(Env& env) {
+  env.check(!env.apb_write(reg::kIrqEnable, EMB_CIOQ_IRQ_ENABLE_RESET | EMB_CIOQ_IRQ_PORT_DRAINED),
+            "IRQ_ENABLE write failed");
+}
+
+void clear_port_drained(Env& env) {
+  env.check(!env.apb_write(reg::kIrqStatus, EMB_CIOQ_IRQ_PORT_DRAINED), "IRQ_STATUS write failed");
+  env.check((env.apb_read(reg::kIrqStatus) & EMB_CIOQ_IRQ_PORT_DRAINED) == 0, "PORT_DRAINED not cleared by writing 1");
+}
+
+// Port disabled while idle, four times, so that the reads of each register fall on both cycles
+// around its setting; PORT_DISCARD set on an enabled port
+void test_drain_idle_port(Env& env) {
+  env.reset();
+  DrainLog log(env);
+  enable_port_drained_irq(env);
+  env.send(1, 2, 0);
+  env.run(16);
+  const int ports[4] = {5, 3, 6, 1};
+  for (int round = 0; round < 4; ++round) {
+    const int port = ports[round];
+    env.set_port_disable(1u << port);
+    const int64_t a = env.cycle();
+    env.run(static_cast<uint64_t>(round));
+    log.poll(a + 16);
+    log.check(port, true, a + 4, a + 1);
+    log.check(port, false, a + 4, a + 1);
+    log.check_irq(a, a + 4);
+    env.check((env.apb_read(reg::kIrqStatus) & EMB_CIOQ_IRQ_PORT_DRAINED) != 0, "IRQ_STATUS.PORT_DRAINED not set");
+    say("port %d drained in both directions at the end of cycle a+4, irq_o high from a+6", port);
+
+    // Enable it again: both bits read 0 from cycle b+1, and PORT_DRAINED stays until cleared
+    env.set_port_disable(0);
+    const int64_t b = env.cycle();
+    log.poll(b + 6);
+    log.check(port, true, -1, b + 1);
+    log.check(port, false, -1, b + 1);
+    env.check((env.apb_read(reg::kIrqStatus) & EMB_CIOQ_IRQ_PORT_DRAINED) != 0, "the enable cleared PORT_DRAINED");
+    clear_port_drained(env);
+  }
+
+  // PORT_DISCARD on an enabled port changes nothing
+  const int port = 2;
+  env.set_port_discard(1u << port);
+  std::vector<uint64_t> ids;
+  for (int n = 0; n < 6; ++n) {
+    ids.push_back(env.send(n % 2 ? 4 : 0, port, n % 4));
+    ids.push_back(env.send(port, 5, n % 4));
+  }
+  if (env.options.mcast_en) ids.push_back(env.send_multicast(0, 1u << port | 1u << 3, 1));
+  wait_gone(env, ids);
+  env.check(env.discarded_cells == 0 && env.ended_ids.empty(), "PORT_DISCARD dropped a cell of an enabled port");
+  env.set_port_discard(0);
+  say("%zu cells through port %d with its PORT_DISCARD bit set and the port enabled, none dropped", ids.size(), port);
+  finish(env);
+}
+
+// Cells of one input accepted so far
+int accepted_count(const Env& env, const std::vector<uint64_t>& ids) {
+  int count = 0;
+  for (uint64_t id : ids) {
+    auto it = env.expected.find(id);
+    count += it == env.expected.end() || it->second.first_beat_cycle >= 0;
+  }
+  return count;
+}
+
+void test_drain_loaded_input(Env& env) {
+  env.reset();
+  env.watchdog_cycles = 0;
+  DrainLog log(env);
+  enable_port_drained_irq(env);
+  const int input = 2;
+  const int outputs[2] = {4, 6};
+  env.tready_force[outputs[0]] = 0;
+  env.tready_force[outputs[1]] = 0;
+  std::vector<uint64_t> ids;
+  for (int n = 0; n < 24; ++n) {
+    ids.push_back(env.send(input, outputs[n % 2], n % 4));
+    if (env.options.mcast_en && n % 4 == 3) ids.push_back(env.send_multicast(input, 0x52, n % 4));
+  }
+  env.run_until([&] { return accepted_count(env, ids) >= 12; }, 400, "half the cells to be accepted");
+  env.run(pick(env, 0, 7));
+
+  // The input's cells wait behind the stopped outputs, and its bit with them
+  env.set_port_disable(1u << input);
+  const int64_t a = env.cycle();
+  log.poll(a + 8 * 40);
+  const int accepted = accepted_count(env, ids);
+  log.check(input, true, -1, a + 1);
+  say("input %d stopped with %d of %zu cells accepted, not drained while they wait", input, accepted, ids.size());
+
+  // Release the outputs: the bit rises at y+22 of the input's last issue
+  env.tready_force[outputs[0]] = -1;
+  env.tready_force[outputs[1]] = -1;
+  log.poll_drained(1u << input, 20000, "input 2");
+  const int64_t in_set = log.in_set(input, a);
+  const int64_t out_set = log.out_set(input, a);
+  log.check(input, true, in_set, a + 1);
+  log.check(input, false, out_set, a + 1);
+  log.check_irq(a, std::max(in_set, out_set));
+  env.check(accepted_count(env, ids) == accepted, "the disabled input admitted a cell while its queues drained");
+  say("input bit set at the end of cycle %lld, y+22 of its last issue in cycle %lld, output bit at a+4", 
+      static_cast<long long>(in_set), static_cast<long long>(env.last_issue_from(input)));
+  env.set_port_disable(0);
+  finish(env, 20000);
+}
+
+void test_drain_loaded_output(Env& env) {
+  env.reset();
+  env.watchdog_cycles = 0;
+  DrainLog log(env);
+  enable_port_drained_irq(env);
+  const int output = 5;
+  const int other = 2;
+  env.tready_force[output] = 0;
+  std::vector<uint64_t> held;
+  for (int n = 0; n < 10; ++n) {
+    for (int input : {0, 1, 3}) held.push_back(env.send(input, output, (input + n) % 4));
+  }
+  if (env.options.mcast_en) {
+    for (int n = 0; n < 4; ++n) held.push_back(env.send_multicast(4, 1u << output | 1u << other, n % 4));
+  }
+  env.run_until([&] { return accepted_count(env, held) == static_cast<int>(held.size()); }, 4000,
+                "the held cells to be accepted");
+
+  // Disable the loaded output, offer it more, and watch its bit wait for its cells
+  env.set_port_disable(1u << output);
+  const int64_t a = env.cycle();
+  std::vector<uint64_t> late;
+  for (int n = 0; n < 4; ++n) late.push_back(env.send(n % 2, output, n % 4));
+  if (env.options.mcast_en) late.push_back(env.send_multicast(4, 1u << output | 1u << other, 1));
+  log.poll(a + 8 * 30);
+  log.check(output, false, -1, a + 1);
+  env.tready_force[output] = -1;
+  log.poll_drained(1u << output, 20000, "output 5");
+  const int64_t out_set = log.out_set(output, a);
+  log.check(output, true, log.in_set(output, a), a + 1);
+  log.check(output, false, out_set, a + 1);
+  log.check_irq(a, out_set);
+  env.check(out_set == env.last_beat7(output) + 3, "the output bit was not due at x+3 of the last beat 7");
+  env.check(all_gone(env, held), "a held cell or copy was still in the core when the output drained");
+  for (uint64_t id : late) {
+    env.check(env.disabled_drop_ids.count(id) || env.removed_copies.count(id), "a cell for the disabled output was admitted");
+  }
+  say("output %d drained at the end of cycle %lld, x+3 of its last beat 7, with %zu held cells and copies delivered",
+      output, static_cast<long long>(out_set), held.size());
+  env.set_port_disable(0);
+  finish(env, 20000);
+}
+
+// Sum of the drops at an output, counters 20 to 23, read and compared with the model
+uint64_t output_drops(Env& env, int output) {
+  uint64_t total = 0;
+  for (int c = 0; c < emb::kClasses; ++c) {
+    const int index = emb::stat_index(emb::kStatOutputDrop, c);
+    env.read_stat(output, index);
+    env.check(env.stat_sum(output, index) == env.model().stat_count(output, index),
+              "output " + std::to_string(output) + " counter " + std::to_string(index) + " differs from the model");
+    total += env.stat_sum(output, index);
+  }
+  return total;
+}
+
+// A drain held by egress_xoff_i and ended with PORT_DISCARD, then one held by m_axis_tready_i with
+// cells already started, which are sent in full
+void test_drain_xoff_discard(Env& env) {
+  env.reset();
+  env.watchdog_cycles = 0;
+  DrainLog log(env);
+  enable_port_drained_irq(env);
+  const int output = 5;
+  const int other = 2;
+  env.egress_xoff[output] = 0xF;
+  std::vector<uint64_t> held;
+  for (int n = 0; n < 6; ++n) {
+    for (int input : {0, 1, 3}) held.push_back(env.send(input, output, (input + n) % 4));
+  }
+  if (env.options.mcast_en) {
+    for (int n = 0; n < 3; ++n) held.push_back(env.send_multicast(4, 1u << output | 1u << other, n % 4));
+  }
+  wait_stored(env, held);
+  env.set_port_disable(1u << output);
+  const int64_t a = env.cycle();
+  log.poll(a + 8 * 40);
+  log.check(output, false, -1, a + 1);
+  for (const auto& delivery : env.deliveries) env.check(delivery.output != output, "a paused cell left output 5");
+  say("output %d paused and disabled with %zu cells for it, not drained", output, held.size());
+
+  // Make the output a sink: every held cell is issued through the pause and dropped
+  env.set_port_discard(1u << output);
+  const int64_t sink = env.cycle();
+  log.poll_drained(1u << output, 8000, "output 5 as a sink");
+  const int64_t out_set = log.out_set(output, a);
+  log.check(output, false, out_set, a + 1);
+  log.check(output, true, a + 4, a + 1);
+  log.check_irq(a, out_set);
+  uint64_t dropped = 0;
+  for (uint64_t id : held) {
+    env.check(!env.expected.count(id), "cell " + std::to_string(id) + " still in the core after the sink drained");
+    auto it = env.discarded_copies.find(id);
+    env.check(it != env.discarded_copies.end() && it->second == 1u << output,
+              "cell " + std::to_string(id) + " was not dropped at the sink");
+    ++dropped;
+  }
+  if (env.options.stats_en) env.check(output_drops(env, output) == dropped, "counters 20 to 23 differ from the drops");
+  say("%llu cells dropped at the sink from cycle %lld, output drained at the end of cycle %lld",
+      static_cast<unsigned long long>(dropped), static_cast<long long>(sink + 2), static_cast<long long>(out_set));
+  clear_port_drained(env);
+
+  // Hold a second output by its ready, with cells started, and make it a sink too
+  const int stalled = 6;
+  env.tready_force[stalled] = 0;
+  auto queue = send_queue(env, 1, stalled, 2, 8);
+  env.run_until([&] { return env.issue_count[1][stalled] >= 8; }, 4000, "the eight cells to be issued");
+  env.run(48);
+  env.set_port_discard(1u << output | 1u << stalled);
+  env.set_port_disable(1u << output | 1u << stalled);
+  const int64_t b = env.cycle();
+  log.poll(b + 8 * 20);
+  log.check(stalled, false, -1, b + 1);
+  size_t dropped_here = 0;
+  for (uint64_t id : queue) dropped_here += env.discarded_copies.count(id);
+  env.tready_force[stalled] = -1;
+  log.poll_drained(1u << stalled, 4000, "output 6");
+  const int64_t stalled_set = log.out_set(stalled, b);
+  log.check(stalled, false, stalled_set, b + 1);
+  log.check_irq(b, stalled_set);
+  env.check(stalled_set == env.last_beat7(stalled) + 3, "output 6 was not drained at x+3 of its last beat 7");
+  auto copies = copies_by_cell(env);
+  size_t sent = 0;
+  for (size_t k = 0; k < queue.size(); ++k) {
+    const bool left = copies[queue[k]] == 1u << stalled;
+    env.check(left != (env.discarded_copies.count(queue[k]) != 0), "a cell was both sent and dropped, or neither");
+    env.check(!left || k == sent, "a cell behind a dropped one was sent");
+    sent += left;
+  }
+  env.check(sent >= 1 && sent <= 2 && sent + dropped_here == queue.size(),
+            "not one or two started cells sent in full and the rest dropped");
+  say("output %d: %zu started cells sent in full after its ready returned, %zu dropped", stalled, sent, dropped_here);
+
+  env.set_port_discard(0);
+  env.set_port_disable(0);
+  env.egress_xoff[output] = 0;
+  finish(env, 20000);
+  if (env.options.stats_en) env.check_stat_counters();
+}
+
+void test_drain_reenable(Env& env) {
+  env.reset();
+  env.watchdog_cycles = 0;
+  DrainLog log(env);
+  enable_port_drained_irq(env);
+
+  // Enabled again before its drain ends: nothing is set, and the output takes cells again
+  const int output = 5;
+  env.tready_force[output] = 0;
+  auto ids = send_queue(env, 1, output, 0, 12);
+  wait_stored(env, ids);
+  env.set_port_disable(1u << output);
+  const int64_t a = env.cycle();
+  log.poll(a + 8 * 20);
+  env.set_port_disable(0);
+  const int64_t b = env.cycle();
+  const uint64_t after = env.send(0, output, 1);
+  env.tready_force[output] = -1;
+  ids.push_back(after);
+  wait_gone(env, ids);
+  log.poll(env.cycle() + 16);
+  log.check(output, false, -1, a + 1);
+  log.check(output, true, -1, b + 1);
+  env.check(log.irq_rises_after(a) == 0 && (env.apb_read(reg::kIrqStatus) & EMB_CIOQ_IRQ_PORT_DRAINED) == 0,
+            "PORT_DRAINED set for a drain that was ended by the enable");
+  env.check(copies_by_cell(env)[after] == 1u << output, "the output took no cell after the enable");
+  say("output %d enabled again in cycle %lld before its drain ended: no bit set, the output in service", output,
+      static_cast<long long>(b));
+
+  // Enabled again after the drain ends, then disabled once more for a new drain
+  const int port = 3;
+  for (int round = 0; round < 2; ++round) {
+    env.set_port_disable(1u << port);
+    const int64_t start = env.cycle();
+    log.poll_drained(1u << port, 200, "port 3");
+    log.check(port, true, start + 4, start + 1);
+    log.check(port, false, start + 4, start + 1);
+    log.check_irq(start, start + 4);
+    env.set_port_disable(0);
+    const int64_t end = env.cycle();
+    log.poll(end + 8);
+    log.check(port, true, -1, end + 1);
+    log.check(port, false, -1, end + 1);
+    env.check((env.apb_read(reg::kIrqStatus) & EMB_CIOQ_IRQ_PORT_DRAINED) != 0, "the enable cleared PORT_DRAINED");
+    clear_port_drained(env);
+    say("round %d: port %d drained at a+4 and both bits clear from the enable on", round, port);
+  }
+  finish(env);
+}
+
+// Watch for the first cycle of a flush and post a PORT_DISABLE write for that port in it
+struct FlushDisable {
+  bool output = false;
+  int64_t flush = -1;
+  int64_t access = -1;
+  int port = -1;
+  void observe(Env& env, const emb::CycleOut& out) {
+    const uint32_t started = output ? out.output_flush_start : out.flush_start;
+    if (flush < 0 && started != 0) {
+      flush = env.cycle();
+      port = std::countr_zero(started);
+      env.post_write(reg::kPortDisable, 1u << port);
+    }
+    if (access < 0 && port >= 0 && (env.port_disable() >> port & 1)) access = env.cycle();
+  }
+};
+
+void test_drain_input_flush(Env& env) {
+  env.reset();
+  require_ecc(env);
+  env.watchdog_cycles = 0;
+  const int input = 5;
+  Conservation conservation(env);
+  env.on_generate = [&](uint64_t id) { conservation.note(id); };
+  FlushWatch watch{IssueWatch{input, 7 % env.num_ports, 3}};
+  FlushDisable disable;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    watch.observe(env, out);
+    disable.observe(env, out);
+  };
+  DrainLog log(env);
+  enable_port_drained_irq(env);
+  env.start_traffic(background(0.5, {1, 1, 1, 0}), env.options.seed);
+  env.run(8 * 50);
+  LogEntry log_entry;
+  const int64_t flush = flush_by_link(env, watch, conservation, log_entry);
+  log.poll(flush + 8 * 10);
+  env.stop_traffic();
+  log.poll_drained(1u << input, 20000, "port 5 after its flush");
+  const int64_t a = disable.access;
+  env.check(disable.port == input && a > flush && a <= flush + 7, "the port was not disabled within the flush");
+  const int64_t in_set = log.in_set(input, a, flush + 8);
+  const int64_t out_set = log.out_set(input, a);
+  log.check(input, true, in_set, a + 1);
+  log.check(input, false, out_set, a + 1);
+  log.check_irq(a, std::max(in_set, out_set));
+  say("input %d flushed from cycle %lld and disabled in %lld: input bit at the end of %lld, output bit at %lld", input,
+      static_cast<long long>(flush), static_cast<long long>(a), static_cast<long long>(in_set),
+      static_cast<long long>(out_set));
+  env.set_port_disable(0);
+  finish(env, 200000);
+  conservation.check(input);
+  check_log(env, log_entry);
+  check_flush_registers(env, input, watch.fatal_seen);
+  env.check_stat_counters();
+}
+
+void test_drain_output_flush(Env& env) {
+  env.reset();
+  require_ecc(env);
+  env.watchdog_cycles = 0;
+  const int input = 6;
+  const int output = 13 % env.num_ports;
+  OutputConservation conservation(env);
+  env.on_generate = [&](uint64_t id) { conservation.note(id); };
+  OutputWatch watch;
+  FlushDisable disable{true};
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    watch.observe(env, out);
+    disable.observe(env, out);
+  };
+  DrainLog log(env);
+  enable_port_drained_irq(env);
+  env.start_traffic(background(0.5, {1, 1, 1, 0}), env.options.seed);
+  env.run(8 * 50);
+  HeldOutput held = hold_bad_link(env, input, output, 3);
+  for (uint64_t id : held.ids) conservation.note(id);
+  const int64_t flush = release_held(env, held);
+  log.poll(flush + 8 * 10);
+  env.stop_traffic();
+  log.poll_drained(1u << output, 20000, "the flushed output");
+  const int64_t a = disable.access;
+  env.check(disable.port == output && a > flush && a <= flush + 19, "the port was not disabled within the flush");
+  const int64_t out_set = log.out_set(output, a, flush + 20);
+  log.check(output, false, out_set, a + 1);
+  log.check(output, true, log.in_set(output, a), a + 1);
+  env.check(out_set >= flush + 22, "the output bit was due before the end of cycle E+22");
+  say("output %d flushed from cycle %lld and disabled in %lld: output bit at the end of %lld", output,
+      static_cast<long long>(flush), static_cast<long long>(a), static_cast<long long>(out_set));
+  env.set_port_disable(0);
+  finish(env, 200000);
+  check_held_fates(env, held, flush);
+  conservation.check({output});
+  check_log(env, held.log);
+  check_output_registers(env, {output}, watch.fatal_seen);
+}
+
+void test_drain_all_but_two(Env& env) {
+  env.reset();
+  env.watchdog_cycles = 0;
+  DrainLog log(env);
+  enable_port_drained_irq(env);
+  const int kept[2] = {1, env.num_ports - 2};
+  const uint32_t keep = 1u << kept[0] | 1u << kept[1];
+  const uint32_t all = port_mask(env.num_ports);
+  const uint32_t disabled = all & ~keep;
+  Generator generator(mixed_traffic(Pattern::kUniform, 0.5, env.options.mcast_en ? 0.2 : 0.0), env.num_ports,
+                      env.options.seed);
+  for (int slot = 0; slot < 60; ++slot) offer_slot(env, generator);
+  env.set_port_disable(disabled);
+  const int64_t a = env.cycle();
+  for (int slot = 0; slot < 60; ++slot) {
+    offer_slot(env, generator);
+    log.read(slot % 2 == 0);
+  }
+  log.poll_drained(disabled, 40000, "every disabled port");
+
+  // Every disabled port at the cycles its events give, the kept ports never
+  int64_t first = -1;
+  for (int p = 0; p < env.num_ports; ++p) {
+    if (keep >> p & 1) {
+      log.check(p, true, -1, a + 1);
+      log.check(p, false, -1, a + 1);
+      continue;
+    }
+    const int64_t in_set = log.in_set(p, a);
+    const int64_t out_set = log.out_set(p, a);
+    log.check(p, true, in_set, a + 1);
+    log.check(p, false, out_set, a + 1);
+    const int64_t both = std::max(in_set, out_set);
+    first = first < 0 ? both : std::min(first, both);
+  }
+  env.check(log.irq_rises_after(a) >= 1, "irq_o never rose");
+  log.check_irq(a, first);
+  say("%d ports drained, the first in both directions at the end of cycle %lld", std::popcount(disabled),
+      static_cast<long long>(first));
+  env.set_port_disable(0);
+  finish(env, 200000);
+  check_no_flush(env);
+}
+
+// Finding 26: an upstream stopped inside a cell, ended by PORT_DISCARD, then a second cell stopped
+// while the port is disabled with PORT_DISCARD already set
+void test_discard_stopped_upstream(Env& env) {
+  env.reset();
+  env.watchdog_cycles = 0;
+  DrainLog log(env);
+  enable_port_drained_irq(env);
+  const int port = 3;
+  const int other = 5;
+  const int cls = 2;
+  env.ingress_hold[port] = 3;
+  const uint64_t stuck = env.send(port, port, cls);
+  const uint64_t next = env.send(port, 6, 1);
+  env.run(24);
+  const int64_t t0 = beat0_of(env, stuck);
+  env.check(t0 >= 0 && env.expected.at(stuck).last_beat_cycle == 0, "the cell is not in progress at beat 3");
+  env.set_port_disable(1u << port);
+  const int64_t a = env.cycle();
+  log.poll(a + 8 * 30);
+  log.check(port, true, -1, a + 1);
+  log.check(port, false, -1, a + 1);
+  say("cell %llu stopped after beat 2 since cycle %lld: port %d disabled from %lld and not drained",
+      static_cast<unsigned long long>(stuck), static_cast<long long>(t0), port, static_cast<long long>(a + 1));
+
+  // End it: the cell is released and counted at n+1, and the port drains at n+4
+  env.set_port_discard(1u << port);
+  const int64_t n = env.cycle() + 2;
+  log.poll(n + 24);
+  env.check(env.ended_ids.count(stuck) && env.ended_drops[port][cls] == 1, "the discard did not cancel the cell");
+  log.check(port, true, n + 4, a + 1);
+  log.check(port, false, n + 4, a + 1);
+  log.check_irq(a, n + 4);
+  const uint16_t base = static_cast<uint16_t>(reg::kDrop + reg::kDropStride * port);
+  env.check(env.apb_read(base + reg::kDropFlush) == 1 && env.apb_read(base + 8) == 0,
+            "the cell was not counted once as a flush drop and never as a framing drop");
+  if (env.options.stats_en) expect_stat(env, port, emb::stat_index(emb::kStatFlushDrop, cls), 1);
+  say("cell ended in cycle %lld, counted once, port drained in both directions at the end of cycle %lld",
+      static_cast<long long>(n), static_cast<long long>(n + 4));
+  clear_port_drained(env);
+
+  // Enable again: beats 3 to 7 of the ended cell are discarded, and the next cell is a cell
+  env.set_port_disable(0);
+  env.set_port_discard(0);
+  env.ingress_hold[port] = -1;
+  wait_gone(env, {next});
+  env.check(copies_by_cell(env)[next] == 1u << 6 && !copies_by_cell(env).count(stuck),
+            "the cell after the discarded beats was not delivered alone");
+  say("the late beats discarded up to tlast, cell %llu after them delivered", static_cast<unsigned long long>(next));
+
+  // PORT_DISCARD set ahead of the disable, with a cell owing output 5 a copy
+  clear_port_drained(env);
+  env.set_port_discard(1u << port);
+  env.ingress_hold[port] = 5;
+  const uint64_t second =
+      env.options.mcast_en ? env.send_multicast(port, 1u << port | 1u << other, 1) : env.send(port, other, 1);
+  const uint64_t third = env.send(port, 6, 0);
+  env.run(24);
+  const int64_t start = beat0_of(env, second);
+  env.check(start >= 0, "the second cell did not start");
+  env.set_port_disable(1u << port | 1u << other);
+  const int64_t b = env.cycle();
+  const int64_t ended = std::max(b + 2, start + 2);
+  log.poll(ended + 24);
+  env.check(env.ended_ids.count(second) != 0, "the second cell was not ended");
+  log.check(port, true, ended + 4, b + 1);
+  log.check(port, false, env.options.mcast_en ? ended + 4 : b + 4, b + 1);
+  log.check(other, true, b + 4, b + 1);
+  log.check(other, false, ended + 4, b + 1);
+  log.check_irq(b, ended + 4);
+  say("second cell ended in cycle %lld, ports %d and %d drained at the end of cycle %lld", static_cast<long long>(ended),
+      port, other, static_cast<long long>(ended + 4));
+  env.set_port_disable(0);
+  env.set_port_discard(0);
+  env.ingress_hold[port] = -1;
+  wait_gone(env, {third});
+  finish(env);
+  env.check(env.ended_drops[port][cls] == 1 && env.ended_drops[port][1] == 1, "the ended cells were not counted once each");
+}
+
+// Finding 25: a multicast cell owes a disabled output a copy behind a pause while a CRC-failed
+// multicast cell is released at the same input. The output bit waits for the copy, which leaves
+// once the pause ends, or is dropped at once when PORT_DISCARD is set.
+void test_drain_owed_copy(Env& env) {
+  env.reset();
+  env.check(env.options.mcast_en, "this test needs a build with multicast");
+  env.watchdog_cycles = 0;
+  DrainLog log(env);
+  enable_port_drained_irq(env);
+  const int input = 3;
+  const int paused = 5;
+  const int other = 2;
+  const int cls = 1;
+  for (int round = 0; round < 2; ++round) {
+    const bool discard = round == 1;
+    set_pause(env, paused, cls, true);
+    const uint64_t owing = env.send_multicast(input, 1u << paused | 1u << other, cls);
+    env.run_until([&] { return copies_by_cell(env)[owing] == 1u << other; }, 4000, "the copy to the unpaused output");
+    env.run(16);
+    env.run_to_phase(0);
+
+    // The CRC-failed cell starts in cycle s with output 5 still enabled, and is released at s+2
+    const int64_t start = env.cycle() + 1;
+    env.send_multicast(input, 1u << paused | 1u << 6, cls, CellKind::kCrc);
+    write_disable_at(env, start + 2, 1u << paused);
+    const int64_t a = env.cycle();
+    log.poll(a + 8 * 40);
+    log.check(paused, false, -1, a + 1);
+    env.check(env.model().owed(input, paused) == 1, "the model does not count the one copy owed to output 5");
+    say("round %d: output %d disabled, the released cell's copy gone and the paused copy still owed", round, paused);
+    if (discard) {
+      env.set_port_discard(1u << paused);
+    } else {
+      set_pause(env, paused, cls, false);
+    }
+    log.poll_drained(1u << paused, 4000, "output 5");
+    const int64_t out_set = log.out_set(paused, a);
+    log.check(paused, false, out_set, a + 1);
+    log.check_irq(a, out_set);
+    if (discard) {
+      env.check(env.discarded_copies[owing] == 1u << paused, "the owed copy was not dropped at the sink");
+      env.check(out_set == env.last_issue_to(paused) + 22, "the output bit was not due at y+22 of the dropped copy");
+    } else {
+      env.check(copies_by_cell(env)[owing] == (1u << paused | 1u << other), "the owed copy did not leave");
+      env.check(out_set == env.last_beat7(paused) + 3, "the output bit was not due at x+3 of the owed copy");
+    }
+    say("round %d: the owed copy %s, output drained at the end of cycle %lld", round,
+        discard ? "dropped at the sink" : "sent after the pause", static_cast<long long>(out_set));
+    env.set_port_disable(0);
+    env.set_port_discard(0);
+    set_pause(env, paused, cls, false);
+    clear_port_drained(env);
+  }
+  finish(env);
+}
+
+// Finding 28: a disabled input whose last cells wait at a paused output. The input bit rises at
+// y+22 of the last issue, while the cells are still in the egress buffer.
+void test_drain_last_cell_paused(Env& env) {
+  env.reset();
+  env.watchdog_cycles = 0;
+  DrainLog log(env);
+  enable_port_drained_irq(env);
+  const int input = 2;
+  const int output = 4;
+  std::vector<uint64_t> ids;
+  for (int c = 0; c < 3; ++c) ids.push_back(env.send(input, output, c));
+  env.run_until([&] { return accepted_count(env, ids) == 3; }, 400, "the cells to start");
+  env.set_port_disable(1u << input);
+  const int64_t a = env.cycle();
+
+  // Pause the output as soon as the last cell is issued, before it reaches the egress
+  env.run_until([&] { return env.issue_count[input][output] == 3; }, 400, "the three cells to be issued");
+  env.egress_xoff[output] = 0xF;
+  const int64_t y = env.last_issue_from(input);
+  log.poll_drained(1u << input, 400, "input 2");
+  const int64_t in_set = log.in_set(input, a);
+  env.check(in_set == y + 22, "the input bit was not due at y+22 of its last issue");
+  log.check(input, true, in_set, a + 1);
+  log.check(input, false, a + 4, a + 1);
+  log.check_irq(a, in_set);
+  int waiting = 0;
+  for (uint64_t id : ids) waiting += env.expected.count(id) != 0;
+  env.check(waiting > 0, "every cell left the paused output before the input drained");
+  say("input %d drained at the end of cycle %lld (y+22) with %d of its cells held at paused output %d", input,
+      static_cast<long long>(in_set), waiting, output);
+  env.egress_xoff[output] = 0;
+  wait_gone(env, ids);
+  env.set_port_disable(0);
+  finish(env);
+}
+
+// Random traffic with ports disabled and enabled at random slots while the drained registers are
+// read. With discard set, PORT_DISCARD changes too and upstream devices stop inside cells.
+void random_drain(Env& env, double multicast, bool discard) {
+  env.reset();
+  env.watchdog_cycles = 0;
+  env.backpressure = env.options.backpressure >= 0 ? env.options.backpressure : 0.05;
+  env.gap_probability = env.options.gap >= 0 ? env.options.gap : 0.02;
+  DrainLog log(env);
+  enable_port_drained_irq(env);
+  Generator generator(mixed_traffic(Pattern::kUniform, env.options.load > 0 ? env.options.load : 0.5,
+                                    env.options.mcast_en ? multicast : 0.0),
+                      env.num_ports, env.options.seed);
+  std::mt19937_64 rng(mix64(env.options.seed + 43));
+  const uint32_t all = port_mask(env.num_ports);
+  const int slots = slots_or(env, 500);
+  std::vector<int> hold_until(env.num_ports, -1);
+  std::vector<int> pause_until(env.num_ports, -1);
+  int changes = 0;
+  auto random_ports = [&](int one_in) {
+    uint32_t value = 0;
+    for (int p = 0; p < env.num_ports; ++p) value |= (rng() % one_in == 0 ? 1u : 0u) << p;
+    return value & all;
+  };
+  // With discard, one port is sure to be disabled and discarded while its upstream is stopped
+  // inside a cell: it is enabled with its upstream stopped at beat 4, and disabled 10 slots later
+  const int forced = static_cast<int>(env.options.seed % env.num_ports);
+  const int forced_slot = slots / 2;
+  for (int slot = 1; slot <= slots; ++slot) {
+    offer_slot(env, generator);
+    log.read(slot % 2 == 0);
+    const bool quiet = discard && slot >= forced_slot && slot < forced_slot + 20;
+    if (discard && slot == forced_slot) {
+      env.post_write(reg::kPortDisable, env.port_disable() & ~(1u << forced));
+      env.post_write(reg::kPortDiscard, env.port_discard() | 1u << forced);
+      env.ingress_hold[forced] = 4;
+      hold_until[forced] = slot + 40;
+    }
+    if (discard && slot == forced_slot + 10) env.post_write(reg::kPortDisable, env.port_disable() | 1u << forced);
+    if (!quiet && rng() % 12 == 0 && !env.writes_posted()) {
+      env.post_write(reg::kPortDisable, random_ports(4));
+      if (discard) env.post_write(reg::kPortDiscard, random_ports(2));
+      ++changes;
+    }
+
+    // Downstream pauses of a few slots, and upstream devices that stop inside a cell
+    for (int p = 0; p < env.num_ports; ++p) {
+      if (pause_until[p] == slot) env.egress_xoff[p] = 0;
+      if (hold_until[p] == slot) env.ingress_hold[p] = -1;
+    }
+    if (rng() % 8 == 0) {
+      const int p = static_cast<int>(rng() % env.num_ports);
+      env.egress_xoff[p] = static_cast<uint8_t>(1 + rng() % 15);
+      pause_until[p] = slot + 5 + static_cast<int>(rng() % 40);
+    }
+    if (discard && rng() % 16 == 0) {
+      const int p = static_cast<int>(rng() % env.num_ports);
+      env.ingress_hold[p] = 1 + static_cast<int>(rng() % 7);
+      hold_until[p] = slot + 5 + static_cast<int>(rng() % 60);
+    }
+    if (slot % 100 == 0) {
+      say("slot %d: %zu delivered, %zu outstanding, PORT_DISABLE 0x%08x, PORT_DISCARD 0x%08x, %llu dropped at sinks, "
+          "%zu cells ended", slot, env.deliveries.size(), env.outstanding(), env.port_disable(), env.port_discard(),
+          static_cast<unsigned long long>(env.discarded_cells), env.ended_ids.size());
+    }
+  }
+
+  // Drain a random set of ports with traffic stopped, then return every port to service
+  for (int p = 0; p < env.num_ports; ++p) {
+    env.egress_xoff[p] = 0;
+    env.ingress_hold[p] = -1;
+  }
+  const uint32_t last = random_ports(3) | 1u << (env.options.seed % env.num_ports);
+  env.set_port_disable(last);
+  log.poll_drained(last, 40000, "the last disabled ports");
+  env.set_port_discard(0);
+  env.set_port_disable(0);
+  finish(env, 200000);
+  check_no_flush(env);
+
+  // Allocated cells ended by a discard are the flush drops of their input
+  uint64_t ended = 0;
+  for (int p = 0; p < env.num_ports; ++p) {
+    const uint64_t count = std::accumulate(env.ended_drops[p].begin(), env.ended_drops[p].end(), 0ull);
+    const uint32_t read = env.apb_read(static_cast<uint16_t>(reg::kDrop + reg::kDropStride * p + reg::kDropFlush));
+    env.check(read == count, "input " + std::to_string(p) + " DROP flush register reads " + std::to_string(read) +
+                                 ", harness saw " + std::to_string(count) + " cells ended by a discard");
+    ended += count;
+  }
+  say("%d register changes, %llu copies dropped at sinks, %llu allocated cells ended by a discard", changes,
+      static_cast<unsigned long long>(env.discarded_cells), static_cast<unsigned long long>(ended));
+  env.check(changes > 0, "the run changed no register");
+  if (discard) env.check(env.discarded_cells > 0 && !env.ended_ids.empty(), "no sink dropped a copy or no cell was ended");
+  if (env.options.stats_en) env.check_stat_counters();
+}
+
+// Run a corner case of the requirements with one port disabled once a condition holds, and check
+// that the port drained in both directions and that the enable cleared both bits
+void with_drain(Env& env, int port, const std::function<bool()>& when, void (*test)(Env&)) {
+  bool posted = false;
+  int64_t access = -1;
+  env.on_cycle_extra = [&](const emb::CycleOut&) {
+    if (!posted && env.cycle() >= 8 && when()) {
+      env.post_write(reg::kPortDisable, 1u << port);
+      posted = true;
+    }
+    if (access < 0 && (env.port_disable() >> port & 1)) access = env.cycle();
+  };
+  test(env);
+  env.on_cycle_extra = nullptr;
+  env.check(access >= 0, "port " + std::to_string(port) + " was never disabled");
+  const uint32_t in = env.apb_read(reg::kPortInDrained);
+  const uint32_t out = env.apb_read(reg::kPortOutDrained);
+  env.check(in == 1u << port && out == 1u << port, "port " + std::to_string(port) + " not drained after the test");
+  env.check((env.apb_read(reg::kIrqStatus) & EMB_CIOQ_IRQ_PORT_DRAINED) != 0, "PORT_DRAINED not set");
+  env.set_port_disable(0);
+  env.check(env.apb_read(reg::kPortInDrained) == 0 && env.apb_read(reg::kPortOutDrained) == 0,
+            "a drained bit still set after the enable");
+  say("port %d disabled in cycle %lld drained in both directions, both bits clear after the enable", port,
+      static_cast<long long>(access));
+}
+
+// Reset under full load with one port disabled and another disabled and discarding: reset returns
+// every port to service
+void test_drain_corner_reset_load(Env& env) {
+  bool posted = false;
+  size_t at_reset = 0;
+  env.on_cycle_extra = [&](const emb::CycleOut&) {
+    if (posted && env.cycle() == 0) at_reset = env.deliveries.size();
+    if (posted || env.cycle() != 8 * 120) return;
+    env.post_write(reg::kPortDiscard, 1u << 6);
+    env.post_write(reg::kPortDisable, 1u << 2 | 1u << 6);
+    posted = true;
+  };
+  test_reset_under_load(env);
+  env.on_cycle_extra = nullptr;
+  env.check(posted, "the ports were not disabled before the reset");
+  for (uint16_t addr : {reg::kPortDisable, reg::kPortDiscard, reg::kPortInDrained, reg::kPortOutDrained}) {
+    env.check(env.apb_read(addr) == 0, "register " + std::to_string(addr) + " not 0 after the reset");
+  }
+  size_t through = 0;
+  for (size_t k = at_reset; k < env.deliveries.size(); ++k) {
+    through += env.deliveries[k].input == 2 || env.deliveries[k].output == 6;
+  }
+  env.check(through > 0, "ports 2 and 6 carried no cell after the reset");
+  say("ports 2 and 6 back in service after the reset, %zu cells through them", through);
+}
+
+// A double-bit link error while input 7 holds a multicast residue for an output that is then
+// disabled: the flush clears the owed copy, and the output drains while its pause still holds
+void test_drain_corner_link_residue(Env& env) {
+  env.reset();
+  require_ecc(env);
+  env.check(env.options.mcast_en, "this test needs a build with multicast");
+  env.watchdog_cycles = 0;
+  const int input = 7;
+  const int first_out = 2;
+  const int second_out = 9 % env.num_ports;
+  const int held = 21 % env.num_ports;
+  const int mcast_cls = 2;
+  Conservation conservation(env);
+  env.on_generate = [&](uint64_t id) { conservation.note(id); };
+  FlushWatch watch{IssueWatch{input, 11 % env.num_ports, 3}};
+  env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(env, out); };
+  DrainLog log(env);
+  enable_port_drained_irq(env);
+  env.start_traffic(background(0.5, {1, 1, 0, 0}), env.options.seed);
+
+  set_pause(env, held, mcast_cls, true);
+  const uint32_t sent_to = (1u << first_out) | (1u << second_out);
+  const uint64_t first = env.send_multicast(input, sent_to | (1u << held), mcast_cls);
+  const uint64_t second = env.send_multicast(input, sent_to, mcast_cls);
+  conservation.note(first);
+  conservation.note(second);
+  env.run_until([&] { return copies_by_cell(env)[first] == sent_to; }, 4000, "the copies to the unpaused outputs");
+  env.set_port_disable(1u << held);
+  const int64_t a = env.cycle();
+  log.poll(a + 8 * 30);
+  log.check(held, false, -1, a + 1);
+  say("output %d disabled while input %d owes it a copy held by a pause: not drained", held, input);
+
+  LogEntry log_entry;
+  const int64_t flush = flush_by_link(env, watch, conservation, log_entry);
+  env.stop_traffic();
+  log.poll_drained(1u << held, 20000, "the output owed a flushed copy");
+  const int64_t out_set = log.out_set(held, a, flush + 8);
+  log.check(held, false, out_set, a + 1);
+  log.check(held, true, log.in_set(held, a), a + 1);
+  env.check(copies_by_cell(env)[first] == sent_to, "the flushed residue sent a copy");
+  say("flush from cycle %lld cleared the owed copy: output %d drained at the end of cycle %lld with its pause held",
+      static_cast<long long>(flush), held, static_cast<long long>(out_set));
+  set_pause(env, held, mcast_cls, false);
+  env.set_port_disable(0);
+  const uint64_t third = env.send_multicast(input, sent_to | (1u << held), mcast_cls);
+  conservation.note(third);
+  finish(env, 200000);
+  env.check(copies_by_cell(env)[third] == (sent_to | (1u << held)), "a multicast cell after the flush was not delivered");
+  conservation.check(input);
+  check_log(env, log_entry);
+  check_flush_registers(env, input, watch.fatal_seen);
+  env.check_stat_counters();
+}
+
 const TestEntry kTests[] = {
     {"single_cell", test_single_cell},
     {"zero_load_latency", test_zero_load_latency},
@@ -5758,6 +6719,30 @@ const TestEntry kTests[] = {
     {"disable_all_but_two", test_disable_all_but_two},
     {"disable_mcast_copies", test_disable_mcast_copies},
     {"random_port_disable", random_port_disable},
+    {"drain_idle_port", test_drain_idle_port},
+    {"drain_loaded_input", test_drain_loaded_input},
+    {"drain_loaded_output", test_drain_loaded_output},
+    {"drain_xoff_discard", test_drain_xoff_discard},
+    {"drain_reenable", test_drain_reenable},
+    {"drain_input_flush", test_drain_input_flush},
+    {"drain_output_flush", test_drain_output_flush},
+    {"drain_all_but_two", test_drain_all_but_two},
+    {"discard_stopped_upstream", test_discard_stopped_upstream},
+    {"drain_owed_copy", test_drain_owed_copy},
+    {"drain_last_cell_paused", test_drain_last_cell_paused},
+    {"random_port_drain", [](Env& env) { random_drain(env, 0.4, false); }},
+    {"random_port_discard", [](Env& env) { random_drain(env, 0.2, true); }},
+    {"drain_corner_two_engines",
+     [](Env& env) {
+       with_drain(
+           env, 2,
+           [&env] { return !env.expected.empty() && env.expected.begin()->second.last_beat_cycle != 0; },
+           test_single_cell_two_engines);
+     }},
+    {"drain_corner_one_credit",
+     [](Env& env) { with_drain(env, 1, [&env] { return env.issue_count[1][6] >= 2; }, test_one_credit_left); }},
+    {"drain_corner_reset_load", test_drain_corner_reset_load},
+    {"drain_corner_link_residue", test_drain_corner_link_residue},
     {"target_uniform", [](Env& env) { target_throughput(env, Pattern::kUniform); }},
     {"target_nonuniform", [](Env& env) { target_throughput(env, Pattern::kNonuniform); }},
     {"target_bursty", [](Env& env) { target_throughput(env, Pattern::kBursty); }},
