@@ -1213,6 +1213,7 @@ the first cycle in which ``p`` no longer discards. A drop takes one cycle, so
 no drop is left half done. From that cycle a cell that arrives is queued as
 usual, the queued cells that remain are started by the usual rules, and
 ``P`` follows ``egress_xoff_i`` again.
+
 Owed copies
 ^^^^^^^^^^^
 
@@ -1232,9 +1233,9 @@ count is not visible in a register, but it decides when an output is drained
 * It falls by one at the end of the cycle in which input ``i`` releases an
   allocated multicast cell with ``j`` in its fanout: a cell that fails its
   CRC check (end of ``t0+2``), a cell that ends with a framing error (the end
-  of the cycle after its terminating beat) and a cell cancelled by a discard
-  (see Discard at the input). A released cell has issued no copy, so its
-  whole fanout is removed.
+  of the cycle after its terminating beat) and an allocated cell that a
+  discard ends in cycle ``n`` (end of ``n+1``, see Discard at the input). A
+  released cell has issued no copy, so its whole fanout is removed.
 * It becomes 0 at the end of cycle ``D+7`` of a flush of input ``i``, whatever
   else happens in that cycle.
 
@@ -1256,9 +1257,10 @@ Let ``a`` be the access phase of the write that last changed
 ``PORT_DISABLE[p]`` from 0 to 1. For a cycle ``m`` the input conditions of
 port ``p`` are:
 
-1. Input ``p`` is stopped in cycle ``m`` (see Input side), or its ingress
-   discards in cycle ``m`` the rest of a cell that a discard cancelled (see
-   Discard at the input).
+1. Input ``p`` is stopped in cycle ``m`` (see Input side). A discard that ends
+   a cell in progress stops the input from the next cycle (see Discard at the
+   input), so an upstream device that stopped inside a cell no longer holds
+   up the drain.
 2. ``occ[c]`` of input ``p`` is 0 for every class ``c`` in cycle ``m``, so the
    input buffer holds no cell.
 3. No issue step in cycles ``m-19`` to ``m`` issued a cell of input ``p``: entry
