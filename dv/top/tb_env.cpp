@@ -1043,6 +1043,7 @@ uint64_t Env::pair_verdict(const emb::CellEvent& event) {
   const CellDesc& desc = driver.queue.front();
   const std::string name = "cell " + std::to_string(desc.id) + " on input " + input;
   if (event.kind != emb::CellEvent::Kind::kDropped) fail("model accepted " + name + " before its terminating beat");
+  if (!event.ended) fail("model dropped " + name + " before its terminating beat, but not as a cell a discard ended");
   if (!(discarding(event.cycle - 1) >> event.input & 1)) {
     fail("model counted " + name + " in cycle " + std::to_string(event.cycle) + " before its terminating beat, but input " +
          input + " does not discard in cycle " + std::to_string(event.cycle - 1));
