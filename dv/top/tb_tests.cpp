@@ -2011,7 +2011,7 @@ static_assert(EMB_CIOQ_IRQ_CORRECTED == 1u << kIrqCorrected && EMB_CIOQ_IRQ_POIS
               EMB_CIOQ_IRQ_OUTPUT_FLUSH == 1u << kIrqOutputFlush &&
               EMB_CIOQ_IRQ_PORT_DRAINED == 1u << kIrqPortDrained &&
               EMB_CIOQ_IRQ_PLANE_DRAINED == 1u << kIrqPlaneDrained &&
-              EMB_CIOQ_IRQ_FENCED_BEAT == 1u << kIrqFencedBeat && EMB_CIOQ_IRQ_MASK == 0xFFu &&
+              EMB_CIOQ_IRQ_FENCED_BEAT == 1u << kIrqFencedBeat && EMB_CIOQ_IRQ_MASK == 0x1FFu &&
               EMB_CIOQ_IRQ_FATAL_MASK == (1u << kIrqFlush | 1u << kIrqOutputFlush));
 static_assert(EMB_CIOQ_MEM_INPUT_CELL == kMemCell && EMB_CIOQ_MEM_INPUT_LINK == kMemLink &&
               EMB_CIOQ_MEM_INPUT_FREE == kMemFree && EMB_CIOQ_MEM_FANOUT == kMemFanout &&
@@ -5858,8 +5858,8 @@ void test_drain_loaded_input(Env& env) {
   enable_port_drained_irq(env);
   const int input = 2;
   const int outputs[2] = {4, 6};
-  env.tready_force[outputs[0]] = 0;
-  env.tready_force[outputs[1]] = 0;
+  env.egress_xoff[outputs[0]] = 0xF;
+  env.egress_xoff[outputs[1]] = 0xF;
   std::vector<uint64_t> ids;
   for (int n = 0; n < 24; ++n) {
     ids.push_back(env.send(input, outputs[n % 2], n % 4));
@@ -5868,7 +5868,7 @@ void test_drain_loaded_input(Env& env) {
   env.run_until([&] { return accepted_count(env, ids) >= 12; }, 400, "half the cells to be accepted");
   env.run(pick(env, 0, 7));
 
-  // The input's cells wait behind the stopped outputs, and its bit with them
+  // The input's cells wait in its buffer behind the paused outputs, and its bit with them
   env.set_port_disable(1u << input);
   const int64_t a = env.cycle();
   log.poll(a + 8 * 40);
@@ -5877,8 +5877,8 @@ void test_drain_loaded_input(Env& env) {
   say("input %d stopped with %d of %zu cells accepted, not drained while they wait", input, accepted, ids.size());
 
   // Release the outputs: the bit rises at y+22 of the input's last issue
-  env.tready_force[outputs[0]] = -1;
-  env.tready_force[outputs[1]] = -1;
+  env.egress_xoff[outputs[0]] = 0;
+  env.egress_xoff[outputs[1]] = 0;
   log.poll_drained(1u << input, 20000, "input 2");
   const int64_t in_set = log.in_set(input, a);
   const int64_t out_set = log.out_set(input, a);
@@ -6323,10 +6323,13 @@ void test_drain_owed_copy(Env& env) {
     env.run(16);
     env.run_to_phase(0);
 
-    // The CRC-failed cell starts in cycle s with output 5 still enabled, and is released at s+2
+    // The CRC-failed cell starts in cycle s with output 5 still enabled, is allocated owing output 5
+    // a copy at the end of s+1 and is released at the end of s+2
     const int64_t start = env.cycle() + 1;
     env.send_multicast(input, 1u << paused | 1u << 6, cls, CellKind::kCrc);
-    write_disable_at(env, start + 2, 1u << paused);
+    while (env.cycle() < start + 1) env.step();
+    env.check(env.model().owed(input, paused) == 2, "the CRC-failed cell was not allocated owing output 5 a copy");
+    env.set_port_disable(1u << paused);
     const int64_t a = env.cycle();
     log.poll(a + 8 * 40);
     log.check(paused, false, -1, a + 1);
