@@ -26,8 +26,9 @@ A scoreboard written without the model checks the same run again:
 * after a drained run the copies offered to every output (each bitmap bit
   of a cell, or its unicast output) equal those delivered there plus those
   removed from a fanout, dropped for a disabled output, dropped at
-  admission, dropped in an input flush or lost to a flush or a poisoned
-  row. The destination drop counter also holds the cells dropped for a
+  admission, dropped in an input flush, cancelled with their cell by a
+  discard at its input, dropped at a discarding output or lost to a flush
+  or a poisoned row. The destination drop counter also holds the cells dropped for a
   disabled output, ``DISABLED_DROP`` holds the removed copies of its input,
   and, with statistics, counters 32 to 35 of every input hold them per
   class;
@@ -52,6 +53,24 @@ is disabled, is a destination drop, and an accepted multicast cell loses
 exactly its disabled outputs. It fails a run in which an input accepts a
 beat 0 in the cycle after one in which its bit was set, because the input
 stops at the cell boundary before that beat.
+
+The harness keeps a record of ``PORT_DISCARD`` in the same way. A port
+discards in a cycle when both of its bits were set in the cycle before, and
+the harness fails a run in which the model ends a cell at an input, or drops
+a copy at an output, that does not discard by that record. A cell that a
+discard ends before its terminating beat is paired with the model's verdict
+in its counting cycle, and its remaining beats up to ``tlast`` are sent as
+beats of no cell. The testbench can stop an upstream device before a chosen
+beat of a cell, so that the cell stays in progress.
+
+Every read of ``PORT_IN_DRAINED`` and ``PORT_OUT_DRAINED`` is checked
+against the rules of Drain status that need no model. A bit reads 1 only
+while its port is disabled, and once it has read 1 it reads 1 until the port
+is enabled again. When a read set up in cycle ``s`` finds a bit set, no issue
+step from cycle ``s-22`` on has issued a cell of that input, or a cell or
+copy to that output, and that output has had no beat 7 accepted and dropped
+no copy from cycle ``s-3`` on. None of these may happen later while the port
+stays disabled.
 
 The harness keeps its own record of the fence for these checks. It loads
 ``plane_fence_i`` (3 as none) at the end of cycle 0, follows the
@@ -122,9 +141,12 @@ The 32-port list holds the target runs, which the requirements measure on the
   ``wait_service_bound``, whose bound grows with the port count;
 * the port disable tests whose outcome depends on the port count:
   ``disable_mcast_copies``, whose bitmaps use bits 8 to 31,
-  ``disable_all_but_two``, which writes every bit of ``PORT_DISABLE`` and
-  reads every input's drop counters, and ``random_port_disable``, for the
-  same reason as the other random runs.
+  ``disable_all_but_two`` and ``drain_all_but_two``, which write every bit
+  of ``PORT_DISABLE``, read every input's drop counters and, in the second,
+  every drained bit, ``random_port_disable``, ``random_port_drain`` and
+  ``random_port_discard``, for the same reason as the other random runs, and
+  ``drain_corner_link_residue``, which flushes input 7 and logs it, as the
+  flush tests do.
 
 The other tests check one queue, one output or a few low ports, and their
 outcome is the same at any port count, because no timing in the interface
@@ -196,6 +218,19 @@ Tests run at 8 ports only                              What they check, and why 
                                                        above.
 ``disable_input_flush``,                               The flush tests they wrap run at 32 ports,
 ``disable_output_flush``                               and the disable they add is per port.
+``drain_idle_port``, ``drain_loaded_input``,           One to three ports below 8. The drain
+``drain_loaded_output``, ``drain_xoff_discard``,       conditions, the owed copies of one input and
+``drain_reenable``, ``discard_stopped_upstream``,      output, the discard of one input and one
+``drain_owed_copy``, ``drain_last_cell_paused``        output and the drained bits follow the same
+                                                       cycles at every port, and every bit of the
+                                                       registers is run at 32 ports by the tests
+                                                       listed above.
+``drain_input_flush``, ``drain_output_flush``          One flushed port below 8, disabled in its
+                                                       flush. The flush tests at 32 ports cover the
+                                                       logging of ports above 7.
+``drain_corner_two_engines``,                          The corner cases of the requirements, which
+``drain_corner_one_credit``,                           run at 8 ports as their forms with a plane
+``drain_corner_reset_load``                            fenced do.
 ====================================================== ===========================================
 
 A third build leaves out multicast, statistics and SECDED (``MCAST_EN``,
@@ -206,7 +241,12 @@ every test prints them on its first line. ``plane_fenced_beat`` is in that
 list, because a build without SECDED counts a discarded beat and logs
 nothing. ``disable_idle_port`` and ``disable_cell_states`` are in that list
 too, because ``PORT_DISABLE`` and ``DISABLED_DROP`` are in every build, and
-``apb_registers`` checks both there. ``make test-top-lean`` runs the lean
+``apb_registers`` checks both there. So are ``drain_idle_port``,
+``drain_loaded_output``, ``drain_xoff_discard``,
+``discard_stopped_upstream``, ``drain_last_cell_paused`` and
+``random_port_discard``, because the drain, its interrupt and both discards
+are in every build. ``apb_registers`` and ``irq_registers`` check the new
+registers and the ``PORT_DRAINED`` bit there. ``make test-top-lean`` runs the lean
 build alone.
 
 ``make test-top-model`` runs every test at 32 ports and the lean list on the
@@ -305,7 +345,10 @@ apb_registers            Reset values, field masks, strobes, commit       Values
                                                                           build's ports by byte. pslverr on the word
                                                                           after it, past the last counter of each
                                                                           window, on writes to ``DISABLED_DROP`` and
-                                                                          on its block past the build's ports
+                                                                          on its block past the build's ports.
+                                                                          ``PORT_DISCARD`` likewise, the drained
+                                                                          registers read-only and 0 on enabled
+                                                                          ports, pslverr at 0x050
 apb_read_strobes         Reads of every register and statistics window    No register changes, no commit starts
                          word with every strobe set and all-ones data
 reset_under_load         Full load, reset mid-slot, traffic again         Every port ready and APB served in cycle 0
@@ -566,6 +609,20 @@ with the checks of the scoreboard above, the balance of copies per output
 included. A stopped input's driver keeps its cells until the input is
 enabled again, and each test enables every port before it drains.
 
+The ``drain_`` and ``discard_`` tests also set ``PORT_DISCARD`` and read
+the drained bits. Each reads ``PORT_IN_DRAINED`` and ``PORT_OUT_DRAINED`` in
+turn while a drain is under way, and follows ``irq_o`` with
+``IRQ_ENABLE.PORT_DRAINED`` set. From the events that the harness saw, the
+test computes the cycle at whose end each bit is due by the rules of Drain
+status: the later of ``a+2``, the first cycle in which the input is stopped
+and ``y+20`` of the input's last issue for the input bit, and the later of
+``a+2``, ``y+20`` of the last issue to the output, the cycle after its last
+beat 7 and the cycle after its last drop for the output bit, each plus 2,
+and later still where a flush or a release says so. Every read must find
+the bit clear when set up up to that cycle and set after it, and ``irq_o``
+must rise exactly once, two cycles after the later bit. The lockstep with
+the model checks every read and every cycle of ``irq_o`` as well.
+
 ===================== ============================================= ============================================
 Test                  Stimulus                                      Checks beyond lockstep and scoreboard
 ===================== ============================================= ============================================
@@ -620,6 +677,85 @@ random_port_disable   50% uniform load with 20% multicast, gaps     Drains, coun
                       random slots, one in 12 on average, for 500
                       slots, seeds 1 to 3
 ===================== ============================================= ============================================
+
+========================== ============================================= ============================================
+Test                       Stimulus                                      Checks beyond lockstep and scoreboard
+========================== ============================================= ============================================
+drain_idle_port            Ports 5, 3, 6 and 1 disabled while idle, one  Both bits set at the end of ``a+4``, read
+                           at a time, with the reads of each register    as 0 set up in ``a+4`` and as 1 in ``a+5``,
+                           falling on both cycles around ``a+4``, each   ``irq_o`` high from ``a+6``. Both bits read
+                           enabled again. Then 13 cells through port 2   0 from ``b+1``, ``PORT_DRAINED`` stays set
+                           with its ``PORT_DISCARD`` bit set while it is until cleared. No cell of the enabled port
+                           enabled                                       with ``PORT_DISCARD`` set is dropped
+drain_loaded_input         Input 2 with 24 unicast and 6 multicast cells Input bit clear while its cells wait, set
+                           behind two paused outputs, disabled when half at ``y+22`` of its last issue after the
+                           are accepted, then the outputs released       release, output bit at ``a+4``, no cell
+                                                                         accepted after the stop
+drain_loaded_output        Output 5 stopped by its ready with 30 unicast Output bit clear while stopped, set at
+                           cells and 4 multicast cells for it, disabled  ``x+3`` of its last beat 7 with every held
+                           and offered more, then released               cell and copy delivered, new cells dropped
+drain_xoff_discard         Output 5 paused in every class with 18        Output bit clear while paused. Every held
+                           unicast and 3 multicast cells, disabled, then cell dropped at the sink, counters 20 to 23
+                           made a sink with ``PORT_DISCARD``. Then       equal the drops. Output 6 drains only at
+                           output 6 stopped by its ready with 8 cells    ``x+3`` of its last beat 7: one or two
+                           issued, disabled and discarded, and released  started cells are sent in full, in order,
+                                                                         and the rest are dropped
+drain_reenable             Output 5 stopped with 12 cells, disabled and  No bit and no ``PORT_DRAINED`` for the drain
+                           enabled again before its drain ends, then     ended by the enable, and the output takes a
+                           idle port 3 drained, enabled and disabled     cell again. Port 3 drains at ``a+4`` both
+                           again                                         times, its bits read 0 from ``b+1``
+drain_input_flush          50% load, a double-bit link error flushes     Input bit at the end of the later of
+                           input 5, disabled by a write posted in the    ``D+10``, ``y+22`` and the stop, the output
+                           flush's first cycle ``D``, then the traffic   bit by its events, and everything that
+                           stopped                                       ``flush_full_load`` checks of the flush
+drain_output_flush         50% load, an egress link error flushes        Output bit at the end of ``E+22`` or later,
+                           output 5 (13 at 32 ports), disabled in the    by its events, and everything that
+                           flush's first cycle ``E``                     ``output_flush_link`` checks of the flush
+drain_all_but_two          50% uniform load with 20% multicast, every    Every disabled port's bits at the cycles its
+                           port but 1 and ``NUM_PORTS-2`` disabled with  events give, the kept ports' bits never
+                           the traffic running for 60 slots, then        set, ``irq_o`` at the first port drained in
+                           stopped until every disabled port drains      both directions
+discard_stopped_upstream   Input 3's upstream stops before beat 3 of a   Both bits of port 3 clear until the discard.
+                           cell to output 3, port 3 disabled, then       The cell is ended in ``n = a+2``, counted
+                           ``PORT_DISCARD`` set. Enabled again with the  once as a flush drop of its class, never as
+                           upstream resumed. Then a cell for outputs 3   a framing drop, and both bits are set at
+                           and 5 stopped before beat 5 with              ``n+4``. The late beats are discarded and the
+                           ``PORT_DISCARD`` set ahead of disabling ports next cell is delivered alone. In the second
+                           3 and 5                                       part output 5's bit waits for the release of
+                                                                         the copy owed to it, at ``n+4``
+drain_owed_copy            Multicast cell A at input 3 owes output 5 a   Output 5's bit stays clear while A's copy is
+                           copy behind a pause of its class. A           owed (the model counts one owed copy after
+                           CRC-failed multicast cell B for 5 and 6       B's release). Once the pause ends the bit is
+                           starts at input 3 before output 5 is          set at ``x+3`` of the copy's last beat.
+                           disabled and is released. Once the pause is   With ``PORT_DISCARD`` the copy is dropped at
+                           released, once ``PORT_DISCARD`` is set        the sink and the bit set at ``y+22``
+drain_last_cell_paused     Input 2 with three cells for output 4,        Input bit at ``y+22`` of the last issue,
+                           disabled, output 4 paused as soon as the      while at least one of the cells waits at the
+                           last is issued                                paused output
+random_port_drain          50% uniform load with 40% multicast, gaps     Every drained read by the harness's rules.
+                           and backpressure, a random ``PORT_DISABLE``   A random set of ports drained at the end.
+                           written at random slots, downstream pauses of Drains, counters agree, no flush
+                           5 to 45 slots, one drained read per slot, for
+                           500 slots, seeds 1 to 3
+random_port_discard        As ``random_port_drain`` with 20% multicast,  As above, and copies balance with the sink
+                           a random ``PORT_DISCARD`` (each port with     drops and ended cells counted. The ``DROP``
+                           probability 1/2) written with each            flush register of every input equals its
+                           ``PORT_DISABLE``, upstream devices stopped    allocated cells ended by a discard, every
+                           inside a cell for 5 to 65 slots, and one      statistics counter agrees with the model,
+                           port stopped inside a cell, enabled and then  and both kinds of discard occur
+                           disabled and discarded mid-run
+drain_corner_two_engines   ``single_cell_two_engines`` with output 2     Everything that test checks, port 2 drained
+                           disabled once its cell is received            in both directions, both bits clear after
+                                                                         the enable
+drain_corner_one_credit    ``one_credit_left`` with input 1 disabled     As above, for port 1
+                           once its pair is issued
+drain_corner_reset_load    ``reset_under_load`` with ports 2 and 6       Everything that test checks, every port
+                           disabled, and 6 discarding, 80 slots before   register reads 0 after the reset, and ports
+                           the reset                                     2 and 6 carry cells again
+drain_corner_link_residue  ``flush_mcast_residue`` with the paused       Output bit clear while the copy is owed, set
+                           output disabled while input 7 owes it a       once the flush clears it, with the pause
+                           copy, before the double-bit link error        still held. Everything that test checks
+========================== ============================================= ============================================
 
 Targets
 -------
@@ -1144,8 +1280,11 @@ irq_registers               CRC and framing drops with IRQ_ENABLE masks,     Res
                                                                              keep bits. irq_o follows status and enable.
                                                                              OVERFLOW on the second error, ERR_LOG cleared by
                                                                              1 and not by 0. irq_fatal_o follows FLUSH and
-                                                                             its enable. Without ECC_EN the error registers
-                                                                             and FLUSH_OUTPUTS read 0
+                                                                             its enable. An idle port's drain sets
+                                                                             PORT_DRAINED at the end of ``a+4``, masked until
+                                                                             enabled, kept by the port's enable and cleared by
+                                                                             1. Without ECC_EN the error registers and
+                                                                             FLUSH_OUTPUTS read 0
 flush_reset                 60% load, a link-error flush, ``rst_ni``         Every port ready and FLUSH_PORTS, IRQ_STATUS and
                             asserted 1 to 6 cycles into the flush            ERR_LOG read 0 in the first cycle after reset.
                                                                              The input that was flushing delivers traffic
