@@ -620,7 +620,8 @@ and ``y+20`` of the input's last issue for the input bit, and the later of
 beat 7 and the cycle after its last drop for the output bit, each plus 2,
 and later still where a flush or a release says so. Every read must find
 the bit clear when set up up to that cycle and set after it, and ``irq_o``
-must rise exactly once, two cycles after the later bit. The lockstep with
+must rise exactly once, three cycles after the later bit (``PORT_DRAINED``
+is set a cycle after it). The lockstep with
 the model checks every read and every cycle of ``irq_o`` as well.
 
 ===================== ============================================= ============================================
@@ -683,7 +684,7 @@ Test                       Stimulus                                      Checks 
 ========================== ============================================= ============================================
 drain_idle_port            Ports 5, 3, 6 and 1 disabled while idle, one  Both bits set at the end of ``a+4``, read
                            at a time, with the reads of each register    as 0 set up in ``a+4`` and as 1 in ``a+5``,
-                           falling on both cycles around ``a+4``, each   ``irq_o`` high from ``a+6``. Both bits read
+                           falling on both cycles around ``a+4``, each   ``irq_o`` high from ``a+7``. Both bits read
                            enabled again. Then 13 cells through port 2   0 from ``b+1``, ``PORT_DRAINED`` stays set
                            with its ``PORT_DISCARD`` bit set while it is until cleared. No cell of the enabled port
                            enabled                                       with ``PORT_DISCARD`` set is dropped
@@ -1281,7 +1282,7 @@ irq_registers               CRC and framing drops with IRQ_ENABLE masks,     Res
                                                                              OVERFLOW on the second error, ERR_LOG cleared by
                                                                              1 and not by 0. irq_fatal_o follows FLUSH and
                                                                              its enable. An idle port's drain sets
-                                                                             PORT_DRAINED at the end of ``a+4``, masked until
+                                                                             PORT_DRAINED at the end of ``a+5``, masked until
                                                                              enabled, kept by the port's enable and cleared by
                                                                              1. Without ECC_EN the error registers and
                                                                              FLUSH_OUTPUTS read 0

@@ -3032,11 +3032,11 @@ void test_irq_registers(Env& env) {
   env.check(!env.apb_write(reg::kIrqEnable, 0x30), "IRQ_ENABLE write failed");
   say("PLANE_DRAINED set by a fence change and by its removal, masked and enabled as specified");
 
-  // Check that an idle port's drain sets PORT_DRAINED at the end of a+4, masked until enabled
+  // Check that an idle port's drain sets PORT_DRAINED at the end of a+5, masked until enabled
   env.set_port_disable(1u << 4);
   const int64_t a = env.cycle();
-  while (env.cycle() < a + 3) env.step();
-  env.check(env.apb_read(reg::kIrqStatus) == 0, "PORT_DRAINED set before the end of cycle a+4");
+  while (env.cycle() < a + 4) env.step();
+  env.check(env.apb_read(reg::kIrqStatus) == 0, "PORT_DRAINED set before the end of cycle a+5");
   env.check(env.apb_read(reg::kIrqStatus) == 1u << kIrqPortDrained, "an idle port's drain did not set exactly PORT_DRAINED");
   env.check(!irq, "irq_o high for PORT_DRAINED, which is not enabled");
   env.check(!env.apb_write(reg::kIrqEnable, 0x30 | 1u << kIrqPortDrained), "IRQ_ENABLE write failed");
@@ -5752,15 +5752,16 @@ class DrainLog {
                                 std::to_string(p) + "] to check from cycle " + std::to_string(from));
   }
 
-  // irq_o rose exactly once after cycle after, two cycles after the later drained bit was set
+  // irq_o rose exactly once after cycle after: PORT_DRAINED is set at the end of the cycle after
+  // the edge that set the later drained bit, and irq_o follows it a cycle later
   void check_irq(int64_t after, int64_t set) const {
     std::vector<int64_t> rises;
     for (int64_t cycle : rises_) {
       if (cycle > after) rises.push_back(cycle);
     }
-    env_.check(rises.size() == 1 && rises[0] == set + 2,
+    env_.check(rises.size() == 1 && rises[0] == set + 3,
                "irq_o rose " + std::to_string(rises.size()) + " times after cycle " + std::to_string(after) +
-                   (rises.empty() ? "" : ", first in cycle " + std::to_string(rises[0])) + ", PORT_DRAINED due at the end of cycle " +
+                   (rises.empty() ? "" : ", first in cycle " + std::to_string(rises[0])) + ", the later drained bit due at the end of cycle " +
                    std::to_string(set));
   }
   size_t irq_rises_after(int64_t after) const {
@@ -5813,7 +5814,7 @@ void test_drain_idle_port(Env& env) {
     log.check(port, false, a + 4, a + 1);
     log.check_irq(a, a + 4);
     env.check((env.apb_read(reg::kIrqStatus) & EMB_CIOQ_IRQ_PORT_DRAINED) != 0, "IRQ_STATUS.PORT_DRAINED not set");
-    say("port %d drained in both directions at the end of cycle a+4, irq_o high from a+6", port);
+    say("port %d drained in both directions at the end of cycle a+4, irq_o high from a+7", port);
 
     // Enable it again: both bits read 0 from cycle b+1, and PORT_DRAINED stays until cleared
     env.set_port_disable(0);
