@@ -718,12 +718,13 @@ drain_all_but_two          50% uniform load with 20% multicast, every    Every d
                            stopped until every disabled port drains      both directions
 discard_stopped_upstream   Input 3's upstream stops before beat 3 of a   Both bits of port 3 clear until the discard.
                            cell to output 3, port 3 disabled, then       The cell is ended in ``n = a+2``, counted
-                           ``PORT_DISCARD`` set. Enabled again with the  once as a flush drop of its class, never as
-                           upstream resumed. Then a cell for outputs 3   a framing drop, and both bits are set at
-                           and 5 stopped before beat 5 with              ``n+4``. The late beats are discarded and the
-                           ``PORT_DISCARD`` set ahead of disabling ports next cell is delivered alone. In the second
-                           3 and 5                                       part output 5's bit waits for the release of
-                                                                         the copy owed to it, at ``n+4``
+                           ``PORT_DISCARD`` set. ``PORT_DISCARD``        once as a flush drop of its class, never as
+                           cleared and the upstream resumed while the    a framing drop, and both bits are set at
+                           port is stopped, then the port enabled. Then  ``n+4`` and stay set. The late beats are
+                           a cell for outputs 3 and 5 stopped before     discarded after the enable and the next cell
+                           beat 5 with ``PORT_DISCARD`` set ahead of     is delivered alone. In the second part
+                           disabling ports 3 and 5                       output 5's bit waits for the release of the
+                                                                         copy owed to it, at ``n+4``
 drain_owed_copy            Multicast cell A at input 3 owes output 5 a   Output 5's bit stays clear while A's copy is
                            copy behind a pause of its class. A           owed (the model counts one owed copy after
                            CRC-failed multicast cell B for 5 and 6       B's release). Once the pause ends the bit is

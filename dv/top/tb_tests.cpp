@@ -6264,10 +6264,13 @@ void test_discard_stopped_upstream(Env& env) {
       static_cast<long long>(n), static_cast<long long>(n + 4));
   clear_port_drained(env);
 
-  // Enable again: beats 3 to 7 of the ended cell are discarded, and the next cell is a cell
-  env.set_port_disable(0);
+  // Clear the discard while the input is stopped with the rest of the ended cell to come, then
+  // enable again: beats 3 to 7 of the ended cell are discarded, and the next cell is a cell
   env.set_port_discard(0);
   env.ingress_hold[port] = -1;
+  log.poll(env.cycle() + 40);
+  log.check(port, true, n + 4, a + 1);
+  env.set_port_disable(0);
   wait_gone(env, {next});
   env.check(copies_by_cell(env)[next] == 1u << 6 && !copies_by_cell(env).count(stuck),
             "the cell after the discarded beats was not delivered alone");
