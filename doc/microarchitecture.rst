@@ -718,9 +718,9 @@ Signal                  Direction         Meaning
                                           an output flush. The statistics count every record in
                                           counters 20 to 23, so a discard drop needs no signal of
                                           its own.
-``port_discard``        ctrl->port, buf,  ``PORT_DISCARD`` from the control block's register, in
-                        sched, rb         the cycle it holds. Each unit ANDs its own bit with
-                                          ``port_disable``.
+``port_discard``        ctrl->top         ``PORT_DISCARD`` from the control block's register, in
+                                          the cycle it holds. The top level ANDs it with
+                                          ``port_disable`` for the units that discard.
 ``in_drained``,         drain->ctrl       The drained registers. The control block ANDs them with
 ``out_drained``                           ``PORT_DISABLE`` for the reads at 0x048 and 0x04C, so a
                                           write that enables a port hides its bits from the next
@@ -742,9 +742,11 @@ the fanout of that allocation in a register. The flush count's valid bit
 (``D+7``) clears every counter. A second counter mirrors the cells that the
 buffer holds, from the allocation, the release, the frees of both banks
 (``rd_valid`` with ``rd_last``) and the flush reset, which is the sum of
-``occ[c]`` that the specification uses. The unit registers one "owes" bit
-per output and one "empty" bit, so in cycle ``m+1`` they describe cycle
-``m``. Assertions check that no counter underflows or passes ``VOQ_CELLS``,
+``occ[c]`` that the specification uses. The unit registers every event
+before it counts it, which keeps the allocation, late in its cycle from the
+buffer's admission test, off the counters. The counters therefore hold in
+cycle ``m+1`` the values that the specification gives for cycle ``m``, and
+the "owes" bit per output and the "empty" bit are compared from them. Assertions check that no counter underflows or passes ``VOQ_CELLS``,
 that a release follows an allocation not yet released, and that the mirror
 never disagrees with a zero owed count (an input with no cell owes nothing).
 

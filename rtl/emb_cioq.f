@@ -36,4 +36,6 @@ rtl/emb_egress_link_check.sv
 rtl/emb_egress_buffer.sv
 rtl/emb_egress_sched.sv
 rtl/emb_stats.sv
+rtl/emb_input_drain.sv
+rtl/emb_port_drain.sv
 rtl/emb_cioq.sv

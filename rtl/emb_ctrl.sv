@@ -49,11 +49,17 @@ module emb_ctrl
     input  logic [            31:0] stats_rdata_i,
     input  logic                    stats_ack_i,
 
-    output cfg_t                 cfg_o,
-    output cfg_t                 cfg_next_o,
+    // Port disable, discard and drain status
     output logic [NUM_PORTS-1:0] port_disable_o,
-    output logic                 irq_o,
-    output logic                 irq_fatal_o
+    output logic [NUM_PORTS-1:0] port_discard_o,
+    input  logic [NUM_PORTS-1:0] in_drained_i,
+    input  logic [NUM_PORTS-1:0] out_drained_i,
+    input  logic [NUM_PORTS-1:0] drained_edge_i,
+
+    output cfg_t cfg_o,
+    output cfg_t cfg_next_o,
+    output logic irq_o,
+    output logic irq_fatal_o
 );
 
   // Bus geometry
@@ -110,6 +116,9 @@ module emb_ctrl
   localparam logic [WORD_W-1:0] WORD_FLUSH_OUTPUTS = 6'd11;
   localparam logic [WORD_W-1:0] WORD_PLANE_STATUS = 6'd12;
   localparam logic [WORD_W-1:0] WORD_PORT_DISABLE = 6'd16;
+  localparam logic [WORD_W-1:0] WORD_PORT_DISCARD = 6'd17;
+  localparam logic [WORD_W-1:0] WORD_PORT_IN_DRAINED = 6'd18;
+  localparam logic [WORD_W-1:0] WORD_PORT_OUT_DRAINED = 6'd19;
 
   // PLANE_STATUS fields
   localparam int unsigned PLANE_DRAINED_BIT = 8;
@@ -121,8 +130,8 @@ module emb_ctrl
   // Interrupt and error log registers, counted from IRQ_STATUS
   localparam int unsigned ERROR_INDEX_W = 3;
 
-  // Block identifier, version 1.6
-  localparam id_reg_t ID_VALUE = '{identifier: 16'h454D, major: 8'd1, minor: 8'd7};
+  // Block identifier and version
+  localparam id_reg_t ID_VALUE = '{identifier: 16'h454D, major: 8'd1, minor: 8'd8};
 
   localparam int unsigned BUILD_VOQ_W = 12;
   localparam logic [DATA_W-1:0] BUILD_VALUE = {
@@ -355,10 +364,13 @@ module emb_ctrl
   logic                     error_writable;
   logic                     write_error_q;
 
-  // Port disable
+  // Port disable and discard
   logic                     port_disable_hit;
   logic                     write_disable_q;
   logic [    NUM_PORTS-1:0] port_disable_q;
+  logic                     port_discard_hit;
+  logic                     write_discard_q;
+  logic [    NUM_PORTS-1:0] port_discard_q;
 
   logic                     unused_pprot;
 
@@ -415,6 +427,7 @@ module emb_ctrl
     error_hit = 1'b0;
     stats_port_hit = 1'b0;
     port_disable_hit = 1'b0;
+    port_discard_hit = 1'b0;
     read_value = '0;
     if (!aligned) begin
       mapped = 1'b0;
@@ -460,6 +473,20 @@ module emb_ctrl
           port_disable_hit = 1'b1;
           read_value = DATA_W'(port_disable_q);
         end
+        WORD_PORT_DISCARD: begin
+          mapped = 1'b1;
+          writable = 1'b1;
+          port_discard_hit = 1'b1;
+          read_value = DATA_W'(port_discard_q);
+        end
+        WORD_PORT_IN_DRAINED: begin
+          mapped = 1'b1;
+          read_value = DATA_W'(in_drained_i & port_disable_q);
+        end
+        WORD_PORT_OUT_DRAINED: begin
+          mapped = 1'b1;
+          read_value = DATA_W'(out_drained_i & port_disable_q);
+        end
         WORD_IRQ_STATUS, WORD_IRQ_ENABLE, WORD_FLUSH_PORTS, WORD_ERR_LOG, WORD_ERR_ADDR,
         WORD_ERR_SYNDROME, WORD_FLUSH_OUTPUTS: begin
           mapped = 1'b1;
@@ -501,6 +528,7 @@ module emb_ctrl
       write_stats_port_q <= 1'b0;
       write_error_q <= 1'b0;
       write_disable_q <= 1'b0;
+      write_discard_q <= 1'b0;
       word_q <= '0;
     end else if (setup) begin
       rdata_q <= (pwrite_i || !mapped) ? '0 : read_value;
@@ -510,6 +538,7 @@ module emb_ctrl
       write_stats_port_q <= pwrite_i && stats_port_hit;
       write_error_q <= pwrite_i && error_hit && error_writable;
       write_disable_q <= pwrite_i && port_disable_hit;
+      write_discard_q <= pwrite_i && port_discard_hit;
       word_q <= word;
     end else begin
       if (stats_ack_i) begin
@@ -521,6 +550,7 @@ module emb_ctrl
       write_stats_port_q <= 1'b0;
       write_error_q <= 1'b0;
       write_disable_q <= 1'b0;
+      write_discard_q <= 1'b0;
     end
   end
 
@@ -656,6 +686,35 @@ module emb_ctrl
 
   assign port_disable_o = port_disable_q;
 
+  // A drain ends in both directions one edge after its second bit, unless the port was enabled
+  logic port_drained;
+
+  assign port_drained = |(drained_edge_i & port_disable_q);
+
+  // Write PORT_DISCARD the same way
+  logic                 port_discard_write;
+  logic [NUM_PORTS-1:0] port_discard_d;
+
+  assign port_discard_write = access && write_discard_q;
+
+  always_comb begin
+    port_discard_d = port_discard_q;
+    if (port_discard_write) begin
+      port_discard_d = (port_discard_q & ~write_mask[NUM_PORTS-1:0])
+          | (pwdata_i[NUM_PORTS-1:0] & write_mask[NUM_PORTS-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_discard_q <= '0;
+    end else begin
+      port_discard_q <= port_discard_d;
+    end
+  end
+
+  assign port_discard_o = port_discard_q;
+
   // Drained bit and discarded beat counters
   emb_plane_status #(
       .NUM_PORTS(NUM_PORTS)
@@ -705,6 +764,7 @@ module emb_ctrl
       .drop_event_i      (drop_event_i),
       .fenced_beat_i     (fenced_beat_i),
       .plane_drained_i   (plane_drained_set),
+      .port_drained_i    (port_drained),
       .irq_o             (irq_o),
       .irq_fatal_o       (irq_fatal_o)
   );
@@ -747,6 +807,7 @@ module emb_ctrl
 
   // PORT_DISABLE changes only in the access phase of its own write
   `EMB_ASSERT(a_disable_by_write, $changed(port_disable_q) |-> $past(port_disable_write))
+  `EMB_ASSERT(a_discard_by_write, $changed(port_discard_q) |-> $past(port_discard_write))
 
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_quantum_check
     `EMB_ASSERT(a_quantum_in_range, active_q.quantum[cls] != '0)

@@ -33,8 +33,9 @@ module emb_err_log
     // Beats discarded on a plane not in use, in their arrival cycle
     input logic [NUM_PORTS-1:0][NUM_PLANES-1:0] fenced_beat_i,
 
-    // Edge that sets PLANE_STATUS.DRAINED
+    // Edges that set PLANE_STATUS.DRAINED and the second drained bit of a port
     input logic plane_drained_i,
+    input logic port_drained_i,
 
     output logic irq_o,
     output logic irq_fatal_o
@@ -262,6 +263,7 @@ module emb_err_log
     assign events[IRQ_FLUSH] = |flush_start[group*GROUP_PORTS+:GROUP_PORTS];
     assign events[IRQ_OUTPUT_FLUSH] = |output_flush_start[group*GROUP_PORTS+:GROUP_PORTS];
     assign events[IRQ_PLANE_DRAINED] = 1'b0;
+    assign events[IRQ_PORT_DRAINED] = 1'b0;
     assign events[IRQ_FENCED_BEAT] = |fenced_beat[group*GROUP_PORTS+:GROUP_PORTS];
 
     assign group_d[group] = '{pick: picked, events: events};
@@ -279,8 +281,8 @@ module emb_err_log
     end
   end
 
-  // Pick the first error over the groups and merge their events. The drained event skips the
-  // group register, because its status bit must rise at the same edge as DRAINED.
+  // Pick the first error over the groups and merge their events. The drained events skip the
+  // group register, because their status bits must rise at the same edge as the drained bits.
   always_comb begin
     logic       [CANDIDATES-1:0] valid;
     logic       [CANDIDATES-1:0] more;
@@ -296,6 +298,7 @@ module emb_err_log
       irq_events |= group_q[group].events;
     end
     irq_events[IRQ_PLANE_DRAINED] = plane_drained_i;
+    irq_events[IRQ_PORT_DRAINED] = port_drained_i;
     found = pick_error(valid, more, entries);
   end
 
@@ -432,6 +435,7 @@ module emb_err_log
 
   // Plane events reach the status, a discarded beat also the log unless cleared meanwhile
   `EMB_ASSERT(a_drained_with_status, plane_drained_i |=> status_q[IRQ_PLANE_DRAINED])
+  `EMB_ASSERT(a_port_drained_with_status, port_drained_i |=> status_q[IRQ_PORT_DRAINED])
   `EMB_ASSERT(a_fenced_with_status, |fenced_beat_i |-> ##2 status_q[IRQ_FENCED_BEAT])
   if (ECC_EN) begin : g_fenced_log_check
     `EMB_ASSERT(a_fenced_logged, (|fenced_beat_i) ##1 !log_clear |=> log_valid_q)

@@ -61,7 +61,7 @@ package emb_pkg;
   localparam int unsigned ECC_COUNT_W = 3;
 
   // Interrupt status bits
-  localparam int unsigned IRQ_W = 8;
+  localparam int unsigned IRQ_W = 9;
   localparam int unsigned IRQ_CORRECTED = 0;
   localparam int unsigned IRQ_POISONED = 1;
   localparam int unsigned IRQ_EGRESS_UNCORRECTABLE = 2;
@@ -70,7 +70,8 @@ package emb_pkg;
   localparam int unsigned IRQ_OUTPUT_FLUSH = 5;
   localparam int unsigned IRQ_PLANE_DRAINED = 6;
   localparam int unsigned IRQ_FENCED_BEAT = 7;
-  localparam logic [IRQ_W-1:0] IRQ_FATAL_MASK = 8'b0011_0000;
+  localparam int unsigned IRQ_PORT_DRAINED = 8;
+  localparam logic [IRQ_W-1:0] IRQ_FATAL_MASK = 9'b0_0011_0000;
   localparam logic [IRQ_W-1:0] IRQ_ENABLE_RESET = IRQ_FATAL_MASK;
 
   // Cycles from the first flush cycle to the reset of the input's queues
@@ -83,6 +84,10 @@ package emb_pkg;
   // Cycles from the copy cycle of a fence change to the last row written at
   // the egress by the last issue made before the change
   localparam int unsigned PLANE_DRAIN_CYCLES = 11;
+
+  // Cycles after the issue step in which its cells are still on the way to the egress buffer,
+  // counted from the cycle after the one that shows the issued transfer
+  localparam int unsigned DRAIN_FLIGHT_CYCLES = 19;
 
   // Crossbar plane fence
   typedef enum logic [1:0] {

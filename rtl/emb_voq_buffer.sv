@@ -86,7 +86,10 @@ module emb_voq_buffer
     output ecc_report_t  queue_report_o,
     output logic         flush_o,
     output logic         flush_start_o,
-    output flush_count_t flush_count_o
+    output flush_count_t flush_count_o,
+
+    // Outputs with a linked or pending unicast cell, registered
+    output logic [NUM_PORTS-1:0] holds_unicast_o
 );
 
   localparam int unsigned OUTPUT_W = $clog2(NUM_PORTS);
@@ -240,7 +243,8 @@ module emb_voq_buffer
       .flush_i              (flush_o),
       .flush_reset_i        (flush_reset),
       .free_count_i         (free_count),
-      .read_free_i          (read_free)
+      .read_free_i          (read_free),
+      .holds_unicast_o      (holds_unicast_o)
   );
 
   // Register the last row for linking

@@ -87,7 +87,10 @@ module emb_voq_queues
 
     // Free cells and read frees of each bank, for the conservation checks
     input logic [NUM_BANKS-1:0][FREE_W-1:0] free_count_i,
-    input logic [NUM_BANKS-1:0]             read_free_i
+    input logic [NUM_BANKS-1:0]             read_free_i,
+
+    // Outputs with a linked or pending unicast cell, registered
+    output logic [NUM_PORTS-1:0] holds_unicast_o
 );
 
   localparam int unsigned NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
@@ -442,6 +445,30 @@ module emb_voq_queues
       end
     end
   end
+
+  // Register the outputs that some unicast queue holds a cell for, for the drain status
+  logic [NUM_PORTS-1:0] holds_unicast_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      holds_unicast_q <= '0;
+    end else begin
+      for (int unsigned output_port = 0; output_port < NUM_PORTS; output_port++) begin
+        holds_unicast_q[output_port] <= 1'b0;
+        for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+          if ((linked_q[queue_of(
+                  1'b0, OUTPUT_W'(output_port), CLASS_W'(cls)
+              )] != '0) || (pending_q[queue_of(
+                  1'b0, OUTPUT_W'(output_port), CLASS_W'(cls)
+              )] != '0)) begin
+            holds_unicast_q[output_port] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign holds_unicast_o = holds_unicast_q;
 
   // Show the multicast queues to the window
   if (MCAST_EN) begin : g_mcast_linked

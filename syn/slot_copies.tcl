@@ -21,7 +21,8 @@ set file_list [lindex $argv 1]
 
 # Read the top level with every unit left as a black box
 set units {emb_reset_sync emb_ctrl emb_ingress_port emb_voq_buffer emb_dequeue_seq
-  emb_request_builder emb_match_engine emb_crossbar emb_egress_buffer emb_egress_sched emb_stats}
+  emb_request_builder emb_match_engine emb_crossbar emb_egress_buffer emb_egress_sched emb_stats
+  emb_input_drain emb_port_drain}
 set blackbox_args {}
 foreach unit $units {
   lappend blackbox_args --blackboxed-module $unit

@@ -20,8 +20,8 @@ SYNTH_LIBS := $(addprefix $(SYNTH_LIB_DIR)/,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIB
 # from the timing models of their units, and the whole core at 8 ports flat
 SYNTH_UNITS ?= emb_ingress_port emb_voq_buffer emb_dequeue_seq emb_rb_slice emb_rb_credit \
                emb_match_engine emb_match_engine_b emb_mcast_sched emb_crossbar \
-               emb_egress_buffer emb_egress_sched emb_ctrl emb_stats emb_request_builder \
-               emb_cioq_32p emb_cioq_8p
+               emb_egress_buffer emb_egress_sched emb_ctrl emb_stats emb_input_drain \
+               emb_port_drain emb_request_builder emb_cioq_32p emb_cioq_8p
 SYNTH_TOP_emb_cioq_8p := emb_cioq
 SYNTH_PARAMS_emb_cioq_8p := NUM_PORTS=8
 SYNTH_TOP_emb_cioq_32p := emb_cioq
@@ -35,7 +35,8 @@ SYNTH_PARAMS_emb_match_engine_b := ENGINE_ID=1
 SYNTH_MODELS_emb_request_builder := emb_rb_slice emb_rb_credit emb_mcast_sched
 SYNTH_MODELS_emb_cioq_32p := emb_ingress_port emb_voq_buffer emb_dequeue_seq emb_rb_slice \
                              emb_rb_credit emb_mcast_sched emb_match_engine emb_match_engine_b \
-                             emb_crossbar emb_egress_buffer emb_egress_sched emb_ctrl emb_stats
+                             emb_crossbar emb_egress_buffer emb_egress_sched emb_ctrl emb_stats \
+                             emb_input_drain emb_port_drain
 
 SYNTH_RTL := $(wildcard $(SYNTH_SRC)/rtl/*.sv $(SYNTH_SRC)/rtl/*.f $(SYNTH_SRC)/rtl/lib/*)
 
