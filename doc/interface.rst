@@ -1177,7 +1177,10 @@ the event.
   with ``c`` the class of its queue, which is the class chosen at issue. A
   queue holds a cell in cycle ``n`` when the cell was queued at the end of cycle
   ``n-1`` or earlier and has not been started or dropped. Up to three queued
-  cells are dropped per slot.
+  cells are dropped per slot. A drop pops its queue as a start does: when
+  another cell of the queue is behind it, the link entry is read in cycle
+  ``n`` and checked as for a start (see Memory protection and errors), so an
+  uncorrectable entry flushes the output from cycle ``n+2``.
 * Started cells. A cell started before ``p`` discards is sent in full, beat by
   beat as ``m_axis_tready_i`` accepts it, and its credit returns as usual (see
   Credit return). Up to two started cells can still wait for
