@@ -110,6 +110,9 @@ module emb_cioq
   drop_event_t [NUM_PORTS-1:0] drop_event;
   copy_drop_t [NUM_PORTS-1:0] copy_drop;
   logic [NUM_PORTS-1:0] port_disable;
+  logic [NUM_PORTS-1:0] port_discard;
+  logic [NUM_PORTS-1:0] port_discarding;
+  logic [NUM_PORTS-1:0] ingress_idle;
   logic [MAX_PORTS-1:0] output_disable;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] occupancy_xoff;
   enq_notice_t [NUM_PORTS-1:0] enq;
@@ -183,6 +186,8 @@ module emb_cioq
   logic [NUM_PORTS-1:0] output_flush_begin;
   flush_count_t [NUM_PORTS-1:0] output_flush_count;
   logic [NUM_PORTS-1:0] output_credit_reset;
+  logic [NUM_PORTS-1:0] queue_empty;
+  logic [NUM_PORTS-1:0] transmit_idle;
 
   // Statistics access
   logic stats_req;
@@ -307,12 +312,18 @@ module emb_cioq
       .time_o(mcast_time)
   );
 
-  // Downstream pause, registered once for every user
+  // A port discards while it is disabled with its discard bit set
+  assign port_discarding = port_disable & port_discard;
+
+  // Downstream pause, registered once for every user. A discarding output ignores it, in the
+  // same cycles as its egress buffer drops what it holds.
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       pause_q <= '0;
     end else begin
-      pause_q <= egress_xoff_i;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        pause_q[port] <= egress_xoff_i[port] & ~{NUM_CLASSES{port_discarding[port]}};
+      end
     end
   end
 
@@ -380,6 +391,7 @@ module emb_cioq
         .s_axis_tdata_i  (s_axis_tdata_i[port]),
         .s_axis_tlast_i  (s_axis_tlast_i[port]),
         .input_disable_i (port_disable[port]),
+        .input_discard_i (port_discard[port]),
         .output_disable_i(output_disable),
         .xoff_i          (occupancy_xoff[port]),
         .ingress_xoff_o  (ingress_xoff_o[port]),
@@ -414,7 +426,8 @@ module emb_cioq
         .flush_count_i   (flush_count[port]),
         .drop_count_o    (drop_count[port]),
         .drop_event_o    (drop_event[port]),
-        .copy_drop_o     (copy_drop[port])
+        .copy_drop_o     (copy_drop[port]),
+        .idle_o          (ingress_idle[port])
     );
 
     emb_voq_buffer #(
@@ -617,6 +630,7 @@ module emb_cioq
         .phase_i       (egress_buffer_time[port].phase),
         .issue_i       (egress_buffer_time[port].issue),
         .plane_fence_i (cfg.plane_fence),
+        .discard_i     (port_discarding[port]),
         .beat_i        (egress_beat[port]),
         .fenced_beat_o (fenced_beat[port]),
         .queue_valid_o (egress_queue_valid[port]),
@@ -634,7 +648,8 @@ module emb_cioq
         .flush_o       (output_flush[port]),
         .flush_next_o  (output_flush_next[port]),
         .flush_start_o (output_flush_begin[port]),
-        .flush_count_o (output_flush_count[port])
+        .flush_count_o (output_flush_count[port]),
+        .queue_empty_o (queue_empty[port])
     );
 
     // Return every credit of the output as its flush counts the cells it held
@@ -662,7 +677,8 @@ module emb_cioq
         .m_axis_tuser_o (m_axis_tuser_o[port]),
         .flush_start_i  (output_flush_begin[port]),
         .credit_o       (credit_ret[port]),
-        .transmit_o     (transmit[port])
+        .transmit_o     (transmit[port]),
+        .transmit_idle_o(transmit_idle[port])
     );
   end
 
