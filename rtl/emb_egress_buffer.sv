@@ -159,6 +159,7 @@ module emb_egress_buffer
   // Queued cells dropped by a discard, one per cycle in odd cycles without a link
   logic purge;
   logic [CLASS_W-1:0] purge_cls;
+  logic [INDEX_W-1:0] purge_index;
   logic [NUM_BANKS-1:0] purge_bank;
 
   // Free lists
@@ -402,7 +403,7 @@ module emb_egress_buffer
     assign link_take[p] = link_valid_q[p] && !link_poison_q[p] && !sink_q && !flush;
     assign link_drop[p] = link_valid_q[p] && (link_poison_q[p] || sink_q) && !flush;
     assign link_flush[p] = link_valid_q[p] && flush;
-    assign purge_bank[p] = purge && (pop_index[INDEX_W-1] == 1'(p));
+    assign purge_bank[p] = purge && (purge_index[INDEX_W-1] == 1'(p));
     assign drop_credit_o[p] = link_drop[p] ?
         '{valid: 1'b1, bank: 1'(p), cls: link_cls_q[p]}
         : '{valid: purge_bank[p], bank: 1'(p), cls: purge_cls};
@@ -416,7 +417,7 @@ module emb_egress_buffer
         if (link_drop[p]) begin
           drop_cell_q[p] <= link_cell_q[p];
         end else if (purge_bank[p]) begin
-          drop_cell_q[p] <= pop_index[CELL_W-1:0];
+          drop_cell_q[p] <= purge_index[CELL_W-1:0];
         end
       end
     end
@@ -496,6 +497,10 @@ module emb_egress_buffer
 
   assign purge = sink_q && !flush && odd_cycle && (phase_i != LINK_PHASE) &&
       (link_valid_q == '0) && (queue_valid_q != '0);
+
+  // Take the dropped cell from its own head select, to keep the start's class off the credit
+  // return
+  assign purge_index = head_q[purge_cls];
 
   // Pop the head of the started or dropped class
   assign pop = start_i || purge;
@@ -760,6 +765,7 @@ module emb_egress_buffer
   // A discarding output starts nothing, and its drops meet no start, link or flush
   `EMB_ASSERT(a_sink_no_start, sink_q |-> !start_i)
   `EMB_ASSERT(a_purge_alone, purge |-> !start_i && !flush && (link_valid_q == '0))
+  `EMB_ASSERT(a_purge_pops_head, purge |-> pop_index == purge_index)
   `EMB_ASSERT(a_sink_no_link, sink_q |-> !a_valid && !b_valid)
 
   // A pair carries exactly one first-of-pair cell
