@@ -189,6 +189,14 @@ module emb_cioq
   logic [NUM_PORTS-1:0] queue_empty;
   logic [NUM_PORTS-1:0] transmit_idle;
 
+  // Drain status
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] owes;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] holds_unicast;
+  logic [NUM_PORTS-1:0] input_empty;
+  logic [NUM_PORTS-1:0] in_drained;
+  logic [NUM_PORTS-1:0] out_drained;
+  logic [NUM_PORTS-1:0] drained_edge;
+
   // Statistics access
   logic stats_req;
   logic [PORT_W-1:0] stats_port;
@@ -365,9 +373,13 @@ module emb_cioq
       .stats_high_o      (stats_high),
       .stats_rdata_i     (stats_rdata),
       .stats_ack_i       (stats_ack),
+      .port_disable_o    (port_disable),
+      .port_discard_o    (port_discard),
+      .in_drained_i      (in_drained),
+      .out_drained_i     (out_drained),
+      .drained_edge_i    (drained_edge),
       .cfg_o             (cfg),
       .cfg_next_o        (cfg_next),
-      .port_disable_o    (port_disable),
       .irq_o             (irq_o),
       .irq_fatal_o       (irq_fatal_o)
   );
@@ -491,7 +503,29 @@ module emb_cioq
         .queue_report_o  (in_queue_report[port]),
         .flush_o         (flush[port]),
         .flush_start_o   (flush_begin[port]),
-        .flush_count_o   (flush_count[port])
+        .flush_count_o   (flush_count[port]),
+        .holds_unicast_o (holds_unicast[port])
+    );
+
+    // Owed copies and held cells, kept beside the buffer from its interface signals
+    emb_input_drain #(
+        .NUM_PORTS(NUM_PORTS),
+        .VOQ_CELLS(VOQ_CELLS),
+        .MCAST_EN (MCAST_EN)
+    ) u_input_drain (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .alloc_i        (alloc_req[port] && alloc_ok[port]),
+        .alloc_mcast_i  (alloc_mcast[port]),
+        .alloc_dest_i   (alloc_dest[port]),
+        .release_i      (release_req[port]),
+        .release_mcast_i(release_mcast[port]),
+        .free_i         (rd_valid[port] & rd_last[port]),
+        .issue_valid_i  (xfer_valid),
+        .copy_dest_i    (mcast_xfer[port].dest),
+        .flush_reset_i  (flush_count[port].valid),
+        .owes_o         (owes[port]),
+        .empty_o        (input_empty[port])
     );
 
     emb_dequeue_seq #(
@@ -681,6 +715,27 @@ module emb_cioq
         .transmit_idle_o(transmit_idle[port])
     );
   end
+
+  // Drained bits of the disabled ports
+  emb_port_drain #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_port_drain (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .port_disable_i (port_disable),
+      .xfer_valid_i   (xfer_valid),
+      .xfer_i         (xfer),
+      .mcast_xfer_i   (mcast_xfer),
+      .owes_i         (owes),
+      .holds_unicast_i(holds_unicast),
+      .input_empty_i  (input_empty),
+      .ingress_idle_i (ingress_idle),
+      .queue_empty_i  (queue_empty),
+      .transmit_idle_i(transmit_idle),
+      .in_drained_o   (in_drained),
+      .out_drained_o  (out_drained),
+      .drained_edge_o (drained_edge)
+  );
 
   // Statistics
   if (STATS_EN) begin : g_stats
