@@ -189,14 +189,6 @@ module emb_cioq
   logic [NUM_PORTS-1:0] queue_empty;
   logic [NUM_PORTS-1:0] transmit_idle;
 
-  // Drain status
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] owes;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] holds_unicast;
-  logic [NUM_PORTS-1:0] input_empty;
-  logic [NUM_PORTS-1:0] in_drained;
-  logic [NUM_PORTS-1:0] out_drained;
-  logic [NUM_PORTS-1:0] drained_edge;
-
   // Statistics access
   logic stats_req;
   logic [PORT_W-1:0] stats_port;
@@ -334,6 +326,14 @@ module emb_cioq
       end
     end
   end
+
+  // Drain status
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] owes;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] holds_unicast;
+  logic [NUM_PORTS-1:0] input_empty;
+  logic [NUM_PORTS-1:0] in_drained;
+  logic [NUM_PORTS-1:0] out_drained;
+  logic [NUM_PORTS-1:0] drained_edge;
 
   emb_ctrl #(
       .NUM_PORTS(NUM_PORTS),
