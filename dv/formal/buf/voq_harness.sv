@@ -367,7 +367,8 @@ module emb_voq_formal
       .queue_report_o  (queue_report),
       .flush_o         (flush),
       .flush_start_o   (flush_start),
-      .flush_count_o   (flush_count)
+      .flush_count_o   (flush_count),
+      .holds_unicast_o ()
   );
 
   // Committed count and head bank of each queue, kept from the enqueue

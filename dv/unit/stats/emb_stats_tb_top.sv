@@ -174,6 +174,10 @@ module emb_stats_tb_top
       .stats_ack_i       (stats_ack && !direct_i),
       .cfg_o             (cfg),
       .port_disable_o    (),
+      .port_discard_o    (),
+      .in_drained_i      ('0),
+      .out_drained_i     ('0),
+      .drained_edge_i    ('0),
       .irq_o             (irq_o),
       .irq_fatal_o       (irq_fatal_o)
   );

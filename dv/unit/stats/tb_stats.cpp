@@ -752,7 +752,7 @@ class Tb {
 // Age limit, egress mode and quantum registers: reset values, masks, strobes and limits on commit
 void test_config(Tb& tb) {
   std::printf("stats: configuration registers\n");
-  tb.check(tb.read(kIdAddr) == 0x454D0107u, "ID");
+  tb.check(tb.read(kIdAddr) == 0x454D0108u, "ID");
   tb.check(tb.read(kAgeLimitAddr) == 64, "AGE_LIMIT reset");
   tb.check(tb.read(kEgressModeAddr) == 0xF, "EGRESS_MODE reset");
   tb.check(tb.read(kQuantumAddr) == 0x01010101u, "QUANTUM reset");
