@@ -557,6 +557,37 @@ module emb_voq_queues
     end
   end
 
+  // Count each output's unicast cells from the events alone, and check the registered vector
+  // against the count of the cycle before
+  logic [NUM_PORTS-1:0][31:0] unicast_cells_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unicast_cells_q <= '0;
+    end else if (flush_reset_i) begin
+      unicast_cells_q <= '0;
+    end else begin
+      for (int unsigned output_port = 0; output_port < NUM_PORTS; output_port++) begin
+        logic [31:0] added;
+        logic [31:0] removed;
+
+        added = 32'(alloc_take_i && !(MCAST_EN && alloc_mcast_i)
+                    && (alloc_output_i == OUTPUT_W'(output_port)));
+        removed = 32'(release_i && !(MCAST_EN && release_mcast_i)
+                      && (release_output_i == OUTPUT_W'(output_port)));
+        if (pop_unicast && (pop_output_i[OUTPUT_W-1:0] == OUTPUT_W'(output_port))) begin
+          removed += 32'(pop_taken);
+        end
+        unicast_cells_q[output_port] <= unicast_cells_q[output_port] + added - removed;
+      end
+    end
+  end
+
+  for (genvar output_port = 0; output_port < NUM_PORTS; output_port++) begin : g_holds_check
+    `EMB_ASSERT(a_holds_unicast, holds_unicast_q[output_port] == $past(
+                unicast_cells_q[output_port] != '0))
+  end
+
   // Number each queue's cells at allocation. A pop must take the oldest
   // numbers in order, the head bank's cell first.
   logic [NUM_BANKS-1:0][BANK_CELLS-1:0][15:0] order_q;
