@@ -1,6 +1,45 @@
 Release notes
 =============
 
+Version 1.8
+-----------
+
+Version 1.8 adds run-time port disable with drain. The ``ID`` register reads
+0x454D0108. What changed:
+
+* ``PORT_DISABLE`` (0x040) disables both directions of a port at once,
+  outside the shadow set. Input ``p`` stops at its next cell boundary, with
+  ``s_axis_tready_o[p]`` low and ``ingress_xoff_o[p]`` high in every class.
+  No input admits a new cell to output ``p``: a unicast cell for it is a
+  destination drop, and a multicast cell loses ``p`` from its fanout,
+  counted once per removed copy in ``DISABLED_DROP[i]`` (0x380 + 4i, every
+  build) and, with statistics, in counters 32 to 35 of the input, read
+  through a second window at 0xA00. Cells already queued for or from the
+  port are delivered as usual.
+* ``PORT_DISCARD`` (0x044) ends a drain that the downstream or upstream
+  device holds up. A discarding output drops the cells that reach it and
+  those it holds unstarted, returns their credits at once and counts them in
+  counters 20 to 23, and the pause of that output is ignored. A discarding
+  input ends its cell in progress through the input flush's cancel path,
+  counts it once as a flush drop of its class and discards the rest of it up
+  to ``tlast``.
+* ``PORT_IN_DRAINED`` (0x048) and ``PORT_OUT_DRAINED`` (0x04C) give, per
+  disabled port, whether it has no cell left in each direction, and
+  ``IRQ_STATUS.PORT_DRAINED`` (bit 8, enable reset 0) is set once both are.
+  Each bit is set at a cycle that the interface specification states (Port
+  disable, Drain status) from the port's stop flag, its buffer occupancy,
+  the issues of the last 20 cycles, the unicast cells held for it, the
+  multicast copies owed to it and the cells at its egress.
+* Each input counts the multicast copies it still owes every output
+  (``emb_input_drain``, 11 bits per input and output, 1,024 counters at 32
+  ports) from the allocation, the issue, the release and the flush reset, fed
+  from the input buffer's interface. The input buffer's queue unit registers
+  one more vector, the outputs for which it holds a unicast cell.
+  ``emb_port_drain`` forms the drained bits from registered vectors only.
+* The reference model follows every new rule cycle for cycle, and new
+  top-level tests cover the drain, the discard and the review findings 25
+  to 28 (test plan).
+
 Changes after version 1.7
 -------------------------
 
@@ -727,10 +766,6 @@ Each known issue gives its reason and the test, proof or run that shows it.
    * - Per-queue descriptors are flip-flops
      - About 51 bits per queue in every input buffer and 29 bits per queue in the request builder (10 of them the arrival stamp), which costs area.
      - ``make synth``, unit rows ``emb_voq_buffer`` and ``emb_rb_slice``
-
-   * - Run-time port disable is built in part
-     - ``PORT_DISABLE`` with the input stop, the admission mask and the copy drop counters is built. ``PORT_DISCARD``, ``PORT_IN_DRAINED``, ``PORT_OUT_DRAINED``, their interrupt and the owed-copy counters per input and output that the output drain needs are not. Software therefore cannot yet tell when a disabled port has drained, and a disabled input whose upstream device stops inside a cell stays in that cell until its terminating beat. The design review rows E1, E2 and E4 belong to that part.
-     - The interface specification (Port disable); ``disable_cell_states``
 
    * - Three later features of the requirements are not built
      - In-band queue-depth telemetry, variable-length packet segmentation and reassembly at the ports, and the multi-chip fabric mode with cell resequencing are not in the RTL.
