@@ -750,6 +750,10 @@ the "owes" bit per output and the "empty" bit are compared from them. Assertions
 that a release follows an allocation not yet released, and that the mirror
 never disagrees with a zero owed count (an input with no cell owes nothing).
 
+The input buffer's queue unit checks ``holds_unicast`` in simulation against
+a count of each output's unicast cells that it keeps from the allocation,
+release, pop and flush-reset events alone (``a_holds_unicast``).
+
 ``emb_port_drain`` ORs the "owes" and ``holds_unicast`` vectors of all inputs
 per output and registers them, so they reach the last stage in ``m+2``. It
 decodes the transfers of each issue (``xfer`` and ``mcast_xfer`` with
