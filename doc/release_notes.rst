@@ -1,6 +1,34 @@
 Release notes
 =============
 
+Version 1.8
+-----------
+
+Version 1.8 completes run-time port disable, and the ``ID`` register reads
+0x454D0108. The interface specification gives every cycle (Port disable).
+The discard actions of ``PORT_DISCARD`` (0x044), which act only on a
+disabled port:
+
+* At the input, the cell in progress is ended once its header is checked.
+  An allocated cell goes through the input flush's cancel path: it is
+  released in the next cycle, so its buffer cell, ``occ`` and its queue's
+  next-bank bit are as before its allocation, and it is counted once as a
+  flush drop of its class. The rest of the cell is discarded up to the next
+  ``tlast``, also after the port is enabled again. The ingress counts as
+  between cells at once, so an upstream device stopped inside a cell no
+  longer holds up a drain.
+* At the output, the port is a sink. A cell that reaches it is dropped
+  where it would be queued, with its credit returned at once as for a
+  poisoned cell, the queued cells are dropped in phases 1, 5 and 7 (up to
+  three per slot), and each drop is counted in statistics counters 20 to 23
+  in the class chosen at issue. Nothing new is started, and a cell already
+  started is sent in full. The downstream pause of the port is ignored by
+  the egress and, a cycle later, by every reader of the pause mask, so the
+  queues for the port drain at the rate they are issued.
+* The discard changes no unit on the scheduler's long paths. Each unit
+  registers its port's discard, and the pause is masked at the one
+  register that every reader copies.
+
 Changes after version 1.7
 -------------------------
 
