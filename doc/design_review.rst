@@ -693,8 +693,8 @@ parentheses, and proofs by their ``formal-`` targets.
        input's cell in progress for ever, so neither the input nor the
        cell's output can drain.
      - High
-     - ``PORT_DISCARD`` on a disabled port ends the cell in progress once
-       its header is checked. An allocated cell is cancelled through the
+     - ``PORT_DISCARD`` on a disabled port ends the cell in progress from
+       the seventh cycle after its beat 0. An allocated cell is cancelled through the
        input flush's cancel path, released in the next cycle with its
        queue's next-bank bit restored and its owed copies removed, and
        counted once as a flush drop of its class. The rest of the cell is

@@ -1082,8 +1082,11 @@ acts from cycle ``a+2``, and one that it ends acts for the last time in cycle
 nothing until the port is disabled.
 
 In every cycle ``n`` in which input ``p`` discards, a cell in progress at the
-ingress whose beat 0 was accepted in cycle ``n-2`` or earlier, and whose
-terminating beat was not accepted before cycle ``n``, is ended:
+ingress whose beat 0 was accepted in cycle ``n-7`` or earlier, and whose
+terminating beat was not accepted before cycle ``n``, is ended as the list
+below states. Waiting seven cycles after beat 0 keeps the drop that the
+discard counts at least 6 cycles after the enqueue notice of the cell before
+(see Counter banks).
 
 * Its beats accepted from cycle ``n`` on are discarded up to and including the
   next beat with ``tlast`` high, as after a missing ``tlast``. When the beat
@@ -1125,7 +1128,7 @@ counted again.
 
 The table gives the cycles for a cell of input ``p`` whose beat 0 is accepted
 in cycle ``t0``. The write that completes the pair of bits has its access
-phase in cycle ``a``, and ``n = max(a+2, t0+2)`` is the cycle the cell is
+phase in cycle ``a``, and ``n = max(a+2, t0+7)`` is the cycle the cell is
 ended in.
 
 =================================================== ===================================================
@@ -1138,10 +1141,11 @@ progress and ``PORT_DISABLE[p]`` is 1               allocated it is released and
                                                     ``n+1``.
 ``PORT_DISABLE[p]`` set while ``PORT_DISCARD[p]``   The cell is ended in cycle ``n``. A beat 0
 is 1, with a cell in progress at the end of cycle   accepted in cycle ``a+1`` is checked with the new
-``a+1``                                             ``PORT_DISABLE`` in cycle ``a+2``, allocated at
-                                                    its end, ended in cycle ``a+3`` and, when
+``a+1``                                             ``PORT_DISABLE`` in cycle ``a+2`` and allocated at
+                                                    its end. Unless its terminating beat comes
+                                                    first, it is ended in cycle ``a+8`` and, when
                                                     allocated, released and counted at the end of
-                                                    cycle ``a+4``. The input is stopped from ``a+4``.
+                                                    cycle ``a+9``. The input is stopped from ``a+9``.
 ``PORT_DISABLE[p]`` set while ``PORT_DISCARD[p]``   Stopped from cycle ``a+2``, as without a discard.
 is 1, with no cell in progress at the end of cycle
 ``a+1``

@@ -650,7 +650,9 @@ specification says that the port discards.
 
 The ingress port ends a cell in progress through the flush's cancel path.
 ``discard_end`` is high while the port discards, its beat counter is not at 0
-and the cell's header stage is over. It clears the cell's allocation as a
+and a small counter says that the cell's beat 0 is 7 cycles old or more, so
+that a count it makes never meets the held input event of the cell before in
+the statistics unit. It clears the cell's allocation as a
 flush cancel does and, unless a flush starts in the same cycle, raises
 ``release`` in the next cycle, so the input buffer frees the cell, lowers
 ``occ`` and restores the queue's next-bank bit as it does for a framing error.

@@ -9,8 +9,8 @@ Version 1.8 completes run-time port disable, and the ``ID`` register reads
 The discard actions of ``PORT_DISCARD`` (0x044), which act only on a
 disabled port:
 
-* At the input, the cell in progress is ended once its header is checked.
-  An allocated cell goes through the input flush's cancel path: it is
+* At the input, the cell in progress is ended from the seventh cycle after
+  its beat 0. An allocated cell goes through the input flush's cancel path: it is
   released in the next cycle, so its buffer cell, ``occ`` and its queue's
   next-bank bit are as before its allocation, and it is counted once as a
   flush drop of its class. The rest of the cell is discarded up to the next

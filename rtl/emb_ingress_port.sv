@@ -86,6 +86,12 @@ module emb_ingress_port
   localparam logic [MAX_PORTS-1:0] PORT_MASK = MAX_PORTS'((64'd1 << NUM_PORTS) - 64'd1);
   localparam int unsigned FLUSH_SUM_W = OCC_W + CLASS_W;
 
+  // A discard ends a cell no sooner than 7 cycles after its beat 0, so that the drop it counts
+  // comes 6 cycles or more after the enqueue notice of the cell before, as the statistics
+  // unit's one held input event needs
+  localparam int unsigned END_AGE = 6;
+  localparam int unsigned AGE_W = $clog2(END_AGE + 1);
+
   // Only the type, class, destination and CRC fields are checked
   /* verilator lint_off UNUSEDSIGNAL */
   cell_hdr_t                     header;
@@ -125,6 +131,7 @@ module emb_ingress_port
 
   // Discard of a disabled input: the cell it ends, and the rest of that cell
   logic                          discarding_q;
+  logic        [      AGE_W-1:0] cell_age_q;
   logic                          discard_end;
   logic                          discard_rest;
   logic                          discard_cancel;
@@ -191,9 +198,20 @@ module emb_ingress_port
     end
   end
 
-  // End the cell in progress once its header is checked, and turn a discard after a missing
-  // tlast into the rest of an ended cell
-  assign discard_end = discarding_q && (beat_q != '0) && !header_stage_q;
+  // Count the cycles since beat 0, up to the age at which a discard may end the cell
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cell_age_q <= '0;
+    end else if (beat_fire && !discard_q && (beat_q == '0)) begin
+      cell_age_q <= '0;
+    end else if (cell_age_q != AGE_W'(END_AGE)) begin
+      cell_age_q <= cell_age_q + 1'b1;
+    end
+  end
+
+  // End the cell in progress, and turn a discard after a missing tlast into the rest of an
+  // ended cell
+  assign discard_end = discarding_q && (beat_q != '0) && (cell_age_q == AGE_W'(END_AGE));
   assign discard_rest = discarding_q && discard_q;
 
   assign beat_fire = s_axis_tvalid_i && s_axis_tready_o;
