@@ -2890,6 +2890,50 @@ void test_drain_flushes() {
         "output 7 drains at E+22 with its queued cell flushed");
 }
 
+// A discard of output 5 from cycle 84 to 86 drops one queued cell in phase 5 (85). The sink ends
+// in 87, and the two cells left wait for the pause and leave by strict priority once it ends.
+void test_discard_output_end() {
+  std::printf("end of a discard at the output\n");
+  Bench bench(8);
+  bench.reset();
+  bench.send(0, make_cell(2, 5, 490), 3);
+  bench.send(1, make_cell(0, 5, 491), 11);
+  bench.send(2, make_cell(1, 5, 492), 19);
+  bench.apb_op(79, true, kRegPortDisable, 0x20);  // a = 80
+  bench.apb_op(81, true, kRegPortDiscard, 0x20);  // discard from 84
+  bench.apb_op(84, true, kRegPortDiscard, 0);     // last discard cycle 86
+  bench.hook = [](int64_t now, CycleIn& in) { in.port[5].egress_xoff = now >= 47 && now < 100 ? 0xF : 0; };
+  bench.run_until(160);
+  const auto lost = bench.events_of(CellEvent::Kind::kLost, Drop::kDiscard);
+  check(lost.size() == 1 && lost[0]->cycle == 85 && lost[0]->cls == 2, "one queued cell dropped, in cycle 85");
+  check(bench.departures(5) == std::vector<uint64_t>{107, 115}, "the others start in 102 and 110 after the pause ends");
+  check(bench.egress_matches(5, 107, make_cell(1, 5, 492)) && bench.egress_matches(5, 115, make_cell(0, 5, 491)),
+        "class 1 before class 0");
+  check(bench.drained_edge(5, true) == 125, "output 5 drains at x+3 of the last cell");
+}
+
+// An output flush of a discarding output: in E to E+19 the flush keeps its own rules and the
+// discard drops nothing, so the three queued cells are flush drops counted at E+19
+void test_discard_output_flush() {
+  std::printf("output flush of a discarding output\n");
+  Bench bench(8);
+  bench.reset();
+  bench.send(0, make_cell(2, 5, 495), 3);
+  bench.send(1, make_cell(0, 5, 496), 11);
+  bench.send(2, make_cell(1, 5, 497), 19);
+  bench.apb_op(79, true, kRegPortDisable, 0x20);  // a = 80
+  bench.apb_op(81, true, kRegPortDiscard, 0x20);  // discard from 84
+  bench.hook = [](int64_t now, CycleIn& in) { in.port[5].egress_xoff = now >= 47 ? 0xF : 0; };
+  bench.run_until(83);
+  bench.model.start_output_flush(5);  // E = 84
+  bench.run_until(140);
+  const auto flushed = bench.events_of(CellEvent::Kind::kLost, Drop::kOutputFlush);
+  check(bench.events_of(CellEvent::Kind::kLost, Drop::kDiscard).empty() && flushed.size() == 3 &&
+            flushed[0]->cycle == 103,
+        "no discard drop in the flush, the queued cells counted at E+19");
+  check(bench.drained_edge(5, true) == 106, "output 5 drains at E+22");
+}
+
 int main() {
   test_reset();
   test_phases();
@@ -2946,6 +2990,8 @@ int main() {
   test_discard_input_cases();
   test_discard_output();
   test_discard_output_credits();
+  test_discard_output_end();
+  test_discard_output_flush();
   test_owed_counts();
   test_drain_flushes();
   std::printf("%d passed, %d failed\n", passed, failed);
