@@ -2566,6 +2566,17 @@ void test_drain_idle() {
   check(quiet && bench.apb[none].rdata == 0, "a clear at the edge that would set the bits wins, and PORT_DRAINED is not set");
   check(bench.drained.at(64).first == 0 && bench.drained.at(65).first == 0x20 && bench.drained.at(65).second == 0x20,
         "a later disable starts a new drain from its own write");
+
+  // Enabled at the end of n+1, a cycle after the bits were set at the end of n = 13
+  Bench late(8);
+  late.reset();
+  late.apb_op(8, true, kRegPortDisable, 0x20);  // a = 9
+  late.apb_op(13, true, kRegPortDisable, 0);    // b = 14
+  const int late_status = late.apb_op(16, false, 0x014);
+  late.run_until(24);
+  check(late.drained.at(14).first == 0x20 && late.drained.at(14).second == 0x20 && late.drained.at(15).first == 0 &&
+            late.drained.at(15).second == 0 && late.apb[late_status].rdata == 0x100,
+        "enabled at the end of n+1: both bits read 1 in n+1 and PORT_DRAINED is set");
 }
 
 // Finding 28: a disabled input's last cell goes to a paused output. The cell of input 2 for output
