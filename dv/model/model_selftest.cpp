@@ -2579,7 +2579,7 @@ void test_drain_idle() {
         "enabled at the end of n+1: both bits read 1 in n+1 and PORT_DRAINED is set");
 }
 
-// Finding 28: a disabled input's last cell goes to a paused output. The cell of input 2 for output
+// A disabled input's last cell goes to a paused output. The cell of input 2 for output
 // 6 has beat 7 in cycle 18, is issued in cycle 40 and written at the egress in cycle 58, and a
 // pause of class 1 at output 6 from cycle 40 keeps it there.
 void test_drain_input_last_cell() {
@@ -2617,9 +2617,9 @@ void test_drain_output_tready() {
   check(bench.drained_edge(5, false) == 34, "the idle input of port 5 drains at a+4");
 }
 
-// Finding 26: the upstream device stops at beat 3 of a unicast cell of input 3 for output 4.
-// Ports 3 and 4 are disabled in cycle 20 and port 3 discarded from cycle 22, so input 3 discards
-// from cycle 24, and the rest of the cell comes after the port is enabled in cycle 40.
+// The upstream device stops at beat 3 of a unicast cell of input 3 for output 4. Ports 3 and 4
+// are disabled by a write in cycle 20 and PORT_DISCARD[3] is written in cycle 22, so input 3
+// discards from cycle 24. The rest of the cell comes after the port is enabled in cycle 40.
 void test_discard_stopped_upstream() {
   std::printf("discard of a cell the upstream device stopped\n");
   Bench bench(8);
@@ -2786,7 +2786,7 @@ void test_discard_output_credits() {
   check(bench.drained_edge(5, true) == 118, "output 5 drains at y+22");
 }
 
-// Finding 25: multicast cell A of input 3 owes output 5 a copy that a class-1 pause holds back.
+// Multicast cell A of input 3 owes output 5 a copy that a class-1 pause holds back.
 // Cell B of input 3, checked before output 5 is disabled in cycle 22, fails its CRC check and is
 // released. Output 5 stays undrained until A's copy leaves, or with PORT_DISCARD until it is dropped.
 void owed_case(bool discard) {
