@@ -2945,6 +2945,34 @@ void test_discard_output_flush() {
   check(bench.drained_edge(5, true) == 106, "output 5 drains at E+22");
 }
 
+// A queued cell dropped by a discard pops its class queue as a start does. Two class-0 cells wait
+// at paused output 5 behind a class-2 one. The discard drops the class-2 cell in 85 and the first
+// class-0 cell in 87, which reads its uncorrectable link entry, so the output must flush by 89.
+void test_discard_output_link() {
+  std::printf("discard pop of an egress link entry\n");
+  Bench bench(8);
+  bench.reset();
+  bench.send(0, make_cell(2, 5, 498), 3);
+  bench.send(1, make_cell(0, 5, 499), 11);
+  bench.send(2, make_cell(0, 5, 500), 19);
+  bench.apb_op(79, true, kRegPortDisable, 0x20);  // a = 80
+  bench.apb_op(81, true, kRegPortDiscard, 0x20);  // discard from 84
+  bench.hook = [](int64_t now, CycleIn& in) { in.port[5].egress_xoff = now >= 47 ? 0xF : 0; };
+  bench.run_until(69);
+  const CellEvent* first = nullptr;
+  for (const auto& event : bench.events) {
+    if (event.kind == CellEvent::Kind::kAccepted && event.input == 1) first = &event;
+  }
+  WordError error;
+  error.flips = {0, 1};
+  const bool planted = first != nullptr && bench.model.inject_egress_link_error(first->id, 5, error);
+  bench.run_until(86);
+  const int64_t before = bench.model.output_flush_due(5);
+  bench.run_until(87);
+  check(planted && before == -1 && bench.model.output_flush_due(5) == 89,
+        "the entry is read at the drop in 87 and calls for a flush by 89");
+}
+
 int main() {
   test_reset();
   test_phases();
@@ -3003,6 +3031,7 @@ int main() {
   test_discard_output_credits();
   test_discard_output_end();
   test_discard_output_flush();
+  test_discard_output_link();
   test_owed_counts();
   test_drain_flushes();
   std::printf("%d passed, %d failed\n", passed, failed);
