@@ -837,7 +837,16 @@ in every run:
   old wait bands, followed by issues that move none, and one that moves
   nothing by new occupancy thresholds (wait_switch_mid_matching);
 * a wait read past the stamp range, and a head served only through
-  promotion under the wait weight (wait_long_pause, wait_promotion).
+  promotion under the wait weight (wait_long_pause, wait_promotion);
+* a cell ended by a discard before its terminating beat, its late beats
+  discarded after the enable, and a cell ended while it owes another
+  disabled output a copy (discard_stopped_upstream);
+* queued cells dropped at a sink, and one or two started cells sent in full
+  there after a wait for ``m_axis_tready_i`` (drain_xoff_discard);
+* a drain ended by the enable before it finished (drain_reenable);
+* a copy owed to a disabled output behind a pause while a multicast cell of
+  the same input is released, and the same copy cleared by an input flush
+  (drain_owed_copy, drain_corner_link_residue).
 
 Matched pairs that move nothing, because another matching drained the queue
 first, are counted and printed by every random run rather than forced by a
