@@ -221,8 +221,8 @@ Tests run at 8 ports only                              What they check, and why 
 ``drain_idle_port``, ``drain_loaded_input``,           One to three ports below 8. The drain
 ``drain_loaded_output``, ``drain_xoff_discard``,       conditions, the owed copies of one input and
 ``drain_reenable``, ``discard_stopped_upstream``,      output, the discard of one input and one
-``drain_owed_copy``, ``drain_last_cell_paused``        output and the drained bits follow the same
-                                                       cycles at every port, and every bit of the
+``discard_back_to_back``, ``drain_owed_copy``,         output and the drained bits follow the same
+``drain_last_cell_paused``                             cycles at every port, and every bit of the
                                                        registers is run at 32 ports by the tests
                                                        listed above.
 ``drain_input_flush``, ``drain_output_flush``          One flushed port below 8, disabled in its
@@ -725,6 +725,12 @@ discard_stopped_upstream   Input 3's upstream stops before beat 3 of a   Both bi
                            beat 5 with ``PORT_DISCARD`` set ahead of     is delivered alone. In the second part
                            disabling ports 3 and 5                       output 5's bit waits for the release of the
                                                                          copy owed to it, at ``n+4``
+discard_back_to_back       ``PORT_DISCARD[3]`` set, then four rounds of  Each second cell is ended as a destination
+                           two cells from input 3, the second stopped    drop, counted once, and every statistics
+                           after 2 to 5 beats. ``PORT_DISABLE`` is set   counter agrees with the model. Its drop is
+                           for port 3 (and output 5) in the first        counted at ``a+4``, a cycle or two after the
+                           cell's last cycle ``a``, so the second cell,  first cell's enqueue notice at the same
+                           for a disabled output, starts in ``a+1``      input
 drain_owed_copy            Multicast cell A at input 3 owes output 5 a   Output 5's bit stays clear while A's copy is
                            copy behind a pause of its class. A           owed (the model counts one owed copy after
                            CRC-failed multicast cell B for 5 and 6       B's release). Once the pause ends the bit is

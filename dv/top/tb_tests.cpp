@@ -6306,6 +6306,40 @@ void test_discard_stopped_upstream(Env& env) {
   env.check(env.ended_drops[port][cls] == 1 && env.ended_drops[port][1] == 1, "the ended cells were not counted once each");
 }
 
+// A cell ended by a discard right behind a cell that completes: its drop for a disabled output
+// and the previous cell's enqueue notice are counted a cycle or two apart at the same input
+void test_discard_back_to_back(Env& env) {
+  env.reset();
+  env.watchdog_cycles = 0;
+  const int port = 3;
+  env.set_port_discard(1u << port);
+  int counted = 0;
+  for (int round = 0; round < 4; ++round) {
+    // The second cell starts in a+1 and is checked with its own port disabled, then ended in a+3
+    env.run(16);
+    env.run_to_phase(0);
+    const int64_t start = env.cycle() + 1;
+    const uint64_t first = env.send(port, 6, round % 4);
+    const uint64_t second = env.send(port, round % 2 ? port : 5, (round + 1) % 4);
+    while (env.cycle() < start + 5) env.step();
+    env.post_write(reg::kPortDisable, 1u << port | (round % 2 ? 0u : 1u << 5));
+    while (env.cycle() < start + 7) env.step();
+    env.ingress_hold[port] = 2 + round;
+    env.run(24);
+    env.check(beat0_of(env, first) == start || !env.expected.count(first), "the first cell did not start as planned");
+    env.check(env.ended_ids.count(second) != 0 && env.disabled_drop_ids.count(second) != 0,
+              "the second cell was not ended as a destination drop");
+    counted += 1;
+    env.set_port_disable(0);
+    env.ingress_hold[port] = -1;
+    env.run(24);
+  }
+  env.set_port_discard(0);
+  finish(env);
+  if (env.options.stats_en) env.check_stat_counters();
+  say("%d cells ended as destination drops two cycles after the enqueue notice of the cell before", counted);
+}
+
 // Finding 25: a multicast cell owes a disabled output a copy behind a pause while a CRC-failed
 // multicast cell is released at the same input. The output bit waits for the copy, which leaves
 // once the pause ends, or is dropped at once when PORT_DISCARD is set.
@@ -6735,6 +6769,7 @@ const TestEntry kTests[] = {
     {"drain_output_flush", test_drain_output_flush},
     {"drain_all_but_two", test_drain_all_but_two},
     {"discard_stopped_upstream", test_discard_stopped_upstream},
+    {"discard_back_to_back", test_discard_back_to_back},
     {"drain_owed_copy", test_drain_owed_copy},
     {"drain_last_cell_paused", test_drain_last_cell_paused},
     {"random_port_drain", [](Env& env) { random_drain(env, 0.4, false); }},
