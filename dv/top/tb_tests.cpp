@@ -5887,7 +5887,7 @@ void test_drain_loaded_input(Env& env) {
   log.check(input, false, out_set, a + 1);
   log.check_irq(a, std::max(in_set, out_set));
   env.check(accepted_count(env, ids) == accepted, "the disabled input admitted a cell while its queues drained");
-  say("input bit set at the end of cycle %lld, y+22 of its last issue in cycle %lld, output bit at a+4", 
+  say("input bit set at the end of cycle %lld, y+22 of its last issue in cycle %lld, output bit at a+4",
       static_cast<long long>(in_set), static_cast<long long>(env.last_issue_from(input)));
   env.set_port_disable(0);
   finish(env, 20000);
