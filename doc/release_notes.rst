@@ -4,8 +4,9 @@ Release notes
 Version 1.8
 -----------
 
-Version 1.8 adds run-time port disable with drain. The ``ID`` register reads
-0x454D0108. What changed:
+Version 1.8 completes run-time port disable, and the ``ID`` register reads
+0x454D0108. The interface specification gives every cycle (Port disable).
+What changed:
 
 * ``PORT_DISABLE`` (0x040) disables both directions of a port at once,
   outside the shadow set. Input ``p`` stops at its next cell boundary, with
@@ -16,13 +17,32 @@ Version 1.8 adds run-time port disable with drain. The ``ID`` register reads
   build) and, with statistics, in counters 32 to 35 of the input, read
   through a second window at 0xA00. Cells already queued for or from the
   port are delivered as usual.
-* ``PORT_DISCARD`` (0x044) ends a drain that the downstream or upstream
-  device holds up. A discarding output drops the cells that reach it and
-  those it holds unstarted, returns their credits at once and counts them in
-  counters 20 to 23, and the pause of that output is ignored. A discarding
-  input ends its cell in progress through the input flush's cancel path,
-  counts it once as a flush drop of its class and discards the rest of it up
-  to ``tlast``.
+
+The discard actions of ``PORT_DISCARD`` (0x044), which act only on a
+disabled port:
+
+* At the input, the cell in progress is ended from the seventh cycle after
+  its beat 0. An allocated cell goes through the input flush's cancel path: it is
+  released in the next cycle, so its buffer cell, ``occ`` and its queue's
+  next-bank bit are as before its allocation, and it is counted once as a
+  flush drop of its class. The rest of the cell is discarded up to the next
+  ``tlast``, also after the port is enabled again. The ingress counts as
+  between cells at once, so an upstream device stopped inside a cell no
+  longer holds up a drain.
+* At the output, the port is a sink. A cell that reaches it is dropped
+  where it would be queued, with its credit returned at once as for a
+  poisoned cell, the queued cells are dropped in phases 1, 5 and 7 (up to
+  three per slot), and each drop is counted in statistics counters 20 to 23
+  in the class chosen at issue. Nothing new is started, and a cell already
+  started is sent in full. The downstream pause of the port is ignored by
+  the egress and, a cycle later, by every reader of the pause mask, so the
+  queues for the port drain at the rate they are issued.
+* The discard changes no unit on the scheduler's long paths. Each unit
+  registers its port's discard, and the pause is masked at the one
+  register that every reader copies.
+
+The drain status and the counts behind it:
+
 * ``PORT_IN_DRAINED`` (0x048) and ``PORT_OUT_DRAINED`` (0x04C) give, per
   disabled port, whether it has no cell left in each direction, and
   ``IRQ_STATUS.PORT_DRAINED`` (bit 8, enable reset 0) is set once both are.

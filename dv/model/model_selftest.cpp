@@ -2566,9 +2566,20 @@ void test_drain_idle() {
   check(quiet && bench.apb[none].rdata == 0, "a clear at the edge that would set the bits wins, and PORT_DRAINED is not set");
   check(bench.drained.at(64).first == 0 && bench.drained.at(65).first == 0x20 && bench.drained.at(65).second == 0x20,
         "a later disable starts a new drain from its own write");
+
+  // Enabled at the end of n+1, a cycle after the bits were set at the end of n = 13
+  Bench late(8);
+  late.reset();
+  late.apb_op(8, true, kRegPortDisable, 0x20);  // a = 9
+  late.apb_op(13, true, kRegPortDisable, 0);    // b = 14
+  const int late_status = late.apb_op(16, false, 0x014);
+  late.run_until(24);
+  check(late.drained.at(14).first == 0x20 && late.drained.at(14).second == 0x20 && late.drained.at(15).first == 0 &&
+            late.drained.at(15).second == 0 && late.apb[late_status].rdata == 0x100,
+        "enabled at the end of n+1: both bits read 1 in n+1 and PORT_DRAINED is set");
 }
 
-// Finding 28: a disabled input's last cell goes to a paused output. The cell of input 2 for output
+// A disabled input's last cell goes to a paused output. The cell of input 2 for output
 // 6 has beat 7 in cycle 18, is issued in cycle 40 and written at the egress in cycle 58, and a
 // pause of class 1 at output 6 from cycle 40 keeps it there.
 void test_drain_input_last_cell() {
@@ -2606,9 +2617,9 @@ void test_drain_output_tready() {
   check(bench.drained_edge(5, false) == 34, "the idle input of port 5 drains at a+4");
 }
 
-// Finding 26: the upstream device stops at beat 3 of a unicast cell of input 3 for output 4.
-// Ports 3 and 4 are disabled in cycle 20 and port 3 discarded from cycle 22, so input 3 discards
-// from cycle 24, and the rest of the cell comes after the port is enabled in cycle 40.
+// The upstream device stops at beat 3 of a unicast cell of input 3 for output 4. Ports 3 and 4
+// are disabled by a write in cycle 20 and PORT_DISCARD[3] is written in cycle 22, so input 3
+// discards from cycle 24. The rest of the cell comes after the port is enabled in cycle 40.
 void test_discard_stopped_upstream() {
   std::printf("discard of a cell the upstream device stopped\n");
   Bench bench(8);
@@ -2775,7 +2786,7 @@ void test_discard_output_credits() {
   check(bench.drained_edge(5, true) == 118, "output 5 drains at y+22");
 }
 
-// Finding 25: multicast cell A of input 3 owes output 5 a copy that a class-1 pause holds back.
+// Multicast cell A of input 3 owes output 5 a copy that a class-1 pause holds back.
 // Cell B of input 3, checked before output 5 is disabled in cycle 22, fails its CRC check and is
 // released. Output 5 stays undrained until A's copy leaves, or with PORT_DISCARD until it is dropped.
 void owed_case(bool discard) {
@@ -2890,6 +2901,78 @@ void test_drain_flushes() {
         "output 7 drains at E+22 with its queued cell flushed");
 }
 
+// A discard of output 5 from cycle 84 to 86 drops one queued cell in phase 5 (85). The sink ends
+// in 87, and the two cells left wait for the pause and leave by strict priority once it ends.
+void test_discard_output_end() {
+  std::printf("end of a discard at the output\n");
+  Bench bench(8);
+  bench.reset();
+  bench.send(0, make_cell(2, 5, 490), 3);
+  bench.send(1, make_cell(0, 5, 491), 11);
+  bench.send(2, make_cell(1, 5, 492), 19);
+  bench.apb_op(79, true, kRegPortDisable, 0x20);  // a = 80
+  bench.apb_op(81, true, kRegPortDiscard, 0x20);  // discard from 84
+  bench.apb_op(84, true, kRegPortDiscard, 0);     // last discard cycle 86
+  bench.hook = [](int64_t now, CycleIn& in) { in.port[5].egress_xoff = now >= 47 && now < 100 ? 0xF : 0; };
+  bench.run_until(160);
+  const auto lost = bench.events_of(CellEvent::Kind::kLost, Drop::kDiscard);
+  check(lost.size() == 1 && lost[0]->cycle == 85 && lost[0]->cls == 2, "one queued cell dropped, in cycle 85");
+  check(bench.departures(5) == std::vector<uint64_t>{107, 115}, "the others start in 102 and 110 after the pause ends");
+  check(bench.egress_matches(5, 107, make_cell(1, 5, 492)) && bench.egress_matches(5, 115, make_cell(0, 5, 491)),
+        "class 1 before class 0");
+  check(bench.drained_edge(5, true) == 125, "output 5 drains at x+3 of the last cell");
+}
+
+// An output flush of a discarding output: in E to E+19 the flush keeps its own rules and the
+// discard drops nothing, so the three queued cells are flush drops counted at E+19
+void test_discard_output_flush() {
+  std::printf("output flush of a discarding output\n");
+  Bench bench(8);
+  bench.reset();
+  bench.send(0, make_cell(2, 5, 495), 3);
+  bench.send(1, make_cell(0, 5, 496), 11);
+  bench.send(2, make_cell(1, 5, 497), 19);
+  bench.apb_op(79, true, kRegPortDisable, 0x20);  // a = 80
+  bench.apb_op(81, true, kRegPortDiscard, 0x20);  // discard from 84
+  bench.hook = [](int64_t now, CycleIn& in) { in.port[5].egress_xoff = now >= 47 ? 0xF : 0; };
+  bench.run_until(83);
+  bench.model.start_output_flush(5);  // E = 84
+  bench.run_until(140);
+  const auto flushed = bench.events_of(CellEvent::Kind::kLost, Drop::kOutputFlush);
+  check(bench.events_of(CellEvent::Kind::kLost, Drop::kDiscard).empty() && flushed.size() == 3 &&
+            flushed[0]->cycle == 103,
+        "no discard drop in the flush, the queued cells counted at E+19");
+  check(bench.drained_edge(5, true) == 106, "output 5 drains at E+22");
+}
+
+// A queued cell dropped by a discard pops its class queue as a start does. Two class-0 cells wait
+// at paused output 5 behind a class-2 one. The discard drops the class-2 cell in 85 and the first
+// class-0 cell in 87, which reads its uncorrectable link entry, so the output must flush by 89.
+void test_discard_output_link() {
+  std::printf("discard pop of an egress link entry\n");
+  Bench bench(8);
+  bench.reset();
+  bench.send(0, make_cell(2, 5, 498), 3);
+  bench.send(1, make_cell(0, 5, 499), 11);
+  bench.send(2, make_cell(0, 5, 500), 19);
+  bench.apb_op(79, true, kRegPortDisable, 0x20);  // a = 80
+  bench.apb_op(81, true, kRegPortDiscard, 0x20);  // discard from 84
+  bench.hook = [](int64_t now, CycleIn& in) { in.port[5].egress_xoff = now >= 47 ? 0xF : 0; };
+  bench.run_until(69);
+  const CellEvent* first = nullptr;
+  for (const auto& event : bench.events) {
+    if (event.kind == CellEvent::Kind::kAccepted && event.input == 1) first = &event;
+  }
+  WordError error;
+  error.flips = {0, 1};
+  const bool planted = first != nullptr && bench.model.inject_egress_link_error(first->id, 5, error);
+  bench.run_until(86);
+  const int64_t before = bench.model.output_flush_due(5);
+  bench.run_until(87);
+  check(planted && before == -1 && bench.model.output_flush_due(5) == 89,
+        "the entry is read at the drop in 87 and calls for a flush by 89");
+}
+
 int main() {
   test_reset();
   test_phases();
@@ -2946,6 +3029,9 @@ int main() {
   test_discard_input_cases();
   test_discard_output();
   test_discard_output_credits();
+  test_discard_output_end();
+  test_discard_output_flush();
+  test_discard_output_link();
   test_owed_counts();
   test_drain_flushes();
   std::printf("%d passed, %d failed\n", passed, failed);
