@@ -1733,7 +1733,41 @@ cg_wait_sweep_issue         Under wait, the sweep and the phase-0 issue on one q
                             cycle, with the queue left non-empty and emptied
 cg_wait_sweep_notice        Under wait, the sweep and an enqueue notice on one queue in one
                             cycle, with the notice setting the band and keeping it
+cg_stop_flag                The stop flag of an input set between cells, at a terminating
+                            beat, at the ``tlast`` that ends a discard after a missing
+                            ``tlast``, by a discard that ends a cell and while the rest of an
+                            ended cell is discarded, and cleared with and without such a rest
+                            to come
+cg_fanout_mask              At the header check, a unicast cell for a disabled output, a
+                            multicast cell that loses some of its outputs and one that loses
+                            all of them, and removed copies counted
+cg_discard_input            The cell that a discard at the input ends: allocated with a good
+                            CRC, not allocated, cancelled by an earlier flush, and allocated
+                            when a flush starts in the same cycle
+cg_discard_rest             A discard after a missing ``tlast`` taken over by a discard, a cell
+                            ended on a beat with ``tlast``, and the rest of an ended cell
+                            discarded up to its ``tlast``
+cg_sink_drop                A cell dropped at a discarding output as it arrives and from its
+                            class queue, crossed with its class
+cg_owed_zero                An owed count that falls to 0 by an issued copy, by a release and
+                            by an input flush's reset
+cg_in_drained               ``PORT_IN_DRAINED`` set, by each input condition that still failed
+                            in the cycle before: the two cycles after the disable, the stop
+                            flag, the empty buffer and the flight of the last issue
+cg_out_drained              ``PORT_OUT_DRAINED`` set, by each output condition that still
+                            failed in the cycle before: the two cycles after the disable, a
+                            held unicast cell, an owed copy, the flight of the last issue, the
+                            class queues and the last beat
+cg_port_enable              A disabled port enabled again with neither, one or both drained
+                            bits set
+cg_port_drained_irq         ``IRQ_STATUS.PORT_DRAINED`` set, set while a write that enables the
+                            port takes effect, and not set because the enable took effect at
+                            the edge that set the second drained bit
 =========================== ===================================================================
+
+The drained bits are sampled against the conditions as the drain unit
+registers them, so a bit that two conditions held back to the same cycle counts
+in both bins.
 
 These top-level tests were added to reach points that the other tests miss.
 Each runs in lockstep with the model and drains through the scoreboard like

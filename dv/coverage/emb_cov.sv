@@ -397,13 +397,31 @@ module emb_cov_sched
 
 endmodule
 
-// Flush of an input while it receives a cell
+// Flush of an input while it receives a cell, and port disable and discard at the ingress
 module emb_cov_ingress (
     input logic       clk_i,
     input logic       rst_ni,
     input logic       flush_i,
     input logic       flush_after_q,
-    input logic [2:0] beat_q
+    input logic [2:0] beat_q,
+    input logic       input_disable_i,
+    input logic       beat_fire,
+    input logic       tlast,
+    input logic       terminating,
+    input logic       discard_q,
+    input logic       purge_q,
+    input logic       between_cells,
+    input logic       stopped_q,
+    input logic       discard_end,
+    input logic       discard_rest,
+    input logic       cell_alloc_q,
+    input logic       cell_cancel_q,
+    input logic       header_beat,
+    input logic       header_dest_bad,
+    input logic       header_mcast,
+    input logic       header_disabled,
+    input logic       header_removes,
+    input logic       copy_drop_valid
 );
 
   // Sample only after the first reset, because random initial state is not the core's
@@ -416,10 +434,84 @@ module emb_cov_ingress (
     cp_cell_in_reception: coverpoint hit {bins cell_in_reception = {1};}
   endgroup
 
+  covergroup cg_stop_flag with function sample (int unsigned change);
+    cp_change: coverpoint change {
+      bins set_between_cells = {0};
+      bins set_at_terminating_beat = {1};
+      bins set_after_missing_tlast = {2};
+      bins set_by_discard = {3};
+      bins set_in_rest_of_ended_cell = {4};
+      bins cleared = {5};
+      bins cleared_with_rest_to_come = {6};
+    }
+  endgroup
+
+  covergroup cg_fanout_mask with function sample (int unsigned kind);
+    cp_kind: coverpoint kind {
+      bins unicast_to_disabled_output = {0};
+      bins multicast_copies_removed = {1};
+      bins multicast_every_copy_removed = {2};
+      bins removed_copies_counted = {3};
+    }
+  endgroup
+
+  covergroup cg_discard_input with function sample (int unsigned state);
+    cp_cell_state: coverpoint state {
+      bins allocated_crc_good = {0};
+      bins not_allocated = {1};
+      bins cancelled_by_earlier_flush = {2};
+      bins flush_starting_same_cycle = {3};
+    }
+  endgroup
+
+  covergroup cg_discard_rest with function sample (int unsigned kind);
+    cp_kind: coverpoint kind {
+      bins missing_tlast_discard_ended = {0};
+      bins ended_on_tlast_beat = {1};
+      bins rest_discarded_to_tlast = {2};
+    }
+  endgroup
+
   cg_flush flush = new;
+  cg_stop_flag stop_flag = new;
+  cg_fanout_mask fanout_mask = new;
+  cg_discard_input discard_input = new;
+  cg_discard_rest discard_rest_seen = new;
 
   always_ff @(posedge clk_i) begin
-    if (armed_q && rst_ni && flush_i && !flush_after_q && (beat_q != '0)) flush.sample(1);
+    if (armed_q && rst_ni) begin
+      if (flush_i && !flush_after_q && (beat_q != '0)) flush.sample(1);
+
+      // Classify the cycle at whose end the stop flag is set or cleared
+      if (!stopped_q && input_disable_i && between_cells) begin
+        if (discard_end || discard_rest) stop_flag.sample(3);
+        else if (beat_fire && purge_q) stop_flag.sample(4);
+        else if (beat_fire && terminating) stop_flag.sample(1);
+        else if (beat_fire && discard_q && tlast) stop_flag.sample(2);
+        else if (!purge_q) stop_flag.sample(0);
+        else stop_flag.sample(4);
+      end
+      if (stopped_q && !input_disable_i) stop_flag.sample(purge_q ? 6 : 5);
+
+      // Header check of a beat 0 with a valid destination against the disabled outputs
+      if (header_beat && !header_dest_bad) begin
+        if (!header_mcast && header_disabled) fanout_mask.sample(0);
+        if (header_mcast && header_disabled) fanout_mask.sample(2);
+        if (header_mcast && !header_disabled && header_removes) fanout_mask.sample(1);
+      end
+      if (copy_drop_valid) fanout_mask.sample(3);
+
+      // State of the cell a discard ends
+      if (discard_end) begin
+        if (cell_alloc_q && flush_i) discard_input.sample(3);
+        else if (cell_alloc_q) discard_input.sample(0);
+        else if (cell_cancel_q) discard_input.sample(2);
+        else discard_input.sample(1);
+        if (beat_fire && tlast) discard_rest_seen.sample(1);
+      end
+      if (discard_rest && !purge_q) discard_rest_seen.sample(0);
+      if (purge_q && beat_fire && tlast) discard_rest_seen.sample(2);
+    end
   end
 
 endmodule
@@ -543,13 +635,19 @@ module emb_cov_flush (
 
 endmodule
 
-// Cells that reach an output in its flush, from transfers issued before it
+// Cells that reach an output in its flush, from transfers issued before it, and drops at a sink
 module emb_cov_egress
   import emb_pkg::*;
 (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input logic [NUM_BANKS-1:0] link_flush
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic [NUM_BANKS-1:0]              link_flush,
+    input logic                              sink_q,
+    input logic [NUM_BANKS-1:0]              link_drop,
+    input logic [NUM_BANKS-1:0]              link_poison_q,
+    input logic [NUM_BANKS-1:0][CLASS_W-1:0] link_cls_q,
+    input logic                              purge,
+    input logic [  CLASS_W-1:0]              purge_cls
 );
 
   // Sample only after the first reset, because random initial state is not the core's
@@ -562,10 +660,28 @@ module emb_cov_egress
     cp_transfers_in_flight: coverpoint hit {bins transfers_in_flight = {1};}
   endgroup
 
+  covergroup cg_sink_drop with function sample (int unsigned held, int unsigned cls);
+    cp_cell: coverpoint held {
+      bins arriving = {0};
+      bins held = {1};
+    }
+    cp_class: coverpoint cls {bins class_[] = {[0:3]};}
+    cell_x_class: cross cp_cell, cp_class;
+  endgroup
+
   cg_output_flush output_flush = new;
+  cg_sink_drop sink_drop = new;
 
   always_ff @(posedge clk_i) begin
-    if (armed_q && rst_ni && (link_flush != '0)) output_flush.sample(1);
+    if (armed_q && rst_ni) begin
+      if (link_flush != '0) output_flush.sample(1);
+
+      // An arriving cell dropped only because the output discards, and a queued cell dropped
+      for (int p = 0; p < NUM_BANKS; p++) begin
+        if (link_drop[p] && sink_q && !link_poison_q[p]) sink_drop.sample(0, int'(link_cls_q[p]));
+      end
+      if (purge) sink_drop.sample(1, int'(purge_cls));
+    end
   end
 
 endmodule
@@ -813,6 +929,219 @@ module emb_cov_top
 
 endmodule
 
+// Drained bits: the conditions that held each one back last, and the enables that clear them
+module emb_cov_drain #(
+    parameter int unsigned NUM_PORTS = 32
+) (
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic [NUM_PORTS-1:0] port_disable_i,
+    input logic [NUM_PORTS-1:0] disable_1_q,
+    input logic [NUM_PORTS-1:0] held_disabled,
+    input logic [NUM_PORTS-1:0] in_busy,
+    input logic [NUM_PORTS-1:0] out_busy,
+    input logic [NUM_PORTS-1:0] ingress_idle_i,
+    input logic [NUM_PORTS-1:0] input_empty_i,
+    input logic [NUM_PORTS-1:0] owed_any,
+    input logic [NUM_PORTS-1:0] holds_any,
+    input logic [NUM_PORTS-1:0] queue_empty_i,
+    input logic [NUM_PORTS-1:0] transmit_idle_i,
+    input logic [NUM_PORTS-1:0] in_drained_d,
+    input logic [NUM_PORTS-1:0] in_drained_q,
+    input logic [NUM_PORTS-1:0] out_drained_d,
+    input logic [NUM_PORTS-1:0] out_drained_q
+);
+
+  localparam int unsigned IN_CONDITIONS = 4;
+  localparam int unsigned OUT_CONDITIONS = 6;
+
+  // Sample only after the first reset, because random initial state is not the core's
+  logic armed_q = 1'b0;
+  always @(posedge clk_i) begin
+    if (!rst_ni) armed_q <= 1'b1;
+  end
+
+  covergroup cg_in_drained with function sample (int unsigned condition);
+    cp_last_condition: coverpoint condition {
+      bins disable_held = {0};
+      bins ingress_stop = {1};
+      bins input_buffer = {2};
+      bins issue_in_flight = {3};
+    }
+  endgroup
+
+  covergroup cg_out_drained with function sample (int unsigned condition);
+    cp_last_condition: coverpoint condition {
+      bins disable_held = {0};
+      bins held_unicast_cell = {1};
+      bins owed_copy = {2};
+      bins issue_in_flight = {3};
+      bins egress_queue = {4};
+      bins transmit_beat = {5};
+    }
+  endgroup
+
+  covergroup cg_port_enable with function sample (int unsigned drained);
+    cp_drained_bits: coverpoint drained {
+      bins neither = {0};
+      bins one_direction = {1};
+      bins both = {2};
+    }
+  endgroup
+
+  cg_in_drained in_drained = new;
+  cg_out_drained out_drained = new;
+  cg_port_enable port_enable = new;
+
+  // Register the conditions that the drain unit registers, so that they line up with its own
+  logic [NUM_PORTS-1:0] idle_q;
+  logic [NUM_PORTS-1:0] empty_q;
+  logic [NUM_PORTS-1:0] owed_q;
+  logic [NUM_PORTS-1:0] holds_q;
+  logic [NUM_PORTS-1:0] queue_empty_q;
+  logic [NUM_PORTS-1:0] transmit_idle_q;
+
+  // Conditions that keep each bit from being set, in the cycle and in the cycle before
+  logic [NUM_PORTS-1:0][ IN_CONDITIONS-1:0] in_blocked;
+  logic [NUM_PORTS-1:0][OUT_CONDITIONS-1:0] out_blocked;
+  logic [NUM_PORTS-1:0][ IN_CONDITIONS-1:0] in_blocked_q;
+  logic [NUM_PORTS-1:0][OUT_CONDITIONS-1:0] out_blocked_q;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      in_blocked[p] = {in_busy[p], !empty_q[p], !idle_q[p], !held_disabled[p]};
+      out_blocked[p] = {
+        !transmit_idle_q[p], !queue_empty_q[p], out_busy[p], owed_q[p], holds_q[p], !held_disabled[p]
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    idle_q <= ingress_idle_i;
+    empty_q <= input_empty_i;
+    owed_q <= owed_any;
+    holds_q <= holds_any;
+    queue_empty_q <= queue_empty_i;
+    transmit_idle_q <= transmit_idle_i;
+    in_blocked_q <= in_blocked;
+    out_blocked_q <= out_blocked;
+    if (armed_q && rst_ni) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        // A bit set at this edge was held back in the cycle before by the conditions that cleared last
+        if (in_drained_d[p] && !in_drained_q[p]) begin
+          for (int k = 0; k < IN_CONDITIONS; k++) begin
+            if (in_blocked_q[p][k]) in_drained.sample(k);
+          end
+        end
+        if (out_drained_d[p] && !out_drained_q[p]) begin
+          for (int k = 0; k < OUT_CONDITIONS; k++) begin
+            if (out_blocked_q[p][k]) out_drained.sample(k);
+          end
+        end
+
+        // Drained bits that an enable clears
+        if (disable_1_q[p] && !port_disable_i[p]) begin
+          port_enable.sample(int'(in_drained_q[p]) + int'(out_drained_q[p]));
+        end
+      end
+    end
+  end
+
+endmodule
+
+// Owed copies of one input that fall to zero, by what took the last one
+module emb_cov_owed
+  import emb_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 32
+) (
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic [NUM_PORTS-1:0] owes_o,
+    input logic                 issue_valid_q,
+    input logic [MAX_PORTS-1:0] copy_dest_q,
+    input logic                 release_q,
+    input logic                 release_mcast_q,
+    input logic                 flush_reset_q
+);
+
+  // Sample only after the first reset, because random initial state is not the core's
+  logic armed_q = 1'b0;
+  always @(posedge clk_i) begin
+    if (!rst_ni) armed_q <= 1'b1;
+  end
+
+  covergroup cg_owed_zero with function sample (int unsigned cause);
+    cp_cause: coverpoint cause {
+      bins issued = {0};
+      bins released = {1};
+      bins flush_reset = {2};
+    }
+  endgroup
+
+  cg_owed_zero owed_zero = new;
+
+  // Events that the counters took at the last edge
+  logic [NUM_PORTS-1:0] owes_q;
+  logic [NUM_PORTS-1:0] issued_q;
+  logic                 released_q;
+  logic                 flushed_q;
+
+  always_ff @(posedge clk_i) begin
+    owes_q <= owes_o;
+    issued_q <= issue_valid_q ? copy_dest_q[NUM_PORTS-1:0] : '0;
+    released_q <= release_q && release_mcast_q;
+    flushed_q <= flush_reset_q;
+    if (armed_q && rst_ni) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (owes_q[j] && !owes_o[j]) begin
+          if (flushed_q) owed_zero.sample(2);
+          else if (issued_q[j]) owed_zero.sample(0);
+          else if (released_q) owed_zero.sample(1);
+        end
+      end
+    end
+  end
+
+endmodule
+
+// Interrupt status bit of a drain that ends in both directions
+module emb_cov_ctrl #(
+    parameter int unsigned NUM_PORTS = 32
+) (
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic [NUM_PORTS-1:0] drained_edge_i,
+    input logic [NUM_PORTS-1:0] port_disable_q,
+    input logic [NUM_PORTS-1:0] port_disable_d
+);
+
+  // Sample only after the first reset, because random initial state is not the core's
+  logic armed_q = 1'b0;
+  always @(posedge clk_i) begin
+    if (!rst_ni) armed_q <= 1'b1;
+  end
+
+  covergroup cg_port_drained_irq with function sample (int unsigned kind);
+    cp_kind: coverpoint kind {
+      bins set = {0};
+      bins set_as_enable_applies = {1};
+      bins hidden_by_enable = {2};
+    }
+  endgroup
+
+  cg_port_drained_irq port_drained_irq = new;
+
+  always_ff @(posedge clk_i) begin
+    if (armed_q && rst_ni) begin
+      if ((drained_edge_i & port_disable_q) != '0) port_drained_irq.sample(0);
+      if ((drained_edge_i & port_disable_q & ~port_disable_d) != '0) port_drained_irq.sample(1);
+      if ((drained_edge_i & ~port_disable_q) != '0) port_drained_irq.sample(2);
+    end
+  end
+
+endmodule
+
 bind emb_match_engine emb_cov_engine #(
     .NUM_PORTS(NUM_PORTS)
 ) u_cov (
@@ -887,11 +1216,29 @@ bind emb_egress_sched emb_cov_sched u_cov (
 );
 
 bind emb_ingress_port emb_cov_ingress u_cov (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .flush_i      (flush_i),
-    .flush_after_q(flush_after_q),
-    .beat_q       (beat_q)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .flush_i        (flush_i),
+    .flush_after_q  (flush_after_q),
+    .beat_q         (beat_q),
+    .input_disable_i(input_disable_i),
+    .beat_fire      (beat_fire),
+    .tlast          (s_axis_tlast_i),
+    .terminating    (terminating),
+    .discard_q      (discard_q),
+    .purge_q        (purge_q),
+    .between_cells  (between_cells),
+    .stopped_q      (stopped_q),
+    .discard_end    (discard_end),
+    .discard_rest   (discard_rest),
+    .cell_alloc_q   (cell_alloc_q),
+    .cell_cancel_q  (cell_cancel_q),
+    .header_beat    (cell_beat && (beat_q == '0)),
+    .header_dest_bad(header_dest_bad),
+    .header_mcast   (header_mcast),
+    .header_disabled(header_disabled),
+    .header_removes ((header.dest_map & output_disable_i) != '0),
+    .copy_drop_valid(copy_drop_o.valid)
 );
 
 bind emb_dequeue_seq emb_cov_dequeue u_cov (
@@ -924,9 +1271,15 @@ bind emb_voq_flush emb_cov_flush u_cov (
 );
 
 bind emb_egress_buffer emb_cov_egress u_cov (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .link_flush(link_flush)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .link_flush   (link_flush),
+    .sink_q       (sink_q),
+    .link_drop    (link_drop),
+    .link_poison_q(link_poison_q),
+    .link_cls_q   (link_cls_q),
+    .purge        (purge),
+    .purge_cls    (purge_cls)
 );
 
 bind emb_egress_flush emb_cov_output_reset u_cov (
@@ -955,4 +1308,49 @@ bind emb_cioq emb_cov_top #(
     .plane_fence     (cfg.plane_fence),
     .issue_xfer      (issue_xfer),
     .fenced_beat     (fenced_beat)
+);
+
+bind emb_port_drain emb_cov_drain #(
+    .NUM_PORTS(NUM_PORTS)
+) u_cov (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .port_disable_i (port_disable_i),
+    .disable_1_q    (disable_1_q),
+    .held_disabled  (held_disabled),
+    .in_busy        (in_busy),
+    .out_busy       (out_busy),
+    .ingress_idle_i (ingress_idle_i),
+    .input_empty_i  (input_empty_i),
+    .owed_any       (owed_any),
+    .holds_any      (holds_any),
+    .queue_empty_i  (queue_empty_i),
+    .transmit_idle_i(transmit_idle_i),
+    .in_drained_d   (in_drained_d),
+    .in_drained_q   (in_drained_q),
+    .out_drained_d  (out_drained_d),
+    .out_drained_q  (out_drained_q)
+);
+
+bind emb_input_drain emb_cov_owed #(
+    .NUM_PORTS(NUM_PORTS)
+) u_cov (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .owes_o         (owes_o),
+    .issue_valid_q  (issue_valid_q),
+    .copy_dest_q    (copy_dest_q),
+    .release_q      (release_q),
+    .release_mcast_q(release_mcast_q),
+    .flush_reset_q  (flush_reset_q)
+);
+
+bind emb_ctrl emb_cov_ctrl #(
+    .NUM_PORTS(NUM_PORTS)
+) u_cov (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .drained_edge_i(drained_edge_i),
+    .port_disable_q(port_disable_q),
+    .port_disable_d(port_disable_d)
 );
