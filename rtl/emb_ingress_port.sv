@@ -89,8 +89,8 @@ module emb_ingress_port
   // A discard ends a cell no sooner than 7 cycles after its beat 0, so that the drop it counts
   // comes 6 cycles or more after the enqueue notice of the cell before, as the statistics
   // unit's one held input event needs
-  localparam int unsigned END_AGE = 6;
-  localparam int unsigned AGE_W = $clog2(END_AGE + 1);
+  localparam int unsigned CELL_END_AGE = 6;
+  localparam int unsigned CELL_AGE_W = $clog2(CELL_END_AGE + 1);
 
   // Only the type, class, destination and CRC fields are checked
   /* verilator lint_off UNUSEDSIGNAL */
@@ -131,7 +131,7 @@ module emb_ingress_port
 
   // Discard of a disabled input: the cell it ends, and the rest of that cell
   logic                          discarding_q;
-  logic        [      AGE_W-1:0] cell_age_q;
+  logic        [ CELL_AGE_W-1:0] cell_age_q;
   logic                          discard_end;
   logic                          discard_rest;
   logic                          discard_cancel;
@@ -204,14 +204,14 @@ module emb_ingress_port
       cell_age_q <= '0;
     end else if (beat_fire && !discard_q && (beat_q == '0)) begin
       cell_age_q <= '0;
-    end else if (cell_age_q != AGE_W'(END_AGE)) begin
+    end else if (cell_age_q != CELL_AGE_W'(CELL_END_AGE)) begin
       cell_age_q <= cell_age_q + 1'b1;
     end
   end
 
   // End the cell in progress, and turn a discard after a missing tlast into the rest of an
   // ended cell
-  assign discard_end = discarding_q && (beat_q != '0) && (cell_age_q == AGE_W'(END_AGE));
+  assign discard_end = discarding_q && (beat_q != '0) && (cell_age_q == CELL_AGE_W'(CELL_END_AGE));
   assign discard_rest = discarding_q && discard_q;
 
   assign beat_fire = s_axis_tvalid_i && s_axis_tready_o;
