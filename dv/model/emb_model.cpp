@@ -100,6 +100,7 @@ constexpr int kPlaneDrainCycles = 11;
 constexpr int64_t kFirstWindow = 25;  // arrival window of the first issue step, cycle 16
 constexpr int64_t kTransferCycles = 20;  // an issue of cycle y is queued or dropped at the egress by y+19
 constexpr int64_t kDrainDelay = 2;       // a drained bit is set at the end of m+2 for conditions of m
+constexpr int64_t kDiscardAge = 7;       // a discard ends a cell whose beat 0 is this many cycles old
 
 struct Config {
   int thresh_count = 2;
@@ -1956,9 +1957,9 @@ struct Model::Impl {
     state.cell = -1;
   }
 
-  // Discard at the input in cycle now: end the cell in progress whose beat 0 came two cycles ago or
-  // earlier, or a discard after a missing tlast, and discard the rest up to the next tlast between
-  // cells. The beat of this cycle is already part of that rest.
+  // Discard at the input in cycle now: end the cell in progress whose beat 0 came seven cycles ago
+  // or earlier, or a discard after a missing tlast, and discard the rest up to the next tlast
+  // between cells. The beat of this cycle is already part of that rest.
   void discard_ingress(int port, int64_t now) {
     Ingress& state = ingress[port];
     if (state.discard) {
@@ -1966,7 +1967,7 @@ struct Model::Impl {
       state.rest = true;
       return;
     }
-    if (state.cell < 0 || cells[state.cell].first_beat > now - 2) {
+    if (state.cell < 0 || cells[state.cell].first_beat > now - kDiscardAge) {
       return;
     }
     schedule(now + 1, Action{ActionKind::kDiscardEnd, state.cell, port});

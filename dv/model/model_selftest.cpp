@@ -2659,9 +2659,10 @@ void test_discard_stopped_upstream() {
         "the late beats up to tlast are discarded without a drop, and the next cell is delivered");
 }
 
-// Cells ended at each stage of a discard, input 1 to output 6 with port 1 disabled
-void discard_case(const char* what, int64_t disable, int64_t discard, int64_t start, bool bad_crc,
-                  const std::function<void(Bench&)>& checks) {
+// Cells ended at each stage of a discard, input 1 to output 6 with port 1 disabled. The upstream
+// device sends beats 0 to last_beat, with tlast on the last one when last is set.
+void discard_case(const char* what, int64_t disable, int64_t discard, int64_t start, bool bad_crc, int last_beat,
+                  bool last, const std::function<void(Bench&)>& checks) {
   Bench bench(8);
   bench.reset();
   Cell cell = make_cell(3, 6, 430);
@@ -2670,7 +2671,7 @@ void discard_case(const char* what, int64_t disable, int64_t discard, int64_t st
   }
   bench.apb_op(discard - 1, true, kRegPortDiscard, 0x02);
   bench.apb_op(disable - 1, true, kRegPortDisable, 0x02);
-  bench.send(1, cell, start);
+  bench.send(1, cell, start, last_beat, last);
   bench.run_until(120);
   std::printf(" %s\n", what);
   checks(bench);
@@ -2679,16 +2680,44 @@ void discard_case(const char* what, int64_t disable, int64_t discard, int64_t st
 void test_discard_input_cases() {
   std::printf("discard at the input\n");
 
-  // Discard set ahead, disable in a = 20, beat 0 in a+1: ended in a+3, stopped from a+4
-  discard_case("beat 0 in a+1", 20, 5, 21, false, [](Bench& bench) {
+  // Discard set ahead, disable in a = 20, beat 0 in a+1 and beat 7 in a+8: ended in n = t0+7 = a+8,
+  // the cycle of its terminating beat, released and counted in a+9, stopped from a+9
+  discard_case("beat 0 in a+1", 20, 5, 21, false, 7, true, [](Bench& bench) {
     const auto discarded = bench.events_of(CellEvent::Kind::kDropped, Drop::kDiscard);
-    check(discarded.size() == 1 && discarded[0]->cycle == 24, "the cell allocated in a+2 is released and counted in a+4");
-    check(ready_from_to(bench, 1, 21, 23, true) && ready_from_to(bench, 1, 24, 60, false), "input 1 stopped from a+4");
-    check(bench.drained_edge(1, false) == 27, "input 1 drains once occ is 0 in a+5");
+    check(discarded.size() == 1 && discarded[0]->cycle == 29 && discarded[0]->ended &&
+              bench.count(CellEvent::Kind::kAccepted) == 0 && bench.model.stat_count(1, kStatFramingDrop) == 0,
+          "the cell allocated in a+2 is ended in a+8, released and counted in a+9");
+    check(ready_from_to(bench, 1, 21, 28, true) && ready_from_to(bench, 1, 29, 60, false) && xoff_in(bench, 29, 1) == 0xF,
+          "input 1 stopped from a+9");
+    check(bench.drained_edge(1, false) == 32, "input 1 drains once occ is 0 in a+10");
   });
 
-  // Disable in 14, discard in 15, so input 1 discards from 17, the cycle of the terminating beat
-  discard_case("terminating beat in n", 14, 15, 10, false, [](Bench& bench) {
+  // The same cell with tlast on beat 4 in a+5, before n: a framing drop as without the discard
+  discard_case("beat 0 in a+1, terminating beat first", 20, 5, 21, false, 4, true, [](Bench& bench) {
+    const auto framing = bench.events_of(CellEvent::Kind::kDropped, Drop::kFraming);
+    check(framing.size() == 1 && framing[0]->cycle == 26 && !framing[0]->ended &&
+              bench.events_of(CellEvent::Kind::kDropped, Drop::kDiscard).empty() &&
+              bench.model.stat_count(1, stat_index(kStatFlushDrop, 3)) == 0,
+          "the cell ends with a framing drop counted in a+6, not by the discard");
+    check(ready_from_to(bench, 1, 21, 25, true) && ready_from_to(bench, 1, 26, 60, false),
+          "input 1 stopped from a+6, after the terminating beat");
+    check(bench.drained_edge(1, false) == 29, "input 1 drains once the release leaves occ at 0 in a+7");
+  });
+
+  // Disable in 14, discard in 15, so input 1 discards from 17. Beat 0 in 14 and the upstream stops
+  // after beat 2: not ended in 17 to 20, but in 21 = t0+7
+  discard_case("beat 0 six cycles before n", 14, 15, 14, false, 2, false, [](Bench& bench) {
+    const auto discarded = bench.events_of(CellEvent::Kind::kDropped, Drop::kDiscard);
+    check(discarded.size() == 1 && discarded[0]->cycle == 22 && discarded[0]->ended &&
+              bench.model.stat_count(1, stat_index(kStatFlushDrop, 3)) == 1,
+          "ended in t0+7, released and counted once in t0+8");
+    check(ready_from_to(bench, 1, 14, 21, true) && ready_from_to(bench, 1, 22, 60, false),
+          "input 1 keeps tready high until it ends the cell, stopped from t0+8");
+    check(bench.drained_edge(1, false) == 25, "input 1 drains once occ is 0 in t0+9");
+  });
+
+  // Disable in 14, discard in 15, so input 1 discards from 17 = t0+7, the cycle of the terminating beat
+  discard_case("terminating beat in n", 14, 15, 10, false, 7, true, [](Bench& bench) {
     const auto discarded = bench.events_of(CellEvent::Kind::kDropped, Drop::kDiscard);
     check(discarded.size() == 1 && discarded[0]->cycle == 18 && bench.count(CellEvent::Kind::kAccepted) == 0 &&
               bench.model.stat_count(1, stat_index(kStatEnqueued, 3)) == 0,
@@ -2698,20 +2727,80 @@ void test_discard_input_cases() {
   });
 
   // Discard from 18, one cycle after the terminating beat: the cell completes and is delivered
-  discard_case("terminating beat before n", 15, 16, 10, false, [](Bench& bench) {
+  discard_case("terminating beat before n", 15, 16, 10, false, 7, true, [](Bench& bench) {
     check(bench.count(CellEvent::Kind::kAccepted) == 1 && bench.departures(6).size() == 1 &&
               bench.events_of(CellEvent::Kind::kDropped, Drop::kDiscard).empty(),
           "the cell is linked and sent");
     check(bench.drained_edge(1, false) == 62, "input 1 drains at y+22 of its transfer in cycle 40");
   });
 
-  // A cell that failed its CRC check keeps its own counter, in the cycle after it is ended
-  discard_case("bad CRC", 14, 15, 12, true, [](Bench& bench) {
+  // A cell that failed its CRC check, stopped after beat 3, keeps its own counter in the cycle after
+  // it is ended. Discard from 17 and beat 0 in 12, so n = t0+7 = 19.
+  discard_case("bad CRC", 14, 15, 12, true, 3, false, [](Bench& bench) {
     const auto crc = bench.events_of(CellEvent::Kind::kDropped, Drop::kCrc);
-    check(crc.size() == 1 && crc[0]->cycle == 18 && crc[0]->ended && bench.model.stat_count(1, kStatCrcDrop) == 1 &&
+    check(crc.size() == 1 && crc[0]->cycle == 20 && crc[0]->ended && bench.model.stat_count(1, kStatCrcDrop) == 1 &&
               bench.model.stat_count(1, stat_index(kStatFlushDrop, 3)) == 0,
-          "counted as a CRC drop at n+1, not as a flush drop");
+          "counted as a CRC drop at n+1 = t0+8, not as a flush drop");
+    check(ready_from_to(bench, 1, 12, 19, true) && ready_from_to(bench, 1, 20, 60, false), "stopped from n+1");
   });
+}
+
+// A cell ended by a discard right behind a cell that completes at the same input. PORT_DISCARD[3]
+// is set ahead. Cell 1 (input 3 to output 6, class 1) has its beat 7 in cycle t, and ports 3 and 5
+// are disabled by a write with access phase a = t. Cell 2 (to output 5, class 2) has its beat 0 in
+// a+1, so it is a destination drop, and the upstream device stops after its beat 1. Cell 2 is ended
+// in a+8 and counted in a+9, at least 6 cycles after cell 1's enqueue notice (W+1), and both cells
+// are counted once. An even t gives W = t+2 and the 6-cycle gap, an odd t 7 cycles.
+void back_to_back_case(int64_t first) {
+  const int64_t t = first + 7;
+  const int64_t a = t;
+  const int64_t notice = (t & 1) ? t + 2 : t + 3;
+  Bench bench(8);
+  bench.reset();
+  bench.apb_op(4, true, kRegPortDiscard, 0x08);
+  bench.apb_op(a - 1, true, kRegPortDisable, 0x28);
+  bench.send(3, make_cell(1, 6, 440), first);
+  bench.send(3, make_cell(2, 5, 441), t + 1, 1, false);
+  const int drops = bench.apb_op(a + 30, false, 0x400 + 0x20 * 3 + 0x04);
+  std::map<int64_t, std::pair<uint64_t, uint64_t>> counts;
+  bench.hook = [&](int64_t now, CycleIn&) {
+    counts[now] = {bench.model.stat_count(3, stat_index(kStatEnqueued, 1)),
+                   bench.model.stat_count(3, stat_index(kStatDestinationDrop, 2))};
+  };
+  bench.run_until(a + 60);
+
+  // Cycle at whose end each counter first rose
+  int64_t enqueued = -1;
+  int64_t dropped = -1;
+  for (const auto& [cycle, value] : counts) {
+    if (enqueued < 0 && value.first != 0) {
+      enqueued = cycle - 1;
+    }
+    if (dropped < 0 && value.second != 0) {
+      dropped = cycle - 1;
+    }
+  }
+  const std::string tag = (t & 1) ? "beat 7 in an odd cycle: " : "beat 7 in an even cycle: ";
+  std::printf(" cell 1 from cycle %lld, a = %lld\n", static_cast<long long>(first), static_cast<long long>(a));
+  const auto dest = bench.events_of(CellEvent::Kind::kDropped, Drop::kDest);
+  check(bench.count(CellEvent::Kind::kAccepted) == 1 && dest.size() == 1 && dest[0]->input == 3 && dest[0]->cls == 2 &&
+            dest[0]->ended && dest[0]->cycle == static_cast<uint64_t>(a + 9),
+        tag + "cell 2 is a destination drop ended in a+8 and counted in a+9");
+  check(enqueued == notice && dropped == a + 9 && dropped - enqueued == ((t & 1) ? 7 : 6),
+        tag + "cell 1 counted at its enqueue notice W+1, cell 2 " + std::to_string(dropped - enqueued) +
+            " cycles later");
+  check(counts.rbegin()->second == std::make_pair<uint64_t, uint64_t>(1, 1) && bench.apb[drops].rdata == 1 &&
+            bench.model.stat_count(3, kStatFramingDrop) == 0,
+        tag + "each cell counted once, and DROP reads one destination drop");
+  check(ready_from_to(bench, 3, first, a + 8, true) && ready_from_to(bench, 3, a + 9, a + 60, false),
+        tag + "input 3 takes beats until it ends cell 2 and is stopped from a+9");
+  check(bench.departures(6).size() == 1, tag + "cell 1 is delivered to output 6");
+}
+
+void test_discard_back_to_back() {
+  std::printf("discard of a cell right behind a completed one\n");
+  back_to_back_case(16);
+  back_to_back_case(17);
 }
 
 // Output 5 as a sink. Three cells queued there behind a pause of every class (classes 2, 0 and 1,
@@ -3027,6 +3116,7 @@ int main() {
   test_drain_output_tready();
   test_discard_stopped_upstream();
   test_discard_input_cases();
+  test_discard_back_to_back();
   test_discard_output();
   test_discard_output_credits();
   test_discard_output_end();
