@@ -2797,6 +2797,30 @@ void back_to_back_case(int64_t first) {
   check(bench.departures(6).size() == 1, tag + "cell 1 is delivered to output 6");
 }
 
+// An input flush inside the seven cycles a discard waits. Input 1 discards from 17, and its cell
+// for output 6 has beat 0 in 14, is allocated at the end of 15 and stops after beat 2. The flush
+// starts in D = 19 and cancels the cell, so the discard that ends it in 21 = t0+7 counts nothing.
+void test_discard_input_flush() {
+  std::printf("input flush before a discard ends the cell\n");
+  Bench bench(8);
+  bench.reset();
+  bench.apb_op(14, true, kRegPortDiscard, 0x02);
+  bench.apb_op(13, true, kRegPortDisable, 0x02);  // a = 14
+  bench.send(1, make_cell(3, 6, 445), 14, 2, false);
+  bench.run_until(18);
+  check(bench.model.start_flush(1), "flush of input 1 requested for cycle 19");
+  bench.run_until(60);
+  const auto flushed = bench.events_of(CellEvent::Kind::kDropped, Drop::kFlush);
+  check(bench.events_of(CellEvent::Kind::kDropped, Drop::kDiscard).empty() && flushed.size() == 1 &&
+            flushed[0]->cycle == 22 && flushed[0]->ended,
+        "the cancelled cell is ended in t0+7 and not released or counted by the discard");
+  check(bench.model.stat_count(1, stat_index(kStatFlushDrop, 3)) == 1 && bench.model.stat_count(1, kStatFramingDrop) == 0,
+        "counted once, as a flush drop through occ");
+  check(ready_from_to(bench, 1, 14, 19, true) && ready_from_to(bench, 1, 20, 60, false),
+        "tready low from D+1 for the flush, then for the stop flag set in t0+7");
+  check(bench.drained_edge(1, false) == 29, "input 1 drains at D+10");
+}
+
 void test_discard_back_to_back() {
   std::printf("discard of a cell right behind a completed one\n");
   back_to_back_case(16);
@@ -3117,6 +3141,7 @@ int main() {
   test_discard_stopped_upstream();
   test_discard_input_cases();
   test_discard_back_to_back();
+  test_discard_input_flush();
   test_discard_output();
   test_discard_output_credits();
   test_discard_output_end();
