@@ -132,6 +132,7 @@ module emb_ingress_port
   // Discard of a disabled input: the cell it ends, and the rest of that cell
   logic                          discarding_q;
   logic        [ CELL_AGE_W-1:0] cell_age_q;
+  logic                          cell_old_q;
   logic                          discard_end;
   logic                          discard_rest;
   logic                          discard_cancel;
@@ -209,9 +210,20 @@ module emb_ingress_port
     end
   end
 
+  // Flag a cell in progress that has reached that age, from flops, because the flag gates every
+  // beat of the cell
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cell_old_q <= 1'b0;
+    end else begin
+      cell_old_q <= (beat_q != '0) && (cell_age_q >= CELL_AGE_W'(CELL_END_AGE - 1)) &&
+          !terminating && !discard_end;
+    end
+  end
+
   // End the cell in progress, and turn a discard after a missing tlast into the rest of an
   // ended cell
-  assign discard_end = discarding_q && (beat_q != '0) && (cell_age_q == CELL_AGE_W'(CELL_END_AGE));
+  assign discard_end = discarding_q && cell_old_q;
   assign discard_rest = discarding_q && discard_q;
 
   assign beat_fire = s_axis_tvalid_i && s_axis_tready_o;
@@ -647,6 +659,7 @@ module emb_ingress_port
   // no cell beat until the rest of the ended cell has passed
   `EMB_ASSERT(a_discard_disabled, discarding_q |-> $past(input_disable_i && input_discard_i))
   `EMB_ASSERT(a_discard_after_header, discard_end |-> !header_stage_q && !alloc_req_o)
+  `EMB_ASSERT(a_cell_old, cell_old_q == ((beat_q != '0) && (cell_age_q == CELL_AGE_W'(CELL_END_AGE))))
   `EMB_ASSERT(a_discard_release_next, discard_cancel |=> release_o && !row_valid_o)
   `EMB_ASSERT(
       a_discard_counted,
