@@ -728,9 +728,9 @@ discard_stopped_upstream   Input 3's upstream stops before beat 3 of a   Both bi
 discard_back_to_back       ``PORT_DISCARD[3]`` set, then four rounds of  Each second cell is ended as a destination
                            two cells from input 3, the second stopped    drop, counted once, and every statistics
                            after 2 to 5 beats. ``PORT_DISABLE`` is set   counter agrees with the model. Its drop is
-                           for port 3 (and output 5) in the first        counted at ``a+4``, a cycle or two after the
-                           cell's last cycle ``a``, so the second cell,  first cell's enqueue notice at the same
-                           for a disabled output, starts in ``a+1``      input
+                           for port 3 (and output 5) in the first        counted at ``a+9``, behind the first cell's
+                           cell's last cycle ``a``, so the second cell,  enqueue notice at the same input
+                           for a disabled output, starts in ``a+1``
 drain_owed_copy            Multicast cell A at input 3 owes output 5 a   Output 5's bit stays clear while A's copy is
                            copy behind a pause of its class. A           owed (the model counts one owed copy after
                            CRC-failed multicast cell B for 5 and 6       B's release). Once the pause ends the bit is

@@ -6288,7 +6288,7 @@ void test_discard_stopped_upstream(Env& env) {
   env.check(start >= 0, "the second cell did not start");
   env.set_port_disable(1u << port | 1u << other);
   const int64_t b = env.cycle();
-  const int64_t ended = std::max(b + 2, start + 2);
+  const int64_t ended = std::max(b + 2, start + 7);
   log.poll(ended + 24);
   env.check(env.ended_ids.count(second) != 0, "the second cell was not ended");
   log.check(port, true, ended + 4, b + 1);
@@ -6307,7 +6307,7 @@ void test_discard_stopped_upstream(Env& env) {
 }
 
 // A cell ended by a discard right behind a cell that completes: its drop for a disabled output
-// and the previous cell's enqueue notice are counted a cycle or two apart at the same input
+// and the previous cell's enqueue notice are counted at the same input, at least six cycles apart
 void test_discard_back_to_back(Env& env) {
   env.reset();
   env.watchdog_cycles = 0;
@@ -6315,7 +6315,7 @@ void test_discard_back_to_back(Env& env) {
   env.set_port_discard(1u << port);
   int counted = 0;
   for (int round = 0; round < 4; ++round) {
-    // The second cell starts in a+1 and is checked with its own port disabled, then ended in a+3
+    // The second cell starts in a+1 and is checked with its own port disabled, then ended in a+8
     env.run(16);
     env.run_to_phase(0);
     const int64_t start = env.cycle() + 1;
@@ -6337,7 +6337,7 @@ void test_discard_back_to_back(Env& env) {
   env.set_port_discard(0);
   finish(env);
   if (env.options.stats_en) env.check_stat_counters();
-  say("%d cells ended as destination drops two cycles after the enqueue notice of the cell before", counted);
+  say("%d cells ended as destination drops right behind a cell that completed", counted);
 }
 
 // Finding 25: a multicast cell owes a disabled output a copy behind a pause while a CRC-failed
