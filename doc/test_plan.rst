@@ -61,7 +61,9 @@ a copy at an output, that does not discard by that record. A cell that a
 discard ends before its terminating beat is paired with the model's verdict
 in its counting cycle, and its remaining beats up to ``tlast`` are sent as
 beats of no cell. The testbench can stop an upstream device before a chosen
-beat of a cell, so that the cell stays in progress.
+beat of a cell, so that the cell stays in progress. The harness also checks
+that a discard ends a cell in the first cycle in which its input discards and
+its beat 0 is seven or more cycles old.
 
 Every read of ``PORT_IN_DRAINED`` and ``PORT_OUT_DRAINED`` is checked
 against the rules of Drain status that need no model. A bit reads 1 only
@@ -726,11 +728,12 @@ discard_stopped_upstream   Input 3's upstream stops before beat 3 of a   Both bi
                            disabling ports 3 and 5                       output 5's bit waits for the release of the
                                                                          copy owed to it, at ``n+4``
 discard_back_to_back       ``PORT_DISCARD[3]`` set, then four rounds of  Each second cell is ended as a destination
-                           two cells from input 3, the second stopped    drop, counted once, and every statistics
-                           after 2 to 5 beats. ``PORT_DISABLE`` is set   counter agrees with the model. Its drop is
-                           for port 3 (and output 5) in the first        counted at ``a+9``, behind the first cell's
-                           cell's last cycle ``a``, so the second cell,  enqueue notice at the same input
-                           for a disabled output, starts in ``a+1``
+                           two cells from input 3, the first starting at drop, counted once, and every statistics
+                           phase 0 or 1 and the second stopped after 2   counter agrees with the model. Its drop is
+                           to 5 beats. ``PORT_DISABLE`` is set for port  counted at ``a+9``, six or seven cycles
+                           3 (and output 5) in the first cell's last     after the first cell's enqueue notice at the
+                           cycle ``a``, so the second cell, for a        same input
+                           disabled output, starts in ``a+1``
 drain_owed_copy            Multicast cell A at input 3 owes output 5 a   Output 5's bit stays clear while A's copy is
                            copy behind a pause of its class. A           owed (the model counts one owed copy after
                            CRC-failed multicast cell B for 5 and 6       B's release). Once the pause ends the bit is

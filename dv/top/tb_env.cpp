@@ -622,6 +622,7 @@ void Env::observe(const emb::CycleIn& in, const emb::CycleOut& out) {
       const CellDesc desc = driver.queue.front();
       int beat = driver.beat;
       if (beat == 0) {
+        driver.beat0 = cycle_;
         if (rst_n_ && (disable_prev_ >> p & 1)) {
           fail("input " + std::to_string(p) + " accepted beat 0 of cell " + std::to_string(desc.id) +
                " though PORT_DISABLE had its bit set in the cycle before");
@@ -1048,6 +1049,7 @@ uint64_t Env::pair_verdict(const emb::CellEvent& event) {
     fail("model counted " + name + " in cycle " + std::to_string(event.cycle) + " before its terminating beat, but input " +
          input + " does not discard in cycle " + std::to_string(event.cycle - 1));
   }
+  check_end_cycle(event.input, driver.beat0, static_cast<int64_t>(event.cycle) - 1, name);
 
   // Its beats up to tlast belong to no cell, and an injected error is counted now
   driver.ended = true;
@@ -1080,11 +1082,22 @@ void Env::end_cell(const emb::CellEvent& event, uint64_t id, bool good) {
   }
   if (!good) return;
   Expected& record = expected.at(id);
+  check_end_cycle(event.input, record.first_beat_cycle, static_cast<int64_t>(event.cycle) - 1, name);
   check(event.cls == record.desc.cls, "model cancelled " + name + " as a drop of another class");
   count_copies(record, 0, &OutputCopies::ended);
   ++ended_drops[event.input][record.desc.cls];
   expected.erase(id);
   --pending_count_;
+}
+
+// A discard ends a cell in the first cycle n in which its input discards and beat 0 is 7 or more
+// cycles old
+void Env::check_end_cycle(int input, int64_t beat0, int64_t n, const std::string& name) const {
+  const bool earlier = n - 1 >= beat0 + 7 && (discarding(n - 1) >> input & 1);
+  if (beat0 < 0 || n < beat0 + 7 || earlier) {
+    fail(name + " ended in cycle " + std::to_string(n) + ", its beat 0 accepted in cycle " + std::to_string(beat0) +
+         (earlier ? ", but the input already discarded in the cycle before" : ", fewer than 7 cycles before"));
+  }
 }
 
 uint32_t Env::disabled_at(int64_t cycle) const {

@@ -442,6 +442,7 @@ class Env {
     int gap = 0;
     bool presenting = false;
     bool ended = false;  // the cell at the front was ended by a discard, its beats belong to no cell
+    int64_t beat0 = -1;  // cycle in which beat 0 of the cell at the front was accepted
     std::deque<uint64_t> terminated;  // ids awaiting the model's verdict, oldest first
   };
 
@@ -468,6 +469,7 @@ class Env {
   void count_copies(const Expected& record, uint32_t dest, uint64_t OutputCopies::*field);
   uint64_t pair_verdict(const emb::CellEvent& event);
   void end_cell(const emb::CellEvent& event, uint64_t id, bool good);
+  void check_end_cycle(int input, int64_t beat0, int64_t n, const std::string& name) const;
   void check_drained_read(uint16_t addr, int64_t setup, uint32_t value);
   void check_after_drained(int port, bool input, int64_t cycle, const char* what);
   void check_plane_valid(uint64_t bits);

@@ -6315,9 +6315,11 @@ void test_discard_back_to_back(Env& env) {
   env.set_port_discard(1u << port);
   int counted = 0;
   for (int round = 0; round < 4; ++round) {
-    // The second cell starts in a+1 and is checked with its own port disabled, then ended in a+8
+    // The second cell starts in a+1 and is checked with its own port disabled, then ended in a+8.
+    // Started at phase 1, the first cell ends in an even cycle and its enqueue notice comes a
+    // cycle later than from phase 0, six cycles before the second cell's drop.
     env.run(16);
-    env.run_to_phase(0);
+    env.run_to_phase(round % 2);
     const int64_t start = env.cycle() + 1;
     const uint64_t first = env.send(port, 6, round % 4);
     const uint64_t second = env.send(port, round % 2 ? port : 5, (round + 1) % 4);
