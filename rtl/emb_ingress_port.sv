@@ -89,8 +89,8 @@ module emb_ingress_port
   // A discard ends a cell no sooner than 7 cycles after its beat 0, so that the drop it counts
   // comes 6 cycles or more after the enqueue notice of the cell before, as the statistics
   // unit's one held input event needs
-  localparam int unsigned END_AGE = 6;
-  localparam int unsigned AGE_W = $clog2(END_AGE + 1);
+  localparam int unsigned CELL_END_AGE = 6;
+  localparam int unsigned CELL_AGE_W = $clog2(CELL_END_AGE + 1);
 
   // Only the type, class, destination and CRC fields are checked
   /* verilator lint_off UNUSEDSIGNAL */
@@ -131,7 +131,8 @@ module emb_ingress_port
 
   // Discard of a disabled input: the cell it ends, and the rest of that cell
   logic                          discarding_q;
-  logic        [      AGE_W-1:0] cell_age_q;
+  logic        [ CELL_AGE_W-1:0] cell_age_q;
+  logic                          cell_old_q;
   logic                          discard_end;
   logic                          discard_rest;
   logic                          discard_cancel;
@@ -204,14 +205,25 @@ module emb_ingress_port
       cell_age_q <= '0;
     end else if (beat_fire && !discard_q && (beat_q == '0)) begin
       cell_age_q <= '0;
-    end else if (cell_age_q != AGE_W'(END_AGE)) begin
+    end else if (cell_age_q != CELL_AGE_W'(CELL_END_AGE)) begin
       cell_age_q <= cell_age_q + 1'b1;
+    end
+  end
+
+  // Flag a cell in progress that has reached that age, from flops, because the flag gates every
+  // beat of the cell
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cell_old_q <= 1'b0;
+    end else begin
+      cell_old_q <= (beat_q != '0) && (cell_age_q >= CELL_AGE_W'(CELL_END_AGE - 1)) &&
+          !terminating && !discard_end;
     end
   end
 
   // End the cell in progress, and turn a discard after a missing tlast into the rest of an
   // ended cell
-  assign discard_end = discarding_q && (beat_q != '0) && (cell_age_q == AGE_W'(END_AGE));
+  assign discard_end = discarding_q && cell_old_q;
   assign discard_rest = discarding_q && discard_q;
 
   assign beat_fire = s_axis_tvalid_i && s_axis_tready_o;
@@ -647,6 +659,7 @@ module emb_ingress_port
   // no cell beat until the rest of the ended cell has passed
   `EMB_ASSERT(a_discard_disabled, discarding_q |-> $past(input_disable_i && input_discard_i))
   `EMB_ASSERT(a_discard_after_header, discard_end |-> !header_stage_q && !alloc_req_o)
+  `EMB_ASSERT(a_cell_old, cell_old_q == ((beat_q != '0) && (cell_age_q == CELL_AGE_W'(CELL_END_AGE))))
   `EMB_ASSERT(a_discard_release_next, discard_cancel |=> release_o && !row_valid_o)
   `EMB_ASSERT(
       a_discard_counted,
