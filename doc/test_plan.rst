@@ -1852,11 +1852,11 @@ multicast scheduler and the
 request slice
 Six combinational blocks of      Verilator moves the counters of these blocks into its evaluation at
 ``emb_egress_buffer`` (two now   time zero, so they are counted only before the first reset, which
-in ``emb_egress_link_check``)    the testbench leaves out. The blocks are evaluated in every cycle:
-and one of ``emb_egress_sched``
-                                 queue word reports, output flush counts and checks of
-                                 conservation, flush idleness, queue flags, queued cells and the
-                                 deficit bound.
+in ``emb_egress_link_check``),   the testbench leaves out. The blocks are evaluated in every cycle:
+one of ``emb_egress_sched``
+and one of ``emb_input_drain``   queue word reports, output flush counts, the held cell count of
+                                 an input and checks of conservation, flush idleness, queue flags,
+                                 queued cells and the deficit bound.
 ================================ ===================================================================
 
 The top-level testbench zeroes every count, of lines, branches, toggles and
@@ -1875,6 +1875,59 @@ reserves of the issue cycle, while the issue uses the credit check registered
 a cycle earlier, so a commit of new reserves at the slot boundary can show no
 credit left where the issue took one. Which test reached them was not
 traced.
+
+Port disable run
+^^^^^^^^^^^^^^^^
+
+The covergroups of port disable, its discard and the drain status were first
+measured by ``make coverage COVERAGE_32=0 JOBS=2`` with Verilator 5.052 on the
+RTL of commit b598e49 (version 1.8). It ran every top-level test on the 8-port
+build (168 runs), the lean list on the lean build (21 runs) and the unit
+testbenches, all passing, in 567 s after the builds. The 32-port build was not
+run, so the bins that only it reaches were missed. Every unit met the target,
+at 95.0% raw and 100.0% after exclusions over all units. The units that version
+1.8 adds or changes gave these figures.
+
+========================= ======= ======== ======== ====== =======
+Unit                      Lines   Branches Excluded Raw    Covered
+========================= ======= ======== ======== ====== =======
+``emb_ctrl``              26/26   109/114  5        96.4%  100.0%
+``emb_egress_buffer``     26/40   104/105  15       89.7%  100.0%
+``emb_egress_sched``      17/19   50/51    3        95.7%  100.0%
+``emb_err_log``           15/15   39/39    0        100.0% 100.0%
+``emb_ingress_port``      26/26   95/95    0        100.0% 100.0%
+``emb_input_drain``       6/8     16/16    2        91.7%  100.0%
+``emb_port_drain``        12/12   22/22    0        100.0% 100.0%
+``emb_voq_queues``        25/25   72/73    1        99.0%  100.0%
+========================= ======= ======== ======== ====== =======
+
+The new covergroups hit 46 of their 51 bins. All covergroups hit 360 of 377,
+and the other 12 missing bins are those of the 32-port build named above.
+
+======================= ========= ===================================================
+Covergroup              Bins hit  Missing bins
+======================= ========= ===================================================
+cg_stop_flag            6/7       Set at the ``tlast`` that ends a discard after a
+                                  missing ``tlast``
+cg_fanout_mask          4/4
+cg_discard_input        2/4       A cell cancelled by an earlier flush, and one
+                                  allocated when a flush starts in the same cycle
+cg_discard_rest         2/3       A discard after a missing ``tlast`` taken over by a
+                                  discard
+cg_sink_drop            14/14
+cg_owed_zero            3/3
+cg_in_drained           4/4
+cg_out_drained          6/6
+cg_port_enable          3/3
+cg_port_drained_irq     2/3       Not set because the enable took effect at the edge
+                                  that set the second drained bit
+======================= ========= ===================================================
+
+No test reaches the five missing bins, and each needs a directed test of its
+case. The random runs alone reach a held cell of classes 1 and 3 dropped at a
+sink, a stop flag set while the rest of an ended cell is discarded, and an
+output whose class queues are the last condition of its drain
+(``random_port_discard``).
 
 Formal proofs of the buffers
 ----------------------------
