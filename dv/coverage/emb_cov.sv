@@ -493,7 +493,7 @@ module emb_cov_ingress (
       end
       if (stopped_q && !input_disable_i) stop_flag.sample(purge_q ? 6 : 5);
 
-      // Header check of a beat 0 with a valid destination against the disabled outputs
+      // Sample the header check of a beat 0 with a valid destination against the disabled outputs
       if (header_beat && !header_dest_bad) begin
         if (!header_mcast && header_disabled) fanout_mask.sample(0);
         if (header_mcast && header_disabled) fanout_mask.sample(2);
@@ -501,7 +501,7 @@ module emb_cov_ingress (
       end
       if (copy_drop_valid) fanout_mask.sample(3);
 
-      // State of the cell a discard ends
+      // Sample the state of the cell that a discard ends, and how the discard meets a tlast
       if (discard_end) begin
         if (cell_alloc_q && flush_i) discard_input.sample(3);
         else if (cell_alloc_q) discard_input.sample(0);
@@ -676,7 +676,7 @@ module emb_cov_egress
     if (armed_q && rst_ni) begin
       if (link_flush != '0) output_flush.sample(1);
 
-      // An arriving cell dropped only because the output discards, and a queued cell dropped
+      // Sample an arriving cell dropped only because the output discards, and a queued cell dropped
       for (int p = 0; p < NUM_BANKS; p++) begin
         if (link_drop[p] && sink_q && !link_poison_q[p]) sink_drop.sample(0, int'(link_cls_q[p]));
       end
@@ -1011,7 +1011,12 @@ module emb_cov_drain #(
     for (int p = 0; p < NUM_PORTS; p++) begin
       in_blocked[p] = {in_busy[p], !empty_q[p], !idle_q[p], !held_disabled[p]};
       out_blocked[p] = {
-        !transmit_idle_q[p], !queue_empty_q[p], out_busy[p], owed_q[p], holds_q[p], !held_disabled[p]
+        !transmit_idle_q[p],
+        !queue_empty_q[p],
+        out_busy[p],
+        owed_q[p],
+        holds_q[p],
+        !held_disabled[p]
       };
     end
   end
@@ -1027,7 +1032,7 @@ module emb_cov_drain #(
     out_blocked_q <= out_blocked;
     if (armed_q && rst_ni) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        // A bit set at this edge was held back in the cycle before by the conditions that cleared last
+        // Sample a bit set at this edge by the conditions that held it back in the cycle before
         if (in_drained_d[p] && !in_drained_q[p]) begin
           for (int k = 0; k < IN_CONDITIONS; k++) begin
             if (in_blocked_q[p][k]) in_drained.sample(k);
@@ -1039,7 +1044,7 @@ module emb_cov_drain #(
           end
         end
 
-        // Drained bits that an enable clears
+        // Sample the drained bits that an enable clears
         if (disable_1_q[p] && !port_disable_i[p]) begin
           port_enable.sample(int'(in_drained_q[p]) + int'(out_drained_q[p]));
         end
