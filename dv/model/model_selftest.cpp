@@ -1,5 +1,6 @@
 // Reference model self-test
 
+#include <algorithm>
 #include <cstdio>
 #include <functional>
 #include <map>
@@ -2745,6 +2746,35 @@ void test_discard_input_cases() {
   });
 }
 
+// A discard after a missing tlast, ended by the discard of input 1. Cell A (to output 6) has beat 7
+// without tlast in 17 and the upstream device stops before the tlast. Port 1 is disabled with
+// a = 20 and PORT_DISCARD set ahead, so input 1 discards from 22 and ends the discard at once,
+// whatever the age of A. The tlast comes after the enable (b = 40) and cell B follows it.
+void test_discard_missing_tlast() {
+  std::printf("discard after a missing tlast ended by a discard\n");
+  Bench bench(8);
+  bench.reset();
+  bench.apb_op(4, true, kRegPortDiscard, 0x02);
+  bench.apb_op(19, true, kRegPortDisable, 0x02);  // a = 20
+  bench.apb_op(39, true, kRegPortDisable, 0);     // b = 40
+  bench.send(1, make_cell(0, 6, 450), 10, 7, false);
+  bench.beats[1][42] = {Beat{}, true};
+  const Cell next = make_cell(0, 6, 451);
+  bench.send(1, next, 43);
+  bench.run_until(120);
+  const auto framing = bench.events_of(CellEvent::Kind::kDropped, Drop::kFraming);
+  check(framing.size() == 1 && framing[0]->cycle == 18 && !framing[0]->ended &&
+            bench.count(CellEvent::Kind::kDropped) == 1 && bench.model.stat_count(1, kStatFramingDrop) == 1,
+        "A is one framing drop, and ending its discard counts nothing");
+  check(ready_from_to(bench, 1, 10, 22, true) && ready_from_to(bench, 1, 23, 41, false) && xoff_in(bench, 23, 1) == 0xF &&
+            ready_in(bench, 42, 1),
+        "input 1 in a cell until n = 22, stopped from n+1 to b+1");
+  check(bench.drained_edge(1, false) == 25, "input 1 drains at the end of n+3");
+  check(bench.count(CellEvent::Kind::kAccepted) == 1 && bench.departures(6).size() == 1 &&
+            bench.egress_matches(6, bench.departures(6)[0], next),
+        "the beat with tlast after the enable is discarded, and cell B is delivered");
+}
+
 // A cell ended by a discard right behind a cell that completes at the same input. PORT_DISCARD[3]
 // is set ahead. Cell 1 (input 3 to output 6, class 1) has its beat 7 in cycle t, and ports 3 and 5
 // are disabled by a write with access phase a = t. Cell 2 (to output 5, class 2) has its beat 0 in
@@ -2797,28 +2827,54 @@ void back_to_back_case(int64_t first) {
   check(bench.departures(6).size() == 1, tag + "cell 1 is delivered to output 6");
 }
 
-// An input flush inside the seven cycles a discard waits. Input 1 discards from 17, and its cell
-// for output 6 has beat 0 in 14, is allocated at the end of 15 and stops after beat 2. The flush
-// starts in D = 19 and cancels the cell, so the discard that ends it in 21 = t0+7 counts nothing.
-void test_discard_input_flush() {
-  std::printf("input flush before a discard ends the cell\n");
+// An input flush of a discarding input. Input 1 discards from 17, and its cell for output 6 has
+// beat 0 in 14, is allocated at the end of 15 and stops after beat 2, so the discard ends it in
+// n = t0+7 = 21. A flush in D = 19 or D = n cancels the cell, so the discard counts nothing and the
+// flush counts it through occ. A flush in D = n+1 leaves the discard's release at the end of D, and
+// the cell is a flush drop counted then, not a cell held at D+7.
+void discard_flush_case(int64_t flush, int64_t drained) {
   Bench bench(8);
   bench.reset();
   bench.apb_op(14, true, kRegPortDiscard, 0x02);
   bench.apb_op(13, true, kRegPortDisable, 0x02);  // a = 14
   bench.send(1, make_cell(3, 6, 445), 14, 2, false);
-  bench.run_until(18);
-  check(bench.model.start_flush(1), "flush of input 1 requested for cycle 19");
+  std::map<int64_t, uint64_t> counts;
+  bench.hook = [&](int64_t now, CycleIn&) { counts[now] = bench.model.stat_count(1, stat_index(kStatFlushDrop, 3)); };
+  bench.run_until(flush - 1);
+  const bool started = bench.model.start_flush(1);
   bench.run_until(60);
+  int64_t counted = -1;
+  for (const auto& [cycle, value] : counts) {
+    if (counted < 0 && value != 0) {
+      counted = cycle - 1;
+    }
+  }
+  const std::string tag = "D = " + std::to_string(flush) + ": ";
+  std::printf(" flush from cycle %lld\n", static_cast<long long>(flush));
+  check(started, tag + "flush of input 1 requested");
+  const auto discarded = bench.events_of(CellEvent::Kind::kDropped, Drop::kDiscard);
   const auto flushed = bench.events_of(CellEvent::Kind::kDropped, Drop::kFlush);
-  check(bench.events_of(CellEvent::Kind::kDropped, Drop::kDiscard).empty() && flushed.size() == 1 &&
-            flushed[0]->cycle == 22 && flushed[0]->ended,
-        "the cancelled cell is ended in t0+7 and not released or counted by the discard");
-  check(bench.model.stat_count(1, stat_index(kStatFlushDrop, 3)) == 1 && bench.model.stat_count(1, kStatFramingDrop) == 0,
-        "counted once, as a flush drop through occ");
-  check(ready_from_to(bench, 1, 14, 19, true) && ready_from_to(bench, 1, 20, 60, false),
-        "tready low from D+1 for the flush, then for the stop flag set in t0+7");
-  check(bench.drained_edge(1, false) == 29, "input 1 drains at D+10");
+  if (flush <= 21) {
+    check(discarded.empty() && flushed.size() == 1 && flushed[0]->cycle == 22 && flushed[0]->ended,
+          tag + "the cancelled cell is ended in n and not released or counted by the discard");
+    check(counted == flush + 7, tag + "counted through occ at D+7");
+  } else {
+    check(flushed.empty() && discarded.size() == 1 && discarded[0]->cycle == 22 && discarded[0]->ended,
+          tag + "the discard releases the cell at the end of D");
+    check(counted == flush, tag + "counted at the end of D, not through occ at D+7");
+  }
+  check(counts.rbegin()->second == 1 && bench.model.stat_count(1, kStatFramingDrop) == 0, tag + "counted once");
+  const int64_t low = std::min<int64_t>(22, flush + 1);
+  check(ready_from_to(bench, 1, 14, low - 1, true) && ready_from_to(bench, 1, low, 60, false),
+        tag + "tready low from D+1 or n+1, whichever comes first, by the flush and the stop flag");
+  check(bench.drained_edge(1, false) == drained, tag + "input 1 drains at the end of " + std::to_string(drained));
+}
+
+void test_discard_input_flush() {
+  std::printf("input flush of a discarding input\n");
+  discard_flush_case(19, 29);  // inside the seven cycles the discard waits, drained at D+10
+  discard_flush_case(21, 31);  // D = n, drained at D+10
+  discard_flush_case(22, 25);  // D = n+1, occ 0 from D+1, drained at D+3
 }
 
 void test_discard_back_to_back() {
@@ -3142,6 +3198,7 @@ int main() {
   test_discard_input_cases();
   test_discard_back_to_back();
   test_discard_input_flush();
+  test_discard_missing_tlast();
   test_discard_output();
   test_discard_output_credits();
   test_discard_output_end();
