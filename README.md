@@ -309,9 +309,11 @@ Every unit in the table routes with no DRC error and meets hold at both
 corners. All but the input buffer meet setup. The input buffer misses setup
 at the slow corner by 23.3 ps on the write data of a free list's RAM, which
 was then driven through logic from `alloc_req_i`. Every pin of those RAMs
-now comes from a register. The layout on that RTL was stopped in detailed
-routing, and after global routing its one failing endpoint is on the pop
-path, not on a free list (second table, and release notes, Known issues).
+now comes from a register, and the pop selects among registers. The two
+layouts since were stopped in detailed routing. After global routing the
+latest misses setup by 316.5 ps on the row path from `row_data_next_i`
+through the row's SECDED encoder, which is mostly wire from the input pins
+(second table, and release notes, Known issues).
 The egress buffer's layout buffers its macro clock wires after clock tree
 synthesis (`syn/pnr/emb_egress_buffer/cts_macro_clock.tcl`). The
 crossbar at 8 ports has no finished layout, and the whole core at 8 ports
@@ -322,6 +324,7 @@ machine.
 | --- | --- | --- | --- | --- | --- |
 | `emb_crossbar` at 8 ports | 36,240 | 1.2 | 01fdf3f | detailed routing, stopped at a tenth of its first iteration | after global routing setup +1,368.2 ps, hold -1.5 ps |
 | `emb_voq_buffer` (one port) | 29,135 | 1.5 | 49de185 | detailed routing, stopped at 60% of its first iteration (21.2 GB, four threads) | after global routing setup -68.1 ps at SS, one endpoint (`pop_output_i` to `pop_addr_o`), no free-list RAM pin failing |
+| `emb_voq_buffer` (one port) | 31,112 | 1.5 | c79abd3 | detailed routing, stopped at the start of its first iteration (14.1 GB, four threads) | after global routing setup -316.5 ps at SS (TNS -1,615.4 ps), 11 endpoints, worst from `row_data_next_i` through the row's SECDED encoder; the pop path meets (+0.8 ps) and no free-list RAM pin fails |
 
 ### Gate-level simulation
 
@@ -502,7 +505,7 @@ The known issues, each with its reason and the test, proof or run that shows
 it, are listed in the release notes, section Known issues. None of them
 corrupts data or hangs the core. The one miss is the input buffer's
 layout: on its current RTL it was stopped in detailed routing, and after
-global routing one endpoint misses setup by 68.1 ps on the pop path
-(`pop_output_i` to `pop_addr_o`). Run-time port disable is built in part
+global routing 11 endpoints miss setup, worst by 316.5 ps, on the row path
+from `row_data_next_i` through the row's SECDED encoder. Run-time port disable is built in part
 (no `PORT_DISCARD` and no drained status yet), and some units keep layouts
 made with earlier port budgets or RTL (see Layout).
