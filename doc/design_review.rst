@@ -21,7 +21,7 @@ these sources:
   alone
 * S1 to S4, the review of degraded single-plane operation
 * W1 to W4, the review of the head-of-line wait weight
-* B1 to B5, the layouts of the egress and input buffers, the registers
+* B1 to B7, the layouts of the egress and input buffers, the registers
   in front of the input buffer's RAM pins and the slice's own synthesis row
 * E1 to E4, the review of run-time port disable
 
@@ -670,6 +670,34 @@ parentheses, and proofs by their ``formal-`` targets.
      - ``make synth SYNTH_UNITS=emb_rb_slice`` (+277 ps), ``a_match_next``
        and ``a_matched_state`` in every test, ``test-rb`` (a flush ending in
        the phase 7 before an issue, with a notice in that cycle)
+   * - B6
+     - After global routing of the input buffer on its registered RAM pins,
+       the path from ``pop_output_i`` through the select of the popped
+       queue's heads (36 queues at 8 ports, 132 at 32) to ``pop_addr_o``
+       misses setup by 68.1 ps. It is combinational through the buffer and
+       shares one cycle with the dequeue sequencer on both sides.
+     - Medium
+     - In the issue cycle the buffer registers the next state of the heads
+       of the four class queues of the output that the engine names, and the
+       pop of the next cycle selects among those registers by class, or
+       among the multicast heads. Nothing changes at the ports. After global
+       routing the path meets (+0.8 ps from ``pop_cls_i``).
+     - ``a_pop_head`` and ``a_pop_matched_output`` in every test,
+       ``test-voq`` (pops chosen in the issue cycle), ``formal-conservation``,
+       ``formal-order``, ``make pnr PNR_UNITS=emb_voq_buffer`` to global
+       routing (commit c79abd3)
+   * - B7
+     - In the same layout 11 endpoints miss setup after global routing, worst
+       by 316.5 ps, from ``row_data_next_i`` through the row's SECDED encoder
+       to the row code register, of which about 760 ps is buffered wire
+       from the input pins to the encoder.
+     - Medium
+     - None yet. A register between the ingress port and the encoder would
+       move the row write of a beat accepted in an odd cycle by two cycles,
+       which changes the enqueue timing of the interface specification.
+       Listed in the known issues.
+     - ``make pnr PNR_UNITS=emb_voq_buffer`` to global routing (commit
+       c79abd3)
    * - E1
      - A per-input marker of freed multicast cells ends an output's drain
        early or never. Output ``p`` is disabled while input 3's head cell
