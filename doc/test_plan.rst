@@ -2001,3 +2001,126 @@ faults). The README gives each row's result in its section "Planted faults".
 A fault in the input buffer's free count (``M79``) makes the induction step of
 ``formal-conservation`` fail without a trace from reset, so it runs against
 the input buffer testbench.
+
+Formal proofs of the port drain
+-------------------------------
+
+Two proofs in ``dv/formal/drain`` cover the drain status at 4 ports:
+``formal-owed-copies`` takes one ``emb_input_drain`` with ``VOQ_CELLS`` 4,
+and ``formal-drain-status`` takes ``emb_port_drain`` with ``emb_err_log``.
+You run them with ``make formal-owed-copies`` and ``make
+formal-drain-status``, and ``make formal`` runs both. Each target fails on
+any result but a pass, as for the other proofs.
+
+The owed-copies harness keeps its own record of the cells that the input
+holds, each with its state (allocated and still in reception, or linked), its
+type and its remaining fanout. An allocation adds a cell with its fanout
+after the disable mask, an issue removes the copies it sends from one linked
+cell, a release removes the cell in reception with its whole fanout, a read
+frees a linked cell with no copy left, and a flush reset empties the record.
+The sum of the remaining bits per output is ``owed[i][j]`` of the interface
+specification (Port disable, Owed copies), and the number of recorded cells
+is the sum of ``occ[c]``.
+
+The drain status harness takes every condition of Drain status as a free
+input in the cycle it describes, and gives it to the unit from a register, as
+the neighbours do (microarchitecture, Drain status). It also decodes each
+issue step from free transfers and gives it to the unit a cycle later. From
+the same inputs it forms the bits as the specification states them: the
+cycles since the disable (from ``a+1``), the cycles since the last issue of
+each port, the conditions of every cycle ``m`` and a sticky bit that is set
+for ``m >= a+2`` and read from ``m+3``. The bits are read as the control
+block reads them (the register ANDed with ``PORT_DISABLE``), and the
+interrupt event is the control block's AND of ``drained_edge`` with
+``PORT_DISABLE``.
+
+Each property is written twice in its harness: as a clocked assertion of one
+expression for Yosys, and as concurrent SVA, which ``make test-drain-harness``
+runs in Verilator. That target drives both harnesses at random for 1,000,000
+cycles (seed 7) with the RTL's own assertions on, keeps the conditions of a
+port that met them after ``a+2`` while it stays disabled (as the specification
+states they stay met), and fails when it never reached a release or a flush
+of owed copies, a full count, a drained bit, ``PORT_DRAINED`` or an enable at
+the edge that sets the second bit. ``make test`` runs it.
+
+==================== ================================================= =================================================
+Target               Property and harness                              Assumptions
+==================== ================================================= =================================================
+formal-owed-copies   In every cycle ``m+1`` each owed count equals the None. The harness limits its choices to what the
+                     record's sum for its output in cycle ``m``, is at ingress, the issue step and the buffer do: an
+                     most ``VOQ_CELLS`` and never wraps, bit ``j`` of  allocation only with a free cell, a release only
+                     ``owes`` is that count's non-zero test, the held  of the latest allocation, never with an
+                     count equals the recorded cells and ``empty`` is  allocation in the same cycle (Header checks and
+                     its zero test (``a_owed_count``,                  admission), copies only from a linked cell's
+                     ``a_owed_range``, ``a_no_wrap``, ``a_owes``,      residue and one cell per issue (Multicast), a
+                     ``a_held_count``, ``a_empty``).                   free only of a cell with no copy left, at most
+                                                                       one per bank and never in a flush reset
+                                                                       (Transfer, Input flush). Allocations, links,
+                                                                       issues and flush resets come in any cycle.
+formal-drain-status  Each bit of ``PORT_IN_DRAINED`` and               None in the proof task. The bounded task holds
+                     ``PORT_OUT_DRAINED`` reads as Drain status sets   port 0 idle: disabled once and for good,
+                     and clears it, in every cycle                     stopped from ``a+2``, nothing held, owed,
+                     (``a_in_exact``, ``a_out_exact``). Separately: a  queued or issued for it, no other port disabled,
+                     register bit is set only after a disabled cycle   and ``PORT_DRAINED`` enabled before ``a+1``.
+                     (``a_*_needs_disable``), stays set while the port
+                     is disabled (``a_*_sticky``), rises only when
+                     every condition held in a cycle ``m >= a+2``
+                     three cycles before (``a_*_rise``) and is set by
+                     the end of ``m+2`` once they did
+                     (``a_*_bound``). The drained event of each port
+                     is the second bit's edge while the port is
+                     disabled (``a_edge``), and
+                     ``IRQ_STATUS.PORT_DRAINED`` follows it a cycle
+                     later, a set winning over a clear
+                     (``a_status``). Bounded task: an idle port reads
+                     both bits from ``a+5``, ``PORT_DRAINED`` from
+                     ``a+6`` and ``irq_o`` from ``a+7``, and not
+                     before (``a_idle_*``).
+==================== ================================================= =================================================
+
+The induction needs lemmas, which the solver proves with the properties. They
+read the units' registers, as the buffer lemmas do:
+
+- The unit keeps the fanout of the latest allocation, which is the recorded
+  cell in reception once the registered allocation is taken, the record holds
+  at most one such cell and only multicast cells owe copies, and the counts
+  the unit takes at the next edge are the record's counts now (``a_fanout``,
+  ``a_record``, ``a_next``).
+- The issued bit of a port is set two cycles after an issue step with its
+  cell, and its countdown is 20 less the port's issue age of two cycles
+  before (``a_in_flight``, ``a_out_flight``).
+
+==================== ===================== ========================================== ============
+Target               Engine                Depth                                      Run time
+==================== ===================== ========================================== ============
+formal-owed-copies   smtbmc Yices          unbounded (k-induction, k = 12)            9 s
+formal-drain-status  smtbmc Yices          unbounded (k-induction, k = 28), idle port 10 s
+                                           bounded to 24 cycles (bmc)
+==================== ===================== ========================================== ============
+
+Run times are wall times of each target with its covers, on one CPU of the
+shared development machine, on the RTL of version 1.8 with the drain status.
+Both targets are fast enough for CI's fast set. The covers reach a count of
+``VOQ_CELLS`` at one output, a release and a flush reset of cells that still
+owe copies, an allocation and a copy to the same output in one cycle, two
+frees in one cycle, a bit set in the first cycle that its port's issue window
+allows (20 cycles after the last issue), ``PORT_DRAINED`` set, an enable at
+the edge that sets the second bit and at the next edge, a second drain of one
+port, and ``irq_o`` in the idle case.
+
+Faults were applied by hand to copies of the two units, and each target
+failed on them with a counterexample from reset: an owed count that ignores a
+release, keeps its value at a flush reset or counts a unicast allocation's
+bitmap, a held count that frees one cell when both banks free one, a
+countdown of 18 cycles, a disable history one cycle short, a drained event
+that repeats while both bits stay set, and an output condition without
+``holds_unicast``. The same faults fail ``make test-drain-harness`` where
+they were tried (the drained event, the disable history, the release and
+the flush reset). None of them is a row of ``dv/mutants/mutants.tsv``.
+
+These proofs do not cover the neighbours' side of the contract: that
+``holds_unicast``, ``ingress_idle``, ``queue_empty`` and ``transmit_idle``
+describe the cycle before as the microarchitecture states, and that the top
+level connects the allocation, the release, the frees, the multicast
+transfer and the flush reset in the cycles that the interface specification
+gives. The top-level drain tests check those against the reference model.
