@@ -706,21 +706,35 @@ parentheses, and proofs by their ``formal-`` targets.
        the marker, and the output reads as drained while the copy is owed.
      - High
      - Owed-copy counters per (input, output), plus one per fanout bit at
-       allocation, minus one per copy issued, minus the rest at a release or
-       cancel, cleared by an input flush. Not built yet: the drained status
-       is not part of the port disable built so far (known issues).
-     - None yet
+       allocation, minus one per copy issued, minus the whole fanout at a
+       release (a CRC or framing drop, or a cell that a discard ends),
+       cleared by an input flush's reset. An output is drained only when no
+       input owes it a copy, holds a unicast cell for it or has one on the
+       way, and its own queues and transmit path are empty. The counters sit
+       beside the input buffer, fed from its interface, and assert that
+       they never leave their range.
+     - ``drain_owed_copy`` (the case above, the bit clear until the copy
+       leaves), ``random_port_drain`` against the model, ``a_owed_in_range``
+       and ``a_owed_needs_cell`` in every test
    * - E2
      - An upstream device that stops in the middle of a cell keeps that
        input's cell in progress for ever, so neither the input nor the
        cell's output can drain.
      - High
-     - ``PORT_DISCARD`` on a disabled port cancels the cell in progress
-       through the input flush's cancel path and discards the rest of it up
-       to ``tlast``. Not built yet (known issues). Without it a disabled
-       input whose upstream stops inside a cell stays in that cell, as
-       ``disable_cell_states`` shows for a gap inside a cell.
-     - ``disable_cell_states`` (the stop waits for the terminating beat)
+     - ``PORT_DISCARD`` on a disabled port ends the cell in progress from
+       the seventh cycle after its beat 0. An allocated cell is cancelled through the
+       input flush's cancel path, released in the next cycle with its
+       queue's next-bank bit restored and its owed copies removed, and
+       counted once as a flush drop of its class. The rest of the cell is
+       discarded up to the next ``tlast``, also after the port is enabled
+       again, and the ingress counts as between cells at once, so the input
+       stops and can drain.
+     - ``discard_stopped_upstream`` (upstream stopped at beat 3 of a
+       unicast cell, the port disabled and discarded: the cell counted once,
+       both drained bits set, the late beats discarded after the port is
+       enabled again), ``random_port_discard``, ``disable_cell_states``,
+       and ``a_discard_release_next``, ``a_discard_counted`` and
+       ``a_discard_ends_cell`` in every test
    * - E3
      - Copies removed from a multicast fanout at admission are counted
        nowhere. A cell for outputs 5 and 9 with output 5 disabled reaches
@@ -738,6 +752,10 @@ parentheses, and proofs by their ``formal-`` targets.
      - An input drained bit set when the buffer empties claims a drain while
        the input's last cell is still on a plane.
      - Medium
-     - An input is drained only when no transfer of it is in flight. Not
-       built yet, with the drained bits (known issues).
-     - None yet
+     - An input is drained only when its buffer is empty and no issue in the
+       last 20 cycles moved a cell of it, so its last cell has been written
+       into, or dropped at, its output's egress buffer (cycle ``y+19``). Its
+       bit is set at the end of cycle ``y+22`` of its last issue, whatever
+       the output's pause does to the cell afterwards.
+     - ``drain_last_cell_paused``, ``drain_loaded_input``,
+       ``a_drained_input_sends_nothing`` in every test

@@ -16,8 +16,8 @@ Units
 Unit                      Instances Job
 ========================= ========= ======================================================
 ``emb_ctrl``              1         APB4 registers, shadow and active configuration,
-                                    ``PORT_DISABLE``, drop counter reads and statistics
-                                    windows. Holds ``emb_err_log``.
+                                    ``PORT_DISABLE``, ``PORT_DISCARD``, drop counter
+                                    reads and statistics windows. Holds ``emb_err_log``.
 ``emb_err_log``           1         Interrupt status and enables, flushed inputs and
                                     outputs, error log
 ``emb_plane_status``      1         Plane drain countdown and ``DRAINED``, discarded-beat
@@ -75,6 +75,11 @@ Unit                      Instances Job
                                     buffer, AXI4-Stream master, credit return
 ``emb_stats``             1         Two counter files per port with a read-modify-write
                                     pipeline
+``emb_input_drain``       N         Owed copies per output of one input, the cells its
+                                    buffer holds, and the registered vectors that the
+                                    drain status reads
+``emb_port_drain``        1         Transfers in flight per input and output, the drained
+                                    bits and the drained event
 ========================= ========= ======================================================
 
 The top level holds the slot timer (``phase_q``, ``slot_q`` and the issue
@@ -634,6 +639,136 @@ destination error too. In the header stage the port counts the removed bits
 into the cell state. When the cell's terminating beat comes with no framing
 error, while it is still allocated, that count goes out as ``copy_drop`` in
 the next cycle and into the ``DISABLED_DROP`` counter at its end.
+
+Discard
+-------
+
+Every unit that acts on ``PORT_DISCARD`` registers the AND of its own port's
+``port_disable`` and ``port_discard`` bits, so the discard reaches its logic
+from one local flop, in exactly the cycles in which the interface
+specification says that the port discards.
+
+The ingress port ends a cell in progress through the flush's cancel path.
+``discard_end`` is high while the port discards, its beat counter is not at 0
+and a small counter says that the cell's beat 0 is 7 cycles old or more, so
+that a count it makes never meets the held input event of the cell before in
+the statistics unit. It clears the cell's allocation as a
+flush cancel does and, unless a flush starts in the same cycle, raises
+``release`` in the next cycle, so the input buffer frees the cell, lowers
+``occ`` and restores the queue's next-bank bit as it does for a framing error.
+The release always names the port's latest allocation, because it comes
+before the next header stage. The drop is registered as a flush drop of the
+cell's class, and a cell without an allocation takes the drop that its header
+check registered. The beat counter then returns to 0, and the port discards
+up to the next ``tlast`` with ``purge_q`` set beside ``discard_q``. The
+framing state counts as between cells while ``purge_q`` is set, so the stop
+flag is loaded at once and the upstream device's remaining beats wait until
+the port is enabled. A discard after a missing ``tlast`` gets ``purge_q`` in
+the same way.
+
+The egress buffer drops every cell at its link while its ``sink_q`` is set,
+on the poisoned cell's path: the cell's credit leaves on ``drop_credit`` of
+its bank and the cell returns to the free list in the next, even, cycle. It
+also holds ``queue_valid`` low towards the scheduler, so nothing is started,
+and in odd cycles with no link (phases 1, 5 and 7) it pops the head of the
+highest class that holds a cell. That pop shares the start's pop path and link
+decode. Starts come in even cycles and links in phase 3, so neither meets it,
+and its free and credit return take the link drop's registers. Each bank's
+free list and ``drop_credit`` record still see at most one event per cycle.
+
+The top level loads the downstream pause register with 0 for a discarding
+output, in the same cycles as that output's ``sink_q``. The scheduler and the
+per-reader pause mask copies of the request slices and the multicast
+scheduler all take that one register, so none of them needs a discard bit.
+
+Drain status
+------------
+
+The drained bits are formed in ``emb_port_drain`` from registered vectors
+only, so nothing of it sits on the slice's issue step, the credit loop or the
+ingress allocation request. Every condition of the interface specification
+(Drain status) for a cycle ``m`` reaches the unit's last stage in cycle
+``m+2``, where the conditions are ANDed per port and the bits are written at
+the end of that cycle. The conditions come from these sources:
+
+======================= ================= ==========================================================
+Signal                  Direction         Meaning
+======================= ================= ==========================================================
+``holds_unicast``       buf->drain        Per input, one bit per output, registered in the input
+                                          buffer's queue unit: in cycle ``m+1``, bit ``j`` is set
+                                          when some unicast queue ``(j, c)`` held a linked or
+                                          pending cell in cycle ``m``.
+``ingress_idle``        port->drain       Per input, registered: high in cycle ``m+1`` when, in
+                                          cycle ``m``, the input was stopped (``stopped_q``). This
+                                          is input condition 1 of cycle ``m``, and a discard that
+                                          ends a cell sets the stop flag like any cell boundary.
+``queue_empty``         buf->drain        Per output, registered: high in cycle ``m+1`` when, in
+                                          cycle ``m``, no class queue of the output held a cell.
+                                          A cell is held from the end of its link cycle
+                                          (``y+19``) until the end of the cycle it is started,
+                                          dropped by a discard or removed by an output flush's
+                                          reset (``E+19``).
+``transmit_idle``       sched->drain      Per output, registered: high in cycle ``m+1`` when, in
+                                          cycle ``m``, beat 7 of every cell started in cycle
+                                          ``m-1`` or earlier had been accepted in cycle ``m-1`` or
+                                          earlier. With ``queue_empty`` this is output condition
+                                          4 of cycle ``m``.
+``drop_credit[b]``      buf->rb, stat     A cell dropped at the egress buffer, poisoned or by a
+                                          discard, in the cycle of its drop, with its egress bank
+                                          and the class chosen at issue. At most one record per
+                                          bank and cycle, and none in cycles ``E`` to ``E+19`` of
+                                          an output flush. The statistics count every record in
+                                          counters 20 to 23, so a discard drop needs no signal of
+                                          its own.
+``port_discard``        ctrl->top         ``PORT_DISCARD`` from the control block's register, in
+                                          the cycle it holds. The top level ANDs it with
+                                          ``port_disable`` for the units that discard.
+``in_drained``,         drain->ctrl       The drained registers. The control block ANDs them with
+``out_drained``                           ``PORT_DISABLE`` for the reads at 0x048 and 0x04C, so a
+                                          write that enables a port hides its bits from the next
+                                          cycle, one cycle before the registers clear.
+``drained_edge``        drain->ctrl       Per port, registered: high in the cycle after the edge
+                                          that set the second drained bit of the port, or both.
+                                          The control block ANDs it with ``PORT_DISABLE`` and
+                                          sets ``PORT_DRAINED`` at the end of that cycle.
+======================= ================= ==========================================================
+
+Each input has an ``emb_input_drain``, fed from the top level so that the
+input buffer keeps its layout. It counts ``owed[i][j]`` in an 11-bit counter
+per output (1,024 at 32 ports) from the allocation (``alloc_req`` with
+``alloc_ok``, the fanout on ``alloc_dest``), the multicast transfer of the
+issue (``mcast_xfer.dest`` in cycle ``y+1``) and the release. The release
+carries no fanout, but it always belongs to the input's latest allocation,
+because a cell is released before the port allocates again, so the unit keeps
+the fanout of that allocation in a register. The flush count's valid bit
+(``D+7``) clears every counter. A second counter mirrors the cells that the
+buffer holds, from the allocation, the release, the frees of both banks
+(``rd_valid`` with ``rd_last``) and the flush reset, which is the sum of
+``occ[c]`` that the specification uses. The unit registers every event
+before it counts it, which keeps the allocation, late in its cycle from the
+buffer's admission test, off the counters. The counters therefore hold in
+cycle ``m+1`` the values that the specification gives for cycle ``m``, and
+the "owes" bit per output and the "empty" bit are compared from them. Assertions check that no counter underflows or passes ``VOQ_CELLS``,
+that a release follows an allocation not yet released, and that the mirror
+never disagrees with a zero owed count (an input with no cell owes nothing).
+
+The input buffer's queue unit checks ``holds_unicast`` in simulation against
+a count of each output's unicast cells that it keeps from the allocation,
+release, pop and flush-reset events alone (``a_holds_unicast``).
+
+``emb_port_drain`` ORs the "owes" and ``holds_unicast`` vectors of all inputs
+per output and registers them, so they reach the last stage in ``m+2``. It
+decodes the transfers of each issue (``xfer`` and ``mcast_xfer`` with
+``xfer_valid`` in ``y+1``) into one bit per input with a cell and one bit per
+output with a cell or copy, registered in ``y+2``, and loads a countdown of
+19 per port from them. A port has a transfer in flight in cycle ``m+2`` while
+that bit or its countdown is set, which covers the issues of cycles ``m-19``
+to ``m``. ``ingress_idle``, ``queue_empty``, ``transmit_idle`` and the
+buffer's "empty" bit are registered once more. ``PORT_DISABLE`` is delayed
+by three registers, and a bit may be set only when ``PORT_DISABLE`` was 1 in
+cycles ``m-1`` to ``m+2``, which gives the rule ``m >= a+2``. The unit has
+no path from an input port to an output port, so the control block and the
+unit each meet the clock alone.
 
 Single-plane operation
 ----------------------

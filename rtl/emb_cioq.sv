@@ -110,6 +110,9 @@ module emb_cioq
   drop_event_t [NUM_PORTS-1:0] drop_event;
   copy_drop_t [NUM_PORTS-1:0] copy_drop;
   logic [NUM_PORTS-1:0] port_disable;
+  logic [NUM_PORTS-1:0] port_discard;
+  logic [NUM_PORTS-1:0] port_discarding;
+  logic [NUM_PORTS-1:0] ingress_idle;
   logic [MAX_PORTS-1:0] output_disable;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] occupancy_xoff;
   enq_notice_t [NUM_PORTS-1:0] enq;
@@ -183,6 +186,8 @@ module emb_cioq
   logic [NUM_PORTS-1:0] output_flush_begin;
   flush_count_t [NUM_PORTS-1:0] output_flush_count;
   logic [NUM_PORTS-1:0] output_credit_reset;
+  logic [NUM_PORTS-1:0] queue_empty;
+  logic [NUM_PORTS-1:0] transmit_idle;
 
   // Statistics access
   logic stats_req;
@@ -307,14 +312,28 @@ module emb_cioq
       .time_o(mcast_time)
   );
 
-  // Downstream pause, registered once for every user
+  // A port discards while it is disabled with its discard bit set
+  assign port_discarding = port_disable & port_discard;
+
+  // Downstream pause, registered once for every user. A discarding output ignores it, in the
+  // same cycles as its egress buffer drops what it holds.
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       pause_q <= '0;
     end else begin
-      pause_q <= egress_xoff_i;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        pause_q[port] <= egress_xoff_i[port] & ~{NUM_CLASSES{port_discarding[port]}};
+      end
     end
   end
+
+  // Drain status
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] owes;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] holds_unicast;
+  logic [NUM_PORTS-1:0] input_empty;
+  logic [NUM_PORTS-1:0] in_drained;
+  logic [NUM_PORTS-1:0] out_drained;
+  logic [NUM_PORTS-1:0] drained_edge;
 
   emb_ctrl #(
       .NUM_PORTS(NUM_PORTS),
@@ -354,9 +373,13 @@ module emb_cioq
       .stats_high_o      (stats_high),
       .stats_rdata_i     (stats_rdata),
       .stats_ack_i       (stats_ack),
+      .port_disable_o    (port_disable),
+      .port_discard_o    (port_discard),
+      .in_drained_i      (in_drained),
+      .out_drained_i     (out_drained),
+      .drained_edge_i    (drained_edge),
       .cfg_o             (cfg),
       .cfg_next_o        (cfg_next),
-      .port_disable_o    (port_disable),
       .irq_o             (irq_o),
       .irq_fatal_o       (irq_fatal_o)
   );
@@ -380,6 +403,7 @@ module emb_cioq
         .s_axis_tdata_i  (s_axis_tdata_i[port]),
         .s_axis_tlast_i  (s_axis_tlast_i[port]),
         .input_disable_i (port_disable[port]),
+        .input_discard_i (port_discard[port]),
         .output_disable_i(output_disable),
         .xoff_i          (occupancy_xoff[port]),
         .ingress_xoff_o  (ingress_xoff_o[port]),
@@ -414,7 +438,8 @@ module emb_cioq
         .flush_count_i   (flush_count[port]),
         .drop_count_o    (drop_count[port]),
         .drop_event_o    (drop_event[port]),
-        .copy_drop_o     (copy_drop[port])
+        .copy_drop_o     (copy_drop[port]),
+        .idle_o          (ingress_idle[port])
     );
 
     emb_voq_buffer #(
@@ -478,7 +503,29 @@ module emb_cioq
         .queue_report_o  (in_queue_report[port]),
         .flush_o         (flush[port]),
         .flush_start_o   (flush_begin[port]),
-        .flush_count_o   (flush_count[port])
+        .flush_count_o   (flush_count[port]),
+        .holds_unicast_o (holds_unicast[port])
+    );
+
+    // Owed copies and held cells, kept beside the buffer from its interface signals
+    emb_input_drain #(
+        .NUM_PORTS(NUM_PORTS),
+        .VOQ_CELLS(VOQ_CELLS),
+        .MCAST_EN (MCAST_EN)
+    ) u_input_drain (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .alloc_i        (alloc_req[port] && alloc_ok[port]),
+        .alloc_mcast_i  (alloc_mcast[port]),
+        .alloc_dest_i   (alloc_dest[port]),
+        .release_i      (release_req[port]),
+        .release_mcast_i(release_mcast[port]),
+        .free_i         (rd_valid[port] & rd_last[port]),
+        .issue_valid_i  (xfer_valid),
+        .copy_dest_i    (mcast_xfer[port].dest),
+        .flush_reset_i  (flush_count[port].valid),
+        .owes_o         (owes[port]),
+        .empty_o        (input_empty[port])
     );
 
     emb_dequeue_seq #(
@@ -617,6 +664,7 @@ module emb_cioq
         .phase_i       (egress_buffer_time[port].phase),
         .issue_i       (egress_buffer_time[port].issue),
         .plane_fence_i (cfg.plane_fence),
+        .discard_i     (port_discarding[port]),
         .beat_i        (egress_beat[port]),
         .fenced_beat_o (fenced_beat[port]),
         .queue_valid_o (egress_queue_valid[port]),
@@ -634,7 +682,8 @@ module emb_cioq
         .flush_o       (output_flush[port]),
         .flush_next_o  (output_flush_next[port]),
         .flush_start_o (output_flush_begin[port]),
-        .flush_count_o (output_flush_count[port])
+        .flush_count_o (output_flush_count[port]),
+        .queue_empty_o (queue_empty[port])
     );
 
     // Return every credit of the output as its flush counts the cells it held
@@ -662,9 +711,31 @@ module emb_cioq
         .m_axis_tuser_o (m_axis_tuser_o[port]),
         .flush_start_i  (output_flush_begin[port]),
         .credit_o       (credit_ret[port]),
-        .transmit_o     (transmit[port])
+        .transmit_o     (transmit[port]),
+        .transmit_idle_o(transmit_idle[port])
     );
   end
+
+  // Drained bits of the disabled ports
+  emb_port_drain #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_port_drain (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .port_disable_i (port_disable),
+      .xfer_valid_i   (xfer_valid),
+      .xfer_i         (xfer),
+      .mcast_xfer_i   (mcast_xfer),
+      .owes_i         (owes),
+      .holds_unicast_i(holds_unicast),
+      .input_empty_i  (input_empty),
+      .ingress_idle_i (ingress_idle),
+      .queue_empty_i  (queue_empty),
+      .transmit_idle_i(transmit_idle),
+      .in_drained_o   (in_drained),
+      .out_drained_o  (out_drained),
+      .drained_edge_o (drained_edge)
+  );
 
   // Statistics
   if (STATS_EN) begin : g_stats

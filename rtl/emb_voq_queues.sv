@@ -87,7 +87,10 @@ module emb_voq_queues
 
     // Free cells and read frees of each bank, for the conservation checks
     input logic [NUM_BANKS-1:0][FREE_W-1:0] free_count_i,
-    input logic [NUM_BANKS-1:0]             read_free_i
+    input logic [NUM_BANKS-1:0]             read_free_i,
+
+    // Outputs with a linked or pending unicast cell, registered
+    output logic [NUM_PORTS-1:0] holds_unicast_o
 );
 
   localparam int unsigned NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
@@ -443,6 +446,30 @@ module emb_voq_queues
     end
   end
 
+  // Register the outputs that some unicast queue holds a cell for, for the drain status
+  logic [NUM_PORTS-1:0] holds_unicast_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      holds_unicast_q <= '0;
+    end else begin
+      for (int unsigned output_port = 0; output_port < NUM_PORTS; output_port++) begin
+        holds_unicast_q[output_port] <= 1'b0;
+        for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+          if ((linked_q[queue_of(
+                  1'b0, OUTPUT_W'(output_port), CLASS_W'(cls)
+              )] != '0) || (pending_q[queue_of(
+                  1'b0, OUTPUT_W'(output_port), CLASS_W'(cls)
+              )] != '0)) begin
+            holds_unicast_q[output_port] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign holds_unicast_o = holds_unicast_q;
+
   // Show the multicast queues to the window
   if (MCAST_EN) begin : g_mcast_linked
     assign mcast_linked_o = linked_q[NUM_QUEUES+:NUM_CLASSES];
@@ -528,6 +555,37 @@ module emb_voq_queues
         end
       end
     end
+  end
+
+  // Count each output's unicast cells from the events alone, and check the registered vector
+  // against the count of the cycle before
+  logic [NUM_PORTS-1:0][31:0] unicast_cells_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unicast_cells_q <= '0;
+    end else if (flush_reset_i) begin
+      unicast_cells_q <= '0;
+    end else begin
+      for (int unsigned output_port = 0; output_port < NUM_PORTS; output_port++) begin
+        logic [31:0] added;
+        logic [31:0] removed;
+
+        added = 32'(alloc_take_i && !(MCAST_EN && alloc_mcast_i)
+                    && (alloc_output_i == OUTPUT_W'(output_port)));
+        removed = 32'(release_i && !(MCAST_EN && release_mcast_i)
+                      && (release_output_i == OUTPUT_W'(output_port)));
+        if (pop_unicast && (pop_output_i[OUTPUT_W-1:0] == OUTPUT_W'(output_port))) begin
+          removed += 32'(pop_taken);
+        end
+        unicast_cells_q[output_port] <= unicast_cells_q[output_port] + added - removed;
+      end
+    end
+  end
+
+  for (genvar output_port = 0; output_port < NUM_PORTS; output_port++) begin : g_holds_check
+    `EMB_ASSERT(a_holds_unicast, holds_unicast_q[output_port] == $past(
+                unicast_cells_q[output_port] != '0))
   end
 
   // Number each queue's cells at allocation. A pop must take the oldest
