@@ -115,6 +115,12 @@ From cycle 0 on, the core counts cycles. Cycle ``n`` is in slot ``n / 8`` at
 phase ``n % 8``. A slot boundary is the clock edge between phase 7 and phase 0.
 Every port accepts a beat and the APB accepts an access in cycle 0.
 
+An APB access whose setup phase falls in a cycle of internal reset has no
+effect. Its access phase ends in cycle 0 (or in the first cycle after it in
+which ``penable_i`` is high) with ``pready_o`` high, ``pslverr_o`` low and
+``prdata_o`` 0, and a write changes no register. Only an access whose setup
+phase is in cycle 0 or later is decoded.
+
 A reset discards every cell in the core and returns every counter, queue,
 credit, pointer and register to its reset value. A cell being transmitted when
 reset is asserted is cut off, and ``m_axis_tvalid_o`` falls in the cycle in
