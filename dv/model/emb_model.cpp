@@ -685,6 +685,7 @@ struct Model::Impl {
   uint32_t stat_port = 0;
   uint32_t stat_high = 0;
   int access_waits = 0;  // wait states given in the current access phase
+  bool reset_access = false;  // an APB access whose setup phase fell in internal reset is pending
 
   // Error path: transfers a flush may cancel, interrupt status, error log, pending flushes
   std::unordered_map<int, Transfer> transfers;
@@ -2641,6 +2642,7 @@ struct Model::Impl {
       if (!state_clear) {
         clear_state();
       }
+      reset_access = in.psel;
       return;
     }
     state_clear = false;
@@ -2717,7 +2719,16 @@ struct Model::Impl {
     // APB handshake, data latched in the setup phase. A window read waits its fixed wait
     // states first, and a held access waits with no effect.
     bool write_now = false;
-    if (in.psel && !in.penable) {
+    if (reset_access) {
+      // End an access begun in reset at its first cycle with penable, undecoded and with no effect
+      if (!in.psel) {
+        reset_access = false;
+      } else if (in.penable) {
+        out.pready = true;
+        out.prdata = 0;
+        reset_access = false;
+      }
+    } else if (in.psel && !in.penable) {
       apb_read(in.paddr, read_latch);
       read_known_latch = 0xFFFFFFFFu;
       if (in.paddr >= kRegIrqStatus && in.paddr <= kRegFlushOutputs && !(in.paddr & 3)) {
@@ -2731,8 +2742,7 @@ struct Model::Impl {
         }
       }
       access_waits = 0;
-    }
-    if (in.psel && in.penable) {
+    } else if (in.psel && in.penable) {
       uint32_t ignored;
       const bool mapped = apb_read(in.paddr, ignored);
       const bool window_read = mapped && !in.pwrite && params.stats_en && is_stat_window(in.paddr);

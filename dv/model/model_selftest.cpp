@@ -279,6 +279,117 @@ void test_reset() {
   check(out.port[0].s_tready && out.pready, "tready and pready high in cycle 0");
 }
 
+// APB inputs of one cycle
+struct ApbIn {
+  bool psel = false;
+  bool penable = false;
+  bool pwrite = false;
+  uint16_t paddr = 0;
+  uint32_t pwdata = 0;
+};
+
+// Run a reset (rst_ni low in cycle -3, internal reset in -3 to -1) and cycles 0 to last with the
+// APB inputs given per cycle, and return the outputs from cycle 0 on
+std::map<int64_t, CycleOut> run_across_reset(const std::map<int64_t, ApbIn>& apb, int64_t last) {
+  Model model(Bench::make_params(8));
+  std::map<int64_t, CycleOut> outs;
+  for (int64_t now = -3; now <= last; ++now) {
+    CycleIn in;
+    in.rst_n = now != -3;
+    for (auto& port : in.port) {
+      port.m_tready = true;
+    }
+    const auto it = apb.find(now);
+    if (it != apb.end()) {
+      in.psel = it->second.psel;
+      in.penable = it->second.penable;
+      in.pwrite = it->second.pwrite;
+      in.paddr = it->second.paddr;
+      in.pwdata = it->second.pwdata;
+    }
+    CycleOut out;
+    model.cycle(in, out);
+    if (now >= 0) {
+      outs[now] = out;
+    }
+  }
+  return outs;
+}
+
+// An access whose setup phase is in internal reset ends at its first cycle from 0 with penable
+// high, undecoded. Each run writes 0xFF with its setup in cycle -1 (or -2, held through reset) and
+// reads the register back with setup in 4, and the last runs check that accesses from cycle 0 on
+// are decoded.
+void test_apb_across_reset() {
+  std::printf("APB access begun in reset\n");
+  const auto write = [](uint16_t address, uint32_t data, bool enable) { return ApbIn{true, enable, true, address, data}; };
+  const auto read = [](uint16_t address, bool enable) { return ApbIn{true, enable, false, address, 0}; };
+  const auto ended = [](const std::map<int64_t, CycleOut>& outs, int64_t cycle) {
+    const CycleOut& out = outs.at(cycle);
+    return out.pready && !out.pslverr && out.prdata == 0;
+  };
+
+  for (const uint16_t address : {kRegPortDiscard, kRegPortDisable}) {
+    const auto outs =
+        run_across_reset({{-1, write(address, 0xFF, false)}, {0, write(address, 0xFF, true)}, {4, read(address, false)},
+                          {5, read(address, true)}},
+                         40);
+    const std::string tag = address == kRegPortDisable ? "PORT_DISABLE: " : "PORT_DISCARD: ";
+    check(ended(outs, 0), tag + "the write ends in cycle 0 with pready high, pslverr low and prdata 0");
+    check(outs.at(5).pready && outs.at(5).prdata == 0, tag + "the register keeps its reset value 0");
+    bool ready = true;
+    for (int64_t now = 0; now <= 40; ++now) {
+      for (int p = 0; p < 8; ++p) {
+        ready = ready && outs.at(now).port[p].s_tready && outs.at(now).port[p].ingress_xoff == 0;
+      }
+    }
+    check(ready, tag + "every port takes beats with no pause");
+  }
+
+  // THRESH0 with its setup in -2 and its access phase held through -1
+  const auto held = run_across_reset({{-2, write(0x104, 0x7, false)},
+                                      {-1, write(0x104, 0x7, true)},
+                                      {0, write(0x104, 0x7, true)},
+                                      {4, read(0x104, false)},
+                                      {5, read(0x104, true)}},
+                                     8);
+  check(!held.at(0).pslverr && ended(held, 0) && held.at(5).pready && held.at(5).prdata == 1,
+        "a shadow write begun in reset ends in cycle 0 and THRESH0 keeps its reset value 1");
+
+  // A read of ID begun in reset returns 0, one begun in cycle 4 the identifier
+  const auto id = run_across_reset({{-1, read(0x000, false)}, {0, read(0x000, true)}, {4, read(0x000, false)}, {5, read(0x000, true)}}, 8);
+  check(ended(id, 0) && id.at(5).pready && id.at(5).prdata == kIdValue, "an ID read begun in reset returns 0");
+
+  // penable still low in cycle 0: the access ends in cycle 1, its first cycle with penable high
+  const auto late = run_across_reset({{-1, write(kRegPortDisable, 0xFF, false)},
+                                      {0, write(kRegPortDisable, 0xFF, false)},
+                                      {1, write(kRegPortDisable, 0xFF, true)},
+                                      {4, read(kRegPortDisable, false)},
+                                      {5, read(kRegPortDisable, true)}},
+                                     8);
+  check(!late.at(0).pready && ended(late, 1) && late.at(5).prdata == 0 && late.at(8).port[0].s_tready,
+        "an access begun in reset with penable low in cycle 0 ends in cycle 1 with no effect");
+
+  // Setup in cycle 0 with psel low in reset: decoded, and the bit stops the idle input from a+2
+  const auto decoded = run_across_reset({{0, write(kRegPortDisable, 0x01, false)},
+                                         {1, write(kRegPortDisable, 0x01, true)},
+                                         {4, read(kRegPortDisable, false)},
+                                         {5, read(kRegPortDisable, true)}},
+                                        8);
+  check(decoded.at(1).pready && decoded.at(5).prdata == 0x01 && decoded.at(2).port[0].s_tready && !decoded.at(3).port[0].s_tready,
+        "a write with its setup in cycle 0 is decoded");
+
+  // psel dropped in the last reset cycle: nothing is pending, and a setup in cycle 0 is decoded
+  const auto dropped = run_across_reset({{-2, write(kRegPortDisable, 0xFF, false)},
+                                         {0, write(kRegPortDisable, 0x02, false)},
+                                         {1, write(kRegPortDisable, 0x02, true)},
+                                         {4, read(kRegPortDisable, false)},
+                                         {5, read(kRegPortDisable, true)}},
+                                        8);
+  check(!dropped.at(0).pready && dropped.at(1).pready && dropped.at(5).prdata == 0x02,
+        "an access left in reset is not pending in cycle 0");
+}
+
 // One cell at every arrival phase: first beat 46 to 53 cycles after the last
 void test_phases() {
   std::printf("zero-load latency at each phase\n");
@@ -3144,6 +3255,7 @@ void test_discard_output_link() {
 
 int main() {
   test_reset();
+  test_apb_across_reset();
   test_phases();
   test_pair();
   test_header_errors();
