@@ -4,9 +4,10 @@ Release notes
 Version 1.8
 -----------
 
-Version 1.8 completes run-time port disable, and the ``ID`` register reads
-0x454D0108. The interface specification gives every cycle (Port disable).
-What changed:
+Version 1.8 completes run-time port disable and takes the input buffer's
+pop off the queue select. The ``ID`` register reads 0x454D0108. The
+interface specification gives every cycle of port disable (Port disable),
+and nothing else changes at the ports or in the slot timing. What changed:
 
 * ``PORT_DISABLE`` (0x040) disables both directions of a port at once,
   outside the shadow set. Input ``p`` stops at its next cell boundary, with
@@ -60,31 +61,25 @@ The drain status and the counts behind it:
   top-level tests cover the drain, the discard and the review findings 25
   to 28 (test plan).
 
-Changes after version 1.7
--------------------------
+The input buffer and the runs behind the figures:
 
-These changes are the first part of run-time port disable. They landed on
-top of version 1.7, whose ``ID`` value (0x454D0107) they keep, and the
-feature takes the next version number when it is complete.
-
-* Run-time port disable, first part. ``PORT_DISABLE`` (0x040) disables both
-  directions of a port at once, outside the shadow set. Input ``p`` stops at
-  its next cell boundary, with ``s_axis_tready_o[p]`` low and
-  ``ingress_xoff_o[p]`` high in every class. No input admits a new cell to
-  output ``p``: a unicast cell for it is a destination drop, and a
-  multicast cell loses ``p`` from its fanout, counted once per removed copy
-  in ``DISABLED_DROP[i]`` (0x380 + 4i, every build) and, with statistics, in
-  counters 32 to 35 of the input, read through a second window at 0xA00.
-  Cells already queued for or from the port are delivered as usual. The
-  interface specification gives every cycle (Port disable).
-* The reference model follows ``PORT_DISABLE`` cycle for cycle, and the
-  harness checks, after every drained run, that the copies offered to each
-  output equal those delivered plus every counted drop. Ten top-level tests
-  cover the new register (``disable_*`` and ``random_port_disable``), three
-  of them also at 32 ports and two in the lean build.
-* Not built yet: ``PORT_DISCARD``, the drained status bits
-  (``PORT_IN_DRAINED``, ``PORT_OUT_DRAINED``) and their interrupt, and the
-  owed-copy counters that the output drain needs (known issues).
+* In the issue cycle the input buffer registers the next state of the
+  heads of the four class queues of the output that the engine gives the
+  input (``match_output``), and the pop of the next cycle selects among
+  those registers by class, or among the four multicast heads. The pop
+  address no longer passes the select of every queue, and the link
+  memories' read ports follow from it. ``a_pop_head`` compares every popped
+  address with the queue's head, and ``a_pop_matched_output`` the popped
+  output with the registered one. The buffer's unit testbench now chooses
+  each pop in the issue cycle.
+* ``make synth SYNTH_UNITS=emb_voq_buffer`` gives +287 ps on that change
+  (was +166 ps). The buffer's layout on it (commit c79abd3) met the pop
+  path after global routing (+0.8 ps) with no free-list RAM pin failing,
+  but 11 endpoints of the row path from ``row_data_next_i`` through the
+  row's SECDED encoder missed by up to 316.5 ps, most of it wire from the
+  input pins. Detailed routing was stopped at its start (known issues).
+  This is the second layout of the registered RAM pins, and the miss is
+  listed rather than attempted a third time.
 
 Version 1.7
 -----------
@@ -903,9 +898,9 @@ Each known issue gives its reason and the test, proof or run that shows it.
      -
      -
 
-   * - The input buffer has no routed layout on its current RTL, and its pop path misses after global routing
-     - Every pin of the cell banks, of the link memories' write ports, of the free lists' RAMs and of the fanout RAMs comes from a register of the buffer loaded a cycle ahead. The read port of each link memory is still selected by the pop of the same cycle, because the pop is known only then, and the register-file wrapper decodes its lane mask from the registered write address. On commit 49de185 the layout passed clock tree synthesis and global routing, where one endpoint missed setup at the slow corner by 68.1 ps: the path from ``pop_output_i`` to ``pop_addr_o``, combinational through the buffer with its share of one cycle on both ports. No free-list RAM pin failed. Detailed routing needed over 21 GB with four threads and was stopped at 60% of its first iteration to leave the machine to the other runs of this version. The last routed layout (commit 8b648ef, before the free lists' pins were registered) missed by 23.3 ps on a free list RAM's write data. Registering the pop address, or moving the pop a cycle, is the fix still to be made for the pop path.
-     - ``make pnr PNR_UNITS=emb_voq_buffer`` (commits 49de185 and 8b648ef)
+   * - The input buffer has no routed layout on its current RTL, and its row path misses after global routing
+     - Every pin of the cell banks, of the link memories' write ports, of the free lists' RAMs and of the fanout RAMs comes from a register of the buffer loaded a cycle ahead, and the pop selects among registers. On commit c79abd3 the layout passed global routing with the pop path met (+0.8 ps) and no free-list RAM pin failing, but 11 endpoints missed setup at the slow corner, worst by 316.5 ps (TNS -1,615.4 ps), on the path from ``row_data_next_i`` through the row's SECDED encoder to the row code register. About 760 ps of that path is buffered wire between the input pins and the encoder, and the input carries its share of a cycle that crosses the ingress port and the buffer. Detailed routing was stopped at its start, because it needs about 21 GB. This was the second layout of the registered pins (the first, on commit 49de185, missed by 68.1 ps on the pop path after global routing), so the miss is listed. A register between the ingress port and the encoder would move the row write of a beat accepted in an odd cycle by two cycles, which the interface specification and the model would have to follow. Pin constraints were not tried. The last routed layout (commit 8b648ef) missed by 23.3 ps.
+     - ``make pnr PNR_UNITS=emb_voq_buffer`` (commits c79abd3, 49de185 and 8b648ef)
 
    * - The shared budgets come from an approximate build
      - The budgets of the 84 ports on paths that cross two unit boundaries are taken from the whole core at 32 ports timed from unit models, with nets between units unbuffered. The slow edges of those nets are counted in the parts before and after a unit, and the models ignore input slew.
