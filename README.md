@@ -1,7 +1,7 @@
 # Embrun-CIOQ
 
 Embrun-CIOQ is a combined input/output-queued cell switch core in
-SystemVerilog, at version 1.7. It has 32 ports of 98.3 Gb/s (a 256-bit
+SystemVerilog, at version 1.8. It has 32 ports of 98.3 Gb/s (a 256-bit
 AXI4-Stream per port at 384 MHz, one 256-byte cell per 8-cycle slot), four
 traffic classes, 1,024 cells of virtual output queue buffering per input in two
 single-port banks, a banded request-grant-accept scheduler with two engines that
@@ -103,14 +103,20 @@ two-bank egress buffers.
   committed head, against four wait thresholds in slots (`WAIT_THRESH0` to
   `WAIT_THRESH3`) that share the active threshold count. Promotion, the
   service bound and every proof hold under both weights.
-- Run-time port disable, first part. Bit `p` of `PORT_DISABLE` takes effect
-  without a commit and disables both directions of port `p`. Input `p` stops
-  at its next cell boundary, with `s_axis_tready_o` low and every class of
-  `ingress_xoff_o` high. No input admits a new cell to output `p`: a unicast
-  cell for it is a destination drop, and a multicast cell loses it from its
-  fanout, each removed copy counted in `DISABLED_DROP` and in statistics
-  counters 32 to 35. Cells already queued are delivered. `PORT_DISCARD` and
-  the drained status are not built yet (see the known issues).
+- Run-time port disable with drain. Bit `p` of `PORT_DISABLE` (0x040) takes
+  effect without a commit and disables both directions of port `p`. Input
+  `p` stops at its next cell boundary, with `s_axis_tready_o` low and every
+  class of `ingress_xoff_o` high. No input admits a new cell to output `p`:
+  a unicast cell for it is a destination drop, and a multicast cell loses it
+  from its fanout, each removed copy counted in `DISABLED_DROP` and in
+  statistics counters 32 to 35. Cells already queued are delivered.
+  `PORT_IN_DRAINED` (0x048) and `PORT_OUT_DRAINED` (0x04C) tell when each
+  direction holds no cell, from exact counts of the multicast copies every
+  input still owes every output, and `IRQ_STATUS.PORT_DRAINED` is set when
+  both are. `PORT_DISCARD` (0x044) ends a drain that the upstream or
+  downstream device holds up: the input ends its cell in progress and
+  discards the rest up to `tlast`, and the output becomes a sink that drops
+  and counts what reaches it and ignores `egress_xoff_i`.
 - Shadow configuration registers applied at a slot boundary after a commit.
 
 ## Build options
@@ -139,7 +145,7 @@ Three builds are shipped, each with its own file list.
 | `make lint` | Verilator `-Wall` and slang on the three shipped builds |
 | `make elab` | Yosys reads the same three builds and rejects latches, loops and driver faults, and checks at 8 and 32 ports that synthesis keeps every copy of the slot timer apart |
 | `make test` | The unit testbenches, every top-level test against the reference model on the 8-port build, the target measurements and every test whose outcome depends on the port count on the 32-port build (`TOP_32_TESTS`, reasons in the test plan), and a list of them on the lean build |
-| `make formal` | SymbiYosys proofs at 4 ports of `dv/formal`, outside CI but for the six fast proofs. `make formal-NAME` runs one. The bounded check `formal-service-engines` is undecided and runs only on its own (see the known issues) |
+| `make formal` | SymbiYosys proofs at 4 ports of `dv/formal`, outside CI but for the eight fast proofs. `make formal-NAME` runs one. The bounded check `formal-service-engines` is undecided and runs only on its own (see the known issues) |
 | `make mutants` | Runs every planted fault of `dv/mutants/mutants.tsv`, each on a copy of the tree against the smallest test or proof that catches it |
 | `make synth` | Synthesis for ASAP7 and static timing at the slow corner, outside CI |
 | `make coverage` | Line, branch, port toggle and functional coverage of the top-level tests on the 32-port, 8-port and lean builds and of the unit testbenches, outside CI. `COVERAGE_32=0` leaves out the 32-port build (test plan, section Coverage) |
@@ -162,9 +168,10 @@ release was checked with.
 
 `.ci/run` installs make, g++, Python, Perl and ccache when they are missing,
 and stops with a message when an EDA tool is missing. It then runs
-`make lint elab test` as one parallel make, the six fast proofs
+`make lint elab test` as one parallel make, the eight fast proofs
 (`formal-secded`, `formal-flush-hold`, `formal-diag-step`,
-`formal-class-rotation`, `formal-plane-isolation` and `formal-band2`) and
+`formal-class-rotation`, `formal-plane-isolation`, `formal-band2`,
+`formal-owed-copies` and `formal-drain-status`) and
 `make mutants`, which runs bounded checks of the other proofs' harnesses.
 
 ## Measured results
@@ -230,6 +237,8 @@ synthesis, gate-level runs and a layout.
 | `formal-order` | Each cell of a queue leaves once and after the cells before it: input buffer without multicast, egress buffer with SECDED, its flush and the plane fence free at every issue, crossbar with the bank bit, and covers | smtbmc Bitwuzla (crossbar and covers Yices) | input buffer 32 cycles, egress buffer 40 cycles (bmc), crossbar unbounded (k-induction) | 400 s | passed | f3f9a47, 2026-12-24 |
 | `formal-plane-isolation` | No valid beat of a plane out of use in its arrival window reaches an egress bank: every bank write is a real cell's row on its schedule, with the fence free at every issue, with and without SECDED, and covers | smtbmc Bitwuzla (covers Yices) | unbounded (k-induction, k = 2); covers 40 cycles | 79 s | passed | 2d14f87, 2026-12-22 |
 | `formal-band2` | The second band never exceeds the band, in both plane modes and both weights, on one request slice | abc pdr (covers Yices) | unbounded | 66 s | passed | f3f9a47, 2026-12-24 |
+| `formal-owed-copies` | Owed copies of one input equal an independent record of the remaining fanout per output, never wrap or pass `VOQ_CELLS`, and `owes` and `empty` are their registered non-zero tests, with covers | smtbmc Yices | unbounded (k-induction, k = 12) | 9 s | passed | cd9f5bd, 2026-12-24 |
+| `formal-drain-status` | `PORT_IN_DRAINED`, `PORT_OUT_DRAINED`, the drained event and `IRQ_STATUS.PORT_DRAINED` exactly as Drain status states, with covers, and an idle port drained at `a+4` with `irq_o` from `a+7` | smtbmc Yices | unbounded (k-induction, k = 28); idle port 24 cycles (bmc) | 10 s | passed | cd9f5bd, 2026-12-24 |
 
 ### Synthesis and timing
 
@@ -244,13 +253,14 @@ builder and the whole core at 32 ports are timed from timing models of their
 units, so their figures are approximate. `make synth SYNTH_UNITS=NAME` builds
 one row, and the target fails on a row with negative slack. Every row below
 is from one run of `make -j2 synth` on commit f3f9a47 (version 1.7 with the
-first part of port disable) on 2026-12-24, beside other jobs; every row
-meets the clock.
+first part of port disable) on 2026-12-24, beside other jobs, except the
+units that version 1.8 changed or added, which were synthesized again on
+its RTL (the commit column); every row meets the clock.
 
 | Unit | Worst setup slack (ps) | Cells | Area (um2) | RAM macros | Commit |
 | --- | --- | --- | --- | --- | --- |
-| `emb_ingress_port` | 163 | 4,161 | 620 | 0 | f3f9a47 |
-| `emb_voq_buffer` | 166 | 81,954 | 108,258 | 40 | f3f9a47 |
+| `emb_ingress_port` | 132 | see the synthesis and timing guide | | 0 | 2fae11a |
+| `emb_voq_buffer` | 316 | 90,383 | 109,117 | 40 | 73ee403 |
 | `emb_dequeue_seq` | 243 | 17,116 | 2,651 | 0 | f3f9a47 |
 | `emb_rb_slice` (one of 32 in the request builder) | 277 | 57,198 | 6,717 | 0 | f3f9a47 |
 | `emb_rb_credit` | 18 | 78,302 | 10,746 | 0 | f3f9a47 |
@@ -258,10 +268,12 @@ meets the clock.
 | `emb_match_engine` (engine A) | 267 | 128,025 | 15,962 | 0 | f3f9a47 |
 | `emb_match_engine_b` (engine B, `ENGINE_ID` 1) | 263 | 128,159 | 16,096 | 0 | f3f9a47 |
 | `emb_crossbar` | 1,966 | 527,254 | 63,245 | 0 | f3f9a47 |
-| `emb_egress_buffer` | 265 | 45,515 | 22,626 | 6 | f3f9a47 |
-| `emb_egress_sched` | 247 | 22,578 | 3,099 | 0 | f3f9a47 |
-| `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | 559 | 35,403 | 4,393 | 0 | f3f9a47 |
-| `emb_stats` | 1,144 | 383,805 | 54,572 | 0 | f3f9a47 |
+| `emb_egress_buffer` | 294 | see the synthesis and timing guide | | 6 | 2fae11a |
+| `emb_egress_sched` | 176 | see the synthesis and timing guide | | 0 | 2fae11a |
+| `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | 559 | 35,741 | 4,438 | 0 | cd9f5bd |
+| `emb_port_drain` | 1,707 | 5,085 | 657 | 0 | cd9f5bd |
+| `emb_input_drain` (one of 32) | 1,779 | 2,815 | 423 | 0 | cd9f5bd |
+| `emb_stats` | 1,144 | 383,805 | 54,572 | 0 | cd9f5bd |
 | `emb_request_builder` (32 slices, credit unit and multicast scheduler, from unit models) | 381 | 2,060,467 | 244,491 | 0 | f3f9a47 |
 | `emb_cioq` at 8 ports (the whole core, flat) | 826 | 1,199,739 | 1,066,352 | 336 | f3f9a47 |
 | `emb_cioq` at 32 ports (the whole core, from unit models) | 593 | 8,752,356 | 4,793,350 | 1,472 | f3f9a47 |
