@@ -259,7 +259,7 @@ its RTL (the commit column); every row meets the clock.
 
 | Unit | Worst setup slack (ps) | Cells | Area (um2) | RAM macros | Commit |
 | --- | --- | --- | --- | --- | --- |
-| `emb_ingress_port` | 132 | see the synthesis and timing guide | | 0 | 2fae11a |
+| `emb_ingress_port` | 132 | 4,264 | 632 | 0 | d2bf1aa |
 | `emb_voq_buffer` | 316 | 90,383 | 109,117 | 40 | 73ee403 |
 | `emb_dequeue_seq` | 243 | 17,116 | 2,651 | 0 | f3f9a47 |
 | `emb_rb_slice` (one of 32 in the request builder) | 277 | 57,198 | 6,717 | 0 | f3f9a47 |
@@ -268,8 +268,8 @@ its RTL (the commit column); every row meets the clock.
 | `emb_match_engine` (engine A) | 267 | 128,025 | 15,962 | 0 | f3f9a47 |
 | `emb_match_engine_b` (engine B, `ENGINE_ID` 1) | 263 | 128,159 | 16,096 | 0 | f3f9a47 |
 | `emb_crossbar` | 1,966 | 527,254 | 63,245 | 0 | f3f9a47 |
-| `emb_egress_buffer` | 294 | see the synthesis and timing guide | | 6 | 2fae11a |
-| `emb_egress_sched` | 176 | see the synthesis and timing guide | | 0 | 2fae11a |
+| `emb_egress_buffer` | 294 | 45,631 | 22,534 | 6 | d2bf1aa |
+| `emb_egress_sched` | 176 | 22,623 | 3,107 | 0 | d2bf1aa |
 | `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | 559 | 35,741 | 4,438 | 0 | cd9f5bd |
 | `emb_port_drain` | 1,707 | 5,085 | 657 | 0 | cd9f5bd |
 | `emb_input_drain` (one of 32) | 1,779 | 2,815 | 423 | 0 | cd9f5bd |
