@@ -177,6 +177,8 @@ Tests run at 8 ports only                              What they check, and why 
 ``drr_weight_rewrite``                                 has no port-count parameter.
 ``stats_build_off``                                    Eight cells and the statistics registers of
                                                        the build without statistics.
+``apb_held_across_reset``                              An access set up in reset is not decoded,
+                                                       whatever the port count.
 ``cov_commit_cycles``, ``cov_config_limits``           Commit timing against the engines' cycles and
                                                        register values out of range, which no port
                                                        count changes.
@@ -245,9 +247,10 @@ nothing. ``disable_idle_port`` and ``disable_cell_states`` are in that list
 too, because ``PORT_DISABLE`` and ``DISABLED_DROP`` are in every build, and
 ``apb_registers`` checks both there. So are ``drain_idle_port``,
 ``drain_loaded_output``, ``drain_xoff_discard``,
-``discard_stopped_upstream``, ``drain_last_cell_paused`` and
-``random_port_discard``, because the drain, its interrupt and both discards
-are in every build. ``apb_registers`` and ``irq_registers`` check the new
+``discard_stopped_upstream``, ``discard_back_to_back``,
+``drain_last_cell_paused`` and ``random_port_discard``, because the drain,
+its interrupt and both discards are in every build, and
+``apb_held_across_reset``, because the rule it checks holds in every build. ``apb_registers`` and ``irq_registers`` check the new
 registers and the ``PORT_DRAINED`` bit there. ``make test-top-lean`` runs the lean
 build alone.
 
@@ -351,6 +354,11 @@ apb_registers            Reset values, field masks, strobes, commit       Values
                                                                           ``PORT_DISCARD`` likewise, the drained
                                                                           registers read-only and 0 on enabled
                                                                           ports, pslverr at 0x050
+apb_held_across_reset    Three resets, each with a write of all ones set  Each write ends in cycle 0 with ``pready_o``
+                         up in the last cycle of internal reset and its   high and no pslverr. ``PORT_DISCARD``,
+                         access phase in cycle 0: to ``PORT_DISCARD``,    ``PORT_DISABLE`` and ``THRESH0`` (shadow and
+                         ``PORT_DISABLE`` and ``THRESH0``                 active) read their reset values, and every
+                                                                          port takes and delivers a cell
 apb_read_strobes         Reads of every register and statistics window    No register changes, no commit starts
                          word with every strobe set and all-ones data
 reset_under_load         Full load, reset mid-slot, traffic again         Every port ready and APB served in cycle 0

@@ -290,6 +290,24 @@ void Env::reset(int cycles) {
   run(2);
 }
 
+bool Env::reset_with_write(uint16_t addr, uint32_t data, int cycles) {
+  if (progress) std::printf("  reset asserted in simulation cycle %llu\n", static_cast<unsigned long long>(total_cycles_));
+  rst_n_ = false;
+  step();
+  on_reset();
+  run(cycles - 1);
+  rst_n_ = true;
+  step();
+  apb_op_ = ApbOp{true, addr, data, 0xF};
+  apb_stage_ = 1;
+  apb_done_ = false;
+  step();
+  check(cycle_ == -1, "the write's setup phase is not in the last cycle of internal reset");
+  run_until([this] { return apb_done_; }, 4, "the write set up in reset to complete");
+  check(cycle_ == 0, "the write set up in the last cycle of internal reset did not end in cycle 0");
+  return apb_error_;
+}
+
 void Env::on_reset() {
   // Keep queued cells that never reached the wire, forget everything in the core
   std::unordered_map<uint64_t, bool> keep;
@@ -687,7 +705,9 @@ void Env::observe(const emb::CycleIn& in, const emb::CycleOut& out) {
 
   // Follow PORT_DISABLE: a write completing in this cycle holds from the next
   disable_prev_ = disable_now_;
-  if (apb_stage_ == 2 && in.psel && in.penable && in.pwrite && out.pready && !out.pslverr &&
+  // An access set up in internal reset is not decoded
+  const bool decoded = apb_setup_cycle_ >= 0;
+  if (apb_stage_ == 2 && in.psel && in.penable && in.pwrite && out.pready && !out.pslverr && decoded &&
       in.paddr == reg::kPortDisable) {
     uint32_t byte_mask = 0;
     for (int k = 0; k < 4; ++k) byte_mask |= (in.pstrb >> k & 1) ? 0xFFu << (8 * k) : 0;
@@ -698,7 +718,7 @@ void Env::observe(const emb::CycleIn& in, const emb::CycleOut& out) {
       if (!(disable_now_ >> p & 1)) drained_seen[p] = DrainSeen{};
     }
   }
-  if (apb_stage_ == 2 && in.psel && in.penable && in.pwrite && out.pready && !out.pslverr &&
+  if (apb_stage_ == 2 && in.psel && in.penable && in.pwrite && out.pready && !out.pslverr && decoded &&
       in.paddr == reg::kPortDiscard) {
     uint32_t byte_mask = 0;
     for (int k = 0; k < 4; ++k) byte_mask |= (in.pstrb >> k & 1) ? 0xFFu << (8 * k) : 0;
@@ -1250,8 +1270,9 @@ void Env::track_fence(const emb::CycleIn& in, const emb::CycleOut& out) {
     fence_pending_ = false;
   }
 
-  // Writes that complete in this cycle
-  if (apb_stage_ == 2 && in.psel && in.penable && in.pwrite && out.pready && !out.pslverr && (in.pstrb & 1)) {
+  // Writes that complete in this cycle, set up out of reset
+  if (apb_stage_ == 2 && in.psel && in.penable && in.pwrite && out.pready && !out.pslverr && (in.pstrb & 1) &&
+      apb_setup_cycle_ >= 0) {
     if (in.paddr == reg::kPlaneFence) {
       if ((in.pwdata & 3) == 3) fail("a write of 3 to PLANE_FENCE completed without pslverr_o");
       shadow_fence_ = static_cast<int>(in.pwdata & 3);

@@ -200,6 +200,9 @@ class Env {
   void run(uint64_t cycles);
   void run_until(const std::function<bool()>& done, uint64_t bound, const std::string& what);
   void reset(int cycles = 4);
+  // Reset with a write whose setup phase is the last cycle of internal reset and whose access phase
+  // is cycle 0. Returns pslverr_o of its access phase.
+  bool reset_with_write(uint16_t addr, uint32_t data, int cycles = 4);
   void run_to_phase(int phase);
 
   // Stimulus. send() and send_multicast() queue one cell and return its id. A multicast cell is

@@ -6342,6 +6342,35 @@ void test_discard_back_to_back(Env& env) {
   say("%d cells ended as destination drops right behind a cell that completed", counted);
 }
 
+// Writes set up in the last cycle of internal reset and ended in cycle 0 change no register: to
+// PORT_DISCARD, to PORT_DISABLE and to a shadow threshold, each after its own reset
+void test_apb_held_across_reset(Env& env) {
+  env.reset();
+  struct Held {
+    uint16_t addr;
+    uint32_t reset_value;
+  };
+  const Held writes[] = {{reg::kPortDiscard, 0}, {reg::kPortDisable, 0}, {reg::kThresh0, 1}};
+  for (const Held& held : writes) {
+    env.check(!env.reset_with_write(held.addr, 0xFFFFFFFF), "the write set up in reset ended with pslverr_o");
+    for (uint16_t addr : {reg::kPortDisable, reg::kPortDiscard, reg::kThresh0}) {
+      const uint32_t want = addr == reg::kThresh0 ? 1 : 0;
+      const uint32_t value = env.apb_read(addr);
+      env.check(value == want, "register " + std::to_string(addr) + " reads " + std::to_string(value) +
+                                   " after a write to " + std::to_string(held.addr) + " set up in reset");
+    }
+    env.check(env.apb_read(reg::kThresh0 + reg::kActive) == 1, "active THRESH0 changed by a write set up in reset");
+
+    // Every port takes a cell and delivers it
+    std::vector<uint64_t> ids;
+    for (int p = 0; p < env.num_ports; ++p) ids.push_back(env.send(p, (p + 1) % env.num_ports, p % 4));
+    wait_gone(env, ids);
+    say("write of all ones to 0x%03x set up in reset ended in cycle 0 and changed nothing, every port in service",
+        held.addr);
+  }
+  finish(env);
+}
+
 // Finding 25: a multicast cell owes a disabled output a copy behind a pause while a CRC-failed
 // multicast cell is released at the same input. The output bit waits for the copy, which leaves
 // once the pause ends, or is dropped at once when PORT_DISCARD is set.
@@ -6772,6 +6801,7 @@ const TestEntry kTests[] = {
     {"drain_all_but_two", test_drain_all_but_two},
     {"discard_stopped_upstream", test_discard_stopped_upstream},
     {"discard_back_to_back", test_discard_back_to_back},
+    {"apb_held_across_reset", test_apb_held_across_reset},
     {"drain_owed_copy", test_drain_owed_copy},
     {"drain_last_cell_paused", test_drain_last_cell_paused},
     {"random_port_drain", [](Env& env) { random_drain(env, 0.4, false); }},
