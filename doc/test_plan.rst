@@ -226,9 +226,9 @@ Tests run at 8 ports only                              What they check, and why 
 ``drain_loaded_output``, ``drain_xoff_discard``,       conditions, the owed copies of one input and
 ``drain_reenable``, ``discard_stopped_upstream``,      output, the discard of one input and one
 ``discard_back_to_back``, ``drain_owed_copy``,         output and the drained bits follow the same
-``drain_last_cell_paused``                             cycles at every port, and every bit of the
-                                                       registers is run at 32 ports by the tests
-                                                       listed above.
+``drain_last_cell_paused``,                            cycles at every port, and every bit of the
+``discard_missing_tlast``, ``drain_enable_edge``,      registers is run at 32 ports by the tests
+``discard_after_flush``                                listed above.
 ``drain_input_flush``, ``drain_output_flush``          One flushed port below 8, disabled in its
                                                        flush. The flush tests at 32 ports cover the
                                                        logging of ports above 7.
@@ -248,6 +248,7 @@ too, because ``PORT_DISABLE`` and ``DISABLED_DROP`` are in every build, and
 ``apb_registers`` checks both there. So are ``drain_idle_port``,
 ``drain_loaded_output``, ``drain_xoff_discard``,
 ``discard_stopped_upstream``, ``discard_back_to_back``,
+``discard_missing_tlast``, ``drain_enable_edge``,
 ``drain_last_cell_paused`` and ``random_port_discard``, because the drain,
 its interrupt and both discards are in every build, and
 ``apb_held_across_reset``, because the rule it checks holds in every build. ``apb_registers`` and ``irq_registers`` check the new
@@ -742,6 +743,22 @@ discard_back_to_back       ``PORT_DISCARD[3]`` set, then four rounds of  Each se
                            3 (and output 5) in the first cell's last     after the first cell's enqueue notice at the
                            cycle ``a``, so the second cell, for a        same input
                            disabled output, starts in ``a+1``
+discard_missing_tlast      Input 4 disabled while it discards the beats  Ready up to ``u`` and stopped exactly from
+                           after a missing ``tlast``. Then, with         ``u+1`` of the beat with ``tlast``. The
+                           ``PORT_DISCARD`` set, the upstream stopped    second discard is ended in
+                           two beats after a missing ``tlast`` and the   ``n = max(a+2, t0+7)`` with the input
+                           port disabled                                 stopped from ``n+1`` and nothing counted but
+                                                                         the framing drop, and the rest is discarded
+                                                                         after the enable
+drain_enable_edge          Idle port 5 disabled, then enabled by a write No drained bit and no ``PORT_DRAINED`` for
+                           with its access phase in ``a+4``, the edge    the enable at ``a+4``. For the enable at
+                           that sets both bits, and again with one in    ``a+5``, ``PORT_DRAINED`` is set at the end of
+                           ``a+5``                                       ``a+5`` and ``irq_o`` rises in ``a+7``
+discard_after_flush        Input 5, disabled with a cell in progress,    The flush cancels the cell and counts it, the
+                           is flushed by a double-bit link error, and    discard ends it and counts nothing, and the
+                           ``PORT_DISCARD`` is set after the flush's     input bit is set at the later of ``D+10`` and
+                           first cycle                                   the cycles its events give. Everything that
+                                                                         ``flush_full_load`` checks of the flush
 drain_owed_copy            Multicast cell A at input 3 owes output 5 a   Output 5's bit stays clear while A's copy is
                            copy behind a pause of its class. A           owed (the model counts one owed copy after
                            CRC-failed multicast cell B for 5 and 6       B's release). Once the pause ends the bit is

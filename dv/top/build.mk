@@ -42,7 +42,7 @@ TOP_32_TESTS ?= target_uniform target_nonuniform target_bursty target_latency ze
 TOP_LEAN_TESTS ?= single_cell header_errors mcast_build_off stats_build_off apb_registers irq_registers random_uniform_moderate \
   plane_fenced_beat disable_idle_port disable_cell_states \
   drain_idle_port drain_loaded_output drain_xoff_discard discard_stopped_upstream discard_back_to_back \
-  drain_last_cell_paused random_port_discard apb_held_across_reset
+  drain_last_cell_paused random_port_discard apb_held_across_reset discard_missing_tlast drain_enable_edge
 
 # Build options of the lean build, for the core and the harness. It runs at 8
 # ports, which compiles in a fraction of the time of the 32-port build.

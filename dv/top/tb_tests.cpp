@@ -6371,6 +6371,138 @@ void test_apb_held_across_reset(Env& env) {
   finish(env);
 }
 
+// An input disabled while it discards after a missing tlast stops after the beat with tlast. With
+// PORT_DISCARD set, a discard after a missing tlast whose upstream stopped is ended at once.
+void test_discard_missing_tlast(Env& env) {
+  env.reset();
+  env.watchdog_cycles = 0;
+  const int port = 4;
+  ReadyLog log{port, {}};
+  also_on_cycle(env, [&](const emb::CycleOut& out) { log.observe(env, out); });
+
+  // Beat 7 without tlast in t = s+7, tlast in u = s+13, the disable in between
+  env.run_to_phase(0);
+  const int64_t start = env.cycle() + 1;
+  env.send(port, 2, 1, CellKind::kLong, 6);
+  const uint64_t after = env.send(port, 2, 1);
+  write_disable_at(env, start + 9, 1u << port);
+  env.run(24);
+  const int64_t u = start + 13;
+  env.check(log.holds(start, u, true) && log.holds(u + 1, u + 20, false),
+            "input not ready up to the tlast in cycle u and stopped exactly from u+1");
+  env.check(beat0_of(env, after) == -1, "a cell started after the stop");
+  say("disabled in cycle %lld while discarding after a missing tlast: stopped from u+1 = %lld",
+      static_cast<long long>(start + 9), static_cast<long long>(u + 1));
+  env.set_port_disable(0);
+  wait_gone(env, {after});
+
+  // Upstream stopped before the tlast, then the port disabled with PORT_DISCARD set
+  env.set_port_discard(1u << port);
+  env.run_to_phase(0);
+  const int64_t begin = env.cycle() + 1;
+  env.ingress_hold[port] = 10;
+  env.send(port, 2, 2, CellKind::kLong, 5);
+  const uint64_t next = env.send(port, 2, 2);
+  env.run(16);
+  env.set_port_disable(1u << port);
+  const int64_t a = env.cycle();
+  const int64_t n = std::max(a + 2, begin + 7);
+  env.run(24);
+  env.check(log.holds(a + 1, n, true) && log.holds(n + 1, n + 20, false),
+            "the discard after the missing tlast was not ended in cycle n with the input stopped from n+1");
+  env.set_port_disable(0);
+  env.ingress_hold[port] = -1;
+  wait_gone(env, {next});
+  env.set_port_discard(0);
+  say("the discard after a missing tlast ended in cycle %lld, the rest discarded after the enable", static_cast<long long>(n));
+  finish(env);
+}
+
+// PORT_DISABLE cleared at the edge that sets both drained bits of an idle port hides them and sets
+// no PORT_DRAINED. Cleared an edge later, the bits were set and PORT_DRAINED follows them.
+void test_drain_enable_edge(Env& env) {
+  env.reset();
+  DrainLog log(env);
+  enable_port_drained_irq(env);
+  const int port = 5;
+  env.set_port_disable(1u << port);
+  int64_t a = env.cycle();
+  write_disable_at(env, a + 4, 0);
+  log.poll(a + 24);
+  log.check(port, true, -1, a + 1);
+  log.check(port, false, -1, a + 1);
+  env.check(log.irq_rises_after(a) == 0 && (env.apb_read(reg::kIrqStatus) & EMB_CIOQ_IRQ_PORT_DRAINED) == 0,
+            "PORT_DRAINED set by a drain hidden by the enable at the same edge");
+  say("port %d enabled at the edge that set its drained bits: nothing set", port);
+
+  env.set_port_disable(1u << port);
+  a = env.cycle();
+  write_disable_at(env, a + 5, 0);
+  log.poll(a + 24);
+  log.check(port, true, -1, a + 6);
+  log.check(port, false, -1, a + 6);
+  log.check_irq(a, a + 4);
+  env.check((env.apb_read(reg::kIrqStatus) & EMB_CIOQ_IRQ_PORT_DRAINED) != 0, "PORT_DRAINED not set");
+  say("port %d enabled an edge after its drained bits were set: PORT_DRAINED set at the end of a+5", port);
+  clear_port_drained(env);
+  finish(env);
+}
+
+// An input flush cancels the cell in progress at a disabled input, and a discard set after the
+// flush's first cycle then ends the cell, counting nothing more
+void test_discard_after_flush(Env& env) {
+  env.reset();
+  require_ecc(env);
+  env.watchdog_cycles = 0;
+  const int input = 5;
+  Conservation conservation(env);
+  FlushWatch watch{IssueWatch{input, 7 % env.num_ports, 3}};
+  env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(env, out); };
+  DrainLog log(env);
+  enable_port_drained_irq(env);
+
+  // Three cells held by a pause, the first with a bad link entry, as flush_full_load holds them
+  set_pause(env, watch.queue.output, watch.queue.cls, true);
+  auto ids = send_queue(env, input, watch.queue.output, watch.queue.cls, 3);
+  for (uint64_t id : ids) conservation.note(id);
+  wait_stored(env, ids);
+  const int head = cell_number(env, ids[0], 0);
+  cell_number(env, ids[2], 0);
+  const std::vector<int> flips = two_bits(env, 0, kLinkBits - 1);
+  env.check(env.inject_link_error(ids[0], flips), "cannot flip the link entry of a stored cell");
+  const LogEntry log_entry{true, kMemLink, input, 0, head, expected_syndrome(kLinkBits, flips), false};
+
+  // A cell stays in progress at the disabled input
+  env.ingress_hold[input] = 3;
+  const uint64_t held = env.send(input, 2, 1);
+  conservation.note(held);
+  env.run(16);
+  env.check(beat0_of(env, held) >= 0, "the held cell did not start");
+  env.set_port_disable(1u << input);
+  const int64_t a = env.cycle();
+  set_pause(env, watch.queue.output, watch.queue.cls, false);
+  const int64_t flush =
+      await_flush(env, input, true, [&] { return watch.queue.issue >= 0 ? watch.queue.issue + 3 : -1; }, 4000);
+  env.set_port_discard(1u << input);
+  const int64_t n = env.cycle() + 2;
+  log.poll(n + 40);
+  env.check(env.ended_ids.count(held) && env.input_flush_lost.count(held) && env.ended_drops[input][1] == 0,
+            "the held cell was not cancelled by the flush alone and then ended");
+  log.poll_drained(1u << input, 4000, "the flushed input");
+  const int64_t in_set = log.in_set(input, a, flush + 8);
+  log.check(input, true, in_set, a + 1);
+  say("cell cancelled by the flush of cycle %lld and ended by the discard in %lld, input drained at the end of %lld",
+      static_cast<long long>(flush), static_cast<long long>(n), static_cast<long long>(in_set));
+  env.set_port_disable(0);
+  env.set_port_discard(0);
+  env.ingress_hold[input] = -1;
+  finish(env);
+  conservation.check(input);
+  check_log(env, log_entry);
+  check_flush_registers(env, input, watch.fatal_seen);
+  env.check_stat_counters();
+}
+
 // Finding 25: a multicast cell owes a disabled output a copy behind a pause while a CRC-failed
 // multicast cell is released at the same input. The output bit waits for the copy, which leaves
 // once the pause ends, or is dropped at once when PORT_DISCARD is set.
@@ -6802,6 +6934,9 @@ const TestEntry kTests[] = {
     {"discard_stopped_upstream", test_discard_stopped_upstream},
     {"discard_back_to_back", test_discard_back_to_back},
     {"apb_held_across_reset", test_apb_held_across_reset},
+    {"discard_missing_tlast", test_discard_missing_tlast},
+    {"drain_enable_edge", test_drain_enable_edge},
+    {"discard_after_flush", test_discard_after_flush},
     {"drain_owed_copy", test_drain_owed_copy},
     {"drain_last_cell_paused", test_drain_last_cell_paused},
     {"random_port_drain", [](Env& env) { random_drain(env, 0.4, false); }},
