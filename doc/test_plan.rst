@@ -228,7 +228,7 @@ Tests run at 8 ports only                              What they check, and why 
 ``discard_back_to_back``, ``drain_owed_copy``,         output and the drained bits follow the same
 ``drain_last_cell_paused``,                            cycles at every port, and every bit of the
 ``discard_missing_tlast``, ``drain_enable_edge``,      registers is run at 32 ports by the tests
-``discard_after_flush``                                listed above.
+``discard_after_flush``, ``discard_flush_same_cycle``  listed above.
 ``drain_input_flush``, ``drain_output_flush``          One flushed port below 8, disabled in its
                                                        flush. The flush tests at 32 ports cover the
                                                        logging of ports above 7.
@@ -759,6 +759,11 @@ discard_after_flush        Input 5, disabled with a cell in progress,    The flu
                            ``PORT_DISCARD`` is set after the flush's     input bit is set at the later of ``D+10`` and
                            first cycle                                   the cycles its events give. Everything that
                                                                          ``flush_full_load`` checks of the flush
+discard_flush_same_cycle   As ``discard_after_flush``, run twice from    The discard ends the cell in the flush's
+                           reset. The second run sets ``PORT_DISCARD``   first cycle ``D`` and counts nothing, the
+                           up in the cycle ``y`` of the pop that the     flush cancels and counts it, and the second
+                           first run showed to start the flush, so that  run pops in the same cycle as the first.
+                           the input discards from ``y+3 = D``           Everything that ``flush_full_load`` checks
 drain_owed_copy            Multicast cell A at input 3 owes output 5 a   Output 5's bit stays clear while A's copy is
                            copy behind a pause of its class. A           owed (the model counts one owed copy after
                            CRC-failed multicast cell B for 5 and 6       B's release). Once the pause ends the bit is

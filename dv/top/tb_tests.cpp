@@ -6503,6 +6503,71 @@ void test_discard_after_flush(Env& env) {
   env.check_stat_counters();
 }
 
+// A discard that ends a cell in the first cycle D of an input flush: the flush cancels and counts
+// the cell. The write must be set up in the cycle y of the pop whose link entry starts the flush,
+// which the test learns only in y+1, so it runs the same stimulus twice from reset and sets the
+// write up from the first run's y.
+void test_discard_flush_same_cycle(Env& env) {
+  env.watchdog_cycles = 0;
+  const int input = 5;
+  int64_t pop = -1;
+  for (int run = 0; run < 2; ++run) {
+    env.ingress_hold[input] = -1;
+    env.reset();
+    require_ecc(env);
+    Conservation conservation(env);
+    FlushWatch watch{IssueWatch{input, 7 % env.num_ports, 3}};
+    env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(env, out); };
+    set_pause(env, watch.queue.output, watch.queue.cls, true);
+    auto ids = send_queue(env, input, watch.queue.output, watch.queue.cls, 3);
+    for (uint64_t id : ids) conservation.note(id);
+    wait_stored(env, ids);
+    const int head = cell_number(env, ids[0], 0);
+    const std::vector<int> flips = two_bits(env, 0, kLinkBits - 1);
+    env.check(env.inject_link_error(ids[0], flips), "cannot flip the link entry of a stored cell");
+    const LogEntry log_entry{true, kMemLink, input, 0, head, expected_syndrome(kLinkBits, flips), false};
+    env.ingress_hold[input] = 3;
+    const uint64_t held = env.send(input, 2, 1);
+    conservation.note(held);
+    env.run(16);
+    env.set_port_disable(1u << input);
+    set_pause(env, watch.queue.output, watch.queue.cls, false);
+
+    // The second run posts PORT_DISCARD so that its access phase is y+1 and the input discards
+    // from y+3, the flush's first cycle
+    const size_t before = env.flushes.size();
+    env.run_until(
+        [&] {
+          if (run == 1 && env.cycle() == pop - 1) env.post_write(reg::kPortDiscard, 1u << input);
+          return flush_seen(env, input, before) >= 0;
+        },
+        4000, "the flush of input " + std::to_string(input));
+    const int64_t flush = flush_seen(env, input, before);
+    env.check(flush == watch.queue.issue + 3, "the flush did not start in cycle y+3 of the pop that read the entry");
+    if (run == 0) {
+      pop = watch.queue.issue;
+      say("first run: the pop in cycle %lld starts the flush in cycle %lld", static_cast<long long>(pop),
+          static_cast<long long>(flush));
+      continue;
+    }
+    env.check(watch.queue.issue == pop, "the second run did not pop in the same cycle as the first");
+    env.run(24);
+    env.check(env.port_discard() == 1u << input && env.ended_ids.count(held) && env.input_flush_lost.count(held) &&
+                  env.ended_drops[input][1] == 0,
+              "the held cell was not ended in the flush's first cycle and counted by the flush alone");
+    say("second run: the discard ended the held cell in the flush's first cycle %lld, counted once by the flush",
+        static_cast<long long>(flush));
+    env.set_port_disable(0);
+    env.set_port_discard(0);
+    env.ingress_hold[input] = -1;
+    finish(env);
+    conservation.check(input);
+    check_log(env, log_entry);
+    check_flush_registers(env, input, watch.fatal_seen);
+    env.check_stat_counters();
+  }
+}
+
 // Finding 25: a multicast cell owes a disabled output a copy behind a pause while a CRC-failed
 // multicast cell is released at the same input. The output bit waits for the copy, which leaves
 // once the pause ends, or is dropped at once when PORT_DISCARD is set.
@@ -6937,6 +7002,7 @@ const TestEntry kTests[] = {
     {"discard_missing_tlast", test_discard_missing_tlast},
     {"drain_enable_edge", test_drain_enable_edge},
     {"discard_after_flush", test_discard_after_flush},
+    {"discard_flush_same_cycle", test_discard_flush_same_cycle},
     {"drain_owed_copy", test_drain_owed_copy},
     {"drain_last_cell_paused", test_drain_last_cell_paused},
     {"random_port_drain", [](Env& env) { random_drain(env, 0.4, false); }},
