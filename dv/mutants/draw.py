@@ -123,6 +123,22 @@ def changed_lines(rtl_dir, base):
     return changed
 
 
+def blamed_lines(rtl_dir, names, revs):
+    """Return the (file, line) pairs that git blame gives to a commit of one of the ranges revs."""
+    commits = set()
+    for rev in revs:
+        commits.update(subprocess.run(["git", "rev-list", rev], cwd=rtl_dir, capture_output=True, text=True,
+                                      check=True).stdout.split())
+    blamed = set()
+    for name in names:
+        porcelain = subprocess.run(["git", "blame", "--porcelain", "--", name], cwd=rtl_dir,
+                                   capture_output=True, text=True, check=True).stdout
+        for match in re.finditer(r"^([0-9a-f]{40}) \d+ (\d+)", porcelain, re.MULTILINE):
+            if match.group(1) in commits:
+                blamed.add((name, int(match.group(2))))
+    return blamed
+
+
 def current_line(rtl_dir, row):
     """Find a row's line as run.sh does: its text at most 50 lines from where it was drawn."""
     name, number, old = row[1][len("rtl/"):], int(row[2]), row[6]
@@ -161,6 +177,8 @@ def main():
     parser.add_argument("--files", nargs="*", help="draw only from these files of the RTL folder")
     parser.add_argument("--per-file", type=int, default=0, help="rows drawn from each of --files first")
     parser.add_argument("--since", help="draw only from lines added or changed since this commit")
+    parser.add_argument("--revs", nargs="+",
+                        help="draw only from lines that git blame gives to a commit of these ranges (each its own rev-list)")
     parser.add_argument("--test", help="test target of every drawn row, in place of the unit's own")
     args = parser.parse_args()
 
@@ -174,10 +192,12 @@ def main():
 
     pool = {"control": [], "datapath": []}
     changed = changed_lines(args.rtl, args.since) if args.since else None
-    for name, number, body, kind in candidates(args.rtl):
-        if args.files and name not in args.files:
-            continue
+    lines = [line for line in candidates(args.rtl) if not args.files or line[0] in args.files]
+    blamed = blamed_lines(args.rtl, sorted({line[0] for line in lines}), args.revs) if args.revs else None
+    for name, number, body, kind in lines:
         if changed is not None and (name, number) not in changed:
+            continue
+        if blamed is not None and (name, number) not in blamed:
             continue
         if (name, number) not in taken:
             pool[kind].append(f"{name}\t{number}\t{body}")
