@@ -16,7 +16,13 @@ MUTANT_FENCE_TESTS := plane_fence_full_load plane_fence_move plane_fence_mcast_r
 MUTANT_WAIT_TESTS := apb_registers wait_issue_empties wait_switch_mid_matching wait_hot_pair wait_promotion \
                      wait_plane_fenced random_weight_switch
 
-.PHONY: mutants test-top-mutant test-top-fence test-top-wait
+# Port disable: the stop flag, the admission mask and copy drops, both discards, owed copies,
+# the drained bits and their interrupt
+MUTANT_DRAIN_TESTS := apb_registers irq_registers disable_cell_states disable_mcast_copies \
+                      discard_stopped_upstream discard_back_to_back drain_idle_port drain_owed_copy \
+                      drain_xoff_discard drain_last_cell_paused random_port_discard
+
+.PHONY: mutants test-top-mutant test-top-fence test-top-wait test-top-drain
 
 # The top level at 8 ports with a short list of tests, for units without a testbench of their own
 test-top-mutant: $(MUTANT_TOP_BIN)
@@ -41,6 +47,15 @@ test-top-wait: $(MUTANT_TOP_BIN)
 	@test -x $(MUTANT_TOP_BIN) || { echo "test-top-wait: no binary, build failed"; exit 1; }
 	@set -e; for test in $(MUTANT_WAIT_TESTS); do \
 	  echo "test-top-wait: $$test"; \
+	  $(MUTANT_TOP_BIN) --test $$test --seed 1 +verilator+rand+reset+2 > $(BUILD)/top/$$test.log 2>&1 \
+	    || { tail -n 3 $(BUILD)/top/$$test.log; exit 1; }; \
+	done
+
+# The port disable tests on the 8-port build, for rows drawn from the lines of that feature
+test-top-drain: $(MUTANT_TOP_BIN)
+	@test -x $(MUTANT_TOP_BIN) || { echo "test-top-drain: no binary, build failed"; exit 1; }
+	@set -e; for test in $(MUTANT_DRAIN_TESTS); do \
+	  echo "test-top-drain: $$test"; \
 	  $(MUTANT_TOP_BIN) --test $$test --seed 1 +verilator+rand+reset+2 > $(BUILD)/top/$$test.log 2>&1 \
 	    || { tail -n 3 $(BUILD)/top/$$test.log; exit 1; }; \
 	done
