@@ -953,6 +953,47 @@ of ``band_of``, which took over ``M10``'s job, and ``M160`` is the age check
 of the sweep's promotion, the fault that ``formal-service-bound`` must
 catch), each against the test of the row it replaces.
 
+``M206`` to ``M217`` were drawn once over the lines of run-time port
+disable, six in control logic and six in the datapath, and committed before
+their first run. The feature landed in two parts, and other work landed
+between them (the input free lists' registered RAM pins, the slice's
+registered matched state and the input buffer's pop heads) in some of the
+same files, so no single base takes exactly the feature's lines. The draw
+takes instead the lines that ``git blame`` gives to the first part's commit
+or to a commit that the second part merged, each range listed by ``git
+rev-list`` on its own:
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --revs 'de4b2e7^!' c79abd3..e45b6a6 --count 12 --test test-top-drain
+
+The pool held 265 lines in eleven files, 130 of them in control logic: the
+``PORT_DISABLE`` and ``PORT_DISCARD`` registers and their decode, the input
+stop, the admission mask and the copy drops at the ingress, the input
+discard, the output sink in the egress buffer, the owed-copy counts, the
+drained bits and their interrupt, the copy drop statistics and the input
+buffer's unicast vector. ``test-top-drain`` runs eleven tests on the 8-port
+build, about 13 seconds of simulation in all: ``apb_registers``,
+``irq_registers``, ``disable_cell_states`` (the stop flag),
+``disable_mcast_copies`` (the mask and the copy drops),
+``discard_stopped_upstream`` and ``discard_back_to_back`` (the input
+discard), ``drain_idle_port`` (the drained bits and the interrupt),
+``drain_owed_copy`` (owed copies), ``drain_xoff_discard`` (the sink),
+``drain_last_cell_paused`` (a transfer in flight) and
+``random_port_discard``.
+
+Port disable moved the lines of ``M31``, ``M82``, ``M107``, ``M108``,
+``M113``, ``M114``, ``M115``, ``M132``, ``M133``, ``M134``, ``M136`` and
+``M159`` more than 50 lines from where they were drawn and rewrote that of
+``M111`` (the flush's cancel is now one of two cancels, beside the
+discard's), so ``run.sh`` finds them gone. ``M193`` to ``M205`` put the same
+faults, in that order, on the lines that now hold that text or do that job,
+each against the test of the row it replaces, and ``M193`` keeps ``M31``'s
+waiver. Where the text now appears twice (``M113``, ``M114`` and ``M159``),
+the row takes the line in the branch that the original row was drawn on.
+These rows were placed before the draw, so that the draw could not take
+their lines again.
+
 ``make mutants``, which CI runs, takes every row. It runs each named test on
 the unchanged tree in place, reusing the binaries that ``make test`` built,
 and applies each fault to its own copy of the tree and runs its test there,
@@ -1093,7 +1134,7 @@ M27  ``emb_ctrl.sv``             datapath ``test-stats-p4``                     
 M28  ``emb_ctrl.sv``             datapath ``test-top-mutant``                    killed
 M29  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                   line-gone
 M30  ``emb_rb_slice.sv``         datapath ``test-rb-p4``                         line gone
-M31  ``emb_ingress_port.sv``     control  ``test-top-mutant``                    survived (waived)
+M31  ``emb_ingress_port.sv``     control  ``test-top-mutant``                    line gone
 M32  ``emb_match_engine.sv``     control  ``test-engine-p4``                     line gone
 M33  ``emb_rb_slice.sv``         datapath ``test-rb-p4``                         line gone
 M70  ``emb_mcast_sched.sv``      datapath ``formal-valid-matching-bmc``          killed
@@ -1104,7 +1145,7 @@ M78  ``emb_voq_flush.sv``        control  ``formal-flush-hold``                 
 M79  ``emb_voq_free_list.sv``    datapath ``test-voq-cells64``                   killed
 M80  ``emb_egress_buffer.sv``    control  ``formal-conservation-bmc``            killed
 M81  ``emb_voq_buffer.sv``       control  ``formal-order-bmc``                   line gone
-M82  ``emb_egress_buffer.sv``    control  ``formal-order-bmc``                   killed
+M82  ``emb_egress_buffer.sv``    control  ``formal-order-bmc``                   line gone
 M83  ``emb_crossbar.sv``         control  ``formal-order-bmc``                   killed
 M84  ``emb_voq_buffer.sv``       control  ``formal-conservation-bmc``            line gone
 M85  ``emb_egress_flush.sv``     control  ``test-top-mutant``                    killed
@@ -1129,15 +1170,15 @@ M103 ``emb_dequeue_seq.sv``      control  ``test-top-mutant``                   
 M104 ``emb_dequeue_seq.sv``      datapath ``test-top-mutant``                    killed
 M105 ``emb_crossbar.sv``         control  ``test-top-mutant``                    killed
 M106 ``emb_crossbar.sv``         datapath ``test-top-mutant``                    killed
-M107 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    killed
-M108 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                    killed
+M107 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    line gone
+M108 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                    line gone
 M109 ``emb_rb_credit.sv``        control  ``test-rb-p4``                         killed
 M110 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                         killed
-M111 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    killed
+M111 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    line gone
 M112 ``emb_rb_credit.sv``        control  ``test-rb-p4``                         killed
-M113 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    killed
-M114 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    killed
-M115 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                    killed
+M113 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    line gone
+M114 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    line gone
+M115 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                    line gone
 M116 ``emb_egress_buffer.sv``    datapath ``test-top-mutant``                    killed
 M117 ``emb_voq_flush.sv``        datapath ``test-voq-cells64``                   killed
 M118 ``emb_dequeue_seq.sv``      datapath ``test-top-mutant``                    killed
@@ -1154,11 +1195,11 @@ M128 ``emb_rb_credit.sv``        control  ``test-top-case-credit_check_horizon``
 M129 ``emb_request_builder.sv``  control  ``test-top-case-pause_flush_phases``   killed
 M130 ``emb_request_builder.sv``  control  ``test-top-case-pause_flush_phases``   killed
 M131 ``emb_dequeue_seq.sv``      control  ``test-top-fence``                     equivalent
-M132 ``emb_ctrl.sv``             control  ``test-top-fence``                     killed
-M133 ``emb_cioq.sv``             control  ``test-top-fence``                     killed
-M134 ``emb_ctrl.sv``             control  ``test-top-fence``                     killed
+M132 ``emb_ctrl.sv``             control  ``test-top-fence``                     line gone
+M133 ``emb_cioq.sv``             control  ``test-top-fence``                     line gone
+M134 ``emb_ctrl.sv``             control  ``test-top-fence``                     line gone
 M135 ``emb_plane_status.sv``     control  ``test-top-fence``                     equivalent
-M136 ``emb_ctrl.sv``             control  ``test-top-fence``                     killed
+M136 ``emb_ctrl.sv``             control  ``test-top-fence``                     line gone
 M137 ``emb_err_log.sv``          datapath ``test-top-fence``                     killed
 M138 ``emb_egress_buffer.sv``    datapath ``test-top-fence``                     killed
 M139 ``emb_err_log.sv``          datapath ``test-top-fence``                     killed
@@ -1181,7 +1222,7 @@ M155 ``emb_rb_slice.sv``         control  ``test-rb-p4``                        
 M156 ``emb_rb_slice.sv``         datapath ``test-rb-p4``                         killed
 M157 ``emb_rb_slice.sv``         datapath ``formal-class-rotation``              killed
 M158 ``emb_rb_slice.sv``         control  ``test-rb-p4``                         killed
-M159 ``emb_ctrl.sv``             control  ``test-top-mutant``                    killed
+M159 ``emb_ctrl.sv``             control  ``test-top-mutant``                    line gone
 M160 ``emb_rb_slice.sv``         control  ``formal-service-bound``               killed
 M161 ``emb_egress_read.sv``      control  ``test-top-mutant``                    killed
 M162 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
@@ -1205,6 +1246,31 @@ M189 ``emb_rb_slice.sv``         control  ``test-top-wait``                     
 M190 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
 M191 ``emb_ctrl.sv``             control  ``test-top-mutant``                    survived (waived)
 M192 ``emb_ctrl.sv``             datapath ``test-stats-p4``                      killed
+M193 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    survived (waived)
+M194 ``emb_egress_buffer.sv``    control  ``formal-order-bmc``                   killed
+M195 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    killed
+M196 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                    killed
+M197 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    killed
+M198 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    killed
+M199 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    killed
+M200 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                    killed
+M201 ``emb_ctrl.sv``             control  ``test-top-fence``                     killed
+M202 ``emb_cioq.sv``             control  ``test-top-fence``                     killed
+M203 ``emb_ctrl.sv``             control  ``test-top-fence``                     killed
+M204 ``emb_ctrl.sv``             control  ``test-top-fence``                     killed
+M205 ``emb_ctrl.sv``             control  ``test-top-mutant``                    killed
+M206 ``emb_egress_buffer.sv``    control  ``test-top-drain``                     killed
+M207 ``emb_egress_buffer.sv``    control  ``test-top-drain``                     killed
+M208 ``emb_port_drain.sv``       control  ``test-top-drain``                     killed
+M209 ``emb_ctrl.sv``             control  ``test-top-drain``                     survived
+M210 ``emb_ctrl.sv``             control  ``test-top-drain``                     killed
+M211 ``emb_egress_buffer.sv``    control  ``test-top-drain``                     killed
+M212 ``emb_port_drain.sv``       datapath ``test-top-drain``                     killed
+M213 ``emb_ctrl.sv``             datapath ``test-top-drain``                     killed
+M214 ``emb_cioq.sv``             datapath ``test-top-drain``                     killed
+M215 ``emb_stats.sv``            datapath ``test-top-drain``                     killed
+M216 ``emb_ctrl.sv``             datapath ``test-top-drain``                     killed
+M217 ``emb_egress_buffer.sv``    datapath ``test-top-drain``                     killed
 ==== =========================== ======== ====================================== =================
 
 Memory protection tests
