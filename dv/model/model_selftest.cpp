@@ -1,5 +1,6 @@
 // Reference model self-test
 
+#include <algorithm>
 #include <cstdio>
 #include <functional>
 #include <map>
@@ -276,6 +277,117 @@ void test_reset() {
   check(model.now() == 0, "cycle 0 follows two high cycles");
   model.cycle(in, out);
   check(out.port[0].s_tready && out.pready, "tready and pready high in cycle 0");
+}
+
+// APB inputs of one cycle
+struct ApbIn {
+  bool psel = false;
+  bool penable = false;
+  bool pwrite = false;
+  uint16_t paddr = 0;
+  uint32_t pwdata = 0;
+};
+
+// Run a reset (rst_ni low in cycle -3, internal reset in -3 to -1) and cycles 0 to last with the
+// APB inputs given per cycle, and return the outputs from cycle 0 on
+std::map<int64_t, CycleOut> run_across_reset(const std::map<int64_t, ApbIn>& apb, int64_t last) {
+  Model model(Bench::make_params(8));
+  std::map<int64_t, CycleOut> outs;
+  for (int64_t now = -3; now <= last; ++now) {
+    CycleIn in;
+    in.rst_n = now != -3;
+    for (auto& port : in.port) {
+      port.m_tready = true;
+    }
+    const auto it = apb.find(now);
+    if (it != apb.end()) {
+      in.psel = it->second.psel;
+      in.penable = it->second.penable;
+      in.pwrite = it->second.pwrite;
+      in.paddr = it->second.paddr;
+      in.pwdata = it->second.pwdata;
+    }
+    CycleOut out;
+    model.cycle(in, out);
+    if (now >= 0) {
+      outs[now] = out;
+    }
+  }
+  return outs;
+}
+
+// An access whose setup phase is in internal reset ends at its first cycle from 0 with penable
+// high, undecoded. Each run writes 0xFF with its setup in cycle -1 (or -2, held through reset) and
+// reads the register back with setup in 4, and the last runs check that accesses from cycle 0 on
+// are decoded.
+void test_apb_across_reset() {
+  std::printf("APB access begun in reset\n");
+  const auto write = [](uint16_t address, uint32_t data, bool enable) { return ApbIn{true, enable, true, address, data}; };
+  const auto read = [](uint16_t address, bool enable) { return ApbIn{true, enable, false, address, 0}; };
+  const auto ended = [](const std::map<int64_t, CycleOut>& outs, int64_t cycle) {
+    const CycleOut& out = outs.at(cycle);
+    return out.pready && !out.pslverr && out.prdata == 0;
+  };
+
+  for (const uint16_t address : {kRegPortDiscard, kRegPortDisable}) {
+    const auto outs =
+        run_across_reset({{-1, write(address, 0xFF, false)}, {0, write(address, 0xFF, true)}, {4, read(address, false)},
+                          {5, read(address, true)}},
+                         40);
+    const std::string tag = address == kRegPortDisable ? "PORT_DISABLE: " : "PORT_DISCARD: ";
+    check(ended(outs, 0), tag + "the write ends in cycle 0 with pready high, pslverr low and prdata 0");
+    check(outs.at(5).pready && outs.at(5).prdata == 0, tag + "the register keeps its reset value 0");
+    bool ready = true;
+    for (int64_t now = 0; now <= 40; ++now) {
+      for (int p = 0; p < 8; ++p) {
+        ready = ready && outs.at(now).port[p].s_tready && outs.at(now).port[p].ingress_xoff == 0;
+      }
+    }
+    check(ready, tag + "every port takes beats with no pause");
+  }
+
+  // THRESH0 with its setup in -2 and its access phase held through -1
+  const auto held = run_across_reset({{-2, write(0x104, 0x7, false)},
+                                      {-1, write(0x104, 0x7, true)},
+                                      {0, write(0x104, 0x7, true)},
+                                      {4, read(0x104, false)},
+                                      {5, read(0x104, true)}},
+                                     8);
+  check(!held.at(0).pslverr && ended(held, 0) && held.at(5).pready && held.at(5).prdata == 1,
+        "a shadow write begun in reset ends in cycle 0 and THRESH0 keeps its reset value 1");
+
+  // A read of ID begun in reset returns 0, one begun in cycle 4 the identifier
+  const auto id = run_across_reset({{-1, read(0x000, false)}, {0, read(0x000, true)}, {4, read(0x000, false)}, {5, read(0x000, true)}}, 8);
+  check(ended(id, 0) && id.at(5).pready && id.at(5).prdata == kIdValue, "an ID read begun in reset returns 0");
+
+  // penable still low in cycle 0: the access ends in cycle 1, its first cycle with penable high
+  const auto late = run_across_reset({{-1, write(kRegPortDisable, 0xFF, false)},
+                                      {0, write(kRegPortDisable, 0xFF, false)},
+                                      {1, write(kRegPortDisable, 0xFF, true)},
+                                      {4, read(kRegPortDisable, false)},
+                                      {5, read(kRegPortDisable, true)}},
+                                     8);
+  check(!late.at(0).pready && ended(late, 1) && late.at(5).prdata == 0 && late.at(8).port[0].s_tready,
+        "an access begun in reset with penable low in cycle 0 ends in cycle 1 with no effect");
+
+  // Setup in cycle 0 with psel low in reset: decoded, and the bit stops the idle input from a+2
+  const auto decoded = run_across_reset({{0, write(kRegPortDisable, 0x01, false)},
+                                         {1, write(kRegPortDisable, 0x01, true)},
+                                         {4, read(kRegPortDisable, false)},
+                                         {5, read(kRegPortDisable, true)}},
+                                        8);
+  check(decoded.at(1).pready && decoded.at(5).prdata == 0x01 && decoded.at(2).port[0].s_tready && !decoded.at(3).port[0].s_tready,
+        "a write with its setup in cycle 0 is decoded");
+
+  // psel dropped in the last reset cycle: nothing is pending, and a setup in cycle 0 is decoded
+  const auto dropped = run_across_reset({{-2, write(kRegPortDisable, 0xFF, false)},
+                                         {0, write(kRegPortDisable, 0x02, false)},
+                                         {1, write(kRegPortDisable, 0x02, true)},
+                                         {4, read(kRegPortDisable, false)},
+                                         {5, read(kRegPortDisable, true)}},
+                                        8);
+  check(!dropped.at(0).pready && dropped.at(1).pready && dropped.at(5).prdata == 0x02,
+        "an access left in reset is not pending in cycle 0");
 }
 
 // One cell at every arrival phase: first beat 46 to 53 cycles after the last
@@ -2745,6 +2857,35 @@ void test_discard_input_cases() {
   });
 }
 
+// A discard after a missing tlast, ended by the discard of input 1. Cell A (to output 6) has beat 7
+// without tlast in 17 and the upstream device stops before the tlast. Port 1 is disabled with
+// a = 20 and PORT_DISCARD set ahead, so input 1 discards from 22 and ends the discard at once,
+// whatever the age of A. The tlast comes after the enable (b = 40) and cell B follows it.
+void test_discard_missing_tlast() {
+  std::printf("discard after a missing tlast ended by a discard\n");
+  Bench bench(8);
+  bench.reset();
+  bench.apb_op(4, true, kRegPortDiscard, 0x02);
+  bench.apb_op(19, true, kRegPortDisable, 0x02);  // a = 20
+  bench.apb_op(39, true, kRegPortDisable, 0);     // b = 40
+  bench.send(1, make_cell(0, 6, 450), 10, 7, false);
+  bench.beats[1][42] = {Beat{}, true};
+  const Cell next = make_cell(0, 6, 451);
+  bench.send(1, next, 43);
+  bench.run_until(120);
+  const auto framing = bench.events_of(CellEvent::Kind::kDropped, Drop::kFraming);
+  check(framing.size() == 1 && framing[0]->cycle == 18 && !framing[0]->ended &&
+            bench.count(CellEvent::Kind::kDropped) == 1 && bench.model.stat_count(1, kStatFramingDrop) == 1,
+        "A is one framing drop, and ending its discard counts nothing");
+  check(ready_from_to(bench, 1, 10, 22, true) && ready_from_to(bench, 1, 23, 41, false) && xoff_in(bench, 23, 1) == 0xF &&
+            ready_in(bench, 42, 1),
+        "input 1 in a cell until n = 22, stopped from n+1 to b+1");
+  check(bench.drained_edge(1, false) == 25, "input 1 drains at the end of n+3");
+  check(bench.count(CellEvent::Kind::kAccepted) == 1 && bench.departures(6).size() == 1 &&
+            bench.egress_matches(6, bench.departures(6)[0], next),
+        "the beat with tlast after the enable is discarded, and cell B is delivered");
+}
+
 // A cell ended by a discard right behind a cell that completes at the same input. PORT_DISCARD[3]
 // is set ahead. Cell 1 (input 3 to output 6, class 1) has its beat 7 in cycle t, and ports 3 and 5
 // are disabled by a write with access phase a = t. Cell 2 (to output 5, class 2) has its beat 0 in
@@ -2797,28 +2938,54 @@ void back_to_back_case(int64_t first) {
   check(bench.departures(6).size() == 1, tag + "cell 1 is delivered to output 6");
 }
 
-// An input flush inside the seven cycles a discard waits. Input 1 discards from 17, and its cell
-// for output 6 has beat 0 in 14, is allocated at the end of 15 and stops after beat 2. The flush
-// starts in D = 19 and cancels the cell, so the discard that ends it in 21 = t0+7 counts nothing.
-void test_discard_input_flush() {
-  std::printf("input flush before a discard ends the cell\n");
+// An input flush of a discarding input. Input 1 discards from 17, and its cell for output 6 has
+// beat 0 in 14, is allocated at the end of 15 and stops after beat 2, so the discard ends it in
+// n = t0+7 = 21. A flush in D = 19 or D = n cancels the cell, so the discard counts nothing and the
+// flush counts it through occ. A flush in D = n+1 leaves the discard's release at the end of D, and
+// the cell is a flush drop counted then, not a cell held at D+7.
+void discard_flush_case(int64_t flush, int64_t drained) {
   Bench bench(8);
   bench.reset();
   bench.apb_op(14, true, kRegPortDiscard, 0x02);
   bench.apb_op(13, true, kRegPortDisable, 0x02);  // a = 14
   bench.send(1, make_cell(3, 6, 445), 14, 2, false);
-  bench.run_until(18);
-  check(bench.model.start_flush(1), "flush of input 1 requested for cycle 19");
+  std::map<int64_t, uint64_t> counts;
+  bench.hook = [&](int64_t now, CycleIn&) { counts[now] = bench.model.stat_count(1, stat_index(kStatFlushDrop, 3)); };
+  bench.run_until(flush - 1);
+  const bool started = bench.model.start_flush(1);
   bench.run_until(60);
+  int64_t counted = -1;
+  for (const auto& [cycle, value] : counts) {
+    if (counted < 0 && value != 0) {
+      counted = cycle - 1;
+    }
+  }
+  const std::string tag = "D = " + std::to_string(flush) + ": ";
+  std::printf(" flush from cycle %lld\n", static_cast<long long>(flush));
+  check(started, tag + "flush of input 1 requested");
+  const auto discarded = bench.events_of(CellEvent::Kind::kDropped, Drop::kDiscard);
   const auto flushed = bench.events_of(CellEvent::Kind::kDropped, Drop::kFlush);
-  check(bench.events_of(CellEvent::Kind::kDropped, Drop::kDiscard).empty() && flushed.size() == 1 &&
-            flushed[0]->cycle == 22 && flushed[0]->ended,
-        "the cancelled cell is ended in t0+7 and not released or counted by the discard");
-  check(bench.model.stat_count(1, stat_index(kStatFlushDrop, 3)) == 1 && bench.model.stat_count(1, kStatFramingDrop) == 0,
-        "counted once, as a flush drop through occ");
-  check(ready_from_to(bench, 1, 14, 19, true) && ready_from_to(bench, 1, 20, 60, false),
-        "tready low from D+1 for the flush, then for the stop flag set in t0+7");
-  check(bench.drained_edge(1, false) == 29, "input 1 drains at D+10");
+  if (flush <= 21) {
+    check(discarded.empty() && flushed.size() == 1 && flushed[0]->cycle == 22 && flushed[0]->ended,
+          tag + "the cancelled cell is ended in n and not released or counted by the discard");
+    check(counted == flush + 7, tag + "counted through occ at D+7");
+  } else {
+    check(flushed.empty() && discarded.size() == 1 && discarded[0]->cycle == 22 && discarded[0]->ended,
+          tag + "the discard releases the cell at the end of D");
+    check(counted == flush, tag + "counted at the end of D, not through occ at D+7");
+  }
+  check(counts.rbegin()->second == 1 && bench.model.stat_count(1, kStatFramingDrop) == 0, tag + "counted once");
+  const int64_t low = std::min<int64_t>(22, flush + 1);
+  check(ready_from_to(bench, 1, 14, low - 1, true) && ready_from_to(bench, 1, low, 60, false),
+        tag + "tready low from D+1 or n+1, whichever comes first, by the flush and the stop flag");
+  check(bench.drained_edge(1, false) == drained, tag + "input 1 drains at the end of " + std::to_string(drained));
+}
+
+void test_discard_input_flush() {
+  std::printf("input flush of a discarding input\n");
+  discard_flush_case(19, 29);  // inside the seven cycles the discard waits, drained at D+10
+  discard_flush_case(21, 31);  // D = n, drained at D+10
+  discard_flush_case(22, 25);  // D = n+1, occ 0 from D+1, drained at D+3
 }
 
 void test_discard_back_to_back() {
@@ -3088,6 +3255,7 @@ void test_discard_output_link() {
 
 int main() {
   test_reset();
+  test_apb_across_reset();
   test_phases();
   test_pair();
   test_header_errors();
@@ -3142,6 +3310,7 @@ int main() {
   test_discard_input_cases();
   test_discard_back_to_back();
   test_discard_input_flush();
+  test_discard_missing_tlast();
   test_discard_output();
   test_discard_output_credits();
   test_discard_output_end();
