@@ -1109,177 +1109,198 @@ the third draw, 28 are killed, ``M92`` is equivalent and ``M90`` does not
 build. The eqy proof of ``M92`` takes about 4 minutes of one CPU, most of it in the
 partitions of the transmit row buffer.
 
-==== =========================== ======== ====================================== =================
-Row  File                        Kind     Test                                   Result
-==== =========================== ======== ====================================== =================
-M01  ``emb_rb_slice.sv``         control  ``test-rb-p4``                         line gone
-M02  ``emb_ctrl.sv``             control  ``test-top-mutant``                    line gone
-M03  ``emb_dequeue_seq.sv``      control  ``test-top-mutant``                    line gone
-M04  ``emb_voq_mcast_window.sv`` control  ``test-voq-cells64``                   killed
-M05  ``emb_crossbar.sv``         control  ``test-top-mutant``                    killed
-M06  ``emb_stats.sv``            control  ``test-stats-p4``                      killed
-M07  ``emb_ctrl.sv``             control  ``test-top-mutant``                    line-gone
-M08  ``emb_match_engine.sv``     control  ``test-engine-p4``                     line gone
-M09  ``emb_stats.sv``            control  ``test-stats-p4``                      killed
-M10  ``emb_rb_slice.sv``         control  ``test-rb-p4``                         line gone
-M11  ``emb_rb_credit.sv``        control  ``test-rb-p4``                         line-gone
-M12  ``emb_match_engine.sv``     control  ``test-engine-p4``                     line gone
-M13  ``emb_match_engine.sv``     control  ``test-engine-p4``                     killed
-M14  ``emb_stats.sv``            control  ``test-stats-p4``                      killed
-M15  ``emb_cioq.sv``             control  ``test-top-mutant``                    killed
-M16  ``emb_match_engine.sv``     datapath ``test-engine-p4``                     line gone
-M17  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                   line gone
-M18  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                   line gone
-M19  ``emb_ctrl.sv``             datapath ``test-stats-p4``                      killed
-M20  ``emb_match_engine.sv``     datapath ``test-engine-p4``                     line gone
-M21  ``emb_voq_free_list.sv``    datapath ``test-voq-cells64``                   killed
-M22  ``emb_match_engine.sv``     datapath ``test-engine-p4``                     killed
-M23  ``emb_mcast_sched.sv``      datapath ``test-mcast-p4``                      killed
-M24  ``emb_stats.sv``            datapath ``test-stats-p4``                      line-gone
-M25  ``emb_cioq.sv``             datapath ``test-top-mutant``                    killed
-M26  ``emb_ctrl.sv``             datapath ``test-top-mutant``                    killed
-M27  ``emb_ctrl.sv``             datapath ``test-stats-p4``                      line gone
-M28  ``emb_ctrl.sv``             datapath ``test-top-mutant``                    killed
-M29  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                   line-gone
-M30  ``emb_rb_slice.sv``         datapath ``test-rb-p4``                         line gone
-M31  ``emb_ingress_port.sv``     control  ``test-top-mutant``                    line gone
-M32  ``emb_match_engine.sv``     control  ``test-engine-p4``                     line gone
-M33  ``emb_rb_slice.sv``         datapath ``test-rb-p4``                         line gone
-M70  ``emb_mcast_sched.sv``      datapath ``formal-valid-matching-bmc``          killed
-M71  ``emb_match_engine.sv``     control  ``formal-emm-bmc``                     killed
-M72  ``emb_match_engine.sv``     control  ``formal-diag-step``                   line gone
-M77  ``emb_secded_dec.sv``       control  ``formal-secded``                      killed
-M78  ``emb_voq_flush.sv``        control  ``formal-flush-hold``                  killed
-M79  ``emb_voq_free_list.sv``    datapath ``test-voq-cells64``                   killed
-M80  ``emb_egress_buffer.sv``    control  ``formal-conservation-bmc``            killed
-M81  ``emb_voq_buffer.sv``       control  ``formal-order-bmc``                   line gone
-M82  ``emb_egress_buffer.sv``    control  ``formal-order-bmc``                   line gone
-M83  ``emb_crossbar.sv``         control  ``formal-order-bmc``                   killed
-M84  ``emb_voq_buffer.sv``       control  ``formal-conservation-bmc``            line gone
-M85  ``emb_egress_flush.sv``     control  ``test-top-mutant``                    killed
-M86  ``emb_egress_flush.sv``     control  ``test-top-mutant``                    killed
-M87  ``emb_egress_flush.sv``     datapath ``test-top-mutant``                    killed
-M88  ``emb_egress_flush.sv``     datapath ``test-top-mutant``                    killed
-M89  ``emb_egress_buffer.sv``    control  ``test-top-mutant``                    line gone
-M90  ``emb_egress_buffer.sv``    datapath ``test-top-mutant``                    line gone
-M91  ``emb_egress_sched.sv``     control  ``test-top-mutant``                    killed
-M92  ``emb_egress_sched.sv``     datapath ``test-top-mutant``                    equivalent
-M93  ``emb_err_log.sv``          control  ``test-stats-p4``                      killed
-M94  ``emb_err_log.sv``          datapath ``test-stats-p4``                      killed
-M95  ``emb_voq_flush.sv``        control  ``test-voq-cells64``                   killed
-M96  ``emb_voq_flush.sv``        datapath ``test-voq-cells64``                   killed
-M97  ``emb_secded_enc.sv``       control  ``test-secded``                        killed
-M98  ``emb_secded_enc.sv``       datapath ``test-secded``                        killed
-M99  ``emb_secded_dec.sv``       control  ``test-secded``                        killed
-M100 ``emb_secded_dec.sv``       datapath ``test-secded``                        killed
-M101 ``emb_voq_mcast_window.sv`` control  ``test-voq-cells64``                   killed
-M102 ``emb_voq_mcast_window.sv`` datapath ``test-voq-cells64``                   killed
-M103 ``emb_dequeue_seq.sv``      control  ``test-top-mutant``                    line gone
-M104 ``emb_dequeue_seq.sv``      datapath ``test-top-mutant``                    killed
-M105 ``emb_crossbar.sv``         control  ``test-top-mutant``                    killed
-M106 ``emb_crossbar.sv``         datapath ``test-top-mutant``                    killed
-M107 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    line gone
-M108 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                    line gone
-M109 ``emb_rb_credit.sv``        control  ``test-rb-p4``                         killed
-M110 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                         killed
-M111 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    line gone
-M112 ``emb_rb_credit.sv``        control  ``test-rb-p4``                         killed
-M113 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    line gone
-M114 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    line gone
-M115 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                    line gone
-M116 ``emb_egress_buffer.sv``    datapath ``test-top-mutant``                    killed
-M117 ``emb_voq_flush.sv``        datapath ``test-voq-cells64``                   killed
-M118 ``emb_dequeue_seq.sv``      datapath ``test-top-mutant``                    killed
-M119 ``emb_match_engine.sv``     datapath ``formal-diag-step``                   line gone
-M120 ``emb_rb_slice.sv``         datapath ``formal-class-rotation``              line gone
-M121 ``emb_rb_slice.sv``         control  ``test-rb-p4``                         line gone
-M122 ``emb_match_engine.sv``     datapath ``formal-valid-matching-bmc``          line gone
-M123 ``emb_ctrl.sv``             control  ``test-top-mutant``                    line gone
-M124 ``emb_stats.sv``            datapath ``test-stats-p4``                      killed
-M125 ``emb_voq_mcast_window.sv`` datapath ``test-voq-cells64``                   killed
-M126 ``emb_rb_slice.sv``         control  ``formal-service-bound``               line gone
-M127 ``emb_rb_credit.sv``        control  ``test-rb-p4``                         killed
-M128 ``emb_rb_credit.sv``        control  ``test-top-case-credit_check_horizon`` killed
-M129 ``emb_request_builder.sv``  control  ``test-top-case-pause_flush_phases``   killed
-M130 ``emb_request_builder.sv``  control  ``test-top-case-pause_flush_phases``   killed
-M131 ``emb_dequeue_seq.sv``      control  ``test-top-fence``                     equivalent
-M132 ``emb_ctrl.sv``             control  ``test-top-fence``                     line gone
-M133 ``emb_cioq.sv``             control  ``test-top-fence``                     line gone
-M134 ``emb_ctrl.sv``             control  ``test-top-fence``                     line gone
-M135 ``emb_plane_status.sv``     control  ``test-top-fence``                     equivalent
-M136 ``emb_ctrl.sv``             control  ``test-top-fence``                     line gone
-M137 ``emb_err_log.sv``          datapath ``test-top-fence``                     killed
-M138 ``emb_egress_buffer.sv``    datapath ``test-top-fence``                     killed
-M139 ``emb_err_log.sv``          datapath ``test-top-fence``                     killed
-M140 ``emb_plane_status.sv``     datapath ``test-top-fence``                     killed
-M141 ``emb_dequeue_seq.sv``      datapath ``test-top-case-poison_payload``       killed
-M142 ``emb_rb_slice.sv``         datapath ``test-top-fence``                     line gone
-M143 ``emb_rb_slice.sv``         control  ``test-top-wait``                      line gone
-M144 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
-M145 ``emb_rb_slice.sv``         control  ``test-top-wait``                      line gone
-M146 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
-M147 ``emb_rb_slice.sv``         control  ``test-top-wait``                      line gone
-M148 ``emb_rb_slice.sv``         control  ``test-top-wait``                      line gone
-M149 ``emb_rb_slice.sv``         datapath ``test-top-wait``                      killed
-M150 ``emb_rb_slice.sv``         datapath ``test-top-wait``                      killed
-M151 ``emb_rb_slice.sv``         datapath ``test-top-wait``                      line gone
-M152 ``emb_rb_slice.sv``         datapath ``test-top-wait``                      killed
-M153 ``emb_rb_slice.sv``         datapath ``test-top-case-random_uniform_full``  line gone
-M154 ``emb_rb_slice.sv``         control  ``test-rb-p4``                         killed
-M155 ``emb_rb_slice.sv``         control  ``test-rb-p4``                         killed
-M156 ``emb_rb_slice.sv``         datapath ``test-rb-p4``                         killed
-M157 ``emb_rb_slice.sv``         datapath ``formal-class-rotation``              killed
-M158 ``emb_rb_slice.sv``         control  ``test-rb-p4``                         killed
-M159 ``emb_ctrl.sv``             control  ``test-top-mutant``                    line gone
-M160 ``emb_rb_slice.sv``         control  ``formal-service-bound``               killed
-M161 ``emb_egress_read.sv``      control  ``test-top-mutant``                    killed
-M162 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
-M163 ``emb_rb_slice.sv``         datapath ``test-top-wait``                      killed
-M164 ``emb_rb_slice.sv``         datapath ``test-top-case-random_uniform_full``  killed
-M165 ``emb_match_arbiters.sv``   control  ``test-engine-p4``                     killed
-M166 ``emb_match_arbiters.sv``   control  ``test-engine-p4``                     killed
-M167 ``emb_match_pointers.sv``   control  ``formal-diag-step``                   killed
-M168 ``emb_match_pointers.sv``   datapath ``formal-diag-step``                   killed
-M169 ``emb_match_engine.sv``     datapath ``formal-valid-matching-bmc``          killed
-M170 ``emb_rb_slice.sv``         datapath ``test-top-fence``                     killed
-M181 ``emb_voq_queues.sv``       datapath ``test-voq-cells64``                   killed
-M182 ``emb_voq_queues.sv``       datapath ``test-voq-cells64``                   killed
-M183 ``emb_voq_queues.sv``       control  ``formal-order-bmc``                   killed
-M184 ``emb_voq_banks.sv``        control  ``formal-conservation-bmc``            killed
-M185 ``emb_match_engine.sv``     control  ``test-engine-p4``                     equivalent
-M186 ``emb_match_engine.sv``     datapath ``test-engine-p4``                     killed
-M187 ``emb_match_engine.sv``     datapath ``test-engine-p4``                     killed
-M188 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
-M189 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
-M190 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
-M191 ``emb_ctrl.sv``             control  ``test-top-mutant``                    survived (waived)
-M192 ``emb_ctrl.sv``             datapath ``test-stats-p4``                      killed
-M193 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    survived (waived)
-M194 ``emb_egress_buffer.sv``    control  ``formal-order-bmc``                   killed
-M195 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    killed
-M196 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                    killed
-M197 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    killed
-M198 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    killed
-M199 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    killed
-M200 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                    killed
-M201 ``emb_ctrl.sv``             control  ``test-top-fence``                     killed
-M202 ``emb_cioq.sv``             control  ``test-top-fence``                     killed
-M203 ``emb_ctrl.sv``             control  ``test-top-fence``                     killed
-M204 ``emb_ctrl.sv``             control  ``test-top-fence``                     killed
-M205 ``emb_ctrl.sv``             control  ``test-top-mutant``                    killed
-M206 ``emb_egress_buffer.sv``    control  ``test-top-drain``                     killed
-M207 ``emb_egress_buffer.sv``    control  ``test-top-drain``                     killed
-M208 ``emb_port_drain.sv``       control  ``test-top-drain``                     killed
-M209 ``emb_ctrl.sv``             control  ``test-top-drain``                     survived
-M210 ``emb_ctrl.sv``             control  ``test-top-drain``                     killed
-M211 ``emb_egress_buffer.sv``    control  ``test-top-drain``                     killed
-M212 ``emb_port_drain.sv``       datapath ``test-top-drain``                     killed
-M213 ``emb_ctrl.sv``             datapath ``test-top-drain``                     killed
-M214 ``emb_cioq.sv``             datapath ``test-top-drain``                     killed
-M215 ``emb_stats.sv``            datapath ``test-top-drain``                     killed
-M216 ``emb_ctrl.sv``             datapath ``test-top-drain``                     killed
-M217 ``emb_egress_buffer.sv``    datapath ``test-top-drain``                     killed
-==== =========================== ======== ====================================== =================
+On the RTL of version 1.8 (commit e45b6a6, whose RTL the later merges of
+tests leave unchanged), ``run.sh`` with two jobs ran the 25 rows ``M193`` to
+``M217``, reported the 13 rows that they replace as line gone, and ran again
+the 23 earlier rows in play on the files that port disable changed. Those 23
+keep their results: 21 are killed, ``M92`` is proved equivalent and
+``M191`` survives with its waiver. Of the new rows, 23 were killed at their
+first run, and ``M193`` survives as ``M31`` did, with the same waiver.
+``M209`` survived its first run. It sets the reset value of the mark of a
+``PORT_DISABLE`` write, which only an access phase in cycle 0 reads, that is
+an APB write set up in the last cycles of internal reset and held until
+``pready_o`` rises, and no test made one. The interface specification now
+states that such an access changes no register, and
+``apb_held_across_reset`` writes ``PORT_DISCARD``, ``PORT_DISABLE`` and a
+threshold that way. ``M209`` runs against it and is killed, because the
+fault writes ``PORT_DISABLE`` from the held write to ``PORT_DISCARD``.
+
+The table now holds 167 rows, and 117 are in play: 111 killed, four proved
+equivalent (``M185``, ``M92``, ``M131`` and ``M135``) and two survived and
+waived (``M191`` and ``M193``). 50 are line gone. Rows on files that port
+disable did not change keep the results of the run on commit f3f9a47.
+
+==== =========================== ======== ======================================== =================
+Row  File                        Kind     Test                                     Result
+==== =========================== ======== ======================================== =================
+M01  ``emb_rb_slice.sv``         control  ``test-rb-p4``                           line gone
+M02  ``emb_ctrl.sv``             control  ``test-top-mutant``                      line gone
+M03  ``emb_dequeue_seq.sv``      control  ``test-top-mutant``                      line gone
+M04  ``emb_voq_mcast_window.sv`` control  ``test-voq-cells64``                     killed
+M05  ``emb_crossbar.sv``         control  ``test-top-mutant``                      killed
+M06  ``emb_stats.sv``            control  ``test-stats-p4``                        killed
+M07  ``emb_ctrl.sv``             control  ``test-top-mutant``                      line-gone
+M08  ``emb_match_engine.sv``     control  ``test-engine-p4``                       line gone
+M09  ``emb_stats.sv``            control  ``test-stats-p4``                        killed
+M10  ``emb_rb_slice.sv``         control  ``test-rb-p4``                           line gone
+M11  ``emb_rb_credit.sv``        control  ``test-rb-p4``                           line-gone
+M12  ``emb_match_engine.sv``     control  ``test-engine-p4``                       line gone
+M13  ``emb_match_engine.sv``     control  ``test-engine-p4``                       killed
+M14  ``emb_stats.sv``            control  ``test-stats-p4``                        killed
+M15  ``emb_cioq.sv``             control  ``test-top-mutant``                      killed
+M16  ``emb_match_engine.sv``     datapath ``test-engine-p4``                       line gone
+M17  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                     line gone
+M18  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                     line gone
+M19  ``emb_ctrl.sv``             datapath ``test-stats-p4``                        killed
+M20  ``emb_match_engine.sv``     datapath ``test-engine-p4``                       line gone
+M21  ``emb_voq_free_list.sv``    datapath ``test-voq-cells64``                     killed
+M22  ``emb_match_engine.sv``     datapath ``test-engine-p4``                       killed
+M23  ``emb_mcast_sched.sv``      datapath ``test-mcast-p4``                        killed
+M24  ``emb_stats.sv``            datapath ``test-stats-p4``                        line-gone
+M25  ``emb_cioq.sv``             datapath ``test-top-mutant``                      killed
+M26  ``emb_ctrl.sv``             datapath ``test-top-mutant``                      killed
+M27  ``emb_ctrl.sv``             datapath ``test-stats-p4``                        line gone
+M28  ``emb_ctrl.sv``             datapath ``test-top-mutant``                      killed
+M29  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                     line-gone
+M30  ``emb_rb_slice.sv``         datapath ``test-rb-p4``                           line gone
+M31  ``emb_ingress_port.sv``     control  ``test-top-mutant``                      line gone
+M32  ``emb_match_engine.sv``     control  ``test-engine-p4``                       line gone
+M33  ``emb_rb_slice.sv``         datapath ``test-rb-p4``                           line gone
+M70  ``emb_mcast_sched.sv``      datapath ``formal-valid-matching-bmc``            killed
+M71  ``emb_match_engine.sv``     control  ``formal-emm-bmc``                       killed
+M72  ``emb_match_engine.sv``     control  ``formal-diag-step``                     line gone
+M77  ``emb_secded_dec.sv``       control  ``formal-secded``                        killed
+M78  ``emb_voq_flush.sv``        control  ``formal-flush-hold``                    killed
+M79  ``emb_voq_free_list.sv``    datapath ``test-voq-cells64``                     killed
+M80  ``emb_egress_buffer.sv``    control  ``formal-conservation-bmc``              killed
+M81  ``emb_voq_buffer.sv``       control  ``formal-order-bmc``                     line gone
+M82  ``emb_egress_buffer.sv``    control  ``formal-order-bmc``                     line gone
+M83  ``emb_crossbar.sv``         control  ``formal-order-bmc``                     killed
+M84  ``emb_voq_buffer.sv``       control  ``formal-conservation-bmc``              line gone
+M85  ``emb_egress_flush.sv``     control  ``test-top-mutant``                      killed
+M86  ``emb_egress_flush.sv``     control  ``test-top-mutant``                      killed
+M87  ``emb_egress_flush.sv``     datapath ``test-top-mutant``                      killed
+M88  ``emb_egress_flush.sv``     datapath ``test-top-mutant``                      killed
+M89  ``emb_egress_buffer.sv``    control  ``test-top-mutant``                      line gone
+M90  ``emb_egress_buffer.sv``    datapath ``test-top-mutant``                      line gone
+M91  ``emb_egress_sched.sv``     control  ``test-top-mutant``                      killed
+M92  ``emb_egress_sched.sv``     datapath ``test-top-mutant``                      equivalent
+M93  ``emb_err_log.sv``          control  ``test-stats-p4``                        killed
+M94  ``emb_err_log.sv``          datapath ``test-stats-p4``                        killed
+M95  ``emb_voq_flush.sv``        control  ``test-voq-cells64``                     killed
+M96  ``emb_voq_flush.sv``        datapath ``test-voq-cells64``                     killed
+M97  ``emb_secded_enc.sv``       control  ``test-secded``                          killed
+M98  ``emb_secded_enc.sv``       datapath ``test-secded``                          killed
+M99  ``emb_secded_dec.sv``       control  ``test-secded``                          killed
+M100 ``emb_secded_dec.sv``       datapath ``test-secded``                          killed
+M101 ``emb_voq_mcast_window.sv`` control  ``test-voq-cells64``                     killed
+M102 ``emb_voq_mcast_window.sv`` datapath ``test-voq-cells64``                     killed
+M103 ``emb_dequeue_seq.sv``      control  ``test-top-mutant``                      line gone
+M104 ``emb_dequeue_seq.sv``      datapath ``test-top-mutant``                      killed
+M105 ``emb_crossbar.sv``         control  ``test-top-mutant``                      killed
+M106 ``emb_crossbar.sv``         datapath ``test-top-mutant``                      killed
+M107 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      line gone
+M108 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                      line gone
+M109 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M110 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
+M111 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      line gone
+M112 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M113 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      line gone
+M114 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      line gone
+M115 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                      line gone
+M116 ``emb_egress_buffer.sv``    datapath ``test-top-mutant``                      killed
+M117 ``emb_voq_flush.sv``        datapath ``test-voq-cells64``                     killed
+M118 ``emb_dequeue_seq.sv``      datapath ``test-top-mutant``                      killed
+M119 ``emb_match_engine.sv``     datapath ``formal-diag-step``                     line gone
+M120 ``emb_rb_slice.sv``         datapath ``formal-class-rotation``                line gone
+M121 ``emb_rb_slice.sv``         control  ``test-rb-p4``                           line gone
+M122 ``emb_match_engine.sv``     datapath ``formal-valid-matching-bmc``            line gone
+M123 ``emb_ctrl.sv``             control  ``test-top-mutant``                      line gone
+M124 ``emb_stats.sv``            datapath ``test-stats-p4``                        killed
+M125 ``emb_voq_mcast_window.sv`` datapath ``test-voq-cells64``                     killed
+M126 ``emb_rb_slice.sv``         control  ``formal-service-bound``                 line gone
+M127 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M128 ``emb_rb_credit.sv``        control  ``test-top-case-credit_check_horizon``   killed
+M129 ``emb_request_builder.sv``  control  ``test-top-case-pause_flush_phases``     killed
+M130 ``emb_request_builder.sv``  control  ``test-top-case-pause_flush_phases``     killed
+M131 ``emb_dequeue_seq.sv``      control  ``test-top-fence``                       equivalent
+M132 ``emb_ctrl.sv``             control  ``test-top-fence``                       line gone
+M133 ``emb_cioq.sv``             control  ``test-top-fence``                       line gone
+M134 ``emb_ctrl.sv``             control  ``test-top-fence``                       line gone
+M135 ``emb_plane_status.sv``     control  ``test-top-fence``                       equivalent
+M136 ``emb_ctrl.sv``             control  ``test-top-fence``                       line gone
+M137 ``emb_err_log.sv``          datapath ``test-top-fence``                       killed
+M138 ``emb_egress_buffer.sv``    datapath ``test-top-fence``                       killed
+M139 ``emb_err_log.sv``          datapath ``test-top-fence``                       killed
+M140 ``emb_plane_status.sv``     datapath ``test-top-fence``                       killed
+M141 ``emb_dequeue_seq.sv``      datapath ``test-top-case-poison_payload``         killed
+M142 ``emb_rb_slice.sv``         datapath ``test-top-fence``                       line gone
+M143 ``emb_rb_slice.sv``         control  ``test-top-wait``                        line gone
+M144 ``emb_rb_slice.sv``         control  ``test-top-wait``                        killed
+M145 ``emb_rb_slice.sv``         control  ``test-top-wait``                        line gone
+M146 ``emb_rb_slice.sv``         control  ``test-top-wait``                        killed
+M147 ``emb_rb_slice.sv``         control  ``test-top-wait``                        line gone
+M148 ``emb_rb_slice.sv``         control  ``test-top-wait``                        line gone
+M149 ``emb_rb_slice.sv``         datapath ``test-top-wait``                        killed
+M150 ``emb_rb_slice.sv``         datapath ``test-top-wait``                        killed
+M151 ``emb_rb_slice.sv``         datapath ``test-top-wait``                        line gone
+M152 ``emb_rb_slice.sv``         datapath ``test-top-wait``                        killed
+M153 ``emb_rb_slice.sv``         datapath ``test-top-case-random_uniform_full``    line gone
+M154 ``emb_rb_slice.sv``         control  ``test-rb-p4``                           killed
+M155 ``emb_rb_slice.sv``         control  ``test-rb-p4``                           killed
+M156 ``emb_rb_slice.sv``         datapath ``test-rb-p4``                           killed
+M157 ``emb_rb_slice.sv``         datapath ``formal-class-rotation``                killed
+M158 ``emb_rb_slice.sv``         control  ``test-rb-p4``                           killed
+M159 ``emb_ctrl.sv``             control  ``test-top-mutant``                      line gone
+M160 ``emb_rb_slice.sv``         control  ``formal-service-bound``                 killed
+M161 ``emb_egress_read.sv``      control  ``test-top-mutant``                      killed
+M162 ``emb_rb_slice.sv``         control  ``test-top-wait``                        killed
+M163 ``emb_rb_slice.sv``         datapath ``test-top-wait``                        killed
+M164 ``emb_rb_slice.sv``         datapath ``test-top-case-random_uniform_full``    killed
+M165 ``emb_match_arbiters.sv``   control  ``test-engine-p4``                       killed
+M166 ``emb_match_arbiters.sv``   control  ``test-engine-p4``                       killed
+M167 ``emb_match_pointers.sv``   control  ``formal-diag-step``                     killed
+M168 ``emb_match_pointers.sv``   datapath ``formal-diag-step``                     killed
+M169 ``emb_match_engine.sv``     datapath ``formal-valid-matching-bmc``            killed
+M170 ``emb_rb_slice.sv``         datapath ``test-top-fence``                       killed
+M181 ``emb_voq_queues.sv``       datapath ``test-voq-cells64``                     killed
+M182 ``emb_voq_queues.sv``       datapath ``test-voq-cells64``                     killed
+M183 ``emb_voq_queues.sv``       control  ``formal-order-bmc``                     killed
+M184 ``emb_voq_banks.sv``        control  ``formal-conservation-bmc``              killed
+M185 ``emb_match_engine.sv``     control  ``test-engine-p4``                       equivalent
+M186 ``emb_match_engine.sv``     datapath ``test-engine-p4``                       killed
+M187 ``emb_match_engine.sv``     datapath ``test-engine-p4``                       killed
+M188 ``emb_rb_slice.sv``         control  ``test-top-wait``                        killed
+M189 ``emb_rb_slice.sv``         control  ``test-top-wait``                        killed
+M190 ``emb_rb_slice.sv``         control  ``test-top-wait``                        killed
+M191 ``emb_ctrl.sv``             control  ``test-top-mutant``                      survived (waived)
+M192 ``emb_ctrl.sv``             datapath ``test-stats-p4``                        killed
+M193 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      survived (waived)
+M194 ``emb_egress_buffer.sv``    control  ``formal-order-bmc``                     killed
+M195 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      killed
+M196 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                      killed
+M197 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      killed
+M198 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      killed
+M199 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      killed
+M200 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                      killed
+M201 ``emb_ctrl.sv``             control  ``test-top-fence``                       killed
+M202 ``emb_cioq.sv``             control  ``test-top-fence``                       killed
+M203 ``emb_ctrl.sv``             control  ``test-top-fence``                       killed
+M204 ``emb_ctrl.sv``             control  ``test-top-fence``                       killed
+M205 ``emb_ctrl.sv``             control  ``test-top-mutant``                      killed
+M206 ``emb_egress_buffer.sv``    control  ``test-top-drain``                       killed
+M207 ``emb_egress_buffer.sv``    control  ``test-top-drain``                       killed
+M208 ``emb_port_drain.sv``       control  ``test-top-drain``                       killed
+M209 ``emb_ctrl.sv``             control  ``test-top-case-apb_held_across_reset``  killed
+M210 ``emb_ctrl.sv``             control  ``test-top-drain``                       killed
+M211 ``emb_egress_buffer.sv``    control  ``test-top-drain``                       killed
+M212 ``emb_port_drain.sv``       datapath ``test-top-drain``                       killed
+M213 ``emb_ctrl.sv``             datapath ``test-top-drain``                       killed
+M214 ``emb_cioq.sv``             datapath ``test-top-drain``                       killed
+M215 ``emb_stats.sv``            datapath ``test-top-drain``                       killed
+M216 ``emb_ctrl.sv``             datapath ``test-top-drain``                       killed
+M217 ``emb_egress_buffer.sv``    datapath ``test-top-drain``                       killed
+==== =========================== ======== ======================================== =================
 
 Memory protection tests
 -----------------------
