@@ -8,7 +8,7 @@ PNR_CELL_LIMIT ?= 60000
 # Units in the order they are laid out, each at 8 ports
 PNR_UNITS ?= emb_rb_slice emb_voq_buffer emb_egress_buffer emb_crossbar emb_mcast_sched \
              emb_rb_credit emb_ingress_port emb_egress_sched emb_dequeue_seq emb_ctrl \
-             emb_match_engine emb_stats
+             emb_match_engine emb_input_drain emb_port_drain emb_stats
 
 PNR_FLOW = TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/$*/config.mk \
            WORK_HOME=$(@D) PNR_SRC=$(abspath $(PNR_SRC)) PNR_SYN=$(CURDIR)/syn NUM_CORES=$(PNR_CORES)
