@@ -6,5 +6,7 @@ export VERILOG_TOP_PARAMS = NUM_PORTS 8
 
 include $(PNR_SYN)/pnr/common.mk
 
-export CORE_UTILIZATION = 45
+# About 860 pins at 8 ports need a die perimeter of over 83 um, so the die is
+# sized for its pins, not its cells
+export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.60
