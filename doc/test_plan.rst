@@ -177,6 +177,8 @@ Tests run at 8 ports only                              What they check, and why 
 ``drr_weight_rewrite``                                 has no port-count parameter.
 ``stats_build_off``                                    Eight cells and the statistics registers of
                                                        the build without statistics.
+``apb_held_across_reset``                              An access set up in reset is not decoded,
+                                                       whatever the port count.
 ``cov_commit_cycles``, ``cov_config_limits``           Commit timing against the engines' cycles and
                                                        register values out of range, which no port
                                                        count changes.
@@ -224,9 +226,9 @@ Tests run at 8 ports only                              What they check, and why 
 ``drain_loaded_output``, ``drain_xoff_discard``,       conditions, the owed copies of one input and
 ``drain_reenable``, ``discard_stopped_upstream``,      output, the discard of one input and one
 ``discard_back_to_back``, ``drain_owed_copy``,         output and the drained bits follow the same
-``drain_last_cell_paused``                             cycles at every port, and every bit of the
-                                                       registers is run at 32 ports by the tests
-                                                       listed above.
+``drain_last_cell_paused``,                            cycles at every port, and every bit of the
+``discard_missing_tlast``, ``drain_enable_edge``,      registers is run at 32 ports by the tests
+``discard_after_flush``, ``discard_flush_same_cycle``  listed above.
 ``drain_input_flush``, ``drain_output_flush``          One flushed port below 8, disabled in its
                                                        flush. The flush tests at 32 ports cover the
                                                        logging of ports above 7.
@@ -245,9 +247,11 @@ nothing. ``disable_idle_port`` and ``disable_cell_states`` are in that list
 too, because ``PORT_DISABLE`` and ``DISABLED_DROP`` are in every build, and
 ``apb_registers`` checks both there. So are ``drain_idle_port``,
 ``drain_loaded_output``, ``drain_xoff_discard``,
-``discard_stopped_upstream``, ``drain_last_cell_paused`` and
-``random_port_discard``, because the drain, its interrupt and both discards
-are in every build. ``apb_registers`` and ``irq_registers`` check the new
+``discard_stopped_upstream``, ``discard_back_to_back``,
+``discard_missing_tlast``, ``drain_enable_edge``,
+``drain_last_cell_paused`` and ``random_port_discard``, because the drain,
+its interrupt and both discards are in every build, and
+``apb_held_across_reset``, because the rule it checks holds in every build. ``apb_registers`` and ``irq_registers`` check the new
 registers and the ``PORT_DRAINED`` bit there. ``make test-top-lean`` runs the lean
 build alone.
 
@@ -351,6 +355,11 @@ apb_registers            Reset values, field masks, strobes, commit       Values
                                                                           ``PORT_DISCARD`` likewise, the drained
                                                                           registers read-only and 0 on enabled
                                                                           ports, pslverr at 0x050
+apb_held_across_reset    Three resets, each with a write of all ones set  Each write ends in cycle 0 with ``pready_o``
+                         up in the last cycle of internal reset and its   high and no pslverr. ``PORT_DISCARD``,
+                         access phase in cycle 0: to ``PORT_DISCARD``,    ``PORT_DISABLE`` and ``THRESH0`` (shadow and
+                         ``PORT_DISABLE`` and ``THRESH0``                 active) read their reset values, and every
+                                                                          port takes and delivers a cell
 apb_read_strobes         Reads of every register and statistics window    No register changes, no commit starts
                          word with every strobe set and all-ones data
 reset_under_load         Full load, reset mid-slot, traffic again         Every port ready and APB served in cycle 0
@@ -734,6 +743,27 @@ discard_back_to_back       ``PORT_DISCARD[3]`` set, then four rounds of  Each se
                            3 (and output 5) in the first cell's last     after the first cell's enqueue notice at the
                            cycle ``a``, so the second cell, for a        same input
                            disabled output, starts in ``a+1``
+discard_missing_tlast      Input 4 disabled while it discards the beats  Ready up to ``u`` and stopped exactly from
+                           after a missing ``tlast``. Then, with         ``u+1`` of the beat with ``tlast``. The
+                           ``PORT_DISCARD`` set, the upstream stopped    second discard is ended in
+                           two beats after a missing ``tlast`` and the   ``n = max(a+2, t0+7)`` with the input
+                           port disabled                                 stopped from ``n+1`` and nothing counted but
+                                                                         the framing drop, and the rest is discarded
+                                                                         after the enable
+drain_enable_edge          Idle port 5 disabled, then enabled by a write No drained bit and no ``PORT_DRAINED`` for
+                           with its access phase in ``a+4``, the edge    the enable at ``a+4``. For the enable at
+                           that sets both bits, and again with one in    ``a+5``, ``PORT_DRAINED`` is set at the end of
+                           ``a+5``                                       ``a+5`` and ``irq_o`` rises in ``a+7``
+discard_after_flush        Input 5, disabled with a cell in progress,    The flush cancels the cell and counts it, the
+                           is flushed by a double-bit link error, and    discard ends it and counts nothing, and the
+                           ``PORT_DISCARD`` is set after the flush's     input bit is set at the later of ``D+10`` and
+                           first cycle                                   the cycles its events give. Everything that
+                                                                         ``flush_full_load`` checks of the flush
+discard_flush_same_cycle   As ``discard_after_flush``, run twice from    The discard ends the cell in the flush's
+                           reset. The second run sets ``PORT_DISCARD``   first cycle ``D`` and counts nothing, the
+                           up in the cycle ``y`` of the pop that the     flush cancels and counts it, and the second
+                           first run showed to start the flush, so that  run pops in the same cycle as the first.
+                           the input discards from ``y+3 = D``           Everything that ``flush_full_load`` checks
 drain_owed_copy            Multicast cell A at input 3 owes output 5 a   Output 5's bit stays clear while A's copy is
                            copy behind a pause of its class. A           owed (the model counts one owed copy after
                            CRC-failed multicast cell B for 5 and 6       B's release). Once the pause ends the bit is
@@ -953,6 +983,47 @@ of ``band_of``, which took over ``M10``'s job, and ``M160`` is the age check
 of the sweep's promotion, the fault that ``formal-service-bound`` must
 catch), each against the test of the row it replaces.
 
+``M206`` to ``M217`` were drawn once over the lines of run-time port
+disable, six in control logic and six in the datapath, and committed before
+their first run. The feature landed in two parts, and other work landed
+between them (the input free lists' registered RAM pins, the slice's
+registered matched state and the input buffer's pop heads) in some of the
+same files, so no single base takes exactly the feature's lines. The draw
+takes instead the lines that ``git blame`` gives to the first part's commit
+or to a commit that the second part merged, each range listed by ``git
+rev-list`` on its own:
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --revs 'de4b2e7^!' c79abd3..e45b6a6 --count 12 --test test-top-drain
+
+The pool held 265 lines in eleven files, 130 of them in control logic: the
+``PORT_DISABLE`` and ``PORT_DISCARD`` registers and their decode, the input
+stop, the admission mask and the copy drops at the ingress, the input
+discard, the output sink in the egress buffer, the owed-copy counts, the
+drained bits and their interrupt, the copy drop statistics and the input
+buffer's unicast vector. ``test-top-drain`` runs eleven tests on the 8-port
+build, about 13 seconds of simulation in all: ``apb_registers``,
+``irq_registers``, ``disable_cell_states`` (the stop flag),
+``disable_mcast_copies`` (the mask and the copy drops),
+``discard_stopped_upstream`` and ``discard_back_to_back`` (the input
+discard), ``drain_idle_port`` (the drained bits and the interrupt),
+``drain_owed_copy`` (owed copies), ``drain_xoff_discard`` (the sink),
+``drain_last_cell_paused`` (a transfer in flight) and
+``random_port_discard``.
+
+Port disable moved the lines of ``M31``, ``M82``, ``M107``, ``M108``,
+``M113``, ``M114``, ``M115``, ``M132``, ``M133``, ``M134``, ``M136`` and
+``M159`` more than 50 lines from where they were drawn and rewrote that of
+``M111`` (the flush's cancel is now one of two cancels, beside the
+discard's), so ``run.sh`` finds them gone. ``M193`` to ``M205`` put the same
+faults, in that order, on the lines that now hold that text or do that job,
+each against the test of the row it replaces, and ``M193`` keeps ``M31``'s
+waiver. Where the text now appears twice (``M113``, ``M114`` and ``M159``),
+the row takes the line in the branch that the original row was drawn on.
+These rows were placed before the draw, so that the draw could not take
+their lines again.
+
 ``make mutants``, which CI runs, takes every row. It runs each named test on
 the unchanged tree in place, reusing the binaries that ``make test`` built,
 and applies each fault to its own copy of the tree and runs its test there,
@@ -1060,152 +1131,198 @@ the third draw, 28 are killed, ``M92`` is equivalent and ``M90`` does not
 build. The eqy proof of ``M92`` takes about 4 minutes of one CPU, most of it in the
 partitions of the transmit row buffer.
 
-==== =========================== ======== ====================================== =================
-Row  File                        Kind     Test                                   Result
-==== =========================== ======== ====================================== =================
-M01  ``emb_rb_slice.sv``         control  ``test-rb-p4``                         line gone
-M02  ``emb_ctrl.sv``             control  ``test-top-mutant``                    line gone
-M03  ``emb_dequeue_seq.sv``      control  ``test-top-mutant``                    line gone
-M04  ``emb_voq_mcast_window.sv`` control  ``test-voq-cells64``                   killed
-M05  ``emb_crossbar.sv``         control  ``test-top-mutant``                    killed
-M06  ``emb_stats.sv``            control  ``test-stats-p4``                      killed
-M07  ``emb_ctrl.sv``             control  ``test-top-mutant``                    line-gone
-M08  ``emb_match_engine.sv``     control  ``test-engine-p4``                     line gone
-M09  ``emb_stats.sv``            control  ``test-stats-p4``                      killed
-M10  ``emb_rb_slice.sv``         control  ``test-rb-p4``                         line gone
-M11  ``emb_rb_credit.sv``        control  ``test-rb-p4``                         line-gone
-M12  ``emb_match_engine.sv``     control  ``test-engine-p4``                     line gone
-M13  ``emb_match_engine.sv``     control  ``test-engine-p4``                     killed
-M14  ``emb_stats.sv``            control  ``test-stats-p4``                      killed
-M15  ``emb_cioq.sv``             control  ``test-top-mutant``                    killed
-M16  ``emb_match_engine.sv``     datapath ``test-engine-p4``                     line gone
-M17  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                   line gone
-M18  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                   line gone
-M19  ``emb_ctrl.sv``             datapath ``test-stats-p4``                      killed
-M20  ``emb_match_engine.sv``     datapath ``test-engine-p4``                     line gone
-M21  ``emb_voq_free_list.sv``    datapath ``test-voq-cells64``                   killed
-M22  ``emb_match_engine.sv``     datapath ``test-engine-p4``                     killed
-M23  ``emb_mcast_sched.sv``      datapath ``test-mcast-p4``                      killed
-M24  ``emb_stats.sv``            datapath ``test-stats-p4``                      line-gone
-M25  ``emb_cioq.sv``             datapath ``test-top-mutant``                    killed
-M26  ``emb_ctrl.sv``             datapath ``test-top-mutant``                    killed
-M27  ``emb_ctrl.sv``             datapath ``test-stats-p4``                      line gone
-M28  ``emb_ctrl.sv``             datapath ``test-top-mutant``                    killed
-M29  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                   line-gone
-M30  ``emb_rb_slice.sv``         datapath ``test-rb-p4``                         line gone
-M31  ``emb_ingress_port.sv``     control  ``test-top-mutant``                    survived (waived)
-M32  ``emb_match_engine.sv``     control  ``test-engine-p4``                     line gone
-M33  ``emb_rb_slice.sv``         datapath ``test-rb-p4``                         line gone
-M70  ``emb_mcast_sched.sv``      datapath ``formal-valid-matching-bmc``          killed
-M71  ``emb_match_engine.sv``     control  ``formal-emm-bmc``                     killed
-M72  ``emb_match_engine.sv``     control  ``formal-diag-step``                   line gone
-M77  ``emb_secded_dec.sv``       control  ``formal-secded``                      killed
-M78  ``emb_voq_flush.sv``        control  ``formal-flush-hold``                  killed
-M79  ``emb_voq_free_list.sv``    datapath ``test-voq-cells64``                   killed
-M80  ``emb_egress_buffer.sv``    control  ``formal-conservation-bmc``            killed
-M81  ``emb_voq_buffer.sv``       control  ``formal-order-bmc``                   line gone
-M82  ``emb_egress_buffer.sv``    control  ``formal-order-bmc``                   killed
-M83  ``emb_crossbar.sv``         control  ``formal-order-bmc``                   killed
-M84  ``emb_voq_buffer.sv``       control  ``formal-conservation-bmc``            line gone
-M85  ``emb_egress_flush.sv``     control  ``test-top-mutant``                    killed
-M86  ``emb_egress_flush.sv``     control  ``test-top-mutant``                    killed
-M87  ``emb_egress_flush.sv``     datapath ``test-top-mutant``                    killed
-M88  ``emb_egress_flush.sv``     datapath ``test-top-mutant``                    killed
-M89  ``emb_egress_buffer.sv``    control  ``test-top-mutant``                    line gone
-M90  ``emb_egress_buffer.sv``    datapath ``test-top-mutant``                    line gone
-M91  ``emb_egress_sched.sv``     control  ``test-top-mutant``                    killed
-M92  ``emb_egress_sched.sv``     datapath ``test-top-mutant``                    equivalent
-M93  ``emb_err_log.sv``          control  ``test-stats-p4``                      killed
-M94  ``emb_err_log.sv``          datapath ``test-stats-p4``                      killed
-M95  ``emb_voq_flush.sv``        control  ``test-voq-cells64``                   killed
-M96  ``emb_voq_flush.sv``        datapath ``test-voq-cells64``                   killed
-M97  ``emb_secded_enc.sv``       control  ``test-secded``                        killed
-M98  ``emb_secded_enc.sv``       datapath ``test-secded``                        killed
-M99  ``emb_secded_dec.sv``       control  ``test-secded``                        killed
-M100 ``emb_secded_dec.sv``       datapath ``test-secded``                        killed
-M101 ``emb_voq_mcast_window.sv`` control  ``test-voq-cells64``                   killed
-M102 ``emb_voq_mcast_window.sv`` datapath ``test-voq-cells64``                   killed
-M103 ``emb_dequeue_seq.sv``      control  ``test-top-mutant``                    line gone
-M104 ``emb_dequeue_seq.sv``      datapath ``test-top-mutant``                    killed
-M105 ``emb_crossbar.sv``         control  ``test-top-mutant``                    killed
-M106 ``emb_crossbar.sv``         datapath ``test-top-mutant``                    killed
-M107 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    killed
-M108 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                    killed
-M109 ``emb_rb_credit.sv``        control  ``test-rb-p4``                         killed
-M110 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                         killed
-M111 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    killed
-M112 ``emb_rb_credit.sv``        control  ``test-rb-p4``                         killed
-M113 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    killed
-M114 ``emb_ingress_port.sv``     control  ``test-top-mutant``                    killed
-M115 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                    killed
-M116 ``emb_egress_buffer.sv``    datapath ``test-top-mutant``                    killed
-M117 ``emb_voq_flush.sv``        datapath ``test-voq-cells64``                   killed
-M118 ``emb_dequeue_seq.sv``      datapath ``test-top-mutant``                    killed
-M119 ``emb_match_engine.sv``     datapath ``formal-diag-step``                   line gone
-M120 ``emb_rb_slice.sv``         datapath ``formal-class-rotation``              line gone
-M121 ``emb_rb_slice.sv``         control  ``test-rb-p4``                         line gone
-M122 ``emb_match_engine.sv``     datapath ``formal-valid-matching-bmc``          line gone
-M123 ``emb_ctrl.sv``             control  ``test-top-mutant``                    line gone
-M124 ``emb_stats.sv``            datapath ``test-stats-p4``                      killed
-M125 ``emb_voq_mcast_window.sv`` datapath ``test-voq-cells64``                   killed
-M126 ``emb_rb_slice.sv``         control  ``formal-service-bound``               line gone
-M127 ``emb_rb_credit.sv``        control  ``test-rb-p4``                         killed
-M128 ``emb_rb_credit.sv``        control  ``test-top-case-credit_check_horizon`` killed
-M129 ``emb_request_builder.sv``  control  ``test-top-case-pause_flush_phases``   killed
-M130 ``emb_request_builder.sv``  control  ``test-top-case-pause_flush_phases``   killed
-M131 ``emb_dequeue_seq.sv``      control  ``test-top-fence``                     equivalent
-M132 ``emb_ctrl.sv``             control  ``test-top-fence``                     killed
-M133 ``emb_cioq.sv``             control  ``test-top-fence``                     killed
-M134 ``emb_ctrl.sv``             control  ``test-top-fence``                     killed
-M135 ``emb_plane_status.sv``     control  ``test-top-fence``                     equivalent
-M136 ``emb_ctrl.sv``             control  ``test-top-fence``                     killed
-M137 ``emb_err_log.sv``          datapath ``test-top-fence``                     killed
-M138 ``emb_egress_buffer.sv``    datapath ``test-top-fence``                     killed
-M139 ``emb_err_log.sv``          datapath ``test-top-fence``                     killed
-M140 ``emb_plane_status.sv``     datapath ``test-top-fence``                     killed
-M141 ``emb_dequeue_seq.sv``      datapath ``test-top-case-poison_payload``       killed
-M142 ``emb_rb_slice.sv``         datapath ``test-top-fence``                     line gone
-M143 ``emb_rb_slice.sv``         control  ``test-top-wait``                      line gone
-M144 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
-M145 ``emb_rb_slice.sv``         control  ``test-top-wait``                      line gone
-M146 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
-M147 ``emb_rb_slice.sv``         control  ``test-top-wait``                      line gone
-M148 ``emb_rb_slice.sv``         control  ``test-top-wait``                      line gone
-M149 ``emb_rb_slice.sv``         datapath ``test-top-wait``                      killed
-M150 ``emb_rb_slice.sv``         datapath ``test-top-wait``                      killed
-M151 ``emb_rb_slice.sv``         datapath ``test-top-wait``                      line gone
-M152 ``emb_rb_slice.sv``         datapath ``test-top-wait``                      killed
-M153 ``emb_rb_slice.sv``         datapath ``test-top-case-random_uniform_full``  line gone
-M154 ``emb_rb_slice.sv``         control  ``test-rb-p4``                         killed
-M155 ``emb_rb_slice.sv``         control  ``test-rb-p4``                         killed
-M156 ``emb_rb_slice.sv``         datapath ``test-rb-p4``                         killed
-M157 ``emb_rb_slice.sv``         datapath ``formal-class-rotation``              killed
-M158 ``emb_rb_slice.sv``         control  ``test-rb-p4``                         killed
-M159 ``emb_ctrl.sv``             control  ``test-top-mutant``                    killed
-M160 ``emb_rb_slice.sv``         control  ``formal-service-bound``               killed
-M161 ``emb_egress_read.sv``      control  ``test-top-mutant``                    killed
-M162 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
-M163 ``emb_rb_slice.sv``         datapath ``test-top-wait``                      killed
-M164 ``emb_rb_slice.sv``         datapath ``test-top-case-random_uniform_full``  killed
-M165 ``emb_match_arbiters.sv``   control  ``test-engine-p4``                     killed
-M166 ``emb_match_arbiters.sv``   control  ``test-engine-p4``                     killed
-M167 ``emb_match_pointers.sv``   control  ``formal-diag-step``                   killed
-M168 ``emb_match_pointers.sv``   datapath ``formal-diag-step``                   killed
-M169 ``emb_match_engine.sv``     datapath ``formal-valid-matching-bmc``          killed
-M170 ``emb_rb_slice.sv``         datapath ``test-top-fence``                     killed
-M181 ``emb_voq_queues.sv``       datapath ``test-voq-cells64``                   killed
-M182 ``emb_voq_queues.sv``       datapath ``test-voq-cells64``                   killed
-M183 ``emb_voq_queues.sv``       control  ``formal-order-bmc``                   killed
-M184 ``emb_voq_banks.sv``        control  ``formal-conservation-bmc``            killed
-M185 ``emb_match_engine.sv``     control  ``test-engine-p4``                     equivalent
-M186 ``emb_match_engine.sv``     datapath ``test-engine-p4``                     killed
-M187 ``emb_match_engine.sv``     datapath ``test-engine-p4``                     killed
-M188 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
-M189 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
-M190 ``emb_rb_slice.sv``         control  ``test-top-wait``                      killed
-M191 ``emb_ctrl.sv``             control  ``test-top-mutant``                    survived (waived)
-M192 ``emb_ctrl.sv``             datapath ``test-stats-p4``                      killed
-==== =========================== ======== ====================================== =================
+On the RTL of version 1.8 (commit e45b6a6, whose RTL the later merges of
+tests leave unchanged), ``run.sh`` with two jobs ran the 25 rows ``M193`` to
+``M217``, reported the 13 rows that they replace as line gone, and ran again
+the 23 earlier rows in play on the files that port disable changed. Those 23
+keep their results: 21 are killed, ``M92`` is proved equivalent and
+``M191`` survives with its waiver. Of the new rows, 23 were killed at their
+first run, and ``M193`` survives as ``M31`` did, with the same waiver.
+``M209`` survived its first run. It sets the reset value of the mark of a
+``PORT_DISABLE`` write, which only an access phase in cycle 0 reads, that is
+an APB write set up in the last cycles of internal reset and held until
+``pready_o`` rises, and no test made one. The interface specification now
+states that such an access changes no register, and
+``apb_held_across_reset`` writes ``PORT_DISCARD``, ``PORT_DISABLE`` and a
+threshold that way. ``M209`` runs against it and is killed, because the
+fault writes ``PORT_DISABLE`` from the held write to ``PORT_DISCARD``.
+
+The table now holds 167 rows, and 117 are in play: 111 killed, four proved
+equivalent (``M185``, ``M92``, ``M131`` and ``M135``) and two survived and
+waived (``M191`` and ``M193``). 50 are line gone. Rows on files that port
+disable did not change keep the results of the run on commit f3f9a47.
+
+==== =========================== ======== ======================================== =================
+Row  File                        Kind     Test                                     Result
+==== =========================== ======== ======================================== =================
+M01  ``emb_rb_slice.sv``         control  ``test-rb-p4``                           line gone
+M02  ``emb_ctrl.sv``             control  ``test-top-mutant``                      line gone
+M03  ``emb_dequeue_seq.sv``      control  ``test-top-mutant``                      line gone
+M04  ``emb_voq_mcast_window.sv`` control  ``test-voq-cells64``                     killed
+M05  ``emb_crossbar.sv``         control  ``test-top-mutant``                      killed
+M06  ``emb_stats.sv``            control  ``test-stats-p4``                        killed
+M07  ``emb_ctrl.sv``             control  ``test-top-mutant``                      line-gone
+M08  ``emb_match_engine.sv``     control  ``test-engine-p4``                       line gone
+M09  ``emb_stats.sv``            control  ``test-stats-p4``                        killed
+M10  ``emb_rb_slice.sv``         control  ``test-rb-p4``                           line gone
+M11  ``emb_rb_credit.sv``        control  ``test-rb-p4``                           line-gone
+M12  ``emb_match_engine.sv``     control  ``test-engine-p4``                       line gone
+M13  ``emb_match_engine.sv``     control  ``test-engine-p4``                       killed
+M14  ``emb_stats.sv``            control  ``test-stats-p4``                        killed
+M15  ``emb_cioq.sv``             control  ``test-top-mutant``                      killed
+M16  ``emb_match_engine.sv``     datapath ``test-engine-p4``                       line gone
+M17  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                     line gone
+M18  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                     line gone
+M19  ``emb_ctrl.sv``             datapath ``test-stats-p4``                        killed
+M20  ``emb_match_engine.sv``     datapath ``test-engine-p4``                       line gone
+M21  ``emb_voq_free_list.sv``    datapath ``test-voq-cells64``                     killed
+M22  ``emb_match_engine.sv``     datapath ``test-engine-p4``                       killed
+M23  ``emb_mcast_sched.sv``      datapath ``test-mcast-p4``                        killed
+M24  ``emb_stats.sv``            datapath ``test-stats-p4``                        line-gone
+M25  ``emb_cioq.sv``             datapath ``test-top-mutant``                      killed
+M26  ``emb_ctrl.sv``             datapath ``test-top-mutant``                      killed
+M27  ``emb_ctrl.sv``             datapath ``test-stats-p4``                        line gone
+M28  ``emb_ctrl.sv``             datapath ``test-top-mutant``                      killed
+M29  ``emb_voq_buffer.sv``       datapath ``test-voq-cells64``                     line-gone
+M30  ``emb_rb_slice.sv``         datapath ``test-rb-p4``                           line gone
+M31  ``emb_ingress_port.sv``     control  ``test-top-mutant``                      line gone
+M32  ``emb_match_engine.sv``     control  ``test-engine-p4``                       line gone
+M33  ``emb_rb_slice.sv``         datapath ``test-rb-p4``                           line gone
+M70  ``emb_mcast_sched.sv``      datapath ``formal-valid-matching-bmc``            killed
+M71  ``emb_match_engine.sv``     control  ``formal-emm-bmc``                       killed
+M72  ``emb_match_engine.sv``     control  ``formal-diag-step``                     line gone
+M77  ``emb_secded_dec.sv``       control  ``formal-secded``                        killed
+M78  ``emb_voq_flush.sv``        control  ``formal-flush-hold``                    killed
+M79  ``emb_voq_free_list.sv``    datapath ``test-voq-cells64``                     killed
+M80  ``emb_egress_buffer.sv``    control  ``formal-conservation-bmc``              killed
+M81  ``emb_voq_buffer.sv``       control  ``formal-order-bmc``                     line gone
+M82  ``emb_egress_buffer.sv``    control  ``formal-order-bmc``                     line gone
+M83  ``emb_crossbar.sv``         control  ``formal-order-bmc``                     killed
+M84  ``emb_voq_buffer.sv``       control  ``formal-conservation-bmc``              line gone
+M85  ``emb_egress_flush.sv``     control  ``test-top-mutant``                      killed
+M86  ``emb_egress_flush.sv``     control  ``test-top-mutant``                      killed
+M87  ``emb_egress_flush.sv``     datapath ``test-top-mutant``                      killed
+M88  ``emb_egress_flush.sv``     datapath ``test-top-mutant``                      killed
+M89  ``emb_egress_buffer.sv``    control  ``test-top-mutant``                      line gone
+M90  ``emb_egress_buffer.sv``    datapath ``test-top-mutant``                      line gone
+M91  ``emb_egress_sched.sv``     control  ``test-top-mutant``                      killed
+M92  ``emb_egress_sched.sv``     datapath ``test-top-mutant``                      equivalent
+M93  ``emb_err_log.sv``          control  ``test-stats-p4``                        killed
+M94  ``emb_err_log.sv``          datapath ``test-stats-p4``                        killed
+M95  ``emb_voq_flush.sv``        control  ``test-voq-cells64``                     killed
+M96  ``emb_voq_flush.sv``        datapath ``test-voq-cells64``                     killed
+M97  ``emb_secded_enc.sv``       control  ``test-secded``                          killed
+M98  ``emb_secded_enc.sv``       datapath ``test-secded``                          killed
+M99  ``emb_secded_dec.sv``       control  ``test-secded``                          killed
+M100 ``emb_secded_dec.sv``       datapath ``test-secded``                          killed
+M101 ``emb_voq_mcast_window.sv`` control  ``test-voq-cells64``                     killed
+M102 ``emb_voq_mcast_window.sv`` datapath ``test-voq-cells64``                     killed
+M103 ``emb_dequeue_seq.sv``      control  ``test-top-mutant``                      line gone
+M104 ``emb_dequeue_seq.sv``      datapath ``test-top-mutant``                      killed
+M105 ``emb_crossbar.sv``         control  ``test-top-mutant``                      killed
+M106 ``emb_crossbar.sv``         datapath ``test-top-mutant``                      killed
+M107 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      line gone
+M108 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                      line gone
+M109 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M110 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
+M111 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      line gone
+M112 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M113 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      line gone
+M114 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      line gone
+M115 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                      line gone
+M116 ``emb_egress_buffer.sv``    datapath ``test-top-mutant``                      killed
+M117 ``emb_voq_flush.sv``        datapath ``test-voq-cells64``                     killed
+M118 ``emb_dequeue_seq.sv``      datapath ``test-top-mutant``                      killed
+M119 ``emb_match_engine.sv``     datapath ``formal-diag-step``                     line gone
+M120 ``emb_rb_slice.sv``         datapath ``formal-class-rotation``                line gone
+M121 ``emb_rb_slice.sv``         control  ``test-rb-p4``                           line gone
+M122 ``emb_match_engine.sv``     datapath ``formal-valid-matching-bmc``            line gone
+M123 ``emb_ctrl.sv``             control  ``test-top-mutant``                      line gone
+M124 ``emb_stats.sv``            datapath ``test-stats-p4``                        killed
+M125 ``emb_voq_mcast_window.sv`` datapath ``test-voq-cells64``                     killed
+M126 ``emb_rb_slice.sv``         control  ``formal-service-bound``                 line gone
+M127 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M128 ``emb_rb_credit.sv``        control  ``test-top-case-credit_check_horizon``   killed
+M129 ``emb_request_builder.sv``  control  ``test-top-case-pause_flush_phases``     killed
+M130 ``emb_request_builder.sv``  control  ``test-top-case-pause_flush_phases``     killed
+M131 ``emb_dequeue_seq.sv``      control  ``test-top-fence``                       equivalent
+M132 ``emb_ctrl.sv``             control  ``test-top-fence``                       line gone
+M133 ``emb_cioq.sv``             control  ``test-top-fence``                       line gone
+M134 ``emb_ctrl.sv``             control  ``test-top-fence``                       line gone
+M135 ``emb_plane_status.sv``     control  ``test-top-fence``                       equivalent
+M136 ``emb_ctrl.sv``             control  ``test-top-fence``                       line gone
+M137 ``emb_err_log.sv``          datapath ``test-top-fence``                       killed
+M138 ``emb_egress_buffer.sv``    datapath ``test-top-fence``                       killed
+M139 ``emb_err_log.sv``          datapath ``test-top-fence``                       killed
+M140 ``emb_plane_status.sv``     datapath ``test-top-fence``                       killed
+M141 ``emb_dequeue_seq.sv``      datapath ``test-top-case-poison_payload``         killed
+M142 ``emb_rb_slice.sv``         datapath ``test-top-fence``                       line gone
+M143 ``emb_rb_slice.sv``         control  ``test-top-wait``                        line gone
+M144 ``emb_rb_slice.sv``         control  ``test-top-wait``                        killed
+M145 ``emb_rb_slice.sv``         control  ``test-top-wait``                        line gone
+M146 ``emb_rb_slice.sv``         control  ``test-top-wait``                        killed
+M147 ``emb_rb_slice.sv``         control  ``test-top-wait``                        line gone
+M148 ``emb_rb_slice.sv``         control  ``test-top-wait``                        line gone
+M149 ``emb_rb_slice.sv``         datapath ``test-top-wait``                        killed
+M150 ``emb_rb_slice.sv``         datapath ``test-top-wait``                        killed
+M151 ``emb_rb_slice.sv``         datapath ``test-top-wait``                        line gone
+M152 ``emb_rb_slice.sv``         datapath ``test-top-wait``                        killed
+M153 ``emb_rb_slice.sv``         datapath ``test-top-case-random_uniform_full``    line gone
+M154 ``emb_rb_slice.sv``         control  ``test-rb-p4``                           killed
+M155 ``emb_rb_slice.sv``         control  ``test-rb-p4``                           killed
+M156 ``emb_rb_slice.sv``         datapath ``test-rb-p4``                           killed
+M157 ``emb_rb_slice.sv``         datapath ``formal-class-rotation``                killed
+M158 ``emb_rb_slice.sv``         control  ``test-rb-p4``                           killed
+M159 ``emb_ctrl.sv``             control  ``test-top-mutant``                      line gone
+M160 ``emb_rb_slice.sv``         control  ``formal-service-bound``                 killed
+M161 ``emb_egress_read.sv``      control  ``test-top-mutant``                      killed
+M162 ``emb_rb_slice.sv``         control  ``test-top-wait``                        killed
+M163 ``emb_rb_slice.sv``         datapath ``test-top-wait``                        killed
+M164 ``emb_rb_slice.sv``         datapath ``test-top-case-random_uniform_full``    killed
+M165 ``emb_match_arbiters.sv``   control  ``test-engine-p4``                       killed
+M166 ``emb_match_arbiters.sv``   control  ``test-engine-p4``                       killed
+M167 ``emb_match_pointers.sv``   control  ``formal-diag-step``                     killed
+M168 ``emb_match_pointers.sv``   datapath ``formal-diag-step``                     killed
+M169 ``emb_match_engine.sv``     datapath ``formal-valid-matching-bmc``            killed
+M170 ``emb_rb_slice.sv``         datapath ``test-top-fence``                       killed
+M181 ``emb_voq_queues.sv``       datapath ``test-voq-cells64``                     killed
+M182 ``emb_voq_queues.sv``       datapath ``test-voq-cells64``                     killed
+M183 ``emb_voq_queues.sv``       control  ``formal-order-bmc``                     killed
+M184 ``emb_voq_banks.sv``        control  ``formal-conservation-bmc``              killed
+M185 ``emb_match_engine.sv``     control  ``test-engine-p4``                       equivalent
+M186 ``emb_match_engine.sv``     datapath ``test-engine-p4``                       killed
+M187 ``emb_match_engine.sv``     datapath ``test-engine-p4``                       killed
+M188 ``emb_rb_slice.sv``         control  ``test-top-wait``                        killed
+M189 ``emb_rb_slice.sv``         control  ``test-top-wait``                        killed
+M190 ``emb_rb_slice.sv``         control  ``test-top-wait``                        killed
+M191 ``emb_ctrl.sv``             control  ``test-top-mutant``                      survived (waived)
+M192 ``emb_ctrl.sv``             datapath ``test-stats-p4``                        killed
+M193 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      survived (waived)
+M194 ``emb_egress_buffer.sv``    control  ``formal-order-bmc``                     killed
+M195 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      killed
+M196 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                      killed
+M197 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      killed
+M198 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      killed
+M199 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      killed
+M200 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                      killed
+M201 ``emb_ctrl.sv``             control  ``test-top-fence``                       killed
+M202 ``emb_cioq.sv``             control  ``test-top-fence``                       killed
+M203 ``emb_ctrl.sv``             control  ``test-top-fence``                       killed
+M204 ``emb_ctrl.sv``             control  ``test-top-fence``                       killed
+M205 ``emb_ctrl.sv``             control  ``test-top-mutant``                      killed
+M206 ``emb_egress_buffer.sv``    control  ``test-top-drain``                       killed
+M207 ``emb_egress_buffer.sv``    control  ``test-top-drain``                       killed
+M208 ``emb_port_drain.sv``       control  ``test-top-drain``                       killed
+M209 ``emb_ctrl.sv``             control  ``test-top-case-apb_held_across_reset``  killed
+M210 ``emb_ctrl.sv``             control  ``test-top-drain``                       killed
+M211 ``emb_egress_buffer.sv``    control  ``test-top-drain``                       killed
+M212 ``emb_port_drain.sv``       datapath ``test-top-drain``                       killed
+M213 ``emb_ctrl.sv``             datapath ``test-top-drain``                       killed
+M214 ``emb_cioq.sv``             datapath ``test-top-drain``                       killed
+M215 ``emb_stats.sv``            datapath ``test-top-drain``                       killed
+M216 ``emb_ctrl.sv``             datapath ``test-top-drain``                       killed
+M217 ``emb_egress_buffer.sv``    datapath ``test-top-drain``                       killed
+==== =========================== ======== ======================================== =================
 
 Memory protection tests
 -----------------------
