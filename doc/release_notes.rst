@@ -826,6 +826,10 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - The input buffer harness releases a cell only when none was allocated in the cycle before, which is the framing-error release, so the release of a cell that fails its CRC is not in ``formal-conservation`` or ``formal-order``.
      - Only the top-level tests run that path (``header_errors`` and the statistics tests), with the conservation assertion on
 
+   * - The drain proofs take their neighbours' signals as free inputs
+     - ``formal-drain-status`` takes the registered vectors of the ingress ports, input buffers and egress buffers as free inputs, and ``formal-owed-copies`` proves the owed counts of one input with 3-bit counters (``VOQ_CELLS`` 4). The buffer's ``holds_unicast`` vector and the three signals of the discard units are checked only by simulation (``a_holds_unicast`` and the top-level tests), and the egress buffer proofs run with the discard tied off, so no proof covers the output sink.
+     - ``formal-drain-status``, ``formal-owed-copies``; the drain and discard tests
+
    * - Cell order is proved to a depth, not unbounded
      - No induction lemmas were written for the order properties. The input buffer's order proof runs without multicast.
      - ``formal-order``: 32 cycles of the input buffer, 40 of the egress buffer; ``a_pop_in_order`` checks multicast order in simulation
@@ -890,9 +894,21 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - ``M131`` is checked without SECDED (its register does not feed the decoder, and with SECDED the check times out), and both ``M131`` and ``M135`` start both copies from the same power-up state of their registers without reset, which the RTL does not rely on.
      - ``dv/mutants/equiv/M131.sby`` and ``M135.sby`` through ``make mutants``
 
-   * - No test holds an APB access across a reset of the core
-     - While the core is in reset ``pready_o`` is low, so an access under way when reset is asserted completes in cycle 0. No top-level test does this, so the planted fault ``M02`` (the reset value of the register that marks a shadow write) survives and is waived.
-     - ``make mutants``, row ``M02``
+   * - The test of an APB access held across a reset reads back one shadow word
+     - An access whose setup phase falls in reset completes in cycle 0 and changes no register (Clock, reset and slot timing). ``apb_held_across_reset`` writes ``PORT_DISCARD``, ``PORT_DISABLE`` and ``THRESH0`` that way and kills ``M209``, but it reads back only ``THRESH0`` of the shadow set, so ``M191`` (the fault of ``M02``, which would write ``THRESH_COUNT``) still survives and stays waived.
+     - ``apb_held_across_reset``; ``make mutants``, row ``M191``
+
+   * - A discard does not end a wait on ``m_axis_tready_i`` inside a started cell
+     - A discarding output sends a cell it has already started in full, so a downstream device that holds ``m_axis_tready_i`` low keeps up to two started cells, and the output's drain, waiting.
+     - The interface specification states it (Port disable, Discard at the output); no test holds ``tready`` low at a discarding output
+
+   * - The lean build counts no cell dropped at a discarding output
+     - Those drops go to statistics counters 20 to 23, which the lean build does not have, and no direct register counts them.
+     - The register map of the lean build (interface specification, Registers)
+
+   * - A discard ends a cell in progress no sooner than 7 cycles after its beat 0
+     - The statistics unit takes one input event per port in 6 cycles, so the count of an ended cell must come 6 cycles or more after the previous cell's enqueue notice. The specification states the rule (Port disable, Discard at the input).
+     - ``discard_back_to_back``
 
    * - **Timing and layout**
      -

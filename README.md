@@ -380,16 +380,19 @@ test also runs on the unchanged tree first, and a test that fails there fails
 the run. A proof row counts as killed only with a counterexample. A failed
 induction step, a time limit or an unreached cover leaves it undecided, which
 fails the run. The results below are from the measured run of `.ci/run` on
-commit f3f9a47 on 2026-12-24. Of the 142 rows, 105 are in play and every one
+commit ad19169 on 2026-12-24. Of the 167 rows, 117 are in play and every one
 is accounted for. `M185` to `M192` carry the faults of rows whose lines
-version 1.7 and port disable moved more than 50 lines or rewrote.
+version 1.7 and the first part of port disable moved more than 50 lines or
+rewrote, and `M193` to `M205` those of rows that the rest of port disable
+moved or rewrote. `M206` to `M217` were drawn over the lines of port disable
+(test plan, Planted faults).
 
 | Result | Rows |
 | --- | --- |
-| Killed by its test | 99 |
+| Killed by its test | 111 |
 | Proved equivalent | 4 (`M185` and `M92` by eqy, which only change what an assertion reads; `M131` and `M135` by sequential checks from reset, see the test plan) |
-| Survived, waived | 2 (`M31`, equivalent from reset, and `M191`, the fault of `M02`, reasons in the table) |
-| Line gone after a rewrite or split, not in play | 37 (`M01`, `M02`, `M03`, `M07`, `M08`, `M10`, `M11`, `M12`, `M16`, `M17`, `M18`, `M20`, `M24`, `M27`, `M29`, `M30`, `M32`, `M33`, `M72`, `M81`, `M84`, `M89`, `M90`, `M103`, `M119`, `M120`, `M121`, `M122`, `M123`, `M126`, `M142`, `M143`, `M145`, `M147`, `M148`, `M151`, `M153`) |
+| Survived, waived | 2 (`M193`, the fault of `M31`, equivalent from reset, and `M191`, the fault of `M02`, reasons in the table) |
+| Line gone after a rewrite or split, not in play | 50 (`M01`, `M02`, `M03`, `M07`, `M08`, `M10`, `M11`, `M12`, `M16`, `M17`, `M18`, `M20`, `M24`, `M27`, `M29`, `M30`, `M31`, `M32`, `M33`, `M72`, `M81`, `M82`, `M84`, `M89`, `M90`, `M103`, `M107`, `M108`, `M111`, `M113`, `M114`, `M115`, `M119`, `M120`, `M121`, `M122`, `M123`, `M126`, `M132`, `M133`, `M134`, `M136`, `M142`, `M143`, `M145`, `M147`, `M148`, `M151`, `M153`, `M159`) |
 
 The proof rows, each killed again in that run, with the step of the
 counterexample each gave in the run on commit 67ddf1c:
@@ -511,6 +514,41 @@ Port toggles, both edges of every bit of every port but `clk_i`, hit 33,914 of
 | Sweep and enqueue notice on one queue under wait, band set or kept | 2/2 | |
 | All | 326/326 (100.0%) | |
 
+The units that version 1.8 changed or added were measured again by `make
+coverage COVERAGE_32=0 JOBS=2` on 2026-12-24 on commit b598e49, without the
+32-port build: every 8-port test (168 runs), the lean list (21 runs) and the
+unit testbenches, all passing. Every unit meets the target after its
+exclusions (95.0% raw, 100.0% covered over all units of those builds).
+
+| Unit | Lines | Branches | Excluded | Raw | Covered |
+| --- | --- | --- | --- | --- | --- |
+| `emb_ctrl` | 26/26 | 109/114 | 5 | 96.4% | 100.0% |
+| `emb_egress_buffer` | 26/40 | 104/105 | 15 | 89.7% | 100.0% |
+| `emb_egress_sched` | 17/19 | 50/51 | 3 | 95.7% | 100.0% |
+| `emb_err_log` | 15/15 | 39/39 | 0 | 100.0% | 100.0% |
+| `emb_ingress_port` | 26/26 | 95/95 | 0 | 100.0% | 100.0% |
+| `emb_input_drain` | 6/8 | 16/16 | 2 | 91.7% | 100.0% |
+| `emb_port_drain` | 12/12 | 22/22 | 0 | 100.0% | 100.0% |
+| `emb_voq_queues` | 25/25 | 72/73 | 1 | 99.0% | 100.0% |
+
+| Functional covergroup of port disable (commit b598e49) | Bins hit | Missing bins and reason |
+| --- | --- | --- |
+| Stop flag set and cleared in each input state | 6/7 | set at the `tlast` that ends a discard after a missing `tlast`: no test then |
+| Header check against disabled outputs and removed copies counted | 4/4 | |
+| Cell ended by a discard at the input in each state | 2/4 | cancelled by an earlier flush, and allocated as a flush starts: no test then |
+| Discard meeting a `tlast` | 2/3 | a discard after a missing `tlast` taken over: no test then |
+| Arriving and held cells dropped at a sink, by class | 14/14 | |
+| Owed count to zero by issue, release and flush reset | 3/3 | |
+| Input drained bit by the last condition to hold | 4/4 | |
+| Output drained bit by the last condition to hold | 6/6 | |
+| Enable with neither, one or both drained bits set | 3/3 | |
+| `PORT_DRAINED` set, set as an enable applies, or not set | 2/3 | not set because the enable took effect at the edge that set the second bit: no test then |
+| All groups of those builds | 360/377 | the 12 bins that only the 32-port build reaches, and the five above |
+
+The tests `discard_missing_tlast`, `drain_enable_edge`, `discard_after_flush`
+and `discard_flush_same_cycle` were written afterwards for the five missing
+bins and pass, but coverage was not measured again with them.
+
 ## Known issues
 
 The known issues, each with its reason and the test, proof or run that shows
@@ -518,6 +556,7 @@ it, are listed in the release notes, section Known issues. None of them
 corrupts data or hangs the core. The one miss is the input buffer's
 layout: on its current RTL it was stopped in detailed routing, and after
 global routing 11 endpoints miss setup, worst by 316.5 ps, on the row path
-from `row_data_next_i` through the row's SECDED encoder. Run-time port disable is built in part
-(no `PORT_DISCARD` and no drained status yet), and some units keep layouts
-made with earlier port budgets or RTL (see Layout).
+from `row_data_next_i` through the row's SECDED encoder. Some units keep
+layouts made with earlier port budgets or RTL (see Layout), and the egress
+buffer and the whole core were not laid out or synthesized again on
+version 1.8.
