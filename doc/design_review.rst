@@ -23,7 +23,8 @@ these sources:
 * W1 to W4, the review of the head-of-line wait weight
 * B1 to B7, the layouts of the egress and input buffers, the registers
   in front of the input buffer's RAM pins and the slice's own synthesis row
-* E1 to E4, the review of run-time port disable
+* E1 to E6, the review of run-time port disable and the faults its tests
+  and planted faults found
 
 The table gives each failing case, its severity, the fix in the design or the
 reason for none, and the test or run that covers it. Top-level tests are
@@ -759,3 +760,26 @@ parentheses, and proofs by their ``formal-`` targets.
        the output's pause does to the cell afterwards.
      - ``drain_last_cell_paused``, ``drain_loaded_input``,
        ``a_drained_input_sends_nothing`` in every test
+   * - E5
+     - A discard that ends a cell in progress two cycles after its beat 0
+       counts that cell one or two cycles after the enqueue notice of the
+       cell before it. The statistics unit holds one input event per port
+       for 6 cycles, so the second event overwrote the first, and the
+       enqueued count lost a cell (``a_held_kept`` fired).
+     - High
+     - A discard ends a cell only once its beat 0 is 7 cycles old
+       (``n = max(a+2, t0+7)``), so its count comes 6 cycles or more after
+       the previous notice. The interface specification states the rule.
+     - ``discard_back_to_back`` (both phases of the first cell),
+       ``random_port_discard`` at 32 ports, ``a_held_kept`` in every test
+   * - E6
+     - An APB write whose setup phase falls in the last cycle of internal
+       reset and whose access phase ends in cycle 0 was dropped by the
+       control block and applied by the model, and the specification said
+       neither. A planted fault that resets the write mark of
+       ``PORT_DISABLE`` to 1 survived every port disable test.
+     - Medium
+     - The specification states that such an access has no effect and ends
+       in cycle 0 with ``pready_o`` high, ``pslverr_o`` low and
+       ``prdata_o`` 0, and the model follows it.
+     - ``apb_held_across_reset``, ``make mutants`` row ``M209``
