@@ -15,9 +15,9 @@ module emb_gls_reset_tb;
   localparam int KnownFrom = 3;
   localparam int PostCycles = 64;
 
-  // ID register, version 1.6
+  // ID register of this version
   localparam logic [11:0] IdAddress = 12'h000;
-  localparam logic [31:0] IdValue = 32'h454D_0107;
+  localparam logic [31:0] IdValue = 32'h454D_0108;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
