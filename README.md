@@ -309,16 +309,21 @@ ideal clock edge and no minimum output delay.
 | `emb_rb_credit` | 4a4d40d | 1.2 | 17.9 | 0 | 15.4 | 447.9 | 34.3 | 52% | 13,957 | 0 | 0 | 3.38 |
 | `emb_mcast_sched` | 8de1828 | 1.3 | 61.3 | 0 | 10.0 | 442.3 | 57.9 | 12% | 13,322 | 0 | 0 | 1.33 |
 | `emb_voq_buffer` (one port) | 8b648ef | 1.5 | -23.3 | -187.7 | 10.1 | 403.8 | 49.7 | 31% | 41,574 | 36 | 0 | 59.7 |
-| `emb_ingress_port` (one port) | ffa1e2b | 1.5 | 148.1 | 0 | 13.4 | 284.4 | 23.3 | 54% | 4,982 | 0 | 0 | 2.87 |
+| `emb_ingress_port` (one port) | 2661221 | 1.5 | 134.7 | 0 | 9.6 | 292.8 | 18.4 | 55% | 5,755 | 0 | 0 | 3.07 |
 | `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | 2de9f70 | 1.4 | 494.8 | 0 | 11.4 | 566.0 | 48.0 | 13% | 16,518 | 0 | 0 | 1.60 |
 | `emb_dequeue_seq` | f3f9a47 | 1.5 | 140.4 | 0 | 11.3 | 452.1 | 28.0 | 49% | 19,238 | 0 | 0 | 38.3 |
-| `emb_egress_sched` (one port) | 4a4d40d | 1.2 | 192.9 | 0 | 14.0 | 445.7 | 25.8 | 47% | 22,826 | 0 | 0 | 9.31 |
+| `emb_egress_sched` (one port) | 97dfedf | 1.5 | 183.5 | 0 | 12.3 | 447.4 | 36.4 | 47% | 22,805 | 0 | 0 | 9.27 |
+| `emb_input_drain` (one input) | 2661221 | 1.5 | 1,670.0 | 0 | 13.2 | 1,893.7 | 21.9 | 51% | 1,069 | 0 | 0 | 0.159 |
+| `emb_port_drain` | 97dfedf | 1.5 | 1,706.4 | 0 | 13.4 | 1,916.2 | 22.0 | 44% | 1,601 | 0 | 0 | 0.120 |
 | `emb_egress_buffer` (one port) | 2b6ea17 | 1.5 | 61.5 | 0 | 10.3 | 433.0 | 60.4 | 41% | 47,640 | 6 | 0 | 28.0 |
 | `emb_crossbar` at 4 ports (reduced size) | 7ce4236 | 1.4 | 1,724.6 | 0 | 7.4 | 1,929.1 | 22.2 | 20% | 16,463 | 0 | 0 | 4.18 |
 | `emb_stats` at 4 ports (reduced size) | 52eeab8 | 1.1 | 813.2 | 0 | 35.4 | 1,548.4 | 70.3 | 47% | 46,418 | 0 | 0 | 12.0 |
 
 Every unit in the table routes with no DRC error and meets hold at both
-corners. All but the input buffer meet setup. The input buffer misses setup
+corners. The rows with commits 2661221 and 97dfedf have the RTL of version
+1.8 (the two commits change only the layout configuration). The egress
+buffer, the control block and the statistics unit, which version 1.8 also
+changed, keep layouts of earlier RTL. All but the input buffer meet setup. The input buffer misses setup
 at the slow corner by 23.3 ps on the write data of a free list's RAM, which
 was then driven through logic from `alloc_req_i`. Every pin of those RAMs
 now comes from a register, and the pop selects among registers. The two
@@ -355,7 +360,12 @@ with two build jobs and beside synthesis, a layout and a `.ci/run`
 measurement, and each passed the reset check and 6 of 6 runs: `make gls`
 (lean, 4 ports) and `make gls GLS_BUILD=default GLS_PORTS=4` (multicast,
 statistics and SECDED). The default build at 2 ports last ran on commit
-88103b9 (version 1.6) and passed there.
+88103b9 (version 1.6) and passed there. On the RTL of version 1.8 (commit
+ad19169) `make gls` (lean, 4 ports) passed 6 of 6 runs and the reset check,
+with synthesis taking 7 min 8 s for 351,747 cells. Its reset check first
+failed on the `ID` value that its testbench expects, which still named
+version 1.7, and passed once that constant was updated. The default build
+was not run on version 1.8.
 
 | Step | Lean, 4 ports | Default, 4 ports |
 | --- | --- | --- |
