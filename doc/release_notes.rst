@@ -80,6 +80,30 @@ The input buffer and the runs behind the figures:
   input pins. Detailed routing was stopped at its start (known issues).
   This is the second layout of the registered RAM pins, and the miss is
   listed rather than attempted a third time.
+* Measured on the RTL of this version (commit e45b6a6, and ad19169 with
+  the last tests): every top-level test at 8 ports and the lean list, the
+  port disable entries of the 32-port list, the unit testbenches,
+  ``formal-conservation``, ``formal-order`` and the two new proofs
+  ``formal-owed-copies`` and ``formal-drain-status``, ``make coverage`` of the
+  8-port and lean builds, the 25 new planted-fault rows (23 killed, ``M209``
+  killed by ``apb_held_across_reset``, ``M193`` waived as ``M31`` was),
+  ``make synth`` of every unit that changed (all positive), ``make pnr`` of
+  the ingress port, the egress scheduler and the two drain units (all
+  meet), and ``make gls`` on the lean build at 4 ports. ``.ci/run`` on a
+  fresh clone pinned to two CPUs is given in the README (Planted faults).
+
+Known issues added or changed by this version:
+
+* The input buffer's layout misses by 316.5 ps on the row path after global
+  routing; the pop path of version 1.7 is met.
+* The egress buffer, the control block and the statistics unit were not
+  laid out again, and the whole core was not synthesized again, on this
+  version. ``make gls`` ran on the lean build only.
+* A discard does not end a wait on ``m_axis_tready_i`` inside a started
+  cell, the lean build counts no drop at a discarding output, and the
+  drain proofs take the neighbouring units' signals as free inputs.
+* The coverage of this version was measured without the 32-port build, and
+  before the last four port disable tests were written.
 
 Version 1.7
 -----------
@@ -918,6 +942,10 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - Every pin of the cell banks, of the link memories' write ports, of the free lists' RAMs and of the fanout RAMs comes from a register of the buffer loaded a cycle ahead, and the pop selects among registers. On commit c79abd3 the layout passed global routing with the pop path met (+0.8 ps) and no free-list RAM pin failing, but 11 endpoints missed setup at the slow corner, worst by 316.5 ps (TNS -1,615.4 ps), on the path from ``row_data_next_i`` through the row's SECDED encoder to the row code register. About 760 ps of that path is buffered wire between the input pins and the encoder, and the input carries its share of a cycle that crosses the ingress port and the buffer. Detailed routing was stopped at its start, because it needs about 21 GB. This was the second layout of the registered pins (the first, on commit 49de185, missed by 68.1 ps on the pop path after global routing), so the miss is listed. A register between the ingress port and the encoder would move the row write of a beat accepted in an odd cycle by two cycles, which the interface specification and the model would have to follow. Pin constraints were not tried. The last routed layout (commit 8b648ef) missed by 23.3 ps.
      - ``make pnr PNR_UNITS=emb_voq_buffer`` (commits c79abd3, 49de185 and 8b648ef)
 
+   * - Units that version 1.8 changed keep layouts of earlier RTL, and the whole core was not synthesized on it
+     - The egress buffer (the output sink) needs about 20 GB for its detailed routing and could not run beside the other work of the version. The control block and the statistics unit were not laid out in the time left. The top level gained the drain units, but ``make synth`` of the whole core at 8 and 32 ports was not run, so the shared port budgets of the new top-level signals were not derived again; the new units have no path from input to output.
+     - ``make pnr`` (README, Layout), ``make synth SYNTH_UNITS=emb_cioq_8p`` and ``emb_cioq_32p`` (not run)
+
    * - The shared budgets come from an approximate build
      - The budgets of the 84 ports on paths that cross two unit boundaries are taken from the whole core at 32 ports timed from unit models, with nets between units unbuffered. The slow edges of those nets are counted in the parts before and after a unit, and the models ignore input slew.
      - ``make synth SYNTH_UNITS=emb_cioq_32p`` (``budgets.txt``), ``syn/constraints.sdc``
@@ -936,7 +964,7 @@ Each known issue gives its reason and the test, proof or run that shows it.
 
    * - The netlist test sends unicast traffic only
      - ``make gls`` passes on the lean build and the default build (multicast, statistics and SECDED) at 4 ports on version 1.7, and on the default build at 2 ports on version 1.6, but its two tests send unicast cells and write no ``PORT_DISABLE``, so the multicast logic of the default netlist is not exercised, and no netlist run has SDF timing. The 8-port and 32-port builds were not run as gates.
-     - ``make gls``, ``make gls GLS_BUILD=default GLS_PORTS=2`` and ``GLS_PORTS=4``
+     - ``make gls``, ``make gls GLS_BUILD=default GLS_PORTS=2`` and ``GLS_PORTS=4``; on version 1.8 only the lean build at 4 ports
 
    * - **Flow**
      -
