@@ -918,6 +918,14 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - ``M131`` is checked without SECDED (its register does not feed the decoder, and with SECDED the check times out), and both ``M131`` and ``M135`` start both copies from the same power-up state of their registers without reset, which the RTL does not rely on.
      - ``dv/mutants/equiv/M131.sby`` and ``M135.sby`` through ``make mutants``
 
+   * - Some port disable checks rest on the model alone
+     - In the random tests the drained bits are checked cycle for cycle against the model and against the harness's rules (a bit only while disabled, sticky, nothing sent after it), not against a due cycle of the test's own. ``discard_flush_same_cycle`` depends on a run repeating exactly after a reset. The harness's path for a cell that a discard ends in the cycle of its framing-error beat is reached by no test.
+     - ``random_port_drain``, ``random_port_discard``, ``discard_flush_same_cycle``
+
+   * - A checker of the slice is evaluated where its assertion does not fail
+     - The helper of ``a_class_rotation`` in ``emb_rb_slice`` is reached 630 times in the request builder's unit testbench, which passes with assertions on; the cause was not traced.
+     - ``make coverage`` (``test-rb``)
+
    * - The test of an APB access held across a reset reads back one shadow word
      - An access whose setup phase falls in reset completes in cycle 0 and changes no register (Clock, reset and slot timing). ``apb_held_across_reset`` writes ``PORT_DISCARD``, ``PORT_DISABLE`` and ``THRESH0`` that way and kills ``M209``, but it reads back only ``THRESH0`` of the shadow set, so ``M191`` (the fault of ``M02``, which would write ``THRESH_COUNT``) still survives and stays waived.
      - ``apb_held_across_reset``; ``make mutants``, row ``M191``
@@ -977,6 +985,14 @@ Each known issue gives its reason and the test, proof or run that shows it.
    * - ``.ci/run`` does not install the EDA tools
      - It installs make, g++, Python, Perl and ccache when they are missing, but Verilator 5.040 or newer, slang, Yosys with ``read_slang``, SymbiYosys, Yices and Bitwuzla are not packaged at those versions by the distribution, so it stops with a message when one is missing.
      - ``.ci/run``
+
+   * - The coverage report does not fail on a missing functional bin
+     - ``dv/coverage/report.py`` fails on line and branch points below the target but only lists covergroup bins that no test hit, so ``make coverage`` passes with bins missing. Version 1.8's figures were measured without the 32-port build.
+     - ``make coverage``; README, Coverage
+
+   * - A layout started again after a configuration change reuses the old floorplan
+     - ``syn/pnr.mk`` runs a unit again when its configuration changes but does not clear the unit's folder, and the flow then takes its earlier floorplan results. The second start of ``emb_port_drain`` failed the same way as the first until its folder was deleted by hand.
+     - ``make pnr PNR_UNITS=emb_port_drain``
 
    * - A layout is not redone after an RTL change
      - ``make pnr`` keeps a unit's layout until its configuration or the flow scripts change. The results table gives the RTL commit of each row.
