@@ -88,17 +88,16 @@ The input buffer and the runs behind the figures:
   8-port and lean builds, the 25 new planted-fault rows (23 killed, ``M209``
   killed by ``apb_held_across_reset``, ``M193`` waived as ``M31`` was),
   ``make synth`` of every unit that changed (all positive), ``make pnr`` of
-  the ingress port, the egress scheduler and the two drain units (all
-  meet), and ``make gls`` on the lean build at 4 ports. ``.ci/run`` on a
+  the ingress port, the egress scheduler, the control block and the two
+  drain units (all meet), and ``make gls`` on the lean build at 4 ports. ``.ci/run`` on a
   fresh clone pinned to two CPUs is given in the README (Planted faults).
 
 Known issues added or changed by this version:
 
 * The input buffer's layout misses by 316.5 ps on the row path after global
   routing; the pop path of version 1.7 is met.
-* The egress buffer, the control block and the statistics unit were not
-  laid out again, and the whole core was not synthesized again, on this
-  version. ``make gls`` ran on the lean build only.
+* The egress buffer and the statistics unit were not laid out again, and
+  the whole core was not synthesized again, on this version. ``make gls`` ran on the lean build only.
 * A discard does not end a wait on ``m_axis_tready_i`` inside a started
   cell, the lean build counts no drop at a discarding output, and the
   drain proofs take the neighbouring units' signals as free inputs.
@@ -951,7 +950,7 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - ``make pnr PNR_UNITS=emb_voq_buffer`` (commits c79abd3, 49de185 and 8b648ef)
 
    * - Units that version 1.8 changed keep layouts of earlier RTL, and the whole core was not synthesized on it
-     - The egress buffer (the output sink) needs about 20 GB for its detailed routing and could not run beside the other work of the version. The control block and the statistics unit were not laid out in the time left. The top level gained the drain units, but ``make synth`` of the whole core at 8 and 32 ports was not run, so the shared port budgets of the new top-level signals were not derived again; the new units have no path from input to output.
+     - The egress buffer (the output sink) needs about 20 GB for its detailed routing and could not run beside the other work of the version. The statistics unit was not laid out in the time left. The top level gained the drain units, but ``make synth`` of the whole core at 8 and 32 ports was not run, so the shared port budgets of the new top-level signals were not derived again; the new units have no path from input to output.
      - ``make pnr`` (README, Layout), ``make synth SYNTH_UNITS=emb_cioq_8p`` and ``emb_cioq_32p`` (not run)
 
    * - The shared budgets come from an approximate build

@@ -310,7 +310,7 @@ ideal clock edge and no minimum output delay.
 | `emb_mcast_sched` | 8de1828 | 1.3 | 61.3 | 0 | 10.0 | 442.3 | 57.9 | 12% | 13,322 | 0 | 0 | 1.33 |
 | `emb_voq_buffer` (one port) | 8b648ef | 1.5 | -23.3 | -187.7 | 10.1 | 403.8 | 49.7 | 31% | 41,574 | 36 | 0 | 59.7 |
 | `emb_ingress_port` (one port) | 2661221 | 1.5 | 134.7 | 0 | 9.6 | 292.8 | 18.4 | 55% | 5,755 | 0 | 0 | 3.07 |
-| `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | 2de9f70 | 1.4 | 494.8 | 0 | 11.4 | 566.0 | 48.0 | 13% | 16,518 | 0 | 0 | 1.60 |
+| `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | bcdb527 | 1.5 | 504.8 | 0 | 12.0 | 570.7 | 50.4 | 13% | 17,839 | 0 | 0 | 1.44 |
 | `emb_dequeue_seq` | f3f9a47 | 1.5 | 140.4 | 0 | 11.3 | 452.1 | 28.0 | 49% | 19,238 | 0 | 0 | 38.3 |
 | `emb_egress_sched` (one port) | 97dfedf | 1.5 | 183.5 | 0 | 12.3 | 447.4 | 36.4 | 47% | 22,805 | 0 | 0 | 9.27 |
 | `emb_input_drain` (one input) | 2661221 | 1.5 | 1,670.0 | 0 | 13.2 | 1,893.7 | 21.9 | 51% | 1,069 | 0 | 0 | 0.159 |
@@ -320,10 +320,10 @@ ideal clock edge and no minimum output delay.
 | `emb_stats` at 4 ports (reduced size) | 52eeab8 | 1.1 | 813.2 | 0 | 35.4 | 1,548.4 | 70.3 | 47% | 46,418 | 0 | 0 | 12.0 |
 
 Every unit in the table routes with no DRC error and meets hold at both
-corners. The rows with commits 2661221 and 97dfedf have the RTL of version
-1.8 (the two commits change only the layout configuration). The egress
-buffer, the control block and the statistics unit, which version 1.8 also
-changed, keep layouts of earlier RTL. All but the input buffer meet setup. The input buffer misses setup
+corners. The rows with commits 2661221, 97dfedf and bcdb527 have the RTL of version
+1.8 (those commits change only the layout configuration and its notes). The
+egress buffer and the statistics unit, which version 1.8 also changed, keep
+layouts of earlier RTL. All but the input buffer meet setup. The input buffer misses setup
 at the slow corner by 23.3 ps on the write data of a free list's RAM, which
 was then driven through logic from `alloc_req_i`. Every pin of those RAMs
 now comes from a register, and the pop selects among registers. The two
