@@ -90,7 +90,10 @@ The input buffer and the runs behind the figures:
   ``make synth`` of every unit that changed (all positive), ``make pnr`` of
   the ingress port, the egress scheduler, the control block and the two
   drain units (all meet), and ``make gls`` on the lean build at 4 ports. ``.ci/run`` on a
-  fresh clone pinned to two CPUs is given in the README (Planted faults).
+  fresh clone of commit ad19169 pinned to two CPUs with an empty HOME
+  passed in 6,092 s (101.5 minutes), beside a gate-level run and two
+  layouts on the other CPUs: 167 planted-fault rows, 117 in play, 111
+  killed, 4 equivalent and 2 waived.
 
 Known issues added or changed by this version:
 
@@ -103,6 +106,7 @@ Known issues added or changed by this version:
   drain proofs take the neighbouring units' signals as free inputs.
 * The coverage of this version was measured without the 32-port build, and
   before the last four port disable tests were written.
+* ``.ci/run`` takes 101.5 minutes on two CPUs, over its 100-minute limit.
 
 Version 1.7
 -----------
@@ -980,6 +984,10 @@ Each known issue gives its reason and the test, proof or run that shows it.
    * - ``make formal`` and ``make coverage`` are not in CI
      - They took 26 and 34 minutes with two jobs, beyond CI's budget beside the other checks. CI runs the four fast proofs and bounded checks of the other harnesses for the planted faults.
      - ``.ci/run``
+
+   * - ``.ci/run`` is over its 100-minute limit for two CPUs
+     - On a fresh clone of commit ad19169 pinned to two CPUs it passed in 6,092 s (101.5 minutes): 3,075 s for lint, elab and test, 165 s for the fast proofs and 2,852 s for the planted faults. Version 1.7's run took 4,475 s. The run shared the machine with a gate-level build and two layouts, which lengthened its first step, but no quiet run was measured. Version 1.8's own tests must get faster (shared builds for the planted-fault rows that build a copy of the 8-port core, and fewer 32-port runs of the random port disable tests through shorter runs rather than fewer checks) and the run be measured again.
+     - ``.ci/run``; README, CI run time
 
    * - ``.ci/run`` does not install the EDA tools
      - It installs make, g++, Python, Perl and ccache when they are missing, but Verilator 5.040 or newer, slang, Yosys with ``read_slang``, SymbiYosys, Yices and Bitwuzla are not packaged at those versions by the distribution, so it stops with a message when one is missing.

@@ -414,7 +414,7 @@ counterexample each gave in the run on commit 67ddf1c:
 | `M77` | `formal-secded` | a correction flag of the 512-bit width |
 | `M78` | `formal-flush-hold` | `a_start_outside_hold`, step 4 |
 | `M80` | `formal-conservation-bmc` | `a_freed_push` of the egress buffer, step 21 |
-| `M82` | `formal-order-bmc` | `a_first_in_turn` of the egress buffer, step 22 |
+| `M194` (the fault of `M82`) | `formal-order-bmc` | `a_first_in_turn` of the egress buffer, step 22 (run on commit ad19169) |
 | `M83` | `formal-order-bmc` | `a_no_invented_copy` of the crossbar, step 3 |
 | `M157` | `formal-class-rotation` | `a_rotation_distance`, step 19 |
 | `M160` | `formal-service-bound` | `a_stamp`, the proof's promotion step, step 11 |
@@ -426,19 +426,21 @@ counterexample each gave in the run on commit 67ddf1c:
 
 ### CI run time
 
-Measured on 2026-12-24 on a fresh clone of commit f3f9a47 with an empty HOME,
-pinned to two CPUs of the machine, while synthesis, two layouts and the
-gate-level runs used the other CPUs.
+Measured on 2026-12-24 on a fresh clone of commit ad19169 (version 1.8) with
+an empty HOME, pinned to two CPUs of the machine, while a gate-level run,
+two layouts and unit builds used the other CPUs.
 
 | Step | Time |
 | --- | --- |
-| Lint, elab and test | 2,322 s, passed |
-| Fast proofs | 91 s, passed |
-| Planted faults (every row, proofs included) | 2,062 s, passed |
-| Total | 4,475 s (74.6 minutes), passed |
+| Lint, elab and test | 3,075 s, passed |
+| Fast proofs (eight) | 165 s, passed |
+| Planted faults (every row, proofs included) | 2,852 s, passed |
+| Total | 6,092 s (101.5 minutes), passed |
 
-That is within the 100-minute limit for two CPUs. On commit 67ddf1c
-(version 1.6) the same run took 5,008 s beside another run of its steps.
+That is over the 100-minute limit for two CPUs by 1.5 minutes (known
+issues). On commit f3f9a47 (version 1.7 with the first part of port disable)
+the same run took 4,475 s (74.6 minutes): version 1.8 added 26 top-level
+tests, 4 of them also at 32 ports, 25 planted-fault rows and two proofs.
 
 ### Coverage
 
