@@ -571,4 +571,5 @@ global routing 11 endpoints miss setup, worst by 316.5 ps, on the row path
 from `row_data_next_i` through the row's SECDED encoder. Some units keep
 layouts made with earlier port budgets or RTL (see Layout), and the egress
 buffer and the whole core were not laid out or synthesized again on
-version 1.8.
+version 1.8. The measured `.ci/run` on two CPUs took 101.5 minutes, over
+its 100-minute limit (see CI run time).
