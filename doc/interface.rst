@@ -51,7 +51,7 @@ Signal                    Dir   Width                 Description
 ``m_axis_tdata_o``        out   N x 256               Egress beat data
 ``m_axis_tlast_o``        out   N                     Egress last beat of a cell
 ``m_axis_tuser_o``        out   N                     Egress cell error flag, on the last beat
-``egress_xoff_i``         in    N x 4                 Pause from the downstream device, per class, level
+``egress_xoff_i``         in    N x 4                 Pause from the downstream device, per class, level, may change in any cycle
 ``plane_fence_i``         in    2                     Plane fenced after reset, quasi-static (see Single-plane operation)
 ``psel_i``                in    1                     APB select
 ``penable_i``             in    1                     APB enable
@@ -403,17 +403,31 @@ Eligibility
 
 Let ``P[j][c]`` be ``egress_xoff_i[j][c]`` registered: the value sampled at the
 end of cycle ``n-1`` is ``P`` in cycle ``n``, except that ``P[j][c]`` is 0 in
-every cycle in which output ``j`` discards (see Discard at the output). The egress scheduler reads ``P``
-(see Egress). The scheduler's pause mask ``PM[j][c]`` is registered
-once more. In cycle ``n`` it is ``P[j][c]`` of cycle ``n-1``, which is
-``egress_xoff_i[j][c]`` sampled at the end of cycle ``n-2``, and it is high for
-every class ``c`` in every cycle of a flush of output ``j`` (cycles ``E`` to
-``E+19``, see Output flush), whatever ``egress_xoff_i`` holds. A downstream
-pause therefore reaches the scheduler two cycles after it is sampled, while a
-flush fences the output in exactly its own cycles. ``PM`` is 0 in cycles 0
-and 1. Every rule of this document that asks whether a class is paused at an
-output for scheduling reads ``PM``: eligibility, requests, the issue step, the
-multicast step and the multicast issue.
+every cycle in which output ``j`` discards (see Discard at the output). The
+egress scheduler reads ``P`` (see Egress).
+
+The scheduler takes a downstream pause into account only once it has lasted a
+whole slot. ``PD[j][c]`` is high in cycle ``n`` when ``P[j][c]`` was high in
+each of the eight cycles ``n-8`` to ``n-1``, which holds the samples of
+``egress_xoff_i[j][c]`` at the ends of cycles ``n-9`` to ``n-2``. Cycles of
+internal reset count as low. The scheduler's pause mask ``PM[j][c]`` is
+``PD[j][c]``, and it is high for every class ``c`` in every cycle of a flush of
+output ``j`` (cycles ``E`` to ``E+19``, see Output flush), whatever
+``egress_xoff_i`` holds. A pause sampled high from the end of cycle ``t`` on
+therefore reaches ``PM`` in cycle ``t+9``, a pause sampled low at least once
+in every eight cycles never reaches it, and a flush fences the output in
+exactly its own cycles. ``PM`` is 0 in cycles 0 to 8.
+
+Eligibility, requests and the multicast step read ``PM`` of their cycle. The
+issue step and the multicast issue read the pause that their engine's
+snapshot read: at the issue of the matching of the engine of slot ``S``
+(cycle ``8S+16``), class ``c`` is paused at output ``j`` when ``PD[j][c]`` was
+high in cycle ``8S-2``, or when cycle ``8S+16`` is a cycle of a flush of
+output ``j``. This is called the issue pause. A class that was open for the
+snapshot is therefore open for the issue of the same matching, unless its
+output is being flushed, and a pause raised after the snapshot does not stop
+the cells of that matching. They wait at the egress, which reads ``P`` (see
+Class queues and transmission).
 
 The credit check is registered. ``CT[j][e][c]`` in cycle ``n`` is high when,
 with ``used[c]`` the credits of ``(j, e, c)`` in use in cycle ``n-1``,
@@ -435,7 +449,8 @@ credit resets of phase 7. A missed return only hides a free credit for one
 more slot, and no counter can exceed its bank.
 
 Queue ``(i, j, c)`` is eligible when ``band >= 1``, ``PM[j][c]`` is low and
-class ``c`` of output ``j`` can take a credit in bank ``h``.
+class ``c`` of output ``j`` can take a credit in bank ``h``. At an issue step
+the issue pause stands in place of ``PM``.
 
 Requests
 ^^^^^^^^
@@ -458,8 +473,8 @@ every event of cycle ``8S-3`` or earlier and none later, except credits and
 pauses. Its credit horizon is ``CT`` of cycle ``8S-2``, which reflects every
 credit take, return and output credit reset of cycle ``8S-4`` or earlier, and
 the reserves active in cycle ``8S-3``. Its pause horizon is ``PM`` of cycle
-``8S-2``, which reflects ``egress_xoff_i`` sampled at the end of cycle
-``8S-4`` or earlier and the output flushes under way in cycle ``8S-2``. The
+``8S-2``, which reflects the samples of ``egress_xoff_i`` at the ends of cycles
+``8S-11`` to ``8S-4`` and the output flushes under way in cycle ``8S-2``. The
 engine of slot 0 sees no request.
 
 Matching engines
@@ -477,7 +492,8 @@ this run's matching are not in its snapshot: the engine's own previous
 matching (issued in cycle ``8S``) and the run of the other engine that started
 one slot earlier (issued in cycle ``8S+8``). The effective band of pair
 ``(i, j)`` in iteration ``k`` is ``req2`` when either of them pairs ``i`` with
-``j``, and ``req`` otherwise. For the other engine's run, the pairs it has
+``j`` in its unicast matching (multicast grants do not count), and ``req``
+otherwise. For the other engine's run, the pairs it has
 matched in its first ``4+k`` iterations count (all of its pairs once
 ``4+k`` reaches 8 or its run has ended), because those are the pairs it holds
 when iteration ``k`` starts.
@@ -546,7 +562,8 @@ Issue step
 
 In phase 0 of every slot from slot 2 on, the matching of the engine that
 started two slots before is issued. For each matched pair ``(i, j)``, using
-the committed state, ``CT`` and ``PM`` of that cycle:
+the committed state and ``CT`` of that cycle and the issue pause of the
+matching (see Eligibility):
 
 * The class is the eligible class with the highest ``band``, with ties
   broken as for requests using ``rr[i][j]`` of that cycle. Under occupancy
@@ -585,8 +602,7 @@ Multicast step. The step for the engine of slot ``S`` runs in cycles
 ``8S-2`` and ``8S-1`` on the state of cycle ``8S-2``: the queues and
 committed heads as left by every event of cycle ``8S-3`` or earlier, and
 ``CT`` and ``PM`` of cycle ``8S-2``. Its credit and pause horizons are
-therefore the snapshot's: credit events and ``egress_xoff_i`` samples of cycle
-``8S-4`` or earlier. The grants of the two previous steps
+therefore the snapshot's. The grants of the two previous steps
 (slots ``S-2`` and ``S-1``) are not issued yet and are called outstanding.
 
 1. Speculative head. For each queue, start from the committed head and ``R``
@@ -612,9 +628,9 @@ over unicast at every port it takes.
 
 Multicast issue. In the issue cycle of the engine of slot ``S`` (cycle
 ``8S+16``), for each input ``i`` granted by that step in class ``c``, using
-the committed state, ``CT`` and ``PM`` of that cycle: the copies go to the
-outputs in the grant set that are also in ``R`` of the committed head of
-``(i, c)``, with ``PM[j][c]`` low, and where class ``c`` can take a credit in
+the committed state and ``CT`` of that cycle and the issue pause of the
+matching: the copies go to the outputs in the grant set that are also in ``R``
+of the committed head of ``(i, c)``, where class ``c`` is not paused, and where class ``c`` can take a credit in
 the committed head's bank ``h``. At the end of the cycle ``used`` of
 ``(j, h, c)`` rises by one for every copy, and the outputs served leave ``R``.
 When ``R`` becomes empty the copy is the cell's last and the next linked cell,
@@ -745,11 +761,14 @@ started in an even cycle ``d`` when all of the following hold:
 * no cell was started in cycles ``d-7`` to ``d-1``;
 * the beats of cells already started that have not been accepted downstream
   before cycle ``d`` number at most 8;
-* some class queue holds a cell whose class is not paused (``P[j][c]`` low in
-  cycle ``d``).
+* some class queue holds a cell whose class is not paused.
 
-A class is a candidate in cycle ``d`` when its queue holds a cell and it is
-not paused. The started cell is the head of the class chosen as follows, using
+Class ``c`` is paused at the egress in cycle ``d`` when ``P[j][c]`` is high in
+both cycles ``d-1`` and ``d``, which hold the samples of ``egress_xoff_i[j][c]``
+at the ends of cycles ``d-2`` and ``d-1``. A cell can start only in an even
+cycle, so a pause sampled low at the end of either cycle since the last even
+cycle lets the class start. A class is a candidate in cycle ``d`` when its
+queue holds a cell and it is not paused. The started cell is the head of the class chosen as follows, using
 the active ``EGRESS_MODE`` and ``QUANTUM`` of cycle ``d``:
 
 1. If a strict-priority class is a candidate, the highest-numbered such class
@@ -818,15 +837,16 @@ Credit return or output credit reset in phase 7     ``used`` changes at the end 
 Credit return or output credit reset in cycle       The snapshot and the multicast step of slot ``S``
 ``8S-3``, one cycle past the snapshot's credit      miss it. Those of slot ``S+1`` see it.
 horizon
-``egress_xoff_i`` changed and sampled at the end    ``PM`` shows the change two cycles later, in cycle
-of cycle ``t``                                      ``t+2``. An issue step in phase 0 of cycle ``t+1``
-                                                    still uses the old value. The snapshot and the
-                                                    multicast step of slot ``S`` see a change sampled
-                                                    at the end of cycle ``8S-4`` or earlier.
-Output flush starting in cycle ``E``                ``PM`` of the output is high from ``E`` to
-                                                    ``E+19``, so an issue step in ``E`` gives the
-                                                    output nothing and one in ``E-1`` can still send
-                                                    to it.
+``egress_xoff_i`` sampled high from the end of      ``PM`` is high from cycle ``t+9`` on. A sample low
+cycle ``t`` on                                      at the end of any of cycles ``n-9`` to ``n-2``
+                                                    leaves ``PM`` low in cycle ``n``.
+``egress_xoff_i`` raised after a snapshot           The issue of that snapshot's matching uses the
+                                                    pause of the snapshot, so its cells are sent and
+                                                    wait at the egress.
+Output flush starting in cycle ``E``                ``PM`` and the issue pause of the output are high
+                                                    from ``E`` to ``E+19``, so an issue step in ``E``
+                                                    gives the output nothing and one in ``E-1`` can
+                                                    still send to it.
 Commit of new credit reserves                       The issue of the commit's phase 0 uses the old
                                                     reserves, the next issue the new ones. See
                                                     Configuration timing.
@@ -1207,17 +1227,18 @@ way. A drop sets no interrupt status bit.
 
 Pause. While output ``p`` discards, ``egress_xoff_i[p]`` is ignored: ``P[p][c]``
 is 0 for every class in every cycle in which ``p`` discards (see Eligibility).
-The pause mask ``PM`` follows ``P`` one cycle later, so eligibility, requests,
-the issue step, the multicast step and the multicast issue ignore the pause one
-cycle after the egress does. For a discard started by a write with its access
-phase in cycle ``a`` and ended by one with its access phase in cycle ``b``:
+``PD`` is built from ``P`` (see Eligibility), so the scheduler ignores the
+pause from one cycle after the egress does. For a discard started by a write
+with its access phase in cycle ``a`` and ended by one with its access phase in
+cycle ``b``:
 
 * ``P[p][c]`` is 0 from cycle ``a+2`` to cycle ``b+1``, and from cycle ``b+2``
   it is ``egress_xoff_i[p][c]`` sampled at the end of the cycle before;
-* ``PM[p][c]`` is 0 from cycle ``a+3`` to cycle ``b+2``, except in an output
-  flush, and from cycle ``b+3`` it follows ``P`` of the cycle before;
-* the snapshot and the multicast step of slot ``S`` ignore the pause of ``p``
-  when ``p`` discards in cycle ``8S-3``.
+* ``PD[p][c]`` is 0 from cycle ``a+3`` to cycle ``b+9``, and from cycle
+  ``b+10`` it follows the eight cycles of ``P`` before it;
+* the snapshot and the multicast step of slot ``S``, and the issue of that
+  engine's matching, ignore the pause of ``p`` when ``p`` discards in any of
+  cycles ``8S-10`` to ``8S-3``.
 
 A flush of output ``p`` while it discards runs as Output flush states. In
 cycles ``E`` to ``E+19`` ``PM`` fences the output, a cell that arrives is a
@@ -1890,10 +1911,11 @@ Cycles ``E`` to ``E+19`` are the flush. Every input and every other output
 keeps running throughout.
 
 1. Fence. In every flush cycle ``PM[j][c]`` is high for
-   every class ``c`` (see Eligibility), as if the output were paused in all
-   classes. No request names output ``j``, an issue step gives it nothing,
-   unicast or multicast, and no multicast step offers it. A matched pair
-   ``(i, j)`` gets ``g = 0`` and keeps its pointer moves as a paused pair does.
+   every class ``c`` (see Eligibility), and so is the issue pause, as if the
+   output were paused in all classes. No request names output ``j``, an issue
+   step gives it nothing, unicast or multicast, and no multicast step offers
+   it. A matched pair ``(i, j)`` gets ``g = 0`` and keeps its pointer moves as
+   a pair without an eligible class does.
    A multicast residue that names output ``j`` keeps it, so the copy to ``j``
    is sent by a later issue step, after the flush. The first issue step that
    can send a cell to output ``j`` is the first one after cycle ``E+19``.
@@ -1994,7 +2016,9 @@ Bit   Name                       Fatal  Set by
 
 ``irq_o`` is high in cycle ``n+1`` when a non-fatal bit is set in both
 ``IRQ_STATUS`` and ``IRQ_ENABLE`` in cycle ``n``, and ``irq_fatal_o`` likewise
-for the fatal bits. A status bit is set within 4 cycles of its event: the
+for the fatal bits. A status bit is set at the end of one of cycles ``e`` to
+``e+4`` of its event ``e``, so a read whose setup phase is in cycle ``e+5`` or
+later sees it. The event cycle ``e`` is the
 detection cycle of a memory error, ``D`` for an input flush, ``E`` for an
 output flush, the counting cycle of a drop and the arrival of a discarded
 beat. ``PLANE_DRAINED`` is set at the same edge as ``DRAINED``, and

@@ -282,7 +282,8 @@ Nonuniform        Bernoulli with probability ``rho``. Output ``i`` with
                   ``(1-w)/N``, ``w = 0.6``.
 Bursty            On/off. Geometric bursts of mean 10 cells, one per slot,
                   all to one uniformly chosen output, and geometric idle gaps
-                  sized for a mean load of ``rho``.
+                  sized for a mean load of ``rho``. The class is drawn for
+                  each cell of a burst.
 ================= ==========================================================
 
 Classes are drawn uniformly from all four unless a test sets its own. A

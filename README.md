@@ -59,7 +59,8 @@ two-bank egress buffers.
   issue finds drained, and a matching issued every slot. A rotating diagonal
   in the first iteration of the top band issues a promoted queue within its
   age limit plus `4 * NUM_PORTS + 3` slots (131 at 32 ports), whatever the
-  other queues request.
+  other queues request, while its class is open and can take a credit at its
+  output in every cycle (interface specification, Age promotion).
 - A multicast step ahead of each engine with fanout splitting, a residue
   carried to later slots, and a speculative head that looks past grants not
   yet issued. A multicast cell is stored and read once per slot and
@@ -186,7 +187,9 @@ The targets are measured on the 32-port build with multicast, statistics,
 SECDED and age promotion on at their reset settings, against the reference
 model cycle for cycle. Each throughput and latency figure comes from 20,000
 slots after 2,000 slots of warm-up of unicast traffic, with classes drawn
-uniformly from all four, and is also written to `build/top/targets.txt`. A
+uniformly from all four, and is also written to `build/top/targets.txt`.
+Delivered over offered is the number of cells that leave during the 20,000
+measured slots over the number of cells offered during them. A
 target run fails when its figure misses the requirement. The requirements'
 targets are those of two-plane operation under the occupancy weight, the reset
 weight, so the rows with a plane fenced or under the wait weight (`WEIGHT` 1
