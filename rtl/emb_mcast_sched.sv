@@ -15,6 +15,7 @@ module emb_mcast_sched
     input  logic         [NUM_PORTS-1:0]                                    flush_i,
     input  plane_fence_e                                                    plane_fence_i,
     input  logic         [NUM_PORTS-1:0][NUM_CLASSES-1:0]                   pause_i,
+    input  logic         [NUM_PORTS-1:0]                                    fence_i,
     input  logic         [NUM_PORTS-1:0][  NUM_BANKS-1:0][ NUM_CLASSES-1:0] can_take_i,
     input  mcast_cell_t  [NUM_PORTS-1:0][NUM_CLASSES-1:0][MCAST_WINDOW-1:0] window_i,
     output logic         [NUM_PORTS-1:0]                                    taken_input_o,
@@ -51,14 +52,18 @@ module emb_mcast_sched
   // Grant pointer per output
   logic [NUM_PORTS-1:0][      OUT_W-1:0]                pointer_q;
 
-  // Find the outputs open to each class and bank
+  // Find the outputs open to each class and bank for the step, and at the issue. A grant names
+  // only outputs whose class was open at its step, and the issue keeps the pause of the step,
+  // so only the fence of the issue cycle can close one of them there.
   logic [NUM_BANKS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] open_output;
+  logic [NUM_BANKS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] issue_open;
 
   always_comb begin
     for (int e = 0; e < NUM_BANKS; e++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         for (int j = 0; j < NUM_PORTS; j++) begin
           open_output[e][c][j] = !pause_i[j][c] && can_take_i[j][e][c];
+          issue_open[e][c][j]  = !fence_i[j] && can_take_i[j][e][c];
         end
       end
     end
@@ -248,7 +253,7 @@ module emb_mcast_sched
       issue_head[i] = window_i[i][due_cls_q[i]][0];
       issue_residue[i] = committed_residue[i][due_cls_q[i]];
       issue_copies[i] = issue_hit[i] ? (due_grant_q[i] & issue_residue[i] &
-          open_output[issue_head[i].bank][due_cls_q[i]]) : '0;
+          issue_open[issue_head[i].bank][due_cls_q[i]]) : '0;
       issue_left[i] = issue_residue[i] & ~issue_copies[i];
       issue_sent[i] = (issue_copies[i] != '0);
       issue_last[i] = issue_sent[i] && (issue_left[i] == '0);
@@ -327,10 +332,16 @@ module emb_mcast_sched
       if ((offer[i] & ~spec_residue[i][offer_cls[i]]) != '0) begin
         offer_fault = 1'b1;
       end
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (offer[i][j] && pause_i[j][offer_cls[i]]) begin
+          offer_fault = 1'b1;
+        end
+      end
       if ((grant_set[i] & ~offer_q[i]) != '0) begin
         grant_fault = 1'b1;
       end
-      if ((issue_o[i].dest & ~issue_o[i].grant) != '0) begin
+      if (((issue_o[i].dest & ~issue_o[i].grant) != '0) || ((issue_copies[i] & fence_i) != '0))
+      begin
         due_fault = 1'b1;
       end
     end
@@ -348,11 +359,12 @@ module emb_mcast_sched
   `EMB_ASSERT(a_window_ordered, settled |-> !window_fault)
   `EMB_ASSERT(a_served_head_present, settled |-> !served_fault)
 
-  // A grant names only outputs of the residue its offer came from
+  // A grant names only outputs of the residue its offer came from, open to its class
   `EMB_ASSERT(a_offer_in_residue, (phase_i == OFFER_PHASE) |-> !offer_fault)
   `EMB_ASSERT(a_grant_in_offer, !grant_fault)
 
-  // Copies stay inside the grant, and each output serves one input per step
+  // Copies stay inside the grant and away from fenced outputs, and each output serves one input
+  // per step
   `EMB_ASSERT(a_dest_in_grant, !due_fault)
 
   // The cell crosses the plane of its bank on two planes and the plane in use on one

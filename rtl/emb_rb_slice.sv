@@ -23,6 +23,7 @@ module emb_rb_slice
     input  head_stamp_t                                                     head_stamp_i,
     input  logic                                                            flush_i,
     input  logic         [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                  pause_i,
+    input  logic         [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                  issue_pause_next_i,
     input  logic         [ NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_i,
     input  logic                                                            issue_i,
     input  logic                                                            match_valid_i,
@@ -147,6 +148,7 @@ module emb_rb_slice
   logic [NUM_CLASSES-1:0][      BAND_W-1:0] matched_band_q;
   logic [NUM_CLASSES-1:0]                   matched_promoted_q;
   logic [    CLASS_W-1:0]                   matched_rr_q;
+  logic [NUM_CLASSES-1:0]                   matched_pause_q;
 
   // Issue step
   logic                                     issue_hit;
@@ -177,7 +179,7 @@ module emb_rb_slice
   assign issue_hit = issue_i && match_valid_i && !flush_i;
   assign issue_output = match_output_i[OUT_W-1:0];
 
-  // Read the matched pair's classes from the registered state, and its pauses and credits,
+  // Read the matched pair's classes and issue pause from the registered state, and its credits,
   // which can change in phase 7, by the match itself
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -191,7 +193,7 @@ module emb_rb_slice
       // from the threshold comparators, passes a single select.
       issue_early[c] = matched_promoted_q[c] ? BAND_TOP : issue_stored[c];
       issue_band[c] = (wait_weight || matched_promoted_q[c]) ? issue_early[c] : issue_computed[c];
-      issue_eligible[c] = (issue_band[c] != BAND_NONE) && !pause_i[issue_output][c] &&
+      issue_eligible[c] = (issue_band[c] != BAND_NONE) && !matched_pause_q[c] &&
           can_take_i[issue_output][issue_head[c]][c];
 
       // Rank promoted classes from the pointer on, others by class number
@@ -535,7 +537,8 @@ module emb_rb_slice
   // Take the matched output's state in phase 7 from the engine's result of its last iteration,
   // so that the issue step does not select it. Phase 7 holds no issue, sweep or refresh, so only
   // an enqueue notice or a flush there can change it, and both are applied here as the state
-  // registers apply them.
+  // registers apply them. The issue pause of the output comes with it, from the request
+  // builder's value for the next cycle.
   logic                               matched_load;
   logic [      OUT_W-1:0]             next_output;
   logic                               enq_stored_empty;
@@ -546,6 +549,7 @@ module emb_rb_slice
   logic [NUM_CLASSES-1:0][BAND_W-1:0] matched_band_d;
   logic [NUM_CLASSES-1:0]             matched_promoted_d;
   logic [    CLASS_W-1:0]             matched_rr_d;
+  logic [NUM_CLASSES-1:0]             matched_pause_d;
 
   assign matched_load = (phase_i == PHASE_LAST);
   assign next_output = match_output_next_i[OUT_W-1:0];
@@ -571,6 +575,7 @@ module emb_rb_slice
       end
     end
     matched_rr_d = flush_i ? '0 : rr_q[next_output];
+    matched_pause_d = issue_pause_next_i[next_output];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -580,12 +585,14 @@ module emb_rb_slice
       matched_band_q     <= '0;
       matched_promoted_q <= '0;
       matched_rr_q       <= '0;
+      matched_pause_q    <= '0;
     end else if (matched_load) begin
       matched_cocc_q     <= matched_cocc_d;
       matched_head_q     <= matched_head_d;
       matched_band_q     <= matched_band_d;
       matched_promoted_q <= matched_promoted_d;
       matched_rr_q       <= matched_rr_d;
+      matched_pause_q    <= matched_pause_d;
     end
   end
 

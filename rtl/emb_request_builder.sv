@@ -47,19 +47,71 @@ module emb_request_builder
   // multicast scheduler
   localparam int unsigned NUM_READERS = NUM_PORTS + (MCAST_EN ? 1 : 0);
 
+  // A downstream pause counts once it has been high for a whole slot
+  localparam int unsigned HELD_CYCLES = SLOT_CYCLES;
+  localparam int unsigned RUN_W = $clog2(HELD_CYCLES);
+  localparam logic [RUN_W-1:0] RUN_FULL = RUN_W'(HELD_CYCLES - 1);
+
+  // Samples of the held pause taken for the snapshots, and the phase that takes them
+  localparam int unsigned SAMPLES = 3;
+  localparam logic [PHASE_W-1:0] SAMPLE_PHASE = PHASE_W'(SLOT_CYCLES - 3);
+
   logic        [NUM_READERS-1:0][  NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take;
+  logic        [  NUM_PORTS-1:0][NUM_CLASSES-1:0][      RUN_W-1:0]                  run_q;
+  logic        [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                                   held_next;
+  logic        [    SAMPLES-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  held_sample_q;
   logic        [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                                   pause_next;
+  logic        [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                                   issue_pause;
   logic        [NUM_READERS-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  pause_q;
   xfer_t       [  NUM_PORTS-1:0]                                                    grant;
   logic        [  NUM_PORTS-1:0]                                                    keep;
   mcast_xfer_t [  NUM_PORTS-1:0]                                                    mcast_issue;
 
-  // Fence a flushing output as if every class were paused, so a multicast residue keeps the
-  // output for a later slot. The fence comes from the flush unit's next state, so the
-  // registered mask holds it in exactly the cycles of the flush.
+  // Count the cycles of each pause, up to the seven before the cycle that completes a slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= '0;
+    end else begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (!pause_i[j][c]) begin
+            run_q[j][c] <= '0;
+          end else if (run_q[j][c] != RUN_FULL) begin
+            run_q[j][c] <= run_q[j][c] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Hold a pause in the cycle after its eighth, and fence a flushing output as if every class
+  // were paused, so a multicast residue keeps the output for a later slot. The fence comes from
+  // the flush unit's next state, so the registered mask holds it in exactly the cycles of the
+  // flush.
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
-      pause_next[j] = pause_i[j] | {NUM_CLASSES{fence_next_i[j]}};
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        held_next[j][c] = pause_i[j][c] && (run_q[j][c] == RUN_FULL);
+      end
+      pause_next[j] = held_next[j] | {NUM_CLASSES{fence_next_i[j]}};
+    end
+  end
+
+  // Sample in phase 5 the held pause that the snapshot reads in phase 6. An issue comes 18
+  // cycles after its snapshot, and the snapshots of the next two engines are taken before it,
+  // so three samples are kept and the slices read the oldest in phase 7.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_sample_q <= '0;
+    end else if (phase_i == SAMPLE_PHASE) begin
+      held_sample_q <= {held_sample_q[SAMPLES-2:0], held_next};
+    end
+  end
+
+  // Issue pause of the next cycle, the snapshot's sample or the fence of the issue cycle
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      issue_pause[j] = held_sample_q[SAMPLES-1][j] | {NUM_CLASSES{fence_next_i[j]}};
     end
   end
 
@@ -114,6 +166,7 @@ module emb_request_builder
         .head_stamp_i       (head_stamp_i[input_index]),
         .flush_i            (flush_i[input_index]),
         .pause_i            (pause_q[input_index]),
+        .issue_pause_next_i (issue_pause),
         .can_take_i         (can_take[input_index]),
         .issue_i            (slice_time_i[input_index].issue),
         .match_valid_i      (match_valid_i[input_index]),
@@ -140,8 +193,18 @@ module emb_request_builder
                            slice_time_i[input_index].slot_diag};
   end
 
-  // Multicast scheduler
+  // Multicast scheduler, with its own copy of the fence for the issue
   if (MCAST_EN) begin : g_mcast
+    logic [NUM_PORTS-1:0] fence_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fence_q <= '0;
+      end else begin
+        fence_q <= fence_next_i;
+      end
+    end
+
     emb_mcast_sched #(
         .NUM_PORTS(NUM_PORTS)
     ) u_mcast_sched (
@@ -152,6 +215,7 @@ module emb_request_builder
         .flush_i       (flush_i),
         .plane_fence_i (cfg_i.plane_fence),
         .pause_i       (pause_q[NUM_PORTS]),
+        .fence_i       (fence_q),
         .can_take_i    (can_take[NUM_PORTS]),
         .window_i      (mcast_window_i),
         .taken_input_o (mcast_taken_input_o),
@@ -253,10 +317,8 @@ module emb_request_builder
   `EMB_ASSERT(a_fence_no_cell, !fence_fault)
   `EMB_ASSERT(a_credit_reset_fenced, (credit_reset_i & ~fence_i) == '0)
 
-  // Every reader sees the same mask: the pause of the cycle before, fenced in the cycles of the
-  // flush itself
-  logic                                  pause_copy_fault;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_fenced;
+  // Every reader sees the same mask
+  logic pause_copy_fault;
 
   always_comb begin
     pause_copy_fault = 1'b0;
@@ -265,13 +327,73 @@ module emb_request_builder
         pause_copy_fault = 1'b1;
       end
     end
-    for (int j = 0; j < NUM_PORTS; j++) begin
-      pause_fenced[j] = {NUM_CLASSES{fence_i[j]}};
-    end
   end
 
   `EMB_ASSERT(a_pause_copies_agree, !pause_copy_fault)
-  `EMB_ASSERT(a_pause_registered, pause_q[0] == ($past(pause_i) | pause_fenced))
+
+`ifndef SYNTHESIS
+  // Keep the registered pause of the last eight cycles, low through reset, and the held pause
+  // of the cycles since the snapshot of the matching that issues next
+  localparam int unsigned ISSUE_LAG = 2 * SLOT_CYCLES + 2;
+
+  logic [HELD_CYCLES-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_history_q;
+  logic [  ISSUE_LAG-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0] held_history_q;
+  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  held_seen;
+  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  fenced;
+  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  fenced_next;
+  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  issue_paused;
+  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  issue_pause_seen;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pause_history_q <= '0;
+      held_history_q  <= '0;
+    end else begin
+      pause_history_q <= {pause_history_q[HELD_CYCLES-2:0], pause_i};
+      held_history_q  <= {held_history_q[ISSUE_LAG-2:0], held_seen};
+    end
+  end
+
+  // Hold a pause that was high in each of the last eight cycles, and the pause of an issue in
+  // this cycle: held in the cycle of its snapshot or fenced now
+  always_comb begin
+    held_seen = '1;
+    for (int k = 0; k < HELD_CYCLES; k++) begin
+      held_seen = held_seen & pause_history_q[k];
+    end
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      fenced[j] = {NUM_CLASSES{fence_i[j]}};
+      fenced_next[j] = {NUM_CLASSES{fence_next_i[j]}};
+    end
+    issue_paused = held_history_q[ISSUE_LAG-1] | fenced;
+    issue_pause_seen = held_history_q[ISSUE_LAG-2] | fenced_next;
+  end
+
+  `EMB_ASSERT(a_pause_registered, pause_q[0] == (held_seen | fenced))
+  `EMB_ASSERT(a_issue_pause_sampled,
+              (phase_i == PHASE_W'(SLOT_CYCLES - 1)) |-> (issue_pause == issue_pause_seen))
+
+  // No issue moves a cell of a class paused at the issue, and every multicast grant names only
+  // outputs whose class was not held at its snapshot, so the fence alone can close them there
+  logic issue_pause_fault;
+
+  always_comb begin
+    issue_pause_fault = 1'b0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if ((grant[i].count != 2'd0) && (grant[i].output_port == PORT_W'(j))
+            && issue_paused[j][grant[i].cls]) begin
+          issue_pause_fault = 1'b1;
+        end
+        if (mcast_issue[i].grant[j] && held_history_q[ISSUE_LAG-1][j][mcast_issue[i].cls]) begin
+          issue_pause_fault = 1'b1;
+        end
+      end
+    end
+  end
+
+  `EMB_ASSERT(a_issue_pause, issue_i |-> !issue_pause_fault)
+`endif
 
   // Issued pairs and copies use each input and each output at most once
   logic [NUM_PORTS-1:0][7:0] issued_users;

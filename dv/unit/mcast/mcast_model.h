@@ -40,13 +40,22 @@ struct Issued {
   }
 };
 
-// Pauses and credits seen in one cycle, indexed [output][class] and [output][bank][class]
+using PauseMask = std::vector<std::array<bool, kClasses>>;
+
+// Pauses, output fences and credits seen in one cycle, indexed [output][class], [output] and
+// [output][bank][class]. The pause mask holds the fence too.
 struct Gates {
-  std::vector<std::array<bool, kClasses>> paused;
+  PauseMask paused;
+  std::vector<bool> fenced;
   std::vector<std::array<std::array<bool, kClasses>, 2>> can_take;
 
   bool open(int output, int bank, int cls) const {
     return !paused[output][cls] && can_take[output][bank][cls];
+  }
+
+  // An issue keeps the pauses of its step and adds the fence of its own cycle
+  bool open_at_issue(int output, int bank, int cls, const PauseMask& step_paused) const {
+    return !step_paused[output][cls] && !fenced[output] && can_take[output][bank][cls];
   }
 };
 
@@ -59,6 +68,7 @@ class Model {
     residue_.assign(ports_, std::vector<uint32_t>(kClasses, 0));
     pointer_.assign(ports_, 0);
     steps_.clear();
+    step_paused_.clear();
   }
 
   // A cell linked at the end of the current cycle
@@ -112,10 +122,12 @@ class Model {
       }
     }
     steps_[slot] = grants;
+    step_paused_[slot] = gates.paused;
   }
 
   // The issue in phase 0 of slot `slot`, of the step made for the engine of slot - 2, under the
-  // active plane fence (0 none, 1 plane 0, 2 plane 1). A flushing input gets nothing.
+  // active plane fence (0 none, 1 plane 0, 2 plane 1). A flushing input gets nothing, and an
+  // output is closed to a class that was paused at the step or is fenced now.
   std::vector<Issued> issue(int64_t slot, const Gates& gates, const std::vector<bool>& flushing,
                             int plane_fence) {
     std::vector<Issued> result(ports_);
@@ -123,6 +135,8 @@ class Model {
     if (found == steps_.end()) return result;
     std::vector<Grant> grants = found->second;
     steps_.erase(found);
+    const PauseMask step_paused = step_paused_[slot - 2];
+    step_paused_.erase(slot - 2);
 
     for (int i = 0; i < ports_; i++) {
       const Grant& grant = grants[i];
@@ -142,7 +156,7 @@ class Model {
       uint32_t copies = 0;
       for (int j = 0; j < ports_; j++) {
         if (((grant.outputs & residue) >> j) & 1u) {
-          if (gates.open(j, head.bank, grant.cls)) copies |= 1u << j;
+          if (gates.open_at_issue(j, head.bank, grant.cls, step_paused)) copies |= 1u << j;
         }
       }
       if (copies == 0) continue;
@@ -209,6 +223,7 @@ class Model {
   std::vector<std::vector<uint32_t>> residue_;
   std::vector<int> pointer_;
   std::map<int64_t, std::vector<Grant>> steps_;
+  std::map<int64_t, PauseMask> step_paused_;
   std::vector<std::pair<int, int>> popped_;
   int advances_ = 0;
   int flushed_grants_ = 0;

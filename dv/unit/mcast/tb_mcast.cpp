@@ -36,6 +36,8 @@ constexpr int kCellW = 34;
 constexpr int kXferW = 70;
 constexpr int kDrainLimit = 8000;
 constexpr int kFlushCycles = 8;
+constexpr int kOutputFenceCycles = 20;
+constexpr int kOutputFenceOdds = 2000;
 constexpr uint32_t kPortMask = kPorts == 32 ? 0xFFFFFFFFu : ((1u << kPorts) - 1);
 
 // Bit fields of Verilator signals of any width
@@ -100,14 +102,17 @@ class Bench {
  public:
   explicit Bench(const Profile& profile)
       : profile_(profile), model_(kPorts), rng_(std::hash<std::string>{}(profile.name) + kPorts),
-        fence_rng_(std::hash<std::string>{}(profile.name + "/fence") + kPorts) {
+        fence_rng_(std::hash<std::string>{}(profile.name + "/fence") + kPorts),
+        output_fence_rng_(std::hash<std::string>{}(profile.name + "/output fence") + kPorts) {
     context_ = std::make_unique<VerilatedContext>();
     context_->commandArgs(g_argc, g_argv);
     context_->fatalOnError(false);
     context_->errorLimit(1 << 30);
     dut_ = std::make_unique<Vemb_mcast_sched>(context_.get());
     gates_.paused.assign(kPorts, {});
+    gates_.fenced.assign(kPorts, false);
     gates_.can_take.assign(kPorts, {});
+    fence_left_.assign(kPorts, 0);
   }
 
   ~Bench() {
@@ -150,6 +155,7 @@ class Bench {
     flush_left_.assign(kPorts, 0);
     flush_since_.assign(kPorts, kFlushCycles + 1);
     flushing_.assign(kPorts, false);
+    fence_left_.assign(kPorts, 0);
     cycle_ = 0;
     expect_xfer_.assign(kPorts, mcast::Issued{});
   }
@@ -183,6 +189,10 @@ class Bench {
                 static_cast<unsigned long long>(stale_), static_cast<unsigned long long>(grants_),
                 model_.advances_seen());
     if (copies_ == 0 || lasts_ == 0 || grants_ == 0) fail("run moved nothing");
+    std::printf("  %s: %llu output fence cycles, %llu granted outputs fenced at their issue\n",
+                profile_.name.c_str(), static_cast<unsigned long long>(output_fenced_cycles_),
+                static_cast<unsigned long long>(closed_by_fence_));
+    if (output_fenced_cycles_ == 0) fail("run never fenced an output");
     if (profile_.flush_rate > 0.0) {
       std::printf("  %s: %llu flushes, %llu steps with a hidden window, %d grants dropped in a flush\n",
                   profile_.name.c_str(), static_cast<unsigned long long>(flushes_),
@@ -216,11 +226,17 @@ class Bench {
   bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
   int pick(int n) { return std::uniform_int_distribution<int>(0, n - 1)(rng_); }
 
-  // Draw the pauses and credits of this cycle
+  // Draw the pauses and credits of this cycle. Output flushes fence an output for 20 cycles,
+  // drawn from a generator of their own so the rest of the traffic is as before, and the pause
+  // mask holds the fence.
   void draw_gates(bool draining) {
     for (int j = 0; j < kPorts; j++) {
+      if (fence_left_[j] > 0) fence_left_[j]--;
+      if (!draining && output_fence_rng_() % kOutputFenceOdds == 0) fence_left_[j] = kOutputFenceCycles;
+      gates_.fenced[j] = fence_left_[j] > 0;
+      if (gates_.fenced[j]) output_fenced_cycles_++;
       for (int c = 0; c < kClasses; c++) {
-        gates_.paused[j][c] = !draining && chance(profile_.pause_rate);
+        gates_.paused[j][c] = (!draining && chance(profile_.pause_rate)) || gates_.fenced[j];
         for (int e = 0; e < 2; e++) {
           gates_.can_take[j][e][c] = draining || chance(profile_.open_rate);
         }
@@ -261,6 +277,7 @@ class Bench {
     for (int j = 0; j < kPorts; j++) {
       for (int c = 0; c < kClasses; c++) {
         set_bits(dut_->pause_i, j * kClasses + c, 1, gates_.paused[j][c]);
+        set_bits(dut_->fence_i, j, 1, gates_.fenced[j]);
         for (int e = 0; e < 2; e++) {
           set_bits(dut_->can_take_i, (j * 2 + e) * kClasses + c, 1, gates_.can_take[j][e][c]);
         }
@@ -394,6 +411,9 @@ class Bench {
         copies_ += __builtin_popcount(x.dest);
         if (x.dest != 0) fenced_copies_[fence_]++;
         if (x.dest != 0 && x.plane != x.head_bank) crossed_++;
+        for (int j = 0; j < kPorts; j++) {
+          if (((x.grant >> j) & 1u) && gates_.fenced[j]) closed_by_fence_++;
+        }
       }
       // The buffer pops a head after its last copy and shows it within six cycles
       for (const auto& [input, cls] : model_.take_pops()) {
@@ -440,6 +460,10 @@ class Bench {
   mcast::Model model_;
   std::mt19937_64 rng_;
   std::mt19937_64 fence_rng_;
+  std::mt19937_64 output_fence_rng_;
+  std::vector<int> fence_left_;
+  uint64_t output_fenced_cycles_ = 0;
+  uint64_t closed_by_fence_ = 0;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vemb_mcast_sched> dut_;
   mcast::Gates gates_;

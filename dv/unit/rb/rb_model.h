@@ -19,6 +19,11 @@ constexpr int kStampRange = 1024;
 constexpr int kSlotCycles = 8;
 constexpr int kSweepPhases = 4;
 
+// A downstream pause reaches the scheduler once it has lasted a slot, and an issue reads the
+// pause of its snapshot, which was taken this many cycles before it
+constexpr int kHeldCycles = 8;
+constexpr int kIssueLag = 18;
+
 struct Config {
   int thresh_count = 2;
   std::array<int, kMaxThresh> thresh{1, 2, 4, 8};
@@ -96,7 +101,8 @@ class Model {
     moved_.assign(ports_, -1);
     flushing_.assign(ports_, false);
     keep_.assign(ports_, false);
-    pause_.assign(ports_, {});
+    pause_log_.assign(kHeldCycles, std::vector<std::array<bool, kClasses>>(ports_));
+    held_log_.assign(kIssueLag, std::vector<std::array<bool, kClasses>>(ports_));
     cycle_ = 0;
   }
 
@@ -184,21 +190,32 @@ class Model {
     return total < bank_cells_ && (used(j, e, c) < cfg.reserve[c] || pool_used < pool);
   }
 
-  // Pause as the scheduler sees it, one cycle after the registered downstream pause
-  bool paused(int j, int c) const { return pause_[j][c]; }
+  // Held pause of this cycle: the registered pause was high in each of the eight cycles before
+  bool held(int j, int c) const {
+    for (const auto& pause : pause_log_) {
+      if (!pause[j][c]) return false;
+    }
+    return true;
+  }
 
-  bool eligible(int i, int j, int c, const Inputs& in) const {
-    return band(i, j, c, in.cfg) >= 1 && !paused(j, c) && !in.fence[j] &&
-           credit_check(j, head(i, j, c), c);
+  // Pause of an issue in this cycle: held at its snapshot, 18 cycles ago, or fenced now
+  bool issue_paused(int j, int c, const Inputs& in) const {
+    return held_log_[kIssueLag - 1][j][c] || in.fence[j];
+  }
+
+  // Eligibility for the requests of this cycle, or for an issue in this cycle
+  bool eligible(int i, int j, int c, const Inputs& in, bool at_issue = false) const {
+    bool paused = at_issue ? issue_paused(j, c, in) : held(j, c) || in.fence[j];
+    return band(i, j, c, in.cfg) >= 1 && !paused && credit_check(j, head(i, j, c), c);
   }
 
   // Eligible class with the highest band, ties by class number or, in the top band, from the pair's rr
-  int choose(int i, int j, const Inputs& in) const {
+  int choose(int i, int j, const Inputs& in, bool at_issue = false) const {
     int best = -1;
     int best_band = 0;
     for (int k = 0; k < kClasses; k++) {
       int c = (rr_[i * ports_ + j] + k) % kClasses;
-      if (!eligible(i, j, c, in)) continue;
+      if (!eligible(i, j, c, in, at_issue)) continue;
       int b = band(i, j, c, in.cfg);
       bool wins = best < 0 || b > best_band ||
                   (b == best_band && b != kTopBand && c > best);
@@ -296,7 +313,7 @@ class Model {
         for (int c = 0; c < kClasses; c++) keep_[i] = keep_[i] || cocc(i, j, c) > 0;
         xfer[i].matched = true;
         xfer[i].output = j;
-        int c = choose(i, j, in);
+        int c = choose(i, j, in, true);
         if (c < 0) continue;
         int h = head(i, j, c);
         int g = std::min(pair_limit(in.cfg), cocc(i, j, c));
@@ -410,7 +427,16 @@ class Model {
       flushing_[i] = in.flush[i];
     }
     check_ = next_check;
-    pause_ = in.pause;
+
+    // Shift the held pause of this cycle into its log, then the registered pause into its own
+    std::vector<std::array<bool, kClasses>> held_now(ports_);
+    for (int j = 0; j < ports_; j++) {
+      for (int c = 0; c < kClasses; c++) held_now[j][c] = held(j, c);
+    }
+    held_log_.push_front(held_now);
+    held_log_.pop_back();
+    pause_log_.push_front(in.pause);
+    pause_log_.pop_back();
     cycle_++;
     return xfer;
   }
@@ -432,7 +458,10 @@ class Model {
   std::vector<bool> promoted_;
   std::vector<int> used_;
   std::vector<bool> check_;  // registered credit check, high in cycle 0
-  std::vector<std::array<bool, kClasses>> pause_;  // pause of the cycle before, low in cycle 0
+  // Registered pause of the last eight cycles and held pause of the last 18, newest first, both
+  // low before cycle 0
+  std::deque<std::vector<std::array<bool, kClasses>>> pause_log_;
+  std::deque<std::vector<std::array<bool, kClasses>>> held_log_;
   std::vector<int> rr_;
 
   // Queue each input's issue moved in phase 0 of the current slot

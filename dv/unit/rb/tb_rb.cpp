@@ -751,14 +751,114 @@ bool test_paused_class(Bench& b) {
   b.run(16);
   for (int k = 0; k < 3; k++) enq(b, 0, 1, 2, k & 1);
   enq(b, 0, 1, 0, 0);
+
+  // Hold the pause long enough that the snapshot of the issue's engine sees it
   b.in().pause[1][2] = true;
-  b.announce(single_match(0, 1));
-  b.run_to_phase(7);
-  b.step();
+  b.run_slots(4);
   auto x = b.issue(single_match(0, 1));
   b.expect(x[0].count == 1 && x[0].cls == 0, "lower class chosen while class 2 is paused");
   b.expect(b.model().cocc(0, 1, 2) == 3, "paused class keeps its cells");
   b.in().pause[1][2] = false;
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Run to the phase 7 before the issue of cycle y, with the registered pause of (j, c) set by
+// a rule of the cycle, and issue the matching in cycle y
+std::vector<rb::Xfer> issue_under_pause(Bench& b, const std::vector<int>& match, uint64_t y,
+                                        int j, int c, const std::function<bool(uint64_t)>& paused) {
+  while (b.cycle() < y) {
+    b.in().pause[j][c] = paused(b.cycle());
+    if (b.cycle() + 1 == y) b.announce(match);
+    b.step();
+  }
+  b.in().pause[j][c] = paused(b.cycle());
+  b.issue_handed_over();
+  b.step();
+  b.in().pause[j][c] = paused(b.cycle());
+  b.step();
+  return b.last_xfer();
+}
+
+// Directed: a pause counts once it has been high in each of the eight cycles before, and the
+// issue uses the pause that its snapshot, 18 cycles earlier, used
+bool test_pause_window(Bench& b) {
+  const int j = 1 % kPorts;
+  const int c = 1;
+  for (int length : {7, 8}) {
+    for (int snapshot_offset : {-1, 0, 1}) {
+      std::printf("  pause of %d cycles ending %d cycles from the snapshot's last sample\n", length,
+                  snapshot_offset);
+      b.reset();
+      b.run(16);
+      for (int n = 0; n < 4; n++) enq(b, 0, j, c, n & 1);
+
+      // The snapshot of the issue in cycle y reads the held pause of cycle y - 18, which
+      // covers the registered pause of cycles y - 26 to y - 19
+      b.run_to_phase(0);
+      const uint64_t y = b.cycle() + 32;
+      const uint64_t last = y - 19 + snapshot_offset;
+      auto paused = [&](uint64_t cycle) { return cycle + length > last && cycle <= last; };
+      auto x = issue_under_pause(b, single_match(0, j), y, j, c, paused);
+      const bool held = length == 8 && snapshot_offset == 0;
+      if (held) {
+        b.expect(x[0].matched && x[0].count == 0, "a pause held at the snapshot stops the issue");
+        b.expect(b.model().keep(0), "a paused pair keeps its pointer moves");
+      } else {
+        b.expect(x[0].count == 2 && x[0].cls == c, "a pause not held at the snapshot moves the pair");
+      }
+      b.run(16);
+      if (b.errors() != 0) return false;
+    }
+  }
+  return true;
+}
+
+// Directed: a pause raised after a snapshot does not stop its issue, and the first issue whose
+// snapshot saw it held for eight cycles moves nothing
+bool test_pause_after_snapshot(Bench& b) {
+  b.reset();
+  const int j = 2 % kPorts;
+  const int c = 3;
+  b.run(16);
+  for (int n = 0; n < 6; n++) enq(b, 0, j, c, n & 1);
+  b.run_to_phase(0);
+  const uint64_t y = b.cycle() + 32;
+  auto paused = [&](uint64_t cycle) { return cycle >= y - 17; };
+  auto x = issue_under_pause(b, single_match(0, j), y, j, c, paused);
+  b.expect(x[0].count == 2 && x[0].cls == c, "pause raised after the snapshot: the pair moves");
+  auto w = issue_under_pause(b, single_match(0, j), y + 8, j, c, paused);
+  b.expect(w[0].count == 2 && w[0].cls == c, "pause high for seven cycles at the next snapshot: the pair moves");
+  auto z = issue_under_pause(b, single_match(0, j), y + 16, j, c, paused);
+  b.expect(z[0].matched && z[0].count == 0, "pause held at the third snapshot: nothing moves");
+  b.expect(b.model().cocc(0, j, c) == 2, "paused class keeps the rest of its cells");
+  b.in().pause[j][c] = false;
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: a pause high in one cycle of every slot never reaches the scheduler, so every
+// cell of the paused class leaves at the rate of its matches
+bool test_pause_pulse(Bench& b) {
+  b.reset();
+  const int j = 2 % kPorts;
+  const int c = 1;
+  b.run(16);
+  for (int n = 0; n < 16; n++) enq(b, 0, j, c, n & 1);
+
+  // The registered pause follows egress_xoff_i sampled high in cycles n mod 8 = 6
+  auto paused = [](uint64_t cycle) { return cycle % 8 == 7; };
+  int moved = 0;
+  b.run_to_phase(0);
+  uint64_t y = b.cycle();
+  for (int k = 0; k < 8; k++) {
+    y += 8;
+    auto x = issue_under_pause(b, single_match(0, j), y, j, c, paused);
+    moved += x[0].count;
+  }
+  b.expect(moved == 16, "every cell of the pulsed class leaves in eight issues");
+  b.expect(b.model().cocc(0, j, c) == 0, "queue empty after the pulses");
+  b.in().pause[j][c] = false;
   b.run(16);
   return b.errors() == 0;
 }
@@ -907,11 +1007,13 @@ bool test_sticky_wrap(Bench& b) {
   b.expect((static_cast<int>(b.slot()) - stamp_slot) % rb::kStampRange < limit,
            "wrapped age is below the limit");
 
-  // Release the pause and look at the next snapshot
+  // Release the pause, look at the next snapshot and issue that snapshot's matching, two slots
+  // after it
   b.run_to_phase(0);
   b.in().pause[j][2] = false;
   b.run_to_phase(7);
   b.expect(b.dut_req(0, j) == rb::kTopBand, "design requests the top band after the wrap");
+  b.run(10);
   auto x = b.issue(single_match(0, j));
   const int issue_slot = static_cast<int>(b.slot());
   b.expect(x[0].count == 2 && x[0].cls == 2 && x[0].head_bank == 1, "oldest two cells move");
@@ -1744,6 +1846,11 @@ bool test_random(Bench& b, uint64_t seed, int slots, bool mix_weight = false) {
     }
   };
   uint64_t weight_changes = 0;
+
+  // Lay short pause pulses from a fourth generator over the long pauses that the flips set
+  std::mt19937_64 pulse_rng(seed + 0xdaa66d2c7ddf743full);
+  std::vector<std::array<bool, 4>> base_pause(kPorts, {false, false, false, false});
+  std::vector<std::array<int, 4>> pulse_left(kPorts, {0, 0, 0, 0});
   rb::Config staged;
   for (int slot = 0; slot < slots; slot++) {
     // Change rates from time to time, so banks fill and drain
@@ -1810,11 +1917,22 @@ bool test_random(Bench& b, uint64_t seed, int slots, bool mix_weight = false) {
         if (b.can_flush(i)) b.start_flush(i);
       }
 
-      // Pause flips
+      // Pause flips, and pulses of 1 to 12 cycles that invert the pause
       if (chance(0.05)) {
         int j = pick(kPorts);
         int c = pick(4);
-        in.pause[j][c] = !in.pause[j][c];
+        base_pause[j][c] = !base_pause[j][c];
+      }
+      if (pulse_rng() % 16 == 0) {
+        int j = static_cast<int>(pulse_rng() % kPorts);
+        int c = static_cast<int>(pulse_rng() % 4);
+        pulse_left[j][c] = 1 + static_cast<int>(pulse_rng() % 12);
+      }
+      for (int j = 0; j < kPorts; j++) {
+        for (int c = 0; c < 4; c++) {
+          in.pause[j][c] = base_pause[j][c] != (pulse_left[j][c] > 0);
+          if (pulse_left[j][c] > 0) pulse_left[j][c]--;
+        }
       }
 
       // Random valid matching, biased toward queues with cells, handed over in phase 7 and
@@ -1927,6 +2045,9 @@ int main(int argc, char** argv) {
   report("single_cell_twice", [&] { Bench b("single_cell_twice"); return test_single_cell_twice(b); });
   report("one_credit_pair", [&] { Bench b("one_credit_pair"); return test_one_credit_pair(b); });
   report("paused_class", [&] { Bench b("paused_class"); return test_paused_class(b); });
+  report("pause_window", [&] { Bench b("pause_window"); return test_pause_window(b); });
+  report("pause_after_snapshot", [&] { Bench b("pause_after_snapshot"); return test_pause_after_snapshot(b); });
+  report("pause_pulse", [&] { Bench b("pause_pulse"); return test_pause_pulse(b); });
   report("reserve_raise", [&] { Bench b("reserve_raise"); return test_reserve_raise(b); });
   report("isolated_cells", [&] { Bench b("isolated_cells"); return test_isolated_cells(b, rng); });
   report("promotion_at_limit", [&] { Bench b("promotion_at_limit"); return test_promotion_at_limit(b); });
