@@ -154,12 +154,14 @@ Active configuration          ``u_ctrl.active_q``            Input buffers, slic
 (``cfg``)                                                    unit, engines, egress                  0 of the slot after the commit.
                                                              schedulers, egress buffers             The slices copy the bands'
                                                              (plane fence)                          settings from the next state.
-Downstream pause              ``pause_q``                    Pause mask copies, egress      2       The copies register it
-(``pause_q``)                                                scheduler ``j``                        again, one cycle later.
+Downstream pause              ``pause_q``                    Held pause counters, egress    2       The counters register it
+(``pause_q``)                                                scheduler ``j``                        again.
 Pause mask (``pause_q`` of    Request builder, one register  Every slice, the multicast     N + 1   Copied. Each reader has its
 the request builder)          per reader                     scheduler                              own register (see below).
-Output fence (``flush_o``     Flush unit of egress buffer    Pause mask copies              1       Loaded one cycle ahead, so
-and ``flush_next_o``)         ``j``                                                                 the fence keeps its cycles.
+Issue pause                   Request builder, held pause    Every slice                    N       Loaded into each slice's
+(``issue_pause``)             samples and fence                                                     registers in phase 7.
+Output fence (``flush_o``     Flush unit of egress buffer    Pause mask copies, issue       1       Loaded one cycle ahead, so
+and ``flush_next_o``)         ``j``                          pause, multicast fence copy            the fence keeps its cycles.
 Credit check (``can_take``)   Credit unit, one register per  Every slice, the multicast     N + 1   Copied. Each reader has its
                               reader                         scheduler                              own register (see below).
 Input flush (``flush``)       Flush unit of input buffer     Ingress port, dequeue          4       Not a whole-core net
@@ -190,16 +192,43 @@ by 100 ps on the pause mask: the fence of an output flush, combined with
 step into the credit counters (``make synth``, unit ``emb_cioq_32p``, commit
 9703c95). The request builder therefore registers the
 combined mask once per reader, with a ``keep`` attribute as for the credit
-check, and every reader uses its own copy. The copies load ``pause_q`` and
-the next state of each output's flush (``flush_next_o`` of the flush unit),
-so a downstream pause reaches the scheduler one cycle later than before
-while a flush still fences the output in exactly its cycles ``E`` to
-``E+19``. The assertion ``a_pause_registered`` checks copy 0 against the
-previous cycle's ``pause_q`` and this cycle's fence, and
-``a_pause_copies_agree`` checks the copies against each other. ``make
-elab`` checks that synthesis keeps every copy apart. With the copies the
-32-port core meets the clock with +59 ps (``make synth``, unit
+check, and every reader uses its own copy. The copies load the held pause
+(below) and the next state of each output's flush (``flush_next_o`` of the
+flush unit), so a flush fences the output in exactly its cycles ``E`` to
+``E+19``. ``a_pause_copies_agree`` checks the copies against each other, and
+``make elab`` checks that synthesis keeps every copy apart. With the copies
+the 32-port core meets the clock with +59 ps (``make synth``, unit
 ``emb_cioq_32p``, commit 07b7d34).
+
+The scheduler sees a downstream pause only once it has lasted a slot, as the
+interface specification states under Eligibility. For every output and
+class the request builder keeps ``run_q``, a 3-bit count of the consecutive
+cycles in which ``pause_q`` has been high, which stops at 7. The held pause
+of the next cycle is ``pause_q`` high with the count at 7, so it rises in the
+cycle after the eighth high cycle and falls in the cycle after the first low
+one. The pause mask copies load it with the fence.
+
+The issue step and the multicast issue read the pause of their engine's
+snapshot. The snapshot reads the mask in phase 6, and its matching issues 18
+cycles later, after the snapshots of the next two engines. The request
+builder therefore takes the held pause of phase 6 into a three-deep shift
+register (``held_sample_q``) at the end of phase 5, and in phase 7 the oldest
+sample, combined with the next state of the fence, is the issue pause of the
+next cycle. Each slice registers the issue pause of its matched output in
+phase 7 with the rest of that output's state (see Request builder and
+engines), so the issue step reads the pause from a flop of the slice. The
+multicast scheduler reads only the fence at its issue (see Multicast
+scheduler). At 32 ports the counts take 384 flops, the samples 384 and the
+slices' registered issue pauses 128, with 32 for the multicast scheduler's
+fence copy.
+
+The assertions of the request builder restate these rules from a history of
+``pause_q`` kept in simulation only. ``a_pause_registered`` checks copy 0
+against eight cycles of ``pause_q`` and the fence of the cycle,
+``a_issue_pause_sampled`` checks the issue pause of phase 7 against the held
+pause 17 cycles earlier and the next fence, and ``a_issue_pause`` checks at
+every issue that no cell leaves in a class paused at its issue and that no
+multicast grant names an output whose class was held at its snapshot.
 
 The slices take the settings of the bands from copies of their own. Timed
 alone under the shared budgets of the paths that cross two unit boundaries,
@@ -511,9 +540,11 @@ and the pair's class pointer) and registers it. Phase 7 holds no issue,
 sweep, refresh or head stamp, so only an enqueue notice or a flush in that
 cycle can change this state, and the slice applies both to the registered
 copy exactly as the state registers apply them. In the issue cycle the copy
-therefore equals the committed state of the matched output. The pause mask
-and the credit check can change in phase 7, so the issue step still selects
-them by ``match_output`` in the issue cycle. ``a_match_next`` checks that an
+therefore equals the committed state of the matched output. The slice
+registers the matched output's issue pause in the same cycle, from the
+request builder's value for the next cycle. The credit check can change in
+phase 7, so the issue step still selects it by ``match_output`` in the issue
+cycle. ``a_match_next`` checks that an
 issue takes the output handed over in the cycle before, and
 ``a_matched_state`` that the copy equals the committed state of the matched
 output at every issue.
@@ -599,8 +630,9 @@ specification states.
 Multicast scheduler
 -------------------
 
-``emb_mcast_sched`` sits inside the request builder and shares its credit
-table and the registered pauses. In phase 6 it builds, per input and class,
+``emb_mcast_sched`` sits inside the request builder and has its own copies
+of the credit check, the pause mask and the fence. In phase 6 it builds, per
+input and class,
 the speculative head and residue from the window, a mask of outputs already
 served by issued copies of the committed head, and the two grants not yet
 issued, then masks them by pauses and credits and registers one offer per
@@ -608,9 +640,14 @@ input. In phase 7 one round-robin arbiter per output grants one of the
 inputs that offer it, and the taken inputs and outputs go to the engine that
 starts at the next edge. Three
 registers hold the grants of the last three steps (newer, older and the one
-due). In phase 0 the due grant is intersected with the served mask, pauses
-and credits of the committed head, the credit unit takes one credit per copy,
-and ``mcast_xfer`` is registered. The window is read only in phases 6, 7 and
+due). In phase 0 the due grant is intersected with the served mask, the
+fence and the credits of the committed head, the credit unit takes one
+credit per copy, and ``mcast_xfer`` is registered. The issue pause of a
+multicast grant needs no sample of its own: the step offered only outputs
+whose class was open in its mask, which holds the held pause of the
+snapshot, so of the issue pause only the fence of the issue cycle can close
+a granted output. ``a_offer_in_residue`` checks that no offer names a paused
+output, and ``a_dest_in_grant`` that no copy goes to a fenced one. The window is read only in phases 6, 7 and
 0, when the buffer's shifts and refills of the last issue have landed.
 
 Port disable
@@ -677,9 +714,9 @@ and its free and credit return take the link drop's registers. Each bank's
 free list and ``drop_credit`` record still see at most one event per cycle.
 
 The top level loads the downstream pause register with 0 for a discarding
-output, in the same cycles as that output's ``sink_q``. The scheduler and the
-per-reader pause mask copies of the request slices and the multicast
-scheduler all take that one register, so none of them needs a discard bit.
+output, in the same cycles as that output's ``sink_q``. The egress scheduler
+and the request builder's held pause counters all take that one register, so
+none of them needs a discard bit.
 
 Drain status
 ------------
@@ -951,9 +988,10 @@ Cycle                   Action
 ``E``                   ``flush_start`` and ``flush`` rise. The buffer
                         stops allocating, writing rows, linking and
                         showing ``queue_valid``, so the scheduler starts
-                        nothing. The request builder ORs ``flush`` into
-                        the registered pauses of the output for the
-                        slices and the multicast scheduler. The egress
+                        nothing. The request builder's pause mask
+                        copies, the slices' issue pauses and the
+                        multicast scheduler's fence copy show the fence,
+                        loaded from ``flush_next_o``. The egress
                         scheduler loads the count of its open cells into
                         the count of withheld credits.
 ``E`` to ``E+18``       A cell that reaches its link cycle is dropped with

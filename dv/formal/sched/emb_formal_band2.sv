@@ -16,6 +16,7 @@ module emb_formal_band2
     input head_stamp_t                                                     head_stamp_i,
     input logic                                                            flush_i,
     input logic         [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                  pause_i,
+    input logic         [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                  issue_pause_i,
     input logic         [ NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_i,
     input logic                                                            match_valid_i,
     input logic         [    PORT_W-1:0]                                   match_output_i
@@ -89,6 +90,7 @@ module emb_formal_band2
       .head_stamp_i  (head_stamp_i),
       .flush_i       (flush_i),
       .pause_i       (pause_i),
+      .issue_pause_next_i(issue_pause_i),
       .can_take_i    (can_take_i),
       .issue_i       (issue),
       .match_valid_i (match_valid_i),
