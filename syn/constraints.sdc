@@ -10,12 +10,14 @@ set port_budget [expr {0.2 * $clk_period}]
 # (asap7sc7p5t_SEQ_RVT_FF_nldm_220123).
 set port_min 33
 
-# Hold margin for the skew between the clock trees of two units, whose
-# insertion delays are balanced by the chip's tree only to within a few
-# buffers. It applies inside a unit too, where it only adds margin.
+# Skew between the clock trees of two units, whose insertion delays are
+# balanced by the chip's tree only to within a few buffers. A path from one
+# unit into another can lose it on either edge, so it is charged to setup as
+# well as hold. It applies inside a unit too, where it only adds margin.
 set tree_skew 20
 
 create_clock -name clk -period $clk_period [get_ports clk_i]
+set_clock_uncertainty -setup $tree_skew [get_clocks clk]
 set_clock_uncertainty -hold $tree_skew [get_clocks clk]
 
 # Reference the port delays to the clock at one flip-flop of the unit, the
