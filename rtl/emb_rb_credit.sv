@@ -90,7 +90,26 @@ module emb_rb_credit
           end
           take[j][e][c] = (|take_source[j][e][c]) || (|copy_source[j][e][c]);
         end
-        take_any[j][e] = |take[j][e];
+      end
+    end
+  end
+
+  // Decode bank takes without the class, because the class compare would only lengthen the
+  // late issue path into the bank totals
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0] bank_take_source;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_PORTS-1:0] bank_copy_source;
+
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          bank_take_source[j][e][i] = (grant_i[i].output_port == PORT_W'(j)) &&
+              (((grant_i[i].count != 2'd0) && (grant_i[i].head_bank == e[0])) ||
+               ((grant_i[i].count == 2'd2) && (grant_i[i].head_bank != e[0])));
+          bank_copy_source[j][e][i] = mcast_issue_i[i].dest[j] &&
+              (mcast_issue_i[i].head_bank == e[0]);
+        end
+        take_any[j][e] = (|bank_take_source[j][e]) || (|bank_copy_source[j][e]);
       end
     end
   end
@@ -127,8 +146,27 @@ module emb_rb_credit
     end
   end
 
-  // Apply issues and returns of the cycle together. Returns are subtracted first, because
-  // the issue increment arrives late in the cycle. An output flush returns every credit of
+  // Subtract returns ahead of the issue. The issue increment arrives late in the cycle, so it
+  // only selects between the counter after returns and that value plus one.
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0][CREDIT_W-1:0] used_returned;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0][CREDIT_W-1:0] used_taken;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][   CREDIT_W-1:0]               total_returned;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][   CREDIT_W-1:0]               total_taken;
+
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          used_returned[j][e][c] = used_q[j][e][c] - CREDIT_W'(give_back[j][e][c]);
+          used_taken[j][e][c] = used_returned[j][e][c] + CREDIT_W'(1);
+        end
+        total_returned[j][e] = total_q[j][e] - CREDIT_W'(give_back_all[j][e]);
+        total_taken[j][e] = total_returned[j][e] + CREDIT_W'(1);
+      end
+    end
+  end
+
+  // Apply issues and returns of the cycle together. An output flush returns every credit of
   // its output at once, in the cycle it counts the cells it held.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,11 +182,21 @@ module emb_rb_credit
       for (int j = 0; j < NUM_PORTS; j++) begin
         for (int e = 0; e < NUM_BANKS; e++) begin
           for (int c = 0; c < NUM_CLASSES; c++) begin
-            used_q[j][e][c] <= reset_i[j] ? '0 : used_q[j][e][c] -
-                CREDIT_W'(give_back[j][e][c]) + CREDIT_W'(take[j][e][c]);
+            if (reset_i[j]) begin
+              used_q[j][e][c] <= '0;
+            end else if (take[j][e][c]) begin
+              used_q[j][e][c] <= used_taken[j][e][c];
+            end else begin
+              used_q[j][e][c] <= used_returned[j][e][c];
+            end
           end
-          total_q[j][e] <= reset_i[j] ? '0 : total_q[j][e] - CREDIT_W'(give_back_all[j][e]) +
-              CREDIT_W'(take_any[j][e]);
+          if (reset_i[j]) begin
+            total_q[j][e] <= '0;
+          end else if (take_any[j][e]) begin
+            total_q[j][e] <= total_taken[j][e];
+          end else begin
+            total_q[j][e] <= total_returned[j][e];
+          end
         end
       end
     end
@@ -247,6 +295,22 @@ module emb_rb_credit
 
   `EMB_ASSERT(a_copies_agree, !copy_fault)
   `EMB_ASSERT(a_check_registered, can_take_o[0] == $past(can_take))
+
+  // The class-free bank take agrees with the class takes
+  logic bank_take_fault;
+
+  always_comb begin
+    bank_take_fault = 1'b0;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        if (take_any[j][e] != (|take[j][e])) begin
+          bank_take_fault = 1'b1;
+        end
+      end
+    end
+  end
+
+  `EMB_ASSERT(a_bank_take_matches, !bank_take_fault)
 
   // No credit count goes below zero or above its limit
   `EMB_ASSERT(a_return_no_underflow, !return_fault)
