@@ -356,6 +356,7 @@ struct Snapshot {
   int thresh_count = 2;
   int band_cap = 4;
   int total_cap = 8;
+  std::array<uint8_t, kMaxPorts> pause{};  // PD of the snapshot cycle, the issue pause of the matching
 };
 
 struct Egress {
@@ -365,8 +366,10 @@ struct Egress {
   int64_t last_start = -kSlotCycles;
   bool presented = false;
   std::array<std::array<int, kClasses>, 2> used{};
-  uint8_t pause = 0;            // P, read by the egress scheduler
-  uint8_t scheduler_pause = 0;  // P of the cycle before, the scheduler's pause mask PM before the fence
+  uint8_t pause = 0;          // P, read by the egress scheduler
+  uint8_t pause_before = 0;   // P of the cycle before, with the discard applied
+  uint8_t pause_held = 0;     // PD: P high in each of the eight cycles before
+  std::array<uint8_t, kClasses> high_run{};  // cycles up to the one before with P high, at most 8
   int current = 0;
   std::array<int, kClasses> deficit{};
   std::unordered_map<int, std::array<std::pair<bool, WordError>, 4>> copy_error;  // by cell
@@ -949,10 +952,17 @@ struct Model::Impl {
     return start >= 0 && when >= start && when <= start + kOutputFlushCycles;
   }
 
-  // Pause mask PM as the scheduler sees it: P registered once more, and every class of a flushing
-  // output paused in exactly the flush cycles
+  // Pause mask PM: a pause held for a whole slot, and every class of a flushing output paused in
+  // exactly the flush cycles
   uint8_t pause_of(int output) const {
-    return output_flushing(output, cycle) ? static_cast<uint8_t>(0xF) : egress[output].scheduler_pause;
+    return output_flushing(output, cycle) ? static_cast<uint8_t>(0xF) : egress[output].pause_held;
+  }
+
+  // Issue pause of the matching of the engine of a slot: PD of its snapshot cycle, or a flush of
+  // the output in this cycle
+  uint8_t issue_pause(int64_t engine_slot, int output) const {
+    const uint8_t held = snapshots[engine_slot % kPending].pause[output];
+    return output_flushing(output, cycle) ? static_cast<uint8_t>(0xF) : held;
   }
 
   // A transmitted copy started before the output's last flush, whose credit return would fall in
@@ -1436,12 +1446,12 @@ struct Model::Impl {
 
   // Chosen class of a pair from the committed state of this cycle, -1 for none. bands[c] is the
   // band of each eligible class and -1 for the others.
-  int choose_class(int input, int output, const std::array<std::array<bool, kClasses>, 2>& credit,
+  int choose_class(int input, int output, const std::array<std::array<bool, kClasses>, 2>& credit, uint8_t pause,
                    std::array<int, kClasses>& bands) const {
     for (int c = 0; c < kClasses; ++c) {
       const auto& queue = committed[input][output * kClasses + c];
       const int band = band_of_queue(queue);
-      const bool eligible = band >= 1 && !(pause_of(output) >> c & 1) && credit[queue.h][c];
+      const bool eligible = band >= 1 && !(pause >> c & 1) && credit[queue.h][c];
       bands[c] = eligible ? band : -1;
     }
     int best = -1;
@@ -1471,6 +1481,9 @@ struct Model::Impl {
     snapshot.thresh_count = config.thresh_count;
     snapshot.band_cap = config.band_cap;
     snapshot.total_cap = config.total_cap;
+    for (int j = 0; j < n; ++j) {
+      snapshot.pause[j] = egress[j].pause_held;
+    }
     // Inputs with a cell for each output, in any class
     std::array<uint32_t, kMaxPorts> requesting{};
     for (int i = 0; i < n; ++i) {
@@ -1490,7 +1503,7 @@ struct Model::Impl {
           continue;  // no class of the pair holds a cell
         }
         std::array<int, kClasses> bands;
-        const int chosen = choose_class(i, j, credit, bands);
+        const int chosen = choose_class(i, j, credit, pause_of(j), bands);
         if (chosen < 0) {
           continue;
         }
@@ -1640,7 +1653,7 @@ struct Model::Impl {
       std::array<std::array<bool, kClasses>, 2> credit;
       credit_table(j, credit);
       std::array<int, kClasses> bands;
-      const int c = choose_class(i, j, credit, bands);
+      const int c = choose_class(i, j, credit, issue_pause(slot - 2, j), bands);
       if (c < 0) {
         continue;
       }
@@ -1697,7 +1710,7 @@ struct Model::Impl {
     }
     engines[(slot - 2) % 2].keep_moves(keep);
 
-    // Multicast copies, checked again against this cycle's residue, pauses and credits
+    // Multicast copies, checked again against this cycle's residue and credits and the issue pause
     const McastGrants& grants = mcast_grants[(slot - 2) % kPending];
     for (int i = 0; i < n; ++i) {
       if (!grants.valid[i] || flushing(i, cycle)) {
@@ -1716,7 +1729,7 @@ struct Model::Impl {
       Cell& cell = cells[index];
       uint32_t copies = 0;
       for (int j = 0; j < n; ++j) {
-        if ((grants.grant[i] & queue.residue) >> j & 1 && !(pause_of(j) >> c & 1) &&
+        if ((grants.grant[i] & queue.residue) >> j & 1 && !(issue_pause(slot - 2, j) >> c & 1) &&
             can_take(j, cell.bank, c)) {
           copies |= 1u << j;
         }
@@ -2329,10 +2342,11 @@ struct Model::Impl {
   // P of an output in this cycle: the registered downstream pause, 0 while the output discards
   uint8_t egress_pause(int port) const { return (discarding >> port & 1) ? 0 : egress[port].pause; }
 
-  // Class an egress port starts in this cycle, -1 for none
+  // Class an egress port starts in this cycle, -1 for none. A class is paused when P is high in
+  // this cycle and the one before.
   int egress_choice(int port) {
     Egress& eg = egress[port];
-    const uint8_t pause = egress_pause(port);
+    const uint8_t pause = egress_pause(port) & eg.pause_before;
     uint8_t candidates = 0;
     for (int c = 0; c < kClasses; ++c) {
       if (!eg.class_queue[c].empty() && !(pause >> c & 1)) {
@@ -2970,8 +2984,15 @@ struct Model::Impl {
     }
     for (int p = 0; p < n; ++p) {
       ingress[p].xoff = xoff[p];
-      egress[p].scheduler_pause = (discarding_now >> p & 1) ? 0 : egress[p].pause;
-      egress[p].pause = in.port[p].egress_xoff & 0xF;
+      Egress& eg = egress[p];
+      const uint8_t pause_now = (discarding_now >> p & 1) ? 0 : eg.pause;
+      eg.pause_held = 0;
+      for (int c = 0; c < kClasses; ++c) {
+        eg.high_run[c] = (pause_now >> c & 1) ? static_cast<uint8_t>(std::min(eg.high_run[c] + 1, kSlotCycles)) : 0;
+        eg.pause_held |= static_cast<uint8_t>((eg.high_run[c] >= kSlotCycles ? 1u : 0u) << c);
+      }
+      eg.pause_before = pause_now;
+      eg.pause = in.port[p].egress_xoff & 0xF;
     }
     ++cycle;
 

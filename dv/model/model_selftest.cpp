@@ -259,6 +259,10 @@ Xfer fenced_xfer(int output, int cls, int count, int head_bank, int plane) {
   return Xfer{true, output, cls, count, head_bank, count == 0 ? 0 : plane};
 }
 
+McastXfer mcast(int cls, uint32_t grant, uint32_t dest, int head_bank, bool last) {
+  return McastXfer{true, cls, head_bank, head_bank, last, grant, dest};
+}
+
 // Reset release takes two cycles through the synchronizer
 void test_reset() {
   std::printf("reset release\n");
@@ -948,43 +952,158 @@ void test_ingress_pause() {
         "the bad-CRC cell is counted once as a CRC drop");
 }
 
-// The scheduler reads the downstream pause registered twice. One cell at input 0 for output 1,
-// linked at the end of cycle 25, is requested first by the snapshot of slot 4 (cycle 30) and
-// issued in cycle 48.
+// One cell at input 0 for output 1, linked at the end of cycle 25, is requested first by the
+// snapshot of slot 4 (cycle 30) and issued in cycle 48. PD in cycle n needs P high in cycles n-8
+// to n-1, which hold the samples of egress_xoff_i at the ends of cycles n-9 to n-2.
 void test_scheduler_pause() {
   std::printf("scheduler pause mask\n");
 
-  // Release the pause: the snapshot of slot 4 reads PM of cycle 30, sampled at the end of 28
-  for (int64_t last_high : {27, 28}) {
+  // Check the window edge: eight samples high ending at the end of 28 reach PD in cycle 30, seven do not
+  struct Window {
+    int64_t first;
+    int64_t last;
+    bool held;
+    const char* what;
+  };
+  const Window windows[] = {
+      {21, 28, true, "eight samples make PD high in cycle 30, so slot 5 is the first to request"},
+      {22, 28, false, "seven samples never reach PD, slot 4 requests"},
+      {21, 27, false, "seven samples never reach PD, slot 4 requests"},
+      {20, 27, false, "eight samples hold PD in cycle 29 only, slot 4 requests"},
+  };
+  for (const Window& window : windows) {
     Bench bench;
     bench.reset();
     bench.send(0, make_cell(0, 1, 60), 16);
+    bench.hook = [window](int64_t now, CycleIn& in) {
+      in.port[1].egress_xoff = now >= window.first && now <= window.last ? 0x1 : 0;
+    };
+    bench.run_until(70);
+    const std::string tag = "pause sampled high at the ends of " + std::to_string(window.first) + " to " +
+                            std::to_string(window.last) + ": ";
+    const bool issued = window.held ? bench.issue_is(49, 0, Xfer{}) && bench.issue_is(57, 0, xfer(1, 0, 1, 0))
+                                    : bench.issue_is(49, 0, xfer(1, 0, 1, 0));
+    check(issued, tag + window.what);
+  }
+
+  // Check the release: a pause held from cycle 0 leaves PD in the cycle after P falls
+  for (int64_t last_high : {27, 28}) {
+    Bench bench;
+    bench.reset();
+    bench.send(0, make_cell(0, 1, 61), 16);
     bench.hook = [last_high](int64_t now, CycleIn& in) { in.port[1].egress_xoff = now <= last_high ? 0x1 : 0; };
     bench.run_until(70);
     const std::string tag = "pause last sampled high at the end of " + std::to_string(last_high) + ": ";
     if (last_high == 27) {
-      check(bench.issue_is(49, 0, xfer(1, 0, 1, 0)), tag + "the snapshot of slot 4 sees the release");
+      check(bench.issue_is(49, 0, xfer(1, 0, 1, 0)), tag + "PD falls in cycle 30, the snapshot of slot 4 sees it");
     } else {
       check(bench.issue_is(49, 0, Xfer{}) && bench.issue_is(57, 0, xfer(1, 0, 1, 0)),
-            tag + "the release reaches PM in cycle 31, so slot 5 is the first to request");
+            tag + "PD falls in cycle 31, so slot 5 is the first to request");
     }
   }
 
-  // Raise the pause under a matched pair: the issue in cycle 48 reads PM sampled at the end of 46
-  for (int64_t first_high : {46, 47}) {
+  // Check that the issue reads the snapshot's pause: a pause raised from the end of 21 is held in
+  // cycle 30, one raised from the end of 22 only from 31, and the issue in 48 then still moves the cell
+  for (int64_t first_high : {21, 22, 31}) {
     Bench bench;
     bench.reset();
-    bench.send(0, make_cell(0, 1, 61), 16);
+    bench.send(0, make_cell(0, 1, 62), 16);
     bench.hook = [first_high](int64_t now, CycleIn& in) { in.port[1].egress_xoff = now >= first_high ? 0x1 : 0; };
-    bench.run_until(100);
+    bench.run_until(120);
     const std::string tag = "pause first sampled high at the end of " + std::to_string(first_high) + ": ";
-    if (first_high == 46) {
-      check(bench.issue_is(49, 0, Xfer{true, 1, 0, 0, 0}), tag + "the issue in cycle 48 finds the class paused");
+    if (first_high == 21) {
+      check(bench.issue_is(49, 0, Xfer{}) && bench.issue_is(57, 0, Xfer{}) && bench.issue_is(113, 0, Xfer{}),
+            tag + "held at the snapshot of slot 4 and later, never requested");
     } else {
-      check(bench.issue_is(49, 0, xfer(1, 0, 1, 0)), tag + "the issue in cycle 48 still moves the cell");
-      check(bench.departures(1).empty(), tag + "the egress scheduler, reading P, holds the cell at the output");
+      check(bench.issue_is(49, 0, xfer(1, 0, 1, 0)), tag + "raised after the snapshot of slot 4, the issue in 48 moves the cell");
+      check(bench.departures(1).empty(), tag + "the egress, reading P, holds the cell at the output");
     }
   }
+
+  // Check the flush fence at the issue: E = 48 fences the issue of slot 4's matching, E = 49 does not
+  for (int64_t flush : {48, 49}) {
+    Bench bench;
+    bench.reset();
+    bench.send(0, make_cell(0, 1, 63), 16);
+    bench.run_until(flush - 1);
+    bench.model.start_output_flush(1);
+    bench.run_until(100);
+    const std::string tag = "output flush from E = " + std::to_string(flush) + ": ";
+    if (flush == 48) {
+      check(bench.issue_is(49, 0, Xfer{true, 1, 0, 0, 0, 0}) && bench.issue_is(89, 0, xfer(1, 0, 1, 0)),
+            tag + "the issue in E gives the matched pair nothing, the snapshot in 70 is the first after E+19");
+    } else {
+      check(bench.issue_is(49, 0, xfer(1, 0, 1, 0)), tag + "the issue in E-1 moves the cell");
+    }
+  }
+
+  // Check the multicast issue: a cell of input 2 for outputs 1 and 3, linked at the end of 25, with
+  // output 3 paused as above or flushed at the issue
+  struct McastCase {
+    int64_t first_high;  // first cycle with output 3 paused, -1 for none
+    int64_t flush;       // first cycle of a flush of output 3, -1 for none
+    uint32_t grant;
+    uint32_t dest;
+    const char* what;
+  };
+  const McastCase mcast_cases[] = {
+      {21, -1, 0x02, 0x02, "output 3 held at the step of slot 4 is not offered, its copy stays in the residue"},
+      {22, -1, 0x0A, 0x0A, "output 3 raised after the step of slot 4 still gets its copy in 48"},
+      {-1, 48, 0x0A, 0x02, "output 3 flushed from E = 48 gets nothing from the issue in E"},
+      {-1, 49, 0x0A, 0x0A, "output 3 flushed from E = 49 gets its copy from the issue in E-1"},
+  };
+  for (const McastCase& one : mcast_cases) {
+    Bench bench;
+    bench.reset();
+    bench.send(2, make_mcast(1, 0x0A, 64), 16);
+    bench.hook = [one](int64_t now, CycleIn& in) {
+      in.port[3].egress_xoff = one.first_high >= 0 && now >= one.first_high ? 0x2 : 0;
+    };
+    if (one.flush >= 0) {
+      bench.run_until(one.flush - 1);
+      bench.model.start_output_flush(3);
+    }
+    bench.run_until(70);
+    check(bench.mcast_is(49, 2, mcast(1, one.grant, one.dest, 0, one.dest == 0x0A)), one.what);
+  }
+
+  // Check the egress start: the cell, queued at the end of 67, starts in 68 unless P is high in
+  // both 67 and 68, which hold the samples at the ends of 66 and 67
+  struct StartCase {
+    uint32_t high;  // bit k: egress_xoff_i high in cycle 64 + k
+    uint64_t departure;
+    const char* what;
+  };
+  const StartCase start_cases[] = {
+      {0x4, 73, "sampled high at the end of 66 only, P high in 67 only: the cell starts in 68"},
+      {0x8, 73, "sampled high at the end of 67 only, P high in 68 only: the cell starts in 68"},
+      {0xC, 75, "sampled high at the ends of 66 and 67: paused in 68, started in 70"},
+      {0x1C, 75, "sampled high at the ends of 66 to 68: paused in 68, P low in 69 lets it start in 70"},
+      {0x3C, 77, "sampled high at the ends of 66 to 69: paused in 68 and 70, started in 72"},
+  };
+  for (const StartCase& one : start_cases) {
+    Bench bench;
+    bench.reset();
+    bench.send(0, make_cell(2, 1, 65), 16);
+    bench.hook = [one](int64_t now, CycleIn& in) {
+      in.port[1].egress_xoff = now >= 64 && now < 96 && (one.high >> (now - 64) & 1) ? 0x4 : 0;
+    };
+    bench.run_until(100);
+    check(bench.issue_is(49, 0, xfer(1, 2, 1, 0)) && bench.departures(1) == std::vector<uint64_t>{one.departure},
+          one.what);
+  }
+
+  // Check a pause high in every odd cycle: P is high in every even cycle and low in every odd one,
+  // so PD never rises and the egress never sees two high samples in a row
+  Bench alternate;
+  alternate.reset();
+  for (int k = 0; k < 4; ++k) {
+    alternate.send(k, make_cell(1, 5, 66 + k), 16);
+  }
+  alternate.hook = [](int64_t now, CycleIn& in) { in.port[5].egress_xoff = now % 2 ? 0x2 : 0; };
+  alternate.run_until(140);
+  check(alternate.departures(5) == std::vector<uint64_t>{73, 81, 89, 97},
+        "pause in every odd cycle: four cells leave one per slot from the zero-load latency");
 }
 
 // Register map basics
@@ -1009,10 +1128,6 @@ void test_registers() {
   check(bench.apb[slot].rdata == 2, "SLOT in the setup phase");
   check(!bench.apb[beyond].error && bench.apb[beyond].rdata == 0, "last DROP register of port 31 is mapped");
   check(!bench.apb[gap].error && bench.apb[gap].rdata == 0, "flush drop counter at DROP + 0x1C");
-}
-
-McastXfer mcast(int cls, uint32_t grant, uint32_t dest, int head_bank, bool last) {
-  return McastXfer{true, cls, head_bank, head_bank, last, grant, dest};
 }
 
 // One multicast cell to two outputs on an idle core
@@ -1196,6 +1311,24 @@ void test_stats_window() {
   check(bench.apb[write].error && bench.apb[write].done == 107, "a window write fails at once");
   check(bench.model.stat_count(4, kStatFramingDrop) == 2 && bench.model.stat_count(4, kStatCrcDrop) == 1,
         "model totals are not cleared by reads");
+
+  // Change the write data and strobes of a window read in every cycle of its access phase
+  Bench wild;
+  wild.reset();
+  wild.send(4, bad_crc, 16);
+  wild.apb_op(40, true, kRegStatPort, 4);
+  const int noisy = wild.apb_op(42, false, stat_low_address(kStatCrcDrop), 0xFFFFFFFF, 0xF);
+  const int quiet = wild.apb_op(52, false, kRegStatPort);
+  wild.hook = [](int64_t now, CycleIn& in) {
+    if (now >= 43 && now <= 49) {
+      in.pwdata = 0x9E3779B9u * static_cast<uint32_t>(now);
+      in.pstrb = static_cast<uint8_t>(now & 0xF);
+    }
+  };
+  wild.run_until(60);
+  check(wild.apb[noisy].done == 49 && wild.apb[noisy].rdata == 1 && !wild.apb[noisy].error &&
+            wild.apb[quiet].rdata == 4,
+        "a window read whose pwdata and pstrb change in every access cycle reads 1 CRC drop and writes nothing");
 
   Bench small(8);
   small.reset();
@@ -2217,17 +2350,19 @@ void test_wait_new_head() {
     check(bench.issue_is(137, 0, Xfer{}), tag + "the engine of slot 15 passes the pair over on its second band 0");
     check(bench.departures(1) == std::vector<uint64_t>{137, 145, 153}, tag + "A, B and C depart in cycles 137, 145 and 153");
 
-    // Paused from cycle 113, C stays. The sweep of slot 15 reads its own stamp 10, so the band
-    // falls to wbandof(5) = 0, and returns to 1 at wait 8 in slot 18
+    // Paused from cycle 93, PD is high from 102, so A and B still move in 112 and C stays. The sweep
+    // of slot 15 reads its own stamp 10, so the band falls to wbandof(5) = 0, and returns to 1 at
+    // wait 8 in slot 18
     Bench paused;
     scenario(paused);
-    paused.hook = [](int64_t now, CycleIn& in) { in.port[1].egress_xoff = now >= 113 ? 0xF : 0; };
+    paused.hook = [](int64_t now, CycleIn& in) { in.port[1].egress_xoff = now >= 93 ? 0xF : 0; };
     StateLog held;
     watch_queue(paused, 0, 1, cls, held);
     paused.run_until(160);
     const int64_t sweep15 = 120 + cls;
     const int64_t sweep18 = 144 + cls;
-    check(paused.issue_is(121, 0, Xfer{true, 1, 0, 0, 0, 0}), tag + "paused, the issue of cycle 120 moves nothing");
+    check(paused.issue_is(113, 0, xfer(1, cls, 2, 0)) && paused.issue_is(121, 0, Xfer{}),
+          tag + "A and B move in 112, the pause held at the snapshot in 102 leaves the issue of 120 unmatched");
     check(held[sweep15].sband == 1 && held[sweep15 + 1].sband == 0,
           tag + "the old stamp's band 1 holds until the sweep of slot 15 in cycle " + std::to_string(sweep15));
     check(held[sweep18].sband == 0 && held[sweep18 + 1].sband == 1 && held[sweep18 + 1].cocc == 1,
@@ -3006,7 +3141,7 @@ void test_discard_output() {
   bench.send(0, make_cell(2, 5, 440), 3);
   bench.send(1, make_cell(0, 5, 441), 11);
   bench.send(2, make_cell(1, 5, 442), 19);
-  bench.send(3, make_cell(3, 5, 443), 35);
+  bench.send(3, make_cell(3, 5, 443), 51);  // requested first at 62, with PD high from 56
   bench.apb_op(79, true, kRegPortDisable, 0x20);  // a = 80
   bench.apb_op(81, true, kRegPortDiscard, 0x20);  // discard from 84
   bench.apb_op(129, true, kRegPortDiscard, 0);
