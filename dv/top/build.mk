@@ -35,14 +35,15 @@ TOP_32_TESTS ?= target_uniform target_nonuniform target_bursty target_latency ze
   wait_uniform_95 wait_uniform_80 wait_nonuniform_95 wait_nonuniform_80 wait_bursty_95 wait_bursty_80 \
   wait_switch_mid_matching wait_promotion wait_service_bound random_weight_switch \
   disable_all_but_two disable_mcast_copies random_port_disable \
-  drain_all_but_two random_port_drain random_port_discard drain_corner_link_residue
+  drain_all_but_two random_port_drain random_port_discard drain_corner_link_residue apb_read_wait_data
 
 # Tests run on the build without multicast, statistics and SECDED. A test listed
 # here must not need SECDED.
 TOP_LEAN_TESTS ?= single_cell header_errors mcast_build_off stats_build_off apb_registers irq_registers random_uniform_moderate \
   plane_fenced_beat disable_idle_port disable_cell_states \
   drain_idle_port drain_loaded_output drain_xoff_discard discard_stopped_upstream discard_back_to_back \
-  drain_last_cell_paused random_port_discard apb_held_across_reset discard_missing_tlast drain_enable_edge
+  drain_last_cell_paused random_port_discard apb_held_across_reset discard_missing_tlast drain_enable_edge \
+  pause_issue_phase pause_square_waves pause_pattern_sweep pause_odd_cycles
 
 # Build options of the lean build, for the core and the harness. It runs at 8
 # ports, which compiles in a fraction of the time of the 32-port build.

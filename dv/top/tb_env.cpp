@@ -555,6 +555,11 @@ void Env::drive(emb::CycleIn& in) {
     in.paddr = apb_op_->addr;
     in.pwdata = apb_op_->data;
     in.pstrb = apb_op_->strobe;
+    if (apb_read_churn && !apb_op_->write) {
+      in.pwdata = static_cast<uint32_t>(mix64(static_cast<uint64_t>(total_cycles_)));
+      in.pstrb = static_cast<uint8_t>(total_cycles_ & 0xF);
+      ++read_churned_cycles;
+    }
   }
 }
 

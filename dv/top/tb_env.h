@@ -408,6 +408,10 @@ class Env {
   uint64_t watchdog_cycles = 20000;
   bool progress = true;
   int model_apb_wait_max = 0;  // extra wait states of model-only statistics accesses
+  // Reads drive new pwdata_i and pstrb_i values in every cycle of their setup and access phases,
+  // which the core must ignore, and count those cycles
+  bool apb_read_churn = false;
+  uint64_t read_churned_cycles = 0;
 
   // Observations
   std::vector<Delivery> deliveries;

@@ -3916,15 +3916,16 @@ struct OutputIssues {
 // First snapshot cycle (phase 6) at or after a cycle
 int64_t snapshot_from(int64_t cycle) { return cycle + (6 - cycle % 8 + 8) % 8; }
 
-// Eight cells wait behind a pause of their class, which is released in the given phase and raised
-// again in the same phase one slot after the first issue. PM follows egress_xoff_i sampled two
-// cycles before, so the release is first requested by the snapshot (cycle 8S-2) at least two
-// cycles after it, and the raise stops the issue step (phase 0) at least two cycles after it.
+// Sixteen cells wait behind a pause of their class, which is released in the given phase and raised
+// again in the same phase one slot after the first issue. The release leaves PD low from two cycles
+// after it, so the first request comes from the snapshot (cycle 8S-2) at least two cycles after
+// it. The raise reaches PD nine cycles after it, and each issue step reads the PD of its own
+// snapshot, so every matching whose snapshot came before that sends its cells.
 void pause_round(Env& env, OutputIssues& issues, int input, int cls, int phase) {
   const int output = issues.output;
   const std::string round = "pause released and raised in phase " + std::to_string(phase);
   set_pause(env, output, cls, true);
-  const auto ids = send_queue(env, input, output, cls, 8);
+  const auto ids = send_queue(env, input, output, cls, 16);
   wait_stored(env, ids);
   env.run(16);
 
@@ -3940,16 +3941,16 @@ void pause_round(Env& env, OutputIssues& issues, int input, int cls, int phase) 
   say("%s: released in cycle %lld, first issue in %lld, raised in %lld", round.c_str(), static_cast<long long>(release),
       static_cast<long long>(first), static_cast<long long>(raise));
 
-  // Check every issue step against the two horizons
+  // Check every issue step against the snapshot that made its matching, 18 cycles before it
   for (int64_t y = first - 16; y < first; y += 8) issues.expect(env, y, -1, 0, round, "snapshot before the release");
   issues.expect(env, first, input, 2, round, "first snapshot two cycles after the release");
-  issues.expect(env, first + 8, input, 2, round, "issued before the raise");
-  issues.expect(env, first + 16, input, phase == 7 ? 2 : 0, round,
-                phase == 7 ? "raise sampled one cycle after the issue's PM" : "raise seen by the issue step");
-  issues.expect(env, first + 24, input, 0, round, "snapshot before the raise, issue after it");
-  issues.expect(env, first + 32, phase >= 5 ? input : -1, 0, round,
-                phase >= 5 ? "raise too late for the snapshot in phase 6" : "raise seen by the snapshot");
-  issues.expect(env, first + 40, -1, 0, round, "snapshot after the raise");
+  for (int64_t y = first + 8; y <= first + 48; y += 8) {
+    const bool open = y - 18 < raise + 9;
+    const char* why = y - 18 < raise ? "snapshot before the raise"
+                      : open         ? "snapshot after the raise, before PD rises nine cycles after it"
+                                     : "raise held at the snapshot";
+    issues.expect(env, y, open ? input : -1, open ? 2 : 0, round, why);
+  }
 
   // Let the rest go
   set_pause(env, output, cls, false);
@@ -4034,7 +4035,7 @@ void test_pause_flush_phases(Env& env) {
 
   // Walk the release and the raise of a pause through the slot
   for (int phase = 0; phase < 8; ++phase) pause_round(env, issues, input, 1, phase);
-  say("pause released and raised in all 8 phases, every issue as the two-cycle pause horizon gives");
+  say("pause released and raised in all 8 phases, every issue as the pause of its snapshot gives");
 
   // Walk the first cycle of an output flush through the slot
   std::array<bool, 8> hit{};
@@ -4049,6 +4050,227 @@ void test_pause_flush_phases(Env& env) {
   say("output flushes started in phases%s", phases.c_str());
   for (int phase = 0; phase < 8; phase += env.options.model_only ? 1 : 2) {
     env.check(hit[phase], "no output flush started in phase " + std::to_string(phase));
+  }
+  finish(env);
+}
+
+// Downstream pause patterns
+
+// A periodic egress_xoff_i, high in cycle n when (n + offset) mod period < high
+struct PausePattern {
+  int period;
+  int high;
+  int offset;
+  bool at(int64_t n) const { return ((n + offset) % period + period) % period < high; }
+  std::string name() const {
+    return "pause high when (n + " + std::to_string(offset) + ") mod " + std::to_string(period) + " < " +
+           std::to_string(high);
+  }
+};
+
+// Shares that a pattern leaves open by the rules of Eligibility and Class queues and
+// transmission, computed from the pattern alone: the snapshots (phase 6) whose PD is low, and the
+// even cycles in which the egress does not find P high both then and in the cycle before. P in
+// cycle m is the sample of egress_xoff_i at the end of cycle m-1.
+struct OpenShare {
+  double scheduler;
+  double egress;
+  double least() const { return std::min(scheduler, egress); }
+};
+
+OpenShare open_share(const PausePattern& pattern) {
+  auto registered = [&](int64_t m) { return pattern.at(m - 1); };
+  const int64_t span = 8 * pattern.period;
+  int snapshots = 0;
+  int snapshots_open = 0;
+  int starts = 0;
+  int starts_open = 0;
+  for (int64_t n = span; n < 2 * span; ++n) {
+    if (n % 8 == 6) {
+      bool held = true;
+      for (int64_t m = n - 8; m < n; ++m) held = held && registered(m);
+      ++snapshots;
+      snapshots_open += held ? 0 : 1;
+    }
+    if (n % 2 == 0) {
+      ++starts;
+      starts_open += registered(n - 1) && registered(n) ? 0 : 1;
+    }
+  }
+  return {static_cast<double>(snapshots_open) / snapshots, static_cast<double>(starts_open) / starts};
+}
+
+// Drive a pattern on one class of one output from the next cycle on, or stop it
+void drive_pattern(Env& env, int output, int cls, const PausePattern* pattern) {
+  if (pattern == nullptr) {
+    env.on_cycle = nullptr;
+    set_pause(env, output, cls, false);
+    return;
+  }
+  const PausePattern copy = *pattern;
+  env.on_cycle = [&env, output, cls, copy](const emb::CycleOut&) {
+    set_pause(env, output, cls, copy.at(env.cycle() + 1));
+  };
+  set_pause(env, output, cls, copy.at(env.cycle() + 1));
+}
+
+// Run until every copy of the cells has left, and fail when one is still in the core after twice
+// the slots that the open share needs, plus two periods of the pattern and 160 cycles for the
+// path through the core. Returns the cycle of the last first beat.
+int64_t expect_open_rate(Env& env, const std::vector<uint64_t>& ids, int copies, const PausePattern& pattern,
+                         const std::string& what) {
+  const OpenShare share = open_share(pattern);
+  env.check(share.least() > 0, what + ": the pattern never opens the class");
+  const int64_t sent = env.cycle() + 1;
+  const int64_t bound =
+      sent + 8 * static_cast<int64_t>(std::ceil(2.0 * copies / share.least())) + 2 * pattern.period + 160;
+  const std::unordered_map<uint64_t, bool> wanted = [&] {
+    std::unordered_map<uint64_t, bool> map;
+    for (uint64_t id : ids) map[id] = true;
+    return map;
+  }();
+  size_t scanned = env.deliveries.size();
+  int seen = 0;
+  int64_t last = -1;
+  while (seen < copies && env.cycle() < bound) {
+    env.step();
+    for (; scanned < env.deliveries.size(); ++scanned) {
+      const Delivery& delivery = env.deliveries[scanned];
+      if (!wanted.count(delivery.id)) continue;
+      ++seen;
+      last = static_cast<int64_t>(delivery.first_beat_cycle);
+    }
+  }
+  if (seen < copies) {
+    char text[320];
+    std::snprintf(text, sizeof text,
+                  "%s: %d of %d copies left by cycle %lld, with the class open to the scheduler in %.0f%% of the "
+                  "snapshots and to the egress in %.0f%% of the even cycles",
+                  what.c_str(), seen, copies, static_cast<long long>(bound), 100 * share.scheduler,
+                  100 * share.egress);
+    env.fail(text);
+  }
+  say("%s: %d copies left in %lld cycles, open to the scheduler %.0f%% and to the egress %.0f%%, bound %lld cycles",
+      what.c_str(), copies, static_cast<long long>(last - sent), 100 * share.scheduler, 100 * share.egress,
+      static_cast<long long>(bound - sent));
+  return last;
+}
+
+// Inputs that send the unicast cells of the pattern tests: every input of the first eight but the
+// given one
+std::vector<int> pattern_inputs(const Env& env, int skip) {
+  std::vector<int> inputs;
+  for (int i = 0; i < std::min(8, env.num_ports); ++i) {
+    if (i != skip) inputs.push_back(i);
+  }
+  return inputs;
+}
+
+// Send unicast cells for one queue class of an output, spread over the inputs in turn
+std::vector<uint64_t> send_spread(Env& env, const std::vector<int>& inputs, int output, int cls, int count) {
+  std::vector<uint64_t> ids;
+  for (int n = 0; n < count; ++n) ids.push_back(env.send(inputs[n % inputs.size()], output, cls));
+  return ids;
+}
+
+// Run one pattern on class 1 of output 2 with 16 unicast cells sent at once, then clear it
+void pattern_round(Env& env, const PausePattern& pattern) {
+  drive_pattern(env, 2, 1, &pattern);
+  const auto ids = send_spread(env, pattern_inputs(env, 3), 2, 1, 16);
+  expect_open_rate(env, ids, 16, pattern, pattern.name());
+  drive_pattern(env, 2, 1, nullptr);
+  env.run(16);
+}
+
+// A pause of class 1 at output 2 sampled high at the end of every phase-6 cycle, which is P in
+// the phase-7 cycle and never lasts a slot. Sixteen unicast cells for output 2, and with multicast
+// a cell of input 3 for outputs 2 and 5 with eight cells for output 6 behind it.
+void test_pause_issue_phase(Env& env) {
+  env.watchdog_cycles = 0;
+  const PausePattern pattern{8, 1, 2};
+  env.reset();
+  drive_pattern(env, 2, 1, &pattern);
+  const auto unicast = send_spread(env, pattern_inputs(env, 3), 2, 1, 16);
+  std::vector<uint64_t> multicast;
+  if (env.options.mcast_en) {
+    multicast.push_back(env.send_multicast(3, 1u << 2 | 1u << 5, 1));
+    for (int n = 0; n < 8; ++n) multicast.push_back(env.send_multicast(3, 1u << 6, 1));
+  }
+  std::vector<uint64_t> all = unicast;
+  all.insert(all.end(), multicast.begin(), multicast.end());
+  const int copies = 16 + (multicast.empty() ? 0 : 10);
+  expect_open_rate(env, all, copies, pattern, pattern.name() + (multicast.empty() ? "" : ", with multicast"));
+  drive_pattern(env, 2, 1, nullptr);
+  finish(env);
+}
+
+// Pauses of class 1 at output 2 that last several slots: 20 cycles in every 40, 16 in every 32 and
+// 48 in every 64, the last two at four offsets each
+void test_pause_square_waves(Env& env) {
+  env.watchdog_cycles = 0;
+  env.reset();
+  pattern_round(env, PausePattern{40, 20, 4});
+  for (int offset : {0, 2, 4, 6}) pattern_round(env, PausePattern{32, 16, offset});
+  for (int offset : {1, 3, 5, 7}) pattern_round(env, PausePattern{64, 48, offset});
+  finish(env);
+}
+
+// Pauses that the scheduler never holds and the egress never sees twice in a row: one cycle in
+// every slot at each phase, and every odd or every even cycle
+void test_pause_pattern_sweep(Env& env) {
+  env.watchdog_cycles = 0;
+  env.reset();
+  for (int offset = 0; offset < 8; ++offset) pattern_round(env, PausePattern{8, 1, offset});
+  pattern_round(env, PausePattern{2, 1, 1});
+  pattern_round(env, PausePattern{2, 1, 0});
+  finish(env);
+}
+
+// A pause of class 2 at output 1 high in every odd cycle, so that P is high in every even cycle,
+// where the egress starts cells
+void test_pause_odd_cycles(Env& env) {
+  env.watchdog_cycles = 0;
+  const PausePattern pattern{2, 1, 1};
+  env.reset();
+  drive_pattern(env, 1, 2, &pattern);
+  const auto ids = send_spread(env, pattern_inputs(env, 1), 1, 2, 16);
+  expect_open_rate(env, ids, 16, pattern, pattern.name());
+  drive_pattern(env, 1, 2, nullptr);
+  finish(env);
+}
+
+// Statistics window reads whose pwdata_i and pstrb_i change in every cycle of the access, on the
+// first and the last port of the build
+void test_apb_read_wait_data(Env& env) {
+  env.reset();
+  env.check(env.options.stats_en, "this test reads the statistics window");
+  const int ports[] = {1, env.num_ports - 1};
+  for (int port : ports) {
+    for (int n = 0; n < 3 + port % 4; ++n) env.send(port, 0, 0, CellKind::kCrc);
+  }
+  env.run(200);
+  const uint32_t thresh0 = env.apb_read(reg::kThresh0);
+
+  env.apb_read_churn = true;
+  const uint64_t churned = env.read_churned_cycles;
+  for (int port : ports) {
+    const uint64_t count = env.read_stat(port, emb::kStatCrcDrop);
+    const uint64_t want = 3 + port % 4;
+    env.check(count == want, "port " + std::to_string(port) + " CRC drop counter read " + std::to_string(count) +
+                                 " with changing write data, the test sent " + std::to_string(want));
+    const uint32_t selected = env.apb_read(reg::kStatPort);
+    env.check(selected == static_cast<uint32_t>(port), "STATS_PORT changed by a read with changing write data");
+  }
+  env.check(env.apb_read(reg::kThresh0) == thresh0, "THRESH0 changed by a read with changing write data");
+  const uint64_t cycles = env.read_churned_cycles - churned;
+  env.apb_read_churn = false;
+  say("window reads of ports %d and %d with pwdata_i and pstrb_i new in each of %llu cycles", ports[0], ports[1],
+      static_cast<unsigned long long>(cycles));
+  env.check(cycles >= 2 * 2 * (emb::kStatWaitStates + 2), "the reads changed their write data in too few cycles");
+
+  // Check that the reads cleared the counters they returned
+  for (int port : ports) {
+    env.check(env.read_stat(port, emb::kStatCrcDrop) == 0, "a read with changing write data did not clear its counter");
   }
   finish(env);
 }
@@ -6933,6 +7155,11 @@ const TestEntry kTests[] = {
     {"output_flush_two", test_output_flush_two},
     {"output_flush_reset", test_output_flush_reset},
     {"pause_flush_phases", test_pause_flush_phases},
+    {"pause_issue_phase", test_pause_issue_phase},
+    {"pause_square_waves", test_pause_square_waves},
+    {"pause_pattern_sweep", test_pause_pattern_sweep},
+    {"pause_odd_cycles", test_pause_odd_cycles},
+    {"apb_read_wait_data", test_apb_read_wait_data},
     {"plane_fence_full_load", test_plane_fence_full_load},
     {"plane_fence_move", test_plane_fence_move},
     {"plane_fence_mcast_residue", test_plane_fence_mcast_residue},

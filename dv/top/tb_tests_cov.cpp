@@ -533,7 +533,7 @@ void test_cov_memory_positions(Env& env) {
 }
 
 // A pair matched while its class had one credit left in its head bank, and paused again before
-// the issue, so that the issue moves nothing
+// the issue, which reads the pause of the snapshot and so takes the last credit
 void test_cov_pause_at_issue(Env& env) {
   env.reset();
   const int ports = env.num_ports;
@@ -566,16 +566,16 @@ void test_cov_pause_at_issue(Env& env) {
   env.check(bank0 == 39, "more than 39 cells went to bank 0");
 
   // Queue one more cell behind a pause, then lower the pause in phase 0 of slot m and raise it
-  // again 12 cycles later, so that the run of slot m + 1 matches the pair and its issue finds the
-  // class paused
+  // again 12 cycles later, so that the run of slot m + 1 matches the pair and its issue comes
+  // after the raise
   env.egress_xoff[output] = static_cast<uint8_t>(1 << cls);
   const uint64_t id = env.send(target, output, cls);
   wait_linked(env, {id});
   env.run(8 * 4);
-  int empty_matches = 0;
+  std::vector<int64_t> moves;
   env.on_cycle = [&](const emb::CycleOut& out) {
     const emb::Xfer& xfer = out.issue[target];
-    if (out.issue_valid && xfer.matched && xfer.output == output && xfer.count == 0) ++empty_matches;
+    if (out.issue_valid && xfer.matched && xfer.output == output && xfer.count > 0) moves.push_back(env.cycle() - 1);
   };
   env.run_to_phase(0);
   const int64_t release = env.cycle() + 1;
@@ -584,8 +584,10 @@ void test_cov_pause_at_issue(Env& env) {
   env.egress_xoff[output] = static_cast<uint8_t>(1 << cls);
   env.run(8 * 6);
   env.on_cycle = nullptr;
-  say("input %d matched to paused output %d with nothing moved %d times", target, output, empty_matches);
-  env.check(empty_matches > 0, "no match of the paused pair reached its issue");
+  env.check(moves.size() == 1, "the cell behind the pause was issued " + std::to_string(moves.size()) + " times");
+  say("input %d sent its cell to output %d in cycle %lld, after the raise in cycle %lld", target, output,
+      static_cast<long long>(moves[0]), static_cast<long long>(release + 12));
+  env.check(moves[0] > release + 12, "the cell was issued before the pause was raised again");
 
   env.egress_xoff[output] = 0;
   env.tready_force[output] = -1;
