@@ -118,7 +118,7 @@ The 32-port list holds the target runs, which the requirements measure on the
   short more often at 32 ports;
 * the register, statistics and error tests, which read per-port registers and
   counters of ports above 7 and log ports above 7 (``apb_registers``,
-  ``apb_read_strobes``, ``header_errors``, the ``stats_`` tests but
+  ``apb_read_strobes``, ``apb_read_wait_data``, ``header_errors``, the ``stats_`` tests but
   ``stats_build_off``, and every memory-error, poison, input flush and output
   flush test but ``pause_flush_phases``, which uses its flushes only as a
   fence);
@@ -185,6 +185,11 @@ Tests run at 8 ports only                              What they check, and why 
 ``cov_free_list_skid``                                 Framing releases meeting read frees in one
                                                        input's free list.
 ``cov_pause_at_issue``                                 Credits and a pause of one output and class.
+``pause_issue_phase``, ``pause_square_waves``,         A pause of one output and class against cells
+``pause_pattern_sweep``, ``pause_odd_cycles``          of inputs below 8. The pause mask, the issue
+                                                       pause and the egress samples are kept per
+                                                       output and class and count cycles of the
+                                                       slot, which no port count changes.
 ``plane_fence_full_load``, ``plane_fence_move``,       The fence is one field for the whole core, and
 ``plane_fence_threshold_rewrite``,                     the drain and its status bit follow fixed
 ``plane_fence_register``,                              cycles of the slot. Load on 8 ports fills
@@ -251,7 +256,10 @@ too, because ``PORT_DISABLE`` and ``DISABLED_DROP`` are in every build, and
 ``discard_missing_tlast``, ``drain_enable_edge``,
 ``drain_last_cell_paused`` and ``random_port_discard``, because the drain,
 its interrupt and both discards are in every build, and
-``apb_held_across_reset``, because the rule it checks holds in every build. ``apb_registers`` and ``irq_registers`` check the new
+``apb_held_across_reset``, because the rule it checks holds in every build.
+So are ``pause_issue_phase`` (without its multicast cells),
+``pause_square_waves``, ``pause_pattern_sweep`` and ``pause_odd_cycles``,
+because the downstream pause works the same in every build. ``apb_registers`` and ``irq_registers`` check the new
 registers and the ``PORT_DRAINED`` bit there. ``make test-top-lean`` runs the lean
 build alone.
 
@@ -317,15 +325,37 @@ credit_check_horizon     Class 2 given one credit per bank, a held pair   Credit
                          released in each of the 8 phases in turn with a  and departure as the model predicts, including
                          pair waiting, then 16 reserve commits at random  the issue at each reserve commit
                          phases under 90% load and 50% backpressure
-pause_flush_phases       Eight cells of one class wait behind a pause at  Every issue step of the pair as the two-cycle
-                         an output, released in each of the 8 phases in   pause horizon gives it: the first request from
-                         turn and raised again in the same phase a slot   the snapshot two or more cycles after the
-                         after the first issue. Then 12 cells wait behind release, the raise seen by an issue step two or
-                         a pause released 34 cycles before an output      more cycles after it and by the snapshot likewise.
-                         flush, started by an egress link entry read at   For each flush, the issue before E sends, none
-                         the start of a held copy, with E in phases 0, 2, from E to E+19 reaches the output, no snapshot
-                         4 and 6 (and, in the model-only build, started   in E to E+19 requests it, and the first snapshot
-                         by the test in phases 1, 3, 5 and 7)             after E+19 is issued with two cells
+pause_flush_phases       Sixteen cells of one class wait behind a pause   Every issue step of the pair as the pause of
+                         at an output, released in each of the 8 phases   its snapshot gives it: the first request from
+                         in turn and raised again in the same phase a     the snapshot two or more cycles after the
+                         slot after the first issue. Then 12 cells wait   release, two cells from every snapshot before
+                         behind a pause released 34 cycles before an      the raise reaches PD nine cycles after it, the
+                         output flush, started by an egress link entry    issues after the raise included, and none
+                         read at the start of a held copy, with E in      from a later snapshot. For each flush, the
+                         phases 0, 2, 4 and 6 (and, in the model-only     issue before E sends, none from E to E+19
+                         build, started by the test in phases 1, 3, 5     reaches the output, no snapshot in E to E+19
+                         and 7)                                           requests it, and the first snapshot after E+19
+                                                                          is issued with two cells
+pause_issue_phase        Class 1 of output 2 paused when ``n mod 8`` is   Every copy leaves within the bound below
+                         6. At cycle 0, 16 unicast cells of that class
+                         for output 2 from the seven inputs below 8 but
+                         3, and with multicast a cell of input 3 for
+                         outputs 2 and 5 followed by 8 cells for output
+                         6
+pause_square_waves       The 16 unicast cells of ``pause_issue_phase``    Every cell leaves within the bound below
+                         under a pause high when ``(n + 4) mod 40 < 20``,
+                         then 16 cycles in every 32 (offsets 0, 2, 4, 6)
+                         and 48 in every 64 (offsets 1, 3, 5, 7)
+pause_pattern_sweep      The same cells under a pause high in one cycle   Every cell leaves within the bound below
+                         of every slot, at each of the 8 phases, then in
+                         every odd cycle and in every even cycle
+pause_odd_cycles         Class 2 of output 1 paused in every odd cycle,   Every cell leaves within the bound below
+                         16 unicast cells for output 1 from the seven
+                         inputs below 8 but 1
+apb_read_wait_data       Statistics window reads of ports 1 and           Each read returns the CRC drops the test sent
+                         ``NUM_PORTS-1`` with new ``pwdata_i`` and        and clears them, ``STATS_PORT`` and
+                         ``pstrb_i`` values in every cycle of their       ``THRESH0`` keep their values, and no assertion
+                         setup and access phases (wait states included)   of the core fails
 two_cell_no_arrivals     Two cells, then nothing                          Two cells move, zero-count matches as the model
 isolated_cells           2,000 single cells to one output, idle, then     Everything drains, no credit leaks
                          160 cells to fill both banks again
@@ -435,6 +465,21 @@ random_*                 Uniform 50% and 100%, nonuniform 90%, bursty     Drains
                          uniform 100%, seeds 1 to 3
 target_*                 See below                                        Figures against the requirements
 ======================== ================================================ ===============================================
+
+The pause pattern tests (``pause_issue_phase``, ``pause_square_waves``,
+``pause_pattern_sweep`` and ``pause_odd_cycles``) check that a class left open
+a good share of the time moves. For each pattern the testbench computes, from
+the pattern alone and the rules of Eligibility and Class queues and
+transmission, two shares: the snapshots (phase 6) whose ``PD`` is low, and the
+even cycles in which the egress does not find ``P`` high both then and in the
+cycle before. With ``f`` the smaller share and ``k`` copies sent, every copy
+must have left ``16k/f`` cycles after the send, plus two periods of the
+pattern and 160 cycles for the path through the core. Under the pause rules of
+version 1.8, where the issue step read the pause sampled two cycles before it
+and the egress the sample of the cycle before, each of the four tests fails:
+with the 1.8 rules in the model, ``pause_issue_phase`` delivered one copy of 26
+(the multicast copy to output 5), the first pattern of ``pause_square_waves``
+and ``pause_odd_cycles`` none, and ``pause_pattern_sweep`` none at phase 6.
 
 Single-plane operation
 ----------------------
@@ -1501,11 +1546,21 @@ credit never returned, so the next cell of its class waits for another return)
 beside a queued one (dropped at E+19 in its class), a multicast residue held by
 the fence, two outputs in one cycle, input and output flushes with D = E = y+1
 and y+3 (each cell counted once, at the input or at the output), and a reset in
-the flush. The scheduler's pause mask is checked at its horizons with one cell:
-a release first sampled low at the end of cycle 28 is requested by the snapshot
-of slot 4 and one sampled at the end of 29 by that of slot 5, and a raise first
-sampled at the end of 46 stops the issue of cycle 48 while one sampled at the
-end of 47 does not. The fence is checked with flushes starting in cycles 10, 11,
+the flush. The scheduler's pause mask is checked with one cell first requested
+by the snapshot of slot 4 (cycle 30): a pause sampled high at the ends of
+cycles 21 to 28 holds ``PD`` in cycle 30 and delays the request by a slot,
+while seven samples, or eight ending at the end of 27, do not; a release first
+sampled low at the end of 28 is requested by slot 4 and one at the end of 29 by
+slot 5; a raise first sampled at the end of 21 stops every request, while one
+at the end of 22 or 31 leaves the issue of cycle 48 moving the cell, which
+then waits at the egress. An output flush from cycle 48 stops that issue and
+one from cycle 49 does not, for a unicast pair and for a multicast copy, and
+the multicast issue reads the pause of its step as the unicast issue does. The
+egress start is checked with the pause sampled high at the end of 66, of 67,
+of both, of 66 to 68 and of 66 to 69, which start the cell in cycles 68, 68,
+70, 70 and 72, and with a pause high in every odd cycle, which delays nothing.
+A statistics window read whose ``pwdata_i`` and ``pstrb_i`` change in every
+access cycle returns its counter and writes nothing. The fence is checked with flushes starting in cycles 10, 11,
 30, 48 and 49, so that a snapshot or an issue falls in E-1, E, E+19 and E+20. A
 cell with a bad CRC raises the ingress pause for the one cycle it is allocated.
 The model's header CRC is also checked against the CRC-32 check value of the
@@ -1928,9 +1983,9 @@ cov_config_limits        Caps and threshold counts of 0 and above their   ``pslv
                          maximum committed under 80% load
 cov_free_list_skid       1,088 cells through one input, then 1,200 cells  Drains, drop counters
                          with framing errors and gaps
-cov_pause_at_issue       39 cells of one class held in bank 0 of a        Drains, drop counters, a match of the paused
-                         stopped output, then one more cell whose pause   pair that moves nothing
-                         is lowered for one run's snapshot and raised
+cov_pause_at_issue       39 cells of one class held in bank 0 of a        Drains, drop counters, the cell issued once,
+                         stopped output, then one more cell whose pause   by an issue after the raise, into the last
+                         is lowered for one run's snapshot and raised     credit
                          before its issue
 ======================== ================================================ ===============================================
 
