@@ -55,6 +55,7 @@ module emb_egress_sched
   logic        [  NUM_CLASSES-1:0]                group_eligible;
   logic        [      CLASS_W-1:0]                strict_cls;
   logic        [      CLASS_W-1:0]                drr_cls;
+  logic        [      CLASS_W-1:0]                drr_candidate;
   logic                                           drr_keep;
   logic                                           drr_start;
   logic        [  NUM_CLASSES-1:0][QUANTUM_W-1:0] quantum;
@@ -120,11 +121,15 @@ module emb_egress_sched
   // next candidate after it, the current class itself coming last
   assign drr_keep = group_eligible[cur_q] && (deficit_q[cur_q] != '0);
 
+  // Wrap the candidate class unsigned, because a signed sum would index below zero and
+  // read x in a standard simulator and in synthesis
   always_comb begin
     drr_cls = cur_q;
-    for (int offset = NUM_CLASSES; offset >= 1; offset--) begin
-      if (group_eligible[CLASS_W'(int'(cur_q)+offset)]) begin
-        drr_cls = CLASS_W'(int'(cur_q) + offset);
+    drr_candidate = cur_q;
+    for (int unsigned offset = NUM_CLASSES; offset >= 1; offset--) begin
+      drr_candidate = cur_q + CLASS_W'(offset);
+      if (group_eligible[drr_candidate]) begin
+        drr_cls = drr_candidate;
       end
     end
     if (drr_keep) begin
