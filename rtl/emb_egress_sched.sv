@@ -44,7 +44,10 @@ module emb_egress_sched
   assign unused_phase = ^phase_i[PHASE_W-1:1];
 
   // Start decision
+  logic        [  NUM_CLASSES-1:0]                pause_prev_q;
+  logic        [  NUM_CLASSES-1:0]                paused;
   logic        [  NUM_CLASSES-1:0]                eligible;
+  logic                                           start_ready;
   logic                                           start;
   logic        [      CLASS_W-1:0]                start_cls;
   logic        [    HOLDOFF_W-1:0]                holdoff_q;
@@ -95,8 +98,21 @@ module emb_egress_sched
                         cfg_i.xon_level, cfg_i.age_limit, cfg_i.plane_fence, cfg_i.weight,
                         cfg_i.wait_thresh};
 
+  // Keep the pause of the cycle before
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pause_prev_q <= '0;
+    end else begin
+      pause_prev_q <= pause_i;
+    end
+  end
+
+  // Pause a class only when both of its last two samples are high. Cells start in even cycles
+  // only, so a pause that is low in every odd cycle must not hold the class back.
+  assign paused = pause_i & pause_prev_q;
+
   // A class with a queued cell that is not paused is a candidate
-  assign eligible = queue_valid_i & ~pause_i;
+  assign eligible = queue_valid_i & ~paused;
   assign strict_eligible = eligible & cfg_i.strict;
   assign group_eligible = eligible & ~cfg_i.strict;
 
@@ -140,10 +156,10 @@ module emb_egress_sched
   assign start_cls = (strict_eligible != '0) ? strict_cls : drr_cls;
 
   // Start in an even cycle once the last start is a slot old and the buffer has room
-  assign start = !phase_i[0]
+  assign start_ready = !phase_i[0]
       && (holdoff_q == '0)
-      && (outstanding_q <= OUTSTANDING_W'(BEATS_PER_CELL))
-      && (eligible != '0);
+      && (outstanding_q <= OUTSTANDING_W'(BEATS_PER_CELL));
+  assign start = start_ready && (eligible != '0);
 
   assign start_o = start;
   assign start_cls_o = start_cls;
@@ -304,6 +320,14 @@ module emb_egress_sched
   `EMB_ASSERT(a_start_even, start_o |-> !phase_i[0])
   `EMB_ASSERT(a_start_eligible, start_o |-> eligible[start_cls_o])
   `EMB_ASSERT(a_start_spacing, start_o |-> start_history_q == '0)
+
+  // A class is held back only by a pause seen in both of the last two cycles
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_pause_check
+    `EMB_ASSERT(a_start_not_paused,
+                start && (start_cls == CLASS_W'(c)) |-> !(pause_i[c] && $past(pause_i[c])))
+    `EMB_ASSERT(a_start_when_open,
+                start_ready && queue_valid_i[c] && !(pause_i[c] && $past(pause_i[c])) |-> start)
+  end
 
   // Strict classes go first, highest number first
   `EMB_ASSERT(
