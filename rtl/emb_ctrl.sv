@@ -776,7 +776,14 @@ module emb_ctrl
   `EMB_ASSERT(a_access_follows_setup, $past(setup) |-> access)
   `EMB_ASSERT(a_addr_stable, access |-> $stable(paddr_i) && $stable(pwrite_i))
   `EMB_ASSERT(a_error_in_access, pslverr_o |-> access)
-  `EMB_ASSERT(a_held_while_waiting, access && !pready_o |=> access && $stable(pwdata_i))
+  `EMB_ASSERT(a_held_while_waiting, access && !pready_o |=> access)
+
+  // Write data and strobes hold through wait states of a write only, because a read ignores them
+  logic write_waiting;
+
+  assign write_waiting = access && pwrite_i && !pready_o;
+
+  `EMB_ASSERT(a_write_data_held, write_waiting |=> $stable(pwdata_i) && $stable(pstrb_i))
 
   // Wait states only for a window read, answered before it completes
   `EMB_ASSERT(a_wait_only_window, access && !pready_o |-> stats_wait_q && !pslverr_o)
