@@ -333,17 +333,15 @@ module emb_mcast_sched
         offer_fault = 1'b1;
       end
       for (int j = 0; j < NUM_PORTS; j++) begin
-        if (offer[i][j] && pause_i[j][offer_cls[i]]) begin
-          offer_fault = 1'b1;
-        end
+        offer_fault = offer_fault || (offer[i][j] && pause_i[j][offer_cls[i]]);
       end
       if ((grant_set[i] & ~offer_q[i]) != '0) begin
         grant_fault = 1'b1;
       end
-      if (((issue_o[i].dest & ~issue_o[i].grant) != '0) || ((issue_copies[i] & fence_i) != '0))
-      begin
+      if ((issue_o[i].dest & ~issue_o[i].grant) != '0) begin
         due_fault = 1'b1;
       end
+      due_fault = due_fault || ((issue_copies[i] & fence_i) != '0);
     end
     for (int j = 0; j < NUM_PORTS; j++) begin
       for (int i = 0; i < NUM_PORTS; i++) begin

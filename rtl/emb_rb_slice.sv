@@ -23,7 +23,8 @@ module emb_rb_slice
     input  head_stamp_t                                                     head_stamp_i,
     input  logic                                                            flush_i,
     input  logic         [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                  pause_i,
-    input  logic         [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                  issue_pause_next_i,
+    input  logic         [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                  held_sample_i,
+    input  logic         [ NUM_PORTS-1:0]                                   fence_i,
     input  logic         [ NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_i,
     input  logic                                                            issue_i,
     input  logic                                                            match_valid_i,
@@ -179,8 +180,8 @@ module emb_rb_slice
   assign issue_hit = issue_i && match_valid_i && !flush_i;
   assign issue_output = match_output_i[OUT_W-1:0];
 
-  // Read the matched pair's classes and issue pause from the registered state, and its credits,
-  // which can change in phase 7, by the match itself
+  // Read the matched pair's classes and held pause from the registered state, and its fence and
+  // credits, which can change in phase 7, by the match itself
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       issue_cocc[c] = matched_cocc_q[c];
@@ -194,7 +195,7 @@ module emb_rb_slice
       issue_early[c] = matched_promoted_q[c] ? BAND_TOP : issue_stored[c];
       issue_band[c] = (wait_weight || matched_promoted_q[c]) ? issue_early[c] : issue_computed[c];
       issue_eligible[c] = (issue_band[c] != BAND_NONE) && !matched_pause_q[c] &&
-          can_take_i[issue_output][issue_head[c]][c];
+          !fence_i[issue_output] && can_take_i[issue_output][issue_head[c]][c];
 
       // Rank promoted classes from the pointer on, others by class number
       if (issue_band[c] == BAND_TOP) begin
@@ -537,8 +538,7 @@ module emb_rb_slice
   // Take the matched output's state in phase 7 from the engine's result of its last iteration,
   // so that the issue step does not select it. Phase 7 holds no issue, sweep or refresh, so only
   // an enqueue notice or a flush there can change it, and both are applied here as the state
-  // registers apply them. The issue pause of the output comes with it, from the request
-  // builder's value for the next cycle.
+  // registers apply them. The pause that the snapshot of this matching held comes with it.
   logic                               matched_load;
   logic [      OUT_W-1:0]             next_output;
   logic                               enq_stored_empty;
@@ -575,7 +575,7 @@ module emb_rb_slice
       end
     end
     matched_rr_d = flush_i ? '0 : rr_q[next_output];
-    matched_pause_d = issue_pause_next_i[next_output];
+    matched_pause_d = held_sample_i[next_output];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

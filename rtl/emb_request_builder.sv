@@ -61,8 +61,8 @@ module emb_request_builder
   logic        [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                                   held_next;
   logic        [    SAMPLES-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  held_sample_q;
   logic        [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                                   pause_next;
-  logic        [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                                   issue_pause;
   logic        [NUM_READERS-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  pause_q;
+  logic        [NUM_READERS-1:0][  NUM_PORTS-1:0]                                   fence_q;
   xfer_t       [  NUM_PORTS-1:0]                                                    grant;
   logic        [  NUM_PORTS-1:0]                                                    keep;
   mcast_xfer_t [  NUM_PORTS-1:0]                                                    mcast_issue;
@@ -108,22 +108,18 @@ module emb_request_builder
     end
   end
 
-  // Issue pause of the next cycle, the snapshot's sample or the fence of the issue cycle
-  always_comb begin
-    for (int j = 0; j < NUM_PORTS; j++) begin
-      issue_pause[j] = held_sample_q[SAMPLES-1][j] | {NUM_CLASSES{fence_next_i[j]}};
-    end
-  end
-
-  // Register the mask once per reader. Every copy has the same input, and keep stops synthesis
-  // from merging them back into one register with 33 loads.
+  // Register the mask and the fence once per reader, the issue step reading the fence of its
+  // own cycle beside the sample. Every copy has the same input, and keep stops synthesis from
+  // merging them back into one register with 33 loads.
   for (genvar reader = 0; reader < NUM_READERS; reader++) begin : g_pause_reader
     (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         pause_q[reader] <= '0;
+        fence_q[reader] <= '0;
       end else begin
         pause_q[reader] <= pause_next;
+        fence_q[reader] <= fence_next_i;
       end
     end
   end
@@ -166,7 +162,8 @@ module emb_request_builder
         .head_stamp_i       (head_stamp_i[input_index]),
         .flush_i            (flush_i[input_index]),
         .pause_i            (pause_q[input_index]),
-        .issue_pause_next_i (issue_pause),
+        .held_sample_i      (held_sample_q[SAMPLES-1]),
+        .fence_i            (fence_q[input_index]),
         .can_take_i         (can_take[input_index]),
         .issue_i            (slice_time_i[input_index].issue),
         .match_valid_i      (match_valid_i[input_index]),
@@ -193,18 +190,8 @@ module emb_request_builder
                            slice_time_i[input_index].slot_diag};
   end
 
-  // Multicast scheduler, with its own copy of the fence for the issue
+  // Multicast scheduler
   if (MCAST_EN) begin : g_mcast
-    logic [NUM_PORTS-1:0] fence_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        fence_q <= '0;
-      end else begin
-        fence_q <= fence_next_i;
-      end
-    end
-
     emb_mcast_sched #(
         .NUM_PORTS(NUM_PORTS)
     ) u_mcast_sched (
@@ -215,7 +202,7 @@ module emb_request_builder
         .flush_i       (flush_i),
         .plane_fence_i (cfg_i.plane_fence),
         .pause_i       (pause_q[NUM_PORTS]),
-        .fence_i       (fence_q),
+        .fence_i       (fence_q[NUM_PORTS]),
         .can_take_i    (can_take[NUM_PORTS]),
         .window_i      (mcast_window_i),
         .taken_input_o (mcast_taken_input_o),
@@ -317,15 +304,14 @@ module emb_request_builder
   `EMB_ASSERT(a_fence_no_cell, !fence_fault)
   `EMB_ASSERT(a_credit_reset_fenced, (credit_reset_i & ~fence_i) == '0)
 
-  // Every reader sees the same mask
+  // Every reader sees the same mask and the fence of its cycle
   logic pause_copy_fault;
 
   always_comb begin
     pause_copy_fault = 1'b0;
-    for (int unsigned reader = 1; reader < NUM_READERS; reader++) begin
-      if (pause_q[reader] != pause_q[0]) begin
-        pause_copy_fault = 1'b1;
-      end
+    for (int unsigned reader = 0; reader < NUM_READERS; reader++) begin
+      pause_copy_fault = pause_copy_fault || (pause_q[reader] != pause_q[0]) ||
+          (fence_q[reader] != fence_i);
     end
   end
 
@@ -340,9 +326,8 @@ module emb_request_builder
   logic [  ISSUE_LAG-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0] held_history_q;
   logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  held_seen;
   logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  fenced;
-  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  fenced_next;
   logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  issue_paused;
-  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  issue_pause_seen;
+  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  held_seen_due;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -363,15 +348,15 @@ module emb_request_builder
     end
     for (int j = 0; j < NUM_PORTS; j++) begin
       fenced[j] = {NUM_CLASSES{fence_i[j]}};
-      fenced_next[j] = {NUM_CLASSES{fence_next_i[j]}};
     end
-    issue_paused = held_history_q[ISSUE_LAG-1] | fenced;
-    issue_pause_seen = held_history_q[ISSUE_LAG-2] | fenced_next;
+    issue_paused  = held_history_q[ISSUE_LAG-1] | fenced;
+    held_seen_due = held_history_q[ISSUE_LAG-2];
   end
 
   `EMB_ASSERT(a_pause_registered, pause_q[0] == (held_seen | fenced))
-  `EMB_ASSERT(a_issue_pause_sampled,
-              (phase_i == PHASE_W'(SLOT_CYCLES - 1)) |-> (issue_pause == issue_pause_seen))
+  `EMB_ASSERT(
+      a_issue_pause_sampled,
+      (phase_i == PHASE_W'(SLOT_CYCLES - 1)) |-> (held_sample_q[SAMPLES-1] == held_seen_due))
 
   // No issue moves a cell of a class paused at the issue, and every multicast grant names only
   // outputs whose class was not held at its snapshot, so the fence alone can close them there
@@ -381,13 +366,10 @@ module emb_request_builder
     issue_pause_fault = 1'b0;
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
-        if ((grant[i].count != 2'd0) && (grant[i].output_port == PORT_W'(j))
-            && issue_paused[j][grant[i].cls]) begin
-          issue_pause_fault = 1'b1;
-        end
-        if (mcast_issue[i].grant[j] && held_history_q[ISSUE_LAG-1][j][mcast_issue[i].cls]) begin
-          issue_pause_fault = 1'b1;
-        end
+        issue_pause_fault = issue_pause_fault || ((grant[i].count != 2'd0) &&
+            (grant[i].output_port == PORT_W'(j)) && issue_paused[j][grant[i].cls]);
+        issue_pause_fault = issue_pause_fault ||
+            (mcast_issue[i].grant[j] && held_history_q[ISSUE_LAG-1][j][mcast_issue[i].cls]);
       end
     end
   end

@@ -16,7 +16,8 @@ module emb_formal_rotation
     input head_stamp_t                                                     head_stamp_i,
     input logic                                                            flush_i,
     input logic         [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                  pause_i,
-    input logic         [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                  issue_pause_i,
+    input logic         [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                  held_sample_i,
+    input logic         [ NUM_PORTS-1:0]                                   fence_i,
     input logic         [ NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_i,
     input logic                                                            match_valid_i,
     input logic         [    PORT_W-1:0]                                   match_output_i
@@ -90,7 +91,8 @@ module emb_formal_rotation
       .head_stamp_i  (head_stamp_i),
       .flush_i       (flush_i),
       .pause_i       (pause_i),
-      .issue_pause_next_i(issue_pause_i),
+      .held_sample_i (held_sample_i),
+      .fence_i       (fence_i),
       .can_take_i    (can_take_i),
       .issue_i       (issue),
       .match_valid_i (match_valid_i),
@@ -111,11 +113,11 @@ module emb_formal_rotation
     target_cls_q    <= target_cls_q;
   end
 
-  // Issue pause of the matched output, which the slice registers in phase 7 for the issue
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] issue_pause_q;
+  // Held pause of the matched output, which the slice registers in phase 7 for the issue
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] held_sample_q;
 
   always_ff @(posedge clk_i) begin
-    issue_pause_q <= issue_pause_i;
+    held_sample_q <= held_sample_i;
   end
 
   // The target class is promoted, and eligible when its class is not paused at the issue and
@@ -124,7 +126,8 @@ module emb_formal_rotation
   logic eligible;
 
   assign promoted = u_slice.promoted_q[target_output_q][target_cls_q];
-  assign eligible = promoted && !issue_pause_q[target_output_q][target_cls_q]
+  assign eligible = promoted && !held_sample_q[target_output_q][target_cls_q]
+      && !fence_i[target_output_q]
       && can_take_i[target_output_q][u_slice.head_q[target_output_q][target_cls_q]][target_cls_q];
 
   emb_formal_rotation_step u_step (

@@ -10,7 +10,8 @@ module emb_formal_service
     input head_stamp_t                                                   head_stamp_i,
     input logic                                                          flush_i,
     input logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0]                  pause_i,
-    input logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0]                  issue_pause_i,
+    input logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0]                  held_sample_i,
+    input logic        [NUM_PORTS-1:0]                                   fence_i,
     input logic        [NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_i,
     input logic        [NUM_PORTS-1:0]                                   mcast_taken_input_i,
     input logic        [NUM_PORTS-1:0]                                   mcast_taken_output_i,
@@ -91,7 +92,8 @@ module emb_formal_service
       .head_stamp_i  (head_stamp_i),
       .flush_i       (flush_i),
       .pause_i       (pause_i),
-      .issue_pause_next_i(issue_pause_i),
+      .held_sample_i (held_sample_i),
+      .fence_i       (fence_i),
       .can_take_i    (can_take_i),
       .issue_i       (issue),
       .match_valid_i (engine_valid[slot[0]][target_input_q]),
@@ -270,7 +272,8 @@ module emb_formal_service
   always_comb begin
     if (watch) begin
       assume (!pause_i[target_output_q][target_cls_q]);
-      assume (!issue_pause_i[target_output_q][target_cls_q]);
+      assume (!held_sample_i[target_output_q][target_cls_q]);
+      assume (!fence_i[target_output_q]);
       assume (can_take_i[target_output_q][target_bank][target_cls_q]);
       assume (!mcast_taken_input_i[target_input_q]);
       assume (!mcast_taken_output_i[target_output_q]);
@@ -307,18 +310,19 @@ module emb_formal_service
     );
   end
 
-  // Issue pause of the matched output, which the slice registers in phase 7 for the issue
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] issue_pause_q;
+  // Held pause of the matched output, which the slice registers in phase 7 for the issue
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] held_sample_q;
 
   always_ff @(posedge clk_i) begin
-    issue_pause_q <= issue_pause_i;
+    held_sample_q <= held_sample_i;
   end
 
   logic target_promoted;
   logic target_eligible;
 
   assign target_promoted = u_slice.promoted_q[target_output_q][target_cls_q];
-  assign target_eligible = target_promoted && !issue_pause_q[target_output_q][target_cls_q]
+  assign target_eligible = target_promoted && !held_sample_q[target_output_q][target_cls_q]
+      && !fence_i[target_output_q]
       && can_take_i[target_output_q][u_slice.head_q[target_output_q][target_cls_q]][target_cls_q];
 
   emb_formal_rotation_step #(
