@@ -158,10 +158,12 @@ Downstream pause              ``pause_q``                    Held pause counters
 (``pause_q``)                                                scheduler ``j``                        again.
 Pause mask (``pause_q`` of    Request builder, one register  Every slice, the multicast     N + 1   Copied. Each reader has its
 the request builder)          per reader                     scheduler                              own register (see below).
-Issue pause                   Request builder, held pause    Every slice                    N       Loaded into each slice's
-(``issue_pause``)             samples and fence                                                     registers in phase 7.
-Output fence (``flush_o``     Flush unit of egress buffer    Pause mask copies, issue       1       Loaded one cycle ahead, so
-and ``flush_next_o``)         ``j``                          pause, multicast fence copy            the fence keeps its cycles.
+Held pause sample             Request builder, one register  Every slice                    N       Loaded into each slice's
+(``held_sample_q``)                                                                                 registers in phase 7.
+Fence copies (``fence_q`` of  Request builder, one register  Every slice, the multicast     N + 1   Copied, as the pause mask.
+the request builder)          per reader                     scheduler
+Output fence (``flush_o``     Flush unit of egress buffer    Pause mask and fence copies    1       Loaded one cycle ahead, so
+and ``flush_next_o``)         ``j``                                                                 the fence keeps its cycles.
 Credit check (``can_take``)   Credit unit, one register per  Every slice, the multicast     N + 1   Copied. Each reader has its
                               reader                         scheduler                              own register (see below).
 Input flush (``flush``)       Flush unit of input buffer     Ingress port, dequeue          4       Not a whole-core net
@@ -196,7 +198,7 @@ check, and every reader uses its own copy. The copies load the held pause
 (below) and the next state of each output's flush (``flush_next_o`` of the
 flush unit), so a flush fences the output in exactly its cycles ``E`` to
 ``E+19``. ``a_pause_copies_agree`` checks the copies against each other, and
-``make elab`` checks that synthesis keeps every copy apart. With the copies
+``make elab`` checks that synthesis keeps every pause mask copy apart. With the copies
 the 32-port core meets the clock with +59 ps (``make synth``, unit
 ``emb_cioq_32p``, commit 07b7d34).
 
@@ -209,24 +211,29 @@ cycle after the eighth high cycle and falls in the cycle after the first low
 one. The pause mask copies load it with the fence.
 
 The issue step and the multicast issue read the pause of their engine's
-snapshot. The snapshot reads the mask in phase 6, and its matching issues 18
-cycles later, after the snapshots of the next two engines. The request
-builder therefore takes the held pause of phase 6 into a three-deep shift
-register (``held_sample_q``) at the end of phase 5, and in phase 7 the oldest
-sample, combined with the next state of the fence, is the issue pause of the
-next cycle. Each slice registers the issue pause of its matched output in
-phase 7 with the rest of that output's state (see Request builder and
-engines), so the issue step reads the pause from a flop of the slice. The
-multicast scheduler reads only the fence at its issue (see Multicast
-scheduler). At 32 ports the counts take 384 flops, the samples 384 and the
-slices' registered issue pauses 128, with 32 for the multicast scheduler's
-fence copy.
+snapshot, or the fence of the issue cycle. The snapshot reads the mask in
+phase 6, and its matching issues 18 cycles later, after the snapshots of the
+next two engines. The request builder therefore takes the held pause of
+phase 6 into a three-deep shift register (``held_sample_q``) at the end of
+phase 5, and in phase 7 the oldest sample belongs to the matching that issues
+next. Each slice registers the sample of its matched output in phase 7 with
+the rest of that output's state (see Request builder and engines), so the
+issue step reads it from a flop of the slice. The fence of the issue cycle
+comes from a second set of per-reader copies (``fence_q``), loaded from
+``flush_next_o`` with nothing in between and kept apart in synthesis like
+the pause mask copies. The issue step selects the fence of the matched output
+from its slice's copy, which is the select that the issue step made on the
+pause mask before, so the issue path keeps its depth and the flush unit's
+next state drives flops only. The multicast scheduler takes the last copy
+(see Multicast scheduler). At 32 ports the counts take 384 flops, the
+samples 384, the slices' registered samples 128 and the fence copies 1,056.
 
 The assertions of the request builder restate these rules from a history of
 ``pause_q`` kept in simulation only. ``a_pause_registered`` checks copy 0
 against eight cycles of ``pause_q`` and the fence of the cycle,
-``a_issue_pause_sampled`` checks the issue pause of phase 7 against the held
-pause 17 cycles earlier and the next fence, and ``a_issue_pause`` checks at
+``a_issue_pause_sampled`` checks the oldest sample of phase 7 against the
+held pause 17 cycles earlier, ``a_pause_copies_agree`` also checks every
+fence copy against the fence, and ``a_issue_pause`` checks at
 every issue that no cell leaves in a class paused at its issue and that no
 multicast grant names an output whose class was held at its snapshot.
 
@@ -541,10 +548,9 @@ sweep, refresh or head stamp, so only an enqueue notice or a flush in that
 cycle can change this state, and the slice applies both to the registered
 copy exactly as the state registers apply them. In the issue cycle the copy
 therefore equals the committed state of the matched output. The slice
-registers the matched output's issue pause in the same cycle, from the
-request builder's value for the next cycle. The credit check can change in
-phase 7, so the issue step still selects it by ``match_output`` in the issue
-cycle. ``a_match_next`` checks that an
+registers the held pause sample of the matched output in the same cycle. The
+credit check and the fence can change in phase 7, so the issue step still
+selects them by ``match_output`` in the issue cycle. ``a_match_next`` checks that an
 issue takes the output handed over in the cycle before, and
 ``a_matched_state`` that the copy equals the committed state of the matched
 output at every issue.
@@ -988,10 +994,9 @@ Cycle                   Action
 ``E``                   ``flush_start`` and ``flush`` rise. The buffer
                         stops allocating, writing rows, linking and
                         showing ``queue_valid``, so the scheduler starts
-                        nothing. The request builder's pause mask
-                        copies, the slices' issue pauses and the
-                        multicast scheduler's fence copy show the fence,
-                        loaded from ``flush_next_o``. The egress
+                        nothing. The request builder's pause mask and
+                        fence copies show the fence, loaded from
+                        ``flush_next_o``. The egress
                         scheduler loads the count of its open cells into
                         the count of withheld credits.
 ``E`` to ``E+18``       A cell that reaches its link cycle is dropped with
