@@ -17,6 +17,8 @@
 
 namespace tb {
 
+void test_promo_scarce_credit(Env& env);
+
 namespace {
 
 constexpr int kZeroLoadRequirement = 56;
@@ -7032,6 +7034,7 @@ const TestEntry kInfoTests[] = {
     {"info_wait_nonuniform_95", [](Env& env) { info_wait_throughput(env, Pattern::kNonuniform); }},
     {"info_wait_bursty_95", [](Env& env) { info_wait_throughput(env, Pattern::kBursty); }},
     {"info_wait_latency_80", [](Env& env) { target_latency(env, true); }},
+    {"promo_scarce_credit", test_promo_scarce_credit},  // a known fault, see the test plan
 };
 
 }  // namespace
