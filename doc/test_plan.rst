@@ -436,6 +436,53 @@ random_*                 Uniform 50% and 100%, nonuniform 90%, bursty     Drains
 target_*                 See below                                        Figures against the requirements
 ======================== ================================================ ===============================================
 
+Tests of known faults
+---------------------
+
+A test of a known fault fails on the current core and model, and it stays in
+the testbench until a change mends the fault. It is left out of ``--list``, so
+no test list runs it, and you run it by name, for example
+``build/top/obj_8p/tb_top_8p --test promo_scarce_credit``. Each such fault is
+listed among the known issues.
+
+======================== ================================================ ===============================================
+Test                     Stimulus                                         Checks beyond lockstep and scoreboard
+======================== ================================================ ===============================================
+promo_scarce_credit      Age limit 2 and ``CREDIT_RESERVE`` 0x15011515,   From slot 40 on, each input is served in every
+                         so class 2 has one credit per egress bank and    window of age limit + 3 + 4 * ``NUM_PORTS``
+                         there is no shared pool. Inputs 1 and 2 each     slots (37 at 8 ports, 133 at 32) and gets at
+                         keep one class 2 cell queued for output 5 and    least a third of the cells. Output 5 must take
+                         send the next once the last is issued. Output 5  a cell in all but two of its open slots, or
+                         takes beats in one slot of every eight. The run  the case was not reached
+                         takes 1,000 slots at each of the 8 positions of
+                         that slot, with a reset before each
+======================== ================================================ ===============================================
+
+The service bound of the interface specification (Scheduling, Age promotion)
+holds only while the class can take a credit in the bank of the committed head
+in every cycle, and ``promo_scarce_credit`` breaks that condition. When output
+5 returns its one credit, the snapshots of both engines see it, and each
+engine matches output 5 to a promoted input through the first iteration of its
+own diagonal. The first issue takes the credit. The second finds none, moves
+nothing and keeps its pointer moves. The engine that issues first after each
+return has the same diagonal every time at 8 ports (one of four at 32), so it
+keeps picking the same input. The test passes once a promoted queue is served
+within the bound while its output keeps taking cells, whether or not its class
+can take a credit in every cycle.
+
+On version 1.8 the test fails on every build it was run on, and the 32-port core
+was not run. The table gives the cells issued to inputs 1 and 2 from slot 40 to
+slot 999 at each position of the open slot. Where an input got no cell, it was
+matched 120 times and no match moved a cell.
+
+======== ============================ ============================ ============================
+Position 8 ports, core and model      8 ports, model alone (lean)  32 ports, model alone
+======== ============================ ============================ ============================
+0        120 and 0                    120 and 0                    120 and 0
+1        0 and 120                    0 and 120                    90 and 30
+2 to 7   120 and 0                    120 and 0                    120 and 0
+======== ============================ ============================ ============================
+
 Single-plane operation
 ----------------------
 
