@@ -466,6 +466,18 @@ Signal                  Direction    Meaning
 The scheduler decides in even cycles as the interface specification states and
 keeps a 16-beat transmit buffer that takes both beats of a row at once.
 
+The scheduler registers ``pause_q`` once more (``pause_prev_q``, reset to 0)
+and skips a class only when both samples are high. This is the two-sample
+pause of the egress, built inside the scheduler so that the top level keeps
+a single pause register. The assertions ``a_start_not_paused`` and
+``a_start_when_open`` check each start against the two samples.
+
+The deficit round robin search forms each candidate class as the unsigned
+2-bit sum of ``cur_q`` and the offset, which wraps from class 3 to class 0.
+Note that a size cast of a signed sum stays signed, and an index below zero
+selects x in a standard simulator and in a netlist that keeps x, though
+Verilator wraps it.
+
 Request builder and engines
 ---------------------------
 
