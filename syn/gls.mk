@@ -9,6 +9,8 @@ GLS_RESET_BIN := $(GLS_DIR)/reset/emb_gls_reset_tb.vvp
 GLS_FLAT := $(GLS_DIR)/verilator/netlist_flat.v
 GLS_SIM_BIN := $(GLS_DIR)/verilator/obj/tb_top_gls
 GLS_RTL_BIN := $(GLS_DIR)/rtl/tb_top_gls_rtl
+GLS_XPROP_NETLIST := $(GLS_DIR)/xprop/netlist.v
+GLS_XPROP_BIN := $(GLS_DIR)/xprop/emb_gls_reset_tb.vvp
 GLS_KEEP_NETS := issue_valid issue_xfer issue_mcast flush_start output_flush_start
 GLS_MODELS := $(wildcard syn/models/*.sv)
 
@@ -27,14 +29,15 @@ GLS_CELL_MODELS = $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GLS_CEL
 # Liberty files come unpacked from the synthesis build, whose rules follow this file
 GLS_LIB_DONE := $(CURDIR)/$(BUILD)/synth/lib/.done
 
-.PHONY: gls gls-netlist gls-reset gls-test gls-rtl
+.PHONY: gls gls-netlist gls-reset gls-test gls-rtl gls-xprop
 
-# Run both checks even when the first fails, and fail unless both pass
+# Run every check even when one fails, and fail unless all pass
 gls:
 	@status=0; \
 	$(MAKE) --no-print-directory gls-reset || { echo "gls: FAILED, reset check"; status=1; }; \
 	$(MAKE) --no-print-directory gls-test || { echo "gls: FAILED, top-level tests on the netlist"; status=1; }; \
-	[ $$status -eq 0 ] && echo "gls: passed, reset check and top-level tests on the $(GLS_BUILD) $(GLS_PORTS)-port netlist"; \
+	$(MAKE) --no-print-directory gls-xprop || { echo "gls: FAILED, reset check on the netlist that keeps x"; status=1; }; \
+	[ $$status -eq 0 ] && echo "gls: passed, reset check, top-level tests and x check on the $(GLS_BUILD) $(GLS_PORTS)-port netlist"; \
 	exit $$status
 
 # Synthesize the whole core as make synth does, with the observation nets kept
@@ -105,3 +108,26 @@ gls-rtl: $(GLS_RTL_BIN)
 
 $(GLS_RTL_BIN): $(TOP_DEPS) syn/gls.mk
 	$(call verilate_top,$(@D),$(notdir $@),$(GLS_PORTS),$(addprefix -G,$(GLS_PARAMS_$(GLS_BUILD))),$(GLS_DEFS_$(GLS_BUILD)))
+
+# Run the reset check on a word-level netlist in which every x stays x, because
+# no pass may resolve a don't-care. It needs no PDK.
+gls-xprop: $(GLS_XPROP_BIN)
+	@echo "gls: reset check in Icarus on the netlist that keeps x"
+	cd $(dir $<) && /usr/bin/time -v -o time.txt vvp -n $< | tee run.log
+	@grep -q "gls-reset: PASS" $(dir $<)run.log
+	@grep -E "Elapsed|Maximum resident" $(dir $<)time.txt | sed 's/^\s*/gls: x check /'
+
+$(GLS_XPROP_NETLIST): $(RTL_SRC) $(RTL_F) dv/gls/emb_gls_xprop.tcl
+	@mkdir -p $(@D)
+	@rm -f $@
+	grep -v '^-' $(RTL_F) > $(@D)/files.f
+	TMPDIR=/tmp /usr/bin/time -v -o $(@D)/synth_time.txt \
+	  yosys -q -l $(@D)/yosys.log -c dv/gls/emb_gls_xprop.tcl -- $(@D)/files.f $@ $(GLS_PARAMS)
+	@grep -E "Elapsed|Maximum resident" $(@D)/synth_time.txt | sed 's/^\s*/gls: word-level synthesis /'
+
+$(GLS_XPROP_BIN): $(GLS_XPROP_NETLIST) dv/gls/emb_gls_reset_tb.sv
+	@echo "gls: compiling the word-level netlist for Icarus"
+	/usr/bin/time -v -o $(@D)/build_time.txt iverilog -g2012 -DEMB_NUM_PORTS=$(GLS_PORTS) \
+	  -s emb_gls_reset_tb -o $@ dv/gls/emb_gls_reset_tb.sv $(GLS_XPROP_NETLIST) \
+	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
+	@grep -E "Elapsed|Maximum resident" $(@D)/build_time.txt | sed 's/^\s*/gls: Icarus compile /'
