@@ -25,6 +25,8 @@ these sources:
   in front of the input buffer's RAM pins and the slice's own synthesis row
 * E1 to E6, the review of run-time port disable and the faults its tests
   and planted faults found
+* V1 to V6, faults of version 1.8 found by top-level runs from random
+  state, by reading the constraints and by synthesis with x kept
 
 The table gives each failing case, its severity, the fix in the design or the
 reason for none, and the test or run that covers it. Top-level tests are
@@ -174,7 +176,9 @@ parentheses, and proofs by their ``formal-`` targets.
        be passed over indefinitely.
      - High
      - First-iteration pointer moves are recorded and applied after the issue,
-       and dropped for a pair that the issue finds drained (see R7).
+       and dropped for a pair that the issue finds drained (see R7). This does
+       not hold a promoted queue's turn when its output returns one credit at
+       a time (V3, not fixed).
      - ``test-engine`` (band-2 scenes: a pair matched with count 0 keeps the
        pointers where they were), ``promo_pointer`` (promoted cells issued
        within the service bound)
@@ -215,7 +219,8 @@ parentheses, and proofs by their ``formal-`` targets.
      - High
      - Moves are dropped only for a pair that the issue finds drained (no
        committed cell in any class). A pair held by a pause or a missing
-       credit keeps its moves.
+       credit keeps its moves. The issue step now reads the pause of its
+       snapshot (V1), so a pause no longer holds a matched pair at the issue.
      - ``test-engine`` (drained pair keeps the pointer, paused pair moves it)
    * - R8
      - The service bound, measured from the stamp, fails for a cell that
@@ -228,8 +233,7 @@ parentheses, and proofs by their ``formal-`` targets.
        bound)
    * - R9
      - Multicast queues are not aged and have precedence, so a low multicast
-       class can wait without limit, and a pause pattern aimed at issue cycles
-       makes one multicast grant in three send nothing.
+       class can wait without limit.
      - Medium
      - No change. The specification states that the bound covers unicast only.
        Listed in the release notes, section "Known issues".
@@ -783,3 +787,82 @@ parentheses, and proofs by their ``formal-`` targets.
        in cycle 0 with ``pready_o`` high, ``pslverr_o`` low and
        ``prdata_o`` 0, and the model follows it.
      - ``apb_held_across_reset``, ``make mutants`` row ``M209``
+   * - V1
+     - The snapshot and the multicast step read the pause mask of cycle
+       ``8S-2``, the issue step and the multicast issue that of cycle
+       ``8S+16``. A class whose pause is low at the first and high at the
+       second is matched in every slot and moves nothing, and its pointer
+       moves are kept (R7), so with ``egress_xoff_i[2][1]`` high in one cycle
+       in eight (``n mod 8 = 6``) none of 16 class-1 cells for output 2 left in
+       1,500 cycles, a multicast cell for {2, 5} kept output 2 in its residue
+       for ever, and a pause of 20 cycles in 40 starved the class at most
+       phase offsets.
+     - High
+     - The issue step and the multicast issue use the pause that their
+       engine's snapshot used, with the output flush fence of the issue
+       cycle. The scheduler also sees a downstream pause only once it has
+       been sampled high for eight cycles in a row, so a pause low at least
+       once a slot never keeps a class from its snapshots.
+     - ``pause_issue_phase``, ``pause_square_waves``,
+       ``pause_pattern_sweep``, ``test-rb`` (``pause_window``,
+       ``pause_after_snapshot``, ``pause_pulse``), ``a_issue_pause`` in every
+       test
+   * - V2
+     - A cell starts only in an even cycle, and the start rule read only the
+       pause sampled at the end of the odd cycle before it. A pause high in
+       every odd cycle and low in every even one started no class-2 cell at
+       output 1 in 1,500 cycles, while the scheduler kept issuing them, so
+       the class's credits filled and stayed in use.
+     - Medium
+     - A class is paused at the egress only when both samples since the last
+       even cycle are high.
+     - ``pause_odd_cycles``, ``pause_pattern_sweep``, ``a_start_when_open``
+       in every test
+   * - V3
+     - A promoted queue is never served when its output returns one credit
+       at a time. Both engines' snapshots see the returned credit and match
+       the output on their own diagonals; the first issue takes the credit
+       and the second moves nothing. With the credit back every 8 slots the
+       engine that issues first always has the same diagonal at 8 ports, so
+       of two promoted inputs one was served 124 times in 1,000 slots and the
+       other never. R4 does not cover this case.
+     - High
+     - Not fixed. The service bound of the interface specification holds
+       only while the class can take a credit in every cycle, and the README
+       states that condition. A fix must reserve the output's credits for
+       promoted queues in turn. Listed in the release notes, section "Known
+       issues".
+     - ``promo_scarce_credit`` (fails, kept out of CI's lists)
+   * - V4
+     - ``a_held_while_waiting`` required ``pwdata_i`` to hold through the wait
+       states of every access, and stopped the simulation on a legal read of
+       the statistics window whose write data changed.
+     - Low
+     - The check applies to writes only (``a_write_data_held``), because a
+       read ignores ``pwdata_i`` and ``pstrb_i``.
+     - ``apb_read_wait_data``
+   * - V5
+     - The constraints applied the 20 ps skew between two units' clock trees
+       to hold only. Every unit-to-unit setup check loses the same skew, and
+       the shared port budgets of such paths add up to exactly one cycle, so
+       no unit's run charged it. The credit unit's layout row of +17.9 ps
+       was -2.1 ps with it.
+     - Medium
+     - The skew is charged as 20 ps of setup uncertainty as well as hold. The
+       credit unit subtracts its returns ahead of the issue, so the issue
+       only selects a counter value or that value plus one, and the
+       multicast scheduler's issue no longer reads the pause mask (V1).
+     - ``make synth`` of every unit (synthesis and timing guide, Results); no
+       layout has been run against the new constraints
+   * - V6
+     - The deficit round robin search indexed the class vector with a signed
+       2-bit sum, so classes 2 and 3 were indices -2 and -1, which read x in
+       a standard simulator. The lean build synthesized to generic cells
+       with x kept and run in Icarus from unknown state made ``drr_cls``, the
+       class counts, ``m_axis_tvalid_o`` and ``ingress_xoff_o`` unknown for
+       good once a class of the group was served.
+     - High
+     - The candidate class is an unsigned sum that wraps, and no other index
+       of the RTL mixes a signed value into a narrow index.
+     - ``make gls-xprop`` (the reset check with deficit round robin traffic on
+       a word-level netlist that keeps x), part of ``make gls``
