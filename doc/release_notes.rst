@@ -1,6 +1,55 @@
 Release notes
 =============
 
+Changes after version 1.8
+-------------------------
+
+These changes mend faults of version 1.8 and are gathered here for the
+version that takes them. The ``ID`` register still reads 0x454D0108. What
+changed at the ports:
+
+* The scheduler sees a downstream pause only once ``egress_xoff_i`` has been
+  sampled high for eight cycles in a row (``PD``, interface specification,
+  Eligibility), and the issue step and the multicast issue use the pause that
+  their engine's snapshot used, with the output flush fence of the issue
+  cycle. A class whose pause is low at least once a slot is therefore never
+  held from its snapshots, and a pair matched for an open class is never
+  refused at its issue by a pause raised after the snapshot. Its cells wait
+  at the egress instead. Before, a pause high in one cycle in eight, at the
+  issue's sample, kept a class from ever leaving.
+* The egress starts a cell of a class in an even cycle unless both pause
+  samples since the last even cycle are high, so a pause high in every odd
+  cycle no longer stops the class.
+* ``a_held_while_waiting`` of the control block checked that ``pwdata_i``
+  holds through the wait states of a read, which APB does not ask. The check
+  (``a_write_data_held``) now covers writes only.
+* The deficit round robin search of the egress scheduler indexed its class
+  vector with a signed sum, which a standard simulator reads as x for
+  classes 2 and 3. It now wraps unsigned. Nothing changes in a Verilator
+  build, which read the sum as meant.
+
+Inside the core:
+
+* The request builder counts each pause's run of high cycles (3 bits per
+  output and class), keeps three samples of ``PD`` taken in phase 5 for the
+  issue steps, and gives every reader its own registered copy of the output
+  flush fence beside its copy of the pause mask. The slice registers the
+  issue pause of the matched output in phase 7 with the rest of that
+  output's state, so the issue path keeps the depth it had. About 1,950
+  flip-flops at 32 ports.
+* The constraints charge the 20 ps skew between two units' clock trees to
+  setup as well as hold. The credit unit subtracts its returns ahead of the
+  issue, so the issue only selects a counter value or that value plus one.
+* ``make gls`` also runs the reset check, now with deficit round robin
+  traffic, on a word-level netlist that keeps x (``make gls-xprop``).
+
+Known issues added or changed by these changes:
+
+* A promoted queue can be passed over without limit when its output returns
+  one credit at a time (``promo_scarce_credit``, a test of a known fault
+  kept out of CI's lists).
+* No unit has been laid out against the new setup uncertainty.
+
 Version 1.8
 -----------
 
@@ -801,8 +850,11 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - Each output keeps 11 counter rows, and its counter frame has no free sum turn for four more, so the cells an output flush counts are added to the output drop counters of their class. Software tells the two apart by ``IRQ_STATUS.POISONED`` and ``IRQ_STATUS.OUTPUT_FLUSH``.
      - The output flush tests (``output_flush_link`` and the others) check each class's output drop counter against the cells the output lost and against the model
 
+   * - A promoted queue can be passed over without limit when its output returns one credit at a time
+     - The service bound (interface specification, Age promotion) holds only while the class can take a credit in the bank of the queue's head in every cycle. When an output returns one credit at a time, the snapshots of both engines see it and each engine matches the output on its own diagonal. The first issue takes the credit and the second moves nothing, and with the credit back at a fixed period the engine that issues first has the same diagonal each time, so one promoted input can be served every time and another never. The same happens, less starkly, with the reset reserves and a slow output, and with a reserve of one credit per bank and ``m_axis_tready_i`` always high. A mend must hold the output's last credits for the promoted queues of the class in turn.
+     - ``promo_scarce_credit`` fails at every offset of its ``tready`` window at 8 ports (test plan, Tests of known faults); it is not in CI's lists
    * - Multicast queues have no service bound
-     - They are not aged, and multicast has precedence over unicast and higher multicast classes over lower ones, so a low multicast class can wait without limit under higher-class multicast load. A downstream pause raised only in issue cycles makes one multicast grant in three send nothing.
+     - They are not aged, and multicast has precedence over unicast and higher multicast classes over lower ones, so a low multicast class can wait without limit under higher-class multicast load.
      - The interface specification states it (Age promotion); no test bounds a multicast wait
 
    * - Per-queue descriptors are flip-flops
@@ -957,6 +1009,9 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - The egress buffer (the output sink) needs about 20 GB for its detailed routing and could not run beside the other work of the version. The statistics unit was not laid out in the time left. The top level gained the drain units, but ``make synth`` of the whole core at 8 and 32 ports was not run, so the shared port budgets of the new top-level signals were not derived again; the new units have no path from input to output.
      - ``make pnr`` (README, Layout), ``make synth SYNTH_UNITS=emb_cioq_8p`` and ``emb_cioq_32p`` (not run)
 
+   * - No unit has a layout against the setup uncertainty
+     - The constraints charge the 20 ps skew between two units' clock trees to setup since the changes after version 1.8, and every layout of the README was timed with it charged to hold alone. Each of them has 20 ps less setup slack on the current constraints before any repair: the credit unit's +17.9 ps (on RTL older than its current fix) becomes -2.1 ps. The whole core was not synthesized again.
+     - ``make synth`` of every unit (synthesis and timing guide, Results); ``make pnr`` not run
    * - The shared budgets come from an approximate build
      - The budgets of the 84 ports on paths that cross two unit boundaries are taken from the whole core at 32 ports timed from unit models, with nets between units unbuffered. The slow edges of those nets are counted in the parts before and after a unit, and the models ignore input slew.
      - ``make synth SYNTH_UNITS=emb_cioq_32p`` (``budgets.txt``), ``syn/constraints.sdc``
