@@ -151,7 +151,7 @@ Three builds are shipped, each with its own file list.
 | `make synth` | Synthesis for ASAP7 and static timing at the slow corner, outside CI |
 | `make coverage` | Line, branch, port toggle and functional coverage of the top-level tests on the 32-port, 8-port and lean builds and of the unit testbenches, outside CI. `COVERAGE_32=0` leaves out the 32-port build (test plan, section Coverage) |
 | `make pnr` | Layout of the units with the OpenROAD flow for ASAP7, each at 8 ports but `emb_stats` and `emb_crossbar` at 4, outside CI. `build/pnr/results.txt` gives each unit's port count and RTL commit and keeps the rows of earlier runs |
-| `make gls` | Gate-level checks of the core synthesized in the lean build at 4 ports (`GLS_BUILD=default` and `GLS_PORTS` for others), outside CI: reset from X in Icarus, and `random_uniform_moderate` and `random_uniform_full` on three seeds each in Verilator against the reference model |
+| `make gls` | Gate-level checks of the core synthesized in the lean build at 4 ports (`GLS_BUILD=default` and `GLS_PORTS` for others), outside CI: reset from X in Icarus followed by deficit round robin traffic, `random_uniform_moderate` and `random_uniform_full` on three seeds each in Verilator against the reference model, and the same reset and traffic check on a word-level netlist that keeps x, which needs no PDK (`make gls-xprop`) |
 | `.ci/run` | The command CI runs (see Tools and continuous integration) |
 
 The test plan (Running the tests) tells you how to run one test, and the
