@@ -1,4 +1,4 @@
-# Slot timer and pause mask copies after synthesis
+# Slot timer, pause mask and fence copies after synthesis
 
 set start_ms [clock milliseconds]
 
@@ -60,7 +60,7 @@ if {$phase_flops != $expected_phase || $issue_flops != $expected_issue} {
 }
 
 # Read the request builder alone, with its slices, credit unit and multicast scheduler as
-# black boxes, for the pause mask copies of every slice and the multicast scheduler
+# black boxes, for the pause mask and fence copies of every slice and the multicast scheduler
 yosys design -reset
 progress "reading the request builder at $num_ports ports"
 if {[catch {yosys read_slang -f $file_list --top emb_request_builder -G NUM_PORTS=$num_ports \
@@ -78,5 +78,13 @@ set pause_flops [count_flops pause_q*]
 progress "$pause_flops pause mask flops, $expected_pause expected"
 if {$pause_flops != $expected_pause} {
   fail "synthesis merged or lost pause mask copies"
+}
+
+# Check every fence copy, one flop per output
+set expected_fence [expr {($num_ports + 1) * $num_ports}]
+set fence_flops [count_flops fence_q*]
+progress "$fence_flops fence flops, $expected_fence expected"
+if {$fence_flops != $expected_fence} {
+  fail "synthesis merged or lost fence copies"
 }
 progress "passed: every copy keeps its own registers"
