@@ -44,7 +44,7 @@ lint-slang:
 	slang -f $(RTL_F_LEAN) --top emb_cioq -Werror
 
 # Yosys reads the whole design and rejects latches, loops and driver faults, and
-# checks that synthesis keeps the slot timer copies apart
+# checks that synthesis keeps the slot timer, pause mask and fence copies apart
 elab:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/elab_32.log -c syn/elab.tcl -- 32 $(RTL_F)

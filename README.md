@@ -144,7 +144,7 @@ Three builds are shipped, each with its own file list.
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the three shipped builds |
-| `make elab` | Yosys reads the same three builds and rejects latches, loops and driver faults, and checks at 8 and 32 ports that synthesis keeps every copy of the slot timer apart |
+| `make elab` | Yosys reads the same three builds and rejects latches, loops and driver faults, and checks at 8 and 32 ports that synthesis keeps every copy of the slot timer, the pause mask and the fence apart |
 | `make test` | The unit testbenches, every top-level test against the reference model on the 8-port build, the target measurements and every test whose outcome depends on the port count on the 32-port build (`TOP_32_TESTS`, reasons in the test plan), and a list of them on the lean build |
 | `make formal` | SymbiYosys proofs at 4 ports of `dv/formal`, outside CI but for the eight fast proofs. `make formal-NAME` runs one. The bounded check `formal-service-engines` is undecided and runs only on its own (see the known issues) |
 | `make mutants` | Runs every planted fault of `dv/mutants/mutants.tsv`, each on a copy of the tree against the smallest test or proof that catches it |
