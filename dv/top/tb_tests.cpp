@@ -6346,27 +6346,52 @@ void test_discard_back_to_back(Env& env) {
 // PORT_DISCARD, to PORT_DISABLE and to a shadow threshold, each after its own reset
 void test_apb_held_across_reset(Env& env) {
   env.reset();
-  struct Held {
-    uint16_t addr;
-    uint32_t reset_value;
-  };
-  const Held writes[] = {{reg::kPortDiscard, 0}, {reg::kPortDisable, 0}, {reg::kThresh0, 1}};
-  for (const Held& held : writes) {
-    env.check(!env.reset_with_write(held.addr, 0xFFFFFFFF), "the write set up in reset ended with pslverr_o");
-    for (uint16_t addr : {reg::kPortDisable, reg::kPortDiscard, reg::kThresh0}) {
-      const uint32_t want = addr == reg::kThresh0 ? 1 : 0;
+
+  // Reset values of the shadow set, from the register map, and of the port disable registers
+  const RegisterReset shadow_resets[] = {{reg::kThreshCount, 2},
+                                         {reg::kThresh0, 1},
+                                         {reg::kThresh0 + 4, 2},
+                                         {reg::kThresh0 + 8, 4},
+                                         {reg::kThresh0 + 12, 8},
+                                         {reg::kCaps, 0x0804},
+                                         {reg::kAdmitShift, 0x3333},
+                                         {reg::kCreditReserve, 0x08080808},
+                                         {reg::kXoffLevel, 512},
+                                         {reg::kXonLevel, 384},
+                                         {reg::kAgeLimit, 64},
+                                         {reg::kEgressMode, 0xF},
+                                         {reg::kQuantum, 0x01010101},
+                                         {reg::kPlaneFence, 0},
+                                         {reg::kWeight, 0},
+                                         {reg::kWaitThresh0, 0},
+                                         {reg::kWaitThresh0 + 4, 4},
+                                         {reg::kWaitThresh0 + 8, 16},
+                                         {reg::kWaitThresh0 + 12, 48}};
+  const RegisterReset port_resets[] = {{reg::kPortDisable, 0}, {reg::kPortDiscard, 0}};
+
+  const uint16_t writes[] = {reg::kPortDiscard, reg::kPortDisable, reg::kThresh0};
+  for (const uint16_t held : writes) {
+    env.check(!env.reset_with_write(held, 0xFFFFFFFF), "the write set up in reset ended with pslverr_o");
+
+    // Read back both port registers and every shadow word with its active copy
+    const auto expect = [&](uint16_t addr, uint32_t want) {
       const uint32_t value = env.apb_read(addr);
       env.check(value == want, "register " + std::to_string(addr) + " reads " + std::to_string(value) +
-                                   " after a write to " + std::to_string(held.addr) + " set up in reset");
+                                   " after a write to " + std::to_string(held) + " set up in reset");
+    };
+    for (const RegisterReset& entry : port_resets) expect(entry.addr, entry.value);
+    for (const RegisterReset& entry : shadow_resets) {
+      expect(entry.addr, entry.value);
+      expect(entry.addr + reg::kActive, entry.value);
     }
-    env.check(env.apb_read(reg::kThresh0 + reg::kActive) == 1, "active THRESH0 changed by a write set up in reset");
 
     // Every port takes a cell and delivers it
     std::vector<uint64_t> ids;
     for (int p = 0; p < env.num_ports; ++p) ids.push_back(env.send(p, (p + 1) % env.num_ports, p % 4));
     wait_gone(env, ids);
-    say("write of all ones to 0x%03x set up in reset ended in cycle 0 and changed nothing, every port in service",
-        held.addr);
+    say("write of all ones to 0x%03x set up in reset ended in cycle 0 and changed none of %zu registers, every port "
+        "in service",
+        held, std::size(port_resets) + 2 * std::size(shadow_resets));
   }
   finish(env);
 }
