@@ -929,10 +929,6 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - The helper of ``a_class_rotation`` in ``emb_rb_slice`` is reached 630 times in the request builder's unit testbench, which passes with assertions on; the cause was not traced.
      - ``make coverage`` (``test-rb``)
 
-   * - The test of an APB access held across a reset reads back one shadow word
-     - An access whose setup phase falls in reset completes in cycle 0 and changes no register (Clock, reset and slot timing). ``apb_held_across_reset`` writes ``PORT_DISCARD``, ``PORT_DISABLE`` and ``THRESH0`` that way and kills ``M209``, but it reads back only ``THRESH0`` of the shadow set, so ``M191`` (the fault of ``M02``, which would write ``THRESH_COUNT``) still survives and stays waived.
-     - ``apb_held_across_reset``; ``make mutants``, row ``M191``
-
    * - A discard does not end a wait on ``m_axis_tready_i`` inside a started cell
      - A discarding output sends a cell it has already started in full, so a downstream device that holds ``m_axis_tready_i`` low keeps up to two started cells, and the output's drain, waiting.
      - The interface specification states it (Port disable, Discard at the output); no test holds ``tready`` low at a discarding output

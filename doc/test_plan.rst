@@ -358,9 +358,10 @@ apb_registers            Reset values, field masks, strobes, commit       Values
                                                                           ports, pslverr at 0x050
 apb_held_across_reset    Three resets, each with a write of all ones set  Each write ends in cycle 0 with ``pready_o``
                          up in the last cycle of internal reset and its   high and no pslverr. ``PORT_DISCARD``,
-                         access phase in cycle 0: to ``PORT_DISCARD``,    ``PORT_DISABLE`` and ``THRESH0`` (shadow and
-                         ``PORT_DISABLE`` and ``THRESH0``                 active) read their reset values, and every
-                                                                          port takes and delivers a cell
+                         access phase in cycle 0: to ``PORT_DISCARD``,    ``PORT_DISABLE`` and every register of the
+                         ``PORT_DISABLE`` and ``THRESH0``                 shadow set and its active copy read their
+                                                                          reset values, and every port takes and
+                                                                          delivers a cell
 apb_read_strobes         Reads of every register and statistics window    No register changes, no commit starts
                          word with every strobe set and all-ones data
 reset_under_load         Full load, reset mid-slot, traffic again         Every port ready and APB served in cycle 0
@@ -1136,8 +1137,8 @@ On the RTL of version 1.8 (commit e45b6a6, whose RTL the later merges of
 tests leave unchanged), ``run.sh`` with two jobs ran the 25 rows ``M193`` to
 ``M217``, reported the 13 rows that they replace as line gone, and ran again
 the 23 earlier rows in play on the files that port disable changed. Those 23
-keep their results: 21 are killed, ``M92`` is proved equivalent and
-``M191`` survives with its waiver. Of the new rows, 23 were killed at their
+kept their results: 21 were killed, ``M92`` was proved equivalent and
+``M191`` survived with ``M02``'s waiver. Of the new rows, 23 were killed at their
 first run, and ``M193`` survives as ``M31`` did, with the same waiver.
 ``M209`` survived its first run. It sets the reset value of the mark of a
 ``PORT_DISABLE`` write, which only an access phase in cycle 0 reads, that is
@@ -1147,11 +1148,19 @@ states that such an access changes no register, and
 ``apb_held_across_reset`` writes ``PORT_DISCARD``, ``PORT_DISABLE`` and a
 threshold that way. ``M209`` runs against it and is killed, because the
 fault writes ``PORT_DISABLE`` from the held write to ``PORT_DISCARD``.
+``apb_held_across_reset`` also reads back every register of the shadow set
+and its active copy after each held write, so ``M191`` runs against it too
+and is killed. Its fault sets the shadow write mark in cycle 0 with the
+registered word at its reset value 0, so every held write lands in
+``THRESH_COUNT``, which then reads 7 where the model expects 2. ``M191``
+and ``M209`` were run again with ``run.sh`` on this test and both are
+killed. ``M02``, the same fault on a line that is gone, carries no waiver.
 
-The table now holds 167 rows, and 117 are in play: 111 killed, four proved
-equivalent (``M185``, ``M92``, ``M131`` and ``M135``) and two survived and
-waived (``M191`` and ``M193``). 50 are line gone. Rows on files that port
-disable did not change keep the results of the run on commit f3f9a47.
+The table now holds 167 rows, and 117 are in play: 112 killed, four proved
+equivalent (``M185``, ``M92``, ``M131`` and ``M135``) and one survived and
+waived (``M193``). 50 are line gone. Rows on files that port disable did
+not change keep the results of the run on commit f3f9a47, and the others
+those of the measured run on commit ad19169 but ``M191``.
 
 ==== =========================== ======== ======================================== =================
 Row  File                        Kind     Test                                     Result
@@ -1296,7 +1305,7 @@ M187 ``emb_match_engine.sv``     datapath ``test-engine-p4``                    
 M188 ``emb_rb_slice.sv``         control  ``test-top-wait``                        killed
 M189 ``emb_rb_slice.sv``         control  ``test-top-wait``                        killed
 M190 ``emb_rb_slice.sv``         control  ``test-top-wait``                        killed
-M191 ``emb_ctrl.sv``             control  ``test-top-mutant``                      survived (waived)
+M191 ``emb_ctrl.sv``             control  ``test-top-case-apb_held_across_reset``  killed
 M192 ``emb_ctrl.sv``             datapath ``test-stats-p4``                        killed
 M193 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      survived (waived)
 M194 ``emb_egress_buffer.sv``    control  ``formal-order-bmc``                     killed

@@ -393,8 +393,10 @@ test also runs on the unchanged tree first, and a test that fails there fails
 the run. A proof row counts as killed only with a counterexample. A failed
 induction step, a time limit or an unreached cover leaves it undecided, which
 fails the run. The results below are from the measured run of `.ci/run` on
-commit ad19169 on 2026-12-24. Of the 167 rows, 117 are in play and every one
-is accounted for. `M185` to `M192` carry the faults of rows whose lines
+commit ad19169 on 2026-12-24, except for `M191`, which was run again against
+`apb_held_across_reset` once that test read back the whole shadow set after a
+write held across a reset. Of the 167 rows, 117 are in play and every one is
+accounted for. `M185` to `M192` carry the faults of rows whose lines
 version 1.7 and the first part of port disable moved more than 50 lines or
 rewrote, and `M193` to `M205` those of rows that the rest of port disable
 moved or rewrote. `M206` to `M217` were drawn over the lines of port disable
@@ -402,9 +404,9 @@ moved or rewrote. `M206` to `M217` were drawn over the lines of port disable
 
 | Result | Rows |
 | --- | --- |
-| Killed by its test | 111 |
+| Killed by its test | 112 |
 | Proved equivalent | 4 (`M185` and `M92` by eqy, which only change what an assertion reads; `M131` and `M135` by sequential checks from reset, see the test plan) |
-| Survived, waived | 2 (`M193`, the fault of `M31`, equivalent from reset, and `M191`, the fault of `M02`, reasons in the table) |
+| Survived, waived | 1 (`M193`, the fault of `M31`, equivalent from reset, reason in the table) |
 | Line gone after a rewrite or split, not in play | 50 (`M01`, `M02`, `M03`, `M07`, `M08`, `M10`, `M11`, `M12`, `M16`, `M17`, `M18`, `M20`, `M24`, `M27`, `M29`, `M30`, `M31`, `M32`, `M33`, `M72`, `M81`, `M82`, `M84`, `M89`, `M90`, `M103`, `M107`, `M108`, `M111`, `M113`, `M114`, `M115`, `M119`, `M120`, `M121`, `M122`, `M123`, `M126`, `M132`, `M133`, `M134`, `M136`, `M142`, `M143`, `M145`, `M147`, `M148`, `M151`, `M153`, `M159`) |
 
 The proof rows, each killed again in that run, with the step of the
