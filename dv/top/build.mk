@@ -56,17 +56,23 @@ TOP_LEAN_DEFS := -DEMB_MCAST_EN=0 -DEMB_STATS_EN=0 -DEMB_ECC_EN=0
 # of C++ at 32 ports, which takes over ten minutes to compile; simulation speed
 # is the same. Functions are split at 3,000 statements, because GCC takes far
 # longer over the generated evaluation functions of up to 24,000 lines than
-# over the same code in smaller functions. The flow is told to build run-once code at -O0 and the rest at
-# -O1, but the testbench's -O2 comes after them and wins, so only the coverage
-# builds, which leave it out, use them.
+# over the same code in smaller functions.
+#
+# The optimization level goes to the flow's OPT_ variables, never into CFLAGS,
+# where it would override them. Run-once code (constructors, reset and settle)
+# is built at -O0, which shortens the compile and costs a run no time.
+# The rest, testbench and model included, gets the testbench's level, or -O1
+# when CXXFLAGS_TB has none, as in the coverage builds.
+TOP_OPT = $(or $(filter -O%,$(CXXFLAGS_TB)),-O1)
+
 define verilate_top
 	@mkdir -p $(1)
 	$(VERILATOR) --cc --exe $(VFLAGS) $(TOP_VLT) -f $(RTL_F) --top-module emb_cioq \
 	  -GNUM_PORTS=$(3) $(4) --unroll-count 4 --output-split-cfuncs 3000 $(TOP_VFLAGS_EXTRA) \
 	  --Mdir $(1) -o $(2) \
-	  -CFLAGS "$(CXXFLAGS_TB) -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(3) $(5) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model) -I$(abspath sw)" \
+	  -CFLAGS "$(filter-out -O%,$(CXXFLAGS_TB)) -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(3) $(5) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model) -I$(abspath sw)" \
 	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC))
-	$(MAKE) -C $(1) -f Vemb_cioq.mk -j $(JOBS) OPT_SLOW=-O0 OPT_FAST=-O1 $(6)
+	$(MAKE) -C $(1) -f Vemb_cioq.mk -j $(JOBS) OPT_SLOW=-O0 OPT_FAST=$(TOP_OPT) OPT_GLOBAL=$(TOP_OPT) $(6)
 endef
 
 # The default build at 32 ports, the same at 8 ports, and the lean build
