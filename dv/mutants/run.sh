@@ -33,6 +33,7 @@ fi
 run_one() {
   local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
   local dir=$out/$id
+  local start=$SECONDS
   rm -rf "$dir"
   mkdir -p "$dir"
   if ! cp -r "$out/source" "$dir/tree"; then
@@ -106,19 +107,20 @@ run_one() {
     result=no-build
   fi
   rm -rf "$dir/tree"
-  echo "$id $result"
+  echo "$id $result $((SECONDS - start))"
 }
 
 # Run the given tests on the unchanged tree, in place, one after another
 run_baselines() {
   local test
   for test in "$@"; do
+    local start=$SECONDS
     mkdir -p "$out/baseline-$test"
     if timeout "$timeout_s" make -C "$root" "$test" BUILD="$base_build" JOBS=1 \
         > "$out/baseline-$test/log" 2>&1; then
-      echo "baseline-$test survived"
+      echo "baseline-$test survived $((SECONDS - start))"
     else
-      echo "baseline-$test failed"
+      echo "baseline-$test failed $((SECONDS - start))"
     fi
   done
 }
@@ -151,7 +153,9 @@ fi
 tests=$(cut -f6 <<< "$rows" | sort -u)
 
 # One pool of jobs, the baselines first: the simulation tests in one job, because several
-# share a binary, then each proof in a job of its own, then every row on its own copy
+# share a binary, then each proof in a job of its own, then every row on its own copy. Rows
+# start longest first, so that no long row runs alone at the end: those that an equivalence
+# proof closes, then proof rows, then the rest in table order.
 {
   sim_tests=$(grep -v '^formal-' <<< "$tests" | tr '\n' ' ')
   if [ -n "$sim_tests" ]; then
@@ -160,12 +164,15 @@ tests=$(cut -f6 <<< "$rows" | sort -u)
   for test in $(grep '^formal-' <<< "$tests"); do
     printf '%s\0' baseline "$test" '' '' '' '' ''
   done
-  echo "$rows" | while IFS=$'\t' read -r id file line kind operator test old new waiver; do
-    printf '%s\0' row "$id" "$file" "$line" "$test" "$old" "$new"
-  done
-} | xargs -0 -n 7 -P "$jobs" bash -c 'run_job "$@"' _ | while read -r line; do
-  echo "mutants: $line"
-  echo "$line" >> "$out/results.txt"
+  equiv=$(ls "$out/source/dv/mutants/equiv" | sed -n 's/^\(M[0-9]*\)\.\(eqy\|sby\)$/\1/p' | tr '\n' ' ')
+  awk -F'\t' -v equiv=" $equiv" '{ print (index(equiv, " " $1 " ") ? 0 : $6 ~ /^formal-/ ? 1 : 2) "\t" $0 }' \
+    <<< "$rows" | sort -s -n -k1,1 | cut -f2- |
+    while IFS=$'\t' read -r id file line kind operator test old new waiver; do
+      printf '%s\0' row "$id" "$file" "$line" "$test" "$old" "$new"
+    done
+} | xargs -0 -n 7 -P "$jobs" bash -c 'run_job "$@"' _ | while read -r id result seconds; do
+  echo "mutants: $id $result${seconds:+ ($seconds s)}"
+  echo "$id $result" >> "$out/results.txt"
 done
 sort -o "$out/results.txt" "$out/results.txt"
 
