@@ -24,48 +24,41 @@ MUTANT_DRAIN_TESTS := apb_registers irq_registers disable_cell_states disable_mc
 
 .PHONY: mutants test-top-mutant test-top-fence test-top-wait test-top-drain
 
-# The top level at 8 ports with a short list of tests, for units without a testbench of their own
-test-top-mutant: $(MUTANT_TOP_BIN)
-	@test -x $(MUTANT_TOP_BIN) || { echo "test-top-mutant: no binary, build failed"; exit 1; }
-	@set -e; for test in $(MUTANT_TOP_TESTS); do \
-	  echo "test-top-mutant: $$test"; \
+# Run top-level tests on the 8-port build, seed 1, and stop at the first that fails. A test
+# that test-top has already passed on this binary is not run again, which spares the unchanged
+# tree's baselines; a copy of the tree keeps no such log. Arguments: target, tests.
+define mutant_top_run
+	@test -x $(MUTANT_TOP_BIN) || { echo "$(1): no binary, build failed"; exit 1; }
+	@set -e; for test in $(2); do \
+	  passed=$(BUILD)/top/8p/logs/$$test.1.log; \
+	  if [ $$passed -nt $(MUTANT_TOP_BIN) ] && grep -q "^PASS $$test seed 1$$" $$passed; then \
+	    echo "$(1): $$test passed in test-top"; continue; \
+	  fi; \
+	  echo "$(1): $$test"; \
 	  $(MUTANT_TOP_BIN) --test $$test --seed 1 +verilator+rand+reset+2 > $(BUILD)/top/$$test.log 2>&1 \
 	    || { tail -n 3 $(BUILD)/top/$$test.log; exit 1; }; \
 	done
+endef
+
+# The top level at 8 ports with a short list of tests, for units without a testbench of their own
+test-top-mutant: $(MUTANT_TOP_BIN)
+	$(call mutant_top_run,$@,$(MUTANT_TOP_TESTS))
 
 # The single-plane tests on the 8-port build, for rows drawn from the lines of that feature
 test-top-fence: $(MUTANT_TOP_BIN)
-	@test -x $(MUTANT_TOP_BIN) || { echo "test-top-fence: no binary, build failed"; exit 1; }
-	@set -e; for test in $(MUTANT_FENCE_TESTS); do \
-	  echo "test-top-fence: $$test"; \
-	  $(MUTANT_TOP_BIN) --test $$test --seed 1 +verilator+rand+reset+2 > $(BUILD)/top/$$test.log 2>&1 \
-	    || { tail -n 3 $(BUILD)/top/$$test.log; exit 1; }; \
-	done
+	$(call mutant_top_run,$@,$(MUTANT_FENCE_TESTS))
 
 # The wait weight tests on the 8-port build, for rows drawn from the lines of that feature
 test-top-wait: $(MUTANT_TOP_BIN)
-	@test -x $(MUTANT_TOP_BIN) || { echo "test-top-wait: no binary, build failed"; exit 1; }
-	@set -e; for test in $(MUTANT_WAIT_TESTS); do \
-	  echo "test-top-wait: $$test"; \
-	  $(MUTANT_TOP_BIN) --test $$test --seed 1 +verilator+rand+reset+2 > $(BUILD)/top/$$test.log 2>&1 \
-	    || { tail -n 3 $(BUILD)/top/$$test.log; exit 1; }; \
-	done
+	$(call mutant_top_run,$@,$(MUTANT_WAIT_TESTS))
 
 # The port disable tests on the 8-port build, for rows drawn from the lines of that feature
 test-top-drain: $(MUTANT_TOP_BIN)
-	@test -x $(MUTANT_TOP_BIN) || { echo "test-top-drain: no binary, build failed"; exit 1; }
-	@set -e; for test in $(MUTANT_DRAIN_TESTS); do \
-	  echo "test-top-drain: $$test"; \
-	  $(MUTANT_TOP_BIN) --test $$test --seed 1 +verilator+rand+reset+2 > $(BUILD)/top/$$test.log 2>&1 \
-	    || { tail -n 3 $(BUILD)/top/$$test.log; exit 1; }; \
-	done
+	$(call mutant_top_run,$@,$(MUTANT_DRAIN_TESTS))
 
 # One top-level test on the 8-port build, for a row that one test is written to catch
 test-top-case-%: $(MUTANT_TOP_BIN)
-	@test -x $(MUTANT_TOP_BIN) || { echo "test-top-case: no binary, build failed"; exit 1; }
-	@echo "test-top-case: $*"
-	@$(MUTANT_TOP_BIN) --test $* --seed 1 +verilator+rand+reset+2 > $(BUILD)/top/$*.log 2>&1 \
-	  || { tail -n 3 $(BUILD)/top/$*.log; exit 1; }
+	$(call mutant_top_run,test-top-case,$*)
 
 # Every row of the table, against simulation tests, proofs and bounded checks alike; CI runs it
 mutants:
