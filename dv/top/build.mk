@@ -85,12 +85,14 @@ $(TOP_BIN): $(TOP_DEPS)
 # half the speed of an inlined build, which its short runs can afford.
 #
 # A fault that changes any module's class layout changes the precompiled header,
-# so every file of that copy compiles again. Such a copy is compiled as one file,
-# which takes half the time of 197 files that each load the 100 MB header. The
+# so every file of that copy compiles again. Such a copy is compiled as one file
+# at -O1, which takes about 90 s of CPU against 130 s at -O2 and twice that for
+# 197 files that each load the 100 MB header. Its test usually fails within
+# seconds, so the slower simulation costs less than the compile saves. The
 # planted-fault run names the unchanged build's folder in MUTANT_BASE_OBJ, and a
 # copy whose generated headers differ from it is built that way.
-TOP_8P_MAKEFLAGS = $(if $(MUTANT_BASE_OBJ),VM_PARALLEL_BUILDS=$$(cmp -s <(cat $(MUTANT_BASE_OBJ)/*.h 2>/dev/null) \
-                   <(cat $(TOP_BUILD)/obj_8p/*.h) && echo 1 || echo 0))
+TOP_8P_MAKEFLAGS = $(if $(MUTANT_BASE_OBJ),$$(cmp -s <(cat $(MUTANT_BASE_OBJ)/*.h 2>/dev/null) \
+                   <(cat $(TOP_BUILD)/obj_8p/*.h) && echo VM_PARALLEL_BUILDS=1 || echo VM_PARALLEL_BUILDS=0 OPT_FAST=-O1))
 
 $(TOP_8P_BIN): $(TOP_DEPS)
 	$(call verilate_top,$(TOP_BUILD)/obj_8p,tb_top_8p,8,-fno-inline --output-groups 0,,$(TOP_8P_MAKEFLAGS))
