@@ -1030,7 +1030,13 @@ their lines again.
 the unchanged tree in place, reusing the binaries that ``make test`` built,
 and applies each fault to its own copy of the tree and runs its test there,
 all in one pool of jobs. The simulation baselines run one after another in
-one job, because several share a binary. A fault runs at the smallest size
+one job, because several share a binary. A top-level test that ``test-top``
+has already passed with seed 1 on the same 8-port binary, its log newer than
+the binary, is not run again, so after ``make test`` those baselines cost
+nothing, while a copy of the tree, which keeps no such log, runs every test.
+Rows start longest first, so that no long row runs alone at the end: rows
+closed by an equivalence proof, then proof rows, then the rest in table
+order. A fault runs at the smallest size
 that catches it: the 4-port unit testbench of its unit (``test-rb-p4``,
 ``test-engine-p4``, ``test-mcast-p4``, ``test-stats-p4``), the 64-cell input
 buffer with multicast and SECDED (``test-voq-cells64``), the SECDED library
