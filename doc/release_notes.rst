@@ -982,7 +982,7 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - ``.ci/run``
 
    * - ``.ci/run`` is over its 100-minute limit for two CPUs
-     - On a fresh clone of commit ad19169 pinned to two CPUs it passed in 6,092 s (101.5 minutes): 3,075 s for lint, elab and test, 165 s for the fast proofs and 2,852 s for the planted faults. Version 1.7's run took 4,475 s. The run shared the machine with a gate-level build and two layouts, which lengthened its first step, but no quiet run was measured. Version 1.8's own tests must get faster (shared builds for the planted-fault rows that build a copy of the 8-port core, and fewer 32-port runs of the random port disable tests through shorter runs rather than fewer checks) and the run be measured again.
+     - On a fresh clone of commit ad19169 pinned to two CPUs it passed in 6,092 s (101.5 minutes): 3,075 s for lint, elab and test, 165 s for the fast proofs and 2,852 s for the planted faults. The builds, the planted-fault baselines and the rebuilt copies of the 8-port core have been made cheaper since, which saves about a fifth of the planted-fault step and 160 s of CPU in the builds, but the whole run was not measured again. The largest cost left is in the 32-port tests, which were not measured one by one. A read-back of every statistics counter takes about 23 s at 32 ports.
      - ``.ci/run``; README, CI run time
 
    * - ``.ci/run`` does not install the EDA tools

@@ -169,11 +169,11 @@ release was checked with.
 
 `.ci/run` installs make, g++, Python, Perl and ccache when they are missing,
 and stops with a message when an EDA tool is missing. It then runs
-`make lint elab test` as one parallel make, the eight fast proofs
-(`formal-secded`, `formal-flush-hold`, `formal-diag-step`,
-`formal-class-rotation`, `formal-plane-isolation`, `formal-band2`,
-`formal-owed-copies` and `formal-drain-status`) and
-`make mutants`, which runs bounded checks of the other proofs' harnesses.
+`make test lint elab` and the eight fast proofs (`formal-secded`,
+`formal-flush-hold`, `formal-diag-step`, `formal-class-rotation`,
+`formal-plane-isolation`, `formal-band2`, `formal-owed-copies` and
+`formal-drain-status`) as one parallel make, and then `make mutants`, which
+runs bounded checks of the other proofs' harnesses.
 
 ## Measured results
 
@@ -447,6 +447,35 @@ issues). On commit f3f9a47 (version 1.7 with the first part of port disable)
 the same run took 4,475 s (74.6 minutes): version 1.8 added 26 top-level
 tests, 4 of them also at 32 ports, 25 planted-fault rows and two proofs.
 
+The run has since been made shorter, and the whole of it has not been
+measured again. The steps below were measured one at a time with two jobs on
+a machine shared with other builds, in CPU seconds (user plus system), which
+such sharing distorts less than wall time. Builds start from an empty
+compiler cache.
+
+| Step | Before | After |
+| --- | --- | --- |
+| Verilator lint of the three builds | 182 | unchanged |
+| Yosys elab (five runs, 314 s of them for `elab_32`) | 428 | unchanged |
+| Unit testbenches, model self-test and drain harness, built and run | 941 | unchanged |
+| 32-port core build | 786 | 723 |
+| 8-port core build | 354 | 294 |
+| Lean core build | 204 | 164 |
+| Every test on the 8-port build (173 runs) | not measured | 550 |
+| The lean list (24 runs) | not measured | 10 |
+| Planted faults, 21 rows with their 15 baselines | 1,626 | 1,297 |
+
+The builds now compile run-once code at -O0, which leaves simulation speed
+unchanged within the noise of the machine. In the planted-fault run, a
+baseline test that `test-top` has already passed on the same binary is not
+run again, a copy of the 8-port core whose headers changed compiles as one
+file at -O1 (110 to 130 s per row, down from 140 to 165 s), and the rows that
+an equivalence proof or a proof closes start first. The fast proofs run in
+the same make as the tests. The 32-port tests were not measured. Most of each
+32-port run that reads back every statistics counter goes into that read
+(about 23 of the 32 s of `random_port_disable`), so their length in slots
+does not set their run time.
+
 ### Coverage
 
 Measured by `make coverage JOBS=3` on 2026-12-23 with Verilator 5.052, on
@@ -576,5 +605,6 @@ global routing 11 endpoints miss setup, worst by 316.5 ps, on the row path
 from `row_data_next_i` through the row's SECDED encoder. Some units keep
 layouts made with earlier port budgets or RTL (see Layout), and the egress
 buffer and the whole core were not laid out or synthesized again on
-version 1.8. The measured `.ci/run` on two CPUs took 101.5 minutes, over
-its 100-minute limit (see CI run time).
+version 1.8. The last measured `.ci/run` on two CPUs took 101.5 minutes,
+over its 100-minute limit, and the changes made since to shorten it were
+measured step by step only (see CI run time).
