@@ -981,10 +981,6 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - The helper of ``a_class_rotation`` in ``emb_rb_slice`` is reached 630 times in the request builder's unit testbench, which passes with assertions on; the cause was not traced.
      - ``make coverage`` (``test-rb``)
 
-   * - The test of an APB access held across a reset reads back one shadow word
-     - An access whose setup phase falls in reset completes in cycle 0 and changes no register (Clock, reset and slot timing). ``apb_held_across_reset`` writes ``PORT_DISCARD``, ``PORT_DISABLE`` and ``THRESH0`` that way and kills ``M209``, but it reads back only ``THRESH0`` of the shadow set, so ``M191`` (the fault of ``M02``, which would write ``THRESH_COUNT``) still survives and stays waived.
-     - ``apb_held_across_reset``; ``make mutants``, row ``M191``
-
    * - A discard does not end a wait on ``m_axis_tready_i`` inside a started cell
      - A discarding output sends a cell it has already started in full, so a downstream device that holds ``m_axis_tready_i`` low keeps up to two started cells, and the output's drain, waiting.
      - The interface specification states it (Port disable, Discard at the output); no test holds ``tready`` low at a discarding output
@@ -1041,7 +1037,7 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - ``.ci/run``
 
    * - ``.ci/run`` is over its 100-minute limit for two CPUs
-     - On a fresh clone of commit ad19169 pinned to two CPUs it passed in 6,092 s (101.5 minutes): 3,075 s for lint, elab and test, 165 s for the fast proofs and 2,852 s for the planted faults. Version 1.7's run took 4,475 s. The run shared the machine with a gate-level build and two layouts, which lengthened its first step, but no quiet run was measured. Version 1.8's own tests must get faster (shared builds for the planted-fault rows that build a copy of the 8-port core, and fewer 32-port runs of the random port disable tests through shorter runs rather than fewer checks) and the run be measured again.
+     - On a fresh clone of commit ad19169 pinned to two CPUs it passed in 6,092 s (101.5 minutes): 3,075 s for lint, elab and test, 165 s for the fast proofs and 2,852 s for the planted faults. The builds, the planted-fault baselines and the rebuilt copies of the 8-port core have been made cheaper since, which saves about a fifth of the planted-fault step and 160 s of CPU in the builds, but the whole run was not measured again. The largest cost left is in the 32-port tests, which were not measured one by one. A read-back of every statistics counter takes about 23 s at 32 ports.
      - ``.ci/run``; README, CI run time
 
    * - ``.ci/run`` does not install the EDA tools

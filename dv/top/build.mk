@@ -58,17 +58,23 @@ TOP_LEAN_DEFS := -DEMB_MCAST_EN=0 -DEMB_STATS_EN=0 -DEMB_ECC_EN=0
 # of C++ at 32 ports, which takes over ten minutes to compile; simulation speed
 # is the same. Functions are split at 3,000 statements, because GCC takes far
 # longer over the generated evaluation functions of up to 24,000 lines than
-# over the same code in smaller functions. The flow is told to build run-once code at -O0 and the rest at
-# -O1, but the testbench's -O2 comes after them and wins, so only the coverage
-# builds, which leave it out, use them.
+# over the same code in smaller functions.
+#
+# The optimization level goes to the flow's OPT_ variables, never into CFLAGS,
+# where it would override them. Run-once code (constructors, reset and settle)
+# is built at -O0, which shortens the compile and costs a run no time.
+# The rest, testbench and model included, gets the testbench's level, or -O1
+# when CXXFLAGS_TB has none, as in the coverage builds.
+TOP_OPT = $(or $(filter -O%,$(CXXFLAGS_TB)),-O1)
+
 define verilate_top
 	@mkdir -p $(1)
 	$(VERILATOR) --cc --exe $(VFLAGS) $(TOP_VLT) -f $(RTL_F) --top-module emb_cioq \
 	  -GNUM_PORTS=$(3) $(4) --unroll-count 4 --output-split-cfuncs 3000 $(TOP_VFLAGS_EXTRA) \
 	  --Mdir $(1) -o $(2) \
-	  -CFLAGS "$(CXXFLAGS_TB) -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(3) $(5) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model) -I$(abspath sw)" \
+	  -CFLAGS "$(filter-out -O%,$(CXXFLAGS_TB)) -DEMB_WITH_RTL -DEMB_NUM_PORTS=$(3) $(5) -I$(abspath $(TOP_DIR)) -I$(abspath dv/model) -I$(abspath sw)" \
 	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC))
-	$(MAKE) -C $(1) -f Vemb_cioq.mk -j $(JOBS) OPT_SLOW=-O0 OPT_FAST=-O1 $(6)
+	$(MAKE) -C $(1) -f Vemb_cioq.mk -j $(JOBS) OPT_SLOW=-O0 OPT_FAST=$(TOP_OPT) OPT_GLOBAL=$(TOP_OPT) $(6)
 endef
 
 # The default build at 32 ports, the same at 8 ports, and the lean build
@@ -81,12 +87,14 @@ $(TOP_BIN): $(TOP_DEPS)
 # half the speed of an inlined build, which its short runs can afford.
 #
 # A fault that changes any module's class layout changes the precompiled header,
-# so every file of that copy compiles again. Such a copy is compiled as one file,
-# which takes half the time of 197 files that each load the 100 MB header. The
+# so every file of that copy compiles again. Such a copy is compiled as one file
+# at -O1, which takes about 90 s of CPU against 130 s at -O2 and twice that for
+# 197 files that each load the 100 MB header. Its test usually fails within
+# seconds, so the slower simulation costs less than the compile saves. The
 # planted-fault run names the unchanged build's folder in MUTANT_BASE_OBJ, and a
 # copy whose generated headers differ from it is built that way.
-TOP_8P_MAKEFLAGS = $(if $(MUTANT_BASE_OBJ),VM_PARALLEL_BUILDS=$$(cmp -s <(cat $(MUTANT_BASE_OBJ)/*.h 2>/dev/null) \
-                   <(cat $(TOP_BUILD)/obj_8p/*.h) && echo 1 || echo 0))
+TOP_8P_MAKEFLAGS = $(if $(MUTANT_BASE_OBJ),$$(cmp -s <(cat $(MUTANT_BASE_OBJ)/*.h 2>/dev/null) \
+                   <(cat $(TOP_BUILD)/obj_8p/*.h) && echo VM_PARALLEL_BUILDS=1 || echo VM_PARALLEL_BUILDS=0 OPT_FAST=-O1))
 
 $(TOP_8P_BIN): $(TOP_DEPS)
 	$(call verilate_top,$(TOP_BUILD)/obj_8p,tb_top_8p,8,-fno-inline --output-groups 0,,$(TOP_8P_MAKEFLAGS))

@@ -169,11 +169,11 @@ release was checked with.
 
 `.ci/run` installs make, g++, Python, Perl and ccache when they are missing,
 and stops with a message when an EDA tool is missing. It then runs
-`make lint elab test` as one parallel make, the eight fast proofs
-(`formal-secded`, `formal-flush-hold`, `formal-diag-step`,
-`formal-class-rotation`, `formal-plane-isolation`, `formal-band2`,
-`formal-owed-copies` and `formal-drain-status`) and
-`make mutants`, which runs bounded checks of the other proofs' harnesses.
+`make test lint elab` and the eight fast proofs (`formal-secded`,
+`formal-flush-hold`, `formal-diag-step`, `formal-class-rotation`,
+`formal-plane-isolation`, `formal-band2`, `formal-owed-copies` and
+`formal-drain-status`) as one parallel make, and then `make mutants`, which
+runs bounded checks of the other proofs' harnesses.
 
 ## Measured results
 
@@ -393,8 +393,10 @@ test also runs on the unchanged tree first, and a test that fails there fails
 the run. A proof row counts as killed only with a counterexample. A failed
 induction step, a time limit or an unreached cover leaves it undecided, which
 fails the run. The results below are from the measured run of `.ci/run` on
-commit ad19169 on 2026-12-24. Of the 167 rows, 117 are in play and every one
-is accounted for. `M185` to `M192` carry the faults of rows whose lines
+commit ad19169 on 2026-12-24, except for `M191`, which was run again against
+`apb_held_across_reset` once that test read back the whole shadow set after a
+write held across a reset. Of the 167 rows, 117 are in play and every one is
+accounted for. `M185` to `M192` carry the faults of rows whose lines
 version 1.7 and the first part of port disable moved more than 50 lines or
 rewrote, and `M193` to `M205` those of rows that the rest of port disable
 moved or rewrote. `M206` to `M217` were drawn over the lines of port disable
@@ -402,9 +404,9 @@ moved or rewrote. `M206` to `M217` were drawn over the lines of port disable
 
 | Result | Rows |
 | --- | --- |
-| Killed by its test | 111 |
+| Killed by its test | 112 |
 | Proved equivalent | 4 (`M185` and `M92` by eqy, which only change what an assertion reads; `M131` and `M135` by sequential checks from reset, see the test plan) |
-| Survived, waived | 2 (`M193`, the fault of `M31`, equivalent from reset, and `M191`, the fault of `M02`, reasons in the table) |
+| Survived, waived | 1 (`M193`, the fault of `M31`, equivalent from reset, reason in the table) |
 | Line gone after a rewrite or split, not in play | 50 (`M01`, `M02`, `M03`, `M07`, `M08`, `M10`, `M11`, `M12`, `M16`, `M17`, `M18`, `M20`, `M24`, `M27`, `M29`, `M30`, `M31`, `M32`, `M33`, `M72`, `M81`, `M82`, `M84`, `M89`, `M90`, `M103`, `M107`, `M108`, `M111`, `M113`, `M114`, `M115`, `M119`, `M120`, `M121`, `M122`, `M123`, `M126`, `M132`, `M133`, `M134`, `M136`, `M142`, `M143`, `M145`, `M147`, `M148`, `M151`, `M153`, `M159`) |
 
 The proof rows, each killed again in that run, with the step of the
@@ -444,6 +446,35 @@ That is over the 100-minute limit for two CPUs by 1.5 minutes (known
 issues). On commit f3f9a47 (version 1.7 with the first part of port disable)
 the same run took 4,475 s (74.6 minutes): version 1.8 added 26 top-level
 tests, 4 of them also at 32 ports, 25 planted-fault rows and two proofs.
+
+The run has since been made shorter, and the whole of it has not been
+measured again. The steps below were measured one at a time with two jobs on
+a machine shared with other builds, in CPU seconds (user plus system), which
+such sharing distorts less than wall time. Builds start from an empty
+compiler cache.
+
+| Step | Before | After |
+| --- | --- | --- |
+| Verilator lint of the three builds | 182 | unchanged |
+| Yosys elab (five runs, 314 s of them for `elab_32`) | 428 | unchanged |
+| Unit testbenches, model self-test and drain harness, built and run | 941 | unchanged |
+| 32-port core build | 786 | 723 |
+| 8-port core build | 354 | 294 |
+| Lean core build | 204 | 164 |
+| Every test on the 8-port build (173 runs) | not measured | 550 |
+| The lean list (24 runs) | not measured | 10 |
+| Planted faults, 21 rows with their 15 baselines | 1,626 | 1,297 |
+
+The builds now compile run-once code at -O0, which leaves simulation speed
+unchanged within the noise of the machine. In the planted-fault run, a
+baseline test that `test-top` has already passed on the same binary is not
+run again, a copy of the 8-port core whose headers changed compiles as one
+file at -O1 (110 to 130 s per row, down from 140 to 165 s), and the rows that
+an equivalence proof or a proof closes start first. The fast proofs run in
+the same make as the tests. The 32-port tests were not measured. Most of each
+32-port run that reads back every statistics counter goes into that read
+(about 23 of the 32 s of `random_port_disable`), so their length in slots
+does not set their run time.
 
 ### Coverage
 
@@ -574,5 +605,6 @@ global routing 11 endpoints miss setup, worst by 316.5 ps, on the row path
 from `row_data_next_i` through the row's SECDED encoder. Some units keep
 layouts made with earlier port budgets or RTL (see Layout), and the egress
 buffer and the whole core were not laid out or synthesized again on
-version 1.8. The measured `.ci/run` on two CPUs took 101.5 minutes, over
-its 100-minute limit (see CI run time).
+version 1.8. The last measured `.ci/run` on two CPUs took 101.5 minutes,
+over its 100-minute limit, and the changes made since to shorten it were
+measured step by step only (see CI run time).
