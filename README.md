@@ -66,7 +66,9 @@ two-bank egress buffers.
   yet issued. A multicast cell is stored and read once per slot and
   replicated by the crossbar.
 - Egress credits per output, bank and class with per-class reserves, a shared
-  pool and a total check, and downstream per-class pause (`egress_xoff_i`).
+  pool and a total check, and downstream per-class pause (`egress_xoff_i`),
+  which the scheduler takes into account once it has been high for a whole
+  slot and which each issue reads as its snapshot did.
   Egress scheduling by strict priority and deficit round robin with quanta in
   cells, chosen per class, with full AXI4-Stream backpressure.
 - 48-bit statistics counters per port and class of enqueued cells, drops,
@@ -308,6 +310,11 @@ registered its thresholds, weight and fence, 1.3 before the slice's
 (ports that only the slice has), and 1.1 for the earlier constraints, with a
 fifth of the cycle on every port, a minimum input delay of 130 ps from the
 ideal clock edge and no minimum output delay.
+Every row was timed with the skew between two units' clock trees charged to
+hold alone. The current constraints also charge it to setup as 20 ps of clock
+uncertainty, and no row has been laid out against them, so each setup figure
+below is 20 ps better than the same layout gives now (the credit unit's
++17.9 ps at SS becomes -2.1 ps).
 
 | Unit | RTL | Port budgets | Setup WNS, SS (ps) | Setup TNS, SS (ps) | Hold WNS, FF (ps) | Setup WNS, FF (ps) | Hold WNS, SS (ps) | Utilization | Cells | RAM macros | DRC errors | Power (mW) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -603,12 +610,16 @@ bins and pass, but coverage was not measured again with them.
 
 The known issues, each with its reason and the test, proof or run that shows
 it, are listed in the release notes, section Known issues. None of them
-corrupts data or hangs the core. The one miss is the input buffer's
-layout: on its current RTL it was stopped in detailed routing, and after
-global routing 11 endpoints miss setup, worst by 316.5 ps, on the row path
-from `row_data_next_i` through the row's SECDED encoder. Some units keep
-layouts made with earlier port budgets or RTL (see Layout), and the egress
-buffer and the whole core were not laid out or synthesized again on
-version 1.8. The last measured `.ci/run` on two CPUs took 101.5 minutes,
-over its 100-minute limit, and the changes made since to shorten it were
-measured step by step only (see CI run time).
+corrupts data or hangs the core. A promoted queue can be passed over without
+limit when its output returns one credit at a time, because both engines
+match the output for the one credit and the same engine wins it each time
+(`promo_scarce_credit`, a test of a known fault that CI does not run), so the
+service bound above holds only under its stated credit condition. The input
+buffer's layout misses: on its current RTL it was stopped in detailed
+routing, and after global routing 11 endpoints miss setup, worst by 316.5 ps,
+on the row path from `row_data_next_i` through the row's SECDED encoder. No
+unit has been laid out against the 20 ps setup uncertainty of the current
+constraints, so every layout row has that much less setup slack, and some
+units keep layouts of earlier RTL (see Layout). The whole core was not
+synthesized again on version 1.8 or since.
+@CITIME@
