@@ -1249,11 +1249,28 @@ registered word at its reset value 0, so every held write lands in
 and ``M209`` were run again with ``run.sh`` on this test and both are
 killed. ``M02``, the same fault on a line that is gone, carries no waiver.
 
-The table now holds 167 rows, and 117 are in play: 112 killed, four proved
+The repairs of the scheduler's pause, the egress start rule, the deficit
+search and the credit unit's counters removed the lines of ``M110`` and
+``M130``. ``M218`` and ``M219`` put the same faults on the lines that now do
+those jobs, against the tests of the rows they replace. ``M220`` to ``M227``
+were drawn once over the lines that the repairs added or changed, and
+committed before their first run:
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --since 22e9bf0 --count 8 --seed repairs-after-1.8
+
+The egress scheduler's rows and the held pause's row (``M221``) run against
+the top-level test written for their rule. A pause high only in odd cycles
+never meets an egress start in the cycle after a high sample, so
+``pause_odd_cycles`` cannot tell an egress that never pauses, and ``M222`` and
+``M224`` run against ``pause_square_waves``. Every new row is killed.
+``M129`` now falls on the register of the pause run counter, the nearest
+``always_ff`` to its drawn line, and is killed there.
+
+The table now holds 177 rows, and 125 are in play: 120 killed, four proved
 equivalent (``M185``, ``M92``, ``M131`` and ``M135``) and one survived and
-waived (``M193``). 50 are line gone. Rows on files that port disable did
-not change keep the results of the run on commit f3f9a47, and the others
-those of the measured run on commit ad19169 but ``M191``.
+waived (``M193``). 52 are line gone. @MUTRUN@
 
 ==== =========================== ======== ======================================== =================
 Row  File                        Kind     Test                                     Result
@@ -1327,7 +1344,7 @@ M106 ``emb_crossbar.sv``         datapath ``test-top-mutant``                   
 M107 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      line gone
 M108 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                      line gone
 M109 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
-M110 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
+M110 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           line gone
 M111 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      line gone
 M112 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
 M113 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      line gone
@@ -1347,7 +1364,7 @@ M126 ``emb_rb_slice.sv``         control  ``formal-service-bound``              
 M127 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
 M128 ``emb_rb_credit.sv``        control  ``test-top-case-credit_check_horizon``   killed
 M129 ``emb_request_builder.sv``  control  ``test-top-case-pause_flush_phases``     killed
-M130 ``emb_request_builder.sv``  control  ``test-top-case-pause_flush_phases``     killed
+M130 ``emb_request_builder.sv``  control  ``test-top-case-pause_flush_phases``     line gone
 M131 ``emb_dequeue_seq.sv``      control  ``test-top-fence``                       equivalent
 M132 ``emb_ctrl.sv``             control  ``test-top-fence``                       line gone
 M133 ``emb_cioq.sv``             control  ``test-top-fence``                       line gone
@@ -1425,6 +1442,16 @@ M214 ``emb_cioq.sv``             datapath ``test-top-drain``                    
 M215 ``emb_stats.sv``            datapath ``test-top-drain``                       killed
 M216 ``emb_ctrl.sv``             datapath ``test-top-drain``                       killed
 M217 ``emb_egress_buffer.sv``    datapath ``test-top-drain``                       killed
+M218 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
+M219 ``emb_request_builder.sv``  control  ``test-top-case-pause_flush_phases``     killed
+M220 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M221 ``emb_request_builder.sv``  control  ``test-top-case-pause_pattern_sweep``    killed
+M222 ``emb_egress_sched.sv``     control  ``test-top-case-pause_square_waves``     killed
+M223 ``emb_egress_sched.sv``     control  ``test-top-case-pause_odd_cycles``       killed
+M224 ``emb_egress_sched.sv``     datapath ``test-top-case-pause_square_waves``     killed
+M225 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
+M226 ``emb_egress_sched.sv``     datapath ``test-top-case-drr_shares``             killed
+M227 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
 ==== =========================== ======== ======================================== =================
 
 Memory protection tests
