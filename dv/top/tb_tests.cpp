@@ -502,6 +502,27 @@ struct RegisterReset {
   uint32_t value;
 };
 
+// Reset values of the shadow set, from the register map
+const RegisterReset kShadowResets[] = {{reg::kThreshCount, 2},
+                                       {reg::kThresh0, 1},
+                                       {reg::kThresh0 + 4, 2},
+                                       {reg::kThresh0 + 8, 4},
+                                       {reg::kThresh0 + 12, 8},
+                                       {reg::kCaps, 0x0804},
+                                       {reg::kAdmitShift, 0x3333},
+                                       {reg::kCreditReserve, 0x08080808},
+                                       {reg::kXoffLevel, 512},
+                                       {reg::kXonLevel, 384},
+                                       {reg::kAgeLimit, 64},
+                                       {reg::kEgressMode, 0xF},
+                                       {reg::kQuantum, 0x01010101},
+                                       {reg::kPlaneFence, 0},
+                                       {reg::kWeight, 0},
+                                       {reg::kWaitThresh0, 0},
+                                       {reg::kWaitThresh0 + 4, 4},
+                                       {reg::kWaitThresh0 + 8, 16},
+                                       {reg::kWaitThresh0 + 12, 48}};
+
 // The register header that software includes agrees with the testbench's register map
 static_assert(EMB_CIOQ_ID_OFFSET == reg::kId && EMB_CIOQ_BUILD_OFFSET == reg::kBuild &&
               EMB_CIOQ_CTRL_OFFSET == reg::kCtrl && EMB_CIOQ_SLOT_OFFSET == reg::kSlot &&
@@ -587,25 +608,6 @@ void test_apb_registers(Env& env) {
   const RegisterReset resets[] = {{reg::kId, emb::kIdValue},
                                   {reg::kBuild, build},
                                   {reg::kCtrl, 0},
-                                  {reg::kThreshCount, 2},
-                                  {reg::kThresh0, 1},
-                                  {reg::kThresh0 + 4, 2},
-                                  {reg::kThresh0 + 8, 4},
-                                  {reg::kThresh0 + 12, 8},
-                                  {reg::kCaps, 0x0804},
-                                  {reg::kAdmitShift, 0x3333},
-                                  {reg::kCreditReserve, 0x08080808},
-                                  {reg::kXoffLevel, 512},
-                                  {reg::kXonLevel, 384},
-                                  {reg::kAgeLimit, 64},
-                                  {reg::kEgressMode, 0xF},
-                                  {reg::kQuantum, 0x01010101},
-                                  {reg::kPlaneFence, 0},
-                                  {reg::kWeight, 0},
-                                  {reg::kWaitThresh0, 0},
-                                  {reg::kWaitThresh0 + 4, 4},
-                                  {reg::kWaitThresh0 + 8, 16},
-                                  {reg::kWaitThresh0 + 12, 48},
                                   {reg::kPlaneStatus, 0x100},
                                   {reg::kPortDisable, 0},
                                   {reg::kPortDiscard, 0},
@@ -618,7 +620,9 @@ void test_apb_registers(Env& env) {
                                   {reg::kErrAddr, 0},
                                   {reg::kErrSyndrome, 0},
                                   {reg::kFlushOutputs, 0}};
-  for (const auto& entry : resets) {
+  std::vector<RegisterReset> all_resets(std::begin(resets), std::end(resets));
+  all_resets.insert(all_resets.end(), std::begin(kShadowResets), std::end(kShadowResets));
+  for (const auto& entry : all_resets) {
     bool error = true;
     uint32_t value = env.apb_read(entry.addr, &error);
     env.check(!error, "read error at a mapped register");
@@ -6571,26 +6575,7 @@ void test_discard_back_to_back(Env& env) {
 void test_apb_held_across_reset(Env& env) {
   env.reset();
 
-  // Reset values of the shadow set, from the register map, and of the port disable registers
-  const RegisterReset shadow_resets[] = {{reg::kThreshCount, 2},
-                                         {reg::kThresh0, 1},
-                                         {reg::kThresh0 + 4, 2},
-                                         {reg::kThresh0 + 8, 4},
-                                         {reg::kThresh0 + 12, 8},
-                                         {reg::kCaps, 0x0804},
-                                         {reg::kAdmitShift, 0x3333},
-                                         {reg::kCreditReserve, 0x08080808},
-                                         {reg::kXoffLevel, 512},
-                                         {reg::kXonLevel, 384},
-                                         {reg::kAgeLimit, 64},
-                                         {reg::kEgressMode, 0xF},
-                                         {reg::kQuantum, 0x01010101},
-                                         {reg::kPlaneFence, 0},
-                                         {reg::kWeight, 0},
-                                         {reg::kWaitThresh0, 0},
-                                         {reg::kWaitThresh0 + 4, 4},
-                                         {reg::kWaitThresh0 + 8, 16},
-                                         {reg::kWaitThresh0 + 12, 48}};
+  // Reset values of the port disable registers, from the register map
   const RegisterReset port_resets[] = {{reg::kPortDisable, 0}, {reg::kPortDiscard, 0}};
 
   const uint16_t writes[] = {reg::kPortDiscard, reg::kPortDisable, reg::kThresh0};
@@ -6604,7 +6589,7 @@ void test_apb_held_across_reset(Env& env) {
                                    " after a write to " + std::to_string(held) + " set up in reset");
     };
     for (const RegisterReset& entry : port_resets) expect(entry.addr, entry.value);
-    for (const RegisterReset& entry : shadow_resets) {
+    for (const RegisterReset& entry : kShadowResets) {
       expect(entry.addr, entry.value);
       expect(entry.addr + reg::kActive, entry.value);
     }
@@ -6615,7 +6600,7 @@ void test_apb_held_across_reset(Env& env) {
     wait_gone(env, ids);
     say("write of all ones to 0x%03x set up in reset ended in cycle 0 and changed none of %zu registers, every port "
         "in service",
-        held, std::size(port_resets) + 2 * std::size(shadow_resets));
+        held, std::size(port_resets) + 2 * std::size(kShadowResets));
   }
   finish(env);
 }
