@@ -199,13 +199,13 @@ with the reset wait thresholds) are for information.
 
 | Figure | Traffic | Measured | Requirement | Status | Target | Commit |
 | --- | --- | --- | --- | --- | --- | --- |
-| Delivered over offered | Uniform Bernoulli, 95% | 0.9998, no admission drop | at least 0.99, no admission drop | met | `make test` (`test-top`) | 66d2aa1 |
-| Delivered over offered | Nonuniform, w = 0.6, 95% | 1.0000, no admission drop | at least 0.99, no admission drop | met | `make test` (`test-top`) | 66d2aa1 |
-| Delivered over offered | Bursty, mean burst 10, 95% | 0.9951, no admission drop | at least 0.99, no admission drop | met | `make test` (`test-top`) | 66d2aa1 |
-| Mean latency over ideal output-queued switch | Uniform Bernoulli, 80% | 1.182 (77.25 against 65.36 cycles) | at most 1.5 | met | `make test` (`test-top`) | 66d2aa1 |
-| Queueing delay over ideal | Uniform Bernoulli, 80% | 1.77 (27.25 against 15.36 cycles) | for information | | `make test` (`test-top`) | 66d2aa1 |
-| Zero-load latency, worst arrival phase | Single cells | 53 cycles | at most 56 cycles | met | `make test` (`test-top`) | 66d2aa1 |
-| Matchings issued | Every target run | one in every slot | one per slot | met | `make test` (`test-top`) | 66d2aa1 |
+| Delivered over offered | Uniform Bernoulli, 95% | 0.9998, no admission drop | at least 0.99, no admission drop | met | `make test` (`test-top`) | 360bd50 |
+| Delivered over offered | Nonuniform, w = 0.6, 95% | 1.0000, no admission drop | at least 0.99, no admission drop | met | `make test` (`test-top`) | 360bd50 |
+| Delivered over offered | Bursty, mean burst 10, 95% | 0.9951, no admission drop | at least 0.99, no admission drop | met | `make test` (`test-top`) | 360bd50 |
+| Mean latency over ideal output-queued switch | Uniform Bernoulli, 80% | 1.182 (77.25 against 65.36 cycles) | at most 1.5 | met | `make test` (`test-top`) | 360bd50 |
+| Queueing delay over ideal | Uniform Bernoulli, 80% | 1.77 (27.25 against 15.36 cycles) | for information | | `make test` (`test-top`) | 360bd50 |
+| Zero-load latency, worst arrival phase | Single cells | 53 cycles | at most 56 cycles | met | `make test` (`test-top`) | 360bd50 |
+| Matchings issued | Every target run | one in every slot | one per slot | met | `make test` (`test-top`) | 360bd50 |
 | Delivered over offered, plane 0 fenced | Uniform Bernoulli, 95% | 0.9998, no admission drop | for information | | `make target-plane-fenced` | 2d14f87 |
 | Delivered over offered, plane 0 fenced | Uniform Bernoulli, 50% | 1.0000, no admission drop | for information | | `make target-plane-fenced` | 2d14f87 |
 | Delivered over offered, wait weight | Uniform Bernoulli, 95% | 0.9998, no admission drop | for information | | `make target-wait-weight` | 77ef5a1 |
