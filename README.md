@@ -318,20 +318,20 @@ below is 20 ps better than the same layout gives now (the credit unit's
 
 | Unit | RTL | Port budgets | Setup WNS, SS (ps) | Setup TNS, SS (ps) | Hold WNS, FF (ps) | Setup WNS, FF (ps) | Hold WNS, SS (ps) | Utilization | Cells | RAM macros | DRC errors | Power (mW) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `emb_rb_slice` (one of 32 in the request builder) | 240 | 57,817 | 6,757 | 0 | 360bd50 |
+| `emb_rb_slice` (one slice) | f3f9a47 | 1.5 | 84.7 | 0 | 10.0 | 412.0 | 26.9 | 46% | 18,768 | 0 | 0 | 1.99 |
 | `emb_match_engine` (one of two) | f3f9a47 | 1.5 | 207.8 | 0 | 10.7 | 391.7 | 40.6 | 49% | 10,198 | 0 | 0 | 2.17 |
-| `emb_rb_credit` | 31 | 82,232 | 11,304 | 0 | 899de3e |
-| `emb_mcast_sched` | 19 | 141,538 | 16,734 | 0 | 360bd50 |
-| `emb_voq_buffer` | 296 | 90,383 | 109,117 | 40 | 899de3e |
-| `emb_ingress_port` | 112 | 4,264 | 632 | 0 | 899de3e |
-| `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | 539 | 41,169 | 4,709 | 0 | 360bd50 |
-| `emb_dequeue_seq` | 223 | 17,116 | 2,651 | 0 | 899de3e |
-| `emb_egress_sched` | 174 | 21,795 | 3,065 | 0 | 360bd50 |
-| `emb_input_drain` (one of 32) | 1,759 | 2,815 | 423 | 0 | 899de3e |
-| `emb_port_drain` | 1,687 | 5,085 | 657 | 0 | 899de3e |
-| `emb_egress_buffer` | 274 | 45,631 | 22,534 | 6 | 899de3e |
-| `emb_crossbar` | 1,946 | 527,254 | 63,245 | 0 | 899de3e |
-| `emb_stats` | 1,124 | 383,805 | 54,572 | 0 | 899de3e |
+| `emb_rb_credit` | 4a4d40d | 1.2 | 17.9 | 0 | 15.4 | 447.9 | 34.3 | 52% | 13,957 | 0 | 0 | 3.38 |
+| `emb_mcast_sched` | 8de1828 | 1.3 | 61.3 | 0 | 10.0 | 442.3 | 57.9 | 12% | 13,322 | 0 | 0 | 1.33 |
+| `emb_voq_buffer` (one port) | 8b648ef | 1.5 | -23.3 | -187.7 | 10.1 | 403.8 | 49.7 | 31% | 41,574 | 36 | 0 | 59.7 |
+| `emb_ingress_port` (one port) | 2661221 | 1.5 | 134.7 | 0 | 9.6 | 292.8 | 18.4 | 55% | 5,755 | 0 | 0 | 3.07 |
+| `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | bcdb527 | 1.5 | 504.8 | 0 | 12.0 | 570.7 | 50.4 | 13% | 17,839 | 0 | 0 | 1.44 |
+| `emb_dequeue_seq` | f3f9a47 | 1.5 | 140.4 | 0 | 11.3 | 452.1 | 28.0 | 49% | 19,238 | 0 | 0 | 38.3 |
+| `emb_egress_sched` (one port) | 97dfedf | 1.5 | 183.5 | 0 | 12.3 | 447.4 | 36.4 | 47% | 22,805 | 0 | 0 | 9.27 |
+| `emb_input_drain` (one input) | 2661221 | 1.5 | 1,670.0 | 0 | 13.2 | 1,893.7 | 21.9 | 51% | 1,069 | 0 | 0 | 0.159 |
+| `emb_port_drain` | 97dfedf | 1.5 | 1,706.4 | 0 | 13.4 | 1,916.2 | 22.0 | 44% | 1,601 | 0 | 0 | 0.120 |
+| `emb_egress_buffer` (one port) | 2b6ea17 | 1.5 | 61.5 | 0 | 10.3 | 433.0 | 60.4 | 41% | 47,640 | 6 | 0 | 28.0 |
+| `emb_crossbar` at 4 ports (reduced size) | 7ce4236 | 1.4 | 1,724.6 | 0 | 7.4 | 1,929.1 | 22.2 | 20% | 16,463 | 0 | 0 | 4.18 |
+| `emb_stats` at 4 ports (reduced size) | 52eeab8 | 1.1 | 813.2 | 0 | 35.4 | 1,548.4 | 70.3 | 47% | 46,418 | 0 | 0 | 12.0 |
 
 Every unit in the table routes with no DRC error and meets hold at both
 corners. The rows with commits 2661221, 97dfedf and bcdb527 have the RTL of version
@@ -353,9 +353,9 @@ machine.
 
 | Unit | Cells after synthesis | Port budgets | RTL | Furthest step | Figures there |
 | --- | --- | --- | --- | --- | --- |
-| `emb_crossbar` | 1,946 | 527,254 | 63,245 | 0 | 899de3e |
-| `emb_voq_buffer` | 296 | 90,383 | 109,117 | 40 | 899de3e |
-| `emb_voq_buffer` | 296 | 90,383 | 109,117 | 40 | 899de3e |
+| `emb_crossbar` at 8 ports | 36,240 | 1.2 | 01fdf3f | detailed routing, stopped at a tenth of its first iteration | after global routing setup +1,368.2 ps, hold -1.5 ps |
+| `emb_voq_buffer` (one port) | 29,135 | 1.5 | 49de185 | detailed routing, stopped at 60% of its first iteration (21.2 GB, four threads) | after global routing setup -68.1 ps at SS, one endpoint (`pop_output_i` to `pop_addr_o`), no free-list RAM pin failing |
+| `emb_voq_buffer` (one port) | 31,112 | 1.5 | c79abd3 | detailed routing, stopped at the start of its first iteration (14.1 GB, four threads) | after global routing setup -316.5 ps at SS (TNS -1,615.4 ps), 11 endpoints, worst from `row_data_next_i` through the row's SECDED encoder; the pop path meets (+0.8 ps) and no free-list RAM pin fails |
 
 ### Gate-level simulation
 
@@ -506,25 +506,25 @@ line and branch points of every unit, after the exclusions that
 | --- | --- | --- | --- | --- | --- |
 | `emb_cioq` | 2/2 | 10/10 | 0 | 100.0% | 100.0% |
 | `emb_crc32` | 0/3 | none | 3 | 0.0% | 100.0% |
-| `emb_crossbar` | 1,946 | 527,254 | 63,245 | 0 | 899de3e |
-| `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | 539 | 41,169 | 4,709 | 0 | 360bd50 |
-| `emb_dequeue_seq` | 223 | 17,116 | 2,651 | 0 | 899de3e |
-| `emb_egress_buffer` | 274 | 45,631 | 22,534 | 6 | 899de3e |
+| `emb_crossbar` | 31/31 | 9/10 | 1 | 97.6% | 100.0% |
+| `emb_ctrl` | 22/22 | 96/101 | 5 | 95.9% | 100.0% |
+| `emb_dequeue_seq` | 16/16 | 71/71 | 0 | 100.0% | 100.0% |
+| `emb_egress_buffer` | 22/36 | 93/94 | 15 | 88.5% | 100.0% |
 | `emb_egress_flush` | 3/3 | 9/9 | 0 | 100.0% | 100.0% |
 | `emb_egress_link_check` | 2/4 | 2/2 | 2 | 66.7% | 100.0% |
 | `emb_egress_read` | 4/4 | 18/18 | 0 | 100.0% | 100.0% |
-| `emb_egress_sched` | 174 | 21,795 | 3,065 | 0 | 360bd50 |
+| `emb_egress_sched` | 16/18 | 48/49 | 3 | 95.5% | 100.0% |
 | `emb_err_log` | 15/15 | 39/39 | 0 | 100.0% | 100.0% |
 | `emb_fifo` | 2/2 | 13/13 | 0 | 100.0% | 100.0% |
-| `emb_ingress_port` | 112 | 4,264 | 632 | 0 | 899de3e |
+| `emb_ingress_port` | 16/16 | 67/67 | 0 | 100.0% | 100.0% |
 | `emb_match_arbiters` | 13/13 | 6/6 | 0 | 100.0% | 100.0% |
 | `emb_match_engine` | 57/57 | 79/84 | 5 | 96.5% | 100.0% |
 | `emb_match_pointers` | 33/33 | 42/43 | 1 | 98.7% | 100.0% |
-| `emb_mcast_sched` | 19 | 141,538 | 16,734 | 0 | 360bd50 |
+| `emb_mcast_sched` | 36/36 | 58/64 | 6 | 94.0% | 100.0% |
 | `emb_pkg` | 4/10 | 2/5 | 9 | 40.0% | 100.0% |
 | `emb_plane_status` | 5/5 | 12/12 | 0 | 100.0% | 100.0% |
-| `emb_rb_credit` | 31 | 82,232 | 11,304 | 0 | 899de3e |
-| `emb_rb_slice` (one of 32 in the request builder) | 240 | 57,817 | 6,757 | 0 | 360bd50 |
+| `emb_rb_credit` | 30/30 | 24/30 | 6 | 90.0% | 100.0% |
+| `emb_rb_slice` | 50/50 | 116/119 | 3 | 98.2% | 100.0% |
 | `emb_request_builder` | 24/24 | 23/32 | 9 | 83.9% | 100.0% |
 | `emb_reset_sync` | 2/2 | 4/4 | 0 | 100.0% | 100.0% |
 | `emb_rf_1r1w` | 1/1 | 4/4 | 0 | 100.0% | 100.0% |
@@ -533,9 +533,9 @@ line and branch points of every unit, after the exclusions that
 | `emb_secded_enc` | 2/4 | none | 2 | 50.0% | 100.0% |
 | `emb_slot_copy` | 1/1 | 8/8 | 0 | 100.0% | 100.0% |
 | `emb_sram_sp` | 2/2 | 5/5 | 0 | 100.0% | 100.0% |
-| `emb_stats` | 1,124 | 383,805 | 54,572 | 0 | 899de3e |
+| `emb_stats` | 16/17 | 50/68 | 19 | 77.6% | 100.0% |
 | `emb_voq_banks` | 7/7 | 26/26 | 0 | 100.0% | 100.0% |
-| `emb_voq_buffer` | 296 | 90,383 | 109,117 | 40 | 899de3e |
+| `emb_voq_buffer` | 2/2 | 4/4 | 0 | 100.0% | 100.0% |
 | `emb_voq_flush` | 6/6 | 13/13 | 0 | 100.0% | 100.0% |
 | `emb_voq_free_list` | 7/7 | 26/27 | 1 | 97.1% | 100.0% |
 | `emb_voq_link_step` | 3/3 | 8/8 | 0 | 100.0% | 100.0% |
@@ -579,13 +579,13 @@ exclusions (95.0% raw, 100.0% covered over all units of those builds).
 
 | Unit | Lines | Branches | Excluded | Raw | Covered |
 | --- | --- | --- | --- | --- | --- |
-| `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | 539 | 41,169 | 4,709 | 0 | 360bd50 |
-| `emb_egress_buffer` | 274 | 45,631 | 22,534 | 6 | 899de3e |
-| `emb_egress_sched` | 174 | 21,795 | 3,065 | 0 | 360bd50 |
+| `emb_ctrl` | 26/26 | 109/114 | 5 | 96.4% | 100.0% |
+| `emb_egress_buffer` | 26/40 | 104/105 | 15 | 89.7% | 100.0% |
+| `emb_egress_sched` | 17/19 | 50/51 | 3 | 95.7% | 100.0% |
 | `emb_err_log` | 15/15 | 39/39 | 0 | 100.0% | 100.0% |
-| `emb_ingress_port` | 112 | 4,264 | 632 | 0 | 899de3e |
-| `emb_input_drain` (one of 32) | 1,759 | 2,815 | 423 | 0 | 899de3e |
-| `emb_port_drain` | 1,687 | 5,085 | 657 | 0 | 899de3e |
+| `emb_ingress_port` | 26/26 | 95/95 | 0 | 100.0% | 100.0% |
+| `emb_input_drain` | 6/8 | 16/16 | 2 | 91.7% | 100.0% |
+| `emb_port_drain` | 12/12 | 22/22 | 0 | 100.0% | 100.0% |
 | `emb_voq_queues` | 25/25 | 72/73 | 1 | 99.0% | 100.0% |
 
 | Functional covergroup of port disable (commit b598e49) | Bins hit | Missing bins and reason |
