@@ -262,8 +262,9 @@ charge 20 ps of setup uncertainty for the skew between two units' clock trees
 synthesized against them on 2026-12-24, one or two at a time beside other jobs:
 on commit 899de3e, whose RTL is that of version 1.8 with the credit unit's
 repair, and again on commit 360bd50 for the units that the later repairs
-changed (the commit column); every unit row meets the clock. The two
-whole-core rows are from commit f3f9a47 (version 1.7 with the first part of
+changed, and the request builder, which is built from their models (the
+commit column); every unit row meets the clock. The two whole-core rows are
+from commit f3f9a47 (version 1.7 with the first part of
 port disable), before the setup uncertainty, and were not run again.
 
 | Unit | Worst setup slack (ps) | Cells | Area (um2) | RAM macros | Commit |
@@ -283,7 +284,7 @@ port disable), before the setup uncertainty, and were not run again.
 | `emb_port_drain` | 1,687 | 5,085 | 657 | 0 | 899de3e |
 | `emb_input_drain` (one of 32) | 1,759 | 2,815 | 423 | 0 | 899de3e |
 | `emb_stats` | 1,124 | 383,805 | 54,572 | 0 | 899de3e |
-| `emb_request_builder` (32 slices, credit unit and multicast scheduler, from unit models) | 381 | 2,060,467 | 244,491 | 0 | f3f9a47 |
+| `emb_request_builder` (32 slices, credit unit and multicast scheduler, from unit models) | 376 | 2,088,553 | 247,175 | 0 | 360bd50 |
 | `emb_cioq` at 8 ports (the whole core, flat) | 826 | 1,199,739 | 1,066,352 | 336 | f3f9a47 |
 | `emb_cioq` at 32 ports (the whole core, from unit models) | 593 | 8,752,356 | 4,793,350 | 1,472 | f3f9a47 |
 
@@ -294,7 +295,7 @@ is given below in ps. Neither whole-core build has a path from input to output.
 | --- | --- | --- | --- | --- |
 | `emb_cioq` at 8 ports | +826 | +1,316 | +1,545 | f3f9a47 |
 | `emb_cioq` at 32 ports | +593 | +1,355 | +1,545 | f3f9a47 |
-| `emb_request_builder` | +666 | +381 | +1,129 | f3f9a47 |
+| `emb_request_builder` | +692 | +376 | +1,108 | 360bd50 |
 
 ### Layout
 
