@@ -49,6 +49,19 @@ Known issues added or changed by these changes:
   one credit at a time (``promo_scarce_credit``, a test of a known fault
   kept out of CI's lists).
 * No unit has been laid out against the new setup uncertainty.
+* ``.ci/run`` took 107.2 minutes on two CPUs beside other jobs, over its
+  100-minute limit.
+
+Runs on the repaired RTL (commit 360bd50; later commits change tests,
+documents and scripts only): every top-level test on the 8-port build (178
+runs), the lean list (28) and the 32-port list (102 runs, every target met
+with the same figures as before), ``make test-rb`` and ``make test-mcast``,
+``formal-band2``, ``formal-class-rotation``, ``formal-service-bound`` and
+``formal-valid-matching``, ``make lint`` and ``make elab``, ``make synth`` of
+every unit and of the request builder, the planted-fault rows of the changed
+files, and ``.ci/run`` (above). ``make gls-xprop`` fails on version 1.8's
+egress scheduler and passes on the repair. Not run: ``make pnr``, ``make
+gls`` on the mapped netlist, ``make coverage`` and the whole-core synthesis.
 
 Version 1.8
 -----------
@@ -1037,7 +1050,7 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - ``.ci/run``
 
    * - ``.ci/run`` is over its 100-minute limit for two CPUs
-     - On a fresh clone of commit ad19169 pinned to two CPUs it passed in 6,092 s (101.5 minutes): 3,075 s for lint, elab and test, 165 s for the fast proofs and 2,852 s for the planted faults. The builds, the planted-fault baselines and the rebuilt copies of the 8-port core have been made cheaper since, which saves about a fifth of the planted-fault step and 160 s of CPU in the builds, but the whole run was not measured again. The largest cost left is in the 32-port tests, which were not measured one by one. A read-back of every statistics counter takes about 23 s at 32 ports.
+     - On a fresh clone of commit 9c78225 pinned to two CPUs it took 6,434 s (107.2 minutes): 3,574 s for lint, elab, test and the fast proofs and 2,860 s for the planted faults, while the 32-port tests, planted-fault runs and unit synthesis used the other six CPUs. Version 1.8's run on commit ad19169 took 6,092 s beside a gate-level run and two layouts. The flow has been made shorter since (README, CI run time), and the repairs after version 1.8 added five tests and eleven rows, but no quiet run was measured. This is the second measured miss, so it is listed. The read-back of every statistics counter through APB at the end of many 32-port tests, about 23 s a test, is the next place to cut.
      - ``.ci/run``; README, CI run time
 
    * - ``.ci/run`` does not install the EDA tools

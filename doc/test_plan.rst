@@ -1268,9 +1268,16 @@ never meets an egress start in the cycle after a high sample, so
 ``M129`` now falls on the register of the pause run counter, the nearest
 ``always_ff`` to its drawn line, and is killed there.
 
-The table now holds 177 rows, and 125 are in play: 120 killed, four proved
+The credit unit's repair moved the line of ``M109`` by 51 lines, past the 50
+that ``run.sh`` searches, and ``M228`` puts its fault on that line.
+
+The table now holds 178 rows, and 125 are in play: 120 killed, four proved
 equivalent (``M185``, ``M92``, ``M131`` and ``M135``) and one survived and
-waived (``M193``). 52 are line gone. @MUTRUN@
+waived (``M193``). 53 are line gone. The results are those of the measured
+run of ``.ci/run`` on commit 9c78225, except ``M222`` and ``M224``, which
+survived ``pause_odd_cycles`` there and were run again against
+``pause_square_waves``, and ``M228``, which was run on its own with
+``run.sh``.
 
 ==== =========================== ======== ======================================== =================
 Row  File                        Kind     Test                                     Result
@@ -1343,7 +1350,7 @@ M105 ``emb_crossbar.sv``         control  ``test-top-mutant``                   
 M106 ``emb_crossbar.sv``         datapath ``test-top-mutant``                      killed
 M107 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      line gone
 M108 ``emb_ingress_port.sv``     datapath ``test-top-mutant``                      line gone
-M109 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M109 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           line gone
 M110 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           line gone
 M111 ``emb_ingress_port.sv``     control  ``test-top-mutant``                      line gone
 M112 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
@@ -1452,6 +1459,7 @@ M224 ``emb_egress_sched.sv``     datapath ``test-top-case-pause_square_waves``  
 M225 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
 M226 ``emb_egress_sched.sv``     datapath ``test-top-case-drr_shares``             killed
 M227 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
+M228 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
 ==== =========================== ======== ======================================== =================
 
 Memory protection tests

@@ -405,21 +405,23 @@ test also runs on the unchanged tree first, and a test that fails there fails
 the run. A proof row counts as killed only with a counterexample. A failed
 induction step, a time limit or an unreached cover leaves it undecided, which
 fails the run. The results below are from the measured run of `.ci/run` on
-commit ad19169 on 2026-12-24, except for `M191`, which was run again against
-`apb_held_across_reset` once that test read back the whole shadow set after a
-write held across a reset. Of the 167 rows, 117 are in play and every one is
+commit 9c78225 on 2026-12-24, except for `M222` and `M224`, which moved from a
+test that cannot decide them to `pause_square_waves`, and `M228`, each run
+again on its own. Of the 178 rows, 125 are in play and every one is
 accounted for. `M185` to `M192` carry the faults of rows whose lines
 version 1.7 and the first part of port disable moved more than 50 lines or
 rewrote, and `M193` to `M205` those of rows that the rest of port disable
-moved or rewrote. `M206` to `M217` were drawn over the lines of port disable
-(test plan, Planted faults).
+moved or rewrote. `M206` to `M217` were drawn over the lines of port disable,
+`M218`, `M219` and `M228` carry the faults of rows whose lines the repairs
+after version 1.8 moved or rewrote, and `M220` to `M227` were drawn over the
+repairs' lines (test plan, Planted faults).
 
 | Result | Rows |
 | --- | --- |
-| Killed by its test | 112 |
+| Killed by its test | 120 |
 | Proved equivalent | 4 (`M185` and `M92` by eqy, which only change what an assertion reads; `M131` and `M135` by sequential checks from reset, see the test plan) |
 | Survived, waived | 1 (`M193`, the fault of `M31`, equivalent from reset, reason in the table) |
-| Line gone after a rewrite or split, not in play | 50 (`M01`, `M02`, `M03`, `M07`, `M08`, `M10`, `M11`, `M12`, `M16`, `M17`, `M18`, `M20`, `M24`, `M27`, `M29`, `M30`, `M31`, `M32`, `M33`, `M72`, `M81`, `M82`, `M84`, `M89`, `M90`, `M103`, `M107`, `M108`, `M111`, `M113`, `M114`, `M115`, `M119`, `M120`, `M121`, `M122`, `M123`, `M126`, `M132`, `M133`, `M134`, `M136`, `M142`, `M143`, `M145`, `M147`, `M148`, `M151`, `M153`, `M159`) |
+| Line gone after a rewrite or split, not in play | 53 (`M01`, `M02`, `M03`, `M07`, `M08`, `M10`, `M11`, `M12`, `M16`, `M17`, `M18`, `M20`, `M24`, `M27`, `M29`, `M30`, `M31`, `M32`, `M33`, `M72`, `M81`, `M82`, `M84`, `M89`, `M90`, `M103`, `M107`, `M108`, `M109`, `M110`, `M111`, `M113`, `M114`, `M115`, `M119`, `M120`, `M121`, `M122`, `M123`, `M126`, `M130`, `M132`, `M133`, `M134`, `M136`, `M142`, `M143`, `M145`, `M147`, `M148`, `M151`, `M153`, `M159`) |
 
 The proof rows, each killed again in that run, with the step of the
 counterexample each gave in the run on commit 67ddf1c:
@@ -443,50 +445,30 @@ counterexample each gave in the run on commit 67ddf1c:
 
 ### CI run time
 
-Measured on 2026-12-24 on a fresh clone of commit ad19169 (version 1.8) with
-an empty HOME, pinned to two CPUs of the machine, while a gate-level run,
-two layouts and unit builds used the other CPUs.
+Measured on 2026-12-24 on a fresh clone of commit 9c78225 with an empty HOME,
+pinned to two CPUs of the machine, while the 32-port test list, planted-fault
+runs and unit synthesis used the other six CPUs.
 
 | Step | Time |
 | --- | --- |
-| Lint, elab and test | 3,075 s, passed |
-| Fast proofs (eight) | 165 s, passed |
-| Planted faults (every row, proofs included) | 2,852 s, passed |
-| Total | 6,092 s (101.5 minutes), passed |
+| Lint, elab, test and the eight fast proofs, in one make | 3,574 s, passed |
+| Planted faults (every row, proofs included), the rest of the run | 2,860 s |
+| Total | 6,434 s (107.2 minutes) |
 
-That is over the 100-minute limit for two CPUs by 1.5 minutes (known
-issues). On commit f3f9a47 (version 1.7 with the first part of port disable)
-the same run took 4,475 s (74.6 minutes): version 1.8 added 26 top-level
-tests, 4 of them also at 32 ports, 25 planted-fault rows and two proofs.
-
-The run has since been made shorter, and the whole of it has not been
-measured again. The steps below were measured one at a time with two jobs on
-a machine shared with other builds, in CPU seconds (user plus system), which
-such sharing distorts less than wall time. Builds start from an empty
-compiler cache.
-
-| Step | Before | After |
-| --- | --- | --- |
-| Verilator lint of the three builds | 182 | unchanged |
-| Yosys elab (five runs, 314 s of them for `elab_32`) | 428 | unchanged |
-| Unit testbenches, model self-test and drain harness, built and run | 941 | unchanged |
-| 32-port core build | 786 | 723 |
-| 8-port core build | 354 | 294 |
-| Lean core build | 204 | 164 |
-| Every test on the 8-port build (173 runs) | not measured | 550 |
-| The lean list (24 runs) | not measured | 10 |
-| Planted faults, 21 rows with their 15 baselines | 1,626 | 1,297 |
-
-The builds now compile run-once code at -O0, which leaves simulation speed
-unchanged within the noise of the machine. In the planted-fault run, a
-baseline test that `test-top` has already passed on the same binary is not
-run again, a copy of the 8-port core whose headers changed compiles as one
-file at -O1 (110 to 130 s per row, down from 140 to 165 s), and the rows that
-an equivalence proof or a proof closes start first. The fast proofs run in
-the same make as the tests. The 32-port tests were not measured. Most of each
-32-port run that reads back every statistics counter goes into that read
-(about 23 of the 32 s of `random_port_disable`), so their length in slots
-does not set their run time.
+That is over the 100-minute limit for two CPUs by 7.2 minutes (known
+issues). The planted-fault step ended with `M222` and `M224` surviving
+`pause_odd_cycles`, which cannot decide them. Both were then moved to
+`pause_square_waves` and killed, and `M228` was added and killed, each run on
+its own with `run.sh`. On commit ad19169 (version 1.8) the same run took
+6,092 s beside a gate-level run and two layouts. Since then the builds compile
+run-once code at -O0, the planted-fault run skips a baseline test that
+`test-top` has already passed on the same binary, a copy of the 8-port core
+whose headers changed compiles as one file at -O1, the rows closed by a proof
+start first, and the fast proofs run in the same make as the tests, while the
+repairs added five top-level tests and eleven planted-fault rows. The run was
+not measured on a quiet machine. Most of each 32-port run that reads back
+every statistics counter goes into that read (about 23 of the 32 s of
+`random_port_disable`), which is the next place to cut.
 
 ### Coverage
 
@@ -623,4 +605,5 @@ unit has been laid out against the 20 ps setup uncertainty of the current
 constraints, so every layout row has that much less setup slack, and some
 units keep layouts of earlier RTL (see Layout). The whole core was not
 synthesized again on version 1.8 or since.
-@CITIME@
+The measured `.ci/run` on two CPUs took 107.2 minutes beside other jobs,
+over its 100-minute limit (see CI run time).
