@@ -7,8 +7,8 @@ TOP_8P_BIN := $(TOP_BUILD)/obj_8p/tb_top_8p
 TOP_MODEL_BIN := $(TOP_BUILD)/tb_top_model
 TOP_LEAN_BIN := $(TOP_BUILD)/obj_lean/tb_top_lean
 TOP_LEAN_MODEL_BIN := $(TOP_BUILD)/tb_top_lean_model
-TOP_TB_SRC := $(TOP_DIR)/tb_env.cpp $(TOP_DIR)/tb_tests.cpp $(TOP_DIR)/tb_tests_cov.cpp
-TOP_TB_SRC += $(TOP_DIR)/tb_tests_known.cpp
+TOP_TB_SRC := $(TOP_DIR)/tb_env.cpp $(TOP_DIR)/tb_tests.cpp $(TOP_DIR)/tb_tests_cov.cpp \
+              $(TOP_DIR)/tb_tests_known.cpp
 TOP_TB_HDR := $(TOP_DIR)/tb_env.h $(TOP_DIR)/traffic.h $(TOP_DIR)/dut.h $(TOP_DIR)/tb_coverage.h \
               $(TOP_DIR)/tb_tests_cov.h sw/emb_cioq_regs.h
 TOP_MODEL_SRC := $(filter-out %/model_selftest.cpp,$(wildcard dv/model/*.cpp))
