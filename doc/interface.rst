@@ -259,6 +259,11 @@ For every output ``j``, egress bank ``e`` and class ``c`` it keeps ``used``,
 the credits in use, and ``CT``, the credit check of the cycle (see
 Eligibility). All ``used`` are reset to 0.
 
+For every output ``j`` and class ``c`` it keeps the turn ``O[j][c]``: an input
+number ``t`` and a flag ``v``, both reset to 0. While ``v`` is set, input ``t``
+owns the last credit of class ``c`` in each bank of output ``j`` (see Credit
+turn).
+
 Events change committed state at the end of the cycle they happen in:
 
 * an enqueue notice (cycle ``W+1`` of a cell): ``cocc`` rises by one, and
@@ -361,8 +366,9 @@ Service bound. The bound covers unicast queues. Consider a cell that becomes
 the committed head of queue ``(i, j, c)`` in slot ``X0`` (the later of the
 slot of its stamp and the slot in which the previous head was issued). The
 conditions are that, in every cycle from then on, class ``c`` is not paused at
-output ``j`` (``PM`` low) and can take a credit in the bank of the queue's
-committed head, so that it is eligible whenever its band is above 0, that
+output ``j`` (``PM`` low) and has room for two credits (``CT2`` high, see
+Eligibility) in the bank of the queue's committed head, so that it is
+eligible whenever its band is above 0 whatever the credit turn, that
 no multicast step takes ``i`` or ``j``, and that neither ``i`` nor ``j`` is
 flushed. Let ``P = NUM_PORTS`` when ``NUM_PORTS`` is 3 or more, and ``P = 4``
 when ``NUM_PORTS`` is 2. The cell is then issued in phase 0 of slot
@@ -394,7 +400,41 @@ when ``NUM_PORTS`` is 2. The cell is then issued in phase 0 of slot
 The first diagonal run comes at most ``P`` slots after the first snapshot of
 step 2, and the fourth issue follows the run ``3 * P`` slots after it, within
 two slots. The bound holds under both weights, because it rests on
-promotion alone. Multicast queues are not aged. Multicast has precedence over
+promotion alone.
+
+Service bound under scarce credits. When output ``j`` frees its credits of
+class ``c`` one at a time, the condition on ``CT2`` above fails, and the
+credit turn (below) bounds the wait in its place. Keep the other conditions
+above and ask, in place of the one on credits, that the active credit
+reserves do not change, that no multicast step takes output ``j`` or the
+input of an owner of ``O[j][c]``, and that every turn of ``O[j][c]`` under
+way in slot ``X0`` or later reaches, within ``F`` slots of its start or of
+slot ``X0``, whichever is later, a cycle in which class ``c`` can take a
+credit (``CT`` high) in the bank of its owner's committed head. With a
+reserve of one credit or more for class ``c``, ``F`` is at most the time that
+output ``j`` takes to send the cells of class ``c`` that it holds in that
+bank. The cell is then issued in phase 0 of slot
+``X0 + age_limit + 1 + NUM_PORTS * (F + 4 * P + 3)`` or earlier. The bound is
+built from these steps:
+
+1. Promotion, as step 1 above.
+2. Turns. ``O[j][c]`` passes only from an owner whose ``promoted`` bit is
+   clear, to the next input in order that holds a promoted queue of class
+   ``c`` for output ``j``, and queue ``(i, j, c)`` stays promoted until its
+   head is issued. At most ``NUM_PORTS - 1`` turns of other inputs therefore
+   come before the turn of input ``i``.
+3. The owner's credit. Once ``CT`` is high in the bank of the owner's head,
+   it stays high until the owner's head is issued: the other inputs' unicast
+   queues take a credit there only while ``CT2`` is high, no multicast copy
+   goes to output ``j``, and no credit reset or reserve change comes.
+4. The owner's issue. From then on the owner's queue is eligible and in band
+   5 in every cycle, so steps 2 to 4 of the bound above issue it within
+   ``4 * P + 3`` slots, and the turn passes.
+
+Each turn therefore ends within ``F + 4 * P + 3`` slots of its start or of
+slot ``X0``. The bound is loose: with two promoted inputs and a credit freed
+every ``k`` slots, the turns alternate and each input is issued about once
+in every ``2 * k`` slots. Multicast queues are not aged. Multicast has precedence over
 unicast and higher multicast classes over lower ones, so a multicast queue
 has no such bound.
 
@@ -438,19 +478,57 @@ with ``used[c]`` the credits of ``(j, e, c)`` in use in cycle ``n-1``,
 * ``sum over c of used[c] < EGRESS_BANK_CELLS``, and
 * ``used[c] < R[c]`` or ``pool_used < pool``.
 
-In cycle 0 every ``CT`` is high. Class ``c`` of output ``j`` can take a credit
-in egress bank ``e`` in cycle ``n`` when ``CT[j][e][c]`` is high in cycle
-``n``. Every rule of this document that asks whether a class can take a
-credit reads ``CT``: eligibility, requests, the issue step, the multicast step
-and the multicast issue. ``CT`` therefore misses the events of the cycle
-before. Credits are taken only by the issue step in phase 0, so ``CT`` in
-phase 0 holds every earlier take and misses at most the returns and output
+``CT2[j][e][c]``, room for two, is the same check made with ``used[c] + 1``
+in place of ``used[c]``: it is high when class ``c`` could still take a
+credit in that bank after taking one. Both are registered together, from the
+same cycle.
+
+In cycle 0 every ``CT`` and ``CT2`` is high. The unicast queues of input ``i``
+can take a credit of class ``c`` in egress bank ``e`` of output ``j`` in cycle
+``n`` when ``CT2[j][e][c]`` is high in cycle ``n``, or when ``CT[j][e][c]`` is
+high in cycle ``n`` and, in cycle ``n-1``, ``O[j][c]`` either has ``v`` clear
+or names input ``i`` (see Credit turn). The multicast queues can take it when
+``CT[j][e][c]`` is high. Every rule of this document that asks whether a
+class can take a credit reads these: eligibility, requests and the issue
+step read the unicast form for the queue's input, and the multicast step and
+the multicast issue read the multicast form. Both miss the events of the
+cycle before. Credits are taken only by the issue step in phase 0, so ``CT``
+in phase 0 holds every earlier take and misses at most the returns and output
 credit resets of phase 7. A missed return only hides a free credit for one
 more slot, and no counter can exceed its bank.
 
 Queue ``(i, j, c)`` is eligible when ``band >= 1``, ``PM[j][c]`` is low and
-class ``c`` of output ``j`` can take a credit in bank ``h``. At an issue step
-the issue pause stands in place of ``PM``.
+input ``i`` can take a credit of class ``c`` in bank ``h`` of output ``j``. At
+an issue step the issue pause stands in place of ``PM``.
+
+Credit turn
+^^^^^^^^^^^
+
+When an output frees its credits of a class one at a time, the promoted
+queues of that class for the output take its last free credit of each bank in
+turn, so that the engine that issues first after each return cannot give it
+to the same input every time. ``O[j][c]`` is updated at the end of every
+cycle ``n`` from the ``promoted`` bits of cycle ``n``:
+
+* when ``v`` is set and queue ``(t, j, c)`` has ``promoted`` set, ``O``
+  holds;
+* otherwise, when some input ``i`` has ``promoted`` set for queue
+  ``(i, j, c)``, ``t`` becomes the first such input in the order ``t+1``,
+  ``t+2``, ..., ``t`` (modulo ``NUM_PORTS``) and ``v`` is set;
+* otherwise ``v`` clears and ``t`` holds.
+
+Input ``t`` is the owner while ``v`` is set. It keeps the turn until its
+promoted head is issued or its input is flushed, which clears its
+``promoted`` bit. While it has the turn, the unicast queues of class ``c`` of
+the other inputs take a credit at output ``j`` only where ``CT2`` is high, so
+the last free credit of each bank waits for the owner, and the owner's queue
+takes one where ``CT`` is high (see Eligibility). Multicast queues are not
+bound by the turn. An owner whose head is issued in cycle ``y`` has its
+``promoted`` bit cleared at the end of ``y``, the turn passes at the end of
+``y+1``, and every input reads the new owner from cycle ``y+3``, before the
+next issue step. A turn therefore reserves at most one credit per bank of its
+output and class, and only while a promoted queue waits for it. Without a
+promoted queue for the output and class, every input reads ``CT``.
 
 Requests
 ^^^^^^^^
@@ -470,9 +548,10 @@ cycle before. Only the value taken at a snapshot is defined, because stored
 bands may mix two threshold sets in phases 0 to 3 after a commit. The engine of
 slot ``S`` takes it at the end of cycle ``8S-1``, so its snapshot reflects
 every event of cycle ``8S-3`` or earlier and none later, except credits and
-pauses. Its credit horizon is ``CT`` of cycle ``8S-2``, which reflects every
-credit take, return and output credit reset of cycle ``8S-4`` or earlier, and
-the reserves active in cycle ``8S-3``. Its pause horizon is ``PM`` of cycle
+pauses. Its credit horizon is ``CT`` and ``CT2`` of cycle ``8S-2``, which reflect
+every credit take, return and output credit reset of cycle ``8S-4`` or
+earlier, and the reserves active in cycle ``8S-3``, with the credit turn
+``O`` of cycle ``8S-3``. Its pause horizon is ``PM`` of cycle
 ``8S-2``, which reflects the samples of ``egress_xoff_i`` at the ends of cycles
 ``8S-11`` to ``8S-4`` and the output flushes under way in cycle ``8S-2``. The
 engine of slot 0 sees no request.
@@ -562,8 +641,8 @@ Issue step
 
 In phase 0 of every slot from slot 2 on, the matching of the engine that
 started two slots before is issued. For each matched pair ``(i, j)``, using
-the committed state and ``CT`` of that cycle and the issue pause of the
-matching (see Eligibility):
+the committed state of that cycle, the credits that input ``i`` can take in
+that cycle and the issue pause of the matching (see Eligibility):
 
 * The class is the eligible class with the highest ``band``, with ties
   broken as for requests using ``rr[i][j]`` of that cycle. Under occupancy
@@ -573,7 +652,7 @@ matching (see Eligibility):
   becomes the chosen class plus one, modulo 4, at the end of the cycle.
 * Otherwise ``g = min(2, cocc)`` in two-plane operation and
   ``g = min(1, cocc)`` while a plane is fenced, as the active fence of that
-  cycle says. When ``g = 2`` and the class cannot take a credit in bank
+  cycle says. When ``g = 2`` and input ``i`` cannot take a credit of the class in bank
   ``1-h`` of output ``j``, ``g = 1``.
 * At the end of the cycle, ``cocc`` falls by ``g``, ``used`` of
   ``(j, h, c)`` rises by one when ``g >= 1``, ``used`` of ``(j, 1-h, c)``
@@ -847,6 +926,11 @@ Output flush starting in cycle ``E``                ``PM`` and the issue pause o
                                                     from ``E`` to ``E+19``, so an issue step in ``E``
                                                     gives the output nothing and one in ``E-1`` can
                                                     still send to it.
+Issue of the owner's head in cycle ``y``            ``promoted`` clears at the end of ``y`` and
+                                                    ``O`` passes at the end of ``y+1``. The inputs
+                                                    read the new owner from cycle ``y+3``.
+Promotion of a queue ahead of the owner in order    ``O`` holds. A turn passes only when its owner's
+                                                    ``promoted`` bit is clear.
 Commit of new credit reserves                       The issue of the commit's phase 0 uses the old
                                                     reserves, the next issue the new ones. See
                                                     Configuration timing.
