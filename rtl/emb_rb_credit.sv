@@ -19,23 +19,34 @@ module emb_rb_credit
     input credit_ret_t [NUM_PORTS-1:0][NUM_BANKS-1:0] drop_credit_i,
     input credit_cancel_t [NUM_PORTS-1:0][NUM_BANKS-1:0] cancel_i,
     input logic [NUM_PORTS-1:0] reset_i,
+    input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] promoted_i,
     output logic [NUM_READERS-1:0][NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_o
 );
 
   // Reserve sums reach four times the largest reserve
   localparam int unsigned SUM_W = CREDIT_W + 2;
+  localparam int unsigned TURN_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam logic [CREDIT_W-1:0] BANK_LIMIT = CREDIT_W'(EGRESS_BANK_CELLS);
+  localparam logic [CREDIT_W-1:0] BANK_LIMIT_TWO = CREDIT_W'(EGRESS_BANK_CELLS - 1);
 
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0][CREDIT_W-1:0]
       used_q
 /* verilator public_flat_rd */;
   logic [CREDIT_W-1:0] total_q[NUM_PORTS][NUM_BANKS];
 
-  // Credit check per output, bank and class. Each class counts at no less than its reserve, so
-  // the shared pool has room while that sum stays below the bank, with no subtraction.
+  // Credit checks per output, bank and class, for one credit and for two. Each class counts at
+  // no less than its reserve, so the shared pool has room while that sum stays below the bank,
+  // with no subtraction. A second credit raises that sum only for a class at or above its
+  // reserve.
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][SUM_W-1:0] claimed;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] bank_room;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] bank_room_two;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] pool_room;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] pool_room_two;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] within_reserve;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] within_reserve_two;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_two;
 
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
@@ -45,27 +56,126 @@ module emb_rb_credit
           claimed[j][e] = claimed[j][e] + SUM_W'((used_q[j][e][c] > reserve_i[c]) ?
               used_q[j][e][c] : reserve_i[c]);
         end
-        bank_room[j][e] = (total_q[j][e] < CREDIT_W'(EGRESS_BANK_CELLS));
+        bank_room[j][e] = (total_q[j][e] < BANK_LIMIT);
+        bank_room_two[j][e] = (total_q[j][e] < BANK_LIMIT_TWO);
         pool_room[j][e] = (claimed[j][e] < SUM_W'(EGRESS_BANK_CELLS));
+        pool_room_two[j][e] = (claimed[j][e] < SUM_W'(EGRESS_BANK_CELLS - 1));
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          can_take[j][e][c] = bank_room[j][e] &&
-              ((used_q[j][e][c] < reserve_i[c]) || pool_room[j][e]);
+          within_reserve[j][e][c] = (used_q[j][e][c] < reserve_i[c]);
+          within_reserve_two[j][e][c] =
+              ((CREDIT_W + 1)'(used_q[j][e][c]) + 1'b1) < (CREDIT_W + 1)'(reserve_i[c]);
+          can_take[j][e][c] = bank_room[j][e] && (within_reserve[j][e][c] || pool_room[j][e]);
+          can_take_two[j][e][c] = bank_room_two[j][e] && (within_reserve_two[j][e][c] ||
+              (within_reserve[j][e][c] ? pool_room[j][e] : pool_room_two[j][e]));
         end
       end
     end
   end
 
+  // Promoted queues per output and class, gathered from the slices
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] contenders;
+
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          contenders[j][c][i] = promoted_i[i][j][c];
+        end
+      end
+    end
+  end
+
+  // Credit turn per output and class. The owner keeps it while its queue stays promoted, and
+  // otherwise it goes to the first promoted input after the owner, the owner itself last.
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][TURN_W-1:0] turn_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]             turn_valid_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][TURN_W-1:0] turn_d;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]             turn_valid_d;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]             owner_waiting;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]             next_valid;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][TURN_W-1:0] next_owner;
+
+  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_turn_output
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_turn_class
+      logic [   TURN_W-1:0] search_from;
+      logic [NUM_PORTS-1:0] owner_onehot;
+      logic                 unused_onehot;
+
+      assign search_from   = turn_q[j][c] + 1'b1;
+      assign unused_onehot = ^owner_onehot;
+
+      emb_rr_arbiter #(
+          .WIDTH(NUM_PORTS)
+      ) u_search (
+          .request_i     (contenders[j][c]),
+          .pointer_i     (search_from),
+          .grant_valid_o (next_valid[j][c]),
+          .grant_index_o (next_owner[j][c]),
+          .grant_onehot_o(owner_onehot)
+      );
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        owner_waiting[j][c] = turn_valid_q[j][c] && contenders[j][c][turn_q[j][c]];
+        if (owner_waiting[j][c]) begin
+          turn_d[j][c] = turn_q[j][c];
+          turn_valid_d[j][c] = 1'b1;
+        end else if (next_valid[j][c]) begin
+          turn_d[j][c] = next_owner[j][c];
+          turn_valid_d[j][c] = 1'b1;
+        end else begin
+          turn_d[j][c] = turn_q[j][c];
+          turn_valid_d[j][c] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q       <= '0;
+      turn_valid_q <= '0;
+    end else begin
+      turn_q       <= turn_d;
+      turn_valid_q <= turn_valid_d;
+    end
+  end
+
   // Register the check once per reader. Credits are taken only in phase 0, so the value of the
   // cycle before already holds the previous issue's takes and can only hide a credit returned
-  // since. Each copy drives one reader alone, and keep stops synthesis from merging the copies
-  // back into one register with 33 loads.
+  // since. A slice takes the last credit of a bank only when no other input has the turn, and
+  // the multicast scheduler reads the plain check. Each copy drives one reader alone, and keep
+  // stops synthesis from merging copies with equal inputs.
   for (genvar reader = 0; reader < NUM_READERS; reader++) begin : g_reader
+    logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] reader_check;
+
+    if (reader < NUM_PORTS) begin : g_unicast
+      logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] turn_open;
+
+      always_comb begin
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            turn_open[j][c] = !turn_valid_q[j][c] || (turn_q[j][c] == TURN_W'(reader));
+            for (int e = 0; e < NUM_BANKS; e++) begin
+              reader_check[j][e][c] = can_take_two[j][e][c] ||
+                  (can_take[j][e][c] && turn_open[j][c]);
+            end
+          end
+        end
+      end
+    end else begin : g_mcast
+      assign reader_check = can_take;
+    end
+
     (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         can_take_o[reader] <= '1;
       end else begin
-        can_take_o[reader] <= can_take;
+        can_take_o[reader] <= reader_check;
       end
     end
   end
@@ -210,7 +320,6 @@ module emb_rb_credit
   logic [NUM_PORTS-1:0]                                             copy_at_output;
   logic                                                             count_fault;
   logic                                                             source_fault;
-  logic                                                             take_fault;
   logic                                                             return_fault;
   logic                                                             cancel_fault;
   logic                                                             drop_bank_fault;
@@ -221,7 +330,6 @@ module emb_rb_credit
   always_comb begin
     count_fault     = 1'b0;
     source_fault    = 1'b0;
-    take_fault      = 1'b0;
     return_fault    = 1'b0;
     cancel_fault    = 1'b0;
     drop_bank_fault = 1'b0;
@@ -251,9 +359,6 @@ module emb_rb_credit
           unicast_at_output[j] = unicast_at_output[j] || (|take_source[j][e][c]);
           copy_at_output[j] = copy_at_output[j] || (|copy_source[j][e][c]);
           used_sum[j][e] = used_sum[j][e] + SUM_W'(used_q[j][e][c]);
-          if (take[j][e][c] && !can_take_o[0][j][e][c]) begin
-            take_fault = 1'b1;
-          end
           if (CREDIT_W'(give_back[j][e][c]) > used_q[j][e][c]) begin
             return_fault = 1'b1;
           end
@@ -279,22 +384,152 @@ module emb_rb_credit
 
   `EMB_ASSERT(a_used_within_bank, !count_fault)
   `EMB_ASSERT(a_one_take_per_counter, !source_fault)
-  `EMB_ASSERT(a_take_has_credit, !take_fault)
 
-  // Every reader sees the same check, one cycle after the counters it was made from
-  logic copy_fault;
+`ifndef SYNTHESIS
+  // Keep the checks and the turn of the cycle before, which every reader's copy was made from
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] room_one_q;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] room_two_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][     TURN_W-1:0] turn_seen_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                  turn_seen_valid_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                  waiting_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_one_q        <= '1;
+      room_two_q        <= '1;
+      turn_seen_q       <= '0;
+      turn_seen_valid_q <= '0;
+      waiting_seen_q    <= '0;
+    end else begin
+      room_one_q        <= can_take;
+      room_two_q        <= can_take_two;
+      turn_seen_q       <= turn_q;
+      turn_seen_valid_q <= turn_valid_q;
+      waiting_seen_q    <= owner_waiting;
+    end
+  end
+
+  // A unicast reader sees room for two, or room for one while the turn of the cycle before is
+  // free or its own, and the multicast reader sees room for one
+  logic form_fault;
 
   always_comb begin
-    copy_fault = 1'b0;
-    for (int unsigned reader = 1; reader < NUM_READERS; reader++) begin
-      if (can_take_o[reader] != can_take_o[0]) begin
-        copy_fault = 1'b1;
+    form_fault = 1'b0;
+    for (int unsigned reader = 0; reader < NUM_READERS; reader++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        for (int e = 0; e < NUM_BANKS; e++) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            if (reader >= NUM_PORTS) begin
+              if (can_take_o[reader][j][e][c] != room_one_q[j][e][c]) begin
+                form_fault = 1'b1;
+              end
+            end else if (can_take_o[reader][j][e][c] != (room_two_q[j][e][c] ||
+                (room_one_q[j][e][c] && (!turn_seen_valid_q[j][c] ||
+                 (32'(turn_seen_q[j][c]) == reader))))) begin
+              form_fault = 1'b1;
+            end
+          end
+        end
       end
     end
   end
 
-  `EMB_ASSERT(a_copies_agree, !copy_fault)
-  `EMB_ASSERT(a_check_registered, can_take_o[0] == $past(can_take))
+  `EMB_ASSERT(a_reader_forms, !form_fault)
+
+  // Room for two implies room for one
+  `EMB_ASSERT(a_room_two_within_one, (room_two_q & ~room_one_q) == '0)
+
+  // Every take had room for one, and each unicast take or copy read its own reader's copy. A
+  // take by an input other than a valid owner also had room for two, so the last free credit
+  // of a bank is never taken from an owner that waits.
+  logic take_fault;
+  logic turn_take_fault;
+
+  always_comb begin
+    take_fault = 1'b0;
+    turn_take_fault = 1'b0;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (take[j][e][c] && !room_one_q[j][e][c]) begin
+            take_fault = 1'b1;
+          end
+          for (int i = 0; i < NUM_PORTS; i++) begin
+            if (take_source[j][e][c][i] && !can_take_o[i][j][e][c]) begin
+              take_fault = 1'b1;
+            end
+            if (take_source[j][e][c][i] && turn_seen_valid_q[j][c] &&
+                (32'(turn_seen_q[j][c]) != i) && !room_two_q[j][e][c]) begin
+              turn_take_fault = 1'b1;
+            end
+            if ((NUM_READERS > NUM_PORTS) && copy_source[j][e][c][i] &&
+                !can_take_o[NUM_READERS-1][j][e][c]) begin
+              take_fault = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  `EMB_ASSERT(a_take_has_credit, !take_fault)
+  `EMB_ASSERT(a_turn_take, !turn_take_fault)
+
+  // The turn holds while its owner is promoted, and a valid turn names an input that was
+  // promoted in the cycle before
+  logic hold_fault;
+  logic owner_fault;
+
+  always_comb begin
+    hold_fault  = 1'b0;
+    owner_fault = 1'b0;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (waiting_seen_q[j][c] &&
+            (!turn_valid_q[j][c] || (turn_q[j][c] != turn_seen_q[j][c]))) begin
+          hold_fault = 1'b1;
+        end
+        if (turn_valid_d[j][c] && !contenders[j][c][turn_d[j][c]]) begin
+          owner_fault = 1'b1;
+        end
+      end
+    end
+  end
+
+  `EMB_ASSERT(a_turn_holds, !hold_fault)
+  `EMB_ASSERT(a_turn_owner_promoted, !owner_fault)
+`endif
+
+  // A turn passes only to the first promoted input after the owner, the owner itself last, and
+  // with no promoted input it clears and keeps its input
+  logic pass_fault;
+
+  always_comb begin
+    pass_fault = 1'b0;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (!owner_waiting[j][c]) begin
+          if (contenders[j][c] == '0) begin
+            if (turn_valid_d[j][c] || (turn_d[j][c] != turn_q[j][c])) begin
+              pass_fault = 1'b1;
+            end
+          end else begin
+            if (!turn_valid_d[j][c] || !contenders[j][c][turn_d[j][c]]) begin
+              pass_fault = 1'b1;
+            end
+            for (int i = 0; i < NUM_PORTS; i++) begin
+              if (contenders[j][c][i] && (TURN_W'(TURN_W'(i) - turn_q[j][c] - 1'b1) <
+                                          TURN_W'(turn_d[j][c] - turn_q[j][c] - 1'b1))) begin
+                pass_fault = 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  `EMB_ASSERT(a_turn_first_in_order, !pass_fault)
 
   // The class-free bank take agrees with the class takes
   logic bank_take_fault;

@@ -32,6 +32,7 @@ module emb_rb_slice
     input  logic         [    PORT_W-1:0]                                   match_output_next_i,
     output xfer_t                                                           grant_o,
     output logic                                                            keep_o,
+    output logic         [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                  promoted_o,
     output logic         [ NUM_PORTS-1:0][     BAND_W-1:0]                  req_band_o,
     output logic         [ NUM_PORTS-1:0][     BAND_W-1:0]                  req_band2_o
 );
@@ -463,6 +464,15 @@ module emb_rb_slice
         for (int j = 0; j < NUM_PORTS; j++) begin
           rr_q[j] <= '0;
         end
+      end
+    end
+  end
+
+  // Promoted bits for the credit turn
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        promoted_o[j][c] = promoted_q[j][c];
       end
     end
   end

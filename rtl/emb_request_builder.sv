@@ -65,6 +65,7 @@ module emb_request_builder
   logic        [NUM_READERS-1:0][  NUM_PORTS-1:0]                                   fence_q;
   xfer_t       [  NUM_PORTS-1:0]                                                    grant;
   logic        [  NUM_PORTS-1:0]                                                    keep;
+  logic        [  NUM_PORTS-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  promoted;
   mcast_xfer_t [  NUM_PORTS-1:0]                                                    mcast_issue;
 
   // Count the cycles of each pause, up to the seven before the cycle that completes a slot
@@ -124,7 +125,7 @@ module emb_request_builder
     end
   end
 
-  // Credits per output, bank and class
+  // Credits per output, bank and class, and the credit turn per output and class
   emb_rb_credit #(
       .NUM_PORTS   (NUM_PORTS),
       .EGRESS_CELLS(EGRESS_CELLS),
@@ -139,6 +140,7 @@ module emb_request_builder
       .drop_credit_i(drop_credit_i),
       .cancel_i     (cancel_i),
       .reset_i      (credit_reset_i),
+      .promoted_i   (promoted),
       .can_take_o   (can_take)
   );
 
@@ -171,6 +173,7 @@ module emb_request_builder
         .match_output_next_i(match_output_next_i[input_index]),
         .grant_o            (grant[input_index]),
         .keep_o             (keep[input_index]),
+        .promoted_o         (promoted[input_index]),
         .req_band_o         (req_band_o[input_index]),
         .req_band2_o        (req_band2_o[input_index])
     );
