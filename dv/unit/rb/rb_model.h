@@ -65,6 +65,13 @@ struct Cancel {
   uint32_t dest = 0;
 };
 
+// One multicast copy issued in this cycle, which takes a credit of its class
+struct Copy {
+  int output = 0;
+  int bank = 0;
+  int cls = 0;
+};
+
 // Inputs of one cycle
 struct Inputs {
   Config cfg;
@@ -79,6 +86,7 @@ struct Inputs {
   std::vector<bool> credit_reset;                   // per output, high in E+19
   bool issue = false;
   std::vector<int> match;  // output per input, or -1
+  std::vector<Copy> copies;  // multicast copies issued in this cycle
 };
 
 class Model {
@@ -97,6 +105,11 @@ class Model {
     stamp_due_.clear();
     used_.assign(ports_ * kBanks * kClasses, 0);
     check_.assign(ports_ * kBanks * kClasses, true);
+    check2_.assign(ports_ * kBanks * kClasses, true);
+    turn_.assign(ports_ * kClasses, 0);
+    turn_valid_.assign(ports_ * kClasses, false);
+    seen_turn_.assign(ports_ * kClasses, 0);
+    seen_valid_.assign(ports_ * kClasses, false);
     rr_.assign(ports_ * ports_, 0);
     moved_.assign(ports_, -1);
     flushing_.assign(ports_, false);
@@ -115,6 +128,21 @@ class Model {
   bool promoted(int i, int j, int c) const { return promoted_[q(i, j, c)]; }
   int used(int j, int e, int c) const { return used_[u(j, e, c)]; }
   bool credit_check(int j, int e, int c) const { return check_[u(j, e, c)]; }
+  bool credit_check2(int j, int e, int c) const { return check2_[u(j, e, c)]; }
+
+  // Credit turn of an output and class in this cycle
+  int turn(int j, int c) const { return turn_[j * kClasses + c]; }
+  bool turn_valid(int j, int c) const { return turn_valid_[j * kClasses + c]; }
+
+  // Whether the unicast queues of input i can take a credit in this cycle: room for two, or
+  // room for one with the turn of the cycle before free or naming input i
+  bool can_take(int i, int j, int e, int c) const {
+    int t = j * kClasses + c;
+    return check2_[u(j, e, c)] || (check_[u(j, e, c)] && (!seen_valid_[t] || seen_turn_[t] == i));
+  }
+
+  // Whether a multicast copy can take a credit in this cycle, which the turn does not bind
+  bool mcast_can_take(int j, int e, int c) const { return check_[u(j, e, c)]; }
   int rr(int i, int j) const { return rr_[i * ports_ + j]; }
 
   // Whether each input's pair kept its pointer moves at the last issue
@@ -176,18 +204,21 @@ class Model {
     return x <= pair_limit(cfg) ? 0 : sband(i, j, c);
   }
 
-  // Credit rule on this cycle's counters and reserves, registered as the check of the next cycle
-  bool credit_rule(int j, int e, int c, const Config& cfg) const {
+  // Credit rule on this cycle's counters and reserves, registered as the check of the next
+  // cycle. With extra = 1 it is the check for room for two: the same rule with one more credit
+  // of class c in use.
+  bool credit_rule(int j, int e, int c, const Config& cfg, int extra = 0) const {
     int total = 0;
     int reserve_sum = 0;
     int pool_used = 0;
     for (int k = 0; k < kClasses; k++) {
-      total += used(j, e, k);
+      int in_use = used(j, e, k) + (k == c ? extra : 0);
+      total += in_use;
       reserve_sum += cfg.reserve[k];
-      pool_used += std::max(0, used(j, e, k) - cfg.reserve[k]);
+      pool_used += std::max(0, in_use - cfg.reserve[k]);
     }
     int pool = std::max(0, bank_cells_ - reserve_sum);
-    return total < bank_cells_ && (used(j, e, c) < cfg.reserve[c] || pool_used < pool);
+    return total < bank_cells_ && (used(j, e, c) + extra < cfg.reserve[c] || pool_used < pool);
   }
 
   // Held pause of this cycle: the registered pause was high in each of the eight cycles before
@@ -206,7 +237,7 @@ class Model {
   // Eligibility for the requests of this cycle, or for an issue in this cycle
   bool eligible(int i, int j, int c, const Inputs& in, bool at_issue = false) const {
     bool paused = at_issue ? issue_paused(j, c, in) : held(j, c) || in.fence[j];
-    return band(i, j, c, in.cfg) >= 1 && !paused && credit_check(j, head(i, j, c), c);
+    return band(i, j, c, in.cfg) >= 1 && !paused && can_take(i, j, head(i, j, c), c);
   }
 
   // Eligible class with the highest band, ties by class number or, in the top band, from the pair's rr
@@ -260,9 +291,35 @@ class Model {
 
     // Credit check of the next cycle from the counters and reserves before this cycle's changes
     std::vector<bool> next_check(check_.size());
+    std::vector<bool> next_check2(check2_.size());
     for (int j = 0; j < ports_; j++) {
       for (int e = 0; e < kBanks; e++) {
-        for (int c = 0; c < kClasses; c++) next_check[u(j, e, c)] = credit_rule(j, e, c, in.cfg);
+        for (int c = 0; c < kClasses; c++) {
+          next_check[u(j, e, c)] = credit_rule(j, e, c, in.cfg);
+          next_check2[u(j, e, c)] = credit_rule(j, e, c, in.cfg, 1);
+        }
+      }
+    }
+
+    // Credit turn of the next cycle from the promoted bits of this cycle: hold while the owner
+    // is promoted, else the first promoted input from the owner plus one, the owner last
+    std::vector<int> next_turn = turn_;
+    std::vector<bool> next_turn_valid(turn_valid_.size(), false);
+    for (int j = 0; j < ports_; j++) {
+      for (int c = 0; c < kClasses; c++) {
+        int t = j * kClasses + c;
+        if (turn_valid_[t] && promoted(turn_[t], j, c)) {
+          next_turn_valid[t] = true;
+          continue;
+        }
+        for (int k = 1; k <= ports_; k++) {
+          int i = (turn_[t] + k) % ports_;
+          if (promoted(i, j, c)) {
+            next_turn[t] = i;
+            next_turn_valid[t] = true;
+            break;
+          }
+        }
       }
     }
 
@@ -317,7 +374,7 @@ class Model {
         if (c < 0) continue;
         int h = head(i, j, c);
         int g = std::min(pair_limit(in.cfg), cocc(i, j, c));
-        if (g == 2 && !credit_check(j, 1 - h, c)) g = 1;
+        if (g == 2 && !can_take(i, j, 1 - h, c)) g = 1;
         xfer[i].cls = c;
         xfer[i].count = g;
         xfer[i].head_bank = h;
@@ -394,6 +451,7 @@ class Model {
         }
       }
     }
+    for (const Copy& copy : in.copies) delta_used[u(copy.output, copy.bank, copy.cls)]++;
     for (size_t k = 0; k < used_.size(); k++) used_[k] += delta_used[k];
 
     // An output flush returns every credit of its output at once
@@ -427,6 +485,11 @@ class Model {
       flushing_[i] = in.flush[i];
     }
     check_ = next_check;
+    check2_ = next_check2;
+    seen_turn_ = turn_;
+    seen_valid_ = turn_valid_;
+    turn_ = next_turn;
+    turn_valid_ = next_turn_valid;
 
     // Shift the held pause of this cycle into its log, then the registered pause into its own
     std::vector<std::array<bool, kClasses>> held_now(ports_);
@@ -457,7 +520,15 @@ class Model {
   std::vector<std::pair<int, uint64_t>> stamp_due_;  // queue and cycle of a new head's stamp
   std::vector<bool> promoted_;
   std::vector<int> used_;
-  std::vector<bool> check_;  // registered credit check, high in cycle 0
+  std::vector<bool> check_;   // registered credit check, high in cycle 0
+  std::vector<bool> check2_;  // registered check for room for two, high in cycle 0
+
+  // Credit turn per output and class, and the turn of the cycle before, which the unicast
+  // credit checks of this cycle read
+  std::vector<int> turn_;
+  std::vector<bool> turn_valid_;
+  std::vector<int> seen_turn_;
+  std::vector<bool> seen_valid_;
   // Registered pause of the last eight cycles and held pause of the last 18, newest first, both
   // low before cycle 0
   std::deque<std::vector<std::array<bool, kClasses>>> pause_log_;

@@ -43,6 +43,9 @@ constexpr int kHeadStampW = 18;
 constexpr int kOccW = 11;
 constexpr int kCreditFieldW = 7;
 constexpr int kAgeW = 10;
+constexpr int kMcastWindow = 3;
+constexpr int kMcastCellW = 34;
+constexpr int kMcastXferW = 70;
 
 // Fields of emb_pkg::cfg_t, from the least significant end
 constexpr int kWaitThreshLsb = 0;
@@ -195,6 +198,9 @@ class Bench {
     fence_next_q_.assign(kPorts, false);
     sent_cycle_ = -100;
     sent_xfer_.assign(kPorts, rb::Xfer{});
+    window_.assign(kPorts * rb::kClasses, {});
+    due_copies_.clear();
+    copies_issued_.assign(kPorts, 0);
     announced_ = false;
     handed_over_ = false;
     dut_->rst_ni = 0;
@@ -237,6 +243,7 @@ class Bench {
       model_.requests(in_, expect_req_, expect_req2_);
       have_req_ = true;
     }
+    issue_copies();
     expect_valid_ = in_.issue;
     if (in_.issue) {
       issue_fence_ = in_.cfg.plane_fence;
@@ -272,6 +279,7 @@ class Bench {
     in_.issue = false;
     in_.match.assign(kPorts, -1);
     in_.credit_reset.assign(kPorts, false);
+    in_.copies.clear();
   }
 
   void run(int cycles) {
@@ -366,6 +374,26 @@ class Bench {
     return count;
   }
 
+  // Show one multicast cell at the head of the window of (input, class), or none
+  void set_window(int i, int c, bool valid, int bank, uint32_t dest) {
+    window_[i * rb::kClasses + c] = McastCell{valid, bank, dest};
+  }
+
+  // Name a multicast grant due at the issue of a cycle. The copies go to the outputs of dest
+  // where the class can take a credit in the model at that issue, and the model takes those
+  // credits.
+  void expect_copies(uint64_t cycle, int i, int c, int bank, uint32_t dest) {
+    due_copies_.push_back(DueCopy{cycle, i, c, bank, dest});
+  }
+
+  // Outputs that the model gave copies at the last issue, per input
+  uint32_t copies_issued(int i) const { return copies_issued_[i]; }
+
+  // Outputs of the multicast transfer the design registered for input i
+  uint32_t dut_copy_dest(int i) const {
+    return static_cast<uint32_t>(get_bits(dut_->mcast_xfer_o, kMcastXferW * i, 32));
+  }
+
   // Send enqueue notices and head stamps of flushing inputs anyway, which the design ignores
   void set_flush_noise(bool on) { flush_noise_ = on; }
   void set_auto_cancel(bool on) { auto_cancel_ = on; }
@@ -399,6 +427,25 @@ class Bench {
     }
   }
 
+  // Apply the multicast grants due in this cycle to the model's credits
+  void issue_copies() {
+    if (in_.issue) copies_issued_.assign(kPorts, 0);
+    for (auto it = due_copies_.begin(); it != due_copies_.end();) {
+      if (it->cycle != cycle_) {
+        ++it;
+        continue;
+      }
+      if (!in_.issue) fail("multicast grant due in a cycle with no issue");
+      for (int j = 0; j < kPorts; j++) {
+        if (((it->dest >> j) & 1u) == 0) continue;
+        if (in_.fence[j] || !model_.mcast_can_take(j, it->bank, it->cls)) continue;
+        in_.copies.push_back(rb::Copy{j, it->bank, it->cls});
+        copies_issued_[it->input] |= 1u << j;
+      }
+      it = due_copies_.erase(it);
+    }
+  }
+
   void drive() {
     pack_cfg(dut_->cfg_i, in_.cfg);
     pack_cfg(dut_->cfg_next_i, cfg_next_);
@@ -411,6 +458,15 @@ class Bench {
     clear(dut_->enq_i);
     clear(dut_->head_stamp_i);
     clear(dut_->mcast_window_i);
+    for (int i = 0; i < kPorts; i++) {
+      for (int c = 0; c < rb::kClasses; c++) {
+        const McastCell& cell = window_[i * rb::kClasses + c];
+        if (!cell.valid) continue;
+        uint64_t value = (uint64_t{1} << 33) | (uint64_t(cell.bank) << 32) | cell.dest;
+        set_bits(dut_->mcast_window_i, kMcastCellW * ((i * rb::kClasses + c) * kMcastWindow), kMcastCellW,
+                 value);
+      }
+    }
     clear(dut_->credit_i);
     clear(dut_->drop_credit_i);
     clear(dut_->cancel_i);
@@ -611,6 +667,19 @@ class Bench {
     }
   }
 
+  struct McastCell {
+    bool valid = false;
+    int bank = 0;
+    uint32_t dest = 0;
+  };
+  struct DueCopy {
+    uint64_t cycle = 0;
+    int input = 0;
+    int cls = 0;
+    int bank = 0;
+    uint32_t dest = 0;
+  };
+
   std::string name_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vemb_request_builder> dut_;
@@ -644,11 +713,15 @@ class Bench {
   bool auto_cancel_ = true;
   uint64_t cancels_sent_ = 0;
   uint64_t flushes_ = 0;
+  std::vector<McastCell> window_ = std::vector<McastCell>(kPorts * rb::kClasses);
+  std::vector<DueCopy> due_copies_;
+  std::vector<uint32_t> copies_issued_ = std::vector<uint32_t>(kPorts, 0);
 
  public:
   uint64_t req_checks_ = 0;
   uint64_t xfer_checks_ = 0;
   uint64_t top_band_seen_ = 0;
+  uint64_t turn_held_ = 0;
   uint64_t flush_notices_ = 0;
   uint64_t single_plane_cells_ = 0;
   uint64_t crossed_cells_ = 0;
@@ -1813,6 +1886,256 @@ bool test_wait_single_plane(Bench& b) {
   return b.errors() == 0;
 }
 
+// Reserve one credit per bank for class 0 and leave no shared pool, so an output frees its class
+// 0 credits one at a time. The age limit of one slot promotes every waiting head at once.
+rb::Config scarce_config(std::array<int, 4> reserve = {1, 21, 21, 21}) {
+  return config(2, {1, 2, 4, 8}, reserve, 1);
+}
+
+// Enqueue class 0 cells for output j at several inputs in the same cycles, banks alternating
+void fill_queues(Bench& b, const std::vector<int>& inputs, int j, int cells) {
+  for (int k = 0; k < cells; k++) {
+    for (int i : inputs) b.in().enq[i] = rb::Enq{true, j, 0, k & 1};
+    b.step();
+  }
+}
+
+// Check the credit turn of (j, class 0) in the model against the expected owner
+void expect_turn(Bench& b, int j, int owner, const std::string& what) {
+  b.expect(b.model().turn_valid(j, 0) && b.model().turn(j, 0) == owner,
+           what + ": model turn " + std::to_string(b.model().turn(j, 0)) + ", valid " +
+               std::to_string(b.model().turn_valid(j, 0)) + ", expected " + std::to_string(owner));
+}
+
+// Serve output j as an engine that matches the favored input whenever it requests, else the
+// lowest requesting input, until a source queue runs dry. Every class 0 credit taken comes
+// back one per slot, in phase 3, so the output frees its credits one at a time. Returns the
+// inputs served, in order.
+std::vector<int> serve_scarce(Bench& b, int j, int favored, const std::vector<int>& sources, int slots) {
+  std::deque<int> owed;
+  std::vector<int> served;
+  for (int s = 0; s < slots; s++) {
+    bool dry = false;
+    for (int i : sources) dry = dry || b.model().cocc(i, j, 0) == 0;
+    if (dry) break;
+    b.run_to_phase(3);
+    if (!owed.empty()) {
+      b.in().credit[j] = rb::Credit{true, owed.front(), 0};
+      owed.pop_front();
+    }
+    b.run_to_phase(7);
+    int chosen = b.dut_req(favored, j) != 0 ? favored : -1;
+    for (int i = 0; i < kPorts && chosen < 0; i++) {
+      if (b.dut_req(i, j) != 0) chosen = i;
+    }
+    if (chosen < 0) continue;
+    auto x = b.issue(single_match(chosen, j));
+    if (x[chosen].count == 0) continue;
+    served.push_back(chosen);
+    owed.push_back(x[chosen].head_bank);
+    if (x[chosen].count == 2) owed.push_back(1 - x[chosen].head_bank);
+  }
+  return served;
+}
+
+std::string served_text(const std::vector<int>& served) {
+  std::string text;
+  for (int i : served) text += std::to_string(i) + " ";
+  return text;
+}
+
+// Directed: promoted inputs of one output take its last free credit in turn, against an engine
+// that would give it to input 0 every time
+bool test_turn_rotation(Bench& b, int inputs) {
+  b.reset();
+  const int j = kPorts - 1;
+  commit(b, scarce_config());
+  b.run(16);
+  std::vector<int> sources;
+  for (int i = 0; i < inputs; i++) sources.push_back(i);
+  fill_queues(b, sources, j, 24);
+  b.run_slots(2);
+  auto served = serve_scarce(b, j, 0, sources, 40 * inputs);
+  std::printf("  inputs served in order: %s\n", served_text(served).c_str());
+  b.expect(static_cast<int>(served.size()) >= 6 * inputs, "too few issues under scarce credits");
+  for (size_t k = 0; k + inputs <= served.size(); k++) {
+    std::vector<bool> seen(kPorts, false);
+    int distinct = 0;
+    for (int n = 0; n < inputs; n++) {
+      if (!seen[served[k + n]]) distinct++;
+      seen[served[k + n]] = true;
+    }
+    if (distinct != inputs) {
+      b.fail("issue " + std::to_string(k) + " starts a run of " + std::to_string(inputs) +
+             " issues that misses a promoted input");
+      break;
+    }
+  }
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: flushing the owner's input clears its promoted bit, and the turn passes
+bool test_turn_flush(Bench& b) {
+  b.reset();
+  const int j = kPorts - 1;
+  commit(b, scarce_config());
+  b.run(16);
+  fill_queues(b, {0, 1}, j, 4);
+  b.run_slots(2);
+  b.run_to_phase(7);
+
+  // Both were promoted in one sweep, so the search from input 0 plus one gives input 1
+  expect_turn(b, j, 1, "both promoted");
+  b.expect(b.dut_req(1, j) == rb::kTopBand && b.dut_req(0, j) == 0,
+           "only the owner requests the last credit of each bank");
+  b.step();
+  b.start_flush(1);
+  b.run_slots(2);
+  b.run_to_phase(7);
+  expect_turn(b, j, 0, "owner flushed");
+  b.expect(b.dut_req(0, j) == rb::kTopBand && b.dut_req(1, j) == 0, "the new owner requests");
+  auto x = b.issue(single_match(0, j));
+  b.expect(x[0].count == 2 && x[0].cls == 0, "the new owner takes the last credit of both banks");
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: a queue promoted at an input ahead of the owner in order does not take the turn
+bool test_turn_ahead(Bench& b) {
+  b.reset();
+  const int j = kPorts - 1;
+  commit(b, scarce_config());
+  b.run(16);
+  fill_queues(b, {1}, j, 1);
+  b.run_slots(2);
+  expect_turn(b, j, 1, "input 1 promoted alone");
+  fill_queues(b, {0, 2}, j, 2);
+  b.run_slots(2);
+  b.run_to_phase(7);
+  expect_turn(b, j, 1, "inputs 0 and 2 promoted later");
+  b.expect(b.dut_req(1, j) == rb::kTopBand && b.dut_req(0, j) == 0 && b.dut_req(2, j) == 0,
+           "only the owner requests while it stays promoted");
+  auto x = b.issue(single_match(1, j));
+  b.expect(x[1].count == 1 && x[1].head_bank == 0, "the owner takes the last credit of bank 0");
+
+  // The turn passes at the end of y+1 to the first promoted input after the owner
+  b.step();
+  expect_turn(b, j, 2, "owner issued");
+  b.run_to_phase(3);
+  b.in().credit[j] = rb::Credit{true, 0, 0};
+  b.run_to_phase(7);
+  b.expect(b.dut_req(2, j) == rb::kTopBand && b.dut_req(0, j) == 0,
+           "the credit returned goes to the new owner");
+  x = b.issue(single_match(2, j));
+  b.expect(x[2].count == 2, "the new owner takes both banks");
+  b.step();
+  expect_turn(b, j, 0, "second owner issued");
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: CT2 at the edges of a reserve and of the shared pool. Inputs 0 and 2 hold two cells
+// and input 1 one, all promoted in one sweep, so input 1 owns the turn, takes the last credit
+// of bank 0 alone, and passes the turn to input 2.
+bool test_turn_edges(Bench& b) {
+  struct Edge {
+    const char* name;
+    std::array<int, 4> reserve;
+    bool two_at_zero;  // room for two with no credit in use
+    bool one_at_one;   // room for one with one credit in use
+    bool two_at_one;   // room for two with one credit in use
+  };
+  const Edge edges[] = {
+      {"reserve 1, no pool", {1, 21, 21, 21}, false, false, false},
+      {"reserve 2, no pool", {2, 21, 21, 21}, true, true, false},
+      {"reserve 0, pool 1", {0, 21, 21, 21}, false, false, false},
+      {"reserve 0, pool 2", {0, 21, 21, 20}, true, true, false},
+  };
+  const int j = kPorts - 1;
+  for (const Edge& edge : edges) {
+    std::printf("  %s\n", edge.name);
+    b.reset();
+    commit(b, scarce_config(edge.reserve));
+    b.run(16);
+    b.in().enq[1] = rb::Enq{true, j, 0, 0};
+    fill_queues(b, {0, 2}, j, 2);
+    b.run_slots(2);
+    b.run_to_phase(7);
+    expect_turn(b, j, 1, edge.name);
+    b.expect(b.model().credit_check(j, 0, 0) && b.model().credit_check2(j, 0, 0) == edge.two_at_zero,
+             "model checks with no credit in use");
+    int other = edge.two_at_zero ? rb::kTopBand : 0;
+    b.expect(b.dut_req(1, j) == rb::kTopBand && b.dut_req(0, j) == other && b.dut_req(2, j) == other,
+             "requests with no credit in use");
+    auto x = b.issue(single_match(1, j));
+    b.expect(x[1].count == 1 && x[1].head_bank == 0, "owner takes one credit in bank 0");
+    b.run_to_phase(7);
+    expect_turn(b, j, 2, edge.name);
+    b.expect(b.model().used(j, 0, 0) == 1 && b.model().credit_check(j, 0, 0) == edge.one_at_one &&
+                 b.model().credit_check2(j, 0, 0) == edge.two_at_one,
+             "model checks with one credit in use");
+    b.expect(b.dut_req(2, j) == (edge.one_at_one ? rb::kTopBand : 0) &&
+                 b.dut_req(0, j) == (edge.two_at_one ? rb::kTopBand : 0),
+             "requests with one credit in use");
+    b.run(16);
+  }
+  return b.errors() == 0;
+}
+
+// Directed: a multicast copy takes the last free credit of a bank that a unicast owner waits
+// for, because the turn binds unicast queues only
+bool test_turn_mcast(Bench& b) {
+  b.reset();
+  const int j = kPorts - 1;
+  const int mcast_input = 2;
+  commit(b, scarce_config());
+  b.run(16);
+  fill_queues(b, {0}, j, 2);
+  b.run_slots(2);
+  fill_queues(b, {1}, j, 1);
+  b.run_slots(2);
+  b.run_to_phase(7);
+  expect_turn(b, j, 0, "input 0 promoted first");
+  b.expect(b.dut_req(0, j) == rb::kTopBand && b.dut_req(1, j) == 0, "only the owner requests");
+
+  // Show the cell from phase 1 of slot X. The step of phases 6 and 7 of slot X offers it to
+  // the engine of slot X+1, whose matching issues in phase 0 of slot X+3.
+  const std::vector<int> idle(kPorts, -1);
+  b.issue(idle);
+  b.set_window(mcast_input, 0, true, 0, 1u << j);
+  const uint64_t due = 8 * (b.slot() + 3);
+  b.expect_copies(due, mcast_input, 0, 0, 1u << j);
+  bool seen = false;
+  for (int s = 0; s < 3; s++) {
+    b.issue(idle);
+    if (b.cycle() == due + 1) {
+      seen = true;
+      b.expect(b.copies_issued(mcast_input) == (1u << j), "model gives the copy the last credit");
+      b.expect(b.dut_copy_dest(mcast_input) == (1u << j), "design issues the copy");
+    } else {
+      b.expect(b.dut_copy_dest(mcast_input) == 0, "no copy before its issue");
+    }
+  }
+  b.expect(seen, "the copy's issue was not reached");
+
+  // The buffer removes the cell at the end of y+1
+  b.step();
+  b.set_window(mcast_input, 0, false, 0, 0);
+  b.run_to_phase(7);
+  expect_turn(b, j, 0, "after the copy");
+  b.expect(b.model().used(j, 0, 0) == 1 && b.dut_req(0, j) == 0,
+           "the owner waits for bank 0 after the copy took its credit");
+  b.run_to_phase(3);
+  b.in().credit[j] = rb::Credit{true, 0, 0};
+  b.run_to_phase(7);
+  b.expect(b.dut_req(0, j) == rb::kTopBand && b.dut_req(1, j) == 0, "the returned credit goes to the owner");
+  auto x = b.issue(single_match(0, j));
+  b.expect(x[0].count == 2, "the owner takes both banks");
+  b.run(16);
+  return b.errors() == 0;
+}
+
 // Random traffic, pauses, returns, flushes and configuration changes
 bool test_random(Bench& b, uint64_t seed, int slots, bool mix_weight = false) {
   std::mt19937_64 rng(seed);
@@ -1998,6 +2321,16 @@ bool test_random(Bench& b, uint64_t seed, int slots, bool mix_weight = false) {
         staged.plane_fence = fence;
       }
       if (p == 7) b.next_cfg() = staged;
+
+      // Count the cycles in which a turn keeps the last credit of a bank from the other inputs
+      for (int j = 0; j < kPorts; j++) {
+        for (int c = 0; c < 4; c++) {
+          if (!m.turn_valid(j, c)) continue;
+          for (int e = 0; e < 2; e++) {
+            if (m.credit_check(j, e, c) && !m.credit_check2(j, e, c)) b.turn_held_++;
+          }
+        }
+      }
       b.step();
     }
     if (slot % 1000 == 999) std::printf("  seed %llu: %d slots\n", static_cast<unsigned long long>(seed), slot + 1);
@@ -2070,6 +2403,12 @@ int main(int argc, char** argv) {
   report("new_head_band", [&] { Bench b("new_head_band"); return test_new_head_band(b); });
   report("wait_wrap", [&] { Bench b("wait_wrap"); return test_wait_wrap(b); });
   report("wait_single_plane", [&] { Bench b("wait_single_plane"); return test_wait_single_plane(b); });
+  report("turn_two_inputs", [&] { Bench b("turn_two_inputs"); return test_turn_rotation(b, 2); });
+  report("turn_three_inputs", [&] { Bench b("turn_three_inputs"); return test_turn_rotation(b, 3); });
+  report("turn_flush", [&] { Bench b("turn_flush"); return test_turn_flush(b); });
+  report("turn_ahead", [&] { Bench b("turn_ahead"); return test_turn_ahead(b); });
+  report("turn_edges", [&] { Bench b("turn_edges"); return test_turn_edges(b); });
+  report("turn_mcast", [&] { Bench b("turn_mcast"); return test_turn_mcast(b); });
   const int slots = kPorts <= 8 ? 6000 : 1200;
   for (uint64_t seed : {1ull, 2ull, 3ull, 4ull, 5ull}) {
     // Seeds 4 and 5 mix the two weights
@@ -2085,19 +2424,20 @@ int main(int argc, char** argv) {
                   static_cast<unsigned long long>(b.count_seen_[0]),
                   static_cast<unsigned long long>(b.count_seen_[1]),
                   static_cast<unsigned long long>(b.count_seen_[2]));
-      std::printf("  top band requests %llu, head stamps %llu\n",
+      std::printf("  top band requests %llu, head stamps %llu, last credits held by a turn %llu\n",
                   static_cast<unsigned long long>(b.top_band_seen_),
-                  static_cast<unsigned long long>(b.stamps_sent()));
+                  static_cast<unsigned long long>(b.stamps_sent()),
+                  static_cast<unsigned long long>(b.turn_held_));
       std::printf("  flushes %llu, cancelled transfers %llu, notices ignored in a flush %llu\n",
                   static_cast<unsigned long long>(b.flushes()),
                   static_cast<unsigned long long>(b.cancels_sent()),
                   static_cast<unsigned long long>(b.flush_notices_));
       bool covered = b.count_seen_[0] > 0 && b.count_seen_[1] > 0 && b.count_seen_[2] > 0 &&
-                     b.top_band_seen_ > 0 && b.stamps_sent() > 0 && b.flushes() > 0 &&
+                     b.top_band_seen_ > 0 && b.stamps_sent() > 0 && b.turn_held_ > 0 && b.flushes() > 0 &&
                      b.cancels_sent() > 0 && b.flush_notices_ > 0;
       if (!covered) {
-        std::printf("  FAIL traffic missed a transfer size, a top-band request, a head stamp, a flush, "
-                    "a cancel or a notice in a flush\n");
+        std::printf("  FAIL traffic missed a transfer size, a top-band request, a head stamp, a turn "
+                    "holding a last credit, a flush, a cancel or a notice in a flush\n");
       }
       return ok && covered && b.req_checks_ > 0 && b.xfer_checks_ > 0;
     });
