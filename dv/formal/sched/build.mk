@@ -11,7 +11,7 @@ FORMAL_SERVICE_LIMIT ?= 3600
 formal_sched = $(call formal_run,$(1),.,$(FORMAL_SCHED_DIR)/$(2).sby,$(FORMAL_SCHED_BUILD),$(3),$(4),$(5))
 
 .PHONY: formal-valid-matching formal-emm formal-band2 formal-diag-step formal-class-rotation formal-service-bound \
-        formal-service-engines formal-valid-matching-bmc formal-emm-bmc
+        formal-credit-turn formal-service-engines formal-valid-matching-bmc formal-emm-bmc
 
 formal-valid-matching:
 	$(call formal_sched,$@,matching,issued pairs and copies use each port once (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
@@ -31,7 +31,11 @@ formal-class-rotation:
 formal-service-bound:
 	$(call formal_sched,$@,service_compose,a unicast head is issued within the specification's bound of the age limit plus 19 slots for every age limit under both weights on the request slice with the diagonal step assumed (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
 
-FORMAL_TARGETS += formal-valid-matching formal-emm formal-band2 formal-diag-step formal-class-rotation formal-service-bound
+formal-credit-turn:
+	$(call formal_sched,$@,credit_turn,a take by an input other than the owner of the credit turn leaves the owner room for one credit and the turn passes only from an owner that is no longer promoted (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
+
+FORMAL_TARGETS += formal-valid-matching formal-emm formal-band2 formal-diag-step formal-class-rotation formal-service-bound \
+                  formal-credit-turn
 
 # Kept outside make formal because it stays undecided: the same bound with both engines in
 # the harness, checked from reset to a depth

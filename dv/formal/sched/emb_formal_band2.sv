@@ -100,6 +100,7 @@ module emb_formal_band2
       .match_output_next_i(match_output_i),
       .grant_o       (grant),
       .keep_o        (keep),
+      .promoted_o    (),
       .req_band_o    (req_band),
       .req_band2_o   (req_band2)
   );

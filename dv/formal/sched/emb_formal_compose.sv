@@ -135,6 +135,7 @@ module emb_formal_compose
       .match_output_next_i(match_output_i),
       .grant_o       (grant),
       .keep_o        (keep),
+      .promoted_o    (),
       .req_band_o    (req_band),
       .req_band2_o   (req_band2)
   );
@@ -251,8 +252,9 @@ module emb_formal_compose
     held_sample_q <= held_sample_i;
   end
 
-  // Conditions of the bound while the target waits: its class is eligible, no multicast
-  // step takes its input or output, and its input is not flushed
+  // Conditions of the bound while the target waits: its class is not paused and has room for
+  // two credits in its head bank, so the slice's own copy of the check is high whatever the
+  // credit turn, no multicast step takes its input or output, and its input is not flushed
   logic target_promoted;
   logic target_eligible;
 

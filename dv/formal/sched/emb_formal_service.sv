@@ -101,6 +101,7 @@ module emb_formal_service
       .match_output_next_i(engine_output_next[!slot[0]][target_input_q]),
       .grant_o       (grant),
       .keep_o        (keep),
+      .promoted_o    (),
       .req_band_o    (target_band),
       .req_band2_o   (target_band2)
   );
@@ -267,8 +268,9 @@ module emb_formal_service
   assign watch = target_notice || (active_q && !served_q);
   assign target_bank = target_notice ? enq_i.bank : target_bank_q;
 
-  // Conditions of the bound: the target class is eligible, no multicast step takes the target
-  // input or output, and the target input is not flushed
+  // Conditions of the bound: the target class is not paused and has room for two credits in
+  // its head bank, so the slice's own copy of the check is high whatever the credit turn, no
+  // multicast step takes the target input or output, and the target input is not flushed
   always_comb begin
     if (watch) begin
       assume (!pause_i[target_output_q][target_cls_q]);
