@@ -49,7 +49,7 @@ Unit                      Instances Job
 ``emb_rb_slice``          N         Committed state, bands and age promotion of one
                                     input, its request row and unicast issue step
 ``emb_rb_credit``         1         Egress credits per output, bank and class, credit
-                                    checks, issue increments and returns
+                                    checks, credit turn, issue increments and returns
 ``emb_mcast_sched``       1         Multicast step before each engine start, multicast
                                     issue
 ``emb_match_engine``      2         Snapshot, second bands, phase choice and caps, the
@@ -183,10 +183,12 @@ registered, as the interface specification states under Eligibility, so the
 loop is cut in two: the counters and reserves to the check registers inside
 the credit unit, and a check register through a slice's issue step back into
 the counters. The credit unit keeps one copy of the check register per
-reader (32 slices and the multicast scheduler). Every copy has the same
-input, so the ``always_ff`` carries a ``keep`` attribute, which stops Yosys
-from merging the copies into one register with 33 loads. The assertion
-``a_copies_agree`` checks the copies against each other.
+reader (32 slices and the multicast scheduler). The copies were added with
+one input, so the ``always_ff`` carries a ``keep`` attribute, which stops
+Yosys from merging copies into one register with 33 loads. The copies of the
+slices now differ by the credit turn (see Credit turn), and the attribute is
+kept. The assertion ``a_reader_forms`` checks every copy against the checks
+and the turn of the cycle before.
 
 With the credit check registered, the 32-port core still missed the clock
 by 100 ps on the pause mask: the fence of an output flush, combined with
@@ -644,6 +646,67 @@ The input buffer sends a moved head's stamp in cycle ``y+3``, which is phase
 the stamp of the old head for every class, and a queue whose head moved keeps
 the old head's wait band until the sweep of the next slot, as the interface
 specification states.
+
+Credit turn
+^^^^^^^^^^^
+
+The credit unit computes two checks per output, bank and class from the
+same counters and reserves: ``can_take`` (``CT``, room for one) and
+``can_take_two`` (``CT2``, room for two). ``CT2`` needs a bank total below
+the bank size less one, and either ``used + 1`` below the reserve or room in
+the shared pool after one more credit. The pool test reuses the sum of
+``max(used, reserve)`` over the classes. A second credit raises that sum only
+for a class at or above its reserve, so ``CT2`` compares the sum with the bank
+size less one for such a class and with the bank size otherwise. No adder is
+added.
+
+The turn ``O[j][c]`` is held in the credit unit. Each slice exports its
+promoted bits (``promoted_o``, straight from ``promoted_q``) and the request
+builder wires all of them to ``promoted_i``. For every output and class an
+``emb_rr_arbiter`` searches the promoted inputs from ``turn_q + 1`` with
+wrap-around, so the owner comes last. The owner's own bit is selected from
+``turn_q``, and while it is set the turn holds. The path runs from the
+slices' promoted flops through the search into ``turn_q`` in one cycle, and
+the turn keeps no state beyond ``turn_q`` and ``turn_valid_q``.
+
+================= ========================== =========== ==================
+Register          Contents                   Per         Flops at 32 ports
+================= ========================== =========== ==================
+``turn_q``        input number ``t``         output and  640
+                                             class
+``turn_valid_q``  flag ``v``                 output and  128
+                                             class
+``can_take_o``    one copy of the check per  reader,     8,448 (unchanged)
+                  reader                     output,
+                                             bank and
+                                             class
+================= ========================== =========== ==================
+
+Reader ``r`` below ``NUM_PORTS`` (the slice of input ``r``) registers
+``CT2 | (CT & (!turn_valid_q | turn_q == r))``, and the multicast reader
+registers ``CT``. The register reads only the turn flops and the two checks,
+so an owner is seen by the slices two cycles after the promoted bits that
+chose it, as the interface specification states. The slices need no change
+beyond the port, because every rule that asks for a credit already reads
+their own copy.
+
+The assertions of the credit unit restate the rule from the checks and the
+turn of the cycle before, kept in simulation only. ``a_reader_forms`` checks
+each copy, ``a_take_has_credit`` that each unicast take and each copy read
+its own reader's copy, ``a_turn_take`` that a take by an input other than a
+valid owner had room for two, ``a_turn_holds`` and ``a_turn_owner_promoted``
+that the turn holds while its owner is promoted and names an input promoted
+in the cycle before, and ``a_turn_first_in_order`` that it passes to the
+first promoted input in order. ``make formal-credit-turn`` proves at 4 ports
+that a take by another input leaves the owner's bank with room for one, and
+that the turn passes only from an owner whose promoted bit is clear.
+
+With the turn the credit unit meets the clock with +3 ps on the same path as
+before, from ``grant_i`` into the bank totals (``make synth``, unit
+``emb_rb_credit``, commit 1f135a4). The path from ``promoted_i`` through the
+search into ``turn_q`` has +1,160 ps with a fifth of the cycle outside the
+unit. The searches and the decode of ``turn_q`` per reader add about 63,000
+cells (5,900 um2).
 
 Multicast scheduler
 -------------------
