@@ -407,7 +407,9 @@ class ``c`` one at a time, the condition on ``CT2`` above fails, and the
 credit turn (below) bounds the wait in its place. Keep the other conditions
 above and ask, in place of the one on credits, that the active credit
 reserves do not change, that no multicast step takes output ``j`` or the
-input of an owner of ``O[j][c]``, and that every turn of ``O[j][c]`` under
+input of an owner of ``O[j][c]``, that no other class takes a credit of
+output ``j`` from the shared pool (which always holds when the reserves fill
+the bank), and that every turn of ``O[j][c]`` under
 way in slot ``X0`` or later reaches, within ``F`` slots of its start or of
 slot ``X0``, whichever is later, a cycle in which class ``c`` can take a
 credit (``CT`` high) in the bank of its owner's committed head. With a
@@ -425,8 +427,11 @@ built from these steps:
    come before the turn of input ``i``.
 3. The owner's credit. Once ``CT`` is high in the bank of the owner's head,
    it stays high until the owner's head is issued: the other inputs' unicast
-   queues take a credit there only while ``CT2`` is high, no multicast copy
-   goes to output ``j``, and no credit reset or reserve change comes.
+   queues take a credit there only while ``CT2`` is high, no other class
+   takes the pool's last credit, no multicast copy goes to output ``j``, and
+   no credit reset or reserve change comes. Another class can take a pool
+   credit that the owner waits for, because the turn holds the last credit
+   against its own class alone.
 4. The owner's issue. From then on the owner's queue is eligible and in band
    5 in every cycle, so steps 2 to 4 of the bound above issue it within
    ``4 * P + 3`` slots, and the turn passes.
