@@ -176,9 +176,9 @@ parentheses, and proofs by their ``formal-`` targets.
        be passed over indefinitely.
      - High
      - First-iteration pointer moves are recorded and applied after the issue,
-       and dropped for a pair that the issue finds drained (see R7). This does
-       not hold a promoted queue's turn when its output returns one credit at
-       a time (V3, not fixed).
+       and dropped for a pair that the issue finds drained (see R7). When the
+       output returns one credit at a time, the credit turn (V3) keeps the
+       last credit for the promoted queues in turn.
      - ``test-engine`` (band-2 scenes: a pair matched with count 0 keeps the
        pointers where they were), ``promo_pointer`` (promoted cells issued
        within the service bound)
@@ -412,7 +412,7 @@ parentheses, and proofs by their ``formal-`` targets.
        happen only in phase 0, so the check read then holds every earlier
        take and can only hide a credit returned in phase 7.
      - ``make synth`` rows ``emb_request_builder`` and ``emb_cioq_32p``,
-       ``a_take_has_credit``, ``a_take_no_overflow``, ``a_copies_agree``,
+       ``a_take_has_credit``, ``a_take_no_overflow``, ``a_reader_forms``,
        every top-level test against the model
    * - T2
      - The registered check moves more than the issue. The snapshot and the
@@ -827,12 +827,17 @@ parentheses, and proofs by their ``formal-`` targets.
        of two promoted inputs one was served 124 times in 1,000 slots and the
        other never. R4 does not cover this case.
      - High
-     - Not fixed. The service bound of the interface specification holds
-       only while the class can take a credit in every cycle, and the README
-       states that condition. A fix must reserve the output's credits for
-       promoted queues in turn. Listed in the release notes, section "Known
-       issues".
-     - ``promo_scarce_credit`` (fails, kept out of CI's lists)
+     - The promoted queues of an output and class take its last free credit
+       of each bank in turn (interface specification, Credit turn). The
+       credit unit keeps the turn per output and class and gives each input
+       its own registered credit check, in which other inputs see a credit
+       only where two are free. The specification states a second service
+       bound for scarce credits. The turn holds the last credit against its
+       own class only, so that bound asks that no other class take from the
+       shared pool.
+     - ``promo_scarce_credit`` and the ``turn_`` tests, ``test-rb`` (turn
+       cases), ``formal-credit-turn``, ``a_turn_take``, ``a_turn_holds``,
+       ``a_turn_first_in_order``, ``a_reader_forms``
    * - V4
      - ``a_held_while_waiting`` required ``pwdata_i`` to hold through the wait
        states of every access, and stopped the simulation on a legal read of
