@@ -20,6 +20,15 @@ changed at the ports:
 * The egress starts a cell of a class in an even cycle unless both pause
   samples since the last even cycle are high, so a pause high in every odd
   cycle no longer stops the class.
+* The promoted queues of an output and class take its last free credit of
+  each bank in turn (interface specification, Credit turn). While an input
+  has the turn, the other inputs' unicast queues of that class take a credit
+  at the output only where two are free. A promoted queue is therefore
+  served when its output frees one credit at a time, within the second
+  service bound of the specification (Age promotion). Before, the engine
+  that issued first after each return could give the credit to the same
+  input every time, and another promoted input was never served. The first
+  service bound now asks for room for two credits.
 * ``a_held_while_waiting`` of the control block checked that ``pwdata_i``
   holds through the wait states of a read, which APB does not ask. The check
   (``a_write_data_held``) now covers writes only.
@@ -40,14 +49,19 @@ Inside the core:
 * The constraints charge the 20 ps skew between two units' clock trees to
   setup as well as hold. The credit unit subtracts its returns ahead of the
   issue, so the issue only selects a counter value or that value plus one.
+* The credit unit keeps the turn of every output and class (768
+  flip-flops at 32 ports), searches the slices' promoted bits from one past
+  the owner, and registers a credit check of its own for each slice, from
+  the turn and the checks for one and for two credits. The multicast
+  scheduler keeps the plain check.
 * ``make gls`` also runs the reset check, now with deficit round robin
   traffic, on a word-level netlist that keeps x (``make gls-xprop``).
 
 Known issues added or changed by these changes:
 
-* A promoted queue can be passed over without limit when its output returns
-  one credit at a time (``promo_scarce_credit``, a test of a known fault
-  kept out of CI's lists).
+* The service bound under scarce credits asks that no other class take
+  from the shared pool, because the turn holds the last credit against its
+  own class only.
 * No unit has been laid out against the new setup uncertainty.
 * ``.ci/run`` took 107.2 minutes on two CPUs beside other jobs, over its
   100-minute limit.
@@ -863,9 +877,12 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - Each output keeps 11 counter rows, and its counter frame has no free sum turn for four more, so the cells an output flush counts are added to the output drop counters of their class. Software tells the two apart by ``IRQ_STATUS.POISONED`` and ``IRQ_STATUS.OUTPUT_FLUSH``.
      - The output flush tests (``output_flush_link`` and the others) check each class's output drop counter against the cells the output lost and against the model
 
-   * - A promoted queue can be passed over without limit when its output returns one credit at a time
-     - The service bound (interface specification, Age promotion) holds only while the class can take a credit in the bank of the queue's head in every cycle. When an output returns one credit at a time, the snapshots of both engines see it and each engine matches the output on its own diagonal. The first issue takes the credit and the second moves nothing, and with the credit back at a fixed period the engine that issues first has the same diagonal each time, so one promoted input can be served every time and another never. The same happens, less starkly, with the reset reserves and a slow output, and with a reserve of one credit per bank and ``m_axis_tready_i`` always high. A mend must hold the output's last credits for the promoted queues of the class in turn.
-     - ``promo_scarce_credit`` fails at every offset of its ``tready`` window at 8 ports (test plan, Tests of known faults); it is not in CI's lists
+   * - The service bound under scarce credits can fail when other classes share the pool
+     - The credit turn keeps the last free credit of a bank for the owner against the other inputs of its own class only. When the owner's class holds at least its reserve, its next credit comes from the shared pool, and a queue of another class can take that credit first, each time it frees. The interface specification therefore asks, for that bound, that no other class take from the pool. A reserve that covers the class's cells in flight avoids the case.
+     - Found by reading the credit unit against the bound. No test builds the race
+   * - An owner held by multicast keeps the last credit from its class
+     - While a multicast step takes the owner's input in every slot, the owner is not served, and the other inputs take a credit of its output and class only where two are free. With a reserve of one credit per bank and no pool, the class then stops at that output for the other inputs until the multicast load at the owner's input ends.
+     - Found by reasoning. The service bounds exclude multicast at those ports
    * - Multicast queues have no service bound
      - They are not aged, and multicast has precedence over unicast and higher multicast classes over lower ones, so a low multicast class can wait without limit under higher-class multicast load.
      - The interface specification states it (Age promotion); no test bounds a multicast wait
