@@ -309,6 +309,8 @@ bool Env::reset_with_write(uint16_t addr, uint32_t data, int cycles) {
 }
 
 void Env::on_reset() {
+  stat_port_ = -1;
+
   // Keep queued cells that never reached the wire, forget everything in the core
   std::unordered_map<uint64_t, bool> keep;
   for (auto& driver : ingress_) {
@@ -1342,7 +1344,10 @@ bool Env::force_beat(const BeatForce& beat) {
   return true;
 }
 
-void Env::post_write(uint16_t addr, uint32_t data, uint8_t strobe) { posted_.push_back(ApbOp{true, addr, data, strobe}); }
+void Env::post_write(uint16_t addr, uint32_t data, uint8_t strobe) {
+  if (addr == reg::kStatPort) stat_port_ = -1;
+  posted_.push_back(ApbOp{true, addr, data, strobe});
+}
 
 // Post a fence change and its commit at phase 0 of a chosen slot
 void Env::churn_fence() {
@@ -1375,6 +1380,7 @@ uint32_t Env::apb_read_strobed(uint16_t addr, uint8_t strobe, uint32_t data, boo
 
 bool Env::apb_write(uint16_t addr, uint32_t data, uint8_t strobe) {
   run_until([this] { return !apb_op_ && posted_.empty(); }, 64, "the APB master");
+  if (addr == reg::kStatPort) stat_port_ = -1;
   apb_op_ = ApbOp{true, addr, data, strobe};
   apb_stage_ = 1;
   apb_done_ = false;
@@ -1483,9 +1489,10 @@ void Env::check_conservation() {
 void Env::check_copy_drop_stats() {
   uint64_t total = 0;
   for (int p = 0; p < num_ports; ++p) {
+    select_stat_port(p);
     for (int c = 0; c < emb::kClasses; ++c) {
       const int index = emb::stat_index(emb::kStatDisabledCopy, c);
-      read_stat(p, index);
+      read_selected_stat(p, index);
       const uint64_t sum = stat_sum(p, index);
       total += sum;
       if (sum != copy_drops[p][c] || sum != model_.stat_count(p, index)) {
@@ -1839,9 +1846,20 @@ void Env::start_flush(int input) {
 
 // Read one statistics counter through the window and add it to the running sum
 uint64_t Env::read_stat(int port, int index) {
-  check_port(port, "read_stat port");
-  bool error = apb_write(reg::kStatPort, static_cast<uint32_t>(port));
-  check(!error, "STAT_PORT write failed");
+  select_stat_port(port);
+  return read_selected_stat(port, index);
+}
+
+void Env::select_stat_port(int port) {
+  check_port(port, "select_stat_port port");
+  check(!apb_write(reg::kStatPort, static_cast<uint32_t>(port)), "STAT_PORT write failed");
+  stat_port_ = port;
+}
+
+uint64_t Env::read_selected_stat(int port, int index) {
+  check_port(port, "read_selected_stat port");
+  if (port != stat_port_) fail("statistics of port " + std::to_string(port) + " read without selecting the port");
+  bool error = false;
   const uint16_t low_address = emb::stat_low_address(index);
   uint32_t low = apb_read(low_address, &error);
   check(!error, "statistics low word read failed");
@@ -1856,8 +1874,9 @@ uint64_t Env::read_stat(int port, int index) {
 // Read every statistics counter and compare the sums of all reads with the model's totals
 void Env::check_stat_counters() {
   for (int p = 0; p < num_ports; ++p) {
+    select_stat_port(p);
     for (int index = 0; index < emb::kStatCounters; ++index) {
-      read_stat(p, index);
+      read_selected_stat(p, index);
       uint64_t total = model_.stat_count(p, index);
       if (!model_.stat_exact(p, index)) {
         // Free-list reads the model cannot place, which the test has counted itself

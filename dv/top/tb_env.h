@@ -237,10 +237,14 @@ class Env {
   bool writes_posted() const { return !posted_.empty(); }
   void check_drop_counters();
   // Statistics. read_stat() selects the port, reads the low then the high word of a 48-bit
-  // clear-on-read counter and adds the value to stat_sum(). check_stat_counters() reads every
-  // counter and compares each sum with the model's total. Counters 20 to 23 and 26 to 31 may
-  // count up to 24 cycles late, so read them with the core idle.
+  // clear-on-read counter and adds the value to stat_sum(). read_selected_stat() does the same
+  // for the port that select_stat_port() wrote last, to read several counters of one port.
+  // check_stat_counters() reads every counter and compares each sum with the model's total.
+  // Counters 20 to 23 and 26 to 31 may count up to 24 cycles late, so read them with the core
+  // idle.
   uint64_t read_stat(int port, int index);
+  void select_stat_port(int port);
+  uint64_t read_selected_stat(int port, int index);
   uint64_t stat_sum(int port, int index) const { return stat_sum_[port][index]; }
   void check_stat_counters();
   const emb::Model& model() const { return model_; }
@@ -519,6 +523,7 @@ class Env {
   std::vector<uint64_t> mcast_issued_;     // copies issued per (input, output, class)
   std::vector<uint64_t> mcast_departed_;
   PortVector<std::array<uint64_t, emb::kStatCounters>> stat_sum_;
+  int stat_port_ = -1;  // written by select_stat_port(), -1 after reset or another STAT_PORT write
   std::unordered_map<uint64_t, uint64_t> model_id_;    // harness id to model id
   std::unordered_map<uint64_t, uint64_t> harness_id_;  // model id to harness id
   std::vector<bool> flush_request_;                    // model-only flushes for the next cycle

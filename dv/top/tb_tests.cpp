@@ -1887,8 +1887,9 @@ void test_stats_counters(Env& env) {
 
   // Check that a counter just read reads zero
   for (int p = 0; p < env.num_ports; ++p) {
+    env.select_stat_port(p);
     for (int index = 0; index < emb::kStatCounters; ++index) {
-      env.check(env.read_stat(p, index) == 0, "a counter did not clear on read");
+      env.check(env.read_selected_stat(p, index) == 0, "a counter did not clear on read");
     }
   }
   say("every counter reads zero after its read");
@@ -1955,8 +1956,9 @@ void test_stats_reset(Env& env) {
   say("asserting reset under full load with %zu cells outstanding", env.outstanding());
   env.reset(3);
   for (int p = 0; p < env.num_ports; ++p) {
+    env.select_stat_port(p);
     for (int index = 0; index < emb::kStatCounters; ++index) {
-      uint64_t value = env.read_stat(p, index);
+      uint64_t value = env.read_selected_stat(p, index);
       env.check(value == 0, "port " + std::to_string(p) + " " + stat_name(index) + " counter reads " +
                                 std::to_string(value) + " after reset");
     }
