@@ -1121,6 +1121,10 @@ one job, because several share a binary. A top-level test that ``test-top``
 has already passed with seed 1 on the same 8-port binary, its log newer than
 the binary, is not run again, so after ``make test`` those baselines cost
 nothing, while a copy of the tree, which keeps no such log, runs every test.
+Likewise, a proof that passed in the same build folder after the last change
+to ``rtl/`` and ``dv/formal/`` (it leaves ``TARGET.passed`` there) is not
+run again, nor is ``test-voq-cells64`` once ``test-voq`` has passed the same
+binary.
 Rows start longest first, so that no long row runs alone at the end: rows
 closed by an equivalence proof, then proof rows, then the rest in table
 order. A fault runs at the smallest size

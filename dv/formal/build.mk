@@ -7,12 +7,14 @@ FORMAL_SBY_JOBS ?= 1
 # stop at the first that does not pass (FAIL, UNKNOWN, ERROR, no PASS file, the proof file's
 # own timeout or the target's time limit). A design that does not elaborate is reported as
 # no build. One call with --sequential would wait forever for the next task after a failed
-# one, because the killed induction process keeps its job token.
+# one, because the killed induction process keeps its job token. A proof that passes leaves
+# TARGET.passed in its build folder, so that the planted-fault run can reuse the result.
 # Arguments: target, folder that the proof file's paths start from, proof file from there,
 # build folder, what it checks, time limit of the target in seconds, tasks.
 define formal_run
 	@echo "$(1): $(5)"
 	@mkdir -p $(4)
+	@rm -f $(4)/$(1).passed
 	@start=$$(date +%s); status=0; log=$(4)/$(1).log; : > $$log; \
 	for task in $(7); do \
 	  echo "$(1): task $$task"; \
@@ -29,4 +31,5 @@ define formal_run
 	if [ $$status -eq 124 ]; then echo "$(1): time limit of $(6) s reached"; fi; \
 	test $$status -eq 0 || { echo "$(1): FAILED (log $$log)"; exit 1; }
 	@echo "$(1): passed"
+	@touch $(4)/$(1).passed
 endef

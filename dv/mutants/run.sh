@@ -110,12 +110,19 @@ run_one() {
   echo "$id $result $((SECONDS - start))"
 }
 
-# Run the given tests on the unchanged tree, in place, one after another
+# Run the given tests on the unchanged tree, in place, one after another. A proof that
+# passed in the same build after the last change to the RTL and proofs is not run again.
 run_baselines() {
-  local test
+  local test stamp
   for test in "$@"; do
     local start=$SECONDS
     mkdir -p "$out/baseline-$test"
+    stamp=$(ls "$base_build"/formal/*/"$test".passed 2>/dev/null | head -n 1)
+    if [ -n "$stamp" ] && [ -z "$(find "$root/rtl" "$root/dv/formal" -newer "$stamp" -print -quit)" ]; then
+      echo "$test passed in $stamp" > "$out/baseline-$test/log"
+      echo "baseline-$test survived 0"
+      continue
+    fi
     if timeout "$timeout_s" make -C "$root" "$test" BUILD="$base_build" JOBS=1 \
         > "$out/baseline-$test/log" 2>&1; then
       echo "baseline-$test survived $((SECONDS - start))"

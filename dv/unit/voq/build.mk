@@ -29,14 +29,18 @@ $(VOQ_BUILD)/%/Vemb_voq_buffer: $(VOQ_RTL) $(VOQ_TB) rtl/lib/emb_assert.svh dv/u
 test-voq: $(foreach variant,$(VOQ_VARIANTS),$(VOQ_BUILD)/$(variant)/Vemb_voq_buffer)
 	@set -e; for variant in $(VOQ_VARIANTS); do \
 	  echo "test-voq: running $$variant at 4 ports"; \
+	  rm -f $(VOQ_BUILD)/$$variant/passed; \
 	  $(VOQ_BUILD)/$$variant/Vemb_voq_buffer +verilator+rand+reset+2; \
+	  touch $(VOQ_BUILD)/$$variant/passed; \
 	done
 
 TEST_TARGETS += test-voq
 
 # The small buffer with multicast and SECDED alone, for planted faults that it catches,
-# stopping at the first failure
+# stopping at the first failure. A binary that test-voq has passed since it was built is not
+# run again, which spares the planted-fault run's baseline.
 .PHONY: test-voq-cells64
 test-voq-cells64: $(VOQ_BUILD)/cells64/Vemb_voq_buffer
-	@echo "test-voq: running cells64 at 4 ports"
-	$(VOQ_BUILD)/cells64/Vemb_voq_buffer +verilator+rand+reset+2 --stop-on-fail
+	@if [ $(VOQ_BUILD)/cells64/passed -nt $< ]; then echo "test-voq: cells64 passed in test-voq"; exit 0; fi; \
+	echo "test-voq: running cells64 at 4 ports"; \
+	$< +verilator+rand+reset+2 --stop-on-fail
