@@ -16,6 +16,11 @@ VFLAGS := -Wall -Wno-fatal --assert -O2 --x-assign unique --x-initial unique --x
           +incdir+rtl/lib $(VLT)
 CXXFLAGS_TB := -O2 -std=c++20
 
+# Unit testbench builds optimize only the code that runs every cycle. Their settle and reset
+# code runs once, so it is compiled without optimization. The input buffer testbench keeps
+# -O2 throughout, because it runs a third slower without.
+UNIT_OPT = OPT_FAST=$(filter -O%,$(CXXFLAGS_TB)) OPT_GLOBAL=$(filter -O%,$(CXXFLAGS_TB)) OPT_SLOW=-O0
+
 # Unit and top-level test targets add themselves here, and proofs likewise
 TEST_TARGETS :=
 FORMAL_TARGETS :=

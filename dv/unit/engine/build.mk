@@ -15,7 +15,8 @@ $(ENGINE_BUILD)/ports%/Vengine_tb: $(ENGINE_RTL) $(ENGINE_TB_DIR)/engine_tb.cpp 
 	@echo "engine: building the $* port model"
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) --cc --exe --build -j 2 --unroll-count 4 -GNUM_PORTS=$* \
-	  -CFLAGS "$(CXXFLAGS_TB) -DNUM_PORTS=$*" --Mdir $(@D) -o Vengine_tb \
+	  -MAKEFLAGS "$(UNIT_OPT)" \
+	  -CFLAGS "$(filter-out -O%,$(CXXFLAGS_TB)) -DNUM_PORTS=$*" --Mdir $(@D) -o Vengine_tb \
 	  --top-module emb_match_engine_pair_tb $(ENGINE_RTL) $(abspath $(ENGINE_TB_DIR)/engine_tb.cpp) > $(@D)/build.log
 
 test-engine: $(foreach ports,$(ENGINE_PORTS),$(ENGINE_BUILD)/ports$(ports)/Vengine_tb)

@@ -13,7 +13,8 @@ $(MCAST_BUILD)/p%/tb_mcast: $(MCAST_DEPS)
 	@echo "mcast: building the $* port testbench"
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) --cc --exe --build -j 2 --unroll-count 4 -GNUM_PORTS=$* \
-	  -CFLAGS "$(CXXFLAGS_TB) -DTB_PORTS=$* -I$(CURDIR)/$(MCAST_DIR)" \
+	  -MAKEFLAGS "$(UNIT_OPT)" \
+	  -CFLAGS "$(filter-out -O%,$(CXXFLAGS_TB)) -DTB_PORTS=$* -I$(CURDIR)/$(MCAST_DIR)" \
 	  --top-module emb_mcast_sched -Mdir $(@D) -o tb_mcast \
 	  $(MCAST_RTL) $(CURDIR)/$(MCAST_DIR)/tb_mcast.cpp > $(@D)/build.log 2>&1 || \
 	  { tail -30 $(@D)/build.log; exit 1; }

@@ -8,16 +8,12 @@ RB_DEPS := $(RB_RTL) rtl/lib/emb_assert.svh $(RB_DIR)/tb_rb.cpp $(RB_DIR)/rb_mod
 
 .PHONY: test-rb
 
-# Optimize only the code that runs every cycle. The settle and reset code of 32 slices is
-# about 40% of the generated C++ and runs once, so it is compiled without optimization.
-RB_OPT := OPT_FAST=$(filter -O%,$(CXXFLAGS_TB)) OPT_GLOBAL=$(filter -O%,$(CXXFLAGS_TB)) OPT_SLOW=-O0
-
 # Build one testbench binary per port count
 $(RB_BUILD)/p%/tb_rb: $(RB_DEPS) $(RB_DIR)/build.mk
 	@echo "rb: building the $* port testbench"
 	@mkdir -p $(RB_BUILD)/p$*
 	$(VERILATOR) $(VFLAGS) --cc --exe --build -j 2 --unroll-count 8 -GNUM_PORTS=$* \
-	  -MAKEFLAGS "$(RB_OPT)" \
+	  -MAKEFLAGS "$(UNIT_OPT)" \
 	  -CFLAGS "$(filter-out -O%,$(CXXFLAGS_TB)) -DTB_PORTS=$* -I$(CURDIR)/$(RB_DIR)" \
 	  --top-module emb_request_builder -Mdir $(RB_BUILD)/p$* -o tb_rb \
 	  $(RB_RTL) $(CURDIR)/$(RB_DIR)/tb_rb.cpp > $(RB_BUILD)/p$*/build.log 2>&1 || \

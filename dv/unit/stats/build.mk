@@ -17,7 +17,8 @@ $(STATS_BUILD)/%/tb_stats: $(STATS_DEPS)
 	@ports=$$(echo $* | sed 's/p\([0-9]*\)s.*/\1/'); stats=$$(echo $* | sed 's/.*s\([01]\).*/\1/'); \
 	ecc=$$(echo $* | sed 's/.*e//'); \
 	$(VERILATOR) $(VFLAGS) --cc --exe --build -j 2 --public-flat-rw -GNUM_PORTS=$$ports -GSTATS_EN=$$stats \
-	  -GECC_EN=$$ecc -CFLAGS "$(CXXFLAGS_TB) -DTB_PORTS=$$ports -DTB_STATS_EN=$$stats -DTB_ECC_EN=$$ecc" \
+	  -GECC_EN=$$ecc -MAKEFLAGS "$(UNIT_OPT)" \
+	  -CFLAGS "$(filter-out -O%,$(CXXFLAGS_TB)) -DTB_PORTS=$$ports -DTB_STATS_EN=$$stats -DTB_ECC_EN=$$ecc" \
 	  --top-module emb_stats_tb_top -Mdir $(STATS_BUILD)/$* -o tb_stats \
 	  $(STATS_RTL) $(CURDIR)/$(STATS_DIR)/tb_stats.cpp > $(STATS_BUILD)/$*/build.log 2>&1 || \
 	  { tail -30 $(STATS_BUILD)/$*/build.log; exit 1; }
