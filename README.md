@@ -468,7 +468,17 @@ start first, and the fast proofs run in the same make as the tests, while the
 repairs added five top-level tests and eleven planted-fault rows. The run was
 not measured on a quiet machine. Most of each 32-port run that reads back
 every statistics counter goes into that read (about 23 of the 32 s of
-`random_port_disable`), which is the next place to cut.
+`random_port_disable`).
+
+Since that run, the harness writes `STATS_PORT` once per port when it reads
+back every counter, where it wrote it before each counter. The reads stay,
+and with six wait states each they are still most of such a run. The unit
+testbenches of the engine, the multicast scheduler and the statistics compile
+their run-once code at -O0, as the top-level and request builder builds do.
+The planted-fault run no longer repeats a baseline that the same CI run has
+passed: a proof that passed in the build folder after the last change to
+`rtl/` and `dv/formal/`, and `test-voq-cells64` once `test-voq` has passed
+the same binary. The whole run has not been measured with these changes.
 
 ### Coverage
 
