@@ -669,6 +669,16 @@ struct Model::Impl {
   using CreditCheck = std::array<std::array<std::array<bool, kClasses>, 2>, kMaxPorts>;
   CreditCheck credit_check{};
   CreditCheck credit_check_next{};
+  // Room for two CT2, registered with CT
+  CreditCheck room_for_two{};
+  CreditCheck room_for_two_next{};
+  // Credit turn O by output and class: held in this cycle, in the cycle before (which the unicast
+  // readers see), and for the next cycle
+  using TurnTable = std::array<std::array<Turn, kClasses>, kMaxPorts>;
+  TurnTable turn{};
+  TurnTable turn_before{};
+  TurnTable turn_next{};
+  TurnEvents turn_events{};
   std::array<MatchEngine, 2> engines{MatchEngine(32), MatchEngine(32)};
   std::array<std::array<int, kMaxPorts>, kPending> pending{};
   std::array<Snapshot, kPending> snapshots{};
@@ -844,6 +854,11 @@ struct Model::Impl {
         bank.fill(true);
       }
     }
+    room_for_two = credit_check;
+    turn = {};
+    turn_before = {};
+    turn_next = {};
+    turn_events = {};
     for (auto& engine : engines) {
       engine.reset();
     }
@@ -1415,33 +1430,114 @@ struct Model::Impl {
     return bandof(cocc - drain);
   }
 
-  // Credit rule on the counters and reserves of this cycle, registered into the check
-  bool credit_rule(int output, int bank, int cls) const {
+  // Credit rule on the counters and reserves of this cycle, registered into the check. With extra
+  // at 1 it is the rule for room for two, made as if the class had taken one more credit.
+  bool credit_rule(int output, int bank, int cls, int extra = 0) const {
     const auto& used = egress[output].used[bank];
     int reserve_sum = 0;
     int total = 0;
     int pool_used = 0;
     for (int c = 0; c < kClasses; ++c) {
+      const int count = used[c] + (c == cls ? extra : 0);
       reserve_sum += config.reserve[c];
-      total += used[c];
-      pool_used += std::max(0, used[c] - config.reserve[c]);
+      total += count;
+      pool_used += std::max(0, count - config.reserve[c]);
     }
     const int pool = std::max(0, egress_bank_cells - reserve_sum);
     if (total >= egress_bank_cells) {
       return false;
     }
-    return used[cls] < config.reserve[cls] || pool_used < pool;
+    return used[cls] + extra < config.reserve[cls] || pool_used < pool;
   }
 
-  // Credit check of this cycle, made from the counters and reserves of the cycle before
+  // Credit check of this cycle, made from the counters and reserves of the cycle before. The
+  // multicast readers use it as it is.
   bool can_take(int output, int bank, int cls) const { return credit_check[output][bank][cls]; }
 
-  void credit_table(int output, std::array<std::array<bool, kClasses>, 2>& credit) const {
+  // Credit check of the unicast queues of an input: room for two, or the last credit while the turn
+  // of the cycle before is free or names the input
+  bool unicast_can_take(int input, int output, int bank, int cls) const {
+    if (room_for_two[output][bank][cls]) {
+      return true;
+    }
+    const Turn& owner = turn_before[output][cls];
+    return credit_check[output][bank][cls] && (!owner.valid || owner.input == input);
+  }
+
+  // The last credit of a bank, which CT allows, kept from an input by another input's turn
+  bool last_credit_withheld(int input, int output, int bank, int cls) const {
+    return credit_check[output][bank][cls] && !unicast_can_take(input, output, bank, cls);
+  }
+
+  void credit_table(int input, int output, std::array<std::array<bool, kClasses>, 2>& credit) const {
     for (int bank = 0; bank < 2; ++bank) {
       for (int c = 0; c < kClasses; ++c) {
-        credit[bank][c] = can_take(output, bank, c);
+        credit[bank][c] = unicast_can_take(input, output, bank, c);
       }
     }
+  }
+
+  // Unicast queues of a pair that are eligible but for a last credit that another input owns
+  int count_withheld(int input, int output, uint8_t pause) const {
+    int count = 0;
+    for (int c = 0; c < kClasses; ++c) {
+      const auto& queue = committed[input][output * kClasses + c];
+      if (band_of_queue(queue) >= 1 && !(pause >> c & 1) && last_credit_withheld(input, output, queue.h, c)) {
+        ++count;
+      }
+    }
+    return count;
+  }
+
+  // Credit turn of every output and class for the next cycle, from the promoted bits this cycle
+  // starts with
+  void next_turns() {
+    std::array<std::array<uint32_t, kClasses>, kMaxPorts> promoted{};
+    for (int i = 0; i < n; ++i) {
+      for (int c = 0; c < kClasses; ++c) {
+        for (uint32_t outputs = queued[i][c]; outputs != 0; outputs &= outputs - 1) {
+          const int j = std::countr_zero(outputs);
+          if (committed[i][j * kClasses + c].promoted) {
+            promoted[j][c] |= 1u << i;
+          }
+        }
+      }
+    }
+    for (int j = 0; j < n; ++j) {
+      for (int c = 0; c < kClasses; ++c) {
+        const Turn& held = turn[j][c];
+        const uint32_t inputs = promoted[j][c];
+        Turn next = held;
+        if (held.valid && (inputs >> held.input & 1)) {
+          next = held;
+        } else if (inputs != 0) {
+          next.input = first_from(inputs, (held.input + 1) % n);
+          next.valid = true;
+        } else {
+          next.valid = false;
+        }
+        turn_next[j][c] = next;
+      }
+    }
+  }
+
+  // Move the turn registers at the clock edge and count the passes
+  void clock_turns(int64_t now) {
+    for (int j = 0; j < n; ++j) {
+      for (int c = 0; c < kClasses; ++c) {
+        const Turn& held = turn[j][c];
+        const Turn& next = turn_next[j][c];
+        if (held.valid && next.valid && next.input != held.input) {
+          ++turn_events.passed;
+          const int64_t flush = ingress[held.input].flush;
+          if (flush >= 0 && now - flush <= 1) {
+            ++turn_events.passed_after_flush;
+          }
+        }
+      }
+    }
+    turn_before = turn;
+    turn = turn_next;
   }
 
   // Chosen class of a pair from the committed state of this cycle, -1 for none. bands[c] is the
@@ -1496,12 +1592,13 @@ struct Model::Impl {
       if (requesting[j] == 0) {
         continue;
       }
-      std::array<std::array<bool, kClasses>, 2> credit;
-      credit_table(j, credit);
       for (int i = 0; i < n; ++i) {
         if (!(requesting[j] >> i & 1)) {
           continue;  // no class of the pair holds a cell
         }
+        std::array<std::array<bool, kClasses>, 2> credit;
+        credit_table(i, j, credit);
+        turn_events.withheld += count_withheld(i, j, pause_of(j));
         std::array<int, kClasses> bands;
         const int chosen = choose_class(i, j, credit, pause_of(j), bands);
         if (chosen < 0) {
@@ -1651,7 +1748,8 @@ struct Model::Impl {
         }
       }
       std::array<std::array<bool, kClasses>, 2> credit;
-      credit_table(j, credit);
+      credit_table(i, j, credit);
+      turn_events.withheld += count_withheld(i, j, issue_pause(slot - 2, j));
       std::array<int, kClasses> bands;
       const int c = choose_class(i, j, credit, issue_pause(slot - 2, j), bands);
       if (c < 0) {
@@ -1665,6 +1763,14 @@ struct Model::Impl {
       int g = std::min<int>(pair_cells(), static_cast<int>(queue.cells.size()));
       if (g == 2 && !credit[1 - h][c]) {
         g = 1;
+        turn_events.withheld += last_credit_withheld(i, j, 1 - h, c) ? 1 : 0;
+      }
+      const Turn& owner = turn_before[j][c];
+      for (int k = 0; k < g; ++k) {
+        const int bank = k == 0 ? h : 1 - h;
+        if (!room_for_two[j][bank][c] && owner.valid && owner.input == i) {
+          ++turn_events.owner_last_credit;
+        }
       }
       issue[i].cls = c;
       issue[i].count = g;
@@ -1743,6 +1849,9 @@ struct Model::Impl {
       schedule_reads(index, handle);
       for (int j = 0; j < n; ++j) {
         if (copies >> j & 1) {
+          if (!room_for_two[j][cell.bank][c] && turn_before[j][c].valid) {
+            ++turn_events.mcast_last_credit;
+          }
           egress[j].used[cell.bank][c] += 1;
           transfer.credits.push_back(Transfer::Credit{j, cell.bank, c, index});
           schedule(cycle + 19, Action{ActionKind::kEgressQueue, index, j, 0, 0, cell.bank, c, handle});
@@ -2672,15 +2781,19 @@ struct Model::Impl {
     uint32_t outputs_empty = 0;
     drain_state(inputs_empty, outputs_empty);
 
-    // Register the credit check from the counters and reserves as they stand in this cycle,
-    // before the issue step takes credits
+    // Register the credit check and room for two from the counters and reserves as they stand in
+    // this cycle, before the issue step takes credits, and the credit turn from the promoted bits
+    // before the issue step and the sweep change them
     for (int j = 0; j < n; ++j) {
       for (int bank = 0; bank < 2; ++bank) {
         for (int c = 0; c < kClasses; ++c) {
           credit_check_next[j][bank][c] = credit_rule(j, bank, c);
+          room_for_two_next[j][bank][c] = credit_rule(j, bank, c, 1);
         }
       }
     }
+    turn_events = {};
+    next_turns();
 
     // Flushes that start in this cycle, asked for or predicted from a link entry
     flush_start_now = 0;
@@ -2947,6 +3060,8 @@ struct Model::Impl {
       }
     }
     credit_check = credit_check_next;
+    room_for_two = room_for_two_next;
+    clock_turns(now);
     update_irq();
 
     // Set the drained status bit after the interrupt lines are registered, because irq_o rises a
@@ -3238,6 +3353,15 @@ QueueState Model::queue_state(int input, int output, int cls) const {
   state.band2 = impl_->second_band_of_queue(queue);
   return state;
 }
+
+Turn Model::turn(int output, int cls) const {
+  if (output < 0 || output >= impl_->n || cls < 0 || cls >= kClasses) {
+    return Turn{};
+  }
+  return impl_->turn[output][cls];
+}
+
+TurnEvents Model::turn_events() const { return impl_->turn_events; }
 
 uint64_t Model::stat_count(int port, int index) const {
   if (port < 0 || port >= impl_->n || index < 0 || index >= kStatCounters) {

@@ -3388,6 +3388,182 @@ void test_discard_output_link() {
         "the entry is read at the drop in 87 and calls for a flush by 89");
 }
 
+// Scarce class of the credit turn: class 2 of output 5 with thresholds (2, 4), so that a lone
+// cell requests only once promoted, and age limit 2
+struct TurnBench {
+  Bench bench{8};
+  std::map<int64_t, Turn> turn;  // O held in each cycle
+  int64_t release = -1;          // first cycle of output 5's tready, -1 while stopped
+  int64_t release_end = -1;      // last cycle of a release window, -1 for none
+  TurnEvents events{};
+  std::function<void(int64_t, CycleIn&)> extra;
+
+  explicit TurnBench(uint32_t reserve) {
+    bench.reset();
+    bench.apb_op(0, true, 0x104, 2);
+    bench.apb_op(2, true, 0x108, 4);
+    bench.apb_op(4, true, 0x128, 2);
+    bench.apb_op(6, true, 0x11C, reserve);
+    bench.apb_op(8, true, 0x008, 1);
+    bench.hook = [this](int64_t now, CycleIn& in) {
+      turn[now] = bench.model.turn(5, 2);
+      const TurnEvents last = bench.model.turn_events();
+      events.passed += last.passed;
+      events.passed_after_flush += last.passed_after_flush;
+      events.withheld += last.withheld;
+      events.owner_last_credit += last.owner_last_credit;
+      events.mcast_last_credit += last.mcast_last_credit;
+      const bool open = release >= 0 && now >= release && (release_end < 0 || now <= release_end);
+      in.port[5].m_tready = open;
+      if (extra) {
+        extra(now, in);
+      }
+    };
+  }
+
+  void send(int input, int64_t start, uint32_t tag) { bench.send(input, make_cell(2, 5, tag), start); }
+
+  // Issue cycles of cells to output 5 in order, with their inputs
+  std::vector<std::pair<int64_t, int>> issues() const {
+    std::vector<std::pair<int64_t, int>> found;
+    for (const auto& [cycle, out] : bench.history) {
+      if (!out.issue_valid) {
+        continue;
+      }
+      for (int i = 0; i < 8; ++i) {
+        if (out.issue[i].matched && out.issue[i].output == 5 && out.issue[i].count >= 1) {
+          found.push_back({cycle - 1, i});
+        }
+      }
+    }
+    return found;
+  }
+
+  int64_t issued(int input) const {
+    for (const auto& [cycle, who] : issues()) {
+      if (who == input) {
+        return cycle;
+      }
+    }
+    return -1;
+  }
+
+  bool owns(int64_t cycle, int input) const {
+    auto it = turn.find(cycle);
+    return it != turn.end() && it->second.valid && it->second.input == input;
+  }
+};
+
+std::vector<int> inputs_of(const std::vector<std::pair<int64_t, int>>& issues) {
+  std::vector<int> inputs;
+  for (const auto& issue : issues) {
+    inputs.push_back(issue.second);
+  }
+  return inputs;
+}
+
+void test_credit_turn() {
+  std::printf("credit turn\n");
+
+  // One credit per bank and no pool. Input 4's cell holds the credit at the stopped output, input
+  // 3 is promoted and takes the turn, then inputs 1 and 2, ahead of it in order, are promoted
+  TurnBench ahead(0x15011515);
+  ahead.send(4, 16, 300);
+  ahead.send(3, 100, 301);
+  ahead.send(1, 180, 302);
+  ahead.send(2, 180, 303);
+  ahead.release = 400;
+  ahead.bench.run_until(900);
+  const auto order = ahead.issues();
+  check(inputs_of(order) == std::vector<int>{4, 3, 1, 2}, "the owner is served before the inputs ahead of it");
+  const int64_t owner_issue = ahead.issued(3);
+  check(owner_issue >= 400, "the owner waits for the returned credit");
+  bool held = true;
+  for (int64_t n = 300; n <= owner_issue + 1; ++n) {
+    held = held && ahead.owns(n, 3);
+  }
+  check(held, "O holds input 3 while inputs 1 and 2 are promoted");
+  check(ahead.owns(owner_issue + 1, 3) && ahead.owns(owner_issue + 2, 1),
+        "the turn passes at the end of y+1 to the next promoted input in order");
+  check(ahead.events.passed == 2 && ahead.events.owner_last_credit == 4, "two passes, four last credits to owners");
+
+  // Input 3 owns the turn and input 1 waits behind it. One credit returns in cycle 8K+3, and input 3
+  // is flushed in cycle D = 8K+4, so that its queue never takes the credit. O passes at the end of
+  // D+1, the snapshot of cycle 8K+6 still reads the flushed owner, and the one of 8K+14 is the first
+  // to request for input 1, whose cell is issued in cycle 8K+32
+  TurnBench flushed(0x15011515);
+  flushed.send(4, 16, 310);
+  flushed.send(3, 100, 311);
+  flushed.send(1, 180, 312);
+  int64_t k = -1;
+  bool started = false;
+  flushed.extra = [&](int64_t now, CycleIn& in) {
+    if (k < 0 && now >= 300) {
+      k = (now + 16 + 7) / 8;
+    }
+    if (k >= 0) {
+      in.port[5].m_tready = (now >= 8 * k - 7 && now <= 8 * k) || now >= 8 * k + 48;
+      if (now == 8 * k + 4) {
+        started = flushed.bench.model.start_flush(3);
+      }
+    }
+  };
+  flushed.bench.run_until(700);
+  check(started, "flush of the owner started");
+  check(flushed.owns(8 * k + 5, 3) && flushed.owns(8 * k + 6, 1), "the turn passes at the end of D+1");
+  check(flushed.issued(1) == 8 * k + 32, "the snapshot of cycle 8K+6 reads the owner of cycle 8K+5");
+  check(flushed.events.passed_after_flush == 1, "one pass after a flush");
+
+  // A multicast cell of the class with a residue for output 5 takes the returned credit though input
+  // 3 owns the turn, and input 3 is served after the copy's credit returns
+  TurnBench copy(0x15011515);
+  copy.send(4, 16, 320);
+  copy.send(3, 100, 321);
+  copy.bench.send(6, make_mcast(2, 0xA0, 322), 180);
+  copy.release = 400;
+  copy.bench.run_until(900);
+  int64_t copy_to_7 = -1;
+  int64_t copy_to_5 = -1;
+  for (const auto& [cycle, out] : copy.bench.history) {
+    if (!out.issue_valid) {
+      continue;
+    }
+    if ((out.mcast[6].dest >> 7 & 1) && copy_to_7 < 0) {
+      copy_to_7 = cycle - 1;
+    }
+    if ((out.mcast[6].dest >> 5 & 1) && copy_to_5 < 0) {
+      copy_to_5 = cycle - 1;
+    }
+  }
+  check(copy_to_7 >= 0 && copy_to_7 < 400, "the copy to the open output leaves at once");
+  check(copy_to_5 >= 400 && copy_to_5 < copy.issued(3), "the copy to output 5 takes the returned credit first");
+  check(copy.owns(copy_to_5 - 1, 3), "the turn is held by input 3 when the copy takes the last credit");
+  check(copy.events.mcast_last_credit == 1, "one copy took the last credit");
+
+  // No reserve and a pool of two. Inputs 4 and 5 hold both credits at the stopped output, input 3
+  // owns the turn and input 1 waits behind it. One credit returns: with one of two left CT2 is low,
+  // so only the owner takes it
+  TurnBench pool(0x14001515);
+  pool.send(4, 16, 330);
+  pool.send(5, 24, 331);
+  pool.send(3, 100, 332);
+  pool.send(1, 180, 333);
+  pool.release = 400;
+  pool.release_end = 407;
+  pool.extra = [&](int64_t now, CycleIn& in) {
+    if (now >= 600) {
+      in.port[5].m_tready = true;
+    }
+  };
+  pool.bench.run_until(900);
+  const auto pool_order = pool.issues();
+  check(pool_order.size() == 4 && pool_order[0].first < 400 && pool_order[1].first < 400,
+        "both credits of the pool taken without a return");
+  check(pool.issued(3) >= 400 && pool.issued(3) < 600, "the owner takes the one credit back from the pool");
+  check(pool.issued(1) >= 600, "the other input waits while one credit of two is free");
+  check(pool.events.withheld > 0, "a request of input 1 was kept from the last credit");
+}
+
 int main() {
   test_reset();
   test_apb_across_reset();
@@ -3453,6 +3629,7 @@ int main() {
   test_discard_output_link();
   test_owed_counts();
   test_drain_flushes();
+  test_credit_turn();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
