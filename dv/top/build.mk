@@ -8,9 +8,9 @@ TOP_MODEL_BIN := $(TOP_BUILD)/tb_top_model
 TOP_LEAN_BIN := $(TOP_BUILD)/obj_lean/tb_top_lean
 TOP_LEAN_MODEL_BIN := $(TOP_BUILD)/tb_top_lean_model
 TOP_TB_SRC := $(TOP_DIR)/tb_env.cpp $(TOP_DIR)/tb_tests.cpp $(TOP_DIR)/tb_tests_cov.cpp \
-              $(TOP_DIR)/tb_tests_known.cpp
+              $(TOP_DIR)/tb_tests_turn.cpp
 TOP_TB_HDR := $(TOP_DIR)/tb_env.h $(TOP_DIR)/traffic.h $(TOP_DIR)/dut.h $(TOP_DIR)/tb_coverage.h \
-              $(TOP_DIR)/tb_tests_cov.h sw/emb_cioq_regs.h
+              $(TOP_DIR)/tb_tests_cov.h $(TOP_DIR)/tb_tests_turn.h sw/emb_cioq_regs.h
 TOP_MODEL_SRC := $(filter-out %/model_selftest.cpp,$(wildcard dv/model/*.cpp))
 TOP_VLT := $(TOP_DIR)/forceable.vlt
 TOP_DEPS := $(TOP_DIR)/build.mk $(TOP_VLT) $(RTL_SRC) $(RTL_F) $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h

@@ -14,10 +14,9 @@
 #include "emb_cioq_regs.h"
 #include "tb_env.h"
 #include "tb_tests_cov.h"
+#include "tb_tests_turn.h"
 
 namespace tb {
-
-void test_promo_scarce_credit(Env& env);
 
 namespace {
 
@@ -1165,7 +1164,10 @@ void test_promo_pointer(Env& env) {
   env.reset();
   int output = 4;
   set_thresholds(env, 2, 4, 2);
-  env.check(!env.apb_write(reg::kCreditReserve, 0x0000013F), "CREDIT_RESERVE write failed");
+
+  // Give class 1 two credits per bank and no pool. With one credit only the owner of the credit
+  // turn would request, and no match could find its credit gone at the issue.
+  env.check(!env.apb_write(reg::kCreditReserve, 0x0000023E), "CREDIT_RESERVE write failed");
   env.commit();
 
   // Send three lone class 1 cells with one stamp, so that all three are promoted together
@@ -1187,8 +1189,9 @@ void test_promo_pointer(Env& env) {
   // Check each match issued in slot s against the diagonal rule. The run of slot s - 2 searches
   // output 4 from input 4 - (s - 2) mod NUM_PORTS. Its contenders are the inputs whose cell no
   // issue before slot s - 2 moved, less the pairs of the issues in slots s - 2 and s - 1, which
-  // the run sees at their second band of 0. The three cells share a class and a bank, so either
-  // every contender requests or none does.
+  // the run sees at their second band of 0. The three cells share a class and a bank. Every run
+  // that matches output 4 here either sees both credits free, so that every contender requests,
+  // or has the owner of the turn as its only contender.
   std::array<bool, 4> moved{};
   for (const auto& [slot, list] : matches) {
     std::string line = "slot " + std::to_string(slot) + ":";
@@ -7136,6 +7139,14 @@ const TestEntry kTests[] = {
     {"promo_diag_pattern", test_promo_diag_pattern},
     {"promo_hot_spot", test_promo_hot_spot},
     {"promo_classes_one_pair", test_promo_classes_one_pair},
+    {"promo_scarce_credit", test_promo_scarce_credit},
+    {"turn_three_inputs", test_turn_three_inputs},
+    {"turn_owner_flushed", test_turn_owner_flushed},
+    {"turn_promoted_ahead", test_turn_promoted_ahead},
+    {"turn_mcast_last_credit", test_turn_mcast_last_credit},
+    {"turn_pool_one", test_turn_pool_one},
+    {"turn_pool_two", test_turn_pool_two},
+    {"turn_credits_plentiful", test_turn_credits_plentiful},
     {"drr_shares", test_drr_shares},
     {"drr_strict", test_drr_strict},
     {"drr_xoff", test_drr_xoff},
@@ -7271,7 +7282,6 @@ const TestEntry kInfoTests[] = {
     {"info_wait_nonuniform_95", [](Env& env) { info_wait_throughput(env, Pattern::kNonuniform); }},
     {"info_wait_bursty_95", [](Env& env) { info_wait_throughput(env, Pattern::kBursty); }},
     {"info_wait_latency_80", [](Env& env) { target_latency(env, true); }},
-    {"promo_scarce_credit", test_promo_scarce_credit},  // a known fault, see the test plan
 };
 
 }  // namespace

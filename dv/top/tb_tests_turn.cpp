@@ -1,0 +1,960 @@
+// Top-level tests of the credit turn
+
+#include "tb_tests_turn.h"
+
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "tb_env.h"
+
+namespace tb {
+
+namespace {
+
+// Scarce credit case
+constexpr int kScarceOutput = 5;
+constexpr int kScarceClass = 2;
+constexpr std::array<int, 2> kScarceInputs = {1, 2};
+constexpr uint32_t kScarceAgeLimit = 2;
+constexpr uint32_t kScarceReserve = 0x15011515;
+constexpr int kScarceWarmupSlots = 40;
+constexpr int kTreadyPeriodSlots = 8;
+constexpr int kScarceOffsetSlots = 1000;
+
+struct ScarceResult {
+  int offset = 0;
+  int measured_slots = 0;
+  std::array<int, 2> cells{};
+  std::array<int, 2> empty_matches{};
+  std::array<int64_t, 2> longest_gap{};
+  bool bounded = true;
+  bool fair = true;
+};
+
+// Service bound of the interface specification for a promoted queue, in slots
+int64_t service_window(const Env& env) {
+  const int64_t period = env.num_ports >= 3 ? env.num_ports : 4;
+  return static_cast<int64_t>(kScarceAgeLimit) + 3 + 4 * period;
+}
+
+// Longest run of slots in [first, end) that holds no slot of served
+int64_t longest_gap(const std::vector<int64_t>& served, int64_t first, int64_t end) {
+  int64_t previous = first - 1;
+  int64_t longest = 0;
+  for (int64_t slot : served) {
+    if (slot < first || slot >= end) continue;
+    longest = std::max(longest, slot - previous - 1);
+    previous = slot;
+  }
+  return std::max(longest, end - previous - 1);
+}
+
+ScarceResult run_scarce_offset(Env& env, int offset, int slots) {
+  ScarceResult result;
+  result.offset = offset;
+  env.reset();
+
+  // Give class 2 one credit per egress bank and leave no shared pool
+  env.check(!env.apb_write(reg::kAgeLimit, kScarceAgeLimit), "AGE_LIMIT write failed");
+  env.check(!env.apb_write(reg::kCreditReserve, kScarceReserve), "CREDIT_RESERVE write failed");
+  env.commit();
+  env.check(env.apb_read(reg::kCreditReserve + reg::kActive) == kScarceReserve,
+            "active CREDIT_RESERVE differs from the committed value");
+  env.check(env.apb_read(reg::kAgeLimit + reg::kActive) == kScarceAgeLimit,
+            "active AGE_LIMIT differs from the committed value");
+
+  // Open output 5 for one slot in every eight and log the issues of both inputs
+  std::array<std::vector<int64_t>, 2> served;
+  std::array<bool, 2> refill{};
+  std::array<int, 2> cells{};
+  const int64_t first = kScarceWarmupSlots;
+  const int64_t end = slots;
+  auto window_open = [offset](int64_t cycle) {
+    return cycle >= 0 && (cycle / 8) % kTreadyPeriodSlots == offset;
+  };
+  env.tready_force[kScarceOutput] = window_open(env.cycle() + 1) ? 1 : 0;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    env.tready_force[kScarceOutput] = window_open(env.cycle() + 1) ? 1 : 0;
+    if (!out.issue_valid) return;
+    const int64_t slot = (env.cycle() - 1) / 8;
+    for (int k = 0; k < 2; ++k) {
+      const emb::Xfer& xfer = out.issue[kScarceInputs[k]];
+      if (!xfer.matched || xfer.output != kScarceOutput) continue;
+      if (xfer.count == 0) {
+        if (slot >= first) ++result.empty_matches[k];
+        continue;
+      }
+      served[k].push_back(slot);
+      if (slot >= first) cells[k] += xfer.count;
+      refill[k] = true;
+    }
+  };
+
+  // Keep one class 2 cell queued at each input, sending the next once the last is issued
+  for (int input : kScarceInputs) env.send(input, kScarceOutput, kScarceClass);
+  while (env.cycle() < 8 * end) {
+    env.step();
+    for (int k = 0; k < 2; ++k) {
+      if (!refill[k]) continue;
+      env.send(kScarceInputs[k], kScarceOutput, kScarceClass);
+      refill[k] = false;
+    }
+    if (env.cycle() % (8 * 250) == 0) {
+      say("offset %d, slot %lld: input 1 issued %zu times, input 2 %zu times", offset,
+          static_cast<long long>(env.cycle() / 8), served[0].size(), served[1].size());
+    }
+  }
+  env.on_cycle = nullptr;
+  env.tready_force[kScarceOutput] = 1;
+  finish(env, 20000);
+  env.tready_force[kScarceOutput] = -1;
+
+  // Judge the measured slots
+  result.measured_slots = static_cast<int>(end - first);
+  result.cells = cells;
+  const int total = cells[0] + cells[1];
+  const int64_t window = service_window(env);
+  for (int k = 0; k < 2; ++k) {
+    result.longest_gap[k] = longest_gap(served[k], first, end);
+    result.bounded = result.bounded && result.longest_gap[k] < window;
+    result.fair = result.fair && 3 * cells[k] >= total;
+  }
+
+  say("offset %d, slots %d to %d: input 1 %d cells (%d matches moved nothing, longest gap %lld slots), "
+      "input 2 %d cells (%d, %lld)",
+      offset, kScarceWarmupSlots, slots - 1, cells[0], result.empty_matches[0],
+      static_cast<long long>(result.longest_gap[0]), cells[1], result.empty_matches[1],
+      static_cast<long long>(result.longest_gap[1]));
+
+  // Check that the output took a cell in nearly every tready window, or the case was not reached
+  const int windows = result.measured_slots / kTreadyPeriodSlots;
+  env.check(total >= windows - 2, "output 5 took " + std::to_string(total) + " cells in " + std::to_string(windows) +
+                                      " tready windows, so the scarce-credit case was not reached");
+  return result;
+}
+
+// Credit turn tests
+
+constexpr int kTurnOutput = 5;
+constexpr int kTurnClass = 2;
+constexpr int kTurnAgeLimit = 2;
+constexpr int kBankCells = 64;
+
+// Class 2 given one credit per bank and no pool, and given no reserve with a pool of one and of two
+constexpr uint32_t kReserveOne = 0x15011515;
+constexpr uint32_t kPoolOne = 0x15001515;
+constexpr uint32_t kPoolTwo = 0x14001515;
+
+int service_period(const Env& env) { return env.num_ports >= 3 ? env.num_ports : 4; }
+
+// First service bound: promoted and with room for two in every cycle
+int64_t first_bound(const Env& env, int age_limit) { return age_limit + 3 + 4 * service_period(env); }
+
+// Longest turn under scarce credits, and the service bound built from it
+int64_t turn_bound(const Env& env, int64_t f_slots) { return f_slots + 4 * service_period(env) + 3; }
+int64_t scarce_bound(const Env& env, int age_limit, int64_t f_slots) {
+  return age_limit + 1 + static_cast<int64_t>(env.num_ports) * turn_bound(env, f_slots);
+}
+
+// Bound on F for an output open in open_slots of every period_slots slots that holds up to held
+// cells of the class in the bank. A cell issued as a turn starts is queued at the egress 19 cycles
+// later and started within 2 more, its beats are ready 5 to 12 cycles after the start, the output
+// sends one cell per open slot, and CT sees the last credit 3 cycles after its beat 7.
+int64_t f_bound(int period_slots, int open_slots, int held) {
+  const int64_t windows = (held + open_slots - 1) / open_slots;
+  const int64_t cycles = 21 + 12 + 8 * period_slots * windows + 3;
+  return (cycles + 7) / 8;
+}
+
+// Thresholds (2, 4), so that a lone cell requests only once promoted, the age limit and the reserves
+void setup_turn(Env& env, uint32_t reserve, int age_limit) {
+  env.reset();
+  env.check(!env.apb_write(reg::kThreshCount, 2), "THRESH_COUNT write failed");
+  env.check(!env.apb_write(reg::kThresh0, 2), "THRESH0 write failed");
+  env.check(!env.apb_write(reg::kThresh0 + 4, 4), "THRESH1 write failed");
+  env.check(!env.apb_write(reg::kAgeLimit, static_cast<uint32_t>(age_limit)), "AGE_LIMIT write failed");
+  env.check(!env.apb_write(reg::kCreditReserve, reserve), "CREDIT_RESERVE write failed");
+  env.commit();
+  env.check(env.apb_read(reg::kCreditReserve + reg::kActive) == reserve,
+            "active CREDIT_RESERVE differs from the committed value");
+}
+
+// The credit turn of one output and class, followed by the test from the cells it sends and the
+// issues and departures it sees, without the model. Each watched input keeps at most one cell of
+// the class for the output, and no other input sends one, so every cell arrives at an empty queue
+// and sits in bank 0, and its queue is promoted by the sweep as the specification gives it. The
+// watch checks every issue step: a watched input matched to the output moves its cell exactly
+// when it is promoted and can take a credit, by room for two (CT2) or by the last credit (CT)
+// while the turn of the cycle before is free or names it. A multicast copy to the output needs
+// CT alone. It also drives the output's tready, so that it knows when each credit returns.
+class TurnWatch {
+ public:
+  struct Config {
+    int output = kTurnOutput;
+    int cls = kTurnClass;
+    int age_limit = kTurnAgeLimit;
+    int reserve = 1;  // credits of the class per bank
+    int pool = 0;     // shared pool per bank, left to the class at this output
+    std::vector<int> inputs;
+  };
+
+  // One issue of a cell or copy to the output
+  struct Issue {
+    int64_t cycle = 0;
+    int input = 0;
+    bool multicast = false;
+    bool room_for_two = false;  // CT2 high
+    bool turn_held = false;     // O of the cycle before valid
+    bool owner = false;         // and naming this input
+    int64_t head_slot = 0;      // slot in which a unicast cell became the committed head
+  };
+
+  // One turn: the first cycle O names its owner, the cycle its owner's head was issued or its input
+  // flushed, and the first cycle of the turn with CT high
+  struct TurnRecord {
+    int owner = 0;
+    int64_t start = 0;
+    int64_t end = -1;
+    bool flushed = false;
+    int64_t credit = -1;
+  };
+
+  TurnWatch(Env& env, Config config) : env_(env), config_(std::move(config)) {
+    heads_.assign(static_cast<size_t>(env.num_ports), Head{});
+    watched_.assign(static_cast<size_t>(env.num_ports), false);
+    last_issue_slot_.assign(static_cast<size_t>(env.num_ports), -1);
+    served_.assign(static_cast<size_t>(env.num_ports), 0);
+    for (int input : config_.inputs) {
+      env.check(input >= 0 && input < env.num_ports, "watched input outside the build");
+      watched_[static_cast<size_t>(input)] = true;
+    }
+    // No cell of the class has reached the output since reset, so O is at its reset value
+    const int64_t now = env.cycle();
+    for (int64_t n = now - 1; n <= now + 1; ++n) {
+      turn_at(n) = emb::Turn{};
+      used_at(n) = 0;
+    }
+    flushes_seen_ = env.flushes.size();
+    open_ = [](int64_t) { return true; };
+    env.tready_force[config_.output] = 1;
+  }
+
+  void set_open(std::function<bool(int64_t)> open) {
+    open_ = std::move(open);
+    env_.tready_force[config_.output] = open_(env_.cycle() + 1) ? 1 : 0;
+  }
+
+  uint64_t send(int input) {
+    env_.check(watched_.at(static_cast<size_t>(input)), "input " + std::to_string(input) + " is not watched");
+    Head& head = heads_[static_cast<size_t>(input)];
+    env_.check(!head.present, "input " + std::to_string(input) + " already has a cell waiting");
+    head = Head{};
+    head.present = true;
+    head.id = env_.send(input, config_.output, config_.cls);
+    return head.id;
+  }
+
+  bool waiting(int input) const { return heads_.at(static_cast<size_t>(input)).present; }
+  bool promoted(int input) const { return promoted_at(input, env_.cycle()); }
+  emb::Turn owner() const { return turn_at(env_.cycle()); }
+  bool credit_free() const { return can_take_any(env_.cycle()); }
+
+  void observe(const emb::CycleOut& out) {
+    const int64_t n = env_.cycle();
+    note_arrivals();
+    note_flushes(n);
+    note_departure(out, n);
+    if (out.issue_valid) check_issue(out, n - 1);
+
+    // Credits in use in this cycle, and the turn for the next from this cycle's promoted bits
+    used_at(n) = used_at(n - 1) + taken_[n % kRing] - returned_[n % kRing];
+    taken_[n % kRing] = 0;
+    returned_[n % kRing] = 0;
+    env_.check(used_at(n) >= 0 && used_at(n) <= config_.reserve + config_.pool,
+               "the watch counts " + std::to_string(used_at(n)) + " credits in use at output " +
+                   std::to_string(config_.output));
+    if (!turns_.empty() && turns_.back().end < 0 && turns_.back().credit < 0 && ct(n)) turns_.back().credit = n;
+    step_turn(n);
+
+    // Heads flushed in this cycle lose their promoted bit at its end
+    for (size_t i = 0; i < heads_.size(); ++i) {
+      if (heads_[i].present && heads_[i].flushed >= 0 && heads_[i].flushed <= n) heads_[i] = Head{};
+    }
+    env_.tready_force[config_.output] = open_(n + 1) ? 1 : 0;
+  }
+
+  const std::vector<Issue>& issues() const { return issues_; }
+  const std::vector<TurnRecord>& turns() const { return turns_; }
+  int served(int input) const { return served_.at(static_cast<size_t>(input)); }
+  int withheld() const { return withheld_; }
+
+  // Longest wait of a head until its issue, turn until its owner's issue and wait of a turn for a
+  // credit (F), in slots, each counted from its start or from cycle from, whichever is later
+  int64_t worst_wait(int64_t from = 0) const {
+    int64_t worst = 0;
+    for (const Issue& issue : issues_) {
+      if (!issue.multicast) worst = std::max(worst, issue.cycle / 8 - std::max(issue.head_slot, from / 8));
+    }
+    return worst;
+  }
+  int64_t worst_turn(int64_t from = 0) const {
+    int64_t worst = 0;
+    for (const TurnRecord& turn : turns_) {
+      if (turn.end >= 0 && !turn.flushed && turn.end >= from) {
+        worst = std::max(worst, turn.end / 8 - std::max(turn.start, from) / 8);
+      }
+    }
+    return worst;
+  }
+  int64_t worst_f(int64_t from = 0) const {
+    int64_t worst = 0;
+    for (const TurnRecord& turn : turns_) {
+      if (turn.credit >= from) worst = std::max(worst, (turn.credit - std::max(turn.start, from) + 7) / 8);
+    }
+    return worst;
+  }
+
+  // Count the issues of one kind in a range of cycles
+  int count(const std::function<bool(const Issue&)>& kind, int64_t from = 0) const {
+    int total = 0;
+    for (const Issue& issue : issues_) total += issue.cycle >= from && kind(issue);
+    return total;
+  }
+
+  // Inputs served by unicast issues from a cycle on, in order
+  std::vector<int> order(int64_t from = 0) const {
+    std::vector<int> inputs;
+    for (const Issue& issue : issues_) {
+      if (!issue.multicast && issue.cycle >= from) inputs.push_back(issue.input);
+    }
+    return inputs;
+  }
+
+  // Every turn ended by an issue within bound slots of its start and every cell issued within
+  // wait_limit slots of becoming head, with F within its bound
+  void check_bounds(int64_t f_slots, int64_t wait_limit, const std::string& what, int64_t from = 0) const {
+    const int64_t f = worst_f(from);
+    const int64_t turn = worst_turn(from);
+    const int64_t wait = worst_wait(from);
+    env_.check(f <= f_slots, what + ": a turn waited " + std::to_string(f) +
+                                 " slots for a credit, beyond the test's bound on F of " + std::to_string(f_slots));
+    const int64_t bound = turn_bound(env_, f_slots);
+    env_.check(turn <= bound, what + ": a turn lasted " + std::to_string(turn) + " slots, beyond F + 4P + 3 = " +
+                                  std::to_string(bound));
+    env_.check(wait <= wait_limit, what + ": a cell waited " + std::to_string(wait) +
+                                       " slots as head, beyond the bound of " + std::to_string(wait_limit));
+  }
+
+ private:
+  static constexpr int kRing = 64;
+
+  struct Head {
+    bool present = false;
+    uint64_t id = 0;
+    int64_t linked = -1;   // cycle W+1, at whose end the enqueue notice is applied
+    int64_t promote = -1;  // sweep cycle at whose end promoted is set
+    int64_t head_slot = 0;  // slot in which the cell became the committed head
+    int64_t flushed = -1;   // first cycle D of a flush of its input
+  };
+
+  emb::Turn& turn_at(int64_t n) { return turns_ring_[static_cast<size_t>((n % kRing + kRing) % kRing)]; }
+  const emb::Turn& turn_at(int64_t n) const { return turns_ring_[static_cast<size_t>((n % kRing + kRing) % kRing)]; }
+  int& used_at(int64_t n) { return used_ring_[static_cast<size_t>((n % kRing + kRing) % kRing)]; }
+  int used_at(int64_t n) const { return used_ring_[static_cast<size_t>((n % kRing + kRing) % kRing)]; }
+
+  // Credit rule for the class with u credits in use at the output and none of the other classes
+  bool rule(int u) const {
+    return u < kBankCells && (u < config_.reserve || std::max(0, u - config_.reserve) < config_.pool);
+  }
+  bool ct(int64_t n) const { return rule(used_at(n - 1)); }
+  bool ct2(int64_t n) const { return rule(used_at(n - 1) + 1); }
+  bool can_take(int input, int64_t n) const {
+    const emb::Turn& turn = turn_at(n - 1);
+    return ct2(n) || (ct(n) && (!turn.valid || turn.input == input));
+  }
+  bool can_take_any(int64_t n) const { return ct(n); }
+
+  bool promoted_at(int input, int64_t n) const {
+    const Head& head = heads_.at(static_cast<size_t>(input));
+    if (!head.present || head.linked < 0) return false;
+    if (head.flushed >= 0 && head.flushed < n) return false;
+    return head.promote < n;
+  }
+
+  // Sweep that promotes a lone cell: the first sweep of its class after its notice with its
+  // wait at the age limit
+  void note_arrivals() {
+    const int age = std::max(config_.age_limit, 1);
+    for (size_t i = 0; i < heads_.size(); ++i) {
+      Head& head = heads_[i];
+      if (!head.present || head.linked >= 0) continue;
+      auto it = env_.expected.find(head.id);
+      if (it == env_.expected.end() || it->second.last_beat_cycle == 0) continue;
+      const int64_t t = static_cast<int64_t>(it->second.last_beat_cycle);
+      const int64_t write = t % 2 ? t + 1 : t + 2;
+      head.linked = write + 1;
+      const int64_t stamp = head.linked / 8;
+      const int64_t first_slot = (head.linked + 1 - config_.cls + 7) / 8;
+      head.promote = 8 * std::max(stamp + age, first_slot) + config_.cls;
+      head.head_slot = std::max(stamp, last_issue_slot_[i]);
+    }
+  }
+
+  void note_flushes(int64_t n) {
+    for (; flushes_seen_ < env_.flushes.size(); ++flushes_seen_) {
+      const auto& [input, start] = env_.flushes[flushes_seen_];
+      env_.check(start == n, "a flush was seen late by the watch");
+      Head& head = heads_[static_cast<size_t>(input)];
+      if (head.present) head.flushed = start;
+      // A transfer of the input issued in D-1 or D-2 is cancelled and its credits return at y+2
+      for (const Issue& issue : issues_) {
+        if (issue.input == input && !issue.multicast && (issue.cycle == start - 1 || issue.cycle == start - 2)) {
+          returned_[(issue.cycle + 3) % kRing] += 1;
+        }
+      }
+      if (!turns_.empty() && turns_.back().end < 0 && turns_.back().owner == input) {
+        turns_.back().end = start;
+        turns_.back().flushed = true;
+      }
+    }
+  }
+
+  // A class's credit returns at the end of the cycle after its beat 7 is accepted
+  void note_departure(const emb::CycleOut& out, int64_t n) {
+    const auto& port = out.port[config_.output];
+    if (!port.m_tvalid || !open_(n)) return;
+    if (beat_ == 0) departing_ = (port.m_tdata[0] >> 1) & 3;
+    if (port.m_tlast) {
+      if (departing_ == config_.cls) returned_[(n + 2) % kRing] += 1;
+      beat_ = 0;
+    } else {
+      ++beat_;
+    }
+  }
+
+  void check_issue(const emb::CycleOut& out, int64_t y) {
+    const int j = config_.output;
+    const emb::Turn turn = turn_at(y - 1);
+    for (int i = 0; i < env_.num_ports; ++i) {
+      const emb::Xfer& xfer = out.issue[i];
+      if (!xfer.matched || xfer.output != j) continue;
+      if (!watched_[static_cast<size_t>(i)]) {
+        env_.check(xfer.count == 0 || xfer.cls != config_.cls,
+                   "input " + std::to_string(i) + ", which the watch does not follow, sent a cell of class " +
+                       std::to_string(config_.cls) + " to output " + std::to_string(j));
+        continue;
+      }
+      const bool promoted = promoted_at(i, y);
+      const bool allowed = can_take(i, y);
+      const int want = promoted && allowed ? 1 : 0;
+      if (xfer.count != want) {
+        env_.fail("issue of cycle " + std::to_string(y) + " moved " + std::to_string(xfer.count) + " cells from input " +
+                  std::to_string(i) + " to output " + std::to_string(j) + ", the turn rule gives " +
+                  std::to_string(want) + " (promoted " + std::to_string(promoted) + ", credits in use " +
+                  std::to_string(used_at(y - 1)) + ", CT " + std::to_string(ct(y)) + ", CT2 " +
+                  std::to_string(ct2(y)) + ", turn " + (turn.valid ? std::to_string(turn.input) : "free") + ")");
+      }
+      if (promoted && ct(y) && !allowed) ++withheld_;
+      if (xfer.count == 0) continue;
+      env_.check(xfer.cls == config_.cls && xfer.head_bank == 0,
+                 "a watched cell left from bank " + std::to_string(xfer.head_bank) + " in class " +
+                     std::to_string(xfer.cls));
+      Head& head = heads_[static_cast<size_t>(i)];
+      record_issue(y, i, false, turn, head.head_slot);
+
+      // The head is issued, so its promoted bit clears at the end of y and the turn may pass
+      last_issue_slot_[static_cast<size_t>(i)] = y / 8;
+      head = Head{};
+      ++served_[static_cast<size_t>(i)];
+      if (!turns_.empty() && turns_.back().end < 0 && turns_.back().owner == i) turns_.back().end = y;
+    }
+
+    // Multicast copies read CT alone
+    for (int i = 0; i < env_.num_ports; ++i) {
+      const emb::McastXfer& entry = out.mcast[i];
+      if (!entry.valid || !(entry.dest >> j & 1)) continue;
+      env_.check(entry.cls == config_.cls && entry.head_bank == 0,
+                 "a multicast copy to the watched output in class " + std::to_string(entry.cls) + " from bank " +
+                     std::to_string(entry.head_bank));
+      env_.check(ct(y), "a multicast copy to output " + std::to_string(j) + " took a credit with CT low");
+      record_issue(y, i, true, turn, 0);
+    }
+  }
+
+  void record_issue(int64_t y, int input, bool multicast, const emb::Turn& turn, int64_t head_slot) {
+    Issue issue;
+    issue.head_slot = head_slot;
+    issue.cycle = y;
+    issue.input = input;
+    issue.multicast = multicast;
+    issue.room_for_two = ct2(y);
+    issue.turn_held = turn.valid;
+    issue.owner = turn.valid && turn.input == input;
+    issues_.push_back(issue);
+    taken_[(y + 1) % kRing] += 1;
+  }
+
+  // O at the end of cycle n from the promoted bits of cycle n
+  void step_turn(int64_t n) {
+    const emb::Turn held = turn_at(n);
+    emb::Turn next = held;
+    if (!(held.valid && promoted_at(held.input, n))) {
+      next.valid = false;
+      for (int step = 1; step <= env_.num_ports; ++step) {
+        const int input = (held.input + step) % env_.num_ports;
+        if (watched_[static_cast<size_t>(input)] && promoted_at(input, n)) {
+          next.input = input;
+          next.valid = true;
+          break;
+        }
+      }
+    }
+    turn_at(n + 1) = next;
+    if (next.valid && (!held.valid || next.input != held.input)) {
+      if (!turns_.empty() && turns_.back().end < 0) {
+        env_.fail("the turn of input " + std::to_string(turns_.back().owner) + " passed before its head was issued");
+      }
+      turns_.push_back(TurnRecord{next.input, n + 1});
+    }
+  }
+
+  Env& env_;
+  Config config_;
+  std::vector<Head> heads_;
+  std::vector<bool> watched_;
+  std::vector<int64_t> last_issue_slot_;
+  std::vector<int> served_;
+  std::array<emb::Turn, kRing> turns_ring_{};
+  std::array<int, kRing> used_ring_{};
+  std::array<int, kRing> taken_{};
+  std::array<int, kRing> returned_{};
+  std::function<bool(int64_t)> open_;
+  size_t flushes_seen_ = 0;
+  int beat_ = 0;
+  int departing_ = -1;
+  std::vector<Issue> issues_;
+  std::vector<TurnRecord> turns_;
+  int withheld_ = 0;
+};
+
+// Output open in open_slots of every period_slots slots, from the given offset
+std::function<bool(int64_t)> periodic(int period_slots, int open_slots, int offset) {
+  return [=](int64_t cycle) {
+    if (cycle < 0) return false;
+    const int64_t position = ((cycle / 8) - offset) % period_slots;
+    return (position + period_slots) % period_slots < open_slots;
+  };
+}
+
+// Run the watched inputs, each keeping one cell queued for the output and sending the next once
+// the last is issued, for the given slots
+void keep_queued(Env& env, TurnWatch& watch, const std::vector<int>& inputs, int64_t end_slot,
+                 const std::function<bool(int)>& may_send = nullptr) {
+  while (env.cycle() < 8 * end_slot) {
+    env.step();
+    for (int input : inputs) {
+      if (!watch.waiting(input) && (!may_send || may_send(input))) watch.send(input);
+    }
+    if (env.cycle() % (8 * 200) == 0) {
+      std::string line = "slot " + std::to_string(env.cycle() / 8) + ":";
+      for (int input : inputs) line += " input " + std::to_string(input) + " " + std::to_string(watch.served(input));
+      say("%s issued", line.c_str());
+    }
+  }
+}
+
+// Inputs in the order the turn visits them, from the one after a given input
+int next_in_order(const std::vector<int>& inputs, int after, int ports) {
+  for (int step = 1; step <= ports; ++step) {
+    const int input = (after + step) % ports;
+    if (std::find(inputs.begin(), inputs.end(), input) != inputs.end()) return input;
+  }
+  return -1;
+}
+
+// Check that every unicast issue from a cycle on goes to the input after the last one served,
+// which is how the turns pass while every input keeps a promoted cell and one credit is in play
+void check_cyclic(Env& env, const TurnWatch& watch, const std::vector<int>& inputs, int64_t from,
+                  const std::string& what) {
+  const std::vector<int> order = watch.order(from);
+  for (size_t k = 1; k < order.size(); ++k) {
+    const int want = next_in_order(inputs, order[k - 1], env.num_ports);
+    env.check(order[k] == want, what + ": issue " + std::to_string(k) + " after slot " + std::to_string(from / 8) +
+                                    " went to input " + std::to_string(order[k]) + " after input " +
+                                    std::to_string(order[k - 1]) + ", the turn passes to input " +
+                                    std::to_string(want));
+  }
+}
+
+struct RotationCase {
+  uint32_t reserve_word = kReserveOne;
+  int reserve = 1;
+  int pool = 0;
+  std::vector<int> offsets;
+  int slots = 300;
+};
+
+constexpr int kRotationWarmupSlots = 40;
+constexpr int kPoolRoundSlots = 25;
+constexpr int kPoolSlowPeriod = 3;
+
+// Three promoted inputs share output 5 for a class that has one credit per bank, and the output
+// takes beats in one slot of every eight, so each credit returns alone
+void run_rotation(Env& env, const RotationCase& test, const std::string& what) {
+  const std::vector<int> inputs = {1, 2, 3};
+  const int64_t f_slots = f_bound(kTreadyPeriodSlots, 1, test.reserve + test.pool);
+  const int64_t wait_limit = scarce_bound(env, kTurnAgeLimit, f_slots);
+  say("%s: F at most %lld slots, turns within %lld slots, each head within %lld slots", what.c_str(),
+      static_cast<long long>(f_slots), static_cast<long long>(turn_bound(env, f_slots)),
+      static_cast<long long>(wait_limit));
+  for (int offset : test.offsets) {
+    setup_turn(env, test.reserve_word, kTurnAgeLimit);
+    TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnClass, kTurnAgeLimit, test.reserve, test.pool, inputs});
+    watch.set_open(periodic(kTreadyPeriodSlots, 1, offset));
+    env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(out); };
+    const int64_t start = env.cycle();
+    keep_queued(env, watch, inputs, start / 8 + test.slots);
+    watch.set_open([](int64_t) { return true; });
+    finish(env, 20000);
+    env.on_cycle = nullptr;
+
+    // Judge the slots after the warm-up
+    const int64_t from = 8 * (start / 8 + kRotationWarmupSlots);
+    std::array<int, 3> cells{};
+    for (const auto& issue : watch.issues()) {
+      if (issue.cycle >= from && issue.cycle < 8 * (start / 8 + test.slots)) ++cells[static_cast<size_t>(issue.input - 1)];
+    }
+    const int most = *std::max_element(cells.begin(), cells.end());
+    const int least = *std::min_element(cells.begin(), cells.end());
+    const int last_credit = watch.count([](const TurnWatch::Issue& issue) { return !issue.room_for_two; }, from);
+    say("%s, offset %d: inputs 1, 2 and 3 issued %d, %d and %d cells, %d by the last credit, %d withheld matches, "
+        "worst turn %lld slots, worst F %lld, worst wait %lld",
+        what.c_str(), offset, cells[0], cells[1], cells[2], last_credit, watch.withheld(),
+        static_cast<long long>(watch.worst_turn()), static_cast<long long>(watch.worst_f()),
+        static_cast<long long>(watch.worst_wait()));
+    const int windows = (test.slots - kRotationWarmupSlots) / kTreadyPeriodSlots;
+    env.check(cells[0] + cells[1] + cells[2] >= windows - 2,
+              what + ": output 5 took fewer cells than its tready windows, so the case was not reached");
+    env.check(last_credit > 0, what + ": no issue took the last credit, so the turn was never needed");
+    check_cyclic(env, watch, inputs, from, what);
+    env.check(most - least <= 1, what + ": shares of " + std::to_string(least) + " to " + std::to_string(most) +
+                                     " cells differ by more than one cell");
+    watch.check_bounds(f_slots, wait_limit, what);
+  }
+}
+
+// Stop the output once a cell holds its one credit, and return the cycle of that issue
+int64_t stop_on_issue(Env& env, TurnWatch& watch, int output) {
+  const size_t before = watch.issues().size();
+  env.run_until([&] { return watch.issues().size() > before; }, 8 * 200, "an issue to output " + std::to_string(output));
+  watch.set_open([](int64_t) { return false; });
+  return watch.issues().back().cycle;
+}
+
+}  // namespace
+
+// Two promoted queues contend for one class credit that an output returns every eight slots.
+// Each input must be served in every service-bound window and get a third of the cells, at every
+// phase of the tready window.
+void test_promo_scarce_credit(Env& env) {
+  const int slots = env.options.slots > 0 ? env.options.slots : kScarceOffsetSlots;
+  const int64_t window = service_window(env);
+  say("age limit %u, reserve 0x%08X, window %lld slots, %d slots per offset", kScarceAgeLimit, kScarceReserve,
+      static_cast<long long>(window), slots);
+  env.check(slots - kScarceWarmupSlots >= 2 * window, "the run is too short to hold two service windows");
+
+  std::vector<ScarceResult> results;
+  for (int offset = 0; offset < kTreadyPeriodSlots; ++offset) results.push_back(run_scarce_offset(env, offset, slots));
+
+  // Print one line per offset, then fail on any offset that missed
+  std::string missed;
+  say("offset  input 1  input 2  gap 1  gap 2  verdict");
+  for (const ScarceResult& result : results) {
+    const bool pass = result.bounded && result.fair;
+    say("%6d  %7d  %7d  %5lld  %5lld  %s", result.offset, result.cells[0], result.cells[1],
+        static_cast<long long>(result.longest_gap[0]), static_cast<long long>(result.longest_gap[1]),
+        pass ? "ok" : (result.bounded ? "unfair" : "starved"));
+    if (!pass) missed += (missed.empty() ? "" : ", ") + std::to_string(result.offset);
+  }
+  env.check(missed.empty(), "offsets " + missed + " of the tready window left an input unserved for " +
+                                std::to_string(window) + " slots or below a third of the cells");
+}
+
+// Three promoted inputs take the one credit of class 2 at output 5 in turn, at every phase of the
+// output's tready window
+void test_turn_three_inputs(Env& env) {
+  RotationCase test;
+  test.offsets = {0, 1, 2, 3, 4, 5, 6, 7};
+  test.slots = env.options.slots > 0 ? env.options.slots : 300;
+  run_rotation(env, test, "one credit per bank");
+}
+
+// No reserve and a shared pool of one: CT2 is never high, so every credit is a last credit
+void test_turn_pool_one(Env& env) {
+  RotationCase test;
+  test.reserve_word = kPoolOne;
+  test.reserve = 0;
+  test.pool = 1;
+  test.offsets = {0, 3, 6};
+  test.slots = env.options.slots > 0 ? env.options.slots : 300;
+  run_rotation(env, test, "pool of one");
+}
+
+// No reserve and a shared pool of two. In rounds the three inputs send a cell together to an idle
+// output, so that all three are promoted with both credits free: any of them can take the first
+// credit by room for two, and the second goes only to the owner of the turn. Between rounds the
+// output takes beats in one slot of every three, so that credits also come back one at a time.
+void test_turn_pool_two(Env& env) {
+  const std::vector<int> inputs = {1, 2, 3};
+  const int rounds = env.options.slots > 0 ? env.options.slots / kPoolRoundSlots : 24;
+  setup_turn(env, kPoolTwo, kTurnAgeLimit);
+  TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnClass, kTurnAgeLimit, 0, 2, inputs});
+  env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(out); };
+  for (int round = 0; round < rounds; ++round) {
+    const bool slow = round % 2 == 1;
+    watch.set_open(slow ? periodic(kPoolSlowPeriod, 1, 0) : [](int64_t) { return true; });
+    env.run_until([&] { return !watch.waiting(1) && !watch.waiting(2) && !watch.waiting(3); }, 8 * 200,
+                  "the cells of the round before");
+    env.run_to_phase(0);
+    for (int input : inputs) watch.send(input);
+    env.run(8 * kPoolRoundSlots);
+  }
+  watch.set_open([](int64_t) { return true; });
+  finish(env, 20000);
+  env.on_cycle = nullptr;
+
+  const int room = watch.count([](const TurnWatch::Issue& issue) { return issue.room_for_two; });
+  const int room_other = watch.count(
+      [](const TurnWatch::Issue& issue) { return issue.room_for_two && issue.turn_held && !issue.owner; });
+  const int last = watch.count([](const TurnWatch::Issue& issue) { return !issue.room_for_two; });
+  const int last_owner = watch.count([](const TurnWatch::Issue& issue) { return !issue.room_for_two && issue.owner; });
+  const int64_t f_slots = f_bound(kPoolSlowPeriod, 1, 2);
+  const int64_t wait_limit = scarce_bound(env, kTurnAgeLimit, f_slots);
+  say("%zu issues: %d with room for two (%d to an input other than the owner), %d by the last credit (%d to the "
+      "owner), %d withheld matches; inputs 1, 2 and 3 issued %d, %d and %d cells",
+      watch.issues().size(), room, room_other, last, last_owner, watch.withheld(), watch.served(1), watch.served(2),
+      watch.served(3));
+  say("worst turn %lld slots (bound %lld), worst F %lld (bound %lld), worst wait %lld (bound %lld)",
+      static_cast<long long>(watch.worst_turn()), static_cast<long long>(turn_bound(env, f_slots)),
+      static_cast<long long>(watch.worst_f()), static_cast<long long>(f_slots),
+      static_cast<long long>(watch.worst_wait()), static_cast<long long>(wait_limit));
+  env.check(static_cast<int>(watch.issues().size()) == 3 * rounds, "not every cell of the rounds was issued");
+  env.check(room_other > 0, "no input other than the owner took a credit with room for two");
+  env.check(last_owner > 0, "no owner took the last credit of the pool");
+  env.check(watch.withheld() > 0, "no match of an input other than the owner was kept from the last credit");
+  watch.check_bounds(f_slots, wait_limit, "pool of two");
+}
+
+// An input flushed while it holds the turn: the turn passes at the end of D+1 to the next input in
+// order, which the output serves first once it takes beats again, and the flushed input is served
+// again once it sends a new cell
+void test_turn_owner_flushed(Env& env) {
+  env.check(env.options.ecc_en, "this test needs a build with ECC_EN set");
+  const std::vector<int> inputs = {1, 2, 3};
+  setup_turn(env, kReserveOne, kTurnAgeLimit);
+  TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnClass, kTurnAgeLimit, 1, 0, inputs});
+  watch.set_open(periodic(kTreadyPeriodSlots, 1, 0));
+  env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(out); };
+  keep_queued(env, watch, inputs, env.cycle() / 8 + 100);
+
+  // Stop the output while the cell just issued holds the credit, and wait for the turn to pass
+  const int64_t issued = stop_on_issue(env, watch, kTurnOutput);
+  const int served = watch.issues().back().input;
+  env.run(16);
+  const emb::Turn owner = watch.owner();
+  env.check(owner.valid && owner.input == next_in_order(inputs, served, env.num_ports),
+            "the turn did not pass to the input after input " + std::to_string(served));
+  say("output %d stopped after the issue of cycle %lld to input %d, input %d owns the turn", kTurnOutput,
+      static_cast<long long>(issued), served, owner.input);
+
+  // Flush the owner through a double-bit error in the link entry of a class 1 queue to output 6,
+  // which its pop reads, while its class 2 cell waits for the credit
+  const int flushed = owner.input;
+  const int side_output = 6;
+  const int side_class = 1;
+  env.egress_xoff[side_output] = static_cast<uint8_t>(1 << side_class);
+  std::vector<uint64_t> side;
+  for (int k = 0; k < 3; ++k) side.push_back(env.send(flushed, side_output, side_class));
+  env.run_until(
+      [&] {
+        for (uint64_t id : side) {
+          auto it = env.expected.find(id);
+          if (it == env.expected.end() || it->second.last_beat_cycle == 0) return false;
+          if (env.cycle() < static_cast<int64_t>(it->second.last_beat_cycle) + 8) return false;
+        }
+        return true;
+      },
+      4000, "the class 1 cells to be stored");
+  env.check(env.inject_link_error(side[0], {3, 11}), "cannot flip the link entry of a stored cell");
+  const size_t flushes = env.flushes.size();
+  env.egress_xoff[side_output] = 0;
+  env.run_until([&] { return env.flushes.size() > flushes; }, 4000, "the flush of input " + std::to_string(flushed));
+  const int64_t flush = env.flushes.back().second;
+  env.check(env.flushes.back().first == flushed, "another input was flushed");
+  env.check(!watch.credit_free(), "output 5 got its credit back while stopped");
+  env.run(3);
+  const emb::Turn next = watch.owner();
+  const int want = next_in_order(inputs, flushed, env.num_ports);
+  env.check(next.valid && next.input == want, "the turn did not pass from the flushed input " +
+                                                  std::to_string(flushed) + " to input " + std::to_string(want));
+  say("input %d flushed from cycle %lld, the turn passed to input %d", flushed, static_cast<long long>(flush), want);
+
+  // Open the output again and let the flushed input send once its flush is over
+  const size_t before = watch.issues().size();
+  const int64_t reopened = env.cycle() + 1;
+  watch.set_open(periodic(kTreadyPeriodSlots, 1, static_cast<int>((env.cycle() / 8 + 1) % kTreadyPeriodSlots)));
+  keep_queued(env, watch, inputs, env.cycle() / 8 + 160, [&](int input) { return input != flushed || env.cycle() > flush + 9; });
+  watch.set_open([](int64_t) { return true; });
+  finish(env, 20000);
+  env.on_cycle = nullptr;
+
+  env.check(watch.issues().size() > before, "nothing was issued to output 5 after the flush");
+  env.check(watch.issues()[before].input == want,
+            "the first issue after the flush went to input " + std::to_string(watch.issues()[before].input) +
+                ", not to the owner, input " + std::to_string(want));
+  int again = 0;
+  for (size_t k = before; k < watch.issues().size(); ++k) again += watch.issues()[k].input == flushed;
+  env.check(again > 0, "the flushed input was not served again");
+  say("after the flush input %d was served first, and the flushed input %d was served %d times", want, flushed, again);
+  const int64_t f_slots = f_bound(kTreadyPeriodSlots, 1, 1);
+  watch.check_bounds(f_slots, scarce_bound(env, kTurnAgeLimit, f_slots), "after the flush", reopened);
+}
+
+// A queue promoted while another input owns the turn, ahead of the owner in input order: the turn
+// holds, the owner is served first, and the turn then visits the others in order
+void test_turn_promoted_ahead(Env& env) {
+  const std::vector<int> inputs = {1, 2, 3, 4};
+  setup_turn(env, kReserveOne, kTurnAgeLimit);
+  TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnClass, kTurnAgeLimit, 1, 0, inputs});
+  watch.set_open([](int64_t) { return false; });
+  env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(out); };
+
+  // Input 4's cell takes the credit and stays at the stopped output
+  watch.send(4);
+  env.run_until([&] { return watch.served(4) == 1; }, 8 * 40, "the issue of input 4's cell");
+  env.run(8 * 4);
+
+  // Input 3 is promoted alone and takes the turn, then inputs 1 and 2 are promoted
+  watch.send(3);
+  env.run_until([&] { return watch.owner().valid && watch.owner().input == 3; }, 8 * 40, "input 3 to own the turn");
+  env.run(8 * 4);
+  watch.send(1);
+  watch.send(2);
+  env.run_until([&] { return watch.promoted(1) && watch.promoted(2); }, 8 * 40, "inputs 1 and 2 to be promoted");
+  env.run(8 * 6);
+  env.check(watch.served(1) == 0 && watch.served(2) == 0 && watch.served(3) == 0,
+            "a cell was issued to the stopped output without a credit");
+  say("input 3 owns the turn while inputs 1 and 2, ahead of it, are promoted");
+
+  // Let the output take beats: the credit goes to the owner first, then in order from input 4
+  watch.set_open([](int64_t) { return true; });
+  env.run_until([&] { return watch.served(1) + watch.served(2) + watch.served(3) == 3; }, 8 * 200,
+                "the three promoted cells to be issued");
+  finish(env, 20000);
+  env.on_cycle = nullptr;
+  const std::vector<int> order = watch.order();
+  const std::vector<int> want = {4, 3, 1, 2};
+  std::string seen;
+  for (int input : order) seen += " " + std::to_string(input);
+  say("inputs served in the order%s", seen.c_str());
+  env.check(order == want, "inputs served in the order" + seen + ", the turn gives 4 3 1 2");
+}
+
+// A multicast copy takes the last credit of an output whose turn another input owns, because
+// multicast reads CT alone, and the owner is served once that copy's credit returns
+void test_turn_mcast_last_credit(Env& env) {
+  env.check(env.options.mcast_en, "this test needs a build with multicast");
+  const std::vector<int> inputs = {3, 4};
+  const int mcast_input = 6;
+  const int other_output = 7;
+  setup_turn(env, kReserveOne, kTurnAgeLimit);
+  TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnClass, kTurnAgeLimit, 1, 0, inputs});
+  watch.set_open([](int64_t) { return false; });
+  uint32_t copies = 0;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    watch.observe(out);
+    if (out.issue_valid) copies |= out.mcast[mcast_input].dest;
+  };
+
+  // Input 4's cell holds the credit at the stopped output, and input 3 is promoted and owns the turn
+  watch.send(4);
+  env.run_until([&] { return watch.served(4) == 1; }, 8 * 40, "the issue of input 4's cell");
+  watch.send(3);
+  env.run_until([&] { return watch.owner().valid && watch.owner().input == 3; }, 8 * 40, "input 3 to own the turn");
+
+  // A multicast cell of the same class for outputs 5 and 7 sends its copy to 7 and keeps 5
+  const uint64_t id = env.send_multicast(mcast_input, 1u << kTurnOutput | 1u << other_output, kTurnClass);
+  env.run_until([&] { return (copies >> other_output & 1) != 0; }, 8 * 40,
+                "the copy to output " + std::to_string(other_output));
+  env.run(8 * 4);
+  env.check(watch.count([](const TurnWatch::Issue& issue) { return issue.multicast; }) == 0,
+            "a copy went to the stopped output without a credit");
+  say("multicast cell %llu holds a residue for output %d, whose turn input 3 owns", static_cast<unsigned long long>(id),
+      kTurnOutput);
+
+  // Open the output: the multicast step sees the returned credit with the snapshot of the same
+  // engine and takes the output first
+  watch.set_open([](int64_t) { return true; });
+  env.run_until([&] { return watch.served(3) == 1; }, 8 * 200, "input 3's cell to be issued");
+  finish(env, 20000);
+  env.on_cycle = nullptr;
+
+  int64_t copy = -1;
+  int64_t owner = -1;
+  for (const auto& issue : watch.issues()) {
+    if (issue.multicast && copy < 0) {
+      copy = issue.cycle;
+      env.check(!issue.room_for_two && issue.turn_held && issue.input == mcast_input,
+                "the copy to output 5 did not take the last credit while the turn was held");
+    }
+    if (!issue.multicast && issue.input == 3) owner = issue.cycle;
+  }
+  env.check(copy >= 0, "no multicast copy reached output 5");
+  env.check(copy < owner, "the owner was served before the multicast copy, so the copy waited for the turn");
+  say("the copy to output %d took the last credit in cycle %lld while input 3 owned the turn; input 3 was issued "
+      "in cycle %lld",
+      kTurnOutput, static_cast<long long>(copy), static_cast<long long>(owner));
+}
+
+// Every input sends a lone cell for output 2 at once, in rounds, while the class has credits to
+// spare. The inputs are promoted together, so a turn is held while the engines serve them in the
+// order of their diagonals, and CT2 lets every input take a credit. Each head is issued within the
+// first service bound.
+void test_turn_credits_plentiful(Env& env) {
+  const int output = 2;
+  const int cls = 1;
+  const int age_limit = 8;
+  std::vector<int> inputs;
+  for (int i = 0; i < env.num_ports; ++i) inputs.push_back(i);
+  setup_turn(env, 0x08080808, age_limit);
+  TurnWatch watch(env, TurnWatch::Config{output, cls, age_limit, 8, kBankCells - 32, inputs});
+  env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(out); };
+
+  const int64_t bound = first_bound(env, age_limit);
+  const int rounds = env.options.slots > 0 ? std::max<int>(1, env.options.slots / static_cast<int>(bound + 1)) : 4;
+  for (int round = 0; round < rounds; ++round) {
+    for (int input : inputs) watch.send(input);
+    env.run(8 * (bound + 1));
+    say("round %d: %zu cells issued, worst wait %lld slots", round, watch.issues().size(),
+        static_cast<long long>(watch.worst_wait()));
+  }
+  finish(env, 20000);
+  env.on_cycle = nullptr;
+
+  const int held = watch.count([](const TurnWatch::Issue& issue) { return issue.turn_held && !issue.owner; });
+  const int last = watch.count([](const TurnWatch::Issue& issue) { return !issue.room_for_two; });
+  say("%zu issues, %d to an input other than the owner of a held turn, %d by the last credit; worst wait %lld slots, "
+      "bound %lld",
+      watch.issues().size(), held, last, static_cast<long long>(watch.worst_wait()), static_cast<long long>(bound));
+  env.check(static_cast<int>(watch.issues().size()) == rounds * env.num_ports, "not every cell was issued");
+  env.check(last == 0, "a credit was taken where only one was left, so credits were not plentiful");
+  env.check(held > 0, "no input other than the owner was served while a turn was held");
+  env.check(watch.worst_wait() <= bound, "a head waited " + std::to_string(watch.worst_wait()) +
+                                             " slots, beyond age limit + 3 + 4P = " + std::to_string(bound));
+}
+
+}  // namespace tb

@@ -1,0 +1,18 @@
+// Top-level tests of the credit turn
+
+#pragma once
+
+#include "tb_env.h"
+
+namespace tb {
+
+void test_promo_scarce_credit(Env& env);
+void test_turn_three_inputs(Env& env);
+void test_turn_owner_flushed(Env& env);
+void test_turn_promoted_ahead(Env& env);
+void test_turn_mcast_last_credit(Env& env);
+void test_turn_pool_one(Env& env);
+void test_turn_pool_two(Env& env);
+void test_turn_credits_plentiful(Env& env);
+
+}  // namespace tb
