@@ -103,6 +103,7 @@ class Dut {
     }
 #ifdef EMB_COVERAGE
     add_port_toggles();
+    turn_points_.add(context_.get());
     coverage_file_ = coverage_file(argc, argv);
 #endif
   }
@@ -143,6 +144,11 @@ class Dut {
   uint64_t plane_valid() const { return plane_valid_bits_; }
 
   bool has_flush_start() const { return flush_start_ != nullptr && output_flush_start_ != nullptr; }
+
+#ifdef EMB_COVERAGE
+  // Count the credit turn events of the cycle that the model and the core have just agreed on
+  void sample_turn(const emb::TurnEvents& events) { turn_points_.sample(events); }
+#endif
 
   ~Dut() {
     top_->final();
@@ -328,6 +334,7 @@ class Dut {
   }
 
   PortToggles toggles_;
+  TurnPoints turn_points_;
   std::string coverage_file_;
 #endif
   int num_ports_;

@@ -1,7 +1,8 @@
-// Port toggle coverage
+// Port toggle and credit turn coverage
 
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <functional>
 #include <memory>
@@ -9,6 +10,7 @@
 #include <type_traits>
 #include <vector>
 
+#include "emb_model.h"
 #include "verilated.h"
 #include "verilated_cov.h"
 
@@ -108,6 +110,40 @@ class PortToggles {
   };
   std::vector<Signal> signals_;
   bool started_ = false;
+};
+
+// Functional coverage of the credit turn, written as the covergroup cg_credit_turn so that the
+// report reads it beside the covergroups of dv/coverage/emb_cov.sv. The events come from the
+// reference model, which the core has matched in every cycle and every issued matching.
+class TurnPoints {
+ public:
+  void add(VerilatedContext* context) {
+    insert(context, &counts_[0], "turn_passed");
+    insert(context, &counts_[1], "turn_passed_after_flush");
+    insert(context, &counts_[2], "last_credit_withheld");
+    insert(context, &counts_[3], "owner_took_last_credit");
+    insert(context, &counts_[4], "multicast_took_last_credit");
+  }
+
+  void sample(const emb::TurnEvents& events) {
+    counts_[0] += static_cast<uint32_t>(events.passed);
+    counts_[1] += static_cast<uint32_t>(events.passed_after_flush);
+    counts_[2] += static_cast<uint32_t>(events.withheld);
+    counts_[3] += static_cast<uint32_t>(events.owner_last_credit);
+    counts_[4] += static_cast<uint32_t>(events.mcast_last_credit);
+  }
+
+ private:
+  static void insert(VerilatedContext* context, uint32_t* counter, const std::string& bin) {
+    VerilatedCovContext* coverage = context->coveragep();
+    const std::string hier = "cg_credit_turn.cp_event." + bin;
+    coverage->_inserti(counter);
+    coverage->_insertf("dv/top/tb_coverage.h", 1);
+    coverage->_insertp("type", "covergroup", "page", "v_covergroup/cg_credit_turn", "bin", bin.c_str(), "hier",
+                       hier.c_str());
+  }
+
+  std::array<uint32_t, 5> counts_{};
 };
 
 }  // namespace tb

@@ -225,6 +225,9 @@ void Env::step() {
   }
 #endif
 
+#if defined(EMB_WITH_RTL) && defined(EMB_COVERAGE)
+  if (dut_) dut_->sample_turn(model_.turn_events());
+#endif
   observe(in, *seen);
   take_model_events();
   if (on_cycle) on_cycle(*seen);
