@@ -116,6 +116,8 @@ The 32-port list holds the target runs, which the requirements measure on the
   every matching with the model while caps and thresholds change
   (``threshold_rewrite``, ``promo_threshold_rewrite``), since caps cut phases
   short more often at 32 ports;
+* the credit turn runs whose bounds grow with the port count and whose turns
+  wrap past input 31 (``promo_scarce_credit``, ``turn_credits_plentiful``);
 * the register, statistics and error tests, which read per-port registers and
   counters of ports above 7 and log ports above 7 (``apb_registers``,
   ``apb_read_strobes``, ``apb_read_wait_data``, ``header_errors``, the ``stats_`` tests but
@@ -173,6 +175,12 @@ Tests run at 8 ports only                              What they check, and why 
 ``promo_pointer``, ``promo_lone_cell``                 Promotion of lone cells of inputs 1 to 3 and
                                                        of one queue, against a bound computed for the
                                                        build.
+``turn_three_inputs``, ``turn_pool_one``,              The turn and the credit check of one output
+``turn_pool_two``, ``turn_owner_flushed``,             and class with inputs below 8. The turn is
+``turn_promoted_ahead``, ``turn_mcast_last_credit``    kept per output and class, its search from
+                                                       ``t+1`` meets the same inputs in the same order
+                                                       at 32 ports, and the watch's bounds are
+                                                       computed for the build.
 ``drr_shares``, ``drr_strict``, ``drr_xoff``,          Class scheduling inside one egress port, which
 ``drr_weight_rewrite``                                 has no port-count parameter.
 ``stats_build_off``                                    Eight cells and the statistics registers of
@@ -412,9 +420,9 @@ mcast_reset_residue      Reset while a residue is held at a paused output Multic
                                                                           queue and output afterwards, counters zero
 mcast_build_off          Valid multicast cells beside unicast cells       Delivered with MCAST_EN 1, destination drops
                                                                           with MCAST_EN 0
-promo_pointer            Thresholds (2, 4), age limit 2, class 1 one      Each match at output 4 goes to the first input,
-                         credit per bank, lone cells of inputs 1 to 3 to  searching from the run's diagonal start, whose
-                         output 4 with one stamp                          cell waits and whose pair the two matchings
+promo_pointer            Thresholds (2, 4), age limit 2, class 1 two      Each match at output 4 goes to the first input,
+                         credits per bank and no pool, lone cells of      searching from the run's diagonal start, whose
+                         inputs 1 to 3 to output 4 with one stamp         cell waits and whose pair the two matchings
                                                                           issued before it do not hold. At least one
                                                                           match moves nothing for want of a credit
 promo_many_inputs        Thresholds (2, 4), every input keeps a lone cell Worst wait as head within the age bound
@@ -477,52 +485,106 @@ cycle before. With ``f`` the smaller share and ``k`` copies sent, every copy
 must have left ``16k/f`` cycles after the send, plus two periods of the
 pattern and 160 cycles for the path through the core.
 
-Tests of known faults
----------------------
+Credit turn
+-----------
 
-A test of a known fault fails on the current core and model, and it stays in
-the testbench until a change mends the fault. It is left out of ``--list``, so
-no test list runs it, and you run it by name, for example
-``build/top/obj_8p/tb_top_8p --test promo_scarce_credit``. Each such fault is
-listed among the known issues.
+These tests give a class few credits at one output, so that the credit turn
+of the interface specification (Scheduling, Credit turn) decides which
+promoted queue takes the last free credit. Each is compared with the model in
+every cycle. Each but ``promo_scarce_credit`` also runs a watch of the turn in
+the testbench, written from the specification without the model. The
+thresholds are (2, 4), so that a lone cell requests only once promoted, and
+each watched input keeps at most one cell of the class for the output, so
+that every cell arrives at an empty queue and is stored in bank 0. From the
+cells it sends, the watch knows when each head is linked and when the sweep
+promotes it. From the issues and the beats accepted at the output it counts
+the credits of the class in use, and from these it computes ``CT``, ``CT2``
+and ``O`` cycle by cycle. At every issue step it checks that a watched input
+matched to the output moves its cell exactly when the queue is promoted and
+the input can take a credit (``CT2`` high, or ``CT`` high with the turn of
+the cycle before free or naming the input), and that every multicast copy to
+the output finds ``CT`` high. A match that the turn keeps from the last
+credit is counted as withheld.
 
-======================== ================================================ ===============================================
-Test                     Stimulus                                         Checks beyond lockstep and scoreboard
-======================== ================================================ ===============================================
-promo_scarce_credit      Age limit 2 and ``CREDIT_RESERVE`` 0x15011515,   From slot 40 on, each input is served in every
-                         so class 2 has one credit per egress bank and    window of age limit + 3 + 4 * ``NUM_PORTS``
-                         there is no shared pool. Inputs 1 and 2 each     slots (37 at 8 ports, 133 at 32) and gets at
-                         keep one class 2 cell queued for output 5 and    least a third of the cells. Output 5 must take
-                         send the next once the last is issued. Output 5  a cell in all but two of its open slots, or
-                         takes beats in one slot of every eight. The run  the case was not reached
-                         takes 1,000 slots at each of the 8 positions of
-                         that slot, with a reset before each
-======================== ================================================ ===============================================
+The watch also times every turn, from the first cycle ``O`` names its owner
+to the issue of the owner's head, and the first cycle of the turn with
+``CT`` high, which gives ``F``. The tests bound ``F`` from their own
+``tready`` pattern: a cell issued as a turn starts is queued at the egress
+19 cycles later and started within 2 more, its beats are ready 5 to 12
+cycles after the start, the output sends one cell per open slot, and ``CT``
+sees the credit 3 cycles after beat 7. For ``h`` cells of the class in the
+bank and an output open in ``o`` slots of every ``p``, ``F`` is at most
+``(36 + 8 * p * ceil(h / o)) / 8`` slots rounded up, 13 slots for one credit
+and one open slot in eight. A test then checks that the measured ``F`` is
+within that figure, that every turn ends within ``F + 4P + 3`` slots of its
+start (48 at 8 ports, 144 at 32), and that every head is issued within the
+bound under scarce credits, ``age_limit + 1 + NUM_PORTS * (F + 4P + 3)``
+slots (387 at 8 ports, 4,611 at 32).
 
-The service bound of the interface specification (Scheduling, Age promotion)
-holds only while the class can take a credit in the bank of the committed head
-in every cycle, and ``promo_scarce_credit`` breaks that condition. When output
-5 returns its one credit, the snapshots of both engines see it, and each
-engine matches output 5 to a promoted input through the first iteration of its
-own diagonal. The first issue takes the credit. The second finds none, moves
-nothing and keeps its pointer moves. The engine that issues first after each
-return has the same diagonal every time at 8 ports (one of four at 32), so it
-keeps picking the same input. The test passes once a promoted queue is served
-within the bound while its output keeps taking cells, whether or not its class
-can take a credit in every cycle.
+========================== ============================================= ============================================
+Test                       Stimulus                                      Checks beyond lockstep and scoreboard
+========================== ============================================= ============================================
+promo_scarce_credit        Age limit 2 and ``CREDIT_RESERVE``            From slot 40 on, each input is served in
+                           0x15011515, so class 2 has one credit per     every window of age limit + 3 + 4 *
+                           egress bank and there is no shared pool.      ``NUM_PORTS`` slots (37 at 8 ports, 133 at
+                           Inputs 1 and 2 each keep one class 2 cell     32) and gets at least a third of the cells.
+                           queued for output 5 and send the next once    Output 5 must take a cell in all but two of
+                           the last is issued. Output 5 takes beats in   its open slots, or the case was not reached
+                           one slot of every eight. The run takes 1,000
+                           slots at each of the 8 positions of that
+                           slot, with a reset before each
+turn_three_inputs          As ``promo_scarce_credit`` with inputs 1, 2   From slot 40 on, every issue goes to the
+                           and 3, thresholds (2, 4) and 300 slots at     input after the one served before it (1, 2,
+                           each position                                 3, 1, ...), the inputs' cells differ by at
+                                                                         most one, output 5 takes a cell in all but
+                                                                         two of its open slots, and some issue takes
+                                                                         the last credit. The watch and its bounds
+turn_pool_one              As ``turn_three_inputs`` with                 As ``turn_three_inputs``
+                           ``CREDIT_RESERVE`` 0x15001515 (class 2 has no
+                           reserve and a pool of one, so ``CT2`` is
+                           never high), at positions 0, 3 and 6
+turn_pool_two              ``CREDIT_RESERVE`` 0x14001515 (no reserve and Every cell issued. At least one input other
+                           a pool of two). In 24 rounds of 25 slots,     than the owner takes a credit by room for
+                           inputs 1, 2 and 3 send a class 2 cell at once two while a turn is held, at least one owner
+                           to an idle output 5, which takes beats in     takes the last credit, and at least one
+                           every cycle in even rounds and in one slot of match is withheld. The watch and its bounds
+                           every three in odd rounds                     (``F`` at most 11)
+turn_owner_flushed         ``turn_three_inputs`` at one position for 100 The turn passes to the input after the one
+                           slots. Output 5 is stopped just after an      served, and at the end of ``D+1`` to the
+                           issue, so that the cell holds the credit, and input after the flushed one, which the first
+                           the owner of the turn is flushed by a         issue after the output starts again serves.
+                           double-bit error in the link entry of a class The flushed input is served again. The
+                           1 queue of its own to output 6, read at its   watch, and its bounds counted from the
+                           pop. Output 5 then takes beats again for 160  restart
+                           slots, and the flushed input sends again from
+                           ``D+10``
+turn_promoted_ahead        Output 5 stopped. A class 2 cell of input 4   Issues in the order 4, 3, 1, 2: the turn
+                           takes the credit, input 3 is promoted alone   holds while inputs ahead of its owner are
+                           and takes the turn, then inputs 1 and 2 are   promoted, and passes in order. The watch
+                           promoted. The output then takes beats
+turn_mcast_last_credit     As ``turn_promoted_ahead`` with input 3 alone The copy to output 7 leaves while output 5
+                           owning the turn, then a class 2 multicast     is stopped. Once output 5 takes beats, the
+                           cell of input 6 for outputs 5 and 7           copy to it takes the last credit while input
+                                                                         3 owns the turn, and input 3 is issued after
+                                                                         it. The watch
+turn_credits_plentiful     Age limit 8 and the reset reserves. In four   Every issue has room for two, at least one
+                           rounds of age limit + 4 + 4P slots, every     input other than the owner of a held turn is
+                           input sends a lone class 1 cell for output 2  served, and every head is issued within age
+                           at once                                       limit + 3 + 4P slots (43 at 8 ports, 139 at
+                                                                         32). The watch
+========================== ============================================= ============================================
 
-The test fails on every build it was run on (the 32-port core was not run).
-The table gives the cells issued to inputs 1 and 2 from slot 40 to
-slot 999 at each position of the open slot. Where an input got no cell, it was
-matched 120 times and no match moved a cell.
-
-======== ============================ ============================ ============================
-Position 8 ports, core and model      8 ports, model alone (lean)  32 ports, model alone
-======== ============================ ============================ ============================
-0        120 and 0                    120 and 0                    120 and 0
-1        0 and 120                    0 and 120                    90 and 30
-2 to 7   120 and 0                    120 and 0                    120 and 0
-======== ============================ ============================ ============================
+Before the credit turn, ``promo_scarce_credit`` failed at every position of
+its window at 8 ports: the engine that issued first after each return had the
+same diagonal every time and kept picking the same input. Run against the
+core before the credit turn with the new model (RTL of commit dbc08e5), every
+test above but ``turn_mcast_last_credit`` and ``turn_credits_plentiful``
+fails at its first issue that the turn changes. Run with the model before the
+credit turn standing in for the core, the watch fails the same tests at their
+first issue to an input that the turn keeps from the last credit, and
+``promo_scarce_credit`` fails its own checks. ``turn_mcast_last_credit`` and
+``turn_credits_plentiful`` guard the other side of the rule: a model or core
+that bound multicast copies to the turn, or that ignored ``CT2``, fails them.
 
 Single-plane operation
 ----------------------
@@ -950,6 +1012,13 @@ in every run:
 * a promoted pair issued by a run on its own diagonal (promo_diag_pattern,
   promo_classes_one_pair);
 * a head promoted longer than the stamp range (promo_lone_cell);
+* a turn passed in input order, held while a queue ahead of its owner is
+  promoted, and passed after its owner's flush (turn_three_inputs,
+  turn_promoted_ahead, turn_owner_flushed);
+* a last credit withheld from a match of an input other than the owner, a
+  credit taken by room for two while a turn is held, and a multicast copy
+  taking the last credit of a held turn (turn_pool_two,
+  turn_mcast_last_credit);
 * a statistics read in the cycle of an increment (stats_same_cycle);
 * a fence change copied during an input flush and during an output flush
   (plane_fence_input_flush, plane_fence_output_flush);
@@ -2031,7 +2100,16 @@ cg_port_enable              A disabled port enabled again with neither, one or b
 cg_port_drained_irq         ``IRQ_STATUS.PORT_DRAINED`` set, set while a write that enables the
                             port takes effect, and not set because the enable took effect at
                             the edge that set the second drained bit
+cg_credit_turn              A turn passed from one owner to another input, passed after its
+                            owner's input flush, a last credit withheld from an input other
+                            than the owner, a last credit taken by the owner, and a multicast
+                            copy taking the last credit while a turn is held
 =========================== ===================================================================
+
+``cg_credit_turn`` is counted by the top-level testbench (``dv/top/tb_coverage.h``)
+from the reference model's turn events of each cycle, after the core has
+matched the model in that cycle, and is written into the same data file as a
+covergroup.
 
 The drained bits are sampled against the conditions as the drain unit
 registers them, so a bit that two conditions held back to the same cycle counts
