@@ -555,9 +555,14 @@ turn_owner_flushed         ``turn_three_inputs`` at one position for 100 The tur
                            the owner of the turn is flushed by a         issue after the output starts again serves.
                            double-bit error in the link entry of a class The flushed input is served again. The
                            1 queue of its own to output 6, read at its   watch, and its bounds counted from the
-                           pop. Output 5 then takes beats again for 160  restart
-                           slots, and the flushed input sends again from
-                           ``D+10``
+                           pop. Output 5 then takes beats again for 160  restart. In the second run ``D`` is ``8K+4``
+                           slots, and the flushed input sends again from (or ``8K+5`` for a bitmap read a cycle
+                           ``D+10``. A second run stops output 5 with    later), the snapshot of ``8K+6`` still reads
+                           input 1 owning the turn and input 2 waiting,  the flushed owner, and input 2 is issued in
+                           lets the held cell leave in cycles ``8K-7``   cycle ``8K+32``
+                           to ``8K`` and flushes input 1 by a bitmap
+                           error of a multicast cell whose last row is
+                           written in ``8K+2``
 turn_promoted_ahead        Output 5 stopped. A class 2 cell of input 4   Issues in the order 4, 3, 1, 2: the turn
                            takes the credit, input 3 is promoted alone   holds while inputs ahead of its owner are
                            and takes the turn, then inputs 1 and 2 are   promoted, and passes in order. The watch
@@ -585,6 +590,8 @@ first issue to an input that the turn keeps from the last credit, and
 ``promo_scarce_credit`` fails its own checks. ``turn_mcast_last_credit`` and
 ``turn_credits_plentiful`` guard the other side of the rule: a model or core
 that bound multicast copies to the turn, or that ignored ``CT2``, fails them.
+A model whose readers saw ``O`` of their own cycle rather than of the cycle
+before fails the second run of ``turn_owner_flushed`` and no other test.
 
 Single-plane operation
 ----------------------

@@ -655,6 +655,64 @@ int64_t stop_on_issue(Env& env, TurnWatch& watch, int output) {
   return watch.issues().back().cycle;
 }
 
+// Input 1 owns the turn and input 2 waits behind it while output 5 is stopped. The output takes
+// the eight beats of its held cell in cycles 8K-7 to 8K, so that CT is high from 8K+3, and input 1
+// is flushed in D = 8K+4 by a bitmap error of a multicast cell whose last row is written in cycle
+// 8K+2. The snapshot of 8K+6 still reads input 1 as the owner and its queue empty, so input 2 is
+// first requested by the snapshot of 8K+14 and issued in cycle 8K+32. A core that reads the bitmap
+// a cycle later flushes in 8K+5, which gives the same issue.
+void flush_after_return(Env& env) {
+  env.check(env.options.mcast_en, "this test needs a build with multicast");
+  const int owner = 1;
+  const int waiting = 2;
+  setup_turn(env, kReserveOne, kTurnAgeLimit);
+  TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnClass, kTurnAgeLimit, 1, 0, {owner, waiting}});
+  watch.set_open([](int64_t) { return false; });
+  env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(out); };
+  watch.send(waiting);
+  env.run_until([&] { return watch.served(waiting) == 1; }, 8 * 40, "the issue of the cell that holds the credit");
+  watch.send(owner);
+  env.run_until([&] { return watch.owner().valid && watch.owner().input == owner; }, 8 * 40,
+                "input 1 to own the turn");
+  watch.send(waiting);
+  env.run_until([&] { return watch.promoted(waiting); }, 8 * 40, "input 2 to be promoted");
+
+  // Start the multicast cell at phase 2, so that its last beat comes at phase 1 and D at phase 4
+  while ((env.cycle() + 1) % 8 != 2) env.step();
+  const int64_t start = env.cycle() + 1 + 16;
+  const int64_t last = start + 6;
+  watch.set_open([=](int64_t cycle) { return (cycle >= last - 7 && cycle <= last) || cycle >= last + 48; });
+  while (env.cycle() < start - 1) env.step();
+  const uint64_t cell = env.send_multicast(owner, 1u << 6 | 1u << 7, 0);
+  while (env.cycle() < start + 7) env.step();
+  env.check(env.expected.at(cell).last_beat_cycle == static_cast<uint64_t>(start + 7),
+            "the multicast cell did not end in the cycle planned");
+  env.check(env.inject_fanout_error(cell, {1, 4}), "cannot flip the bitmap of the multicast cell");
+  const int64_t planned = start + 10;
+  const size_t flushes = env.flushes.size();
+  env.run_until(
+      [&] {
+        if (env.flushes.size() > flushes) return true;
+        if (env.options.model_only && env.cycle() + 1 == planned) env.start_flush(owner);
+        return false;
+      },
+      64, "the flush of input 1");
+  const int64_t flush = env.flushes.back().second;
+  env.check(env.flushes.back().first == owner, "another input was flushed");
+  env.check(flush == planned || flush == planned + 1, "the bitmap read for linking flushed in cycle " +
+                                                          std::to_string(flush) + ", not in W+2 or W+3");
+  env.run_until([&] { return watch.served(waiting) == 2; }, 8 * 40, "the issue of input 2's second cell");
+  const int64_t issued = watch.issues().back().cycle;
+  say("credit back from cycle %lld, input 1 flushed from cycle %lld (phase %lld), input 2 issued in cycle %lld",
+      static_cast<long long>(last + 3), static_cast<long long>(flush), static_cast<long long>(flush % 8),
+      static_cast<long long>(issued));
+  env.check(issued == last + 32, "input 2 was issued in cycle " + std::to_string(issued) + ", the turn read a cycle " +
+                                     "after it passes gives cycle " + std::to_string(last + 32));
+  watch.set_open([](int64_t) { return true; });
+  finish(env, 20000);
+  env.on_cycle = nullptr;
+}
+
 }  // namespace
 
 // Two promoted queues contend for one class credit that an output returns every eight slots.
@@ -751,7 +809,7 @@ void test_turn_pool_two(Env& env) {
 
 // An input flushed while it holds the turn: the turn passes at the end of D+1 to the next input in
 // order, which the output serves first once it takes beats again, and the flushed input is served
-// again once it sends a new cell
+// again once it sends a new cell. A second run flushes the owner one cycle after its credit returns.
 void test_turn_owner_flushed(Env& env) {
   env.check(env.options.ecc_en, "this test needs a build with ECC_EN set");
   const std::vector<int> inputs = {1, 2, 3};
@@ -822,6 +880,8 @@ void test_turn_owner_flushed(Env& env) {
   say("after the flush input %d was served first, and the flushed input %d was served %d times", want, flushed, again);
   const int64_t f_slots = f_bound(kTreadyPeriodSlots, 1, 1);
   watch.check_bounds(f_slots, scarce_bound(env, kTurnAgeLimit, f_slots), "after the flush", reopened);
+  env.on_cycle = nullptr;
+  flush_after_return(env);
 }
 
 // A queue promoted while another input owns the turn, ahead of the owner in input order: the turn
