@@ -591,7 +591,8 @@ first issue to an input that the turn keeps from the last credit, and
 ``turn_credits_plentiful`` guard the other side of the rule: a model or core
 that bound multicast copies to the turn, or that ignored ``CT2``, fails them.
 A model whose readers saw ``O`` of their own cycle rather than of the cycle
-before fails the second run of ``turn_owner_flushed`` and no other test.
+before fails the second run of ``turn_owner_flushed`` and no other top-level
+test.
 
 Single-plane operation
 ----------------------
