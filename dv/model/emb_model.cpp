@@ -1507,14 +1507,13 @@ struct Model::Impl {
       for (int c = 0; c < kClasses; ++c) {
         const Turn& held = turn[j][c];
         const uint32_t inputs = promoted[j][c];
+        // Hold while the owner stays promoted, else pass to the next promoted input after it
         Turn next = held;
-        if (held.valid && (inputs >> held.input & 1)) {
-          next = held;
-        } else if (inputs != 0) {
-          next.input = first_from(inputs, (held.input + 1) % n);
-          next.valid = true;
-        } else {
-          next.valid = false;
+        if (!(held.valid && (inputs >> held.input & 1))) {
+          next.valid = inputs != 0;
+          if (next.valid) {
+            next.input = first_from(inputs, (held.input + 1) % n);
+          }
         }
         turn_next[j][c] = next;
       }
