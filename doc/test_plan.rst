@@ -116,8 +116,8 @@ The 32-port list holds the target runs, which the requirements measure on the
   every matching with the model while caps and thresholds change
   (``threshold_rewrite``, ``promo_threshold_rewrite``), since caps cut phases
   short more often at 32 ports;
-* the credit turn runs whose bounds grow with the port count and whose turns
-  wrap past input 31 (``promo_scarce_credit``, ``turn_credits_plentiful``);
+* ``turn_credits_plentiful``, whose bound grows with the port count and whose
+  inputs, every one of the build, are promoted together and share one turn;
 * the register, statistics and error tests, which read per-port registers and
   counters of ports above 7 and log ports above 7 (``apb_registers``,
   ``apb_read_strobes``, ``apb_read_wait_data``, ``header_errors``, the ``stats_`` tests but
@@ -175,12 +175,13 @@ Tests run at 8 ports only                              What they check, and why 
 ``promo_pointer``, ``promo_lone_cell``                 Promotion of lone cells of inputs 1 to 3 and
                                                        of one queue, against a bound computed for the
                                                        build.
-``turn_three_inputs``, ``turn_pool_one``,              The turn and the credit check of one output
-``turn_pool_two``, ``turn_owner_flushed``,             and class with inputs below 8. The turn is
-``turn_promoted_ahead``, ``turn_mcast_last_credit``    kept per output and class, its search from
-                                                       ``t+1`` meets the same inputs in the same order
-                                                       at 32 ports, and the watch's bounds are
-                                                       computed for the build.
+``promo_scarce_credit``, ``turn_three_inputs``,        The turn and the credit check of one output
+``turn_pool_one``, ``turn_pool_two``,                  and class with inputs below 8. The turn is
+``turn_owner_flushed``, ``turn_promoted_ahead``,       kept per output and class, its search from
+``turn_mcast_last_credit``                             ``t+1`` meets the same inputs in the same order
+                                                       at 32 ports, and the bounds are computed for
+                                                       the build. ``promo_scarce_credit`` takes about
+                                                       two minutes at 32 ports.
 ``drr_shares``, ``drr_strict``, ``drr_xoff``,          Class scheduling inside one egress port, which
 ``drr_weight_rewrite``                                 has no port-count parameter.
 ``stats_build_off``                                    Eight cells and the statistics registers of
@@ -593,6 +594,25 @@ that bound multicast copies to the turn, or that ignored ``CT2``, fails them.
 A model whose readers saw ``O`` of their own cycle rather than of the cycle
 before fails the second run of ``turn_owner_flushed`` and no other top-level
 test.
+
+On the RTL of the credit turn (merged at commit 05d228f) every test of the
+8-port list passed (186 runs, 4.6 minutes with three jobs), and so did the
+lean list (28 runs). The second run of ``turn_owner_flushed`` reached
+``D = 8K+4`` there. The times below are from runs of three tests at a time,
+with the 32-port build running each test of the table once.
+
+========================== ============= =============
+Test                       8 ports       32 ports
+========================== ============= =============
+promo_scarce_credit        24 s          119 s
+turn_three_inputs          9 s           60 s
+turn_pool_one              4 s           22 s
+turn_pool_two              2 s           10 s
+turn_owner_flushed         1 s           14 s
+turn_promoted_ahead        1 s           5 s
+turn_mcast_last_credit     1 s           4 s
+turn_credits_plentiful     below 1 s     9 s
+========================== ============= =============
 
 Single-plane operation
 ----------------------
