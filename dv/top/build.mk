@@ -8,9 +8,9 @@ TOP_MODEL_BIN := $(TOP_BUILD)/tb_top_model
 TOP_LEAN_BIN := $(TOP_BUILD)/obj_lean/tb_top_lean
 TOP_LEAN_MODEL_BIN := $(TOP_BUILD)/tb_top_lean_model
 TOP_TB_SRC := $(TOP_DIR)/tb_env.cpp $(TOP_DIR)/tb_tests.cpp $(TOP_DIR)/tb_tests_cov.cpp \
-              $(TOP_DIR)/tb_tests_known.cpp
+              $(TOP_DIR)/tb_tests_turn.cpp
 TOP_TB_HDR := $(TOP_DIR)/tb_env.h $(TOP_DIR)/traffic.h $(TOP_DIR)/dut.h $(TOP_DIR)/tb_coverage.h \
-              $(TOP_DIR)/tb_tests_cov.h sw/emb_cioq_regs.h
+              $(TOP_DIR)/tb_tests_cov.h $(TOP_DIR)/tb_tests_turn.h sw/emb_cioq_regs.h
 TOP_MODEL_SRC := $(filter-out %/model_selftest.cpp,$(wildcard dv/model/*.cpp))
 TOP_VLT := $(TOP_DIR)/forceable.vlt
 TOP_DEPS := $(TOP_DIR)/build.mk $(TOP_VLT) $(RTL_SRC) $(RTL_F) $(TOP_TB_SRC) $(TOP_TB_HDR) $(TOP_MODEL_SRC) dv/model/emb_model.h
@@ -25,7 +25,7 @@ TOP_32_TESTS ?= target_uniform target_nonuniform target_bursty target_latency ze
   random_uniform_moderate random_uniform_full random_nonuniform random_bursty \
   random_mcast_uniform random_mcast_nonuniform random_mcast_bursty \
   mcast_broadcast mcast_vs_unicast mcast_no_credit promo_many_inputs promo_beside_heavy \
-  promo_diag_pattern promo_hot_spot promo_classes_one_pair threshold_rewrite promo_threshold_rewrite apb_registers apb_read_strobes header_errors \
+  promo_diag_pattern promo_hot_spot promo_classes_one_pair turn_credits_plentiful threshold_rewrite promo_threshold_rewrite apb_registers apb_read_strobes header_errors \
   reset_under_load power_up_reset stats_counters stats_same_cycle stats_reads_in_traffic stats_reset \
   ecc_single_input ecc_single_fanout ecc_single_free_list ecc_single_egress ecc_single_egress_queue \
   poison_payload poison_header_class egress_tuser flush_full_load flush_mcast_residue flush_fanout \
