@@ -1124,7 +1124,7 @@ unregistered (both by turning the copies' ``always_ff`` into
 ``always_comb``), and the fence copies load from the flush itself, a cycle
 late. Each runs against the one top-level test written for it on the
 8-port build (``test-top-case-NAME``). The first two are caught by the
-assertions ``a_check_registered`` and ``a_pause_registered`` in those tests,
+assertions ``a_reader_forms`` and ``a_pause_registered`` in those tests,
 and the third by ``a_fence_no_cell``, when an issue in the first flush
 cycle sends a cell to the flushing output.
 
