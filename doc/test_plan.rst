@@ -597,7 +597,8 @@ test.
 
 On the RTL of the credit turn (merged at commit 05d228f) every test of the
 8-port list passed (186 runs, 4.6 minutes with three jobs), and so did the
-lean list (28 runs). The second run of ``turn_owner_flushed`` reached
+lean list (28 runs) and the 32-port list (103 runs, the four target runs
+included). The second run of ``turn_owner_flushed`` reached
 ``D = 8K+4`` there. The times below are from runs of three tests at a time,
 with the 32-port build running each test of the table once.
 
