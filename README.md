@@ -275,8 +275,8 @@ port disable), before the setup uncertainty, and were not run again.
 | `emb_ingress_port` | 112 | 4,264 | 632 | 0 | 899de3e |
 | `emb_voq_buffer` | 296 | 90,383 | 109,117 | 40 | 899de3e |
 | `emb_dequeue_seq` | 223 | 17,116 | 2,651 | 0 | 899de3e |
-| `emb_rb_slice` (one of 32 in the request builder) | 240 | 57,817 | 6,757 | 0 | 360bd50 |
-| `emb_rb_credit` | 31 | 82,232 | 11,304 | 0 | 899de3e |
+| `emb_rb_slice` (one of 32 in the request builder) | 255 | 57,170 | 6,731 | 0 | 1f135a4 |
+| `emb_rb_credit` | 3 | 145,471 | 17,229 | 0 | 1f135a4 |
 | `emb_mcast_sched` | 19 | 141,538 | 16,734 | 0 | 360bd50 |
 | `emb_match_engine` (engine A) | 247 | 128,025 | 15,962 | 0 | 899de3e |
 | `emb_match_engine_b` (engine B, `ENGINE_ID` 1) | 243 | 128,159 | 16,096 | 0 | 899de3e |
@@ -287,7 +287,7 @@ port disable), before the setup uncertainty, and were not run again.
 | `emb_port_drain` | 1,687 | 5,085 | 657 | 0 | 899de3e |
 | `emb_input_drain` (one of 32) | 1,759 | 2,815 | 423 | 0 | 899de3e |
 | `emb_stats` | 1,124 | 383,805 | 54,572 | 0 | 899de3e |
-| `emb_request_builder` (32 slices, credit unit and multicast scheduler, from unit models) | 376 | 2,088,553 | 247,175 | 0 | 360bd50 |
+| `emb_request_builder` (32 slices, credit unit and multicast scheduler, from unit models) | 396 | 2,131,088 | 252,276 | 0 | 1f135a4 |
 | `emb_cioq` at 8 ports (the whole core, flat) | 826 | 1,199,739 | 1,066,352 | 336 | f3f9a47 |
 | `emb_cioq` at 32 ports (the whole core, from unit models) | 593 | 8,752,356 | 4,793,350 | 1,472 | f3f9a47 |
 
@@ -298,7 +298,7 @@ is given below in ps. Neither whole-core build has a path from input to output.
 | --- | --- | --- | --- | --- |
 | `emb_cioq` at 8 ports | +826 | +1,316 | +1,545 | f3f9a47 |
 | `emb_cioq` at 32 ports | +593 | +1,355 | +1,545 | f3f9a47 |
-| `emb_request_builder` | +692 | +376 | +1,108 | 360bd50 |
+| `emb_request_builder` | +670 | +396 | +1,108 | 1f135a4 |
 
 ### Layout
 
