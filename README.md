@@ -202,13 +202,13 @@ with the reset wait thresholds) are for information.
 
 | Figure | Traffic | Measured | Requirement | Status | Target | Commit |
 | --- | --- | --- | --- | --- | --- | --- |
-| Delivered over offered | Uniform Bernoulli, 95% | 0.9998, no admission drop | at least 0.99, no admission drop | met | `make test` (`test-top`) | 360bd50 |
-| Delivered over offered | Nonuniform, w = 0.6, 95% | 1.0000, no admission drop | at least 0.99, no admission drop | met | `make test` (`test-top`) | 360bd50 |
-| Delivered over offered | Bursty, mean burst 10, 95% | 0.9951, no admission drop | at least 0.99, no admission drop | met | `make test` (`test-top`) | 360bd50 |
-| Mean latency over ideal output-queued switch | Uniform Bernoulli, 80% | 1.182 (77.25 against 65.36 cycles) | at most 1.5 | met | `make test` (`test-top`) | 360bd50 |
-| Queueing delay over ideal | Uniform Bernoulli, 80% | 1.77 (27.25 against 15.36 cycles) | for information | | `make test` (`test-top`) | 360bd50 |
-| Zero-load latency, worst arrival phase | Single cells | 53 cycles | at most 56 cycles | met | `make test` (`test-top`) | 360bd50 |
-| Matchings issued | Every target run | one in every slot | one per slot | met | `make test` (`test-top`) | 360bd50 |
+| Delivered over offered | Uniform Bernoulli, 95% | 0.9998, no admission drop | at least 0.99, no admission drop | met | `make test` (`test-top`) | 05d228f |
+| Delivered over offered | Nonuniform, w = 0.6, 95% | 1.0000, no admission drop | at least 0.99, no admission drop | met | `make test` (`test-top`) | 05d228f |
+| Delivered over offered | Bursty, mean burst 10, 95% | 0.9951, no admission drop | at least 0.99, no admission drop | met | `make test` (`test-top`) | 05d228f |
+| Mean latency over ideal output-queued switch | Uniform Bernoulli, 80% | 1.182 (77.25 against 65.36 cycles) | at most 1.5 | met | `make test` (`test-top`) | 05d228f |
+| Queueing delay over ideal | Uniform Bernoulli, 80% | 1.77 (27.25 against 15.36 cycles) | for information | | `make test` (`test-top`) | 05d228f |
+| Zero-load latency, worst arrival phase | Single cells | 53 cycles | at most 56 cycles | met | `make test` (`test-top`) | 05d228f |
+| Matchings issued | Every target run | one in every slot | one per slot | met | `make test` (`test-top`) | 05d228f |
 | Delivered over offered, plane 0 fenced | Uniform Bernoulli, 95% | 0.9998, no admission drop | for information | | `make target-plane-fenced` | 2d14f87 |
 | Delivered over offered, plane 0 fenced | Uniform Bernoulli, 50% | 1.0000, no admission drop | for information | | `make target-plane-fenced` | 2d14f87 |
 | Delivered over offered, wait weight | Uniform Bernoulli, 95% | 0.9998, no admission drop | for information | | `make target-wait-weight` | 77ef5a1 |
@@ -216,7 +216,7 @@ with the reset wait thresholds) are for information.
 | Delivered over offered, wait weight | Bursty, mean burst 10, 95% | 0.9951, no admission drop | for information | | `make target-wait-weight` | 77ef5a1 |
 | Mean latency over ideal, wait weight | Uniform Bernoulli, 80% | 1.217 (79.54 against 65.36 cycles) | for information | | `make target-wait-weight` | 77ef5a1 |
 
-The rows of `make test` were measured on 2026-12-22, and the wait weight runs
+The rows of `make test` were measured on 2026-12-25, and the wait weight runs
 issued a matching in every slot. Multicast traffic is run by the `mcast_*` and
 `random_mcast_*` tests.
 
@@ -229,7 +229,9 @@ commit and date of the run whose depth and time are shown. Commit 2d14f87 has
 the RTL of version 1.3, 77ef5a1 that of version 1.4, d78bb16 that of
 version 1.5 (103622d has its slice), and f3f9a47 that of version 1.7 with the
 first part of port disable. The runs on f3f9a47 shared the machine with
-synthesis, gate-level runs and a layout.
+synthesis, gate-level runs and a layout. On commit 85d50a2, which adds the
+credit turn, `formal-band2`, `formal-class-rotation`, `formal-diag-step`,
+`formal-service-bound` and `formal-valid-matching` passed again.
 
 | Target | Property and task | Engine | Depth | Run time | Status | Run |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -237,6 +239,7 @@ synthesis, gate-level runs and a layout.
 | `formal-emm` | EMM(k) at every active threshold, caps of at least 4, with free requests whose second band never exceeds the band, so under either weight | smtbmc Bitwuzla | unbounded (k-induction, k = 18) | 65 s | passed | f3f9a47, 2026-12-24 |
 | `formal-diag-step` | Steps of the service bound in the engines: diagonal match, pointer moves, masked request, kept work | smtbmc Yices | unbounded (k-induction, k = 20) | 41 s | passed | f3f9a47, 2026-12-24 |
 | `formal-class-rotation` | A promoted, eligible class of a pair is issued within four issues of the pair | smtbmc Yices | unbounded (k-induction, k = 2) | 36 s | passed | f3f9a47, 2026-12-24 |
+| `formal-credit-turn` | The credit turn in the credit unit: a take by an input other than the owner leaves the owner room for one credit, and the turn passes only from an owner that is no longer promoted, with covers | smtbmc Bitwuzla | unbounded (k-induction, k = 4) | 65 s | passed | 85d50a2, 2026-12-25 |
 | `formal-service-bound` | The whole service bound at 4 ports for every age limit (the age limit plus 19 slots), on one request slice with the diagonal step assumed and the class rotation checked again, under both weights | smtbmc Bitwuzla (covers Yices) | unbounded (k-induction, k = 2) | 314 s | passed | f3f9a47, 2026-12-24 |
 | `formal-service-engines` (outside `make formal`) | The same bound at age limit 1 (20 slots) with both engines in the harness | smtbmc Yices | 200 cycles (bmc) | over 43 min (2026-12-21, not run again) | undecided at 161 cycles (see the known issues) | 2026-12-21 |
 | `formal-secded` | SECDED codec, widths 512, 32, 19, 9, 8, 7, 6, 4 and covers | smtbmc Bitwuzla | unbounded | 35 s | passed | 2d14f87, 2026-12-22 |
