@@ -587,6 +587,28 @@ exclusions (95.0% raw, 100.0% covered over all units of those builds).
 | `emb_port_drain` | 12/12 | 22/22 | 0 | 100.0% | 100.0% |
 | `emb_voq_queues` | 25/25 | 72/73 | 1 | 99.0% | 100.0% |
 
+The units that the repairs after version 1.8 and the credit turn changed
+were measured again by `make coverage COVERAGE_32=0 JOBS=2` on 2026-12-25 on
+commit 9f57b0e (the RTL of commit 05d228f), without the 32-port build: every
+8-port test (186 runs), the lean list (28 runs) and the unit testbenches, all
+passing. Every unit meets the target after its exclusions (94.9% raw, 100.0%
+covered over all units of those builds). The credit unit's new exclusions are
+the fault branches of its assertions. The covergroup of the credit turn hit 5
+of 5 bins. Of the 382 functional bins, 13 were not hit on these builds: 12
+need more than 8 ports (multicast fanouts of 9 or more, band-5 iterations 6
+and 7), and the bin of an output whose class queues are the last condition
+of its drain, which `random_port_discard` reached before the credit turn, is
+no longer reached by any test.
+
+| Unit | Lines | Branches | Excluded | Raw | Covered |
+| --- | --- | --- | --- | --- | --- |
+| `emb_ctrl` | 26/26 | 109/114 | 5 | 96.4% | 100.0% |
+| `emb_egress_sched` | 18/20 | 52/53 | 3 | 95.9% | 100.0% |
+| `emb_mcast_sched` | 37/37 | 58/64 | 6 | 94.1% | 100.0% |
+| `emb_rb_credit` | 69/69 | 51/64 | 13 | 90.2% | 100.0% |
+| `emb_rb_slice` | 58/58 | 134/136 | 2 | 99.0% | 100.0% |
+| `emb_request_builder` | 35/35 | 31/40 | 9 | 88.0% | 100.0% |
+
 | Functional covergroup of port disable (commit b598e49) | Bins hit | Missing bins and reason |
 | --- | --- | --- |
 | Stop flag set and cleared in each input state | 6/7 | set at the `tlast` that ends a discard after a missing `tlast`: no test then |
