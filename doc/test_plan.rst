@@ -2301,9 +2301,10 @@ cg_port_drained_irq     2/3       Not set because the enable took effect at the 
 
 No test reaches the five missing bins, and each needs a directed test of its
 case. The random runs alone reach a held cell of classes 1 and 3 dropped at a
-sink, a stop flag set while the rest of an ended cell is discarded, and an
-output whose class queues are the last condition of its drain
-(``random_port_discard``).
+sink and a stop flag set while the rest of an ended cell is discarded. An
+output whose class queues are the last condition of its drain was reached by
+``random_port_discard`` until the credit turn changed its traffic's timing,
+and the coverage run on commit 803dfa0 found no test that reaches it.
 
 Formal proofs of the buffers
 ----------------------------

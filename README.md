@@ -589,7 +589,8 @@ exclusions (95.0% raw, 100.0% covered over all units of those builds).
 
 The units that the repairs after version 1.8 and the credit turn changed
 were measured again by `make coverage COVERAGE_32=0 JOBS=2` on 2026-12-25 on
-commit 803dfa0 (the RTL of commit 05d228f), with the exclusions of the next commit, without the 32-port build: every
+commit 803dfa0 (the RTL of commit 05d228f) with the exclusions of commit
+31d6ec2, without the 32-port build: every
 8-port test (186 runs), the lean list (28 runs) and the unit testbenches, all
 passing. Every unit meets the target after its exclusions (94.9% raw, 100.0%
 covered over all units of those builds). The credit unit's new exclusions are
