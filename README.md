@@ -311,11 +311,16 @@ registered its thresholds, weight and fence, 1.3 before the slice's
 (ports that only the slice has), and 1.1 for the earlier constraints, with a
 fifth of the cycle on every port, a minimum input delay of 130 ps from the
 ideal clock edge and no minimum output delay.
-Every row was timed with the skew between two units' clock trees charged to
-hold alone. The current constraints also charge it to setup as 20 ps of clock
-uncertainty, and no row has been laid out against them, so each setup figure
-below is 20 ps better than the same layout gives now (the credit unit's
-+17.9 ps at SS becomes -2.1 ps).
+The current constraints charge the skew between two units' clock trees to
+setup as 20 ps of clock uncertainty as well as to hold. The rows with RTL
+commit dbc08e5 or later were laid out against them. The rows of
+`emb_rb_slice`, `emb_match_engine`, `emb_rb_credit`, `emb_mcast_sched`,
+`emb_voq_buffer`, `emb_ingress_port`, `emb_ctrl`, `emb_dequeue_seq`,
+`emb_input_drain`, `emb_port_drain`, `emb_egress_buffer`, `emb_crossbar` and
+`emb_stats` were not laid out against the current constraints. They were
+timed with the skew charged to hold alone, so each of their setup figures is
+20 ps better than the same layout gives now (the credit unit's +17.9 ps at SS
+becomes -2.1 ps).
 
 | Unit | RTL | Port budgets | Setup WNS, SS (ps) | Setup TNS, SS (ps) | Hold WNS, FF (ps) | Setup WNS, FF (ps) | Hold WNS, SS (ps) | Utilization | Cells | RAM macros | DRC errors | Power (mW) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -327,7 +332,7 @@ below is 20 ps better than the same layout gives now (the credit unit's
 | `emb_ingress_port` (one port) | 2661221 | 1.5 | 134.7 | 0 | 9.6 | 292.8 | 18.4 | 55% | 5,755 | 0 | 0 | 3.07 |
 | `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | bcdb527 | 1.5 | 504.8 | 0 | 12.0 | 570.7 | 50.4 | 13% | 17,839 | 0 | 0 | 1.44 |
 | `emb_dequeue_seq` | f3f9a47 | 1.5 | 140.4 | 0 | 11.3 | 452.1 | 28.0 | 49% | 19,238 | 0 | 0 | 38.3 |
-| `emb_egress_sched` (one port) | 97dfedf | 1.5 | 183.5 | 0 | 12.3 | 447.4 | 36.4 | 47% | 22,805 | 0 | 0 | 9.27 |
+| `emb_egress_sched` (one port) | dbc08e5 | 1.5 | 204.7 | 0 | 10.5 | 443.7 | 32.5 | 47% | 22,817 | 0 | 0 | 9.30 |
 | `emb_input_drain` (one input) | 2661221 | 1.5 | 1,670.0 | 0 | 13.2 | 1,893.7 | 21.9 | 51% | 1,069 | 0 | 0 | 0.159 |
 | `emb_port_drain` | 97dfedf | 1.5 | 1,706.4 | 0 | 13.4 | 1,916.2 | 22.0 | 44% | 1,601 | 0 | 0 | 0.120 |
 | `emb_egress_buffer` (one port) | 2b6ea17 | 1.5 | 61.5 | 0 | 10.3 | 433.0 | 60.4 | 41% | 47,640 | 6 | 0 | 28.0 |
@@ -335,7 +340,9 @@ below is 20 ps better than the same layout gives now (the credit unit's
 | `emb_stats` at 4 ports (reduced size) | 52eeab8 | 1.1 | 813.2 | 0 | 35.4 | 1,548.4 | 70.3 | 47% | 46,418 | 0 | 0 | 12.0 |
 
 Every unit in the table routes with no DRC error and meets hold at both
-corners. The rows with commits 2661221, 97dfedf and bcdb527 have the RTL of version
+corners. The rows with commit dbc08e5 or later have the RTL of version 1.8
+with its repairs (commit 360bd50), and later commits change only `syn/` and
+the documents. The rows with commits 2661221, 97dfedf and bcdb527 have the RTL of version
 1.8 (those commits change only the layout configuration and its notes). The
 egress buffer and the statistics unit, which version 1.8 also changed, keep
 layouts of earlier RTL. All but the input buffer meet setup. The input buffer misses setup
@@ -600,10 +607,11 @@ match the output for the one credit and the same engine wins it each time
 service bound above holds only under its stated credit condition. The input
 buffer's layout misses: on its current RTL it was stopped in detailed
 routing, and after global routing 11 endpoints miss setup, worst by 316.5 ps,
-on the row path from `row_data_next_i` through the row's SECDED encoder. No
-unit has been laid out against the 20 ps setup uncertainty of the current
-constraints, so every layout row has that much less setup slack, and some
-units keep layouts of earlier RTL (see Layout). The whole core was not
+on the row path from `row_data_next_i` through the row's SECDED encoder.
+Only the layout rows with RTL commit dbc08e5 or later were laid out against
+the 20 ps setup uncertainty of the current constraints. Every other row has
+that much less setup slack than it shows, and some units keep layouts of
+earlier RTL (see Layout). The whole core was not
 synthesized again on version 1.8 or since.
 The measured `.ci/run` on two CPUs took 107.2 minutes beside other jobs,
 over its 100-minute limit (see CI run time).
