@@ -6,7 +6,7 @@ export VERILOG_TOP_PARAMS = NUM_PORTS 8
 
 include $(PNR_SYN)/pnr/common.mk
 
-# About 4,500 pins at 8 ports need a die perimeter of over 430 um, so the die
+# About 4,520 pins at 8 ports need a die perimeter of over 440 um, so the die
 # is sized for its pins, not its cells
-export CORE_UTILIZATION = 11
+export CORE_UTILIZATION = 10
 export PLACE_DENSITY = 0.60

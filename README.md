@@ -314,8 +314,7 @@ ideal clock edge and no minimum output delay.
 The current constraints charge the skew between two units' clock trees to
 setup as 20 ps of clock uncertainty as well as to hold. The rows with RTL
 commit dbc08e5 or later were laid out against them. The rows of
-`emb_rb_slice`, `emb_match_engine`, `emb_rb_credit`, `emb_mcast_sched`,
-`emb_voq_buffer`, `emb_ingress_port`, `emb_ctrl`, `emb_dequeue_seq`,
+`emb_rb_slice`, `emb_match_engine`, `emb_rb_credit`, `emb_voq_buffer`, `emb_ingress_port`, `emb_ctrl`, `emb_dequeue_seq`,
 `emb_input_drain`, `emb_port_drain`, `emb_egress_buffer`, `emb_crossbar` and
 `emb_stats` were not laid out against the current constraints. They were
 timed with the skew charged to hold alone, so each of their setup figures is
@@ -327,7 +326,7 @@ becomes -2.1 ps).
 | `emb_rb_slice` (one slice) | f3f9a47 | 1.5 | 84.7 | 0 | 10.0 | 412.0 | 26.9 | 46% | 18,768 | 0 | 0 | 1.99 |
 | `emb_match_engine` (one of two) | f3f9a47 | 1.5 | 207.8 | 0 | 10.7 | 391.7 | 40.6 | 49% | 10,198 | 0 | 0 | 2.17 |
 | `emb_rb_credit` | 4a4d40d | 1.2 | 17.9 | 0 | 15.4 | 447.9 | 34.3 | 52% | 13,957 | 0 | 0 | 3.38 |
-| `emb_mcast_sched` | 8de1828 | 1.3 | 61.3 | 0 | 10.0 | 442.3 | 57.9 | 12% | 13,322 | 0 | 0 | 1.33 |
+| `emb_mcast_sched` | 0c22b76 | 1.5 | 12.4 | 0 | 10.2 | 420.2 | 27.7 | 11% | 13,360 | 0 | 0 | 1.28 |
 | `emb_voq_buffer` (one port) | 8b648ef | 1.5 | -23.3 | -187.7 | 10.1 | 403.8 | 49.7 | 31% | 41,574 | 36 | 0 | 59.7 |
 | `emb_ingress_port` (one port) | 2661221 | 1.5 | 134.7 | 0 | 9.6 | 292.8 | 18.4 | 55% | 5,755 | 0 | 0 | 3.07 |
 | `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | bcdb527 | 1.5 | 504.8 | 0 | 12.0 | 570.7 | 50.4 | 13% | 17,839 | 0 | 0 | 1.44 |
