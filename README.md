@@ -314,7 +314,7 @@ ideal clock edge and no minimum output delay.
 The current constraints charge the skew between two units' clock trees to
 setup as 20 ps of clock uncertainty as well as to hold. The rows with RTL
 commit dbc08e5 or later were laid out against them. The rows of
-`emb_rb_slice`, `emb_match_engine`, `emb_rb_credit`, `emb_voq_buffer`, `emb_ingress_port`, `emb_ctrl`, `emb_dequeue_seq`,
+`emb_rb_slice`, `emb_match_engine`, `emb_rb_credit`, `emb_voq_buffer`, `emb_ingress_port`, `emb_dequeue_seq`,
 `emb_input_drain`, `emb_port_drain`, `emb_egress_buffer`, `emb_crossbar` and
 `emb_stats` were not laid out against the current constraints. They were
 timed with the skew charged to hold alone, so each of their setup figures is
@@ -329,7 +329,7 @@ becomes -2.1 ps).
 | `emb_mcast_sched` | 0c22b76 | 1.5 | 12.4 | 0 | 10.2 | 420.2 | 27.7 | 11% | 13,360 | 0 | 0 | 1.28 |
 | `emb_voq_buffer` (one port) | 8b648ef | 1.5 | -23.3 | -187.7 | 10.1 | 403.8 | 49.7 | 31% | 41,574 | 36 | 0 | 59.7 |
 | `emb_ingress_port` (one port) | 2661221 | 1.5 | 134.7 | 0 | 9.6 | 292.8 | 18.4 | 55% | 5,755 | 0 | 0 | 3.07 |
-| `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | bcdb527 | 1.5 | 504.8 | 0 | 12.0 | 570.7 | 50.4 | 13% | 17,839 | 0 | 0 | 1.44 |
+| `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | 0c22b76 | 1.5 | 488.7 | 0 | 10.6 | 552.0 | 27.9 | 13% | 17,063 | 0 | 0 | 1.58 |
 | `emb_dequeue_seq` | f3f9a47 | 1.5 | 140.4 | 0 | 11.3 | 452.1 | 28.0 | 49% | 19,238 | 0 | 0 | 38.3 |
 | `emb_egress_sched` (one port) | dbc08e5 | 1.5 | 204.7 | 0 | 10.5 | 443.7 | 32.5 | 47% | 22,817 | 0 | 0 | 9.30 |
 | `emb_input_drain` (one input) | 2661221 | 1.5 | 1,670.0 | 0 | 13.2 | 1,893.7 | 21.9 | 51% | 1,069 | 0 | 0 | 0.159 |
@@ -341,7 +341,7 @@ becomes -2.1 ps).
 Every unit in the table routes with no DRC error and meets hold at both
 corners. The rows with commit dbc08e5 or later have the RTL of version 1.8
 with its repairs (commit 360bd50), and later commits change only `syn/` and
-the documents. The rows with commits 2661221, 97dfedf and bcdb527 have the RTL of version
+the documents. The rows with commits 2661221 and 97dfedf have the RTL of version
 1.8 (those commits change only the layout configuration and its notes). The
 egress buffer and the statistics unit, which version 1.8 also changed, keep
 layouts of earlier RTL. All but the input buffer meet setup. The input buffer misses setup
