@@ -314,18 +314,17 @@ ideal clock edge and no minimum output delay.
 The current constraints charge the skew between two units' clock trees to
 setup as 20 ps of clock uncertainty as well as to hold. The rows with RTL
 commit dbc08e5 or later were laid out against them. The rows of
-`emb_rb_slice`, `emb_match_engine`, `emb_rb_credit`, `emb_voq_buffer`, `emb_ingress_port`, `emb_dequeue_seq`,
-`emb_input_drain`, `emb_port_drain`, `emb_egress_buffer`, `emb_crossbar` and
-`emb_stats` were not laid out against the current constraints. They were
-timed with the skew charged to hold alone, so each of their setup figures is
-20 ps better than the same layout gives now (the credit unit's +17.9 ps at SS
-becomes -2.1 ps).
+`emb_rb_slice`, `emb_match_engine`, `emb_voq_buffer`, `emb_ingress_port`,
+`emb_dequeue_seq`, `emb_input_drain`, `emb_port_drain`, `emb_egress_buffer`,
+`emb_crossbar` and `emb_stats` were not laid out against the current
+constraints. They were timed with the skew charged to hold alone, so each of
+their setup figures is 20 ps better than the same layout gives now.
 
 | Unit | RTL | Port budgets | Setup WNS, SS (ps) | Setup TNS, SS (ps) | Hold WNS, FF (ps) | Setup WNS, FF (ps) | Hold WNS, SS (ps) | Utilization | Cells | RAM macros | DRC errors | Power (mW) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `emb_rb_slice` (one slice) | f3f9a47 | 1.5 | 84.7 | 0 | 10.0 | 412.0 | 26.9 | 46% | 18,768 | 0 | 0 | 1.99 |
 | `emb_match_engine` (one of two) | f3f9a47 | 1.5 | 207.8 | 0 | 10.7 | 391.7 | 40.6 | 49% | 10,198 | 0 | 0 | 2.17 |
-| `emb_rb_credit` | 4a4d40d | 1.2 | 17.9 | 0 | 15.4 | 447.9 | 34.3 | 52% | 13,957 | 0 | 0 | 3.38 |
+| `emb_rb_credit` | 52d1d14 | 1.5 | 40.5 | 0 | 11.4 | 441.6 | 25.1 | 49% | 20,465 | 0 | 0 | 5.04 |
 | `emb_mcast_sched` | 0c22b76 | 1.5 | 12.4 | 0 | 10.2 | 420.2 | 27.7 | 11% | 13,360 | 0 | 0 | 1.28 |
 | `emb_voq_buffer` (one port) | 8b648ef | 1.5 | -23.3 | -187.7 | 10.1 | 403.8 | 49.7 | 31% | 41,574 | 36 | 0 | 59.7 |
 | `emb_ingress_port` (one port) | 2661221 | 1.5 | 134.7 | 0 | 9.6 | 292.8 | 18.4 | 55% | 5,755 | 0 | 0 | 3.07 |
@@ -340,8 +339,9 @@ becomes -2.1 ps).
 
 Every unit in the table routes with no DRC error and meets hold at both
 corners. The rows with commit dbc08e5 or later have the RTL of version 1.8
-with its repairs (commit 360bd50), and later commits change only `syn/` and
-the documents. The rows with commits 2661221 and 97dfedf have the RTL of version
+with its repairs (commit 360bd50), and those with 52d1d14 or later also have
+the credit turn, which changes only the credit unit, the slice and the
+request builder. Later commits change only `syn/` and the documents. The rows with commits 2661221 and 97dfedf have the RTL of version
 1.8 (those commits change only the layout configuration and its notes). The
 egress buffer and the statistics unit, which version 1.8 also changed, keep
 layouts of earlier RTL. All but the input buffer meet setup. The input buffer misses setup
