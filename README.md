@@ -637,11 +637,10 @@ bins and pass, but coverage was not measured again with them.
 
 The known issues, each with its reason and the test, proof or run that shows
 it, are listed in the release notes, section Known issues. None of them
-corrupts data or hangs the core. A promoted queue can be passed over without
-limit when its output returns one credit at a time, because both engines
-match the output for the one credit and the same engine wins it each time
-(`promo_scarce_credit`, a test of a known fault that CI does not run), so the
-service bound above holds only under its stated credit condition. The input
+corrupts data or hangs the core. The credit turn holds an output's last
+credit against the other inputs of its own class only, so its service bound
+asks that no other class take from the shared pool, and an owner whose input
+is held by multicast keeps the last credit from its class. The input
 buffer's layout misses: on its current RTL it was stopped in detailed
 routing, and after global routing 11 endpoints miss setup, worst by 316.5 ps,
 on the row path from `row_data_next_i` through the row's SECDED encoder.
