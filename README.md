@@ -387,14 +387,35 @@ failed on the `ID` value that its testbench expects, which still named
 version 1.7, and passed once that constant was updated. The default build
 was not run on version 1.8.
 
-| Step | Lean, 4 ports | Default, 4 ports |
-| --- | --- | --- |
-| Synthesis (Yosys) | 5 min 49 s, 1.57 GB: 343,812 cells, 64,769 flip-flops, 152 RAM macros | 15 min 18 s, 2.77 GB: 705,608 cells, 114,949 flip-flops, 160 RAM macros |
-| Compile (Icarus 13) | 38 s, 3.71 GB | 1 min 3 s, 7.30 GB |
-| Reset from X (Icarus 13) | 42 s, 1.41 GB, passed | 57 s, 2.74 GB, passed |
-| Netlist as plain logic (Yosys) | 2 min 7 s, 4.26 GB | 3 min 29 s, 8.51 GB |
-| Build of harness, model and netlist (Verilator 5.052, 2 jobs) | 7 min 3 s, 4.33 GB | 16 min 13 s, 8.93 GB |
-| Six runs (Verilator 5.052) | 5 s, 6 of 6 passed | 12 s, 6 of 6 passed |
+`make gls JOBS=3` (lean, 4 ports) was run again on 2026-12-25 on commit
+7188816, which has the RTL of version 1.8 with its repairs and the credit
+turn, with no layout beside it, in 32 minutes. It fails two of its three
+checks (third column below). The reset check holds from reset to cycle 64, but in its
+traffic phase `m_axis_tvalid_o` goes to x at cycle 143, followed by
+`m_axis_tlast_o`, `m_axis_tuser_o` and `ingress_xoff_o` at cycle 147, and none
+of the 32 cells is delivered by cycle 3,092. The same check on the
+word-level netlist that keeps x (`make gls-xprop`) passes, with the 32 cells
+delivered by cycle 396. The x therefore arises in the mapped netlist or its
+cell models and not in the RTL, and its source has not been traced. The
+traffic phase was added to the reset check after the earlier runs in this
+section, so this is its first run on a mapped netlist.
+`random_uniform_moderate` passes on seeds 1 to 3, and `random_uniform_full`
+fails on all three on an issued matching, in slots 279 to 308. `make
+gls-rtl` fails the same three runs in the same cycles with the same
+matchings, so the netlist follows its RTL. The reference model of that
+commit does not follow the credit turn, which changes the queue that takes
+the last credit of an output, and the traffic check has to be run again
+once it does.
+
+| Step | Lean, 4 ports (f3f9a47) | Default, 4 ports (f3f9a47) | Lean, 4 ports (7188816) |
+| --- | --- | --- | --- |
+| Synthesis (Yosys) | 5 min 49 s, 1.57 GB: 343,812 cells, 64,769 flip-flops, 152 RAM macros | 15 min 18 s, 2.77 GB: 705,608 cells, 114,949 flip-flops, 160 RAM macros | 6 min 56 s, 1.52 GB: 353,117 cells, 65,452 flip-flops, 152 RAM macros |
+| Compile (Icarus 13) | 38 s, 3.71 GB | 1 min 3 s, 7.30 GB | 36 s, 3.63 GB |
+| Reset from X (Icarus 13) | 42 s, 1.41 GB, passed | 57 s, 2.74 GB, passed | 13 min 5 s, 1.38 GB, failed (x from traffic cycle 143, no cell delivered) |
+| Netlist as plain logic (Yosys) | 2 min 7 s, 4.26 GB | 3 min 29 s, 8.51 GB | 1 min 37 s, 4.22 GB |
+| Build of harness, model and netlist (Verilator 5.052) | 7 min 3 s, 4.33 GB, 2 jobs | 16 min 13 s, 8.93 GB, 2 jobs | 6 min 3 s, 4.28 GB, 3 jobs |
+| Six runs (Verilator 5.052) | 5 s, 6 of 6 passed | 12 s, 6 of 6 passed | 5 s, 3 of 6 passed (`random_uniform_full` failed, as on the RTL) |
+| Reset check on the netlist that keeps x (Yosys and Icarus 13) | not yet in the target | not yet in the target | 3 min 35 s, passed |
 
 Not checked: timing (the simulation has zero delay and no SDF), the 8-port
 and 32-port builds as gates, multicast traffic on the netlist (the default
