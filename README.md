@@ -312,12 +312,14 @@ registered its thresholds, weight and fence, 1.3 before the slice's
 fifth of the cycle on every port, a minimum input delay of 130 ps from the
 ideal clock edge and no minimum output delay.
 The current constraints charge the skew between two units' clock trees to
-setup as 20 ps of clock uncertainty as well as to hold. The rows with RTL
-commit dbc08e5 or later were laid out against them. The rows of
+setup as 20 ps of clock uncertainty as well as to hold. The rows of
+`emb_rb_slice`, `emb_rb_credit`, `emb_mcast_sched`, `emb_ctrl` and
+`emb_egress_sched` were laid out against them. The rows of
 `emb_match_engine`, `emb_voq_buffer`, `emb_ingress_port`, `emb_dequeue_seq`,
 `emb_input_drain`, `emb_port_drain`, `emb_egress_buffer`, `emb_crossbar` and
-`emb_stats` were not laid out against the current constraints. They were timed with the skew charged to hold alone, so each of
-their setup figures is 20 ps better than the same layout gives now.
+`emb_stats` were not laid out against the current constraints. They were
+timed with the skew charged to hold alone, so each of their setup figures is
+20 ps better than the same layout gives now.
 
 | Unit | RTL | Port budgets | Setup WNS, SS (ps) | Setup TNS, SS (ps) | Hold WNS, FF (ps) | Setup WNS, FF (ps) | Hold WNS, SS (ps) | Utilization | Cells | RAM macros | DRC errors | Power (mW) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -337,10 +339,11 @@ their setup figures is 20 ps better than the same layout gives now.
 | `emb_stats` at 4 ports (reduced size) | 52eeab8 | 1.1 | 813.2 | 0 | 35.4 | 1,548.4 | 70.3 | 47% | 46,418 | 0 | 0 | 12.0 |
 
 Every unit in the table routes with no DRC error and meets hold at both
-corners. The rows with commit dbc08e5 or later have the RTL of version 1.8
-with its repairs (commit 360bd50), and those with 52d1d14 or later also have
-the credit turn, which changes only the credit unit, the slice and the
-request builder. Later commits change only `syn/` and the documents. The rows with commits 2661221 and 97dfedf have the RTL of version
+corners. The rows laid out against the setup uncertainty have the RTL of
+version 1.8 with its repairs (commit 360bd50), and those of the credit unit
+and the slice also have the credit turn (merged in commit 52d1d14). The
+commits in their rows differ from those only in `syn/` and the documents.
+The rows with commits 2661221 and 97dfedf have the RTL of version
 1.8 (those commits change only the layout configuration and its notes). The
 egress buffer and the statistics unit, which version 1.8 also changed, keep
 layouts of earlier RTL. All but the input buffer meet setup. The input buffer misses setup
@@ -627,10 +630,10 @@ service bound above holds only under its stated credit condition. The input
 buffer's layout misses: on its current RTL it was stopped in detailed
 routing, and after global routing 11 endpoints miss setup, worst by 316.5 ps,
 on the row path from `row_data_next_i` through the row's SECDED encoder.
-Only the layout rows with RTL commit dbc08e5 or later were laid out against
-the 20 ps setup uncertainty of the current constraints. Every other row has
-that much less setup slack than it shows, and some units keep layouts of
-earlier RTL (see Layout). The whole core was not
+Nine of the fourteen layout rows were not laid out against the 20 ps setup
+uncertainty of the current constraints, so each of them has that much less
+setup slack than it shows, and some units keep layouts of earlier RTL (see
+Layout). The whole core was not
 synthesized again on version 1.8 or since.
 The measured `.ci/run` on two CPUs took 107.2 minutes beside other jobs,
 over its 100-minute limit (see CI run time).
