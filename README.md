@@ -313,18 +313,18 @@ fifth of the cycle on every port, a minimum input delay of 130 ps from the
 ideal clock edge and no minimum output delay.
 The current constraints charge the skew between two units' clock trees to
 setup as 20 ps of clock uncertainty as well as to hold. The rows of
-`emb_rb_slice`, `emb_rb_credit`, `emb_mcast_sched`, `emb_ctrl` and
-`emb_egress_sched` were laid out against them. The rows of
-`emb_match_engine`, `emb_voq_buffer`, `emb_ingress_port`, `emb_dequeue_seq`,
-`emb_input_drain`, `emb_port_drain`, `emb_egress_buffer`, `emb_crossbar` and
-`emb_stats` were not laid out against the current constraints. They were
+`emb_rb_slice`, `emb_match_engine`, `emb_rb_credit`, `emb_mcast_sched`,
+`emb_ctrl` and `emb_egress_sched` were laid out against them. The rows of
+`emb_voq_buffer`, `emb_ingress_port`, `emb_dequeue_seq`, `emb_input_drain`,
+`emb_port_drain`, `emb_egress_buffer`, `emb_crossbar` and `emb_stats` were
+not laid out against the current constraints. They were
 timed with the skew charged to hold alone, so each of their setup figures is
 20 ps better than the same layout gives now.
 
 | Unit | RTL | Port budgets | Setup WNS, SS (ps) | Setup TNS, SS (ps) | Hold WNS, FF (ps) | Setup WNS, FF (ps) | Hold WNS, SS (ps) | Utilization | Cells | RAM macros | DRC errors | Power (mW) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `emb_rb_slice` (one slice) | 4ebda1f | 1.5 | 97.5 | 0 | 15.8 | 429.0 | 35.7 | 47% | 18,487 | 0 | 0 | 1.89 |
-| `emb_match_engine` (one of two) | f3f9a47 | 1.5 | 207.8 | 0 | 10.7 | 391.7 | 40.6 | 49% | 10,198 | 0 | 0 | 2.17 |
+| `emb_match_engine` (one of two) | 55935a5 | 1.5 | 211.0 | 0 | 11.2 | 380.4 | 33.9 | 49% | 10,202 | 0 | 0 | 2.16 |
 | `emb_rb_credit` | 52d1d14 | 1.5 | 40.5 | 0 | 11.4 | 441.6 | 25.1 | 49% | 20,465 | 0 | 0 | 5.04 |
 | `emb_mcast_sched` | 0c22b76 | 1.5 | 12.4 | 0 | 10.2 | 420.2 | 27.7 | 11% | 13,360 | 0 | 0 | 1.28 |
 | `emb_voq_buffer` (one port) | 8b648ef | 1.5 | -23.3 | -187.7 | 10.1 | 403.8 | 49.7 | 31% | 41,574 | 36 | 0 | 59.7 |
@@ -630,7 +630,7 @@ service bound above holds only under its stated credit condition. The input
 buffer's layout misses: on its current RTL it was stopped in detailed
 routing, and after global routing 11 endpoints miss setup, worst by 316.5 ps,
 on the row path from `row_data_next_i` through the row's SECDED encoder.
-Nine of the fourteen layout rows were not laid out against the 20 ps setup
+Eight of the fourteen layout rows were not laid out against the 20 ps setup
 uncertainty of the current constraints, so each of them has that much less
 setup slack than it shows, and some units keep layouts of earlier RTL (see
 Layout). The whole core was not
