@@ -318,17 +318,19 @@ registered its thresholds, weight and fence, 1.3 before the slice's
 fifth of the cycle on every port, a minimum input delay of 130 ps from the
 ideal clock edge and no minimum output delay.
 The current constraints charge the skew between two units' clock trees to
-setup as 20 ps of clock uncertainty as well as to hold. The rows with RTL
-commit dbc08e5 or later were laid out against them. The rows of
-`emb_match_engine`, `emb_voq_buffer`, `emb_ingress_port`, `emb_dequeue_seq`,
-`emb_input_drain`, `emb_port_drain`, `emb_egress_buffer`, `emb_crossbar` and
-`emb_stats` were not laid out against the current constraints. They were timed with the skew charged to hold alone, so each of
-their setup figures is 20 ps better than the same layout gives now.
+setup as 20 ps of clock uncertainty as well as to hold. The rows of
+`emb_rb_slice`, `emb_match_engine`, `emb_rb_credit`, `emb_mcast_sched`,
+`emb_ctrl` and `emb_egress_sched` were laid out against them. The rows of
+`emb_voq_buffer`, `emb_ingress_port`, `emb_dequeue_seq`, `emb_input_drain`,
+`emb_port_drain`, `emb_egress_buffer`, `emb_crossbar` and `emb_stats` were
+not laid out against the current constraints. They were
+timed with the skew charged to hold alone, so each of their setup figures is
+20 ps better than the same layout gives now.
 
 | Unit | RTL | Port budgets | Setup WNS, SS (ps) | Setup TNS, SS (ps) | Hold WNS, FF (ps) | Setup WNS, FF (ps) | Hold WNS, SS (ps) | Utilization | Cells | RAM macros | DRC errors | Power (mW) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `emb_rb_slice` (one slice) | 4ebda1f | 1.5 | 97.5 | 0 | 15.8 | 429.0 | 35.7 | 47% | 18,487 | 0 | 0 | 1.89 |
-| `emb_match_engine` (one of two) | f3f9a47 | 1.5 | 207.8 | 0 | 10.7 | 391.7 | 40.6 | 49% | 10,198 | 0 | 0 | 2.17 |
+| `emb_match_engine` (one of two) | 55935a5 | 1.5 | 211.0 | 0 | 11.2 | 380.4 | 33.9 | 49% | 10,202 | 0 | 0 | 2.16 |
 | `emb_rb_credit` | 52d1d14 | 1.5 | 40.5 | 0 | 11.4 | 441.6 | 25.1 | 49% | 20,465 | 0 | 0 | 5.04 |
 | `emb_mcast_sched` | 0c22b76 | 1.5 | 12.4 | 0 | 10.2 | 420.2 | 27.7 | 11% | 13,360 | 0 | 0 | 1.28 |
 | `emb_voq_buffer` (one port) | 8b648ef | 1.5 | -23.3 | -187.7 | 10.1 | 403.8 | 49.7 | 31% | 41,574 | 36 | 0 | 59.7 |
@@ -343,10 +345,11 @@ their setup figures is 20 ps better than the same layout gives now.
 | `emb_stats` at 4 ports (reduced size) | 52eeab8 | 1.1 | 813.2 | 0 | 35.4 | 1,548.4 | 70.3 | 47% | 46,418 | 0 | 0 | 12.0 |
 
 Every unit in the table routes with no DRC error and meets hold at both
-corners. The rows with commit dbc08e5 or later have the RTL of version 1.8
-with its repairs (commit 360bd50), and those with 52d1d14 or later also have
-the credit turn, which changes only the credit unit, the slice and the
-request builder. Later commits change only `syn/` and the documents. The rows with commits 2661221 and 97dfedf have the RTL of version
+corners. The rows laid out against the setup uncertainty have the RTL of
+version 1.8 with its repairs (commit 360bd50), and those of the credit unit
+and the slice also have the credit turn (merged in commit 52d1d14). The
+commits in their rows differ from those only in `syn/` and the documents.
+The rows with commits 2661221 and 97dfedf have the RTL of version
 1.8 (those commits change only the layout configuration and its notes). The
 egress buffer and the statistics unit, which version 1.8 also changed, keep
 layouts of earlier RTL. All but the input buffer meet setup. The input buffer misses setup
@@ -393,14 +396,35 @@ failed on the `ID` value that its testbench expects, which still named
 version 1.7, and passed once that constant was updated. The default build
 was not run on version 1.8.
 
-| Step | Lean, 4 ports | Default, 4 ports |
-| --- | --- | --- |
-| Synthesis (Yosys) | 5 min 49 s, 1.57 GB: 343,812 cells, 64,769 flip-flops, 152 RAM macros | 15 min 18 s, 2.77 GB: 705,608 cells, 114,949 flip-flops, 160 RAM macros |
-| Compile (Icarus 13) | 38 s, 3.71 GB | 1 min 3 s, 7.30 GB |
-| Reset from X (Icarus 13) | 42 s, 1.41 GB, passed | 57 s, 2.74 GB, passed |
-| Netlist as plain logic (Yosys) | 2 min 7 s, 4.26 GB | 3 min 29 s, 8.51 GB |
-| Build of harness, model and netlist (Verilator 5.052, 2 jobs) | 7 min 3 s, 4.33 GB | 16 min 13 s, 8.93 GB |
-| Six runs (Verilator 5.052) | 5 s, 6 of 6 passed | 12 s, 6 of 6 passed |
+`make gls JOBS=3` (lean, 4 ports) was run again on 2026-12-25 on commit
+7188816, which has the RTL of version 1.8 with its repairs and the credit
+turn, with no layout beside it, in 32 minutes. It fails two of its three
+checks (third column below). The reset check holds from reset to cycle 64, but in its
+traffic phase `m_axis_tvalid_o` goes to x at cycle 143, followed by
+`m_axis_tlast_o`, `m_axis_tuser_o` and `ingress_xoff_o` at cycle 147, and none
+of the 32 cells is delivered by cycle 3,092. The same check on the
+word-level netlist that keeps x (`make gls-xprop`) passes, with the 32 cells
+delivered by cycle 396. The x therefore arises in the mapped netlist or its
+cell models and not in the RTL, and its source has not been traced. The
+traffic phase was added to the reset check after the earlier runs in this
+section, so this is its first run on a mapped netlist.
+`random_uniform_moderate` passes on seeds 1 to 3, and `random_uniform_full`
+fails on all three on an issued matching, in slots 279 to 308. `make
+gls-rtl` fails the same three runs in the same cycles with the same
+matchings, so the netlist follows its RTL. The reference model of that
+commit does not follow the credit turn, which changes the queue that takes
+the last credit of an output, and the traffic check has to be run again
+once it does.
+
+| Step | Lean, 4 ports (f3f9a47) | Default, 4 ports (f3f9a47) | Lean, 4 ports (7188816) |
+| --- | --- | --- | --- |
+| Synthesis (Yosys) | 5 min 49 s, 1.57 GB: 343,812 cells, 64,769 flip-flops, 152 RAM macros | 15 min 18 s, 2.77 GB: 705,608 cells, 114,949 flip-flops, 160 RAM macros | 6 min 56 s, 1.52 GB: 353,117 cells, 65,452 flip-flops, 152 RAM macros |
+| Compile (Icarus 13) | 38 s, 3.71 GB | 1 min 3 s, 7.30 GB | 36 s, 3.63 GB |
+| Reset from X (Icarus 13) | 42 s, 1.41 GB, passed | 57 s, 2.74 GB, passed | 13 min 5 s, 1.38 GB, failed (x from traffic cycle 143, no cell delivered) |
+| Netlist as plain logic (Yosys) | 2 min 7 s, 4.26 GB | 3 min 29 s, 8.51 GB | 1 min 37 s, 4.22 GB |
+| Build of harness, model and netlist (Verilator 5.052) | 7 min 3 s, 4.33 GB, 2 jobs | 16 min 13 s, 8.93 GB, 2 jobs | 6 min 3 s, 4.28 GB, 3 jobs |
+| Six runs (Verilator 5.052) | 5 s, 6 of 6 passed | 12 s, 6 of 6 passed | 5 s, 3 of 6 passed (`random_uniform_full` failed, as on the RTL) |
+| Reset check on the netlist that keeps x (Yosys and Icarus 13) | not yet in the target | not yet in the target | 3 min 35 s, passed |
 
 Not checked: timing (the simulation has zero delay and no SDF), the 8-port
 and 32-port builds as gates, multicast traffic on the netlist (the default
@@ -644,10 +668,10 @@ is held by multicast keeps the last credit from its class. The input
 buffer's layout misses: on its current RTL it was stopped in detailed
 routing, and after global routing 11 endpoints miss setup, worst by 316.5 ps,
 on the row path from `row_data_next_i` through the row's SECDED encoder.
-Only the layout rows with RTL commit dbc08e5 or later were laid out against
-the 20 ps setup uncertainty of the current constraints. Every other row has
-that much less setup slack than it shows, and some units keep layouts of
-earlier RTL (see Layout). The whole core was not
+Eight of the fourteen layout rows were not laid out against the 20 ps setup
+uncertainty of the current constraints, so each of them has that much less
+setup slack than it shows, and some units keep layouts of earlier RTL (see
+Layout). The whole core was not
 synthesized again on version 1.8 or since.
 The measured `.ci/run` on two CPUs took 107.2 minutes beside other jobs,
 over its 100-minute limit (see CI run time).
