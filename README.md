@@ -398,8 +398,8 @@ was not run on version 1.8.
 
 `make gls JOBS=3` (lean, 4 ports) was run again on 2026-12-25 on commit
 7188816, which has the RTL of version 1.8 with its repairs and the credit
-turn, with no layout beside it, in 32 minutes. It fails two of its three
-checks (third column below). The reset check holds from reset to cycle 64, but in its
+turn, with no layout beside it, in 32 minutes. Its reset check fails
+(third column below). The reset check holds from reset to cycle 64, but in its
 traffic phase `m_axis_tvalid_o` goes to x at cycle 143, followed by
 `m_axis_tlast_o`, `m_axis_tuser_o` and `ingress_xoff_o` at cycle 147, and none
 of the 32 cells is delivered by cycle 3,092. The same check on the
@@ -408,13 +408,11 @@ delivered by cycle 396. The x therefore arises in the mapped netlist or its
 cell models and not in the RTL, and its source has not been traced. The
 traffic phase was added to the reset check after the earlier runs in this
 section, so this is its first run on a mapped netlist.
-`random_uniform_moderate` passes on seeds 1 to 3, and `random_uniform_full`
-fails on all three on an issued matching, in slots 279 to 308. `make
-gls-rtl` fails the same three runs in the same cycles with the same
-matchings, so the netlist follows its RTL. The reference model of that
-commit does not follow the credit turn, which changes the queue that takes
-the last credit of an output, and the traffic check has to be run again
-once it does.
+On that commit, whose reference model did not yet follow the credit turn,
+`random_uniform_full` failed on all three seeds, and `make gls-rtl` failed
+the same runs in the same cycles. With the model of the credit turn (commit
+803dfa0, whose RTL is the same), `make gls-test` on the same mapped netlist
+and `make gls-rtl` each passed 6 of 6 runs.
 
 | Step | Lean, 4 ports (f3f9a47) | Default, 4 ports (f3f9a47) | Lean, 4 ports (7188816) |
 | --- | --- | --- | --- |
@@ -423,7 +421,7 @@ once it does.
 | Reset from X (Icarus 13) | 42 s, 1.41 GB, passed | 57 s, 2.74 GB, passed | 13 min 5 s, 1.38 GB, failed (x from traffic cycle 143, no cell delivered) |
 | Netlist as plain logic (Yosys) | 2 min 7 s, 4.26 GB | 3 min 29 s, 8.51 GB | 1 min 37 s, 4.22 GB |
 | Build of harness, model and netlist (Verilator 5.052) | 7 min 3 s, 4.33 GB, 2 jobs | 16 min 13 s, 8.93 GB, 2 jobs | 6 min 3 s, 4.28 GB, 3 jobs |
-| Six runs (Verilator 5.052) | 5 s, 6 of 6 passed | 12 s, 6 of 6 passed | 5 s, 3 of 6 passed (`random_uniform_full` failed, as on the RTL) |
+| Six runs (Verilator 5.052) | 5 s, 6 of 6 passed | 12 s, 6 of 6 passed | 5 s, 6 of 6 passed with the model of commit 803dfa0 |
 | Reset check on the netlist that keeps x (Yosys and Icarus 13) | not yet in the target | not yet in the target | 3 min 35 s, passed |
 
 Not checked: timing (the simulation has zero delay and no SDF), the 8-port
