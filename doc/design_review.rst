@@ -857,8 +857,9 @@ parentheses, and proofs by their ``formal-`` targets.
        credit unit subtracts its returns ahead of the issue, so the issue
        only selects a counter value or that value plus one, and the
        multicast scheduler's issue no longer reads the pause mask (V1).
-     - ``make synth`` of every unit (synthesis and timing guide, Results); no
-       layout has been run against the new constraints
+     - ``make synth`` of every unit (synthesis and timing guide, Results);
+       ``make pnr`` of the six units that the repairs changed or that had
+       the least setup slack (README, Layout), each met at both corners
    * - V6
      - The deficit round robin search indexed the class vector with a signed
        2-bit sum, so classes 2 and 3 were indices -2 and -1, which read x in

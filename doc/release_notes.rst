@@ -62,7 +62,8 @@ Known issues added or changed by these changes:
 * The service bound under scarce credits asks that no other class take
   from the shared pool, because the turn holds the last credit against its
   own class only.
-* No unit has been laid out against the new setup uncertainty.
+* Eight units have no layout against the new setup uncertainty (README,
+  Layout).
 * ``.ci/run`` took 107.2 minutes on two CPUs beside other jobs, over its
   100-minute limit.
 
@@ -1035,9 +1036,9 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - The egress buffer (the output sink) needs about 20 GB for its detailed routing and could not run beside the other work of the version. The statistics unit was not laid out in the time left. The top level gained the drain units, but ``make synth`` of the whole core at 8 and 32 ports was not run, so the shared port budgets of the new top-level signals were not derived again; the new units have no path from input to output.
      - ``make pnr`` (README, Layout), ``make synth SYNTH_UNITS=emb_cioq_8p`` and ``emb_cioq_32p`` (not run)
 
-   * - No unit has a layout against the setup uncertainty
-     - The constraints charge the 20 ps skew between two units' clock trees to setup since the changes after version 1.8, and every layout of the README was timed with it charged to hold alone. Each of them has 20 ps less setup slack on the current constraints before any repair: the credit unit's +17.9 ps (on RTL older than its current fix) becomes -2.1 ps. The whole core was not synthesized again.
-     - ``make synth`` of every unit (synthesis and timing guide, Results); ``make pnr`` not run
+   * - Eight units have no layout against the setup uncertainty
+     - The constraints charge the 20 ps skew between two units' clock trees to setup since the changes after version 1.8. The egress scheduler, the multicast scheduler, the control block, the credit unit, the slice and the match engine were laid out against them and meet setup and hold at both corners. The other rows of the README were timed with the skew charged to hold alone, so each has 20 ps less setup slack on the current constraints than it shows: the input port, the dequeue sequencer, the two drain units, the crossbar and the statistics unit at 4 ports, the input buffer and the egress buffer. The whole core was not synthesized again.
+     - ``make pnr`` (README, Layout)
    * - The shared budgets come from an approximate build
      - The budgets of the 84 ports on paths that cross two unit boundaries are taken from the whole core at 32 ports timed from unit models, with nets between units unbuffered. The slow edges of those nets are counted in the parts before and after a unit, and the models ignore input slew.
      - ``make synth SYNTH_UNITS=emb_cioq_32p`` (``budgets.txt``), ``syn/constraints.sdc``
