@@ -858,8 +858,8 @@ parentheses, and proofs by their ``formal-`` targets.
        only selects a counter value or that value plus one, and the
        multicast scheduler's issue no longer reads the pause mask (V1).
      - ``make synth`` of every unit (synthesis and timing guide, Results);
-       ``make pnr`` of the six units that the repairs changed or that had
-       the least setup slack (README, Layout), each met at both corners
+       ``make pnr`` of the five units that the repairs changed and of the
+       match engine (README, Layout), each met at both corners
    * - V6
      - The deficit round robin search indexed the class vector with a signed
        2-bit sum, so classes 2 and 3 were indices -2 and -1, which read x in
