@@ -438,16 +438,17 @@ test also runs on the unchanged tree first, and a test that fails there fails
 the run. A proof row counts as killed only with a counterexample. A failed
 induction step, a time limit or an unreached cover leaves it undecided, which
 fails the run. The results below are from the measured run of `.ci/run` on
-commit 9c78225 on 2026-12-24, except for `M222` and `M224`, which moved from a
-test that cannot decide them to `pause_square_waves`, and `M228`, each run
-again on its own. Of the 178 rows, 125 are in play and every one is
-accounted for. `M185` to `M192` carry the faults of rows whose lines
+commit 82ede98 on 2026-12-25, except for `M237`, run on its own with
+`run.sh` after that run found the line of `M127` gone. Of the 187 rows, 133
+are in play and every one is accounted for. `M185` to `M192` carry the faults of rows whose lines
 version 1.7 and the first part of port disable moved more than 50 lines or
 rewrote, and `M193` to `M205` those of rows that the rest of port disable
 moved or rewrote. `M206` to `M217` were drawn over the lines of port disable,
 `M218`, `M219` and `M228` carry the faults of rows whose lines the repairs
-after version 1.8 moved or rewrote, and `M220` to `M227` were drawn over the
-repairs' lines (test plan, Planted faults).
+after version 1.8 moved or rewrote, `M220` to `M227` were drawn over the
+repairs' lines, `M229` to `M236` over the lines of the credit turn, and
+`M237` carries the fault of `M127`, whose assertion the credit turn rewrote
+(test plan, Planted faults).
 
 | Result | Rows |
 | --- | --- |
@@ -478,40 +479,29 @@ counterexample each gave in the run on commit 67ddf1c:
 
 ### CI run time
 
-Measured on 2026-12-24 on a fresh clone of commit 9c78225 with an empty HOME,
-pinned to two CPUs of the machine, while the 32-port test list, planted-fault
-runs and unit synthesis used the other six CPUs.
+Measured on 2026-12-25 on a fresh clone of commit 82ede98 with an empty HOME,
+pinned to two CPUs of the machine, while layouts, a gate-level run, `make
+coverage` and planted-fault runs used the other six CPUs.
 
 | Step | Time |
 | --- | --- |
-| Lint, elab, test and the eight fast proofs, in one make | 3,574 s, passed |
-| Planted faults (every row, proofs included), the rest of the run | 2,860 s |
-| Total | 6,434 s (107.2 minutes) |
+| Lint, elab, test and the eight fast proofs, in one make | 3,617 s, passed |
+| Planted faults (every row, proofs included), the rest of the run | 2,644 s, passed |
+| Total | 6,261 s (104.4 minutes) |
 
-That is over the 100-minute limit for two CPUs by 7.2 minutes (known
-issues). The planted-fault step ended with `M222` and `M224` surviving
-`pause_odd_cycles`, which cannot decide them. Both were then moved to
-`pause_square_waves` and killed, and `M228` was added and killed, each run on
-its own with `run.sh`. On commit ad19169 (version 1.8) the same run took
-6,092 s beside a gate-level run and two layouts. Since then the builds compile
-run-once code at -O0, the planted-fault run skips a baseline test that
-`test-top` has already passed on the same binary, a copy of the 8-port core
-whose headers changed compiles as one file at -O1, the rows closed by a proof
-start first, and the fast proofs run in the same make as the tests, while the
-repairs added five top-level tests and eleven planted-fault rows. The run was
-not measured on a quiet machine. Most of each 32-port run that reads back
-every statistics counter goes into that read (about 23 of the 32 s of
-`random_port_disable`).
-
-Since that run, the harness writes `STATS_PORT` once per port when it reads
-back every counter, where it wrote it before each counter. The reads stay,
-and with six wait states each they are still most of such a run. The unit
-testbenches of the engine, the multicast scheduler and the statistics compile
-their run-once code at -O0, as the top-level and request builder builds do.
-The planted-fault run no longer repeats a baseline that the same CI run has
-passed: a proof that passed in the build folder after the last change to
-`rtl/` and `dv/formal/`, and `test-voq-cells64` once `test-voq` has passed
-the same binary. The whole run has not been measured with these changes.
+That is over the 100-minute limit for two CPUs by 4.4 minutes (known
+issues). The run before, on commit 9c78225 on 2026-12-24, took 6,434 s.
+Since then the harness writes `STATS_PORT` once per port when it reads back
+every counter, where it wrote it before each counter, the unit testbenches of
+the engine, the multicast scheduler and the statistics compile their run-once
+code at -O0, and the planted-fault run no longer repeats a baseline that the
+same run has passed (a proof that passed in the build folder after the last
+change to `rtl/` and `dv/formal/`, and `test-voq-cells64` once `test-voq` has
+passed the same binary). The credit turn added eight top-level tests and
+eight planted-fault rows. The run was not measured on a quiet machine. The
+reads of the statistics counters, each with six wait states, are still most
+of a 32-port run that reads back every counter (about 21 s of such a run),
+and the four target runs take about 250 s of CPU each.
 
 ### Coverage
 
