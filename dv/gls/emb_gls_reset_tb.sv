@@ -46,6 +46,7 @@ module emb_gls_reset_tb;
   logic [NumPorts-1:0] m_axis_tlast_o;
   logic [NumPorts-1:0] m_axis_tuser_o;
   logic [NumPorts*NumClasses-1:0] egress_xoff_i = '0;
+  logic [1:0] plane_fence_i = '0;
   logic psel_i = 1'b0;
   logic penable_i = 1'b0;
   logic pwrite_i = 1'b0;
@@ -78,6 +79,7 @@ module emb_gls_reset_tb;
       .m_axis_tlast_o(m_axis_tlast_o),
       .m_axis_tuser_o(m_axis_tuser_o),
       .egress_xoff_i(egress_xoff_i),
+      .plane_fence_i(plane_fence_i),
       .psel_i(psel_i),
       .penable_i(penable_i),
       .pwrite_i(pwrite_i),
