@@ -26,6 +26,14 @@ GLS_DEFS := -DEMB_NUM_PORTS=$(GLS_PORTS) $(GLS_DEFS_$(GLS_BUILD))
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELL_MODELS = $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GLS_CELL_DIR)/empty.v
 
+# Fail a testbench build that leaves an input of the core floating, because its z
+# would reach the netlist as x that no reset can clear
+define gls_check_inputs
+@if grep "dangling input port" $(@D)/build.log; then \
+	  rm -f $@; echo "gls: an input of emb_cioq is not driven"; exit 1; \
+	fi
+endef
+
 # Liberty files come unpacked from the synthesis build, whose rules follow this file
 GLS_LIB_DONE := $(CURDIR)/$(BUILD)/synth/lib/.done
 
@@ -65,9 +73,10 @@ $(GLS_RESET_BIN): $(GLS_NETLIST) dv/gls/emb_gls_reset_tb.sv $(GLS_MODELS)
 	@mkdir -p $(@D)
 	@echo "gls: compiling the netlist for Icarus"
 	@test -d "$(GLS_CELL_DIR)" || { echo "gls: no ASAP7 cell models in $(GLS_CELL_DIR)"; exit 1; }
-	/usr/bin/time -v -o $(@D)/build_time.txt iverilog -g2012 -DEMB_NUM_PORTS=$(GLS_PORTS) \
+	/usr/bin/time -v -o $(@D)/build_time.txt iverilog -g2012 -Wportbind -DEMB_NUM_PORTS=$(GLS_PORTS) \
 	  -s emb_gls_reset_tb -o $@ dv/gls/emb_gls_reset_tb.sv $(GLS_MODELS) $(GLS_NETLIST) \
 	  $(GLS_CELL_MODELS) > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
+	$(gls_check_inputs)
 	@grep -E "Elapsed|Maximum resident" $(@D)/build_time.txt | sed 's/^\s*/gls: Icarus compile /'
 
 # Write the netlist as plain logic, each cell from its Liberty function
@@ -127,7 +136,8 @@ $(GLS_XPROP_NETLIST): $(RTL_SRC) $(RTL_F) dv/gls/emb_gls_xprop.tcl
 
 $(GLS_XPROP_BIN): $(GLS_XPROP_NETLIST) dv/gls/emb_gls_reset_tb.sv
 	@echo "gls: compiling the word-level netlist for Icarus"
-	/usr/bin/time -v -o $(@D)/build_time.txt iverilog -g2012 -DEMB_NUM_PORTS=$(GLS_PORTS) \
+	/usr/bin/time -v -o $(@D)/build_time.txt iverilog -g2012 -Wportbind -DEMB_NUM_PORTS=$(GLS_PORTS) \
 	  -s emb_gls_reset_tb -o $@ dv/gls/emb_gls_reset_tb.sv $(GLS_XPROP_NETLIST) \
 	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
+	$(gls_check_inputs)
 	@grep -E "Elapsed|Maximum resident" $(@D)/build_time.txt | sed 's/^\s*/gls: Icarus compile /'
