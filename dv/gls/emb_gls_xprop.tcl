@@ -29,6 +29,13 @@ yosys memory -nomap
 # cells that Icarus does not know
 yosys simplemap t:\$bwmux
 yosys opt -keepdc -purge
+
+# Write parallel cases as mux trees and clock enables as muxes on the flop
+# input, because Icarus takes the default of a casez function and skips an if
+# whose condition is x. A ?: with an x select keeps the x.
+yosys pmuxtree
+yosys dffunmap
+yosys opt_clean -purge
 yosys check -assert
 
 yosys write_verilog -noattr $out_file
