@@ -391,7 +391,11 @@ ad19169) `make gls` (lean, 4 ports) passed 6 of 6 runs and the reset check,
 with synthesis taking 7 min 8 s for 351,747 cells. Its reset check first
 failed on the `ID` value that its testbench expects, which still named
 version 1.7, and passed once that constant was updated. The default build
-was not run on version 1.8.
+was not run on version 1.8. On the RTL of commit bb533f1 the reset check with
+its traffic phase passed on the lean 4-port netlist (353,117 cells, synthesis
+6 min 27 s, check 1 min 40 s at 1.44 GB) once its testbench drove
+`plane_fence_i`, which it had left floating (synthesis and timing guide,
+Gate-level runs). `make gls-test` was not run on that commit.
 
 | Step | Lean, 4 ports | Default, 4 ports |
 | --- | --- | --- |
