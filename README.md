@@ -394,35 +394,27 @@ ad19169) `make gls` (lean, 4 ports) passed 6 of 6 runs and the reset check,
 with synthesis taking 7 min 8 s for 351,747 cells. Its reset check first
 failed on the `ID` value that its testbench expects, which still named
 version 1.7, and passed once that constant was updated. The default build
-was not run on version 1.8. On the RTL of commit bb533f1 the reset check with
-its traffic phase passed on the lean 4-port netlist (353,117 cells, synthesis
-6 min 27 s, check 1 min 40 s at 1.44 GB) once its testbench drove
-`plane_fence_i`, which it had left floating (synthesis and timing guide,
-Gate-level runs). `make gls-test` was not run on that commit.
+was not run on version 1.8.
 
-`make gls JOBS=3` (lean, 4 ports) was run again on 2026-12-25 on commit
-7188816, which has the RTL of version 1.8 with its repairs and the credit
-turn, with no layout beside it, in 32 minutes. Its reset check fails
-(third column below). The reset check holds from reset to cycle 64, but in its
-traffic phase `m_axis_tvalid_o` goes to x at cycle 143, followed by
-`m_axis_tlast_o`, `m_axis_tuser_o` and `ingress_xoff_o` at cycle 147, and none
-of the 32 cells is delivered by cycle 3,092. The same check on the
-word-level netlist that keeps x (`make gls-xprop`) passes, with the 32 cells
-delivered by cycle 396. The x therefore arises in the mapped netlist or its
-cell models and not in the RTL, and its source has not been traced. The
-traffic phase was added to the reset check after the earlier runs in this
-section, so this is its first run on a mapped netlist.
-On that commit, whose reference model did not yet follow the credit turn,
-`random_uniform_full` failed on all three seeds, and `make gls-rtl` failed
-the same runs in the same cycles. With the model of the credit turn (commit
-803dfa0, whose RTL is the same), `make gls-test` on the same mapped netlist
-and `make gls-rtl` each passed 6 of 6 runs.
+The RTL of the credit turn (commit 05d228f, with the repairs after version
+1.8) was checked on 2026-12-25 on the lean 4-port netlist (353,117 cells).
+The reset check now also drives traffic with classes in the deficit round
+robin group. Its first run on a mapped netlist (`make gls JOBS=3` on commit
+7188816) failed: `m_axis_tvalid_o` went x in the traffic phase and no cell
+was delivered, because the testbench left `plane_fence_i` floating, so the
+`PLANE_FENCE` reset value loaded x. With the input driven (commit 56622ba)
+`make gls-reset` passed on the same netlist, delivering all 32 cells by
+cycle 396, and `make gls-xprop` passed too. Both Icarus builds now fail on
+a floating input of the core. `make gls-test` on that netlist and `make
+gls-rtl`, with the model of the credit turn (commit 803dfa0), each passed 6
+of 6 runs. The last column below gives the run on commit 7188816, with the
+reset check of commit 56622ba.
 
 | Step | Lean, 4 ports (f3f9a47) | Default, 4 ports (f3f9a47) | Lean, 4 ports (7188816) |
 | --- | --- | --- | --- |
 | Synthesis (Yosys) | 5 min 49 s, 1.57 GB: 343,812 cells, 64,769 flip-flops, 152 RAM macros | 15 min 18 s, 2.77 GB: 705,608 cells, 114,949 flip-flops, 160 RAM macros | 6 min 56 s, 1.52 GB: 353,117 cells, 65,452 flip-flops, 152 RAM macros |
 | Compile (Icarus 13) | 38 s, 3.71 GB | 1 min 3 s, 7.30 GB | 36 s, 3.63 GB |
-| Reset from X (Icarus 13) | 42 s, 1.41 GB, passed | 57 s, 2.74 GB, passed | 13 min 5 s, 1.38 GB, failed (x from traffic cycle 143, no cell delivered) |
+| Reset from X (Icarus 13) | 42 s, 1.41 GB, passed | 57 s, 2.74 GB, passed | 1 min 40 s, 1.44 GB, passed with traffic |
 | Netlist as plain logic (Yosys) | 2 min 7 s, 4.26 GB | 3 min 29 s, 8.51 GB | 1 min 37 s, 4.22 GB |
 | Build of harness, model and netlist (Verilator 5.052) | 7 min 3 s, 4.33 GB, 2 jobs | 16 min 13 s, 8.93 GB, 2 jobs | 6 min 3 s, 4.28 GB, 3 jobs |
 | Six runs (Verilator 5.052) | 5 s, 6 of 6 passed | 12 s, 6 of 6 passed | 5 s, 6 of 6 passed with the model of commit 803dfa0 |
