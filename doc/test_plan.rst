@@ -1373,13 +1373,22 @@ never meets an egress start in the cycle after a high sample, so
 The credit unit's repair moved the line of ``M109`` by 51 lines, past the 50
 that ``run.sh`` searches, and ``M228`` puts its fault on that line.
 
-The table now holds 178 rows, and 125 are in play: 120 killed, four proved
+The credit turn moved the credit unit's rows ``M112``, ``M128``, ``M218``,
+``M220``, ``M225``, ``M227`` and ``M228`` by more than 50 lines, and their
+line numbers were set to the lines that now read as drawn. It rewrote the
+check of ``M127``, and ``M237`` puts the same inverted condition on the new
+check. ``M229`` to ``M236`` were drawn once over the lines of the credit
+turn, and committed before their first run:
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --since dbc08e5 --count 8 --seed credit-turn
+
+The table now holds 187 rows, and 133 are in play: 128 killed, four proved
 equivalent (``M185``, ``M92``, ``M131`` and ``M135``) and one survived and
-waived (``M193``). 53 are line gone. The results are those of the measured
-run of ``.ci/run`` on commit 9c78225, except ``M222`` and ``M224``, which
-survived ``pause_odd_cycles`` there and were run again against
-``pause_square_waves``, and ``M228``, which was run on its own with
-``run.sh``.
+waived (``M193``). 54 are line gone. The results are those of the measured
+run of ``.ci/run`` on commit 82ede98, except ``M237``, which was run on its
+own with ``run.sh``.
 
 ==== =========================== ======== ======================================== =================
 Row  File                        Kind     Test                                     Result
@@ -1470,7 +1479,7 @@ M123 ``emb_ctrl.sv``             control  ``test-top-mutant``                   
 M124 ``emb_stats.sv``            datapath ``test-stats-p4``                        killed
 M125 ``emb_voq_mcast_window.sv`` datapath ``test-voq-cells64``                     killed
 M126 ``emb_rb_slice.sv``         control  ``formal-service-bound``                 line gone
-M127 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M127 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           line gone
 M128 ``emb_rb_credit.sv``        control  ``test-top-case-credit_check_horizon``   killed
 M129 ``emb_request_builder.sv``  control  ``test-top-case-pause_flush_phases``     killed
 M130 ``emb_request_builder.sv``  control  ``test-top-case-pause_flush_phases``     line gone
@@ -1562,6 +1571,15 @@ M225 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                        
 M226 ``emb_egress_sched.sv``     datapath ``test-top-case-drr_shares``             killed
 M227 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
 M228 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M229 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M230 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M231 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M232 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M233 ``emb_rb_slice.sv``         datapath ``test-rb-p4``                           killed
+M234 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
+M235 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
+M236 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
+M237 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
 ==== =========================== ======== ======================================== =================
 
 Memory protection tests
