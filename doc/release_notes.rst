@@ -64,19 +64,30 @@ Known issues added or changed by these changes:
   own class only.
 * Eight units have no layout against the new setup uncertainty (README,
   Layout).
-* ``.ci/run`` took 107.2 minutes on two CPUs beside other jobs, over its
+* An owner of the credit turn whose input is held by multicast keeps the
+  last credit of its output and class from the other inputs.
+* No test reaches the coverage bin of an output whose class queues are the
+  last condition of its drain, which ``random_port_discard`` reached before
+  the credit turn.
+* ``.ci/run`` took 104.4 minutes on two CPUs beside other jobs, over its
   100-minute limit.
 
-Runs on the repaired RTL (commit 360bd50; later commits change tests,
-documents and scripts only): every top-level test on the 8-port build (178
-runs), the lean list (28) and the 32-port list (102 runs, every target met
-with the same figures as before), ``make test-rb`` and ``make test-mcast``,
-``formal-band2``, ``formal-class-rotation``, ``formal-service-bound`` and
-``formal-valid-matching``, ``make lint`` and ``make elab``, ``make synth`` of
-every unit and of the request builder, the planted-fault rows of the changed
-files, and ``.ci/run`` (above). ``make gls-xprop`` fails on version 1.8's
-egress scheduler and passes on the repair. Not run: ``make pnr``, ``make
-gls`` on the mapped netlist, ``make coverage`` and the whole-core synthesis.
+Runs on the RTL of the repairs and the credit turn (commit 05d228f; later
+commits change tests, documents and scripts only): ``.ci/run`` on commit
+82ede98 (every top-level test on the 8-port build, 186 runs, the lean list,
+28, and the 32-port list, 103 runs with every target met at the same figures
+as before, the unit testbenches, the eight fast proofs and every planted
+fault), ``make test-rb`` (78 runs), ``make test-model``, ``formal-credit-turn``,
+``formal-band2``, ``formal-class-rotation``, ``formal-diag-step``,
+``formal-service-bound`` and ``formal-valid-matching``, ``make lint`` and
+``make elab``, ``make synth`` of every unit (the credit unit, the slice and
+the request builder on the credit turn), ``make pnr`` of the egress
+scheduler, the multicast scheduler, the control block, the credit unit, the
+slice and the match engine against the setup uncertainty, ``make gls`` on the
+lean 4-port netlist with its reset check's floating input fixed, and ``make
+coverage`` without the 32-port build. ``make gls-xprop`` fails on version
+1.8's egress scheduler and passes on the repair. Not run: the other units'
+layouts, the default build's gate-level run and the whole-core synthesis.
 
 Version 1.8
 -----------
