@@ -1079,7 +1079,7 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - ``.ci/run``
 
    * - ``.ci/run`` is over its 100-minute limit for two CPUs
-     - On a fresh clone of commit 9c78225 pinned to two CPUs it took 6,434 s (107.2 minutes): 3,574 s for lint, elab, test and the fast proofs and 2,860 s for the planted faults, while the 32-port tests, planted-fault runs and unit synthesis used the other six CPUs. Version 1.8's run on commit ad19169 took 6,092 s beside a gate-level run and two layouts. The flow has been made shorter since (README, CI run time), and the repairs after version 1.8 added five tests and eleven rows, but no quiet run was measured. This is the second measured miss, so it is listed. The read-back of every statistics counter through APB at the end of many 32-port tests, about 23 s a test, is the next place to cut.
+     - On a fresh clone of commit 82ede98 pinned to two CPUs it took 6,261 s (104.4 minutes): 3,617 s for lint, elab, test and the fast proofs and 2,644 s for the planted faults, while layouts, a gate-level run, coverage and planted-fault runs used the other six CPUs. The run on commit 9c78225 took 6,434 s and version 1.8's 6,092 s. The changes since then cut redundant APB writes, compile run-once code at -O0 and skip baselines the same run has passed, and the credit turn added eight tests and eight rows. No quiet run was measured. This is the third measured miss, so it is listed. Most of the remaining time is simulation that each check needs: the reads of every statistics counter at the end of many 32-port tests (about 21 s a test, six wait states per read) and the four 20,000-slot target runs (about 250 s of CPU each).
      - ``.ci/run``; README, CI run time
 
    * - ``.ci/run`` does not install the EDA tools

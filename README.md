@@ -657,5 +657,5 @@ uncertainty of the current constraints, so each of them has that much less
 setup slack than it shows, and some units keep layouts of earlier RTL (see
 Layout). The whole core was not
 synthesized again on version 1.8 or since.
-The measured `.ci/run` on two CPUs took 107.2 minutes beside other jobs,
+The measured `.ci/run` on two CPUs took 104.4 minutes beside other jobs,
 over its 100-minute limit (see CI run time).
