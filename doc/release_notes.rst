@@ -895,6 +895,9 @@ Each known issue gives its reason and the test, proof or run that shows it.
    * - An owner held by multicast keeps the last credit from its class
      - While a multicast step takes the owner's input in every slot, the owner is not served, and the other inputs take a credit of its output and class only where two are free. With a reserve of one credit per bank and no pool, the class then stops at that output for the other inputs until the multicast load at the owner's input ends.
      - Found by reasoning. The service bounds exclude multicast at those ports
+   * - No test reaches an output drain whose last condition is the class queues
+     - ``random_port_discard`` reached this bin of ``cg_out_drained`` by chance until the credit turn changed the timing of its traffic. No directed test sets up an output whose class queues empty after every other condition of its drain.
+     - ``make coverage`` on commit 803dfa0 (README, Coverage)
    * - Multicast queues have no service bound
      - They are not aged, and multicast has precedence over unicast and higher multicast classes over lower ones, so a low multicast class can wait without limit under higher-class multicast load.
      - The interface specification states it (Age promotion); no test bounds a multicast wait
