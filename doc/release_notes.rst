@@ -899,8 +899,8 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - ``random_port_discard`` reached this bin of ``cg_out_drained`` by chance until the credit turn changed the timing of its traffic. No directed test sets up an output whose class queues empty after every other condition of its drain.
      - ``make coverage`` on commit 803dfa0 (README, Coverage)
    * - Two cases of the credit turn have no directed test
-     - No top-level test is written for the second cell of a pair withheld from an input that does not own the turn, or for an owner whose head is in the other bank from the last free credit. Both are checked only where the random runs meet them, in lockstep with the model, and by the unit tests of the request builder.
-     - ``test-rb``; the random top-level tests
+     - No top-level test is written for the second cell of a pair withheld from an input that does not own the turn, or for an owner whose head is in the other bank from the last free credit. Both are checked only where the random top-level runs meet them, in lockstep with the model.
+     - The random top-level tests
    * - Multicast queues have no service bound
      - They are not aged, and multicast has precedence over unicast and higher multicast classes over lower ones, so a low multicast class can wait without limit under higher-class multicast load.
      - The interface specification states it (Age promotion); no test bounds a multicast wait
