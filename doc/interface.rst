@@ -259,10 +259,10 @@ For every output ``j``, egress bank ``e`` and class ``c`` it keeps ``used``,
 the credits in use, and ``CT``, the credit check of the cycle (see
 Eligibility). All ``used`` are reset to 0.
 
-For every output ``j`` and class ``c`` it keeps the turn ``O[j][c]``: an input
-number ``t`` and a flag ``v``, both reset to 0. While ``v`` is set, input ``t``
-owns the last credit of class ``c`` in each bank of output ``j`` (see Credit
-turn).
+For every output ``j`` it keeps the credit turn ``O[j]``: an input number
+``t``, a class ``k`` and a flag ``v``, all reset to 0. While ``v`` is set,
+queue ``(t, j, k)`` owns the last credit of output ``j`` that class ``k`` can
+take in each bank (see Credit turn).
 
 Events change committed state at the end of the cycle they happen in:
 
@@ -402,46 +402,45 @@ step 2, and the fourth issue follows the run ``3 * P`` slots after it, within
 two slots. The bound holds under both weights, because it rests on
 promotion alone.
 
-Service bound under scarce credits. When output ``j`` frees its credits of
-class ``c`` one at a time, the condition on ``CT2`` above fails, and the
-credit turn (below) bounds the wait in its place. Keep the other conditions
-above and ask, in place of the one on credits, that the active credit
-reserves do not change, that no multicast step takes output ``j`` or the
-input of an owner of ``O[j][c]``, that no other class takes a credit of
-output ``j`` from the shared pool (which always holds when the reserves fill
-the bank), and that every turn of ``O[j][c]`` under
-way in slot ``X0`` or later reaches, within ``F`` slots of its start or of
-slot ``X0``, whichever is later, a cycle in which class ``c`` can take a
-credit (``CT`` high) in the bank of its owner's committed head. With a
-reserve of one credit or more for class ``c``, ``F`` is at most the time that
-output ``j`` takes to send the cells of class ``c`` that it holds in that
-bank. The cell is then issued in phase 0 of slot
-``X0 + age_limit + 1 + NUM_PORTS * (F + 4 * P + 3)`` or earlier. The bound is
-built from these steps:
+Service bound under scarce credits. When output ``j`` frees its credits one
+at a time, the condition on ``CT2`` above fails, and the credit turn (below)
+bounds the wait in its place. Keep the other conditions above and ask, in
+place of the one on credits, that the active credit reserves do not change
+and that every turn of ``O[j]`` under way in slot ``X0`` or later ends, or
+reaches a cycle in which its owner's class ``k`` can take a credit (``CT``
+high) in the bank of its owner's committed head, within ``F`` slots of its
+start or of slot ``X0``, whichever is later. ``F`` depends on the output
+alone: with a reserve of one credit or more for class ``k``, it is at most
+the time that output ``j`` takes to send the cells of class ``k`` that it
+holds in that bank, and with a class that draws on the shared pool, the time
+that it takes to send the cells of the classes over their reserves there.
+The cell is then issued in phase 0 of slot
+``X0 + age_limit + 1 + 4 * NUM_PORTS * (F + 4 * P + 3)`` or earlier. The
+bound is built from these steps:
 
 1. Promotion, as step 1 above.
-2. Turns. ``O[j][c]`` passes only from an owner whose ``promoted`` bit is
-   clear, to the next input in order that holds a promoted queue of class
-   ``c`` for output ``j``, and queue ``(i, j, c)`` stays promoted until its
-   head is issued. At most ``NUM_PORTS - 1`` turns of other inputs therefore
-   come before the turn of input ``i``.
-3. The owner's credit. Once ``CT`` is high in the bank of the owner's head,
-   it stays high until the owner's head is issued: the other inputs' unicast
-   queues take a credit there only while ``CT2`` is high, no other class
-   takes the pool's last credit, no multicast copy goes to output ``j``, and
-   no credit reset or reserve change comes. Another class can take a pool
-   credit that the owner waits for, because the turn holds the last credit
-   against its own class alone.
+2. Turns. ``O[j]`` passes only from an owner that no longer contends, to the
+   next contender in order. Queue ``(i, j, c)`` contends from its promotion
+   on, because its class is open and no multicast step takes its input, and
+   it stays promoted until its head is issued. At most
+   ``4 * NUM_PORTS - 1`` turns of other queues therefore come before its own.
+3. The owner's credit. Once ``CT[j][e][k]`` is high in the bank ``e`` of the
+   owner's head, it stays high until the owner's head is issued or the turn
+   ends. Output ``j`` gets at most one unicast take per bank at an issue, and
+   another queue's unicast take there needs ``CTO`` high, which leaves room
+   for class ``k``. No multicast copy goes to output ``j``, and no credit
+   reset or reserve change comes.
 4. The owner's issue. From then on the owner's queue is eligible and in band
-   5 in every cycle, so steps 2 to 4 of the bound above issue it within
+   5 in every cycle of its turn, and no multicast step takes its input or
+   output, so steps 2 to 4 of the bound above issue it within
    ``4 * P + 3`` slots, and the turn passes.
 
 Each turn therefore ends within ``F + 4 * P + 3`` slots of its start or of
-slot ``X0``. The bound is loose: with two promoted inputs and a credit freed
-every ``k`` slots, the turns alternate and each input is issued about once
-in every ``2 * k`` slots. Multicast queues are not aged. Multicast has precedence over
-unicast and higher multicast classes over lower ones, so a multicast queue
-has no such bound.
+slot ``X0``. The bound is loose: with two promoted queues and a credit freed
+every ``q`` slots, the turns alternate and each queue is issued about once in
+every ``2 * q`` slots, whatever their classes. Multicast queues are not aged.
+Multicast has precedence over unicast and higher multicast classes over lower
+ones, so a multicast queue has no such bound.
 
 Eligibility
 ^^^^^^^^^^^
@@ -485,14 +484,25 @@ with ``used[c]`` the credits of ``(j, e, c)`` in use in cycle ``n-1``,
 
 ``CT2[j][e][c]``, room for two, is the same check made with ``used[c] + 1``
 in place of ``used[c]``: it is high when class ``c`` could still take a
-credit in that bank after taking one. Both are registered together, from the
-same cycle.
+credit in that bank after taking one. ``CTO[j][e][c]``, room for the owner,
+is the check for class ``k``, the class of the credit turn ``O[j]`` of cycle
+``n-1``, made with ``used[c] + 1`` in place of ``used[c]``: it is high when
+class ``k`` could still take a credit in that bank after class ``c`` takes
+one. For ``c = k`` it equals ``CT2``. All three are registered together, from
+the same cycle.
 
-In cycle 0 every ``CT`` and ``CT2`` is high. The unicast queues of input ``i``
-can take a credit of class ``c`` in egress bank ``e`` of output ``j`` in cycle
-``n`` when ``CT2[j][e][c]`` is high in cycle ``n``, or when ``CT[j][e][c]`` is
-high in cycle ``n`` and, in cycle ``n-1``, ``O[j][c]`` either has ``v`` clear
-or names input ``i`` (see Credit turn). The multicast queues can take it when
+In cycle 0 every ``CT``, ``CT2`` and ``CTO`` is high. The unicast queues of
+input ``i`` can take a credit of class ``c`` in egress bank ``e`` of output
+``j`` in cycle ``n`` when ``CT[j][e][c]`` is high in cycle ``n`` and, with
+``O[j] = (t, k, v)`` of cycle ``n-1``, one of these holds in cycle ``n``:
+
+* ``v`` is clear, or ``(t, k)`` is ``(i, c)``;
+* ``CT[j][e][k]`` is low, so the owner's class cannot take a credit there;
+* ``CTO[j][e][c]`` is high.
+
+A take that this allows never leaves the owner's class without a credit in
+a bank where it had one (see Credit turn). ``CT2[j][e][c]`` high implies that
+one of the three holds. The multicast queues can take a credit when
 ``CT[j][e][c]`` is high. Every rule of this document that asks whether a
 class can take a credit reads these: eligibility, requests and the issue
 step read the unicast form for the queue's input, and the multicast step and
@@ -509,31 +519,45 @@ an issue step the issue pause stands in place of ``PM``.
 Credit turn
 ^^^^^^^^^^^
 
-When an output frees its credits of a class one at a time, the promoted
-queues of that class for the output take its last free credit of each bank in
-turn, so that the engine that issues first after each return cannot give it
-to the same input every time. ``O[j][c]`` is updated at the end of every
-cycle ``n`` from the ``promoted`` bits of cycle ``n``:
+When an output frees its credits one at a time, the promoted queues for that
+output take its last free credit of each bank in turn, whatever their class,
+so that the engine that issues first after each return cannot give it to the
+same queue every time. Queue ``(i, j, c)`` contends for the turn in cycle
+``n`` when, in cycle ``n``, its ``promoted`` bit is set, ``PM[j][c]`` is low
+and input ``i`` is not held by multicast. Input ``i`` is held by multicast in
+cycles ``8S`` to ``8S+7`` when the multicast step for the engine of slot
+``S`` gave it a grant (see Multicast), and in no cycle otherwise. The queues
+of output ``j`` are taken in the order of ``4 * i + c``. ``O[j]`` is updated
+at the end of every cycle ``n`` from the contenders of cycle ``n``:
 
-* when ``v`` is set and queue ``(t, j, c)`` has ``promoted`` set, ``O``
-  holds;
-* otherwise, when some input ``i`` has ``promoted`` set for queue
-  ``(i, j, c)``, ``t`` becomes the first such input in the order ``t+1``,
-  ``t+2``, ..., ``t`` (modulo ``NUM_PORTS``) and ``v`` is set;
-* otherwise ``v`` clears and ``t`` holds.
+* when ``v`` is set and queue ``(t, j, k)`` contends, ``O`` holds;
+* otherwise, when some queue for output ``j`` contends, ``(t, k)`` becomes
+  the first contender in the order ``4 * t + k + 1``, ``4 * t + k + 2``,
+  ..., ``4 * t + k`` (modulo ``4 * NUM_PORTS``) and ``v`` is set;
+* otherwise ``v`` clears and ``t`` and ``k`` hold.
 
-Input ``t`` is the owner while ``v`` is set. It keeps the turn until its
-promoted head is issued or its input is flushed, which clears its
-``promoted`` bit. While it has the turn, the unicast queues of class ``c`` of
-the other inputs take a credit at output ``j`` only where ``CT2`` is high, so
-the last free credit of each bank waits for the owner, and the owner's queue
-takes one where ``CT`` is high (see Eligibility). Multicast queues are not
-bound by the turn. An owner whose head is issued in cycle ``y`` has its
-``promoted`` bit cleared at the end of ``y``, the turn passes at the end of
-``y+1``, and every input reads the new owner from cycle ``y+3``, before the
-next issue step. A turn therefore reserves at most one credit per bank of its
-output and class, and only while a promoted queue waits for it. Without a
-promoted queue for the output and class, every input reads ``CT``.
+Queue ``(t, j, k)`` is the owner while ``v`` is set. It keeps the turn while
+it contends: until its promoted head is issued or its input is flushed,
+which clears its ``promoted`` bit, and otherwise until its class is paused
+at output ``j`` or a multicast step takes its input, because then it cannot
+be matched to use a credit. While it has the turn, another unicast queue
+takes a credit of output ``j`` in a bank where class ``k`` can take one only
+if class ``k`` could still take one after that take (``CTO``, see
+Eligibility). The last credit that the owner can use therefore waits for it,
+whichever class would take it: the owner's class takes the last credit of
+its own reserve and of the shared pool in turn with every other class that
+shares them. Credits that class ``k`` cannot use stay open to other classes,
+such as the reserve of another class while class ``k`` is over its own
+reserve and the pool is full. Multicast queues are not bound by the turn.
+
+An owner whose head is issued in cycle ``y`` has its ``promoted`` bit cleared
+at the end of ``y``, the turn passes at the end of ``y+1``, and every input
+reads the new owner from cycle ``y+3``, before the next issue step. An owner
+whose input the multicast step for the engine of slot ``S`` takes loses the
+turn at the end of cycle ``8S``, and every input reads the new owner from
+cycle ``8S+2``. A turn therefore reserves at most one credit per bank of its
+output, and only while a promoted queue that can be matched waits for it.
+Without a contender for the output, every input reads ``CT``.
 
 Requests
 ^^^^^^^^
@@ -934,8 +958,15 @@ Output flush starting in cycle ``E``                ``PM`` and the issue pause o
 Issue of the owner's head in cycle ``y``            ``promoted`` clears at the end of ``y`` and
                                                     ``O`` passes at the end of ``y+1``. The inputs
                                                     read the new owner from cycle ``y+3``.
-Promotion of a queue ahead of the owner in order    ``O`` holds. A turn passes only when its owner's
-                                                    ``promoted`` bit is clear.
+Promotion of a queue ahead of the owner in order    ``O`` holds. A turn passes only when its owner
+                                                    no longer contends.
+Multicast step taking the owner's input for the     The owner stops contending in cycle ``8S`` and
+engine of slot ``S``                                ``O`` passes at the end of ``8S``. The inputs read
+                                                    the new owner from cycle ``8S+2``.
+Pause of the owner's class at its output            The owner stops contending in the first cycle with
+                                                    ``PM`` high, and ``O`` passes at the end of it.
+Last free pool credit of a bank wanted by the       Only the owner's class can take it, because
+owner and by a queue of another class               ``CTO`` of the other class is low.
 Commit of new credit reserves                       The issue of the commit's phase 0 uses the old
                                                     reserves, the next issue the new ones. See
                                                     Configuration timing.
