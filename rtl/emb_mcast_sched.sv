@@ -20,6 +20,7 @@ module emb_mcast_sched
     input  mcast_cell_t  [NUM_PORTS-1:0][NUM_CLASSES-1:0][MCAST_WINDOW-1:0] window_i,
     output logic         [NUM_PORTS-1:0]                                    taken_input_o,
     output logic         [NUM_PORTS-1:0]                                    taken_output_o,
+    output logic         [NUM_PORTS-1:0]                                    held_input_o,
     output mcast_xfer_t  [NUM_PORTS-1:0]                                    issue_o,
     output mcast_xfer_t  [NUM_PORTS-1:0]                                    xfer_o
 );
@@ -199,6 +200,10 @@ module emb_mcast_sched
   end
 
   assign taken_output_o = grant_any;
+
+  // Hold the inputs of the newest step from its engine's first cycle to the next step, for the
+  // credit turn
+  assign held_input_o   = newer_valid_q;
 
   // Move pointers and shift the step results at the end of the grant phase
   always_ff @(posedge clk_i or negedge rst_ni) begin

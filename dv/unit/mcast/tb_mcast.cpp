@@ -158,6 +158,8 @@ class Bench {
     fence_left_.assign(kPorts, 0);
     cycle_ = 0;
     expect_xfer_.assign(kPorts, mcast::Issued{});
+    expect_taken_inputs_ = 0;
+    expect_held_ = 0;
   }
 
   void run() {
@@ -189,6 +191,9 @@ class Bench {
                 static_cast<unsigned long long>(stale_), static_cast<unsigned long long>(grants_),
                 model_.advances_seen());
     if (copies_ == 0 || lasts_ == 0 || grants_ == 0) fail("run moved nothing");
+    std::printf("  %s: %llu cycles with an input held by a step\n", profile_.name.c_str(),
+                static_cast<unsigned long long>(held_cycles_));
+    if (held_cycles_ == 0) fail("run never held an input");
     std::printf("  %s: %llu output fence cycles, %llu granted outputs fenced at their issue\n",
                 profile_.name.c_str(), static_cast<unsigned long long>(output_fenced_cycles_),
                 static_cast<unsigned long long>(closed_by_fence_));
@@ -374,6 +379,17 @@ class Bench {
     }
     expect_xfer_.assign(kPorts, mcast::Issued{});
 
+    // Inputs granted by the newest step are held from the first cycle of its engine's slot to
+    // the next step
+    if (phase() == 0) expect_held_ = expect_taken_inputs_;
+    uint32_t held = static_cast<uint32_t>(get_bits(dut_->held_input_o, 0, kPorts));
+    if (held != expect_held_) {
+      char text[96];
+      std::snprintf(text, sizeof text, "held inputs %08x, expected %08x", held, expect_held_);
+      fail(text);
+    }
+    if (held != 0) held_cycles_++;
+
     // Multicast step on the state of phase 6, taken ports seen in phase 7
     if (phase() == 6) {
       model_.step(slot() + 1, gates_, flushing_, &expect_taken_inputs_, &expect_taken_outputs_);
@@ -476,6 +492,8 @@ class Bench {
   uint64_t hidden_steps_ = 0;
   std::vector<mcast::Issued> expect_xfer_;
   uint32_t expect_taken_inputs_ = 0;
+  uint32_t expect_held_ = 0;
+  uint64_t held_cycles_ = 0;
   uint32_t expect_taken_outputs_ = 0;
   uint64_t cycle_ = 0;
   uint64_t copies_ = 0;
