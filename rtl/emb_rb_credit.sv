@@ -20,12 +20,16 @@ module emb_rb_credit
     input credit_cancel_t [NUM_PORTS-1:0][NUM_BANKS-1:0] cancel_i,
     input logic [NUM_PORTS-1:0] reset_i,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] promoted_i,
+    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_i,
+    input logic [NUM_PORTS-1:0] held_i,
     output logic [NUM_READERS-1:0][NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_o
 );
 
   // Reserve sums reach four times the largest reserve
   localparam int unsigned SUM_W = CREDIT_W + 2;
   localparam int unsigned TURN_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int unsigned NUM_QUEUES = NUM_CLASSES * NUM_PORTS;
+  localparam int unsigned QUEUE_W = $clog2(NUM_QUEUES);
   localparam logic [CREDIT_W-1:0] BANK_LIMIT = CREDIT_W'(EGRESS_BANK_CELLS);
   localparam logic [CREDIT_W-1:0] BANK_LIMIT_TWO = CREDIT_W'(EGRESS_BANK_CELLS - 1);
 
@@ -72,64 +76,71 @@ module emb_rb_credit
     end
   end
 
-  // Promoted queues per output and class, gathered from the slices
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] contenders;
+  // Queues that contend for the turn of each output, in the order 4 * input + class: promoted,
+  // with the class open at the output and the input not taken by the multicast step
+  logic [NUM_PORTS-1:0][NUM_QUEUES-1:0] contenders;
 
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        for (int i = 0; i < NUM_PORTS; i++) begin
-          contenders[j][c][i] = promoted_i[i][j][c];
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          contenders[j][NUM_CLASSES*i+c] = promoted_i[i][j][c] && !pause_i[j][c] && !held_i[i];
         end
       end
     end
   end
 
-  // Credit turn per output and class. The owner keeps it while its queue stays promoted, and
-  // otherwise it goes to the first promoted input after the owner, the owner itself last.
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][TURN_W-1:0] turn_q;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]             turn_valid_q;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][TURN_W-1:0] turn_d;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]             turn_valid_d;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]             owner_waiting;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]             next_valid;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][TURN_W-1:0] next_owner;
+  // Credit turn per output. The owner keeps it while its queue contends, and otherwise it goes
+  // to the first contender after the owner, the owner itself last.
+  logic [NUM_PORTS-1:0][ TURN_W-1:0] turn_q  /* verilator public_flat_rd */;
+  logic [NUM_PORTS-1:0][CLASS_W-1:0] turn_class_q  /* verilator public_flat_rd */;
+  logic [NUM_PORTS-1:0]              turn_valid_q  /* verilator public_flat_rd */;
+
+  logic [NUM_PORTS-1:0][ TURN_W-1:0] turn_d;
+  logic [NUM_PORTS-1:0][CLASS_W-1:0] turn_class_d;
+  logic [NUM_PORTS-1:0]              turn_valid_d;
+  logic [NUM_PORTS-1:0][QUEUE_W-1:0] owner_queue;
+  logic [NUM_PORTS-1:0]              owner_contends;
+  logic [NUM_PORTS-1:0]              next_valid;
+  logic [NUM_PORTS-1:0][QUEUE_W-1:0] next_queue;
 
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_turn_output
-    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_turn_class
-      logic [   TURN_W-1:0] search_from;
-      logic [NUM_PORTS-1:0] owner_onehot;
-      logic                 unused_onehot;
+    logic [   QUEUE_W-1:0] search_from;
+    logic [NUM_QUEUES-1:0] owner_onehot;
+    logic                  unused_onehot;
 
-      assign search_from   = turn_q[j][c] + 1'b1;
-      assign unused_onehot = ^owner_onehot;
+    // Start one past the owner. Past the last queue the search finds no request at or above
+    // the pointer and wraps to queue 0.
+    assign owner_queue[j] = QUEUE_W'({turn_q[j], turn_class_q[j]});
+    assign search_from    = owner_queue[j] + 1'b1;
+    assign unused_onehot  = ^owner_onehot;
 
-      emb_rr_arbiter #(
-          .WIDTH(NUM_PORTS)
-      ) u_search (
-          .request_i     (contenders[j][c]),
-          .pointer_i     (search_from),
-          .grant_valid_o (next_valid[j][c]),
-          .grant_index_o (next_owner[j][c]),
-          .grant_onehot_o(owner_onehot)
-      );
-    end
+    emb_rr_arbiter #(
+        .WIDTH(NUM_QUEUES)
+    ) u_search (
+        .request_i     (contenders[j]),
+        .pointer_i     (search_from),
+        .grant_valid_o (next_valid[j]),
+        .grant_index_o (next_queue[j]),
+        .grant_onehot_o(owner_onehot)
+    );
   end
 
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        owner_waiting[j][c] = turn_valid_q[j][c] && contenders[j][c][turn_q[j][c]];
-        if (owner_waiting[j][c]) begin
-          turn_d[j][c] = turn_q[j][c];
-          turn_valid_d[j][c] = 1'b1;
-        end else if (next_valid[j][c]) begin
-          turn_d[j][c] = next_owner[j][c];
-          turn_valid_d[j][c] = 1'b1;
-        end else begin
-          turn_d[j][c] = turn_q[j][c];
-          turn_valid_d[j][c] = 1'b0;
-        end
+      owner_contends[j] = turn_valid_q[j] && contenders[j][owner_queue[j]];
+      if (owner_contends[j]) begin
+        turn_d[j]       = turn_q[j];
+        turn_class_d[j] = turn_class_q[j];
+        turn_valid_d[j] = 1'b1;
+      end else if (next_valid[j]) begin
+        turn_d[j]       = TURN_W'(next_queue[j] >> CLASS_W);
+        turn_class_d[j] = CLASS_W'(next_queue[j]);
+        turn_valid_d[j] = 1'b1;
+      end else begin
+        turn_d[j]       = turn_q[j];
+        turn_class_d[j] = turn_class_q[j];
+        turn_valid_d[j] = 1'b0;
       end
     end
   end
@@ -137,31 +148,63 @@ module emb_rb_credit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q       <= '0;
+      turn_class_q <= '0;
       turn_valid_q <= '0;
     end else begin
       turn_q       <= turn_d;
+      turn_class_q <= turn_class_d;
       turn_valid_q <= turn_valid_d;
+    end
+  end
+
+  // Room for the owner: the check of the owner's class with one more credit of class c in use.
+  // For another class a credit of c raises the pool's use only when c is at or above its
+  // reserve, and the owner's class needs the pool only when it is at or above its own. For the
+  // owner's class it is the check for room for two.
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]                  owner_room;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]                  owner_within_reserve;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_owner;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] turn_open;
+
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        owner_room[j][e] = can_take[j][e][turn_class_q[j]];
+        owner_within_reserve[j][e] = within_reserve[j][e][turn_class_q[j]];
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (turn_class_q[j] == CLASS_W'(c)) begin
+            can_take_owner[j][e][c] = can_take_two[j][e][c];
+          end else begin
+            can_take_owner[j][e][c] = bank_room_two[j][e] && (owner_within_reserve[j][e] ||
+                (within_reserve[j][e][c] ? pool_room[j][e] : pool_room_two[j][e]));
+          end
+
+          // Open to every unicast reader: no turn, an owner's class with no credit here, or
+          // room left for it after the take
+          turn_open[j][e][c] = can_take[j][e][c] &&
+              (!turn_valid_q[j] || !owner_room[j][e] || can_take_owner[j][e][c]);
+        end
+      end
     end
   end
 
   // Register the check once per reader. Credits are taken only in phase 0, so the value of the
   // cycle before already holds the previous issue's takes and can only hide a credit returned
-  // since. A slice takes the last credit of a bank only when no other input has the turn, and
-  // the multicast scheduler reads the plain check. Each copy drives one reader alone, and keep
-  // stops synthesis from merging copies with equal inputs.
+  // since. A slice reads the part open to every input, or room for one where it owns the turn,
+  // and the multicast scheduler reads the plain check. Each copy drives one reader alone, and
+  // keep stops synthesis from merging copies with equal inputs.
   for (genvar reader = 0; reader < NUM_READERS; reader++) begin : g_reader
     logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] reader_check;
 
     if (reader < NUM_PORTS) begin : g_unicast
-      logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] turn_open;
+      logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] owner_here;
 
       always_comb begin
         for (int j = 0; j < NUM_PORTS; j++) begin
           for (int c = 0; c < NUM_CLASSES; c++) begin
-            turn_open[j][c] = !turn_valid_q[j][c] || (turn_q[j][c] == TURN_W'(reader));
+            owner_here[j][c] = (turn_q[j] == TURN_W'(reader)) && (turn_class_q[j] == CLASS_W'(c));
             for (int e = 0; e < NUM_BANKS; e++) begin
-              reader_check[j][e][c] = can_take_two[j][e][c] ||
-                  (can_take[j][e][c] && turn_open[j][c]);
+              reader_check[j][e][c] = turn_open[j][e][c] || (can_take[j][e][c] && owner_here[j][c]);
             end
           end
         end
@@ -386,35 +429,94 @@ module emb_rb_credit
   `EMB_ASSERT(a_one_take_per_counter, !source_fault)
 
 `ifndef SYNTHESIS
+  // Credit rule of the interface specification, written apart from the checks above: class k
+  // can take a credit with one more credit of class extra in use, none for NUM_CLASSES
+  localparam int unsigned RULE_W = SUM_W + 1;
+
+  function automatic logic credit_rule(input logic [NUM_CLASSES-1:0][CREDIT_W-1:0] used,
+                                       input logic [NUM_CLASSES-1:0][CREDIT_W-1:0] reserve,
+                                       input int unsigned k, input int unsigned extra);
+    logic [RULE_W-1:0] in_use      [NUM_CLASSES];
+    logic [RULE_W-1:0] total;
+    logic [RULE_W-1:0] reserve_sum;
+    logic [RULE_W-1:0] pool_used;
+    logic [RULE_W-1:0] pool;
+    total       = '0;
+    reserve_sum = '0;
+    pool_used   = '0;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      in_use[c]   = RULE_W'(used[c]) + ((c == extra) ? RULE_W'(1) : RULE_W'(0));
+      total       = total + in_use[c];
+      reserve_sum = reserve_sum + RULE_W'(reserve[c]);
+      if (in_use[c] > RULE_W'(reserve[c])) begin
+        pool_used = pool_used + in_use[c] - RULE_W'(reserve[c]);
+      end
+    end
+    pool = (reserve_sum < RULE_W'(EGRESS_BANK_CELLS)) ? RULE_W'(EGRESS_BANK_CELLS) - reserve_sum :
+        '0;
+    return (total < RULE_W'(EGRESS_BANK_CELLS)) &&
+        ((in_use[k] < RULE_W'(reserve[k])) || (pool_used < pool));
+  endfunction
+
+  // Room for one, for two and for the owner from the rule, against the checks
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] rule_one;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] rule_two;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] rule_owner;
+
+  always_comb begin
+    for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+      for (int unsigned e = 0; e < NUM_BANKS; e++) begin
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          rule_one[j][e][c]   = credit_rule(used_q[j][e], reserve_i, c, NUM_CLASSES);
+          rule_two[j][e][c]   = credit_rule(used_q[j][e], reserve_i, c, c);
+          rule_owner[j][e][c] = credit_rule(used_q[j][e], reserve_i, 32'(turn_class_q[j]), c);
+        end
+      end
+    end
+  end
+
+  `EMB_ASSERT(
+      a_checks_follow_rule,
+      (can_take == rule_one) && (can_take_two == rule_two) && (can_take_owner == rule_owner))
+
   // Keep the checks and the turn of the cycle before, which every reader's copy was made from
-  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] room_one_q;
-  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] room_two_q;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][     TURN_W-1:0] turn_seen_q;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                  turn_seen_valid_q;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                  waiting_seen_q;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] room_one_q;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] room_two_q;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] room_owner_q;
+  logic [NUM_PORTS-1:0][   TURN_W-1:0]                  turn_seen_q;
+  logic [NUM_PORTS-1:0][  CLASS_W-1:0]                  turn_class_seen_q;
+  logic [NUM_PORTS-1:0]                                 turn_seen_valid_q;
+  logic [NUM_PORTS-1:0]                                 contended_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       room_one_q        <= '1;
       room_two_q        <= '1;
+      room_owner_q      <= '1;
       turn_seen_q       <= '0;
+      turn_class_seen_q <= '0;
       turn_seen_valid_q <= '0;
-      waiting_seen_q    <= '0;
+      contended_seen_q  <= '0;
     end else begin
-      room_one_q        <= can_take;
-      room_two_q        <= can_take_two;
+      room_one_q        <= rule_one;
+      room_two_q        <= rule_two;
+      room_owner_q      <= rule_owner;
       turn_seen_q       <= turn_q;
+      turn_class_seen_q <= turn_class_q;
       turn_seen_valid_q <= turn_valid_q;
-      waiting_seen_q    <= owner_waiting;
+      contended_seen_q  <= owner_contends;
     end
   end
 
-  // A unicast reader sees room for two, or room for one while the turn of the cycle before is
-  // free or its own, and the multicast reader sees room for one
+  // A unicast reader sees room for one where no turn was valid, where it owned the turn in that
+  // class, where the owner's class had no room, or where room was left for the owner after the
+  // take. The multicast reader sees room for one. Room for two opens every unicast reader.
   logic form_fault;
+  logic two_open_fault;
 
   always_comb begin
     form_fault = 1'b0;
+    two_open_fault = 1'b0;
     for (int unsigned reader = 0; reader < NUM_READERS; reader++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
         for (int e = 0; e < NUM_BANKS; e++) begin
@@ -423,10 +525,15 @@ module emb_rb_credit
               if (can_take_o[reader][j][e][c] != room_one_q[j][e][c]) begin
                 form_fault = 1'b1;
               end
-            end else if (can_take_o[reader][j][e][c] != (room_two_q[j][e][c] ||
-                (room_one_q[j][e][c] && (!turn_seen_valid_q[j][c] ||
-                 (32'(turn_seen_q[j][c]) == reader))))) begin
-              form_fault = 1'b1;
+            end else begin
+              if (can_take_o[reader][j][e][c] != (room_one_q[j][e][c] && (!turn_seen_valid_q[j] ||
+                  ((32'(turn_seen_q[j]) == reader) && (turn_class_seen_q[j] == CLASS_W'(c))) ||
+                  !room_one_q[j][e][turn_class_seen_q[j]] || room_owner_q[j][e][c]))) begin
+                form_fault = 1'b1;
+              end
+              if (room_two_q[j][e][c] && !can_take_o[reader][j][e][c]) begin
+                two_open_fault = 1'b1;
+              end
             end
           end
         end
@@ -435,13 +542,15 @@ module emb_rb_credit
   end
 
   `EMB_ASSERT(a_reader_forms, !form_fault)
+  `EMB_ASSERT(a_room_two_opens, !two_open_fault)
 
   // Room for two implies room for one
   `EMB_ASSERT(a_room_two_within_one, (room_two_q & ~room_one_q) == '0)
 
   // Every take had room for one, and each unicast take or copy read its own reader's copy. A
-  // take by an input other than a valid owner also had room for two, so the last free credit
-  // of a bank is never taken from an owner that waits.
+  // unicast take by a queue other than a valid owner found the owner's class without room in
+  // that bank, or left room for it, so the last credit that the owner can use is never taken
+  // from it by another unicast queue.
   logic take_fault;
   logic turn_take_fault;
 
@@ -458,8 +567,9 @@ module emb_rb_credit
             if (take_source[j][e][c][i] && !can_take_o[i][j][e][c]) begin
               take_fault = 1'b1;
             end
-            if (take_source[j][e][c][i] && turn_seen_valid_q[j][c] &&
-                (32'(turn_seen_q[j][c]) != i) && !room_two_q[j][e][c]) begin
+            if (take_source[j][e][c][i] && turn_seen_valid_q[j] &&
+                ((32'(turn_seen_q[j]) != i) || (turn_class_seen_q[j] != CLASS_W'(c))) &&
+                room_one_q[j][e][turn_class_seen_q[j]] && !room_owner_q[j][e][c]) begin
               turn_take_fault = 1'b1;
             end
             if ((NUM_READERS > NUM_PORTS) && copy_source[j][e][c][i] &&
@@ -475,8 +585,8 @@ module emb_rb_credit
   `EMB_ASSERT(a_take_has_credit, !take_fault)
   `EMB_ASSERT(a_turn_take, !turn_take_fault)
 
-  // The turn holds while its owner is promoted, and a valid turn names an input that was
-  // promoted in the cycle before
+  // The turn holds while its owner contends, and a valid turn names a queue that contended in
+  // the cycle before
   logic hold_fault;
   logic owner_fault;
 
@@ -484,44 +594,54 @@ module emb_rb_credit
     hold_fault  = 1'b0;
     owner_fault = 1'b0;
     for (int j = 0; j < NUM_PORTS; j++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (waiting_seen_q[j][c] &&
-            (!turn_valid_q[j][c] || (turn_q[j][c] != turn_seen_q[j][c]))) begin
-          hold_fault = 1'b1;
-        end
-        if (turn_valid_d[j][c] && !contenders[j][c][turn_d[j][c]]) begin
-          owner_fault = 1'b1;
-        end
+      if (contended_seen_q[j] && (!turn_valid_q[j] || (turn_q[j] != turn_seen_q[j]) ||
+                                  (turn_class_q[j] != turn_class_seen_q[j]))) begin
+        hold_fault = 1'b1;
+      end
+      if (turn_valid_d[j] && !contenders[j][QUEUE_W'({turn_d[j], turn_class_d[j]})]) begin
+        owner_fault = 1'b1;
       end
     end
   end
 
   `EMB_ASSERT(a_turn_holds, !hold_fault)
-  `EMB_ASSERT(a_turn_owner_promoted, !owner_fault)
+  `EMB_ASSERT(a_turn_owner_contended, !owner_fault)
 `endif
 
-  // A turn passes only to the first promoted input after the owner, the owner itself last, and
-  // with no promoted input it clears and keeps its input
+  // A turn passes only to the first contender after the owner in the order of 4 * input +
+  // class, the owner itself last, and with no contender it clears and keeps its queue
   logic pass_fault;
+  logic range_fault;
+
+  // Steps from one past the owner to a queue, around the order
+  function automatic int unsigned queue_distance(input int unsigned owner,
+                                                 input int unsigned queue);
+    return (queue > owner) ? queue - owner - 1 : queue + NUM_QUEUES - owner - 1;
+  endfunction
 
   always_comb begin
-    pass_fault = 1'b0;
+    pass_fault  = 1'b0;
+    range_fault = 1'b0;
     for (int j = 0; j < NUM_PORTS; j++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (!owner_waiting[j][c]) begin
-          if (contenders[j][c] == '0) begin
-            if (turn_valid_d[j][c] || (turn_d[j][c] != turn_q[j][c])) begin
+      if (32'(turn_q[j]) >= NUM_PORTS) begin
+        range_fault = 1'b1;
+      end
+      if (!owner_contends[j]) begin
+        if (contenders[j] == '0) begin
+          if (turn_valid_d[j] || (turn_d[j] != turn_q[j]) || (turn_class_d[j] != turn_class_q[j])) begin
+            pass_fault = 1'b1;
+          end
+        end else begin
+          if (!turn_valid_d[j] || !contenders[j][QUEUE_W'({turn_d[j], turn_class_d[j]})]) begin
+            pass_fault = 1'b1;
+          end
+          for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+            if (contenders[j][q] && (queue_distance(
+                    32'(owner_queue[j]), q
+                ) < queue_distance(
+                    32'(owner_queue[j]), 32'(QUEUE_W'({turn_d[j], turn_class_d[j]}))
+                ))) begin
               pass_fault = 1'b1;
-            end
-          end else begin
-            if (!turn_valid_d[j][c] || !contenders[j][c][turn_d[j][c]]) begin
-              pass_fault = 1'b1;
-            end
-            for (int i = 0; i < NUM_PORTS; i++) begin
-              if (contenders[j][c][i] && (TURN_W'(TURN_W'(i) - turn_q[j][c] - 1'b1) <
-                                          TURN_W'(turn_d[j][c] - turn_q[j][c] - 1'b1))) begin
-                pass_fault = 1'b1;
-              end
             end
           end
         end
@@ -530,6 +650,7 @@ module emb_rb_credit
   end
 
   `EMB_ASSERT(a_turn_first_in_order, !pass_fault)
+  `EMB_ASSERT(a_turn_in_range, !range_fault)
 
   // The class-free bank take agrees with the class takes
   logic bank_take_fault;

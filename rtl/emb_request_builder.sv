@@ -66,6 +66,8 @@ module emb_request_builder
   xfer_t       [  NUM_PORTS-1:0]                                                    grant;
   logic        [  NUM_PORTS-1:0]                                                    keep;
   logic        [  NUM_PORTS-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  promoted;
+  logic        [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                                   turn_pause_q;
+  logic        [  NUM_PORTS-1:0]                                                    mcast_held;
   mcast_xfer_t [  NUM_PORTS-1:0]                                                    mcast_issue;
 
   // Count the cycles of each pause, up to the seven before the cycle that completes a slot
@@ -125,7 +127,17 @@ module emb_request_builder
     end
   end
 
-  // Credits per output, bank and class, and the credit turn per output and class
+  // Give the credit turn a copy of the mask of its own, kept apart from the readers' copies
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_pause_q <= '0;
+    end else begin
+      turn_pause_q <= pause_next;
+    end
+  end
+
+  // Credits per output, bank and class, and the credit turn per output
   emb_rb_credit #(
       .NUM_PORTS   (NUM_PORTS),
       .EGRESS_CELLS(EGRESS_CELLS),
@@ -141,6 +153,8 @@ module emb_request_builder
       .cancel_i     (cancel_i),
       .reset_i      (credit_reset_i),
       .promoted_i   (promoted),
+      .pause_i      (turn_pause_q),
+      .held_i       (mcast_held),
       .can_take_o   (can_take)
   );
 
@@ -210,6 +224,7 @@ module emb_request_builder
         .window_i      (mcast_window_i),
         .taken_input_o (mcast_taken_input_o),
         .taken_output_o(mcast_taken_output_o),
+        .held_input_o  (mcast_held),
         .issue_o       (mcast_issue),
         .xfer_o        (mcast_xfer_o)
     );
@@ -218,6 +233,7 @@ module emb_request_builder
     assign unused_mcast = ^{mcast_window_i, mcast_time_i.phase, mcast_time_i.issue};
     assign mcast_taken_input_o = '0;
     assign mcast_taken_output_o = '0;
+    assign mcast_held = '0;
     assign mcast_issue = '0;
     assign mcast_xfer_o = '0;
   end
@@ -307,7 +323,7 @@ module emb_request_builder
   `EMB_ASSERT(a_fence_no_cell, !fence_fault)
   `EMB_ASSERT(a_credit_reset_fenced, (credit_reset_i & ~fence_i) == '0)
 
-  // Every reader sees the same mask and the fence of its cycle
+  // Every reader and the credit turn see the same mask, and every reader the fence of its cycle
   logic pause_copy_fault;
 
   always_comb begin
@@ -316,6 +332,7 @@ module emb_request_builder
       pause_copy_fault = pause_copy_fault || (pause_q[reader] != pause_q[0]) ||
           (fence_q[reader] != fence_i);
     end
+    pause_copy_fault = pause_copy_fault || (turn_pause_q != pause_q[0]);
   end
 
   `EMB_ASSERT(a_pause_copies_agree, !pause_copy_fault)

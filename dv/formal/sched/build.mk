@@ -32,7 +32,7 @@ formal-service-bound:
 	$(call formal_sched,$@,service_compose,a unicast head is issued within the specification's bound of the age limit plus 19 slots for every age limit under both weights on the request slice with the diagonal step assumed (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
 
 formal-credit-turn:
-	$(call formal_sched,$@,credit_turn,a take by an input other than the owner of the credit turn leaves the owner room for one credit and the turn passes only from an owner that is no longer promoted (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
+	$(call formal_sched,$@,credit_turn,a take by a queue of any class other than the owner of the credit turn leaves the owner's class room for one credit and the turn passes only from an owner that no longer contends (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
 
 FORMAL_TARGETS += formal-valid-matching formal-emm formal-band2 formal-diag-step formal-class-rotation formal-service-bound \
                   formal-credit-turn

@@ -5,14 +5,16 @@ module emb_formal_credit_turn
 #(
     parameter int unsigned NUM_PORTS = 4
 ) (
-    input logic                                                  clk_i,
-    input logic        [NUM_CLASSES-1:0][ CREDIT_W-1:0]          reserve_i,
-    input xfer_t       [  NUM_PORTS-1:0]                         grant_i,
-    input mcast_xfer_t [  NUM_PORTS-1:0]                         mcast_issue_i,
-    input credit_ret_t [  NUM_PORTS-1:0]                         credit_i,
-    input credit_ret_t [  NUM_PORTS-1:0][NUM_BANKS-1:0]          drop_credit_i,
-    input logic        [  NUM_PORTS-1:0]                         reset_i,
-    input logic        [  NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] promoted_i
+    input logic                                                            clk_i,
+    input logic        [NUM_CLASSES-1:0][   CREDIT_W-1:0]                  reserve_i,
+    input xfer_t       [  NUM_PORTS-1:0]                                   grant_i,
+    input mcast_xfer_t [  NUM_PORTS-1:0]                                   mcast_issue_i,
+    input credit_ret_t [  NUM_PORTS-1:0]                                   credit_i,
+    input credit_ret_t [  NUM_PORTS-1:0][  NUM_BANKS-1:0]                  drop_credit_i,
+    input logic        [  NUM_PORTS-1:0]                                   reset_i,
+    input logic        [  NUM_PORTS-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0] promoted_i,
+    input logic        [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  pause_i,
+    input logic        [  NUM_PORTS-1:0]                                   held_i
 );
 
   localparam int unsigned IDX_W = $clog2(NUM_PORTS);
@@ -50,6 +52,8 @@ module emb_formal_credit_turn
       .cancel_i     ('0),
       .reset_i      (reset_i),
       .promoted_i   (promoted_i),
+      .pause_i      (pause_i),
+      .held_i       (held_i),
       .can_take_o   (can_take)
   );
 
@@ -164,123 +168,232 @@ module emb_formal_credit_turn
     end
   end
 
-  // The watched bank and class of output 0 are chosen by the solver and never change
-  logic [  IDX_W-1:0] target_output_q;
-  logic               target_bank_q;
-  logic [CLASS_W-1:0] target_cls_q;
+  // The watched bank of output 0 is chosen by the solver and never changes
+  logic [IDX_W-1:0] target_output_q;
+  logic             target_bank_q;
 
   assign target_output_q = IDX_W'(WATCHED);
 
   always_ff @(posedge clk_i) begin
     target_bank_q <= target_bank_q;
-    target_cls_q  <= target_cls_q;
   end
 
   // Keep the turn and the reserves of the cycle before
-  logic [ IDX_W-1:0]                     owner_seen_q;
-  logic                                  owner_seen_valid_q;
-  logic [NUM_CLASSES-1:0][CREDIT_W-1:0]  reserve_seen_q;
+  logic [      IDX_W-1:0]               owner_seen_q;
+  logic [    CLASS_W-1:0]               owner_class_seen_q;
+  logic                                 owner_seen_valid_q;
+  logic [NUM_CLASSES-1:0][CREDIT_W-1:0] reserve_seen_q;
 
   always_ff @(posedge clk_i) begin
-    owner_seen_q       <= u_credit.turn_q[target_output_q][target_cls_q];
-    owner_seen_valid_q <= u_credit.turn_valid_q[target_output_q][target_cls_q];
+    owner_seen_q       <= u_credit.turn_q[target_output_q];
+    owner_class_seen_q <= u_credit.turn_class_q[target_output_q];
+    owner_seen_valid_q <= u_credit.turn_valid_q[target_output_q];
     reserve_seen_q     <= reserve_i;
   end
 
-  // A take at the watched counter by a unicast input other than the valid owner that the
-  // readers' copies were made from, with room for one there and the reserves unchanged since
-  // the check was made
-  logic                 check_one;
+  // A take at the watched bank by a unicast queue, of any class, other than the valid owner that
+  // the readers' copies were made from, with room for one of the owner's class there and the
+  // reserves unchanged since the check was made
+  logic                 owner_room;
   logic [NUM_PORTS-1:0] other_take;
+  logic [NUM_PORTS-1:0] other_class_take;
   logic                 owner_take;
   logic                 reserve_steady;
   logic                 watch_start;
 
-  assign check_one = can_take[MCAST_READER][target_output_q][target_bank_q][target_cls_q];
+  assign owner_room = can_take[MCAST_READER][target_output_q][target_bank_q][owner_class_seen_q];
   assign reserve_steady = (reserve_i == reserve_seen_q);
 
   always_comb begin
     owner_take = 1'b0;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      other_take[i] = unicast_takes[i][target_output_q][target_bank_q] &&
-          (grant_i[i].cls == target_cls_q) && owner_seen_valid_q && (owner_seen_q != IDX_W'(i));
+      other_take[i] = unicast_takes[i][target_output_q][target_bank_q] && owner_seen_valid_q &&
+          ((owner_seen_q != IDX_W'(i)) || (grant_i[i].cls != owner_class_seen_q));
+      other_class_take[i] = other_take[i] && (grant_i[i].cls != owner_class_seen_q);
       owner_take = owner_take || (unicast_takes[i][target_output_q][target_bank_q] &&
-          (grant_i[i].cls == target_cls_q) && owner_seen_valid_q && (owner_seen_q == IDX_W'(i)));
+          owner_seen_valid_q && (owner_seen_q == IDX_W'(i)) &&
+          (grant_i[i].cls == owner_class_seen_q));
     end
   end
 
-  assign watch_start = check_one && (other_take != '0) && reserve_steady;
+  assign watch_start = owner_room && (other_take != '0) && reserve_steady;
 
   // Follow the take until the first check that counts it, two cycles on
-  logic watch_first_q;
-  logic watch_second_q;
+  logic               watch_first_q;
+  logic               watch_second_q;
+  logic [CLASS_W-1:0] watch_class_q;
+  logic [CLASS_W-1:0] watch_class_second_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      watch_first_q  <= 1'b0;
-      watch_second_q <= 1'b0;
+      watch_first_q        <= 1'b0;
+      watch_second_q       <= 1'b0;
+      watch_class_q        <= '0;
+      watch_class_second_q <= '0;
     end else begin
-      watch_first_q  <= watch_start;
-      watch_second_q <= watch_first_q && reserve_steady;
+      watch_first_q        <= watch_start;
+      watch_second_q       <= watch_first_q && reserve_steady;
+      watch_class_q        <= owner_class_seen_q;
+      watch_class_second_q <= watch_class_q;
     end
   end
 
-  // The owner keeps room for one after the take of another input
+  // The owner's class keeps room for one after the take of another queue of any class
   always @(posedge clk_i) begin
     if (rst_n) begin
-      a_owner_keeps_credit_first : assert (!watch_first_q || check_one);
-      a_owner_keeps_credit_second : assert (!watch_second_q || check_one);
+      a_owner_keeps_credit_first :
+      assert (!watch_first_q ||
+              can_take[MCAST_READER][target_output_q][target_bank_q][watch_class_q]);
+      a_owner_keeps_credit_second :
+      assert (!watch_second_q ||
+              can_take[MCAST_READER][target_output_q][target_bank_q][watch_class_second_q]);
     end
   end
 
-  // The turn passes only from an owner whose promoted bit is clear
+  // A queue contends while promoted, with its class open at the output and its input not held
+  // by multicast
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] contends;
+  logic                                  owner_promoted;
+  logic                                  owner_contends;
+  logic                                  other_contends;
+
+  always_comb begin
+    other_contends = 1'b0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        contends[i][c] = promoted_i[i][target_output_q][c] && !pause_i[target_output_q][c] &&
+            !held_i[i];
+        if ((IDX_W'(i) != u_credit.turn_q[target_output_q]) ||
+            (CLASS_W'(c) != u_credit.turn_class_q[target_output_q])) begin
+          other_contends = other_contends || contends[i][c];
+        end
+      end
+    end
+    owner_promoted = promoted_i[u_credit.turn_q[target_output_q]][target_output_q]
+        [u_credit.turn_class_q[target_output_q]];
+    owner_contends = u_credit.turn_valid_q[target_output_q] &&
+        contends[u_credit.turn_q[target_output_q]][u_credit.turn_class_q[target_output_q]];
+  end
+
+  // The turn passes only from an owner that no longer contends, and it does pass from one while
+  // another queue contends
   logic hold_due_q;
+  logic pass_due_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       hold_due_q <= 1'b0;
+      pass_due_q <= 1'b0;
     end else begin
-      hold_due_q <= u_credit.turn_valid_q[target_output_q][target_cls_q] &&
-          promoted_i[u_credit.turn_q[target_output_q][target_cls_q]][target_output_q][target_cls_q];
+      hold_due_q <= owner_contends;
+      pass_due_q <= u_credit.turn_valid_q[target_output_q] && !owner_contends && other_contends;
     end
   end
 
   always @(posedge clk_i) begin
     if (rst_n) begin
-      a_turn_passes_when_clear : assert (!hold_due_q ||
-          (u_credit.turn_valid_q[target_output_q][target_cls_q] &&
-           (u_credit.turn_q[target_output_q][target_cls_q] == owner_seen_q)));
+      a_turn_passes_when_clear :
+      assert (!hold_due_q ||
+              (u_credit.turn_valid_q[target_output_q] &&
+               (u_credit.turn_q[target_output_q] == owner_seen_q) &&
+               (u_credit.turn_class_q[target_output_q] == owner_class_seen_q)));
+      a_turn_leaves_idle_owner :
+      assert (!pass_due_q ||
+              (u_credit.turn_valid_q[target_output_q] &&
+               ((u_credit.turn_q[target_output_q] != owner_seen_q) ||
+                (u_credit.turn_class_q[target_output_q] != owner_class_seen_q))));
     end
   end
 
-  // Reach a take by another input beside a waiting owner, the owner taking the last credit of
-  // a bank, a turn held while another input is promoted, and a turn passed between inputs
-  logic room_two;
-  logic other_promoted;
+  // Reach takes by other queues of the owner's class and of another beside a waiting owner, a
+  // take by another class where the owner's class has no room and no room would be left, the
+  // owner taking the last credit of a bank, a turn held while another queue contends, and a
+  // turn passed from an owner that was issued or flushed, paused, or held by multicast
+  logic room_other_reader;
+  logic room_owner_reader;
   logic passed;
+  logic owner_seen_promoted_q;
+  logic owner_seen_paused_q;
+  logic owner_seen_held_q;
 
-  // A reader other than the valid owner sees room for two alone
-  assign room_two = can_take[IDX_W'(owner_seen_q + 1'b1)][target_output_q][target_bank_q]
-      [target_cls_q];
+  // A reader other than the valid owner's input is bound by the turn in every class
+  assign room_other_reader = can_take[IDX_W'(owner_seen_q + 1'b1)][target_output_q][target_bank_q]
+      [owner_class_seen_q];
+  assign room_owner_reader = can_take[owner_seen_q][target_output_q][target_bank_q]
+      [owner_class_seen_q];
 
-  always_comb begin
-    other_promoted = 1'b0;
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      if (IDX_W'(i) != u_credit.turn_q[target_output_q][target_cls_q]) begin
-        other_promoted = other_promoted || promoted_i[i][target_output_q][target_cls_q];
+  always_ff @(posedge clk_i) begin
+    owner_seen_promoted_q <= owner_promoted;
+    owner_seen_paused_q <= pause_i[target_output_q][u_credit.turn_class_q[target_output_q]];
+    owner_seen_held_q <= held_i[u_credit.turn_q[target_output_q]];
+  end
+
+  // A take of another class where the owner's class has no room, and would have none left
+  // after the take, from the rule of the interface specification on the counters and reserves
+  // of the cycle before
+  localparam int unsigned RULE_W = CREDIT_W + 3;
+
+  function automatic logic owner_rule(input logic [NUM_CLASSES-1:0][CREDIT_W-1:0] used,
+                                      input logic [NUM_CLASSES-1:0][CREDIT_W-1:0] reserve,
+                                      input logic [CLASS_W-1:0] owner_class,
+                                      input logic [CLASS_W-1:0] extra);
+    logic [RULE_W-1:0] in_use      [NUM_CLASSES];
+    logic [RULE_W-1:0] total;
+    logic [RULE_W-1:0] reserve_sum;
+    logic [RULE_W-1:0] pool_used;
+    logic [RULE_W-1:0] pool;
+    total       = '0;
+    reserve_sum = '0;
+    pool_used   = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      in_use[c]   = RULE_W'(used[c]) + ((CLASS_W'(c) == extra) ? RULE_W'(1) : RULE_W'(0));
+      total       = total + in_use[c];
+      reserve_sum = reserve_sum + RULE_W'(reserve[c]);
+      if (in_use[c] > RULE_W'(reserve[c])) begin
+        pool_used = pool_used + in_use[c] - RULE_W'(reserve[c]);
       end
     end
+    pool = (reserve_sum < RULE_W'(EGRESS_CELLS / 2)) ? RULE_W'(EGRESS_CELLS / 2) - reserve_sum : '0;
+    return (total < RULE_W'(EGRESS_CELLS / 2)) &&
+        ((in_use[owner_class] < RULE_W'(reserve[owner_class])) || (pool_used < pool));
+  endfunction
+
+  logic [NUM_CLASSES-1:0] room_owner_q;
+  logic [  NUM_PORTS-1:0] other_class_blind;
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      room_owner_q[c] <= owner_rule(
+          u_credit.used_q[target_output_q][target_bank_q],
+          reserve_i,
+          u_credit.turn_class_q[target_output_q],
+          CLASS_W'(c)
+      );
+    end
   end
 
-  assign passed = owner_seen_valid_q && u_credit.turn_valid_q[target_output_q][target_cls_q] &&
-      (u_credit.turn_q[target_output_q][target_cls_q] != owner_seen_q);
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      other_class_blind[i] = other_class_take[i] && !owner_room && !room_owner_q[grant_i[i].cls];
+    end
+  end
+
+  assign passed = owner_seen_valid_q && u_credit.turn_valid_q[target_output_q] &&
+      ((u_credit.turn_q[target_output_q] != owner_seen_q) ||
+       (u_credit.turn_class_q[target_output_q] != owner_class_seen_q));
 
   always @(posedge clk_i) begin
     if (rst_n) begin
-      c_other_take : cover (watch_start);
-      c_owner_takes_last : cover (owner_take && !room_two);
-      c_turn_held : cover (hold_due_q && other_promoted);
-      c_turn_passed : cover (passed);
+      c_other_take : cover (watch_start && ((other_take & ~other_class_take) != '0));
+      c_other_class_take : cover (watch_start && (other_class_take != '0));
+      c_other_class_take_no_owner_room : cover (other_class_blind != '0);
+      c_owner_takes_last : cover (owner_take && room_owner_reader && !room_other_reader);
+      c_turn_held : cover (hold_due_q && other_contends);
+      c_turn_passed_issued : cover (passed && !owner_seen_promoted_q);
+      c_turn_passed_paused :
+      cover (passed && owner_seen_promoted_q && owner_seen_paused_q && !owner_seen_held_q);
+      c_turn_passed_held :
+      cover (passed && owner_seen_promoted_q && !owner_seen_paused_q && owner_seen_held_q);
     end
   end
 

@@ -87,6 +87,7 @@ struct Inputs {
   bool issue = false;
   std::vector<int> match;  // output per input, or -1
   std::vector<Copy> copies;  // multicast copies issued in this cycle
+  std::vector<bool> mcast_held;  // per input, granted by the multicast step of this slot's engine
 };
 
 class Model {
@@ -106,10 +107,13 @@ class Model {
     used_.assign(ports_ * kBanks * kClasses, 0);
     check_.assign(ports_ * kBanks * kClasses, true);
     check2_.assign(ports_ * kBanks * kClasses, true);
-    turn_.assign(ports_ * kClasses, 0);
-    turn_valid_.assign(ports_ * kClasses, false);
-    seen_turn_.assign(ports_ * kClasses, 0);
-    seen_valid_.assign(ports_ * kClasses, false);
+    check_owner_.assign(ports_ * kBanks * kClasses, true);
+    turn_.assign(ports_, 0);
+    turn_class_.assign(ports_, 0);
+    turn_valid_.assign(ports_, false);
+    seen_turn_.assign(ports_, 0);
+    seen_class_.assign(ports_, 0);
+    seen_valid_.assign(ports_, false);
     rr_.assign(ports_ * ports_, 0);
     moved_.assign(ports_, -1);
     flushing_.assign(ports_, false);
@@ -130,15 +134,42 @@ class Model {
   bool credit_check(int j, int e, int c) const { return check_[u(j, e, c)]; }
   bool credit_check2(int j, int e, int c) const { return check2_[u(j, e, c)]; }
 
-  // Credit turn of an output and class in this cycle
-  int turn(int j, int c) const { return turn_[j * kClasses + c]; }
-  bool turn_valid(int j, int c) const { return turn_valid_[j * kClasses + c]; }
+  // Registered check for room for the owner: the owner's class could still take a credit after
+  // class c takes one
+  bool credit_check_owner(int j, int e, int c) const { return check_owner_[u(j, e, c)]; }
 
-  // Whether the unicast queues of input i can take a credit in this cycle: room for two, or
-  // room for one with the turn of the cycle before free or naming input i
+  // Credit turn of an output in this cycle: the owner's input and class, and its flag
+  int turn(int j) const { return turn_[j]; }
+  int turn_class(int j) const { return turn_class_[j]; }
+  bool turn_valid(int j) const { return turn_valid_[j]; }
+
+  // Whether the unicast queues of input i can take a credit of class c in this cycle: room for
+  // one, and with the turn (t, k) of the cycle before valid, queue (i, c) is the owner, class k
+  // has no room in that bank, or class k keeps room after the take
   bool can_take(int i, int j, int e, int c) const {
-    int t = j * kClasses + c;
-    return check2_[u(j, e, c)] || (check_[u(j, e, c)] && (!seen_valid_[t] || seen_turn_[t] == i));
+    if (!check_[u(j, e, c)]) return false;
+    if (!seen_valid_[j]) return true;
+    int k = seen_class_[j];
+    return (seen_turn_[j] == i && k == c) || !check_[u(j, e, k)] || check_owner_[u(j, e, c)];
+  }
+
+  // Class of the turn of the cycle before, which the unicast checks of this cycle read
+  int read_turn_class(int j) const { return seen_class_[j]; }
+
+  // Whether the turn keeps a credit of class c in bank e of output j from the unicast queues
+  // that do not own it in this cycle
+  bool turn_blocks(int j, int e, int c) const {
+    return seen_valid_[j] && check_[u(j, e, c)] && check_[u(j, e, seen_class_[j])] &&
+           !check_owner_[u(j, e, c)];
+  }
+
+  // Pause mask of this cycle: the held pause or the fence of an output flush
+  bool pause_mask(int j, int c, const Inputs& in) const { return held(j, c) || in.fence[j]; }
+
+  // Whether queue (i, j, c) contends for the turn of output j in this cycle
+  bool contends(int i, int j, int c, const Inputs& in) const {
+    bool taken = !in.mcast_held.empty() && in.mcast_held[i];
+    return promoted(i, j, c) && !pause_mask(j, c, in) && !taken;
   }
 
   // Whether a multicast copy can take a credit in this cycle, which the turn does not bind
@@ -204,21 +235,22 @@ class Model {
     return x <= pair_limit(cfg) ? 0 : sband(i, j, c);
   }
 
-  // Credit rule on this cycle's counters and reserves, registered as the check of the next
-  // cycle. With extra = 1 it is the check for room for two: the same rule with one more credit
-  // of class c in use.
-  bool credit_rule(int j, int e, int c, const Config& cfg, int extra = 0) const {
+  // Credit rule for class c on this cycle's counters and reserves, registered as the check of
+  // the next cycle. With an extra class it is the same rule with one more credit of that class
+  // in use: room for two when it is c, room for the owner when c is the owner's class.
+  bool credit_rule(int j, int e, int c, const Config& cfg, int extra = -1) const {
     int total = 0;
     int reserve_sum = 0;
     int pool_used = 0;
+    std::array<int, kClasses> in_use{};
     for (int k = 0; k < kClasses; k++) {
-      int in_use = used(j, e, k) + (k == c ? extra : 0);
-      total += in_use;
+      in_use[k] = used(j, e, k) + (k == extra ? 1 : 0);
+      total += in_use[k];
       reserve_sum += cfg.reserve[k];
-      pool_used += std::max(0, in_use - cfg.reserve[k]);
+      pool_used += std::max(0, in_use[k] - cfg.reserve[k]);
     }
     int pool = std::max(0, bank_cells_ - reserve_sum);
-    return total < bank_cells_ && (used(j, e, c) + extra < cfg.reserve[c] || pool_used < pool);
+    return total < bank_cells_ && (in_use[c] < cfg.reserve[c] || pool_used < pool);
   }
 
   // Held pause of this cycle: the registered pause was high in each of the eight cycles before
@@ -236,7 +268,7 @@ class Model {
 
   // Eligibility for the requests of this cycle, or for an issue in this cycle
   bool eligible(int i, int j, int c, const Inputs& in, bool at_issue = false) const {
-    bool paused = at_issue ? issue_paused(j, c, in) : held(j, c) || in.fence[j];
+    bool paused = at_issue ? issue_paused(j, c, in) : pause_mask(j, c, in);
     return band(i, j, c, in.cfg) >= 1 && !paused && can_take(i, j, head(i, j, c), c);
   }
 
@@ -292,33 +324,39 @@ class Model {
     // Credit check of the next cycle from the counters and reserves before this cycle's changes
     std::vector<bool> next_check(check_.size());
     std::vector<bool> next_check2(check2_.size());
+    std::vector<bool> next_check_owner(check_owner_.size());
     for (int j = 0; j < ports_; j++) {
       for (int e = 0; e < kBanks; e++) {
         for (int c = 0; c < kClasses; c++) {
           next_check[u(j, e, c)] = credit_rule(j, e, c, in.cfg);
-          next_check2[u(j, e, c)] = credit_rule(j, e, c, in.cfg, 1);
+          next_check2[u(j, e, c)] = credit_rule(j, e, c, in.cfg, c);
+          next_check_owner[u(j, e, c)] = credit_rule(j, e, turn_class_[j], in.cfg, c);
         }
       }
     }
 
-    // Credit turn of the next cycle from the promoted bits of this cycle: hold while the owner
-    // is promoted, else the first promoted input from the owner plus one, the owner last
+    // Credit turn of the next cycle from the contenders of this cycle: hold while the owner
+    // contends, else the first contender from the owner's place 4 * t + k plus one, the owner
+    // last
     std::vector<int> next_turn = turn_;
+    std::vector<int> next_turn_class = turn_class_;
     std::vector<bool> next_turn_valid(turn_valid_.size(), false);
+    const int queues = kClasses * ports_;
     for (int j = 0; j < ports_; j++) {
-      for (int c = 0; c < kClasses; c++) {
-        int t = j * kClasses + c;
-        if (turn_valid_[t] && promoted(turn_[t], j, c)) {
-          next_turn_valid[t] = true;
-          continue;
-        }
-        for (int k = 1; k <= ports_; k++) {
-          int i = (turn_[t] + k) % ports_;
-          if (promoted(i, j, c)) {
-            next_turn[t] = i;
-            next_turn_valid[t] = true;
-            break;
-          }
+      if (turn_valid_[j] && contends(turn_[j], j, turn_class_[j], in)) {
+        next_turn_valid[j] = true;
+        continue;
+      }
+      int owner = kClasses * turn_[j] + turn_class_[j];
+      for (int k = 1; k <= queues; k++) {
+        int place = (owner + k) % queues;
+        int i = place / kClasses;
+        int c = place % kClasses;
+        if (contends(i, j, c, in)) {
+          next_turn[j] = i;
+          next_turn_class[j] = c;
+          next_turn_valid[j] = true;
+          break;
         }
       }
     }
@@ -486,9 +524,12 @@ class Model {
     }
     check_ = next_check;
     check2_ = next_check2;
+    check_owner_ = next_check_owner;
     seen_turn_ = turn_;
+    seen_class_ = turn_class_;
     seen_valid_ = turn_valid_;
     turn_ = next_turn;
+    turn_class_ = next_turn_class;
     turn_valid_ = next_turn_valid;
 
     // Shift the held pause of this cycle into its log, then the registered pause into its own
@@ -522,12 +563,15 @@ class Model {
   std::vector<int> used_;
   std::vector<bool> check_;   // registered credit check, high in cycle 0
   std::vector<bool> check2_;  // registered check for room for two, high in cycle 0
+  std::vector<bool> check_owner_;  // registered check for room for the owner, high in cycle 0
 
-  // Credit turn per output and class, and the turn of the cycle before, which the unicast
-  // credit checks of this cycle read
+  // Credit turn per output, and the turn of the cycle before, which the unicast credit checks
+  // of this cycle read
   std::vector<int> turn_;
+  std::vector<int> turn_class_;
   std::vector<bool> turn_valid_;
   std::vector<int> seen_turn_;
+  std::vector<int> seen_class_;
   std::vector<bool> seen_valid_;
   // Registered pause of the last eight cycles and held pause of the last 18, newest first, both
   // low before cycle 0

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <array>
+#include <bit>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
@@ -146,6 +147,7 @@ class Bench {
     in_.fence_next.assign(kPorts, false);
     in_.credit_reset.assign(kPorts, false);
     in_.match.assign(kPorts, -1);
+    in_.mcast_held.assign(kPorts, false);
   }
 
   ~Bench() {
@@ -200,6 +202,8 @@ class Bench {
     sent_xfer_.assign(kPorts, rb::Xfer{});
     window_.assign(kPorts * rb::kClasses, {});
     due_copies_.clear();
+    held_.clear();
+    in_.mcast_held.assign(kPorts, false);
     copies_issued_.assign(kPorts, 0);
     announced_ = false;
     handed_over_ = false;
@@ -232,6 +236,7 @@ class Bench {
     flush_inputs();
     cancel_transfers();
     fence_outputs();
+    hold_inputs();
     drive();
     dut_->clk_i = 0;
     dut_->eval();
@@ -381,9 +386,11 @@ class Bench {
 
   // Name a multicast grant due at the issue of a cycle. The copies go to the outputs of dest
   // where the class can take a credit in the model at that issue, and the model takes those
-  // credits.
+  // credits. The step that made the grant, for the engine that issues 16 cycles earlier, holds
+  // the input in the eight cycles of that engine's slot.
   void expect_copies(uint64_t cycle, int i, int c, int bank, uint32_t dest) {
     due_copies_.push_back(DueCopy{cycle, i, c, bank, dest});
+    held_.push_back({cycle - 16, i});
   }
 
   // Outputs that the model gave copies at the last issue, per input
@@ -424,6 +431,36 @@ class Bench {
     set_bits(signal, kWeightLsb, 1, cfg.weight);
     for (int k = 0; k < rb::kMaxThresh; k++) {
       set_bits(signal, kWaitThreshLsb + kAgeW * k, kAgeW, cfg.wait_thresh[k]);
+    }
+  }
+
+  // Inputs held by a multicast grant in this cycle
+  void hold_inputs() {
+    in_.mcast_held.assign(kPorts, false);
+    for (const auto& [first, input] : held_) {
+      if (cycle_ >= first && cycle_ < first + 8) in_.mcast_held[input] = true;
+    }
+  }
+
+  // Compare the design's credit turn with the model's in every cycle
+  void check_turn() {
+    const auto& root = *dut_->rootp;
+    const auto& owner = root.emb_request_builder__DOT__u_credit__DOT__turn_q;
+    const auto& cls = root.emb_request_builder__DOT__u_credit__DOT__turn_class_q;
+    const auto& valid = root.emb_request_builder__DOT__u_credit__DOT__turn_valid_q;
+    constexpr int kTurnW = kPorts > 1 ? std::bit_width(static_cast<unsigned>(kPorts - 1)) : 1;
+    for (int j = 0; j < kPorts; j++) {
+      bool dut_valid = get_bits(valid, j, 1) != 0;
+      int dut_owner = static_cast<int>(get_bits(owner, kTurnW * j, kTurnW));
+      int dut_cls = static_cast<int>(get_bits(cls, 2 * j, 2));
+      const rb::Model& m = model_;
+      if (dut_valid != m.turn_valid(j) || dut_owner != m.turn(j) || dut_cls != m.turn_class(j)) {
+        char text[160];
+        std::snprintf(text, sizeof text, "turn of output %d: dut (%d, %d, %d), model (%d, %d, %d)", j,
+                      dut_owner, dut_cls, dut_valid, m.turn(j), m.turn_class(j), m.turn_valid(j));
+        fail(text);
+      }
+      if (m.turn_valid(j)) turn_cycles_++;
     }
   }
 
@@ -621,6 +658,7 @@ class Bench {
   }
 
   void check_outputs() {
+    check_turn();
     if (dut_->xfer_valid_o != expect_valid_) fail("xfer_valid_o differs from the model");
     if (expect_valid_ && dut_->xfer_valid_o) {
       last_xfer_ = read_xfer();
@@ -715,6 +753,7 @@ class Bench {
   uint64_t flushes_ = 0;
   std::vector<McastCell> window_ = std::vector<McastCell>(kPorts * rb::kClasses);
   std::vector<DueCopy> due_copies_;
+  std::vector<std::pair<uint64_t, int>> held_;  // first cycle held and input
   std::vector<uint32_t> copies_issued_ = std::vector<uint32_t>(kPorts, 0);
 
  public:
@@ -722,6 +761,8 @@ class Bench {
   uint64_t xfer_checks_ = 0;
   uint64_t top_band_seen_ = 0;
   uint64_t turn_held_ = 0;
+  uint64_t turn_held_other_ = 0;
+  uint64_t turn_cycles_ = 0;
   uint64_t flush_notices_ = 0;
   uint64_t single_plane_cells_ = 0;
   uint64_t crossed_cells_ = 0;
@@ -1900,27 +1941,35 @@ void fill_queues(Bench& b, const std::vector<int>& inputs, int j, int cells) {
   }
 }
 
-// Check the credit turn of (j, class 0) in the model against the expected owner
-void expect_turn(Bench& b, int j, int owner, const std::string& what) {
-  b.expect(b.model().turn_valid(j, 0) && b.model().turn(j, 0) == owner,
-           what + ": model turn " + std::to_string(b.model().turn(j, 0)) + ", valid " +
-               std::to_string(b.model().turn_valid(j, 0)) + ", expected " + std::to_string(owner));
+// Check the credit turn of output j in the model against the expected owner, a queue of
+// class 0 unless named
+void expect_turn(Bench& b, int j, int owner, const std::string& what, int cls = 0) {
+  const rb::Model& m = b.model();
+  b.expect(m.turn_valid(j) && m.turn(j) == owner && m.turn_class(j) == cls,
+           what + ": model turn (" + std::to_string(m.turn(j)) + ", " +
+               std::to_string(m.turn_class(j)) + "), valid " + std::to_string(m.turn_valid(j)) +
+               ", expected (" + std::to_string(owner) + ", " + std::to_string(cls) + ")");
 }
 
 // Serve output j as an engine that matches the favored input whenever it requests, else the
-// lowest requesting input, until a source queue runs dry. Every class 0 credit taken comes
-// back one per slot, in phase 3, so the output frees its credits one at a time. Returns the
-// inputs served, in order.
-std::vector<int> serve_scarce(Bench& b, int j, int favored, const std::vector<int>& sources, int slots) {
-  std::deque<int> owed;
+// lowest requesting input, until a source input runs dry at j. Every credit taken comes back
+// in order, one in phase 3 of every return_every slots, so the output frees its credits one
+// at a time. Returns the inputs served, in order.
+std::vector<int> serve_scarce(Bench& b, int j, int favored, const std::vector<int>& sources, int slots,
+                              int return_every = 1) {
+  std::deque<std::pair<int, int>> owed;  // bank and class
   std::vector<int> served;
   for (int s = 0; s < slots; s++) {
     bool dry = false;
-    for (int i : sources) dry = dry || b.model().cocc(i, j, 0) == 0;
+    for (int i : sources) {
+      int cells = 0;
+      for (int c = 0; c < rb::kClasses; c++) cells += b.model().cocc(i, j, c);
+      dry = dry || cells == 0;
+    }
     if (dry) break;
     b.run_to_phase(3);
-    if (!owed.empty()) {
-      b.in().credit[j] = rb::Credit{true, owed.front(), 0};
+    if (!owed.empty() && s % return_every == 0) {
+      b.in().credit[j] = rb::Credit{true, owed.front().first, owed.front().second};
       owed.pop_front();
     }
     b.run_to_phase(7);
@@ -1932,8 +1981,8 @@ std::vector<int> serve_scarce(Bench& b, int j, int favored, const std::vector<in
     auto x = b.issue(single_match(chosen, j));
     if (x[chosen].count == 0) continue;
     served.push_back(chosen);
-    owed.push_back(x[chosen].head_bank);
-    if (x[chosen].count == 2) owed.push_back(1 - x[chosen].head_bank);
+    owed.push_back({x[chosen].head_bank, x[chosen].cls});
+    if (x[chosen].count == 2) owed.push_back({1 - x[chosen].head_bank, x[chosen].cls});
   }
   return served;
 }
@@ -2136,6 +2185,212 @@ bool test_turn_mcast(Bench& b) {
   return b.errors() == 0;
 }
 
+// Enqueue cells of one class for output j at one input, banks alternating
+void fill_queue(Bench& b, int i, int j, int c, int cells) {
+  for (int k = 0; k < cells; k++) {
+    b.in().enq[i] = rb::Enq{true, j, c, k & 1};
+    b.step();
+  }
+}
+
+// Directed: a promoted class 1 queue of input 1 and a promoted class 2 queue of input 2 share a
+// pool of two credits per bank, with no reserve for either class. The output frees one credit
+// every eight slots and the engine favors input 1, yet the turn keeps each freed credit for its
+// owner's class, so the two queues are served in turn.
+bool test_turn_two_classes(Bench& b) {
+  b.reset();
+  const int j = kPorts - 1;
+  commit(b, scarce_config({31, 0, 0, 31}));
+  b.run(16);
+  fill_queue(b, 1, j, 1, 16);
+  fill_queue(b, 2, j, 2, 16);
+  b.run_slots(2);
+  b.run_to_phase(7);
+  expect_turn(b, j, 1, "class 1 promoted first", 1);
+  auto served = serve_scarce(b, j, 1, {1, 2}, 160, 8);
+  std::printf("  inputs served in order: %s\n", served_text(served).c_str());
+  b.expect(served.size() >= 12, "too few issues under scarce credits");
+
+  // The first issues share the free pool. From the fifth on, every credit comes back alone.
+  int served_one = 0;
+  int served_two = 0;
+  for (size_t k = 4; k < served.size(); k++) {
+    (served[k] == 1 ? served_one : served_two)++;
+    if (k + 1 < served.size() && served[k] == served[k + 1]) {
+      b.fail("issues " + std::to_string(k) + " and " + std::to_string(k + 1) +
+             " both serve input " + std::to_string(served[k]));
+      break;
+    }
+  }
+  b.expect(served_two > 0 && std::abs(served_one - served_two) <= 1,
+           "the two classes share the freed credits");
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: class 0 owns the turn but has used its reserve and the pool is empty, so a queue of
+// class 1 takes the last credit of its own reserve in each bank without room for two
+bool test_turn_other_reserve(Bench& b) {
+  b.reset();
+  const int j = kPorts - 1;
+  commit(b, config(2, {1, 2, 4, 8}, {1, 4, 30, 29}, 64));
+  b.run(16);
+
+  // Class 0 takes its reserve in both banks and class 1 three credits in each, all before any
+  // promotion
+  fill_queue(b, 1, j, 0, 4);
+  fill_queue(b, 2, j, 1, 8);
+  auto x = b.issue(single_match(1, j));
+  b.expect(x[1].count == 2 && x[1].cls == 0, "class 0 takes its reserve");
+  for (int k = 0; k < 3; k++) {
+    x = b.issue(single_match(2, j));
+    b.expect(x[2].count == 2 && x[2].cls == 1, "class 1 takes one credit per bank");
+  }
+
+  // Promote both: class 0 first in order, so input 1 owns the turn
+  commit(b, config(2, {1, 2, 4, 8}, {1, 4, 30, 29}, 1));
+  b.run_slots(2);
+  b.run_to_phase(7);
+  expect_turn(b, j, 1, "class 0 owns the turn");
+  const rb::Model& m = b.model();
+  for (int e = 0; e < 2; e++) {
+    b.expect(!m.credit_check(j, e, 0) && m.credit_check(j, e, 1) && !m.credit_check2(j, e, 1) &&
+                 !m.credit_check_owner(j, e, 1) && m.can_take(2, j, e, 1),
+             "model: class 0 without room, class 1 with its last reserve credit");
+  }
+  b.expect(b.dut_req(2, j) == rb::kTopBand && b.dut_req(1, j) == 0,
+           "class 1 requests while the owner's class cannot take");
+  x = b.issue(single_match(2, j));
+  b.expect(x[2].count == 2 && x[2].cls == 1, "class 1 takes the last credit of its reserve in both banks");
+  b.step();
+  expect_turn(b, j, 1, "the owner keeps the turn");
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: the multicast step takes the owner's input, so the owner stops contending in the
+// first cycle of that engine's slot and the turn passes to the next contender at its end
+bool test_turn_mcast_held(Bench& b) {
+  b.reset();
+  const int j = kPorts - 1;
+  const int copy_output = 0;
+  commit(b, scarce_config());
+  b.run(16);
+  fill_queues(b, {0}, j, 2);
+  b.run_slots(2);
+  fill_queues(b, {1}, j, 2);
+  b.run_slots(2);
+  b.run_to_phase(7);
+  expect_turn(b, j, 0, "input 0 promoted first");
+
+  // Show a multicast cell at input 0 from phase 1 of slot X. The step of slot X grants it for
+  // the engine of slot X+1, which holds input 0 in cycles 8X+8 to 8X+15 and issues the copy in
+  // phase 0 of slot X+3.
+  const std::vector<int> idle(kPorts, -1);
+  b.issue(idle);
+  b.set_window(0, 2, true, 0, 1u << copy_output);
+  const uint64_t held_from = 8 * (b.slot() + 1);
+  const uint64_t due = held_from + 16;
+  b.expect_copies(due, 0, 2, 0, 1u << copy_output);
+  b.announce(idle);
+  b.run_to_phase(7);
+  b.step();
+  b.expect(b.cycle() == held_from, "testbench reached the first held cycle");
+  expect_turn(b, j, 0, "the owner contended in the cycle before");
+  b.issue(idle);
+  expect_turn(b, j, 1, "held owner loses the turn at the end of its first held cycle");
+  b.run_to_phase(7);
+  expect_turn(b, j, 1, "the turn holds after the hold ends");
+  b.expect(b.dut_req(1, j) == rb::kTopBand && b.dut_req(0, j) == 0, "only the new owner requests");
+  bool seen = false;
+  for (int s = 0; s < 2; s++) {
+    b.issue(idle);
+    if (b.cycle() == due + 1) {
+      seen = true;
+      b.expect(b.copies_issued(0) == (1u << copy_output), "model issues the copy");
+      b.expect(b.dut_copy_dest(0) == (1u << copy_output), "design issues the copy");
+    }
+  }
+  b.expect(seen, "the copy's issue was not reached");
+  b.step();
+  b.set_window(0, 2, false, 0, 0);
+  auto x = b.issue(single_match(1, j));
+  b.expect(x[1].count == 2, "the new owner takes the last credit of both banks");
+  b.step();
+  expect_turn(b, j, 0, "the turn comes back to input 0");
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: a pause of the owner's class at its output stops it contending, and the turn passes
+// at the end of the first cycle of the pause mask
+bool test_turn_paused(Bench& b) {
+  b.reset();
+  const int j = kPorts - 1;
+  commit(b, config(2, {1, 2, 4, 8}, {8, 8, 8, 8}, 1));
+  b.run(16);
+  fill_queue(b, 1, j, 0, 2);
+  b.run_slots(2);
+  fill_queue(b, 2, j, 1, 2);
+  b.run_slots(2);
+  expect_turn(b, j, 1, "input 1 promoted first");
+  for (int c = 0; c < 4; c++) b.in().pause[j][c] = c == 0;
+  int cycles = 0;
+  while (!b.model().pause_mask(j, 0, b.in()) && cycles < 16) {
+    expect_turn(b, j, 1, "the owner keeps the turn until the mask closes its class");
+    b.step();
+    cycles++;
+  }
+  b.expect(cycles == 8, "the pause reaches the mask after eight cycles");
+  expect_turn(b, j, 1, "the owner contended in the cycle before");
+  b.step();
+  expect_turn(b, j, 2, "paused owner loses the turn", 1);
+  b.in().pause[j][0] = false;
+  b.run_slots(2);
+  expect_turn(b, j, 2, "the turn holds after the pause ends", 1);
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: the turn passes in the order of 4 * input + class. Input 1 owns it with class 2,
+// then input 1 class 3, input 2 class 0 and, around the end, input 0 class 1 follow.
+bool test_turn_order(Bench& b) {
+  b.reset();
+  const int j = kPorts - 1;
+  commit(b, config(2, {1, 2, 4, 8}, {8, 8, 8, 8}, 1));
+  b.run(16);
+  enq(b, 1, j, 2, 0);
+  b.run_slots(2);
+  expect_turn(b, j, 1, "input 1 class 2 promoted alone", 2);
+  b.in().enq[0] = rb::Enq{true, j, 1, 0};
+  b.in().enq[1] = rb::Enq{true, j, 3, 0};
+  b.in().enq[2] = rb::Enq{true, j, 0, 0};
+  b.step();
+  b.run_slots(2);
+  expect_turn(b, j, 1, "later promotions leave the turn", 2);
+  struct Pass {
+    int input;
+    int cls;
+    int next_input;
+    int next_cls;
+  };
+  const Pass passes[] = {{1, 2, 1, 3}, {1, 3, 2, 0}, {2, 0, 0, 1}};
+  for (const Pass& pass : passes) {
+    auto x = b.issue(single_match(pass.input, j));
+    b.expect(x[pass.input].count == 1 && x[pass.input].cls == pass.cls, "the owner's class is issued");
+    b.step();
+    expect_turn(b, j, pass.next_input, "next in order", pass.next_cls);
+  }
+  auto x = b.issue(single_match(0, j));
+  b.expect(x[0].count == 1 && x[0].cls == 1, "the last owner is issued");
+  b.step();
+  const rb::Model& m = b.model();
+  b.expect(!m.turn_valid(j) && m.turn(j) == 0 && m.turn_class(j) == 1,
+           "with no contender the turn clears and keeps its queue");
+  b.run(16);
+  return b.errors() == 0;
+}
+
 // Random traffic, pauses, returns, flushes and configuration changes
 bool test_random(Bench& b, uint64_t seed, int slots, bool mix_weight = false) {
   std::mt19937_64 rng(seed);
@@ -2322,12 +2577,17 @@ bool test_random(Bench& b, uint64_t seed, int slots, bool mix_weight = false) {
       }
       if (p == 7) b.next_cfg() = staged;
 
-      // Count the cycles in which a turn keeps the last credit of a bank from the other inputs
+      // Count the credits that a turn keeps from the queues that do not own it, of the owner's
+      // class and of the other classes
       for (int j = 0; j < kPorts; j++) {
-        for (int c = 0; c < 4; c++) {
-          if (!m.turn_valid(j, c)) continue;
-          for (int e = 0; e < 2; e++) {
-            if (m.credit_check(j, e, c) && !m.credit_check2(j, e, c)) b.turn_held_++;
+        for (int e = 0; e < 2; e++) {
+          for (int c = 0; c < 4; c++) {
+            if (!m.turn_blocks(j, e, c)) continue;
+            if (c == m.read_turn_class(j)) {
+              b.turn_held_++;
+            } else {
+              b.turn_held_other_++;
+            }
           }
         }
       }
@@ -2409,7 +2669,13 @@ int main(int argc, char** argv) {
   report("turn_ahead", [&] { Bench b("turn_ahead"); return test_turn_ahead(b); });
   report("turn_edges", [&] { Bench b("turn_edges"); return test_turn_edges(b); });
   report("turn_mcast", [&] { Bench b("turn_mcast"); return test_turn_mcast(b); });
+  report("turn_two_classes", [&] { Bench b("turn_two_classes"); return test_turn_two_classes(b); });
+  report("turn_other_reserve", [&] { Bench b("turn_other_reserve"); return test_turn_other_reserve(b); });
+  report("turn_mcast_held", [&] { Bench b("turn_mcast_held"); return test_turn_mcast_held(b); });
+  report("turn_paused", [&] { Bench b("turn_paused"); return test_turn_paused(b); });
+  report("turn_order", [&] { Bench b("turn_order"); return test_turn_order(b); });
   const int slots = kPorts <= 8 ? 6000 : 1200;
+  uint64_t held_other = 0;
   for (uint64_t seed : {1ull, 2ull, 3ull, 4ull, 5ull}) {
     // Seeds 4 and 5 mix the two weights
     const bool mix_weight = seed >= 4;
@@ -2417,6 +2683,7 @@ int main(int argc, char** argv) {
     report(name.c_str(), [&] {
       Bench b(name);
       bool ok = test_random(b, seed, slots, mix_weight);
+      held_other += b.turn_held_other_;
       std::printf("  %llu request checks, %llu transfer checks\n",
                   static_cast<unsigned long long>(b.req_checks_),
                   static_cast<unsigned long long>(b.xfer_checks_));
@@ -2424,10 +2691,14 @@ int main(int argc, char** argv) {
                   static_cast<unsigned long long>(b.count_seen_[0]),
                   static_cast<unsigned long long>(b.count_seen_[1]),
                   static_cast<unsigned long long>(b.count_seen_[2]));
-      std::printf("  top band requests %llu, head stamps %llu, last credits held by a turn %llu\n",
+      std::printf("  top band requests %llu, head stamps %llu\n",
                   static_cast<unsigned long long>(b.top_band_seen_),
-                  static_cast<unsigned long long>(b.stamps_sent()),
-                  static_cast<unsigned long long>(b.turn_held_));
+                  static_cast<unsigned long long>(b.stamps_sent()));
+      std::printf("  cycles with a valid turn %llu, credits held by a turn from its own class %llu, "
+                  "from other classes %llu\n",
+                  static_cast<unsigned long long>(b.turn_cycles_),
+                  static_cast<unsigned long long>(b.turn_held_),
+                  static_cast<unsigned long long>(b.turn_held_other_));
       std::printf("  flushes %llu, cancelled transfers %llu, notices ignored in a flush %llu\n",
                   static_cast<unsigned long long>(b.flushes()),
                   static_cast<unsigned long long>(b.cancels_sent()),
@@ -2442,6 +2713,14 @@ int main(int argc, char** argv) {
       return ok && covered && b.req_checks_ > 0 && b.xfer_checks_ > 0;
     });
   }
+
+  // A turn of one class keeps a credit from another class only where the pool runs short, which
+  // the traffic of one seed can miss at 32 ports, so the seeds count together
+  report("random_turn_other_class", [&] {
+    std::printf("  credits held by a turn from other classes over every seed: %llu\n",
+                static_cast<unsigned long long>(held_other));
+    return held_other > 0;
+  });
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
