@@ -33,10 +33,29 @@ module emb_rb_credit
   localparam logic [CREDIT_W-1:0] BANK_LIMIT = CREDIT_W'(EGRESS_BANK_CELLS);
   localparam logic [CREDIT_W-1:0] BANK_LIMIT_TWO = CREDIT_W'(EGRESS_BANK_CELLS - 1);
 
+  // Credits in use per output, bank and class, and their sum per bank
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0][CREDIT_W-1:0]
-      used_q
+      used
 /* verilator public_flat_rd */;
-  logic [CREDIT_W-1:0] total_q[NUM_PORTS][NUM_BANKS];
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][CREDIT_W-1:0] total;
+
+  // Keep each as a base count and the issue take of the cycle before, which the base takes in
+  // a cycle later, so the late issue decode ends at a flop of its own rather than in the count
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0][CREDIT_W-1:0] used_base_q;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] taken_q;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][CREDIT_W-1:0] total_base_q;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] bank_taken_q;
+
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          used[j][e][c] = used_base_q[j][e][c] + CREDIT_W'(taken_q[j][e][c]);
+        end
+        total[j][e] = total_base_q[j][e] + CREDIT_W'(bank_taken_q[j][e]);
+      end
+    end
+  end
 
   // Credit checks per output, bank and class, for one credit and for two. Each class counts at
   // no less than its reserve, so the shared pool has room while that sum stays below the bank,
@@ -57,17 +76,17 @@ module emb_rb_credit
       for (int e = 0; e < NUM_BANKS; e++) begin
         claimed[j][e] = '0;
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          claimed[j][e] = claimed[j][e] + SUM_W'((used_q[j][e][c] > reserve_i[c]) ?
-              used_q[j][e][c] : reserve_i[c]);
+          claimed[j][e] = claimed[j][e] + SUM_W'((used[j][e][c] > reserve_i[c]) ?
+              used[j][e][c] : reserve_i[c]);
         end
-        bank_room[j][e] = (total_q[j][e] < BANK_LIMIT);
-        bank_room_two[j][e] = (total_q[j][e] < BANK_LIMIT_TWO);
+        bank_room[j][e] = (total[j][e] < BANK_LIMIT);
+        bank_room_two[j][e] = (total[j][e] < BANK_LIMIT_TWO);
         pool_room[j][e] = (claimed[j][e] < SUM_W'(EGRESS_BANK_CELLS));
         pool_room_two[j][e] = (claimed[j][e] < SUM_W'(EGRESS_BANK_CELLS - 1));
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          within_reserve[j][e][c] = (used_q[j][e][c] < reserve_i[c]);
+          within_reserve[j][e][c] = (used[j][e][c] < reserve_i[c]);
           within_reserve_two[j][e][c] =
-              ((CREDIT_W + 1)'(used_q[j][e][c]) + 1'b1) < (CREDIT_W + 1)'(reserve_i[c]);
+              ((CREDIT_W + 1)'(used[j][e][c]) + 1'b1) < (CREDIT_W + 1)'(reserve_i[c]);
           can_take[j][e][c] = bank_room[j][e] && (within_reserve[j][e][c] || pool_room[j][e]);
           can_take_two[j][e][c] = bank_room_two[j][e] && (within_reserve_two[j][e][c] ||
               (within_reserve[j][e][c] ? pool_room[j][e] : pool_room_two[j][e]));
@@ -299,57 +318,42 @@ module emb_rb_credit
     end
   end
 
-  // Subtract returns ahead of the issue. The issue increment arrives late in the cycle, so it
-  // only selects between the counter after returns and that value plus one.
+  // Subtract the returns of the cycle from the counts in use
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0][CREDIT_W-1:0] used_returned;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0][CREDIT_W-1:0] used_taken;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][   CREDIT_W-1:0]               total_returned;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][   CREDIT_W-1:0]               total_taken;
 
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
       for (int e = 0; e < NUM_BANKS; e++) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          used_returned[j][e][c] = used_q[j][e][c] - CREDIT_W'(give_back[j][e][c]);
-          used_taken[j][e][c] = used_returned[j][e][c] + CREDIT_W'(1);
+          used_returned[j][e][c] = used[j][e][c] - CREDIT_W'(give_back[j][e][c]);
         end
-        total_returned[j][e] = total_q[j][e] - CREDIT_W'(give_back_all[j][e]);
-        total_taken[j][e] = total_returned[j][e] + CREDIT_W'(1);
+        total_returned[j][e] = total[j][e] - CREDIT_W'(give_back_all[j][e]);
       end
     end
   end
 
-  // Apply issues and returns of the cycle together. An output flush returns every credit of
-  // its output at once, in the cycle it counts the cells it held.
+  // Apply issues and returns of the cycle together: the base takes the count after returns and
+  // the take flops the issue of the cycle. An output flush returns every credit of its output
+  // at once, in the cycle it counts the cells it held.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int j = 0; j < NUM_PORTS; j++) begin
-        for (int e = 0; e < NUM_BANKS; e++) begin
-          total_q[j][e] <= '0;
-          for (int c = 0; c < NUM_CLASSES; c++) begin
-            used_q[j][e][c] <= '0;
-          end
-        end
-      end
+      used_base_q  <= '0;
+      taken_q      <= '0;
+      total_base_q <= '0;
+      bank_taken_q <= '0;
     end else begin
       for (int j = 0; j < NUM_PORTS; j++) begin
-        for (int e = 0; e < NUM_BANKS; e++) begin
-          for (int c = 0; c < NUM_CLASSES; c++) begin
-            if (reset_i[j]) begin
-              used_q[j][e][c] <= '0;
-            end else if (take[j][e][c]) begin
-              used_q[j][e][c] <= used_taken[j][e][c];
-            end else begin
-              used_q[j][e][c] <= used_returned[j][e][c];
-            end
-          end
-          if (reset_i[j]) begin
-            total_q[j][e] <= '0;
-          end else if (take_any[j][e]) begin
-            total_q[j][e] <= total_taken[j][e];
-          end else begin
-            total_q[j][e] <= total_returned[j][e];
-          end
+        if (reset_i[j]) begin
+          used_base_q[j]  <= '0;
+          taken_q[j]      <= '0;
+          total_base_q[j] <= '0;
+          bank_taken_q[j] <= '0;
+        end else begin
+          used_base_q[j]  <= used_returned[j];
+          taken_q[j]      <= take[j];
+          total_base_q[j] <= total_returned[j];
+          bank_taken_q[j] <= take_any[j];
         end
       end
     end
@@ -401,21 +405,21 @@ module emb_rb_credit
         for (int c = 0; c < NUM_CLASSES; c++) begin
           unicast_at_output[j] = unicast_at_output[j] || (|take_source[j][e][c]);
           copy_at_output[j] = copy_at_output[j] || (|copy_source[j][e][c]);
-          used_sum[j][e] = used_sum[j][e] + SUM_W'(used_q[j][e][c]);
-          if (CREDIT_W'(give_back[j][e][c]) > used_q[j][e][c]) begin
+          used_sum[j][e] = used_sum[j][e] + SUM_W'(used[j][e][c]);
+          if (CREDIT_W'(give_back[j][e][c]) > used[j][e][c]) begin
             return_fault = 1'b1;
           end
-          if ((32'(used_q[j][e][c]) + 32'(take[j][e][c])) > EGRESS_BANK_CELLS) begin
+          if ((32'(used[j][e][c]) + 32'(take[j][e][c])) > EGRESS_BANK_CELLS) begin
             limit_fault = 1'b1;
           end
           if (reset_i[j] && (take[j][e][c] || (give_back[j][e][c] != '0))) begin
             reset_fault = 1'b1;
           end
-          if (32'(used_q[j][e][c]) > EGRESS_BANK_CELLS) begin
+          if (32'(used[j][e][c]) > EGRESS_BANK_CELLS) begin
             count_fault = 1'b1;
           end
         end
-        if ((used_sum[j][e] != SUM_W'(total_q[j][e])) || (32'(total_q[j][e]) > EGRESS_BANK_CELLS)) begin
+        if ((used_sum[j][e] != SUM_W'(total[j][e])) || (32'(total[j][e]) > EGRESS_BANK_CELLS)) begin
           count_fault = 1'b1;
         end
       end
@@ -433,20 +437,20 @@ module emb_rb_credit
   // can take a credit with one more credit of class extra in use, none for NUM_CLASSES
   localparam int unsigned RULE_W = SUM_W + 1;
 
-  function automatic logic credit_rule(input logic [NUM_CLASSES-1:0][CREDIT_W-1:0] used,
+  function automatic logic credit_rule(input logic [NUM_CLASSES-1:0][CREDIT_W-1:0] counts,
                                        input logic [NUM_CLASSES-1:0][CREDIT_W-1:0] reserve,
                                        input int unsigned k, input int unsigned extra);
     logic [RULE_W-1:0] in_use      [NUM_CLASSES];
-    logic [RULE_W-1:0] total;
+    logic [RULE_W-1:0] sum_used;
     logic [RULE_W-1:0] reserve_sum;
     logic [RULE_W-1:0] pool_used;
     logic [RULE_W-1:0] pool;
-    total       = '0;
+    sum_used    = '0;
     reserve_sum = '0;
     pool_used   = '0;
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-      in_use[c]   = RULE_W'(used[c]) + ((c == extra) ? RULE_W'(1) : RULE_W'(0));
-      total       = total + in_use[c];
+      in_use[c]   = RULE_W'(counts[c]) + ((c == extra) ? RULE_W'(1) : RULE_W'(0));
+      sum_used    = sum_used + in_use[c];
       reserve_sum = reserve_sum + RULE_W'(reserve[c]);
       if (in_use[c] > RULE_W'(reserve[c])) begin
         pool_used = pool_used + in_use[c] - RULE_W'(reserve[c]);
@@ -454,7 +458,7 @@ module emb_rb_credit
     end
     pool = (reserve_sum < RULE_W'(EGRESS_BANK_CELLS)) ? RULE_W'(EGRESS_BANK_CELLS) - reserve_sum :
         '0;
-    return (total < RULE_W'(EGRESS_BANK_CELLS)) &&
+    return (sum_used < RULE_W'(EGRESS_BANK_CELLS)) &&
         ((in_use[k] < RULE_W'(reserve[k])) || (pool_used < pool));
   endfunction
 
@@ -467,9 +471,9 @@ module emb_rb_credit
     for (int unsigned j = 0; j < NUM_PORTS; j++) begin
       for (int unsigned e = 0; e < NUM_BANKS; e++) begin
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-          rule_one[j][e][c]   = credit_rule(used_q[j][e], reserve_i, c, NUM_CLASSES);
-          rule_two[j][e][c]   = credit_rule(used_q[j][e], reserve_i, c, c);
-          rule_owner[j][e][c] = credit_rule(used_q[j][e], reserve_i, 32'(turn_class_q[j]), c);
+          rule_one[j][e][c]   = credit_rule(used[j][e], reserve_i, c, NUM_CLASSES);
+          rule_two[j][e][c]   = credit_rule(used[j][e], reserve_i, c, c);
+          rule_owner[j][e][c] = credit_rule(used[j][e], reserve_i, 32'(turn_class_q[j]), c);
         end
       end
     end

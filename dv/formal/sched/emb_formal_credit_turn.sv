@@ -127,7 +127,7 @@ module emb_formal_credit_turn
       for (int e = 0; e < NUM_BANKS; e++) begin
         assume (!drop_credit_i[j][e].valid || (drop_credit_i[j][e].bank == e[0]));
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          assume (CREDIT_W'(u_credit.give_back[j][e][c]) <= u_credit.used_q[j][e][c]);
+          assume (CREDIT_W'(u_credit.give_back[j][e][c]) <= u_credit.used[j][e][c]);
         end
       end
       if (reset_i[j]) begin
@@ -152,10 +152,10 @@ module emb_formal_credit_turn
     counts_ok = 1'b1;
     for (int j = WATCHED; j <= WATCHED; j++) begin
       for (int e = 0; e < NUM_BANKS; e++) begin
-        if ((32'(u_credit.total_q[j][e]) != (32'(u_credit.used_q[j][e][0]) +
-            32'(u_credit.used_q[j][e][1]) + 32'(u_credit.used_q[j][e][2]) +
-            32'(u_credit.used_q[j][e][3]))) ||
-            (32'(u_credit.total_q[j][e]) > EGRESS_CELLS / 2)) begin
+        if ((32'(u_credit.total[j][e]) != (32'(u_credit.used[j][e][0]) +
+            32'(u_credit.used[j][e][1]) + 32'(u_credit.used[j][e][2]) +
+            32'(u_credit.used[j][e][3]))) ||
+            (32'(u_credit.total[j][e]) > EGRESS_CELLS / 2)) begin
           counts_ok = 1'b0;
         end
       end
@@ -364,7 +364,7 @@ module emb_formal_credit_turn
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       room_owner_q[c] <= owner_rule(
-          u_credit.used_q[target_output_q][target_bank_q],
+          u_credit.used[target_output_q][target_bank_q],
           reserve_i,
           u_credit.turn_class_q[target_output_q],
           CLASS_W'(c)

@@ -345,7 +345,7 @@ class Bench {
 
   // Sum of every credit counter in the design, whatever order Verilator packs them in
   int dut_used_sum() const {
-    const auto& used = dut_->rootp->emb_request_builder__DOT__u_credit__DOT__used_q;
+    const auto& used = dut_->rootp->emb_request_builder__DOT__u_credit__DOT__used;
     int sum = 0;
     for (int k = 0; k < kPorts * 2 * rb::kClasses; k++) {
       sum += static_cast<int>(get_bits(used, kCreditFieldW * k, kCreditFieldW));
