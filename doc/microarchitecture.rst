@@ -156,8 +156,8 @@ Active configuration          ``u_ctrl.active_q``            Input buffers, slic
                                                              (plane fence)                          settings from the next state.
 Downstream pause              ``pause_q``                    Held pause counters, egress    2       The counters register it
 (``pause_q``)                                                scheduler ``j``                        again.
-Pause mask (``pause_q`` of    Request builder, one register  Every slice, the multicast     N + 1   Copied. Each reader has its
-the request builder)          per reader                     scheduler                              own register (see below).
+Pause mask (``pause_q`` of    Request builder, one register  Every slice, the multicast     N + 2   Copied. Each reader has its
+the request builder)          per reader                     scheduler, the credit turn             own register (see below).
 Held pause sample             Request builder, one register  Every slice                    N       Loaded into each slice's
 (``held_sample_q``)                                                                                 registers in phase 7.
 Fence copies (``fence_q`` of  Request builder, one register  Every slice, the multicast     N + 1   Copied, as the pause mask.
@@ -196,7 +196,8 @@ by 100 ps on the pause mask: the fence of an output flush, combined with
 step into the credit counters (``make synth``, unit ``emb_cioq_32p``, commit
 9703c95). The request builder therefore registers the
 combined mask once per reader, with a ``keep`` attribute as for the credit
-check, and every reader uses its own copy. The copies load the held pause
+check, and every reader uses its own copy. The credit turn has one more copy
+(``turn_pause_q``, see Credit turn). The copies load the held pause
 (below) and the next state of each output's flush (``flush_next_o`` of the
 flush unit), so a flush fences the output in exactly its cycles ``E`` to
 ``E+19``. ``a_pause_copies_agree`` checks the copies against each other, and
@@ -650,63 +651,102 @@ specification states.
 Credit turn
 ^^^^^^^^^^^
 
-The credit unit computes two checks per output, bank and class from the
-same counters and reserves: ``can_take`` (``CT``, room for one) and
-``can_take_two`` (``CT2``, room for two). ``CT2`` needs a bank total below
-the bank size less one, and either ``used + 1`` below the reserve or room in
-the shared pool after one more credit. The pool test reuses the sum of
-``max(used, reserve)`` over the classes. A second credit raises that sum only
-for a class at or above its reserve, so ``CT2`` compares the sum with the bank
-size less one for such a class and with the bank size otherwise. No adder is
-added.
+The credit unit computes three checks per output, bank and class from the
+same counters and reserves: ``can_take`` (``CT``, room for one),
+``can_take_two`` (``CT2``, room for two) and ``can_take_owner`` (``CTO``,
+room for the owner). ``CT2`` needs a bank total below the bank size less one,
+and either ``used + 1`` below the reserve or room in the shared pool after
+one more credit. The pool test reuses the sum of ``max(used, reserve)`` over
+the classes. A second credit raises that sum only for a class at or above its
+reserve, so ``CT2`` compares the sum with the bank size less one for such a
+class and with the bank size otherwise. ``CTO`` of class ``c`` is the check
+of the owner's class ``k`` with one more credit of class ``c`` in use. For
+``c = k`` it is ``CT2``. For another class it needs the bank total below the
+bank size less one, and either class ``k`` below its reserve or the pool test
+that ``CT2`` of class ``c`` makes, because the credit of ``c`` reaches the
+pool only when ``c`` is at or above its reserve. No adder is added: ``CTO``
+selects the reserve comparison and ``CT`` of the owner's class with
+``turn_class_q``.
 
-The turn ``O[j][c]`` is held in the credit unit. Each slice exports its
-promoted bits (``promoted_o``, straight from ``promoted_q``) and the request
-builder wires all of them to ``promoted_i``. For every output and class an
-``emb_rr_arbiter`` searches the promoted inputs from ``turn_q + 1`` with
-wrap-around, so the owner comes last. The owner's own bit is selected from
-``turn_q``, and while it is set the turn holds. The path runs from the
-slices' promoted flops through the search into ``turn_q`` in one cycle, and
-the turn keeps no state beyond ``turn_q`` and ``turn_valid_q``.
+The turn ``O[j]`` is held in the credit unit. A queue contends
+(``contenders``, bit ``4 * i + c`` of its output) when its slice's promoted
+bit is set (``promoted_o``, straight from ``promoted_q``), its class is open
+in the credit unit's own copy of the pause mask (``turn_pause_q`` of the
+request builder, loaded from the same next state as the readers' copies and
+kept apart from them by a ``keep`` attribute), and its input is not held by
+multicast. The held inputs are ``newer_valid_q`` of the multicast scheduler,
+the inputs that the newest step granted, loaded with ``taken_input_o`` at the
+end of phase 7 and kept through the eight cycles of the engine's slot. The
+scheduler exports them as ``held_input_o``, and the request builder wires
+them to the credit unit's ``held_i`` (``mcast_held``), tied to 0 without
+multicast. For every output one ``emb_rr_arbiter`` of ``4 * NUM_PORTS``
+requests (128 at 32 ports) searches the contenders from one past the owner's
+place ``4 * t + k``, with wrap-around, so the owner comes last. The owner's
+own bit is selected by its place (``owner_contends``), and while it is set
+the turn holds. The turn keeps no state beyond its three registers.
 
 ================= ========================== =========== ==================
 Register          Contents                   Per         Flops at 32 ports
 ================= ========================== =========== ==================
-``turn_q``        input number ``t``         output and  640
-                                             class
-``turn_valid_q``  flag ``v``                 output and  128
-                                             class
+``turn_q``        input ``t``                output      160
+``turn_class_q``  class ``k``                output      64
+``turn_valid_q``  flag ``v``                 output      32
+``turn_pause_q``  pause mask copy, in the    output and  128
+                  request builder            class
 ``can_take_o``    one copy of the check per  reader,     8,448 (unchanged)
                   reader                     output,
                                              bank and
                                              class
 ================= ========================== =========== ==================
 
-Reader ``r`` below ``NUM_PORTS`` (the slice of input ``r``) registers
-``CT2 | (CT & (!turn_valid_q | turn_q == r))``, and the multicast reader
-registers ``CT``. The register reads only the turn flops and the two checks,
-so an owner is seen by the slices two cycles after the promoted bits that
-chose it, as the interface specification states. The slices need no change
-beyond the port, because every rule that asks for a credit already reads
-their own copy.
+The part of the unicast check that no reader changes, ``turn_open``, is
+``CT & (!turn_valid_q | !CT[k] | CTO)``, computed once per output, bank and
+class. Reader ``r`` below ``NUM_PORTS`` (the slice of input ``r``) registers
+``turn_open | (CT & turn_q == r & turn_class_q == c)``, which is the form of
+the interface specification, because ``turn_open`` is ``CT`` while ``v`` is
+clear. The multicast reader registers ``CT``. The register reads only the
+turn flops and the checks, so an owner is seen by the slices two cycles
+after the contenders that chose it, as the interface specification states.
+The slices need no change, because every rule that asks for a credit already
+reads their own copy.
 
-The assertions of the credit unit restate the rule from the checks and the
-turn of the cycle before, kept in simulation only. ``a_reader_forms`` checks
-each copy, ``a_take_has_credit`` that each unicast take and each copy read
-its own reader's copy, ``a_turn_take`` that a take by an input other than a
-valid owner had room for two, ``a_turn_holds`` and ``a_turn_owner_promoted``
-that the turn holds while its owner is promoted and names an input promoted
-in the cycle before, and ``a_turn_first_in_order`` that it passes to the
-first promoted input in order. ``make formal-credit-turn`` proves at 4 ports
-that a take by another input leaves the owner's bank with room for one, and
-that the turn passes only from an owner whose promoted bit is clear.
+The assertions of the credit unit restate the rule, kept in simulation only.
+``a_checks_follow_rule`` computes ``CT``, ``CT2`` and ``CTO`` again from the
+interface specification's formula, with the pool as a difference of sums, and
+compares them with the unit's checks. ``a_reader_forms`` checks each copy
+against the checks and the turn of the cycle before, ``a_room_two_opens`` that
+room for two opens every unicast copy, and ``a_room_two_within_one`` that room
+for two implies room for one. ``a_take_has_credit`` checks that each unicast
+take and each copy read its own reader's copy, and ``a_turn_take`` that a
+unicast take by a queue other than a valid owner found the owner's class
+without room in that bank or left it room. ``a_turn_holds`` and
+``a_turn_owner_contended`` check that the turn holds while its owner contends
+and names a queue that contended in the cycle before,
+``a_turn_first_in_order`` that it passes to the first contender in the order
+of ``4 * i + c``, or clears and keeps its queue with none, and
+``a_turn_in_range`` that it names an input. ``make formal-credit-turn``
+proves at 4 ports that a unicast take by another queue of any class leaves
+the owner's class room for one in that bank, that the turn passes only from
+an owner that no longer contends, and that it does pass from one while
+another queue contends. Its covers reach takes of the owner's class and of
+another class beside a waiting owner, a take of another class where the
+owner's class has no room, the owner taking the last credit of a bank, and
+turns passed from an owner that was issued, paused or held by multicast.
 
-With the turn the credit unit meets the clock with +3 ps on the same path as
-before, from ``grant_i`` into the bank totals (``make synth``, unit
-``emb_rb_credit``, commit 1f135a4). The path from ``promoted_i`` through the
-search into ``turn_q`` has +1,160 ps with a fifth of the cycle outside the
-unit. The searches and the decode of ``turn_q`` per reader add about 63,000
-cells (5,900 um2).
+With the turn per output the credit unit first missed the clock by 7 ps on
+its old worst path, from ``grant_i`` through the take decode and the counter
+increment into the credit counters (``make synth``, unit ``emb_rb_credit``,
+commit 9f0b0f5). That logic had not changed, and it had met the clock with
+only +3 ps before, so the counters now flop the take and add it a cycle later
+(see the credit counters under Flush). The unit then meets the clock with
++224 ps, on the path from ``grant_i`` through the take decode into
+``bank_taken_q`` (``make synth``, unit ``emb_rb_credit``, commit 0f261a0).
+The check registers have +892 ps from ``reserve_i`` and +1,298 ps from the
+counter flops, and the path from ``held_i`` through the contenders and the
+search into ``turn_q`` has +1,015 ps, with a fifth of the cycle outside the
+unit on each port. The unit has 156,748 cells (18,276 um2), 11,277 more than
+with the turn per output and class at commit 1f135a4, the take flops
+included.
 
 Multicast scheduler
 -------------------
@@ -728,8 +768,11 @@ multicast grant needs no sample of its own: the step offered only outputs
 whose class was open in its mask, which holds the held pause of the
 snapshot, so of the issue pause only the fence of the issue cycle can close
 a granted output. ``a_offer_in_residue`` checks that no offer names a paused
-output, and ``a_dest_in_grant`` that no copy goes to a fenced one. The window is read only in phases 6, 7 and
-0, when the buffer's shifts and refills of the last issue have landed.
+output, and ``a_dest_in_grant`` that no copy goes to a fenced one. The window
+is read only in phases 6, 7 and 0, when the buffer's shifts and refills of
+the last issue have landed. The inputs of the newest step leave as
+``held_input_o`` for the credit turn, from phase 0 to phase 7 of the slot of
+the step's engine.
 
 Port disable
 ------------
@@ -1041,8 +1084,16 @@ released or linked.
 
 A credit counter ``(j, e, c)`` can take an issue, a transmit return, a drop
 return and a cancel in one cycle. The returns are summed into a 2-bit amount
-and subtracted before the issue increment is added. An egress bank receives
-from one input per issue, so the cancel records of all inputs are ORed.
+and subtracted from the count in use. An egress bank receives from one input
+per issue, so the cancel records of all inputs are ORed. The count in use
+(``used``) is the sum of a base count (``used_base_q``) and a take flop
+(``taken_q``) that holds the issue take of the cycle before. In every cycle
+the base loads the count in use less the returns, and the take flop loads the
+take of the cycle, so the count in use follows the interface specification in
+every cycle and the late decode of the slices' issue ends at a flop. The bank
+totals (``total``, from ``total_base_q`` and ``bank_taken_q``) are kept the
+same way. The increment then sits on the path from the flops to the checks,
+which has time to spare.
 
 The check ``can_take`` is computed from the counters and the reserves of
 ``cfg_i`` and registered in every cycle, once per reader. Issues, and so
