@@ -1132,8 +1132,9 @@ Cycle                   Action
                         cells as usual.
 ``E+19``                ``flush_count`` carries the queue counts plus the
                         dropped counts. The credit unit resets the class
-                        counts (``used_q``) and the bank totals
-                        (``total_q``) of the output at the end of the
+                        counts (``used_base_q`` and ``taken_q``) and the
+                        bank totals (``total_base_q`` and
+                        ``bank_taken_q``) of the output at the end of the
                         cycle.
 end of ``E+19``         Class queues, fill counters, both free lists
                         (through the FIFO's clear), their read positions
