@@ -37,7 +37,7 @@ module emb_rb_credit
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0][CREDIT_W-1:0]
       used
 /* verilator public_flat_rd */;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][CREDIT_W-1:0] total;
+  logic [CREDIT_W-1:0] total[NUM_PORTS][NUM_BANKS];
 
   // Keep each as a base count and the issue take of the cycle before, which the base takes in
   // a cycle later, so the late issue decode ends at a flop of its own rather than in the count
