@@ -669,12 +669,14 @@ struct Model::Impl {
   using CreditCheck = std::array<std::array<std::array<bool, kClasses>, 2>, kMaxPorts>;
   CreditCheck credit_check{};
   CreditCheck credit_check_next{};
-  // Room for two CT2, registered with CT
+  // Room for two CT2 and room for the owner CTO, registered with CT
   CreditCheck room_for_two{};
   CreditCheck room_for_two_next{};
-  // Credit turn O by output and class: held in this cycle, in the cycle before (which the unicast
-  // readers see), and for the next cycle
-  using TurnTable = std::array<std::array<Turn, kClasses>, kMaxPorts>;
+  CreditCheck room_for_owner{};
+  CreditCheck room_for_owner_next{};
+  // Credit turn O by output: held in this cycle, in the cycle before (which the unicast readers
+  // see), and for the next cycle
+  using TurnTable = std::array<Turn, kMaxPorts>;
   TurnTable turn{};
   TurnTable turn_before{};
   TurnTable turn_next{};
@@ -855,6 +857,7 @@ struct Model::Impl {
       }
     }
     room_for_two = credit_check;
+    room_for_owner = credit_check;
     turn = {};
     turn_before = {};
     turn_next = {};
@@ -1430,15 +1433,16 @@ struct Model::Impl {
     return bandof(cocc - drain);
   }
 
-  // Credit rule on the counters and reserves of this cycle, registered into the check. With extra
-  // at 1 it is the rule for room for two, made as if the class had taken one more credit.
-  bool credit_rule(int output, int bank, int cls, int extra = 0) const {
+  // Credit rule for class cls on the counters and reserves of this cycle, registered into the
+  // check. With a taker, the counters are those after one more credit of the taker's class: the
+  // taker itself gives room for two, and the owner's class gives room for the owner.
+  bool credit_rule(int output, int bank, int cls, int taker = -1) const {
     const auto& used = egress[output].used[bank];
     int reserve_sum = 0;
     int total = 0;
     int pool_used = 0;
     for (int c = 0; c < kClasses; ++c) {
-      const int count = used[c] + (c == cls ? extra : 0);
+      const int count = used[c] + (c == taker ? 1 : 0);
       reserve_sum += config.reserve[c];
       total += count;
       pool_used += std::max(0, count - config.reserve[c]);
@@ -1447,24 +1451,27 @@ struct Model::Impl {
     if (total >= egress_bank_cells) {
       return false;
     }
-    return used[cls] + extra < config.reserve[cls] || pool_used < pool;
+    return used[cls] + (cls == taker ? 1 : 0) < config.reserve[cls] || pool_used < pool;
   }
 
   // Credit check of this cycle, made from the counters and reserves of the cycle before. The
   // multicast readers use it as it is.
   bool can_take(int output, int bank, int cls) const { return credit_check[output][bank][cls]; }
 
-  // Credit check of the unicast queues of an input: room for two, or the last credit while the turn
-  // of the cycle before is free or names the input
+  // Credit check of the unicast queues of an input: CT, and with the turn of the cycle before held
+  // by another queue, either the owner's class has no credit there or keeps room after this take
   bool unicast_can_take(int input, int output, int bank, int cls) const {
-    if (room_for_two[output][bank][cls]) {
+    if (!credit_check[output][bank][cls]) {
+      return false;
+    }
+    const Turn& owner = turn_before[output];
+    if (!owner.valid || (owner.input == input && owner.cls == cls)) {
       return true;
     }
-    const Turn& owner = turn_before[output][cls];
-    return credit_check[output][bank][cls] && (!owner.valid || owner.input == input);
+    return !credit_check[output][bank][owner.cls] || room_for_owner[output][bank][cls];
   }
 
-  // The last credit of a bank, which CT allows, kept from an input by another input's turn
+  // A credit that CT allows, kept from a queue by another queue's turn
   bool last_credit_withheld(int input, int output, int bank, int cls) const {
     return credit_check[output][bank][cls] && !unicast_can_take(input, output, bank, cls);
   }
@@ -1489,49 +1496,57 @@ struct Model::Impl {
     return count;
   }
 
-  // Credit turn of every output and class for the next cycle, from the promoted bits this cycle
-  // starts with
-  void next_turns() {
-    std::array<std::array<uint32_t, kClasses>, kMaxPorts> promoted{};
+  // Credit turn of every output for the next cycle, from the contenders of this cycle: promoted
+  // queues whose class is not paused at the output and whose input no multicast step of this
+  // slot holds. Queue (i, c) of an output is contender 4 * i + c.
+  void next_turns(int64_t slot) {
+    const uint32_t held_inputs = params.mcast_en ? mcast_grants[slot % kPending].inputs : 0;
+    std::array<std::array<uint32_t, kClasses>, kMaxPorts> contending{};
     for (int i = 0; i < n; ++i) {
+      if (held_inputs >> i & 1) {
+        continue;
+      }
       for (int c = 0; c < kClasses; ++c) {
         for (uint32_t outputs = queued[i][c]; outputs != 0; outputs &= outputs - 1) {
           const int j = std::countr_zero(outputs);
-          if (committed[i][j * kClasses + c].promoted) {
-            promoted[j][c] |= 1u << i;
+          if (committed[i][j * kClasses + c].promoted && !(pause_of(j) >> c & 1)) {
+            contending[j][c] |= 1u << i;
           }
         }
       }
     }
+    const int queues = kClasses * n;
     for (int j = 0; j < n; ++j) {
-      for (int c = 0; c < kClasses; ++c) {
-        const Turn& held = turn[j][c];
-        const uint32_t inputs = promoted[j][c];
-        // Hold while the owner stays promoted, else pass to the next promoted input after it
-        Turn next = held;
-        if (!(held.valid && (inputs >> held.input & 1))) {
-          next.valid = inputs != 0;
-          if (next.valid) {
-            next.input = first_from(inputs, (held.input + 1) % n);
+      const Turn& held = turn[j];
+      const auto& inputs = contending[j];
+      Turn next = held;
+      if (!(held.valid && (inputs[held.cls] >> held.input & 1))) {
+        // Pass to the first contender after the owner, the owner itself last
+        next.valid = false;
+        if ((inputs[0] | inputs[1] | inputs[2] | inputs[3]) != 0) {
+          const int owner = kClasses * held.input + held.cls;
+          for (int step = 1; step <= queues && !next.valid; ++step) {
+            const int queue = (owner + step) % queues;
+            if (inputs[queue % kClasses] >> (queue / kClasses) & 1) {
+              next = Turn{queue / kClasses, queue % kClasses, true};
+            }
           }
         }
-        turn_next[j][c] = next;
       }
+      turn_next[j] = next;
     }
   }
 
   // Move the turn registers at the clock edge and count the passes
   void clock_turns(int64_t now) {
     for (int j = 0; j < n; ++j) {
-      for (int c = 0; c < kClasses; ++c) {
-        const Turn& held = turn[j][c];
-        const Turn& next = turn_next[j][c];
-        if (held.valid && next.valid && next.input != held.input) {
-          ++turn_events.passed;
-          const int64_t flush = ingress[held.input].flush;
-          if (flush >= 0 && now - flush <= 1) {
-            ++turn_events.passed_after_flush;
-          }
+      const Turn& held = turn[j];
+      const Turn& next = turn_next[j];
+      if (held.valid && next.valid && (next.input != held.input || next.cls != held.cls)) {
+        ++turn_events.passed;
+        const int64_t flush = ingress[held.input].flush;
+        if (flush >= 0 && now - flush <= 1) {
+          ++turn_events.passed_after_flush;
         }
       }
     }
@@ -1764,10 +1779,10 @@ struct Model::Impl {
         g = 1;
         turn_events.withheld += last_credit_withheld(i, j, 1 - h, c) ? 1 : 0;
       }
-      const Turn& owner = turn_before[j][c];
+      const Turn& owner = turn_before[j];
       for (int k = 0; k < g; ++k) {
         const int bank = k == 0 ? h : 1 - h;
-        if (!room_for_two[j][bank][c] && owner.valid && owner.input == i) {
+        if (!room_for_two[j][bank][c] && owner.valid && owner.input == i && owner.cls == c) {
           ++turn_events.owner_last_credit;
         }
       }
@@ -1848,7 +1863,8 @@ struct Model::Impl {
       schedule_reads(index, handle);
       for (int j = 0; j < n; ++j) {
         if (copies >> j & 1) {
-          if (!room_for_two[j][cell.bank][c] && turn_before[j][c].valid) {
+          const Turn& owner = turn_before[j];
+          if (owner.valid && credit_check[j][cell.bank][owner.cls] && !room_for_owner[j][cell.bank][c]) {
             ++turn_events.mcast_last_credit;
           }
           egress[j].used[cell.bank][c] += 1;
@@ -2780,19 +2796,19 @@ struct Model::Impl {
     uint32_t outputs_empty = 0;
     drain_state(inputs_empty, outputs_empty);
 
-    // Register the credit check and room for two from the counters and reserves as they stand in
-    // this cycle, before the issue step takes credits, and the credit turn from the promoted bits
-    // before the issue step and the sweep change them
+    // Register the credit check, room for two and room for the owner from the counters and
+    // reserves as they stand in this cycle, before the issue step takes credits. Room for the owner
+    // checks the class of this cycle's turn.
     for (int j = 0; j < n; ++j) {
       for (int bank = 0; bank < 2; ++bank) {
         for (int c = 0; c < kClasses; ++c) {
           credit_check_next[j][bank][c] = credit_rule(j, bank, c);
-          room_for_two_next[j][bank][c] = credit_rule(j, bank, c, 1);
+          room_for_two_next[j][bank][c] = credit_rule(j, bank, c, c);
+          room_for_owner_next[j][bank][c] = credit_rule(j, bank, turn[j].cls, c);
         }
       }
     }
     turn_events = {};
-    next_turns();
 
     // Flushes that start in this cycle, asked for or predicted from a link entry
     flush_start_now = 0;
@@ -2815,6 +2831,10 @@ struct Model::Impl {
       output_flush_request[p] = false;
     }
     out.output_flush_start = output_flush_start_now;
+
+    // Credit turn from the promoted bits before the issue step and the sweep change them, and from
+    // the pause mask with the output flushes that start in this cycle
+    next_turns(slot);
 
     // Present registered outputs
     out.irq = irq_q;
@@ -3060,6 +3080,7 @@ struct Model::Impl {
     }
     credit_check = credit_check_next;
     room_for_two = room_for_two_next;
+    room_for_owner = room_for_owner_next;
     clock_turns(now);
     update_irq();
 
@@ -3353,11 +3374,11 @@ QueueState Model::queue_state(int input, int output, int cls) const {
   return state;
 }
 
-Turn Model::turn(int output, int cls) const {
-  if (output < 0 || output >= impl_->n || cls < 0 || cls >= kClasses) {
+Turn Model::turn(int output) const {
+  if (output < 0 || output >= impl_->n) {
     return Turn{};
   }
-  return impl_->turn[output][cls];
+  return impl_->turn[output];
 }
 
 TurnEvents Model::turn_events() const { return impl_->turn_events; }

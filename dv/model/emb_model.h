@@ -190,20 +190,21 @@ struct QueueState {
   int band2 = 0;
 };
 
-// Credit turn O of one output and class: the owning input and its valid flag
+// Credit turn O of one output: the owning queue's input and class, and the valid flag
 struct Turn {
   int input = 0;
+  int cls = 0;
   bool valid = false;
   bool operator==(const Turn&) const = default;
 };
 
 // Credit turn events of one cycle
 struct TurnEvents {
-  int passed = 0;             // turns passed from one owner to another input
+  int passed = 0;             // turns passed from one owner to another queue
   int passed_after_flush = 0;  // of those, from an owner whose input was flushed
-  int withheld = 0;           // unicast queues kept from a last credit that another input owns
-  int owner_last_credit = 0;  // credits an owner took where only one was left
-  int mcast_last_credit = 0;  // multicast copies that took the last credit while a turn was held
+  int withheld = 0;           // unicast queues kept from a credit that another queue's turn holds
+  int owner_last_credit = 0;  // credits an owner took where its class had room for one only
+  int mcast_last_credit = 0;  // multicast copies that took the last credit the owner's class could use
 };
 
 // Drop reasons, in counting order. kDiscard is a cell that PORT_DISCARD cancels at its input or
@@ -305,9 +306,9 @@ class Model {
   // State of queue (input, output, class) as the next cycle() call starts with it
   QueueState queue_state(int input, int output, int cls) const;
 
-  // Credit turn of an output and class as the next cycle() call starts with it, and the turn
-  // events of the last cycle() call
-  Turn turn(int output, int cls) const;
+  // Credit turn of an output as the next cycle() call starts with it, and the turn events of the
+  // last cycle() call
+  Turn turn(int output) const;
   TurnEvents turn_events() const;
 
   // PORT_IN_DRAINED, PORT_OUT_DRAINED and the owed multicast copies of input to output, as the next

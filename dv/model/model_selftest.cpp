@@ -3388,8 +3388,8 @@ void test_discard_output_link() {
         "the entry is read at the drop in 87 and calls for a flush by 89");
 }
 
-// Scarce class of the credit turn: class 2 of output 5 with thresholds (2, 4), so that a lone
-// cell requests only once promoted, and age limit 2
+// Credit turn of output 5 with thresholds (2, 4), so that a lone cell requests only once
+// promoted, and age limit 2. Cells are of class 2 unless a test says otherwise.
 struct TurnBench {
   Bench bench{8};
   std::map<int64_t, Turn> turn;  // O held in each cycle
@@ -3406,7 +3406,7 @@ struct TurnBench {
     bench.apb_op(6, true, 0x11C, reserve);
     bench.apb_op(8, true, 0x008, 1);
     bench.hook = [this](int64_t now, CycleIn& in) {
-      turn[now] = bench.model.turn(5, 2);
+      turn[now] = bench.model.turn(5);
       const TurnEvents last = bench.model.turn_events();
       events.passed += last.passed;
       events.passed_after_flush += last.passed_after_flush;
@@ -3421,43 +3421,57 @@ struct TurnBench {
     };
   }
 
-  void send(int input, int64_t start, uint32_t tag) { bench.send(input, make_cell(2, 5, tag), start); }
+  void send(int input, int64_t start, uint32_t tag, int cls = 2) { bench.send(input, make_cell(cls, 5, tag), start); }
 
-  // Issue cycles of cells to output 5 in order, with their inputs
-  std::vector<std::pair<int64_t, int>> issues() const {
-    std::vector<std::pair<int64_t, int>> found;
+  // Issue cycles of cells to output 5 in order, with their inputs and classes
+  struct Issue {
+    int64_t cycle;
+    int input;
+    int cls;
+  };
+  std::vector<Issue> issues() const {
+    std::vector<Issue> found;
     for (const auto& [cycle, out] : bench.history) {
       if (!out.issue_valid) {
         continue;
       }
       for (int i = 0; i < 8; ++i) {
         if (out.issue[i].matched && out.issue[i].output == 5 && out.issue[i].count >= 1) {
-          found.push_back({cycle - 1, i});
+          found.push_back({cycle - 1, i, out.issue[i].cls});
         }
       }
     }
     return found;
   }
 
-  int64_t issued(int input) const {
-    for (const auto& [cycle, who] : issues()) {
-      if (who == input) {
-        return cycle;
+  int64_t issued(int input, int cls = 2) const {
+    for (const auto& issue : issues()) {
+      if (issue.input == input && issue.cls == cls) {
+        return issue.cycle;
       }
     }
     return -1;
   }
 
-  bool owns(int64_t cycle, int input) const {
+  bool owns(int64_t cycle, int input, int cls = 2) const {
     auto it = turn.find(cycle);
-    return it != turn.end() && it->second.valid && it->second.input == input;
+    return it != turn.end() && it->second.valid && it->second.input == input && it->second.cls == cls;
+  }
+
+  // O names the same queue in every cycle from first to last
+  bool owns_throughout(int64_t first, int64_t last, int input, int cls) const {
+    bool held = true;
+    for (int64_t n = first; n <= last; ++n) {
+      held = held && owns(n, input, cls);
+    }
+    return held;
   }
 };
 
-std::vector<int> inputs_of(const std::vector<std::pair<int64_t, int>>& issues) {
+std::vector<int> inputs_of(const std::vector<TurnBench::Issue>& issues) {
   std::vector<int> inputs;
   for (const auto& issue : issues) {
-    inputs.push_back(issue.second);
+    inputs.push_back(issue.input);
   }
   return inputs;
 }
@@ -3557,11 +3571,153 @@ void test_credit_turn() {
   };
   pool.bench.run_until(900);
   const auto pool_order = pool.issues();
-  check(pool_order.size() == 4 && pool_order[0].first < 400 && pool_order[1].first < 400,
+  check(pool_order.size() == 4 && pool_order[0].cycle < 400 && pool_order[1].cycle < 400,
         "both credits of the pool taken without a return");
   check(pool.issued(3) >= 400 && pool.issued(3) < 600, "the owner takes the one credit back from the pool");
   check(pool.issued(1) >= 600, "the other input waits while one credit of two is free");
   check(pool.events.withheld > 0, "a request of input 1 was kept from the last credit");
+}
+
+// Credit turn over the classes of an output. Reserve 0x1F00001F gives classes 0 and 3 31 credits
+// per bank and leaves classes 1 and 2 a shared pool of 2. Lone cells arrive in bank 0 and are
+// promoted at the end of cycle 8 * (stamp + 2) + class, stamp being the slot of their notice.
+void test_credit_turn_classes() {
+  std::printf("credit turn over classes\n");
+
+  // Inputs 4 (class 1) and 5 (class 2) fill the pool at the stopped output. Input 2's class 2 cell
+  // (notice 109, promoted end of 122) takes the turn from cycle 124, and input 1's class 1 cell
+  // (notice 189, promoted end of 201) waits behind it. The first return leaves one pool credit:
+  // CT[1] is high, but CTO[1] is low because class 2 would have none after that take, so only the
+  // owner takes it. Input 1 waits for the output to open again at cycle 600.
+  TurnBench shared(0x1F00001F);
+  shared.send(4, 16, 340, 1);
+  shared.send(5, 24, 341, 2);
+  shared.send(2, 100, 342, 2);
+  shared.send(1, 180, 343, 1);
+  shared.release = 400;
+  shared.release_end = 407;
+  shared.extra = [](int64_t now, CycleIn& in) {
+    if (now >= 600) {
+      in.port[5].m_tready = true;
+    }
+  };
+  shared.bench.run_until(900);
+  const auto shared_order = shared.issues();
+  check(shared_order.size() == 4 && shared_order[0].cycle < 400 && shared_order[1].cycle < 400,
+        "classes 1 and 2 fill the shared pool without a return");
+  const int64_t shared_owner = shared.issued(2, 2);
+  check(shared.owns_throughout(124, shared_owner + 1, 2, 2), "O names queue (2, 2) from cycle 124 to its issue y+1");
+  check(!shared.owns(123, 2, 2), "O takes input 2's queue at the end of the cycle after its promotion");
+  check(shared_owner >= 400 && shared_owner < 600, "the class 2 owner takes the returned pool credit");
+  check(shared.issued(1, 1) >= 600, "the class 1 queue waits while the owner's class needs the last pool credit");
+  check(shared.owns(shared_owner + 2, 1, 1), "the turn passes to queue (1, 1) at the end of y+1");
+  check(shared.events.withheld > 0, "a request of input 1 was kept from the pool credit");
+
+  // Input 3's class 2 queue owns the turn and input 1's waits, with class 2's one credit held at
+  // the stopped output. A multicast cell of class 3 from input 3 for output 6 alone is granted by
+  // the step of slot S, so input 3 is held in cycles 8S to 8S+7: it stops contending in 8S, O
+  // passes to input 1 at the end of 8S, and input 1 is served first once the output opens
+  TurnBench held(0x15011515);
+  held.send(4, 16, 350);
+  held.send(3, 100, 351);
+  held.send(1, 180, 352);
+  held.bench.send(3, make_mcast(3, 1u << 6, 353), 260);
+  held.release = 600;
+  held.bench.run_until(1000);
+  int64_t grant_slot = -1;
+  for (const auto& [cycle, out] : held.bench.history) {
+    if (out.issue_valid && out.mcast[3].valid && (out.mcast[3].grant >> 6 & 1) && grant_slot < 0) {
+      grant_slot = (cycle - 1) / 8 - 2;
+    }
+  }
+  check(grant_slot > 0 && 8 * grant_slot > 268, "the multicast step grants input 3 output 6 after the cell is stored");
+  check(held.owns_throughout(124, 8 * grant_slot, 3, 2), "queue (3, 2) owns the turn up to cycle 8S");
+  check(held.owns_throughout(8 * grant_slot + 1, held.issued(1) + 1, 1, 2),
+        "O names queue (1, 2) from 8S+1 to its issue y+1, though input 3 contends again from 8S+8");
+  check(held.issued(1) >= 600 && held.issued(1) < held.issued(3), "input 1 is served before input 3");
+  check(held.owns(held.issued(1) + 2, 3, 2), "the turn returns to input 3 after input 1's issue");
+
+  // Both pool credits held, input 3's class 2 queue owns the turn and input 1's class 1 queue
+  // waits. Class 2 is paused at output 5 from the sample at the end of cycle 300, so PM[5][2] is
+  // high from 309 to 501 (the sample at the end of 500 is low). O passes to queue (1, 1) at the
+  // end of 309. The window at 400 returns input 4's class 1 credit and input 1 takes it. With no
+  // contender left O clears, and queue (3, 2) takes it again at the end of 502.
+  TurnBench paused(0x1F00001F);
+  paused.send(4, 16, 360, 1);
+  paused.send(5, 24, 361, 2);
+  paused.send(3, 100, 362, 2);
+  paused.send(1, 180, 363, 1);
+  paused.release = 400;
+  paused.release_end = 407;
+  paused.extra = [](int64_t now, CycleIn& in) {
+    in.port[5].egress_xoff = now >= 300 && now < 500 ? 0x4 : 0;
+    if (now >= 600) {
+      in.port[5].m_tready = true;
+    }
+  };
+  paused.bench.run_until(1000);
+  const int64_t paused_issue = paused.issued(1, 1);
+  check(paused.owns_throughout(124, 309, 3, 2) && paused.owns(310, 1, 1),
+        "the paused owner's turn passes at the end of the first cycle with PM high");
+  check(paused_issue >= 400 && paused_issue < 500, "queue (1, 1) takes the class 1 credit returned at 400");
+  check(!paused.turn[paused_issue + 2].valid && !paused.turn[502].valid && paused.owns(503, 3, 2),
+        "O clears after the issue and names queue (3, 2) once its class is open again");
+  check(paused.issued(3, 2) >= 600, "queue (3, 2) is served once the output opens");
+
+  // Classes 1 and 2 fill the pool again. Input 2's class 1 queue (promoted end of 121) owns the
+  // turn, then input 1 holds a class 2 cell (notice 189) and a class 1 cell (notice 197). One
+  // cell leaves in each window at 400, 500 and 600: the turn visits the queues in the order of
+  // 4 * i + c after 4 * 2 + 1, which is (1, 1) and then (1, 2)
+  TurnBench order(0x1F00001F);
+  order.send(4, 16, 380, 1);
+  order.send(5, 24, 381, 2);
+  order.send(2, 100, 382, 1);
+  order.send(1, 180, 383, 2);
+  order.send(1, 188, 384, 1);
+  order.extra = [](int64_t now, CycleIn& in) {
+    const int64_t offset = now % 100;
+    in.port[5].m_tready = (now >= 400 && offset < 8) || now >= 700;
+  };
+  order.bench.run_until(1000);
+  const auto classes_order = order.issues();
+  const bool visited = classes_order.size() == 5 && classes_order[2].input == 2 && classes_order[2].cls == 1 &&
+                       classes_order[3].input == 1 && classes_order[3].cls == 1 && classes_order[4].input == 1 &&
+                       classes_order[4].cls == 2;
+  check(visited, "the pool credits go to queues (2, 1), (1, 1) and (1, 2) in turn");
+  check(visited && classes_order[2].cycle >= 400 && classes_order[2].cycle < 500 && classes_order[3].cycle >= 500 &&
+            classes_order[3].cycle < 600 && classes_order[4].cycle >= 600 && classes_order[4].cycle < 700,
+        "one pool credit per window");
+  check(order.owns_throughout(123, order.issued(2, 1) + 1, 2, 1), "queue (2, 1) owns the turn to its issue y+1");
+  check(order.owns(order.issued(2, 1) + 2, 1, 1) && order.owns(order.issued(1, 1) + 2, 1, 2),
+        "the turn passes over the classes of input 1 in order");
+
+  // Reserve 0x1F00011F gives class 1 one credit per bank, class 2 none and a pool of one. Input 5's
+  // class 2 cell takes the pool, and input 2's class 2 queue owns the turn. Input 1's class 1 queue
+  // takes its own reserve at once, because class 2 cannot take a credit there (CT[2] low).
+  TurnBench reserve(0x1F00011F);
+  reserve.send(5, 16, 390, 2);
+  reserve.send(2, 100, 391, 2);
+  reserve.send(1, 180, 392, 1);
+  reserve.release = 400;
+  reserve.bench.run_until(700);
+  const int64_t reserve_issue = reserve.issued(1, 1);
+  check(reserve_issue > 0 && reserve_issue < 400 && reserve.owns(reserve_issue - 1, 2, 2),
+        "a class 1 queue takes its reserve while a class 2 queue owns the turn");
+  check(reserve.issued(2, 2) >= 400, "the owner waits for the pool credit");
+
+  // No pool, and one credit per bank for classes 1 and 2 (reserve 0x1F01011F). Input 2's class 1
+  // queue (promoted end of 121) takes the turn at the end of 122, and input 1's class 2 queue is
+  // promoted at the end of 122. The engine of slot 16 (diagonal 0) sees both: output 5 searches
+  // from input 5 and grants input 1, whose take is allowed by CTO[2] because class 1 keeps its
+  // own credit. The issue of cycle 144 moves input 1's cell while queue (2, 1) owns the turn.
+  TurnBench room(0x1F01011F);
+  room.send(1, 100, 395, 2);
+  room.send(2, 100, 396, 1);
+  room.bench.run_until(400);
+  check(room.owns_throughout(123, 143, 2, 1), "queue (2, 1) owns the turn from cycle 123");
+  check(room.issued(1, 2) == 144, "input 1's class 2 cell is issued in cycle 144 by room for the owner");
+  check(room.issued(2, 1) > 144, "the owner is issued after it");
+  check(room.events.withheld == 0, "no request was kept from a credit");
 }
 
 int main() {
@@ -3630,6 +3786,7 @@ int main() {
   test_owed_counts();
   test_drain_flushes();
   test_credit_turn();
+  test_credit_turn_classes();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
