@@ -7149,6 +7149,8 @@ const TestEntry kTests[] = {
     {"turn_pool_one", test_turn_pool_one},
     {"turn_pool_two", test_turn_pool_two},
     {"turn_credits_plentiful", test_turn_credits_plentiful},
+    {"turn_classes_share_pool", test_turn_classes_share_pool},
+    {"turn_mcast_held_owner", test_turn_mcast_held_owner},
     {"drr_shares", test_drr_shares},
     {"drr_strict", test_drr_strict},
     {"drr_xoff", test_drr_xoff},

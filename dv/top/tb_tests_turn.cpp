@@ -143,6 +143,7 @@ constexpr int kTurnOutput = 5;
 constexpr int kTurnClass = 2;
 constexpr int kTurnAgeLimit = 2;
 constexpr int kBankCells = 64;
+constexpr int kClasses = emb::kClasses;
 
 // Class 2 given one credit per bank and no pool, and given no reserve with a pool of one and of two
 constexpr uint32_t kReserveOne = 0x15011515;
@@ -154,16 +155,17 @@ int service_period(const Env& env) { return env.num_ports >= 3 ? env.num_ports :
 // First service bound: promoted and with room for two in every cycle
 int64_t first_bound(const Env& env, int age_limit) { return age_limit + 3 + 4 * service_period(env); }
 
-// Longest turn under scarce credits, and the service bound built from it
+// Longest turn under scarce credits, and the service bound built from it. At most one turn of
+// each of the output's 4 * NUM_PORTS queues comes before a head is issued.
 int64_t turn_bound(const Env& env, int64_t f_slots) { return f_slots + 4 * service_period(env) + 3; }
 int64_t scarce_bound(const Env& env, int age_limit, int64_t f_slots) {
-  return age_limit + 1 + static_cast<int64_t>(env.num_ports) * turn_bound(env, f_slots);
+  return age_limit + 1 + 4 * static_cast<int64_t>(env.num_ports) * turn_bound(env, f_slots);
 }
 
 // Bound on F for an output open in open_slots of every period_slots slots that holds up to held
-// cells of the class in the bank. A cell issued as a turn starts is queued at the egress 19 cycles
-// later and started within 2 more, its beats are ready 5 to 12 cycles after the start, the output
-// sends one cell per open slot, and CT sees the last credit 3 cycles after its beat 7.
+// cells in the bank that the turn waits on. A cell issued as a turn starts is queued at the egress
+// 19 cycles later and started within 2 more, its beats are ready 5 to 12 cycles after the start,
+// the output sends one cell per open slot, and CT sees the last credit 3 cycles after its beat 7.
 int64_t f_bound(int period_slots, int open_slots, int held) {
   const int64_t windows = (held + open_slots - 1) / open_slots;
   const int64_t cycles = 21 + 12 + 8 * period_slots * windows + 3;
@@ -183,40 +185,60 @@ void setup_turn(Env& env, uint32_t reserve, int age_limit) {
             "active CREDIT_RESERVE differs from the committed value");
 }
 
-// The credit turn of one output and class, followed by the test from the cells it sends and the
-// issues and departures it sees, without the model. Each watched input keeps at most one cell of
-// the class for the output, and no other input sends one, so every cell arrives at an empty queue
-// and sits in bank 0, and its queue is promoted by the sweep as the specification gives it. The
-// watch checks every issue step: a watched input matched to the output moves its cell exactly
-// when it is promoted and can take a credit, by room for two (CT2) or by the last credit (CT)
-// while the turn of the cycle before is free or names it. A multicast copy to the output needs
-// CT alone. It also drives the output's tready, so that it knows when each credit returns.
+// One unicast queue of the watched output
+struct WatchedQueue {
+  int input = 0;
+  int cls = 0;
+};
+
+std::vector<WatchedQueue> queues_of(const std::vector<int>& inputs, int cls) {
+  std::vector<WatchedQueue> queues;
+  for (int input : inputs) queues.push_back(WatchedQueue{input, cls});
+  return queues;
+}
+
+// The credit turn of one output, followed by the test from the cells it sends and the issues and
+// departures it sees, without the model. Each watched queue holds at most one cell at a time and
+// no other queue sends a unicast cell to the output, so every cell arrives at an empty queue and
+// sits in bank 0, and its queue is promoted by the sweep as the specification gives it. The watch
+// counts the credits of every class in bank 0 and keeps O as a queue (input, class) and a valid
+// flag. A queue contends while it is promoted and its class is not paused at the output (PM). The
+// watch does not follow multicast holds, output flushes or a disabled output, and fails a run in
+// which a watched input gets a multicast grant or the output is flushed or disabled.
+//
+// It checks every issue step: a watched input matched to the output moves one cell, of the class
+// that the issue rule picks among its eligible watched queues, or none when no queue is eligible.
+// A queue can take a credit when CT of its class is high and, with O of the cycle before, the turn
+// is free or its own, the owner's class cannot take a credit (CT of that class low), or the
+// owner's class keeps room after this take (CTO). A multicast copy to the output needs CT alone.
+// The watch also drives the output's tready, so that it knows when each credit returns.
 class TurnWatch {
  public:
   struct Config {
     int output = kTurnOutput;
-    int cls = kTurnClass;
     int age_limit = kTurnAgeLimit;
-    int reserve = 1;  // credits of the class per bank
-    int pool = 0;     // shared pool per bank, left to the class at this output
-    std::vector<int> inputs;
+    uint32_t reserve = kReserveOne;  // CREDIT_RESERVE as committed before the watch starts
+    std::vector<WatchedQueue> queues;
+    bool lone_cell_band = false;  // THRESH0 of 1 puts a lone cell in band 1 before its promotion
   };
 
   // One issue of a cell or copy to the output
   struct Issue {
     int64_t cycle = 0;
     int input = 0;
+    int cls = 0;
     bool multicast = false;
-    bool room_for_two = false;  // CT2 high
+    bool room_for_two = false;  // CT2 of the class high
     bool turn_held = false;     // O of the cycle before valid
-    bool owner = false;         // and naming this input
+    bool owner = false;         // and naming this queue
     int64_t head_slot = 0;      // slot in which a unicast cell became the committed head
   };
 
-  // One turn: the first cycle O names its owner, the cycle its owner's head was issued or its input
-  // flushed, and the first cycle of the turn with CT high
+  // One turn: the first cycle O names its owner, the cycle its owner's head was issued, its input
+  // flushed or the last cycle it contended, and the first cycle of the turn with CT of its class high
   struct TurnRecord {
     int owner = 0;
+    int cls = 0;
     int64_t start = 0;
     int64_t end = -1;
     bool flushed = false;
@@ -224,21 +246,36 @@ class TurnWatch {
   };
 
   TurnWatch(Env& env, Config config) : env_(env), config_(std::move(config)) {
-    heads_.assign(static_cast<size_t>(env.num_ports), Head{});
-    watched_.assign(static_cast<size_t>(env.num_ports), false);
-    last_issue_slot_.assign(static_cast<size_t>(env.num_ports), -1);
-    served_.assign(static_cast<size_t>(env.num_ports), 0);
-    for (int input : config_.inputs) {
-      env.check(input >= 0 && input < env.num_ports, "watched input outside the build");
-      watched_[static_cast<size_t>(input)] = true;
+    const size_t queues = static_cast<size_t>(kClasses * env.num_ports);
+    heads_.assign(queues, Head{});
+    watched_.assign(queues, false);
+    last_issue_slot_.assign(queues, -1);
+    served_.assign(queues, 0);
+    round_robin_.assign(static_cast<size_t>(env.num_ports), 0);
+    for (const WatchedQueue& queue : config_.queues) {
+      env.check(queue.input >= 0 && queue.input < env.num_ports && queue.cls >= 0 && queue.cls < kClasses,
+                "watched queue outside the build");
+      watched_[index(queue.input, queue.cls)] = true;
     }
-    // No cell of the class has reached the output since reset, so O is at its reset value
+
+    // Reserves and shared pool per bank
+    int reserved = 0;
+    for (int c = 0; c < kClasses; ++c) {
+      reserve_[static_cast<size_t>(c)] = static_cast<int>(config_.reserve >> (8 * c) & 0x7F);
+      reserved += reserve_[static_cast<size_t>(c)];
+    }
+    pool_ = std::max(0, kBankCells - reserved);
+
+    // No cell has reached the output since reset, so O is at its reset value, and the watch
+    // counts the pause samples before it starts as low
+    env.check(env.egress_xoff[config_.output] == 0, "the watched output is paused as the watch starts");
     const int64_t now = env.cycle();
     for (int64_t n = now - 1; n <= now + 1; ++n) {
       turn_at(n) = emb::Turn{};
-      used_at(n) = 0;
+      used_at(n) = {};
     }
     flushes_seen_ = env.flushes.size();
+    output_flushes_seen_ = env.output_flushes.size();
     open_ = [](int64_t) { return true; };
     env.tready_force[config_.output] = 1;
   }
@@ -248,52 +285,71 @@ class TurnWatch {
     env_.tready_force[config_.output] = open_(env_.cycle() + 1) ? 1 : 0;
   }
 
-  uint64_t send(int input) {
-    env_.check(watched_.at(static_cast<size_t>(input)), "input " + std::to_string(input) + " is not watched");
-    Head& head = heads_[static_cast<size_t>(input)];
-    env_.check(!head.present, "input " + std::to_string(input) + " already has a cell waiting");
+  uint64_t send(int input) { return send(input, only_class(input)); }
+  uint64_t send(int input, int cls) {
+    env_.check(input >= 0 && input < env_.num_ports && cls >= 0 && cls < kClasses && watched_[index(input, cls)],
+               "queue (" + std::to_string(input) + ", " + std::to_string(cls) + ") is not watched");
+    Head& head = heads_[index(input, cls)];
+    env_.check(!head.present, "queue (" + std::to_string(input) + ", " + std::to_string(cls) +
+                                  ") already has a cell waiting");
     head = Head{};
     head.present = true;
-    head.id = env_.send(input, config_.output, config_.cls);
+    head.id = env_.send(input, config_.output, cls);
     return head.id;
   }
 
-  bool waiting(int input) const { return heads_.at(static_cast<size_t>(input)).present; }
-  bool promoted(int input) const { return promoted_at(input, env_.cycle()); }
+  bool waiting(int input) const { return waiting(input, only_class(input)); }
+  bool waiting(int input, int cls) const { return heads_.at(index(input, cls)).present; }
+  bool promoted(int input) const { return promoted_at(index(input, only_class(input)), env_.cycle()); }
   emb::Turn owner() const { return turn_at(env_.cycle()); }
-  bool credit_free() const { return can_take_any(env_.cycle()); }
+  bool credit_free(int cls) const { return ct(env_.cycle(), cls); }
 
   void observe(const emb::CycleOut& out) {
     const int64_t n = env_.cycle();
+    pause_at(n) = env_.egress_xoff[config_.output];
+    check_scope();
     note_arrivals();
     note_flushes(n);
     note_departure(out, n);
     if (out.issue_valid) check_issue(out, n - 1);
 
-    // Credits in use in this cycle, and the turn for the next from this cycle's promoted bits
-    used_at(n) = used_at(n - 1) + taken_[n % kRing] - returned_[n % kRing];
-    taken_[n % kRing] = 0;
-    returned_[n % kRing] = 0;
-    env_.check(used_at(n) >= 0 && used_at(n) <= config_.reserve + config_.pool,
-               "the watch counts " + std::to_string(used_at(n)) + " credits in use at output " +
-                   std::to_string(config_.output));
-    if (!turns_.empty() && turns_.back().end < 0 && turns_.back().credit < 0 && ct(n)) turns_.back().credit = n;
+    // Credits in use in this cycle, and the turn for the next from this cycle's contenders
+    const size_t slot = ring(n);
+    int total = 0;
+    for (size_t c = 0; c < kClasses; ++c) {
+      used_at(n)[c] = used_at(n - 1)[c] + taken_[slot][c] - returned_[slot][c];
+      total += used_at(n)[c];
+      env_.check(used_at(n)[c] >= 0 && used_at(n)[c] <= reserve_[c] + pool_,
+                 "the watch counts " + std::to_string(used_at(n)[c]) + " credits of class " + std::to_string(c) +
+                     " in use at output " + std::to_string(config_.output));
+    }
+    env_.check(total <= kBankCells, "the watch counts more credits in use than the bank holds");
+    taken_[slot] = {};
+    returned_[slot] = {};
+    if (!turns_.empty() && turns_.back().end < 0 && turns_.back().credit < 0 && ct(n, turns_.back().cls)) {
+      turns_.back().credit = n;
+    }
     step_turn(n);
 
     // Heads flushed in this cycle lose their promoted bit at its end
-    for (size_t i = 0; i < heads_.size(); ++i) {
-      if (heads_[i].present && heads_[i].flushed >= 0 && heads_[i].flushed <= n) heads_[i] = Head{};
+    for (Head& head : heads_) {
+      if (head.present && head.flushed >= 0 && head.flushed <= n) head = Head{};
     }
     env_.tready_force[config_.output] = open_(n + 1) ? 1 : 0;
   }
 
   const std::vector<Issue>& issues() const { return issues_; }
   const std::vector<TurnRecord>& turns() const { return turns_; }
-  int served(int input) const { return served_.at(static_cast<size_t>(input)); }
+  int served(int input) const {
+    int total = 0;
+    for (int c = 0; c < kClasses; ++c) total += served(input, c);
+    return total;
+  }
+  int served(int input, int cls) const { return served_.at(index(input, cls)); }
   int withheld() const { return withheld_; }
 
-  // Longest wait of a head until its issue, turn until its owner's issue and wait of a turn for a
-  // credit (F), in slots, each counted from its start or from cycle from, whichever is later
+  // Longest wait of a head until its issue, turn until it ended and wait of a turn for a credit (F),
+  // in slots, each counted from its start or from cycle from, whichever is later
   int64_t worst_wait(int64_t from = 0) const {
     int64_t worst = 0;
     for (const Issue& issue : issues_) {
@@ -334,8 +390,8 @@ class TurnWatch {
     return inputs;
   }
 
-  // Every turn ended by an issue within bound slots of its start and every cell issued within
-  // wait_limit slots of becoming head, with F within its bound
+  // Every turn ended within bound slots of its start and every cell issued within wait_limit
+  // slots of becoming head, with F within its bound
   void check_bounds(int64_t f_slots, int64_t wait_limit, const std::string& what, int64_t from = 0) const {
     const int64_t f = worst_f(from);
     const int64_t turn = worst_turn(from);
@@ -351,56 +407,120 @@ class TurnWatch {
 
  private:
   static constexpr int kRing = 64;
+  using ClassCounts = std::array<int, kClasses>;
 
   struct Head {
     bool present = false;
     uint64_t id = 0;
-    int64_t linked = -1;   // cycle W+1, at whose end the enqueue notice is applied
-    int64_t promote = -1;  // sweep cycle at whose end promoted is set
+    int64_t linked = -1;    // cycle W+1, at whose end the enqueue notice is applied
+    int64_t promote = -1;   // sweep cycle at whose end promoted is set
     int64_t head_slot = 0;  // slot in which the cell became the committed head
     int64_t flushed = -1;   // first cycle D of a flush of its input
   };
 
-  emb::Turn& turn_at(int64_t n) { return turns_ring_[static_cast<size_t>((n % kRing + kRing) % kRing)]; }
-  const emb::Turn& turn_at(int64_t n) const { return turns_ring_[static_cast<size_t>((n % kRing + kRing) % kRing)]; }
-  int& used_at(int64_t n) { return used_ring_[static_cast<size_t>((n % kRing + kRing) % kRing)]; }
-  int used_at(int64_t n) const { return used_ring_[static_cast<size_t>((n % kRing + kRing) % kRing)]; }
+  size_t index(int input, int cls) const { return static_cast<size_t>(kClasses * input + cls); }
+  static size_t ring(int64_t n) { return static_cast<size_t>((n % kRing + kRing) % kRing); }
+  emb::Turn& turn_at(int64_t n) { return turns_ring_[ring(n)]; }
+  const emb::Turn& turn_at(int64_t n) const { return turns_ring_[ring(n)]; }
+  ClassCounts& used_at(int64_t n) { return used_ring_[ring(n)]; }
+  const ClassCounts& used_at(int64_t n) const { return used_ring_[ring(n)]; }
+  uint8_t& pause_at(int64_t n) { return pause_ring_[ring(n)]; }
+  uint8_t pause_at(int64_t n) const { return pause_ring_[ring(n)]; }
 
-  // Credit rule for the class with u credits in use at the output and none of the other classes
-  bool rule(int u) const {
-    return u < kBankCells && (u < config_.reserve || std::max(0, u - config_.reserve) < config_.pool);
+  // The one watched class of an input, for tests that watch one class
+  int only_class(int input) const {
+    int found = -1;
+    for (int c = 0; c < kClasses; ++c) {
+      if (input >= 0 && input < env_.num_ports && watched_[index(input, c)]) {
+        env_.check(found < 0, "input " + std::to_string(input) + " has several watched classes");
+        found = c;
+      }
+    }
+    env_.check(found >= 0, "input " + std::to_string(input) + " is not watched");
+    return found;
   }
-  bool ct(int64_t n) const { return rule(used_at(n - 1)); }
-  bool ct2(int64_t n) const { return rule(used_at(n - 1) + 1); }
-  bool can_take(int input, int64_t n) const {
+
+  bool watched_input(int input) const {
+    for (int c = 0; c < kClasses; ++c) {
+      if (watched_[index(input, c)]) return true;
+    }
+    return false;
+  }
+
+  // Credit rule for class cls with the counters of bank 0, after one more credit of class taker
+  bool rule(const ClassCounts& used, int cls, int taker) const {
+    int total = 0;
+    int pool_used = 0;
+    for (int c = 0; c < kClasses; ++c) {
+      const int count = used[static_cast<size_t>(c)] + (c == taker ? 1 : 0);
+      total += count;
+      pool_used += std::max(0, count - reserve_[static_cast<size_t>(c)]);
+    }
+    const int own = used[static_cast<size_t>(cls)] + (cls == taker ? 1 : 0);
+    return total < kBankCells && (own < reserve_[static_cast<size_t>(cls)] || pool_used < pool_);
+  }
+  bool ct(int64_t n, int cls) const { return rule(used_at(n - 1), cls, -1); }
+  bool ct2(int64_t n, int cls) const { return rule(used_at(n - 1), cls, cls); }
+  bool cto(int64_t n, int cls) const { return rule(used_at(n - 1), turn_at(n - 1).cls, cls); }
+  bool can_take(int input, int cls, int64_t n) const {
     const emb::Turn& turn = turn_at(n - 1);
-    return ct2(n) || (ct(n) && (!turn.valid || turn.input == input));
+    if (!ct(n, cls)) return false;
+    return !turn.valid || (turn.input == input && turn.cls == cls) || !ct(n, turn.cls) || cto(n, cls);
   }
-  bool can_take_any(int64_t n) const { return ct(n); }
 
-  bool promoted_at(int input, int64_t n) const {
-    const Head& head = heads_.at(static_cast<size_t>(input));
+  // Pause mask from the samples at the ends of cycles n-9 to n-2, and the issue pause of an issue
+  // step, which is the pause of its engine's snapshot cycle 18 cycles before
+  bool pm(int64_t n, int cls) const {
+    for (int64_t m = n - 9; m <= n - 2; ++m) {
+      if (!(pause_at(m) >> cls & 1)) return false;
+    }
+    return true;
+  }
+  bool issue_paused(int64_t y, int cls) const { return pm(y - 18, cls); }
+
+  bool promoted_at(size_t queue, int64_t n) const {
+    const Head& head = heads_.at(queue);
     if (!head.present || head.linked < 0) return false;
     if (head.flushed >= 0 && head.flushed < n) return false;
     return head.promote < n;
+  }
+  bool contends(size_t queue, int64_t n) const {
+    return watched_[queue] && promoted_at(queue, n) && !pm(n, static_cast<int>(queue % kClasses));
+  }
+
+  // Band of a watched queue at an issue step: 5 promoted, 1 for a lone cell when THRESH0 admits it
+  int band_at(size_t queue, int64_t y) const {
+    const Head& head = heads_.at(queue);
+    if (!head.present || head.linked < 0 || head.linked >= y) return 0;
+    if (promoted_at(queue, y)) return 5;
+    return config_.lone_cell_band ? 1 : 0;
+  }
+
+  void check_scope() {
+    for (; output_flushes_seen_ < env_.output_flushes.size(); ++output_flushes_seen_) {
+      env_.check(env_.output_flushes[output_flushes_seen_].first != config_.output,
+                 "the watched output was flushed, which the watch does not follow");
+    }
+    env_.check(!(env_.port_disable() >> config_.output & 1), "the watched output was disabled");
   }
 
   // Sweep that promotes a lone cell: the first sweep of its class after its notice with its
   // wait at the age limit
   void note_arrivals() {
     const int age = std::max(config_.age_limit, 1);
-    for (size_t i = 0; i < heads_.size(); ++i) {
-      Head& head = heads_[i];
+    for (size_t q = 0; q < heads_.size(); ++q) {
+      Head& head = heads_[q];
       if (!head.present || head.linked >= 0) continue;
       auto it = env_.expected.find(head.id);
       if (it == env_.expected.end() || it->second.last_beat_cycle == 0) continue;
+      const int cls = static_cast<int>(q % kClasses);
       const int64_t t = static_cast<int64_t>(it->second.last_beat_cycle);
       const int64_t write = t % 2 ? t + 1 : t + 2;
       head.linked = write + 1;
       const int64_t stamp = head.linked / 8;
-      const int64_t first_slot = (head.linked + 1 - config_.cls + 7) / 8;
-      head.promote = 8 * std::max(stamp + age, first_slot) + config_.cls;
-      head.head_slot = std::max(stamp, last_issue_slot_[i]);
+      const int64_t first_slot = (head.linked + 1 - cls + 7) / 8;
+      head.promote = 8 * std::max(stamp + age, first_slot) + cls;
+      head.head_slot = std::max(stamp, last_issue_slot_[q]);
     }
   }
 
@@ -408,12 +528,14 @@ class TurnWatch {
     for (; flushes_seen_ < env_.flushes.size(); ++flushes_seen_) {
       const auto& [input, start] = env_.flushes[flushes_seen_];
       env_.check(start == n, "a flush was seen late by the watch");
-      Head& head = heads_[static_cast<size_t>(input)];
-      if (head.present) head.flushed = start;
+      for (int c = 0; c < kClasses; ++c) {
+        Head& head = heads_[index(input, c)];
+        if (head.present) head.flushed = start;
+      }
       // A transfer of the input issued in D-1 or D-2 is cancelled and its credits return at y+2
       for (const Issue& issue : issues_) {
         if (issue.input == input && !issue.multicast && (issue.cycle == start - 1 || issue.cycle == start - 2)) {
-          returned_[(issue.cycle + 3) % kRing] += 1;
+          returned_[ring(issue.cycle + 3)][static_cast<size_t>(issue.cls)] += 1;
         }
       }
       if (!turns_.empty() && turns_.back().end < 0 && turns_.back().owner == input) {
@@ -429,7 +551,7 @@ class TurnWatch {
     if (!port.m_tvalid || !open_(n)) return;
     if (beat_ == 0) departing_ = (port.m_tdata[0] >> 1) & 3;
     if (port.m_tlast) {
-      if (departing_ == config_.cls) returned_[(n + 2) % kRing] += 1;
+      returned_[ring(n + 2)][static_cast<size_t>(departing_)] += 1;
       beat_ = 0;
     } else {
       ++beat_;
@@ -440,102 +562,133 @@ class TurnWatch {
     const int j = config_.output;
     const emb::Turn turn = turn_at(y - 1);
     for (int i = 0; i < env_.num_ports; ++i) {
+      env_.check(!watched_input(i) || !out.mcast[i].valid,
+                 "watched input " + std::to_string(i) + " got a multicast grant, which the watch does not follow");
       const emb::Xfer& xfer = out.issue[i];
       if (!xfer.matched || xfer.output != j) continue;
-      if (!watched_[static_cast<size_t>(i)]) {
-        env_.check(xfer.count == 0 || xfer.cls != config_.cls,
-                   "input " + std::to_string(i) + ", which the watch does not follow, sent a cell of class " +
-                       std::to_string(config_.cls) + " to output " + std::to_string(j));
+      if (!watched_input(i)) {
+        env_.check(xfer.count == 0, "input " + std::to_string(i) + ", which the watch does not follow, sent a cell of "
+                                        "class " + std::to_string(xfer.cls) + " to output " + std::to_string(j));
         continue;
       }
-      const bool promoted = promoted_at(i, y);
-      const bool allowed = can_take(i, y);
-      const int want = promoted && allowed ? 1 : 0;
-      if (xfer.count != want) {
-        env_.fail("issue of cycle " + std::to_string(y) + " moved " + std::to_string(xfer.count) + " cells from input " +
-                  std::to_string(i) + " to output " + std::to_string(j) + ", the turn rule gives " +
-                  std::to_string(want) + " (promoted " + std::to_string(promoted) + ", credits in use " +
-                  std::to_string(used_at(y - 1)) + ", CT " + std::to_string(ct(y)) + ", CT2 " +
-                  std::to_string(ct2(y)) + ", turn " + (turn.valid ? std::to_string(turn.input) : "free") + ")");
+
+      // Bands of the eligible watched queues of the pair, and the class the issue rule picks
+      std::array<int, kClasses> band{};
+      for (int c = 0; c < kClasses; ++c) {
+        const size_t queue = index(i, c);
+        if (!watched_[queue]) continue;
+        const int own = band_at(queue, y);
+        const bool open = own >= 1 && !issue_paused(y, c);
+        band[static_cast<size_t>(c)] = open && can_take(i, c, y) ? own : 0;
+        if (open && ct(y, c) && !can_take(i, c, y)) ++withheld_;
       }
-      if (promoted && ct(y) && !allowed) ++withheld_;
-      if (xfer.count == 0) continue;
-      env_.check(xfer.cls == config_.cls && xfer.head_bank == 0,
-                 "a watched cell left from bank " + std::to_string(xfer.head_bank) + " in class " +
-                     std::to_string(xfer.cls));
-      Head& head = heads_[static_cast<size_t>(i)];
-      record_issue(y, i, false, turn, head.head_slot);
+      int chosen = -1;
+      for (int k = 0; k < kClasses && chosen < 0; ++k) {
+        const int c = (round_robin_[static_cast<size_t>(i)] + k) % kClasses;
+        if (band[static_cast<size_t>(c)] == 5) chosen = c;
+      }
+      for (int c = kClasses - 1; c >= 0 && chosen < 0; --c) {
+        if (band[static_cast<size_t>(c)] >= 1) chosen = c;
+      }
+      const int want = chosen >= 0 ? 1 : 0;
+      if (xfer.count != want || (want == 1 && xfer.cls != chosen)) {
+        std::string detail;
+        for (int c = 0; c < kClasses; ++c) {
+          if (!watched_[index(i, c)]) continue;
+          detail += " class " + std::to_string(c) + ": band " + std::to_string(band_at(index(i, c), y)) + ", CT " +
+                    std::to_string(ct(y, c)) + ", CT2 " + std::to_string(ct2(y, c)) + ", CTO " +
+                    std::to_string(cto(y, c)) + ", in use " + std::to_string(used_at(y - 1)[static_cast<size_t>(c)]) +
+                    ";";
+        }
+        env_.fail("issue of cycle " + std::to_string(y) + " moved " + std::to_string(xfer.count) + " cells of class " +
+                  std::to_string(xfer.cls) + " from input " + std::to_string(i) + " to output " + std::to_string(j) +
+                  ", the turn rule gives " + std::to_string(want) +
+                  (want ? " of class " + std::to_string(chosen) : std::string()) + " (turn " +
+                  (turn.valid ? "(" + std::to_string(turn.input) + ", " + std::to_string(turn.cls) + ")" : "free") +
+                  ";" + detail + ")");
+      }
+      if (chosen < 0) continue;
+      if (band[static_cast<size_t>(chosen)] == 5) round_robin_[static_cast<size_t>(i)] = (chosen + 1) % kClasses;
+      env_.check(xfer.head_bank == 0, "a watched cell left from bank " + std::to_string(xfer.head_bank));
+      const size_t queue = index(i, chosen);
+      Head& head = heads_[queue];
+      record_issue(y, i, chosen, false, turn, head.head_slot);
 
       // The head is issued, so its promoted bit clears at the end of y and the turn may pass
-      last_issue_slot_[static_cast<size_t>(i)] = y / 8;
+      last_issue_slot_[queue] = y / 8;
       head = Head{};
-      ++served_[static_cast<size_t>(i)];
-      if (!turns_.empty() && turns_.back().end < 0 && turns_.back().owner == i) turns_.back().end = y;
+      ++served_[queue];
+      if (!turns_.empty() && turns_.back().end < 0 && turns_.back().owner == i && turns_.back().cls == chosen) {
+        turns_.back().end = y;
+      }
     }
 
     // Multicast copies read CT alone
     for (int i = 0; i < env_.num_ports; ++i) {
       const emb::McastXfer& entry = out.mcast[i];
       if (!entry.valid || !(entry.dest >> j & 1)) continue;
-      env_.check(entry.cls == config_.cls && entry.head_bank == 0,
-                 "a multicast copy to the watched output in class " + std::to_string(entry.cls) + " from bank " +
-                     std::to_string(entry.head_bank));
-      env_.check(ct(y), "a multicast copy to output " + std::to_string(j) + " took a credit with CT low");
-      record_issue(y, i, true, turn, 0);
+      env_.check(entry.head_bank == 0, "a multicast copy to the watched output from bank " +
+                                           std::to_string(entry.head_bank));
+      env_.check(ct(y, entry.cls), "a multicast copy to output " + std::to_string(j) + " took a credit with CT low");
+      record_issue(y, i, entry.cls, true, turn, 0);
     }
   }
 
-  void record_issue(int64_t y, int input, bool multicast, const emb::Turn& turn, int64_t head_slot) {
+  void record_issue(int64_t y, int input, int cls, bool multicast, const emb::Turn& turn, int64_t head_slot) {
     Issue issue;
     issue.head_slot = head_slot;
     issue.cycle = y;
     issue.input = input;
+    issue.cls = cls;
     issue.multicast = multicast;
-    issue.room_for_two = ct2(y);
+    issue.room_for_two = ct2(y, cls);
     issue.turn_held = turn.valid;
-    issue.owner = turn.valid && turn.input == input;
+    issue.owner = !multicast && turn.valid && turn.input == input && turn.cls == cls;
     issues_.push_back(issue);
-    taken_[(y + 1) % kRing] += 1;
+    taken_[ring(y + 1)][static_cast<size_t>(cls)] += 1;
   }
 
-  // O at the end of cycle n from the promoted bits of cycle n
+  // O at the end of cycle n from the contenders of cycle n, taken in the order 4 * i + c after
+  // the owner
   void step_turn(int64_t n) {
     const emb::Turn held = turn_at(n);
+    const int queues = kClasses * env_.num_ports;
+    const int owner = kClasses * held.input + held.cls;
+    const bool owner_contends = held.valid && contends(static_cast<size_t>(owner), n);
     emb::Turn next = held;
-    if (!(held.valid && promoted_at(held.input, n))) {
+    if (!owner_contends) {
       next.valid = false;
-      for (int step = 1; step <= env_.num_ports; ++step) {
-        const int input = (held.input + step) % env_.num_ports;
-        if (watched_[static_cast<size_t>(input)] && promoted_at(input, n)) {
-          next.input = input;
-          next.valid = true;
-          break;
-        }
+      for (int step = 1; step <= queues && !next.valid; ++step) {
+        const int queue = (owner + step) % queues;
+        if (contends(static_cast<size_t>(queue), n)) next = emb::Turn{queue / kClasses, queue % kClasses, true};
       }
     }
     turn_at(n + 1) = next;
-    if (next.valid && (!held.valid || next.input != held.input)) {
-      if (!turns_.empty() && turns_.back().end < 0) {
-        env_.fail("the turn of input " + std::to_string(turns_.back().owner) + " passed before its head was issued");
-      }
-      turns_.push_back(TurnRecord{next.input, n + 1});
-    }
+
+    // A turn ends in the last cycle its owner contends, unless its issue or a flush ended it
+    if (held.valid && !owner_contends && !turns_.empty() && turns_.back().end < 0) turns_.back().end = n;
+    if (next.valid && !owner_contends) turns_.push_back(TurnRecord{next.input, next.cls, n + 1});
   }
 
   Env& env_;
   Config config_;
+  std::array<int, kClasses> reserve_{};
+  int pool_ = 0;
   std::vector<Head> heads_;
   std::vector<bool> watched_;
   std::vector<int64_t> last_issue_slot_;
   std::vector<int> served_;
+  std::vector<int> round_robin_;
   std::array<emb::Turn, kRing> turns_ring_{};
-  std::array<int, kRing> used_ring_{};
-  std::array<int, kRing> taken_{};
-  std::array<int, kRing> returned_{};
+  std::array<ClassCounts, kRing> used_ring_{};
+  std::array<uint8_t, kRing> pause_ring_{};
+  std::array<ClassCounts, kRing> taken_{};
+  std::array<ClassCounts, kRing> returned_{};
   std::function<bool(int64_t)> open_;
   size_t flushes_seen_ = 0;
+  size_t output_flushes_seen_ = 0;
   int beat_ = 0;
-  int departing_ = -1;
+  int departing_ = 0;
   std::vector<Issue> issues_;
   std::vector<TurnRecord> turns_;
   int withheld_ = 0;
@@ -567,7 +720,7 @@ void keep_queued(Env& env, TurnWatch& watch, const std::vector<int>& inputs, int
   }
 }
 
-// Inputs in the order the turn visits them, from the one after a given input
+// Inputs in the order the turn visits their queues of one class, from the one after a given input
 int next_in_order(const std::vector<int>& inputs, int after, int ports) {
   for (int step = 1; step <= ports; ++step) {
     const int input = (after + step) % ports;
@@ -613,7 +766,7 @@ void run_rotation(Env& env, const RotationCase& test, const std::string& what) {
       static_cast<long long>(wait_limit));
   for (int offset : test.offsets) {
     setup_turn(env, test.reserve_word, kTurnAgeLimit);
-    TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnClass, kTurnAgeLimit, test.reserve, test.pool, inputs});
+    TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnAgeLimit, test.reserve_word, queues_of(inputs, kTurnClass)});
     watch.set_open(periodic(kTreadyPeriodSlots, 1, offset));
     env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(out); };
     const int64_t start = env.cycle();
@@ -666,7 +819,7 @@ void flush_after_return(Env& env) {
   const int owner = 1;
   const int waiting = 2;
   setup_turn(env, kReserveOne, kTurnAgeLimit);
-  TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnClass, kTurnAgeLimit, 1, 0, {owner, waiting}});
+  TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnAgeLimit, kReserveOne, queues_of({owner, waiting}, kTurnClass)});
   watch.set_open([](int64_t) { return false; });
   env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(out); };
   watch.send(waiting);
@@ -770,7 +923,7 @@ void test_turn_pool_two(Env& env) {
   const std::vector<int> inputs = {1, 2, 3};
   const int rounds = env.options.slots > 0 ? env.options.slots / kPoolRoundSlots : 24;
   setup_turn(env, kPoolTwo, kTurnAgeLimit);
-  TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnClass, kTurnAgeLimit, 0, 2, inputs});
+  TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnAgeLimit, kPoolTwo, queues_of(inputs, kTurnClass)});
   env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(out); };
   for (int round = 0; round < rounds; ++round) {
     const bool slow = round % 2 == 1;
@@ -814,7 +967,7 @@ void test_turn_owner_flushed(Env& env) {
   env.check(env.options.ecc_en, "this test needs a build with ECC_EN set");
   const std::vector<int> inputs = {1, 2, 3};
   setup_turn(env, kReserveOne, kTurnAgeLimit);
-  TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnClass, kTurnAgeLimit, 1, 0, inputs});
+  TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnAgeLimit, kReserveOne, queues_of(inputs, kTurnClass)});
   watch.set_open(periodic(kTreadyPeriodSlots, 1, 0));
   env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(out); };
   keep_queued(env, watch, inputs, env.cycle() / 8 + 100);
@@ -853,7 +1006,7 @@ void test_turn_owner_flushed(Env& env) {
   env.run_until([&] { return env.flushes.size() > flushes; }, 4000, "the flush of input " + std::to_string(flushed));
   const int64_t flush = env.flushes.back().second;
   env.check(env.flushes.back().first == flushed, "another input was flushed");
-  env.check(!watch.credit_free(), "output 5 got its credit back while stopped");
+  env.check(!watch.credit_free(kTurnClass), "output 5 got its credit back while stopped");
   env.run(3);
   const emb::Turn next = watch.owner();
   const int want = next_in_order(inputs, flushed, env.num_ports);
@@ -889,7 +1042,7 @@ void test_turn_owner_flushed(Env& env) {
 void test_turn_promoted_ahead(Env& env) {
   const std::vector<int> inputs = {1, 2, 3, 4};
   setup_turn(env, kReserveOne, kTurnAgeLimit);
-  TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnClass, kTurnAgeLimit, 1, 0, inputs});
+  TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnAgeLimit, kReserveOne, queues_of(inputs, kTurnClass)});
   watch.set_open([](int64_t) { return false; });
   env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(out); };
 
@@ -932,7 +1085,7 @@ void test_turn_mcast_last_credit(Env& env) {
   const int mcast_input = 6;
   const int other_output = 7;
   setup_turn(env, kReserveOne, kTurnAgeLimit);
-  TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnClass, kTurnAgeLimit, 1, 0, inputs});
+  TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnAgeLimit, kReserveOne, queues_of(inputs, kTurnClass)});
   watch.set_open([](int64_t) { return false; });
   uint32_t copies = 0;
   env.on_cycle = [&](const emb::CycleOut& out) {
@@ -991,7 +1144,7 @@ void test_turn_credits_plentiful(Env& env) {
   std::vector<int> inputs;
   for (int i = 0; i < env.num_ports; ++i) inputs.push_back(i);
   setup_turn(env, 0x08080808, age_limit);
-  TurnWatch watch(env, TurnWatch::Config{output, cls, age_limit, 8, kBankCells - 32, inputs});
+  TurnWatch watch(env, TurnWatch::Config{output, age_limit, 0x08080808, queues_of(inputs, cls)});
   env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(out); };
 
   const int64_t bound = first_bound(env, age_limit);
@@ -1015,6 +1168,216 @@ void test_turn_credits_plentiful(Env& env) {
   env.check(held > 0, "no input other than the owner was served while a turn was held");
   env.check(watch.worst_wait() <= bound, "a head waited " + std::to_string(watch.worst_wait()) +
                                              " slots, beyond age limit + 3 + 4P = " + std::to_string(bound));
+}
+
+// Classes 1 and 2 have no reserve and share a pool of two credits per bank, and classes 0 and 3
+// keep 31 each. Input 1 keeps one class 1 cell for output 5 queued and input 2 one class 2 cell,
+// so both queues are promoted in bank 0, and the output takes one cell in every eight slots with
+// classes 1 and 2 under deficit round robin. The turn passes between the two queues whatever their
+// class, so each must be served with no gap longer than one turn of the scarce-credit bound and
+// get about half of the cells.
+void test_turn_classes_share_pool(Env& env) {
+  constexpr uint32_t kSharedReserve = 0x1F00001F;
+  constexpr uint32_t kSharedAgeLimit = 2;
+  constexpr uint32_t kSharedEgressMode = 0x9;
+  const std::vector<WatchedQueue> queues = {{1, 1}, {2, 2}};
+
+  // The output holds at most the two pool cells of classes 1 and 2 and sends one per window
+  const int64_t f_slots = f_bound(kTreadyPeriodSlots, 1, 2);
+  const int64_t per_turn = turn_bound(env, f_slots);
+  const int64_t measured = env.options.slots > 0 ? env.options.slots : 2 * per_turn + kTreadyPeriodSlots;
+  const int64_t end_slot = kScarceWarmupSlots + measured;
+  say("F %lld slots, one turn within F + 4P + 3 = %lld slots, %lld slots measured after %d of warm-up",
+      static_cast<long long>(f_slots), static_cast<long long>(per_turn), static_cast<long long>(measured),
+      kScarceWarmupSlots);
+
+  env.reset();
+  env.check(!env.apb_write(reg::kAgeLimit, kSharedAgeLimit), "AGE_LIMIT write failed");
+  env.check(!env.apb_write(reg::kCreditReserve, kSharedReserve), "CREDIT_RESERVE write failed");
+  env.check(!env.apb_write(reg::kEgressMode, kSharedEgressMode), "EGRESS_MODE write failed");
+  env.commit();
+  env.check(env.apb_read(reg::kCreditReserve + reg::kActive) == kSharedReserve &&
+                env.apb_read(reg::kAgeLimit + reg::kActive) == kSharedAgeLimit &&
+                env.apb_read(reg::kEgressMode + reg::kActive) == kSharedEgressMode,
+            "the active settings differ from the committed values");
+
+  // Open output 5 in cycles with n mod 64 below 8 and keep one cell queued at each input
+  TurnWatch::Config config{kTurnOutput, static_cast<int>(kSharedAgeLimit), kSharedReserve, queues};
+  config.lone_cell_band = true;
+  TurnWatch watch(env, config);
+  watch.set_open(periodic(kTreadyPeriodSlots, 1, 0));
+  env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(out); };
+  keep_queued(env, watch, {1, 2}, end_slot);
+  watch.set_open([](int64_t) { return true; });
+  finish(env, 20000);
+  env.on_cycle = nullptr;
+
+  // Judge the services of each queue after the warm-up
+  const int64_t first = kScarceWarmupSlots;
+  std::array<std::vector<int64_t>, 2> served;
+  std::array<int, 2> cells{};
+  for (const auto& issue : watch.issues()) {
+    if (issue.multicast || issue.cycle / 8 >= end_slot) continue;
+    const size_t k = issue.input == 1 ? 0 : 1;
+    served[k].push_back(issue.cycle / 8);
+    if (issue.cycle / 8 >= first) ++cells[k];
+  }
+  const int last_credit = watch.count([](const TurnWatch::Issue& issue) { return !issue.room_for_two; }, 8 * first);
+  std::array<int64_t, 2> gap{};
+  for (size_t k = 0; k < 2; ++k) gap[k] = longest_gap(served[k], first, end_slot);
+  say("slots %lld to %lld: input 1 (class 1) %d cells, longest gap %lld slots; input 2 (class 2) %d cells, longest "
+      "gap %lld slots; %d by the last credit, worst turn %lld slots, worst F %lld",
+      static_cast<long long>(first), static_cast<long long>(end_slot - 1), cells[0], static_cast<long long>(gap[0]),
+      cells[1], static_cast<long long>(gap[1]), last_credit, static_cast<long long>(watch.worst_turn(8 * first)),
+      static_cast<long long>(watch.worst_f(8 * first)));
+
+  const int windows = static_cast<int>(measured / kTreadyPeriodSlots);
+  env.check(cells[0] + cells[1] >= windows - 2, "output 5 took " + std::to_string(cells[0] + cells[1]) + " cells in " +
+                                                    std::to_string(windows) + " tready windows, so the case was not reached");
+  env.check(last_credit > 0, "no issue took the last pool credit of its class, so the turn was never needed");
+  for (size_t k = 0; k < 2; ++k) {
+    const std::string name = "input " + std::to_string(queues[k].input) + " (class " + std::to_string(queues[k].cls) + ")";
+    env.check(cells[k] > 0, name + " was not served after the warm-up");
+    env.check(gap[k] <= per_turn, name + " went " + std::to_string(gap[k]) + " slots without service, beyond one turn of " +
+                                      std::to_string(per_turn) + " slots");
+    env.check(3 * cells[k] >= cells[0] + cells[1], name + " got " + std::to_string(cells[k]) + " of " +
+                                                       std::to_string(cells[0] + cells[1]) + " cells, below a third");
+  }
+  watch.check_bounds(f_slots, scarce_bound(env, static_cast<int>(kSharedAgeLimit), f_slots), "shared pool", 8 * first);
+}
+
+// Input 3's class 2 queue for output 5 is promoted while the class is paused there, and from then
+// on input 3 sends multicast cells of class 3 to output 6 back to back, so that the multicast step
+// takes input 3 in every slot. Class 2 has one credit per bank and no pool. Input 1 then sends 16
+// class 2 cells to output 5. Input 3's queue never contends, because it is paused or held by
+// multicast, so input 1's queue is the only contender and reads CT alone, and the pair (1, 5) is
+// the only unicast request of both its ports. The output sends every cell at once, so the credit
+// of each bank is back within F slots of the issue that took it. The first engine that snapshots
+// after that issues the next head two slots later, so each issue that moves a cell follows the
+// last one, or the notice of its head, within F + 3 slots. All 16 cells therefore leave within
+// 16 * (F + 3) slots of the first cell's notice, plus the 33 cycles from an issue to the first beat.
+void test_turn_mcast_held_owner(Env& env) {
+  env.check(env.options.mcast_en, "this test needs a build with multicast");
+  constexpr uint32_t kHeldReserve = 0x15011515;
+  constexpr uint32_t kHeldAgeLimit = 2;
+  constexpr int kOutput = 5;
+  constexpr int kMcastOutput = 6;
+  constexpr int kOwner = 3;
+  constexpr int kInput = 1;
+  constexpr int kCells = 16;
+  constexpr int64_t kPauseEnd = 400;
+  constexpr int kMcastClass = 3;
+
+  // Two cells of the output in flight, one per bank, sent at once with tready high
+  const int64_t f_slots = f_bound(1, 1, 2);
+  const int64_t step = f_slots + 3;
+  say("F %lld slots, each issue of input 1 within F + 3 = %lld slots of the last", static_cast<long long>(f_slots),
+      static_cast<long long>(step));
+
+  // Pause class 2 at output 5 in cycles 0 to 399, and start input 3's traffic in cycle 0
+  env.reset();
+  env.egress_xoff[kOutput] = 1u << kTurnClass;
+  env.send(kOwner, kOutput, kTurnClass);
+  for (int k = 0; k < 4; ++k) env.send_multicast(kOwner, 1u << kMcastOutput, kMcastClass);
+  env.check(!env.apb_write(reg::kAgeLimit, kHeldAgeLimit), "AGE_LIMIT write failed");
+  env.check(!env.apb_write(reg::kCreditReserve, kHeldReserve), "CREDIT_RESERVE write failed");
+  env.commit();
+  env.check(env.apb_read(reg::kCreditReserve + reg::kActive) == kHeldReserve &&
+                env.apb_read(reg::kAgeLimit + reg::kActive) == kHeldAgeLimit,
+            "the active settings differ from the committed values");
+
+  // Log input 3's multicast grants by engine slot, and input 1's issues to output 5
+  std::vector<bool> granted;
+  std::vector<std::pair<int64_t, int>> moves;  // issue cycle and cells moved
+  bool owner_issued = false;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    if (!out.issue_valid) return;
+    const int64_t y = env.cycle() - 1;
+    const size_t engine = static_cast<size_t>(y / 8 - 2);
+    if (granted.size() <= engine) granted.resize(engine + 1, false);
+    granted[engine] = out.mcast[kOwner].valid;
+    const emb::Xfer& mine = out.issue[kInput];
+    if (mine.matched && mine.output == kOutput && mine.count > 0) moves.emplace_back(y, mine.count);
+    const emb::Xfer& owner = out.issue[kOwner];
+    owner_issued = owner_issued || (owner.matched && owner.output == kOutput && owner.count > 0);
+  };
+
+  // Feed one multicast cell per slot, lift the pause in cycle 400 and send input 1's cells then
+  std::vector<uint64_t> ids;
+  std::vector<int64_t> notice(kCells, -1);
+  std::vector<int64_t> departed(kCells, -1);
+  size_t delivered_seen = 0;
+  int64_t deadline = -1;
+  int left = kCells;
+  while (left > 0 && (deadline < 0 || env.cycle() < deadline)) {
+    const int64_t next = env.cycle() + 1;
+    if (next % 8 == 0) env.send_multicast(kOwner, 1u << kMcastOutput, kMcastClass);
+    if (next == kPauseEnd) {
+      env.egress_xoff[kOutput] = 0;
+      for (int k = 0; k < kCells; ++k) ids.push_back(env.send(kInput, kOutput, kTurnClass));
+      say("cycle %lld: class 2 open at output 5, input 1 sends %d cells", static_cast<long long>(next), kCells);
+    }
+    env.step();
+
+    // Notice cycle W+1 of each of input 1's cells, and its departure
+    for (size_t k = 0; k < ids.size(); ++k) {
+      auto it = env.expected.find(ids[k]);
+      if (notice[k] >= 0 || it == env.expected.end() || it->second.last_beat_cycle == 0) continue;
+      const int64_t t = static_cast<int64_t>(it->second.last_beat_cycle);
+      notice[k] = (t % 2 ? t + 1 : t + 2) + 1;
+      if (k == 0) {
+        deadline = 8 * (notice[0] / 8 + kCells * step + 1) + 33;
+        say("first cell noticed in cycle %lld, all %d must leave by cycle %lld", static_cast<long long>(notice[0]),
+            kCells, static_cast<long long>(deadline));
+      }
+    }
+    for (; delivered_seen < env.deliveries.size(); ++delivered_seen) {
+      const Delivery& delivery = env.deliveries[delivered_seen];
+      const auto it = std::find(ids.begin(), ids.end(), delivery.id);
+      if (it == ids.end()) continue;
+      departed[static_cast<size_t>(it - ids.begin())] = static_cast<int64_t>(delivery.first_beat_cycle);
+      --left;
+    }
+    if (env.cycle() % (8 * 50) == 0) {
+      say("slot %lld: %d of input 1's cells left, %zu issues moved them", static_cast<long long>(env.cycle() / 8),
+          kCells - left, moves.size());
+    }
+  }
+  const int64_t end = env.cycle();
+  env.on_cycle = nullptr;
+  say("cycle %lld: %d of %d cells of input 1 left output 5 in %zu issues", static_cast<long long>(end), kCells - left,
+      kCells, moves.size());
+
+  // Check the premise: input 3 held by multicast in every slot from the pause's end on
+  const int64_t first_engine = kPauseEnd / 8;
+  const int64_t last_engine = (end - 17) / 8;
+  for (int64_t slot = first_engine; slot <= last_engine; ++slot) {
+    env.check(static_cast<size_t>(slot) < granted.size() && granted[static_cast<size_t>(slot)],
+              "the multicast step of slot " + std::to_string(slot) + " did not take input 3, so the case was not reached");
+  }
+  env.check(!owner_issued, "input 3's class 2 cell was issued, so the case was not reached");
+
+  // Every cell left by the deadline, and each issue that moved cells followed the last one, or the
+  // notice of its head, within F + 3 slots
+  env.check(left == 0, std::to_string(left) + " of input 1's " + std::to_string(kCells) + " cells had not left by cycle " +
+                           std::to_string(end) + ", the bound from the first notice");
+  size_t head = 0;
+  int64_t last = -1;
+  for (const auto& [cycle, count] : moves) {
+    const int64_t from = std::max(last, notice[head] / 8);
+    env.check(cycle / 8 <= from + step, "the issue of cycle " + std::to_string(cycle) + " came " +
+                                            std::to_string(cycle / 8 - from) + " slots after the last issue or its " +
+                                            "head's notice, beyond F + 3 = " + std::to_string(step));
+    head += static_cast<size_t>(count);
+    last = cycle / 8;
+  }
+  int64_t latest = 0;
+  for (int k = 0; k < kCells; ++k) latest = std::max(latest, departed[static_cast<size_t>(k)]);
+  say("input 1's cells left from cycle %lld to %lld, %lld slots after the first notice", static_cast<long long>(departed[0]),
+      static_cast<long long>(latest), static_cast<long long>((latest - notice[0]) / 8));
+
+  // Stop the multicast cells and drain
+  finish(env, 20000);
 }
 
 }  // namespace tb

@@ -14,5 +14,7 @@ void test_turn_mcast_last_credit(Env& env);
 void test_turn_pool_one(Env& env);
 void test_turn_pool_two(Env& env);
 void test_turn_credits_plentiful(Env& env);
+void test_turn_classes_share_pool(Env& env);
+void test_turn_mcast_held_owner(Env& env);
 
 }  // namespace tb
