@@ -523,8 +523,11 @@ When an output frees its credits one at a time, the promoted queues for that
 output take its last free credit of each bank in turn, whatever their class,
 so that the engine that issues first after each return cannot give it to the
 same queue every time. Queue ``(i, j, c)`` contends for the turn in cycle
-``n`` when, in cycle ``n``, its ``promoted`` bit is set, ``PM[j][c]`` is low
-and input ``i`` is not held by multicast. Input ``i`` is held by multicast in
+``n`` when, in cycle ``n``, its ``promoted`` bit is set, ``PM[j][c]`` is low,
+input ``i`` is not held by multicast, and class ``c`` can be given a credit at
+all, which is when ``R[c] >= 1`` or ``pool >= 1`` with the reserves active in
+cycle ``n``. A class with no reserve and no pool never takes a credit, and its
+queues would otherwise hold the turn for good. Input ``i`` is held by multicast in
 cycles ``8S`` to ``8S+7`` when the multicast step for the engine of slot
 ``S`` gave it a grant (see Multicast), and in no cycle otherwise. The queues
 of output ``j`` are taken in the order of ``4 * i + c``. ``O[j]`` is updated
@@ -539,8 +542,8 @@ at the end of every cycle ``n`` from the contenders of cycle ``n``:
 Queue ``(t, j, k)`` is the owner while ``v`` is set. It keeps the turn while
 it contends: until its promoted head is issued or its input is flushed,
 which clears its ``promoted`` bit, and otherwise until its class is paused
-at output ``j`` or a multicast step takes its input, because then it cannot
-be matched to use a credit. While it has the turn, another unicast queue
+at output ``j``, a multicast step takes its input, or a reserve change leaves
+its class no credit, because then it cannot be matched to use a credit. While it has the turn, another unicast queue
 takes a credit of output ``j`` in a bank where class ``k`` can take one only
 if class ``k`` could still take one after that take (``CTO``, see
 Eligibility). The last credit that the owner can use therefore waits for it,
@@ -960,11 +963,13 @@ Issue of the owner's head in cycle ``y``            ``promoted`` clears at the e
                                                     read the new owner from cycle ``y+3``.
 Promotion of a queue ahead of the owner in order    ``O`` holds. A turn passes only when its owner
                                                     no longer contends.
-Multicast step taking the owner's input for the     The owner stops contending in cycle ``8S`` and
-engine of slot ``S``                                ``O`` passes at the end of ``8S``. The inputs read
-                                                    the new owner from cycle ``8S+2``.
+Multicast step taking the owner's input for the     The owner stops contending in cycle ``8S``. At the
+engine of slot ``S``                                end of ``8S`` ``O`` passes to the next contender,
+                                                    or ``v`` clears when there is none. The inputs
+                                                    read the change from cycle ``8S+2``.
 Pause of the owner's class at its output            The owner stops contending in the first cycle with
-                                                    ``PM`` high, and ``O`` passes at the end of it.
+                                                    ``PM`` high. At the end of it ``O`` passes, or
+                                                    ``v`` clears.
 Last free pool credit of a bank wanted by the       Only the owner's class can take it, because
 owner and by a queue of another class               ``CTO`` of the other class is low.
 Commit of new credit reserves                       The issue of the commit's phase 0 uses the old

@@ -95,15 +95,31 @@ module emb_rb_credit
     end
   end
 
+  // Find the classes that can be given a credit at all. A class with no reserve and no shared
+  // pool never takes one, so its queues must not hold a turn.
+  logic [      SUM_W-1:0] reserves_total;
+  logic [NUM_CLASSES-1:0] class_funded;
+
+  always_comb begin
+    reserves_total = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      reserves_total = reserves_total + SUM_W'(reserve_i[c]);
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_funded[c] = (reserve_i[c] != '0) || (reserves_total < SUM_W'(EGRESS_BANK_CELLS));
+    end
+  end
+
   // Queues that contend for the turn of each output, in the order 4 * input + class: promoted,
-  // with the class open at the output and the input not taken by the multicast step
+  // with the class open at the output and funded, and the input not taken by the multicast step
   logic [NUM_PORTS-1:0][NUM_QUEUES-1:0] contenders;
 
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          contenders[j][NUM_CLASSES*i+c] = promoted_i[i][j][c] && !pause_i[j][c] && !held_i[i];
+          contenders[j][NUM_CLASSES*i+c] = promoted_i[i][j][c] && !pause_i[j][c] && !held_i[i] &&
+              class_funded[c];
         end
       end
     end

@@ -1497,10 +1497,18 @@ struct Model::Impl {
   }
 
   // Credit turn of every output for the next cycle, from the contenders of this cycle: promoted
-  // queues whose class is not paused at the output and whose input no multicast step of this
-  // slot holds. Queue (i, c) of an output is contender 4 * i + c.
+  // queues whose class is not paused at the output and has a reserve or a shared pool, and whose
+  // input no multicast step of this slot holds. Queue (i, c) of an output is contender 4 * i + c.
   void next_turns(int64_t slot) {
     const uint32_t held_inputs = params.mcast_en ? mcast_grants[slot % kPending].inputs : 0;
+    int reserve_sum = 0;
+    for (int c = 0; c < kClasses; ++c) {
+      reserve_sum += config.reserve[c];
+    }
+    std::array<bool, kClasses> funded{};
+    for (int c = 0; c < kClasses; ++c) {
+      funded[c] = config.reserve[c] >= 1 || egress_bank_cells - reserve_sum >= 1;
+    }
     std::array<std::array<uint32_t, kClasses>, kMaxPorts> contending{};
     for (int i = 0; i < n; ++i) {
       if (held_inputs >> i & 1) {
@@ -1509,7 +1517,7 @@ struct Model::Impl {
       for (int c = 0; c < kClasses; ++c) {
         for (uint32_t outputs = queued[i][c]; outputs != 0; outputs &= outputs - 1) {
           const int j = std::countr_zero(outputs);
-          if (committed[i][j * kClasses + c].promoted && !(pause_of(j) >> c & 1)) {
+          if (committed[i][j * kClasses + c].promoted && !(pause_of(j) >> c & 1) && funded[c]) {
             contending[j][c] |= 1u << i;
           }
         }

@@ -250,19 +250,24 @@ module emb_formal_credit_turn
     end
   end
 
-  // A queue contends while promoted, with its class open at the output and its input not held
-  // by multicast
+  // A queue contends while promoted, with its class open at the output and given a reserve or
+  // a shared pool, and its input not held by multicast
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] contends;
+  logic [NUM_CLASSES-1:0]                funded;
   logic                                  owner_promoted;
   logic                                  owner_contends;
   logic                                  other_contends;
 
   always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      funded[c] = (reserve_i[c] != '0) || ((32'(reserve_i[0]) + 32'(reserve_i[1]) +
+          32'(reserve_i[2]) + 32'(reserve_i[3])) < EGRESS_CELLS / 2);
+    end
     other_contends = 1'b0;
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         contends[i][c] = promoted_i[i][target_output_q][c] && !pause_i[target_output_q][c] &&
-            !held_i[i];
+            !held_i[i] && funded[c];
         if ((IDX_W'(i) != u_credit.turn_q[target_output_q]) ||
             (CLASS_W'(c) != u_credit.turn_class_q[target_output_q])) begin
           other_contends = other_contends || contends[i][c];
@@ -308,13 +313,15 @@ module emb_formal_credit_turn
   // Reach takes by other queues of the owner's class and of another beside a waiting owner, a
   // take by another class where the owner's class has no room and no room would be left, the
   // owner taking the last credit of a bank, a turn held while another queue contends, and a
-  // turn passed from an owner that was issued or flushed, paused, or held by multicast
+  // turn passed from an owner that was issued or flushed, paused, held by multicast, or left
+  // with no reserve and no pool
   logic room_other_reader;
   logic room_owner_reader;
   logic passed;
   logic owner_seen_promoted_q;
   logic owner_seen_paused_q;
   logic owner_seen_held_q;
+  logic owner_seen_funded_q;
 
   // A reader other than the valid owner's input is bound by the turn in every class
   assign room_other_reader = can_take[IDX_W'(owner_seen_q + 1'b1)][target_output_q][target_bank_q]
@@ -326,6 +333,7 @@ module emb_formal_credit_turn
     owner_seen_promoted_q <= owner_promoted;
     owner_seen_paused_q <= pause_i[target_output_q][u_credit.turn_class_q[target_output_q]];
     owner_seen_held_q <= held_i[u_credit.turn_q[target_output_q]];
+    owner_seen_funded_q <= funded[u_credit.turn_class_q[target_output_q]];
   end
 
   // A take of another class where the owner's class has no room, and would have none left
@@ -394,6 +402,9 @@ module emb_formal_credit_turn
       cover (passed && owner_seen_promoted_q && owner_seen_paused_q && !owner_seen_held_q);
       c_turn_passed_held :
       cover (passed && owner_seen_promoted_q && !owner_seen_paused_q && owner_seen_held_q);
+      c_turn_passed_unfunded :
+      cover (passed && owner_seen_promoted_q && !owner_seen_paused_q && !owner_seen_held_q &&
+             !owner_seen_funded_q);
     end
   end
 

@@ -166,10 +166,20 @@ class Model {
   // Pause mask of this cycle: the held pause or the fence of an output flush
   bool pause_mask(int j, int c, const Inputs& in) const { return held(j, c) || in.fence[j]; }
 
+  // Whether class c can be given a credit at all under these reserves: a reserve of its own or a
+  // shared pool
+  bool funded(int c, const Config& cfg) const {
+    int reserve_sum = 0;
+    for (int k = 0; k < kClasses; k++) {
+      reserve_sum += cfg.reserve[k];
+    }
+    return cfg.reserve[c] >= 1 || bank_cells_ - reserve_sum >= 1;
+  }
+
   // Whether queue (i, j, c) contends for the turn of output j in this cycle
   bool contends(int i, int j, int c, const Inputs& in) const {
     bool taken = !in.mcast_held.empty() && in.mcast_held[i];
-    return promoted(i, j, c) && !pause_mask(j, c, in) && !taken;
+    return promoted(i, j, c) && !pause_mask(j, c, in) && !taken && funded(c, in.cfg);
   }
 
   // Whether a multicast copy can take a credit in this cycle, which the turn does not bind
