@@ -673,7 +673,9 @@ The turn ``O[j]`` is held in the credit unit. A queue contends
 bit is set (``promoted_o``, straight from ``promoted_q``), its class is open
 in the credit unit's own copy of the pause mask (``turn_pause_q`` of the
 request builder, loaded from the same next state as the readers' copies and
-kept apart from them by a ``keep`` attribute), and its input is not held by
+kept apart from them by a ``keep`` attribute), its class is funded
+(``class_funded``: a reserve of one or more, or a sum of reserves below the
+bank size, so that the pool has a credit), and its input is not held by
 multicast. The held inputs are ``newer_valid_q`` of the multicast scheduler,
 the inputs that the newest step granted, loaded with ``taken_input_o`` at the
 end of phase 7 and kept through the eight cycles of the engine's slot. The
@@ -731,7 +733,8 @@ an owner that no longer contends, and that it does pass from one while
 another queue contends. Its covers reach takes of the owner's class and of
 another class beside a waiting owner, a take of another class where the
 owner's class has no room, the owner taking the last credit of a bank, and
-turns passed from an owner that was issued, paused or held by multicast.
+turns passed from an owner that was issued, paused, held by multicast or
+left unfunded by a reserve change.
 
 With the turn per output the credit unit first missed the clock by 7 ps on
 its old worst path, from ``grant_i`` through the take decode and the counter

@@ -2391,6 +2391,39 @@ bool test_turn_order(Bench& b) {
   return b.errors() == 0;
 }
 
+// Directed: class 1 has no reserve and the reserves fill the bank, so it can never be given a
+// credit. Its promoted queue at input 0 comes first in order but never takes the turn, which
+// goes to the class 0 queues of inputs 1 and 2. They share the last credit of each bank in turn.
+bool test_turn_unfunded(Bench& b) {
+  b.reset();
+  const int j = kPorts - 1;
+  commit(b, scarce_config({1, 0, 32, 31}));
+  b.run(16);
+  fill_queue(b, 0, j, 1, 2);
+  b.run_slots(2);
+  b.run_to_phase(7);
+  b.expect(!b.model().turn_valid(j), "an unfunded class leaves the turn clear");
+  b.expect(b.dut_req(0, j) == 0, "the unfunded class requests nothing");
+  fill_queue(b, 1, j, 0, 16);
+  fill_queue(b, 2, j, 0, 16);
+  b.run_slots(2);
+  b.run_to_phase(7);
+  expect_turn(b, j, 1, "the first funded queue in order takes the turn");
+  auto served = serve_scarce(b, j, 1, {1, 2}, 240, 8);
+  std::printf("  inputs served in order: %s\n", served_text(served).c_str());
+  b.expect(served.size() >= 12, "too few issues under scarce credits");
+  for (size_t k = 2; k + 1 < served.size(); k++) {
+    if (served[k] == served[k + 1]) {
+      b.fail("issues " + std::to_string(k) + " and " + std::to_string(k + 1) + " both serve input " +
+             std::to_string(served[k]));
+      break;
+    }
+  }
+  b.expect(b.model().cocc(0, j, 1) == 2, "the unfunded queue keeps its cells");
+  b.run(16);
+  return b.errors() == 0;
+}
+
 // Random traffic, pauses, returns, flushes and configuration changes
 bool test_random(Bench& b, uint64_t seed, int slots, bool mix_weight = false) {
   std::mt19937_64 rng(seed);
@@ -2674,6 +2707,7 @@ int main(int argc, char** argv) {
   report("turn_mcast_held", [&] { Bench b("turn_mcast_held"); return test_turn_mcast_held(b); });
   report("turn_paused", [&] { Bench b("turn_paused"); return test_turn_paused(b); });
   report("turn_order", [&] { Bench b("turn_order"); return test_turn_order(b); });
+  report("turn_unfunded", [&] { Bench b("turn_unfunded"); return test_turn_unfunded(b); });
   const int slots = kPorts <= 8 ? 6000 : 1200;
   uint64_t held_other = 0;
   for (uint64_t seed : {1ull, 2ull, 3ull, 4ull, 5ull}) {
