@@ -500,7 +500,8 @@ that every cell arrives at an empty queue and is stored in bank 0. From the
 cells it sends, the watch knows when each head is linked and when the sweep
 promotes it. From the issues and the beats accepted at the output it counts
 the credits of the class in use, and from these it computes ``CT``, ``CT2``
-and ``O`` cycle by cycle. At every issue step it checks that a watched input
+and ``O`` cycle by cycle. A queue contends for ``O`` while it is promoted, its
+class is not paused at the output and its class has a reserve or a shared pool. At every issue step it checks that a watched input
 matched to the output moves its cell exactly when the queue is promoted and
 the input can take a credit (``CT2`` high, or ``CT`` high with the turn of
 the cycle before free or naming the input), and that every multicast copy to
@@ -578,14 +579,25 @@ turn_credits_plentiful     Age limit 8 and the reset reserves. In four   Every i
                            input sends a lone class 1 cell for output 2  served, and every head is issued within age
                            at once                                       limit + 3 + 4P slots (43 at 8 ports, 139 at
                                                                          32). The watch
+turn_unfunded_class        Age limit 2, thresholds (2, 4) and            The model's ``O`` of output 5 never names
+                           ``CREDIT_RESERVE`` 0x2001001F, so class 1 has input 0's class 1 queue and equals the
+                           no reserve and the reserves fill the bank.    watch's in every cycle. The class 1 cell
+                           Input 0 sends one class 1 cell for output 5.  stays promoted and is never issued. From
+                           Inputs 1 and 2 each keep one class 2 cell     slot 40 on, inputs 1 and 2 are each served
+                           queued for it, and output 5 takes beats in    with no gap longer than ``F + 4P + 3`` slots
+                           one slot of every eight, for 200 slots after  (48 at 8 ports, 144 at 32), output 5 takes a
+                           40 of warm-up (296 at 32 ports). The reserves cell in all but two of its open slots, and
+                           then return to their reset values             some issue takes the last credit. The watch
+                                                                         and its bounds. The class 1 cell leaves once
+                                                                         the reserves return
 ========================== ============================================= ============================================
 
 Before the credit turn, ``promo_scarce_credit`` failed at every position of
 its window at 8 ports: the engine that issued first after each return had the
 same diagonal every time and kept picking the same input. Run against the
 core before the credit turn with the new model (RTL of commit dbc08e5), every
-test above but ``turn_mcast_last_credit`` and ``turn_credits_plentiful``
-fails at its first issue that the turn changes. Run with the model before the
+test of the table before ``turn_unfunded_class`` but ``turn_mcast_last_credit``
+and ``turn_credits_plentiful`` fails at its first issue that the turn changes. Run with the model before the
 credit turn standing in for the core, the watch fails the same tests at their
 first issue to an input that the turn keeps from the last credit, and
 ``promo_scarce_credit`` fails its own checks. ``turn_mcast_last_credit`` and
@@ -594,6 +606,13 @@ that bound multicast copies to the turn, or that ignored ``CT2``, fails them.
 A model whose readers saw ``O`` of their own cycle rather than of the cycle
 before fails the second run of ``turn_owner_flushed`` and no other top-level
 test.
+
+``turn_unfunded_class`` came with the rule that keeps a class with no reserve
+and no shared pool out of the turn, and was not run on that older RTL. With the
+rule taken out of the model, which then stands in for the core, the test fails
+in cycle 42, where the model first gives the turn to input 0's class 1 queue.
+With the comparison of ``O`` also taken out, the watch fails it at the issue of
+cycle 160, which gives the last credit to input 1 while input 2 owns the turn.
 
 On the RTL of the credit turn (merged at commit 05d228f) every test of the
 8-port list passed (186 runs, 4.6 minutes with three jobs), and so did the
@@ -613,6 +632,7 @@ turn_owner_flushed         1 s           14 s
 turn_promoted_ahead        1 s           5 s
 turn_mcast_last_credit     1 s           4 s
 turn_credits_plentiful     below 1 s     9 s
+turn_unfunded_class        1 s           9 s
 ========================== ============= =============
 
 Single-plane operation

@@ -7151,6 +7151,7 @@ const TestEntry kTests[] = {
     {"turn_credits_plentiful", test_turn_credits_plentiful},
     {"turn_classes_share_pool", test_turn_classes_share_pool},
     {"turn_mcast_held_owner", test_turn_mcast_held_owner},
+    {"turn_unfunded_class", test_turn_unfunded_class},
     {"drr_shares", test_drr_shares},
     {"drr_strict", test_drr_strict},
     {"drr_xoff", test_drr_xoff},

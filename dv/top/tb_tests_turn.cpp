@@ -202,9 +202,11 @@ std::vector<WatchedQueue> queues_of(const std::vector<int>& inputs, int cls) {
 // no other queue sends a unicast cell to the output, so every cell arrives at an empty queue and
 // sits in bank 0, and its queue is promoted by the sweep as the specification gives it. The watch
 // counts the credits of every class in bank 0 and keeps O as a queue (input, class) and a valid
-// flag. A queue contends while it is promoted and its class is not paused at the output (PM). The
-// watch does not follow multicast holds, output flushes or a disabled output, and fails a run in
-// which a watched input gets a multicast grant or the output is flushed or disabled.
+// flag. A queue contends while it is promoted, its class is not paused at the output (PM), and its
+// class has a reserve or the reserves leave a shared pool. The reserves are those committed before
+// the watch starts. The watch does not follow multicast holds, reserve changes, output flushes or
+// a disabled output, and fails a run in which a watched input gets a multicast grant or the output
+// is flushed or disabled.
 //
 // It checks every issue step: a watched input matched to the output moves one cell, of the class
 // that the issue rule picks among its eligible watched queues, or none when no queue is eligible.
@@ -265,6 +267,7 @@ class TurnWatch {
       reserved += reserve_[static_cast<size_t>(c)];
     }
     pool_ = std::max(0, kBankCells - reserved);
+    for (size_t c = 0; c < kClasses; ++c) funded_[c] = reserve_[c] >= 1 || pool_ >= 1;
 
     // No cell has reached the output since reset, so O is at its reset value, and the watch
     // counts the pause samples before it starts as low
@@ -302,6 +305,7 @@ class TurnWatch {
   bool waiting(int input, int cls) const { return heads_.at(index(input, cls)).present; }
   bool promoted(int input) const { return promoted_at(index(input, only_class(input)), env_.cycle()); }
   emb::Turn owner() const { return turn_at(env_.cycle()); }
+  emb::Turn next_owner() const { return turn_at(env_.cycle() + 1); }
   bool credit_free(int cls) const { return ct(env_.cycle(), cls); }
 
   void observe(const emb::CycleOut& out) {
@@ -484,8 +488,10 @@ class TurnWatch {
     if (head.flushed >= 0 && head.flushed < n) return false;
     return head.promote < n;
   }
+  // A class with no reserve and no pool never gets a credit, so its queues never contend
   bool contends(size_t queue, int64_t n) const {
-    return watched_[queue] && promoted_at(queue, n) && !pm(n, static_cast<int>(queue % kClasses));
+    const int cls = static_cast<int>(queue % kClasses);
+    return watched_[queue] && promoted_at(queue, n) && !pm(n, cls) && funded_[static_cast<size_t>(cls)];
   }
 
   // Band of a watched queue at an issue step: 5 promoted, 1 for a lone cell when THRESH0 admits it
@@ -674,6 +680,7 @@ class TurnWatch {
   Config config_;
   std::array<int, kClasses> reserve_{};
   int pool_ = 0;
+  std::array<bool, kClasses> funded_{};
   std::vector<Head> heads_;
   std::vector<bool> watched_;
   std::vector<int64_t> last_issue_slot_;
@@ -1377,6 +1384,106 @@ void test_turn_mcast_held_owner(Env& env) {
       static_cast<long long>(latest), static_cast<long long>((latest - notice[0]) / 8));
 
   // Stop the multicast cells and drain
+  finish(env, 20000);
+}
+
+// Class 1 has no reserve and the reserves of the other classes fill the bank, so it can never be
+// given a credit. Input 0's class 1 cell for output 5 is promoted and waits for good, and its queue
+// must never hold the turn. Inputs 1 and 2 each keep one class 2 cell queued for the output, which
+// takes one cell in every eight slots, and each must be served with no gap longer than one turn.
+// The watch's O is compared with the model's in every cycle. At the end the reserves go back to
+// their reset values, so that the class 1 cell can leave and the core drains.
+void test_turn_unfunded_class(Env& env) {
+  constexpr uint32_t kUnfundedReserve = 0x2001001F;
+  constexpr uint32_t kResetReserve = 0x08080808;
+  constexpr int kUnfundedInput = 0;
+  constexpr int kUnfundedClass = 1;
+  const std::vector<WatchedQueue> queues = {{kUnfundedInput, kUnfundedClass}, {1, kTurnClass}, {2, kTurnClass}};
+
+  // Class 2 holds at most its one reserved credit of bank 0, and the output sends one cell per window
+  const int64_t f_slots = f_bound(kTreadyPeriodSlots, 1, 1);
+  const int64_t per_turn = turn_bound(env, f_slots);
+  const int64_t measured =
+      env.options.slots > 0 ? env.options.slots : std::max<int64_t>(200, 2 * per_turn + kTreadyPeriodSlots);
+  const int64_t end_slot = kScarceWarmupSlots + measured;
+  say("reserves 0x%08X: class 1 has no reserve and no pool; F %lld slots, one turn within F + 4P + 3 = %lld "
+      "slots, %lld slots measured after %d of warm-up",
+      kUnfundedReserve, static_cast<long long>(f_slots), static_cast<long long>(per_turn),
+      static_cast<long long>(measured), kScarceWarmupSlots);
+  setup_turn(env, kUnfundedReserve, kTurnAgeLimit);
+
+  // Open output 5 in cycles with n mod 64 below 8, and follow the model's turn beside the watch's
+  TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnAgeLimit, kUnfundedReserve, queues});
+  watch.set_open(periodic(kTreadyPeriodSlots, 1, 0));
+  int64_t promoted = -1;
+  int64_t owned = 0;
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    watch.observe(out);
+    const emb::Turn model = env.model().turn(kTurnOutput);
+    const emb::Turn expected = watch.next_owner();
+    auto name = [](const emb::Turn& turn) {
+      return turn.valid ? "(" + std::to_string(turn.input) + ", " + std::to_string(turn.cls) + ")" : std::string("free");
+    };
+    env.check(!(model.valid && model.input == kUnfundedInput && model.cls == kUnfundedClass),
+              "the model gives the turn of output 5 to input 0's class 1 queue, whose class has no credit");
+    env.check(model == expected, "the model's turn of output 5 for the next cycle is " + name(model) +
+                                     ", the watch gives " + name(expected));
+    owned += expected.valid;
+    if (promoted < 0 && env.model().queue_state(kUnfundedInput, kTurnOutput, kUnfundedClass).promoted) {
+      promoted = env.cycle();
+      say("cycle %lld: input 0's class 1 queue is promoted", static_cast<long long>(promoted));
+    }
+  };
+  watch.send(kUnfundedInput);
+  keep_queued(env, watch, {1, 2}, end_slot);
+
+  // Let the last class 2 cells go while the class 1 cell still waits
+  env.run_until([&] { return !watch.waiting(1) && !watch.waiting(2); }, 8 * 4 * per_turn,
+                "the last class 2 cells of inputs 1 and 2");
+  const emb::QueueState unfunded = env.model().queue_state(kUnfundedInput, kTurnOutput, kUnfundedClass);
+  env.check(promoted >= 0 && unfunded.promoted && unfunded.cocc == 1 && watch.promoted(kUnfundedInput),
+            "input 0's class 1 cell is not promoted and waiting, so the case was not reached");
+  env.check(watch.served(kUnfundedInput) == 0, "input 0's class 1 cell was issued without a credit");
+  env.on_cycle = nullptr;
+
+  // Judge the services of inputs 1 and 2 after the warm-up
+  const int64_t first = kScarceWarmupSlots;
+  std::array<std::vector<int64_t>, 2> served;
+  std::array<int, 2> cells{};
+  for (const auto& issue : watch.issues()) {
+    if (issue.multicast || issue.cycle / 8 >= end_slot) continue;
+    const size_t k = issue.input == 1 ? 0 : 1;
+    served[k].push_back(issue.cycle / 8);
+    if (issue.cycle / 8 >= first) ++cells[k];
+  }
+  const int last_credit = watch.count([](const TurnWatch::Issue& issue) { return !issue.room_for_two; }, 8 * first);
+  std::array<int64_t, 2> gap{};
+  for (size_t k = 0; k < 2; ++k) gap[k] = longest_gap(served[k], first, end_slot);
+  say("slots %lld to %lld: input 1 %d cells, longest gap %lld slots; input 2 %d cells, longest gap %lld slots; "
+      "%d by the last credit, %d withheld matches, %zu turns, turn held in %lld cycles, worst turn %lld slots, "
+      "worst F %lld",
+      static_cast<long long>(first), static_cast<long long>(end_slot - 1), cells[0], static_cast<long long>(gap[0]),
+      cells[1], static_cast<long long>(gap[1]), last_credit, watch.withheld(), watch.turns().size(),
+      static_cast<long long>(owned), static_cast<long long>(watch.worst_turn(8 * first)),
+      static_cast<long long>(watch.worst_f(8 * first)));
+
+  const int windows = static_cast<int>(measured / kTreadyPeriodSlots);
+  env.check(cells[0] + cells[1] >= windows - 2, "output 5 took " + std::to_string(cells[0] + cells[1]) + " cells in " +
+                                                    std::to_string(windows) + " tready windows, so the case was not reached");
+  env.check(last_credit > 0, "no issue took the last credit of class 2, so the turn was never needed");
+  for (size_t k = 0; k < 2; ++k) {
+    const std::string name = "input " + std::to_string(k + 1);
+    env.check(cells[k] > 0, name + " was not served after the warm-up");
+    env.check(gap[k] <= per_turn, name + " went " + std::to_string(gap[k]) + " slots without service, beyond one turn of " +
+                                      std::to_string(per_turn) + " slots");
+  }
+  watch.check_bounds(f_slots, scarce_bound(env, kTurnAgeLimit, f_slots), "unfunded class", 8 * first);
+
+  // Give class 1 its reset reserve again, so that its cell leaves, and drain
+  watch.set_open([](int64_t) { return true; });
+  env.check(!env.apb_write(reg::kCreditReserve, kResetReserve), "CREDIT_RESERVE write failed");
+  env.commit();
+  say("cycle %lld: reserves back to 0x%08X, draining", static_cast<long long>(env.cycle()), kResetReserve);
   finish(env, 20000);
 }
 

@@ -16,5 +16,6 @@ void test_turn_pool_two(Env& env);
 void test_turn_credits_plentiful(Env& env);
 void test_turn_classes_share_pool(Env& env);
 void test_turn_mcast_held_owner(Env& env);
+void test_turn_unfunded_class(Env& env);
 
 }  // namespace tb
