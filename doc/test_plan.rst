@@ -2172,9 +2172,15 @@ cg_port_drained_irq         ``IRQ_STATUS.PORT_DRAINED`` set, set while a write t
                             port takes effect, and not set because the enable took effect at
                             the edge that set the second drained bit
 cg_credit_turn              A turn passed from one owner to another input, passed after its
-                            owner's input flush, a last credit withheld from an input other
-                            than the owner, a last credit taken by the owner, and a multicast
-                            copy taking the last credit while a turn is held
+                            owner's input flush, passed to a queue of another class, and passed
+                            from an owner that is still promoted but whose class is paused at
+                            the output or whose input is held by multicast. A last credit
+                            withheld from an input other than the owner, and from a queue of
+                            another class than the owner's. A last credit taken by the owner, a
+                            unicast take by a queue of another class that is allowed only
+                            because the owner's class has no credit in that bank (``CT`` of
+                            that class low, with ``CTO`` low), and a multicast copy taking the
+                            last credit while a turn is held
 =========================== ===================================================================
 
 ``cg_credit_turn`` is counted by the top-level testbench (``dv/top/tb_coverage.h``)
@@ -2185,6 +2191,24 @@ covergroup.
 The drained bits are sampled against the conditions as the drain unit
 registers them, so a bit that two conditions held back to the same cycle counts
 in both bins.
+
+At 8 ports the bins of ``cg_credit_turn`` that follow the turn across classes,
+pauses and multicast holds are reached by these tests (seed 1 of the random
+ones):
+
+=================================== ==============================================
+Bin                                 Tests
+=================================== ==============================================
+Passed to a queue of another class  ``turn_classes_share_pool``,
+                                    ``promo_diag_pattern``, ``drr_shares``
+Passed from a paused owner          ``promo_diag_pattern``, ``random_port_drain``
+Passed from an owner held by        ``random_port_drain``, ``random_port_discard``,
+multicast                           ``random_mcast_bursty``
+Withheld from another class         ``turn_classes_share_pool``,
+                                    ``credit_check_horizon``, ``egress_stalls``
+Taken by another class while the    ``egress_stalls``, ``credit_check_horizon``,
+owner's class has no credit         ``drr_shares``
+=================================== ==============================================
 
 These top-level tests were added to reach points that the other tests miss.
 Each runs in lockstep with the model and drains through the scoreboard like

@@ -681,6 +681,9 @@ struct Model::Impl {
   TurnTable turn_before{};
   TurnTable turn_next{};
   TurnEvents turn_events{};
+  // Why the owner of each output stopped contending while still promoted: bit 0 its class is
+  // paused, bit 1 its input is held by multicast
+  std::array<uint8_t, kMaxPorts> turn_stop{};
   std::array<MatchEngine, 2> engines{MatchEngine(32), MatchEngine(32)};
   std::array<std::array<int, kMaxPorts>, kPending> pending{};
   std::array<Snapshot, kPending> snapshots{};
@@ -862,6 +865,7 @@ struct Model::Impl {
     turn_before = {};
     turn_next = {};
     turn_events = {};
+    turn_stop = {};
     for (auto& engine : engines) {
       engine.reset();
     }
@@ -1484,16 +1488,23 @@ struct Model::Impl {
     }
   }
 
-  // Unicast queues of a pair that are eligible but for a last credit that another input owns
-  int count_withheld(int input, int output, uint8_t pause) const {
-    int count = 0;
+  // Count a queue kept from a credit by another queue's turn, and whether its class differs from
+  // the owner's
+  void note_withheld(int output, int cls) {
+    ++turn_events.withheld;
+    if (turn_before[output].cls != cls) {
+      ++turn_events.withheld_other_class;
+    }
+  }
+
+  // Count the unicast queues of a pair that are eligible but for a last credit that another queue owns
+  void count_withheld(int input, int output, uint8_t pause) {
     for (int c = 0; c < kClasses; ++c) {
       const auto& queue = committed[input][output * kClasses + c];
       if (band_of_queue(queue) >= 1 && !(pause >> c & 1) && last_credit_withheld(input, output, queue.h, c)) {
-        ++count;
+        note_withheld(output, c);
       }
     }
-    return count;
   }
 
   // Credit turn of every output for the next cycle, from the contenders of this cycle: promoted
@@ -1528,6 +1539,11 @@ struct Model::Impl {
       const Turn& held = turn[j];
       const auto& inputs = contending[j];
       Turn next = held;
+      turn_stop[j] = 0;
+      if (held.valid && !(inputs[held.cls] >> held.input & 1) &&
+          committed[held.input][j * kClasses + held.cls].promoted) {
+        turn_stop[j] = static_cast<uint8_t>((pause_of(j) >> held.cls & 1) | (held_inputs >> held.input & 1) << 1);
+      }
       if (!(held.valid && (inputs[held.cls] >> held.input & 1))) {
         // Pass to the first contender after the owner, the owner itself last
         next.valid = false;
@@ -1555,6 +1571,15 @@ struct Model::Impl {
         const int64_t flush = ingress[held.input].flush;
         if (flush >= 0 && now - flush <= 1) {
           ++turn_events.passed_after_flush;
+        }
+        if (next.cls != held.cls) {
+          ++turn_events.passed_other_class;
+        }
+        if (turn_stop[j] & 1) {
+          ++turn_events.passed_paused;
+        }
+        if (turn_stop[j] & 2) {
+          ++turn_events.passed_held;
         }
       }
     }
@@ -1620,7 +1645,7 @@ struct Model::Impl {
         }
         std::array<std::array<bool, kClasses>, 2> credit;
         credit_table(i, j, credit);
-        turn_events.withheld += count_withheld(i, j, pause_of(j));
+        count_withheld(i, j, pause_of(j));
         std::array<int, kClasses> bands;
         const int chosen = choose_class(i, j, credit, pause_of(j), bands);
         if (chosen < 0) {
@@ -1771,7 +1796,7 @@ struct Model::Impl {
       }
       std::array<std::array<bool, kClasses>, 2> credit;
       credit_table(i, j, credit);
-      turn_events.withheld += count_withheld(i, j, issue_pause(slot - 2, j));
+      count_withheld(i, j, issue_pause(slot - 2, j));
       std::array<int, kClasses> bands;
       const int c = choose_class(i, j, credit, issue_pause(slot - 2, j), bands);
       if (c < 0) {
@@ -1785,13 +1810,18 @@ struct Model::Impl {
       int g = std::min<int>(pair_cells(), static_cast<int>(queue.cells.size()));
       if (g == 2 && !credit[1 - h][c]) {
         g = 1;
-        turn_events.withheld += last_credit_withheld(i, j, 1 - h, c) ? 1 : 0;
+        if (last_credit_withheld(i, j, 1 - h, c)) {
+          note_withheld(j, c);
+        }
       }
       const Turn& owner = turn_before[j];
       for (int k = 0; k < g; ++k) {
         const int bank = k == 0 ? h : 1 - h;
         if (!room_for_two[j][bank][c] && owner.valid && owner.input == i && owner.cls == c) {
           ++turn_events.owner_last_credit;
+        }
+        if (owner.valid && owner.cls != c && !credit_check[j][bank][owner.cls] && !room_for_owner[j][bank][c]) {
+          ++turn_events.other_class_no_owner_credit;
         }
       }
       issue[i].cls = c;

@@ -202,9 +202,14 @@ struct Turn {
 struct TurnEvents {
   int passed = 0;             // turns passed from one owner to another queue
   int passed_after_flush = 0;  // of those, from an owner whose input was flushed
+  int passed_other_class = 0;  // of those, to a queue of another class
+  int passed_paused = 0;       // of those, from a promoted owner whose class is paused at the output
+  int passed_held = 0;         // of those, from a promoted owner whose input multicast holds
   int withheld = 0;           // unicast queues kept from a credit that another queue's turn holds
+  int withheld_other_class = 0;  // of those, queues of another class than the owner's
   int owner_last_credit = 0;  // credits an owner took where its class had room for one only
   int mcast_last_credit = 0;  // multicast copies that took the last credit the owner's class could use
+  int other_class_no_owner_credit = 0;  // unicast takes of another class allowed by CT of the owner's class low alone
 };
 
 // Drop reasons, in counting order. kDiscard is a cell that PORT_DISCARD cancels at its input or

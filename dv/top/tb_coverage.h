@@ -123,6 +123,11 @@ class TurnPoints {
     insert(context, &counts_[2], "last_credit_withheld");
     insert(context, &counts_[3], "owner_took_last_credit");
     insert(context, &counts_[4], "multicast_took_last_credit");
+    insert(context, &counts_[5], "turn_passed_other_class");
+    insert(context, &counts_[6], "turn_passed_owner_paused");
+    insert(context, &counts_[7], "turn_passed_owner_held");
+    insert(context, &counts_[8], "other_class_took_owner_class_out");
+    insert(context, &counts_[9], "other_class_withheld");
   }
 
   void sample(const emb::TurnEvents& events) {
@@ -131,6 +136,11 @@ class TurnPoints {
     counts_[2] += static_cast<uint32_t>(events.withheld);
     counts_[3] += static_cast<uint32_t>(events.owner_last_credit);
     counts_[4] += static_cast<uint32_t>(events.mcast_last_credit);
+    counts_[5] += static_cast<uint32_t>(events.passed_other_class);
+    counts_[6] += static_cast<uint32_t>(events.passed_paused);
+    counts_[7] += static_cast<uint32_t>(events.passed_held);
+    counts_[8] += static_cast<uint32_t>(events.other_class_no_owner_credit);
+    counts_[9] += static_cast<uint32_t>(events.withheld_other_class);
   }
 
  private:
@@ -143,7 +153,7 @@ class TurnPoints {
                        hier.c_str());
   }
 
-  std::array<uint32_t, 5> counts_{};
+  std::array<uint32_t, 10> counts_{};
 };
 
 }  // namespace tb
