@@ -1181,8 +1181,8 @@ bind emb_rb_slice emb_cov_slice #(
     .sweep_active   (sweep_active),
     .sweep_cls      (sweep_cls),
     .sweep_promote  (sweep_promote),
-    .used           (u_credit.used_q),
-    .total          (u_credit.total_q),
+    .used           (u_credit.used),
+    .total          (u_credit.total),
     .reserve        (u_credit.reserve_i)
 );
 
