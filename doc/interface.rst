@@ -406,7 +406,7 @@ Service bound under scarce credits. When output ``j`` frees its credits one
 at a time, the condition on ``CT2`` above fails, and the credit turn (below)
 bounds the wait in its place. Keep the other conditions above and ask, in
 place of the one on credits, that the active credit reserves do not change
-and that every turn of ``O[j]`` under way in slot ``X0`` or later ends, or
+and give class ``c`` a reserve or a shared pool, and that every turn of ``O[j]`` under way in slot ``X0`` or later ends, or
 reaches a cycle in which its owner's class ``k`` can take a credit (``CT``
 high) in the bank of its owner's committed head, within ``F`` slots of its
 start or of slot ``X0``, whichever is later. ``F`` depends on the output

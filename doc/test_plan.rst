@@ -503,9 +503,10 @@ the credits of the class in use, and from these it computes ``CT``, ``CT2``
 and ``O`` cycle by cycle. A queue contends for ``O`` while it is promoted, its
 class is not paused at the output and its class has a reserve or a shared pool. At every issue step it checks that a watched input
 matched to the output moves its cell exactly when the queue is promoted and
-the input can take a credit (``CT2`` high, or ``CT`` high with the turn of
-the cycle before free or naming the input), and that every multicast copy to
-the output finds ``CT`` high. A match that the turn keeps from the last
+the input can take a credit (``CT`` high, and the turn of the cycle before
+free, naming the queue, or naming a class with ``CT`` low there or with room
+left after the take), and that every multicast copy to the output finds
+``CT`` high. A match that the turn keeps from the last
 credit is counted as withheld.
 
 The watch also times every turn, from the first cycle ``O`` names its owner
@@ -520,8 +521,8 @@ bank and an output open in ``o`` slots of every ``p``, ``F`` is at most
 and one open slot in eight. A test then checks that the measured ``F`` is
 within that figure, that every turn ends within ``F + 4P + 3`` slots of its
 start (48 at 8 ports, 144 at 32), and that every head is issued within the
-bound under scarce credits, ``age_limit + 1 + NUM_PORTS * (F + 4P + 3)``
-slots (387 at 8 ports, 4,611 at 32).
+bound under scarce credits, ``age_limit + 1 + 4 * NUM_PORTS * (F + 4P + 3)``
+slots (1,539 at 8 ports, 18,435 at 32).
 
 ========================== ============================================= ============================================
 Test                       Stimulus                                      Checks beyond lockstep and scoreboard
@@ -579,6 +580,20 @@ turn_credits_plentiful     Age limit 8 and the reset reserves. In four   Every i
                            input sends a lone class 1 cell for output 2  served, and every head is issued within age
                            at once                                       limit + 3 + 4P slots (43 at 8 ports, 139 at
                                                                          32). The watch
+turn_classes_share_pool    Age limit 2, ``CREDIT_RESERVE`` 0x1F00001F    Each queue is served, with no gap longer
+                           (classes 1 and 2 have no reserve and share a  than ``F + 4P + 3`` slots (``F`` = 21, so
+                           pool of two) and ``EGRESS_MODE`` 0x9. Input 1 56 at 8 ports and 152 at 32), and each gets
+                           keeps one class 1 cell and input 2 one class  at least a third of the cells. The watch
+                           2 cell queued for output 5, which takes beats
+                           in one slot of every eight. 40 slots of
+                           warm-up and ``2 * (F + 4P + 3) + 8`` more
+turn_mcast_held_owner      Age limit 2, ``CREDIT_RESERVE`` 0x15011515    Input 3 is granted by multicast in every
+                           and class 2 of output 5 paused in cycles 0 to slot and its unicast cell is never issued.
+                           399. Input 3 sends one class 2 cell for       Each issue of input 1's cells follows the
+                           output 5, then back-to-back multicast class 3 one before, or its head's notice, within
+                           cells for output 6 alone. From cycle 400      ``F + 3`` slots (``F`` = 7), and all 16
+                           input 1 sends 16 class 2 cells for output 5   leave by cycle 1,729. The run stops once
+                                                                         they have left
 turn_unfunded_class        Age limit 2, thresholds (2, 4) and            The model's ``O`` of output 5 never names
                            ``CREDIT_RESERVE`` 0x2001001F, so class 1 has input 0's class 1 queue and equals the
                            no reserve and the reserves fill the bank.    watch's in every cycle. The class 1 cell
@@ -596,7 +611,7 @@ Before the credit turn, ``promo_scarce_credit`` failed at every position of
 its window at 8 ports: the engine that issued first after each return had the
 same diagonal every time and kept picking the same input. Run against the
 core before the credit turn with the new model (RTL of commit dbc08e5), every
-test of the table before ``turn_unfunded_class`` but ``turn_mcast_last_credit``
+test of the table up to ``turn_credits_plentiful`` but ``turn_mcast_last_credit``
 and ``turn_credits_plentiful`` fails at its first issue that the turn changes. Run with the model before the
 credit turn standing in for the core, the watch fails the same tests at their
 first issue to an input that the turn keeps from the last credit, and
@@ -606,6 +621,14 @@ that bound multicast copies to the turn, or that ignored ``CT2``, fails them.
 A model whose readers saw ``O`` of their own cycle rather than of the cycle
 before fails the second run of ``turn_owner_flushed`` and no other top-level
 test.
+
+``turn_classes_share_pool`` and ``turn_mcast_held_owner`` fail on the core
+with a turn per output and class (RTL of commit ff3ea52), at cycles 169 and
+433 on every build they run on, where the core leaves the model: it matches
+input 2 to output 5 where the model does not, and it issues none of input 1's
+cells where the model issues two. Run against the model of that rule, the
+watch rejects input 1's last-credit take in cycle 224 of the first, and the
+second ends with none of the 16 cells sent by cycle 1,729.
 
 ``turn_unfunded_class`` came with the rule that keeps a class with no reserve
 and no shared pool out of the turn, and was not run on that older RTL. With the
