@@ -55,16 +55,17 @@ module emb_mcast_sched
 
   // Find the outputs open to each class and bank for the step, and at the issue. A grant names
   // only outputs whose class was open at its step, and the issue keeps the pause of the step,
-  // so only the fence of the issue cycle can close one of them there.
+  // so only the fence of the issue cycle can close one of them there. The issue applies the
+  // fence after its bank and class select, because the fence arrives late.
   logic [NUM_BANKS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] open_output;
-  logic [NUM_BANKS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] issue_open;
+  logic [NUM_BANKS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] issue_room;
 
   always_comb begin
     for (int e = 0; e < NUM_BANKS; e++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         for (int j = 0; j < NUM_PORTS; j++) begin
           open_output[e][c][j] = !pause_i[j][c] && can_take_i[j][e][c];
-          issue_open[e][c][j]  = !fence_i[j] && can_take_i[j][e][c];
+          issue_room[e][c][j]  = can_take_i[j][e][c];
         end
       end
     end
@@ -258,7 +259,7 @@ module emb_mcast_sched
       issue_head[i] = window_i[i][due_cls_q[i]][0];
       issue_residue[i] = committed_residue[i][due_cls_q[i]];
       issue_copies[i] = issue_hit[i] ? (due_grant_q[i] & issue_residue[i] &
-          issue_open[issue_head[i].bank][due_cls_q[i]]) : '0;
+          issue_room[issue_head[i].bank][due_cls_q[i]] & ~fence_i) : '0;
       issue_left[i] = issue_residue[i] & ~issue_copies[i];
       issue_sent[i] = (issue_copies[i] != '0);
       issue_last[i] = issue_sent[i] && (issue_left[i] == '0);
