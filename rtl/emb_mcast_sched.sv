@@ -249,7 +249,7 @@ module emb_mcast_sched
   mcast_cell_t [NUM_PORTS-1:0]                issue_head;
   logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] issue_residue;
   logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] issue_copies;
-  logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] issue_left;
+  logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] issue_open;
   logic        [NUM_PORTS-1:0]                issue_sent;
   logic        [NUM_PORTS-1:0]                issue_last;
 
@@ -258,11 +258,14 @@ module emb_mcast_sched
       issue_hit[i] = issue_i && due_valid_q[i] && !flush_i[i];
       issue_head[i] = window_i[i][due_cls_q[i]][0];
       issue_residue[i] = committed_residue[i][due_cls_q[i]];
-      issue_copies[i] = issue_hit[i] ? (due_grant_q[i] & issue_residue[i] &
-          issue_room[issue_head[i].bank][due_cls_q[i]] & ~fence_i) : '0;
-      issue_left[i] = issue_residue[i] & ~issue_copies[i];
+      issue_open[i] = due_grant_q[i] & issue_room[issue_head[i].bank][due_cls_q[i]] & ~fence_i;
+      issue_copies[i] = issue_hit[i] ? (issue_residue[i] & issue_open[i]) : '0;
       issue_sent[i] = (issue_copies[i] != '0);
-      issue_last[i] = issue_sent[i] && (issue_left[i] == '0);
+
+      // A copy is the last when the whole residue is open, which reads the residue and the open
+      // outputs in parallel rather than after the copies
+      issue_last[i] = issue_hit[i] && (issue_residue[i] != '0) &&
+          ((issue_residue[i] & ~issue_open[i]) == '0);
 
       issue_o[i] = '0;
       if (issue_hit[i]) begin
