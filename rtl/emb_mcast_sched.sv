@@ -252,6 +252,7 @@ module emb_mcast_sched
   logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] issue_open;
   logic        [NUM_PORTS-1:0]                issue_sent;
   logic        [NUM_PORTS-1:0]                issue_last;
+  mcast_xfer_t [NUM_PORTS-1:0]                issue_record;
 
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -267,17 +268,24 @@ module emb_mcast_sched
       issue_last[i] = issue_hit[i] && (issue_residue[i] != '0) &&
           ((issue_residue[i] & ~issue_open[i]) == '0);
 
+      // Drive the bank and plane with every grant rather than after the copies are known, which
+      // keeps the late copy reduction off those bits. The credit unit reads them only beside a
+      // copy, and the registered transfer clears them when nothing is sent.
       issue_o[i] = '0;
       if (issue_hit[i]) begin
         issue_o[i].valid = 1'b1;
         issue_o[i].cls = due_cls_q[i];
         issue_o[i].grant[NUM_PORTS-1:0] = due_grant_q[i];
-        if (issue_sent[i]) begin
-          issue_o[i].head_bank = issue_head[i].bank;
-          issue_o[i].plane = plane_of(issue_head[i].bank, plane_open);
-          issue_o[i].last = issue_last[i];
-          issue_o[i].dest[NUM_PORTS-1:0] = issue_copies[i];
-        end
+        issue_o[i].head_bank = issue_head[i].bank;
+        issue_o[i].plane = plane_of(issue_head[i].bank, plane_open);
+        issue_o[i].last = issue_last[i];
+        issue_o[i].dest[NUM_PORTS-1:0] = issue_copies[i];
+      end
+
+      issue_record[i] = issue_o[i];
+      if (!issue_sent[i]) begin
+        issue_record[i].head_bank = 1'b0;
+        issue_record[i].plane = 1'b0;
       end
     end
   end
@@ -304,7 +312,7 @@ module emb_mcast_sched
     if (!rst_ni) begin
       xfer_o <= '0;
     end else begin
-      xfer_o <= issue_o;
+      xfer_o <= issue_record;
     end
   end
 
@@ -381,13 +389,14 @@ module emb_mcast_sched
     for (int i = 0; i < NUM_PORTS; i++) begin
       plane_fault[i] = 1'b0;
       if (issue_sent[i]) begin
-        if (!plane_open[issue_o[i].plane]) begin
+        if (!plane_open[issue_record[i].plane]) begin
           plane_fault[i] = 1'b1;
         end
-        if (!single_plane && (issue_o[i].plane != issue_o[i].head_bank)) begin
+        if (!single_plane && (issue_record[i].plane != issue_record[i].head_bank)) begin
           plane_fault[i] = 1'b1;
         end
-      end else if (issue_o[i].plane || issue_o[i].head_bank) begin
+      end else if (issue_record[i].plane || issue_record[i].head_bank || issue_o[i].last ||
+                   (issue_o[i].dest != '0)) begin
         plane_fault[i] = 1'b1;
       end
     end

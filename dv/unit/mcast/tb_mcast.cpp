@@ -415,6 +415,14 @@ class Bench {
       expect_xfer_ = model_.issue(slot(), gates_, flushing_, fence_);
       for (int i = 0; i < kPorts; i++) {
         mcast::Issued seen = read_xfer(false, i);
+
+        // Ignore the bank and plane of a grant that sends nothing, which the unit drives for
+        // timing and the credit unit never reads without a copy. The registered transfer is
+        // checked whole in the next cycle.
+        if (expect_xfer_[i].dest == 0) {
+          seen.head_bank = expect_xfer_[i].head_bank;
+          seen.plane = expect_xfer_[i].plane;
+        }
         if (!(seen == expect_xfer_[i])) {
           fail("issue of input " + std::to_string(i) + ": seen " + describe(seen) +
                ", expected " + describe(expect_xfer_[i]));
