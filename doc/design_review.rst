@@ -177,8 +177,8 @@ parentheses, and proofs by their ``formal-`` targets.
      - High
      - First-iteration pointer moves are recorded and applied after the issue,
        and dropped for a pair that the issue finds drained (see R7). When the
-       output returns one credit at a time, the credit turn (V3) keeps the
-       last credit for the promoted queues in turn.
+       output returns one credit at a time, the credit turn (V3, V7, V8)
+       keeps the last credit for the promoted queues in turn.
      - ``test-engine`` (band-2 scenes: a pair matched with count 0 keeps the
        pointers where they were), ``promo_pointer`` (promoted cells issued
        within the service bound)
@@ -827,14 +827,13 @@ parentheses, and proofs by their ``formal-`` targets.
        of two promoted inputs one was served 124 times in 1,000 slots and the
        other never. R4 does not cover this case.
      - High
-     - The promoted queues of an output and class take its last free credit
-       of each bank in turn (interface specification, Credit turn). The
-       credit unit keeps the turn per output and class and gives each input
-       its own registered credit check, in which other inputs see a credit
-       only where two are free. The specification states a second service
-       bound for scarce credits. The turn holds the last credit against its
-       own class only, so that bound asks that no other class take from the
-       shared pool.
+     - The promoted queues of an output take its last free credit of each
+       bank in turn, whatever their class (interface specification, Credit
+       turn; V7 and V8 give its present form). The credit unit keeps one
+       turn per output and gives each input its own registered credit check,
+       in which other queues see a credit only where the owner's class keeps
+       room for one. The specification states a second service bound for
+       scarce credits.
      - ``promo_scarce_credit`` and the ``turn_`` tests, ``test-rb`` (turn
        cases), ``formal-credit-turn``, ``a_turn_take``, ``a_turn_holds``,
        ``a_turn_first_in_order``, ``a_reader_forms``
@@ -872,3 +871,48 @@ parentheses, and proofs by their ``formal-`` targets.
        of the RTL mixes a signed value into a narrow index.
      - ``make gls-xprop`` (the reset check with deficit round robin traffic on
        a word-level netlist that keeps x), part of ``make gls``
+   * - V7
+     - A turn per output and class orders the promoted queues of one class,
+       but the shared pool is taken by every class. Classes 1 and 2 with no
+       reserve share a pool of two credits per bank at output 5, which takes
+       one cell every 8 slots. A promoted class 1 queue of input 1 and a
+       promoted class 2 queue of input 2 each own the turn of their class.
+       After each return the engine that issues first matches input 1, so in
+       1,500 slots input 1 was served 186 times and input 2 once, at 8 and 32
+       ports.
+     - High
+     - One turn per output over every promoted queue, in the order
+       ``4 * i + c``. Another unicast queue takes a credit only where the
+       owner's class keeps room for one after the take (``CTO``) or has no
+       credit there at all. The scarce-credit bound no longer asks that no
+       other class take from the pool.
+     - ``turn_classes_share_pool`` (8 ports, lean, 32 ports), ``test-rb``
+       (``turn_two_classes``, ``turn_other_reserve``, ``turn_order``),
+       ``formal-credit-turn``, ``a_turn_take``, ``a_checks_follow_rule``
+   * - V8
+     - An owner whose input the multicast step takes in every slot is never
+       matched, yet it kept the turn while promoted. With one credit per
+       bank for class 2 and no pool, input 3's promoted class 2 queue for
+       output 5 owned the turn while input 3 sent back-to-back multicast, and
+       none of input 1's 16 class 2 cells for output 5 left in 1,000 slots.
+     - High
+     - A queue contends for the turn only while its class is not paused at
+       the output and its input is not held by multicast (the slot after a
+       multicast step grants it), so the turn passes from an owner that
+       cannot be matched. The scarce-credit bound no longer excludes
+       multicast at an owner's input.
+     - ``turn_mcast_held_owner`` (8 and 32 ports), ``test-rb``
+       (``turn_mcast_held``, ``turn_paused``), ``formal-credit-turn``
+       (covers of a turn passed from a paused and from a held owner),
+       ``a_turn_owner_contended``
+   * - V9
+     - With the turn per output, a promoted queue of a class that has no
+       reserve while the reserves fill the bank can never be given a credit,
+       yet it would own the turn for good, and the other classes' queues at
+       that output would take their last credits with no turn among them, as
+       in V3. Found by reading the rule against the configuration limits.
+     - Medium
+     - Such a class does not contend for the turn.
+     - ``turn_unfunded_class``, ``test-rb`` (``turn_unfunded``),
+       ``formal-credit-turn`` (cover of a turn passed from an unfunded
+       owner)

@@ -770,8 +770,16 @@ credit per copy, and ``mcast_xfer`` is registered. The issue pause of a
 multicast grant needs no sample of its own: the step offered only outputs
 whose class was open in its mask, which holds the held pause of the
 snapshot, so of the issue pause only the fence of the issue cycle can close
-a granted output. ``a_offer_in_residue`` checks that no offer names a paused
-output, and ``a_dest_in_grant`` that no copy goes to a fenced one. The window
+a granted output. The issue applies the fence after its bank and class
+select, and it decides the last copy from the residue and the open outputs
+in parallel with the copies. It drives the bank and plane of ``issue_o``
+with every grant, and ``mcast_xfer`` clears them when no copy is sent, as
+the observation point expects. The credit unit reads them only beside a
+copy. These three keep the path from ``window_i`` through the unit to
+``issue_o``, which has no flop, within its share of the cycle.
+``a_offer_in_residue`` checks that no offer names a paused output,
+``a_dest_in_grant`` that no copy goes to a fenced one, and ``a_mcast_plane``
+the bank and plane of every registered transfer. The window
 is read only in phases 6, 7 and 0, when the buffer's shifts and refills of
 the last issue have landed. The inputs of the newest step leave as
 ``held_input_o`` for the credit turn, from phase 0 to phase 7 of the slot of

@@ -20,15 +20,18 @@ changed at the ports:
 * The egress starts a cell of a class in an even cycle unless both pause
   samples since the last even cycle are high, so a pause high in every odd
   cycle no longer stops the class.
-* The promoted queues of an output and class take its last free credit of
-  each bank in turn (interface specification, Credit turn). While an input
-  has the turn, the other inputs' unicast queues of that class take a credit
-  at the output only where two are free. A promoted queue is therefore
-  served when its output frees one credit at a time, within the second
-  service bound of the specification (Age promotion). Before, the engine
-  that issued first after each return could give the credit to the same
-  input every time, and another promoted input was never served. The first
-  service bound now asks for room for two credits.
+* The promoted queues of an output take its last free credit of each bank
+  in turn, whatever their class (interface specification, Credit turn).
+  While a queue has the turn, another unicast queue takes a credit at that
+  output only where the owner's class keeps room for one after the take. A
+  queue stops contending while its class is paused at the output or its
+  input is held by multicast, so a turn is held only by a queue that can be
+  matched. A promoted queue is therefore served when its output frees one
+  credit at a time, within the second service bound of the specification
+  (Age promotion). Before, the engine that issued first after each return
+  could give the credit to the same input every time, and another promoted
+  input was never served. The first service bound now asks for room for two
+  credits.
 * ``a_held_while_waiting`` of the control block checked that ``pwdata_i``
   holds through the wait states of a read, which APB does not ask. The check
   (``a_write_data_held``) now covers writes only.
@@ -49,23 +52,30 @@ Inside the core:
 * The constraints charge the 20 ps skew between two units' clock trees to
   setup as well as hold. The credit unit subtracts its returns ahead of the
   issue, so the issue only selects a counter value or that value plus one.
-* The credit unit keeps the turn of every output and class (768
-  flip-flops at 32 ports), searches the slices' promoted bits from one past
-  the owner, and registers a credit check of its own for each slice, from
-  the turn and the checks for one and for two credits. The multicast
-  scheduler keeps the plain check.
+* The credit unit keeps the turn of every output (256 flip-flops at 32
+  ports) and a copy of the pause mask, searches the contending queues of
+  each output from one past the owner, and registers a credit check of its
+  own for each slice, from the turn and the checks for one credit, for two
+  and for the owner. The multicast scheduler keeps the plain check and
+  gives the credit unit the inputs its newest step granted. Each credit
+  counter keeps the issue's take in a flop of its own and adds it a cycle
+  later, which takes the late issue decode off the counter's adder and
+  leaves the count in use the same in every cycle.
+* The multicast issue applies the output flush fence after its bank and
+  class select, decides the last copy from the residue and the open outputs
+  in parallel, and drives the bank and plane of its combinational issue
+  with every grant, which the registered transfer clears when nothing is
+  sent. The path through the multicast scheduler from ``window_i`` to
+  ``issue_o`` met the clock in layout only with these.
 * ``make gls`` also runs the reset check, now with deficit round robin
   traffic, on a word-level netlist that keeps x (``make gls-xprop``).
 
 Known issues added or changed by these changes:
 
-* The service bound under scarce credits asks that no other class take
-  from the shared pool, because the turn holds the last credit against its
-  own class only.
+* A turn whose owner waits on a shared pool that a paused class fills stays
+  with that owner while the pause lasts.
 * Eight units have no layout against the new setup uncertainty (README,
   Layout).
-* An owner of the credit turn whose input is held by multicast keeps the
-  last credit of its output and class from the other inputs.
 * No test reaches the coverage bin of an output whose class queues are the
   last condition of its drain, which ``random_port_discard`` reached before
   the credit turn.
@@ -889,12 +899,9 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - Each output keeps 11 counter rows, and its counter frame has no free sum turn for four more, so the cells an output flush counts are added to the output drop counters of their class. Software tells the two apart by ``IRQ_STATUS.POISONED`` and ``IRQ_STATUS.OUTPUT_FLUSH``.
      - The output flush tests (``output_flush_link`` and the others) check each class's output drop counter against the cells the output lost and against the model
 
-   * - The service bound under scarce credits can fail when other classes share the pool
-     - The credit turn keeps the last free credit of a bank for the owner against the other inputs of its own class only. When the owner's class holds at least its reserve, its next credit comes from the shared pool, and a queue of another class can take that credit first, each time it frees. The interface specification therefore asks, for that bound, that no other class take from the pool. A reserve that covers the class's cells in flight avoids the case.
-     - Found by reading the credit unit against the bound. No test builds the race
-   * - An owner held by multicast keeps the last credit from its class
-     - While a multicast step takes the owner's input in every slot, the owner is not served, and the other inputs take a credit of its output and class only where two are free. With a reserve of one credit per bank and no pool, the class then stops at that output for the other inputs until the multicast load at the owner's input ends.
-     - Found by reasoning. The service bounds exclude multicast at those ports
+   * - A turn can wait on a pool that a paused class fills
+     - An owner whose class draws on the shared pool keeps the turn while the pool is full. When the cells that fill it belong to a class that the downstream device pauses, the turn stays with that owner for as long as the pause lasts. The other classes still take every credit of their own reserves, because the owner's class has no credit there, but with no turn among their queues, so two promoted queues of one such class can again meet the case where one of them is served every time. The specification's scarce-credit bound states this through ``F``.
+     - Found by reading the rule against the configuration limits. No test builds the case
    * - No test reaches an output drain whose last condition is the class queues
      - ``random_port_discard`` reached this bin of ``cg_out_drained`` by chance until the credit turn changed the timing of its traffic. No directed test sets up an output whose class queues empty after every other condition of its drain.
      - ``make coverage`` on commit 803dfa0 (README, Coverage)

@@ -1427,11 +1427,25 @@ turn, and committed before their first run:
 
    dv/mutants/draw.py --since dbc08e5 --count 8 --seed credit-turn
 
-The table now holds 187 rows, and 133 are in play: 128 killed, four proved
-equivalent (``M185``, ``M92``, ``M131`` and ``M135``) and one survived and
-waived (``M193``). 54 are line gone. The results are those of the measured
-run of ``.ci/run`` on commit 82ede98, except ``M237``, which was run on its
-own with ``run.sh``.
+The turn per output moved ``M112``, ``M218``, ``M220``, ``M228`` and
+``M237`` again, and their line numbers were set the same way. It removed the
+lines of ``M225``, ``M227``, ``M231``, ``M232``, ``M234`` and ``M235``.
+``M238`` to ``M245`` were drawn once over the lines it changed, and committed
+before their first run:
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --since ff3ea52 --count 8 --seed credit-turn-output
+
+``M239`` weakens the check behind the credit unit's counter assertion, which
+no other logic reads, and ``dv/mutants/equiv/M239.eqy`` proves the unit
+unchanged without assertions. The table now holds 195 rows, and 135 are in
+play: 129 killed, five proved equivalent (``M185``, ``M92``, ``M131``,
+``M135`` and ``M239``) and one survived and waived (``M193``). 60 are line
+gone. The results of ``M112``, ``M218``, ``M220``, ``M228`` and ``M237`` to
+``M245`` are from one run of ``run.sh`` on commit fbdfe10 (``M239`` on
+commit 1d32acf), and the others from the measured run of ``.ci/run`` on
+commit 82ede98.
 
 ==== =========================== ======== ======================================== =================
 Row  File                        Kind     Test                                     Result
@@ -1610,19 +1624,27 @@ M221 ``emb_request_builder.sv``  control  ``test-top-case-pause_pattern_sweep`` 
 M222 ``emb_egress_sched.sv``     control  ``test-top-case-pause_square_waves``     killed
 M223 ``emb_egress_sched.sv``     control  ``test-top-case-pause_odd_cycles``       killed
 M224 ``emb_egress_sched.sv``     datapath ``test-top-case-pause_square_waves``     killed
-M225 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
+M225 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           line gone
 M226 ``emb_egress_sched.sv``     datapath ``test-top-case-drr_shares``             killed
-M227 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
+M227 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           line gone
 M228 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
 M229 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
 M230 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
-M231 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
-M232 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M231 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           line gone
+M232 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           line gone
 M233 ``emb_rb_slice.sv``         datapath ``test-rb-p4``                           killed
-M234 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
-M235 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
+M234 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           line gone
+M235 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           line gone
 M236 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
 M237 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M238 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M239 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           equivalent (eqy)
+M240 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M241 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M242 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
+M243 ``emb_request_builder.sv``  datapath ``test-rb-p4``                           killed
+M244 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
+M245 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
 ==== =========================== ======== ======================================== =================
 
 Memory protection tests

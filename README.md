@@ -60,10 +60,10 @@ two-bank egress buffers.
   in the first iteration of the top band issues a promoted queue within its
   age limit plus `4 * NUM_PORTS + 3` slots (131 at 32 ports), whatever the
   other queues request, while its class is open and has room for two credits
-  at its output. When the output frees its credits one at a time, the
-  promoted queues of the class take its last free credit in turn, and a
-  second, longer bound holds (interface specification, Age promotion and
-  Credit turn).
+  at its output. When the output frees its credits one at a time, its
+  promoted queues take its last free credit in turn, whatever their class,
+  and a second, longer bound holds (interface specification, Age promotion
+  and Credit turn).
 - A multicast step ahead of each engine with fanout splitting, a residue
   carried to later slots, and a speculative head that looks past grants not
   yet issued. A multicast cell is stored and read once per slot and
@@ -231,7 +231,9 @@ version 1.5 (103622d has its slice), and f3f9a47 that of version 1.7 with the
 first part of port disable. The runs on f3f9a47 shared the machine with
 synthesis, gate-level runs and a layout. On commit 85d50a2, which adds the
 credit turn, `formal-band2`, `formal-class-rotation`, `formal-diag-step`,
-`formal-service-bound` and `formal-valid-matching` passed again.
+`formal-service-bound` and `formal-valid-matching` passed again. On commit
+9557376, which has the credit turn per output, `formal-valid-matching`
+passed again in 429 s.
 
 | Target | Property and task | Engine | Depth | Run time | Status | Run |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -239,7 +241,7 @@ credit turn, `formal-band2`, `formal-class-rotation`, `formal-diag-step`,
 | `formal-emm` | EMM(k) at every active threshold, caps of at least 4, with free requests whose second band never exceeds the band, so under either weight | smtbmc Bitwuzla | unbounded (k-induction, k = 18) | 65 s | passed | f3f9a47, 2026-12-24 |
 | `formal-diag-step` | Steps of the service bound in the engines: diagonal match, pointer moves, masked request, kept work | smtbmc Yices | unbounded (k-induction, k = 20) | 41 s | passed | f3f9a47, 2026-12-24 |
 | `formal-class-rotation` | A promoted, eligible class of a pair is issued within four issues of the pair | smtbmc Yices | unbounded (k-induction, k = 2) | 36 s | passed | f3f9a47, 2026-12-24 |
-| `formal-credit-turn` | The credit turn in the credit unit: a take by an input other than the owner leaves the owner room for one credit, and the turn passes only from an owner that is no longer promoted, with covers | smtbmc Bitwuzla | unbounded (k-induction, k = 4) | 65 s | passed | 85d50a2, 2026-12-25 |
+| `formal-credit-turn` | The credit turn in the credit unit: a unicast take by a queue of any class other than the owner leaves the owner's class room for one credit, the turn passes only from an owner that no longer contends and does pass from one while another queue contends, with covers of turns passed from an issued, paused, multicast-held and unfunded owner | smtbmc Bitwuzla | unbounded (k-induction, k = 4) | 107 s | passed | 9557376, 2026-12-25 |
 | `formal-service-bound` | The whole service bound at 4 ports for every age limit (the age limit plus 19 slots), on one request slice with the diagonal step assumed and the class rotation checked again, under both weights | smtbmc Bitwuzla (covers Yices) | unbounded (k-induction, k = 2) | 314 s | passed | f3f9a47, 2026-12-24 |
 | `formal-service-engines` (outside `make formal`) | The same bound at age limit 1 (20 slots) with both engines in the harness | smtbmc Yices | 200 cycles (bmc) | over 43 min (2026-12-21, not run again) | undecided at 161 cycles (see the known issues) | 2026-12-21 |
 | `formal-secded` | SECDED codec, widths 512, 32, 19, 9, 8, 7, 6, 4 and covers | smtbmc Bitwuzla | unbounded | 35 s | passed | 2d14f87, 2026-12-22 |
@@ -268,8 +270,13 @@ charge 20 ps of setup uncertainty for the skew between two units' clock trees
 synthesized against them on 2026-12-24, one or two at a time beside other jobs:
 on commit 899de3e, whose RTL is that of version 1.8 with the credit unit's
 repair, and again on commit 360bd50 for the units that the later repairs
-changed, and the request builder, which is built from their models (the
-commit column); every unit row meets the clock. The two whole-core rows are
+changed. The credit unit and the slice were synthesized again on 2026-12-25 on
+commit 8394e77, which has the credit turn per output, and the request
+builder from their models and that of the multicast scheduler on 1d32acf,
+whose RTL is the same. The multicast scheduler's own row is from commit
+bdf4fbd, after three changes to its issue path, and the request builder was
+not built again from that model (the commit column). Every unit
+row meets the clock. The two whole-core rows are
 from commit f3f9a47 (version 1.7 with the first part of
 port disable), before the setup uncertainty, and were not run again.
 
@@ -278,9 +285,9 @@ port disable), before the setup uncertainty, and were not run again.
 | `emb_ingress_port` | 112 | 4,264 | 632 | 0 | 899de3e |
 | `emb_voq_buffer` | 296 | 90,383 | 109,117 | 40 | 899de3e |
 | `emb_dequeue_seq` | 223 | 17,116 | 2,651 | 0 | 899de3e |
-| `emb_rb_slice` (one of 32 in the request builder) | 255 | 57,170 | 6,731 | 0 | 1f135a4 |
-| `emb_rb_credit` | 3 | 145,471 | 17,229 | 0 | 1f135a4 |
-| `emb_mcast_sched` | 19 | 141,538 | 16,734 | 0 | 360bd50 |
+| `emb_rb_slice` (one of 32 in the request builder) | 255 | 57,170 | 6,731 | 0 | 8394e77 |
+| `emb_rb_credit` | 257 | 159,127 | 18,828 | 0 | 8394e77 |
+| `emb_mcast_sched` | 54 | 146,078 | 16,905 | 0 | bdf4fbd |
 | `emb_match_engine` (engine A) | 247 | 128,025 | 15,962 | 0 | 899de3e |
 | `emb_match_engine_b` (engine B, `ENGINE_ID` 1) | 243 | 128,159 | 16,096 | 0 | 899de3e |
 | `emb_crossbar` | 1,946 | 527,254 | 63,245 | 0 | 899de3e |
@@ -290,7 +297,7 @@ port disable), before the setup uncertainty, and were not run again.
 | `emb_port_drain` | 1,687 | 5,085 | 657 | 0 | 899de3e |
 | `emb_input_drain` (one of 32) | 1,759 | 2,815 | 423 | 0 | 899de3e |
 | `emb_stats` | 1,124 | 383,805 | 54,572 | 0 | 899de3e |
-| `emb_request_builder` (32 slices, credit unit and multicast scheduler, from unit models) | 396 | 2,131,088 | 252,276 | 0 | 1f135a4 |
+| `emb_request_builder` (32 slices, credit unit and multicast scheduler, from unit models) | 535 | 2,146,040 | 253,935 | 0 | 1d32acf |
 | `emb_cioq` at 8 ports (the whole core, flat) | 826 | 1,199,739 | 1,066,352 | 336 | f3f9a47 |
 | `emb_cioq` at 32 ports (the whole core, from unit models) | 593 | 8,752,356 | 4,793,350 | 1,472 | f3f9a47 |
 
@@ -301,7 +308,7 @@ is given below in ps. Neither whole-core build has a path from input to output.
 | --- | --- | --- | --- | --- |
 | `emb_cioq` at 8 ports | +826 | +1,316 | +1,545 | f3f9a47 |
 | `emb_cioq` at 32 ports | +593 | +1,355 | +1,545 | f3f9a47 |
-| `emb_request_builder` | +670 | +396 | +1,108 | 1f135a4 |
+| `emb_request_builder` | +932 | +535 | +1,099 | 1d32acf |
 
 ### Layout
 
@@ -331,8 +338,8 @@ timed with the skew charged to hold alone, so each of their setup figures is
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `emb_rb_slice` (one slice) | 4ebda1f | 1.5 | 97.5 | 0 | 15.8 | 429.0 | 35.7 | 47% | 18,487 | 0 | 0 | 1.89 |
 | `emb_match_engine` (one of two) | 55935a5 | 1.5 | 211.0 | 0 | 11.2 | 380.4 | 33.9 | 49% | 10,202 | 0 | 0 | 2.16 |
-| `emb_rb_credit` | 52d1d14 | 1.5 | 40.5 | 0 | 11.4 | 441.6 | 25.1 | 49% | 20,465 | 0 | 0 | 5.04 |
-| `emb_mcast_sched` | 0c22b76 | 1.5 | 12.4 | 0 | 10.2 | 420.2 | 27.7 | 11% | 13,360 | 0 | 0 | 1.28 |
+| `emb_rb_credit` | f228c03 | 1.5 | 227.7 | 0 | 10.1 | 439.7 | 27.8 | 49% | 22,662 | 0 | 0 | 5.43 |
+| `emb_mcast_sched` | bdf4fbd | 1.5 | 68.8 | 0 | 6.1 | 414.8 | 29.7 | 11% | 13,409 | 0 | 0 | 1.29 |
 | `emb_voq_buffer` (one port) | 8b648ef | 1.5 | -23.3 | -187.7 | 10.1 | 403.8 | 49.7 | 31% | 41,574 | 36 | 0 | 59.7 |
 | `emb_ingress_port` (one port) | 2661221 | 1.5 | 134.7 | 0 | 9.6 | 292.8 | 18.4 | 55% | 5,755 | 0 | 0 | 3.07 |
 | `emb_ctrl` (with `emb_err_log` and `emb_plane_status`) | 0c22b76 | 1.5 | 488.7 | 0 | 10.6 | 552.0 | 27.9 | 13% | 17,063 | 0 | 0 | 1.58 |
@@ -346,9 +353,11 @@ timed with the skew charged to hold alone, so each of their setup figures is
 
 Every unit in the table routes with no DRC error and meets hold at both
 corners. The rows laid out against the setup uncertainty have the RTL of
-version 1.8 with its repairs (commit 360bd50), and those of the credit unit
-and the slice also have the credit turn (merged in commit 52d1d14). The
-commits in their rows differ from those only in `syn/` and the documents.
+version 1.8 with its repairs (commit 360bd50). The slice's row also has the
+promoted bits of the credit turn (merged in commit 52d1d14), the credit
+unit's row has the credit turn per output, and the multicast scheduler's row
+its held inputs and the issue path of commit bdf4fbd. The commits in their
+rows differ from those only in `syn/`, the testbenches and the documents.
 The rows with commits 2661221 and 97dfedf have the RTL of version
 1.8 (those commits change only the layout configuration and its notes). The
 egress buffer and the statistics unit, which version 1.8 also changed, keep
@@ -396,29 +405,26 @@ failed on the `ID` value that its testbench expects, which still named
 version 1.7, and passed once that constant was updated. The default build
 was not run on version 1.8.
 
-The RTL of the credit turn (commit 05d228f, with the repairs after version
-1.8) was checked on 2026-12-25 on the lean 4-port netlist (353,117 cells).
-The reset check now also drives traffic with classes in the deficit round
-robin group. Its first run on a mapped netlist (`make gls JOBS=3` on commit
-7188816) failed: `m_axis_tvalid_o` went x in the traffic phase and no cell
-was delivered, because the testbench left `plane_fence_i` floating, so the
-`PLANE_FENCE` reset value loaded x. With the input driven (commit 56622ba)
-`make gls-reset` passed on the same netlist, delivering all 32 cells by
-cycle 396, and `make gls-xprop` passed too. Both Icarus builds now fail on
-a floating input of the core. `make gls-test` on that netlist and `make
-gls-rtl`, with the model of the credit turn (commit 803dfa0), each passed 6
-of 6 runs. The last column below gives the run on commit 7188816, with the
-reset check of commit 56622ba.
+The reset check also drives traffic with classes in the deficit round robin
+group, and both Icarus builds fail on a floating input of the core. The RTL
+of the credit turn per output (commit bdf4fbd) was checked on 2026-12-25 on
+the lean 4-port netlist (353,507 cells) with `make gls JOBS=3`, beside a
+`.ci/run` measurement and top-level tests: the reset check passed,
+delivering all 32 cells by cycle 396, the traffic check passed 6 of 6 runs,
+and the reset check on the netlist that keeps x (`make gls-xprop`) passed.
+The whole target took 1,627 s. The last column below gives that run. The
+default build, which holds the multicast scheduler, was last run as gates on
+commit f3f9a47 and not on this RTL.
 
-| Step | Lean, 4 ports (f3f9a47) | Default, 4 ports (f3f9a47) | Lean, 4 ports (7188816) |
+| Step | Lean, 4 ports (f3f9a47) | Default, 4 ports (f3f9a47) | Lean, 4 ports (bdf4fbd) |
 | --- | --- | --- | --- |
-| Synthesis (Yosys) | 5 min 49 s, 1.57 GB: 343,812 cells, 64,769 flip-flops, 152 RAM macros | 15 min 18 s, 2.77 GB: 705,608 cells, 114,949 flip-flops, 160 RAM macros | 6 min 56 s, 1.52 GB: 353,117 cells, 65,452 flip-flops, 152 RAM macros |
-| Compile (Icarus 13) | 38 s, 3.71 GB | 1 min 3 s, 7.30 GB | 36 s, 3.63 GB |
-| Reset from X (Icarus 13) | 42 s, 1.41 GB, passed | 57 s, 2.74 GB, passed | 1 min 40 s, 1.44 GB, passed with traffic |
-| Netlist as plain logic (Yosys) | 2 min 7 s, 4.26 GB | 3 min 29 s, 8.51 GB | 1 min 37 s, 4.22 GB |
-| Build of harness, model and netlist (Verilator 5.052) | 7 min 3 s, 4.33 GB, 2 jobs | 16 min 13 s, 8.93 GB, 2 jobs | 6 min 3 s, 4.28 GB, 3 jobs |
-| Six runs (Verilator 5.052) | 5 s, 6 of 6 passed | 12 s, 6 of 6 passed | 5 s, 6 of 6 passed with the model of commit 803dfa0 |
-| Reset check on the netlist that keeps x (Yosys and Icarus 13) | not yet in the target | not yet in the target | 3 min 35 s, passed |
+| Synthesis (Yosys) | 5 min 49 s, 1.57 GB: 343,812 cells, 64,769 flip-flops, 152 RAM macros | 15 min 18 s, 2.77 GB: 705,608 cells, 114,949 flip-flops, 160 RAM macros | 7 min 38 s, 1.60 GB: 353,507 cells |
+| Compile (Icarus 13) | 38 s, 3.71 GB | 1 min 3 s, 7.30 GB | 39 s, 3.83 GB |
+| Reset from X (Icarus 13) | 42 s, 1.41 GB, passed | 57 s, 2.74 GB, passed | 1 min 56 s, 1.45 GB, passed with traffic |
+| Netlist as plain logic (Yosys) | 2 min 7 s, 4.26 GB | 3 min 29 s, 8.51 GB | 2 min 15 s, 4.44 GB |
+| Build of harness, model and netlist (Verilator 5.052) | 7 min 3 s, 4.33 GB, 2 jobs | 16 min 13 s, 8.93 GB, 2 jobs | 8 min 11 s, 4.57 GB, 3 jobs |
+| Six runs (Verilator 5.052) | 5 s, 6 of 6 passed | 12 s, 6 of 6 passed | 8 s, 6 of 6 passed |
+| Reset check on the netlist that keeps x (Yosys and Icarus 13) | not yet in the target | not yet in the target | 6 min 1 s (word-level synthesis 29 s, Icarus compile 5 min 31 s, run 21 s), passed |
 
 Not checked: timing (the simulation has zero delay and no SDF), the 8-port
 and 32-port builds as gates, multicast traffic on the netlist (the default
@@ -600,28 +606,26 @@ exclusions (95.0% raw, 100.0% covered over all units of those builds).
 | `emb_port_drain` | 12/12 | 22/22 | 0 | 100.0% | 100.0% |
 | `emb_voq_queues` | 25/25 | 72/73 | 1 | 99.0% | 100.0% |
 
-The units that the repairs after version 1.8 and the credit turn changed
-were measured again by `make coverage COVERAGE_32=0 JOBS=2` on 2026-12-25 on
-commit 803dfa0 (the RTL of commit 05d228f) with the exclusions of commit
-31d6ec2, without the 32-port build: every
-8-port test (186 runs), the lean list (28 runs) and the unit testbenches, all
-passing. Every unit meets the target after its exclusions (94.9% raw, 100.0%
-covered over all units of those builds). The credit unit's new exclusions are
-the fault branches of its assertions. The covergroup of the credit turn hit 5
-of 5 bins. Of the 382 functional bins, 13 were not hit on these builds: 12
-need more than 8 ports (multicast fanouts of 9 or more, band-5 iterations 6
-and 7), and the bin of an output whose class queues are the last condition
-of its drain, which `random_port_discard` reached before the credit turn, is
-no longer reached by any test.
+The units that the credit turn per output changed were measured again by
+`make coverage COVERAGE_32=0 JOBS=3` on 2026-12-25 on commit 3b945be, with
+the exclusions of commit 9557376 (the report step run again on the same data
+after the turn's assertion fault branches were excluded), without the
+32-port build: every 8-port test (189 runs), the lean list (30 runs) and the
+unit testbenches, all passing. Every unit meets the target after its
+exclusions (94.9% raw, 100.0% covered over all units of those builds). The
+covergroup of the credit turn hit 10 of 10 bins. Of the 387 functional
+bins, 13 were not hit on these builds: 12 need more than 8 ports (multicast
+fanouts of 9 or more, band-5 iterations 6 and 7), and the bin of an output
+whose class queues are the last condition of its drain, which
+`random_port_discard` reached before the credit turn, is no longer reached
+by any test.
 
 | Unit | Lines | Branches | Excluded | Raw | Covered |
 | --- | --- | --- | --- | --- | --- |
-| `emb_ctrl` | 26/26 | 109/114 | 5 | 96.4% | 100.0% |
-| `emb_egress_sched` | 18/20 | 52/53 | 3 | 95.9% | 100.0% |
 | `emb_mcast_sched` | 37/37 | 58/64 | 6 | 94.1% | 100.0% |
-| `emb_rb_credit` | 69/69 | 51/64 | 13 | 90.2% | 100.0% |
+| `emb_rb_credit` | 79/79 | 59/73 | 14 | 90.8% | 100.0% |
 | `emb_rb_slice` | 58/58 | 134/136 | 2 | 99.0% | 100.0% |
-| `emb_request_builder` | 35/35 | 31/40 | 9 | 88.0% | 100.0% |
+| `emb_request_builder` | 36/36 | 33/42 | 9 | 88.5% | 100.0% |
 
 | Functional covergroup of port disable (commit b598e49) | Bins hit | Missing bins and reason |
 | --- | --- | --- |
@@ -645,11 +649,7 @@ bins and pass, but coverage was not measured again with them.
 
 The known issues, each with its reason and the test, proof or run that shows
 it, are listed in the release notes, section Known issues. None of them
-corrupts data or hangs the core. The credit turn holds an output's last
-credit against the other inputs of its own class only, so its service bound
-asks that no other class take from the shared pool, and an owner whose input
-is held by multicast keeps the last credit from its class. The input
-buffer's layout misses: on its current RTL it was stopped in detailed
+corrupts data or hangs the core. The input buffer's layout misses: on its current RTL it was stopped in detailed
 routing, and after global routing 11 endpoints miss setup, worst by 316.5 ps,
 on the row path from `row_data_next_i` through the row's SECDED encoder.
 Eight of the fourteen layout rows were not laid out against the 20 ps setup
