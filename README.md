@@ -202,13 +202,13 @@ with the reset wait thresholds) are for information.
 
 | Figure | Traffic | Measured | Requirement | Status | Target | Commit |
 | --- | --- | --- | --- | --- | --- | --- |
-| Delivered over offered | Uniform Bernoulli, 95% | 0.9998, no admission drop | at least 0.99, no admission drop | met | `make test` (`test-top`) | 05d228f |
-| Delivered over offered | Nonuniform, w = 0.6, 95% | 1.0000, no admission drop | at least 0.99, no admission drop | met | `make test` (`test-top`) | 05d228f |
-| Delivered over offered | Bursty, mean burst 10, 95% | 0.9951, no admission drop | at least 0.99, no admission drop | met | `make test` (`test-top`) | 05d228f |
-| Mean latency over ideal output-queued switch | Uniform Bernoulli, 80% | 1.182 (77.25 against 65.36 cycles) | at most 1.5 | met | `make test` (`test-top`) | 05d228f |
-| Queueing delay over ideal | Uniform Bernoulli, 80% | 1.77 (27.25 against 15.36 cycles) | for information | | `make test` (`test-top`) | 05d228f |
-| Zero-load latency, worst arrival phase | Single cells | 53 cycles | at most 56 cycles | met | `make test` (`test-top`) | 05d228f |
-| Matchings issued | Every target run | one in every slot | one per slot | met | `make test` (`test-top`) | 05d228f |
+| Delivered over offered | Uniform Bernoulli, 95% | 0.9998, no admission drop | at least 0.99, no admission drop | met | `make test` (`test-top`) | bdf4fbd |
+| Delivered over offered | Nonuniform, w = 0.6, 95% | 1.0000, no admission drop | at least 0.99, no admission drop | met | `make test` (`test-top`) | bdf4fbd |
+| Delivered over offered | Bursty, mean burst 10, 95% | 0.9951, no admission drop | at least 0.99, no admission drop | met | `make test` (`test-top`) | bdf4fbd |
+| Mean latency over ideal output-queued switch | Uniform Bernoulli, 80% | 1.182 (77.25 against 65.36 cycles) | at most 1.5 | met | `make test` (`test-top`) | bdf4fbd |
+| Queueing delay over ideal | Uniform Bernoulli, 80% | 1.77 (27.25 against 15.36 cycles) | for information | | `make test` (`test-top`) | bdf4fbd |
+| Zero-load latency, worst arrival phase | Single cells | 53 cycles | at most 56 cycles | met | `make test` (`test-top`) | bdf4fbd |
+| Matchings issued | Every target run | one in every slot | one per slot | met | `make test` (`test-top`) | bdf4fbd |
 | Delivered over offered, plane 0 fenced | Uniform Bernoulli, 95% | 0.9998, no admission drop | for information | | `make target-plane-fenced` | 2d14f87 |
 | Delivered over offered, plane 0 fenced | Uniform Bernoulli, 50% | 1.0000, no admission drop | for information | | `make target-plane-fenced` | 2d14f87 |
 | Delivered over offered, wait weight | Uniform Bernoulli, 95% | 0.9998, no admission drop | for information | | `make target-wait-weight` | 77ef5a1 |
@@ -232,8 +232,8 @@ first part of port disable. The runs on f3f9a47 shared the machine with
 synthesis, gate-level runs and a layout. On commit 85d50a2, which adds the
 credit turn, `formal-band2`, `formal-class-rotation`, `formal-diag-step`,
 `formal-service-bound` and `formal-valid-matching` passed again. On commit
-9557376, which has the credit turn per output, `formal-valid-matching`
-passed again in 429 s.
+bdf4fbd, which has the credit turn per output and the new multicast issue
+path, `formal-valid-matching` passed again in 453 s.
 
 | Target | Property and task | Engine | Depth | Run time | Status | Run |
 | --- | --- | --- | --- | --- | --- | --- |
