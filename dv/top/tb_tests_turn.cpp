@@ -1177,6 +1177,42 @@ void test_turn_credits_plentiful(Env& env) {
                                              " slots, beyond age limit + 3 + 4P = " + std::to_string(bound));
 }
 
+// Services of the watched inputs 1 and 2 from slot first to end_slot: the slot of every unicast
+// issue, the cells served after the warm-up and each input's longest gap
+struct PairServices {
+  std::array<std::vector<int64_t>, 2> served;
+  std::array<int, 2> cells{};
+  std::array<int64_t, 2> gap{};
+};
+
+PairServices pair_services(const TurnWatch& watch, int64_t first, int64_t end_slot) {
+  PairServices result;
+  for (const auto& issue : watch.issues()) {
+    if (issue.multicast || issue.cycle / 8 >= end_slot) continue;
+    const size_t k = issue.input == 1 ? 0 : 1;
+    result.served[k].push_back(issue.cycle / 8);
+    if (issue.cycle / 8 >= first) ++result.cells[k];
+  }
+  for (size_t k = 0; k < 2; ++k) result.gap[k] = longest_gap(result.served[k], first, end_slot);
+  return result;
+}
+
+// Check that the output took a cell in all but two of its open windows and that each named input
+// was served with no gap longer than one turn
+void check_pair_services(Env& env, const PairServices& services, int64_t measured, int64_t per_turn,
+                         const std::array<std::string, 2>& names) {
+  const int windows = static_cast<int>(measured / kTreadyPeriodSlots);
+  const int total = services.cells[0] + services.cells[1];
+  env.check(total >= windows - 2, "output 5 took " + std::to_string(total) + " cells in " + std::to_string(windows) +
+                                      " tready windows, so the case was not reached");
+  for (size_t k = 0; k < 2; ++k) {
+    env.check(services.cells[k] > 0, names[k] + " was not served after the warm-up");
+    env.check(services.gap[k] <= per_turn, names[k] + " went " + std::to_string(services.gap[k]) +
+                                               " slots without service, beyond one turn of " +
+                                               std::to_string(per_turn) + " slots");
+  }
+}
+
 // Classes 1 and 2 have no reserve and share a pool of two credits per bank, and classes 0 and 3
 // keep 31 each. Input 1 keeps one class 1 cell for output 5 queued and input 2 one class 2 cell,
 // so both queues are promoted in bank 0, and the output takes one cell in every eight slots with
@@ -1221,33 +1257,24 @@ void test_turn_classes_share_pool(Env& env) {
 
   // Judge the services of each queue after the warm-up
   const int64_t first = kScarceWarmupSlots;
-  std::array<std::vector<int64_t>, 2> served;
-  std::array<int, 2> cells{};
-  for (const auto& issue : watch.issues()) {
-    if (issue.multicast || issue.cycle / 8 >= end_slot) continue;
-    const size_t k = issue.input == 1 ? 0 : 1;
-    served[k].push_back(issue.cycle / 8);
-    if (issue.cycle / 8 >= first) ++cells[k];
-  }
+  const PairServices services = pair_services(watch, first, end_slot);
+  const auto& cells = services.cells;
+  const auto& gap = services.gap;
   const int last_credit = watch.count([](const TurnWatch::Issue& issue) { return !issue.room_for_two; }, 8 * first);
-  std::array<int64_t, 2> gap{};
-  for (size_t k = 0; k < 2; ++k) gap[k] = longest_gap(served[k], first, end_slot);
   say("slots %lld to %lld: input 1 (class 1) %d cells, longest gap %lld slots; input 2 (class 2) %d cells, longest "
       "gap %lld slots; %d by the last credit, worst turn %lld slots, worst F %lld",
       static_cast<long long>(first), static_cast<long long>(end_slot - 1), cells[0], static_cast<long long>(gap[0]),
       cells[1], static_cast<long long>(gap[1]), last_credit, static_cast<long long>(watch.worst_turn(8 * first)),
       static_cast<long long>(watch.worst_f(8 * first)));
 
-  const int windows = static_cast<int>(measured / kTreadyPeriodSlots);
-  env.check(cells[0] + cells[1] >= windows - 2, "output 5 took " + std::to_string(cells[0] + cells[1]) + " cells in " +
-                                                    std::to_string(windows) + " tready windows, so the case was not reached");
+  std::array<std::string, 2> names;
+  for (size_t k = 0; k < 2; ++k) {
+    names[k] = "input " + std::to_string(queues[k].input) + " (class " + std::to_string(queues[k].cls) + ")";
+  }
+  check_pair_services(env, services, measured, per_turn, names);
   env.check(last_credit > 0, "no issue took the last pool credit of its class, so the turn was never needed");
   for (size_t k = 0; k < 2; ++k) {
-    const std::string name = "input " + std::to_string(queues[k].input) + " (class " + std::to_string(queues[k].cls) + ")";
-    env.check(cells[k] > 0, name + " was not served after the warm-up");
-    env.check(gap[k] <= per_turn, name + " went " + std::to_string(gap[k]) + " slots without service, beyond one turn of " +
-                                      std::to_string(per_turn) + " slots");
-    env.check(3 * cells[k] >= cells[0] + cells[1], name + " got " + std::to_string(cells[k]) + " of " +
+    env.check(3 * cells[k] >= cells[0] + cells[1], names[k] + " got " + std::to_string(cells[k]) + " of " +
                                                        std::to_string(cells[0] + cells[1]) + " cells, below a third");
   }
   watch.check_bounds(f_slots, scarce_bound(env, static_cast<int>(kSharedAgeLimit), f_slots), "shared pool", 8 * first);
@@ -1448,17 +1475,10 @@ void test_turn_unfunded_class(Env& env) {
 
   // Judge the services of inputs 1 and 2 after the warm-up
   const int64_t first = kScarceWarmupSlots;
-  std::array<std::vector<int64_t>, 2> served;
-  std::array<int, 2> cells{};
-  for (const auto& issue : watch.issues()) {
-    if (issue.multicast || issue.cycle / 8 >= end_slot) continue;
-    const size_t k = issue.input == 1 ? 0 : 1;
-    served[k].push_back(issue.cycle / 8);
-    if (issue.cycle / 8 >= first) ++cells[k];
-  }
+  const PairServices services = pair_services(watch, first, end_slot);
+  const auto& cells = services.cells;
+  const auto& gap = services.gap;
   const int last_credit = watch.count([](const TurnWatch::Issue& issue) { return !issue.room_for_two; }, 8 * first);
-  std::array<int64_t, 2> gap{};
-  for (size_t k = 0; k < 2; ++k) gap[k] = longest_gap(served[k], first, end_slot);
   say("slots %lld to %lld: input 1 %d cells, longest gap %lld slots; input 2 %d cells, longest gap %lld slots; "
       "%d by the last credit, %d withheld matches, %zu turns, turn held in %lld cycles, worst turn %lld slots, "
       "worst F %lld",
@@ -1467,16 +1487,8 @@ void test_turn_unfunded_class(Env& env) {
       static_cast<long long>(owned), static_cast<long long>(watch.worst_turn(8 * first)),
       static_cast<long long>(watch.worst_f(8 * first)));
 
-  const int windows = static_cast<int>(measured / kTreadyPeriodSlots);
-  env.check(cells[0] + cells[1] >= windows - 2, "output 5 took " + std::to_string(cells[0] + cells[1]) + " cells in " +
-                                                    std::to_string(windows) + " tready windows, so the case was not reached");
+  check_pair_services(env, services, measured, per_turn, {"input 1", "input 2"});
   env.check(last_credit > 0, "no issue took the last credit of class 2, so the turn was never needed");
-  for (size_t k = 0; k < 2; ++k) {
-    const std::string name = "input " + std::to_string(k + 1);
-    env.check(cells[k] > 0, name + " was not served after the warm-up");
-    env.check(gap[k] <= per_turn, name + " went " + std::to_string(gap[k]) + " slots without service, beyond one turn of " +
-                                      std::to_string(per_turn) + " slots");
-  }
   watch.check_bounds(f_slots, scarce_bound(env, kTurnAgeLimit, f_slots), "unfunded class", 8 * first);
 
   // Give class 1 its reset reserve again, so that its cell leaves, and drain
