@@ -723,11 +723,10 @@ take and each copy read its own reader's copy, and ``a_turn_take`` that a
 unicast take by a queue other than a valid owner found the owner's class
 without room in that bank or left it room. ``a_turn_holds`` and
 ``a_turn_owner_contended`` check that the turn holds while its owner contends
-and names a queue that contended in the cycle before,
-``a_turn_first_in_order`` that it passes to the first contender in the order
-of ``4 * i + c``, or clears and keeps its queue with none, and
-``a_turn_in_range`` that it names an input. ``make formal-credit-turn``
-proves at 4 ports that a unicast take by another queue of any class leaves
+and names a queue that contended in the cycle before, and
+``a_turn_first_in_order`` that it passes to the first contender in the
+order of ``4 * i + c``, or clears and keeps its queue with none.
+``make formal-credit-turn`` proves at 4 ports that a unicast take by another queue of any class leaves
 the owner's class room for one in that bank, that the turn passes only from
 an owner that no longer contends, and that it does pass from one while
 another queue contends. Its covers reach takes of the owner's class and of

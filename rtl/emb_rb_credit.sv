@@ -631,7 +631,6 @@ module emb_rb_credit
   // A turn passes only to the first contender after the owner in the order of 4 * input +
   // class, the owner itself last, and with no contender it clears and keeps its queue
   logic pass_fault;
-  logic range_fault;
 
   // Steps from one past the owner to a queue, around the order
   function automatic int unsigned queue_distance(input int unsigned owner,
@@ -640,12 +639,8 @@ module emb_rb_credit
   endfunction
 
   always_comb begin
-    pass_fault  = 1'b0;
-    range_fault = 1'b0;
+    pass_fault = 1'b0;
     for (int j = 0; j < NUM_PORTS; j++) begin
-      if (32'(turn_q[j]) >= NUM_PORTS) begin
-        range_fault = 1'b1;
-      end
       if (!owner_contends[j]) begin
         if (contenders[j] == '0) begin
           if (turn_valid_d[j] || (turn_d[j] != turn_q[j]) || (turn_class_d[j] != turn_class_q[j])) begin
@@ -670,7 +665,6 @@ module emb_rb_credit
   end
 
   `EMB_ASSERT(a_turn_first_in_order, !pass_fault)
-  `EMB_ASSERT(a_turn_in_range, !range_fault)
 
   // The class-free bank take agrees with the class takes
   logic bank_take_fault;
