@@ -607,9 +607,9 @@ exclusions (95.0% raw, 100.0% covered over all units of those builds).
 | `emb_voq_queues` | 25/25 | 72/73 | 1 | 99.0% | 100.0% |
 
 The units that the credit turn per output changed were measured again by
-`make coverage COVERAGE_32=0 JOBS=3` on 2026-12-25 on commit 3b945be, with
-the exclusions of commit 9557376 (the report step run again on the same data
-after the turn's assertion fault branches were excluded), without the
+`make coverage COVERAGE_32=0 JOBS=3` on 2026-12-25 on commit c148419, with
+the exclusions of commit dabfc48 (the report step run again on the same data
+after the multicast scheduler's moved lines were followed), without the
 32-port build: every 8-port test (189 runs), the lean list (30 runs) and the
 unit testbenches, all passing. Every unit meets the target after its
 exclusions (94.9% raw, 100.0% covered over all units of those builds). The
@@ -623,7 +623,7 @@ by any test.
 | Unit | Lines | Branches | Excluded | Raw | Covered |
 | --- | --- | --- | --- | --- | --- |
 | `emb_mcast_sched` | 37/37 | 58/64 | 6 | 94.1% | 100.0% |
-| `emb_rb_credit` | 79/79 | 59/73 | 14 | 90.8% | 100.0% |
+| `emb_rb_credit` | 79/79 | 58/71 | 13 | 91.3% | 100.0% |
 | `emb_rb_slice` | 58/58 | 134/136 | 2 | 99.0% | 100.0% |
 | `emb_request_builder` | 36/36 | 33/42 | 9 | 88.5% | 100.0% |
 
