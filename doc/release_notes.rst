@@ -79,24 +79,21 @@ Known issues added or changed by these changes:
 * No test reaches the coverage bin of an output whose class queues are the
   last condition of its drain, which ``random_port_discard`` reached before
   the credit turn.
-* ``.ci/run`` took 104.4 minutes on two CPUs beside other jobs, over its
-  100-minute limit.
+* ``.ci/run`` took 102.0 minutes on two CPUs with nothing else running,
+  over its 100-minute limit.
 
-Runs on the RTL of the repairs and the credit turn (commit 05d228f; later
-commits change tests, documents and scripts only): ``.ci/run`` on commit
-82ede98 (every top-level test on the 8-port build, 186 runs, the lean list,
-28, and the 32-port list, 103 runs with every target met at the same figures
-as before, the unit testbenches, the eight fast proofs and every planted
-fault), ``make test-rb`` (78 runs), ``make test-model``, ``formal-credit-turn``,
-``formal-band2``, ``formal-class-rotation``, ``formal-diag-step``,
-``formal-service-bound`` and ``formal-valid-matching``, ``make lint`` and
-``make elab``, ``make synth`` of every unit (the credit unit, the slice and
-the request builder on the credit turn), ``make pnr`` of the egress
-scheduler, the multicast scheduler, the control block, the credit unit, the
-slice and the match engine against the setup uncertainty, ``make gls`` on the
-lean 4-port netlist with its reset check's floating input fixed, and ``make
-coverage`` without the 32-port build. ``make gls-xprop`` fails on version
-1.8's egress scheduler and passes on the repair. Not run: the other units'
+Runs on the RTL of the repairs and the credit turn per output (commit
+bdf4fbd; later commits change tests, documents and a simulation-only
+assertion): ``make test-top`` on bdf4fbd (every top-level test on the 8-port
+build, 189 runs, the lean list, 30, and the 32-port list, 106 runs with every
+target met at the same figures as before), ``make test-rb`` (92 runs),
+``make test-mcast``, ``make test-model``, ``make test-top-model``,
+``formal-credit-turn`` and ``formal-valid-matching``, ``make lint`` and
+``make elab``, ``make synth`` of the credit unit, the slice, the multicast
+scheduler and the request builder, ``make pnr`` of the credit unit and the
+multicast scheduler, ``make gls`` on the lean 4-port netlist, ``make
+coverage`` without the 32-port build, the planted faults drawn over the
+turn, and ``.ci/run`` (README, CI run time). Not run: the other units'
 layouts, the default build's gate-level run and the whole-core synthesis.
 
 Version 1.8
@@ -1092,7 +1089,7 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - ``.ci/run``
 
    * - ``.ci/run`` is over its 100-minute limit for two CPUs
-     - On a fresh clone of commit 82ede98 pinned to two CPUs it took 6,261 s (104.4 minutes): 3,617 s for lint, elab, test and the fast proofs and 2,644 s for the planted faults, while layouts, a gate-level run, coverage and planted-fault runs used the other six CPUs. The run on commit 9c78225 took 6,434 s and version 1.8's 6,092 s. The changes since then cut redundant APB writes, compile run-once code at -O0 and skip baselines the same run has passed, and the credit turn added eight tests and eight rows. No quiet run was measured. This is the third measured miss, so it is listed. Most of the remaining time is simulation that each check needs: the reads of every statistics counter at the end of many 32-port tests (about 21 s a test, six wait states per read) and the four 20,000-slot target runs (about 250 s of CPU each).
+     - On a fresh clone of commit 77ffa9f pinned to two CPUs, with nothing else running, it took 6,121 s (102.0 minutes): 3,180 s for lint, elab, test and the fast proofs and 2,941 s for the planted faults. The earlier runs, on commits 82ede98 (6,261 s) and 9c78225 (6,434 s) and on version 1.8 (6,092 s), were measured beside other jobs. This is the fourth measured miss and the best figure so far, so it is listed. Most of the remaining time is simulation and proof that each check needs: the reads of every statistics counter at the end of many 32-port tests (about 21 s a test, six wait states per read), the four 20,000-slot target runs (about 250 s of CPU each), the builds of the planted-fault copies and the unchanged-tree baselines of the proof rows (417 s for ``formal-service-bound``).
      - ``.ci/run``; README, CI run time
 
    * - ``.ci/run`` does not install the EDA tools

@@ -1442,10 +1442,8 @@ no other logic reads, and ``dv/mutants/equiv/M239.eqy`` proves the unit
 unchanged without assertions. The table now holds 195 rows, and 135 are in
 play: 129 killed, five proved equivalent (``M185``, ``M92``, ``M131``,
 ``M135`` and ``M239``) and one survived and waived (``M193``). 60 are line
-gone. The results of ``M112``, ``M218``, ``M220``, ``M228`` and ``M237`` to
-``M245`` are from one run of ``run.sh`` on commit fbdfe10 (``M239`` on
-commit 1d32acf), and the others from the measured run of ``.ci/run`` on
-commit 82ede98.
+gone. The results are those of the measured run of ``.ci/run`` on commit
+77ffa9f.
 
 ==== =========================== ======== ======================================== =================
 Row  File                        Kind     Test                                     Result

@@ -440,24 +440,24 @@ test also runs on the unchanged tree first, and a test that fails there fails
 the run. A proof row counts as killed only with a counterexample. A failed
 induction step, a time limit or an unreached cover leaves it undecided, which
 fails the run. The results below are from the measured run of `.ci/run` on
-commit 82ede98 on 2026-12-25, except for `M237`, run on its own with
-`run.sh` after that run found the line of `M127` gone. Of the 187 rows, 133
-are in play and every one is accounted for. `M185` to `M192` carry the faults of rows whose lines
+commit 77ffa9f on 2026-12-25. Of the 195 rows, 135 are in play and every one
+is accounted for. `M185` to `M192` carry the faults of rows whose lines
 version 1.7 and the first part of port disable moved more than 50 lines or
 rewrote, and `M193` to `M205` those of rows that the rest of port disable
 moved or rewrote. `M206` to `M217` were drawn over the lines of port disable,
 `M218`, `M219` and `M228` carry the faults of rows whose lines the repairs
 after version 1.8 moved or rewrote, `M220` to `M227` were drawn over the
-repairs' lines, `M229` to `M236` over the lines of the credit turn, and
-`M237` carries the fault of `M127`, whose assertion the credit turn rewrote
+repairs' lines, `M229` to `M236` over the lines of the credit turn, `M237`
+carries the fault of `M127`, whose assertion the credit turn rewrote, and
+`M238` to `M245` were drawn over the lines of the credit turn per output
 (test plan, Planted faults).
 
 | Result | Rows |
 | --- | --- |
-| Killed by its test | 128 (`M237` in its own run) |
-| Proved equivalent | 4 (`M185` and `M92` by eqy, which only change what an assertion reads; `M131` and `M135` by sequential checks from reset, see the test plan) |
+| Killed by its test | 129 |
+| Proved equivalent | 5 (`M185`, `M92` and `M239` by eqy, which only change what an assertion reads; `M131` and `M135` by sequential checks from reset, see the test plan) |
 | Survived, waived | 1 (`M193`, the fault of `M31`, equivalent from reset, reason in the table) |
-| Line gone after a rewrite or split, not in play | 54 (`M01`, `M02`, `M03`, `M07`, `M08`, `M10`, `M11`, `M12`, `M16`, `M17`, `M18`, `M20`, `M24`, `M27`, `M29`, `M30`, `M31`, `M32`, `M33`, `M72`, `M81`, `M82`, `M84`, `M89`, `M90`, `M103`, `M107`, `M108`, `M109`, `M110`, `M111`, `M113`, `M114`, `M115`, `M119`, `M120`, `M121`, `M122`, `M123`, `M126`, `M127`, `M130`, `M132`, `M133`, `M134`, `M136`, `M142`, `M143`, `M145`, `M147`, `M148`, `M151`, `M153`, `M159`) |
+| Line gone after a rewrite or split, not in play | 60 (`M01`, `M02`, `M03`, `M07`, `M08`, `M10`, `M11`, `M12`, `M16`, `M17`, `M18`, `M20`, `M24`, `M27`, `M29`, `M30`, `M31`, `M32`, `M33`, `M72`, `M81`, `M82`, `M84`, `M89`, `M90`, `M103`, `M107`, `M108`, `M109`, `M110`, `M111`, `M113`, `M114`, `M115`, `M119`, `M120`, `M121`, `M122`, `M123`, `M126`, `M127`, `M130`, `M132`, `M133`, `M134`, `M136`, `M142`, `M143`, `M145`, `M147`, `M148`, `M151`, `M153`, `M159`, `M225`, `M227`, `M231`, `M232`, `M234`, `M235`) |
 
 The proof rows, each killed again in that run, with the step of the
 counterexample each gave in the run on commit 67ddf1c:
@@ -481,29 +481,26 @@ counterexample each gave in the run on commit 67ddf1c:
 
 ### CI run time
 
-Measured on 2026-12-25 on a fresh clone of commit 82ede98 with an empty HOME,
-pinned to two CPUs of the machine, while layouts, a gate-level run, `make
-coverage` and planted-fault runs used the other six CPUs.
+Measured on 2026-12-25 on a fresh clone of commit 77ffa9f with an empty HOME,
+pinned to two CPUs of the machine, with nothing else running.
 
 | Step | Time |
 | --- | --- |
-| Lint, elab, test and the eight fast proofs, in one make | 3,617 s, passed |
-| Planted faults (every row, proofs included), the rest of the run | 2,644 s, passed |
-| Total | 6,261 s (104.4 minutes) |
+| Lint, elab, test and the eight fast proofs, in one make | 3,180 s, passed |
+| Planted faults (every row, proofs included), the rest of the run | 2,941 s, passed |
+| Total | 6,121 s (102.0 minutes) |
 
-That is over the 100-minute limit for two CPUs by 4.4 minutes (known
-issues). The run before, on commit 9c78225 on 2026-12-24, took 6,434 s.
-Since then the harness writes `STATS_PORT` once per port when it reads back
-every counter, where it wrote it before each counter, the unit testbenches of
-the engine, the multicast scheduler and the statistics compile their run-once
-code at -O0, and the planted-fault run no longer repeats a baseline that the
-same run has passed (a proof that passed in the build folder after the last
-change to `rtl/` and `dv/formal/`, and `test-voq-cells64` once `test-voq` has
-passed the same binary). The credit turn added eight top-level tests and
-eight planted-fault rows. The run was not measured on a quiet machine. The
-reads of the statistics counters, each with six wait states, are still most
-of a 32-port run that reads back every counter (about 21 s of such a run),
-and the four target runs take about 250 s of CPU each.
+That is over the 100-minute limit for two CPUs by 2.0 minutes (known
+issues). The runs before were all measured beside other jobs: 6,261 s on
+commit 82ede98, 6,434 s on commit 9c78225 and 6,092 s on version 1.8. The
+credit turn per output added three top-level tests and eight planted-fault
+rows and took six rows out of play. Most of the planted-fault time is
+builds of copies and the proofs behind proof rows, whose unchanged-tree
+baselines alone take 417 s (`formal-service-bound`) and 344 s
+(`formal-valid-matching-bmc`). The reads of the statistics counters, each
+with six wait states, are still most of a 32-port run that reads back every
+counter (about 21 s of such a run), and the four target runs take about
+250 s of CPU each.
 
 ### Coverage
 
@@ -657,5 +654,5 @@ uncertainty of the current constraints, so each of them has that much less
 setup slack than it shows, and some units keep layouts of earlier RTL (see
 Layout). The whole core was not
 synthesized again on version 1.8 or since.
-The measured `.ci/run` on two CPUs took 104.4 minutes beside other jobs,
+The measured `.ci/run` on two CPUs took 102.0 minutes on a quiet machine,
 over its 100-minute limit (see CI run time).
