@@ -259,10 +259,13 @@ For every output ``j``, egress bank ``e`` and class ``c`` it keeps ``used``,
 the credits in use, and ``CT``, the credit check of the cycle (see
 Eligibility). All ``used`` are reset to 0.
 
-For every output ``j`` it keeps the credit turn ``O[j]``: an input number
-``t``, a class ``k`` and a flag ``v``, all reset to 0. While ``v`` is set,
-queue ``(t, j, k)`` owns the last credit of output ``j`` that class ``k`` can
-take in each bank (see Credit turn).
+For every output ``j`` and class ``c`` it keeps the credit turn ``O[j][c]``:
+an input number ``t`` and a flag ``v``, both reset to 0. While ``v`` is set,
+queue ``(t, j, c)`` owns the last credit of class ``c`` in the bank of its
+committed head. For every output ``j`` and egress bank ``e`` it keeps the
+pool turn ``K[j][e]``: a class ``k`` and a flag ``w``, both reset to 0. While
+``w`` is set, the owner of ``O[j][k]`` owns the last credit of bank ``e``
+that class ``k`` can take, against every other class (see Credit turn).
 
 Events change committed state at the end of the cycle they happen in:
 
@@ -403,44 +406,67 @@ two slots. The bound holds under both weights, because it rests on
 promotion alone.
 
 Service bound under scarce credits. When output ``j`` frees its credits one
-at a time, the condition on ``CT2`` above fails, and the credit turn (below)
-bounds the wait in its place. Keep the other conditions above and ask, in
-place of the one on credits, that the active credit reserves do not change
-and give class ``c`` a reserve or a shared pool, and that every turn of ``O[j]`` under way in slot ``X0`` or later ends, or
-reaches a cycle in which its owner's class ``k`` can take a credit (``CT``
-high) in the bank of its owner's committed head, within ``F`` slots of its
-start or of slot ``X0``, whichever is later. ``F`` depends on the output
-alone: with a reserve of one credit or more for class ``k``, it is at most
-the time that output ``j`` takes to send the cells of class ``k`` that it
-holds in that bank, and with a class that draws on the shared pool, the time
+at a time, the condition on ``CT2`` above fails, and the credit turns (below)
+bound the wait in its place. Keep the other conditions above and ask, in
+place of the one on credits, that the active credit reserves do not change,
+add up to ``EGRESS_BANK_CELLS`` or less and give class ``c`` a reserve or a
+shared pool, and that in each bank of output ``j`` class ``c`` never goes
+``F`` slots without a cycle in which it can take a credit (``CT`` high) or
+output ``j`` frees one that it could take. ``F`` depends on the output and
+class ``c`` alone: with a reserve of one credit or more for class ``c``, it
+is at most the time that output ``j`` takes to send the cells of class ``c``
+that it holds in that bank, and for a class at or over its reserve, the time
 that it takes to send the cells of the classes over their reserves there.
 The cell is then issued in phase 0 of slot
 ``X0 + age_limit + 1 + 4 * NUM_PORTS * (F + 4 * P + 3)`` or earlier. The
 bound is built from these steps:
 
 1. Promotion, as step 1 above.
-2. Turns. ``O[j]`` passes only from an owner that no longer contends, to the
-   next contender in order. Queue ``(i, j, c)`` contends from its promotion
-   on, because its class is open and no multicast step takes its input, and
-   it stays promoted until its head is issued. At most
-   ``4 * NUM_PORTS - 1`` turns of other queues therefore come before its own.
-3. The owner's credit. Once ``CT[j][e][k]`` is high in the bank ``e`` of the
-   owner's head, it stays high until the owner's head is issued or the turn
-   ends. Output ``j`` gets at most one unicast take per bank at an issue, and
-   another queue's unicast take there needs ``CTO`` high, which leaves room
-   for class ``k``. No multicast copy goes to output ``j``, and no credit
-   reset or reserve change comes.
-4. The owner's issue. From then on the owner's queue is eligible and in band
-   5 in every cycle of its turn, and no multicast step takes its input or
-   output, so steps 2 to 4 of the bound above issue it within
-   ``4 * P + 3`` slots, and the turn passes.
+2. Turns of the class. ``O[j][c]`` passes only from an owner that no longer
+   contends, to the next contending input in order. Queue ``(i, j, c)``
+   contends from its promotion on, because its class is open and no
+   multicast step takes its input, and it stays promoted until its head is
+   issued. At most ``NUM_PORTS - 1`` turns of other inputs therefore come
+   before its own.
+3. What keeps an owner waiting. Let the owner's committed head be in bank
+   ``e``. A credit that class ``c`` can take in bank ``e`` is taken by the
+   queue of class ``c`` of another input only with ``CT2`` high, which leaves
+   one for class ``c``, and by a unicast queue of another class only when
+   class ``k`` of ``K[j][e]`` cannot take a credit there or can still take one
+   after the take (``CTO``). No multicast copy goes to output ``j``, and no
+   credit reset or reserve change comes. With the reserves within the bank,
+   a credit of class ``c``'s reserve is taken by class ``c`` alone, and while
+   class ``k`` cannot take a credit the shared pool is full. So while class
+   ``c`` can take a credit in bank ``e``, the owner is kept from it, or loses
+   it to another queue, only while ``K[j][e]`` names another class ``k`` that
+   can take a credit there.
+4. The pool turn. ``K[j][e]`` passes only from a class whose owner no longer
+   waits in bank ``e``, to the next class that waits there, and the owner of
+   ``O[j][c]`` waits in bank ``e`` through its turn, so ``K[j][e]`` names
+   class ``c`` after at most three passes and then holds until the owner's
+   head is issued. While it names a class ``k`` that can take a credit in
+   bank ``e``, the owner of ``O[j][k]`` is eligible and in band 5 in every
+   cycle, because no other queue takes its last credit there, so steps 2 to 4
+   of the bound above issue it within ``4 * P + 3`` slots, and ``K[j][e]``
+   passes.
+5. The owner's issue. Once class ``c`` can take a credit in bank ``e`` and
+   the pool turn keeps it from nobody (step 3), the owner's queue is eligible
+   and in band 5 in every cycle, and no multicast step takes its input or
+   output, so steps 2 to 4 of the bound above issue it within ``4 * P + 3``
+   slots, and the turn passes.
 
-Each turn therefore ends within ``F + 4 * P + 3`` slots of its start or of
-slot ``X0``. The bound is loose: with two promoted queues and a credit freed
-every ``q`` slots, the turns alternate and each queue is issued about once in
-every ``2 * q`` slots, whatever their classes. Multicast queues are not aged.
-Multicast has precedence over unicast and higher multicast classes over lower
-ones, so a multicast queue has no such bound.
+A turn of ``O[j][c]`` is therefore made of at most four spells of at most
+``F + 4 * P + 3`` slots each: a wait of at most ``F`` slots for a credit that
+class ``c`` can take in bank ``e``, then, within ``4 * P + 3`` slots, the
+owner's issue or a pass of ``K[j][e]``. It ends within
+``4 * (F + 4 * P + 3)`` slots of its start or of slot ``X0``. No other
+class's credits, pauses or service at the egress enter the bound. The bound
+is loose: with two promoted queues of one class and a credit freed every
+``q`` slots, the turns alternate and each queue is issued about once in every
+``2 * q`` slots, and two classes that share the pool take its freed credits
+in turn. Multicast queues are not aged. Multicast has precedence over unicast
+and higher multicast classes over lower ones, so a multicast queue has no
+such bound.
 
 Eligibility
 ^^^^^^^^^^^
@@ -484,33 +510,37 @@ with ``used[c]`` the credits of ``(j, e, c)`` in use in cycle ``n-1``,
 
 ``CT2[j][e][c]``, room for two, is the same check made with ``used[c] + 1``
 in place of ``used[c]``: it is high when class ``c`` could still take a
-credit in that bank after taking one. ``CTO[j][e][c]``, room for the owner,
-is the check for class ``k``, the class of the credit turn ``O[j]`` of cycle
-``n-1``, made with ``used[c] + 1`` in place of ``used[c]``: it is high when
-class ``k`` could still take a credit in that bank after class ``c`` takes
-one. For ``c = k`` it equals ``CT2``. All three are registered together, from
-the same cycle.
+credit in that bank after taking one. ``CTO[j][e][c]``, room for the pool
+turn, is the check for class ``k``, the class of the pool turn ``K[j][e]`` of
+cycle ``n-1``, made with ``used[c] + 1`` in place of ``used[c]``: it is high
+when class ``k`` could still take a credit in that bank after class ``c``
+takes one. For ``c = k`` it equals ``CT2``. All three are registered
+together, from the same cycle.
 
 In cycle 0 every ``CT``, ``CT2`` and ``CTO`` is high. The unicast queues of
 input ``i`` can take a credit of class ``c`` in egress bank ``e`` of output
-``j`` in cycle ``n`` when ``CT[j][e][c]`` is high in cycle ``n`` and, with
-``O[j] = (t, k, v)`` of cycle ``n-1``, one of these holds in cycle ``n``:
+``j`` in cycle ``n`` when ``CT[j][e][c]`` is high in cycle ``n`` and both of
+these hold, with the credit turn ``O[j][c] = (t, v)``, the committed head
+bank ``H`` of queue ``(t, j, c)`` and the pool turn ``K[j][e] = (k, w)``, all
+of cycle ``n-1``:
 
-* ``v`` is clear, or ``(t, k)`` is ``(i, c)``;
-* ``CT[j][e][k]`` is low, so the owner's class cannot take a credit there;
-* ``CTO[j][e][c]`` is high.
+* the class turn lets it: ``v`` is clear, ``t`` is ``i``, ``H`` is not
+  ``e``, or ``CT2[j][e][c]`` is high;
+* the pool turn lets it: ``w`` is clear, ``k`` is ``c``,
+  ``CT[j][e][k]`` is low, or ``CTO[j][e][c]`` is high.
 
-A take that this allows never leaves the owner's class without a credit in
-a bank where it had one (see Credit turn). ``CT2[j][e][c]`` high implies that
-one of the three holds. The multicast queues can take a credit when
-``CT[j][e][c]`` is high. Every rule of this document that asks whether a
-class can take a credit reads these: eligibility, requests and the issue
-step read the unicast form for the queue's input, and the multicast step and
-the multicast issue read the multicast form. Both miss the events of the
-cycle before. Credits are taken only by the issue step in phase 0, so ``CT``
-in phase 0 holds every earlier take and misses at most the returns and output
-credit resets of phase 7. A missed return only hides a free credit for one
-more slot, and no counter can exceed its bank.
+A take that this allows never leaves the owner of ``O[j][c]`` without a
+credit of its class in the bank of its head, and never leaves class ``k`` of
+``K[j][e]`` without a credit in bank ``e`` where it had one (see Credit
+turn). ``CT2[j][e][c]`` high implies both. The multicast queues can take a
+credit when ``CT[j][e][c]`` is high. Every rule of this document that asks
+whether a class can take a credit reads these: eligibility, requests and the
+issue step read the unicast form for the queue's input, and the multicast
+step and the multicast issue read the multicast form. Both miss the events
+of the cycle before. Credits are taken only by the issue step in phase 0, so
+``CT`` in phase 0 holds every earlier take and misses at most the returns and
+output credit resets of phase 7. A missed return only hides a free credit
+for one more slot, and no counter can exceed its bank.
 
 Queue ``(i, j, c)`` is eligible when ``band >= 1``, ``PM[j][c]`` is low and
 input ``i`` can take a credit of class ``c`` in bank ``h`` of output ``j``. At
@@ -519,48 +549,79 @@ an issue step the issue pause stands in place of ``PM``.
 Credit turn
 ^^^^^^^^^^^
 
-When an output frees its credits one at a time, the promoted queues for that
-output take its last free credit of each bank in turn, whatever their class,
-so that the engine that issues first after each return cannot give it to the
-same queue every time. Queue ``(i, j, c)`` contends for the turn in cycle
-``n`` when, in cycle ``n``, its ``promoted`` bit is set, ``PM[j][c]`` is low,
-input ``i`` is not held by multicast, and class ``c`` can be given a credit at
-all, which is when ``R[c] >= 1`` or ``pool >= 1`` with the reserves active in
-cycle ``n``. A class with no reserve and no pool never takes a credit, and its
-queues would otherwise hold the turn for good. Input ``i`` is held by multicast in
+When an output frees its credits one at a time, two kinds of turn share its
+last free credits, so that the engine that issues first after each return
+cannot give them to the same queue every time. The credit turn ``O[j][c]``
+orders the promoted queues of class ``c`` for output ``j`` by input, and the
+last credit of class ``c`` in the bank of its owner's head waits for the
+owner. The pool turn ``K[j][e]`` orders the classes whose owners wait in
+bank ``e``, and the last credit of bank ``e`` that its class can take waits
+for that class's owner. A class's turn never waits on another class: an
+owner that cannot get a credit holds only the credits that it could take.
+
+Queue ``(i, j, c)`` contends for the turn in cycle ``n`` when, in cycle
+``n``, its ``promoted`` bit is set, ``PM[j][c]`` is low, input ``i`` is not
+held by multicast, and class ``c`` can be given a credit at all, which is
+when ``R[c] >= 1`` or ``pool >= 1`` with the reserves active in cycle ``n``.
+A class with no reserve and no pool never takes a credit, and its queues
+would otherwise hold the turn for good. Input ``i`` is held by multicast in
 cycles ``8S`` to ``8S+7`` when the multicast step for the engine of slot
-``S`` gave it a grant (see Multicast), and in no cycle otherwise. The queues
-of output ``j`` are taken in the order of ``4 * i + c``. ``O[j]`` is updated
-at the end of every cycle ``n`` from the contenders of cycle ``n``:
+``S`` gave it a grant (see Multicast), and in no cycle otherwise.
+``O[j][c]`` is updated at the end of every cycle ``n`` from the contenders
+of cycle ``n``:
 
-* when ``v`` is set and queue ``(t, j, k)`` contends, ``O`` holds;
-* otherwise, when some queue for output ``j`` contends, ``(t, k)`` becomes
-  the first contender in the order ``4 * t + k + 1``, ``4 * t + k + 2``,
-  ..., ``4 * t + k`` (modulo ``4 * NUM_PORTS``) and ``v`` is set;
-* otherwise ``v`` clears and ``t`` and ``k`` hold.
+* when ``v`` is set and queue ``(t, j, c)`` contends, ``O[j][c]`` holds;
+* otherwise, when the queue of class ``c`` of some input contends for
+  output ``j``, ``t`` becomes the first such input in the order ``t+1``,
+  ``t+2``, ..., ``t`` (modulo ``NUM_PORTS``) and ``v`` is set;
+* otherwise ``v`` clears and ``t`` holds.
 
-Queue ``(t, j, k)`` is the owner while ``v`` is set. It keeps the turn while
+Queue ``(t, j, c)`` is the owner while ``v`` is set. It keeps the turn while
 it contends: until its promoted head is issued or its input is flushed,
 which clears its ``promoted`` bit, and otherwise until its class is paused
-at output ``j``, a multicast step takes its input, or a reserve change leaves
-its class no credit, because then it cannot be matched to use a credit. While it has the turn, another unicast queue
-takes a credit of output ``j`` in a bank where class ``k`` can take one only
-if class ``k`` could still take one after that take (``CTO``, see
-Eligibility). The last credit that the owner can use therefore waits for it,
-whichever class would take it: the owner's class takes the last credit of
-its own reserve and of the shared pool in turn with every other class that
-shares them. Credits that class ``k`` cannot use stay open to other classes,
-such as the reserve of another class while class ``k`` is over its own
-reserve and the pool is full. Multicast queues are not bound by the turn.
+at output ``j``, a multicast step takes its input, or a reserve change
+leaves its class no credit, because then it cannot be matched to use a
+credit. While it has the turn, the queues of class ``c`` of the other inputs
+take a credit of class ``c`` in the bank of its committed head only where
+``CT2`` is high, so the last one waits for the owner. In the other bank they
+read ``CT``.
 
-An owner whose head is issued in cycle ``y`` has its ``promoted`` bit cleared
-at the end of ``y``, the turn passes at the end of ``y+1``, and every input
-reads the new owner from cycle ``y+3``, before the next issue step. An owner
-whose input the multicast step for the engine of slot ``S`` takes loses the
-turn at the end of cycle ``8S``, and every input reads the new owner from
-cycle ``8S+2``. A turn therefore reserves at most one credit per bank of its
-output, and only while a promoted queue that can be matched waits for it.
-Without a contender for the output, every input reads ``CT``.
+Class ``c`` waits in bank ``e`` of output ``j`` in cycle ``n`` when, in
+cycle ``n``, ``v`` of ``O[j][c]`` is set, its owner ``(t, j, c)`` contends,
+and the owner's committed head bank ``h`` is ``e``. ``K[j][e]`` is updated
+at the end of every cycle ``n`` from the classes that wait in cycle ``n``:
+
+* when ``w`` is set and class ``k`` waits in bank ``e``, ``K[j][e]`` holds;
+* otherwise, when some class waits in bank ``e``, ``k`` becomes the first
+  such class in the order ``k+1``, ``k+2``, ``k+3``, ``k`` (modulo 4) and
+  ``w`` is set;
+* otherwise ``w`` clears and ``k`` holds.
+
+A class keeps the pool turn of a bank while the same owner of its credit
+turn waits there. While ``K[j][e]`` names class ``k``, a unicast queue of
+another class takes a credit of bank ``e`` where class ``k`` can take one
+only if class ``k`` could still take one after that take (``CTO``, see
+Eligibility). The last credit of bank ``e`` that class ``k`` can use
+therefore waits for its owner, whichever class would take it, and the
+classes take the last credit of the shared pool in turn. Credits that class
+``k`` cannot use stay open: when class ``k`` can take no credit in bank
+``e``, the pool turn holds nothing there, and every class reads its own
+reserve and its credit turn alone. Multicast queues are bound by neither
+turn.
+
+An owner whose head is issued in cycle ``y`` has its ``promoted`` bit
+cleared at the end of ``y``. In cycle ``y+1`` it no longer contends, so at
+the end of ``y+1`` its credit turn passes and a pool turn that names its
+class passes to the next class that waits there, or clears. Every input
+reads both from cycle ``y+3``, before the next issue step. A new owner that
+is the only one to wait in its bank is named by the pool turn at the end of
+``y+2``, and read from cycle ``y+4``. An owner whose input the multicast
+step for the engine of slot ``S`` takes loses the turn at the end of cycle
+``8S``, and every input reads the new owner from cycle ``8S+2``. A credit
+turn therefore reserves at most one credit of its class, in one bank of its
+output, and a pool turn at most one credit of its bank, and only while a
+promoted queue that can be matched waits for it. Without a contender for
+the output, every input reads ``CT``.
 
 Requests
 ^^^^^^^^
@@ -582,8 +643,8 @@ slot ``S`` takes it at the end of cycle ``8S-1``, so its snapshot reflects
 every event of cycle ``8S-3`` or earlier and none later, except credits and
 pauses. Its credit horizon is ``CT`` and ``CT2`` of cycle ``8S-2``, which reflect
 every credit take, return and output credit reset of cycle ``8S-4`` or
-earlier, and the reserves active in cycle ``8S-3``, with the credit turn
-``O`` of cycle ``8S-3``. Its pause horizon is ``PM`` of cycle
+earlier, and the reserves active in cycle ``8S-3``, with the credit and pool
+turns of cycle ``8S-3``. Its pause horizon is ``PM`` of cycle
 ``8S-2``, which reflects the samples of ``egress_xoff_i`` at the ends of cycles
 ``8S-11`` to ``8S-4`` and the output flushes under way in cycle ``8S-2``. The
 engine of slot 0 sees no request.
@@ -958,20 +1019,27 @@ Output flush starting in cycle ``E``                ``PM`` and the issue pause o
                                                     from ``E`` to ``E+19``, so an issue step in ``E``
                                                     gives the output nothing and one in ``E-1`` can
                                                     still send to it.
-Issue of the owner's head in cycle ``y``            ``promoted`` clears at the end of ``y`` and
-                                                    ``O`` passes at the end of ``y+1``. The inputs
-                                                    read the new owner from cycle ``y+3``.
-Promotion of a queue ahead of the owner in order    ``O`` holds. A turn passes only when its owner
-                                                    no longer contends.
+Issue of the owner's head in cycle ``y``            ``promoted`` clears at the end of ``y``, and
+                                                    ``O[j][c]`` and a ``K`` that names class ``c``
+                                                    pass at the end of ``y+1``. The inputs read both
+                                                    from cycle ``y+3``.
+Promotion of a queue ahead of the owner in order    ``O[j][c]`` holds. A turn passes only when its
+                                                    owner no longer contends.
 Multicast step taking the owner's input for the     The owner stops contending in cycle ``8S``. At the
-engine of slot ``S``                                end of ``8S`` ``O`` passes to the next contender,
-                                                    or ``v`` clears when there is none. The inputs
+engine of slot ``S``                                end of ``8S`` ``O[j][c]`` passes to the next
+                                                    contender, or ``v`` clears when there is none, and
+                                                    a ``K`` that names class ``c`` passes. The inputs
                                                     read the change from cycle ``8S+2``.
 Pause of the owner's class at its output            The owner stops contending in the first cycle with
-                                                    ``PM`` high. At the end of it ``O`` passes, or
-                                                    ``v`` clears.
-Last free pool credit of a bank wanted by the       Only the owner's class can take it, because
-owner and by a queue of another class               ``CTO`` of the other class is low.
+                                                    ``PM`` high. At the end of it ``O[j][c]`` passes,
+                                                    or ``v`` clears.
+Owner whose class can take no credit in the bank    The owner keeps ``O[j][c]``, and its class keeps
+of its head                                         ``K[j][e]``. Neither holds a credit back: class
+                                                    ``c`` has none to keep in that bank, and the
+                                                    queues of every other class pass the pool turn
+                                                    there, because ``CT[j][e][c]`` is low.
+Last free pool credit of a bank wanted by the       Only the class of ``K[j][e]`` can take it, because
+owners of two classes                               ``CTO`` of the other class is low.
 Commit of new credit reserves                       The issue of the commit's phase 0 uses the old
                                                     reserves, the next issue the new ones. See
                                                     Configuration timing.
