@@ -1030,9 +1030,10 @@ engine of slot ``S``                                end of ``8S`` ``O[j][c]`` pa
                                                     contender, or ``v`` clears when there is none, and
                                                     a ``K`` that names class ``c`` passes. The inputs
                                                     read the change from cycle ``8S+2``.
-Pause of the owner's class at its output            The owner stops contending in the first cycle with
-                                                    ``PM`` high. At the end of it ``O[j][c]`` passes,
-                                                    or ``v`` clears.
+Pause of the owner's class at its output            No queue of the class contends for the output from
+                                                    the first cycle with ``PM`` high, so at the end of
+                                                    it ``v`` of ``O[j][c]`` clears, and a ``K`` that
+                                                    names class ``c`` passes or clears.
 Owner whose class can take no credit in the bank    The owner keeps ``O[j][c]``, and its class keeps
 of its head                                         ``K[j][e]``. Neither holds a credit back: class
                                                     ``c`` has none to keep in that bank, and the

@@ -20,18 +20,24 @@ changed at the ports:
 * The egress starts a cell of a class in an even cycle unless both pause
   samples since the last even cycle are high, so a pause high in every odd
   cycle no longer stops the class.
-* The promoted queues of an output take its last free credit of each bank
-  in turn, whatever their class (interface specification, Credit turn).
-  While a queue has the turn, another unicast queue takes a credit at that
-  output only where the owner's class keeps room for one after the take. A
-  queue stops contending while its class is paused at the output or its
-  input is held by multicast, so a turn is held only by a queue that can be
-  matched. A promoted queue is therefore served when its output frees one
-  credit at a time, within the second service bound of the specification
-  (Age promotion). Before, the engine that issued first after each return
-  could give the credit to the same input every time, and another promoted
-  input was never served. The first service bound now asks for room for two
-  credits.
+* The promoted queues of each class at an output take the last free credit
+  of their class in turn (the credit turn per output and class), and the
+  classes whose owners wait in a bank take the last credit of that bank
+  that they can use in turn (the pool turn per output and bank, interface
+  specification, Credit turn). While a queue has the credit turn, the other
+  inputs' queues of its class take that class's last credit in the bank of
+  the owner's head only where room for two is left. While a class has the
+  pool turn of a bank, the queues of other classes take a credit there only
+  where that class keeps room for one. A queue stops contending while its
+  class is paused at the output or its input is held by multicast, so a
+  turn is held only by a queue that can be matched, and an owner whose
+  class cannot take a credit holds back no credit from any other class. A
+  promoted queue is therefore served when its output frees one credit at a
+  time, within the second service bound of the specification (Age
+  promotion), which depends only on the credits of the queue's own class.
+  Before, the engine that issued first after each return could give the
+  credit to the same input every time, and another promoted input was never
+  served. The first service bound now asks for room for two credits.
 * ``a_held_while_waiting`` of the control block checked that ``pwdata_i``
   holds through the wait states of a read, which APB does not ask. The check
   (``a_write_data_held``) now covers writes only.

@@ -60,10 +60,11 @@ two-bank egress buffers.
   in the first iteration of the top band issues a promoted queue within its
   age limit plus `4 * NUM_PORTS + 3` slots (131 at 32 ports), whatever the
   other queues request, while its class is open and has room for two credits
-  at its output. When the output frees its credits one at a time, its
-  promoted queues take its last free credit in turn, whatever their class,
-  and a second, longer bound holds (interface specification, Age promotion
-  and Credit turn).
+  at its output. When the output frees its credits one at a time, the
+  promoted queues of each class take the last free credit of their class in
+  turn, the classes take the last free credit of the shared pool in turn,
+  and a second, longer bound holds that depends on the queue's own class
+  alone (interface specification, Age promotion and Credit turn).
 - A multicast step ahead of each engine with fanout splitting, a residue
   carried to later slots, and a speculative head that looks past grants not
   yet issued. A multicast cell is stored and read once per slot and
