@@ -20,6 +20,7 @@ module emb_rb_credit
     input credit_cancel_t [NUM_PORTS-1:0][NUM_BANKS-1:0] cancel_i,
     input logic [NUM_PORTS-1:0] reset_i,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] promoted_i,
+    input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] head_bank_i,
     input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_i,
     input logic [NUM_PORTS-1:0] held_i,
     output logic [NUM_READERS-1:0][NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_o
@@ -28,8 +29,6 @@ module emb_rb_credit
   // Reserve sums reach four times the largest reserve
   localparam int unsigned SUM_W = CREDIT_W + 2;
   localparam int unsigned TURN_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
-  localparam int unsigned NUM_QUEUES = NUM_CLASSES * NUM_PORTS;
-  localparam int unsigned QUEUE_W = $clog2(NUM_QUEUES);
   localparam logic [CREDIT_W-1:0] BANK_LIMIT = CREDIT_W'(EGRESS_BANK_CELLS);
   localparam logic [CREDIT_W-1:0] BANK_LIMIT_TWO = CREDIT_W'(EGRESS_BANK_CELLS - 1);
 
@@ -110,72 +109,70 @@ module emb_rb_credit
     end
   end
 
-  // Queues that contend for the turn of each output, in the order 4 * input + class: promoted,
-  // with the class open at the output and funded, and the input not taken by the multicast step
-  logic [NUM_PORTS-1:0][NUM_QUEUES-1:0] contenders;
+  // Inputs that contend for the turn of each output and class: promoted, with the class open
+  // at the output and funded, and the input not taken by the multicast step
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] contenders;
 
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          contenders[j][NUM_CLASSES*i+c] = promoted_i[i][j][c] && !pause_i[j][c] && !held_i[i] &&
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          contenders[j][c][i] = promoted_i[i][j][c] && !pause_i[j][c] && !held_i[i] &&
               class_funded[c];
         end
       end
     end
   end
 
-  // Credit turn per output. The owner keeps it while its queue contends, and otherwise it goes
-  // to the first contender after the owner, the owner itself last.
-  logic [NUM_PORTS-1:0][ TURN_W-1:0] turn_q  /* verilator public_flat_rd */;
-  logic [NUM_PORTS-1:0][CLASS_W-1:0] turn_class_q  /* verilator public_flat_rd */;
-  logic [NUM_PORTS-1:0]              turn_valid_q  /* verilator public_flat_rd */;
+  // Credit turn per output and class
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][TURN_W-1:0] turn_q  /* verilator public_flat_rd */;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]             turn_valid_q  /* verilator public_flat_rd */;
 
-  logic [NUM_PORTS-1:0][ TURN_W-1:0] turn_d;
-  logic [NUM_PORTS-1:0][CLASS_W-1:0] turn_class_d;
-  logic [NUM_PORTS-1:0]              turn_valid_d;
-  logic [NUM_PORTS-1:0][QUEUE_W-1:0] owner_queue;
-  logic [NUM_PORTS-1:0]              owner_contends;
-  logic [NUM_PORTS-1:0]              next_valid;
-  logic [NUM_PORTS-1:0][QUEUE_W-1:0] next_queue;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][TURN_W-1:0] turn_d;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]             turn_valid_d;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]             owner_contends;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]             owner_head;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]             next_valid;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][TURN_W-1:0] next_input;
 
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_turn_output
-    logic [   QUEUE_W-1:0] search_from;
-    logic [NUM_QUEUES-1:0] owner_onehot;
-    logic                  unused_onehot;
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_turn_class
+      logic [TURN_W-1:0] search_from;
+      logic [NUM_PORTS-1:0] next_onehot;
+      logic unused_onehot;
 
-    // Start one past the owner. Past the last queue the search finds no request at or above
-    // the pointer and wraps to queue 0.
-    assign owner_queue[j] = QUEUE_W'({turn_q[j], turn_class_q[j]});
-    assign search_from    = owner_queue[j] + 1'b1;
-    assign unused_onehot  = ^owner_onehot;
+      // Search from one past the owner. Past the last input the search finds no request at or
+      // above the pointer and wraps to input 0.
+      assign search_from   = turn_q[j][c] + 1'b1;
+      assign unused_onehot = ^next_onehot;
 
-    emb_rr_arbiter #(
-        .WIDTH(NUM_QUEUES)
-    ) u_search (
-        .request_i     (contenders[j]),
-        .pointer_i     (search_from),
-        .grant_valid_o (next_valid[j]),
-        .grant_index_o (next_queue[j]),
-        .grant_onehot_o(owner_onehot)
-    );
+      emb_rr_arbiter #(
+          .WIDTH(NUM_PORTS)
+      ) u_search (
+          .request_i     (contenders[j][c]),
+          .pointer_i     (search_from),
+          .grant_valid_o (next_valid[j][c]),
+          .grant_index_o (next_input[j][c]),
+          .grant_onehot_o(next_onehot)
+      );
+    end
   end
 
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
-      owner_contends[j] = turn_valid_q[j] && contenders[j][owner_queue[j]];
-      if (owner_contends[j]) begin
-        turn_d[j]       = turn_q[j];
-        turn_class_d[j] = turn_class_q[j];
-        turn_valid_d[j] = 1'b1;
-      end else if (next_valid[j]) begin
-        turn_d[j]       = TURN_W'(next_queue[j] >> CLASS_W);
-        turn_class_d[j] = CLASS_W'(next_queue[j]);
-        turn_valid_d[j] = 1'b1;
-      end else begin
-        turn_d[j]       = turn_q[j];
-        turn_class_d[j] = turn_class_q[j];
-        turn_valid_d[j] = 1'b0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        owner_contends[j][c] = turn_valid_q[j][c] && contenders[j][c][turn_q[j][c]];
+        owner_head[j][c] = head_bank_i[turn_q[j][c]][j][c];
+        if (owner_contends[j][c]) begin
+          turn_d[j][c]       = turn_q[j][c];
+          turn_valid_d[j][c] = 1'b1;
+        end else if (next_valid[j][c]) begin
+          turn_d[j][c]       = next_input[j][c];
+          turn_valid_d[j][c] = 1'b1;
+        end else begin
+          turn_d[j][c]       = turn_q[j][c];
+          turn_valid_d[j][c] = 1'b0;
+        end
       end
     end
   end
@@ -183,41 +180,121 @@ module emb_rb_credit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q       <= '0;
-      turn_class_q <= '0;
       turn_valid_q <= '0;
     end else begin
       turn_q       <= turn_d;
-      turn_class_q <= turn_class_d;
       turn_valid_q <= turn_valid_d;
     end
   end
 
-  // Room for the owner: the check of the owner's class with one more credit of class c in use.
-  // For another class a credit of c raises the pool's use only when c is at or above its
-  // reserve, and the owner's class needs the pool only when it is at or above its own. For the
-  // owner's class it is the check for room for two.
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]                  owner_room;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]                  owner_within_reserve;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_owner;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] turn_open;
+  // Classes whose owner contends with its committed head in each bank
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] waiting;
 
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
       for (int e = 0; e < NUM_BANKS; e++) begin
-        owner_room[j][e] = can_take[j][e][turn_class_q[j]];
-        owner_within_reserve[j][e] = within_reserve[j][e][turn_class_q[j]];
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          if (turn_class_q[j] == CLASS_W'(c)) begin
+          waiting[j][e][c] = owner_contends[j][c] && (owner_head[j][c] == e[0]);
+        end
+      end
+    end
+  end
+
+  // Pool turn per output and bank
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][CLASS_W-1:0] pool_turn_q  /* verilator public_flat_rd */;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]              pool_valid_q  /* verilator public_flat_rd */;
+
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][CLASS_W-1:0] pool_turn_d;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]              pool_valid_d;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]              pool_holds;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]              pool_next_valid;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][CLASS_W-1:0] pool_next_class;
+
+  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_pool_output
+    for (genvar e = 0; e < NUM_BANKS; e++) begin : g_pool_bank
+      logic [CLASS_W-1:0] search_from;
+      logic [NUM_CLASSES-1:0] next_onehot;
+      logic unused_onehot;
+
+      assign search_from   = pool_turn_q[j][e] + 1'b1;
+      assign unused_onehot = ^next_onehot;
+
+      emb_rr_arbiter #(
+          .WIDTH(NUM_CLASSES)
+      ) u_search (
+          .request_i     (waiting[j][e]),
+          .pointer_i     (search_from),
+          .grant_valid_o (pool_next_valid[j][e]),
+          .grant_index_o (pool_next_class[j][e]),
+          .grant_onehot_o(next_onehot)
+      );
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        pool_holds[j][e] = pool_valid_q[j][e] && waiting[j][e][pool_turn_q[j][e]];
+        if (pool_holds[j][e]) begin
+          pool_turn_d[j][e]  = pool_turn_q[j][e];
+          pool_valid_d[j][e] = 1'b1;
+        end else if (pool_next_valid[j][e]) begin
+          pool_turn_d[j][e]  = pool_next_class[j][e];
+          pool_valid_d[j][e] = 1'b1;
+        end else begin
+          pool_turn_d[j][e]  = pool_turn_q[j][e];
+          pool_valid_d[j][e] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_turn_q  <= '0;
+      pool_valid_q <= '0;
+    end else begin
+      pool_turn_q  <= pool_turn_d;
+      pool_valid_q <= pool_valid_d;
+    end
+  end
+
+  // Room for the pool turn: the check of class k of the pool turn with one more credit of class
+  // c in use. For another class a credit of c raises the pool's use only when c is at or above
+  // its reserve, and class k needs the pool only when it is at or above its own. For class k
+  // itself it is the check for room for two.
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]                  pool_class_room;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]                  pool_class_within_reserve;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_owner;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] pool_open;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] class_open;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] turn_open;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] owner_take;
+
+  always_comb begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        pool_class_room[j][e] = can_take[j][e][pool_turn_q[j][e]];
+        pool_class_within_reserve[j][e] = within_reserve[j][e][pool_turn_q[j][e]];
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (pool_turn_q[j][e] == CLASS_W'(c)) begin
             can_take_owner[j][e][c] = can_take_two[j][e][c];
           end else begin
-            can_take_owner[j][e][c] = bank_room_two[j][e] && (owner_within_reserve[j][e] ||
+            can_take_owner[j][e][c] = bank_room_two[j][e] && (pool_class_within_reserve[j][e] ||
                 (within_reserve[j][e][c] ? pool_room[j][e] : pool_room_two[j][e]));
           end
 
-          // Open to every unicast reader: no turn, an owner's class with no credit here, or
-          // room left for it after the take
-          turn_open[j][e][c] = can_take[j][e][c] &&
-              (!turn_valid_q[j] || !owner_room[j][e] || can_take_owner[j][e][c]);
+          // Pool turn clear, of this class, without room for its class, or room left after
+          pool_open[j][e][c] = !pool_valid_q[j][e] || (pool_turn_q[j][e] == CLASS_W'(c)) ||
+              !pool_class_room[j][e] || can_take_owner[j][e][c];
+
+          // Class turn clear, its owner's head in the other bank, or room for two
+          class_open[j][e][c] = !turn_valid_q[j][c] || (owner_head[j][c] != e[0]) ||
+              can_take_two[j][e][c];
+
+          // Open to every unicast reader, and to the owner of the class turn alone
+          turn_open[j][e][c] = can_take[j][e][c] && pool_open[j][e][c] && class_open[j][e][c];
+          owner_take[j][e][c] = can_take[j][e][c] && pool_open[j][e][c];
         end
       end
     end
@@ -225,9 +302,8 @@ module emb_rb_credit
 
   // Register the check once per reader. Credits are taken only in phase 0, so the value of the
   // cycle before already holds the previous issue's takes and can only hide a credit returned
-  // since. A slice reads the part open to every input, or room for one where it owns the turn,
-  // and the multicast scheduler reads the plain check. Each copy drives one reader alone, and
-  // keep stops synthesis from merging copies with equal inputs.
+  // since. Each copy drives one reader alone, and keep stops synthesis from merging copies with
+  // equal inputs.
   for (genvar reader = 0; reader < NUM_READERS; reader++) begin : g_reader
     logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] reader_check;
 
@@ -237,9 +313,9 @@ module emb_rb_credit
       always_comb begin
         for (int j = 0; j < NUM_PORTS; j++) begin
           for (int c = 0; c < NUM_CLASSES; c++) begin
-            owner_here[j][c] = (turn_q[j] == TURN_W'(reader)) && (turn_class_q[j] == CLASS_W'(c));
+            owner_here[j][c] = (turn_q[j][c] == TURN_W'(reader));
             for (int e = 0; e < NUM_BANKS; e++) begin
-              reader_check[j][e][c] = turn_open[j][e][c] || (can_take[j][e][c] && owner_here[j][c]);
+              reader_check[j][e][c] = turn_open[j][e][c] || (owner_take[j][e][c] && owner_here[j][c]);
             end
           end
         end
@@ -478,7 +554,7 @@ module emb_rb_credit
         ((in_use[k] < RULE_W'(reserve[k])) || (pool_used < pool));
   endfunction
 
-  // Room for one, for two and for the owner from the rule, against the checks
+  // Room for one, for two and for the class of the pool turn from the rule, against the checks
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] rule_one;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] rule_two;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] rule_owner;
@@ -489,7 +565,7 @@ module emb_rb_credit
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
           rule_one[j][e][c]   = credit_rule(used[j][e], reserve_i, c, NUM_CLASSES);
           rule_two[j][e][c]   = credit_rule(used[j][e], reserve_i, c, c);
-          rule_owner[j][e][c] = credit_rule(used[j][e], reserve_i, 32'(turn_class_q[j]), c);
+          rule_owner[j][e][c] = credit_rule(used[j][e], reserve_i, 32'(pool_turn_q[j][e]), c);
         end
       end
     end
@@ -499,14 +575,34 @@ module emb_rb_credit
       a_checks_follow_rule,
       (can_take == rule_one) && (can_take_two == rule_two) && (can_take_owner == rule_owner))
 
-  // Keep the checks and the turn of the cycle before, which every reader's copy was made from
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] room_one_q;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] room_two_q;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] room_owner_q;
-  logic [NUM_PORTS-1:0][   TURN_W-1:0]                  turn_seen_q;
-  logic [NUM_PORTS-1:0][  CLASS_W-1:0]                  turn_class_seen_q;
-  logic [NUM_PORTS-1:0]                                 turn_seen_valid_q;
-  logic [NUM_PORTS-1:0]                                 contended_seen_q;
+  // Head bank of each owner, picked apart from the design's select
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_of_owner;
+
+  always_comb begin
+    head_of_owner = '0;
+    for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+          if (32'(turn_q[j][c]) == i) begin
+            head_of_owner[j][c] = head_bank_i[i][j][c];
+          end
+        end
+      end
+    end
+  end
+
+  // Keep the checks, both turns and the owners' head banks of the cycle before, which every
+  // reader's copy was made from
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] room_one_q;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] room_two_q;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] room_owner_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][     TURN_W-1:0] turn_seen_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                  turn_seen_valid_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                  head_seen_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                  contended_seen_q;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0][    CLASS_W-1:0] pool_seen_q;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0]                  pool_seen_valid_q;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0]                  waited_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -514,22 +610,33 @@ module emb_rb_credit
       room_two_q        <= '1;
       room_owner_q      <= '1;
       turn_seen_q       <= '0;
-      turn_class_seen_q <= '0;
       turn_seen_valid_q <= '0;
+      head_seen_q       <= '0;
       contended_seen_q  <= '0;
+      pool_seen_q       <= '0;
+      pool_seen_valid_q <= '0;
+      waited_seen_q     <= '0;
     end else begin
       room_one_q        <= rule_one;
       room_two_q        <= rule_two;
       room_owner_q      <= rule_owner;
       turn_seen_q       <= turn_q;
-      turn_class_seen_q <= turn_class_q;
       turn_seen_valid_q <= turn_valid_q;
+      head_seen_q       <= head_of_owner;
       contended_seen_q  <= owner_contends;
+      pool_seen_q       <= pool_turn_q;
+      pool_seen_valid_q <= pool_valid_q;
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        for (int e = 0; e < NUM_BANKS; e++) begin
+          waited_seen_q[j][e] <= pool_valid_q[j][e] && waiting[j][e][pool_turn_q[j][e]];
+        end
+      end
     end
   end
 
-  // A unicast reader sees room for one where no turn was valid, where it owned the turn in that
-  // class, where the owner's class had no room, or where room was left for the owner after the
+  // A unicast reader sees room for one where both turns let it: the class turn is clear, names
+  // the reader, has its owner's head in the other bank or leaves room for two, and the pool
+  // turn is clear, names the class, has no room for its class or leaves room for it after the
   // take. The multicast reader sees room for one. Room for two opens every unicast reader.
   logic form_fault;
   logic two_open_fault;
@@ -546,9 +653,11 @@ module emb_rb_credit
                 form_fault = 1'b1;
               end
             end else begin
-              if (can_take_o[reader][j][e][c] != (room_one_q[j][e][c] && (!turn_seen_valid_q[j] ||
-                  ((32'(turn_seen_q[j]) == reader) && (turn_class_seen_q[j] == CLASS_W'(c))) ||
-                  !room_one_q[j][e][turn_class_seen_q[j]] || room_owner_q[j][e][c]))) begin
+              if (can_take_o[reader][j][e][c] != (room_one_q[j][e][c] &&
+                  (!turn_seen_valid_q[j][c] || (32'(turn_seen_q[j][c]) == reader) ||
+                   (head_seen_q[j][c] != e[0]) || room_two_q[j][e][c]) &&
+                  (!pool_seen_valid_q[j][e] || (pool_seen_q[j][e] == CLASS_W'(c)) ||
+                   !room_one_q[j][e][pool_seen_q[j][e]] || room_owner_q[j][e][c]))) begin
                 form_fault = 1'b1;
               end
               if (room_two_q[j][e][c] && !can_take_o[reader][j][e][c]) begin
@@ -564,19 +673,18 @@ module emb_rb_credit
   `EMB_ASSERT(a_reader_forms, !form_fault)
   `EMB_ASSERT(a_room_two_opens, !two_open_fault)
 
-  // Room for two implies room for one
-  `EMB_ASSERT(a_room_two_within_one, (room_two_q & ~room_one_q) == '0)
-
   // Every take had room for one, and each unicast take or copy read its own reader's copy. A
-  // unicast take by a queue other than a valid owner found the owner's class without room in
-  // that bank, or left room for it, so the last credit that the owner can use is never taken
-  // from it by another unicast queue.
+  // unicast take by an input other than the owner of its class, in the owner's head bank, had
+  // room for two. A unicast take of another class than that of the pool turn, in a bank where
+  // the pool turn's class had room, left room for it.
   logic take_fault;
-  logic turn_take_fault;
+  logic class_take_fault;
+  logic pool_take_fault;
 
   always_comb begin
     take_fault = 1'b0;
-    turn_take_fault = 1'b0;
+    class_take_fault = 1'b0;
+    pool_take_fault = 1'b0;
     for (int j = 0; j < NUM_PORTS; j++) begin
       for (int e = 0; e < NUM_BANKS; e++) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -587,10 +695,15 @@ module emb_rb_credit
             if (take_source[j][e][c][i] && !can_take_o[i][j][e][c]) begin
               take_fault = 1'b1;
             end
-            if (take_source[j][e][c][i] && turn_seen_valid_q[j] &&
-                ((32'(turn_seen_q[j]) != i) || (turn_class_seen_q[j] != CLASS_W'(c))) &&
-                room_one_q[j][e][turn_class_seen_q[j]] && !room_owner_q[j][e][c]) begin
-              turn_take_fault = 1'b1;
+            if (take_source[j][e][c][i] && turn_seen_valid_q[j][c] &&
+                (32'(turn_seen_q[j][c]) != i) && (head_seen_q[j][c] == e[0]) &&
+                !room_two_q[j][e][c]) begin
+              class_take_fault = 1'b1;
+            end
+            if (take_source[j][e][c][i] && pool_seen_valid_q[j][e] &&
+                (pool_seen_q[j][e] != CLASS_W'(c)) && room_one_q[j][e][pool_seen_q[j][e]] &&
+                !room_owner_q[j][e][c]) begin
+              pool_take_fault = 1'b1;
             end
             if ((NUM_READERS > NUM_PORTS) && copy_source[j][e][c][i] &&
                 !can_take_o[NUM_READERS-1][j][e][c]) begin
@@ -603,60 +716,104 @@ module emb_rb_credit
   end
 
   `EMB_ASSERT(a_take_has_credit, !take_fault)
-  `EMB_ASSERT(a_turn_take, !turn_take_fault)
+  `EMB_ASSERT(a_class_turn_take, !class_take_fault)
+  `EMB_ASSERT(a_pool_turn_take, !pool_take_fault)
 
-  // The turn holds while its owner contends, and a valid turn names a queue that contended in
-  // the cycle before
+  // Each class turn holds while its owner contends and a valid one names a contender. Each pool
+  // turn holds while its class waits in its bank and a valid one names a waiting class.
   logic hold_fault;
   logic owner_fault;
+  logic pool_hold_fault;
+  logic pool_class_fault;
 
   always_comb begin
-    hold_fault  = 1'b0;
-    owner_fault = 1'b0;
+    hold_fault       = 1'b0;
+    owner_fault      = 1'b0;
+    pool_hold_fault  = 1'b0;
+    pool_class_fault = 1'b0;
     for (int j = 0; j < NUM_PORTS; j++) begin
-      if (contended_seen_q[j] && (!turn_valid_q[j] || (turn_q[j] != turn_seen_q[j]) ||
-                                  (turn_class_q[j] != turn_class_seen_q[j]))) begin
-        hold_fault = 1'b1;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (contended_seen_q[j][c] && (!turn_valid_q[j][c] || (turn_q[j][c] != turn_seen_q[j][c])))
+        begin
+          hold_fault = 1'b1;
+        end
+        if (turn_valid_d[j][c] && !contenders[j][c][turn_d[j][c]]) begin
+          owner_fault = 1'b1;
+        end
       end
-      if (turn_valid_d[j] && !contenders[j][QUEUE_W'({turn_d[j], turn_class_d[j]})]) begin
-        owner_fault = 1'b1;
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        if (waited_seen_q[j][e] && (!pool_valid_q[j][e] || (pool_turn_q[j][e] != pool_seen_q[j][e])))
+        begin
+          pool_hold_fault = 1'b1;
+        end
+        if (pool_valid_d[j][e] && !waiting[j][e][pool_turn_d[j][e]]) begin
+          pool_class_fault = 1'b1;
+        end
       end
     end
   end
 
   `EMB_ASSERT(a_turn_holds, !hold_fault)
-  `EMB_ASSERT(a_turn_owner_contended, !owner_fault)
-`endif
+  `EMB_ASSERT(a_turn_owner_contends, !owner_fault)
+  `EMB_ASSERT(a_pool_turn_holds, !pool_hold_fault)
+  `EMB_ASSERT(a_pool_turn_class_waits, !pool_class_fault)
 
-  // A turn passes only to the first contender after the owner in the order of 4 * input +
-  // class, the owner itself last, and with no contender it clears and keeps its queue
+  // A turn passes only to the first candidate after its holder in order, the holder itself
+  // last, and with no candidate it clears and keeps its holder
   logic pass_fault;
+  logic pool_pass_fault;
 
-  // Steps from one past the owner to a queue, around the order
-  function automatic int unsigned queue_distance(input int unsigned owner,
-                                                 input int unsigned queue);
-    return (queue > owner) ? queue - owner - 1 : queue + NUM_QUEUES - owner - 1;
+  // Steps from one past a holder to a candidate, around an order of a given size
+  function automatic int unsigned order_distance(input int unsigned holder,
+                                                 input int unsigned candidate,
+                                                 input int unsigned size);
+    return (candidate > holder) ? candidate - holder - 1 : candidate + size - holder - 1;
   endfunction
 
   always_comb begin
     pass_fault = 1'b0;
+    pool_pass_fault = 1'b0;
     for (int j = 0; j < NUM_PORTS; j++) begin
-      if (!owner_contends[j]) begin
-        if (contenders[j] == '0) begin
-          if (turn_valid_d[j] || (turn_d[j] != turn_q[j]) || (turn_class_d[j] != turn_class_q[j])) begin
-            pass_fault = 1'b1;
-          end
-        end else begin
-          if (!turn_valid_d[j] || !contenders[j][QUEUE_W'({turn_d[j], turn_class_d[j]})]) begin
-            pass_fault = 1'b1;
-          end
-          for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-            if (contenders[j][q] && (queue_distance(
-                    32'(owner_queue[j]), q
-                ) < queue_distance(
-                    32'(owner_queue[j]), 32'(QUEUE_W'({turn_d[j], turn_class_d[j]}))
-                ))) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (!(turn_valid_q[j][c] && contenders[j][c][turn_q[j][c]])) begin
+          if (contenders[j][c] == '0) begin
+            if (turn_valid_d[j][c] || (turn_d[j][c] != turn_q[j][c])) begin
               pass_fault = 1'b1;
+            end
+          end else begin
+            if (!turn_valid_d[j][c] || !contenders[j][c][turn_d[j][c]]) begin
+              pass_fault = 1'b1;
+            end
+            for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+              if (contenders[j][c][i] && (order_distance(
+                      32'(turn_q[j][c]), i, NUM_PORTS
+                  ) < order_distance(
+                      32'(turn_q[j][c]), 32'(turn_d[j][c]), NUM_PORTS
+                  ))) begin
+                pass_fault = 1'b1;
+              end
+            end
+          end
+        end
+      end
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        if (!(pool_valid_q[j][e] && waiting[j][e][pool_turn_q[j][e]])) begin
+          if (waiting[j][e] == '0) begin
+            if (pool_valid_d[j][e] || (pool_turn_d[j][e] != pool_turn_q[j][e])) begin
+              pool_pass_fault = 1'b1;
+            end
+          end else begin
+            if (!pool_valid_d[j][e] || !waiting[j][e][pool_turn_d[j][e]]) begin
+              pool_pass_fault = 1'b1;
+            end
+            for (int unsigned k = 0; k < NUM_CLASSES; k++) begin
+              if (waiting[j][e][k] && (order_distance(
+                      32'(pool_turn_q[j][e]), k, NUM_CLASSES
+                  ) < order_distance(
+                      32'(pool_turn_q[j][e]), 32'(pool_turn_d[j][e]), NUM_CLASSES
+                  ))) begin
+                pool_pass_fault = 1'b1;
+              end
             end
           end
         end
@@ -665,6 +822,8 @@ module emb_rb_credit
   end
 
   `EMB_ASSERT(a_turn_first_in_order, !pass_fault)
+  `EMB_ASSERT(a_pool_turn_first_in_order, !pool_pass_fault)
+`endif
 
   // The class-free bank take agrees with the class takes
   logic bank_take_fault;

@@ -33,6 +33,7 @@ module emb_rb_slice
     output xfer_t                                                           grant_o,
     output logic                                                            keep_o,
     output logic         [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                  promoted_o,
+    output logic         [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                  head_bank_o,
     output logic         [ NUM_PORTS-1:0][     BAND_W-1:0]                  req_band_o,
     output logic         [ NUM_PORTS-1:0][     BAND_W-1:0]                  req_band2_o
 );
@@ -428,12 +429,15 @@ module emb_rb_slice
       end
 
       // Empty every queue in every flush cycle, which also drops any notice or stamp of the
-      // input. The second band, head bank and stamp are left alone, because they are read
-      // only beside a band above 0 and the next enqueue notice to an empty queue loads them.
+      // input. The second band and stamp are left alone, because they are read only beside a
+      // band above 0 and the next enqueue notice to an empty queue loads them. The head bank
+      // is cleared, because the credit turn reads it for an owner that the flush has just
+      // taken out.
       if (flush_i) begin
         for (int j = 0; j < NUM_PORTS; j++) begin
           for (int c = 0; c < NUM_CLASSES; c++) begin
             cocc_q[j][c]     <= '0;
+            head_q[j][c]     <= 1'b0;
             band_q[j][c]     <= BAND_NONE;
             promoted_q[j][c] <= 1'b0;
           end
@@ -468,11 +472,12 @@ module emb_rb_slice
     end
   end
 
-  // Promoted bits for the credit turn
+  // Promoted bits and head banks for the credit turn
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        promoted_o[j][c] = promoted_q[j][c];
+        promoted_o[j][c]  = promoted_q[j][c];
+        head_bank_o[j][c] = head_q[j][c];
       end
     end
   end
@@ -577,9 +582,10 @@ module emb_rb_slice
           band_q[next_output][c];
       matched_promoted_d[c] = promoted_q[next_output][c];
 
-      // Empty the queue in a flush, which leaves the head bank alone
+      // Empty the queue in a flush
       if (flush_i) begin
         matched_cocc_d[c] = '0;
+        matched_head_d[c] = 1'b0;
         matched_band_d[c] = BAND_NONE;
         matched_promoted_d[c] = 1'b0;
       end

@@ -66,6 +66,7 @@ module emb_request_builder
   xfer_t       [  NUM_PORTS-1:0]                                                    grant;
   logic        [  NUM_PORTS-1:0]                                                    keep;
   logic        [  NUM_PORTS-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  promoted;
+  logic        [  NUM_PORTS-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  head_bank;
   logic        [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                                   turn_pause_q;
   logic        [  NUM_PORTS-1:0]                                                    mcast_held;
   mcast_xfer_t [  NUM_PORTS-1:0]                                                    mcast_issue;
@@ -137,7 +138,8 @@ module emb_request_builder
     end
   end
 
-  // Credits per output, bank and class, and the credit turn per output
+  // Credits per output, bank and class, the credit turns per output and class and the pool
+  // turns per output and bank
   emb_rb_credit #(
       .NUM_PORTS   (NUM_PORTS),
       .EGRESS_CELLS(EGRESS_CELLS),
@@ -153,6 +155,7 @@ module emb_request_builder
       .cancel_i     (cancel_i),
       .reset_i      (credit_reset_i),
       .promoted_i   (promoted),
+      .head_bank_i  (head_bank),
       .pause_i      (turn_pause_q),
       .held_i       (mcast_held),
       .can_take_o   (can_take)
@@ -188,6 +191,7 @@ module emb_request_builder
         .grant_o            (grant[input_index]),
         .keep_o             (keep[input_index]),
         .promoted_o         (promoted[input_index]),
+        .head_bank_o        (head_bank[input_index]),
         .req_band_o         (req_band_o[input_index]),
         .req_band2_o        (req_band2_o[input_index])
     );

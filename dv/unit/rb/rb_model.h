@@ -108,12 +108,15 @@ class Model {
     check_.assign(ports_ * kBanks * kClasses, true);
     check2_.assign(ports_ * kBanks * kClasses, true);
     check_owner_.assign(ports_ * kBanks * kClasses, true);
-    turn_.assign(ports_, 0);
-    turn_class_.assign(ports_, 0);
-    turn_valid_.assign(ports_, false);
-    seen_turn_.assign(ports_, 0);
-    seen_class_.assign(ports_, 0);
-    seen_valid_.assign(ports_, false);
+    turn_.assign(ports_ * kClasses, 0);
+    turn_valid_.assign(ports_ * kClasses, false);
+    seen_turn_.assign(ports_ * kClasses, 0);
+    seen_valid_.assign(ports_ * kClasses, false);
+    seen_head_.assign(ports_ * kClasses, 0);
+    pool_.assign(ports_ * kBanks, 0);
+    pool_valid_.assign(ports_ * kBanks, false);
+    seen_pool_.assign(ports_ * kBanks, 0);
+    seen_pool_valid_.assign(ports_ * kBanks, false);
     rr_.assign(ports_ * ports_, 0);
     moved_.assign(ports_, -1);
     flushing_.assign(ports_, false);
@@ -134,34 +137,51 @@ class Model {
   bool credit_check(int j, int e, int c) const { return check_[u(j, e, c)]; }
   bool credit_check2(int j, int e, int c) const { return check2_[u(j, e, c)]; }
 
-  // Registered check for room for the owner: the owner's class could still take a credit after
-  // class c takes one
+  // Registered check for room for the pool turn: class k of the pool turn K[j][e] of the cycle
+  // before could still take a credit after class c takes one
   bool credit_check_owner(int j, int e, int c) const { return check_owner_[u(j, e, c)]; }
 
-  // Credit turn of an output in this cycle: the owner's input and class, and its flag
-  int turn(int j) const { return turn_[j]; }
-  int turn_class(int j) const { return turn_class_[j]; }
-  bool turn_valid(int j) const { return turn_valid_[j]; }
+  // Credit turn O[j][c] of this cycle: the owner's input and its flag
+  int turn(int j, int c) const { return turn_[o(j, c)]; }
+  bool turn_valid(int j, int c) const { return turn_valid_[o(j, c)]; }
 
-  // Whether the unicast queues of input i can take a credit of class c in this cycle: room for
-  // one, and with the turn (t, k) of the cycle before valid, queue (i, c) is the owner, class k
-  // has no room in that bank, or class k keeps room after the take
+  // Pool turn K[j][e] of this cycle: the class and its flag
+  int pool_turn(int j, int e) const { return pool_[b(j, e)]; }
+  bool pool_valid(int j, int e) const { return pool_valid_[b(j, e)]; }
+
+  // Whether class c waits in bank e of output j in this cycle: its owner contends with its
+  // committed head in bank e
+  bool waits(int j, int e, int c, const Inputs& in) const {
+    return turn_valid_[o(j, c)] && contends(turn_[o(j, c)], j, c, in) && head(turn_[o(j, c)], j, c) == e;
+  }
+
+  // The class turn of the cycle before lets input i take a credit of class c in bank e: clear,
+  // owned by input i, the owner's head in the other bank, or room for two
+  bool class_open(int i, int j, int e, int c) const {
+    return !seen_valid_[o(j, c)] || seen_turn_[o(j, c)] == i || seen_head_[o(j, c)] != e ||
+           check2_[u(j, e, c)];
+  }
+
+  // The pool turn of the cycle before lets class c take a credit in bank e: clear, of class c,
+  // its class without room there, or room left for its class after the take
+  bool pool_open(int j, int e, int c) const {
+    int k = seen_pool_[b(j, e)];
+    return !seen_pool_valid_[b(j, e)] || k == c || !check_[u(j, e, k)] || check_owner_[u(j, e, c)];
+  }
+
+  // Whether the unicast queues of input i can take a credit of class c in this cycle
   bool can_take(int i, int j, int e, int c) const {
-    if (!check_[u(j, e, c)]) return false;
-    if (!seen_valid_[j]) return true;
-    int k = seen_class_[j];
-    return (seen_turn_[j] == i && k == c) || !check_[u(j, e, k)] || check_owner_[u(j, e, c)];
+    return check_[u(j, e, c)] && class_open(i, j, e, c) && pool_open(j, e, c);
   }
 
-  // Class of the turn of the cycle before, which the unicast checks of this cycle read
-  int read_turn_class(int j) const { return seen_class_[j]; }
-
-  // Whether the turn keeps a credit of class c in bank e of output j from the unicast queues
-  // that do not own it in this cycle
-  bool turn_blocks(int j, int e, int c) const {
-    return seen_valid_[j] && check_[u(j, e, c)] && check_[u(j, e, seen_class_[j])] &&
-           !check_owner_[u(j, e, c)];
+  // Whether the class turn keeps a credit of class c in bank e of output j from the other
+  // inputs in this cycle
+  bool class_blocks(int j, int e, int c) const {
+    return check_[u(j, e, c)] && seen_valid_[o(j, c)] && seen_head_[o(j, c)] == e && !check2_[u(j, e, c)];
   }
+
+  // Whether the pool turn keeps a credit of bank e of output j from class c in this cycle
+  bool pool_blocks(int j, int e, int c) const { return check_[u(j, e, c)] && !pool_open(j, e, c); }
 
   // Pause mask of this cycle: the held pause or the fence of an output flush
   bool pause_mask(int j, int c, const Inputs& in) const { return held(j, c) || in.fence[j]; }
@@ -340,33 +360,53 @@ class Model {
         for (int c = 0; c < kClasses; c++) {
           next_check[u(j, e, c)] = credit_rule(j, e, c, in.cfg);
           next_check2[u(j, e, c)] = credit_rule(j, e, c, in.cfg, c);
-          next_check_owner[u(j, e, c)] = credit_rule(j, e, turn_class_[j], in.cfg, c);
+          next_check_owner[u(j, e, c)] = credit_rule(j, e, pool_[b(j, e)], in.cfg, c);
         }
       }
     }
 
-    // Credit turn of the next cycle from the contenders of this cycle: hold while the owner
-    // contends, else the first contender from the owner's place 4 * t + k plus one, the owner
-    // last
+    // Credit turns of the next cycle from the contenders of this cycle: hold while the owner
+    // contends, else the first contending input from the owner plus one, the owner last
     std::vector<int> next_turn = turn_;
-    std::vector<int> next_turn_class = turn_class_;
     std::vector<bool> next_turn_valid(turn_valid_.size(), false);
-    const int queues = kClasses * ports_;
+    std::vector<int> owner_head(turn_.size(), 0);
     for (int j = 0; j < ports_; j++) {
-      if (turn_valid_[j] && contends(turn_[j], j, turn_class_[j], in)) {
-        next_turn_valid[j] = true;
-        continue;
+      for (int c = 0; c < kClasses; c++) {
+        const int t = turn_[o(j, c)];
+        owner_head[o(j, c)] = head(t, j, c);
+        if (turn_valid_[o(j, c)] && contends(t, j, c, in)) {
+          next_turn_valid[o(j, c)] = true;
+          continue;
+        }
+        for (int k = 1; k <= ports_; k++) {
+          int i = (t + k) % ports_;
+          if (contends(i, j, c, in)) {
+            next_turn[o(j, c)] = i;
+            next_turn_valid[o(j, c)] = true;
+            break;
+          }
+        }
       }
-      int owner = kClasses * turn_[j] + turn_class_[j];
-      for (int k = 1; k <= queues; k++) {
-        int place = (owner + k) % queues;
-        int i = place / kClasses;
-        int c = place % kClasses;
-        if (contends(i, j, c, in)) {
-          next_turn[j] = i;
-          next_turn_class[j] = c;
-          next_turn_valid[j] = true;
-          break;
+    }
+
+    // Pool turns of the next cycle from the classes that wait in this cycle: hold while the
+    // class waits in the bank, else the first waiting class from k plus one, k last
+    std::vector<int> next_pool = pool_;
+    std::vector<bool> next_pool_valid(pool_valid_.size(), false);
+    for (int j = 0; j < ports_; j++) {
+      for (int e = 0; e < kBanks; e++) {
+        const int k = pool_[b(j, e)];
+        if (pool_valid_[b(j, e)] && waits(j, e, k, in)) {
+          next_pool_valid[b(j, e)] = true;
+          continue;
+        }
+        for (int n = 1; n <= kClasses; n++) {
+          int c = (k + n) % kClasses;
+          if (waits(j, e, c, in)) {
+            next_pool[b(j, e)] = c;
+            next_pool_valid[b(j, e)] = true;
+            break;
+          }
         }
       }
     }
@@ -536,11 +576,14 @@ class Model {
     check2_ = next_check2;
     check_owner_ = next_check_owner;
     seen_turn_ = turn_;
-    seen_class_ = turn_class_;
     seen_valid_ = turn_valid_;
+    seen_head_ = owner_head;
+    seen_pool_ = pool_;
+    seen_pool_valid_ = pool_valid_;
     turn_ = next_turn;
-    turn_class_ = next_turn_class;
     turn_valid_ = next_turn_valid;
+    pool_ = next_pool;
+    pool_valid_ = next_pool_valid;
 
     // Shift the held pause of this cycle into its log, then the registered pause into its own
     std::vector<std::array<bool, kClasses>> held_now(ports_);
@@ -558,6 +601,8 @@ class Model {
  private:
   int q(int i, int j, int c) const { return (i * ports_ + j) * kClasses + c; }
   int u(int j, int e, int c) const { return (j * kBanks + e) * kClasses + c; }
+  int o(int j, int c) const { return j * kClasses + c; }
+  int b(int j, int e) const { return j * kBanks + e; }
 
   int ports_;
   int bank_cells_;
@@ -573,16 +618,19 @@ class Model {
   std::vector<int> used_;
   std::vector<bool> check_;   // registered credit check, high in cycle 0
   std::vector<bool> check2_;  // registered check for room for two, high in cycle 0
-  std::vector<bool> check_owner_;  // registered check for room for the owner, high in cycle 0
+  std::vector<bool> check_owner_;  // registered check for room for the pool turn, high in cycle 0
 
-  // Credit turn per output, and the turn of the cycle before, which the unicast credit checks
-  // of this cycle read
+  // Credit turn per output and class and pool turn per output and bank, and both turns and the
+  // owners' head banks of the cycle before, which the unicast credit checks of this cycle read
   std::vector<int> turn_;
-  std::vector<int> turn_class_;
   std::vector<bool> turn_valid_;
+  std::vector<int> pool_;
+  std::vector<bool> pool_valid_;
   std::vector<int> seen_turn_;
-  std::vector<int> seen_class_;
   std::vector<bool> seen_valid_;
+  std::vector<int> seen_head_;
+  std::vector<int> seen_pool_;
+  std::vector<bool> seen_pool_valid_;
   // Registered pause of the last eight cycles and held pause of the last 18, newest first, both
   // low before cycle 0
   std::deque<std::vector<std::array<bool, kClasses>>> pause_log_;

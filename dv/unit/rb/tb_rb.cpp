@@ -442,25 +442,40 @@ class Bench {
     }
   }
 
-  // Compare the design's credit turn with the model's in every cycle
+  // Compare the design's credit turns and pool turns with the model's in every cycle
   void check_turn() {
     const auto& root = *dut_->rootp;
     const auto& owner = root.emb_request_builder__DOT__u_credit__DOT__turn_q;
-    const auto& cls = root.emb_request_builder__DOT__u_credit__DOT__turn_class_q;
     const auto& valid = root.emb_request_builder__DOT__u_credit__DOT__turn_valid_q;
+    const auto& pool = root.emb_request_builder__DOT__u_credit__DOT__pool_turn_q;
+    const auto& pool_valid = root.emb_request_builder__DOT__u_credit__DOT__pool_valid_q;
     constexpr int kTurnW = kPorts > 1 ? std::bit_width(static_cast<unsigned>(kPorts - 1)) : 1;
+    const rb::Model& m = model_;
     for (int j = 0; j < kPorts; j++) {
-      bool dut_valid = get_bits(valid, j, 1) != 0;
-      int dut_owner = static_cast<int>(get_bits(owner, kTurnW * j, kTurnW));
-      int dut_cls = static_cast<int>(get_bits(cls, 2 * j, 2));
-      const rb::Model& m = model_;
-      if (dut_valid != m.turn_valid(j) || dut_owner != m.turn(j) || dut_cls != m.turn_class(j)) {
-        char text[160];
-        std::snprintf(text, sizeof text, "turn of output %d: dut (%d, %d, %d), model (%d, %d, %d)", j,
-                      dut_owner, dut_cls, dut_valid, m.turn(j), m.turn_class(j), m.turn_valid(j));
-        fail(text);
+      for (int c = 0; c < rb::kClasses; c++) {
+        const int flat = j * rb::kClasses + c;
+        bool dut_valid = get_bits(valid, flat, 1) != 0;
+        int dut_owner = static_cast<int>(get_bits(owner, kTurnW * flat, kTurnW));
+        if (dut_valid != m.turn_valid(j, c) || dut_owner != m.turn(j, c)) {
+          char text[160];
+          std::snprintf(text, sizeof text, "credit turn of output %d class %d: dut (%d, %d), model (%d, %d)", j, c,
+                        dut_owner, dut_valid, m.turn(j, c), m.turn_valid(j, c));
+          fail(text);
+        }
+        if (m.turn_valid(j, c)) turn_cycles_++;
       }
-      if (m.turn_valid(j)) turn_cycles_++;
+      for (int e = 0; e < rb::kBanks; e++) {
+        const int flat = j * rb::kBanks + e;
+        bool dut_valid = get_bits(pool_valid, flat, 1) != 0;
+        int dut_cls = static_cast<int>(get_bits(pool, 2 * flat, 2));
+        if (dut_valid != m.pool_valid(j, e) || dut_cls != m.pool_turn(j, e)) {
+          char text[160];
+          std::snprintf(text, sizeof text, "pool turn of output %d bank %d: dut (%d, %d), model (%d, %d)", j, e,
+                        dut_cls, dut_valid, m.pool_turn(j, e), m.pool_valid(j, e));
+          fail(text);
+        }
+        if (m.pool_valid(j, e)) pool_cycles_++;
+      }
     }
   }
 
@@ -763,6 +778,7 @@ class Bench {
   uint64_t turn_held_ = 0;
   uint64_t turn_held_other_ = 0;
   uint64_t turn_cycles_ = 0;
+  uint64_t pool_cycles_ = 0;
   uint64_t flush_notices_ = 0;
   uint64_t single_plane_cells_ = 0;
   uint64_t crossed_cells_ = 0;
@@ -1941,14 +1957,23 @@ void fill_queues(Bench& b, const std::vector<int>& inputs, int j, int cells) {
   }
 }
 
-// Check the credit turn of output j in the model against the expected owner, a queue of
-// class 0 unless named
+// Check the credit turn of output j and a class, class 0 unless named, in the model against
+// the expected owner. The bench compares the design's turns with the model's in every cycle.
 void expect_turn(Bench& b, int j, int owner, const std::string& what, int cls = 0) {
   const rb::Model& m = b.model();
-  b.expect(m.turn_valid(j) && m.turn(j) == owner && m.turn_class(j) == cls,
-           what + ": model turn (" + std::to_string(m.turn(j)) + ", " +
-               std::to_string(m.turn_class(j)) + "), valid " + std::to_string(m.turn_valid(j)) +
-               ", expected (" + std::to_string(owner) + ", " + std::to_string(cls) + ")");
+  b.expect(m.turn_valid(j, cls) && m.turn(j, cls) == owner,
+           what + ": model turn of class " + std::to_string(cls) + " (" + std::to_string(m.turn(j, cls)) +
+               "), valid " + std::to_string(m.turn_valid(j, cls)) + ", expected " + std::to_string(owner));
+}
+
+// Check the pool turn of output j and bank e in the model against the expected class, or
+// against a clear turn for a class of -1
+void expect_pool(Bench& b, int j, int e, int cls, const std::string& what) {
+  const rb::Model& m = b.model();
+  bool ok = cls < 0 ? !m.pool_valid(j, e) : (m.pool_valid(j, e) && m.pool_turn(j, e) == cls);
+  b.expect(ok, what + ": model pool turn of bank " + std::to_string(e) + " (" +
+                   std::to_string(m.pool_turn(j, e)) + "), valid " + std::to_string(m.pool_valid(j, e)) +
+                   ", expected " + std::to_string(cls));
 }
 
 // Serve output j as an engine that matches the favored input whenever it requests, else the
@@ -1993,6 +2018,32 @@ std::string served_text(const std::vector<int>& served) {
   return text;
 }
 
+// Check that the sources share the issues from the first one counted on. A credit turn keeps
+// the last credit of its class only in its owner's head bank, so another input can take the
+// credit of the other bank, and one turn can hold two issues. Every run of twice as many issues
+// as sources must therefore serve each source, and no source may get more than two issues
+// beyond any other.
+void expect_shared(Bench& b, const std::vector<int>& served, const std::vector<int>& sources, size_t first) {
+  const size_t window = 2 * sources.size();
+  for (size_t k = first; k + window <= served.size(); k++) {
+    for (int i : sources) {
+      if (std::find(served.begin() + k, served.begin() + k + window, i) == served.begin() + k + window) {
+        b.fail("issue " + std::to_string(k) + " starts a run of " + std::to_string(window) +
+               " issues that misses input " + std::to_string(i));
+        return;
+      }
+    }
+  }
+  int most = 0;
+  int fewest = 1 << 30;
+  for (int i : sources) {
+    int count = static_cast<int>(std::count(served.begin() + std::min(first, served.size()), served.end(), i));
+    most = std::max(most, count);
+    fewest = std::min(fewest, count);
+  }
+  b.expect(most - fewest <= 2, "the sources' shares differ by more than two issues");
+}
+
 // Directed: promoted inputs of one output take its last free credit in turn, against an engine
 // that would give it to input 0 every time
 bool test_turn_rotation(Bench& b, int inputs) {
@@ -2007,19 +2058,7 @@ bool test_turn_rotation(Bench& b, int inputs) {
   auto served = serve_scarce(b, j, 0, sources, 40 * inputs);
   std::printf("  inputs served in order: %s\n", served_text(served).c_str());
   b.expect(static_cast<int>(served.size()) >= 6 * inputs, "too few issues under scarce credits");
-  for (size_t k = 0; k + inputs <= served.size(); k++) {
-    std::vector<bool> seen(kPorts, false);
-    int distinct = 0;
-    for (int n = 0; n < inputs; n++) {
-      if (!seen[served[k + n]]) distinct++;
-      seen[served[k + n]] = true;
-    }
-    if (distinct != inputs) {
-      b.fail("issue " + std::to_string(k) + " starts a run of " + std::to_string(inputs) +
-             " issues that misses a promoted input");
-      break;
-    }
-  }
+  expect_shared(b, served, sources, 0);
   b.run(16);
   return b.errors() == 0;
 }
@@ -2212,18 +2251,7 @@ bool test_turn_two_classes(Bench& b) {
   b.expect(served.size() >= 12, "too few issues under scarce credits");
 
   // The first issues share the free pool. From the fifth on, every credit comes back alone.
-  int served_one = 0;
-  int served_two = 0;
-  for (size_t k = 4; k < served.size(); k++) {
-    (served[k] == 1 ? served_one : served_two)++;
-    if (k + 1 < served.size() && served[k] == served[k + 1]) {
-      b.fail("issues " + std::to_string(k) + " and " + std::to_string(k + 1) +
-             " both serve input " + std::to_string(served[k]));
-      break;
-    }
-  }
-  b.expect(served_two > 0 && std::abs(served_one - served_two) <= 1,
-           "the two classes share the freed credits");
+  expect_shared(b, served, {1, 2}, 4);
   b.run(16);
   return b.errors() == 0;
 }
@@ -2322,8 +2350,9 @@ bool test_turn_mcast_held(Bench& b) {
   return b.errors() == 0;
 }
 
-// Directed: a pause of the owner's class at its output stops it contending, and the turn passes
-// at the end of the first cycle of the pause mask
+// Directed: a pause of the owner's class at its output stops it contending, so its credit turn
+// clears and the pool turn that names its class passes, both at the end of the first cycle of
+// the pause mask
 bool test_turn_paused(Bench& b) {
   b.reset();
   const int j = kPorts - 1;
@@ -2334,6 +2363,8 @@ bool test_turn_paused(Bench& b) {
   fill_queue(b, 2, j, 1, 2);
   b.run_slots(2);
   expect_turn(b, j, 1, "input 1 promoted first");
+  expect_turn(b, j, 2, "input 2 promoted later", 1);
+  expect_pool(b, j, 0, 0, "class 0 waited first");
   for (int c = 0; c < 4; c++) b.in().pause[j][c] = c == 0;
   int cycles = 0;
   while (!b.model().pause_mask(j, 0, b.in()) && cycles < 16) {
@@ -2343,50 +2374,63 @@ bool test_turn_paused(Bench& b) {
   }
   b.expect(cycles == 8, "the pause reaches the mask after eight cycles");
   expect_turn(b, j, 1, "the owner contended in the cycle before");
+  expect_pool(b, j, 0, 0, "class 0 waited in the cycle before");
   b.step();
-  expect_turn(b, j, 2, "paused owner loses the turn", 1);
+  b.expect(!b.model().turn_valid(j, 0) && b.model().turn(j, 0) == 1,
+           "paused owner loses the turn, which clears with no other contender");
+  expect_pool(b, j, 0, 1, "the pool turn passes to the class that still waits");
+  expect_turn(b, j, 2, "the other class keeps its turn", 1);
   b.in().pause[j][0] = false;
   b.run_slots(2);
-  expect_turn(b, j, 2, "the turn holds after the pause ends", 1);
+  expect_turn(b, j, 1, "the owner takes the turn again once its class opens");
+  expect_pool(b, j, 0, 1, "the pool turn holds while its class waits");
   b.run(16);
   return b.errors() == 0;
 }
 
-// Directed: the turn passes in the order of 4 * input + class. Input 1 owns it with class 2,
-// then input 1 class 3, input 2 class 0 and, around the end, input 0 class 1 follow.
+// Directed: a credit turn passes in input order from one past its owner and wraps, a pool turn
+// passes to the next class that waits, and with no contender a credit turn clears and keeps
+// its input
 bool test_turn_order(Bench& b) {
   b.reset();
   const int j = kPorts - 1;
   commit(b, config(2, {1, 2, 4, 8}, {8, 8, 8, 8}, 1));
   b.run(16);
-  enq(b, 1, j, 2, 0);
+  enq(b, 2, j, 1, 0);
   b.run_slots(2);
-  expect_turn(b, j, 1, "input 1 class 2 promoted alone", 2);
+  expect_turn(b, j, 2, "input 2 class 1 promoted alone", 1);
+  expect_pool(b, j, 0, 1, "class 1 waits in bank 0");
   b.in().enq[0] = rb::Enq{true, j, 1, 0};
-  b.in().enq[1] = rb::Enq{true, j, 3, 0};
-  b.in().enq[2] = rb::Enq{true, j, 0, 0};
+  b.in().enq[3] = rb::Enq{true, j, 1, 0};
+  b.in().enq[1] = rb::Enq{true, j, 2, 0};
   b.step();
   b.run_slots(2);
-  expect_turn(b, j, 1, "later promotions leave the turn", 2);
+  expect_turn(b, j, 2, "later promotions leave the turn", 1);
+  expect_turn(b, j, 1, "class 2 has a turn of its own", 2);
+  expect_pool(b, j, 0, 1, "the pool turn holds while class 1 waits");
   struct Pass {
     int input;
-    int cls;
     int next_input;
-    int next_cls;
   };
-  const Pass passes[] = {{1, 2, 1, 3}, {1, 3, 2, 0}, {2, 0, 0, 1}};
+  const Pass passes[] = {{2, 3}, {3, 0}};
   for (const Pass& pass : passes) {
     auto x = b.issue(single_match(pass.input, j));
-    b.expect(x[pass.input].count == 1 && x[pass.input].cls == pass.cls, "the owner's class is issued");
+    b.expect(x[pass.input].count == 1 && x[pass.input].cls == 1, "the owner's class is issued");
     b.step();
-    expect_turn(b, j, pass.next_input, "next in order", pass.next_cls);
+    expect_turn(b, j, pass.next_input, "next in order", 1);
+    expect_pool(b, j, 0, 2, "the pool turn passes to class 2 with the owner's issue");
   }
   auto x = b.issue(single_match(0, j));
   b.expect(x[0].count == 1 && x[0].cls == 1, "the last owner is issued");
   b.step();
   const rb::Model& m = b.model();
-  b.expect(!m.turn_valid(j) && m.turn(j) == 0 && m.turn_class(j) == 1,
-           "with no contender the turn clears and keeps its queue");
+  b.expect(!m.turn_valid(j, 1) && m.turn(j, 1) == 0, "with no contender the turn clears and keeps its input");
+  expect_turn(b, j, 1, "class 2 keeps its turn", 2);
+  x = b.issue(single_match(1, j));
+  b.expect(x[1].count == 1 && x[1].cls == 2, "the class 2 owner is issued");
+  b.step();
+  expect_pool(b, j, 0, -1, "with no class waiting the pool turn clears");
+  b.expect(m.pool_turn(j, 0) == 2, "a clear pool turn keeps its class");
   b.run(16);
   return b.errors() == 0;
 }
@@ -2402,7 +2446,7 @@ bool test_turn_unfunded(Bench& b) {
   fill_queue(b, 0, j, 1, 2);
   b.run_slots(2);
   b.run_to_phase(7);
-  b.expect(!b.model().turn_valid(j), "an unfunded class leaves the turn clear");
+  b.expect(!b.model().turn_valid(j, 1), "an unfunded class leaves the turn clear");
   b.expect(b.dut_req(0, j) == 0, "the unfunded class requests nothing");
   fill_queue(b, 1, j, 0, 16);
   fill_queue(b, 2, j, 0, 16);
@@ -2412,13 +2456,7 @@ bool test_turn_unfunded(Bench& b) {
   auto served = serve_scarce(b, j, 1, {1, 2}, 240, 8);
   std::printf("  inputs served in order: %s\n", served_text(served).c_str());
   b.expect(served.size() >= 12, "too few issues under scarce credits");
-  for (size_t k = 2; k + 1 < served.size(); k++) {
-    if (served[k] == served[k + 1]) {
-      b.fail("issues " + std::to_string(k) + " and " + std::to_string(k + 1) + " both serve input " +
-             std::to_string(served[k]));
-      break;
-    }
-  }
+  expect_shared(b, served, {1, 2}, 2);
   b.expect(b.model().cocc(0, j, 1) == 2, "the unfunded queue keeps its cells");
   b.run(16);
   return b.errors() == 0;
@@ -2610,17 +2648,13 @@ bool test_random(Bench& b, uint64_t seed, int slots, bool mix_weight = false) {
       }
       if (p == 7) b.next_cfg() = staged;
 
-      // Count the credits that a turn keeps from the queues that do not own it, of the owner's
-      // class and of the other classes
+      // Count the credits that a class turn keeps from the other inputs of its class, and that
+      // a pool turn keeps from the other classes
       for (int j = 0; j < kPorts; j++) {
         for (int e = 0; e < 2; e++) {
           for (int c = 0; c < 4; c++) {
-            if (!m.turn_blocks(j, e, c)) continue;
-            if (c == m.read_turn_class(j)) {
-              b.turn_held_++;
-            } else {
-              b.turn_held_other_++;
-            }
+            if (m.class_blocks(j, e, c)) b.turn_held_++;
+            if (m.pool_blocks(j, e, c)) b.turn_held_other_++;
           }
         }
       }
@@ -2728,9 +2762,10 @@ int main(int argc, char** argv) {
       std::printf("  top band requests %llu, head stamps %llu\n",
                   static_cast<unsigned long long>(b.top_band_seen_),
                   static_cast<unsigned long long>(b.stamps_sent()));
-      std::printf("  cycles with a valid turn %llu, credits held by a turn from its own class %llu, "
-                  "from other classes %llu\n",
+      std::printf("  cycles with a valid credit turn %llu, with a valid pool turn %llu, credits held by "
+                  "a credit turn %llu, by a pool turn %llu\n",
                   static_cast<unsigned long long>(b.turn_cycles_),
+                  static_cast<unsigned long long>(b.pool_cycles_),
                   static_cast<unsigned long long>(b.turn_held_),
                   static_cast<unsigned long long>(b.turn_held_other_));
       std::printf("  flushes %llu, cancelled transfers %llu, notices ignored in a flush %llu\n",
@@ -2748,10 +2783,10 @@ int main(int argc, char** argv) {
     });
   }
 
-  // A turn of one class keeps a credit from another class only where the pool runs short, which
-  // the traffic of one seed can miss at 32 ports, so the seeds count together
+  // A pool turn keeps a credit from another class only where the pool runs short, which the
+  // traffic of one seed can miss at 32 ports, so the seeds count together
   report("random_turn_other_class", [&] {
-    std::printf("  credits held by a turn from other classes over every seed: %llu\n",
+    std::printf("  credits held by a pool turn from other classes over every seed: %llu\n",
                 static_cast<unsigned long long>(held_other));
     return held_other > 0;
   });
