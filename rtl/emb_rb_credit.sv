@@ -24,6 +24,7 @@ module emb_rb_credit
     input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pause_i,
     input logic [NUM_PORTS-1:0] held_i,
     output logic [NUM_READERS-1:0][NUM_PORTS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] can_take_o
+    /* verilator public_flat_rd */
 );
 
   // Reserve sums reach four times the largest reserve

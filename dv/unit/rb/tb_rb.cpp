@@ -474,9 +474,39 @@ class Bench {
                         dut_cls, dut_valid, m.pool_turn(j, e), m.pool_valid(j, e));
           fail(text);
         }
-        if (m.pool_valid(j, e)) pool_cycles_++;
+        if (m.pool_valid(j, e)) {
+          pool_cycles_++;
+          pool_class_cycles_[m.pool_turn(j, e)]++;
+        }
       }
     }
+  }
+
+  // Compare every reader's copy of the credit check with the model in every cycle: the unicast
+  // form for each input and the multicast form for the last reader
+  void check_credit_reads() {
+    const auto& reads = dut_->rootp->emb_request_builder__DOT__u_credit__DOT__can_take_o;
+    const rb::Model& m = model_;
+    int faults = 0;
+    for (int reader = 0; reader <= kPorts; reader++) {
+      for (int j = 0; j < kPorts; j++) {
+        for (int e = 0; e < rb::kBanks; e++) {
+          for (int c = 0; c < rb::kClasses; c++) {
+            const int bit = ((reader * kPorts + j) * rb::kBanks + e) * rb::kClasses + c;
+            bool dut = get_bits(reads, bit, 1) != 0;
+            bool expected = reader < kPorts ? m.can_take(reader, j, e, c) : m.mcast_can_take(j, e, c);
+            if (dut == expected) continue;
+            if (faults++ < 2) {
+              char text[160];
+              std::snprintf(text, sizeof text, "credit check of reader %d, output %d, bank %d, class %d: dut %d, model %d",
+                            reader, j, e, c, dut, expected);
+              fail(text);
+            }
+          }
+        }
+      }
+    }
+    read_checks_++;
   }
 
   // Apply the multicast grants due in this cycle to the model's credits
@@ -674,6 +704,7 @@ class Bench {
 
   void check_outputs() {
     check_turn();
+    check_credit_reads();
     if (dut_->xfer_valid_o != expect_valid_) fail("xfer_valid_o differs from the model");
     if (expect_valid_ && dut_->xfer_valid_o) {
       last_xfer_ = read_xfer();
@@ -779,6 +810,8 @@ class Bench {
   uint64_t turn_held_other_ = 0;
   uint64_t turn_cycles_ = 0;
   uint64_t pool_cycles_ = 0;
+  std::array<uint64_t, rb::kClasses> pool_class_cycles_{};
+  uint64_t read_checks_ = 0;
   uint64_t flush_notices_ = 0;
   uint64_t single_plane_cells_ = 0;
   uint64_t crossed_cells_ = 0;
@@ -2252,6 +2285,7 @@ bool test_turn_two_classes(Bench& b) {
 
   // The first issues share the free pool. From the fifth on, every credit comes back alone.
   expect_shared(b, served, {1, 2}, 4);
+  b.expect(b.pool_class_cycles_[1] > 0 && b.pool_class_cycles_[2] > 0, "the pool turn names both classes");
   b.run(16);
   return b.errors() == 0;
 }
@@ -2458,6 +2492,158 @@ bool test_turn_unfunded(Bench& b) {
   b.expect(served.size() >= 12, "too few issues under scarce credits");
   expect_shared(b, served, {1, 2}, 2);
   b.expect(b.model().cocc(0, j, 1) == 2, "the unfunded queue keeps its cells");
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: classes 0 and 2 keep 60 and one credit per bank, the shared pool holds three per
+// bank and class 3 fills it. The class 1 queue of input 0 has no reserve and finds the pool
+// full, so it can never take a credit, yet it keeps its credit turn and the pool turn of its
+// bank. The class 2 queues of inputs 1 and 2 take class 2's freed credit in turn all the same,
+// against an engine that favors input 1.
+bool test_turn_pool_full(Bench& b) {
+  b.reset();
+  const int j = kPorts - 1;
+  commit(b, scarce_config({60, 0, 1, 0}));
+  b.run(16);
+  fill_queue(b, 3, j, 3, 6);
+  for (int k = 0; k < 3; k++) {
+    auto x = b.issue(single_match(3, j));
+    b.expect(x[3].count == 2 && x[3].cls == 3, "class 3 takes one pool credit per bank");
+  }
+  fill_queue(b, 0, j, 1, 2);
+  b.run_slots(2);
+  b.run_to_phase(7);
+  expect_turn(b, j, 0, "the class 1 queue owns its turn", 1);
+  expect_pool(b, j, 0, 1, "class 1 waits in bank 0");
+  b.expect(b.dut_req(0, j) == 0, "class 1 finds no credit");
+  fill_queue(b, 1, j, 2, 16);
+  fill_queue(b, 2, j, 2, 16);
+  b.run_slots(2);
+  auto served = serve_scarce(b, j, 1, {1, 2}, 200, 8);
+  std::printf("  inputs served in order: %s\n", served_text(served).c_str());
+  b.expect(served.size() >= 12, "too few issues under scarce credits");
+  expect_shared(b, served, {1, 2}, 0);
+  expect_turn(b, j, 0, "the class 1 owner keeps its turn", 1);
+  b.expect(b.model().cocc(0, j, 1) == 2, "the class 1 queue keeps its cells");
+  b.expect(b.model().used(j, 0, 3) == 3 && b.model().used(j, 1, 3) == 3, "class 3 still holds the pool");
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: class 0 keeps one credit per bank and there is no pool. Input 0 moves two class 0
+// cells, which take class 0's credit in each bank, and its third cell owns class 0's turn with
+// no credit to take. The class 3 queues of inputs 1 and 2 take class 3's freed credits in turn
+// against an engine that favors input 1.
+bool test_turn_reserve_used(Bench& b) {
+  b.reset();
+  const int j = kPorts - 1;
+  commit(b, scarce_config({1, 29, 30, 4}));
+  b.run(16);
+  fill_queue(b, 0, j, 0, 3);
+  auto x = b.issue(single_match(0, j));
+  b.expect(x[0].count == 2 && x[0].cls == 0, "class 0 takes its credit in each bank");
+  b.run_slots(2);
+  b.run_to_phase(7);
+  expect_turn(b, j, 0, "the third class 0 cell owns the turn");
+  expect_pool(b, j, 0, 0, "class 0 waits in bank 0");
+  b.expect(b.dut_req(0, j) == 0, "class 0 finds no credit");
+  fill_queue(b, 1, j, 3, 16);
+  fill_queue(b, 2, j, 3, 16);
+  b.run_slots(2);
+  auto served = serve_scarce(b, j, 1, {1, 2}, 240, 8);
+  std::printf("  inputs served in order: %s\n", served_text(served).c_str());
+  b.expect(served.size() >= 12, "too few issues under scarce credits");
+  expect_shared(b, served, {1, 2}, 4);
+  expect_turn(b, j, 0, "the class 0 owner keeps its turn");
+  b.expect(b.model().cocc(0, j, 0) == 1, "the class 0 queue keeps its last cell");
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: class 0 keeps one credit per bank and there is no pool. Input 1 owns class 0's turn
+// with its head in bank 0, so input 3, whose head is in bank 0 too, is kept from the last credit
+// there, while input 2, whose head is in bank 1, takes the last credit of bank 1.
+bool test_turn_other_bank(Bench& b) {
+  b.reset();
+  const int j = kPorts - 1;
+  commit(b, scarce_config());
+  b.run(16);
+  b.in().enq[1] = rb::Enq{true, j, 0, 0};
+  b.in().enq[2] = rb::Enq{true, j, 0, 1};
+  b.in().enq[3] = rb::Enq{true, j, 0, 0};
+  b.step();
+  b.run_slots(2);
+  b.run_to_phase(7);
+  expect_turn(b, j, 1, "input 1 owns the turn");
+  expect_pool(b, j, 0, 0, "class 0 waits in bank 0");
+  expect_pool(b, j, 1, -1, "no class waits in bank 1");
+  b.expect(!b.model().credit_check2(j, 1, 0), "no room for two in bank 1");
+  b.expect(b.dut_req(1, j) == rb::kTopBand && b.dut_req(2, j) == rb::kTopBand && b.dut_req(3, j) == 0,
+           "the owner and the queue with its head in the other bank request");
+  auto x = b.issue(single_match(2, j));
+  b.expect(x[2].count == 1 && x[2].head_bank == 1, "input 2 takes the last credit of bank 1");
+  b.step();
+  expect_turn(b, j, 1, "the owner keeps the turn");
+  b.run_to_phase(7);
+  b.expect(b.dut_req(1, j) == rb::kTopBand && b.dut_req(3, j) == 0, "the owner still finds its credit");
+  x = b.issue(single_match(1, j));
+  b.expect(x[1].count == 1 && x[1].head_bank == 0, "the owner takes the last credit of bank 0");
+  b.run(16);
+  return b.errors() == 0;
+}
+
+// Directed: the pool turn of bank 0 names class 1, whose owner is issued in cycle y. It holds
+// through y and passes to class 2 at the end of y+1, with the credit turn of class 1.
+bool test_pool_turn_pass(Bench& b) {
+  b.reset();
+  const int j = kPorts - 1;
+  commit(b, config(2, {1, 2, 4, 8}, {8, 8, 8, 8}, 1));
+  b.run(16);
+  fill_queue(b, 1, j, 1, 1);
+  b.run_slots(2);
+  fill_queue(b, 2, j, 2, 1);
+  b.run_slots(2);
+  expect_pool(b, j, 0, 1, "class 1 waited first");
+  auto x = b.issue(single_match(1, j));
+  b.expect(x[1].count == 1 && x[1].cls == 1, "the class 1 owner is issued");
+  const uint64_t y = b.cycle() - 1;
+  expect_pool(b, j, 0, 1, "the pool turn holds at the end of the issue cycle");
+  expect_turn(b, j, 1, "the credit turn holds at the end of the issue cycle", 1);
+  b.step();
+  b.expect(b.cycle() == y + 2, "testbench reached cycle y+2");
+  expect_pool(b, j, 0, 2, "the pool turn passes at the end of y+1");
+  b.expect(!b.model().turn_valid(j, 1), "the credit turn of class 1 clears at the end of y+1");
+  b.run(16);
+  expect_pool(b, j, 0, 2, "the pool turn holds while class 2 waits");
+  return b.errors() == 0;
+}
+
+// Directed: input 1 owns class 0's turn with its head in bank 0, and input 2 has its head in
+// bank 1. When input 1 is issued in cycle y, the credit turn passes at the end of y+1, the pool
+// turn of bank 0 clears at the same edge, and the pool turn of bank 1 names class 0 one cycle
+// later, at the end of y+2.
+bool test_pool_turn_new_owner(Bench& b) {
+  b.reset();
+  const int j = kPorts - 1;
+  commit(b, config(2, {1, 2, 4, 8}, {8, 8, 8, 8}, 1));
+  b.run(16);
+  b.in().enq[1] = rb::Enq{true, j, 0, 0};
+  b.in().enq[2] = rb::Enq{true, j, 0, 1};
+  b.step();
+  b.run_slots(2);
+  expect_turn(b, j, 1, "input 1 owns the turn");
+  expect_pool(b, j, 0, 0, "class 0 waits in bank 0");
+  expect_pool(b, j, 1, -1, "no class waits in bank 1");
+  auto x = b.issue(single_match(1, j));
+  b.expect(x[1].count == 1, "the owner is issued");
+  expect_turn(b, j, 1, "cycle y+1: the turn holds");
+  b.step();
+  expect_turn(b, j, 2, "cycle y+2: the turn has passed");
+  expect_pool(b, j, 0, -1, "cycle y+2: the pool turn of bank 0 has cleared");
+  expect_pool(b, j, 1, -1, "cycle y+2: the new owner is not yet named in bank 1");
+  b.step();
+  expect_pool(b, j, 1, 0, "cycle y+3: the pool turn of bank 1 names class 0");
   b.run(16);
   return b.errors() == 0;
 }
@@ -2742,6 +2928,11 @@ int main(int argc, char** argv) {
   report("turn_paused", [&] { Bench b("turn_paused"); return test_turn_paused(b); });
   report("turn_order", [&] { Bench b("turn_order"); return test_turn_order(b); });
   report("turn_unfunded", [&] { Bench b("turn_unfunded"); return test_turn_unfunded(b); });
+  report("turn_pool_full", [&] { Bench b("turn_pool_full"); return test_turn_pool_full(b); });
+  report("turn_reserve_used", [&] { Bench b("turn_reserve_used"); return test_turn_reserve_used(b); });
+  report("turn_other_bank", [&] { Bench b("turn_other_bank"); return test_turn_other_bank(b); });
+  report("pool_turn_pass", [&] { Bench b("pool_turn_pass"); return test_pool_turn_pass(b); });
+  report("pool_turn_new_owner", [&] { Bench b("pool_turn_new_owner"); return test_pool_turn_new_owner(b); });
   const int slots = kPorts <= 8 ? 6000 : 1200;
   uint64_t held_other = 0;
   for (uint64_t seed : {1ull, 2ull, 3ull, 4ull, 5ull}) {
@@ -2779,7 +2970,7 @@ int main(int argc, char** argv) {
         std::printf("  FAIL traffic missed a transfer size, a top-band request, a head stamp, a turn "
                     "holding a last credit, a flush, a cancel or a notice in a flush\n");
       }
-      return ok && covered && b.req_checks_ > 0 && b.xfer_checks_ > 0;
+      return ok && covered && b.req_checks_ > 0 && b.xfer_checks_ > 0 && b.read_checks_ > 0;
     });
   }
 
