@@ -49,7 +49,9 @@ Unit                      Instances Job
 ``emb_rb_slice``          N         Committed state, bands and age promotion of one
                                     input, its request row and unicast issue step
 ``emb_rb_credit``         1         Egress credits per output, bank and class, credit
-                                    checks, credit turn, issue increments and returns
+                                    checks, credit turns per output and class, pool
+                                    turns per output and bank, issue increments and
+                                    returns
 ``emb_mcast_sched``       1         Multicast step before each engine start, multicast
                                     issue
 ``emb_match_engine``      2         Snapshot, second bands, phase choice and caps, the
@@ -654,101 +656,131 @@ Credit turn
 The credit unit computes three checks per output, bank and class from the
 same counters and reserves: ``can_take`` (``CT``, room for one),
 ``can_take_two`` (``CT2``, room for two) and ``can_take_owner`` (``CTO``,
-room for the owner). ``CT2`` needs a bank total below the bank size less one,
-and either ``used + 1`` below the reserve or room in the shared pool after
-one more credit. The pool test reuses the sum of ``max(used, reserve)`` over
-the classes. A second credit raises that sum only for a class at or above its
-reserve, so ``CT2`` compares the sum with the bank size less one for such a
-class and with the bank size otherwise. ``CTO`` of class ``c`` is the check
-of the owner's class ``k`` with one more credit of class ``c`` in use. For
-``c = k`` it is ``CT2``. For another class it needs the bank total below the
-bank size less one, and either class ``k`` below its reserve or the pool test
-that ``CT2`` of class ``c`` makes, because the credit of ``c`` reaches the
-pool only when ``c`` is at or above its reserve. No adder is added: ``CTO``
-selects the reserve comparison and ``CT`` of the owner's class with
-``turn_class_q``.
+room for the pool turn). ``CT2`` needs a bank total below the bank size less
+one, and either ``used + 1`` below the reserve or room in the shared pool
+after one more credit. The pool test reuses the sum of ``max(used, reserve)``
+over the classes. A second credit raises that sum only for a class at or
+above its reserve, so ``CT2`` compares the sum with the bank size less one
+for such a class and with the bank size otherwise. ``CTO`` of class ``c`` in
+bank ``e`` is the check of class ``k`` of the pool turn ``K[j][e]`` with one
+more credit of class ``c`` in use. For ``c = k`` it is ``CT2``. For another
+class it needs the bank total below the bank size less one, and either class
+``k`` below its reserve or the pool test that ``CT2`` of class ``c`` makes,
+because the credit of ``c`` reaches the pool only when ``c`` is at or above
+its reserve. No adder is added: ``CTO`` selects the reserve comparison and
+``CT`` of class ``k`` with ``pool_turn_q`` of its bank.
 
-The turn ``O[j]`` is held in the credit unit. A queue contends
-(``contenders``, bit ``4 * i + c`` of its output) when its slice's promoted
-bit is set (``promoted_o``, straight from ``promoted_q``), its class is open
-in the credit unit's own copy of the pause mask (``turn_pause_q`` of the
-request builder, loaded from the same next state as the readers' copies and
-kept apart from them by a ``keep`` attribute), its class is funded
+Input ``i`` contends for the turn of output ``j`` and class ``c``
+(``contenders[j][c][i]``) when its slice's promoted bit is set
+(``promoted_o``, straight from ``promoted_q``), the class is open in the
+credit unit's own copy of the pause mask (``turn_pause_q`` of the request
+builder, loaded from the same next state as the readers' copies and kept
+apart from them by a ``keep`` attribute), the class is funded
 (``class_funded``: a reserve of one or more, or a sum of reserves below the
-bank size, so that the pool has a credit), and its input is not held by
+bank size, so that the pool has a credit), and the input is not held by
 multicast. The held inputs are ``newer_valid_q`` of the multicast scheduler,
 the inputs that the newest step granted, loaded with ``taken_input_o`` at the
 end of phase 7 and kept through the eight cycles of the engine's slot. The
 scheduler exports them as ``held_input_o``, and the request builder wires
-them to the credit unit's ``held_i`` (``mcast_held``), tied to 0 without
-multicast. For every output one ``emb_rr_arbiter`` of ``4 * NUM_PORTS``
-requests (128 at 32 ports) searches the contenders from one past the owner's
-place ``4 * t + k``, with wrap-around, so the owner comes last. The owner's
-own bit is selected by its place (``owner_contends``), and while it is set
-the turn holds. The turn keeps no state beyond its three registers.
+them to ``held_i`` (``mcast_held``), tied to 0 without multicast.
+
+For every output and class an ``emb_rr_arbiter`` of ``NUM_PORTS`` requests
+searches the contenders from one past the owner ``turn_q``, with
+wrap-around, so the owner comes last. ``owner_contends`` selects the owner's
+own bit, and while it is set the turn holds. The owner's committed head bank
+(``owner_head``) is a ``NUM_PORTS`` to 1 select of ``head_bank_i``, which
+each slice drives straight from its ``head_q``. A class waits in bank ``e``
+(``waiting``) when its owner contends with its head there. For every output
+and bank a 4-request ``emb_rr_arbiter`` searches the waiting classes from
+one past ``pool_turn_q``, and the pool turn holds while its class waits.
+Both searches end at their own flops and read only flops of the slices, the
+pause copy, the multicast scheduler and the active reserves, so neither lies
+on the path from ``grant_i`` or ``mcast_issue_i`` into the counters.
+
+A slice clears its ``head_q`` in a flush, as the interface specification
+resets ``h``. The slice reads the head bank only beside a band above 0, but
+the credit unit reads it for an owner whose input the flush has just taken
+out, in the cycle before its turn passes.
 
 ================= ========================== =========== ==================
 Register          Contents                   Per         Flops at 32 ports
 ================= ========================== =========== ==================
-``turn_q``        input ``t``                output      160
-``turn_class_q``  class ``k``                output      64
-``turn_valid_q``  flag ``v``                 output      32
+``turn_q``        input ``t`` of ``O[j][c]`` output and  640
+                                             class
+``turn_valid_q``  flag ``v`` of ``O[j][c]``  output and  128
+                                             class
+``pool_turn_q``   class ``k`` of ``K[j][e]`` output and  128
+                                             bank
+``pool_valid_q``  flag ``w`` of ``K[j][e]``  output and  64
+                                             bank
 ``turn_pause_q``  pause mask copy, in the    output and  128
                   request builder            class
-``can_take_o``    one copy of the check per  reader,     8,448 (unchanged)
+``can_take_o``    one copy of the check per  reader,     8,448
                   reader                     output,
                                              bank and
                                              class
 ================= ========================== =========== ==================
 
-The part of the unicast check that no reader changes, ``turn_open``, is
-``CT & (!turn_valid_q | !CT[k] | CTO)``, computed once per output, bank and
-class. Reader ``r`` below ``NUM_PORTS`` (the slice of input ``r``) registers
-``turn_open | (CT & turn_q == r & turn_class_q == c)``, which is the form of
-the interface specification, because ``turn_open`` is ``CT`` while ``v`` is
-clear. The multicast reader registers ``CT``. The register reads only the
-turn flops and the checks, so an owner is seen by the slices two cycles
-after the contenders that chose it, as the interface specification states.
-The slices need no change, because every rule that asks for a credit already
-reads their own copy.
+The unicast check is formed once per output, bank and class in two parts.
+``pool_open`` is ``!pool_valid_q | pool_turn_q == c | !CT[k] | CTO`` and
+``class_open`` is ``!turn_valid_q | owner_head != e | CT2``.
+``turn_open``, the part that no reader changes, is ``CT & pool_open &
+class_open``, and ``owner_take`` is ``CT & pool_open``. Reader ``r`` below
+``NUM_PORTS`` (the slice of input ``r``) registers ``turn_open | (owner_take
+& turn_q == r)``, which is the form of the interface specification, because
+``class_open`` is high while ``v`` is clear. The multicast reader registers
+``CT``. Each copy reads the turn flops, the head banks and the checks of one
+cycle, so the check of cycle ``n`` uses ``O``, ``K`` and the owner's head
+bank of cycle ``n-1``, as the interface specification states. The slices
+need no other change, because every rule that asks for a credit already reads
+their own copy.
 
-The assertions of the credit unit restate the rule, kept in simulation only.
-``a_checks_follow_rule`` computes ``CT``, ``CT2`` and ``CTO`` again from the
-interface specification's formula, with the pool as a difference of sums, and
-compares them with the unit's checks. ``a_reader_forms`` checks each copy
-against the checks and the turn of the cycle before, ``a_room_two_opens`` that
-room for two opens every unicast copy, and ``a_room_two_within_one`` that room
-for two implies room for one. ``a_take_has_credit`` checks that each unicast
-take and each copy read its own reader's copy, and ``a_turn_take`` that a
-unicast take by a queue other than a valid owner found the owner's class
-without room in that bank or left it room. ``a_turn_holds`` and
-``a_turn_owner_contended`` check that the turn holds while its owner contends
-and names a queue that contended in the cycle before, and
-``a_turn_first_in_order`` that it passes to the first contender in the
-order of ``4 * i + c``, or clears and keeps its queue with none.
-``make formal-credit-turn`` proves at 4 ports that a unicast take by another queue of any class leaves
-the owner's class room for one in that bank, that the turn passes only from
-an owner that no longer contends, and that it does pass from one while
-another queue contends. Its covers reach takes of the owner's class and of
-another class beside a waiting owner, a take of another class where the
-owner's class has no room, the owner taking the last credit of a bank, and
-turns passed from an owner that was issued, paused, held by multicast or
-left unfunded by a reserve change.
+The assertions of the credit unit restate the rule and are kept in
+simulation only.
 
-With the turn per output the credit unit first missed the clock by 7 ps on
-its old worst path, from ``grant_i`` through the take decode and the counter
-increment into the credit counters (``make synth``, unit ``emb_rb_credit``,
-commit 9f0b0f5). That logic had not changed, and it had met the clock with
-only +3 ps before, so the counters now flop the take and add it a cycle later
-(see the credit counters under Flush). The unit then meets the clock with
-+224 ps, on the path from ``grant_i`` through the take decode into
-``bank_taken_q`` (``make synth``, unit ``emb_rb_credit``, commit 0f261a0).
-The check registers have +892 ps from ``reserve_i`` and +1,298 ps from the
-counter flops, and the path from ``held_i`` through the contenders and the
-search into ``turn_q`` has +1,015 ps, with a fifth of the cycle outside the
-unit on each port. The unit has 156,748 cells (18,276 um2), 11,277 more than
-with the turn per output and class at commit 1f135a4, the take flops
-included.
+=============================== ==============================================================
+Assertion                       Checks
+=============================== ==============================================================
+``a_checks_follow_rule``        ``CT``, ``CT2`` and ``CTO`` (against the class of the pool
+                                turn) equal the interface specification's formula, with the
+                                pool as a difference of sums
+``a_reader_forms``              Each copy has the specified form, from the checks, both turns
+                                and the owners' head banks of the cycle before
+``a_room_two_opens``            Room for two opens every unicast copy
+``a_take_has_credit``           Every take had room for one, and each unicast take and each
+                                copy read its own reader's copy
+``a_class_turn_take``           A unicast take of class ``c`` by an input other than the owner
+                                of ``O[j][c]``, in the owner's head bank, had room for two
+``a_pool_turn_take``            A unicast take of a class other than ``k`` of ``K[j][e]``, in
+                                bank ``e`` where class ``k`` had room, left room for class ``k``
+``a_turn_holds``,               ``O[j][c]`` holds while its owner contends, and a valid one
+``a_turn_owner_contends``       names a contender
+``a_turn_first_in_order``       ``O[j][c]`` passes to the first contender from ``t+1``, or
+                                clears and keeps ``t`` with none
+``a_pool_turn_holds``,          ``K[j][e]`` holds while its class waits in bank ``e``, and a
+``a_pool_turn_class_waits``     valid one names a waiting class
+``a_pool_turn_first_in_order``  ``K[j][e]`` passes to the first waiting class from ``k+1``, or
+                                clears and keeps ``k`` with none
+=============================== ==============================================================
+
+The request builder testbench (``make test-rb``) compares both turns and
+every reader's copy of the check with its model in every cycle. Its directed
+cases include a class that owns its turn with no credit it can take, both
+with its reserve used and with the pool full, while two queues of another
+class take that class's freed credit in turn. ``make formal-credit-turn``
+was written for the single turn per output, and it must be brought to the
+two turns before it runs against this unit.
+
+With the single turn per output the credit unit first missed the clock by
+7 ps on its worst path, from ``grant_i`` through the take decode and the
+counter increment into the credit counters (``make synth``, unit
+``emb_rb_credit``, commit 9f0b0f5). The counters now flop the take and add
+it a cycle later (see the credit counters under Flush), after which that unit
+met the clock with +224 ps on the path from ``grant_i`` through the take
+decode into ``bank_taken_q`` (``make synth``, unit ``emb_rb_credit``, commit
+0f261a0). The turns per output and class and per output and bank leave that
+path and the counters unchanged. They have not been synthesized yet, so no
+slack or cell count is given for them here.
 
 Multicast scheduler
 -------------------

@@ -765,9 +765,8 @@ module emb_rb_credit
   logic pool_pass_fault;
 
   // Steps from one past a holder to a candidate, around an order of a given size
-  function automatic int unsigned order_distance(input int unsigned holder,
-                                                 input int unsigned candidate,
-                                                 input int unsigned size);
+  function automatic int unsigned order_distance(
+      input int unsigned holder, input int unsigned candidate, input int unsigned size);
     return (candidate > holder) ? candidate - holder - 1 : candidate + size - holder - 1;
   endfunction
 
