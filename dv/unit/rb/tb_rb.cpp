@@ -2648,6 +2648,35 @@ bool test_pool_turn_new_owner(Bench& b) {
   return b.errors() == 0;
 }
 
+// Directed: inputs 1 and 2 hold one class 0 cell each with the head in bank 1, and input 1
+// owns the turn. A flush of input 1 starting in cycle D resets its head bank at the end of D,
+// and the turn passes at the end of D+1, so in cycle D+2 input 2 reads the check of bank 1
+// from a turn that names input 1 with its head in bank 0. The bench compares every reader's
+// check with the model in each of these cycles.
+bool test_turn_flush_head(Bench& b) {
+  b.reset();
+  const int j = kPorts - 1;
+  commit(b, scarce_config());
+  b.run(16);
+  b.in().enq[1] = rb::Enq{true, j, 0, 1};
+  b.in().enq[2] = rb::Enq{true, j, 0, 1};
+  b.step();
+  b.run_slots(2);
+  b.run_to_phase(2);
+  expect_turn(b, j, 1, "input 1 owns the turn");
+  expect_pool(b, j, 1, 0, "class 0 waits in bank 1");
+  b.expect(!b.model().can_take(2, j, 1, 0), "input 2 is kept from the last credit of bank 1");
+  b.start_flush(1);
+  b.step();
+  expect_turn(b, j, 1, "cycle D+1: the turn still names the flushed input");
+  b.expect(!b.model().can_take(2, j, 1, 0), "cycle D+1: the check reads the head bank of cycle D");
+  b.step();
+  expect_turn(b, j, 2, "cycle D+2: the turn has passed");
+  b.expect(b.model().can_take(2, j, 1, 0), "cycle D+2: input 2 reads the check of bank 1");
+  b.run(16);
+  return b.errors() == 0;
+}
+
 // Random traffic, pauses, returns, flushes and configuration changes
 bool test_random(Bench& b, uint64_t seed, int slots, bool mix_weight = false) {
   std::mt19937_64 rng(seed);
@@ -2933,6 +2962,7 @@ int main(int argc, char** argv) {
   report("turn_other_bank", [&] { Bench b("turn_other_bank"); return test_turn_other_bank(b); });
   report("pool_turn_pass", [&] { Bench b("pool_turn_pass"); return test_pool_turn_pass(b); });
   report("pool_turn_new_owner", [&] { Bench b("pool_turn_new_owner"); return test_pool_turn_new_owner(b); });
+  report("turn_flush_head", [&] { Bench b("turn_flush_head"); return test_turn_flush_head(b); });
   const int slots = kPorts <= 8 ? 6000 : 1200;
   uint64_t held_other = 0;
   for (uint64_t seed : {1ull, 2ull, 3ull, 4ull, 5ull}) {
