@@ -1,4 +1,4 @@
-// Credit turn harness around the credit unit
+// Credit and pool turn harness around the credit unit
 
 module emb_formal_credit_turn
   import emb_pkg::*;
@@ -13,6 +13,7 @@ module emb_formal_credit_turn
     input credit_ret_t [  NUM_PORTS-1:0][  NUM_BANKS-1:0]                  drop_credit_i,
     input logic        [  NUM_PORTS-1:0]                                   reset_i,
     input logic        [  NUM_PORTS-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0] promoted_i,
+    input logic        [  NUM_PORTS-1:0][  NUM_PORTS-1:0][NUM_CLASSES-1:0] head_bank_i,
     input logic        [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  pause_i,
     input logic        [  NUM_PORTS-1:0]                                   held_i
 );
@@ -21,7 +22,8 @@ module emb_formal_credit_turn
   localparam int unsigned NUM_READERS = NUM_PORTS + 1;
   localparam int unsigned MCAST_READER = NUM_PORTS;
   localparam int unsigned EGRESS_CELLS = 128;
-  localparam int unsigned WATCHED = 0;
+  localparam int unsigned BANK_CELLS = EGRESS_CELLS / 2;
+  localparam int unsigned RULE_W = CREDIT_W + 3;
 
   // Hold reset in the first cycle only
   logic started_q = 1'b0;
@@ -52,28 +54,117 @@ module emb_formal_credit_turn
       .cancel_i     ('0),
       .reset_i      (reset_i),
       .promoted_i   (promoted_i),
+      .head_bank_i  (head_bank_i),
       .pause_i      (pause_i),
       .held_i       (held_i),
       .can_take_o   (can_take)
   );
 
-  // Decode the takes of every unicast input and multicast copy per output and bank
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_BANKS-1:0] unicast_takes;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]                copy_takes;
-  logic                                               take_now;
+  // Credit rule of one class from the bank total, the claim on the bank (every reserve plus the
+  // credits used over it, so pool_used < pool reads claim < bank), and the class's own use
+  function automatic logic credit_room(input logic [RULE_W-1:0] total,
+                                       input logic [RULE_W-1:0] claim,
+                                       input logic [RULE_W-1:0] in_use,
+                                       input logic [CREDIT_W-1:0] reserve);
+    return (total < RULE_W'(BANK_CELLS)) &&
+        ((in_use < RULE_W'(reserve)) || (claim < RULE_W'(BANK_CELLS)));
+  endfunction
+
+  // Claim of the reserves and of the credits used over them
+  function automatic logic [RULE_W-1:0] bank_claim(
+      input logic [NUM_CLASSES-1:0][CREDIT_W-1:0] used,
+      input logic [NUM_CLASSES-1:0][CREDIT_W-1:0] reserve);
+    logic [RULE_W-1:0] claim;
+    claim = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      claim = claim + RULE_W'(reserve[c]) + ((used[c] > reserve[c]) ?
+          RULE_W'(used[c] - reserve[c]) : '0);
+    end
+    return claim;
+  endfunction
+
+  // First index after from that is set in request, around the order and from itself last
+  function automatic int unsigned first_after(input logic [31:0] request,
+                                              input int unsigned from, input int unsigned size);
+    int unsigned found;
+    logic        seen;
+    found = from;
+    seen  = 1'b0;
+    for (int unsigned step = 1; step <= size; step++) begin
+      if (!seen && request[(from+step)%size]) begin
+        found = (from + step) % size;
+        seen  = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // Watched output, chosen by the solver and never changed. Each output keeps its own
+  // counters and turns, so one free output stands for all.
+  logic [IDX_W-1:0] target_q;
+
+  always_ff @(posedge clk_i) begin
+    target_q <= target_q;
+  end
+
+  // Decode the takes at the watched output per input and bank
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]                  unicast_take;
+  logic [NUM_PORTS-1:0]                                 copy_take;
+  logic [NUM_BANKS-1:0][NUM_CLASSES-1:0]                take_count;
+  logic [NUM_BANKS-1:0][NUM_CLASSES-1:0][RULE_W-1:0]    give_back;
+  logic                                                 take_now;
 
   always_comb begin
-    take_now = 1'b0;
+    take_now   = 1'b0;
+    take_count = '0;
     for (int i = 0; i < NUM_PORTS; i++) begin
-      for (int j = 0; j < NUM_PORTS; j++) begin
-        for (int e = 0; e < NUM_BANKS; e++) begin
-          unicast_takes[i][j][e] = (grant_i[i].output_port == PORT_W'(j)) &&
-              (((grant_i[i].count != 2'd0) && (grant_i[i].head_bank == e[0])) ||
-               ((grant_i[i].count == 2'd2) && (grant_i[i].head_bank != e[0])));
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        unicast_take[i][e] = (grant_i[i].output_port == PORT_W'(target_q)) &&
+            (((grant_i[i].count != 2'd0) && (grant_i[i].head_bank == e[0])) ||
+             ((grant_i[i].count == 2'd2) && (grant_i[i].head_bank != e[0])));
+        if (unicast_take[i][e]) begin
+          take_count[e][grant_i[i].cls] = 1'b1;
         end
-        copy_takes[i][j] = mcast_issue_i[i].dest[j];
+      end
+      copy_take[i] = mcast_issue_i[i].dest[target_q];
+      if (copy_take[i]) begin
+        take_count[mcast_issue_i[i].head_bank][mcast_issue_i[i].cls] = 1'b1;
       end
       take_now = take_now || (grant_i[i].count != 2'd0) || (mcast_issue_i[i].dest != '0);
+    end
+    for (int e = 0; e < NUM_BANKS; e++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        give_back[e][c] = RULE_W'(credit_i[target_q].valid && (credit_i[target_q].bank == e[0]) &&
+            (credit_i[target_q].cls == CLASS_W'(c))) +
+            RULE_W'(drop_credit_i[target_q][e].valid && (drop_credit_i[target_q][e].cls ==
+            CLASS_W'(c)));
+      end
+    end
+  end
+
+  // Credits in use at the watched output per class and per bank, counted here from takes and
+  // returns
+  logic [NUM_BANKS-1:0][NUM_CLASSES-1:0][CREDIT_W-1:0] used_q;
+  logic [NUM_BANKS-1:0][  CREDIT_W-1:0]                total_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q  <= '0;
+      total_q <= '0;
+    end else begin
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        if (reset_i[target_q]) begin
+          used_q[e]  <= '0;
+          total_q[e] <= '0;
+        end else begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            used_q[e][c] <= CREDIT_W'(RULE_W'(used_q[e][c]) + RULE_W'(take_count[e][c]) -
+                give_back[e][c]);
+          end
+          total_q[e] <= CREDIT_W'(RULE_W'(total_q[e]) + RULE_W'(take_count[e] != '0) -
+              give_back[e][0] - give_back[e][1] - give_back[e][2] - give_back[e][3]);
+        end
+      end
     end
   end
 
@@ -85,9 +176,10 @@ module emb_formal_credit_turn
     took_q <= take_now;
   end
 
-  // Issues form a valid matching and read their own reader's check, as the slices and the
-  // multicast scheduler assert. The unit keeps no state shared between outputs, and every
-  // output sees the same environment, so output 0 stands for all and only it is constrained.
+  // Issues form a valid matching and read their own reader's copy, as the slices and the
+  // multicast scheduler assert. Returns never exceed the credits in use, drop returns name
+  // their own bank, and an output flush resets its credits in a cycle with no issue or return
+  // there.
   always_comb begin
     if (took_q) begin
       assume (!take_now);
@@ -96,315 +188,519 @@ module emb_formal_credit_turn
       assume (grant_i[i].count != 2'd3);
       assume ((grant_i[i].count == 2'd0) || (32'(grant_i[i].output_port) < NUM_PORTS));
       assume (mcast_issue_i[i].dest[MAX_PORTS-1:NUM_PORTS] == '0);
-      for (int j = WATCHED; j <= WATCHED; j++) begin
-        for (int e = 0; e < NUM_BANKS; e++) begin
-          if (unicast_takes[i][j][e]) begin
-            assume (can_take[i][j][e][grant_i[i].cls]);
-          end
-        end
-        if (copy_takes[i][j]) begin
-          assume (can_take[MCAST_READER][j][mcast_issue_i[i].head_bank][mcast_issue_i[i].cls]);
-          for (int k = 0; k < NUM_PORTS; k++) begin
-            assume ((grant_i[k].count == 2'd0) || (grant_i[k].output_port != PORT_W'(j)));
-            if (k != i) begin
-              assume (!copy_takes[k][j]);
-            end
-          end
-        end
-      end
       for (int k = 0; k < NUM_PORTS; k++) begin
         if ((k != i) && (grant_i[i].count != 2'd0) && (grant_i[k].count != 2'd0)) begin
           assume (grant_i[i].output_port != grant_i[k].output_port);
         end
       end
-    end
-  end
-
-  // Returns never exceed the credits in use, drop returns name their own bank, and an output
-  // flush resets its credits in a cycle with no issue or return there
-  always_comb begin
-    for (int j = WATCHED; j <= WATCHED; j++) begin
       for (int e = 0; e < NUM_BANKS; e++) begin
-        assume (!drop_credit_i[j][e].valid || (drop_credit_i[j][e].bank == e[0]));
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          assume (CREDIT_W'(u_credit.give_back[j][e][c]) <= u_credit.used[j][e][c]);
+        if (unicast_take[i][e]) begin
+          assume (can_take[i][target_q][e][grant_i[i].cls]);
         end
       end
-      if (reset_i[j]) begin
-        assume (!credit_i[j].valid);
-        for (int e = 0; e < NUM_BANKS; e++) begin
-          assume (!drop_credit_i[j][e].valid);
-        end
-        for (int i = 0; i < NUM_PORTS; i++) begin
-          assume (!copy_takes[i][j]);
-          assume ((grant_i[i].count == 2'd0) || (grant_i[i].output_port != PORT_W'(j)));
-        end
-      end
-    end
-  end
-
-  // Restate the counter invariants, which the unit asserts only in simulation, so induction
-  // starts from consistent counters: each bank total is the sum of its classes and stays
-  // within the bank
-  logic counts_ok;
-
-  always_comb begin
-    counts_ok = 1'b1;
-    for (int j = WATCHED; j <= WATCHED; j++) begin
-      for (int e = 0; e < NUM_BANKS; e++) begin
-        if ((32'(u_credit.total[j][e]) != (32'(u_credit.used[j][e][0]) +
-            32'(u_credit.used[j][e][1]) + 32'(u_credit.used[j][e][2]) +
-            32'(u_credit.used[j][e][3]))) ||
-            (32'(u_credit.total[j][e]) > EGRESS_CELLS / 2)) begin
-          counts_ok = 1'b0;
+      if (copy_take[i]) begin
+        assume (can_take[MCAST_READER][target_q][mcast_issue_i[i].head_bank]
+                [mcast_issue_i[i].cls]);
+        for (int k = 0; k < NUM_PORTS; k++) begin
+          assume (unicast_take[k] == '0);
+          if (k != i) begin
+            assume (!copy_take[k]);
+          end
         end
       end
     end
-  end
-
-  always @(posedge clk_i) begin
-    if (rst_n) begin
-      a_counts_consistent : assert (counts_ok);
-    end
-  end
-
-  // The watched bank of output 0 is chosen by the solver and never changes
-  logic [IDX_W-1:0] target_output_q;
-  logic             target_bank_q;
-
-  assign target_output_q = IDX_W'(WATCHED);
-
-  always_ff @(posedge clk_i) begin
-    target_bank_q <= target_bank_q;
-  end
-
-  // Keep the turn and the reserves of the cycle before
-  logic [      IDX_W-1:0]               owner_seen_q;
-  logic [    CLASS_W-1:0]               owner_class_seen_q;
-  logic                                 owner_seen_valid_q;
-  logic [NUM_CLASSES-1:0][CREDIT_W-1:0] reserve_seen_q;
-
-  always_ff @(posedge clk_i) begin
-    owner_seen_q       <= u_credit.turn_q[target_output_q];
-    owner_class_seen_q <= u_credit.turn_class_q[target_output_q];
-    owner_seen_valid_q <= u_credit.turn_valid_q[target_output_q];
-    reserve_seen_q     <= reserve_i;
-  end
-
-  // A take at the watched bank by a unicast queue, of any class, other than the valid owner that
-  // the readers' copies were made from, with room for one of the owner's class there and the
-  // reserves unchanged since the check was made
-  logic                 owner_room;
-  logic [NUM_PORTS-1:0] other_take;
-  logic [NUM_PORTS-1:0] other_class_take;
-  logic                 owner_take;
-  logic                 reserve_steady;
-  logic                 watch_start;
-
-  assign owner_room = can_take[MCAST_READER][target_output_q][target_bank_q][owner_class_seen_q];
-  assign reserve_steady = (reserve_i == reserve_seen_q);
-
-  always_comb begin
-    owner_take = 1'b0;
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      other_take[i] = unicast_takes[i][target_output_q][target_bank_q] && owner_seen_valid_q &&
-          ((owner_seen_q != IDX_W'(i)) || (grant_i[i].cls != owner_class_seen_q));
-      other_class_take[i] = other_take[i] && (grant_i[i].cls != owner_class_seen_q);
-      owner_take = owner_take || (unicast_takes[i][target_output_q][target_bank_q] &&
-          owner_seen_valid_q && (owner_seen_q == IDX_W'(i)) &&
-          (grant_i[i].cls == owner_class_seen_q));
-    end
-  end
-
-  assign watch_start = owner_room && (other_take != '0) && reserve_steady;
-
-  // Follow the take until the first check that counts it, two cycles on
-  logic               watch_first_q;
-  logic               watch_second_q;
-  logic [CLASS_W-1:0] watch_class_q;
-  logic [CLASS_W-1:0] watch_class_second_q;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      watch_first_q        <= 1'b0;
-      watch_second_q       <= 1'b0;
-      watch_class_q        <= '0;
-      watch_class_second_q <= '0;
-    end else begin
-      watch_first_q        <= watch_start;
-      watch_second_q       <= watch_first_q && reserve_steady;
-      watch_class_q        <= owner_class_seen_q;
-      watch_class_second_q <= watch_class_q;
-    end
-  end
-
-  // The owner's class keeps room for one after the take of another queue of any class
-  always @(posedge clk_i) begin
-    if (rst_n) begin
-      a_owner_keeps_credit_first :
-      assert (!watch_first_q ||
-              can_take[MCAST_READER][target_output_q][target_bank_q][watch_class_q]);
-      a_owner_keeps_credit_second :
-      assert (!watch_second_q ||
-              can_take[MCAST_READER][target_output_q][target_bank_q][watch_class_second_q]);
-    end
-  end
-
-  // A queue contends while promoted, with its class open at the output and given a reserve or
-  // a shared pool, and its input not held by multicast
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] contends;
-  logic [NUM_CLASSES-1:0]                funded;
-  logic                                  owner_promoted;
-  logic                                  owner_contends;
-  logic                                  other_contends;
-
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      funded[c] = (reserve_i[c] != '0) || ((32'(reserve_i[0]) + 32'(reserve_i[1]) +
-          32'(reserve_i[2]) + 32'(reserve_i[3])) < EGRESS_CELLS / 2);
-    end
-    other_contends = 1'b0;
-    for (int i = 0; i < NUM_PORTS; i++) begin
+    for (int e = 0; e < NUM_BANKS; e++) begin
+      assume (!drop_credit_i[target_q][e].valid || (drop_credit_i[target_q][e].bank == e[0]));
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        contends[i][c] = promoted_i[i][target_output_q][c] && !pause_i[target_output_q][c] &&
-            !held_i[i] && funded[c];
-        if ((IDX_W'(i) != u_credit.turn_q[target_output_q]) ||
-            (CLASS_W'(c) != u_credit.turn_class_q[target_output_q])) begin
-          other_contends = other_contends || contends[i][c];
+        assume (give_back[e][c] <= RULE_W'(used_q[e][c]));
+      end
+      assume ((give_back[e][0] + give_back[e][1] + give_back[e][2] + give_back[e][3]) <=
+              RULE_W'(total_q[e]));
+    end
+    if (reset_i[target_q]) begin
+      assume (take_count == '0);
+      assume (give_back == '0);
+    end
+  end
+
+  // Check the unit's counters against the counts kept here
+  logic counts_fault;
+
+  always_comb begin
+    counts_fault = 1'b0;
+    for (int e = 0; e < NUM_BANKS; e++) begin
+      if ((u_credit.used[target_q][e] != used_q[e]) ||
+          (u_credit.total[target_q][e] != total_q[e]) ||
+          (32'(total_q[e]) > BANK_CELLS)) begin
+        counts_fault = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_n) begin
+      a_counts_follow_takes : assert (!counts_fault);
+    end
+  end
+
+  // Read the turns of the watched output
+  logic [NUM_CLASSES-1:0][IDX_W-1:0]   owner;
+  logic [NUM_CLASSES-1:0]              owner_valid;
+  logic [NUM_CLASSES-1:0]              owner_bank;
+  logic [  NUM_BANKS-1:0][CLASS_W-1:0] pool_class;
+  logic [  NUM_BANKS-1:0]              pool_valid;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      owner[c]       = IDX_W'(u_credit.turn_q[target_q][c]);
+      owner_valid[c] = u_credit.turn_valid_q[target_q][c];
+      owner_bank[c]  = head_bank_i[owner[c]][target_q][c];
+    end
+    for (int e = 0; e < NUM_BANKS; e++) begin
+      pool_class[e] = u_credit.pool_turn_q[target_q][e];
+      pool_valid[e] = u_credit.pool_valid_q[target_q][e];
+    end
+  end
+
+  // Room for one (CT), for two (CT2) and for the pool turn's class after a take (CTO), and
+  // what each kind of reader may take from them
+  logic [NUM_BANKS-1:0][     RULE_W-1:0]                  claim;
+  logic [NUM_BANKS-1:0][NUM_CLASSES-1:0][RULE_W-1:0]      claim_plus;
+  logic [NUM_BANKS-1:0][     RULE_W-1:0]                  total_plus;
+  logic [NUM_BANKS-1:0][NUM_CLASSES-1:0]                  room_one;
+  logic [NUM_BANKS-1:0][NUM_CLASSES-1:0]                  room_two;
+  logic [NUM_BANKS-1:0][NUM_CLASSES-1:0]                  room_pool;
+  logic [NUM_READERS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] class_lets;
+  logic [NUM_READERS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] pool_lets;
+  logic [NUM_READERS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] form;
+
+  // One more credit of class c adds one to the total, and one to the claim when class c is at
+  // or over its reserve
+  always_comb begin
+    for (int e = 0; e < NUM_BANKS; e++) begin
+      claim[e]      = bank_claim(used_q[e], reserve_i);
+      total_plus[e] = RULE_W'(total_q[e]) + 1'b1;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        claim_plus[e][c] = claim[e] + RULE_W'(used_q[e][c] >= reserve_i[c]);
+        room_one[e][c] = credit_room(RULE_W'(total_q[e]), claim[e], RULE_W'(used_q[e][c]),
+                                     reserve_i[c]);
+        room_two[e][c] = credit_room(total_plus[e], claim_plus[e][c],
+                                     RULE_W'(used_q[e][c]) + 1'b1, reserve_i[c]);
+        room_pool[e][c] = credit_room(total_plus[e], claim_plus[e][c],
+                                      RULE_W'(used_q[e][pool_class[e]]) +
+                                      RULE_W'(pool_class[e] == CLASS_W'(c)),
+                                      reserve_i[pool_class[e]]);
+      end
+    end
+    for (int reader = 0; reader < NUM_READERS; reader++) begin
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          class_lets[reader][e][c] = !owner_valid[c] || (32'(owner[c]) == reader) ||
+              (owner_bank[c] != e[0]) || room_two[e][c];
+          pool_lets[reader][e][c] = !pool_valid[e] || (pool_class[e] == CLASS_W'(c)) ||
+              !room_one[e][pool_class[e]] || room_pool[e][c];
+          if (reader == MCAST_READER) begin
+            form[reader][e][c] = room_one[e][c];
+          end else begin
+            form[reader][e][c] = room_one[e][c] && class_lets[reader][e][c] &&
+                pool_lets[reader][e][c];
+          end
         end
       end
     end
-    owner_promoted = promoted_i[u_credit.turn_q[target_output_q]][target_output_q]
-        [u_credit.turn_class_q[target_output_q]];
-    owner_contends = u_credit.turn_valid_q[target_output_q] &&
-        contends[u_credit.turn_q[target_output_q]][u_credit.turn_class_q[target_output_q]];
   end
 
-  // The turn passes only from an owner that no longer contends, and it does pass from one while
-  // another queue contends
-  logic hold_due_q;
-  logic pass_due_q;
+  // Keep the forms, the rooms, the turns and the reserves of the cycle before, from which every
+  // reader's copy was made. In the first cycle out of reset every check is high.
+  logic [NUM_READERS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] form_q;
+  logic [NUM_READERS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] class_lets_q;
+  logic [NUM_READERS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] pool_lets_q;
+  logic [  NUM_BANKS-1:0][NUM_CLASSES-1:0]                room_one_q;
+  logic [  NUM_BANKS-1:0][NUM_CLASSES-1:0]                room_two_q;
+  logic [NUM_CLASSES-1:0][      IDX_W-1:0]                owner_q;
+  logic [NUM_CLASSES-1:0]                                 owner_valid_q;
+  logic [NUM_CLASSES-1:0]                                 owner_bank_q;
+  logic [  NUM_BANKS-1:0][    CLASS_W-1:0]                pool_class_q;
+  logic [  NUM_BANKS-1:0]                                 pool_valid_q;
+  logic [NUM_CLASSES-1:0][   CREDIT_W-1:0]                reserve_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      hold_due_q <= 1'b0;
-      pass_due_q <= 1'b0;
+      form_q       <= '1;
+      class_lets_q <= '1;
+      pool_lets_q  <= '1;
+      room_one_q   <= '1;
+      room_two_q   <= '1;
     end else begin
-      hold_due_q <= owner_contends;
-      pass_due_q <= u_credit.turn_valid_q[target_output_q] && !owner_contends && other_contends;
+      form_q       <= form;
+      class_lets_q <= class_lets;
+      pool_lets_q  <= pool_lets;
+      room_one_q   <= room_one;
+      room_two_q   <= room_two;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    owner_q       <= owner;
+    owner_valid_q <= owner_valid;
+    owner_bank_q  <= owner_bank;
+    pool_class_q  <= pool_class;
+    pool_valid_q  <= pool_valid;
+    reserve_q     <= reserve_i;
+  end
+
+  // Every reader's copy of the watched output follows its specified form
+  logic form_fault;
+
+  always_comb begin
+    form_fault = 1'b0;
+    for (int reader = 0; reader < NUM_READERS; reader++) begin
+      if (can_take[reader][target_q] != form_q[reader]) begin
+        form_fault = 1'b1;
+      end
     end
   end
 
   always @(posedge clk_i) begin
     if (rst_n) begin
-      a_turn_passes_when_clear :
-      assert (!hold_due_q ||
-              (u_credit.turn_valid_q[target_output_q] &&
-               (u_credit.turn_q[target_output_q] == owner_seen_q) &&
-               (u_credit.turn_class_q[target_output_q] == owner_class_seen_q)));
-      a_turn_leaves_idle_owner :
-      assert (!pass_due_q ||
-              (u_credit.turn_valid_q[target_output_q] &&
-               ((u_credit.turn_q[target_output_q] != owner_seen_q) ||
-                (u_credit.turn_class_q[target_output_q] != owner_class_seen_q))));
+      a_reader_forms : assert (!form_fault);
     end
   end
 
-  // Reach takes by other queues of the owner's class and of another beside a waiting owner, a
-  // take by another class where the owner's class has no room and no room would be left, the
-  // owner taking the last credit of a bank, a turn held while another queue contends, and a
-  // turn passed from an owner that was issued or flushed, paused, held by multicast, or left
-  // with no reserve and no pool
-  logic room_other_reader;
-  logic room_owner_reader;
-  logic passed;
-  logic owner_seen_promoted_q;
-  logic owner_seen_paused_q;
-  logic owner_seen_held_q;
-  logic owner_seen_funded_q;
+  // Queues that contend for the class turn of each output, and classes that wait in each bank
+  logic [NUM_CLASSES-1:0]                                funded;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0]  contends;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                 owner_contends;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] waits;
+  logic [RULE_W-1:0]                                     reserve_sum;
 
-  // A reader other than the valid owner's input is bound by the turn in every class
-  assign room_other_reader = can_take[IDX_W'(owner_seen_q + 1'b1)][target_output_q][target_bank_q]
-      [owner_class_seen_q];
-  assign room_owner_reader = can_take[owner_seen_q][target_output_q][target_bank_q]
-      [owner_class_seen_q];
-
-  always_ff @(posedge clk_i) begin
-    owner_seen_promoted_q <= owner_promoted;
-    owner_seen_paused_q <= pause_i[target_output_q][u_credit.turn_class_q[target_output_q]];
-    owner_seen_held_q <= held_i[u_credit.turn_q[target_output_q]];
-    owner_seen_funded_q <= funded[u_credit.turn_class_q[target_output_q]];
-  end
-
-  // A take of another class where the owner's class has no room, and would have none left
-  // after the take, from the rule of the interface specification on the counters and reserves
-  // of the cycle before
-  localparam int unsigned RULE_W = CREDIT_W + 3;
-
-  function automatic logic owner_rule(input logic [NUM_CLASSES-1:0][CREDIT_W-1:0] used,
-                                      input logic [NUM_CLASSES-1:0][CREDIT_W-1:0] reserve,
-                                      input logic [CLASS_W-1:0] owner_class,
-                                      input logic [CLASS_W-1:0] extra);
-    logic [RULE_W-1:0] in_use      [NUM_CLASSES];
-    logic [RULE_W-1:0] total;
-    logic [RULE_W-1:0] reserve_sum;
-    logic [RULE_W-1:0] pool_used;
-    logic [RULE_W-1:0] pool;
-    total       = '0;
+  always_comb begin
     reserve_sum = '0;
-    pool_used   = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      in_use[c]   = RULE_W'(used[c]) + ((CLASS_W'(c) == extra) ? RULE_W'(1) : RULE_W'(0));
-      total       = total + in_use[c];
-      reserve_sum = reserve_sum + RULE_W'(reserve[c]);
-      if (in_use[c] > RULE_W'(reserve[c])) begin
-        pool_used = pool_used + in_use[c] - RULE_W'(reserve[c]);
+      reserve_sum = reserve_sum + RULE_W'(reserve_i[c]);
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      funded[c] = (reserve_i[c] != '0) || (reserve_sum < RULE_W'(BANK_CELLS));
+    end
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          contends[j][c][i] = promoted_i[i][j][c] && !pause_i[j][c] && !held_i[i] && funded[c];
+        end
+        owner_contends[j][c] = u_credit.turn_valid_q[j][c] &&
+            contends[j][c][u_credit.turn_q[j][c]];
+        for (int e = 0; e < NUM_BANKS; e++) begin
+          waits[j][e][c] = owner_contends[j][c] &&
+              (head_bank_i[u_credit.turn_q[j][c]][j][c] == e[0]);
+        end
       end
     end
-    pool = (reserve_sum < RULE_W'(EGRESS_CELLS / 2)) ? RULE_W'(EGRESS_CELLS / 2) - reserve_sum : '0;
-    return (total < RULE_W'(EGRESS_CELLS / 2)) &&
-        ((in_use[owner_class] < RULE_W'(reserve[owner_class])) || (pool_used < pool));
-  endfunction
+  end
 
-  logic [NUM_CLASSES-1:0] room_owner_q;
-  logic [  NUM_PORTS-1:0] other_class_blind;
+  // Expected next turns of every output from the contenders and waiting classes of the cycle
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                  class_hold_due_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                  class_pass_due_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                  class_clear_due_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][IDX_W-1:0]       class_turn_seen_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][IDX_W-1:0]       class_turn_next_q;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0]                  pool_hold_due_q;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0]                  pool_pass_due_q;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0]                  pool_clear_due_q;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0][CLASS_W-1:0]     pool_turn_seen_q;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0][CLASS_W-1:0]     pool_turn_next_q;
 
-  always_ff @(posedge clk_i) begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      room_owner_q[c] <= owner_rule(
-          u_credit.used[target_output_q][target_bank_q],
-          reserve_i,
-          u_credit.turn_class_q[target_output_q],
-          CLASS_W'(c)
-      );
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      class_hold_due_q  <= '0;
+      class_pass_due_q  <= '0;
+      class_clear_due_q <= '0;
+      pool_hold_due_q   <= '0;
+      pool_pass_due_q   <= '0;
+      pool_clear_due_q  <= '0;
+    end else begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          class_hold_due_q[j][c]  <= owner_contends[j][c];
+          class_pass_due_q[j][c]  <= !owner_contends[j][c] && (contends[j][c] != '0);
+          class_clear_due_q[j][c] <= (contends[j][c] == '0);
+        end
+        for (int e = 0; e < NUM_BANKS; e++) begin
+          pool_hold_due_q[j][e] <= u_credit.pool_valid_q[j][e] &&
+              waits[j][e][u_credit.pool_turn_q[j][e]];
+          pool_pass_due_q[j][e] <= !(u_credit.pool_valid_q[j][e] &&
+              waits[j][e][u_credit.pool_turn_q[j][e]]) && (waits[j][e] != '0);
+          pool_clear_due_q[j][e] <= (waits[j][e] == '0);
+        end
+      end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        class_turn_seen_q[j][c] <= IDX_W'(u_credit.turn_q[j][c]);
+        class_turn_next_q[j][c] <= IDX_W'(first_after(
+            32'(contends[j][c]), 32'(u_credit.turn_q[j][c]), NUM_PORTS
+        ));
+      end
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        pool_turn_seen_q[j][e] <= u_credit.pool_turn_q[j][e];
+        pool_turn_next_q[j][e] <= CLASS_W'(first_after(
+            32'(waits[j][e]), 32'(u_credit.pool_turn_q[j][e]), NUM_CLASSES
+        ));
+      end
+    end
+  end
+
+  // Compare the turns with the expected ones
+  logic class_hold_fault;
+  logic class_pass_fault;
+  logic class_clear_fault;
+  logic pool_hold_fault;
+  logic pool_pass_fault;
+  logic pool_clear_fault;
+
+  always_comb begin
+    class_hold_fault  = 1'b0;
+    class_pass_fault  = 1'b0;
+    class_clear_fault = 1'b0;
+    pool_hold_fault   = 1'b0;
+    pool_pass_fault   = 1'b0;
+    pool_clear_fault  = 1'b0;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (class_hold_due_q[j][c] && (!u_credit.turn_valid_q[j][c] ||
+            (IDX_W'(u_credit.turn_q[j][c]) != class_turn_seen_q[j][c]))) begin
+          class_hold_fault = 1'b1;
+        end
+        if (class_pass_due_q[j][c] && (!u_credit.turn_valid_q[j][c] ||
+            (IDX_W'(u_credit.turn_q[j][c]) != class_turn_next_q[j][c]))) begin
+          class_pass_fault = 1'b1;
+        end
+        if (class_clear_due_q[j][c] && (u_credit.turn_valid_q[j][c] ||
+            (IDX_W'(u_credit.turn_q[j][c]) != class_turn_seen_q[j][c]))) begin
+          class_clear_fault = 1'b1;
+        end
+      end
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        if (pool_hold_due_q[j][e] && (!u_credit.pool_valid_q[j][e] ||
+            (u_credit.pool_turn_q[j][e] != pool_turn_seen_q[j][e]))) begin
+          pool_hold_fault = 1'b1;
+        end
+        if (pool_pass_due_q[j][e] && (!u_credit.pool_valid_q[j][e] ||
+            (u_credit.pool_turn_q[j][e] != pool_turn_next_q[j][e]))) begin
+          pool_pass_fault = 1'b1;
+        end
+        if (pool_clear_due_q[j][e] && (u_credit.pool_valid_q[j][e] ||
+            (u_credit.pool_turn_q[j][e] != pool_turn_seen_q[j][e]))) begin
+          pool_clear_fault = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_n) begin
+      a_class_turn_holds : assert (!class_hold_fault);
+      a_class_turn_passes_first : assert (!class_pass_fault);
+      a_class_turn_clears : assert (!class_clear_fault);
+      a_pool_turn_holds : assert (!pool_hold_fault);
+      a_pool_turn_passes_first : assert (!pool_pass_fault);
+      a_pool_turn_clears : assert (!pool_clear_fault);
+    end
+  end
+
+  // Every turn leaves reset clear, at input 0 and class 0
+  logic fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= 1'b1;
+    end else begin
+      fresh_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_n) begin
+      a_turns_reset :
+      assert (!fresh_q || ((u_credit.turn_q == '0) && (u_credit.turn_valid_q == '0) &&
+                           (u_credit.pool_turn_q == '0) && (u_credit.pool_valid_q == '0)));
+    end
+  end
+
+  // Watch unicast takes of the cycle, judged on the turns and rooms that their copies came
+  // from: a take of class c by another input in the owner's head bank, and a take of another
+  // class than the pool turn's where that class had room
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] class_watch;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] pool_watch;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] pool_blind_take;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] other_bank_take;
+  logic [NUM_PORTS-1:0]                owner_last_take;
+  logic                                reserve_steady;
+
+  assign reserve_steady = (reserve_i == reserve_q);
 
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      other_class_blind[i] = other_class_take[i] && !owner_room && !room_owner_q[grant_i[i].cls];
+      owner_last_take[i] = 1'b0;
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        class_watch[i][e] = unicast_take[i][e] && owner_valid_q[grant_i[i].cls] &&
+            (owner_q[grant_i[i].cls] != IDX_W'(i)) && (owner_bank_q[grant_i[i].cls] == e[0]);
+        other_bank_take[i][e] = unicast_take[i][e] && owner_valid_q[grant_i[i].cls] &&
+            (owner_q[grant_i[i].cls] != IDX_W'(i)) && (owner_bank_q[grant_i[i].cls] != e[0]) &&
+            !room_two_q[e][grant_i[i].cls];
+        pool_watch[i][e] = unicast_take[i][e] && pool_valid_q[e] &&
+            (pool_class_q[e] != grant_i[i].cls) && room_one_q[e][pool_class_q[e]];
+        pool_blind_take[i][e] = unicast_take[i][e] && pool_valid_q[e] &&
+            (pool_class_q[e] != grant_i[i].cls) && !room_one_q[e][pool_class_q[e]];
+        owner_last_take[i] = owner_last_take[i] || (unicast_take[i][e] &&
+            owner_valid_q[grant_i[i].cls] && (owner_q[grant_i[i].cls] == IDX_W'(i)) &&
+            (owner_bank_q[grant_i[i].cls] == e[0]) && !room_two_q[e][grant_i[i].cls]);
+      end
     end
   end
 
-  assign passed = owner_seen_valid_q && u_credit.turn_valid_q[target_output_q] &&
-      ((u_credit.turn_q[target_output_q] != owner_seen_q) ||
-       (u_credit.turn_class_q[target_output_q] != owner_class_seen_q));
+  // Follow each watched take to the counts that hold it, one cycle on. Only takes with no
+  // return or output credit reset in the bank in their cycle or the one before are followed,
+  // so the counts after the take are those its check saw plus the take. A return only frees a
+  // credit, and a sum that falls by several terms at once is out of the solver's reach.
+  logic [NUM_BANKS-1:0] quiet;
+  logic [NUM_BANKS-1:0] quiet_q;
+
+  always_comb begin
+    for (int e = 0; e < NUM_BANKS; e++) begin
+      quiet[e] = (give_back[e] == '0) && !reset_i[target_q];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    quiet_q <= quiet;
+  end
+
+  logic [NUM_BANKS-1:0]              class_watch_q;
+  logic [NUM_BANKS-1:0][CLASS_W-1:0] class_watch_class_q;
+  logic [NUM_BANKS-1:0]              pool_watch_q;
+  logic [NUM_BANKS-1:0][CLASS_W-1:0] pool_watch_class_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      class_watch_q       <= '0;
+      class_watch_class_q <= '0;
+      pool_watch_q        <= '0;
+      pool_watch_class_q  <= '0;
+    end else begin
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        class_watch_q[e]      <= 1'b0;
+        pool_watch_q[e]       <= 1'b0;
+        pool_watch_class_q[e] <= pool_class_q[e];
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          if (class_watch[i][e] && reserve_steady && quiet[e] && quiet_q[e]) begin
+            class_watch_q[e]       <= 1'b1;
+            class_watch_class_q[e] <= grant_i[i].cls;
+          end
+          if (pool_watch[i][e] && reserve_steady && quiet[e] && quiet_q[e]) begin
+            pool_watch_q[e] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // The owner's class keeps room for a credit in its head bank after another input's take, and
+  // the pool turn's class keeps room in its bank after another class's take
+  logic class_room_fault;
+  logic pool_room_fault;
+
+  always_comb begin
+    class_room_fault = 1'b0;
+    pool_room_fault  = 1'b0;
+    for (int e = 0; e < NUM_BANKS; e++) begin
+      if (class_watch_q[e] && reserve_steady &&
+          !credit_room(RULE_W'(total_q[e]), claim[e], RULE_W'(used_q[e][class_watch_class_q[e]]),
+                       reserve_i[class_watch_class_q[e]])) begin
+        class_room_fault = 1'b1;
+      end
+      if (pool_watch_q[e] && reserve_steady &&
+          !credit_room(RULE_W'(total_q[e]), claim[e], RULE_W'(used_q[e][pool_watch_class_q[e]]),
+                       reserve_i[pool_watch_class_q[e]])) begin
+        pool_room_fault = 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk_i) begin
     if (rst_n) begin
-      c_other_take : cover (watch_start && ((other_take & ~other_class_take) != '0));
-      c_other_class_take : cover (watch_start && (other_class_take != '0));
-      c_other_class_take_no_owner_room : cover (other_class_blind != '0);
-      c_owner_takes_last : cover (owner_take && room_owner_reader && !room_other_reader);
-      c_turn_held : cover (hold_due_q && other_contends);
-      c_turn_passed_issued : cover (passed && !owner_seen_promoted_q);
-      c_turn_passed_paused :
-      cover (passed && owner_seen_promoted_q && owner_seen_paused_q && !owner_seen_held_q);
-      c_turn_passed_held :
-      cover (passed && owner_seen_promoted_q && !owner_seen_paused_q && owner_seen_held_q);
-      c_turn_passed_unfunded :
-      cover (passed && owner_seen_promoted_q && !owner_seen_paused_q && !owner_seen_held_q &&
-             !owner_seen_funded_q);
+      a_owner_keeps_room : assert (!class_room_fault);
+      a_pool_class_keeps_room : assert (!pool_room_fault);
+    end
+  end
+
+  // Reasons a class turn of the watched output passes, and the passes seen
+  logic [NUM_CLASSES-1:0] owner_took;
+  logic [NUM_CLASSES-1:0] owner_took_q;
+  logic [NUM_CLASSES-1:0] owner_promoted_q;
+  logic [NUM_CLASSES-1:0] owner_paused_q;
+  logic [NUM_CLASSES-1:0] owner_held_q;
+  logic [NUM_CLASSES-1:0] owner_funded_q;
+  logic [NUM_CLASSES-1:0] owner_took_before_q;
+  logic [NUM_CLASSES-1:0] class_passed;
+  logic [  NUM_BANKS-1:0] pool_passed;
+  logic                   pool_blocks_take;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      owner_took[c] = 1'b0;
+      for (int e = 0; e < NUM_BANKS; e++) begin
+        owner_took[c] = owner_took[c] || (unicast_take[owner[c]][e] &&
+            (grant_i[owner[c]].cls == CLASS_W'(c)));
+      end
+      class_passed[c] = owner_valid_q[c] && owner_valid[c] && (owner[c] != owner_q[c]);
+    end
+    pool_blocks_take = 1'b0;
+    for (int e = 0; e < NUM_BANKS; e++) begin
+      pool_passed[e] = pool_valid_q[e] && pool_valid[e] && (pool_class[e] != pool_class_q[e]);
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          pool_blocks_take = pool_blocks_take || (promoted_i[i][target_q][c] &&
+              (head_bank_i[i][target_q][c] == e[0]) && can_take[MCAST_READER][target_q][e][c] &&
+              class_lets_q[i][e][c] && !pool_lets_q[i][e][c] && !can_take[i][target_q][e][c]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      owner_took_q[c]        <= owner_took[c];
+      owner_took_before_q[c] <= owner_took_q[c];
+      owner_promoted_q[c]    <= promoted_i[owner[c]][target_q][c];
+      owner_paused_q[c]      <= pause_i[target_q][c];
+      owner_held_q[c]        <= held_i[owner[c]];
+      owner_funded_q[c]      <= funded[c];
+    end
+  end
+
+  // Reach a class turn passed from an owner that was issued, paused, held by multicast or left
+  // unfunded, a pool turn passed between classes, and the takes that the turns shape
+  always @(posedge clk_i) begin
+    if (rst_n) begin
+      c_class_pass_issued :
+      cover ((class_passed & owner_took_before_q & ~owner_promoted_q) != '0);
+      c_class_pass_paused :
+      cover ((class_passed & owner_promoted_q & owner_paused_q & ~owner_held_q) != '0);
+      c_class_pass_held :
+      cover ((class_passed & owner_promoted_q & ~owner_paused_q & owner_held_q) != '0);
+      c_class_pass_unfunded :
+      cover ((class_passed & owner_promoted_q & ~owner_paused_q & ~owner_held_q &
+              ~owner_funded_q) != '0);
+      c_pool_pass : cover (pool_passed != '0);
+      c_take_blocked_by_pool : cover (pool_blocks_take);
+      c_take_beside_starved_pool_class : cover (pool_blind_take != '0);
+      c_take_other_bank_last_credit : cover (other_bank_take != '0);
+      c_take_in_owner_bank : cover (class_watch != '0);
+      c_take_beside_pool_class : cover (pool_watch != '0);
+      c_owner_takes_last : cover (owner_last_take != '0);
     end
   end
 
