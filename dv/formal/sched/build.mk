@@ -32,7 +32,7 @@ formal-service-bound:
 	$(call formal_sched,$@,service_compose,a unicast head is issued within the specification's bound of the age limit plus 19 slots for every age limit under both weights on the request slice with the diagonal step assumed (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
 
 formal-credit-turn:
-	$(call formal_sched,$@,credit_turn,a take by a queue of any class other than the owner of the credit turn leaves the owner's class room for one credit and the turn passes only from an owner that no longer contends (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
+	$(call formal_sched,$@,credit_turn,every reader's credit check follows its specified form and a take by another input leaves the class turn's owner room in its head bank and a take by another class leaves the pool turn's class room in its bank and both turns hold and pass to the first contender in order or clear as specified (k-induction unbounded),$(FORMAL_SCHED_LIMIT),prove cover)
 
 FORMAL_TARGETS += formal-valid-matching formal-emm formal-band2 formal-diag-step formal-class-rotation formal-service-bound \
                   formal-credit-turn

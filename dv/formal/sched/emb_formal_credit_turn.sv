@@ -60,12 +60,13 @@ module emb_formal_credit_turn
       .can_take_o   (can_take)
   );
 
-  // Credit rule of one class from the bank total, the claim on the bank (every reserve plus the
-  // credits used over it, so pool_used < pool reads claim < bank), and the class's own use
-  function automatic logic credit_room(input logic [RULE_W-1:0] total,
-                                       input logic [RULE_W-1:0] claim,
-                                       input logic [RULE_W-1:0] in_use,
-                                       input logic [CREDIT_W-1:0] reserve);
+  // Credit rule of one class from the bank total, the claim on the bank and the class's own
+  // use. The claim is every reserve plus the credits used over it, so pool_used < pool reads
+  // claim < bank. It is summed one term per class, because the solver does not finish when it
+  // must match the difference form against the unit's sum.
+  function automatic logic credit_room(
+      input logic [RULE_W-1:0] total, input logic [RULE_W-1:0] claim,
+      input logic [RULE_W-1:0] in_use, input logic [CREDIT_W-1:0] reserve);
     return (total < RULE_W'(BANK_CELLS)) &&
         ((in_use < RULE_W'(reserve)) || (claim < RULE_W'(BANK_CELLS)));
   endfunction
@@ -84,8 +85,8 @@ module emb_formal_credit_turn
   endfunction
 
   // First index after from that is set in request, around the order and from itself last
-  function automatic int unsigned first_after(input logic [31:0] request,
-                                              input int unsigned from, input int unsigned size);
+  function automatic int unsigned first_after(input logic [31:0] request, input int unsigned from,
+                                              input int unsigned size);
     int unsigned found;
     logic        seen;
     found = from;
@@ -108,11 +109,11 @@ module emb_formal_credit_turn
   end
 
   // Decode the takes at the watched output per input and bank
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]                  unicast_take;
-  logic [NUM_PORTS-1:0]                                 copy_take;
-  logic [NUM_BANKS-1:0][NUM_CLASSES-1:0]                take_count;
-  logic [NUM_BANKS-1:0][NUM_CLASSES-1:0][RULE_W-1:0]    give_back;
-  logic                                                 take_now;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0]             unicast_take;
+  logic [NUM_PORTS-1:0]                              copy_take;
+  logic [NUM_BANKS-1:0][NUM_CLASSES-1:0]             take_count;
+  logic [NUM_BANKS-1:0][NUM_CLASSES-1:0][RULE_W-1:0] give_back;
+  logic                                              take_now;
 
   always_comb begin
     take_now   = 1'b0;
@@ -145,7 +146,7 @@ module emb_formal_credit_turn
   // Credits in use at the watched output per class and per bank, counted here from takes and
   // returns
   logic [NUM_BANKS-1:0][NUM_CLASSES-1:0][CREDIT_W-1:0] used_q;
-  logic [NUM_BANKS-1:0][  CREDIT_W-1:0]                total_q;
+  logic [NUM_BANKS-1:0][   CREDIT_W-1:0]               total_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,8 +200,7 @@ module emb_formal_credit_turn
         end
       end
       if (copy_take[i]) begin
-        assume (can_take[MCAST_READER][target_q][mcast_issue_i[i].head_bank]
-                [mcast_issue_i[i].cls]);
+        assume (can_take[MCAST_READER][target_q][mcast_issue_i[i].head_bank][mcast_issue_i[i].cls]);
         for (int k = 0; k < NUM_PORTS; k++) begin
           assume (unicast_take[k] == '0);
           if (k != i) begin
@@ -244,7 +244,7 @@ module emb_formal_credit_turn
   end
 
   // Read the turns of the watched output
-  logic [NUM_CLASSES-1:0][IDX_W-1:0]   owner;
+  logic [NUM_CLASSES-1:0][  IDX_W-1:0] owner;
   logic [NUM_CLASSES-1:0]              owner_valid;
   logic [NUM_CLASSES-1:0]              owner_bank;
   logic [  NUM_BANKS-1:0][CLASS_W-1:0] pool_class;
@@ -264,15 +264,15 @@ module emb_formal_credit_turn
 
   // Room for one (CT), for two (CT2) and for the pool turn's class after a take (CTO), and
   // what each kind of reader may take from them
-  logic [NUM_BANKS-1:0][     RULE_W-1:0]                  claim;
-  logic [NUM_BANKS-1:0][NUM_CLASSES-1:0][RULE_W-1:0]      claim_plus;
-  logic [NUM_BANKS-1:0][     RULE_W-1:0]                  total_plus;
-  logic [NUM_BANKS-1:0][NUM_CLASSES-1:0]                  room_one;
-  logic [NUM_BANKS-1:0][NUM_CLASSES-1:0]                  room_two;
-  logic [NUM_BANKS-1:0][NUM_CLASSES-1:0]                  room_pool;
-  logic [NUM_READERS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] class_lets;
-  logic [NUM_READERS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] pool_lets;
-  logic [NUM_READERS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] form;
+  logic [  NUM_BANKS-1:0][     RULE_W-1:0]                  claim;
+  logic [  NUM_BANKS-1:0][NUM_CLASSES-1:0][     RULE_W-1:0] claim_plus;
+  logic [  NUM_BANKS-1:0][     RULE_W-1:0]                  total_plus;
+  logic [  NUM_BANKS-1:0][NUM_CLASSES-1:0]                  room_one;
+  logic [  NUM_BANKS-1:0][NUM_CLASSES-1:0]                  room_two;
+  logic [  NUM_BANKS-1:0][NUM_CLASSES-1:0]                  room_pool;
+  logic [NUM_READERS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] class_lets;
+  logic [NUM_READERS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] pool_lets;
+  logic [NUM_READERS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] form;
 
   // One more credit of class c adds one to the total, and one to the claim when class c is at
   // or over its reserve
@@ -282,14 +282,16 @@ module emb_formal_credit_turn
       total_plus[e] = RULE_W'(total_q[e]) + 1'b1;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         claim_plus[e][c] = claim[e] + RULE_W'(used_q[e][c] >= reserve_i[c]);
-        room_one[e][c] = credit_room(RULE_W'(total_q[e]), claim[e], RULE_W'(used_q[e][c]),
+        room_one[e][c] =
+            credit_room(RULE_W'(total_q[e]), claim[e], RULE_W'(used_q[e][c]), reserve_i[c]);
+        room_two[e][c] = credit_room(total_plus[e], claim_plus[e][c], RULE_W'(used_q[e][c]) + 1'b1,
                                      reserve_i[c]);
-        room_two[e][c] = credit_room(total_plus[e], claim_plus[e][c],
-                                     RULE_W'(used_q[e][c]) + 1'b1, reserve_i[c]);
-        room_pool[e][c] = credit_room(total_plus[e], claim_plus[e][c],
-                                      RULE_W'(used_q[e][pool_class[e]]) +
-                                      RULE_W'(pool_class[e] == CLASS_W'(c)),
-                                      reserve_i[pool_class[e]]);
+        room_pool[e][c] = credit_room(
+          total_plus[e],
+          claim_plus[e][c],
+          RULE_W'(used_q[e][pool_class[e]]) + RULE_W'(pool_class[e] == CLASS_W'(c)),
+          reserve_i[pool_class[e]]
+        );
       end
     end
     for (int reader = 0; reader < NUM_READERS; reader++) begin
@@ -312,17 +314,17 @@ module emb_formal_credit_turn
 
   // Keep the forms, the rooms, the turns and the reserves of the cycle before, from which every
   // reader's copy was made. In the first cycle out of reset every check is high.
-  logic [NUM_READERS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] form_q;
-  logic [NUM_READERS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] class_lets_q;
-  logic [NUM_READERS-1:0][NUM_BANKS-1:0][NUM_CLASSES-1:0] pool_lets_q;
-  logic [  NUM_BANKS-1:0][NUM_CLASSES-1:0]                room_one_q;
-  logic [  NUM_BANKS-1:0][NUM_CLASSES-1:0]                room_two_q;
-  logic [NUM_CLASSES-1:0][      IDX_W-1:0]                owner_q;
-  logic [NUM_CLASSES-1:0]                                 owner_valid_q;
-  logic [NUM_CLASSES-1:0]                                 owner_bank_q;
-  logic [  NUM_BANKS-1:0][    CLASS_W-1:0]                pool_class_q;
-  logic [  NUM_BANKS-1:0]                                 pool_valid_q;
-  logic [NUM_CLASSES-1:0][   CREDIT_W-1:0]                reserve_q;
+  logic [NUM_READERS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] form_q;
+  logic [NUM_READERS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] class_lets_q;
+  logic [NUM_READERS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] pool_lets_q;
+  logic [  NUM_BANKS-1:0][NUM_CLASSES-1:0]                  room_one_q;
+  logic [  NUM_BANKS-1:0][NUM_CLASSES-1:0]                  room_two_q;
+  logic [NUM_CLASSES-1:0][      IDX_W-1:0]                  owner_q;
+  logic [NUM_CLASSES-1:0]                                   owner_valid_q;
+  logic [NUM_CLASSES-1:0]                                   owner_bank_q;
+  logic [  NUM_BANKS-1:0][    CLASS_W-1:0]                  pool_class_q;
+  logic [  NUM_BANKS-1:0]                                   pool_valid_q;
+  logic [NUM_CLASSES-1:0][   CREDIT_W-1:0]                  reserve_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -368,11 +370,11 @@ module emb_formal_credit_turn
   end
 
   // Queues that contend for the class turn of each output, and classes that wait in each bank
-  logic [NUM_CLASSES-1:0]                                funded;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0]  contends;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                 owner_contends;
-  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] waits;
-  logic [RULE_W-1:0]                                     reserve_sum;
+  logic [NUM_CLASSES-1:0]                                   funded;
+  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0][  NUM_PORTS-1:0] contends;
+  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                  owner_contends;
+  logic [  NUM_PORTS-1:0][  NUM_BANKS-1:0][NUM_CLASSES-1:0] waits;
+  logic [     RULE_W-1:0]                                   reserve_sum;
 
   always_comb begin
     reserve_sum = '0;
@@ -387,8 +389,7 @@ module emb_formal_credit_turn
         for (int i = 0; i < NUM_PORTS; i++) begin
           contends[j][c][i] = promoted_i[i][j][c] && !pause_i[j][c] && !held_i[i] && funded[c];
         end
-        owner_contends[j][c] = u_credit.turn_valid_q[j][c] &&
-            contends[j][c][u_credit.turn_q[j][c]];
+        owner_contends[j][c] = u_credit.turn_valid_q[j][c] && contends[j][c][u_credit.turn_q[j][c]];
         for (int e = 0; e < NUM_BANKS; e++) begin
           waits[j][e][c] = owner_contends[j][c] &&
               (head_bank_i[u_credit.turn_q[j][c]][j][c] == e[0]);
@@ -398,16 +399,16 @@ module emb_formal_credit_turn
   end
 
   // Expected next turns of every output from the contenders and waiting classes of the cycle
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                  class_hold_due_q;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                  class_pass_due_q;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]                  class_clear_due_q;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][IDX_W-1:0]       class_turn_seen_q;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][IDX_W-1:0]       class_turn_next_q;
-  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0]                  pool_hold_due_q;
-  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0]                  pool_pass_due_q;
-  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0]                  pool_clear_due_q;
-  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0][CLASS_W-1:0]     pool_turn_seen_q;
-  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0][CLASS_W-1:0]     pool_turn_next_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]              class_hold_due_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]              class_pass_due_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]              class_clear_due_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][  IDX_W-1:0] class_turn_seen_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][  IDX_W-1:0] class_turn_next_q;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0]              pool_hold_due_q;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0]              pool_pass_due_q;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0]              pool_clear_due_q;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0][CLASS_W-1:0] pool_turn_seen_q;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0][CLASS_W-1:0] pool_turn_next_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -616,14 +617,20 @@ module emb_formal_credit_turn
     class_room_fault = 1'b0;
     pool_room_fault  = 1'b0;
     for (int e = 0; e < NUM_BANKS; e++) begin
-      if (class_watch_q[e] && reserve_steady &&
-          !credit_room(RULE_W'(total_q[e]), claim[e], RULE_W'(used_q[e][class_watch_class_q[e]]),
-                       reserve_i[class_watch_class_q[e]])) begin
+      if (class_watch_q[e] && reserve_steady && !credit_room(
+              RULE_W'(total_q[e]),
+              claim[e],
+              RULE_W'(used_q[e][class_watch_class_q[e]]),
+              reserve_i[class_watch_class_q[e]]
+          )) begin
         class_room_fault = 1'b1;
       end
-      if (pool_watch_q[e] && reserve_steady &&
-          !credit_room(RULE_W'(total_q[e]), claim[e], RULE_W'(used_q[e][pool_watch_class_q[e]]),
-                       reserve_i[pool_watch_class_q[e]])) begin
+      if (pool_watch_q[e] && reserve_steady && !credit_room(
+              RULE_W'(total_q[e]),
+              claim[e],
+              RULE_W'(used_q[e][pool_watch_class_q[e]]),
+              reserve_i[pool_watch_class_q[e]]
+          )) begin
         pool_room_fault = 1'b1;
       end
     end
@@ -645,8 +652,11 @@ module emb_formal_credit_turn
   logic [NUM_CLASSES-1:0] owner_funded_q;
   logic [NUM_CLASSES-1:0] owner_took_before_q;
   logic [NUM_CLASSES-1:0] class_passed;
+  logic [NUM_CLASSES-1:0] class_left;
   logic [  NUM_BANKS-1:0] pool_passed;
   logic                   pool_blocks_take;
+  logic                   class_held_against;
+  logic                   pool_held_against;
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -656,6 +666,22 @@ module emb_formal_credit_turn
             (grant_i[owner[c]].cls == CLASS_W'(c)));
       end
       class_passed[c] = owner_valid_q[c] && owner_valid[c] && (owner[c] != owner_q[c]);
+      class_left[c]   = owner_valid_q[c] && (!owner_valid[c] || (owner[c] != owner_q[c]));
+    end
+    class_held_against = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        class_held_against = class_held_against || (owner_contends[target_q][c] &&
+            contends[target_q][c][i] && (owner[c] != IDX_W'(i)));
+      end
+    end
+    pool_held_against = 1'b0;
+    for (int e = 0; e < NUM_BANKS; e++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        pool_held_against = pool_held_against || (pool_valid[e] &&
+            waits[target_q][e][pool_class[e]] && waits[target_q][e][c] &&
+            (pool_class[e] != CLASS_W'(c)));
+      end
     end
     pool_blocks_take = 1'b0;
     for (int e = 0; e < NUM_BANKS; e++) begin
@@ -681,25 +707,28 @@ module emb_formal_credit_turn
     end
   end
 
-  // Reach a class turn passed from an owner that was issued, paused, held by multicast or left
-  // unfunded, a pool turn passed between classes, and the takes that the turns shape
+  // Reach each turn held against another contender, a class turn passed from an owner that was
+  // issued or held by multicast and left by one that was paused or left unfunded, a pool turn
+  // passed between classes, and the takes that the turns shape. A pause or a reserve change
+  // stops every queue of the class at once, so there the turn clears rather than passing.
   always @(posedge clk_i) begin
     if (rst_n) begin
-      c_class_pass_issued :
-      cover ((class_passed & owner_took_before_q & ~owner_promoted_q) != '0);
-      c_class_pass_paused :
-      cover ((class_passed & owner_promoted_q & owner_paused_q & ~owner_held_q) != '0);
+      c_class_pass_issued : cover ((class_passed & owner_took_before_q & ~owner_promoted_q) != '0);
+      c_class_leave_paused :
+      cover ((class_left & owner_promoted_q & owner_paused_q & ~owner_held_q) != '0);
       c_class_pass_held :
       cover ((class_passed & owner_promoted_q & ~owner_paused_q & owner_held_q) != '0);
-      c_class_pass_unfunded :
-      cover ((class_passed & owner_promoted_q & ~owner_paused_q & ~owner_held_q &
+      c_class_leave_unfunded :
+      cover ((class_left & owner_promoted_q & ~owner_paused_q & ~owner_held_q &
               ~owner_funded_q) != '0);
+      c_class_turn_held : cover (class_held_against);
+      c_pool_turn_held : cover (pool_held_against);
       c_pool_pass : cover (pool_passed != '0);
       c_take_blocked_by_pool : cover (pool_blocks_take);
       c_take_beside_starved_pool_class : cover (pool_blind_take != '0);
       c_take_other_bank_last_credit : cover (other_bank_take != '0);
-      c_take_in_owner_bank : cover (class_watch != '0);
-      c_take_beside_pool_class : cover (pool_watch != '0);
+      c_take_in_owner_bank : cover (class_watch_q != '0);
+      c_take_beside_pool_class : cover (pool_watch_q != '0);
       c_owner_takes_last : cover (owner_last_take != '0);
     end
   end
