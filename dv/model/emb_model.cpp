@@ -669,21 +669,29 @@ struct Model::Impl {
   using CreditCheck = std::array<std::array<std::array<bool, kClasses>, 2>, kMaxPorts>;
   CreditCheck credit_check{};
   CreditCheck credit_check_next{};
-  // Room for two CT2 and room for the owner CTO, registered with CT
+  // Room for two CT2 and room for the pool turn's class CTO, registered with CT
   CreditCheck room_for_two{};
   CreditCheck room_for_two_next{};
-  CreditCheck room_for_owner{};
-  CreditCheck room_for_owner_next{};
-  // Credit turn O by output: held in this cycle, in the cycle before (which the unicast readers
-  // see), and for the next cycle
-  using TurnTable = std::array<Turn, kMaxPorts>;
+  CreditCheck room_for_pool{};
+  CreditCheck room_for_pool_next{};
+  // Credit turn O by output and class, pool turn K by output and bank, and the committed head bank
+  // of each owner: held in this cycle, in the cycle before (which the unicast readers see), and
+  // for the next cycle
+  using TurnTable = std::array<std::array<Turn, kClasses>, kMaxPorts>;
+  using PoolTable = std::array<std::array<PoolTurn, 2>, kMaxPorts>;
+  using HeadTable = std::array<std::array<int, kClasses>, kMaxPorts>;
   TurnTable turn{};
   TurnTable turn_before{};
   TurnTable turn_next{};
+  PoolTable pool{};
+  PoolTable pool_before{};
+  PoolTable pool_next{};
+  HeadTable owner_head{};
+  HeadTable owner_head_before{};
   TurnEvents turn_events{};
-  // Why the owner of each output stopped contending while still promoted: bit 0 its class is
-  // paused, bit 1 its input is held by multicast
-  std::array<uint8_t, kMaxPorts> turn_stop{};
+  // Why each owner stopped contending while still promoted: bit 0 its class is paused, bit 1 its
+  // input is held by multicast
+  std::array<std::array<uint8_t, kClasses>, kMaxPorts> turn_stop{};
   std::array<MatchEngine, 2> engines{MatchEngine(32), MatchEngine(32)};
   std::array<std::array<int, kMaxPorts>, kPending> pending{};
   std::array<Snapshot, kPending> snapshots{};
@@ -860,12 +868,8 @@ struct Model::Impl {
       }
     }
     room_for_two = credit_check;
-    room_for_owner = credit_check;
-    turn = {};
-    turn_before = {};
-    turn_next = {};
-    turn_events = {};
-    turn_stop = {};
+    room_for_pool = credit_check;
+    clear_turns();
     for (auto& engine : engines) {
       engine.reset();
     }
@@ -1439,7 +1443,7 @@ struct Model::Impl {
 
   // Credit rule for class cls on the counters and reserves of this cycle, registered into the
   // check. With a taker, the counters are those after one more credit of the taker's class: the
-  // taker itself gives room for two, and the owner's class gives room for the owner.
+  // taker itself gives room for two, and the pool turn's class gives room for that class.
   bool credit_rule(int output, int bank, int cls, int taker = -1) const {
     const auto& used = egress[output].used[bank];
     int reserve_sum = 0;
@@ -1462,20 +1466,47 @@ struct Model::Impl {
   // multicast readers use it as it is.
   bool can_take(int output, int bank, int cls) const { return credit_check[output][bank][cls]; }
 
-  // Credit check of the unicast queues of an input: CT, and with the turn of the cycle before held
-  // by another queue, either the owner's class has no credit there or keeps room after this take
-  bool unicast_can_take(int input, int output, int bank, int cls) const {
-    if (!credit_check[output][bank][cls]) {
-      return false;
+  // Turns at reset, O[j][c] naming input 0 and K[j][e] class 0
+  void clear_turns() {
+    for (int j = 0; j < kMaxPorts; ++j) {
+      for (int c = 0; c < kClasses; ++c) {
+        turn[j][c] = Turn{0, c, false};
+      }
     }
-    const Turn& owner = turn_before[output];
-    if (!owner.valid || (owner.input == input && owner.cls == cls)) {
-      return true;
-    }
-    return !credit_check[output][bank][owner.cls] || room_for_owner[output][bank][cls];
+    turn_before = turn;
+    turn_next = turn;
+    pool = {};
+    pool_before = {};
+    pool_next = {};
+    owner_head = {};
+    owner_head_before = {};
+    turn_events = {};
+    turn_stop = {};
   }
 
-  // A credit that CT allows, kept from a queue by another queue's turn
+  // Class turn of the cycle before: free, owned by this input, the owner's head in the other bank,
+  // or room for two there
+  bool class_turn_lets(int input, int output, int bank, int cls) const {
+    const Turn& owner = turn_before[output][cls];
+    return !owner.valid || owner.input == input || owner_head_before[output][cls] != bank ||
+           room_for_two[output][bank][cls];
+  }
+
+  // Pool turn of the cycle before: free, naming this class, its class out of credit in the bank, or
+  // room for that class after this take
+  bool pool_turn_lets(int output, int bank, int cls) const {
+    const PoolTurn& named = pool_before[output][bank];
+    return !named.valid || named.cls == cls || !credit_check[output][bank][named.cls] ||
+           room_for_pool[output][bank][cls];
+  }
+
+  // Credit check of the unicast queues of an input: CT, let by both turns of the cycle before
+  bool unicast_can_take(int input, int output, int bank, int cls) const {
+    return credit_check[output][bank][cls] && class_turn_lets(input, output, bank, cls) &&
+           pool_turn_lets(output, bank, cls);
+  }
+
+  // A credit that CT allows, kept from a queue by a turn
   bool last_credit_withheld(int input, int output, int bank, int cls) const {
     return credit_check[output][bank][cls] && !unicast_can_take(input, output, bank, cls);
   }
@@ -1488,28 +1519,60 @@ struct Model::Impl {
     }
   }
 
-  // Count a queue kept from a credit by another queue's turn, and whether its class differs from
-  // the owner's
-  void note_withheld(int output, int cls) {
+  // Count a queue kept from a credit, by the turn of its own class, the pool turn, or both
+  void note_withheld(int input, int output, int bank, int cls) {
     ++turn_events.withheld;
-    if (turn_before[output].cls != cls) {
+    if (!class_turn_lets(input, output, bank, cls)) {
+      ++turn_events.withheld_head_bank;
+    }
+    if (!pool_turn_lets(output, bank, cls)) {
       ++turn_events.withheld_other_class;
     }
   }
 
-  // Count the unicast queues of a pair that are eligible but for a last credit that another queue owns
+  // Count the unicast queues of a pair that are eligible but for a last credit that a turn holds
   void count_withheld(int input, int output, uint8_t pause) {
     for (int c = 0; c < kClasses; ++c) {
       const auto& queue = committed[input][output * kClasses + c];
       if (band_of_queue(queue) >= 1 && !(pause >> c & 1) && last_credit_withheld(input, output, queue.h, c)) {
-        note_withheld(output, c);
+        note_withheld(input, output, queue.h, c);
       }
     }
   }
 
-  // Credit turn of every output for the next cycle, from the contenders of this cycle: promoted
-  // queues whose class is not paused at the output and has a reserve or a shared pool, and whose
-  // input no multicast step of this slot holds. Queue (i, c) of an output is contender 4 * i + c.
+  // Count the turn events of one unicast credit take by queue (input, output, cls) in a bank
+  void note_unicast_take(int input, int output, int bank, int cls) {
+    const Turn& owner = turn_before[output][cls];
+    const bool last = !room_for_two[output][bank][cls];
+    if (owner.valid && owner.input == input && last) {
+      ++turn_events.owner_last_credit;
+    }
+    if (owner.valid && owner.input != input && owner_head_before[output][cls] != bank && last) {
+      ++turn_events.other_bank_take;
+    }
+    const PoolTurn& named = pool_before[output][bank];
+    if (named.valid && named.cls != cls && !credit_check[output][bank][named.cls] &&
+        !room_for_pool[output][bank][cls]) {
+      ++turn_events.other_class_no_owner_credit;
+    }
+  }
+
+  // Count a multicast copy that took a credit which a turn kept from the unicast queues of other inputs
+  void note_mcast_take(int output, int bank, int cls) {
+    const Turn& owner = turn_before[output][cls];
+    const bool class_held = owner.valid && owner_head_before[output][cls] == bank && !room_for_two[output][bank][cls];
+    const PoolTurn& named = pool_before[output][bank];
+    const bool pool_held = named.valid && named.cls != cls && credit_check[output][bank][named.cls] &&
+                           !room_for_pool[output][bank][cls];
+    if (class_held || pool_held) {
+      ++turn_events.mcast_last_credit;
+    }
+  }
+
+  // Turns for the next cycle, from the contenders of this cycle: promoted queues whose class is not
+  // paused at the output and has a reserve or a shared pool, and whose input no multicast step of
+  // this slot holds. O[j][c] passes over the inputs after its owner, and K[j][e] over the classes
+  // after its own whose owners contend with their committed head in bank e.
   void next_turns(int64_t slot) {
     const uint32_t held_inputs = params.mcast_en ? mcast_grants[slot % kPending].inputs : 0;
     int reserve_sum = 0;
@@ -1534,57 +1597,88 @@ struct Model::Impl {
         }
       }
     }
-    const int queues = kClasses * n;
+
     for (int j = 0; j < n; ++j) {
-      const Turn& held = turn[j];
-      const auto& inputs = contending[j];
-      Turn next = held;
-      turn_stop[j] = 0;
-      if (held.valid && !(inputs[held.cls] >> held.input & 1) &&
-          committed[held.input][j * kClasses + held.cls].promoted) {
-        turn_stop[j] = static_cast<uint8_t>((pause_of(j) >> held.cls & 1) | (held_inputs >> held.input & 1) << 1);
-      }
-      if (!(held.valid && (inputs[held.cls] >> held.input & 1))) {
-        // Pass to the first contender after the owner, the owner itself last
-        next.valid = false;
-        if ((inputs[0] | inputs[1] | inputs[2] | inputs[3]) != 0) {
-          const int owner = kClasses * held.input + held.cls;
-          for (int step = 1; step <= queues && !next.valid; ++step) {
-            const int queue = (owner + step) % queues;
-            if (inputs[queue % kClasses] >> (queue / kClasses) & 1) {
-              next = Turn{queue / kClasses, queue % kClasses, true};
+      // Credit turn of each class, and the banks its owner waits in
+      std::array<uint8_t, 2> waiting{};
+      for (int c = 0; c < kClasses; ++c) {
+        const Turn& held = turn[j][c];
+        const uint32_t inputs = contending[j][c];
+        const bool owner_contends = held.valid && (inputs >> held.input & 1);
+        const auto& owner_queue = committed[held.input][j * kClasses + c];
+        owner_head[j][c] = owner_queue.h;
+        turn_stop[j][c] = 0;
+        if (held.valid && !owner_contends && owner_queue.promoted) {
+          turn_stop[j][c] =
+              static_cast<uint8_t>((pause_of(j) >> c & 1) | (held_inputs >> held.input & 1) << 1);
+        }
+        if (owner_contends) {
+          waiting[owner_queue.h] |= static_cast<uint8_t>(1u << c);
+        }
+        Turn next = held;
+        if (!owner_contends) {
+          next.valid = false;
+          for (int step = 1; step <= n && !next.valid; ++step) {
+            const int input = (held.input + step) % n;
+            if (inputs >> input & 1) {
+              next = Turn{input, c, true};
             }
           }
         }
+        turn_next[j][c] = next;
       }
-      turn_next[j] = next;
+
+      // Pool turn of each bank
+      for (int bank = 0; bank < 2; ++bank) {
+        const PoolTurn& held = pool[j][bank];
+        PoolTurn next = held;
+        if (!(held.valid && (waiting[bank] >> held.cls & 1))) {
+          next.valid = false;
+          for (int step = 1; step <= kClasses && !next.valid; ++step) {
+            const int cls = (held.cls + step) % kClasses;
+            if (waiting[bank] >> cls & 1) {
+              next = PoolTurn{cls, true};
+            }
+          }
+        }
+        pool_next[j][bank] = next;
+      }
     }
   }
 
   // Move the turn registers at the clock edge and count the passes
   void clock_turns(int64_t now) {
     for (int j = 0; j < n; ++j) {
-      const Turn& held = turn[j];
-      const Turn& next = turn_next[j];
-      if (held.valid && next.valid && (next.input != held.input || next.cls != held.cls)) {
-        ++turn_events.passed;
-        const int64_t flush = ingress[held.input].flush;
-        if (flush >= 0 && now - flush <= 1) {
-          ++turn_events.passed_after_flush;
+      for (int c = 0; c < kClasses; ++c) {
+        const Turn& held = turn[j][c];
+        const Turn& next = turn_next[j][c];
+        if (held.valid && next.valid && next.input != held.input) {
+          ++turn_events.passed;
+          const int64_t flush = ingress[held.input].flush;
+          if (flush >= 0 && now - flush <= 1) {
+            ++turn_events.passed_after_flush;
+          }
+          if (turn_stop[j][c] & 1) {
+            ++turn_events.passed_paused;
+          }
+          if (turn_stop[j][c] & 2) {
+            ++turn_events.passed_held;
+          }
         }
-        if (next.cls != held.cls) {
-          ++turn_events.passed_other_class;
-        }
-        if (turn_stop[j] & 1) {
-          ++turn_events.passed_paused;
-        }
-        if (turn_stop[j] & 2) {
-          ++turn_events.passed_held;
+      }
+      for (int bank = 0; bank < 2; ++bank) {
+        const PoolTurn& held = pool[j][bank];
+        const PoolTurn& next = pool_next[j][bank];
+        if (held.valid && next.valid && next.cls != held.cls) {
+          ++turn_events.pool_passed;
         }
       }
     }
     turn_before = turn;
     turn = turn_next;
+    pool_before = pool;
+    pool = pool_next;
+    owner_head_before = owner_head;
   }
 
   // Chosen class of a pair from the committed state of this cycle, -1 for none. bands[c] is the
@@ -1811,18 +1905,11 @@ struct Model::Impl {
       if (g == 2 && !credit[1 - h][c]) {
         g = 1;
         if (last_credit_withheld(i, j, 1 - h, c)) {
-          note_withheld(j, c);
+          note_withheld(i, j, 1 - h, c);
         }
       }
-      const Turn& owner = turn_before[j];
       for (int k = 0; k < g; ++k) {
-        const int bank = k == 0 ? h : 1 - h;
-        if (!room_for_two[j][bank][c] && owner.valid && owner.input == i && owner.cls == c) {
-          ++turn_events.owner_last_credit;
-        }
-        if (owner.valid && owner.cls != c && !credit_check[j][bank][owner.cls] && !room_for_owner[j][bank][c]) {
-          ++turn_events.other_class_no_owner_credit;
-        }
+        note_unicast_take(i, j, k == 0 ? h : 1 - h, c);
       }
       issue[i].cls = c;
       issue[i].count = g;
@@ -1901,10 +1988,7 @@ struct Model::Impl {
       schedule_reads(index, handle);
       for (int j = 0; j < n; ++j) {
         if (copies >> j & 1) {
-          const Turn& owner = turn_before[j];
-          if (owner.valid && credit_check[j][cell.bank][owner.cls] && !room_for_owner[j][cell.bank][c]) {
-            ++turn_events.mcast_last_credit;
-          }
+          note_mcast_take(j, cell.bank, c);
           egress[j].used[cell.bank][c] += 1;
           transfer.credits.push_back(Transfer::Credit{j, cell.bank, c, index});
           schedule(cycle + 19, Action{ActionKind::kEgressQueue, index, j, 0, 0, cell.bank, c, handle});
@@ -2834,15 +2918,15 @@ struct Model::Impl {
     uint32_t outputs_empty = 0;
     drain_state(inputs_empty, outputs_empty);
 
-    // Register the credit check, room for two and room for the owner from the counters and
-    // reserves as they stand in this cycle, before the issue step takes credits. Room for the owner
-    // checks the class of this cycle's turn.
+    // Register the credit check, room for two and room for the pool turn's class from the counters
+    // and reserves as they stand in this cycle, before the issue step takes credits. Room for the
+    // pool turn checks the class of this cycle's K of each bank.
     for (int j = 0; j < n; ++j) {
       for (int bank = 0; bank < 2; ++bank) {
         for (int c = 0; c < kClasses; ++c) {
           credit_check_next[j][bank][c] = credit_rule(j, bank, c);
           room_for_two_next[j][bank][c] = credit_rule(j, bank, c, c);
-          room_for_owner_next[j][bank][c] = credit_rule(j, bank, turn[j].cls, c);
+          room_for_pool_next[j][bank][c] = credit_rule(j, bank, pool[j][bank].cls, c);
         }
       }
     }
@@ -3118,7 +3202,7 @@ struct Model::Impl {
     }
     credit_check = credit_check_next;
     room_for_two = room_for_two_next;
-    room_for_owner = room_for_owner_next;
+    room_for_pool = room_for_pool_next;
     clock_turns(now);
     update_irq();
 
@@ -3412,11 +3496,18 @@ QueueState Model::queue_state(int input, int output, int cls) const {
   return state;
 }
 
-Turn Model::turn(int output) const {
-  if (output < 0 || output >= impl_->n) {
+Turn Model::turn(int output, int cls) const {
+  if (output < 0 || output >= impl_->n || cls < 0 || cls >= kClasses) {
     return Turn{};
   }
-  return impl_->turn[output];
+  return impl_->turn[output][cls];
+}
+
+PoolTurn Model::pool_turn(int output, int bank) const {
+  if (output < 0 || output >= impl_->n || bank < 0 || bank > 1) {
+    return PoolTurn{};
+  }
+  return impl_->pool[output][bank];
 }
 
 TurnEvents Model::turn_events() const { return impl_->turn_events; }

@@ -190,7 +190,8 @@ struct QueueState {
   int band2 = 0;
 };
 
-// Credit turn O of one output: the owning queue's input and class, and the valid flag
+// Credit turn O[j][c] of one output and class: the owning input and the valid flag. cls repeats the
+// class of the turn, so that a turn names its queue on its own.
 struct Turn {
   int input = 0;
   int cls = 0;
@@ -198,18 +199,29 @@ struct Turn {
   bool operator==(const Turn&) const = default;
 };
 
+// Pool turn K[j][e] of one output and egress bank: the class whose owner waits there, and the valid flag
+struct PoolTurn {
+  int cls = 0;
+  bool valid = false;
+  bool operator==(const PoolTurn&) const = default;
+};
+
 // Credit turn events of one cycle
 struct TurnEvents {
-  int passed = 0;             // turns passed from one owner to another queue
+  int passed = 0;              // credit turns passed from one owner to another input
   int passed_after_flush = 0;  // of those, from an owner whose input was flushed
-  int passed_other_class = 0;  // of those, to a queue of another class
   int passed_paused = 0;       // of those, from a promoted owner whose class is paused at the output
   int passed_held = 0;         // of those, from a promoted owner whose input multicast holds
-  int withheld = 0;           // unicast queues kept from a credit that another queue's turn holds
-  int withheld_other_class = 0;  // of those, queues of another class than the owner's
-  int owner_last_credit = 0;  // credits an owner took where its class had room for one only
-  int mcast_last_credit = 0;  // multicast copies that took the last credit the owner's class could use
-  int other_class_no_owner_credit = 0;  // unicast takes of another class allowed by CT of the owner's class low alone
+  int pool_passed = 0;         // pool turns passed from one class to another
+  int withheld = 0;            // unicast queues kept from a credit that CT allows, by either turn
+  int withheld_head_bank = 0;  // of those, by the credit turn of their class in the owner's head bank
+  int withheld_other_class = 0;  // of those, by the pool turn of another class
+  int owner_last_credit = 0;   // credits an owner took where its class had room for one only
+  int mcast_last_credit = 0;   // multicast copies that took a credit a turn kept from unicast queues
+  int other_bank_take = 0;     // takes by a non-owner of the turn's class in the bank away from the owner's
+                               // head, with room for one only
+  int other_class_no_owner_credit = 0;  // unicast takes of another class allowed by CT of the pool turn's class
+                                        // low alone
 };
 
 // Drop reasons, in counting order. kDiscard is a cell that PORT_DISCARD cancels at its input or
@@ -311,9 +323,10 @@ class Model {
   // State of queue (input, output, class) as the next cycle() call starts with it
   QueueState queue_state(int input, int output, int cls) const;
 
-  // Credit turn of an output as the next cycle() call starts with it, and the turn events of the
-  // last cycle() call
-  Turn turn(int output) const;
+  // Credit turn of an output and class and pool turn of an output and bank as the next cycle() call
+  // starts with them, and the turn events of the last cycle() call
+  Turn turn(int output, int cls) const;
+  PoolTurn pool_turn(int output, int bank) const;
   TurnEvents turn_events() const;
 
   // PORT_IN_DRAINED, PORT_OUT_DRAINED and the owed multicast copies of input to output, as the next

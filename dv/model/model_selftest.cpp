@@ -3392,7 +3392,8 @@ void test_discard_output_link() {
 // promoted, and age limit 2. Cells are of class 2 unless a test says otherwise.
 struct TurnBench {
   Bench bench{8};
-  std::map<int64_t, Turn> turn;  // O held in each cycle
+  std::map<int64_t, std::array<Turn, 4>> turn;      // O[5][c] held in each cycle
+  std::map<int64_t, std::array<PoolTurn, 2>> pool;  // K[5][e] held in each cycle
   int64_t release = -1;          // first cycle of output 5's tready, -1 while stopped
   int64_t release_end = -1;      // last cycle of a release window, -1 for none
   TurnEvents events{};
@@ -3406,13 +3407,25 @@ struct TurnBench {
     bench.apb_op(6, true, 0x11C, reserve);
     bench.apb_op(8, true, 0x008, 1);
     bench.hook = [this](int64_t now, CycleIn& in) {
-      turn[now] = bench.model.turn(5);
+      for (int c = 0; c < 4; ++c) {
+        turn[now][c] = bench.model.turn(5, c);
+      }
+      for (int e = 0; e < 2; ++e) {
+        pool[now][e] = bench.model.pool_turn(5, e);
+      }
       const TurnEvents last = bench.model.turn_events();
       events.passed += last.passed;
       events.passed_after_flush += last.passed_after_flush;
+      events.passed_paused += last.passed_paused;
+      events.passed_held += last.passed_held;
+      events.pool_passed += last.pool_passed;
       events.withheld += last.withheld;
+      events.withheld_head_bank += last.withheld_head_bank;
+      events.withheld_other_class += last.withheld_other_class;
       events.owner_last_credit += last.owner_last_credit;
       events.mcast_last_credit += last.mcast_last_credit;
+      events.other_bank_take += last.other_bank_take;
+      events.other_class_no_owner_credit += last.other_class_no_owner_credit;
       const bool open = release >= 0 && now >= release && (release_end < 0 || now <= release_end);
       in.port[5].m_tready = open;
       if (extra) {
@@ -3455,7 +3468,23 @@ struct TurnBench {
 
   bool owns(int64_t cycle, int input, int cls = 2) const {
     auto it = turn.find(cycle);
-    return it != turn.end() && it->second.valid && it->second.input == input && it->second.cls == cls;
+    return it != turn.end() && it->second[cls].valid && it->second[cls].input == input;
+  }
+
+  // O[5][c] has no owner in the cycle
+  bool free(int64_t cycle, int cls = 2) const {
+    auto it = turn.find(cycle);
+    return it != turn.end() && !it->second[cls].valid;
+  }
+
+  // K[5][bank] names the class in the cycle, or has no class with cls -1
+  bool names(int64_t cycle, int bank, int cls) const {
+    auto it = pool.find(cycle);
+    if (it == pool.end()) {
+      return false;
+    }
+    const PoolTurn& named = it->second[bank];
+    return cls < 0 ? !named.valid : named.valid && named.cls == cls;
   }
 
   // O names the same queue in every cycle from first to last
@@ -3660,7 +3689,7 @@ void test_credit_turn_classes() {
   check(paused.owns_throughout(124, 309, 3, 2) && paused.owns(310, 1, 1),
         "the paused owner's turn passes at the end of the first cycle with PM high");
   check(paused_issue >= 400 && paused_issue < 500, "queue (1, 1) takes the class 1 credit returned at 400");
-  check(!paused.turn[paused_issue + 2].valid && !paused.turn[502].valid && paused.owns(503, 3, 2),
+  check(paused.free(paused_issue + 2, 1) && paused.free(502, 2) && paused.owns(503, 3, 2),
         "O clears after the issue and names queue (3, 2) once its class is open again");
   check(paused.issued(3, 2) >= 600, "queue (3, 2) is served once the output opens");
 

@@ -123,11 +123,13 @@ class TurnPoints {
     insert(context, &counts_[2], "last_credit_withheld");
     insert(context, &counts_[3], "owner_took_last_credit");
     insert(context, &counts_[4], "multicast_took_last_credit");
-    insert(context, &counts_[5], "turn_passed_other_class");
+    insert(context, &counts_[5], "pool_turn_passed");
     insert(context, &counts_[6], "turn_passed_owner_paused");
     insert(context, &counts_[7], "turn_passed_owner_held");
     insert(context, &counts_[8], "other_class_took_owner_class_out");
     insert(context, &counts_[9], "other_class_withheld");
+    insert(context, &counts_[10], "same_class_withheld_in_owner_bank");
+    insert(context, &counts_[11], "other_bank_taken_during_turn");
   }
 
   void sample(const emb::TurnEvents& events) {
@@ -136,11 +138,13 @@ class TurnPoints {
     counts_[2] += static_cast<uint32_t>(events.withheld);
     counts_[3] += static_cast<uint32_t>(events.owner_last_credit);
     counts_[4] += static_cast<uint32_t>(events.mcast_last_credit);
-    counts_[5] += static_cast<uint32_t>(events.passed_other_class);
+    counts_[5] += static_cast<uint32_t>(events.pool_passed);
     counts_[6] += static_cast<uint32_t>(events.passed_paused);
     counts_[7] += static_cast<uint32_t>(events.passed_held);
     counts_[8] += static_cast<uint32_t>(events.other_class_no_owner_credit);
     counts_[9] += static_cast<uint32_t>(events.withheld_other_class);
+    counts_[10] += static_cast<uint32_t>(events.withheld_head_bank);
+    counts_[11] += static_cast<uint32_t>(events.other_bank_take);
   }
 
  private:
@@ -153,7 +157,7 @@ class TurnPoints {
                        hier.c_str());
   }
 
-  std::array<uint32_t, 10> counts_{};
+  std::array<uint32_t, 12> counts_{};
 };
 
 }  // namespace tb
