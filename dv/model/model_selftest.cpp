@@ -3396,6 +3396,7 @@ struct TurnBench {
   std::map<int64_t, std::array<PoolTurn, 2>> pool;  // K[5][e] held in each cycle
   int64_t release = -1;          // first cycle of output 5's tready, -1 while stopped
   int64_t release_end = -1;      // last cycle of a release window, -1 for none
+  int64_t count_from = 0;        // first cycle whose turn events are counted
   TurnEvents events{};
   std::function<void(int64_t, CycleIn&)> extra;
 
@@ -3413,7 +3414,7 @@ struct TurnBench {
       for (int e = 0; e < 2; ++e) {
         pool[now][e] = bench.model.pool_turn(5, e);
       }
-      const TurnEvents last = bench.model.turn_events();
+      const TurnEvents last = now > count_from ? bench.model.turn_events() : TurnEvents{};
       events.passed += last.passed;
       events.passed_after_flush += last.passed_after_flush;
       events.passed_paused += last.passed_paused;
@@ -3607,18 +3608,19 @@ void test_credit_turn() {
   check(pool.events.withheld > 0, "a request of input 1 was kept from the last credit");
 }
 
-// Credit turn over the classes of an output. Reserve 0x1F00001F gives classes 0 and 3 31 credits
-// per bank and leaves classes 1 and 2 a shared pool of 2. Lone cells arrive in bank 0 and are
-// promoted at the end of cycle 8 * (stamp + 2) + class, stamp being the slot of their notice.
+// Credit and pool turns of the classes of an output. Reserve 0x1F00001F gives classes 0 and 3 31
+// credits per bank and leaves classes 1 and 2 a shared pool of 2. Lone cells arrive in bank 0 and
+// are promoted at the end of cycle 8 * (stamp + 2) + class, stamp being the slot of their notice.
 void test_credit_turn_classes() {
   std::printf("credit turn over classes\n");
 
   // Inputs 4 (class 1) and 5 (class 2) fill the pool at the stopped output. Input 2's class 2 cell
-  // (notice 109, promoted end of 122) takes the turn from cycle 124, and input 1's class 1 cell
-  // (notice 189, promoted end of 201) waits behind it. The first return leaves one pool credit:
-  // CT[1] is high, but CTO[1] is low because class 2 would have none after that take, so only the
-  // owner takes it. Input 1 waits for the output to open again at cycle 600.
+  // (notice 109, promoted end of 122) owns O[5][2] from cycle 124, and its class waits in bank 0,
+  // so K[5][0] names class 2 from 125. Input 1's class 1 cell (notice 189, promoted end of 201)
+  // owns O[5][1] from 203. The first return leaves one pool credit: CT[1] is high, but CTO[1] is
+  // low because class 2 would have none after that take, so only the class 2 owner takes it.
   TurnBench shared(0x1F00001F);
+  shared.count_from = 100;
   shared.send(4, 16, 340, 1);
   shared.send(5, 24, 341, 2);
   shared.send(2, 100, 342, 2);
@@ -3635,12 +3637,19 @@ void test_credit_turn_classes() {
   check(shared_order.size() == 4 && shared_order[0].cycle < 400 && shared_order[1].cycle < 400,
         "classes 1 and 2 fill the shared pool without a return");
   const int64_t shared_owner = shared.issued(2, 2);
-  check(shared.owns_throughout(124, shared_owner + 1, 2, 2), "O names queue (2, 2) from cycle 124 to its issue y+1");
-  check(!shared.owns(123, 2, 2), "O takes input 2's queue at the end of the cycle after its promotion");
+  check(shared.owns_throughout(124, shared_owner + 1, 2, 2), "O[5][2] names input 2 from cycle 124 to its issue y+1");
+  check(!shared.owns(123, 2, 2), "O[5][2] takes input 2 at the end of the cycle after its promotion");
+  check(shared.names(124, 0, -1) && shared.names(125, 0, 2), "K[5][0] names class 2 one cycle after O[5][2] is set");
+  check(shared.owns(202, 1, 1) == false && shared.owns_throughout(203, shared.issued(1, 1) + 1, 1, 1),
+        "O[5][1] names input 1 from cycle 203, beside O[5][2]");
   check(shared_owner >= 400 && shared_owner < 600, "the class 2 owner takes the returned pool credit");
-  check(shared.issued(1, 1) >= 600, "the class 1 queue waits while the owner's class needs the last pool credit");
-  check(shared.owns(shared_owner + 2, 1, 1), "the turn passes to queue (1, 1) at the end of y+1");
-  check(shared.events.withheld > 0, "a request of input 1 was kept from the pool credit");
+  check(shared.issued(1, 1) >= 600, "the class 1 owner waits while K[5][0] names class 2");
+  check(shared.names(shared_owner + 1, 0, 2) && shared.names(shared_owner + 2, 0, 1),
+        "K[5][0] passes to class 1 at the end of y+1");
+  check(shared.free(shared_owner + 2, 2), "O[5][2] clears at the end of y+1 with no other contender");
+  check(shared.events.withheld_other_class > 0 && shared.events.withheld_head_bank == 0,
+        "input 1's class 1 request was kept from the pool credit by the pool turn alone");
+  check(shared.events.pool_passed == 1, "one pass of the pool turn");
 
   // Input 3's class 2 queue owns the turn and input 1's waits, with class 2's one credit held at
   // the stopped output. A multicast cell of class 3 from input 3 for output 6 alone is granted by
@@ -3663,14 +3672,19 @@ void test_credit_turn_classes() {
   check(held.owns_throughout(124, 8 * grant_slot, 3, 2), "queue (3, 2) owns the turn up to cycle 8S");
   check(held.owns_throughout(8 * grant_slot + 1, held.issued(1) + 1, 1, 2),
         "O names queue (1, 2) from 8S+1 to its issue y+1, though input 3 contends again from 8S+8");
+  check(held.names(8 * grant_slot, 0, 2) && held.names(8 * grant_slot + 1, 0, -1) &&
+            held.names(8 * grant_slot + 2, 0, 2),
+        "K[5][0] clears at the end of 8S, when class 2 has no owner that contends, and names it again from 8S+2");
   check(held.issued(1) >= 600 && held.issued(1) < held.issued(3), "input 1 is served before input 3");
   check(held.owns(held.issued(1) + 2, 3, 2), "the turn returns to input 3 after input 1's issue");
+  check(held.events.passed_held == 1, "one pass from an owner held by multicast");
 
-  // Both pool credits held, input 3's class 2 queue owns the turn and input 1's class 1 queue
-  // waits. Class 2 is paused at output 5 from the sample at the end of cycle 300, so PM[5][2] is
-  // high from 309 to 501 (the sample at the end of 500 is low). O passes to queue (1, 1) at the
-  // end of 309. The window at 400 returns input 4's class 1 credit and input 1 takes it. With no
-  // contender left O clears, and queue (3, 2) takes it again at the end of 502.
+  // Both pool credits held, input 3's class 2 queue owns O[5][2] and input 1's class 1 queue owns
+  // O[5][1]. Class 2 is paused at output 5 from the sample at the end of cycle 300, so PM[5][2] is
+  // high from 309 to 501 (the sample at the end of 500 is low). In 309 input 3 stops contending,
+  // so at its end O[5][2] clears and K[5][0] passes to class 1. The window at 400 sends input 4's
+  // class 1 cell, because class 2 is paused at the egress, and input 1 takes the pool credit.
+  // O[5][1] and K[5][0] then clear, and queue (3, 2) takes O[5][2] again at the end of 502.
   TurnBench paused(0x1F00001F);
   paused.send(4, 16, 360, 1);
   paused.send(5, 24, 361, 2);
@@ -3686,43 +3700,56 @@ void test_credit_turn_classes() {
   };
   paused.bench.run_until(1000);
   const int64_t paused_issue = paused.issued(1, 1);
-  check(paused.owns_throughout(124, 309, 3, 2) && paused.owns(310, 1, 1),
-        "the paused owner's turn passes at the end of the first cycle with PM high");
-  check(paused_issue >= 400 && paused_issue < 500, "queue (1, 1) takes the class 1 credit returned at 400");
-  check(paused.free(paused_issue + 2, 1) && paused.free(502, 2) && paused.owns(503, 3, 2),
-        "O clears after the issue and names queue (3, 2) once its class is open again");
+  check(paused.owns_throughout(124, 309, 3, 2) && paused.free(310, 2),
+        "the paused owner's turn clears at the end of the first cycle with PM high");
+  check(paused.names(309, 0, 2) && paused.names(310, 0, 1), "K[5][0] passes to class 1 at the same edge");
+  check(paused_issue >= 400 && paused_issue < 500, "queue (1, 1) takes the pool credit returned at 400");
+  check(paused.free(paused_issue + 2, 1) && paused.names(paused_issue + 2, 0, -1) && paused.free(502, 2),
+        "O[5][1] and K[5][0] clear after the issue");
+  check(paused.owns(503, 3, 2) && paused.names(503, 0, -1) && paused.names(504, 0, 2),
+        "O[5][2] names queue (3, 2) once its class is open again, and K[5][0] names class 2 a cycle later");
   check(paused.issued(3, 2) >= 600, "queue (3, 2) is served once the output opens");
 
-  // Classes 1 and 2 fill the pool again. Input 2's class 1 queue (promoted end of 121) owns the
-  // turn, then input 1 holds a class 2 cell (notice 189) and a class 1 cell (notice 197). One
-  // cell leaves in each window at 400, 500 and 600: the turn visits the queues in the order of
-  // 4 * i + c after 4 * 2 + 1, which is (1, 1) and then (1, 2)
-  TurnBench order(0x1F00001F);
-  order.send(4, 16, 380, 1);
-  order.send(5, 24, 381, 2);
-  order.send(2, 100, 382, 1);
-  order.send(1, 180, 383, 2);
-  order.send(1, 188, 384, 1);
-  order.extra = [](int64_t now, CycleIn& in) {
+  // Pool turn rotation. Inputs 4 (class 1) and 5 (class 2) fill the pool. Input 2's class 2 queue
+  // owns O[5][2] and K[5][0] names class 2 from 125. Input 1's class 1 queue (promoted end of
+  // 201) owns O[5][1], and input 3's class 2 queue (notice 309, promoted end of 322) waits behind
+  // input 2. One cell leaves in each window at 400, 500 and 600, class 2 first at the strict
+  // egress, and each frees one pool credit: K[5][0] hands it to class 2, class 1 and class 2 again.
+  TurnBench rotation(0x1F00001F);
+  rotation.count_from = 100;
+  rotation.send(4, 16, 380, 1);
+  rotation.send(5, 24, 381, 2);
+  rotation.send(2, 100, 382, 2);
+  rotation.send(1, 180, 383, 1);
+  rotation.send(3, 300, 384, 2);
+  rotation.extra = [](int64_t now, CycleIn& in) {
     const int64_t offset = now % 100;
     in.port[5].m_tready = (now >= 400 && offset < 8) || now >= 700;
   };
-  order.bench.run_until(1000);
-  const auto classes_order = order.issues();
-  const bool visited = classes_order.size() == 5 && classes_order[2].input == 2 && classes_order[2].cls == 1 &&
-                       classes_order[3].input == 1 && classes_order[3].cls == 1 && classes_order[4].input == 1 &&
-                       classes_order[4].cls == 2;
-  check(visited, "the pool credits go to queues (2, 1), (1, 1) and (1, 2) in turn");
-  check(visited && classes_order[2].cycle >= 400 && classes_order[2].cycle < 500 && classes_order[3].cycle >= 500 &&
-            classes_order[3].cycle < 600 && classes_order[4].cycle >= 600 && classes_order[4].cycle < 700,
+  rotation.bench.run_until(1000);
+  const auto rotation_order = rotation.issues();
+  const bool rotated = rotation_order.size() == 5 && rotation_order[2].input == 2 && rotation_order[2].cls == 2 &&
+                       rotation_order[3].input == 1 && rotation_order[3].cls == 1 &&
+                       rotation_order[4].input == 3 && rotation_order[4].cls == 2;
+  check(rotated, "the pool credits go to queues (2, 2), (1, 1) and (3, 2) in turn");
+  check(rotated && rotation_order[2].cycle >= 400 && rotation_order[2].cycle < 500 &&
+            rotation_order[3].cycle >= 500 && rotation_order[3].cycle < 600 && rotation_order[4].cycle >= 600 &&
+            rotation_order[4].cycle < 700,
         "one pool credit per window");
-  check(order.owns_throughout(123, order.issued(2, 1) + 1, 2, 1), "queue (2, 1) owns the turn to its issue y+1");
-  check(order.owns(order.issued(2, 1) + 2, 1, 1) && order.owns(order.issued(1, 1) + 2, 1, 2),
-        "the turn passes over the classes of input 1 in order");
+  const int64_t first = rotation.issued(2, 2);
+  const int64_t second = rotation.issued(1, 1);
+  check(rotation.owns(first + 1, 2, 2) && rotation.owns(first + 2, 3, 2),
+        "O[5][2] passes from input 2 to input 3 at the end of y+1");
+  check(rotation.names(first + 1, 0, 2) && rotation.names(first + 2, 0, 1),
+        "K[5][0] passes from class 2 to class 1 at the same edge, though input 3 waits there from y+2");
+  check(rotation.names(second + 1, 0, 1) && rotation.names(second + 2, 0, 2),
+        "K[5][0] passes back to class 2 at the end of the class 1 owner's y+1");
+  check(rotation.events.pool_passed == 2 && rotation.events.passed == 1, "two pool passes and one credit turn pass");
 
   // Reserve 0x1F00011F gives class 1 one credit per bank, class 2 none and a pool of one. Input 5's
-  // class 2 cell takes the pool, and input 2's class 2 queue owns the turn. Input 1's class 1 queue
-  // takes its own reserve at once, because class 2 cannot take a credit there (CT[2] low).
+  // class 2 cell takes the pool, and input 2's class 2 queue owns O[5][2], so K[5][0] names class 2.
+  // Input 1's class 1 queue takes its own reserve at once, because class 2 cannot take a credit
+  // there (CT[2] low), though CTO[1] is low too.
   TurnBench reserve(0x1F00011F);
   reserve.send(5, 16, 390, 2);
   reserve.send(2, 100, 391, 2);
@@ -3730,23 +3757,159 @@ void test_credit_turn_classes() {
   reserve.release = 400;
   reserve.bench.run_until(700);
   const int64_t reserve_issue = reserve.issued(1, 1);
-  check(reserve_issue > 0 && reserve_issue < 400 && reserve.owns(reserve_issue - 1, 2, 2),
-        "a class 1 queue takes its reserve while a class 2 queue owns the turn");
+  check(reserve_issue > 0 && reserve_issue < 400 && reserve.owns(reserve_issue - 1, 2, 2) &&
+            reserve.names(reserve_issue - 1, 0, 2),
+        "a class 1 queue takes its reserve while K[5][0] names class 2");
   check(reserve.issued(2, 2) >= 400, "the owner waits for the pool credit");
+  check(reserve.events.other_class_no_owner_credit == 1, "one take allowed by CT of the pool turn's class low");
 
   // No pool, and one credit per bank for classes 1 and 2 (reserve 0x1F01011F). Input 2's class 1
-  // queue (promoted end of 121) takes the turn at the end of 122, and input 1's class 2 queue is
-  // promoted at the end of 122. The engine of slot 16 (diagonal 0) sees both: output 5 searches
-  // from input 5 and grants input 1, whose take is allowed by CTO[2] because class 1 keeps its
-  // own credit. The issue of cycle 144 moves input 1's cell while queue (2, 1) owns the turn.
+  // queue (promoted end of 121) owns O[5][1] from 123, so K[5][0] names class 1 from 124. Input
+  // 1's class 2 queue is promoted at the end of 122 and owns O[5][2]. The engine of slot 16
+  // (diagonal 0) sees both: output 5 searches from input 5 and grants input 1, whose take is
+  // allowed by CTO[5][0][2], made for class 1 of K[5][0], because class 1 keeps its own credit.
+  // A check of class 2 against its own room (CT2 low) would refuse it.
   TurnBench room(0x1F01011F);
   room.send(1, 100, 395, 2);
   room.send(2, 100, 396, 1);
   room.bench.run_until(400);
-  check(room.owns_throughout(123, 143, 2, 1), "queue (2, 1) owns the turn from cycle 123");
-  check(room.issued(1, 2) == 144, "input 1's class 2 cell is issued in cycle 144 by room for the owner");
-  check(room.issued(2, 1) > 144, "the owner is issued after it");
+  check(room.owns_throughout(123, 143, 2, 1) && room.owns_throughout(124, 143, 1, 2),
+        "O[5][1] names input 2 from 123 and O[5][2] input 1 from 124");
+  check(room.names(123, 0, -1) && room.names(124, 0, 1) && room.names(143, 0, 1),
+        "K[5][0] names class 1 from cycle 124");
+  check(room.issued(1, 2) == 144, "input 1's class 2 cell is issued in cycle 144 by room for the pool turn's class");
+  check(room.issued(2, 1) > 144, "the class 1 owner is issued after it");
   check(room.events.withheld == 0, "no request was kept from a credit");
+}
+
+// The credit turn keeps the last credit of its class only in the bank of its owner's committed
+// head. Reserve 0x15011515 gives class 2 one credit per bank and no pool, so CT2 of class 2 is low
+// wherever its credit is free. Input 6's pair takes both credits at the stopped output. Input 1
+// holds two cells in banks 0 and 1 and owns O[5][2] from its promotion (notice 117, end of 122).
+// Input 3's lone cell (notice 189) waits behind it. The window at 300 sends input 6's bank 0 cell:
+// input 1's head takes that credit alone, because bank 1 has none, so its head moves to bank 1
+// and O[5][2] passes to input 3, whose head is in bank 0. The window at 400 sends input 6's bank
+// 1 cell, and input 1 takes that credit though input 3 owns the turn. Input 3 waits for the bank 0
+// credit of the window at 500.
+void test_credit_turn_banks() {
+  std::printf("credit turn and the owner's head bank\n");
+  TurnBench banks(0x15011515);
+  banks.send(6, 16, 400);
+  banks.send(6, 24, 401);
+  banks.send(1, 100, 402);
+  banks.send(1, 108, 403);
+  banks.send(3, 180, 404);
+  banks.extra = [](int64_t now, CycleIn& in) {
+    const int64_t offset = now % 100;
+    in.port[5].m_tready = (now >= 300 && offset < 8) || now >= 600;
+  };
+  std::map<int64_t, int> head_of_input1;
+  auto hook = banks.bench.hook;
+  banks.bench.hook = [&](int64_t now, CycleIn& in) {
+    hook(now, in);
+    head_of_input1[now] = banks.bench.model.queue_state(1, 5, 2).head_bank;
+  };
+  banks.bench.run_until(800);
+  std::vector<int64_t> input1;
+  int64_t input3 = -1;
+  int64_t pair = -1;
+  for (const auto& issue : banks.issues()) {
+    if (issue.input == 1) input1.push_back(issue.cycle);
+    if (issue.input == 3 && input3 < 0) input3 = issue.cycle;
+    if (issue.input == 6 && pair < 0) pair = issue.cycle;
+  }
+  int pair_count = 0;
+  for (const auto& [cycle, out] : banks.bench.history) {
+    if (out.issue_valid && out.issue[6].matched && out.issue[6].output == 5) pair_count += out.issue[6].count;
+  }
+  check(pair >= 0 && pair < 100 && pair_count == 2, "input 6's pair takes both class 2 credits");
+  check(input1.size() == 2 && input1[0] >= 300 && input1[0] < 400 && input1[1] >= 400 && input1[1] < 500,
+        "input 1's cells take the bank 0 credit of window 300 and the bank 1 credit of window 400");
+  check(input1.size() == 2 && head_of_input1[input1[0] + 1] == 1, "input 1's head is in bank 1 after its first issue");
+  check(banks.owns_throughout(124, input1.empty() ? 0 : input1[0] + 1, 1, 2), "input 1 owns O[5][2] to its first issue");
+  check(!input1.empty() && banks.owns_throughout(input1[0] + 2, input1.size() == 2 ? input1[1] : 0, 3, 2),
+        "input 3 owns O[5][2] when input 1's bank 1 head is issued");
+  check(!input1.empty() && banks.names(input1[0] + 3, 0, 2) && banks.names(input1[0] + 3, 1, -1),
+        "K[5][0] names class 2 and K[5][1] nothing while input 3 waits in bank 0");
+  check(input3 >= 500 && input3 < 600, "input 3 takes the bank 0 credit of window 500");
+  check(banks.events.other_bank_take == 1, "one take by a non-owner in the bank away from the owner's head");
+  check(banks.events.withheld_head_bank > 0, "input 3 was kept from the bank 0 credit by input 1's turn");
+  check(banks.events.owner_last_credit == 4,
+        "input 6's pair (promoted at the end of 42), input 1's first cell and input 3's took last credits as owners");
+}
+
+// An owner whose class has no credit keeps its turns and holds nothing back. Reserve 0x1F041C01
+// gives class 0 one credit per bank, class 2 four and no pool. From cycle 16 inputs 1 and 2 each
+// keep one class 2 cell queued, always in bank 0, and fill class 2's four bank 0 credits at the
+// stopped output, two cells in the transmit buffer and two behind them. Input 4's class 0 cell
+// (cycle 200) then holds class 0's bank 0 credit behind class 2, which outranks it at the egress.
+// Input 0's class 0 queue (notice 309, promoted end of 320) owns O[5][0] from 322. From cycle 500
+// output 5 sends one cell every 8 slots, and each freed class 2 credit is the last of four, so it
+// goes to the owner of O[5][2] and inputs 1 and 2 alternate. K[5][0] passes to class 0 at the
+// first class 2 issue and keeps it, and class 2 reads its own turn alone.
+void test_credit_turn_owner_without_credit() {
+  std::printf("credit turn of a class with no credit\n");
+  TurnBench alternate(0x1F041C01);
+  alternate.send(4, 200, 500, 0);
+  alternate.send(0, 300, 501, 0);
+  constexpr int64_t kOpen = 500;
+  constexpr int64_t kEnd = 2000;
+  alternate.release = kOpen;
+  alternate.extra = [](int64_t now, CycleIn& in) { in.port[5].m_tready = now >= kOpen && now % 64 < 8; };
+  std::array<int64_t, 3> empty_since{-1, -1, -1};
+  std::array<bool, 3> sent{};
+  int heads_in_bank1 = 0;
+  uint32_t tag = 510;
+  auto hook = alternate.bench.hook;
+  alternate.bench.hook = [&](int64_t now, CycleIn& in) {
+    hook(now, in);
+    for (int input = 1; input <= 2; ++input) {
+      const QueueState state = alternate.bench.model.queue_state(input, 5, 2);
+      if (state.cocc >= 1) {
+        sent[input] = false;
+        empty_since[input] = -1;
+        heads_in_bank1 += state.head_bank == 1;
+        continue;
+      }
+      if (sent[input] || now < 16 || now >= kEnd) {
+        continue;
+      }
+      if (empty_since[input] < 0) {
+        empty_since[input] = now;
+      }
+      // Send once the issued cell has left the input buffer, so that the next one starts in bank 0
+      if (now - empty_since[input] >= 24) {
+        alternate.bench.send(input, make_cell(2, 5, tag++), now + 1);
+        sent[input] = true;
+      }
+    }
+  };
+  alternate.bench.run_until(kEnd);
+  std::vector<int> order;
+  int64_t first_open_issue = -1;
+  for (const auto& issue : alternate.issues()) {
+    if (issue.cycle >= kOpen && issue.cls == 2) {
+      order.push_back(issue.input);
+      if (first_open_issue < 0) first_open_issue = issue.cycle;
+    }
+  }
+  bool alternates = order.size() >= 15;
+  for (size_t k = 1; k < order.size(); ++k) {
+    alternates = alternates && order[k] != order[k - 1];
+  }
+  check(heads_in_bank1 == 0, "every class 2 head of inputs 1 and 2 is in bank 0");
+  check(alternates, "inputs 1 and 2 take class 2's freed credits in turn, " + std::to_string(order.size()) + " issues");
+  check(!alternate.owns(321, 0, 0) && alternate.owns_throughout(322, kEnd, 0, 0),
+        "input 0 owns O[5][0] from 322 to the end");
+  bool named = first_open_issue > 0;
+  for (int64_t n = first_open_issue + 2; n <= kEnd; ++n) {
+    named = named && alternate.names(n, 0, 0);
+  }
+  check(named && alternate.names(first_open_issue + 1, 0, 2),
+        "K[5][0] passes to class 0 at the end of the first class 2 owner's y+1 and keeps it");
+  check(alternate.issued(0, 0) < 0, "input 0's class 0 cell is never issued");
+  check(alternate.events.withheld_other_class == 0, "the pool turn keeps no class 2 request from a credit");
+  check(alternate.events.withheld_head_bank > 0, "the class 2 turn keeps the last credit from the other input");
 }
 
 int main() {
@@ -3816,6 +3979,8 @@ int main() {
   test_drain_flushes();
   test_credit_turn();
   test_credit_turn_classes();
+  test_credit_turn_banks();
+  test_credit_turn_owner_without_credit();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
