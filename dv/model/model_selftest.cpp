@@ -3912,6 +3912,143 @@ void test_credit_turn_owner_without_credit() {
   check(alternate.events.withheld_head_bank > 0, "the class 2 turn keeps the last credit from the other input");
 }
 
+// Inputs 1 and 2 each keep one cell of a class queued for output 5 from cycle start on. The next
+// cell is sent once the queue has been empty for 24 cycles, after the issued cell has left the
+// input buffer, so that every head is in bank 0. served() lists the inputs of the issues of that
+// class to output 5 from a cycle on.
+struct KeepQueued {
+  Bench& bench;
+  int cls;
+  int64_t start;
+  std::array<int64_t, 3> empty_since{-1, -1, -1};
+  std::array<bool, 3> sent{};
+  int heads_in_bank1 = 0;
+  uint32_t tag = 600;
+
+  void step(int64_t now) {
+    for (int input = 1; input <= 2; ++input) {
+      const QueueState state = bench.model.queue_state(input, 5, cls);
+      if (state.cocc >= 1) {
+        sent[input] = false;
+        empty_since[input] = -1;
+        heads_in_bank1 += state.head_bank == 1;
+        continue;
+      }
+      if (sent[input] || now < start) {
+        continue;
+      }
+      if (empty_since[input] < 0) {
+        empty_since[input] = now;
+      }
+      if (now - empty_since[input] >= 24) {
+        bench.send(input, make_cell(cls, 5, tag++), now + 1);
+        sent[input] = true;
+      }
+    }
+  }
+
+  std::vector<int> served(int64_t from) const {
+    std::vector<int> inputs;
+    for (const auto& [cycle, out] : bench.history) {
+      if (!out.issue_valid || cycle - 1 < from) {
+        continue;
+      }
+      for (int input = 1; input <= 2; ++input) {
+        if (out.issue[input].matched && out.issue[input].output == 5 && out.issue[input].count >= 1 &&
+            out.issue[input].cls == cls) {
+          inputs.push_back(input);
+        }
+      }
+    }
+    return inputs;
+  }
+};
+
+// After every issue the counts of inputs 1 and 2 differ by one at most
+bool balanced_inputs(const std::vector<int>& inputs) {
+  int difference = 0;
+  for (int input : inputs) {
+    difference += input == 1 ? 1 : -1;
+    if (difference > 1 || difference < -1) {
+      return false;
+    }
+  }
+  return true;
+}
+
+bool alternate_inputs(const std::vector<int>& inputs) {
+  for (size_t k = 1; k < inputs.size(); ++k) {
+    if (inputs[k] == inputs[k - 1]) {
+      return false;
+    }
+  }
+  return true;
+}
+
+// The two cases that a single turn over every queue of an output left unserved, at 8 ports, with
+// age limit 2 and the reserves committed in cycles 0 to 7. In case A class 2 keeps one credit per
+// bank, classes 1 and 3 none, and the pool of 3 per bank is held by six paused class 3 cells, so
+// input 0's promoted class 1 queue can take no credit while it owns O[5][1] and K[5][0]. In case B
+// class 0 keeps one credit per bank, held by two of input 0's cells behind class 3 at the egress,
+// and its third cell owns O[5][0] and K[5][0] with no credit. Output 5 frees one credit at a time,
+// and inputs 1 and 2 must take the freed credits of their class in turn.
+void test_credit_turn_mended_cases() {
+  std::printf("credit turn, cases of a single turn per output\n");
+  constexpr int64_t kEnd = 4000;
+
+  Bench a(8);
+  a.reset();
+  a.apb_op(0, true, 0x128, 2);
+  a.apb_op(2, true, 0x11C, 0x0001003C);
+  a.apb_op(4, true, 0x008, 1);
+  a.send(4, make_cell(0, 5, 700), 8);
+  a.send(4, make_cell(0, 5, 701), 16);
+  for (int k = 0; k < 6; ++k) {
+    a.send(4, make_cell(3, 5, 702 + k), 208 + 8 * k);
+  }
+  a.send(0, make_cell(1, 5, 710), 848);
+  a.send(0, make_cell(1, 5, 711), 856);
+  KeepQueued class2{a, 2, 1048};
+  a.hook = [&](int64_t now, CycleIn& in) {
+    in.port[5].m_tready = now < 8 || (now >= 1048 && (now + 48) % 64 < 8);
+    in.port[5].egress_xoff = now >= 808 ? 0x8 : 0;
+    class2.step(now);
+  };
+  a.run_until(kEnd);
+  const auto a_served = class2.served(1048);
+  check(class2.heads_in_bank1 == 0, "case A: every class 2 head of inputs 1 and 2 is in bank 0");
+  check(a_served.size() >= 40 && alternate_inputs(a_served),
+        "case A: inputs 1 and 2 take class 2's freed credits in turn, " + std::to_string(a_served.size()) + " issues");
+  const QueueState unfunded = a.model.queue_state(0, 5, 1);
+  check(unfunded.promoted && unfunded.cocc == 2 && a.model.turn(5, 1) == Turn{0, 1, true} &&
+            a.model.pool_turn(5, 0) == PoolTurn{1, true},
+        "case A: input 0's class 1 queue waits promoted, owning O[5][1] and K[5][0]");
+
+  Bench b(8);
+  b.reset();
+  b.apb_op(0, true, 0x128, 2);
+  b.apb_op(2, true, 0x11C, 0x041E1D01);
+  b.apb_op(4, true, 0x008, 1);
+  for (int k = 0; k < 3; ++k) {
+    b.send(0, make_cell(0, 5, 720 + k), 808 + 8 * k);
+  }
+  KeepQueued class3{b, 3, 8};
+  b.hook = [&](int64_t now, CycleIn& in) {
+    in.port[5].m_tready = now < 8 || (now + 24) % 64 < 8 || (now + 16) % 64 < 8;
+    class3.step(now);
+  };
+  b.run_until(kEnd);
+  const auto b_served = class3.served(1000);
+  check(class3.heads_in_bank1 == 0, "case B: every class 3 head of inputs 1 and 2 is in bank 0");
+  // Output 5 frees two credits 16 cycles apart in every 64, and each input takes one of them
+  check(b_served.size() >= 80 && balanced_inputs(b_served),
+        "case B: inputs 1 and 2 take class 3's freed credits in turn, " + std::to_string(b_served.size()) + " issues");
+  const QueueState starved = b.model.queue_state(0, 5, 0);
+  check(starved.promoted && starved.cocc == 1 && b.model.turn(5, 0) == Turn{0, 0, true} &&
+            b.model.pool_turn(5, 0) == PoolTurn{0, true},
+        "case B: input 0's third class 0 cell waits promoted, owning O[5][0] and K[5][0]");
+}
+
 int main() {
   test_reset();
   test_apb_across_reset();
@@ -3981,6 +4118,7 @@ int main() {
   test_credit_turn_classes();
   test_credit_turn_banks();
   test_credit_turn_owner_without_credit();
+  test_credit_turn_mended_cases();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
