@@ -3780,6 +3780,42 @@ void test_credit_turn_classes() {
   check(room.issued(1, 2) == 144, "input 1's class 2 cell is issued in cycle 144 by room for the pool turn's class");
   check(room.issued(2, 1) > 144, "the class 1 owner is issued after it");
   check(room.events.withheld == 0, "no request was kept from a credit");
+
+  // The check reads K of the cycle before. The shared setup, with input 4's class 1 cell sent in
+  // the window at 400: its pool credit returns at the end of 408. Class 2 is paused from the sample
+  // at the end of 404, so PM[5][2] is high from 413, input 2 stops contending there, and K[5][0]
+  // passes to class 1 at the end of 413. The snapshot of slot 52 reads the check of 414, which
+  // reads K of 413 (class 2, whose CTO[1] is low), so input 1 first requests for the snapshot of
+  // slot 53 and is issued in cycle 440.
+  TurnBench late(0x1F00001F);
+  late.send(4, 16, 370, 1);
+  late.send(5, 24, 371, 2);
+  late.send(2, 100, 372, 2);
+  late.send(1, 180, 373, 1);
+  late.release = 400;
+  late.release_end = 407;
+  late.extra = [](int64_t now, CycleIn& in) { in.port[5].egress_xoff = now >= 404 ? 0x4 : 0; };
+  late.bench.run_until(600);
+  check(late.names(413, 0, 2) && late.names(414, 0, 1), "K[5][0] passes to class 1 at the end of 413");
+  check(late.issued(1, 1) == 440, "input 1's class 1 cell is issued in cycle 440, a slot after the pass");
+
+  // Three classes share a pool of 3 (reserve 0x0000003D). Input 2's class 2 queue owns K[5][0]
+  // first, and the owners of classes 1 (promoted end of 201) and 3 (end of 283) wait behind it. The
+  // window at 400 frees one pool credit for input 2, and K[5][0] then passes to class 3, the first
+  // waiting class after class 2 in the order 3, 0, 1.
+  TurnBench three(0x0000003D);
+  three.send(4, 16, 375, 1);
+  three.send(5, 24, 376, 2);
+  three.send(6, 32, 377, 3);
+  three.send(2, 100, 378, 2);
+  three.send(1, 180, 379, 1);
+  three.send(3, 260, 380, 3);
+  three.release = 400;
+  three.release_end = 407;
+  three.bench.run_until(600);
+  const int64_t three_first = three.issued(2, 2);
+  check(three_first >= 400 && three.names(three_first + 1, 0, 2) && three.names(three_first + 2, 0, 3),
+        "K[5][0] passes from class 2 to class 3, over class 1");
 }
 
 // The credit turn keeps the last credit of its class only in the bank of its owner's committed
