@@ -462,9 +462,10 @@ owner's issue or a pass of ``K[j][e]``. It ends within
 ``4 * (F + 4 * P + 3)`` slots of its start or of slot ``X0``. No other
 class's credits, pauses or service at the egress enter the bound. The bound
 is loose: with two promoted queues of one class and a credit freed every
-``q`` slots, the turns alternate and each queue is issued about once in every
-``2 * q`` slots, and two classes that share the pool take its freed credits
-in turn. Multicast queues are not aged. Multicast has precedence over unicast
+``q`` slots, each queue is issued about once in every ``2 * q`` slots, and two
+classes that share the pool take its freed credits in turn. The issues need
+not alternate strictly, because the queue that does not own the turn can
+take the last credit of the bank other than the owner's head. Multicast queues are not aged. Multicast has precedence over unicast
 and higher multicast classes over lower ones, so a multicast queue has no
 such bound.
 
