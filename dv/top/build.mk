@@ -26,7 +26,7 @@ TOP_32_TESTS ?= target_uniform target_nonuniform target_bursty target_latency ze
   random_mcast_uniform random_mcast_nonuniform random_mcast_bursty \
   mcast_broadcast mcast_vs_unicast mcast_no_credit promo_many_inputs promo_beside_heavy \
   promo_diag_pattern promo_hot_spot promo_classes_one_pair turn_credits_plentiful turn_classes_share_pool \
-  turn_mcast_held_owner turn_unfunded_class threshold_rewrite promo_threshold_rewrite apb_registers \
+  turn_mcast_held_owner turn_unfunded_class turn_owner_pool_paused turn_owner_strict_wait threshold_rewrite promo_threshold_rewrite apb_registers \
   apb_read_strobes header_errors \
   reset_under_load power_up_reset stats_counters stats_same_cycle stats_reads_in_traffic stats_reset \
   ecc_single_input ecc_single_fanout ecc_single_free_list ecc_single_egress ecc_single_egress_queue \
@@ -47,7 +47,7 @@ TOP_LEAN_TESTS ?= single_cell header_errors mcast_build_off stats_build_off apb_
   drain_idle_port drain_loaded_output drain_xoff_discard discard_stopped_upstream discard_back_to_back \
   drain_last_cell_paused random_port_discard apb_held_across_reset discard_missing_tlast drain_enable_edge \
   pause_issue_phase pause_square_waves pause_pattern_sweep pause_odd_cycles turn_classes_share_pool \
-  turn_unfunded_class
+  turn_unfunded_class turn_owner_pool_paused turn_owner_strict_wait
 
 # Build options of the lean build, for the core and the harness. It runs at 8
 # ports, which compiles in a fraction of the time of the 32-port build.

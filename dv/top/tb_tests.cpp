@@ -7152,6 +7152,8 @@ const TestEntry kTests[] = {
     {"turn_classes_share_pool", test_turn_classes_share_pool},
     {"turn_mcast_held_owner", test_turn_mcast_held_owner},
     {"turn_unfunded_class", test_turn_unfunded_class},
+    {"turn_owner_pool_paused", test_turn_owner_pool_paused},
+    {"turn_owner_strict_wait", test_turn_owner_strict_wait},
     {"drr_shares", test_drr_shares},
     {"drr_strict", test_drr_strict},
     {"drr_xoff", test_drr_xoff},

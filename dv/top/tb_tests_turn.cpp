@@ -5,6 +5,7 @@
 #include <algorithm>
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <string>
 #include <vector>
@@ -197,47 +198,63 @@ std::vector<WatchedQueue> queues_of(const std::vector<int>& inputs, int cls) {
   return queues;
 }
 
-// The credit turn of one output, followed by the test from the cells it sends and the issues and
-// departures it sees, without the model. Each watched queue holds at most one cell at a time and
-// no other queue sends a unicast cell to the output, so every cell arrives at an empty queue and
-// sits in bank 0, and its queue is promoted by the sweep as the specification gives it. The watch
-// counts the credits of every class in bank 0 and keeps O as a queue (input, class) and a valid
-// flag. A queue contends while it is promoted, its class is not paused at the output (PM), and its
-// class has a reserve or the reserves leave a shared pool. The reserves are those committed before
-// the watch starts. The watch does not follow multicast holds, reserve changes, output flushes or
-// a disabled output, and fails a run in which a watched input gets a multicast grant or the output
-// is flushed or disabled.
+// Credit turns O[j][c] and pool turns K[j][e] of one output, followed by the test from the cells
+// it sends and the issues and departures it sees, without the model. Every unicast cell for the
+// output must come from a watched queue. For each watched queue the watch keeps the bank of every
+// cell by the bank rule at its header check, and the committed occupancy, head bank, stamp and
+// promoted bit, and for each input the class pointer of the pair. The weight is occupancy, the
+// thresholds and reserves are those of the configuration for the whole run, and both planes are
+// in use. A queue contends while it is promoted, its class is not paused at the output (PM) and
+// its class has a reserve or the reserves leave a shared pool. The watch does not follow
+// multicast holds, reserve changes, output flushes or a disabled output, and fails a run in which
+// a watched input gets a multicast grant or one of the others happens.
 //
-// It checks every issue step: a watched input matched to the output moves one cell, of the class
-// that the issue rule picks among its eligible watched queues, or none when no queue is eligible.
-// A queue can take a credit when CT of its class is high and, with O of the cycle before, the turn
-// is free or its own, the owner's class cannot take a credit (CT of that class low), or the
-// owner's class keeps room after this take (CTO). A multicast copy to the output needs CT alone.
-// The watch also drives the output's tready, so that it knows when each credit returns.
+// At every issue step a watched input matched to the output must move the class and count that
+// the issue rule gives from its eligible queues, from the head bank the watch holds, and every
+// multicast copy to the output must find CT high. From the issues and the beats accepted at the
+// output the watch counts the credits in use per bank and class, and it drives the output's
+// tready so that it knows when each credit returns.
 class TurnWatch {
  public:
+  static constexpr int kBanks = 2;
+
   struct Config {
     int output = kTurnOutput;
     int age_limit = kTurnAgeLimit;
-    uint32_t reserve = kReserveOne;  // CREDIT_RESERVE as committed before the watch starts
+    uint32_t reserve = kReserveOne;        // CREDIT_RESERVE as active before the first cell arrives
     std::vector<WatchedQueue> queues;
-    bool lone_cell_band = false;  // THRESH0 of 1 puts a lone cell in band 1 before its promotion
+    std::vector<int> thresholds = {2, 4};  // active occupancy thresholds, THRESH_COUNT of them
   };
 
-  // One issue of a cell or copy to the output
+  // Credit turn of a class and pool turn of a bank
+  struct ClassTurn {
+    int input = 0;
+    bool valid = false;
+    bool operator==(const ClassTurn&) const = default;
+  };
+  struct PoolTurn {
+    int cls = 0;
+    bool valid = false;
+    bool operator==(const PoolTurn&) const = default;
+  };
+
+  // One issue of cells or a copy to the output
   struct Issue {
     int64_t cycle = 0;
     int input = 0;
     int cls = 0;
+    int count = 1;
+    int bank = 0;               // committed head bank
     bool multicast = false;
-    bool room_for_two = false;  // CT2 of the class high
-    bool turn_held = false;     // O of the cycle before valid
+    bool room_for_two = false;  // CT2 of the class high in that bank
+    bool turn_held = false;     // O of the class valid in the cycle before
     bool owner = false;         // and naming this queue
-    int64_t head_slot = 0;      // slot in which a unicast cell became the committed head
+    int64_t head_slot = 0;      // slot in which a unicast head became the committed head
   };
 
-  // One turn: the first cycle O names its owner, the cycle its owner's head was issued, its input
-  // flushed or the last cycle it contended, and the first cycle of the turn with CT of its class high
+  // One turn of O[j][c]: the first cycle it names its owner, the cycle its owner's head was issued,
+  // its input flushed or the last cycle it contended, and the first cycle of the turn with CT of
+  // its class high in the bank of the owner's head
   struct TurnRecord {
     int owner = 0;
     int cls = 0;
@@ -248,17 +265,15 @@ class TurnWatch {
   };
 
   TurnWatch(Env& env, Config config) : env_(env), config_(std::move(config)) {
-    const size_t queues = static_cast<size_t>(kClasses * env.num_ports);
-    heads_.assign(queues, Head{});
-    watched_.assign(queues, false);
-    last_issue_slot_.assign(queues, -1);
-    served_.assign(queues, 0);
+    queues_.assign(static_cast<size_t>(kClasses * env.num_ports), Queue{});
     round_robin_.assign(static_cast<size_t>(env.num_ports), 0);
+    flush_start_.assign(static_cast<size_t>(env.num_ports), -1);
     for (const WatchedQueue& queue : config_.queues) {
       env.check(queue.input >= 0 && queue.input < env.num_ports && queue.cls >= 0 && queue.cls < kClasses,
                 "watched queue outside the build");
-      watched_[index(queue.input, queue.cls)] = true;
+      queues_[index(queue.input, queue.cls)].watched = true;
     }
+    env.check(!config_.thresholds.empty() && config_.thresholds.size() <= 4, "the watch needs 1 to 4 thresholds");
 
     // Reserves and shared pool per bank
     int reserved = 0;
@@ -269,14 +284,10 @@ class TurnWatch {
     pool_ = std::max(0, kBankCells - reserved);
     for (size_t c = 0; c < kClasses; ++c) funded_[c] = reserve_[c] >= 1 || pool_ >= 1;
 
-    // No cell has reached the output since reset, so O is at its reset value, and the watch
-    // counts the pause samples before it starts as low
+    // No cell has reached the output since reset, so both turns are at their reset values, and
+    // the watch counts the pause samples before it starts as low
     env.check(env.egress_xoff[config_.output] == 0, "the watched output is paused as the watch starts");
-    const int64_t now = env.cycle();
-    for (int64_t n = now - 1; n <= now + 1; ++n) {
-      turn_at(n) = emb::Turn{};
-      used_at(n) = {};
-    }
+    ring_.fill(CycleState{});
     flushes_seen_ = env.flushes.size();
     output_flushes_seen_ = env.output_flushes.size();
     open_ = [](int64_t) { return true; };
@@ -290,55 +301,39 @@ class TurnWatch {
 
   uint64_t send(int input) { return send(input, only_class(input)); }
   uint64_t send(int input, int cls) {
-    env_.check(input >= 0 && input < env_.num_ports && cls >= 0 && cls < kClasses && watched_[index(input, cls)],
+    env_.check(input >= 0 && input < env_.num_ports && cls >= 0 && cls < kClasses && queue(input, cls).watched,
                "queue (" + std::to_string(input) + ", " + std::to_string(cls) + ") is not watched");
-    Head& head = heads_[index(input, cls)];
-    env_.check(!head.present, "queue (" + std::to_string(input) + ", " + std::to_string(cls) +
-                                  ") already has a cell waiting");
-    head = Head{};
-    head.present = true;
-    head.id = env_.send(input, config_.output, cls);
-    return head.id;
+    Cell cell;
+    cell.id = env_.send(input, config_.output, cls);
+    queue(input, cls).cells.push_back(cell);
+    return cell.id;
   }
 
   bool waiting(int input) const { return waiting(input, only_class(input)); }
-  bool waiting(int input, int cls) const { return heads_.at(index(input, cls)).present; }
-  bool promoted(int input) const { return promoted_at(index(input, only_class(input)), env_.cycle()); }
-  emb::Turn owner() const { return turn_at(env_.cycle()); }
-  emb::Turn next_owner() const { return turn_at(env_.cycle() + 1); }
-  bool credit_free(int cls) const { return ct(env_.cycle(), cls); }
+  bool waiting(int input, int cls) const { return !queue(input, cls).cells.empty(); }
+  bool promoted(int input) const { return promoted(input, only_class(input)); }
+  bool promoted(int input, int cls) const { return queue(input, cls).promoted; }
+  int committed(int input, int cls) const { return queue(input, cls).cocc; }
+  int head_bank(int input, int cls) const { return queue(input, cls).head_bank; }
+  ClassTurn owner(int cls) const { return state(env_.cycle()).owner[static_cast<size_t>(cls)]; }
+  ClassTurn next_owner(int cls) const { return state(env_.cycle() + 1).owner[static_cast<size_t>(cls)]; }
+  PoolTurn pool_turn(int bank) const { return state(env_.cycle()).pool[static_cast<size_t>(bank)]; }
+  PoolTurn next_pool_turn(int bank) const { return state(env_.cycle() + 1).pool[static_cast<size_t>(bank)]; }
+  bool credit_free(int cls, int bank = 0) const { return ct(env_.cycle(), bank, cls); }
+  int in_use(int cls, int bank) const {
+    return state(env_.cycle()).used[static_cast<size_t>(bank)][static_cast<size_t>(cls)];
+  }
 
   void observe(const emb::CycleOut& out) {
     const int64_t n = env_.cycle();
-    pause_at(n) = env_.egress_xoff[config_.output];
+    state(n).pause = env_.egress_xoff[config_.output];
     check_scope();
-    note_arrivals();
-    note_flushes(n);
     note_departure(out, n);
     if (out.issue_valid) check_issue(out, n - 1);
-
-    // Credits in use in this cycle, and the turn for the next from this cycle's contenders
-    const size_t slot = ring(n);
-    int total = 0;
-    for (size_t c = 0; c < kClasses; ++c) {
-      used_at(n)[c] = used_at(n - 1)[c] + taken_[slot][c] - returned_[slot][c];
-      total += used_at(n)[c];
-      env_.check(used_at(n)[c] >= 0 && used_at(n)[c] <= reserve_[c] + pool_,
-                 "the watch counts " + std::to_string(used_at(n)[c]) + " credits of class " + std::to_string(c) +
-                     " in use at output " + std::to_string(config_.output));
-    }
-    env_.check(total <= kBankCells, "the watch counts more credits in use than the bank holds");
-    taken_[slot] = {};
-    returned_[slot] = {};
-    if (!turns_.empty() && turns_.back().end < 0 && turns_.back().credit < 0 && ct(n, turns_.back().cls)) {
-      turns_.back().credit = n;
-    }
-    step_turn(n);
-
-    // Heads flushed in this cycle lose their promoted bit at its end
-    for (Head& head : heads_) {
-      if (head.present && head.flushed >= 0 && head.flushed <= n) head = Head{};
-    }
+    note_flushes(n);
+    advance(n);
+    count_credits(n);
+    step_turns(n);
     env_.tready_force[config_.output] = open_(n + 1) ? 1 : 0;
   }
 
@@ -349,36 +344,55 @@ class TurnWatch {
     for (int c = 0; c < kClasses; ++c) total += served(input, c);
     return total;
   }
-  int served(int input, int cls) const { return served_.at(index(input, cls)); }
+  int served(int input, int cls) const { return queue(input, cls).served; }
   int withheld() const { return withheld_; }
 
-  // Longest wait of a head until its issue, turn until it ended and wait of a turn for a credit (F),
-  // in slots, each counted from its start or from cycle from, whichever is later
-  int64_t worst_wait(int64_t from = 0) const {
+  // Wait of the committed head of a queue in slots so far, counted from cycle from, or -1 when the
+  // queue holds no committed cell
+  int64_t head_wait(int input, int cls, int64_t from = 0) const {
+    const Queue& q = queue(input, cls);
+    if (q.cocc == 0) return -1;
+    return env_.cycle() / 8 - std::max(q.head_slot, from / 8);
+  }
+
+  // Longest wait of a head until its issue, or until now for a head still waiting, turn until it
+  // ended, or until now, and wait of a turn for a credit (F), in slots, each counted from its
+  // start or from cycle from, whichever is later, over the classes of the mask
+  int64_t worst_wait(int64_t from = 0, uint32_t classes = 0xF) const {
     int64_t worst = 0;
     for (const Issue& issue : issues_) {
-      if (!issue.multicast) worst = std::max(worst, issue.cycle / 8 - std::max(issue.head_slot, from / 8));
+      if (!issue.multicast && (classes >> issue.cls & 1)) {
+        worst = std::max(worst, issue.cycle / 8 - std::max(issue.head_slot, from / 8));
+      }
     }
-    return worst;
-  }
-  int64_t worst_turn(int64_t from = 0) const {
-    int64_t worst = 0;
-    for (const TurnRecord& turn : turns_) {
-      if (turn.end >= 0 && !turn.flushed && turn.end >= from) {
-        worst = std::max(worst, turn.end / 8 - std::max(turn.start, from) / 8);
+    for (int i = 0; i < env_.num_ports; ++i) {
+      for (int c = 0; c < kClasses; ++c) {
+        if ((classes >> c & 1) && funded_[static_cast<size_t>(c)]) worst = std::max(worst, head_wait(i, c, from));
       }
     }
     return worst;
   }
-  int64_t worst_f(int64_t from = 0) const {
+  int64_t worst_turn(int64_t from = 0, uint32_t classes = 0xF) const {
     int64_t worst = 0;
     for (const TurnRecord& turn : turns_) {
-      if (turn.credit >= from) worst = std::max(worst, (turn.credit - std::max(turn.start, from) + 7) / 8);
+      if (turn.flushed || !(classes >> turn.cls & 1)) continue;
+      const int64_t end = turn.end >= 0 ? turn.end : env_.cycle();
+      if (end >= from) worst = std::max(worst, end / 8 - std::max(turn.start, from) / 8);
+    }
+    return worst;
+  }
+  int64_t worst_f(int64_t from = 0, uint32_t classes = 0xF) const {
+    int64_t worst = 0;
+    for (const TurnRecord& turn : turns_) {
+      if (!(classes >> turn.cls & 1)) continue;
+      int64_t credit = turn.credit;
+      if (credit < 0 && turn.end < 0) credit = env_.cycle();
+      if (credit >= from) worst = std::max(worst, (credit - std::max(turn.start, from) + 7) / 8);
     }
     return worst;
   }
 
-  // Count the issues of one kind in a range of cycles
+  // Count the issues of one kind from a cycle on
   int count(const std::function<bool(const Issue&)>& kind, int64_t from = 0) const {
     int total = 0;
     for (const Issue& issue : issues_) total += issue.cycle >= from && kind(issue);
@@ -394,17 +408,20 @@ class TurnWatch {
     return inputs;
   }
 
-  // Every turn ended within bound slots of its start and every cell issued within wait_limit
-  // slots of becoming head, with F within its bound
-  void check_bounds(int64_t f_slots, int64_t wait_limit, const std::string& what, int64_t from = 0) const {
-    const int64_t f = worst_f(from);
-    const int64_t turn = worst_turn(from);
-    const int64_t wait = worst_wait(from);
+  // Every turn of the classes of the mask ended within spells * (F + 4P + 3) slots of its start
+  // and every head was issued within wait_limit slots of becoming head, with F within its bound.
+  // A turn is one spell when its class is alone in its bank, and one more for each class that
+  // can hold the pool turn there before it.
+  void check_bounds(int64_t f_slots, int64_t wait_limit, const std::string& what, int64_t from = 0, int spells = 1,
+                    uint32_t classes = 0xF) const {
+    const int64_t f = worst_f(from, classes);
+    const int64_t turn = worst_turn(from, classes);
+    const int64_t wait = worst_wait(from, classes);
     env_.check(f <= f_slots, what + ": a turn waited " + std::to_string(f) +
                                  " slots for a credit, beyond the test's bound on F of " + std::to_string(f_slots));
-    const int64_t bound = turn_bound(env_, f_slots);
-    env_.check(turn <= bound, what + ": a turn lasted " + std::to_string(turn) + " slots, beyond F + 4P + 3 = " +
-                                  std::to_string(bound));
+    const int64_t bound = spells * turn_bound(env_, f_slots);
+    env_.check(turn <= bound, what + ": a turn lasted " + std::to_string(turn) + " slots, beyond " +
+                                  std::to_string(spells) + " * (F + 4P + 3) = " + std::to_string(bound));
     env_.check(wait <= wait_limit, what + ": a cell waited " + std::to_string(wait) +
                                        " slots as head, beyond the bound of " + std::to_string(wait_limit));
   }
@@ -412,30 +429,64 @@ class TurnWatch {
  private:
   static constexpr int kRing = 64;
   using ClassCounts = std::array<int, kClasses>;
+  using BankCounts = std::array<ClassCounts, kBanks>;
 
-  struct Head {
-    bool present = false;
+  struct Cell {
     uint64_t id = 0;
-    int64_t linked = -1;    // cycle W+1, at whose end the enqueue notice is applied
-    int64_t promote = -1;   // sweep cycle at whose end promoted is set
-    int64_t head_slot = 0;  // slot in which the cell became the committed head
-    int64_t flushed = -1;   // first cycle D of a flush of its input
+    int bank = -1;        // input bank, given by the header check in cycle t0+1
+    int64_t linked = -1;  // cycle W+1, at whose end the enqueue notice is applied
+  };
+
+  struct Queue {
+    bool watched = false;
+    std::deque<Cell> cells;   // sent and not yet issued, oldest first
+    int stored = 0;           // allocated and not yet left, for the bank rule
+    int last_bank = 1;        // bank of the last cell allocated
+    int cocc = 0;
+    int head_bank = 0;
+    int64_t stamp = 0;        // slot of the committed head's enqueue notice
+    bool promoted = false;
+    int64_t head_slot = 0;    // slot X0 in which the committed head became head
+    int64_t moved_slot = -1;  // slot of the last issue that moved a cell
+    int64_t stamp_load = -1;  // cycle at whose end the stamp of a head uncovered by an issue loads
+    int served = 0;
+  };
+
+  // Turns, credits, owners' head banks and the pause samples of one cycle
+  struct CycleState {
+    std::array<ClassTurn, kClasses> owner{};
+    std::array<PoolTurn, kBanks> pool{};
+    BankCounts used{};
+    std::array<int, kClasses> owner_bank{};
+    uint8_t pause = 0;
+  };
+
+  // A cell queued at the egress for one class, in issue order
+  struct EgressCell {
+    int bank = 0;
+    size_t issue = 0;
+    bool cancelled = false;
+  };
+
+  // Cells left in the input buffer by an issue, at the end of a cycle
+  struct Leave {
+    int64_t cycle = 0;
+    size_t queue = 0;
+    int count = 0;
   };
 
   size_t index(int input, int cls) const { return static_cast<size_t>(kClasses * input + cls); }
+  Queue& queue(int input, int cls) { return queues_.at(index(input, cls)); }
+  const Queue& queue(int input, int cls) const { return queues_.at(index(input, cls)); }
   static size_t ring(int64_t n) { return static_cast<size_t>((n % kRing + kRing) % kRing); }
-  emb::Turn& turn_at(int64_t n) { return turns_ring_[ring(n)]; }
-  const emb::Turn& turn_at(int64_t n) const { return turns_ring_[ring(n)]; }
-  ClassCounts& used_at(int64_t n) { return used_ring_[ring(n)]; }
-  const ClassCounts& used_at(int64_t n) const { return used_ring_[ring(n)]; }
-  uint8_t& pause_at(int64_t n) { return pause_ring_[ring(n)]; }
-  uint8_t pause_at(int64_t n) const { return pause_ring_[ring(n)]; }
+  CycleState& state(int64_t n) { return ring_[ring(n)]; }
+  const CycleState& state(int64_t n) const { return ring_[ring(n)]; }
 
   // The one watched class of an input, for tests that watch one class
   int only_class(int input) const {
     int found = -1;
     for (int c = 0; c < kClasses; ++c) {
-      if (input >= 0 && input < env_.num_ports && watched_[index(input, c)]) {
+      if (input >= 0 && input < env_.num_ports && queue(input, c).watched) {
         env_.check(found < 0, "input " + std::to_string(input) + " has several watched classes");
         found = c;
       }
@@ -446,12 +497,18 @@ class TurnWatch {
 
   bool watched_input(int input) const {
     for (int c = 0; c < kClasses; ++c) {
-      if (watched_[index(input, c)]) return true;
+      if (queue(input, c).watched) return true;
     }
     return false;
   }
 
-  // Credit rule for class cls with the counters of bank 0, after one more credit of class taker
+  int band_of(int occupancy) const {
+    int band = 0;
+    for (int threshold : config_.thresholds) band += occupancy >= std::max(threshold, 1);
+    return occupancy == 0 ? 0 : band;
+  }
+
+  // Credit rule for class cls with the counters of one bank, after one more credit of class taker
   bool rule(const ClassCounts& used, int cls, int taker) const {
     int total = 0;
     int pool_used = 0;
@@ -463,43 +520,49 @@ class TurnWatch {
     const int own = used[static_cast<size_t>(cls)] + (cls == taker ? 1 : 0);
     return total < kBankCells && (own < reserve_[static_cast<size_t>(cls)] || pool_used < pool_);
   }
-  bool ct(int64_t n, int cls) const { return rule(used_at(n - 1), cls, -1); }
-  bool ct2(int64_t n, int cls) const { return rule(used_at(n - 1), cls, cls); }
-  bool cto(int64_t n, int cls) const { return rule(used_at(n - 1), turn_at(n - 1).cls, cls); }
-  bool can_take(int input, int cls, int64_t n) const {
-    const emb::Turn& turn = turn_at(n - 1);
-    if (!ct(n, cls)) return false;
-    return !turn.valid || (turn.input == input && turn.cls == cls) || !ct(n, turn.cls) || cto(n, cls);
+  bool ct(int64_t n, int bank, int cls) const { return rule(state(n - 1).used[static_cast<size_t>(bank)], cls, -1); }
+  bool ct2(int64_t n, int bank, int cls) const {
+    return rule(state(n - 1).used[static_cast<size_t>(bank)], cls, cls);
+  }
+  bool cto(int64_t n, int bank, int cls) const {
+    const CycleState& before = state(n - 1);
+    return rule(before.used[static_cast<size_t>(bank)], before.pool[static_cast<size_t>(bank)].cls, cls);
+  }
+
+  // Unicast form of the credit check for input's queue of class cls in a bank, with both turns
+  // and the owners' head banks of the cycle before
+  bool can_take(int input, int cls, int bank, int64_t n) const {
+    if (!ct(n, bank, cls)) return false;
+    const CycleState& before = state(n - 1);
+    const ClassTurn& turn = before.owner[static_cast<size_t>(cls)];
+    const bool class_lets = !turn.valid || turn.input == input || before.owner_bank[static_cast<size_t>(cls)] != bank ||
+                            ct2(n, bank, cls);
+    const PoolTurn& pool = before.pool[static_cast<size_t>(bank)];
+    const bool pool_lets = !pool.valid || pool.cls == cls || !ct(n, bank, pool.cls) || cto(n, bank, cls);
+    return class_lets && pool_lets;
   }
 
   // Pause mask from the samples at the ends of cycles n-9 to n-2, and the issue pause of an issue
   // step, which is the pause of its engine's snapshot cycle 18 cycles before
   bool pm(int64_t n, int cls) const {
     for (int64_t m = n - 9; m <= n - 2; ++m) {
-      if (!(pause_at(m) >> cls & 1)) return false;
+      if (!(state(m).pause >> cls & 1)) return false;
     }
     return true;
   }
   bool issue_paused(int64_t y, int cls) const { return pm(y - 18, cls); }
 
-  bool promoted_at(size_t queue, int64_t n) const {
-    const Head& head = heads_.at(queue);
-    if (!head.present || head.linked < 0) return false;
-    if (head.flushed >= 0 && head.flushed < n) return false;
-    return head.promote < n;
-  }
   // A class with no reserve and no pool never gets a credit, so its queues never contend
-  bool contends(size_t queue, int64_t n) const {
-    const int cls = static_cast<int>(queue % kClasses);
-    return watched_[queue] && promoted_at(queue, n) && !pm(n, cls) && funded_[static_cast<size_t>(cls)];
+  bool contends(int input, int cls, int64_t n) const {
+    const Queue& q = queue(input, cls);
+    return q.watched && q.promoted && !pm(n, cls) && funded_[static_cast<size_t>(cls)];
   }
 
-  // Band of a watched queue at an issue step: 5 promoted, 1 for a lone cell when THRESH0 admits it
-  int band_at(size_t queue, int64_t y) const {
-    const Head& head = heads_.at(queue);
-    if (!head.present || head.linked < 0 || head.linked >= y) return 0;
-    if (promoted_at(queue, y)) return 5;
-    return config_.lone_cell_band ? 1 : 0;
+  int band(const Queue& q) const { return q.promoted && q.cocc >= 1 ? 5 : band_of(q.cocc); }
+
+  bool flushing(int input, int64_t n) const {
+    const int64_t start = flush_start_[static_cast<size_t>(input)];
+    return start >= 0 && n >= start && n <= start + 7;
   }
 
   void check_scope() {
@@ -508,65 +571,57 @@ class TurnWatch {
                  "the watched output was flushed, which the watch does not follow");
     }
     env_.check(!(env_.port_disable() >> config_.output & 1), "the watched output was disabled");
-  }
-
-  // Sweep that promotes a lone cell: the first sweep of its class after its notice with its
-  // wait at the age limit
-  void note_arrivals() {
-    const int age = std::max(config_.age_limit, 1);
-    for (size_t q = 0; q < heads_.size(); ++q) {
-      Head& head = heads_[q];
-      if (!head.present || head.linked >= 0) continue;
-      auto it = env_.expected.find(head.id);
-      if (it == env_.expected.end() || it->second.last_beat_cycle == 0) continue;
-      const int cls = static_cast<int>(q % kClasses);
-      const int64_t t = static_cast<int64_t>(it->second.last_beat_cycle);
-      const int64_t write = t % 2 ? t + 1 : t + 2;
-      head.linked = write + 1;
-      const int64_t stamp = head.linked / 8;
-      const int64_t first_slot = (head.linked + 1 - cls + 7) / 8;
-      head.promote = 8 * std::max(stamp + age, first_slot) + cls;
-      head.head_slot = std::max(stamp, last_issue_slot_[q]);
-    }
+    env_.check(env_.active_fence() == 0, "a plane was fenced, which the watch does not follow");
   }
 
   void note_flushes(int64_t n) {
     for (; flushes_seen_ < env_.flushes.size(); ++flushes_seen_) {
       const auto& [input, start] = env_.flushes[flushes_seen_];
       env_.check(start == n, "a flush was seen late by the watch");
-      for (int c = 0; c < kClasses; ++c) {
-        Head& head = heads_[index(input, c)];
-        if (head.present) head.flushed = start;
-      }
-      // A transfer of the input issued in D-1 or D-2 is cancelled and its credits return at y+2
-      for (const Issue& issue : issues_) {
-        if (issue.input == input && !issue.multicast && (issue.cycle == start - 1 || issue.cycle == start - 2)) {
-          returned_[ring(issue.cycle + 3)][static_cast<size_t>(issue.cls)] += 1;
+      flush_start_[static_cast<size_t>(input)] = start;
+
+      // Cancel the transfers of the input issued in D-1 and D-2, whose credits return at the end of y+2
+      for (size_t k = 0; k < issues_.size(); ++k) {
+        const Issue& issue = issues_[k];
+        if (issue.input != input || issue.multicast || (issue.cycle != start - 1 && issue.cycle != start - 2)) continue;
+        for (int cell = 0; cell < issue.count; ++cell) {
+          const int bank = cell == 0 ? issue.bank : 1 - issue.bank;
+          returned_[ring(issue.cycle + 3)][static_cast<size_t>(bank)][static_cast<size_t>(issue.cls)] += 1;
         }
+        for (EgressCell& cell : egress_[static_cast<size_t>(issue.cls)]) cell.cancelled |= cell.issue == k;
       }
-      if (!turns_.empty() && turns_.back().end < 0 && turns_.back().owner == input) {
-        turns_.back().end = start;
-        turns_.back().flushed = true;
+      for (int c = 0; c < kClasses; ++c) {
+        const int open = open_turn_[static_cast<size_t>(c)];
+        if (open >= 0 && turns_[static_cast<size_t>(open)].owner == input) {
+          turns_[static_cast<size_t>(open)].end = start;
+          turns_[static_cast<size_t>(open)].flushed = true;
+          open_turn_[static_cast<size_t>(c)] = -1;
+        }
       }
     }
   }
 
-  // A class's credit returns at the end of the cycle after its beat 7 is accepted
+  // A class's credit returns at the end of the cycle after its beat 7 is accepted. Cells of one
+  // class leave in the order they were queued at the egress, the first of a pair first.
   void note_departure(const emb::CycleOut& out, int64_t n) {
     const auto& port = out.port[config_.output];
     if (!port.m_tvalid || !open_(n)) return;
     if (beat_ == 0) departing_ = (port.m_tdata[0] >> 1) & 3;
-    if (port.m_tlast) {
-      returned_[ring(n + 2)][static_cast<size_t>(departing_)] += 1;
-      beat_ = 0;
-    } else {
+    if (!port.m_tlast) {
       ++beat_;
+      return;
     }
+    beat_ = 0;
+    auto& queued = egress_[static_cast<size_t>(departing_)];
+    while (!queued.empty() && queued.front().cancelled) queued.pop_front();
+    env_.check(!queued.empty(), "a cell of class " + std::to_string(departing_) + " left output " +
+                                    std::to_string(config_.output) + " that the watch did not see issued");
+    returned_[ring(n + 2)][static_cast<size_t>(queued.front().bank)][static_cast<size_t>(departing_)] += 1;
+    queued.pop_front();
   }
 
   void check_issue(const emb::CycleOut& out, int64_t y) {
     const int j = config_.output;
-    const emb::Turn turn = turn_at(y - 1);
     for (int i = 0; i < env_.num_ports; ++i) {
       env_.check(!watched_input(i) || !out.mcast[i].valid,
                  "watched input " + std::to_string(i) + " got a multicast grant, which the watch does not follow");
@@ -579,53 +634,51 @@ class TurnWatch {
       }
 
       // Bands of the eligible watched queues of the pair, and the class the issue rule picks
-      std::array<int, kClasses> band{};
+      std::array<int, kClasses> eligible{};
       for (int c = 0; c < kClasses; ++c) {
-        const size_t queue = index(i, c);
-        if (!watched_[queue]) continue;
-        const int own = band_at(queue, y);
-        const bool open = own >= 1 && !issue_paused(y, c);
-        band[static_cast<size_t>(c)] = open && can_take(i, c, y) ? own : 0;
-        if (open && ct(y, c) && !can_take(i, c, y)) ++withheld_;
+        const Queue& q = queue(i, c);
+        if (!q.watched || flushing(i, y)) continue;
+        const bool open = band(q) >= 1 && !issue_paused(y, c);
+        eligible[static_cast<size_t>(c)] = open && can_take(i, c, q.head_bank, y) ? band(q) : 0;
+        if (open && ct(y, q.head_bank, c) && !can_take(i, c, q.head_bank, y)) ++withheld_;
       }
       int chosen = -1;
       for (int k = 0; k < kClasses && chosen < 0; ++k) {
         const int c = (round_robin_[static_cast<size_t>(i)] + k) % kClasses;
-        if (band[static_cast<size_t>(c)] == 5) chosen = c;
+        if (eligible[static_cast<size_t>(c)] == 5) chosen = c;
       }
       for (int c = kClasses - 1; c >= 0 && chosen < 0; --c) {
-        if (band[static_cast<size_t>(c)] >= 1) chosen = c;
+        const int best = *std::max_element(eligible.begin(), eligible.end());
+        if (best >= 1 && eligible[static_cast<size_t>(c)] == best) chosen = c;
       }
-      const int want = chosen >= 0 ? 1 : 0;
-      if (xfer.count != want || (want == 1 && xfer.cls != chosen)) {
-        std::string detail;
-        for (int c = 0; c < kClasses; ++c) {
-          if (!watched_[index(i, c)]) continue;
-          detail += " class " + std::to_string(c) + ": band " + std::to_string(band_at(index(i, c), y)) + ", CT " +
-                    std::to_string(ct(y, c)) + ", CT2 " + std::to_string(ct2(y, c)) + ", CTO " +
-                    std::to_string(cto(y, c)) + ", in use " + std::to_string(used_at(y - 1)[static_cast<size_t>(c)]) +
-                    ";";
-        }
+      int want = 0;
+      int bank = 0;
+      if (chosen >= 0) {
+        const Queue& q = queue(i, chosen);
+        bank = q.head_bank;
+        want = std::min(2, q.cocc);
+        if (want == 2 && !can_take(i, chosen, 1 - bank, y)) want = 1;
+      }
+      if (xfer.count != want || (want >= 1 && (xfer.cls != chosen || xfer.head_bank != bank))) {
         env_.fail("issue of cycle " + std::to_string(y) + " moved " + std::to_string(xfer.count) + " cells of class " +
-                  std::to_string(xfer.cls) + " from input " + std::to_string(i) + " to output " + std::to_string(j) +
-                  ", the turn rule gives " + std::to_string(want) +
-                  (want ? " of class " + std::to_string(chosen) : std::string()) + " (turn " +
-                  (turn.valid ? "(" + std::to_string(turn.input) + ", " + std::to_string(turn.cls) + ")" : "free") +
-                  ";" + detail + ")");
+                  std::to_string(xfer.cls) + " from bank " + std::to_string(xfer.head_bank) + " of input " +
+                  std::to_string(i) + " to output " + std::to_string(j) + ", the turn rule gives " +
+                  std::to_string(want) +
+                  (want ? " of class " + std::to_string(chosen) + " from bank " + std::to_string(bank) : std::string()) +
+                  " (" + describe(i, y) + ")");
       }
       if (chosen < 0) continue;
-      if (band[static_cast<size_t>(chosen)] == 5) round_robin_[static_cast<size_t>(i)] = (chosen + 1) % kClasses;
-      env_.check(xfer.head_bank == 0, "a watched cell left from bank " + std::to_string(xfer.head_bank));
-      const size_t queue = index(i, chosen);
-      Head& head = heads_[queue];
-      record_issue(y, i, chosen, false, turn, head.head_slot);
+      if (eligible[static_cast<size_t>(chosen)] == 5) round_robin_[static_cast<size_t>(i)] = (chosen + 1) % kClasses;
+      Queue& q = queue(i, chosen);
+      record_issue(y, i, chosen, want, bank, false, q.head_slot);
+      moves_.push_back({index(i, chosen), want});
+      q.served += want;
 
       // The head is issued, so its promoted bit clears at the end of y and the turn may pass
-      last_issue_slot_[queue] = y / 8;
-      head = Head{};
-      ++served_[queue];
-      if (!turns_.empty() && turns_.back().end < 0 && turns_.back().owner == i && turns_.back().cls == chosen) {
-        turns_.back().end = y;
+      const int open = open_turn_[static_cast<size_t>(chosen)];
+      if (open >= 0 && turns_[static_cast<size_t>(open)].owner == i) {
+        turns_[static_cast<size_t>(open)].end = y;
+        open_turn_[static_cast<size_t>(chosen)] = -1;
       }
     }
 
@@ -633,47 +686,236 @@ class TurnWatch {
     for (int i = 0; i < env_.num_ports; ++i) {
       const emb::McastXfer& entry = out.mcast[i];
       if (!entry.valid || !(entry.dest >> j & 1)) continue;
-      env_.check(entry.head_bank == 0, "a multicast copy to the watched output from bank " +
-                                           std::to_string(entry.head_bank));
-      env_.check(ct(y, entry.cls), "a multicast copy to output " + std::to_string(j) + " took a credit with CT low");
-      record_issue(y, i, entry.cls, true, turn, 0);
+      env_.check(ct(y, entry.head_bank, entry.cls),
+                 "a multicast copy to output " + std::to_string(j) + " took a credit with CT low");
+      record_issue(y, i, entry.cls, 1, entry.head_bank, true, 0);
     }
   }
 
-  void record_issue(int64_t y, int input, int cls, bool multicast, const emb::Turn& turn, int64_t head_slot) {
+  // Turns, credits and queues of an input for a failure message
+  std::string describe(int input, int64_t y) const {
+    const CycleState& before = state(y - 1);
+    std::string text;
+    for (int c = 0; c < kClasses; ++c) {
+      const ClassTurn& turn = before.owner[static_cast<size_t>(c)];
+      text += "O[" + std::to_string(c) + "] " +
+              (turn.valid ? std::to_string(turn.input) + " in bank " +
+                                std::to_string(before.owner_bank[static_cast<size_t>(c)])
+                          : std::string("free")) +
+              "; ";
+    }
+    for (int e = 0; e < kBanks; ++e) {
+      const PoolTurn& pool = before.pool[static_cast<size_t>(e)];
+      text += "K[" + std::to_string(e) + "] " + (pool.valid ? std::to_string(pool.cls) : std::string("free")) + "; ";
+    }
+    for (int c = 0; c < kClasses; ++c) {
+      const Queue& q = queue(input, c);
+      if (!q.watched) continue;
+      text += "class " + std::to_string(c) + ": cocc " + std::to_string(q.cocc) + ", band " + std::to_string(band(q)) +
+              ", head bank " + std::to_string(q.head_bank);
+      for (int e = 0; e < kBanks; ++e) {
+        text += ", bank " + std::to_string(e) + " CT " + std::to_string(ct(y, e, c)) + " CT2 " +
+                std::to_string(ct2(y, e, c)) + " CTO " + std::to_string(cto(y, e, c)) + " in use " +
+                std::to_string(before.used[static_cast<size_t>(e)][static_cast<size_t>(c)]);
+      }
+      text += "; ";
+    }
+    return text + "rr " + std::to_string(round_robin_[static_cast<size_t>(input)]);
+  }
+
+  void record_issue(int64_t y, int input, int cls, int count, int bank, bool multicast, int64_t head_slot) {
+    const ClassTurn& turn = state(y - 1).owner[static_cast<size_t>(cls)];
     Issue issue;
-    issue.head_slot = head_slot;
     issue.cycle = y;
     issue.input = input;
     issue.cls = cls;
+    issue.count = count;
+    issue.bank = bank;
     issue.multicast = multicast;
-    issue.room_for_two = ct2(y, cls);
+    issue.room_for_two = ct2(y, bank, cls);
     issue.turn_held = turn.valid;
-    issue.owner = !multicast && turn.valid && turn.input == input && turn.cls == cls;
+    issue.owner = !multicast && turn.valid && turn.input == input;
+    issue.head_slot = head_slot;
     issues_.push_back(issue);
-    taken_[ring(y + 1)][static_cast<size_t>(cls)] += 1;
+    for (int cell = 0; cell < count; ++cell) {
+      const int cell_bank = cell == 0 ? bank : 1 - bank;
+      taken_[ring(y + 1)][static_cast<size_t>(cell_bank)][static_cast<size_t>(cls)] += 1;
+      egress_[static_cast<size_t>(cls)].push_back(EgressCell{cell_bank, issues_.size() - 1, false});
+    }
   }
 
-  // O at the end of cycle n from the contenders of cycle n, taken in the order 4 * i + c after
-  // the owner
-  void step_turn(int64_t n) {
-    const emb::Turn held = turn_at(n);
-    const int queues = kClasses * env_.num_ports;
-    const int owner = kClasses * held.input + held.cls;
-    const bool owner_contends = held.valid && contends(static_cast<size_t>(owner), n);
-    emb::Turn next = held;
-    if (!owner_contends) {
-      next.valid = false;
-      for (int step = 1; step <= queues && !next.valid; ++step) {
-        const int queue = (owner + step) % queues;
-        if (contends(static_cast<size_t>(queue), n)) next = emb::Turn{queue / kClasses, queue % kClasses, true};
+  // Committed state from cycle n-1 to cycle n: the header checks, issue, enqueue notices, stamp
+  // loads, sweep and flushes of cycle n-1, in the order the specification applies them
+  void advance(int64_t n) {
+    const int64_t m = n - 1;
+    const int64_t slot = m / 8;
+    const int phase = static_cast<int>(m % 8);
+    for (size_t index = 0; index < queues_.size(); ++index) {
+      Queue& q = queues_[index];
+      if (!q.watched) continue;
+      const int cls = static_cast<int>(index % kClasses);
+
+      // Header check in t0+1 gives the bank, and the notice follows in W+1
+      for (Cell& cell : q.cells) {
+        const auto it = env_.expected.find(cell.id);
+        if (it == env_.expected.end()) continue;
+        if (cell.bank < 0 && it->second.first_beat_cycle >= 0 && it->second.first_beat_cycle + 1 == m) {
+          cell.bank = q.stored == 0 ? 0 : 1 - q.last_bank;
+          q.last_bank = cell.bank;
+          ++q.stored;
+        }
+        if (cell.linked < 0 && it->second.last_beat_cycle != 0) {
+          const int64_t t = static_cast<int64_t>(it->second.last_beat_cycle);
+          cell.linked = (t % 2 ? t + 1 : t + 2) + 1;
+        }
+      }
+
+      // Issue of cycle m, and the sweep of phase p for class p from the state of cycle m, which
+      // skips a queue that an issue moved in phase 0 of the slot
+      int count = 0;
+      for (const auto& [moved, cells] : moves_) count += moved == index ? cells : 0;
+      const bool sweep = phase == cls && q.cocc >= 1 &&
+                         ((slot - q.stamp) % 1024 + 1024) % 1024 >= std::max(config_.age_limit, 1) &&
+                         q.moved_slot != slot && count == 0;
+      if (count > 0) {
+        for (int k = 0; k < count; ++k) q.cells.pop_front();
+        q.cocc -= count;
+        if (count % 2) q.head_bank ^= 1;
+        q.promoted = false;
+        q.moved_slot = slot;
+        leaves_.push_back(Leave{m + 1, index, count});
+        if (q.cocc >= 1) {
+          q.stamp_load = m + 3;
+          q.head_slot = std::max(q.cells.front().linked / 8, slot);
+        }
+      }
+
+      // Enqueue notices of cycle m, which a flush of the input suppresses
+      if (!flushing(static_cast<int>(index / kClasses), m)) {
+        for (const Cell& cell : q.cells) {
+          if (cell.linked != m) continue;
+          if (q.cocc == 0) {
+            q.head_bank = cell.bank;
+            q.stamp = m / 8;
+            q.head_slot = std::max(q.stamp, q.moved_slot);
+          }
+          ++q.cocc;
+        }
+      }
+      if (q.stamp_load == m) {
+        q.stamp = q.cells.front().linked / 8;
+        q.stamp_load = -1;
+      }
+      if (sweep) q.promoted = true;
+    }
+    moves_.clear();
+
+    // Cells that left the input buffer at the end of cycle m
+    for (auto it = leaves_.begin(); it != leaves_.end();) {
+      if (it->cycle == m) {
+        queues_[it->queue].stored -= it->count;
+        it = leaves_.erase(it);
+      } else {
+        ++it;
       }
     }
-    turn_at(n + 1) = next;
 
-    // A turn ends in the last cycle its owner contends, unless its issue or a flush ended it
-    if (held.valid && !owner_contends && !turns_.empty() && turns_.back().end < 0) turns_.back().end = n;
-    if (next.valid && !owner_contends) turns_.push_back(TurnRecord{next.input, next.cls, n + 1});
+    // A flush resets the committed state of the input at the end of D and its buffer by D+7
+    for (int input = 0; input < env_.num_ports; ++input) {
+      if (flush_start_[static_cast<size_t>(input)] != m) continue;
+      for (int c = 0; c < kClasses; ++c) {
+        Queue& q = queue(input, c);
+        const bool watched = q.watched;
+        const int served = q.served;
+        q = Queue{};
+        q.watched = watched;
+        q.served = served;
+      }
+      round_robin_[static_cast<size_t>(input)] = 0;
+      leaves_.erase(std::remove_if(leaves_.begin(), leaves_.end(),
+                                   [&](const Leave& leave) {
+                                     return static_cast<int>(leave.queue / kClasses) == input;
+                                   }),
+                    leaves_.end());
+    }
+  }
+
+  // Credits in use in cycle n, and the first cycle of each open turn with a credit it can take
+  void count_credits(int64_t n) {
+    const size_t slot = ring(n);
+    for (size_t e = 0; e < kBanks; ++e) {
+      int total = 0;
+      for (size_t c = 0; c < kClasses; ++c) {
+        const int used = state(n - 1).used[e][c] + taken_[slot][e][c] - returned_[slot][e][c];
+        state(n).used[e][c] = used;
+        total += used;
+        env_.check(used >= 0 && used <= reserve_[c] + pool_,
+                   "the watch counts " + std::to_string(used) + " credits of class " + std::to_string(c) +
+                       " in use in bank " + std::to_string(e) + " of output " + std::to_string(config_.output));
+      }
+      env_.check(total <= kBankCells, "the watch counts more credits in use than the bank holds");
+    }
+    taken_[slot] = {};
+    returned_[slot] = {};
+    for (int c = 0; c < kClasses; ++c) {
+      const ClassTurn& turn = state(n).owner[static_cast<size_t>(c)];
+      const int bank = queue(turn.input, c).head_bank;
+      state(n).owner_bank[static_cast<size_t>(c)] = bank;
+      const int open = open_turn_[static_cast<size_t>(c)];
+      if (open >= 0 && turns_[static_cast<size_t>(open)].credit < 0 && ct(n, bank, c)) {
+        turns_[static_cast<size_t>(open)].credit = n;
+      }
+    }
+  }
+
+  // O and K at the end of cycle n from the contenders and waiting classes of cycle n
+  void step_turns(int64_t n) {
+    const CycleState& now = state(n);
+    std::array<ClassTurn, kClasses> owners{};
+    for (int c = 0; c < kClasses; ++c) {
+      const ClassTurn held = now.owner[static_cast<size_t>(c)];
+      const bool owner_contends = held.valid && contends(held.input, c, n);
+      ClassTurn next = held;
+      if (!owner_contends) {
+        next.valid = false;
+        for (int step = 1; step <= env_.num_ports && !next.valid; ++step) {
+          const int input = (held.input + step) % env_.num_ports;
+          if (contends(input, c, n)) next = ClassTurn{input, true};
+        }
+      }
+      owners[static_cast<size_t>(c)] = next;
+
+      // A turn ends in the last cycle its owner contends, unless its issue or a flush ended it
+      int& open = open_turn_[static_cast<size_t>(c)];
+      if (held.valid && !owner_contends && open >= 0) {
+        turns_[static_cast<size_t>(open)].end = n;
+        open = -1;
+      }
+      if (next.valid && !owner_contends) {
+        turns_.push_back(TurnRecord{next.input, c, n + 1});
+        open = static_cast<int>(turns_.size() - 1);
+      }
+    }
+
+    std::array<PoolTurn, kBanks> pools{};
+    for (int e = 0; e < kBanks; ++e) {
+      auto waits = [&](int cls) {
+        const ClassTurn& turn = now.owner[static_cast<size_t>(cls)];
+        return turn.valid && contends(turn.input, cls, n) && queue(turn.input, cls).head_bank == e;
+      };
+      const PoolTurn held = now.pool[static_cast<size_t>(e)];
+      PoolTurn next = held;
+      if (!(held.valid && waits(held.cls))) {
+        next.valid = false;
+        for (int step = 1; step <= kClasses && !next.valid; ++step) {
+          const int cls = (held.cls + step) % kClasses;
+          if (waits(cls)) next = PoolTurn{cls, true};
+        }
+      }
+      pools[static_cast<size_t>(e)] = next;
+    }
+    state(n + 1).owner = owners;
+    state(n + 1).pool = pools;
   }
 
   Env& env_;
@@ -681,16 +923,16 @@ class TurnWatch {
   std::array<int, kClasses> reserve_{};
   int pool_ = 0;
   std::array<bool, kClasses> funded_{};
-  std::vector<Head> heads_;
-  std::vector<bool> watched_;
-  std::vector<int64_t> last_issue_slot_;
-  std::vector<int> served_;
+  std::vector<Queue> queues_;
   std::vector<int> round_robin_;
-  std::array<emb::Turn, kRing> turns_ring_{};
-  std::array<ClassCounts, kRing> used_ring_{};
-  std::array<uint8_t, kRing> pause_ring_{};
-  std::array<ClassCounts, kRing> taken_{};
-  std::array<ClassCounts, kRing> returned_{};
+  std::vector<int64_t> flush_start_;
+  std::array<CycleState, kRing> ring_{};
+  std::array<BankCounts, kRing> taken_{};
+  std::array<BankCounts, kRing> returned_{};
+  std::array<std::deque<EgressCell>, kClasses> egress_{};
+  std::vector<std::pair<size_t, int>> moves_;
+  std::vector<Leave> leaves_;
+  std::array<int, kClasses> open_turn_{-1, -1, -1, -1};
   std::function<bool(int64_t)> open_;
   size_t flushes_seen_ = 0;
   size_t output_flushes_seen_ = 0;
@@ -700,6 +942,51 @@ class TurnWatch {
   std::vector<TurnRecord> turns_;
   int withheld_ = 0;
 };
+
+// Both turns of an output in the model, as its next cycle starts with them
+struct ModelTurns {
+  std::array<TurnWatch::ClassTurn, kClasses> owner{};
+  std::array<TurnWatch::PoolTurn, TurnWatch::kBanks> pool{};
+};
+
+ModelTurns model_turns(const Env& env, int output) {
+  ModelTurns turns;
+  for (int c = 0; c < kClasses; ++c) {
+    const emb::Turn turn = env.model().turn(output, c);
+    env.check(turn.cls == c, "the model's credit turn of class " + std::to_string(c) + " names class " +
+                                 std::to_string(turn.cls));
+    turns.owner[static_cast<size_t>(c)] = {turn.input, turn.valid};
+  }
+  for (int e = 0; e < TurnWatch::kBanks; ++e) {
+    const emb::PoolTurn pool = env.model().pool_turn(output, e);
+    turns.pool[static_cast<size_t>(e)] = {pool.cls, pool.valid};
+  }
+  return turns;
+}
+
+// Check that the model's turns for the next cycle are the watch's
+void compare_turns(Env& env, const TurnWatch& watch, const ModelTurns& model) {
+  for (int c = 0; c < kClasses; ++c) {
+    const TurnWatch::ClassTurn want = watch.next_owner(c);
+    const TurnWatch::ClassTurn seen = model.owner[static_cast<size_t>(c)];
+    if (seen == want) continue;
+    auto name = [](const TurnWatch::ClassTurn& turn) {
+      return turn.valid ? "input " + std::to_string(turn.input) : std::string("free");
+    };
+    env.fail("the model's credit turn of class " + std::to_string(c) + " for the next cycle is " + name(seen) +
+             ", the watch gives " + name(want));
+  }
+  for (int e = 0; e < TurnWatch::kBanks; ++e) {
+    const TurnWatch::PoolTurn want = watch.next_pool_turn(e);
+    const TurnWatch::PoolTurn seen = model.pool[static_cast<size_t>(e)];
+    if (seen == want) continue;
+    auto name = [](const TurnWatch::PoolTurn& turn) {
+      return turn.valid ? "class " + std::to_string(turn.cls) : std::string("free");
+    };
+    env.fail("the model's pool turn of bank " + std::to_string(e) + " for the next cycle is " + name(seen) +
+             ", the watch gives " + name(want));
+  }
+}
 
 // Output open in open_slots of every period_slots slots, from the given offset
 std::function<bool(int64_t)> periodic(int period_slots, int open_slots, int offset) {
@@ -775,7 +1062,10 @@ void run_rotation(Env& env, const RotationCase& test, const std::string& what) {
     setup_turn(env, test.reserve_word, kTurnAgeLimit);
     TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnAgeLimit, test.reserve_word, queues_of(inputs, kTurnClass)});
     watch.set_open(periodic(kTreadyPeriodSlots, 1, offset));
-    env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(out); };
+    env.on_cycle = [&](const emb::CycleOut& out) {
+      watch.observe(out);
+      compare_turns(env, watch, model_turns(env, kTurnOutput));
+    };
     const int64_t start = env.cycle();
     keep_queued(env, watch, inputs, start / 8 + test.slots);
     watch.set_open([](int64_t) { return true; });
@@ -832,7 +1122,7 @@ void flush_after_return(Env& env) {
   watch.send(waiting);
   env.run_until([&] { return watch.served(waiting) == 1; }, 8 * 40, "the issue of the cell that holds the credit");
   watch.send(owner);
-  env.run_until([&] { return watch.owner().valid && watch.owner().input == owner; }, 8 * 40,
+  env.run_until([&] { return watch.owner(kTurnClass).valid && watch.owner(kTurnClass).input == owner; }, 8 * 40,
                 "input 1 to own the turn");
   watch.send(waiting);
   env.run_until([&] { return watch.promoted(waiting); }, 8 * 40, "input 2 to be promoted");
@@ -983,7 +1273,7 @@ void test_turn_owner_flushed(Env& env) {
   const int64_t issued = stop_on_issue(env, watch, kTurnOutput);
   const int served = watch.issues().back().input;
   env.run(16);
-  const emb::Turn owner = watch.owner();
+  const TurnWatch::ClassTurn owner = watch.owner(kTurnClass);
   env.check(owner.valid && owner.input == next_in_order(inputs, served, env.num_ports),
             "the turn did not pass to the input after input " + std::to_string(served));
   say("output %d stopped after the issue of cycle %lld to input %d, input %d owns the turn", kTurnOutput,
@@ -1015,7 +1305,7 @@ void test_turn_owner_flushed(Env& env) {
   env.check(env.flushes.back().first == flushed, "another input was flushed");
   env.check(!watch.credit_free(kTurnClass), "output 5 got its credit back while stopped");
   env.run(3);
-  const emb::Turn next = watch.owner();
+  const TurnWatch::ClassTurn next = watch.owner(kTurnClass);
   const int want = next_in_order(inputs, flushed, env.num_ports);
   env.check(next.valid && next.input == want, "the turn did not pass from the flushed input " +
                                                   std::to_string(flushed) + " to input " + std::to_string(want));
@@ -1060,7 +1350,7 @@ void test_turn_promoted_ahead(Env& env) {
 
   // Input 3 is promoted alone and takes the turn, then inputs 1 and 2 are promoted
   watch.send(3);
-  env.run_until([&] { return watch.owner().valid && watch.owner().input == 3; }, 8 * 40, "input 3 to own the turn");
+  env.run_until([&] { return watch.owner(kTurnClass).valid && watch.owner(kTurnClass).input == 3; }, 8 * 40, "input 3 to own the turn");
   env.run(8 * 4);
   watch.send(1);
   watch.send(2);
@@ -1104,7 +1394,7 @@ void test_turn_mcast_last_credit(Env& env) {
   watch.send(4);
   env.run_until([&] { return watch.served(4) == 1; }, 8 * 40, "the issue of input 4's cell");
   watch.send(3);
-  env.run_until([&] { return watch.owner().valid && watch.owner().input == 3; }, 8 * 40, "input 3 to own the turn");
+  env.run_until([&] { return watch.owner(kTurnClass).valid && watch.owner(kTurnClass).input == 3; }, 8 * 40, "input 3 to own the turn");
 
   // A multicast cell of the same class for outputs 5 and 7 sends its copy to 7 and keeps 5
   const uint64_t id = env.send_multicast(mcast_input, 1u << kTurnOutput | 1u << other_output, kTurnClass);
@@ -1246,7 +1536,7 @@ void test_turn_classes_share_pool(Env& env) {
 
   // Open output 5 in cycles with n mod 64 below 8 and keep one cell queued at each input
   TurnWatch::Config config{kTurnOutput, static_cast<int>(kSharedAgeLimit), kSharedReserve, queues};
-  config.lone_cell_band = true;
+  config.thresholds = {1, 2};
   TurnWatch watch(env, config);
   watch.set_open(periodic(kTreadyPeriodSlots, 1, 0));
   env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(out); };
@@ -1277,7 +1567,7 @@ void test_turn_classes_share_pool(Env& env) {
     env.check(3 * cells[k] >= cells[0] + cells[1], names[k] + " got " + std::to_string(cells[k]) + " of " +
                                                        std::to_string(cells[0] + cells[1]) + " cells, below a third");
   }
-  watch.check_bounds(f_slots, scarce_bound(env, static_cast<int>(kSharedAgeLimit), f_slots), "shared pool", 8 * first);
+  watch.check_bounds(f_slots, scarce_bound(env, static_cast<int>(kSharedAgeLimit), f_slots), "shared pool", 8 * first, 2);
 }
 
 // Input 3's class 2 queue for output 5 is promoted while the class is paused there, and from then
@@ -1446,15 +1736,12 @@ void test_turn_unfunded_class(Env& env) {
   int64_t owned = 0;
   env.on_cycle = [&](const emb::CycleOut& out) {
     watch.observe(out);
-    const emb::Turn model = env.model().turn(kTurnOutput);
-    const emb::Turn expected = watch.next_owner();
-    auto name = [](const emb::Turn& turn) {
-      return turn.valid ? "(" + std::to_string(turn.input) + ", " + std::to_string(turn.cls) + ")" : std::string("free");
-    };
-    env.check(!(model.valid && model.input == kUnfundedInput && model.cls == kUnfundedClass),
-              "the model gives the turn of output 5 to input 0's class 1 queue, whose class has no credit");
-    env.check(model == expected, "the model's turn of output 5 for the next cycle is " + name(model) +
-                                     ", the watch gives " + name(expected));
+    const ModelTurns model = model_turns(env, kTurnOutput);
+    env.check(!model.owner[kUnfundedClass].valid,
+              "the model gives the turn of class 1 at output 5 to input " +
+                  std::to_string(model.owner[kUnfundedClass].input) + ", though the class has no credit");
+    compare_turns(env, watch, model);
+    const TurnWatch::ClassTurn expected = watch.next_owner(kTurnClass);
     owned += expected.valid;
     if (promoted < 0 && env.model().queue_state(kUnfundedInput, kTurnOutput, kUnfundedClass).promoted) {
       promoted = env.cycle();
@@ -1497,6 +1784,229 @@ void test_turn_unfunded_class(Env& env) {
   env.commit();
   say("cycle %lld: reserves back to 0x%08X, draining", static_cast<long long>(env.cycle()), kResetReserve);
   finish(env, 20000);
+}
+
+namespace {
+
+// Output 5 with a promoted owner whose class can take no credit, beside two inputs that keep one
+// cell of another class queued for the output. Cycles are counted from the end of reset.
+struct HeldOwnerCase {
+  std::string what;
+  uint32_t reserve = 0;
+  int cls = 0;                 // class of the cells of inputs 1 and 2
+  int64_t start = 0;           // first cycle in which inputs 1 and 2 keep a cell queued
+  int64_t onset = 0;           // cycle of the stimulus that leaves the owner without a credit
+  int open_slots = 1;          // slots of every eight in which output 5 takes beats
+  int held = 1;                // cells that can leave ahead of the last credit the class waits for
+  bool alternate = false;      // one credit at a time, so that inputs 1 and 2 take turns exactly
+  std::vector<WatchedQueue> queues;
+  std::function<bool(int64_t)> open;
+  std::function<void(Env&, TurnWatch&, int64_t)> stimulus;  // called before each cycle
+};
+
+constexpr int kHeldAgeLimit = 2;
+constexpr std::array<int, 2> kHeldInputs = {1, 2};
+
+// Run a held-owner case and judge the service of inputs 1 and 2 by the bound under scarce
+// credits. With two contending inputs of the class, a head waits at most for the turn of the
+// other input and then its own, and each turn of O[5][c] ends within four spells of F + 4P + 3
+// slots, so each head is issued within age limit + 1 + 2 * 4 * (F + 4P + 3) slots. The run goes
+// one tready period past that bound from the onset, so that an input left unserved fails it.
+void run_held_owner(Env& env, const HeldOwnerCase& test) {
+  const int64_t f_slots = f_bound(kTreadyPeriodSlots, test.open_slots, test.held);
+  const int64_t per_turn = 4 * turn_bound(env, f_slots);
+  const int64_t wait_limit = kHeldAgeLimit + 1 + 2 * per_turn;
+  const int64_t end_slot = test.onset / 8 + wait_limit + kTreadyPeriodSlots;
+  const uint32_t judged = 1u << test.cls;
+  say("%s: F at most %lld slots, a turn within 4 * (F + 4P + 3) = %lld slots, each head of inputs 1 and 2 within "
+      "%lld slots, run to slot %lld",
+      test.what.c_str(), static_cast<long long>(f_slots), static_cast<long long>(per_turn),
+      static_cast<long long>(wait_limit), static_cast<long long>(end_slot));
+
+  // Write the age limit and reserves and commit them in cycles 0 to 5, so that they are active
+  // from cycle 8
+  env.reset();
+  env.post_write(reg::kAgeLimit, kHeldAgeLimit);
+  env.post_write(reg::kCreditReserve, test.reserve);
+  env.post_write(reg::kCtrl, 1);
+  TurnWatch::Config config{kTurnOutput, kHeldAgeLimit, test.reserve, test.queues};
+  config.thresholds = {1, 2};
+  TurnWatch watch(env, config);
+  watch.set_open(test.open);
+  env.on_cycle = [&](const emb::CycleOut& out) {
+    watch.observe(out);
+    compare_turns(env, watch, model_turns(env, kTurnOutput));
+  };
+
+  // Drive the case, keep inputs 1 and 2 queued and fail as soon as a head outwaits the bound
+  while (env.cycle() < 8 * end_slot) {
+    const int64_t next = env.cycle() + 1;
+    if (next == 8) {
+      env.check(!env.writes_posted() && env.last_setup() == 4,
+                "the commit write was not set up in cycle 4, so the settings are not active from cycle 8");
+    }
+    test.stimulus(env, watch, next);
+    if (next >= test.start) {
+      for (int input : kHeldInputs) {
+        if (!watch.waiting(input, test.cls)) watch.send(input, test.cls);
+      }
+    }
+    env.step();
+    if (env.cycle() % 8 != 0) continue;
+    for (int input : kHeldInputs) {
+      const int64_t wait = watch.head_wait(input, test.cls);
+      env.check(wait <= wait_limit, test.what + ": the head of input " + std::to_string(input) + " has waited " +
+                                        std::to_string(wait) + " slots, beyond the bound of " +
+                                        std::to_string(wait_limit));
+    }
+    if (env.cycle() > 0 && env.cycle() % (8 * 200) == 0) {
+      say("slot %lld: inputs 1 and 2 issued %d and %d cells of class %d, worst head wait %lld slots",
+          static_cast<long long>(env.cycle() / 8), watch.served(1, test.cls), watch.served(2, test.cls), test.cls,
+          static_cast<long long>(watch.worst_wait(0, judged)));
+    }
+  }
+
+  // Judge the issues of inputs 1 and 2 from the onset
+  std::array<int, 2> cells{};
+  std::vector<int> order;
+  for (const TurnWatch::Issue& issue : watch.issues()) {
+    if (issue.multicast || issue.cls != test.cls || issue.cycle < test.onset) continue;
+    const size_t k = issue.input == kHeldInputs[0] ? 0 : 1;
+    cells[k] += issue.count;
+    order.push_back(issue.input);
+  }
+  const int last_credit = watch.count(
+      [&](const TurnWatch::Issue& issue) { return issue.cls == test.cls && !issue.room_for_two; }, test.onset);
+  int open_slots = 0;
+  for (int64_t slot = test.onset / 8; slot < end_slot; ++slot) open_slots += test.open(8 * slot);
+  say("from cycle %lld: input 1 %d cells, input 2 %d cells, %d by the last credit, %d open slots, %d withheld "
+      "matches, worst turn %lld slots, worst F %lld, worst head wait %lld",
+      static_cast<long long>(test.onset), cells[0], cells[1], last_credit, open_slots, watch.withheld(),
+      static_cast<long long>(watch.worst_turn(0, judged)), static_cast<long long>(watch.worst_f(0, judged)),
+      static_cast<long long>(watch.worst_wait(0, judged)));
+  for (size_t k = 0; k < 2; ++k) {
+    env.check(cells[k] > 0, test.what + ": input " + std::to_string(kHeldInputs[k]) + " was not served after cycle " +
+                                std::to_string(test.onset));
+    env.check(3 * cells[k] >= cells[0] + cells[1], test.what + ": input " + std::to_string(kHeldInputs[k]) + " got " +
+                                                       std::to_string(cells[k]) + " of " +
+                                                       std::to_string(cells[0] + cells[1]) + " cells, below a third");
+  }
+  env.check(cells[0] + cells[1] >= open_slots - 4, test.what + ": output 5 took " +
+                                                       std::to_string(cells[0] + cells[1]) + " cells of inputs 1 and 2 in " +
+                                                       std::to_string(open_slots) +
+                                                       " open slots, so credits were not scarce");
+  env.check(last_credit > 0, test.what + ": no issue took the last credit of class " + std::to_string(test.cls) +
+                                 ", so the turn was never needed");
+  if (test.alternate) {
+    for (size_t k = 2; k < order.size(); ++k) {
+      env.check(order[k] != order[k - 1], test.what + ": issue " + std::to_string(k) + " of class " +
+                                              std::to_string(test.cls) + " from cycle " + std::to_string(test.onset) +
+                                              " went to input " + std::to_string(order[k]) + " again, the turn passes "
+                                              "to the other input");
+    }
+  }
+  watch.check_bounds(f_slots, wait_limit, test.what, 0, 4, judged);
+
+  // The settings were the active ones throughout
+  const uint32_t reserve = env.apb_read(reg::kCreditReserve + reg::kActive);
+  const uint32_t age_limit = env.apb_read(reg::kAgeLimit + reg::kActive);
+  env.check(reserve == test.reserve && age_limit == kHeldAgeLimit,
+            "the active CREDIT_RESERVE and AGE_LIMIT read " + std::to_string(reserve) + " and " + std::to_string(age_limit) +
+                ", not the committed values " + std::to_string(test.reserve) + " and 2");
+
+  // Lift the pauses and drain, with the watch still checking every issue
+  env.egress_xoff[kTurnOutput] = 0;
+  watch.set_open([](int64_t) { return true; });
+  finish(env, 40000);
+  env.on_cycle = nullptr;
+}
+
+}  // namespace
+
+// Class 0 keeps 60 credits, class 2 one, classes 1 and 3 none, and the pool is three per bank.
+// Output 5 stops taking beats in cycle 8, when input 4 sends two class 0 cells that fill its
+// transmit buffer. From cycle 208 input 4's six class 3 cells take the pool of both banks, and
+// class 3 is paused at the egress from cycle 808. Input 0's two class 1 cells of cycle 848 can
+// then take no credit, and their promoted queue holds O[5][1] and the pool turn of bank 0 for
+// good. From cycle 1048 the output takes one cell in every eight slots, and inputs 1 and 2 each
+// keep a class 2 cell queued, whose heads are all in bank 0. Class 2's one credit must go to
+// inputs 1 and 2 in turn. F is at most 29 slots (the class 2 cell and the two class 0 cells ahead
+// of it), so a head waits at most 515 slots at 8 ports and 1,283 at 32.
+void test_turn_owner_pool_paused(Env& env) {
+  HeldOwnerCase test;
+  test.what = "owner pool paused";
+  test.reserve = 0x0001003C;
+  test.cls = 2;
+  test.start = 1048;
+  test.onset = 1048;
+  test.open_slots = 1;
+  test.held = 3;
+  test.alternate = true;
+  test.queues = {{4, 0}, {4, 3}, {0, 1}, {1, 2}, {2, 2}};
+  test.open = [](int64_t n) { return n < 8 || (n >= 1048 && (n + 48) % 64 < 8); };
+  test.stimulus = [](Env& env, TurnWatch& watch, int64_t n) {
+    if (n == 8) {
+      for (int k = 0; k < 2; ++k) watch.send(4, 0);
+    }
+    if (n == 208) {
+      for (int k = 0; k < 6; ++k) watch.send(4, 3);
+    }
+    if (n == 808) env.egress_xoff[kTurnOutput] = 1u << 3;
+    if (n == 848) {
+      for (int k = 0; k < 2; ++k) watch.send(0, 1);
+    }
+    if (n == 1048) {
+      env.check(watch.promoted(0, 1) && watch.committed(0, 1) == 2 && watch.owner(1).valid && watch.owner(1).input == 0,
+                "input 0's class 1 queue does not own the turn of its class with two cells, so the case was not "
+                "reached");
+      env.check(watch.in_use(3, 0) == 3 && watch.in_use(3, 1) == 3 && !watch.credit_free(1, 0),
+                "class 3 does not hold the pool of both banks, so the case was not reached");
+    }
+  };
+  run_held_owner(env, test);
+}
+
+// Class 0 keeps one credit, class 1 29, class 2 30 and class 3 four, with no pool, and every class
+// is strict with class 3 highest. From cycle 8 output 5 takes beats in two slots of every eight
+// at 8 ports and one at 32, and inputs 1 and 2 each keep a class 3 cell queued, whose heads are
+// all in bank 0. In cycle 808 input 0 sends three class 0 cells. The first two take class 0's
+// credit of each bank and wait at the egress behind class 3, and the third is promoted and holds
+// O[5][0] without a credit. Class 3's freed credits must go to inputs 1 and 2 in turn. F is at
+// most 29 slots at 8 ports and 53 at 32 (four class 3 cells and two class 0 cells that can sit in
+// the transmit buffer), so a head waits at most 515 slots at 8 ports and 1,475 at 32.
+void test_turn_owner_strict_wait(Env& env) {
+  const bool wide = env.num_ports >= 32;
+  HeldOwnerCase test;
+  test.what = "owner strict wait";
+  test.reserve = 0x041E1D01;
+  test.cls = 3;
+  test.start = 8;
+  test.onset = 808;
+  test.open_slots = wide ? 1 : 2;
+  test.held = 6;
+  test.queues = {{0, 0}, {1, 3}, {2, 3}};
+  if (wide) {
+    test.open = [](int64_t n) { return n < 8 || (n + 32) % 64 < 8; };
+  } else {
+    test.open = [](int64_t n) { return n < 8 || (n + 24) % 64 < 8 || (n + 16) % 64 < 8; };
+  }
+  int64_t stuck = -1;
+  test.stimulus = [&stuck](Env& env, TurnWatch& watch, int64_t n) {
+    if (n == 808) {
+      for (int k = 0; k < 3; ++k) watch.send(0, 0);
+    }
+    if (stuck < 0 && n > 808 && watch.served(0, 0) == 2 && watch.promoted(0, 0) && watch.owner(0).valid &&
+        watch.owner(0).input == 0 && !watch.credit_free(0, watch.head_bank(0, 0))) {
+      stuck = n;
+      say("cycle %lld: input 0's third class 0 cell is promoted and owns the turn of its class without a credit",
+          static_cast<long long>(n));
+    }
+    if (n == 808 + 8 * 100) {
+      env.check(stuck >= 0, "input 0's third class 0 cell never owned the turn of its class without a credit, so the "
+                            "case was not reached");
+    }
+  };
+  run_held_owner(env, test);
 }
 
 }  // namespace tb

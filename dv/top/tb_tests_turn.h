@@ -17,5 +17,7 @@ void test_turn_credits_plentiful(Env& env);
 void test_turn_classes_share_pool(Env& env);
 void test_turn_mcast_held_owner(Env& env);
 void test_turn_unfunded_class(Env& env);
+void test_turn_owner_pool_paused(Env& env);
+void test_turn_owner_strict_wait(Env& env);
 
 }  // namespace tb
