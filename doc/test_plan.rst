@@ -489,40 +489,54 @@ pattern and 160 cycles for the path through the core.
 Credit turn
 -----------
 
-These tests give a class few credits at one output, so that the credit turn
-of the interface specification (Scheduling, Credit turn) decides which
+These tests give a class few credits at one output, so that the credit turns
+of the interface specification (Scheduling, Credit turn) decide which
 promoted queue takes the last free credit. Each is compared with the model in
-every cycle. Each but ``promo_scarce_credit`` also runs a watch of the turn in
-the testbench, written from the specification without the model. The
-thresholds are (2, 4), so that a lone cell requests only once promoted, and
-each watched input keeps at most one cell of the class for the output, so
-that every cell arrives at an empty queue and is stored in bank 0. From the
-cells it sends, the watch knows when each head is linked and when the sweep
-promotes it. From the issues and the beats accepted at the output it counts
-the credits of the class in use, and from these it computes ``CT``, ``CT2``
-and ``O`` cycle by cycle. A queue contends for ``O`` while it is promoted, its
-class is not paused at the output and its class has a reserve or a shared pool. At every issue step it checks that a watched input
-matched to the output moves its cell exactly when the queue is promoted and
-the input can take a credit (``CT`` high, and the turn of the cycle before
-free, naming the queue, or naming a class with ``CT`` low there or with room
-left after the take), and that every multicast copy to the output finds
-``CT`` high. A match that the turn keeps from the last
-credit is counted as withheld.
+every cycle. Each but ``promo_scarce_credit`` and ``turn_mcast_held_owner``
+also runs a watch of the turns in the testbench, written from the
+specification without the model. Every unicast cell for the watched output
+must come from a queue that the watch follows. From the cells it sends, the
+watch gives each cell its input bank by the bank rule at the header check,
+and keeps the committed occupancy, head bank, stamp and ``promoted`` bit of
+each queue, which the sweep sets, and the class pointer of each input. From
+the issues and the beats accepted at the output it counts the credits in use
+per bank and class. Cells of one class leave the output in the order they
+were issued, the first of a pair first, so each departure returns the credit
+of a known bank. From these counts it computes ``CT``, ``CT2`` and ``CTO``,
+the credit turn ``O[j][c]`` of every class and the pool turn ``K[j][e]`` of
+both banks cycle by cycle. A queue contends while it is promoted, its class
+is not paused at the output and its class has a reserve or a shared pool. A
+class waits in a bank while the owner of its credit turn contends and has its
+committed head there.
 
-The watch also times every turn, from the first cycle ``O`` names its owner
-to the issue of the owner's head, and the first cycle of the turn with
-``CT`` high, which gives ``F``. The tests bound ``F`` from their own
-``tready`` pattern: a cell issued as a turn starts is queued at the egress
-19 cycles later and started within 2 more, its beats are ready 5 to 12
-cycles after the start, the output sends one cell per open slot, and ``CT``
-sees the credit 3 cycles after beat 7. For ``h`` cells of the class in the
-bank and an output open in ``o`` slots of every ``p``, ``F`` is at most
-``(36 + 8 * p * ceil(h / o)) / 8`` slots rounded up, 13 slots for one credit
-and one open slot in eight. A test then checks that the measured ``F`` is
-within that figure, that every turn ends within ``F + 4P + 3`` slots of its
-start (48 at 8 ports, 144 at 32), and that every head is issued within the
-bound under scarce credits, ``age_limit + 1 + 4 * NUM_PORTS * (F + 4P + 3)``
-slots (1,539 at 8 ports, 18,435 at 32).
+At every issue step the watch checks that a watched input matched to the
+output moves the class, count and head bank that the issue rule gives from
+its eligible queues. An input can take a credit when ``CT`` is high, the
+class turn lets it (free, its own, owner's head in the other bank, or
+``CT2`` high) and the pool turn of that bank lets it (free, its own class,
+``CT`` of the named class low, or ``CTO`` high), all read from the cycle
+before. Every multicast copy to the output must find ``CT`` high. A match
+that a turn keeps from a credit is counted as withheld. The rotation tests,
+``turn_unfunded_class`` and the held-owner tests also check that the model's
+credit and pool turns equal the watch's in every cycle.
+
+The watch also times every turn, from the first cycle ``O[j][c]`` names its
+owner to the issue of the owner's head, and the first cycle of the turn with
+``CT`` high in the bank of that head, which gives ``F``. The tests bound
+``F`` from their own ``tready`` pattern: a cell issued as a turn starts is
+queued at the egress 19 cycles later and started within 2 more, its beats
+are ready 5 to 12 cycles after the start, the output sends one cell per open
+slot, and ``CT`` sees the credit 3 cycles after beat 7. For ``h`` cells that
+can leave ahead of the credit and an output open in ``o`` slots of every
+``p``, ``F`` is at most ``(36 + 8 * p * ceil(h / o)) / 8`` slots rounded up,
+13 slots for one credit and one open slot in eight. A test then checks that
+the measured ``F`` is within that figure, and that every turn ends within
+``s * (F + 4P + 3)`` slots of its start, where ``s`` is one spell for a class
+alone in its bank and one more for each other class that can hold the pool
+turn there before it (48 slots at 8 ports and 144 at 32 for one spell). It
+also checks that every head is issued within the bound under scarce credits,
+``age_limit + 1 + 4 * NUM_PORTS * (F + 4P + 3)`` slots (1,539 at 8 ports,
+18,435 at 32).
 
 ========================== ============================================= ============================================
 Test                       Stimulus                                      Checks beyond lockstep and scoreboard
@@ -584,7 +598,7 @@ turn_classes_share_pool    Age limit 2, ``CREDIT_RESERVE`` 0x1F00001F    Each qu
                            (classes 1 and 2 have no reserve and share a  than ``F + 4P + 3`` slots (``F`` = 21, so
                            pool of two) and ``EGRESS_MODE`` 0x9. Input 1 56 at 8 ports and 152 at 32), and each gets
                            keeps one class 1 cell and input 2 one class  at least a third of the cells. The watch
-                           2 cell queued for output 5, which takes beats
+                           2 cell queued for output 5, which takes beats and its bounds, with two spells per turn
                            in one slot of every eight. 40 slots of
                            warm-up and ``2 * (F + 4P + 3) + 8`` more
 turn_mcast_held_owner      Age limit 2, ``CREDIT_RESERVE`` 0x15011515    Input 3 is granted by multicast in every
@@ -594,17 +608,17 @@ turn_mcast_held_owner      Age limit 2, ``CREDIT_RESERVE`` 0x15011515    Input 3
                            cells for output 6 alone. From cycle 400      ``F + 3`` slots (``F`` = 7), and all 16
                            input 1 sends 16 class 2 cells for output 5   leave by cycle 1,729. The run stops once
                                                                          they have left
-turn_unfunded_class        Age limit 2, thresholds (2, 4) and            The model's ``O`` of output 5 never names
-                           ``CREDIT_RESERVE`` 0x2001001F, so class 1 has input 0's class 1 queue and equals the
-                           no reserve and the reserves fill the bank.    watch's in every cycle. The class 1 cell
-                           Input 0 sends one class 1 cell for output 5.  stays promoted and is never issued. From
-                           Inputs 1 and 2 each keep one class 2 cell     slot 40 on, inputs 1 and 2 are each served
-                           queued for it, and output 5 takes beats in    with no gap longer than ``F + 4P + 3`` slots
-                           one slot of every eight, for 200 slots after  (48 at 8 ports, 144 at 32), output 5 takes a
-                           40 of warm-up (296 at 32 ports). The reserves cell in all but two of its open slots, and
-                           then return to their reset values             some issue takes the last credit. The watch
-                                                                         and its bounds. The class 1 cell leaves once
-                                                                         the reserves return
+turn_unfunded_class        Age limit 2, thresholds (2, 4) and            The model's ``O[5][1]`` is never valid, and
+                           ``CREDIT_RESERVE`` 0x2001001F, so class 1 has its credit and pool turns equal the watch's
+                           no reserve and the reserves fill the bank.    in every cycle. The class 1 cell stays
+                           Input 0 sends one class 1 cell for output 5.  promoted and is never issued. From slot 40
+                           Inputs 1 and 2 each keep one class 2 cell     on, inputs 1 and 2 are each served with no
+                           queued for it, and output 5 takes beats in    gap longer than ``F + 4P + 3`` slots (48 at
+                           one slot of every eight, for 200 slots after  8 ports, 144 at 32), output 5 takes a cell
+                           40 of warm-up (296 at 32 ports). The reserves in all but two of its open slots, and some
+                           then return to their reset values             issue takes the last credit. The watch and
+                                                                         its bounds. The class 1 cell leaves once the
+                                                                         reserves return
 ========================== ============================================= ============================================
 
 Before the credit turn, ``promo_scarce_credit`` failed at every position of

@@ -294,6 +294,8 @@ class TurnWatch {
     env.tready_force[config_.output] = 1;
   }
 
+  int output() const { return config_.output; }
+
   void set_open(std::function<bool(int64_t)> open) {
     open_ = std::move(open);
     env_.tready_force[config_.output] = open_(env_.cycle() + 1) ? 1 : 0;
@@ -988,6 +990,14 @@ void compare_turns(Env& env, const TurnWatch& watch, const ModelTurns& model) {
   }
 }
 
+// Run the watch in every cycle and compare the model's turns of the watched output with it
+void follow(Env& env, TurnWatch& watch) {
+  env.on_cycle = [&env, &watch](const emb::CycleOut& out) {
+    watch.observe(out);
+    compare_turns(env, watch, model_turns(env, watch.output()));
+  };
+}
+
 // Output open in open_slots of every period_slots slots, from the given offset
 std::function<bool(int64_t)> periodic(int period_slots, int open_slots, int offset) {
   return [=](int64_t cycle) {
@@ -1062,10 +1072,7 @@ void run_rotation(Env& env, const RotationCase& test, const std::string& what) {
     setup_turn(env, test.reserve_word, kTurnAgeLimit);
     TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnAgeLimit, test.reserve_word, queues_of(inputs, kTurnClass)});
     watch.set_open(periodic(kTreadyPeriodSlots, 1, offset));
-    env.on_cycle = [&](const emb::CycleOut& out) {
-      watch.observe(out);
-      compare_turns(env, watch, model_turns(env, kTurnOutput));
-    };
+    follow(env, watch);
     const int64_t start = env.cycle();
     keep_queued(env, watch, inputs, start / 8 + test.slots);
     watch.set_open([](int64_t) { return true; });
@@ -1118,7 +1125,7 @@ void flush_after_return(Env& env) {
   setup_turn(env, kReserveOne, kTurnAgeLimit);
   TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnAgeLimit, kReserveOne, queues_of({owner, waiting}, kTurnClass)});
   watch.set_open([](int64_t) { return false; });
-  env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(out); };
+  follow(env, watch);
   watch.send(waiting);
   env.run_until([&] { return watch.served(waiting) == 1; }, 8 * 40, "the issue of the cell that holds the credit");
   watch.send(owner);
@@ -1221,7 +1228,7 @@ void test_turn_pool_two(Env& env) {
   const int rounds = env.options.slots > 0 ? env.options.slots / kPoolRoundSlots : 24;
   setup_turn(env, kPoolTwo, kTurnAgeLimit);
   TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnAgeLimit, kPoolTwo, queues_of(inputs, kTurnClass)});
-  env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(out); };
+  follow(env, watch);
   for (int round = 0; round < rounds; ++round) {
     const bool slow = round % 2 == 1;
     watch.set_open(slow ? periodic(kPoolSlowPeriod, 1, 0) : [](int64_t) { return true; });
@@ -1266,7 +1273,7 @@ void test_turn_owner_flushed(Env& env) {
   setup_turn(env, kReserveOne, kTurnAgeLimit);
   TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnAgeLimit, kReserveOne, queues_of(inputs, kTurnClass)});
   watch.set_open(periodic(kTreadyPeriodSlots, 1, 0));
-  env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(out); };
+  follow(env, watch);
   keep_queued(env, watch, inputs, env.cycle() / 8 + 100);
 
   // Stop the output while the cell just issued holds the credit, and wait for the turn to pass
@@ -1341,7 +1348,7 @@ void test_turn_promoted_ahead(Env& env) {
   setup_turn(env, kReserveOne, kTurnAgeLimit);
   TurnWatch watch(env, TurnWatch::Config{kTurnOutput, kTurnAgeLimit, kReserveOne, queues_of(inputs, kTurnClass)});
   watch.set_open([](int64_t) { return false; });
-  env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(out); };
+  follow(env, watch);
 
   // Input 4's cell takes the credit and stays at the stopped output
   watch.send(4);
@@ -1442,7 +1449,7 @@ void test_turn_credits_plentiful(Env& env) {
   for (int i = 0; i < env.num_ports; ++i) inputs.push_back(i);
   setup_turn(env, 0x08080808, age_limit);
   TurnWatch watch(env, TurnWatch::Config{output, age_limit, 0x08080808, queues_of(inputs, cls)});
-  env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(out); };
+  follow(env, watch);
 
   const int64_t bound = first_bound(env, age_limit);
   const int rounds = env.options.slots > 0 ? std::max<int>(1, env.options.slots / static_cast<int>(bound + 1)) : 4;
@@ -1539,7 +1546,7 @@ void test_turn_classes_share_pool(Env& env) {
   config.thresholds = {1, 2};
   TurnWatch watch(env, config);
   watch.set_open(periodic(kTreadyPeriodSlots, 1, 0));
-  env.on_cycle = [&](const emb::CycleOut& out) { watch.observe(out); };
+  follow(env, watch);
   keep_queued(env, watch, {1, 2}, end_slot);
   watch.set_open([](int64_t) { return true; });
   finish(env, 20000);
@@ -1833,10 +1840,7 @@ void run_held_owner(Env& env, const HeldOwnerCase& test) {
   config.thresholds = {1, 2};
   TurnWatch watch(env, config);
   watch.set_open(test.open);
-  env.on_cycle = [&](const emb::CycleOut& out) {
-    watch.observe(out);
-    compare_turns(env, watch, model_turns(env, kTurnOutput));
-  };
+  follow(env, watch);
 
   // Drive the case, keep inputs 1 and 2 queued and fail as soon as a head outwaits the bound
   while (env.cycle() < 8 * end_slot) {
