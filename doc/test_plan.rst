@@ -619,6 +619,36 @@ turn_unfunded_class        Age limit 2, thresholds (2, 4) and            The mod
                            then return to their reset values             issue takes the last credit. The watch and
                                                                          its bounds. The class 1 cell leaves once the
                                                                          reserves return
+turn_owner_pool_paused     Age limit 2 and ``CREDIT_RESERVE`` 0x0001003C Inputs 1 and 2 take class 2's credit in
+                           (class 0 keeps 60, class 2 one, classes 1 and strict alternation from cycle 1048, each
+                           3 none, a pool of three), active from cycle   gets at least a third of the cells and
+                           8. Output 5 stops taking beats in cycle 8,    output 5 takes a cell in all but four of its
+                           when input 4 sends two class 0 cells that     open slots. ``F`` is at most 29 slots (the
+                           fill its transmit buffer. In cycle 208 input  class 2 cell and the two class 0 cells ahead
+                           4 sends six class 3 cells, which take the     of it), and every head of inputs 1 and 2 is
+                           pool of both banks, and class 3 is paused at  issued within ``age_limit + 1 + 2 * 4 * (F +
+                           output 5 from cycle 808. In cycle 848 input 0 4P + 3)`` slots, 515 at 8 ports and 1,283 at
+                           sends two class 1 cells, whose promoted queue 32, checked in every slot. The watch and its
+                           holds ``O[5][1]`` with no credit. From cycle  bounds with four spells per turn, and the
+                           1048 output 5 takes beats in cycles with ``(n model's turns equal the watch's
+                           + 48) mod 64 < 8``, and inputs 1 and 2 each
+                           keep one class 2 cell queued. The run ends at
+                           slot 654 at 8 ports and 1,422 at 32, then the
+                           pause is lifted and the core drains
+turn_owner_strict_wait     Age limit 2, ``CREDIT_RESERVE`` 0x041E1D01    The third class 0 cell owns the turn of its
+                           (class 0 keeps one, class 1 29, class 2 30,   class without a credit within 100 slots.
+                           class 3 four, no pool) active from cycle 8,   Inputs 1 and 2 are each served from cycle
+                           ``EGRESS_MODE`` at reset. From cycle 8 output 808 and get at least a third of the cells,
+                           5 takes beats in cycles with ``(n + 24) mod   output 5 takes a cell in all but four of its
+                           64 < 8`` or ``(n + 16) mod 64 < 8`` at 8      open slots, and some issue takes the last
+                           ports and ``(n + 32) mod 64 < 8`` at 32, and  credit. ``F`` is at most 29 slots at 8 ports
+                           inputs 1 and 2 each keep one class 3 cell     and 53 at 32 (four class 3 cells and two
+                           queued. In cycle 808 input 0 sends three      class 0 cells that can be in the transmit
+                           class 0 cells. The first two take class 0's   buffer), and every head is issued within 515
+                           credit of each bank and wait behind class 3,  slots at 8 ports and 1,475 at 32. The watch
+                           and the third holds ``O[5][0]`` with no       and its bounds with four spells per turn,
+                           credit. The run ends at slot 624 at 8 ports   and the model's turns equal the watch's
+                           and 1,584 at 32
 ========================== ============================================= ============================================
 
 Before the credit turn, ``promo_scarce_credit`` failed at every position of
@@ -651,6 +681,20 @@ in cycle 42, where the model first gives the turn to input 0's class 1 queue.
 With the comparison of ``O`` also taken out, the watch fails it at the issue of
 cycle 160, which gives the last credit to input 1 while input 2 owns the turn.
 
+``turn_owner_pool_paused`` and ``turn_owner_strict_wait`` came with the credit
+turn per class and the pool turn per bank. Run on the core with one turn per
+output (commit bfc4a9b, with the comparison of the model's turns taken out,
+because that model keeps one turn), ``turn_owner_pool_paused`` fails on the
+lean and 32-port builds at the issue of cycle 1,264. There the core gives
+class 2's credit to input 1 while ``O[5][2]`` names input 2. Under the old
+rule the one turn of the output stays with input 0's class 1 queue, which can
+take no credit, so class 2's credit goes to whichever input is issued first. ``turn_owner_strict_wait`` fails
+on the 32-port build at the issue of cycle 1,088, where the core gives class
+3's last credit of bank 0 to input 1 while ``O[5][3]`` names input 2. On the
+lean build it passes on that core: two credits return in each period of the
+``tready`` pattern, each input takes one, and every head is issued within 7
+slots, so the case does not tell the two rules apart at 8 ports.
+
 On the RTL of the credit turn (merged at commit 05d228f) every test of the
 8-port list passed (186 runs, 4.6 minutes with three jobs), and so did the
 lean list (28 runs) and the 32-port list (103 runs, the four target runs
@@ -670,7 +714,19 @@ turn_promoted_ahead        1 s           5 s
 turn_mcast_last_credit     1 s           4 s
 turn_credits_plentiful     below 1 s     9 s
 turn_unfunded_class        1 s           9 s
+turn_owner_pool_paused     2 s           51 s
+turn_owner_strict_wait     3 s           59 s
 ========================== ============= =============
+
+On the RTL of the credit turn per class and the pool turn per bank (commit
+865af40) every test of the table passed on the 8-port and 32-port builds, and
+so did the ten that the lean build can run (``turn_owner_flushed`` and the two
+multicast tests need SECDED or multicast). On the lean build
+``turn_owner_pool_paused`` and ``turn_owner_strict_wait`` take about 1 s each.
+Their times in the table were measured with two tests running at a time. In
+the same session ``promo_scarce_credit`` took 318 s and ``turn_three_inputs``
+153 s at 32 ports on a loaded machine, so the older figures of the table need
+a new measurement on a quiet one.
 
 Single-plane operation
 ----------------------

@@ -156,8 +156,8 @@ int service_period(const Env& env) { return env.num_ports >= 3 ? env.num_ports :
 // First service bound: promoted and with room for two in every cycle
 int64_t first_bound(const Env& env, int age_limit) { return age_limit + 3 + 4 * service_period(env); }
 
-// Longest turn under scarce credits, and the service bound built from it. At most one turn of
-// each of the output's 4 * NUM_PORTS queues comes before a head is issued.
+// One spell of a turn under scarce credits, and the service bound built from it. A head waits
+// for at most NUM_PORTS turns of its class, each of at most four spells.
 int64_t turn_bound(const Env& env, int64_t f_slots) { return f_slots + 4 * service_period(env) + 3; }
 int64_t scarce_bound(const Env& env, int age_limit, int64_t f_slots) {
   return age_limit + 1 + 4 * static_cast<int64_t>(env.num_ports) * turn_bound(env, f_slots);
@@ -1802,7 +1802,7 @@ struct HeldOwnerCase {
   uint32_t reserve = 0;
   int cls = 0;                 // class of the cells of inputs 1 and 2
   int64_t start = 0;           // first cycle in which inputs 1 and 2 keep a cell queued
-  int64_t onset = 0;           // cycle of the stimulus that leaves the owner without a credit
+  int64_t onset = 0;           // cycle from which the owner without a credit and inputs 1 and 2 all wait
   int open_slots = 1;          // slots of every eight in which output 5 takes beats
   int held = 1;                // cells that can leave ahead of the last credit the class waits for
   bool alternate = false;      // one credit at a time, so that inputs 1 and 2 take turns exactly
