@@ -516,9 +516,9 @@ class turn lets it (free, its own, owner's head in the other bank, or
 ``CT2`` high) and the pool turn of that bank lets it (free, its own class,
 ``CT`` of the named class low, or ``CTO`` high), all read from the cycle
 before. Every multicast copy to the output must find ``CT`` high. A match
-that a turn keeps from a credit is counted as withheld. The rotation tests,
-``turn_unfunded_class`` and the held-owner tests also check that the model's
-credit and pool turns equal the watch's in every cycle.
+that a turn keeps from a credit is counted as withheld. Every test that runs
+the watch but ``turn_mcast_last_credit`` also checks that the model's credit
+and pool turns of the output equal the watch's in every cycle.
 
 The watch also times every turn, from the first cycle ``O[j][c]`` names its
 owner to the issue of the owner's head, and the first cycle of the turn with
