@@ -761,6 +761,8 @@ class TurnWatch {
       for (Cell& cell : q.cells) {
         const auto it = env_.expected.find(cell.id);
         if (it == env_.expected.end()) continue;
+        env_.check(cell.bank >= 0 || it->second.first_beat_cycle < 0 || it->second.first_beat_cycle + 1 >= m,
+                   "the watch missed the header check of cell " + std::to_string(cell.id));
         if (cell.bank < 0 && it->second.first_beat_cycle >= 0 && it->second.first_beat_cycle + 1 == m) {
           cell.bank = q.stored == 0 ? 0 : 1 - q.last_bank;
           q.last_bank = cell.bank;
