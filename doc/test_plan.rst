@@ -723,10 +723,11 @@ On the RTL of the credit turn per class and the pool turn per bank (commit
 so did the ten that the lean build can run (``turn_owner_flushed`` and the two
 multicast tests need SECDED or multicast). On the lean build
 ``turn_owner_pool_paused`` and ``turn_owner_strict_wait`` take about 1 s each.
-Their times in the table were measured with two tests running at a time. In
-the same session ``promo_scarce_credit`` took 318 s and ``turn_three_inputs``
-153 s at 32 ports on a loaded machine, so the older figures of the table need
-a new measurement on a quiet one.
+Their times in the table were measured with two tests running at a time. At
+32 ports ``promo_scarce_credit`` then took 278 s, against 119 s in the table,
+and ``turn_three_inputs`` 153 s on a loaded machine. Neither is in the 32-port
+list, and the cause of the slower runs was not looked into, so the older
+figures of the table need a new measurement.
 
 Single-plane operation
 ----------------------
