@@ -489,40 +489,54 @@ pattern and 160 cycles for the path through the core.
 Credit turn
 -----------
 
-These tests give a class few credits at one output, so that the credit turn
-of the interface specification (Scheduling, Credit turn) decides which
+These tests give a class few credits at one output, so that the credit turns
+of the interface specification (Scheduling, Credit turn) decide which
 promoted queue takes the last free credit. Each is compared with the model in
-every cycle. Each but ``promo_scarce_credit`` also runs a watch of the turn in
-the testbench, written from the specification without the model. The
-thresholds are (2, 4), so that a lone cell requests only once promoted, and
-each watched input keeps at most one cell of the class for the output, so
-that every cell arrives at an empty queue and is stored in bank 0. From the
-cells it sends, the watch knows when each head is linked and when the sweep
-promotes it. From the issues and the beats accepted at the output it counts
-the credits of the class in use, and from these it computes ``CT``, ``CT2``
-and ``O`` cycle by cycle. A queue contends for ``O`` while it is promoted, its
-class is not paused at the output and its class has a reserve or a shared pool. At every issue step it checks that a watched input
-matched to the output moves its cell exactly when the queue is promoted and
-the input can take a credit (``CT`` high, and the turn of the cycle before
-free, naming the queue, or naming a class with ``CT`` low there or with room
-left after the take), and that every multicast copy to the output finds
-``CT`` high. A match that the turn keeps from the last
-credit is counted as withheld.
+every cycle. Each but ``promo_scarce_credit`` and ``turn_mcast_held_owner``
+also runs a watch of the turns in the testbench, written from the
+specification without the model. Every unicast cell for the watched output
+must come from a queue that the watch follows. From the cells it sends, the
+watch gives each cell its input bank by the bank rule at the header check,
+and keeps the committed occupancy, head bank, stamp and ``promoted`` bit of
+each queue, which the sweep sets, and the class pointer of each input. From
+the issues and the beats accepted at the output it counts the credits in use
+per bank and class. Cells of one class leave the output in the order they
+were issued, the first of a pair first, so each departure returns the credit
+of a known bank. From these counts it computes ``CT``, ``CT2`` and ``CTO``,
+the credit turn ``O[j][c]`` of every class and the pool turn ``K[j][e]`` of
+both banks cycle by cycle. A queue contends while it is promoted, its class
+is not paused at the output and its class has a reserve or a shared pool. A
+class waits in a bank while the owner of its credit turn contends and has its
+committed head there.
 
-The watch also times every turn, from the first cycle ``O`` names its owner
-to the issue of the owner's head, and the first cycle of the turn with
-``CT`` high, which gives ``F``. The tests bound ``F`` from their own
-``tready`` pattern: a cell issued as a turn starts is queued at the egress
-19 cycles later and started within 2 more, its beats are ready 5 to 12
-cycles after the start, the output sends one cell per open slot, and ``CT``
-sees the credit 3 cycles after beat 7. For ``h`` cells of the class in the
-bank and an output open in ``o`` slots of every ``p``, ``F`` is at most
-``(36 + 8 * p * ceil(h / o)) / 8`` slots rounded up, 13 slots for one credit
-and one open slot in eight. A test then checks that the measured ``F`` is
-within that figure, that every turn ends within ``F + 4P + 3`` slots of its
-start (48 at 8 ports, 144 at 32), and that every head is issued within the
-bound under scarce credits, ``age_limit + 1 + 4 * NUM_PORTS * (F + 4P + 3)``
-slots (1,539 at 8 ports, 18,435 at 32).
+At every issue step the watch checks that a watched input matched to the
+output moves the class, count and head bank that the issue rule gives from
+its eligible queues. An input can take a credit when ``CT`` is high, the
+class turn lets it (free, its own, owner's head in the other bank, or
+``CT2`` high) and the pool turn of that bank lets it (free, its own class,
+``CT`` of the named class low, or ``CTO`` high), all read from the cycle
+before. Every multicast copy to the output must find ``CT`` high. A match
+that a turn keeps from a credit is counted as withheld. Every test that runs
+the watch but ``turn_mcast_last_credit`` also checks that the model's credit
+and pool turns of the output equal the watch's in every cycle.
+
+The watch also times every turn, from the first cycle ``O[j][c]`` names its
+owner to the issue of the owner's head, and the first cycle of the turn with
+``CT`` high in the bank of that head, which gives ``F``. The tests bound
+``F`` from their own ``tready`` pattern: a cell issued as a turn starts is
+queued at the egress 19 cycles later and started within 2 more, its beats
+are ready 5 to 12 cycles after the start, the output sends one cell per open
+slot, and ``CT`` sees the credit 3 cycles after beat 7. For ``h`` cells that
+can leave ahead of the credit and an output open in ``o`` slots of every
+``p``, ``F`` is at most ``(36 + 8 * p * ceil(h / o)) / 8`` slots rounded up,
+13 slots for one credit and one open slot in eight. A test then checks that
+the measured ``F`` is within that figure, and that every turn ends within
+``s * (F + 4P + 3)`` slots of its start, where ``s`` is one spell for a class
+alone in its bank and one more for each other class that can hold the pool
+turn there before it (48 slots at 8 ports and 144 at 32 for one spell). It
+also checks that every head is issued within the bound under scarce credits,
+``age_limit + 1 + 4 * NUM_PORTS * (F + 4P + 3)`` slots (1,539 at 8 ports,
+18,435 at 32).
 
 ========================== ============================================= ============================================
 Test                       Stimulus                                      Checks beyond lockstep and scoreboard
@@ -584,7 +598,7 @@ turn_classes_share_pool    Age limit 2, ``CREDIT_RESERVE`` 0x1F00001F    Each qu
                            (classes 1 and 2 have no reserve and share a  than ``F + 4P + 3`` slots (``F`` = 21, so
                            pool of two) and ``EGRESS_MODE`` 0x9. Input 1 56 at 8 ports and 152 at 32), and each gets
                            keeps one class 1 cell and input 2 one class  at least a third of the cells. The watch
-                           2 cell queued for output 5, which takes beats
+                           2 cell queued for output 5, which takes beats and its bounds, with two spells per turn
                            in one slot of every eight. 40 slots of
                            warm-up and ``2 * (F + 4P + 3) + 8`` more
 turn_mcast_held_owner      Age limit 2, ``CREDIT_RESERVE`` 0x15011515    Input 3 is granted by multicast in every
@@ -594,17 +608,47 @@ turn_mcast_held_owner      Age limit 2, ``CREDIT_RESERVE`` 0x15011515    Input 3
                            cells for output 6 alone. From cycle 400      ``F + 3`` slots (``F`` = 7), and all 16
                            input 1 sends 16 class 2 cells for output 5   leave by cycle 1,729. The run stops once
                                                                          they have left
-turn_unfunded_class        Age limit 2, thresholds (2, 4) and            The model's ``O`` of output 5 never names
-                           ``CREDIT_RESERVE`` 0x2001001F, so class 1 has input 0's class 1 queue and equals the
-                           no reserve and the reserves fill the bank.    watch's in every cycle. The class 1 cell
-                           Input 0 sends one class 1 cell for output 5.  stays promoted and is never issued. From
-                           Inputs 1 and 2 each keep one class 2 cell     slot 40 on, inputs 1 and 2 are each served
-                           queued for it, and output 5 takes beats in    with no gap longer than ``F + 4P + 3`` slots
-                           one slot of every eight, for 200 slots after  (48 at 8 ports, 144 at 32), output 5 takes a
-                           40 of warm-up (296 at 32 ports). The reserves cell in all but two of its open slots, and
-                           then return to their reset values             some issue takes the last credit. The watch
-                                                                         and its bounds. The class 1 cell leaves once
-                                                                         the reserves return
+turn_unfunded_class        Age limit 2, thresholds (2, 4) and            The model's ``O[5][1]`` is never valid, and
+                           ``CREDIT_RESERVE`` 0x2001001F, so class 1 has its credit and pool turns equal the watch's
+                           no reserve and the reserves fill the bank.    in every cycle. The class 1 cell stays
+                           Input 0 sends one class 1 cell for output 5.  promoted and is never issued. From slot 40
+                           Inputs 1 and 2 each keep one class 2 cell     on, inputs 1 and 2 are each served with no
+                           queued for it, and output 5 takes beats in    gap longer than ``F + 4P + 3`` slots (48 at
+                           one slot of every eight, for 200 slots after  8 ports, 144 at 32), output 5 takes a cell
+                           40 of warm-up (296 at 32 ports). The reserves in all but two of its open slots, and some
+                           then return to their reset values             issue takes the last credit. The watch and
+                                                                         its bounds. The class 1 cell leaves once the
+                                                                         reserves return
+turn_owner_pool_paused     Age limit 2 and ``CREDIT_RESERVE`` 0x0001003C Inputs 1 and 2 take class 2's credit in
+                           (class 0 keeps 60, class 2 one, classes 1 and strict alternation from cycle 1048, each
+                           3 none, a pool of three), active from cycle   gets at least a third of the cells and
+                           8. Output 5 stops taking beats in cycle 8,    output 5 takes a cell in all but four of its
+                           when input 4 sends two class 0 cells that     open slots. ``F`` is at most 29 slots (the
+                           fill its transmit buffer. In cycle 208 input  class 2 cell and the two class 0 cells ahead
+                           4 sends six class 3 cells, which take the     of it), and every head of inputs 1 and 2 is
+                           pool of both banks, and class 3 is paused at  issued within ``age_limit + 1 + 2 * 4 * (F +
+                           output 5 from cycle 808. In cycle 848 input 0 4P + 3)`` slots, 515 at 8 ports and 1,283 at
+                           sends two class 1 cells, whose promoted queue 32, checked in every slot. The watch and its
+                           holds ``O[5][1]`` with no credit. From cycle  bounds with four spells per turn, and the
+                           1048 output 5 takes beats in cycles with ``(n model's turns equal the watch's
+                           + 48) mod 64 < 8``, and inputs 1 and 2 each
+                           keep one class 2 cell queued. The run ends at
+                           slot 654 at 8 ports and 1,422 at 32, then the
+                           pause is lifted and the core drains
+turn_owner_strict_wait     Age limit 2, ``CREDIT_RESERVE`` 0x041E1D01    The third class 0 cell owns the turn of its
+                           (class 0 keeps one, class 1 29, class 2 30,   class without a credit within 100 slots.
+                           class 3 four, no pool) active from cycle 8,   Inputs 1 and 2 are each served from cycle
+                           ``EGRESS_MODE`` at reset. From cycle 8 output 808 and get at least a third of the cells,
+                           5 takes beats in cycles with ``(n + 24) mod   output 5 takes a cell in all but four of its
+                           64 < 8`` or ``(n + 16) mod 64 < 8`` at 8      open slots, and some issue takes the last
+                           ports and ``(n + 32) mod 64 < 8`` at 32, and  credit. ``F`` is at most 29 slots at 8 ports
+                           inputs 1 and 2 each keep one class 3 cell     and 53 at 32 (four class 3 cells and two
+                           queued. In cycle 808 input 0 sends three      class 0 cells that can be in the transmit
+                           class 0 cells. The first two take class 0's   buffer), and every head is issued within 515
+                           credit of each bank and wait behind class 3,  slots at 8 ports and 1,475 at 32. The watch
+                           and the third holds ``O[5][0]`` with no       and its bounds with four spells per turn,
+                           credit. The run ends at slot 624 at 8 ports   and the model's turns equal the watch's
+                           and 1,584 at 32
 ========================== ============================================= ============================================
 
 Before the credit turn, ``promo_scarce_credit`` failed at every position of
@@ -637,6 +681,20 @@ in cycle 42, where the model first gives the turn to input 0's class 1 queue.
 With the comparison of ``O`` also taken out, the watch fails it at the issue of
 cycle 160, which gives the last credit to input 1 while input 2 owns the turn.
 
+``turn_owner_pool_paused`` and ``turn_owner_strict_wait`` came with the credit
+turn per class and the pool turn per bank. Run on the core with one turn per
+output (commit bfc4a9b, with the comparison of the model's turns taken out,
+because that model keeps one turn), ``turn_owner_pool_paused`` fails on the
+lean and 32-port builds at the issue of cycle 1,264. There the core gives
+class 2's credit to input 1 while ``O[5][2]`` names input 2. Under the old
+rule the one turn of the output stays with input 0's class 1 queue, which can
+take no credit, so class 2's credit goes to whichever input is issued first. ``turn_owner_strict_wait`` fails
+on the 32-port build at the issue of cycle 1,088, where the core gives class
+3's last credit of bank 0 to input 1 while ``O[5][3]`` names input 2. On the
+lean build it passes on that core: two credits return in each period of the
+``tready`` pattern, each input takes one, and every head is issued within 7
+slots, so the case does not tell the two rules apart at 8 ports.
+
 On the RTL of the credit turn (merged at commit 05d228f) every test of the
 8-port list passed (186 runs, 4.6 minutes with three jobs), and so did the
 lean list (28 runs) and the 32-port list (103 runs, the four target runs
@@ -656,7 +714,20 @@ turn_promoted_ahead        1 s           5 s
 turn_mcast_last_credit     1 s           4 s
 turn_credits_plentiful     below 1 s     9 s
 turn_unfunded_class        1 s           9 s
+turn_owner_pool_paused     2 s           51 s
+turn_owner_strict_wait     3 s           59 s
 ========================== ============= =============
+
+On the RTL of the credit turn per class and the pool turn per bank (commit
+865af40) every test of the table passed on the 8-port and 32-port builds, and
+so did the ten that the lean build can run (``turn_owner_flushed`` and the two
+multicast tests need SECDED or multicast). On the lean build
+``turn_owner_pool_paused`` and ``turn_owner_strict_wait`` take about 1 s each.
+Their times in the table were measured with two tests running at a time. At
+32 ports ``promo_scarce_credit`` then took 278 s, against 119 s in the table,
+and ``turn_three_inputs`` 153 s on a loaded machine. Neither is in the 32-port
+list, and the cause of the slower runs was not looked into, so the older
+figures of the table need a new measurement.
 
 Single-plane operation
 ----------------------
