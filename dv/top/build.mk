@@ -47,7 +47,7 @@ TOP_LEAN_TESTS ?= single_cell header_errors mcast_build_off stats_build_off apb_
   drain_idle_port drain_loaded_output drain_xoff_discard discard_stopped_upstream discard_back_to_back \
   drain_last_cell_paused random_port_discard apb_held_across_reset discard_missing_tlast drain_enable_edge \
   pause_issue_phase pause_square_waves pause_pattern_sweep pause_odd_cycles turn_classes_share_pool \
-  turn_unfunded_class turn_owner_pool_paused turn_owner_strict_wait
+  turn_unfunded_class turn_owner_pool_paused turn_owner_strict_wait turn_owner_strict_one_window
 
 # Build options of the lean build, for the core and the harness. It runs at 8
 # ports, which compiles in a fraction of the time of the 32-port build.

@@ -7154,6 +7154,7 @@ const TestEntry kTests[] = {
     {"turn_unfunded_class", test_turn_unfunded_class},
     {"turn_owner_pool_paused", test_turn_owner_pool_paused},
     {"turn_owner_strict_wait", test_turn_owner_strict_wait},
+    {"turn_owner_strict_one_window", test_turn_owner_strict_one_window},
     {"drr_shares", test_drr_shares},
     {"drr_strict", test_drr_strict},
     {"drr_xoff", test_drr_xoff},

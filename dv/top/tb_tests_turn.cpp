@@ -1980,10 +1980,10 @@ void test_turn_owner_pool_paused(Env& env) {
 // O[5][0] without a credit. Class 3's freed credits must go to inputs 1 and 2 in turn. F is at
 // most 29 slots at 8 ports and 53 at 32 (four class 3 cells and two class 0 cells that can sit in
 // the transmit buffer), so a head waits at most 515 slots at 8 ports and 1,475 at 32.
-void test_turn_owner_strict_wait(Env& env) {
-  const bool wide = env.num_ports >= 32;
+void run_strict_wait(Env& env, bool one_window) {
+  const bool wide = one_window || env.num_ports >= 32;
   HeldOwnerCase test;
-  test.what = "owner strict wait";
+  test.what = one_window ? "owner strict wait, one window" : "owner strict wait";
   test.reserve = 0x041E1D01;
   test.cls = 3;
   test.start = 8;
@@ -2014,5 +2014,13 @@ void test_turn_owner_strict_wait(Env& env) {
   };
   run_held_owner(env, test);
 }
+
+void test_turn_owner_strict_wait(Env& env) { run_strict_wait(env, false); }
+
+// As turn_owner_strict_wait with output 5 open in one slot of every eight on every build. At 8
+// ports the two open slots of turn_owner_strict_wait free two credits 16 cycles apart, which
+// the two inputs can share without any turn, and one open slot makes them compete for every
+// credit.
+void test_turn_owner_strict_one_window(Env& env) { run_strict_wait(env, true); }
 
 }  // namespace tb

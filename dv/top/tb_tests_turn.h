@@ -19,5 +19,6 @@ void test_turn_mcast_held_owner(Env& env);
 void test_turn_unfunded_class(Env& env);
 void test_turn_owner_pool_paused(Env& env);
 void test_turn_owner_strict_wait(Env& env);
+void test_turn_owner_strict_one_window(Env& env);
 
 }  // namespace tb
