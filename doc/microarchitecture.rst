@@ -768,8 +768,14 @@ every reader's copy of the check with its model in every cycle. Its directed
 cases include a class that owns its turn with no credit it can take, both
 with its reserve used and with the pool full, while two queues of another
 class take that class's freed credit in turn. ``make formal-credit-turn``
-was written for the single turn per output, and it must be brought to the
-two turns before it runs against this unit.
+proves at 4 ports, by k-induction, that every reader's copy has the
+specified form, that a take by another input leaves the owner of the credit
+turn room in its head bank, that a take by another class leaves the class
+of the pool turn room in its bank, and that both turns hold, pass and clear
+as specified. The harness states the pool test as the sum of reserves and
+credits over them below the bank, which equals the difference form of the
+interface specification. The difference form is checked in simulation by
+``a_checks_follow_rule``.
 
 With the single turn per output the credit unit first missed the clock by
 7 ps on its worst path, from ``grant_i`` through the take decode and the
@@ -779,8 +785,9 @@ it a cycle later (see the credit counters under Flush), after which that unit
 met the clock with +224 ps on the path from ``grant_i`` through the take
 decode into ``bank_taken_q`` (``make synth``, unit ``emb_rb_credit``, commit
 0f261a0). The turns per output and class and per output and bank leave that
-path and the counters unchanged. They have not been synthesized yet, so no
-slack or cell count is given for them here.
+path and the counters unchanged: the unit meets the clock with +257 ps on
+the same path, in 169,836 cells (``make synth``, unit ``emb_rb_credit``,
+commit 865af40).
 
 Multicast scheduler
 -------------------
