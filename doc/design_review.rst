@@ -177,8 +177,8 @@ parentheses, and proofs by their ``formal-`` targets.
      - High
      - First-iteration pointer moves are recorded and applied after the issue,
        and dropped for a pair that the issue finds drained (see R7). When the
-       output returns one credit at a time, the credit turn (V3, V7, V8)
-       keeps the last credit for the promoted queues in turn.
+       output returns one credit at a time, the credit and pool turns (V3, V7,
+       V8, V10) keep the last credit for the promoted queues in turn.
      - ``test-engine`` (band-2 scenes: a pair matched with count 0 keeps the
        pointers where they were), ``promo_pointer`` (promoted cells issued
        within the service bound)
@@ -827,16 +827,16 @@ parentheses, and proofs by their ``formal-`` targets.
        of two promoted inputs one was served 124 times in 1,000 slots and the
        other never. R4 does not cover this case.
      - High
-     - The promoted queues of an output take its last free credit of each
-       bank in turn, whatever their class (interface specification, Credit
-       turn; V7 and V8 give its present form). The credit unit keeps one
-       turn per output and gives each input its own registered credit check,
-       in which other queues see a credit only where the owner's class keeps
-       room for one. The specification states a second service bound for
-       scarce credits.
+     - The promoted queues of each class at an output take the last free
+       credit of their class in turn (interface specification, Credit turn;
+       V7, V8 and V10 give its present form). The credit unit keeps one
+       turn per output and class and gives each input its own registered
+       credit check, in which the other inputs' queues of the class see its
+       last credit in the owner's head bank only with room for two. The
+       specification states a second service bound for scarce credits.
      - ``promo_scarce_credit`` and the ``turn_`` tests, ``test-rb`` (turn
-       cases), ``formal-credit-turn``, ``a_turn_take``, ``a_turn_holds``,
-       ``a_turn_first_in_order``, ``a_reader_forms``
+       cases), ``formal-credit-turn``, ``a_class_turn_take``,
+       ``a_turn_holds``, ``a_turn_first_in_order``, ``a_reader_forms``
    * - V4
      - ``a_held_while_waiting`` required ``pwdata_i`` to hold through the wait
        states of every access, and stopped the simulation on a legal read of
@@ -881,14 +881,15 @@ parentheses, and proofs by their ``formal-`` targets.
        1,500 slots input 1 was served 186 times and input 2 once, at 8 and 32
        ports.
      - High
-     - One turn per output over every promoted queue, in the order
-       ``4 * i + c``. Another unicast queue takes a credit only where the
-       owner's class keeps room for one after the take (``CTO``) or has no
-       credit there at all. The scarce-credit bound no longer asks that no
-       other class take from the pool.
+     - A pool turn per output and bank orders the classes whose owners
+       wait in that bank. A unicast queue of another class takes a credit
+       there only where the pool turn's class keeps room for one after the
+       take (``CTO``) or has no credit there at all. The scarce-credit bound
+       no longer asks that no other class take from the pool.
      - ``turn_classes_share_pool`` (8 ports, lean, 32 ports), ``test-rb``
-       (``turn_two_classes``, ``turn_other_reserve``, ``turn_order``),
-       ``formal-credit-turn``, ``a_turn_take``, ``a_checks_follow_rule``
+       (``turn_two_classes``, ``turn_other_reserve``, ``pool_turn_pass``),
+       ``formal-credit-turn``, ``a_pool_turn_take``,
+       ``a_checks_follow_rule``
    * - V8
      - An owner whose input the multicast step takes in every slot is never
        matched, yet it kept the turn while promoted. With one credit per
@@ -904,7 +905,7 @@ parentheses, and proofs by their ``formal-`` targets.
      - ``turn_mcast_held_owner`` (8 and 32 ports), ``test-rb``
        (``turn_mcast_held``, ``turn_paused``), ``formal-credit-turn``
        (covers of a turn passed from a paused and from a held owner),
-       ``a_turn_owner_contended``
+       ``a_turn_owner_contends``
    * - V9
      - With the turn per output, a promoted queue of a class that has no
        reserve while the reserves fill the bank can never be given a credit,
@@ -914,5 +915,26 @@ parentheses, and proofs by their ``formal-`` targets.
      - Medium
      - Such a class does not contend for the turn.
      - ``turn_unfunded_class``, ``test-rb`` (``turn_unfunded``),
-       ``formal-credit-turn`` (cover of a turn passed from an unfunded
-       owner)
+       ``formal-credit-turn`` (cover of a turn left by an unfunded owner)
+   * - V10
+     - With one turn per output over every class, an owner whose class
+       could not take a credit kept the turn for as long as that lasted,
+       and the other classes' queues took their last credits with no turn
+       among them, as in V3. The wait had no bound when the credits it
+       waited for were held by cells that the output did not send: a class
+       paused downstream filling the pool that the owner's class needed
+       (input 2's class 2 queue at output 5 never served in 1,979 slots at
+       8 ports and 18,395 at 32), or the owner's own class waiting at the
+       egress behind a strict class.
+     - High
+     - One credit turn per output and class, and one pool turn per output
+       and bank over the classes whose owners wait there (V7). A class's
+       turn never waits on another class, and an owner whose class cannot
+       take a credit holds none back from any other class. The
+       scarce-credit bound depends only on the queue's own class and the
+       pool.
+     - ``turn_owner_pool_paused`` and ``turn_owner_strict_wait`` (lean and
+       32 ports), ``turn_owner_strict_one_window`` (8 ports and lean),
+       ``test-rb`` (``turn_pool_full``, ``turn_reserve_used``),
+       ``formal-credit-turn`` (cover of a take beside a pool turn whose class
+       has no credit)
