@@ -78,8 +78,6 @@ Inside the core:
 
 Known issues added or changed by these changes:
 
-* A turn whose owner waits on a shared pool that a paused class fills stays
-  with that owner while the pause lasts.
 * Eight units have no layout against the new setup uncertainty (README,
   Layout).
 * No test reaches the coverage bin of an output whose class queues are the
@@ -902,9 +900,6 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - Each output keeps 11 counter rows, and its counter frame has no free sum turn for four more, so the cells an output flush counts are added to the output drop counters of their class. Software tells the two apart by ``IRQ_STATUS.POISONED`` and ``IRQ_STATUS.OUTPUT_FLUSH``.
      - The output flush tests (``output_flush_link`` and the others) check each class's output drop counter against the cells the output lost and against the model
 
-   * - A turn can wait on a pool that a paused class fills
-     - An owner whose class draws on the shared pool keeps the turn while the pool is full. When the cells that fill it belong to a class that the downstream device pauses, the turn stays with that owner for as long as the pause lasts. The other classes still take every credit of their own reserves, because the owner's class has no credit there, but with no turn among their queues, so two promoted queues of one such class can again meet the case where one of them is served every time. The specification's scarce-credit bound states this through ``F``.
-     - Found by reading the rule against the configuration limits. No test builds the case
    * - No test reaches an output drain whose last condition is the class queues
      - ``random_port_discard`` reached this bin of ``cg_out_drained`` by chance until the credit turn changed the timing of its traffic. No directed test sets up an output whose class queues empty after every other condition of its drain.
      - ``make coverage`` on commit 803dfa0 (README, Coverage)

@@ -1510,7 +1510,22 @@ before their first run:
 
 ``M239`` weakens the check behind the credit unit's counter assertion, which
 no other logic reads, and ``dv/mutants/equiv/M239.eqy`` proves the unit
-unchanged without assertions. The table now holds 195 rows, and 135 are in
+unchanged without assertions.
+
+The credit turn per output and class and the pool turn per output and bank
+moved ``M112``, ``M152``, ``M154``, ``M218``, ``M220``, ``M228``, ``M237``,
+``M239``, ``M244`` and ``M245`` by more than 50 lines, and their line
+numbers were set to the lines that now read as drawn. They removed the
+lines of ``M233``, ``M238``, ``M241`` and ``M242``. ``M246`` to ``M253``
+were drawn once over the lines they changed, and committed before their
+first run:
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --since 7ccbec1 --count 8 --seed credit-turn-class
+
+``run.sh`` run on those 18 rows alone on commit 5ce3da4 killed 17 and proved
+``M239`` equivalent again. The table now holds 195 rows, and 135 are in
 play: 129 killed, five proved equivalent (``M185``, ``M92``, ``M131``,
 ``M135`` and ``M239``) and one survived and waived (``M193``). 60 are line
 gone. The results are those of the measured run of ``.ci/run`` on commit
@@ -1701,19 +1716,27 @@ M229 ``emb_rb_credit.sv``        control  ``test-rb-p4``                        
 M230 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
 M231 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           line gone
 M232 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           line gone
-M233 ``emb_rb_slice.sv``         datapath ``test-rb-p4``                           killed
+M233 ``emb_rb_slice.sv``         datapath ``test-rb-p4``                           line gone
 M234 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           line gone
 M235 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           line gone
 M236 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
 M237 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
-M238 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M238 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           line gone
 M239 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           equivalent (eqy)
 M240 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
-M241 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
-M242 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
+M241 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           line gone
+M242 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           line gone
 M243 ``emb_request_builder.sv``  datapath ``test-rb-p4``                           killed
 M244 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
 M245 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
+M246 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M247 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M248 ``emb_rb_slice.sv``         control  ``test-rb-p4``                           killed
+M249 ``emb_rb_credit.sv``        control  ``test-rb-p4``                           killed
+M250 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
+M251 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
+M252 ``emb_rb_credit.sv``        datapath ``test-rb-p4``                           killed
+M253 ``emb_rb_slice.sv``         datapath ``test-rb-p4``                           killed
 ==== =========================== ======== ======================================== =================
 
 Memory protection tests
