@@ -234,7 +234,11 @@ synthesis, gate-level runs and a layout. On commit 85d50a2, which adds the
 credit turn, `formal-band2`, `formal-class-rotation`, `formal-diag-step`,
 `formal-service-bound` and `formal-valid-matching` passed again. On commit
 bdf4fbd, which has the credit turn per output and the new multicast issue
-path, `formal-valid-matching` passed again in 453 s.
+path, `formal-valid-matching` passed again in 453 s. On commit b15fa50,
+which has the credit turn per output and class and the pool turn per output
+and bank, `formal-band2`, `formal-class-rotation`, `formal-service-bound` and
+`formal-valid-matching` passed again, run four at a time beside synthesis
+(prove tasks 132 s, 6 s, 41 s and 266 s).
 
 | Target | Property and task | Engine | Depth | Run time | Status | Run |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -242,7 +246,7 @@ path, `formal-valid-matching` passed again in 453 s.
 | `formal-emm` | EMM(k) at every active threshold, caps of at least 4, with free requests whose second band never exceeds the band, so under either weight | smtbmc Bitwuzla | unbounded (k-induction, k = 18) | 65 s | passed | f3f9a47, 2026-12-24 |
 | `formal-diag-step` | Steps of the service bound in the engines: diagonal match, pointer moves, masked request, kept work | smtbmc Yices | unbounded (k-induction, k = 20) | 41 s | passed | f3f9a47, 2026-12-24 |
 | `formal-class-rotation` | A promoted, eligible class of a pair is issued within four issues of the pair | smtbmc Yices | unbounded (k-induction, k = 2) | 36 s | passed | f3f9a47, 2026-12-24 |
-| `formal-credit-turn` | The credit turn in the credit unit: a unicast take by a queue of any class other than the owner leaves the owner's class room for one credit, the turn passes only from an owner that no longer contends and does pass from one while another queue contends, with covers of turns passed from an issued, paused, multicast-held and unfunded owner | smtbmc Bitwuzla | unbounded (k-induction, k = 4) | 107 s | passed | 9557376, 2026-12-25 |
+| `formal-credit-turn` | The credit and pool turns in the credit unit: every reader's credit check has its specified form, a take by another input leaves the owner of the class's turn room in its head bank, a take by another class leaves the pool turn's class room in its bank, and both turns hold, pass to the first contender in order and clear as specified, with covers of turns passed or left by an issued, paused, multicast-held and unfunded owner, a pool turn passed between classes and a take beside a pool turn whose class has no credit | smtbmc Bitwuzla | unbounded (k-induction, k = 4) | 287 s (prove 265 s) | passed | 21af2e0, 2026-12-25 |
 | `formal-service-bound` | The whole service bound at 4 ports for every age limit (the age limit plus 19 slots), on one request slice with the diagonal step assumed and the class rotation checked again, under both weights | smtbmc Bitwuzla (covers Yices) | unbounded (k-induction, k = 2) | 314 s | passed | f3f9a47, 2026-12-24 |
 | `formal-service-engines` (outside `make formal`) | The same bound at age limit 1 (20 slots) with both engines in the harness | smtbmc Yices | 200 cycles (bmc) | over 43 min (2026-12-21, not run again) | undecided at 161 cycles (see the known issues) | 2026-12-21 |
 | `formal-secded` | SECDED codec, widths 512, 32, 19, 9, 8, 7, 6, 4 and covers | smtbmc Bitwuzla | unbounded | 35 s | passed | 2d14f87, 2026-12-22 |
