@@ -275,13 +275,11 @@ charge 20 ps of setup uncertainty for the skew between two units' clock trees
 synthesized against them on 2026-12-24, one or two at a time beside other jobs:
 on commit 899de3e, whose RTL is that of version 1.8 with the credit unit's
 repair, and again on commit 360bd50 for the units that the later repairs
-changed. The credit unit and the slice were synthesized again on 2026-12-25 on
-commit 8394e77, which has the credit turn per output, and the request
-builder from their models and that of the multicast scheduler on 1d32acf,
-whose RTL is the same. The multicast scheduler's own row is from commit
-bdf4fbd, after three changes to its issue path, and the request builder was
-not built again from that model (the commit column). Every unit
-row meets the clock. The two whole-core rows are
+changed. The credit unit was synthesized again on 2026-12-25 on commit
+865af40, which has the credit turn per output and class and the pool turn
+per output and bank, and the slice, the multicast scheduler and the request
+builder from their models on b15fa50, whose RTL is the same, beside
+top-level tests and a layout. Every unit row meets the clock. The two whole-core rows are
 from commit f3f9a47 (version 1.7 with the first part of
 port disable), before the setup uncertainty, and were not run again.
 
@@ -290,9 +288,9 @@ port disable), before the setup uncertainty, and were not run again.
 | `emb_ingress_port` | 112 | 4,264 | 632 | 0 | 899de3e |
 | `emb_voq_buffer` | 296 | 90,383 | 109,117 | 40 | 899de3e |
 | `emb_dequeue_seq` | 223 | 17,116 | 2,651 | 0 | 899de3e |
-| `emb_rb_slice` (one of 32 in the request builder) | 255 | 57,170 | 6,731 | 0 | 8394e77 |
-| `emb_rb_credit` | 257 | 159,127 | 18,828 | 0 | 8394e77 |
-| `emb_mcast_sched` | 54 | 146,078 | 16,905 | 0 | bdf4fbd |
+| `emb_rb_slice` (one of 32 in the request builder) | 221 | 60,191 | 7,003 | 0 | b15fa50 |
+| `emb_rb_credit` | 257 | 169,836 | 19,920 | 0 | 865af40 |
+| `emb_mcast_sched` | 54 | 146,078 | 16,905 | 0 | b15fa50 |
 | `emb_match_engine` (engine A) | 247 | 128,025 | 15,962 | 0 | 899de3e |
 | `emb_match_engine_b` (engine B, `ENGINE_ID` 1) | 243 | 128,159 | 16,096 | 0 | 899de3e |
 | `emb_crossbar` | 1,946 | 527,254 | 63,245 | 0 | 899de3e |
@@ -302,7 +300,7 @@ port disable), before the setup uncertainty, and were not run again.
 | `emb_port_drain` | 1,687 | 5,085 | 657 | 0 | 899de3e |
 | `emb_input_drain` (one of 32) | 1,759 | 2,815 | 423 | 0 | 899de3e |
 | `emb_stats` | 1,124 | 383,805 | 54,572 | 0 | 899de3e |
-| `emb_request_builder` (32 slices, credit unit and multicast scheduler, from unit models) | 535 | 2,146,040 | 253,935 | 0 | 1d32acf |
+| `emb_request_builder` (32 slices, credit unit and multicast scheduler, from unit models) | 541 | 2,256,921 | 263,916 | 0 | b15fa50 |
 | `emb_cioq` at 8 ports (the whole core, flat) | 826 | 1,199,739 | 1,066,352 | 336 | f3f9a47 |
 | `emb_cioq` at 32 ports (the whole core, from unit models) | 593 | 8,752,356 | 4,793,350 | 1,472 | f3f9a47 |
 
@@ -313,7 +311,7 @@ is given below in ps. Neither whole-core build has a path from input to output.
 | --- | --- | --- | --- | --- |
 | `emb_cioq` at 8 ports | +826 | +1,316 | +1,545 | f3f9a47 |
 | `emb_cioq` at 32 ports | +593 | +1,355 | +1,545 | f3f9a47 |
-| `emb_request_builder` | +932 | +535 | +1,099 | 1d32acf |
+| `emb_request_builder` | +1,008 | +541 | +1,120 | b15fa50 |
 
 ### Layout
 
