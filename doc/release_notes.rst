@@ -58,11 +58,15 @@ Inside the core:
 * The constraints charge the 20 ps skew between two units' clock trees to
   setup as well as hold. The credit unit subtracts its returns ahead of the
   issue, so the issue only selects a counter value or that value plus one.
-* The credit unit keeps the turn of every output (256 flip-flops at 32
-  ports) and a copy of the pause mask, searches the contending queues of
-  each output from one past the owner, and registers a credit check of its
-  own for each slice, from the turn and the checks for one credit, for two
-  and for the owner. The multicast scheduler keeps the plain check and
+* The credit unit keeps the credit turn of every output and class and the
+  pool turn of every output and bank (960 flip-flops at 32 ports) and a
+  copy of the pause mask, searches the contending inputs of each output and
+  class from one past the owner and the waiting classes of each output and
+  bank from one past the pool turn's class, and registers a credit check of
+  its own for each slice, from both turns, the owners' head banks and the
+  checks for one credit, for two and for the pool turn's class. Each slice
+  exports its committed head banks and clears them in a flush, as the
+  interface specification resets them. The multicast scheduler keeps the plain check and
   gives the credit unit the inputs its newest step granted. Each credit
   counter keeps the issue's take in a flop of its own and adds it a cycle
   later, which takes the late issue decode off the counter's adder and
