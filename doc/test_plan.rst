@@ -2308,16 +2308,17 @@ cg_port_enable              A disabled port enabled again with neither, one or b
 cg_port_drained_irq         ``IRQ_STATUS.PORT_DRAINED`` set, set while a write that enables the
                             port takes effect, and not set because the enable took effect at
                             the edge that set the second drained bit
-cg_credit_turn              A turn passed from one owner to another input, passed after its
-                            owner's input flush, passed to a queue of another class, and passed
-                            from an owner that is still promoted but whose class is paused at
-                            the output or whose input is held by multicast. A last credit
-                            withheld from an input other than the owner, and from a queue of
-                            another class than the owner's. A last credit taken by the owner, a
-                            unicast take by a queue of another class that is allowed only
-                            because the owner's class has no credit in that bank (``CT`` of
-                            that class low, with ``CTO`` low), and a multicast copy taking the
-                            last credit while a turn is held
+cg_credit_turn              A credit turn passed from one owner to another input, passed after
+                            its owner's input flush, passed from an owner that is still
+                            promoted but whose input is held by multicast, and left by an
+                            owner whose class is paused at the output. A pool turn passed to
+                            another class. A last credit withheld by either turn, withheld by
+                            the credit turn in its owner's head bank, and withheld by the pool
+                            turn of another class. A last credit taken by the owner, a take by
+                            another input in the bank away from the owner's head, a unicast
+                            take of another class allowed only because the pool turn's class
+                            has no credit in that bank, and a multicast copy taking a credit
+                            that a turn keeps from unicast queues
 =========================== ===================================================================
 
 ``cg_credit_turn`` is counted by the top-level testbench (``dv/top/tb_coverage.h``)
@@ -2329,23 +2330,9 @@ The drained bits are sampled against the conditions as the drain unit
 registers them, so a bit that two conditions held back to the same cycle counts
 in both bins.
 
-At 8 ports the bins of ``cg_credit_turn`` that follow the turn across classes,
-pauses and multicast holds are reached by these tests (seed 1 of the random
-ones):
-
-=================================== ==============================================
-Bin                                 Tests
-=================================== ==============================================
-Passed to a queue of another class  ``turn_classes_share_pool``,
-                                    ``promo_diag_pattern``, ``drr_shares``
-Passed from a paused owner          ``promo_diag_pattern``, ``random_port_drain``
-Passed from an owner held by        ``random_port_drain``, ``random_port_discard``,
-multicast                           ``random_mcast_bursty``
-Withheld from another class         ``turn_classes_share_pool``,
-                                    ``credit_check_horizon``, ``egress_stalls``
-Taken by another class while the    ``egress_stalls``, ``credit_check_horizon``,
-owner's class has no credit         ``drr_shares``
-=================================== ==============================================
+Which tests reach each bin of ``cg_credit_turn`` was not measured for the
+credit turn per class and the pool turn per bank; ``make coverage`` gives
+the merged counts (README, Coverage).
 
 These top-level tests were added to reach points that the other tests miss.
 Each runs in lockstep with the model and drains through the scoreboard like

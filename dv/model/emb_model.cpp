@@ -1658,12 +1658,14 @@ struct Model::Impl {
           if (flush >= 0 && now - flush <= 1) {
             ++turn_events.passed_after_flush;
           }
-          if (turn_stop[j][c] & 1) {
-            ++turn_events.passed_paused;
-          }
           if (turn_stop[j][c] & 2) {
             ++turn_events.passed_held;
           }
+        }
+
+        // A pause stops every queue of the class at once, so the turn of a paused owner clears
+        if (held.valid && (!next.valid || next.input != held.input) && (turn_stop[j][c] & 1)) {
+          ++turn_events.left_paused;
         }
       }
       for (int bank = 0; bank < 2; ++bank) {

@@ -210,7 +210,7 @@ struct PoolTurn {
 struct TurnEvents {
   int passed = 0;              // credit turns passed from one owner to another input
   int passed_after_flush = 0;  // of those, from an owner whose input was flushed
-  int passed_paused = 0;       // of those, from a promoted owner whose class is paused at the output
+  int left_paused = 0;         // credit turns left by a promoted owner whose class is paused at the output
   int passed_held = 0;         // of those, from a promoted owner whose input multicast holds
   int pool_passed = 0;         // pool turns passed from one class to another
   int withheld = 0;            // unicast queues kept from a credit that CT allows, by either turn

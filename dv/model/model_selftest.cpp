@@ -3417,7 +3417,7 @@ struct TurnBench {
       const TurnEvents last = now > count_from ? bench.model.turn_events() : TurnEvents{};
       events.passed += last.passed;
       events.passed_after_flush += last.passed_after_flush;
-      events.passed_paused += last.passed_paused;
+      events.left_paused += last.left_paused;
       events.passed_held += last.passed_held;
       events.pool_passed += last.pool_passed;
       events.withheld += last.withheld;

@@ -124,7 +124,7 @@ class TurnPoints {
     insert(context, &counts_[3], "owner_took_last_credit");
     insert(context, &counts_[4], "multicast_took_last_credit");
     insert(context, &counts_[5], "pool_turn_passed");
-    insert(context, &counts_[6], "turn_passed_owner_paused");
+    insert(context, &counts_[6], "turn_left_owner_paused");
     insert(context, &counts_[7], "turn_passed_owner_held");
     insert(context, &counts_[8], "other_class_took_owner_class_out");
     insert(context, &counts_[9], "other_class_withheld");
@@ -139,7 +139,7 @@ class TurnPoints {
     counts_[3] += static_cast<uint32_t>(events.owner_last_credit);
     counts_[4] += static_cast<uint32_t>(events.mcast_last_credit);
     counts_[5] += static_cast<uint32_t>(events.pool_passed);
-    counts_[6] += static_cast<uint32_t>(events.passed_paused);
+    counts_[6] += static_cast<uint32_t>(events.left_paused);
     counts_[7] += static_cast<uint32_t>(events.passed_held);
     counts_[8] += static_cast<uint32_t>(events.other_class_no_owner_credit);
     counts_[9] += static_cast<uint32_t>(events.withheld_other_class);
