@@ -608,24 +608,22 @@ exclusions (95.0% raw, 100.0% covered over all units of those builds).
 | `emb_port_drain` | 12/12 | 22/22 | 0 | 100.0% | 100.0% |
 | `emb_voq_queues` | 25/25 | 72/73 | 1 | 99.0% | 100.0% |
 
-The units that the credit turn per output changed were measured again by
-`make coverage COVERAGE_32=0 JOBS=3` on 2026-12-25 on commit c148419, with
-the exclusions of commit dabfc48 (the report step run again on the same data
-after the multicast scheduler's moved lines were followed), without the
-32-port build: every 8-port test (189 runs), the lean list (30 runs) and the
-unit testbenches, all passing. Every unit meets the target after its
-exclusions (94.9% raw, 100.0% covered over all units of those builds). The
-covergroup of the credit turn hit 10 of 10 bins. Of the 387 functional
-bins, 13 were not hit on these builds: 12 need more than 8 ports (multicast
-fanouts of 9 or more, band-5 iterations 6 and 7), and the bin of an output
-whose class queues are the last condition of its drain, which
-`random_port_discard` reached before the credit turn, is no longer reached
-by any test.
+The units that the credit turn per output and class and the pool turn per
+output and bank changed were measured again by `make coverage COVERAGE_32=0
+JOBS=3` on 2026-12-25 on commit 642276f, whose report step read the
+exclusions of commit 6033700, without the 32-port build: every 8-port test
+(192 runs), the lean list (33 runs) and the unit testbenches, all passing.
+Every unit meets the target after its exclusions (94.8% raw, 100.0% covered
+over all units of those builds). The covergroup of the credit turn hit 12 of
+12 bins. Of the 389 functional bins, 13 were not hit on these builds: 12
+need more than 8 ports (multicast fanouts of 9 or more, band-5 iterations 6
+and 7), and one is the bin of an output whose class queues are the last
+condition of its drain, which no test reaches.
 
 | Unit | Lines | Branches | Excluded | Raw | Covered |
 | --- | --- | --- | --- | --- | --- |
 | `emb_mcast_sched` | 37/37 | 58/64 | 6 | 94.1% | 100.0% |
-| `emb_rb_credit` | 79/79 | 58/71 | 13 | 91.3% | 100.0% |
+| `emb_rb_credit` | 99/99 | 76/94 | 18 | 90.7% | 100.0% |
 | `emb_rb_slice` | 58/58 | 134/136 | 2 | 99.0% | 100.0% |
 | `emb_request_builder` | 36/36 | 33/42 | 9 | 88.5% | 100.0% |
 
