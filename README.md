@@ -339,7 +339,7 @@ timed with the skew charged to hold alone, so each of their setup figures is
 
 | Unit | RTL | Port budgets | Setup WNS, SS (ps) | Setup TNS, SS (ps) | Hold WNS, FF (ps) | Setup WNS, FF (ps) | Hold WNS, SS (ps) | Utilization | Cells | RAM macros | DRC errors | Power (mW) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `emb_rb_slice` (one slice) | 4ebda1f | 1.5 | 97.5 | 0 | 15.8 | 429.0 | 35.7 | 47% | 18,487 | 0 | 0 | 1.89 |
+| `emb_rb_slice` (one slice) | b15fa50 | 1.5 | 140.4 | 0 | 10.0 | 460.7 | 39.2 | 47% | 18,357 | 0 | 0 | 1.83 |
 | `emb_match_engine` (one of two) | 55935a5 | 1.5 | 211.0 | 0 | 11.2 | 380.4 | 33.9 | 49% | 10,202 | 0 | 0 | 2.16 |
 | `emb_rb_credit` | b15fa50 | 1.5 | 295.6 | 0 | 18.4 | 438.0 | 27.1 | 49% | 24,528 | 0 | 0 | 5.56 |
 | `emb_mcast_sched` | bdf4fbd | 1.5 | 68.8 | 0 | 6.1 | 414.8 | 29.7 | 11% | 13,409 | 0 | 0 | 1.29 |
@@ -357,10 +357,9 @@ timed with the skew charged to hold alone, so each of their setup figures is
 Every unit in the table routes with no DRC error and meets hold at both
 corners. The rows laid out against the setup uncertainty have the RTL of
 version 1.8 with its repairs (commit 360bd50). The slice's row also has the
-promoted bits of the credit turn (merged in commit 52d1d14), the credit
-unit's row has the credit turn per output and class and the pool turn per
-output and bank (laid out on 2026-12-25, beside top-level tests and
-coverage runs), and the multicast scheduler's row its held inputs and the
+promoted bits and head banks of the credit turns, the credit unit's row has
+the credit turn per output and class and the pool turn per output and bank
+(both laid out on 2026-12-25, beside other jobs), and the multicast scheduler's row its held inputs and the
 issue path of commit bdf4fbd. The commits in their
 rows differ from those only in `syn/`, the testbenches and the documents.
 The rows with commits 2661221 and 97dfedf have the RTL of version
