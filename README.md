@@ -416,19 +416,25 @@ the lean 4-port netlist (353,507 cells) with `make gls JOBS=3`, beside a
 `.ci/run` measurement and top-level tests: the reset check passed,
 delivering all 32 cells by cycle 396, the traffic check passed 6 of 6 runs,
 and the reset check on the netlist that keeps x (`make gls-xprop`) passed.
-The whole target took 1,627 s. The last column below gives that run. The
-default build, which holds the multicast scheduler, was last run as gates on
-commit f3f9a47 and not on this RTL.
+The whole target took 1,627 s. The RTL of the credit turn per output and
+class and the pool turn per output and bank (commit b15fa50) was checked the
+same way on 2026-12-25 on the lean 4-port netlist (353,404 cells), on CPUs of
+its own beside a `.ci/run`: the reset check passed, delivering all 32 cells
+by cycle 396, the traffic check passed 6 of 6 runs, and the reset check on
+the netlist that keeps x passed. The whole target took about 40 minutes. The
+last two columns below give those runs. The default build, which holds the
+multicast scheduler, was last run as gates on commit f3f9a47 and not on this
+RTL.
 
-| Step | Lean, 4 ports (f3f9a47) | Default, 4 ports (f3f9a47) | Lean, 4 ports (bdf4fbd) |
-| --- | --- | --- | --- |
-| Synthesis (Yosys) | 5 min 49 s, 1.57 GB: 343,812 cells, 64,769 flip-flops, 152 RAM macros | 15 min 18 s, 2.77 GB: 705,608 cells, 114,949 flip-flops, 160 RAM macros | 7 min 38 s, 1.60 GB: 353,507 cells |
-| Compile (Icarus 13) | 38 s, 3.71 GB | 1 min 3 s, 7.30 GB | 39 s, 3.83 GB |
-| Reset from X (Icarus 13) | 42 s, 1.41 GB, passed | 57 s, 2.74 GB, passed | 1 min 56 s, 1.45 GB, passed with traffic |
-| Netlist as plain logic (Yosys) | 2 min 7 s, 4.26 GB | 3 min 29 s, 8.51 GB | 2 min 15 s, 4.44 GB |
-| Build of harness, model and netlist (Verilator 5.052) | 7 min 3 s, 4.33 GB, 2 jobs | 16 min 13 s, 8.93 GB, 2 jobs | 8 min 11 s, 4.57 GB, 3 jobs |
-| Six runs (Verilator 5.052) | 5 s, 6 of 6 passed | 12 s, 6 of 6 passed | 8 s, 6 of 6 passed |
-| Reset check on the netlist that keeps x (Yosys and Icarus 13) | not yet in the target | not yet in the target | 6 min 1 s (word-level synthesis 29 s, Icarus compile 5 min 31 s, run 21 s), passed |
+| Step | Lean, 4 ports (f3f9a47) | Default, 4 ports (f3f9a47) | Lean, 4 ports (bdf4fbd) | Lean, 4 ports (b15fa50) |
+| --- | --- | --- | --- | --- |
+| Synthesis (Yosys) | 5 min 49 s, 1.57 GB: 343,812 cells, 64,769 flip-flops, 152 RAM macros | 15 min 18 s, 2.77 GB: 705,608 cells, 114,949 flip-flops, 160 RAM macros | 7 min 38 s, 1.60 GB: 353,507 cells | 10 min 40 s, 1.58 GB: 353,404 cells |
+| Compile (Icarus 13) | 38 s, 3.71 GB | 1 min 3 s, 7.30 GB | 39 s, 3.83 GB | 54 s, 3.82 GB |
+| Reset from X (Icarus 13) | 42 s, 1.41 GB, passed | 57 s, 2.74 GB, passed | 1 min 56 s, 1.45 GB, passed with traffic | 2 min 43 s, 1.45 GB, passed with traffic |
+| Netlist as plain logic (Yosys) | 2 min 7 s, 4.26 GB | 3 min 29 s, 8.51 GB | 2 min 15 s, 4.44 GB | 2 min 49 s, 4.42 GB |
+| Build of harness, model and netlist (Verilator 5.052) | 7 min 3 s, 4.33 GB, 2 jobs | 16 min 13 s, 8.93 GB, 2 jobs | 8 min 11 s, 4.57 GB, 3 jobs | 9 min 55 s, 4.49 GB, 3 jobs |
+| Six runs (Verilator 5.052) | 5 s, 6 of 6 passed | 12 s, 6 of 6 passed | 8 s, 6 of 6 passed | 17 s, 6 of 6 passed |
+| Reset check on the netlist that keeps x (Yosys and Icarus 13) | not yet in the target | not yet in the target | 6 min 1 s (word-level synthesis 29 s, Icarus compile 5 min 31 s, run 21 s), passed | 11 min 23 s (word-level synthesis 56 s, Icarus compile 9 min 45 s, run 42 s), passed |
 
 Not checked: timing (the simulation has zero delay and no SDF), the 8-port
 and 32-port builds as gates, multicast traffic on the netlist (the default
