@@ -90,19 +90,20 @@ Known issues added or changed by these changes:
 * ``.ci/run`` took 102.0 minutes on two CPUs with nothing else running,
   over its 100-minute limit.
 
-Runs on the RTL of the repairs and the credit turn per output (commit
-bdf4fbd; later commits change tests, documents and a simulation-only
-assertion): ``make test-top`` on bdf4fbd (every top-level test on the 8-port
-build, 189 runs, the lean list, 30, and the 32-port list, 106 runs with every
-target met at the same figures as before), ``make test-rb`` (92 runs),
-``make test-mcast``, ``make test-model``, ``make test-top-model``,
-``formal-credit-turn`` and ``formal-valid-matching``, ``make lint`` and
+Runs on the RTL of the credit turn per output and class and the pool turn
+per output and bank (commits 865af40 and b15fa50, whose RTL is the same;
+later commits change tests, documents and scripts): ``make test-top`` (the
+32-port list, 108 runs with every target met at the same figures as before,
+every test on the 8-port build, 191 runs, and the lean list, 33 runs),
+``make test-rb`` (104 runs), ``make test-model``, ``make test-top-model``,
+``formal-credit-turn``, ``formal-band2``, ``formal-class-rotation``,
+``formal-service-bound`` and ``formal-valid-matching``, ``make lint`` and
 ``make elab``, ``make synth`` of the credit unit, the slice, the multicast
 scheduler and the request builder, ``make pnr`` of the credit unit and the
-multicast scheduler, ``make gls`` on the lean 4-port netlist, ``make
-coverage`` without the 32-port build, the planted faults drawn over the
-turn, and ``.ci/run`` (README, CI run time). Not run: the other units'
-layouts, the default build's gate-level run and the whole-core synthesis.
+slice, ``make gls`` on the lean 4-port netlist, ``make coverage`` without the
+32-port build, the planted faults that the change moved or drew, and
+``.ci/run`` (README, CI run time). Not run: the other units' layouts, the
+default build's gate-level run and the whole-core synthesis.
 
 Version 1.8
 -----------
