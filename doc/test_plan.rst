@@ -649,6 +649,10 @@ turn_owner_strict_wait     Age limit 2, ``CREDIT_RESERVE`` 0x041E1D01    The thi
                            and the third holds ``O[5][0]`` with no       and its bounds with four spells per turn,
                            credit. The run ends at slot 624 at 8 ports   and the model's turns equal the watch's
                            and 1,584 at 32
+turn_owner_strict_one_     As ``turn_owner_strict_wait``, with output 5  As ``turn_owner_strict_wait``, with ``F`` of
+window                     taking beats in cycles with ``(n + 32) mod    the one open slot. Run on the lean and 8-port
+                           64 < 8`` on every build, so that inputs 1     builds
+                           and 2 compete for every freed credit
 ========================== ============================================= ============================================
 
 Before the credit turn, ``promo_scarce_credit`` failed at every position of
@@ -694,6 +698,10 @@ on the 32-port build at the issue of cycle 1,088, where the core gives class
 lean build it passes on that core: two credits return in each period of the
 ``tready`` pattern, each input takes one, and every head is issued within 7
 slots, so the case does not tell the two rules apart at 8 ports.
+``turn_owner_strict_one_window`` does: on that lean core with one open slot
+in eight it fails at every one of the eight offsets of the window tried, at
+the issues of cycles 984 to 1,096, and on the new core it passes (44 and 45
+cells, worst head wait 15 slots).
 
 On the RTL of the credit turn (merged at commit 05d228f) every test of the
 8-port list passed (186 runs, 4.6 minutes with three jobs), and so did the
