@@ -700,7 +700,7 @@ lean build it passes on that core: two credits return in each period of the
 slots, so the case does not tell the two rules apart at 8 ports.
 ``turn_owner_strict_one_window`` does: on that lean core with one open slot
 in eight it fails at every one of the eight offsets of the window tried, at
-the issues of cycles 984 to 1,096, and on the new core it passes (44 and 45
+the issues of cycles 976 to 1,096, and on the new core it passes (44 and 45
 cells, worst head wait 15 slots).
 
 On the RTL of the credit turn (merged at commit 05d228f) every test of the
