@@ -1533,11 +1533,12 @@ first run:
    dv/mutants/draw.py --since 7ccbec1 --count 8 --seed credit-turn-class
 
 ``run.sh`` run on those 18 rows alone on commit 5ce3da4 killed 17 and proved
-``M239`` equivalent again. The table now holds 195 rows, and 135 are in
-play: 129 killed, five proved equivalent (``M185``, ``M92``, ``M131``,
-``M135`` and ``M239``) and one survived and waived (``M193``). 60 are line
-gone. The results are those of the measured run of ``.ci/run`` on commit
-77ffa9f.
+``M239`` equivalent again. The table now holds 203 rows, and 139 are in
+play: 133 killed, five proved equivalent (``M185``, ``M92``, ``M131``,
+``M135`` and ``M239``) and one survived and waived (``M193``). 64 are line
+gone. The results of those 18 rows are from that run, and those of the
+others from the measured run of ``.ci/run`` on commit 77ffa9f. The whole
+table was not run again after the credit turn per output and class.
 
 ==== =========================== ======== ======================================== =================
 Row  File                        Kind     Test                                     Result

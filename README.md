@@ -450,8 +450,10 @@ test also runs on the unchanged tree first, and a test that fails there fails
 the run. A proof row counts as killed only with a counterexample. A failed
 induction step, a time limit or an unreached cover leaves it undecided, which
 fails the run. The results below are from the measured run of `.ci/run` on
-commit 77ffa9f on 2026-12-25. Of the 195 rows, 135 are in play and every one
-is accounted for. `M185` to `M192` carry the faults of rows whose lines
+commit 77ffa9f on 2026-12-25, and for the 18 rows that the credit turn per
+output and class moved or drew, from `run.sh` on those rows alone on commit
+5ce3da4. The whole table was not run again after that change (CI run time).
+Of the 203 rows, 139 are in play and every one is accounted for. `M185` to `M192` carry the faults of rows whose lines
 version 1.7 and the first part of port disable moved more than 50 lines or
 rewrote, and `M193` to `M205` those of rows that the rest of port disable
 moved or rewrote. `M206` to `M217` were drawn over the lines of port disable,
@@ -459,15 +461,16 @@ moved or rewrote. `M206` to `M217` were drawn over the lines of port disable,
 after version 1.8 moved or rewrote, `M220` to `M227` were drawn over the
 repairs' lines, `M229` to `M236` over the lines of the credit turn, `M237`
 carries the fault of `M127`, whose assertion the credit turn rewrote, and
-`M238` to `M245` were drawn over the lines of the credit turn per output
-(test plan, Planted faults).
+`M238` to `M245` were drawn over the lines of the credit turn per output,
+and `M246` to `M253` over those of the credit turn per output and class and
+the pool turn per output and bank (test plan, Planted faults).
 
 | Result | Rows |
 | --- | --- |
-| Killed by its test | 129 |
+| Killed by its test | 133 |
 | Proved equivalent | 5 (`M185`, `M92` and `M239` by eqy, which only change what an assertion reads; `M131` and `M135` by sequential checks from reset, see the test plan) |
 | Survived, waived | 1 (`M193`, the fault of `M31`, equivalent from reset, reason in the table) |
-| Line gone after a rewrite or split, not in play | 60 (`M01`, `M02`, `M03`, `M07`, `M08`, `M10`, `M11`, `M12`, `M16`, `M17`, `M18`, `M20`, `M24`, `M27`, `M29`, `M30`, `M31`, `M32`, `M33`, `M72`, `M81`, `M82`, `M84`, `M89`, `M90`, `M103`, `M107`, `M108`, `M109`, `M110`, `M111`, `M113`, `M114`, `M115`, `M119`, `M120`, `M121`, `M122`, `M123`, `M126`, `M127`, `M130`, `M132`, `M133`, `M134`, `M136`, `M142`, `M143`, `M145`, `M147`, `M148`, `M151`, `M153`, `M159`, `M225`, `M227`, `M231`, `M232`, `M234`, `M235`) |
+| Line gone after a rewrite or split, not in play | 64 (`M01`, `M02`, `M03`, `M07`, `M08`, `M10`, `M11`, `M12`, `M16`, `M17`, `M18`, `M20`, `M24`, `M27`, `M29`, `M30`, `M31`, `M32`, `M33`, `M72`, `M81`, `M82`, `M84`, `M89`, `M90`, `M103`, `M107`, `M108`, `M109`, `M110`, `M111`, `M113`, `M114`, `M115`, `M119`, `M120`, `M121`, `M122`, `M123`, `M126`, `M127`, `M130`, `M132`, `M133`, `M134`, `M136`, `M142`, `M143`, `M145`, `M147`, `M148`, `M151`, `M153`, `M159`, `M225`, `M227`, `M231`, `M232`, `M233`, `M234`, `M235`, `M238`, `M241`, `M242`) |
 
 The proof rows, each killed again in that run, with the step of the
 counterexample each gave in the run on commit 67ddf1c:
