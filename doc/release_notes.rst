@@ -88,22 +88,26 @@ Known issues added or changed by these changes:
   last condition of its drain, which ``random_port_discard`` reached before
   the credit turn.
 * ``.ci/run`` took 102.0 minutes on two CPUs with nothing else running,
-  over its 100-minute limit.
+  over its 100-minute limit, and it was not measured to the end after the
+  credit turn per output and class and the pool turn per output and bank.
 
 Runs on the RTL of the credit turn per output and class and the pool turn
 per output and bank (commits 865af40 and b15fa50, whose RTL is the same;
 later commits change tests, documents and scripts): ``make test-top`` (the
 32-port list, 108 runs with every target met at the same figures as before,
-every test on the 8-port build, 191 runs, and the lean list, 33 runs),
+every test on the 8-port build, 191 runs, and the lean list, 33 runs, and
+the 8-port list again with ``turn_owner_strict_one_window``, 192 runs, in
+the coverage run),
 ``make test-rb`` (104 runs), ``make test-model``, ``make test-top-model``,
 ``formal-credit-turn``, ``formal-band2``, ``formal-class-rotation``,
 ``formal-service-bound`` and ``formal-valid-matching``, ``make lint`` and
 ``make elab``, ``make synth`` of the credit unit, the slice, the multicast
 scheduler and the request builder, ``make pnr`` of the credit unit and the
 slice, ``make gls`` on the lean 4-port netlist, ``make coverage`` without the
-32-port build, the planted faults that the change moved or drew, and
-``.ci/run`` (README, CI run time). Not run: the other units' layouts, the
-default build's gate-level run and the whole-core synthesis.
+32-port build, and the planted faults that the change moved or drew. Not
+run: ``.ci/run`` to its end (README, CI run time), the whole planted-fault
+table, the other units' layouts, the default build's gate-level run and the
+whole-core synthesis.
 
 Version 1.8
 -----------

@@ -515,6 +515,21 @@ with six wait states, are still most of a 32-port run that reads back every
 counter (about 21 s of such a run), and the four target runs take about
 250 s of CPU each.
 
+The credit turn per output and class and the pool turn per output and bank
+add three top-level tests (two of them on the 32-port build, about 50 s
+each), eight planted-fault rows, and take four rows out of play. `.ci/run`
+was not measured to the end on that change. A run on a fresh clone of
+commit dc491c8 with an empty HOME, pinned to two CPUs with nothing else
+running, had passed every check it had reached when it was stopped after
+80 minutes, still in the 32-port list, so that part alone took longer than
+the 3,180 s above. On one CPU the 32-port test binary of commit bfc4a9b and
+that of this change ran `zero_load_latency` in 24.1 s and 25.4 s and
+`random_uniform_moderate` in 28.8 s and 25.0 s, so the RTL does not slow the
+simulation, while the same test binary had run `zero_load_latency` in 17 s
+on the same machine four hours before. The figure of 102.0 minutes is
+therefore the last measured one, and the limit is not shown to be met
+(known issues).
+
 ### Coverage
 
 Measured by `make coverage JOBS=3` on 2026-12-23 with Verilator 5.052, on
@@ -665,5 +680,6 @@ uncertainty of the current constraints, so each of them has that much less
 setup slack than it shows, and some units keep layouts of earlier RTL (see
 Layout). The whole core was not
 synthesized again on version 1.8 or since.
-The measured `.ci/run` on two CPUs took 102.0 minutes on a quiet machine,
-over its 100-minute limit (see CI run time).
+The last measured `.ci/run` on two CPUs took 102.0 minutes on a quiet
+machine, over its 100-minute limit, and it was not measured to the end after
+the credit turn per output and class (see CI run time).
