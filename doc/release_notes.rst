@@ -1099,7 +1099,7 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - ``.ci/run``
 
    * - ``.ci/run`` is over its 100-minute limit for two CPUs
-     - On a fresh clone of commit 77ffa9f pinned to two CPUs, with nothing else running, it took 6,121 s (102.0 minutes): 3,180 s for lint, elab, test and the fast proofs and 2,941 s for the planted faults. The earlier runs, on commits 82ede98 (6,261 s) and 9c78225 (6,434 s) and on version 1.8 (6,092 s), were measured beside other jobs. This is the fourth measured miss and the best figure so far, so it is listed. Most of the remaining time is simulation and proof that each check needs: the reads of every statistics counter at the end of many 32-port tests (about 21 s a test, six wait states per read), the four 20,000-slot target runs (about 250 s of CPU each), the builds of the planted-fault copies and the unchanged-tree baselines of the proof rows (417 s for ``formal-service-bound``).
+     - On a fresh clone of commit 77ffa9f pinned to two CPUs, with nothing else running, it took 6,121 s (102.0 minutes): 3,180 s for lint, elab, test and the fast proofs and 2,941 s for the planted faults. The earlier runs, on commits 82ede98 (6,261 s) and 9c78225 (6,434 s) and on version 1.8 (6,092 s), were measured beside other jobs. This is the fourth measured miss and the best figure so far, so it is listed. Most of the remaining time is simulation and proof that each check needs: the reads of every statistics counter at the end of many 32-port tests (about 21 s a test, six wait states per read), the four 20,000-slot target runs (about 250 s of CPU each), the builds of the planted-fault copies and the unchanged-tree baselines of the proof rows (417 s for ``formal-service-bound``). After the credit turn per output and class, a run on commit dc491c8 pinned to two CPUs with nothing else running was stopped after 80 minutes, still in the 32-port list and with every check so far passed, because the session ended. The same machine then ran the 32-port test binaries of the older and the new RTL at the same speed on one CPU, so the change does not slow the simulation, but the run was slower than the one on 77ffa9f, and its total is not known.
      - ``.ci/run``; README, CI run time
 
    * - ``.ci/run`` does not install the EDA tools
