@@ -210,8 +210,8 @@ struct PoolTurn {
 struct TurnEvents {
   int passed = 0;              // credit turns passed from one owner to another input
   int passed_after_flush = 0;  // of those, from an owner whose input was flushed
-  int left_paused = 0;         // credit turns left by a promoted owner whose class is paused at the output
   int passed_held = 0;         // of those, from a promoted owner whose input multicast holds
+  int left_paused = 0;         // credit turns left by a promoted owner whose class is paused at the output
   int pool_passed = 0;         // pool turns passed from one class to another
   int withheld = 0;            // unicast queues kept from a credit that CT allows, by either turn
   int withheld_head_bank = 0;  // of those, by the credit turn of their class in the owner's head bank
