@@ -40,17 +40,31 @@ for name in "${names[@]}"; do
 done
 echo "test-top: $(basename "$binary"), ${#tests[@]} tests, $jobs jobs"
 
+# The wall-clock limit only stops a process that hangs outside simulated time, which the
+# testbench's cycle watchdog cannot see. A 32-port target run takes over 15 minutes on a
+# loaded two-CPU machine, so the limit is an hour.
 run_one() {
   local name=${1%:*}
   local seed=${1#*:}
   local log="$out/logs/$name.$seed.log"
   local start=$SECONDS
-  if timeout 900 "$binary" --test "$name" --seed "$seed" --targets-out "$out/targets.part.$name" "${plusargs[@]}" \
-      >"$log" 2>&1; then
+  local status=0
+  timeout 3600 "$binary" --test "$name" --seed "$seed" --targets-out "$out/targets.part.$name" "${plusargs[@]}" \
+    >"$log" 2>&1 || status=$?
+  if [ "$status" -eq 0 ]; then
     echo "PASS $name seed $seed ($((SECONDS - start)) s)"
-  else
-    echo "FAIL $name seed $seed ($(grep -m1 -E '^FAIL|%Error' "$log" | cut -c1-300 || true), log $log)"
+    return
   fi
+
+  # Name the failure even when the log has no line of its own
+  local reason
+  reason=$(grep -m1 -E '^FAIL|%Error' "$log" | cut -c1-300 || true)
+  if [ "$status" -eq 124 ]; then
+    reason="stopped by the wall-clock limit of 3600 s${reason:+, $reason}"
+  elif [ -z "$reason" ]; then
+    reason="exit status $status"
+  fi
+  echo "FAIL $name seed $seed ($reason, $((SECONDS - start)) s, log $log)"
 }
 export -f run_one
 export binary out
