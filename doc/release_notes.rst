@@ -87,9 +87,10 @@ Known issues added or changed by these changes:
 * No test reaches the coverage bin of an output whose class queues are the
   last condition of its drain, which ``random_port_discard`` reached before
   the credit turn.
-* ``.ci/run`` took 102.0 minutes on two CPUs with nothing else running,
-  over its 100-minute limit, and it was not measured to the end after the
-  credit turn per output and class and the pool turn per output and bank.
+* ``.ci/run`` took 240.7 minutes on two CPUs, over its 100-minute limit.
+  The machine ran slower that day than for the earlier figure of 102.0
+  minutes, and the credit and pool turns make a loaded 32-port run about
+  12% slower (README, CI run time).
 
 Runs on the RTL of the credit turn per output and class and the pool turn
 per output and bank (commits 865af40 and b15fa50, whose RTL is the same;
@@ -104,10 +105,10 @@ the coverage run),
 ``make elab``, ``make synth`` of the credit unit, the slice, the multicast
 scheduler and the request builder, ``make pnr`` of the credit unit and the
 slice, ``make gls`` on the lean 4-port netlist, ``make coverage`` without the
-32-port build, and the planted faults that the change moved or drew. Not
-run: ``.ci/run`` to its end (README, CI run time), the whole planted-fault
-table, the other units' layouts, the default build's gate-level run and the
-whole-core synthesis.
+32-port build, and the planted faults that the change moved or drew.
+``.ci/run`` passed on commit a3a9fe8, whose RTL is the same, with every
+planted fault of the table (README, CI run time). Not run: the other units'
+layouts, the default build's gate-level run and the whole-core synthesis.
 
 Version 1.8
 -----------
@@ -1099,7 +1100,7 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - ``.ci/run``
 
    * - ``.ci/run`` is over its 100-minute limit for two CPUs
-     - On a fresh clone of commit 77ffa9f pinned to two CPUs, with nothing else running, it took 6,121 s (102.0 minutes): 3,180 s for lint, elab, test and the fast proofs and 2,941 s for the planted faults. The earlier runs, on commits 82ede98 (6,261 s) and 9c78225 (6,434 s) and on version 1.8 (6,092 s), were measured beside other jobs. This is the fourth measured miss and the best figure so far, so it is listed. Most of the remaining time is simulation and proof that each check needs: the reads of every statistics counter at the end of many 32-port tests (about 21 s a test, six wait states per read), the four 20,000-slot target runs (about 250 s of CPU each), the builds of the planted-fault copies and the unchanged-tree baselines of the proof rows (417 s for ``formal-service-bound``). After the credit turn per output and class, a run on commit dc491c8 pinned to two CPUs with nothing else running was stopped after 80 minutes, still in the 32-port list and with every check so far passed, because the session ended. The same machine then ran the 32-port test binaries of the older and the new RTL at the same speed on one CPU, so the change does not slow the simulation, but the run was slower than the one on 77ffa9f, and its total is not known.
+     - On a fresh clone of commit 77ffa9f pinned to two CPUs, with nothing else running, it took 6,121 s (102.0 minutes): 3,180 s for lint, elab, test and the fast proofs and 2,941 s for the planted faults. The earlier runs, on commits 82ede98 (6,261 s) and 9c78225 (6,434 s) and on version 1.8 (6,092 s), were measured beside other jobs. This is the fourth measured miss and the best figure, so it is listed. Most of the remaining time is simulation and proof that each check needs: the reads of every statistics counter at the end of many 32-port tests (about 21 s a test, six wait states per read), the four 20,000-slot target runs (about 250 s of CPU each), the builds of the planted-fault copies and the unchanged-tree baselines of the proof rows (417 s for ``formal-service-bound``). After the credit turn per output and class and the pool turn per output and bank, a run on a fresh clone of commit a3a9fe8 pinned to two CPUs passed in 14,439 s (240.7 minutes): 8,611 s and 5,828 s for the two steps, with the proof baselines at 651 s and 623 s. The machine ran slower than for the 77ffa9f run (the 32-port test binary of commit bfc4a9b ran ``zero_load_latency`` in 17 s that afternoon and in 24.1 s that night), and side by side on one CPU each the new RTL took 270 s against 240 s for ``target_uniform`` with 4,000 measured slots. Every top-level run now has a wall-clock limit of one hour, because two of the target runs took longer than the earlier 900 s.
      - ``.ci/run``; README, CI run time
 
    * - ``.ci/run`` does not install the EDA tools

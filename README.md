@@ -450,9 +450,7 @@ test also runs on the unchanged tree first, and a test that fails there fails
 the run. A proof row counts as killed only with a counterexample. A failed
 induction step, a time limit or an unreached cover leaves it undecided, which
 fails the run. The results below are from the measured run of `.ci/run` on
-commit 77ffa9f on 2026-12-25, and for the 18 rows that the credit turn per
-output and class moved or drew, from `run.sh` on those rows alone on commit
-5ce3da4. The whole table was not run again after that change (CI run time).
+commit a3a9fe8 on 2026-12-26 (CI run time).
 Of the 203 rows, 139 are in play and every one is accounted for. `M185` to `M192` carry the faults of rows whose lines
 version 1.7 and the first part of port disable moved more than 50 lines or
 rewrote, and `M193` to `M205` those of rows that the rest of port disable
@@ -494,41 +492,44 @@ counterexample each gave in the run on commit 67ddf1c:
 
 ### CI run time
 
-Measured on 2026-12-25 on a fresh clone of commit 77ffa9f with an empty HOME,
-pinned to two CPUs of the machine, with nothing else running.
+Measured on 2026-12-26 on a fresh clone of commit a3a9fe8 with an empty HOME,
+pinned to two CPUs of the machine. For its first 25 minutes a 32-port test
+build and three one-CPU test runs used other CPUs beside it, and nothing
+else ran after that.
 
 | Step | Time |
 | --- | --- |
-| Lint, elab, test and the eight fast proofs, in one make | 3,180 s, passed |
-| Planted faults (every row, proofs included), the rest of the run | 2,941 s, passed |
-| Total | 6,121 s (102.0 minutes) |
+| Lint, elab, test and the eight fast proofs, in one make | 8,611 s, passed |
+| Planted faults (every row, proofs included), the rest of the run | 5,828 s, passed |
+| Total | 14,439 s (240.7 minutes) |
 
-That is over the 100-minute limit for two CPUs by 2.0 minutes (known
-issues). The runs before were all measured beside other jobs: 6,261 s on
-commit 82ede98, 6,434 s on commit 9c78225 and 6,092 s on version 1.8. The
-credit turn per output added three top-level tests and eight planted-fault
-rows and took six rows out of play. Most of the planted-fault time is
-builds of copies and the proofs behind proof rows, whose unchanged-tree
-baselines alone take 417 s (`formal-service-bound`) and 344 s
-(`formal-valid-matching-bmc`). The reads of the statistics counters, each
-with six wait states, are still most of a 32-port run that reads back every
-counter (about 21 s of such a run), and the four target runs take about
-250 s of CPU each.
+That is over the 100-minute limit for two CPUs (known issues). The same
+machine ran slower that day than on 2026-12-25, when a run of commit 77ffa9f
+with nothing else running took 3,180 s and 2,941 s for the two steps
+(102.0 minutes). The 32-port test binary of commit bfc4a9b ran
+`zero_load_latency` on one CPU in 17 s on the afternoon of 2026-12-25 and in
+24.1 s that night. The four 32-port target runs took
+841 s to 1,269 s each in the run above.
 
 The credit turn per output and class and the pool turn per output and bank
-add three top-level tests (two of them on the 32-port build, about 50 s
-each), eight planted-fault rows, and take four rows out of play. `.ci/run`
-was not measured to the end on that change. A run on a fresh clone of
-commit dc491c8 with an empty HOME, pinned to two CPUs with nothing else
-running, had passed every check it had reached when it was stopped after
-80 minutes, still in the 32-port list, so that part alone took longer than
-the 3,180 s above. On one CPU the 32-port test binary of commit bfc4a9b and
-that of this change ran `zero_load_latency` in 24.1 s and 25.4 s and
-`random_uniform_moderate` in 28.8 s and 25.0 s, so the RTL does not slow the
-simulation, while the same test binary had run `zero_load_latency` in 17 s
-on the same machine four hours before. The figure of 102.0 minutes is
-therefore the last measured one, and the limit is not shown to be met
-(known issues).
+add three top-level tests (two of them on the 32-port build, 52 s and 56 s
+in the run above) and eight planted-fault rows, and take four rows out of play. They
+also slow a loaded 32-port run. On one CPU each, side by side, `target_uniform`
+with 4,000 measured slots took 270 s on this RTL and 240 s on that of commit
+bfc4a9b, about 12% more. Lightly loaded runs showed no clear difference
+(`zero_load_latency` took 25.4 s against 24.1 s, and `random_uniform_moderate`
+25.0 s against 28.8 s).
+
+Most of the planted-fault time is builds of copies and the proofs behind
+proof rows, whose unchanged-tree baselines alone took 651 s
+(`formal-service-bound`) and 623 s (`formal-valid-matching-bmc`) in the run
+above. The reads of the statistics counters, each with six wait states, are
+still most of a 32-port run that reads back every counter.
+
+Each top-level run is stopped by a wall-clock limit of one hour, which only
+catches a process that hangs outside simulated time (the testbench's cycle
+watchdog catches a stuck core). Two of the target runs above took longer
+than the 900 s limit that the script had before.
 
 ### Coverage
 
@@ -680,6 +681,6 @@ uncertainty of the current constraints, so each of them has that much less
 setup slack than it shows, and some units keep layouts of earlier RTL (see
 Layout). The whole core was not
 synthesized again on version 1.8 or since.
-The last measured `.ci/run` on two CPUs took 102.0 minutes on a quiet
-machine, over its 100-minute limit, and it was not measured to the end after
-the credit turn per output and class (see CI run time).
+The last measured `.ci/run` on two CPUs took 240.7 minutes, over its
+100-minute limit, on a day when the machine ran slower than for the run
+of 102.0 minutes before it (see CI run time).
