@@ -43,13 +43,14 @@ echo "test-top: $(basename "$binary"), ${#tests[@]} tests, $jobs jobs"
 # The wall-clock limit only stops a process that hangs outside simulated time, which the
 # testbench's cycle watchdog cannot see. A 32-port target run takes over 15 minutes on a
 # loaded two-CPU machine, so the limit is an hour.
+wall_limit=3600
 run_one() {
   local name=${1%:*}
   local seed=${1#*:}
   local log="$out/logs/$name.$seed.log"
   local start=$SECONDS
   local status=0
-  timeout 3600 "$binary" --test "$name" --seed "$seed" --targets-out "$out/targets.part.$name" "${plusargs[@]}" \
+  timeout "$wall_limit" "$binary" --test "$name" --seed "$seed" --targets-out "$out/targets.part.$name" "${plusargs[@]}" \
     >"$log" 2>&1 || status=$?
   if [ "$status" -eq 0 ]; then
     echo "PASS $name seed $seed ($((SECONDS - start)) s)"
@@ -60,14 +61,14 @@ run_one() {
   local reason
   reason=$(grep -m1 -E '^FAIL|%Error' "$log" | cut -c1-300 || true)
   if [ "$status" -eq 124 ]; then
-    reason="stopped by the wall-clock limit of 3600 s${reason:+, $reason}"
+    reason="stopped by the wall-clock limit of $wall_limit s${reason:+, $reason}"
   elif [ -z "$reason" ]; then
     reason="exit status $status"
   fi
   echo "FAIL $name seed $seed ($reason, $((SECONDS - start)) s, log $log)"
 }
 export -f run_one
-export binary out
+export binary out wall_limit
 export PLUSARGS_LIST="${plusargs[*]:-}"
 
 # Print each result as it arrives and keep it for the count
