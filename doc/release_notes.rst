@@ -1100,7 +1100,7 @@ Each known issue gives its reason and the test, proof or run that shows it.
      - ``.ci/run``
 
    * - ``.ci/run`` is over its 100-minute limit for two CPUs
-     - On a fresh clone of commit 77ffa9f pinned to two CPUs, with nothing else running, it took 6,121 s (102.0 minutes): 3,180 s for lint, elab, test and the fast proofs and 2,941 s for the planted faults. The earlier runs, on commits 82ede98 (6,261 s) and 9c78225 (6,434 s) and on version 1.8 (6,092 s), were measured beside other jobs. This is the fourth measured miss and the best figure, so it is listed. Most of the remaining time is simulation and proof that each check needs: the reads of every statistics counter at the end of many 32-port tests (about 21 s a test, six wait states per read), the four 20,000-slot target runs (about 250 s of CPU each), the builds of the planted-fault copies and the unchanged-tree baselines of the proof rows (417 s for ``formal-service-bound``). After the credit turn per output and class and the pool turn per output and bank, a run on a fresh clone of commit a3a9fe8 pinned to two CPUs passed in 14,439 s (240.7 minutes): 8,611 s and 5,828 s for the two steps, with the proof baselines at 651 s and 623 s. The machine ran slower than for the 77ffa9f run (the 32-port test binary of commit bfc4a9b ran ``zero_load_latency`` in 17 s that afternoon and in 24.1 s that night), and side by side on one CPU each the new RTL took 270 s against 240 s for ``target_uniform`` with 4,000 measured slots. Every top-level run now has a wall-clock limit of one hour, because two of the target runs took longer than the earlier 900 s.
+     - On a fresh clone of commit 77ffa9f pinned to two CPUs, with nothing else running, it took 6,121 s (102.0 minutes): 3,180 s for lint, elab, test and the fast proofs and 2,941 s for the planted faults. The earlier runs, on commits 82ede98 (6,261 s) and 9c78225 (6,434 s) and on version 1.8 (6,092 s), were measured beside other jobs. This is the fourth measured miss and the best figure, so it is listed. Most of the remaining time is simulation and proof that each check needs: the reads of every statistics counter at the end of many 32-port tests (about 21 s a test, six wait states per read), the four 20,000-slot target runs (about 250 s of CPU each on that day, and 773 s for ``target_uniform`` alone on one CPU on 2026-12-26), the builds of the planted-fault copies and the unchanged-tree baselines of the proof rows (417 s for ``formal-service-bound``). After the credit turn per output and class and the pool turn per output and bank, a run on a fresh clone of commit a3a9fe8 pinned to two CPUs passed in 14,439 s (240.7 minutes): 8,611 s and 5,828 s for the two steps, with the proof baselines at 651 s and 623 s. The machine ran slower than for the 77ffa9f run (the 32-port test binary of commit bfc4a9b ran ``zero_load_latency`` in 17 s that afternoon and in 24.1 s that night), and side by side on one CPU each the new RTL took 270 s against 240 s for ``target_uniform`` with 4,000 measured slots. Every top-level run now has a wall-clock limit of one hour, because two of the target runs took longer than the earlier 900 s.
      - ``.ci/run``; README, CI run time
 
    * - ``.ci/run`` does not install the EDA tools
